@@ -1,0 +1,19 @@
+rtl/mar_pkg.sv
+rtl/mar_ram_sp.sv
+rtl/mar_ram_1r1w.sv
+rtl/mar_clock_gate.sv
+rtl/mar_sync.sv
+rtl/mar_reset_sync.sv
+rtl/mar_fifo.sv
+rtl/mar_regs.sv
+rtl/mar_sched.sv
+rtl/mar_cmd.sv
+rtl/mar_seq.sv
+rtl/mar_dma.sv
+rtl/mar_spad.sv
+rtl/mar_feed.sv
+rtl/mar_cell.sv
+rtl/mar_array.sv
+rtl/mar_post.sv
+rtl/mar_pwr.sv
+rtl/mar_top.sv

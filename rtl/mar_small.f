@@ -1,0 +1,2 @@
+-f rtl/mar.f
+rtl/mar_top_small.sv

@@ -1,0 +1,529 @@
+module mar_top
+  import mar_pkg::*;
+#(
+    parameter mar_cfg_t CFG = MAR_CFG_FULL,
+    parameter type axil_req_t = mar_axil_req_t,
+    parameter type axil_rsp_t = mar_axil_rsp_t,
+    parameter type axi_req_t = mar_axi_req_t,
+    parameter type axi_rsp_t = mar_axi_rsp_t,
+    localparam int unsigned IrqGroups = (CFG.NUM_CTX + 7) / 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  axil_req_t s_axil_req,
+    output axil_rsp_t s_axil_rsp,
+
+    output axi_req_t m_axi_req,
+    input  axi_rsp_t m_axi_rsp,
+
+    output logic [IrqGroups-1:0] irq,
+    output logic                 irq_err,
+
+    input  logic qreq_n,
+    output logic qaccept_n,
+    output logic qdeny,
+    output logic qactive,
+
+    output logic [QUADS-1:0] pwr_req,
+    input  logic [QUADS-1:0] pwr_ack,
+
+    output mar_trace_t trace
+);
+
+  localparam int unsigned NumCtx = CFG.NUM_CTX;
+  localparam int unsigned NumSem = CFG.NUM_SEM;
+  localparam int unsigned Dim = CFG.ARRAY_DIM;
+
+  // reset and synchronizers
+  logic             rst_sync_n;
+  logic             qreq_sync_n;
+  logic [QUADS-1:0] pwr_ack_sync;
+
+  mar_reset_sync u_reset_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_sync_n)
+  );
+
+  mar_sync #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b1)
+  ) u_qreq_sync (
+      .clk  (clk),
+      .rst_n(rst_sync_n),
+      .d    (qreq_n),
+      .q    (qreq_sync_n)
+  );
+
+  mar_sync #(
+      .WIDTH(QUADS)
+  ) u_pwr_ack_sync (
+      .clk  (clk),
+      .rst_n(rst_sync_n),
+      .d    (pwr_ack),
+      .q    (pwr_ack_sync)
+  );
+
+  // registers and context table
+  logic                           axil_hold;
+  logic                           axil_busy;
+  logic                           axil_valid_any;
+  mar_ctx_cfg_t                   ctx_cfg         [NumCtx];
+  logic          [RING_IDX_W-1:0] prod_idx        [NumCtx];
+  logic          [RING_IDX_W-1:0] cons_idx        [NumCtx];
+  logic                           doorbell_valid;
+  logic          [  CTX_ID_W-1:0] doorbell_ctx;
+  logic                           resume_wr_valid;
+  logic          [  CTX_ID_W-1:0] resume_wr_ctx;
+  mar_resume_t                    resume_wr;
+  logic          [    NumCtx-1:0] ctx_running;
+  logic          [    NumCtx-1:0] ctx_ready;
+  mar_status_e                    ctx_last_status [NumCtx];
+  logic                           engine_enable;
+  mar_disc_e                      discipline;
+  logic          [          15:0] prescaler;
+  logic                           time_wr_valid;
+  logic          [MAX_TIME_W-1:0] time_wr_value;
+  logic          [MAX_TIME_W-1:0] time_now;
+  logic                           sem_wr_valid;
+  logic          [  SEM_ID_W-1:0] sem_wr_idx;
+  logic          [          31:0] sem_wr_value;
+  logic          [          31:0] sem_value       [NumSem];
+  logic                           irq_set_valid;
+  logic          [  CTX_ID_W-1:0] irq_set_ctx;
+  logic          [ERR_CAUSES-1:0] err_set;
+  logic          [ERR_CAUSES-1:0] cmd_err_set;
+  logic                           engine_busy;
+
+  // scheduler
+  logic          [    NumCtx-1:0] ctx_pending;
+  logic          [    NumCtx-1:0] ctx_head_ready;
+  logic          [    NumCtx-1:0] ctx_blocked;
+  logic                           dispatch_hold;
+  logic                           dispatch_valid;
+  logic                           dispatch_ready;
+  logic          [  CTX_ID_W-1:0] dispatch_ctx;
+  logic                           retire_valid;
+  logic          [  CTX_ID_W-1:0] retire_ctx;
+  logic                           retire_end_of_job;
+  logic                           preempt_req;
+  logic                           tile_boundary;
+  logic          [    NumCtx-1:0] deadline_passed;
+  logic                           release_armed;
+  logic                           overrun_err;
+  logic                           deadline_err;
+  logic                           decision_valid;
+  logic                           decision_none;
+  logic          [  CTX_ID_W-1:0] decision_ctx;
+
+  // command processor and sequencer
+  logic                           job_valid;
+  logic                           job_ready;
+  mar_gemm_t                      job;
+  logic                           job_done_valid;
+  mar_job_done_t                  job_done;
+  logic                           seq_idle;
+  logic                           cmd_idle;
+
+  // DMA
+  logic                           hi_cmd_valid;
+  logic                           hi_cmd_ready;
+  mar_dma_cmd_t                   hi_cmd;
+  logic                           hi_done_valid;
+  mar_dma_done_t                  hi_done;
+  logic                           desc_beat_valid;
+  mar_desc_beat_t                 desc_beat;
+  logic                           lo_cmd_valid;
+  logic                           lo_cmd_ready;
+  mar_dma_cmd_t                   lo_cmd;
+  logic                           lo_done_valid;
+  mar_dma_done_t                  lo_done;
+  logic                           dma_idle;
+
+  // scratchpad ports
+  logic          [SPAD_PORTS-1:0] spad_req_valid;
+  logic          [SPAD_PORTS-1:0] spad_req_ready;
+  mar_spad_req_t                  spad_req        [SPAD_PORTS];
+  logic          [SPAD_PORTS-1:0] spad_rsp_valid;
+  mar_spad_rsp_t                  spad_rsp        [SPAD_PORTS];
+  logic          [           3:0] feed_req_valid;
+  mar_spad_req_t                  feed_req        [4];
+  mar_spad_rsp_t                  feed_rsp        [4];
+
+  // tiles
+  logic                           tile_valid;
+  logic                           tile_ready;
+  mar_tile_cmd_t                  tile;
+  logic                           feed_done_valid;
+  logic          [     TAG_W-1:0] feed_done_tag;
+  logic                           post_cmd_valid;
+  logic                           post_cmd_ready;
+  mar_post_cmd_t                  post_cmd;
+  logic                           post_done_valid;
+  logic          [     TAG_W-1:0] post_done_tag;
+
+  // array edges and drain
+  mar_mode_e                      array_mode;
+  mar_operand_t  [       Dim-1:0] a_opd;
+  logic          [       Dim-1:0] a_valid;
+  logic          [       Dim-1:0] a_first;
+  logic          [       Dim-1:0] a_last;
+  mar_operand_t  [       Dim-1:0] b_opd;
+  logic          [       Dim-1:0] b_valid;
+  logic                           drain_valid;
+  logic                           drain_ready;
+  logic          [Dim-1:0][ACC_W-1:0] drain_data;
+  logic          [TILE_CNT_W-1:0] drain_row;
+  logic                           drain_last;
+  logic                           drain_done;
+  logic                           kstep;
+  logic                           feed_busy;
+  logic                           array_busy;
+  logic                           post_busy;
+
+  // power
+  logic          [     QUADS-1:0] quad_want;
+  logic          [     QUADS-1:0] quad_on;
+  logic          [     QUADS-1:0] quad_busy;
+  logic          [     QUADS-1:0] quad_rst_n;
+  logic          [     QUADS-1:0] quad_iso;
+  logic          [     QUADS-1:0] quad_clk_en;
+
+  mar_regs #(
+      .CFG       (CFG),
+      .axil_req_t(axil_req_t),
+      .axil_rsp_t(axil_rsp_t)
+  ) u_regs (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .s_axil_req     (s_axil_req),
+      .s_axil_rsp     (s_axil_rsp),
+      .axil_hold      (axil_hold),
+      .axil_busy      (axil_busy),
+      .axil_valid_any (axil_valid_any),
+      .ctx_cfg        (ctx_cfg),
+      .prod_idx       (prod_idx),
+      .cons_idx       (cons_idx),
+      .doorbell_valid (doorbell_valid),
+      .doorbell_ctx   (doorbell_ctx),
+      .resume_wr_valid(resume_wr_valid),
+      .resume_wr_ctx  (resume_wr_ctx),
+      .resume_wr      (resume_wr),
+      .ctx_running    (ctx_running),
+      .ctx_ready      (ctx_ready),
+      .ctx_last_status(ctx_last_status),
+      .engine_enable  (engine_enable),
+      .discipline     (discipline),
+      .prescaler      (prescaler),
+      .time_wr_valid  (time_wr_valid),
+      .time_wr_value  (time_wr_value),
+      .time_now       (time_now),
+      .sem_wr_valid   (sem_wr_valid),
+      .sem_wr_idx     (sem_wr_idx),
+      .sem_wr_value   (sem_wr_value),
+      .sem_value      (sem_value),
+      .irq_set_valid  (irq_set_valid),
+      .irq_set_ctx    (irq_set_ctx),
+      .err_set        (err_set),
+      .engine_busy    (engine_busy),
+      .mac_active     (kstep),
+      .irq            (irq),
+      .irq_err        (irq_err)
+  );
+
+  assign err_set = cmd_err_set
+      | (ERR_CAUSES'(overrun_err) << ERR_BUDGET_OVERRUN)
+      | (ERR_CAUSES'(deadline_err) << ERR_DEADLINE);
+  assign engine_busy = !seq_idle || !cmd_idle || !dma_idle;
+
+  mar_sched #(
+      .CFG(CFG)
+  ) u_sched (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .ctx_cfg          (ctx_cfg),
+      .discipline       (discipline),
+      .engine_enable    (engine_enable),
+      .dispatch_hold    (dispatch_hold),
+      .prescaler        (prescaler),
+      .time_wr_valid    (time_wr_valid),
+      .time_wr_value    (time_wr_value),
+      .time_now         (time_now),
+      .ctx_pending      (ctx_pending),
+      .ctx_head_ready   (ctx_head_ready),
+      .ctx_blocked      (ctx_blocked),
+      .seq_idle         (seq_idle),
+      .dispatch_valid   (dispatch_valid),
+      .dispatch_ready   (dispatch_ready),
+      .dispatch_ctx     (dispatch_ctx),
+      .retire_valid     (retire_valid),
+      .retire_ctx       (retire_ctx),
+      .retire_end_of_job(retire_end_of_job),
+      .job_done_valid   (job_done_valid),
+      .preempt_req      (preempt_req),
+      .tile_boundary    (tile_boundary),
+      .deadline_passed  (deadline_passed),
+      .ctx_running      (ctx_running),
+      .ctx_ready        (ctx_ready),
+      .release_armed    (release_armed),
+      .overrun_err      (overrun_err),
+      .deadline_err     (deadline_err),
+      .decision_valid   (decision_valid),
+      .decision_none    (decision_none),
+      .decision_ctx     (decision_ctx)
+  );
+
+  mar_cmd #(
+      .CFG(CFG)
+  ) u_cmd (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .ctx_cfg          (ctx_cfg),
+      .prod_idx         (prod_idx),
+      .cons_idx         (cons_idx),
+      .doorbell_valid   (doorbell_valid),
+      .doorbell_ctx     (doorbell_ctx),
+      .ctx_last_status  (ctx_last_status),
+      .ctx_pending      (ctx_pending),
+      .ctx_head_ready   (ctx_head_ready),
+      .ctx_blocked      (ctx_blocked),
+      .dispatch_valid   (dispatch_valid),
+      .dispatch_ready   (dispatch_ready),
+      .dispatch_ctx     (dispatch_ctx),
+      .deadline_passed  (deadline_passed),
+      .retire_valid     (retire_valid),
+      .retire_ctx       (retire_ctx),
+      .retire_end_of_job(retire_end_of_job),
+      .job_valid        (job_valid),
+      .job_ready        (job_ready),
+      .job              (job),
+      .done_valid       (job_done_valid),
+      .done             (job_done),
+      .dma_cmd_valid    (hi_cmd_valid),
+      .dma_cmd_ready    (hi_cmd_ready),
+      .dma_cmd          (hi_cmd),
+      .dma_done_valid   (hi_done_valid),
+      .dma_done         (hi_done),
+      .desc_beat_valid  (desc_beat_valid),
+      .desc_beat        (desc_beat),
+      .sem_wr_valid     (sem_wr_valid),
+      .sem_wr_idx       (sem_wr_idx),
+      .sem_wr_value     (sem_wr_value),
+      .sem_value        (sem_value),
+      .time_now         (time_now),
+      .irq_set_valid    (irq_set_valid),
+      .irq_set_ctx      (irq_set_ctx),
+      .err_set          (cmd_err_set),
+      .idle             (cmd_idle)
+  );
+
+  mar_seq #(
+      .CFG(CFG)
+  ) u_seq (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .job_valid      (job_valid),
+      .job_ready      (job_ready),
+      .job            (job),
+      .done_valid     (job_done_valid),
+      .done           (job_done),
+      .idle           (seq_idle),
+      .preempt_req    (preempt_req),
+      .tile_boundary  (tile_boundary),
+      .resume_wr_valid(resume_wr_valid),
+      .resume_wr_ctx  (resume_wr_ctx),
+      .resume_wr      (resume_wr),
+      .dma_cmd_valid  (lo_cmd_valid),
+      .dma_cmd_ready  (lo_cmd_ready),
+      .dma_cmd        (lo_cmd),
+      .dma_done_valid (lo_done_valid),
+      .dma_done       (lo_done),
+      .tile_valid     (tile_valid),
+      .tile_ready     (tile_ready),
+      .tile           (tile),
+      .feed_done_valid(feed_done_valid),
+      .feed_done_tag  (feed_done_tag),
+      .post_valid     (post_cmd_valid),
+      .post_ready     (post_cmd_ready),
+      .post_cmd       (post_cmd),
+      .post_done_valid(post_done_valid),
+      .post_done_tag  (post_done_tag),
+      .quad_want      (quad_want),
+      .quad_on        (quad_on)
+  );
+
+  mar_dma #(
+      .CFG       (CFG),
+      .axi_req_t (axi_req_t),
+      .axi_rsp_t (axi_rsp_t),
+      .spad_req_t(mar_spad_req_t),
+      .spad_rsp_t(mar_spad_rsp_t)
+  ) u_dma (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .m_axi_req        (m_axi_req),
+      .m_axi_rsp        (m_axi_rsp),
+      .hi_cmd_valid     (hi_cmd_valid),
+      .hi_cmd_ready     (hi_cmd_ready),
+      .hi_cmd           (hi_cmd),
+      .hi_done_valid    (hi_done_valid),
+      .hi_done          (hi_done),
+      .desc_beat_valid  (desc_beat_valid),
+      .desc_beat        (desc_beat),
+      .lo_cmd_valid     (lo_cmd_valid),
+      .lo_cmd_ready     (lo_cmd_ready),
+      .lo_cmd           (lo_cmd),
+      .lo_done_valid    (lo_done_valid),
+      .lo_done          (lo_done),
+      .spad_wr_valid    (spad_req_valid[SP_DMA_WR]),
+      .spad_wr_ready    (spad_req_ready[SP_DMA_WR]),
+      .spad_wr          (spad_req[SP_DMA_WR]),
+      .spad_rd_valid    (spad_req_valid[SP_DMA_RD]),
+      .spad_rd_ready    (spad_req_ready[SP_DMA_RD]),
+      .spad_rd          (spad_req[SP_DMA_RD]),
+      .spad_rd_rsp_valid(spad_rsp_valid[SP_DMA_RD]),
+      .spad_rd_rsp      (spad_rsp[SP_DMA_RD]),
+      .abort_valid      (1'b0),
+      .abort_ctx        ('0),
+      .idle             (dma_idle)
+  );
+
+  mar_spad #(
+      .CFG       (CFG),
+      .spad_req_t(mar_spad_req_t),
+      .spad_rsp_t(mar_spad_rsp_t)
+  ) u_spad (
+      .clk      (clk),
+      .rst_n    (rst_sync_n),
+      .req_valid(spad_req_valid),
+      .req_ready(spad_req_ready),
+      .req      (spad_req),
+      .rsp_valid(spad_rsp_valid),
+      .rsp      (spad_rsp)
+  );
+
+  // feed ports occupy the first four spad requestors
+  for (genvar p = 0; p < 4; p++) begin : g_feed_port
+    assign spad_req_valid[p] = feed_req_valid[p];
+    assign spad_req[p]       = feed_req[p];
+    assign feed_rsp[p]       = spad_rsp[p];
+  end
+
+  mar_feed #(
+      .CFG       (CFG),
+      .spad_req_t(mar_spad_req_t),
+      .spad_rsp_t(mar_spad_rsp_t)
+  ) u_feed (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .tile_valid    (tile_valid),
+      .tile_ready    (tile_ready),
+      .tile          (tile),
+      .done_valid    (feed_done_valid),
+      .done_tag      (feed_done_tag),
+      .spad_req_valid(feed_req_valid),
+      .spad_req_ready(spad_req_ready[3:0]),
+      .spad_req      (feed_req),
+      .spad_rsp_valid(spad_rsp_valid[3:0]),
+      .spad_rsp      (feed_rsp),
+      .mode          (array_mode),
+      .a_opd         (a_opd),
+      .a_valid       (a_valid),
+      .a_first       (a_first),
+      .a_last        (a_last),
+      .b_opd         (b_opd),
+      .b_valid       (b_valid),
+      .drain_done    (drain_done),
+      .kstep         (kstep),
+      .busy          (feed_busy)
+  );
+
+  mar_array #(
+      .CFG(CFG)
+  ) u_array (
+      .clk        (clk),
+      .rst_n      (rst_sync_n),
+      .mode       (array_mode),
+      .a_opd      (a_opd),
+      .a_valid    (a_valid),
+      .a_first    (a_first),
+      .a_last     (a_last),
+      .b_opd      (b_opd),
+      .b_valid    (b_valid),
+      .drain_valid(drain_valid),
+      .drain_ready(drain_ready),
+      .drain_data (drain_data),
+      .drain_row  (drain_row),
+      .drain_last (drain_last),
+      .drain_done (drain_done),
+      .quad_rst_n (quad_rst_n),
+      .quad_iso   (quad_iso),
+      .quad_clk_en(quad_clk_en),
+      .quad_busy  (quad_busy),
+      .busy       (array_busy)
+  );
+
+  mar_post #(
+      .CFG       (CFG),
+      .spad_req_t(mar_spad_req_t),
+      .spad_rsp_t(mar_spad_rsp_t)
+  ) u_post (
+      .clk         (clk),
+      .rst_n       (rst_sync_n),
+      .cmd_valid   (post_cmd_valid),
+      .cmd_ready   (post_cmd_ready),
+      .cmd         (post_cmd),
+      .done_valid  (post_done_valid),
+      .done_tag    (post_done_tag),
+      .drain_valid (drain_valid),
+      .drain_ready (drain_ready),
+      .drain_data  (drain_data),
+      .drain_row   (drain_row),
+      .drain_last  (drain_last),
+      .rd_valid    (spad_req_valid[SP_POST_RD]),
+      .rd_ready    (spad_req_ready[SP_POST_RD]),
+      .rd_req      (spad_req[SP_POST_RD]),
+      .rd_rsp_valid(spad_rsp_valid[SP_POST_RD]),
+      .rd_rsp      (spad_rsp[SP_POST_RD]),
+      .wr_valid    (spad_req_valid[SP_POST_WR]),
+      .wr_ready    (spad_req_ready[SP_POST_WR]),
+      .wr_req      (spad_req[SP_POST_WR]),
+      .busy        (post_busy)
+  );
+
+  mar_pwr #(
+      .CFG(CFG)
+  ) u_pwr (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .qreq_n        (qreq_sync_n),
+      .qaccept_n     (qaccept_n),
+      .qdeny         (qdeny),
+      .qactive       (qactive),
+      .pwr_req       (pwr_req),
+      .pwr_ack       (pwr_ack_sync),
+      .quad_want     (quad_want),
+      .quad_on       (quad_on),
+      .quad_busy     (quad_busy),
+      .quad_rst_n    (quad_rst_n),
+      .quad_iso      (quad_iso),
+      .quad_clk_en   (quad_clk_en),
+      .work_pending  (|ctx_pending || !seq_idle),
+      .release_armed (release_armed),
+      .dma_idle      (dma_idle && cmd_idle),
+      .axil_busy     (axil_busy),
+      .axil_valid_any(axil_valid_any),
+      .axil_hold     (axil_hold),
+      .dispatch_hold (dispatch_hold)
+  );
+
+  // observation port
+  assign trace.decision_valid = decision_valid;
+  assign trace.decision_none  = decision_none;
+  assign trace.decision_ctx   = decision_ctx;
+  assign trace.dispatch_valid = dispatch_valid && dispatch_ready;
+  assign trace.dispatch_ctx   = dispatch_ctx;
+  assign trace.kstep          = kstep;
+
+endmodule
