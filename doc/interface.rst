@@ -1,0 +1,513 @@
+Marinette-MXU interface specification
+=====================================
+
+Marinette-MXU is a matrix engine with one clock and one asynchronous active-low reset.
+Software places descriptors in a ring in memory for each context, writes the context's doorbell over AXI4-Lite, and the engine fetches, schedules and runs the descriptors and writes a completion record for each one.
+This document describes everything that can be seen at the ports and in memory.
+It is the basis of the reference model and the top-level tests.
+
+The shipped configuration has a 32x32 array, 32 contexts, 32 semaphores and a 512 KiB scratchpad.
+A small configuration (4x4 array, 4 contexts, 4 semaphores) exists for proofs and reduced-size layout.
+Where a figure depends on the configuration, this document gives the shipped one and names the parameter.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``clk``
+     - in
+     - Engine clock, 533 MHz target.
+   * - ``rst_n``
+     - in
+     - Asynchronous reset, active low. Deassertion is synchronized inside with two flops.
+   * - ``s_axil_req`` / ``s_axil_rsp``
+     - in / out
+     - AXI4-Lite slave, 12-bit address, 32-bit data (``mar_axil_req_t``, ``mar_axil_rsp_t``).
+   * - ``m_axi_req`` / ``m_axi_rsp``
+     - out / in
+     - AXI4 master, 40-bit address, 256-bit data, 4-bit ID (``mar_axi_req_t``, ``mar_axi_rsp_t``).
+   * - ``irq[NUM_CTX/8-1:0]``
+     - out
+     - Level interrupt per group of eight contexts. Line g is the OR of the pending and enabled bits of contexts 8g to 8g+7.
+   * - ``irq_err``
+     - out
+     - Level error interrupt, the OR of the pending and enabled error causes.
+   * - ``qreq_n``
+     - in
+     - AMBA Q-channel request, asynchronous, synchronized inside.
+   * - ``qaccept_n``, ``qdeny``, ``qactive``
+     - out
+     - Q-channel device side.
+   * - ``pwr_req[3:0]``
+     - out
+     - Power switch request per array quadrant.
+   * - ``pwr_ack[3:0]``
+     - in
+     - Power switch acknowledge per quadrant, asynchronous, synchronized inside.
+   * - ``trace``
+     - out
+     - Observation port (``mar_trace_t``) for scheduling traces and measurement. It has no effect on the engine.
+
+The port types are defined in ``rtl/mar_pkg.sv`` and are passed to ``mar_top`` as type parameters.
+
+Trace port
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``decision_valid``
+     - The scheduler has finished a decision this cycle. It pulses after every change of the ready set and of the discipline.
+   * - ``decision_none``
+     - With ``decision_valid``, no context is ready.
+   * - ``decision_ctx``
+     - With ``decision_valid``, the best ready context under the discipline in force.
+   * - ``dispatch_valid``, ``dispatch_ctx``
+     - A descriptor of the context starts on the array.
+   * - ``kstep``
+     - A k-step of a tile enters the array this cycle.
+
+AXI4-Lite slave
+---------------
+
+The slave takes one transaction at a time.
+A write needs both its AW and W handshakes, which may come in either order or together, and gets one B response.
+A read gets one R response.
+While a transaction is open, no other handshake is taken, so a read and a write that arrive together are served one after the other with the read first.
+Only full 32-bit writes are defined; byte strobes other than ``4'hf`` are ignored and the whole word is written.
+An address that is not in the register map gets ``SLVERR``, and a write to it has no effect.
+A write to a read-only register gets ``OKAY`` and has no effect.
+
+While ``rst_n`` is low and for the two cycles of reset synchronization after it rises, ``awready``, ``wready``, ``arready``, ``bvalid`` and ``rvalid`` are low.
+The first handshake can be taken in the first cycle after that.
+A transaction in progress when reset is asserted is lost, and no response is given for it.
+
+AXI4 master
+-----------
+
+The master issues INCR bursts of 32-byte beats (``size`` 5) that never cross a 4 KiB boundary.
+Reads use IDs 0 to 15, one per outstanding burst, so up to 16 reads are outstanding and responses may return in any order and interleave between IDs.
+Up to 8 write bursts are outstanding. Write data follows the order of the AW handshakes.
+``cache`` is ``4'b0011`` and ``prot`` is ``3'b000``.
+A response of ``SLVERR`` or ``DECERR`` fails the descriptor that issued it (see `Errors`_).
+The engine never issues a transaction while in reset, and ``awvalid``, ``wvalid`` and ``arvalid`` are low during reset.
+
+Register map
+------------
+
+All registers are 32 bits. Reset values are zero unless given.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Description
+   * - 0x000
+     - ID
+     - RO
+     - ``0x4d415231``.
+   * - 0x004
+     - CONFIG
+     - RO
+     - [7:0] array dimension, [15:8] contexts, [23:16] semaphores.
+   * - 0x008
+     - CTRL
+     - RW
+     - [0] ENABLE. While clear, the scheduler dispatches nothing. Fetches and records in progress still complete.
+   * - 0x00c
+     - DISCIPLINE
+     - RW
+     - [1:0] 0 fixed priority, 1 rate monotonic, 2 earliest deadline first. Value 3 acts as 0.
+   * - 0x010
+     - PRESCALER
+     - RW
+     - [15:0] The time base advances by one every PRESCALER+1 cycles.
+   * - 0x014
+     - TIME_LO
+     - RW
+     - Time base bits [31:0]. A read latches bits [47:32] for the next TIME_HI read. A write sets the whole time base to {TIME_HI staged value, written value}.
+   * - 0x018
+     - TIME_HI
+     - RW
+     - [15:0] A read returns the bits latched by the last TIME_LO read. A write stages bits [47:32] for the next TIME_LO write.
+   * - 0x01c
+     - STATUS
+     - RO
+     - [0] busy (a descriptor is running, being fetched, or its record is being written), [1] Q-channel stopped.
+   * - 0x020
+     - IRQ_STATUS
+     - W1C
+     - One pending bit per context.
+   * - 0x024
+     - IRQ_ENABLE
+     - RW
+     - One enable bit per context.
+   * - 0x028
+     - ERR_STATUS
+     - W1C
+     - [0] budget overrun, [1] deadline passed while running, [2] DMA error, [3] decode error.
+   * - 0x02c
+     - ERR_ENABLE
+     - RW
+     - One enable bit per error cause.
+   * - 0x040, 0x044
+     - PERF_BUSY_LO, HI
+     - RO
+     - Cycles with STATUS.busy set, 64 bits. Reading LO latches HI.
+   * - 0x048, 0x04c
+     - PERF_MAC_LO, HI
+     - RO
+     - Cycles in which a k-step entered the array, 64 bits. Reading LO latches HI.
+   * - 0x100 + 4s
+     - SEM[s]
+     - RW
+     - Semaphore counter s, for s below NUM_SEM.
+
+Context registers
+~~~~~~~~~~~~~~~~~
+
+Context c has a 64-byte block at 0x800 + 64c.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Description
+   * - 0x00
+     - RING_BASE_LO
+     - RW
+     - Ring base bits [31:0]. Bits [6:0] are ignored, so the ring is 128-byte aligned.
+   * - 0x04
+     - RING_BASE_HI
+     - RW
+     - [7:0] ring base bits [39:32].
+   * - 0x08
+     - RING_SIZE
+     - RW
+     - [3:0] log2 of the number of slots, 0 to 15.
+   * - 0x0c
+     - DOORBELL
+     - RW
+     - [15:0] producer index. A write is a doorbell. A read returns the last value written.
+   * - 0x10
+     - CONSUMER
+     - RO
+     - [15:0] consumer index.
+   * - 0x14
+     - PRIORITY
+     - RW
+     - [7:0] priority, lower is more urgent.
+   * - 0x18
+     - PERIOD
+     - RW
+     - Release period in time-base ticks (reserved for periodic contexts).
+   * - 0x1c
+     - DEADLINE
+     - RW
+     - Relative deadline in ticks.
+   * - 0x20
+     - BUDGET
+     - RW
+     - Cycle budget per job; 0 means no budget.
+   * - 0x24
+     - WINDOW
+     - RW
+     - [12:0] first line of the scratchpad window, [29:16] number of lines. The window applies to both halves of the scratchpad.
+   * - 0x28
+     - CONTROL
+     - RW
+     - [0] ENABLE, [1] PERIODIC, [2] OVERRUN_ABORT.
+   * - 0x2c
+     - STATUS
+     - RO
+     - [0] running, [1] ready, [15:8] status code of the last completion record.
+   * - 0x30
+     - RESUME
+     - RO
+     - [31] valid, [15:0] descriptor index of the saved resume point.
+
+The C header ``sw/mar_regs.h`` gives the same map.
+
+Rings and doorbells
+-------------------
+
+Each context owns a ring of 2^RING_SIZE slots of 128 bytes at RING_BASE.
+Descriptors are numbered by a free-running 16-bit index.
+Descriptor i lives in slot i mod 2^RING_SIZE, at RING_BASE + 128 (i mod 2^RING_SIZE).
+The producer index P is written by software through DOORBELL, and the consumer index C is kept by the engine.
+Descriptors C to P-1 (modulo 2^16) are pending.
+Software must keep P - C at or below 2^RING_SIZE and must not change a pending descriptor.
+The ring base, ring size and window of a context must not be changed while it has pending descriptors.
+
+A context with ENABLE set and pending descriptors is ready, unless it is running.
+Within a context, descriptors are executed and completed strictly in ring order.
+
+Completion
+~~~~~~~~~~
+
+Every descriptor gets exactly one completion record, an 8-byte write into the last 8 bytes of its own slot (offset 120).
+The events for descriptor i happen in this order:
+
+1. Every data write of the descriptor has received its write response.
+2. The record is written.
+3. When the record's write response arrives, CONSUMER becomes i+1.
+4. If the descriptor has the IRQ flag, the context's IRQ_STATUS bit is set, in the same cycle as the consumer index update or later.
+
+A record is never written before the records of earlier descriptors of its context have received their write responses.
+Records of different contexts are not ordered.
+
+Record format
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [7:0]
+     - Status code.
+   * - [8]
+     - DEADLINE_MISS: the descriptor completed after its context's absolute deadline.
+   * - [15:9]
+     - Zero.
+   * - [31:16]
+     - Descriptor index i.
+   * - [63:32]
+     - Bits [31:0] of the time base when the record was issued.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - OK
+     - Executed.
+   * - 1
+     - DECODE_ERROR
+     - A field is out of range or unsupported (see `Descriptor checks`_). No data was read or written.
+   * - 2
+     - DMA_ERROR
+     - A read or write of the descriptor got SLVERR or DECERR. Output memory may be partly written.
+   * - 3
+     - BUDGET_ABORT
+     - Reserved for overrun abort.
+   * - 4
+     - SW_ABORT
+     - Reserved for software abort.
+   * - 5
+     - SKIPPED
+     - An earlier descriptor of the same job failed, so this one was not executed.
+
+Descriptors
+-----------
+
+A descriptor is 128 bytes, read as 32 little-endian 32-bit words.
+Words 21 to 29 are reserved and should be zero. Words 30 and 31 hold the completion record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [7:0]
+     - Type: 0 NOP, 1 GEMM, 2 SEM_SIGNAL, 3 SEM_WAIT.
+   * - 0
+     - [15:8]
+     - Flags: [8] END_OF_JOB, [9] IRQ, [10] FENCE.
+   * - 0
+     - [17:16]
+     - A format: 0 INT8, 1 INT4, 2 E4M3, 3 E5M2.
+   * - 0
+     - [21:20]
+     - B format, same encoding.
+   * - 0
+     - [26:24]
+     - Output format: 0 INT8, 1 INT32, 2 FP32, 3 E4M3, 4 E5M2.
+   * - 0
+     - [29:28]
+     - Shape: 0 full (32x32), 1 half (16x32), 2 quarter (16x16).
+   * - 0
+     - [30]
+     - TRANS_A: 0 means A is stored M x K (row m at A + m ASTRIDE), 1 means K x M (row k at A + k ASTRIDE).
+   * - 0
+     - [31]
+     - TRANS_B: 0 means B is stored K x N (row k at B + k BSTRIDE), 1 means N x K (row n at B + n BSTRIDE).
+   * - 1
+     - [15:0], [31:16]
+     - M, N.
+   * - 2
+     - [15:0], [31:16]
+     - K, Kc (K chunk in elements, 0 means K).
+   * - 3
+     - [7:0], [15:8]
+     - Mb, Nb: block size in output tiles.
+   * - 3
+     - [16], [17], [18], [19]
+     - RELU, BIAS_EN, SCALE_EN, CLAMP_EN.
+   * - 4, 5
+     -
+     - Clamp minimum and maximum, signed 32-bit.
+   * - 6, 7, 8
+     -
+     - A address [31:0], [39:32], A row stride in bytes.
+   * - 9, 10, 11
+     -
+     - B address, B row stride.
+   * - 12, 13, 14
+     -
+     - C address, C row stride.
+   * - 15, 16
+     -
+     - Bias vector address.
+   * - 17, 18
+     -
+     - Scale vector address.
+   * - 19
+     - [7:0]
+     - Semaphore index (SEM_SIGNAL, SEM_WAIT).
+   * - 20
+     -
+     - Semaphore target (SEM_WAIT).
+
+A job is the run of descriptors of a context up to and including one with END_OF_JOB.
+
+GEMM
+~~~~
+
+A GEMM computes C = A x B, where A is M x K, B is K x N and C is M x N, followed by post-processing.
+Addresses and strides are arbitrary bytes.
+C is written row by row, row m at C + m CSTRIDE, with 1 byte per element for INT8 output and 4 bytes (little-endian) for INT32.
+Bytes of memory outside the M x N elements of C are never written.
+
+In integer modes, with products and sums taken modulo 2^32 as signed 32-bit values:
+
+* acc(m, n) = sum over k of A(m, k) B(k, n), wrapping modulo 2^32.
+* x1 = acc + bias(n) when BIAS_EN, wrapping modulo 2^32, else acc.
+  bias(n) is a signed 32-bit little-endian word at BIAS + 4n.
+* x2 = round_shift(x1 mult(n), shift(n)) when SCALE_EN, else x1.
+  The scale vector holds a 32-bit word per column at SCALE + 4n, with the signed multiplier mult(n) in bits [15:0] and shift(n) in bits [20:16].
+  The product is exact, and round_shift(p, s) is p for s = 0 and floor((p + 2^(s-1)) / 2^s) otherwise, so ties round toward positive infinity.
+* x3 = max(x2, 0) when RELU, else x2.
+* x4 = min(max(x3, CLAMP_MIN), CLAMP_MAX) when CLAMP_EN, else x3.
+* The output is x4 saturated to the output format, [-128, 127] for INT8 and [-2^31, 2^31-1] for INT32.
+
+The bias and scale vectors are read for every column n below N when enabled, and never otherwise.
+
+Descriptor checks
+~~~~~~~~~~~~~~~~~
+
+A descriptor is retired with DECODE_ERROR, and nothing else is done for it, when any of these holds:
+
+* the type is above 3;
+* a GEMM has M, N or K equal to 0, or Mb or Nb equal to 0;
+* a GEMM uses a mode that this release does not execute: A and B formats other than INT8, an output format other than INT8 or INT32, a shape other than full, or 0 < Kc < K;
+* the GEMM's buffers do not fit in the context's window (see `Scratchpad window`_), or the window does not lie within a half of the scratchpad (first line plus number of lines above 8192);
+* a SEM_SIGNAL or SEM_WAIT names a semaphore at or above NUM_SEM.
+
+Scratchpad window
+~~~~~~~~~~~~~~~~~
+
+Each GEMM keeps its operand panels and staged outputs in its context's window of the scratchpad.
+Software chooses Mb and Nb so that the buffers fit, and the engine checks this before any transfer.
+With TM = TN = 32 for the full shape, Kl = ceil(Kc_eff / 32) where Kc_eff is K when Kc is 0 or at least K, and ob the output bytes per element:
+
+* the window must hold 2 Mb TM Kl + 2 Mb TM ceil(Nb TN ob / 32) + 2 ceil(Nb TN 4 / 32) lines (A double buffer, output double buffer, bias and scale), and
+* Nb TN Kl lines (the B panel).
+
+Windows of different contexts may overlap only while those contexts never run in an interleaved way.
+This release runs each GEMM descriptor to its end once started, so overlapping windows are safe in it.
+
+NOP
+~~~
+
+A NOP does nothing and completes with OK in order.
+
+Semaphores
+~~~~~~~~~~
+
+There are NUM_SEM semaphores, each a 32-bit counter that software can read and write at SEM[s].
+A SEM_SIGNAL waits until every earlier descriptor of its context has its record written, then adds one to its counter and completes with OK.
+A SEM_WAIT completes with OK once its counter has reached the target, that is when (counter - target) mod 2^32 is below 2^31.
+Until then its context is blocked and not ready, and later descriptors of the context wait behind it.
+A SEM_SIGNAL that is retired as SKIPPED still adds one to its counter, in order, so a waiter on another context is never left blocked by a failed job.
+The failure is visible in the producer's records.
+
+Errors
+------
+
+When a descriptor fails with DECODE_ERROR or DMA_ERROR, the remaining descriptors of its job (up to and including the next END_OF_JOB) are retired as SKIPPED without execution, each with its own record.
+The context's next job then runs normally.
+A DMA error also sets ERR_STATUS[2], and a decode error ERR_STATUS[3].
+
+Scheduling
+----------
+
+The scheduler keeps a ready set of contexts. A context is ready when it is enabled, has pending descriptors and is not running.
+Under the discipline in force, the best ready context is the one with the lowest key, and among equal keys the lowest context number.
+The key is PRIORITY under fixed priority, PERIOD under rate monotonic, and the absolute deadline under earliest deadline first.
+The absolute deadline of an aperiodic context's job is the time base value when the job's first descriptor became pending, plus DEADLINE.
+Times compare wrap-safe over 48 bits: a is before b when (a - b) mod 2^48 is at or above 2^47.
+The comparison is correct while all live times lie within 2^47 ticks of one another.
+
+A doorbell that makes a context ready gives a decision on the trace port within 4 cycles of the W handshake of the doorbell write, however many doorbells arrive together.
+When the array is idle and CTRL.ENABLE is set, the best ready context is dispatched once its next descriptor has been fetched and decoded.
+In this release a started GEMM runs to its end; a better context is dispatched after it.
+
+Scratchpad and array are not visible at the ports.
+
+Reset
+-----
+
+There is one reset. Asserting ``rst_n`` clears all registers, indices, queues and the time base, and ends all activity.
+An AXI4 transaction that is open at reset is abandoned, so the memory system must be reset with the engine.
+Quadrants are powered down after reset, and ``pwr_req`` is low.
+The first AXI4-Lite handshake can be taken in the third cycle after ``rst_n`` rises.
+
+Concurrent requests on one resource
+-----------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Two doorbell writes to one context
+     - The later value is the producer index. Descriptors between the consumer index and it are pending. No descriptor is fetched twice or lost, provided software only moves the producer index forward.
+   * - A doorbell during that context's completion
+     - The completion advances CONSUMER, and the doorbell moves the producer index. Both take effect, in either order.
+   * - A read of CONSUMER during a completion
+     - Returns the value before or after the update. The record of descriptor i is in memory before CONSUMER reads above i.
+   * - A write of PRIORITY, PERIOD or DEADLINE racing a dispatch
+     - The dispatch uses the old or the new value. The next decision uses the new value.
+   * - A write of DISCIPLINE while a context runs
+     - Takes effect at the next decision. The running descriptor is not stopped.
+   * - A write of IRQ_STATUS clearing a bit in the cycle it is set
+     - The bit stays set.
+   * - A write of ERR_STATUS clearing a bit in the cycle it is set
+     - The bit stays set.
+   * - A write of TIME_LO while deadlines are held
+     - Held deadlines keep their values. Keys are compared against the new time.
+   * - A write of SEM[s] in the cycle a SEM_SIGNAL increments s
+     - The software write wins and the increment is lost. Software should only write a semaphore that no pending descriptor uses.
+   * - A completion record and a data write of another context to one address
+     - Software's duty to avoid. The order at the memory is free.
+   * - An AXI4-Lite read and write arriving together
+     - The read is served first.

@@ -1,0 +1,115 @@
+Marinette-MXU microarchitecture
+===============================
+
+The engine is built from ten units around a shared package, ``mar_pkg``.
+Software rings a doorbell in ``mar_regs``, ``mar_cmd`` fetches and decodes the context's descriptors through ``mar_dma``, ``mar_sched`` picks the context to run, and ``mar_seq`` walks the GEMM as a loop nest of output tiles.
+For each tile, ``mar_seq`` loads operand strips into ``mar_spad`` through ``mar_dma``, hands a tile command to ``mar_feed``, which streams skewed operands into ``mar_array``, and a post command to ``mar_post``, which takes the drained rows, post-processes them and writes them back to the scratchpad.
+``mar_seq`` then stores each finished output block through ``mar_dma`` and reports the descriptor done to ``mar_cmd``, which writes the completion record.
+``mar_pwr`` sequences the quadrant power switches and the Q-channel.
+
+::
+
+   AXI4-Lite --> mar_regs <----> mar_sched <----> mar_cmd <-----------+
+                 context table   ready queues     rings, decode,      |
+                 doorbells, irq                   records             |
+                                      |                               |
+                                      v                               |
+                                   mar_seq -- load/store cmds --> mar_dma <--> AXI4 256-bit
+                                  tile loops        |                 |
+                                      | tile cmds   |                 | fill/store lines
+                                      v             v                 v
+                 mar_pwr --------> mar_feed <---- mar_spad <------> mar_post
+                 Q-channel,           |                               ^
+                 quadrant switches    v                               |
+                                   mar_array (Q0 Q1 / Q2 Q3) -- drain rows
+
+Every module takes ``parameter mar_cfg_t CFG``.
+Request and response structs are type parameters of the modules that carry them.
+RAMs, clock gates and synchronizers are used only through ``mar_ram_sp``, ``mar_ram_1r1w``, ``mar_clock_gate``, ``mar_sync`` and ``mar_reset_sync``.
+
+Internal interfaces
+-------------------
+
+Handshakes
+~~~~~~~~~~
+
+Ports named ``*_valid`` with a matching ``*_ready`` follow the AXI rule.
+A transfer happens in a cycle where both are high, valid never drops before the transfer, and the payload is stable while valid is high.
+Ports named ``*_valid`` with no ready are single-cycle events that the receiver must always take.
+These are ``done_valid`` of every unit, ``dma_done_valid``, ``desc_beat_valid``, ``doorbell_valid``, ``drain_done`` and ``retire_valid``.
+
+Scratchpad ports
+~~~~~~~~~~~~~~~~
+
+``mar_spad`` has eight requestors (``mar_spad_port_e``): feed A0, A1, B0, B1, DMA fill, DMA store read, post read and post write.
+Each has ``req_valid``/``req_ready`` and a ``mar_spad_req_t`` (write enable, line address, 256-bit write data).
+Every write is a whole line.
+The read data of a request accepted in cycle t is on ``rsp`` with ``rsp_valid`` in cycle t + ``SPAD_RD_LAT`` (2).
+A port's responses come back in the order of its requests.
+Requests to one line are served in the order they are accepted, so a read accepted after a write returns the written data.
+Line addresses are ``mar_spad_addr_t``: a half select and a 13-bit line within the half.
+Operand A buffers sit in the lower half and operand B buffers in the upper half.
+
+DMA commands
+~~~~~~~~~~~~
+
+``mar_dma`` takes ``mar_dma_cmd_t`` on two ports: ``hi`` from ``mar_cmd`` (descriptor reads and records) and ``lo`` from ``mar_seq`` (loads and stores).
+The ``hi`` port wins every issue slot it asks for.
+Each command reports once on its port's ``done`` with its tag and an error bit, after every one of its AXI responses is in.
+Commands on one port may complete out of order.
+
+* ``DMA_LOAD`` copies ``rows`` rows of ``row_bytes`` bytes from ``ext_addr + r * ext_stride`` into the scratchpad.
+  Row r starts at byte 0 of line ``spad_addr.line + r * spad_stride`` and continues on the following lines, and its last line is zero-padded.
+  Done is reported after every line write has been accepted by the scratchpad.
+* ``DMA_STORE`` is the reverse: row r is taken from the first ``row_bytes`` bytes of the lines starting at ``spad_addr.line + r * spad_stride`` and written with byte strobes to ``ext_addr + r * ext_stride``.
+  Done is reported after every write response.
+* ``DMA_DESC`` reads 128 bytes at a 128-byte aligned ``ext_addr`` and returns them as four ``desc_beat`` events (beats 0 to 3, in order) with the command's tag, then reports done.
+* ``DMA_RECORD`` writes the 8 bytes of ``imm`` at an 8-byte aligned ``ext_addr`` and reports done after the write response.
+
+On SLVERR or DECERR the command issues no further bursts, drops the rest of its read data, sends any W beats owed with zero strobes, and reports done with the error bit once every response is in.
+
+Tile commands
+~~~~~~~~~~~~~
+
+``mar_seq`` sends one ``mar_tile_cmd_t`` to ``mar_feed`` and one ``mar_post_cmd_t`` to ``mar_post`` per output tile, in the same order.
+The tile's operand element A(i, k), for row i below ``m_valid`` and k below ``k_len``, is read from:
+
+* line ``a_base.line + i * a_row_lines + k / 32``, byte ``k mod 32``, when ``a_kmajor`` is set (rows K-contiguous, through the transposer);
+* line ``a_base.line + k``, byte i, otherwise.
+
+B(k, j) is read the same way from ``b_base`` with j and ``n_valid``.
+Rows at or above ``m_valid`` and columns at or above ``n_valid`` are fed as zero operands.
+``mar_feed`` reports ``done`` with the tile's tag once every line read of the tile has been accepted, and ``mar_seq`` may then reuse the strips that the tile's ``a_release`` and ``b_release`` bits name.
+
+Array edges
+~~~~~~~~~~~
+
+A k-step enters row 0 and column 0 in cycle t.
+Row i of A receives A(i, k) in cycle t + i with ``a_valid[i]``, and column j of B receives B(k, j) in cycle t + j with ``b_valid[j]``.
+``a_first[i]`` marks k = 0 and ``a_last[i]`` marks the tile's last k. A one-step tile has both.
+Each edge element is a ``mar_operand_t`` with a zero flag.
+``mode`` changes only while the array is empty.
+
+A tile accumulates into one of the two accumulators of every cell, alternating tile by tile.
+``mar_feed`` holds two accumulator credits. The first k-step of a tile takes one, and every ``drain_done`` returns one.
+
+Drain
+~~~~~
+
+Once every cell has its final sum, the tile leaves the top edge one row per cycle, row 0 first, on ``drain_valid``/``drain_ready`` with the 32 sums of the row in ``drain_data``, the row number in ``drain_row`` and ``drain_last`` on row 31.
+All 32 rows are drained whatever ``m_valid`` is. ``drain_done`` pulses when the accumulator is free again.
+
+Post commands
+~~~~~~~~~~~~~
+
+For each tile, ``mar_post`` takes the next ``mar_post_cmd_t`` and 32 drain rows.
+If ``lane_load`` is set, it first reads the tile's 32 bias words from the four lines at ``bias_base`` and 32 scale words from the four lines at ``scale_base`` (word j at byte 4j of the four lines).
+Row r below ``m_valid`` is written to line ``out_base.line + r * out_row_lines``, one line for INT8 and four consecutive lines for INT32, with columns at or above ``n_valid`` written as zero.
+``done`` pulses with the tag after the tile's last write has been accepted.
+
+Jobs
+~~~~
+
+``mar_cmd`` hands a decoded ``mar_gemm_t`` to ``mar_seq`` on ``job``.
+``mar_seq`` reports ``done`` with OK or DMA_ERROR once every store of the job has its write response.
+``mar_sched`` dispatches a context to ``mar_cmd`` only while ``seq_idle`` is high, and ``mar_cmd`` then passes that context's head descriptor to ``mar_seq``.
