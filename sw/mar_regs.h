@@ -1,0 +1,154 @@
+#ifndef MAR_REGS_H
+#define MAR_REGS_H
+
+#include <stdint.h>
+
+/* global registers */
+#define MAR_REG_ID             0x000u
+#define MAR_REG_CONFIG         0x004u
+#define MAR_REG_CTRL           0x008u
+#define MAR_REG_DISCIPLINE     0x00cu
+#define MAR_REG_PRESCALER      0x010u
+#define MAR_REG_TIME_LO        0x014u
+#define MAR_REG_TIME_HI        0x018u
+#define MAR_REG_STATUS         0x01cu
+#define MAR_REG_IRQ_STATUS     0x020u
+#define MAR_REG_IRQ_ENABLE     0x024u
+#define MAR_REG_ERR_STATUS     0x028u
+#define MAR_REG_ERR_ENABLE     0x02cu
+#define MAR_REG_PERF_BUSY_LO   0x040u
+#define MAR_REG_PERF_BUSY_HI   0x044u
+#define MAR_REG_PERF_MAC_LO    0x048u
+#define MAR_REG_PERF_MAC_HI    0x04cu
+#define MAR_REG_SEM(s)         (0x100u + 4u * (uint32_t)(s))
+
+#define MAR_ID_VALUE           0x4d415231u
+
+#define MAR_CONFIG_DIM(v)      ((v) & 0xffu)
+#define MAR_CONFIG_CTX(v)      (((v) >> 8) & 0xffu)
+#define MAR_CONFIG_SEM(v)      (((v) >> 16) & 0xffu)
+
+#define MAR_CTRL_ENABLE        (1u << 0)
+
+#define MAR_DISC_FP            0u
+#define MAR_DISC_RM            1u
+#define MAR_DISC_EDF           2u
+
+#define MAR_STATUS_BUSY        (1u << 0)
+#define MAR_STATUS_QSTOPPED    (1u << 1)
+
+#define MAR_ERR_BUDGET_OVERRUN (1u << 0)
+#define MAR_ERR_DEADLINE       (1u << 1)
+#define MAR_ERR_DMA            (1u << 2)
+#define MAR_ERR_DECODE         (1u << 3)
+
+/* context registers */
+#define MAR_CTX_BASE           0x800u
+#define MAR_CTX_STRIDE         0x40u
+#define MAR_CTX(c, off)        (MAR_CTX_BASE + MAR_CTX_STRIDE * (uint32_t)(c) + (off))
+
+#define MAR_CTX_RING_BASE_LO   0x00u
+#define MAR_CTX_RING_BASE_HI   0x04u
+#define MAR_CTX_RING_SIZE      0x08u
+#define MAR_CTX_DOORBELL       0x0cu
+#define MAR_CTX_CONSUMER       0x10u
+#define MAR_CTX_PRIORITY       0x14u
+#define MAR_CTX_PERIOD         0x18u
+#define MAR_CTX_DEADLINE       0x1cu
+#define MAR_CTX_BUDGET         0x20u
+#define MAR_CTX_WINDOW         0x24u
+#define MAR_CTX_CONTROL        0x28u
+#define MAR_CTX_STATUS         0x2cu
+#define MAR_CTX_RESUME         0x30u
+
+#define MAR_WINDOW(base, lines) (((uint32_t)(base) & 0x1fffu) | (((uint32_t)(lines) & 0x3fffu) << 16))
+
+#define MAR_CTX_CONTROL_ENABLE        (1u << 0)
+#define MAR_CTX_CONTROL_PERIODIC      (1u << 1)
+#define MAR_CTX_CONTROL_OVERRUN_ABORT (1u << 2)
+
+#define MAR_CTX_STATUS_RUNNING        (1u << 0)
+#define MAR_CTX_STATUS_READY          (1u << 1)
+#define MAR_CTX_STATUS_LAST(v)        (((v) >> 8) & 0xffu)
+
+#define MAR_CTX_RESUME_VALID          (1u << 31)
+
+/* descriptors: 128 bytes, 32 little-endian words */
+#define MAR_DESC_BYTES         128u
+#define MAR_DESC_WORDS         32u
+#define MAR_RECORD_OFFSET      120u
+
+#define MAR_DESC_NOP           0u
+#define MAR_DESC_GEMM          1u
+#define MAR_DESC_SEM_SIGNAL    2u
+#define MAR_DESC_SEM_WAIT      3u
+
+#define MAR_FLAG_END_OF_JOB    (1u << 0)
+#define MAR_FLAG_IRQ           (1u << 1)
+#define MAR_FLAG_FENCE         (1u << 2)
+
+#define MAR_FMT_INT8           0u
+#define MAR_FMT_INT4           1u
+#define MAR_FMT_E4M3           2u
+#define MAR_FMT_E5M2           3u
+
+#define MAR_OUT_INT8           0u
+#define MAR_OUT_INT32          1u
+#define MAR_OUT_FP32           2u
+#define MAR_OUT_E4M3           3u
+#define MAR_OUT_E5M2           4u
+
+#define MAR_SHAPE_FULL         0u
+#define MAR_SHAPE_HALF         1u
+#define MAR_SHAPE_QUARTER      2u
+
+/* word 0 */
+#define MAR_DW0(type, flags, fmt_a, fmt_b, fmt_out, shape, trans_a, trans_b) \
+  (((uint32_t)(type) & 0xffu) | (((uint32_t)(flags) & 0xffu) << 8) |         \
+   (((uint32_t)(fmt_a) & 0x3u) << 16) | (((uint32_t)(fmt_b) & 0x3u) << 20) | \
+   (((uint32_t)(fmt_out) & 0x7u) << 24) | (((uint32_t)(shape) & 0x3u) << 28) | \
+   (((uint32_t)(trans_a) & 0x1u) << 30) | (((uint32_t)(trans_b) & 0x1u) << 31))
+
+/* word 3 */
+#define MAR_DW3_RELU           (1u << 16)
+#define MAR_DW3_BIAS_EN        (1u << 17)
+#define MAR_DW3_SCALE_EN       (1u << 18)
+#define MAR_DW3_CLAMP_EN       (1u << 19)
+#define MAR_DW3(mb, nb, opts)  (((uint32_t)(mb) & 0xffu) | (((uint32_t)(nb) & 0xffu) << 8) | (opts))
+
+#define MAR_DW_CTRL            0u
+#define MAR_DW_MN              1u
+#define MAR_DW_K               2u
+#define MAR_DW_BLOCK           3u
+#define MAR_DW_CLAMP_MIN       4u
+#define MAR_DW_CLAMP_MAX       5u
+#define MAR_DW_A_LO            6u
+#define MAR_DW_A_HI            7u
+#define MAR_DW_A_STRIDE        8u
+#define MAR_DW_B_LO            9u
+#define MAR_DW_B_HI            10u
+#define MAR_DW_B_STRIDE        11u
+#define MAR_DW_C_LO            12u
+#define MAR_DW_C_HI            13u
+#define MAR_DW_C_STRIDE        14u
+#define MAR_DW_BIAS_LO         15u
+#define MAR_DW_BIAS_HI         16u
+#define MAR_DW_SCALE_LO        17u
+#define MAR_DW_SCALE_HI        18u
+#define MAR_DW_SEM             19u
+#define MAR_DW_SEM_TARGET      20u
+
+/* completion record: 8 bytes at MAR_RECORD_OFFSET of the slot */
+#define MAR_ST_OK              0u
+#define MAR_ST_DECODE_ERROR    1u
+#define MAR_ST_DMA_ERROR       2u
+#define MAR_ST_BUDGET_ABORT    3u
+#define MAR_ST_SW_ABORT        4u
+#define MAR_ST_SKIPPED         5u
+
+#define MAR_REC_STATUS(r)        ((uint32_t)(r) & 0xffu)
+#define MAR_REC_DEADLINE_MISS(r) (((uint32_t)(r) >> 8) & 0x1u)
+#define MAR_REC_INDEX(r)         (((uint32_t)(r) >> 16) & 0xffffu)
+#define MAR_REC_TIME(r)          ((uint32_t)((uint64_t)(r) >> 32))
+
+#endif
