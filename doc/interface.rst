@@ -145,7 +145,7 @@ Global registers
    * - 0x01c
      - STATUS
      - RO
-     - [0] busy (a descriptor is running, being fetched, or its record is being written), [1] Q-channel stopped.
+     - [0] busy (a descriptor is running, being fetched, or its record is being written).
    * - 0x020
      - IRQ_STATUS
      - W1C

@@ -2,3 +2,7 @@
 // the clock gate model holds its enable in a latch while the clock is low
 lint_off -rule LATCH -file "*/mar_clock_gate.sv"
 lint_off -rule COMBDLY -file "*/mar_clock_gate.sv"
+// the package carries constants for every unit, and no single build uses them all
+lint_off -rule UNUSEDPARAM -file "*/mar_pkg.sv"
+// assertions read the asynchronous reset in their disable clause
+lint_off -rule SYNCASYNCNET

@@ -542,7 +542,10 @@ package mar_pkg;
   endfunction
 
   // layout rule: lower half holds A0, A1, OUT0, OUT1, BIAS, SCALE; upper half holds the B panel
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the rule reads only the sizing fields of the job
   function automatic mar_layout_t mar_gemm_layout(input mar_gemm_t g, input int unsigned dim);
+  /* verilator lint_on UNUSEDSIGNAL */
     mar_layout_t l;
     logic [31:0] kc_eff;
     logic [31:0] kc_lines;

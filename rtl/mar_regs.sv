@@ -8,8 +8,8 @@ module mar_regs
     localparam int unsigned NumSem = CFG.NUM_SEM,
     localparam int unsigned IrqGroups = (CFG.NUM_CTX + 7) / 8
 ) (
-    input  logic clk,
-    input  logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // AXI4-Lite slave
     input  axil_req_t s_axil_req,
@@ -19,9 +19,9 @@ module mar_regs
     output logic      axil_valid_any,
 
     // context table
-    output mar_ctx_cfg_t                  ctx_cfg  [NumCtx],
-    output logic         [RING_IDX_W-1:0] prod_idx [NumCtx],
-    input  logic         [RING_IDX_W-1:0] cons_idx [NumCtx],
+    output mar_ctx_cfg_t                  ctx_cfg        [NumCtx],
+    output logic         [RING_IDX_W-1:0] prod_idx       [NumCtx],
+    input  logic         [RING_IDX_W-1:0] cons_idx       [NumCtx],
     output logic                          doorbell_valid,
     output logic         [  CTX_ID_W-1:0] doorbell_ctx,
     input  logic                          resume_wr_valid,
@@ -56,5 +56,455 @@ module mar_regs
     output logic [IrqGroups-1:0] irq,
     output logic                 irq_err
 );
+
+  localparam int unsigned WordW = AXIL_ADDR_W - 2;
+  localparam int unsigned PerfW = 64;
+
+  typedef enum logic [2:0] {
+    S_IDLE,
+    S_WRITE,
+    S_BRESP,
+    S_READ,
+    S_RRESP
+  } state_e;
+
+  typedef struct packed {
+    logic                  ctx_hit;
+    logic [CTX_ID_W-1:0]   ctx;
+    logic [5:0]            offset;
+    logic                  mapped;
+    logic                  writable;
+  } decode_t;
+
+  // address decode
+  function automatic decode_t decode(logic [WordW-1:0] word);
+    decode_t d;
+    logic [5:0] offset;
+    logic [CTX_ID_W-1:0] ctx;
+    logic [AXIL_ADDR_W-1:0] word_addr;
+    word_addr = {word, 2'b00};
+    offset = word_addr[5:0];
+    ctx = word_addr[6+:CTX_ID_W];
+    d = '0;
+    d.offset = offset;
+    d.ctx = ctx;
+    if (word_addr[AXIL_ADDR_W-1]) begin
+      d.ctx_hit = 32'(ctx) < NumCtx;
+      d.mapped = d.ctx_hit && (offset <= CTX_RESUME);
+      d.writable = d.mapped && !(offset inside {CTX_CONSUMER, CTX_STATUS, CTX_RESUME});
+    end else if (word_addr >= REG_SEM_BASE
+        && word_addr < REG_SEM_BASE + AXIL_ADDR_W'(4 * NumSem)) begin
+      d.mapped = 1'b1;
+      d.writable = 1'b1;
+    end else begin
+      case (word_addr)
+        REG_ID, REG_CONFIG, REG_STATUS, REG_PERF_BUSY_LO, REG_PERF_BUSY_HI, REG_PERF_MAC_LO,
+            REG_PERF_MAC_HI: begin
+          d.mapped = 1'b1;
+        end
+        REG_CTRL, REG_DISCIPLINE, REG_PRESCALER, REG_TIME_LO, REG_TIME_HI, REG_IRQ_STATUS,
+            REG_IRQ_ENABLE, REG_ERR_STATUS, REG_ERR_ENABLE: begin
+          d.mapped = 1'b1;
+          d.writable = 1'b1;
+        end
+        default: ;
+      endcase
+    end
+    return d;
+  endfunction
+
+  state_e                   state_q;
+  logic                     open_q;
+  logic                     aw_have_q;
+  logic                     w_have_q;
+  logic [AXIL_ADDR_W-1:0]   aw_addr_q;
+  logic [AXIL_DATA_W-1:0]   w_data_q;
+  logic [AXIL_ADDR_W-1:0]   ar_addr_q;
+  logic                     b_err_q;
+  logic                     r_err_q;
+  logic [AXIL_DATA_W-1:0]   r_data_q;
+
+  logic                     aw_ready;
+  logic                     w_ready;
+  logic                     ar_ready;
+  logic                     aw_take;
+  logic                     w_take;
+  logic                     ar_take;
+  logic                     wr_fire;
+  logic [AXIL_ADDR_W-1:0]   wr_addr;
+  logic [AXIL_DATA_W-1:0]   wr_data;
+  decode_t                  wr_dec;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the read path has no use for the writable flag
+  decode_t                  rd_dec;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mar_ctx_cfg_t             cfg_q        [NumCtx];
+  logic [RING_IDX_W-1:0]    prod_q       [NumCtx];
+  mar_resume_t              resume_q     [NumCtx];
+  logic                     enable_q;
+  mar_disc_e                discipline_q;
+  logic [15:0]              prescaler_q;
+  logic [15:0]              time_hi_stage_q;
+  logic [15:0]              time_hi_latch_q;
+  logic [NumCtx-1:0]        irq_status_q;
+  logic [NumCtx-1:0]        irq_enable_q;
+  logic [ERR_CAUSES-1:0]    err_status_q;
+  logic [ERR_CAUSES-1:0]    err_enable_q;
+  logic [PerfW-1:0]         perf_busy_q;
+  logic [PerfW-1:0]         perf_mac_q;
+  logic [31:0]              perf_hi_latch_q;
+  logic                     doorbell_q;
+  logic [CTX_ID_W-1:0]      doorbell_ctx_q;
+  logic                     time_wr_q;
+  logic [MAX_TIME_W-1:0]    time_wr_value_q;
+  logic                     sem_wr_q;
+  logic [SEM_ID_W-1:0]      sem_wr_idx_q;
+  logic [31:0]              sem_wr_value_q;
+  logic [IrqGroups-1:0]     irq_q;
+  logic                     irq_err_q;
+
+  // handshakes
+  always_comb begin
+    aw_ready = 1'b0;
+    w_ready  = 1'b0;
+    ar_ready = 1'b0;
+    if (open_q) begin
+      case (state_q)
+        S_IDLE: begin
+          if (!axil_hold) begin
+            ar_ready = 1'b1;
+            aw_ready = !s_axil_req.ar_valid;
+            w_ready  = !s_axil_req.ar_valid;
+          end
+        end
+        S_WRITE: begin
+          aw_ready = !aw_have_q;
+          w_ready  = !w_have_q;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  assign aw_take = s_axil_req.aw_valid && aw_ready;
+  assign w_take  = s_axil_req.w_valid && w_ready;
+  assign ar_take = s_axil_req.ar_valid && ar_ready;
+  assign wr_fire = (aw_have_q || aw_take) && (w_have_q || w_take);
+  assign wr_addr = aw_have_q ? aw_addr_q : s_axil_req.aw.addr;
+  assign wr_data = w_have_q ? w_data_q : s_axil_req.w.data;
+  assign wr_dec  = decode(wr_addr[AXIL_ADDR_W-1:2]);
+  assign rd_dec  = decode(ar_addr_q[AXIL_ADDR_W-1:2]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q   <= S_IDLE;
+      open_q    <= 1'b0;
+      aw_have_q <= 1'b0;
+      w_have_q  <= 1'b0;
+      b_err_q   <= 1'b0;
+      r_err_q   <= 1'b0;
+    end else begin
+      open_q <= 1'b1;
+      case (state_q)
+        S_IDLE, S_WRITE: begin
+          if (ar_take) begin
+            state_q <= S_READ;
+          end else if (wr_fire) begin
+            state_q   <= S_BRESP;
+            aw_have_q <= 1'b0;
+            w_have_q  <= 1'b0;
+            b_err_q   <= !wr_dec.mapped;
+          end else if (aw_take || w_take) begin
+            state_q   <= S_WRITE;
+            aw_have_q <= aw_have_q || aw_take;
+            w_have_q  <= w_have_q || w_take;
+          end
+        end
+        S_BRESP: begin
+          if (s_axil_req.b_ready) state_q <= S_IDLE;
+        end
+        S_READ: begin
+          state_q <= S_RRESP;
+          r_err_q <= !rd_dec.mapped;
+        end
+        S_RRESP: begin
+          if (s_axil_req.r_ready) state_q <= S_IDLE;
+        end
+        default: state_q <= S_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_take) aw_addr_q <= s_axil_req.aw.addr;
+    if (w_take) w_data_q <= s_axil_req.w.data;
+    if (ar_take) ar_addr_q <= s_axil_req.ar.addr;
+  end
+
+  always_comb begin
+    s_axil_rsp          = '0;
+    s_axil_rsp.aw_ready = aw_ready;
+    s_axil_rsp.w_ready  = w_ready;
+    s_axil_rsp.ar_ready = ar_ready;
+    s_axil_rsp.b_valid  = (state_q == S_BRESP);
+    s_axil_rsp.b_resp   = b_err_q ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+    s_axil_rsp.r_valid  = (state_q == S_RRESP);
+    s_axil_rsp.r.resp   = r_err_q ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+    s_axil_rsp.r.data   = r_data_q;
+  end
+
+  assign axil_busy      = (state_q != S_IDLE);
+  assign axil_valid_any = s_axil_req.aw_valid || s_axil_req.w_valid || s_axil_req.ar_valid;
+
+  // register writes
+  logic glob_we;
+  logic ctx_we;
+  assign glob_we = wr_fire && wr_dec.writable && !wr_dec.ctx_hit;
+  assign ctx_we  = wr_fire && wr_dec.writable && wr_dec.ctx_hit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NumCtx; c++) begin
+        cfg_q[c]    <= '0;
+        prod_q[c]   <= '0;
+        resume_q[c] <= '0;
+      end
+      enable_q        <= 1'b0;
+      discipline_q    <= DISC_FP;
+      prescaler_q     <= '0;
+      time_hi_stage_q <= '0;
+      irq_enable_q    <= '0;
+      err_enable_q    <= '0;
+      doorbell_q      <= 1'b0;
+      doorbell_ctx_q  <= '0;
+      time_wr_q       <= 1'b0;
+      time_wr_value_q <= '0;
+      sem_wr_q        <= 1'b0;
+      sem_wr_idx_q    <= '0;
+      sem_wr_value_q  <= '0;
+    end else begin
+      doorbell_q <= 1'b0;
+      time_wr_q  <= 1'b0;
+      sem_wr_q   <= 1'b0;
+
+      if (ctx_we) begin
+        case (wr_dec.offset)
+          CTX_RING_BASE_LO: cfg_q[wr_dec.ctx].ring_base[31:7] <= wr_data[31:7];
+          CTX_RING_BASE_HI: cfg_q[wr_dec.ctx].ring_base[ADDR_W-1:32] <= wr_data[ADDR_W-33:0];
+          CTX_RING_SIZE: cfg_q[wr_dec.ctx].ring_log2 <= wr_data[RING_LOG2_W-1:0];
+          CTX_DOORBELL: begin
+            prod_q[wr_dec.ctx] <= wr_data[RING_IDX_W-1:0];
+            doorbell_q         <= 1'b1;
+            doorbell_ctx_q     <= wr_dec.ctx;
+          end
+          CTX_PRIORITY: cfg_q[wr_dec.ctx].prio <= wr_data[PRIO_W-1:0];
+          CTX_PERIOD: cfg_q[wr_dec.ctx].period <= wr_data;
+          CTX_DEADLINE: cfg_q[wr_dec.ctx].deadline <= wr_data;
+          CTX_BUDGET: cfg_q[wr_dec.ctx].budget <= wr_data;
+          CTX_WINDOW: begin
+            cfg_q[wr_dec.ctx].win_base  <= wr_data[SPAD_LINE_W-1:0];
+            cfg_q[wr_dec.ctx].win_lines <= wr_data[16+:SPAD_WIN_W];
+          end
+          CTX_CONTROL: begin
+            cfg_q[wr_dec.ctx].enable        <= wr_data[0];
+            cfg_q[wr_dec.ctx].periodic      <= wr_data[1];
+            cfg_q[wr_dec.ctx].overrun_abort <= wr_data[2];
+          end
+          default: ;
+        endcase
+      end
+
+      if (glob_we) begin
+        if (wr_addr >= REG_SEM_BASE && wr_addr[AXIL_ADDR_W-1] == 1'b0
+            && wr_addr < REG_SEM_BASE + AXIL_ADDR_W'(4 * NumSem)) begin
+          sem_wr_q       <= 1'b1;
+          sem_wr_idx_q   <= SEM_ID_W'(wr_addr[AXIL_ADDR_W-1:2] - REG_SEM_BASE[AXIL_ADDR_W-1:2]);
+          sem_wr_value_q <= wr_data;
+        end
+        case ({wr_addr[AXIL_ADDR_W-1:2], 2'b00})
+          REG_CTRL: enable_q <= wr_data[0];
+          REG_DISCIPLINE: discipline_q <= (wr_data[1:0] == 2'd3) ? DISC_FP : mar_disc_e'(wr_data[1:0]);
+          REG_PRESCALER: prescaler_q <= wr_data[15:0];
+          REG_TIME_HI: time_hi_stage_q <= wr_data[15:0];
+          REG_TIME_LO: begin
+            time_wr_q       <= 1'b1;
+            time_wr_value_q <= {time_hi_stage_q, wr_data};
+          end
+          REG_IRQ_ENABLE: irq_enable_q <= wr_data[NumCtx-1:0];
+          REG_ERR_ENABLE: err_enable_q <= wr_data[ERR_CAUSES-1:0];
+          default: ;
+        endcase
+      end
+
+      if (resume_wr_valid) resume_q[resume_wr_ctx] <= resume_wr;
+    end
+  end
+
+  // write-one-to-clear status, a set in the same cycle wins
+  logic [NumCtx-1:0] irq_clear;
+  logic [NumCtx-1:0] irq_set;
+  logic [ERR_CAUSES-1:0] err_clear;
+
+  always_comb begin
+    irq_clear = '0;
+    err_clear = '0;
+    if (glob_we && {wr_addr[AXIL_ADDR_W-1:2], 2'b00} == REG_IRQ_STATUS) begin
+      irq_clear = wr_data[NumCtx-1:0];
+    end
+    if (glob_we && {wr_addr[AXIL_ADDR_W-1:2], 2'b00} == REG_ERR_STATUS) begin
+      err_clear = wr_data[ERR_CAUSES-1:0];
+    end
+    irq_set = '0;
+    if (irq_set_valid) irq_set[irq_set_ctx] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q <= '0;
+      err_status_q <= '0;
+      irq_q        <= '0;
+      irq_err_q    <= 1'b0;
+    end else begin
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
+      err_status_q <= (err_status_q & ~err_clear) | err_set;
+      for (int g = 0; g < IrqGroups; g++) begin
+        irq_q[g] <= |((irq_status_q & irq_enable_q) >> (8 * g) & NumCtx'(8'hff));
+      end
+      irq_err_q <= |(err_status_q & err_enable_q);
+    end
+  end
+
+  // performance counters
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      perf_busy_q <= '0;
+      perf_mac_q  <= '0;
+    end else begin
+      if (engine_busy) perf_busy_q <= perf_busy_q + 1'b1;
+      if (mac_active) perf_mac_q <= perf_mac_q + 1'b1;
+    end
+  end
+
+  // read data
+  logic [AXIL_DATA_W-1:0] ctx_rdata;
+  logic [AXIL_DATA_W-1:0] glob_rdata;
+  mar_ctx_cfg_t           rd_cfg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the saved tile counter is not visible to software
+  mar_resume_t            rd_resume;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign rd_cfg    = cfg_q[rd_dec.ctx];
+  assign rd_resume = resume_q[rd_dec.ctx];
+
+  always_comb begin
+    ctx_rdata = '0;
+    case (rd_dec.offset)
+      CTX_RING_BASE_LO: ctx_rdata = rd_cfg.ring_base[31:0];
+      CTX_RING_BASE_HI: ctx_rdata = 32'(rd_cfg.ring_base[ADDR_W-1:32]);
+      CTX_RING_SIZE: ctx_rdata = 32'(rd_cfg.ring_log2);
+      CTX_DOORBELL: ctx_rdata = 32'(prod_q[rd_dec.ctx]);
+      CTX_CONSUMER: ctx_rdata = 32'(cons_idx[rd_dec.ctx]);
+      CTX_PRIORITY: ctx_rdata = 32'(rd_cfg.prio);
+      CTX_PERIOD: ctx_rdata = rd_cfg.period;
+      CTX_DEADLINE: ctx_rdata = rd_cfg.deadline;
+      CTX_BUDGET: ctx_rdata = rd_cfg.budget;
+      CTX_WINDOW: ctx_rdata = {2'b00, rd_cfg.win_lines, 3'b000, rd_cfg.win_base};
+      CTX_CONTROL: ctx_rdata = {29'b0, rd_cfg.overrun_abort, rd_cfg.periodic, rd_cfg.enable};
+      CTX_STATUS: begin
+        ctx_rdata = {
+          16'b0,
+          ctx_last_status[rd_dec.ctx],
+          6'b0,
+          ctx_ready[rd_dec.ctx],
+          ctx_running[rd_dec.ctx]
+        };
+      end
+      CTX_RESUME: ctx_rdata = {rd_resume.valid, 15'b0, rd_resume.desc_idx};
+      default: ;
+    endcase
+  end
+
+  logic [SEM_ID_W-1:0] sem_word;
+  assign sem_word = SEM_ID_W'(ar_addr_q[AXIL_ADDR_W-1:2] - REG_SEM_BASE[AXIL_ADDR_W-1:2]);
+
+  always_comb begin
+    glob_rdata = '0;
+    if (ar_addr_q >= REG_SEM_BASE && !ar_addr_q[AXIL_ADDR_W-1]
+        && ar_addr_q < REG_SEM_BASE + AXIL_ADDR_W'(4 * NumSem)) begin
+      glob_rdata = sem_value[sem_word];
+    end else begin
+      case ({ar_addr_q[AXIL_ADDR_W-1:2], 2'b00})
+        REG_ID: glob_rdata = MAR_ID_VALUE;
+        REG_CONFIG: glob_rdata = {8'b0, 8'(NumSem), 8'(NumCtx), 8'(CFG.ARRAY_DIM)};
+        REG_CTRL: glob_rdata = {31'b0, enable_q};
+        REG_DISCIPLINE: glob_rdata = {30'b0, discipline_q};
+        REG_PRESCALER: glob_rdata = {16'b0, prescaler_q};
+        REG_TIME_LO: glob_rdata = time_now[31:0];
+        REG_TIME_HI: glob_rdata = {16'b0, time_hi_latch_q};
+        REG_STATUS: glob_rdata = {31'b0, engine_busy};
+        REG_IRQ_STATUS: glob_rdata = 32'(irq_status_q);
+        REG_IRQ_ENABLE: glob_rdata = 32'(irq_enable_q);
+        REG_ERR_STATUS: glob_rdata = 32'(err_status_q);
+        REG_ERR_ENABLE: glob_rdata = 32'(err_enable_q);
+        REG_PERF_BUSY_LO: glob_rdata = perf_busy_q[31:0];
+        REG_PERF_BUSY_HI: glob_rdata = perf_hi_latch_q;
+        REG_PERF_MAC_LO: glob_rdata = perf_mac_q[31:0];
+        REG_PERF_MAC_HI: glob_rdata = perf_hi_latch_q;
+        default: ;
+      endcase
+    end
+  end
+
+  // low-half reads latch the high half for the following read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_hi_latch_q <= '0;
+      perf_hi_latch_q <= '0;
+    end else if (state_q == S_READ) begin
+      case ({ar_addr_q[AXIL_ADDR_W-1:2], 2'b00})
+        REG_TIME_LO: time_hi_latch_q <= time_now[47:32];
+        REG_PERF_BUSY_LO: perf_hi_latch_q <= perf_busy_q[63:32];
+        REG_PERF_MAC_LO: perf_hi_latch_q <= perf_mac_q[63:32];
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == S_READ) r_data_q <= rd_dec.ctx_hit ? ctx_rdata : glob_rdata;
+  end
+
+  // outputs
+  assign ctx_cfg        = cfg_q;
+  assign prod_idx       = prod_q;
+  assign doorbell_valid = doorbell_q;
+  assign doorbell_ctx   = doorbell_ctx_q;
+  assign engine_enable  = enable_q;
+  assign discipline     = discipline_q;
+  assign prescaler      = prescaler_q;
+  assign time_wr_valid  = time_wr_q;
+  assign time_wr_value  = time_wr_value_q;
+  assign sem_wr_valid   = sem_wr_q;
+  assign sem_wr_idx     = sem_wr_idx_q;
+  assign sem_wr_value   = sem_wr_value_q;
+  assign irq            = irq_q;
+  assign irq_err        = irq_err_q;
+
+`ifndef SYNTHESIS
+  // one transaction at a time
+  assert property (@(posedge clk) disable iff (!rst_n) !(ar_take && (aw_take || w_take)));
+  assert property (@(posedge clk) disable iff (!rst_n) (state_q != S_IDLE && state_q != S_WRITE)
+      |-> !(aw_ready || w_ready || ar_ready));
+  // nothing accepted before the first cycle out of reset
+  assert property (@(posedge clk) !open_q |-> !(aw_ready || w_ready || ar_ready));
+  // responses hold until taken
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rsp.b_valid && !s_axil_req.b_ready
+      |=> s_axil_rsp.b_valid && $stable(s_axil_rsp.b_resp));
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rsp.r_valid && !s_axil_req.r_ready
+      |=> s_axil_rsp.r_valid && $stable(s_axil_rsp.r));
+  assert property (@(posedge clk) disable iff (!rst_n) doorbell_q |-> 32'(doorbell_ctx_q) < NumCtx);
+`endif
 
 endmodule

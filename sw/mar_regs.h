@@ -35,7 +35,6 @@
 #define MAR_DISC_EDF           2u
 
 #define MAR_STATUS_BUSY        (1u << 0)
-#define MAR_STATUS_QSTOPPED    (1u << 1)
 
 #define MAR_ERR_BUDGET_OVERRUN (1u << 0)
 #define MAR_ERR_DEADLINE       (1u << 1)
