@@ -1,0 +1,9 @@
+REGS_BUILD := $(BUILD)/regs
+
+.PHONY: test-regs
+UNIT_TESTS += test-regs
+
+test-regs:
+	$(VERILATOR_SIM) --Mdir $(REGS_BUILD) --top-module tb_mar_regs -o tb_mar_regs \
+	  rtl/mar_pkg.sv rtl/mar_regs.sv dv/regs/tb_mar_regs.sv
+	$(REGS_BUILD)/tb_mar_regs +verilator+rand+reset+2 +verilator+seed+11
