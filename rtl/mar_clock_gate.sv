@@ -7,9 +7,9 @@ module mar_clock_gate (
 
 `ifdef MAR_ASAP7_ICG
   ICGx1_ASAP7_75t_R u_icg (
-      .CLK(clk),
-      .ENA(en),
-      .SE (test_en),
+      .CLK (clk),
+      .ENA (en),
+      .SE  (test_en),
       .GCLK(gclk)
   );
 `else

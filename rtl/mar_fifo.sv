@@ -3,20 +3,20 @@ module mar_fifo #(
     parameter int unsigned DEPTH = 2,
     localparam int unsigned CountW = $clog2(DEPTH + 1)
 ) (
-    input  logic              clk,
-    input  logic              rst_n,
-    input  logic              push_valid,
-    output logic              push_ready,
-    input  data_t             push_data,
-    output logic              pop_valid,
-    input  logic              pop_ready,
-    output data_t             pop_data,
-    output logic [CountW-1:0] count
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               push_valid,
+    output logic               push_ready,
+    input  data_t              push_data,
+    output logic               pop_valid,
+    input  logic               pop_ready,
+    output data_t              pop_data,
+    output logic  [CountW-1:0] count
 );
 
   localparam int unsigned PtrW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  data_t             mem_q     [DEPTH];
+  data_t              mem_q    [DEPTH];
   logic  [  PtrW-1:0] wr_ptr_q;
   logic  [  PtrW-1:0] rd_ptr_q;
   logic  [CountW-1:0] count_q;

@@ -237,7 +237,7 @@ package mar_pkg;
   // FP8 decoded form inside mar_operand_t.data
   typedef struct packed {
     logic       nan;
-    logic       inf;
+    logic       infinity;
     logic       sign;
     logic [5:0] exp;
     logic [3:0] sig;
@@ -337,36 +337,36 @@ package mar_pkg;
 
   // decoded GEMM as handed from mar_cmd to mar_seq
   typedef struct packed {
-    logic [CTX_ID_W-1:0]   ctx;
-    logic [RING_IDX_W-1:0] desc_idx;
-    mar_fmt_e              fmt_a;
-    mar_fmt_e              fmt_b;
-    mar_out_fmt_e          fmt_out;
-    mar_shape_e            shape;
-    logic                  trans_a;
-    logic                  trans_b;
-    logic [DIM_W-1:0]      m;
-    logic [DIM_W-1:0]      n;
-    logic [DIM_W-1:0]      k;
-    logic [DIM_W-1:0]      kc;
-    logic [BLOCK_W-1:0]    mb;
-    logic [BLOCK_W-1:0]    nb;
-    logic                  relu;
-    logic                  bias_en;
-    logic                  scale_en;
-    logic                  clamp_en;
-    logic [31:0]           clamp_min;
-    logic [31:0]           clamp_max;
-    logic [ADDR_W-1:0]     a_addr;
-    logic [31:0]           a_stride;
-    logic [ADDR_W-1:0]     b_addr;
-    logic [31:0]           b_stride;
-    logic [ADDR_W-1:0]     c_addr;
-    logic [31:0]           c_stride;
-    logic [ADDR_W-1:0]     bias_addr;
-    logic [ADDR_W-1:0]     scale_addr;
+    logic [CTX_ID_W-1:0]    ctx;
+    logic [RING_IDX_W-1:0]  desc_idx;
+    mar_fmt_e               fmt_a;
+    mar_fmt_e               fmt_b;
+    mar_out_fmt_e           fmt_out;
+    mar_shape_e             shape;
+    logic                   trans_a;
+    logic                   trans_b;
+    logic [DIM_W-1:0]       m;
+    logic [DIM_W-1:0]       n;
+    logic [DIM_W-1:0]       k;
+    logic [DIM_W-1:0]       kc;
+    logic [BLOCK_W-1:0]     mb;
+    logic [BLOCK_W-1:0]     nb;
+    logic                   relu;
+    logic                   bias_en;
+    logic                   scale_en;
+    logic                   clamp_en;
+    logic [31:0]            clamp_min;
+    logic [31:0]            clamp_max;
+    logic [ADDR_W-1:0]      a_addr;
+    logic [31:0]            a_stride;
+    logic [ADDR_W-1:0]      b_addr;
+    logic [31:0]            b_stride;
+    logic [ADDR_W-1:0]      c_addr;
+    logic [31:0]            c_stride;
+    logic [ADDR_W-1:0]      bias_addr;
+    logic [ADDR_W-1:0]      scale_addr;
     logic [SPAD_LINE_W-1:0] win_base;
-    logic [SPAD_WIN_W-1:0] win_lines;
+    logic [SPAD_WIN_W-1:0]  win_lines;
   } mar_gemm_t;
 
   typedef struct packed {
@@ -383,15 +383,15 @@ package mar_pkg;
   } mar_dma_op_e;
 
   typedef struct packed {
-    mar_dma_op_e             op;
-    logic [TAG_W-1:0]        tag;
-    logic [CTX_ID_W-1:0]     ctx;
-    logic [ADDR_W-1:0]       ext_addr;
-    logic [31:0]             ext_stride;
-    logic [DIM_W-1:0]        rows;
-    logic [DIM_W-1:0]        row_bytes;
-    mar_spad_addr_t          spad_addr;
-    logic [SPAD_LINE_W-1:0]  spad_stride;
+    mar_dma_op_e               op;
+    logic [TAG_W-1:0]          tag;
+    logic [CTX_ID_W-1:0]       ctx;
+    logic [ADDR_W-1:0]         ext_addr;
+    logic [31:0]               ext_stride;
+    logic [DIM_W-1:0]          rows;
+    logic [DIM_W-1:0]          row_bytes;
+    mar_spad_addr_t            spad_addr;
+    logic [SPAD_LINE_W-1:0]    spad_stride;
     logic [8*RECORD_BYTES-1:0] imm;
   } mar_dma_cmd_t;
 
@@ -545,7 +545,7 @@ package mar_pkg;
   /* verilator lint_off UNUSEDSIGNAL */
   // the rule reads only the sizing fields of the job
   function automatic mar_layout_t mar_gemm_layout(input mar_gemm_t g, input int unsigned dim);
-  /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_on UNUSEDSIGNAL */
     mar_layout_t l;
     logic [31:0] kc_eff;
     logic [31:0] kc_lines;

@@ -1,6 +1,6 @@
 module mar_ram_1r1w #(
-    parameter int unsigned WIDTH = 256,
-    parameter int unsigned DEPTH = 64,
+    parameter  int unsigned WIDTH = 256,
+    parameter  int unsigned DEPTH = 64,
     localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk,

@@ -1,6 +1,6 @@
 module mar_ram_sp #(
-    parameter int unsigned WIDTH = 256,
-    parameter int unsigned DEPTH = 1024,
+    parameter  int unsigned WIDTH = 256,
+    parameter  int unsigned DEPTH = 1024,
     localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk,
@@ -17,7 +17,12 @@ module mar_ram_sp #(
       && (DEPTH % MacroWords == 0);
 
 `ifdef MAR_FAKERAM
-  if (UseMacro) begin : g_macro
+  localparam bit MapMacro = UseMacro;
+`else
+  localparam bit MapMacro = 1'b0;
+`endif
+
+  if (MapMacro) begin : g_macro
     localparam int unsigned Macros = DEPTH / MacroWords;
     localparam int unsigned SelW = (Macros > 1) ? $clog2(Macros) : 1;
 
@@ -31,6 +36,7 @@ module mar_ram_sp #(
       end else begin : g_one
         assign macro_en = en;
       end
+`ifdef MAR_FAKERAM
       fakeram7_256x256 u_ram (
           .clk(clk),
           .ce_in(macro_en),
@@ -39,6 +45,7 @@ module mar_ram_sp #(
           .wd_in(wdata),
           .rd_out(macro_rdata[m])
       );
+`endif
     end
 
     if (Macros > 1) begin : g_mux
@@ -51,9 +58,6 @@ module mar_ram_sp #(
 
     assign rdata = macro_rdata[sel_q];
   end else begin : g_flops
-`else
-  begin : g_flops
-`endif
     logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge clk) begin

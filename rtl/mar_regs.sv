@@ -32,12 +32,12 @@ module mar_regs
     input  mar_status_e                   ctx_last_status[NumCtx],
 
     // global control
-    output logic                  engine_enable,
-    output mar_disc_e             discipline,
-    output logic [          15:0] prescaler,
-    output logic                  time_wr_valid,
-    output logic [MAX_TIME_W-1:0] time_wr_value,
-    input  logic [MAX_TIME_W-1:0] time_now,
+    output logic                       engine_enable,
+    output mar_disc_e                  sched_discipline,
+    output logic      [          15:0] prescaler,
+    output logic                       time_wr_valid,
+    output logic      [MAX_TIME_W-1:0] time_wr_value,
+    input  logic      [MAX_TIME_W-1:0] time_now,
 
     // semaphores, stored in mar_cmd
     output logic                sem_wr_valid,
@@ -69,11 +69,11 @@ module mar_regs
   } state_e;
 
   typedef struct packed {
-    logic                  ctx_hit;
-    logic [CTX_ID_W-1:0]   ctx;
-    logic [5:0]            offset;
-    logic                  mapped;
-    logic                  writable;
+    logic                ctx_hit;
+    logic [CTX_ID_W-1:0] ctx;
+    logic [5:0]          offset;
+    logic                mapped;
+    logic                writable;
   } decode_t;
 
   // address decode
@@ -89,12 +89,12 @@ module mar_regs
     d.offset = offset;
     d.ctx = ctx;
     if (word_addr[AXIL_ADDR_W-1]) begin
-      d.ctx_hit = 32'(ctx) < NumCtx;
-      d.mapped = d.ctx_hit && (offset <= CTX_RESUME);
+      d.ctx_hit  = 32'(ctx) < NumCtx;
+      d.mapped   = d.ctx_hit && (offset <= CTX_RESUME);
       d.writable = d.mapped && !(offset inside {CTX_CONSUMER, CTX_STATUS, CTX_RESUME});
     end else if (word_addr >= REG_SEM_BASE
         && word_addr < REG_SEM_BASE + AXIL_ADDR_W'(4 * NumSem)) begin
-      d.mapped = 1'b1;
+      d.mapped   = 1'b1;
       d.writable = 1'b1;
     end else begin
       case (word_addr)
@@ -104,7 +104,7 @@ module mar_regs
         end
         REG_CTRL, REG_DISCIPLINE, REG_PRESCALER, REG_TIME_LO, REG_TIME_HI, REG_IRQ_STATUS,
             REG_IRQ_ENABLE, REG_ERR_STATUS, REG_ERR_ENABLE: begin
-          d.mapped = 1'b1;
+          d.mapped   = 1'b1;
           d.writable = 1'b1;
         end
         default: ;
@@ -113,56 +113,56 @@ module mar_regs
     return d;
   endfunction
 
-  state_e                   state_q;
-  logic                     open_q;
-  logic                     aw_have_q;
-  logic                     w_have_q;
-  logic [AXIL_ADDR_W-1:0]   aw_addr_q;
-  logic [AXIL_DATA_W-1:0]   w_data_q;
-  logic [AXIL_ADDR_W-1:0]   ar_addr_q;
-  logic                     b_err_q;
-  logic                     r_err_q;
-  logic [AXIL_DATA_W-1:0]   r_data_q;
+  state_e                         state_q;
+  logic                           open_q;
+  logic                           aw_have_q;
+  logic                           w_have_q;
+  logic         [AXIL_ADDR_W-1:0] aw_addr_q;
+  logic         [AXIL_DATA_W-1:0] w_data_q;
+  logic         [AXIL_ADDR_W-1:0] ar_addr_q;
+  logic                           b_err_q;
+  logic                           r_err_q;
+  logic         [AXIL_DATA_W-1:0] r_data_q;
 
-  logic                     aw_ready;
-  logic                     w_ready;
-  logic                     ar_ready;
-  logic                     aw_take;
-  logic                     w_take;
-  logic                     ar_take;
-  logic                     wr_fire;
-  logic [AXIL_ADDR_W-1:0]   wr_addr;
-  logic [AXIL_DATA_W-1:0]   wr_data;
-  decode_t                  wr_dec;
+  logic                           aw_ready;
+  logic                           w_ready;
+  logic                           ar_ready;
+  logic                           aw_take;
+  logic                           w_take;
+  logic                           ar_take;
+  logic                           wr_fire;
+  logic         [AXIL_ADDR_W-1:0] wr_addr;
+  logic         [AXIL_DATA_W-1:0] wr_data;
+  decode_t                        wr_dec;
   /* verilator lint_off UNUSEDSIGNAL */
   // the read path has no use for the writable flag
-  decode_t                  rd_dec;
+  decode_t                        rd_dec;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  mar_ctx_cfg_t             cfg_q        [NumCtx];
-  logic [RING_IDX_W-1:0]    prod_q       [NumCtx];
-  mar_resume_t              resume_q     [NumCtx];
-  logic                     enable_q;
-  mar_disc_e                discipline_q;
-  logic [15:0]              prescaler_q;
-  logic [15:0]              time_hi_stage_q;
-  logic [15:0]              time_hi_latch_q;
-  logic [NumCtx-1:0]        irq_status_q;
-  logic [NumCtx-1:0]        irq_enable_q;
-  logic [ERR_CAUSES-1:0]    err_status_q;
-  logic [ERR_CAUSES-1:0]    err_enable_q;
-  logic [PerfW-1:0]         perf_busy_q;
-  logic [PerfW-1:0]         perf_mac_q;
-  logic [31:0]              perf_hi_latch_q;
-  logic                     doorbell_q;
-  logic [CTX_ID_W-1:0]      doorbell_ctx_q;
-  logic                     time_wr_q;
-  logic [MAX_TIME_W-1:0]    time_wr_value_q;
-  logic                     sem_wr_q;
-  logic [SEM_ID_W-1:0]      sem_wr_idx_q;
-  logic [31:0]              sem_wr_value_q;
-  logic [IrqGroups-1:0]     irq_q;
-  logic                     irq_err_q;
+  mar_ctx_cfg_t                   cfg_q           [NumCtx];
+  logic         [ RING_IDX_W-1:0] prod_q          [NumCtx];
+  mar_resume_t                    resume_q        [NumCtx];
+  logic                           enable_q;
+  mar_disc_e                      discipline_q;
+  logic         [           15:0] prescaler_q;
+  logic         [           15:0] time_hi_stage_q;
+  logic         [           15:0] time_hi_latch_q;
+  logic         [     NumCtx-1:0] irq_status_q;
+  logic         [     NumCtx-1:0] irq_enable_q;
+  logic         [ ERR_CAUSES-1:0] err_status_q;
+  logic         [ ERR_CAUSES-1:0] err_enable_q;
+  logic         [      PerfW-1:0] perf_busy_q;
+  logic         [      PerfW-1:0] perf_mac_q;
+  logic         [           31:0] perf_hi_latch_q;
+  logic                           doorbell_q;
+  logic         [   CTX_ID_W-1:0] doorbell_ctx_q;
+  logic                           time_wr_q;
+  logic         [ MAX_TIME_W-1:0] time_wr_value_q;
+  logic                           sem_wr_q;
+  logic         [   SEM_ID_W-1:0] sem_wr_idx_q;
+  logic         [           31:0] sem_wr_value_q;
+  logic         [  IrqGroups-1:0] irq_q;
+  logic                           irq_err_q;
 
   // handshakes
   always_comb begin
@@ -292,16 +292,16 @@ module mar_regs
         case (wr_dec.offset)
           CTX_RING_BASE_LO: cfg_q[wr_dec.ctx].ring_base[31:7] <= wr_data[31:7];
           CTX_RING_BASE_HI: cfg_q[wr_dec.ctx].ring_base[ADDR_W-1:32] <= wr_data[ADDR_W-33:0];
-          CTX_RING_SIZE: cfg_q[wr_dec.ctx].ring_log2 <= wr_data[RING_LOG2_W-1:0];
+          CTX_RING_SIZE:    cfg_q[wr_dec.ctx].ring_log2 <= wr_data[RING_LOG2_W-1:0];
           CTX_DOORBELL: begin
             prod_q[wr_dec.ctx] <= wr_data[RING_IDX_W-1:0];
             doorbell_q         <= 1'b1;
             doorbell_ctx_q     <= wr_dec.ctx;
           end
-          CTX_PRIORITY: cfg_q[wr_dec.ctx].prio <= wr_data[PRIO_W-1:0];
-          CTX_PERIOD: cfg_q[wr_dec.ctx].period <= wr_data;
-          CTX_DEADLINE: cfg_q[wr_dec.ctx].deadline <= wr_data;
-          CTX_BUDGET: cfg_q[wr_dec.ctx].budget <= wr_data;
+          CTX_PRIORITY:     cfg_q[wr_dec.ctx].prio <= wr_data[PRIO_W-1:0];
+          CTX_PERIOD:       cfg_q[wr_dec.ctx].period <= wr_data;
+          CTX_DEADLINE:     cfg_q[wr_dec.ctx].deadline <= wr_data;
+          CTX_BUDGET:       cfg_q[wr_dec.ctx].budget <= wr_data;
           CTX_WINDOW: begin
             cfg_q[wr_dec.ctx].win_base  <= wr_data[SPAD_LINE_W-1:0];
             cfg_q[wr_dec.ctx].win_lines <= wr_data[16+:SPAD_WIN_W];
@@ -311,7 +311,7 @@ module mar_regs
             cfg_q[wr_dec.ctx].periodic      <= wr_data[1];
             cfg_q[wr_dec.ctx].overrun_abort <= wr_data[2];
           end
-          default: ;
+          default:          ;
         endcase
       end
 
@@ -322,9 +322,12 @@ module mar_regs
           sem_wr_idx_q   <= SEM_ID_W'(wr_addr[AXIL_ADDR_W-1:2] - REG_SEM_BASE[AXIL_ADDR_W-1:2]);
           sem_wr_value_q <= wr_data;
         end
-        case ({wr_addr[AXIL_ADDR_W-1:2], 2'b00})
+        case ({
+          wr_addr[AXIL_ADDR_W-1:2], 2'b00
+        })
           REG_CTRL: enable_q <= wr_data[0];
-          REG_DISCIPLINE: discipline_q <= (wr_data[1:0] == 2'd3) ? DISC_FP : mar_disc_e'(wr_data[1:0]);
+          REG_DISCIPLINE:
+          discipline_q <= (wr_data[1:0] == 2'd3) ? DISC_FP : mar_disc_e'(wr_data[1:0]);
           REG_PRESCALER: prescaler_q <= wr_data[15:0];
           REG_TIME_HI: time_hi_stage_q <= wr_data[15:0];
           REG_TIME_LO: begin
@@ -387,12 +390,12 @@ module mar_regs
   end
 
   // read data
-  logic [AXIL_DATA_W-1:0] ctx_rdata;
-  logic [AXIL_DATA_W-1:0] glob_rdata;
-  mar_ctx_cfg_t           rd_cfg;
+  logic         [AXIL_DATA_W-1:0] ctx_rdata;
+  logic         [AXIL_DATA_W-1:0] glob_rdata;
+  mar_ctx_cfg_t                   rd_cfg;
   /* verilator lint_off UNUSEDSIGNAL */
   // the saved tile counter is not visible to software
-  mar_resume_t            rd_resume;
+  mar_resume_t                    rd_resume;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign rd_cfg    = cfg_q[rd_dec.ctx];
@@ -414,11 +417,7 @@ module mar_regs
       CTX_CONTROL: ctx_rdata = {29'b0, rd_cfg.overrun_abort, rd_cfg.periodic, rd_cfg.enable};
       CTX_STATUS: begin
         ctx_rdata = {
-          16'b0,
-          ctx_last_status[rd_dec.ctx],
-          6'b0,
-          ctx_ready[rd_dec.ctx],
-          ctx_running[rd_dec.ctx]
+          16'b0, ctx_last_status[rd_dec.ctx], 6'b0, ctx_ready[rd_dec.ctx], ctx_running[rd_dec.ctx]
         };
       end
       CTX_RESUME: ctx_rdata = {rd_resume.valid, 15'b0, rd_resume.desc_idx};
@@ -435,7 +434,9 @@ module mar_regs
         && ar_addr_q < REG_SEM_BASE + AXIL_ADDR_W'(4 * NumSem)) begin
       glob_rdata = sem_value[sem_word];
     end else begin
-      case ({ar_addr_q[AXIL_ADDR_W-1:2], 2'b00})
+      case ({
+        ar_addr_q[AXIL_ADDR_W-1:2], 2'b00
+      })
         REG_ID: glob_rdata = MAR_ID_VALUE;
         REG_CONFIG: glob_rdata = {8'b0, 8'(NumSem), 8'(NumCtx), 8'(CFG.ARRAY_DIM)};
         REG_CTRL: glob_rdata = {31'b0, enable_q};
@@ -463,7 +464,9 @@ module mar_regs
       time_hi_latch_q <= '0;
       perf_hi_latch_q <= '0;
     end else if (state_q == S_READ) begin
-      case ({ar_addr_q[AXIL_ADDR_W-1:2], 2'b00})
+      case ({
+        ar_addr_q[AXIL_ADDR_W-1:2], 2'b00
+      })
         REG_TIME_LO: time_hi_latch_q <= time_now[47:32];
         REG_PERF_BUSY_LO: perf_hi_latch_q <= perf_busy_q[63:32];
         REG_PERF_MAC_LO: perf_hi_latch_q <= perf_mac_q[63:32];
@@ -477,20 +480,20 @@ module mar_regs
   end
 
   // outputs
-  assign ctx_cfg        = cfg_q;
-  assign prod_idx       = prod_q;
-  assign doorbell_valid = doorbell_q;
-  assign doorbell_ctx   = doorbell_ctx_q;
-  assign engine_enable  = enable_q;
-  assign discipline     = discipline_q;
-  assign prescaler      = prescaler_q;
-  assign time_wr_valid  = time_wr_q;
-  assign time_wr_value  = time_wr_value_q;
-  assign sem_wr_valid   = sem_wr_q;
-  assign sem_wr_idx     = sem_wr_idx_q;
-  assign sem_wr_value   = sem_wr_value_q;
-  assign irq            = irq_q;
-  assign irq_err        = irq_err_q;
+  assign ctx_cfg          = cfg_q;
+  assign prod_idx         = prod_q;
+  assign doorbell_valid   = doorbell_q;
+  assign doorbell_ctx     = doorbell_ctx_q;
+  assign engine_enable    = enable_q;
+  assign sched_discipline = discipline_q;
+  assign prescaler        = prescaler_q;
+  assign time_wr_valid    = time_wr_q;
+  assign time_wr_value    = time_wr_value_q;
+  assign sem_wr_valid     = sem_wr_q;
+  assign sem_wr_idx       = sem_wr_idx_q;
+  assign sem_wr_value     = sem_wr_value_q;
+  assign irq              = irq_q;
+  assign irq_err          = irq_err_q;
 
 `ifndef SYNTHESIS
   // one transaction at a time
@@ -501,9 +504,13 @@ module mar_regs
   assert property (@(posedge clk) !open_q |-> !(aw_ready || w_ready || ar_ready));
   // responses hold until taken
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_rsp.b_valid && !s_axil_req.b_ready
-      |=> s_axil_rsp.b_valid && $stable(s_axil_rsp.b_resp));
+      |=> s_axil_rsp.b_valid && $stable(
+      s_axil_rsp.b_resp
+  ));
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_rsp.r_valid && !s_axil_req.r_ready
-      |=> s_axil_rsp.r_valid && $stable(s_axil_rsp.r));
+      |=> s_axil_rsp.r_valid && $stable(
+      s_axil_rsp.r
+  ));
   assert property (@(posedge clk) disable iff (!rst_n) doorbell_q |-> 32'(doorbell_ctx_q) < NumCtx);
 `endif
 

@@ -66,170 +66,170 @@ module mar_top
   );
 
   // registers and context table
-  logic                           axil_hold;
-  logic                           axil_busy;
-  logic                           axil_valid_any;
-  mar_ctx_cfg_t                   ctx_cfg         [NumCtx];
-  logic          [RING_IDX_W-1:0] prod_idx        [NumCtx];
-  logic          [RING_IDX_W-1:0] cons_idx        [NumCtx];
-  logic                           doorbell_valid;
-  logic          [  CTX_ID_W-1:0] doorbell_ctx;
-  logic                           resume_wr_valid;
-  logic          [  CTX_ID_W-1:0] resume_wr_ctx;
-  mar_resume_t                    resume_wr;
-  logic          [    NumCtx-1:0] ctx_running;
-  logic          [    NumCtx-1:0] ctx_ready;
-  mar_status_e                    ctx_last_status [NumCtx];
-  logic                           engine_enable;
-  mar_disc_e                      discipline;
-  logic          [          15:0] prescaler;
-  logic                           time_wr_valid;
-  logic          [MAX_TIME_W-1:0] time_wr_value;
-  logic          [MAX_TIME_W-1:0] time_now;
-  logic                           sem_wr_valid;
-  logic          [  SEM_ID_W-1:0] sem_wr_idx;
-  logic          [          31:0] sem_wr_value;
-  logic          [          31:0] sem_value       [NumSem];
-  logic                           irq_set_valid;
-  logic          [  CTX_ID_W-1:0] irq_set_ctx;
-  logic          [ERR_CAUSES-1:0] err_set;
-  logic          [ERR_CAUSES-1:0] cmd_err_set;
-  logic                           engine_busy;
+  logic                                       axil_hold;
+  logic                                       axil_busy;
+  logic                                       axil_valid_any;
+  mar_ctx_cfg_t                               ctx_cfg           [    NumCtx];
+  logic           [RING_IDX_W-1:0]            prod_idx          [    NumCtx];
+  logic           [RING_IDX_W-1:0]            cons_idx          [    NumCtx];
+  logic                                       doorbell_valid;
+  logic           [  CTX_ID_W-1:0]            doorbell_ctx;
+  logic                                       resume_wr_valid;
+  logic           [  CTX_ID_W-1:0]            resume_wr_ctx;
+  mar_resume_t                                resume_wr;
+  logic           [    NumCtx-1:0]            ctx_running;
+  logic           [    NumCtx-1:0]            ctx_ready;
+  mar_status_e                                ctx_last_status   [    NumCtx];
+  logic                                       engine_enable;
+  mar_disc_e                                  sched_discipline;
+  logic           [          15:0]            prescaler;
+  logic                                       time_wr_valid;
+  logic           [MAX_TIME_W-1:0]            time_wr_value;
+  logic           [MAX_TIME_W-1:0]            time_now;
+  logic                                       sem_wr_valid;
+  logic           [  SEM_ID_W-1:0]            sem_wr_idx;
+  logic           [          31:0]            sem_wr_value;
+  logic           [          31:0]            sem_value         [    NumSem];
+  logic                                       irq_set_valid;
+  logic           [  CTX_ID_W-1:0]            irq_set_ctx;
+  logic           [ERR_CAUSES-1:0]            err_set;
+  logic           [ERR_CAUSES-1:0]            cmd_err_set;
+  logic                                       engine_busy;
 
   // scheduler
-  logic          [    NumCtx-1:0] ctx_pending;
-  logic          [    NumCtx-1:0] ctx_head_ready;
-  logic          [    NumCtx-1:0] ctx_blocked;
-  logic                           dispatch_hold;
-  logic                           dispatch_valid;
-  logic                           dispatch_ready;
-  logic          [  CTX_ID_W-1:0] dispatch_ctx;
-  logic                           retire_valid;
-  logic          [  CTX_ID_W-1:0] retire_ctx;
-  logic                           retire_end_of_job;
-  logic                           preempt_req;
-  logic                           tile_boundary;
-  logic          [    NumCtx-1:0] deadline_passed;
-  logic                           release_armed;
-  logic                           overrun_err;
-  logic                           deadline_err;
-  logic                           decision_valid;
-  logic                           decision_none;
-  logic          [  CTX_ID_W-1:0] decision_ctx;
+  logic           [    NumCtx-1:0]            ctx_pending;
+  logic           [    NumCtx-1:0]            ctx_head_ready;
+  logic           [    NumCtx-1:0]            ctx_blocked;
+  logic                                       dispatch_hold;
+  logic                                       dispatch_valid;
+  logic                                       dispatch_ready;
+  logic           [  CTX_ID_W-1:0]            dispatch_ctx;
+  logic                                       retire_valid;
+  logic           [  CTX_ID_W-1:0]            retire_ctx;
+  logic                                       retire_end_of_job;
+  logic                                       preempt_req;
+  logic                                       tile_boundary;
+  logic           [    NumCtx-1:0]            deadline_passed;
+  logic                                       release_armed;
+  logic                                       overrun_err;
+  logic                                       deadline_err;
+  logic                                       decision_valid;
+  logic                                       decision_none;
+  logic           [  CTX_ID_W-1:0]            decision_ctx;
 
   // command processor and sequencer
-  logic                           job_valid;
-  logic                           job_ready;
-  mar_gemm_t                      job;
-  logic                           job_done_valid;
-  mar_job_done_t                  job_done;
-  logic                           seq_idle;
-  logic                           cmd_idle;
+  logic                                       job_valid;
+  logic                                       job_ready;
+  mar_gemm_t                                  job;
+  logic                                       job_done_valid;
+  mar_job_done_t                              job_done;
+  logic                                       seq_idle;
+  logic                                       cmd_idle;
 
   // DMA
-  logic                           hi_cmd_valid;
-  logic                           hi_cmd_ready;
-  mar_dma_cmd_t                   hi_cmd;
-  logic                           hi_done_valid;
-  mar_dma_done_t                  hi_done;
-  logic                           desc_beat_valid;
-  mar_desc_beat_t                 desc_beat;
-  logic                           lo_cmd_valid;
-  logic                           lo_cmd_ready;
-  mar_dma_cmd_t                   lo_cmd;
-  logic                           lo_done_valid;
-  mar_dma_done_t                  lo_done;
-  logic                           dma_idle;
+  logic                                       hi_cmd_valid;
+  logic                                       hi_cmd_ready;
+  mar_dma_cmd_t                               hi_cmd;
+  logic                                       hi_done_valid;
+  mar_dma_done_t                              hi_done;
+  logic                                       desc_beat_valid;
+  mar_desc_beat_t                             desc_beat;
+  logic                                       lo_cmd_valid;
+  logic                                       lo_cmd_ready;
+  mar_dma_cmd_t                               lo_cmd;
+  logic                                       lo_done_valid;
+  mar_dma_done_t                              lo_done;
+  logic                                       dma_idle;
 
   // scratchpad ports
-  logic          [SPAD_PORTS-1:0] spad_req_valid;
-  logic          [SPAD_PORTS-1:0] spad_req_ready;
-  mar_spad_req_t                  spad_req        [SPAD_PORTS];
-  logic          [SPAD_PORTS-1:0] spad_rsp_valid;
-  mar_spad_rsp_t                  spad_rsp        [SPAD_PORTS];
-  logic          [           3:0] feed_req_valid;
-  mar_spad_req_t                  feed_req        [4];
-  mar_spad_rsp_t                  feed_rsp        [4];
+  logic           [SPAD_PORTS-1:0]            spad_req_valid;
+  logic           [SPAD_PORTS-1:0]            spad_req_ready;
+  mar_spad_req_t                              spad_req          [SPAD_PORTS];
+  logic           [SPAD_PORTS-1:0]            spad_rsp_valid;
+  mar_spad_rsp_t                              spad_rsp          [SPAD_PORTS];
+  logic           [           3:0]            feed_req_valid;
+  mar_spad_req_t                              feed_req          [         4];
+  mar_spad_rsp_t                              feed_rsp          [         4];
 
   // tiles
-  logic                           tile_valid;
-  logic                           tile_ready;
-  mar_tile_cmd_t                  tile;
-  logic                           feed_done_valid;
-  logic          [     TAG_W-1:0] feed_done_tag;
-  logic                           post_cmd_valid;
-  logic                           post_cmd_ready;
-  mar_post_cmd_t                  post_cmd;
-  logic                           post_done_valid;
-  logic          [     TAG_W-1:0] post_done_tag;
+  logic                                       tile_valid;
+  logic                                       tile_ready;
+  mar_tile_cmd_t                              tile;
+  logic                                       feed_done_valid;
+  logic           [     TAG_W-1:0]            feed_done_tag;
+  logic                                       post_cmd_valid;
+  logic                                       post_cmd_ready;
+  mar_post_cmd_t                              post_cmd;
+  logic                                       post_done_valid;
+  logic           [     TAG_W-1:0]            post_done_tag;
 
   // array edges and drain
-  mar_mode_e                      array_mode;
-  mar_operand_t  [       Dim-1:0] a_opd;
-  logic          [       Dim-1:0] a_valid;
-  logic          [       Dim-1:0] a_first;
-  logic          [       Dim-1:0] a_last;
-  mar_operand_t  [       Dim-1:0] b_opd;
-  logic          [       Dim-1:0] b_valid;
-  logic                           drain_valid;
-  logic                           drain_ready;
-  logic          [Dim-1:0][ACC_W-1:0] drain_data;
-  logic          [TILE_CNT_W-1:0] drain_row;
-  logic                           drain_last;
-  logic                           drain_done;
-  logic                           kstep;
-  logic                           feed_busy;
-  logic                           array_busy;
-  logic                           post_busy;
+  mar_mode_e                                  array_mode;
+  mar_operand_t   [       Dim-1:0]            a_opd;
+  logic           [       Dim-1:0]            a_valid;
+  logic           [       Dim-1:0]            a_first;
+  logic           [       Dim-1:0]            a_last;
+  mar_operand_t   [       Dim-1:0]            b_opd;
+  logic           [       Dim-1:0]            b_valid;
+  logic                                       drain_valid;
+  logic                                       drain_ready;
+  logic           [       Dim-1:0][ACC_W-1:0] drain_data;
+  logic           [TILE_CNT_W-1:0]            drain_row;
+  logic                                       drain_last;
+  logic                                       drain_done;
+  logic                                       kstep;
+  logic                                       feed_busy;
+  logic                                       array_busy;
+  logic                                       post_busy;
 
   // power
-  logic          [     QUADS-1:0] quad_want;
-  logic          [     QUADS-1:0] quad_on;
-  logic          [     QUADS-1:0] quad_busy;
-  logic          [     QUADS-1:0] quad_rst_n;
-  logic          [     QUADS-1:0] quad_iso;
-  logic          [     QUADS-1:0] quad_clk_en;
+  logic           [     QUADS-1:0]            quad_want;
+  logic           [     QUADS-1:0]            quad_on;
+  logic           [     QUADS-1:0]            quad_busy;
+  logic           [     QUADS-1:0]            quad_rst_n;
+  logic           [     QUADS-1:0]            quad_iso;
+  logic           [     QUADS-1:0]            quad_clk_en;
 
   mar_regs #(
       .CFG       (CFG),
       .axil_req_t(axil_req_t),
       .axil_rsp_t(axil_rsp_t)
   ) u_regs (
-      .clk            (clk),
-      .rst_n          (rst_sync_n),
-      .s_axil_req     (s_axil_req),
-      .s_axil_rsp     (s_axil_rsp),
-      .axil_hold      (axil_hold),
-      .axil_busy      (axil_busy),
-      .axil_valid_any (axil_valid_any),
-      .ctx_cfg        (ctx_cfg),
-      .prod_idx       (prod_idx),
-      .cons_idx       (cons_idx),
-      .doorbell_valid (doorbell_valid),
-      .doorbell_ctx   (doorbell_ctx),
-      .resume_wr_valid(resume_wr_valid),
-      .resume_wr_ctx  (resume_wr_ctx),
-      .resume_wr      (resume_wr),
-      .ctx_running    (ctx_running),
-      .ctx_ready      (ctx_ready),
-      .ctx_last_status(ctx_last_status),
-      .engine_enable  (engine_enable),
-      .discipline     (discipline),
-      .prescaler      (prescaler),
-      .time_wr_valid  (time_wr_valid),
-      .time_wr_value  (time_wr_value),
-      .time_now       (time_now),
-      .sem_wr_valid   (sem_wr_valid),
-      .sem_wr_idx     (sem_wr_idx),
-      .sem_wr_value   (sem_wr_value),
-      .sem_value      (sem_value),
-      .irq_set_valid  (irq_set_valid),
-      .irq_set_ctx    (irq_set_ctx),
-      .err_set        (err_set),
-      .engine_busy    (engine_busy),
-      .mac_active     (kstep),
-      .irq            (irq),
-      .irq_err        (irq_err)
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .s_axil_req      (s_axil_req),
+      .s_axil_rsp      (s_axil_rsp),
+      .axil_hold       (axil_hold),
+      .axil_busy       (axil_busy),
+      .axil_valid_any  (axil_valid_any),
+      .ctx_cfg         (ctx_cfg),
+      .prod_idx        (prod_idx),
+      .cons_idx        (cons_idx),
+      .doorbell_valid  (doorbell_valid),
+      .doorbell_ctx    (doorbell_ctx),
+      .resume_wr_valid (resume_wr_valid),
+      .resume_wr_ctx   (resume_wr_ctx),
+      .resume_wr       (resume_wr),
+      .ctx_running     (ctx_running),
+      .ctx_ready       (ctx_ready),
+      .ctx_last_status (ctx_last_status),
+      .engine_enable   (engine_enable),
+      .sched_discipline(sched_discipline),
+      .prescaler       (prescaler),
+      .time_wr_valid   (time_wr_valid),
+      .time_wr_value   (time_wr_value),
+      .time_now        (time_now),
+      .sem_wr_valid    (sem_wr_valid),
+      .sem_wr_idx      (sem_wr_idx),
+      .sem_wr_value    (sem_wr_value),
+      .sem_value       (sem_value),
+      .irq_set_valid   (irq_set_valid),
+      .irq_set_ctx     (irq_set_ctx),
+      .err_set         (err_set),
+      .engine_busy     (engine_busy),
+      .mac_active      (kstep),
+      .irq             (irq),
+      .irq_err         (irq_err)
   );
 
   assign err_set = cmd_err_set
@@ -243,7 +243,7 @@ module mar_top
       .clk              (clk),
       .rst_n            (rst_sync_n),
       .ctx_cfg          (ctx_cfg),
-      .discipline       (discipline),
+      .sched_discipline (sched_discipline),
       .engine_enable    (engine_enable),
       .dispatch_hold    (dispatch_hold),
       .prescaler        (prescaler),

@@ -1,6 +1,5 @@
 module tb_mar_regs;
-  timeunit 1ns;
-  timeprecision 10ps;
+  timeunit 1ns; timeprecision 10ps;
 
   import mar_pkg::*;
 
@@ -19,9 +18,9 @@ module tb_mar_regs;
   logic                           axil_hold;
   logic                           axil_busy;
   logic                           axil_valid_any;
-  mar_ctx_cfg_t                   ctx_cfg        [NumCtx];
-  logic          [RING_IDX_W-1:0] prod_idx       [NumCtx];
-  logic          [RING_IDX_W-1:0] cons_idx       [NumCtx];
+  mar_ctx_cfg_t                   ctx_cfg          [NumCtx];
+  logic          [RING_IDX_W-1:0] prod_idx         [NumCtx];
+  logic          [RING_IDX_W-1:0] cons_idx         [NumCtx];
   logic                           doorbell_valid;
   logic          [  CTX_ID_W-1:0] doorbell_ctx;
   logic                           resume_wr_valid;
@@ -29,9 +28,9 @@ module tb_mar_regs;
   mar_resume_t                    resume_wr;
   logic          [    NumCtx-1:0] ctx_running;
   logic          [    NumCtx-1:0] ctx_ready;
-  mar_status_e                    ctx_last_status[NumCtx];
+  mar_status_e                    ctx_last_status  [NumCtx];
   logic                           engine_enable;
-  mar_disc_e                      discipline;
+  mar_disc_e                      sched_discipline;
   logic          [          15:0] prescaler;
   logic                           time_wr_valid;
   logic          [MAX_TIME_W-1:0] time_wr_value;
@@ -39,7 +38,7 @@ module tb_mar_regs;
   logic                           sem_wr_valid;
   logic          [  SEM_ID_W-1:0] sem_wr_idx;
   logic          [          31:0] sem_wr_value;
-  logic          [          31:0] sem_value      [NumSem];
+  logic          [          31:0] sem_value        [NumSem];
   logic                           irq_set_valid;
   logic          [  CTX_ID_W-1:0] irq_set_ctx;
   logic          [ERR_CAUSES-1:0] err_set;
@@ -51,41 +50,41 @@ module tb_mar_regs;
   mar_regs #(
       .CFG(CFG)
   ) dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .s_axil_req     (req),
-      .s_axil_rsp     (rsp),
-      .axil_hold      (axil_hold),
-      .axil_busy      (axil_busy),
-      .axil_valid_any (axil_valid_any),
-      .ctx_cfg        (ctx_cfg),
-      .prod_idx       (prod_idx),
-      .cons_idx       (cons_idx),
-      .doorbell_valid (doorbell_valid),
-      .doorbell_ctx   (doorbell_ctx),
-      .resume_wr_valid(resume_wr_valid),
-      .resume_wr_ctx  (resume_wr_ctx),
-      .resume_wr      (resume_wr),
-      .ctx_running    (ctx_running),
-      .ctx_ready      (ctx_ready),
-      .ctx_last_status(ctx_last_status),
-      .engine_enable  (engine_enable),
-      .discipline     (discipline),
-      .prescaler      (prescaler),
-      .time_wr_valid  (time_wr_valid),
-      .time_wr_value  (time_wr_value),
-      .time_now       (time_now),
-      .sem_wr_valid   (sem_wr_valid),
-      .sem_wr_idx     (sem_wr_idx),
-      .sem_wr_value   (sem_wr_value),
-      .sem_value      (sem_value),
-      .irq_set_valid  (irq_set_valid),
-      .irq_set_ctx    (irq_set_ctx),
-      .err_set        (err_set),
-      .engine_busy    (engine_busy),
-      .mac_active     (mac_active),
-      .irq            (irq),
-      .irq_err        (irq_err)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_axil_req      (req),
+      .s_axil_rsp      (rsp),
+      .axil_hold       (axil_hold),
+      .axil_busy       (axil_busy),
+      .axil_valid_any  (axil_valid_any),
+      .ctx_cfg         (ctx_cfg),
+      .prod_idx        (prod_idx),
+      .cons_idx        (cons_idx),
+      .doorbell_valid  (doorbell_valid),
+      .doorbell_ctx    (doorbell_ctx),
+      .resume_wr_valid (resume_wr_valid),
+      .resume_wr_ctx   (resume_wr_ctx),
+      .resume_wr       (resume_wr),
+      .ctx_running     (ctx_running),
+      .ctx_ready       (ctx_ready),
+      .ctx_last_status (ctx_last_status),
+      .engine_enable   (engine_enable),
+      .sched_discipline(sched_discipline),
+      .prescaler       (prescaler),
+      .time_wr_valid   (time_wr_valid),
+      .time_wr_value   (time_wr_value),
+      .time_now        (time_now),
+      .sem_wr_valid    (sem_wr_valid),
+      .sem_wr_idx      (sem_wr_idx),
+      .sem_wr_value    (sem_wr_value),
+      .sem_value       (sem_value),
+      .irq_set_valid   (irq_set_valid),
+      .irq_set_ctx     (irq_set_ctx),
+      .err_set         (err_set),
+      .engine_busy     (engine_busy),
+      .mac_active      (mac_active),
+      .irq             (irq),
+      .irq_err         (irq_err)
   );
 
   int errors = 0;
@@ -181,10 +180,10 @@ module tb_mar_regs;
 
   task automatic expect_read(input logic [11:0] addr, input logic [31:0] value, input string what);
     logic [31:0] data;
-    logic [1:0] resp;
+    logic [ 1:0] resp;
     read(addr, data, resp);
-    check(resp == AXI_RESP_OKAY && data == value,
-          $sformatf("%s: read 0x%03x got %08x/%0d expected %08x", what, addr, data, resp, value));
+    check(resp == AXI_RESP_OKAY && data == value, $sformatf(
+          "%s: read 0x%03x got %08x/%0d expected %08x", what, addr, data, resp, value));
   endtask
 
   task automatic expect_write(input logic [11:0] addr, input logic [31:0] value,
@@ -192,8 +191,8 @@ module tb_mar_regs;
     logic [1:0] resp;
     int hs;
     write(addr, value, resp, $urandom_range(0, 2), hs);
-    check(resp == expected_resp, $sformatf("%s: write 0x%03x resp %0d expected %0d", what, addr,
-                                           resp, expected_resp));
+    check(resp == expected_resp, $sformatf(
+          "%s: write 0x%03x resp %0d expected %0d", what, addr, resp, expected_resp));
   endtask
 
   task automatic do_reset();
@@ -237,10 +236,10 @@ module tb_mar_regs;
 
     // nothing is accepted in reset or in the first cycle after it
     req.aw_valid = 1;
-    req.w_valid = 1;
+    req.w_valid  = 1;
     req.ar_valid = 1;
-    req.aw.addr = REG_CTRL;
-    req.ar.addr = REG_ID;
+    req.aw.addr  = REG_CTRL;
+    req.ar.addr  = REG_ID;
     repeat (4) begin
       @(posedge clk);
       check(!rsp.aw_ready && !rsp.w_ready && !rsp.ar_ready && !rsp.b_valid && !rsp.r_valid,
@@ -283,17 +282,49 @@ module tb_mar_regs;
       logic [11:0] addr;
       c = $urandom_range(0, NumCtx - 1);
       value = $urandom;
-      case ($urandom_range(0, 9))
-        0: begin offset = CTX_RING_BASE_LO; mask = 32'hffff_ff80; end
-        1: begin offset = CTX_RING_BASE_HI; mask = 32'h0000_00ff; end
-        2: begin offset = CTX_RING_SIZE; mask = 32'h0000_000f; end
-        3: begin offset = CTX_PRIORITY; mask = 32'h0000_00ff; end
-        4: begin offset = CTX_PERIOD; mask = 32'hffff_ffff; end
-        5: begin offset = CTX_DEADLINE; mask = 32'hffff_ffff; end
-        6: begin offset = CTX_BUDGET; mask = 32'hffff_ffff; end
-        7: begin offset = CTX_WINDOW; mask = 32'h3fff_1fff; end
-        8: begin offset = CTX_CONTROL; mask = 32'h0000_0007; end
-        default: begin offset = CTX_DOORBELL; mask = 32'h0000_ffff; end
+      case ($urandom_range(
+          0, 9
+      ))
+        0: begin
+          offset = CTX_RING_BASE_LO;
+          mask   = 32'hffff_ff80;
+        end
+        1: begin
+          offset = CTX_RING_BASE_HI;
+          mask   = 32'h0000_00ff;
+        end
+        2: begin
+          offset = CTX_RING_SIZE;
+          mask   = 32'h0000_000f;
+        end
+        3: begin
+          offset = CTX_PRIORITY;
+          mask   = 32'h0000_00ff;
+        end
+        4: begin
+          offset = CTX_PERIOD;
+          mask   = 32'hffff_ffff;
+        end
+        5: begin
+          offset = CTX_DEADLINE;
+          mask   = 32'hffff_ffff;
+        end
+        6: begin
+          offset = CTX_BUDGET;
+          mask   = 32'hffff_ffff;
+        end
+        7: begin
+          offset = CTX_WINDOW;
+          mask   = 32'h3fff_1fff;
+        end
+        8: begin
+          offset = CTX_CONTROL;
+          mask   = 32'h0000_0007;
+        end
+        default: begin
+          offset = CTX_DOORBELL;
+          mask   = 32'h0000_ffff;
+        end
       endcase
       addr = ctx_reg(c, offset);
       if ($urandom_range(0, 2) == 0 && rw_expect.exists(addr)) begin
@@ -304,9 +335,10 @@ module tb_mar_regs;
         check(resp == AXI_RESP_OKAY, "random write okay");
         rw_expect[addr] = value & mask;
         if (offset == CTX_DOORBELL) begin
-          check(doorbells_seen == count_before + 1 && last_doorbell_ctx == CTX_ID_W'(c)
+          check(
+              doorbells_seen == count_before + 1 && last_doorbell_ctx == CTX_ID_W'(c)
                 && last_doorbell_cycle == hs + 1,
-                $sformatf("doorbell event for context %0d one cycle after the handshake", c));
+              $sformatf("doorbell event for context %0d one cycle after the handshake", c));
           check(prod_idx[c] == value[15:0], "producer index");
         end else begin
           check(doorbells_seen == count_before, "no doorbell for other registers");
@@ -335,7 +367,7 @@ module tb_mar_regs;
     check(rsp.ar_ready && !rsp.aw_ready && !rsp.w_ready, "read wins over write");
     #0.1;
     req.ar_valid = 0;
-    req.r_ready = 1;
+    req.r_ready  = 1;
     do @(posedge clk); while (!rsp.r_valid);
     check(rsp.r.data == 32'h0, "read before the write sees the old value");
     #0.1;
@@ -343,21 +375,21 @@ module tb_mar_regs;
     do @(posedge clk); while (!(rsp.aw_ready && rsp.w_ready));
     #0.1;
     req.aw_valid = 0;
-    req.w_valid = 0;
-    req.b_ready = 1;
+    req.w_valid  = 0;
+    req.b_ready  = 1;
     do @(posedge clk); while (!rsp.b_valid);
     #0.1;
     req.b_ready = 0;
     expect_read(REG_PRESCALER, 32'h42, "write after the read");
     check(prescaler == 16'h42, "prescaler output");
 
-    // control, discipline
+    // control, sched_discipline
     expect_write(REG_CTRL, 32'h1, AXI_RESP_OKAY, "enable");
     check(engine_enable, "engine enable");
     expect_write(REG_DISCIPLINE, 32'h2, AXI_RESP_OKAY, "edf");
-    check(discipline == DISC_EDF, "discipline edf");
-    expect_write(REG_DISCIPLINE, 32'h3, AXI_RESP_OKAY, "discipline 3");
-    check(discipline == DISC_FP, "discipline 3 acts as fixed priority");
+    check(sched_discipline == DISC_EDF, "sched_discipline edf");
+    expect_write(REG_DISCIPLINE, 32'h3, AXI_RESP_OKAY, "sched_discipline 3");
+    check(sched_discipline == DISC_FP, "sched_discipline 3 acts as fixed priority");
 
     // time base
     expect_write(REG_TIME_HI, 32'h0000_beef, AXI_RESP_OKAY, "time hi");
@@ -371,14 +403,15 @@ module tb_mar_regs;
     // semaphores
     count_before = sem_writes_seen;
     expect_write(REG_SEM_BASE + 12'd8, 32'h0000_0007, AXI_RESP_OKAY, "sem write");
-    check(sem_writes_seen == count_before + 1 && sem_wr_idx == 2 && sem_wr_value == 7, "sem write event");
+    check(sem_writes_seen == count_before + 1 && sem_wr_idx == 2 && sem_wr_value == 7,
+          "sem write event");
     expect_read(REG_SEM_BASE + 12'd12, 32'h5e00_0003, "sem read");
 
     // interrupts: set wins over a clear in the same cycle
     expect_write(REG_IRQ_ENABLE, 32'h0000_0202, AXI_RESP_OKAY, "irq enable");
     @(negedge clk);
     irq_set_valid = 1;
-    irq_set_ctx = 5'd1;
+    irq_set_ctx   = 5'd1;
     @(negedge clk);
     irq_set_valid = 0;
     repeat (2) @(posedge clk);
@@ -437,10 +470,10 @@ module tb_mar_regs;
 
     // performance counters
     @(negedge clk);
-    mac_active = 1;
+    mac_active  = 1;
     engine_busy = 1;
     repeat (10) @(negedge clk);
-    mac_active = 0;
+    mac_active  = 0;
     engine_busy = 0;
     expect_read(REG_PERF_MAC_LO, 32'd10, "mac counter");
     expect_read(REG_PERF_MAC_HI, 32'd0, "mac counter high");
@@ -458,14 +491,14 @@ module tb_mar_regs;
     do @(posedge clk); while (!rsp.ar_ready);
     #0.1;
     req.ar_valid = 0;
-    req.r_ready = 1;
+    req.r_ready  = 1;
     do @(posedge clk); while (!rsp.r_valid);
     #0.1;
     req.r_ready = 0;
 
     // reset in mid-transaction, then an access right after
     #0.1;
-    req.aw.addr = ctx_reg(0, CTX_PRIORITY);
+    req.aw.addr  = ctx_reg(0, CTX_PRIORITY);
     req.aw_valid = 1;
     @(posedge clk);
     #0.1;
