@@ -432,8 +432,8 @@ With TM = TN = 32 for the full shape, Kl = ceil(Kc_eff / 32) where Kc_eff is K w
 * the window must hold 2 Mb TM Kl + 2 Mb TM ceil(Nb TN ob / 32) + 2 ceil(Nb TN 4 / 32) lines (A double buffer, output double buffer, bias and scale), and
 * Nb TN Kl lines (the B panel).
 
-Windows of different contexts may overlap only while those contexts never run in an interleaved way.
-This release runs each GEMM descriptor to its end once started, so overlapping windows are safe in it.
+Windows of enabled contexts must not overlap (see `Scheduling`_).
+This release runs each GEMM descriptor to its end once started, so it does not depend on the rule, but software must follow it.
 
 NOP
 ~~~
@@ -470,6 +470,13 @@ The comparison is correct while all live times lie within 2^47 ticks of one anot
 A doorbell that makes a context ready gives a decision on the trace port within 4 cycles of the W handshake of the doorbell write, however many doorbells arrive together.
 When the array is idle and CTRL.ENABLE is set, the best ready context is dispatched once its next descriptor has been fetched and decoded.
 In this release a started GEMM runs to its end; a better context is dispatched after it.
+
+Preemption and periodic release are not executed in this release.
+The rules below already bind software, because windows and operand timing are set up by software.
+
+* A context preempts the running one only when its key is strictly lower. Equal keys never preempt, and the context-number tie-break orders dispatch only.
+* Every enabled context must have a window that overlaps no other enabled context's window, whatever the priorities and discipline, because a suspended job keeps partial sums and staged outputs in its window.
+* The operands of a periodic job must be valid in memory by its release time minus the standby lead time, because the engine may read them ahead of the release.
 
 Scratchpad and array are not visible at the ports.
 
