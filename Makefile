@@ -40,3 +40,20 @@ elab:
 
 clean:
 	rm -rf $(BUILD)
+
+# slow-corner synthesis of single units, outside the per-landing CI
+SYN_WORK := $(abspath $(BUILD))/syn
+SYN_UNITS := cell sched
+
+.PHONY: $(addprefix synth-,$(SYN_UNITS))
+$(addprefix synth-,$(SYN_UNITS)): synth-%:
+	rm -rf $(SYN_WORK)/$*
+	mkdir -p $(SYN_WORK)/$*
+	cd $(SYN_WORK)/$* && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/$*/config.mk WORK_HOME=$(SYN_WORK)/$* NUM_CORES=$(JOBS) synth
+	cd $(SYN_WORK)/$* && STA_NETLIST=$$(ls results/asap7/*/base/1_2_yosys.v) \
+	  STA_TOP=$$(sed -n 's/^export DESIGN_NAME = //p' $(CURDIR)/syn/$*/config.mk) \
+	  STA_SDC=$(CURDIR)/syn/constraint.sdc \
+	  sta -no_init -exit $(CURDIR)/syn/sta_synth.tcl > sta.log 2>&1
+	@awk '/^worst slack max/ {found = 1; print "synth-$* worst_slack_ps=" $$4; if ($$4 < 0) bad = 1} \
+	  END {if (!found) {print "synth-$*: no slack in the report"; exit 1} if (bad) exit 1}' $(SYN_WORK)/$*/sta.log

@@ -1,0 +1,93 @@
+Design review
+=============
+
+The architecture plan was reviewed before design work by reviewers who had no part in it.
+They worked concrete cases through the plan and reported the faults that they could show.
+A second review of the plan added cases C1 to C6.
+Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it with its state.
+A state of "not yet run" means that the named test or run does not exist or has not been run on the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Short-K tiles overwrite an accumulator that is still draining (INT8, M = 96, N = 32, K = 32, three tiles back to back).
+     - high
+     - The drain returns a credit per accumulator, and a tile's first k-step waits for the credit of the accumulator it will use.
+     - ``test-feed`` (credit wait), ``test-array`` (back-to-back tiles at K = 1, 2, 31, 32, 33). Top-level K sweep with INT32 outputs: STATE_R1
+   * - R2
+     - Quarter-shape tiles with one-byte outputs clobber each other's half of a scratchpad line.
+     - high
+     - ``mar_post`` writes half-line rows by read-modify-write.
+     - Quarter shape is not built yet. The case is in the test plan.
+   * - R3
+     - Releases on one tick reach the ready queue one per cycle, so the best context decides about 35 cycles late.
+     - high
+     - Every context with an armed job keeps sorted entries with a ready bit, and all expired releases set their bits in the same cycle.
+     - ``test-sched`` (32 contexts ready in one cycle, latency asserted), ``formal-sched``. Periodic release is not built yet. STATE_R3
+   * - R4
+     - The Q-channel accepts while an AXI4-Lite transaction is open, which gives stale read data or a hung store.
+     - high
+     - Accept only when the slave is quiescent, take no new handshake in Q_REQUEST, and assert qactive for open transactions and valids.
+     - ``formal-pwr``, ``test-pwr``, ``test-regs`` (hold blocks new transactions). STATE_R4
+   * - R5
+     - Stale 32-bit wrap-safe keys make the EDF order non-transitive.
+     - high
+     - The time base is 48 bits, and the specification states the 2^47 window.
+     - ``test-sched`` (time preset near the 48-bit wrap, deadlines straddling it, ties). STATE_R5
+   * - R6
+     - The 64-cycle preemption start cannot be met when the preempting job's data is off chip.
+     - high
+     - Standby prefetch of the best would-be preemptor, no further tile after a preemption decision, and the bound measured from the later of tile end and data arrival.
+     - Preemption is not built yet. The case is in the test plan.
+   * - R7
+     - The benchmark overhead was undercounted, and A and B feed reads could meet in one bank.
+     - medium
+     - Loads issue as soon as a buffer half is free, A and B sit in separate bank halves, and feed ports catch up with two reads per cycle.
+     - ``test-spad`` (worst-case strides), top-level 256x256x1024 utilization. STATE_R7
+   * - R8
+     - The FP32 accumulate loop does not fit two stages with add, normalize and round in series.
+     - high
+     - Leading-zero anticipation and alignment in stage 1, near/far-path add with a compound adder in stage 2.
+     - FP8 is not built yet. ``synth-cell`` times the integer cell at the slow corner. STATE_R8
+   * - R9
+     - Zero-operand gating froze forwarded registers and corrupted neighbours, left the multiplier toggling, and kept a stale accumulator on a zero first k.
+     - high
+     - Forwarded registers hold only on their own zero flag, multiplier inputs, product and accumulator hold on a zero product, first-k always writes.
+     - ``test-array`` (50% zeros, zero first k). The power comparison run is not built yet. STATE_R9
+   * - C1
+     - A preempting job that changes format or shape, or follows an FP8 tile, waits for the whole drain (97 to 193 cycles), past the 64-cycle bound.
+     - high
+     - Carry format and shape with each tile's wavefront through array and post, and capture finished sums in a drain register per cell so both accumulators are free.
+     - Preemption and FP8 are not built yet. The case is in the test plan.
+   * - C2
+     - A failed job skips its SEM_SIGNAL, so a context waiting on the semaphore never completes.
+     - high
+     - A SEM_SIGNAL retired as SKIPPED still increments its semaphore in order, as the specification states.
+     - STATE_C2
+   * - C3
+     - An unaligned load row whose destination line straddles a 4 KiB boundary cannot be split into independent whole-line bursts.
+     - high
+     - The straddling line is fetched as two one-beat bursts with one ARID and one tracker, and realigned into a single line write.
+     - STATE_C3
+   * - C4
+     - Standby prefetch reads a periodic job's input before its release, so a frame written just before the release is computed stale.
+     - medium
+     - The specification requires operands to be valid by release minus the lead time.
+     - Standby prefetch is not built yet. The rule is in the specification.
+   * - C5
+     - Two contexts of equal priority with overlapping windows overwrite a suspended job's partial sums.
+     - high
+     - Windows of all enabled contexts must be disjoint, and equal keys never preempt.
+     - Rule in the specification. Preemption is not built yet.
+   * - C6
+     - One standby context on spare DMA bandwidth cannot meet the 64-cycle start for a second preemptor or while the DMA is saturated.
+     - high
+     - Prefetch the first tile of every would-be preemptor due within the lead time, in release order, above the running job's loads, and specify the minimum lead time.
+     - Standby prefetch is not built yet. The case is in the test plan.
