@@ -16,10 +16,11 @@ module mar_ram_sp #(
   localparam bit UseMacro = (WIDTH * DEPTH > 4096) && (WIDTH == MacroWidth)
       && (DEPTH % MacroWords == 0);
 
+  // simulation keeps the flop model, so the macro test is only read with MAR_FAKERAM
 `ifdef MAR_FAKERAM
   localparam bit MapMacro = UseMacro;
 `else
-  localparam bit MapMacro = 1'b0;
+  localparam bit MapMacro = UseMacro && 1'b0;
 `endif
 
   if (MapMacro) begin : g_macro
