@@ -1,0 +1,146 @@
+DMA engine (mar_dma)
+====================
+
+``mar_dma`` moves data between the 256-bit AXI4 master port and the scratchpad.
+It is split into a command front end (``mar_dma``), a read engine (``mar_dma_rd``) for ``DMA_LOAD`` and ``DMA_DESC``, and a write engine (``mar_dma_wr``) for ``DMA_STORE`` and ``DMA_RECORD``.
+The two engines run at the same time and share only the command slots.
+
+::
+
+   hi/lo cmd --> slots --+--> rd split (hi, lo) --> AR fifo --> AR
+                         |     trackers[16] <-- R --> beat fifo --> align --> fill fifo --> spad fill
+                         |                                          |
+                         |                                          +--> desc_beat
+                         +--> wr split (hi, lo) --> AW fifo --> AW
+                               trackers[8] <-- B     W queue --> beat plan --> spad read
+                                                                    spad data --> align --> W fifo --> W
+
+Command front end
+-----------------
+
+Every accepted command takes one of eight command slots, which holds its tag, context, port and error flag until the command reports done.
+A command is accepted when a slot is free and its engine has no command of the same port still being split.
+The ``hi`` port wins a cycle in which both ports are valid, and at most one command is accepted per cycle.
+A descriptor fetch is handed to the read engine as one row of 128 bytes, and a record to the write engine as one row of 8 bytes whose data comes from ``imm``.
+
+A slot is finished when no split state and no tracker of either engine refers to it.
+Each port reports at most one finished slot per cycle, the lowest first, so commands complete out of order.
+``idle`` is high when no slot is in use.
+Command ready is low during reset and in the first cycle after it.
+
+Burst split
+-----------
+
+Each engine keeps one split state per port and works on the ``hi`` state whenever it holds a command.
+The read split issues one AR per cycle.
+A burst covers whole destination lines of one row and stays inside one 4 KiB page, so a 1 KiB row is one burst of 32 beats when aligned and 33 when not.
+A burst ends at the row end or at the last line that fits before the page boundary.
+
+A line whose source bytes straddle a page boundary is fetched as two one-beat bursts with the same ARID.
+Both use one tracker, and AXI ordering within an ID delivers them in order.
+Such a line reserves two of the 16 outstanding reads.
+
+The write split cuts each row at page boundaries only.
+Its bursts start on the beat that holds the first row byte and end on the beat that holds the last.
+
+Read trackers
+-------------
+
+A read burst is owned by a tracker whose index is its ARID, so an R beat finds its tracker by index.
+The tracker holds the next destination line, the source offset within a beat, the beats and lines still due, and the mask of the row's last line.
+The last source beat of every tracker is kept in a 16-entry RAM (``mar_ram_1r1w``), because R beats of different IDs interleave.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat of a burst
+     - Line written
+   * - offset 0
+     - the beat itself
+   * - offset o, first beat
+     - none, the beat is kept
+   * - offset o, later beat
+     - previous beat bytes o to 31, then this beat bytes 0 to o-1
+   * - offset o, last beat, no further source byte
+     - both the line above and the tail of this beat, in two cycles
+
+The realign stage is registered on both sides.
+The first stage looks up the tracker and reads the previous beat, and the second rotates the 512-bit pair by the offset and zeroes the bytes past the row end.
+Lines then wait in a four-entry fill buffer for the scratchpad.
+R beats are accepted only while the fill buffer has room for the lines already in the pipeline.
+A tracker is freed when its last line has been accepted by the scratchpad, so a load is done only after all of its fills.
+
+Descriptor beats leave the fill buffer on ``desc_beat`` instead of the scratchpad, with the beat number taken from the line counter.
+
+Write path
+----------
+
+The write trackers are indexed by AWID and freed by the B response.
+After the AW handshake the burst enters the W queue, which keeps W data in AW order.
+The beat planner walks each burst beat by beat, issues a scratchpad read for every beat that needs a new line, and records the shift and the byte strobes of the beat.
+A line read is issued only while the six-entry data buffer has room for it, which absorbs the fixed two-cycle read latency and W backpressure.
+The align stage joins the current and previous line, shifts them to the external byte address and writes the beat into a two-entry W buffer.
+Edge beats of a row carry only the strobes of row bytes.
+
+Errors and abort
+----------------
+
+A SLVERR or DECERR response sets the error flag of the command's slot.
+An abort sets the flag of every open slot of ``abort_ctx``.
+A command with its flag set issues no further burst, except the second half of a straddling line that has already started.
+Its remaining R data is dropped in the realign stage and never reaches the scratchpad.
+Its W beats still owed are sent with zero strobes, except beats that were already in the W buffer when the flag was set (at most two).
+The command reports done with the error bit once every tracker it owns is free, and other commands continue.
+
+Limits
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Reads outstanding
+     - ``CFG.MAX_RD`` (16), IDs 0 to 15
+   * - Writes outstanding
+     - ``CFG.MAX_WR`` (8), IDs 0 to 7
+   * - Burst length
+     - 128 beats at most, never across 4 KiB
+   * - Command slots
+     - 8
+   * - Bursts split per cycle
+     - 1 per engine
+   * - Read data
+     - 1 beat per cycle, except the extra cycle of a last beat that writes two lines
+
+Verification
+------------
+
+The unit testbench (``make test-dma``) runs the DMA against an AXI4 memory model with random latency (including 200 cycles), random backpressure on every channel, out-of-order and interleaved R beats, and injected SLVERR and DECERR responses.
+A scratchpad model returns read data exactly two cycles after acceptance and applies random ready on both ports.
+A byte-level model of memory and scratchpad checks every phase.
+Lines of a failing load that follow the failing beat in the same burst must keep their old contents, and a failing store may carry strobes on at most two W beats after its error response.
+Assertions cover AXI valid stability, the outstanding limits, 4 KiB pages and W beat counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Content
+   * - directed
+     - Loads and stores with odd strides and lengths, 1-byte rows, rows over 4 KiB, the straddling line at 0x0FF0
+   * - carry
+     - Rows across the carry out of address bit 35
+   * - random
+     - Six phases of 40 mixed loads, stores, descriptor fetches and records on both ports
+   * - error
+     - One failing burst among twelve commands, for a load, a store and a descriptor fetch
+   * - abort
+     - Abort of one context while another context's commands run
+   * - throughput
+     - A 32 KiB load at 200-cycle latency without backpressure
+   * - reset
+     - Reset during traffic, then commands on both ports in the first cycle after it
+
+Measured with seeds 1 and 2, the 32 KiB load writes 32.0 bytes per cycle from its first to its last line, and 16 reads are outstanding at the peak.
+From command to last line the rate is 26.6 bytes per cycle, because the 200-cycle latency of the first burst is included.

@@ -1,0 +1,375 @@
+module tb_mar_dma;
+  import mar_pkg::*;
+  import tb_mar_dma_pkg::*;
+
+  localparam mar_cfg_t CFG = MAR_CFG_FULL;
+  localparam longint unsigned Watchdog = 3_000_000;
+
+  logic                           clk = 1'b0;
+  logic                           rst_n = 1'b1;
+  mar_axi_req_t                   axi_req;
+  mar_axi_rsp_t                   axi_rsp;
+  logic                           hi_cmd_valid;
+  logic                           hi_cmd_ready;
+  mar_dma_cmd_t                   hi_cmd;
+  logic                           hi_done_valid;
+  mar_dma_done_t                  hi_done;
+  logic                           desc_beat_valid;
+  mar_desc_beat_t                 desc_beat;
+  logic                           lo_cmd_valid;
+  logic                           lo_cmd_ready;
+  mar_dma_cmd_t                   lo_cmd;
+  logic                           lo_done_valid;
+  mar_dma_done_t                  lo_done;
+  logic                           spad_wr_valid;
+  logic                           spad_wr_ready;
+  mar_spad_req_t                  spad_wr;
+  logic                           spad_rd_valid;
+  logic                           spad_rd_ready;
+  mar_spad_req_t                  spad_rd;
+  logic                           spad_rd_rsp_valid;
+  mar_spad_rsp_t                  spad_rd_rsp;
+  logic                           abort_valid = 1'b0;
+  logic            [CTX_ID_W-1:0] abort_ctx = '0;
+  logic                           idle;
+
+  int unsigned                    hi_pct = 70;
+  int unsigned                    lo_pct = 70;
+  longint unsigned                cycle = 0;
+  scoreboard                      sb;
+  longint unsigned                first_fill = 0;
+  longint unsigned                last_fill = 0;
+
+  always #1 clk = ~clk;
+
+  mar_dma #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .m_axi_req        (axi_req),
+      .m_axi_rsp        (axi_rsp),
+      .hi_cmd_valid     (hi_cmd_valid),
+      .hi_cmd_ready     (hi_cmd_ready),
+      .hi_cmd           (hi_cmd),
+      .hi_done_valid    (hi_done_valid),
+      .hi_done          (hi_done),
+      .desc_beat_valid  (desc_beat_valid),
+      .desc_beat        (desc_beat),
+      .lo_cmd_valid     (lo_cmd_valid),
+      .lo_cmd_ready     (lo_cmd_ready),
+      .lo_cmd           (lo_cmd),
+      .lo_done_valid    (lo_done_valid),
+      .lo_done          (lo_done),
+      .spad_wr_valid    (spad_wr_valid),
+      .spad_wr_ready    (spad_wr_ready),
+      .spad_wr          (spad_wr),
+      .spad_rd_valid    (spad_rd_valid),
+      .spad_rd_ready    (spad_rd_ready),
+      .spad_rd          (spad_rd),
+      .spad_rd_rsp_valid(spad_rd_rsp_valid),
+      .spad_rd_rsp      (spad_rd_rsp),
+      .abort_valid      (abort_valid),
+      .abort_ctx        (abort_ctx),
+      .idle             (idle)
+  );
+
+  tb_mar_dma_axi #(
+      .MAX_RD(CFG.MAX_RD),
+      .MAX_WR(CFG.MAX_WR)
+  ) u_axi (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (axi_req),
+      .rsp  (axi_rsp)
+  );
+
+  tb_mar_dma_spad u_spad (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .wr_valid (spad_wr_valid),
+      .wr_ready (spad_wr_ready),
+      .wr       (spad_wr),
+      .rd_valid (spad_rd_valid),
+      .rd_ready (spad_rd_ready),
+      .rd       (spad_rd),
+      .rsp_valid(spad_rd_rsp_valid),
+      .rsp      (spad_rd_rsp)
+  );
+
+  // command drivers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hi_cmd_valid <= 1'b0;
+      lo_cmd_valid <= 1'b0;
+    end else begin
+      if (!hi_cmd_valid || hi_cmd_ready) begin
+        if (sb.drive_q[PortHi].size() > 0 && $urandom_range(99) < hi_pct) begin
+          hi_cmd       <= sb.drive_q[PortHi].pop_front();
+          hi_cmd_valid <= 1'b1;
+        end else begin
+          hi_cmd_valid <= 1'b0;
+        end
+      end
+      if (!lo_cmd_valid || lo_cmd_ready) begin
+        if (sb.drive_q[PortLo].size() > 0 && $urandom_range(99) < lo_pct) begin
+          lo_cmd       <= sb.drive_q[PortLo].pop_front();
+          lo_cmd_valid <= 1'b1;
+        end else begin
+          lo_cmd_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // done and descriptor monitors, reset behaviour
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      if (cycle > Watchdog) $fatal(1, "watchdog expired");
+      if (hi_cmd_valid && hi_cmd_ready) sb.accepted(PortHi, hi_cmd.tag);
+      if (lo_cmd_valid && lo_cmd_ready) sb.accepted(PortLo, lo_cmd.tag);
+      if (desc_beat_valid) sb.desc_beat(desc_beat);
+      if (hi_done_valid) sb.done(PortHi, hi_done);
+      if (lo_done_valid) sb.done(PortLo, lo_done);
+      if (spad_wr_valid && spad_wr_ready) begin
+        if (first_fill == 0) first_fill = cycle;
+        last_fill = cycle;
+      end
+    end else if (sb != null) begin
+      if (axi_req.ar_valid || axi_req.aw_valid || axi_req.w_valid)
+        $fatal(1, "AXI valid asserted during reset");
+      if (hi_cmd_ready || lo_cmd_ready) $fatal(1, "command ready during reset");
+      if (spad_wr_valid || spad_rd_valid) $fatal(1, "spad request during reset");
+    end
+  end
+
+  task automatic knobs(int unsigned ready_pct, int unsigned long_pct);
+    u_axi.ar_ready_pct = ready_pct;
+    u_axi.aw_ready_pct = ready_pct;
+    u_axi.w_ready_pct = ready_pct;
+    u_axi.r_valid_pct = ready_pct;
+    u_axi.b_valid_pct = ready_pct;
+    u_axi.long_pct = long_pct;
+    u_spad.wr_ready_pct = ready_pct;
+    u_spad.rd_ready_pct = ready_pct;
+    hi_pct = ready_pct;
+    lo_pct = ready_pct;
+  endtask
+
+  task automatic wait_done(string name);
+    longint unsigned start;
+    start = cycle;
+    while (sb.live != 0 || !idle) begin
+      @(posedge clk);
+      if (cycle - start > 400_000) $fatal(1, "%s did not finish, %0d commands open", name, sb.live);
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  // directed shapes: rows, bytes, stride, page offset
+  int unsigned shapes[13][4] = '{
+      '{1, 64, 64, 12'hff0},
+      '{4, 1, 3, 5},
+      '{3, 5000, 5001, 17},
+      '{1, 1024, 1024, 0},
+      '{1, 1024, 1024, 9},
+      '{5, 100, 4103, 12'hfc3},
+      '{2, 96, 4096, 12'hfa0},
+      '{2, 32, 33, 0},
+      '{2, 32, 32, 31},
+      '{3, 33, 45, 12'hfe1},
+      '{2, 4096, 4096, 0},
+      '{1, 8191, 8191, 1},
+      '{6, 7, 4095, 12'hffc}
+  };
+
+  localparam int unsigned Phases = 19;
+
+  initial begin
+    int unsigned seed;
+    mar_dma_cmd_t c;
+    string name;
+    int unsigned errors_before;
+    int unsigned failing;
+    real stream_rate;
+    real total_rate;
+    longint unsigned start;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    #0.5 rst_n = 1'b0;
+    sb = new();
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    for (int phase = 0; phase < int'(Phases); phase++) begin
+      sb.new_phase();
+      u_axi.err_beat.delete();
+      u_axi.err_resp.delete();
+      u_axi.poison_lo = '1;
+      u_axi.poison_hi = '0;
+      u_axi.poison_since = 0;
+      u_axi.poison_beats = 0;
+      errors_before = sb.errors_seen;
+      case (phase)
+        // unaligned 2D loads and stores, 4 KiB crossings and the straddling line
+        0, 1: begin
+          name = (phase == 0) ? "directed loads" : "directed stores";
+          knobs(80, 10);
+          foreach (shapes[i]) begin
+            sb.issue(PortLo, sb.make_2d(
+                     (phase == 0) ? DMA_LOAD : DMA_STORE,
+                     shapes[i][0],
+                     shapes[i][1],
+                     shapes[i][2],
+                     shapes[i][3],
+                     i % 2
+                     ));
+          end
+        end
+
+        // rows across the carry out of address bit 35
+        2: begin
+          name = "carry";
+          c = sb.make_2d(DMA_LOAD, 3, 300, 301, 0, 0);
+          c.ext_addr = 40'h10_0000_0000 - 40'd450;
+          sb.issue(PortLo, c);
+          c = sb.make_2d(DMA_STORE, 2, 200, 333, 0, 1);
+          c.ext_addr = 40'h10_0000_0000 + 40'd4000;
+          sb.issue(PortLo, c);
+        end
+
+        // random traffic with hi and lo mixed
+        3, 4, 5, 6, 7, 8: begin
+          name = $sformatf("random %0d", phase - 3);
+          knobs((phase % 2 == 0) ? 70 : 95, (phase < 6) ? 10 : 40);
+          sb.random_mix(40);
+        end
+
+        // one failing burst among many
+        9, 10, 11: begin
+          mar_dma_op_e op;
+          name = $sformatf("error %0d", phase - 9);
+          knobs(80, 20);
+          op = (phase == 9) ? DMA_LOAD : (phase == 10) ? DMA_STORE : DMA_DESC;
+
+          // slow W data keeps beats owed when the failing response returns
+          if (op == DMA_STORE) begin
+            u_axi.w_ready_pct = 10;
+            u_axi.long_pct = 0;
+          end
+          failing = $urandom_range(9);
+          for (int n = 0; n < 12; n++) begin
+            if (n == failing) begin
+              c = (op == DMA_DESC) ? sb.make_desc() :
+                  sb.make_2d(op, 12, 700, 713, $urandom_range(31), 0);
+              if (op == DMA_DESC) sb.err_addr = c.ext_addr + 40'd64;
+              else if (op == DMA_STORE) sb.err_addr = {c.ext_addr[ADDR_W-1:5] + 35'd2, 5'b0};
+              else sb.err_addr = {c.ext_addr[ADDR_W-1:5] + 35'd50, 5'b0};
+              u_axi.err_beat.push_back(sb.err_addr);
+              if (op == DMA_STORE) begin
+                u_axi.poison_lo = {c.ext_addr[ADDR_W-1:5], 5'b0};
+                u_axi.poison_hi = c.ext_addr + ADDR_W'(11 * 713 + 700);
+              end
+              u_axi.err_resp.push_back((phase == 10) ? AXI_RESP_DECERR : AXI_RESP_SLVERR);
+              sb.issue((op == DMA_DESC) ? PortHi : PortLo, c, ERR_YES);
+            end else begin
+              sb.issue(PortLo, sb.make_random_2d(($urandom_range(1) == 0) ? DMA_LOAD : DMA_STORE));
+              if (n % 3 == 0) sb.issue(PortHi, sb.make_desc());
+            end
+          end
+        end
+
+        // abort of one context among others
+        12: begin
+          name = "abort";
+          knobs(90, 100);
+          for (int n = 0; n < 4; n++) begin
+            c = sb.make_2d((n % 2 == 0) ? DMA_LOAD : DMA_STORE, 8, 1000, 1024, $urandom_range(31),
+                           0);
+            c.ctx = 5'd7;
+            sb.issue(PortLo, c, ERR_ANY);
+          end
+          for (int n = 0; n < 4; n++) begin
+            c = sb.make_random_2d((n % 2 == 0) ? DMA_LOAD : DMA_STORE);
+            c.ctx = 5'd2;
+            sb.issue(PortLo, c);
+          end
+          repeat (120) @(posedge clk);
+          sb.abort(5'd7);
+          abort_ctx   <= 5'd7;
+          abort_valid <= 1'b1;
+          @(posedge clk);
+          abort_valid <= 1'b0;
+        end
+
+        // load throughput at 200-cycle latency without backpressure
+        13: begin
+          name = "throughput";
+          knobs(100, 100);
+          u_axi.switch_pct = 30;
+          u_axi.rd_out_max = 0;
+          first_fill = 0;
+          start = cycle;
+          sb.issue(PortLo, sb.make_2d(DMA_LOAD, 32, 1024, 1024, 0, 0));
+        end
+
+        // reset in mid-traffic, then commands in the first cycle after it
+        14: begin
+          name = "reset";
+          knobs(80, 30);
+          sb.random_mix(30);
+          repeat ($urandom_range(800, 300)) @(posedge clk);
+          if (sb.live == 0) $fatal(1, "reset test found no traffic in flight");
+          @(negedge clk);
+          rst_n = 1'b0;
+          sb.forget();
+          repeat (4) @(negedge clk);
+          sb.resync();
+          sb.new_phase(MemBytes / 2);
+          hi_pct = 100;
+          lo_pct = 100;
+          sb.issue(PortLo, sb.make_2d(DMA_LOAD, 2, 77, 90, 5, 0));
+          sb.issue(PortHi, sb.make_record());
+          rst_n = 1'b1;
+          @(posedge clk);
+          #0.1;
+          if (!hi_cmd_valid || !lo_cmd_valid) $fatal(1, "commands not presented after reset");
+        end
+
+        // a small mix with long latency and full backpressure on the spad
+        default: begin
+          name = $sformatf("tail %0d", phase - 15);
+          knobs(60, 50);
+          u_spad.wr_ready_pct = 20;
+          u_spad.rd_ready_pct = 20;
+          sb.random_mix(25);
+        end
+      endcase
+
+      wait_done(name);
+      if (phase >= 9 && phase <= 11 && sb.errors_seen != errors_before + 1)
+        $fatal(1, "%s: %0d errors reported", name, sb.errors_seen - errors_before);
+      if (phase == 12 && sb.errors_seen < errors_before + 1) $fatal(1, "abort reported no error");
+      if (phase == 13) begin
+        stream_rate = 32768.0 / real'(last_fill - first_fill + 1);
+        total_rate  = 32768.0 / real'(last_fill - start + 1);
+        $display(
+            "load throughput: %0.2f bytes per cycle from first to last line, %0.2f from command",
+            stream_rate, total_rate);
+        $display("reads in flight: %0d at most", u_axi.rd_out_max);
+        if (u_axi.rd_out_max != CFG.MAX_RD) $fatal(1, "only %0d reads in flight", u_axi.rd_out_max);
+        if (stream_rate < 28.0) $fatal(1, "load throughput %0.2f below 28", stream_rate);
+        u_axi.switch_pct = 50;
+      end
+      sb.check(name);
+    end
+
+    $display("PASS tb_mar_dma: %0d commands, %0d errors reported, %0d cycles", sb.done_total,
+             sb.errors_seen, cycle);
+    $finish;
+  end
+
+endmodule
