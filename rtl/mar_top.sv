@@ -145,7 +145,10 @@ module mar_top
   logic           [SPAD_PORTS-1:0]            spad_req_valid;
   logic           [SPAD_PORTS-1:0]            spad_req_ready;
   mar_spad_req_t                              spad_req          [SPAD_PORTS];
+  // write ports return no data
+  /* verilator lint_off UNUSEDSIGNAL */
   logic           [SPAD_PORTS-1:0]            spad_rsp_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   mar_spad_rsp_t                              spad_rsp          [SPAD_PORTS];
   logic           [           3:0]            feed_req_valid;
   mar_spad_req_t                              feed_req          [         4];
@@ -235,7 +238,7 @@ module mar_top
   assign err_set = cmd_err_set
       | (ERR_CAUSES'(overrun_err) << ERR_BUDGET_OVERRUN)
       | (ERR_CAUSES'(deadline_err) << ERR_DEADLINE);
-  assign engine_busy = !seq_idle || !cmd_idle || !dma_idle;
+  assign engine_busy = !seq_idle || !cmd_idle || !dma_idle || feed_busy || array_busy || post_busy;
 
   mar_sched #(
       .CFG(CFG)
