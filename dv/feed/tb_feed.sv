@@ -1,0 +1,733 @@
+module tb_feed;
+  import mar_pkg::*;
+
+`ifdef FEED_SMALL
+  localparam mar_cfg_t Cfg = MAR_CFG_SMALL;
+`else
+  localparam mar_cfg_t Cfg = MAR_CFG_FULL;
+`endif
+  localparam int Dim = Cfg.ARRAY_DIM;
+  localparam int Lines = 1 << SPAD_LINE_W;
+  localparam int FeedPorts = 4;
+  localparam int KBlock = LINE_BYTES;
+  localparam int Ring = 128;
+  localparam int Watchdog = 4000;
+  localparam int DirectTail = 5;
+  localparam int KmajorTail = Dim / 2 + 4;
+
+  typedef enum int {
+    GEN_RANDOM,
+    GEN_STREAM,
+    GEN_SWEEP,
+    GEN_CREDIT
+  } gen_e;
+
+  typedef enum int {
+    DRAIN_LATE,
+    DRAIN_EARLY,
+    DRAIN_HOLD
+  } drain_e;
+
+  // expected k-step as the strips hold it
+  typedef struct packed {
+    logic [Dim-1:0][7:0] a;
+    logic [Dim-1:0]      a_zero;
+    logic [Dim-1:0][7:0] b;
+    logic [Dim-1:0]      b_zero;
+    logic                first;
+    logic                last;
+    mar_shape_e          shape;
+    logic [TAG_W-1:0]    tag;
+  } kstep_t;
+
+  class tile_c;
+    mar_tile_cmd_t cmd;
+    int            lines[$];
+  endclass
+
+  logic                          clk = 1'b0;
+  logic                          rst_n = 1'b1;
+
+  logic                          tile_valid;
+  logic                          tile_ready;
+  mar_tile_cmd_t                 tile;
+  logic                          done_valid;
+  logic          [    TAG_W-1:0] done_tag;
+  logic          [FeedPorts-1:0] spad_req_valid;
+  logic          [FeedPorts-1:0] spad_req_ready;
+  mar_spad_req_t                 spad_req       [FeedPorts];
+  logic          [FeedPorts-1:0] spad_rsp_valid;
+  mar_spad_rsp_t                 spad_rsp       [FeedPorts];
+  mar_mode_e                     mode;
+  mar_operand_t  [      Dim-1:0] a_opd;
+  logic          [      Dim-1:0] a_valid;
+  logic          [      Dim-1:0] a_first;
+  logic          [      Dim-1:0] a_last;
+  mar_operand_t  [      Dim-1:0] b_opd;
+  logic          [      Dim-1:0] b_valid;
+  logic                          drain_done;
+  logic                          kstep;
+  logic                          busy;
+
+  always #1 clk = ~clk;
+
+  mar_feed #(
+      .CFG       (Cfg),
+      .spad_req_t(mar_spad_req_t),
+      .spad_rsp_t(mar_spad_rsp_t)
+  ) dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tile_valid    (tile_valid),
+      .tile_ready    (tile_ready),
+      .tile          (tile),
+      .done_valid    (done_valid),
+      .done_tag      (done_tag),
+      .spad_req_valid(spad_req_valid),
+      .spad_req_ready(spad_req_ready),
+      .spad_req      (spad_req),
+      .spad_rsp_valid(spad_rsp_valid),
+      .spad_rsp      (spad_rsp),
+      .mode          (mode),
+      .a_opd         (a_opd),
+      .a_valid       (a_valid),
+      .a_first       (a_first),
+      .a_last        (a_last),
+      .b_opd         (b_opd),
+      .b_valid       (b_valid),
+      .drain_done    (drain_done),
+      .kstep         (kstep),
+      .busy          (busy)
+  );
+
+  // scratchpad contents, lower half A and upper half B
+  logic [7:0] mem[2][Lines][LINE_BYTES];
+
+  // knobs
+  gen_e gen_mode = GEN_RANDOM;
+  drain_e drain_mode = DRAIN_LATE;
+  int refuse_pct = 0;
+  int gap_pct = 0;
+  int to_send = 0;
+  int sweep_k_len = 0;
+  bit sweep_kmajor = 1'b0;
+
+  // scoreboard state
+  kstep_t exp_q[$];
+  tile_c done_q[$];
+  int drain_due[$];
+  int cyc = Ring;
+  int errors = 0;
+  int next_tag = 0;
+  int line_ptr[2] = '{0, 0};
+  longint reads_exp[2] = '{0, 0};
+  longint reads_seen[2] = '{0, 0};
+  int starts = 0;
+  int drains = 0;
+  int last_drain = 0;
+  int drain_hist[8];
+  int start_cycle[$];
+  longint ksteps_total = 0;
+  int last_progress = 0;
+  int tiles_done = 0;
+
+  // spad model
+  logic [FeedPorts-1:0] ready_q = '0;
+  int refuse_left[FeedPorts];
+  logic [FeedPorts-1:0] stage1_valid = '0;
+  logic [FeedPorts-1:0] stage2_valid = '0;
+  logic [FeedPorts-1:0][LINE_W-1:0] stage1_data;
+  logic [FeedPorts-1:0][LINE_W-1:0] stage2_data;
+  logic [FeedPorts-1:0] held = '0;
+  mar_spad_addr_t held_addr[FeedPorts];
+
+  // de-skew store, indexed by the cycle a k-step entered row 0
+  logic entry[Ring];
+  mar_shape_e entry_shape[Ring];
+  int in_flight = 0;
+  mar_operand_t seen_a[Ring][Dim];
+  mar_operand_t seen_b[Ring][Dim];
+  logic seen_first[Ring][Dim];
+  logic seen_last[Ring][Dim];
+
+  // stream measurement
+  bit measuring = 1'b0;
+  int meas_first = -1;
+  int meas_last = -1;
+  longint meas_ksteps = 0;
+
+  int gap_left = 0;
+
+  assign spad_req_ready = ready_q;
+  assign spad_rsp_valid = stage2_valid;
+  for (genvar p = 0; p < FeedPorts; p++) begin : g_rsp
+    assign spad_rsp[p].rdata = stage2_data[p];
+  end
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cyc, msg);
+  endfunction
+
+  function automatic logic [7:0] rand_byte();
+    return ($urandom_range(3, 0) == 0) ? 8'h00 : 8'($urandom);
+  endfunction
+
+  function automatic int pick_edge(int low, int mid, int high);
+    case ($urandom_range(
+        2, 0
+    ))
+      0: return low;
+      1: return mid;
+      default: return high;
+    endcase
+  endfunction
+
+  function automatic int pick_k();
+    case ($urandom_range(
+        9, 0
+    ))
+      0: return 1;
+      1: return 2;
+      2: return 31;
+      3: return 32;
+      4: return 33;
+      5: return 63;
+      6: return 64;
+      7: return 65;
+      8: return 96;
+      default: return 97;
+    endcase
+  endfunction
+
+  // tile generation and the expected k-steps
+  function automatic tile_c gen_tile();
+    tile_c t = new();
+    int    k_len;
+    int    m_valid;
+    int    n_valid;
+    bit    kmajor[2];
+    int    count[2];
+    int    base[2];
+    int    row_lines[2];
+    int    blocks;
+    int region;
+    int lanes;
+    mar_shape_e shape;
+
+    case (gen_mode)
+      GEN_STREAM: begin
+        k_len = KBlock * $urandom_range(4, 1);
+        if ($urandom_range(1, 0) == 1) k_len += $urandom_range(KBlock - 1, 20);
+      end
+      GEN_SWEEP:  k_len = sweep_k_len;
+      GEN_CREDIT: k_len = 40;
+      default: begin
+        if ($urandom_range(1, 0) == 1) k_len = pick_k();
+        else k_len = $urandom_range(200, 1);
+      end
+    endcase
+    shape = SHAPE_FULL;
+    if (gen_mode == GEN_RANDOM) begin
+      case ($urandom_range(
+          9, 0
+      ))
+        0: shape = SHAPE_HALF;
+        1: shape = SHAPE_QUARTER;
+        default: shape = SHAPE_FULL;
+      endcase
+    end
+    lanes = (shape == SHAPE_FULL) ? Dim : Dim / 2;
+    m_valid = ($urandom_range(1, 0) == 1) ? pick_edge(1, lanes - 1, lanes) :
+        $urandom_range(lanes, 1);
+    lanes = (shape == SHAPE_QUARTER) ? Dim / 2 : Dim;
+    n_valid = ($urandom_range(1, 0) == 1) ? pick_edge(1, lanes - 1, lanes) :
+        $urandom_range(lanes, 1);
+    if (gen_mode == GEN_SWEEP) begin
+      m_valid = Dim;
+      n_valid = Dim;
+    end
+    count[0] = m_valid;
+    count[1] = n_valid;
+    blocks   = (k_len + KBlock - 1) / KBlock;
+
+    for (int o = 0; o < 2; o++) begin
+      kmajor[o] = (gen_mode == GEN_SWEEP) ? sweep_kmajor : 1'($urandom_range(1, 0));
+      row_lines[o] = blocks + $urandom_range(2, 0);
+      base[o] = (line_ptr[o] + $urandom_range(3, 0)) % Lines;
+      region = kmajor[o] ? count[o] * row_lines[o] : k_len;
+      line_ptr[o] = (base[o] + region) % Lines;
+      for (int l = 0; l < region; l++) begin
+        for (int b = 0; b < LINE_BYTES; b++) mem[o][(base[o]+l)%Lines][b] = rand_byte();
+      end
+      if (kmajor[o]) begin
+        for (int i = 0; i < count[o]; i++) begin
+          for (int blk = 0; blk < blocks; blk++) begin
+            t.lines.push_back(o * Lines + (base[o] + i * row_lines[o] + blk) % Lines);
+          end
+        end
+        reads_exp[o] += count[o] * blocks;
+      end else begin
+        for (int k = 0; k < k_len; k++) t.lines.push_back(o * Lines + (base[o] + k) % Lines);
+        reads_exp[o] += k_len;
+      end
+    end
+
+    t.cmd             = '0;
+    t.cmd.a_base.half = 1'b0;
+    t.cmd.a_base.line = SPAD_LINE_W'(base[0]);
+    t.cmd.a_kmajor    = kmajor[0];
+    t.cmd.a_row_lines = SPAD_LINE_W'(row_lines[0]);
+    t.cmd.b_base.half = 1'b1;
+    t.cmd.b_base.line = SPAD_LINE_W'(base[1]);
+    t.cmd.b_kmajor    = kmajor[1];
+    t.cmd.b_row_lines = SPAD_LINE_W'(row_lines[1]);
+    t.cmd.k_len       = DIM_W'(k_len);
+    t.cmd.m_valid     = TILE_CNT_W'(m_valid);
+    t.cmd.n_valid     = TILE_CNT_W'(n_valid);
+    t.cmd.mode        = MODE_I8I8;
+    t.cmd.shape       = shape;
+    t.cmd.tag         = TAG_W'(next_tag);
+    next_tag++;
+
+    for (int k = 0; k < k_len; k++) begin
+      kstep_t e;
+      e = '0;
+      e.first = (k == 0);
+      e.last = (k == k_len - 1);
+      e.tag = t.cmd.tag;
+      e.shape = shape;
+      for (int i = 0; i < Dim; i++) begin
+        for (int o = 0; o < 2; o++) begin
+          logic [7:0] v;
+          v = 8'h00;
+          if (i < count[o]) begin
+            if (kmajor[o]) v = mem[o][(base[o]+i*row_lines[o]+k/KBlock)%Lines][k%KBlock];
+            else v = mem[o][(base[o]+k)%Lines][i];
+          end
+          if (o == 0) begin
+            e.a[i] = v;
+            e.a_zero[i] = (i >= count[o]) || (v == 8'h00);
+          end else begin
+            e.b[i] = v;
+            e.b_zero[i] = (i >= count[o]) || (v == 8'h00);
+          end
+        end
+      end
+      exp_q.push_back(e);
+    end
+    done_q.push_back(t);
+    return t;
+  endfunction
+
+  function automatic bit row_active(mar_shape_e shape, int i);
+    return shape == SHAPE_FULL || i < Dim / 2;
+  endfunction
+
+  function automatic bit col_active(mar_shape_e shape, int j);
+    return shape != SHAPE_QUARTER || j < Dim / 2;
+  endfunction
+
+  function automatic void check_operand(string side, int i, mar_operand_t got, logic [7:0] want,
+                                        logic want_zero, logic [TAG_W-1:0] tag);
+    logic [OPD_W-1:0] want_data;
+    want_data = {{(OPD_W - 8) {want[7]}}, want};
+    if (got.zero !== want_zero) begin
+      fail($sformatf("tile %0d %s[%0d] zero %0b, expected %0b", tag, side, i, got.zero, want_zero));
+    end else if (!want_zero && got.data !== want_data) begin
+      fail($sformatf("tile %0d %s[%0d] data %h, expected %h", tag, side, i, got.data, want_data));
+    end
+  endfunction
+
+  // compare a complete wavefront against the model
+  function automatic void check_kstep(int t);
+    kstep_t e;
+    int     s;
+    s = t % Ring;
+    if (exp_q.size() == 0) begin
+      fail("k-step with nothing expected");
+      return;
+    end
+    e = exp_q.pop_front();
+    in_flight--;
+    for (int i = 0; i < Dim; i++) begin
+      if (col_active(e.shape, i)) check_operand("b", i, seen_b[s][i], e.b[i], e.b_zero[i], e.tag);
+      if (!row_active(e.shape, i)) continue;
+      check_operand("a", i, seen_a[s][i], e.a[i], e.a_zero[i], e.tag);
+      if (seen_first[s][i] !== e.first || seen_last[s][i] !== e.last) begin
+        fail($sformatf(
+             "tile %0d row %0d first/last %0b%0b, expected %0b%0b",
+             e.tag,
+             i,
+             seen_first[s][i],
+             seen_last[s][i],
+             e.first,
+             e.last
+             ));
+      end
+    end
+  endfunction
+
+  function automatic void flush();
+    exp_q.delete();
+    done_q.delete();
+    drain_due.delete();
+    start_cycle.delete();
+    stage1_valid = '0;
+    stage2_valid = '0;
+    held = '0;
+    starts = 0;
+    drains = 0;
+    for (int h = 0; h < 8; h++) drain_hist[h] = 0;
+    for (int s = 0; s < Ring; s++) entry[s] = 1'b0;
+    in_flight  = 0;
+    reads_exp  = '{0, 0};
+    reads_seen = '{0, 0};
+  endfunction
+
+  function automatic void schedule_drain(int due);
+    int pos = drain_due.size();
+    while (pos > 0 && drain_due[pos-1] > due) pos--;
+    drain_due.insert(pos, due);
+  endfunction
+
+  always @(posedge clk) begin
+    cyc++;
+
+    if (!rst_n) begin
+      // nothing may be accepted or issued during reset
+      if (tile_ready || |spad_req_valid || |a_valid || |b_valid || done_valid || busy) begin
+        fail("activity during reset");
+      end
+      for (int p = 0; p < FeedPorts; p++) ready_q[p] <= 1'($urandom_range(1, 0));
+      stage1_valid <= '0;
+      stage2_valid <= '0;
+      drain_done   <= 1'b0;
+      last_progress = cyc;
+    end else begin
+      // spad ports
+      for (int p = 0; p < FeedPorts; p++) begin
+        if (held[p] && (!spad_req_valid[p] || spad_req[p].addr != held_addr[p])) begin
+          fail($sformatf("spad port %0d request changed before acceptance", p));
+        end
+        held[p] = spad_req_valid[p] && !ready_q[p];
+        held_addr[p] = spad_req[p].addr;
+        if (spad_req_valid[p] && ready_q[p]) begin
+          logic [LINE_W-1:0] line;
+          if (spad_req[p].we) fail("feed issued a write");
+          if (spad_req[p].addr.half != 1'(p / 2))
+            fail($sformatf("port %0d read the wrong half", p));
+          for (int b = 0; b < LINE_BYTES; b++) begin
+            line[8*b+:8] = mem[spad_req[p].addr.half][spad_req[p].addr.line][b];
+          end
+          stage1_data[p] <= line;
+          reads_seen[p/2]++;
+        end
+        if (refuse_left[p] > 0) begin
+          refuse_left[p]--;
+          ready_q[p] <= 1'b0;
+        end else if ($urandom_range(99, 0) < refuse_pct) begin
+          refuse_left[p] = $urandom_range(3, 0);
+          ready_q[p] <= 1'b0;
+        end else begin
+          ready_q[p] <= 1'b1;
+        end
+      end
+      stage1_valid <= spad_req_valid & ready_q;
+      stage2_valid <= stage1_valid;
+      stage2_data  <= stage1_data;
+
+      // edge protocol
+      if (mode !== MODE_I8I8) fail("mode changed");
+      if (kstep !== a_valid[0]) fail("kstep differs from the row 0 wavefront");
+      if (b_valid[0] !== a_valid[0]) fail("A and B wavefronts not aligned");
+      entry[cyc%Ring] = a_valid[0];
+      entry_shape[cyc%Ring] = SHAPE_FULL;
+      if (a_valid[0]) begin
+        if (in_flight < exp_q.size()) entry_shape[cyc%Ring] = exp_q[in_flight].shape;
+        in_flight++;
+      end
+      for (int i = 0; i < Dim; i++) begin
+        int t;
+        int s;
+        t = cyc - i;
+        s = t % Ring;
+        if ((a_first[i] || a_last[i]) && !a_valid[i]) fail("first or last without valid");
+        if (a_valid[i] !== (entry[s] && row_active(entry_shape[s], i))) begin
+          fail($sformatf("row %0d valid is not row 0 delayed by %0d", i, i));
+        end
+        if (b_valid[i] !== (entry[s] && col_active(entry_shape[s], i))) begin
+          fail($sformatf("column %0d valid is not column 0 delayed by %0d", i, i));
+        end
+        if (a_valid[i]) begin
+          seen_a[s][i] = a_opd[i];
+          seen_first[s][i] = a_first[i];
+          seen_last[s][i] = a_last[i];
+        end
+        if (b_valid[i]) seen_b[s][i] = b_opd[i];
+      end
+      if (cyc >= Dim && entry[(cyc-Dim+1)%Ring]) check_kstep(cyc - Dim + 1);
+
+      // k-step accounting and credits
+      drain_hist[cyc%8] = drain_hist[(cyc+7)%8] + int'(drain_done);
+      if (drain_done) begin
+        drains++;
+        last_drain = cyc;
+      end
+      if (a_valid[0]) begin
+        ksteps_total++;
+        last_progress = cyc;
+        if (measuring) begin
+          if (meas_first < 0) meas_first = cyc;
+          meas_last = cyc;
+          meas_ksteps++;
+        end
+        if (a_first[0]) begin
+          // the credit was taken when the k-step issued, two cycles before row 0
+          if (starts - drain_hist[(cyc+5)%8] > 1) begin
+            fail($sformatf(
+                 "tile started without a credit (%0d started, %0d drained)",
+                 starts,
+                 drain_hist[(cyc+5)%8]
+                 ));
+          end
+          starts++;
+          start_cycle.push_back(cyc);
+          if (drain_mode == DRAIN_EARLY) schedule_drain(cyc + 1);
+        end
+        if (a_last[0] && drain_mode == DRAIN_LATE) schedule_drain(cyc + $urandom_range(120, 20));
+      end
+      drain_done <= 1'b0;
+      if (drain_due.size() > 0 && drain_due[0] <= cyc) begin
+        void'(drain_due.pop_front());
+        drain_done <= 1'b1;
+      end
+
+      // tile done, then the strips are reused
+      if (done_valid) begin
+        last_progress = cyc;
+        if (done_q.size() == 0) begin
+          fail("done with no tile outstanding");
+        end else begin
+          tile_c t;
+          t = done_q.pop_front();
+          tiles_done++;
+          if (done_tag !== t.cmd.tag)
+            fail($sformatf("done tag %0d, expected %0d", done_tag, t.cmd.tag));
+          foreach (t.lines[n]) begin
+            for (int b = 0; b < LINE_BYTES; b++) begin
+              mem[t.lines[n]/Lines][t.lines[n]%Lines][b] ^= 8'ha5;
+            end
+          end
+        end
+      end
+
+      // tile driver
+      if (!tile_valid || tile_ready) begin
+        if (to_send > 0 && gap_left == 0) begin
+          tile_c t;
+          t = gen_tile();
+          tile_valid <= 1'b1;
+          tile <= t.cmd;
+          to_send--;
+          gap_left = ($urandom_range(99, 0) < gap_pct) ? $urandom_range(6, 1) : 0;
+        end else begin
+          tile_valid <= 1'b0;
+          if (gap_left > 0) gap_left--;
+        end
+      end
+
+      if (cyc - last_progress > Watchdog) begin
+        $display("ERROR cycle %0d: watchdog, %0d k-steps and %0d tiles outstanding", cyc,
+                 exp_q.size(), done_q.size());
+        $fatal(1, "FAIL tb_feed");
+      end
+    end
+  end
+
+  task automatic wait_idle();
+    int guard;
+    guard = 0;
+    while (to_send > 0 || tile_valid || exp_q.size() > 0 || done_q.size() > 0
+        || drain_due.size() > 0 || busy) begin
+      @(negedge clk);
+      guard++;
+      if (guard > 400000) $fatal(1, "FAIL tb_feed: never idle");
+    end
+    repeat (4) @(negedge clk);
+  endtask
+
+  // random traffic with refusals and late drains
+  task automatic phase_random(int tiles);
+    gen_mode   = GEN_RANDOM;
+    drain_mode = DRAIN_LATE;
+    refuse_pct = 20;
+    gap_pct    = 30;
+    to_send    = tiles;
+    wait_idle();
+    $display("random: %0d tiles done, %0d k-steps, reads A %0d B %0d", tiles_done, ksteps_total,
+             reads_seen[0], reads_seen[1]);
+  endtask
+
+  // no refusals and early credits: k-steps must enter every cycle
+  task automatic phase_stream(int tiles);
+    gen_mode    = GEN_STREAM;
+    drain_mode  = DRAIN_EARLY;
+    refuse_pct  = 0;
+    gap_pct     = 0;
+    meas_first  = -1;
+    meas_last   = -1;
+    meas_ksteps = 0;
+    measuring   = 1'b1;
+    to_send     = tiles;
+    wait_idle();
+    measuring = 1'b0;
+    $display("stream: %0d k-steps in %0d cycles", meas_ksteps, meas_last - meas_first + 1);
+    if (meas_last - meas_first + 1 != meas_ksteps) fail("bubble in the k-step stream");
+  endtask
+
+  // cycles lost after a short last block, per layout and block length
+  task automatic phase_sweep();
+    int tails[$] = '{1, 2, 3, 4, 5, 6, 8, 12, 16, 19, 20, 24, 31};
+    gen_mode   = GEN_SWEEP;
+    drain_mode = DRAIN_EARLY;
+    refuse_pct = 0;
+    gap_pct    = 0;
+    for (int layout = 0; layout < 2; layout++) begin
+      string row;
+      row = "";
+      sweep_kmajor = 1'(layout);
+      foreach (tails[n]) begin
+        int lost;
+        meas_first  = -1;
+        meas_last   = -1;
+        meas_ksteps = 0;
+        measuring   = 1'b1;
+        sweep_k_len = KBlock + tails[n];
+        to_send     = 1;
+        @(negedge clk);
+        while (to_send > 0 || tile_valid) @(negedge clk);
+        sweep_k_len = 2 * KBlock;
+        to_send     = 1;
+        wait_idle();
+        measuring = 1'b0;
+        lost = meas_last - meas_first + 1 - int'(meas_ksteps);
+        row = {row, $sformatf(" %0d:%0d", tails[n], lost)};
+        if (tails[n] >= (layout == 1 ? KmajorTail : DirectTail) && lost != 0) begin
+          fail($sformatf("%0d cycles lost after a %0d-step block", lost, tails[n]));
+        end
+      end
+      $display("sweep %s: last block length:cycles lost%s", layout ? "k-major" : "direct", row);
+    end
+  endtask
+
+  // withheld drains hold the third tile
+  task automatic phase_credit();
+    int first_drain;
+    gen_mode   = GEN_CREDIT;
+    drain_mode = DRAIN_HOLD;
+    refuse_pct = 0;
+    gap_pct    = 0;
+    start_cycle.delete();
+    to_send = 4;
+    repeat (400) @(negedge clk);
+    if (start_cycle.size() != 2)
+      fail($sformatf("%0d tiles started on two credits", start_cycle.size()));
+    if (exp_q.size() != 80) fail($sformatf("%0d k-steps left, expected 80", exp_q.size()));
+    drain_due.push_back(cyc);
+    repeat (3) @(negedge clk);
+    first_drain = last_drain;
+    repeat (20) @(negedge clk);
+    if (start_cycle.size() != 3) begin
+      fail("third tile did not start after a credit returned");
+    end else if (start_cycle[2] <= first_drain || start_cycle[2] > first_drain + 5) begin
+      fail($sformatf(
+           "third tile started at %0d, credit returned at %0d", start_cycle[2], first_drain));
+    end
+    repeat (200) @(negedge clk);
+    if (start_cycle.size() != 3) fail("fourth tile started without a credit");
+    drain_due.push_back(cyc);
+    repeat (100) @(negedge clk);
+    if (start_cycle.size() != 4) fail("fourth tile did not start");
+    for (int n = 0; n < 2; n++) begin
+      drain_due.push_back(cyc);
+      repeat (2) @(negedge clk);
+    end
+    wait_idle();
+    $display("credit: third tile started %0d cycles after the credit returned",
+             start_cycle[2] - first_drain);
+  endtask
+
+  // reset in mid-traffic, with a tile waiting through the reset
+  task automatic phase_reset(int tiles);
+    gen_mode   = GEN_RANDOM;
+    drain_mode = DRAIN_LATE;
+    refuse_pct = 20;
+    gap_pct    = 0;
+    to_send    = 1000;
+    repeat ($urandom_range(400, 150)) @(negedge clk);
+    #0.3;
+    rst_n = 1'b0;
+    @(negedge clk);
+    flush();
+    begin
+      tile_c t;
+      t = gen_tile();
+      tile = t.cmd;
+      tile_valid = 1'b1;
+    end
+    to_send = tiles - 1;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    wait_idle();
+    if (reads_seen[0] != reads_exp[0] || reads_seen[1] != reads_exp[1]) begin
+      fail($sformatf(
+           "reads after reset A %0d B %0d, expected %0d %0d",
+           reads_seen[0],
+           reads_seen[1],
+           reads_exp[0],
+           reads_exp[1]
+           ));
+    end
+    $display("reset: %0d tiles after reset", tiles);
+  endtask
+
+  initial begin
+    tile_valid = 1'b0;
+    tile = '0;
+    drain_done = 1'b0;
+    for (int p = 0; p < FeedPorts; p++) refuse_left[p] = 0;
+    for (int s = 0; s < Ring; s++) entry[s] = 1'b0;
+    for (int h = 0; h < 8; h++) drain_hist[h] = 0;
+    for (int o = 0; o < 2; o++) begin
+      for (int l = 0; l < Lines; l++) begin
+        for (int b = 0; b < LINE_BYTES; b++) mem[o][l][b] = 8'($urandom);
+      end
+    end
+
+    // a falling edge applies the asynchronous reset
+    #0.5 rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    phase_random(150);
+    if (reads_seen[0] != reads_exp[0] || reads_seen[1] != reads_exp[1]) begin
+      fail($sformatf(
+           "reads A %0d B %0d, expected %0d %0d",
+           reads_seen[0],
+           reads_seen[1],
+           reads_exp[0],
+           reads_exp[1]
+           ));
+    end
+    phase_stream(40);
+    phase_sweep();
+    phase_credit();
+    phase_reset(40);
+
+    if (errors != 0) $fatal(1, "FAIL tb_feed: %0d errors", errors);
+    $display("PASS tb_feed: %0d tiles, %0d k-steps, %0d cycles", tiles_done, ksteps_total, cyc);
+    $finish;
+  end
+
+endmodule

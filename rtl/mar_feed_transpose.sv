@@ -1,0 +1,161 @@
+module mar_feed_transpose
+  import mar_pkg::*;
+#(
+    parameter mar_cfg_t CFG = MAR_CFG_FULL,
+    localparam int unsigned Dim = CFG.ARRAY_DIM,
+    localparam int unsigned Ports = 2,
+    localparam int unsigned KBlock = LINE_BYTES,
+    localparam int unsigned SlotW = $clog2(KBlock)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // block allocation
+    input  logic                        alloc_valid,
+    output logic                        alloc_ready,
+    output logic                        alloc_half,
+    input  logic                        alloc_kmajor,
+    input  logic       [     SlotW-1:0] alloc_last_col,
+    input  logic       [TILE_CNT_W-1:0] alloc_count,
+    input  logic                        alloc_first,
+    input  logic                        alloc_last,
+    input  mar_mode_e                   alloc_mode,
+    input  mar_shape_e                  alloc_shape,
+
+    // line writes
+    input logic [Ports-1:0]             wr_valid,
+    input logic [Ports-1:0]             wr_half,
+    input logic [Ports-1:0][ SlotW-1:0] wr_slot,
+    input logic [Ports-1:0][LINE_W-1:0] wr_data,
+
+    // one k-step per pop
+    output logic                             head_valid,
+    input  logic                             head_pop,
+    output logic       [       Dim-1:0][7:0] head_data,
+    output logic                             head_first,
+    output logic                             head_last,
+    output logic       [TILE_CNT_W-1:0]      head_count,
+    output mar_mode_e                        head_mode,
+    output mar_shape_e                       head_shape,
+
+    output logic busy
+);
+
+  localparam int unsigned Halves = 2;
+
+  // operand storage, one line per slot
+  logic       [LINE_BYTES-1:0][           7:0] line_q        [Halves] [KBlock];
+
+  // per-half block state
+  logic       [    Halves-1:0]                 held_q;
+  logic       [    Halves-1:0][    KBlock-1:0] written_q;
+  logic       [    Halves-1:0][    KBlock-1:0] need_q;
+  logic       [    Halves-1:0]                 kmajor_q;
+  logic       [    Halves-1:0][     SlotW-1:0] last_col_q;
+  logic       [    Halves-1:0][TILE_CNT_W-1:0] count_q;
+  logic       [    Halves-1:0]                 first_q;
+  logic       [    Halves-1:0]                 last_q;
+  mar_mode_e                                   mode_q        [Halves];
+  mar_shape_e                                  shape_q       [Halves];
+
+  logic                                        wr_ptr_q;
+  logic                                        rd_ptr_q;
+  logic       [     SlotW-1:0]                 col_q;
+  logic                                        rows_complete;
+  logic                                        block_end;
+
+  // allocation
+  assign alloc_ready = !held_q[wr_ptr_q];
+  assign alloc_half = wr_ptr_q;
+
+  // stream side
+  assign rows_complete = &(written_q[rd_ptr_q] | ~need_q[rd_ptr_q]);
+  assign head_valid = held_q[rd_ptr_q]
+      && (kmajor_q[rd_ptr_q] ? rows_complete : written_q[rd_ptr_q][col_q]);
+  assign head_first = first_q[rd_ptr_q] && (col_q == '0);
+  assign block_end = col_q == last_col_q[rd_ptr_q];
+  assign head_last = last_q[rd_ptr_q] && block_end;
+  assign head_count = count_q[rd_ptr_q];
+  assign head_mode = mode_q[rd_ptr_q];
+  assign head_shape = shape_q[rd_ptr_q];
+
+  // k-major blocks read column k of every row, the others read row k
+  for (genvar i = 0; i < Dim; i++) begin : g_head
+    assign head_data[i] = kmajor_q[rd_ptr_q] ? line_q[rd_ptr_q][i][col_q]
+                                             : line_q[rd_ptr_q][col_q][i];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q     <= '0;
+      written_q  <= '0;
+      need_q     <= '0;
+      kmajor_q   <= '0;
+      last_col_q <= '0;
+      count_q    <= '0;
+      first_q    <= '0;
+      last_q     <= '0;
+      mode_q     <= '{default: MODE_I8I8};
+      shape_q    <= '{default: SHAPE_FULL};
+      wr_ptr_q   <= 1'b0;
+      rd_ptr_q   <= 1'b0;
+      col_q      <= '0;
+    end else begin
+      if (alloc_valid && alloc_ready) begin
+        held_q[wr_ptr_q]     <= 1'b1;
+        written_q[wr_ptr_q]  <= '0;
+        kmajor_q[wr_ptr_q]   <= alloc_kmajor;
+        last_col_q[wr_ptr_q] <= alloc_last_col;
+        count_q[wr_ptr_q]    <= alloc_count;
+        first_q[wr_ptr_q]    <= alloc_first;
+        last_q[wr_ptr_q]     <= alloc_last;
+        mode_q[wr_ptr_q]     <= alloc_mode;
+        shape_q[wr_ptr_q]    <= alloc_shape;
+        for (int s = 0; s < KBlock; s++) begin
+          need_q[wr_ptr_q][s] <= TILE_CNT_W'(s) < alloc_count;
+        end
+        wr_ptr_q <= !wr_ptr_q;
+      end
+
+      for (int p = 0; p < Ports; p++) begin
+        if (wr_valid[p]) written_q[wr_half[p]][wr_slot[p]] <= 1'b1;
+      end
+
+      if (head_pop) begin
+        if (block_end) begin
+          held_q[rd_ptr_q] <= 1'b0;
+          rd_ptr_q         <= !rd_ptr_q;
+          col_q            <= '0;
+        end else begin
+          col_q <= col_q + SlotW'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < Ports; p++) begin
+      if (wr_valid[p]) line_q[wr_half[p]][wr_slot[p]] <= wr_data[p];
+    end
+  end
+
+  assign busy = |held_q;
+
+`ifndef SYNTHESIS
+  initial assert (Dim <= KBlock);
+
+  for (genvar p = 0; p < Ports; p++) begin : g_write_sva
+    assert property (@(posedge clk) disable iff (!rst_n) wr_valid[p] |-> held_q[wr_half[p]]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wr_valid[p] |-> !written_q[wr_half[p]][wr_slot[p]]);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      &wr_valid |-> wr_half[0] != wr_half[1] || wr_slot[0] != wr_slot[1]);
+  assert property (@(posedge clk) disable iff (!rst_n) head_pop |-> head_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid && !alloc_ready |=> alloc_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_q[rd_ptr_q] |-> col_q <= last_col_q[rd_ptr_q]);
+`endif
+
+endmodule
