@@ -15,11 +15,14 @@ module mar_seq
     output logic          idle,
 
     // preemption
-    input  logic                preempt_req,
-    output logic                tile_boundary,
-    output logic                resume_wr_valid,
-    output logic [CTX_ID_W-1:0] resume_wr_ctx,
-    output mar_resume_t         resume_wr,
+    // a started GEMM runs to its end in this release
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                       preempt_req,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                       tile_boundary,
+    output logic                       resume_wr_valid,
+    output logic        [CTX_ID_W-1:0] resume_wr_ctx,
+    output mar_resume_t                resume_wr,
 
     // DMA, low-priority port
     output logic          dma_cmd_valid,
@@ -29,22 +32,538 @@ module mar_seq
     input  mar_dma_done_t dma_done,
 
     // operand feed
-    output logic                tile_valid,
-    input  logic                tile_ready,
-    output mar_tile_cmd_t       tile,
-    input  logic                feed_done_valid,
-    input  logic [   TAG_W-1:0] feed_done_tag,
+    output logic                      tile_valid,
+    input  logic                      tile_ready,
+    output mar_tile_cmd_t             tile,
+    input  logic                      feed_done_valid,
+    input  logic          [TAG_W-1:0] feed_done_tag,
 
     // post-processing
-    output logic                post_valid,
-    input  logic                post_ready,
-    output mar_post_cmd_t       post_cmd,
-    input  logic                post_done_valid,
-    input  logic [   TAG_W-1:0] post_done_tag,
+    output logic                      post_valid,
+    input  logic                      post_ready,
+    output mar_post_cmd_t             post_cmd,
+    input  logic                      post_done_valid,
+    input  logic          [TAG_W-1:0] post_done_tag,
 
     // quadrant power
     output logic [QUADS-1:0] quad_want,
     input  logic [QUADS-1:0] quad_on
 );
+
+  localparam int unsigned Dim = CFG.ARRAY_DIM;
+  localparam int unsigned DimLog2 = $clog2(Dim);
+  localparam int unsigned LineLog2 = $clog2(LINE_BYTES);
+  localparam int unsigned ShiftW = $clog2(DimLog2 + 1);
+  localparam int unsigned SetupCycles = 6;
+  localparam int unsigned SetupW = $clog2(SetupCycles + 1);
+  localparam int unsigned OutstandingW = 8;
+  localparam int unsigned TrackDepth = 32;
+  localparam int unsigned TrackIndexW = $clog2(TrackDepth);
+
+  // tag stream codes in tag[7:6]
+  localparam logic [1:0] StreamA = 2'd0;
+  localparam logic [1:0] StreamB = 2'd1;
+  localparam logic [1:0] StreamVec = 2'd2;
+  localparam logic [1:0] StreamStore = 2'd3;
+
+  typedef enum logic [1:0] {
+    SEQ_IDLE,
+    SEQ_SETUP,
+    SEQ_RUN
+  } seq_state_e;
+
+  seq_state_e                       state_q;
+  logic          [      SetupW-1:0] setup_count_q;
+  logic                             start;
+  logic                             finish;
+  logic                             error_q;
+  logic                             halt;
+  logic                             done_valid_q;
+  mar_job_done_t                    done_q;
+  logic          [       QUADS-1:0] quad_want_q;
+
+  // job constants
+  mar_gemm_t                        job_q;
+  // window totals are checked by mar_cmd before the job arrives
+  /* verilator lint_off UNUSEDSIGNAL */
+  mar_layout_t                      layout_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [      ShiftW-1:0] row_shift_q;
+  logic          [      ShiftW-1:0] col_shift_q;
+  logic          [  TILE_CNT_W-1:0] tile_rows_q;
+  logic          [  TILE_CNT_W-1:0] tile_cols_q;
+  logic          [             1:0] out_shift_q;
+  logic          [       QUADS-1:0] quad_need_q;
+  mar_mode_e                        mode_q;
+  logic          [       DIM_W-1:0] mb_rows_q;
+  logic          [       DIM_W-1:0] nb_cols_q;
+  logic          [ SPAD_LINE_W-1:0] kc_lines;
+  logic          [ SPAD_LINE_W-1:0] out_row_lines;
+  logic          [ SPAD_LINE_W-1:0] a_strip_q;
+  logic          [ SPAD_LINE_W-1:0] b_strip_q;
+  logic          [ SPAD_LINE_W-1:0] out_m_step_q;
+  logic          [ SPAD_LINE_W-1:0] out_n_step_q;
+  logic          [ SPAD_LINE_W-1:0] vec_step_q;
+  logic          [      ADDR_W-1:0] a_step_q;
+  logic          [      ADDR_W-1:0] b_step_q;
+  logic          [      ADDR_W-1:0] c_step_q;
+  logic          [      ADDR_W-1:0] c_col_step_q;
+  logic          [      ADDR_W-1:0] vec_ext_step_q;
+  logic          [ SPAD_LINE_W-1:0] a1_line_q;
+  logic          [ SPAD_LINE_W-1:0] out0_line_q;
+  logic          [ SPAD_LINE_W-1:0] out1_line_q;
+  logic          [ SPAD_LINE_W-1:0] bias_line_q;
+  logic          [ SPAD_LINE_W-1:0] scale_line_q;
+
+  // strip loads
+  logic                             load_valid;
+  logic                             load_ready;
+  mar_dma_cmd_t                     load_cmd;
+  logic          [       DIM_W-1:0] a_loaded;
+  logic          [       DIM_W-1:0] b_loaded;
+  logic          [       DIM_W-1:0] a_released;
+  logic          [       DIM_W-1:0] b_released;
+
+  // tiles
+  logic          [ SPAD_LINE_W-1:0] tile_a_line;
+  logic          [ SPAD_LINE_W-1:0] tile_b_line;
+  logic          [  TILE_CNT_W-1:0] tile_m_valid;
+  logic          [  TILE_CNT_W-1:0] tile_n_valid;
+  logic                             tile_a_release;
+  logic                             tile_b_release;
+  logic          [       TAG_W-1:0] tile_tag;
+  logic          [ SPAD_LINE_W-1:0] post_out_line;
+  logic          [  TILE_CNT_W-1:0] post_m_valid;
+  logic          [  TILE_CNT_W-1:0] post_n_valid;
+  logic                             post_lane_load;
+  logic          [ SPAD_LINE_W-1:0] post_bias_line;
+  logic          [ SPAD_LINE_W-1:0] post_scale_line;
+  logic          [       TAG_W-1:0] post_tag;
+  logic                             post_head_block_first;
+  logic                             post_head_nblk_first;
+  logic                             post_head_half;
+  logic                             post_gate;
+  logic                             block_first_sent;
+  logic                             nblk_first_sent;
+  logic                             block_posted;
+  logic                             nblk_posted;
+  logic                             tiles_finished;
+  logic                             issue_quiet;
+  logic          [       DIM_W-1:0] tiles_issued;
+
+  // output blocks and vectors
+  logic                             store_push;
+  logic                             store_space;
+  logic          [      ADDR_W-1:0] store_c_row;
+  logic          [      ADDR_W-1:0] store_c_col;
+  logic          [       DIM_W-1:0] store_rows;
+  logic          [       DIM_W-1:0] store_row_bytes;
+  logic                             store_half;
+  logic                             store_valid;
+  logic                             store_ready;
+  mar_dma_cmd_t                     store_cmd;
+  logic                             vec_valid;
+  logic                             vec_ready;
+  mar_dma_cmd_t                     vec_cmd;
+  logic                             out_quiet;
+
+  // DMA port
+  logic                             dma_cmd_valid_q;
+  mar_dma_cmd_t                     dma_cmd_q;
+  logic          [OutstandingW-1:0] outstanding_q;
+  logic                             dma_quiet;
+  logic          [             1:0] done_stream;
+  logic                             a_done;
+  logic                             b_done;
+  logic                             vec_done;
+  logic                             store_done;
+
+  // job control
+  assign start = (state_q == SEQ_SETUP) && (setup_count_q == SetupW'(SetupCycles));
+  assign halt = error_q || (state_q != SEQ_RUN);
+  assign dma_quiet = (outstanding_q == '0) && !dma_cmd_valid_q;
+  assign finish = (state_q == SEQ_RUN) && issue_quiet && dma_quiet && out_quiet &&
+      (error_q || (tiles_finished && !load_valid));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= SEQ_IDLE;
+      setup_count_q <= '0;
+      error_q <= 1'b0;
+      done_valid_q <= 1'b0;
+      done_q <= '0;
+      quad_want_q <= '0;
+    end else begin
+      done_valid_q <= 1'b0;
+      case (state_q)
+        SEQ_IDLE: begin
+          if (job_valid) begin
+            state_q <= SEQ_SETUP;
+            setup_count_q <= '0;
+            error_q <= 1'b0;
+          end
+        end
+        SEQ_SETUP: begin
+          setup_count_q <= setup_count_q + 1'b1;
+          if (start) begin
+            state_q <= SEQ_RUN;
+            quad_want_q <= quad_need_q;
+          end
+        end
+        SEQ_RUN: begin
+          if (dma_done_valid && dma_done.error) error_q <= 1'b1;
+          if (finish) begin
+            state_q <= SEQ_IDLE;
+            quad_want_q <= '0;
+            done_valid_q <= 1'b1;
+            done_q.ctx <= job_q.ctx;
+            done_q.status <= error_q ? ST_DMA_ERROR : ST_OK;
+          end
+        end
+        default: state_q <= SEQ_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_valid && job_ready) job_q <= job;
+  end
+
+  assign job_ready = (state_q == SEQ_IDLE);
+  assign idle = (state_q == SEQ_IDLE);
+  assign done_valid = done_valid_q;
+  assign done = done_q;
+  assign quad_want = quad_want_q;
+
+  // job constants settle over the setup cycles
+  always_ff @(posedge clk) begin
+    if (state_q == SEQ_SETUP) begin
+      layout_q <= mar_gemm_layout(job_q, Dim);
+      row_shift_q <= (job_q.shape == SHAPE_FULL) ? ShiftW'(DimLog2) : ShiftW'(DimLog2 - 1);
+      col_shift_q <= (job_q.shape == SHAPE_QUARTER) ? ShiftW'(DimLog2 - 1) : ShiftW'(DimLog2);
+      out_shift_q <= 2'(out_bytes_log2(job_q.fmt_out));
+      case (job_q.shape)
+        SHAPE_HALF: quad_need_q <= 4'b0011;
+        SHAPE_QUARTER: quad_need_q <= 4'b0001;
+        default: quad_need_q <= 4'b1111;
+      endcase
+      case ({
+        job_q.fmt_a, job_q.fmt_b
+      })
+        {FMT_INT8, FMT_INT8} : mode_q <= MODE_I8I8;
+        {FMT_INT8, FMT_INT4} : mode_q <= MODE_I8I4;
+        {FMT_INT4, FMT_INT4} : mode_q <= MODE_I4I4;
+        default: mode_q <= MODE_FP8;
+      endcase
+
+      tile_rows_q <= TILE_CNT_W'(1) << row_shift_q;
+      tile_cols_q <= TILE_CNT_W'(1) << col_shift_q;
+      mb_rows_q <= DIM_W'(job_q.mb) << row_shift_q;
+      nb_cols_q <= DIM_W'(job_q.nb) << col_shift_q;
+      a_strip_q <= kc_lines << row_shift_q;
+      b_strip_q <= kc_lines << col_shift_q;
+      out_m_step_q <= out_row_lines << row_shift_q;
+      out_n_step_q <= SPAD_LINE_W'((DIM_W'(tile_cols_q) << out_shift_q) >> LineLog2);
+      vec_step_q <= SPAD_LINE_W'((DIM_W'(tile_cols_q) << 2) >> LineLog2);
+      a_step_q <= job_q.trans_a ? ADDR_W'(tile_rows_q) : ADDR_W'(job_q.a_stride) << row_shift_q;
+      b_step_q <= job_q.trans_b ? ADDR_W'(job_q.b_stride) << col_shift_q : ADDR_W'(tile_cols_q);
+      c_step_q <= ADDR_W'(job_q.c_stride) << row_shift_q;
+      c_col_step_q <= ADDR_W'(nb_cols_q) << out_shift_q;
+      vec_ext_step_q <= ADDR_W'(nb_cols_q) << 2;
+
+      // window regions in layout order
+      a1_line_q <= job_q.win_base + SPAD_LINE_W'(layout_q.a_half_lines);
+      out0_line_q <= a1_line_q + SPAD_LINE_W'(layout_q.a_half_lines);
+      out1_line_q <= out0_line_q + SPAD_LINE_W'(layout_q.out_half_lines);
+      bias_line_q <= out1_line_q + SPAD_LINE_W'(layout_q.out_half_lines);
+      scale_line_q <= bias_line_q + SPAD_LINE_W'(layout_q.vec_lines);
+    end
+  end
+
+  assign kc_lines = layout_q.kc_lines;
+  assign out_row_lines = SPAD_LINE_W'(layout_q.out_row_lines);
+
+  // completions by tag stream
+  assign done_stream = dma_done.tag[TAG_W-1-:2];
+  assign a_done = dma_done_valid && (done_stream == StreamA);
+  assign b_done = dma_done_valid && (done_stream == StreamB);
+  assign vec_done = dma_done_valid && (done_stream == StreamVec);
+  assign store_done = dma_done_valid && (done_stream == StreamStore);
+
+  // strip loads in tile order
+  mar_seq_load #(
+      .TRACK_DEPTH(TrackDepth),
+      .STREAM_A   (StreamA),
+      .STREAM_B   (StreamB)
+  ) u_load (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (start),
+      .halt         (halt),
+      .ctx          (job_q.ctx),
+      .m            (job_q.m),
+      .n            (job_q.n),
+      .mb           (job_q.mb),
+      .nb           (job_q.nb),
+      .tile_rows    (tile_rows_q),
+      .tile_cols    (tile_cols_q),
+      .mb_rows      (mb_rows_q),
+      .nb_cols      (nb_cols_q),
+      .trans_a      (job_q.trans_a),
+      .trans_b      (job_q.trans_b),
+      .kc_eff       (layout_q.kc_eff),
+      .kc_lines     (kc_lines),
+      .a_addr       (job_q.a_addr),
+      .a_stride     (job_q.a_stride),
+      .a_step       (a_step_q),
+      .b_addr       (job_q.b_addr),
+      .b_stride     (job_q.b_stride),
+      .b_step       (b_step_q),
+      .a_strip_lines(a_strip_q),
+      .b_strip_lines(b_strip_q),
+      .a0_line      (job_q.win_base),
+      .a1_line      (a1_line_q),
+      .b_line       (job_q.win_base),
+      .a_released   (a_released),
+      .b_released   (b_released),
+      .a_done       (a_done),
+      .b_done       (b_done),
+      .done_index   (dma_done.tag[TrackIndexW-1:0]),
+      .a_loaded     (a_loaded),
+      .b_loaded     (b_loaded),
+      .cmd_valid    (load_valid),
+      .cmd_ready    (load_ready),
+      .cmd          (load_cmd)
+  );
+
+  // tile and post commands
+  mar_seq_issue u_issue (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .start                (start),
+      .halt                 (halt),
+      .m                    (job_q.m),
+      .n                    (job_q.n),
+      .mb                   (job_q.mb),
+      .nb                   (job_q.nb),
+      .tile_rows            (tile_rows_q),
+      .tile_cols            (tile_cols_q),
+      .mb_rows              (mb_rows_q),
+      .nb_cols              (nb_cols_q),
+      .quad_need            (quad_need_q),
+      .lane_en              (job_q.bias_en || job_q.scale_en),
+      .out_shift            (out_shift_q),
+      .c_addr               (job_q.c_addr),
+      .c_step               (c_step_q),
+      .c_col_step           (c_col_step_q),
+      .a_strip_lines        (a_strip_q),
+      .b_strip_lines        (b_strip_q),
+      .out_m_step           (out_m_step_q),
+      .out_n_step           (out_n_step_q),
+      .vec_step             (vec_step_q),
+      .a0_line              (job_q.win_base),
+      .a1_line              (a1_line_q),
+      .b_line               (job_q.win_base),
+      .out0_line            (out0_line_q),
+      .out1_line            (out1_line_q),
+      .bias_line            (bias_line_q),
+      .scale_line           (scale_line_q),
+      .a_loaded             (a_loaded),
+      .b_loaded             (b_loaded),
+      .a_released           (a_released),
+      .b_released           (b_released),
+      .quad_on              (quad_on),
+      .tile_valid           (tile_valid),
+      .tile_ready           (tile_ready),
+      .tile_a_line          (tile_a_line),
+      .tile_b_line          (tile_b_line),
+      .tile_m_valid         (tile_m_valid),
+      .tile_n_valid         (tile_n_valid),
+      .tile_a_release       (tile_a_release),
+      .tile_b_release       (tile_b_release),
+      .tile_tag             (tile_tag),
+      .feed_done_valid      (feed_done_valid),
+      .feed_done_tag        (feed_done_tag),
+      .post_valid           (post_valid),
+      .post_ready           (post_ready),
+      .post_out_line        (post_out_line),
+      .post_m_valid         (post_m_valid),
+      .post_n_valid         (post_n_valid),
+      .post_lane_load       (post_lane_load),
+      .post_bias_line       (post_bias_line),
+      .post_scale_line      (post_scale_line),
+      .post_tag             (post_tag),
+      .post_done_valid      (post_done_valid),
+      .post_done_tag        (post_done_tag),
+      .post_head_block_first(post_head_block_first),
+      .post_head_nblk_first (post_head_nblk_first),
+      .post_head_half       (post_head_half),
+      .post_gate            (post_gate),
+      .block_first_sent     (block_first_sent),
+      .nblk_first_sent      (nblk_first_sent),
+      .block_posted         (block_posted),
+      .nblk_posted          (nblk_posted),
+      .store_push           (store_push),
+      .store_space          (store_space),
+      .store_c_row          (store_c_row),
+      .store_c_col          (store_c_col),
+      .store_rows           (store_rows),
+      .store_row_bytes      (store_row_bytes),
+      .store_half           (store_half),
+      .finished             (tiles_finished),
+      .quiet                (issue_quiet),
+      .tiles_issued         (tiles_issued)
+  );
+
+  // output block stores, bias and scale loads
+  mar_seq_out #(
+      .STREAM_VEC  (StreamVec),
+      .STREAM_STORE(StreamStore)
+  ) u_out (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .start                (start),
+      .halt                 (halt),
+      .ctx                  (job_q.ctx),
+      .n                    (job_q.n),
+      .nb_cols              (nb_cols_q),
+      .bias_en              (job_q.bias_en),
+      .scale_en             (job_q.scale_en),
+      .bias_addr            (job_q.bias_addr),
+      .scale_addr           (job_q.scale_addr),
+      .vec_ext_step         (vec_ext_step_q),
+      .c_stride             (job_q.c_stride),
+      .out_row_lines        (out_row_lines),
+      .out0_line            (out0_line_q),
+      .out1_line            (out1_line_q),
+      .bias_line            (bias_line_q),
+      .scale_line           (scale_line_q),
+      .dma_quiet            (dma_quiet),
+      .store_push           (store_push),
+      .store_space          (store_space),
+      .store_c_row          (store_c_row),
+      .store_c_col          (store_c_col),
+      .store_rows           (store_rows),
+      .store_row_bytes      (store_row_bytes),
+      .store_half           (store_half),
+      .post_head_block_first(post_head_block_first),
+      .post_head_nblk_first (post_head_nblk_first),
+      .post_head_half       (post_head_half),
+      .post_gate            (post_gate),
+      .block_first_sent     (block_first_sent),
+      .nblk_first_sent      (nblk_first_sent),
+      .block_posted         (block_posted),
+      .nblk_posted          (nblk_posted),
+      .vec_done             (vec_done),
+      .store_done           (store_done),
+      .done_half            (dma_done.tag[0]),
+      .store_valid          (store_valid),
+      .store_ready          (store_ready),
+      .store_cmd            (store_cmd),
+      .vec_valid            (vec_valid),
+      .vec_ready            (vec_ready),
+      .vec_cmd              (vec_cmd),
+      .quiet                (out_quiet)
+  );
+
+  // DMA command register, stores first
+  assign store_ready = !dma_cmd_valid_q && !halt && store_valid;
+  assign vec_ready   = !dma_cmd_valid_q && !halt && !store_valid && vec_valid;
+  assign load_ready  = !dma_cmd_valid_q && !halt && !store_valid && !vec_valid && load_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dma_cmd_valid_q <= 1'b0;
+      outstanding_q   <= '0;
+    end else begin
+      if (store_ready || vec_ready || load_ready) dma_cmd_valid_q <= 1'b1;
+      else if (dma_cmd_ready) dma_cmd_valid_q <= 1'b0;
+      outstanding_q <= outstanding_q + OutstandingW'(dma_cmd_valid_q && dma_cmd_ready) -
+          OutstandingW'(dma_done_valid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (store_ready) dma_cmd_q <= store_cmd;
+    else if (vec_ready) dma_cmd_q <= vec_cmd;
+    else if (load_ready) dma_cmd_q <= load_cmd;
+  end
+
+  assign dma_cmd_valid = dma_cmd_valid_q;
+  assign dma_cmd = dma_cmd_q;
+
+  // tile command
+  always_comb begin
+    tile.a_base.half = 1'b0;
+    tile.a_base.line = tile_a_line;
+    tile.a_kmajor = !job_q.trans_a;
+    tile.a_row_lines = job_q.trans_a ? SPAD_LINE_W'(1) : kc_lines;
+    tile.b_base.half = 1'b1;
+    tile.b_base.line = tile_b_line;
+    tile.b_kmajor = job_q.trans_b;
+    tile.b_row_lines = job_q.trans_b ? kc_lines : SPAD_LINE_W'(1);
+    tile.k_len = layout_q.kc_eff;
+    tile.m_valid = tile_m_valid;
+    tile.n_valid = tile_n_valid;
+    tile.mode = mode_q;
+    tile.shape = job_q.shape;
+    tile.a_release = tile_a_release;
+    tile.b_release = tile_b_release;
+    tile.tag = tile_tag;
+  end
+
+  assign tile_boundary = tile_valid && tile_ready;
+
+  // post command
+  always_comb begin
+    post_cmd.out_base.half = 1'b0;
+    post_cmd.out_base.line = post_out_line;
+    post_cmd.out_row_lines = out_row_lines;
+    post_cmd.m_valid = post_m_valid;
+    post_cmd.n_valid = post_n_valid;
+    post_cmd.fmt_out = job_q.fmt_out;
+    post_cmd.relu = job_q.relu;
+    post_cmd.clamp_en = job_q.clamp_en;
+    post_cmd.clamp_min = job_q.clamp_min;
+    post_cmd.clamp_max = job_q.clamp_max;
+    post_cmd.bias_en = job_q.bias_en;
+    post_cmd.scale_en = job_q.scale_en;
+    post_cmd.lane_load = post_lane_load;
+    post_cmd.bias_base.half = 1'b0;
+    post_cmd.bias_base.line = post_bias_line;
+    post_cmd.scale_base.half = 1'b0;
+    post_cmd.scale_base.line = post_scale_line;
+    post_cmd.tag = post_tag;
+  end
+
+  // resume record
+  assign resume_wr_valid = 1'b0;
+  assign resume_wr_ctx = job_q.ctx;
+  assign resume_wr.valid = 1'b0;
+  assign resume_wr.desc_idx = job_q.desc_idx;
+  assign resume_wr.tile = tiles_issued;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_cmd_valid && !dma_cmd_ready |=> dma_cmd_valid && $stable(
+      dma_cmd
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tile_valid && !tile_ready |=> tile_valid && $stable(
+      tile
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      post_valid && !post_ready |=> post_valid && $stable(
+      post_cmd
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) dma_done_valid |-> outstanding_q != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) job_ready |-> idle);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (tile_valid || post_valid || dma_cmd_valid) |-> state_q == SEQ_RUN);
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> quad_want == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == SEQ_RUN |-> layout_q.fits);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      halt |=> !(store_valid || vec_valid || load_valid));
+`endif
 
 endmodule

@@ -1,0 +1,480 @@
+module mar_seq_issue
+  import mar_pkg::*;
+#(
+    parameter int unsigned FEED_DEPTH = 4,
+    parameter int unsigned POST_DEPTH = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic start,
+    input logic halt,
+
+    // job constants
+    input logic [      DIM_W-1:0] m,
+    input logic [      DIM_W-1:0] n,
+    input logic [    BLOCK_W-1:0] mb,
+    input logic [    BLOCK_W-1:0] nb,
+    input logic [ TILE_CNT_W-1:0] tile_rows,
+    input logic [ TILE_CNT_W-1:0] tile_cols,
+    input logic [      DIM_W-1:0] mb_rows,
+    input logic [      DIM_W-1:0] nb_cols,
+    input logic [      QUADS-1:0] quad_need,
+    input logic                   lane_en,
+    input logic [            1:0] out_shift,
+    input logic [     ADDR_W-1:0] c_addr,
+    input logic [     ADDR_W-1:0] c_step,
+    input logic [     ADDR_W-1:0] c_col_step,
+    input logic [SPAD_LINE_W-1:0] a_strip_lines,
+    input logic [SPAD_LINE_W-1:0] b_strip_lines,
+    input logic [SPAD_LINE_W-1:0] out_m_step,
+    input logic [SPAD_LINE_W-1:0] out_n_step,
+    input logic [SPAD_LINE_W-1:0] vec_step,
+    input logic [SPAD_LINE_W-1:0] a0_line,
+    input logic [SPAD_LINE_W-1:0] a1_line,
+    input logic [SPAD_LINE_W-1:0] b_line,
+    input logic [SPAD_LINE_W-1:0] out0_line,
+    input logic [SPAD_LINE_W-1:0] out1_line,
+    input logic [SPAD_LINE_W-1:0] bias_line,
+    input logic [SPAD_LINE_W-1:0] scale_line,
+
+    // strip state
+    input  logic [DIM_W-1:0] a_loaded,
+    input  logic [DIM_W-1:0] b_loaded,
+    output logic [DIM_W-1:0] a_released,
+    output logic [DIM_W-1:0] b_released,
+    input  logic [QUADS-1:0] quad_on,
+
+    // tile to mar_feed
+    output logic                   tile_valid,
+    input  logic                   tile_ready,
+    output logic [SPAD_LINE_W-1:0] tile_a_line,
+    output logic [SPAD_LINE_W-1:0] tile_b_line,
+    output logic [ TILE_CNT_W-1:0] tile_m_valid,
+    output logic [ TILE_CNT_W-1:0] tile_n_valid,
+    output logic                   tile_a_release,
+    output logic                   tile_b_release,
+    output logic [      TAG_W-1:0] tile_tag,
+    input  logic                   feed_done_valid,
+    input  logic [      TAG_W-1:0] feed_done_tag,
+
+    // post command to mar_post
+    output logic                   post_valid,
+    input  logic                   post_ready,
+    output logic [SPAD_LINE_W-1:0] post_out_line,
+    output logic [ TILE_CNT_W-1:0] post_m_valid,
+    output logic [ TILE_CNT_W-1:0] post_n_valid,
+    output logic                   post_lane_load,
+    output logic [SPAD_LINE_W-1:0] post_bias_line,
+    output logic [SPAD_LINE_W-1:0] post_scale_line,
+    output logic [      TAG_W-1:0] post_tag,
+    input  logic                   post_done_valid,
+    input  logic [      TAG_W-1:0] post_done_tag,
+
+    // post order against output buffers and vectors
+    output logic post_head_block_first,
+    output logic post_head_nblk_first,
+    output logic post_head_half,
+    input  logic post_gate,
+    output logic block_first_sent,
+    output logic nblk_first_sent,
+    output logic block_posted,
+    output logic nblk_posted,
+
+    // output block for the store queue
+    output logic              store_push,
+    input  logic              store_space,
+    output logic [ADDR_W-1:0] store_c_row,
+    output logic [ADDR_W-1:0] store_c_col,
+    output logic [ DIM_W-1:0] store_rows,
+    output logic [ DIM_W-1:0] store_row_bytes,
+    output logic              store_half,
+
+    output logic             finished,
+    output logic             quiet,
+    output logic [DIM_W-1:0] tiles_issued
+);
+
+  typedef struct packed {
+    logic             a_release;
+    logic             b_release;
+    logic [TAG_W-1:0] tag;
+  } feed_entry_t;
+
+  typedef struct packed {
+    logic [SPAD_LINE_W-1:0] out_line;
+    logic [TILE_CNT_W-1:0]  m_valid;
+    logic [TILE_CNT_W-1:0]  n_valid;
+    logic                   lane_load;
+    logic [SPAD_LINE_W-1:0] bias_line;
+    logic [SPAD_LINE_W-1:0] scale_line;
+    logic [TAG_W-1:0]       tag;
+    logic                   block_first;
+    logic                   block_last;
+    logic                   nblk_first;
+    logic                   nblk_last;
+    logic                   out_half;
+  } post_entry_t;
+
+  typedef struct packed {
+    logic             block_last;
+    logic             nblk_last;
+    logic [TAG_W-1:0] tag;
+  } post_track_t;
+
+  localparam int unsigned FeedCountW = $clog2(FEED_DEPTH + 1);
+  localparam int unsigned PostCountW = $clog2(POST_DEPTH + 1);
+
+  // tile walker
+  logic                          pos_valid;
+  logic        [    BLOCK_W-1:0] mt;
+  logic        [    BLOCK_W-1:0] nt;
+  logic        [ TILE_CNT_W-1:0] m_valid;
+  logic        [ TILE_CNT_W-1:0] n_valid;
+  logic        [      DIM_W-1:0] m_rem_blk;
+  logic        [      DIM_W-1:0] n_rem_blk;
+  logic                          first_mblk;
+  logic                          first_nblk;
+  logic                          last_mt;
+  logic                          last_nt;
+  logic                          last_mblk;
+  logic                          last_nblk;
+  logic                          single_mblk;
+  logic                          a_half;
+  logic                          out_half;
+  logic                          block_first;
+  logic                          block_last;
+
+  // strips and buffers of the walker position
+  logic        [      DIM_W-1:0] a_cur_q;
+  logic        [      DIM_W-1:0] b_cur_q;
+  logic        [      DIM_W-1:0] b_blk_q;
+  logic        [SPAD_LINE_W-1:0] a_off_q;
+  logic        [SPAD_LINE_W-1:0] b_off_q;
+  logic        [SPAD_LINE_W-1:0] out_row_q;
+  logic        [SPAD_LINE_W-1:0] out_tile_q;
+  logic        [SPAD_LINE_W-1:0] out_row_next;
+  logic        [SPAD_LINE_W-1:0] vec_off_q;
+  logic        [     ADDR_W-1:0] c_row_q;
+  logic        [     ADDR_W-1:0] c_col_q;
+  logic        [      DIM_W-1:0] a_gap;
+  logic        [      DIM_W-1:0] b_gap;
+  logic                          a_ready;
+  logic                          b_ready;
+  logic                          quad_ok;
+  logic                          dispatch;
+  logic        [      TAG_W-1:0] tag_q;
+  logic        [      DIM_W-1:0] tiles_q;
+
+  // tile register
+  logic                          tile_valid_q;
+  logic        [SPAD_LINE_W-1:0] a_line_q;
+  logic        [SPAD_LINE_W-1:0] b_line_q;
+  feed_entry_t                   feed_q;
+  post_entry_t                   post_q;
+  post_entry_t                   post_next;
+  logic                          accept;
+
+  // in-flight queues
+  logic                          feed_push_ready;
+  logic                          feed_pop_valid;
+  feed_entry_t                   feed_head;
+  logic        [ FeedCountW-1:0] feed_count;
+  logic                          post_push_ready;
+  logic                          post_pop_valid;
+  post_entry_t                   post_head;
+  logic        [ PostCountW-1:0] post_count;
+  logic                          track_push_ready;
+  logic                          track_pop_valid;
+  post_track_t                   track_next;
+  post_track_t                   track_head;
+  logic        [ PostCountW-1:0] track_count;
+  logic                          post_send;
+  logic        [      DIM_W-1:0] a_released_q;
+  logic        [      DIM_W-1:0] b_released_q;
+
+  mar_seq_loop u_loop (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (start),
+      .stop       (halt),
+      .advance    (dispatch),
+      .m          (m),
+      .n          (n),
+      .mb         (mb),
+      .nb         (nb),
+      .tile_rows  (tile_rows),
+      .tile_cols  (tile_cols),
+      .mb_rows    (mb_rows),
+      .nb_cols    (nb_cols),
+      .valid      (pos_valid),
+      .mt         (mt),
+      .nt         (nt),
+      .m_valid    (m_valid),
+      .n_valid    (n_valid),
+      .m_rem_blk  (m_rem_blk),
+      .n_rem_blk  (n_rem_blk),
+      .first_mblk (first_mblk),
+      .first_nblk (first_nblk),
+      .last_mt    (last_mt),
+      .last_nt    (last_nt),
+      .last_mblk  (last_mblk),
+      .last_nblk  (last_nblk),
+      .single_mblk(single_mblk),
+      .a_half     (a_half),
+      .out_half   (out_half)
+  );
+
+  assign block_first = (mt == '0) && (nt == '0);
+  assign block_last = last_mt && last_nt;
+
+  // strips present, quadrants on, room downstream
+  assign a_gap = a_loaded - a_cur_q;
+  assign b_gap = b_loaded - b_cur_q;
+  assign a_ready = (a_gap != '0) && !a_gap[DIM_W-1];
+  assign b_ready = (b_gap != '0) && !b_gap[DIM_W-1];
+  assign quad_ok = ((quad_on & quad_need) == quad_need);
+  assign dispatch = !halt && pos_valid && !tile_valid_q && a_ready && b_ready && quad_ok &&
+      feed_push_ready && post_push_ready && (!block_first || store_space);
+
+  assign out_row_next = out_row_q + out_m_step;
+
+  always_comb begin
+    post_next.out_line = (out_half ? out1_line : out0_line) + out_tile_q;
+    post_next.m_valid = m_valid;
+    post_next.n_valid = n_valid;
+    // lanes stay loaded while consecutive tiles share their N tile
+    post_next.lane_load = lane_en && (!(nt == '0 && last_nt) || (first_mblk && block_first));
+    post_next.bias_line = bias_line + vec_off_q;
+    post_next.scale_line = scale_line + vec_off_q;
+    post_next.tag = tag_q;
+    post_next.block_first = block_first;
+    post_next.block_last = block_last;
+    post_next.nblk_first = first_mblk && block_first;
+    post_next.nblk_last = last_mblk && block_last;
+    post_next.out_half = out_half;
+  end
+
+  // walker bookkeeping
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_cur_q <= '0;
+      b_cur_q <= '0;
+      b_blk_q <= '0;
+      a_off_q <= '0;
+      b_off_q <= '0;
+      out_row_q <= '0;
+      out_tile_q <= '0;
+      vec_off_q <= '0;
+      c_row_q <= '0;
+      c_col_q <= '0;
+      tag_q <= '0;
+      tiles_q <= '0;
+    end else if (start) begin
+      a_cur_q <= '0;
+      b_cur_q <= '0;
+      b_blk_q <= '0;
+      a_off_q <= '0;
+      b_off_q <= '0;
+      out_row_q <= '0;
+      out_tile_q <= '0;
+      vec_off_q <= '0;
+      c_row_q <= c_addr;
+      c_col_q <= '0;
+      tiles_q <= '0;
+    end else if (dispatch) begin
+      tag_q   <= tag_q + 1'b1;
+      tiles_q <= tiles_q + 1'b1;
+      if (!last_nt) begin
+        b_cur_q <= b_cur_q + 1'b1;
+        b_off_q <= b_off_q + b_strip_lines;
+        out_tile_q <= out_tile_q + out_n_step;
+        vec_off_q <= vec_off_q + vec_step;
+      end else begin
+        b_off_q   <= '0;
+        vec_off_q <= '0;
+        if (!last_mt) begin
+          a_cur_q <= a_cur_q + 1'b1;
+          a_off_q <= a_off_q + a_strip_lines;
+          out_row_q <= out_row_next;
+          out_tile_q <= out_row_next;
+          c_row_q <= c_row_q + c_step;
+          b_cur_q <= b_blk_q;
+        end else begin
+          a_cur_q <= single_mblk ? '0 : a_cur_q + 1'b1;
+          a_off_q <= '0;
+          out_row_q <= '0;
+          out_tile_q <= '0;
+          if (!last_mblk) begin
+            c_row_q <= c_row_q + c_step;
+            b_cur_q <= b_blk_q;
+          end else begin
+            c_row_q <= c_addr;
+            c_col_q <= c_col_q + c_col_step;
+            b_cur_q <= b_cur_q + 1'b1;
+            b_blk_q <= b_cur_q + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // tile register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tile_valid_q <= 1'b0;
+    end else if (dispatch) begin
+      tile_valid_q <= 1'b1;
+    end else if (accept) begin
+      tile_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dispatch) begin
+      a_line_q <= (a_half ? a1_line : a0_line) + a_off_q;
+      b_line_q <= b_line + b_off_q;
+      feed_q.a_release <= last_nt && (!single_mblk || last_nblk);
+      feed_q.b_release <= last_mt && last_mblk;
+      feed_q.tag <= tag_q;
+      post_q <= post_next;
+    end
+  end
+
+  assign accept = tile_valid_q && tile_ready;
+
+  assign tile_valid = tile_valid_q;
+  assign tile_a_line = a_line_q;
+  assign tile_b_line = b_line_q;
+  assign tile_m_valid = post_q.m_valid;
+  assign tile_n_valid = post_q.n_valid;
+  assign tile_a_release = feed_q.a_release;
+  assign tile_b_release = feed_q.b_release;
+  assign tile_tag = feed_q.tag;
+
+  // store queue entry at the first tile of a block
+  assign store_push = dispatch && block_first;
+  assign store_c_row = c_row_q;
+  assign store_c_col = c_col_q;
+  assign store_rows = (m_rem_blk >= mb_rows) ? mb_rows : m_rem_blk;
+  assign store_row_bytes = ((n_rem_blk >= nb_cols) ? nb_cols : n_rem_blk) << out_shift;
+  assign store_half = out_half;
+
+  // tiles in the feed
+  mar_fifo #(
+      .data_t(feed_entry_t),
+      .DEPTH (FEED_DEPTH)
+  ) u_feed_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(accept),
+      .push_ready(feed_push_ready),
+      .push_data (feed_q),
+      .pop_valid (feed_pop_valid),
+      .pop_ready (feed_done_valid),
+      .pop_data  (feed_head),
+      .count     (feed_count)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_released_q <= '0;
+      b_released_q <= '0;
+    end else if (start) begin
+      a_released_q <= '0;
+      b_released_q <= '0;
+    end else if (feed_done_valid) begin
+      if (feed_head.a_release) a_released_q <= a_released_q + 1'b1;
+      if (feed_head.b_release) b_released_q <= b_released_q + 1'b1;
+    end
+  end
+
+  assign a_released = a_released_q;
+  assign b_released = b_released_q;
+
+  // post commands waiting for their buffers
+  mar_fifo #(
+      .data_t(post_entry_t),
+      .DEPTH (POST_DEPTH)
+  ) u_post_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(accept),
+      .push_ready(post_push_ready),
+      .push_data (post_q),
+      .pop_valid (post_pop_valid),
+      .pop_ready (post_send),
+      .pop_data  (post_head),
+      .count     (post_count)
+  );
+
+  assign post_head_block_first = post_head.block_first;
+  assign post_head_nblk_first = post_head.nblk_first;
+  assign post_head_half = post_head.out_half;
+
+  assign post_valid = post_pop_valid && post_gate && track_push_ready;
+  assign post_send = post_valid && post_ready;
+  assign post_out_line = post_head.out_line;
+  assign post_m_valid = post_head.m_valid;
+  assign post_n_valid = post_head.n_valid;
+  assign post_lane_load = post_head.lane_load;
+  assign post_bias_line = post_head.bias_line;
+  assign post_scale_line = post_head.scale_line;
+  assign post_tag = post_head.tag;
+
+  assign block_first_sent = post_send && post_head.block_first;
+  assign nblk_first_sent = post_send && post_head.nblk_first;
+
+  // tiles in mar_post
+  assign track_next.block_last = post_head.block_last;
+  assign track_next.nblk_last = post_head.nblk_last;
+  assign track_next.tag = post_head.tag;
+
+  mar_fifo #(
+      .data_t(post_track_t),
+      .DEPTH (POST_DEPTH)
+  ) u_track_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(post_send),
+      .push_ready(track_push_ready),
+      .push_data (track_next),
+      .pop_valid (track_pop_valid),
+      .pop_ready (post_done_valid),
+      .pop_data  (track_head),
+      .count     (track_count)
+  );
+
+  assign block_posted = post_done_valid && track_head.block_last;
+  assign nblk_posted = post_done_valid && track_head.nblk_last;
+
+  assign finished = !pos_valid;
+  assign quiet = !tile_valid_q && (feed_count == '0) && (post_count == '0) && (track_count == '0);
+  assign tiles_issued = tiles_q;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tile_valid && !tile_ready |=> tile_valid && $stable(
+      a_line_q
+  ) && $stable(
+      b_line_q
+  ) && $stable(
+      feed_q
+  ) && $stable(
+      post_q
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      post_valid && !post_ready |=> post_valid && $stable(
+      post_head
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> feed_push_ready && post_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      feed_done_valid |-> feed_pop_valid && feed_head.tag == feed_done_tag);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      post_done_valid |-> track_pop_valid && track_head.tag == post_done_tag);
+  assert property (@(posedge clk) disable iff (!rst_n) dispatch |-> m_valid <= tile_rows);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dispatch && first_nblk && first_mblk && block_first |-> post_next.lane_load == lane_en);
+`endif
+
+endmodule

@@ -1,0 +1,306 @@
+module mar_seq_load
+  import mar_pkg::*;
+#(
+    parameter int unsigned TRACK_DEPTH = 32,
+    parameter logic [1:0] STREAM_A = 2'd0,
+    parameter logic [1:0] STREAM_B = 2'd1,
+    localparam int unsigned TrackIndexW = $clog2(TRACK_DEPTH)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic start,
+    input logic halt,
+
+    // job constants
+    input logic [   CTX_ID_W-1:0] ctx,
+    input logic [      DIM_W-1:0] m,
+    input logic [      DIM_W-1:0] n,
+    input logic [    BLOCK_W-1:0] mb,
+    input logic [    BLOCK_W-1:0] nb,
+    input logic [ TILE_CNT_W-1:0] tile_rows,
+    input logic [ TILE_CNT_W-1:0] tile_cols,
+    input logic [      DIM_W-1:0] mb_rows,
+    input logic [      DIM_W-1:0] nb_cols,
+    input logic                   trans_a,
+    input logic                   trans_b,
+    input logic [      DIM_W-1:0] kc_eff,
+    input logic [SPAD_LINE_W-1:0] kc_lines,
+    input logic [     ADDR_W-1:0] a_addr,
+    input logic [           31:0] a_stride,
+    input logic [     ADDR_W-1:0] a_step,
+    input logic [     ADDR_W-1:0] b_addr,
+    input logic [           31:0] b_stride,
+    input logic [     ADDR_W-1:0] b_step,
+    input logic [SPAD_LINE_W-1:0] a_strip_lines,
+    input logic [SPAD_LINE_W-1:0] b_strip_lines,
+    input logic [SPAD_LINE_W-1:0] a0_line,
+    input logic [SPAD_LINE_W-1:0] a1_line,
+    input logic [SPAD_LINE_W-1:0] b_line,
+
+    // strips freed by feed completions
+    input logic [DIM_W-1:0] a_released,
+    input logic [DIM_W-1:0] b_released,
+
+    // load completions
+    input  logic                   a_done,
+    input  logic                   b_done,
+    input  logic [TrackIndexW-1:0] done_index,
+    output logic [      DIM_W-1:0] a_loaded,
+    output logic [      DIM_W-1:0] b_loaded,
+
+    output logic         cmd_valid,
+    input  logic         cmd_ready,
+    output mar_dma_cmd_t cmd
+);
+
+  localparam int unsigned TagIndexW = TAG_W - 2;
+
+  // position of the next load
+  logic                           pos_valid;
+  logic         [    BLOCK_W-1:0] mt;
+  logic         [    BLOCK_W-1:0] nt;
+  logic         [ TILE_CNT_W-1:0] m_valid;
+  logic         [ TILE_CNT_W-1:0] n_valid;
+  logic                           first_mblk;
+  logic                           first_nblk;
+  logic                           last_mt;
+  logic                           last_nt;
+  logic                           last_mblk;
+  logic                           single_mblk;
+  logic                           a_half;
+
+  // strip sequence
+  logic         [      DIM_W-1:0] a_issued;
+  logic         [      DIM_W-1:0] b_issued;
+  logic                           a_room;
+  logic                           b_room;
+  logic         [      DIM_W-1:0] a_need_q;
+  logic         [      DIM_W-1:0] a_prev_q;
+  logic         [      DIM_W-1:0] a_start_q;
+  logic         [      DIM_W-1:0] a_slack;
+  logic         [      DIM_W-1:0] b_resident;
+  logic                           a_free;
+  logic                           b_free;
+
+  // addresses
+  logic         [     ADDR_W-1:0] a_ext_q;
+  logic         [     ADDR_W-1:0] b_ext_q;
+  logic         [SPAD_LINE_W-1:0] a_off_q;
+  logic         [SPAD_LINE_W-1:0] b_off_q;
+  logic         [SPAD_LINE_W-1:0] a_half_line;
+
+  // issue
+  logic                           need_a;
+  logic                           need_b;
+  logic                           a_sent_q;
+  logic                           a_pending;
+  logic                           can_load;
+  logic                           issue_a;
+  logic                           issue_b;
+  logic                           skip;
+  logic                           step;
+  logic                           cmd_valid_q;
+  mar_dma_cmd_t                   cmd_q;
+  mar_dma_cmd_t                   a_cmd;
+  mar_dma_cmd_t                   b_cmd;
+
+  // the load walk needs no block remainders or output halves
+  /* verilator lint_off PINCONNECTEMPTY */
+  mar_seq_loop u_loop (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (start),
+      .stop       (halt),
+      .advance    (step),
+      .m          (m),
+      .n          (n),
+      .mb         (mb),
+      .nb         (nb),
+      .tile_rows  (tile_rows),
+      .tile_cols  (tile_cols),
+      .mb_rows    (mb_rows),
+      .nb_cols    (nb_cols),
+      .valid      (pos_valid),
+      .mt         (mt),
+      .nt         (nt),
+      .m_valid    (m_valid),
+      .n_valid    (n_valid),
+      .m_rem_blk  (),
+      .n_rem_blk  (),
+      .first_mblk (first_mblk),
+      .first_nblk (first_nblk),
+      .last_mt    (last_mt),
+      .last_nt    (last_nt),
+      .last_mblk  (last_mblk),
+      .last_nblk  (),
+      .single_mblk(single_mblk),
+      .a_half     (a_half),
+      .out_half   ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // loads of this tile, A strip first
+  assign need_a = pos_valid && (nt == '0) && (!single_mblk || first_nblk);
+  assign need_b = pos_valid && (mt == '0) && first_mblk;
+  assign a_pending = need_a && !a_sent_q;
+
+  // an A slot frees when the visit before last releases its strip there
+  assign a_slack = a_released - a_need_q;
+  assign a_free = !a_slack[DIM_W-1];
+
+  // a B slot frees when the previous N block releases its strip there
+  assign b_resident = b_issued - b_released;
+  assign b_free = (b_resident < DIM_W'(nb));
+
+  assign can_load = !halt && !cmd_valid_q;
+  assign issue_a = can_load && a_pending && a_free && a_room;
+  assign issue_b = can_load && !a_pending && need_b && b_free && b_room;
+  assign skip = !halt && pos_valid && !a_pending && !need_b;
+  assign step = skip || issue_b || (issue_a && !need_b);
+
+  assign a_half_line = a_half ? a1_line : a0_line;
+
+  always_comb begin
+    a_cmd = '0;
+    a_cmd.op = DMA_LOAD;
+    a_cmd.tag = {STREAM_A, TagIndexW'(a_issued)};
+    a_cmd.ctx = ctx;
+    a_cmd.ext_addr = a_ext_q;
+    a_cmd.ext_stride = a_stride;
+    a_cmd.rows = trans_a ? kc_eff : DIM_W'(m_valid);
+    a_cmd.row_bytes = trans_a ? DIM_W'(m_valid) : kc_eff;
+    a_cmd.spad_addr.half = 1'b0;
+    a_cmd.spad_addr.line = a_half_line + a_off_q;
+    a_cmd.spad_stride = trans_a ? SPAD_LINE_W'(1) : kc_lines;
+  end
+
+  always_comb begin
+    b_cmd = '0;
+    b_cmd.op = DMA_LOAD;
+    b_cmd.tag = {STREAM_B, TagIndexW'(b_issued)};
+    b_cmd.ctx = ctx;
+    b_cmd.ext_addr = b_ext_q;
+    b_cmd.ext_stride = b_stride;
+    b_cmd.rows = trans_b ? DIM_W'(n_valid) : kc_eff;
+    b_cmd.row_bytes = trans_b ? kc_eff : DIM_W'(n_valid);
+    b_cmd.spad_addr.half = 1'b1;
+    b_cmd.spad_addr.line = b_line + b_off_q;
+    b_cmd.spad_stride = trans_b ? kc_lines : SPAD_LINE_W'(1);
+  end
+
+  // A panel walk and visit thresholds
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_ext_q   <= '0;
+      a_off_q   <= '0;
+      a_need_q  <= '0;
+      a_prev_q  <= '0;
+      a_start_q <= '0;
+      a_sent_q  <= 1'b0;
+    end else if (start) begin
+      a_ext_q   <= a_addr;
+      a_off_q   <= '0;
+      a_need_q  <= '0;
+      a_prev_q  <= '0;
+      a_start_q <= '0;
+      a_sent_q  <= 1'b0;
+    end else begin
+      if (issue_a) begin
+        a_ext_q <= (last_mt && last_mblk) ? a_addr : a_ext_q + a_step;
+        a_off_q <= last_mt ? '0 : a_off_q + a_strip_lines;
+        if (last_mt) begin
+          a_need_q  <= (a_prev_q == a_start_q) ? a_prev_q : a_prev_q + 1'b1;
+          a_prev_q  <= a_start_q;
+          a_start_q <= a_issued + 1'b1;
+        end else if (a_need_q != a_prev_q) begin
+          a_need_q <= a_need_q + 1'b1;
+        end
+      end
+      if (step) a_sent_q <= 1'b0;
+      else if (issue_a) a_sent_q <= 1'b1;
+    end
+  end
+
+  // B panel walk
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_ext_q <= '0;
+      b_off_q <= '0;
+    end else if (start) begin
+      b_ext_q <= b_addr;
+      b_off_q <= '0;
+    end else if (issue_b) begin
+      b_ext_q <= b_ext_q + b_step;
+      b_off_q <= last_nt ? '0 : b_off_q + b_strip_lines;
+    end
+  end
+
+  // command register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_valid_q <= 1'b0;
+    end else if (start || halt) begin
+      cmd_valid_q <= 1'b0;
+    end else if (issue_a || issue_b) begin
+      cmd_valid_q <= 1'b1;
+    end else if (cmd_ready) begin
+      cmd_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_a) cmd_q <= a_cmd;
+    else if (issue_b) cmd_q <= b_cmd;
+  end
+
+  assign cmd_valid = cmd_valid_q;
+  assign cmd = cmd_q;
+
+  // completions in issue order
+  mar_seq_track #(
+      .DEPTH  (TRACK_DEPTH),
+      .COUNT_W(DIM_W)
+  ) u_track_a (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (start),
+      .issue     (issue_a),
+      .done_valid(a_done),
+      .done_index(done_index),
+      .issued    (a_issued),
+      .count     (a_loaded),
+      .room      (a_room)
+  );
+
+  mar_seq_track #(
+      .DEPTH  (TRACK_DEPTH),
+      .COUNT_W(DIM_W)
+  ) u_track_b (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (start),
+      .issue     (issue_b),
+      .done_valid(b_done),
+      .done_index(done_index),
+      .issued    (b_issued),
+      .count     (b_loaded),
+      .room      (b_room)
+  );
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) !(issue_a && issue_b));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid_q && !cmd_ready && !halt && !start |=> cmd_valid_q && $stable(
+      cmd_q
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) !halt |-> b_resident <= DIM_W'(nb));
+  assert property (@(posedge clk) disable iff (!rst_n) issue_a |-> !a_slack[DIM_W-1]);
+  assert property (@(posedge clk) disable iff (!rst_n) $signed(
+      a_loaded - a_released
+  ) >= 0 && $signed(
+      b_loaded - b_released
+  ) >= 0);
+`endif
+
+endmodule
