@@ -80,6 +80,7 @@ The tile's operand element A(i, k), for row i below ``m_valid`` and k below ``k_
 B(k, j) is read the same way from ``b_base`` with j and ``n_valid``.
 Rows at or above ``m_valid`` and columns at or above ``n_valid`` are fed as zero operands.
 ``mar_feed`` reports ``done`` with the tile's tag once every line read of the tile has been accepted, and ``mar_seq`` may then reuse the strips that the tile's ``a_release`` and ``b_release`` bits name.
+Feed and post ``done`` events come back in tile order, and ``mar_seq`` asserts this.
 
 Array edges
 ~~~~~~~~~~~
