@@ -8,7 +8,7 @@ module mar_array
     input logic rst_n,
 
     // operands
-    input mar_mode_e                mode,
+    input mar_mode_e              mode,
     input mar_operand_t [Dim-1:0] a_opd,
     input logic         [Dim-1:0] a_valid,
     input logic         [Dim-1:0] a_first,
@@ -19,8 +19,8 @@ module mar_array
     // drain out of the top edge
     output logic                             drain_valid,
     input  logic                             drain_ready,
-    output logic [Dim-1:0][       ACC_W-1:0] drain_data,
-    output logic [          TILE_CNT_W-1:0] drain_row,
+    output logic [       Dim-1:0][ACC_W-1:0] drain_data,
+    output logic [TILE_CNT_W-1:0]            drain_row,
     output logic                             drain_last,
     output logic                             drain_done,
 
@@ -32,5 +32,525 @@ module mar_array
 
     output logic busy
 );
+
+
+  localparam int unsigned QuadDim = Dim / 2;
+  localparam int unsigned GroupRows = (QuadDim < 4) ? QuadDim : 4;
+  localparam int unsigned QuadGroups = QuadDim / GroupRows;
+  localparam int unsigned Groups = QUADS * QuadGroups;
+  localparam int unsigned Accs = 2;
+
+  // cycles from the edge port to a readable sum, and from a drain issue to the cells
+  localparam int unsigned EdgeStages = 1;
+  localparam int unsigned CellStages = 3;
+  localparam int unsigned TreeStages = 2;
+  localparam int unsigned DrainWait = EdgeStages + 2 * (Dim - 1) + CellStages - TreeStages - 1;
+  localparam int unsigned TimerW = $clog2(DrainWait + 1);
+  localparam int unsigned HistLen = Dim + QuadDim;
+  localparam int unsigned RowW = $clog2(Dim);
+
+  // one row for each drain issue in flight, plus two so the chain never stalls
+  localparam int unsigned DrainDepth = TreeStages + 2;
+  localparam int unsigned CreditW = $clog2(DrainDepth + 1);
+
+  typedef logic [Dim-1:0][ACC_W-1:0] drain_row_t;
+
+  typedef struct packed {
+    mar_operand_t opd;
+    logic         valid;
+    logic         first;
+    logic         last;
+    logic         acc;
+  } a_lane_t;
+
+  typedef enum logic [1:0] {
+    ACC_FREE,
+    ACC_FILL,
+    ACC_FULL
+  } acc_state_e;
+
+  // edge registers
+  a_lane_t      edge_a [Dim];
+  mar_operand_t edge_b [Dim];
+  logic         row_acc[Dim];
+
+  for (genvar i = 0; i < Dim; i++) begin : g_edge_a
+    logic [OPD_W-1:0] data_q;
+    logic             zero_q;
+    logic             valid_q;
+    logic             first_q;
+    logic             last_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        zero_q  <= 1'b1;
+        valid_q <= 1'b0;
+        first_q <= 1'b0;
+        last_q  <= 1'b0;
+      end else begin
+        zero_q  <= !a_valid[i] || a_opd[i].zero;
+        valid_q <= a_valid[i];
+        first_q <= a_valid[i] && a_first[i];
+        last_q  <= a_valid[i] && a_last[i];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (a_valid[i] && !a_opd[i].zero) data_q <= a_opd[i].data;
+    end
+
+    assign edge_a[i].opd.data = data_q;
+    assign edge_a[i].opd.zero = zero_q;
+    assign edge_a[i].valid    = valid_q;
+    assign edge_a[i].first    = first_q;
+    assign edge_a[i].last     = last_q;
+    assign edge_a[i].acc      = row_acc[i];
+  end
+
+  // accumulator of the k-step in each edge register, copied down from row 0 so that
+  // rows left idle in half and quarter shape stay in step with row 0
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < Dim; i++) row_acc[i] <= 1'b1;
+    end else begin
+      if (a_valid[0] && a_first[0]) row_acc[0] <= !row_acc[0];
+      for (int i = 1; i < Dim; i++) row_acc[i] <= row_acc[i-1];
+    end
+  end
+
+  for (genvar j = 0; j < Dim; j++) begin : g_edge_b
+    logic [OPD_W-1:0] data_q;
+    logic             zero_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) zero_q <= 1'b1;
+      else zero_q <= !b_valid[j] || b_opd[j].zero;
+    end
+
+    always_ff @(posedge clk) begin
+      if (b_valid[j] && !b_opd[j].zero) data_q <= b_opd[j].data;
+    end
+
+    assign edge_b[j].data = data_q;
+    assign edge_b[j].zero = zero_q;
+  end
+
+  // wavefront entering each quadrant at the port, and its history
+  logic [QUADS-1:0]              quad_entry;
+  logic [QUADS-1:0]              quad_first;
+  logic [QUADS-1:0]              quad_first_acc;
+  logic [QUADS-1:0][HistLen-1:0] hist_q;
+  logic [QUADS-1:0][  HistLen:0] valid_seen;
+
+  // column QuadDim sees a k-step one cycle after row QuadDim-1, whose edge register holds its tags
+  assign quad_entry[0]     = a_valid[0];
+  assign quad_first[0]     = a_valid[0] && a_first[0];
+  assign quad_first_acc[0] = !row_acc[0];
+  assign quad_entry[1]     = b_valid[QuadDim];
+  assign quad_first[1]     = b_valid[QuadDim] && edge_a[QuadDim-1].first;
+  assign quad_first_acc[1] = row_acc[QuadDim-1];
+  assign quad_entry[2]     = a_valid[QuadDim];
+  assign quad_first[2]     = a_valid[QuadDim] && a_first[QuadDim];
+  assign quad_first_acc[2] = row_acc[QuadDim-1];
+  assign quad_entry[3]     = a_valid[QuadDim] && b_valid[QuadDim];
+  assign quad_first[3]     = quad_entry[3] && a_first[QuadDim];
+  assign quad_first_acc[3] = row_acc[QuadDim-1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_q <= '0;
+    end else begin
+      for (int q = 0; q < QUADS; q++) hist_q[q] <= {hist_q[q][HistLen-2:0], quad_entry[q]};
+    end
+  end
+
+  for (genvar q = 0; q < QUADS; q++) begin : g_seen
+    assign valid_seen[q] = {hist_q[q], quad_entry[q]};
+  end
+
+  // accumulator tracking
+  acc_state_e               acc_state_q   [Accs];
+  logic       [ TimerW-1:0] acc_timer_q   [Accs];
+  logic                     drain_ptr_q;
+  logic       [   RowW-1:0] shift_count_q;
+  logic       [CreditW-1:0] credit_q;
+  logic                     drain_done_q;
+  logic                     step_first;
+  logic                     step_last;
+  logic                     fill_acc;
+  logic                     drain_issue;
+  logic                     drain_end;
+  logic                     drain_pop;
+  logic                     acc_live;
+
+  assign step_first = a_valid[0] && a_first[0];
+  assign step_last  = a_valid[0] && a_last[0];
+  assign fill_acc   = step_first ? !row_acc[0] : row_acc[0];
+
+  for (genvar x = 0; x < Accs; x++) begin : g_acc_state
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        acc_state_q[x] <= ACC_FREE;
+        acc_timer_q[x] <= '0;
+      end else begin
+        case (acc_state_q[x])
+          ACC_FREE: begin
+            if (step_first && fill_acc == 1'(x)) begin
+              acc_state_q[x] <= step_last ? ACC_FULL : ACC_FILL;
+              acc_timer_q[x] <= TimerW'(DrainWait);
+            end
+          end
+          ACC_FILL: begin
+            if (step_last && fill_acc == 1'(x)) begin
+              acc_state_q[x] <= ACC_FULL;
+              acc_timer_q[x] <= TimerW'(DrainWait);
+            end
+          end
+          ACC_FULL: begin
+            if (acc_timer_q[x] != '0) acc_timer_q[x] <= acc_timer_q[x] - 1'b1;
+            if (drain_end && drain_ptr_q == 1'(x)) acc_state_q[x] <= ACC_FREE;
+          end
+          default: acc_state_q[x] <= ACC_FREE;
+        endcase
+      end
+    end
+  end
+
+  assign acc_live = (acc_state_q[0] != ACC_FREE) || (acc_state_q[1] != ACC_FREE);
+
+  // accumulators each quadrant holds, kept two cycles past the last drain issue
+  logic [QUADS-1:0][Accs-1:0] quad_used_q;
+  logic [QUADS-1:0]           tail_l1_q;
+  logic [QUADS-1:0]           tail_l2_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quad_used_q <= '0;
+      tail_l1_q   <= '0;
+      tail_l2_q   <= '0;
+    end else begin
+      for (int q = 0; q < QUADS; q++) begin
+        for (int x = 0; x < Accs; x++) begin
+          if (quad_first[q] && quad_first_acc[q] == 1'(x)) quad_used_q[q][x] <= 1'b1;
+          else if (drain_end && drain_ptr_q == 1'(x)) quad_used_q[q][x] <= 1'b0;
+        end
+        tail_l1_q[q] <= drain_end && quad_used_q[q][drain_ptr_q];
+      end
+      tail_l2_q <= tail_l1_q;
+    end
+  end
+
+  // drain issue
+  assign drain_issue = (acc_state_q[drain_ptr_q] == ACC_FULL)
+      && (acc_timer_q[drain_ptr_q] == '0) && (credit_q != '0);
+  assign drain_end = drain_issue && (shift_count_q == RowW'(Dim - 1));
+  assign drain_pop = drain_valid && drain_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_ptr_q   <= 1'b0;
+      shift_count_q <= '0;
+      credit_q      <= CreditW'(DrainDepth);
+      drain_done_q  <= 1'b0;
+    end else begin
+      if (drain_issue) shift_count_q <= drain_end ? '0 : shift_count_q + 1'b1;
+      if (drain_end) drain_ptr_q <= !drain_ptr_q;
+      credit_q     <= credit_q - CreditW'(drain_issue) + CreditW'(drain_pop);
+      drain_done_q <= drain_end;
+    end
+  end
+
+  assign drain_done = drain_done_q;
+
+  // distribution, first level per quadrant
+  logic      [QUADS-1:0] shift_l1_q;
+  logic      [QUADS-1:0] drain_acc_l1_q;
+  mar_mode_e             mode_l1_q      [QUADS];
+  logic                  push_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_l1_q     <= '0;
+      drain_acc_l1_q <= '0;
+      push_q         <= 1'b0;
+      for (int q = 0; q < QUADS; q++) mode_l1_q[q] <= MODE_I8I8;
+    end else begin
+      shift_l1_q     <= {QUADS{drain_issue}};
+      drain_acc_l1_q <= {QUADS{drain_ptr_q}};
+      push_q         <= shift_l1_q[0];
+      for (int q = 0; q < QUADS; q++) mode_l1_q[q] <= mode;
+    end
+  end
+
+  // quadrant clocks and resets
+  logic quad_clk    [QUADS];
+  logic quad_reset_n[QUADS];
+
+  for (genvar q = 0; q < QUADS; q++) begin : g_quad
+    assign quad_reset_n[q] = rst_n && quad_rst_n[q];
+
+    mar_clock_gate u_clock_gate (
+        .clk    (clk),
+        .en     (quad_clk_en[q]),
+        .test_en(1'b0),
+        .gclk   (quad_clk[q])
+    );
+  end
+
+  // row groups, second level of distribution
+  logic      [Groups-1:0] group_active;
+  logic      [Groups-1:0] group_active_q;
+  logic                   group_clk      [Groups];
+  logic                   group_shift    [Groups];
+  logic                   group_drain_acc[Groups];
+  mar_mode_e              group_mode     [Groups];
+
+  for (genvar g = 0; g < Groups; g++) begin : g_group
+    localparam int unsigned Quad = g / QuadGroups;
+    localparam int unsigned Row0 = ((Quad >= 2) ? QuadDim : 0) + (g % QuadGroups) * GroupRows;
+    localparam int unsigned Col0 = (Quad % 2 == 1) ? QuadDim : 0;
+    localparam int unsigned Entry = Row0 + Col0 - ((Quad == 0) ? 0 : QuadDim);
+    localparam int unsigned WindowLo = Entry + EdgeStages - 1;
+    localparam int unsigned WindowHi = Entry + GroupRows + QuadDim + EdgeStages + CellStages - 4;
+
+    logic      shift_q;
+    logic      drain_acc_q;
+    mar_mode_e mode_q;
+
+    // a k-step entering the quadrant needs this group's clock in a window of later cycles
+    assign group_active[g] = |valid_seen[Quad][WindowHi:WindowLo];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) group_active_q[g] <= 1'b0;
+      else group_active_q[g] <= group_active[g];
+    end
+
+    always_ff @(posedge quad_clk[Quad] or negedge quad_reset_n[Quad]) begin
+      if (!quad_reset_n[Quad]) begin
+        shift_q     <= 1'b0;
+        drain_acc_q <= 1'b0;
+        mode_q      <= MODE_I8I8;
+      end else begin
+        shift_q     <= shift_l1_q[Quad];
+        drain_acc_q <= drain_acc_l1_q[Quad];
+        mode_q      <= mode_l1_q[Quad];
+      end
+    end
+
+    mar_clock_gate u_clock_gate (
+        .clk    (clk),
+        .en     (quad_clk_en[Quad] && (group_active_q[g] || shift_q)),
+        .test_en(1'b0),
+        .gclk   (group_clk[g])
+    );
+
+    assign group_shift[g]     = shift_q;
+    assign group_drain_acc[g] = drain_acc_q;
+    assign group_mode[g]      = mode_q;
+  end
+
+  // cells
+  a_lane_t                  a_in    [Dim][Dim];
+  a_lane_t                  a_out   [Dim][Dim];
+  mar_operand_t             b_in    [Dim][Dim];
+  mar_operand_t             b_out   [Dim][Dim];
+  logic         [ACC_W-1:0] sum_in  [Dim][Dim];
+  logic         [ACC_W-1:0] sum_out [Dim][Dim];
+  drain_row_t               top_row;
+
+  for (genvar i = 0; i < Dim; i++) begin : g_row
+    for (genvar j = 0; j < Dim; j++) begin : g_col
+      localparam int unsigned Quad = ((i >= QuadDim) ? 2 : 0) + ((j >= QuadDim) ? 1 : 0);
+      localparam int unsigned Group = Quad * QuadGroups + (i % QuadDim) / GroupRows;
+
+      // an isolated quadrant drives zeros across its boundary
+      if (j == 0) begin : g_a_edge
+        assign a_in[i][j] = edge_a[i];
+      end else if (j == QuadDim) begin : g_a_iso
+        assign a_in[i][j] = quad_iso[Quad-1] ? '0 : a_out[i][j-1];
+      end else begin : g_a_chain
+        assign a_in[i][j] = a_out[i][j-1];
+      end
+
+      if (i == 0) begin : g_b_edge
+        assign b_in[i][j] = edge_b[j];
+      end else if (i == QuadDim) begin : g_b_iso
+        assign b_in[i][j] = quad_iso[Quad-2] ? '0 : b_out[i-1][j];
+      end else begin : g_b_chain
+        assign b_in[i][j] = b_out[i-1][j];
+      end
+
+      if (i == Dim - 1) begin : g_sum_end
+        assign sum_in[i][j] = '0;
+      end else if (i == QuadDim - 1) begin : g_sum_iso
+        assign sum_in[i][j] = quad_iso[Quad+2] ? '0 : sum_out[i+1][j];
+      end else begin : g_sum_chain
+        assign sum_in[i][j] = sum_out[i+1][j];
+      end
+
+      if (i == 0) begin : g_top
+        assign top_row[j] = quad_iso[Quad] ? '0 : sum_out[i][j];
+      end
+
+      mar_cell #(
+          .CFG(CFG)
+      ) u_cell (
+          .clk        (group_clk[Group]),
+          .rst_n      (quad_reset_n[Quad]),
+          .mode       (group_mode[Group]),
+          .a_in       (a_in[i][j].opd),
+          .a_in_valid (a_in[i][j].valid),
+          .a_in_first (a_in[i][j].first),
+          .a_in_last  (a_in[i][j].last),
+          .a_in_acc   (a_in[i][j].acc),
+          .b_in       (b_in[i][j]),
+          .a_out      (a_out[i][j].opd),
+          .a_out_valid(a_out[i][j].valid),
+          .a_out_first(a_out[i][j].first),
+          .a_out_last (a_out[i][j].last),
+          .a_out_acc  (a_out[i][j].acc),
+          .b_out      (b_out[i][j]),
+          .drain_shift(group_shift[Group]),
+          .drain_acc  (group_drain_acc[Group]),
+          .drain_in   (sum_in[i][j]),
+          .drain_out  (sum_out[i][j])
+      );
+    end
+  end
+
+  // drain buffer at the top edge
+  logic                            push_ready;
+  logic [$clog2(DrainDepth+1)-1:0] fifo_count;
+  logic [                RowW-1:0] out_row_q;
+
+  mar_fifo #(
+      .data_t(drain_row_t),
+      .DEPTH (DrainDepth)
+  ) u_drain_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(push_q),
+      .push_ready(push_ready),
+      .push_data (top_row),
+      .pop_valid (drain_valid),
+      .pop_ready (drain_ready),
+      .pop_data  (drain_data),
+      .count     (fifo_count)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_row_q <= '0;
+    else if (drain_pop) out_row_q <= out_row_q + 1'b1;
+  end
+
+  assign drain_row  = TILE_CNT_W'(out_row_q);
+  assign drain_last = (out_row_q == RowW'(Dim - 1));
+
+  // activity
+  for (genvar q = 0; q < QUADS; q++) begin : g_busy
+    logic [QuadGroups-1:0] active;
+    logic [QuadGroups-1:0] active_q;
+
+    assign active = group_active[q*QuadGroups+:QuadGroups];
+    assign active_q = group_active_q[q*QuadGroups+:QuadGroups];
+    assign quad_busy[q] = (|quad_used_q[q]) || tail_l1_q[q] || tail_l2_q[q] || (|active)
+        || (|active_q);
+  end
+
+  assign busy = (|quad_busy) || push_q || drain_valid;
+
+`ifndef SYNTHESIS
+  logic                       array_empty;
+  logic [QUADS-1:0]           corner_last;
+  logic [QUADS-1:0]           corner_acc;
+  logic [QUADS-1:0][Accs-1:0] corner_seen_q;
+  logic [QUADS-1:0][Accs-1:0] corner_ready;
+
+  assign array_empty = !acc_live && !(|hist_q);
+
+  // the last k-step leaving the bottom right cell of each quadrant
+  for (genvar q = 0; q < QUADS; q++) begin : g_corner
+    localparam int unsigned Row = (q >= 2) ? Dim - 1 : QuadDim - 1;
+    localparam int unsigned Col = (q % 2 == 1) ? Dim - 1 : QuadDim - 1;
+
+    assign corner_last[q] = a_out[Row][Col].valid && a_out[Row][Col].last;
+    assign corner_acc[q]  = a_out[Row][Col].acc;
+
+    for (genvar x = 0; x < Accs; x++) begin : g_acc
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) corner_seen_q[q][x] <= 1'b0;
+        else if (corner_last[q] && corner_acc[q] == 1'(x)) corner_seen_q[q][x] <= 1'b1;
+        else if (drain_end && drain_ptr_q == 1'(x)) corner_seen_q[q][x] <= 1'b0;
+      end
+
+      assign corner_ready[q][x] = !quad_used_q[q][x] || corner_seen_q[q][x]
+          || (corner_last[q] && corner_acc[q] == 1'(x));
+    end
+  end
+
+  // edge skew
+  logic [Dim-2:0] a_valid_q;
+  logic [Dim-2:0] a_first_q;
+  logic [Dim-2:0] a_last_q;
+  logic [Dim-2:0] b_valid_q;
+
+  always_ff @(posedge clk) begin
+    a_valid_q <= a_valid[Dim-2:0];
+    a_first_q <= a_first[Dim-2:0];
+    a_last_q  <= a_last[Dim-2:0];
+    b_valid_q <= b_valid[Dim-2:0];
+  end
+
+  for (genvar i = 1; i < Dim; i++) begin : g_skew
+    logic a_follows;
+    logic b_follows;
+    logic tags_follow;
+
+    assign a_follows = a_valid[i] == a_valid_q[i-1];
+    assign b_follows = b_valid[i] == b_valid_q[i-1];
+    assign tags_follow = !a_valid[i] || (a_first[i] == a_first_q[i-1] && a_last[i] == a_last_q[i-1]);
+
+    // the lower rows and right columns may stay idle in half and quarter shape
+    if (i == QuadDim) begin : g_half
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (a_follows || !a_valid[i]) && (b_follows || !b_valid[i]) && tags_follow);
+    end else begin : g_inner
+      assert property (@(posedge clk) disable iff (!rst_n) a_follows && b_follows && tags_follow);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) a_valid[0] == b_valid[0]);
+
+  // tiles and accumulators
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_first |-> acc_state_q[fill_acc] == ACC_FREE);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      a_valid[0] && !a_first[0] |-> acc_state_q[fill_acc] == ACC_FILL);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_issue && shift_count_q == '0 |-> corner_ready[0][drain_ptr_q]
+      && corner_ready[1][drain_ptr_q] && corner_ready[2][drain_ptr_q]
+      && corner_ready[3][drain_ptr_q]);
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(mode) |-> $past(array_empty));
+  assert property (@(posedge clk) disable iff (!rst_n) a_valid[0] |-> mode != MODE_FP8);
+
+  // drain handshake and buffer
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_valid && !drain_ready |=> drain_valid && $stable(
+      drain_data
+  ) && $stable(
+      drain_row
+  ) && $stable(
+      drain_last
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) push_q |-> push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(credit_q) + 32'(fifo_count) + 32'(shift_l1_q[0]) + 32'(push_q) == DrainDepth);
+
+  // quadrants
+  for (genvar q = 0; q < QUADS; q++) begin : g_quad_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+        quad_busy[q] |-> quad_clk_en[q] && quad_rst_n[q] && !quad_iso[q]);
+  end
+`endif
 
 endmodule

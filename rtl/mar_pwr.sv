@@ -1,7 +1,10 @@
 module mar_pwr
   import mar_pkg::*;
 #(
+    // four quadrants in every configuration
+    /* verilator lint_off UNUSEDPARAM */
     parameter mar_cfg_t CFG = MAR_CFG_FULL
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input logic clk,
     input logic rst_n,
@@ -33,5 +36,151 @@ module mar_pwr
     output logic axil_hold,
     output logic dispatch_hold
 );
+
+  typedef enum logic [3:0] {
+    PWR_OFF,
+    PWR_UP_ACK,
+    PWR_UP_RESET,
+    PWR_UP_CLOCK,
+    PWR_ON,
+    PWR_DOWN_ISO,
+    PWR_DOWN_CLOCK,
+    PWR_DOWN_RESET,
+    PWR_DOWN_ACK
+  } pwr_state_e;
+
+  typedef enum logic [2:0] {
+    Q_RUN,
+    Q_REQUEST,
+    Q_STOPPED,
+    Q_EXIT,
+    Q_DENIED,
+    Q_CONTINUE
+  } q_state_e;
+
+  typedef struct packed {
+    logic req;
+    logic rst_n;
+    logic clk_en;
+    logic iso;
+  } switch_t;
+
+  function automatic switch_t switch_of(pwr_state_e state);
+    case (state)
+      PWR_OFF, PWR_DOWN_ACK:        return '{req: 1'b0, rst_n: 1'b0, clk_en: 1'b0, iso: 1'b1};
+      PWR_UP_ACK, PWR_DOWN_RESET:   return '{req: 1'b1, rst_n: 1'b0, clk_en: 1'b0, iso: 1'b1};
+      PWR_UP_RESET, PWR_DOWN_CLOCK: return '{req: 1'b1, rst_n: 1'b1, clk_en: 1'b0, iso: 1'b1};
+      PWR_UP_CLOCK, PWR_DOWN_ISO:   return '{req: 1'b1, rst_n: 1'b1, clk_en: 1'b1, iso: 1'b1};
+      default:                      return '{req: 1'b1, rst_n: 1'b1, clk_en: 1'b1, iso: 1'b0};
+    endcase
+  endfunction
+
+  q_state_e             q_state_q;
+  q_state_e             q_state_next;
+  logic                 qaccept_n_q;
+  logic                 qdeny_q;
+  logic                 quiet;
+  logic                 up_allowed;
+  logic     [QUADS-1:0] quad_off;
+
+  // quadrant sequencers
+  for (genvar q = 0; q < QUADS; q++) begin : g_quad
+    pwr_state_e state_q;
+    pwr_state_e state_next;
+    switch_t    switch_q;
+
+    always_comb begin
+      state_next = state_q;
+      case (state_q)
+        PWR_OFF:        if (quad_want[q] && !pwr_ack[q] && up_allowed) state_next = PWR_UP_ACK;
+        PWR_UP_ACK:     if (pwr_ack[q]) state_next = PWR_UP_RESET;
+        PWR_UP_RESET:   state_next = PWR_UP_CLOCK;
+        PWR_UP_CLOCK:   state_next = PWR_ON;
+        PWR_ON:         if (!quad_want[q] && !quad_busy[q]) state_next = PWR_DOWN_ISO;
+        PWR_DOWN_ISO:   state_next = PWR_DOWN_CLOCK;
+        PWR_DOWN_CLOCK: state_next = PWR_DOWN_RESET;
+        PWR_DOWN_RESET: state_next = PWR_DOWN_ACK;
+        PWR_DOWN_ACK:   if (!pwr_ack[q]) state_next = PWR_OFF;
+        default:        state_next = PWR_DOWN_ISO;
+      endcase
+    end
+
+    // switch controls come straight from flops because quad_rst_n is an asynchronous reset
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        state_q  <= PWR_OFF;
+        switch_q <= switch_of(PWR_OFF);
+      end else begin
+        state_q  <= state_next;
+        switch_q <= switch_of(state_next);
+      end
+    end
+
+    assign pwr_req[q]     = switch_q.req;
+    assign quad_rst_n[q]  = switch_q.rst_n;
+    assign quad_clk_en[q] = switch_q.clk_en;
+    assign quad_iso[q]    = switch_q.iso;
+    assign quad_on[q]     = (state_q == PWR_ON);
+    assign quad_off[q]    = (state_q == PWR_OFF);
+  end
+
+  // Q-channel
+  assign quiet = !work_pending && !release_armed && dma_idle && (&quad_off) && !axil_busy;
+
+  // no quadrant starts up while a request is being decided or granted
+  assign up_allowed = (q_state_q == Q_RUN) || (q_state_q == Q_DENIED) || (q_state_q == Q_CONTINUE);
+
+  always_comb begin
+    q_state_next = q_state_q;
+    case (q_state_q)
+      Q_RUN:      if (!qreq_n) q_state_next = Q_REQUEST;
+      Q_REQUEST:  q_state_next = quiet ? Q_STOPPED : Q_DENIED;
+      Q_STOPPED:  if (qreq_n) q_state_next = Q_EXIT;
+      Q_EXIT:     q_state_next = Q_RUN;
+      Q_DENIED:   if (qreq_n) q_state_next = Q_CONTINUE;
+      Q_CONTINUE: q_state_next = Q_RUN;
+      default:    q_state_next = Q_RUN;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      q_state_q   <= Q_RUN;
+      qaccept_n_q <= 1'b1;
+      qdeny_q     <= 1'b0;
+    end else begin
+      q_state_q   <= q_state_next;
+      qaccept_n_q <= !(q_state_next == Q_STOPPED || q_state_next == Q_EXIT);
+      qdeny_q     <= (q_state_next == Q_DENIED || q_state_next == Q_CONTINUE);
+    end
+  end
+
+  assign qaccept_n     = qaccept_n_q;
+  assign qdeny         = qdeny_q;
+  assign axil_hold     = (q_state_q == Q_REQUEST) || (q_state_q == Q_STOPPED);
+  assign dispatch_hold = (q_state_q == Q_STOPPED);
+
+  // the register slave's valids wake the clock controller without a flop in the path
+  assign qactive       = work_pending || release_armed || axil_busy || axil_valid_any;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(qaccept_n) |-> $past(quiet));
+  assert property (@(posedge clk) disable iff (!rst_n) !qaccept_n && !qreq_n |-> quiet);
+  assert property (@(posedge clk) disable iff (!rst_n) !(qdeny && !qaccept_n));
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(qdeny) |-> $past(!quiet));
+
+  for (genvar q = 0; q < QUADS; q++) begin : g_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+        quad_busy[q] |-> quad_clk_en[q] && quad_rst_n[q] && pwr_req[q]);
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(
+        pwr_req[q]
+    ) |-> quad_iso[q] && !quad_clk_en[q] && !quad_rst_n[q]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        quad_clk_en[q] |-> quad_rst_n[q] && pwr_req[q]);
+    assert property (@(posedge clk) disable iff (!rst_n) !quad_iso[q] |-> quad_on[q]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        quad_on[q] |-> pwr_ack[q] && quad_clk_en[q] && !quad_iso[q]);
+  end
+`endif
 
 endmodule

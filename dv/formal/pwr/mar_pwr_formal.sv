@@ -1,0 +1,113 @@
+module mar_pwr_formal
+  import mar_pkg::*;
+(
+    input logic             clk,
+    input logic             rst_n,
+    input logic             qreq_n,
+    input logic [QUADS-1:0] pwr_ack,
+    input logic [QUADS-1:0] quad_want,
+    input logic [QUADS-1:0] quad_busy,
+    input logic             work_pending,
+    input logic             release_armed,
+    input logic             dma_idle,
+    input logic             axil_busy,
+    input logic             axil_valid_any
+);
+
+  logic             qaccept_n;
+  logic             qdeny;
+  logic             qactive;
+  logic [QUADS-1:0] pwr_req;
+  logic [QUADS-1:0] quad_on;
+  logic [QUADS-1:0] quad_rst_n;
+  logic [QUADS-1:0] quad_iso;
+  logic [QUADS-1:0] quad_clk_en;
+  logic             axil_hold;
+  logic             dispatch_hold;
+
+  mar_pwr #(
+      .CFG(MAR_CFG_SMALL)
+  ) u_pwr (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .qreq_n        (qreq_n),
+      .qaccept_n     (qaccept_n),
+      .qdeny         (qdeny),
+      .qactive       (qactive),
+      .pwr_req       (pwr_req),
+      .pwr_ack       (pwr_ack),
+      .quad_want     (quad_want),
+      .quad_on       (quad_on),
+      .quad_busy     (quad_busy),
+      .quad_rst_n    (quad_rst_n),
+      .quad_iso      (quad_iso),
+      .quad_clk_en   (quad_clk_en),
+      .work_pending  (work_pending),
+      .release_armed (release_armed),
+      .dma_idle      (dma_idle),
+      .axil_busy     (axil_busy),
+      .axil_valid_any(axil_valid_any),
+      .axil_hold     (axil_hold),
+      .dispatch_hold (dispatch_hold)
+  );
+
+  // a quadrant is off when every switch control is off
+  logic [QUADS-1:0] quad_off;
+  logic             quiet;
+
+  assign quad_off = ~pwr_req & quad_iso & ~quad_clk_en & ~quad_rst_n;
+  assign quiet = !work_pending && !release_armed && dma_idle && (&quad_off) && !axil_busy;
+
+  // registered history
+  logic             started_q = 1'b0;
+  logic             out_of_reset_q;
+  logic             qaccept_n_q;
+  logic             quiet_q;
+  logic             hold_q;
+  logic             work_pending_q;
+  logic             release_armed_q;
+  logic             dma_idle_q;
+  logic             axil_busy_q;
+  logic [QUADS-1:0] busy_q;
+  logic [QUADS-1:0] pwr_req_q;
+  logic             checked;
+
+  always_ff @(posedge clk) begin
+    started_q       <= 1'b1;
+    out_of_reset_q  <= rst_n;
+    qaccept_n_q     <= qaccept_n;
+    quiet_q         <= quiet;
+    hold_q          <= axil_hold;
+    work_pending_q  <= work_pending;
+    release_armed_q <= release_armed;
+    dma_idle_q      <= dma_idle;
+    axil_busy_q     <= axil_busy;
+    busy_q          <= quad_busy & {QUADS{rst_n}};
+    pwr_req_q       <= pwr_req;
+  end
+
+  assign checked = started_q && rst_n && out_of_reset_q;
+
+  // reset in the first cycle
+  assume property (@(posedge clk) started_q || !rst_n);
+
+  // the array only starts work in a quadrant that is on
+  assume property (@(posedge clk) !rst_n || &(~quad_busy | busy_q | quad_on));
+
+  // while AXI4-Lite is held off no new work, transaction or release can appear
+  assume property (@(posedge clk) !(rst_n && hold_q)
+      || ((!work_pending || work_pending_q) && (!release_armed || release_armed_q)
+      && (!axil_busy || axil_busy_q) && (dma_idle || !dma_idle_q)));
+
+  // Q-channel
+  assert property (@(posedge clk) !(checked && qaccept_n_q && !qaccept_n) || quiet_q);
+  assert property (@(posedge clk) !(checked && !qaccept_n && !qreq_n) || quiet);
+  assert property (@(posedge clk) !(checked && !qaccept_n && qdeny));
+
+  // quadrant switches
+  assert property (@(posedge clk) !rst_n || &(~quad_busy | (quad_clk_en & quad_rst_n & pwr_req)));
+  assert property (@(posedge clk) !checked || &(~(pwr_req_q & ~pwr_req) | (quad_iso & ~quad_clk_en)));
+  assert property (@(posedge clk) !rst_n || &(~quad_clk_en | (quad_rst_n & pwr_req)));
+  assert property (@(posedge clk) !rst_n || &(quad_iso | quad_on));
+
+endmodule
