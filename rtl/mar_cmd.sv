@@ -1,5 +1,6 @@
 module mar_cmd
   import mar_pkg::*;
+  import mar_cmd_pkg::*;
 #(
     parameter mar_cfg_t CFG = MAR_CFG_FULL,
     localparam int unsigned NumCtx = CFG.NUM_CTX,
@@ -9,11 +10,14 @@ module mar_cmd
     input logic rst_n,
 
     // context table and rings
-    input  mar_ctx_cfg_t                  ctx_cfg       [NumCtx],
-    input  logic         [RING_IDX_W-1:0] prod_idx      [NumCtx],
-    output logic         [RING_IDX_W-1:0] cons_idx      [NumCtx],
+    input  mar_ctx_cfg_t                  ctx_cfg        [NumCtx],
+    input  logic         [RING_IDX_W-1:0] prod_idx       [NumCtx],
+    output logic         [RING_IDX_W-1:0] cons_idx       [NumCtx],
+    // pending work is compared against the producer index itself
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                          doorbell_valid,
     input  logic         [  CTX_ID_W-1:0] doorbell_ctx,
+    /* verilator lint_on UNUSEDSIGNAL */
     output mar_status_e                   ctx_last_status[NumCtx],
 
     // scheduler
@@ -51,11 +55,649 @@ module mar_cmd
     output logic [        31:0] sem_value   [NumSem],
 
     // status
+    // records carry the low word of the time base
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [MAX_TIME_W-1:0] time_now,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                  irq_set_valid,
     output logic [  CTX_ID_W-1:0] irq_set_ctx,
     output logic [ERR_CAUSES-1:0] err_set,
     output logic                  idle
 );
+
+  localparam int unsigned CtxW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
+  localparam int unsigned SemW = (NumSem > 1) ? $clog2(NumSem) : 1;
+  localparam int unsigned CntW = $clog2(DESC_SLOTS + 1);
+  localparam int unsigned OutW = $clog2(3 * NumCtx + 1);
+  localparam logic [CntW-1:0] SlotsFull = CntW'(DESC_SLOTS);
+  localparam int unsigned CmdDepth = 2;
+  localparam int unsigned SlotShift = $clog2(DESC_BYTES);
+  localparam int unsigned SlotAddrW = ADDR_W - SlotShift;
+
+  // completion entry, one per issued descriptor without a record response
+  typedef struct packed {
+    logic                valid;
+    logic                known;
+    mar_status_e         status;
+    logic                end_of_job;
+    logic                irq;
+    logic                signal;
+    logic [SEM_ID_W-1:0] sem;
+  } entry_t;
+
+  // ring state
+  logic          [RING_IDX_W-1:0] fetch_idx_q     [NumCtx];
+  logic          [RING_IDX_W-1:0] issue_idx_q     [NumCtx];
+  logic          [RING_IDX_W-1:0] cons_idx_q      [NumCtx];
+  logic          [      CntW-1:0] fetch_cnt_q     [NumCtx];
+  logic          [      CntW-1:0] compl_cnt_q     [NumCtx];
+  logic          [DESC_SLOTS-1:0] slot_full_q     [NumCtx];
+  logic          [DESC_SLOTS-1:0] slot_err_q      [NumCtx];
+
+  // head descriptor
+  mar_cmd_head_t                  head_q          [NumCtx];
+  logic          [    NumCtx-1:0] head_valid_q;
+  logic          [    NumCtx-1:0] dec_busy_q;
+  logic          [    NumCtx-1:0] head_lock_q;
+  logic          [    NumCtx-1:0] wait_armed_q;
+  logic          [    NumCtx-1:0] skip_q;
+  logic          [    NumCtx-1:0] gemm_busy_q;
+  logic          [    NumCtx-1:0] gemm_eoj_q;
+
+  // completion
+  entry_t                         entry_q         [NumCtx] [DESC_SLOTS];
+  logic          [    NumCtx-1:0] rec_busy_q;
+  mar_status_e                    last_status_q   [NumCtx];
+  logic          [      OutW-1:0] out_cnt_q;
+
+  // per-context requests
+  logic          [    NumCtx-1:0] fence_ok;
+  logic          [    NumCtx-1:0] room;
+  logic          [    NumCtx-1:0] head_go;
+  logic          [    NumCtx-1:0] local_head;
+  logic          [    NumCtx-1:0] disp_ok;
+  logic          [    NumCtx-1:0] fetch_req;
+  logic          [    NumCtx-1:0] dec_req;
+  logic          [    NumCtx-1:0] head_req;
+  logic          [    NumCtx-1:0] rec_req;
+  logic          [    NumCtx-1:0] known_any;
+  entry_t                         rec_entry       [NumCtx];
+
+  // per-context events
+  logic          [    NumCtx-1:0] h3_here;
+  logic          [    NumCtx-1:0] disp_here;
+  logic          [    NumCtx-1:0] issue_now;
+  logic          [    NumCtx-1:0] rec_done_here;
+  logic          [    NumCtx-1:0] job_done_here;
+  logic          [    NumCtx-1:0] fetch_here;
+
+  // arbiters
+  logic                           fetch_gv;
+  logic          [    NumCtx-1:0] fetch_grant;
+  logic          [      CtxW-1:0] fetch_gidx;
+  logic                           rec_gv;
+  logic          [    NumCtx-1:0] rec_grant;
+  logic          [      CtxW-1:0] rec_gidx;
+  logic                           dec_gv;
+  logic          [    NumCtx-1:0] dec_grant;
+  logic          [      CtxW-1:0] dec_gidx;
+  logic                           head_gv;
+  logic          [    NumCtx-1:0] head_grant;
+  logic          [      CtxW-1:0] head_gidx;
+
+  // command stage
+  logic                           credit_ok;
+  logic                           prefer_rec_q;
+  logic                           pick_rec;
+  logic                           cmd_grant;
+  logic                           rec_take;
+  logic                           fetch_take;
+  logic                           s1_valid_q;
+  logic                           s1_record_q;
+  logic          [      CtxW-1:0] s1_ctx_q;
+  logic          [RING_IDX_W-1:0] s1_idx_q;
+  logic          [ SlotAddrW-1:0] s1_ring_base;
+  logic          [RING_IDX_W-1:0] s1_mask;
+  mar_record_t                    s1_record_data;
+  logic                           cmd_empty;
+
+  // decode
+  logic                           dec_ready;
+  logic                           dec_accept;
+  logic                           res_valid;
+  logic          [  CTX_ID_W-1:0] res_ctx;
+  mar_cmd_head_t                  res_head;
+  logic                           disp_busy;
+  logic                           lock_valid;
+  logic          [  CTX_ID_W-1:0] lock_ctx;
+  logic                           dec_idle;
+  logic                           disp_acc;
+
+  // head pipeline
+  logic                           h1_valid_q;
+  logic          [      CtxW-1:0] h1_ctx_q;
+  logic                           h2_valid_q;
+  logic          [      CtxW-1:0] h2_ctx_q;
+  mar_cmd_kind_e                  h2_kind_q;
+  logic                           h2_eoj_q;
+  logic                           h2_irq_q;
+  logic          [  SEM_ID_W-1:0] h2_sem_q;
+  logic          [          31:0] h2_target_q;
+  logic                           h2_skip_q;
+  logic          [          31:0] h2_sem_value;
+  logic                           h2_reached;
+  logic                           h2_go;
+  mar_status_e                    h2_status;
+  logic                           h3_valid_q;
+  logic                           h3_go_q;
+  logic          [      CtxW-1:0] h3_ctx_q;
+  entry_t                         h3_entry_q;
+
+  // semaphores
+  logic          [          31:0] sem_q           [NumSem];
+  logic                           sem_inc_q;
+  logic          [      SemW-1:0] sem_inc_idx_q;
+  logic                           sem_changed;
+  logic                           sem_changed_q;
+
+  // responses
+  logic                           done_record;
+  logic                           done_fetch;
+  logic          [      CtxW-1:0] done_ctx;
+  logic                           done_slot;
+  logic                           done_eoj;
+  logic                           done_irq;
+  logic          [      CtxW-1:0] job_ctx;
+  logic                           retire_valid_q;
+  logic          [  CTX_ID_W-1:0] retire_ctx_q;
+  logic                           retire_eoj_q;
+  logic                           irq_set_valid_q;
+  logic          [ERR_CAUSES-1:0] err_set_q;
+
+  // per-context requests
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      fence_ok[c] = !head_q[c].fence || (compl_cnt_q[c] == '0);
+      room[c] = (compl_cnt_q[c] != SlotsFull);
+      head_go[c] = head_valid_q[c] && !gemm_busy_q[c] && fence_ok[c] && room[c];
+      local_head[c] = (head_q[c].kind != HEAD_GEMM) || skip_q[c];
+      disp_ok[c] = head_go[c] && !local_head[c];
+      head_req[c]   = ctx_cfg[c].enable && head_go[c] && local_head[c] && !head_lock_q[c]
+          && ((head_q[c].kind != HEAD_WAIT) || skip_q[c] || wait_armed_q[c]);
+      fetch_req[c]  = ctx_cfg[c].enable && (fetch_idx_q[c] != prod_idx[c])
+          && (fetch_cnt_q[c] != SlotsFull) && !(lock_valid && (lock_ctx == CTX_ID_W'(c)));
+      dec_req[c]    = !head_valid_q[c] && !dec_busy_q[c]
+          && (slot_full_q[c][issue_idx_q[c][0]] || slot_err_q[c][issue_idx_q[c][0]]);
+      rec_entry[c] = entry_q[c][cons_idx_q[c][0]];
+      rec_req[c] = !rec_busy_q[c] && rec_entry[c].valid && rec_entry[c].known;
+      known_any[c]  = (entry_q[c][0].valid && entry_q[c][0].known)
+          || (entry_q[c][1].valid && entry_q[c][1].known);
+    end
+  end
+
+  // scheduler view
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      ctx_pending[c]    = ctx_cfg[c].enable && (prod_idx[c] != issue_idx_q[c]);
+      ctx_head_ready[c] = ctx_cfg[c].enable && disp_ok[c];
+      ctx_blocked[c]    = head_valid_q[c] && (head_q[c].kind == HEAD_WAIT) && !skip_q[c];
+    end
+  end
+
+  // arbiters
+  mar_cmd_arbiter #(
+      .N(NumCtx)
+  ) u_fetch_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (fetch_req),
+      .accept     (fetch_take),
+      .grant_valid(fetch_gv),
+      .grant      (fetch_grant),
+      .grant_idx  (fetch_gidx)
+  );
+
+  mar_cmd_arbiter #(
+      .N(NumCtx)
+  ) u_rec_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (rec_req),
+      .accept     (rec_take),
+      .grant_valid(rec_gv),
+      .grant      (rec_grant),
+      .grant_idx  (rec_gidx)
+  );
+
+  mar_cmd_arbiter #(
+      .N(NumCtx)
+  ) u_dec_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (dec_req),
+      .accept     (dec_ready),
+      .grant_valid(dec_gv),
+      .grant      (dec_grant),
+      .grant_idx  (dec_gidx)
+  );
+
+  mar_cmd_arbiter #(
+      .N(NumCtx)
+  ) u_head_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (head_req),
+      .accept     (1'b1),
+      .grant_valid(head_gv),
+      .grant      (head_grant),
+      .grant_idx  (head_gidx)
+  );
+
+  // fetch and record commands share the port, alternating when both wait
+  assign pick_rec   = rec_gv && (!fetch_gv || prefer_rec_q);
+  assign cmd_grant  = credit_ok && (rec_gv || fetch_gv);
+  assign rec_take   = cmd_grant && pick_rec;
+  assign fetch_take = cmd_grant && !pick_rec;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prefer_rec_q <= 1'b0;
+      s1_valid_q   <= 1'b0;
+      s1_record_q  <= 1'b0;
+      s1_ctx_q     <= '0;
+      s1_idx_q     <= '0;
+    end else begin
+      if (cmd_grant) prefer_rec_q <= !pick_rec;
+      s1_valid_q <= cmd_grant;
+      if (cmd_grant) begin
+        s1_record_q <= pick_rec;
+        s1_ctx_q    <= pick_rec ? rec_gidx : fetch_gidx;
+        s1_idx_q    <= pick_rec ? cons_idx_q[rec_gidx] : fetch_idx_q[fetch_gidx];
+      end
+    end
+  end
+
+  // slot offset and record
+  assign s1_ring_base = ctx_cfg[s1_ctx_q].ring_base[ADDR_W-1:SlotShift];
+  assign s1_mask      = ~({RING_IDX_W{1'b1}} << ctx_cfg[s1_ctx_q].ring_log2);
+
+  always_comb begin
+    s1_record_data               = '0;
+    s1_record_data.status        = entry_q[s1_ctx_q][s1_idx_q[0]].status;
+    s1_record_data.deadline_miss = deadline_passed[s1_ctx_q];
+    s1_record_data.desc_idx      = s1_idx_q;
+    s1_record_data.timestamp     = time_now[31:0];
+  end
+
+  mar_cmd_dma #(
+      .DEPTH(CmdDepth)
+  ) u_dma (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .reserve       (cmd_grant),
+      .credit_ok     (credit_ok),
+      .in_valid      (s1_valid_q),
+      .in_record     (s1_record_q),
+      .in_ctx        (CTX_ID_W'(s1_ctx_q)),
+      .in_slot       (s1_idx_q[0]),
+      .in_ring_base  (s1_ring_base),
+      .in_offset     (s1_idx_q & s1_mask),
+      .in_record_data(s1_record_data),
+      .dma_cmd_valid (dma_cmd_valid),
+      .dma_cmd_ready (dma_cmd_ready),
+      .dma_cmd       (dma_cmd),
+      .empty         (cmd_empty)
+  );
+
+  // decode and job hand-off
+  assign dec_accept = dec_gv && dec_ready;
+  assign disp_acc   = dispatch_valid && dispatch_ready;
+  assign job_ctx    = dispatch_ctx[CtxW-1:0];
+  assign dispatch_ready = !disp_busy && disp_ok[job_ctx];
+
+  mar_cmd_decode #(
+      .CFG(CFG)
+  ) u_decode (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ctx_cfg      (ctx_cfg),
+      .beat_valid   (desc_beat_valid),
+      .beat         (desc_beat),
+      .req_valid    (dec_gv),
+      .req_ready    (dec_ready),
+      .req_ctx      (CTX_ID_W'(dec_gidx)),
+      .req_slot     (issue_idx_q[dec_gidx][0]),
+      .req_fetch_err(slot_err_q[dec_gidx][issue_idx_q[dec_gidx][0]]),
+      .res_valid    (res_valid),
+      .res_ctx      (res_ctx),
+      .res_head     (res_head),
+      .disp_valid   (disp_acc),
+      .disp_ctx     (dispatch_ctx),
+      .disp_slot    (issue_idx_q[job_ctx][0]),
+      .disp_idx     (issue_idx_q[job_ctx]),
+      .disp_busy    (disp_busy),
+      .lock_valid   (lock_valid),
+      .lock_ctx     (lock_ctx),
+      .job_valid    (job_valid),
+      .job_ready    (job_ready),
+      .job          (job),
+      .idle         (dec_idle)
+  );
+
+  // head pipeline: select, read head, compare semaphore, issue
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      h1_valid_q <= 1'b0;
+      h1_ctx_q   <= '0;
+      h2_valid_q <= 1'b0;
+      h2_ctx_q   <= '0;
+      h2_kind_q  <= HEAD_NOP;
+      h2_eoj_q   <= 1'b0;
+      h2_irq_q   <= 1'b0;
+      h2_sem_q   <= '0;
+      h2_target_q <= '0;
+      h2_skip_q  <= 1'b0;
+      h3_valid_q <= 1'b0;
+      h3_go_q    <= 1'b0;
+      h3_ctx_q   <= '0;
+      h3_entry_q <= '0;
+    end else begin
+      h1_valid_q <= head_gv;
+      if (head_gv) h1_ctx_q <= head_gidx;
+      h2_valid_q <= h1_valid_q;
+      if (h1_valid_q) begin
+        h2_ctx_q  <= h1_ctx_q;
+        h2_kind_q   <= head_q[h1_ctx_q].kind;
+        h2_eoj_q    <= head_q[h1_ctx_q].end_of_job;
+        h2_irq_q    <= head_q[h1_ctx_q].irq;
+        h2_sem_q    <= head_q[h1_ctx_q].sem;
+        h2_target_q <= head_q[h1_ctx_q].target;
+        h2_skip_q <= skip_q[h1_ctx_q];
+      end
+      h3_valid_q <= h2_valid_q;
+      if (h2_valid_q) begin
+        h3_go_q               <= h2_go;
+        h3_ctx_q              <= h2_ctx_q;
+        h3_entry_q.valid      <= 1'b1;
+        h3_entry_q.known      <= 1'b1;
+        h3_entry_q.status     <= h2_status;
+        h3_entry_q.end_of_job <= h2_eoj_q;
+        h3_entry_q.irq        <= h2_irq_q;
+        h3_entry_q.signal     <= (h2_kind_q == HEAD_SIGNAL);
+        h3_entry_q.sem        <= h2_sem_q;
+      end
+    end
+  end
+
+  // a wait is reached when (counter - target) mod 2^32 is below 2^31
+  assign h2_sem_value = sem_q[h2_sem_q[SemW-1:0]];
+  assign h2_reached = ((h2_sem_value - h2_target_q) >> 31) == 32'd0;
+  assign h2_go = h2_skip_q || (h2_kind_q != HEAD_WAIT) || h2_reached;
+
+  always_comb begin
+    if (h2_skip_q) h2_status = ST_SKIPPED;
+    else if (h2_kind_q == HEAD_BAD) h2_status = ST_DECODE_ERROR;
+    else if (h2_kind_q == HEAD_FETCH_ERR) h2_status = ST_DMA_ERROR;
+    else h2_status = ST_OK;
+  end
+
+  // responses on the high port
+  assign done_record = dma_done_valid && dma_done.tag[TAG_RECORD_BIT];
+  assign done_fetch  = dma_done_valid && !dma_done.tag[TAG_RECORD_BIT];
+  assign done_ctx    = dma_done.tag[TAG_CTX_LSB+:CtxW];
+  assign done_slot   = dma_done.tag[TAG_SLOT_BIT];
+  assign done_eoj    = rec_entry[done_ctx].end_of_job;
+  assign done_irq    = rec_entry[done_ctx].irq;
+
+  // per-context events
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      h3_here[c]       = h3_valid_q && (h3_ctx_q == CtxW'(c));
+      disp_here[c]     = disp_acc && (job_ctx == CtxW'(c));
+      issue_now[c]     = (h3_here[c] && h3_go_q) || disp_here[c];
+      rec_done_here[c] = done_record && (done_ctx == CtxW'(c));
+      job_done_here[c] = done_valid && (done.ctx[CtxW-1:0] == CtxW'(c));
+      fetch_here[c]    = fetch_take && fetch_grant[c];
+    end
+  end
+
+  // per-context state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NumCtx; c++) begin
+        fetch_idx_q[c]   <= '0;
+        issue_idx_q[c]   <= '0;
+        cons_idx_q[c]    <= '0;
+        fetch_cnt_q[c]   <= '0;
+        compl_cnt_q[c]   <= '0;
+        slot_full_q[c]   <= '0;
+        slot_err_q[c]    <= '0;
+        head_q[c]        <= '0;
+        last_status_q[c] <= ST_OK;
+        for (int s = 0; s < DESC_SLOTS; s++) entry_q[c][s] <= '0;
+      end
+      head_valid_q <= '0;
+      dec_busy_q   <= '0;
+      head_lock_q  <= '0;
+      wait_armed_q <= '0;
+      skip_q       <= '0;
+      gemm_busy_q  <= '0;
+      gemm_eoj_q   <= '0;
+      rec_busy_q   <= '0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+
+        // indices and counts
+        if (fetch_here[c]) fetch_idx_q[c] <= fetch_idx_q[c] + 1'b1;
+        if (issue_now[c]) issue_idx_q[c] <= issue_idx_q[c] + 1'b1;
+        if (rec_done_here[c]) cons_idx_q[c] <= cons_idx_q[c] + 1'b1;
+        fetch_cnt_q[c] <= fetch_cnt_q[c] + CntW'(fetch_here[c]) - CntW'(issue_now[c]);
+        compl_cnt_q[c] <= compl_cnt_q[c] + CntW'(issue_now[c]) - CntW'(rec_done_here[c]);
+
+        // descriptor slots
+        if (done_fetch && (done_ctx == CtxW'(c))) begin
+          slot_full_q[c][done_slot] <= !dma_done.error;
+          slot_err_q[c][done_slot]  <= dma_done.error;
+        end
+        if (issue_now[c]) begin
+          slot_full_q[c][issue_idx_q[c][0]] <= 1'b0;
+          slot_err_q[c][issue_idx_q[c][0]]  <= 1'b0;
+        end
+
+        // head
+        if (dec_accept && dec_grant[c]) dec_busy_q[c] <= 1'b1;
+        if (res_valid && (res_ctx == CTX_ID_W'(c))) begin
+          head_q[c]       <= res_head;
+          head_valid_q[c] <= 1'b1;
+          dec_busy_q[c]   <= 1'b0;
+        end
+        if (issue_now[c]) head_valid_q[c] <= 1'b0;
+        if (head_gv && head_grant[c]) head_lock_q[c] <= 1'b1;
+        if (h3_here[c]) head_lock_q[c] <= 1'b0;
+
+        // a poll that misses a concurrent semaphore change must poll again
+        if (res_valid && (res_ctx == CTX_ID_W'(c))) wait_armed_q[c] <= 1'b1;
+        else if (h3_here[c] && !h3_go_q) wait_armed_q[c] <= sem_changed || sem_changed_q;
+        else if (sem_changed) wait_armed_q[c] <= 1'b1;
+
+        // job failure state
+        if (h3_here[c] && h3_go_q) begin
+          skip_q[c] <= (h3_entry_q.status != ST_OK) && !h3_entry_q.end_of_job;
+        end
+        if (disp_here[c]) begin
+          gemm_busy_q[c] <= 1'b1;
+          gemm_eoj_q[c]  <= head_q[c].end_of_job;
+        end
+        if (job_done_here[c]) begin
+          gemm_busy_q[c] <= 1'b0;
+          skip_q[c]      <= (done.status != ST_OK) && !gemm_eoj_q[c];
+        end
+
+        // completion entries
+        if (rec_take && rec_grant[c]) rec_busy_q[c] <= 1'b1;
+        if (rec_done_here[c]) begin
+          rec_busy_q[c]                      <= 1'b0;
+          last_status_q[c]                   <= rec_entry[c].status;
+          entry_q[c][cons_idx_q[c][0]].valid <= 1'b0;
+        end
+        if (job_done_here[c]) begin
+          entry_q[c][!issue_idx_q[c][0]].known  <= 1'b1;
+          entry_q[c][!issue_idx_q[c][0]].status <= done.status;
+        end
+        if (h3_here[c] && h3_go_q) begin
+          entry_q[c][issue_idx_q[c][0]] <= h3_entry_q;
+        end
+        if (disp_here[c]) begin
+          entry_q[c][issue_idx_q[c][0]].valid      <= 1'b1;
+          entry_q[c][issue_idx_q[c][0]].known      <= 1'b0;
+          entry_q[c][issue_idx_q[c][0]].status     <= ST_OK;
+          entry_q[c][issue_idx_q[c][0]].end_of_job <= head_q[c].end_of_job;
+          entry_q[c][issue_idx_q[c][0]].irq        <= head_q[c].irq;
+          entry_q[c][issue_idx_q[c][0]].signal     <= 1'b0;
+          entry_q[c][issue_idx_q[c][0]].sem        <= '0;
+        end
+      end
+    end
+  end
+
+  // semaphores, where a software write wins over an increment
+  assign sem_changed = sem_wr_valid || sem_inc_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < NumSem; s++) sem_q[s] <= '0;
+      sem_inc_q     <= 1'b0;
+      sem_inc_idx_q <= '0;
+      sem_changed_q <= 1'b0;
+    end else begin
+      sem_inc_q     <= rec_take && rec_entry[rec_gidx].signal;
+      sem_inc_idx_q <= rec_entry[rec_gidx].sem[SemW-1:0];
+      sem_changed_q <= sem_changed;
+      for (int s = 0; s < NumSem; s++) begin
+        if (sem_wr_valid && (sem_wr_idx == SEM_ID_W'(s))) sem_q[s] <= sem_wr_value;
+        else if (sem_inc_q && (sem_inc_idx_q == SemW'(s))) sem_q[s] <= sem_q[s] + 1'b1;
+      end
+    end
+  end
+
+  assign sem_value = sem_q;
+
+  // outstanding high-port commands
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_cnt_q <= '0;
+    end else begin
+      out_cnt_q <= out_cnt_q + OutW'(cmd_grant) - OutW'(dma_done_valid);
+    end
+  end
+
+  // retirement and status events
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retire_valid_q  <= 1'b0;
+      retire_ctx_q    <= '0;
+      retire_eoj_q    <= 1'b0;
+      irq_set_valid_q <= 1'b0;
+      err_set_q       <= '0;
+    end else begin
+      retire_valid_q  <= done_record;
+      irq_set_valid_q <= done_record && done_irq;
+      if (done_record) begin
+        retire_ctx_q <= CTX_ID_W'(done_ctx);
+        retire_eoj_q <= done_eoj;
+      end
+      err_set_q <= '0;
+      err_set_q[ERR_DMA]       <= (dma_done_valid && dma_done.error)
+          || (done_valid && (done.status == ST_DMA_ERROR));
+      err_set_q[ERR_DECODE] <= h3_valid_q && h3_go_q && (h3_entry_q.status == ST_DECODE_ERROR);
+    end
+  end
+
+  assign cons_idx = cons_idx_q;
+  assign ctx_last_status = last_status_q;
+  assign retire_valid = retire_valid_q;
+  assign retire_ctx = retire_ctx_q;
+  assign retire_end_of_job = retire_eoj_q;
+  assign irq_set_valid = irq_set_valid_q;
+  assign irq_set_ctx = retire_ctx_q;
+  assign err_set = err_set_q;
+  assign idle              = (out_cnt_q == '0) && cmd_empty && (known_any == '0) && dec_idle
+      && !h1_valid_q && !h2_valid_q && !h3_valid_q;
+
+
+`ifndef SYNTHESIS
+  // the checks read one field of the record
+  /* verilator lint_off UNUSEDSIGNAL */
+  mar_record_t cmd_record;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign cmd_record = mar_record_t'(dma_cmd.imm);
+
+  // inputs keep their protocols
+  assert property (@(posedge clk) disable iff (!rst_n) dispatch_valid && !dispatch_ready
+                   |=> dispatch_valid && $stable(
+      dispatch_ctx
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) dispatch_valid |-> disp_ok[job_ctx]);
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid
+                   |-> gemm_busy_q[done.ctx[CtxW-1:0]]);
+  assert property (@(posedge clk) disable iff (!rst_n) done_record |-> rec_busy_q[done_ctx]);
+  assert property (@(posedge clk) disable iff (!rst_n) done_fetch
+                   |-> !slot_full_q[done_ctx][done_slot] && !slot_err_q[done_ctx][done_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n) dma_done_valid |-> out_cnt_q != '0);
+
+  // output handshakes
+  assert property (@(posedge clk) disable iff (!rst_n) dma_cmd_valid && !dma_cmd_ready
+                   |=> dma_cmd_valid && $stable(
+      dma_cmd
+  ));
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_ctx_checks
+    // ring indices stay ordered: consumer, issue, fetch, producer
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     issue_idx_q[c] - cons_idx_q[c] == RING_IDX_W'(compl_cnt_q[c]));
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     fetch_idx_q[c] - issue_idx_q[c] == RING_IDX_W'(fetch_cnt_q[c]));
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     compl_cnt_q[c] <= SlotsFull && fetch_cnt_q[c] <= SlotsFull);
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     fetch_idx_q[c] - cons_idx_q[c] <= prod_idx[c] - cons_idx_q[c]);
+
+    // one record response moves the consumer index by exactly one
+    logic [RING_IDX_W-1:0] cons_prev_q;
+    logic                  rec_done_prev_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cons_prev_q     <= '0;
+        rec_done_prev_q <= 1'b0;
+      end else begin
+        cons_prev_q     <= cons_idx_q[c];
+        rec_done_prev_q <= done_record && (done_ctx == CtxW'(c));
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     cons_idx_q[c] == cons_prev_q + RING_IDX_W'(rec_done_prev_q));
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     (retire_valid && (retire_ctx == CTX_ID_W'(c))) == rec_done_prev_q);
+
+    // records leave in ring order, one at a time per context
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     dma_cmd_valid && (dma_cmd.op == DMA_RECORD) && (dma_cmd.ctx == CTX_ID_W'(c))
+                     |-> rec_busy_q[c] && (cmd_record.desc_idx == cons_idx_q[c])
+                     && (compl_cnt_q[c] != '0));
+
+    // a dispatched GEMM is the head, with its fence met
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     disp_acc && (job_ctx == CtxW'(c))
+                     |-> head_valid_q[c] && (head_q[c].kind == HEAD_GEMM) && !skip_q[c]
+                     && (!head_q[c].fence || (compl_cnt_q[c] == '0)));
+
+    // completion entries match the count
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     32'(entry_q[c][0].valid) + 32'(entry_q[c][1].valid) == 32'(compl_cnt_q[c]));
+  end
+`endif
 
 endmodule

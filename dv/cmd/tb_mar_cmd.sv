@@ -1,0 +1,884 @@
+`timescale 1ns / 1ps
+
+module tb_mar_cmd
+  import mar_pkg::*;
+;
+
+  localparam mar_cfg_t CFG = MAR_CFG_FULL;
+  localparam int NumCtx = CFG.NUM_CTX;
+  localparam int NumSem = CFG.NUM_SEM;
+  localparam int Dim = CFG.ARRAY_DIM;
+  localparam int MaxDesc = 512;
+  localparam int HalfLines = 8192;
+
+  // descriptor kinds as generated
+  localparam int KindNop = 0;
+  localparam int KindGemm = 1;
+  localparam int KindSignal = 2;
+  localparam int KindWait = 3;
+  localparam int KindBadType = 4;
+
+  // fetch and job outcome
+  localparam int Unknown = 0;
+  localparam int Good = 1;
+  localparam int Failed = 2;
+
+  logic                            clk = 1'b0;
+  logic                            rst_n = 1'b0;
+
+  // DUT ports
+  mar_ctx_cfg_t                    ctx_cfg           [NumCtx];
+  logic           [RING_IDX_W-1:0] prod_idx          [NumCtx];
+  logic           [RING_IDX_W-1:0] cons_idx          [NumCtx];
+  logic                            doorbell_valid;
+  logic           [  CTX_ID_W-1:0] doorbell_ctx;
+  mar_status_e                     ctx_last_status   [NumCtx];
+  logic           [    NumCtx-1:0] ctx_pending;
+  logic           [    NumCtx-1:0] ctx_head_ready;
+  logic           [    NumCtx-1:0] ctx_blocked;
+  logic                            dispatch_valid;
+  logic                            dispatch_ready;
+  logic           [  CTX_ID_W-1:0] dispatch_ctx;
+  logic           [    NumCtx-1:0] deadline_passed;
+  logic                            retire_valid;
+  logic           [  CTX_ID_W-1:0] retire_ctx;
+  logic                            retire_end_of_job;
+  logic                            job_valid;
+  logic                            job_ready;
+  mar_gemm_t                       job;
+  logic                            done_valid;
+  mar_job_done_t                   done;
+  logic                            dma_cmd_valid;
+  logic                            dma_cmd_ready;
+  mar_dma_cmd_t                    dma_cmd;
+  logic                            dma_done_valid;
+  mar_dma_done_t                   dma_done;
+  logic                            desc_beat_valid;
+  mar_desc_beat_t                  desc_beat;
+  logic                            sem_wr_valid;
+  logic           [  SEM_ID_W-1:0] sem_wr_idx;
+  logic           [          31:0] sem_wr_value;
+  logic           [          31:0] sem_value         [NumSem];
+  logic           [MAX_TIME_W-1:0] time_now;
+  logic                            irq_set_valid;
+  logic           [  CTX_ID_W-1:0] irq_set_ctx;
+  logic           [ERR_CAUSES-1:0] err_set;
+  logic                            idle;
+
+  mar_cmd #(
+      .CFG(CFG)
+  ) dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ctx_cfg          (ctx_cfg),
+      .prod_idx         (prod_idx),
+      .cons_idx         (cons_idx),
+      .doorbell_valid   (doorbell_valid),
+      .doorbell_ctx     (doorbell_ctx),
+      .ctx_last_status  (ctx_last_status),
+      .ctx_pending      (ctx_pending),
+      .ctx_head_ready   (ctx_head_ready),
+      .ctx_blocked      (ctx_blocked),
+      .dispatch_valid   (dispatch_valid),
+      .dispatch_ready   (dispatch_ready),
+      .dispatch_ctx     (dispatch_ctx),
+      .deadline_passed  (deadline_passed),
+      .retire_valid     (retire_valid),
+      .retire_ctx       (retire_ctx),
+      .retire_end_of_job(retire_end_of_job),
+      .job_valid        (job_valid),
+      .job_ready        (job_ready),
+      .job              (job),
+      .done_valid       (done_valid),
+      .done             (done),
+      .dma_cmd_valid    (dma_cmd_valid),
+      .dma_cmd_ready    (dma_cmd_ready),
+      .dma_cmd          (dma_cmd),
+      .dma_done_valid   (dma_done_valid),
+      .dma_done         (dma_done),
+      .desc_beat_valid  (desc_beat_valid),
+      .desc_beat        (desc_beat),
+      .sem_wr_valid     (sem_wr_valid),
+      .sem_wr_idx       (sem_wr_idx),
+      .sem_wr_value     (sem_wr_value),
+      .sem_value        (sem_value),
+      .time_now         (time_now),
+      .irq_set_valid    (irq_set_valid),
+      .irq_set_ctx      (irq_set_ctx),
+      .err_set          (err_set),
+      .idle             (idle)
+  );
+
+  always #5 clk = ~clk;
+
+  // memory, one 32-byte line per entry
+  logic [LINE_W-1:0] mem[logic [ADDR_W-1:0]];
+
+  // descriptors as written by software
+  logic [DESC_W-1:0] desc_raw[NumCtx][MaxDesc];
+  int desc_kind[NumCtx][MaxDesc];
+  bit desc_eoj[NumCtx][MaxDesc];
+  bit desc_irq[NumCtx][MaxDesc];
+  bit desc_fence[NumCtx][MaxDesc];
+  bit desc_bad[NumCtx][MaxDesc];
+  int desc_sem[NumCtx][MaxDesc];
+  logic [31:0] desc_target[NumCtx][MaxDesc];
+  int fetch_state[NumCtx][MaxDesc];
+  int gemm_state[NumCtx][MaxDesc];
+  mar_status_e gemm_status[NumCtx][MaxDesc];
+
+  // reference walk over each ring
+  mar_status_e exp_status[NumCtx][MaxDesc];
+  int ref_pos[NumCtx];
+  bit ref_skip[NumCtx];
+
+  // software and scoreboard state per context
+  bit active[NumCtx];
+  int produced[NumCtx];
+  int target_count[NumCtx];
+  int fetch_next[NumCtx];
+  int rec_next[NumCtx];
+  int resp_count[NumCtx];
+  int resp_prev[NumCtx];
+  logic [31:0] last_stamp[NumCtx];
+  bit role_producer[NumCtx];
+  bit enable_late[NumCtx];
+
+  // semaphore model
+  logic [31:0] sem_model[NumSem];
+  int signals_made[NumSem];
+  int owed[NumSem];
+  logic [31:0] sem_base[NumSem];
+  localparam int SemUsed = 4;
+  localparam int SemSoftware = 20;
+
+  // DMA model
+  typedef struct {
+    bit               record;
+    logic [TAG_W-1:0] tag;
+    int               ctx;
+    int               idx;
+    int               ready_at;
+    int               beats_sent;
+    int               beats_due;
+    bit               error;
+  } dma_item_t;
+  dma_item_t dma_q[$];
+
+  // sequencer and scheduler models
+  bit disp_active;
+  bit seq_busy;
+  bit seq_has_job;
+  int seq_ctx;
+  int seq_idx;
+  int seq_done_at;
+  bit seq_error;
+
+  // deadline history, indexed by cycle
+  logic [NumCtx-1:0] deadline_hist[int];
+
+  // events from the last drive
+  bit resp_rec_last;
+  int resp_ctx_last;
+  bit dma_err_last;
+
+  // statistics
+  int cycle;
+  int phase_start;
+  int seed;
+  int n_status[8];
+  int n_fetch_err;
+  int n_rec_err;
+  int n_gemm;
+  int n_decode_pulses;
+  int n_irq;
+  int n_blocked_cycles;
+  int max_outstanding;
+  int errors;
+
+  function automatic void fail(string msg);
+    $display("ERROR cycle %0d: %s", cycle, msg);
+    errors++;
+    if (errors > 10) $fatal(1, "too many errors");
+  endfunction
+
+  function automatic int urand(int lo, int hi);
+    return lo + int'($urandom % (hi - lo + 1));
+  endfunction
+
+  // window rule from the specification
+  function automatic bit gemm_fits(int mb, int nb, int k, int kc, bit out32, int win_lines);
+    int kc_eff, kl, tm, tn, ob, lower, upper;
+    kc_eff = (kc == 0 || kc >= k) ? k : kc;
+    kl = (kc_eff + 31) / 32;
+    tm = Dim;
+    tn = Dim;
+    ob = out32 ? 4 : 1;
+    lower = 2 * mb * tm * kl + 2 * mb * tm * ((nb * tn * ob + 31) / 32) + 2 * ((nb * tn * 4 + 31) / 32);
+    upper = nb * tn * kl;
+    return (lower <= win_lines) && (upper <= win_lines);
+  endfunction
+
+  function automatic bit producers_busy();
+    for (int c = 0; c < NumCtx; c++) begin
+      if (active[c] && role_producer[c] && target_count[c] - produced[c] > 20) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic logic [31:0] word_of(int c, int i, int w);
+    return desc_raw[c][i][32*w+:32];
+  endfunction
+
+  // build descriptor i of context c
+  task automatic make_desc(int c, int i);
+    logic [DESC_W-1:0] d;
+    int kind, r, sem;
+    bit bad;
+    int m, n, k, kc, mb, nb;
+    bit out32;
+    logic [31:0] w0;
+    d = '0;
+    for (int w = 0; w < 32; w++) d[32*w+:32] = $urandom;
+    for (int w = 21; w < 32; w++) d[32*w+:32] = '0;
+    bad = 1'b0;
+    sem = 0;
+    r   = urand(0, 99);
+    if (r < 30) kind = KindGemm;
+    else if (r < 50) kind = KindNop;
+    else if (r < 70) kind = role_producer[c] ? KindSignal : KindWait;
+    else if (r < 75) kind = KindBadType;
+    else kind = KindGemm;
+
+    // producers near the end of their budget pay off targets still owed
+    if (role_producer[c] && target_count[c] - produced[c] <= 8) begin
+      for (int q = 0; q < SemUsed; q++) begin
+        if (owed[q] > signals_made[q]) kind = KindSignal;
+      end
+    end
+
+    w0 = '0;
+    w0[7:0] = (kind == KindBadType) ? 8'(urand(4, 255)) : 8'(kind);
+    w0[8+FLAG_END_OF_JOB] = (urand(0, 99) < 40);
+    w0[8+FLAG_IRQ] = (urand(0, 99) < 30);
+    w0[8+FLAG_FENCE] = (urand(0, 99) < 15);
+    if (kind == KindBadType) bad = 1'b1;
+
+    if (kind == KindGemm) begin
+      m = urand(1, 300);
+      n = urand(1, 300);
+      k = urand(1, 256);
+      kc = (urand(0, 1) == 0) ? 0 : urand(k, 400);
+      mb = urand(1, 2);
+      nb = urand(1, 2);
+      out32 = urand(0, 1);
+      w0[17:16] = FMT_INT8;
+      w0[21:20] = FMT_INT8;
+      w0[26:24] = out32 ? OUT_INT32 : OUT_INT8;
+      w0[29:28] = SHAPE_FULL;
+      w0[30] = urand(0, 1);
+      w0[31] = urand(0, 1);
+      case (urand(
+          0, 19
+      ))
+        0: m = 0;
+        1: n = 0;
+        2: k = 0;
+        3: mb = 0;
+        4: nb = 0;
+        5: w0[17:16] = FMT_INT4;
+        6: w0[21:20] = FMT_E4M3;
+        7: w0[26:24] = OUT_FP32;
+        8: w0[29:28] = SHAPE_HALF;
+        9: if (k > 1) kc = urand(1, k - 1);
+        default: ;
+      endcase
+      if (m == 0 || n == 0 || k == 0 || mb == 0 || nb == 0) bad = 1'b1;
+      if (w0[17:16] != FMT_INT8 || w0[21:20] != FMT_INT8) bad = 1'b1;
+      if (w0[29:28] != SHAPE_FULL) bad = 1'b1;
+      if (w0[26:24] == OUT_FP32) bad = 1'b1;
+      if (kc != 0 && kc < k) bad = 1'b1;
+      if (int'(ctx_cfg[c].win_base) + int'(ctx_cfg[c].win_lines) > HalfLines) bad = 1'b1;
+      if (!bad && !gemm_fits(mb, nb, k, kc, out32, int'(ctx_cfg[c].win_lines))) bad = 1'b1;
+      d[32*DW_MN+:32] = {16'(n), 16'(m)};
+      d[32*DW_K+:32] = {16'(kc), 16'(k)};
+      d[32*DW_BLOCK+:32] = {12'h0, 4'(urand(0, 15)), 8'(nb), 8'(mb)};
+      for (int w = DW_A_HI; w <= DW_SCALE_HI; w += 1) begin
+        if (w == DW_A_HI || w == DW_B_HI || w == DW_C_HI || w == DW_BIAS_HI || w == DW_SCALE_HI)
+          d[32*w+:32] = {24'h0, 8'($urandom)};
+      end
+    end
+
+    if (kind == KindSignal || kind == KindWait) begin
+      sem = urand(0, SemUsed - 1);
+      if (kind == KindSignal) begin
+        for (int q = 0; q < SemUsed; q++) if (owed[q] > signals_made[q]) sem = q;
+      end
+      if (urand(0, 29) == 0 && !(kind == KindSignal && owed[sem] > signals_made[sem])) begin
+        sem = urand(NumSem, 255);
+        bad = 1'b1;
+      end
+      d[32*DW_SEM+:32] = {24'h0, 8'(sem)};
+      if (kind == KindWait) begin
+        // targets run ahead of the signals while producers still have budget
+        int ahead;
+        ahead = producers_busy() ? urand(0, 3) : 0;
+        d[32*DW_SEM_TARGET+:32] = sem_base[sem%SemUsed] + 32'(signals_made[sem%SemUsed] + ahead);
+        if (!bad && signals_made[sem] + ahead > owed[sem]) owed[sem] = signals_made[sem] + ahead;
+      end
+      if (kind == KindSignal && !bad) signals_made[sem]++;
+    end
+
+    d[32*0+:32] = w0;
+    desc_raw[c][i] = d;
+    desc_kind[c][i] = kind;
+    desc_eoj[c][i] = w0[8+FLAG_END_OF_JOB];
+    desc_irq[c][i] = w0[8+FLAG_IRQ];
+    desc_fence[c][i] = w0[8+FLAG_FENCE];
+    desc_bad[c][i] = bad;
+    desc_sem[c][i] = sem;
+    desc_target[c][i] = d[32*DW_SEM_TARGET+:32];
+    fetch_state[c][i] = Unknown;
+    gemm_state[c][i] = Unknown;
+
+    // place it in its ring slot
+    begin
+      logic [ADDR_W-1:0] slot;
+      int size;
+      size = 1 << ctx_cfg[c].ring_log2;
+      slot = ctx_cfg[c].ring_base + ADDR_W'(DESC_BYTES * (i % size));
+      for (int b = 0; b < DESC_BEATS; b++) mem[slot+ADDR_W'(LINE_BYTES*b)] = d[LINE_W*b+:LINE_W];
+    end
+  endtask
+
+  // walk the ring as far as the known outcomes allow
+  task automatic ref_advance(int c);
+    while (ref_pos[c] < produced[c]) begin
+      int i;
+      mar_status_e st;
+      bit eoj;
+      i = ref_pos[c];
+      if (fetch_state[c][i] == Unknown) break;
+      eoj = (fetch_state[c][i] == Failed) ? 1'b1 : desc_eoj[c][i];
+      if (ref_skip[c]) begin
+        st = ST_SKIPPED;
+      end else if (fetch_state[c][i] == Failed) begin
+        st = ST_DMA_ERROR;
+      end else if (desc_bad[c][i]) begin
+        st = ST_DECODE_ERROR;
+      end else if (desc_kind[c][i] == KindGemm) begin
+        if (gemm_state[c][i] == Unknown) break;
+        st = gemm_status[c][i];
+      end else begin
+        st = ST_OK;
+      end
+      exp_status[c][i] = st;
+      ref_skip[c] = (st != ST_OK) && !eoj;
+      ref_pos[c]++;
+    end
+  endtask
+
+  task automatic reset_models();
+    dma_q.delete();
+    disp_active = 0;
+    seq_busy = 0;
+    seq_has_job = 0;
+    resp_rec_last = 0;
+    dma_err_last = 0;
+    for (int c = 0; c < NumCtx; c++) begin
+      produced[c] = 0;
+      fetch_next[c] = 0;
+      rec_next[c] = 0;
+      resp_count[c] = 0;
+      resp_prev[c] = 0;
+      ref_pos[c] = 0;
+      ref_skip[c] = 0;
+      last_stamp[c] = '0;
+      prod_idx[c] = '0;
+    end
+    for (int s = 0; s < NumSem; s++) begin
+      sem_model[s] = '0;
+      signals_made[s] = 0;
+      owed[s] = 0;
+    end
+  endtask
+
+  task automatic setup_contexts(int per_ctx);
+    for (int c = 0; c < NumCtx; c++) begin
+      active[c] = (c % 3 == 0) || (c == NumCtx - 1) || (c == 1);
+      role_producer[c] = (c % 2 == 1);
+      enable_late[c] = (c == 3);
+      target_count[c] = active[c] ? per_ctx : 0;
+      ctx_cfg[c] = '0;
+      ctx_cfg[c].enable = active[c] && !enable_late[c];
+      ctx_cfg[c].ring_log2 = 4'(urand(1, 5));
+      ctx_cfg[c].ring_base = {8'(urand(0, 255)), 25'($urandom), 7'h0};
+      ctx_cfg[c].win_base = 13'(urand(0, 1000));
+      ctx_cfg[c].win_lines = 14'(urand(3000, 7000));
+      if (c == 6) ctx_cfg[c].win_lines = 14'(urand(300, 900));
+      if (c == 9) begin
+        ctx_cfg[c].win_base  = 13'd6000;
+        ctx_cfg[c].win_lines = 14'd4000;
+      end
+    end
+  endtask
+
+  // drive one cycle of stimulus
+  task automatic drive();
+    time_now = MAX_TIME_W'(cycle);
+    doorbell_valid = 1'b0;
+    dma_done_valid = 1'b0;
+    desc_beat_valid = 1'b0;
+    done_valid = 1'b0;
+    sem_wr_valid = 1'b0;
+    dma_cmd_ready = (urand(0, 99) < 70);
+    job_ready = (urand(0, 99) < 60);
+    resp_rec_last = 0;
+    dma_err_last = 0;
+    for (int c = 0; c < NumCtx; c++) resp_prev[c] = resp_count[c];
+
+    // deadline flags change now and then
+    if (urand(0, 49) == 0) deadline_passed[urand(0, NumCtx-1)] ^= 1'b1;
+    deadline_hist[cycle] = deadline_passed;
+
+    // late enable
+    for (int c = 0; c < NumCtx; c++) begin
+      if (enable_late[c] && cycle > phase_start + 3000) ctx_cfg[c].enable = 1'b1;
+    end
+
+    // software: new descriptors and a doorbell
+    if (urand(0, 9) == 0) begin
+      int c, n, size;
+      c = urand(0, NumCtx - 1);
+      size = 1 << ctx_cfg[c].ring_log2;
+      if (active[c] && produced[c] < target_count[c]) begin
+        n = urand(1, 4);
+        for (int j = 0; j < n; j++) begin
+          if (produced[c] < target_count[c] && produced[c] - resp_count[c] < size) begin
+            make_desc(c, produced[c]);
+            produced[c]++;
+          end
+        end
+        prod_idx[c] = RING_IDX_W'(produced[c]);
+        doorbell_valid = 1'b1;
+        doorbell_ctx = CTX_ID_W'(c);
+      end
+    end
+
+    // software write to a semaphore no descriptor uses
+    if (urand(0, 199) == 0) begin
+      sem_wr_valid = 1'b1;
+      sem_wr_idx = SEM_ID_W'(SemSoftware);
+      sem_wr_value = $urandom;
+      sem_model[SemSoftware] = sem_wr_value;
+    end
+
+    // scheduler: dispatch a ready head while the sequencer is idle
+    if (!disp_active && !seq_busy && urand(0, 1) == 0) begin
+      int pick[$];
+      for (int c = 0; c < NumCtx; c++) if (ctx_head_ready[c]) pick.push_back(c);
+      if (pick.size() > 0) begin
+        disp_active  = 1;
+        dispatch_ctx = CTX_ID_W'(pick[urand(0, pick.size()-1)]);
+      end
+    end
+    dispatch_valid = disp_active;
+
+    // sequencer: report the job once its delay has passed
+    if (seq_has_job && cycle >= seq_done_at) begin
+      done_valid = 1'b1;
+      done.ctx = CTX_ID_W'(seq_ctx);
+      done.status = seq_error ? ST_DMA_ERROR : ST_OK;
+      gemm_state[seq_ctx][seq_idx] = Good;
+      gemm_status[seq_ctx][seq_idx] = done.status;
+      if (seq_error) dma_err_last = 1;
+      seq_has_job = 0;
+      seq_busy = 0;
+    end
+
+    // DMA: one descriptor beat and one done per cycle
+    begin
+      int beat_pick[$];
+      int done_pick[$];
+      for (int j = 0; j < dma_q.size(); j++) begin
+        if (dma_q[j].ready_at <= cycle) begin
+          if (!dma_q[j].record && dma_q[j].beats_sent < dma_q[j].beats_due) beat_pick.push_back(j);
+          else done_pick.push_back(j);
+        end
+      end
+      if (beat_pick.size() > 0) begin
+        int j;
+        logic [ADDR_W-1:0] line;
+        j = beat_pick[urand(0, beat_pick.size()-1)];
+        line = ctx_cfg[dma_q[j].ctx].ring_base
+            + ADDR_W'(DESC_BYTES * (dma_q[j].idx % (1 << ctx_cfg[dma_q[j].ctx].ring_log2)))
+            + ADDR_W'(LINE_BYTES * dma_q[j].beats_sent);
+        desc_beat_valid = 1'b1;
+        desc_beat.tag = dma_q[j].tag;
+        desc_beat.beat = 2'(dma_q[j].beats_sent);
+        desc_beat.data = mem[line];
+        dma_q[j].beats_sent++;
+      end
+      if (done_pick.size() > 0) begin
+        int j, c;
+        j = done_pick[urand(0, done_pick.size()-1)];
+        c = dma_q[j].ctx;
+        dma_done_valid = 1'b1;
+        dma_done.tag = dma_q[j].tag;
+        dma_done.error = dma_q[j].error;
+        if (dma_q[j].error) dma_err_last = 1;
+        if (dma_q[j].record) begin
+          resp_count[c]++;
+          resp_rec_last = 1;
+          resp_ctx_last = c;
+        end else begin
+          fetch_state[c][dma_q[j].idx] = dma_q[j].error ? Failed : Good;
+        end
+        dma_q.delete(j);
+      end
+    end
+  endtask
+
+  // check a record write against the reference
+  task automatic check_record(mar_dma_cmd_t cmd);
+    int c, i, size;
+    mar_record_t rec;
+    logic [ADDR_W-1:0] addr;
+    c = int'(cmd.ctx);
+    rec = mar_record_t'(cmd.imm);
+    i = rec_next[c];
+    size = 1 << ctx_cfg[c].ring_log2;
+    addr = ctx_cfg[c].ring_base + ADDR_W'(DESC_BYTES * (i % size) + RECORD_OFFSET);
+    if (rec.desc_idx != RING_IDX_W'(i))
+      fail($sformatf("ctx %0d record index %0d, expected %0d", c, rec.desc_idx, i));
+    if (i >= produced[c]) fail($sformatf("ctx %0d record for unsubmitted descriptor %0d", c, i));
+    if (cmd.ext_addr != addr)
+      fail($sformatf("ctx %0d record address %h, expected %h", c, cmd.ext_addr, addr));
+    if (rec_next[c] != resp_count[c])
+      fail($sformatf("ctx %0d record %0d issued before the previous response", c, i));
+    ref_advance(c);
+    if (ref_pos[c] <= i) begin
+      fail($sformatf("ctx %0d record %0d written before its outcome is known", c, i));
+    end else if (rec.status != exp_status[c][i]) begin
+      fail($sformatf(
+           "ctx %0d record %0d status %0d, expected %0d (kind %0d)",
+           c,
+           i,
+           rec.status,
+           exp_status[c][i],
+           desc_kind[c][i]
+           ));
+    end
+    if (rec.timestamp > 32'(cycle) || rec.timestamp < last_stamp[c])
+      fail($sformatf("ctx %0d record %0d timestamp %0d", c, i, rec.timestamp));
+    else if (rec.deadline_miss != deadline_hist[int'(rec.timestamp)][c])
+      fail($sformatf("ctx %0d record %0d deadline flag %0d", c, i, rec.deadline_miss));
+    last_stamp[c] = rec.timestamp;
+    n_status[rec.status]++;
+
+    // semaphores, counted in record order
+    if (fetch_state[c][i] == Good && !desc_bad[c][i]) begin
+      if (desc_kind[c][i] == KindSignal) sem_model[desc_sem[c][i]]++;
+      if (desc_kind[c][i] == KindWait && rec.status == ST_OK) begin
+        if (((sem_model[desc_sem[c][i]] - desc_target[c][i]) >> 31) != 0)
+          fail($sformatf(
+               "ctx %0d wait %0d released at %h below target %h",
+               c,
+               i,
+               sem_model[desc_sem[c][i]],
+               desc_target[c][i]
+               ));
+      end
+    end
+    rec_next[c]++;
+  endtask
+
+  task automatic check_job(mar_gemm_t g);
+    int c, i;
+    c = int'(g.ctx);
+    i = int'(g.desc_idx);
+    n_gemm++;
+    ref_advance(c);
+    if (ref_pos[c] != i || desc_kind[c][i] != KindGemm || desc_bad[c][i] || gemm_state[c][i] != Unknown)
+      fail($sformatf("ctx %0d job %0d should not execute (reference at %0d)", c, i, ref_pos[c]));
+    if (g.m != word_of(
+            c, i, DW_MN
+        ) [15:0] || g.n != word_of(
+            c, i, DW_MN
+        ) [31:16] || g.k != word_of(
+            c, i, DW_K
+        ) [15:0] || g.kc != word_of(
+            c, i, DW_K
+        ) [31:16] || g.mb != word_of(
+            c, i, DW_BLOCK
+        ) [7:0] || g.nb != word_of(
+            c, i, DW_BLOCK
+        ) [15:8] || g.relu != word_of(
+            c, i, DW_BLOCK
+        ) [16] || g.clamp_en != word_of(
+            c, i, DW_BLOCK
+        ) [19] || g.clamp_min != word_of(
+            c, i, DW_CLAMP_MIN
+        ) || g.clamp_max != word_of(
+            c, i, DW_CLAMP_MAX
+        ) || g.a_addr != {word_of(
+            c, i, DW_A_HI
+        ) [7:0], word_of(
+            c, i, DW_A_LO
+        )} || g.b_stride != word_of(
+            c, i, DW_B_STRIDE
+        ) || g.c_addr != {word_of(
+            c, i, DW_C_HI
+        ) [7:0], word_of(
+            c, i, DW_C_LO
+        )} || g.scale_addr != {word_of(
+            c, i, DW_SCALE_HI
+        ) [7:0], word_of(
+            c, i, DW_SCALE_LO
+        )} || g.fmt_out != mar_out_fmt_e'(word_of(
+            c, i, DW_CTRL
+        ) [26:24]) || g.trans_a != word_of(
+            c, i, DW_CTRL
+        ) [30] || g.trans_b != word_of(
+            c, i, DW_CTRL
+        ) [31] || g.win_base != ctx_cfg[c].win_base || g.win_lines != ctx_cfg[c].win_lines)
+      fail($sformatf("ctx %0d job %0d fields differ from the descriptor", c, i));
+    if (desc_fence[c][i] && int'(cons_idx[c]) != i)
+      fail($sformatf("ctx %0d fenced job %0d started with consumer %0d", c, i, cons_idx[c]));
+    seq_has_job = 1;
+    seq_ctx = c;
+    seq_idx = i;
+    seq_done_at = cycle + urand(1, 60);
+    seq_error = (urand(0, 9) == 0);
+  endtask
+
+  // observe the cycle after the drive has settled
+  task automatic sample ();
+    // DMA command port
+    if (dma_cmd_valid && dma_cmd_ready) begin
+      dma_item_t it;
+      int c;
+      c = int'(dma_cmd.ctx);
+      it.record = (dma_cmd.op == DMA_RECORD);
+      it.tag = dma_cmd.tag;
+      it.ctx = c;
+      it.ready_at = cycle + ((urand(0, 9) == 0) ? urand(100, 220) : urand(2, 40));
+      it.beats_sent = 0;
+      it.beats_due = DESC_BEATS;
+      it.error = 0;
+      if (c >= NumCtx || !ctx_cfg[c].enable && dma_cmd.op == DMA_DESC)
+        fail($sformatf("fetch for disabled or unknown context %0d", c));
+      if (dma_cmd.op == DMA_DESC) begin
+        int size;
+        logic [ADDR_W-1:0] addr;
+        size = 1 << ctx_cfg[c].ring_log2;
+        addr = ctx_cfg[c].ring_base + ADDR_W'(DESC_BYTES * (fetch_next[c] % size));
+        if (dma_cmd.ext_addr != addr)
+          fail($sformatf("ctx %0d fetch address %h, expected %h", c, dma_cmd.ext_addr, addr));
+        if (fetch_next[c] >= produced[c])
+          fail($sformatf("ctx %0d fetch of unsubmitted descriptor", c));
+        it.idx = fetch_next[c];
+        fetch_next[c]++;
+        // a signal lost to a fetch error could leave a waiter blocked for good
+        if (urand(0, 29) == 0 && desc_kind[c][it.idx] != KindSignal) begin
+          it.error = 1;
+          it.beats_due = urand(0, DESC_BEATS);
+          n_fetch_err++;
+        end
+      end else if (dma_cmd.op == DMA_RECORD) begin
+        it.idx = rec_next[c];
+        check_record(dma_cmd);
+        if (urand(0, 29) == 0) begin
+          it.error = 1;
+          n_rec_err++;
+        end
+      end else begin
+        fail("unexpected DMA operation");
+      end
+      dma_q.push_back(it);
+      if (dma_q.size() > max_outstanding) max_outstanding = dma_q.size();
+    end
+
+    // dispatch and job hand-off
+    if (dispatch_valid && dispatch_ready) disp_active = 0;
+    if (dispatch_valid && dispatch_ready) seq_busy = 1;
+    if (job_valid && job_ready) check_job(job);
+
+    // consumer indices follow record responses
+    for (int c = 0; c < NumCtx; c++) begin
+      if (int'(cons_idx[c]) != (resp_prev[c] & 16'hffff))
+        fail($sformatf("ctx %0d consumer %0d, expected %0d", c, cons_idx[c], resp_prev[c]));
+    end
+
+    // retirement events follow the previous cycle's response
+    if (retire_valid != resp_rec_prev_q) fail("retire pulse without a record response");
+    if (retire_valid) begin
+      int c, i;
+      bit eoj, irq;
+      c   = int'(retire_ctx);
+      i   = resp_prev[c] - 1;
+      eoj = (fetch_state[c][i] == Failed) ? 1'b1 : desc_eoj[c][i];
+      irq = (fetch_state[c][i] == Failed) ? 1'b1 : desc_irq[c][i];
+      if (c != resp_ctx_prev_q) fail("retire for the wrong context");
+      if (retire_end_of_job != eoj) fail($sformatf("ctx %0d retire %0d end-of-job flag", c, i));
+      if (irq_set_valid != irq || (irq && irq_set_ctx != retire_ctx))
+        fail($sformatf("ctx %0d retire %0d interrupt event", c, i));
+      if (ctx_last_status[c] != exp_status[c][i]) fail($sformatf("ctx %0d last status", c));
+      if (irq) n_irq++;
+    end else if (irq_set_valid) begin
+      fail("interrupt without retirement");
+    end
+
+    if (err_set[ERR_DMA] != dma_err_prev_q) fail("DMA error pulse mismatch");
+    if (err_set[ERR_DECODE]) n_decode_pulses++;
+    n_blocked_cycles += $countones(ctx_blocked);
+
+    if (sem_value[SemSoftware] != sem_model[SemSoftware] && !sem_wr_valid && cycle > 2)
+      fail("software semaphore value");
+  endtask
+
+  bit resp_rec_prev_q;
+  int resp_ctx_prev_q;
+  bit dma_err_prev_q;
+
+  task automatic run_phase(int per_ctx, int limit, int cut_at);
+    int done_at;
+    setup_contexts(per_ctx);
+    for (int s = 0; s < NumSem; s++) begin
+      sem_base[s] = (s == 1) ? 32'hffff_fff8 : $urandom;
+    end
+    reset_models();
+    for (int s = 0; s < NumSem; s++) sem_model[s] = '0;
+
+    // program the used semaphores with a software write each
+    for (int s = 0; s < SemUsed; s++) begin
+      @(negedge clk);
+      cycle++;
+      sem_wr_valid = 1'b1;
+      sem_wr_idx   = SEM_ID_W'(s);
+      sem_wr_value = sem_base[s];
+      sem_model[s] = sem_base[s];
+    end
+    @(negedge clk);
+    sem_wr_valid = 1'b0;
+
+    done_at = -1;
+    phase_start = cycle;
+    n_decode_pulses = 0;
+    for (int s = 0; s < 8; s++) n_status[s] = 0;
+    for (int t = 0; t < limit; t++) begin
+      bit all_done;
+      @(negedge clk);
+      cycle++;
+      resp_rec_prev_q = resp_rec_last;
+      resp_ctx_prev_q = resp_ctx_last;
+      dma_err_prev_q  = dma_err_last;
+      drive();
+      #1;
+      sample ();
+      if (cut_at >= 0 && t == cut_at) return;
+      all_done = 1;
+      for (int c = 0; c < NumCtx; c++) begin
+        if (resp_count[c] != target_count[c]) all_done = 0;
+      end
+      if (all_done && done_at < 0) done_at = t;
+      if (done_at >= 0 && t > done_at + 20) begin
+        if (!idle) fail("not idle after the last record");
+        if (ctx_pending != '0) fail("pending work after the last record");
+        return;
+      end
+    end
+    fail("watchdog: records missing at the cycle limit");
+    for (int c = 0; c < NumCtx; c++) begin
+      if (resp_count[c] != target_count[c])
+        $display(
+            "  ctx %0d: %0d of %0d records, fetched %0d, ref at %0d, cons %0d, pending %b head %b blocked %b",
+            c,
+            resp_count[c],
+            target_count[c],
+            fetch_next[c],
+            ref_pos[c],
+            cons_idx[c],
+            ctx_pending[c],
+            ctx_head_ready[c],
+            ctx_blocked[c]
+        );
+    end
+  endtask
+
+  task automatic apply_reset(int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    dispatch_valid = 1'b0;
+    doorbell_valid = 1'b0;
+    dma_done_valid = 1'b0;
+    desc_beat_valid = 1'b0;
+    done_valid = 1'b0;
+    sem_wr_valid = 1'b0;
+    job_ready = 1'b0;
+    dma_cmd_ready = 1'b0;
+    for (int c = 0; c < NumCtx; c++) prod_idx[c] = '0;
+    repeat (cycles) @(negedge clk);
+    #1;
+    if (dma_cmd_valid || job_valid || retire_valid || irq_set_valid || err_set != '0 || !idle)
+      fail("outputs active in reset");
+    for (int c = 0; c < NumCtx; c++) if (cons_idx[c] != '0) fail("consumer index not reset");
+    rst_n = 1'b1;
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors = 0;
+    cycle  = 0;
+    for (int c = 0; c < NumCtx; c++) begin
+      prod_idx[c] = '0;
+      ctx_cfg[c]  = '0;
+    end
+    deadline_passed = '0;
+    time_now = '0;
+    dispatch_valid = 1'b0;
+    dispatch_ctx = '0;
+    doorbell_valid = 1'b0;
+    doorbell_ctx = '0;
+    job_ready = 1'b0;
+    done_valid = 1'b0;
+    done = '0;
+    dma_cmd_ready = 1'b0;
+    dma_done_valid = 1'b0;
+    dma_done = '0;
+    desc_beat_valid = 1'b0;
+    desc_beat = '0;
+    sem_wr_valid = 1'b0;
+    sem_wr_idx = '0;
+    sem_wr_value = '0;
+    resp_rec_prev_q = 0;
+    dma_err_prev_q = 0;
+
+    apply_reset(4);
+
+    // traffic cut by a reset, then a full run
+    run_phase(60, 4000, 2500);
+    apply_reset(3);
+    run_phase(120, 200000, -1);
+
+    // every used semaphore counted each signal once
+    for (int s = 0; s < SemUsed; s++) begin
+      if (sem_value[s] != sem_model[s])
+        fail($sformatf("semaphore %0d is %h, expected %h", s, sem_value[s], sem_model[s]));
+    end
+    if (n_decode_pulses != n_status[ST_DECODE_ERROR] || n_decode_pulses == 0)
+      fail($sformatf(
+           "%0d decode error pulses for %0d records", n_decode_pulses, n_status[ST_DECODE_ERROR]));
+
+    $display("records ok=%0d decode_error=%0d dma_error=%0d skipped=%0d", n_status[ST_OK],
+             n_status[ST_DECODE_ERROR], n_status[ST_DMA_ERROR], n_status[ST_SKIPPED]);
+    $display(
+        "gemm=%0d fetch_errors=%0d record_errors=%0d irq=%0d blocked_cycles=%0d max_outstanding=%0d cycles=%0d",
+        n_gemm, n_fetch_err, n_rec_err, n_irq, n_blocked_cycles, max_outstanding, cycle);
+    if (errors != 0) $fatal(1, "FAIL test-cmd seed %0d: %0d errors", seed, errors);
+    $display("PASS test-cmd seed %0d", seed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,260 @@
+module mar_cmd_formal
+  import mar_pkg::*;
+  import mar_cmd_pkg::*;
+#(
+    parameter mar_cfg_t CFG = MAR_CFG_SMALL,
+    localparam int unsigned NumCtx = CFG.NUM_CTX,
+    localparam int unsigned NumSem = CFG.NUM_SEM,
+    localparam int unsigned CtxW = $clog2(NumCtx)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // software
+    input mar_ctx_cfg_t [    NumCtx-1:0] cfg_in,
+    input logic         [    NumCtx-1:0] ring_step,
+    input logic                          sem_wr_valid,
+    input logic         [  SEM_ID_W-1:0] sem_wr_idx,
+    input logic         [          31:0] sem_wr_value,
+    input logic         [    NumCtx-1:0] deadline_passed,
+    input logic         [MAX_TIME_W-1:0] time_now,
+
+    // scheduler and sequencer
+    input logic            dispatch_start,
+    input logic [CtxW-1:0] dispatch_pick,
+    input logic            job_ready,
+    input logic            seq_done,
+    input logic            seq_error,
+
+    // DMA
+    input logic            dma_cmd_ready,
+    input logic            dma_done_req,
+    input logic            dma_done_record,
+    input logic [CtxW-1:0] dma_done_ctx,
+    input logic            dma_done_slot,
+    input logic            dma_done_error,
+    input logic            beat_req,
+    input logic [CtxW-1:0] beat_ctx,
+    input logic            beat_slot,
+    input logic [     1:0] beat_idx
+);
+
+  // software keeps at most half the index space pending
+  localparam logic [RING_IDX_W-1:0] PendingLimit = RING_IDX_W'(1 << (RING_IDX_W - 1));
+
+  mar_ctx_cfg_t                    ctx_cfg           [    NumCtx];
+  logic           [RING_IDX_W-1:0] prod_idx          [    NumCtx];
+  logic           [RING_IDX_W-1:0] cons_idx          [    NumCtx];
+  mar_status_e                     ctx_last_status   [    NumCtx];
+  logic           [    NumCtx-1:0] ctx_pending;
+  logic           [    NumCtx-1:0] ctx_head_ready;
+  logic           [    NumCtx-1:0] ctx_blocked;
+  logic                            doorbell_valid;
+  logic           [  CTX_ID_W-1:0] doorbell_ctx;
+  logic                            dispatch_valid;
+  logic                            dispatch_ready;
+  logic           [  CTX_ID_W-1:0] dispatch_ctx;
+  logic                            retire_valid;
+  logic           [  CTX_ID_W-1:0] retire_ctx;
+  logic                            retire_end_of_job;
+  logic                            job_valid;
+  mar_gemm_t                       job;
+  logic                            done_valid;
+  mar_job_done_t                   done;
+  logic                            dma_cmd_valid;
+  mar_dma_cmd_t                    dma_cmd;
+  logic                            dma_done_valid;
+  mar_dma_done_t                   dma_done;
+  logic                            desc_beat_valid;
+  mar_desc_beat_t                  desc_beat;
+  logic           [          31:0] sem_value         [    NumSem];
+  logic                            irq_set_valid;
+  logic           [  CTX_ID_W-1:0] irq_set_ctx;
+  logic           [ERR_CAUSES-1:0] err_set;
+  logic                            idle;
+
+  // environment state
+  logic                            live_q;
+  logic           [RING_IDX_W-1:0] prod_q            [    NumCtx];
+  logic                            disp_pend_q;
+  logic           [      CtxW-1:0] disp_ctx_q;
+  logic                            seq_busy_q;
+  logic                            seq_job_q;
+  logic           [      CtxW-1:0] seq_ctx_q;
+  logic           [    NumCtx-1:0] out_rec_q;
+  logic           [    NumCtx-1:0] out_fetch_q       [DESC_SLOTS];
+  logic           [RING_IDX_W-1:0] cons_prev_q       [    NumCtx];
+  logic           [    NumCtx-1:0] rec_done_prev_q;
+  logic                            disp_start;
+  logic                            cmd_take;
+  logic                            cmd_record;
+  logic           [      CtxW-1:0] cmd_ctx;
+  logic                            cmd_slot;
+  mar_record_t                     cmd_rec;
+
+  // software and scheduler
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      ctx_cfg[c]  = cfg_in[c];
+      prod_idx[c] = prod_q[c];
+    end
+  end
+
+  assign doorbell_valid = (ring_step != '0);
+  assign doorbell_ctx = '0;
+  assign disp_start     = dispatch_start && !disp_pend_q && !seq_busy_q
+      && ctx_head_ready[dispatch_pick];
+  assign dispatch_valid = disp_pend_q || disp_start;
+  assign dispatch_ctx = CTX_ID_W'(disp_pend_q ? disp_ctx_q : dispatch_pick);
+
+  // sequencer reports its one job
+  assign done_valid = seq_done && seq_job_q;
+  assign done.ctx = CTX_ID_W'(seq_ctx_q);
+  assign done.status = seq_error ? ST_DMA_ERROR : ST_OK;
+
+  // DMA answers only what it was given
+  assign cmd_take = dma_cmd_valid && dma_cmd_ready;
+  assign cmd_record = dma_cmd.tag[TAG_RECORD_BIT];
+  assign cmd_ctx = dma_cmd.tag[TAG_CTX_LSB+:CtxW];
+  assign cmd_slot = dma_cmd.tag[TAG_SLOT_BIT];
+  assign cmd_rec = mar_record_t'(dma_cmd.imm);
+  assign dma_done_valid = dma_done_req && (dma_done_record ? out_rec_q[dma_done_ctx]
+      : out_fetch_q[dma_done_slot][dma_done_ctx]);
+  assign dma_done.tag = cmd_tag(dma_done_record, CTX_ID_W'(dma_done_ctx), dma_done_slot);
+  assign dma_done.error = dma_done_error;
+  assign desc_beat_valid = beat_req && out_fetch_q[beat_slot][beat_ctx];
+  assign desc_beat.tag = cmd_tag(1'b0, CTX_ID_W'(beat_ctx), beat_slot);
+  assign desc_beat.beat = beat_idx;
+  assign desc_beat.data = '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q          <= 1'b0;
+      disp_pend_q     <= 1'b0;
+      disp_ctx_q      <= '0;
+      seq_busy_q      <= 1'b0;
+      seq_job_q       <= 1'b0;
+      seq_ctx_q       <= '0;
+      out_rec_q       <= '0;
+      rec_done_prev_q <= '0;
+      for (int s = 0; s < DESC_SLOTS; s++) out_fetch_q[s] <= '0;
+      for (int c = 0; c < NumCtx; c++) begin
+        prod_q[c]      <= '0;
+        cons_prev_q[c] <= '0;
+      end
+    end else begin
+      live_q <= 1'b1;
+      for (int c = 0; c < NumCtx; c++) begin
+        if (ring_step[c] && (prod_q[c] - cons_idx[c] < PendingLimit)) prod_q[c] <= prod_q[c] + 1'b1;
+        cons_prev_q[c] <= cons_idx[c];
+      end
+
+      if (disp_start) begin
+        disp_pend_q <= 1'b1;
+        disp_ctx_q  <= dispatch_pick;
+      end
+      if (dispatch_valid && dispatch_ready) begin
+        disp_pend_q <= 1'b0;
+        seq_busy_q  <= 1'b1;
+      end
+      if (job_valid && job_ready) begin
+        seq_job_q <= 1'b1;
+        seq_ctx_q <= job.ctx[CtxW-1:0];
+      end
+      if (done_valid) begin
+        seq_job_q  <= 1'b0;
+        seq_busy_q <= 1'b0;
+      end
+
+      rec_done_prev_q <= '0;
+      if (dma_done_valid && dma_done_record) begin
+        out_rec_q[dma_done_ctx]       <= 1'b0;
+        rec_done_prev_q[dma_done_ctx] <= 1'b1;
+      end
+      if (dma_done_valid && !dma_done_record) out_fetch_q[dma_done_slot][dma_done_ctx] <= 1'b0;
+      if (cmd_take && cmd_record) out_rec_q[cmd_ctx] <= 1'b1;
+      if (cmd_take && !cmd_record) out_fetch_q[cmd_slot][cmd_ctx] <= 1'b1;
+    end
+  end
+
+  mar_cmd #(
+      .CFG(CFG)
+  ) dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ctx_cfg          (ctx_cfg),
+      .prod_idx         (prod_idx),
+      .cons_idx         (cons_idx),
+      .doorbell_valid   (doorbell_valid),
+      .doorbell_ctx     (doorbell_ctx),
+      .ctx_last_status  (ctx_last_status),
+      .ctx_pending      (ctx_pending),
+      .ctx_head_ready   (ctx_head_ready),
+      .ctx_blocked      (ctx_blocked),
+      .dispatch_valid   (dispatch_valid),
+      .dispatch_ready   (dispatch_ready),
+      .dispatch_ctx     (dispatch_ctx),
+      .deadline_passed  (deadline_passed),
+      .retire_valid     (retire_valid),
+      .retire_ctx       (retire_ctx),
+      .retire_end_of_job(retire_end_of_job),
+      .job_valid        (job_valid),
+      .job_ready        (job_ready),
+      .job              (job),
+      .done_valid       (done_valid),
+      .done             (done),
+      .dma_cmd_valid    (dma_cmd_valid),
+      .dma_cmd_ready    (dma_cmd_ready),
+      .dma_cmd          (dma_cmd),
+      .dma_done_valid   (dma_done_valid),
+      .dma_done         (dma_done),
+      .desc_beat_valid  (desc_beat_valid),
+      .desc_beat        (desc_beat),
+      .sem_wr_valid     (sem_wr_valid),
+      .sem_wr_idx       (sem_wr_idx),
+      .sem_wr_value     (sem_wr_value),
+      .sem_value        (sem_value),
+      .time_now         (time_now),
+      .irq_set_valid    (irq_set_valid),
+      .irq_set_ctx      (irq_set_ctx),
+      .err_set          (err_set),
+      .idle             (idle)
+  );
+
+  // properties, checked once reset has been released for a cycle
+  always_ff @(posedge clk) begin
+    if (rst_n && live_q) begin
+      for (int c = 0; c < NumCtx; c++) begin
+        // the consumer index moves by one per record response and at no other time
+        assert (cons_idx[c] == cons_prev_q[c] + RING_IDX_W'(rec_done_prev_q[c]));
+        assert ((retire_valid && (retire_ctx == CTX_ID_W'(c))) == rec_done_prev_q[c]);
+
+        // a record names the consumer index, with no other record of the context in flight
+        if (dma_cmd_valid && cmd_record && (cmd_ctx == CtxW'(c))) begin
+          assert (cmd_rec.desc_idx == cons_idx[c]);
+          assert (!out_rec_q[c]);
+        end
+
+`ifdef MAR_CMD_BOUNDED
+        // the consumer index never passes the producer index
+        assert (prod_q[c] - cons_idx[c] <= PendingLimit);
+
+        // records and jobs name submitted descriptors only
+        if (dma_cmd_valid && cmd_record && (cmd_ctx == CtxW'(c))) assert (prod_q[c] != cons_idx[c]);
+        if (job_valid && (job.ctx == CTX_ID_W'(c))) begin
+          assert (job.desc_idx - cons_idx[c] < prod_q[c] - cons_idx[c]);
+        end
+`endif
+      end
+    end
+  end
+
+  // the first cycle is in reset
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk) begin
+    init_q <= 1'b0;
+    if (init_q) assume (!rst_n);
+  end
+
+endmodule
