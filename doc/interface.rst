@@ -93,7 +93,10 @@ AXI4 master
 -----------
 
 The master issues INCR bursts of 32-byte beats (``size`` 5) that never cross a 4 KiB boundary.
-Reads use IDs 0 to 15, one per outstanding burst, so up to 16 reads are outstanding and responses may return in any order and interleave between IDs.
+Reads use IDs 0 to 15, one per read tracker, so responses may return in any order and interleave between IDs.
+A load whose destination line takes source bytes from both sides of a 4 KiB boundary reads that line as two one-beat bursts on the same ID, one on each side.
+So two reads with one ID can be outstanding, and the memory must return them in order, as AXI requires for one ID.
+At most 16 read bursts are outstanding in all.
 Up to 8 write bursts are outstanding. Write data follows the order of the AW handshakes.
 ``cache`` is ``4'b0011`` and ``prot`` is ``3'b000``.
 A response of ``SLVERR`` or ``DECERR`` fails the descriptor that issued it (see `Errors`_).
