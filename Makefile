@@ -16,8 +16,9 @@ VERILATOR_SIM  := $(VERILATOR) --binary --timing --assert -j $(JOBS) \
 
 UNIT_TESTS :=
 TOP_TESTS  :=
+FORMAL_TARGETS := formal-pwr formal-cmd formal-sched
 
-.PHONY: all lint lint-full lint-small test elab clean
+.PHONY: all lint lint-full lint-small test elab formal mutants mutants-draw clean
 all: lint test elab
 
 include $(sort $(wildcard dv/*/test.mk))
@@ -34,6 +35,17 @@ lint-small:
 
 test: $(UNIT_TESTS) $(TOP_TESTS)
 
+formal: $(FORMAL_TARGETS)
+
+# the share of a unit joins once its own tests pass
+MUTANT_UNITS ?= regs sched cmd seq dma pwr spad feed cell array post
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --units "$(MUTANT_UNITS)" --work $(abspath $(BUILD))/mutants
+
+mutants-draw:
+	dv/mutants/draw.sh
+
 elab:
 	@mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
@@ -43,7 +55,7 @@ clean:
 
 # slow-corner synthesis of single units, outside the per-landing CI
 SYN_WORK := $(abspath $(BUILD))/syn
-SYN_UNITS := cell sched
+SYN_UNITS := cell sched cmd seq
 
 .PHONY: $(addprefix synth-,$(SYN_UNITS))
 $(addprefix synth-,$(SYN_UNITS)): synth-%:
