@@ -1,9 +1,8 @@
 # slow-corner timing of a synthesized netlist, before placement, with ideal clocks
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
-foreach lib [lsort [glob $lib_dir/asap7sc7p5t_*_RVT_SS_nldm_211120.lib.gz]] {
+foreach lib [lsort [glob $lib_dir/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*]] {
   read_liberty $lib
 }
-read_liberty $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 foreach lib [split [string trim [expr {[info exists ::env(STA_EXTRA_LIBS)] ? $::env(STA_EXTRA_LIBS) : ""}]]] {
   if {$lib ne ""} { read_liberty $lib }
 }
