@@ -1,0 +1,247 @@
+Marinette-MXU verification
+==========================
+
+The top-level testbench drives ``mar_top`` in its shipped configuration through its ports only.
+Expected results come from a transaction-level reference model in Python that is written from the interface specification and never from the design.
+Every case is run from random initial state (``+verilator+rand+reset+2`` with ``--x-initial unique``), with a fixed seed derived from the case name and with assertions enabled.
+
+Testbench
+---------
+
+The testbench is plain SystemVerilog on Verilator, with modules and tasks and no class library.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Component
+     - File
+     - Function
+   * - Testbench top
+     - ``dv/top/mar_tb_top.sv``
+     - Clock, reset, the AXI4-Lite master, the monitors, the scoreboard and the measurement of targets.
+   * - AXI4 memory
+     - ``dv/top/mar_tb_axi_mem.sv``
+     - Sparse memory slave with read and write-response latency, random stalls on every channel, out-of-order return between IDs, interleaved read beats and SLVERR or DECERR on chosen address ranges. It checks the master's protocol.
+   * - Power and Q-channel
+     - ``dv/top/mar_tb_pwr.sv``
+     - Each ``pwr_ack`` follows its ``pwr_req`` after a random delay that is not aligned to the clock. ``qreq_n`` is held high, and the device must stay in run.
+   * - Software driver
+     - ``dv/top/mar_tb_driver.c``
+     - Builds descriptors and programs contexts with the offsets and field macros of ``sw/mar_regs.h``, called through DPI-C.
+   * - Reference model
+     - ``dv/model/mar_model.py``
+     - Descriptor decode and checks, SKIPPED propagation, semaphores, the INT8 GEMM with post-processing, and the FP8 and INT4 paths for later releases.
+   * - Discipline model
+     - ``dv/model/sched_model.py``
+     - Checks every decision and dispatch of a recorded trace against the ready set and the keys of the discipline in force.
+   * - Case expansion
+     - ``dv/model/mar_case.py``
+     - Turns a case description into the driver's stimulus, the initial memory image and the expected memory and registers.
+
+Verilator cannot suspend an exported DPI task, so the driver does not call the bus itself.
+It returns one operation at a time (register write, doorbell, read with an expected value, poll, wait, reset, check), and the testbench performs it with its own AXI4-Lite tasks.
+Descriptors are written into the memory model through an exported function.
+
+Flow of a case
+~~~~~~~~~~~~~~
+
+A case is a small JSON description in ``dv/tests/cases``, written by ``dv/model/gen_cases.py`` from fixed seeds.
+``mar_case.py`` places operands, bias and scale vectors at the requested alignment and strides, fills every output region and a 64-byte guard band around it with random bytes, and assigns each enabled context its own scratchpad window sized for its largest GEMM.
+The model then runs the rings and writes ``expect.hex``, which holds for every line the expected bytes, a compare mask and a mask of the bytes the engine may write.
+
+The testbench loads the initial image, resets the engine, runs the driver's program, polls each context's CONSUMER until the model's final index, and then checks registers, interrupt lines and memory.
+``dv/top/run_cases.py`` expands each case, runs the simulator once per case, runs the discipline model on the trace where the case asks for it, and prints one line per case.
+
+Reference model
+---------------
+
+The model executes each context's descriptors in ring order until no context can progress, so the final state does not depend on how the engine interleaves contexts.
+Integer results are exact: the product is taken in int64 and wrapped to INT32, bias wraps modulo 2^32, the scale product is exact, and ``round_shift`` rounds ties toward positive infinity before ReLU, clamp and saturation.
+A descriptor that fails a decode check is retired as DECODE_ERROR, and the rest of its job as SKIPPED, where a skipped SEM_SIGNAL still increments its semaphore.
+A GEMM whose operand, vector or output range meets an injected error range is retired as DMA_ERROR, and its output bytes are then writable but not compared.
+
+The FP8 path accumulates even and odd k of each chunk separately in FP32, adds the two on drain, adds chunk sums in chunk order, then applies bias and scale.
+INT4 operands are unpacked low nibble first.
+Both paths are exercised by the model's self-test only, because this release retires FP8 and INT4 descriptors as DECODE_ERROR.
+
+Checks
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Where
+     - Rule
+   * - Output memory
+     - scoreboard
+     - Every compared byte equals the model. Every byte the engine wrote with a strobe lies in an output element or a completion record.
+   * - Completion records
+     - scoreboard and monitor
+     - Status, DEADLINE_MISS and index match the model. Records of a context arrive in ring order, one at a time, and a GEMM's record is issued only after every write to its output has its response.
+   * - Consumer index
+     - driver
+     - CONSUMER reaches the model's value, and a read never shows an index whose record has no write response yet.
+   * - Registers
+     - driver
+     - IRQ_STATUS, ERR_STATUS, the last status code in each context's STATUS and the semaphores match the model.
+   * - Interrupt lines
+     - monitor and scoreboard
+     - ``irq[g]`` never rises before a record with the IRQ flag of group g has its response, and at the end equals the model's pending and enabled bits. Both lines fall after the status registers are cleared.
+   * - AXI4 master
+     - memory model
+     - Stable payload while stalled, size 5, INCR, no 4 KiB crossing, no strobe below an unaligned start, WLAST on beat AWLEN, no read ID reused while outstanding, at most 16 reads and 8 writes outstanding, ``cache`` and ``prot`` values, no valid during reset.
+   * - Reset
+     - testbench
+     - After each reset a read of ID and a write are presented in the first cycle. No ready or valid may be high at the first two edges, the read completes with the ID value before the write is accepted, and the write completes. The edge at which the read is accepted is printed as ``reset_probe``.
+   * - Power
+     - power model
+     - ``pwr_req`` is low during reset, and the Q-channel stays in run while ``qreq_n`` is high.
+   * - Scheduling
+     - discipline model
+     - Each decision names a best ready context of some state in the 8 cycles before it, under the wrap-safe 48-bit compare with ties to the lower context. A dispatch never goes to a context that is not ready, nor passes over a strictly better context that has been ready for 2,000 cycles.
+   * - Watchdog
+     - testbench
+     - A case that runs past its cycle limit, or a poll that does not converge, fails.
+
+Output values in reset are checked from the second clock edge of a reset on.
+From random initial state an internal synchronized reset can start low, and the simulator then sees no falling edge, so flops with an asynchronous reset clear only at the first clock edge.
+
+The discipline model keys each context from the register writes in the trace, with the register offsets read from ``sw/mar_regs.h``.
+An EDF key is known as an interval, because the time base can lag a write by a few cycles, and a context is only counted as surely worse when its whole interval is later.
+A dispatch ends the time on the array of the previous descriptor.
+A context that was dispatched and has no record yet may count as ready or not, because the specification does not say when a finished descriptor stops being pending, and a decision is accepted when it matches either reading.
+
+Measured targets
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Case
+     - Measurement
+   * - Utilization at least 0.90
+     - ``bench_256x256x1024``
+     - 65,536 ideal compute cycles over the cycles from the doorbell's W handshake to the B handshake of the completion record, with 200-cycle read and write-response latency and no stalls. Printed as ``util test=<name> value=<x.xxx> target=0.900``.
+   * - Decision within 4 cycles
+     - every case with a doorbell
+     - Cycles from the W handshake of each doorbell that makes a context ready to the next ``trace.decision_valid``, including 32 contexts rung back to back. Printed as ``decision_latency test=<name> max=<n> target=4``.
+
+Test cases
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Requirement
+   * - ``gemm_1x1x1``, ``gemm_1x33x1``, ``gemm_33x1x65``, ``gemm_100x70x45``
+     - One INT8 GEMM with ragged shapes, unaligned addresses and padded strides.
+     - M, N or K of 1 and not multiples of 32.
+   * - ``gemm_MxNxK`` for M, N and K in 31, 32 and 33
+     - All 27 shapes, cycling through the four operand layouts, alignments and stride pads.
+     - Tile edges in every position.
+   * - ``gemm_trans_a``, ``gemm_trans_b``, ``gemm_trans_ab``
+     - 45x37x70 in each transposed layout with random stride pads.
+     - Operand layouts.
+   * - ``gemm_high_addresses``
+     - Operands and ring above 4 GiB.
+     - Address bits [39:32].
+   * - ``gemm_sparse_k1024``
+     - Half of the operands zero, K of 1,024.
+     - Zero-operand gating keeps results exact.
+   * - ``post_int8_all``, ``post_int8_scale``, ``post_int32_bias_scale``, ``post_int32_saturate``, ``post_clamp_inverted``, ``post_int32_plain``
+     - Bias, scale with every shift, ReLU, clamp (also with the minimum above the maximum), saturation of both output formats, extreme operands.
+     - Post-processing bit-exact.
+   * - ``multi_ctx_fp``
+     - Four contexts of different priority post two jobs each at once.
+     - Several contexts, in-order completion per context.
+   * - ``sched_32ctx_fp``, ``sched_32ctx_rm``, ``sched_32ctx_edf``
+     - 32 contexts rung back to back under each discipline, with tied keys.
+     - Decisions within 4 cycles, best ready context, ties to the lower context.
+   * - ``sched_edf_wrap``
+     - EDF with the time base preset 6,000 ticks before the 48-bit wrap, deadlines on both sides of it and ties.
+     - Wrap-safe deadline compare.
+   * - ``decode_skip``
+     - Every decode check (type, zero sizes and blocks, FP8, INT4, FP32 output, half shape, Kc below K, window too small, window past the half, semaphore index), with SKIPPED propagation to the end of the job and a following job that runs.
+     - Decode checks and SKIPPED.
+   * - ``semaphores``
+     - A SEM_WAIT on one context released by a SEM_SIGNAL on another, and a counter wrapping from 0xffffffff.
+     - Semaphores.
+   * - ``dma_read_error``, ``dma_write_error``
+     - SLVERR on A, DECERR on B and DECERR on C, each followed by a job that must run normally.
+     - DMA error recovery.
+   * - ``ring_wrap``
+     - Five descriptors through a two-slot ring, reused once consumed.
+     - Ring indexing.
+   * - ``irq_groups``
+     - IRQ flags on contexts in all four groups with only some enables set.
+     - Interrupt lines.
+   * - ``deadline_miss``
+     - A GEMM with a relative deadline of one tick.
+     - DEADLINE_MISS in the record.
+   * - ``reset_mid_gemm``, ``reset_early``
+     - Reset during the GEMM and during the descriptor fetch, then the memory is reset and the same program runs again.
+     - Reset in mid-traffic, access in the first cycle after reset.
+   * - ``latency_200_backpressure``, ``in_order_memory``
+     - 200-cycle latency with half of all cycles stalled, and an in-order memory without stalls.
+     - Memory behaviour.
+   * - ``register_access``
+     - ID and CONFIG values, SLVERR for an unmapped address, a write to a read-only register, the TIME_LO and TIME_HI latch.
+     - Register map.
+   * - ``bench_256x256x1024``
+     - A stored M x K, B stored N x K, INT8 output, Mb 1, Nb 8, 200-cycle latencies, no stalls.
+     - Throughput.
+
+Cover points
+------------
+
+Each point below is reached by the cases named, which is checked by reading the case descriptions and the memory model's settings, not yet by a coverage tool.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Cases
+   * - INT8 and INT32 output, each with and without bias, scale, ReLU and clamp
+     - ``post_*``, ``multi_ctx_fp``
+   * - TRANS_A and TRANS_B in all four combinations
+     - ``gemm_trans_*``, ``gemm_MxNxK``
+   * - M, N and K each of 1, 31, 32, 33 and above 64
+     - ``gemm_*``
+   * - Unaligned operand, vector and output addresses, and strides that are not a multiple of 32
+     - ``gemm_100x70x45``, ``post_int8_all``, ``gemm_MxNxK``
+   * - Read data interleaved between IDs, and read and write responses out of order
+     - every case except ``in_order_memory`` and ``bench_256x256x1024``
+   * - Stalls on every channel, and 200-cycle latency with stalls
+     - ``latency_200_backpressure``
+   * - SLVERR and DECERR on a read, DECERR on a write
+     - ``dma_read_error``, ``dma_write_error``
+   * - Each decode check, SKIPPED SEM_SIGNAL increment, IRQ flag on a skipped descriptor
+     - ``decode_skip``
+   * - SEM_WAIT blocked and released, wrap of a semaphore counter
+     - ``semaphores``
+   * - Ring index wrap and slot reuse
+     - ``ring_wrap``
+   * - Each discipline, tied keys, 32 ready contexts, deadlines across the 48-bit wrap
+     - ``sched_*``
+   * - Reset during data transfer and during descriptor fetch
+     - ``reset_mid_gemm``, ``reset_early``
+   * - Interrupt lines of all four groups, enabled and masked
+     - ``irq_groups``
+
+Running
+-------
+
+``make test-model`` runs the model's self-test against plain NumPy and scalar references.
+``make test-top`` builds the simulator once and runs every case, and ``make test-top TOP_CASES="gemm_1x1x1 decode_skip"`` runs a subset.
+A failing case is reported as FAIL and fails the target, unless ``dv/xfail.txt`` lists it as ``<case name> <reason>``, in which case it is reported as XFAIL.
+
+Not covered
+-----------
+
+Preemption, periodic release, budget overrun and software abort are not executed in this release and have no top-level case.
+The Q-channel handshake with ``qreq_n`` falling, quadrant power gating against live work and the half and quarter shapes are not tested at the top level.
+Idle toggle activity and the power comparison are measured outside this testbench.

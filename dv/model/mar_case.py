@@ -1,0 +1,355 @@
+import argparse
+import json
+import os
+import sys
+
+import numpy as np
+
+import mar_model as mm
+
+FORMATS = {"int8": mm.FMT_INT8, "int4": mm.FMT_INT4, "e4m3": mm.FMT_E4M3, "e5m2": mm.FMT_E5M2}
+OUT_FORMATS = {"int8": mm.OUT_INT8, "int32": mm.OUT_INT32, "fp32": mm.OUT_FP32, "e4m3": mm.OUT_E4M3,
+               "e5m2": mm.OUT_E5M2}
+SHAPES = {"full": mm.SHAPE_FULL, "half": mm.SHAPE_HALF, "quarter": mm.SHAPE_QUARTER}
+TYPES = {"nop": mm.DESC_NOP, "gemm": mm.DESC_GEMM, "signal": mm.DESC_SEM_SIGNAL, "wait": mm.DESC_SEM_WAIT}
+FLAGS = {"eoj": mm.FLAG_END_OF_JOB, "irq": mm.FLAG_IRQ, "fence": mm.FLAG_FENCE}
+DISCIPLINES = {"fp": 0, "rm": 1, "edf": 2}
+POISON = 0xDEADBEEF
+DEFAULT_MEMORY = {"read_latency": 20, "write_latency": 20, "backpressure": 20, "reorder": 1, "interleave": 1}
+GUARD = 64
+
+
+class Allocator:
+    def __init__(self, base, rng):
+        self.next = base
+        self.rng = rng
+
+    def take(self, size, unaligned):
+        start = (self.next + 4095) & ~4095
+        if unaligned:
+            start += int(self.rng.integers(1, 32))
+        self.next = start + size + 2 * GUARD
+        return start
+
+
+def operand_data(rng, shape, dist):
+    if dist == "extreme":
+        return rng.choice(np.array([-128, 127, -127], dtype=np.int8), size=shape)
+    data = rng.integers(-128, 128, size=shape, dtype=np.int64).astype(np.int8)
+    if dist == "sparse":
+        data[rng.random(shape) < 0.5] = 0
+    return data
+
+
+def place_rows(memory, addr, stride, rows):
+    memory.write_rows(addr, stride, np.ascontiguousarray(rows).view(np.uint8))
+
+
+def build_gemm(spec, rng, alloc, memory, errors):
+    """Place the operands of one GEMM in memory and return its descriptor fields."""
+    m, n, k = spec["m"], spec["n"], spec["k"]
+    unaligned = spec.get("unaligned", False)
+    d = {
+        "type": mm.DESC_GEMM,
+        "fmt_a": FORMATS[spec.get("fmt_a", "int8")],
+        "fmt_b": FORMATS[spec.get("fmt_b", "int8")],
+        "fmt_out": OUT_FORMATS[spec.get("out", "int8")],
+        "shape": SHAPES[spec.get("shape", "full")],
+        "trans_a": spec.get("trans_a", 0),
+        "trans_b": spec.get("trans_b", 0),
+        "m": m, "n": n, "k": k, "kc": spec.get("kc", 0),
+        "mb": spec.get("mb", 1), "nb": spec.get("nb", 1),
+        "relu": spec.get("relu", 0), "bias_en": 0, "scale_en": 0, "clamp_en": 0,
+    }
+
+    def pad():
+        value = spec.get("stride_pad", 0)
+        return int(rng.integers(1, 48)) if value == "random" else value
+
+    dist = spec.get("data", "random")
+    a = operand_data(rng, (m, k), dist)
+    b = operand_data(rng, (k, n), dist)
+    a_rows = a.T if d["trans_a"] else a
+    b_rows = b.T if d["trans_b"] else b
+    d["a_stride"] = a_rows.shape[1] + pad()
+    d["b_stride"] = b_rows.shape[1] + pad()
+    d["a"] = alloc.take(a_rows.shape[0] * d["a_stride"], unaligned)
+    d["b"] = alloc.take(b_rows.shape[0] * d["b_stride"], unaligned)
+    place_rows(memory, d["a"], d["a_stride"], a_rows)
+    place_rows(memory, d["b"], d["b_stride"], b_rows)
+
+    if "bias" in spec:
+        lo, hi = spec["bias"]
+        d["bias_en"] = 1
+        d["bias"] = alloc.take(4 * n, unaligned)
+        memory.write(d["bias"], rng.integers(lo, hi + 1, size=n, dtype=np.int64).astype("<i4").view(np.uint8))
+    if "scale" in spec:
+        mult_range, shift_range = spec["scale"]
+        d["scale_en"] = 1
+        d["scale"] = alloc.take(4 * n, unaligned)
+        mult = rng.integers(mult_range[0], mult_range[1] + 1, size=n, dtype=np.int64) & 0xFFFF
+        shift = rng.integers(shift_range[0], shift_range[1] + 1, size=n, dtype=np.int64)
+        memory.write(d["scale"], (mult | (shift << 16)).astype("<u4").view(np.uint8))
+    if "clamp" in spec:
+        d["clamp_en"] = 1
+        d["clamp_min"], d["clamp_max"] = spec["clamp"]
+
+    ob = mm.out_bytes(d["fmt_out"])
+    d["c_stride"] = n * ob + pad()
+    span = (m - 1) * d["c_stride"] + n * ob
+    d["c"] = alloc.take(span, unaligned)
+    memory.write(d["c"] - GUARD, rng.integers(0, 256, size=span + 2 * GUARD, dtype=np.int64).astype(np.uint8))
+
+    if "error" in spec:
+        target = spec["error"]["operand"]
+        rows, length = {"a": a_rows.shape, "b": b_rows.shape}.get(target, (m, n * ob))
+        start = d[target]
+        end = start + (rows - 1) * d[target + "_stride"] + length
+        kind = spec["error"].get("resp", "slverr")
+        errors.append((start & ~31, (end + 31) & ~31, target != "c", target == "c", 2 if kind == "slverr" else 3))
+    return d
+
+
+def build_descriptor(spec, rng, alloc, memory, errors):
+    kind = spec["type"]
+    flags = sum(FLAGS[f] for f in spec.get("flags", []))
+    if kind == "gemm":
+        d = build_gemm(spec, rng, alloc, memory, errors)
+    else:
+        d = {"type": TYPES.get(kind, spec.get("code", 0)), "sem": spec.get("sem", 0),
+             "target": spec.get("target", 0)}
+        if kind == "raw":
+            d["type"] = spec["code"]
+    d["flags"] = flags
+    return d
+
+
+def c_line(d):
+    fields = " ".join(f"{key}=0x{d.get(key, 0) & ((1 << 40) - 1):x}" for key in mm.GEMM_FIELDS)
+    return f"type=0x{d['type']:x} flags=0x{d['flags']:x} sem=0x{d.get('sem', 0):x} " \
+           f"target=0x{d.get('target', 0):x} {fields}"
+
+
+def expand(case, out_dir):
+    rng = np.random.default_rng(case.get("seed", 1))
+    memory = mm.Memory()
+    errors = []
+    high = case.get("high_addresses", False)
+    alloc = Allocator(0x5A_0000_0000 if high else 0x0_8000_0000, rng)
+    ring_base = 0x13_4000_0000 if high else 0x0_4000_0000
+
+    contexts = []
+    built = [[build_descriptor(s, rng, alloc, memory, errors) for s in spec["descriptors"]]
+             for spec in case["contexts"]]
+    windows = assign_windows(case["contexts"], built)
+    for index, spec in enumerate(case["contexts"]):
+        ctx = spec["ctx"]
+        descs = built[index]
+        window = windows[index]
+        context = mm.Context(ctx, ring_base + 0x10000 * index + 0x80 * spec.get("ring_offset", 0),
+                             spec.get("ring_log2", 4), window, spec.get("control", mm.CTX_CONTROL_ENABLE),
+                             spec.get("priority", 0), spec.get("period", 0), spec.get("deadline", 0x40000000),
+                             spec.get("budget", 0), spec.get("deadline_miss", False))
+        contexts.append((context, descs))
+
+    initial = memory.copy()
+    engine = mm.Engine(memory, [(lo, hi) for lo, hi, *_ in errors])
+    for context, _ in contexts:
+        engine.add_context(context)
+    for s, value in case.get("sems", {}).items():
+        engine.sems[int(s)] = value
+
+    irq_enable = case.get("irq_enable", 0xFFFFFFFF)
+    err_enable = case.get("err_enable", 0xF)
+    program = [
+        "reg CTRL 0x1",
+        f"reg DISCIPLINE 0x{DISCIPLINES[case.get('discipline', 'fp')]:x}",
+        f"reg PRESCALER 0x{case.get('prescaler', 0):x}",
+        f"reg IRQ_ENABLE 0x{irq_enable:x}",
+        f"reg ERR_ENABLE 0x{err_enable:x}",
+    ]
+    if "time" in case:
+        program += [f"reg TIME_HI 0x{case['time'] >> 32:x}", f"reg TIME_LO 0x{case['time'] & mm.MASK32:x}"]
+    for s, value in case.get("sems", {}).items():
+        program.append(f"sem {s} 0x{value:x}")
+    for context, _ in contexts:
+        program.append(
+            f"ctx {context.ctx} base=0x{context.ring_base:x} log2={context.ring_log2} prio={context.priority} "
+            f"period={context.period} deadline={context.deadline} budget={context.budget} "
+            f"window_first={context.window[0]} window_lines={context.window[1]} control={context.control}")
+
+    # batches of at most one ring of descriptors per context
+    batches = {}
+    for context, descs in contexts:
+        slots = 1 << context.ring_log2
+        batches[context.ctx] = [descs[i:i + slots] for i in range(0, len(descs), slots)]
+    checks = []
+    depth = max((len(b) for b in batches.values()), default=0)
+    for batch in range(depth):
+        ringing = []
+        for context, _ in contexts:
+            parts = batches[context.ctx]
+            if batch >= len(parts):
+                continue
+            start = batch * (1 << context.ring_log2)
+            if batch:
+                program.append(f"poll_consumer {context.ctx} {start}")
+            for offset, d in enumerate(parts[batch]):
+                index = start + offset
+                slot = context.slot_addr(index)
+                words = mm.encode_descriptor(d) + [POISON, POISON]
+                for w, value in enumerate(words):
+                    memory.write32(slot + 4 * w, value)
+                program.append(f"desc {context.ctx} {index} {c_line(d)}")
+            ringing.append((context, start + len(parts[batch])))
+        for context, producer in ringing:
+            program.append(f"doorbell {context.ctx} {producer}")
+            engine.doorbell(context.ctx, producer)
+        engine.run()
+
+    for context, descs in contexts:
+        program.append(f"poll_consumer {context.ctx} {context.consumer}")
+    for context, descs in contexts:
+        checks.append(f"expect_ctx {context.ctx} CONSUMER 0xffff 0x{context.consumer:x}")
+        if context.consumer:
+            checks.append(f"expect_ctx {context.ctx} STATUS 0xff00 0x{context.last_status << 8:x}")
+    err_care = case.get("err_care", 0xF)
+    checks.append(f"expect IRQ_STATUS 0xffffffff 0x{engine.irq_status:x}")
+    checks.append(f"expect ERR_STATUS 0x{err_care:x} 0x{engine.err_status & err_care:x}")
+    for s in sorted({int(s) for s in case.get("sems", {})} | case_sems(case)):
+        checks.append(f"expect_sem {s} 0xffffffff 0x{engine.sems[s]:x}")
+    groups = (mm.NUM_CTX + 7) // 8
+    irq_lines = sum(1 << g for g in range(groups) if ((engine.irq_status & irq_enable) >> (8 * g)) & 0xFF)
+    err_line = 1 if engine.err_status & err_enable & err_care else 0
+    err_line_care = 1 if (err_enable & ~err_care & 0xF) == 0 or err_line else 0
+    checks.append(f"check_irq 0x{irq_lines:x} {err_line} {err_line_care}")
+    checks.append("check_mem")
+    checks.append("reg IRQ_STATUS 0xffffffff")
+    checks.append("reg ERR_STATUS 0xf")
+    checks.append("wait 8")
+    checks.append("check_irq 0x0 0 1")
+    checks.append("expect IRQ_STATUS 0xffffffff 0x0")
+
+    if "reset_after" in case:
+        stim = program + [f"reset_mid {case['reset_after']}"] + program + checks
+    else:
+        stim = program + checks
+    stim = list(case.get("prologue", [])) + stim + ["end"]
+
+    os.makedirs(out_dir, exist_ok=True)
+    with open(os.path.join(out_dir, "stim.txt"), "w") as f:
+        f.write("\n".join(stim) + "\n")
+    write_init(initial, os.path.join(out_dir, "init.hex"))
+    write_expect(initial, memory, engine, os.path.join(out_dir, "expect.hex"))
+    meta = {
+        "name": case["name"],
+        "max_cycles": case.get("max_cycles", 200000),
+        "memory": case.get("memory", {}),
+        "errors": errors,
+        "util_macs": case.get("util_macs", 0),
+        "sched_check": case.get("sched_check", False),
+        "discipline": DISCIPLINES[case.get("discipline", "fp")],
+        "contexts": {c.ctx: {"priority": c.priority, "period": c.period, "deadline": c.deadline,
+                             "control": c.control} for c, _ in contexts},
+        "prescaler": case.get("prescaler", 0),
+        "time": case.get("time", 0),
+    }
+    with open(os.path.join(out_dir, "meta.json"), "w") as f:
+        json.dump(meta, f, indent=1)
+    settings = dict(DEFAULT_MEMORY, **case.get("memory", {}))
+    settings["max_cycles"] = meta["max_cycles"]
+    settings["util_macs"] = meta["util_macs"]
+    settings["err_expected"] = int(engine.err_status != 0 or case.get("err_care", 0xF) != 0xF)
+    with open(os.path.join(out_dir, "tb.cfg"), "w") as f:
+        for key, value in settings.items():
+            f.write(f"{key} {int(value)}\n")
+        for lo, hi, on_read, on_write, resp in errors:
+            f.write(f"error {lo} {hi} {int(on_read)} {int(on_write)} {resp}\n")
+    return meta
+
+
+def assign_windows(specs, built):
+    """Disjoint windows for enabled contexts, each sized for its largest GEMM."""
+    taken = [tuple(spec["window"]) for spec in specs if "window" in spec]
+    cursor = 0
+    windows = []
+    for spec, descs in zip(specs, built):
+        if "window" in spec:
+            windows.append(tuple(spec["window"]))
+            continue
+        need = 64
+        for d in descs:
+            if d["type"] == mm.DESC_GEMM and mm.decode_check(d, (0, mm.SPAD_HALF_LINES)) is None:
+                need = max(need, *mm.window_lines_needed(d))
+        need = (need + 63) & ~63
+        while any(cursor < first + lines and first < cursor + need for first, lines in taken):
+            cursor = max(first + lines for first, lines in taken if cursor < first + lines and first < cursor + need)
+        if cursor + need > mm.SPAD_HALF_LINES:
+            raise ValueError(f"windows of the case do not fit in {mm.SPAD_HALF_LINES} lines")
+        windows.append((cursor, need))
+        taken.append((cursor, need))
+        cursor += need
+    return windows
+
+
+def case_sems(case):
+    used = set()
+    for spec in case["contexts"]:
+        for d in spec["descriptors"]:
+            if d["type"] in ("signal", "wait") and d.get("sem", 0) < mm.NUM_SEM:
+                used.add(d.get("sem", 0))
+    return used
+
+
+def line_hex(data):
+    return int.from_bytes(bytes(data), "little")
+
+
+def write_init(memory, path):
+    with open(path, "w") as f:
+        for number in sorted(memory.pages):
+            page = memory.pages[number]
+            for offset in range(0, mm.Memory.PAGE, mm.LINE_BYTES):
+                chunk = page[offset:offset + mm.LINE_BYTES]
+                if chunk.any():
+                    f.write(f"{(number * mm.Memory.PAGE + offset) >> 5:x} {line_hex(chunk):064x}\n")
+
+
+def write_expect(initial, final, engine, path):
+    """Expected lines with a compare mask and a mask of bytes the engine may write."""
+    numbers = sorted(set(initial.pages) | set(final.pages) | set(engine.writable.pages))
+    record_slots = {}
+    for ctx, index, _ in engine.records:
+        slot = engine.contexts[ctx].slot_addr(index)
+        record_slots[slot + mm.RECORD_OFFSET + 4] = True
+    with open(path, "w") as f:
+        for number in numbers:
+            base = number * mm.Memory.PAGE
+            data = final.read(base, mm.Memory.PAGE)
+            writable = engine.writable.get(base, mm.Memory.PAGE)
+            dont_care = engine.dont_care.get(base, mm.Memory.PAGE)
+            for addr in record_slots:
+                if base <= addr < base + mm.Memory.PAGE:
+                    dont_care[addr - base:addr - base + 4] = True
+            for offset in range(0, mm.Memory.PAGE, mm.LINE_BYTES):
+                line = slice(offset, offset + mm.LINE_BYTES)
+                if not data[line].any() and not writable[line].any():
+                    continue
+                compare = sum(1 << i for i in range(mm.LINE_BYTES) if not dont_care[offset + i])
+                write = sum(1 << i for i in range(mm.LINE_BYTES) if writable[offset + i])
+                f.write(f"{(base + offset) >> 5:x} {line_hex(data[line]):064x} {compare:08x} {write:08x}\n")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("case")
+    parser.add_argument("out_dir")
+    args = parser.parse_args()
+    with open(args.case) as f:
+        case = json.load(f)
+    expand(case, args.out_dir)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,534 @@
+import numpy as np
+import ml_dtypes
+
+NUM_CTX = 32
+NUM_SEM = 32
+ARRAY_DIM = 32
+SPAD_HALF_LINES = 8192
+LINE_BYTES = 32
+DESC_BYTES = 128
+RECORD_OFFSET = 120
+
+# descriptor types and flags
+DESC_NOP = 0
+DESC_GEMM = 1
+DESC_SEM_SIGNAL = 2
+DESC_SEM_WAIT = 3
+FLAG_END_OF_JOB = 1 << 0
+FLAG_IRQ = 1 << 1
+FLAG_FENCE = 1 << 2
+
+FMT_INT8 = 0
+FMT_INT4 = 1
+FMT_E4M3 = 2
+FMT_E5M2 = 3
+
+OUT_INT8 = 0
+OUT_INT32 = 1
+OUT_FP32 = 2
+OUT_E4M3 = 3
+OUT_E5M2 = 4
+
+SHAPE_FULL = 0
+SHAPE_HALF = 1
+SHAPE_QUARTER = 2
+
+ST_OK = 0
+ST_DECODE_ERROR = 1
+ST_DMA_ERROR = 2
+ST_BUDGET_ABORT = 3
+ST_SW_ABORT = 4
+ST_SKIPPED = 5
+
+ERR_BUDGET_OVERRUN = 1 << 0
+ERR_DEADLINE = 1 << 1
+ERR_DMA = 1 << 2
+ERR_DECODE = 1 << 3
+
+CTX_CONTROL_ENABLE = 1 << 0
+CTX_CONTROL_PERIODIC = 1 << 1
+
+MASK32 = (1 << 32) - 1
+MASK40 = (1 << 40) - 1
+
+
+def wrap32(x):
+    """Wrap an int64 array or int to signed 32 bits."""
+    if isinstance(x, np.ndarray):
+        return ((x.astype(np.int64) + (1 << 31)) & MASK32) - (1 << 31)
+    return ((int(x) + (1 << 31)) & MASK32) - (1 << 31)
+
+
+def to_signed32(value):
+    value &= MASK32
+    return value - (1 << 32) if value & (1 << 31) else value
+
+
+class Memory:
+    """Sparse byte memory in 4 KiB pages; unwritten bytes read as zero."""
+
+    PAGE = 4096
+
+    def __init__(self):
+        self.pages = {}
+
+    def copy(self):
+        other = Memory()
+        other.pages = {key: page.copy() for key, page in self.pages.items()}
+        return other
+
+    def _page(self, number):
+        page = self.pages.get(number)
+        if page is None:
+            page = np.zeros(self.PAGE, dtype=np.uint8)
+            self.pages[number] = page
+        return page
+
+    def write(self, addr, data):
+        data = np.frombuffer(bytes(data), dtype=np.uint8) if not isinstance(data, np.ndarray) else data
+        data = data.astype(np.uint8, copy=False).ravel()
+        offset = 0
+        while offset < data.size:
+            number, start = divmod(addr + offset, self.PAGE)
+            count = min(self.PAGE - start, data.size - offset)
+            self._page(number)[start:start + count] = data[offset:offset + count]
+            offset += count
+
+    def read(self, addr, length):
+        out = np.zeros(length, dtype=np.uint8)
+        offset = 0
+        while offset < length:
+            number, start = divmod(addr + offset, self.PAGE)
+            count = min(self.PAGE - start, length - offset)
+            page = self.pages.get(number)
+            if page is not None:
+                out[offset:offset + count] = page[start:start + count]
+            offset += count
+        return out
+
+    def write32(self, addr, value):
+        self.write(addr, (value & MASK32).to_bytes(4, "little"))
+
+    def read32(self, addr):
+        return int.from_bytes(self.read(addr, 4).tobytes(), "little")
+
+    def read_rows(self, addr, stride, rows, row_bytes):
+        out = np.zeros((rows, row_bytes), dtype=np.uint8)
+        for r in range(rows):
+            out[r] = self.read(addr + r * stride, row_bytes)
+        return out
+
+    def write_rows(self, addr, stride, data):
+        for r in range(data.shape[0]):
+            self.write(addr + r * stride, data[r])
+
+
+class ByteSet:
+    """Set of byte addresses kept as a page-indexed boolean map."""
+
+    def __init__(self):
+        self.pages = {}
+
+    def add(self, addr, length):
+        offset = 0
+        while offset < length:
+            number, start = divmod(addr + offset, Memory.PAGE)
+            count = min(Memory.PAGE - start, length - offset)
+            page = self.pages.setdefault(number, np.zeros(Memory.PAGE, dtype=bool))
+            page[start:start + count] = True
+            offset += count
+
+    def add_rows(self, addr, stride, rows, row_bytes):
+        for r in range(rows):
+            self.add(addr + r * stride, row_bytes)
+
+    def get(self, addr, length):
+        out = np.zeros(length, dtype=bool)
+        offset = 0
+        while offset < length:
+            number, start = divmod(addr + offset, Memory.PAGE)
+            count = min(Memory.PAGE - start, length - offset)
+            page = self.pages.get(number)
+            if page is not None:
+                out[offset:offset + count] = page[start:start + count]
+            offset += count
+        return out
+
+
+# descriptor encoding
+
+GEMM_FIELDS = (
+    "fmt_a", "fmt_b", "fmt_out", "shape", "trans_a", "trans_b", "m", "n", "k", "kc", "mb", "nb",
+    "relu", "bias_en", "scale_en", "clamp_en", "clamp_min", "clamp_max", "a", "a_stride", "b",
+    "b_stride", "c", "c_stride", "bias", "scale",
+)
+
+
+def encode_descriptor(d):
+    """Encode a descriptor dict into 30 words (words 30 and 31 hold the record)."""
+    words = [0] * 30
+    words[0] = ((d.get("type", 0) & 0xFF) | ((d.get("flags", 0) & 0xFF) << 8)
+                | ((d.get("fmt_a", 0) & 3) << 16) | ((d.get("fmt_b", 0) & 3) << 20)
+                | ((d.get("fmt_out", 0) & 7) << 24) | ((d.get("shape", 0) & 3) << 28)
+                | ((d.get("trans_a", 0) & 1) << 30) | ((d.get("trans_b", 0) & 1) << 31))
+    words[1] = (d.get("m", 0) & 0xFFFF) | ((d.get("n", 0) & 0xFFFF) << 16)
+    words[2] = (d.get("k", 0) & 0xFFFF) | ((d.get("kc", 0) & 0xFFFF) << 16)
+    words[3] = ((d.get("mb", 0) & 0xFF) | ((d.get("nb", 0) & 0xFF) << 8)
+                | ((d.get("relu", 0) & 1) << 16) | ((d.get("bias_en", 0) & 1) << 17)
+                | ((d.get("scale_en", 0) & 1) << 18) | ((d.get("clamp_en", 0) & 1) << 19))
+    words[4] = d.get("clamp_min", 0) & MASK32
+    words[5] = d.get("clamp_max", 0) & MASK32
+    for base, name in ((6, "a"), (9, "b"), (12, "c")):
+        addr = d.get(name, 0)
+        words[base] = addr & MASK32
+        words[base + 1] = (addr >> 32) & 0xFF
+        words[base + 2] = d.get(name + "_stride", 0) & MASK32
+    for base, name in ((15, "bias"), (17, "scale")):
+        addr = d.get(name, 0)
+        words[base] = addr & MASK32
+        words[base + 1] = (addr >> 32) & 0xFF
+    words[19] = d.get("sem", 0) & 0xFF
+    words[20] = d.get("target", 0) & MASK32
+    return words
+
+
+def decode_descriptor(words):
+    """Decode descriptor words read from memory into a field dict."""
+    w0 = words[0]
+    d = {
+        "type": w0 & 0xFF,
+        "flags": (w0 >> 8) & 0xFF,
+        "fmt_a": (w0 >> 16) & 3,
+        "fmt_b": (w0 >> 20) & 3,
+        "fmt_out": (w0 >> 24) & 7,
+        "shape": (w0 >> 28) & 3,
+        "trans_a": (w0 >> 30) & 1,
+        "trans_b": (w0 >> 31) & 1,
+        "m": words[1] & 0xFFFF,
+        "n": words[1] >> 16,
+        "k": words[2] & 0xFFFF,
+        "kc": words[2] >> 16,
+        "mb": words[3] & 0xFF,
+        "nb": (words[3] >> 8) & 0xFF,
+        "relu": (words[3] >> 16) & 1,
+        "bias_en": (words[3] >> 17) & 1,
+        "scale_en": (words[3] >> 18) & 1,
+        "clamp_en": (words[3] >> 19) & 1,
+        "clamp_min": to_signed32(words[4]),
+        "clamp_max": to_signed32(words[5]),
+        "sem": words[19] & 0xFF,
+        "target": words[20],
+    }
+    for base, name in ((6, "a"), (9, "b"), (12, "c")):
+        d[name] = words[base] | ((words[base + 1] & 0xFF) << 32)
+        d[name + "_stride"] = words[base + 2]
+    for base, name in ((15, "bias"), (17, "scale")):
+        d[name] = words[base] | ((words[base + 1] & 0xFF) << 32)
+    return d
+
+
+# scratchpad window rule
+
+def out_bytes(fmt_out):
+    return 4 if fmt_out in (OUT_INT32, OUT_FP32) else 1
+
+
+def ceil_div(a, b):
+    return -(-a // b)
+
+
+def window_lines_needed(d, dim=ARRAY_DIM):
+    """Lines of the lower and upper scratchpad halves that a GEMM needs."""
+    tile_rows = dim if d["shape"] == SHAPE_FULL else dim // 2
+    tile_cols = dim // 2 if d["shape"] == SHAPE_QUARTER else dim
+    kc_eff = d["k"] if d["kc"] == 0 or d["kc"] >= d["k"] else d["kc"]
+    kl = ceil_div(kc_eff, LINE_BYTES)
+    a_half = d["mb"] * tile_rows * kl
+    out_half = d["mb"] * tile_rows * ceil_div(d["nb"] * tile_cols * out_bytes(d["fmt_out"]), LINE_BYTES)
+    vec = ceil_div(d["nb"] * tile_cols * 4, LINE_BYTES)
+    lower = 2 * a_half + 2 * out_half + 2 * vec
+    upper = d["nb"] * tile_cols * kl
+    return lower, upper
+
+
+def decode_check(d, window):
+    """Return DECODE_ERROR when the descriptor fails a check, else None."""
+    first, lines = window
+    kind = d["type"]
+    if kind > DESC_SEM_WAIT:
+        return ST_DECODE_ERROR
+    if kind in (DESC_SEM_SIGNAL, DESC_SEM_WAIT):
+        return ST_DECODE_ERROR if d["sem"] >= NUM_SEM else None
+    if kind != DESC_GEMM:
+        return None
+    if 0 in (d["m"], d["n"], d["k"], d["mb"], d["nb"]):
+        return ST_DECODE_ERROR
+    if d["fmt_a"] != FMT_INT8 or d["fmt_b"] != FMT_INT8:
+        return ST_DECODE_ERROR
+    if d["fmt_out"] not in (OUT_INT8, OUT_INT32) or d["shape"] != SHAPE_FULL:
+        return ST_DECODE_ERROR
+    if 0 < d["kc"] < d["k"]:
+        return ST_DECODE_ERROR
+    lower, upper = window_lines_needed(d)
+    if first + lines > SPAD_HALF_LINES or lower > lines or upper > lines:
+        return ST_DECODE_ERROR
+    return None
+
+
+# operand access
+
+def unpack_int4(raw, count):
+    """Unpack rows of packed INT4 (low nibble first) into signed int8, count elements per row."""
+    low = (raw & 0x0F).astype(np.int16)
+    high = (raw >> 4).astype(np.int16)
+    both = np.stack([low, high], axis=-1).reshape(raw.shape[0], -1)[:, :count]
+    return np.where(both >= 8, both - 16, both).astype(np.int8)
+
+
+def read_operand(mem, addr, stride, outer, inner, fmt):
+    """Rows of an operand in memory as stored: outer rows of inner elements."""
+    if fmt == FMT_INT4:
+        raw = mem.read_rows(addr, stride, outer, ceil_div(inner, 2))
+        return unpack_int4(raw, inner)
+    raw = mem.read_rows(addr, stride, outer, inner)
+    return raw.view(np.int8) if fmt == FMT_INT8 else raw
+
+
+def operands(mem, d):
+    """A as M x K and B as K x N, in storage codes (int8 or FP8 bytes)."""
+    m, n, k = d["m"], d["n"], d["k"]
+    if d["trans_a"]:
+        a = read_operand(mem, d["a"], d["a_stride"], k, m, d["fmt_a"]).T
+    else:
+        a = read_operand(mem, d["a"], d["a_stride"], m, k, d["fmt_a"])
+    if d["trans_b"]:
+        b = read_operand(mem, d["b"], d["b_stride"], n, k, d["fmt_b"]).T
+    else:
+        b = read_operand(mem, d["b"], d["b_stride"], k, n, d["fmt_b"])
+    return a, b
+
+
+def gemm_int(a, b):
+    """Integer accumulation: int64 matrix product, then INT32 wrap."""
+    return wrap32(a.astype(np.int64) @ b.astype(np.int64))
+
+
+def round_shift(p, s):
+    """floor((p + 2^(s-1)) / 2^s) for s > 0, p for s = 0 (arrays of int64)."""
+    s = s.astype(np.int64)
+    half = np.where(s > 0, np.left_shift(np.int64(1), np.maximum(s - 1, 0)), 0)
+    return np.where(s > 0, np.right_shift(p + half, s), p)
+
+
+def post_int(acc, d, bias, mult, shift):
+    """Integer post-processing of an M x N accumulator block."""
+    x = acc.astype(np.int64)
+    if d["bias_en"]:
+        x = wrap32(x + bias[np.newaxis, :])
+    if d["scale_en"]:
+        x = round_shift(x * mult[np.newaxis, :], np.broadcast_to(shift[np.newaxis, :], x.shape))
+    if d["relu"]:
+        x = np.maximum(x, 0)
+    if d["clamp_en"]:
+        x = np.minimum(np.maximum(x, d["clamp_min"]), d["clamp_max"])
+    if d["fmt_out"] == OUT_INT8:
+        return np.clip(x, -128, 127).astype(np.int8)
+    return np.clip(x, -(1 << 31), (1 << 31) - 1).astype(np.int32)
+
+
+def read_vectors(mem, d):
+    n = d["n"]
+    bias = np.zeros(n, dtype=np.int64)
+    mult = np.ones(n, dtype=np.int64)
+    shift = np.zeros(n, dtype=np.int64)
+    if d["bias_en"]:
+        bias = mem.read(d["bias"], 4 * n).view("<i4").astype(np.int64)
+    if d["scale_en"]:
+        words = mem.read(d["scale"], 4 * n).view("<u4").astype(np.int64)
+        mult = ((words & 0xFFFF) ^ 0x8000) - 0x8000
+        shift = (words >> 16) & 0x1F
+    return bias, mult, shift
+
+
+# FP8 path, bit-exact to the stated accumulation order
+
+FP8_TYPES = {FMT_E4M3: ml_dtypes.float8_e4m3fn, FMT_E5M2: ml_dtypes.float8_e5m2}
+CANONICAL_NAN = np.uint32(0x7FC00000)
+
+
+def fp8_to_f32(codes, fmt):
+    return np.ascontiguousarray(codes, dtype=np.uint8).view(FP8_TYPES[fmt]).astype(np.float32)
+
+
+def canonical(x):
+    bits = x.astype(np.float32).view(np.uint32).copy()
+    bits[np.isnan(x)] = CANONICAL_NAN
+    return bits.view(np.float32)
+
+
+def gemm_fp8(a_codes, b_codes, fmt_a, fmt_b, kc=0):
+    """FP32 accumulation: even and odd k of a chunk accumulate apart, summed on drain,
+    chunk sums added in chunk order. Products of two FP8 values are exact in FP32."""
+    a = fp8_to_f32(a_codes, fmt_a)
+    b = fp8_to_f32(b_codes, fmt_b)
+    k = a.shape[1]
+    chunk = k if kc == 0 or kc >= k else kc
+    total = None
+    with np.errstate(invalid="ignore", over="ignore"):
+        for start in range(0, k, chunk):
+            accs = [np.zeros((a.shape[0], b.shape[1]), dtype=np.float32) for _ in range(2)]
+            for j in range(min(chunk, k - start)):
+                product = a[:, start + j, np.newaxis] * b[np.newaxis, start + j, :]
+                accs[j & 1] = canonical(accs[j & 1] + product)
+            part = canonical(accs[0] + accs[1])
+            total = part if total is None else canonical(total + part)
+    return total
+
+
+def post_fp(acc, d, bias, scale):
+    x = acc.astype(np.float32)
+    with np.errstate(invalid="ignore", over="ignore"):
+        if d["bias_en"]:
+            x = canonical(x + bias[np.newaxis, :])
+        if d["scale_en"]:
+            x = canonical(x * scale[np.newaxis, :])
+        if d["relu"]:
+            x = np.where(x < 0, np.float32(0), x).astype(np.float32)
+        fmt = d["fmt_out"]
+        if fmt == OUT_FP32:
+            return canonical(x)
+        kind = ml_dtypes.float8_e4m3fn if fmt == OUT_E4M3 else ml_dtypes.float8_e5m2
+        top = np.float32(ml_dtypes.finfo(kind).max)
+        return np.clip(x, -top, top).astype(kind)
+
+
+# engine
+
+class Context:
+    def __init__(self, ctx, ring_base, ring_log2, window=(0, SPAD_HALF_LINES), control=CTX_CONTROL_ENABLE,
+                 priority=0, period=0, deadline=0, budget=0, deadline_miss=False):
+        self.ctx = ctx
+        self.ring_base = ring_base & MASK40 & ~0x7F
+        self.ring_log2 = ring_log2
+        self.window = tuple(window)
+        self.control = control
+        self.priority = priority
+        self.period = period
+        self.deadline = deadline
+        self.budget = budget
+        self.deadline_miss = deadline_miss
+        self.producer = 0
+        self.consumer = 0
+        self.skipping = False
+        self.last_status = 0
+
+    def slot_addr(self, index):
+        return self.ring_base + DESC_BYTES * (index & ((1 << self.ring_log2) - 1))
+
+
+class Engine:
+    """Executes pending descriptors of every context until none can progress."""
+
+    def __init__(self, memory, dma_errors=()):
+        self.mem = memory
+        self.contexts = {}
+        self.sems = [0] * NUM_SEM
+        self.irq_status = 0
+        self.err_status = 0
+        self.dma_errors = list(dma_errors)
+        self.writable = ByteSet()
+        self.dont_care = ByteSet()
+        self.records = []
+
+    def add_context(self, context):
+        self.contexts[context.ctx] = context
+
+    def doorbell(self, ctx, producer):
+        self.contexts[ctx].producer = producer & 0xFFFF
+
+    def _dma_error(self, d, ctx):
+        """True when an operand or output range meets an injected error range."""
+        spans = []
+        m, n, k = d["m"], d["n"], d["k"]
+        a_rows, a_len = (k, m) if d["trans_a"] else (m, k)
+        b_rows, b_len = (n, k) if d["trans_b"] else (k, n)
+        spans.append((d["a"], (a_rows - 1) * d["a_stride"] + a_len))
+        spans.append((d["b"], (b_rows - 1) * d["b_stride"] + b_len))
+        spans.append((d["c"], (m - 1) * d["c_stride"] + n * out_bytes(d["fmt_out"])))
+        if d["bias_en"]:
+            spans.append((d["bias"], 4 * n))
+        if d["scale_en"]:
+            spans.append((d["scale"], 4 * n))
+        for lo, hi in self.dma_errors:
+            for start, length in spans:
+                if start < hi and lo < start + length:
+                    return True
+        return False
+
+    def _gemm(self, ctx, d):
+        ob = out_bytes(d["fmt_out"])
+        if self._dma_error(d, ctx):
+            self.writable.add_rows(d["c"], d["c_stride"], d["m"], d["n"] * ob)
+            self.dont_care.add_rows(d["c"], d["c_stride"], d["m"], d["n"] * ob)
+            return ST_DMA_ERROR
+        a, b = operands(self.mem, d)
+        bias, mult, shift = read_vectors(self.mem, d)
+        out = post_int(gemm_int(a, b), d, bias, mult, shift)
+        data = out.astype("<i4").view(np.uint8) if ob == 4 else out.view(np.uint8)
+        self.mem.write_rows(d["c"], d["c_stride"], data.reshape(d["m"], d["n"] * ob))
+        self.writable.add_rows(d["c"], d["c_stride"], d["m"], d["n"] * ob)
+        return ST_OK
+
+    def _step(self, context):
+        """Retire the head descriptor of a context; False when it cannot progress."""
+        index = context.consumer
+        slot = context.slot_addr(index)
+        words = [self.mem.read32(slot + 4 * w) for w in range(30)]
+        d = decode_descriptor(words)
+        flags = d["flags"]
+        if context.skipping:
+            status = ST_SKIPPED
+            if d["type"] == DESC_SEM_SIGNAL and d["sem"] < NUM_SEM:
+                self.sems[d["sem"]] = (self.sems[d["sem"]] + 1) & MASK32
+        else:
+            status = decode_check(d, context.window)
+            if status is None:
+                if d["type"] == DESC_GEMM:
+                    status = self._gemm(context, d)
+                elif d["type"] == DESC_SEM_SIGNAL:
+                    self.sems[d["sem"]] = (self.sems[d["sem"]] + 1) & MASK32
+                    status = ST_OK
+                elif d["type"] == DESC_SEM_WAIT:
+                    if ((self.sems[d["sem"]] - d["target"]) & MASK32) >= (1 << 31):
+                        return False
+                    status = ST_OK
+                else:
+                    status = ST_OK
+            if status == ST_DECODE_ERROR:
+                self.err_status |= ERR_DECODE
+            elif status == ST_DMA_ERROR:
+                self.err_status |= ERR_DMA
+            if status != ST_OK:
+                context.skipping = True
+        if flags & FLAG_END_OF_JOB:
+            context.skipping = False
+        miss = 1 if context.deadline_miss else 0
+        record = status | (miss << 8) | ((index & 0xFFFF) << 16)
+        self.mem.write32(slot + RECORD_OFFSET, record)
+        self.writable.add(slot + RECORD_OFFSET, 8)
+        self.records.append((context.ctx, index, record))
+        context.consumer = (index + 1) & 0xFFFF
+        context.last_status = status
+        if flags & FLAG_IRQ:
+            self.irq_status |= 1 << context.ctx
+        return True
+
+    def run(self):
+        progress = True
+        while progress:
+            progress = False
+            for context in self.contexts.values():
+                if not context.control & CTX_CONTROL_ENABLE:
+                    continue
+                while context.consumer != context.producer and self._step(context):
+                    progress = True

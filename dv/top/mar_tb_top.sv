@@ -1,0 +1,616 @@
+module mar_tb_top;
+  import mar_pkg::*;
+  import mar_tb_pkg::*;
+
+  localparam mar_cfg_t CFG = MAR_CFG_FULL;
+  localparam int unsigned IrqGroups = (CFG.NUM_CTX + 7) / 8;
+
+  // driver operations, shared with the C driver
+  localparam int OpEnd = 0;
+  localparam int OpWrite = 1;
+  localparam int OpRead = 2;
+  localparam int OpPoll = 3;
+  localparam int OpDoorbell = 4;
+  localparam int OpWait = 5;
+  localparam int OpCheckMem = 6;
+  localparam int OpCheckIrq = 7;
+  localparam int OpReset = 8;
+  localparam int OpFail = 9;
+
+  localparam int unsigned DecisionTarget = 4;
+
+  import "DPI-C" context function int mar_drv_init(input string path);
+  import "DPI-C" function int unsigned mar_drv_offset(input string name);
+  import "DPI-C" context function int mar_drv_next(
+    output int unsigned addr,
+    output int unsigned data,
+    output int unsigned mask,
+    output int unsigned arg
+  );
+  export "DPI-C" function tb_mem_write32;
+  export "DPI-C" function tb_ring;
+
+  logic                          clk;
+  logic                          rst_n;
+  mar_axil_req_t                 axil_req;
+  mar_axil_rsp_t                 axil_rsp;
+  mar_axi_req_t                  axi_req;
+  mar_axi_rsp_t                  axi_rsp;
+  logic          [IrqGroups-1:0] irq;
+  logic                          irq_err;
+  logic                          qreq_n;
+  logic                          qaccept_n;
+  logic                          qdeny;
+  logic                          qactive;
+  logic          [    QUADS-1:0] pwr_req;
+  logic          [    QUADS-1:0] pwr_ack;
+  mar_trace_t                    trace;
+
+  mar_top #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .s_axil_req(axil_req),
+      .s_axil_rsp(axil_rsp),
+      .m_axi_req (axi_req),
+      .m_axi_rsp (axi_rsp),
+      .irq       (irq),
+      .irq_err   (irq_err),
+      .qreq_n    (qreq_n),
+      .qaccept_n (qaccept_n),
+      .qdeny     (qdeny),
+      .qactive   (qactive),
+      .pwr_req   (pwr_req),
+      .pwr_ack   (pwr_ack),
+      .trace     (trace)
+  );
+
+  mar_tb_axi_mem u_mem (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (axi_req),
+      .rsp  (axi_rsp)
+  );
+
+  mar_tb_pwr #(
+      .Quads(QUADS)
+  ) u_pwr (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .pwr_req  (pwr_req),
+      .pwr_ack  (pwr_ack),
+      .qreq_n   (qreq_n),
+      .qaccept_n(qaccept_n),
+      .qdeny    (qdeny)
+  );
+
+  // case settings
+  string           name;
+  string           case_dir;
+  longint unsigned max_cycles = 200000;
+  longint unsigned util_macs = 0;
+  bit              err_expected = 0;
+  int              failures = 0;
+  int              trace_fd;
+  string           waiting = "";
+
+  // ring and record tracking
+  typedef struct {
+    bit    valid;
+    addr_t base;
+    int    log2;
+  } ring_t;
+
+  typedef struct {
+    logic [AXI_ID_W-1:0] id;
+    addr_t               lo;
+    addr_t               hi;
+  } open_write_t;
+
+  ring_t                           rings          [CFG.NUM_CTX];
+  longint unsigned                 completed      [CFG.NUM_CTX];
+  logic            [         15:0] producer       [CFG.NUM_CTX];
+  bit                              record_open    [CFG.NUM_CTX];
+  open_write_t                     open_writes    [          $];
+  bit              [IrqGroups-1:0] irq_allowed;
+  bit                              error_seen;
+  longint unsigned                 first_doorbell;
+  longint unsigned                 last_record;
+  longint unsigned                 latency_pending[          $];
+  longint unsigned                 latency_max;
+  int unsigned                     latency_count;
+  longint unsigned                 decisions;
+
+  initial begin
+    clk = 1'b0;
+    forever #0.938 clk = ~clk;
+  end
+
+  function automatic void fail(string text);
+    failures++;
+    $display("%%Error: test=%s cycle=%0d %s", name, u_mem.cycle, text);
+  endfunction
+
+  function automatic void tb_mem_write32(input longint addr, input int data);
+    u_mem.write32(addr_t'(addr), data);
+  endfunction
+
+  function automatic void tb_ring(input int ctx, input longint base, input int log2);
+    rings[ctx].valid = 1'b1;
+    rings[ctx].base  = addr_t'(base) & ~addr_t'(127);
+    rings[ctx].log2  = log2;
+  endfunction
+
+  function automatic logic [31:0] mem_word(addr_t addr);
+    logic [LINE_W-1:0] line = u_mem.line_read(addr >> 5);
+    return line[8*(addr%LINE_BYTES)+:32];
+  endfunction
+
+  function automatic int ring_of(addr_t addr);
+    for (int c = 0; c < CFG.NUM_CTX; c++) begin
+      if (rings[c].valid && addr >= rings[c].base && addr < rings[c].base + (addr_t'(128) << rings[c].log2))
+        return c;
+    end
+    return -1;
+  endfunction
+
+  function automatic void reset_tracking();
+    for (int c = 0; c < CFG.NUM_CTX; c++) begin
+      rings[c] = '{default: 0};
+      completed[c] = 0;
+      producer[c] = '0;
+      record_open[c] = 1'b0;
+    end
+    open_writes.delete();
+    irq_allowed = '0;
+    error_seen  = 1'b0;
+    latency_pending.delete();
+  endfunction
+
+  // record bookkeeping on write bursts, in handshake order
+  function automatic void on_write_event(write_event_t ev);
+    int ctx = ring_of(ev.addr);
+    addr_t slot;
+    if (ctx < 0) begin
+      if (ev.is_aw) begin
+        open_writes.push_back('{id: ev.id, lo: ev.addr, hi: ((ev.addr >> 5) + ev.len + 1) << 5});
+      end else begin
+        foreach (open_writes[i]) begin
+          if (open_writes[i].id == ev.id) begin
+            open_writes.delete(i);
+            break;
+          end
+        end
+      end
+      return;
+    end
+    slot = rings[ctx].base + ((ev.addr - rings[ctx].base) & ~addr_t'(127));
+    if (ev.is_aw) begin
+      logic [31:0] word0 = mem_word(slot);
+      if (record_open[ctx])
+        fail($sformatf("ctx %0d record issued before the previous record's response", ctx));
+      record_open[ctx] = 1'b1;
+      if (word0[7:0] == DESC_GEMM && mem_word(
+              slot + 4
+          ) [15:0] != 0 && mem_word(
+              slot + 4
+          ) [31:16] != 0) begin
+        logic [31:0] mn = mem_word(slot + 4);
+        addr_t c_lo = addr_t'({mem_word(slot + 52) [7:0], mem_word(slot + 48)});
+        addr_t c_hi = c_lo + addr_t'(mn[15:0] - 1) * mem_word(
+            slot + 56
+        ) + (addr_t'(mn[31:16]) << (word0[26:24] == OUT_INT32 ? 2 : 0));
+        foreach (open_writes[i]) begin
+          if (open_writes[i].lo < c_hi && c_lo < open_writes[i].hi) begin
+            fail($sformatf(
+                 "ctx %0d record at %h issued before output write at %h was acknowledged",
+                 ctx,
+                 ev.addr,
+                 open_writes[i].lo
+                 ));
+          end
+        end
+      end
+    end else begin
+      logic [31:0] record = mem_word(slot + RECORD_OFFSET);
+      logic [31:0] word0 = mem_word(slot);
+      record_open[ctx] = 1'b0;
+      if (ev.resp != AXI_RESP_OKAY)
+        fail($sformatf("ctx %0d record write got response %0d", ctx, ev.resp));
+      if (record[31:16] != completed[ctx][15:0]) begin
+        fail($sformatf(
+             "ctx %0d record for index %0d, expected %0d", ctx, record[31:16], completed[ctx][15:0]
+             ));
+      end
+      if (slot != rings[ctx].base + 128 * (completed[ctx] & ((64'd1 << rings[ctx].log2) - 1))) begin
+        fail($sformatf("ctx %0d record in slot %h out of ring order", ctx, slot));
+      end
+      completed[ctx]++;
+      last_record = ev.cycle;
+      if (word0[8+FLAG_IRQ]) irq_allowed[ctx/8] = 1'b1;
+      if (record[7:0] == ST_DECODE_ERROR || record[7:0] == ST_DMA_ERROR) error_seen = 1'b1;
+      $fdisplay(trace_fd, "record %0d %0d %0d %0d", ev.cycle, ctx, record[31:16], record[7:0]);
+    end
+  endfunction
+
+  // monitors
+  always @(posedge clk) begin
+    while (u_mem.events.size() != 0) on_write_event(u_mem.events.pop_front());
+
+    if (rst_n && trace.decision_valid) begin
+      decisions++;
+      foreach (latency_pending[i]) begin
+        longint unsigned latency;
+        latency = u_mem.cycle - latency_pending[i];
+        latency_count++;
+        if (latency > latency_max) latency_max = latency;
+      end
+      latency_pending.delete();
+      if (trace.decision_none) $fdisplay(trace_fd, "decision %0d none", u_mem.cycle);
+      else $fdisplay(trace_fd, "decision %0d %0d", u_mem.cycle, trace.decision_ctx);
+    end
+    if (rst_n && trace.dispatch_valid)
+      $fdisplay(trace_fd, "dispatch %0d %0d", u_mem.cycle, trace.dispatch_ctx);
+
+    if (rst_n) begin
+      for (int g = 0; g < IrqGroups; g++) begin
+        if (irq[g] === 1'b1 && !irq_allowed[g])
+          fail($sformatf("irq[%0d] raised without an IRQ record", g));
+      end
+      if (irq_err === 1'b1 && !err_expected && !error_seen) fail("irq_err raised without an error");
+    end
+
+    if (u_mem.cycle > max_cycles) begin
+      $display("FAIL test=%s watchdog at cycle %0d waiting for %s", name, u_mem.cycle, waiting);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // AXI4-Lite master
+  task automatic axil_write(input logic [AXIL_ADDR_W-1:0] addr, input logic [31:0] data,
+                            input bit together, output logic [1:0] resp,
+                            output longint unsigned w_cycle);
+    bit aw_done = 1'b0;
+    bit w_done = 1'b0;
+    // the second valid follows after a fixed delay and never waits for a ready
+    int unsigned order = together ? 0 : $urandom_range(2);
+    int unsigned delay = $urandom_range(3, 1);
+    axil_req.aw.addr  <= addr;
+    axil_req.aw.prot  <= '0;
+    axil_req.w.data   <= data;
+    axil_req.w.strb   <= 4'hf;
+    axil_req.aw_valid <= order != 2;
+    axil_req.w_valid  <= order != 1;
+    while (!(aw_done && w_done)) begin
+      @(posedge clk);
+      if (axil_req.aw_valid && axil_rsp.aw_ready) begin
+        aw_done = 1'b1;
+        axil_req.aw_valid <= 1'b0;
+      end
+      if (axil_req.w_valid && axil_rsp.w_ready) begin
+        w_done  = 1'b1;
+        w_cycle = u_mem.cycle;
+        axil_req.w_valid <= 1'b0;
+      end
+      if (delay != 0 && --delay == 0) begin
+        if (order == 1 && !w_done) axil_req.w_valid <= 1'b1;
+        if (order == 2 && !aw_done) axil_req.aw_valid <= 1'b1;
+      end
+    end
+    axil_req.b_ready <= 1'b1;
+    do @(posedge clk); while (!(axil_req.b_ready && axil_rsp.b_valid));
+    resp = axil_rsp.b_resp;
+    axil_req.b_ready <= 1'b0;
+  endtask
+
+  task automatic axil_read(input logic [AXIL_ADDR_W-1:0] addr, output logic [31:0] data,
+                           output logic [1:0] resp);
+    axil_req.ar.addr  <= addr;
+    axil_req.ar.prot  <= '0;
+    axil_req.ar_valid <= 1'b1;
+    do @(posedge clk); while (!(axil_req.ar_valid && axil_rsp.ar_ready));
+    axil_req.ar_valid <= 1'b0;
+    axil_req.r_ready  <= 1'b1;
+    do @(posedge clk); while (!(axil_req.r_ready && axil_rsp.r_valid));
+    data = axil_rsp.r.data;
+    resp = axil_rsp.r.resp;
+    axil_req.r_ready <= 1'b0;
+  endtask
+
+  // reset, with a read and a write presented in the first cycle after it ends
+  task automatic reset_and_probe(input int unsigned low_cycles, input bit reload);
+    longint unsigned rise;
+    longint unsigned ar_cycle = 0;
+    longint unsigned r_cycle = 0;
+    longint unsigned aw_cycle = 0;
+    longint unsigned w_cycle = 0;
+    longint unsigned b_cycle = 0;
+    logic [31:0] data;
+
+    @(negedge clk);
+    rst_n = 1'b0;
+    axil_req = '0;
+    if (reload) begin
+      reset_tracking();
+      load_memory();
+    end
+    repeat (low_cycles) @(negedge clk);
+    rst_n = 1'b1;
+    rise  = u_mem.cycle;
+    $fdisplay(trace_fd, "reset %0d", rise);
+    axil_req.ar.addr  = AXIL_ADDR_W'(mar_drv_offset("ID"));
+    axil_req.ar_valid = 1'b1;
+    axil_req.aw.addr  = AXIL_ADDR_W'(mar_drv_offset("ERR_ENABLE"));
+    axil_req.aw_valid = 1'b1;
+    axil_req.w.data   = '0;
+    axil_req.w.strb   = 4'hf;
+    axil_req.w_valid  = 1'b1;
+    axil_req.r_ready  = 1'b1;
+    axil_req.b_ready  = 1'b1;
+
+    while (b_cycle == 0) begin
+      @(posedge clk);
+      // edge n after the rise reads the count of edge n-1
+      if (u_mem.cycle - rise < 2 && (axil_rsp.ar_ready || axil_rsp.aw_ready || axil_rsp.w_ready || axil_rsp.r_valid ||
+                                      axil_rsp.b_valid)) begin
+        fail($sformatf(
+             "AXI4-Lite handshake signal high at edge %0d after reset", u_mem.cycle - rise + 1));
+      end
+      if (axil_req.ar_valid && axil_rsp.ar_ready) begin
+        ar_cycle = u_mem.cycle;
+        axil_req.ar_valid <= 1'b0;
+      end
+      if (axil_req.aw_valid && axil_rsp.aw_ready) begin
+        aw_cycle = u_mem.cycle;
+        axil_req.aw_valid <= 1'b0;
+      end
+      if (axil_req.w_valid && axil_rsp.w_ready) begin
+        w_cycle = u_mem.cycle;
+        axil_req.w_valid <= 1'b0;
+      end
+      if (axil_rsp.r_valid && r_cycle == 0) begin
+        r_cycle = u_mem.cycle;
+        data = axil_rsp.r.data;
+        if (data != MAR_ID_VALUE || axil_rsp.r.resp != AXI_RESP_OKAY) begin
+          fail($sformatf("ID read after reset returned %h response %0d", data, axil_rsp.r.resp));
+        end
+      end
+      if (axil_rsp.b_valid) b_cycle = u_mem.cycle;
+      if (u_mem.cycle - rise > 64) begin
+        fail("access presented at reset release did not complete");
+        break;
+      end
+    end
+    axil_req <= '0;
+    @(posedge clk);
+    if (r_cycle == 0) fail("read presented at reset release got no response");
+    if (aw_cycle != 0 && aw_cycle <= r_cycle) fail("write accepted while the read was open");
+    $display("reset_probe test=%s ar_accept_edge=%0d read_done_edge=%0d write_done_edge=%0d", name,
+             ar_cycle - rise + 1, r_cycle - rise + 1, b_cycle - rise + 1);
+  endtask
+
+  // scoreboard
+  task automatic check_memory();
+    int fd = $fopen({case_dir, "/expect.hex"}, "r");
+    addr_t line;
+    logic [LINE_W-1:0] data;
+    logic [LINE_BYTES-1:0] compare;
+    logic [LINE_BYTES-1:0] writable;
+    logic [LINE_BYTES-1:0] allowed[addr_t];
+    int mismatches = 0;
+    int lines = 0;
+    if (fd == 0) begin
+      fail("cannot open expect.hex");
+      return;
+    end
+    while ($fscanf(
+        fd, "%h %h %h %h\n", line, data, compare, writable
+    ) == 4) begin
+      logic [LINE_W-1:0] seen = u_mem.line_read(line);
+      lines++;
+      allowed[line] = writable;
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        if (compare[b] && seen[8*b+:8] != data[8*b+:8]) begin
+          mismatches++;
+          if (mismatches <= 10) begin
+            $display("mismatch at %h: expected %h seen %h", (line << 5) + b, data[8*b+:8],
+                     seen[8*b+:8]);
+          end
+        end
+      end
+    end
+    $fclose(fd);
+    foreach (u_mem.written[l]) begin
+      logic [LINE_BYTES-1:0] stray = u_mem.written[l] & ~(allowed.exists(l) ? allowed[l] : '0);
+      if (stray != '0) begin
+        mismatches++;
+        if (mismatches <= 10)
+          $display("write outside output at line %h, byte mask %h", l << 5, stray);
+      end
+    end
+    if (mismatches != 0)
+      fail($sformatf("memory: %0d mismatching bytes or stray lines of %0d", mismatches, lines));
+    else $display("memory test=%s lines=%0d match", name, lines);
+  endtask
+
+  task automatic read_config();
+    int fd = $fopen({case_dir, "/tb.cfg"}, "r");
+    string key;
+    longint unsigned value;
+    if (fd == 0) begin
+      fail("cannot open tb.cfg");
+      return;
+    end
+    while ($fscanf(
+        fd, "%s %d", key, value
+    ) == 2) begin
+      case (key)
+        "max_cycles": max_cycles = value;
+        "read_latency": u_mem.read_latency = int'(value);
+        "write_latency": u_mem.write_latency = int'(value);
+        "backpressure": u_mem.backpressure = int'(value);
+        "reorder": u_mem.reorder = value != 0;
+        "interleave": u_mem.interleave = value != 0;
+        "util_macs": util_macs = value;
+        "err_expected": err_expected = value != 0;
+        "pwr_delay_ps": u_pwr.max_delay_ps = int'(value);
+        "error": begin
+          error_range_t range;
+          longint unsigned hi;
+          int on_read;
+          int on_write;
+          int resp;
+          void'($fscanf(fd, "%d %d %d %d\n", hi, on_read, on_write, resp));
+          range.lo = value;
+          range.hi = hi;
+          range.on_read = on_read != 0;
+          range.on_write = on_write != 0;
+          range.resp = 2'(resp);
+          u_mem.errors.push_back(range);
+        end
+        default: fail({"unknown setting ", key});
+      endcase
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic load_memory();
+    int fd = $fopen({case_dir, "/init.hex"}, "r");
+    addr_t line;
+    logic [LINE_W-1:0] data;
+    u_mem.mem.delete();
+    u_mem.clear_written();
+    if (fd == 0) begin
+      fail("cannot open init.hex");
+      return;
+    end
+    while ($fscanf(fd, "%h %h\n", line, data) == 2) u_mem.mem[line] = data;
+    $fclose(fd);
+  endtask
+
+  // driver loop
+  task automatic run_driver();
+    int op;
+    int unsigned addr;
+    int unsigned data;
+    int unsigned mask;
+    int unsigned arg;
+    logic [31:0] rdata;
+    logic [1:0] resp;
+    longint unsigned w_cycle;
+    forever begin
+      op = mar_drv_next(addr, data, mask, arg);
+      case (op)
+        OpWrite: begin
+          axil_write(addr[AXIL_ADDR_W-1:0], data, 1'b0, resp, w_cycle);
+          $fdisplay(trace_fd, "write %0d %0d %0d", w_cycle, addr, data);
+          if (resp != 2'(arg))
+            fail($sformatf("write %h got response %0d, expected %0d", addr, resp, arg));
+        end
+        OpDoorbell: begin
+          bit newly_ready = producer[arg] == completed[arg][15:0] && producer[arg] != data[15:0];
+          axil_write(addr[AXIL_ADDR_W-1:0], data, 1'b1, resp, w_cycle);
+          if (resp != AXI_RESP_OKAY) fail($sformatf("doorbell %h got response %0d", addr, resp));
+          producer[arg] = data[15:0];
+          if (first_doorbell == 0) first_doorbell = w_cycle;
+          if (newly_ready) latency_pending.push_back(w_cycle);
+          $fdisplay(trace_fd, "doorbell %0d %0d %0d %0d", w_cycle, arg, data[15:0], newly_ready);
+        end
+        OpRead: begin
+          axil_read(addr[AXIL_ADDR_W-1:0], rdata, resp);
+          if (resp != 2'(arg) || ((rdata ^ data) & mask) != 0) begin
+            fail($sformatf(
+                 "read %h: %h response %0d, expected %h under mask %h response %0d",
+                 addr,
+                 rdata,
+                 resp,
+                 data,
+                 mask,
+                 arg
+                 ));
+          end
+        end
+        OpPoll: begin
+          waiting = $sformatf("ctx %0d CONSUMER to reach %0d", arg, data);
+          forever begin
+            axil_read(addr[AXIL_ADDR_W-1:0], rdata, resp);
+            if (16'(completed[arg] - rdata[15:0]) >= 16'h8000) begin
+              fail($sformatf(
+                   "ctx %0d CONSUMER %0d read before its record's response", arg, rdata[15:0]));
+            end
+            if ((rdata & mask) == data) break;
+            repeat ($urandom_range(24, 8)) @(posedge clk);
+          end
+          waiting = "";
+        end
+        OpWait: repeat (data) @(posedge clk);
+        OpCheckMem: check_memory();
+        OpCheckIrq: begin
+          @(posedge clk);
+          if (irq !== addr[IrqGroups-1:0])
+            fail($sformatf("irq lines %b, expected %b", irq, addr[IrqGroups-1:0]));
+          if (mask != 0 && irq_err !== data[0])
+            fail($sformatf("irq_err %b, expected %b", irq_err, data[0]));
+        end
+        OpReset: begin
+          repeat (data) @(posedge clk);
+          $display("reset test=%s at cycle %0d", name, u_mem.cycle);
+          reset_and_probe($urandom_range(10, 2), 1'b1);
+        end
+        OpEnd: return;
+        default: begin
+          fail("driver failed");
+          return;
+        end
+      endcase
+    end
+  endtask
+
+  initial begin
+    string verdict;
+    // give the asynchronous reset an edge before the first clock edge
+    rst_n = 1'b1;
+    #0.2 rst_n = 1'b0;
+    axil_req = '0;
+    first_doorbell = 0;
+    last_record = 0;
+    latency_max = 0;
+    latency_count = 0;
+    decisions = 0;
+    reset_tracking();
+    if (!$value$plusargs("name=%s", name)) name = "unnamed";
+    if (!$value$plusargs("case_dir=%s", case_dir)) $fatal(1, "+case_dir is required");
+    trace_fd = $fopen({case_dir, "/trace.txt"}, "w");
+    read_config();
+    load_memory();
+    if (mar_drv_init({case_dir, "/stim.txt"}) == 0) fail("cannot open stim.txt");
+    reset_and_probe(5, 1'b0);
+    run_driver();
+
+    if (latency_pending.size() != 0)
+      fail($sformatf("%0d doorbells without a decision", latency_pending.size()));
+    if (latency_count != 0) begin
+      $display("decision_latency test=%s max=%0d target=%0d doorbells=%0d", name, latency_max,
+               DecisionTarget, latency_count);
+      if (latency_max > DecisionTarget) fail("doorbell to decision latency above target");
+    end
+    if (util_macs != 0) begin
+      real ideal;
+      real value;
+      ideal = real'(util_macs) / real'(CFG.ARRAY_DIM * CFG.ARRAY_DIM);
+      if (last_record <= first_doorbell) last_record = first_doorbell;
+      value = last_record > first_doorbell ? ideal / real'(last_record - first_doorbell) : 0.0;
+      $display("util test=%s value=%.3f target=0.900 cycles=%0d ideal=%0d", name, value,
+               last_record - first_doorbell, longint'(ideal));
+      if (value < 0.9) fail("utilization below target");
+    end
+    failures += u_mem.failures + u_pwr.failures;
+    $fclose(trace_fd);
+    verdict = failures == 0 ? "PASS" : "FAIL";
+    $display("%s test=%s cycles=%0d failures=%0d", verdict, name, u_mem.cycle, failures);
+    if (failures != 0) $fatal(1, "test failed");
+    $finish;
+  end
+
+endmodule
