@@ -161,6 +161,9 @@ Synthesis can map the enables to clock gates.
 In Verilator, a version with six ``mar_clock_gate`` instances per cell ran the 32 x 32 testbench 2.6 times slower (8.56 s against 3.24 s for 5,721 cycles) and built 6.5 times slower (570 s against 88 s).
 
 ``quad_rst_n`` resets the control flops of a quadrant's cells and distribution registers, together with ``rst_n``.
+While ``rst_n`` is low, every quadrant and row-group gate is open whatever ``quad_clk_en`` says.
+A reset that is low from time zero has no falling edge, and in simulation it would then never reach flops whose clock is held off, so quadrants that are switched off through reset would power up with their initial valid and shift flags.
+Opening the gates costs clock power only for the few cycles of reset, during which every flop is held.
 ``quad_iso`` forces every signal leaving the quadrant to zero (A to the right, B downward, the drain chain upward and the top row into the drain buffer).
 Sums of an isolated quadrant therefore drain as zeros.
 
@@ -195,7 +198,7 @@ Assertions
 Verification
 ------------
 
-``make test-array`` runs three testbenches with assertions on and random initial state.
+``make test-array`` runs four testbenches with assertions on and random initial state.
 The array testbench drives random tiles with the documented skew, compares every drained row with a plain integer matrix product, and holds two accumulator credits as the feed does.
 Operands marked zero carry random data bits.
 
@@ -214,3 +217,6 @@ Operands marked zero carry random data bits.
    * - ``tb_mar_array``, 32 x 32
      - The same 80 tiles.
      - Pass
+   * - ``tb_mar_feed_array``, 4 x 4
+     - ``mar_feed`` and ``mar_array`` connected as in ``mar_top``, with a two-cycle scratchpad model that refuses 15 percent of reads. Reset is low from time zero with every quadrant switched off, and the quadrants are powered up in the order ``mar_pwr`` uses. The cells' valid flags and the row-group shift flags must then be clear. 54 tiles of K = 1 to 96 with random ``m_valid``, ``n_valid`` and layouts, drained at one row in four cycles (the INT32 rate of ``mar_post``), at full rate and with ``drain_ready`` low 60 percent of cycles.
+     - Pass, 216 rows checked

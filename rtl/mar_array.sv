@@ -286,12 +286,14 @@ module mar_array
   logic quad_clk    [QUADS];
   logic quad_reset_n[QUADS];
 
+  // every gate opens while rst_n is low, so that the flops behind it also reset in simulation
+  // when rst_n is low from time zero and never shows a falling edge
   for (genvar q = 0; q < QUADS; q++) begin : g_quad
     assign quad_reset_n[q] = rst_n && quad_rst_n[q];
 
     mar_clock_gate u_clock_gate (
         .clk    (clk),
-        .en     (quad_clk_en[q]),
+        .en     (quad_clk_en[q] || !rst_n),
         .test_en(1'b0),
         .gclk   (quad_clk[q])
     );
@@ -339,7 +341,7 @@ module mar_array
 
     mar_clock_gate u_clock_gate (
         .clk    (clk),
-        .en     (quad_clk_en[Quad] && (group_active_q[g] || shift_q)),
+        .en     ((quad_clk_en[Quad] && (group_active_q[g] || shift_q)) || !rst_n),
         .test_en(1'b0),
         .gclk   (group_clk[g])
     );

@@ -1,6 +1,8 @@
 ARRAY_BUILD := $(BUILD)/array
 ARRAY_RTL   := rtl/mar_pkg.sv rtl/mar_clock_gate.sv rtl/mar_fifo.sv rtl/mar_cell.sv rtl/mar_array.sv
 ARRAY_RUN   := +verilator+rand+reset+2
+FEED_ARRAY_RTL := rtl/mar_feed_fetch.sv rtl/mar_feed_transpose.sv rtl/mar_feed_decode.sv \
+                  rtl/mar_feed_skew.sv rtl/mar_feed.sv
 
 # the 32x32 build is dominated by per-cell C++, so it is compiled without optimization
 ARRAY_FAST_BUILD := -MAKEFLAGS "OPT_FAST=-O0"
@@ -15,9 +17,9 @@ define array_run
 	[ $$status -eq 0 ] && grep -q '^PASS' $(2)
 endef
 
-.PHONY: test-array test-array-cell test-array-small test-array-full
+.PHONY: test-array test-array-cell test-array-small test-array-full test-array-feed
 
-test-array: test-array-cell test-array-small test-array-full
+test-array: test-array-cell test-array-small test-array-full test-array-feed
 
 test-array-cell:
 	@mkdir -p $(ARRAY_BUILD)
@@ -37,5 +39,13 @@ test-array-full:
 	    --Mdir $(ARRAY_BUILD)/full -o tb_mar_array $(ARRAY_RTL) dv/array/tb_mar_array.sv \
 	    > $(ARRAY_BUILD)/full_build.log
 	$(call array_run,$(ARRAY_BUILD)/full/tb_mar_array,$(ARRAY_BUILD)/full.log,1)
+
+# feed and array together, from a reset held since power-on with the quadrants switched off
+test-array-feed:
+	@mkdir -p $(ARRAY_BUILD)
+	$(VERILATOR_SIM) --top-module tb_mar_feed_array -GSMALL=1 -GSEED=5 --Mdir $(ARRAY_BUILD)/feed \
+	    -o tb_mar_feed_array $(ARRAY_RTL) $(FEED_ARRAY_RTL) dv/array/tb_mar_feed_array.sv \
+	    > $(ARRAY_BUILD)/feed_build.log
+	$(call array_run,$(ARRAY_BUILD)/feed/tb_mar_feed_array,$(ARRAY_BUILD)/feed.log,5)
 
 UNIT_TESTS += test-array

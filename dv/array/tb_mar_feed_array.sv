@@ -1,0 +1,408 @@
+module tb_mar_feed_array;
+  import mar_pkg::*;
+
+  parameter bit SMALL = 1'b1;
+  parameter int unsigned SEED = 1;
+
+  localparam mar_cfg_t CFG = SMALL ? MAR_CFG_SMALL : MAR_CFG_FULL;
+  localparam int unsigned Dim = CFG.ARRAY_DIM;
+  localparam int unsigned QuadDim = Dim / 2;
+  localparam int unsigned Groups = QUADS * (QuadDim / ((QuadDim < 4) ? QuadDim : 4));
+  localparam int unsigned FeedPorts = 4;
+  localparam int unsigned UsedLines = 2048;
+  localparam int unsigned Int32Rate = 4;
+  localparam int unsigned StallLimit = 20000;
+
+  typedef enum int unsigned {
+    READY_INT32,
+    READY_FULL,
+    READY_RANDOM
+  } ready_e;
+
+  // scratchpad image, operand A in the lower half and B in the upper half
+  logic [7:0] image[2][UsedLines][LINE_BYTES];
+
+  // one output tile with operands taken from the scratchpad image
+  class tile_c;
+    mar_tile_cmd_t cmd;
+    int            sums[];
+
+    function new(int unsigned k_len, int unsigned tag);
+      int unsigned a_lines;
+      int unsigned b_lines;
+      cmd = '0;
+      cmd.k_len = DIM_W'(k_len);
+      cmd.m_valid = TILE_CNT_W'(pick_count());
+      cmd.n_valid = TILE_CNT_W'(pick_count());
+      cmd.mode = MODE_I8I8;
+      cmd.shape = SHAPE_FULL;
+      cmd.tag = TAG_W'(tag);
+      cmd.a_kmajor = 1'($urandom);
+      cmd.b_kmajor = 1'($urandom);
+      cmd.a_row_lines = SPAD_LINE_W'((k_len + LINE_BYTES - 1) / LINE_BYTES + $urandom_range(1));
+      cmd.b_row_lines = SPAD_LINE_W'((k_len + LINE_BYTES - 1) / LINE_BYTES + $urandom_range(1));
+      a_lines = cmd.a_kmajor ? Dim * cmd.a_row_lines : k_len;
+      b_lines = cmd.b_kmajor ? Dim * cmd.b_row_lines : k_len;
+      cmd.a_base.half = 1'b0;
+      cmd.a_base.line = SPAD_LINE_W'($urandom_range(UsedLines - a_lines));
+      cmd.b_base.half = 1'b1;
+      cmd.b_base.line = SPAD_LINE_W'($urandom_range(UsedLines - b_lines));
+      sums = new[Dim * Dim];
+      for (int i = 0; i < Dim; i++) begin
+        for (int j = 0; j < Dim; j++) begin
+          int sum;
+          sum = 0;
+          if (i < cmd.m_valid && j < cmd.n_valid) begin
+            for (int k = 0; k < k_len; k++) sum += a_elem(i, k) * b_elem(k, j);
+          end
+          sums[i*Dim+j] = sum;
+        end
+      end
+    endfunction
+
+    static function int unsigned pick_count();
+      return ($urandom_range(2) == 0) ? $urandom_range(Dim, 1) : Dim;
+    endfunction
+
+    function int a_elem(int i, int k);
+      int unsigned line;
+      int unsigned byte_index;
+      line = cmd.a_kmajor ? cmd.a_base.line + i * cmd.a_row_lines + k / LINE_BYTES
+          : cmd.a_base.line + k;
+      byte_index = cmd.a_kmajor ? k % LINE_BYTES : i;
+      return int'($signed(image[0][line][byte_index]));
+    endfunction
+
+    function int b_elem(int k, int j);
+      int unsigned line;
+      int unsigned byte_index;
+      line = cmd.b_kmajor ? cmd.b_base.line + j * cmd.b_row_lines + k / LINE_BYTES
+          : cmd.b_base.line + k;
+      byte_index = cmd.b_kmajor ? k % LINE_BYTES : j;
+      return int'($signed(image[1][line][byte_index]));
+    endfunction
+  endclass
+
+  // held low from time zero so that no reset edge ever reaches the array
+  logic                                      clk = 1'b0;
+  logic                                      rst_n = 1'b0;
+
+  logic                                      tile_valid;
+  logic                                      tile_ready;
+  mar_tile_cmd_t                             tile;
+  logic                                      done_valid;
+  logic          [     TAG_W-1:0]            done_tag;
+  logic          [ FeedPorts-1:0]            spad_req_valid;
+  logic          [ FeedPorts-1:0]            spad_req_ready;
+  mar_spad_req_t                             spad_req         [FeedPorts];
+  logic          [ FeedPorts-1:0]            spad_rsp_valid;
+  mar_spad_rsp_t                             spad_rsp         [FeedPorts];
+  mar_mode_e                                 mode;
+  mar_operand_t  [       Dim-1:0]            a_opd;
+  logic          [       Dim-1:0]            a_valid;
+  logic          [       Dim-1:0]            a_first;
+  logic          [       Dim-1:0]            a_last;
+  mar_operand_t  [       Dim-1:0]            b_opd;
+  logic          [       Dim-1:0]            b_valid;
+  logic                                      drain_valid;
+  logic                                      drain_ready;
+  logic          [       Dim-1:0][ACC_W-1:0] drain_data;
+  logic          [TILE_CNT_W-1:0]            drain_row;
+  logic                                      drain_last;
+  logic                                      drain_done;
+  logic                                      kstep;
+  logic                                      feed_busy;
+  logic                                      array_busy;
+
+  // quadrants start switched off, as mar_pwr holds them through reset
+  logic          [     QUADS-1:0]            quad_rst_n = '0;
+  logic          [     QUADS-1:0]            quad_iso = '1;
+  logic          [     QUADS-1:0]            quad_clk_en = '0;
+  logic          [     QUADS-1:0]            quad_busy;
+
+  always #1 clk = !clk;
+
+  mar_feed #(
+      .CFG       (CFG),
+      .spad_req_t(mar_spad_req_t),
+      .spad_rsp_t(mar_spad_rsp_t)
+  ) u_feed (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tile_valid    (tile_valid),
+      .tile_ready    (tile_ready),
+      .tile          (tile),
+      .done_valid    (done_valid),
+      .done_tag      (done_tag),
+      .spad_req_valid(spad_req_valid),
+      .spad_req_ready(spad_req_ready),
+      .spad_req      (spad_req),
+      .spad_rsp_valid(spad_rsp_valid),
+      .spad_rsp      (spad_rsp),
+      .mode          (mode),
+      .a_opd         (a_opd),
+      .a_valid       (a_valid),
+      .a_first       (a_first),
+      .a_last        (a_last),
+      .b_opd         (b_opd),
+      .b_valid       (b_valid),
+      .drain_done    (drain_done),
+      .kstep         (kstep),
+      .busy          (feed_busy)
+  );
+
+  mar_array #(
+      .CFG(CFG)
+  ) u_array (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .mode       (mode),
+      .a_opd      (a_opd),
+      .a_valid    (a_valid),
+      .a_first    (a_first),
+      .a_last     (a_last),
+      .b_opd      (b_opd),
+      .b_valid    (b_valid),
+      .drain_valid(drain_valid),
+      .drain_ready(drain_ready),
+      .drain_data (drain_data),
+      .drain_row  (drain_row),
+      .drain_last (drain_last),
+      .drain_done (drain_done),
+      .quad_rst_n (quad_rst_n),
+      .quad_iso   (quad_iso),
+      .quad_clk_en(quad_clk_en),
+      .quad_busy  (quad_busy),
+      .busy       (array_busy)
+  );
+
+  // control flops behind the quadrant clock gates
+  logic [   Dim-1:0][Dim-1:0] cell_live;
+  logic [Groups-1:0]          group_live;
+
+  for (genvar i = 0; i < Dim; i++) begin : g_row_probe
+    for (genvar j = 0; j < Dim; j++) begin : g_col_probe
+      assign cell_live[i][j] = u_array.g_row[i].g_col[j].u_cell.a_valid_q !== 1'b0
+          || u_array.g_row[i].g_col[j].u_cell.m_valid_q !== 1'b0
+          || u_array.g_row[i].g_col[j].u_cell.p_valid_q !== 1'b0;
+    end
+  end
+
+  for (genvar g = 0; g < Groups; g++) begin : g_group_probe
+    assign group_live[g] = u_array.g_group[g].shift_q !== 1'b0;
+  end
+
+  // scoreboard state
+  tile_c       tiles                   [$];
+  int unsigned send_index = 0;
+  int unsigned done_index = 0;
+  int unsigned drain_index = 0;
+  int unsigned drain_row_expect = 0;
+  int unsigned drain_done_count = 0;
+  int unsigned rows_checked = 0;
+  int unsigned next_tag = 0;
+  int unsigned ready_pct = 100;
+  int unsigned ready_phase = 0;
+  ready_e      ready_mode = READY_FULL;
+  longint      cycle = 0;
+  longint      last_progress = 0;
+
+  // tile commands
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tile_valid <= 1'b0;
+    end else begin
+      if (tile_valid && tile_ready) send_index++;
+      tile_valid <= (send_index < tiles.size());
+      if (send_index < tiles.size()) tile <= tiles[send_index].cmd;
+    end
+  end
+
+  // scratchpad read ports with fixed latency and random refusals
+  logic [FeedPorts-1:0]             ready_q;
+  logic [FeedPorts-1:0]             stage1_valid;
+  logic [FeedPorts-1:0]             stage2_valid;
+  logic [FeedPorts-1:0][LINE_W-1:0] stage1_data;
+  logic [FeedPorts-1:0][LINE_W-1:0] stage2_data;
+
+  assign spad_req_ready = ready_q;
+  assign spad_rsp_valid = stage2_valid;
+
+  for (genvar p = 0; p < FeedPorts; p++) begin : g_rsp
+    assign spad_rsp[p].rdata = stage2_data[p];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ready_q      <= '0;
+      stage1_valid <= '0;
+      stage2_valid <= '0;
+    end else begin
+      for (int p = 0; p < FeedPorts; p++) begin
+        if (spad_req_valid[p] && ready_q[p]) begin
+          logic [LINE_W-1:0] line;
+          if (spad_req[p].we) $fatal(1, "feed port %0d writes the scratchpad", p);
+          if (spad_req[p].addr.half != (p >= 2)) $fatal(1, "feed port %0d reads the wrong half", p);
+          if (spad_req[p].addr.line >= UsedLines) begin
+            $fatal(1, "feed port %0d reads line %0d outside the tiles", p, spad_req[p].addr.line);
+          end
+          for (int b = 0; b < LINE_BYTES; b++) begin
+            line[8*b+:8] = image[spad_req[p].addr.half][spad_req[p].addr.line][b];
+          end
+          stage1_data[p] <= line;
+        end
+        ready_q[p] <= ($urandom_range(99) < 85);
+      end
+      stage1_valid <= spad_req_valid & ready_q;
+      stage2_valid <= stage1_valid;
+      stage2_data  <= stage1_data;
+    end
+  end
+
+  // drain acceptance, one row in four as mar_post takes INT32 rows
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drain_ready <= 1'b0;
+      ready_phase <= 0;
+    end else begin
+      ready_phase <= (ready_phase + 1) % Int32Rate;
+      case (ready_mode)
+        READY_INT32: drain_ready <= (ready_phase == Int32Rate - 1);
+        READY_FULL: drain_ready <= 1'b1;
+        default: drain_ready <= ($urandom_range(99) < ready_pct);
+      endcase
+    end
+  end
+
+  // checks
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+
+      if (done_valid) begin
+        if (done_index >= tiles.size()) $fatal(1, "feed done with no tile at cycle %0d", cycle);
+        if (done_tag != tiles[done_index].cmd.tag) begin
+          $fatal(1, "feed done tag %0d, expected %0d", done_tag, tiles[done_index].cmd.tag);
+        end
+        done_index++;
+      end
+
+      if (drain_done) begin
+        drain_done_count++;
+        if (drain_done_count > send_index) begin
+          $fatal(1, "drain_done for tile %0d before the feed took it", drain_done_count - 1);
+        end
+      end
+
+      if (drain_valid && drain_ready) begin
+        tile_c t;
+        if (drain_index >= tiles.size()) $fatal(1, "drain row with no tile at cycle %0d", cycle);
+        t = tiles[drain_index];
+        if (int'(drain_row) != drain_row_expect || drain_last != (drain_row_expect == Dim - 1)) begin
+          $fatal(1, "tile %0d drain_row %0d last %0b, expected row %0d", drain_index, drain_row,
+                 drain_last, drain_row_expect);
+        end
+        for (int j = 0; j < Dim; j++) begin
+          if (drain_data[j] != 32'(t.sums[drain_row_expect*Dim+j])) begin
+            $fatal(1, "tile %0d (k %0d) sum (%0d,%0d) is %0d, expected %0d", drain_index,
+                   t.cmd.k_len, drain_row_expect, j, $signed(drain_data[j]),
+                   t.sums[drain_row_expect*Dim+j]);
+          end
+        end
+        rows_checked++;
+        last_progress = cycle;
+        if (drain_row_expect == Dim - 1) begin
+          drain_row_expect = 0;
+          drain_index++;
+        end else begin
+          drain_row_expect++;
+        end
+      end
+
+      if (cycle - last_progress > StallLimit) begin
+        $fatal(1, "no drain progress at cycle %0d, tile %0d of %0d", cycle, drain_index,
+               tiles.size());
+      end
+    end
+  end
+
+  task automatic check_reset_state(string when);
+    if (cell_live != '0 || group_live != '0) begin
+      $fatal(1, "%s: array control flops not reset, cells %h groups %b", when, cell_live,
+             group_live);
+    end
+  endtask
+
+  // the order mar_pwr uses to bring a quadrant up
+  task automatic power_up();
+    @(negedge clk);
+    quad_rst_n = '1;
+    @(negedge clk);
+    quad_clk_en = '1;
+    @(negedge clk);
+    quad_iso = '0;
+  endtask
+
+  task automatic run_phase(string name, ready_e phase_ready, int unsigned phase_pct,
+                           int unsigned k_list[$]);
+    longint phase_start;
+    phase_start = cycle;
+    ready_mode  = phase_ready;
+    ready_pct   = phase_pct;
+    foreach (k_list[n]) begin
+      tile_c t;
+      t = new(k_list[n], next_tag);
+      next_tag = (next_tag + 1) % (1 << TAG_W);
+      tiles.push_back(t);
+    end
+    while (drain_index < tiles.size() || done_index < tiles.size()) @(posedge clk);
+    while (feed_busy || array_busy) @(posedge clk);
+    if (drain_done_count != tiles.size()) begin
+      $fatal(1, "%s: %0d drain_done pulses for %0d tiles", name, drain_done_count, tiles.size());
+    end
+    $display("phase %s: %0d tiles, %0d cycles", name, k_list.size(), cycle - phase_start);
+  endtask
+
+  initial begin
+    int unsigned seed_value;
+    int unsigned k_sweep[$];
+    int unsigned short_k[$];
+    int unsigned mixed[$];
+
+    seed_value = SEED;
+    void'($urandom(seed_value));
+    mode = MODE_I8I8;
+    for (int h = 0; h < 2; h++) begin
+      for (int l = 0; l < UsedLines; l++) begin
+        for (int b = 0; b < LINE_BYTES; b++) begin
+          image[h][l][b] = ($urandom_range(3) == 0) ? 8'h00 : 8'($urandom);
+        end
+      end
+    end
+
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    last_progress = cycle;
+    repeat (3) @(posedge clk);
+    power_up();
+    repeat (2) @(posedge clk);
+    check_reset_state("after power-up");
+
+    k_sweep = '{1, 2, 31, 32, 33, 64, 96, 1, 1, 2};
+    short_k = '{1, 1, 1, 1, 1, 1, 2, 2, 2, 1, 3, 1};
+    mixed   = '{33, 1, 64, 2, 1, 31, 1, 96, 32, 1};
+
+    run_phase("int32 rate k sweep", READY_INT32, 0, k_sweep);
+    run_phase("int32 rate short k", READY_INT32, 0, short_k);
+    run_phase("full rate short k", READY_FULL, 100, short_k);
+    run_phase("random ready", READY_RANDOM, 40, mixed);
+    run_phase("int32 rate mixed", READY_INT32, 0, mixed);
+
+    $display("cycles %0d", cycle);
+    $display("PASS tb_mar_feed_array dim %0d: %0d tiles, %0d rows checked", Dim, tiles.size(),
+             rows_checked);
+    $finish;
+  end
+
+endmodule
