@@ -16,7 +16,7 @@ VERILATOR_SIM  := $(VERILATOR) --binary --timing --assert -j $(JOBS) \
 
 UNIT_TESTS :=
 TOP_TESTS  :=
-FORMAL_TARGETS := formal-pwr formal-cmd formal-sched
+FORMAL_TARGETS := formal-pwr formal-cmd formal-sched-bmc
 
 .PHONY: all lint lint-full lint-small test elab formal mutants mutants-draw clean
 all: lint test elab

@@ -39,8 +39,8 @@ A state of "not yet run" means that the named test or run does not exist or has 
    * - R5
      - Stale 32-bit wrap-safe keys make the EDF order non-transitive.
      - high
-     - The time base is 48 bits, and the specification states the 2^47 window.
-     - ``test-sched`` (time preset near the 48-bit wrap, deadlines straddling it, ties). STATE_R5
+     - The time base is 48 bits, and the specification states the 2^47 window. Entries of ended jobs are removed before any later insert compares against them, so a time write within the rules cannot break the order.
+     - ``test-sched`` (time preset near the 48-bit wrap, deadlines straddling it, ties, and a 2^47 time jump after jobs end), ``formal-sched-bmc``. STATE_R5
    * - R6
      - The 64-cycle preemption start cannot be met when the preempting job's data is off chip.
      - high

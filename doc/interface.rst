@@ -136,7 +136,7 @@ Global registers
    * - 0x010
      - PRESCALER
      - RW
-     - [15:0] The time base advances by one every PRESCALER+1 cycles.
+     - [15:0] The time base advances by one every PRESCALER+1 cycles. A new value takes effect at the next advance.
    * - 0x014
      - TIME_LO
      - RW
@@ -221,7 +221,7 @@ Context c has a 64-byte block at 0x800 + 64c.
    * - 0x1c
      - DEADLINE
      - RW
-     - Relative deadline in ticks.
+     - Relative deadline in ticks. A value of 0 places the deadline at the job's start.
    * - 0x20
      - BUDGET
      - RW
@@ -467,8 +467,12 @@ The scheduler keeps a ready set of contexts. A context is ready when it is enabl
 Under the discipline in force, the best ready context is the one with the lowest key, and among equal keys the lowest context number.
 The key is PRIORITY under fixed priority, PERIOD under rate monotonic, and the absolute deadline under earliest deadline first.
 The absolute deadline of an aperiodic context's job is the time base value when the job's first descriptor became pending, plus DEADLINE.
+It is held until the record of the job's END_OF_JOB descriptor has been written.
+A record written after the held deadline has DEADLINE_MISS set.
+If the context runs out of pending descriptors in the middle of a job, the next descriptor to become pending starts the deadline again.
 Times compare wrap-safe over 48 bits: a is before b when (a - b) mod 2^48 is at or above 2^47.
-The comparison is correct while all live times lie within 2^47 ticks of one another.
+The comparison is correct while the time base and the deadlines of all pending jobs lie in one interval shorter than 2^47 ticks.
+Software must keep it so when it writes TIME_LO. A job's deadline stops being live when the job ends.
 
 A doorbell that makes a context ready gives a decision on the trace port within 4 cycles of the W handshake of the doorbell write, however many doorbells arrive together.
 When the array is idle and CTRL.ENABLE is set, the best ready context is dispatched once its next descriptor has been fetched and decoded.

@@ -59,6 +59,7 @@ module mar_regs
 
   localparam int unsigned WordW = AXIL_ADDR_W - 2;
   localparam int unsigned PerfW = 64;
+  localparam int unsigned CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
 
   typedef enum logic [2:0] {
     S_IDLE,
@@ -196,6 +197,17 @@ module mar_regs
   assign wr_dec  = decode(wr_addr[AXIL_ADDR_W-1:2]);
   assign rd_dec  = decode(ar_addr_q[AXIL_ADDR_W-1:2]);
 
+  // table index, the upper id bits are zero for every mapped context
+  logic [CtxIdxW-1:0] wr_ctx;
+  logic [CtxIdxW-1:0] rd_ctx;
+  logic [CtxIdxW-1:0] irq_ctx;
+  logic [CtxIdxW-1:0] resume_ctx;
+
+  assign wr_ctx = wr_dec.ctx[CtxIdxW-1:0];
+  assign rd_ctx = rd_dec.ctx[CtxIdxW-1:0];
+  assign irq_ctx = irq_set_ctx[CtxIdxW-1:0];
+  assign resume_ctx = resume_wr_ctx[CtxIdxW-1:0];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q   <= S_IDLE;
@@ -290,26 +302,26 @@ module mar_regs
 
       if (ctx_we) begin
         case (wr_dec.offset)
-          CTX_RING_BASE_LO: cfg_q[wr_dec.ctx].ring_base[31:7] <= wr_data[31:7];
-          CTX_RING_BASE_HI: cfg_q[wr_dec.ctx].ring_base[ADDR_W-1:32] <= wr_data[ADDR_W-33:0];
-          CTX_RING_SIZE:    cfg_q[wr_dec.ctx].ring_log2 <= wr_data[RING_LOG2_W-1:0];
+          CTX_RING_BASE_LO: cfg_q[wr_ctx].ring_base[31:7] <= wr_data[31:7];
+          CTX_RING_BASE_HI: cfg_q[wr_ctx].ring_base[ADDR_W-1:32] <= wr_data[ADDR_W-33:0];
+          CTX_RING_SIZE:    cfg_q[wr_ctx].ring_log2 <= wr_data[RING_LOG2_W-1:0];
           CTX_DOORBELL: begin
-            prod_q[wr_dec.ctx] <= wr_data[RING_IDX_W-1:0];
-            doorbell_q         <= 1'b1;
-            doorbell_ctx_q     <= wr_dec.ctx;
+            prod_q[wr_ctx] <= wr_data[RING_IDX_W-1:0];
+            doorbell_q     <= 1'b1;
+            doorbell_ctx_q <= wr_dec.ctx;
           end
-          CTX_PRIORITY:     cfg_q[wr_dec.ctx].prio <= wr_data[PRIO_W-1:0];
-          CTX_PERIOD:       cfg_q[wr_dec.ctx].period <= wr_data;
-          CTX_DEADLINE:     cfg_q[wr_dec.ctx].deadline <= wr_data;
-          CTX_BUDGET:       cfg_q[wr_dec.ctx].budget <= wr_data;
+          CTX_PRIORITY:     cfg_q[wr_ctx].prio <= wr_data[PRIO_W-1:0];
+          CTX_PERIOD:       cfg_q[wr_ctx].period <= wr_data;
+          CTX_DEADLINE:     cfg_q[wr_ctx].deadline <= wr_data;
+          CTX_BUDGET:       cfg_q[wr_ctx].budget <= wr_data;
           CTX_WINDOW: begin
-            cfg_q[wr_dec.ctx].win_base  <= wr_data[SPAD_LINE_W-1:0];
-            cfg_q[wr_dec.ctx].win_lines <= wr_data[16+:SPAD_WIN_W];
+            cfg_q[wr_ctx].win_base  <= wr_data[SPAD_LINE_W-1:0];
+            cfg_q[wr_ctx].win_lines <= wr_data[16+:SPAD_WIN_W];
           end
           CTX_CONTROL: begin
-            cfg_q[wr_dec.ctx].enable        <= wr_data[0];
-            cfg_q[wr_dec.ctx].periodic      <= wr_data[1];
-            cfg_q[wr_dec.ctx].overrun_abort <= wr_data[2];
+            cfg_q[wr_ctx].enable        <= wr_data[0];
+            cfg_q[wr_ctx].periodic      <= wr_data[1];
+            cfg_q[wr_ctx].overrun_abort <= wr_data[2];
           end
           default:          ;
         endcase
@@ -340,7 +352,7 @@ module mar_regs
         endcase
       end
 
-      if (resume_wr_valid) resume_q[resume_wr_ctx] <= resume_wr;
+      if (resume_wr_valid) resume_q[resume_ctx] <= resume_wr;
     end
   end
 
@@ -359,7 +371,7 @@ module mar_regs
       err_clear = wr_data[ERR_CAUSES-1:0];
     end
     irq_set = '0;
-    if (irq_set_valid) irq_set[irq_set_ctx] = 1'b1;
+    if (irq_set_valid) irq_set[irq_ctx] = 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -398,8 +410,8 @@ module mar_regs
   mar_resume_t                    rd_resume;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign rd_cfg    = cfg_q[rd_dec.ctx];
-  assign rd_resume = resume_q[rd_dec.ctx];
+  assign rd_cfg    = cfg_q[rd_ctx];
+  assign rd_resume = resume_q[rd_ctx];
 
   always_comb begin
     ctx_rdata = '0;
@@ -407,8 +419,8 @@ module mar_regs
       CTX_RING_BASE_LO: ctx_rdata = rd_cfg.ring_base[31:0];
       CTX_RING_BASE_HI: ctx_rdata = 32'(rd_cfg.ring_base[ADDR_W-1:32]);
       CTX_RING_SIZE: ctx_rdata = 32'(rd_cfg.ring_log2);
-      CTX_DOORBELL: ctx_rdata = 32'(prod_q[rd_dec.ctx]);
-      CTX_CONSUMER: ctx_rdata = 32'(cons_idx[rd_dec.ctx]);
+      CTX_DOORBELL: ctx_rdata = 32'(prod_q[rd_ctx]);
+      CTX_CONSUMER: ctx_rdata = 32'(cons_idx[rd_ctx]);
       CTX_PRIORITY: ctx_rdata = 32'(rd_cfg.prio);
       CTX_PERIOD: ctx_rdata = rd_cfg.period;
       CTX_DEADLINE: ctx_rdata = rd_cfg.deadline;
@@ -416,17 +428,17 @@ module mar_regs
       CTX_WINDOW: ctx_rdata = {2'b00, rd_cfg.win_lines, 3'b000, rd_cfg.win_base};
       CTX_CONTROL: ctx_rdata = {29'b0, rd_cfg.overrun_abort, rd_cfg.periodic, rd_cfg.enable};
       CTX_STATUS: begin
-        ctx_rdata = {
-          16'b0, ctx_last_status[rd_dec.ctx], 6'b0, ctx_ready[rd_dec.ctx], ctx_running[rd_dec.ctx]
-        };
+        ctx_rdata = {16'b0, ctx_last_status[rd_ctx], 6'b0, ctx_ready[rd_ctx], ctx_running[rd_ctx]};
       end
       CTX_RESUME: ctx_rdata = {rd_resume.valid, 15'b0, rd_resume.desc_idx};
       default: ;
     endcase
   end
 
-  logic [SEM_ID_W-1:0] sem_word;
-  assign sem_word = SEM_ID_W'(ar_addr_q[AXIL_ADDR_W-1:2] - REG_SEM_BASE[AXIL_ADDR_W-1:2]);
+  localparam int unsigned SemIdxW = (NumSem > 1) ? $clog2(NumSem) : 1;
+
+  logic [SemIdxW-1:0] sem_word;
+  assign sem_word = SemIdxW'(ar_addr_q[AXIL_ADDR_W-1:2] - REG_SEM_BASE[AXIL_ADDR_W-1:2]);
 
   always_comb begin
     glob_rdata = '0;
@@ -496,6 +508,9 @@ module mar_regs
   assign irq_err          = irq_err_q;
 
 `ifndef SYNTHESIS
+  // event ids name existing contexts
+  assert property (@(posedge clk) disable iff (!rst_n) irq_set_valid |-> 32'(irq_set_ctx) < NumCtx);
+  assert property (@(posedge clk) disable iff (!rst_n) resume_wr_valid |-> 32'(resume_wr_ctx) < NumCtx);
   // one transaction at a time
   assert property (@(posedge clk) disable iff (!rst_n) !(ar_take && (aw_take || w_take)));
   assert property (@(posedge clk) disable iff (!rst_n) (state_q != S_IDLE && state_q != S_WRITE)

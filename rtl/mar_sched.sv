@@ -8,14 +8,14 @@ module mar_sched
     input logic rst_n,
 
     // configuration
-    input mar_ctx_cfg_t                  ctx_cfg      [NumCtx],
-    input mar_disc_e                     discipline,
-    input logic                          engine_enable,
-    input logic                          dispatch_hold,
-    input logic         [          15:0] prescaler,
-    input logic                          time_wr_valid,
-    input logic         [MAX_TIME_W-1:0] time_wr_value,
-    output logic        [MAX_TIME_W-1:0] time_now,
+    input  mar_ctx_cfg_t                  ctx_cfg         [NumCtx],
+    input  mar_disc_e                     sched_discipline,
+    input  logic                          engine_enable,
+    input  logic                          dispatch_hold,
+    input  logic         [          15:0] prescaler,
+    input  logic                          time_wr_valid,
+    input  logic         [MAX_TIME_W-1:0] time_wr_value,
+    output logic         [MAX_TIME_W-1:0] time_now,
 
     // work state from mar_cmd
     input logic [NumCtx-1:0] ctx_pending,
@@ -53,5 +53,819 @@ module mar_sched
     output logic                decision_none,
     output logic [CTX_ID_W-1:0] decision_ctx
 );
+
+
+  localparam int unsigned TimeW = CFG.TIME_W;
+  localparam int unsigned NumGroups = 4;
+  localparam int unsigned GroupW = $clog2(NumGroups);
+  localparam int unsigned BudgetW = REL_TIME_W;
+  localparam int unsigned NumCand = NumGroups + 1;
+
+  typedef logic [TimeW-1:0] time_t;
+  typedef logic [CTX_ID_W-1:0] ctx_id_t;
+
+  // a is before b over the wrapping time base
+  function automatic logic time_before(time_t a, time_t b);
+    time_t diff;
+    diff = a - b;
+    return diff[TimeW-1];
+  endfunction
+
+  function automatic time_t to_time(logic [REL_TIME_W-1:0] value);
+    return TimeW'(value);
+  endfunction
+
+  // configuration views
+  logic      [    NumCtx-1:0] enable;
+  logic      [    PRIO_W-1:0] prio   [NumCtx];
+  logic      [REL_TIME_W-1:0] period [NumCtx];
+  logic      [REL_TIME_W-1:0] dline  [NumCtx];
+  mar_disc_e                  disc;
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      enable[c] = ctx_cfg[c].enable;
+      prio[c]   = ctx_cfg[c].prio;
+      period[c] = ctx_cfg[c].period;
+      dline[c]  = ctx_cfg[c].deadline;
+    end
+  end
+
+  always_comb begin
+    case (sched_discipline)
+      DISC_RM, DISC_EDF: disc = sched_discipline;
+      default: disc = DISC_FP;
+    endcase
+  end
+
+  // deadline copy for the key adders
+  logic [REL_TIME_W-1:0] dline_in_q[NumCtx];
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NumCtx; c++) dline_in_q[c] <= dline[c];
+  end
+
+  // time base
+  time_t        time_q;
+  logic  [15:0] prescale_q;
+
+  // The prescaler counts down so that the advance does not wait for a compare with the port. A
+  // new PRESCALER value takes effect at the next advance.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_q     <= '0;
+      prescale_q <= '0;
+    end else if (time_wr_valid) begin
+      time_q     <= time_wr_value[TimeW-1:0];
+      prescale_q <= prescaler;
+    end else if (prescale_q == '0) begin
+      time_q     <= time_q + 1'b1;
+      prescale_q <= prescaler;
+    end else begin
+      prescale_q <= prescale_q - 1'b1;
+    end
+  end
+
+  assign time_now = MAX_TIME_W'(time_q);
+
+  // ready set
+  logic [NumCtx-1:0] running_q;
+  logic [NumCtx-1:0] ready_now;
+  logic [NumCtx-1:0] ready_q;
+
+  assign ready_now = enable & ctx_pending & ~ctx_blocked & ~running_q;
+
+  // job arrivals
+  logic  [NumCtx-1:0] pending_q;
+  logic  [NumCtx-1:0] arrive;
+  time_t              start_q    [NumCtx];
+  time_t              abs_q      [NumCtx];
+  logic  [NumCtx-1:0] abs_ok_q;
+  logic  [NumCtx-1:0] passed_q;
+  logic  [NumCtx-1:0] job_open_q;
+  logic  [NumCtx-1:0] job_end;
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      arrive[c] = ctx_pending[c] && (!pending_q[c]
+          || (retire_valid && retire_end_of_job && retire_ctx == ctx_id_t'(c)));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NumCtx; c++) begin
+      if (arrive[c]) start_q[c] <= time_q;
+      abs_q[c] <= start_q[c] + to_time(dline_in_q[c]);
+    end
+  end
+
+  // held deadlines, live from arrival until the job's last record
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      job_end[c] = retire_valid && retire_end_of_job && retire_ctx == ctx_id_t'(c);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q  <= '0;
+      abs_ok_q   <= '0;
+      passed_q   <= '0;
+      job_open_q <= '0;
+    end else begin
+      pending_q  <= ctx_pending;
+      abs_ok_q   <= ~arrive;
+      job_open_q <= arrive | (job_open_q & ~job_end);
+      for (int c = 0; c < NumCtx; c++) begin
+        passed_q[c] <= job_open_q[c] && !job_end[c] && abs_ok_q[c] && !arrive[c] &&
+            time_before(abs_q[c], time_q);
+      end
+    end
+  end
+
+  assign deadline_passed = passed_q;
+
+  // arrival groups
+  logic  [   NumCtx-1:0] group_q        [NumGroups];
+  time_t                 group_time_q   [NumGroups];
+  logic  [   GroupW-1:0] young_q;
+  logic  [NumGroups-1:0] group_busy;
+  logic  [NumGroups-1:0] group_match;
+  logic                  group_join;
+  logic                  group_alloc;
+  logic  [   GroupW-1:0] group_target;
+  logic  [   NumCtx-1:0] group_view     [NumGroups];
+  time_t                 group_time_view[NumGroups];
+  logic  [   NumCtx-1:0] grouped_q;
+  logic  [   NumCtx-1:0] grouped_view;
+  logic  [   NumCtx-1:0] group_leave;
+
+  always_comb begin
+    group_join   = 1'b0;
+    group_alloc  = 1'b0;
+    group_target = '0;
+    for (int g = 0; g < NumGroups; g++) begin
+      group_busy[g]  = |group_q[g];
+      group_match[g] = group_busy[g] && group_time_q[g] == time_q;
+    end
+    for (int g = NumGroups - 1; g >= 0; g--) begin
+      if (!group_busy[g]) begin
+        group_alloc  = 1'b1;
+        group_target = GroupW'(g);
+      end
+    end
+    for (int g = NumGroups - 1; g >= 0; g--) begin
+      if (group_match[g]) begin
+        group_join   = 1'b1;
+        group_target = GroupW'(g);
+      end
+    end
+    if (group_join || !(|arrive)) group_alloc = 1'b0;
+  end
+
+  always_comb begin
+    grouped_q    = '0;
+    grouped_view = '0;
+    for (int g = 0; g < NumGroups; g++) begin
+      group_view[g] = group_q[g] & ~arrive;
+      if ((group_join || group_alloc) && group_target == GroupW'(g)) group_view[g] |= arrive;
+      group_time_view[g] = (group_alloc && group_target == GroupW'(g)) ? time_q : group_time_q[g];
+      grouped_q |= group_q[g];
+      grouped_view |= group_view[g];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      young_q <= '0;
+      for (int g = 0; g < NumGroups; g++) group_q[g] <= '0;
+    end else begin
+      if (group_alloc) young_q <= group_target;
+      for (int g = 0; g < NumGroups; g++) group_q[g] <= group_view[g] & ~group_leave;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int g = 0; g < NumGroups; g++) group_time_q[g] <= group_time_view[g];
+  end
+
+  // queue maintenance state
+  logic    [    NumCtx-1:0] member_q;
+  logic    [    PRIO_W-1:0] prio_q       [NumCtx];
+  logic    [REL_TIME_W-1:0] period_q     [NumCtx];
+  logic    [REL_TIME_W-1:0] dline_q      [NumCtx];
+  logic    [    NumCtx-1:0] edf_member_q;
+  logic    [    NumCtx-1:0] edf_sync_q;
+  logic    [    NumCtx-1:0] edf_fresh_q;
+  logic    [    NumCtx-1:0] edf_held_q;
+  logic    [    NumCtx-1:0] edf_stale;
+  logic    [    NumCtx-1:0] static_dirty;
+  logic    [    NumCtx-1:0] dirty;
+  logic    [    NumCtx-1:0] in_flight;
+  logic    [    NumCtx-1:0] candidate;
+  logic    [    NumCtx-1:0] urgent;
+  logic    [    NumCtx-1:0] pick_set;
+  logic                     pick_valid;
+  ctx_id_t                  pick_id;
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      static_dirty[c] = (enable[c] != member_q[c]) || (enable[c]
+          && (prio[c] != prio_q[c] || period[c] != period_q[c] || dline[c] != dline_q[c]));
+    end
+  end
+
+  // select, fetch and apply stages
+  logic                     sel_valid_q;
+  ctx_id_t                  sel_id_q;
+  logic                     op_valid_q;
+  ctx_id_t                  op_id_q;
+  logic                     op_static_q;
+  logic                     op_member_q;
+  logic                     op_edf_member_q;
+  logic    [    PRIO_W-1:0] op_prio_q;
+  logic    [REL_TIME_W-1:0] op_period_q;
+  logic    [REL_TIME_W-1:0] op_dline_q;
+  time_t                    op_edf_key_q;
+  logic    [    NumCtx-1:0] op_select;
+  logic                     edf_block;
+  logic                     edf_insert;
+  logic                     static_busy;
+
+  assign dirty = static_dirty | (pending_q ^ edf_member_q) | (pending_q & ~edf_sync_q);
+  assign candidate = dirty & ~in_flight;
+  assign urgent = candidate & (static_dirty | (pending_q & ~edf_sync_q & ~grouped_q) | edf_stale);
+  assign static_busy = (|static_dirty) || (op_valid_q && op_static_q);
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      in_flight[c] = (sel_valid_q && sel_id_q == ctx_id_t'(c))
+          || (op_valid_q && op_id_q == ctx_id_t'(c));
+      op_select[c] = op_valid_q && op_id_q == ctx_id_t'(c);
+      group_leave[c] = op_select[c] && edf_sync_q[c] && !arrive[c]
+          && (edf_insert || !op_edf_member_q);
+    end
+  end
+
+  // An EDF key left by an ended job may lie outside the wrap-safe window of the live keys, and
+  // an insert compared against it can break the order. Such entries are removed first, and an
+  // insert is dropped and retried later while another context holds one.
+  assign edf_stale  = edf_held_q & ~(edf_fresh_q & pending_q);
+  assign edf_block  = |(edf_stale & ~op_select);
+  assign edf_insert = op_valid_q && op_edf_member_q && !edf_block;
+
+  // stale entries and contexts that hold back decisions go first, then the youngest group
+  always_comb begin
+    pick_set = candidate;
+    for (int k = NumGroups - 1; k >= 0; k--) begin
+      if (|(candidate & group_q[GroupW'(young_q+GroupW'(k))])) begin
+        pick_set = candidate & group_q[GroupW'(young_q+GroupW'(k))];
+      end
+    end
+    if (|urgent) pick_set = urgent;
+    pick_valid = |pick_set;
+    pick_id = '0;
+    for (int c = NumCtx - 1; c >= 0; c--) begin
+      if (pick_set[c]) pick_id = ctx_id_t'(c);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_valid_q  <= 1'b0;
+      sel_id_q     <= '0;
+      op_valid_q   <= 1'b0;
+      op_id_q      <= '0;
+      op_static_q  <= 1'b0;
+      member_q     <= '0;
+      edf_member_q <= '0;
+      edf_sync_q   <= '0;
+      edf_fresh_q  <= '0;
+      edf_held_q   <= '0;
+      for (int c = 0; c < NumCtx; c++) begin
+        prio_q[c]   <= '0;
+        period_q[c] <= '0;
+        dline_q[c]  <= '0;
+      end
+    end else begin
+      sel_valid_q <= pick_valid;
+      sel_id_q <= pick_id;
+      op_valid_q <= sel_valid_q;
+      op_id_q <= sel_id_q;
+      // the fetched deadline trails the port by a cycle, so a mismatch also holds back decisions
+      op_static_q <= sel_valid_q && (static_dirty[sel_id_q]
+          || (enable[sel_id_q] && dline_in_q[sel_id_q] != dline_q[sel_id_q]));
+      if (sel_valid_q) begin
+        member_q[sel_id_q]     <= enable[sel_id_q];
+        prio_q[sel_id_q]       <= prio[sel_id_q];
+        period_q[sel_id_q]     <= period[sel_id_q];
+        dline_q[sel_id_q]      <= dline_in_q[sel_id_q];
+        edf_member_q[sel_id_q] <= pending_q[sel_id_q];
+      end
+      if (op_valid_q) begin
+        edf_held_q[op_id_q] <= edf_insert;
+        if (op_edf_member_q && !edf_insert) edf_member_q[op_id_q] <= 1'b0;
+      end
+      for (int c = 0; c < NumCtx; c++) begin
+        if (arrive[c]) begin
+          edf_sync_q[c]  <= 1'b0;
+          edf_fresh_q[c] <= 1'b0;
+        end else begin
+          if (sel_valid_q && sel_id_q == ctx_id_t'(c)) edf_sync_q[c] <= 1'b1;
+          if (op_select[c]) begin
+            edf_fresh_q[c] <= edf_sync_q[c] && edf_insert;
+            if (op_edf_member_q && !edf_insert) edf_sync_q[c] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    op_member_q     <= enable[sel_id_q];
+    op_edf_member_q <= pending_q[sel_id_q];
+    op_prio_q       <= prio[sel_id_q];
+    op_period_q     <= period[sel_id_q];
+    op_dline_q      <= dline_in_q[sel_id_q];
+    op_edf_key_q    <= start_q[sel_id_q] + to_time(dline_in_q[sel_id_q]);
+  end
+
+  // sorted shift arrays
+  logic    [    NumCtx-1:0] fp_valid;
+  ctx_id_t                  fp_id     [NumCtx];
+  logic    [    PRIO_W-1:0] fp_key    [NumCtx];
+  logic    [    NumCtx-1:0] rm_valid;
+  ctx_id_t                  rm_id     [NumCtx];
+  logic    [REL_TIME_W-1:0] rm_key    [NumCtx];
+  logic    [    NumCtx-1:0] rel_valid;
+  ctx_id_t                  rel_id    [NumCtx];
+  logic    [REL_TIME_W-1:0] rel_key   [NumCtx];
+  logic    [    NumCtx-1:0] edf_valid;
+  ctx_id_t                  edf_id    [NumCtx];
+  time_t                    edf_key   [NumCtx];
+
+  mar_sched_queue #(
+      .CFG  (CFG),
+      .KEY_W(PRIO_W),
+      .WRAP (1'b0)
+  ) u_fp_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .remove_valid(op_valid_q),
+      .remove_id   (op_id_q),
+      .insert_valid(op_valid_q && op_member_q),
+      .insert_id   (op_id_q),
+      .insert_key  (op_prio_q),
+      .entry_valid (fp_valid),
+      .entry_id    (fp_id),
+      .entry_key   (fp_key)
+  );
+
+  mar_sched_queue #(
+      .CFG  (CFG),
+      .KEY_W(REL_TIME_W),
+      .WRAP (1'b0)
+  ) u_rm_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .remove_valid(op_valid_q),
+      .remove_id   (op_id_q),
+      .insert_valid(op_valid_q && op_member_q),
+      .insert_id   (op_id_q),
+      .insert_key  (op_period_q),
+      .entry_valid (rm_valid),
+      .entry_id    (rm_id),
+      .entry_key   (rm_key)
+  );
+
+  mar_sched_queue #(
+      .CFG  (CFG),
+      .KEY_W(REL_TIME_W),
+      .WRAP (1'b0)
+  ) u_rel_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .remove_valid(op_valid_q),
+      .remove_id   (op_id_q),
+      .insert_valid(op_valid_q && op_member_q),
+      .insert_id   (op_id_q),
+      .insert_key  (op_dline_q),
+      .entry_valid (rel_valid),
+      .entry_id    (rel_id),
+      .entry_key   (rel_key)
+  );
+
+  mar_sched_queue #(
+      .CFG  (CFG),
+      .KEY_W(TimeW),
+      .WRAP (1'b1)
+  ) u_edf_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .remove_valid(op_valid_q),
+      .remove_id   (op_id_q),
+      .insert_valid(edf_insert),
+      .insert_id   (op_id_q),
+      .insert_key  (op_edf_key_q),
+      .entry_valid (edf_valid),
+      .entry_id    (edf_id),
+      .entry_key   (edf_key)
+  );
+
+  // decision, first stage: head of every array
+  logic      [ NumCtx-1:0] fresh_view;
+  logic      [ NumCtx-1:0] orphan;
+  logic                    view_ok;
+  logic                    changed;
+  logic                    fire;
+  logic                    owed_q;
+  mar_disc_e               disc_q;
+  logic                    fp_any;
+  ctx_id_t                 fp_ctx;
+  logic                    rm_any;
+  ctx_id_t                 rm_ctx;
+  logic      [NumCand-1:0] cand_any;
+  ctx_id_t                 cand_ctx   [NumCand];
+  time_t                   cand_base  [NumCand];
+  time_t                   cand_off   [NumCand];
+
+  assign fresh_view = edf_fresh_q & ~arrive;
+  assign orphan = ready_now & ~fresh_view & ~grouped_view;
+  assign view_ok = !static_busy && (disc != DISC_EDF || orphan == '0);
+  assign changed = (ready_now != ready_q) || (disc != disc_q) || (|arrive) || static_busy;
+  assign fire = (changed || owed_q) && view_ok;
+
+  always_comb begin
+    fp_any = 1'b0;
+    fp_ctx = '0;
+    rm_any = 1'b0;
+    rm_ctx = '0;
+    for (int i = NumCtx - 1; i >= 0; i--) begin
+      if (fp_valid[i] && ready_now[fp_id[i]]) begin
+        fp_any = 1'b1;
+        fp_ctx = fp_id[i];
+      end
+      if (rm_valid[i] && ready_now[rm_id[i]]) begin
+        rm_any = 1'b1;
+        rm_ctx = rm_id[i];
+      end
+    end
+  end
+
+  // edf array head, then the best of each arrival group in relative deadline order
+  always_comb begin
+    for (int k = 0; k < NumCand; k++) begin
+      cand_any[k]  = 1'b0;
+      cand_ctx[k]  = '0;
+      cand_base[k] = '0;
+      cand_off[k]  = '0;
+    end
+    for (int i = NumCtx - 1; i >= 0; i--) begin
+      if (edf_valid[i] && ready_now[edf_id[i]] && fresh_view[edf_id[i]]) begin
+        cand_any[0]  = 1'b1;
+        cand_ctx[0]  = edf_id[i];
+        cand_base[0] = edf_key[i];
+      end
+    end
+    for (int g = 0; g < NumGroups; g++) begin
+      cand_base[g+1] = group_time_view[g];
+      for (int i = NumCtx - 1; i >= 0; i--) begin
+        if (rel_valid[i] && ready_now[rel_id[i]] && group_view[g][rel_id[i]]) begin
+          cand_any[g+1] = 1'b1;
+          cand_ctx[g+1] = rel_id[i];
+          cand_off[g+1] = to_time(rel_key[i]);
+        end
+      end
+    end
+  end
+
+  logic                    fire_q;
+  mar_disc_e               disc_a_q;
+  logic                    fp_any_q;
+  ctx_id_t                 fp_ctx_q;
+  logic                    rm_any_q;
+  ctx_id_t                 rm_ctx_q;
+  logic      [NumCand-1:0] cand_any_q;
+  ctx_id_t                 cand_ctx_q [NumCand];
+  time_t                   cand_base_q[NumCand];
+  time_t                   cand_off_q [NumCand];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q  <= '0;
+      disc_q   <= DISC_FP;
+      owed_q   <= 1'b0;
+      fire_q   <= 1'b0;
+      disc_a_q <= DISC_FP;
+    end else begin
+      ready_q  <= ready_now;
+      disc_q   <= disc;
+      owed_q   <= (changed || owed_q) && !view_ok;
+      fire_q   <= fire;
+      disc_a_q <= disc;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fp_any_q <= fp_any;
+    fp_ctx_q <= fp_ctx;
+    rm_any_q <= rm_any;
+    rm_ctx_q <= rm_ctx;
+    for (int k = 0; k < NumCand; k++) begin
+      cand_any_q[k]  <= cand_any[k];
+      cand_ctx_q[k]  <= cand_ctx[k];
+      cand_base_q[k] <= cand_base[k];
+      cand_off_q[k]  <= cand_off[k];
+    end
+  end
+
+  // decision, second stage: earliest edf candidate and discipline select
+  logic    [NumCand-1:0] beats    [NumCand];
+  logic                  edf_any;
+  ctx_id_t               edf_ctx;
+  logic                  best_any;
+  ctx_id_t               best_ctx;
+
+  always_comb begin
+    for (int k = 0; k < NumCand; k++) begin
+      for (int j = 0; j < NumCand; j++) begin
+        time_t diff;
+        diff = cand_base_q[k] + cand_off_q[k] - cand_base_q[j] - cand_off_q[j];
+        beats[k][j] = (k == j) || (cand_any_q[k] && (!cand_any_q[j] || diff[TimeW-1]
+            || (diff == '0 && cand_ctx_q[k] < cand_ctx_q[j])));
+      end
+    end
+    edf_any = |cand_any_q;
+    edf_ctx = '0;
+    for (int k = NumCand - 1; k >= 0; k--) begin
+      if (&beats[k]) edf_ctx = cand_ctx_q[k];
+    end
+    case (disc_a_q)
+      DISC_RM: begin
+        best_any = rm_any_q;
+        best_ctx = rm_ctx_q;
+      end
+      DISC_EDF: begin
+        best_any = edf_any;
+        best_ctx = edf_ctx;
+      end
+      default: begin
+        best_any = fp_any_q;
+        best_ctx = fp_ctx_q;
+      end
+    endcase
+  end
+
+  logic    decided_valid_q;
+  ctx_id_t decided_ctx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decision_valid  <= 1'b0;
+      decision_none   <= 1'b0;
+      decision_ctx    <= '0;
+      decided_valid_q <= 1'b0;
+      decided_ctx_q   <= '0;
+    end else begin
+      decision_valid <= fire_q;
+      if (fire_q) begin
+        decision_none   <= !best_any;
+        decision_ctx    <= best_any ? best_ctx : '0;
+        decided_valid_q <= best_any;
+        decided_ctx_q   <= best_ctx;
+      end
+    end
+  end
+
+  // dispatch
+  logic    dispatch_go;
+  logic    handshake;
+  logic    running_any;
+  ctx_id_t run_ctx_q;
+
+  assign running_any = |running_q;
+  assign handshake = dispatch_valid && dispatch_ready;
+  assign dispatch_go = !dispatch_valid && !running_any && engine_enable && !dispatch_hold
+      && seq_idle && decided_valid_q && !fire_q && !owed_q && ready_q[decided_ctx_q]
+      && ctx_head_ready[decided_ctx_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dispatch_valid <= 1'b0;
+      dispatch_ctx   <= '0;
+      running_q      <= '0;
+      run_ctx_q      <= '0;
+    end else begin
+      if (dispatch_go) begin
+        dispatch_valid <= 1'b1;
+        dispatch_ctx   <= decided_ctx_q;
+      end else if (handshake) begin
+        dispatch_valid <= 1'b0;
+      end
+      if (handshake) begin
+        running_q[dispatch_ctx] <= 1'b1;
+        run_ctx_q <= dispatch_ctx;
+      end else if (job_done_valid) begin
+        running_q <= '0;
+      end
+    end
+  end
+
+  assign ctx_running = running_q;
+  assign ctx_ready   = ready_q;
+
+  // budget of the running job, kept per context between its descriptors
+  logic [ NumCtx-1:0] budget_new_q;
+  logic               load_q;
+  logic               load_new_q;
+  logic [BudgetW-1:0] saved_used;
+  logic [BudgetW-1:0] used_q;
+  logic [BudgetW-1:0] used_base;
+  logic [BudgetW-1:0] used_next;
+  logic [BudgetW-1:0] run_budget_q;
+  logic               dl_reported_q;
+
+  // a job that starts while its context runs restarts the count
+  always_comb begin
+    if ((load_q && load_new_q) || arrive[run_ctx_q]) used_base = '0;
+    else if (load_q) used_base = saved_used;
+    else used_base = used_q;
+  end
+  assign used_next = (&used_base) ? used_base : used_base + 1'b1;
+
+  mar_ram_1r1w #(
+      .WIDTH(BudgetW),
+      .DEPTH(NumCtx)
+  ) u_budget_ram (
+      .clk    (clk),
+      .wr_en  (job_done_valid && running_any),
+      .wr_addr(run_ctx_q[$clog2(NumCtx)-1:0]),
+      .wr_data(used_next),
+      .rd_en  (dispatch_valid),
+      .rd_addr(dispatch_ctx[$clog2(NumCtx)-1:0]),
+      .rd_data(saved_used)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      budget_new_q  <= '0;
+      load_q        <= 1'b0;
+      load_new_q    <= 1'b0;
+      used_q        <= '0;
+      run_budget_q  <= '0;
+      overrun_err   <= 1'b0;
+      deadline_err  <= 1'b0;
+      dl_reported_q <= 1'b0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        if (handshake && dispatch_ctx == ctx_id_t'(c)) budget_new_q[c] <= 1'b0;
+        else if (arrive[c]) budget_new_q[c] <= !running_q[c];
+      end
+      load_q       <= handshake;
+      load_new_q   <= budget_new_q[dispatch_ctx] || arrive[dispatch_ctx];
+      run_budget_q <= handshake ? ctx_cfg[dispatch_ctx].budget : ctx_cfg[run_ctx_q].budget;
+      if (running_any) used_q <= used_next;
+      overrun_err  <= running_any && run_budget_q != '0 && used_base == run_budget_q;
+      deadline_err <= running_any && !dl_reported_q && passed_q[run_ctx_q];
+      if (handshake) dl_reported_q <= 1'b0;
+      else if (running_any && passed_q[run_ctx_q]) dl_reported_q <= 1'b1;
+    end
+  end
+
+  // preemption and periodic release are not built yet
+  assign preempt_req   = 1'b0;
+  assign release_armed = 1'b0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // tile boundaries only matter once preemption is built
+  logic unused_inputs;
+  assign unused_inputs = tile_boundary;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(sel_id_q) < NumCtx && 32'(op_id_q) < NumCtx && 32'(run_ctx_q) < NumCtx);
+  // reference choice from the ready set and the configured keys
+  logic    [NumCtx-1:0] ref_present[4];
+  logic    [NumCtx-1:0] ref_key_ok [4];
+  logic                 ref_any;
+  ctx_id_t              ref_ctx;
+  logic    [       1:0] ref_any_q;
+  ctx_id_t [       1:0] ref_ctx_q;
+  logic    [       1:0] ref_fire_q;
+
+  always_comb begin
+    time_t ref_abs;
+    time_t best_abs;
+    ref_any  = 1'b0;
+    ref_ctx  = '0;
+    best_abs = '0;
+    for (int c = 0; c < NumCtx; c++) begin
+      ref_abs = (arrive[c] ? time_q : start_q[c]) + to_time(dline[c]);
+      if (ready_now[c]) begin
+        if (!ref_any) begin
+          ref_any  = 1'b1;
+          ref_ctx  = ctx_id_t'(c);
+          best_abs = ref_abs;
+        end else begin
+          case (disc)
+            DISC_RM: if (period[c] < period[ref_ctx]) ref_ctx = ctx_id_t'(c);
+            DISC_EDF: begin
+              if (time_before(ref_abs, best_abs)) begin
+                ref_ctx  = ctx_id_t'(c);
+                best_abs = ref_abs;
+              end
+            end
+            default: if (prio[c] < prio[ref_ctx]) ref_ctx = ctx_id_t'(c);
+          endcase
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_fire_q <= '0;
+    end else begin
+      ref_fire_q[0] <= fire;
+      ref_fire_q[1] <= ref_fire_q[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ref_any_q[0] <= ref_any;
+    ref_ctx_q[0] <= ref_ctx;
+    ref_any_q[1] <= ref_any_q[0];
+    ref_ctx_q[1] <= ref_ctx_q[0];
+  end
+
+  // array contents against the maintenance copies
+  always_comb begin
+    for (int a = 0; a < 4; a++) begin
+      ref_present[a] = '0;
+      ref_key_ok[a]  = '1;
+    end
+    for (int i = 0; i < NumCtx; i++) begin
+      if (fp_valid[i]) begin
+        ref_present[0][fp_id[i]] = 1'b1;
+        ref_key_ok[0][fp_id[i]]  = fp_key[i] == prio_q[fp_id[i]];
+      end
+      if (rm_valid[i]) begin
+        ref_present[1][rm_id[i]] = 1'b1;
+        ref_key_ok[1][rm_id[i]]  = rm_key[i] == period_q[rm_id[i]];
+      end
+      if (rel_valid[i]) begin
+        ref_present[2][rel_id[i]] = 1'b1;
+        ref_key_ok[2][rel_id[i]]  = rel_key[i] == dline_q[rel_id[i]];
+      end
+      if (edf_valid[i]) ref_present[3][edf_id[i]] = 1'b1;
+    end
+  end
+
+  logic [NumCtx-1:0] settled;
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) settled[c] = !(op_valid_q && op_id_q == ctx_id_t'(c));
+  end
+
+  // decision is the best ready context two cycles after the view it was taken from
+  assert property (@(posedge clk) disable iff (!rst_n) decision_valid == ref_fire_q[1]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !decision_valid || decision_none == !ref_any_q[1]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !decision_valid || decision_none || decision_ctx == ref_ctx_q[1]);
+
+  // entries are neither lost nor stale
+  for (genvar a = 0; a < 3; a++) begin : g_static_member
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ((ref_present[a] ^ member_q) & settled) == '0);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (~ref_key_ok[a] & member_q & settled) == '0);
+  end
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((ref_present[3] ^ edf_member_q) & settled) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) ref_present[3] == edf_held_q);
+  assert property (@(posedge clk) disable iff (!rst_n) (edf_fresh_q & ~edf_held_q) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (edf_fresh_q & grouped_q) == '0);
+
+  // dispatch handshake and running context
+  logic    stall_q;
+  ctx_id_t stall_ctx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stall_q <= 1'b0;
+    else stall_q <= dispatch_valid && !dispatch_ready;
+  end
+
+  always_ff @(posedge clk) stall_ctx_q <= dispatch_ctx;
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !stall_q || (dispatch_valid && dispatch_ctx == stall_ctx_q));
+  assert property (@(posedge clk) disable iff (!rst_n) (running_q & (running_q - 1'b1)) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) !(dispatch_valid && running_any));
+  assert property (@(posedge clk) disable iff (!rst_n) !(handshake && job_done_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) !decision_valid || decision_none
+      || int'(decision_ctx) < NumCtx);
+`endif
 
 endmodule

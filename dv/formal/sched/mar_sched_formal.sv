@@ -1,0 +1,210 @@
+module mar_sched_formal
+  import mar_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input mar_ctx_cfg_t                  ctx_cfg          [4],
+    input mar_disc_e                     sched_discipline,
+    input logic                          engine_enable,
+    input logic                          dispatch_hold,
+    input logic         [          15:0] prescaler,
+    input logic                          time_wr_valid,
+    input logic         [MAX_TIME_W-1:0] time_wr_value,
+    input logic         [           3:0] ctx_pending,
+    input logic         [           3:0] ctx_head_ready,
+    input logic         [           3:0] ctx_blocked,
+    input logic                          seq_idle,
+    input logic                          dispatch_ready,
+    input logic                          retire_valid,
+    input logic         [  CTX_ID_W-1:0] retire_ctx,
+    input logic                          retire_end_of_job,
+    input logic                          job_done_valid,
+    input logic                          tile_boundary
+);
+
+  // small configuration with a 6-bit time base, used by the proof only
+  localparam mar_cfg_t ProofCfg = '{
+      ARRAY_DIM: 4,
+      NUM_CTX: 4,
+      NUM_SEM: 4,
+      SPAD_BANKS: 4,
+      SPAD_BANK_LINES: 256,
+      AXI_ADDR_W: 40,
+      AXI_ID_W: 4,
+      MAX_RD: 4,
+      MAX_WR: 2,
+      TIME_W: 6
+  };
+  localparam int unsigned NumCtx = 4;
+  localparam int unsigned TimeW = 6;
+  localparam int unsigned Window = 16;
+  localparam int unsigned MaxDeadline = 16;
+
+  typedef logic [TimeW-1:0] time_t;
+  typedef logic [CTX_ID_W-1:0] ctx_id_t;
+
+  logic    [MAX_TIME_W-1:0] time_now;
+  logic                     dispatch_valid;
+  ctx_id_t                  dispatch_ctx;
+  logic                     preempt_req;
+  logic    [    NumCtx-1:0] deadline_passed;
+  logic    [    NumCtx-1:0] ctx_running;
+  logic    [    NumCtx-1:0] ctx_ready;
+  logic                     release_armed;
+  logic                     overrun_err;
+  logic                     deadline_err;
+  logic                     decision_valid;
+  logic                     decision_none;
+  ctx_id_t                  decision_ctx;
+
+  mar_sched #(
+      .CFG(ProofCfg)
+  ) u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ctx_cfg          (ctx_cfg),
+      .sched_discipline (sched_discipline),
+      .engine_enable    (engine_enable),
+      .dispatch_hold    (dispatch_hold),
+      .prescaler        (prescaler),
+      .time_wr_valid    (time_wr_valid),
+      .time_wr_value    (time_wr_value),
+      .time_now         (time_now),
+      .ctx_pending      (ctx_pending),
+      .ctx_head_ready   (ctx_head_ready),
+      .ctx_blocked      (ctx_blocked),
+      .seq_idle         (seq_idle),
+      .dispatch_valid   (dispatch_valid),
+      .dispatch_ready   (dispatch_ready),
+      .dispatch_ctx     (dispatch_ctx),
+      .retire_valid     (retire_valid),
+      .retire_ctx       (retire_ctx),
+      .retire_end_of_job(retire_end_of_job),
+      .job_done_valid   (job_done_valid),
+      .preempt_req      (preempt_req),
+      .tile_boundary    (tile_boundary),
+      .deadline_passed  (deadline_passed),
+      .ctx_running      (ctx_running),
+      .ctx_ready        (ctx_ready),
+      .release_armed    (release_armed),
+      .overrun_err      (overrun_err),
+      .deadline_err     (deadline_err),
+      .decision_valid   (decision_valid),
+      .decision_none    (decision_none),
+      .decision_ctx     (decision_ctx)
+  );
+
+  // reset in the first cycle only
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) started <= 1'b1;
+
+  always_comb begin
+    if (!started)
+      assume (!rst_n);
+      else assume (rst_n);
+  end
+
+  // job start times seen from the ports
+  logic  [NumCtx-1:0] pending_q;
+  logic  [NumCtx-1:0] arrived_q;
+  logic  [NumCtx-1:0] arrive;
+  time_t              start_q   [NumCtx];
+  time_t              now;
+
+  assign now = time_now[TimeW-1:0];
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      arrive[c] = ctx_pending[c] && (!pending_q[c]
+          || (retire_valid && retire_end_of_job && retire_ctx == ctx_id_t'(c)));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+      arrived_q <= '0;
+    end else begin
+      pending_q <= ctx_pending;
+      arrived_q <= arrived_q | arrive;
+    end
+    for (int c = 0; c < NumCtx; c++) begin
+      if (arrive[c]) start_q[c] <= now;
+    end
+  end
+
+  // Software keeps the start of every pending job less than Window ticks behind the time base.
+  // With deadlines below MaxDeadline, all live keys then lie within half the wrap. Keys of ended
+  // jobs are not constrained.
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      assume (ctx_cfg[c].prio < 4);
+      assume (ctx_cfg[c].period < 8);
+      assume (ctx_cfg[c].deadline < MaxDeadline);
+      if (arrived_q[c] && (ctx_pending[c] || pending_q[c])) begin
+        assume (time_t'(now - start_q[c]) < time_t'(Window));
+      end
+    end
+    assume (!(job_done_valid && ctx_running == '0));
+`ifdef PROOF_DISC
+    assume (sched_discipline == `PROOF_DISC);
+`endif
+  end
+
+  // reference choice, compared two cycles later
+  logic    [NumCtx-1:0] ready;
+  logic                 ref_any;
+  ctx_id_t              ref_ctx;
+  logic                 ref_any_q[2];
+  ctx_id_t              ref_ctx_q[2];
+  logic    [       1:0] live_q;
+
+  function automatic logic edf_before(time_t a, time_t b);
+    time_t diff;
+    diff = a - b;
+    return diff[TimeW-1];
+  endfunction
+
+  always_comb begin
+    time_t key_abs[NumCtx];
+    ready   = '0;
+    ref_any = 1'b0;
+    ref_ctx = '0;
+    for (int c = 0; c < NumCtx; c++) begin
+      key_abs[c] = (arrive[c] ? now : start_q[c]) + time_t'(ctx_cfg[c].deadline);
+      ready[c]   = ctx_cfg[c].enable && ctx_pending[c] && !ctx_blocked[c] && !ctx_running[c];
+    end
+    for (int c = 0; c < NumCtx; c++) begin
+      if (ready[c]) begin
+        if (!ref_any) begin
+          ref_any = 1'b1;
+          ref_ctx = ctx_id_t'(c);
+        end else if (sched_discipline == DISC_RM) begin
+          if (ctx_cfg[c].period < ctx_cfg[ref_ctx].period) ref_ctx = ctx_id_t'(c);
+        end else if (sched_discipline == DISC_EDF) begin
+          if (edf_before(key_abs[c], key_abs[ref_ctx])) ref_ctx = ctx_id_t'(c);
+        end else begin
+          if (ctx_cfg[c].prio < ctx_cfg[ref_ctx].prio) ref_ctx = ctx_id_t'(c);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ref_any_q[0] <= ref_any;
+    ref_ctx_q[0] <= ref_ctx;
+    ref_any_q[1] <= ref_any_q[0];
+    ref_ctx_q[1] <= ref_ctx_q[0];
+    live_q <= rst_n ? {live_q[0], 1'b1} : 2'b00;
+  end
+
+  always_comb begin
+    if (rst_n && live_q[1] && decision_valid) begin
+      assert (decision_none == !ref_any_q[1]);
+      assert (decision_none || decision_ctx == ref_ctx_q[1]);
+    end
+  end
+
+endmodule

@@ -1,0 +1,37 @@
+# bounded depths: fixed priority and rate monotonic 10 steps, EDF 7 steps, step 0 in reset
+[tasks]
+prove
+bmc_fp
+bmc_rm
+bmc_edf
+
+[options]
+prove: mode prove
+prove: timeout 480
+bmc_fp: mode bmc
+bmc_fp: depth 10
+bmc_rm: mode bmc
+bmc_rm: depth 10
+bmc_edf: mode bmc
+bmc_edf: depth 7
+
+[engines]
+prove: abc pdr
+bmc_fp: abc bmc3
+bmc_rm: abc bmc3
+bmc_edf: abc bmc3
+
+[script]
+prove: read_slang -U SYNTHESIS mar_pkg.sv mar_ram_1r1w.sv mar_sched_queue.sv mar_sched.sv mar_sched_formal.sv --top mar_sched_formal
+bmc_fp: read_slang -U SYNTHESIS -D PROOF_DISC=0 mar_pkg.sv mar_ram_1r1w.sv mar_sched_queue.sv mar_sched.sv mar_sched_formal.sv --top mar_sched_formal
+bmc_rm: read_slang -U SYNTHESIS -D PROOF_DISC=1 mar_pkg.sv mar_ram_1r1w.sv mar_sched_queue.sv mar_sched.sv mar_sched_formal.sv --top mar_sched_formal
+bmc_edf: read_slang -U SYNTHESIS -D PROOF_DISC=2 mar_pkg.sv mar_ram_1r1w.sv mar_sched_queue.sv mar_sched.sv mar_sched_formal.sv --top mar_sched_formal
+prep -top mar_sched_formal
+async2sync
+
+[files]
+mar_pkg.sv
+mar_ram_1r1w.sv
+mar_sched_queue.sv
+mar_sched.sv
+mar_sched_formal.sv

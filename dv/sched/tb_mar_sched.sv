@@ -1,0 +1,485 @@
+module tb_mar_sched;
+  import mar_pkg::*;
+
+  localparam mar_cfg_t Cfg = MAR_CFG_FULL;
+  localparam int unsigned NumCtx = Cfg.NUM_CTX;
+  localparam int unsigned TimeW = Cfg.TIME_W;
+
+  typedef logic [TimeW-1:0] time_t;
+  typedef logic [CTX_ID_W-1:0] ctx_id_t;
+
+  logic                          clk = 1'b0;
+  logic                          rst_n;
+  mar_ctx_cfg_t                  ctx_cfg           [NumCtx];
+  mar_disc_e                     sched_discipline;
+  logic                          engine_enable;
+  logic                          dispatch_hold;
+  logic         [          15:0] prescaler;
+  logic                          time_wr_valid;
+  logic         [MAX_TIME_W-1:0] time_wr_value;
+  logic         [MAX_TIME_W-1:0] time_now;
+  logic         [    NumCtx-1:0] ctx_pending;
+  logic         [    NumCtx-1:0] ctx_head_ready;
+  logic         [    NumCtx-1:0] ctx_blocked;
+  logic                          seq_idle;
+  logic                          dispatch_valid;
+  logic                          dispatch_ready;
+  ctx_id_t                       dispatch_ctx;
+  logic                          retire_valid;
+  ctx_id_t                       retire_ctx;
+  logic                          retire_end_of_job;
+  logic                          job_done_valid;
+  logic                          preempt_req;
+  logic                          tile_boundary;
+  logic         [    NumCtx-1:0] deadline_passed;
+  logic         [    NumCtx-1:0] ctx_running;
+  logic         [    NumCtx-1:0] ctx_ready;
+  logic                          release_armed;
+  logic                          overrun_err;
+  logic                          deadline_err;
+  logic                          decision_valid;
+  logic                          decision_none;
+  ctx_id_t                       decision_ctx;
+
+  mar_sched #(
+      .CFG(Cfg)
+  ) u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ctx_cfg          (ctx_cfg),
+      .sched_discipline (sched_discipline),
+      .engine_enable    (engine_enable),
+      .dispatch_hold    (dispatch_hold),
+      .prescaler        (prescaler),
+      .time_wr_valid    (time_wr_valid),
+      .time_wr_value    (time_wr_value),
+      .time_now         (time_now),
+      .ctx_pending      (ctx_pending),
+      .ctx_head_ready   (ctx_head_ready),
+      .ctx_blocked      (ctx_blocked),
+      .seq_idle         (seq_idle),
+      .dispatch_valid   (dispatch_valid),
+      .dispatch_ready   (dispatch_ready),
+      .dispatch_ctx     (dispatch_ctx),
+      .retire_valid     (retire_valid),
+      .retire_ctx       (retire_ctx),
+      .retire_end_of_job(retire_end_of_job),
+      .job_done_valid   (job_done_valid),
+      .preempt_req      (preempt_req),
+      .tile_boundary    (tile_boundary),
+      .deadline_passed  (deadline_passed),
+      .ctx_running      (ctx_running),
+      .ctx_ready        (ctx_ready),
+      .release_armed    (release_armed),
+      .overrun_err      (overrun_err),
+      .deadline_err     (deadline_err),
+      .decision_valid   (decision_valid),
+      .decision_none    (decision_none),
+      .decision_ctx     (decision_ctx)
+  );
+
+  always #1 clk = !clk;
+
+  // reference state, advanced at every rising edge from the driven inputs
+  time_t                     model_time;
+  logic         [      15:0] model_prescale;
+  logic         [NumCtx-1:0] model_pending;
+  logic         [NumCtx-1:0] model_running;
+  time_t                     model_start    [NumCtx];
+  logic         [      31:0] model_used     [NumCtx];
+  logic                      expect_overrun;
+  logic                      ref_any        [     3];
+  ctx_id_t                   ref_ctx        [     3];
+  logic                      ref_change     [     3];
+  logic                      ref_quiet      [     3];
+  mar_ctx_cfg_t              cfg_seen       [NumCtx];
+  mar_disc_e                 disc_seen;
+  int                        cycle;
+  int                        errors;
+  int                        decisions;
+  int                        dispatches;
+  int                        overruns;
+  int                        quiet_count;
+  logic                      check_latency;
+  logic                      dispatch_held;
+  logic                      last_any;
+  ctx_id_t                   last_ctx;
+
+  function automatic logic earlier(time_t a, time_t b);
+    time_t diff;
+    diff = a - b;
+    return diff[TimeW-1];
+  endfunction
+
+  function automatic mar_disc_e disc_eff(mar_disc_e d);
+    return (d == DISC_RM || d == DISC_EDF) ? d : DISC_FP;
+  endfunction
+
+  task automatic fail(string what);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, what);
+    if (errors > 10) $fatal(1, "too many errors");
+  endtask
+
+  // best ready context from the inputs of this cycle
+  task automatic reference(output logic any, output ctx_id_t best);
+    time_t abs_key[NumCtx];
+    logic  ready;
+    any  = 1'b0;
+    best = '0;
+    for (int c = 0; c < NumCtx; c++) begin
+      logic arrive;
+      arrive = ctx_pending[c] && (!model_pending[c]
+          || (retire_valid && retire_end_of_job && retire_ctx == ctx_id_t'(c)));
+      abs_key[c] = (arrive ? model_time : model_start[c]) + time_t'(ctx_cfg[c].deadline);
+    end
+    for (int c = 0; c < NumCtx; c++) begin
+      ready = ctx_cfg[c].enable && ctx_pending[c] && !ctx_blocked[c] && !model_running[c];
+      if (ready) begin
+        if (!any) begin
+          any  = 1'b1;
+          best = ctx_id_t'(c);
+        end else begin
+          case (disc_eff(
+              sched_discipline
+          ))
+            DISC_RM:  if (ctx_cfg[c].period < ctx_cfg[best].period) best = ctx_id_t'(c);
+            DISC_EDF: if (earlier(abs_key[c], abs_key[best])) best = ctx_id_t'(c);
+            default:  if (ctx_cfg[c].prio < ctx_cfg[best].prio) best = ctx_id_t'(c);
+          endcase
+        end
+      end
+    end
+  endtask
+
+  function automatic logic [NumCtx-1:0] ready_set();
+    logic [NumCtx-1:0] r;
+    for (int c = 0; c < NumCtx; c++) begin
+      r[c] = ctx_cfg[c].enable && ctx_pending[c] && !ctx_blocked[c] && !model_running[c];
+    end
+    return r;
+  endfunction
+
+  logic [NumCtx-1:0] ready_prev;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_time     <= '0;
+      model_prescale <= '0;
+      model_pending  <= '0;
+      model_running  <= '0;
+      expect_overrun <= 1'b0;
+      dispatch_held  <= 1'b0;
+      ready_prev     <= '0;
+      for (int c = 0; c < NumCtx; c++) model_used[c] <= '0;
+      for (int k = 0; k < 3; k++) begin
+        ref_change[k] <= 1'b0;
+        ref_quiet[k]  <= 1'b0;
+      end
+      quiet_count <= 0;
+    end else begin
+      logic    any;
+      ctx_id_t best;
+      logic    cfg_change;
+      cycle++;
+
+      // time base
+      if (time_now != MAX_TIME_W'(model_time))
+        fail($sformatf("time %0h expected %0h", time_now, model_time));
+      if (time_wr_valid) begin
+        model_time     <= time_wr_value[TimeW-1:0];
+        model_prescale <= prescaler;
+      end else if (model_prescale == 0) begin
+        model_time     <= model_time + 1'b1;
+        model_prescale <= prescaler;
+      end else begin
+        model_prescale <= model_prescale - 1'b1;
+      end
+
+      // decision against the view of two cycles ago
+      reference(any, best);
+      if (decision_valid) begin
+        decisions++;
+        if (decision_none != !ref_any[1]) fail("decision_none");
+        else if (!decision_none && decision_ctx != ref_ctx[1]) begin
+          fail($sformatf("decision %0d expected %0d", decision_ctx, ref_ctx[1]));
+        end
+        last_any = !decision_none;
+        last_ctx = decision_ctx;
+      end
+      if (check_latency && ref_change[1] && ref_quiet[1] && !decision_valid) begin
+        fail("ready set change without decision two cycles later");
+      end
+      cfg_change = disc_eff(sched_discipline) != disc_seen;
+      for (int c = 0; c < NumCtx; c++) begin
+        cfg_change |= ctx_cfg[c].enable != cfg_seen[c].enable || ctx_cfg[c].prio != cfg_seen[c].prio
+            || ctx_cfg[c].period != cfg_seen[c].period
+            || ctx_cfg[c].deadline != cfg_seen[c].deadline;
+      end
+      cfg_seen  = ctx_cfg;
+      disc_seen = disc_eff(sched_discipline);
+      quiet_count <= cfg_change ? 0 : quiet_count + 1;
+      ref_any[1] <= ref_any[0];
+      ref_ctx[1] <= ref_ctx[0];
+      ref_any[0] <= any;
+      ref_ctx[0] <= best;
+      ref_change[1] <= ref_change[0];
+      ref_change[0] <= ready_set() != ready_prev;
+      ref_quiet[1] <= ref_quiet[0];
+      ref_quiet[0] <= quiet_count > 4 && !cfg_change;
+      ready_prev <= ready_set();
+
+      // job start times
+      for (int c = 0; c < NumCtx; c++) begin
+        if (ctx_pending[c] && (!model_pending[c]
+            || (retire_valid && retire_end_of_job && retire_ctx == ctx_id_t'(c)))) begin
+          model_start[c] <= model_time;
+        end
+      end
+      model_pending <= ctx_pending;
+
+      // dispatch and running context
+      if (ctx_running != model_running) fail("ctx_running");
+      if (overrun_err != expect_overrun) fail("overrun_err");
+      if (overrun_err) overruns++;
+      expect_overrun <= 1'b0;
+      if (dispatch_valid && !dispatch_held) begin
+        if (!last_any || dispatch_ctx != last_ctx)
+          fail("dispatch of a context that was not decided");
+      end
+      dispatch_held <= dispatch_valid && !dispatch_ready;
+      if (dispatch_valid && dispatch_ready) begin
+        dispatches++;
+        model_running[dispatch_ctx] <= 1'b1;
+      end
+
+      // cycles used by each job, restarted when the next job arrives
+      for (int c = 0; c < NumCtx; c++) begin
+        logic [31:0] used;
+        used = (ctx_pending[c] && (!model_pending[c]
+            || (retire_valid && retire_end_of_job && retire_ctx == ctx_id_t'(c)))) ? '0 : model_used[c];
+        if (model_running[c]) begin
+          used = used + 1;
+          if (ctx_cfg[c].budget != 0 && used == ctx_cfg[c].budget + 1) expect_overrun <= 1'b1;
+        end
+        model_used[c] <= used;
+      end
+      if (job_done_valid) model_running <= '0;
+    end
+  end
+
+  // stimulus
+  task automatic step();
+    @(posedge clk);
+    #0.2;
+    time_wr_valid  = 1'b0;
+    retire_valid   = 1'b0;
+    job_done_valid = 1'b0;
+  endtask
+
+  task automatic reset_all();
+    rst_n = 1'b0;
+    for (int c = 0; c < NumCtx; c++) begin
+      ctx_cfg[c] = '0;
+      ctx_cfg[c].enable = 1'b1;
+      ctx_cfg[c].prio = PRIO_W'(c);
+      ctx_cfg[c].period = 32'(100 + c);
+      ctx_cfg[c].deadline = 32'(1000 - c);
+    end
+    sched_discipline = DISC_FP;
+    engine_enable = 1'b0;
+    dispatch_hold = 1'b0;
+    prescaler = '0;
+    time_wr_valid = 1'b0;
+    time_wr_value = '0;
+    ctx_pending = '0;
+    ctx_head_ready = '1;
+    ctx_blocked = '0;
+    seq_idle = 1'b1;
+    dispatch_ready = 1'b0;
+    retire_valid = 1'b0;
+    retire_ctx = '0;
+    retire_end_of_job = 1'b0;
+    job_done_valid = 1'b0;
+    tile_boundary = 1'b0;
+    check_latency = 1'b1;
+    repeat (3) @(posedge clk);
+    #0.2 rst_n = 1'b1;
+    repeat (40) step();
+  endtask
+
+  // all contexts pending in one cycle, decision exactly two cycles later
+  task automatic burst(mar_disc_e disc, int unsigned expected);
+    sched_discipline = disc;
+    repeat (8) step();
+    ctx_pending = '1;
+    step();
+    step();
+    if (!decision_valid) fail($sformatf("burst %s: no decision after two cycles", disc.name()));
+    else if (decision_none || decision_ctx != ctx_id_t'(expected)) begin
+      fail($sformatf("burst %s: decided %0d, expected %0d", disc.name(), decision_ctx, expected));
+    end
+    repeat (40) step();
+    ctx_pending = '0;
+    repeat (40) step();
+  endtask
+
+  // one doorbell every other cycle, each decided within two cycles
+  task automatic doorbells(mar_disc_e disc);
+    sched_discipline = disc;
+    repeat (8) step();
+    for (int c = NumCtx - 1; c >= 0; c--) begin
+      ctx_pending[c] = 1'b1;
+      step();
+      step();
+      if (!decision_valid) fail($sformatf("doorbell %s ctx %0d: late decision", disc.name(), c));
+    end
+    repeat (40) step();
+    ctx_pending = '0;
+    repeat (40) step();
+  endtask
+
+  // Jobs end and the time base jumps by half the wrap in the same cycle. New keys then lie before
+  // some of the ended keys and after others, which is legal because the ended keys are not live.
+  task automatic stale_keys();
+    time_t base;
+    sched_discipline = DISC_EDF;
+    time_wr_value = '0;
+    time_wr_valid = 1'b1;
+    step();
+    for (int c = 0; c < 8; c++) ctx_cfg[c].deadline = 32'(1000 + 10 * c);
+    for (int c = 8; c < 16; c++) ctx_cfg[c].deadline = 32'(4 + 10 * (c - 8));
+    repeat (60) step();
+    ctx_pending[7:0] = '1;
+    base = model_time;
+    repeat (40) step();
+    ctx_pending[7:0] = '0;
+    time_wr_value = MAX_TIME_W'(base + (time_t'(1) << (TimeW - 1)) + time_t'(1000));
+    time_wr_valid = 1'b1;
+    step();
+    ctx_pending[15:8] = '1;
+    step();
+    step();
+    if (!decision_valid || decision_none || decision_ctx != ctx_id_t'(8)) begin
+      fail("stale keys: new jobs not decided in deadline order");
+    end
+    repeat (8) step();
+    ctx_pending[8] = 1'b0;
+    repeat (4) step();
+    if (decision_none || decision_ctx != ctx_id_t'(9)) fail("stale keys: second decision");
+    ctx_pending = '0;
+    repeat (40) step();
+    time_wr_value = '0;
+    time_wr_valid = 1'b1;
+    step();
+  endtask
+
+  int unsigned seed;
+  int          job_left;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cycle = 0;
+    errors = 0;
+    decisions = 0;
+    dispatches = 0;
+    overruns = 0;
+    reset_all();
+
+    // equal priorities and periods, lower id wins
+    for (int c = 0; c < NumCtx; c++) begin
+      ctx_cfg[c].prio = 8'(7 - (c >> 3));
+      ctx_cfg[c].period = 32'(500 - (c >> 2));
+      ctx_cfg[c].deadline = 32'(300 + (c & 3));
+    end
+    repeat (80) step();
+    burst(DISC_FP, 24);
+    burst(DISC_RM, 28);
+    burst(DISC_EDF, 0);
+    doorbells(DISC_FP);
+    doorbells(DISC_RM);
+    doorbells(DISC_EDF);
+
+    // deadline ties across the 48-bit wrap
+    time_wr_value = 48'hffff_ffff_fff0;
+    time_wr_valid = 1'b1;
+    step();
+    prescaler = 16'd0;
+    sched_discipline = DISC_EDF;
+    for (int c = 0; c < NumCtx; c++) ctx_cfg[c].deadline = 32'(40 - c);
+    repeat (60) step();
+    for (int c = 0; c < NumCtx; c++) begin
+      ctx_pending[c] = 1'b1;
+      step();
+    end
+    repeat (60) step();
+    if (time_now[MAX_TIME_W-1:32] != '0) fail("time base did not wrap");
+    if (deadline_passed != '1)
+      fail($sformatf("deadline_passed %h after the wrap", deadline_passed));
+    ctx_pending = '0;
+    repeat (60) step();
+    stale_keys();
+
+    // random traffic
+    engine_enable = 1'b1;
+    job_left = 0;
+    for (int c = 0; c < NumCtx; c++) ctx_cfg[c].budget = 32'($urandom_range(0, 3) * 20);
+    for (int n = 0; n < 40000; n++) begin
+      if ($urandom_range(0, 99) < 3) ctx_pending[$urandom_range(0, NumCtx-1)] ^= 1'b1;
+      if ($urandom_range(0, 199) == 0) ctx_pending = ctx_pending | 32'($urandom);
+      if ($urandom_range(0, 99) < 2) ctx_blocked[$urandom_range(0, NumCtx-1)] ^= 1'b1;
+      if ($urandom_range(0, 99) < 2) begin
+        int c;
+        c = $urandom_range(0, NumCtx - 1);
+        case ($urandom_range(
+            0, 3
+        ))
+          0: ctx_cfg[c].prio = 8'($urandom_range(0, 7));
+          1: ctx_cfg[c].period = 32'($urandom_range(0, 7));
+          2: ctx_cfg[c].deadline = 32'($urandom_range(0, 60));
+          default: ctx_cfg[c].enable = $urandom_range(0, 3) != 0;
+        endcase
+      end
+      if ($urandom_range(0, 499) == 0) sched_discipline = mar_disc_e'($urandom_range(0, 3));
+      if ($urandom_range(0, 999) == 0) prescaler = 16'($urandom_range(0, 3));
+      if ($urandom_range(0, 1999) == 0) begin
+        time_wr_value = 48'hffff_ffff_ff00 + 48'($urandom_range(0, 511));
+        time_wr_valid = 1'b1;
+      end
+      if ($urandom_range(0, 99) < 2) begin
+        retire_valid = 1'b1;
+        retire_ctx = ctx_id_t'($urandom_range(0, NumCtx - 1));
+        retire_end_of_job = $urandom_range(0, 1);
+      end
+      ctx_head_ready = ctx_head_ready ^ (32'($urandom) & 32'($urandom) & 32'($urandom));
+      dispatch_ready = $urandom_range(0, 2) != 0;
+      dispatch_hold  = $urandom_range(0, 19) == 0;
+      check_latency  = disc_eff(sched_discipline) != DISC_EDF;
+      if (model_running != '0) begin
+        seq_idle = 1'b0;
+        if (job_left == 0) job_left = $urandom_range(1, 120);
+        job_left--;
+        if (job_left == 0) job_done_valid = 1'b1;
+      end else begin
+        seq_idle = 1'b1;
+      end
+      step();
+    end
+    check_latency = 1'b0;
+    repeat (20) step();
+
+    $display("decisions %0d, dispatches %0d, overruns %0d, cycles %0d", decisions, dispatches,
+             overruns, cycle);
+    if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
+    if (dispatches < 100 || overruns == 0) $fatal(1, "FAIL: random traffic did too little");
+    $display("PASS test-sched");
+    $finish;
+  end
+
+  initial begin
+    #2000000;
+    $fatal(1, "FAIL: watchdog");
+  end
+
+endmodule
