@@ -85,8 +85,8 @@ Only full 32-bit writes are defined; byte strobes other than ``4'hf`` are ignore
 An address that is not in the register map gets ``SLVERR``, and a write to it has no effect.
 A write to a read-only register gets ``OKAY`` and has no effect.
 
-While ``rst_n`` is low and for the two cycles of reset synchronization after it rises, ``awready``, ``wready``, ``arready``, ``bvalid`` and ``rvalid`` are low.
-The first handshake can be taken in the first cycle after that.
+While ``rst_n`` is low, ``awready``, ``wready``, ``arready``, ``bvalid`` and ``rvalid`` are low, and they stay low until the third rising edge of ``clk`` after ``rst_n`` rises.
+The first handshake can be taken at the fourth rising edge.
 A transaction in progress when reset is asserted is lost, and no response is given for it.
 
 AXI4 master
@@ -493,7 +493,7 @@ Reset
 There is one reset. Asserting ``rst_n`` clears all registers, indices, queues and the time base, and ends all activity.
 An AXI4 transaction that is open at reset is abandoned, so the memory system must be reset with the engine.
 Quadrants are powered down after reset, and ``pwr_req`` is low.
-The first AXI4-Lite handshake can be taken in the third cycle after ``rst_n`` rises.
+The first AXI4-Lite handshake can be taken at the fourth rising edge of ``clk`` after ``rst_n`` rises.
 
 Concurrent requests on one resource
 -----------------------------------

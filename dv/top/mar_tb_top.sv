@@ -352,7 +352,7 @@ module mar_tb_top;
     while (b_cycle == 0) begin
       @(posedge clk);
       // edge n after the rise reads the count of edge n-1
-      if (u_mem.cycle - rise < 2 && (axil_rsp.ar_ready || axil_rsp.aw_ready || axil_rsp.w_ready || axil_rsp.r_valid ||
+      if (u_mem.cycle - rise < 3 && (axil_rsp.ar_ready || axil_rsp.aw_ready || axil_rsp.w_ready || axil_rsp.r_valid ||
                                       axil_rsp.b_valid)) begin
         fail($sformatf(
              "AXI4-Lite handshake signal high at edge %0d after reset", u_mem.cycle - rise + 1));
@@ -386,6 +386,9 @@ module mar_tb_top;
     @(posedge clk);
     if (r_cycle == 0) fail("read presented at reset release got no response");
     if (aw_cycle != 0 && aw_cycle <= r_cycle) fail("write accepted while the read was open");
+    if (ar_cycle - rise + 1 != 4) begin
+      fail($sformatf("read presented at reset release taken at edge %0d, not 4", ar_cycle - rise + 1));
+    end
     $display("reset_probe test=%s ar_accept_edge=%0d read_done_edge=%0d write_done_edge=%0d", name,
              ar_cycle - rise + 1, r_cycle - rise + 1, b_cycle - rise + 1);
   endtask
