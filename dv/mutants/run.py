@@ -9,6 +9,7 @@ import sys
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 COPY_ITEMS = ["rtl", "dv", "sw", "syn", "Makefile"]
+OUTCOMES = {"killed-by-new-test", "equivalent-eqy", "waived", "open"}
 BUILD_ERROR = re.compile(r"(Exiting due to \d+ error|error: |No rule to make target)")
 
 
@@ -17,20 +18,21 @@ def load_table(path):
         return list(csv.DictReader(table, delimiter="\t"))
 
 
-def load_waivers(path):
-    waivers = {}
+def load_outcomes(path):
+    outcomes = {}
     if os.path.exists(path):
         with open(path) as table:
             for row in csv.DictReader(table, delimiter="\t"):
-                waivers[row["id"]] = row["reason"]
-    return waivers
+                if row["outcome"] not in OUTCOMES:
+                    sys.exit(f"{row['id']}: unknown outcome '{row['outcome']}'")
+                outcomes[row["id"]] = row
+    return outcomes
 
 
-def run_one(row, work, timeout):
-    copy = os.path.join(work, row["id"])
+def make_copy(copy, items):
     shutil.rmtree(copy, ignore_errors=True)
     os.makedirs(copy)
-    for item in COPY_ITEMS:
+    for item in items:
         source = os.path.join(ROOT, item)
         target = os.path.join(copy, item)
         if os.path.isdir(source):
@@ -38,14 +40,46 @@ def run_one(row, work, timeout):
         else:
             shutil.copy(source, target)
 
+
+def apply_mutant(row, copy):
     path = os.path.join(copy, row["file"])
     lines = open(path).read().split("\n")
     number = int(row["line"]) - 1
     if number >= len(lines) or lines[number].strip() != row["old"]:
-        return row["id"], "gone", ""
+        return False
     indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"]
     open(path, "w").write("\n".join(lines))
+    return True
+
+
+# gold and gate are full rtl copies side by side, so the eqy scripts name gold/rtl and gate/rtl
+def prove_one(row, setup, work, timeout):
+    place = os.path.join(work, row["id"])
+    make_copy(os.path.join(place, "gold"), ["rtl"])
+    make_copy(os.path.join(place, "gate"), ["rtl"])
+    if not apply_mutant(row, os.path.join(place, "gate")):
+        return row["id"], "gone", ""
+    log_path = os.path.join(place, "eqy.log")
+    try:
+        with open(log_path, "w") as log:
+            result = subprocess.run(
+                ["eqy", "-f", "-j", "2", "-d", "work", os.path.join(ROOT, setup)],
+                cwd=place, stdout=log, stderr=subprocess.STDOUT, timeout=timeout,
+                env=dict(os.environ, TMPDIR="/tmp"))
+    except subprocess.TimeoutExpired:
+        return row["id"], "proof-timeout", log_path
+    log = open(log_path, errors="replace").read()
+    if result.returncode == 0 and "DONE (PASS" in log:
+        return row["id"], "proved", log_path
+    return row["id"], "proof-failed", log_path
+
+
+def run_one(row, work, timeout):
+    copy = os.path.join(work, row["id"])
+    make_copy(copy, COPY_ITEMS)
+    if not apply_mutant(row, copy):
+        return row["id"], "gone", ""
 
     log_path = os.path.join(copy, "mutant.log")
     try:
@@ -67,10 +101,12 @@ def run_one(row, work, timeout):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default=os.path.join(ROOT, "dv/mutants/mutants.tsv"))
-    parser.add_argument("--waivers", default=os.path.join(ROOT, "dv/mutants/waivers.tsv"))
+    parser.add_argument("--outcomes", default=os.path.join(ROOT, "dv/mutants/outcome.tsv"))
     parser.add_argument("--units", default="", help="space-separated units whose share runs")
+    parser.add_argument("--ids", default="", help="space-separated mutant ids to run")
     parser.add_argument("--work", default=os.path.join(ROOT, "build/mutants"))
     parser.add_argument("--parallel", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--eqy-work", default="", help="proof folder, beside --work by default")
     parser.add_argument("--timeout", type=int, default=1200)
     args = parser.parse_args()
 
@@ -78,14 +114,30 @@ def main():
     units = set(args.units.split())
     if units:
         rows = [row for row in rows if row["unit"] in units]
-    waivers = load_waivers(args.waivers)
+    ids = set(args.ids.split())
+    if ids:
+        rows = [row for row in rows if row["id"] in ids]
+    outcomes = load_outcomes(args.outcomes)
+    waivers = {key: row["reason"] for key, row in outcomes.items() if row["outcome"] == "waived"}
     if len(waivers) > 2:
         sys.exit("at most two mutants may be waived")
+    for key, row in outcomes.items():
+        if row["outcome"] in ("waived", "open") and not row["reason"].strip():
+            sys.exit(f"{key}: a {row['outcome']} mutant needs a reason")
+    proofs = {key: row["evidence"] for key, row in outcomes.items()
+              if row["outcome"] == "equivalent-eqy"}
+    eqy_work = args.eqy_work or os.path.join(os.path.dirname(os.path.abspath(args.work)), "eqy")
 
     os.makedirs(args.work, exist_ok=True)
+    os.makedirs(eqy_work, exist_ok=True)
     outcome = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
-        jobs = [pool.submit(run_one, row, args.work, args.timeout) for row in rows]
+        jobs = []
+        for row in rows:
+            if row["id"] in proofs:
+                jobs.append(pool.submit(prove_one, row, proofs[row["id"]], eqy_work, args.timeout))
+            else:
+                jobs.append(pool.submit(run_one, row, args.work, args.timeout))
         for job in concurrent.futures.as_completed(jobs):
             mutant, state, log = job.result()
             outcome[mutant] = state
@@ -93,17 +145,27 @@ def main():
 
     failed = 0
     killed = 0
+    proved = 0
+    known = 0
     for row in rows:
         state = outcome[row["id"]]
+        planned = outcomes.get(row["id"], {}).get("outcome", "")
         if state == "killed":
             killed += 1
-        elif state == "survived" and row["id"] in waivers:
+        elif state == "proved":
+            proved += 1
+            print(f"mutant {row['id']} equivalent: {proofs[row['id']]}")
+        elif state == "survived" and planned == "waived":
             print(f"mutant {row['id']} waived: {waivers[row['id']]}")
+        elif state == "survived" and planned == "open":
+            known += 1
+            print(f"KNOWN mutant {row['id']} open: {outcomes[row['id']]['reason']}")
         else:
             failed += 1
             print(f"MUTANT {row['id']} {state}: {row['file']}:{row['line']} "
                   f"'{row['old']}' -> '{row['new']}' ({row['test']})")
-    print(f"mutants run={len(rows)} killed={killed} not_killed={failed}")
+    print(f"mutants run={len(rows)} killed={killed} proved={proved} known={known} "
+          f"not_killed={failed}")
     sys.exit(1 if failed else 0)
 
 

@@ -14,6 +14,7 @@ module tb_mar_spad;
   localparam int unsigned Phases = StridePhases + 2;
   localparam int unsigned ResetPhase = 5;
   localparam int unsigned Watchdog = 400_000;
+  localparam int unsigned SoloCycles = 200;
 
   typedef struct {
     int unsigned cycle;
@@ -83,6 +84,12 @@ module tb_mar_spad;
   // non-feed traffic
   int unsigned rate[SPAD_PORTS];
   int unsigned seq_line[SPAD_PORTS];
+
+  // directed non-feed traffic with every other port idle
+  logic [SPAD_PORTS-1:0] solo_mask;
+  int unsigned solo_wait;
+  int unsigned solo_line;
+  int unsigned solo_accepted;
 
   function automatic int unsigned feed_line(int unsigned op, int unsigned j);
     int unsigned offset;
@@ -238,8 +245,15 @@ module tb_mar_spad;
             if (p < FeedPorts) inflight[p].push_back(req_index[p]);
           end
           wait_cycles[p] = 0;
+          if (solo_mask[p]) solo_accepted++;
         end else if (req_valid[p]) begin
           wait_cycles[p]++;
+          if (solo_mask[p] && wait_cycles[p] > solo_wait) begin
+            fail(
+                $sformatf(
+                "port %0d waited %0d cycles with %0d other requestors", p, wait_cycles[p], solo_wait
+                ));
+          end
           if (wait_cycles[p] > max_wait[p]) max_wait[p] = wait_cycles[p];
           if (p >= FeedPorts && wait_cycles[p] > MaxWait) begin
             fail($sformatf("port %0d waited %0d cycles", p, wait_cycles[p]));
@@ -280,6 +294,11 @@ module tb_mar_spad;
               issue_next[op]++;
               go = 1'b1;
             end
+          end else if (p >= FeedPorts && solo_mask[p]) begin
+            r.we = (p == SP_DMA_WR || p == SP_POST_WR);
+            r.addr = to_addr((solo_wait == 0) ? $urandom % Lines : solo_line);
+            r.wdata = r.we ? random_line() : '0;
+            go = 1'b1;
           end else if (!stopping && $urandom % 100 < rate[p]) begin
             new_request(p, r);
             go = 1'b1;
@@ -307,6 +326,9 @@ module tb_mar_spad;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     errors = 0;
+    solo_mask = '0;
+    solo_wait = 0;
+    solo_accepted = 0;
     cycle = 0;
     filling = 1'b1;
     worst_rate = '{1.0, 1.0};
@@ -350,6 +372,22 @@ module tb_mar_spad;
 
     stopping = 1'b1;
     repeat (16) @(posedge clk);
+
+    // a lone non-feed port is served at once, and two on one line take turns
+    for (int p = FeedPorts; p < SPAD_PORTS; p++) begin
+      for (int pair = 0; pair < 2; pair++) begin
+        automatic int unsigned other = (p + 1 < SPAD_PORTS) ? p + 1 : FeedPorts;
+        solo_line = $urandom % Lines;
+        solo_wait = pair;
+        solo_mask = pair ? SPAD_PORTS'((1 << p) | (1 << other)) : SPAD_PORTS'(1 << p);
+        repeat (SoloCycles) @(posedge clk);
+        solo_mask = '0;
+        repeat (16) @(posedge clk);
+      end
+    end
+    if (solo_accepted < SoloCycles) fail("too few directed non-feed requests accepted");
+    $display("directed non-feed requests accepted: %0d", solo_accepted);
+
     longest = 0;
     for (int p = 0; p < SPAD_PORTS; p++) begin
       if (expected[p].size() != 0) fail($sformatf("port %0d has reads outstanding at the end", p));
