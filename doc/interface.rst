@@ -484,6 +484,8 @@ The rules below already bind software, because windows and operand timing are se
 * A context preempts the running one only when its key is strictly lower. Equal keys never preempt, and the context-number tie-break orders dispatch only.
 * Every enabled context must have a window that overlaps no other enabled context's window, whatever the priorities and discipline, because a suspended job keeps partial sums and staged outputs in its window.
 * The operands of a periodic job must be valid in memory by its release time minus the standby lead time, because the engine may read them ahead of the release.
+* The 64-cycle bound on the start of a preempting job's first tile holds whatever the formats and shapes of the two jobs, including after an FP8 tile, because format and shape travel with each tile and a finished tile's sums leave its accumulators before its drain.
+* Every context whose release falls within the standby lead time and that would preempt the running job has the first tile of its job prefetched, in release order, with DMA priority above the running job's loads. The lead time must be at least the time to load one tile's operand strips at the configured memory latency.
 
 Scratchpad and array are not visible at the ports.
 

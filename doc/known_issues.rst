@@ -13,7 +13,8 @@ Failing tests
 
    * - Test
      - Reason
-XFAIL_ROWS
+   * - none
+     - Every top-level case and unit test passes on the design as it stands. ``dv/xfail.txt`` is empty.
 
 Missed targets
 --------------
@@ -24,7 +25,28 @@ Missed targets
 
    * - Target
      - Reason
-MISSED_ROWS
+   * - ``formal-sched-prove``
+     - The unbounded scheduler proof (abc pdr) is undecided within its 480 s limit. A separate 25-minute run proved 24 of its 36 properties. Only the bounded proofs (depth 10, and 7 for EDF) run in ``make formal``, and the EDF one does not reach a second insert against a held entry.
+   * - ``formal-cmd``, bounded task
+     - The properties that the consumer index never passes the producer index and that records name submitted descriptors are proved to depth 24 only, and the first record appears near step 22.
+   * - Mutants M20 and M21
+     - Both survive their unit tests. Each is believed equivalent (a reset value that is only read after a load, an out-of-range loop iteration), but the eqy proofs in ``dv/mutants/eqy`` did not run to completion. ``make mutants`` reports them as KNOWN.
+   * - Power at full size
+     - The 35.0% reduction was measured on an 8x8 array before placement. The 32x32 array was not measured, because its gate-level simulation is too slow.
+   * - Timing closure
+     - Only single units were synthesized and timed, at the slow corner before placement with ideal clocks. ``mar_cmd`` has 1 ps of slack. Full-size synthesis and layout were not run.
+   * - Scheduler coverage
+     - ``mar_sched`` reaches 62% branch coverage, well below the other units, although the total is above 90%.
+   * - EDF decision latency
+     - The 2-cycle decision after ``ctx_pending`` holds while at most four distinct arrival times wait for insertion into the EDF array. Beyond that, decisions are correct but late, so the 4-cycle doorbell bound is not guaranteed for more than four arrival times in a burst.
+   * - Feed after a short K block
+     - A K-major tile whose last 32-k block is shorter than 20 steps loses up to 19 cycles before the next block, and a direct-layout block under 5 steps up to 4 cycles.
+   * - Store error strobes
+     - After a write error, up to two W beats that were already presented keep their strobes, because AXI forbids changing a presented beat. The specification asks for zero strobes on owed beats.
+   * - Semaphore wake-up race
+     - A semaphore change during the poll of a blocked SEM_WAIT is a narrow race that the ``mar_cmd`` unit test does not reach. A fault placed there was not detected.
+   * - Q-channel at the top level
+     - The top-level test of ``qreq_n`` falling with a split AW/W or with RREADY held low is not built. The rule is covered by ``formal-pwr`` and ``test-pwr`` at unit level.
 
 Features not built
 ------------------

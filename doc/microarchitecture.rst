@@ -23,6 +23,9 @@ For each tile, ``mar_seq`` loads operand strips into ``mar_spad`` through ``mar_
                  quadrant switches    v                               |
                                    mar_array (Q0 Q1 / Q2 Q3) -- drain rows
 
+Each unit has its own document: ``uarch_regs.rst``, ``uarch_sched.rst``, ``uarch_cmd.rst``, ``uarch_seq.rst``, ``uarch_dma.rst``, ``uarch_spad.rst``, ``uarch_feed.rst``, ``uarch_array.rst``, ``uarch_post.rst`` and ``uarch_pwr.rst``.
+Verification is described in ``verification.rst``, coverage in ``coverage.rst`` and the power measurement in ``power.rst``.
+
 Every module takes ``parameter mar_cfg_t CFG``.
 Request and response structs are type parameters of the modules that carry them.
 RAMs, clock gates and synchronizers are used only through ``mar_ram_sp``, ``mar_ram_1r1w``, ``mar_clock_gate``, ``mar_sync`` and ``mar_reset_sync``.

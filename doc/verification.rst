@@ -245,3 +245,26 @@ Not covered
 Preemption, periodic release, budget overrun and software abort are not executed in this release and have no top-level case.
 The Q-channel handshake with ``qreq_n`` falling, quadrant power gating against live work and the half and quarter shapes are not tested at the top level.
 Idle toggle activity and the power comparison are measured outside this testbench.
+
+Planned cases
+-------------
+
+These cases come from the design review. They belong to features that are not built yet, and each becomes a top-level case when its feature is built.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Review row
+     - Case
+   * - R2
+     - Quarter shape, M = 16, N = 32 and N = 40, K = 64, with INT8, E4M3 and E5M2 outputs. Both N-adjacent tiles must keep their half of each output line.
+   * - R6
+     - A periodic release preempts a K = 1024 job, and the preempting job's first tile starts within 64 cycles of the running tile's end. A doorbell preemption reports the same figure measured from the arrival of its data.
+   * - C1
+     - A full-shape INT8 job is preempted by an FP8 job with its strips and quadrants ready, and by a half-shape job, and an FP8 job by another FP8 job. Each first tile starts within 64 cycles of the running tile's end.
+   * - C4
+     - A periodic context whose input is rewritten just before release time. The test writes the input before release minus the lead time and checks the result, and a second run writes it after that point and documents that the result is not defined.
+   * - C5
+     - Two contexts of equal priority with disjoint windows, one of them suspended by a more urgent context, resume in context order without touching each other's partial sums.
+   * - C6
+     - Two would-be preemptors released 3,000 and 6,000 cycles ahead with a 7,000-cycle lead time, during the benchmark's first M block. Both first tiles start within 64 cycles of the tile end at their releases.
