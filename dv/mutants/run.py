@@ -1,6 +1,7 @@
 import argparse
 import concurrent.futures
 import csv
+import difflib
 import os
 import re
 import shutil
@@ -41,11 +42,45 @@ def make_copy(copy, items):
             shutil.copy(source, target)
 
 
+def normal(text):
+    return " ".join(text.split())
+
+
+def drawn_text(path):
+    # the file as it was when the table was committed
+    commit = subprocess.run(
+        ["git", "log", "--diff-filter=A", "--format=%H", "--", "dv/mutants/mutants.tsv"],
+        cwd=ROOT, capture_output=True, text=True).stdout.split()
+    if not commit:
+        return None
+    shown = subprocess.run(["git", "show", f"{commit[-1]}:{path}"], cwd=ROOT,
+                           capture_output=True, text=True)
+    return shown.stdout.split("\n") if shown.returncode == 0 else None
+
+
+# a drawn line is followed through later edits by a diff against the file as drawn
+def locate(row, lines):
+    number = int(row["line"]) - 1
+    if number < len(lines) and normal(lines[number]) == normal(row["old"]):
+        return number
+    before = drawn_text(row["file"])
+    if before is None:
+        return None
+    matcher = difflib.SequenceMatcher(None, [normal(line) for line in before],
+                                      [normal(line) for line in lines], autojunk=False)
+    for tag, old_start, old_end, new_start, _ in matcher.get_opcodes():
+        if tag == "equal" and old_start <= number < old_end:
+            moved = new_start + number - old_start
+            if normal(lines[moved]) == normal(row["old"]):
+                return moved
+    return None
+
+
 def apply_mutant(row, copy):
     path = os.path.join(copy, row["file"])
     lines = open(path).read().split("\n")
-    number = int(row["line"]) - 1
-    if number >= len(lines) or lines[number].strip() != row["old"]:
+    number = locate(row, lines)
+    if number is None:
         return False
     indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"]
