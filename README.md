@@ -23,11 +23,45 @@ The engine fetches, schedules and runs them, and writes a completion record for 
 
 ## Features
 
-FEATURES
+- 32x32 output-stationary INT8 x INT8 array in four 16x16 quadrants, two accumulators per cell so tiles run back to back while the previous one drains, INT32 accumulation.
+- Zero operands travel as flags. A cell holds its multiplier inputs, product and accumulator while the product is zero, and row-group and quadrant clock gates stop idle parts of the array.
+- GEMM with M, N and K from 1 to 65,535, either layout per operand (M x K or K x M for A, K x N or N x K for B), arbitrary byte addresses and row strides, ragged edges.
+- Post-processing with per-column INT32 bias, per-channel 16-bit scale with rounding shift, ReLU, clamp and saturation to INT8 or INT32 outputs.
+- Tile sequencer with B-panel reuse across M blocks, a double-buffered A panel, double-buffered output blocks and strip loads issued as soon as their buffers free.
+- 512 KiB scratchpad of 16 banks with an XOR bank hash, A and B in separate bank halves, feed priority and a bounded wait for every other requestor.
+- 256-bit AXI4 master with 16 reads and 8 writes outstanding, 2D unaligned loads and stores, 4 KiB-safe bursts and error recovery per command.
+- 32 contexts with descriptor rings, two prefetched descriptors per context, descriptor checks, NOP, FENCE, semaphores, in-order completion records, SKIPPED propagation after a failure, and interrupts.
+- Scheduler with fixed-priority, rate-monotonic and EDF sorted shift arrays kept together, so the discipline can be switched while running. 48-bit wrap-safe time base with prescaler, deadline-miss flags and budget overrun detection.
+- Quadrant power-switch sequencing and an AMBA Q-channel that accepts only when the engine is quiescent.
+- AXI4-Lite register block with a C header, `sw/mar_regs.h`.
+
+Descriptors that ask for a mode this release does not execute (FP8, INT4, half and quarter shapes, K chunks, FP outputs) are retired with DECODE_ERROR. Preemption, periodic release and overrun abort are not built. `doc/known_issues.rst` lists every open item.
 
 ## Measured results
 
-RESULTS
+Figures come from the make target named in each row, run on the shipped configuration unless the row says otherwise.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Array utilization, 256x256x1024 INT8, 200-cycle read and write latency, doorbell to record response | at least 0.90 | UTIL | `make test-top` (case `bench_256x256x1024`) |
+| Doorbell to scheduling decision | at most 4 cycles | LATENCY cycles, 43 cases, 32 contexts rung together under each discipline | `make test-top` |
+| Dynamic power with 50% zero INT8 activations against dense random data | at least 25% lower | 35.0% lower, on an 8x8 array (gate-level simulation, TT corner, before placement) | `make power` |
+| Line and branch coverage of the RTL | at least 90% each | COVERAGE | `make coverage` |
+| Mutants killed | 30 drawn, at most two waived | MUTANTS | `make mutants` |
+| DMA load streaming rate, 32 KiB at 200-cycle latency | 32 B per cycle peak | 32.0 B per cycle from first to last line | `make test-dma` |
+| Worst setup slack at 1.876 ns, slow corner, after synthesis and before placement | 0 ps or more | `mar_cell` +343 ps, `mar_seq` +561 ps, `mar_cmd` +1 ps, `mar_sched` SCHEDSLACK | `make synth-cell`, `synth-seq`, `synth-cmd`, `synth-sched` |
+
+The proofs run by `make formal` are listed below.
+
+| Proof | Properties | Result |
+|---|---|---|
+| `formal-pwr` | the Q-channel never accepts with work pending, no quadrant is gated while it holds live accumulators or operands, switch order | unbounded (abc pdr), pass |
+| `formal-cmd` | every descriptor retired exactly once and in ring order (16 properties) | unbounded (abc pdr), pass |
+| `formal-cmd` | the consumer index never passes the producer index, records name submitted descriptors | bounded, depth 24, pass |
+| `formal-sched-bmc` | the dispatched context is the best ready one, no entry duplicated or lost | bounded, depth 10 (fixed priority, rate monotonic) and 7 (EDF), pass |
+
+The unbounded scheduler proof (`formal-sched-prove`) is undecided within its time limit and is listed as a known issue.
+Full-size synthesis and layout were not run. The CI runs `make lint test elab formal coverage mutants`, which takes about RUNTIME minutes on eight cores.
 
 ## Layout
 
@@ -52,6 +86,10 @@ make lint test elab formal coverage mutants
 | `lint` | Verilator `-Wall` and slang on the full and small builds |
 | `test` | every unit test and the top-level tests |
 | `elab` | Yosys `read_slang` of the whole design, failing on latches other than the clock gate, combinational loops, undriven and multiply driven nets |
+| `formal` | the SymbiYosys proofs of `mar_pwr`, `mar_cmd` and `mar_sched` |
+| `coverage` | every unit test and the top-level cases with Verilator coverage, line and branch figures per unit |
+| `mutants` | the 30 one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy of the design and run against its unit test. These are deliberate test bugs, never a switch in the product. |
+| `power`, `synth-<unit>` | outside CI: the gate-level power measurement and single-unit slow-corner synthesis with the OpenROAD flow |
 
-Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Python 3 with NumPy and ml-dtypes are needed.
+Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with abc and yices, Icarus Verilog for `make power`, and Python 3 with NumPy 2.4.6 and ml-dtypes 0.7.0 (installed by `.ci/run`) are needed.
 The OpenROAD flow scripts (`FLOW_HOME`) and the ASAP7 platform are needed for the synthesis targets.
