@@ -35,6 +35,8 @@ Missed targets
      - The 35.0% reduction was measured on an 8x8 array before placement. The 32x32 array was not measured, because its gate-level simulation is too slow.
    * - Timing closure
      - Only single units were synthesized and timed, at the slow corner before placement with ideal clocks. ``mar_cmd`` has 1 ps of slack. Full-size synthesis and layout were not run.
+   * - ``mar_sched`` timing
+     - ``make synth-sched`` misses 1.876 ns by 358 ps (total negative slack 43.9 ns) on paths from its input ports, which the unit constraints give 30% of the period. The worst register-to-register path has +75 ps. The retirement and configuration inputs must be registered inside the scheduler, or the top level timed as a whole.
    * - Scheduler coverage
      - ``mar_sched`` reaches 62% branch coverage, well below the other units, although the total is above 90%.
    * - EDF decision latency
@@ -45,6 +47,8 @@ Missed targets
      - After a write error, up to two W beats that were already presented keep their strobes, because AXI forbids changing a presented beat. The specification asks for zero strobes on owed beats.
    * - Semaphore wake-up race
      - A semaphore change during the poll of a blocked SEM_WAIT is a narrow race that the ``mar_cmd`` unit test does not reach. A fault placed there was not detected.
+   * - Idle toggle activity
+     - Not measured. Array flops sit behind quadrant and row-group clock gates that close while no wavefront or drain is in them, and post-processing registers load only with valid data, but no test counts toggles while the engine is idle.
    * - Q-channel at the top level
      - The top-level test of ``qreq_n`` falling with a split AW/W or with RREADY held low is not built. The rule is covered by ``formal-pwr`` and ``test-pwr`` at unit level.
 

@@ -194,6 +194,12 @@ Test cases
    * - ``bench_256x256x1024``
      - A stored M x K, B stored N x K, INT8 output, Mb 1, Nb 8, 200-cycle latencies, no stalls.
      - Throughput.
+   * - ``review_r1_short_k``
+     - Fourteen GEMMs of M = 96 and N = 32 on one context, K of 1, 2, 31, 32, 33, 64 and 96, each with INT8 and INT32 output.
+     - Short-K tiles back to back never reuse an accumulator that is still draining (review R1).
+   * - ``review_c2_skipped_signal``
+     - Context 1 runs a GEMM that gets SLVERR, then a SEM_SIGNAL with END_OF_JOB. Context 0 waits on the semaphore for target 1, then runs a GEMM.
+     - A skipped SEM_SIGNAL still increments its semaphore, so the waiting job completes (review C2).
 
 Cover points
 ------------
