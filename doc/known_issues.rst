@@ -30,7 +30,7 @@ Missed targets
    * - ``formal-cmd``, bounded task
      - The properties that the consumer index never passes the producer index and that records name submitted descriptors are proved to depth 24 only, and the first record appears near step 22.
    * - Mutants M20 and M21
-     - Both survive their unit tests. Each is believed equivalent (a reset value that is only read after a load, an out-of-range loop iteration), but the eqy proofs in ``dv/mutants/eqy`` did not run to completion. ``make mutants`` reports them as KNOWN.
+     - Both survive their unit tests and are waived, the two waivers allowed. Each is believed equivalent (a reset value that is only read after a load, an out-of-range loop iteration), but the eqy proofs in ``dv/mutants/eqy`` did not run to completion.
    * - Power at full size
      - The 35.0% reduction was measured on an 8x8 array before placement. The 32x32 array was not measured, because its gate-level simulation is too slow.
    * - Timing closure
