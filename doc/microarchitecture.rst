@@ -111,6 +111,13 @@ If ``lane_load`` is set, it first reads the tile's 32 bias words from the four l
 Row r below ``m_valid`` is written to line ``out_base.line + r * out_row_lines``, one line for INT8 and four consecutive lines for INT32, with columns at or above ``n_valid`` written as zero.
 ``done`` pulses with the tag after the tile's last write has been accepted.
 
+Buffer states
+~~~~~~~~~~~~~
+
+The filled and in-use state of every strip and output buffer is kept in ``mar_seq`` rather than in ``mar_spad``.
+``mar_seq`` counts DMA completions in order, issues a tile only when its strips are loaded, frees a strip on the feed's ``done`` for the tile that last uses it, and frees an output half when its store is done.
+The feed, the post unit and the DMA therefore need no view of the buffer table, because the tile and post queues only carry work whose data is already in place.
+
 Jobs
 ~~~~
 
