@@ -88,8 +88,8 @@ The results are placed in ``build/coverage``:
 Results
 -------
 
-The figures below come from one run of ``make coverage`` with ``JOBS=4`` on a shared eight-core machine, which took 18 minutes.
-Every unit target and ``test-top`` passed, with ``deadline_miss`` as the one expected failure of the top-level cases.
+The figures below come from the run of ``make coverage`` inside ``.ci/run`` on a clean clone, on an eight-core machine.
+Every unit target and every top-level case passed.
 The total is above 90% for lines and branches, and every plan point was hit.
 
 .. list-table::
@@ -120,11 +120,11 @@ The total is above 90% for lines and branches, and every plan point was hit.
      - 100.0% (41/41)
      - 100.0% (37/37)
    * - regs
-     - 97.1% (232/239)
+     - 97.1% (231/238)
      - 94.7% (124/131)
    * - sched
-     - 92.9% (329/354)
-     - 62.1% (100/161)
+     - 100.0% (333/333)
+     - 99.0% (102/103)
    * - seq
      - 99.8% (450/451)
      - 99.5% (191/192)
@@ -132,11 +132,10 @@ The total is above 90% for lines and branches, and every plan point was hit.
      - 100.0% (52/52)
      - 95.8% (23/24)
    * - Total
-     - 98.6% (2520/2556)
-     - 93.6% (1075/1149)
+     - 99.6% (2523/2534)
+     - 98.7% (1077/1091)
 
 ``mar_top.sv`` and ``mar_top_small.sv`` contain only instances and continuous assignments, which Verilator does not instrument, so they have no points.
-``rtl/mar_sched.sv`` was edited while this run was in progress, so its unit build and the top-level build saw different versions and its figures mix the two.
 
 Uncovered areas
 ~~~~~~~~~~~~~~~
@@ -147,7 +146,7 @@ Uncovered areas
    * - File
      - Never reached
    * - ``rtl/mar_sched.sv``
-     - 61 branch arms and 25 lines, mostly in the EDF candidate selection, the decision hold-off and the budget tracking of the running job.
+     - One branch arm.
    * - ``rtl/mar_regs.sv``
      - Read-back of DISCIPLINE, ERR_ENABLE and the PERF_BUSY pair, and the default arms of the AXI4-Lite state and write decode.
    * - ``rtl/mar_array.sv``, ``rtl/mar_feed_fetch.sv``, ``rtl/mar_post.sv``, ``rtl/mar_seq.sv``

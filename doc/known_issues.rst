@@ -37,8 +37,6 @@ Missed targets
      - Only single units were synthesized and timed, at the slow corner before placement with ideal clocks. ``mar_cmd`` has 1 ps of slack. Full-size synthesis and layout were not run.
    * - ``mar_sched`` timing
      - ``make synth-sched`` misses 1.876 ns by 358 ps (total negative slack 43.9 ns) on paths from its input ports, which the unit constraints give 30% of the period. The worst register-to-register path has +75 ps. The retirement and configuration inputs must be registered inside the scheduler, or the top level timed as a whole.
-   * - Scheduler coverage
-     - ``mar_sched`` reaches 62% branch coverage, well below the other units, although the total is above 90%.
    * - EDF decision latency
      - The 2-cycle decision after ``ctx_pending`` holds while at most four distinct arrival times wait for insertion into the EDF array. Beyond that, decisions are correct but late, so the 4-cycle doorbell bound is not guaranteed for more than four arrival times in a burst.
    * - Feed after a short K block
