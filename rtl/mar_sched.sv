@@ -147,8 +147,8 @@ module mar_sched
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      arrive[c] = ctx_pending[c] && (!pending_q[c]
-          || (retire_valid && retire_end_of_job && retire_ctx == ctx_id_t'(c)));
+      job_end[c] = retire_valid && retire_end_of_job && retire_ctx == ctx_id_t'(c);
+      arrive[c]  = ctx_pending[c] && (!pending_q[c] || job_end[c]);
     end
   end
 
@@ -160,12 +160,6 @@ module mar_sched
   end
 
   // held deadlines, live from arrival until the job's last record
-  always_comb begin
-    for (int c = 0; c < NumCtx; c++) begin
-      job_end[c] = retire_valid && retire_end_of_job && retire_ctx == ctx_id_t'(c);
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q  <= '0;
