@@ -156,6 +156,7 @@ module mar_cmd_decode
     g.scale_addr = {desc_word(d, DW_SCALE_HI) [ADDR_W-33:0], desc_word(d, DW_SCALE_LO)};
     g.win_base   = win_base;
     g.win_lines  = win_lines;
+    g.resume     = '0;
     return g;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

@@ -335,6 +335,18 @@ package mar_pkg;
     mar_status_e           status;
   } mar_record_t;
 
+  // resume point saved at preemption: linear tile count and the loop counters behind it
+  typedef struct packed {
+    logic                  valid;
+    logic [RING_IDX_W-1:0] desc_idx;
+    logic [DIM_W-1:0]      tile;
+    logic [DIM_W-1:0]      n_block;
+    logic [DIM_W-1:0]      m_block;
+    logic [DIM_W-1:0]      k_chunk;
+    logic [BLOCK_W-1:0]    m_tile;
+    logic [BLOCK_W-1:0]    n_tile;
+  } mar_resume_t;
+
   // decoded GEMM as handed from mar_cmd to mar_seq
   typedef struct packed {
     logic [CTX_ID_W-1:0]    ctx;
@@ -367,11 +379,14 @@ package mar_pkg;
     logic [ADDR_W-1:0]      scale_addr;
     logic [SPAD_LINE_W-1:0] win_base;
     logic [SPAD_WIN_W-1:0]  win_lines;
+    mar_resume_t            resume;
   } mar_gemm_t;
 
+  // suspended: the job stopped at a tile boundary for a preemption and is not retired
   typedef struct packed {
     logic [CTX_ID_W-1:0] ctx;
     mar_status_e         status;
+    logic                suspended;
   } mar_job_done_t;
 
   // DMA commands
@@ -419,6 +434,8 @@ package mar_pkg;
     logic [TILE_CNT_W-1:0]  m_valid;
     logic [TILE_CNT_W-1:0]  n_valid;
     mar_mode_e              mode;
+    mar_fmt_e               fmt_a;
+    mar_fmt_e               fmt_b;
     mar_shape_e             shape;
     logic                   a_release;
     logic                   b_release;
@@ -432,6 +449,12 @@ package mar_pkg;
     logic [TILE_CNT_W-1:0]  m_valid;
     logic [TILE_CNT_W-1:0]  n_valid;
     mar_out_fmt_e           fmt_out;
+    logic                   acc_fp;
+    logic [4:0]             out_line_offset;
+    logic                   psum_in;
+    logic                   psum_out;
+    mar_spad_addr_t         psum_base;
+    logic [SPAD_LINE_W-1:0] psum_row_lines;
     logic                   relu;
     logic                   clamp_en;
     logic [31:0]            clamp_min;
@@ -512,13 +535,6 @@ package mar_pkg;
     logic [SPAD_LINE_W-1:0] win_base;
     logic [SPAD_WIN_W-1:0]  win_lines;
   } mar_ctx_cfg_t;
-
-  // resume point saved at preemption
-  typedef struct packed {
-    logic                  valid;
-    logic [RING_IDX_W-1:0] desc_idx;
-    logic [DIM_W-1:0]      tile;
-  } mar_resume_t;
 
   // window layout of a GEMM, shared by validation in mar_cmd and placement in mar_seq
   typedef struct packed {

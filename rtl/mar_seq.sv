@@ -218,6 +218,7 @@ module mar_seq
             done_valid_q <= 1'b1;
             done_q.ctx <= job_q.ctx;
             done_q.status <= error_q ? ST_DMA_ERROR : ST_OK;
+            done_q.suspended <= 1'b0;
           end
         end
         default: state_q <= SEQ_IDLE;
@@ -506,6 +507,8 @@ module mar_seq
     tile.m_valid = tile_m_valid;
     tile.n_valid = tile_n_valid;
     tile.mode = mode_q;
+    tile.fmt_a = job_q.fmt_a;
+    tile.fmt_b = job_q.fmt_b;
     tile.shape = job_q.shape;
     tile.a_release = tile_a_release;
     tile.b_release = tile_b_release;
@@ -522,6 +525,12 @@ module mar_seq
     post_cmd.m_valid = post_m_valid;
     post_cmd.n_valid = post_n_valid;
     post_cmd.fmt_out = job_q.fmt_out;
+    post_cmd.acc_fp = mode_q == MODE_FP8;
+    post_cmd.out_line_offset = '0;
+    post_cmd.psum_in = 1'b0;
+    post_cmd.psum_out = 1'b0;
+    post_cmd.psum_base = '0;
+    post_cmd.psum_row_lines = '0;
     post_cmd.relu = job_q.relu;
     post_cmd.clamp_en = job_q.clamp_en;
     post_cmd.clamp_min = job_q.clamp_min;
@@ -539,9 +548,11 @@ module mar_seq
   // resume record
   assign resume_wr_valid = 1'b0;
   assign resume_wr_ctx = job_q.ctx;
-  assign resume_wr.valid = 1'b0;
-  assign resume_wr.desc_idx = job_q.desc_idx;
-  assign resume_wr.tile = tiles_issued;
+  always_comb begin
+    resume_wr = '0;
+    resume_wr.desc_idx = job_q.desc_idx;
+    resume_wr.tile = tiles_issued;
+  end
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n)
