@@ -165,6 +165,10 @@ Global registers
      - ERR_ENABLE
      - RW
      - One enable bit per error cause.
+   * - 0x030
+     - LEAD_TIME
+     - RW
+     - Standby lead time in time-base ticks (see `Preemption`_).
    * - 0x040, 0x044
      - PERF_BUSY_LO, HI
      - RO
@@ -217,7 +221,7 @@ Context c has a 64-byte block at 0x800 + 64c.
    * - 0x18
      - PERIOD
      - RW
-     - Release period in time-base ticks (reserved for periodic contexts).
+     - Release period in time-base ticks of a periodic context, and the rate-monotonic key.
    * - 0x1c
      - DEADLINE
      - RW
@@ -241,7 +245,15 @@ Context c has a 64-byte block at 0x800 + 64c.
    * - 0x30
      - RESUME
      - RO
-     - [31] valid, [15:0] descriptor index of the saved resume point.
+     - [31] valid, [15:0] descriptor index of the saved resume point. Valid is cleared when the descriptor resumes.
+   * - 0x34
+     - ABORT
+     - WO
+     - A write with bit 0 set aborts the context's current job (see `Budget and abort`_). Reads return 0.
+   * - 0x38
+     - RESUME_TILE
+     - RO
+     - [15:0] number of output tiles of the suspended descriptor that had started before the preemption, counting every K chunk of every tile.
 
 The C header ``sw/mar_regs.h`` gives the same map.
 
@@ -309,10 +321,10 @@ Record format
      - A read or write of the descriptor got SLVERR or DECERR. Output memory may be partly written.
    * - 3
      - BUDGET_ABORT
-     - Reserved for overrun abort.
+     - The job passed its budget with OVERRUN_ABORT set.
    * - 4
      - SW_ABORT
-     - Reserved for software abort.
+     - Software aborted the job through ABORT.
    * - 5
      - SKIPPED
      - An earlier descriptor of the same job failed, so this one was not executed.
@@ -397,10 +409,69 @@ GEMM
 
 A GEMM computes C = A x B, where A is M x K, B is K x N and C is M x N, followed by post-processing.
 Addresses and strides are arbitrary bytes.
-C is written row by row, row m at C + m CSTRIDE, with 1 byte per element for INT8 output and 4 bytes (little-endian) for INT32.
+C is written row by row, row m at C + m CSTRIDE, with 1 byte per element for INT8, E4M3 and E5M2 outputs and 4 bytes (little-endian) for INT32 and FP32.
 Bytes of memory outside the M x N elements of C are never written.
 
-In integer modes, with products and sums taken modulo 2^32 as signed 32-bit values:
+Modes
+^^^^^
+
+The formats of A and B select the mode, and the mode allows a set of output formats.
+Every other combination is retired with DECODE_ERROR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - A format
+     - B format
+     - Mode
+     - Accumulation
+     - Output formats
+     - MACs per cycle (full shape)
+   * - INT8
+     - INT8
+     - INT8 x INT8
+     - INT32
+     - INT8, INT32
+     - 1,024
+   * - INT8
+     - INT4
+     - INT8 x INT4
+     - INT32
+     - INT8, INT32
+     - 1,024
+   * - INT4
+     - INT4
+     - INT4 x INT4
+     - INT32
+     - INT8, INT32
+     - 2,048
+   * - E4M3 or E5M2
+     - E4M3 or E5M2
+     - FP8
+     - FP32
+     - FP32, E4M3, E5M2
+     - 1,024
+
+A as INT4 with B as INT8, and any pairing of an integer with an FP8 format, are not modes.
+
+Element storage
+^^^^^^^^^^^^^^^
+
+INT8, E4M3 and E5M2 elements take one byte each.
+INT4 elements are signed two's complement (-8 to 7) and are packed two per byte along each stored row, element 2j in bits [3:0] and element 2j+1 in bits [7:4] of byte j of the row.
+Every stored row starts on a byte boundary, so a row of L INT4 elements takes ceil(L / 2) bytes.
+When L is odd, the high nibble of the last byte is a pad nibble that is ignored, and no byte beyond the ceil(L / 2) bytes of the row is read.
+For A stored M x K and B stored N x K, L is K; for A stored K x M it is M; for B stored K x N it is N.
+Strides are in bytes in every format.
+
+E4M3 has 4 exponent bits with bias 7 and 3 fraction bits. Exponent and fraction all ones (0x7f, 0xff) is NaN, and there is no infinity.
+E5M2 has 5 exponent bits with bias 15 and 2 fraction bits. Exponent all ones with fraction zero is infinity, and with a nonzero fraction NaN.
+In both formats exponent zero encodes a subnormal, with value fraction x 2^(1 - bias - fraction bits), and subnormal inputs are exact.
+
+Integer modes
+^^^^^^^^^^^^^
+
+With products and sums taken modulo 2^32 as signed 32-bit values:
 
 * acc(m, n) = sum over k of A(m, k) B(k, n), wrapping modulo 2^32.
 * x1 = acc + bias(n) when BIAS_EN, wrapping modulo 2^32, else acc.
@@ -412,7 +483,43 @@ In integer modes, with products and sums taken modulo 2^32 as signed 32-bit valu
 * x4 = min(max(x3, CLAMP_MIN), CLAMP_MAX) when CLAMP_EN, else x3.
 * The output is x4 saturated to the output format, [-128, 127] for INT8 and [-2^31, 2^31-1] for INT32.
 
-The bias and scale vectors are read for every column n below N when enabled, and never otherwise.
+Because integer sums wrap, the order of accumulation does not affect the result.
+
+FP8 mode
+^^^^^^^^
+
+Every product p(k) = A(m, k) B(k, n) is formed exactly and represented in FP32.
+A NaN operand, or zero times infinity, gives NaN. Infinity times a nonzero value gives an infinity with the product's sign.
+Sums are IEEE 754 binary32 additions with round to nearest even, with subnormal results kept, overflow to infinity, and infinity plus an infinity of the other sign giving NaN.
+Every NaN that the engine produces is the canonical quiet NaN 0x7fc00000, whatever the NaN inputs.
+The sign of an exact zero sum follows IEEE 754 for round to nearest (x + (-x) is +0, and -0 + -0 is -0).
+
+The result depends on the order of the additions, which is fixed as follows.
+The K range is cut into chunks of Kc_eff elements, the last possibly shorter, where Kc_eff is K when Kc is 0 or at least K, and Kc otherwise.
+For the chunk that starts at k0 and holds k0 to k1 - 1:
+
+1. e = p(k0), then e = e + p(k) for k = k0 + 2, k0 + 4, and so on below k1.
+2. o = p(k0 + 1), then o = o + p(k) for k = k0 + 3, k0 + 5, and so on below k1.
+3. The chunk sum is e when the chunk holds one element, and e + o otherwise.
+
+The accumulated value is the first chunk's sum, to which each later chunk's sum is added in turn (acc = acc + s).
+Post-processing then follows in this order, each step in binary32 with round to nearest even:
+
+* x1 = acc + bias(n) when BIAS_EN, else acc. bias(n) is a binary32 value at BIAS + 4n.
+* x2 = x1 scale(n) when SCALE_EN, else x1. scale(n) is a binary32 value at SCALE + 4n.
+* x3 = +0 when RELU and x2 is negative or -0, else x2. A NaN passes unchanged.
+* x4 = min(max(x3, CLAMP_MIN), CLAMP_MAX) when CLAMP_EN, where the bounds are read as binary32. A NaN passes unchanged, and the bounds are applied in that order, so a minimum above the maximum gives the maximum.
+* FP32 output writes x4, with NaN as 0x7fc00000.
+* E4M3 and E5M2 outputs round x4 to nearest even in the output format, subnormals included.
+  A value whose magnitude rounds above the largest finite value, and an infinity, saturate to the largest finite value with the value's sign (448 for E4M3, 57,344 for E5M2).
+  A NaN is written as 0x7f in E4M3 and as 0x7e in E5M2.
+
+Shape
+^^^^^
+
+The shape sets the output tile: 32 x 32 for full, 16 x 32 (16 rows of M, 32 columns of N) for half and 16 x 16 for quarter.
+Full uses all four array quadrants, half uses Q0 and Q1, and quarter uses Q0. Quadrants that no job uses are powered down.
+The shape changes only the schedule, the scratchpad use and the power, never the result.
 
 Descriptor checks
 ~~~~~~~~~~~~~~~~~
@@ -421,7 +528,8 @@ A descriptor is retired with DECODE_ERROR, and nothing else is done for it, when
 
 * the type is above 3;
 * a GEMM has M, N or K equal to 0, or Mb or Nb equal to 0;
-* a GEMM uses a mode that this release does not execute: A and B formats other than INT8, an output format other than INT8 or INT32, a shape other than full, or 0 < Kc < K;
+* a GEMM's A and B formats are not a mode (see `Modes`_), or its output format is not one that the mode allows;
+* a GEMM's shape field is 3;
 * the GEMM's buffers do not fit in the context's window (see `Scratchpad window`_), or the window does not lie within a half of the scratchpad (first line plus number of lines above 8192);
 * a SEM_SIGNAL or SEM_WAIT names a semaphore at or above NUM_SEM.
 
@@ -435,8 +543,10 @@ With TM = TN = 32 for the full shape, Kl = ceil(Kc_eff / 32) where Kc_eff is K w
 * the window must hold 2 Mb TM Kl + 2 Mb TM ceil(Nb TN ob / 32) + 2 ceil(Nb TN 4 / 32) lines (A double buffer, output double buffer, bias and scale), and
 * Nb TN Kl lines (the B panel).
 
+TM and TN are 16 and 32 for half, and 16 and 16 for quarter. Kl is the same in every format.
+When 0 < Kc < K, the first amount also includes Mb TM ceil(Nb TN 4 / 32) lines for the partial sums of a block.
+
 Windows of enabled contexts must not overlap (see `Scheduling`_).
-This release runs each GEMM descriptor to its end once started, so it does not depend on the rule, but software must follow it.
 
 NOP
 ~~~
@@ -463,29 +573,74 @@ A DMA error also sets ERR_STATUS[2], and a decode error ERR_STATUS[3].
 Scheduling
 ----------
 
-The scheduler keeps a ready set of contexts. A context is ready when it is enabled, has pending descriptors and is not running.
+The scheduler keeps a ready set of contexts.
+An aperiodic context is ready when it is enabled, has pending descriptors and is not running.
+A periodic context (CONTROL.PERIODIC) is ready under the same conditions once the release time of its pending job has come, that is at the first time base value that is not before the release time.
 Under the discipline in force, the best ready context is the one with the lowest key, and among equal keys the lowest context number.
 The key is PRIORITY under fixed priority, PERIOD under rate monotonic, and the absolute deadline under earliest deadline first.
-The absolute deadline of an aperiodic context's job is the time base value when the job's first descriptor became pending, plus DEADLINE.
-It is held until the record of the job's END_OF_JOB descriptor has been written.
-A record written after the held deadline has DEADLINE_MISS set.
-If the context runs out of pending descriptors in the middle of a job, the next descriptor to become pending starts the deadline again.
+A write of DISCIPLINE takes effect at the next decision.
+
 Times compare wrap-safe over 48 bits: a is before b when (a - b) mod 2^48 is at or above 2^47.
-The comparison is correct while the time base and the deadlines of all pending jobs lie in one interval shorter than 2^47 ticks.
+The comparison is correct while the time base, the release times and the deadlines of all pending jobs lie in one interval shorter than 2^47 ticks.
 Software must keep it so when it writes TIME_LO. A job's deadline stops being live when the job ends.
 
-A doorbell that makes a context ready gives a decision on the trace port within 4 cycles of the W handshake of the doorbell write, however many doorbells arrive together.
+Releases and deadlines
+~~~~~~~~~~~~~~~~~~~~~~
+
+The absolute deadline of an aperiodic context's job is the time base value when the job's first descriptor became pending, plus DEADLINE.
+If the context runs out of pending descriptors in the middle of a job, the next descriptor to become pending starts the deadline again.
+
+The first job of a periodic context is released at the time base value when its first descriptor became pending.
+Each later job n + 1 is released at r(n + 1) = r(n) + PERIOD, counted from the release of job n and not from its completion.
+A job whose descriptors become pending after its release time is ready as soon as they are pending, and its release time does not move.
+The absolute deadline of a periodic job is its release time plus DEADLINE.
+
+A deadline is held until the record of the job's END_OF_JOB descriptor has been written.
+A record written after the held deadline has DEADLINE_MISS set.
+A running job that passes its deadline sets ERR_STATUS[1] and goes on running.
+
+Decisions
+~~~~~~~~~
+
+A doorbell that makes a context ready, and a release, give a decision on the trace port within 4 cycles, however many doorbells and releases arrive together.
+For a doorbell the cycles count from the W handshake of the doorbell write, and for a release from the first cycle in which the time base is not before the release time.
 When the array is idle and CTRL.ENABLE is set, the best ready context is dispatched once its next descriptor has been fetched and decoded.
-In this release a started GEMM runs to its end; a better context is dispatched after it.
+After each descriptor the best ready context is dispatched, which may be the same context.
 
-Preemption and periodic release are not executed in this release.
-The rules below already bind software, because windows and operand timing are set up by software.
+Preemption
+~~~~~~~~~~
 
-* A context preempts the running one only when its key is strictly lower. Equal keys never preempt, and the context-number tie-break orders dispatch only.
-* Every enabled context must have a window that overlaps no other enabled context's window, whatever the priorities and discipline, because a suspended job keeps partial sums and staged outputs in its window.
-* The operands of a periodic job must be valid in memory by its release time minus the standby lead time, because the engine may read them ahead of the release.
-* The 64-cycle bound on the start of a preempting job's first tile holds whatever the formats and shapes of the two jobs, including after an FP8 tile, because format and shape travel with each tile and a finished tile's sums leave its accumulators before its drain.
-* Every context whose release falls within the standby lead time and that would preempt the running job has the first tile of its job prefetched, in release order, with DMA priority above the running job's loads. The lead time must be at least the time to load one tile's operand strips at the configured memory latency.
+A context preempts the running one when its key is strictly lower than the running context's key under the discipline in force.
+Equal keys never preempt, and the context-number tie-break orders dispatch only.
+A preemption stops the running GEMM at an output-tile boundary: once the decision is taken, no further tile of the running GEMM starts.
+A tile starts when its first k-step enters the array, and it ends when its last k-step enters the array.
+The running GEMM's tiles already started are finished, and their results are kept in the context's window.
+The resume point is written to RESUME and RESUME_TILE, and the preempted context stays ready.
+When the context is dispatched again, the descriptor continues from the saved tile, its operands are loaded again, and its results are the same as those of an uninterrupted run.
+A preemption that arrives during a GEMM's last tile finds no further tile, so the descriptor completes normally and nothing is saved.
+NOP, SEM_SIGNAL and SEM_WAIT descriptors are not preempted.
+
+The preempting GEMM's first tile starts no later than 64 cycles after the end of the running tile, whatever the formats and shapes of the two jobs, provided that by the end of that tile its descriptor has been fetched and decoded, the operands of its first tile are in the scratchpad, and its quadrants are powered.
+Otherwise it starts within 64 cycles of the last of these.
+A doorbell needs a descriptor fetch and operand loads at the memory latency first, so a doorbell that comes shortly before the end of the running tile cannot meet the bound from the tile end.
+
+The standby lead time is LEAD_TIME.
+Every periodic context whose release falls within LEAD_TIME ticks and that would preempt the running job has its descriptor decoded and the operands of its first tile loaded into its window ahead of its release, in release order, with DMA priority above the running job's loads.
+So a release preempts within the bound when LEAD_TIME covers the descriptor fetch and the load of one tile's operand strips at the memory latency, counted in ticks.
+The operands of a periodic job must therefore be valid in memory by its release time minus LEAD_TIME.
+
+Every enabled context must have a window that overlaps no other enabled context's window, whatever the priorities and discipline, because a suspended job keeps partial sums and staged outputs in its window.
+
+Budget and abort
+~~~~~~~~~~~~~~~~
+
+A job's budget counts the cycles in which the job is the running context, across preemptions.
+When it passes BUDGET (0 means no budget), ERR_STATUS[0] is set.
+If CONTROL.OVERRUN_ABORT is set, the running descriptor also starts no further tile, and once its started tiles and outstanding transfers have finished it is retired as BUDGET_ABORT, with the rest of its job retired as SKIPPED.
+
+A write of 1 to bit 0 of a context's ABORT register aborts the context's current job.
+The descriptor at the consumer index, running, suspended or waiting, starts no further tile or transfer, and once its outstanding AXI transactions have completed it is retired as SW_ABORT, with the rest of its job retired as SKIPPED.
+A context with no pending descriptor ignores the write. Other contexts are not affected.
 
 Scratchpad and array are not visible at the ports.
 
@@ -514,7 +669,13 @@ Concurrent requests on one resource
    * - A write of PRIORITY, PERIOD or DEADLINE racing a dispatch
      - The dispatch uses the old or the new value. The next decision uses the new value.
    * - A write of DISCIPLINE while a context runs
-     - Takes effect at the next decision. The running descriptor is not stopped.
+     - Takes effect at the next decision, which preempts the running GEMM when another ready context's key is now strictly lower.
+   * - An ABORT write and a preemption of the same context in one cycle
+     - The abort wins. The descriptor is retired as SW_ABORT and no resume point is saved.
+   * - A budget overrun with OVERRUN_ABORT and a preemption at the same tile boundary
+     - The overrun wins. The descriptor is retired as BUDGET_ABORT and no resume point is saved.
+   * - An ABORT write to a context during its descriptor's record write
+     - The record already issued stands. The abort applies to the next pending descriptor of the job, if any, else it is ignored.
    * - A write of IRQ_STATUS clearing a bit in the cycle it is set
      - The bit stays set.
    * - A write of ERR_STATUS clearing a bit in the cycle it is set

@@ -492,6 +492,7 @@ package mar_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h024;
   localparam logic [AXIL_ADDR_W-1:0] REG_ERR_STATUS = 12'h028;
   localparam logic [AXIL_ADDR_W-1:0] REG_ERR_ENABLE = 12'h02c;
+  localparam logic [AXIL_ADDR_W-1:0] REG_LEAD_TIME = 12'h030;
   localparam logic [AXIL_ADDR_W-1:0] REG_PERF_BUSY_LO = 12'h040;
   localparam logic [AXIL_ADDR_W-1:0] REG_PERF_BUSY_HI = 12'h044;
   localparam logic [AXIL_ADDR_W-1:0] REG_PERF_MAC_LO = 12'h048;
@@ -513,6 +514,8 @@ package mar_pkg;
   localparam logic [5:0] CTX_CONTROL = 6'h28;
   localparam logic [5:0] CTX_STATUS = 6'h2c;
   localparam logic [5:0] CTX_RESUME = 6'h30;
+  localparam logic [5:0] CTX_ABORT = 6'h34;
+  localparam logic [5:0] CTX_RESUME_TILE = 6'h38;
 
   // global error causes
   localparam int unsigned ERR_BUDGET_OVERRUN = 0;
