@@ -73,6 +73,8 @@ Trace port
      - A descriptor of the context starts on the array.
    * - ``kstep``
      - A k-step of a tile enters the array this cycle.
+   * - ``tile_start``, ``tile_end``
+     - The first, and the last, k-step of a tile enters the array this cycle. Both are set together for a tile of one k-step.
 
 AXI4-Lite slave
 ---------------

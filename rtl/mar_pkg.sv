@@ -475,6 +475,8 @@ package mar_pkg;
     logic                dispatch_valid;
     logic [CTX_ID_W-1:0] dispatch_ctx;
     logic                kstep;
+    logic                tile_start;
+    logic                tile_end;
   } mar_trace_t;
 
   // register map

@@ -528,5 +528,7 @@ module mar_top
   assign trace.dispatch_valid = dispatch_valid && dispatch_ready;
   assign trace.dispatch_ctx   = dispatch_ctx;
   assign trace.kstep          = kstep;
+  assign trace.tile_start     = a_valid[0] && a_first[0];
+  assign trace.tile_end       = a_valid[0] && a_last[0];
 
 endmodule
