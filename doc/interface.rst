@@ -500,9 +500,12 @@ The result depends on the order of the additions, which is fixed as follows.
 The K range is cut into chunks of Kc_eff elements, the last possibly shorter, where Kc_eff is K when Kc is 0 or at least K, and Kc otherwise.
 For the chunk that starts at k0 and holds k0 to k1 - 1:
 
-1. e = p(k0), then e = e + p(k) for k = k0 + 2, k0 + 4, and so on below k1.
-2. o = p(k0 + 1), then o = o + p(k) for k = k0 + 3, k0 + 5, and so on below k1.
-3. The chunk sum is e when the chunk holds one element, and e + o otherwise.
+1. e = +0, then e = e + p(k) for k = k0, k0 + 2, k0 + 4, and so on below k1.
+2. o = +0, then o = o + p(k) for k = k0 + 1, k0 + 3, and so on below k1.
+3. The chunk sum is s = e + o.
+
+A product is zero when one operand is zero (of either sign) and the other is finite.
+A zero product is skipped and leaves the running sum unchanged, so a running sum is never -0.
 
 The accumulated value is the first chunk's sum, to which each later chunk's sum is added in turn (acc = acc + s).
 Post-processing then follows in this order, each step in binary32 with round to nearest even:

@@ -234,7 +234,13 @@ package mar_pkg;
     logic [OPD_W-1:0] data;
   } mar_operand_t;
 
-  // FP8 decoded form inside mar_operand_t.data
+  // operand data by mode:
+  //   MODE_I8I8  INT8 in data[7:0], sign-extended
+  //   MODE_I8I4  A as INT8, B as INT4 sign-extended into data[7:0]
+  //   MODE_I4I4  two INT4 of consecutive k, even k in data[3:0], odd k in data[7:4]
+  //   MODE_FP8   mar_fp8_dec_t: value (-1)^sign * sig/8 * 2^exp, exp signed and
+  //              unbiased, sig[3] the leading one, subnormals normalized
+  // zero is set for a zero value (both nibbles in MODE_I4I4, either sign in FP8)
   typedef struct packed {
     logic       nan;
     logic       infinity;
