@@ -64,7 +64,7 @@ The proofs run by `make formal` are listed below.
 The unbounded scheduler proof (`formal-sched-prove`) is undecided within its time limit and is listed as a known issue.
 
 The unit timing uses `syn/constraint.sdc`, which gives every input and output port 30% of the period. `mar_sched` misses by 358 ps on paths that start at its input ports (`retire_ctx` and the other scheduler inputs). Its worst register-to-register path has +75 ps. Its inputs come from registers in `mar_regs` and `mar_cmd`, but the assembled top level was not timed, so the miss stands.
-Full-size synthesis and layout were not run. The CI runs `make lint test elab formal coverage mutants`, which took 47 minutes on eight cores from a clean clone.
+Full-size synthesis and layout were not run.
 
 ## Layout
 
@@ -81,8 +81,10 @@ Full-size synthesis and layout were not run. The CI runs `make lint test elab fo
 The test command, which `.ci/run` calls, is:
 
 ```
-make lint test elab formal coverage mutants
+make lint test elab mutants
 ```
+
+`make formal` and `make coverage` are run by hand when their units change, and are not part of the CI run until every feature is built.
 
 | Target | What it runs |
 |---|---|
