@@ -8,8 +8,8 @@ module mar_array
     input logic rst_n,
 
     // operands
-    input mar_mode_e              mode,
     input mar_operand_t [Dim-1:0] a_opd,
+    input mar_mode_e    [Dim-1:0] a_mode,
     input logic         [Dim-1:0] a_valid,
     input logic         [Dim-1:0] a_first,
     input logic         [Dim-1:0] a_last,
@@ -38,15 +38,17 @@ module mar_array
   localparam int unsigned GroupRows = (QuadDim < 4) ? QuadDim : 4;
   localparam int unsigned QuadGroups = QuadDim / GroupRows;
   localparam int unsigned Groups = QUADS * QuadGroups;
-  localparam int unsigned Accs = 2;
 
-  // cycles from the edge port to a readable sum, and from a drain issue to the cells
+  // cycles from the edge port to a captured sum, and from a drain issue to the cells
   localparam int unsigned EdgeStages = 1;
-  localparam int unsigned CellStages = 3;
+  localparam int unsigned IntStages = 3;
+  localparam int unsigned FpStages = 6;
+  localparam int unsigned CellStages = FpStages;
   localparam int unsigned TreeStages = 2;
-  localparam int unsigned DrainWait = EdgeStages + 2 * (Dim - 1) + CellStages - TreeStages - 1;
-  localparam int unsigned TimerW = $clog2(DrainWait + 1);
-  localparam int unsigned HistLen = Dim + QuadDim;
+  localparam int unsigned IntWait = EdgeStages + 2 * (Dim - 1) + IntStages - TreeStages - 1;
+  localparam int unsigned FpWait = EdgeStages + 2 * (Dim - 1) + FpStages - TreeStages - 1;
+  localparam int unsigned TimerW = $clog2(FpWait + 1);
+  localparam int unsigned HistLen = Dim + QuadDim + FpStages - IntStages;
   localparam int unsigned RowW = $clog2(Dim);
 
   // one row for each drain issue in flight, plus two so the chain never stalls
@@ -61,37 +63,40 @@ module mar_array
     logic         first;
     logic         last;
     logic         acc;
+    mar_mode_e    mode;
   } a_lane_t;
 
-  typedef enum logic [1:0] {
-    ACC_FREE,
-    ACC_FILL,
-    ACC_FULL
-  } acc_state_e;
-
   // edge registers
-  a_lane_t      edge_a [Dim];
-  mar_operand_t edge_b [Dim];
-  logic         row_acc[Dim];
+  a_lane_t      edge_a[Dim];
+  mar_operand_t edge_b[Dim];
 
   for (genvar i = 0; i < Dim; i++) begin : g_edge_a
-    logic [OPD_W-1:0] data_q;
-    logic             zero_q;
-    logic             valid_q;
-    logic             first_q;
-    logic             last_q;
+    logic      [OPD_W-1:0] data_q;
+    logic                  zero_q;
+    logic                  valid_q;
+    logic                  first_q;
+    logic                  last_q;
+    logic                  acc_q;
+    mar_mode_e             mode_q;
 
+    // FP8 steps alternate accumulators from even on the first tag, integer steps use 0
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         zero_q  <= 1'b1;
         valid_q <= 1'b0;
         first_q <= 1'b0;
         last_q  <= 1'b0;
+        acc_q   <= 1'b0;
+        mode_q  <= MODE_I8I8;
       end else begin
         zero_q  <= !a_valid[i] || a_opd[i].zero;
         valid_q <= a_valid[i];
         first_q <= a_valid[i] && a_first[i];
         last_q  <= a_valid[i] && a_last[i];
+        if (a_valid[i]) begin
+          acc_q  <= (a_mode[i] == MODE_FP8) && !a_first[i] && !acc_q;
+          mode_q <= a_mode[i];
+        end
       end
     end
 
@@ -104,18 +109,8 @@ module mar_array
     assign edge_a[i].valid    = valid_q;
     assign edge_a[i].first    = first_q;
     assign edge_a[i].last     = last_q;
-    assign edge_a[i].acc      = row_acc[i];
-  end
-
-  // accumulator of the k-step in each edge register, copied down from row 0 so that
-  // rows left idle in half and quarter shape stay in step with row 0
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int i = 0; i < Dim; i++) row_acc[i] <= 1'b1;
-    end else begin
-      if (a_valid[0] && a_first[0]) row_acc[0] <= !row_acc[0];
-      for (int i = 1; i < Dim; i++) row_acc[i] <= row_acc[i-1];
-    end
+    assign edge_a[i].acc      = acc_q;
+    assign edge_a[i].mode     = mode_q;
   end
 
   for (genvar j = 0; j < Dim; j++) begin : g_edge_b
@@ -138,23 +133,23 @@ module mar_array
   // wavefront entering each quadrant at the port, and its history
   logic [QUADS-1:0]              quad_entry;
   logic [QUADS-1:0]              quad_first;
-  logic [QUADS-1:0]              quad_first_acc;
+  logic [QUADS-1:0]              quad_last;
   logic [QUADS-1:0][HistLen-1:0] hist_q;
   logic [QUADS-1:0][  HistLen:0] valid_seen;
 
   // column QuadDim sees a k-step one cycle after row QuadDim-1, whose edge register holds its tags
-  assign quad_entry[0]     = a_valid[0];
-  assign quad_first[0]     = a_valid[0] && a_first[0];
-  assign quad_first_acc[0] = !row_acc[0];
-  assign quad_entry[1]     = b_valid[QuadDim];
-  assign quad_first[1]     = b_valid[QuadDim] && edge_a[QuadDim-1].first;
-  assign quad_first_acc[1] = row_acc[QuadDim-1];
-  assign quad_entry[2]     = a_valid[QuadDim];
-  assign quad_first[2]     = a_valid[QuadDim] && a_first[QuadDim];
-  assign quad_first_acc[2] = row_acc[QuadDim-1];
-  assign quad_entry[3]     = a_valid[QuadDim] && b_valid[QuadDim];
-  assign quad_first[3]     = quad_entry[3] && a_first[QuadDim];
-  assign quad_first_acc[3] = row_acc[QuadDim-1];
+  assign quad_entry[0] = a_valid[0];
+  assign quad_first[0] = a_valid[0] && a_first[0];
+  assign quad_last[0]  = a_valid[0] && a_last[0];
+  assign quad_entry[1] = b_valid[QuadDim];
+  assign quad_first[1] = b_valid[QuadDim] && edge_a[QuadDim-1].first;
+  assign quad_last[1]  = b_valid[QuadDim] && edge_a[QuadDim-1].last;
+  assign quad_entry[2] = a_valid[QuadDim];
+  assign quad_first[2] = a_valid[QuadDim] && a_first[QuadDim];
+  assign quad_last[2]  = a_valid[QuadDim] && a_last[QuadDim];
+  assign quad_entry[3] = a_valid[QuadDim] && b_valid[QuadDim];
+  assign quad_first[3] = quad_entry[3] && a_first[QuadDim];
+  assign quad_last[3]  = quad_entry[3] && a_last[QuadDim];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -168,93 +163,40 @@ module mar_array
     assign valid_seen[q] = {hist_q[q], quad_entry[q]};
   end
 
-  // accumulator tracking
-  acc_state_e               acc_state_q   [Accs];
-  logic       [ TimerW-1:0] acc_timer_q   [Accs];
-  logic                     drain_ptr_q;
-  logic       [   RowW-1:0] shift_count_q;
-  logic       [CreditW-1:0] credit_q;
-  logic                     drain_done_q;
-  logic                     step_first;
-  logic                     step_last;
-  logic                     fill_acc;
-  logic                     drain_issue;
-  logic                     drain_end;
-  logic                     drain_pop;
-  logic                     acc_live;
+  // drain controller, one tile in the drain registers at a time
+  logic               pending_q;
+  logic [ TimerW-1:0] timer_q;
+  logic [   RowW-1:0] shift_count_q;
+  logic [CreditW-1:0] credit_q;
+  logic               drain_done_q;
+  logic               step_last;
+  logic               drain_issue;
+  logic               drain_end;
+  logic               drain_pop;
 
-  assign step_first = a_valid[0] && a_first[0];
-  assign step_last  = a_valid[0] && a_last[0];
-  assign fill_acc   = step_first ? !row_acc[0] : row_acc[0];
+  assign step_last   = a_valid[0] && a_last[0];
+  assign drain_issue = pending_q && (timer_q == '0) && (credit_q != '0);
+  assign drain_end   = drain_issue && (shift_count_q == RowW'(Dim - 1));
+  assign drain_pop   = drain_valid && drain_ready;
 
-  for (genvar x = 0; x < Accs; x++) begin : g_acc_state
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        acc_state_q[x] <= ACC_FREE;
-        acc_timer_q[x] <= '0;
-      end else begin
-        case (acc_state_q[x])
-          ACC_FREE: begin
-            if (step_first && fill_acc == 1'(x)) begin
-              acc_state_q[x] <= step_last ? ACC_FULL : ACC_FILL;
-              acc_timer_q[x] <= TimerW'(DrainWait);
-            end
-          end
-          ACC_FILL: begin
-            if (step_last && fill_acc == 1'(x)) begin
-              acc_state_q[x] <= ACC_FULL;
-              acc_timer_q[x] <= TimerW'(DrainWait);
-            end
-          end
-          ACC_FULL: begin
-            if (acc_timer_q[x] != '0) acc_timer_q[x] <= acc_timer_q[x] - 1'b1;
-            if (drain_end && drain_ptr_q == 1'(x)) acc_state_q[x] <= ACC_FREE;
-          end
-          default: acc_state_q[x] <= ACC_FREE;
-        endcase
-      end
-    end
-  end
-
-  assign acc_live = (acc_state_q[0] != ACC_FREE) || (acc_state_q[1] != ACC_FREE);
-
-  // accumulators each quadrant holds, kept two cycles past the last drain issue
-  logic [QUADS-1:0][Accs-1:0] quad_used_q;
-  logic [QUADS-1:0]           tail_l1_q;
-  logic [QUADS-1:0]           tail_l2_q;
-
+  // the timer runs from the last tag at row 0 until the bottom-right cell has captured its sum
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      quad_used_q <= '0;
-      tail_l1_q   <= '0;
-      tail_l2_q   <= '0;
-    end else begin
-      for (int q = 0; q < QUADS; q++) begin
-        for (int x = 0; x < Accs; x++) begin
-          if (quad_first[q] && quad_first_acc[q] == 1'(x)) quad_used_q[q][x] <= 1'b1;
-          else if (drain_end && drain_ptr_q == 1'(x)) quad_used_q[q][x] <= 1'b0;
-        end
-        tail_l1_q[q] <= drain_end && quad_used_q[q][drain_ptr_q];
-      end
-      tail_l2_q <= tail_l1_q;
-    end
-  end
-
-  // drain issue
-  assign drain_issue = (acc_state_q[drain_ptr_q] == ACC_FULL)
-      && (acc_timer_q[drain_ptr_q] == '0) && (credit_q != '0);
-  assign drain_end = drain_issue && (shift_count_q == RowW'(Dim - 1));
-  assign drain_pop = drain_valid && drain_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drain_ptr_q   <= 1'b0;
+      pending_q     <= 1'b0;
+      timer_q       <= '0;
       shift_count_q <= '0;
       credit_q      <= CreditW'(DrainDepth);
       drain_done_q  <= 1'b0;
     end else begin
+      if (step_last) begin
+        pending_q <= 1'b1;
+        timer_q   <= (a_mode[0] == MODE_FP8) ? TimerW'(FpWait) : TimerW'(IntWait);
+      end else if (drain_end) begin
+        pending_q <= 1'b0;
+      end else if (timer_q != '0) begin
+        timer_q <= timer_q - 1'b1;
+      end
       if (drain_issue) shift_count_q <= drain_end ? '0 : shift_count_q + 1'b1;
-      if (drain_end) drain_ptr_q <= !drain_ptr_q;
       credit_q     <= credit_q - CreditW'(drain_issue) + CreditW'(drain_pop);
       drain_done_q <= drain_end;
     end
@@ -262,23 +204,42 @@ module mar_array
 
   assign drain_done = drain_done_q;
 
-  // distribution, first level per quadrant
-  logic      [QUADS-1:0] shift_l1_q;
-  logic      [QUADS-1:0] drain_acc_l1_q;
-  mar_mode_e             mode_l1_q      [QUADS];
-  logic                  push_q;
+  // per quadrant, a tile still filling its accumulators and a tile waiting in the drain registers,
+  // the latter kept two cycles past its last shift issue
+  logic [QUADS-1:0] open_q;
+  logic [QUADS-1:0] held_q;
+  logic [QUADS-1:0] tail_l1_q;
+  logic [QUADS-1:0] tail_l2_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shift_l1_q     <= '0;
-      drain_acc_l1_q <= '0;
-      push_q         <= 1'b0;
-      for (int q = 0; q < QUADS; q++) mode_l1_q[q] <= MODE_I8I8;
+      open_q    <= '0;
+      held_q    <= '0;
+      tail_l1_q <= '0;
+      tail_l2_q <= '0;
     end else begin
-      shift_l1_q     <= {QUADS{drain_issue}};
-      drain_acc_l1_q <= {QUADS{drain_ptr_q}};
-      push_q         <= shift_l1_q[0];
-      for (int q = 0; q < QUADS; q++) mode_l1_q[q] <= mode;
+      for (int q = 0; q < QUADS; q++) begin
+        if (quad_last[q]) open_q[q] <= 1'b0;
+        else if (quad_first[q]) open_q[q] <= 1'b1;
+        if (quad_last[q]) held_q[q] <= 1'b1;
+        else if (drain_end) held_q[q] <= 1'b0;
+        tail_l1_q[q] <= drain_end && held_q[q];
+      end
+      tail_l2_q <= tail_l1_q;
+    end
+  end
+
+  // distribution, first level per quadrant
+  logic [QUADS-1:0] shift_l1_q;
+  logic             push_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_l1_q <= '0;
+      push_q     <= 1'b0;
+    end else begin
+      shift_l1_q <= {QUADS{drain_issue}};
+      push_q     <= shift_l1_q[0];
     end
   end
 
@@ -300,12 +261,10 @@ module mar_array
   end
 
   // row groups, second level of distribution
-  logic      [Groups-1:0] group_active;
-  logic      [Groups-1:0] group_active_q;
-  logic                   group_clk      [Groups];
-  logic                   group_shift    [Groups];
-  logic                   group_drain_acc[Groups];
-  mar_mode_e              group_mode     [Groups];
+  logic [Groups-1:0] group_active;
+  logic [Groups-1:0] group_active_q;
+  logic              group_clk      [Groups];
+  logic              group_shift    [Groups];
 
   for (genvar g = 0; g < Groups; g++) begin : g_group
     localparam int unsigned Quad = g / QuadGroups;
@@ -315,9 +274,7 @@ module mar_array
     localparam int unsigned WindowLo = Entry + EdgeStages - 1;
     localparam int unsigned WindowHi = Entry + GroupRows + QuadDim + EdgeStages + CellStages - 4;
 
-    logic      shift_q;
-    logic      drain_acc_q;
-    mar_mode_e mode_q;
+    logic shift_q;
 
     // a k-step entering the quadrant needs this group's clock in a window of later cycles
     assign group_active[g] = |valid_seen[Quad][WindowHi:WindowLo];
@@ -328,15 +285,8 @@ module mar_array
     end
 
     always_ff @(posedge quad_clk[Quad] or negedge quad_reset_n[Quad]) begin
-      if (!quad_reset_n[Quad]) begin
-        shift_q     <= 1'b0;
-        drain_acc_q <= 1'b0;
-        mode_q      <= MODE_I8I8;
-      end else begin
-        shift_q     <= shift_l1_q[Quad];
-        drain_acc_q <= drain_acc_l1_q[Quad];
-        mode_q      <= mode_l1_q[Quad];
-      end
+      if (!quad_reset_n[Quad]) shift_q <= 1'b0;
+      else shift_q <= shift_l1_q[Quad];
     end
 
     mar_clock_gate u_clock_gate (
@@ -346,9 +296,7 @@ module mar_array
         .gclk   (group_clk[g])
     );
 
-    assign group_shift[g]     = shift_q;
-    assign group_drain_acc[g] = drain_acc_q;
-    assign group_mode[g]      = mode_q;
+    assign group_shift[g] = shift_q;
   end
 
   // cells
@@ -399,21 +347,21 @@ module mar_array
       ) u_cell (
           .clk        (group_clk[Group]),
           .rst_n      (quad_reset_n[Quad]),
-          .mode       (group_mode[Group]),
           .a_in       (a_in[i][j].opd),
           .a_in_valid (a_in[i][j].valid),
           .a_in_first (a_in[i][j].first),
           .a_in_last  (a_in[i][j].last),
           .a_in_acc   (a_in[i][j].acc),
+          .a_in_mode  (a_in[i][j].mode),
           .b_in       (b_in[i][j]),
           .a_out      (a_out[i][j].opd),
           .a_out_valid(a_out[i][j].valid),
           .a_out_first(a_out[i][j].first),
           .a_out_last (a_out[i][j].last),
           .a_out_acc  (a_out[i][j].acc),
+          .a_out_mode (a_out[i][j].mode),
           .b_out      (b_out[i][j]),
           .drain_shift(group_shift[Group]),
-          .drain_acc  (group_drain_acc[Group]),
           .drain_in   (sum_in[i][j]),
           .drain_out  (sum_out[i][j])
       );
@@ -455,20 +403,15 @@ module mar_array
 
     assign active = group_active[q*QuadGroups+:QuadGroups];
     assign active_q = group_active_q[q*QuadGroups+:QuadGroups];
-    assign quad_busy[q] = (|quad_used_q[q]) || tail_l1_q[q] || tail_l2_q[q] || (|active)
+    assign quad_busy[q] = open_q[q] || held_q[q] || tail_l1_q[q] || tail_l2_q[q] || (|active)
         || (|active_q);
   end
 
   assign busy = (|quad_busy) || push_q || drain_valid;
 
 `ifndef SYNTHESIS
-  logic                       array_empty;
-  logic [QUADS-1:0]           corner_last;
-  logic [QUADS-1:0]           corner_acc;
-  logic [QUADS-1:0][Accs-1:0] corner_seen_q;
-  logic [QUADS-1:0][Accs-1:0] corner_ready;
-
-  assign array_empty = !acc_live && !(|hist_q);
+  logic [QUADS-1:0] corner_last;
+  logic [QUADS-1:0] corner_seen_q;
 
   // the last k-step leaving the bottom right cell of each quadrant
   for (genvar q = 0; q < QUADS; q++) begin : g_corner
@@ -476,30 +419,26 @@ module mar_array
     localparam int unsigned Col = (q % 2 == 1) ? Dim - 1 : QuadDim - 1;
 
     assign corner_last[q] = a_out[Row][Col].valid && a_out[Row][Col].last;
-    assign corner_acc[q]  = a_out[Row][Col].acc;
 
-    for (genvar x = 0; x < Accs; x++) begin : g_acc
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) corner_seen_q[q][x] <= 1'b0;
-        else if (corner_last[q] && corner_acc[q] == 1'(x)) corner_seen_q[q][x] <= 1'b1;
-        else if (drain_end && drain_ptr_q == 1'(x)) corner_seen_q[q][x] <= 1'b0;
-      end
-
-      assign corner_ready[q][x] = !quad_used_q[q][x] || corner_seen_q[q][x]
-          || (corner_last[q] && corner_acc[q] == 1'(x));
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) corner_seen_q[q] <= 1'b0;
+      else if (corner_last[q]) corner_seen_q[q] <= 1'b1;
+      else if (drain_end) corner_seen_q[q] <= 1'b0;
     end
   end
 
   // edge skew
-  logic [Dim-2:0] a_valid_q;
-  logic [Dim-2:0] a_first_q;
-  logic [Dim-2:0] a_last_q;
-  logic [Dim-2:0] b_valid_q;
+  logic      [Dim-2:0] a_valid_q;
+  logic      [Dim-2:0] a_first_q;
+  logic      [Dim-2:0] a_last_q;
+  mar_mode_e           a_mode_q  [Dim-1];
+  logic      [Dim-2:0] b_valid_q;
 
   always_ff @(posedge clk) begin
     a_valid_q <= a_valid[Dim-2:0];
     a_first_q <= a_first[Dim-2:0];
     a_last_q  <= a_last[Dim-2:0];
+    for (int i = 0; i < Dim - 1; i++) a_mode_q[i] <= a_mode[i];
     b_valid_q <= b_valid[Dim-2:0];
   end
 
@@ -510,7 +449,8 @@ module mar_array
 
     assign a_follows = a_valid[i] == a_valid_q[i-1];
     assign b_follows = b_valid[i] == b_valid_q[i-1];
-    assign tags_follow = !a_valid[i] || (a_first[i] == a_first_q[i-1] && a_last[i] == a_last_q[i-1]);
+    assign tags_follow = !a_valid[i] || (a_first[i] == a_first_q[i-1] && a_last[i] == a_last_q[i-1]
+        && a_mode[i] == a_mode_q[i-1]);
 
     // the lower rows and right columns may stay idle in half and quarter shape
     if (i == QuadDim) begin : g_half
@@ -523,17 +463,25 @@ module mar_array
 
   assert property (@(posedge clk) disable iff (!rst_n) a_valid[0] == b_valid[0]);
 
-  // tiles and accumulators
+  // tiles and drain registers
+  logic fp_last_l1_q;
+  logic fp_last_l2_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fp_last_l1_q <= 1'b0;
+      fp_last_l2_q <= 1'b0;
+    end else begin
+      fp_last_l1_q <= step_last && a_mode[0] == MODE_FP8;
+      fp_last_l2_q <= fp_last_l1_q;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) step_last |-> !pending_q);
   assert property (@(posedge clk) disable iff (!rst_n)
-      step_first |-> acc_state_q[fill_acc] == ACC_FREE);
+      fp_last_l1_q || fp_last_l2_q |-> !a_valid[0]);
   assert property (@(posedge clk) disable iff (!rst_n)
-      a_valid[0] && !a_first[0] |-> acc_state_q[fill_acc] == ACC_FILL);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      drain_issue && shift_count_q == '0 |-> corner_ready[0][drain_ptr_q]
-      && corner_ready[1][drain_ptr_q] && corner_ready[2][drain_ptr_q]
-      && corner_ready[3][drain_ptr_q]);
-  assert property (@(posedge clk) disable iff (!rst_n) !$stable(mode) |-> $past(array_empty));
-  assert property (@(posedge clk) disable iff (!rst_n) a_valid[0] |-> mode != MODE_FP8);
+      drain_issue && shift_count_q == '0 |-> (corner_seen_q | ~held_q) == '1);
 
   // drain handshake and buffer
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,5 +1,8 @@
 ARRAY_BUILD := $(BUILD)/array
-ARRAY_RTL   := rtl/mar_pkg.sv rtl/mar_clock_gate.sv rtl/mar_fifo.sv rtl/mar_cell.sv rtl/mar_array.sv
+CELL_RTL    := rtl/mar_pkg.sv rtl/mar_fp8_mul.sv rtl/mar_fp32_add.sv rtl/mar_cell.sv
+ARRAY_RTL   := rtl/mar_pkg.sv rtl/mar_clock_gate.sv rtl/mar_fifo.sv rtl/mar_fp8_mul.sv \
+               rtl/mar_fp32_add.sv rtl/mar_cell.sv rtl/mar_array.sv
+FP_MODEL    := dv/array/mar_fp_model.c
 ARRAY_RUN   := +verilator+rand+reset+2
 FEED_ARRAY_RTL := rtl/mar_feed_fetch.sv rtl/mar_feed_transpose.sv rtl/mar_feed_decode.sv \
                   rtl/mar_feed_skew.sv rtl/mar_feed.sv
@@ -24,19 +27,19 @@ test-array: test-array-cell test-array-small test-array-full test-array-feed
 test-array-cell:
 	@mkdir -p $(ARRAY_BUILD)
 	$(VERILATOR_SIM) --top-module tb_mar_cell -GSEED=11 --Mdir $(ARRAY_BUILD)/cell -o tb_mar_cell \
-	    rtl/mar_pkg.sv rtl/mar_cell.sv dv/array/tb_mar_cell.sv > $(ARRAY_BUILD)/cell_build.log
+	    $(CELL_RTL) dv/array/tb_mar_cell.sv $(FP_MODEL) > $(ARRAY_BUILD)/cell_build.log
 	$(call array_run,$(ARRAY_BUILD)/cell/tb_mar_cell,$(ARRAY_BUILD)/cell.log,11)
 
 test-array-small:
 	@mkdir -p $(ARRAY_BUILD)
 	$(VERILATOR_SIM) --top-module tb_mar_array -GSMALL=1 -GSEED=21 --Mdir $(ARRAY_BUILD)/small \
-	    -o tb_mar_array $(ARRAY_RTL) dv/array/tb_mar_array.sv > $(ARRAY_BUILD)/small_build.log
+	    -o tb_mar_array $(ARRAY_RTL) dv/array/tb_mar_array.sv $(FP_MODEL) > $(ARRAY_BUILD)/small_build.log
 	$(call array_run,$(ARRAY_BUILD)/small/tb_mar_array,$(ARRAY_BUILD)/small.log,21)
 
 test-array-full:
 	@mkdir -p $(ARRAY_BUILD)
 	$(VERILATOR_SIM) $(ARRAY_FAST_BUILD) --top-module tb_mar_array -GSEED=1 \
-	    --Mdir $(ARRAY_BUILD)/full -o tb_mar_array $(ARRAY_RTL) dv/array/tb_mar_array.sv \
+	    --Mdir $(ARRAY_BUILD)/full -o tb_mar_array $(ARRAY_RTL) dv/array/tb_mar_array.sv $(FP_MODEL) \
 	    > $(ARRAY_BUILD)/full_build.log
 	$(call array_run,$(ARRAY_BUILD)/full/tb_mar_array,$(ARRAY_BUILD)/full.log,1)
 
