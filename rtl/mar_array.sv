@@ -481,7 +481,7 @@ module mar_array
   assert property (@(posedge clk) disable iff (!rst_n)
       fp_last_l1_q || fp_last_l2_q |-> !a_valid[0]);
   assert property (@(posedge clk) disable iff (!rst_n)
-      drain_issue && shift_count_q == '0 |-> (corner_seen_q | ~held_q) == '1);
+      drain_issue && shift_count_q == '0 |-> (corner_seen_q | corner_last | ~held_q) == '1);
 
   // drain handshake and buffer
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -6,20 +6,36 @@ module tb_mar_array;
 
   localparam mar_cfg_t CFG = SMALL ? MAR_CFG_SMALL : MAR_CFG_FULL;
   localparam int unsigned Dim = CFG.ARRAY_DIM;
-  localparam int unsigned Credits = 2;
   localparam int unsigned StallLimit = 20000;
+  localparam int unsigned FpGap = 2;
+  localparam int unsigned GapLimit = 64;
+
+  import "DPI-C" function int mar_fp_env_check();
+  import "DPI-C" function int mar_fp32_add_ref(
+    int x,
+    int y
+  );
+  import "DPI-C" function int mar_fp8_product(
+    int a_byte,
+    int a_e5m2,
+    int b_byte,
+    int b_e5m2
+  );
 
   class tile_c;
-    int unsigned k;
-    int unsigned rows;
-    int unsigned cols;
-    mar_mode_e   mode;
-    longint      first_cycle;
-    int          a_val       [];
-    bit          a_zero      [];
-    int          b_val       [];
-    bit          b_zero      [];
-    int          sums        [];
+    int unsigned        k;
+    int unsigned        rows;
+    int unsigned        cols;
+    mar_mode_e          mode;
+    bit                 a_e5m2;
+    bit                 b_e5m2;
+    bit                 special;
+    longint             first_cycle;
+    int                 a_val       [];
+    bit                 a_zero      [];
+    int                 b_val       [];
+    bit                 b_zero      [];
+    logic        [31:0] sums        [];
 
     function new(int unsigned k_len, mar_mode_e tile_mode, int unsigned zero_pct, bit zero_first,
                  int unsigned used_rows, int unsigned used_cols);
@@ -27,6 +43,9 @@ module tb_mar_array;
       rows = used_rows;
       cols = used_cols;
       mode = tile_mode;
+      a_e5m2 = 1'($urandom);
+      b_e5m2 = 1'($urandom);
+      special = ($urandom_range(3) == 0);
       a_val = new[Dim * k];
       a_zero = new[Dim * k];
       b_val = new[Dim * k];
@@ -34,31 +53,48 @@ module tb_mar_array;
       sums = new[Dim * Dim];
       for (int i = 0; i < Dim; i++) begin
         for (int s = 0; s < k; s++) begin
-          a_val[i*k+s]  = pick(zero_pct, zero_first && s == 0);
-          a_zero[i*k+s] = (a_val[i*k+s] == 0);
+          a_val[i*k+s]  = pick(zero_pct, zero_first && s == 0, a_e5m2, 1'b0);
+          a_zero[i*k+s] = is_zero(a_val[i*k+s]);
         end
       end
       for (int s = 0; s < k; s++) begin
         for (int j = 0; j < Dim; j++) begin
-          b_val[s*Dim+j]  = pick(zero_pct, 1'b0);
-          b_zero[s*Dim+j] = (b_val[s*Dim+j] == 0);
+          b_val[s*Dim+j]  = pick(zero_pct, 1'b0, b_e5m2, 1'b1);
+          b_zero[s*Dim+j] = is_zero(b_val[s*Dim+j]);
         end
       end
       for (int i = 0; i < Dim; i++) begin
         for (int j = 0; j < Dim; j++) begin
-          int sum;
-          sum = 0;
-          for (int s = 0; s < k; s++) sum += mac(a_val[i*k+s], b_val[s*Dim+j]);
-
           // unused quadrants are isolated and drain zeros
-          sums[i*Dim+j] = (i < rows && j < cols) ? sum : 0;
+          sums[i*Dim+j] = (i < rows && j < cols) ? sum(i, j) : '0;
         end
       end
     endfunction
 
-    static function int pick(int unsigned zero_pct, bit force_zero);
+    // special FP8 tiles hold a NaN or an infinity in about one operand in 200
+    function int pick(int unsigned zero_pct, bit force_zero, bit e5m2, bit is_b);
+      int value;
       if (force_zero || $urandom_range(99) < zero_pct) return 0;
-      return int'($urandom_range(255));
+      if (mode == MODE_I8I4 && is_b) return int'($urandom_range(15)) - 8;
+      if (mode != MODE_FP8) return int'($urandom_range(255));
+      do begin
+        value = int'($urandom_range(255));
+      end while (is_special(
+          value, e5m2
+      ) && !(special && $urandom_range(
+          199
+      ) == 0));
+      return value;
+    endfunction
+
+    function bit is_zero(int value);
+      if (mode == MODE_FP8) return (value & 8'h7f) == 0;
+      return value == 0;
+    endfunction
+
+    static function bit is_special(int value, bit e5m2);
+      if (e5m2) return (value & 8'h7c) == 8'h7c;
+      return (value & 8'h7f) == 8'h7f;
     endfunction
 
     static function int nibble(int value);
@@ -69,14 +105,72 @@ module tb_mar_array;
       if (mode == MODE_I4I4) begin
         return nibble(a) * nibble(b) + nibble(a >> 4) * nibble(b >> 4);
       end
+      if (mode == MODE_I8I4) return (a >= 128 ? a - 256 : a) * b;
       return (a >= 128 ? a - 256 : a) * (b >= 128 ? b - 256 : b);
+    endfunction
+
+    // FP8 follows the chunk order of the specification, zero products skipped
+    function logic [31:0] sum(int i, int j);
+      if (mode == MODE_FP8) begin
+        logic [31:0] even;
+        logic [31:0] odd;
+        even = '0;
+        odd  = '0;
+        for (int s = 0; s < k; s++) begin
+          int a;
+          int b;
+          int product;
+          a = a_val[i*k+s];
+          b = b_val[s*Dim+j];
+          if ((a_zero[i*k+s] && !is_special(
+                  b, b_e5m2
+              )) || (b_zero[s*Dim+j] && !is_special(
+                  a, a_e5m2
+              ))) begin
+            continue;
+          end
+          product = mar_fp8_product(a, int'(a_e5m2), b, int'(b_e5m2));
+          if (s % 2 == 0) even = 32'(mar_fp32_add_ref(int'(even), product));
+          else odd = 32'(mar_fp32_add_ref(int'(odd), product));
+        end
+        return 32'(mar_fp32_add_ref(int'(even), int'(odd)));
+      end else begin
+        int total;
+        total = 0;
+        for (int s = 0; s < k; s++) total += mac(a_val[i*k+s], b_val[s*Dim+j]);
+        return 32'(total);
+      end
     endfunction
   endclass
 
+  // FP8 byte to the decoded operand form that the feed delivers
+  function automatic logic [OPD_W-1:0] fp8_decode(int value, bit e5m2);
+    mar_fp8_dec_t decoded;
+    int           exponent;
+    int           fraction;
+    int           lead;
+    decoded          = '0;
+    decoded.sign     = 1'(value >> 7);
+    exponent         = e5m2 ? (value >> 2) & 31 : (value >> 3) & 15;
+    fraction         = e5m2 ? value & 3 : value & 7;
+    decoded.nan      = e5m2 ? (exponent == 31 && fraction != 0) : (exponent == 15 && fraction == 7);
+    decoded.infinity = e5m2 && exponent == 31 && fraction == 0;
+    if (exponent != 0) begin
+      decoded.sig = e5m2 ? 4'(8 + 2 * fraction) : 4'(8 + fraction);
+      decoded.exp = 6'(exponent - (e5m2 ? 15 : 7));
+    end else begin
+      lead = 0;
+      for (int n = 0; n < 3; n++) if ((fraction >> n) & 1) lead = n;
+      decoded.sig = 4'(fraction << (3 - lead));
+      decoded.exp = 6'(lead - (e5m2 ? 16 : 9));
+    end
+    return OPD_W'(decoded);
+  endfunction
+
   logic                                clk;
   logic                                rst_n;
-  mar_mode_e                           mode;
   mar_operand_t [       Dim-1:0]       a_opd;
+  mar_mode_e    [       Dim-1:0]       a_mode;
   logic         [       Dim-1:0]       a_valid;
   logic         [       Dim-1:0]       a_first;
   logic         [       Dim-1:0]       a_last;
@@ -99,8 +193,8 @@ module tb_mar_array;
   ) u_dut (
       .clk        (clk),
       .rst_n      (rst_n),
-      .mode       (mode),
       .a_opd      (a_opd),
+      .a_mode     (a_mode),
       .a_valid    (a_valid),
       .a_first    (a_first),
       .a_last     (a_last),
@@ -128,8 +222,17 @@ module tb_mar_array;
   tile_c                   tiles            [  $];
   int unsigned             issue_tile;
   int unsigned             issue_k;
-  int unsigned             credits_taken;
+  int unsigned             tiles_started;
+  int unsigned             lasts_issued;
   int unsigned             credits_back;
+  int unsigned             fp_wait;
+  longint                  last_k_cycle;
+  mar_mode_e               last_k_mode;
+  bit                      gap_valid;
+  int unsigned             gap_max          [  4] [4];
+  int unsigned             gap_count;
+  int unsigned             gap_single_max;
+  int unsigned             mode_tiles       [  4];
   int unsigned             drain_tile;
   int unsigned             drain_row_expect;
   int unsigned             bubble_pct;
@@ -149,11 +252,13 @@ module tb_mar_array;
   int unsigned             step_tile        [Dim];
   int unsigned             step_k           [Dim];
 
-  function automatic mar_operand_t operand(int value, bit zero);
+  function automatic mar_operand_t operand(tile_c t, int value, bit zero, bit e5m2);
     mar_operand_t opd;
     opd.zero = zero;
     // a zero operand carries junk to show that only the flag counts
-    opd.data = zero ? OPD_W'($urandom) : OPD_W'(value);
+    if (zero) opd.data = OPD_W'($urandom);
+    else if (t.mode == MODE_FP8) opd.data = fp8_decode(value, e5m2);
+    else opd.data = OPD_W'(value & 8'hff);
     return opd;
   endfunction
 
@@ -177,20 +282,45 @@ module tb_mar_array;
         step_k[i]     = step_k[i-1];
       end
 
-      issue = (issue_tile < tiles.size()) && ($urandom_range(99) >= bubble_pct);
-      if (issue && issue_k == 0 && credits_taken >= Credits + credits_back) issue = 1'b0;
+      // a tile's last step waits for the drain credit, and two idle cycles follow an FP8 tile
+      issue = (issue_tile < tiles.size()) && (fp_wait == 0) && ($urandom_range(99) >= bubble_pct);
+      if (issue && issue_k == tiles[issue_tile].k - 1 && lasts_issued != credits_back) issue = 1'b0;
+      if (fp_wait != 0) fp_wait--;
       step_valid[0] = issue;
       step_tile[0]  = issue_tile;
       step_k[0]     = issue_k;
       if (issue) begin
+        t = tiles[issue_tile];
         if (issue_k == 0) begin
-          credits_taken++;
-          tiles[issue_tile].first_cycle = cycle + 1;
+          tiles_started++;
+          t.first_cycle = cycle + 1;
+          mode_tiles[t.mode]++;
+          // a single-step tile starts with its last step, which waits for the drain credit
+          if (gap_valid && t.k == 1) begin
+            int unsigned gap;
+            gap = int'(cycle + 1 - last_k_cycle);
+            if (gap > gap_single_max) gap_single_max = gap;
+          end else if (gap_valid && (t.mode != last_k_mode || t.mode == MODE_FP8)) begin
+            int unsigned gap;
+            gap = int'(cycle + 1 - last_k_cycle);
+            if (gap > gap_max[last_k_mode][t.mode]) gap_max[last_k_mode][t.mode] = gap;
+            gap_count++;
+            if (gap > GapLimit) begin
+              $fatal(1, "tile %0d started %0d cycles after the last step of the previous tile",
+                     issue_tile, gap);
+            end
+          end
         end
         issue_k++;
-        if (issue_k == tiles[issue_tile].k) begin
+        if (issue_k == t.k) begin
           issue_k = 0;
           issue_tile++;
+          lasts_issued++;
+          last_k_cycle = cycle + 1;
+          last_k_mode  = t.mode;
+          // gaps count only where the next tile was waiting and the feed adds no bubbles
+          gap_valid    = (issue_tile < tiles.size()) && (bubble_pct == 0);
+          if (t.mode == MODE_FP8) fp_wait = FpGap;
         end
       end
 
@@ -198,19 +328,21 @@ module tb_mar_array;
         // rows and columns outside the shape stay idle, as the feed leaves them
         if (step_valid[i] && i < tiles[step_tile[i]].rows) begin
           t = tiles[step_tile[i]];
-          a_opd[i]   <= operand(t.a_val[i*t.k+step_k[i]], t.a_zero[i*t.k+step_k[i]]);
+          a_opd[i]   <= operand(t, t.a_val[i*t.k+step_k[i]], t.a_zero[i*t.k+step_k[i]], t.a_e5m2);
+          a_mode[i]  <= t.mode;
           a_valid[i] <= 1'b1;
           a_first[i] <= (step_k[i] == 0);
           a_last[i]  <= (step_k[i] == t.k - 1);
         end else begin
           a_opd[i]   <= mar_operand_t'($urandom);
+          a_mode[i]  <= mar_mode_e'($urandom_range(3));
           a_valid[i] <= 1'b0;
           a_first[i] <= 1'($urandom);
           a_last[i]  <= 1'($urandom);
         end
         if (step_valid[i] && i < tiles[step_tile[i]].cols) begin
           t = tiles[step_tile[i]];
-          b_opd[i]   <= operand(t.b_val[step_k[i]*Dim+i], t.b_zero[step_k[i]*Dim+i]);
+          b_opd[i]   <= operand(t, t.b_val[step_k[i]*Dim+i], t.b_zero[step_k[i]*Dim+i], t.b_e5m2);
           b_valid[i] <= 1'b1;
         end else begin
           b_opd[i]   <= mar_operand_t'($urandom);
@@ -230,7 +362,7 @@ module tb_mar_array;
       cycle++;
 
       // a live tile keeps its quadrants busy once its first k-step has crossed the array
-      if (credits_taken > credits_back) begin
+      if (tiles_started > tiles_done) begin
         logic [QUADS-1:0] expect_busy;
         expect_busy = (cycle - tiles[tiles_done+tiles_dropped].first_cycle >= Dim) ? quads_used : 4'b0001;
         if ((quad_busy & expect_busy) != expect_busy) begin
@@ -244,7 +376,7 @@ module tb_mar_array;
       if (drain_done) begin
         credits_back++;
         tiles_done++;
-        if (credits_back > credits_taken) $fatal(1, "drain_done without a tile");
+        if (credits_back > lasts_issued) $fatal(1, "drain_done without a tile");
       end
 
       // with drain_ready held high a started tile drains one row every cycle
@@ -265,9 +397,10 @@ module tb_mar_array;
           $fatal(1, "tile %0d row %0d drain_last %0b", drain_tile, drain_row, drain_last);
         end
         for (int j = 0; j < Dim; j++) begin
-          if (drain_data[j] != 32'(t.sums[drain_row_expect*Dim+j])) begin
-            $fatal(1, "tile %0d (k %0d) sum (%0d,%0d) is %0d, expected %0d", drain_tile, t.k,
-                   drain_row_expect, j, $signed(drain_data[j]), t.sums[drain_row_expect*Dim+j]);
+          if (drain_data[j] !== t.sums[drain_row_expect*Dim+j]) begin
+            $fatal(1, "tile %0d (%s, k %0d) sum (%0d,%0d) is %h, expected %h", drain_tile,
+                   t.mode.name(), t.k, drain_row_expect, j, drain_data[j],
+                   t.sums[drain_row_expect*Dim+j]);
           end
         end
         rows_checked++;
@@ -284,11 +417,14 @@ module tb_mar_array;
     end
   end
 
-  task automatic add_tiles(int unsigned k_list[$], mar_mode_e tile_mode, int unsigned zero_pct,
-                           bit zero_first);
+  task automatic add_tiles(int unsigned k_list[$], mar_mode_e tile_mode, bit mixed,
+                           int unsigned zero_pct, bit zero_first);
     foreach (k_list[n]) begin
-      tile_c t;
-      t = new(k_list[n], tile_mode, zero_pct, zero_first, shape_rows, shape_cols);
+      tile_c     t;
+      mar_mode_e m;
+      m = tile_mode;
+      if (mixed) m = ($urandom_range(4) < 2) ? MODE_FP8 : mar_mode_e'($urandom_range(2));
+      t = new(k_list[n], m, zero_pct, zero_first, shape_rows, shape_cols);
       tiles.push_back(t);
     end
   endtask
@@ -311,11 +447,10 @@ module tb_mar_array;
   // reset the whole array with tiles in flight, then drop them
   task automatic reset_in_traffic();
     int unsigned k_list[$];
-    k_list = '{33, 33, 40, 2};
+    k_list = '{33, 33, 40, 2, 17};
     @(negedge clk);
-    mode = MODE_I8I8;
     ready_pct = 50;
-    add_tiles(k_list, MODE_I8I8, 50, 1'b0);
+    add_tiles(k_list, MODE_I8I8, 1'b1, 50, 1'b0);
     repeat (70) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b0;
@@ -324,8 +459,11 @@ module tb_mar_array;
     issue_k = 0;
     drain_tile = tiles.size();
     drain_row_expect = 0;
-    credits_taken = 0;
+    tiles_started = tiles_done;
+    lasts_issued = 0;
     credits_back = 0;
+    fp_wait = 0;
+    gap_valid = 1'b0;
     repeat (3) @(negedge clk);
     if (drain_valid || busy || quad_busy != '0 || drain_done) begin
       $fatal(1, "array outputs not idle in reset");
@@ -363,27 +501,34 @@ module tb_mar_array;
     quads_used = used;
   endtask
 
-  task automatic run_phase(string name, mar_mode_e phase_mode, int unsigned bubbles,
+  task automatic run_phase(string name, mar_mode_e phase_mode, bit mixed, int unsigned bubbles,
                            int unsigned ready, int unsigned k_list[$], int unsigned zero_pct,
                            bit zero_first);
     longint phase_start;
     phase_start = cycle;
     @(negedge clk);
-    mode = phase_mode;
     bubble_pct = bubbles;
-    ready_pct = ready;
-    add_tiles(k_list, phase_mode, zero_pct, zero_first);
+    ready_pct  = ready;
+    add_tiles(k_list, phase_mode, mixed, zero_pct, zero_first);
     drain_all();
     $display("phase %s: %0d tiles, %0d cycles, %0.1f cycles per tile", name, k_list.size(),
              cycle - phase_start, real'(cycle - phase_start) / k_list.size());
   endtask
 
+  function automatic void random_k(ref int unsigned k_list[$], input int unsigned count);
+    k_list.delete();
+    repeat (count) k_list.push_back($urandom_range(3) == 0 ? 1 : $urandom_range(1, 40));
+  endfunction
+
   initial begin
     int unsigned seed_value;
+    int unsigned k_list     [$];
+    int          env;
     seed_value = SEED;
     void'($urandom(seed_value));
+    env = mar_fp_env_check();
+    if (env != 0) $fatal(1, "C float environment is not IEEE round to nearest (check %0d)", env);
     rst_n       = 1'b0;
-    mode        = MODE_I8I8;
     quad_rst_n  = '1;
     quad_iso    = '0;
     quad_clk_en = '1;
@@ -396,41 +541,66 @@ module tb_mar_array;
     @(negedge clk);
     rst_n = 1'b1;
 
-    run_phase("k sweep", MODE_I8I8, 0, 100, '{1, 1, 1, 2, 2, 31, 32, 33, 1024, 1, 2, 33}, 0, 1'b0);
-    run_phase("short k rate", MODE_I8I8, 0, 100, '{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1},
-              50, 1'b0);
-    run_phase("zeros", MODE_I8I8, 0, 100, '{32, 1, 2, 31, 33, 32, 5}, 50, 1'b0);
-    run_phase("zero first k", MODE_I8I8, 0, 100, '{3, 1, 33, 2, 32}, 50, 1'b1);
-    run_phase("backpressure", MODE_I8I8, 0, 40, '{1, 2, 31, 32, 33, 1, 1, 64}, 50, 1'b0);
-    run_phase("bubbles", MODE_I8I8, 30, 70, '{1, 2, 31, 32, 33, 17}, 50, 1'b1);
+    run_phase("k sweep", MODE_I8I8, 1'b0, 0, 100, '{1, 1, 1, 2, 2, 31, 32, 33, 1024, 1, 2, 33}, 0,
+              1'b0);
+    run_phase("short k rate", MODE_I8I8, 1'b0, 0, 100,
+              '{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1}, 50, 1'b0);
+    run_phase("zeros", MODE_I8I8, 1'b0, 0, 100, '{32, 1, 2, 31, 33, 32, 5}, 50, 1'b0);
+    run_phase("zero first k", MODE_I8I8, 1'b0, 0, 100, '{3, 1, 33, 2, 32}, 50, 1'b1);
+    run_phase("backpressure", MODE_I8I8, 1'b0, 0, 40, '{1, 2, 31, 32, 33, 1, 1, 64}, 50, 1'b0);
+    run_phase("bubbles", MODE_I8I8, 1'b0, 30, 70, '{1, 2, 31, 32, 33, 17}, 50, 1'b1);
     check_idle(100);
 
-    run_phase("int4 pairs", MODE_I4I4, 10, 60, '{1, 2, 32, 33, 7}, 30, 1'b0);
+    run_phase("int4 pairs", MODE_I4I4, 1'b0, 10, 60, '{1, 2, 32, 33, 7}, 30, 1'b0);
+    run_phase("int8 x int4", MODE_I8I4, 1'b0, 0, 100, '{1, 2, 32, 33, 7}, 50, 1'b1);
+    run_phase("fp8 k sweep", MODE_FP8, 1'b0, 0, 100, '{1, 1, 2, 3, 31, 32, 33, 64, 1, 2, 1024, 1},
+              50, 1'b0);
+    run_phase("fp8 zero first k", MODE_FP8, 1'b0, 0, 100, '{2, 1, 33, 3, 32}, 50, 1'b1);
+    random_k(k_list, 40);
+    run_phase("mixed formats", MODE_I8I8, 1'b1, 0, 100, k_list, 50, 1'b0);
+    random_k(k_list, 24);
+    run_phase("mixed backpressure", MODE_I8I8, 1'b1, 10, 40, k_list, 50, 1'b1);
     check_idle(20);
 
     reset_in_traffic();
-    run_phase("after reset", MODE_I8I8, 0, 100, '{1, 32, 2}, 50, 1'b1);
+    run_phase("after reset", MODE_I8I8, 1'b1, 0, 100, '{1, 32, 2, 5}, 50, 1'b1);
 
     set_shape(Dim / 2, Dim);
-    run_phase("half shape", MODE_I8I8, 10, 70, '{1, 2, 33, 32, 5}, 50, 1'b1);
+    random_k(k_list, 6);
+    run_phase("half shape", MODE_I8I8, 1'b1, 10, 70, k_list, 50, 1'b1);
     set_shape(Dim / 2, Dim / 2);
-    run_phase("quarter shape", MODE_I8I8, 10, 70, '{1, 31, 2, 40}, 50, 1'b0);
+    random_k(k_list, 6);
+    run_phase("quarter shape", MODE_I8I8, 1'b1, 10, 70, k_list, 50, 1'b0);
     check_idle(20);
 
     power_down('1);
     repeat (4) @(negedge clk);
     quads_used = '0;
     set_shape(Dim, Dim);
-    run_phase("after power cycle", MODE_I8I8, 0, 80, '{1, 33, 2, 32, 1024}, 50, 1'b1);
+    run_phase("after power cycle", MODE_I8I8, 1'b1, 0, 80, '{1, 33, 2, 32, 1024}, 50, 1'b1);
     check_idle(100);
 
     if (tiles_done + tiles_dropped != tiles.size()) begin
       $fatal(1, "%0d drain_done pulses and %0d dropped for %0d tiles", tiles_done, tiles_dropped,
              tiles.size());
     end
+    if (gap_count == 0 || mode_tiles[MODE_FP8] == 0 || mode_tiles[MODE_I8I4] == 0) begin
+      $fatal(1, "stimulus too weak: %0d format changes, %0d FP8 tiles", gap_count,
+             mode_tiles[MODE_FP8]);
+    end
+    for (int from = 0; from < 4; from ++) begin
+      for (int to = 0; to < 4; to++) begin
+        if (gap_max[from][to] != 0) begin
+          $display("largest gap %s to %s: %0d cycles", mar_mode_e'(from), mar_mode_e'(to),
+                   gap_max[from][to]);
+        end
+      end
+    end
+    $display("largest gap before a single-step tile: %0d cycles", gap_single_max);
     $display("cycles %0d", cycle);
-    $display("PASS tb_mar_array dim %0d: %0d tiles, %0d rows checked, drain_ready low %0d cycles",
-             Dim, tiles.size(), rows_checked, ready_low);
+    $display(
+        "PASS tb_mar_array dim %0d: %0d tiles (%0d FP8), %0d rows checked, drain_ready low %0d cycles",
+        Dim, tiles.size(), mode_tiles[MODE_FP8], rows_checked, ready_low);
     $finish;
   end
 
