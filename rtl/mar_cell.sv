@@ -129,11 +129,6 @@ module mar_cell
   assign b_out.zero  = b_zero_q;
 
   // zero, NaN and infinity products
-  // only the special flags are read ahead of stage M
-  /* verilator lint_off UNUSEDSIGNAL */
-  mar_fp8_dec_t a_fp;
-  mar_fp8_dec_t b_fp;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic         fp_in;
   logic         a_special;
   logic         b_special;
@@ -146,6 +141,12 @@ module mar_cell
   logic         product_infinity;
   logic         acc_first;
   logic         mul_load;
+
+  // the other FP8 fields are first read in stage M
+  /* verilator lint_off UNUSEDSIGNAL */
+  mar_fp8_dec_t a_fp;
+  mar_fp8_dec_t b_fp;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign fp_in = (a_in_mode == MODE_FP8);
   assign a_fp = mar_fp8_dec_t'(a_in.data);
