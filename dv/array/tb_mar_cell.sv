@@ -734,6 +734,7 @@ module tb_mar_cell;
         reset_model();
         drive_idle();
         update_model();
+        reset_model();
         @(negedge clk);
         check_outputs();
         rst_n = 1'b1;
