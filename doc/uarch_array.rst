@@ -220,7 +220,7 @@ While the feed holds a tile's last k-step, the clocks of the groups stop and the
 
 The cells themselves use enable-qualified flops rather than a clock gate per register group.
 Synthesis can map the enables to clock gates.
-In Verilator, a version with six ``mar_clock_gate`` instances per cell ran the 32 x 32 testbench 2.6 times slower and built 6.5 times slower.
+In Verilator, a version of the integer cell with six ``mar_clock_gate`` instances ran the 32 x 32 testbench 2.6 times slower (8.56 s against 3.24 s for 5,721 cycles) and built 6.5 times slower (570 s against 88 s).
 
 ``quad_rst_n`` resets the control flops of a quadrant's cells and distribution registers, together with ``rst_n``.
 While ``rst_n`` is low, every quadrant and row-group gate is open whatever ``quad_clk_en`` says.
