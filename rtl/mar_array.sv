@@ -50,6 +50,7 @@ module mar_array
   localparam int unsigned TimerW = $clog2(FpWait + 1);
   localparam int unsigned HistLen = Dim + QuadDim + FpStages - IntStages;
   localparam int unsigned RowW = $clog2(Dim);
+  localparam int unsigned Slots = 2;
 
   // one row for each drain issue in flight, plus two so the chain never stalls
   localparam int unsigned DrainDepth = TreeStages + 2;
@@ -63,12 +64,19 @@ module mar_array
     logic         first;
     logic         last;
     logic         acc;
+    logic         slot;
     mar_mode_e    mode;
   } a_lane_t;
 
+  typedef enum logic {
+    SLOT_FREE,
+    SLOT_FULL
+  } slot_state_e;
+
   // edge registers
-  a_lane_t      edge_a[Dim];
-  mar_operand_t edge_b[Dim];
+  a_lane_t      edge_a  [Dim];
+  mar_operand_t edge_b  [Dim];
+  logic         row_slot[Dim];
 
   for (genvar i = 0; i < Dim; i++) begin : g_edge_a
     logic      [OPD_W-1:0] data_q;
@@ -110,7 +118,19 @@ module mar_array
     assign edge_a[i].first    = first_q;
     assign edge_a[i].last     = last_q;
     assign edge_a[i].acc      = acc_q;
+    assign edge_a[i].slot     = row_slot[i];
     assign edge_a[i].mode     = mode_q;
+  end
+
+  // drain register of the tile in each edge register, copied down from row 0 so that rows left
+  // idle in half and quarter shape stay in step with row 0
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < Dim; i++) row_slot[i] <= 1'b1;
+    end else begin
+      if (a_valid[0] && a_first[0]) row_slot[0] <= !row_slot[0];
+      for (int i = 1; i < Dim; i++) row_slot[i] <= row_slot[i-1];
+    end
   end
 
   for (genvar j = 0; j < Dim; j++) begin : g_edge_b
@@ -134,6 +154,7 @@ module mar_array
   logic [QUADS-1:0]              quad_entry;
   logic [QUADS-1:0]              quad_first;
   logic [QUADS-1:0]              quad_last;
+  logic [QUADS-1:0]              quad_slot;
   logic [QUADS-1:0][HistLen-1:0] hist_q;
   logic [QUADS-1:0][  HistLen:0] valid_seen;
 
@@ -141,15 +162,19 @@ module mar_array
   assign quad_entry[0] = a_valid[0];
   assign quad_first[0] = a_valid[0] && a_first[0];
   assign quad_last[0]  = a_valid[0] && a_last[0];
+  assign quad_slot[0]  = a_first[0] ? !row_slot[0] : row_slot[0];
   assign quad_entry[1] = b_valid[QuadDim];
   assign quad_first[1] = b_valid[QuadDim] && edge_a[QuadDim-1].first;
   assign quad_last[1]  = b_valid[QuadDim] && edge_a[QuadDim-1].last;
+  assign quad_slot[1]  = row_slot[QuadDim-1];
   assign quad_entry[2] = a_valid[QuadDim];
   assign quad_first[2] = a_valid[QuadDim] && a_first[QuadDim];
   assign quad_last[2]  = a_valid[QuadDim] && a_last[QuadDim];
+  assign quad_slot[2]  = row_slot[QuadDim-1];
   assign quad_entry[3] = a_valid[QuadDim] && b_valid[QuadDim];
   assign quad_first[3] = quad_entry[3] && a_first[QuadDim];
   assign quad_last[3]  = quad_entry[3] && a_last[QuadDim];
+  assign quad_slot[3]  = row_slot[QuadDim-1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -163,40 +188,51 @@ module mar_array
     assign valid_seen[q] = {hist_q[q], quad_entry[q]};
   end
 
-  // drain controller, one tile in the drain registers at a time
-  logic               pending_q;
-  logic [ TimerW-1:0] timer_q;
-  logic [   RowW-1:0] shift_count_q;
-  logic [CreditW-1:0] credit_q;
-  logic               drain_done_q;
-  logic               step_last;
-  logic               drain_issue;
-  logic               drain_end;
-  logic               drain_pop;
+  // drain controller, tiles drain in the order of their last tags
+  slot_state_e               slot_state_q  [Slots];
+  logic        [ TimerW-1:0] slot_timer_q  [Slots];
+  logic                      drain_ptr_q;
+  logic        [   RowW-1:0] shift_count_q;
+  logic        [CreditW-1:0] credit_q;
+  logic                      drain_done_q;
+  logic                      step_last;
+  logic                      drain_issue;
+  logic                      drain_end;
+  logic                      drain_pop;
 
-  assign step_last   = a_valid[0] && a_last[0];
-  assign drain_issue = pending_q && (timer_q == '0) && (credit_q != '0);
-  assign drain_end   = drain_issue && (shift_count_q == RowW'(Dim - 1));
-  assign drain_pop   = drain_valid && drain_ready;
+  assign step_last = a_valid[0] && a_last[0];
 
   // the timer runs from the last tag at row 0 until the bottom-right cell has captured its sum
+  for (genvar x = 0; x < Slots; x++) begin : g_slot
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_state_q[x] <= SLOT_FREE;
+        slot_timer_q[x] <= '0;
+      end else if (step_last && quad_slot[0] == 1'(x)) begin
+        slot_state_q[x] <= SLOT_FULL;
+        slot_timer_q[x] <= (a_mode[0] == MODE_FP8) ? TimerW'(FpWait) : TimerW'(IntWait);
+      end else if (drain_end && drain_ptr_q == 1'(x)) begin
+        slot_state_q[x] <= SLOT_FREE;
+      end else if (slot_timer_q[x] != '0) begin
+        slot_timer_q[x] <= slot_timer_q[x] - 1'b1;
+      end
+    end
+  end
+
+  assign drain_issue = (slot_state_q[drain_ptr_q] == SLOT_FULL)
+      && (slot_timer_q[drain_ptr_q] == '0) && (credit_q != '0);
+  assign drain_end = drain_issue && (shift_count_q == RowW'(Dim - 1));
+  assign drain_pop = drain_valid && drain_ready;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_q     <= 1'b0;
-      timer_q       <= '0;
+      drain_ptr_q   <= 1'b0;
       shift_count_q <= '0;
       credit_q      <= CreditW'(DrainDepth);
       drain_done_q  <= 1'b0;
     end else begin
-      if (step_last) begin
-        pending_q <= 1'b1;
-        timer_q   <= (a_mode[0] == MODE_FP8) ? TimerW'(FpWait) : TimerW'(IntWait);
-      end else if (drain_end) begin
-        pending_q <= 1'b0;
-      end else if (timer_q != '0) begin
-        timer_q <= timer_q - 1'b1;
-      end
       if (drain_issue) shift_count_q <= drain_end ? '0 : shift_count_q + 1'b1;
+      if (drain_end) drain_ptr_q <= !drain_ptr_q;
       credit_q     <= credit_q - CreditW'(drain_issue) + CreditW'(drain_pop);
       drain_done_q <= drain_end;
     end
@@ -204,12 +240,12 @@ module mar_array
 
   assign drain_done = drain_done_q;
 
-  // per quadrant, a tile still filling its accumulators and a tile waiting in the drain registers,
-  // the latter kept two cycles past its last shift issue
-  logic [QUADS-1:0] open_q;
-  logic [QUADS-1:0] held_q;
-  logic [QUADS-1:0] tail_l1_q;
-  logic [QUADS-1:0] tail_l2_q;
+  // per quadrant, a tile still filling the accumulators and the tiles waiting in the drain
+  // registers, kept two cycles past their last shift issue
+  logic [QUADS-1:0]            open_q;
+  logic [QUADS-1:0][Slots-1:0] held_q;
+  logic [QUADS-1:0]            tail_l1_q;
+  logic [QUADS-1:0]            tail_l2_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -221,9 +257,11 @@ module mar_array
       for (int q = 0; q < QUADS; q++) begin
         if (quad_last[q]) open_q[q] <= 1'b0;
         else if (quad_first[q]) open_q[q] <= 1'b1;
-        if (quad_last[q]) held_q[q] <= 1'b1;
-        else if (drain_end) held_q[q] <= 1'b0;
-        tail_l1_q[q] <= drain_end && held_q[q];
+        for (int x = 0; x < Slots; x++) begin
+          if (quad_last[q] && quad_slot[q] == 1'(x)) held_q[q][x] <= 1'b1;
+          else if (drain_end && drain_ptr_q == 1'(x)) held_q[q][x] <= 1'b0;
+        end
+        tail_l1_q[q] <= drain_end && held_q[q][drain_ptr_q];
       end
       tail_l2_q <= tail_l1_q;
     end
@@ -231,14 +269,17 @@ module mar_array
 
   // distribution, first level per quadrant
   logic [QUADS-1:0] shift_l1_q;
+  logic [QUADS-1:0] slot_l1_q;
   logic             push_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shift_l1_q <= '0;
+      slot_l1_q  <= '0;
       push_q     <= 1'b0;
     end else begin
       shift_l1_q <= {QUADS{drain_issue}};
+      slot_l1_q  <= {QUADS{drain_ptr_q}};
       push_q     <= shift_l1_q[0];
     end
   end
@@ -265,6 +306,7 @@ module mar_array
   logic [Groups-1:0] group_active_q;
   logic              group_clk      [Groups];
   logic              group_shift    [Groups];
+  logic              group_slot     [Groups];
 
   for (genvar g = 0; g < Groups; g++) begin : g_group
     localparam int unsigned Quad = g / QuadGroups;
@@ -275,6 +317,7 @@ module mar_array
     localparam int unsigned WindowHi = Entry + GroupRows + QuadDim + EdgeStages + CellStages - 4;
 
     logic shift_q;
+    logic slot_q;
 
     // a k-step entering the quadrant needs this group's clock in a window of later cycles
     assign group_active[g] = |valid_seen[Quad][WindowHi:WindowLo];
@@ -285,8 +328,13 @@ module mar_array
     end
 
     always_ff @(posedge quad_clk[Quad] or negedge quad_reset_n[Quad]) begin
-      if (!quad_reset_n[Quad]) shift_q <= 1'b0;
-      else shift_q <= shift_l1_q[Quad];
+      if (!quad_reset_n[Quad]) begin
+        shift_q <= 1'b0;
+        slot_q  <= 1'b0;
+      end else begin
+        shift_q <= shift_l1_q[Quad];
+        slot_q  <= slot_l1_q[Quad];
+      end
     end
 
     mar_clock_gate u_clock_gate (
@@ -297,6 +345,7 @@ module mar_array
     );
 
     assign group_shift[g] = shift_q;
+    assign group_slot[g]  = slot_q;
   end
 
   // cells
@@ -352,6 +401,7 @@ module mar_array
           .a_in_first (a_in[i][j].first),
           .a_in_last  (a_in[i][j].last),
           .a_in_acc   (a_in[i][j].acc),
+          .a_in_slot  (a_in[i][j].slot),
           .a_in_mode  (a_in[i][j].mode),
           .b_in       (b_in[i][j]),
           .a_out      (a_out[i][j].opd),
@@ -359,9 +409,11 @@ module mar_array
           .a_out_first(a_out[i][j].first),
           .a_out_last (a_out[i][j].last),
           .a_out_acc  (a_out[i][j].acc),
+          .a_out_slot (a_out[i][j].slot),
           .a_out_mode (a_out[i][j].mode),
           .b_out      (b_out[i][j]),
           .drain_shift(group_shift[Group]),
+          .drain_slot (group_slot[Group]),
           .drain_in   (sum_in[i][j]),
           .drain_out  (sum_out[i][j])
       );
@@ -403,15 +455,17 @@ module mar_array
 
     assign active = group_active[q*QuadGroups+:QuadGroups];
     assign active_q = group_active_q[q*QuadGroups+:QuadGroups];
-    assign quad_busy[q] = open_q[q] || held_q[q] || tail_l1_q[q] || tail_l2_q[q] || (|active)
+    assign quad_busy[q] = open_q[q] || (|held_q[q]) || tail_l1_q[q] || tail_l2_q[q] || (|active)
         || (|active_q);
   end
 
   assign busy = (|quad_busy) || push_q || drain_valid;
 
 `ifndef SYNTHESIS
-  logic [QUADS-1:0] corner_last;
-  logic [QUADS-1:0] corner_seen_q;
+  logic [QUADS-1:0]            corner_last;
+  logic [QUADS-1:0]            corner_slot;
+  logic [QUADS-1:0][Slots-1:0] corner_seen_q;
+  logic [QUADS-1:0][Slots-1:0] corner_ready;
 
   // the last k-step leaving the bottom right cell of each quadrant
   for (genvar q = 0; q < QUADS; q++) begin : g_corner
@@ -419,11 +473,17 @@ module mar_array
     localparam int unsigned Col = (q % 2 == 1) ? Dim - 1 : QuadDim - 1;
 
     assign corner_last[q] = a_out[Row][Col].valid && a_out[Row][Col].last;
+    assign corner_slot[q] = a_out[Row][Col].slot;
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) corner_seen_q[q] <= 1'b0;
-      else if (corner_last[q]) corner_seen_q[q] <= 1'b1;
-      else if (drain_end) corner_seen_q[q] <= 1'b0;
+    for (genvar x = 0; x < Slots; x++) begin : g_slot
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) corner_seen_q[q][x] <= 1'b0;
+        else if (corner_last[q] && corner_slot[q] == 1'(x)) corner_seen_q[q][x] <= 1'b1;
+        else if (drain_end && drain_ptr_q == 1'(x)) corner_seen_q[q][x] <= 1'b0;
+      end
+
+      assign corner_ready[q][x] = !held_q[q][x] || corner_seen_q[q][x]
+          || (corner_last[q] && corner_slot[q] == 1'(x));
     end
   end
 
@@ -477,11 +537,14 @@ module mar_array
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) step_last |-> !pending_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_last |-> slot_state_q[quad_slot[0]] == SLOT_FREE);
   assert property (@(posedge clk) disable iff (!rst_n)
       fp_last_l1_q || fp_last_l2_q |-> !a_valid[0]);
   assert property (@(posedge clk) disable iff (!rst_n)
-      drain_issue && shift_count_q == '0 |-> (corner_seen_q | corner_last | ~held_q) == '1);
+      drain_issue && shift_count_q == '0 |-> corner_ready[0][drain_ptr_q]
+      && corner_ready[1][drain_ptr_q] && corner_ready[2][drain_ptr_q]
+      && corner_ready[3][drain_ptr_q]);
 
   // drain handshake and buffer
   assert property (@(posedge clk) disable iff (!rst_n)

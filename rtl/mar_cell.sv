@@ -15,6 +15,7 @@ module mar_cell
     input logic         a_in_first,
     input logic         a_in_last,
     input logic         a_in_acc,
+    input logic         a_in_slot,
     input mar_mode_e    a_in_mode,
     input mar_operand_t b_in,
 
@@ -24,11 +25,13 @@ module mar_cell
     output logic         a_out_first,
     output logic         a_out_last,
     output logic         a_out_acc,
+    output logic         a_out_slot,
     output mar_mode_e    a_out_mode,
     output mar_operand_t b_out,
 
     // drain chain toward the top edge
     input  logic             drain_shift,
+    input  logic             drain_slot,
     input  logic [ACC_W-1:0] drain_in,
     output logic [ACC_W-1:0] drain_out
 );
@@ -38,6 +41,7 @@ module mar_cell
   localparam int unsigned PartialW = 2 * (NibbleW + 1);
   localparam int unsigned ProductW = 2 * IntW;
   localparam int unsigned Accs = 2;
+  localparam int unsigned Slots = 2;
   localparam logic [ACC_W-1:0] PlusZero = '0;
 
   // forwarded operands
@@ -47,6 +51,7 @@ module mar_cell
   logic                     a_first_q;
   logic                     a_last_q;
   logic                     a_acc_q;
+  logic                     a_slot_q;
   mar_mode_e                a_mode_q;
   logic      [   OPD_W-1:0] b_data_q;
   logic                     b_zero_q;
@@ -60,6 +65,7 @@ module mar_cell
   logic                     m_single_q;
   logic                     m_zero_q;
   logic                     m_acc_q;
+  logic                     m_slot_q;
   logic                     m_fp_q;
   logic                     m_pair_q;
   logic                     m_nan_q;
@@ -73,8 +79,9 @@ module mar_cell
   logic                     p_single_q;
   logic                     p_zero_q;
   logic                     p_acc_q;
+  logic                     p_slot_q;
   logic                     p_fp_q;
-  logic      [   ACC_W-1:0] acc_q         [Accs];
+  logic      [   ACC_W-1:0] acc_q             [ Accs];
 
   // second FP32 adder stage, then the fold of both accumulators
   logic                     s_write_q;
@@ -82,11 +89,14 @@ module mar_cell
   logic                     s_acc_q;
   logic                     s_last_q;
   logic                     s_single_q;
+  logic                     s_slot_q;
   logic                     fold_q;
   logic                     fold_single_q;
+  logic                     fold_slot_q;
   logic                     fold_write_q;
+  logic                     fold_write_slot_q;
 
-  logic      [   ACC_W-1:0] drain_q;
+  logic      [   ACC_W-1:0] drain_q           [Slots];
   logic                     after_first_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -96,6 +106,7 @@ module mar_cell
       a_first_q <= 1'b0;
       a_last_q  <= 1'b0;
       a_acc_q   <= 1'b0;
+      a_slot_q  <= 1'b0;
       a_mode_q  <= MODE_I8I8;
       b_zero_q  <= 1'b1;
     end else begin
@@ -104,6 +115,7 @@ module mar_cell
       a_first_q <= a_in_first;
       a_last_q  <= a_in_last;
       a_acc_q   <= a_in_acc;
+      a_slot_q  <= a_in_slot;
       a_mode_q  <= a_in_mode;
       b_zero_q  <= b_in.zero;
     end
@@ -124,6 +136,7 @@ module mar_cell
   assign a_out_first = a_first_q;
   assign a_out_last  = a_last_q;
   assign a_out_acc   = a_acc_q;
+  assign a_out_slot  = a_slot_q;
   assign a_out_mode  = a_mode_q;
   assign b_out.data  = b_data_q;
   assign b_out.zero  = b_zero_q;
@@ -183,6 +196,7 @@ module mar_cell
       m_single_q    <= 1'b0;
       m_zero_q      <= 1'b1;
       m_acc_q       <= 1'b0;
+      m_slot_q      <= 1'b0;
       m_fp_q        <= 1'b0;
       m_pair_q      <= 1'b0;
       m_nan_q       <= 1'b0;
@@ -195,6 +209,7 @@ module mar_cell
       m_single_q   <= a_in_first && a_in_last;
       m_zero_q     <= product_zero;
       m_acc_q      <= a_in_acc;
+      m_slot_q     <= a_in_slot;
       m_fp_q       <= fp_in;
       m_pair_q     <= (a_in_mode == MODE_I4I4);
       m_nan_q      <= product_nan;
@@ -255,6 +270,7 @@ module mar_cell
       p_single_q <= 1'b0;
       p_zero_q   <= 1'b1;
       p_acc_q    <= 1'b0;
+      p_slot_q   <= 1'b0;
       p_fp_q     <= 1'b0;
     end else begin
       p_valid_q  <= m_valid_q;
@@ -263,11 +279,12 @@ module mar_cell
       p_single_q <= m_single_q;
       p_zero_q   <= m_zero_q;
       p_acc_q    <= m_acc_q;
+      p_slot_q   <= m_slot_q;
       p_fp_q     <= m_fp_q;
     end
   end
 
-  // stage A, integer: accumulator 0 only, and the last k-step writes the drain register
+  // stage A, integer: accumulator 0 only, and the last k-step writes a drain register
   logic [ACC_W-1:0] addend;
   logic [ACC_W-1:0] int_sum;
   logic [ACC_W-1:0] int_next;
@@ -317,23 +334,29 @@ module mar_cell
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s_write_q     <= 1'b0;
-      s_zero_q      <= 1'b1;
-      s_acc_q       <= 1'b0;
-      s_last_q      <= 1'b0;
-      s_single_q    <= 1'b0;
-      fold_q        <= 1'b0;
-      fold_single_q <= 1'b0;
-      fold_write_q  <= 1'b0;
+      s_write_q         <= 1'b0;
+      s_zero_q          <= 1'b1;
+      s_acc_q           <= 1'b0;
+      s_last_q          <= 1'b0;
+      s_single_q        <= 1'b0;
+      s_slot_q          <= 1'b0;
+      fold_q            <= 1'b0;
+      fold_single_q     <= 1'b0;
+      fold_slot_q       <= 1'b0;
+      fold_write_q      <= 1'b0;
+      fold_write_slot_q <= 1'b0;
     end else begin
-      s_write_q     <= p_valid_q && p_fp_q && (p_first_q || !p_zero_q);
-      s_zero_q      <= p_zero_q;
-      s_acc_q       <= p_acc_q;
-      s_last_q      <= p_valid_q && p_fp_q && p_last_q;
-      s_single_q    <= p_single_q;
-      fold_q        <= s_last_q;
-      fold_single_q <= s_single_q;
-      fold_write_q  <= fold_q;
+      s_write_q         <= p_valid_q && p_fp_q && (p_first_q || !p_zero_q);
+      s_zero_q          <= p_zero_q;
+      s_acc_q           <= p_acc_q;
+      s_last_q          <= p_valid_q && p_fp_q && p_last_q;
+      s_single_q        <= p_single_q;
+      s_slot_q          <= p_slot_q;
+      fold_q            <= s_last_q;
+      fold_single_q     <= s_single_q;
+      fold_slot_q       <= s_slot_q;
+      fold_write_q      <= fold_q;
+      fold_write_slot_q <= fold_slot_q;
     end
   end
 
@@ -345,34 +368,40 @@ module mar_cell
     end
   end
 
-  // drain register
-  always_ff @(posedge clk) begin
-    if (drain_shift) drain_q <= drain_in;
-    else if (int_capture) drain_q <= int_next;
-    else if (fold_write_q) drain_q <= fp_sum;
+  // drain registers, one tile each
+  for (genvar x = 0; x < Slots; x++) begin : g_drain
+    always_ff @(posedge clk) begin
+      if (drain_shift && drain_slot == 1'(x)) drain_q[x] <= drain_in;
+      else if (int_capture && p_slot_q == 1'(x)) drain_q[x] <= int_next;
+      else if (fold_write_q && fold_write_slot_q == 1'(x)) drain_q[x] <= fp_sum;
+    end
   end
 
-  assign drain_out = drain_q;
+  assign drain_out = drain_q[drain_slot];
 
 `ifndef SYNTHESIS
-  logic capture_pending;
+  logic [Slots-1:0] capture_pending;
 
-  assign capture_pending = (a_valid_q && a_last_q) || (m_valid_q && m_last_q)
-      || (p_valid_q && p_last_q) || s_last_q || fold_q || fold_write_q;
+  for (genvar x = 0; x < Slots; x++) begin : g_pending
+    assign capture_pending[x] = (a_valid_q && a_last_q && a_slot_q == 1'(x))
+        || (m_valid_q && m_last_q && m_slot_q == 1'(x))
+        || (p_valid_q && p_last_q && p_slot_q == 1'(x)) || (s_last_q && s_slot_q == 1'(x))
+        || (fold_q && fold_slot_q == 1'(x)) || (fold_write_q && fold_write_slot_q == 1'(x));
+  end
 
   assert property (@(posedge clk) disable iff (!rst_n) a_in_valid |-> !$isunknown(
-      {a_in.zero, b_in.zero, a_in_first, a_in_last, a_in_acc, a_in_mode}
+      {a_in.zero, b_in.zero, a_in_first, a_in_last, a_in_acc, a_in_slot, a_in_mode}
   ));
   assert property (@(posedge clk) disable iff (!rst_n)
       a_in_valid && a_in_mode != MODE_FP8 |-> !a_in_acc);
   assert property (@(posedge clk) disable iff (!rst_n)
       a_in_valid && a_in_mode == MODE_FP8 && a_in_first |-> !a_in_acc);
 
-  // a tile's sums stay in the drain register until every shift has passed
-  assert property (@(posedge clk) disable iff (!rst_n) drain_shift |-> !capture_pending);
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {drain_shift, int_capture, fold_write_q}
-  ));
+  // a tile's sums stay in their drain register until every shift has passed
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_shift |-> !capture_pending[drain_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(int_capture && fold_write_q && p_slot_q == fold_write_slot_q));
 
   // the two cycles after an FP8 tile's last step stay free for the fold
   assert property (@(posedge clk) disable iff (!rst_n) s_last_q || fold_q |-> !p_valid_q);

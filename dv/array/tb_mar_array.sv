@@ -7,6 +7,7 @@ module tb_mar_array;
   localparam mar_cfg_t CFG = SMALL ? MAR_CFG_SMALL : MAR_CFG_FULL;
   localparam int unsigned Dim = CFG.ARRAY_DIM;
   localparam int unsigned StallLimit = 20000;
+  localparam int unsigned Credits = 2;
   localparam int unsigned FpGap = 2;
   localparam int unsigned GapLimit = 64;
 
@@ -282,9 +283,11 @@ module tb_mar_array;
         step_k[i]     = step_k[i-1];
       end
 
-      // a tile's last step waits for the drain credit, and two idle cycles follow an FP8 tile
+      // a tile's last step waits for a drain credit, and two idle cycles follow an FP8 tile
       issue = (issue_tile < tiles.size()) && (fp_wait == 0) && ($urandom_range(99) >= bubble_pct);
-      if (issue && issue_k == tiles[issue_tile].k - 1 && lasts_issued != credits_back) issue = 1'b0;
+      if (issue && issue_k == tiles[issue_tile].k - 1 && lasts_issued >= credits_back + Credits) begin
+        issue = 1'b0;
+      end
       if (fp_wait != 0) fp_wait--;
       step_valid[0] = issue;
       step_tile[0]  = issue_tile;
@@ -295,7 +298,7 @@ module tb_mar_array;
           tiles_started++;
           t.first_cycle = cycle + 1;
           mode_tiles[t.mode]++;
-          // a single-step tile starts with its last step, which waits for the drain credit
+          // a single-step tile starts with its last step, which waits for a drain credit
           if (gap_valid && t.k == 1) begin
             int unsigned gap;
             gap = int'(cycle + 1 - last_k_cycle);

@@ -29,6 +29,7 @@ module tb_mar_cell;
   logic                     a_in_first;
   logic                     a_in_last;
   logic                     a_in_acc;
+  logic                     a_in_slot;
   mar_mode_e                a_in_mode;
   mar_operand_t             b_in;
   mar_operand_t             a_out;
@@ -36,9 +37,11 @@ module tb_mar_cell;
   logic                     a_out_first;
   logic                     a_out_last;
   logic                     a_out_acc;
+  logic                     a_out_slot;
   mar_mode_e                a_out_mode;
   mar_operand_t             b_out;
   logic                     drain_shift;
+  logic                     drain_slot;
   logic         [ACC_W-1:0] drain_in;
   logic         [ACC_W-1:0] drain_out;
 
@@ -57,6 +60,7 @@ module tb_mar_cell;
       .a_in_first (a_in_first),
       .a_in_last  (a_in_last),
       .a_in_acc   (a_in_acc),
+      .a_in_slot  (a_in_slot),
       .a_in_mode  (a_in_mode),
       .b_in       (b_in),
       .a_out      (a_out),
@@ -64,9 +68,11 @@ module tb_mar_cell;
       .a_out_first(a_out_first),
       .a_out_last (a_out_last),
       .a_out_acc  (a_out_acc),
+      .a_out_slot (a_out_slot),
       .a_out_mode (a_out_mode),
       .b_out      (b_out),
       .drain_shift(drain_shift),
+      .drain_slot (drain_slot),
       .drain_in   (drain_in),
       .drain_out  (drain_out)
   );
@@ -472,16 +478,18 @@ module tb_mar_cell;
   } step_t;
 
   typedef struct {
-    longint      edge_index;
+    longint edge_index;
+    bit slot;
     logic [31:0] value;
   } capture_t;
 
-  tile_c                    tiles             [        $];
-  capture_t                 captures          [        $];
-  step_t                    hist              [HistDepth];
+  tile_c                    tiles            [        $];
+  capture_t                 captures         [        $];
+  step_t                    hist             [HistDepth];
   tile_c                    tile;
   int unsigned              step;
   bit                       parity;
+  bit                       tile_slot;
   int unsigned              fp_gap;
   int unsigned              bubble_pct;
   int unsigned              zero_pct;
@@ -496,21 +504,22 @@ module tb_mar_cell;
   bit                       model_first;
   bit                       model_last;
   bit                       model_acc;
+  bit                       model_slot;
   mar_mode_e                model_mode;
-  logic         [     31:0] model_drain;
-  bit                       model_drain_known;
+  logic         [     31:0] model_drain      [        2];
+  bit                       model_drain_known[        2];
 
   // hold expectations for the registers the zero flags gate
   logic         [OPD_W-1:0] mul_a_prev;
   logic         [OPD_W-1:0] mul_b_prev;
   logic         [     15:0] product_prev;
-  logic         [     31:0] acc_prev          [        2];
+  logic         [     31:0] acc_prev         [        2];
   bit                       mul_hold;
   bit                       product_hold;
-  bit                       acc_hold          [        2];
+  bit                       acc_hold         [        2];
 
   int unsigned              tiles_checked;
-  int unsigned              tiles_by_mode     [        4];
+  int unsigned              tiles_by_mode    [        4];
   int unsigned              zero_firsts;
   int unsigned              held_loads;
   int unsigned              shifts;
@@ -521,8 +530,9 @@ module tb_mar_cell;
     return (mode == MODE_FP8) ? FpLatency : IntLatency;
   endfunction
 
-  function automatic bit capture_pending();
-    return captures.size() != 0;
+  function automatic bit capture_pending(bit slot);
+    foreach (captures[n]) if (captures[n].slot == slot) return 1'b1;
+    return 1'b0;
   endfunction
 
   task automatic new_tile();
@@ -541,6 +551,7 @@ module tb_mar_cell;
       tile.sum       = tile.expected();
     end
     tiles_by_mode[mode]++;
+    tile_slot = !tile_slot;
     step = 0;
   endtask
 
@@ -550,7 +561,8 @@ module tb_mar_cell;
              model_a.zero, model_valid);
     end
     if (model_valid && (a_out_first !== model_first || a_out_last !== model_last
-        || a_out_acc !== model_acc || a_out_mode !== model_mode)) begin
+        || a_out_acc !== model_acc || a_out_slot !== model_slot
+        || a_out_mode !== model_mode)) begin
       $fatal(1, "cycle %0d: a tags wrong", cycle);
     end
     if (model_a_known && a_out.data !== model_a.data) begin
@@ -560,8 +572,9 @@ module tb_mar_cell;
     if (model_b_known && b_out.data !== model_b.data) begin
       $fatal(1, "cycle %0d: b data %h, expected %h", cycle, b_out.data, model_b.data);
     end
-    if (model_drain_known && drain_out !== model_drain) begin
-      $fatal(1, "cycle %0d: drain register %h, expected %h", cycle, drain_out, model_drain);
+    if (model_drain_known[drain_slot] && drain_out !== model_drain[drain_slot]) begin
+      $fatal(1, "cycle %0d: drain register %0d is %h, expected %h", cycle, drain_slot, drain_out,
+             model_drain[drain_slot]);
     end
     if (mul_hold && (u_dut.mul_a_q !== mul_a_prev || u_dut.mul_b_q !== mul_b_prev)) begin
       $fatal(1, "cycle %0d: multiplier inputs moved on a zero product", cycle);
@@ -583,6 +596,8 @@ module tb_mar_cell;
     a_in_first  = 1'($urandom);
     a_in_last   = 1'($urandom);
     a_in_acc    = 1'($urandom);
+    a_in_slot   = 1'($urandom);
+    drain_slot  = 1'($urandom);
     a_in_mode   = mar_mode_e'($urandom_range(3));
     drain_shift = 1'b0;
     drain_in    = $urandom;
@@ -597,8 +612,8 @@ module tb_mar_cell;
     if (tile == null && fp_gap == 0 && $urandom_range(7) != 0) new_tile();
     issue = (tile != null) && (fp_gap == 0) && ($urandom_range(99) >= bubble_pct);
 
-    // the last step waits until the previous sum has reached the drain register
-    if (issue && step == tile.k - 1 && capture_pending()) issue = 1'b0;
+    // the last step waits until the previous sum has reached the same drain register
+    if (issue && step == tile.k - 1 && capture_pending(tile_slot)) issue = 1'b0;
     if (fp_gap != 0) fp_gap--;
 
     if (issue) begin
@@ -612,6 +627,7 @@ module tb_mar_cell;
       a_in_mode        = tile.mode;
       parity           = fp && step != 0 && !parity;
       a_in_acc         = parity;
+      a_in_slot        = tile_slot;
       record.valid     = 1'b1;
       record.fp        = fp;
       record.last      = a_in_last;
@@ -622,7 +638,7 @@ module tb_mar_cell;
       if (record.zero) held_loads++;
       step++;
       if (step == tile.k) begin
-        captures.push_back('{edge_index + capture_latency(tile.mode) - 1, tile.sum});
+        captures.push_back('{edge_index + capture_latency(tile.mode) - 1, tile_slot, tile.sum});
         if (fp) begin
           fp_gap = 2;
           if (tile.sum == QuietNan) fp_nan_sums++;
@@ -632,8 +648,8 @@ module tb_mar_cell;
       end
     end
 
-    // shifts never meet a sum on its way to the drain register
-    if (!capture_pending() && $urandom_range(3) == 0) drain_shift = 1'b1;
+    // shifts never meet a sum on its way to the same drain register
+    if (!capture_pending(drain_slot) && $urandom_range(3) == 0) drain_shift = 1'b1;
 
     for (int d = HistDepth - 1; d > 0; d--) hist[d] = hist[d-1];
     hist[0] = record;
@@ -645,15 +661,17 @@ module tb_mar_cell;
     step_t p_step;
     step_t s_step;
 
-    if (captures.size() != 0 && captures[0].edge_index == edge_index) begin
-      model_drain = captures[0].value;
-      model_drain_known = 1'b1;
-      void'(captures.pop_front());
-      tiles_checked++;
+    for (int n = captures.size() - 1; n >= 0; n--) begin
+      if (captures[n].edge_index == edge_index) begin
+        model_drain[captures[n].slot] = captures[n].value;
+        model_drain_known[captures[n].slot] = 1'b1;
+        captures.delete(n);
+        tiles_checked++;
+      end
     end
     if (drain_shift) begin
-      model_drain = drain_in;
-      model_drain_known = 1'b1;
+      model_drain[drain_slot] = drain_in;
+      model_drain_known[drain_slot] = 1'b1;
       shifts++;
     end
 
@@ -687,6 +705,7 @@ module tb_mar_cell;
     model_first = a_in_first;
     model_last  = a_in_last;
     model_acc   = a_in_acc;
+    model_slot  = a_in_slot;
     model_mode  = a_in_mode;
     edge_index++;
   endtask
@@ -713,7 +732,7 @@ module tb_mar_cell;
     drive_idle();
     model_a_known = 1'b0;
     model_b_known = 1'b0;
-    model_drain_known = 1'b0;
+    model_drain_known = '{1'b0, 1'b0};
     zero_pct = 40;
     bubble_pct = 0;
     reset_model();
