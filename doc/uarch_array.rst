@@ -4,8 +4,9 @@ Array
 ``mar_array`` is an output-stationary array of ``ARRAY_DIM`` x ``ARRAY_DIM`` ``mar_cell`` instances (32 x 32 in the shipped configuration).
 The cells form four quadrants of 16 x 16: Q0 top left, Q1 top right, Q2 bottom left and Q3 bottom right.
 Operand A moves right along the rows, operand B moves down the columns, and finished sums leave through the top edge.
-Every cell holds two 32-bit accumulators and one 32-bit drain register.
-A tile's sums move from the accumulators into the drain registers as its last k-step passes, so the next tile can accumulate while the previous one drains.
+Every cell holds two 32-bit accumulators and two 32-bit drain registers.
+A tile's sums move from the accumulators into a drain register as its last k-step passes, so the next tile can accumulate while earlier ones drain.
+Tiles use the two drain registers in turn, so one tile can drain while the next one captures its sums.
 
 ::
 
@@ -41,7 +42,7 @@ Ports
      - One row of sums per transfer, row 0 first, ``drain_last`` on the last row.
    * - ``drain_done``
      - out
-     - Pulses once per tile when the drain registers are free again.
+     - Pulses once per tile when its drain register is free again.
    * - ``quad_rst_n``, ``quad_iso``, ``quad_clk_en``
      - in
      - Quadrant reset, isolation and clock enable from ``mar_pwr``.
@@ -58,12 +59,12 @@ Feed protocol
 The feed must follow three rules at row 0, and the other rows follow with the edge skew.
 
 * ``a_mode`` is the tile's format (``mar_mode_e``) on every k-step of the tile. It may change from one tile to the next.
-* A tile's last k-step enters only while the feed holds the drain credit. The feed starts with one credit, spends it on the last k-step and gets it back with ``drain_done``. Every other k-step, the first one included, enters without a credit.
+* A tile's last k-step enters only while the feed holds a drain credit. The feed starts with two credits, spends one on every last k-step and gets one back with every ``drain_done``. Every other k-step, the first one included, enters without a credit.
 * After the last k-step of an FP8 tile, the next two cycles carry no k-step. The cells use them to add the two accumulators.
 
 With these rules the first k-step of a tile can follow the previous tile's last k-step in the next cycle, or in the third cycle after an FP8 tile, whatever the two formats.
-A tile of K = 1 is the exception, because its first k-step is also its last and waits for the credit.
-In the 32 x 32 array with ``drain_ready`` high, ``drain_done`` comes 96 cycles after the previous tile's last k-step at row 0, and 99 cycles after an FP8 tile.
+A tile of K = 1 is the exception when both drain registers are taken, because its first k-step is also its last and waits for a credit.
+In the 32 x 32 array with ``drain_ready`` high, the ``drain_done`` of a tile comes 96 cycles after its last k-step at row 0 when no other tile is draining, and 99 cycles for an FP8 tile.
 
 Operand encoding
 ----------------
@@ -101,7 +102,7 @@ A cell has the following register groups.
      - Registers
      - Loads when
    * - Forwarded A
-     - data, zero, valid, first, last, accumulator select, mode (to the right)
+     - data, zero, valid, first, last, accumulator select, drain register select, mode (to the right)
      - Data only while the incoming A is nonzero. Flags and tags in every cycle.
    * - Forwarded B
      - data, zero (downward)
@@ -118,8 +119,8 @@ A cell has the following register groups.
    * - Accumulators
      - Two 32-bit registers
      - On a write of a valid k-step, never for a zero product except on the first step.
-   * - Drain register
-     - 32 bits
+   * - Drain registers
+     - Two 32-bit registers, chosen by the tile's slot bit for a capture and by the drain controller for a shift
      - On the capture at the end of a tile, or on a drain shift.
 
 A neighbour therefore receives every nonzero operand, while a zero operand moves only its flag.
@@ -136,7 +137,7 @@ In INT4 x INT4 every nibble is signed and the product is ``hh + ll``.
 Stage A adds the sign-extended product to accumulator 0, wrapping modulo 2^32.
 A k-step with the first tag overwrites the accumulator with the product.
 It writes even when the product is zero, in which case the accumulator is cleared, so no sum of an earlier tile survives.
-The last k-step writes its sum into the drain register instead of the accumulator.
+The last k-step writes its sum into the tile's drain register instead of the accumulator.
 
 FP8 path
 ~~~~~~~~
@@ -149,7 +150,7 @@ The edge register of each row sets the accumulator select to 0 on the first tag 
 An accumulator reads in the first adder stage and is written at the end of the second, so each accumulator sees a new addend every second cycle.
 The first k-step into each accumulator (k = 0 and k = 1) adds its product to +0, and writes +0 when the product is zero.
 
-Two cycles after the last k-step has written its accumulator, the cell adds accumulator 0 and accumulator 1 in the same adder and writes the result into the drain register.
+Two cycles after the last k-step has written its accumulator, the cell adds accumulator 0 and accumulator 1 in the same adder and writes the result into the tile's drain register.
 For a tile of K = 1 the second operand is +0.
 The order is therefore the one of the specification: the even and odd sums are formed in k order and added once at the end.
 
@@ -181,20 +182,24 @@ For the last cell (31, 31) these are cycles t + 66 and t + 69.
 The pipeline depths are named in ``mar_array`` (``EdgeStages``, ``IntStages``, ``FpStages`` and ``TreeStages``).
 
 ``make synth-cell`` synthesizes the cell alone at the slow corner (ASAP7, 1.876 ns).
-The worst slack is +491 ps, on the path from the FP32 adder register through the second adder stage into an accumulator.
-The cell has 5,190 standard cells (600 um^2), 264 of them flops.
+The worst slack is +528 ps, on the path from the FP32 adder register through the second adder stage into an accumulator.
+The cell has 5,542 standard cells (643 um^2), 301 of them flops.
 This is synthesis timing with ideal clocks, before placement.
 
 Drain
 -----
 
-The drain controller holds one tile at a time.
-The last tag at row 0 starts a timer of 63 cycles for an integer tile and 66 cycles for an FP8 tile.
-When it expires, the controller issues one shift per cycle, 32 in all.
+Each tile also carries a slot bit, which selects its drain register.
+Row 0 toggles the bit on every first tag, and a one-bit delay chain down the left edge copies it to row i one cycle per row, so rows that stay idle in half and quarter shape remain in step with row 0.
 
-A shift moves the drain register of every cell one row up.
+The drain controller tracks each drain register as free or full.
+The last tag at row 0 marks the tile's register full and starts a timer of 63 cycles for an integer tile and 66 cycles for an FP8 tile.
+When the timer has expired and it is that register's turn, the controller issues one shift per cycle, 32 in all.
+Tiles drain in the order of their last tags.
+
+A shift moves the selected drain register of every cell one row up.
 The top row's values are written into a four-row buffer, and row 31 takes in zeros.
-The shift reaches the cells two cycles after issue (``TreeStages``), through one register per quadrant and one per row group, so no control signal fans out to all 1,024 cells in one cycle.
+The shift and its register select reach the cells two cycles after issue (``TreeStages``), through one register per quadrant and one per row group, so no control signal fans out to all 1,024 cells in one cycle.
 The timer accounts for this latency, so the first shift meets the cells in the cycle after the last cell has captured its sum.
 
 The controller issues a shift only while it holds a credit for a buffer row.
@@ -203,10 +208,10 @@ Four rows cover the two-cycle distribution, the buffer write and the credit retu
 ``drain_row`` counts transfers modulo 32.
 
 ``drain_done`` pulses in the cycle after the last shift is issued.
-The next last k-step can enter row 0 in that cycle, and it captures in cell (0, 0) two cycles after the last shift has reached the cells.
+A last k-step that uses the freed register can enter row 0 in that cycle, and it captures in cell (0, 0) two cycles after the last shift has reached the cells.
 
-A tile's last k-step waits for the previous tile's drain, so back-to-back tiles shorter than about 96 k-steps are limited by the drain.
-With ``drain_ready`` always high, 16 back-to-back INT8 tiles of K = 1 took 1,555 cycles in the 32 x 32 testbench, about 97 cycles per tile.
+Short tiles are limited by the fill and the drain.
+With ``drain_ready`` always high, 16 back-to-back INT8 tiles of K = 1 took SHORTK cycles in the 32 x 32 testbench, about SHORTPER cycles per tile.
 
 Clocks and quadrants
 --------------------
@@ -242,7 +247,7 @@ Assertions
      - Where
    * - Row and column valid, first, last and mode follow the skew, and row 0 and column 0 agree.
      - ``mar_array``
-   * - A last tag enters only while no tile waits in the drain registers, and two idle cycles follow an FP8 last tag.
+   * - A last tag enters only into a free drain register, and two idle cycles follow an FP8 last tag.
      - ``mar_array``
    * - The first shift of a tile never precedes the last tag leaving the bottom-right cell of each quadrant the tile uses.
      - ``mar_array``
@@ -254,7 +259,7 @@ Assertions
      - ``mar_array``
    * - Integer k-steps select accumulator 0, and an FP8 first tag selects accumulator 0.
      - ``mar_cell``
-   * - A drain shift never meets a last k-step on its way to the drain register, and shifts and captures never write the drain register together.
+   * - A drain shift never meets a last k-step on its way to the same drain register, and two captures never write one drain register together.
      - ``mar_cell``
    * - The fold never meets a k-step in the first adder stage, and integer and FP8 writes never meet.
      - ``mar_cell``
@@ -275,8 +280,8 @@ Operands marked zero carry random data bits.
      - Content
      - Result
    * - ``tb_mar_cell``
-     - 400,000 random and directed FP32 additions against C (cancellation, ties, subnormal results, overflow, infinity minus infinity, NaN, signed zeros). Then 200,000 cycles of random tiles of all four modes with 0 to 80 percent zeros, zero first k, bubbles, random drain shifts and a reset in mid-traffic. Directed FP8 tiles cover cancellation to +0, a tie on the fold, infinity minus infinity, zero times infinity, an E4M3 NaN against an E5M2 infinity and the largest products. Every sum is checked in the drain register in its exact cycle, and the multiplier inputs, product and accumulators are checked to hold without a write.
-     - Pass, 13,511 tiles (8,451 FP8)
+     - 400,000 random and directed FP32 additions against C (cancellation, ties, subnormal results, overflow, infinity minus infinity, NaN, signed zeros). Then 200,000 cycles of random tiles of all four modes with 0 to 80 percent zeros, zero first k, bubbles, random drain shifts and a reset in mid-traffic. Directed FP8 tiles cover cancellation to +0, a tie on the fold, infinity minus infinity, zero times infinity, an E4M3 NaN against an E5M2 infinity and the largest products. Every sum is checked in its drain register in its exact cycle, and the multiplier inputs, product and accumulators are checked to hold without a write.
+     - Pass, 13,884 tiles (8,595 FP8)
    * - ``tb_mar_array``, 4 x 4
      - 171 tiles: INT8 with K = 1, 2, 31, 32, 33 and 1,024, INT4 x INT4, INT8 x INT4, FP8 with K up to 1,024, 64 tiles of random mixed formats back to back, 50 percent zeros, zero first k, ``drain_ready`` low 30 to 60 percent of cycles, bubbles, a reset with tiles in flight, half and quarter shape with idle quadrants powered down, and a power cycle of all quadrants. The gap from a tile's last k-step to the next tile's first k-step is asserted to be at most 64 cycles whenever the format changes or both tiles are FP8, the next tile has K above 1 and the feed adds no bubble.
      - Pass, 668 rows checked
