@@ -211,7 +211,7 @@ Four rows cover the two-cycle distribution, the buffer write and the credit retu
 A last k-step that uses the freed register can enter row 0 in that cycle, and it captures in cell (0, 0) two cycles after the last shift has reached the cells.
 
 Short tiles are limited by the fill and the drain.
-With ``drain_ready`` always high, 16 back-to-back INT8 tiles of K = 1 took SHORTK cycles in the 32 x 32 testbench, about SHORTPER cycles per tile.
+With ``drain_ready`` always high, 16 back-to-back INT8 tiles of K = 1 took 811 cycles in the 32 x 32 testbench, about 51 cycles per tile.
 
 Clocks and quadrants
 --------------------
@@ -286,7 +286,7 @@ Operands marked zero carry random data bits.
      - 171 tiles: INT8 with K = 1, 2, 31, 32, 33 and 1,024, INT4 x INT4, INT8 x INT4, FP8 with K up to 1,024, 64 tiles of random mixed formats back to back, 50 percent zeros, zero first k, ``drain_ready`` low 30 to 60 percent of cycles, bubbles, a reset with tiles in flight, half and quarter shape with idle quadrants powered down, and a power cycle of all quadrants. The gap from a tile's last k-step to the next tile's first k-step is asserted to be at most 64 cycles whenever the format changes or both tiles are FP8, the next tile has K above 1 and the feed adds no bubble.
      - Pass, 668 rows checked
    * - ``tb_mar_array``, 32 x 32
-     - The same phases. Every gap that the assertion covers was 1 cycle, or 3 cycles after an FP8 tile.
+     - The same phases. Every gap that the assertion covers was 1 cycle, or 3 cycles after an FP8 tile. A tile of K = 1 started at most 96 cycles after the previous last k-step.
      - Pass, 5,312 rows checked
    * - ``tb_mar_feed_array``, 4 x 4
      - ``mar_feed`` and ``mar_array`` connected as in ``mar_top``.
