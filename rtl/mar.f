@@ -29,7 +29,7 @@ rtl/mar_feed_transpose.sv
 rtl/mar_feed_skew.sv
 rtl/mar_feed.sv
 rtl/mar_fp8_mul.sv
-rtl/mar_fp32_add.sv
+rtl/mar_cell_fp_add.sv
 rtl/mar_cell.sv
 rtl/mar_array.sv
 rtl/mar_post_lane.sv

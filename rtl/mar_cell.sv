@@ -324,7 +324,7 @@ module mar_cell
     end
   end
 
-  mar_fp32_add u_fp32_add (
+  mar_cell_fp_add u_fp32_add (
       .clk (clk),
       .load(fp_load),
       .x   (fp_x),

@@ -77,7 +77,7 @@ module tb_mar_cell;
       .drain_out  (drain_out)
   );
 
-  mar_fp32_add u_add (
+  mar_cell_fp_add u_add (
       .clk (clk),
       .load(add_load),
       .x   (add_x),

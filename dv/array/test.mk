@@ -1,7 +1,7 @@
 ARRAY_BUILD := $(BUILD)/array
-CELL_RTL    := rtl/mar_pkg.sv rtl/mar_fp8_mul.sv rtl/mar_fp32_add.sv rtl/mar_cell.sv
+CELL_RTL    := rtl/mar_pkg.sv rtl/mar_fp8_mul.sv rtl/mar_cell_fp_add.sv rtl/mar_cell.sv
 ARRAY_RTL   := rtl/mar_pkg.sv rtl/mar_clock_gate.sv rtl/mar_fifo.sv rtl/mar_fp8_mul.sv \
-               rtl/mar_fp32_add.sv rtl/mar_cell.sv rtl/mar_array.sv
+               rtl/mar_cell_fp_add.sv rtl/mar_cell.sv rtl/mar_array.sv
 FP_MODEL    := dv/array/mar_fp_model.c
 ARRAY_RUN   := +verilator+rand+reset+2
 FEED_ARRAY_RTL := rtl/mar_feed_fetch.sv rtl/mar_feed_transpose.sv rtl/mar_feed_decode.sv \

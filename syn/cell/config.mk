@@ -7,7 +7,7 @@ export PLATFORM = asap7
 export VERILOG_FILES = $(MAR_ROOT)/rtl/mar_pkg.sv \
                        $(MAR_ROOT)/rtl/mar_clock_gate.sv \
                        $(MAR_ROOT)/rtl/mar_fp8_mul.sv \
-                       $(MAR_ROOT)/rtl/mar_fp32_add.sv \
+                       $(MAR_ROOT)/rtl/mar_cell_fp_add.sv \
                        $(MAR_ROOT)/rtl/mar_cell.sv
 export VERILOG_DEFINES = -DMAR_ASAP7_ICG -DSYNTHESIS
 export SDC_FILE = $(MAR_ROOT)/syn/constraint.sdc

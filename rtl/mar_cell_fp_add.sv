@@ -1,4 +1,4 @@
-module mar_fp32_add (
+module mar_cell_fp_add (
     input  logic        clk,
     input  logic        load,
     input  logic [31:0] x,
