@@ -25,7 +25,7 @@ module mar_feed
     input  spad_rsp_t                 spad_rsp      [FeedPorts],
 
     // array edges
-    output mar_mode_e              mode,
+    output mar_mode_e    [Dim-1:0] a_mode,
     output mar_operand_t [Dim-1:0] a_opd,
     output logic         [Dim-1:0] a_valid,
     output logic         [Dim-1:0] a_first,
@@ -46,7 +46,8 @@ module mar_feed
   localparam int unsigned Credits = 2;
   localparam int unsigned CreditW = $clog2(Credits + 1);
   localparam int unsigned AheadW = 3;
-  localparam int unsigned CtrlW = 3;
+  localparam int unsigned ModeW = $bits(mar_mode_e);
+  localparam int unsigned CtrlW = 4 + ModeW;
 
   typedef enum int unsigned {
     OPD_A = 0,
@@ -55,8 +56,21 @@ module mar_feed
 
   localparam int unsigned Operands = 2;
 
-  function automatic logic [Dim-1:0] active_lanes(mar_shape_e shape, logic cut);
-    return (shape == SHAPE_FULL || !cut) ? '1 : {(Dim - Dim / 2)'(0), {(Dim / 2) {1'b1}}};
+  // control word of the row skew
+  typedef struct packed {
+    mar_mode_e mode;
+    logic      last;
+    logic      first;
+    logic      upper;
+    logic      valid;
+  } row_ctrl_t;
+
+  function automatic int unsigned shape_rows(mar_shape_e shape);
+    return (shape == SHAPE_FULL) ? Dim : Dim / 2;
+  endfunction
+
+  function automatic int unsigned shape_cols(mar_shape_e shape);
+    return (shape == SHAPE_QUARTER) ? Dim / 2 : Dim;
   endfunction
 
   logic                                                      intake_open_q;
@@ -75,14 +89,19 @@ module mar_feed
   logic          [Operands-1:0]                              alloc_half;
   logic          [Operands-1:0]                              alloc_kmajor;
   logic          [Operands-1:0][      SlotW-1:0]             alloc_last_col;
+  logic          [Operands-1:0]                              alloc_pad;
   logic          [Operands-1:0][ TILE_CNT_W-1:0]             alloc_count;
   logic          [Operands-1:0]                              alloc_first;
   logic          [Operands-1:0]                              alloc_last;
   mar_mode_e                                                 alloc_mode     [Operands];
+  mar_fmt_e                                                  alloc_fmt      [Operands];
   mar_shape_e                                                alloc_shape    [Operands];
   logic          [Operands-1:0][      Ports-1:0]             wr_valid;
   logic          [Operands-1:0][      Ports-1:0]             wr_half;
   logic          [Operands-1:0][      Ports-1:0][ SlotW-1:0] wr_slot;
+  logic          [Operands-1:0][      Ports-1:0][      1:0] wr_nibbles;
+  logic          [Operands-1:0][      Ports-1:0]             wr_unpack;
+  logic          [Operands-1:0][      Ports-1:0]             wr_upper;
   logic          [Operands-1:0][      Ports-1:0][LINE_W-1:0] wr_data;
   logic          [Operands-1:0]                              fetch_done;
   logic          [Operands-1:0][      TAG_W-1:0]             fetch_done_tag;
@@ -94,32 +113,34 @@ module mar_feed
   logic          [Operands-1:0][        Dim-1:0][       7:0] head_data;
   logic          [Operands-1:0]                              head_first;
   logic          [Operands-1:0]                              head_last;
+  logic          [Operands-1:0]                              head_pad;
   logic          [Operands-1:0][ TILE_CNT_W-1:0]             head_count;
   mar_mode_e                                                 head_mode      [Operands];
+  mar_fmt_e                                                  head_fmt       [Operands];
   mar_shape_e                                                head_shape     [Operands];
 
   // issue control
   logic                                                      start_ok;
   logic                                                      issue;
-  logic                                                      same_config;
-  logic                                                      config_switch;
   logic          [ CreditW-1:0]                              credit_q;
-  mar_mode_e                                                 mode_q;
-  mar_shape_e                                                shape_q;
-  logic          [     Dim-1:0]                              row_on_q;
-  logic          [     Dim-1:0]                              col_on_q;
 
   // read registers
   logic                                                      read_valid_q;
   logic                                                      read_first_q;
   logic                                                      read_last_q;
+  logic                                                      read_pad_q;
+  logic                                                      read_rows_upper_q;
+  logic                                                      read_cols_upper_q;
+  mar_mode_e                                                 read_mode_q;
+  mar_fmt_e                                                  read_fmt_q     [Operands];
   logic          [Operands-1:0][        Dim-1:0][       7:0] read_data_q;
   logic          [Operands-1:0][ TILE_CNT_W-1:0]             read_count_q;
 
   // decode and skew
   mar_operand_t  [Operands-1:0][        Dim-1:0]             dec_opd;
-  logic          [     Dim-1:0][      CtrlW-1:0]             a_ctrl;
-  logic          [     Dim-1:0][            0:0]             b_ctrl;
+  row_ctrl_t                                                 read_ctrl;
+  row_ctrl_t     [     Dim-1:0]                              a_ctrl;
+  logic          [     Dim-1:0][            1:0]             b_ctrl;
   logic          [Operands-1:0]                              skew_busy;
 
   // tile done pairing
@@ -184,6 +205,7 @@ module mar_feed
       .cmd_k_len     (queue_cmd[OPD_A].k_len),
       .cmd_count     (queue_cmd[OPD_A].m_valid),
       .cmd_mode      (queue_cmd[OPD_A].mode),
+      .cmd_fmt       (queue_cmd[OPD_A].fmt_a),
       .cmd_shape     (queue_cmd[OPD_A].shape),
       .cmd_tag       (queue_cmd[OPD_A].tag),
       .spad_req_valid(spad_req_valid[SP_FEED_A0+:Ports]),
@@ -196,14 +218,19 @@ module mar_feed
       .alloc_half    (alloc_half[OPD_A]),
       .alloc_kmajor  (alloc_kmajor[OPD_A]),
       .alloc_last_col(alloc_last_col[OPD_A]),
+      .alloc_pad     (alloc_pad[OPD_A]),
       .alloc_count   (alloc_count[OPD_A]),
       .alloc_first   (alloc_first[OPD_A]),
       .alloc_last    (alloc_last[OPD_A]),
       .alloc_mode    (alloc_mode[OPD_A]),
+      .alloc_fmt     (alloc_fmt[OPD_A]),
       .alloc_shape   (alloc_shape[OPD_A]),
       .wr_valid      (wr_valid[OPD_A]),
       .wr_half       (wr_half[OPD_A]),
       .wr_slot       (wr_slot[OPD_A]),
+      .wr_nibbles    (wr_nibbles[OPD_A]),
+      .wr_unpack     (wr_unpack[OPD_A]),
+      .wr_upper      (wr_upper[OPD_A]),
       .wr_data       (wr_data[OPD_A]),
       .done_valid    (fetch_done[OPD_A]),
       .done_tag      (fetch_done_tag[OPD_A]),
@@ -226,6 +253,7 @@ module mar_feed
       .cmd_k_len     (queue_cmd[OPD_B].k_len),
       .cmd_count     (queue_cmd[OPD_B].n_valid),
       .cmd_mode      (queue_cmd[OPD_B].mode),
+      .cmd_fmt       (queue_cmd[OPD_B].fmt_b),
       .cmd_shape     (queue_cmd[OPD_B].shape),
       .cmd_tag       (queue_cmd[OPD_B].tag),
       .spad_req_valid(spad_req_valid[SP_FEED_B0+:Ports]),
@@ -238,14 +266,19 @@ module mar_feed
       .alloc_half    (alloc_half[OPD_B]),
       .alloc_kmajor  (alloc_kmajor[OPD_B]),
       .alloc_last_col(alloc_last_col[OPD_B]),
+      .alloc_pad     (alloc_pad[OPD_B]),
       .alloc_count   (alloc_count[OPD_B]),
       .alloc_first   (alloc_first[OPD_B]),
       .alloc_last    (alloc_last[OPD_B]),
       .alloc_mode    (alloc_mode[OPD_B]),
+      .alloc_fmt     (alloc_fmt[OPD_B]),
       .alloc_shape   (alloc_shape[OPD_B]),
       .wr_valid      (wr_valid[OPD_B]),
       .wr_half       (wr_half[OPD_B]),
       .wr_slot       (wr_slot[OPD_B]),
+      .wr_nibbles    (wr_nibbles[OPD_B]),
+      .wr_unpack     (wr_unpack[OPD_B]),
+      .wr_upper      (wr_upper[OPD_B]),
       .wr_data       (wr_data[OPD_B]),
       .done_valid    (fetch_done[OPD_B]),
       .done_tag      (fetch_done_tag[OPD_B]),
@@ -264,64 +297,68 @@ module mar_feed
         .alloc_half    (alloc_half[o]),
         .alloc_kmajor  (alloc_kmajor[o]),
         .alloc_last_col(alloc_last_col[o]),
+        .alloc_pad     (alloc_pad[o]),
         .alloc_count   (alloc_count[o]),
         .alloc_first   (alloc_first[o]),
         .alloc_last    (alloc_last[o]),
         .alloc_mode    (alloc_mode[o]),
+        .alloc_fmt     (alloc_fmt[o]),
         .alloc_shape   (alloc_shape[o]),
         .wr_valid      (wr_valid[o]),
         .wr_half       (wr_half[o]),
         .wr_slot       (wr_slot[o]),
+        .wr_nibbles    (wr_nibbles[o]),
+        .wr_unpack     (wr_unpack[o]),
+        .wr_upper      (wr_upper[o]),
         .wr_data       (wr_data[o]),
         .head_valid    (head_valid[o]),
         .head_pop      (issue),
         .head_data     (head_data[o]),
         .head_first    (head_first[o]),
         .head_last     (head_last[o]),
+        .head_pad      (head_pad[o]),
         .head_count    (head_count[o]),
         .head_mode     (head_mode[o]),
+        .head_fmt      (head_fmt[o]),
         .head_shape    (head_shape[o]),
         .busy          (transpose_busy[o])
     );
   end
 
-  // k-step issue
-  assign same_config = (head_mode[OPD_A] == mode_q) && (head_shape[OPD_A] == shape_q);
-  assign start_ok = !head_first[OPD_A] || ((credit_q != '0) && same_config);
+  // k-step issue, a tile of any mode or shape follows the last one directly
+  assign start_ok = !head_first[OPD_A] || (credit_q != '0);
   assign issue = (&head_valid) && start_ok;
-
-  // mode and shape change only once every accumulator has drained and the skew is empty
-  assign config_switch = head_valid[OPD_A] && head_first[OPD_A] && !same_config
-      && (credit_q == CreditW'(Credits)) && !read_valid_q && !(|skew_busy);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_q <= CreditW'(Credits);
-      mode_q   <= MODE_I8I8;
-      shape_q  <= SHAPE_FULL;
-      row_on_q <= '1;
-      col_on_q <= '1;
     end else begin
       credit_q <= credit_q - CreditW'(issue && head_first[OPD_A]) + CreditW'(drain_done);
-      if (config_switch) begin
-        mode_q   <= head_mode[OPD_A];
-        shape_q  <= head_shape[OPD_A];
-        row_on_q <= active_lanes(head_shape[OPD_A], 1'b1);
-        col_on_q <= active_lanes(head_shape[OPD_A], head_shape[OPD_A] == SHAPE_QUARTER);
-      end
     end
   end
 
   // read stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_valid_q <= 1'b0;
-      read_first_q <= 1'b0;
-      read_last_q  <= 1'b0;
+      read_valid_q      <= 1'b0;
+      read_first_q      <= 1'b0;
+      read_last_q       <= 1'b0;
+      read_pad_q        <= 1'b0;
+      read_rows_upper_q <= 1'b1;
+      read_cols_upper_q <= 1'b1;
+      read_mode_q       <= MODE_I8I8;
+      read_fmt_q        <= '{default: FMT_INT8};
     end else begin
       read_valid_q <= issue;
       read_first_q <= issue && head_first[OPD_A];
       read_last_q  <= issue && head_last[OPD_A];
+      if (issue) begin
+        read_pad_q        <= head_pad[OPD_A];
+        read_rows_upper_q <= head_shape[OPD_A] == SHAPE_FULL;
+        read_cols_upper_q <= head_shape[OPD_A] != SHAPE_QUARTER;
+        read_mode_q       <= head_mode[OPD_A];
+        read_fmt_q        <= head_fmt;
+      end
     end
   end
 
@@ -337,23 +374,30 @@ module mar_feed
     mar_feed_decode #(
         .CFG(CFG)
     ) u_decode (
-        .mode (mode_q),
+        .mode (read_mode_q),
+        .fmt  (read_fmt_q[o]),
+        .pad  (read_pad_q),
         .count(read_count_q[o]),
         .data (read_data_q[o]),
         .opd  (dec_opd[o])
     );
   end
 
-  // skew
+  // skew, the mode travels with the row control
+  assign read_ctrl.mode  = read_mode_q;
+  assign read_ctrl.last  = read_last_q;
+  assign read_ctrl.first = read_first_q;
+  assign read_ctrl.upper = read_rows_upper_q;
+  assign read_ctrl.valid = read_valid_q;
+
   mar_feed_skew #(
       .CFG   (CFG),
       .CTRL_W(CtrlW)
   ) u_a_skew (
       .clk     (clk),
       .rst_n   (rst_n),
-      .in_ctrl ({read_last_q, read_first_q, read_valid_q}),
+      .in_ctrl (read_ctrl),
       .in_opd  (dec_opd[OPD_A]),
-      .row_on  (row_on_q),
       .out_ctrl(a_ctrl),
       .out_opd (a_opd),
       .busy    (skew_busy[OPD_A])
@@ -361,26 +405,25 @@ module mar_feed
 
   mar_feed_skew #(
       .CFG   (CFG),
-      .CTRL_W(1)
+      .CTRL_W(2)
   ) u_b_skew (
       .clk     (clk),
       .rst_n   (rst_n),
-      .in_ctrl (read_valid_q),
+      .in_ctrl ({read_cols_upper_q, read_valid_q}),
       .in_opd  (dec_opd[OPD_B]),
-      .row_on  (col_on_q),
       .out_ctrl(b_ctrl),
       .out_opd (b_opd),
       .busy    (skew_busy[OPD_B])
   );
 
   for (genvar i = 0; i < Dim; i++) begin : g_edge
-    assign a_valid[i] = a_ctrl[i][0];
-    assign a_first[i] = a_ctrl[i][1];
-    assign a_last[i]  = a_ctrl[i][2];
+    assign a_valid[i] = a_ctrl[i].valid;
+    assign a_first[i] = a_ctrl[i].first;
+    assign a_last[i]  = a_ctrl[i].last;
+    assign a_mode[i]  = a_ctrl[i].mode;
     assign b_valid[i] = b_ctrl[i][0];
   end
 
-  assign mode  = mode_q;
   assign kstep = a_valid[0];
 
   // tile done once both operands have every read accepted
@@ -422,22 +465,31 @@ module mar_feed
       || (|skew_busy);
 
 `ifndef SYNTHESIS
-  logic credits_full;
+  logic tile_mode_ok;
 
-  assign credits_full = credit_q == CreditW'(Credits);
+  always_comb begin
+    case (tile.mode)
+      MODE_I8I8: tile_mode_ok = tile.fmt_a == FMT_INT8 && tile.fmt_b == FMT_INT8;
+      MODE_I8I4: tile_mode_ok = tile.fmt_a == FMT_INT8 && tile.fmt_b == FMT_INT4;
+      MODE_I4I4: tile_mode_ok = tile.fmt_a == FMT_INT4 && tile.fmt_b == FMT_INT4;
+      MODE_FP8:  tile_mode_ok = tile.fmt_a[1] && tile.fmt_b[1];
+      default:   tile_mode_ok = 1'b0;
+    endcase
+  end
 
   assert property (@(posedge clk) disable iff (!rst_n) tile_valid && !tile_ready |=> tile_valid);
   assert property (@(posedge clk) disable iff (!rst_n) tile_valid && !tile_ready |=> $stable(tile));
   assert property (@(posedge clk) disable iff (!rst_n)
-      tile_take |-> tile.mode == MODE_I8I8 && tile.k_len != '0);
+      tile_take |-> tile_mode_ok && tile.shape != 2'd3 && tile.k_len != '0);
   assert property (@(posedge clk) disable iff (!rst_n)
-      tile_take |-> tile.m_valid != '0 && tile.m_valid <= TILE_CNT_W'(Dim)
-      && tile.n_valid != '0 && tile.n_valid <= TILE_CNT_W'(Dim));
+      tile_take |-> tile.m_valid != '0 && tile.m_valid <= TILE_CNT_W'(shape_rows(tile.shape))
+      && tile.n_valid != '0 && tile.n_valid <= TILE_CNT_W'(shape_cols(tile.shape)));
 
-  // both streams walk the same k-steps
+  // both streams walk the same k-steps of the same tile
   assert property (@(posedge clk) disable iff (!rst_n)
       &head_valid |-> head_first[OPD_A] == head_first[OPD_B]
-      && head_last[OPD_A] == head_last[OPD_B]);
+      && head_last[OPD_A] == head_last[OPD_B] && head_pad[OPD_A] == head_pad[OPD_B]
+      && head_mode[OPD_A] == head_mode[OPD_B] && head_shape[OPD_A] == head_shape[OPD_B]);
 
   // credits
   assert property (@(posedge clk) disable iff (!rst_n) credit_q <= CreditW'(Credits));
@@ -445,16 +497,17 @@ module mar_feed
       drain_done |-> credit_q != CreditW'(Credits) || (issue && head_first[OPD_A]));
   assert property (@(posedge clk) disable iff (!rst_n)
       issue && head_first[OPD_A] |-> credit_q != '0);
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(mode_q) |-> $past(credits_full));
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(shape_q) |-> $past(credits_full));
 
   // done pairing stays within the read-ahead of one operand
   assert property (@(posedge clk) disable iff (!rst_n) ahead_q <= 2 && ahead_q >= -2);
   assert property (@(posedge clk) disable iff (!rst_n)
       &fetch_done && ahead_q == 0 |-> fetch_done_tag[OPD_A] == fetch_done_tag[OPD_B]);
 
+  // the mode changes only at a tile start on every row
   for (genvar i = 0; i < Dim; i++) begin : g_edge_sva
     assert property (@(posedge clk) disable iff (!rst_n) (a_first[i] || a_last[i]) |-> a_valid[i]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        a_valid[i] && !a_first[i] |-> a_mode[i] == $past(a_mode[i]));
   end
 `endif
 

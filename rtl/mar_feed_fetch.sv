@@ -20,6 +20,7 @@ module mar_feed_fetch
     input  logic           [      DIM_W-1:0] cmd_k_len,
     input  logic           [ TILE_CNT_W-1:0] cmd_count,
     input  mar_mode_e                        cmd_mode,
+    input  mar_fmt_e                         cmd_fmt,
     input  mar_shape_e                       cmd_shape,
     input  logic           [      TAG_W-1:0] cmd_tag,
 
@@ -36,16 +37,21 @@ module mar_feed_fetch
     input  logic                        alloc_half,
     output logic                        alloc_kmajor,
     output logic       [     SlotW-1:0] alloc_last_col,
+    output logic                        alloc_pad,
     output logic       [TILE_CNT_W-1:0] alloc_count,
     output logic                        alloc_first,
     output logic                        alloc_last,
     output mar_mode_e                   alloc_mode,
+    output mar_fmt_e                    alloc_fmt,
     output mar_shape_e                  alloc_shape,
 
     // line writes into the transposer
     output logic [Ports-1:0]             wr_valid,
     output logic [Ports-1:0]             wr_half,
     output logic [Ports-1:0][ SlotW-1:0] wr_slot,
+    output logic [Ports-1:0][       1:0] wr_nibbles,
+    output logic [Ports-1:0]             wr_unpack,
+    output logic [Ports-1:0]             wr_upper,
     output logic [Ports-1:0][LINE_W-1:0] wr_data,
 
     // every read of a tile accepted
@@ -55,7 +61,8 @@ module mar_feed_fetch
     output logic busy
 );
 
-  localparam int unsigned LinesW = SlotW + 1;
+  localparam int unsigned IndexW = SlotW + 1;
+  localparam int unsigned LinesW = SlotW + 2;
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -64,73 +71,101 @@ module mar_feed_fetch
     ST_CLOSE
   } state_e;
 
-  state_e                                                 state_q;
+  // where a line lands in the transposer
+  typedef struct packed {
+    logic             half;
+    logic [SlotW-1:0] slot;
+    logic [1:0]       nibbles;
+    logic             unpack;
+    logic             upper;
+  } dest_t;
+
+  state_e                                           state_q;
 
   // staged next tile
-  logic                                                   next_valid_q;
-  logic                                                   next_take;
-  logic                                                   next_half_q;
-  logic                                                   next_kmajor_q;
-  logic           [SPAD_LINE_W-1:0]                       next_step_q;
-  logic           [SPAD_LINE_W-1:0]                       next_line_q;
-  logic           [SPAD_LINE_W-1:0]                       next_second_q;
-  logic           [      DIM_W-1:0]                       next_k_left_q;
-  logic           [ TILE_CNT_W-1:0]                       next_count_q;
-  mar_mode_e                                              next_mode_q;
-  mar_shape_e                                             next_shape_q;
-  logic           [      TAG_W-1:0]                       next_tag_q;
-  logic           [SPAD_LINE_W-1:0]                       cmd_step;
+  logic                                             next_valid_q;
+  logic                                             next_take;
+  logic                                             next_half_q;
+  logic                                             next_kmajor_q;
+  logic                                             next_pair_q;
+  logic                                             next_unpack_q;
+  logic                                             next_split_q;
+  logic           [SPAD_LINE_W-1:0]                 next_step_q;
+  logic           [SPAD_LINE_W-1:0]                 next_line_q;
+  logic           [SPAD_LINE_W-1:0]                 next_second_q;
+  logic           [      DIM_W-1:0]                 next_k_left_q;
+  logic           [ TILE_CNT_W-1:0]                 next_count_q;
+  mar_mode_e                                        next_mode_q;
+  mar_fmt_e                                         next_fmt_q;
+  mar_shape_e                                       next_shape_q;
+  logic           [      TAG_W-1:0]                 next_tag_q;
+  logic           [SPAD_LINE_W-1:0]                 cmd_step;
+  logic                                             cmd_pair;
+  logic                                             cmd_nibble;
 
   // current tile
-  logic                                                   half_q;
-  logic                                                   kmajor_q;
-  logic           [SPAD_LINE_W-1:0]                       step_q;
-  logic           [SPAD_LINE_W-1:0]                       step2;
-  logic           [ TILE_CNT_W-1:0]                       count_q;
-  mar_mode_e                                              mode_q;
-  mar_shape_e                                             shape_q;
-  logic           [      TAG_W-1:0]                       tag_q;
-  logic           [SPAD_LINE_W-1:0]                       block_line_q;
-  logic           [SPAD_LINE_W-1:0]                       block_second_q;
-  logic           [SPAD_LINE_W-1:0]                       block_step;
-  logic           [      DIM_W-1:0]                       k_left_q;
-  logic                                                   first_block_q;
-  logic                                                   block_last;
-  logic           [      SlotW-1:0]                       block_last_col;
+  logic                                             half_q;
+  logic                                             kmajor_q;
+  logic                                             pair_q;
+  logic                                             unpack_q;
+  logic                                             split_q;
+  logic           [SPAD_LINE_W-1:0]                 step_q;
+  logic           [SPAD_LINE_W-1:0]                 step2;
+  logic           [ TILE_CNT_W-1:0]                 count_q;
+  mar_mode_e                                        mode_q;
+  mar_fmt_e                                         fmt_q;
+  mar_shape_e                                       shape_q;
+  logic           [      TAG_W-1:0]                 tag_q;
+  logic           [SPAD_LINE_W-1:0]                 block_line_q;
+  logic           [SPAD_LINE_W-1:0]                 block_second_q;
+  logic           [SPAD_LINE_W-1:0]                 block_step;
+  logic                                             block_odd_q;
+  logic           [      DIM_W-1:0]                 k_left_q;
+  logic           [      DIM_W-1:0]                 block_k;
+  logic                                             first_block_q;
+  logic                                             block_last;
+  logic           [      SlotW-1:0]                 block_last_col;
+  logic                                             block_pad;
+  logic           [     LinesW-1:0]                 block_lines;
 
   // current block
-  logic                                                   last_block_q;
-  logic                                                   buf_half_q;
-  logic           [SPAD_LINE_W-1:0]                       line0_q;
-  logic           [SPAD_LINE_W-1:0]                       line1_q;
-  logic           [SPAD_LINE_W-1:0]                       line_plus_one;
-  logic           [SPAD_LINE_W-1:0]                       line_plus_two;
-  logic           [      SlotW-1:0]                       slot_q;
-  logic           [     LinesW-1:0]                       lines_left_q;
+  logic                                             last_block_q;
+  logic                                             buf_half_q;
+  logic                                             buf_pairs_q;
+  logic                                             buf_unpack_q;
+  logic                                             buf_upper_q;
+  logic           [SPAD_LINE_W-1:0]                 line0_q;
+  logic           [SPAD_LINE_W-1:0]                 line1_q;
+  logic           [SPAD_LINE_W-1:0]                 line_plus_one;
+  logic           [SPAD_LINE_W-1:0]                 line_plus_two;
+  logic           [     IndexW-1:0]                 index_q;
+  logic           [     LinesW-1:0]                 lines_left_q;
+  logic                                             block_done;
 
   // ports
-  logic           [      Ports-1:0]                       port_free;
-  logic           [      Ports-1:0]                       take;
-  logic           [     LinesW-1:0]                       take_count;
-  logic           [      Ports-1:0]                       accept;
-  logic           [      Ports-1:0]                       req_valid_q;
-  mar_spad_addr_t [      Ports-1:0]                       req_addr_q;
-  logic           [      Ports-1:0]                       req_half_q;
-  logic           [      Ports-1:0][SlotW-1:0]            req_slot_q;
-  logic                                                   closed;
-  logic                                                   alloc_take;
+  logic           [      Ports-1:0]                 port_free;
+  logic           [      Ports-1:0]                 take;
+  logic           [     LinesW-1:0]                 take_count;
+  logic           [      Ports-1:0]                 accept;
+  logic           [      Ports-1:0]                 req_valid_q;
+  mar_spad_addr_t [      Ports-1:0]                 req_addr_q;
+  dest_t          [      Ports-1:0]                 req_dest_q;
+  dest_t          [      Ports-1:0]                 take_dest;
+  logic                                             closed;
+  logic                                             alloc_take;
 
   // read latency pipe
-  logic           [SPAD_RD_LAT-1:0][Ports-1:0]            pipe_valid_q;
-  logic           [SPAD_RD_LAT-1:0][Ports-1:0]            pipe_half_q;
-  logic           [SPAD_RD_LAT-1:0][Ports-1:0][SlotW-1:0] pipe_slot_q;
+  logic           [SPAD_RD_LAT-1:0][Ports-1:0]      pipe_valid_q;
+  dest_t          [SPAD_RD_LAT-1:0][Ports-1:0]      pipe_dest_q;
 
-  logic                                                   done_q;
-  logic           [      TAG_W-1:0]                       done_tag_q;
+  logic                                             done_q;
+  logic           [      TAG_W-1:0]                 done_tag_q;
 
   // next tile staging
-  assign cmd_step  = cmd_kmajor ? cmd_row_lines : SPAD_LINE_W'(1);
-  assign cmd_ready = !next_valid_q || next_take;
+  assign cmd_step   = cmd_kmajor ? cmd_row_lines : SPAD_LINE_W'(1);
+  assign cmd_pair   = cmd_mode == MODE_I4I4;
+  assign cmd_nibble = cmd_fmt == FMT_INT4;
+  assign cmd_ready  = !next_valid_q || next_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -144,33 +179,59 @@ module mar_feed_fetch
     if (cmd_valid && cmd_ready) begin
       next_half_q   <= cmd_base.half;
       next_kmajor_q <= cmd_kmajor;
+      next_pair_q   <= cmd_pair;
+      next_unpack_q <= cmd_nibble && !(cmd_pair && cmd_kmajor);
+      next_split_q  <= cmd_nibble && !cmd_pair && cmd_kmajor;
       next_step_q   <= cmd_step;
       next_line_q   <= cmd_base.line;
       next_second_q <= cmd_base.line + cmd_step;
       next_k_left_q <= cmd_k_len - DIM_W'(1);
       next_count_q  <= cmd_count;
       next_mode_q   <= cmd_mode;
+      next_fmt_q    <= cmd_fmt;
       next_shape_q  <= cmd_shape;
       next_tag_q    <= cmd_tag;
     end
   end
 
-  // block shape
-  assign step2          = step_q << 1;
-  assign line_plus_one  = line1_q + step_q;
-  assign line_plus_two  = line1_q + step2;
-  assign block_step     = kmajor_q ? SPAD_LINE_W'(1) : SPAD_LINE_W'(KBlock);
-  assign block_last     = (k_left_q >> SlotW) == '0;
-  assign block_last_col = block_last ? k_left_q[SlotW-1:0] : '1;
+  // block shape, a pair block holds 64 k in 32 steps
+  assign step2 = step_q << 1;
+  assign line_plus_one = line1_q + step_q;
+  assign line_plus_two = line1_q + step2;
+  assign block_k = pair_q ? DIM_W'(2 * KBlock) : DIM_W'(KBlock);
+  assign block_last = pair_q ? (k_left_q >> (SlotW + 1)) == '0 : (k_left_q >> SlotW) == '0;
+  assign block_pad = pair_q && block_last && !k_left_q[0];
 
-  assign alloc_valid    = state_q == ST_ALLOC;
+  always_comb begin
+    block_last_col = '1;
+    if (block_last) block_last_col = pair_q ? k_left_q[SlotW:1] : k_left_q[SlotW-1:0];
+  end
+
+  always_comb begin
+    if (kmajor_q) begin
+      block_lines = LinesW'(count_q);
+    end else if (pair_q) begin
+      block_lines = block_last ? LinesW'(k_left_q[SlotW:0]) + LinesW'(1) : LinesW'(2 * KBlock);
+    end else begin
+      block_lines = LinesW'(block_last_col) + LinesW'(1);
+    end
+  end
+
+  // an INT4 row split over two blocks keeps its line for the second one
+  always_comb begin
+    if (kmajor_q) block_step = SPAD_LINE_W'(!split_q || block_odd_q);
+    else block_step = pair_q ? SPAD_LINE_W'(2 * KBlock) : SPAD_LINE_W'(KBlock);
+  end
+
   assign alloc_take     = alloc_valid && alloc_ready;
   assign alloc_kmajor   = kmajor_q;
   assign alloc_last_col = block_last_col;
+  assign alloc_pad      = block_pad;
   assign alloc_count    = count_q;
   assign alloc_first    = first_block_q;
   assign alloc_last     = block_last;
   assign alloc_mode     = mode_q;
+  assign alloc_fmt      = fmt_q;
   assign alloc_shape    = shape_q;
 
   // port assignment
@@ -182,6 +243,11 @@ module mar_feed_fetch
     take[1] = (state_q == ST_LOAD) && port_free[1] && (!port_free[0] || lines_left_q > LinesW'(1));
     take_count = LinesW'(take[0]) + LinesW'(take[1]);
   end
+
+  // the next block is claimed in the cycle of the last line of this one, to avoid a gap between
+  // blocks of pairs, which need both ports in every cycle
+  assign block_done  = (state_q == ST_LOAD) && (lines_left_q == take_count);
+  assign alloc_valid = (state_q == ST_ALLOC) || (block_done && !last_block_q);
 
   // a new tile waits until every request of the last one is accepted, so done follows tile order
   assign closed = (state_q == ST_CLOSE) && (&port_free);
@@ -201,51 +267,68 @@ module mar_feed_fetch
       state_q        <= ST_IDLE;
       half_q         <= 1'b0;
       kmajor_q       <= 1'b0;
+      pair_q         <= 1'b0;
+      unpack_q       <= 1'b0;
+      split_q        <= 1'b0;
       step_q         <= '0;
       count_q        <= '0;
       mode_q         <= MODE_I8I8;
+      fmt_q          <= FMT_INT8;
       shape_q        <= SHAPE_FULL;
       tag_q          <= '0;
       block_line_q   <= '0;
       block_second_q <= '0;
+      block_odd_q    <= 1'b0;
       k_left_q       <= '0;
       first_block_q  <= 1'b0;
       last_block_q   <= 1'b0;
       buf_half_q     <= 1'b0;
+      buf_pairs_q    <= 1'b0;
+      buf_unpack_q   <= 1'b0;
+      buf_upper_q    <= 1'b0;
       line0_q        <= '0;
       line1_q        <= '0;
-      slot_q         <= '0;
+      index_q        <= '0;
       lines_left_q   <= '0;
     end else begin
       if (next_take) begin
         half_q         <= next_half_q;
         kmajor_q       <= next_kmajor_q;
+        pair_q         <= next_pair_q;
+        unpack_q       <= next_unpack_q;
+        split_q        <= next_split_q;
         step_q         <= next_step_q;
         count_q        <= next_count_q;
         mode_q         <= next_mode_q;
+        fmt_q          <= next_fmt_q;
         shape_q        <= next_shape_q;
         tag_q          <= next_tag_q;
         block_line_q   <= next_line_q;
         block_second_q <= next_second_q;
+        block_odd_q    <= 1'b0;
         k_left_q       <= next_k_left_q;
         first_block_q  <= 1'b1;
       end
 
       if (alloc_take) begin
         buf_half_q     <= alloc_half;
+        buf_pairs_q    <= pair_q && !kmajor_q;
+        buf_unpack_q   <= unpack_q;
+        buf_upper_q    <= split_q && block_odd_q;
         line0_q        <= block_line_q;
         line1_q        <= block_second_q;
-        slot_q         <= '0;
-        lines_left_q   <= kmajor_q ? LinesW'(count_q) : LinesW'(block_last_col) + LinesW'(1);
+        index_q        <= '0;
+        lines_left_q   <= block_lines;
         last_block_q   <= block_last;
         first_block_q  <= 1'b0;
         block_line_q   <= block_line_q + block_step;
         block_second_q <= block_second_q + block_step;
-        k_left_q       <= k_left_q - DIM_W'(KBlock);
+        block_odd_q    <= !block_odd_q;
+        k_left_q       <= k_left_q - block_k;
       end else if (take_count != '0) begin
         line0_q      <= (take_count == LinesW'(2)) ? line_plus_one : line1_q;
         line1_q      <= (take_count == LinesW'(2)) ? line_plus_two : line_plus_one;
-        slot_q       <= slot_q + SlotW'(take_count);
+        index_q      <= index_q + IndexW'(take_count);
         lines_left_q <= lines_left_q - take_count;
       end
 
@@ -253,13 +336,29 @@ module mar_feed_fetch
         ST_IDLE:  if (next_take) state_q <= ST_ALLOC;
         ST_ALLOC: if (alloc_take) state_q <= ST_LOAD;
         ST_LOAD: begin
-          if (lines_left_q == take_count) state_q <= last_block_q ? ST_CLOSE : ST_ALLOC;
+          if (block_done && last_block_q) state_q <= ST_CLOSE;
+          else if (block_done && !alloc_take) state_q <= ST_ALLOC;
         end
         ST_CLOSE: begin
           if (closed) state_q <= next_valid_q ? ST_ALLOC : ST_IDLE;
         end
         default:  state_q <= ST_IDLE;
       endcase
+    end
+  end
+
+  // destinations, a pair block puts even k lines in the low nibbles and odd k lines in the high
+  for (genvar p = 0; p < Ports; p++) begin : g_dest
+    logic [IndexW-1:0] index;
+
+    assign index = (p == 1 && port_free[0]) ? index_q + IndexW'(1) : index_q;
+
+    always_comb begin
+      take_dest[p].half    = buf_half_q;
+      take_dest[p].slot    = buf_pairs_q ? index[SlotW:1] : index[SlotW-1:0];
+      take_dest[p].nibbles = buf_pairs_q ? (index[0] ? 2'b10 : 2'b01) : 2'b11;
+      take_dest[p].unpack  = buf_unpack_q;
+      take_dest[p].upper   = buf_upper_q;
     end
   end
 
@@ -278,14 +377,8 @@ module mar_feed_fetch
     for (int p = 0; p < Ports; p++) begin
       if (take[p]) begin
         req_addr_q[p].half <= half_q;
-        req_half_q[p]      <= buf_half_q;
-        if (p == 1 && port_free[0]) begin
-          req_addr_q[p].line <= line1_q;
-          req_slot_q[p]      <= slot_q + SlotW'(1);
-        end else begin
-          req_addr_q[p].line <= line0_q;
-          req_slot_q[p]      <= slot_q;
-        end
+        req_dest_q[p]      <= take_dest[p];
+        req_addr_q[p].line <= (p == 1 && port_free[0]) ? line1_q : line0_q;
       end
     end
   end
@@ -296,8 +389,11 @@ module mar_feed_fetch
     assign spad_req[p].addr  = req_addr_q[p];
     assign spad_req[p].wdata = '0;
     assign wr_valid[p]       = pipe_valid_q[SPAD_RD_LAT-1][p];
-    assign wr_half[p]        = pipe_half_q[SPAD_RD_LAT-1][p];
-    assign wr_slot[p]        = pipe_slot_q[SPAD_RD_LAT-1][p];
+    assign wr_half[p]        = pipe_dest_q[SPAD_RD_LAT-1][p].half;
+    assign wr_slot[p]        = pipe_dest_q[SPAD_RD_LAT-1][p].slot;
+    assign wr_nibbles[p]     = pipe_dest_q[SPAD_RD_LAT-1][p].nibbles;
+    assign wr_unpack[p]      = pipe_dest_q[SPAD_RD_LAT-1][p].unpack;
+    assign wr_upper[p]       = pipe_dest_q[SPAD_RD_LAT-1][p].upper;
     assign wr_data[p]        = spad_rsp[p].rdata;
   end
 
@@ -311,8 +407,7 @@ module mar_feed_fetch
   end
 
   always_ff @(posedge clk) begin
-    pipe_half_q <= {pipe_half_q[SPAD_RD_LAT-2:0], req_half_q};
-    pipe_slot_q <= {pipe_slot_q[SPAD_RD_LAT-2:0], req_slot_q};
+    pipe_dest_q <= {pipe_dest_q[SPAD_RD_LAT-2:0], req_dest_q};
   end
 
   // done can precede the last read data, which is safe because the spad serves a later
@@ -350,6 +445,10 @@ module mar_feed_fetch
       state_q == ST_LOAD |-> lines_left_q != '0 && take_count <= lines_left_q);
   assert property (@(posedge clk) disable iff (!rst_n) (state_q == ST_CLOSE || state_q == ST_IDLE)
       |-> take == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == ST_LOAD && !kmajor_q && !pair_q |-> lines_left_q <= LinesW'(KBlock));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_take |-> block_lines != '0 && block_lines <= LinesW'(2 * KBlock));
 `endif
 
 endmodule

@@ -2,16 +2,15 @@ module mar_feed_skew
   import mar_pkg::*;
 #(
     parameter mar_cfg_t CFG = MAR_CFG_FULL,
-    parameter int unsigned CTRL_W = 1,
+    parameter int unsigned CTRL_W = 2,
     localparam int unsigned Dim = CFG.ARRAY_DIM
 ) (
     input logic clk,
     input logic rst_n,
 
-    // bit 0 of the control word is the valid bit
+    // bit 0 of the control word is the valid bit, bit 1 enables the upper half of the rows
     input  logic         [CTRL_W-1:0]             in_ctrl,
     input  mar_operand_t [   Dim-1:0]             in_opd,
-    input  logic         [   Dim-1:0]             row_on,
     output logic         [   Dim-1:0][CTRL_W-1:0] out_ctrl,
     output mar_operand_t [   Dim-1:0]             out_opd,
 
@@ -39,6 +38,7 @@ module mar_feed_skew
   // row i is delayed by i + 1 cycles
   for (genvar i = 0; i < Dim; i++) begin : g_row
     mar_operand_t row_q[i+1];
+    logic         row_on;
 
     // a zero operand leaves the data bits alone to save toggles
     for (genvar d = 0; d <= i; d++) begin : g_stage
@@ -46,10 +46,10 @@ module mar_feed_skew
       mar_operand_t src;
 
       if (d == 0) begin : g_first
-        assign load = in_ctrl[0] && row_on[i];
+        assign load = in_ctrl[0];
         assign src  = in_opd[i];
       end else begin : g_next
-        assign load = stage_valid[d-1] && row_on[i];
+        assign load = stage_valid[d-1];
         assign src  = row_q[d-1];
       end
 
@@ -61,8 +61,10 @@ module mar_feed_skew
       end
     end
 
+    // rows outside the shape carry the zero flags of the edge mask and no control
+    assign row_on      = (i < Dim / 2) || ctrl_q[i][1];
     assign out_opd[i]  = row_q[i];
-    assign out_ctrl[i] = row_on[i] ? ctrl_q[i] : '0;
+    assign out_ctrl[i] = row_on ? ctrl_q[i] : '0;
   end
 
 endmodule

@@ -16,16 +16,21 @@ module mar_feed_transpose
     output logic                        alloc_half,
     input  logic                        alloc_kmajor,
     input  logic       [     SlotW-1:0] alloc_last_col,
+    input  logic                        alloc_pad,
     input  logic       [TILE_CNT_W-1:0] alloc_count,
     input  logic                        alloc_first,
     input  logic                        alloc_last,
     input  mar_mode_e                   alloc_mode,
+    input  mar_fmt_e                    alloc_fmt,
     input  mar_shape_e                  alloc_shape,
 
     // line writes
     input logic [Ports-1:0]             wr_valid,
     input logic [Ports-1:0]             wr_half,
     input logic [Ports-1:0][ SlotW-1:0] wr_slot,
+    input logic [Ports-1:0][       1:0] wr_nibbles,
+    input logic [Ports-1:0]             wr_unpack,
+    input logic [Ports-1:0]             wr_upper,
     input logic [Ports-1:0][LINE_W-1:0] wr_data,
 
     // one k-step per pop
@@ -34,21 +39,27 @@ module mar_feed_transpose
     output logic       [       Dim-1:0][7:0] head_data,
     output logic                             head_first,
     output logic                             head_last,
+    output logic                             head_pad,
     output logic       [TILE_CNT_W-1:0]      head_count,
     output mar_mode_e                        head_mode,
+    output mar_fmt_e                         head_fmt,
     output mar_shape_e                       head_shape,
 
     output logic busy
 );
 
   localparam int unsigned Halves = 2;
+  localparam int unsigned HalfLine = LINE_BYTES / 2;
 
   // operand storage, one line per slot
   logic       [LINE_BYTES-1:0][           7:0] line_q        [Halves] [KBlock];
+  logic       [     Ports-1:0][LINE_BYTES-1:0][7:0] wr_line;
 
-  // per-half block state
+  // per-half block state, with the high nibbles of a pair block written on their own
   logic       [    Halves-1:0]                 held_q;
   logic       [    Halves-1:0][    KBlock-1:0] written_q;
+  logic       [    Halves-1:0][    KBlock-1:0] written_high_q;
+  logic       [    Halves-1:0]                 pad_q;
   logic       [    Halves-1:0][    KBlock-1:0] need_q;
   logic       [    Halves-1:0]                 kmajor_q;
   logic       [    Halves-1:0][     SlotW-1:0] last_col_q;
@@ -56,6 +67,7 @@ module mar_feed_transpose
   logic       [    Halves-1:0]                 first_q;
   logic       [    Halves-1:0]                 last_q;
   mar_mode_e                                   mode_q        [Halves];
+  mar_fmt_e                                    fmt_q         [Halves];
   mar_shape_e                                  shape_q       [Halves];
 
   logic                                        wr_ptr_q;
@@ -63,6 +75,7 @@ module mar_feed_transpose
   logic       [     SlotW-1:0]                 col_q;
   logic                                        rows_complete;
   logic                                        block_end;
+  logic                                        slot_written;
 
   // allocation
   assign alloc_ready = !held_q[wr_ptr_q];
@@ -70,13 +83,16 @@ module mar_feed_transpose
 
   // stream side
   assign rows_complete = &(written_q[rd_ptr_q] | ~need_q[rd_ptr_q]);
-  assign head_valid = held_q[rd_ptr_q]
-      && (kmajor_q[rd_ptr_q] ? rows_complete : written_q[rd_ptr_q][col_q]);
+  assign slot_written = written_q[rd_ptr_q][col_q]
+      && (written_high_q[rd_ptr_q][col_q] || head_pad);
+  assign head_valid = held_q[rd_ptr_q] && (kmajor_q[rd_ptr_q] ? rows_complete : slot_written);
   assign head_first = first_q[rd_ptr_q] && (col_q == '0);
   assign block_end = col_q == last_col_q[rd_ptr_q];
   assign head_last = last_q[rd_ptr_q] && block_end;
+  assign head_pad = pad_q[rd_ptr_q] && block_end;
   assign head_count = count_q[rd_ptr_q];
   assign head_mode = mode_q[rd_ptr_q];
+  assign head_fmt = fmt_q[rd_ptr_q];
   assign head_shape = shape_q[rd_ptr_q];
 
   // k-major blocks read column k of every row, the others read row k
@@ -89,6 +105,8 @@ module mar_feed_transpose
     if (!rst_n) begin
       held_q     <= '0;
       written_q  <= '0;
+      written_high_q <= '0;
+      pad_q      <= '0;
       need_q     <= '0;
       kmajor_q   <= '0;
       last_col_q <= '0;
@@ -96,6 +114,7 @@ module mar_feed_transpose
       first_q    <= '0;
       last_q     <= '0;
       mode_q     <= '{default: MODE_I8I8};
+      fmt_q      <= '{default: FMT_INT8};
       shape_q    <= '{default: SHAPE_FULL};
       wr_ptr_q   <= 1'b0;
       rd_ptr_q   <= 1'b0;
@@ -104,12 +123,15 @@ module mar_feed_transpose
       if (alloc_valid && alloc_ready) begin
         held_q[wr_ptr_q]     <= 1'b1;
         written_q[wr_ptr_q]  <= '0;
+        written_high_q[wr_ptr_q] <= '0;
+        pad_q[wr_ptr_q]      <= alloc_pad;
         kmajor_q[wr_ptr_q]   <= alloc_kmajor;
         last_col_q[wr_ptr_q] <= alloc_last_col;
         count_q[wr_ptr_q]    <= alloc_count;
         first_q[wr_ptr_q]    <= alloc_first;
         last_q[wr_ptr_q]     <= alloc_last;
         mode_q[wr_ptr_q]     <= alloc_mode;
+        fmt_q[wr_ptr_q]      <= alloc_fmt;
         shape_q[wr_ptr_q]    <= alloc_shape;
         for (int s = 0; s < KBlock; s++) begin
           need_q[wr_ptr_q][s] <= TILE_CNT_W'(s) < alloc_count;
@@ -118,7 +140,8 @@ module mar_feed_transpose
       end
 
       for (int p = 0; p < Ports; p++) begin
-        if (wr_valid[p]) written_q[wr_half[p]][wr_slot[p]] <= 1'b1;
+        if (wr_valid[p] && wr_nibbles[p][0]) written_q[wr_half[p]][wr_slot[p]] <= 1'b1;
+        if (wr_valid[p] && wr_nibbles[p][1]) written_high_q[wr_half[p]][wr_slot[p]] <= 1'b1;
       end
 
       if (head_pop) begin
@@ -133,9 +156,28 @@ module mar_feed_transpose
     end
   end
 
+  // INT4 unpacking, byte c takes element c of the line or of its upper half in both nibbles
+  for (genvar p = 0; p < Ports; p++) begin : g_unpack
+    for (genvar c = 0; c < LINE_BYTES; c++) begin : g_byte
+      logic [3:0] low_source;
+      logic [3:0] high_source;
+      logic [3:0] element;
+
+      assign low_source  = wr_data[p][4*c+:4];
+      assign high_source = wr_data[p][8*HalfLine+4*c+:4];
+      assign element     = wr_upper[p] ? high_source : low_source;
+      assign wr_line[p][c] = wr_unpack[p] ? {element, element} : wr_data[p][8*c+:8];
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int p = 0; p < Ports; p++) begin
-      if (wr_valid[p]) line_q[wr_half[p]][wr_slot[p]] <= wr_data[p];
+      if (wr_valid[p]) begin
+        for (int c = 0; c < LINE_BYTES; c++) begin
+          if (wr_nibbles[p][0]) line_q[wr_half[p]][wr_slot[p]][c][3:0] <= wr_line[p][c][3:0];
+          if (wr_nibbles[p][1]) line_q[wr_half[p]][wr_slot[p]][c][7:4] <= wr_line[p][c][7:4];
+        end
+      end
     end
   end
 
@@ -146,12 +188,18 @@ module mar_feed_transpose
 
   for (genvar p = 0; p < Ports; p++) begin : g_write_sva
     assert property (@(posedge clk) disable iff (!rst_n) wr_valid[p] |-> held_q[wr_half[p]]);
+    assert property (@(posedge clk) disable iff (!rst_n) wr_valid[p] |-> wr_nibbles[p] != '0);
     assert property (@(posedge clk) disable iff (!rst_n)
-        wr_valid[p] |-> !written_q[wr_half[p]][wr_slot[p]]);
+        wr_valid[p] && wr_nibbles[p][0] |-> !written_q[wr_half[p]][wr_slot[p]]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wr_valid[p] && wr_nibbles[p][1] |-> !written_high_q[wr_half[p]][wr_slot[p]]);
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      &wr_valid |-> wr_half[0] != wr_half[1] || wr_slot[0] != wr_slot[1]);
+      &wr_valid |-> wr_half[0] != wr_half[1] || wr_slot[0] != wr_slot[1]
+      || (wr_nibbles[0] & wr_nibbles[1]) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid && alloc_ready && alloc_pad |-> alloc_last && alloc_mode == MODE_I4I4);
   assert property (@(posedge clk) disable iff (!rst_n) head_pop |-> head_valid);
   assert property (@(posedge clk) disable iff (!rst_n) alloc_valid && !alloc_ready |=> alloc_valid);
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -14,13 +14,33 @@ module tb_feed;
   localparam int Watchdog = 4000;
   localparam int DirectTail = 5;
   localparam int KmajorTail = Dim / 2 + 4;
+  localparam int PairTileLoss = 2;
 
   typedef enum int {
     GEN_RANDOM,
     GEN_STREAM,
+    GEN_PAIRS,
     GEN_SWEEP,
     GEN_CREDIT
   } gen_e;
+
+  // coverage bins that every run must reach
+  typedef enum int {
+    COV_E4M3_NAN,
+    COV_E5M2_INF,
+    COV_E5M2_NAN,
+    COV_E4M3_SUBNORMAL,
+    COV_E5M2_SUBNORMAL,
+    COV_PLUS_ZERO,
+    COV_MINUS_ZERO,
+    COV_ODD_K_PAIR_KMAJOR,
+    COV_ODD_K_PAIR_DIRECT,
+    COV_ODD_COUNT_DIRECT_INT4,
+    COV_HALF,
+    COV_QUARTER,
+    COV_MIXED_FP8,
+    COV_BINS
+  } cov_e;
 
   typedef enum int {
     DRAIN_LATE,
@@ -28,21 +48,30 @@ module tb_feed;
     DRAIN_HOLD
   } drain_e;
 
-  // expected k-step as the strips hold it
+  // expected k-step from the element values: a byte, an INT4 in bits [3:0], or a pair of INT4
+  // with even k in bits [3:0]; edge marks a row or column at or above the valid count
   typedef struct packed {
     logic [Dim-1:0][7:0] a;
-    logic [Dim-1:0]      a_zero;
+    logic [Dim-1:0]      a_edge;
     logic [Dim-1:0][7:0] b;
-    logic [Dim-1:0]      b_zero;
+    logic [Dim-1:0]      b_edge;
     logic                first;
     logic                last;
     mar_shape_e          shape;
+    mar_mode_e           mode;
+    mar_fmt_e            fmt_a;
+    mar_fmt_e            fmt_b;
     logic [TAG_W-1:0]    tag;
   } kstep_t;
 
   class tile_c;
     mar_tile_cmd_t cmd;
     int            lines[$];
+  endclass
+
+  // elements of one operand of a tile, row or column i and k
+  class operand_c;
+    logic [7:0] elem[Dim][];
   endclass
 
   logic                          clk = 1'b0;
@@ -58,7 +87,7 @@ module tb_feed;
   mar_spad_req_t                 spad_req       [FeedPorts];
   logic          [FeedPorts-1:0] spad_rsp_valid;
   mar_spad_rsp_t                 spad_rsp       [FeedPorts];
-  mar_mode_e                     mode;
+  mar_mode_e     [      Dim-1:0] a_mode;
   mar_operand_t  [      Dim-1:0] a_opd;
   logic          [      Dim-1:0] a_valid;
   logic          [      Dim-1:0] a_first;
@@ -88,7 +117,7 @@ module tb_feed;
       .spad_req      (spad_req),
       .spad_rsp_valid(spad_rsp_valid),
       .spad_rsp      (spad_rsp),
-      .mode          (mode),
+      .a_mode        (a_mode),
       .a_opd         (a_opd),
       .a_valid       (a_valid),
       .a_first       (a_first),
@@ -111,6 +140,9 @@ module tb_feed;
   int to_send = 0;
   int sweep_k_len = 0;
   bit sweep_kmajor = 1'b0;
+  int tile_count = 0;
+  int cov[COV_BINS];
+  int mode_layouts[4][2][2];
 
   // scoreboard state
   kstep_t exp_q[$];
@@ -146,6 +178,7 @@ module tb_feed;
   mar_shape_e entry_shape[Ring];
   int in_flight = 0;
   mar_operand_t seen_a[Ring][Dim];
+  mar_mode_e seen_mode[Ring][Dim];
   mar_operand_t seen_b[Ring][Dim];
   logic seen_first[Ring][Dim];
   logic seen_last[Ring][Dim];
@@ -185,7 +218,7 @@ module tb_feed;
 
   function automatic int pick_k();
     case ($urandom_range(
-        9, 0
+        11, 0
     ))
       0: return 1;
       1: return 2;
@@ -196,29 +229,116 @@ module tb_feed;
       6: return 64;
       7: return 65;
       8: return 96;
-      default: return 97;
+      9: return 97;
+      10: return 127;
+      default: return 129;
     endcase
   endfunction
 
-  // tile generation and the expected k-steps
+  function automatic logic [7:0] rand_element(mar_fmt_e fmt);
+    logic [7:0] v;
+    v = 8'($urandom);
+    case (fmt)
+      FMT_INT8: if ($urandom_range(3, 0) == 0) v = 8'h00;
+      FMT_INT4: begin
+        v[7:4] = 4'h0;
+        if ($urandom_range(3, 0) == 0) v[3:0] = 4'h0;
+      end
+      default: begin
+        case ($urandom_range(
+            15, 0
+        ))
+          0: v = 8'h00;
+          1: v = 8'h80;
+          2: v[6:0] = (fmt == FMT_E4M3) ? 7'h7f : 7'h7c;
+          3: v[6:0] = (fmt == FMT_E4M3) ? 7'h7f : 7'(8'h7c + $urandom_range(3, 1));
+          4, 5: v[6:3] = 4'h0;
+          default: ;
+        endcase
+      end
+    endcase
+    return v;
+  endfunction
+
+  function automatic void pick_mode(output mar_mode_e mode, output mar_fmt_e fmt[2]);
+    mar_fmt_e fp8[2] = '{FMT_E4M3, FMT_E5M2};
+    case ($urandom_range(
+        3, 0
+    ))
+      0: begin
+        mode = MODE_I8I8;
+        fmt = '{FMT_INT8, FMT_INT8};
+      end
+      1: begin
+        mode = MODE_I8I4;
+        fmt = '{FMT_INT8, FMT_INT4};
+      end
+      2: begin
+        mode = MODE_I4I4;
+        fmt = '{FMT_INT4, FMT_INT4};
+      end
+      default: begin
+        mode = MODE_FP8;
+        fmt = '{fp8[$urandom_range(1, 0)], fp8[$urandom_range(1, 0)]};
+      end
+    endcase
+  endfunction
+
+  // stored byte j of row or line r, with a random pad nibble after an odd count of INT4
+  function automatic logic [7:0] stored_byte(operand_c opd, bit nibble, bit kmajor, int r, int j,
+                                             int elements);
+    logic [7:0] v;
+    if (!nibble) return kmajor ? opd.elem[r][j] : opd.elem[j][r];
+    v = 8'($urandom);
+    if (kmajor) begin
+      v[3:0] = opd.elem[r][2*j][3:0];
+      if (2 * j + 1 < elements) v[7:4] = opd.elem[r][2*j+1][3:0];
+    end else begin
+      v[3:0] = opd.elem[2*j][r][3:0];
+      if (2 * j + 1 < elements) v[7:4] = opd.elem[2*j+1][r][3:0];
+    end
+    return v;
+  endfunction
+
+  // tile generation, placement as the DMA copies stored rows into whole lines, and the expected
+  // k-steps
   function automatic tile_c gen_tile();
-    tile_c t = new();
-    int    k_len;
-    int    m_valid;
-    int    n_valid;
-    bit    kmajor[2];
-    int    count[2];
-    int    base[2];
-    int    row_lines[2];
-    int    blocks;
-    int region;
-    int lanes;
+    tile_c      t = new();
+    operand_c   opd         [2];
+    mar_mode_e  mode;
+    mar_fmt_e   fmt         [2];
+    int         k_len;
+    int         steps;
+    int         m_valid;
+    int         n_valid;
+    bit         kmajor      [2];
+    bit         nibble      [2];
+    bit         pair;
+    int         count       [2];
+    int         base        [2];
+    int         row_lines   [2];
+    int         row_bytes;
+    int         span;
+    int         region;
+    int         lanes;
     mar_shape_e shape;
 
+    pick_mode(mode, fmt);
+    if (gen_mode == GEN_SWEEP || gen_mode == GEN_CREDIT) begin
+      mode = MODE_I8I8;
+      fmt  = '{FMT_INT8, FMT_INT8};
+    end
+    if (gen_mode == GEN_PAIRS) begin
+      mode = MODE_I4I4;
+      fmt  = '{FMT_INT4, FMT_INT4};
+    end
+    pair = mode == MODE_I4I4;
+
     case (gen_mode)
-      GEN_STREAM: begin
-        k_len = KBlock * $urandom_range(4, 1);
-        if ($urandom_range(1, 0) == 1) k_len += $urandom_range(KBlock - 1, 20);
+      GEN_STREAM, GEN_PAIRS: begin
+        steps = KBlock * $urandom_range(4, 1);
+        if ($urandom_range(1, 0) == 1) steps += $urandom_range(KBlock - 1, 20);
+        k_len = pair ? 2 * steps - int'($urandom_range(1, 0)) : steps;
       end
       GEN_SWEEP:  k_len = sweep_k_len;
       GEN_CREDIT: k_len = 40;
@@ -227,6 +347,8 @@ module tb_feed;
         else k_len = $urandom_range(200, 1);
       end
     endcase
+    steps = pair ? (k_len + 1) / 2 : k_len;
+
     shape = SHAPE_FULL;
     if (gen_mode == GEN_RANDOM) begin
       case ($urandom_range(
@@ -249,29 +371,68 @@ module tb_feed;
     end
     count[0] = m_valid;
     count[1] = n_valid;
-    blocks   = (k_len + KBlock - 1) / KBlock;
 
     for (int o = 0; o < 2; o++) begin
+      opd[o] = new();
+      nibble[o] = fmt[o] == FMT_INT4;
       kmajor[o] = (gen_mode == GEN_SWEEP) ? sweep_kmajor : 1'($urandom_range(1, 0));
-      row_lines[o] = blocks + $urandom_range(2, 0);
+      if (gen_mode == GEN_STREAM && pair) kmajor[o] = 1'b1;
+      if (gen_mode == GEN_PAIRS) kmajor[o] = 1'b0;
+      for (int i = 0; i < Dim; i++) begin
+        opd[o].elem[i] = new[k_len];
+        foreach (opd[o].elem[i][k]) opd[o].elem[i][k] = rand_element(fmt[o]);
+      end
+
+      // a stored row is a row of A or B over K (k-major) or a k row over the tile
+      if (kmajor[o]) begin
+        row_bytes = nibble[o] ? (k_len + 1) / 2 : k_len;
+        span = (row_bytes + LINE_BYTES - 1) / LINE_BYTES;
+        row_lines[o] = span + $urandom_range(2, 0);
+        region = count[o] * row_lines[o];
+      end else begin
+        row_bytes = nibble[o] ? (count[o] + 1) / 2 : count[o];
+        row_lines[o] = 1;
+        region = k_len;
+      end
       base[o] = (line_ptr[o] + $urandom_range(3, 0)) % Lines;
-      region = kmajor[o] ? count[o] * row_lines[o] : k_len;
       line_ptr[o] = (base[o] + region) % Lines;
       for (int l = 0; l < region; l++) begin
-        for (int b = 0; b < LINE_BYTES; b++) mem[o][(base[o]+l)%Lines][b] = rand_byte();
+        for (int b = 0; b < LINE_BYTES; b++) mem[o][(base[o]+l)%Lines][b] = 8'($urandom);
       end
+      for (int r = 0; r < (kmajor[o] ? count[o] : k_len); r++) begin
+        for (int j = 0; j < row_bytes; j++) begin
+          int line;
+          line = (base[o] + r * row_lines[o] + j / LINE_BYTES) % Lines;
+          mem[o][line][j%LINE_BYTES] = stored_byte(
+              opd[o], nibble[o], kmajor[o], r, j, kmajor[o] ? k_len : count[o]
+          );
+        end
+      end
+
+      // every line that holds elements of the tile, and the reads that the layout needs
       if (kmajor[o]) begin
         for (int i = 0; i < count[o]; i++) begin
-          for (int blk = 0; blk < blocks; blk++) begin
-            t.lines.push_back(o * Lines + (base[o] + i * row_lines[o] + blk) % Lines);
+          for (int l = 0; l < span; l++) begin
+            t.lines.push_back(o * Lines + (base[o] + i * row_lines[o] + l) % Lines);
           end
         end
-        reads_exp[o] += count[o] * blocks;
+        reads_exp[o] += count[o] * ((k_len + (pair ? 2 : 1) * KBlock - 1) /
+                                    ((pair ? 2 : 1) * KBlock));
       end else begin
         for (int k = 0; k < k_len; k++) t.lines.push_back(o * Lines + (base[o] + k) % Lines);
         reads_exp[o] += k_len;
       end
+      if (nibble[o] && !kmajor[o] && count[o] % 2 == 1) cov[COV_ODD_COUNT_DIRECT_INT4]++;
     end
+
+    if (pair && k_len % 2 == 1) begin
+      if (kmajor[0] || kmajor[1]) cov[COV_ODD_K_PAIR_KMAJOR]++;
+      if (!kmajor[0] || !kmajor[1]) cov[COV_ODD_K_PAIR_DIRECT]++;
+    end
+    if (shape == SHAPE_HALF) cov[COV_HALF]++;
+    if (shape == SHAPE_QUARTER) cov[COV_QUARTER]++;
+    if (mode == MODE_FP8 && fmt[0] != fmt[1]) cov[COV_MIXED_FP8]++;
+    mode_layouts[mode][kmajor[0]][kmajor[1]]++;
 
     t.cmd             = '0;
     t.cmd.a_base.half = 1'b0;
@@ -285,32 +446,42 @@ module tb_feed;
     t.cmd.k_len       = DIM_W'(k_len);
     t.cmd.m_valid     = TILE_CNT_W'(m_valid);
     t.cmd.n_valid     = TILE_CNT_W'(n_valid);
-    t.cmd.mode        = MODE_I8I8;
+    t.cmd.mode        = mode;
+    t.cmd.fmt_a       = fmt[0];
+    t.cmd.fmt_b       = fmt[1];
     t.cmd.shape       = shape;
     t.cmd.tag         = TAG_W'(next_tag);
     next_tag++;
+    tile_count++;
 
-    for (int k = 0; k < k_len; k++) begin
+    for (int s = 0; s < steps; s++) begin
       kstep_t e;
       e = '0;
-      e.first = (k == 0);
-      e.last = (k == k_len - 1);
+      e.first = (s == 0);
+      e.last = (s == steps - 1);
       e.tag = t.cmd.tag;
       e.shape = shape;
+      e.mode = mode;
+      e.fmt_a = fmt[0];
+      e.fmt_b = fmt[1];
       for (int i = 0; i < Dim; i++) begin
         for (int o = 0; o < 2; o++) begin
           logic [7:0] v;
           v = 8'h00;
           if (i < count[o]) begin
-            if (kmajor[o]) v = mem[o][(base[o]+i*row_lines[o]+k/KBlock)%Lines][k%KBlock];
-            else v = mem[o][(base[o]+k)%Lines][i];
+            if (pair) begin
+              v[3:0] = opd[o].elem[i][2*s][3:0];
+              if (2 * s + 1 < k_len) v[7:4] = opd[o].elem[i][2*s+1][3:0];
+            end else begin
+              v = opd[o].elem[i][s];
+            end
           end
           if (o == 0) begin
             e.a[i] = v;
-            e.a_zero[i] = (i >= count[o]) || (v == 8'h00);
+            e.a_edge[i] = i >= count[o];
           end else begin
             e.b[i] = v;
-            e.b_zero[i] = (i >= count[o]) || (v == 8'h00);
+            e.b_edge[i] = i >= count[o];
           end
         end
       end
@@ -328,14 +499,99 @@ module tb_feed;
     return shape != SHAPE_QUARTER || j < Dim / 2;
   endfunction
 
-  function automatic void check_operand(string side, int i, mar_operand_t got, logic [7:0] want,
-                                        logic want_zero, logic [TAG_W-1:0] tag);
+  // value of an FP8 byte as the specification defines the format
+  function automatic real fp8_value(logic [7:0] v, bit e5m2, output bit nan, output bit inf);
+    int  exponent;
+    int  fraction;
+    int  bias;
+    int  fraction_bits;
+    real magnitude;
+    exponent = e5m2 ? int'(v[6:2]) : int'(v[6:3]);
+    fraction = e5m2 ? int'(v[1:0]) : int'(v[2:0]);
+    bias = e5m2 ? 15 : 7;
+    fraction_bits = e5m2 ? 2 : 3;
+    nan = e5m2 ? (exponent == 31 && fraction != 0) : (exponent == 15 && fraction == 7);
+    inf = e5m2 && exponent == 31 && fraction == 0;
+    if (exponent == 0) magnitude = real'(fraction) * 2.0 ** (1 - bias - fraction_bits);
+    else magnitude = (1.0 + real'(fraction) / 2.0 ** fraction_bits) * 2.0 ** (exponent - bias);
+    return v[7] ? -magnitude : magnitude;
+  endfunction
+
+  function automatic void check_operand(string side, int i, mar_operand_t got, mar_mode_e mode,
+                                        mar_fmt_e fmt, logic [7:0] want, logic masked,
+                                        logic [TAG_W-1:0] tag);
+    logic             want_zero;
     logic [OPD_W-1:0] want_data;
-    want_data = {{(OPD_W - 8) {want[7]}}, want};
+    mar_fp8_dec_t     dec;
+    bit               nan;
+    bit               inf;
+    real              value;
+    real              got_value;
+    string            where;
+
+    where = $sformatf("tile %0d %s[%0d] %s", tag, side, i, fmt.name());
+    case (fmt)
+      FMT_INT8: begin
+        want_zero = want == 8'h00;
+        want_data = {{(OPD_W - 8) {want[7]}}, want};
+      end
+      FMT_INT4: begin
+        if (mode == MODE_I4I4) begin
+          want_zero = want == 8'h00;
+          want_data = OPD_W'(want);
+        end else begin
+          want_zero = want[3:0] == 4'h0;
+          want_data = {{(OPD_W - 4) {want[3]}}, want[3:0]};
+        end
+      end
+      default: begin
+        value = fp8_value(want, fmt == FMT_E5M2, nan, inf);
+        want_zero = !nan && value == 0.0;
+        want_data = '0;
+      end
+    endcase
+    if (masked) want_zero = 1'b1;
+
     if (got.zero !== want_zero) begin
-      fail($sformatf("tile %0d %s[%0d] zero %0b, expected %0b", tag, side, i, got.zero, want_zero));
-    end else if (!want_zero && got.data !== want_data) begin
-      fail($sformatf("tile %0d %s[%0d] data %h, expected %h", tag, side, i, got.data, want_data));
+      fail($sformatf("%s zero %0b, expected %0b (element %h)", where, got.zero, want_zero, want));
+      return;
+    end
+
+    // FP8 bins count the operands that were compared
+    if (fmt == FMT_E4M3 || fmt == FMT_E5M2) begin
+      if (!masked && want == 8'h00) cov[COV_PLUS_ZERO]++;
+      if (!masked && want == 8'h80) cov[COV_MINUS_ZERO]++;
+    end
+    if (want_zero) return;
+
+    if (fmt == FMT_INT8 || fmt == FMT_INT4) begin
+      if (got.data !== want_data) fail($sformatf("%s data %h, expected %h", where, got.data,
+                                                 want_data));
+      return;
+    end
+
+    dec = got.data;
+    if (fmt == FMT_E4M3 && nan) cov[COV_E4M3_NAN]++;
+    if (fmt == FMT_E5M2 && nan) cov[COV_E5M2_NAN]++;
+    if (fmt == FMT_E5M2 && inf) cov[COV_E5M2_INF]++;
+    if (want[6:0] != '0 && (fmt == FMT_E4M3 ? want[6:3] == '0 : want[6:2] == '0)) begin
+      cov[fmt == FMT_E4M3 ? COV_E4M3_SUBNORMAL : COV_E5M2_SUBNORMAL]++;
+    end
+    if (nan) begin
+      if (dec.nan !== 1'b1) fail($sformatf("%s NaN %h decoded as %h", where, want, got.data));
+      return;
+    end
+    if (dec.nan !== 1'b0 || dec.infinity !== 1'(inf) || dec.sign !== want[7]) begin
+      fail($sformatf("%s %h flags nan %0b inf %0b sign %0b", where, want, dec.nan, dec.infinity,
+                     dec.sign));
+      return;
+    end
+    if (inf) return;
+    got_value = real'(dec.sig) / 8.0 * 2.0 ** $signed(dec.exp);
+    if (dec.sign) got_value = -got_value;
+    if (dec.sig[3] !== 1'b1 || got_value != value) begin
+      fail($sformatf("%s %h decoded as sig %h exp %0d, value %g expected %g", where, want, dec.sig,
+                     $signed(dec.exp), got_value, value));
     end
   endfunction
 
@@ -351,9 +607,15 @@ module tb_feed;
     e = exp_q.pop_front();
     in_flight--;
     for (int i = 0; i < Dim; i++) begin
-      if (col_active(e.shape, i)) check_operand("b", i, seen_b[s][i], e.b[i], e.b_zero[i], e.tag);
+      if (col_active(e.shape, i)) begin
+        check_operand("b", i, seen_b[s][i], e.mode, e.fmt_b, e.b[i], e.b_edge[i], e.tag);
+      end
       if (!row_active(e.shape, i)) continue;
-      check_operand("a", i, seen_a[s][i], e.a[i], e.a_zero[i], e.tag);
+      check_operand("a", i, seen_a[s][i], e.mode, e.fmt_a, e.a[i], e.a_edge[i], e.tag);
+      if (seen_mode[s][i] !== e.mode) begin
+        fail($sformatf("tile %0d row %0d mode %s, expected %s", e.tag, i, seen_mode[s][i].name(),
+                       e.mode.name()));
+      end
       if (seen_first[s][i] !== e.first || seen_last[s][i] !== e.last) begin
         fail($sformatf(
              "tile %0d row %0d first/last %0b%0b, expected %0b%0b",
@@ -438,7 +700,6 @@ module tb_feed;
       stage2_data  <= stage1_data;
 
       // edge protocol
-      if (mode !== MODE_I8I8) fail("mode changed");
       if (kstep !== a_valid[0]) fail("kstep differs from the row 0 wavefront");
       if (b_valid[0] !== a_valid[0]) fail("A and B wavefronts not aligned");
       entry[cyc%Ring] = a_valid[0];
@@ -459,8 +720,15 @@ module tb_feed;
         if (b_valid[i] !== (entry[s] && col_active(entry_shape[s], i))) begin
           fail($sformatf("column %0d valid is not column 0 delayed by %0d", i, i));
         end
+        if (entry[s] && !row_active(entry_shape[s], i) && a_opd[i].zero !== 1'b1) begin
+          fail($sformatf("row %0d outside the shape without a zero flag", i));
+        end
+        if (entry[s] && !col_active(entry_shape[s], i) && b_opd[i].zero !== 1'b1) begin
+          fail($sformatf("column %0d outside the shape without a zero flag", i));
+        end
         if (a_valid[i]) begin
           seen_a[s][i] = a_opd[i];
+          seen_mode[s][i] = a_mode[i];
           seen_first[s][i] = a_first[i];
           seen_last[s][i] = a_last[i];
         end
@@ -586,6 +854,26 @@ module tb_feed;
     if (meas_last - meas_first + 1 != meas_ksteps) fail("bubble in the k-step stream");
   endtask
 
+  // INT4 x INT4 with both operands in the direct layout reads two lines per k-step
+  task automatic phase_pairs(int tiles);
+    int lost;
+    gen_mode    = GEN_PAIRS;
+    drain_mode  = DRAIN_EARLY;
+    refuse_pct  = 0;
+    gap_pct     = 0;
+    meas_first  = -1;
+    meas_last   = -1;
+    meas_ksteps = 0;
+    measuring   = 1'b1;
+    to_send     = tiles;
+    wait_idle();
+    measuring = 1'b0;
+    lost = meas_last - meas_first + 1 - int'(meas_ksteps);
+    $display("pairs: %0d k-steps in %0d cycles, %0d lost over %0d tile changes", meas_ksteps,
+             meas_last - meas_first + 1, lost, tiles - 1);
+    if (lost > PairTileLoss * (tiles - 1)) fail("more than two cycles lost per tile of pairs");
+  endtask
+
   // cycles lost after a short last block, per layout and block length
   task automatic phase_sweep();
     int tails[$] = '{1, 2, 3, 4, 5, 6, 8, 12, 16, 19, 20, 24, 31};
@@ -699,6 +987,7 @@ module tb_feed;
     for (int p = 0; p < FeedPorts; p++) refuse_left[p] = 0;
     for (int s = 0; s < Ring; s++) entry[s] = 1'b0;
     for (int h = 0; h < 8; h++) drain_hist[h] = 0;
+    for (int c = 0; c < COV_BINS; c++) cov[c] = 0;
     for (int o = 0; o < 2; o++) begin
       for (int l = 0; l < Lines; l++) begin
         for (int b = 0; b < LINE_BYTES; b++) mem[o][l][b] = 8'($urandom);
@@ -721,9 +1010,25 @@ module tb_feed;
            ));
     end
     phase_stream(40);
+    phase_pairs(20);
     phase_sweep();
     phase_credit();
     phase_reset(40);
+
+    for (int c = 0; c < COV_BINS; c++) begin
+      cov_e bin;
+      bin = cov_e'(c);
+      if (cov[c] == 0) fail($sformatf("coverage bin %s never reached", bin.name()));
+    end
+    for (int m = 0; m < 4; m++) begin
+      for (int a = 0; a < 2; a++) begin
+        for (int b = 0; b < 2; b++) begin
+          if (mode_layouts[m][a][b] == 0) begin
+            fail($sformatf("no tile of mode %0d with layouts %0d%0d", m, a, b));
+          end
+        end
+      end
+    end
 
     if (errors != 0) $fatal(1, "FAIL tb_feed: %0d errors", errors);
     $display("PASS tb_feed: %0d tiles, %0d k-steps, %0d cycles", tiles_done, ksteps_total, cyc);
