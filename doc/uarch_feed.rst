@@ -3,15 +3,17 @@ Operand feed
 
 ``mar_feed`` turns tile commands from ``mar_seq`` into the skewed operand wavefronts at the left and top edges of the array.
 It has one fetch engine and one transposer per operand.
-Each fetch engine reads its operand's strips through two scratchpad ports into a double-buffered transposer, one 32-k block at a time.
-An issue stage takes one k-step per cycle from the heads of both transposers, a decode stage forms the operands and zero flags, and two skew buffers delay row i of A and column j of B by i and j cycles.
+Each fetch engine reads its operand's strips through two scratchpad ports into a double-buffered transposer, one block of 32 k-steps at a time.
+INT4 elements are unpacked as lines are written into the transposer.
+An issue stage takes one k-step per cycle from the heads of both transposers, a decode stage forms the operands and zero flags for the formats of the tile, and two skew buffers delay row i of A and column j of B by i and j cycles.
+The mode and the shape of a tile travel with its k-steps, so tiles of any mode and shape follow each other without a gap.
 
 ::
 
    tile --> queue A --> fetch A ==A0,A1==> spad --> transpose A --+
         \                                                         +--> issue --> decode --> skew A --> a_opd, a_valid, a_first, a_last
          -> queue B --> fetch B ==B0,B1==> spad --> transpose B --+        |               skew B --> b_opd, b_valid
-                                                                   credits, mode
+                                                                   credits
 
 The unit is built from ``mar_feed`` and four sub-modules: ``mar_feed_fetch`` (address generation and read ports), ``mar_feed_transpose`` (block buffer), ``mar_feed_decode`` (operand format) and ``mar_feed_skew`` (skew buffer).
 The tile queues are ``mar_fifo`` instances.
@@ -38,12 +40,12 @@ Ports
    * - ``spad_rsp_valid``, ``spad_rsp``
      - in
      - Read data, two cycles after the request was accepted.
-   * - ``mode``
-     - out
-     - Mode of the tiles in the array (``mar_mode_e``).
    * - ``a_opd``, ``a_valid``, ``a_first``, ``a_last``
      - out
      - Row operands at the left edge.
+   * - ``a_mode``
+     - out
+     - Mode (``mar_mode_e``) of the k-step on each row, skewed with ``a_valid`` of that row.
    * - ``b_opd``, ``b_valid``
      - out
      - Column operands at the top edge.
@@ -68,32 +70,72 @@ Each fetch engine also holds one staged command behind the tile it is reading, s
 Operand fetch
 -------------
 
-A fetch engine splits a tile into blocks of 32 k-steps.
-The last block holds ``(k_len - 1) mod 32 + 1`` k-steps, and no k-step at or above ``k_len`` is ever fed.
-The lines of a block depend on the layout bit of the operand.
+A k-step carries one k in every mode except INT4 x INT4, where it carries two (k = 2s and 2s + 1 in k-step s).
+A tile therefore has ``k_len`` k-steps, or ``ceil(k_len / 2)`` in INT4 x INT4.
+A fetch engine splits a tile into blocks of 32 k-steps, so a block covers 32 k, or 64 k in INT4 x INT4.
+The last block holds the remaining k-steps, and no k at or above ``k_len`` is ever read or fed.
+The lines of a block depend on the layout bit of the operand and on its format.
 
 .. list-table::
    :header-rows: 1
 
    * - Layout
+     - Format
      - Lines of block b
-     - Line order
    * - ``kmajor`` set
+     - INT8, FP8, and INT4 in INT4 x INT4
      - one per row i below ``m_valid`` (A) or column j below ``n_valid`` (B), at ``base.line + i * row_lines + b``
-     - by row
+   * - ``kmajor`` set
+     - INT4 B in INT8 x INT4
+     - as above at ``base.line + j * row_lines + floor(b / 2)``, so each line serves two blocks and is read once for each
    * - ``kmajor`` clear
-     - one per k-step of the block, at ``base.line + 32 b + k``
-     - by k
+     - INT8, FP8, and INT4 B in INT8 x INT4
+     - one per k of the block, at ``base.line + 32 b + k``
+   * - ``kmajor`` clear
+     - INT4 in INT4 x INT4
+     - one per k of the block, at ``base.line + 64 b + k``, so two lines per k-step
 
+Lines are issued by row for ``kmajor`` set and by k otherwise.
 Rows and columns at or above the valid count are not read.
 Line addresses wrap within the 13-bit line field.
+
+Scratchpad placement
+--------------------
+
+The feed reads the strips that ``mar_seq`` has loaded, and the sequencer must place them as follows.
+The DMA copies each stored row of A or B byte for byte into whole lines, starting at the first byte of a line.
+A stored row of L elements takes L bytes in INT8, E4M3 and E5M2, and ceil(L / 2) bytes in INT4.
+FP8 strips are therefore placed exactly as INT8 strips, and INT4 strips use the same lines and strides with fewer bytes per row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operand layout
+     - Stored row
+     - Strip placement
+     - Tile command
+   * - A stored M x K, B stored N x K
+     - row m of A (or n of B) over the K range of the tile
+     - row i of the strip from line ``base + i * Kl``, with Kl = ceil(Kc_eff / 32) in every format
+     - ``kmajor`` set, ``row_lines`` = Kl
+   * - A stored K x M, B stored K x N
+     - row k over the M (or N) range of the tile
+     - row k at line ``base + k``
+     - ``kmajor`` clear, ``row_lines`` = 1
+
+For INT4, the load of a tile's strip in the K x M or K x N layout starts at byte m0 / 2 (or n0 / 2) of each stored row, where m0 and n0 are multiples of 16, and copies ceil(m_valid / 2) (or ceil(n_valid / 2)) bytes.
+In the M x K and N x K layouts a strip row copies ceil(Kc_eff / 2) bytes, and only its first ceil(Kc_eff / 64) lines are filled.
+A chunk of K that starts at an odd k does not start on a byte boundary, so INT4 with 0 < Kc < K needs an even Kc.
+The pad nibble of a row with an odd count, and every byte of a line beyond the stored row, may hold any value.
+``k_len`` is the K range of the tile in elements in every format.
 
 The engine first claims a free half of its transposer for the block and then issues the block's lines in order.
 The two ports of an operand are independent channels.
 A request stays on its port until the scratchpad accepts it, and a port that is free, or whose request is accepted in this cycle, takes the next line for the following cycle.
 While both ports are free they take two consecutive lines, so after a refusal the engine catches up at two lines per cycle.
 Requests on the two ports can therefore be accepted out of order.
-Each request carries the transposer half and slot that its data will fill, and a two-stage pipe per port returns that destination with the read data two cycles after acceptance.
+Each request carries the transposer half and slot that its data will fill and the way its INT4 elements are unpacked, and a two-stage pipe per port returns them with the read data two cycles after acceptance.
+The next block claims its half in the cycle that issues the last line of the block before, if that half is free, so the lines of consecutive blocks follow without a gap.
 
 The lines of a new tile are issued only after every request of the previous tile has been accepted.
 In that cycle the engine reports the tile complete, and ``done_valid`` follows two cycles later, once both engines have reported the tile.
@@ -107,8 +149,32 @@ A k-major block writes line i into slot i, and the k-step k of the block is colu
 A block in the other layout writes the line of k-step k into slot ``k mod 32``, and the k-step is byte i of that slot.
 The same storage therefore serves both layouts, and only the read selection differs.
 
+INT4 lines are unpacked on the write side, so the read selection is the same in every format and byte c of a slot always holds the element of the k-step or row c.
+An unpacked byte holds one INT4 element, copied into both nibbles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Byte c of the slot
+     - Nibbles written
+   * - INT8, FP8, and k-major INT4 x INT4
+     - byte c of the line
+     - both
+   * - k-major INT4 B in INT8 x INT4
+     - element c of the line (block b even) or element 32 + c (b odd)
+     - both
+   * - INT4 B in INT8 x INT4, other layout
+     - element c of the line
+     - both
+   * - INT4 x INT4, other layout
+     - element c of the line of k = 2s (low nibble) or k = 2s + 1 (high nibble), into slot s
+     - the one of its k
+
 A k-major block can be read once every one of its rows has been written.
 A block in the other layout can be read slot by slot as its lines arrive, so it starts streaming before it is complete.
+Each slot has a written bit for each nibble.
+In the last block of an INT4 x INT4 tile with odd ``k_len``, the high nibble of the last slot is never written, and the block's pad bit stands in for it.
 A half is released when its last k-step is taken, and its next block is claimed in the following cycle.
 The storage is built from flops without reset, and every slot is written before it is read.
 
@@ -116,47 +182,54 @@ K-step issue
 ------------
 
 A k-step issues when the heads of both transposers are valid.
-The first k-step of a tile also needs an accumulator credit, and its mode and shape must match those of the array.
+The first k-step of a tile also needs an accumulator credit.
 
 The unit holds two credits after reset.
 The first k-step of a tile takes one credit when it issues, and every ``drain_done`` pulse returns one.
 The first k-step of a third tile therefore waits until the first tile has drained.
+Nothing else holds a tile, whatever the mode, formats and shape of the tile before it.
 
-``mode`` and the shape change only while both credits are held and no k-step is left in the read stage or the skew buffers, that is, while no tile is in the array or draining.
-A tile whose mode or shape differs from the current one waits at its first k-step until then, the registers take the new values, and the k-step issues in the next cycle.
-
-The shape selects the rows and columns that are driven.
-In half shape only rows 0 to 15 of A are driven, and in quarter shape only rows 0 to 15 of A and columns 0 to 15 of B.
-The valid, first and last bits of the other rows and columns stay low and their skew registers hold, so no wavefront enters a gated quadrant.
+The read stage registers the mode, the formats of A and B, the shape and the pad bit with each k-step, and the decode and skew stages use these registered values only.
 
 Decode
 ------
 
-The decode stage turns each byte into a ``mar_operand_t``.
+The decode stage turns each element into a ``mar_operand_t``.
+``zero`` is also set for a row at or above ``m_valid`` or a column at or above ``n_valid``.
 
 .. list-table::
    :header-rows: 1
 
-   * - Mode
+   * - Operand
      - ``data``
      - ``zero``
-   * - ``MODE_I8I8``
-     - The signed byte in bits [7:0], sign-extended to 13 bits.
-     - Set for a zero byte, and for a row at or above ``m_valid`` or a column at or above ``n_valid``.
-   * - Any other mode
-     - Zero.
-     - Always set.
+   * - INT8 (A or B)
+     - The byte in bits [7:0], sign-extended to 13 bits.
+     - The byte is zero.
+   * - INT4 B in INT8 x INT4
+     - The element in bits [3:0], sign-extended to 13 bits.
+     - The element is zero.
+   * - INT4 in INT4 x INT4
+     - Element k = 2s in bits [3:0] and k = 2s + 1 in bits [7:4], bits [12:8] zero. The high nibble of the last k-step of a tile with odd ``k_len`` is zero.
+     - Both elements are zero.
+   * - E4M3, E5M2
+     - ``mar_fp8_dec_t``. A subnormal is normalized so that ``sig[3]`` is set. NaN and infinity set their flag and carry the sign, with ``exp`` and ``sig`` zero.
+     - The value is zero, of either sign.
 
-The other modes are not built yet, and an assertion fires when a tile with another mode is accepted.
-INT4 unpacking and FP8 decode are placed in ``mar_feed_decode`` as further arms of the same per-element case, with the FP8 form given by ``mar_fp8_dec_t``.
-FP8 decode also needs the operand formats of A and B, which ``mar_tile_cmd_t`` does not carry yet.
+E4M3 has no infinity, and only 0x7f and 0xff are NaN. The unbiased exponent lies between -16 (the smallest E5M2 subnormal) and 15.
+The FP8 decode is an exponent subtract and a two-bit leading-zero count, with no register of its own.
 
 Skew
 ----
 
 Row i of A leaves the skew buffer i cycles after row 0, and column j of B j cycles after column 0.
-The control bits (``a_valid``, ``a_first``, ``a_last`` and ``b_valid``) move through one shift register per operand, tapped once per row, and are reset.
+The control bits (``a_valid``, ``a_first``, ``a_last``, ``a_mode`` and ``b_valid``) move through one shift register per operand, tapped once per row, and are reset.
 The operands move through a triangle of unreset registers that load only while the valid bit beside them is set.
+
+The control word also carries an enable for the upper half of the rows (A, set in the full shape) or columns (B, clear in the quarter shape).
+At a row or column outside the shape the control bits are forced low, so ``a_valid``, ``a_first``, ``a_last`` and ``b_valid`` stay low and ``a_mode`` reads ``MODE_I8I8``, and no wavefront enters a gated quadrant.
+Its operand register still loads the zero flag, which the valid-count mask sets, so the edge there carries zero flags.
+Between tiles ``a_mode`` holds the mode of the last k-step.
 
 A zero operand moves its zero flag but leaves the data bits of its register unchanged, to avoid toggles in the skew buffer.
 The ``data`` field of an edge operand whose ``zero`` flag is set is therefore undefined, which matches the array, where a cell ignores the data of a zero operand.
@@ -175,9 +248,11 @@ A k-step that issues in cycle t enters row 0 and column 0 in cycle t + 2, and ro
    * - Fetch
      - A 13-bit add and a select by the number of lines taken.
    * - Issue
-     - Head valid of both transposers and the credit, mode and shape compare, then a 64-to-1 byte select per element into the read register.
+     - Head valid of both transposers and the credit, then a 64-to-1 byte select per element into the read register.
    * - Decode
-     - An eight-input zero detect, the valid-count compare and the sign extension.
+     - The FP8 decode or the INT4 selection, the zero detect, the valid-count compare and a four-way select by format.
+   * - Transposer write
+     - Two 2-to-1 nibble selects after the scratchpad read data.
    * - Skew
      - Register to register.
 
@@ -186,10 +261,14 @@ The ``spad_req_ready`` inputs reach only the port registers, the line counters a
 Throughput
 ----------
 
-With no refusals and credits available, one k-step enters the array in every cycle across blocks and tiles, in both layouts.
+With no refusals and credits available, one k-step enters the array in every cycle across blocks and tiles, in both layouts and in every mode, including changes of mode and shape between tiles.
 A k-major block is complete 20 cycles after its half is released (one cycle to claim the half, 16 cycles of two reads, and the read latency), while the block before it streams for 32 cycles.
 
-The exception is a tile whose last block is short.
+INT4 x INT4 in the other layout reads two lines per k-step, which is the whole bandwidth of the two ports of an operand.
+Such a block streams at one k-step per cycle only while no request is refused, and every refused cycle is a lost k-step.
+Between two such tiles the fetch engine spends two cycles closing the first tile and claiming the next half, so two cycles are lost at each tile change.
+
+A tile whose last block is short loses cycles before the next tile.
 The next block can claim a half only when the block before the short one has finished, so it has only the short block's length to fill.
 
 .. list-table::
@@ -206,6 +285,7 @@ The next block can claim a half only when the block before the short one has fin
      - 4
 
 The k-major figures follow the valid count of the next block, as about ``valid / 2 + 4`` k-steps.
+A third transposer half would remove the loss, at the cost of 8 Kbit of flops per operand and a 96-to-1 head select.
 
 For tiles of fewer than about 100 k-steps, the tile rate is set by the accumulator credits and the drain, not by these figures.
 
@@ -215,21 +295,25 @@ Assertions
 Concurrent assertions at the end of each module check the following.
 
 * Every scratchpad request is held stable until it is accepted, and read data arrives exactly when the latency pipe expects it.
-* Every accepted tile has a nonzero ``k_len``, valid counts between 1 and ``ARRAY_DIM``, and ``MODE_I8I8``.
-* A transposer slot is written only in a claimed half and at most once per block, the two ports never write the same slot, and a head is popped only when valid.
-* The two operand streams agree on the first and last k-step of every tile.
-* The credit count stays between 0 and 2, a first k-step never issues without a credit, and the mode and shape change only while both credits are held.
-* The done counts of the two fetch engines never differ by more than two tiles, and ``a_first`` and ``a_last`` are set only with ``a_valid``.
+* Every accepted tile has a nonzero ``k_len``, formats that match its mode, a defined shape, and valid counts between 1 and the rows or columns of its shape.
+* A transposer nibble is written only in a claimed half and at most once per block, the two ports never write the same nibble, and a head is popped only when valid.
+* A pad bit is set only on the last block of an INT4 x INT4 tile.
+* The two operand streams agree on the first and last k-step, the pad bit, the mode and the shape of every tile.
+* The credit count stays between 0 and 2, and a first k-step never issues without a credit.
+* The done counts of the two fetch engines never differ by more than two tiles, ``a_first`` and ``a_last`` are set only with ``a_valid``, and ``a_mode`` of a row changes only with ``a_first``.
 
 Verification
 ------------
 
 The unit testbench (``dv/feed``) drives ``mar_feed`` with a scratchpad model that answers every accepted read two cycles later and refuses requests in random bursts of one to four cycles.
-Tiles are drawn at random with both layouts for each operand, ``k_len`` of 1, 2, 31, 32, 33, 63 to 65, 96, 97 or any value up to 200, valid counts of 1, 31, 32 or any value in between, and one tile in five in half or quarter shape.
-The expected k-steps are computed from the addressing rule of the tile command and the scratchpad contents.
-A checker removes the skew, compares every operand, zero flag, first and last bit of each k-step, and checks that every active row and column is delayed by exactly its index and that no other row or column is valid.
+Each tile is drawn with a random mode (FP8 with any pair of E4M3 and E5M2), both layouts for each operand, ``k_len`` of 1, 2, 31 to 33, 63 to 65, 96, 97, 127, 129 or any value up to 200, valid counts of 1, the shape's size less one, the shape's size or any value in between, and one tile in five in half or quarter shape.
+The testbench draws the elements of A and B first and stores them in the scratchpad as the placement rule above and the element storage rule of the interface specification give, with random bytes in pad nibbles and beyond each stored row.
+The expected operand of each row and k-step is computed from the element values and the operand encoding of the mode.
+FP8 operands are checked by value: the decoded ``mar_fp8_dec_t`` must give exactly the value of the element as the specification defines it, with ``sig[3]`` set, and NaN and infinity must set their flags.
+A checker removes the skew, compares every operand, zero flag, mode, first and last bit of each k-step, checks that every active row and column is delayed by exactly its index, that no other row or column is valid, and that those outside the shape carry zero flags.
 After each done pulse the testbench inverts bits in every line that the tile read, so a read issued after its done pulse is detected as a data mismatch.
 The number of reads per operand is compared with the number that the layouts require.
+The run fails unless every mode has appeared with all four layout pairs, and each of these has been checked: E4M3 NaN, E5M2 infinity and NaN, E4M3 and E5M2 subnormals, +0 and -0, odd ``k_len`` in INT4 x INT4 in each layout, an odd valid count in the INT4 direct layout, mixed FP8 formats, and the half and quarter shapes.
 
 .. list-table::
    :header-rows: 1
@@ -239,12 +323,15 @@ The number of reads per operand is compared with the number that the layouts req
      - Check
    * - Random
      - 150 tiles, 20% refusal bursts, drains 20 to 120 cycles after the last k-step
-     - Data, flags, skew, done order and tags, credits, read count
+     - Data, flags, modes, skew, done order and tags, credits, read count
    * - Stream
-     - 40 back-to-back tiles of 32 to 159 k-steps, each with a full last block or one of at least 20 k-steps, with no refusals and early drains
+     - 40 back-to-back tiles of random modes and 32 to 159 k-steps, each with a full last block or one of at least 20 k-steps, with no refusals and early drains, INT4 x INT4 in the k-major layout only
      - No cycle without a k-step from the first to the last
+   * - Pairs
+     - 20 back-to-back INT4 x INT4 tiles with both operands in the other layout, no refusals
+     - At most two lost cycles per tile change
    * - Sweep
-     - Tile pairs whose first tile has a short last block
+     - INT8 tile pairs whose first tile has a short last block
      - No lost cycle for the block lengths in the throughput table
    * - Credit
      - Four tiles with every ``drain_done`` withheld
@@ -253,21 +340,8 @@ The number of reads per operand is compared with the number that the layouts req
      - Reset in mid-traffic, with a tile presented during and after reset
      - No activity during reset, then 40 further tiles
 
-The test runs with the shipped and the small configuration, three seeds each, from random initial state with assertions on.
+The test (``make test-feed``) runs with the shipped and the small configuration, three seeds each, from random initial state with assertions on.
 Every run passes.
+The stream phase has no lost cycle, the pairs phase loses exactly two cycles at each tile change, and the sweep gives the figures of the throughput table for the shipped configuration.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Configuration
-     - Tiles per run
-     - K-steps per run
-     - Stream phase
-   * - Shipped (32x32)
-     - 288 to 290
-     - 20,555 to 22,039
-     - 3,719 to 3,860 k-steps with no lost cycle
-   * - Small (4x4)
-     - 288 to 290
-     - 20,966 to 21,916
-     - 3,484 to 4,062 k-steps with no lost cycle
+Planted faults were run on copies of the unit against the small configuration, one seed each, and each one failed the test: no zeroing of the pad nibble, a wrong E5M2 subnormal exponent, E4M3 NaN taken from the exponent alone, INT4 not sign-extended, swapped nibbles of a pair, and the upper half of a line never selected.

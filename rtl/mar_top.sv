@@ -167,7 +167,7 @@ module mar_top
   logic           [     TAG_W-1:0]            post_done_tag;
 
   // array edges and drain
-  mar_mode_e                                  array_mode;
+  mar_mode_e      [       Dim-1:0]            array_mode;
   mar_operand_t   [       Dim-1:0]            a_opd;
   logic           [       Dim-1:0]            a_valid;
   logic           [       Dim-1:0]            a_first;
@@ -430,7 +430,7 @@ module mar_top
       .spad_req      (feed_req),
       .spad_rsp_valid(spad_rsp_valid[3:0]),
       .spad_rsp      (feed_rsp),
-      .mode          (array_mode),
+      .a_mode        (array_mode),
       .a_opd         (a_opd),
       .a_valid       (a_valid),
       .a_first       (a_first),
@@ -447,7 +447,7 @@ module mar_top
   ) u_array (
       .clk        (clk),
       .rst_n      (rst_sync_n),
-      .mode       (array_mode),
+      .a_mode     (array_mode),
       .a_opd      (a_opd),
       .a_valid    (a_valid),
       .a_first    (a_first),

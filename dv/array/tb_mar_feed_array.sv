@@ -97,7 +97,7 @@ module tb_mar_feed_array;
   mar_spad_req_t                             spad_req         [FeedPorts];
   logic          [ FeedPorts-1:0]            spad_rsp_valid;
   mar_spad_rsp_t                             spad_rsp         [FeedPorts];
-  mar_mode_e                                 mode;
+  mar_mode_e     [       Dim-1:0]            a_mode;
   mar_operand_t  [       Dim-1:0]            a_opd;
   logic          [       Dim-1:0]            a_valid;
   logic          [       Dim-1:0]            a_first;
@@ -139,7 +139,7 @@ module tb_mar_feed_array;
       .spad_req      (spad_req),
       .spad_rsp_valid(spad_rsp_valid),
       .spad_rsp      (spad_rsp),
-      .mode          (mode),
+      .a_mode        (a_mode),
       .a_opd         (a_opd),
       .a_valid       (a_valid),
       .a_first       (a_first),
@@ -151,12 +151,13 @@ module tb_mar_feed_array;
       .busy          (feed_busy)
   );
 
+  // every tile here is INT8, so the array's single mode input takes row 0
   mar_array #(
       .CFG(CFG)
   ) u_array (
       .clk        (clk),
       .rst_n      (rst_n),
-      .mode       (mode),
+      .mode       (a_mode[0]),
       .a_opd      (a_opd),
       .a_valid    (a_valid),
       .a_first    (a_first),
@@ -371,7 +372,6 @@ module tb_mar_feed_array;
 
     seed_value = SEED;
     void'($urandom(seed_value));
-    mode = MODE_I8I8;
     for (int h = 0; h < 2; h++) begin
       for (int l = 0; l < UsedLines; l++) begin
         for (int b = 0; b < LINE_BYTES; b++) begin
