@@ -45,7 +45,9 @@ module mar_feed
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
   localparam int unsigned Credits = 2;
   localparam int unsigned CreditW = $clog2(Credits + 1);
-  localparam int unsigned AheadW = 3;
+  localparam int unsigned AheadW = 4;
+  localparam logic signed [AheadW-1:0] AheadMax = 4;
+  localparam int unsigned BufferW = 2;
   localparam int unsigned ModeW = $bits(mar_mode_e);
   localparam int unsigned CtrlW = 4 + ModeW;
 
@@ -86,7 +88,7 @@ module mar_feed
   // fetch and transposer wiring
   logic          [Operands-1:0]                              alloc_valid;
   logic          [Operands-1:0]                              alloc_ready;
-  logic          [Operands-1:0]                              alloc_half;
+  logic          [Operands-1:0][    BufferW-1:0]             alloc_buffer;
   logic          [Operands-1:0]                              alloc_kmajor;
   logic          [Operands-1:0][      SlotW-1:0]             alloc_last_col;
   logic          [Operands-1:0]                              alloc_pad;
@@ -97,7 +99,7 @@ module mar_feed
   mar_fmt_e                                                  alloc_fmt      [Operands];
   mar_shape_e                                                alloc_shape    [Operands];
   logic          [Operands-1:0][      Ports-1:0]             wr_valid;
-  logic          [Operands-1:0][      Ports-1:0]             wr_half;
+  logic          [Operands-1:0][      Ports-1:0][BufferW-1:0] wr_buffer;
   logic          [Operands-1:0][      Ports-1:0][ SlotW-1:0] wr_slot;
   logic          [Operands-1:0][      Ports-1:0][      1:0] wr_nibbles;
   logic          [Operands-1:0][      Ports-1:0]             wr_unpack;
@@ -215,7 +217,7 @@ module mar_feed
       .spad_rsp      (a_rsp),
       .alloc_valid   (alloc_valid[OPD_A]),
       .alloc_ready   (alloc_ready[OPD_A]),
-      .alloc_half    (alloc_half[OPD_A]),
+      .alloc_buffer  (alloc_buffer[OPD_A]),
       .alloc_kmajor  (alloc_kmajor[OPD_A]),
       .alloc_last_col(alloc_last_col[OPD_A]),
       .alloc_pad     (alloc_pad[OPD_A]),
@@ -226,7 +228,7 @@ module mar_feed
       .alloc_fmt     (alloc_fmt[OPD_A]),
       .alloc_shape   (alloc_shape[OPD_A]),
       .wr_valid      (wr_valid[OPD_A]),
-      .wr_half       (wr_half[OPD_A]),
+      .wr_buffer     (wr_buffer[OPD_A]),
       .wr_slot       (wr_slot[OPD_A]),
       .wr_nibbles    (wr_nibbles[OPD_A]),
       .wr_unpack     (wr_unpack[OPD_A]),
@@ -263,7 +265,7 @@ module mar_feed
       .spad_rsp      (b_rsp),
       .alloc_valid   (alloc_valid[OPD_B]),
       .alloc_ready   (alloc_ready[OPD_B]),
-      .alloc_half    (alloc_half[OPD_B]),
+      .alloc_buffer  (alloc_buffer[OPD_B]),
       .alloc_kmajor  (alloc_kmajor[OPD_B]),
       .alloc_last_col(alloc_last_col[OPD_B]),
       .alloc_pad     (alloc_pad[OPD_B]),
@@ -274,7 +276,7 @@ module mar_feed
       .alloc_fmt     (alloc_fmt[OPD_B]),
       .alloc_shape   (alloc_shape[OPD_B]),
       .wr_valid      (wr_valid[OPD_B]),
-      .wr_half       (wr_half[OPD_B]),
+      .wr_buffer     (wr_buffer[OPD_B]),
       .wr_slot       (wr_slot[OPD_B]),
       .wr_nibbles    (wr_nibbles[OPD_B]),
       .wr_unpack     (wr_unpack[OPD_B]),
@@ -294,7 +296,7 @@ module mar_feed
         .rst_n         (rst_n),
         .alloc_valid   (alloc_valid[o]),
         .alloc_ready   (alloc_ready[o]),
-        .alloc_half    (alloc_half[o]),
+        .alloc_buffer  (alloc_buffer[o]),
         .alloc_kmajor  (alloc_kmajor[o]),
         .alloc_last_col(alloc_last_col[o]),
         .alloc_pad     (alloc_pad[o]),
@@ -305,7 +307,7 @@ module mar_feed
         .alloc_fmt     (alloc_fmt[o]),
         .alloc_shape   (alloc_shape[o]),
         .wr_valid      (wr_valid[o]),
-        .wr_half       (wr_half[o]),
+        .wr_buffer     (wr_buffer[o]),
         .wr_slot       (wr_slot[o]),
         .wr_nibbles    (wr_nibbles[o]),
         .wr_unpack     (wr_unpack[o]),
@@ -498,8 +500,9 @@ module mar_feed
   assert property (@(posedge clk) disable iff (!rst_n)
       issue && head_first[OPD_A] |-> credit_q != '0);
 
-  // done pairing stays within the read-ahead of one operand
-  assert property (@(posedge clk) disable iff (!rst_n) ahead_q <= 2 && ahead_q >= -2);
+  // done pairing stays within the read-ahead of one operand, three blocks and the closing tile
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ahead_q <= AheadMax && ahead_q >= -AheadMax);
   assert property (@(posedge clk) disable iff (!rst_n)
       &fetch_done && ahead_q == 0 |-> fetch_done_tag[OPD_A] == fetch_done_tag[OPD_B]);
 

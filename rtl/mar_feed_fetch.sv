@@ -6,7 +6,8 @@ module mar_feed_fetch
     parameter type spad_rsp_t = mar_spad_rsp_t,
     localparam int unsigned Ports = 2,
     localparam int unsigned KBlock = LINE_BYTES,
-    localparam int unsigned SlotW = $clog2(KBlock)
+    localparam int unsigned SlotW = $clog2(KBlock),
+    localparam int unsigned BufferW = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,7 +35,7 @@ module mar_feed_fetch
     // block allocation in the transposer
     output logic                        alloc_valid,
     input  logic                        alloc_ready,
-    input  logic                        alloc_half,
+    input  logic       [   BufferW-1:0] alloc_buffer,
     output logic                        alloc_kmajor,
     output logic       [     SlotW-1:0] alloc_last_col,
     output logic                        alloc_pad,
@@ -47,7 +48,7 @@ module mar_feed_fetch
 
     // line writes into the transposer
     output logic [Ports-1:0]             wr_valid,
-    output logic [Ports-1:0]             wr_half,
+    output logic [Ports-1:0][BufferW-1:0] wr_buffer,
     output logic [Ports-1:0][ SlotW-1:0] wr_slot,
     output logic [Ports-1:0][       1:0] wr_nibbles,
     output logic [Ports-1:0]             wr_unpack,
@@ -67,13 +68,12 @@ module mar_feed_fetch
   typedef enum logic [1:0] {
     ST_IDLE,
     ST_ALLOC,
-    ST_LOAD,
-    ST_CLOSE
+    ST_LOAD
   } state_e;
 
   // where a line lands in the transposer
   typedef struct packed {
-    logic             half;
+    logic [BufferW-1:0] buffer;
     logic [SlotW-1:0] slot;
     logic [1:0]       nibbles;
     logic             unpack;
@@ -130,7 +130,7 @@ module mar_feed_fetch
 
   // current block
   logic                                             last_block_q;
-  logic                                             buf_half_q;
+  logic           [    BufferW-1:0]                 buffer_q;
   logic                                             buf_pairs_q;
   logic                                             buf_unpack_q;
   logic                                             buf_upper_q;
@@ -151,7 +151,11 @@ module mar_feed_fetch
   mar_spad_addr_t [      Ports-1:0]                 req_addr_q;
   dest_t          [      Ports-1:0]                 req_dest_q;
   dest_t          [      Ports-1:0]                 take_dest;
+  logic                                             tile_end;
+  logic                                             closing_q;
   logic                                             closed;
+  logic                                             close_wait;
+  logic           [      TAG_W-1:0]                 closing_tag_q;
   logic                                             alloc_take;
 
   // read latency pipe
@@ -238,9 +242,15 @@ module mar_feed_fetch
   assign port_free      = ~req_valid_q | spad_req_ready;
   assign accept         = req_valid_q & spad_req_ready;
 
+  // a tile's lines wait until every request of the tile before is accepted, so done follows
+  // tile order
+  assign closed     = closing_q && (&port_free);
+  assign close_wait = closing_q && !(&port_free);
+
   always_comb begin
-    take[0] = (state_q == ST_LOAD) && port_free[0];
-    take[1] = (state_q == ST_LOAD) && port_free[1] && (!port_free[0] || lines_left_q > LinesW'(1));
+    take[0] = (state_q == ST_LOAD) && !close_wait && port_free[0];
+    take[1] = (state_q == ST_LOAD) && !close_wait && port_free[1]
+        && (!port_free[0] || lines_left_q > LinesW'(1));
     take_count = LinesW'(take[0]) + LinesW'(take[1]);
   end
 
@@ -248,16 +258,15 @@ module mar_feed_fetch
   // blocks of pairs, which need both ports in every cycle
   assign block_done  = (state_q == ST_LOAD) && (lines_left_q == take_count);
   assign alloc_valid = (state_q == ST_ALLOC) || (block_done && !last_block_q);
+  assign tile_end    = block_done && last_block_q;
 
-  // a new tile waits until every request of the last one is accepted, so done follows tile order
-  assign closed = (state_q == ST_CLOSE) && (&port_free);
-
+  // the next tile is taken in the cycle of the last line of this one
   always_comb begin
     next_take = 1'b0;
     case (state_q)
-      ST_IDLE:  next_take = next_valid_q;
-      ST_CLOSE: next_take = next_valid_q && closed;
-      default:  next_take = 1'b0;
+      ST_IDLE: next_take = next_valid_q;
+      ST_LOAD: next_take = next_valid_q && tile_end;
+      default: next_take = 1'b0;
     endcase
   end
 
@@ -282,7 +291,7 @@ module mar_feed_fetch
       k_left_q       <= '0;
       first_block_q  <= 1'b0;
       last_block_q   <= 1'b0;
-      buf_half_q     <= 1'b0;
+      buffer_q       <= '0;
       buf_pairs_q    <= 1'b0;
       buf_unpack_q   <= 1'b0;
       buf_upper_q    <= 1'b0;
@@ -311,7 +320,7 @@ module mar_feed_fetch
       end
 
       if (alloc_take) begin
-        buf_half_q     <= alloc_half;
+        buffer_q       <= alloc_buffer;
         buf_pairs_q    <= pair_q && !kmajor_q;
         buf_unpack_q   <= unpack_q;
         buf_upper_q    <= split_q && block_odd_q;
@@ -336,11 +345,8 @@ module mar_feed_fetch
         ST_IDLE:  if (next_take) state_q <= ST_ALLOC;
         ST_ALLOC: if (alloc_take) state_q <= ST_LOAD;
         ST_LOAD: begin
-          if (block_done && last_block_q) state_q <= ST_CLOSE;
+          if (tile_end) state_q <= next_valid_q ? ST_ALLOC : ST_IDLE;
           else if (block_done && !alloc_take) state_q <= ST_ALLOC;
-        end
-        ST_CLOSE: begin
-          if (closed) state_q <= next_valid_q ? ST_ALLOC : ST_IDLE;
         end
         default:  state_q <= ST_IDLE;
       endcase
@@ -354,7 +360,7 @@ module mar_feed_fetch
     assign index = (p == 1 && port_free[0]) ? index_q + IndexW'(1) : index_q;
 
     always_comb begin
-      take_dest[p].half    = buf_half_q;
+      take_dest[p].buffer  = buffer_q;
       take_dest[p].slot    = buf_pairs_q ? index[SlotW:1] : index[SlotW-1:0];
       take_dest[p].nibbles = buf_pairs_q ? (index[0] ? 2'b10 : 2'b01) : 2'b11;
       take_dest[p].unpack  = buf_unpack_q;
@@ -389,7 +395,7 @@ module mar_feed_fetch
     assign spad_req[p].addr  = req_addr_q[p];
     assign spad_req[p].wdata = '0;
     assign wr_valid[p]       = pipe_valid_q[SPAD_RD_LAT-1][p];
-    assign wr_half[p]        = pipe_dest_q[SPAD_RD_LAT-1][p].half;
+    assign wr_buffer[p]      = pipe_dest_q[SPAD_RD_LAT-1][p].buffer;
     assign wr_slot[p]        = pipe_dest_q[SPAD_RD_LAT-1][p].slot;
     assign wr_nibbles[p]     = pipe_dest_q[SPAD_RD_LAT-1][p].nibbles;
     assign wr_unpack[p]      = pipe_dest_q[SPAD_RD_LAT-1][p].unpack;
@@ -414,17 +420,26 @@ module mar_feed_fetch
   // write to a line after every read of that line it has already accepted
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_q     <= 1'b0;
-      done_tag_q <= '0;
+      closing_q     <= 1'b0;
+      closing_tag_q <= '0;
+      done_q        <= 1'b0;
+      done_tag_q    <= '0;
     end else begin
+      if (tile_end) begin
+        closing_q     <= 1'b1;
+        closing_tag_q <= tag_q;
+      end else if (closed) begin
+        closing_q <= 1'b0;
+      end
       done_q <= closed;
-      if (closed) done_tag_q <= tag_q;
+      if (closed) done_tag_q <= closing_tag_q;
     end
   end
 
   assign done_valid = done_q;
   assign done_tag   = done_tag_q;
-  assign busy       = (state_q != ST_IDLE) || next_valid_q || (|req_valid_q) || (|pipe_valid_q);
+  assign busy       = (state_q != ST_IDLE) || next_valid_q || closing_q || (|req_valid_q)
+      || (|pipe_valid_q);
 
 `ifndef SYNTHESIS
   logic [Ports-1:0] req_held;
@@ -443,8 +458,8 @@ module mar_feed_fetch
       && cmd_count <= TILE_CNT_W'(CFG.ARRAY_DIM));
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == ST_LOAD |-> lines_left_q != '0 && take_count <= lines_left_q);
-  assert property (@(posedge clk) disable iff (!rst_n) (state_q == ST_CLOSE || state_q == ST_IDLE)
-      |-> take == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) state_q != ST_LOAD |-> take == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) tile_end && closing_q |-> closed);
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == ST_LOAD && !kmajor_q && !pair_q |-> lines_left_q <= LinesW'(KBlock));
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -5,7 +5,9 @@ module mar_feed_transpose
     localparam int unsigned Dim = CFG.ARRAY_DIM,
     localparam int unsigned Ports = 2,
     localparam int unsigned KBlock = LINE_BYTES,
-    localparam int unsigned SlotW = $clog2(KBlock)
+    localparam int unsigned SlotW = $clog2(KBlock),
+    localparam int unsigned Buffers = 3,
+    localparam int unsigned BufferW = $clog2(Buffers)
 ) (
     input logic clk,
     input logic rst_n,
@@ -13,7 +15,7 @@ module mar_feed_transpose
     // block allocation
     input  logic                        alloc_valid,
     output logic                        alloc_ready,
-    output logic                        alloc_half,
+    output logic       [   BufferW-1:0] alloc_buffer,
     input  logic                        alloc_kmajor,
     input  logic       [     SlotW-1:0] alloc_last_col,
     input  logic                        alloc_pad,
@@ -26,7 +28,7 @@ module mar_feed_transpose
 
     // line writes
     input logic [Ports-1:0]             wr_valid,
-    input logic [Ports-1:0]             wr_half,
+    input logic [Ports-1:0][BufferW-1:0] wr_buffer,
     input logic [Ports-1:0][ SlotW-1:0] wr_slot,
     input logic [Ports-1:0][       1:0] wr_nibbles,
     input logic [Ports-1:0]             wr_unpack,
@@ -48,30 +50,29 @@ module mar_feed_transpose
     output logic busy
 );
 
-  localparam int unsigned Halves = 2;
   localparam int unsigned HalfLine = LINE_BYTES / 2;
 
   // operand storage, one line per slot
-  logic       [LINE_BYTES-1:0][           7:0] line_q        [Halves] [KBlock];
+  logic       [LINE_BYTES-1:0][           7:0] line_q        [Buffers] [KBlock];
   logic       [     Ports-1:0][LINE_BYTES-1:0][7:0] wr_line;
 
-  // per-half block state, with the high nibbles of a pair block written on their own
-  logic       [    Halves-1:0]                 held_q;
-  logic       [    Halves-1:0][    KBlock-1:0] written_q;
-  logic       [    Halves-1:0][    KBlock-1:0] written_high_q;
-  logic       [    Halves-1:0]                 pad_q;
-  logic       [    Halves-1:0][    KBlock-1:0] need_q;
-  logic       [    Halves-1:0]                 kmajor_q;
-  logic       [    Halves-1:0][     SlotW-1:0] last_col_q;
-  logic       [    Halves-1:0][TILE_CNT_W-1:0] count_q;
-  logic       [    Halves-1:0]                 first_q;
-  logic       [    Halves-1:0]                 last_q;
-  mar_mode_e                                   mode_q        [Halves];
-  mar_fmt_e                                    fmt_q         [Halves];
-  mar_shape_e                                  shape_q       [Halves];
+  // per-buffer block state, with the high nibbles of a pair block written on their own
+  logic       [   Buffers-1:0]                 held_q;
+  logic       [   Buffers-1:0][    KBlock-1:0] written_q;
+  logic       [   Buffers-1:0][    KBlock-1:0] written_high_q;
+  logic       [   Buffers-1:0]                 pad_q;
+  logic       [   Buffers-1:0][    KBlock-1:0] need_q;
+  logic       [   Buffers-1:0]                 kmajor_q;
+  logic       [   Buffers-1:0][     SlotW-1:0] last_col_q;
+  logic       [   Buffers-1:0][TILE_CNT_W-1:0] count_q;
+  logic       [   Buffers-1:0]                 first_q;
+  logic       [   Buffers-1:0]                 last_q;
+  mar_mode_e                                   mode_q        [Buffers];
+  mar_fmt_e                                    fmt_q         [Buffers];
+  mar_shape_e                                  shape_q       [Buffers];
 
-  logic                                        wr_ptr_q;
-  logic                                        rd_ptr_q;
+  logic       [   BufferW-1:0]                 wr_ptr_q;
+  logic       [   BufferW-1:0]                 rd_ptr_q;
   logic       [     SlotW-1:0]                 col_q;
   logic                                        rows_complete;
   logic                                        block_end;
@@ -79,7 +80,7 @@ module mar_feed_transpose
 
   // allocation
   assign alloc_ready = !held_q[wr_ptr_q];
-  assign alloc_half = wr_ptr_q;
+  assign alloc_buffer = wr_ptr_q;
 
   // stream side
   assign rows_complete = &(written_q[rd_ptr_q] | ~need_q[rd_ptr_q]);
@@ -116,8 +117,8 @@ module mar_feed_transpose
       mode_q     <= '{default: MODE_I8I8};
       fmt_q      <= '{default: FMT_INT8};
       shape_q    <= '{default: SHAPE_FULL};
-      wr_ptr_q   <= 1'b0;
-      rd_ptr_q   <= 1'b0;
+      wr_ptr_q   <= '0;
+      rd_ptr_q   <= '0;
       col_q      <= '0;
     end else begin
       if (alloc_valid && alloc_ready) begin
@@ -136,18 +137,18 @@ module mar_feed_transpose
         for (int s = 0; s < KBlock; s++) begin
           need_q[wr_ptr_q][s] <= TILE_CNT_W'(s) < alloc_count;
         end
-        wr_ptr_q <= !wr_ptr_q;
+        wr_ptr_q <= (wr_ptr_q == BufferW'(Buffers - 1)) ? '0 : wr_ptr_q + BufferW'(1);
       end
 
       for (int p = 0; p < Ports; p++) begin
-        if (wr_valid[p] && wr_nibbles[p][0]) written_q[wr_half[p]][wr_slot[p]] <= 1'b1;
-        if (wr_valid[p] && wr_nibbles[p][1]) written_high_q[wr_half[p]][wr_slot[p]] <= 1'b1;
+        if (wr_valid[p] && wr_nibbles[p][0]) written_q[wr_buffer[p]][wr_slot[p]] <= 1'b1;
+        if (wr_valid[p] && wr_nibbles[p][1]) written_high_q[wr_buffer[p]][wr_slot[p]] <= 1'b1;
       end
 
       if (head_pop) begin
         if (block_end) begin
           held_q[rd_ptr_q] <= 1'b0;
-          rd_ptr_q         <= !rd_ptr_q;
+          rd_ptr_q         <= (rd_ptr_q == BufferW'(Buffers - 1)) ? '0 : rd_ptr_q + BufferW'(1);
           col_q            <= '0;
         end else begin
           col_q <= col_q + SlotW'(1);
@@ -174,8 +175,8 @@ module mar_feed_transpose
     for (int p = 0; p < Ports; p++) begin
       if (wr_valid[p]) begin
         for (int c = 0; c < LINE_BYTES; c++) begin
-          if (wr_nibbles[p][0]) line_q[wr_half[p]][wr_slot[p]][c][3:0] <= wr_line[p][c][3:0];
-          if (wr_nibbles[p][1]) line_q[wr_half[p]][wr_slot[p]][c][7:4] <= wr_line[p][c][7:4];
+          if (wr_nibbles[p][0]) line_q[wr_buffer[p]][wr_slot[p]][c][3:0] <= wr_line[p][c][3:0];
+          if (wr_nibbles[p][1]) line_q[wr_buffer[p]][wr_slot[p]][c][7:4] <= wr_line[p][c][7:4];
         end
       end
     end
@@ -187,16 +188,16 @@ module mar_feed_transpose
   initial assert (Dim <= KBlock);
 
   for (genvar p = 0; p < Ports; p++) begin : g_write_sva
-    assert property (@(posedge clk) disable iff (!rst_n) wr_valid[p] |-> held_q[wr_half[p]]);
+    assert property (@(posedge clk) disable iff (!rst_n) wr_valid[p] |-> held_q[wr_buffer[p]]);
     assert property (@(posedge clk) disable iff (!rst_n) wr_valid[p] |-> wr_nibbles[p] != '0);
     assert property (@(posedge clk) disable iff (!rst_n)
-        wr_valid[p] && wr_nibbles[p][0] |-> !written_q[wr_half[p]][wr_slot[p]]);
+        wr_valid[p] && wr_nibbles[p][0] |-> !written_q[wr_buffer[p]][wr_slot[p]]);
     assert property (@(posedge clk) disable iff (!rst_n)
-        wr_valid[p] && wr_nibbles[p][1] |-> !written_high_q[wr_half[p]][wr_slot[p]]);
+        wr_valid[p] && wr_nibbles[p][1] |-> !written_high_q[wr_buffer[p]][wr_slot[p]]);
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      &wr_valid |-> wr_half[0] != wr_half[1] || wr_slot[0] != wr_slot[1]
+      &wr_valid |-> wr_buffer[0] != wr_buffer[1] || wr_slot[0] != wr_slot[1]
       || (wr_nibbles[0] & wr_nibbles[1]) == '0);
   assert property (@(posedge clk) disable iff (!rst_n)
       alloc_valid && alloc_ready && alloc_pad |-> alloc_last && alloc_mode == MODE_I4I4);

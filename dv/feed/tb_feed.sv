@@ -12,9 +12,7 @@ module tb_feed;
   localparam int KBlock = LINE_BYTES;
   localparam int Ring = 128;
   localparam int Watchdog = 4000;
-  localparam int DirectTail = 5;
-  localparam int KmajorTail = Dim / 2 + 4;
-  localparam int PairTileLoss = 2;
+  localparam int PairTileLoss = 1;
 
   typedef enum int {
     GEN_RANDOM,
@@ -337,7 +335,7 @@ module tb_feed;
     case (gen_mode)
       GEN_STREAM, GEN_PAIRS: begin
         steps = KBlock * $urandom_range(4, 1);
-        if ($urandom_range(1, 0) == 1) steps += $urandom_range(KBlock - 1, 20);
+        if ($urandom_range(1, 0) == 1) steps += $urandom_range(KBlock - 1, 1);
         k_len = pair ? 2 * steps - int'($urandom_range(1, 0)) : steps;
       end
       GEN_SWEEP:  k_len = sweep_k_len;
@@ -871,7 +869,7 @@ module tb_feed;
     lost = meas_last - meas_first + 1 - int'(meas_ksteps);
     $display("pairs: %0d k-steps in %0d cycles, %0d lost over %0d tile changes", meas_ksteps,
              meas_last - meas_first + 1, lost, tiles - 1);
-    if (lost > PairTileLoss * (tiles - 1)) fail("more than two cycles lost per tile of pairs");
+    if (lost > PairTileLoss * (tiles - 1)) fail("more than one cycle lost per tile of pairs");
   endtask
 
   // cycles lost after a short last block, per layout and block length
@@ -901,7 +899,7 @@ module tb_feed;
         measuring = 1'b0;
         lost = meas_last - meas_first + 1 - int'(meas_ksteps);
         row = {row, $sformatf(" %0d:%0d", tails[n], lost)};
-        if (tails[n] >= (layout == 1 ? KmajorTail : DirectTail) && lost != 0) begin
+        if (lost != 0) begin
           fail($sformatf("%0d cycles lost after a %0d-step block", lost, tails[n]));
         end
       end
