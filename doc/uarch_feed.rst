@@ -3,7 +3,7 @@ Operand feed
 
 ``mar_feed`` turns tile commands from ``mar_seq`` into the skewed operand wavefronts at the left and top edges of the array.
 It has one fetch engine and one transposer per operand.
-Each fetch engine reads its operand's strips through two scratchpad ports into a double-buffered transposer, one block of 32 k-steps at a time.
+Each fetch engine reads its operand's strips through two scratchpad ports into a transposer of three block buffers, one block of 32 k-steps at a time.
 INT4 elements are unpacked as lines are written into the transposer.
 An issue stage takes one k-step per cycle from the heads of both transposers, a decode stage forms the operands and zero flags for the formats of the tile, and two skew buffers delay row i of A and column j of B by i and j cycles.
 The mode and the shape of a tile travel with its k-steps, so tiles of any mode and shape follow each other without a gap.
@@ -99,6 +99,19 @@ Lines are issued by row for ``kmajor`` set and by k otherwise.
 Rows and columns at or above the valid count are not read.
 Line addresses wrap within the 13-bit line field.
 
+The engine first claims a free buffer of its transposer for the block and then issues the block's lines in order.
+The two ports of an operand are independent channels.
+A request stays on its port until the scratchpad accepts it, and a port that is free, or whose request is accepted in this cycle, takes the next line for the following cycle.
+While both ports are free they take two consecutive lines, so after a refusal the engine catches up at two lines per cycle.
+Requests on the two ports can therefore be accepted out of order.
+Each request carries the transposer buffer and slot that its data will fill and the way its INT4 elements are unpacked, and a two-stage pipe per port returns them with the read data two cycles after acceptance.
+The next block claims its buffer in the cycle that issues the last line of the block before, if that buffer is free, so the lines of consecutive blocks follow without a gap.
+
+The next tile is taken in the cycle that issues the last line of a tile, and its first block claims a buffer in the following cycle.
+Its lines are issued only once every request of the tile before has been accepted, so tiles complete in order.
+In the cycle of that last acceptance the engine reports the tile complete, and ``done_valid`` follows two cycles later, once both engines have reported the tile.
+The done pulse can therefore precede the arrival of the last read data, which is safe because the scratchpad serves the requests to a line in the order they are accepted.
+
 Scratchpad placement
 --------------------
 
@@ -129,22 +142,10 @@ A chunk of K that starts at an odd k does not start on a byte boundary, so INT4 
 The pad nibble of a row with an odd count, and every byte of a line beyond the stored row, may hold any value.
 ``k_len`` is the K range of the tile in elements in every format.
 
-The engine first claims a free half of its transposer for the block and then issues the block's lines in order.
-The two ports of an operand are independent channels.
-A request stays on its port until the scratchpad accepts it, and a port that is free, or whose request is accepted in this cycle, takes the next line for the following cycle.
-While both ports are free they take two consecutive lines, so after a refusal the engine catches up at two lines per cycle.
-Requests on the two ports can therefore be accepted out of order.
-Each request carries the transposer half and slot that its data will fill and the way its INT4 elements are unpacked, and a two-stage pipe per port returns them with the read data two cycles after acceptance.
-The next block claims its half in the cycle that issues the last line of the block before, if that half is free, so the lines of consecutive blocks follow without a gap.
-
-The lines of a new tile are issued only after every request of the previous tile has been accepted.
-In that cycle the engine reports the tile complete, and ``done_valid`` follows two cycles later, once both engines have reported the tile.
-The done pulse can therefore precede the arrival of the last read data, which is safe because the scratchpad serves the requests to a line in the order they are accepted.
-
 Transposer
 ----------
 
-Each transposer holds two halves of 32 slots of one 32-byte line.
+Each transposer holds three buffers of 32 slots of one 32-byte line, used in turn.
 A k-major block writes line i into slot i, and the k-step k of the block is column ``k mod 32`` across the slots.
 A block in the other layout writes the line of k-step k into slot ``k mod 32``, and the k-step is byte i of that slot.
 The same storage therefore serves both layouts, and only the read selection differs.
@@ -175,8 +176,8 @@ A k-major block can be read once every one of its rows has been written.
 A block in the other layout can be read slot by slot as its lines arrive, so it starts streaming before it is complete.
 Each slot has a written bit for each nibble.
 In the last block of an INT4 x INT4 tile with odd ``k_len``, the high nibble of the last slot is never written, and the block's pad bit stands in for it.
-A half is released when its last k-step is taken, and its next block is claimed in the following cycle.
-The storage is built from flops without reset, and every slot is written before it is read.
+A buffer is released when its last k-step is taken, and can be claimed again in the following cycle.
+The storage is built from flops without reset (24 Kbit per transposer), and every slot is written before it is read.
 
 K-step issue
 ------------
@@ -248,7 +249,7 @@ A k-step that issues in cycle t enters row 0 and column 0 in cycle t + 2, and ro
    * - Fetch
      - A 13-bit add and a select by the number of lines taken.
    * - Issue
-     - Head valid of both transposers and the credit, then a 64-to-1 byte select per element into the read register.
+     - Head valid of both transposers and the credit, then a 96-to-1 byte select per element (three buffers of 32 bytes) into the read register.
    * - Decode
      - The FP8 decode or the INT4 selection, the zero detect, the valid-count compare and a four-way select by format.
    * - Transposer write
@@ -262,30 +263,13 @@ Throughput
 ----------
 
 With no refusals and credits available, one k-step enters the array in every cycle across blocks and tiles, in both layouts and in every mode, including changes of mode and shape between tiles.
-A k-major block is complete 20 cycles after its half is released (one cycle to claim the half, 16 cycles of two reads, and the read latency), while the block before it streams for 32 cycles.
+A k-major block is complete 20 cycles after its buffer is claimed (16 cycles of two reads, the read latency and the write), and a block in the other layout streams as its lines arrive.
+The third buffer lets the fetch engine run up to two blocks ahead of the block being read, so a short last block of a tile costs no cycle, whatever its length and layout.
+A k-major block takes 16 cycles of reads however few k-steps it holds, so the fetch keeps ahead only while blocks average more than about 16 k-steps.
 
 INT4 x INT4 in the other layout reads two lines per k-step, which is the whole bandwidth of the two ports of an operand.
 Such a block streams at one k-step per cycle only while no request is refused, and every refused cycle is a lost k-step.
-Between two such tiles the fetch engine spends two cycles closing the first tile and claiming the next half, so two cycles are lost at each tile change.
-
-A tile whose last block is short loses cycles before the next tile.
-The next block can claim a half only when the block before the short one has finished, so it has only the short block's length to fill.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Layout of the next block
-     - Shortest last block with no lost cycle
-     - Cycles lost after a one-step last block
-   * - ``kmajor`` set
-     - 20
-     - 19
-   * - ``kmajor`` clear
-     - 5
-     - 4
-
-The k-major figures follow the valid count of the next block, as about ``valid / 2 + 4`` k-steps.
-A third transposer half would remove the loss, at the cost of 8 Kbit of flops per operand and a 96-to-1 head select.
+Between two such tiles the first block of the second tile claims its buffer one cycle after the last line of the first, so one cycle is lost at each tile change.
 
 For tiles of fewer than about 100 k-steps, the tile rate is set by the accumulator credits and the drain, not by these figures.
 
@@ -296,11 +280,11 @@ Concurrent assertions at the end of each module check the following.
 
 * Every scratchpad request is held stable until it is accepted, and read data arrives exactly when the latency pipe expects it.
 * Every accepted tile has a nonzero ``k_len``, formats that match its mode, a defined shape, and valid counts between 1 and the rows or columns of its shape.
-* A transposer nibble is written only in a claimed half and at most once per block, the two ports never write the same nibble, and a head is popped only when valid.
+* A transposer nibble is written only in a claimed buffer and at most once per block, the two ports never write the same nibble, and a head is popped only when valid.
 * A pad bit is set only on the last block of an INT4 x INT4 tile.
 * The two operand streams agree on the first and last k-step, the pad bit, the mode and the shape of every tile.
 * The credit count stays between 0 and 2, and a first k-step never issues without a credit.
-* The done counts of the two fetch engines never differ by more than two tiles, ``a_first`` and ``a_last`` are set only with ``a_valid``, and ``a_mode`` of a row changes only with ``a_first``.
+* The done counts of the two fetch engines never differ by more than four tiles (three buffered blocks and the tile being closed), ``a_first`` and ``a_last`` are set only with ``a_valid``, and ``a_mode`` of a row changes only with ``a_first``.
 
 Verification
 ------------
@@ -325,14 +309,14 @@ The run fails unless every mode has appeared with all four layout pairs, and eac
      - 150 tiles, 20% refusal bursts, drains 20 to 120 cycles after the last k-step
      - Data, flags, modes, skew, done order and tags, credits, read count
    * - Stream
-     - 40 back-to-back tiles of random modes and 32 to 159 k-steps, each with a full last block or one of at least 20 k-steps, with no refusals and early drains, INT4 x INT4 in the k-major layout only
+     - 40 back-to-back tiles of random modes and 32 to 159 k-steps, with no refusals and early drains, INT4 x INT4 in the k-major layout only
      - No cycle without a k-step from the first to the last
    * - Pairs
      - 20 back-to-back INT4 x INT4 tiles with both operands in the other layout, no refusals
-     - At most two lost cycles per tile change
+     - At most one lost cycle per tile change
    * - Sweep
-     - INT8 tile pairs whose first tile has a short last block
-     - No lost cycle for the block lengths in the throughput table
+     - INT8 tile pairs from an idle unit, the first of 33 to 63 k-steps with a last block of 1 to 31, the second of 64, in each layout
+     - No lost cycle
    * - Credit
      - Four tiles with every ``drain_done`` withheld
      - Exactly two tiles start, the third starts within five cycles of one returned credit
@@ -342,6 +326,6 @@ The run fails unless every mode has appeared with all four layout pairs, and eac
 
 The test (``make test-feed``) runs with the shipped and the small configuration, three seeds each, from random initial state with assertions on.
 Every run passes.
-The stream phase has no lost cycle, the pairs phase loses exactly two cycles at each tile change, and the sweep gives the figures of the throughput table for the shipped configuration.
+The stream and sweep phases have no lost cycle, and the pairs phase loses exactly one cycle at each tile change.
 
-Planted faults were run on copies of the unit against the small configuration, one seed each, and each one failed the test: no zeroing of the pad nibble, a wrong E5M2 subnormal exponent, E4M3 NaN taken from the exponent alone, INT4 not sign-extended, swapped nibbles of a pair, and the upper half of a line never selected.
+Planted faults were run on copies of the unit against the small configuration, one seed each, and each one failed the test: no zeroing of the pad nibble, a wrong E5M2 subnormal exponent, E4M3 NaN taken from the exponent alone, INT4 not sign-extended, swapped nibbles of a pair, the upper half of a line never selected, rows outside the shape left valid, pair slots read before their high nibble is written, and the line of a split INT4 row advanced every block.
