@@ -75,80 +75,80 @@ module mar_feed
     return (shape == SHAPE_QUARTER) ? Dim / 2 : Dim;
   endfunction
 
-  logic                                                      intake_open_q;
-  logic                                                      tile_take;
+  logic                                                       intake_open_q;
+  logic                                                       tile_take;
 
   // per-operand tile queues
-  logic          [Operands-1:0]                              queue_ready;
-  logic          [Operands-1:0]                              queue_valid;
-  logic          [Operands-1:0]                              queue_pop;
-  mar_tile_cmd_t                                             queue_cmd      [Operands];
-  logic          [Operands-1:0][QueueCountW-1:0]             queue_count;
+  logic          [Operands-1:0]                               queue_ready;
+  logic          [Operands-1:0]                               queue_valid;
+  logic          [Operands-1:0]                               queue_pop;
+  mar_tile_cmd_t                                              queue_cmd         [Operands];
+  logic          [Operands-1:0][QueueCountW-1:0]              queue_count;
 
   // fetch and transposer wiring
-  logic          [Operands-1:0]                              alloc_valid;
-  logic          [Operands-1:0]                              alloc_ready;
-  logic          [Operands-1:0][    BufferW-1:0]             alloc_buffer;
-  logic          [Operands-1:0]                              alloc_kmajor;
-  logic          [Operands-1:0][      SlotW-1:0]             alloc_last_col;
-  logic          [Operands-1:0]                              alloc_pad;
-  logic          [Operands-1:0][ TILE_CNT_W-1:0]             alloc_count;
-  logic          [Operands-1:0]                              alloc_first;
-  logic          [Operands-1:0]                              alloc_last;
-  mar_mode_e                                                 alloc_mode     [Operands];
-  mar_fmt_e                                                  alloc_fmt      [Operands];
-  mar_shape_e                                                alloc_shape    [Operands];
-  logic          [Operands-1:0][      Ports-1:0]             wr_valid;
+  logic          [Operands-1:0]                               alloc_valid;
+  logic          [Operands-1:0]                               alloc_ready;
+  logic          [Operands-1:0][    BufferW-1:0]              alloc_buffer;
+  logic          [Operands-1:0]                               alloc_kmajor;
+  logic          [Operands-1:0][      SlotW-1:0]              alloc_last_col;
+  logic          [Operands-1:0]                               alloc_pad;
+  logic          [Operands-1:0][ TILE_CNT_W-1:0]              alloc_count;
+  logic          [Operands-1:0]                               alloc_first;
+  logic          [Operands-1:0]                               alloc_last;
+  mar_mode_e                                                  alloc_mode        [Operands];
+  mar_fmt_e                                                   alloc_fmt         [Operands];
+  mar_shape_e                                                 alloc_shape       [Operands];
+  logic          [Operands-1:0][      Ports-1:0]              wr_valid;
   logic          [Operands-1:0][      Ports-1:0][BufferW-1:0] wr_buffer;
-  logic          [Operands-1:0][      Ports-1:0][ SlotW-1:0] wr_slot;
-  logic          [Operands-1:0][      Ports-1:0][      1:0] wr_nibbles;
-  logic          [Operands-1:0][      Ports-1:0]             wr_unpack;
-  logic          [Operands-1:0][      Ports-1:0]             wr_upper;
-  logic          [Operands-1:0][      Ports-1:0][LINE_W-1:0] wr_data;
-  logic          [Operands-1:0]                              fetch_done;
-  logic          [Operands-1:0][      TAG_W-1:0]             fetch_done_tag;
-  logic          [Operands-1:0]                              fetch_busy;
-  logic          [Operands-1:0]                              transpose_busy;
+  logic          [Operands-1:0][      Ports-1:0][  SlotW-1:0] wr_slot;
+  logic          [Operands-1:0][      Ports-1:0][        1:0] wr_nibbles;
+  logic          [Operands-1:0][      Ports-1:0]              wr_unpack;
+  logic          [Operands-1:0][      Ports-1:0]              wr_upper;
+  logic          [Operands-1:0][      Ports-1:0][ LINE_W-1:0] wr_data;
+  logic          [Operands-1:0]                               fetch_done;
+  logic          [Operands-1:0][      TAG_W-1:0]              fetch_done_tag;
+  logic          [Operands-1:0]                               fetch_busy;
+  logic          [Operands-1:0]                               transpose_busy;
 
   // heads of the two operand streams
-  logic          [Operands-1:0]                              head_valid;
-  logic          [Operands-1:0][        Dim-1:0][       7:0] head_data;
-  logic          [Operands-1:0]                              head_first;
-  logic          [Operands-1:0]                              head_last;
-  logic          [Operands-1:0]                              head_pad;
-  logic          [Operands-1:0][ TILE_CNT_W-1:0]             head_count;
-  mar_mode_e                                                 head_mode      [Operands];
-  mar_fmt_e                                                  head_fmt       [Operands];
-  mar_shape_e                                                head_shape     [Operands];
+  logic          [Operands-1:0]                               head_valid;
+  logic          [Operands-1:0][        Dim-1:0][        7:0] head_data;
+  logic          [Operands-1:0]                               head_first;
+  logic          [Operands-1:0]                               head_last;
+  logic          [Operands-1:0]                               head_pad;
+  logic          [Operands-1:0][ TILE_CNT_W-1:0]              head_count;
+  mar_mode_e                                                  head_mode         [Operands];
+  mar_fmt_e                                                   head_fmt          [Operands];
+  mar_shape_e                                                 head_shape        [Operands];
 
   // issue control
-  logic                                                      start_ok;
-  logic                                                      issue;
-  logic          [ CreditW-1:0]                              credit_q;
+  logic                                                       start_ok;
+  logic                                                       issue;
+  logic          [ CreditW-1:0]                               credit_q;
 
   // read registers
-  logic                                                      read_valid_q;
-  logic                                                      read_first_q;
-  logic                                                      read_last_q;
-  logic                                                      read_pad_q;
-  logic                                                      read_rows_upper_q;
-  logic                                                      read_cols_upper_q;
-  mar_mode_e                                                 read_mode_q;
-  mar_fmt_e                                                  read_fmt_q     [Operands];
-  logic          [Operands-1:0][        Dim-1:0][       7:0] read_data_q;
-  logic          [Operands-1:0][ TILE_CNT_W-1:0]             read_count_q;
+  logic                                                       read_valid_q;
+  logic                                                       read_first_q;
+  logic                                                       read_last_q;
+  logic                                                       read_pad_q;
+  logic                                                       read_rows_upper_q;
+  logic                                                       read_cols_upper_q;
+  mar_mode_e                                                  read_mode_q;
+  mar_fmt_e                                                   read_fmt_q        [Operands];
+  logic          [Operands-1:0][        Dim-1:0][        7:0] read_data_q;
+  logic          [Operands-1:0][ TILE_CNT_W-1:0]              read_count_q;
 
   // decode and skew
-  mar_operand_t  [Operands-1:0][        Dim-1:0]             dec_opd;
-  row_ctrl_t                                                 read_ctrl;
-  row_ctrl_t     [     Dim-1:0]                              a_ctrl;
-  logic          [     Dim-1:0][            1:0]             b_ctrl;
-  logic          [Operands-1:0]                              skew_busy;
+  mar_operand_t  [Operands-1:0][        Dim-1:0]              dec_opd;
+  row_ctrl_t                                                  read_ctrl;
+  row_ctrl_t     [     Dim-1:0]                               a_ctrl;
+  logic          [     Dim-1:0][            1:0]              b_ctrl;
+  logic          [Operands-1:0]                               skew_busy;
 
   // tile done pairing
-  logic signed   [  AheadW-1:0]                              ahead_q;
-  logic                                                      done_q;
-  logic          [   TAG_W-1:0]                              done_tag_q;
+  logic signed   [  AheadW-1:0]                               ahead_q;
+  logic                                                       done_q;
+  logic          [   TAG_W-1:0]                               done_tag_q;
 
   // tile intake
   always_ff @(posedge clk or negedge rst_n) begin
@@ -484,8 +484,11 @@ module mar_feed
   assert property (@(posedge clk) disable iff (!rst_n)
       tile_take |-> tile_mode_ok && tile.shape != 2'd3 && tile.k_len != '0);
   assert property (@(posedge clk) disable iff (!rst_n)
-      tile_take |-> tile.m_valid != '0 && tile.m_valid <= TILE_CNT_W'(shape_rows(tile.shape))
-      && tile.n_valid != '0 && tile.n_valid <= TILE_CNT_W'(shape_cols(tile.shape)));
+      tile_take |-> tile.m_valid != '0 && tile.m_valid <= TILE_CNT_W'(shape_rows(
+      tile.shape
+  )) && tile.n_valid != '0 && tile.n_valid <= TILE_CNT_W'(shape_cols(
+      tile.shape
+  )));
 
   // both streams walk the same k-steps of the same tile
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -501,8 +504,7 @@ module mar_feed
       issue && head_first[OPD_A] |-> credit_q != '0);
 
   // done pairing stays within the read-ahead of one operand, three blocks and the closing tile
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ahead_q <= AheadMax && ahead_q >= -AheadMax);
+  assert property (@(posedge clk) disable iff (!rst_n) ahead_q <= AheadMax && ahead_q >= -AheadMax);
   assert property (@(posedge clk) disable iff (!rst_n)
       &fetch_done && ahead_q == 0 |-> fetch_done_tag[OPD_A] == fetch_done_tag[OPD_B]);
 
@@ -510,7 +512,9 @@ module mar_feed
   for (genvar i = 0; i < Dim; i++) begin : g_edge_sva
     assert property (@(posedge clk) disable iff (!rst_n) (a_first[i] || a_last[i]) |-> a_valid[i]);
     assert property (@(posedge clk) disable iff (!rst_n)
-        a_valid[i] && !a_first[i] |-> a_mode[i] == $past(a_mode[i]));
+        a_valid[i] && !a_first[i] |-> a_mode[i] == $past(
+        a_mode[i]
+    ));
   end
 `endif
 

@@ -18,16 +18,16 @@ module mar_feed_decode
 
   // E4M3 and E5M2 into sign, unbiased exponent and a significand with its leading one at bit 3
   function automatic mar_fp8_dec_t fp8_decode(logic [7:0] value, logic e5m2);
-    mar_fp8_dec_t dec;
-    logic [4:0]   exponent;
-    logic [2:0]   fraction;
-    logic         exp_max;
-    int           bias;
+    mar_fp8_dec_t       dec;
+    logic         [4:0] exponent;
+    logic         [2:0] fraction;
+    logic               exp_max;
+    int                 bias;
 
-    exponent = e5m2 ? value[6:2] : {1'b0, value[6:3]};
-    fraction = e5m2 ? {value[1:0], 1'b0} : value[2:0];
-    exp_max  = e5m2 ? (exponent == 5'h1f) : (exponent[3:0] == 4'hf);
-    bias     = e5m2 ? E5m2Bias : E4m3Bias;
+    exponent     = e5m2 ? value[6:2] : {1'b0, value[6:3]};
+    fraction     = e5m2 ? {value[1:0], 1'b0} : value[2:0];
+    exp_max      = e5m2 ? (exponent == 5'h1f) : (exponent[3:0] == 4'hf);
+    bias         = e5m2 ? E5m2Bias : E4m3Bias;
 
     dec          = '0;
     dec.sign     = value[7];
@@ -54,9 +54,9 @@ module mar_feed_decode
   endfunction
 
   for (genvar i = 0; i < Dim; i++) begin : g_elem
-    logic         edge_zero;
-    logic [7:0]   pair;
-    mar_fp8_dec_t fp8;
+    logic               edge_zero;
+    logic         [7:0] pair;
+    mar_fp8_dec_t       fp8;
 
     assign edge_zero = TILE_CNT_W'(i) >= count;
     assign pair      = {pad ? 4'h0 : data[i][7:4], data[i][3:0]};

@@ -47,13 +47,13 @@ module mar_feed_fetch
     output mar_shape_e                  alloc_shape,
 
     // line writes into the transposer
-    output logic [Ports-1:0]             wr_valid,
+    output logic [Ports-1:0]              wr_valid,
     output logic [Ports-1:0][BufferW-1:0] wr_buffer,
-    output logic [Ports-1:0][ SlotW-1:0] wr_slot,
-    output logic [Ports-1:0][       1:0] wr_nibbles,
-    output logic [Ports-1:0]             wr_unpack,
-    output logic [Ports-1:0]             wr_upper,
-    output logic [Ports-1:0][LINE_W-1:0] wr_data,
+    output logic [Ports-1:0][  SlotW-1:0] wr_slot,
+    output logic [Ports-1:0][        1:0] wr_nibbles,
+    output logic [Ports-1:0]              wr_unpack,
+    output logic [Ports-1:0]              wr_upper,
+    output logic [Ports-1:0][ LINE_W-1:0] wr_data,
 
     // every read of a tile accepted
     output logic             done_valid,
@@ -74,96 +74,96 @@ module mar_feed_fetch
   // where a line lands in the transposer
   typedef struct packed {
     logic [BufferW-1:0] buffer;
-    logic [SlotW-1:0] slot;
-    logic [1:0]       nibbles;
-    logic             unpack;
-    logic             upper;
+    logic [SlotW-1:0]   slot;
+    logic [1:0]         nibbles;
+    logic               unpack;
+    logic               upper;
   } dest_t;
 
-  state_e                                           state_q;
+  state_e                                      state_q;
 
   // staged next tile
-  logic                                             next_valid_q;
-  logic                                             next_take;
-  logic                                             next_half_q;
-  logic                                             next_kmajor_q;
-  logic                                             next_pair_q;
-  logic                                             next_unpack_q;
-  logic                                             next_split_q;
-  logic           [SPAD_LINE_W-1:0]                 next_step_q;
-  logic           [SPAD_LINE_W-1:0]                 next_line_q;
-  logic           [SPAD_LINE_W-1:0]                 next_second_q;
-  logic           [      DIM_W-1:0]                 next_k_left_q;
-  logic           [ TILE_CNT_W-1:0]                 next_count_q;
-  mar_mode_e                                        next_mode_q;
-  mar_fmt_e                                         next_fmt_q;
-  mar_shape_e                                       next_shape_q;
-  logic           [      TAG_W-1:0]                 next_tag_q;
-  logic           [SPAD_LINE_W-1:0]                 cmd_step;
-  logic                                             cmd_pair;
-  logic                                             cmd_nibble;
+  logic                                        next_valid_q;
+  logic                                        next_take;
+  logic                                        next_half_q;
+  logic                                        next_kmajor_q;
+  logic                                        next_pair_q;
+  logic                                        next_unpack_q;
+  logic                                        next_split_q;
+  logic           [SPAD_LINE_W-1:0]            next_step_q;
+  logic           [SPAD_LINE_W-1:0]            next_line_q;
+  logic           [SPAD_LINE_W-1:0]            next_second_q;
+  logic           [      DIM_W-1:0]            next_k_left_q;
+  logic           [ TILE_CNT_W-1:0]            next_count_q;
+  mar_mode_e                                   next_mode_q;
+  mar_fmt_e                                    next_fmt_q;
+  mar_shape_e                                  next_shape_q;
+  logic           [      TAG_W-1:0]            next_tag_q;
+  logic           [SPAD_LINE_W-1:0]            cmd_step;
+  logic                                        cmd_pair;
+  logic                                        cmd_nibble;
 
   // current tile
-  logic                                             half_q;
-  logic                                             kmajor_q;
-  logic                                             pair_q;
-  logic                                             unpack_q;
-  logic                                             split_q;
-  logic           [SPAD_LINE_W-1:0]                 step_q;
-  logic           [SPAD_LINE_W-1:0]                 step2;
-  logic           [ TILE_CNT_W-1:0]                 count_q;
-  mar_mode_e                                        mode_q;
-  mar_fmt_e                                         fmt_q;
-  mar_shape_e                                       shape_q;
-  logic           [      TAG_W-1:0]                 tag_q;
-  logic           [SPAD_LINE_W-1:0]                 block_line_q;
-  logic           [SPAD_LINE_W-1:0]                 block_second_q;
-  logic           [SPAD_LINE_W-1:0]                 block_step;
-  logic                                             block_odd_q;
-  logic           [      DIM_W-1:0]                 k_left_q;
-  logic           [      DIM_W-1:0]                 block_k;
-  logic                                             first_block_q;
-  logic                                             block_last;
-  logic           [      SlotW-1:0]                 block_last_col;
-  logic                                             block_pad;
-  logic           [     LinesW-1:0]                 block_lines;
+  logic                                        half_q;
+  logic                                        kmajor_q;
+  logic                                        pair_q;
+  logic                                        unpack_q;
+  logic                                        split_q;
+  logic           [SPAD_LINE_W-1:0]            step_q;
+  logic           [SPAD_LINE_W-1:0]            step2;
+  logic           [ TILE_CNT_W-1:0]            count_q;
+  mar_mode_e                                   mode_q;
+  mar_fmt_e                                    fmt_q;
+  mar_shape_e                                  shape_q;
+  logic           [      TAG_W-1:0]            tag_q;
+  logic           [SPAD_LINE_W-1:0]            block_line_q;
+  logic           [SPAD_LINE_W-1:0]            block_second_q;
+  logic           [SPAD_LINE_W-1:0]            block_step;
+  logic                                        block_odd_q;
+  logic           [      DIM_W-1:0]            k_left_q;
+  logic           [      DIM_W-1:0]            block_k;
+  logic                                        first_block_q;
+  logic                                        block_last;
+  logic           [      SlotW-1:0]            block_last_col;
+  logic                                        block_pad;
+  logic           [     LinesW-1:0]            block_lines;
 
   // current block
-  logic                                             last_block_q;
-  logic           [    BufferW-1:0]                 buffer_q;
-  logic                                             buf_pairs_q;
-  logic                                             buf_unpack_q;
-  logic                                             buf_upper_q;
-  logic           [SPAD_LINE_W-1:0]                 line0_q;
-  logic           [SPAD_LINE_W-1:0]                 line1_q;
-  logic           [SPAD_LINE_W-1:0]                 line_plus_one;
-  logic           [SPAD_LINE_W-1:0]                 line_plus_two;
-  logic           [     IndexW-1:0]                 index_q;
-  logic           [     LinesW-1:0]                 lines_left_q;
-  logic                                             block_done;
+  logic                                        last_block_q;
+  logic           [    BufferW-1:0]            buffer_q;
+  logic                                        buf_pairs_q;
+  logic                                        buf_unpack_q;
+  logic                                        buf_upper_q;
+  logic           [SPAD_LINE_W-1:0]            line0_q;
+  logic           [SPAD_LINE_W-1:0]            line1_q;
+  logic           [SPAD_LINE_W-1:0]            line_plus_one;
+  logic           [SPAD_LINE_W-1:0]            line_plus_two;
+  logic           [     IndexW-1:0]            index_q;
+  logic           [     LinesW-1:0]            lines_left_q;
+  logic                                        block_done;
 
   // ports
-  logic           [      Ports-1:0]                 port_free;
-  logic           [      Ports-1:0]                 take;
-  logic           [     LinesW-1:0]                 take_count;
-  logic           [      Ports-1:0]                 accept;
-  logic           [      Ports-1:0]                 req_valid_q;
-  mar_spad_addr_t [      Ports-1:0]                 req_addr_q;
-  dest_t          [      Ports-1:0]                 req_dest_q;
-  dest_t          [      Ports-1:0]                 take_dest;
-  logic                                             tile_end;
-  logic                                             closing_q;
-  logic                                             closed;
-  logic                                             close_wait;
-  logic           [      TAG_W-1:0]                 closing_tag_q;
-  logic                                             alloc_take;
+  logic           [      Ports-1:0]            port_free;
+  logic           [      Ports-1:0]            take;
+  logic           [     LinesW-1:0]            take_count;
+  logic           [      Ports-1:0]            accept;
+  logic           [      Ports-1:0]            req_valid_q;
+  mar_spad_addr_t [      Ports-1:0]            req_addr_q;
+  dest_t          [      Ports-1:0]            req_dest_q;
+  dest_t          [      Ports-1:0]            take_dest;
+  logic                                        tile_end;
+  logic                                        closing_q;
+  logic                                        closed;
+  logic                                        close_wait;
+  logic           [      TAG_W-1:0]            closing_tag_q;
+  logic                                        alloc_take;
 
   // read latency pipe
-  logic           [SPAD_RD_LAT-1:0][Ports-1:0]      pipe_valid_q;
-  dest_t          [SPAD_RD_LAT-1:0][Ports-1:0]      pipe_dest_q;
+  logic           [SPAD_RD_LAT-1:0][Ports-1:0] pipe_valid_q;
+  dest_t          [SPAD_RD_LAT-1:0][Ports-1:0] pipe_dest_q;
 
-  logic                                             done_q;
-  logic           [      TAG_W-1:0]                 done_tag_q;
+  logic                                        done_q;
+  logic           [      TAG_W-1:0]            done_tag_q;
 
   // next tile staging
   assign cmd_step   = cmd_kmajor ? cmd_row_lines : SPAD_LINE_W'(1);
@@ -244,8 +244,8 @@ module mar_feed_fetch
 
   // a tile's lines wait until every request of the tile before is accepted, so done follows
   // tile order
-  assign closed     = closing_q && (&port_free);
-  assign close_wait = closing_q && !(&port_free);
+  assign closed         = closing_q && (&port_free);
+  assign close_wait     = closing_q && !(&port_free);
 
   always_comb begin
     take[0] = (state_q == ST_LOAD) && !close_wait && port_free[0];
@@ -437,7 +437,7 @@ module mar_feed_fetch
   end
 
   assign done_valid = done_q;
-  assign done_tag   = done_tag_q;
+  assign done_tag = done_tag_q;
   assign busy       = (state_q != ST_IDLE) || next_valid_q || closing_q || (|req_valid_q)
       || (|pipe_valid_q);
 

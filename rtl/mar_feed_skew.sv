@@ -37,7 +37,7 @@ module mar_feed_skew
 
   // row i is delayed by i + 1 cycles
   for (genvar i = 0; i < Dim; i++) begin : g_row
-    mar_operand_t row_q[i+1];
+    mar_operand_t row_q  [i+1];
     logic         row_on;
 
     // a zero operand leaves the data bits alone to save toggles

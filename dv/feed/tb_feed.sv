@@ -265,19 +265,19 @@ module tb_feed;
     ))
       0: begin
         mode = MODE_I8I8;
-        fmt = '{FMT_INT8, FMT_INT8};
+        fmt  = '{FMT_INT8, FMT_INT8};
       end
       1: begin
         mode = MODE_I8I4;
-        fmt = '{FMT_INT8, FMT_INT4};
+        fmt  = '{FMT_INT8, FMT_INT4};
       end
       2: begin
         mode = MODE_I4I4;
-        fmt = '{FMT_INT4, FMT_INT4};
+        fmt  = '{FMT_INT4, FMT_INT4};
       end
       default: begin
         mode = MODE_FP8;
-        fmt = '{fp8[$urandom_range(1, 0)], fp8[$urandom_range(1, 0)]};
+        fmt  = '{fp8[$urandom_range(1, 0)], fp8[$urandom_range(1, 0)]};
       end
     endcase
   endfunction
@@ -302,19 +302,19 @@ module tb_feed;
   // k-steps
   function automatic tile_c gen_tile();
     tile_c      t = new();
-    operand_c   opd         [2];
+    operand_c   opd       [2];
     mar_mode_e  mode;
-    mar_fmt_e   fmt         [2];
+    mar_fmt_e   fmt       [2];
     int         k_len;
     int         steps;
     int         m_valid;
     int         n_valid;
-    bit         kmajor      [2];
-    bit         nibble      [2];
+    bit         kmajor    [2];
+    bit         nibble    [2];
     bit         pair;
-    int         count       [2];
-    int         base        [2];
-    int         row_lines   [2];
+    int         count     [2];
+    int         base      [2];
+    int         row_lines [2];
     int         row_bytes;
     int         span;
     int         region;
@@ -401,9 +401,8 @@ module tb_feed;
         for (int j = 0; j < row_bytes; j++) begin
           int line;
           line = (base[o] + r * row_lines[o] + j / LINE_BYTES) % Lines;
-          mem[o][line][j%LINE_BYTES] = stored_byte(
-              opd[o], nibble[o], kmajor[o], r, j, kmajor[o] ? k_len : count[o]
-          );
+          mem[o][line][j%LINE_BYTES] =
+              stored_byte(opd[o], nibble[o], kmajor[o], r, j, kmajor[o] ? k_len : count[o]);
         end
       end
 
@@ -498,7 +497,7 @@ module tb_feed;
   endfunction
 
   // value of an FP8 byte as the specification defines the format
-  function automatic real fp8_value(logic [7:0] v, bit e5m2, output bit nan, output bit inf);
+  function automatic real fp8_value(logic [7:0] v, bit e5m2, output bit nan, output bit infinite);
     int  exponent;
     int  fraction;
     int  bias;
@@ -509,7 +508,7 @@ module tb_feed;
     bias = e5m2 ? 15 : 7;
     fraction_bits = e5m2 ? 2 : 3;
     nan = e5m2 ? (exponent == 31 && fraction != 0) : (exponent == 15 && fraction == 7);
-    inf = e5m2 && exponent == 31 && fraction == 0;
+    infinite = e5m2 && exponent == 31 && fraction == 0;
     if (exponent == 0) magnitude = real'(fraction) * 2.0 ** (1 - bias - fraction_bits);
     else magnitude = (1.0 + real'(fraction) / 2.0 ** fraction_bits) * 2.0 ** (exponent - bias);
     return v[7] ? -magnitude : magnitude;
@@ -518,14 +517,14 @@ module tb_feed;
   function automatic void check_operand(string side, int i, mar_operand_t got, mar_mode_e mode,
                                         mar_fmt_e fmt, logic [7:0] want, logic masked,
                                         logic [TAG_W-1:0] tag);
-    logic             want_zero;
-    logic [OPD_W-1:0] want_data;
-    mar_fp8_dec_t     dec;
-    bit               nan;
-    bit               inf;
-    real              value;
-    real              got_value;
-    string            where;
+    logic                     want_zero;
+    logic         [OPD_W-1:0] want_data;
+    mar_fp8_dec_t             dec;
+    bit                       nan;
+    bit                       infinite;
+    real                      value;
+    real                      got_value;
+    string                    where;
 
     where = $sformatf("tile %0d %s[%0d] %s", tag, side, i, fmt.name());
     case (fmt)
@@ -543,7 +542,7 @@ module tb_feed;
         end
       end
       default: begin
-        value = fp8_value(want, fmt == FMT_E5M2, nan, inf);
+        value = fp8_value(want, fmt == FMT_E5M2, nan, infinite);
         want_zero = !nan && value == 0.0;
         want_data = '0;
       end
@@ -563,33 +562,43 @@ module tb_feed;
     if (want_zero) return;
 
     if (fmt == FMT_INT8 || fmt == FMT_INT4) begin
-      if (got.data !== want_data) fail($sformatf("%s data %h, expected %h", where, got.data,
-                                                 want_data));
+      if (got.data !== want_data)
+        fail($sformatf("%s data %h, expected %h", where, got.data, want_data));
       return;
     end
 
     dec = got.data;
     if (fmt == FMT_E4M3 && nan) cov[COV_E4M3_NAN]++;
     if (fmt == FMT_E5M2 && nan) cov[COV_E5M2_NAN]++;
-    if (fmt == FMT_E5M2 && inf) cov[COV_E5M2_INF]++;
+    if (fmt == FMT_E5M2 && infinite) cov[COV_E5M2_INF]++;
     if (want[6:0] != '0 && (fmt == FMT_E4M3 ? want[6:3] == '0 : want[6:2] == '0)) begin
-      cov[fmt == FMT_E4M3 ? COV_E4M3_SUBNORMAL : COV_E5M2_SUBNORMAL]++;
+      cov[fmt==FMT_E4M3?COV_E4M3_SUBNORMAL : COV_E5M2_SUBNORMAL]++;
     end
     if (nan) begin
       if (dec.nan !== 1'b1) fail($sformatf("%s NaN %h decoded as %h", where, want, got.data));
       return;
     end
-    if (dec.nan !== 1'b0 || dec.infinity !== 1'(inf) || dec.sign !== want[7]) begin
-      fail($sformatf("%s %h flags nan %0b inf %0b sign %0b", where, want, dec.nan, dec.infinity,
-                     dec.sign));
+    if (dec.nan !== 1'b0 || dec.infinity !== 1'(infinite) || dec.sign !== want[7]) begin
+      fail($sformatf(
+           "%s %h flags nan %0b infinite %0b sign %0b", where, want, dec.nan, dec.infinity, dec.sign
+           ));
       return;
     end
-    if (inf) return;
+    if (infinite) return;
     got_value = real'(dec.sig) / 8.0 * 2.0 ** $signed(dec.exp);
     if (dec.sign) got_value = -got_value;
     if (dec.sig[3] !== 1'b1 || got_value != value) begin
-      fail($sformatf("%s %h decoded as sig %h exp %0d, value %g expected %g", where, want, dec.sig,
-                     $signed(dec.exp), got_value, value));
+      fail($sformatf(
+           "%s %h decoded as sig %h exp %0d, value %g expected %g",
+           where,
+           want,
+           dec.sig,
+           $signed(
+               dec.exp
+           ),
+           got_value,
+           value
+           ));
     end
   endfunction
 
@@ -611,8 +620,10 @@ module tb_feed;
       if (!row_active(e.shape, i)) continue;
       check_operand("a", i, seen_a[s][i], e.mode, e.fmt_a, e.a[i], e.a_edge[i], e.tag);
       if (seen_mode[s][i] !== e.mode) begin
-        fail($sformatf("tile %0d row %0d mode %s, expected %s", e.tag, i, seen_mode[s][i].name(),
-                       e.mode.name()));
+        fail(
+            $sformatf(
+            "tile %0d row %0d mode %s, expected %s", e.tag, i, seen_mode[s][i].name(), e.mode.name()
+            ));
       end
       if (seen_first[s][i] !== e.first || seen_last[s][i] !== e.last) begin
         fail($sformatf(
