@@ -217,7 +217,7 @@ The decode stage turns each element into a ``mar_operand_t``.
      - ``mar_fp8_dec_t``. A subnormal is normalized so that ``sig[3]`` is set. NaN and infinity set their flag and carry the sign, with ``exp`` and ``sig`` zero.
      - The value is zero, of either sign.
 
-E4M3 has no infinity, and only 0x7f and 0xff are NaN. The unbiased exponent lies between -16 (the smallest E5M2 subnormal) and 15.
+The unbiased exponent lies between -16 (the smallest E5M2 subnormal) and 15.
 The FP8 decode is an exponent subtract and a two-bit leading-zero count, with no register of its own.
 
 Skew
