@@ -309,7 +309,7 @@ The run fails unless every mode has appeared with all four layout pairs, and eac
      - 150 tiles, 20% refusal bursts, drains 20 to 120 cycles after the last k-step
      - Data, flags, modes, skew, done order and tags, credits, read count
    * - Stream
-     - 40 back-to-back tiles of random modes and 32 to 159 k-steps, with no refusals and early drains, INT4 x INT4 in the k-major layout only
+     - 40 back-to-back tiles of random modes and shapes and 32 to 159 k-steps, with no refusals and early drains, INT4 x INT4 in the k-major layout only
      - No cycle without a k-step from the first to the last
    * - Pairs
      - 20 back-to-back INT4 x INT4 tiles with both operands in the other layout, no refusals
@@ -326,6 +326,6 @@ The run fails unless every mode has appeared with all four layout pairs, and eac
 
 The test (``make test-feed``) runs with the shipped and the small configuration, three seeds each, from random initial state with assertions on.
 Every run passes.
-The stream and sweep phases have no lost cycle, and the pairs phase loses exactly one cycle at each tile change.
+The stream and sweep phases have no lost cycle (the stream phase crosses 32 to 35 changes of mode or shape in each run), and the pairs phase loses exactly one cycle at each tile change.
 
 Planted faults were run on copies of the unit against the small configuration, one seed each, and each one failed the test: no zeroing of the pad nibble, a wrong E5M2 subnormal exponent, E4M3 NaN taken from the exponent alone, INT4 not sign-extended, swapped nibbles of a pair, the upper half of a line never selected, rows outside the shape left valid, pair slots read before their high nibble is written, and the line of a split INT4 row advanced every block.

@@ -139,6 +139,9 @@ module tb_feed;
   int sweep_k_len = 0;
   bit sweep_kmajor = 1'b0;
   int tile_count = 0;
+  int stream_changes = 0;
+  mar_mode_e last_mode = MODE_I8I8;
+  mar_shape_e last_shape = SHAPE_FULL;
   int cov[COV_BINS];
   int mode_layouts[4][2][2];
 
@@ -348,7 +351,7 @@ module tb_feed;
     steps = pair ? (k_len + 1) / 2 : k_len;
 
     shape = SHAPE_FULL;
-    if (gen_mode == GEN_RANDOM) begin
+    if (gen_mode == GEN_RANDOM || gen_mode == GEN_STREAM) begin
       case ($urandom_range(
           9, 0
       ))
@@ -430,6 +433,9 @@ module tb_feed;
     if (shape == SHAPE_QUARTER) cov[COV_QUARTER]++;
     if (mode == MODE_FP8 && fmt[0] != fmt[1]) cov[COV_MIXED_FP8]++;
     mode_layouts[mode][kmajor[0]][kmajor[1]]++;
+    if (gen_mode == GEN_STREAM && (mode != last_mode || shape != last_shape)) stream_changes++;
+    last_mode         = mode;
+    last_shape        = shape;
 
     t.cmd             = '0;
     t.cmd.a_base.half = 1'b0;
@@ -859,7 +865,8 @@ module tb_feed;
     to_send     = tiles;
     wait_idle();
     measuring = 1'b0;
-    $display("stream: %0d k-steps in %0d cycles", meas_ksteps, meas_last - meas_first + 1);
+    $display("stream: %0d k-steps in %0d cycles, %0d changes of mode or shape", meas_ksteps,
+             meas_last - meas_first + 1, stream_changes);
     if (meas_last - meas_first + 1 != meas_ksteps) fail("bubble in the k-step stream");
   endtask
 
