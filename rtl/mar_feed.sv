@@ -45,6 +45,8 @@ module mar_feed
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
   localparam int unsigned Credits = 2;
   localparam int unsigned CreditW = $clog2(Credits + 1);
+  localparam int unsigned FoldCycles = 2;
+  localparam int unsigned FoldW = $clog2(FoldCycles + 1);
   localparam int unsigned AheadW = 4;
   localparam logic signed [AheadW-1:0] AheadMax = 4;
   localparam int unsigned BufferW = 2;
@@ -122,9 +124,11 @@ module mar_feed
   mar_shape_e                                                 head_shape        [Operands];
 
   // issue control
-  logic                                                       start_ok;
+  logic                                                       end_ok;
   logic                                                       issue;
+  logic                                                       issue_last;
   logic          [ CreditW-1:0]                               credit_q;
+  logic          [   FoldW-1:0]                               fold_q;
 
   // read registers
   logic                                                       read_valid_q;
@@ -328,14 +332,27 @@ module mar_feed
   end
 
   // k-step issue, a tile of any mode or shape follows the last one directly
-  assign start_ok = !head_first[OPD_A] || (credit_q != '0);
-  assign issue = (&head_valid) && start_ok;
+  assign end_ok = !head_last[OPD_A] || (credit_q != '0);
+  assign issue = (&head_valid) && end_ok && (fold_q == '0);
+  assign issue_last = issue && head_last[OPD_A];
 
+  // drain credits, spent by a tile's last k-step
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_q <= CreditW'(Credits);
     end else begin
-      credit_q <= credit_q - CreditW'(issue && head_first[OPD_A]) + CreditW'(drain_done);
+      credit_q <= credit_q - CreditW'(issue_last) + CreditW'(drain_done);
+    end
+  end
+
+  // the cells add the even and odd sums of an FP8 tile in the two cycles after its last k-step
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fold_q <= '0;
+    end else if (issue_last && head_mode[OPD_A] == MODE_FP8) begin
+      fold_q <= FoldW'(FoldCycles);
+    end else if (fold_q != '0) begin
+      fold_q <= fold_q - 1'b1;
     end
   end
 
@@ -499,9 +516,12 @@ module mar_feed
   // credits
   assert property (@(posedge clk) disable iff (!rst_n) credit_q <= CreditW'(Credits));
   assert property (@(posedge clk) disable iff (!rst_n)
-      drain_done |-> credit_q != CreditW'(Credits) || (issue && head_first[OPD_A]));
+      drain_done |-> credit_q != CreditW'(Credits) || issue_last);
+  assert property (@(posedge clk) disable iff (!rst_n) issue_last |-> credit_q != '0);
+
+  // two idle cycles follow the last k-step of an FP8 tile
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue && head_first[OPD_A] |-> credit_q != '0);
+      issue_last && head_mode[OPD_A] == MODE_FP8 |=> !issue ##1 !issue);
 
   // done pairing stays within the read-ahead of one operand, three blocks and the closing tile
   assert property (@(posedge clk) disable iff (!rst_n) ahead_q <= AheadMax && ahead_q >= -AheadMax);

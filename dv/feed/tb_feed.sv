@@ -160,6 +160,9 @@ module tb_feed;
   int last_drain = 0;
   int drain_hist[8];
   int start_cycle[$];
+  int ends = 0;
+  int end_cycle[$];
+  int fold_left = 0;
   longint ksteps_total = 0;
   int last_progress = 0;
   int tiles_done = 0;
@@ -189,6 +192,8 @@ module tb_feed;
   int meas_first = -1;
   int meas_last = -1;
   longint meas_ksteps = 0;
+  int meas_folds = 0;
+  int meas_fold_last = -1;
 
   int gap_left = 0;
 
@@ -650,6 +655,9 @@ module tb_feed;
     done_q.delete();
     drain_due.delete();
     start_cycle.delete();
+    end_cycle.delete();
+    ends = 0;
+    fold_left = 0;
     stage1_valid = '0;
     stage2_valid = '0;
     held = '0;
@@ -765,20 +773,33 @@ module tb_feed;
           meas_last = cyc;
           meas_ksteps++;
         end
+        if (fold_left > 0) fail("k-step in the two cycles after the last k-step of an FP8 tile");
         if (a_first[0]) begin
+          starts++;
+          start_cycle.push_back(cyc);
+        end
+        if (a_last[0]) begin
           // the credit was taken when the k-step issued, two cycles before row 0
-          if (starts - drain_hist[(cyc+5)%8] > 1) begin
+          if (ends - drain_hist[(cyc+5)%8] > 1) begin
             fail($sformatf(
-                 "tile started without a credit (%0d started, %0d drained)",
-                 starts,
+                 "tile ended without a credit (%0d ended, %0d drained)",
+                 ends,
                  drain_hist[(cyc+5)%8]
                  ));
           end
-          starts++;
-          start_cycle.push_back(cyc);
+          ends++;
+          end_cycle.push_back(cyc);
           if (drain_mode == DRAIN_EARLY) schedule_drain(cyc + 1);
+          if (drain_mode == DRAIN_LATE) schedule_drain(cyc + $urandom_range(120, 20));
         end
-        if (a_last[0] && drain_mode == DRAIN_LATE) schedule_drain(cyc + $urandom_range(120, 20));
+      end
+      if (fold_left > 0) fold_left--;
+      if (a_valid[0] && a_last[0] && a_mode[0] == MODE_FP8) begin
+        fold_left = 2;
+        if (measuring) begin
+          meas_folds++;
+          meas_fold_last = cyc;
+        end
       end
       drain_done <= 1'b0;
       if (drain_due.size() > 0 && drain_due[0] <= cyc) begin
@@ -861,13 +882,17 @@ module tb_feed;
     meas_first  = -1;
     meas_last   = -1;
     meas_ksteps = 0;
+    meas_folds  = 0;
     measuring   = 1'b1;
     to_send     = tiles;
     wait_idle();
     measuring = 1'b0;
-    $display("stream: %0d k-steps in %0d cycles, %0d changes of mode or shape", meas_ksteps,
-             meas_last - meas_first + 1, stream_changes);
-    if (meas_last - meas_first + 1 != meas_ksteps) fail("bubble in the k-step stream");
+    if (meas_fold_last == meas_last) meas_folds--;
+    $display("stream: %0d k-steps in %0d cycles, %0d changes of mode or shape, %0d FP8 tile ends",
+             meas_ksteps, meas_last - meas_first + 1, stream_changes, meas_folds);
+    if (meas_last - meas_first + 1 != meas_ksteps + 2 * meas_folds) begin
+      fail("bubble in the k-step stream beyond the FP8 tile ends");
+    end
   endtask
 
   // INT4 x INT4 with both operands in the direct layout reads two lines per k-step
@@ -925,41 +950,40 @@ module tb_feed;
     end
   endtask
 
-  // withheld drains hold the third tile
+  // withheld drains hold the last k-step of the third tile
   task automatic phase_credit();
     int first_drain;
     gen_mode   = GEN_CREDIT;
     drain_mode = DRAIN_HOLD;
     refuse_pct = 0;
     gap_pct    = 0;
-    start_cycle.delete();
+    end_cycle.delete();
     to_send = 4;
     repeat (400) @(negedge clk);
-    if (start_cycle.size() != 2)
-      fail($sformatf("%0d tiles started on two credits", start_cycle.size()));
-    if (exp_q.size() != 80) fail($sformatf("%0d k-steps left, expected 80", exp_q.size()));
+    if (end_cycle.size() != 2) fail($sformatf("%0d tiles ended on two credits", end_cycle.size()));
+    if (exp_q.size() != 41) fail($sformatf("%0d k-steps left, expected 41", exp_q.size()));
     drain_due.push_back(cyc);
     repeat (3) @(negedge clk);
     first_drain = last_drain;
     repeat (20) @(negedge clk);
-    if (start_cycle.size() != 3) begin
-      fail("third tile did not start after a credit returned");
-    end else if (start_cycle[2] <= first_drain || start_cycle[2] > first_drain + 5) begin
-      fail($sformatf(
-           "third tile started at %0d, credit returned at %0d", start_cycle[2], first_drain));
+    if (end_cycle.size() != 3) begin
+      fail("third tile did not end after a credit returned");
+    end else if (end_cycle[2] <= first_drain || end_cycle[2] > first_drain + 5) begin
+      fail($sformatf("third tile ended at %0d, credit returned at %0d", end_cycle[2], first_drain));
     end
     repeat (200) @(negedge clk);
-    if (start_cycle.size() != 3) fail("fourth tile started without a credit");
+    if (end_cycle.size() != 3) fail("fourth tile ended without a credit");
+    if (exp_q.size() != 1) fail($sformatf("%0d k-steps left, expected 1", exp_q.size()));
     drain_due.push_back(cyc);
     repeat (100) @(negedge clk);
-    if (start_cycle.size() != 4) fail("fourth tile did not start");
+    if (end_cycle.size() != 4) fail("fourth tile did not end");
     for (int n = 0; n < 2; n++) begin
       drain_due.push_back(cyc);
       repeat (2) @(negedge clk);
     end
     wait_idle();
-    $display("credit: third tile started %0d cycles after the credit returned",
-             start_cycle[2] - first_drain);
+    $display("credit: third tile ended %0d cycles after the credit returned",
+             end_cycle[2] - first_drain);
   endtask
 
   // reset in mid-traffic, with a tile waiting through the reset
