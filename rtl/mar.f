@@ -31,6 +31,12 @@ rtl/mar_feed.sv
 rtl/mar_cell.sv
 rtl/mar_array.sv
 rtl/mar_post_lane.sv
+rtl/mar_fp32_add.sv
+rtl/mar_fp32_mul.sv
+rtl/mar_fp32_cvt.sv
+rtl/mar_post_fp_lane.sv
+rtl/mar_post_psum.sv
+rtl/mar_post_write.sv
 rtl/mar_post.sv
 rtl/mar_pwr.sv
 rtl/mar_top.sv

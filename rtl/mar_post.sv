@@ -23,14 +23,14 @@ module mar_post
     input  logic [TILE_CNT_W-1:0]            drain_row,
     input  logic                             drain_last,
 
-    // spad read for bias and scale lanes
+    // spad reads of bias and scale lanes, partial sums and merged lines
     output logic      rd_valid,
     input  logic      rd_ready,
     output spad_req_t rd_req,
     input  logic      rd_rsp_valid,
     input  spad_rsp_t rd_rsp,
 
-    // spad write of outputs
+    // spad write of outputs and partial sums
     output logic      wr_valid,
     input  logic      wr_ready,
     output spad_req_t wr_req,
@@ -42,18 +42,27 @@ module mar_post
   localparam int unsigned WordBytes = ACC_W / 8;
   localparam int unsigned LineWords = LINE_BYTES / WordBytes;
   localparam int unsigned VecLines = (Dim * WordBytes + LINE_BYTES - 1) / LINE_BYTES;
-  localparam int unsigned WideLines = VecLines;
-  localparam int unsigned LineSelW = (WideLines > 1) ? $clog2(WideLines) : 1;
-  localparam int unsigned Stages = 6;
-  localparam int unsigned ShiftedStage = 4;
-  localparam int unsigned RowBufDepth = 8;
+  localparam int unsigned LinesW = $clog2(VecLines + 1);
+  localparam int unsigned LineSelW = (VecLines > 1) ? $clog2(VecLines) : 1;
+  localparam int unsigned OffsetW = $clog2(LINE_BYTES);
+  localparam int unsigned IntStages = 6;
+  localparam int unsigned FpStages = 17;
+  localparam int unsigned IntScaleStage = 4;
+  localparam int unsigned FpBiasStage = 4;
+  localparam int unsigned FpScaleStage = 8;
+  localparam int unsigned FpClampStage = 13;
+  localparam int unsigned FpCvtStage = 14;
+  localparam int unsigned RowBufDepth = 20;
   localparam int unsigned CreditW = $clog2(RowBufDepth + 1);
-  localparam int unsigned UserW = 4;
+  localparam int unsigned UserW = 5;
   localparam int unsigned RunDepth = 2;
+  localparam int unsigned KindDepth = 4;
   localparam logic [ACC_W-1:0] Int8Min = ACC_W'(-128);
   localparam logic [ACC_W-1:0] Int8Max = ACC_W'(127);
   localparam logic [ACC_W-1:0] Int32Min = {1'b1, {(ACC_W - 1) {1'b0}}};
   localparam logic [ACC_W-1:0] Int32Max = {1'b0, {(ACC_W - 1) {1'b1}}};
+  localparam logic [ACC_W-1:0] FpMinusZero = 32'h8000_0000;
+  localparam logic [ACC_W-1:0] FpOne = 32'h3f80_0000;
 
   typedef enum logic [2:0] {
     L_IDLE,
@@ -63,12 +72,25 @@ module mar_post
     L_PUSH
   } load_state_e;
 
+  typedef enum logic [1:0] {
+    RD_LANE,
+    RD_PSUM,
+    RD_MERGE
+  } rd_kind_e;
+
   typedef struct packed {
     mar_spad_addr_t         out_base;
     logic [SPAD_LINE_W-1:0] out_row_lines;
     logic [TILE_CNT_W-1:0]  m_valid;
     logic [TILE_CNT_W-1:0]  n_valid;
     mar_out_fmt_e           fmt_out;
+    logic                   fp;
+    logic                   wide;
+    logic                   merge;
+    logic                   psum_in;
+    logic                   spill;
+    logic [LinesW-1:0]      lines;
+    logic [OffsetW-1:0]     offset;
     logic                   bias_en;
     logic                   scale_en;
     logic                   set;
@@ -83,6 +105,11 @@ module mar_post
     logic                  set;
     logic                  bias_en;
     logic                  scale_en;
+    logic                  wide;
+    logic                  merge;
+    logic                  spill;
+    logic [LinesW-1:0]     lines;
+    logic [OffsetW-1:0]    offset;
     logic [TILE_CNT_W-1:0] n_valid;
     mar_out_fmt_e          fmt_out;
     logic [ACC_W-1:0]      limit_lo;
@@ -94,7 +121,11 @@ module mar_post
   typedef struct packed {
     logic                      keep;
     logic                      last;
-    mar_out_fmt_e              fmt_out;
+    logic                      wide;
+    logic                      merge;
+    logic                      spill;
+    logic [LinesW-1:0]         lines;
+    logic [OffsetW-1:0]        offset;
     mar_spad_addr_t            addr;
     logic [TAG_W-1:0]          tag;
     logic [Dim-1:0][ACC_W-1:0] data;
@@ -110,24 +141,13 @@ module mar_post
     return out_bytes_log2(fmt) == 3'd2;
   endfunction
 
-  function automatic logic [LINE_W-1:0] pack_line(logic [Dim-1:0][ACC_W-1:0] data, logic wide,
-                                                  logic [LineSelW-1:0] line);
-    logic [LINE_W-1:0] packed_line;
-    packed_line = '0;
-    if (wide) begin
-      for (int l = 0; l < WideLines; l++) begin
-        for (int w = 0; w < LineWords; w++) begin
-          if (l * LineWords + w < Dim && line == LineSelW'(l)) begin
-            packed_line[ACC_W*w+:ACC_W] = data[l*LineWords+w];
-          end
-        end
-      end
-    end else begin
-      for (int j = 0; j < Dim; j++) begin
-        packed_line[8*j+:8] = data[j][7:0];
-      end
-    end
-    return packed_line;
+  function automatic logic fp_nan(logic [ACC_W-2:0] magnitude);
+    return (magnitude[30:23] == '1) && (magnitude[22:0] != '0);
+  endfunction
+
+  // keys order binary32 values as signed integers, -0 just below +0
+  function automatic logic [ACC_W-1:0] order_key(logic [ACC_W-1:0] value);
+    return value[ACC_W-1] ? value ^ {1'b0, {(ACC_W - 1) {1'b1}}} : value;
   endfunction
 
   logic                                        live_q;
@@ -151,9 +171,42 @@ module mar_post
   logic                                        load_set;
   logic                                        bind_set;
   logic                                        bind_valid;
+  logic                                        bind_ready;
+  logic                                        bind_fp;
+  logic                                        bind_wide;
+  logic           [     LinesW-1:0]            bind_lines;
+  logic           [      ACC_W-1:0]            bound_min;
+  logic           [      ACC_W-1:0]            bound_max;
+  logic                                        min_on;
+  logic                                        max_on;
   logic           [      ACC_W-1:0]            clamp_floor;
   logic                                        floor_above;
   tile_t                                       bind_tile;
+
+  // read port
+  logic                                        lane_req;
+  logic                                        lane_grant;
+  logic                                        psum_req;
+  logic                                        psum_grant;
+  mar_spad_addr_t                              psum_addr;
+  logic                                        merge_req;
+  logic                                        merge_grant;
+  mar_spad_addr_t                              merge_addr;
+  logic                                        rd_load;
+  logic                                        rd_valid_q;
+  mar_spad_addr_t                              rd_addr_q;
+  rd_kind_e                                    rd_kind_q;
+  logic                                        kind_push_ready;
+  logic                                        kind_valid;
+  rd_kind_e                                    rsp_kind;
+  logic                                        lane_rsp;
+
+  // partial sums
+  logic                                        psum_bind_ready;
+  logic                                        psum_row_valid;
+  logic                                        psum_pop;
+  logic           [        Dim-1:0][ACC_W-1:0] psum_row;
+  logic                                        psum_busy;
 
   // intake
   logic                                        run_push_ready;
@@ -165,15 +218,21 @@ module mar_post
   logic           [    CreditW-1:0]            credit_q;
   logic                                        next_keep;
   logic                                        next_last;
+  logic                                        path_free;
   logic                                        accept;
   logic                                        inject;
+  logic                                        inject_int;
+  logic                                        inject_fp;
   row_ctrl_t                                   intake_ctrl;
 
   // pipeline
-  logic           [     Stages-1:0]            valid_q;
-  row_ctrl_t                                   ctrl_q         [Stages];
+  logic           [  IntStages-1:0]            int_valid_q;
+  logic           [   FpStages-1:0]            fp_valid_q;
+  row_ctrl_t                                   ctrl_q         [FpStages];
   logic           [   LaneSets-1:0]            release_set;
-  logic           [        Dim-1:0][ACC_W-1:0] result;
+  logic           [        Dim-1:0][ACC_W-1:0] int_result;
+  logic           [        Dim-1:0][ACC_W-1:0] fp_result;
+  logic                                        row_done;
   row_t                                        row_in;
 
   // writer
@@ -182,18 +241,9 @@ module mar_post
   row_t                                        buf_head;
   logic                                        buf_pop;
   logic           [    CreditW-1:0]            buf_count;
-  logic           [   LineSelW-1:0]            line_q;
-  logic                                        head_last_line;
-  logic                                        out_valid_q;
-  logic                                        out_write_q;
-  logic                                        out_done_q;
-  logic           [      TAG_W-1:0]            out_tag_q;
-  mar_spad_addr_t                              out_addr_q;
-  logic           [     LINE_W-1:0]            out_data_q;
-  logic                                        out_fire;
-  logic                                        out_load;
-  logic                                        done_valid_q;
-  logic           [      TAG_W-1:0]            done_tag_q;
+  logic                                        merge_rsp;
+  logic                                        spill_done;
+  logic                                        write_busy;
 
   // ports stay closed until the first cycle out of reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -202,13 +252,20 @@ module mar_post
   end
 
   // command and lane loader
-  assign cmd_ready   = live_q && (state_q == L_IDLE);
-  assign load_set    = !cur_set_q;
-  assign bind_set    = cmd_q.lane_load ? load_set : cur_set_q;
-  assign bind_valid  = (state_q == L_PUSH);
+  assign cmd_ready  = live_q && (state_q == L_IDLE);
+  assign load_set   = !cur_set_q;
+  assign bind_set   = cmd_q.lane_load ? load_set : cur_set_q;
+  assign bind_valid = (state_q == L_PUSH);
+  assign bind_ready = run_push_ready && psum_bind_ready;
 
-  assign clamp_floor = (cmd_q.relu && cmd_q.clamp_min[ACC_W-1]) ? '0 : cmd_q.clamp_min;
-  assign floor_above = $signed(clamp_floor) > $signed(cmd_q.clamp_max);
+  // binary32 bounds compare as order keys, and a NaN bound is not applied
+  assign bind_fp     = cmd_q.acc_fp;
+  assign bound_min   = bind_fp ? order_key(cmd_q.clamp_min) : cmd_q.clamp_min;
+  assign bound_max   = bind_fp ? order_key(cmd_q.clamp_max) : cmd_q.clamp_max;
+  assign min_on      = cmd_q.clamp_en && !(bind_fp && fp_nan(cmd_q.clamp_min[ACC_W-2:0]));
+  assign max_on      = cmd_q.clamp_en && !(bind_fp && fp_nan(cmd_q.clamp_max[ACC_W-2:0]));
+  assign clamp_floor = (cmd_q.relu && bound_min[ACC_W-1]) ? '0 : bound_min;
+  assign floor_above = $signed(clamp_floor) > $signed(bound_max);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -244,14 +301,14 @@ module mar_post
         end
 
         L_FETCH: begin
-          if (rd_valid && rd_ready) begin
+          if (lane_grant) begin
             req_line_q <= (req_line_q == LineSelW'(VecLines - 1)) ? '0 : req_line_q + 1'b1;
             if (req_line_q == LineSelW'(VecLines - 1)) begin
               req_scale_q <= 1'b1;
               req_done_q  <= req_scale_q;
             end
           end
-          if (rd_rsp_valid) begin
+          if (lane_rsp) begin
             rsp_line_q <= (rsp_line_q == LineSelW'(VecLines - 1)) ? '0 : rsp_line_q + 1'b1;
             if (rsp_line_q == LineSelW'(VecLines - 1)) begin
               rsp_scale_q <= 1'b1;
@@ -262,7 +319,7 @@ module mar_post
         end
 
         L_PUSH: begin
-          if (run_push_ready) begin
+          if (bind_ready) begin
             cur_set_q <= bind_set;
             if (cmd_q.lane_load) lanes_valid_q <= 1'b1;
             state_q <= L_IDLE;
@@ -281,62 +338,152 @@ module mar_post
   // relu, clamp and output range fold into one pair of limits per tile
   always_ff @(posedge clk) begin
     if (state_q == L_LIMIT) begin
-      if (cmd_q.clamp_en) begin
-        floor_lo_q <= floor_above ? cmd_q.clamp_max : clamp_floor;
-        ceil_hi_q  <= cmd_q.clamp_max;
-        lo_open_q  <= 1'b0;
-        hi_open_q  <= 1'b0;
+      floor_lo_q <= (min_on && max_on && floor_above) ? bound_max : min_on ? clamp_floor : '0;
+      ceil_hi_q  <= bound_max;
+      lo_open_q  <= !min_on && !cmd_q.relu;
+      hi_open_q  <= !max_on;
+    end
+  end
+
+  // a spill writes the combined row as 4-byte words and stops there
+  assign bind_wide  = cmd_q.psum_out || wide_format(cmd_q.fmt_out);
+  assign bind_lines = bind_wide ? LinesW'((32'(cmd_q.n_valid) + LineWords - 1) / LineWords) : LinesW'(1);
+
+  always_comb begin
+    bind_tile.m_valid  = cmd_q.m_valid;
+    bind_tile.n_valid  = cmd_q.n_valid;
+    bind_tile.fp       = bind_fp;
+    bind_tile.wide     = bind_wide;
+    bind_tile.merge    = !bind_wide && (32'(cmd_q.n_valid) <= Dim / 2);
+    bind_tile.psum_in  = cmd_q.psum_in;
+    bind_tile.spill    = cmd_q.psum_out;
+    bind_tile.lines    = bind_lines;
+    bind_tile.offset   = bind_wide ? '0 : cmd_q.out_line_offset;
+    bind_tile.set      = bind_set;
+    bind_tile.tag      = cmd_q.tag;
+    if (cmd_q.psum_out) begin
+      bind_tile.out_base      = cmd_q.psum_base;
+      bind_tile.out_row_lines = cmd_q.psum_row_lines;
+      bind_tile.fmt_out       = bind_fp ? OUT_FP32 : OUT_INT32;
+      bind_tile.bias_en       = 1'b0;
+      bind_tile.scale_en      = 1'b0;
+      bind_tile.limit_lo      = Int32Min;
+      bind_tile.limit_hi      = Int32Max;
+    end else begin
+      bind_tile.out_base      = cmd_q.out_base;
+      bind_tile.out_row_lines = cmd_q.out_row_lines;
+      bind_tile.fmt_out       = cmd_q.fmt_out;
+      bind_tile.bias_en       = cmd_q.bias_en;
+      bind_tile.scale_en      = cmd_q.scale_en;
+      if (bind_fp || wide_format(cmd_q.fmt_out)) begin
+        bind_tile.limit_lo = lo_open_q ? Int32Min : floor_lo_q;
+        bind_tile.limit_hi = hi_open_q ? Int32Max : ceil_hi_q;
       end else begin
-        floor_lo_q <= '0;
-        ceil_hi_q  <= '0;
-        lo_open_q  <= !cmd_q.relu;
-        hi_open_q  <= 1'b1;
+        bind_tile.limit_lo = lo_open_q ? Int8Min : saturate_int8(floor_lo_q);
+        bind_tile.limit_hi = hi_open_q ? Int8Max : saturate_int8(ceil_hi_q);
       end
     end
   end
 
-  always_comb begin
-    bind_tile.out_base      = cmd_q.out_base;
-    bind_tile.out_row_lines = cmd_q.out_row_lines;
-    bind_tile.m_valid       = cmd_q.m_valid;
-    bind_tile.n_valid       = cmd_q.n_valid;
-    bind_tile.fmt_out       = cmd_q.fmt_out;
-    bind_tile.bias_en       = cmd_q.bias_en;
-    bind_tile.scale_en      = cmd_q.scale_en;
-    bind_tile.set           = bind_set;
-    bind_tile.tag           = cmd_q.tag;
-    if (wide_format(cmd_q.fmt_out)) begin
-      bind_tile.limit_lo = lo_open_q ? Int32Min : floor_lo_q;
-      bind_tile.limit_hi = hi_open_q ? Int32Max : ceil_hi_q;
-    end else begin
-      bind_tile.limit_lo = lo_open_q ? Int8Min : saturate_int8(floor_lo_q);
-      bind_tile.limit_hi = hi_open_q ? Int8Max : saturate_int8(ceil_hi_q);
+  // read port: merge reads first, then lane loads, then partial sums
+  assign lane_req    = (state_q == L_FETCH) && !req_done_q;
+  assign rd_load     = !rd_valid_q || rd_ready;
+  assign merge_grant = rd_load && merge_req;
+  assign lane_grant  = rd_load && lane_req && !merge_req;
+  assign psum_grant  = rd_load && psum_req && !merge_req && !lane_req;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid_q <= 1'b0;
+    end else if (rd_load) begin
+      rd_valid_q <= merge_req || lane_req || psum_req;
     end
   end
 
-  // lane fetch
-  assign rd_valid = (state_q == L_FETCH) && !req_done_q;
+  always_ff @(posedge clk) begin
+    if (merge_grant) begin
+      rd_addr_q <= merge_addr;
+      rd_kind_q <= RD_MERGE;
+    end else if (lane_grant) begin
+      rd_addr_q.half <= req_scale_q ? cmd_q.scale_base.half : cmd_q.bias_base.half;
+      rd_addr_q.line <= (req_scale_q ? cmd_q.scale_base.line : cmd_q.bias_base.line)
+          + SPAD_LINE_W'(req_line_q);
+      rd_kind_q <= RD_LANE;
+    end else if (psum_grant) begin
+      rd_addr_q <= psum_addr;
+      rd_kind_q <= RD_PSUM;
+    end
+  end
+
+  assign rd_valid = rd_valid_q;
   assign rd_req.we = 1'b0;
-  assign rd_req.addr.half = req_scale_q ? cmd_q.scale_base.half : cmd_q.bias_base.half;
-  assign rd_req.addr.line    = (req_scale_q ? cmd_q.scale_base.line : cmd_q.bias_base.line)
-      + SPAD_LINE_W'(req_line_q);
+  assign rd_req.addr = rd_addr_q;
   assign rd_req.wdata = '0;
 
-  // tiles bound to each lane set and not yet past the shift stage
+  // owner of each outstanding read, in order
+  mar_fifo #(
+      .data_t(rd_kind_e),
+      .DEPTH (KindDepth)
+  ) u_kinds (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(rd_valid && rd_ready),
+      .push_ready(kind_push_ready),
+      .push_data (rd_kind_q),
+      .pop_valid (kind_valid),
+      .pop_ready (rd_rsp_valid),
+      .pop_data  (rsp_kind),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // only the head of the owner queue is needed
+      .count     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign lane_rsp  = rd_rsp_valid && (rsp_kind == RD_LANE);
+  assign merge_rsp = rd_rsp_valid && (rsp_kind == RD_MERGE);
+
+  // partial-sum reader
+  mar_post_psum #(
+      .CFG(CFG)
+  ) u_psum (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .bind_valid    (bind_valid && run_push_ready),
+      .bind_ready    (psum_bind_ready),
+      .bind_psum_in  (cmd_q.psum_in),
+      .bind_psum_out (cmd_q.psum_out),
+      .bind_base     (cmd_q.psum_base),
+      .bind_row_lines(cmd_q.psum_row_lines),
+      .bind_m_valid  (cmd_q.m_valid),
+      .bind_lines    (LinesW'((32'(cmd_q.n_valid) + LineWords - 1) / LineWords)),
+      .spill_done    (spill_done),
+      .req_valid     (psum_req),
+      .req_grant     (psum_grant),
+      .req_addr      (psum_addr),
+      .rsp_valid     (rd_rsp_valid && (rsp_kind == RD_PSUM)),
+      .rsp_data      (rd_rsp.rdata),
+      .row_valid     (psum_row_valid),
+      .row_pop       (psum_pop),
+      .row_data      (psum_row),
+      .busy          (psum_busy)
+  );
+
+  // tiles bound to each lane set and not yet past the last stage that reads it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       users_q <= '0;
     end else begin
       for (int s = 0; s < LaneSets; s++) begin
-        users_q[s] <= users_q[s] + UserW'(bind_valid && run_push_ready && bind_set == 1'(s))
+        users_q[s] <= users_q[s] + UserW'(bind_valid && bind_ready && bind_set == 1'(s))
             - UserW'(release_set[s]);
       end
     end
   end
 
   for (genvar s = 0; s < LaneSets; s++) begin : g_release
-    assign release_set[s] = valid_q[ShiftedStage] && ctrl_q[ShiftedStage].last
-        && (ctrl_q[ShiftedStage].set == 1'(s));
+    assign release_set[s] = (int_valid_q[IntScaleStage] && ctrl_q[IntScaleStage].last
+        && (ctrl_q[IntScaleStage].set == 1'(s))) || (fp_valid_q[FpScaleStage]
+        && ctrl_q[FpScaleStage].last && (ctrl_q[FpScaleStage].set == 1'(s)));
   end
 
   // tiles ready for their rows
@@ -346,7 +493,7 @@ module mar_post
   ) u_run_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(bind_valid),
+      .push_valid(bind_valid && psum_bind_ready),
       .push_ready(run_push_ready),
       .push_data (bind_tile),
       .pop_valid (run_valid),
@@ -358,13 +505,18 @@ module mar_post
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // drain intake
+  // drain intake, with integer rows held back while floating-point rows are in flight
   assign next_keep   = row_q < run.m_valid;
   assign next_last   = row_q == TILE_CNT_W'(Dim - 1);
-  assign drain_ready = run_valid && ((credit_q != '0) || (!next_keep && !next_last));
+  assign path_free   = run.fp || (fp_valid_q == '0);
+  assign drain_ready = run_valid && (((credit_q != '0) && path_free
+      && (!(run.psum_in && next_keep) || psum_row_valid)) || (!next_keep && !next_last));
   assign accept      = drain_valid && drain_ready;
   assign inject      = accept && (next_keep || next_last);
+  assign inject_int  = inject && !run.fp;
+  assign inject_fp   = inject && run.fp;
   assign run_pop     = accept && next_last;
+  assign psum_pop    = accept && next_keep && run.psum_in;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -382,6 +534,11 @@ module mar_post
     intake_ctrl.set       = run.set;
     intake_ctrl.bias_en   = run.bias_en;
     intake_ctrl.scale_en  = run.scale_en;
+    intake_ctrl.wide      = run.wide;
+    intake_ctrl.merge     = run.merge;
+    intake_ctrl.spill     = run.spill;
+    intake_ctrl.lines     = run.lines;
+    intake_ctrl.offset    = run.offset;
     intake_ctrl.n_valid   = run.n_valid;
     intake_ctrl.fmt_out   = run.fmt_out;
     intake_ctrl.limit_lo  = run.limit_lo;
@@ -391,41 +548,60 @@ module mar_post
     intake_ctrl.tag       = run.tag;
   end
 
-  // rows in the pipeline plus rows buffered never exceed the row buffer
+  // rows in the pipelines plus rows buffered never exceed the row buffer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) credit_q <= CreditW'(RowBufDepth);
     else credit_q <= credit_q - CreditW'(inject) + CreditW'(buf_pop);
   end
 
-  // row pipeline control
+  // row pipeline control, one control word per stage shared by both paths
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) valid_q <= '0;
-    else valid_q <= {valid_q[Stages-2:0], inject};
+    if (!rst_n) begin
+      int_valid_q <= '0;
+      fp_valid_q  <= '0;
+    end else begin
+      int_valid_q <= {int_valid_q[IntStages-2:0], inject_int};
+      fp_valid_q  <= {fp_valid_q[FpStages-2:0], inject_fp};
+    end
   end
 
   always_ff @(posedge clk) begin
     if (inject) ctrl_q[0] <= intake_ctrl;
-    for (int s = 1; s < Stages; s++) begin
-      if (valid_q[s-1]) ctrl_q[s] <= ctrl_q[s-1];
+    for (int s = 1; s < FpStages; s++) begin
+      if (fp_valid_q[s-1] || (s < IntStages && int_valid_q[s-1])) ctrl_q[s] <= ctrl_q[s-1];
     end
   end
 
   // column lanes
   for (genvar j = 0; j < Dim; j++) begin : g_lane
-    logic [  Stages-1:0] column_on;
-    logic [LaneSets-1:0] bias_load;
-    logic [LaneSets-1:0] scale_load;
+    logic [ IntStages-1:0]            int_on;
+    logic [  FpStages-1:0]            fp_on;
+    logic [  LaneSets-1:0]            bias_load;
+    logic [  LaneSets-1:0]            scale_load;
+    logic [  LaneSets-1:0][ACC_W-1:0] bias_sets;
+    logic [  LaneSets-1:0][ACC_W-1:0] scale_sets;
+    logic                 [ACC_W-1:0] fp_bias;
+    logic                 [ACC_W-1:0] fp_scale;
+    logic                 [ACC_W-1:0] psum_word;
+    logic                             column_in;
 
-    for (genvar s = 0; s < Stages; s++) begin : g_on
-      assign column_on[s] = valid_q[s] && ctrl_q[s].keep && (TILE_CNT_W'(j) < ctrl_q[s].n_valid);
+    for (genvar s = 0; s < IntStages; s++) begin : g_int_on
+      assign int_on[s] = int_valid_q[s] && ctrl_q[s].keep && (TILE_CNT_W'(j) < ctrl_q[s].n_valid);
+    end
+
+    for (genvar s = 0; s < FpStages; s++) begin : g_fp_on
+      assign fp_on[s] = fp_valid_q[s] && ctrl_q[s].keep && (TILE_CNT_W'(j) < ctrl_q[s].n_valid);
     end
 
     for (genvar s = 0; s < LaneSets; s++) begin : g_load
-      assign bias_load[s] = rd_rsp_valid && !rsp_scale_q && (rsp_line_q == LineSelW'(j / LineWords))
+      assign bias_load[s] = lane_rsp && !rsp_scale_q && (rsp_line_q == LineSelW'(j / LineWords))
           && (load_set == 1'(s));
-      assign scale_load[s] = rd_rsp_valid && rsp_scale_q && (rsp_line_q == LineSelW'(j / LineWords))
+      assign scale_load[s] = lane_rsp && rsp_scale_q && (rsp_line_q == LineSelW'(j / LineWords))
           && (load_set == 1'(s));
     end
+
+    assign column_in = next_keep && (TILE_CNT_W'(j) < run.n_valid);
+    assign psum_word = run.psum_in ? psum_row[j] : run.fp ? FpMinusZero : '0;
 
     mar_post_lane #(
         .CFG(CFG)
@@ -434,34 +610,74 @@ module mar_post
         .bias_load  (bias_load),
         .scale_load (scale_load),
         .load_word  (rd_rsp.rdata[ACC_W*(j%LineWords)+:ACC_W]),
-        .acc_en     (inject && next_keep && (TILE_CNT_W'(j) < run.n_valid)),
+        .bias_sets  (bias_sets),
+        .scale_sets (scale_sets),
+        .acc_en     (inject_int && column_in),
         .acc_in     (drain_data[j]),
-        .biased_en  (column_on[0]),
+        .psum_in    (psum_word),
+        .biased_en  (int_on[0]),
         .biased_set (ctrl_q[0].set),
         .biased_on  (ctrl_q[0].bias_en),
-        .part_en    (column_on[1]),
+        .part_en    (int_on[1]),
         .part_set   (ctrl_q[1].set),
         .part_on    (ctrl_q[1].scale_en),
-        .product_en (column_on[2]),
-        .shifted_en (column_on[3]),
+        .product_en (int_on[2]),
+        .shifted_en (int_on[3]),
         .shifted_set(ctrl_q[3].set),
         .shifted_on (ctrl_q[3].scale_en),
-        .scaled_en  (column_on[4]),
-        .column_on  (column_on[5]),
+        .scaled_en  (int_on[4]),
+        .column_on  (int_on[5]),
         .limit_lo   (ctrl_q[5].limit_lo),
         .limit_hi   (ctrl_q[5].limit_hi),
-        .result     (result[j])
+        .result     (int_result[j])
+    );
+
+    // a disabled bias adds -0 and a disabled scale multiplies by 1, both exact
+    assign fp_bias = ctrl_q[FpBiasStage].bias_en ? bias_sets[ctrl_q[FpBiasStage].set] : FpMinusZero;
+    assign fp_scale = ctrl_q[FpScaleStage].scale_en ? scale_sets[ctrl_q[FpScaleStage].set] : FpOne;
+
+    mar_post_fp_lane u_fp_lane (
+        .clk       (clk),
+        .acc_en    (inject_fp && column_in),
+        .acc_in    (drain_data[j]),
+        .psum_in   (psum_word),
+        .column_on (fp_on),
+        .bias_word (fp_bias),
+        .scale_word(fp_scale),
+        .limit_lo  (ctrl_q[FpClampStage].limit_lo),
+        .limit_hi  (ctrl_q[FpClampStage].limit_hi),
+        .fmt_out   (ctrl_q[FpCvtStage].fmt_out),
+        .result    (fp_result[j])
     );
   end
 
   // row buffer
+  assign row_done = int_valid_q[IntStages-1] || fp_valid_q[FpStages-1];
+
   always_comb begin
-    row_in.keep    = ctrl_q[Stages-1].keep;
-    row_in.last    = ctrl_q[Stages-1].last;
-    row_in.fmt_out = ctrl_q[Stages-1].fmt_out;
-    row_in.addr    = ctrl_q[Stages-1].addr;
-    row_in.tag     = ctrl_q[Stages-1].tag;
-    row_in.data    = result;
+    if (fp_valid_q[FpStages-1]) begin
+      row_in.keep   = ctrl_q[FpStages-1].keep;
+      row_in.last   = ctrl_q[FpStages-1].last;
+      row_in.wide   = ctrl_q[FpStages-1].wide;
+      row_in.merge  = ctrl_q[FpStages-1].merge;
+      row_in.spill  = ctrl_q[FpStages-1].spill;
+      row_in.lines  = ctrl_q[FpStages-1].lines;
+      row_in.offset = ctrl_q[FpStages-1].offset;
+      row_in.addr   = ctrl_q[FpStages-1].addr;
+      row_in.tag    = ctrl_q[FpStages-1].tag;
+      row_in.data   = fp_result;
+    end else begin
+      row_in.keep   = ctrl_q[IntStages-1].keep;
+      row_in.last   = ctrl_q[IntStages-1].last;
+      row_in.wide   = ctrl_q[IntStages-1].wide;
+      row_in.merge  = ctrl_q[IntStages-1].merge;
+      row_in.spill  = ctrl_q[IntStages-1].spill;
+      row_in.lines  = ctrl_q[IntStages-1].lines;
+      row_in.offset = ctrl_q[IntStages-1].offset;
+      row_in.addr   = ctrl_q[IntStages-1].addr;
+      row_in.tag    = ctrl_q[IntStages-1].tag;
+      row_in.data   = int_result;
+    end
   end
 
   mar_fifo #(
@@ -470,7 +686,7 @@ module mar_post
   ) u_row_buf (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(valid_q[Stages-1]),
+      .push_valid(row_done),
       .push_ready(buf_push_ready),
       .push_data (row_in),
       .pop_valid (buf_valid),
@@ -480,51 +696,40 @@ module mar_post
   );
 
   // line writer
-  assign head_last_line = !wide_format(buf_head.fmt_out) || (line_q == LineSelW'(WideLines - 1));
-  assign out_fire       = out_valid_q && (!out_write_q || wr_ready);
-  assign out_load       = buf_valid && (!out_valid_q || out_fire);
-  assign buf_pop        = out_load && (!buf_head.keep || head_last_line);
+  mar_post_write #(
+      .CFG       (CFG),
+      .spad_req_t(spad_req_t)
+  ) u_write (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .row_valid      (buf_valid),
+      .row_pop        (buf_pop),
+      .row_keep       (buf_head.keep),
+      .row_last       (buf_head.last),
+      .row_wide       (buf_head.wide),
+      .row_merge      (buf_head.merge),
+      .row_spill      (buf_head.spill),
+      .row_lines      (buf_head.lines),
+      .row_offset     (buf_head.offset),
+      .row_addr       (buf_head.addr),
+      .row_tag        (buf_head.tag),
+      .row_data       (buf_head.data),
+      .merge_req_valid(merge_req),
+      .merge_req_grant(merge_grant),
+      .merge_req_addr (merge_addr),
+      .merge_rsp_valid(merge_rsp),
+      .merge_rsp_data (rd_rsp.rdata),
+      .wr_valid       (wr_valid),
+      .wr_ready       (wr_ready),
+      .wr_req         (wr_req),
+      .done_valid     (done_valid),
+      .done_tag       (done_tag),
+      .done_spill     (spill_done),
+      .busy           (write_busy)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      line_q       <= '0;
-      out_valid_q  <= 1'b0;
-      out_write_q  <= 1'b0;
-      out_done_q   <= 1'b0;
-      done_valid_q <= 1'b0;
-    end else begin
-      if (out_load) begin
-        line_q      <= buf_pop ? '0 : line_q + 1'b1;
-        out_valid_q <= 1'b1;
-        out_write_q <= buf_head.keep;
-        out_done_q  <= buf_head.last && buf_pop;
-      end else if (out_fire) begin
-        out_valid_q <= 1'b0;
-      end
-      done_valid_q <= out_fire && out_done_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (out_load) begin
-      out_tag_q       <= buf_head.tag;
-      out_addr_q.half <= buf_head.addr.half;
-      out_addr_q.line <= buf_head.addr.line + SPAD_LINE_W'(line_q);
-    end
-    if (out_load && buf_head.keep)
-      out_data_q <= pack_line(buf_head.data, wide_format(buf_head.fmt_out), line_q);
-    if (out_fire && out_done_q) done_tag_q <= out_tag_q;
-  end
-
-  assign wr_valid = out_valid_q && out_write_q;
-  assign wr_req.we = 1'b1;
-  assign wr_req.addr = out_addr_q;
-  assign wr_req.wdata = out_data_q;
-  assign done_valid = done_valid_q;
-  assign done_tag = done_tag_q;
-
-  assign busy = (state_q != L_IDLE) || run_valid || (valid_q != '0) || buf_valid || out_valid_q
-      || done_valid_q;
+  assign busy = (state_q != L_IDLE) || run_valid || (int_valid_q != '0) || (fp_valid_q != '0)
+      || buf_valid || rd_valid_q || kind_valid || psum_busy || write_busy;
 
 `ifndef SYNTHESIS
   logic                               cmd_stalled_q;
@@ -535,7 +740,6 @@ module mar_post
   logic                               wr_stalled_q;
   spad_req_t                          rd_held_q;
   spad_req_t                          wr_held_q;
-  logic          [    3:0]            rsp_owed_q;
 
   // registered history keeps the checks independent of when inputs are driven
   always_ff @(posedge clk or negedge rst_n) begin
@@ -544,13 +748,11 @@ module mar_post
       drain_stalled_q <= 1'b0;
       rd_stalled_q    <= 1'b0;
       wr_stalled_q    <= 1'b0;
-      rsp_owed_q      <= '0;
     end else begin
       cmd_stalled_q   <= cmd_valid && !cmd_ready;
       drain_stalled_q <= drain_valid && !drain_ready;
       rd_stalled_q    <= rd_valid && !rd_ready;
       wr_stalled_q    <= wr_valid && !wr_ready;
-      rsp_owed_q      <= rsp_owed_q + 4'(rd_valid && rd_ready) - 4'(rd_rsp_valid);
     end
   end
 
@@ -574,18 +776,31 @@ module mar_post
   assert property (@(posedge clk) disable iff (!rst_n)
       wr_stalled_q |-> wr_valid && wr_req == wr_held_q);
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_valid && cmd_ready |-> cmd.fmt_out inside {OUT_INT8, OUT_INT32});
+      cmd_valid && cmd_ready |-> cmd.acc_fp == (cmd.fmt_out inside {OUT_FP32, OUT_E4M3, OUT_E5M2}));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && cmd_ready |-> cmd.fmt_out inside {OUT_INT8, OUT_INT32, OUT_FP32, OUT_E4M3, OUT_E5M2});
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && cmd_ready && !cmd.psum_out && !wide_format(cmd.fmt_out) && 32'(cmd.n_valid) <= Dim / 2
+      |-> 32'(cmd.out_line_offset) % (Dim / 2) == 0 && 32'(cmd.out_line_offset) + Dim / 2 <= LINE_BYTES);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && cmd_ready && (cmd.psum_out || wide_format(cmd.fmt_out) || 32'(cmd.n_valid) > Dim / 2)
+      |-> cmd.out_line_offset == '0);
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid && cmd_ready && (cmd.bias_en || cmd.scale_en) && !cmd.lane_load |-> lanes_valid_q);
   assert property (@(posedge clk) disable iff (!rst_n)
       drain_valid && run_valid |-> drain_row == row_q && drain_last == next_last);
-  assert property (@(posedge clk) disable iff (!rst_n) rd_rsp_valid |-> rsp_owed_q != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_rsp_valid |-> kind_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && rd_ready |-> kind_push_ready);
   assert property (@(posedge clk) disable iff (!rst_n) credit_q <= CreditW'(RowBufDepth));
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(credit_q) + 32'(buf_count) + 32'($countones(
-      valid_q
+      int_valid_q
+  )) + 32'($countones(
+      fp_valid_q
   )) == RowBufDepth);
-  assert property (@(posedge clk) disable iff (!rst_n) valid_q[Stages-1] |-> buf_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) row_done |-> buf_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(int_valid_q[IntStages-1] && fp_valid_q[FpStages-1]));
   for (genvar s = 0; s < LaneSets; s++) begin : g_users_sva
     assert property (@(posedge clk) disable iff (!rst_n) release_set[s] |-> users_q[s] != '0);
     assert property (@(posedge clk) disable iff (!rst_n) users_q[s] != '1);

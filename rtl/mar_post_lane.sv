@@ -14,12 +14,15 @@ module mar_post_lane
 
     // lane registers
     input logic [LaneSets-1:0] bias_load,
-    input logic [LaneSets-1:0] scale_load,
-    input logic [   ACC_W-1:0] load_word,
+    input  logic [LaneSets-1:0]            scale_load,
+    input  logic [   ACC_W-1:0]            load_word,
+    output logic [LaneSets-1:0][ACC_W-1:0] bias_sets,
+    output logic [LaneSets-1:0][ACC_W-1:0] scale_sets,
 
     // bias stage
     input logic             acc_en,
     input logic [ACC_W-1:0] acc_in,
+    input logic [ACC_W-1:0] psum_in,
     input logic             biased_en,
     input logic             biased_set,
     input logic             biased_on,
@@ -44,10 +47,10 @@ module mar_post_lane
 );
 
   logic        [ ACC_W-1:0] bias_q    [LaneSets];
-  logic        [ MultW-1:0] mult_q    [LaneSets];
-  logic        [ShiftW-1:0] shift_q   [LaneSets];
+  logic        [ ACC_W-1:0] scale_q   [LaneSets];
 
   logic        [ ACC_W-1:0] acc_q;
+  logic        [ ACC_W-1:0] psum_q;
   logic        [ ACC_W-1:0] biased_q;
   logic signed [   ACC_W:0] part_lo_q;
   logic signed [ ACC_W-1:0] part_hi_q;
@@ -67,23 +70,28 @@ module mar_post_lane
   always_ff @(posedge clk) begin
     for (int s = 0; s < LaneSets; s++) begin
       if (bias_load[s]) bias_q[s] <= load_word;
-      if (scale_load[s]) begin
-        mult_q[s]  <= load_word[MultW-1:0];
-        shift_q[s] <= load_word[MultW+:ShiftW];
-      end
+      if (scale_load[s]) scale_q[s] <= load_word;
     end
   end
 
-  // bias add
+  for (genvar s = 0; s < LaneSets; s++) begin : g_sets
+    assign bias_sets[s]  = bias_q[s];
+    assign scale_sets[s] = scale_q[s];
+  end
+
+  // partial sum and bias in one three-input add
   assign bias_word = biased_on ? bias_q[biased_set] : '0;
 
   always_ff @(posedge clk) begin
-    if (acc_en) acc_q <= acc_in;
-    if (biased_en) biased_q <= acc_q + bias_word;
+    if (acc_en) begin
+      acc_q  <= acc_in;
+      psum_q <= psum_in;
+    end
+    if (biased_en) biased_q <= acc_q + psum_q + bias_word;
   end
 
   // split 32x16 multiply, recombined in the next stage
-  assign mult = part_on ? mult_q[part_set] : MultW'(1);
+  assign mult = part_on ? scale_q[part_set][MultW-1:0] : MultW'(1);
 
   always_ff @(posedge clk) begin
     if (part_en) begin
@@ -96,7 +104,7 @@ module mar_post_lane
   end
 
   // rounding shift: the bit below the cut rounds up, so ties go toward +inf
-  assign shift = shifted_on ? shift_q[shifted_set] : '0;
+  assign shift = shifted_on ? scale_q[shifted_set][MultW+:ShiftW] : '0;
   assign shift_out = $signed({product_q, 1'b0}) >>> shift;
 
   always_ff @(posedge clk) begin

@@ -1,11 +1,25 @@
 POST_BUILD := $(BUILD)/post
-POST_SRCS  := rtl/mar_pkg.sv rtl/mar_fifo.sv rtl/mar_post_lane.sv rtl/mar_post.sv dv/post/tb_mar_post.sv
+POST_SRCS  := rtl/mar_pkg.sv rtl/mar_fifo.sv rtl/mar_post_lane.sv rtl/mar_fp32_add.sv \
+              rtl/mar_fp32_mul.sv rtl/mar_fp32_cvt.sv rtl/mar_post_fp_lane.sv rtl/mar_post_psum.sv \
+              rtl/mar_post_write.sv rtl/mar_post.sv dv/post/tb_mar_post.sv
+FP32_SRCS  := rtl/mar_pkg.sv rtl/mar_fp32_add.sv rtl/mar_fp32_mul.sv rtl/mar_fp32_cvt.sv \
+              dv/post/tb_mar_fp32.sv
 POST_SEEDS := 3 17
 
-.PHONY: test-post
+.PHONY: test-post test-fp32
 UNIT_TESTS += test-post
 
-test-post:
+test-fp32:
+	@mkdir -p $(POST_BUILD)
+	$(VERILATOR_SIM) --Mdir $(POST_BUILD)/fp32 --top-module tb_mar_fp32 -o tb_mar_fp32 $(FP32_SRCS)
+	@for seed in $(POST_SEEDS); do \
+	  echo "seed $$seed"; \
+	  $(PYTHON) dv/post/fp32_vectors.py --seed $$seed --count 100000 \
+	    --out $(POST_BUILD)/fp32_$$seed.txt || exit 1; \
+	  $(POST_BUILD)/fp32/tb_mar_fp32 +vectors=$(POST_BUILD)/fp32_$$seed.txt || exit 1; \
+	done
+
+test-post: test-fp32
 	@mkdir -p $(POST_BUILD)
 	$(VERILATOR_SIM) --Mdir $(POST_BUILD)/obj --top-module tb_mar_post -o tb_mar_post $(POST_SRCS)
 	@for seed in $(POST_SEEDS); do \

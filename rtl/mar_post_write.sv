@@ -1,0 +1,225 @@
+module mar_post_write
+  import mar_pkg::*;
+#(
+    parameter mar_cfg_t CFG = MAR_CFG_FULL,
+    parameter type spad_req_t = mar_spad_req_t,
+    localparam int unsigned Dim = CFG.ARRAY_DIM,
+    localparam int unsigned RowLines = (Dim * ACC_W / 8 + LINE_BYTES - 1) / LINE_BYTES,
+    localparam int unsigned LinesW = $clog2(RowLines + 1),
+    localparam int unsigned OffsetW = $clog2(LINE_BYTES)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // head of the row buffer
+    input  logic                             row_valid,
+    output logic                             row_pop,
+    input  logic                             row_keep,
+    input  logic                             row_last,
+    input  logic                             row_wide,
+    input  logic                             row_merge,
+    input  logic                             row_spill,
+    input  logic [     LinesW-1:0]           row_lines,
+    input  logic [    OffsetW-1:0]           row_offset,
+    input  mar_spad_addr_t                   row_addr,
+    input  logic [      TAG_W-1:0]           row_tag,
+    input  logic [        Dim-1:0][ACC_W-1:0] row_data,
+
+    // line reads for read-modify-write
+    output logic              merge_req_valid,
+    input  logic              merge_req_grant,
+    output mar_spad_addr_t    merge_req_addr,
+    input  logic              merge_rsp_valid,
+    input  logic [LINE_W-1:0] merge_rsp_data,
+
+    // spad write port
+    output logic      wr_valid,
+    input  logic      wr_ready,
+    output spad_req_t wr_req,
+
+    output logic             done_valid,
+    output logic [TAG_W-1:0] done_tag,
+    output logic             done_spill,
+
+    output logic busy
+);
+
+  localparam int unsigned OpDepth = 6;
+  localparam int unsigned OpPtrW = $clog2(OpDepth);
+  localparam int unsigned OpCountW = $clog2(OpDepth + 1);
+  localparam int unsigned LineSelW = (RowLines > 1) ? $clog2(RowLines) : 1;
+  localparam int unsigned LineWords = LINE_BYTES * 8 / ACC_W;
+  localparam int unsigned MergeBytes = Dim / 2;
+
+  typedef struct packed {
+    logic                  write;
+    logic                  merge;
+    logic                  done;
+    logic                  spill;
+    logic [TAG_W-1:0]      tag;
+    logic [OffsetW-1:0]    offset;
+    mar_spad_addr_t        addr;
+    logic [LINE_W-1:0]     data;
+  } op_t;
+
+  function automatic logic [LINE_W-1:0] pack_line(logic [Dim-1:0][ACC_W-1:0] data, logic wide,
+                                                  logic [LineSelW-1:0] line,
+                                                  logic [OffsetW-1:0] offset);
+    logic [LINE_W-1:0] packed_line;
+    packed_line = '0;
+    if (wide) begin
+      for (int l = 0; l < RowLines; l++) begin
+        for (int w = 0; w < LineWords; w++) begin
+          if (l * LineWords + w < Dim && line == LineSelW'(l)) begin
+            packed_line[ACC_W*w+:ACC_W] = data[l*LineWords+w];
+          end
+        end
+      end
+    end else begin
+      for (int j = 0; j < Dim; j++) begin
+        packed_line[8*j+:8] = data[j][7:0];
+      end
+      packed_line = packed_line << (8 * offset);
+    end
+    return packed_line;
+  endfunction
+
+  // a merged row owns the half line at its offset
+  function automatic logic [LINE_W-1:0] merge_mask(logic [OffsetW-1:0] offset);
+    return {{(LINE_W - 8 * MergeBytes) {1'b0}}, {(8 * MergeBytes) {1'b1}}} << (8 * offset);
+  endfunction
+
+  op_t                        op_q         [OpDepth];
+  logic     [   OpPtrW-1:0]   op_wr_q;
+  logic     [   OpPtrW-1:0]   op_rd_q;
+  logic     [ OpCountW-1:0]   op_count_q;
+  logic     [ LineSelW-1:0]   line_q;
+  logic                       last_line;
+  logic                       hazard;
+  logic                       issue_ok;
+  logic                       issue;
+  op_t                        op_in;
+  op_t                        head;
+  logic                       head_valid;
+  logic                       head_pop;
+  logic                       merge_data_valid;
+  logic     [   LINE_W-1:0]   merge_data;
+  logic     [ OpCountW-1:0]   merge_count;
+  logic                       done_valid_q;
+  logic     [    TAG_W-1:0]   done_tag_q;
+  logic                       done_spill_q;
+
+  function automatic logic [OpPtrW-1:0] next_ptr(logic [OpPtrW-1:0] ptr);
+    return (ptr == OpPtrW'(OpDepth - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  // row to line operations
+  assign last_line = !row_keep || !row_wide || (line_q == LineSelW'(row_lines - 1'b1));
+
+  always_comb begin
+    op_in.write     = row_keep;
+    op_in.merge     = row_keep && row_merge;
+    op_in.done      = row_last && last_line;
+    op_in.spill     = row_spill;
+    op_in.tag       = row_tag;
+    op_in.offset    = row_offset;
+    op_in.addr.half = row_addr.half;
+    op_in.addr.line = row_addr.line + SPAD_LINE_W'(line_q);
+    op_in.data      = pack_line(row_data, row_wide, line_q, row_offset);
+  end
+
+  // a merge read waits for every queued write to its line
+  always_comb begin
+    hazard = 1'b0;
+    for (int i = 0; i < OpDepth; i++) begin
+      if (OpCountW'((i + OpDepth - int'(op_rd_q)) % OpDepth) < op_count_q && op_q[i].write
+          && op_q[i].addr == op_in.addr) begin
+        hazard = 1'b1;
+      end
+    end
+  end
+
+  assign merge_req_valid = row_valid && op_in.merge && !hazard && (op_count_q != OpCountW'(OpDepth));
+  assign merge_req_addr = op_in.addr;
+  assign issue_ok = op_in.merge ? merge_req_grant : (op_count_q != OpCountW'(OpDepth));
+  assign issue = row_valid && issue_ok;
+  assign row_pop = issue && last_line;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) line_q <= '0;
+    else if (issue) line_q <= last_line ? '0 : line_q + 1'b1;
+  end
+
+  // operation queue
+  assign head_valid = op_count_q != '0;
+  assign head = op_q[op_rd_q];
+  assign wr_valid = head_valid && head.write && (!head.merge || merge_data_valid);
+  assign head_pop = head_valid && (head.write ? wr_valid && wr_ready : 1'b1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_wr_q    <= '0;
+      op_rd_q    <= '0;
+      op_count_q <= '0;
+    end else begin
+      if (issue) op_wr_q <= next_ptr(op_wr_q);
+      if (head_pop) op_rd_q <= next_ptr(op_rd_q);
+      op_count_q <= op_count_q + OpCountW'(issue) - OpCountW'(head_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) op_q[op_wr_q] <= op_in;
+  end
+
+  // old line contents, in the order of the merge reads
+  mar_fifo #(
+      .data_t(logic [LINE_W-1:0]),
+      .DEPTH (OpDepth)
+  ) u_merge_data (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(merge_rsp_valid),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // a merge read is issued only with a queue entry, so the data always has room
+      .push_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .push_data (merge_rsp_data),
+      .pop_valid (merge_data_valid),
+      .pop_ready (head_pop && head.merge),
+      .pop_data  (merge_data),
+      .count     (merge_count)
+  );
+
+  assign wr_req.we = 1'b1;
+  assign wr_req.addr = head.addr;
+  assign wr_req.wdata = head.merge
+      ? (merge_data & ~merge_mask(head.offset)) | (head.data & merge_mask(head.offset)) : head.data;
+
+  // done one cycle after the tile's last write is accepted
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) done_valid_q <= 1'b0;
+    else done_valid_q <= head_pop && head.done;
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_pop && head.done) begin
+      done_tag_q   <= head.tag;
+      done_spill_q <= head.spill;
+    end
+  end
+
+  assign done_valid = done_valid_q;
+  assign done_tag = done_tag_q;
+  assign done_spill = done_spill_q;
+  assign busy = head_valid || done_valid_q;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) merge_rsp_valid |-> merge_count < OpCountW'(OpDepth));
+  assert property (@(posedge clk) disable iff (!rst_n) op_count_q <= OpCountW'(OpDepth));
+  assert property (@(posedge clk) disable iff (!rst_n) merge_req_grant |-> merge_req_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_valid && row_keep && row_merge |-> !row_wide && row_offset[OffsetW-2:0] == '0);
+`endif
+
+endmodule
