@@ -242,6 +242,7 @@ module mar_post
   logic                                        buf_pop;
   logic           [    CreditW-1:0]            buf_count;
   logic                                        merge_rsp;
+  logic                                        done_spill;
   logic                                        spill_done;
   logic                                        write_busy;
 
@@ -385,12 +386,12 @@ module mar_post
     end
   end
 
-  // read port: merge reads first, then lane loads, then partial sums
+  // read port: lane loads first, so the next tile is ready before its rows arrive
   assign lane_req    = (state_q == L_FETCH) && !req_done_q;
   assign rd_load     = !rd_valid_q || rd_ready;
-  assign merge_grant = rd_load && merge_req;
-  assign lane_grant  = rd_load && lane_req && !merge_req;
-  assign psum_grant  = rd_load && psum_req && !merge_req && !lane_req;
+  assign lane_grant  = rd_load && lane_req;
+  assign merge_grant = rd_load && merge_req && !lane_req;
+  assign psum_grant  = rd_load && psum_req && !lane_req && !merge_req;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -401,14 +402,14 @@ module mar_post
   end
 
   always_ff @(posedge clk) begin
-    if (merge_grant) begin
-      rd_addr_q <= merge_addr;
-      rd_kind_q <= RD_MERGE;
-    end else if (lane_grant) begin
+    if (lane_grant) begin
       rd_addr_q.half <= req_scale_q ? cmd_q.scale_base.half : cmd_q.bias_base.half;
       rd_addr_q.line <= (req_scale_q ? cmd_q.scale_base.line : cmd_q.bias_base.line)
           + SPAD_LINE_W'(req_line_q);
       rd_kind_q <= RD_LANE;
+    end else if (merge_grant) begin
+      rd_addr_q <= merge_addr;
+      rd_kind_q <= RD_MERGE;
     end else if (psum_grant) begin
       rd_addr_q <= psum_addr;
       rd_kind_q <= RD_PSUM;
@@ -724,9 +725,11 @@ module mar_post
       .wr_req         (wr_req),
       .done_valid     (done_valid),
       .done_tag       (done_tag),
-      .done_spill     (spill_done),
+      .done_spill     (done_spill),
       .busy           (write_busy)
   );
+
+  assign spill_done = done_valid && done_spill;
 
   assign busy = (state_q != L_IDLE) || run_valid || (int_valid_q != '0) || (fp_valid_q != '0)
       || buf_valid || rd_valid_q || kind_valid || psum_busy || write_busy;

@@ -157,7 +157,7 @@ module mar_post_psum
   end
 
   // read requests, one row into a free slot at a time
-  assign req_valid = job_valid && !hazard && !reserved_q[issue_slot_q];
+  assign req_valid = job_valid && !hazard && (line_q != '0 || !reserved_q[issue_slot_q]);
   assign req_addr.half = job.range.half;
   assign req_addr.line = SPAD_LINE_W'(job.range.first) + row_offset_q + SPAD_LINE_W'(line_q);
   assign row_end = line_q == LineSelW'(job.lines - 1'b1);
@@ -189,7 +189,7 @@ module mar_post_psum
       head_slot_q <= 1'b0;
     end else begin
       for (int s = 0; s < Slots; s++) begin
-        if (req_grant && row_end && issue_slot_q == 1'(s)) reserved_q[s] <= 1'b1;
+        if (req_grant && line_q == '0 && issue_slot_q == 1'(s)) reserved_q[s] <= 1'b1;
         else if (row_pop && head_slot_q == 1'(s)) reserved_q[s] <= 1'b0;
         if (rsp_valid && fill_slot_q == 1'(s)
             && fill_line_q == LineSelW'(slot_lines_q[s] - 1'b1)) full_q[s] <= 1'b1;

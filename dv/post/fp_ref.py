@@ -1,5 +1,7 @@
 """Binary32 and FP8 reference arithmetic for the post-processing models."""
 
+import struct
+
 import numpy as np
 import ml_dtypes
 
@@ -14,14 +16,14 @@ OUT_E5M2 = 4
 
 
 def to_f32(bits):
-    return np.array([bits & 0xFFFFFFFF], dtype=np.uint32).view(np.float32)[0]
+    return np.float32(struct.unpack("<f", struct.pack("<I", bits & 0xFFFFFFFF))[0])
 
 
 def to_bits(value):
     value = np.float32(value)
     if np.isnan(value):
         return CANONICAL_NAN
-    return int(np.array([value], dtype=np.float32).view(np.uint32)[0])
+    return struct.unpack("<I", struct.pack("<f", float(value)))[0]
 
 
 def is_nan(bits):
@@ -133,3 +135,27 @@ def tie_word(rng, fmt):
     if rng.random() < 0.5:
         value = -value
     return to_bits(np.float32(value))
+
+
+def _as_f32(words):
+    return np.asarray(words, dtype=np.uint64).astype(np.uint32).view(np.float32)
+
+
+def _as_words(values):
+    words = np.asarray(values, dtype=np.float32).view(np.uint32).astype(np.int64)
+    words[np.isnan(values)] = CANONICAL_NAN
+    return words
+
+
+def add_row(a, b):
+    with np.errstate(all="ignore"):
+        return _as_words(_as_f32(a) + _as_f32(b))
+
+
+def mul_row(a, b):
+    with np.errstate(all="ignore"):
+        return _as_words(_as_f32(a) * _as_f32(b))
+
+
+def output_row(words, fmt):
+    return [output(int(w), fmt) for w in words]

@@ -5,10 +5,11 @@ module tb_mar_post;
   localparam int unsigned Dim = CFG.ARRAY_DIM;
   localparam int unsigned HalfLines = 8192;
   localparam int unsigned MaxTiles = 512;
-  localparam int unsigned MaxBatches = 8;
+  localparam int unsigned MaxBatches = 16;
+  localparam int unsigned Fields = 25;
   localparam int unsigned BatchWatchdog = 100_000;
-  localparam real MinInt8Rate = 0.98;
-  localparam real MinInt32Rate = 0.245;
+  localparam real MinLineRate = 0.98;
+  localparam real MinWideRate = 0.245;
 
   typedef logic [Dim-1:0][ACC_W-1:0] row_data_t;
 
@@ -70,7 +71,7 @@ module tb_mar_post;
   row_data_t rows[MaxTiles*32];
   logic [LINE_W-1:0] expected[MaxTiles][int unsigned];
   int unsigned expected_count[MaxTiles];
-  logic [LINE_W-1:0] lanes[int unsigned];
+  logic [LINE_W-1:0] mem[int unsigned];
   string batch_name[MaxBatches];
   int unsigned batch_first[MaxBatches];
   int unsigned batches;
@@ -108,7 +109,7 @@ module tb_mar_post;
     int fd;
     string text;
     string kind;
-    int unsigned f[18];
+    int unsigned f[Fields];
     logic [1023:0] wide;
     logic [LINE_W-1:0] line_data;
     int unsigned half;
@@ -133,7 +134,7 @@ module tb_mar_post;
           mar_post_cmd_t c;
           if ($sscanf(
                   text,
-                  "C %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+                  "C %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
                   f[0],
                   f[1],
                   f[2],
@@ -151,8 +152,15 @@ module tb_mar_post;
                   f[14],
                   f[15],
                   f[16],
-                  f[17]
-              ) != 18)
+                  f[17],
+                  f[18],
+                  f[19],
+                  f[20],
+                  f[21],
+                  f[22],
+                  f[23],
+                  f[24]
+              ) != Fields)
             $fatal(1, "bad command record: %s", text);
           c = '0;
           c.out_base.half = f[0][0];
@@ -160,7 +168,7 @@ module tb_mar_post;
           c.out_row_lines = SPAD_LINE_W'(f[2]);
           c.m_valid = TILE_CNT_W'(f[3]);
           c.n_valid = TILE_CNT_W'(f[4]);
-          c.fmt_out = (f[5] == 1) ? OUT_INT32 : OUT_INT8;
+          c.fmt_out = mar_out_fmt_e'(f[5][2:0]);
           c.relu = f[6][0];
           c.clamp_en = f[7][0];
           c.clamp_min = f[8];
@@ -173,6 +181,13 @@ module tb_mar_post;
           c.scale_base.half = f[15][0];
           c.scale_base.line = SPAD_LINE_W'(f[16]);
           c.tag = TAG_W'(f[17]);
+          c.acc_fp = f[18][0];
+          c.out_line_offset = 5'(f[19]);
+          c.psum_in = f[20][0];
+          c.psum_out = f[21][0];
+          c.psum_base.half = f[22][0];
+          c.psum_base.line = SPAD_LINE_W'(f[23]);
+          c.psum_row_lines = SPAD_LINE_W'(f[24]);
           tile_cmd[tiles] = c;
           expected_count[tiles] = 0;
           tiles++;
@@ -185,7 +200,7 @@ module tb_mar_post;
         "M": begin
           if ($sscanf(text, "M %h %h %h", half, line, line_data) != 3)
             $fatal(1, "bad memory record");
-          lanes[key(half[0], line)] = line_data;
+          mem[key(half[0], line)] = line_data;
         end
         "W": begin
           if ($sscanf(text, "W %h %h %h", half, line, line_data) != 3)
@@ -238,15 +253,15 @@ module tb_mar_post;
         end
       end
 
-      // lane reads return two cycles after acceptance
+      // reads return two cycles after acceptance, with writes accepted before them visible
       if (rd_valid && rd_ready) begin
         automatic int unsigned k = key(rd_req.addr.half, int'(rd_req.addr.line));
-        if (rd_req.we) fail("write on the lane read port");
-        if (!lanes.exists(k)) begin
-          fail($sformatf("lane read of line %0d that holds no vector", k));
+        if (rd_req.we) fail("write on the read port");
+        if (!mem.exists(k)) begin
+          fail($sformatf("read of line %0d that holds no data", k));
           rsp_pipe.push_back('x);
         end else begin
-          rsp_pipe.push_back(lanes[k]);
+          rsp_pipe.push_back(mem[k]);
         end
         rsp_cycle.push_back(cycle + 2);
       end
@@ -282,6 +297,7 @@ module tb_mar_post;
                  ));
           end
           expected[write_tile][k] = 'x;
+          mem[k] = wr_req.wdata;
           written[write_tile]++;
           lines_checked++;
         end
@@ -315,14 +331,22 @@ module tb_mar_post;
   end
 
   // a sample of pipeline and writer flops that must hold while the unit is idle
-  function automatic logic [2047:0] idle_sample();
+  function automatic logic [4095:0] idle_sample();
     return {
-      dut.valid_q,
+      dut.int_valid_q,
+      dut.fp_valid_q,
       dut.ctrl_q[0],
-      dut.ctrl_q[Dim%6],
-      dut.out_data_q,
-      dut.out_addr_q,
+      dut.ctrl_q[Dim%17],
+      dut.rd_addr_q,
+      dut.u_write.op_q[0],
+      dut.u_psum.slot_q[0][0],
       dut.credit_q,
+      dut.g_lane[0].u_fp_lane.acc_q,
+      dut.g_lane[0].u_fp_lane.u_psum_add.raw_q,
+      dut.g_lane[0].u_fp_lane.u_bias_add.norm_q,
+      dut.g_lane[0].u_fp_lane.u_scale_mul.prod_q,
+      dut.g_lane[0].u_fp_lane.clamped_q,
+      dut.g_lane[Dim-1].u_fp_lane.u_cvt.result_q,
       dut.g_lane[0].u_lane.acc_q,
       dut.g_lane[0].u_lane.biased_q,
       dut.g_lane[0].u_lane.part_lo_q,
@@ -357,7 +381,7 @@ module tb_mar_post;
     repeat (4) @(posedge clk);
     if (busy) fail($sformatf("busy after batch %s", batch_name[b]));
     begin
-      logic [2047:0] sample;
+      logic [4095:0] sample;
       sample = idle_sample();
       repeat (16) @(posedge clk);
       if (idle_sample() !== sample)
@@ -396,7 +420,7 @@ module tb_mar_post;
 
     for (int b = 0; b + 1 < batches; b++) begin
       case (batch_name[b])
-        "random", "directed": begin
+        "random", "directed", "fp_random", "fp_directed", "psum", "quarter": begin
           start_batch(b, 30, 30);
           finish_batch(b);
         end
@@ -411,14 +435,15 @@ module tb_mar_post;
           done_next  = tile_end;
           drain_next = tile_end * Dim;
         end
-        "rate_int8", "rate_int32": begin
+        "rate_int8", "rate_int32", "rate_e4m3", "rate_fp32", "rate_merge", "rate_psum": begin
+          automatic real target;
+          target = (batch_name[b] inside {"rate_int8", "rate_e4m3", "rate_merge"})
+              ? MinLineRate : MinWideRate;
           start_batch(b, 0, 0);
           finish_batch(b);
           rate = real'(rows_accepted) / real'(last_accept - first_accept + 1);
-          $display("batch %s: %.4f rows per cycle", batch_name[b], rate);
-          if (rate < ((batch_name[b] == "rate_int8") ? MinInt8Rate : MinInt32Rate)) begin
-            fail($sformatf("row rate %.4f below target", rate));
-          end
+          $display("batch %s: %.4f rows per cycle (target %.3f)", batch_name[b], rate, target);
+          if (rate < target) fail($sformatf("row rate %.4f below target in %s", rate, batch_name[b]));
         end
         default: $fatal(1, "unknown batch %s", batch_name[b]);
       endcase
