@@ -265,7 +265,7 @@ module mar_post
   assign bound_max   = bind_fp ? order_key(cmd_q.clamp_max) : cmd_q.clamp_max;
   assign min_on      = cmd_q.clamp_en && !(bind_fp && fp_nan(cmd_q.clamp_min[ACC_W-2:0]));
   assign max_on      = cmd_q.clamp_en && !(bind_fp && fp_nan(cmd_q.clamp_max[ACC_W-2:0]));
-  assign clamp_floor = (cmd_q.relu && bound_min[ACC_W-1]) ? '0 : bound_min;
+  assign clamp_floor = (!min_on || (cmd_q.relu && bound_min[ACC_W-1])) ? '0 : bound_min;
   assign floor_above = $signed(clamp_floor) > $signed(bound_max);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -339,7 +339,7 @@ module mar_post
   // relu, clamp and output range fold into one pair of limits per tile
   always_ff @(posedge clk) begin
     if (state_q == L_LIMIT) begin
-      floor_lo_q <= (min_on && max_on && floor_above) ? bound_max : min_on ? clamp_floor : '0;
+      floor_lo_q <= (max_on && floor_above) ? bound_max : clamp_floor;
       ceil_hi_q  <= bound_max;
       lo_open_q  <= !min_on && !cmd_q.relu;
       hi_open_q  <= !max_on;

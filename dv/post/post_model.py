@@ -344,15 +344,21 @@ class Generator:
     def random_rows(self):
         return [[self.word() for _ in range(DIM)] for _ in range(DIM)]
 
-    def random_batch(self, tiles, merges=True):
+    def random_batch(self, tiles, merges=True, fp=False):
         lanes = None
+        lanes_fp = None
         for i in range(tiles):
-            tile = self.tile(lane_load=1 if i == 0 else self.rng.randint(0, 1))
-            if not merges and tile["fmt"] == OUT_INT8 and tile["n_valid"] <= DIM // 2:
+            fmt = self.rng.choice([OUT_INT8, OUT_INT32] + (list(FP_FORMATS) if fp else []))
+            tile_fp = fmt in FP_FORMATS
+            reload = i == 0 or tile_fp != lanes_fp or self.rng.random() < 0.5
+            tile = self.tile(fmt=fmt, lane_load=int(reload))
+            if not merges and not is_wide(tile) and tile["n_valid"] <= DIM // 2:
                 tile["n_valid"] += DIM // 2
+                tile["out_line"] = self.rng.randint(OUTPUT_REGION[0], OUTPUT_REGION[1] - 32 * tile["out_row_lines"])
             if tile["lane_load"]:
-                lanes = self.lanes()
-            self.emit(tile, self.random_rows(), lanes)
+                lanes = self.fp_lanes() if tile_fp else self.lanes()
+                lanes_fp = tile_fp
+            self.emit(tile, self.fp_rows() if tile_fp else self.random_rows(), lanes)
 
     def fp_random_batch(self, tiles):
         lanes = None
@@ -475,7 +481,8 @@ class Generator:
         bounds = [
             (0x80000000, 0x00000000), (0x00000000, 0x80000000), (0x7FC00000, 0x42000000),
             (0xC2000000, 0xFFC00000), (0x7FC00000, 0x7FC00000), (0x42000000, 0xC2000000),
-            (0xFF800000, 0x7F800000), (0x3F800000, 0x3F800000),
+            (0xFF800000, 0x7F800000), (0x3F800000, 0x3F800000), (0x7FC00000, 0x80000000),
+            (0x7FC00000, 0xC2000000), (0x80000000, 0x7FC00000),
         ]
         for relu in (0, 1):
             for low, high in bounds:
@@ -532,6 +539,21 @@ class Generator:
                                      lane_load=int(pair == 0 and side == 0))
                     self.emit(tile, self.fp_rows() if fp else self.random_rows(), lanes)
 
+    def merge_hazard_batch(self):
+        """Short narrow tiles on the same lines, so a merge read can meet a queued write."""
+        lanes = self.lanes()
+        fp_lanes = self.fp_lanes()
+        line = self.shared(4)
+        previous = None
+        for i in range(24):
+            fmt = OUT_E4M3 if i % 3 == 2 else OUT_INT8
+            tile = self.tile(fmt=fmt, m_valid=self.rng.choice([1, 1, 2]), n_valid=16, out_half=0,
+                             out_line=line, out_row_lines=1, out_line_offset=16 * (i % 2),
+                             lane_load=int(fmt != previous))
+            previous = fmt
+            fp = fmt in FP_FORMATS
+            self.emit(tile, self.fp_rows() if fp else self.random_rows(), fp_lanes if fp else lanes)
+
     def rate_batch(self, fmt, tiles, reload=True, **fixed):
         lanes = None
         fp = fmt in FP_FORMATS
@@ -570,7 +592,7 @@ def main():
     gen.random_batch(48)
     # tiles cut short by the reset never read old contents, so later batches stay predictable
     gen.batch("reset")
-    gen.random_batch(24, merges=False)
+    gen.random_batch(24, merges=False, fp=True)
     gen.batch("directed")
     gen.directed_batch()
     gen.batch("fp_random")
@@ -581,6 +603,8 @@ def main():
     gen.psum_batch()
     gen.batch("quarter")
     gen.quarter_batch()
+    gen.batch("merge_hazard")
+    gen.merge_hazard_batch()
     gen.batch("rate_int8")
     gen.rate_batch(OUT_INT8, 16)
     gen.batch("rate_int32")

@@ -89,6 +89,7 @@ module tb_mar_post;
   int unsigned lines_checked;
   int unsigned gap_percent;
   int unsigned stall_percent;
+  bit burst_stall;
   int unsigned first_accept;
   int unsigned last_accept;
   int unsigned rows_accepted;
@@ -302,7 +303,8 @@ module tb_mar_post;
           lines_checked++;
         end
       end
-      wr_ready <= ($urandom % 100 >= stall_percent);
+      if (burst_stall) wr_ready <= (cycle % 64) >= 48;
+      else wr_ready <= ($urandom % 100 >= stall_percent);
 
       // done pulses
       if (done_valid) begin
@@ -423,6 +425,13 @@ module tb_mar_post;
         "random", "directed", "fp_random", "fp_directed", "psum", "quarter": begin
           start_batch(b, 30, 30);
           finish_batch(b);
+        end
+        "merge_hazard": begin
+          // the write port closes for 48 of every 64 cycles, so merges queue behind writes to their line
+          burst_stall = 1'b1;
+          start_batch(b, 0, 0);
+          finish_batch(b);
+          burst_stall = 1'b0;
         end
         "reset": begin
           start_batch(b, 20, 20);
