@@ -1,10 +1,40 @@
 Post-processing (mar_post)
 ==========================
 
-``mar_post`` takes the rows that drain from the top edge of the array, applies bias, per-channel scale, ReLU, clamp and saturation to every column, and writes the result rows to the scratchpad.
-It holds a command loader, a row pipeline of six stages across 32 column lanes (``mar_post_lane``), a row buffer of eight rows and a line writer.
-The loader reads the bias and scale lanes of a tile while the previous tile is still draining, so the pipeline takes one INT8 row per cycle across tile boundaries.
-This release builds the integer path with INT8 and INT32 outputs.
+``mar_post`` takes the rows that drain from the top edge of the array, applies bias, per-channel scale, ReLU, clamp and the output format to every column, and writes the result rows to the scratchpad.
+For K chunks it also adds a partial sum read from the scratchpad, and it can write the combined row back as a partial sum instead of an output.
+
+::
+
+   cmd --> loader --> run queue --> intake --+--> integer lanes (6 stages) --+--> row buffer --> line writer --> wr
+              |                        ^     +--> FP32 lanes (17 stages) ----+         (20 rows)      |
+              |                        |                                                            |
+              +-- lane loads --+       +-- partial-sum slots <-- partial-sum reader                 |
+                               +--> read port <----------------------------------------------- merge reads
+
+The unit is built from ``mar_post`` and these sub-modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Content
+   * - ``mar_post_lane``
+     - Integer lane of one column, and the column's two bias and scale lane sets.
+   * - ``mar_post_fp_lane``
+     - Binary32 lane of one column: partial-sum add, bias add, scale multiply, clamp and output conversion.
+   * - ``mar_fp32_add``
+     - Binary32 adder, four stages.
+   * - ``mar_fp32_mul``
+     - Binary32 multiplier, five stages.
+   * - ``mar_fp32_cvt``
+     - Conversion of a binary32 value to FP32, E4M3 or E5M2, two stages.
+   * - ``mar_post_psum``
+     - Partial-sum reader with two row slots and the table of outstanding spills.
+   * - ``mar_post_write``
+     - Line writer with the operation queue and the read-modify-write of half-line rows.
+
+All sizes below are for the shipped configuration (``ARRAY_DIM`` = 32).
 
 Ports
 -----
@@ -32,19 +62,47 @@ Ports
      - The 32 accumulators of a row, its row number, and the mark of row 31.
    * - ``rd_valid``, ``rd_ready``, ``rd_req``
      - out, in, out
-     - Scratchpad read requests for bias and scale lines (post read port).
+     - Scratchpad reads of bias and scale lines, partial-sum lines and lines to be merged (post read port).
    * - ``rd_rsp_valid``, ``rd_rsp``
      - in
      - Read data, two cycles after each accepted read.
    * - ``wr_valid``, ``wr_ready``, ``wr_req``
      - out, in, out
-     - Whole-line writes of output rows (post write port).
+     - Whole-line writes of output rows and partial sums (post write port).
    * - ``busy``
      - out
-     - A command, row, buffered row, line or done event is in the unit.
+     - A command, row, read, buffered row, line or done event is in the unit.
 
-Row pipeline
-------------
+Tile setup
+----------
+
+The loader turns each command into a tile entry for the run queue.
+A tile with ``acc_fp`` set runs on the binary32 lanes, and any other tile on the integer lanes.
+The output format must be FP32, E4M3 or E5M2 exactly when ``acc_fp`` is set, and an assertion checks this.
+
+A tile with ``psum_out`` is a spill.
+Its rows go to ``psum_base`` with a row pitch of ``psum_row_lines``, in INT32 for integer tiles and in FP32 for binary32 tiles.
+Bias, scale, ReLU and clamp are switched off for a spill, whatever the command says.
+
+A row takes lines as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Lines written
+   * - INT32 or FP32 output, or spill
+     - ceil(``n_valid`` / 8) consecutive lines, 8 columns per line. A quarter-shape row therefore takes two lines and never touches the neighbouring tile's lines.
+   * - One-byte output with ``n_valid`` above 16
+     - One whole line, column j at byte j. ``out_line_offset`` must be 0.
+   * - One-byte output with ``n_valid`` of 16 or less
+     - One merged line. The tile owns the 16 bytes from ``out_line_offset`` (0 or 16), column j at byte ``out_line_offset`` + j, and the other 16 bytes of the line keep their contents.
+
+Row r below ``m_valid`` goes to line ``base.line + r * row_lines``, where base and row lines are ``out_base`` and ``out_row_lines`` for outputs and ``psum_base`` and ``psum_row_lines`` for spills.
+Columns at or above ``n_valid`` are written as zero within the lines or half line that the row owns.
+
+Integer lanes
+-------------
 
 Each lane computes one column. A row moves down the pipeline one stage per cycle and never stalls.
 
@@ -55,11 +113,11 @@ Each lane computes one column. A row moves down the pipeline one stage per cycle
      - Registers
      - Work
    * - acc
-     - ``acc_q``
-     - The drained accumulator.
+     - ``acc_q``, ``psum_q``
+     - The drained accumulator and the partial sum (zero without ``psum_in``).
    * - biased
      - ``biased_q``
-     - ``acc + bias(n)``, wrapping at 32 bits. Zero is added when ``bias_en`` is clear.
+     - ``acc + psum + bias(n)`` in one three-input add, wrapping at 32 bits. Zero is added for a disabled bias.
    * - part
      - ``part_lo_q``, ``part_hi_q``
      - The two halves of the 32x16 product, ``x[15:0] * mult(n)`` (unsigned by signed) and ``x[31:16] * mult(n)``.
@@ -80,42 +138,146 @@ The shift stage rounds by adding the last bit shifted out, because ``floor((p + 
 For s = 0 no bit is shifted out and the product passes unchanged.
 Ties therefore round toward positive infinity in both signs.
 
-ReLU, clamp and saturation are each a clamp, and a clamp of a clamp is a clamp, so the loader folds all three into one pair of limits per tile.
-The lower limit starts as 0 with ReLU and as the minimum of the output format without it, and the upper limit starts as the maximum of the output format.
-With ``clamp_en``, the lower limit becomes ``min(max(lower, clamp_min), clamp_max)`` and the upper limit becomes ``clamp_max``.
-Both limits are then saturated to the output format.
-A lane writes the lower limit when the scaled value is below it, the upper limit when it is above it, and the value itself otherwise.
-When ``clamp_min`` is above ``clamp_max`` both limits equal ``clamp_max``, which is the result the ``GEMM`` rules give.
-Columns at or above ``n_valid`` are written as zero.
+Binary32 lanes
+--------------
+
+The binary32 lane runs the steps of the FP8 mode in the order of the interface specification, each rounded to nearest even with subnormals kept.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stages
+     - Unit
+     - Work
+   * - 0
+     - ``acc_q``, ``psum_q``
+     - The drained sum s and the partial sum (-0 without ``psum_in``).
+   * - 1 to 4
+     - ``mar_fp32_add``
+     - acc = psum + s.
+   * - 5 to 8
+     - ``mar_fp32_add``
+     - x1 = acc + bias(n), or acc + (-0) for a disabled bias.
+   * - 9 to 13
+     - ``mar_fp32_mul``
+     - x2 = x1 scale(n), or x1 times 1.0 for a disabled scale.
+   * - 14
+     - ``clamped_q``
+     - ReLU and clamp as one clamp (see below).
+   * - 15 and 16
+     - ``mar_fp32_cvt``
+     - FP32, E4M3 or E5M2 output.
+
+Adding -0 and multiplying by 1.0 are exact for every value, including -0, subnormals and infinities, so disabled steps need no bypass.
+The only change they make is to a NaN, which becomes the canonical NaN that the engine writes anyway.
+
+The adder orders its operands by magnitude in stage 1 and aligns the smaller one with guard, round and sticky bits.
+Stage 2 adds or subtracts, stage 3 normalizes with a leading-zero count limited so that the exponent does not fall below the smallest normal one, and stage 4 rounds and packs.
+A result that is exactly zero is -0 only when both operands are -0.
+Infinity plus an infinity of the other sign and any NaN operand give 0x7fc00000.
+
+The multiplier forms two 24x12 partial products in stage 1 and the 48-bit product in stage 2.
+Stage 3 counts the leading zeros of the product and chooses a left shift, or a right shift when the result is below the normal range.
+Stage 4 shifts and collects the sticky bit, and stage 5 rounds and packs.
+Zero times infinity and any NaN operand give 0x7fc00000.
+
+The converter keeps the output format's fraction bits in its first stage, with a right shift that grows below the format's smallest normal exponent so that subnormal results come out directly.
+The exponent and fraction form one code, so a rounding carry moves into the exponent.
+The second stage rounds to nearest even and saturates a code above the largest finite one (0x7e for E4M3, 0x7b for E5M2), and an infinity, to that code with the value's sign.
+A NaN is written as 0x7f for E4M3, 0x7e for E5M2 and 0x7fc00000 for FP32.
+A binary32 subnormal converts to a zero of its sign, because it lies below half the smallest FP8 subnormal.
+
+ReLU and clamp
+--------------
+
+ReLU, clamp and saturation are each a clamp, and a clamp of a clamp is a clamp, so the loader folds them into one pair of limits per tile.
+The lower limit starts as 0 with ReLU and is open without it, and the upper limit starts open.
+With ``clamp_en``, the lower limit becomes ``max(lower, clamp_min)`` and the upper limit ``clamp_max``.
+When the lower limit is above the upper one, it is set to the upper one, which gives ``clamp_max`` as the rules require.
+Integer tiles then saturate both limits to the output format, and an open limit becomes the format's minimum or maximum.
+A lane writes the lower limit when the value is below it, the upper limit when it is above it, and the value itself otherwise.
+
+Binary32 tiles compare order keys rather than values.
+The key of a binary32 word is the word itself when the sign is clear, and the word with bits [30:0] inverted when it is set.
+Keys compare as signed integers in the order of the values, with -0 just below +0, so ReLU is a lower limit of +0 that also turns -0 into +0.
+A NaN value passes the clamp unchanged.
+A NaN bound is not applied, because the interface specification gives it no meaning.
 
 Lane loading
 ------------
 
-Bias and scale lanes are held in two lane sets per column.
+Bias and scale words are held in two lane sets per column.
 A command with ``lane_load`` reads four bias lines from ``bias_base`` and then four scale lines from ``scale_base`` into the set that the previous tile does not use.
 Word j of the four lines belongs to column j.
-The multiplier is bits [15:0] and the shift bits [20:16] of a scale word, and bits [31:21] are ignored.
+The integer lane takes the multiplier from bits [15:0] and the shift from bits [20:16] of the scale word, and the binary32 lane uses the whole word.
 Both vectors are read whether or not ``bias_en`` and ``scale_en`` are set.
 A command without ``lane_load`` uses the set of the previous tile.
 
-A set is loaded only when every tile bound to it has passed the shift stage, which is the last stage that reads it.
+A set is loaded only when every tile bound to it has passed the last stage that reads it, which is the shift stage of the integer lane and stage 8 of the binary32 lane.
 The loader takes a command, computes its limits, loads the lanes if asked, and hands the tile to a queue of two tiles that feeds the row intake.
-A lane load takes about 13 cycles, well within the 32 rows of the previous tile.
+A lane load takes about 14 cycles when the read port is free, well within the 32 rows of the previous tile.
 
-Flow control
+Partial sums
 ------------
 
-Rows in the pipeline plus rows in the row buffer never exceed eight.
-A credit counter tracks this, and ``drain_ready`` is high when a tile is queued and a credit is free.
+A tile with ``psum_in`` adds, before bias, the row it finds at ``psum_base.line + r * psum_row_lines``, with the word of column j at byte 4j.
+The integer lane adds it with wrap-around, and the binary32 lane computes psum + s.
+The reader runs ahead of the drain into two row slots, reading ceil(``n_valid`` / 8) lines per row.
+The intake takes a row of a ``psum_in`` tile only when its slot is full.
+
+Spills and reads of the same place must stay in order, because the next K chunk of a tile reads what the previous chunk wrote.
+Every bound spill enters a table of up to four outstanding spills with its line range, ``psum_base.line`` up to ``psum_base.line + 32 * psum_row_lines``.
+The entry leaves the table with the spill's ``done``.
+A ``psum_in`` tile starts its reads only when no older spill in the table overlaps its own range.
+Consecutive chunks of different output tiles therefore overlap freely, and a chunk that reads the place written by the tile just before it waits for that tile's last write.
+
+Read port
+---------
+
+The read port has one output register and serves three requesters in this order:
+
+#. lane loads, so the next tile is ready before its rows arrive,
+#. merge reads of the line writer,
+#. partial-sum reads.
+
+A queue of four entries records the owner of every accepted read, and each response goes to its owner in order.
+
+Line writer
+-----------
+
+The writer takes one row from the row buffer at a time, splits it into line operations and places them in a queue of six operations.
+A one-byte row of 16 columns or less is merged.
+Its operation reads the old line when it enters the queue, and the write combines the old line with the tile's 16 bytes once the data has returned.
+A merge read waits while the queue holds a write to the same line, because the read must return that write's data.
+Two quarter-shape tiles side by side on the same lines are therefore written correctly in any order of stalls.
+
+An operation stays in the queue for about five cycles when the ports are free (read register, scratchpad latency and write), so six operations keep one line per cycle moving.
+
+Flow control and rates
+----------------------
+
+Rows in the two pipelines plus rows in the row buffer never exceed twenty.
+A credit counter tracks this, and ``drain_ready`` is high when a tile is queued, a credit is free, and the tile's partial-sum row is ready if it needs one.
+Twenty credits cover the round trip of a binary32 row, so one-byte outputs keep one row per cycle on both paths.
 Rows at or above ``m_valid`` are not processed and need no credit, except row 31, which passes as a token that carries the end of the tile.
+An integer row is not taken while binary32 rows are in flight, because it would overtake them, so a change from a binary32 tile to an integer tile costs up to 17 cycles.
 ``drain_ready`` depends only on registers, not on ``drain_valid`` or the row data.
 
-The line writer takes one row from the row buffer at a time.
-An INT8 row is one line, so with the write port ready the unit accepts one row per cycle.
-An INT32 row is four lines written on four consecutive cycles, so the unit accepts a row every fourth cycle once the row buffer has filled.
-Row r below ``m_valid`` is written to line ``out_base.line + r * out_row_lines``, plus 0 to 3 for the four lines of an INT32 row.
-The first line of a row is offered to the scratchpad eight cycles after the row is accepted.
+.. list-table::
+   :header-rows: 1
 
+   * - Tile
+     - Rate with free ports
+   * - INT8, E4M3 or E5M2, whole lines
+     - One row per cycle.
+   * - One-byte rows merged into half lines
+     - One row per cycle. Every lane load takes eight read cycles from the merges.
+   * - INT32 or FP32, or a spill, 32 columns
+     - One row every fourth cycle (four lines).
+   * - ``psum_in``, 32 columns
+     - One row every fourth cycle (four lines read).
+
+The first line of a whole-line integer row is offered to the scratchpad eight cycles after the row is accepted, and of a binary32 row 19 cycles after.
 ``done_valid`` pulses with the tile's tag in the cycle after its last line write is accepted.
 When the last row of the tile is dropped, the end token follows the last written row through the writer, so the same rule holds.
 
@@ -126,24 +288,24 @@ Reset and idle
 A command or row presented in that cycle is taken in the next one.
 Everything in flight at reset is dropped without a done event.
 
-Every data register loads only with a valid row and only for columns below ``n_valid``.
-The lane sets load only from read responses, and the writer registers only with a line.
+Every data register loads only with a valid row and only for columns below ``n_valid``, and each lane loads only the registers of its own path.
+The lane sets load only from lane read responses, the partial-sum slots only from their responses, and the writer queue only with a line.
 While no command or row is present, no register of the unit changes.
-
-Outputs not built in this release
----------------------------------
-
-FP32, E4M3 and E5M2 outputs, psum combine and psum spill are not built.
-``mar_cmd`` rejects descriptors that need them, and an assertion flags such a command.
-The output format travels with every row, so a floating-point path can branch after the biased stage and rejoin at the row buffer.
-Psum combine would add the spilled partial sum in the biased stage, and spill would write the biased value as an INT32 row.
-The half-line read-modify-write for quarter-shape outputs is also not built, because ``mar_post_cmd_t`` carries no shape and this release runs the full shape only.
 
 Verification
 ------------
 
-``dv/post/post_model.py`` computes the expected lines from the ``GEMM`` rules of the interface specification with Python integers.
-The testbench (``dv/post``) plays the command, drain and scratchpad ports, and checks every written line, the write count of every tile, the order and tags of ``done`` and the absence of any other write.
+``dv/post/post_model.py`` computes the expected lines from the interface specification.
+The integer path uses Python integers.
+The binary32 path uses NumPy float32 arithmetic and ml-dtypes conversions (``dv/post/fp_ref.py``), with the saturation and NaN codes of the specification applied on top, because ml-dtypes turns an E5M2 overflow into infinity and an E4M3 overflow into NaN.
+The model keeps a picture of the scratchpad, so merges and partial sums are checked against the lines that earlier tiles wrote.
+
+``test-fp32`` drives ``mar_fp32_add``, ``mar_fp32_mul`` and ``mar_fp32_cvt`` with 100,000 operand sets per seed, one per cycle, and compares every result with the model.
+The operands mix random words, FP8-sized magnitudes, subnormals, exact negations, equal exponents, specials and FP8 ties.
+
+The unit testbench (``dv/post/tb_mar_post.sv``) plays the command, drain and scratchpad ports.
+Its scratchpad holds the model's initial lines, serves reads two cycles after acceptance, and takes the written lines, so a read after a write returns the new data.
+It checks every written line, the write count of every tile, the order and tags of ``done`` and the absence of any other write or read.
 It runs these batches with each seed:
 
 .. list-table::
@@ -152,13 +314,23 @@ It runs these batches with each seed:
    * - Batch
      - Content
    * - random
-     - 48 tiles with random values, formats, edges, ReLU and clamp settings and lane reuse, with 30% gaps on commands and rows and 30% stalls on both scratchpad ports.
+     - 48 integer tiles with random values, edges, ReLU and clamp settings and lane reuse, with 30% gaps on commands and rows and 30% stalls on both scratchpad ports.
    * - reset
-     - 24 random tiles. Reset is applied after a third of them, and the next batch starts in the first cycle after reset.
+     - 24 random tiles of all five formats. Reset is applied after a third of them, and the next batch starts in the first cycle after reset.
    * - directed
-     - Rounding ties of both signs for every shift from 0 to 31, multipliers -32768 and 32767 against extreme accumulators with shifts 0, 15 and 31, bias wrap, saturation at both ends of both formats under every ReLU and clamp combination (including ``clamp_min`` above ``clamp_max``), and ``m_valid`` and ``n_valid`` of 1, 16, 17, 31 and 32.
-   * - rate_int8, rate_int32
-     - 16 INT8 and 8 INT32 tiles back to back with no gaps or stalls, lanes reloaded on every second tile.
+     - Integer rounding ties for every shift, extreme multipliers, bias wrap, saturation under every ReLU and clamp combination, and ``m_valid`` and ``n_valid`` edges.
+   * - fp_random
+     - 40 binary32 tiles in FP32, E4M3 and E5M2 with random values, lanes, bounds and edges.
+   * - fp_directed
+     - NaNs, infinities, -0 and subnormals in rows and lanes, E4M3 and E5M2 ties and values that round into saturation, binary32 ties in the bias add and the scale multiply, and ReLU and clamp with NaN and signed-zero bounds.
+   * - psum
+     - Chains of three and four K chunks (spill, combine and spill, combine) in both paths and every output format, on one place and on two alternating places, full and quarter width.
+   * - quarter
+     - Pairs of 16-column tiles sharing their output lines in every format, one-byte pairs at offsets 0 and 16.
+   * - merge_hazard
+     - 24 one- and two-row tiles at alternating offsets on the same line, with the write port closed for 48 of every 64 cycles.
+   * - rate_int8, rate_int32, rate_e4m3, rate_fp32, rate_merge, rate_psum
+     - Back-to-back tiles with no gaps or stalls. The merged tiles alternate offsets on the same lines, and the partial-sum tiles combine and spill on two alternating places.
 
 Results for seeds 3 and 17:
 
@@ -167,15 +339,18 @@ Results for seeds 3 and 17:
 
    * - Figure
      - Result
-   * - Lines checked against the model
-     - 6,944 and 7,245, no mismatch
-   * - INT8 rows per cycle (target 0.98)
-     - 1.000 (512 rows in 512 cycles)
-   * - INT32 rows per cycle (target 0.245)
-     - 0.256 (256 rows in 1,000 cycles)
+   * - Unit results of ``test-fp32`` against the model
+     - 300,000 per seed, no mismatch
+   * - Lines checked against the model by ``test-post``
+     - 15,805 and 15,954, no mismatch
+   * - INT8 and E4M3 rows per cycle (target 0.98)
+     - 1.000 and 1.000
+   * - Merged rows per cycle (target 0.98)
+     - 1.000
+   * - INT32, FP32 and ``psum_in`` rows per cycle (target 0.245)
+     - 0.269, 0.266 and 0.251
    * - Register sample unchanged over 16 idle cycles after each batch
      - yes
 
-``mar_post_lane`` was also synthesized alone with the ASAP7 flow and timed at the slow corner before placement, with an ideal clock and no wire load.
-The longest register-to-register path is the 48-bit increment of the scaled stage at 1.30 ns, and the multiply stage takes 1.29 ns, which leaves 0.55 ns of the 1.876 ns period.
-The whole unit and ``mar_spad`` were not synthesized.
+``mar_post_lane`` was synthesized alone with the ASAP7 flow and timed at the slow corner before placement, before the partial-sum input was added to its bias stage.
+The binary32 lane, the converter, the partial-sum reader, the writer and the whole unit were not synthesized, so their stage split rests on per-stage estimates of adds, shifts and multiplies and not on a timing report.
