@@ -31,6 +31,8 @@ The unit is built from ``mar_post`` and these sub-modules:
      - Conversion of a binary32 value to FP32, E4M3 or E5M2, two stages.
    * - ``mar_post_psum``
      - Partial-sum reader with two row slots and the table of outstanding spills.
+   * - ``mar_post_read``
+     - Read port arbiter, its output register and the queue of response owners.
    * - ``mar_post_write``
      - Line writer with the operation queue and the read-modify-write of half-line rows.
 

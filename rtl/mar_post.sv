@@ -56,7 +56,6 @@ module mar_post
   localparam int unsigned CreditW = $clog2(RowBufDepth + 1);
   localparam int unsigned UserW = 5;
   localparam int unsigned RunDepth = 2;
-  localparam int unsigned KindDepth = 4;
   localparam logic [ACC_W-1:0] Int8Min = ACC_W'(-128);
   localparam logic [ACC_W-1:0] Int8Max = ACC_W'(127);
   localparam logic [ACC_W-1:0] Int32Min = {1'b1, {(ACC_W - 1) {1'b0}}};
@@ -71,12 +70,6 @@ module mar_post
     L_FETCH,
     L_PUSH
   } load_state_e;
-
-  typedef enum logic [1:0] {
-    RD_LANE,
-    RD_PSUM,
-    RD_MERGE
-  } rd_kind_e;
 
   typedef struct packed {
     mar_spad_addr_t         out_base;
@@ -174,6 +167,7 @@ module mar_post
   logic                                        bind_ready;
   logic                                        bind_fp;
   logic                                        bind_wide;
+  logic           [     LinesW-1:0]            word_lines;
   logic           [     LinesW-1:0]            bind_lines;
   logic           [      ACC_W-1:0]            bound_min;
   logic           [      ACC_W-1:0]            bound_max;
@@ -192,14 +186,10 @@ module mar_post
   logic                                        merge_req;
   logic                                        merge_grant;
   mar_spad_addr_t                              merge_addr;
-  logic                                        rd_load;
-  logic                                        rd_valid_q;
-  mar_spad_addr_t                              rd_addr_q;
-  rd_kind_e                                    rd_kind_q;
-  logic                                        kind_push_ready;
-  logic                                        kind_valid;
-  rd_kind_e                                    rsp_kind;
+  mar_spad_addr_t                              lane_addr;
   logic                                        lane_rsp;
+  logic                                        psum_rsp;
+  logic                                        read_busy;
 
   // partial sums
   logic                                        psum_bind_ready;
@@ -348,7 +338,8 @@ module mar_post
 
   // a spill writes the combined row as 4-byte words and stops there
   assign bind_wide  = cmd_q.psum_out || wide_format(cmd_q.fmt_out);
-  assign bind_lines = bind_wide ? LinesW'((32'(cmd_q.n_valid) + LineWords - 1) / LineWords) : LinesW'(1);
+  assign word_lines = LinesW'((32'(cmd_q.n_valid) + LineWords - 1) >> $clog2(LineWords));
+  assign bind_lines = bind_wide ? word_lines : LinesW'(1);
 
   always_comb begin
     bind_tile.m_valid  = cmd_q.m_valid;
@@ -386,62 +377,35 @@ module mar_post
     end
   end
 
-  // read port: lane loads first, so the next tile is ready before its rows arrive
-  assign lane_req    = (state_q == L_FETCH) && !req_done_q;
-  assign rd_load     = !rd_valid_q || rd_ready;
-  assign lane_grant  = rd_load && lane_req;
-  assign merge_grant = rd_load && merge_req && !lane_req;
-  assign psum_grant  = rd_load && psum_req && !lane_req && !merge_req;
+  // read port, lane loads first so the next tile is ready before its rows arrive
+  assign lane_req = (state_q == L_FETCH) && !req_done_q;
+  assign lane_addr.half = req_scale_q ? cmd_q.scale_base.half : cmd_q.bias_base.half;
+  assign lane_addr.line = (req_scale_q ? cmd_q.scale_base.line : cmd_q.bias_base.line)
+      + SPAD_LINE_W'(req_line_q);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_valid_q <= 1'b0;
-    end else if (rd_load) begin
-      rd_valid_q <= merge_req || lane_req || psum_req;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (lane_grant) begin
-      rd_addr_q.half <= req_scale_q ? cmd_q.scale_base.half : cmd_q.bias_base.half;
-      rd_addr_q.line <= (req_scale_q ? cmd_q.scale_base.line : cmd_q.bias_base.line)
-          + SPAD_LINE_W'(req_line_q);
-      rd_kind_q <= RD_LANE;
-    end else if (merge_grant) begin
-      rd_addr_q <= merge_addr;
-      rd_kind_q <= RD_MERGE;
-    end else if (psum_grant) begin
-      rd_addr_q <= psum_addr;
-      rd_kind_q <= RD_PSUM;
-    end
-  end
-
-  assign rd_valid = rd_valid_q;
-  assign rd_req.we = 1'b0;
-  assign rd_req.addr = rd_addr_q;
-  assign rd_req.wdata = '0;
-
-  // owner of each outstanding read, in order
-  mar_fifo #(
-      .data_t(rd_kind_e),
-      .DEPTH (KindDepth)
-  ) u_kinds (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(rd_valid && rd_ready),
-      .push_ready(kind_push_ready),
-      .push_data (rd_kind_q),
-      .pop_valid (kind_valid),
-      .pop_ready (rd_rsp_valid),
-      .pop_data  (rsp_kind),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // only the head of the owner queue is needed
-      .count     ()
-      /* verilator lint_on PINCONNECTEMPTY */
+  mar_post_read #(
+      .spad_req_t(spad_req_t)
+  ) u_read (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .lane_req    (lane_req),
+      .lane_grant  (lane_grant),
+      .lane_addr   (lane_addr),
+      .merge_req   (merge_req),
+      .merge_grant (merge_grant),
+      .merge_addr  (merge_addr),
+      .psum_req    (psum_req),
+      .psum_grant  (psum_grant),
+      .psum_addr   (psum_addr),
+      .rd_valid    (rd_valid),
+      .rd_ready    (rd_ready),
+      .rd_req      (rd_req),
+      .rd_rsp_valid(rd_rsp_valid),
+      .lane_rsp    (lane_rsp),
+      .merge_rsp   (merge_rsp),
+      .psum_rsp    (psum_rsp),
+      .busy        (read_busy)
   );
-
-  assign lane_rsp  = rd_rsp_valid && (rsp_kind == RD_LANE);
-  assign merge_rsp = rd_rsp_valid && (rsp_kind == RD_MERGE);
 
   // partial-sum reader
   mar_post_psum #(
@@ -456,12 +420,12 @@ module mar_post
       .bind_base     (cmd_q.psum_base),
       .bind_row_lines(cmd_q.psum_row_lines),
       .bind_m_valid  (cmd_q.m_valid),
-      .bind_lines    (LinesW'((32'(cmd_q.n_valid) + LineWords - 1) / LineWords)),
+      .bind_lines    (word_lines),
       .spill_done    (spill_done),
       .req_valid     (psum_req),
       .req_grant     (psum_grant),
       .req_addr      (psum_addr),
-      .rsp_valid     (rd_rsp_valid && (rsp_kind == RD_PSUM)),
+      .rsp_valid     (psum_rsp),
       .rsp_data      (rd_rsp.rdata),
       .row_valid     (psum_row_valid),
       .row_pop       (psum_pop),
@@ -732,7 +696,7 @@ module mar_post
   assign spill_done = done_valid && done_spill;
 
   assign busy = (state_q != L_IDLE) || run_valid || (int_valid_q != '0) || (fp_valid_q != '0)
-      || buf_valid || rd_valid_q || kind_valid || psum_busy || write_busy;
+      || buf_valid || read_busy || psum_busy || write_busy;
 
 `ifndef SYNTHESIS
   logic                               cmd_stalled_q;
@@ -792,8 +756,6 @@ module mar_post
       cmd_valid && cmd_ready && (cmd.bias_en || cmd.scale_en) && !cmd.lane_load |-> lanes_valid_q);
   assert property (@(posedge clk) disable iff (!rst_n)
       drain_valid && run_valid |-> drain_row == row_q && drain_last == next_last);
-  assert property (@(posedge clk) disable iff (!rst_n) rd_rsp_valid |-> kind_valid);
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && rd_ready |-> kind_push_ready);
   assert property (@(posedge clk) disable iff (!rst_n) credit_q <= CreditW'(RowBufDepth));
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(credit_q) + 32'(buf_count) + 32'($countones(

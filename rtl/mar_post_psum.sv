@@ -39,7 +39,8 @@ module mar_post_psum
 
   localparam int unsigned Slots = 2;
   localparam int unsigned Spills = 4;
-  localparam int unsigned SpillPtrW = $clog2(Spills) + 1;
+  localparam int unsigned SpillIdxW = $clog2(Spills);
+  localparam int unsigned SpillPtrW = SpillIdxW + 1;
   localparam int unsigned JobDepth = 2;
   localparam int unsigned RangeW = SPAD_LINE_W + 1;
   localparam int unsigned LineSelW = (RowLines > 1) ? $clog2(RowLines) : 1;
@@ -123,7 +124,7 @@ module mar_post_psum
 
   always_ff @(posedge clk) begin
     if (bind_valid && bind_ready && bind_psum_out) begin
-      spill_q[spill_wr_q[SpillPtrW-2:0]] <= tile_range(bind_base, bind_row_lines);
+      spill_q[spill_wr_q[SpillIdxW-1:0]] <= tile_range(bind_base, bind_row_lines);
     end
   end
 
@@ -150,7 +151,7 @@ module mar_post_psum
     hazard = 1'b0;
     for (int i = 0; i < Spills; i++) begin
       if (SpillPtrW'(i) < job.older_end - spill_rd_q
-          && overlap(spill_q[2'(spill_rd_q + SpillPtrW'(i))], job.range)) begin
+          && overlap(spill_q[SpillIdxW'(spill_rd_q + SpillPtrW'(i))], job.range)) begin
         hazard = 1'b1;
       end
     end

@@ -339,7 +339,7 @@ module tb_mar_post;
       dut.fp_valid_q,
       dut.ctrl_q[0],
       dut.ctrl_q[Dim%17],
-      dut.rd_addr_q,
+      dut.u_read.addr_q,
       dut.u_write.op_q[0],
       dut.u_psum.slot_q[0][0],
       dut.credit_q,
