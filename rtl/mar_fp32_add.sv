@@ -4,10 +4,10 @@ module mar_fp32_add #(
     input logic clk,
 
     // en[s] loads stage s
-    input  logic [Stages-1:0]       en,
-    input  logic [        31:0]     a,
-    input  logic [        31:0]     b,
-    output logic [        31:0]     sum
+    input  logic [Stages-1:0] en,
+    input  logic [      31:0] a,
+    input  logic [      31:0] b,
+    output logic [      31:0] sum
 );
 
   localparam int unsigned SigW = 24;
@@ -25,42 +25,42 @@ module mar_fp32_add #(
   } special_t;
 
   // stage registers
-  special_t                special_q   [Stages];
-  logic                    sign_q      [Stages-1];
-  logic                    zero_sign_q [Stages-1];
-  logic                    subtract_q;
-  logic     [    ExpW-1:0] exp_q       [Stages-1];
-  logic     [    ExtW-1:0] big_q;
-  logic     [    ExtW-1:0] small_q;
-  logic     [      ExtW:0] raw_q;
-  logic     [    ExtW-1:0] norm_q;
-  logic     [        31:0] sum_q;
+  special_t              special_q  [  Stages];
+  logic                  sign_q     [Stages-1];
+  logic                  zero_sign_q[Stages-1];
+  logic                  subtract_q;
+  logic     [  ExpW-1:0] exp_q      [Stages-1];
+  logic     [  ExtW-1:0] big_q;
+  logic     [  ExtW-1:0] small_q;
+  logic     [    ExtW:0] raw_q;
+  logic     [  ExtW-1:0] norm_q;
+  logic     [      31:0] sum_q;
 
   // operand decode
-  logic                    a_nan;
-  logic                    b_nan;
-  logic                    a_inf;
-  logic                    b_inf;
-  logic                    a_larger;
-  logic     [        30:0] big_mag;
-  logic     [        30:0] small_mag;
-  logic     [    ExpW-1:0] big_exp;
-  logic     [    ExpW-1:0] small_exp;
-  logic     [    ExpW-1:0] exp_gap;
-  logic     [    SigW-1:0] small_sig;
-  logic     [  AlignW-1:0] aligned;
-  special_t                special_in;
+  logic                  a_nan;
+  logic                  b_nan;
+  logic                  a_inf;
+  logic                  b_inf;
+  logic                  a_larger;
+  logic     [      30:0] big_mag;
+  logic     [      30:0] small_mag;
+  logic     [  ExpW-1:0] big_exp;
+  logic     [  ExpW-1:0] small_exp;
+  logic     [  ExpW-1:0] exp_gap;
+  logic     [  SigW-1:0] small_sig;
+  logic     [AlignW-1:0] aligned;
+  special_t              special_in;
 
   // normalize
-  logic     [     LzW-1:0] lead_zeros;
-  logic     [    ExpW-1:0] norm_shift;
-  logic     [    ExtW-1:0] shifted;
+  logic     [   LzW-1:0] lead_zeros;
+  logic     [  ExpW-1:0] norm_shift;
+  logic     [  ExtW-1:0] shifted;
 
   // round
-  logic                    round_up;
-  logic     [      SigW:0] rounded;
-  logic     [      ExpW:0] out_exp;
-  logic                    overflow;
+  logic                  round_up;
+  logic     [    SigW:0] rounded;
+  logic     [    ExpW:0] out_exp;
+  logic                  overflow;
 
   function automatic logic [ExpW-1:0] effective_exp(logic [ExpW-1:0] field);
     return (field == '0) ? ExpW'(1) : field;
@@ -74,17 +74,17 @@ module mar_fp32_add #(
   endfunction
 
   // stage 0: order by magnitude and align the smaller operand
-  assign a_nan      = (a[30:23] == '1) && (a[22:0] != '0);
-  assign b_nan      = (b[30:23] == '1) && (b[22:0] != '0);
-  assign a_inf      = (a[30:23] == '1) && (a[22:0] == '0);
-  assign b_inf      = (b[30:23] == '1) && (b[22:0] == '0);
-  assign a_larger   = a[30:0] >= b[30:0];
-  assign big_mag    = a_larger ? a[30:0] : b[30:0];
-  assign small_mag  = a_larger ? b[30:0] : a[30:0];
-  assign big_exp    = effective_exp(big_mag[30:23]);
-  assign small_exp  = effective_exp(small_mag[30:23]);
-  assign exp_gap    = big_exp - small_exp;
-  assign small_sig  = {small_mag[30:23] != '0, small_mag[22:0]};
+  assign a_nan = (a[30:23] == '1) && (a[22:0] != '0);
+  assign b_nan = (b[30:23] == '1) && (b[22:0] != '0);
+  assign a_inf = (a[30:23] == '1) && (a[22:0] == '0);
+  assign b_inf = (b[30:23] == '1) && (b[22:0] == '0);
+  assign a_larger = a[30:0] >= b[30:0];
+  assign big_mag = a_larger ? a[30:0] : b[30:0];
+  assign small_mag = a_larger ? b[30:0] : a[30:0];
+  assign big_exp = effective_exp(big_mag[30:23]);
+  assign small_exp = effective_exp(small_mag[30:23]);
+  assign exp_gap = big_exp - small_exp;
+  assign small_sig = {small_mag[30:23] != '0, small_mag[22:0]};
   assign aligned    = {small_sig, {(AlignW - SigW) {1'b0}}}
       >> ((exp_gap > ExpW'(MaxAlign)) ? ExpW'(MaxAlign) : exp_gap);
 
@@ -107,11 +107,11 @@ module mar_fp32_add #(
   // stage 1: add or subtract, the larger magnitude first so the result is never negative
   always_ff @(posedge clk) begin
     if (en[1]) begin
-      special_q[1]   <= special_q[0];
-      sign_q[1]      <= sign_q[0];
+      special_q[1] <= special_q[0];
+      sign_q[1] <= sign_q[0];
       zero_sign_q[1] <= zero_sign_q[0];
-      exp_q[1]       <= exp_q[0];
-      raw_q          <= subtract_q ? {1'b0, big_q} - {1'b0, small_q} : {1'b0, big_q} + {1'b0, small_q};
+      exp_q[1] <= exp_q[0];
+      raw_q <= subtract_q ? {1'b0, big_q} - {1'b0, small_q} : {1'b0, big_q} + {1'b0, small_q};
     end
   end
 

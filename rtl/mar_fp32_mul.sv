@@ -4,10 +4,10 @@ module mar_fp32_mul #(
     input logic clk,
 
     // en[s] loads stage s
-    input  logic [Stages-1:0]       en,
-    input  logic [        31:0]     a,
-    input  logic [        31:0]     b,
-    output logic [        31:0]     product
+    input  logic [Stages-1:0] en,
+    input  logic [      31:0] a,
+    input  logic [      31:0] b,
+    output logic [      31:0] product
 );
 
   localparam int unsigned SigW = 24;
@@ -26,36 +26,36 @@ module mar_fp32_mul #(
     logic zero;
   } special_t;
 
-  special_t                       special_q  [Stages];
-  logic                           sign_q     [Stages];
-  logic signed [        ExpW-1:0] exp_q      [Stages-1];
-  logic        [       PartW-1:0] part_lo_q;
-  logic        [       PartW-1:0] part_hi_q;
-  logic        [       ProdW-1:0] prod_q;
-  logic signed [        ExpW-1:0] shift_q;
-  logic        [       ProdW-1:0] prod_shift_q;
-  logic        [       ProdW-1:0] norm_q;
-  logic        [            31:0] product_q;
+  special_t                         special_q    [  Stages];
+  logic                             sign_q       [  Stages];
+  logic signed [          ExpW-1:0] exp_q        [Stages-1];
+  logic        [         PartW-1:0] part_lo_q;
+  logic        [         PartW-1:0] part_hi_q;
+  logic        [         ProdW-1:0] prod_q;
+  logic signed [          ExpW-1:0] shift_q;
+  logic        [         ProdW-1:0] prod_shift_q;
+  logic        [         ProdW-1:0] norm_q;
+  logic        [              31:0] product_q;
 
-  logic                           a_nan;
-  logic                           b_nan;
-  logic                           a_inf;
-  logic                           b_inf;
-  logic                           a_zero;
-  logic                           b_zero;
-  logic        [        SigW-1:0] a_sig;
-  logic        [        SigW-1:0] b_sig;
-  special_t                       special_in;
+  logic                             a_nan;
+  logic                             b_nan;
+  logic                             a_inf;
+  logic                             b_inf;
+  logic                             a_zero;
+  logic                             b_zero;
+  logic        [          SigW-1:0] a_sig;
+  logic        [          SigW-1:0] b_sig;
+  special_t                         special_in;
 
-  logic        [         LzW-1:0] lead_zeros;
-  logic signed [        ExpW-1:0] lead_shift;
-  logic        [       ProdW-1:0] left;
+  logic        [           LzW-1:0] lead_zeros;
+  logic signed [          ExpW-1:0] lead_shift;
+  logic        [         ProdW-1:0] left;
   logic        [ProdW+MaxRight-1:0] right;
-  logic        [        ExpW-1:0] right_amount;
+  logic        [          ExpW-1:0] right_amount;
 
-  logic                           round_up;
-  logic        [          SigW:0] rounded;
-  logic signed [        ExpW-1:0] out_exp;
+  logic                             round_up;
+  logic        [            SigW:0] rounded;
+  logic signed [          ExpW-1:0] out_exp;
 
   function automatic logic [LzW-1:0] count_lead_zeros(logic [ProdW-1:0] value);
     for (int i = ProdW - 1; i >= 0; i--) begin
@@ -81,11 +81,14 @@ module mar_fp32_mul #(
   always_ff @(posedge clk) begin
     if (en[0]) begin
       special_q[0] <= special_in;
-      sign_q[0]    <= a[31] ^ b[31];
-      exp_q[0]     <= $signed(ExpW'((a[30:23] == '0) ? 8'd1 : a[30:23]))
-          + $signed(ExpW'((b[30:23] == '0) ? 8'd1 : b[30:23])) - Bias;
-      part_lo_q    <= a_sig * b_sig[HalfW-1:0];
-      part_hi_q    <= a_sig * b_sig[SigW-1:HalfW];
+      sign_q[0] <= a[31] ^ b[31];
+      exp_q[0] <= $signed(
+          ExpW'((a[30:23] == '0) ? 8'd1 : a[30:23])
+      ) + $signed(
+          ExpW'((b[30:23] == '0) ? 8'd1 : b[30:23])
+      ) - Bias;
+      part_lo_q <= a_sig * b_sig[HalfW-1:0];
+      part_hi_q <= a_sig * b_sig[SigW-1:HalfW];
     end
   end
 
@@ -134,10 +137,9 @@ module mar_fp32_mul #(
   end
 
   // stage 4: round to nearest even and pack
-  assign round_up = norm_q[ProdW-SigW-1]
-      && (norm_q[ProdW-SigW] || (norm_q[ProdW-SigW-2:0] != '0));
-  assign rounded = {1'b0, norm_q[ProdW-1-:SigW]} + (SigW + 1)'(round_up);
-  assign out_exp = rounded[SigW] ? exp_q[3] + 1'b1 : exp_q[3];
+  assign round_up = norm_q[ProdW-SigW-1] && (norm_q[ProdW-SigW] || (norm_q[ProdW-SigW-2:0] != '0));
+  assign rounded  = {1'b0, norm_q[ProdW-1-:SigW]} + (SigW + 1)'(round_up);
+  assign out_exp  = rounded[SigW] ? exp_q[3] + 1'b1 : exp_q[3];
 
   always_ff @(posedge clk) begin
     if (en[4]) begin

@@ -218,7 +218,7 @@ module mar_post
   // pipeline
   logic           [  IntStages-1:0]            int_valid_q;
   logic           [   FpStages-1:0]            fp_valid_q;
-  row_ctrl_t                                   ctrl_q         [FpStages];
+  row_ctrl_t                                   ctrl_q          [FpStages];
   logic           [   LaneSets-1:0]            release_set;
   logic           [        Dim-1:0][ACC_W-1:0] int_result;
   logic           [        Dim-1:0][ACC_W-1:0] fp_result;
@@ -243,11 +243,11 @@ module mar_post
   end
 
   // command and lane loader
-  assign cmd_ready  = live_q && (state_q == L_IDLE);
-  assign load_set   = !cur_set_q;
-  assign bind_set   = cmd_q.lane_load ? load_set : cur_set_q;
-  assign bind_valid = (state_q == L_PUSH);
-  assign bind_ready = run_push_ready && psum_bind_ready;
+  assign cmd_ready   = live_q && (state_q == L_IDLE);
+  assign load_set    = !cur_set_q;
+  assign bind_set    = cmd_q.lane_load ? load_set : cur_set_q;
+  assign bind_valid  = (state_q == L_PUSH);
+  assign bind_ready  = run_push_ready && psum_bind_ready;
 
   // binary32 bounds compare as order keys, and a NaN bound is not applied
   assign bind_fp     = cmd_q.acc_fp;
@@ -342,17 +342,17 @@ module mar_post
   assign bind_lines = bind_wide ? word_lines : LinesW'(1);
 
   always_comb begin
-    bind_tile.m_valid  = cmd_q.m_valid;
-    bind_tile.n_valid  = cmd_q.n_valid;
-    bind_tile.fp       = bind_fp;
-    bind_tile.wide     = bind_wide;
-    bind_tile.merge    = !bind_wide && (32'(cmd_q.n_valid) <= Dim / 2);
-    bind_tile.psum_in  = cmd_q.psum_in;
-    bind_tile.spill    = cmd_q.psum_out;
-    bind_tile.lines    = bind_lines;
-    bind_tile.offset   = bind_wide ? '0 : cmd_q.out_line_offset;
-    bind_tile.set      = bind_set;
-    bind_tile.tag      = cmd_q.tag;
+    bind_tile.m_valid = cmd_q.m_valid;
+    bind_tile.n_valid = cmd_q.n_valid;
+    bind_tile.fp      = bind_fp;
+    bind_tile.wide    = bind_wide;
+    bind_tile.merge   = !bind_wide && (32'(cmd_q.n_valid) <= Dim / 2);
+    bind_tile.psum_in = cmd_q.psum_in;
+    bind_tile.spill   = cmd_q.psum_out;
+    bind_tile.lines   = bind_lines;
+    bind_tile.offset  = bind_wide ? '0 : cmd_q.out_line_offset;
+    bind_tile.set     = bind_set;
+    bind_tile.tag     = cmd_q.tag;
     if (cmd_q.psum_out) begin
       bind_tile.out_base      = cmd_q.psum_base;
       bind_tile.out_row_lines = cmd_q.psum_row_lines;
@@ -471,17 +471,17 @@ module mar_post
   );
 
   // drain intake, with integer rows held back while floating-point rows are in flight
-  assign next_keep   = row_q < run.m_valid;
-  assign next_last   = row_q == TILE_CNT_W'(Dim - 1);
-  assign path_free   = run.fp || (fp_valid_q == '0);
+  assign next_keep = row_q < run.m_valid;
+  assign next_last = row_q == TILE_CNT_W'(Dim - 1);
+  assign path_free = run.fp || (fp_valid_q == '0);
   assign drain_ready = run_valid && (((credit_q != '0) && path_free
       && (!(run.psum_in && next_keep) || psum_row_valid)) || (!next_keep && !next_last));
-  assign accept      = drain_valid && drain_ready;
-  assign inject      = accept && (next_keep || next_last);
-  assign inject_int  = inject && !run.fp;
-  assign inject_fp   = inject && run.fp;
-  assign run_pop     = accept && next_last;
-  assign psum_pop    = accept && next_keep && run.psum_in;
+  assign accept = drain_valid && drain_ready;
+  assign inject = accept && (next_keep || next_last);
+  assign inject_int = inject && !run.fp;
+  assign inject_fp = inject && run.fp;
+  assign run_pop = accept && next_last;
+  assign psum_pop = accept && next_keep && run.psum_in;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -539,16 +539,16 @@ module mar_post
 
   // column lanes
   for (genvar j = 0; j < Dim; j++) begin : g_lane
-    logic [ IntStages-1:0]            int_on;
-    logic [  FpStages-1:0]            fp_on;
-    logic [  LaneSets-1:0]            bias_load;
-    logic [  LaneSets-1:0]            scale_load;
-    logic [  LaneSets-1:0][ACC_W-1:0] bias_sets;
-    logic [  LaneSets-1:0][ACC_W-1:0] scale_sets;
-    logic                 [ACC_W-1:0] fp_bias;
-    logic                 [ACC_W-1:0] fp_scale;
-    logic                 [ACC_W-1:0] psum_word;
-    logic                             column_in;
+    logic [IntStages-1:0]            int_on;
+    logic [ FpStages-1:0]            fp_on;
+    logic [ LaneSets-1:0]            bias_load;
+    logic [ LaneSets-1:0]            scale_load;
+    logic [ LaneSets-1:0][ACC_W-1:0] bias_sets;
+    logic [ LaneSets-1:0][ACC_W-1:0] scale_sets;
+    logic [    ACC_W-1:0]            fp_bias;
+    logic [    ACC_W-1:0]            fp_scale;
+    logic [    ACC_W-1:0]            psum_word;
+    logic                            column_in;
 
     for (genvar s = 0; s < IntStages; s++) begin : g_int_on
       assign int_on[s] = int_valid_q[s] && ctrl_q[s].keep && (TILE_CNT_W'(j) < ctrl_q[s].n_valid);
@@ -747,11 +747,14 @@ module mar_post
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid && cmd_ready |-> cmd.fmt_out inside {OUT_INT8, OUT_INT32, OUT_FP32, OUT_E4M3, OUT_E5M2});
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_valid && cmd_ready && !cmd.psum_out && !wide_format(cmd.fmt_out) && 32'(cmd.n_valid) <= Dim / 2
-      |-> 32'(cmd.out_line_offset) % (Dim / 2) == 0 && 32'(cmd.out_line_offset) + Dim / 2 <= LINE_BYTES);
+      cmd_valid && cmd_ready && !cmd.psum_out && !wide_format(
+      cmd.fmt_out
+  ) && 32'(cmd.n_valid) <= Dim / 2 |-> 32'(cmd.out_line_offset) % (Dim / 2) == 0 &&
+      32'(cmd.out_line_offset) + Dim / 2 <= LINE_BYTES);
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_valid && cmd_ready && (cmd.psum_out || wide_format(cmd.fmt_out) || 32'(cmd.n_valid) > Dim / 2)
-      |-> cmd.out_line_offset == '0);
+      cmd_valid && cmd_ready && (cmd.psum_out || wide_format(
+      cmd.fmt_out
+  ) || 32'(cmd.n_valid) > Dim / 2) |-> cmd.out_line_offset == '0);
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid && cmd_ready && (cmd.bias_en || cmd.scale_en) && !cmd.lane_load |-> lanes_valid_q);
   assert property (@(posedge clk) disable iff (!rst_n)

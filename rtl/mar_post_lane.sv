@@ -13,7 +13,7 @@ module mar_post_lane
     input logic clk,
 
     // lane registers
-    input logic [LaneSets-1:0] bias_load,
+    input  logic [LaneSets-1:0]            bias_load,
     input  logic [LaneSets-1:0]            scale_load,
     input  logic [   ACC_W-1:0]            load_word,
     output logic [LaneSets-1:0][ACC_W-1:0] bias_sets,

@@ -10,24 +10,24 @@ module mar_post_psum
     input logic rst_n,
 
     // tiles as they are bound, in tile order
-    input  logic                   bind_valid,
-    output logic                   bind_ready,
-    input  logic                   bind_psum_in,
-    input  logic                   bind_psum_out,
-    input  mar_spad_addr_t         bind_base,
-    input  logic [SPAD_LINE_W-1:0] bind_row_lines,
-    input  logic [ TILE_CNT_W-1:0] bind_m_valid,
-    input  logic [     LinesW-1:0] bind_lines,
+    input  logic                             bind_valid,
+    output logic                             bind_ready,
+    input  logic                             bind_psum_in,
+    input  logic                             bind_psum_out,
+    input  mar_spad_addr_t                   bind_base,
+    input  logic           [SPAD_LINE_W-1:0] bind_row_lines,
+    input  logic           [ TILE_CNT_W-1:0] bind_m_valid,
+    input  logic           [     LinesW-1:0] bind_lines,
 
     // done of a tile with psum_out, in tile order
     input logic spill_done,
 
     // scratchpad reads
-    output logic           req_valid,
-    input  logic           req_grant,
-    output mar_spad_addr_t req_addr,
-    input  logic           rsp_valid,
-    input  logic [LINE_W-1:0] rsp_data,
+    output logic                        req_valid,
+    input  logic                        req_grant,
+    output mar_spad_addr_t              req_addr,
+    input  logic                        rsp_valid,
+    input  logic           [LINE_W-1:0] rsp_data,
 
     // partial-sum rows for the intake
     output logic                      row_valid,
@@ -73,32 +73,32 @@ module mar_post_psum
   endfunction
 
   // spill ranges of bound tiles with psum_out, oldest at rd_ptr
-  range_t                                  spill_q       [Spills];
-  logic           [   SpillPtrW-1:0]       spill_wr_q;
-  logic           [   SpillPtrW-1:0]       spill_rd_q;
-  logic                                    spill_full;
-  logic                                    job_push_ready;
-  job_t                                    job_in;
+  range_t                                             spill_q        [Spills];
+  logic   [  SpillPtrW-1:0]                           spill_wr_q;
+  logic   [  SpillPtrW-1:0]                           spill_rd_q;
+  logic                                               spill_full;
+  logic                                               job_push_ready;
+  job_t                                               job_in;
 
   // job under read
-  logic                                    job_valid;
-  job_t                                    job;
-  logic                                    job_pop;
-  logic                                    hazard;
-  logic           [  TILE_CNT_W-1:0]       row_q;
-  logic           [    LineSelW-1:0]       line_q;
-  logic           [ SPAD_LINE_W-1:0]       row_offset_q;
-  logic                                    row_end;
+  logic                                               job_valid;
+  job_t                                               job;
+  logic                                               job_pop;
+  logic                                               hazard;
+  logic   [ TILE_CNT_W-1:0]                           row_q;
+  logic   [   LineSelW-1:0]                           line_q;
+  logic   [SPAD_LINE_W-1:0]                           row_offset_q;
+  logic                                               row_end;
 
   // row slots
-  logic           [Slots-1:0][RowLines-1:0][LINE_W-1:0] slot_q;
-  logic           [       Slots-1:0]       full_q;
-  logic           [    LinesW-1:0]         slot_lines_q  [Slots];
-  logic           [       Slots-1:0]       reserved_q;
-  logic                                    issue_slot_q;
-  logic                                    fill_slot_q;
-  logic           [    LineSelW-1:0]       fill_line_q;
-  logic                                    head_slot_q;
+  logic   [      Slots-1:0][RowLines-1:0][LINE_W-1:0] slot_q;
+  logic   [      Slots-1:0]                           full_q;
+  logic   [     LinesW-1:0]                           slot_lines_q   [ Slots];
+  logic   [      Slots-1:0]                           reserved_q;
+  logic                                               issue_slot_q;
+  logic                                               fill_slot_q;
+  logic   [   LineSelW-1:0]                           fill_line_q;
+  logic                                               head_slot_q;
 
   // binding
   assign spill_full = (spill_wr_q - spill_rd_q) == SpillPtrW'(Spills);
@@ -150,8 +150,9 @@ module mar_post_psum
   always_comb begin
     hazard = 1'b0;
     for (int i = 0; i < Spills; i++) begin
-      if (SpillPtrW'(i) < job.older_end - spill_rd_q
-          && overlap(spill_q[SpillIdxW'(spill_rd_q + SpillPtrW'(i))], job.range)) begin
+      if (SpillPtrW'(i) < job.older_end - spill_rd_q && overlap(
+              spill_q[SpillIdxW'(spill_rd_q+SpillPtrW'(i))], job.range
+          )) begin
         hazard = 1'b1;
       end
     end
@@ -192,8 +193,8 @@ module mar_post_psum
       for (int s = 0; s < Slots; s++) begin
         if (req_grant && line_q == '0 && issue_slot_q == 1'(s)) reserved_q[s] <= 1'b1;
         else if (row_pop && head_slot_q == 1'(s)) reserved_q[s] <= 1'b0;
-        if (rsp_valid && fill_slot_q == 1'(s)
-            && fill_line_q == LineSelW'(slot_lines_q[s] - 1'b1)) full_q[s] <= 1'b1;
+        if (rsp_valid && fill_slot_q == 1'(s) && fill_line_q == LineSelW'(slot_lines_q[s] - 1'b1))
+          full_q[s] <= 1'b1;
         else if (row_pop && head_slot_q == 1'(s)) full_q[s] <= 1'b0;
       end
       if (rsp_valid) begin

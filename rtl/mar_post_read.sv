@@ -103,8 +103,9 @@ module mar_post_read
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) rd_rsp_valid |-> kind_valid);
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid && rd_ready |-> kind_push_ready);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0({lane_grant, merge_grant, psum_grant}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {lane_grant, merge_grant, psum_grant}
+  ));
 `endif
 
 endmodule

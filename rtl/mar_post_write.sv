@@ -12,25 +12,25 @@ module mar_post_write
     input logic rst_n,
 
     // head of the row buffer
-    input  logic                             row_valid,
-    output logic                             row_pop,
-    input  logic                             row_keep,
-    input  logic                             row_last,
-    input  logic                             row_wide,
-    input  logic                             row_merge,
-    input  logic                             row_spill,
-    input  logic [     LinesW-1:0]           row_lines,
-    input  logic [    OffsetW-1:0]           row_offset,
-    input  mar_spad_addr_t                   row_addr,
-    input  logic [      TAG_W-1:0]           row_tag,
-    input  logic [        Dim-1:0][ACC_W-1:0] row_data,
+    input  logic                                    row_valid,
+    output logic                                    row_pop,
+    input  logic                                    row_keep,
+    input  logic                                    row_last,
+    input  logic                                    row_wide,
+    input  logic                                    row_merge,
+    input  logic                                    row_spill,
+    input  logic           [ LinesW-1:0]            row_lines,
+    input  logic           [OffsetW-1:0]            row_offset,
+    input  mar_spad_addr_t                          row_addr,
+    input  logic           [  TAG_W-1:0]            row_tag,
+    input  logic           [    Dim-1:0][ACC_W-1:0] row_data,
 
     // line reads for read-modify-write
-    output logic              merge_req_valid,
-    input  logic              merge_req_grant,
-    output mar_spad_addr_t    merge_req_addr,
-    input  logic              merge_rsp_valid,
-    input  logic [LINE_W-1:0] merge_rsp_data,
+    output logic                        merge_req_valid,
+    input  logic                        merge_req_grant,
+    output mar_spad_addr_t              merge_req_addr,
+    input  logic                        merge_rsp_valid,
+    input  logic           [LINE_W-1:0] merge_rsp_data,
 
     // spad write port
     output logic      wr_valid,
@@ -52,14 +52,14 @@ module mar_post_write
   localparam int unsigned MergeBytes = Dim / 2;
 
   typedef struct packed {
-    logic                  write;
-    logic                  merge;
-    logic                  done;
-    logic                  spill;
-    logic [TAG_W-1:0]      tag;
-    logic [OffsetW-1:0]    offset;
-    mar_spad_addr_t        addr;
-    logic [LINE_W-1:0]     data;
+    logic               write;
+    logic               merge;
+    logic               done;
+    logic               spill;
+    logic [TAG_W-1:0]   tag;
+    logic [OffsetW-1:0] offset;
+    mar_spad_addr_t     addr;
+    logic [LINE_W-1:0]  data;
   } op_t;
 
   function automatic logic [LINE_W-1:0] pack_line(logic [Dim-1:0][ACC_W-1:0] data, logic wide,
@@ -89,25 +89,25 @@ module mar_post_write
     return {{(LINE_W - 8 * MergeBytes) {1'b0}}, {(8 * MergeBytes) {1'b1}}} << (8 * offset);
   endfunction
 
-  op_t                        op_q         [OpDepth];
-  logic     [   OpPtrW-1:0]   op_wr_q;
-  logic     [   OpPtrW-1:0]   op_rd_q;
-  logic     [ OpCountW-1:0]   op_count_q;
-  logic     [ LineSelW-1:0]   line_q;
-  logic                       last_line;
-  logic                       hazard;
-  logic                       issue_ok;
-  logic                       issue;
-  op_t                        op_in;
-  op_t                        head;
-  logic                       head_valid;
-  logic                       head_pop;
-  logic                       merge_data_valid;
-  logic     [   LINE_W-1:0]   merge_data;
-  logic     [ OpCountW-1:0]   merge_count;
-  logic                       done_valid_q;
-  logic     [    TAG_W-1:0]   done_tag_q;
-  logic                       done_spill_q;
+  op_t                 op_q             [OpDepth];
+  logic [  OpPtrW-1:0] op_wr_q;
+  logic [  OpPtrW-1:0] op_rd_q;
+  logic [OpCountW-1:0] op_count_q;
+  logic [LineSelW-1:0] line_q;
+  logic                last_line;
+  logic                hazard;
+  logic                issue_ok;
+  logic                issue;
+  op_t                 op_in;
+  op_t                 head;
+  logic                head_valid;
+  logic                head_pop;
+  logic                merge_data_valid;
+  logic [  LINE_W-1:0] merge_data;
+  logic [OpCountW-1:0] merge_count;
+  logic                done_valid_q;
+  logic [   TAG_W-1:0] done_tag_q;
+  logic                done_spill_q;
 
   function automatic logic [OpPtrW-1:0] next_ptr(logic [OpPtrW-1:0] ptr);
     return (ptr == OpPtrW'(OpDepth - 1)) ? '0 : ptr + 1'b1;
@@ -193,8 +193,11 @@ module mar_post_write
 
   assign wr_req.we = 1'b1;
   assign wr_req.addr = head.addr;
-  assign wr_req.wdata = head.merge
-      ? (merge_data & ~merge_mask(head.offset)) | (head.data & merge_mask(head.offset)) : head.data;
+  assign wr_req.wdata = head.merge ? (merge_data & ~merge_mask(
+      head.offset
+  )) | (head.data & merge_mask(
+      head.offset
+  )) : head.data;
 
   // done one cycle after the tile's last write is accepted
   always_ff @(posedge clk or negedge rst_n) begin

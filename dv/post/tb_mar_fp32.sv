@@ -75,7 +75,9 @@ module tb_mar_fp32;
     if (!$value$plusargs("vectors=%s", path)) $fatal(1, "no +vectors file");
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
-    while ($fgets(text, fd) != 0) begin
+    while ($fgets(
+        text, fd
+    ) != 0) begin
       if ($sscanf(text, "%c %h %h %h", v.kind, v.a, v.b, v.expected) != 4) continue;
       case (v.kind)
         "A": adds.push_back(v);

@@ -452,7 +452,8 @@ module tb_mar_post;
           finish_batch(b);
           rate = real'(rows_accepted) / real'(last_accept - first_accept + 1);
           $display("batch %s: %.4f rows per cycle (target %.3f)", batch_name[b], rate, target);
-          if (rate < target) fail($sformatf("row rate %.4f below target in %s", rate, batch_name[b]));
+          if (rate < target)
+            fail($sformatf("row rate %.4f below target in %s", rate, batch_name[b]));
         end
         default: $fatal(1, "unknown batch %s", batch_name[b]);
       endcase
