@@ -6,8 +6,8 @@ For K chunks it also adds a partial sum read from the scratchpad, and it can wri
 
 ::
 
-   cmd --> loader --> run queue --> intake --+--> integer lanes (6 stages) --+--> row buffer --> line writer --> wr
-              |                        ^     +--> FP32 lanes (17 stages) ----+         (20 rows)      |
+   cmd --> loader --> run queue --> intake --+--> integer lanes (6 stages) --+--> row buffers --> line writer --> wr
+              |                        ^     +--> FP32 lanes (17 stages) ----+                         |
               |                        |                                                            |
               +-- lane loads --+       +-- partial-sum slots <-- partial-sum reader                 |
                                +--> read port <----------------------------------------------- merge reads
@@ -258,9 +258,13 @@ An operation stays in the queue for about five cycles when the ports are free (r
 Flow control and rates
 ----------------------
 
-Rows in the two pipelines plus rows in the row buffer never exceed twenty.
-A credit counter tracks this, and ``drain_ready`` is high when a tile is queued, a credit is free, and the tile's partial-sum row is ready if it needs one.
-Twenty credits cover the round trip of a binary32 row, so one-byte outputs keep one row per cycle on both paths.
+Rows leave the pipelines into three buffers.
+The row buffer holds the control of twenty rows, the narrow buffer the bytes of twenty one-byte rows, and the wide buffer the words of eight four-byte rows.
+Dropped rows and end tokens carry no data, and one-byte rows take no room in the wide buffer, which keeps the data storage at 13 Kbit instead of 20 Kbit.
+
+Rows in the two pipelines plus rows in the row buffer never exceed twenty, and four-byte rows in the pipelines and the wide buffer never exceed eight.
+Two credit counters track this, and ``drain_ready`` is high when a tile is queued, the credits for the next row are free, and the tile's partial-sum row is ready if it needs one.
+Twenty credits cover the round trip of a binary32 row, so one-byte outputs keep one row per cycle on both paths, and eight cover a four-byte row every fourth cycle.
 Rows at or above ``m_valid`` are not processed and need no credit, except row 31, which passes as a token that carries the end of the tile.
 An integer row is not taken while binary32 rows are in flight, because it would overtake them, so a change from a binary32 tile to an integer tile costs up to 17 cycles.
 ``drain_ready`` depends only on registers, not on ``drain_valid`` or the row data.
@@ -344,13 +348,13 @@ Results for seeds 3 and 17:
    * - Unit results of ``test-fp32`` against the model
      - 300,000 per seed, no mismatch
    * - Lines checked against the model by ``test-post``
-     - 15,805 and 15,954, no mismatch
+     - 15,801 and 15,950, no mismatch
    * - INT8 and E4M3 rows per cycle (target 0.98)
      - 1.000 and 1.000
    * - Merged rows per cycle (target 0.98)
      - 1.000
    * - INT32, FP32 and ``psum_in`` rows per cycle (target 0.245)
-     - 0.269, 0.266 and 0.251
+     - 0.256, 0.253 and 0.251
    * - Register sample unchanged over 16 idle cycles after each batch
      - yes
 

@@ -53,7 +53,9 @@ module mar_post
   localparam int unsigned FpClampStage = 13;
   localparam int unsigned FpCvtStage = 14;
   localparam int unsigned RowBufDepth = 20;
+  localparam int unsigned WideBufDepth = 8;
   localparam int unsigned CreditW = $clog2(RowBufDepth + 1);
+  localparam int unsigned WideCreditW = $clog2(WideBufDepth + 1);
   localparam int unsigned UserW = 5;
   localparam int unsigned RunDepth = 2;
   localparam logic [ACC_W-1:0] Int8Min = ACC_W'(-128);
@@ -112,17 +114,19 @@ module mar_post
   } row_ctrl_t;
 
   typedef struct packed {
-    logic                      keep;
-    logic                      last;
-    logic                      wide;
-    logic                      merge;
-    logic                      spill;
-    logic [LinesW-1:0]         lines;
-    logic [OffsetW-1:0]        offset;
-    mar_spad_addr_t            addr;
-    logic [TAG_W-1:0]          tag;
-    logic [Dim-1:0][ACC_W-1:0] data;
+    logic               keep;
+    logic               last;
+    logic               wide;
+    logic               merge;
+    logic               spill;
+    logic [LinesW-1:0]  lines;
+    logic [OffsetW-1:0] offset;
+    mar_spad_addr_t     addr;
+    logic [TAG_W-1:0]   tag;
   } row_t;
+
+  typedef logic [Dim-1:0][ACC_W-1:0] wide_data_t;
+  typedef logic [Dim-1:0][7:0] narrow_data_t;
 
   function automatic logic [ACC_W-1:0] saturate_int8(logic [ACC_W-1:0] value);
     if (value[ACC_W-1] && !(&value[ACC_W-2:7])) return Int8Min;
@@ -206,6 +210,8 @@ module mar_post
   logic           [ TILE_CNT_W-1:0]            row_q;
   logic           [SPAD_LINE_W-1:0]            row_offset_q;
   logic           [    CreditW-1:0]            credit_q;
+  logic           [WideCreditW-1:0]            wide_credit_q;
+  logic                                        next_wide;
   logic                                        next_keep;
   logic                                        next_last;
   logic                                        path_free;
@@ -218,19 +224,32 @@ module mar_post
   // pipeline
   logic           [  IntStages-1:0]            int_valid_q;
   logic           [   FpStages-1:0]            fp_valid_q;
-  row_ctrl_t                                   ctrl_q          [FpStages];
+  row_ctrl_t                                   ctrl_q            [FpStages];
   logic           [   LaneSets-1:0]            release_set;
   logic           [        Dim-1:0][ACC_W-1:0] int_result;
   logic           [        Dim-1:0][ACC_W-1:0] fp_result;
   logic                                        row_done;
   row_t                                        row_in;
+  wide_data_t                                  row_data;
+  narrow_data_t                                row_bytes;
+  logic                                        push_wide;
+  logic                                        push_narrow;
 
   // writer
   logic                                        buf_push_ready;
   logic                                        buf_valid;
   row_t                                        buf_head;
   logic                                        buf_pop;
+  logic                                        pop_wide;
   logic           [    CreditW-1:0]            buf_count;
+  logic                                        wide_push_ready;
+  logic                                        wide_valid;
+  wide_data_t                                  wide_head;
+  logic           [WideCreditW-1:0]            wide_count;
+  logic                                        narrow_push_ready;
+  logic                                        narrow_valid;
+  narrow_data_t                                narrow_head;
+  wide_data_t                                  head_data;
   logic                                        merge_rsp;
   logic                                        done_spill;
   logic                                        spill_done;
@@ -474,7 +493,8 @@ module mar_post
   assign next_keep = row_q < run.m_valid;
   assign next_last = row_q == TILE_CNT_W'(Dim - 1);
   assign path_free = run.fp || (fp_valid_q == '0);
-  assign drain_ready = run_valid && (((credit_q != '0) && path_free
+  assign next_wide = next_keep && run.wide;
+  assign drain_ready = run_valid && (((credit_q != '0) && (!next_wide || wide_credit_q != '0) && path_free
       && (!(run.psum_in && next_keep) || psum_row_valid)) || (!next_keep && !next_last));
   assign accept = drain_valid && drain_ready;
   assign inject = accept && (next_keep || next_last);
@@ -515,8 +535,13 @@ module mar_post
 
   // rows in the pipelines plus rows buffered never exceed the row buffer
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) credit_q <= CreditW'(RowBufDepth);
-    else credit_q <= credit_q - CreditW'(inject) + CreditW'(buf_pop);
+    if (!rst_n) begin
+      credit_q      <= CreditW'(RowBufDepth);
+      wide_credit_q <= WideCreditW'(WideBufDepth);
+    end else begin
+      credit_q      <= credit_q - CreditW'(inject) + CreditW'(buf_pop);
+      wide_credit_q <= wide_credit_q - WideCreditW'(inject && next_wide) + WideCreditW'(pop_wide);
+    end
   end
 
   // row pipeline control, one control word per stage shared by both paths
@@ -630,7 +655,7 @@ module mar_post
       row_in.offset = ctrl_q[FpStages-1].offset;
       row_in.addr   = ctrl_q[FpStages-1].addr;
       row_in.tag    = ctrl_q[FpStages-1].tag;
-      row_in.data   = fp_result;
+      row_data      = fp_result;
     end else begin
       row_in.keep   = ctrl_q[IntStages-1].keep;
       row_in.last   = ctrl_q[IntStages-1].last;
@@ -641,9 +666,19 @@ module mar_post
       row_in.offset = ctrl_q[IntStages-1].offset;
       row_in.addr   = ctrl_q[IntStages-1].addr;
       row_in.tag    = ctrl_q[IntStages-1].tag;
-      row_in.data   = int_result;
+      row_data      = int_result;
     end
   end
+
+  // only kept rows carry data, 4-byte rows in the wide buffer and 1-byte rows in the narrow one
+  for (genvar j = 0; j < Dim; j++) begin : g_bytes
+    assign row_bytes[j] = row_data[j][7:0];
+    assign head_data[j] = buf_head.wide ? wide_head[j] : ACC_W'(narrow_head[j]);
+  end
+
+  assign push_wide   = row_done && row_in.keep && row_in.wide;
+  assign push_narrow = row_done && row_in.keep && !row_in.wide;
+  assign pop_wide    = buf_pop && buf_head.keep && buf_head.wide;
 
   mar_fifo #(
       .data_t(row_t),
@@ -658,6 +693,39 @@ module mar_post
       .pop_ready (buf_pop),
       .pop_data  (buf_head),
       .count     (buf_count)
+  );
+
+  mar_fifo #(
+      .data_t(wide_data_t),
+      .DEPTH (WideBufDepth)
+  ) u_wide_buf (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(push_wide),
+      .push_ready(wide_push_ready),
+      .push_data (row_data),
+      .pop_valid (wide_valid),
+      .pop_ready (pop_wide),
+      .pop_data  (wide_head),
+      .count     (wide_count)
+  );
+
+  mar_fifo #(
+      .data_t(narrow_data_t),
+      .DEPTH (RowBufDepth)
+  ) u_narrow_buf (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(push_narrow),
+      .push_ready(narrow_push_ready),
+      .push_data (row_bytes),
+      .pop_valid (narrow_valid),
+      .pop_ready (buf_pop && buf_head.keep && !buf_head.wide),
+      .pop_data  (narrow_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // the row buffer count already bounds the narrow rows
+      .count     ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // line writer
@@ -678,7 +746,7 @@ module mar_post
       .row_offset     (buf_head.offset),
       .row_addr       (buf_head.addr),
       .row_tag        (buf_head.tag),
-      .row_data       (buf_head.data),
+      .row_data       (head_data),
       .merge_req_valid(merge_req),
       .merge_req_grant(merge_grant),
       .merge_req_addr (merge_addr),
@@ -704,6 +772,7 @@ module mar_post
   logic                               drain_stalled_q;
   logic          [Dim-1:0][ACC_W-1:0] drain_held_q;
   logic                               rd_stalled_q;
+  int unsigned                        wide_in_flight;
   logic                               wr_stalled_q;
   spad_req_t                          rd_held_q;
   spad_req_t                          wr_held_q;
@@ -720,6 +789,14 @@ module mar_post
       drain_stalled_q <= drain_valid && !drain_ready;
       rd_stalled_q    <= rd_valid && !rd_ready;
       wr_stalled_q    <= wr_valid && !wr_ready;
+    end
+  end
+
+  always_comb begin
+    wide_in_flight = 0;
+    for (int s = 0; s < FpStages; s++) begin
+      if ((fp_valid_q[s] || (s < IntStages && int_valid_q[s])) && ctrl_q[s].keep && ctrl_q[s].wide)
+        wide_in_flight++;
     end
   end
 
@@ -767,6 +844,12 @@ module mar_post
       fp_valid_q
   )) == RowBufDepth);
   assert property (@(posedge clk) disable iff (!rst_n) row_done |-> buf_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) push_wide |-> wide_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) push_narrow |-> narrow_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buf_valid && buf_head.keep |-> (buf_head.wide ? wide_valid : narrow_valid));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(wide_credit_q) + 32'(wide_count) + 32'(wide_in_flight) == WideBufDepth);
   assert property (@(posedge clk) disable iff (!rst_n)
       !(int_valid_q[IntStages-1] && fp_valid_q[FpStages-1]));
   for (genvar s = 0; s < LaneSets; s++) begin : g_users_sva
