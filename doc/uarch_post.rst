@@ -260,7 +260,7 @@ Flow control and rates
 
 Rows leave the pipelines into three buffers.
 The row buffer holds the control of twenty rows, the narrow buffer the bytes of twenty one-byte rows, and the wide buffer the words of eight four-byte rows.
-Dropped rows and end tokens carry no data, and one-byte rows take no room in the wide buffer, which keeps the data storage at 13 Kbit instead of 20 Kbit.
+Dropped rows and end tokens carry no data, and one-byte rows take no room in the wide buffer, so the row data takes 13 Kbit of storage.
 
 Rows in the two pipelines plus rows in the row buffer never exceed twenty, and four-byte rows in the pipelines and the wide buffer never exceed eight.
 Two credit counters track this, and ``drain_ready`` is high when a tile is queued, the credits for the next row are free, and the tile's partial-sum row is ready if it needs one.
