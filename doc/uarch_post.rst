@@ -358,5 +358,8 @@ Results for seeds 3 and 17:
    * - Register sample unchanged over 16 idle cycles after each batch
      - yes
 
-``mar_post_lane`` was synthesized alone with the ASAP7 flow and timed at the slow corner before placement, before the partial-sum input was added to its bias stage.
-The binary32 lane, the converter, the partial-sum reader, the writer and the whole unit were not synthesized, so their stage split rests on per-stage estimates of adds, shifts and multiplies and not on a timing report.
+``mar_post_fp_lane`` was synthesized alone with the ASAP7 flow (10,942 cells) and timed at the slow corner before placement, with an ideal clock and no wire load.
+Its longest register-to-register path, from the bias adder's result into the 24x12 partial products of the multiplier, arrives at 1.54 ns and leaves 319 ps of the 1.876 ns period.
+Paths from its input ports miss by 134 ps under the unit constraint, which gives inputs 30% of the period.
+Inside ``mar_post`` these inputs come from lane-set and control registers through a two-way set select, so the constraint overstates them, but the lane was not timed in place.
+``mar_post_lane`` was synthesized before the partial-sum input was added to its bias stage, and the partial-sum reader, the read port, the writer and the whole unit were not synthesized.
