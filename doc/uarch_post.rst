@@ -102,6 +102,7 @@ A row takes lines as follows:
 
 Row r below ``m_valid`` goes to line ``base.line + r * row_lines``, where base and row lines are ``out_base`` and ``out_row_lines`` for outputs and ``psum_base`` and ``psum_row_lines`` for spills.
 Columns at or above ``n_valid`` are written as zero within the lines or half line that the row owns.
+The command carries no shape, so a full-shape tile of 16 columns or less at the right edge of C is merged as well, which costs a read per row but gives the same bytes of C.
 
 Integer lanes
 -------------
