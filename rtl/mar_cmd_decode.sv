@@ -51,6 +51,7 @@ module mar_cmd_decode
   localparam int unsigned HalfLines = 1 << SPAD_LINE_W;
   localparam int unsigned SemW = 8;
   localparam int unsigned WinSumW = SPAD_WIN_W + 1;
+  localparam mar_shape_e ShapeBad = mar_shape_e'(2'd3);
 
   // descriptor buffer
   logic                            buf_wr_en;
@@ -103,6 +104,11 @@ module mar_cmd_decode
   /* verilator lint_off UNUSEDSIGNAL */
   mar_layout_t                     layout;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                            int_mode;
+  logic                            fp_mode;
+  logic                            int_out;
+  logic                            fp_out;
+  logic                            mode_bad;
   logic                            gemm_bad;
   logic                            sem_bad;
   mar_cmd_head_t                   head;
@@ -315,12 +321,21 @@ module mar_cmd_decode
   // res_head_q is a two-cycle path and carries a multicycle constraint
   assign layout = mar_gemm_layout(chk_gemm_q, CFG.ARRAY_DIM);
 
+  // modes and the output formats each allows
+  assign int_mode = ((chk_gemm_q.fmt_a == FMT_INT8) && (chk_gemm_q.fmt_b == FMT_INT8))
+      || ((chk_gemm_q.fmt_a == FMT_INT8) && (chk_gemm_q.fmt_b == FMT_INT4))
+      || ((chk_gemm_q.fmt_a == FMT_INT4) && (chk_gemm_q.fmt_b == FMT_INT4));
+  assign fp_mode = ((chk_gemm_q.fmt_a == FMT_E4M3) || (chk_gemm_q.fmt_a == FMT_E5M2))
+      && ((chk_gemm_q.fmt_b == FMT_E4M3) || (chk_gemm_q.fmt_b == FMT_E5M2));
+  assign int_out = (chk_gemm_q.fmt_out == OUT_INT8) || (chk_gemm_q.fmt_out == OUT_INT32);
+  assign fp_out = (chk_gemm_q.fmt_out == OUT_FP32) || (chk_gemm_q.fmt_out == OUT_E4M3)
+      || (chk_gemm_q.fmt_out == OUT_E5M2);
+  assign mode_bad = !((int_mode && int_out) || (fp_mode && fp_out));
+
   assign gemm_bad = (chk_gemm_q.m == '0) || (chk_gemm_q.n == '0) || (chk_gemm_q.k == '0)
       || (chk_gemm_q.mb == '0) || (chk_gemm_q.nb == '0)
-      || (chk_gemm_q.fmt_a != FMT_INT8) || (chk_gemm_q.fmt_b != FMT_INT8)
-      || !((chk_gemm_q.fmt_out == OUT_INT8) || (chk_gemm_q.fmt_out == OUT_INT32))
-      || (chk_gemm_q.shape != SHAPE_FULL)
-      || ((chk_gemm_q.kc != '0) && (chk_gemm_q.kc < chk_gemm_q.k))
+      || mode_bad
+      || (chk_gemm_q.shape == ShapeBad)
       || ((WinSumW'(chk_gemm_q.win_base) + WinSumW'(chk_gemm_q.win_lines)) > WinSumW'(HalfLines))
       || !layout.fits;
   assign sem_bad = (chk_sem_q >= SemW'(CFG.NUM_SEM));

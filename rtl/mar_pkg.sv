@@ -556,6 +556,9 @@ package mar_pkg;
     logic [SPAD_WIN_W-1:0]  out_row_lines;
     logic [SPAD_WIN_W-1:0]  out_half_lines;
     logic [SPAD_WIN_W-1:0]  vec_lines;
+    logic                   chunked;
+    logic [SPAD_WIN_W-1:0]  psum_row_lines;
+    logic [SPAD_WIN_W-1:0]  psum_lines;
     logic [SPAD_WIN_W-1:0]  lower_lines;
     logic [SPAD_WIN_W-1:0]  upper_lines;
     logic                   fits;
@@ -568,7 +571,7 @@ package mar_pkg;
     endcase
   endfunction
 
-  // layout rule: lower half holds A0, A1, OUT0, OUT1, BIAS, SCALE; upper half holds the B panel
+  // layout rule: lower half holds A0, A1, OUT0, OUT1, BIAS, SCALE, PSUM; upper half holds the B panel
   /* verilator lint_off UNUSEDSIGNAL */
   // the rule reads only the sizing fields of the job
   function automatic mar_layout_t mar_gemm_layout(input mar_gemm_t g, input int unsigned dim);
@@ -584,6 +587,9 @@ package mar_pkg;
     logic [31:0] out_row;
     logic [31:0] out_half;
     logic [31:0] vec;
+    logic        chunked;
+    logic [31:0] psum_row;
+    logic [31:0] psum;
     logic [31:0] lower;
     logic [31:0] upper;
     kc_eff = (g.kc == '0 || g.kc >= g.k) ? 32'(g.k) : 32'(g.kc);
@@ -596,7 +602,10 @@ package mar_pkg;
     out_row = (row_bytes + LINE_BYTES - 1) >> $clog2(LINE_BYTES);
     out_half = 32'(g.mb) * tile_rows * out_row;
     vec = (32'(g.nb) * tile_cols * 4 + LINE_BYTES - 1) >> $clog2(LINE_BYTES);
-    lower = 2 * a_half + 2 * out_half + 2 * vec;
+    chunked = (g.kc != '0) && (g.kc < g.k);
+    psum_row = vec;
+    psum = chunked ? 32'(g.mb) * tile_rows * psum_row : '0;
+    lower = 2 * a_half + 2 * out_half + 2 * vec + psum;
     upper = b_panel;
     l.kc_eff = DIM_W'(kc_eff);
     l.kc_lines = SPAD_LINE_W'(kc_lines);
@@ -605,6 +614,9 @@ package mar_pkg;
     l.out_row_lines = SPAD_WIN_W'(out_row);
     l.out_half_lines = SPAD_WIN_W'(out_half);
     l.vec_lines = SPAD_WIN_W'(vec);
+    l.chunked = chunked;
+    l.psum_row_lines = SPAD_WIN_W'(psum_row);
+    l.psum_lines = SPAD_WIN_W'(psum);
     l.lower_lines = SPAD_WIN_W'(lower);
     l.upper_lines = SPAD_WIN_W'(upper);
     l.fits = (lower <= 32'(g.win_lines)) && (upper <= 32'(g.win_lines))
