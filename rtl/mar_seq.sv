@@ -54,7 +54,8 @@ module mar_seq
   localparam int unsigned DimLog2 = $clog2(Dim);
   localparam int unsigned LineLog2 = $clog2(LINE_BYTES);
   localparam int unsigned ShiftW = $clog2(DimLog2 + 1);
-  localparam int unsigned SetupCycles = 6;
+  localparam int unsigned MulFirst = 1;
+  localparam int unsigned SetupCycles = MulFirst + DIM_W;
   localparam int unsigned SetupW = $clog2(SetupCycles + 1);
   localparam int unsigned OutstandingW = 8;
   localparam int unsigned TrackDepth = 32;
@@ -102,7 +103,17 @@ module mar_seq
   logic          [ SPAD_LINE_W-1:0] a_strip_q;
   logic          [ SPAD_LINE_W-1:0] b_strip_q;
   logic          [ SPAD_LINE_W-1:0] out_m_step_q;
-  logic          [ SPAD_LINE_W-1:0] out_n_step_q;
+  logic          [             7:0] out_n_bytes_q;
+  logic          [ SPAD_LINE_W-1:0] psum_row_lines;
+  logic          [ SPAD_LINE_W-1:0] psum_m_step_q;
+  logic          [ SPAD_LINE_W-1:0] psum_n_step_q;
+  logic                             a_int4_q;
+  logic                             b_int4_q;
+  logic          [      ADDR_W-1:0] a_kstride_q;
+  logic          [      ADDR_W-1:0] b_kstride_q;
+  logic                             mul_step;
+  logic          [             3:0] mul_index;
+  logic                             mul_bit;
   logic          [ SPAD_LINE_W-1:0] vec_step_q;
   logic          [      ADDR_W-1:0] a_step_q;
   logic          [      ADDR_W-1:0] b_step_q;
@@ -114,6 +125,7 @@ module mar_seq
   logic          [ SPAD_LINE_W-1:0] out1_line_q;
   logic          [ SPAD_LINE_W-1:0] bias_line_q;
   logic          [ SPAD_LINE_W-1:0] scale_line_q;
+  logic          [ SPAD_LINE_W-1:0] psum_line_q;
 
   // strip loads
   logic                             load_valid;
@@ -129,10 +141,15 @@ module mar_seq
   logic          [ SPAD_LINE_W-1:0] tile_b_line;
   logic          [  TILE_CNT_W-1:0] tile_m_valid;
   logic          [  TILE_CNT_W-1:0] tile_n_valid;
+  logic          [       DIM_W-1:0] tile_k_len;
   logic                             tile_a_release;
   logic                             tile_b_release;
   logic          [       TAG_W-1:0] tile_tag;
   logic          [ SPAD_LINE_W-1:0] post_out_line;
+  logic          [             4:0] post_out_offset;
+  logic                             post_psum_in;
+  logic                             post_psum_out;
+  logic          [ SPAD_LINE_W-1:0] post_psum_line;
   logic          [  TILE_CNT_W-1:0] post_m_valid;
   logic          [  TILE_CNT_W-1:0] post_n_valid;
   logic                             post_lane_load;
@@ -257,6 +274,9 @@ module mar_seq
         default: mode_q <= MODE_FP8;
       endcase
 
+      a_int4_q <= (job_q.fmt_a == FMT_INT4);
+      b_int4_q <= (job_q.fmt_b == FMT_INT4);
+
       tile_rows_q <= TILE_CNT_W'(1) << row_shift_q;
       tile_cols_q <= TILE_CNT_W'(1) << col_shift_q;
       mb_rows_q <= DIM_W'(job_q.mb) << row_shift_q;
@@ -264,10 +284,14 @@ module mar_seq
       a_strip_q <= kc_lines << row_shift_q;
       b_strip_q <= kc_lines << col_shift_q;
       out_m_step_q <= out_row_lines << row_shift_q;
-      out_n_step_q <= SPAD_LINE_W'((DIM_W'(tile_cols_q) << out_shift_q) >> LineLog2);
+      out_n_bytes_q <= 8'(DIM_W'(tile_cols_q) << out_shift_q);
       vec_step_q <= SPAD_LINE_W'((DIM_W'(tile_cols_q) << 2) >> LineLog2);
-      a_step_q <= job_q.trans_a ? ADDR_W'(tile_rows_q) : ADDR_W'(job_q.a_stride) << row_shift_q;
-      b_step_q <= job_q.trans_b ? ADDR_W'(job_q.b_stride) << col_shift_q : ADDR_W'(tile_cols_q);
+      psum_m_step_q <= psum_row_lines << row_shift_q;
+      psum_n_step_q <= SPAD_LINE_W'((DIM_W'(tile_cols_q) << 2) >> LineLog2);
+      a_step_q <= job_q.trans_a ? ADDR_W'(tile_rows_q) >> a_int4_q
+                                : ADDR_W'(job_q.a_stride) << row_shift_q;
+      b_step_q <= job_q.trans_b ? ADDR_W'(job_q.b_stride) << col_shift_q
+                                : ADDR_W'(tile_cols_q) >> b_int4_q;
       c_step_q <= ADDR_W'(job_q.c_stride) << row_shift_q;
       c_col_step_q <= ADDR_W'(nb_cols_q) << out_shift_q;
       vec_ext_step_q <= ADDR_W'(nb_cols_q) << 2;
@@ -278,11 +302,28 @@ module mar_seq
       out1_line_q <= out0_line_q + SPAD_LINE_W'(layout_q.out_half_lines);
       bias_line_q <= out1_line_q + SPAD_LINE_W'(layout_q.out_half_lines);
       scale_line_q <= bias_line_q + SPAD_LINE_W'(layout_q.vec_lines);
+      psum_line_q <= scale_line_q + SPAD_LINE_W'(layout_q.vec_lines);
+    end
+  end
+
+  // chunk address steps, Kc times the row stride, one multiplier bit per setup cycle
+  assign mul_step = (state_q == SEQ_SETUP) && (setup_count_q >= SetupW'(MulFirst));
+  assign mul_index = 4'(SetupW'(MulFirst + DIM_W - 1) - setup_count_q);
+  assign mul_bit = layout_q.kc_eff[mul_index];
+
+  always_ff @(posedge clk) begin
+    if (state_q == SEQ_IDLE) begin
+      a_kstride_q <= '0;
+      b_kstride_q <= '0;
+    end else if (mul_step) begin
+      a_kstride_q <= (a_kstride_q << 1) + (mul_bit ? ADDR_W'(job_q.a_stride) : '0);
+      b_kstride_q <= (b_kstride_q << 1) + (mul_bit ? ADDR_W'(job_q.b_stride) : '0);
     end
   end
 
   assign kc_lines = layout_q.kc_lines;
   assign out_row_lines = SPAD_LINE_W'(layout_q.out_row_lines);
+  assign psum_row_lines = SPAD_LINE_W'(layout_q.psum_row_lines);
 
   // completions by tag stream
   assign done_stream = dma_done.tag[TAG_W-1-:2];
@@ -312,14 +353,19 @@ module mar_seq
       .nb_cols      (nb_cols_q),
       .trans_a      (job_q.trans_a),
       .trans_b      (job_q.trans_b),
+      .a_int4       (a_int4_q),
+      .b_int4       (b_int4_q),
+      .k            (job_q.k),
       .kc_eff       (layout_q.kc_eff),
       .kc_lines     (kc_lines),
       .a_addr       (job_q.a_addr),
       .a_stride     (job_q.a_stride),
       .a_step       (a_step_q),
+      .a_kstride    (a_kstride_q),
       .b_addr       (job_q.b_addr),
       .b_stride     (job_q.b_stride),
       .b_step       (b_step_q),
+      .b_kstride    (b_kstride_q),
       .a_strip_lines(a_strip_q),
       .b_strip_lines(b_strip_q),
       .a0_line      (job_q.win_base),
@@ -351,6 +397,8 @@ module mar_seq
       .tile_cols            (tile_cols_q),
       .mb_rows              (mb_rows_q),
       .nb_cols              (nb_cols_q),
+      .k                    (job_q.k),
+      .kc_eff               (layout_q.kc_eff),
       .quad_need            (quad_need_q),
       .lane_en              (job_q.bias_en || job_q.scale_en),
       .out_shift            (out_shift_q),
@@ -360,7 +408,9 @@ module mar_seq
       .a_strip_lines        (a_strip_q),
       .b_strip_lines        (b_strip_q),
       .out_m_step           (out_m_step_q),
-      .out_n_step           (out_n_step_q),
+      .out_n_bytes          (out_n_bytes_q),
+      .psum_m_step          (psum_m_step_q),
+      .psum_n_step          (psum_n_step_q),
       .vec_step             (vec_step_q),
       .a0_line              (job_q.win_base),
       .a1_line              (a1_line_q),
@@ -369,6 +419,7 @@ module mar_seq
       .out1_line            (out1_line_q),
       .bias_line            (bias_line_q),
       .scale_line           (scale_line_q),
+      .psum_line            (psum_line_q),
       .a_loaded             (a_loaded),
       .b_loaded             (b_loaded),
       .a_released           (a_released),
@@ -380,6 +431,7 @@ module mar_seq
       .tile_b_line          (tile_b_line),
       .tile_m_valid         (tile_m_valid),
       .tile_n_valid         (tile_n_valid),
+      .tile_k_len           (tile_k_len),
       .tile_a_release       (tile_a_release),
       .tile_b_release       (tile_b_release),
       .tile_tag             (tile_tag),
@@ -388,6 +440,10 @@ module mar_seq
       .post_valid           (post_valid),
       .post_ready           (post_ready),
       .post_out_line        (post_out_line),
+      .post_out_offset      (post_out_offset),
+      .post_psum_in         (post_psum_in),
+      .post_psum_out        (post_psum_out),
+      .post_psum_line       (post_psum_line),
       .post_m_valid         (post_m_valid),
       .post_n_valid         (post_n_valid),
       .post_lane_load       (post_lane_load),
@@ -503,7 +559,7 @@ module mar_seq
     tile.b_base.line = tile_b_line;
     tile.b_kmajor = job_q.trans_b;
     tile.b_row_lines = job_q.trans_b ? kc_lines : SPAD_LINE_W'(1);
-    tile.k_len = layout_q.kc_eff;
+    tile.k_len = tile_k_len;
     tile.m_valid = tile_m_valid;
     tile.n_valid = tile_n_valid;
     tile.mode = mode_q;
@@ -526,11 +582,12 @@ module mar_seq
     post_cmd.n_valid = post_n_valid;
     post_cmd.fmt_out = job_q.fmt_out;
     post_cmd.acc_fp = mode_q == MODE_FP8;
-    post_cmd.out_line_offset = '0;
-    post_cmd.psum_in = 1'b0;
-    post_cmd.psum_out = 1'b0;
-    post_cmd.psum_base = '0;
-    post_cmd.psum_row_lines = '0;
+    post_cmd.out_line_offset = post_out_offset;
+    post_cmd.psum_in = post_psum_in;
+    post_cmd.psum_out = post_psum_out;
+    post_cmd.psum_base.half = 1'b0;
+    post_cmd.psum_base.line = post_psum_line;
+    post_cmd.psum_row_lines = psum_row_lines;
     post_cmd.relu = job_q.relu;
     post_cmd.clamp_en = job_q.clamp_en;
     post_cmd.clamp_min = job_q.clamp_min;

@@ -19,6 +19,8 @@ module mar_seq_issue
     input logic [ TILE_CNT_W-1:0] tile_cols,
     input logic [      DIM_W-1:0] mb_rows,
     input logic [      DIM_W-1:0] nb_cols,
+    input logic [      DIM_W-1:0] k,
+    input logic [      DIM_W-1:0] kc_eff,
     input logic [      QUADS-1:0] quad_need,
     input logic                   lane_en,
     input logic [            1:0] out_shift,
@@ -28,7 +30,9 @@ module mar_seq_issue
     input logic [SPAD_LINE_W-1:0] a_strip_lines,
     input logic [SPAD_LINE_W-1:0] b_strip_lines,
     input logic [SPAD_LINE_W-1:0] out_m_step,
-    input logic [SPAD_LINE_W-1:0] out_n_step,
+    input logic [            7:0] out_n_bytes,
+    input logic [SPAD_LINE_W-1:0] psum_m_step,
+    input logic [SPAD_LINE_W-1:0] psum_n_step,
     input logic [SPAD_LINE_W-1:0] vec_step,
     input logic [SPAD_LINE_W-1:0] a0_line,
     input logic [SPAD_LINE_W-1:0] a1_line,
@@ -37,6 +41,7 @@ module mar_seq_issue
     input logic [SPAD_LINE_W-1:0] out1_line,
     input logic [SPAD_LINE_W-1:0] bias_line,
     input logic [SPAD_LINE_W-1:0] scale_line,
+    input logic [SPAD_LINE_W-1:0] psum_line,
 
     // strip state
     input  logic [DIM_W-1:0] a_loaded,
@@ -52,6 +57,7 @@ module mar_seq_issue
     output logic [SPAD_LINE_W-1:0] tile_b_line,
     output logic [ TILE_CNT_W-1:0] tile_m_valid,
     output logic [ TILE_CNT_W-1:0] tile_n_valid,
+    output logic [      DIM_W-1:0] tile_k_len,
     output logic                   tile_a_release,
     output logic                   tile_b_release,
     output logic [      TAG_W-1:0] tile_tag,
@@ -62,6 +68,10 @@ module mar_seq_issue
     output logic                   post_valid,
     input  logic                   post_ready,
     output logic [SPAD_LINE_W-1:0] post_out_line,
+    output logic [            4:0] post_out_offset,
+    output logic                   post_psum_in,
+    output logic                   post_psum_out,
+    output logic [SPAD_LINE_W-1:0] post_psum_line,
     output logic [ TILE_CNT_W-1:0] post_m_valid,
     output logic [ TILE_CNT_W-1:0] post_n_valid,
     output logic                   post_lane_load,
@@ -101,8 +111,14 @@ module mar_seq_issue
     logic [TAG_W-1:0] tag;
   } feed_entry_t;
 
+  localparam int unsigned OutPosW = SPAD_LINE_W + 5;
+
   typedef struct packed {
     logic [SPAD_LINE_W-1:0] out_line;
+    logic [4:0]             out_offset;
+    logic                   psum_in;
+    logic                   psum_out;
+    logic [SPAD_LINE_W-1:0] psum_line;
     logic [TILE_CNT_W-1:0]  m_valid;
     logic [TILE_CNT_W-1:0]  n_valid;
     logic                   lane_load;
@@ -127,6 +143,10 @@ module mar_seq_issue
 
   // tile walker
   logic                          pos_valid;
+  logic        [      DIM_W-1:0] k_len;
+  logic                          first_kc;
+  logic                          last_kc;
+  logic                          single_kc;
   logic        [    BLOCK_W-1:0] mt;
   logic        [    BLOCK_W-1:0] nt;
   logic        [ TILE_CNT_W-1:0] m_valid;
@@ -144,6 +164,8 @@ module mar_seq_issue
   logic                          out_half;
   logic                          block_first;
   logic                          block_last;
+  logic                          out_first;
+  logic                          resident_a;
 
   // strips and buffers of the walker position
   logic        [      DIM_W-1:0] a_cur_q;
@@ -152,8 +174,11 @@ module mar_seq_issue
   logic        [SPAD_LINE_W-1:0] a_off_q;
   logic        [SPAD_LINE_W-1:0] b_off_q;
   logic        [SPAD_LINE_W-1:0] out_row_q;
-  logic        [SPAD_LINE_W-1:0] out_tile_q;
+  logic        [    OutPosW-1:0] out_pos_q;
   logic        [SPAD_LINE_W-1:0] out_row_next;
+  logic        [SPAD_LINE_W-1:0] psum_row_q;
+  logic        [SPAD_LINE_W-1:0] psum_tile_q;
+  logic        [SPAD_LINE_W-1:0] psum_row_next;
   logic        [SPAD_LINE_W-1:0] vec_off_q;
   logic        [     ADDR_W-1:0] c_row_q;
   logic        [     ADDR_W-1:0] c_col_q;
@@ -170,6 +195,7 @@ module mar_seq_issue
   logic                          tile_valid_q;
   logic        [SPAD_LINE_W-1:0] a_line_q;
   logic        [SPAD_LINE_W-1:0] b_line_q;
+  logic        [      DIM_W-1:0] k_len_q;
   feed_entry_t                   feed_q;
   post_entry_t                   post_q;
   post_entry_t                   post_next;
@@ -193,6 +219,8 @@ module mar_seq_issue
   logic        [      DIM_W-1:0] a_released_q;
   logic        [      DIM_W-1:0] b_released_q;
 
+  // the tile walk needs no chunk index or first element
+  /* verilator lint_off PINCONNECTEMPTY */
   mar_seq_loop u_loop (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -207,7 +235,15 @@ module mar_seq_issue
       .tile_cols  (tile_cols),
       .mb_rows    (mb_rows),
       .nb_cols    (nb_cols),
+      .k          (k),
+      .kc_eff     (kc_eff),
       .valid      (pos_valid),
+      .kc         (),
+      .k_first    (),
+      .k_len      (k_len),
+      .first_kc   (first_kc),
+      .last_kc    (last_kc),
+      .single_kc  (single_kc),
       .mt         (mt),
       .nt         (nt),
       .m_valid    (m_valid),
@@ -224,9 +260,13 @@ module mar_seq_issue
       .a_half     (a_half),
       .out_half   (out_half)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-  assign block_first = (mt == '0) && (nt == '0);
-  assign block_last = last_mt && last_nt;
+  // the block's first tile, its last, and the first tile that writes its OUT half
+  assign block_first = (mt == '0) && (nt == '0) && first_kc;
+  assign block_last = last_mt && last_nt && last_kc;
+  assign out_first = (mt == '0) && (nt == '0) && last_kc;
+  assign resident_a = single_mblk && single_kc;
 
   // strips present, quadrants on, room downstream
   assign a_gap = a_loaded - a_cur_q;
@@ -238,19 +278,24 @@ module mar_seq_issue
       feed_push_ready && post_push_ready && (!block_first || store_space);
 
   assign out_row_next = out_row_q + out_m_step;
+  assign psum_row_next = psum_row_q + psum_m_step;
 
   always_comb begin
-    post_next.out_line = (out_half ? out1_line : out0_line) + out_tile_q;
+    post_next.out_line = (out_half ? out1_line : out0_line) + out_pos_q[OutPosW-1:5];
+    post_next.out_offset = out_pos_q[4:0];
+    post_next.psum_in = !first_kc;
+    post_next.psum_out = !last_kc;
+    post_next.psum_line = psum_line + psum_tile_q;
     post_next.m_valid = m_valid;
     post_next.n_valid = n_valid;
-    // lanes stay loaded while consecutive tiles share their N tile
-    post_next.lane_load = lane_en && (!(nt == '0 && last_nt) || (first_mblk && block_first));
+    // lanes stay loaded while consecutive final-chunk tiles share their N tile
+    post_next.lane_load = lane_en && (!(nt == '0 && last_nt) || (first_mblk && out_first));
     post_next.bias_line = bias_line + vec_off_q;
     post_next.scale_line = scale_line + vec_off_q;
     post_next.tag = tag_q;
-    post_next.block_first = block_first;
+    post_next.block_first = out_first;
     post_next.block_last = block_last;
-    post_next.nblk_first = first_mblk && block_first;
+    post_next.nblk_first = first_mblk && out_first;
     post_next.nblk_last = last_mblk && block_last;
     post_next.out_half = out_half;
   end
@@ -264,7 +309,9 @@ module mar_seq_issue
       a_off_q <= '0;
       b_off_q <= '0;
       out_row_q <= '0;
-      out_tile_q <= '0;
+      out_pos_q <= '0;
+      psum_row_q <= '0;
+      psum_tile_q <= '0;
       vec_off_q <= '0;
       c_row_q <= '0;
       c_col_q <= '0;
@@ -277,7 +324,9 @@ module mar_seq_issue
       a_off_q <= '0;
       b_off_q <= '0;
       out_row_q <= '0;
-      out_tile_q <= '0;
+      out_pos_q <= '0;
+      psum_row_q <= '0;
+      psum_tile_q <= '0;
       vec_off_q <= '0;
       c_row_q <= c_addr;
       c_col_q <= '0;
@@ -288,7 +337,8 @@ module mar_seq_issue
       if (!last_nt) begin
         b_cur_q <= b_cur_q + 1'b1;
         b_off_q <= b_off_q + b_strip_lines;
-        out_tile_q <= out_tile_q + out_n_step;
+        out_pos_q <= out_pos_q + OutPosW'(out_n_bytes);
+        psum_tile_q <= psum_tile_q + psum_n_step;
         vec_off_q <= vec_off_q + vec_step;
       end else begin
         b_off_q   <= '0;
@@ -297,22 +347,37 @@ module mar_seq_issue
           a_cur_q <= a_cur_q + 1'b1;
           a_off_q <= a_off_q + a_strip_lines;
           out_row_q <= out_row_next;
-          out_tile_q <= out_row_next;
-          c_row_q <= c_row_q + c_step;
+          out_pos_q <= {out_row_next, 5'd0};
+          psum_row_q <= psum_row_next;
+          psum_tile_q <= psum_row_next;
+          if (last_kc) c_row_q <= c_row_q + c_step;
           b_cur_q <= b_blk_q;
         end else begin
-          a_cur_q <= single_mblk ? '0 : a_cur_q + 1'b1;
           a_off_q <= '0;
           out_row_q <= '0;
-          out_tile_q <= '0;
-          if (!last_mblk) begin
-            c_row_q <= c_row_q + c_step;
-            b_cur_q <= b_blk_q;
-          end else begin
-            c_row_q <= c_addr;
-            c_col_q <= c_col_q + c_col_step;
+          out_pos_q <= '0;
+          psum_row_q <= '0;
+          psum_tile_q <= '0;
+          if (!last_kc) begin
+            a_cur_q <= a_cur_q + 1'b1;
             b_cur_q <= b_cur_q + 1'b1;
             b_blk_q <= b_cur_q + 1'b1;
+          end else begin
+            a_cur_q <= resident_a ? '0 : a_cur_q + 1'b1;
+            if (!last_mblk) begin
+              c_row_q <= c_row_q + c_step;
+              if (!single_kc) begin
+                b_cur_q <= b_cur_q + 1'b1;
+                b_blk_q <= b_cur_q + 1'b1;
+              end else begin
+                b_cur_q <= b_blk_q;
+              end
+            end else begin
+              c_row_q <= c_addr;
+              c_col_q <= c_col_q + c_col_step;
+              b_cur_q <= b_cur_q + 1'b1;
+              b_blk_q <= b_cur_q + 1'b1;
+            end
           end
         end
       end
@@ -334,8 +399,9 @@ module mar_seq_issue
     if (dispatch) begin
       a_line_q <= (a_half ? a1_line : a0_line) + a_off_q;
       b_line_q <= b_line + b_off_q;
-      feed_q.a_release <= last_nt && (!single_mblk || last_nblk);
-      feed_q.b_release <= last_mt && last_mblk;
+      k_len_q <= k_len;
+      feed_q.a_release <= last_nt && (!resident_a || last_nblk);
+      feed_q.b_release <= last_mt && (last_mblk || !single_kc);
       feed_q.tag <= tag_q;
       post_q <= post_next;
     end
@@ -348,6 +414,7 @@ module mar_seq_issue
   assign tile_b_line = b_line_q;
   assign tile_m_valid = post_q.m_valid;
   assign tile_n_valid = post_q.n_valid;
+  assign tile_k_len = k_len_q;
   assign tile_a_release = feed_q.a_release;
   assign tile_b_release = feed_q.b_release;
   assign tile_tag = feed_q.tag;
@@ -415,6 +482,10 @@ module mar_seq_issue
   assign post_valid = post_pop_valid && post_gate && track_push_ready;
   assign post_send = post_valid && post_ready;
   assign post_out_line = post_head.out_line;
+  assign post_out_offset = post_head.out_offset;
+  assign post_psum_in = post_head.psum_in;
+  assign post_psum_out = post_head.psum_out;
+  assign post_psum_line = post_head.psum_line;
   assign post_m_valid = post_head.m_valid;
   assign post_n_valid = post_head.n_valid;
   assign post_lane_load = post_head.lane_load;
@@ -474,7 +545,9 @@ module mar_seq_issue
       post_done_valid |-> track_pop_valid && track_head.tag == post_done_tag);
   assert property (@(posedge clk) disable iff (!rst_n) dispatch |-> m_valid <= tile_rows);
   assert property (@(posedge clk) disable iff (!rst_n)
-      dispatch && first_nblk && first_mblk && block_first |-> post_next.lane_load == lane_en);
+      dispatch && first_nblk && first_mblk && out_first |-> post_next.lane_load == lane_en);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tile_valid && !tile_ready |=> $stable(k_len_q));
 `endif
 
 endmodule

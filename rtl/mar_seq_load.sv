@@ -24,14 +24,19 @@ module mar_seq_load
     input logic [      DIM_W-1:0] nb_cols,
     input logic                   trans_a,
     input logic                   trans_b,
+    input logic                   a_int4,
+    input logic                   b_int4,
+    input logic [      DIM_W-1:0] k,
     input logic [      DIM_W-1:0] kc_eff,
     input logic [SPAD_LINE_W-1:0] kc_lines,
     input logic [     ADDR_W-1:0] a_addr,
     input logic [           31:0] a_stride,
     input logic [     ADDR_W-1:0] a_step,
+    input logic [     ADDR_W-1:0] a_kstride,
     input logic [     ADDR_W-1:0] b_addr,
     input logic [           31:0] b_stride,
     input logic [     ADDR_W-1:0] b_step,
+    input logic [     ADDR_W-1:0] b_kstride,
     input logic [SPAD_LINE_W-1:0] a_strip_lines,
     input logic [SPAD_LINE_W-1:0] b_strip_lines,
     input logic [SPAD_LINE_W-1:0] a0_line,
@@ -58,6 +63,10 @@ module mar_seq_load
 
   // position of the next load
   logic                           pos_valid;
+  logic         [      DIM_W-1:0] k_first;
+  logic         [      DIM_W-1:0] k_len;
+  logic                           last_kc;
+  logic                           single_kc;
   logic         [    BLOCK_W-1:0] mt;
   logic         [    BLOCK_W-1:0] nt;
   logic         [ TILE_CNT_W-1:0] m_valid;
@@ -80,12 +89,26 @@ module mar_seq_load
   logic         [      DIM_W-1:0] a_start_q;
   logic         [      DIM_W-1:0] a_slack;
   logic         [      DIM_W-1:0] b_resident;
+  logic         [      DIM_W-1:0] b_prev_q;
   logic                           a_free;
   logic                           b_free;
 
   // addresses
   logic         [     ADDR_W-1:0] a_ext_q;
+  logic         [     ADDR_W-1:0] a_mblk_q;
+  logic         [     ADDR_W-1:0] a_kaddr_q;
+  logic         [     ADDR_W-1:0] a_next;
   logic         [     ADDR_W-1:0] b_ext_q;
+  logic         [     ADDR_W-1:0] b_nblk_q;
+  logic         [     ADDR_W-1:0] b_kaddr_q;
+  logic         [     ADDR_W-1:0] b_next;
+  logic         [      DIM_W-1:0] k_end;
+  logic         [      DIM_W-1:0] a_k_bytes;
+  logic         [      DIM_W-1:0] b_k_bytes;
+  logic         [      DIM_W-1:0] a_k_offset;
+  logic         [      DIM_W-1:0] b_k_offset;
+  logic         [      DIM_W-1:0] m_bytes;
+  logic         [      DIM_W-1:0] n_bytes;
   logic         [SPAD_LINE_W-1:0] a_off_q;
   logic         [SPAD_LINE_W-1:0] b_off_q;
   logic         [SPAD_LINE_W-1:0] a_half_line;
@@ -105,7 +128,7 @@ module mar_seq_load
   mar_dma_cmd_t                   a_cmd;
   mar_dma_cmd_t                   b_cmd;
 
-  // the load walk needs no block remainders or output halves
+  // the load walk needs no block remainders, chunk index or output halves
   /* verilator lint_off PINCONNECTEMPTY */
   mar_seq_loop u_loop (
       .clk        (clk),
@@ -121,7 +144,15 @@ module mar_seq_load
       .tile_cols  (tile_cols),
       .mb_rows    (mb_rows),
       .nb_cols    (nb_cols),
+      .k          (k),
+      .kc_eff     (kc_eff),
       .valid      (pos_valid),
+      .kc         (),
+      .k_first    (k_first),
+      .k_len      (k_len),
+      .first_kc   (),
+      .last_kc    (last_kc),
+      .single_kc  (single_kc),
       .mt         (mt),
       .nt         (nt),
       .m_valid    (m_valid),
@@ -141,17 +172,18 @@ module mar_seq_load
   /* verilator lint_on PINCONNECTEMPTY */
 
   // loads of this tile, A strip first
-  assign need_a = pos_valid && (nt == '0) && (!single_mblk || first_nblk);
-  assign need_b = pos_valid && (mt == '0) && first_mblk;
+  // panels are reloaded for every K chunk
+  assign need_a = pos_valid && (nt == '0) && (!(single_mblk && single_kc) || first_nblk);
+  assign need_b = pos_valid && (mt == '0) && (first_mblk || !single_kc);
   assign a_pending = need_a && !a_sent_q;
 
   // an A slot frees when the visit before last releases its strip there
   assign a_slack = a_released - a_need_q;
   assign a_free = !a_slack[DIM_W-1];
 
-  // a B slot frees when the previous N block releases its strip there
+  // a B slot frees when the previous panel releases its strip there
   assign b_resident = b_issued - b_released;
-  assign b_free = (b_resident < DIM_W'(nb));
+  assign b_free = (b_resident < b_prev_q);
 
   assign can_load = !halt && !cmd_valid_q;
   assign issue_a = can_load && a_pending && a_free && a_room;
@@ -161,15 +193,24 @@ module mar_seq_load
 
   assign a_half_line = a_half ? a1_line : a0_line;
 
+  // bytes of a stored row, two INT4 elements a byte
+  assign k_end = k_first + k_len;
+  assign a_k_offset = a_int4 ? k_first >> 1 : k_first;
+  assign b_k_offset = b_int4 ? k_first >> 1 : k_first;
+  assign a_k_bytes = a_int4 ? ((k_end + 1'b1) >> 1) - a_k_offset : k_len;
+  assign b_k_bytes = b_int4 ? ((k_end + 1'b1) >> 1) - b_k_offset : k_len;
+  assign m_bytes = a_int4 ? (DIM_W'(m_valid) + 1'b1) >> 1 : DIM_W'(m_valid);
+  assign n_bytes = b_int4 ? (DIM_W'(n_valid) + 1'b1) >> 1 : DIM_W'(n_valid);
+
   always_comb begin
     a_cmd = '0;
     a_cmd.op = DMA_LOAD;
     a_cmd.tag = {STREAM_A, TagIndexW'(a_issued)};
     a_cmd.ctx = ctx;
-    a_cmd.ext_addr = a_ext_q;
+    a_cmd.ext_addr = a_ext_q + (trans_a ? a_kaddr_q : ADDR_W'(a_k_offset));
     a_cmd.ext_stride = a_stride;
-    a_cmd.rows = trans_a ? kc_eff : DIM_W'(m_valid);
-    a_cmd.row_bytes = trans_a ? DIM_W'(m_valid) : kc_eff;
+    a_cmd.rows = trans_a ? k_len : DIM_W'(m_valid);
+    a_cmd.row_bytes = trans_a ? m_bytes : a_k_bytes;
     a_cmd.spad_addr.half = 1'b0;
     a_cmd.spad_addr.line = a_half_line + a_off_q;
     a_cmd.spad_stride = trans_a ? SPAD_LINE_W'(1) : kc_lines;
@@ -180,19 +221,23 @@ module mar_seq_load
     b_cmd.op = DMA_LOAD;
     b_cmd.tag = {STREAM_B, TagIndexW'(b_issued)};
     b_cmd.ctx = ctx;
-    b_cmd.ext_addr = b_ext_q;
+    b_cmd.ext_addr = b_ext_q + (trans_b ? ADDR_W'(b_k_offset) : b_kaddr_q);
     b_cmd.ext_stride = b_stride;
-    b_cmd.rows = trans_b ? DIM_W'(n_valid) : kc_eff;
-    b_cmd.row_bytes = trans_b ? kc_eff : DIM_W'(n_valid);
+    b_cmd.rows = trans_b ? DIM_W'(n_valid) : k_len;
+    b_cmd.row_bytes = trans_b ? b_k_bytes : n_bytes;
     b_cmd.spad_addr.half = 1'b1;
     b_cmd.spad_addr.line = b_line + b_off_q;
     b_cmd.spad_stride = trans_b ? kc_lines : SPAD_LINE_W'(1);
   end
 
   // A panel walk and visit thresholds
+  assign a_next = a_ext_q + a_step;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       a_ext_q   <= '0;
+      a_mblk_q  <= '0;
+      a_kaddr_q <= '0;
       a_off_q   <= '0;
       a_need_q  <= '0;
       a_prev_q  <= '0;
@@ -200,6 +245,8 @@ module mar_seq_load
       a_sent_q  <= 1'b0;
     end else if (start) begin
       a_ext_q   <= a_addr;
+      a_mblk_q  <= a_addr;
+      a_kaddr_q <= '0;
       a_off_q   <= '0;
       a_need_q  <= '0;
       a_prev_q  <= '0;
@@ -207,8 +254,21 @@ module mar_seq_load
       a_sent_q  <= 1'b0;
     end else begin
       if (issue_a) begin
-        a_ext_q <= (last_mt && last_mblk) ? a_addr : a_ext_q + a_step;
         a_off_q <= last_mt ? '0 : a_off_q + a_strip_lines;
+        if (!last_mt) begin
+          a_ext_q <= a_next;
+        end else if (!last_kc) begin
+          a_ext_q   <= a_mblk_q;
+          a_kaddr_q <= a_kaddr_q + a_kstride;
+        end else if (!last_mblk) begin
+          a_ext_q   <= a_next;
+          a_mblk_q  <= a_next;
+          a_kaddr_q <= '0;
+        end else begin
+          a_ext_q   <= a_addr;
+          a_mblk_q  <= a_addr;
+          a_kaddr_q <= '0;
+        end
         if (last_mt) begin
           a_need_q  <= (a_prev_q == a_start_q) ? a_prev_q : a_prev_q + 1'b1;
           a_prev_q  <= a_start_q;
@@ -222,17 +282,40 @@ module mar_seq_load
     end
   end
 
-  // B panel walk
+  // B panel walk, the next chunk or M block reloads the same N tiles
+  assign b_next = b_ext_q + b_step;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      b_ext_q <= '0;
-      b_off_q <= '0;
+      b_ext_q   <= '0;
+      b_nblk_q  <= '0;
+      b_kaddr_q <= '0;
+      b_off_q   <= '0;
+      b_prev_q  <= '0;
     end else if (start) begin
-      b_ext_q <= b_addr;
-      b_off_q <= '0;
+      b_ext_q   <= b_addr;
+      b_nblk_q  <= b_addr;
+      b_kaddr_q <= '0;
+      b_off_q   <= '0;
+      b_prev_q  <= DIM_W'(nb);
     end else if (issue_b) begin
-      b_ext_q <= b_ext_q + b_step;
       b_off_q <= last_nt ? '0 : b_off_q + b_strip_lines;
+      if (!last_nt) begin
+        b_ext_q <= b_next;
+      end else begin
+        b_prev_q <= DIM_W'(nt) + 1'b1;
+        if (!last_kc) begin
+          b_ext_q   <= b_nblk_q;
+          b_kaddr_q <= b_kaddr_q + b_kstride;
+        end else if (!single_kc && !last_mblk) begin
+          b_ext_q   <= b_nblk_q;
+          b_kaddr_q <= '0;
+        end else begin
+          b_ext_q   <= b_next;
+          b_nblk_q  <= b_next;
+          b_kaddr_q <= '0;
+        end
+      end
     end
   end
 
@@ -295,6 +378,7 @@ module mar_seq_load
       cmd_q
   ));
   assert property (@(posedge clk) disable iff (!rst_n) !halt |-> b_resident <= DIM_W'(nb));
+  assert property (@(posedge clk) disable iff (!rst_n) issue_b |-> b_prev_q <= DIM_W'(nb));
   assert property (@(posedge clk) disable iff (!rst_n) issue_a |-> !a_slack[DIM_W-1]);
   assert property (@(posedge clk) disable iff (!rst_n) $signed(
       a_loaded - a_released

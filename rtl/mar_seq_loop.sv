@@ -17,9 +17,17 @@ module mar_seq_loop
     input logic [TILE_CNT_W-1:0] tile_cols,
     input logic [     DIM_W-1:0] mb_rows,
     input logic [     DIM_W-1:0] nb_cols,
+    input logic [     DIM_W-1:0] k,
+    input logic [     DIM_W-1:0] kc_eff,
 
     // position
     output logic                  valid,
+    output logic [     DIM_W-1:0] kc,
+    output logic [     DIM_W-1:0] k_first,
+    output logic [     DIM_W-1:0] k_len,
+    output logic                  first_kc,
+    output logic                  last_kc,
+    output logic                  single_kc,
     output logic [   BLOCK_W-1:0] mt,
     output logic [   BLOCK_W-1:0] nt,
     output logic [TILE_CNT_W-1:0] m_valid,
@@ -38,6 +46,10 @@ module mar_seq_loop
 );
 
   logic               valid_q;
+  logic [  DIM_W-1:0] kc_q;
+  logic [  DIM_W-1:0] k_first_q;
+  logic [  DIM_W-1:0] k_rem_q;
+  logic               single_kc_q;
   logic [BLOCK_W-1:0] mt_q;
   logic [BLOCK_W-1:0] nt_q;
   logic [  DIM_W-1:0] m_rem_q;
@@ -64,12 +76,18 @@ module mar_seq_loop
   assign last_mt = (mt_q == mb - 1'b1) || (m_rem_q <= rows_wide);
   assign last_mblk = (m_rem_blk_q <= mb_rows);
   assign last_nblk = (n_rem_blk_q <= nb_cols);
+  assign last_kc = (k_rem_q <= kc_eff);
+  assign k_len = last_kc ? k_rem_q : kc_eff;
 
   // ragged edge tiles
   assign m_valid = (m_rem_q >= rows_wide) ? tile_rows : m_rem_q[TILE_CNT_W-1:0];
   assign n_valid = (n_rem_q >= cols_wide) ? tile_cols : n_rem_q[TILE_CNT_W-1:0];
 
   assign valid = valid_q;
+  assign kc = kc_q;
+  assign k_first = k_first_q;
+  assign first_kc = (kc_q == '0);
+  assign single_kc = single_kc_q;
   assign mt = mt_q;
   assign nt = nt_q;
   assign m_rem_blk = m_rem_blk_q;
@@ -80,10 +98,14 @@ module mar_seq_loop
   assign a_half = a_half_q;
   assign out_half = out_half_q;
 
-  // N block, M block, M tile, N tile
+  // N block, M block, K chunk, M tile, N tile
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= 1'b0;
+      kc_q <= '0;
+      k_first_q <= '0;
+      k_rem_q <= '0;
+      single_kc_q <= 1'b0;
       mt_q <= '0;
       nt_q <= '0;
       m_rem_q <= '0;
@@ -97,6 +119,10 @@ module mar_seq_loop
       out_half_q <= 1'b0;
     end else if (start) begin
       valid_q <= 1'b1;
+      kc_q <= '0;
+      k_first_q <= '0;
+      k_rem_q <= k;
+      single_kc_q <= (k <= kc_eff);
       mt_q <= '0;
       nt_q <= '0;
       m_rem_q <= m;
@@ -120,8 +146,19 @@ module mar_seq_loop
           mt_q <= mt_q + 1'b1;
           m_rem_q <= m_rem_next;
           n_rem_q <= n_rem_blk_q;
+        end else if (!last_kc) begin
+          mt_q <= '0;
+          m_rem_q <= m_rem_blk_q;
+          n_rem_q <= n_rem_blk_q;
+          kc_q <= kc_q + 1'b1;
+          k_first_q <= k_first_q + kc_eff;
+          k_rem_q <= k_rem_q - kc_eff;
+          a_half_q <= !a_half_q;
         end else begin
           mt_q <= '0;
+          kc_q <= '0;
+          k_first_q <= '0;
+          k_rem_q <= k;
           out_half_q <= !out_half_q;
           if (!last_mblk) begin
             m_rem_q <= m_rem_next;
@@ -133,8 +170,8 @@ module mar_seq_loop
             m_rem_q <= m;
             m_rem_blk_q <= m;
             first_mblk_q <= 1'b1;
-            // a single M block keeps its A panel across N blocks
-            if (!single_mblk_q) a_half_q <= !a_half_q;
+            // a single M block of a single chunk keeps its A panel across N blocks
+            if (!single_mblk_q || !single_kc_q) a_half_q <= !a_half_q;
             if (!last_nblk) begin
               n_rem_q <= n_rem_next;
               n_rem_blk_q <= n_rem_next;
@@ -154,6 +191,8 @@ module mar_seq_loop
   assert property (@(posedge clk) disable iff (!rst_n)
       valid_q |-> m_rem_q <= m_rem_blk_q && n_rem_q <= n_rem_blk_q);
   assert property (@(posedge clk) disable iff (!rst_n) advance && first_mblk_q |-> m_rem_blk_q == m);
+  assert property (@(posedge clk) disable iff (!rst_n) valid_q |-> k_len != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) valid_q && single_kc_q |-> first_kc && last_kc);
 `endif
 
 endmodule
