@@ -281,8 +281,8 @@ module mar_seq
       tile_cols_q <= TILE_CNT_W'(1) << col_shift_q;
       mb_rows_q <= DIM_W'(job_q.mb) << row_shift_q;
       nb_cols_q <= DIM_W'(job_q.nb) << col_shift_q;
-      a_strip_q <= kc_lines << row_shift_q;
-      b_strip_q <= kc_lines << col_shift_q;
+      a_strip_q <= kc_lines << (job_q.trans_a ? ShiftW'(DimLog2) : row_shift_q);
+      b_strip_q <= kc_lines << (job_q.trans_b ? col_shift_q : ShiftW'(DimLog2));
       out_m_step_q <= out_row_lines << row_shift_q;
       out_n_bytes_q <= 8'(DIM_W'(tile_cols_q) << out_shift_q);
       vec_step_q <= SPAD_LINE_W'((DIM_W'(tile_cols_q) << 2) >> LineLog2);
@@ -307,7 +307,8 @@ module mar_seq
   end
 
   // chunk address steps, Kc times the row stride, one multiplier bit per setup cycle
-  assign mul_step = (state_q == SEQ_SETUP) && (setup_count_q >= SetupW'(MulFirst));
+  assign mul_step = (state_q == SEQ_SETUP) && (setup_count_q >= SetupW'(MulFirst))
+      && (setup_count_q < SetupW'(SetupCycles));
   assign mul_index = 4'(SetupW'(MulFirst + DIM_W - 1) - setup_count_q);
   assign mul_bit = layout_q.kc_eff[mul_index];
 

@@ -12,11 +12,15 @@ module tb_mar_seq;
     int m;
     int n;
     int k;
+    int kc;
     int mb;
     int nb;
     bit trans_a;
     bit trans_b;
+    mar_fmt_e fmt_a;
+    mar_fmt_e fmt_b;
     mar_out_fmt_e fmt_out;
+    mar_shape_e shape;
     bit relu;
     bit bias_en;
     bit scale_en;
@@ -42,8 +46,23 @@ module tb_mar_seq;
     logic [LINE_W-1:0] snap[$];
   endclass
 
+  // one tile as the independent walk expects it
+  typedef struct {
+    int m0;
+    int n0;
+    int k0;
+    int k_len;
+    int m_valid;
+    int n_valid;
+    int mt;
+    int nt;
+    bit first_chunk;
+    bit last_chunk;
+  } tile_exp_t;
+
   class tile_op;
     mar_tile_cmd_t cmd;
+    tile_exp_t want;
     longint ready;
     logic [7:0] a_op[];
     logic [7:0] b_op[];
@@ -139,14 +158,20 @@ module tb_mar_seq;
     forever #1 clk = !clk;
   end
 
+  string cur_name;
+
   function automatic void fail(string msg);
     errors++;
-    $display("ERROR cycle %0d: %s", cycle, msg);
+    $display("ERROR cycle %0d, %s: %s", cycle, cur_name, msg);
     if (errors > 20) $fatal(1, "too many errors");
   endfunction
 
   function automatic int ceil_lines(int bytes);
     return (bytes + LINE_BYTES - 1) / LINE_BYTES;
+  endfunction
+
+  function automatic int min2(int a, int b);
+    return (a < b) ? a : b;
   endfunction
 
   function automatic logic [7:0] spad_byte(bit half, int line, int b);
@@ -158,6 +183,104 @@ module tb_mar_seq;
     return lo >= cur.win_base && hi <= cur.win_base + cur.win_lines && lo < hi;
   endfunction
 
+  // job geometry
+  function automatic int rows_of(mar_shape_e shape);
+    return (shape == SHAPE_FULL) ? Dim : Dim / 2;
+  endfunction
+
+  function automatic int cols_of(mar_shape_e shape);
+    return (shape == SHAPE_QUARTER) ? Dim / 2 : Dim;
+  endfunction
+
+  function automatic int out_bytes(mar_out_fmt_e f);
+    return (f == OUT_INT32 || f == OUT_FP32) ? 4 : 1;
+  endfunction
+
+  function automatic int kc_eff(job_cfg_t j);
+    return (j.kc == 0 || j.kc >= j.k) ? j.k : j.kc;
+  endfunction
+
+  function automatic int stored_bytes(mar_fmt_e f, int len);
+    return (f == FMT_INT4) ? (len + 1) / 2 : len;
+  endfunction
+
+  function automatic mar_mode_e mode_of(job_cfg_t j);
+    if (j.fmt_a == FMT_INT8 && j.fmt_b == FMT_INT8) return MODE_I8I8;
+    if (j.fmt_a == FMT_INT8 && j.fmt_b == FMT_INT4) return MODE_I8I4;
+    if (j.fmt_a == FMT_INT4 && j.fmt_b == FMT_INT4) return MODE_I4I4;
+    return MODE_FP8;
+  endfunction
+
+  function automatic logic [QUADS-1:0] quads_of(mar_shape_e shape);
+    case (shape)
+      SHAPE_HALF: return 4'b0011;
+      SHAPE_QUARTER: return 4'b0001;
+      default: return 4'b1111;
+    endcase
+  endfunction
+
+  // window regions in placement order
+  typedef struct {
+    int kl;
+    int a_strip;
+    int b_strip;
+    int a0;
+    int a1;
+    int out0;
+    int out1;
+    int out_row;
+    int bias;
+    int scale;
+    int psum;
+    int psum_row;
+    int lower_end;
+    int upper_end;
+  } regions_t;
+
+  function automatic regions_t regions(job_cfg_t j);
+    regions_t r;
+    int tm = rows_of(j.shape);
+    int tn = cols_of(j.shape);
+    int vec = ceil_lines(j.nb * tn * 4);
+    r.kl = ceil_lines(kc_eff(j));
+    r.out_row = ceil_lines(j.nb * tn * out_bytes(j.fmt_out));
+    r.psum_row = vec;
+    r.a0 = j.win_base;
+    r.a_strip = (j.trans_a ? Dim : tm) * r.kl;
+    r.b_strip = (j.trans_b ? tn : Dim) * r.kl;
+    r.a1 = r.a0 + j.mb * r.a_strip;
+    r.out0 = r.a1 + j.mb * r.a_strip;
+    r.out1 = r.out0 + j.mb * tm * r.out_row;
+    r.bias = r.out1 + j.mb * tm * r.out_row;
+    r.scale = r.bias + vec;
+    r.psum = r.scale + vec;
+    r.lower_end = r.psum + ((j.kc != 0 && j.kc < j.k) ? j.mb * tm * r.psum_row : 0);
+    r.upper_end = j.win_base + j.nb * r.b_strip;
+    return r;
+  endfunction
+
+  // one element as the array sees it, INT4 sign-extended; FP8 codes pass as raw bytes
+  function automatic logic [7:0] element(mar_fmt_e f, logic [7:0] raw, int index);
+    logic [3:0] nibble;
+    if (f != FMT_INT4) return raw;
+    nibble = index[0] ? raw[7:4] : raw[3:0];
+    return {{4{nibble[3]}}, nibble};
+  endfunction
+
+  function automatic logic [7:0] mem_a(job_cfg_t j, int m, int k);
+    int row = j.trans_a ? k : m;
+    int col = j.trans_a ? m : k;
+    int at = (j.fmt_a == FMT_INT4) ? col / 2 : col;
+    return element(j.fmt_a, mem[j.a_addr+longint'(row)*j.a_stride+at], col);
+  endfunction
+
+  function automatic logic [7:0] mem_b(job_cfg_t j, int k, int n);
+    int row = j.trans_b ? n : k;
+    int col = j.trans_b ? k : n;
+    int at = (j.fmt_b == FMT_INT4) ? col / 2 : col;
+    return element(j.fmt_b, mem[j.b_addr+longint'(row)*j.b_stride+at], col);
+  endfunction
+
   // lines [lo, hi) that a load fills or a store reads
   function automatic void dma_range(mar_dma_cmd_t c, output int lo, output int hi);
     lo = int'(c.spad_addr.line);
@@ -166,26 +289,40 @@ module tb_mar_seq;
 
   // lines [lo, hi) that a tile reads from one operand
   function automatic void opd_range(mar_spad_addr_t base, bit kmajor, int row_lines, int rows,
-                                    int k_len, output int lo, output int hi);
+                                    int k_bytes, int k_len, output int lo, output int hi);
     lo = int'(base.line);
-    if (kmajor) hi = lo + (rows - 1) * row_lines + ceil_lines(k_len);
+    if (kmajor) hi = lo + (rows - 1) * row_lines + ceil_lines(k_bytes);
     else hi = lo + k_len;
   endfunction
 
-  // operand as the feed reads it
+  // operand as the feed reads it: stored rows copied from the start of their lines
   function automatic logic [7:0] opd_a(mar_tile_cmd_t t, int i, int k);
-    if (t.a_kmajor)
-      return spad_byte(0, int'(t.a_base.line) + i * int'(t.a_row_lines) + k / 32, k % 32);
-    return spad_byte(0, int'(t.a_base.line) + k, i);
+    bit int4 = (cur.fmt_a == FMT_INT4);
+    int at;
+    if (t.a_kmajor) begin
+      at = int4 ? k / 2 : k;
+      return element(cur.fmt_a,
+                     spad_byte(0, int'(t.a_base.line) + i * int'(t.a_row_lines) + at / 32, at % 32),
+                     k);
+    end
+    at = int4 ? i / 2 : i;
+    return element(cur.fmt_a, spad_byte(0, int'(t.a_base.line) + k, at), i);
   endfunction
 
   function automatic logic [7:0] opd_b(mar_tile_cmd_t t, int k, int j);
-    if (t.b_kmajor)
-      return spad_byte(1, int'(t.b_base.line) + j * int'(t.b_row_lines) + k / 32, k % 32);
-    return spad_byte(1, int'(t.b_base.line) + k, j);
+    bit int4 = (cur.fmt_b == FMT_INT4);
+    int at;
+    if (t.b_kmajor) begin
+      at = int4 ? k / 2 : k;
+      return element(cur.fmt_b,
+                     spad_byte(1, int'(t.b_base.line) + j * int'(t.b_row_lines) + at / 32, at % 32),
+                     k);
+    end
+    at = int4 ? j / 2 : j;
+    return element(cur.fmt_b, spad_byte(1, int'(t.b_base.line) + k, at), j);
   endfunction
 
-  // reference post-processing
+  // reference post-processing, integer rules for every mode
   function automatic longint post_value(int acc, int bias, int scale);
     longint x;
     longint p;
@@ -202,7 +339,7 @@ module tb_mar_seq;
       if (x < cur.clamp_min) x = cur.clamp_min;
       if (x > cur.clamp_max) x = cur.clamp_max;
     end
-    if (cur.fmt_out == OUT_INT8) begin
+    if (out_bytes(cur.fmt_out) == 1) begin
       if (x > 127) x = 127;
       if (x < -128) x = -128;
     end else begin
@@ -214,6 +351,40 @@ module tb_mar_seq;
 
   function automatic int mem_word(longint addr);
     return {mem[addr+3], mem[addr+2], mem[addr+1], mem[addr]};
+  endfunction
+
+  // independent tile walk: N block, M block, K chunk, M tile, N tile
+  tile_exp_t plan_feed[$];
+  int plan_total;
+
+  function automatic void plan_tiles(job_cfg_t j);
+    int tm = rows_of(j.shape);
+    int tn = cols_of(j.shape);
+    int kce = kc_eff(j);
+    plan_feed.delete();
+    for (int nb0 = 0; nb0 < j.n; nb0 += j.nb * tn) begin
+      for (int mb0 = 0; mb0 < j.m; mb0 += j.mb * tm) begin
+        for (int k0 = 0; k0 < j.k; k0 += kce) begin
+          for (int m0 = mb0; m0 < min2(j.m, mb0 + j.mb * tm); m0 += tm) begin
+            for (int n0 = nb0; n0 < min2(j.n, nb0 + j.nb * tn); n0 += tn) begin
+              tile_exp_t e;
+              e.m0 = m0;
+              e.n0 = n0;
+              e.k0 = k0;
+              e.k_len = min2(kce, j.k - k0);
+              e.m_valid = min2(tm, j.m - m0);
+              e.n_valid = min2(tn, j.n - n0);
+              e.mt = (m0 - mb0) / tm;
+              e.nt = (n0 - nb0) / tn;
+              e.first_chunk = (k0 == 0);
+              e.last_chunk = (k0 + kce >= j.k);
+              plan_feed.push_back(e);
+            end
+          end
+        end
+      end
+    end
+    plan_total = plan_feed.size();
   endfunction
 
   // DMA model
@@ -238,12 +409,51 @@ module tb_mar_seq;
     return lo0 < hi1 && lo1 < hi0;
   endfunction
 
+  // every source row of a load lies inside one stored row of an operand or vector
+  function automatic bit inside_rows(mar_dma_cmd_t c, longint base, int stride, int rows,
+                                     int row_len);
+    for (int r = 0; r < int'(c.rows); r++) begin
+      longint a = longint'(c.ext_addr) + longint'(r) * longint'(c.ext_stride);
+      longint off = a - base;
+      if (off < 0 || off / stride >= rows || off % stride + longint'(c.row_bytes) > row_len) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void check_load_source(mar_dma_cmd_t c);
+    bit in_a;
+    bit in_b;
+    bit in_v;
+    in_a = inside_rows(c, cur.a_addr, cur.a_stride, cur.trans_a ? cur.k : cur.m,
+                       stored_bytes(cur.fmt_a, cur.trans_a ? cur.m : cur.k));
+    in_b = inside_rows(c, cur.b_addr, cur.b_stride, cur.trans_b ? cur.n : cur.k,
+                       stored_bytes(cur.fmt_b, cur.trans_b ? cur.k : cur.n));
+    in_v = (cur.bias_en && inside_rows(c, cur.bias_addr, 4 * cur.n, 1, 4 * cur.n)) ||
+        (cur.scale_en && inside_rows(c, cur.scale_addr, 4 * cur.n, 1, 4 * cur.n));
+    if (!(in_a || in_b || in_v)) begin
+      fail($sformatf("load at %0h, %0d rows of %0d bytes, reads outside the operands",
+                     c.ext_addr, c.rows, c.row_bytes));
+    end
+  endfunction
+
   tile_op feed_wait[$];
   tile_op feed_cur;
   longint feed_end;
   tile_op drain_q[$];
   int credits;
   longint ksteps;
+
+  function automatic void tile_ranges(mar_tile_cmd_t t, bit half, output int lo, output int hi);
+    if (half == 1'b0) begin
+      opd_range(t.a_base, t.a_kmajor, int'(t.a_row_lines), int'(t.m_valid),
+                stored_bytes(cur.fmt_a, int'(t.k_len)), int'(t.k_len), lo, hi);
+    end else begin
+      opd_range(t.b_base, t.b_kmajor, int'(t.b_row_lines), int'(t.n_valid),
+                stored_bytes(cur.fmt_b, int'(t.k_len)), int'(t.k_len), lo, hi);
+    end
+  endfunction
 
   function automatic void check_load_hazard(mar_dma_cmd_t c);
     int lo;
@@ -255,13 +465,7 @@ module tb_mar_seq;
     busy = feed_wait;
     if (feed_cur != null) busy.push_back(feed_cur);
     foreach (busy[i]) begin
-      if (c.spad_addr.half == 1'b0) begin
-        opd_range(busy[i].cmd.a_base, busy[i].cmd.a_kmajor, int'(busy[i].cmd.a_row_lines),
-                  int'(busy[i].cmd.m_valid), int'(busy[i].cmd.k_len), tlo, thi);
-      end else begin
-        opd_range(busy[i].cmd.b_base, busy[i].cmd.b_kmajor, int'(busy[i].cmd.b_row_lines),
-                  int'(busy[i].cmd.n_valid), int'(busy[i].cmd.k_len), tlo, thi);
-      end
+      tile_ranges(busy[i].cmd, c.spad_addr.half, tlo, thi);
       if (overlap(lo, hi, tlo, thi)) begin
         fail($sformatf(
              "load to lines %0d..%0d overwrites tile %0d in flight", lo, hi - 1, busy[i].cmd.tag));
@@ -285,6 +489,7 @@ module tb_mar_seq;
     nbeats = dma_beats(c);
     if (c.op == DMA_LOAD) begin
       check_load_hazard(c);
+      check_load_source(c);
       // lines in flight hold junk until the load lands
       for (int l = lo; l < hi && l < SpadLines; l++) begin
         spad[c.spad_addr.half][l] = {
@@ -384,24 +589,55 @@ module tb_mar_seq;
   int tiles_seen;
   int expect_tag;
 
+  function automatic void check_tile(mar_tile_cmd_t t, tile_exp_t e);
+    regions_t r = regions(cur);
+    int tm = rows_of(cur.shape);
+    int tn = cols_of(cur.shape);
+    int a_off = e.mt * r.a_strip;
+    int b_line = r.a0 + e.nt * r.b_strip;
+    if (t.a_kmajor == cur.trans_a || t.b_kmajor != cur.trans_b) fail("operand layout flags");
+    if (int'(t.a_row_lines) != (cur.trans_a ? 1 : r.kl)) fail("a_row_lines");
+    if (int'(t.b_row_lines) != (cur.trans_b ? r.kl : 1)) fail("b_row_lines");
+    if (int'(t.k_len) != e.k_len) fail($sformatf("k_len %0d, expected %0d", t.k_len, e.k_len));
+    if (int'(t.m_valid) != e.m_valid || int'(t.n_valid) != e.n_valid) begin
+      fail($sformatf("tile edges %0dx%0d, expected %0dx%0d", t.m_valid, t.n_valid, e.m_valid,
+                     e.n_valid));
+    end
+    if (t.mode != mode_of(cur) || t.fmt_a != cur.fmt_a || t.fmt_b != cur.fmt_b) fail("formats");
+    if (t.shape != cur.shape) fail("shape");
+    if (t.a_base.half != 1'b0 || !(int'(t.a_base.line) == r.a0 + a_off ||
+                                   int'(t.a_base.line) == r.a1 + a_off)) begin
+      fail($sformatf("A strip at line %0d", t.a_base.line));
+    end
+    if (t.b_base.half != 1'b1 || int'(t.b_base.line) != b_line) begin
+      fail($sformatf("B strip at line %0d, expected %0d", t.b_base.line, b_line));
+    end
+  endfunction
+
   function automatic void feed_accept(mar_tile_cmd_t t);
     tile_op op = new();
     int lo;
     int hi;
     int kl;
+    int bad = 0;
+    logic [QUADS-1:0] need = quads_of(cur.shape);
     op.cmd = t;
     tiles_seen++;
     if (err_cycle >= 0 && cycle > err_cycle + 1) tiles_after_err++;
-    if (quad_on != 4'b1111) fail("tile accepted before the quadrants are on");
+    if ((quad_on & need) != need) fail("tile accepted before the quadrants are on");
     if (t.tag != TAG_W'(expect_tag)) fail("tile tags out of order");
     expect_tag++;
-    if (t.a_kmajor == cur.trans_a || t.b_kmajor != cur.trans_b) fail("operand layout flags");
-    if (int'(t.k_len) != cur.k) fail("k_len");
-    if (t.mode != MODE_I8I8 || t.shape != SHAPE_FULL) fail("mode or shape");
-    opd_range(t.a_base, t.a_kmajor, int'(t.a_row_lines), int'(t.m_valid), int'(t.k_len), lo, hi);
-    if (t.a_base.half != 1'b0 || !in_window(lo, hi)) fail("A strip outside its window half");
-    opd_range(t.b_base, t.b_kmajor, int'(t.b_row_lines), int'(t.n_valid), int'(t.k_len), lo, hi);
-    if (t.b_base.half != 1'b1 || !in_window(lo, hi)) fail("B strip outside its window half");
+    if (plan_feed.size() == 0) begin
+      fail("tile beyond the end of the walk");
+      op.want = '{default: 0};
+    end else begin
+      op.want = plan_feed.pop_front();
+      check_tile(t, op.want);
+    end
+    tile_ranges(t, 1'b0, lo, hi);
+    if (!in_window(lo, hi)) fail("A strip outside the window");
+    tile_ranges(t, 1'b1, lo, hi);
+    if (!in_window(lo, hi)) fail("B strip outside the window");
     kl = int'(t.k_len);
     op.a_op = new[Dim * kl];
     op.b_op = new[Dim * kl];
@@ -410,8 +646,20 @@ module tb_mar_seq;
         int at = i * kl + k;
         logic [7:0] av = 8'h00;
         logic [7:0] bv = 8'h00;
-        if (i < int'(t.m_valid)) av = opd_a(t, i, k);
-        if (i < int'(t.n_valid)) bv = opd_b(t, k, i);
+        if (i < int'(t.m_valid)) begin
+          av = opd_a(t, i, k);
+          if (av !== mem_a(cur, op.want.m0 + i, op.want.k0 + k) && bad++ < 3) begin
+            fail($sformatf("tile %0d reads A(%0d,%0d) as %h", t.tag, op.want.m0 + i,
+                           op.want.k0 + k, av));
+          end
+        end
+        if (i < int'(t.n_valid)) begin
+          bv = opd_b(t, k, i);
+          if (bv !== mem_b(cur, op.want.k0 + k, op.want.n0 + i) && bad++ < 3) begin
+            fail($sformatf("tile %0d reads B(%0d,%0d) as %h", t.tag, op.want.k0 + k,
+                           op.want.n0 + i, bv));
+          end
+        end
         op.a_op[at] = av;
         op.b_op[at] = bv;
       end
@@ -450,6 +698,7 @@ module tb_mar_seq;
   endfunction
 
   task automatic step_feed();
+    longint steps;
     feed_done_valid <= 1'b0;
     if (tile_valid && tile_ready) feed_accept(tile);
     if (feed_cur != null) ksteps++;
@@ -464,8 +713,11 @@ module tb_mar_seq;
     if (feed_cur == null && feed_wait.size() != 0 && credits > 0) begin
       feed_cur = feed_wait.pop_front();
       credits--;
-      if (bench) feed_end = cycle + longint'(feed_cur.cmd.k_len);
-      else feed_end = cycle + longint'(feed_cur.cmd.k_len) / 4 + $urandom_range(40, 0);
+      // INT4 x INT4 takes two k per cycle
+      steps = longint'(feed_cur.cmd.k_len);
+      if (feed_cur.cmd.mode == MODE_I4I4) steps = (steps + 1) / 2;
+      if (bench) feed_end = cycle + steps;
+      else feed_end = cycle + steps / 4 + $urandom_range(40, 0);
     end
     if (tile_boundary !== (tile_valid && tile_ready)) fail("tile_boundary");
     tile_ready <= (feed_wait.size() < 2) && (bench || $urandom_range(3, 0) != 0);
@@ -479,34 +731,103 @@ module tb_mar_seq;
   int lane_bias[Dim];
   int lane_scale[Dim];
 
+  function automatic void check_post_line(int line, string what);
+    if (!in_window(line, line + 1)) fail($sformatf("%s write to line %0d outside window", what, line));
+    foreach (dma_pending[i]) begin
+      int lo;
+      int hi;
+      dma_range(dma_pending[i].cmd, lo, hi);
+      if (dma_pending[i].cmd.op == DMA_STORE && line >= lo && line < hi) begin
+        fail($sformatf("%s writes line %0d of a block being stored", what, line));
+      end
+    end
+  endfunction
+
+  function automatic void check_post(mar_post_cmd_t p, tile_exp_t e);
+    regions_t r = regions(cur);
+    int tm = rows_of(cur.shape);
+    int tn = cols_of(cur.shape);
+    int ob = out_bytes(cur.fmt_out);
+    int col_bytes = e.nt * tn * ob;
+    int out_off = e.mt * tm * r.out_row + col_bytes / 32;
+    int vec_off = e.nt * tn * 4 / 32;
+    if (p.fmt_out != cur.fmt_out || p.relu != cur.relu || p.bias_en != cur.bias_en ||
+        p.scale_en != cur.scale_en || p.clamp_en != cur.clamp_en) begin
+      fail("post options");
+    end
+    if (p.acc_fp != (mode_of(cur) == MODE_FP8)) fail("acc_fp");
+    if (p.psum_in != !e.first_chunk || p.psum_out != !e.last_chunk) begin
+      fail($sformatf("psum_in %0d psum_out %0d at k0 %0d", p.psum_in, p.psum_out, e.k0));
+    end
+    if (int'(p.out_line_offset) != col_bytes % 32) fail("out_line_offset");
+    if (int'(p.out_row_lines) != r.out_row) fail("out_row_lines");
+    if (p.out_base.half != 1'b0 || !(int'(p.out_base.line) == r.out0 + out_off ||
+                                     int'(p.out_base.line) == r.out1 + out_off)) begin
+      fail($sformatf("output tile at line %0d", p.out_base.line));
+    end
+    if (!e.last_chunk || !e.first_chunk) begin
+      if (int'(p.psum_row_lines) != r.psum_row) fail("psum_row_lines");
+      if (p.psum_base.half != 1'b0 ||
+          int'(p.psum_base.line) != r.psum + e.mt * tm * r.psum_row + tn * 4 / 32 * e.nt) begin
+        fail($sformatf("partial sums at line %0d", p.psum_base.line));
+      end
+    end
+    if ((cur.bias_en || cur.scale_en) &&
+        (int'(p.bias_base.line) != r.bias + vec_off || int'(p.scale_base.line) != r.scale + vec_off)) begin
+      fail("vector lines");
+    end
+  endfunction
+
   function automatic void post_write(mar_post_cmd_t p, tile_op t);
-    int words = (cur.fmt_out == OUT_INT32) ? 4 : 1;
-    for (int r = 0; r < int'(p.m_valid); r++) begin
-      for (int q = 0; q < words; q++) begin
-        int line = int'(p.out_base.line) + r * int'(p.out_row_lines) + q;
-        logic [LINE_W-1:0] data = '0;
-        if (!in_window(line, line + 1)) fail("post write outside window");
-        foreach (dma_pending[i]) begin
-          int lo;
-          int hi;
-          dma_range(dma_pending[i].cmd, lo, hi);
-          if (dma_pending[i].cmd.op == DMA_STORE && line >= lo && line < hi) begin
-            fail($sformatf("post writes line %0d of a block being stored", line));
+    int tn = cols_of(cur.shape);
+    int ob = out_bytes(cur.fmt_out);
+    int acc[Dim*Dim];
+    for (int i = 0; i < Dim * Dim; i++) acc[i] = t.acc[i];
+
+    // combine
+    if (p.psum_in) begin
+      for (int r = 0; r < int'(p.m_valid); r++) begin
+        for (int j = 0; j < int'(p.n_valid); j++) begin
+          int line = int'(p.psum_base.line) + r * int'(p.psum_row_lines) + j / 8;
+          if (!in_window(line, line + 1)) fail("partial sum read outside window");
+          acc[r*Dim+j] += int'(spad[0][line][32*(j%8)+:32]);
+        end
+      end
+    end
+
+    // spill
+    if (p.psum_out) begin
+      for (int r = 0; r < int'(p.m_valid); r++) begin
+        for (int q = 0; q < tn / 8; q++) begin
+          int line = int'(p.psum_base.line) + r * int'(p.psum_row_lines) + q;
+          logic [LINE_W-1:0] data = '0;
+          check_post_line(line, "partial sum");
+          for (int c = 0; c < 8; c++) begin
+            if (q * 8 + c < int'(p.n_valid)) data[32*c+:32] = acc[r*Dim+q*8+c];
           end
+          spad[0][line] = data;
         end
-        for (int c = 0; c < LINE_BYTES / words; c++) begin
-          int j = q * (LINE_BYTES / words) + c;
-          longint v = 0;
-          if (j < int'(p.n_valid)) v = post_value(t.acc[r*Dim+j], lane_bias[j], lane_scale[j]);
-          if (words == 4) data[32*c+:32] = v[31:0];
-          else data[8*c+:8] = v[7:0];
+      end
+      return;
+    end
+
+    // outputs, only the tile's own bytes of a shared line
+    for (int r = 0; r < int'(p.m_valid); r++) begin
+      for (int j = 0; j < tn; j++) begin
+        longint v = 0;
+        if (j < int'(p.n_valid)) v = post_value(acc[r*Dim+j], lane_bias[j], lane_scale[j]);
+        for (int b = 0; b < ob; b++) begin
+          int pos = int'(p.out_line_offset) + j * ob + b;
+          int line = int'(p.out_base.line) + r * int'(p.out_row_lines) + pos / 32;
+          check_post_line(line, "output");
+          spad[0][line][8*(pos%32)+:8] = v[8*b+:8];
         end
-        spad[0][line] = data;
       end
     end
   endfunction
 
   task automatic step_post();
+    int tn = cols_of(cur.shape);
     post_done_valid <= 1'b0;
     if (post_valid && post_ready) post_wait.push_back(post_cmd);
     if (post_tile != null && cycle >= post_end) begin
@@ -524,12 +845,9 @@ module tb_mar_seq;
       if (post_cur.m_valid != post_tile.cmd.m_valid || post_cur.n_valid != post_tile.cmd.n_valid) begin
         fail("post and tile edges differ");
       end
-      if (post_cur.fmt_out != cur.fmt_out || post_cur.relu != cur.relu ||
-          post_cur.bias_en != cur.bias_en || post_cur.scale_en != cur.scale_en) begin
-        fail("post options");
-      end
+      check_post(post_cur, post_tile.want);
       if (post_cur.lane_load) begin
-        for (int j = 0; j < Dim; j++) begin
+        for (int j = 0; j < tn; j++) begin
           int bl = int'(post_cur.bias_base.line) + j / 8;
           int sl = int'(post_cur.scale_base.line) + j / 8;
           lane_bias[j]  = spad[0][bl][32*(j%8)+:32];
@@ -538,7 +856,7 @@ module tb_mar_seq;
           if (cur.scale_en && !in_window(sl, sl + 1)) fail("scale lanes outside window");
         end
       end
-      if (bench) post_end = cycle + Dim * ((cur.fmt_out == OUT_INT32) ? 4 : 1);
+      if (bench) post_end = cycle + Dim * ((out_bytes(cur.fmt_out) == 4) ? 4 : 1);
       else post_end = cycle + $urandom_range(140, 1);
     end
     post_ready <= (post_wait.size() < 2) && (bench || $urandom_range(3, 0) != 0);
@@ -595,6 +913,7 @@ module tb_mar_seq;
       end
       if (job_ready && !idle) fail("job_ready while busy");
       if (idle && quad_want != '0) fail("quadrants wanted while idle");
+      if (quad_want != '0 && quad_want != quads_of(cur.shape)) fail("quadrants for the shape");
       if (resume_wr_valid) fail("resume write in this release");
       step_dma();
       step_feed();
@@ -610,22 +929,15 @@ module tb_mar_seq;
   endfunction
 
   function automatic bit window_fits(job_cfg_t j);
-    int kl = ceil_lines(j.k);
-    int ob = (j.fmt_out == OUT_INT32) ? 4 : 1;
-    int lower = 2 * j.mb * Dim * kl + 2 * j.mb * Dim * ceil_lines(
-        j.nb * Dim * ob
-    ) + 2 * ceil_lines(
-        j.nb * Dim * 4
-    );
-    int upper = j.nb * Dim * kl;
-    return lower <= j.win_lines && upper <= j.win_lines;
+    regions_t r = regions(j);
+    return r.lower_end <= j.win_base + j.win_lines && r.upper_end <= j.win_base + j.win_lines;
   endfunction
 
   function automatic void place(ref job_cfg_t j);
-    int ob = (j.fmt_out == OUT_INT32) ? 4 : 1;
+    int ob = out_bytes(j.fmt_out);
     longint at = 64 + $urandom_range(31, 0);
-    j.a_stride = odd_stride(j.trans_a ? j.m : j.k);
-    j.b_stride = odd_stride(j.trans_b ? j.k : j.n);
+    j.a_stride = odd_stride(stored_bytes(j.fmt_a, j.trans_a ? j.m : j.k));
+    j.b_stride = odd_stride(stored_bytes(j.fmt_b, j.trans_b ? j.k : j.n));
     j.c_stride = odd_stride(j.n * ob);
     j.a_addr   = at;
     at += longint'(j.trans_a ? j.k : j.m) * j.a_stride + 64 + $urandom_range(31, 0);
@@ -643,7 +955,8 @@ module tb_mar_seq;
         j
     )) begin
       if (j.mb > 1 && (j.mb >= j.nb || j.nb == 1)) j.mb--;
-      else j.nb--;
+      else if (j.nb > 1) j.nb--;
+      else $fatal(1, "job does not fit any window");
     end
   endfunction
 
@@ -668,7 +981,7 @@ module tb_mar_seq;
   endfunction
 
   function automatic void check_result(job_cfg_t j);
-    int ob = (j.fmt_out == OUT_INT32) ? 4 : 1;
+    int ob = out_bytes(j.fmt_out);
     int bad = 0;
     for (int r = 0; r < j.m; r++) begin
       for (int c = 0; c < j.n; c++) begin
@@ -676,11 +989,7 @@ module tb_mar_seq;
         longint want;
         longint base = j.c_addr + longint'(r) * j.c_stride + longint'(c) * ob;
         for (int k = 0; k < j.k; k++) begin
-          logic [7:0] av;
-          logic [7:0] bv;
-          av = j.trans_a ? mem[j.a_addr+longint'(k)*j.a_stride+r] : mem[j.a_addr+longint'(r)*j.a_stride+k];
-          bv = j.trans_b ? mem[j.b_addr+longint'(c)*j.b_stride+k] : mem[j.b_addr+longint'(k)*j.b_stride+c];
-          acc += int'($signed(av)) * int'($signed(bv));
+          acc += int'($signed(mem_a(j, r, k))) * int'($signed(mem_b(j, k, c)));
         end
         want = post_value(acc, mem_word(j.bias_addr + 4 * c), mem_word(j.scale_addr + 4 * c));
         for (int b = 0; b < ob; b++) begin
@@ -709,16 +1018,16 @@ module tb_mar_seq;
     mar_gemm_t g = '0;
     g.ctx = CTX_ID_W'(ctx);
     g.desc_idx = RING_IDX_W'($urandom());
-    g.fmt_a = FMT_INT8;
-    g.fmt_b = FMT_INT8;
+    g.fmt_a = j.fmt_a;
+    g.fmt_b = j.fmt_b;
     g.fmt_out = j.fmt_out;
-    g.shape = SHAPE_FULL;
+    g.shape = j.shape;
     g.trans_a = j.trans_a;
     g.trans_b = j.trans_b;
     g.m = DIM_W'(j.m);
     g.n = DIM_W'(j.n);
     g.k = DIM_W'(j.k);
-    g.kc = ($urandom_range(1, 0) != 0) ? '0 : DIM_W'(j.k);
+    g.kc = DIM_W'(j.kc);
     g.mb = BLOCK_W'(j.mb);
     g.nb = BLOCK_W'(j.nb);
     g.relu = j.relu;
@@ -740,14 +1049,33 @@ module tb_mar_seq;
     return g;
   endfunction
 
+  function automatic string fmt_name(mar_fmt_e f);
+    case (f)
+      FMT_INT8: return "i8";
+      FMT_INT4: return "i4";
+      FMT_E4M3: return "e4m3";
+      default: return "e5m2";
+    endcase
+  endfunction
+
+  function automatic string job_text(job_cfg_t j);
+    string shape = (j.shape == SHAPE_FULL) ? "full" : (j.shape == SHAPE_HALF) ? "half" : "quarter";
+    return $sformatf(
+        "M=%0d N=%0d K=%0d Kc=%0d Mb=%0d Nb=%0d %s x %s out=%0d %s trans=%0d%0d bias=%0d scale=%0d",
+        j.m, j.n, j.k, j.kc, j.mb, j.nb, fmt_name(j.fmt_a), fmt_name(j.fmt_b), j.fmt_out, shape,
+        j.trans_a, j.trans_b, j.bias_en, j.scale_en);
+  endfunction
+
   task automatic run_job(job_cfg_t j, int fail_at, string name, bit from_reset = 1'b0);
     int dones_before;
     int tiles_before;
     int ctx = $urandom_range(31, 0);
     longint t0;
     cur = j;
+    cur_name = $sformatf("%s (%s)", name, job_text(j));
     cur_ctx = ctx;
     place_check(j);
+    plan_tiles(j);
     err_at = fail_at;
     err_cycle = -1;
     cmds_after_err = 0;
@@ -789,24 +1117,67 @@ module tb_mar_seq;
              tiles_after_err
              ));
       end
-      $display("%s: M=%0d N=%0d K=%0d, DMA error on command %0d reported after %0d cycles", name,
-               j.m, j.n, j.k, fail_at, done_cycle - accept_cycle);
+      $display("%s: %s, DMA error on command %0d reported after %0d cycles", name, job_text(j),
+               fail_at, done_cycle - accept_cycle);
     end else begin
       if (last_done.status != ST_OK) fail($sformatf("%s: status %0d", name, last_done.status));
-      if (tiles_seen - tiles_before != ((j.m + Dim - 1) / Dim) * ((j.n + Dim - 1) / Dim)) begin
-        fail($sformatf("%s: %0d tiles issued", name, tiles_seen - tiles_before));
+      if (tiles_seen - tiles_before != plan_total || plan_feed.size() != 0) begin
+        fail($sformatf("%s: %0d tiles issued, %0d expected", name, tiles_seen - tiles_before,
+                       plan_total));
       end
       check_result(j);
-      $display(
-          "%s: M=%0d N=%0d K=%0d Mb=%0d Nb=%0d trans=%0d%0d out=%s bias=%0d scale=%0d, %0d cycles",
-          name, j.m, j.n, j.k, j.mb, j.nb, j.trans_a, j.trans_b,
-          (j.fmt_out == OUT_INT32) ? "int32" : "int8", j.bias_en, j.scale_en,
-          done_cycle - accept_cycle);
+      $display("%s: %s, %0d tiles, %0d cycles", name, job_text(j), plan_total,
+               done_cycle - accept_cycle);
     end
   endtask
 
-  function automatic job_cfg_t random_job();
+  // K-contiguous INT4 rows start a chunk on a byte only when Kc is even
+  function automatic void even_int4_chunks(ref job_cfg_t j);
+    bit packed_k = (j.fmt_a == FMT_INT4 && !j.trans_a) || (j.fmt_b == FMT_INT4 && j.trans_b);
+    if (packed_k && j.kc % 2 == 1 && j.kc < j.k) j.kc = (j.kc + 1 < j.k) ? j.kc + 1 : 0;
+  endfunction
+
+  function automatic void pick_mode(ref job_cfg_t j, input int mode);
+    mar_out_fmt_e int_outs[2] = '{OUT_INT8, OUT_INT32};
+    mar_out_fmt_e fp_outs[3] = '{OUT_FP32, OUT_E4M3, OUT_E5M2};
+    case (mode)
+      0: begin
+        j.fmt_a = FMT_INT8;
+        j.fmt_b = FMT_INT8;
+      end
+      1: begin
+        j.fmt_a = FMT_INT8;
+        j.fmt_b = FMT_INT4;
+      end
+      2: begin
+        j.fmt_a = FMT_INT4;
+        j.fmt_b = FMT_INT4;
+      end
+      default: begin
+        j.fmt_a = ($urandom_range(1, 0) != 0) ? FMT_E4M3 : FMT_E5M2;
+        j.fmt_b = ($urandom_range(1, 0) != 0) ? FMT_E4M3 : FMT_E5M2;
+      end
+    endcase
+    if (mode < 3) j.fmt_out = int_outs[$urandom_range(1, 0)];
+    else j.fmt_out = fp_outs[$urandom_range(2, 0)];
+  endfunction
+
+  // Kc cases: none, K, 1, 32, 33, K-1 and random
+  function automatic int pick_kc(int k, int which);
+    case (which)
+      0: return 0;
+      1: return k;
+      2: return 1;
+      3: return 32;
+      4: return 33;
+      5: return (k > 1) ? k - 1 : 0;
+      default: return $urandom_range(k, 1);
+    endcase
+  endfunction
+
+  function automatic job_cfg_t random_job(int mode = -1, int shape = -1, int kc_case = -1);
     int dims[6] = '{1, 31, 32, 33, 100, 256};
+    int small_k[5] = '{1, 2, 31, 33, 40};
     job_cfg_t j;
     j.m = dims[$urandom_range(5, 0)];
     j.n = dims[$urandom_range(5, 0)];
@@ -815,7 +1186,18 @@ module tb_mar_seq;
     j.nb = $urandom_range(8, 1);
     j.trans_a = 1'($urandom());
     j.trans_b = 1'($urandom());
-    j.fmt_out = ($urandom_range(1, 0) != 0) ? OUT_INT32 : OUT_INT8;
+    pick_mode(j, (mode < 0) ? $urandom_range(3, 0) : mode);
+    j.shape = mar_shape_e'((shape < 0) ? $urandom_range(2, 0) : shape);
+    if (kc_case < 0) kc_case = ($urandom_range(1, 0) != 0) ? $urandom_range(1, 0) : $urandom_range(6, 2);
+    // keep the tile count of short chunks within reach
+    if (kc_case == 2) begin
+      j.k = small_k[$urandom_range(4, 0)];
+      j.m = min2(j.m, 33);
+      j.n = min2(j.n, 40);
+    end
+    if (kc_case >= 2 && j.m * j.n > 100 * 100) j.n = 33;
+    j.kc = pick_kc(j.k, kc_case);
+    even_int4_chunks(j);
     j.relu = 1'($urandom());
     j.bias_en = 1'($urandom());
     j.scale_en = 1'($urandom());
@@ -849,6 +1231,7 @@ module tb_mar_seq;
     quad_delay = 0;
     rd_free = 0;
     wr_free = 0;
+    cur = random_job(0, 0, 0);
     if (!$value$plusargs("jobs=%d", jobs)) jobs = 24;
     for (int h = 0; h < 2; h++) begin
       for (int l = 0; l < SpadLines; l++) begin
@@ -869,13 +1252,13 @@ module tb_mar_seq;
     rst_n = 1'b1;
 
     // edge shapes
-    j = random_job();
+    j = random_job(0, 0, 0);
     j.m = 1;
     j.n = 1;
     j.k = 1;
     place(j);
     run_job(j, 0, "unit");
-    j = random_job();
+    j = random_job(0, 0, 0);
     j.m = 33;
     j.n = 100;
     j.k = 33;
@@ -883,7 +1266,7 @@ module tb_mar_seq;
     j.nb = 8;
     place(j);
     run_job(j, 0, "single M block");
-    j = random_job();
+    j = random_job(0, 0, 0);
     j.m = 256;
     j.n = 100;
     j.k = 31;
@@ -894,7 +1277,7 @@ module tb_mar_seq;
     place(j);
     run_job(j, 0, "ragged blocks");
 
-    j = random_job();
+    j = random_job(0, 0, 0);
     j.m = 256;
     j.n = 64;
     j.k = 1;
@@ -903,19 +1286,66 @@ module tb_mar_seq;
     place(j);
     run_job(j, 0, "one tile blocks");
 
-    // random shapes
+    // every mode in every shape
+    for (int mode = 0; mode < 4; mode++) begin
+      for (int shape = 0; shape < 3; shape++) begin
+        run_job(random_job(mode, shape), 0, $sformatf("mode %0d shape %0d", mode, shape));
+      end
+    end
+
+    // every Kc case, with chunks on a single M block and on ragged blocks
+    for (int kc_case = 2; kc_case < 6; kc_case++) begin
+      j = random_job(-1, -1, kc_case);
+      run_job(j, 0, $sformatf("chunks %0d", kc_case));
+      j = random_job(-1, -1, kc_case);
+      j.m = 33;
+      j.n = 70;
+      j.k = 100;
+      j.mb = 1;
+      j.nb = 3;
+      j.kc = pick_kc(j.k, kc_case);
+      even_int4_chunks(j);
+      place(j);
+      run_job(j, 0, $sformatf("chunks %0d, one M block", kc_case));
+      j = random_job(-1, -1, kc_case);
+      j.m = 100;
+      j.n = 45;
+      j.k = 70;
+      j.mb = 2;
+      j.nb = 1;
+      j.kc = pick_kc(j.k, kc_case);
+      even_int4_chunks(j);
+      j.bias_en = 1'b1;
+      j.scale_en = 1'b1;
+      place(j);
+      run_job(j, 0, $sformatf("chunks %0d, ragged blocks", kc_case));
+    end
+
+    // INT4 stored with one row per k takes odd chunks
+    j = random_job(2, 2, 4);
+    j.trans_a = 1'b1;
+    j.trans_b = 1'b0;
+    j.m = 45;
+    j.n = 37;
+    j.k = 100;
+    j.kc = 33;
+    place(j);
+    run_job(j, 0, "int4 rows per k, Kc 33");
+
+    // random jobs
     for (int i = 0; i < jobs; i++) begin
       run_job(random_job(), 0, $sformatf("random %0d", i));
     end
 
     // reset in mid-job, then a job in the first cycle after reset
-    j   = random_job();
+    j   = random_job(0, 0, 0);
     j.m = 256;
     j.n = 256;
     j.k = 256;
     place(j);
     cur = j;
     cur_ctx = 3;
+    plan_tiles(j);
     fill_memory(j);
     job = to_gemm(j, cur_ctx);
     job_valid = 1'b1;
@@ -930,6 +1360,8 @@ module tb_mar_seq;
     j.m = 100;
     j.n = 256;
     j.k = 100;
+    j.kc = pick_kc(j.k, $urandom_range(6, 0));
+    even_int4_chunks(j);
     place(j);
     run_job(j, 0, "after reset", 1'b1);
 
@@ -949,10 +1381,11 @@ module tb_mar_seq;
 
     // benchmark schedule
     bench = 1'b1;
-    j = random_job();
+    j = random_job(0, 0, 0);
     j.m = 256;
     j.n = 256;
     j.k = 1024;
+    j.kc = 0;
     j.mb = 1;
     j.nb = 8;
     j.trans_a = 1'b0;
