@@ -14,11 +14,10 @@ module mar_seq
     output mar_job_done_t done,
     output logic          idle,
 
-    // preemption
-    // a started GEMM runs to its end in this release
-    /* verilator lint_off UNUSEDSIGNAL */
+    // preemption and abort
     input  logic                       preempt_req,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                       abort_req,
+    input  mar_status_e                abort_status,
     output logic                       tile_boundary,
     output logic                       resume_wr_valid,
     output logic        [CTX_ID_W-1:0] resume_wr_ctx,
@@ -54,9 +53,14 @@ module mar_seq
   localparam int unsigned DimLog2 = $clog2(Dim);
   localparam int unsigned LineLog2 = $clog2(LINE_BYTES);
   localparam int unsigned ShiftW = $clog2(DimLog2 + 1);
-  localparam int unsigned MulFirst = 1;
-  localparam int unsigned SetupCycles = MulFirst + DIM_W;
-  localparam int unsigned SetupW = $clog2(SetupCycles + 1);
+  // setup: constants, then two rounds of serial multiplies, the second only for a resume
+  localparam int unsigned MulLoad1 = 3;
+  localparam int unsigned MulLoad2 = MulLoad1 + DIM_W + 1;
+  localparam int unsigned SetupCycles = MulLoad2;
+  localparam int unsigned ResumeCycles = MulLoad2 + DIM_W + 1;
+  localparam int unsigned SetupW = $clog2(ResumeCycles + 1);
+  localparam int unsigned DivW = BLOCK_W + 1;
+  localparam int unsigned Muls = 5;
   localparam int unsigned OutstandingW = 8;
   localparam int unsigned TrackDepth = 32;
   localparam int unsigned TrackIndexW = $clog2(TrackDepth);
@@ -109,11 +113,69 @@ module mar_seq
   logic          [ SPAD_LINE_W-1:0] psum_n_step_q;
   logic                             a_int4_q;
   logic                             b_int4_q;
-  logic          [      ADDR_W-1:0] a_kstride_q;
-  logic          [      ADDR_W-1:0] b_kstride_q;
-  logic                             mul_step;
-  logic          [             3:0] mul_index;
-  logic                             mul_bit;
+  logic          [      ADDR_W-1:0] a_kstride;
+  logic          [      ADDR_W-1:0] b_kstride;
+  logic                             mul_clear;
+  logic                             mul_load1;
+  logic                             mul_step1;
+  logic                             mul_load2;
+  logic                             mul_step2;
+  logic          [       DIM_W-1:0] m_tiles_q;
+  logic          [       DIM_W-1:0] mul1_a         [Muls];
+  logic          [      ADDR_W-1:0] mul1_b         [Muls];
+  logic          [       DIM_W-1:0] mul1_shift_q   [Muls];
+  logic          [      ADDR_W-1:0] mul1_q         [Muls];
+  logic          [       DIM_W-1:0] mul2_a         [Muls];
+  logic          [      ADDR_W-1:0] mul2_b         [Muls];
+  logic          [       DIM_W-1:0] mul2_shift_q   [Muls];
+  logic          [      ADDR_W-1:0] mul2_q         [Muls];
+
+  // resume point and the offsets it implies
+  logic                             resuming;
+  logic          [       DIM_W-1:0] rs_nblk;
+  logic          [       DIM_W-1:0] rs_mblk;
+  logic          [       DIM_W-1:0] rs_kc;
+  logic          [     BLOCK_W-1:0] rs_mt;
+  logic          [     BLOCK_W-1:0] rs_nt;
+  logic          [       DIM_W-1:0] rs_tiles;
+  logic          [       DIM_W-1:0] m0;
+  logic          [       DIM_W-1:0] n0;
+  logic          [       DIM_W-1:0] k0;
+  logic          [      ADDR_W-1:0] a_row_off;
+  logic          [      ADDR_W-1:0] b_row_off;
+  logic          [      ADDR_W-1:0] c_row_off;
+  logic          [      ADDR_W-1:0] a_k_off;
+  logic          [      ADDR_W-1:0] b_k_off;
+  logic          [     BLOCK_W-1:0] div_rem_q;
+  logic          [       DIM_W-1:0] div_dividend_q;
+  logic                             div_trial;
+  logic          [        DivW-1:0] div_shifted;
+  logic                             mblocks_odd_q;
+  logic          [       DIM_W-1:0] start_m_rem;
+  logic          [       DIM_W-1:0] start_n_rem;
+  logic                             start_out_half;
+  logic          [      ADDR_W-1:0] start_a_ext;
+  logic          [      ADDR_W-1:0] start_b_ext;
+  logic          [      ADDR_W-1:0] start_c_row;
+  logic          [      ADDR_W-1:0] start_c_col;
+  logic          [      ADDR_W-1:0] start_bias;
+  logic          [      ADDR_W-1:0] start_scale;
+  logic                             start_skip;
+
+  // preemption and abort
+  logic                             stop_q;
+  logic                             abort_q;
+  mar_status_e                      abort_status_q;
+  logic                             halt_load;
+  logic                             suspend;
+  logic                             resume_wr_valid_q;
+  mar_resume_t                      resume_wr_q;
+  logic          [       DIM_W-1:0] pos_nblk;
+  logic          [       DIM_W-1:0] pos_mblk;
+  logic          [       DIM_W-1:0] pos_kc;
+  logic          [     BLOCK_W-1:0] pos_mt;
+  logic          [     BLOCK_W-1:0] pos_nt;
+  logic                             skipping;
   logic          [ SPAD_LINE_W-1:0] vec_step_q;
   logic          [      ADDR_W-1:0] a_step_q;
   logic          [      ADDR_W-1:0] b_step_q;
@@ -196,11 +258,16 @@ module mar_seq
   logic                             store_done;
 
   // job control
-  assign start = (state_q == SEQ_SETUP) && (setup_count_q == SetupW'(SetupCycles));
-  assign halt = error_q || (state_q != SEQ_RUN);
+  assign resuming = job_q.resume.valid;
+  assign start = (state_q == SEQ_SETUP)
+      && (setup_count_q == (resuming ? SetupW'(ResumeCycles) : SetupW'(SetupCycles)));
+  assign halt = error_q || abort_q || (state_q != SEQ_RUN);
+  assign halt_load = halt || stop_q;
   assign dma_quiet = (outstanding_q == '0) && !dma_cmd_valid_q;
   assign finish = (state_q == SEQ_RUN) && issue_quiet && dma_quiet && out_quiet &&
-      (error_q || (tiles_finished && !load_valid));
+      (error_q || abort_q || stop_q || (tiles_finished && !load_valid));
+  // a request during the last tile finds no further tile, so the job completes
+  assign suspend = stop_q && !tiles_finished && !error_q && !abort_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -210,14 +277,26 @@ module mar_seq
       done_valid_q <= 1'b0;
       done_q <= '0;
       quad_want_q <= '0;
+      stop_q <= 1'b0;
+      abort_q <= 1'b0;
+      abort_status_q <= ST_OK;
+      resume_wr_valid_q <= 1'b0;
     end else begin
       done_valid_q <= 1'b0;
+      resume_wr_valid_q <= 1'b0;
+      if ((state_q != SEQ_IDLE) && preempt_req) stop_q <= 1'b1;
+      if ((state_q != SEQ_IDLE) && abort_req && !abort_q) begin
+        abort_q <= 1'b1;
+        abort_status_q <= abort_status;
+      end
       case (state_q)
         SEQ_IDLE: begin
           if (job_valid) begin
             state_q <= SEQ_SETUP;
             setup_count_q <= '0;
             error_q <= 1'b0;
+            stop_q <= 1'b0;
+            abort_q <= 1'b0;
           end
         end
         SEQ_SETUP: begin
@@ -234,8 +313,11 @@ module mar_seq
             quad_want_q <= '0;
             done_valid_q <= 1'b1;
             done_q.ctx <= job_q.ctx;
-            done_q.status <= error_q ? ST_DMA_ERROR : ST_OK;
-            done_q.suspended <= 1'b0;
+            if (abort_q) done_q.status <= abort_status_q;
+            else if (error_q) done_q.status <= ST_DMA_ERROR;
+            else done_q.status <= ST_OK;
+            done_q.suspended <= suspend;
+            resume_wr_valid_q <= suspend;
           end
         end
         default: state_q <= SEQ_IDLE;
@@ -274,6 +356,7 @@ module mar_seq
         default: mode_q <= MODE_FP8;
       endcase
 
+      m_tiles_q <= (job_q.m + DIM_W'(tile_rows_q) - 1'b1) >> row_shift_q;
       a_int4_q <= (job_q.fmt_a == FMT_INT4);
       b_int4_q <= (job_q.fmt_b == FMT_INT4);
 
@@ -306,21 +389,104 @@ module mar_seq
     end
   end
 
-  // chunk address steps, Kc times the row stride, one multiplier bit per setup cycle
-  assign mul_step = (state_q == SEQ_SETUP) && (setup_count_q >= SetupW'(MulFirst))
-      && (setup_count_q < SetupW'(SetupCycles));
-  assign mul_index = 4'(SetupW'(MulFirst + DIM_W - 1) - setup_count_q);
-  assign mul_bit = layout_q.kc_eff[mul_index];
+  // resume point, zero for a fresh job
+  assign rs_nblk = resuming ? job_q.resume.n_block : '0;
+  assign rs_mblk = resuming ? job_q.resume.m_block : '0;
+  assign rs_kc = resuming ? job_q.resume.k_chunk : '0;
+  assign rs_mt = resuming ? job_q.resume.m_tile : '0;
+  assign rs_nt = resuming ? job_q.resume.n_tile : '0;
+  assign rs_tiles = resuming ? job_q.resume.tile : '0;
 
+  // two banks of multiplies, one bit of the first operand per setup cycle
+  assign mul_clear = (state_q == SEQ_IDLE);
+  assign mul_load1 = (state_q == SEQ_SETUP) && (setup_count_q == SetupW'(MulLoad1));
+  assign mul_step1 = (state_q == SEQ_SETUP) && (setup_count_q > SetupW'(MulLoad1))
+      && (setup_count_q < SetupW'(MulLoad2));
+  assign mul_load2 = (state_q == SEQ_SETUP) && (setup_count_q == SetupW'(MulLoad2));
+  assign mul_step2 = (state_q == SEQ_SETUP) && (setup_count_q > SetupW'(MulLoad2));
+
+  always_comb begin
+    mul1_a[0] = layout_q.kc_eff;
+    mul1_b[0] = ADDR_W'(job_q.a_stride);
+    mul1_a[1] = layout_q.kc_eff;
+    mul1_b[1] = ADDR_W'(job_q.b_stride);
+    mul1_a[2] = rs_mblk;
+    mul1_b[2] = ADDR_W'(mb_rows_q);
+    mul1_a[3] = rs_nblk;
+    mul1_b[3] = ADDR_W'(nb_cols_q);
+    mul1_a[4] = rs_kc;
+    mul1_b[4] = ADDR_W'(layout_q.kc_eff);
+
+    mul2_a[0] = m0;
+    mul2_b[0] = ADDR_W'(job_q.a_stride);
+    mul2_a[1] = n0;
+    mul2_b[1] = ADDR_W'(job_q.b_stride);
+    mul2_a[2] = m0;
+    mul2_b[2] = ADDR_W'(job_q.c_stride);
+    mul2_a[3] = job_q.trans_a ? k0 : '0;
+    mul2_b[3] = ADDR_W'(job_q.a_stride);
+    mul2_a[4] = job_q.trans_b ? '0 : k0;
+    mul2_b[4] = ADDR_W'(job_q.b_stride);
+  end
+
+  // shift and add, products wrap at the address width
   always_ff @(posedge clk) begin
-    if (state_q == SEQ_IDLE) begin
-      a_kstride_q <= '0;
-      b_kstride_q <= '0;
-    end else if (mul_step) begin
-      a_kstride_q <= (a_kstride_q << 1) + (mul_bit ? ADDR_W'(job_q.a_stride) : '0);
-      b_kstride_q <= (b_kstride_q << 1) + (mul_bit ? ADDR_W'(job_q.b_stride) : '0);
+    for (int i = 0; i < Muls; i++) begin
+      if (mul_clear || mul_load1) begin
+        mul1_shift_q[i] <= mul1_a[i];
+        mul1_q[i] <= '0;
+      end else if (mul_step1) begin
+        mul1_shift_q[i] <= mul1_shift_q[i] << 1;
+        mul1_q[i] <= (mul1_q[i] << 1) + (mul1_shift_q[i][DIM_W-1] ? mul1_b[i] : '0);
+      end
+      if (mul_clear || mul_load2) begin
+        mul2_shift_q[i] <= mul2_a[i];
+        mul2_q[i] <= '0;
+      end else if (mul_step2) begin
+        mul2_shift_q[i] <= mul2_shift_q[i] << 1;
+        mul2_q[i] <= (mul2_q[i] << 1) + (mul2_shift_q[i][DIM_W-1] ? mul2_b[i] : '0);
+      end
     end
   end
+
+  assign a_kstride = mul1_q[0];
+  assign b_kstride = mul1_q[1];
+  assign m0 = DIM_W'(mul1_q[2]);
+  assign n0 = DIM_W'(mul1_q[3]);
+  assign k0 = DIM_W'(mul1_q[4]);
+  assign a_row_off = mul2_q[0];
+  assign b_row_off = mul2_q[1];
+  assign c_row_off = mul2_q[2];
+  assign a_k_off = mul2_q[3];
+  assign b_k_off = mul2_q[4];
+
+  // parity of the number of M blocks, ceil(M tiles / Mb), by restoring division
+  assign div_shifted = {div_rem_q, div_dividend_q[DIM_W-1]};
+  assign div_trial = (div_shifted >= DivW'(job_q.mb));
+
+  always_ff @(posedge clk) begin
+    if (mul_load1) begin
+      div_rem_q <= '0;
+      div_dividend_q <= m_tiles_q + DIM_W'(job_q.mb) - 1'b1;
+      mblocks_odd_q <= 1'b0;
+    end else if (mul_step1) begin
+      div_rem_q <= BLOCK_W'(div_trial ? div_shifted - DivW'(job_q.mb) : div_shifted);
+      div_dividend_q <= div_dividend_q << 1;
+      mblocks_odd_q <= div_trial;
+    end
+  end
+
+  // first visit of the walks
+  assign start_m_rem = job_q.m - m0;
+  assign start_n_rem = job_q.n - n0;
+  assign start_out_half = rs_mblk[0] ^ (rs_nblk[0] & mblocks_odd_q);
+  assign start_a_ext = job_q.a_addr + (job_q.trans_a ? ADDR_W'(m0) >> a_int4_q : a_row_off);
+  assign start_b_ext = job_q.b_addr + (job_q.trans_b ? b_row_off : ADDR_W'(n0) >> b_int4_q);
+  assign start_c_row = job_q.c_addr + c_row_off;
+  assign start_c_col = ADDR_W'(n0) << out_shift_q;
+  assign start_bias = job_q.bias_addr + (ADDR_W'(n0) << 2);
+  assign start_scale = job_q.scale_addr + (ADDR_W'(n0) << 2);
+  assign start_skip = (rs_mt != '0) || (rs_nt != '0);
 
   assign kc_lines = layout_q.kc_lines;
   assign out_row_lines = SPAD_LINE_W'(layout_q.out_row_lines);
@@ -342,10 +508,9 @@ module mar_seq
       .clk          (clk),
       .rst_n        (rst_n),
       .start        (start),
-      .halt         (halt),
+      .halt         (halt_load),
       .ctx          (job_q.ctx),
       .m            (job_q.m),
-      .n            (job_q.n),
       .mb           (job_q.mb),
       .nb           (job_q.nb),
       .tile_rows    (tile_rows_q),
@@ -362,16 +527,25 @@ module mar_seq
       .a_addr       (job_q.a_addr),
       .a_stride     (job_q.a_stride),
       .a_step       (a_step_q),
-      .a_kstride    (a_kstride_q),
-      .b_addr       (job_q.b_addr),
+      .a_kstride    (a_kstride),
       .b_stride     (job_q.b_stride),
       .b_step       (b_step_q),
-      .b_kstride    (b_kstride_q),
+      .b_kstride    (b_kstride),
       .a_strip_lines(a_strip_q),
       .b_strip_lines(b_strip_q),
       .a0_line      (job_q.win_base),
       .a1_line      (a1_line_q),
       .b_line       (job_q.win_base),
+      .start_nblk   (rs_nblk),
+      .start_mblk   (rs_mblk),
+      .start_kc     (rs_kc),
+      .start_k_first(k0),
+      .start_m_rem  (start_m_rem),
+      .start_n_rem  (start_n_rem),
+      .start_a_ext  (start_a_ext),
+      .start_a_kaddr(a_k_off),
+      .start_b_ext  (start_b_ext),
+      .start_b_kaddr(b_k_off),
       .a_released   (a_released),
       .b_released   (b_released),
       .a_done       (a_done),
@@ -390,8 +564,8 @@ module mar_seq
       .rst_n                (rst_n),
       .start                (start),
       .halt                 (halt),
+      .stop                 (stop_q),
       .m                    (job_q.m),
-      .n                    (job_q.n),
       .mb                   (job_q.mb),
       .nb                   (job_q.nb),
       .tile_rows            (tile_rows_q),
@@ -421,6 +595,19 @@ module mar_seq
       .bias_line            (bias_line_q),
       .scale_line           (scale_line_q),
       .psum_line            (psum_line_q),
+      .start_nblk           (rs_nblk),
+      .start_mblk           (rs_mblk),
+      .start_kc             (rs_kc),
+      .start_k_first        (k0),
+      .start_m_rem          (start_m_rem),
+      .start_n_rem          (start_n_rem),
+      .start_out_half       (start_out_half),
+      .start_c_row          (start_c_row),
+      .start_c_col          (start_c_col),
+      .start_tiles          (rs_tiles),
+      .start_skip           (start_skip),
+      .start_mt             (rs_mt),
+      .start_nt             (rs_nt),
       .a_loaded             (a_loaded),
       .b_loaded             (b_loaded),
       .a_released           (a_released),
@@ -470,7 +657,13 @@ module mar_seq
       .store_half           (store_half),
       .finished             (tiles_finished),
       .quiet                (issue_quiet),
-      .tiles_issued         (tiles_issued)
+      .tiles_issued         (tiles_issued),
+      .pos_nblk             (pos_nblk),
+      .pos_mblk             (pos_mblk),
+      .pos_kc               (pos_kc),
+      .pos_mt               (pos_mt),
+      .pos_nt               (pos_nt),
+      .skipping             (skipping)
   );
 
   // output block stores, bias and scale loads
@@ -482,13 +675,14 @@ module mar_seq
       .rst_n                (rst_n),
       .start                (start),
       .halt                 (halt),
+      .stop_quiet           (stop_q && issue_quiet),
       .ctx                  (job_q.ctx),
-      .n                    (job_q.n),
+      .n                    (start_n_rem),
       .nb_cols              (nb_cols_q),
       .bias_en              (job_q.bias_en),
       .scale_en             (job_q.scale_en),
-      .bias_addr            (job_q.bias_addr),
-      .scale_addr           (job_q.scale_addr),
+      .bias_addr            (start_bias),
+      .scale_addr           (start_scale),
       .vec_ext_step         (vec_ext_step_q),
       .c_stride             (job_q.c_stride),
       .out_row_lines        (out_row_lines),
@@ -603,14 +797,24 @@ module mar_seq
     post_cmd.tag = post_tag;
   end
 
-  // resume record
-  assign resume_wr_valid = 1'b0;
-  assign resume_wr_ctx = job_q.ctx;
-  always_comb begin
-    resume_wr = '0;
-    resume_wr.desc_idx = job_q.desc_idx;
-    resume_wr.tile = tiles_issued;
+  // resume record: tiles started so far and the position of the next one
+  always_ff @(posedge clk) begin
+    if (finish) begin
+      resume_wr_q.valid <= 1'b1;
+      resume_wr_q.desc_idx <= job_q.desc_idx;
+      resume_wr_q.tile <= tiles_issued;
+      // a job stopped before it passed its saved tile keeps that tile
+      resume_wr_q.n_block <= skipping ? rs_nblk : pos_nblk;
+      resume_wr_q.m_block <= skipping ? rs_mblk : pos_mblk;
+      resume_wr_q.k_chunk <= skipping ? rs_kc : pos_kc;
+      resume_wr_q.m_tile <= skipping ? rs_mt : pos_mt;
+      resume_wr_q.n_tile <= skipping ? rs_nt : pos_nt;
+    end
   end
+
+  assign resume_wr_valid = resume_wr_valid_q;
+  assign resume_wr_ctx = done_q.ctx;
+  assign resume_wr = resume_wr_q;
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -633,6 +837,10 @@ module mar_seq
   assert property (@(posedge clk) disable iff (!rst_n) state_q == SEQ_RUN |-> layout_q.fits);
   assert property (@(posedge clk) disable iff (!rst_n)
       halt |=> !(store_valid || vec_valid || load_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) resume_wr_valid |-> done_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) stop_q && !halt |=> !load_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == SEQ_RUN && stop_q |-> !(tile_valid && !$past(tile_valid)));
 `endif
 
 endmodule

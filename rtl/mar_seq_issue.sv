@@ -9,10 +9,10 @@ module mar_seq_issue
 
     input logic start,
     input logic halt,
+    input logic stop,
 
     // job constants
     input logic [      DIM_W-1:0] m,
-    input logic [      DIM_W-1:0] n,
     input logic [    BLOCK_W-1:0] mb,
     input logic [    BLOCK_W-1:0] nb,
     input logic [ TILE_CNT_W-1:0] tile_rows,
@@ -42,6 +42,21 @@ module mar_seq_issue
     input logic [SPAD_LINE_W-1:0] bias_line,
     input logic [SPAD_LINE_W-1:0] scale_line,
     input logic [SPAD_LINE_W-1:0] psum_line,
+
+    // first visit; a resumed job passes over the tiles of the visit that had run
+    input logic [   DIM_W-1:0] start_nblk,
+    input logic [   DIM_W-1:0] start_mblk,
+    input logic [   DIM_W-1:0] start_kc,
+    input logic [   DIM_W-1:0] start_k_first,
+    input logic [   DIM_W-1:0] start_m_rem,
+    input logic [   DIM_W-1:0] start_n_rem,
+    input logic                start_out_half,
+    input logic [  ADDR_W-1:0] start_c_row,
+    input logic [  ADDR_W-1:0] start_c_col,
+    input logic [   DIM_W-1:0] start_tiles,
+    input logic                start_skip,
+    input logic [ BLOCK_W-1:0] start_mt,
+    input logic [ BLOCK_W-1:0] start_nt,
 
     // strip state
     input  logic [DIM_W-1:0] a_loaded,
@@ -100,9 +115,15 @@ module mar_seq_issue
     output logic [ DIM_W-1:0] store_row_bytes,
     output logic              store_half,
 
-    output logic             finished,
-    output logic             quiet,
-    output logic [DIM_W-1:0] tiles_issued
+    output logic               finished,
+    output logic               quiet,
+    output logic [  DIM_W-1:0] tiles_issued,
+    output logic [  DIM_W-1:0] pos_nblk,
+    output logic [  DIM_W-1:0] pos_mblk,
+    output logic [  DIM_W-1:0] pos_kc,
+    output logic [BLOCK_W-1:0] pos_mt,
+    output logic [BLOCK_W-1:0] pos_nt,
+    output logic               skipping
 );
 
   typedef struct packed {
@@ -165,7 +186,19 @@ module mar_seq_issue
   logic                          block_first;
   logic                          block_last;
   logic                          out_first;
+  logic                          out_first_eff;
+  logic                          nblk_first_eff;
   logic                          resident_a;
+  logic        [      DIM_W-1:0] nblk;
+  logic        [      DIM_W-1:0] mblk;
+  logic        [      DIM_W-1:0] kc;
+  logic                          skip_q;
+  logic                          skip;
+  logic                          advance;
+  logic                          walk_first_q;
+  logic                          out_fresh_q;
+  logic                          a_release_next;
+  logic                          b_release_next;
 
   // strips and buffers of the walker position
   logic        [      DIM_W-1:0] a_cur_q;
@@ -219,16 +252,15 @@ module mar_seq_issue
   logic        [      DIM_W-1:0] a_released_q;
   logic        [      DIM_W-1:0] b_released_q;
 
-  // the tile walk needs no chunk index or first element
+  // the tile walk needs no first element
   /* verilator lint_off PINCONNECTEMPTY */
   mar_seq_loop u_loop (
       .clk        (clk),
       .rst_n      (rst_n),
       .start      (start),
       .stop       (halt),
-      .advance    (dispatch),
+      .advance    (advance),
       .m          (m),
-      .n          (n),
       .mb         (mb),
       .nb         (nb),
       .tile_rows  (tile_rows),
@@ -237,8 +269,17 @@ module mar_seq_issue
       .nb_cols    (nb_cols),
       .k          (k),
       .kc_eff     (kc_eff),
+      .start_nblk    (start_nblk),
+      .start_mblk    (start_mblk),
+      .start_kc      (start_kc),
+      .start_k_first (start_k_first),
+      .start_m_rem   (start_m_rem),
+      .start_n_rem   (start_n_rem),
+      .start_out_half(start_out_half),
       .valid      (pos_valid),
-      .kc         (),
+      .nblk       (nblk),
+      .mblk       (mblk),
+      .kc         (kc),
       .k_first    (),
       .k_len      (k_len),
       .first_kc   (first_kc),
@@ -268,14 +309,25 @@ module mar_seq_issue
   assign out_first = (mt == '0) && (nt == '0) && last_kc;
   assign resident_a = single_mblk && single_kc;
 
+  // after a resume the first final-chunk tile sent opens its OUT half and loads the lanes
+  assign out_first_eff = out_first || (out_fresh_q && last_kc);
+  assign nblk_first_eff = (first_mblk && out_first) || (out_fresh_q && last_kc);
+
+  assign a_release_next = last_nt && (!resident_a || last_nblk);
+  assign b_release_next = last_mt && (last_mblk || !single_kc);
+
   // strips present, quadrants on, room downstream
   assign a_gap = a_loaded - a_cur_q;
   assign b_gap = b_loaded - b_cur_q;
   assign a_ready = (a_gap != '0) && !a_gap[DIM_W-1];
   assign b_ready = (b_gap != '0) && !b_gap[DIM_W-1];
   assign quad_ok = ((quad_on & quad_need) == quad_need);
-  assign dispatch = !halt && pos_valid && !tile_valid_q && a_ready && b_ready && quad_ok &&
-      feed_push_ready && post_push_ready && (!block_first || store_space);
+  assign dispatch = !halt && !stop && !skip_q && pos_valid && !tile_valid_q && a_ready && b_ready
+      && quad_ok && feed_push_ready && post_push_ready
+      && (!(block_first || walk_first_q) || store_space);
+  assign skip = !halt && !stop && skip_q && pos_valid && a_ready && b_ready
+      && (!(block_first || walk_first_q) || store_space);
+  assign advance = dispatch || skip;
 
   assign out_row_next = out_row_q + out_m_step;
   assign psum_row_next = psum_row_q + psum_m_step;
@@ -289,13 +341,13 @@ module mar_seq_issue
     post_next.m_valid = m_valid;
     post_next.n_valid = n_valid;
     // lanes stay loaded while consecutive final-chunk tiles share their N tile
-    post_next.lane_load = lane_en && (!(nt == '0 && last_nt) || (first_mblk && out_first));
+    post_next.lane_load = lane_en && (!(nt == '0 && last_nt) || nblk_first_eff);
     post_next.bias_line = bias_line + vec_off_q;
     post_next.scale_line = scale_line + vec_off_q;
     post_next.tag = tag_q;
-    post_next.block_first = out_first;
+    post_next.block_first = out_first_eff;
     post_next.block_last = block_last;
-    post_next.nblk_first = first_mblk && out_first;
+    post_next.nblk_first = nblk_first_eff;
     post_next.nblk_last = last_mblk && block_last;
     post_next.out_half = out_half;
   end
@@ -328,12 +380,14 @@ module mar_seq_issue
       psum_row_q <= '0;
       psum_tile_q <= '0;
       vec_off_q <= '0;
-      c_row_q <= c_addr;
-      c_col_q <= '0;
-      tiles_q <= '0;
-    end else if (dispatch) begin
-      tag_q   <= tag_q + 1'b1;
-      tiles_q <= tiles_q + 1'b1;
+      c_row_q <= start_c_row;
+      c_col_q <= start_c_col;
+      tiles_q <= start_tiles;
+    end else if (advance) begin
+      if (dispatch) begin
+        tag_q   <= tag_q + 1'b1;
+        tiles_q <= tiles_q + 1'b1;
+      end
       if (!last_nt) begin
         b_cur_q <= b_cur_q + 1'b1;
         b_off_q <= b_off_q + b_strip_lines;
@@ -400,8 +454,8 @@ module mar_seq_issue
       a_line_q <= (a_half ? a1_line : a0_line) + a_off_q;
       b_line_q <= b_line + b_off_q;
       k_len_q <= k_len;
-      feed_q.a_release <= last_nt && (!resident_a || last_nblk);
-      feed_q.b_release <= last_mt && (last_mblk || !single_kc);
+      feed_q.a_release <= a_release_next;
+      feed_q.b_release <= b_release_next;
       feed_q.tag <= tag_q;
       post_q <= post_next;
     end
@@ -419,8 +473,26 @@ module mar_seq_issue
   assign tile_b_release = feed_q.b_release;
   assign tile_tag = feed_q.tag;
 
-  // store queue entry at the first tile of a block
-  assign store_push = dispatch && block_first;
+  // first tile after a start, passed-over tiles, and the first final-chunk tile sent
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_first_q <= 1'b0;
+      skip_q <= 1'b0;
+      out_fresh_q <= 1'b0;
+    end else if (start) begin
+      walk_first_q <= 1'b1;
+      skip_q <= start_skip;
+      out_fresh_q <= 1'b1;
+    end else begin
+      if (advance) walk_first_q <= 1'b0;
+      if (skip && (mt == start_mt) && ((nt + 1'b1) == start_nt)) skip_q <= 1'b0;
+      else if (skip && last_nt && ((mt + 1'b1) == start_mt) && (start_nt == '0)) skip_q <= 1'b0;
+      if (dispatch && last_kc) out_fresh_q <= 1'b0;
+    end
+  end
+
+  // store queue entry at the first tile of a block, or of the walk
+  assign store_push = advance && (block_first || walk_first_q);
   assign store_c_row = c_row_q;
   assign store_c_col = c_col_q;
   assign store_rows = (m_rem_blk >= mb_rows) ? mb_rows : m_rem_blk;
@@ -450,9 +522,11 @@ module mar_seq_issue
     end else if (start) begin
       a_released_q <= '0;
       b_released_q <= '0;
-    end else if (feed_done_valid) begin
-      if (feed_head.a_release) a_released_q <= a_released_q + 1'b1;
-      if (feed_head.b_release) b_released_q <= b_released_q + 1'b1;
+    end else begin
+      a_released_q <= a_released_q + DIM_W'(feed_done_valid && feed_head.a_release)
+          + DIM_W'(skip && a_release_next);
+      b_released_q <= b_released_q + DIM_W'(feed_done_valid && feed_head.b_release)
+          + DIM_W'(skip && b_release_next);
     end
   end
 
@@ -522,6 +596,12 @@ module mar_seq_issue
   assign finished = !pos_valid;
   assign quiet = !tile_valid_q && (feed_count == '0) && (post_count == '0) && (track_count == '0);
   assign tiles_issued = tiles_q;
+  assign pos_nblk = nblk;
+  assign pos_mblk = mblk;
+  assign pos_kc = kc;
+  assign pos_mt = mt;
+  assign pos_nt = nt;
+  assign skipping = skip_q;
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -546,6 +626,9 @@ module mar_seq_issue
   assert property (@(posedge clk) disable iff (!rst_n) dispatch |-> m_valid <= tile_rows);
   assert property (@(posedge clk) disable iff (!rst_n)
       dispatch && first_nblk && first_mblk && out_first |-> post_next.lane_load == lane_en);
+  assert property (@(posedge clk) disable iff (!rst_n) !(dispatch && skip));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skip_q |-> nblk == start_nblk && mblk == start_mblk && kc == start_kc);
   assert property (@(posedge clk) disable iff (!rst_n)
       tile_valid && !tile_ready |=> $stable(k_len_q));
 `endif

@@ -15,7 +15,6 @@ module mar_seq_load
     // job constants
     input logic [   CTX_ID_W-1:0] ctx,
     input logic [      DIM_W-1:0] m,
-    input logic [      DIM_W-1:0] n,
     input logic [    BLOCK_W-1:0] mb,
     input logic [    BLOCK_W-1:0] nb,
     input logic [ TILE_CNT_W-1:0] tile_rows,
@@ -33,7 +32,6 @@ module mar_seq_load
     input logic [           31:0] a_stride,
     input logic [     ADDR_W-1:0] a_step,
     input logic [     ADDR_W-1:0] a_kstride,
-    input logic [     ADDR_W-1:0] b_addr,
     input logic [           31:0] b_stride,
     input logic [     ADDR_W-1:0] b_step,
     input logic [     ADDR_W-1:0] b_kstride,
@@ -42,6 +40,18 @@ module mar_seq_load
     input logic [SPAD_LINE_W-1:0] a0_line,
     input logic [SPAD_LINE_W-1:0] a1_line,
     input logic [SPAD_LINE_W-1:0] b_line,
+
+    // first visit
+    input logic [ DIM_W-1:0] start_nblk,
+    input logic [ DIM_W-1:0] start_mblk,
+    input logic [ DIM_W-1:0] start_kc,
+    input logic [ DIM_W-1:0] start_k_first,
+    input logic [ DIM_W-1:0] start_m_rem,
+    input logic [ DIM_W-1:0] start_n_rem,
+    input logic [ADDR_W-1:0] start_a_ext,
+    input logic [ADDR_W-1:0] start_a_kaddr,
+    input logic [ADDR_W-1:0] start_b_ext,
+    input logic [ADDR_W-1:0] start_b_kaddr,
 
     // strips freed by feed completions
     input logic [DIM_W-1:0] a_released,
@@ -78,6 +88,7 @@ module mar_seq_load
   logic                           last_mblk;
   logic                           single_mblk;
   logic                           a_half;
+  logic                           first_visit_q;
 
   // strip sequence
   logic         [      DIM_W-1:0] a_issued;
@@ -137,7 +148,6 @@ module mar_seq_load
       .stop       (halt),
       .advance    (step),
       .m          (m),
-      .n          (n),
       .mb         (mb),
       .nb         (nb),
       .tile_rows  (tile_rows),
@@ -146,7 +156,16 @@ module mar_seq_load
       .nb_cols    (nb_cols),
       .k          (k),
       .kc_eff     (kc_eff),
+      .start_nblk    (start_nblk),
+      .start_mblk    (start_mblk),
+      .start_kc      (start_kc),
+      .start_k_first (start_k_first),
+      .start_m_rem   (start_m_rem),
+      .start_n_rem   (start_n_rem),
+      .start_out_half(1'b0),
       .valid      (pos_valid),
+      .nblk       (),
+      .mblk       (),
       .kc         (),
       .k_first    (k_first),
       .k_len      (k_len),
@@ -172,9 +191,10 @@ module mar_seq_load
   /* verilator lint_on PINCONNECTEMPTY */
 
   // loads of this tile, A strip first
-  // panels are reloaded for every K chunk
-  assign need_a = pos_valid && (nt == '0) && (!(single_mblk && single_kc) || first_nblk);
-  assign need_b = pos_valid && (mt == '0) && (first_mblk || !single_kc);
+  // panels are reloaded for every K chunk, and in full for the first visit of a resumed job
+  assign need_a = pos_valid && (nt == '0)
+      && (first_visit_q || !(single_mblk && single_kc) || first_nblk);
+  assign need_b = pos_valid && (mt == '0) && (first_visit_q || first_mblk || !single_kc);
   assign a_pending = need_a && !a_sent_q;
 
   // an A slot frees when the visit before last releases its strip there
@@ -244,9 +264,9 @@ module mar_seq_load
       a_start_q <= '0;
       a_sent_q  <= 1'b0;
     end else if (start) begin
-      a_ext_q   <= a_addr;
-      a_mblk_q  <= a_addr;
-      a_kaddr_q <= '0;
+      a_ext_q   <= start_a_ext;
+      a_mblk_q  <= start_a_ext;
+      a_kaddr_q <= start_a_kaddr;
       a_off_q   <= '0;
       a_need_q  <= '0;
       a_prev_q  <= '0;
@@ -293,9 +313,9 @@ module mar_seq_load
       b_off_q   <= '0;
       b_prev_q  <= '0;
     end else if (start) begin
-      b_ext_q   <= b_addr;
-      b_nblk_q  <= b_addr;
-      b_kaddr_q <= '0;
+      b_ext_q   <= start_b_ext;
+      b_nblk_q  <= start_b_ext;
+      b_kaddr_q <= start_b_kaddr;
       b_off_q   <= '0;
       b_prev_q  <= DIM_W'(nb);
     end else if (issue_b) begin
@@ -316,6 +336,16 @@ module mar_seq_load
           b_kaddr_q <= '0;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_visit_q <= 1'b0;
+    end else if (start) begin
+      first_visit_q <= 1'b1;
+    end else if (step && last_mt && last_nt) begin
+      first_visit_q <= 1'b0;
     end
   end
 

@@ -10,7 +10,6 @@ module mar_seq_loop
 
     // job shape
     input logic [     DIM_W-1:0] m,
-    input logic [     DIM_W-1:0] n,
     input logic [   BLOCK_W-1:0] mb,
     input logic [   BLOCK_W-1:0] nb,
     input logic [TILE_CNT_W-1:0] tile_rows,
@@ -20,8 +19,19 @@ module mar_seq_loop
     input logic [     DIM_W-1:0] k,
     input logic [     DIM_W-1:0] kc_eff,
 
+    // first visit, the start of a job or of a resumed one
+    input logic [DIM_W-1:0] start_nblk,
+    input logic [DIM_W-1:0] start_mblk,
+    input logic [DIM_W-1:0] start_kc,
+    input logic [DIM_W-1:0] start_k_first,
+    input logic [DIM_W-1:0] start_m_rem,
+    input logic [DIM_W-1:0] start_n_rem,
+    input logic             start_out_half,
+
     // position
     output logic                  valid,
+    output logic [     DIM_W-1:0] nblk,
+    output logic [     DIM_W-1:0] mblk,
     output logic [     DIM_W-1:0] kc,
     output logic [     DIM_W-1:0] k_first,
     output logic [     DIM_W-1:0] k_len,
@@ -46,6 +56,8 @@ module mar_seq_loop
 );
 
   logic               valid_q;
+  logic [  DIM_W-1:0] nblk_q;
+  logic [  DIM_W-1:0] mblk_q;
   logic [  DIM_W-1:0] kc_q;
   logic [  DIM_W-1:0] k_first_q;
   logic [  DIM_W-1:0] k_rem_q;
@@ -84,6 +96,8 @@ module mar_seq_loop
   assign n_valid = (n_rem_q >= cols_wide) ? tile_cols : n_rem_q[TILE_CNT_W-1:0];
 
   assign valid = valid_q;
+  assign nblk = nblk_q;
+  assign mblk = mblk_q;
   assign kc = kc_q;
   assign k_first = k_first_q;
   assign first_kc = (kc_q == '0);
@@ -102,6 +116,8 @@ module mar_seq_loop
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= 1'b0;
+      nblk_q <= '0;
+      mblk_q <= '0;
       kc_q <= '0;
       k_first_q <= '0;
       k_rem_q <= '0;
@@ -119,21 +135,23 @@ module mar_seq_loop
       out_half_q <= 1'b0;
     end else if (start) begin
       valid_q <= 1'b1;
-      kc_q <= '0;
-      k_first_q <= '0;
-      k_rem_q <= k;
+      nblk_q <= start_nblk;
+      mblk_q <= start_mblk;
+      kc_q <= start_kc;
+      k_first_q <= start_k_first;
+      k_rem_q <= k - start_k_first;
       single_kc_q <= (k <= kc_eff);
       mt_q <= '0;
       nt_q <= '0;
-      m_rem_q <= m;
-      n_rem_q <= n;
-      m_rem_blk_q <= m;
-      n_rem_blk_q <= n;
-      first_mblk_q <= 1'b1;
-      first_nblk_q <= 1'b1;
+      m_rem_q <= start_m_rem;
+      n_rem_q <= start_n_rem;
+      m_rem_blk_q <= start_m_rem;
+      n_rem_blk_q <= start_n_rem;
+      first_mblk_q <= (start_mblk == '0);
+      first_nblk_q <= (start_nblk == '0);
       single_mblk_q <= (m <= mb_rows);
       a_half_q <= 1'b0;
-      out_half_q <= 1'b0;
+      out_half_q <= start_out_half;
     end else if (stop) begin
       valid_q <= 1'b0;
     end else if (advance && valid_q) begin
@@ -161,18 +179,21 @@ module mar_seq_loop
           k_rem_q <= k;
           out_half_q <= !out_half_q;
           if (!last_mblk) begin
+            mblk_q <= mblk_q + 1'b1;
             m_rem_q <= m_rem_next;
             m_rem_blk_q <= m_rem_next;
             n_rem_q <= n_rem_blk_q;
             first_mblk_q <= 1'b0;
             a_half_q <= !a_half_q;
           end else begin
+            mblk_q <= '0;
             m_rem_q <= m;
             m_rem_blk_q <= m;
             first_mblk_q <= 1'b1;
             // a single M block of a single chunk keeps its A panel across N blocks
             if (!single_mblk_q || !single_kc_q) a_half_q <= !a_half_q;
             if (!last_nblk) begin
+              nblk_q <= nblk_q + 1'b1;
               n_rem_q <= n_rem_next;
               n_rem_blk_q <= n_rem_next;
               first_nblk_q <= 1'b0;

@@ -10,6 +10,7 @@ module mar_seq_out
 
     input logic start,
     input logic halt,
+    input logic stop_quiet,
 
     // job constants
     input logic [   CTX_ID_W-1:0] ctx,
@@ -130,8 +131,9 @@ module mar_seq_out
   );
 
   assign store_issue = !halt && !store_valid_q && store_pop_valid && (blocks_posted_q != stores_q);
-  // blocks of a failed job are never stored
-  assign store_drop  = halt && store_pop_valid;
+  // blocks of a failed job are never stored, nor the incomplete block of a suspended one
+  assign store_drop = store_pop_valid
+      && (halt || (stop_quiet && !store_valid_q && (blocks_posted_q == stores_q)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

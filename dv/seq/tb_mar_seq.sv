@@ -56,6 +56,9 @@ module tb_mar_seq;
     int n_valid;
     int mt;
     int nt;
+    int nblk;
+    int mblk;
+    int kc;
     bit first_chunk;
     bit last_chunk;
   } tile_exp_t;
@@ -96,6 +99,8 @@ module tb_mar_seq;
   mar_job_done_t done;
   logic idle;
   logic preempt_req;
+  logic abort_req;
+  mar_status_e abort_status;
   logic tile_boundary;
   logic resume_wr_valid;
   logic [CTX_ID_W-1:0] resume_wr_ctx;
@@ -130,6 +135,8 @@ module tb_mar_seq;
       .done           (done),
       .idle           (idle),
       .preempt_req    (preempt_req),
+      .abort_req      (abort_req),
+      .abort_status   (abort_status),
       .tile_boundary  (tile_boundary),
       .resume_wr_valid(resume_wr_valid),
       .resume_wr_ctx  (resume_wr_ctx),
@@ -376,6 +383,9 @@ module tb_mar_seq;
               e.n_valid = min2(tn, j.n - n0);
               e.mt = (m0 - mb0) / tm;
               e.nt = (n0 - nb0) / tn;
+              e.nblk = nb0 / (j.nb * tn);
+              e.mblk = mb0 / (j.mb * tm);
+              e.kc = k0 / kce;
               e.first_chunk = (k0 == 0);
               e.last_chunk = (k0 + kce >= j.k);
               plan_feed.push_back(e);
@@ -875,6 +885,10 @@ module tb_mar_seq;
   endtask
 
   // model clock edge
+  int resume_writes;
+  mar_resume_t last_resume;
+  bit tile_was_valid;
+  longint stop_cycle;
   int accepts;
   int dones;
   mar_job_done_t last_done;
@@ -899,6 +913,7 @@ module tb_mar_seq;
       credits = 2;
       expect_tag = 0;
       quad_delay = 0;
+      tile_was_valid = 1'b0;
       cycle = 0;
     end else begin
       cycle++;
@@ -914,7 +929,17 @@ module tb_mar_seq;
       if (job_ready && !idle) fail("job_ready while busy");
       if (idle && quad_want != '0) fail("quadrants wanted while idle");
       if (quad_want != '0 && quad_want != quads_of(cur.shape)) fail("quadrants for the shape");
-      if (resume_wr_valid) fail("resume write in this release");
+      if (resume_wr_valid) begin
+        resume_writes++;
+        last_resume = resume_wr;
+        if (!done_valid || !done.suspended) fail("resume write without a suspended done");
+        if (resume_wr_ctx != CTX_ID_W'(cur_ctx)) fail("resume write context");
+      end
+      if (done_valid && done.suspended && !resume_wr_valid) fail("suspended without a resume write");
+      if (tile_valid && !tile_was_valid && stop_cycle >= 0 && cycle > stop_cycle + 1) begin
+        fail("tile presented after the stop");
+      end
+      tile_was_valid = tile_valid;
       step_dma();
       step_feed();
       step_post();
@@ -1131,6 +1156,179 @@ module tb_mar_seq;
     end
   endtask
 
+  // window lines that must survive a suspension: output halves and partial sums
+  function automatic bit kept_line(int line);
+    regions_t r = regions(cur);
+    return (line >= r.out0 && line < r.bias) || (line >= r.psum && line < r.lower_end);
+  endfunction
+
+  // everything else a suspended job had in the scratchpad may be lost
+  function automatic void scramble_spad();
+    for (int h = 0; h < 2; h++) begin
+      for (int l = 0; l < SpadLines; l++) begin
+        if (h == 1 || !kept_line(l)) begin
+          spad[h][l] = {
+            $urandom(),
+            $urandom(),
+            $urandom(),
+            $urandom(),
+            $urandom(),
+            $urandom(),
+            $urandom(),
+            $urandom()
+          };
+        end
+      end
+    end
+  endfunction
+
+  task automatic wait_done(int dones_before, string name);
+    longint t0 = cycle;
+    while (dones == dones_before) begin
+      @(negedge clk);
+      if (cycle - t0 > JobTimeout) $fatal(1, "%s: no done after %0d cycles", name, JobTimeout);
+    end
+    repeat (3) @(negedge clk);
+    stop_cycle = -1;
+    if (dones != dones_before + 1) fail("more than one done");
+    if (last_done.ctx != CTX_ID_W'(cur_ctx)) fail("done context");
+    if (dma_pending.size() != 0 || feed_wait.size() != 0 || feed_cur != null || drain_q.size() != 0 ||
+        post_wait.size() != 0 || post_tile != null || credits != 2) begin
+      fail("work in flight after done");
+    end
+  endtask
+
+  task automatic present(mar_gemm_t g);
+    @(negedge clk);
+    if (!idle) fail("not idle between runs");
+    job = g;
+    job_valid = 1'b1;
+    do @(negedge clk); while (accept_cycle != cycle);
+    job_valid = 1'b0;
+    job = '0;
+  endtask
+
+  // preempt up to stops times, resume from each saved point, and require the full result
+  task automatic run_preempt(job_cfg_t j, string name, int stops, int max_delay, bit early = 1'b0);
+    mar_gemm_t g;
+    int tiles_before;
+    int dones_before;
+    int writes_before;
+    int suspensions = 0;
+    bit finished = 1'b0;
+    cur = j;
+    cur_name = $sformatf("%s (%s)", name, job_text(j));
+    cur_ctx = $urandom_range(31, 0);
+    place_check(j);
+    plan_tiles(j);
+    err_at = 0;
+    err_cycle = -1;
+    dma_cmds = 0;
+    fill_memory(j);
+    g = to_gemm(j, cur_ctx);
+    tiles_before = tiles_seen;
+    while (!finished) begin
+      dones_before = dones;
+      writes_before = resume_writes;
+      present(g);
+      if (suspensions < stops) begin
+        int delay = early ? $urandom_range(3, 0) : $urandom_range(max_delay, 1);
+        for (int c = 0; c < delay && dones == dones_before; c++) @(negedge clk);
+        if (dones == dones_before) begin
+          preempt_req = 1'b1;
+          @(negedge clk);
+          stop_cycle = cycle;
+          preempt_req = 1'b0;
+        end
+      end
+      wait_done(dones_before, name);
+      if (last_done.status != ST_OK) fail($sformatf("status %0d", last_done.status));
+      if (last_done.suspended) begin
+        suspensions++;
+        if (resume_writes != writes_before + 1) fail("no resume write");
+        if (plan_feed.size() == 0) begin
+          fail("suspended with no tile left");
+          finished = 1'b1;
+        end else begin
+          tile_exp_t e = plan_feed[0];
+          if (int'(last_resume.tile) != tiles_seen - tiles_before) begin
+            fail($sformatf("resume tile %0d after %0d tiles", last_resume.tile,
+                           tiles_seen - tiles_before));
+          end
+          if (int'(last_resume.n_block) != e.nblk || int'(last_resume.m_block) != e.mblk ||
+              int'(last_resume.k_chunk) != e.kc || int'(last_resume.m_tile) != e.mt ||
+              int'(last_resume.n_tile) != e.nt) begin
+            fail($sformatf("resume at %0d/%0d/%0d/%0d/%0d, next tile %0d/%0d/%0d/%0d/%0d",
+                           last_resume.n_block, last_resume.m_block, last_resume.k_chunk,
+                           last_resume.m_tile, last_resume.n_tile, e.nblk, e.mblk, e.kc, e.mt,
+                           e.nt));
+          end
+          if (!last_resume.valid || last_resume.desc_idx != g.desc_idx) fail("resume record");
+        end
+        scramble_spad();
+        g.resume = last_resume;
+      end else begin
+        if (resume_writes != writes_before) fail("resume write for a completed job");
+        finished = 1'b1;
+      end
+    end
+    if (tiles_seen - tiles_before != plan_total || plan_feed.size() != 0) begin
+      fail($sformatf("%0d tiles issued, %0d expected", tiles_seen - tiles_before, plan_total));
+    end
+    check_result(j);
+    $display("%s: %s, %0d tiles, %0d suspensions", name, job_text(j), plan_total, suspensions);
+  endtask
+
+  // abort at a random point, alone or together with a preemption
+  task automatic run_abort(job_cfg_t j, string name, mar_status_e status, bit with_preempt,
+                           int max_delay);
+    int dones_before;
+    int writes_before;
+    int delay;
+    bit aborted = 1'b0;
+    cur = j;
+    cur_name = $sformatf("%s (%s)", name, job_text(j));
+    cur_ctx = $urandom_range(31, 0);
+    place_check(j);
+    plan_tiles(j);
+    err_at = 0;
+    err_cycle = -1;
+    cmds_after_err = 0;
+    tiles_after_err = 0;
+    dma_cmds = 0;
+    fill_memory(j);
+    dones_before = dones;
+    writes_before = resume_writes;
+    present(to_gemm(j, cur_ctx));
+    delay = $urandom_range(max_delay, 0);
+    for (int c = 0; c < delay && dones == dones_before; c++) @(negedge clk);
+    if (dones == dones_before) begin
+      abort_req = 1'b1;
+      abort_status = status;
+      preempt_req = with_preempt;
+      @(negedge clk);
+      stop_cycle = cycle;
+      err_cycle = cycle;
+      aborted = 1'b1;
+      abort_req = 1'b0;
+      preempt_req = 1'b0;
+    end
+    wait_done(dones_before, name);
+    if (resume_writes != writes_before || last_done.suspended) fail("an aborted job saved a resume point");
+    if (aborted) begin
+      if (last_done.status != status) fail($sformatf("status %0d", last_done.status));
+      if (cmds_after_err > 1 || tiles_after_err > 1) begin
+        fail($sformatf("%0d commands and %0d tiles issued after the abort", cmds_after_err,
+                       tiles_after_err));
+      end
+    end else begin
+      if (last_done.status != ST_OK) fail($sformatf("status %0d", last_done.status));
+      check_result(j);
+    end
+    $display("%s: %s, %s after %0d cycles", name, job_text(j), aborted ? "aborted" : "completed",
+             delay);
+  endtask
+
   // K-contiguous INT4 rows start a chunk on a byte only when Kc is even
   function automatic void even_int4_chunks(ref job_cfg_t j);
     bit packed_k = (j.fmt_a == FMT_INT4 && !j.trans_a) || (j.fmt_b == FMT_INT4 && j.trans_b);
@@ -1226,6 +1424,10 @@ module tb_mar_seq;
     feed_cur = null;
     post_tile = null;
     preempt_req = 1'b0;
+    abort_req = 1'b0;
+    abort_status = ST_OK;
+    stop_cycle = -1;
+    resume_writes = 0;
     job_valid = 1'b0;
     job = '0;
     quad_delay = 0;
@@ -1335,6 +1537,37 @@ module tb_mar_seq;
     // random jobs
     for (int i = 0; i < jobs; i++) begin
       run_job(random_job(), 0, $sformatf("random %0d", i));
+    end
+
+    // preemption at random points, repeatedly, in every mode, shape and chunk case
+    for (int i = 0; i < 12; i++) begin
+      j = random_job(i % 4, i % 3, (i % 6 == 5) ? 1 : 2 + i % 4);
+      run_preempt(j, $sformatf("preempt %0d", i), 3, 4000);
+    end
+    j = random_job(0, 0, 4);
+    j.m = 100;
+    j.n = 70;
+    j.k = 100;
+    j.mb = 2;
+    j.nb = 2;
+    j.kc = 33;
+    j.bias_en = 1'b1;
+    j.scale_en = 1'b1;
+    place(j);
+    run_preempt(j, "preempt often", 20, 1500);
+    j = random_job(-1, -1, 3);
+    run_preempt(j, "preempt at start", 3, 0, 1'b1);
+    j = random_job(0, 0, 0);
+    j.m = 32;
+    j.n = 32;
+    j.k = 256;
+    place(j);
+    run_preempt(j, "preempt in the last tile", 1, 600);
+
+    // abort alone and with a preemption in the same cycle
+    for (int i = 0; i < 6; i++) begin
+      run_abort(random_job(), $sformatf("abort %0d", i), (i % 2 != 0) ? ST_SW_ABORT : ST_BUDGET_ABORT,
+                i >= 3, 3000);
     end
 
     // reset in mid-job, then a job in the first cycle after reset
