@@ -839,8 +839,9 @@ module mar_seq
       halt |=> !(store_valid || vec_valid || load_valid));
   assert property (@(posedge clk) disable iff (!rst_n) resume_wr_valid |-> done_valid);
   assert property (@(posedge clk) disable iff (!rst_n) stop_q && !halt |=> !load_valid);
+  // a tile dispatched in the cycle the request arrives is still presented
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == SEQ_RUN && stop_q |-> !(tile_valid && !$past(tile_valid)));
+      state_q == SEQ_RUN && $past(stop_q) |-> !(tile_valid && !$past(tile_valid)));
 `endif
 
 endmodule

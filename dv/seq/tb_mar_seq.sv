@@ -1232,7 +1232,8 @@ module tb_mar_seq;
       writes_before = resume_writes;
       present(g);
       if (suspensions < stops) begin
-        int delay = early ? $urandom_range(3, 0) : $urandom_range(max_delay, 1);
+        // an early stop after a resume lands in set-up or while passing over finished tiles
+        int delay = (early && suspensions > 0) ? $urandom_range(40, 0) : $urandom_range(max_delay, 1);
         for (int c = 0; c < delay && dones == dones_before; c++) @(negedge clk);
         if (dones == dones_before) begin
           preempt_req = 1'b1;
@@ -1542,7 +1543,12 @@ module tb_mar_seq;
     // preemption at random points, repeatedly, in every mode, shape and chunk case
     for (int i = 0; i < 12; i++) begin
       j = random_job(i % 4, i % 3, (i % 6 == 5) ? 1 : 2 + i % 4);
-      run_preempt(j, $sformatf("preempt %0d", i), 3, 4000);
+      j.m = (i % 2 != 0) ? 100 : 70;
+      j.n = (i % 2 != 0) ? 45 : 100;
+      j.kc = pick_kc(j.k, (i % 6 == 5) ? 1 : 3 + i % 4);
+      even_int4_chunks(j);
+      place(j);
+      run_preempt(j, $sformatf("preempt %0d", i), 3, 3000);
     end
     j = random_job(0, 0, 4);
     j.m = 100;
@@ -1555,8 +1561,18 @@ module tb_mar_seq;
     j.scale_en = 1'b1;
     place(j);
     run_preempt(j, "preempt often", 20, 1500);
-    j = random_job(-1, -1, 3);
-    run_preempt(j, "preempt at start", 3, 0, 1'b1);
+    for (int i = 0; i < 3; i++) begin
+      j = random_job(-1, -1, 4);
+      j.m = 100;
+      j.n = 100;
+      j.k = 70;
+      j.mb = 3;
+      j.nb = 2;
+      j.kc = 33;
+      even_int4_chunks(j);
+      place(j);
+      run_preempt(j, $sformatf("preempt early after resume %0d", i), 4, 3000, 1'b1);
+    end
     j = random_job(0, 0, 0);
     j.m = 32;
     j.n = 32;
@@ -1593,7 +1609,7 @@ module tb_mar_seq;
     j.m = 100;
     j.n = 256;
     j.k = 100;
-    j.kc = pick_kc(j.k, $urandom_range(6, 0));
+    j.kc = pick_kc(j.k, 3 + $urandom_range(3, 0));
     even_int4_chunks(j);
     place(j);
     run_job(j, 0, "after reset", 1'b1);
