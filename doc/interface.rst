@@ -545,10 +545,11 @@ Each GEMM keeps its operand panels and staged outputs in its context's window of
 Software chooses Mb and Nb so that the buffers fit, and the engine checks this before any transfer.
 With TM = TN = 32 for the full shape, Kl = ceil(Kc_eff / 32) where Kc_eff is K when Kc is 0 or at least K, and ob the output bytes per element:
 
-* the window must hold 2 Mb TM Kl + 2 Mb TM ceil(Nb TN ob / 32) + 2 ceil(Nb TN 4 / 32) lines (A double buffer, output double buffer, bias and scale), and
-* Nb TN Kl lines (the B panel).
+* the window must hold 2 Mb SA Kl + 2 Mb TM ceil(Nb TN ob / 32) + 2 ceil(Nb TN 4 / 32) lines (A double buffer, output double buffer, bias and scale), and
+* Nb SB Kl lines (the B panel).
 
 TM and TN are 16 and 32 for half, and 16 and 16 for quarter. Kl is the same in every format.
+SA is TM when TRANS_A is 0 and 32 when TRANS_A is 1, and SB is TN when TRANS_B is 1 and 32 when TRANS_B is 0, because an operand stored one row per k takes a line per k whatever the tile width.
 When 0 < Kc < K, the first amount also includes Mb TM ceil(Nb TN 4 / 32) lines for the partial sums of a block.
 
 Windows of enabled contexts must not overlap (see `Scheduling`_).

@@ -1,10 +1,11 @@
 Tile sequencer
 ==============
 
-``mar_seq`` runs one decoded GEMM (``mar_gemm_t``) at a time as a loop nest of output tiles.
-It loads operand strips and bias and scale vectors into the context's scratchpad window through the low-priority DMA port, sends one tile command to ``mar_feed`` and one post command to ``mar_post`` per tile, stores each finished output block with one 2D DMA store, and reports the job done to ``mar_cmd``.
+``mar_seq`` runs one decoded GEMM (``mar_gemm_t``) at a time as a loop nest of output tiles over K chunks.
+It loads operand strips and bias and scale vectors into the context's scratchpad window through the low-priority DMA port, sends one tile command to ``mar_feed`` and one post command to ``mar_post`` per tile and chunk, stores each finished output block with one 2D DMA store, and reports the job done to ``mar_cmd``.
 Loads, tiles and stores overlap.
 Every load is issued as soon as its buffer is free, so the strips of later tiles arrive while the array works on earlier ones.
+A preemption request stops the job at a tile boundary and saves a resume point, and a job that arrives with a resume point continues from it.
 
 ::
 
@@ -18,7 +19,7 @@ Every load is issued as soon as its buffer is free, so the strips of later tiles
                  +-> blocks and vectors (mar_seq_out) ------+
                        stores, bias, scale, output halves
 
-The unit is built from ``mar_seq`` (job control, constants, DMA arbitration) and five sub-modules:
+The unit is built from ``mar_seq`` (job control, constants, resume arithmetic, DMA arbitration) and five sub-modules:
 
 .. list-table::
    :header-rows: 1
@@ -26,18 +27,19 @@ The unit is built from ``mar_seq`` (job control, constants, DMA arbitration) and
    * - Module
      - Contents
    * - ``mar_seq_loop``
-     - Loop counters of one walk through the tiles (N block, M block, M tile, N tile), with the edge flags and the ragged ``m_valid`` and ``n_valid``.
+     - Loop counters of one walk through the tiles (N block, M block, K chunk, M tile, N tile), with the edge flags, the ragged ``m_valid`` and ``n_valid`` and the chunk length.
    * - ``mar_seq_load``
      - Load walk. Issues A and B strip loads in tile order and tracks their completion.
    * - ``mar_seq_track``
      - Completion tracker. Turns out-of-order DMA completions into an in-order count of loaded strips.
    * - ``mar_seq_issue``
-     - Tile walk. Issues tile and post commands and counts strip releases.
+     - Tile walk. Issues tile and post commands, counts strip releases and passes over the finished tiles of a resumed visit.
    * - ``mar_seq_out``
      - Output block stores, bias and scale loads, and the ordering of post commands against them.
 
 ``mar_seq_loop`` is instantiated twice, once per walk, and ``mar_seq_track`` once per operand.
-All sizes below are for the shipped configuration (``ARRAY_DIM`` = 32, so TM = TN = 32 in the full shape).
+All sizes below are for the shipped configuration (``ARRAY_DIM`` = 32).
+TM and TN are the tile rows and columns of the shape: 32 and 32 for full, 16 and 32 for half, 16 and 16 for quarter.
 
 Ports
 -----
@@ -53,19 +55,22 @@ Ports
      - Decoded GEMM from ``mar_cmd``. ``job_ready`` is high only while the unit is idle.
    * - ``done_valid``, ``done``
      - out
-     - One pulse per job with the context and ST_OK or ST_DMA_ERROR.
+     - One pulse per job with the context, the status and ``suspended``.
    * - ``idle``
      - out
      - No job is active and nothing is in flight.
    * - ``preempt_req``
      - in
-     - Not used in this release. A started GEMM runs to its end.
+     - Start no further tile of the running job. Sampled in every cycle outside idle and held until the job ends.
+   * - ``abort_req``, ``abort_status``
+     - in
+     - Abort the running job and retire it with ``abort_status`` (ST_BUDGET_ABORT or ST_SW_ABORT). Sampled like ``preempt_req``. The first request of a job sets the status.
    * - ``tile_boundary``
      - out
      - Pulses in the cycle a tile command is accepted by ``mar_feed``.
    * - ``resume_wr_valid``, ``resume_wr_ctx``, ``resume_wr``
      - out
-     - Resume record. ``resume_wr_valid`` is held low in this release. ``resume_wr.tile`` carries the number of tiles issued.
+     - Resume record of a suspended job, in the same cycle as its ``done_valid``.
    * - ``dma_cmd_valid``, ``dma_cmd_ready``, ``dma_cmd``
      - out, in, out
      - Loads and stores on the DMA ``lo`` port.
@@ -83,7 +88,7 @@ Ports
      - Post commands to ``mar_post``, in tile order.
    * - ``post_done_valid``, ``post_done_tag``
      - in
-     - The post unit has written the tile's last output line. Tags must arrive in tile order.
+     - The post unit has written the tile's last output or partial-sum line. Tags must arrive in tile order.
    * - ``quad_want``, ``quad_on``
      - out, in
      - Quadrants requested for the job's shape, and quadrants powered.
@@ -92,29 +97,34 @@ Job flow
 --------
 
 A job is accepted only in the idle state.
-The unit then spends seven setup cycles computing the job's constants.
+The unit then spends 20 setup cycles on a fresh job and 37 on a resumed one.
 ``mar_gemm_layout`` gives the region sizes, and the region bases, strip sizes and address steps follow from them one register stage at a time.
+Products that depend on the job (Kc times a row stride, and for a resume the block and chunk offsets times the row strides) are formed by shift and add, one multiplier bit per setup cycle, in two banks of five.
 The step constants replace every multiply by an index with a running sum, so no multiplier sits in the loops.
-At the end of setup both walks start, ``quad_want`` is raised for the shape (all four quadrants for the full shape), and the job runs until every store has its write response.
+At the end of setup both walks start, ``quad_want`` is raised for the shape (Q0 to Q3 for full, Q0 and Q1 for half, Q0 for quarter), and the job runs until every store has its write response.
 ``done`` is then pulsed, ``quad_want`` is dropped and the unit is idle again.
 
 Both walks visit tiles in the same order:
 
 .. code-block:: none
 
-   for each N block (Nb tiles of 32 columns)
-     for each M block (Mb tiles of 32 rows)
-       for each M tile of the block
-         for each N tile of the block
+   for each N block (Nb tiles of TN columns)
+     for each M block (Mb tiles of TM rows)
+       for each K chunk (Kc_eff elements, the last possibly shorter)
+         for each M tile of the block
+           for each N tile of the block
 
-The last M tile and the last N tile of the job are ragged when M or N is not a multiple of 32, and the last block of each kind may hold fewer tiles.
-The whole of K is one chunk (``k_len`` = K), and the feed masks the K tail.
+The last M tile and the last N tile of the job are ragged when M or N is not a multiple of the tile size, and the last block of each kind may hold fewer tiles.
+A visit is one pass over the tiles of a block for one chunk.
+With a single chunk (Kc is 0 or at least K) the walk is that of earlier releases, and ``k_len`` is K.
 
 Window placement
 ----------------
 
 All buffers lie in the context's window, starting at ``win_base`` in both halves of the scratchpad.
-Sizes come from ``mar_gemm_layout``, where Kl = ceil(K / 32) and ob is the output element size in bytes.
+Sizes come from ``mar_gemm_layout``, where Kl = ceil(Kc_eff / 32) and ob is the output element size in bytes.
+SA, the lines per row of an A strip, is TM when A is stored M x K and 32 when it is stored K x M.
+SB is TN when B is stored N x K and 32 when it is stored K x N.
 
 .. list-table::
    :header-rows: 1
@@ -126,15 +136,15 @@ Sizes come from ``mar_gemm_layout``, where Kl = ceil(K / 32) and ob is the outpu
    * - A half 0
      - lower
      - ``win_base``
-     - Mb x 32 x Kl
+     - Mb x SA x Kl
    * - A half 1
      - lower
-     - A half 0 + Mb x 32 x Kl
-     - Mb x 32 x Kl
+     - A half 0 + its size
+     - Mb x SA x Kl
    * - OUT half 0
      - lower
-     - A half 1 + Mb x 32 x Kl
-     - Mb x 32 x ceil(Nb x 32 x ob / 32)
+     - A half 1 + its size
+     - Mb x TM x ``out_row_lines``
    * - OUT half 1
      - lower
      - OUT half 0 + its size
@@ -142,27 +152,39 @@ Sizes come from ``mar_gemm_layout``, where Kl = ceil(K / 32) and ob is the outpu
    * - BIAS
      - lower
      - OUT half 1 + its size
-     - ceil(Nb x 32 x 4 / 32)
+     - ceil(Nb x TN x 4 / 32)
    * - SCALE
      - lower
      - BIAS + its size
      - as BIAS
+   * - PSUM
+     - lower
+     - SCALE + its size
+     - Mb x TM x ``psum_row_lines`` when 0 < Kc < K, else none
    * - B panel
      - upper
      - ``win_base``
-     - Nb x 32 x Kl
+     - Nb x SB x Kl
 
-A strip is one M tile of A or one N tile of B over K, and it occupies 32 x Kl lines of its region.
-Strip s of a region starts at line s x 32 x Kl.
-The output tile (mt, nt) of a block starts at line mt x 32 x ``out_row_lines`` + nt x ob of its OUT half, where ``out_row_lines`` = ceil(Nb x 32 x ob / 32).
-The bias and scale words of N tile nt start at line 4 nt of their region.
+``out_row_lines`` is ceil(Nb x TN x ob / 32) and ``psum_row_lines`` is ceil(Nb x TN x 4 / 32).
+A strip is one M tile of A or one N tile of B over one chunk, and strip s of a region starts at line s x SA x Kl (or s x SB x Kl).
+A strip stored one row per k fills one line per k from the start of the line, so a 16-wide strip uses half of each line.
+The output tile (mt, nt) of a block starts at byte mt x TM x ``out_row_lines`` x 32 + nt x TN x ob of its OUT half, so the second quarter tile of a one-byte output line starts at byte 16 of the line (``out_line_offset`` = 16).
+Its partial sums start at line mt x TM x ``psum_row_lines`` + nt x TN / 8 of PSUM, with row r at ``psum_row_lines`` x r lines further on.
+The bias and scale words of N tile nt start at line nt x TN / 8 of their region.
+
+Each stored row of an INT4 operand is copied byte for byte from the start of its line, and the rows of a strip lie on consecutive lines as for INT8.
+The feed reads element k of a K-contiguous row at nibble k mod 2 of byte k / 2.
 
 Strip loads
 -----------
 
 The load walk steps through the tiles and issues the loads that each tile needs for the first time, A before B.
-An A strip is loaded at the first N tile of every M tile, and a B strip at every N tile of the first M tile of an N block.
-When the whole of M fits in one M block, the A panel is loaded during the first N block only and stays resident.
+An A strip is loaded at the first N tile of every M tile of every visit, and a B strip at every N tile of the first M tile of a visit.
+With a single chunk the B panel of an N block is loaded in its first M block only, and when the whole of M also fits in one M block the A panel is loaded during the first N block only and stays resident.
+With K chunks both panels are loaded again for every visit.
+
+For the tile at rows m0, columns n0 and chunk elements k0 to k0 + ``k_len`` - 1, with ``a_bytes`` = ceil(L / 2) for an INT4 row of L elements and L otherwise:
 
 .. list-table::
    :header-rows: 1
@@ -173,31 +195,31 @@ When the whole of M fits in one M block, the A panel is loaded during the first 
      - ``row_bytes``
      - ``spad_stride``
    * - A, ``trans_a`` = 0
-     - ``a_addr`` + m0 ``a_stride``
-     - min(32, M - m0)
-     - K
+     - ``a_addr`` + m0 ``a_stride`` + k0 (k0 / 2 for INT4)
+     - ``m_valid``
+     - ``k_len`` (INT4: bytes holding k0 to k0 + ``k_len`` - 1)
      - Kl
    * - A, ``trans_a`` = 1
-     - ``a_addr`` + m0
-     - K
-     - min(32, M - m0)
+     - ``a_addr`` + k0 ``a_stride`` + m0 (m0 / 2 for INT4)
+     - ``k_len``
+     - ``a_bytes``\ (``m_valid``)
      - 1
    * - B, ``trans_b`` = 1
-     - ``b_addr`` + n0 ``b_stride``
-     - min(32, N - n0)
-     - K
+     - ``b_addr`` + n0 ``b_stride`` + k0 (k0 / 2 for INT4)
+     - ``n_valid``
+     - ``k_len`` (INT4: bytes holding k0 to k0 + ``k_len`` - 1)
      - Kl
    * - B, ``trans_b`` = 0
-     - ``b_addr`` + n0
-     - K
-     - min(32, N - n0)
+     - ``b_addr`` + k0 ``b_stride`` + n0 (n0 / 2 for INT4)
+     - ``k_len``
+     - ``a_bytes``\ (``n_valid``)
      - 1
 
 ``ext_stride`` is the operand's row stride.
 A strip load waits only for its own buffer:
 
-* B strip s of an N block waits until strip s of the previous N block has been released, that is until fewer than Nb B strips are resident.
-* The A panel of each M block visited goes to the other A half than the previous one, across N block boundaries as well. A strip waits until the strip that last used its slot has been released.
+* B strip s of a panel waits until strip s of the previous panel has been released, that is until fewer B strips are resident than the previous panel held.
+* The A strips of each visit go to the other A half than the previous visit's. A strip waits until the strip that last used its slot has been released.
 
 A strip is released when the feed reports done for the tile that carries its release bit.
 No load is issued before the buffers it overwrites are free, and loads never wait for one another, so up to 32 loads per operand can be queued in the DMA.
@@ -206,7 +228,7 @@ Each tracker keeps one done bit per tag and advances its loaded count over conse
 Tile and post commands
 ----------------------
 
-The tile walk issues a tile once its A and B strips are counted as loaded, every quadrant of the shape is on, the feed and post queues have room, and, for the first tile of an output block, the store queue has room.
+The tile walk issues a tile once its A and B strips are counted as loaded, every quadrant of the shape is on, the feed and post queues have room, no preemption or abort is pending, and, for the first tile of an output block, the store queue has room.
 Tile tags count up by one per tile.
 
 .. list-table::
@@ -221,18 +243,43 @@ Tile tags count up by one per tile.
    * - ``a_row_lines``, ``b_row_lines``
      - Kl for a K-contiguous operand, otherwise 1.
    * - ``k_len``
-     - K.
+     - Elements of the tile's chunk.
    * - ``m_valid``, ``n_valid``
      - Rows and columns of the tile inside C.
+   * - ``mode``, ``fmt_a``, ``fmt_b``, ``shape``
+     - From the job. ``mode`` is MODE_I8I8, MODE_I8I4, MODE_I4I4 or MODE_FP8 by the operand formats.
    * - ``a_release``
      - Last N tile of the M tile. With a resident A panel, only in the last N block.
    * - ``b_release``
-     - Last M tile of the last M block of the N block.
+     - Last M tile of the visit. With a single chunk, only in the last M block of the N block.
 
 The post command of a tile is queued when the feed accepts the tile command.
-It carries ``out_base`` and ``bias_base`` and ``scale_base`` as placed above, with the job's output options.
-``lane_load`` is set when bias or scale is enabled and the tile's N tile differs from that of the previous tile, which is every tile unless the N block has a single N tile.
-A post command leaves the queue only when two conditions hold for the first tile of its block and of its N block:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``out_base``, ``out_line_offset``
+     - Line and byte of the tile in its OUT half, as placed above.
+   * - ``out_row_lines``
+     - ``out_row_lines``.
+   * - ``psum_in``
+     - Every chunk but the first.
+   * - ``psum_out``
+     - Every chunk but the last. The tile's rows go to PSUM as 32-bit words and no output is written.
+   * - ``psum_base``, ``psum_row_lines``
+     - Partial-sum lines of the tile, as placed above.
+   * - ``acc_fp``
+     - Set in MODE_FP8.
+   * - ``lane_load``
+     - Bias or scale enabled and the tile's N tile differs from that of the previous tile, which is every tile unless the N block has a single N tile. In that case it is set on the first final-chunk tile of the N block only.
+   * - ``bias_base``, ``scale_base``
+     - Vector lines of the N tile.
+   * - ``fmt_out``, ``relu``, ``clamp_en``, ``clamp_min``, ``clamp_max``, ``bias_en``, ``scale_en``
+     - From the job.
+
+A post command leaves the queue only when two conditions hold for the first final-chunk tile of its block and of its N block:
 
 * the OUT half of the block is free, that is the store of the block before the previous one has completed;
 * the bias and scale vectors of the N block have been loaded.
@@ -240,7 +287,7 @@ A post command leaves the queue only when two conditions hold for the first tile
 Output blocks and vectors
 -------------------------
 
-Once the post unit reports done for the last tile of a block, one DMA store writes the block:
+Once the post unit reports done for the last tile of the last chunk of a block, one DMA store writes the block:
 
 .. list-table::
    :header-rows: 1
@@ -252,15 +299,16 @@ Once the post unit reports done for the last tile of a block, one DMA store writ
    * - ``ext_stride``
      - ``c_stride``
    * - ``rows``
-     - min(Mb x 32, M - m0)
+     - min(Mb x TM, M - m0)
    * - ``row_bytes``
-     - min(Nb x 32, N - n0) x ob
+     - min(Nb x TN, N - n0) x ob
    * - ``spad_addr``, ``spad_stride``
      - OUT half of the block, ``out_row_lines``
 
 m0 and n0 are the first row and column of the block.
+Blocks use the OUT halves alternately in walk order, so block b of the job (counting N blocks times the number of M blocks, plus the M block) uses half b mod 2.
 The OUT half is reused only after its store is done.
-The bias and scale vectors of an N block are loaded, one row of min(Nb x 32, N - n0) words each, once the last post command of the previous N block is done, and only when enabled.
+The bias and scale vectors of an N block are loaded, one row of min(Nb x TN, N - n0) words each, once the last post command of the previous N block is done, and only when enabled.
 
 The DMA command register takes stores first, then vectors, then strips.
 Tags carry the stream in bits [7:6]:
@@ -284,32 +332,74 @@ Tags carry the stream in bits [7:6]:
      - Store
      - OUT half.
 
-DMA errors
+Preemption
 ----------
 
-A done with the error bit stops the job from issuing anything new.
+``preempt_req`` stops the tile walk at its current position.
+A tile command already presented to the feed is still taken, and every tile accepted before the stop runs to the end of its post-processing, so its outputs or partial sums are in the window.
+No strip load is issued after the stop, while loads already issued, stores of complete blocks and vector loads run to their end.
+The store entry of the incomplete block is dropped.
+When nothing is left in flight, ``done`` is pulsed with ``suspended`` set and status ST_OK, together with the resume record:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``valid``
+     - 1.
+   * - ``desc_idx``
+     - The job's descriptor index.
+   * - ``tile``
+     - Tiles started since the descriptor began, counting every chunk of every tile and every earlier run of the descriptor.
+   * - ``n_block``, ``m_block``, ``k_chunk``, ``m_tile``, ``n_tile``
+     - Position of the first tile not started.
+
+When the walk has already passed its last tile, the request finds nothing to stop, and the job completes normally with no resume record.
+A request in setup suspends the job before its first tile, at the point where it would have started.
+
+A job whose ``resume.valid`` is set starts both walks at the beginning of the saved visit, that is at M tile 0 and N tile 0 of the saved block and chunk.
+The panels of that visit are loaded in full, whatever the single-chunk and resident-panel rules would skip.
+The tile walk then passes over the tiles of the visit before the saved tile at one per cycle, without sending them, as soon as their strips are loaded.
+Passing over a tile releases its strips and, for the first tile, queues the block's store entry.
+The first final-chunk tile that is sent opens its OUT half and loads the lanes.
+The saved tile count continues, so a second preemption reports the total.
+The OUT half of the saved block follows the block parity rule above, for which the setup forms the parity of the number of M blocks by a 16-step restoring division.
+A job stopped again before it has passed the saved tile saves the same point.
+
+Abort and DMA errors
+--------------------
+
+``abort_req`` and a DMA done with the error bit both stop the job from issuing anything new.
 A DMA command or tile command already presented keeps its valid until it is taken.
 Post commands of tiles already accepted by the feed are still sent.
 One whose output half or vectors are not ready waits until no DMA command is outstanding, because the store or load it waited for will not be issued.
-When every outstanding DMA command, tile and post command has finished, ``done`` reports ST_DMA_ERROR.
+When every outstanding DMA command, tile and post command has finished, ``done`` reports ``abort_status`` after an abort, else ST_DMA_ERROR, and no resume record is written.
+An abort together with a preemption therefore retires the job.
 Output blocks that were not stored are dropped.
 
-Not in this release
--------------------
+Limits of this release
+----------------------
 
-K chunks with partial-sum spills, the half and quarter shapes, and preemption at tile boundaries are not built.
-The loop counters, the shape constants (tile rows and columns as shifts) and the resume record are kept for them.
+* A K-contiguous INT4 operand (A stored M x K, or B stored N x K) with an odd Kc below K starts every other chunk at the high nibble of a byte. The load copies that byte from the start of the line, but the tile command carries no nibble offset, so such a chunk is read one element off. Kc is then required to be even for the result to be correct.
+* Tiles accepted by the feed before the stop run, even if they have not reached the array.
+* A vector load that becomes due while a stopped job drains is still issued.
 
 Verification
 ------------
 
 ``make test-seq`` runs ``dv/seq/tb_mar_seq.sv`` in Verilator with assertions on and random initial state.
-The testbench contains behavioral models of the DMA (byte memory, scratchpad array, random and out-of-order latency, error injection), the feed (reads the named operand lines at tile acceptance and again at done, and requires them to be equal), the array drain with two accumulator credits, the post unit (bias, scale, ReLU, clamp and saturation from its lane registers) and quadrant power.
-An independent checker computes C from the source matrices in memory and compares every element and that every C byte is written exactly once.
-It also reports a load that overwrites a strip of a tile still in the feed, a post write into a block being stored, any buffer outside the window, and any command issued after an error.
+The testbench contains behavioral models of the DMA (byte memory, scratchpad array, random and out-of-order latency, error injection), the feed (reads the named operand lines at tile acceptance and again at done, and requires them to be equal), the array drain with two accumulator credits, the post unit (partial-sum combine and spill, bias, scale, ReLU, clamp and saturation from its lane registers, and byte writes within shared output lines) and quadrant power.
+An independent tile walk in the testbench gives the expected order, edges, ``k_len``, chunk flags and window placement of every tile and post command.
+Every operand element that the feed reads is compared with the source matrix in memory, and every load must read only bytes of the stored operand and vector rows.
+An independent checker computes C from the source matrices and compares every element and that every C byte is written exactly once.
+It also reports a load that overwrites a strip of a tile still in the feed, a post write into a block being stored, any buffer outside the window, and any command issued after an error or abort.
+The array and post models compute FP8 jobs with integer arithmetic on the raw codes, because the sequencer only moves bytes, so FP8 jobs check data movement and not FP8 values.
 
-Jobs cover M, N and K in {1, 31, 32, 33, 100, 256}, Mb and Nb from 1 to 8, both transposes, odd strides and unaligned addresses, INT8 and INT32 outputs, and bias and scale.
-A job is also started and interrupted by reset, and the next job is presented in the first cycle after reset.
+Jobs cover M, N and K in {1, 31, 32, 33, 100, 256}, Mb and Nb from 1 to 8, every mode and output format, every shape, Kc of 0, K, 1, 32, 33, K - 1 and random values, both transposes, odd strides and unaligned addresses, bias and scale.
+Preemption tests stop jobs at random points up to 20 times each, resume them from the saved record after filling every scratchpad line except the OUT halves and PSUM of the window with random data, and require the saved position to be that of the next tile of the testbench's walk and the result to be exact.
+Other tests stop a job again within 40 cycles of its resumption, request a preemption during a job's only tile, abort jobs with both statuses, and abort and preempt in the same cycle.
+A job is also interrupted by reset, and the next job is presented in the first cycle after reset.
 
 The benchmark job is 256x256x1024 INT8 with A stored MxK, B stored NxK, Mb = 1 and Nb = 8, against 200 cycles of read and write latency at 32 bytes per cycle each way, a feed of one k-step per cycle, 64 cycles from the last k-step to the first output row, and one output row per cycle.
 Its budget is the 72,817-cycle target less 500 cycles for the descriptor fetch and completion record, which ``mar_seq`` does not see.
@@ -320,13 +410,8 @@ Its budget is the 72,817-cycle target less 500 cycles for the descriptor fetch a
    * - Run (seed 11)
      - Result
    * - Jobs
-     - 33 passed, with one DMA error job and one reset
+     - 110 passed, with one DMA error job, six abort jobs and one reset
    * - Benchmark cycles, job accepted to done
-     - 68,698 (budget 72,317)
+     - 68,712 (budget 72,317)
    * - Array busy in the benchmark
      - 65,536 k-steps, 95.3%
-   * - Synthesis of ``mar_seq`` alone, ASAP7 slow corner, before placement
-     - 17,868 cells, worst setup slack +830 ps at 1,876 ps
-
-The worst path in synthesis runs through ``mar_gemm_layout`` into the setup registers.
-Layout of the unit was not run.
