@@ -415,3 +415,5 @@ Its budget is the 72,817-cycle target less 500 cycles for the descriptor fetch a
      - 68,712 (budget 72,317)
    * - Array busy in the benchmark
      - 65,536 k-steps, 95.3%
+   * - Faults planted in a copy of the RTL (OUT half of a resumed block, end of the pass-over, OUT half opening after a resume)
+     - Each one failed the test
