@@ -333,6 +333,8 @@ module mar_top
       .done           (job_done),
       .idle           (seq_idle),
       .preempt_req    (preempt_req),
+      .abort_req      (1'b0),
+      .abort_status   (ST_OK),
       .tile_boundary  (tile_boundary),
       .resume_wr_valid(resume_wr_valid),
       .resume_wr_ctx  (resume_wr_ctx),
