@@ -415,5 +415,9 @@ Its budget is the 72,817-cycle target less 500 cycles for the descriptor fetch a
      - 68,712 (budget 72,317)
    * - Array busy in the benchmark
      - 65,536 k-steps, 95.3%
+   * - Synthesis of ``mar_seq`` alone (``make synth-seq``), ASAP7 slow corner, before placement
+     - 30,012 cells, worst setup slack +369 ps at 1,876 ps, on a path to the ``tile`` output
    * - Faults planted in a copy of the RTL (OUT half of a resumed block, end of the pass-over, OUT half opening after a resume)
      - Each one failed the test
+
+Layout of the unit was not run.
