@@ -409,8 +409,10 @@ Its budget is the 72,817-cycle target less 500 cycles for the descriptor fetch a
 
    * - Run (seed 11)
      - Result
-   * - Jobs
-     - 110 passed, with one DMA error job, six abort jobs and one reset
+   * - Jobs accepted, each resumption counted
+     - 110, all passed, with one DMA error job, six abort jobs and one reset
+   * - The same test with seeds 7 and 23 (run by hand)
+     - 119 and 116 jobs, all passed
    * - Benchmark cycles, job accepted to done
      - 68,712 (budget 72,317)
    * - Array busy in the benchmark
