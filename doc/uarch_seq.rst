@@ -184,7 +184,7 @@ An A strip is loaded at the first N tile of every M tile of every visit, and a B
 With a single chunk the B panel of an N block is loaded in its first M block only, and when the whole of M also fits in one M block the A panel is loaded during the first N block only and stays resident.
 With K chunks both panels are loaded again for every visit.
 
-For the tile at rows m0, columns n0 and chunk elements k0 to k0 + ``k_len`` - 1, with ``a_bytes`` = ceil(L / 2) for an INT4 row of L elements and L otherwise:
+For the tile at rows m0, columns n0 and chunk elements k0 to k0 + ``k_len`` - 1, a row of L elements takes bytes(L) = ceil(L / 2) bytes in INT4 and L bytes otherwise:
 
 .. list-table::
    :header-rows: 1
@@ -202,7 +202,7 @@ For the tile at rows m0, columns n0 and chunk elements k0 to k0 + ``k_len`` - 1,
    * - A, ``trans_a`` = 1
      - ``a_addr`` + k0 ``a_stride`` + m0 (m0 / 2 for INT4)
      - ``k_len``
-     - ``a_bytes``\ (``m_valid``)
+     - bytes(``m_valid``)
      - 1
    * - B, ``trans_b`` = 1
      - ``b_addr`` + n0 ``b_stride`` + k0 (k0 / 2 for INT4)
@@ -212,7 +212,7 @@ For the tile at rows m0, columns n0 and chunk elements k0 to k0 + ``k_len`` - 1,
    * - B, ``trans_b`` = 0
      - ``b_addr`` + k0 ``b_stride`` + n0 (n0 / 2 for INT4)
      - ``k_len``
-     - ``a_bytes``\ (``n_valid``)
+     - bytes(``n_valid``)
      - 1
 
 ``ext_stride`` is the operand's row stride.
