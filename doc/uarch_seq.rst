@@ -97,7 +97,7 @@ Job flow
 --------
 
 A job is accepted only in the idle state.
-The unit then spends 20 setup cycles on a fresh job and 37 on a resumed one.
+The unit then spends 21 setup cycles on a fresh job and 38 on a resumed one.
 ``mar_gemm_layout`` gives the region sizes, and the region bases, strip sizes and address steps follow from them one register stage at a time.
 Products that depend on the job (Kc times a row stride, and for a resume the block and chunk offsets times the row strides) are formed by shift and add, one multiplier bit per setup cycle, in two banks of five.
 The step constants replace every multiply by an index with a running sum, so no multiplier sits in the loops.
