@@ -381,7 +381,7 @@ Output blocks that were not stored are dropped.
 Limits of this release
 ----------------------
 
-* A K-contiguous INT4 operand (A stored M x K, or B stored N x K) with an odd Kc below K starts every other chunk at the high nibble of a byte. The load copies that byte from the start of the line, but the tile command carries no nibble offset, so such a chunk is read one element off. Kc is then required to be even for the result to be correct.
+* A K-contiguous INT4 operand (A stored M x K, or B stored N x K) with an odd Kc below K would start every other chunk at the high nibble of a byte, and the tile command carries no nibble offset. Decode therefore retires such a descriptor with DECODE_ERROR.
 * Tiles accepted by the feed before the stop run, even if they have not reached the array.
 * A vector load that becomes due while a stopped job drains is still issued.
 

@@ -109,6 +109,7 @@ module mar_cmd_decode
   logic                            int_out;
   logic                            fp_out;
   logic                            mode_bad;
+  logic                            nibble_split;
   logic                            gemm_bad;
   logic                            sem_bad;
   mar_cmd_head_t                   head;
@@ -332,9 +333,15 @@ module mar_cmd_decode
       || (chk_gemm_q.fmt_out == OUT_E5M2);
   assign mode_bad = !((int_mode && int_out) || (fp_mode && fp_out));
 
+  // an odd chunk of a K-contiguous INT4 row would start on a high nibble
+  assign nibble_split = (chk_gemm_q.kc != '0) && (chk_gemm_q.kc < chk_gemm_q.k) && chk_gemm_q.kc[0]
+      && (((chk_gemm_q.fmt_a == FMT_INT4) && !chk_gemm_q.trans_a)
+      || ((chk_gemm_q.fmt_b == FMT_INT4) && chk_gemm_q.trans_b));
+
   assign gemm_bad = (chk_gemm_q.m == '0) || (chk_gemm_q.n == '0) || (chk_gemm_q.k == '0)
       || (chk_gemm_q.mb == '0) || (chk_gemm_q.nb == '0)
       || mode_bad
+      || nibble_split
       || (chk_gemm_q.shape == ShapeBad)
       || ((WinSumW'(chk_gemm_q.win_base) + WinSumW'(chk_gemm_q.win_lines)) > WinSumW'(HalfLines))
       || !layout.fits;
