@@ -535,6 +535,7 @@ A descriptor is retired with DECODE_ERROR, and nothing else is done for it, when
 * a GEMM has M, N or K equal to 0, or Mb or Nb equal to 0;
 * a GEMM's A and B formats are not a mode (see `Modes`_), or its output format is not one that the mode allows;
 * a GEMM's shape field is 3;
+* a GEMM has 0 < Kc < K with Kc odd and an INT4 operand stored K-contiguous (A with TRANS_A clear, or B with TRANS_B set), because such a chunk would start in the middle of a byte;
 * the GEMM's buffers do not fit in the context's window (see `Scratchpad window`_), or the window does not lie within a half of the scratchpad (first line plus number of lines above 8192);
 * a SEM_SIGNAL or SEM_WAIT names a semaphore at or above NUM_SEM.
 
@@ -545,10 +546,11 @@ Each GEMM keeps its operand panels and staged outputs in its context's window of
 Software chooses Mb and Nb so that the buffers fit, and the engine checks this before any transfer.
 With TM = TN = 32 for the full shape, Kl = ceil(Kc_eff / 32) where Kc_eff is K when Kc is 0 or at least K, and ob the output bytes per element:
 
-* the window must hold 2 Mb TM Kl + 2 Mb TM ceil(Nb TN ob / 32) + 2 ceil(Nb TN 4 / 32) lines (A double buffer, output double buffer, bias and scale), and
-* Nb TN Kl lines (the B panel).
+* the window must hold 2 Mb SA Kl + 2 Mb TM ceil(Nb TN ob / 32) + 2 ceil(Nb TN 4 / 32) lines (A double buffer, output double buffer, bias and scale), and
+* Nb SB Kl lines (the B panel).
 
 TM and TN are 16 and 32 for half, and 16 and 16 for quarter. Kl is the same in every format.
+SA is TM when TRANS_A is 0 and 32 when TRANS_A is 1, and SB is TN when TRANS_B is 1 and 32 when TRANS_B is 0, because an operand stored one row per k takes a line per k whatever the tile width.
 When 0 < Kc < K, the first amount also includes Mb TM ceil(Nb TN 4 / 32) lines for the partial sums of a block.
 
 Windows of enabled contexts must not overlap (see `Scheduling`_).

@@ -14,11 +14,10 @@ module mar_seq
     output mar_job_done_t done,
     output logic          idle,
 
-    // preemption
-    // a started GEMM runs to its end in this release
-    /* verilator lint_off UNUSEDSIGNAL */
+    // preemption and abort
     input  logic                       preempt_req,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                       abort_req,
+    input  mar_status_e                abort_status,
     output logic                       tile_boundary,
     output logic                       resume_wr_valid,
     output logic        [CTX_ID_W-1:0] resume_wr_ctx,
@@ -54,8 +53,14 @@ module mar_seq
   localparam int unsigned DimLog2 = $clog2(Dim);
   localparam int unsigned LineLog2 = $clog2(LINE_BYTES);
   localparam int unsigned ShiftW = $clog2(DimLog2 + 1);
-  localparam int unsigned SetupCycles = 6;
-  localparam int unsigned SetupW = $clog2(SetupCycles + 1);
+  // setup: constants, then two rounds of serial multiplies, the second only for a resume
+  localparam int unsigned MulLoad1 = 3;
+  localparam int unsigned MulLoad2 = MulLoad1 + DIM_W + 1;
+  localparam int unsigned SetupCycles = MulLoad2;
+  localparam int unsigned ResumeCycles = MulLoad2 + DIM_W + 1;
+  localparam int unsigned SetupW = $clog2(ResumeCycles + 1);
+  localparam int unsigned DivW = BLOCK_W + 1;
+  localparam int unsigned Muls = 5;
   localparam int unsigned OutstandingW = 8;
   localparam int unsigned TrackDepth = 32;
   localparam int unsigned TrackIndexW = $clog2(TrackDepth);
@@ -102,7 +107,75 @@ module mar_seq
   logic          [ SPAD_LINE_W-1:0] a_strip_q;
   logic          [ SPAD_LINE_W-1:0] b_strip_q;
   logic          [ SPAD_LINE_W-1:0] out_m_step_q;
-  logic          [ SPAD_LINE_W-1:0] out_n_step_q;
+  logic          [             7:0] out_n_bytes_q;
+  logic          [ SPAD_LINE_W-1:0] psum_row_lines;
+  logic          [ SPAD_LINE_W-1:0] psum_m_step_q;
+  logic          [ SPAD_LINE_W-1:0] psum_n_step_q;
+  logic                             a_int4_q;
+  logic                             b_int4_q;
+  logic          [      ADDR_W-1:0] a_kstride;
+  logic          [      ADDR_W-1:0] b_kstride;
+  logic                             mul_clear;
+  logic                             mul_load1;
+  logic                             mul_step1;
+  logic                             mul_load2;
+  logic                             mul_step2;
+  logic          [       DIM_W-1:0] m_tiles_q;
+  logic          [       DIM_W-1:0] mul1_a         [Muls];
+  logic          [      ADDR_W-1:0] mul1_b         [Muls];
+  logic          [       DIM_W-1:0] mul1_shift_q   [Muls];
+  logic          [      ADDR_W-1:0] mul1_q         [Muls];
+  logic          [       DIM_W-1:0] mul2_a         [Muls];
+  logic          [      ADDR_W-1:0] mul2_b         [Muls];
+  logic          [       DIM_W-1:0] mul2_shift_q   [Muls];
+  logic          [      ADDR_W-1:0] mul2_q         [Muls];
+
+  // resume point and the offsets it implies
+  logic                             resuming;
+  logic          [       DIM_W-1:0] rs_nblk;
+  logic          [       DIM_W-1:0] rs_mblk;
+  logic          [       DIM_W-1:0] rs_kc;
+  logic          [     BLOCK_W-1:0] rs_mt;
+  logic          [     BLOCK_W-1:0] rs_nt;
+  logic          [       DIM_W-1:0] rs_tiles;
+  logic          [       DIM_W-1:0] m0;
+  logic          [       DIM_W-1:0] n0;
+  logic          [       DIM_W-1:0] k0;
+  logic          [      ADDR_W-1:0] a_row_off;
+  logic          [      ADDR_W-1:0] b_row_off;
+  logic          [      ADDR_W-1:0] c_row_off;
+  logic          [      ADDR_W-1:0] a_k_off;
+  logic          [      ADDR_W-1:0] b_k_off;
+  logic          [     BLOCK_W-1:0] div_rem_q;
+  logic          [       DIM_W-1:0] div_dividend_q;
+  logic                             div_trial;
+  logic          [        DivW-1:0] div_shifted;
+  logic                             mblocks_odd_q;
+  logic          [       DIM_W-1:0] start_m_rem;
+  logic          [       DIM_W-1:0] start_n_rem;
+  logic                             start_out_half;
+  logic          [      ADDR_W-1:0] start_a_ext;
+  logic          [      ADDR_W-1:0] start_b_ext;
+  logic          [      ADDR_W-1:0] start_c_row;
+  logic          [      ADDR_W-1:0] start_c_col;
+  logic          [      ADDR_W-1:0] start_bias;
+  logic          [      ADDR_W-1:0] start_scale;
+  logic                             start_skip;
+
+  // preemption and abort
+  logic                             stop_q;
+  logic                             abort_q;
+  mar_status_e                      abort_status_q;
+  logic                             halt_load;
+  logic                             suspend;
+  logic                             resume_wr_valid_q;
+  mar_resume_t                      resume_wr_q;
+  logic          [       DIM_W-1:0] pos_nblk;
+  logic          [       DIM_W-1:0] pos_mblk;
+  logic          [       DIM_W-1:0] pos_kc;
+  logic          [     BLOCK_W-1:0] pos_mt;
+  logic          [     BLOCK_W-1:0] pos_nt;
+  logic                             skipping;
   logic          [ SPAD_LINE_W-1:0] vec_step_q;
   logic          [      ADDR_W-1:0] a_step_q;
   logic          [      ADDR_W-1:0] b_step_q;
@@ -114,6 +187,7 @@ module mar_seq
   logic          [ SPAD_LINE_W-1:0] out1_line_q;
   logic          [ SPAD_LINE_W-1:0] bias_line_q;
   logic          [ SPAD_LINE_W-1:0] scale_line_q;
+  logic          [ SPAD_LINE_W-1:0] psum_line_q;
 
   // strip loads
   logic                             load_valid;
@@ -129,10 +203,15 @@ module mar_seq
   logic          [ SPAD_LINE_W-1:0] tile_b_line;
   logic          [  TILE_CNT_W-1:0] tile_m_valid;
   logic          [  TILE_CNT_W-1:0] tile_n_valid;
+  logic          [       DIM_W-1:0] tile_k_len;
   logic                             tile_a_release;
   logic                             tile_b_release;
   logic          [       TAG_W-1:0] tile_tag;
   logic          [ SPAD_LINE_W-1:0] post_out_line;
+  logic          [             4:0] post_out_offset;
+  logic                             post_psum_in;
+  logic                             post_psum_out;
+  logic          [ SPAD_LINE_W-1:0] post_psum_line;
   logic          [  TILE_CNT_W-1:0] post_m_valid;
   logic          [  TILE_CNT_W-1:0] post_n_valid;
   logic                             post_lane_load;
@@ -179,11 +258,16 @@ module mar_seq
   logic                             store_done;
 
   // job control
-  assign start = (state_q == SEQ_SETUP) && (setup_count_q == SetupW'(SetupCycles));
-  assign halt = error_q || (state_q != SEQ_RUN);
+  assign resuming = job_q.resume.valid;
+  assign start = (state_q == SEQ_SETUP)
+      && (setup_count_q == (resuming ? SetupW'(ResumeCycles) : SetupW'(SetupCycles)));
+  assign halt = error_q || abort_q || (state_q != SEQ_RUN);
+  assign halt_load = halt || stop_q;
   assign dma_quiet = (outstanding_q == '0) && !dma_cmd_valid_q;
   assign finish = (state_q == SEQ_RUN) && issue_quiet && dma_quiet && out_quiet &&
-      (error_q || (tiles_finished && !load_valid));
+      (error_q || abort_q || stop_q || (tiles_finished && !load_valid));
+  // a request during the last tile finds no further tile, so the job completes
+  assign suspend = stop_q && !tiles_finished && !error_q && !abort_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -193,14 +277,26 @@ module mar_seq
       done_valid_q <= 1'b0;
       done_q <= '0;
       quad_want_q <= '0;
+      stop_q <= 1'b0;
+      abort_q <= 1'b0;
+      abort_status_q <= ST_OK;
+      resume_wr_valid_q <= 1'b0;
     end else begin
       done_valid_q <= 1'b0;
+      resume_wr_valid_q <= 1'b0;
+      if ((state_q != SEQ_IDLE) && preempt_req) stop_q <= 1'b1;
+      if ((state_q != SEQ_IDLE) && abort_req && !abort_q) begin
+        abort_q <= 1'b1;
+        abort_status_q <= abort_status;
+      end
       case (state_q)
         SEQ_IDLE: begin
           if (job_valid) begin
             state_q <= SEQ_SETUP;
             setup_count_q <= '0;
             error_q <= 1'b0;
+            stop_q <= 1'b0;
+            abort_q <= 1'b0;
           end
         end
         SEQ_SETUP: begin
@@ -217,8 +313,11 @@ module mar_seq
             quad_want_q <= '0;
             done_valid_q <= 1'b1;
             done_q.ctx <= job_q.ctx;
-            done_q.status <= error_q ? ST_DMA_ERROR : ST_OK;
-            done_q.suspended <= 1'b0;
+            if (abort_q) done_q.status <= abort_status_q;
+            else if (error_q) done_q.status <= ST_DMA_ERROR;
+            else done_q.status <= ST_OK;
+            done_q.suspended <= suspend;
+            resume_wr_valid_q <= suspend;
           end
         end
         default: state_q <= SEQ_IDLE;
@@ -257,17 +356,25 @@ module mar_seq
         default: mode_q <= MODE_FP8;
       endcase
 
+      m_tiles_q <= (job_q.m + DIM_W'(tile_rows_q) - 1'b1) >> row_shift_q;
+      a_int4_q <= (job_q.fmt_a == FMT_INT4);
+      b_int4_q <= (job_q.fmt_b == FMT_INT4);
+
       tile_rows_q <= TILE_CNT_W'(1) << row_shift_q;
       tile_cols_q <= TILE_CNT_W'(1) << col_shift_q;
       mb_rows_q <= DIM_W'(job_q.mb) << row_shift_q;
       nb_cols_q <= DIM_W'(job_q.nb) << col_shift_q;
-      a_strip_q <= kc_lines << row_shift_q;
-      b_strip_q <= kc_lines << col_shift_q;
+      a_strip_q <= kc_lines << (job_q.trans_a ? ShiftW'(DimLog2) : row_shift_q);
+      b_strip_q <= kc_lines << (job_q.trans_b ? col_shift_q : ShiftW'(DimLog2));
       out_m_step_q <= out_row_lines << row_shift_q;
-      out_n_step_q <= SPAD_LINE_W'((DIM_W'(tile_cols_q) << out_shift_q) >> LineLog2);
+      out_n_bytes_q <= 8'(DIM_W'(tile_cols_q) << out_shift_q);
       vec_step_q <= SPAD_LINE_W'((DIM_W'(tile_cols_q) << 2) >> LineLog2);
-      a_step_q <= job_q.trans_a ? ADDR_W'(tile_rows_q) : ADDR_W'(job_q.a_stride) << row_shift_q;
-      b_step_q <= job_q.trans_b ? ADDR_W'(job_q.b_stride) << col_shift_q : ADDR_W'(tile_cols_q);
+      psum_m_step_q <= psum_row_lines << row_shift_q;
+      psum_n_step_q <= SPAD_LINE_W'((DIM_W'(tile_cols_q) << 2) >> LineLog2);
+      a_step_q <= job_q.trans_a ? ADDR_W'(tile_rows_q) >> a_int4_q
+                                : ADDR_W'(job_q.a_stride) << row_shift_q;
+      b_step_q <= job_q.trans_b ? ADDR_W'(job_q.b_stride) << col_shift_q
+                                : ADDR_W'(tile_cols_q) >> b_int4_q;
       c_step_q <= ADDR_W'(job_q.c_stride) << row_shift_q;
       c_col_step_q <= ADDR_W'(nb_cols_q) << out_shift_q;
       vec_ext_step_q <= ADDR_W'(nb_cols_q) << 2;
@@ -278,11 +385,112 @@ module mar_seq
       out1_line_q <= out0_line_q + SPAD_LINE_W'(layout_q.out_half_lines);
       bias_line_q <= out1_line_q + SPAD_LINE_W'(layout_q.out_half_lines);
       scale_line_q <= bias_line_q + SPAD_LINE_W'(layout_q.vec_lines);
+      psum_line_q <= scale_line_q + SPAD_LINE_W'(layout_q.vec_lines);
     end
   end
 
+  // resume point, zero for a fresh job
+  assign rs_nblk = resuming ? job_q.resume.n_block : '0;
+  assign rs_mblk = resuming ? job_q.resume.m_block : '0;
+  assign rs_kc = resuming ? job_q.resume.k_chunk : '0;
+  assign rs_mt = resuming ? job_q.resume.m_tile : '0;
+  assign rs_nt = resuming ? job_q.resume.n_tile : '0;
+  assign rs_tiles = resuming ? job_q.resume.tile : '0;
+
+  // two banks of multiplies, one bit of the first operand per setup cycle
+  assign mul_clear = (state_q == SEQ_IDLE);
+  assign mul_load1 = (state_q == SEQ_SETUP) && (setup_count_q == SetupW'(MulLoad1));
+  assign mul_step1 = (state_q == SEQ_SETUP) && (setup_count_q > SetupW'(MulLoad1))
+      && (setup_count_q < SetupW'(MulLoad2));
+  assign mul_load2 = (state_q == SEQ_SETUP) && (setup_count_q == SetupW'(MulLoad2));
+  assign mul_step2 = (state_q == SEQ_SETUP) && (setup_count_q > SetupW'(MulLoad2));
+
+  always_comb begin
+    mul1_a[0] = layout_q.kc_eff;
+    mul1_b[0] = ADDR_W'(job_q.a_stride);
+    mul1_a[1] = layout_q.kc_eff;
+    mul1_b[1] = ADDR_W'(job_q.b_stride);
+    mul1_a[2] = rs_mblk;
+    mul1_b[2] = ADDR_W'(mb_rows_q);
+    mul1_a[3] = rs_nblk;
+    mul1_b[3] = ADDR_W'(nb_cols_q);
+    mul1_a[4] = rs_kc;
+    mul1_b[4] = ADDR_W'(layout_q.kc_eff);
+
+    mul2_a[0] = m0;
+    mul2_b[0] = ADDR_W'(job_q.a_stride);
+    mul2_a[1] = n0;
+    mul2_b[1] = ADDR_W'(job_q.b_stride);
+    mul2_a[2] = m0;
+    mul2_b[2] = ADDR_W'(job_q.c_stride);
+    mul2_a[3] = job_q.trans_a ? k0 : '0;
+    mul2_b[3] = ADDR_W'(job_q.a_stride);
+    mul2_a[4] = job_q.trans_b ? '0 : k0;
+    mul2_b[4] = ADDR_W'(job_q.b_stride);
+  end
+
+  // shift and add, products wrap at the address width
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < Muls; i++) begin
+      if (mul_clear || mul_load1) begin
+        mul1_shift_q[i] <= mul1_a[i];
+        mul1_q[i] <= '0;
+      end else if (mul_step1) begin
+        mul1_shift_q[i] <= mul1_shift_q[i] << 1;
+        mul1_q[i] <= (mul1_q[i] << 1) + (mul1_shift_q[i][DIM_W-1] ? mul1_b[i] : '0);
+      end
+      if (mul_clear || mul_load2) begin
+        mul2_shift_q[i] <= mul2_a[i];
+        mul2_q[i] <= '0;
+      end else if (mul_step2) begin
+        mul2_shift_q[i] <= mul2_shift_q[i] << 1;
+        mul2_q[i] <= (mul2_q[i] << 1) + (mul2_shift_q[i][DIM_W-1] ? mul2_b[i] : '0);
+      end
+    end
+  end
+
+  assign a_kstride = mul1_q[0];
+  assign b_kstride = mul1_q[1];
+  assign m0 = DIM_W'(mul1_q[2]);
+  assign n0 = DIM_W'(mul1_q[3]);
+  assign k0 = DIM_W'(mul1_q[4]);
+  assign a_row_off = mul2_q[0];
+  assign b_row_off = mul2_q[1];
+  assign c_row_off = mul2_q[2];
+  assign a_k_off = mul2_q[3];
+  assign b_k_off = mul2_q[4];
+
+  // parity of the number of M blocks, ceil(M tiles / Mb), by restoring division
+  assign div_shifted = {div_rem_q, div_dividend_q[DIM_W-1]};
+  assign div_trial = (div_shifted >= DivW'(job_q.mb));
+
+  always_ff @(posedge clk) begin
+    if (mul_load1) begin
+      div_rem_q <= '0;
+      div_dividend_q <= m_tiles_q + DIM_W'(job_q.mb) - 1'b1;
+      mblocks_odd_q <= 1'b0;
+    end else if (mul_step1) begin
+      div_rem_q <= BLOCK_W'(div_trial ? div_shifted - DivW'(job_q.mb) : div_shifted);
+      div_dividend_q <= div_dividend_q << 1;
+      mblocks_odd_q <= div_trial;
+    end
+  end
+
+  // first visit of the walks
+  assign start_m_rem = job_q.m - m0;
+  assign start_n_rem = job_q.n - n0;
+  assign start_out_half = rs_mblk[0] ^ (rs_nblk[0] & mblocks_odd_q);
+  assign start_a_ext = job_q.a_addr + (job_q.trans_a ? ADDR_W'(m0) >> a_int4_q : a_row_off);
+  assign start_b_ext = job_q.b_addr + (job_q.trans_b ? b_row_off : ADDR_W'(n0) >> b_int4_q);
+  assign start_c_row = job_q.c_addr + c_row_off;
+  assign start_c_col = ADDR_W'(n0) << out_shift_q;
+  assign start_bias = job_q.bias_addr + (ADDR_W'(n0) << 2);
+  assign start_scale = job_q.scale_addr + (ADDR_W'(n0) << 2);
+  assign start_skip = (rs_mt != '0) || (rs_nt != '0);
+
   assign kc_lines = layout_q.kc_lines;
   assign out_row_lines = SPAD_LINE_W'(layout_q.out_row_lines);
+  assign psum_row_lines = SPAD_LINE_W'(layout_q.psum_row_lines);
 
   // completions by tag stream
   assign done_stream = dma_done.tag[TAG_W-1-:2];
@@ -300,10 +508,9 @@ module mar_seq
       .clk          (clk),
       .rst_n        (rst_n),
       .start        (start),
-      .halt         (halt),
+      .halt         (halt_load),
       .ctx          (job_q.ctx),
       .m            (job_q.m),
-      .n            (job_q.n),
       .mb           (job_q.mb),
       .nb           (job_q.nb),
       .tile_rows    (tile_rows_q),
@@ -312,19 +519,33 @@ module mar_seq
       .nb_cols      (nb_cols_q),
       .trans_a      (job_q.trans_a),
       .trans_b      (job_q.trans_b),
+      .a_int4       (a_int4_q),
+      .b_int4       (b_int4_q),
+      .k            (job_q.k),
       .kc_eff       (layout_q.kc_eff),
       .kc_lines     (kc_lines),
       .a_addr       (job_q.a_addr),
       .a_stride     (job_q.a_stride),
       .a_step       (a_step_q),
-      .b_addr       (job_q.b_addr),
+      .a_kstride    (a_kstride),
       .b_stride     (job_q.b_stride),
       .b_step       (b_step_q),
+      .b_kstride    (b_kstride),
       .a_strip_lines(a_strip_q),
       .b_strip_lines(b_strip_q),
       .a0_line      (job_q.win_base),
       .a1_line      (a1_line_q),
       .b_line       (job_q.win_base),
+      .start_nblk   (rs_nblk),
+      .start_mblk   (rs_mblk),
+      .start_kc     (rs_kc),
+      .start_k_first(k0),
+      .start_m_rem  (start_m_rem),
+      .start_n_rem  (start_n_rem),
+      .start_a_ext  (start_a_ext),
+      .start_a_kaddr(a_k_off),
+      .start_b_ext  (start_b_ext),
+      .start_b_kaddr(b_k_off),
       .a_released   (a_released),
       .b_released   (b_released),
       .a_done       (a_done),
@@ -343,14 +564,16 @@ module mar_seq
       .rst_n                (rst_n),
       .start                (start),
       .halt                 (halt),
+      .stop                 (stop_q),
       .m                    (job_q.m),
-      .n                    (job_q.n),
       .mb                   (job_q.mb),
       .nb                   (job_q.nb),
       .tile_rows            (tile_rows_q),
       .tile_cols            (tile_cols_q),
       .mb_rows              (mb_rows_q),
       .nb_cols              (nb_cols_q),
+      .k                    (job_q.k),
+      .kc_eff               (layout_q.kc_eff),
       .quad_need            (quad_need_q),
       .lane_en              (job_q.bias_en || job_q.scale_en),
       .out_shift            (out_shift_q),
@@ -360,7 +583,9 @@ module mar_seq
       .a_strip_lines        (a_strip_q),
       .b_strip_lines        (b_strip_q),
       .out_m_step           (out_m_step_q),
-      .out_n_step           (out_n_step_q),
+      .out_n_bytes          (out_n_bytes_q),
+      .psum_m_step          (psum_m_step_q),
+      .psum_n_step          (psum_n_step_q),
       .vec_step             (vec_step_q),
       .a0_line              (job_q.win_base),
       .a1_line              (a1_line_q),
@@ -369,6 +594,20 @@ module mar_seq
       .out1_line            (out1_line_q),
       .bias_line            (bias_line_q),
       .scale_line           (scale_line_q),
+      .psum_line            (psum_line_q),
+      .start_nblk           (rs_nblk),
+      .start_mblk           (rs_mblk),
+      .start_kc             (rs_kc),
+      .start_k_first        (k0),
+      .start_m_rem          (start_m_rem),
+      .start_n_rem          (start_n_rem),
+      .start_out_half       (start_out_half),
+      .start_c_row          (start_c_row),
+      .start_c_col          (start_c_col),
+      .start_tiles          (rs_tiles),
+      .start_skip           (start_skip),
+      .start_mt             (rs_mt),
+      .start_nt             (rs_nt),
       .a_loaded             (a_loaded),
       .b_loaded             (b_loaded),
       .a_released           (a_released),
@@ -380,6 +619,7 @@ module mar_seq
       .tile_b_line          (tile_b_line),
       .tile_m_valid         (tile_m_valid),
       .tile_n_valid         (tile_n_valid),
+      .tile_k_len           (tile_k_len),
       .tile_a_release       (tile_a_release),
       .tile_b_release       (tile_b_release),
       .tile_tag             (tile_tag),
@@ -388,6 +628,10 @@ module mar_seq
       .post_valid           (post_valid),
       .post_ready           (post_ready),
       .post_out_line        (post_out_line),
+      .post_out_offset      (post_out_offset),
+      .post_psum_in         (post_psum_in),
+      .post_psum_out        (post_psum_out),
+      .post_psum_line       (post_psum_line),
       .post_m_valid         (post_m_valid),
       .post_n_valid         (post_n_valid),
       .post_lane_load       (post_lane_load),
@@ -413,7 +657,13 @@ module mar_seq
       .store_half           (store_half),
       .finished             (tiles_finished),
       .quiet                (issue_quiet),
-      .tiles_issued         (tiles_issued)
+      .tiles_issued         (tiles_issued),
+      .pos_nblk             (pos_nblk),
+      .pos_mblk             (pos_mblk),
+      .pos_kc               (pos_kc),
+      .pos_mt               (pos_mt),
+      .pos_nt               (pos_nt),
+      .skipping             (skipping)
   );
 
   // output block stores, bias and scale loads
@@ -425,13 +675,14 @@ module mar_seq
       .rst_n                (rst_n),
       .start                (start),
       .halt                 (halt),
+      .stop_quiet           (stop_q && issue_quiet),
       .ctx                  (job_q.ctx),
-      .n                    (job_q.n),
+      .n                    (start_n_rem),
       .nb_cols              (nb_cols_q),
       .bias_en              (job_q.bias_en),
       .scale_en             (job_q.scale_en),
-      .bias_addr            (job_q.bias_addr),
-      .scale_addr           (job_q.scale_addr),
+      .bias_addr            (start_bias),
+      .scale_addr           (start_scale),
       .vec_ext_step         (vec_ext_step_q),
       .c_stride             (job_q.c_stride),
       .out_row_lines        (out_row_lines),
@@ -503,7 +754,7 @@ module mar_seq
     tile.b_base.line = tile_b_line;
     tile.b_kmajor = job_q.trans_b;
     tile.b_row_lines = job_q.trans_b ? kc_lines : SPAD_LINE_W'(1);
-    tile.k_len = layout_q.kc_eff;
+    tile.k_len = tile_k_len;
     tile.m_valid = tile_m_valid;
     tile.n_valid = tile_n_valid;
     tile.mode = mode_q;
@@ -526,11 +777,12 @@ module mar_seq
     post_cmd.n_valid = post_n_valid;
     post_cmd.fmt_out = job_q.fmt_out;
     post_cmd.acc_fp = mode_q == MODE_FP8;
-    post_cmd.out_line_offset = '0;
-    post_cmd.psum_in = 1'b0;
-    post_cmd.psum_out = 1'b0;
-    post_cmd.psum_base = '0;
-    post_cmd.psum_row_lines = '0;
+    post_cmd.out_line_offset = post_out_offset;
+    post_cmd.psum_in = post_psum_in;
+    post_cmd.psum_out = post_psum_out;
+    post_cmd.psum_base.half = 1'b0;
+    post_cmd.psum_base.line = post_psum_line;
+    post_cmd.psum_row_lines = psum_row_lines;
     post_cmd.relu = job_q.relu;
     post_cmd.clamp_en = job_q.clamp_en;
     post_cmd.clamp_min = job_q.clamp_min;
@@ -545,14 +797,24 @@ module mar_seq
     post_cmd.tag = post_tag;
   end
 
-  // resume record
-  assign resume_wr_valid = 1'b0;
-  assign resume_wr_ctx = job_q.ctx;
-  always_comb begin
-    resume_wr = '0;
-    resume_wr.desc_idx = job_q.desc_idx;
-    resume_wr.tile = tiles_issued;
+  // resume record: tiles started so far and the position of the next one
+  always_ff @(posedge clk) begin
+    if (finish) begin
+      resume_wr_q.valid <= 1'b1;
+      resume_wr_q.desc_idx <= job_q.desc_idx;
+      resume_wr_q.tile <= tiles_issued;
+      // a job stopped before it passed its saved tile keeps that tile
+      resume_wr_q.n_block <= skipping ? rs_nblk : pos_nblk;
+      resume_wr_q.m_block <= skipping ? rs_mblk : pos_mblk;
+      resume_wr_q.k_chunk <= skipping ? rs_kc : pos_kc;
+      resume_wr_q.m_tile <= skipping ? rs_mt : pos_mt;
+      resume_wr_q.n_tile <= skipping ? rs_nt : pos_nt;
+    end
   end
+
+  assign resume_wr_valid = resume_wr_valid_q;
+  assign resume_wr_ctx = done_q.ctx;
+  assign resume_wr = resume_wr_q;
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -575,6 +837,11 @@ module mar_seq
   assert property (@(posedge clk) disable iff (!rst_n) state_q == SEQ_RUN |-> layout_q.fits);
   assert property (@(posedge clk) disable iff (!rst_n)
       halt |=> !(store_valid || vec_valid || load_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) resume_wr_valid |-> done_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) stop_q && !halt |=> !load_valid);
+  // a tile dispatched in the cycle the request arrives is still presented
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == SEQ_RUN && $past(stop_q) |-> !(tile_valid && !$past(tile_valid)));
 `endif
 
 endmodule

@@ -9,16 +9,18 @@ module mar_seq_issue
 
     input logic start,
     input logic halt,
+    input logic stop,
 
     // job constants
     input logic [      DIM_W-1:0] m,
-    input logic [      DIM_W-1:0] n,
     input logic [    BLOCK_W-1:0] mb,
     input logic [    BLOCK_W-1:0] nb,
     input logic [ TILE_CNT_W-1:0] tile_rows,
     input logic [ TILE_CNT_W-1:0] tile_cols,
     input logic [      DIM_W-1:0] mb_rows,
     input logic [      DIM_W-1:0] nb_cols,
+    input logic [      DIM_W-1:0] k,
+    input logic [      DIM_W-1:0] kc_eff,
     input logic [      QUADS-1:0] quad_need,
     input logic                   lane_en,
     input logic [            1:0] out_shift,
@@ -28,7 +30,9 @@ module mar_seq_issue
     input logic [SPAD_LINE_W-1:0] a_strip_lines,
     input logic [SPAD_LINE_W-1:0] b_strip_lines,
     input logic [SPAD_LINE_W-1:0] out_m_step,
-    input logic [SPAD_LINE_W-1:0] out_n_step,
+    input logic [            7:0] out_n_bytes,
+    input logic [SPAD_LINE_W-1:0] psum_m_step,
+    input logic [SPAD_LINE_W-1:0] psum_n_step,
     input logic [SPAD_LINE_W-1:0] vec_step,
     input logic [SPAD_LINE_W-1:0] a0_line,
     input logic [SPAD_LINE_W-1:0] a1_line,
@@ -37,6 +41,22 @@ module mar_seq_issue
     input logic [SPAD_LINE_W-1:0] out1_line,
     input logic [SPAD_LINE_W-1:0] bias_line,
     input logic [SPAD_LINE_W-1:0] scale_line,
+    input logic [SPAD_LINE_W-1:0] psum_line,
+
+    // first visit; a resumed job passes over the tiles of the visit that had run
+    input logic [   DIM_W-1:0] start_nblk,
+    input logic [   DIM_W-1:0] start_mblk,
+    input logic [   DIM_W-1:0] start_kc,
+    input logic [   DIM_W-1:0] start_k_first,
+    input logic [   DIM_W-1:0] start_m_rem,
+    input logic [   DIM_W-1:0] start_n_rem,
+    input logic                start_out_half,
+    input logic [  ADDR_W-1:0] start_c_row,
+    input logic [  ADDR_W-1:0] start_c_col,
+    input logic [   DIM_W-1:0] start_tiles,
+    input logic                start_skip,
+    input logic [ BLOCK_W-1:0] start_mt,
+    input logic [ BLOCK_W-1:0] start_nt,
 
     // strip state
     input  logic [DIM_W-1:0] a_loaded,
@@ -52,6 +72,7 @@ module mar_seq_issue
     output logic [SPAD_LINE_W-1:0] tile_b_line,
     output logic [ TILE_CNT_W-1:0] tile_m_valid,
     output logic [ TILE_CNT_W-1:0] tile_n_valid,
+    output logic [      DIM_W-1:0] tile_k_len,
     output logic                   tile_a_release,
     output logic                   tile_b_release,
     output logic [      TAG_W-1:0] tile_tag,
@@ -62,6 +83,10 @@ module mar_seq_issue
     output logic                   post_valid,
     input  logic                   post_ready,
     output logic [SPAD_LINE_W-1:0] post_out_line,
+    output logic [            4:0] post_out_offset,
+    output logic                   post_psum_in,
+    output logic                   post_psum_out,
+    output logic [SPAD_LINE_W-1:0] post_psum_line,
     output logic [ TILE_CNT_W-1:0] post_m_valid,
     output logic [ TILE_CNT_W-1:0] post_n_valid,
     output logic                   post_lane_load,
@@ -90,9 +115,15 @@ module mar_seq_issue
     output logic [ DIM_W-1:0] store_row_bytes,
     output logic              store_half,
 
-    output logic             finished,
-    output logic             quiet,
-    output logic [DIM_W-1:0] tiles_issued
+    output logic               finished,
+    output logic               quiet,
+    output logic [  DIM_W-1:0] tiles_issued,
+    output logic [  DIM_W-1:0] pos_nblk,
+    output logic [  DIM_W-1:0] pos_mblk,
+    output logic [  DIM_W-1:0] pos_kc,
+    output logic [BLOCK_W-1:0] pos_mt,
+    output logic [BLOCK_W-1:0] pos_nt,
+    output logic               skipping
 );
 
   typedef struct packed {
@@ -101,8 +132,14 @@ module mar_seq_issue
     logic [TAG_W-1:0] tag;
   } feed_entry_t;
 
+  localparam int unsigned OutPosW = SPAD_LINE_W + 5;
+
   typedef struct packed {
     logic [SPAD_LINE_W-1:0] out_line;
+    logic [4:0]             out_offset;
+    logic                   psum_in;
+    logic                   psum_out;
+    logic [SPAD_LINE_W-1:0] psum_line;
     logic [TILE_CNT_W-1:0]  m_valid;
     logic [TILE_CNT_W-1:0]  n_valid;
     logic                   lane_load;
@@ -127,6 +164,10 @@ module mar_seq_issue
 
   // tile walker
   logic                          pos_valid;
+  logic        [      DIM_W-1:0] k_len;
+  logic                          first_kc;
+  logic                          last_kc;
+  logic                          single_kc;
   logic        [    BLOCK_W-1:0] mt;
   logic        [    BLOCK_W-1:0] nt;
   logic        [ TILE_CNT_W-1:0] m_valid;
@@ -144,6 +185,20 @@ module mar_seq_issue
   logic                          out_half;
   logic                          block_first;
   logic                          block_last;
+  logic                          out_first;
+  logic                          out_first_eff;
+  logic                          nblk_first_eff;
+  logic                          resident_a;
+  logic        [      DIM_W-1:0] nblk;
+  logic        [      DIM_W-1:0] mblk;
+  logic        [      DIM_W-1:0] kc;
+  logic                          skip_q;
+  logic                          skip;
+  logic                          advance;
+  logic                          walk_first_q;
+  logic                          out_fresh_q;
+  logic                          a_release_next;
+  logic                          b_release_next;
 
   // strips and buffers of the walker position
   logic        [      DIM_W-1:0] a_cur_q;
@@ -152,8 +207,11 @@ module mar_seq_issue
   logic        [SPAD_LINE_W-1:0] a_off_q;
   logic        [SPAD_LINE_W-1:0] b_off_q;
   logic        [SPAD_LINE_W-1:0] out_row_q;
-  logic        [SPAD_LINE_W-1:0] out_tile_q;
+  logic        [    OutPosW-1:0] out_pos_q;
   logic        [SPAD_LINE_W-1:0] out_row_next;
+  logic        [SPAD_LINE_W-1:0] psum_row_q;
+  logic        [SPAD_LINE_W-1:0] psum_tile_q;
+  logic        [SPAD_LINE_W-1:0] psum_row_next;
   logic        [SPAD_LINE_W-1:0] vec_off_q;
   logic        [     ADDR_W-1:0] c_row_q;
   logic        [     ADDR_W-1:0] c_col_q;
@@ -170,6 +228,7 @@ module mar_seq_issue
   logic                          tile_valid_q;
   logic        [SPAD_LINE_W-1:0] a_line_q;
   logic        [SPAD_LINE_W-1:0] b_line_q;
+  logic        [      DIM_W-1:0] k_len_q;
   feed_entry_t                   feed_q;
   post_entry_t                   post_q;
   post_entry_t                   post_next;
@@ -193,21 +252,39 @@ module mar_seq_issue
   logic        [      DIM_W-1:0] a_released_q;
   logic        [      DIM_W-1:0] b_released_q;
 
+  // the tile walk needs no first element
+  /* verilator lint_off PINCONNECTEMPTY */
   mar_seq_loop u_loop (
       .clk        (clk),
       .rst_n      (rst_n),
       .start      (start),
       .stop       (halt),
-      .advance    (dispatch),
+      .advance    (advance),
       .m          (m),
-      .n          (n),
       .mb         (mb),
       .nb         (nb),
       .tile_rows  (tile_rows),
       .tile_cols  (tile_cols),
       .mb_rows    (mb_rows),
       .nb_cols    (nb_cols),
+      .k          (k),
+      .kc_eff     (kc_eff),
+      .start_nblk    (start_nblk),
+      .start_mblk    (start_mblk),
+      .start_kc      (start_kc),
+      .start_k_first (start_k_first),
+      .start_m_rem   (start_m_rem),
+      .start_n_rem   (start_n_rem),
+      .start_out_half(start_out_half),
       .valid      (pos_valid),
+      .nblk       (nblk),
+      .mblk       (mblk),
+      .kc         (kc),
+      .k_first    (),
+      .k_len      (k_len),
+      .first_kc   (first_kc),
+      .last_kc    (last_kc),
+      .single_kc  (single_kc),
       .mt         (mt),
       .nt         (nt),
       .m_valid    (m_valid),
@@ -224,9 +301,20 @@ module mar_seq_issue
       .a_half     (a_half),
       .out_half   (out_half)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-  assign block_first = (mt == '0) && (nt == '0);
-  assign block_last = last_mt && last_nt;
+  // the block's first tile, its last, and the first tile that writes its OUT half
+  assign block_first = (mt == '0) && (nt == '0) && first_kc;
+  assign block_last = last_mt && last_nt && last_kc;
+  assign out_first = (mt == '0) && (nt == '0) && last_kc;
+  assign resident_a = single_mblk && single_kc;
+
+  // after a resume the first final-chunk tile sent opens its OUT half and loads the lanes
+  assign out_first_eff = out_first || (out_fresh_q && last_kc);
+  assign nblk_first_eff = (first_mblk && out_first) || (out_fresh_q && last_kc);
+
+  assign a_release_next = last_nt && (!resident_a || last_nblk);
+  assign b_release_next = last_mt && (last_mblk || !single_kc);
 
   // strips present, quadrants on, room downstream
   assign a_gap = a_loaded - a_cur_q;
@@ -234,23 +322,32 @@ module mar_seq_issue
   assign a_ready = (a_gap != '0) && !a_gap[DIM_W-1];
   assign b_ready = (b_gap != '0) && !b_gap[DIM_W-1];
   assign quad_ok = ((quad_on & quad_need) == quad_need);
-  assign dispatch = !halt && pos_valid && !tile_valid_q && a_ready && b_ready && quad_ok &&
-      feed_push_ready && post_push_ready && (!block_first || store_space);
+  assign dispatch = !halt && !stop && !skip_q && pos_valid && !tile_valid_q && a_ready && b_ready
+      && quad_ok && feed_push_ready && post_push_ready
+      && (!(block_first || walk_first_q) || store_space);
+  assign skip = !halt && !stop && skip_q && pos_valid && a_ready && b_ready
+      && (!(block_first || walk_first_q) || store_space);
+  assign advance = dispatch || skip;
 
   assign out_row_next = out_row_q + out_m_step;
+  assign psum_row_next = psum_row_q + psum_m_step;
 
   always_comb begin
-    post_next.out_line = (out_half ? out1_line : out0_line) + out_tile_q;
+    post_next.out_line = (out_half ? out1_line : out0_line) + out_pos_q[OutPosW-1:5];
+    post_next.out_offset = out_pos_q[4:0];
+    post_next.psum_in = !first_kc;
+    post_next.psum_out = !last_kc;
+    post_next.psum_line = psum_line + psum_tile_q;
     post_next.m_valid = m_valid;
     post_next.n_valid = n_valid;
-    // lanes stay loaded while consecutive tiles share their N tile
-    post_next.lane_load = lane_en && (!(nt == '0 && last_nt) || (first_mblk && block_first));
+    // lanes stay loaded while consecutive final-chunk tiles share their N tile
+    post_next.lane_load = lane_en && (!(nt == '0 && last_nt) || nblk_first_eff);
     post_next.bias_line = bias_line + vec_off_q;
     post_next.scale_line = scale_line + vec_off_q;
     post_next.tag = tag_q;
-    post_next.block_first = block_first;
+    post_next.block_first = out_first_eff;
     post_next.block_last = block_last;
-    post_next.nblk_first = first_mblk && block_first;
+    post_next.nblk_first = nblk_first_eff;
     post_next.nblk_last = last_mblk && block_last;
     post_next.out_half = out_half;
   end
@@ -264,7 +361,9 @@ module mar_seq_issue
       a_off_q <= '0;
       b_off_q <= '0;
       out_row_q <= '0;
-      out_tile_q <= '0;
+      out_pos_q <= '0;
+      psum_row_q <= '0;
+      psum_tile_q <= '0;
       vec_off_q <= '0;
       c_row_q <= '0;
       c_col_q <= '0;
@@ -277,18 +376,23 @@ module mar_seq_issue
       a_off_q <= '0;
       b_off_q <= '0;
       out_row_q <= '0;
-      out_tile_q <= '0;
+      out_pos_q <= '0;
+      psum_row_q <= '0;
+      psum_tile_q <= '0;
       vec_off_q <= '0;
-      c_row_q <= c_addr;
-      c_col_q <= '0;
-      tiles_q <= '0;
-    end else if (dispatch) begin
-      tag_q   <= tag_q + 1'b1;
-      tiles_q <= tiles_q + 1'b1;
+      c_row_q <= start_c_row;
+      c_col_q <= start_c_col;
+      tiles_q <= start_tiles;
+    end else if (advance) begin
+      if (dispatch) begin
+        tag_q   <= tag_q + 1'b1;
+        tiles_q <= tiles_q + 1'b1;
+      end
       if (!last_nt) begin
         b_cur_q <= b_cur_q + 1'b1;
         b_off_q <= b_off_q + b_strip_lines;
-        out_tile_q <= out_tile_q + out_n_step;
+        out_pos_q <= out_pos_q + OutPosW'(out_n_bytes);
+        psum_tile_q <= psum_tile_q + psum_n_step;
         vec_off_q <= vec_off_q + vec_step;
       end else begin
         b_off_q   <= '0;
@@ -297,22 +401,37 @@ module mar_seq_issue
           a_cur_q <= a_cur_q + 1'b1;
           a_off_q <= a_off_q + a_strip_lines;
           out_row_q <= out_row_next;
-          out_tile_q <= out_row_next;
-          c_row_q <= c_row_q + c_step;
+          out_pos_q <= {out_row_next, 5'd0};
+          psum_row_q <= psum_row_next;
+          psum_tile_q <= psum_row_next;
+          if (last_kc) c_row_q <= c_row_q + c_step;
           b_cur_q <= b_blk_q;
         end else begin
-          a_cur_q <= single_mblk ? '0 : a_cur_q + 1'b1;
           a_off_q <= '0;
           out_row_q <= '0;
-          out_tile_q <= '0;
-          if (!last_mblk) begin
-            c_row_q <= c_row_q + c_step;
-            b_cur_q <= b_blk_q;
-          end else begin
-            c_row_q <= c_addr;
-            c_col_q <= c_col_q + c_col_step;
+          out_pos_q <= '0;
+          psum_row_q <= '0;
+          psum_tile_q <= '0;
+          if (!last_kc) begin
+            a_cur_q <= a_cur_q + 1'b1;
             b_cur_q <= b_cur_q + 1'b1;
             b_blk_q <= b_cur_q + 1'b1;
+          end else begin
+            a_cur_q <= resident_a ? '0 : a_cur_q + 1'b1;
+            if (!last_mblk) begin
+              c_row_q <= c_row_q + c_step;
+              if (!single_kc) begin
+                b_cur_q <= b_cur_q + 1'b1;
+                b_blk_q <= b_cur_q + 1'b1;
+              end else begin
+                b_cur_q <= b_blk_q;
+              end
+            end else begin
+              c_row_q <= c_addr;
+              c_col_q <= c_col_q + c_col_step;
+              b_cur_q <= b_cur_q + 1'b1;
+              b_blk_q <= b_cur_q + 1'b1;
+            end
           end
         end
       end
@@ -334,8 +453,9 @@ module mar_seq_issue
     if (dispatch) begin
       a_line_q <= (a_half ? a1_line : a0_line) + a_off_q;
       b_line_q <= b_line + b_off_q;
-      feed_q.a_release <= last_nt && (!single_mblk || last_nblk);
-      feed_q.b_release <= last_mt && last_mblk;
+      k_len_q <= k_len;
+      feed_q.a_release <= a_release_next;
+      feed_q.b_release <= b_release_next;
       feed_q.tag <= tag_q;
       post_q <= post_next;
     end
@@ -348,12 +468,31 @@ module mar_seq_issue
   assign tile_b_line = b_line_q;
   assign tile_m_valid = post_q.m_valid;
   assign tile_n_valid = post_q.n_valid;
+  assign tile_k_len = k_len_q;
   assign tile_a_release = feed_q.a_release;
   assign tile_b_release = feed_q.b_release;
   assign tile_tag = feed_q.tag;
 
-  // store queue entry at the first tile of a block
-  assign store_push = dispatch && block_first;
+  // first tile after a start, passed-over tiles, and the first final-chunk tile sent
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_first_q <= 1'b0;
+      skip_q <= 1'b0;
+      out_fresh_q <= 1'b0;
+    end else if (start) begin
+      walk_first_q <= 1'b1;
+      skip_q <= start_skip;
+      out_fresh_q <= 1'b1;
+    end else begin
+      if (advance) walk_first_q <= 1'b0;
+      if (skip && (mt == start_mt) && ((nt + 1'b1) == start_nt)) skip_q <= 1'b0;
+      else if (skip && last_nt && ((mt + 1'b1) == start_mt) && (start_nt == '0)) skip_q <= 1'b0;
+      if (dispatch && last_kc) out_fresh_q <= 1'b0;
+    end
+  end
+
+  // store queue entry at the first tile of a block, or of the walk
+  assign store_push = advance && (block_first || walk_first_q);
   assign store_c_row = c_row_q;
   assign store_c_col = c_col_q;
   assign store_rows = (m_rem_blk >= mb_rows) ? mb_rows : m_rem_blk;
@@ -383,9 +522,11 @@ module mar_seq_issue
     end else if (start) begin
       a_released_q <= '0;
       b_released_q <= '0;
-    end else if (feed_done_valid) begin
-      if (feed_head.a_release) a_released_q <= a_released_q + 1'b1;
-      if (feed_head.b_release) b_released_q <= b_released_q + 1'b1;
+    end else begin
+      a_released_q <= a_released_q + DIM_W'(feed_done_valid && feed_head.a_release)
+          + DIM_W'(skip && a_release_next);
+      b_released_q <= b_released_q + DIM_W'(feed_done_valid && feed_head.b_release)
+          + DIM_W'(skip && b_release_next);
     end
   end
 
@@ -415,6 +556,10 @@ module mar_seq_issue
   assign post_valid = post_pop_valid && post_gate && track_push_ready;
   assign post_send = post_valid && post_ready;
   assign post_out_line = post_head.out_line;
+  assign post_out_offset = post_head.out_offset;
+  assign post_psum_in = post_head.psum_in;
+  assign post_psum_out = post_head.psum_out;
+  assign post_psum_line = post_head.psum_line;
   assign post_m_valid = post_head.m_valid;
   assign post_n_valid = post_head.n_valid;
   assign post_lane_load = post_head.lane_load;
@@ -451,6 +596,12 @@ module mar_seq_issue
   assign finished = !pos_valid;
   assign quiet = !tile_valid_q && (feed_count == '0) && (post_count == '0) && (track_count == '0);
   assign tiles_issued = tiles_q;
+  assign pos_nblk = nblk;
+  assign pos_mblk = mblk;
+  assign pos_kc = kc;
+  assign pos_mt = mt;
+  assign pos_nt = nt;
+  assign skipping = skip_q;
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -474,7 +625,12 @@ module mar_seq_issue
       post_done_valid |-> track_pop_valid && track_head.tag == post_done_tag);
   assert property (@(posedge clk) disable iff (!rst_n) dispatch |-> m_valid <= tile_rows);
   assert property (@(posedge clk) disable iff (!rst_n)
-      dispatch && first_nblk && first_mblk && block_first |-> post_next.lane_load == lane_en);
+      dispatch && first_nblk && first_mblk && out_first |-> post_next.lane_load == lane_en);
+  assert property (@(posedge clk) disable iff (!rst_n) !(dispatch && skip));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skip_q |-> nblk == start_nblk && mblk == start_mblk && kc == start_kc);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tile_valid && !tile_ready |=> $stable(k_len_q));
 `endif
 
 endmodule
