@@ -75,34 +75,66 @@ module mar_sched
     return TimeW'(value);
   endfunction
 
-  // configuration views
+  // input registers
+  // Every input is registered before it reaches the decision logic, because the unit constraints
+  // leave only 70% of the period to paths from the ports.
   logic      [    NumCtx-1:0] enable;
-  logic      [    PRIO_W-1:0] prio   [NumCtx];
-  logic      [REL_TIME_W-1:0] period [NumCtx];
-  logic      [REL_TIME_W-1:0] dline  [NumCtx];
+  logic      [    PRIO_W-1:0] prio          [NumCtx];
+  logic      [REL_TIME_W-1:0] period        [NumCtx];
+  logic      [REL_TIME_W-1:0] dline         [NumCtx];
+  logic      [REL_TIME_W-1:0] budget        [NumCtx];
   mar_disc_e                  disc;
+  logic                       engine_on;
+  logic                       hold;
+  logic                       idle;
+  logic      [    NumCtx-1:0] pending_in;
+  logic      [    NumCtx-1:0] head_ready;
+  logic      [    NumCtx-1:0] blocked;
+  logic                       retire_eoj;
+  ctx_id_t                    retire_id;
+  logic                       job_done;
 
-  always_comb begin
-    for (int c = 0; c < NumCtx; c++) begin
-      enable[c] = ctx_cfg[c].enable;
-      prio[c]   = ctx_cfg[c].prio;
-      period[c] = ctx_cfg[c].period;
-      dline[c]  = ctx_cfg[c].deadline;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable     <= '0;
+      disc       <= DISC_FP;
+      engine_on  <= 1'b0;
+      hold       <= 1'b0;
+      idle       <= 1'b0;
+      pending_in <= '0;
+      head_ready <= '0;
+      blocked    <= '0;
+      retire_eoj <= 1'b0;
+      retire_id  <= '0;
+      job_done   <= 1'b0;
+      for (int c = 0; c < NumCtx; c++) begin
+        prio[c]   <= '0;
+        period[c] <= '0;
+        dline[c]  <= '0;
+        budget[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        enable[c] <= ctx_cfg[c].enable;
+        prio[c]   <= ctx_cfg[c].prio;
+        period[c] <= ctx_cfg[c].period;
+        dline[c]  <= ctx_cfg[c].deadline;
+        budget[c] <= ctx_cfg[c].budget;
+      end
+      case (sched_discipline)
+        DISC_RM, DISC_EDF: disc <= sched_discipline;
+        default: disc <= DISC_FP;
+      endcase
+      engine_on  <= engine_enable;
+      hold       <= dispatch_hold;
+      idle       <= seq_idle;
+      pending_in <= ctx_pending;
+      head_ready <= ctx_head_ready;
+      blocked    <= ctx_blocked;
+      retire_eoj <= retire_valid && retire_end_of_job;
+      retire_id  <= retire_ctx;
+      job_done   <= job_done_valid;
     end
-  end
-
-  always_comb begin
-    case (sched_discipline)
-      DISC_RM, DISC_EDF: disc = sched_discipline;
-      default: disc = DISC_FP;
-    endcase
-  end
-
-  // deadline copy for the key adders
-  logic [REL_TIME_W-1:0] dline_in_q[NumCtx];
-
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < NumCtx; c++) dline_in_q[c] <= dline[c];
   end
 
   // time base
@@ -133,7 +165,7 @@ module mar_sched
   logic [NumCtx-1:0] ready_now;
   logic [NumCtx-1:0] ready_q;
 
-  assign ready_now = enable & ctx_pending & ~ctx_blocked & ~running_q;
+  assign ready_now = enable & pending_in & ~blocked & ~running_q;
 
   // job arrivals
   logic  [NumCtx-1:0] pending_q;
@@ -147,15 +179,15 @@ module mar_sched
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      job_end[c] = retire_valid && retire_end_of_job && retire_ctx == ctx_id_t'(c);
-      arrive[c]  = ctx_pending[c] && (!pending_q[c] || job_end[c]);
+      job_end[c] = retire_eoj && retire_id == ctx_id_t'(c);
+      arrive[c]  = pending_in[c] && (!pending_q[c] || job_end[c]);
     end
   end
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NumCtx; c++) begin
       if (arrive[c]) start_q[c] <= time_q;
-      abs_q[c] <= start_q[c] + to_time(dline_in_q[c]);
+      abs_q[c] <= start_q[c] + to_time(dline[c]);
     end
   end
 
@@ -167,7 +199,7 @@ module mar_sched
       passed_q   <= '0;
       job_open_q <= '0;
     end else begin
-      pending_q  <= ctx_pending;
+      pending_q  <= pending_in;
       abs_ok_q   <= ~arrive;
       job_open_q <= arrive | (job_open_q & ~job_end);
       for (int c = 0; c < NumCtx; c++) begin
@@ -346,14 +378,12 @@ module mar_sched
       sel_id_q <= pick_id;
       op_valid_q <= sel_valid_q;
       op_id_q <= sel_id_q;
-      // the fetched deadline trails the port by a cycle, so a mismatch also holds back decisions
-      op_static_q <= sel_valid_q && (static_dirty[sel_id_q]
-          || (enable[sel_id_q] && dline_in_q[sel_id_q] != dline_q[sel_id_q]));
+      op_static_q <= sel_valid_q && static_dirty[sel_id_q];
       if (sel_valid_q) begin
         member_q[sel_id_q]     <= enable[sel_id_q];
         prio_q[sel_id_q]       <= prio[sel_id_q];
         period_q[sel_id_q]     <= period[sel_id_q];
-        dline_q[sel_id_q]      <= dline_in_q[sel_id_q];
+        dline_q[sel_id_q]      <= dline[sel_id_q];
         edf_member_q[sel_id_q] <= pending_q[sel_id_q];
       end
       if (op_valid_q) begin
@@ -380,8 +410,8 @@ module mar_sched
     op_edf_member_q <= pending_q[sel_id_q];
     op_prio_q       <= prio[sel_id_q];
     op_period_q     <= period[sel_id_q];
-    op_dline_q      <= dline_in_q[sel_id_q];
-    op_edf_key_q    <= start_q[sel_id_q] + to_time(dline_in_q[sel_id_q]);
+    op_dline_q      <= dline[sel_id_q];
+    op_edf_key_q    <= start_q[sel_id_q] + to_time(dline[sel_id_q]);
   end
 
   // sorted shift arrays
@@ -639,9 +669,9 @@ module mar_sched
 
   assign running_any = |running_q;
   assign handshake = dispatch_valid && dispatch_ready;
-  assign dispatch_go = !dispatch_valid && !running_any && engine_enable && !dispatch_hold
-      && seq_idle && decided_valid_q && !fire_q && !owed_q && ready_q[decided_ctx_q]
-      && ctx_head_ready[decided_ctx_q];
+  assign dispatch_go = !dispatch_valid && !running_any && engine_on && !hold && idle
+      && decided_valid_q && !fire_q && !owed_q && ready_q[decided_ctx_q]
+      && head_ready[decided_ctx_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -659,7 +689,7 @@ module mar_sched
       if (handshake) begin
         running_q[dispatch_ctx] <= 1'b1;
         run_ctx_q <= dispatch_ctx;
-      end else if (job_done_valid) begin
+      end else if (job_done) begin
         running_q <= '0;
       end
     end
@@ -678,6 +708,10 @@ module mar_sched
   logic [BudgetW-1:0] used_next;
   logic [BudgetW-1:0] run_budget_q;
   logic               dl_reported_q;
+  logic               counting;
+
+  // the registered job end trails the last running cycle by one
+  assign counting = running_any && !job_done;
 
   // a job that starts while its context runs restarts the count
   always_comb begin
@@ -692,9 +726,9 @@ module mar_sched
       .DEPTH(NumCtx)
   ) u_budget_ram (
       .clk    (clk),
-      .wr_en  (job_done_valid && running_any),
+      .wr_en  (job_done && running_any),
       .wr_addr(run_ctx_q[$clog2(NumCtx)-1:0]),
-      .wr_data(used_next),
+      .wr_data(used_base),
       .rd_en  (dispatch_valid),
       .rd_addr(dispatch_ctx[$clog2(NumCtx)-1:0]),
       .rd_data(saved_used)
@@ -717,9 +751,9 @@ module mar_sched
       end
       load_q       <= handshake;
       load_new_q   <= budget_new_q[dispatch_ctx] || arrive[dispatch_ctx];
-      run_budget_q <= handshake ? ctx_cfg[dispatch_ctx].budget : ctx_cfg[run_ctx_q].budget;
-      if (running_any) used_q <= used_next;
-      overrun_err  <= running_any && run_budget_q != '0 && used_base == run_budget_q;
+      run_budget_q <= handshake ? budget[dispatch_ctx] : budget[run_ctx_q];
+      if (counting) used_q <= used_next;
+      overrun_err  <= counting && run_budget_q != '0 && used_base == run_budget_q;
       deadline_err <= running_any && !dl_reported_q && passed_q[run_ctx_q];
       if (handshake) dl_reported_q <= 1'b0;
       else if (running_any && passed_q[run_ctx_q]) dl_reported_q <= 1'b1;
@@ -857,7 +891,7 @@ module mar_sched
       !stall_q || (dispatch_valid && dispatch_ctx == stall_ctx_q));
   assert property (@(posedge clk) disable iff (!rst_n) (running_q & (running_q - 1'b1)) == '0);
   assert property (@(posedge clk) disable iff (!rst_n) !(dispatch_valid && running_any));
-  assert property (@(posedge clk) disable iff (!rst_n) !(handshake && job_done_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) !(handshake && job_done));
   assert property (@(posedge clk) disable iff (!rst_n) !decision_valid || decision_none
       || int'(decision_ctx) < NumCtx);
 `endif

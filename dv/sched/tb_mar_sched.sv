@@ -105,6 +105,15 @@ module tb_mar_sched;
   logic                      last_any;
   ctx_id_t                   last_ctx;
 
+  // inputs as the scheduler sees them, one cycle after they are driven
+  mar_ctx_cfg_t              v_cfg          [NumCtx];
+  mar_disc_e                 v_disc;
+  logic         [NumCtx-1:0] v_pending;
+  logic         [NumCtx-1:0] v_blocked;
+  logic                      v_retire_eoj;
+  ctx_id_t                   v_retire_ctx;
+  logic                      v_job_done;
+
   function automatic logic earlier(time_t a, time_t b);
     time_t diff;
     diff = a - b;
@@ -121,7 +130,7 @@ module tb_mar_sched;
     if (errors > 10) $fatal(1, "too many errors");
   endtask
 
-  // best ready context from the inputs of this cycle
+  // best ready context from the inputs as the scheduler registered them
   task automatic reference(output logic any, output ctx_id_t best);
     time_t abs_key[NumCtx];
     logic  ready;
@@ -129,23 +138,23 @@ module tb_mar_sched;
     best = '0;
     for (int c = 0; c < NumCtx; c++) begin
       logic arrive;
-      arrive = ctx_pending[c] && (!model_pending[c]
-          || (retire_valid && retire_end_of_job && retire_ctx == ctx_id_t'(c)));
-      abs_key[c] = (arrive ? model_time : model_start[c]) + time_t'(ctx_cfg[c].deadline);
+      arrive = v_pending[c] && (!model_pending[c]
+          || (v_retire_eoj && v_retire_ctx == ctx_id_t'(c)));
+      abs_key[c] = (arrive ? model_time : model_start[c]) + time_t'(v_cfg[c].deadline);
     end
     for (int c = 0; c < NumCtx; c++) begin
-      ready = ctx_cfg[c].enable && ctx_pending[c] && !ctx_blocked[c] && !model_running[c];
+      ready = v_cfg[c].enable && v_pending[c] && !v_blocked[c] && !model_running[c];
       if (ready) begin
         if (!any) begin
           any  = 1'b1;
           best = ctx_id_t'(c);
         end else begin
           case (disc_eff(
-              sched_discipline
+              v_disc
           ))
-            DISC_RM:  if (ctx_cfg[c].period < ctx_cfg[best].period) best = ctx_id_t'(c);
+            DISC_RM:  if (v_cfg[c].period < v_cfg[best].period) best = ctx_id_t'(c);
             DISC_EDF: if (earlier(abs_key[c], abs_key[best])) best = ctx_id_t'(c);
-            default:  if (ctx_cfg[c].prio < ctx_cfg[best].prio) best = ctx_id_t'(c);
+            default:  if (v_cfg[c].prio < v_cfg[best].prio) best = ctx_id_t'(c);
           endcase
         end
       end
@@ -155,7 +164,7 @@ module tb_mar_sched;
   function automatic logic [NumCtx-1:0] ready_set();
     logic [NumCtx-1:0] r;
     for (int c = 0; c < NumCtx; c++) begin
-      r[c] = ctx_cfg[c].enable && ctx_pending[c] && !ctx_blocked[c] && !model_running[c];
+      r[c] = v_cfg[c].enable && v_pending[c] && !v_blocked[c] && !model_running[c];
     end
     return r;
   endfunction
@@ -210,14 +219,14 @@ module tb_mar_sched;
       if (check_latency && ref_change[1] && ref_quiet[1] && !decision_valid) begin
         fail("ready set change without decision two cycles later");
       end
-      cfg_change = disc_eff(sched_discipline) != disc_seen;
+      cfg_change = disc_eff(v_disc) != disc_seen;
       for (int c = 0; c < NumCtx; c++) begin
-        cfg_change |= ctx_cfg[c].enable != cfg_seen[c].enable || ctx_cfg[c].prio != cfg_seen[c].prio
-            || ctx_cfg[c].period != cfg_seen[c].period
-            || ctx_cfg[c].deadline != cfg_seen[c].deadline;
+        cfg_change |= v_cfg[c].enable != cfg_seen[c].enable || v_cfg[c].prio != cfg_seen[c].prio
+            || v_cfg[c].period != cfg_seen[c].period
+            || v_cfg[c].deadline != cfg_seen[c].deadline;
       end
-      cfg_seen  = ctx_cfg;
-      disc_seen = disc_eff(sched_discipline);
+      cfg_seen  = v_cfg;
+      disc_seen = disc_eff(v_disc);
       quiet_count <= cfg_change ? 0 : quiet_count + 1;
       ref_any[1] <= ref_any[0];
       ref_ctx[1] <= ref_ctx[0];
@@ -231,12 +240,12 @@ module tb_mar_sched;
 
       // job start times
       for (int c = 0; c < NumCtx; c++) begin
-        if (ctx_pending[c] && (!model_pending[c]
-            || (retire_valid && retire_end_of_job && retire_ctx == ctx_id_t'(c)))) begin
+        if (v_pending[c] && (!model_pending[c]
+            || (v_retire_eoj && v_retire_ctx == ctx_id_t'(c)))) begin
           model_start[c] <= model_time;
         end
       end
-      model_pending <= ctx_pending;
+      model_pending <= v_pending;
 
       // dispatch and running context
       if (ctx_running != model_running) fail("ctx_running");
@@ -256,16 +265,23 @@ module tb_mar_sched;
       // cycles used by each job, restarted when the next job arrives
       for (int c = 0; c < NumCtx; c++) begin
         logic [31:0] used;
-        used = (ctx_pending[c] && (!model_pending[c]
-            || (retire_valid && retire_end_of_job && retire_ctx == ctx_id_t'(c)))) ? '0 : model_used[c];
-        if (model_running[c]) begin
+        used = (v_pending[c] && (!model_pending[c]
+            || (v_retire_eoj && v_retire_ctx == ctx_id_t'(c)))) ? '0 : model_used[c];
+        if (model_running[c] && !v_job_done) begin
           used = used + 1;
-          if (ctx_cfg[c].budget != 0 && used == ctx_cfg[c].budget + 1) expect_overrun <= 1'b1;
+          if (v_cfg[c].budget != 0 && used == v_cfg[c].budget + 1) expect_overrun <= 1'b1;
         end
         model_used[c] <= used;
       end
-      if (job_done_valid) model_running <= '0;
+      if (v_job_done) model_running <= '0;
     end
+    v_cfg        <= ctx_cfg;
+    v_disc       <= sched_discipline;
+    v_pending    <= rst_n ? ctx_pending : '0;
+    v_blocked    <= rst_n ? ctx_blocked : '0;
+    v_retire_eoj <= rst_n && retire_valid && retire_end_of_job;
+    v_retire_ctx <= retire_ctx;
+    v_job_done   <= rst_n && job_done_valid;
   end
 
   // stimulus
@@ -308,14 +324,13 @@ module tb_mar_sched;
     repeat (40) step();
   endtask
 
-  // all contexts pending in one cycle, decision exactly two cycles later
+  // all contexts pending in one cycle, decision exactly three cycles later
   task automatic burst(mar_disc_e disc, int unsigned expected);
     sched_discipline = disc;
     repeat (8) step();
     ctx_pending = '1;
-    step();
-    step();
-    if (!decision_valid) fail($sformatf("burst %s: no decision after two cycles", disc.name()));
+    repeat (3) step();
+    if (!decision_valid) fail($sformatf("burst %s: no decision after three cycles", disc.name()));
     else if (decision_none || decision_ctx != ctx_id_t'(expected)) begin
       fail($sformatf("burst %s: decided %0d, expected %0d", disc.name(), decision_ctx, expected));
     end
@@ -324,14 +339,13 @@ module tb_mar_sched;
     repeat (40) step();
   endtask
 
-  // one doorbell every other cycle, each decided within two cycles
+  // one doorbell every other cycle, each decided within three cycles
   task automatic doorbells(mar_disc_e disc);
     sched_discipline = disc;
     repeat (8) step();
     for (int c = NumCtx - 1; c >= 0; c--) begin
       ctx_pending[c] = 1'b1;
-      step();
-      step();
+      repeat (3) step();
       if (!decision_valid) fail($sformatf("doorbell %s ctx %0d: late decision", disc.name(), c));
     end
     repeat (40) step();
@@ -358,8 +372,7 @@ module tb_mar_sched;
     time_wr_valid = 1'b1;
     step();
     ctx_pending[15:8] = '1;
-    step();
-    step();
+    repeat (3) step();
     if (!decision_valid || decision_none || decision_ctx != ctx_id_t'(8)) begin
       fail("stale keys: new jobs not decided in deadline order");
     end
@@ -456,7 +469,7 @@ module tb_mar_sched;
       dispatch_ready = $urandom_range(0, 2) != 0;
       dispatch_hold  = $urandom_range(0, 19) == 0;
       check_latency  = disc_eff(sched_discipline) != DISC_EDF;
-      if (model_running != '0) begin
+      if (model_running != '0 && !v_job_done) begin
         seq_idle = 1'b0;
         if (job_left == 0) job_left = $urandom_range(1, 120);
         job_left--;

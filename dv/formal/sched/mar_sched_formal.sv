@@ -106,7 +106,24 @@ module mar_sched_formal
       else assume (rst_n);
   end
 
-  // job start times seen from the ports
+  // inputs as the scheduler registers them
+  mar_ctx_cfg_t              v_cfg       [NumCtx];
+  mar_disc_e                 v_disc;
+  logic         [NumCtx-1:0] v_pending;
+  logic         [NumCtx-1:0] v_blocked;
+  logic                      v_retire_eoj;
+  ctx_id_t                   v_retire_ctx;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NumCtx; c++) v_cfg[c] <= rst_n ? ctx_cfg[c] : '0;
+    v_disc       <= rst_n ? sched_discipline : DISC_FP;
+    v_pending    <= rst_n ? ctx_pending : '0;
+    v_blocked    <= rst_n ? ctx_blocked : '0;
+    v_retire_eoj <= rst_n && retire_valid && retire_end_of_job;
+    v_retire_ctx <= retire_ctx;
+  end
+
+  // job start times
   logic  [NumCtx-1:0] pending_q;
   logic  [NumCtx-1:0] arrived_q;
   logic  [NumCtx-1:0] arrive;
@@ -117,8 +134,7 @@ module mar_sched_formal
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      arrive[c] = ctx_pending[c] && (!pending_q[c]
-          || (retire_valid && retire_end_of_job && retire_ctx == ctx_id_t'(c)));
+      arrive[c] = v_pending[c] && (!pending_q[c] || (v_retire_eoj && v_retire_ctx == ctx_id_t'(c)));
     end
   end
 
@@ -127,7 +143,7 @@ module mar_sched_formal
       pending_q <= '0;
       arrived_q <= '0;
     end else begin
-      pending_q <= ctx_pending;
+      pending_q <= v_pending;
       arrived_q <= arrived_q | arrive;
     end
     for (int c = 0; c < NumCtx; c++) begin
@@ -143,7 +159,7 @@ module mar_sched_formal
       assume (ctx_cfg[c].prio < 4);
       assume (ctx_cfg[c].period < 8);
       assume (ctx_cfg[c].deadline < MaxDeadline);
-      if (arrived_q[c] && (ctx_pending[c] || pending_q[c])) begin
+      if (arrived_q[c] && (ctx_pending[c] || v_pending[c] || pending_q[c])) begin
         assume (time_t'(now - start_q[c]) < time_t'(Window));
       end
     end
@@ -153,7 +169,7 @@ module mar_sched_formal
 `endif
   end
 
-  // reference choice, compared two cycles later
+  // reference choice from the registered inputs, compared two cycles later
   logic    [NumCtx-1:0] ready;
   logic                 ref_any;
   ctx_id_t              ref_ctx;
@@ -173,20 +189,20 @@ module mar_sched_formal
     ref_any = 1'b0;
     ref_ctx = '0;
     for (int c = 0; c < NumCtx; c++) begin
-      key_abs[c] = (arrive[c] ? now : start_q[c]) + time_t'(ctx_cfg[c].deadline);
-      ready[c]   = ctx_cfg[c].enable && ctx_pending[c] && !ctx_blocked[c] && !ctx_running[c];
+      key_abs[c] = (arrive[c] ? now : start_q[c]) + time_t'(v_cfg[c].deadline);
+      ready[c]   = v_cfg[c].enable && v_pending[c] && !v_blocked[c] && !ctx_running[c];
     end
     for (int c = 0; c < NumCtx; c++) begin
       if (ready[c]) begin
         if (!ref_any) begin
           ref_any = 1'b1;
           ref_ctx = ctx_id_t'(c);
-        end else if (sched_discipline == DISC_RM) begin
-          if (ctx_cfg[c].period < ctx_cfg[ref_ctx].period) ref_ctx = ctx_id_t'(c);
-        end else if (sched_discipline == DISC_EDF) begin
+        end else if (v_disc == DISC_RM) begin
+          if (v_cfg[c].period < v_cfg[ref_ctx].period) ref_ctx = ctx_id_t'(c);
+        end else if (v_disc == DISC_EDF) begin
           if (edf_before(key_abs[c], key_abs[ref_ctx])) ref_ctx = ctx_id_t'(c);
         end else begin
-          if (ctx_cfg[c].prio < ctx_cfg[ref_ctx].prio) ref_ctx = ctx_id_t'(c);
+          if (v_cfg[c].prio < v_cfg[ref_ctx].prio) ref_ctx = ctx_id_t'(c);
         end
       end
     end
