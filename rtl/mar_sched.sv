@@ -284,7 +284,7 @@ module mar_sched
   logic    [    NumCtx-1:0] edf_sync_q;
   logic    [    NumCtx-1:0] edf_fresh_q;
   logic    [    NumCtx-1:0] edf_held_q;
-  logic    [    NumCtx-1:0] edf_stale;
+  logic    [    NumCtx-1:0] edf_live;
   logic    [    NumCtx-1:0] static_dirty;
   logic    [    NumCtx-1:0] dirty;
   logic    [    NumCtx-1:0] in_flight;
@@ -314,13 +314,12 @@ module mar_sched
   logic    [REL_TIME_W-1:0] op_dline_q;
   time_t                    op_edf_key_q;
   logic    [    NumCtx-1:0] op_select;
-  logic                     edf_block;
   logic                     edf_insert;
   logic                     static_busy;
 
   assign dirty = static_dirty | (pending_q ^ edf_member_q) | (pending_q & ~edf_sync_q);
   assign candidate = dirty & ~in_flight;
-  assign urgent = candidate & (static_dirty | (pending_q & ~edf_sync_q & ~grouped_q) | edf_stale);
+  assign urgent = candidate & (static_dirty | (pending_q & ~edf_sync_q & ~grouped_q));
   assign static_busy = (|static_dirty) || (op_valid_q && op_static_q);
 
   always_comb begin
@@ -328,19 +327,16 @@ module mar_sched
       in_flight[c] = (sel_valid_q && sel_id_q == ctx_id_t'(c))
           || (op_valid_q && op_id_q == ctx_id_t'(c));
       op_select[c] = op_valid_q && op_id_q == ctx_id_t'(c);
-      group_leave[c] = op_select[c] && edf_sync_q[c] && !arrive[c]
-          && (edf_insert || !op_edf_member_q);
+      group_leave[c] = op_select[c] && edf_sync_q[c] && !arrive[c];
     end
   end
 
-  // An EDF key left by an ended job may lie outside the wrap-safe window of the live keys, and
-  // an insert compared against it can break the order. Such entries are removed first, and an
-  // insert is dropped and retried later while another context holds one.
-  assign edf_stale  = edf_held_q & ~(edf_fresh_q & pending_q);
-  assign edf_block  = |(edf_stale & ~op_select);
-  assign edf_insert = op_valid_q && op_edf_member_q && !edf_block;
+  // A key left by an ended job may lie outside the wrap-safe window of the live keys. The EDF
+  // array leaves such entries out of its compares until they are removed.
+  assign edf_live   = edf_held_q & edf_fresh_q & pending_q;
+  assign edf_insert = op_valid_q && op_edf_member_q;
 
-  // stale entries and contexts that hold back decisions go first, then the youngest group
+  // contexts that hold back decisions go first, then the youngest group
   always_comb begin
     pick_set = candidate;
     for (int k = NumGroups - 1; k >= 0; k--) begin
@@ -386,20 +382,14 @@ module mar_sched
         dline_q[sel_id_q]      <= dline[sel_id_q];
         edf_member_q[sel_id_q] <= pending_q[sel_id_q];
       end
-      if (op_valid_q) begin
-        edf_held_q[op_id_q] <= edf_insert;
-        if (op_edf_member_q && !edf_insert) edf_member_q[op_id_q] <= 1'b0;
-      end
+      if (op_valid_q) edf_held_q[op_id_q] <= edf_insert;
       for (int c = 0; c < NumCtx; c++) begin
         if (arrive[c]) begin
           edf_sync_q[c]  <= 1'b0;
           edf_fresh_q[c] <= 1'b0;
         end else begin
           if (sel_valid_q && sel_id_q == ctx_id_t'(c)) edf_sync_q[c] <= 1'b1;
-          if (op_select[c]) begin
-            edf_fresh_q[c] <= edf_sync_q[c] && edf_insert;
-            if (op_edf_member_q && !edf_insert) edf_sync_q[c] <= 1'b0;
-          end
+          if (op_select[c]) edf_fresh_q[c] <= edf_sync_q[c] && edf_insert;
         end
       end
     end
@@ -440,6 +430,7 @@ module mar_sched
       .insert_valid(op_valid_q && op_member_q),
       .insert_id   (op_id_q),
       .insert_key  (op_prio_q),
+      .live        ('1),
       .entry_valid (fp_valid),
       .entry_id    (fp_id),
       .entry_key   (fp_key)
@@ -457,6 +448,7 @@ module mar_sched
       .insert_valid(op_valid_q && op_member_q),
       .insert_id   (op_id_q),
       .insert_key  (op_period_q),
+      .live        ('1),
       .entry_valid (rm_valid),
       .entry_id    (rm_id),
       .entry_key   (rm_key)
@@ -474,6 +466,7 @@ module mar_sched
       .insert_valid(op_valid_q && op_member_q),
       .insert_id   (op_id_q),
       .insert_key  (op_dline_q),
+      .live        ('1),
       .entry_valid (rel_valid),
       .entry_id    (rel_id),
       .entry_key   (rel_key)
@@ -491,6 +484,7 @@ module mar_sched
       .insert_valid(edf_insert),
       .insert_id   (op_id_q),
       .insert_key  (op_edf_key_q),
+      .live        (edf_live),
       .entry_valid (edf_valid),
       .entry_id    (edf_id),
       .entry_key   (edf_key)

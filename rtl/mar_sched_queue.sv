@@ -16,6 +16,9 @@ module mar_sched_queue
     input logic [CTX_ID_W-1:0] insert_id,
     input logic [   KEY_W-1:0] insert_key,
 
+    // contexts whose entry holds a live key
+    input logic [NumCtx-1:0] live,
+
     // entries, best first
     output logic [  NumCtx-1:0] entry_valid,
     output logic [CTX_ID_W-1:0] entry_id   [NumCtx],
@@ -36,6 +39,7 @@ module mar_sched_queue
   entry_t                shifted             [NumCtx];
   entry_t                incoming;
   logic   [    NumCtx:0] removed;
+  logic   [  NumCtx-1:0] ahead;
   logic   [    NumCtx:0] goes_before;
   logic   [    NumCtx:0] goes_before_shifted;
 
@@ -52,17 +56,25 @@ module mar_sched_queue
   assign incoming = '{valid: 1'b1, key: insert_key, id: insert_id};
 
   // one comparator per entry
+  // An entry without a live key may lie anywhere on the wrapping time line, so it is not compared.
+  // The insert goes behind the last live entry ahead of it, which keeps the live entries sorted.
   always_comb begin
     logic seen;
+    logic later;
     seen = 1'b0;
     removed[0] = 1'b0;
     for (int i = 0; i < NumCtx; i++) begin
       seen = seen || (remove_valid && entry_q[i].valid && entry_q[i].id == remove_id);
       removed[i+1] = seen;
-      goes_before[i] = !entry_q[i].valid ||
-          precedes(insert_key, insert_id, entry_q[i].key, entry_q[i].id);
+      ahead[i] = entry_q[i].valid && live[entry_q[i].id] &&
+          !precedes(insert_key, insert_id, entry_q[i].key, entry_q[i].id);
     end
+    later = 1'b0;
     goes_before[NumCtx] = 1'b1;
+    for (int i = NumCtx - 1; i >= 0; i--) begin
+      later = later || ahead[i];
+      goes_before[i] = !later;
+    end
   end
 
   // close the gap of a removed entry
@@ -135,14 +147,18 @@ module mar_sched_queue
         dup[i] |= entry_q[i].valid && entry_q[j].valid && entry_q[i].id == entry_q[j].id;
       end
       gap[i] = (i + 1 < NumCtx) && !entry_q[i].valid && entry_q[(i+1)%NumCtx].valid;
-      order[i] = (i + 1 < NumCtx) && entry_q[(i+1)%NumCtx].valid && !precedes(
-          entry_q[i].key, entry_q[i].id, entry_q[(i+1)%NumCtx].key, entry_q[(i+1)%NumCtx].id);
+      order[i] = 1'b0;
+      for (int j = i + 1; j < NumCtx; j++) begin
+        order[i] |= entry_q[i].valid && live[entry_q[i].id] && entry_q[j].valid
+            && live[entry_q[j].id]
+            && !precedes(entry_q[i].key, entry_q[i].id, entry_q[j].key, entry_q[j].id);
+      end
       insert_present |= entry_q[i].valid && entry_q[i].id == insert_id
           && !(remove_valid && remove_id == insert_id);
     end
   end
 
-  // no id twice, valid entries form a prefix, sorted
+  // no id twice, valid entries form a prefix, live entries sorted
   assert property (@(posedge clk) disable iff (!rst_n) dup == '0);
   assert property (@(posedge clk) disable iff (!rst_n) gap == '0);
   assert property (@(posedge clk) disable iff (!rst_n) order == '0);

@@ -339,17 +339,26 @@ module tb_mar_sched;
     repeat (40) step();
   endtask
 
-  // one doorbell every other cycle, each decided within three cycles
+  // One doorbell every other cycle, the AXI4-Lite maximum, to every context with distinct
+  // deadlines. The clocked checks above require each decision three cycles after its doorbell.
   task automatic doorbells(mar_disc_e disc);
+    logic [REL_TIME_W-1:0] saved[NumCtx];
     sched_discipline = disc;
-    repeat (8) step();
-    for (int c = NumCtx - 1; c >= 0; c--) begin
+    for (int c = 0; c < NumCtx; c++) begin
+      saved[c] = ctx_cfg[c].deadline;
+      ctx_cfg[c].deadline = 32'(200 + 37 * ((c * 13) % NumCtx));
+    end
+    repeat (60) step();
+    for (int n = 0; n < NumCtx; n++) begin
+      int c;
+      c = (n * 7 + 3) % NumCtx;
       ctx_pending[c] = 1'b1;
-      repeat (3) step();
-      if (!decision_valid) fail($sformatf("doorbell %s ctx %0d: late decision", disc.name(), c));
+      step();
+      step();
     end
     repeat (40) step();
     ctx_pending = '0;
+    for (int c = 0; c < NumCtx; c++) ctx_cfg[c].deadline = saved[c];
     repeat (40) step();
   endtask
 
@@ -468,7 +477,6 @@ module tb_mar_sched;
       ctx_head_ready = ctx_head_ready ^ (32'($urandom) & 32'($urandom) & 32'($urandom));
       dispatch_ready = $urandom_range(0, 2) != 0;
       dispatch_hold  = $urandom_range(0, 19) == 0;
-      check_latency  = disc_eff(sched_discipline) != DISC_EDF;
       if (model_running != '0 && !v_job_done) begin
         seq_idle = 1'b0;
         if (job_left == 0) job_left = $urandom_range(1, 120);
