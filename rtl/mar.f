@@ -8,6 +8,7 @@ rtl/mar_reset_sync.sv
 rtl/mar_fifo.sv
 rtl/mar_regs.sv
 rtl/mar_sched_queue.sv
+rtl/mar_sched_release.sv
 rtl/mar_sched.sv
 rtl/mar_cmd_arbiter.sv
 rtl/mar_cmd_decode.sv

@@ -28,6 +28,8 @@ module mar_cmd
     output logic                dispatch_ready,
     input  logic [CTX_ID_W-1:0] dispatch_ctx,
     input  logic [  NumCtx-1:0] deadline_passed,
+    input  logic [  NumCtx-1:0] ctx_release_ok,
+    output logic [  NumCtx-1:0] ctx_issue_eoj,
     output logic                retire_valid,
     output logic [CTX_ID_W-1:0] retire_ctx,
     output logic                retire_end_of_job,
@@ -103,6 +105,8 @@ module mar_cmd
   logic          [    NumCtx-1:0] skip_q;
   logic          [    NumCtx-1:0] gemm_busy_q;
   logic          [    NumCtx-1:0] gemm_eoj_q;
+  logic          [    NumCtx-1:0] eoj_hold_q;
+  logic          [    NumCtx-1:0] eoj_hold2_q;
 
   // completion
   entry_t                         entry_q         [NumCtx] [DESC_SLOTS];
@@ -222,7 +226,8 @@ module mar_cmd
       head_go[c] = head_valid_q[c] && !gemm_busy_q[c] && fence_ok[c] && room[c];
       local_head[c] = (head_q[c].kind != HEAD_GEMM) || skip_q[c];
       disp_ok[c] = head_go[c] && !local_head[c];
-      head_req[c]   = ctx_cfg[c].enable && head_go[c] && local_head[c] && !head_lock_q[c]
+      head_req[c]   = ctx_cfg[c].enable && ctx_release_ok[c] && !eoj_hold_q[c] && !eoj_hold2_q[c]
+          && head_go[c] && local_head[c] && !head_lock_q[c]
           && ((head_q[c].kind != HEAD_WAIT) || skip_q[c] || wait_armed_q[c]);
       fetch_req[c]  = ctx_cfg[c].enable && (fetch_idx_q[c] != prod_idx[c])
           && (fetch_cnt_q[c] != SlotsFull) && !(lock_valid && (lock_ctx == CTX_ID_W'(c)));
@@ -455,6 +460,8 @@ module mar_cmd
       h3_here[c]       = h3_valid_q && (h3_ctx_q == CtxW'(c));
       disp_here[c]     = disp_acc && (job_ctx == CtxW'(c));
       issue_now[c]     = (h3_here[c] && h3_go_q) || disp_here[c];
+      ctx_issue_eoj[c] = (h3_here[c] && h3_go_q && h3_entry_q.end_of_job)
+          || (disp_here[c] && head_q[c].end_of_job);
       rec_done_here[c] = done_record && (done_ctx == CtxW'(c));
       job_done_here[c] = done_valid && (done.ctx[CtxW-1:0] == CtxW'(c));
       fetch_here[c]    = fetch_take && fetch_grant[c];
@@ -557,6 +564,18 @@ module mar_cmd
           entry_q[c][issue_idx_q[c][0]].sem        <= '0;
         end
       end
+    end
+  end
+
+  // The scheduler clears a periodic context's release two cycles after the job's last descriptor
+  // issues, so local descriptors of the next job wait that long.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eoj_hold_q  <= '0;
+      eoj_hold2_q <= '0;
+    end else begin
+      eoj_hold_q  <= ctx_issue_eoj;
+      eoj_hold2_q <= eoj_hold_q;
     end
   end
 

@@ -36,6 +36,10 @@ module mar_sched
     // job end from mar_seq
     input logic job_done_valid,
 
+    // release chains with mar_cmd
+    input  logic [NumCtx-1:0] ctx_issue_eoj,
+    output logic [NumCtx-1:0] ctx_release_ok,
+
     // preemption with mar_seq
     output logic preempt_req,
     input  logic tile_boundary,
@@ -59,7 +63,10 @@ module mar_sched
   localparam int unsigned NumGroups = 4;
   localparam int unsigned GroupW = $clog2(NumGroups);
   localparam int unsigned BudgetW = REL_TIME_W;
-  localparam int unsigned NumCand = NumGroups + 1;
+  localparam int unsigned NumLate = 2;
+  localparam int unsigned NumCand = NumGroups + 2 + NumLate;
+  localparam int unsigned CandNow = NumGroups + 1;
+  localparam int unsigned CandLate = NumGroups + 2;
 
   typedef logic [TimeW-1:0] time_t;
   typedef logic [CTX_ID_W-1:0] ctx_id_t;
@@ -76,8 +83,10 @@ module mar_sched
   endfunction
 
   // input registers
-  // Every input is registered before it reaches the decision logic, because the unit constraints
-  // leave only 70% of the period to paths from the ports.
+  // Inputs are registered before they reach the decision logic, because the unit constraints
+  // leave only 70% of the period to paths from the ports. ctx_pending is the exception, so that
+  // a doorbell is decided two cycles after its producer index changes. Its paths avoid the
+  // arrival group logic.
   logic      [    NumCtx-1:0] enable;
   logic      [    PRIO_W-1:0] prio          [NumCtx];
   logic      [REL_TIME_W-1:0] period        [NumCtx];
@@ -88,11 +97,15 @@ module mar_sched
   logic                       hold;
   logic                       idle;
   logic      [    NumCtx-1:0] pending_in;
+
+  assign pending_in = ctx_pending;
   logic      [    NumCtx-1:0] head_ready;
   logic      [    NumCtx-1:0] blocked;
   logic                       retire_eoj;
   ctx_id_t                    retire_id;
   logic                       job_done;
+  logic      [    NumCtx-1:0] periodic;
+  logic      [    NumCtx-1:0] issue_eoj;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -101,12 +114,13 @@ module mar_sched
       engine_on  <= 1'b0;
       hold       <= 1'b0;
       idle       <= 1'b0;
-      pending_in <= '0;
       head_ready <= '0;
       blocked    <= '0;
       retire_eoj <= 1'b0;
       retire_id  <= '0;
       job_done   <= 1'b0;
+      periodic   <= '0;
+      issue_eoj  <= '0;
       for (int c = 0; c < NumCtx; c++) begin
         prio[c]   <= '0;
         period[c] <= '0;
@@ -120,6 +134,7 @@ module mar_sched
         period[c] <= ctx_cfg[c].period;
         dline[c]  <= ctx_cfg[c].deadline;
         budget[c] <= ctx_cfg[c].budget;
+        periodic[c] <= ctx_cfg[c].enable && ctx_cfg[c].periodic;
       end
       case (sched_discipline)
         DISC_RM, DISC_EDF: disc <= sched_discipline;
@@ -128,12 +143,12 @@ module mar_sched
       engine_on  <= engine_enable;
       hold       <= dispatch_hold;
       idle       <= seq_idle;
-      pending_in <= ctx_pending;
       head_ready <= ctx_head_ready;
       blocked    <= ctx_blocked;
       retire_eoj <= retire_valid && retire_end_of_job;
       retire_id  <= retire_ctx;
       job_done   <= job_done_valid;
+      issue_eoj  <= ctx_issue_eoj;
     end
   end
 
@@ -164,8 +179,9 @@ module mar_sched
   logic [NumCtx-1:0] running_q;
   logic [NumCtx-1:0] ready_now;
   logic [NumCtx-1:0] ready_q;
+  logic [NumCtx-1:0] release_ok;
 
-  assign ready_now = enable & pending_in & ~blocked & ~running_q;
+  assign ready_now = enable & pending_in & ~blocked & ~running_q & release_ok;
 
   // job arrivals
   logic  [NumCtx-1:0] pending_q;
@@ -176,17 +192,40 @@ module mar_sched
   logic  [NumCtx-1:0] passed_q;
   logic  [NumCtx-1:0] job_open_q;
   logic  [NumCtx-1:0] job_end;
+  logic  [NumCtx-1:0] chained;
+  logic  [NumCtx-1:0] released;
+  time_t              rel_time   [NumCtx];
+  time_t              start_now  [NumCtx];
 
+  // a periodic job starts at its release, every other job when it arrives
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      job_end[c] = retire_eoj && retire_id == ctx_id_t'(c);
-      arrive[c]  = pending_in[c] && (!pending_q[c] || job_end[c]);
+      job_end[c]   = retire_eoj && retire_id == ctx_id_t'(c);
+      arrive[c]    = pending_in[c] && (!pending_q[c] || job_end[c]);
+      start_now[c] = chained[c] ? rel_time[c] : time_q;
     end
   end
 
+  mar_sched_release #(
+      .CFG(CFG)
+  ) u_release (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .time_now    (time_q),
+      .periodic    (periodic),
+      .period      (period),
+      .chain_start (arrive & periodic & ~chained),
+      .job_issued  (issue_eoj),
+      .chained     (chained),
+      .release_time(rel_time),
+      .released    (released)
+  );
+
+  assign release_ok = ~chained | released;
+
   always_ff @(posedge clk) begin
     for (int c = 0; c < NumCtx; c++) begin
-      if (arrive[c]) start_q[c] <= time_q;
+      if (arrive[c]) start_q[c] <= start_now[c];
       abs_q[c] <= start_q[c] + to_time(dline[c]);
     end
   end
@@ -223,13 +262,56 @@ module mar_sched
   logic  [   NumCtx-1:0] group_view     [NumGroups];
   time_t                 group_time_view[NumGroups];
   logic  [   NumCtx-1:0] grouped_q;
-  logic  [   NumCtx-1:0] grouped_view;
   logic  [   NumCtx-1:0] group_leave;
+  logic  [   NumCtx-1:0] arrive_now;
+  logic  [   NumCtx-1:0] arrive_late;
+  logic  [   NumCtx-1:0] late_pick      [NumLate];
+  logic  [  NumLate-1:0] late_alloc;
+  logic  [   GroupW-1:0] late_target    [NumLate];
+  time_t                 late_time      [NumLate];
+  ctx_id_t               late_id        [NumLate];
+  time_t                 late_off       [NumLate];
+
+  // Arrivals that start now share a group. A job of a running release chain starts at its
+  // release time instead, so the lowest and the highest such arrival each take a free group of
+  // their own, and any other one waits for its insert. A doorbell and a job end can bring two
+  // such arrivals in one cycle.
+  assign arrive_now  = arrive & ~chained;
+  assign arrive_late = arrive & chained;
+
+  always_comb begin
+    for (int k = 0; k < NumLate; k++) begin
+      late_pick[k] = '0;
+      late_time[k] = '0;
+      late_id[k]   = '0;
+      late_off[k]  = '0;
+    end
+    for (int c = NumCtx - 1; c >= 0; c--) begin
+      if (arrive_late[c]) begin
+        late_pick[0]    = '0;
+        late_pick[0][c] = 1'b1;
+        late_time[0]    = rel_time[c];
+        late_id[0]      = ctx_id_t'(c);
+        late_off[0]     = to_time(dline[c]);
+      end
+    end
+    for (int c = 0; c < NumCtx; c++) begin
+      if (arrive_late[c]) begin
+        late_pick[1]    = '0;
+        late_pick[1][c] = 1'b1;
+        late_time[1]    = rel_time[c];
+        late_id[1]      = ctx_id_t'(c);
+        late_off[1]     = to_time(dline[c]);
+      end
+    end
+  end
 
   always_comb begin
     group_join   = 1'b0;
     group_alloc  = 1'b0;
     group_target = '0;
+    late_alloc   = '0;
+    for (int k = 0; k < NumLate; k++) late_target[k] = '0;
     for (int g = 0; g < NumGroups; g++) begin
       group_busy[g]  = |group_q[g];
       group_match[g] = group_busy[g] && group_time_q[g] == time_q;
@@ -246,18 +328,33 @@ module mar_sched
         group_target = GroupW'(g);
       end
     end
-    if (group_join || !(|arrive)) group_alloc = 1'b0;
+    if (group_join || !(|arrive_now)) group_alloc = 1'b0;
+    for (int g = 0; g < NumGroups; g++) begin
+      if (!group_busy[g] && !(group_alloc && group_target == GroupW'(g))) begin
+        late_alloc[1]  = late_alloc[0];
+        late_target[1] = late_target[0];
+        late_alloc[0]  = 1'b1;
+        late_target[0] = GroupW'(g);
+      end
+    end
+    late_alloc[0] = late_alloc[0] && (|arrive_late);
+    late_alloc[1] = late_alloc[1] && (late_pick[1] != late_pick[0]) && (|arrive_late);
   end
 
   always_comb begin
     grouped_q    = '0;
-    grouped_view = '0;
     for (int g = 0; g < NumGroups; g++) begin
       group_view[g] = group_q[g] & ~arrive;
-      if ((group_join || group_alloc) && group_target == GroupW'(g)) group_view[g] |= arrive;
-      group_time_view[g] = (group_alloc && group_target == GroupW'(g)) ? time_q : group_time_q[g];
+      if ((group_join || group_alloc) && group_target == GroupW'(g)) group_view[g] |= arrive_now;
+      group_time_view[g] = group_time_q[g];
+      if (group_alloc && group_target == GroupW'(g)) group_time_view[g] = time_q;
+      for (int k = 0; k < NumLate; k++) begin
+        if (late_alloc[k] && late_target[k] == GroupW'(g)) begin
+          group_view[g] |= late_pick[k];
+          group_time_view[g] = late_time[k];
+        end
+      end
       grouped_q |= group_q[g];
-      grouped_view |= group_view[g];
     end
   end
 
@@ -267,6 +364,7 @@ module mar_sched
       for (int g = 0; g < NumGroups; g++) group_q[g] <= '0;
     end else begin
       if (group_alloc) young_q <= group_target;
+      else if (late_alloc[0]) young_q <= late_target[0];
       for (int g = 0; g < NumGroups; g++) group_q[g] <= group_view[g] & ~group_leave;
     end
   end
@@ -507,8 +605,20 @@ module mar_sched
   time_t                   cand_base  [NumCand];
   time_t                   cand_off   [NumCand];
 
+  logic      [ NumCtx-1:0] group_dec  [NumGroups];
+  logic      [ NumCtx-1:0] covered;
+
+  // Arrivals of this cycle compete directly, so the view does not wait for their groups.
+  always_comb begin
+    covered = arrive_now | late_pick[0] | late_pick[1];
+    for (int g = 0; g < NumGroups; g++) begin
+      group_dec[g] = group_q[g] & ~arrive;
+      covered |= group_dec[g];
+    end
+  end
+
   assign fresh_view = edf_fresh_q & ~arrive;
-  assign orphan = ready_now & ~fresh_view & ~grouped_view;
+  assign orphan = ready_now & ~fresh_view & ~covered;
   assign view_ok = !static_busy && (disc != DISC_EDF || orphan == '0);
   assign changed = (ready_now != ready_q) || (disc != disc_q) || (|arrive) || static_busy;
   assign fire = (changed || owed_q) && view_ok;
@@ -530,7 +640,8 @@ module mar_sched
     end
   end
 
-  // edf array head, then the best of each arrival group in relative deadline order
+  // edf array head, the best of each arrival group and of this cycle's arrivals in relative
+  // deadline order, and the jobs of running chains that arrive in this cycle
   always_comb begin
     for (int k = 0; k < NumCand; k++) begin
       cand_any[k]  = 1'b0;
@@ -546,14 +657,30 @@ module mar_sched
       end
     end
     for (int g = 0; g < NumGroups; g++) begin
-      cand_base[g+1] = group_time_view[g];
+      cand_base[g+1] = group_time_q[g];
       for (int i = NumCtx - 1; i >= 0; i--) begin
-        if (rel_valid[i] && ready_now[rel_id[i]] && group_view[g][rel_id[i]]) begin
+        if (rel_valid[i] && ready_now[rel_id[i]] && group_dec[g][rel_id[i]]) begin
           cand_any[g+1] = 1'b1;
           cand_ctx[g+1] = rel_id[i];
           cand_off[g+1] = to_time(rel_key[i]);
         end
       end
+    end
+    cand_base[CandNow] = time_q;
+    for (int i = NumCtx - 1; i >= 0; i--) begin
+      if (rel_valid[i] && ready_now[rel_id[i]] && arrive_now[rel_id[i]]) begin
+        cand_any[CandNow] = 1'b1;
+        cand_ctx[CandNow] = rel_id[i];
+        cand_off[CandNow] = to_time(rel_key[i]);
+      end
+    end
+    // with a single such arrival both picks name it, and the pairwise compare needs it once
+    for (int k = 0; k < NumLate; k++) begin
+      cand_any[CandLate+k]  = |(late_pick[k] & ready_now)
+          && (k == 0 || late_pick[k] != late_pick[0]);
+      cand_ctx[CandLate+k]  = late_id[k];
+      cand_base[CandLate+k] = late_time[k];
+      cand_off[CandLate+k]  = late_off[k];
     end
   end
 
@@ -608,9 +735,10 @@ module mar_sched
     for (int k = 0; k < NumCand; k++) begin
       for (int j = 0; j < NumCand; j++) begin
         time_t diff;
-        diff = cand_base_q[k] + cand_off_q[k] - cand_base_q[j] - cand_off_q[j];
-        beats[k][j] = (k == j) || (cand_any_q[k] && (!cand_any_q[j] || diff[TimeW-1]
-            || (diff == '0 && cand_ctx_q[k] < cand_ctx_q[j])));
+        // the lower context wins a tie, which takes one off the difference
+        diff = cand_base_q[k] + cand_off_q[k] - cand_base_q[j] - cand_off_q[j]
+            - time_t'(cand_ctx_q[k] < cand_ctx_q[j]);
+        beats[k][j] = (k == j) || (cand_any_q[k] && (!cand_any_q[j] || diff[TimeW-1]));
       end
     end
     edf_any = |cand_any_q;
@@ -689,7 +817,8 @@ module mar_sched
     end
   end
 
-  assign ctx_running = running_q;
+  assign ctx_running    = running_q;
+  assign ctx_release_ok = release_ok;
   assign ctx_ready   = ready_q;
 
   // budget of the running job, kept per context between its descriptors
@@ -754,9 +883,11 @@ module mar_sched
     end
   end
 
-  // preemption and periodic release are not built yet
-  assign preempt_req   = 1'b0;
-  assign release_armed = 1'b0;
+  // a pending periodic job waits for its release time
+  assign release_armed = |(enable & pending_in & ~release_ok);
+
+  // preemption is not built yet
+  assign preempt_req = 1'b0;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // tile boundaries only matter once preemption is built
@@ -783,7 +914,7 @@ module mar_sched
     ref_ctx  = '0;
     best_abs = '0;
     for (int c = 0; c < NumCtx; c++) begin
-      ref_abs = (arrive[c] ? time_q : start_q[c]) + to_time(dline[c]);
+      ref_abs = (arrive[c] ? start_now[c] : start_q[c]) + to_time(dline[c]);
       if (ready_now[c]) begin
         if (!ref_any) begin
           ref_any  = 1'b1;

@@ -111,6 +111,8 @@ module mar_top
   logic                                       tile_boundary;
   logic           [    NumCtx-1:0]            deadline_passed;
   logic                                       release_armed;
+  logic           [    NumCtx-1:0]            ctx_issue_eoj;
+  logic           [    NumCtx-1:0]            ctx_release_ok;
   logic                                       overrun_err;
   logic                                       deadline_err;
   logic                                       decision_valid;
@@ -264,6 +266,8 @@ module mar_top
       .retire_ctx       (retire_ctx),
       .retire_end_of_job(retire_end_of_job),
       .job_done_valid   (job_done_valid),
+      .ctx_issue_eoj    (ctx_issue_eoj),
+      .ctx_release_ok   (ctx_release_ok),
       .preempt_req      (preempt_req),
       .tile_boundary    (tile_boundary),
       .deadline_passed  (deadline_passed),
@@ -295,6 +299,8 @@ module mar_top
       .dispatch_ready   (dispatch_ready),
       .dispatch_ctx     (dispatch_ctx),
       .deadline_passed  (deadline_passed),
+      .ctx_release_ok   (ctx_release_ok),
+      .ctx_issue_eoj    (ctx_issue_eoj),
       .retire_valid     (retire_valid),
       .retire_ctx       (retire_ctx),
       .retire_end_of_job(retire_end_of_job),

@@ -65,6 +65,9 @@ module tb_mar_cmd
   logic           [ERR_CAUSES-1:0] err_set;
   logic                            idle;
 
+  // release chains are the scheduler's, so every head is released here
+  logic [NumCtx-1:0] ctx_issue_eoj;
+
   mar_cmd #(
       .CFG(CFG)
   ) dut (
@@ -83,6 +86,8 @@ module tb_mar_cmd
       .dispatch_ready   (dispatch_ready),
       .dispatch_ctx     (dispatch_ctx),
       .deadline_passed  (deadline_passed),
+      .ctx_release_ok   ('1),
+      .ctx_issue_eoj    (ctx_issue_eoj),
       .retire_valid     (retire_valid),
       .retire_ctx       (retire_ctx),
       .retire_end_of_job(retire_end_of_job),

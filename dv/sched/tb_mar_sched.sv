@@ -4,6 +4,8 @@ module tb_mar_sched;
   localparam mar_cfg_t Cfg = MAR_CFG_FULL;
   localparam int unsigned NumCtx = Cfg.NUM_CTX;
   localparam int unsigned TimeW = Cfg.TIME_W;
+  localparam int unsigned SettleCycles = 48;
+  localparam int unsigned LateGroups = 2;
 
   typedef logic [TimeW-1:0] time_t;
   typedef logic [CTX_ID_W-1:0] ctx_id_t;
@@ -29,6 +31,8 @@ module tb_mar_sched;
   ctx_id_t                       retire_ctx;
   logic                          retire_end_of_job;
   logic                          job_done_valid;
+  logic         [    NumCtx-1:0] ctx_issue_eoj;
+  logic         [    NumCtx-1:0] ctx_release_ok;
   logic                          preempt_req;
   logic                          tile_boundary;
   logic         [    NumCtx-1:0] deadline_passed;
@@ -65,6 +69,8 @@ module tb_mar_sched;
       .retire_ctx       (retire_ctx),
       .retire_end_of_job(retire_end_of_job),
       .job_done_valid   (job_done_valid),
+      .ctx_issue_eoj    (ctx_issue_eoj),
+      .ctx_release_ok   (ctx_release_ok),
       .preempt_req      (preempt_req),
       .tile_boundary    (tile_boundary),
       .deadline_passed  (deadline_passed),
@@ -105,14 +111,28 @@ module tb_mar_sched;
   logic                      last_any;
   ctx_id_t                   last_ctx;
 
-  // inputs as the scheduler sees them, one cycle after they are driven
+  // inputs as the scheduler sees them, one cycle after they are driven, except ctx_pending
   mar_ctx_cfg_t              v_cfg          [NumCtx];
   mar_disc_e                 v_disc;
-  logic         [NumCtx-1:0] v_pending;
   logic         [NumCtx-1:0] v_blocked;
   logic                      v_retire_eoj;
   ctx_id_t                   v_retire_ctx;
   logic                      v_job_done;
+  logic         [NumCtx-1:0] v_issue_eoj;
+  logic         [      31:0] v_period_prev  [NumCtx];
+
+  // release chains: a chain starts with the first job, and each issued end of job moves the
+  // release on by PERIOD
+  logic         [NumCtx-1:0] model_chain;
+  logic         [NumCtx-1:0] model_released;
+  time_t                     model_rel      [NumCtx];
+  int                        model_settle   [NumCtx];
+  logic                      ref_unsure     [     2];
+  logic                      ref_crowd      [     2];
+  int                        crowd_hold;
+  int                        latency_checked;
+  int                        latency_waived;
+  int                        releases;
 
   function automatic logic earlier(time_t a, time_t b);
     time_t diff;
@@ -130,6 +150,38 @@ module tb_mar_sched;
     if (errors > 10) $fatal(1, "too many errors");
   endtask
 
+  function automatic logic gate(int c);
+    return !model_chain[c] || model_released[c];
+  endfunction
+
+  function automatic time_t start_now(int c);
+    return model_chain[c] ? model_rel[c] : model_time;
+  endfunction
+
+  // a release due within the queue update time after its end of job may be seen late
+  function automatic logic unsure();
+    logic u;
+    u = 1'b0;
+    for (int c = 0; c < NumCtx; c++) begin
+      u |= model_settle[c] != 0 && v_cfg[c].enable && ctx_pending[c] && !v_blocked[c]
+          && !model_running[c];
+    end
+    return u;
+  endfunction
+
+  // Jobs of running chains start at their release times, and only two of them can arrive in one
+  // cycle without waiting for their insert, as many as a doorbell and a job end can bring. The
+  // latency check is waived for a while after a crowd of them, which only the unit test makes.
+  function automatic int late_arrivals();
+    int n;
+    n = 0;
+    for (int c = 0; c < NumCtx; c++) begin
+      n += int'(ctx_pending[c] && (!model_pending[c] || (v_retire_eoj && v_retire_ctx == ctx_id_t'(c)))
+          && model_chain[c] && v_cfg[c].enable && v_cfg[c].periodic);
+    end
+    return n;
+  endfunction
+
   // best ready context from the inputs as the scheduler registered them
   task automatic reference(output logic any, output ctx_id_t best);
     time_t abs_key[NumCtx];
@@ -138,12 +190,12 @@ module tb_mar_sched;
     best = '0;
     for (int c = 0; c < NumCtx; c++) begin
       logic arrive;
-      arrive = v_pending[c] && (!model_pending[c]
+      arrive = ctx_pending[c] && (!model_pending[c]
           || (v_retire_eoj && v_retire_ctx == ctx_id_t'(c)));
-      abs_key[c] = (arrive ? model_time : model_start[c]) + time_t'(v_cfg[c].deadline);
+      abs_key[c] = (arrive ? start_now(c) : model_start[c]) + time_t'(v_cfg[c].deadline);
     end
     for (int c = 0; c < NumCtx; c++) begin
-      ready = v_cfg[c].enable && v_pending[c] && !v_blocked[c] && !model_running[c];
+      ready = v_cfg[c].enable && ctx_pending[c] && !v_blocked[c] && !model_running[c] && gate(c);
       if (ready) begin
         if (!any) begin
           any  = 1'b1;
@@ -164,7 +216,7 @@ module tb_mar_sched;
   function automatic logic [NumCtx-1:0] ready_set();
     logic [NumCtx-1:0] r;
     for (int c = 0; c < NumCtx; c++) begin
-      r[c] = v_cfg[c].enable && v_pending[c] && !v_blocked[c] && !model_running[c];
+      r[c] = v_cfg[c].enable && ctx_pending[c] && !v_blocked[c] && !model_running[c] && gate(c);
     end
     return r;
   endfunction
@@ -177,6 +229,14 @@ module tb_mar_sched;
       model_prescale <= '0;
       model_pending  <= '0;
       model_running  <= '0;
+      model_chain    <= '0;
+      model_released <= '0;
+      for (int c = 0; c < NumCtx; c++) model_settle[c] <= 0;
+      ref_unsure[0]  <= 1'b0;
+      ref_unsure[1]  <= 1'b0;
+      ref_crowd[0]   <= 1'b0;
+      ref_crowd[1]   <= 1'b0;
+      crowd_hold     <= 0;
       expect_overrun <= 1'b0;
       dispatch_held  <= 1'b0;
       ready_prev     <= '0;
@@ -207,16 +267,23 @@ module tb_mar_sched;
 
       // decision against the view of two cycles ago
       reference(any, best);
-      if (decision_valid) begin
+      if (decision_valid && !ref_unsure[1]) begin
         decisions++;
         if (decision_none != !ref_any[1]) fail("decision_none");
         else if (!decision_none && decision_ctx != ref_ctx[1]) begin
           fail($sformatf("decision %0d expected %0d", decision_ctx, ref_ctx[1]));
         end
+      end
+      if (decision_valid) begin
         last_any = !decision_none;
         last_ctx = decision_ctx;
       end
-      if (check_latency && ref_change[1] && ref_quiet[1] && !decision_valid) begin
+      if (check_latency && ref_change[1] && ref_quiet[1]) begin
+        if (ref_unsure[1] || ref_crowd[1]) latency_waived++;
+        else latency_checked++;
+      end
+      if (check_latency && ref_change[1] && ref_quiet[1] && !ref_unsure[1] && !ref_crowd[1]
+          && !decision_valid) begin
         fail("ready set change without decision two cycles later");
       end
       cfg_change = disc_eff(v_disc) != disc_seen;
@@ -236,16 +303,54 @@ module tb_mar_sched;
       ref_change[0] <= ready_set() != ready_prev;
       ref_quiet[1] <= ref_quiet[0];
       ref_quiet[0] <= quiet_count > 4 && !cfg_change;
+      ref_unsure[1] <= ref_unsure[0];
+      ref_unsure[0] <= unsure();
+      ref_crowd[1]  <= ref_crowd[0];
+      ref_crowd[0]  <= crowd_hold != 0 || late_arrivals() > LateGroups;
+      if (late_arrivals() > LateGroups) crowd_hold <= NumCtx + 8;
+      else if (crowd_hold != 0) crowd_hold <= crowd_hold - 1;
       ready_prev <= ready_set();
+
+      // release chains
+      for (int c = 0; c < NumCtx; c++) begin
+        logic arrive;
+        logic periodic;
+        arrive = ctx_pending[c] && (!model_pending[c]
+            || (v_retire_eoj && v_retire_ctx == ctx_id_t'(c)));
+        periodic = v_cfg[c].enable && v_cfg[c].periodic;
+        if (model_settle[c] == 0 && ctx_release_ok[c] != gate(c)) begin
+          fail($sformatf("ctx %0d release_ok %0b expected %0b", c, ctx_release_ok[c], gate(c)));
+        end
+        if (model_settle[c] != 0) model_settle[c] <= model_settle[c] - 1;
+        if (!periodic) begin
+          model_chain[c]    <= 1'b0;
+          model_released[c] <= 1'b0;
+          model_settle[c]   <= 0;
+        end else if (arrive && !model_chain[c]) begin
+          model_chain[c]    <= 1'b1;
+          model_released[c] <= 1'b1;
+          model_rel[c]      <= model_time;
+        end else if (v_issue_eoj[c] && model_chain[c]) begin
+          time_t next;
+          next = model_rel[c] + time_t'(v_period_prev[c]);
+          model_rel[c]      <= next;
+          model_released[c] <= 1'b0;
+          model_settle[c]   <= earlier(model_time + time_t'(SettleCycles), next) ? 0 : SettleCycles;
+        end else if (model_chain[c] && !model_released[c] && !earlier(model_time, model_rel[c]))
+        begin
+          model_released[c] <= 1'b1;
+          releases++;
+        end
+      end
 
       // job start times
       for (int c = 0; c < NumCtx; c++) begin
-        if (v_pending[c] && (!model_pending[c]
+        if (ctx_pending[c] && (!model_pending[c]
             || (v_retire_eoj && v_retire_ctx == ctx_id_t'(c)))) begin
-          model_start[c] <= model_time;
+          model_start[c] <= start_now(c);
         end
       end
-      model_pending <= v_pending;
+      model_pending <= ctx_pending;
 
       // dispatch and running context
       if (ctx_running != model_running) fail("ctx_running");
@@ -265,7 +370,7 @@ module tb_mar_sched;
       // cycles used by each job, restarted when the next job arrives
       for (int c = 0; c < NumCtx; c++) begin
         logic [31:0] used;
-        used = (v_pending[c] && (!model_pending[c]
+        used = (ctx_pending[c] && (!model_pending[c]
             || (v_retire_eoj && v_retire_ctx == ctx_id_t'(c)))) ? '0 : model_used[c];
         if (model_running[c] && !v_job_done) begin
           used = used + 1;
@@ -277,11 +382,13 @@ module tb_mar_sched;
     end
     v_cfg        <= ctx_cfg;
     v_disc       <= sched_discipline;
-    v_pending    <= rst_n ? ctx_pending : '0;
+    ctx_pending    <= rst_n ? ctx_pending : '0;
     v_blocked    <= rst_n ? ctx_blocked : '0;
     v_retire_eoj <= rst_n && retire_valid && retire_end_of_job;
     v_retire_ctx <= retire_ctx;
     v_job_done   <= rst_n && job_done_valid;
+    v_issue_eoj  <= rst_n ? ctx_issue_eoj : '0;
+    for (int c = 0; c < NumCtx; c++) v_period_prev[c] <= v_cfg[c].period;
   end
 
   // stimulus
@@ -291,6 +398,7 @@ module tb_mar_sched;
     time_wr_valid  = 1'b0;
     retire_valid   = 1'b0;
     job_done_valid = 1'b0;
+    ctx_issue_eoj  = '0;
   endtask
 
   task automatic reset_all();
@@ -317,6 +425,7 @@ module tb_mar_sched;
     retire_ctx = '0;
     retire_end_of_job = 1'b0;
     job_done_valid = 1'b0;
+    ctx_issue_eoj = '0;
     tile_boundary = 1'b0;
     check_latency = 1'b1;
     repeat (3) @(posedge clk);
@@ -324,13 +433,13 @@ module tb_mar_sched;
     repeat (40) step();
   endtask
 
-  // all contexts pending in one cycle, decision exactly three cycles later
+  // all contexts pending in one cycle, decision exactly two cycles later
   task automatic burst(mar_disc_e disc, int unsigned expected);
     sched_discipline = disc;
     repeat (8) step();
     ctx_pending = '1;
-    repeat (3) step();
-    if (!decision_valid) fail($sformatf("burst %s: no decision after three cycles", disc.name()));
+    repeat (2) step();
+    if (!decision_valid) fail($sformatf("burst %s: no decision after two cycles", disc.name()));
     else if (decision_none || decision_ctx != ctx_id_t'(expected)) begin
       fail($sformatf("burst %s: decided %0d, expected %0d", disc.name(), decision_ctx, expected));
     end
@@ -340,7 +449,7 @@ module tb_mar_sched;
   endtask
 
   // One doorbell every other cycle, the AXI4-Lite maximum, to every context with distinct
-  // deadlines. The clocked checks above require each decision three cycles after its doorbell.
+  // deadlines. The clocked checks above require each decision two cycles after its doorbell.
   task automatic doorbells(mar_disc_e disc);
     logic [REL_TIME_W-1:0] saved[NumCtx];
     sched_discipline = disc;
@@ -381,7 +490,7 @@ module tb_mar_sched;
     time_wr_valid = 1'b1;
     step();
     ctx_pending[15:8] = '1;
-    repeat (3) step();
+    repeat (2) step();
     if (!decision_valid || decision_none || decision_ctx != ctx_id_t'(8)) begin
       fail("stale keys: new jobs not decided in deadline order");
     end
@@ -396,8 +505,89 @@ module tb_mar_sched;
     step();
   endtask
 
+  // Half of the contexts run release chains and end their first job together, so that all
+  // their second jobs are released on one tick. The other half is rung at the AXI4-Lite rate
+  // across that tick.
+  task automatic releases_one_tick(mar_disc_e disc);
+    time_t base;
+    sched_discipline = disc;
+    time_wr_value = 48'h7fff_ffff_ff00;
+    time_wr_valid = 1'b1;
+    step();
+    for (int c = 0; c < NumCtx; c++) begin
+      ctx_cfg[c].periodic = c % 2 == 0;
+      ctx_cfg[c].period = 32'd300;
+      ctx_cfg[c].deadline = 32'(500 + 17 * ((c * 11) % NumCtx));
+      ctx_cfg[c].prio = 8'((c * 5) % 7);
+    end
+    repeat (60) step();
+    for (int c = 0; c < NumCtx; c += 2) ctx_pending[c] = 1'b1;
+    base = model_time;
+    repeat (4) step();
+    for (int c = 0; c < NumCtx; c += 2) begin
+      ctx_issue_eoj[c] = 1'b1;
+      step();
+      retire_valid = 1'b1;
+      retire_ctx = ctx_id_t'(c);
+      retire_end_of_job = 1'b1;
+      step();
+    end
+    while (earlier(model_time, base + time_t'(300 - 20))) step();
+    for (int c = 1; c < NumCtx; c += 2) begin
+      ctx_pending[c] = 1'b1;
+      step();
+      step();
+    end
+    repeat (60) step();
+    if (!(&ctx_release_ok)) fail($sformatf("release_ok %h after the release", ctx_release_ok));
+    ctx_pending = '0;
+    repeat (40) step();
+    for (int c = 0; c < NumCtx; c++) ctx_cfg[c].periodic = 1'b0;
+    repeat (40) step();
+  endtask
+
+  // A chain whose next job is rung after its release time is ready at once, with the deadline
+  // counted from the release.
+  task automatic late_doorbell();
+    sched_discipline = DISC_EDF;
+    for (int c = 0; c < 4; c++) begin
+      ctx_cfg[c].periodic = 1'b1;
+      ctx_cfg[c].period = 32'(40 + 10 * c);
+      ctx_cfg[c].deadline = 32'(400 - 90 * c);
+    end
+    repeat (60) step();
+    ctx_pending[3:0] = '1;
+    repeat (4) step();
+    for (int c = 0; c < 4; c++) begin
+      ctx_issue_eoj[c] = 1'b1;
+      step();
+      ctx_pending[c] = 1'b0;
+      step();
+      retire_valid = 1'b1;
+      retire_ctx = ctx_id_t'(c);
+      retire_end_of_job = 1'b1;
+      step();
+    end
+    repeat (100) step();
+    for (int c = 0; c < 4; c++) begin
+      ctx_pending[c] = 1'b1;
+      repeat (2) step();
+      if (!decision_valid || decision_none || decision_ctx != ctx_id_t'(c))
+        fail($sformatf("late doorbell ctx %0d not decided first", c));
+    end
+    ctx_pending = '0;
+    repeat (40) step();
+    for (int c = 0; c < 4; c++) ctx_cfg[c].periodic = 1'b0;
+    repeat (40) step();
+    time_wr_value = '0;
+    time_wr_valid = 1'b1;
+    step();
+  endtask
+
   int unsigned seed;
   int          job_left;
+  int          issued_at[NumCtx];
+  int          retired_at[NumCtx];
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -407,6 +597,9 @@ module tb_mar_sched;
     decisions = 0;
     dispatches = 0;
     overruns = 0;
+    releases = 0;
+    latency_checked = 0;
+    latency_waived = 0;
     reset_all();
 
     // equal priorities and periods, lower id wins
@@ -442,11 +635,23 @@ module tb_mar_sched;
     ctx_pending = '0;
     repeat (60) step();
     stale_keys();
+    $display("cycle %0d: releases on one tick", cycle);
+    releases_one_tick(DISC_EDF);
+    releases_one_tick(DISC_FP);
+    $display("cycle %0d: late doorbells", cycle);
+    late_doorbell();
+    $display("cycle %0d: random traffic", cycle);
 
     // random traffic
     engine_enable = 1'b1;
     job_left = 0;
-    for (int c = 0; c < NumCtx; c++) ctx_cfg[c].budget = 32'($urandom_range(0, 3) * 20);
+    for (int c = 0; c < NumCtx; c++) begin
+      ctx_cfg[c].budget = 32'($urandom_range(0, 3) * 20);
+      ctx_cfg[c].period = 32'($urandom_range(0, 7) * 29);
+      issued_at[c] = -10;
+      retired_at[c] = -10;
+    end
+    repeat (60) step();
     for (int n = 0; n < 40000; n++) begin
       if ($urandom_range(0, 99) < 3) ctx_pending[$urandom_range(0, NumCtx-1)] ^= 1'b1;
       if ($urandom_range(0, 199) == 0) ctx_pending = ctx_pending | 32'($urandom);
@@ -455,11 +660,12 @@ module tb_mar_sched;
         int c;
         c = $urandom_range(0, NumCtx - 1);
         case ($urandom_range(
-            0, 3
+            0, 4
         ))
           0: ctx_cfg[c].prio = 8'($urandom_range(0, 7));
           1: ctx_cfg[c].period = 32'($urandom_range(0, 7));
           2: ctx_cfg[c].deadline = 32'($urandom_range(0, 60));
+          3: ctx_cfg[c].periodic = $urandom_range(0, 1);
           default: ctx_cfg[c].enable = $urandom_range(0, 3) != 0;
         endcase
       end
@@ -473,6 +679,16 @@ module tb_mar_sched;
         retire_valid = 1'b1;
         retire_ctx = ctx_id_t'($urandom_range(0, NumCtx - 1));
         retire_end_of_job = $urandom_range(0, 1);
+        retired_at[retire_ctx] = n;
+      end
+      if ($urandom_range(0, 99) < 3) begin
+        int c;
+        c = $urandom_range(0, NumCtx - 1);
+        if (ctx_pending[c] && model_pending[c] && n - issued_at[c] > 2
+            && n - retired_at[c] > 2) begin
+          ctx_issue_eoj[c] = 1'b1;
+          issued_at[c] = n;
+        end
       end
       ctx_head_ready = ctx_head_ready ^ (32'($urandom) & 32'($urandom) & 32'($urandom));
       dispatch_ready = $urandom_range(0, 2) != 0;
@@ -490,10 +706,12 @@ module tb_mar_sched;
     check_latency = 1'b0;
     repeat (20) step();
 
-    $display("decisions %0d, dispatches %0d, overruns %0d, cycles %0d", decisions, dispatches,
-             overruns, cycle);
+    $display("decisions %0d, dispatches %0d, overruns %0d, releases %0d, cycles %0d", decisions,
+             dispatches, overruns, releases, cycle);
+    $display("latency checked %0d, waived %0d", latency_checked, latency_waived);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
-    if (dispatches < 100 || overruns == 0) $fatal(1, "FAIL: random traffic did too little");
+    if (dispatches < 100 || overruns == 0 || releases < 100)
+      $fatal(1, "FAIL: random traffic did too little");
     $display("PASS test-sched");
     $finish;
   end

@@ -1,5 +1,6 @@
 SCHED_BUILD := $(BUILD)/sched
-SCHED_SRCS  := rtl/mar_pkg.sv rtl/mar_ram_1r1w.sv rtl/mar_sched_queue.sv rtl/mar_sched.sv \
+SCHED_SRCS  := rtl/mar_pkg.sv rtl/mar_ram_1r1w.sv rtl/mar_sched_queue.sv rtl/mar_sched_release.sv \
+               rtl/mar_sched.sv \
                dv/sched/tb_mar_sched.sv
 
 .PHONY: test-sched formal-sched formal-sched-bmc formal-sched-prove
@@ -9,7 +10,8 @@ test-sched:
 	$(VERILATOR_SIM) --timescale 1ns/10ps --top-module tb_mar_sched -Mdir $(SCHED_BUILD)/obj $(SCHED_SRCS)
 	$(SCHED_BUILD)/obj/Vtb_mar_sched +verilator+rand+reset+2 +verilator+seed+7 +seed=7
 
-SCHED_FORMAL_FILES := rtl/mar_pkg.sv rtl/mar_ram_1r1w.sv rtl/mar_sched_queue.sv rtl/mar_sched.sv \
+SCHED_FORMAL_FILES := rtl/mar_pkg.sv rtl/mar_ram_1r1w.sv rtl/mar_sched_queue.sv \
+                      rtl/mar_sched_release.sv rtl/mar_sched.sv \
                       dv/formal/sched/mar_sched_formal.sv dv/formal/sched/sched.sby
 
 formal-sched: formal-sched-bmc formal-sched-prove

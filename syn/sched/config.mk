@@ -7,6 +7,7 @@ export PLATFORM = asap7
 export VERILOG_FILES = $(MAR_ROOT)/rtl/mar_pkg.sv \
                        $(MAR_ROOT)/rtl/mar_ram_1r1w.sv \
                        $(MAR_ROOT)/rtl/mar_sched_queue.sv \
+                       $(MAR_ROOT)/rtl/mar_sched_release.sv \
                        $(MAR_ROOT)/rtl/mar_sched.sv
 export VERILOG_DEFINES = -DSYNTHESIS
 export SDC_FILE = $(MAR_ROOT)/syn/constraint.sdc

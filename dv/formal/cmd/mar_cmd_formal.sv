@@ -177,6 +177,9 @@ module mar_cmd_formal
     end
   end
 
+  // release chains are the scheduler's, so every head is released here
+  logic [NumCtx-1:0] ctx_issue_eoj;
+
   mar_cmd #(
       .CFG(CFG)
   ) dut (
@@ -195,6 +198,8 @@ module mar_cmd_formal
       .dispatch_ready   (dispatch_ready),
       .dispatch_ctx     (dispatch_ctx),
       .deadline_passed  (deadline_passed),
+      .ctx_release_ok   ('1),
+      .ctx_issue_eoj    (ctx_issue_eoj),
       .retire_valid     (retire_valid),
       .retire_ctx       (retire_ctx),
       .retire_end_of_job(retire_end_of_job),

@@ -20,6 +20,7 @@ module mar_sched_formal
     input logic         [  CTX_ID_W-1:0] retire_ctx,
     input logic                          retire_end_of_job,
     input logic                          job_done_valid,
+    input logic         [           3:0] ctx_issue_eoj,
     input logic                          tile_boundary
 );
 
@@ -57,6 +58,7 @@ module mar_sched_formal
   logic                     decision_valid;
   logic                     decision_none;
   ctx_id_t                  decision_ctx;
+  logic    [    NumCtx-1:0] ctx_release_ok;
 
   mar_sched #(
       .CFG(ProofCfg)
@@ -82,6 +84,8 @@ module mar_sched_formal
       .retire_ctx       (retire_ctx),
       .retire_end_of_job(retire_end_of_job),
       .job_done_valid   (job_done_valid),
+      .ctx_issue_eoj    (ctx_issue_eoj),
+      .ctx_release_ok   (ctx_release_ok),
       .preempt_req      (preempt_req),
       .tile_boundary    (tile_boundary),
       .deadline_passed  (deadline_passed),
@@ -106,35 +110,50 @@ module mar_sched_formal
       else assume (rst_n);
   end
 
-  // inputs as the scheduler registers them
+  // inputs as the scheduler registers them, ctx_pending excepted
   mar_ctx_cfg_t              v_cfg       [NumCtx];
   mar_disc_e                 v_disc;
-  logic         [NumCtx-1:0] v_pending;
   logic         [NumCtx-1:0] v_blocked;
   logic                      v_retire_eoj;
   ctx_id_t                   v_retire_ctx;
+  logic         [NumCtx-1:0] v_issue;
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NumCtx; c++) v_cfg[c] <= rst_n ? ctx_cfg[c] : '0;
     v_disc       <= rst_n ? sched_discipline : DISC_FP;
-    v_pending    <= rst_n ? ctx_pending : '0;
     v_blocked    <= rst_n ? ctx_blocked : '0;
     v_retire_eoj <= rst_n && retire_valid && retire_end_of_job;
     v_retire_ctx <= retire_ctx;
+    v_issue      <= rst_n ? ctx_issue_eoj : '0;
   end
 
-  // job start times
+  function automatic logic edf_before(time_t a, time_t b);
+    time_t diff;
+    diff = a - b;
+    return diff[TimeW-1];
+  endfunction
+
+  // job start times and release chains
   logic  [NumCtx-1:0] pending_q;
   logic  [NumCtx-1:0] arrived_q;
   logic  [NumCtx-1:0] arrive;
+  logic  [NumCtx-1:0] periodic;
+  logic  [NumCtx-1:0] chain_q;
+  logic  [NumCtx-1:0] reached_q;
+  time_t              rel_q     [NumCtx];
+  time_t              period_q  [NumCtx];
   time_t              start_q   [NumCtx];
+  time_t              start_now [NumCtx];
   time_t              now;
 
   assign now = time_now[TimeW-1:0];
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      arrive[c] = v_pending[c] && (!pending_q[c] || (v_retire_eoj && v_retire_ctx == ctx_id_t'(c)));
+      arrive[c] = ctx_pending[c]
+          && (!pending_q[c] || (v_retire_eoj && v_retire_ctx == ctx_id_t'(c)));
+      periodic[c] = v_cfg[c].enable && v_cfg[c].periodic;
+      start_now[c] = chain_q[c] ? rel_q[c] : now;
     end
   end
 
@@ -142,12 +161,37 @@ module mar_sched_formal
     if (!rst_n) begin
       pending_q <= '0;
       arrived_q <= '0;
+      chain_q   <= '0;
+      reached_q <= '0;
     end else begin
-      pending_q <= v_pending;
+      pending_q <= ctx_pending;
       arrived_q <= arrived_q | arrive;
+      for (int c = 0; c < NumCtx; c++) begin
+        if (!periodic[c]) begin
+          chain_q[c]   <= 1'b0;
+          reached_q[c] <= 1'b0;
+        end else if (arrive[c] && !chain_q[c]) begin
+          chain_q[c]   <= 1'b1;
+          reached_q[c] <= 1'b1;
+          rel_q[c]     <= now;
+        end else if (v_issue[c] && chain_q[c]) begin
+          reached_q[c] <= 1'b0;
+          rel_q[c]     <= rel_q[c] + period_q[c];
+        end else if (chain_q[c] && !edf_before(now, rel_q[c])) begin
+          reached_q[c] <= 1'b1;
+        end
+      end
     end
     for (int c = 0; c < NumCtx; c++) begin
-      if (arrive[c]) start_q[c] <= now;
+      if (arrive[c]) start_q[c] <= start_now[c];
+      period_q[c] <= time_t'(v_cfg[c].period);
+    end
+  end
+
+  // a chained context is never released before its release time has been reached
+  always_comb begin
+    if (rst_n) begin
+      for (int c = 0; c < NumCtx; c++) assert (!ctx_release_ok[c] || !chain_q[c] || reached_q[c]);
     end
   end
 
@@ -159,9 +203,12 @@ module mar_sched_formal
       assume (ctx_cfg[c].prio < 4);
       assume (ctx_cfg[c].period < 8);
       assume (ctx_cfg[c].deadline < MaxDeadline);
-      if (arrived_q[c] && (ctx_pending[c] || v_pending[c] || pending_q[c])) begin
-        assume (time_t'(now - start_q[c]) < time_t'(Window));
+      if (arrived_q[c] && (ctx_pending[c] || pending_q[c])) begin
+        assume (time_t'(now - start_q[c]) < time_t'(Window)
+            || time_t'(start_q[c] - now) < time_t'(Window));
       end
+      // an end of job issues from a head pending for two cycles, once in two cycles
+      assume (!ctx_issue_eoj[c] || (ctx_pending[c] && pending_q[c] && !arrive[c] && !v_issue[c]));
     end
     assume (!(job_done_valid && ctx_running == '0));
 `ifdef PROOF_DISC
@@ -169,7 +216,8 @@ module mar_sched_formal
 `endif
   end
 
-  // reference choice from the registered inputs, compared two cycles later
+  // Reference choice from the registered inputs, compared two cycles later. Releases enter
+  // through the scheduler's own release bits, which the assertion above ties to the chains.
   logic    [NumCtx-1:0] ready;
   logic                 ref_any;
   ctx_id_t              ref_ctx;
@@ -177,20 +225,15 @@ module mar_sched_formal
   ctx_id_t              ref_ctx_q[2];
   logic    [       1:0] live_q;
 
-  function automatic logic edf_before(time_t a, time_t b);
-    time_t diff;
-    diff = a - b;
-    return diff[TimeW-1];
-  endfunction
-
   always_comb begin
     time_t key_abs[NumCtx];
     ready   = '0;
     ref_any = 1'b0;
     ref_ctx = '0;
     for (int c = 0; c < NumCtx; c++) begin
-      key_abs[c] = (arrive[c] ? now : start_q[c]) + time_t'(v_cfg[c].deadline);
-      ready[c]   = v_cfg[c].enable && v_pending[c] && !v_blocked[c] && !ctx_running[c];
+      key_abs[c] = (arrive[c] ? start_now[c] : start_q[c]) + time_t'(v_cfg[c].deadline);
+      ready[c]   = v_cfg[c].enable && ctx_pending[c] && !v_blocked[c] && !ctx_running[c]
+          && ctx_release_ok[c];
     end
     for (int c = 0; c < NumCtx; c++) begin
       if (ready[c]) begin

@@ -1,0 +1,195 @@
+module mar_sched_release
+  import mar_pkg::*;
+#(
+    parameter mar_cfg_t CFG = MAR_CFG_FULL,
+    localparam int unsigned NumCtx = CFG.NUM_CTX,
+    localparam int unsigned TimeW = CFG.TIME_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [     TimeW-1:0] time_now,
+    input logic [    NumCtx-1:0] periodic,
+    input logic [REL_TIME_W-1:0] period    [NumCtx],
+
+    // first job of a chain and issue of each job's last descriptor
+    input logic [NumCtx-1:0] chain_start,
+    input logic [NumCtx-1:0] job_issued,
+
+    output logic [NumCtx-1:0] chained,
+    output logic [ TimeW-1:0] release_time[NumCtx],
+    output logic [NumCtx-1:0] released
+);
+
+  typedef logic [TimeW-1:0] time_t;
+  typedef logic [CTX_ID_W-1:0] ctx_id_t;
+
+  function automatic logic time_before(time_t a, time_t b);
+    time_t diff;
+    diff = a - b;
+    return diff[TimeW-1];
+  endfunction
+
+  // release chain per context
+  logic  [NumCtx-1:0] chain_q;
+  logic  [NumCtx-1:0] released_q;
+  time_t              rel_q      [NumCtx];
+  time_t              rel_next_q [NumCtx];
+  logic  [NumCtx-1:0] rekey;
+  logic  [NumCtx-1:0] due;
+
+  assign rekey = chain_start | (job_issued & chain_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chain_q    <= '0;
+      released_q <= '0;
+      for (int c = 0; c < NumCtx; c++) rel_q[c] <= '0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        if (!periodic[c]) begin
+          chain_q[c]    <= 1'b0;
+          released_q[c] <= 1'b0;
+        end else if (chain_start[c]) begin
+          chain_q[c]    <= 1'b1;
+          released_q[c] <= 1'b1;
+          rel_q[c]      <= time_now;
+        end else if (job_issued[c] && chain_q[c]) begin
+          released_q[c] <= 1'b0;
+          rel_q[c]      <= rel_next_q[c];
+        end else if (due[c]) begin
+          released_q[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // The next release is added a cycle ahead so that the update does not wait for a 48-bit add.
+  // A context issues at most one descriptor in any two cycles.
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NumCtx; c++) rel_next_q[c] <= rel_q[c] + time_t'(period[c]);
+  end
+
+  // release queue maintenance: select, fetch and apply
+  logic    [NumCtx-1:0] want;
+  logic    [NumCtx-1:0] member_q;
+  logic    [NumCtx-1:0] sync_q;
+  logic    [NumCtx-1:0] fresh_q;
+  logic    [NumCtx-1:0] dirty;
+  logic    [NumCtx-1:0] in_flight;
+  logic                 pick_valid;
+  ctx_id_t              pick_id;
+  logic                 sel_valid_q;
+  ctx_id_t              sel_id_q;
+  logic                 op_valid_q;
+  ctx_id_t              op_id_q;
+  logic                 op_want_q;
+  time_t                op_key_q;
+
+  assign want  = chain_q & ~released_q;
+  assign dirty = (want ^ member_q) | (want & ~sync_q);
+
+  always_comb begin
+    pick_valid = 1'b0;
+    pick_id    = '0;
+    for (int c = 0; c < NumCtx; c++) begin
+      in_flight[c] = (sel_valid_q && sel_id_q == ctx_id_t'(c))
+          || (op_valid_q && op_id_q == ctx_id_t'(c));
+    end
+    for (int c = NumCtx - 1; c >= 0; c--) begin
+      if (dirty[c] && !in_flight[c]) begin
+        pick_valid = 1'b1;
+        pick_id    = ctx_id_t'(c);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_valid_q <= 1'b0;
+      sel_id_q    <= '0;
+      op_valid_q  <= 1'b0;
+      op_id_q     <= '0;
+      member_q    <= '0;
+      sync_q      <= '0;
+      fresh_q     <= '0;
+    end else begin
+      sel_valid_q <= pick_valid;
+      sel_id_q    <= pick_id;
+      op_valid_q  <= sel_valid_q;
+      op_id_q     <= sel_id_q;
+      for (int c = 0; c < NumCtx; c++) begin
+        if (rekey[c] || !periodic[c]) begin
+          sync_q[c]  <= 1'b0;
+          fresh_q[c] <= 1'b0;
+        end else begin
+          if (sel_valid_q && sel_id_q == ctx_id_t'(c)) sync_q[c] <= 1'b1;
+          if (op_valid_q && op_id_q == ctx_id_t'(c)) fresh_q[c] <= sync_q[c] && op_want_q;
+        end
+        if (sel_valid_q && sel_id_q == ctx_id_t'(c)) member_q[c] <= want[c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    op_want_q <= want[sel_id_q];
+    op_key_q  <= rel_q[sel_id_q];
+  end
+
+  // sorted release queue, one due compare per entry
+  logic    [NumCtx-1:0] entry_valid;
+  ctx_id_t              entry_id   [NumCtx];
+  time_t                entry_key  [NumCtx];
+  logic    [NumCtx-1:0] live;
+
+  // only releases still to come are compared, and they lie within one PERIOD of the time base
+  assign live = fresh_q & want;
+
+  mar_sched_queue #(
+      .CFG  (CFG),
+      .KEY_W(TimeW),
+      .WRAP (1'b1)
+  ) u_release_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .remove_valid(op_valid_q),
+      .remove_id   (op_id_q),
+      .insert_valid(op_valid_q && op_want_q),
+      .insert_id   (op_id_q),
+      .insert_key  (op_key_q),
+      .live        (live),
+      .entry_valid (entry_valid),
+      .entry_id    (entry_id),
+      .entry_key   (entry_key)
+  );
+
+  // every entry due on one tick sets its context's bit in the same cycle
+  always_comb begin
+    due = '0;
+    for (int i = 0; i < NumCtx; i++) begin
+      if (entry_valid[i] && live[entry_id[i]] && !time_before(time_now, entry_key[i])) begin
+        due[entry_id[i]] = 1'b1;
+      end
+    end
+  end
+
+  assign chained      = chain_q;
+  assign release_time = rel_q;
+  assign released     = released_q;
+
+`ifndef SYNTHESIS
+  // a chain is re-keyed at most once in two cycles, so the next release is never stale
+  logic [NumCtx-1:0] rekey_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rekey_q <= '0;
+    else rekey_q <= rekey;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) (rekey & rekey_q & chain_q) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (chain_start & chain_q) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (released_q & ~chain_q) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (live & ~member_q) == '0);
+`endif
+
+endmodule
