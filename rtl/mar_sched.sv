@@ -214,6 +214,7 @@ module mar_sched
       .time_now    (time_q),
       .periodic    (periodic),
       .period      (period),
+      .pending     (pending_in),
       .chain_start (arrive & periodic & ~chained),
       .job_issued  (issue_eoj),
       .chained     (chained),

@@ -11,6 +11,7 @@ module mar_sched_release
     input logic [     TimeW-1:0] time_now,
     input logic [    NumCtx-1:0] periodic,
     input logic [REL_TIME_W-1:0] period    [NumCtx],
+    input logic [    NumCtx-1:0] pending,
 
     // first job of a chain and issue of each job's last descriptor
     input logic [NumCtx-1:0] chain_start,
@@ -75,6 +76,7 @@ module mar_sched_release
   logic    [NumCtx-1:0] member_q;
   logic    [NumCtx-1:0] sync_q;
   logic    [NumCtx-1:0] fresh_q;
+  logic    [NumCtx-1:0] placed_q;
   logic    [NumCtx-1:0] dirty;
   logic    [NumCtx-1:0] in_flight;
   logic                 pick_valid;
@@ -84,10 +86,11 @@ module mar_sched_release
   logic                 op_valid_q;
   ctx_id_t              op_id_q;
   logic                 op_want_q;
+  logic                 op_pending_q;
   time_t                op_key_q;
 
   assign want  = chain_q & ~released_q;
-  assign dirty = (want ^ member_q) | (want & ~sync_q);
+  assign dirty = (want ^ member_q) | (want & ~sync_q) | (want & pending & ~placed_q);
 
   always_comb begin
     pick_valid = 1'b0;
@@ -113,6 +116,7 @@ module mar_sched_release
       member_q    <= '0;
       sync_q      <= '0;
       fresh_q     <= '0;
+      placed_q    <= '0;
     end else begin
       sel_valid_q <= pick_valid;
       sel_id_q    <= pick_id;
@@ -126,13 +130,16 @@ module mar_sched_release
           if (sel_valid_q && sel_id_q == ctx_id_t'(c)) sync_q[c] <= 1'b1;
           if (op_valid_q && op_id_q == ctx_id_t'(c)) fresh_q[c] <= sync_q[c] && op_want_q;
         end
+        if (!pending[c]) placed_q[c] <= 1'b0;
+        else if (op_valid_q && op_id_q == ctx_id_t'(c)) placed_q[c] <= op_pending_q;
         if (sel_valid_q && sel_id_q == ctx_id_t'(c)) member_q[c] <= want[c];
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    op_want_q <= want[sel_id_q];
+    op_want_q    <= want[sel_id_q];
+    op_pending_q <= pending[sel_id_q];
     op_key_q  <= rel_q[sel_id_q];
   end
 
@@ -142,8 +149,9 @@ module mar_sched_release
   time_t                entry_key  [NumCtx];
   logic    [NumCtx-1:0] live;
 
-  // only releases still to come are compared, and they lie within one PERIOD of the time base
-  assign live = fresh_q & want;
+  // Only releases of pending jobs still to come are compared, because the specification keeps
+  // them in one half of the wrap. A context placed while idle is placed again when work arrives.
+  assign live = fresh_q & want & placed_q & pending;
 
   mar_sched_queue #(
       .CFG  (CFG),
@@ -167,7 +175,8 @@ module mar_sched_release
   always_comb begin
     due = '0;
     for (int i = 0; i < NumCtx; i++) begin
-      if (entry_valid[i] && live[entry_id[i]] && !time_before(time_now, entry_key[i])) begin
+      if (entry_valid[i] && fresh_q[entry_id[i]] && want[entry_id[i]]
+          && !time_before(time_now, entry_key[i])) begin
         due[entry_id[i]] = 1'b1;
       end
     end

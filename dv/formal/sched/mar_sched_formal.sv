@@ -111,7 +111,7 @@ module mar_sched_formal
   end
 
   // inputs as the scheduler registers them, ctx_pending excepted
-  mar_ctx_cfg_t              v_cfg       [NumCtx];
+  mar_ctx_cfg_t [NumCtx-1:0] v_cfg;
   mar_disc_e                 v_disc;
   logic         [NumCtx-1:0] v_blocked;
   logic                      v_retire_eoj;
@@ -140,10 +140,10 @@ module mar_sched_formal
   logic  [NumCtx-1:0] periodic;
   logic  [NumCtx-1:0] chain_q;
   logic  [NumCtx-1:0] reached_q;
-  time_t              rel_q     [NumCtx];
-  time_t              period_q  [NumCtx];
-  time_t              start_q   [NumCtx];
-  time_t              start_now [NumCtx];
+  time_t [NumCtx-1:0] rel_q;
+  time_t [NumCtx-1:0] period_q;
+  time_t [NumCtx-1:0] start_q;
+  time_t [NumCtx-1:0] start_now;
   time_t              now;
 
   assign now = time_now[TimeW-1:0];
@@ -221,8 +221,8 @@ module mar_sched_formal
   logic    [NumCtx-1:0] ready;
   logic                 ref_any;
   ctx_id_t              ref_ctx;
-  logic                 ref_any_q[2];
-  ctx_id_t              ref_ctx_q[2];
+  logic    [       1:0] ref_any_q;
+  ctx_id_t [       1:0] ref_ctx_q;
   logic    [       1:0] live_q;
 
   always_comb begin
