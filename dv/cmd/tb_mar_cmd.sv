@@ -200,6 +200,8 @@ module tb_mar_cmd
   int n_blocked_cycles;
   int max_outstanding;
   int errors;
+  int sem_write_odds;
+  int n_poll_races;
 
   function automatic void fail(string msg);
     $display("ERROR cycle %0d: %s", cycle, msg);
@@ -471,7 +473,7 @@ module tb_mar_cmd
     end
 
     // software write to a semaphore no descriptor uses
-    if (urand(0, 199) == 0) begin
+    if (urand(0, sem_write_odds - 1) == 0) begin
       sem_wr_valid = 1'b1;
       sem_wr_idx = SEM_ID_W'(SemSoftware);
       sem_wr_value = $urandom;
@@ -659,6 +661,9 @@ module tb_mar_cmd
 
   // observe the cycle after the drive has settled
   task automatic sample ();
+    // a semaphore changed while the poll of a blocked wait was in flight
+    if (dut.h3_valid_q && !dut.h3_go_q && (dut.sem_changed || dut.sem_changed_q)) n_poll_races++;
+
     // DMA command port
     if (dma_cmd_valid && dma_cmd_ready) begin
       dma_item_t it;
@@ -863,9 +868,18 @@ module tb_mar_cmd
     apply_reset(4);
 
     // traffic cut by a reset, then a full run
+    sem_write_odds = 200;
+    n_poll_races = 0;
     run_phase(60, 4000, 2500);
     apply_reset(3);
     run_phase(120, 200000, -1);
+
+    // Software writes an unused semaphore every few cycles, which re-polls every blocked wait,
+    // so signals land during polls. A wake-up lost there leaves its wait blocked to the limit.
+    apply_reset(3);
+    sem_write_odds = 6;
+    run_phase(120, 200000, -1);
+    if (n_poll_races == 0) fail("no semaphore change landed during a poll");
 
     // every used semaphore counted each signal once
     for (int s = 0; s < SemUsed; s++) begin
@@ -881,6 +895,7 @@ module tb_mar_cmd
     $display(
         "gemm=%0d fetch_errors=%0d record_errors=%0d irq=%0d blocked_cycles=%0d max_outstanding=%0d cycles=%0d",
         n_gemm, n_fetch_err, n_rec_err, n_irq, n_blocked_cycles, max_outstanding, cycle);
+    $display("semaphore changes during a poll %0d", n_poll_races);
     if (errors != 0) $fatal(1, "FAIL test-cmd seed %0d: %0d errors", seed, errors);
     $display("PASS test-cmd seed %0d", seed);
     $finish;

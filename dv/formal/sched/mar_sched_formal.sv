@@ -39,7 +39,8 @@ module mar_sched_formal
   };
   localparam int unsigned NumCtx = 4;
   localparam int unsigned TimeW = 6;
-  localparam int unsigned Window = 16;
+  localparam int unsigned Behind = 12;
+  localparam int unsigned Ahead = 4;
   localparam int unsigned MaxDeadline = 16;
 
   typedef logic [TimeW-1:0] time_t;
@@ -195,17 +196,18 @@ module mar_sched_formal
     end
   end
 
-  // Software keeps the start of every pending job less than Window ticks behind the time base.
-  // With deadlines below MaxDeadline, all live keys then lie within half the wrap. Keys of ended
-  // jobs are not constrained.
+  // Software keeps the start of every pending job less than Behind ticks behind the time base or
+  // less than Ahead ticks ahead of it, for a release still to come. With deadlines below
+  // MaxDeadline, all live keys then lie within half the wrap. Keys of ended jobs are not
+  // constrained.
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       assume (ctx_cfg[c].prio < 4);
       assume (ctx_cfg[c].period < 8);
       assume (ctx_cfg[c].deadline < MaxDeadline);
       if (arrived_q[c] && (ctx_pending[c] || pending_q[c])) begin
-        assume (time_t'(now - start_q[c]) < time_t'(Window)
-            || time_t'(start_q[c] - now) < time_t'(Window));
+        assume (time_t'(now - start_q[c]) < time_t'(Behind)
+            || time_t'(start_q[c] - now) < time_t'(Ahead));
       end
       // an end of job issues from a head pending for two cycles, once in two cycles
       assume (!ctx_issue_eoj[c] || (ctx_pending[c] && pending_q[c] && !arrive[c] && !v_issue[c]));
