@@ -415,11 +415,19 @@ module mar_sched
   logic    [    NumCtx-1:0] op_select;
   logic                     edf_insert;
   logic                     static_busy;
+  logic    [    NumCtx-1:0] static_wait;
 
   assign dirty = static_dirty | (pending_q ^ edf_member_q) | (pending_q & ~edf_sync_q);
   assign candidate = dirty & ~in_flight;
   assign urgent = candidate & (static_dirty | (pending_q & ~edf_sync_q & ~grouped_q));
-  assign static_busy = (|static_dirty) || (op_valid_q && op_static_q);
+  // Only a ready context with keys not yet applied holds back decisions, because the arrays are
+  // read through the ready set. A write to an idle context then does not delay a doorbell.
+  always_comb begin
+    static_wait = static_dirty;
+    if (op_valid_q && op_static_q) static_wait[op_id_q] = 1'b1;
+  end
+
+  assign static_busy = |(static_wait & ready_now);
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin

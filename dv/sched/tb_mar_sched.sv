@@ -106,6 +106,7 @@ module tb_mar_sched;
   int                        dispatches;
   int                        overruns;
   int                        quiet_count;
+  int                        cfg_age        [NumCtx];
   logic                      check_latency;
   logic                      dispatch_held;
   logic                      last_any;
@@ -246,6 +247,7 @@ module tb_mar_sched;
         ref_quiet[k]  <= 1'b0;
       end
       quiet_count <= 0;
+      for (int c = 0; c < NumCtx; c++) cfg_age[c] = 8;
     end else begin
       logic    any;
       ctx_id_t best;
@@ -286,11 +288,14 @@ module tb_mar_sched;
           && !decision_valid) begin
         fail("ready set change without decision two cycles later");
       end
+      // a configuration write delays decisions only while its context is ready
       cfg_change = disc_eff(v_disc) != disc_seen;
       for (int c = 0; c < NumCtx; c++) begin
-        cfg_change |= v_cfg[c].enable != cfg_seen[c].enable || v_cfg[c].prio != cfg_seen[c].prio
-            || v_cfg[c].period != cfg_seen[c].period
-            || v_cfg[c].deadline != cfg_seen[c].deadline;
+        if (v_cfg[c].enable != cfg_seen[c].enable || v_cfg[c].prio != cfg_seen[c].prio
+            || v_cfg[c].period != cfg_seen[c].period || v_cfg[c].deadline != cfg_seen[c].deadline)
+          cfg_age[c] = 0;
+        else if (cfg_age[c] < 8) cfg_age[c]++;
+        cfg_change |= ready_set()[c] && cfg_age[c] < 5;
       end
       cfg_seen  = v_cfg;
       disc_seen = disc_eff(v_disc);
@@ -449,7 +454,8 @@ module tb_mar_sched;
   endtask
 
   // One doorbell every other cycle, the AXI4-Lite maximum, to every context with distinct
-  // deadlines. The clocked checks above require each decision two cycles after its doorbell.
+  // deadlines, each one a cycle after a PRIORITY write to a context rung four doorbells later.
+  // The clocked checks above require each decision two cycles after its doorbell.
   task automatic doorbells(mar_disc_e disc);
     logic [REL_TIME_W-1:0] saved[NumCtx];
     sched_discipline = disc;
@@ -461,8 +467,9 @@ module tb_mar_sched;
     for (int n = 0; n < NumCtx; n++) begin
       int c;
       c = (n * 7 + 3) % NumCtx;
-      ctx_pending[c] = 1'b1;
+      if (n + 4 < NumCtx) ctx_cfg[((n + 4) * 7 + 3) % NumCtx].prio ^= 8'h40;
       step();
+      ctx_pending[c] = 1'b1;
       step();
     end
     repeat (40) step();
