@@ -7,6 +7,8 @@ module tb_mar_cmd
   localparam mar_cfg_t CFG = MAR_CFG_FULL;
   localparam int NumCtx = CFG.NUM_CTX;
   localparam int NumSem = CFG.NUM_SEM;
+  // two polls, each behind a round-robin turn of every context
+  localparam int WakeLimit = 4 * CFG.NUM_CTX + 16;
   localparam int Dim = CFG.ARRAY_DIM;
   localparam int MaxDesc = 512;
   localparam int HalfLines = 8192;
@@ -202,6 +204,7 @@ module tb_mar_cmd
   int errors;
   int sem_write_odds;
   int n_poll_races;
+  int wake_wait[NumCtx];
 
   function automatic void fail(string msg);
     $display("ERROR cycle %0d: %s", cycle, msg);
@@ -664,6 +667,17 @@ module tb_mar_cmd
     // a semaphore changed while the poll of a blocked wait was in flight
     if (dut.h3_valid_q && !dut.h3_go_q && (dut.sem_changed || dut.sem_changed_q)) n_poll_races++;
 
+    // A wait whose counter has reached its target leaves the blocked state within two polls. A
+    // wake-up lost to a change during a poll would wait for the next change of any semaphore.
+    for (int c = 0; c < NumCtx; c++) begin
+      logic [31:0] counter;
+      counter = sem_value[int'(dut.head_q[c].sem) % NumSem];
+      if (ctx_blocked[c] && dut.head_go[c] && ((counter - dut.head_q[c].target) >> 31) == 0)
+        wake_wait[c]++;
+      else wake_wait[c] = 0;
+      if (wake_wait[c] == WakeLimit) fail($sformatf("ctx %0d blocked on a reached semaphore", c));
+    end
+
     // DMA command port
     if (dma_cmd_valid && dma_cmd_ready) begin
       dma_item_t it;
@@ -870,6 +884,7 @@ module tb_mar_cmd
     // traffic cut by a reset, then a full run
     sem_write_odds = 200;
     n_poll_races = 0;
+    for (int c = 0; c < NumCtx; c++) wake_wait[c] = 0;
     run_phase(60, 4000, 2500);
     apply_reset(3);
     run_phase(120, 200000, -1);
