@@ -36,6 +36,10 @@ module mar_sched
     // job end from mar_seq
     input logic job_done_valid,
 
+    // release chains with mar_cmd
+    input  logic [NumCtx-1:0] ctx_issue_eoj,
+    output logic [NumCtx-1:0] ctx_release_ok,
+
     // preemption with mar_seq
     output logic preempt_req,
     input  logic tile_boundary,
@@ -59,7 +63,10 @@ module mar_sched
   localparam int unsigned NumGroups = 4;
   localparam int unsigned GroupW = $clog2(NumGroups);
   localparam int unsigned BudgetW = REL_TIME_W;
-  localparam int unsigned NumCand = NumGroups + 1;
+  localparam int unsigned NumLate = 2;
+  localparam int unsigned NumCand = NumGroups + 2 + NumLate;
+  localparam int unsigned CandNow = NumGroups + 1;
+  localparam int unsigned CandLate = NumGroups + 2;
 
   typedef logic [TimeW-1:0] time_t;
   typedef logic [CTX_ID_W-1:0] ctx_id_t;
@@ -75,34 +82,74 @@ module mar_sched
     return TimeW'(value);
   endfunction
 
-  // configuration views
+  // input registers
+  // Inputs are registered before they reach the decision logic, because the unit constraints
+  // leave only 70% of the period to paths from the ports. ctx_pending is the exception, so that
+  // a doorbell is decided two cycles after its producer index changes. Its paths avoid the
+  // arrival group logic.
   logic      [    NumCtx-1:0] enable;
-  logic      [    PRIO_W-1:0] prio   [NumCtx];
-  logic      [REL_TIME_W-1:0] period [NumCtx];
-  logic      [REL_TIME_W-1:0] dline  [NumCtx];
+  logic      [    PRIO_W-1:0] prio          [NumCtx];
+  logic      [REL_TIME_W-1:0] period        [NumCtx];
+  logic      [REL_TIME_W-1:0] dline         [NumCtx];
+  logic      [REL_TIME_W-1:0] budget        [NumCtx];
   mar_disc_e                  disc;
+  logic                       engine_on;
+  logic                       hold;
+  logic                       idle;
+  logic      [    NumCtx-1:0] pending_in;
 
-  always_comb begin
-    for (int c = 0; c < NumCtx; c++) begin
-      enable[c] = ctx_cfg[c].enable;
-      prio[c]   = ctx_cfg[c].prio;
-      period[c] = ctx_cfg[c].period;
-      dline[c]  = ctx_cfg[c].deadline;
+  assign pending_in = ctx_pending;
+  logic      [    NumCtx-1:0] head_ready;
+  logic      [    NumCtx-1:0] blocked;
+  logic                       retire_eoj;
+  ctx_id_t                    retire_id;
+  logic                       job_done;
+  logic      [    NumCtx-1:0] periodic;
+  logic      [    NumCtx-1:0] issue_eoj;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable     <= '0;
+      disc       <= DISC_FP;
+      engine_on  <= 1'b0;
+      hold       <= 1'b0;
+      idle       <= 1'b0;
+      head_ready <= '0;
+      blocked    <= '0;
+      retire_eoj <= 1'b0;
+      retire_id  <= '0;
+      job_done   <= 1'b0;
+      periodic   <= '0;
+      issue_eoj  <= '0;
+      for (int c = 0; c < NumCtx; c++) begin
+        prio[c]   <= '0;
+        period[c] <= '0;
+        dline[c]  <= '0;
+        budget[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        enable[c] <= ctx_cfg[c].enable;
+        prio[c]   <= ctx_cfg[c].prio;
+        period[c] <= ctx_cfg[c].period;
+        dline[c]  <= ctx_cfg[c].deadline;
+        budget[c] <= ctx_cfg[c].budget;
+        periodic[c] <= ctx_cfg[c].enable && ctx_cfg[c].periodic;
+      end
+      case (sched_discipline)
+        DISC_RM, DISC_EDF: disc <= sched_discipline;
+        default: disc <= DISC_FP;
+      endcase
+      engine_on  <= engine_enable;
+      hold       <= dispatch_hold;
+      idle       <= seq_idle;
+      head_ready <= ctx_head_ready;
+      blocked    <= ctx_blocked;
+      retire_eoj <= retire_valid && retire_end_of_job;
+      retire_id  <= retire_ctx;
+      job_done   <= job_done_valid;
+      issue_eoj  <= ctx_issue_eoj;
     end
-  end
-
-  always_comb begin
-    case (sched_discipline)
-      DISC_RM, DISC_EDF: disc = sched_discipline;
-      default: disc = DISC_FP;
-    endcase
-  end
-
-  // deadline copy for the key adders
-  logic [REL_TIME_W-1:0] dline_in_q[NumCtx];
-
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < NumCtx; c++) dline_in_q[c] <= dline[c];
   end
 
   // time base
@@ -132,8 +179,9 @@ module mar_sched
   logic [NumCtx-1:0] running_q;
   logic [NumCtx-1:0] ready_now;
   logic [NumCtx-1:0] ready_q;
+  logic [NumCtx-1:0] release_ok;
 
-  assign ready_now = enable & ctx_pending & ~ctx_blocked & ~running_q;
+  assign ready_now = enable & pending_in & ~blocked & ~running_q & release_ok;
 
   // job arrivals
   logic  [NumCtx-1:0] pending_q;
@@ -144,18 +192,42 @@ module mar_sched
   logic  [NumCtx-1:0] passed_q;
   logic  [NumCtx-1:0] job_open_q;
   logic  [NumCtx-1:0] job_end;
+  logic  [NumCtx-1:0] chained;
+  logic  [NumCtx-1:0] released;
+  time_t              rel_time   [NumCtx];
+  time_t              start_now  [NumCtx];
 
+  // a periodic job starts at its release, every other job when it arrives
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      job_end[c] = retire_valid && retire_end_of_job && retire_ctx == ctx_id_t'(c);
-      arrive[c]  = ctx_pending[c] && (!pending_q[c] || job_end[c]);
+      job_end[c]   = retire_eoj && retire_id == ctx_id_t'(c);
+      arrive[c]    = pending_in[c] && (!pending_q[c] || job_end[c]);
+      start_now[c] = chained[c] ? rel_time[c] : time_q;
     end
   end
 
+  mar_sched_release #(
+      .CFG(CFG)
+  ) u_release (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .time_now    (time_q),
+      .periodic    (periodic),
+      .period      (period),
+      .pending     (pending_in),
+      .chain_start (arrive & periodic & ~chained),
+      .job_issued  (issue_eoj),
+      .chained     (chained),
+      .release_time(rel_time),
+      .released    (released)
+  );
+
+  assign release_ok = ~chained | released;
+
   always_ff @(posedge clk) begin
     for (int c = 0; c < NumCtx; c++) begin
-      if (arrive[c]) start_q[c] <= time_q;
-      abs_q[c] <= start_q[c] + to_time(dline_in_q[c]);
+      if (arrive[c]) start_q[c] <= start_now[c];
+      abs_q[c] <= start_q[c] + to_time(dline[c]);
     end
   end
 
@@ -167,7 +239,7 @@ module mar_sched
       passed_q   <= '0;
       job_open_q <= '0;
     end else begin
-      pending_q  <= ctx_pending;
+      pending_q  <= pending_in;
       abs_ok_q   <= ~arrive;
       job_open_q <= arrive | (job_open_q & ~job_end);
       for (int c = 0; c < NumCtx; c++) begin
@@ -191,13 +263,56 @@ module mar_sched
   logic  [   NumCtx-1:0] group_view     [NumGroups];
   time_t                 group_time_view[NumGroups];
   logic  [   NumCtx-1:0] grouped_q;
-  logic  [   NumCtx-1:0] grouped_view;
   logic  [   NumCtx-1:0] group_leave;
+  logic  [   NumCtx-1:0] arrive_now;
+  logic  [   NumCtx-1:0] arrive_late;
+  logic  [   NumCtx-1:0] late_pick      [NumLate];
+  logic  [  NumLate-1:0] late_alloc;
+  logic  [   GroupW-1:0] late_target    [NumLate];
+  time_t                 late_time      [NumLate];
+  ctx_id_t               late_id        [NumLate];
+  time_t                 late_off       [NumLate];
+
+  // Arrivals that start now share a group. A job of a running release chain starts at its
+  // release time instead, so the lowest and the highest such arrival each take a free group of
+  // their own, and any other one waits for its insert. A doorbell and a job end can bring two
+  // such arrivals in one cycle.
+  assign arrive_now  = arrive & ~chained;
+  assign arrive_late = arrive & chained;
+
+  always_comb begin
+    for (int k = 0; k < NumLate; k++) begin
+      late_pick[k] = '0;
+      late_time[k] = '0;
+      late_id[k]   = '0;
+      late_off[k]  = '0;
+    end
+    for (int c = NumCtx - 1; c >= 0; c--) begin
+      if (arrive_late[c]) begin
+        late_pick[0]    = '0;
+        late_pick[0][c] = 1'b1;
+        late_time[0]    = rel_time[c];
+        late_id[0]      = ctx_id_t'(c);
+        late_off[0]     = to_time(dline[c]);
+      end
+    end
+    for (int c = 0; c < NumCtx; c++) begin
+      if (arrive_late[c]) begin
+        late_pick[1]    = '0;
+        late_pick[1][c] = 1'b1;
+        late_time[1]    = rel_time[c];
+        late_id[1]      = ctx_id_t'(c);
+        late_off[1]     = to_time(dline[c]);
+      end
+    end
+  end
 
   always_comb begin
     group_join   = 1'b0;
     group_alloc  = 1'b0;
     group_target = '0;
+    late_alloc   = '0;
+    for (int k = 0; k < NumLate; k++) late_target[k] = '0;
     for (int g = 0; g < NumGroups; g++) begin
       group_busy[g]  = |group_q[g];
       group_match[g] = group_busy[g] && group_time_q[g] == time_q;
@@ -214,18 +329,33 @@ module mar_sched
         group_target = GroupW'(g);
       end
     end
-    if (group_join || !(|arrive)) group_alloc = 1'b0;
+    if (group_join || !(|arrive_now)) group_alloc = 1'b0;
+    for (int g = 0; g < NumGroups; g++) begin
+      if (!group_busy[g] && !(group_alloc && group_target == GroupW'(g))) begin
+        late_alloc[1]  = late_alloc[0];
+        late_target[1] = late_target[0];
+        late_alloc[0]  = 1'b1;
+        late_target[0] = GroupW'(g);
+      end
+    end
+    late_alloc[0] = late_alloc[0] && (|arrive_late);
+    late_alloc[1] = late_alloc[1] && (late_pick[1] != late_pick[0]) && (|arrive_late);
   end
 
   always_comb begin
     grouped_q    = '0;
-    grouped_view = '0;
     for (int g = 0; g < NumGroups; g++) begin
       group_view[g] = group_q[g] & ~arrive;
-      if ((group_join || group_alloc) && group_target == GroupW'(g)) group_view[g] |= arrive;
-      group_time_view[g] = (group_alloc && group_target == GroupW'(g)) ? time_q : group_time_q[g];
+      if ((group_join || group_alloc) && group_target == GroupW'(g)) group_view[g] |= arrive_now;
+      group_time_view[g] = group_time_q[g];
+      if (group_alloc && group_target == GroupW'(g)) group_time_view[g] = time_q;
+      for (int k = 0; k < NumLate; k++) begin
+        if (late_alloc[k] && late_target[k] == GroupW'(g)) begin
+          group_view[g] |= late_pick[k];
+          group_time_view[g] = late_time[k];
+        end
+      end
       grouped_q |= group_q[g];
-      grouped_view |= group_view[g];
     end
   end
 
@@ -235,6 +365,7 @@ module mar_sched
       for (int g = 0; g < NumGroups; g++) group_q[g] <= '0;
     end else begin
       if (group_alloc) young_q <= group_target;
+      else if (late_alloc[0]) young_q <= late_target[0];
       for (int g = 0; g < NumGroups; g++) group_q[g] <= group_view[g] & ~group_leave;
     end
   end
@@ -252,7 +383,7 @@ module mar_sched
   logic    [    NumCtx-1:0] edf_sync_q;
   logic    [    NumCtx-1:0] edf_fresh_q;
   logic    [    NumCtx-1:0] edf_held_q;
-  logic    [    NumCtx-1:0] edf_stale;
+  logic    [    NumCtx-1:0] edf_live;
   logic    [    NumCtx-1:0] static_dirty;
   logic    [    NumCtx-1:0] dirty;
   logic    [    NumCtx-1:0] in_flight;
@@ -282,33 +413,37 @@ module mar_sched
   logic    [REL_TIME_W-1:0] op_dline_q;
   time_t                    op_edf_key_q;
   logic    [    NumCtx-1:0] op_select;
-  logic                     edf_block;
   logic                     edf_insert;
   logic                     static_busy;
+  logic    [    NumCtx-1:0] static_wait;
 
   assign dirty = static_dirty | (pending_q ^ edf_member_q) | (pending_q & ~edf_sync_q);
   assign candidate = dirty & ~in_flight;
-  assign urgent = candidate & (static_dirty | (pending_q & ~edf_sync_q & ~grouped_q) | edf_stale);
-  assign static_busy = (|static_dirty) || (op_valid_q && op_static_q);
+  assign urgent = candidate & (static_dirty | (pending_q & ~edf_sync_q & ~grouped_q));
+  // Only a ready context with keys not yet applied holds back decisions, because the arrays are
+  // read through the ready set. A write to an idle context then does not delay a doorbell.
+  always_comb begin
+    static_wait = static_dirty;
+    if (op_valid_q && op_static_q) static_wait[op_id_q] = 1'b1;
+  end
+
+  assign static_busy = |(static_wait & ready_now);
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       in_flight[c] = (sel_valid_q && sel_id_q == ctx_id_t'(c))
           || (op_valid_q && op_id_q == ctx_id_t'(c));
       op_select[c] = op_valid_q && op_id_q == ctx_id_t'(c);
-      group_leave[c] = op_select[c] && edf_sync_q[c] && !arrive[c]
-          && (edf_insert || !op_edf_member_q);
+      group_leave[c] = op_select[c] && edf_sync_q[c] && !arrive[c];
     end
   end
 
-  // An EDF key left by an ended job may lie outside the wrap-safe window of the live keys, and
-  // an insert compared against it can break the order. Such entries are removed first, and an
-  // insert is dropped and retried later while another context holds one.
-  assign edf_stale  = edf_held_q & ~(edf_fresh_q & pending_q);
-  assign edf_block  = |(edf_stale & ~op_select);
-  assign edf_insert = op_valid_q && op_edf_member_q && !edf_block;
+  // A key left by an ended job may lie outside the wrap-safe window of the live keys. The EDF
+  // array leaves such entries out of its compares until they are removed.
+  assign edf_live   = edf_held_q & edf_fresh_q & pending_q;
+  assign edf_insert = op_valid_q && op_edf_member_q;
 
-  // stale entries and contexts that hold back decisions go first, then the youngest group
+  // contexts that hold back decisions go first, then the youngest group
   always_comb begin
     pick_set = candidate;
     for (int k = NumGroups - 1; k >= 0; k--) begin
@@ -346,30 +481,22 @@ module mar_sched
       sel_id_q <= pick_id;
       op_valid_q <= sel_valid_q;
       op_id_q <= sel_id_q;
-      // the fetched deadline trails the port by a cycle, so a mismatch also holds back decisions
-      op_static_q <= sel_valid_q && (static_dirty[sel_id_q]
-          || (enable[sel_id_q] && dline_in_q[sel_id_q] != dline_q[sel_id_q]));
+      op_static_q <= sel_valid_q && static_dirty[sel_id_q];
       if (sel_valid_q) begin
         member_q[sel_id_q]     <= enable[sel_id_q];
         prio_q[sel_id_q]       <= prio[sel_id_q];
         period_q[sel_id_q]     <= period[sel_id_q];
-        dline_q[sel_id_q]      <= dline_in_q[sel_id_q];
+        dline_q[sel_id_q]      <= dline[sel_id_q];
         edf_member_q[sel_id_q] <= pending_q[sel_id_q];
       end
-      if (op_valid_q) begin
-        edf_held_q[op_id_q] <= edf_insert;
-        if (op_edf_member_q && !edf_insert) edf_member_q[op_id_q] <= 1'b0;
-      end
+      if (op_valid_q) edf_held_q[op_id_q] <= edf_insert;
       for (int c = 0; c < NumCtx; c++) begin
         if (arrive[c]) begin
           edf_sync_q[c]  <= 1'b0;
           edf_fresh_q[c] <= 1'b0;
         end else begin
           if (sel_valid_q && sel_id_q == ctx_id_t'(c)) edf_sync_q[c] <= 1'b1;
-          if (op_select[c]) begin
-            edf_fresh_q[c] <= edf_sync_q[c] && edf_insert;
-            if (op_edf_member_q && !edf_insert) edf_sync_q[c] <= 1'b0;
-          end
+          if (op_select[c]) edf_fresh_q[c] <= edf_sync_q[c] && edf_insert;
         end
       end
     end
@@ -380,8 +507,8 @@ module mar_sched
     op_edf_member_q <= pending_q[sel_id_q];
     op_prio_q       <= prio[sel_id_q];
     op_period_q     <= period[sel_id_q];
-    op_dline_q      <= dline_in_q[sel_id_q];
-    op_edf_key_q    <= start_q[sel_id_q] + to_time(dline_in_q[sel_id_q]);
+    op_dline_q      <= dline[sel_id_q];
+    op_edf_key_q    <= start_q[sel_id_q] + to_time(dline[sel_id_q]);
   end
 
   // sorted shift arrays
@@ -410,6 +537,7 @@ module mar_sched
       .insert_valid(op_valid_q && op_member_q),
       .insert_id   (op_id_q),
       .insert_key  (op_prio_q),
+      .live        ('1),
       .entry_valid (fp_valid),
       .entry_id    (fp_id),
       .entry_key   (fp_key)
@@ -427,6 +555,7 @@ module mar_sched
       .insert_valid(op_valid_q && op_member_q),
       .insert_id   (op_id_q),
       .insert_key  (op_period_q),
+      .live        ('1),
       .entry_valid (rm_valid),
       .entry_id    (rm_id),
       .entry_key   (rm_key)
@@ -444,6 +573,7 @@ module mar_sched
       .insert_valid(op_valid_q && op_member_q),
       .insert_id   (op_id_q),
       .insert_key  (op_dline_q),
+      .live        ('1),
       .entry_valid (rel_valid),
       .entry_id    (rel_id),
       .entry_key   (rel_key)
@@ -461,6 +591,7 @@ module mar_sched
       .insert_valid(edf_insert),
       .insert_id   (op_id_q),
       .insert_key  (op_edf_key_q),
+      .live        (edf_live),
       .entry_valid (edf_valid),
       .entry_id    (edf_id),
       .entry_key   (edf_key)
@@ -483,8 +614,20 @@ module mar_sched
   time_t                   cand_base  [NumCand];
   time_t                   cand_off   [NumCand];
 
+  logic      [ NumCtx-1:0] group_dec  [NumGroups];
+  logic      [ NumCtx-1:0] covered;
+
+  // Arrivals of this cycle compete directly, so the view does not wait for their groups.
+  always_comb begin
+    covered = arrive_now | late_pick[0] | late_pick[1];
+    for (int g = 0; g < NumGroups; g++) begin
+      group_dec[g] = group_q[g] & ~arrive;
+      covered |= group_dec[g];
+    end
+  end
+
   assign fresh_view = edf_fresh_q & ~arrive;
-  assign orphan = ready_now & ~fresh_view & ~grouped_view;
+  assign orphan = ready_now & ~fresh_view & ~covered;
   assign view_ok = !static_busy && (disc != DISC_EDF || orphan == '0);
   assign changed = (ready_now != ready_q) || (disc != disc_q) || (|arrive) || static_busy;
   assign fire = (changed || owed_q) && view_ok;
@@ -506,7 +649,8 @@ module mar_sched
     end
   end
 
-  // edf array head, then the best of each arrival group in relative deadline order
+  // edf array head, the best of each arrival group and of this cycle's arrivals in relative
+  // deadline order, and the jobs of running chains that arrive in this cycle
   always_comb begin
     for (int k = 0; k < NumCand; k++) begin
       cand_any[k]  = 1'b0;
@@ -522,14 +666,30 @@ module mar_sched
       end
     end
     for (int g = 0; g < NumGroups; g++) begin
-      cand_base[g+1] = group_time_view[g];
+      cand_base[g+1] = group_time_q[g];
       for (int i = NumCtx - 1; i >= 0; i--) begin
-        if (rel_valid[i] && ready_now[rel_id[i]] && group_view[g][rel_id[i]]) begin
+        if (rel_valid[i] && ready_now[rel_id[i]] && group_dec[g][rel_id[i]]) begin
           cand_any[g+1] = 1'b1;
           cand_ctx[g+1] = rel_id[i];
           cand_off[g+1] = to_time(rel_key[i]);
         end
       end
+    end
+    cand_base[CandNow] = time_q;
+    for (int i = NumCtx - 1; i >= 0; i--) begin
+      if (rel_valid[i] && ready_now[rel_id[i]] && arrive_now[rel_id[i]]) begin
+        cand_any[CandNow] = 1'b1;
+        cand_ctx[CandNow] = rel_id[i];
+        cand_off[CandNow] = to_time(rel_key[i]);
+      end
+    end
+    // with a single such arrival both picks name it, and the pairwise compare needs it once
+    for (int k = 0; k < NumLate; k++) begin
+      cand_any[CandLate+k]  = |(late_pick[k] & ready_now)
+          && (k == 0 || late_pick[k] != late_pick[0]);
+      cand_ctx[CandLate+k]  = late_id[k];
+      cand_base[CandLate+k] = late_time[k];
+      cand_off[CandLate+k]  = late_off[k];
     end
   end
 
@@ -584,9 +744,10 @@ module mar_sched
     for (int k = 0; k < NumCand; k++) begin
       for (int j = 0; j < NumCand; j++) begin
         time_t diff;
-        diff = cand_base_q[k] + cand_off_q[k] - cand_base_q[j] - cand_off_q[j];
-        beats[k][j] = (k == j) || (cand_any_q[k] && (!cand_any_q[j] || diff[TimeW-1]
-            || (diff == '0 && cand_ctx_q[k] < cand_ctx_q[j])));
+        // the lower context wins a tie, which takes one off the difference
+        diff = cand_base_q[k] + cand_off_q[k] - cand_base_q[j] - cand_off_q[j]
+            - time_t'(cand_ctx_q[k] < cand_ctx_q[j]);
+        beats[k][j] = (k == j) || (cand_any_q[k] && (!cand_any_q[j] || diff[TimeW-1]));
       end
     end
     edf_any = |cand_any_q;
@@ -639,9 +800,9 @@ module mar_sched
 
   assign running_any = |running_q;
   assign handshake = dispatch_valid && dispatch_ready;
-  assign dispatch_go = !dispatch_valid && !running_any && engine_enable && !dispatch_hold
-      && seq_idle && decided_valid_q && !fire_q && !owed_q && ready_q[decided_ctx_q]
-      && ctx_head_ready[decided_ctx_q];
+  assign dispatch_go = !dispatch_valid && !running_any && engine_on && !hold && idle
+      && decided_valid_q && !fire_q && !owed_q && ready_q[decided_ctx_q]
+      && head_ready[decided_ctx_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -659,13 +820,14 @@ module mar_sched
       if (handshake) begin
         running_q[dispatch_ctx] <= 1'b1;
         run_ctx_q <= dispatch_ctx;
-      end else if (job_done_valid) begin
+      end else if (job_done) begin
         running_q <= '0;
       end
     end
   end
 
-  assign ctx_running = running_q;
+  assign ctx_running    = running_q;
+  assign ctx_release_ok = release_ok;
   assign ctx_ready   = ready_q;
 
   // budget of the running job, kept per context between its descriptors
@@ -678,6 +840,10 @@ module mar_sched
   logic [BudgetW-1:0] used_next;
   logic [BudgetW-1:0] run_budget_q;
   logic               dl_reported_q;
+  logic               counting;
+
+  // the registered job end trails the last running cycle by one
+  assign counting = running_any && !job_done;
 
   // a job that starts while its context runs restarts the count
   always_comb begin
@@ -692,9 +858,9 @@ module mar_sched
       .DEPTH(NumCtx)
   ) u_budget_ram (
       .clk    (clk),
-      .wr_en  (job_done_valid && running_any),
+      .wr_en  (job_done && running_any),
       .wr_addr(run_ctx_q[$clog2(NumCtx)-1:0]),
-      .wr_data(used_next),
+      .wr_data(used_base),
       .rd_en  (dispatch_valid),
       .rd_addr(dispatch_ctx[$clog2(NumCtx)-1:0]),
       .rd_data(saved_used)
@@ -717,18 +883,20 @@ module mar_sched
       end
       load_q       <= handshake;
       load_new_q   <= budget_new_q[dispatch_ctx] || arrive[dispatch_ctx];
-      run_budget_q <= handshake ? ctx_cfg[dispatch_ctx].budget : ctx_cfg[run_ctx_q].budget;
-      if (running_any) used_q <= used_next;
-      overrun_err  <= running_any && run_budget_q != '0 && used_base == run_budget_q;
+      run_budget_q <= handshake ? budget[dispatch_ctx] : budget[run_ctx_q];
+      if (counting) used_q <= used_next;
+      overrun_err  <= counting && run_budget_q != '0 && used_base == run_budget_q;
       deadline_err <= running_any && !dl_reported_q && passed_q[run_ctx_q];
       if (handshake) dl_reported_q <= 1'b0;
       else if (running_any && passed_q[run_ctx_q]) dl_reported_q <= 1'b1;
     end
   end
 
-  // preemption and periodic release are not built yet
-  assign preempt_req   = 1'b0;
-  assign release_armed = 1'b0;
+  // a pending periodic job waits for its release time
+  assign release_armed = |(enable & pending_in & ~release_ok);
+
+  // preemption is not built yet
+  assign preempt_req = 1'b0;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // tile boundaries only matter once preemption is built
@@ -755,7 +923,7 @@ module mar_sched
     ref_ctx  = '0;
     best_abs = '0;
     for (int c = 0; c < NumCtx; c++) begin
-      ref_abs = (arrive[c] ? time_q : start_q[c]) + to_time(dline[c]);
+      ref_abs = (arrive[c] ? start_now[c] : start_q[c]) + to_time(dline[c]);
       if (ready_now[c]) begin
         if (!ref_any) begin
           ref_any  = 1'b1;
@@ -857,7 +1025,7 @@ module mar_sched
       !stall_q || (dispatch_valid && dispatch_ctx == stall_ctx_q));
   assert property (@(posedge clk) disable iff (!rst_n) (running_q & (running_q - 1'b1)) == '0);
   assert property (@(posedge clk) disable iff (!rst_n) !(dispatch_valid && running_any));
-  assert property (@(posedge clk) disable iff (!rst_n) !(handshake && job_done_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) !(handshake && job_done));
   assert property (@(posedge clk) disable iff (!rst_n) !decision_valid || decision_none
       || int'(decision_ctx) < NumCtx);
 `endif

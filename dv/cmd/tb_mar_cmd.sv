@@ -7,6 +7,8 @@ module tb_mar_cmd
   localparam mar_cfg_t CFG = MAR_CFG_FULL;
   localparam int NumCtx = CFG.NUM_CTX;
   localparam int NumSem = CFG.NUM_SEM;
+  // two polls, each behind a round-robin turn of every context
+  localparam int WakeLimit = 4 * CFG.NUM_CTX + 16;
   localparam int Dim = CFG.ARRAY_DIM;
   localparam int MaxDesc = 512;
   localparam int HalfLines = 8192;
@@ -65,6 +67,9 @@ module tb_mar_cmd
   logic           [ERR_CAUSES-1:0] err_set;
   logic                            idle;
 
+  // release chains are the scheduler's, so every head is released here
+  logic [NumCtx-1:0] ctx_issue_eoj;
+
   mar_cmd #(
       .CFG(CFG)
   ) dut (
@@ -83,6 +88,8 @@ module tb_mar_cmd
       .dispatch_ready   (dispatch_ready),
       .dispatch_ctx     (dispatch_ctx),
       .deadline_passed  (deadline_passed),
+      .ctx_release_ok   ('1),
+      .ctx_issue_eoj    (ctx_issue_eoj),
       .retire_valid     (retire_valid),
       .retire_ctx       (retire_ctx),
       .retire_end_of_job(retire_end_of_job),
@@ -195,6 +202,9 @@ module tb_mar_cmd
   int n_blocked_cycles;
   int max_outstanding;
   int errors;
+  int sem_write_odds;
+  int n_poll_races;
+  int wake_wait[NumCtx];
 
   function automatic void fail(string msg);
     $display("ERROR cycle %0d: %s", cycle, msg);
@@ -466,7 +476,7 @@ module tb_mar_cmd
     end
 
     // software write to a semaphore no descriptor uses
-    if (urand(0, 199) == 0) begin
+    if (urand(0, sem_write_odds - 1) == 0) begin
       sem_wr_valid = 1'b1;
       sem_wr_idx = SEM_ID_W'(SemSoftware);
       sem_wr_value = $urandom;
@@ -654,6 +664,20 @@ module tb_mar_cmd
 
   // observe the cycle after the drive has settled
   task automatic sample ();
+    // a semaphore changed while the poll of a blocked wait was in flight
+    if (dut.h3_valid_q && !dut.h3_go_q && (dut.sem_changed || dut.sem_changed_q)) n_poll_races++;
+
+    // A wait whose counter has reached its target leaves the blocked state within two polls. A
+    // wake-up lost to a change during a poll would wait for the next change of any semaphore.
+    for (int c = 0; c < NumCtx; c++) begin
+      logic [31:0] counter;
+      counter = sem_value[int'(dut.head_q[c].sem) % NumSem];
+      if (ctx_blocked[c] && dut.head_go[c] && ((counter - dut.head_q[c].target) >> 31) == 0)
+        wake_wait[c]++;
+      else wake_wait[c] = 0;
+      if (wake_wait[c] == WakeLimit) fail($sformatf("ctx %0d blocked on a reached semaphore", c));
+    end
+
     // DMA command port
     if (dma_cmd_valid && dma_cmd_ready) begin
       dma_item_t it;
@@ -858,9 +882,19 @@ module tb_mar_cmd
     apply_reset(4);
 
     // traffic cut by a reset, then a full run
+    sem_write_odds = 200;
+    n_poll_races = 0;
+    for (int c = 0; c < NumCtx; c++) wake_wait[c] = 0;
     run_phase(60, 4000, 2500);
     apply_reset(3);
     run_phase(120, 200000, -1);
+
+    // Software writes an unused semaphore every few cycles, which re-polls every blocked wait,
+    // so signals land during polls. A wake-up lost there leaves its wait blocked to the limit.
+    apply_reset(3);
+    sem_write_odds = 6;
+    run_phase(120, 200000, -1);
+    if (n_poll_races == 0) fail("no semaphore change landed during a poll");
 
     // every used semaphore counted each signal once
     for (int s = 0; s < SemUsed; s++) begin
@@ -876,6 +910,7 @@ module tb_mar_cmd
     $display(
         "gemm=%0d fetch_errors=%0d record_errors=%0d irq=%0d blocked_cycles=%0d max_outstanding=%0d cycles=%0d",
         n_gemm, n_fetch_err, n_rec_err, n_irq, n_blocked_cycles, max_outstanding, cycle);
+    $display("semaphore changes during a poll %0d", n_poll_races);
     if (errors != 0) $fatal(1, "FAIL test-cmd seed %0d: %0d errors", seed, errors);
     $display("PASS test-cmd seed %0d", seed);
     $finish;
