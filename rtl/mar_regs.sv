@@ -30,11 +30,15 @@ module mar_regs
     input  logic         [    NumCtx-1:0] ctx_running,
     input  logic         [    NumCtx-1:0] ctx_ready,
     input  mar_status_e                   ctx_last_status[NumCtx],
+    output mar_resume_t                   ctx_resume     [NumCtx],
+    output logic                          abort_valid,
+    output logic         [  CTX_ID_W-1:0] abort_ctx,
 
     // global control
     output logic                       engine_enable,
     output mar_disc_e                  sched_discipline,
     output logic      [          15:0] prescaler,
+    output logic      [REL_TIME_W-1:0] lead_time,
     output logic                       time_wr_valid,
     output logic      [MAX_TIME_W-1:0] time_wr_value,
     input  logic      [MAX_TIME_W-1:0] time_now,
@@ -91,8 +95,9 @@ module mar_regs
     d.ctx = ctx;
     if (word_addr[AXIL_ADDR_W-1]) begin
       d.ctx_hit  = 32'(ctx) < NumCtx;
-      d.mapped   = d.ctx_hit && (offset <= CTX_RESUME);
-      d.writable = d.mapped && !(offset inside {CTX_CONSUMER, CTX_STATUS, CTX_RESUME});
+      d.mapped   = d.ctx_hit && (offset <= CTX_RESUME_TILE);
+      d.writable = d.mapped
+          && !(offset inside {CTX_CONSUMER, CTX_STATUS, CTX_RESUME, CTX_RESUME_TILE});
     end else if (word_addr >= REG_SEM_BASE
         && word_addr < REG_SEM_BASE + AXIL_ADDR_W'(4 * NumSem)) begin
       d.mapped   = 1'b1;
@@ -104,7 +109,7 @@ module mar_regs
           d.mapped = 1'b1;
         end
         REG_CTRL, REG_DISCIPLINE, REG_PRESCALER, REG_TIME_LO, REG_TIME_HI, REG_IRQ_STATUS,
-            REG_IRQ_ENABLE, REG_ERR_STATUS, REG_ERR_ENABLE: begin
+            REG_IRQ_ENABLE, REG_ERR_STATUS, REG_ERR_ENABLE, REG_LEAD_TIME: begin
           d.mapped   = 1'b1;
           d.writable = 1'b1;
         end
@@ -146,6 +151,9 @@ module mar_regs
   logic                           enable_q;
   mar_disc_e                      discipline_q;
   logic         [           15:0] prescaler_q;
+  logic         [ REL_TIME_W-1:0] lead_time_q;
+  logic                           abort_q;
+  logic         [   CTX_ID_W-1:0] abort_ctx_q;
   logic         [           15:0] time_hi_stage_q;
   logic         [           15:0] time_hi_latch_q;
   logic         [     NumCtx-1:0] irq_status_q;
@@ -285,6 +293,9 @@ module mar_regs
       enable_q        <= 1'b0;
       discipline_q    <= DISC_FP;
       prescaler_q     <= '0;
+      lead_time_q     <= '0;
+      abort_q         <= 1'b0;
+      abort_ctx_q     <= '0;
       time_hi_stage_q <= '0;
       irq_enable_q    <= '0;
       err_enable_q    <= '0;
@@ -297,6 +308,7 @@ module mar_regs
       sem_wr_value_q  <= '0;
     end else begin
       doorbell_q <= 1'b0;
+      abort_q    <= 1'b0;
       time_wr_q  <= 1'b0;
       sem_wr_q   <= 1'b0;
 
@@ -323,6 +335,10 @@ module mar_regs
             cfg_q[wr_ctx].periodic      <= wr_data[1];
             cfg_q[wr_ctx].overrun_abort <= wr_data[2];
           end
+          CTX_ABORT: begin
+            abort_q     <= wr_data[0];
+            abort_ctx_q <= wr_dec.ctx;
+          end
           default:          ;
         endcase
       end
@@ -341,6 +357,7 @@ module mar_regs
           REG_DISCIPLINE:
           discipline_q <= (wr_data[1:0] == 2'd3) ? DISC_FP : mar_disc_e'(wr_data[1:0]);
           REG_PRESCALER: prescaler_q <= wr_data[15:0];
+          REG_LEAD_TIME: lead_time_q <= wr_data[REL_TIME_W-1:0];
           REG_TIME_HI: time_hi_stage_q <= wr_data[15:0];
           REG_TIME_LO: begin
             time_wr_q       <= 1'b1;
@@ -406,7 +423,7 @@ module mar_regs
   logic         [AXIL_DATA_W-1:0] glob_rdata;
   mar_ctx_cfg_t                   rd_cfg;
   /* verilator lint_off UNUSEDSIGNAL */
-  // the saved tile counter is not visible to software
+  // the loop counters behind the tile count are not visible to software
   mar_resume_t                    rd_resume;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -431,6 +448,7 @@ module mar_regs
         ctx_rdata = {16'b0, ctx_last_status[rd_ctx], 6'b0, ctx_ready[rd_ctx], ctx_running[rd_ctx]};
       end
       CTX_RESUME: ctx_rdata = {rd_resume.valid, 15'b0, rd_resume.desc_idx};
+      CTX_RESUME_TILE: ctx_rdata = 32'(rd_resume.tile);
       default: ;
     endcase
   end
@@ -454,6 +472,7 @@ module mar_regs
         REG_CTRL: glob_rdata = {31'b0, enable_q};
         REG_DISCIPLINE: glob_rdata = {30'b0, discipline_q};
         REG_PRESCALER: glob_rdata = {16'b0, prescaler_q};
+        REG_LEAD_TIME: glob_rdata = 32'(lead_time_q);
         REG_TIME_LO: glob_rdata = time_now[31:0];
         REG_TIME_HI: glob_rdata = {16'b0, time_hi_latch_q};
         REG_STATUS: glob_rdata = {31'b0, engine_busy};
@@ -499,6 +518,10 @@ module mar_regs
   assign engine_enable    = enable_q;
   assign sched_discipline = discipline_q;
   assign prescaler        = prescaler_q;
+  assign lead_time        = lead_time_q;
+  assign abort_valid      = abort_q;
+  assign abort_ctx        = abort_ctx_q;
+  assign ctx_resume       = resume_q;
   assign time_wr_valid    = time_wr_q;
   assign time_wr_value    = time_wr_value_q;
   assign sem_wr_valid     = sem_wr_q;
@@ -527,6 +550,7 @@ module mar_regs
       s_axil_rsp.r
   ));
   assert property (@(posedge clk) disable iff (!rst_n) doorbell_q |-> 32'(doorbell_ctx_q) < NumCtx);
+  assert property (@(posedge clk) disable iff (!rst_n) abort_q |-> 32'(abort_ctx_q) < NumCtx);
 `endif
 
 endmodule

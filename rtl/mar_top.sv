@@ -80,6 +80,10 @@ module mar_top
   logic           [    NumCtx-1:0]            ctx_running;
   logic           [    NumCtx-1:0]            ctx_ready;
   mar_status_e                                ctx_last_status   [    NumCtx];
+  mar_resume_t                                ctx_resume        [    NumCtx];
+  logic                                       ctx_abort_valid;
+  logic           [  CTX_ID_W-1:0]            ctx_abort_ctx;
+  logic           [REL_TIME_W-1:0]            lead_time;
   logic                                       engine_enable;
   mar_disc_e                                  sched_discipline;
   logic           [          15:0]            prescaler;
@@ -216,9 +220,13 @@ module mar_top
       .ctx_running     (ctx_running),
       .ctx_ready       (ctx_ready),
       .ctx_last_status (ctx_last_status),
+      .ctx_resume      (ctx_resume),
+      .abort_valid     (ctx_abort_valid),
+      .abort_ctx       (ctx_abort_ctx),
       .engine_enable   (engine_enable),
       .sched_discipline(sched_discipline),
       .prescaler       (prescaler),
+      .lead_time       (lead_time),
       .time_wr_valid   (time_wr_valid),
       .time_wr_value   (time_wr_value),
       .time_now        (time_now),

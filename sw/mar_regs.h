@@ -16,6 +16,7 @@
 #define MAR_REG_IRQ_ENABLE     0x024u
 #define MAR_REG_ERR_STATUS     0x028u
 #define MAR_REG_ERR_ENABLE     0x02cu
+#define MAR_REG_LEAD_TIME      0x030u
 #define MAR_REG_PERF_BUSY_LO   0x040u
 #define MAR_REG_PERF_BUSY_HI   0x044u
 #define MAR_REG_PERF_MAC_LO    0x048u
@@ -59,6 +60,8 @@
 #define MAR_CTX_CONTROL        0x28u
 #define MAR_CTX_STATUS         0x2cu
 #define MAR_CTX_RESUME         0x30u
+#define MAR_CTX_ABORT          0x34u
+#define MAR_CTX_RESUME_TILE    0x38u
 
 #define MAR_WINDOW(base, lines) (((uint32_t)(base) & 0x1fffu) | (((uint32_t)(lines) & 0x3fffu) << 16))
 
@@ -71,6 +74,10 @@
 #define MAR_CTX_STATUS_LAST(v)        (((v) >> 8) & 0xffu)
 
 #define MAR_CTX_RESUME_VALID          (1u << 31)
+#define MAR_CTX_RESUME_INDEX(v)       ((v) & 0xffffu)
+#define MAR_CTX_RESUME_TILE_COUNT(v)  ((v) & 0xffffu)
+
+#define MAR_CTX_ABORT_REQ             (1u << 0)
 
 /* descriptors: 128 bytes, 32 little-endian words */
 #define MAR_DESC_BYTES         128u

@@ -29,6 +29,10 @@ module tb_mar_regs;
   logic          [    NumCtx-1:0] ctx_running;
   logic          [    NumCtx-1:0] ctx_ready;
   mar_status_e                    ctx_last_status  [NumCtx];
+  mar_resume_t                    ctx_resume       [NumCtx];
+  logic                           abort_valid;
+  logic          [  CTX_ID_W-1:0] abort_ctx;
+  logic          [REL_TIME_W-1:0] lead_time;
   logic                           engine_enable;
   mar_disc_e                      sched_discipline;
   logic          [          15:0] prescaler;
@@ -68,9 +72,13 @@ module tb_mar_regs;
       .ctx_running     (ctx_running),
       .ctx_ready       (ctx_ready),
       .ctx_last_status (ctx_last_status),
+      .ctx_resume      (ctx_resume),
+      .abort_valid     (abort_valid),
+      .abort_ctx       (abort_ctx),
       .engine_enable   (engine_enable),
       .sched_discipline(sched_discipline),
       .prescaler       (prescaler),
+      .lead_time       (lead_time),
       .time_wr_valid   (time_wr_valid),
       .time_wr_value   (time_wr_value),
       .time_now        (time_now),
@@ -94,6 +102,9 @@ module tb_mar_regs;
   logic [CTX_ID_W-1:0] last_doorbell_ctx;
   int last_doorbell_cycle;
   int sem_writes_seen = 0;
+  int aborts_seen = 0;
+  logic [CTX_ID_W-1:0] last_abort_ctx;
+  int last_abort_cycle;
   logic [MAX_TIME_W-1:0] last_time_wr;
 
   always @(posedge clk) begin
@@ -105,6 +116,11 @@ module tb_mar_regs;
       last_doorbell_cycle <= cycle;
     end
     if (sem_wr_valid) sem_writes_seen <= sem_writes_seen + 1;
+    if (abort_valid) begin
+      aborts_seen <= aborts_seen + 1;
+      last_abort_ctx <= abort_ctx;
+      last_abort_cycle <= cycle;
+    end
     if (time_wr_valid) last_time_wr <= time_wr_value;
   end
 
@@ -204,7 +220,7 @@ module tb_mar_regs;
     rst_n = 1;
   endtask
 
-  logic [11:0] unmapped[7] = '{12'h030, 12'h050, 12'h0fc, 12'h180, 12'h7fc, 12'h834, 12'h83c};
+  logic [11:0] unmapped[7] = '{12'h034, 12'h050, 12'h0fc, 12'h180, 12'h7fc, 12'h83c, 12'h87c};
 
   // software-visible register model
   logic [31:0] rw_expect[logic [11:0]];
@@ -463,10 +479,39 @@ module tb_mar_regs;
     @(negedge clk);
     resume_wr_valid = 1;
     resume_wr_ctx = 5'd7;
-    resume_wr = '{valid: 1'b1, desc_idx: 16'h0033, tile: 16'h0004};
+    resume_wr = '{valid: 1'b1, desc_idx: 16'h0033, tile: 16'h0004, default: '0};
     @(negedge clk);
     resume_wr_valid = 0;
     expect_read(ctx_reg(7, CTX_RESUME), 32'h8000_0033, "resume point");
+    expect_read(ctx_reg(7, CTX_RESUME_TILE), 32'h0000_0004, "resume tile");
+    check(ctx_resume[7].valid && ctx_resume[7].desc_idx == 16'h0033 && ctx_resume[7].tile == 16'h4,
+          "resume point output");
+    expect_write(ctx_reg(7, CTX_RESUME_TILE), 32'hffff, AXI_RESP_OKAY, "resume tile is read-only");
+    expect_read(ctx_reg(7, CTX_RESUME_TILE), 32'h0000_0004, "resume tile unchanged");
+    @(negedge clk);
+    resume_wr_valid = 1;
+    resume_wr = '0;
+    @(negedge clk);
+    resume_wr_valid = 0;
+    expect_read(ctx_reg(7, CTX_RESUME), 32'h0, "resume point cleared");
+    check(!ctx_resume[7].valid, "resume output cleared");
+
+    // lead time
+    expect_write(REG_LEAD_TIME, 32'h8765_4321, AXI_RESP_OKAY, "lead time");
+    expect_read(REG_LEAD_TIME, 32'h8765_4321, "lead time readback");
+    check(lead_time == 32'h8765_4321, "lead time output");
+
+    // abort: a pulse one cycle after the handshake, only with bit 0 set
+    count_before = aborts_seen;
+    write(ctx_reg(13, CTX_ABORT), 32'h1, resp, 0, hs);
+    check(resp == AXI_RESP_OKAY, "abort write okay");
+    check(aborts_seen == count_before + 1 && last_abort_ctx == 5'd13 && last_abort_cycle == hs + 1,
+          "abort event for context 13");
+    write(ctx_reg(13, CTX_ABORT), 32'hffff_fffe, resp, 1, hs);
+    check(resp == AXI_RESP_OKAY && aborts_seen == count_before + 1, "bit 0 clear does not abort");
+    expect_read(ctx_reg(13, CTX_ABORT), 32'h0, "abort reads zero");
+    write(ctx_reg(13, CTX_PRIORITY), 32'h1, resp, 2, hs);
+    check(aborts_seen == count_before + 1, "no abort from other registers");
 
     // performance counters
     @(negedge clk);
