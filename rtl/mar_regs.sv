@@ -94,8 +94,8 @@ module mar_regs
     d.offset = offset;
     d.ctx = ctx;
     if (word_addr[AXIL_ADDR_W-1]) begin
-      d.ctx_hit  = 32'(ctx) < NumCtx;
-      d.mapped   = d.ctx_hit && (offset <= CTX_RESUME_TILE);
+      d.ctx_hit = 32'(ctx) < NumCtx;
+      d.mapped = d.ctx_hit && (offset <= CTX_RESUME_TILE);
       d.writable = d.mapped
           && !(offset inside {CTX_CONSUMER, CTX_STATUS, CTX_RESUME, CTX_RESUME_TILE});
     end else if (word_addr >= REG_SEM_BASE
