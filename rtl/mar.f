@@ -1,11 +1,13 @@
 rtl/mar_pkg.sv
 rtl/mar_cmd_pkg.sv
+rtl/mar_regs_pkg.sv
 rtl/mar_ram_sp.sv
 rtl/mar_ram_1r1w.sv
 rtl/mar_clock_gate.sv
 rtl/mar_sync.sv
 rtl/mar_reset_sync.sv
 rtl/mar_fifo.sv
+rtl/mar_regs_stat.sv
 rtl/mar_regs.sv
 rtl/mar_sched_queue.sv
 rtl/mar_sched.sv

@@ -46,6 +46,11 @@ module mar_dma
     input logic                abort_valid,
     input logic [CTX_ID_W-1:0] abort_ctx,
 
+    // error responses
+    output logic                err_valid,
+    output logic [CTX_ID_W-1:0] err_ctx,
+    output logic [  ADDR_W-1:0] err_addr,
+
     output logic idle
 );
 
@@ -58,8 +63,8 @@ module mar_dma
   logic         [   Slots-1:0] slot_valid_q;
   logic         [   Slots-1:0] slot_port_q;
   logic         [   Slots-1:0] slot_error_q;
-  logic         [   TAG_W-1:0] slot_tag_q   [Slots];
-  logic         [CTX_ID_W-1:0] slot_ctx_q   [Slots];
+  logic         [   TAG_W-1:0] slot_tag_q    [Slots];
+  logic         [CTX_ID_W-1:0] slot_ctx_q    [Slots];
   logic         [   SlotW-1:0] free_slot;
   logic                        free_any;
   logic         [         1:0] rd_port_free;
@@ -75,6 +80,8 @@ module mar_dma
   logic         [   Slots-1:0] wr_busy;
   logic         [   Slots-1:0] rd_error_set;
   logic         [   Slots-1:0] wr_error_set;
+  logic         [  ADDR_W-1:0] rd_error_addr;
+  logic         [  ADDR_W-1:0] wr_error_addr;
   logic         [   Slots-1:0] abort_hit;
   logic         [   Slots-1:0] finished;
   logic         [   Slots-1:0] hi_finished;
@@ -144,6 +151,7 @@ module mar_dma
       .slot_error   (slot_error_q),
       .slot_busy    (rd_busy),
       .error_set    (rd_error_set),
+      .error_addr   (rd_error_addr),
       .ar_valid     (m_axi_req.ar_valid),
       .ar_ready     (m_axi_rsp.ar_ready),
       .ar           (m_axi_req.ar),
@@ -176,6 +184,7 @@ module mar_dma
       .slot_error       (slot_error_q),
       .slot_busy        (wr_busy),
       .error_set        (wr_error_set),
+      .error_addr       (wr_error_addr),
       .aw_valid         (m_axi_req.aw_valid),
       .aw_ready         (m_axi_rsp.aw_ready),
       .aw               (m_axi_req.aw),
@@ -263,7 +272,44 @@ module mar_dma
 
   assign idle = !(|slot_valid_q);
 
+  // error report, a read error first when both come in one cycle
+  logic                err_valid_q;
+  logic [CTX_ID_W-1:0] err_ctx_q;
+  logic [  ADDR_W-1:0] err_addr_q;
+  logic [   SlotW-1:0] err_slot;
+  logic                err_read;
+
+  assign err_read = |rd_error_set;
+
+  always_comb begin
+    err_slot = '0;
+    for (int s = 0; s < Slots; s++) begin
+      if (err_read ? rd_error_set[s] : wr_error_set[s]) err_slot |= SlotW'(s);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_valid_q <= 1'b0;
+      err_ctx_q   <= '0;
+    end else begin
+      err_valid_q <= err_read || |wr_error_set;
+      err_ctx_q   <= slot_ctx_q[err_slot];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    err_addr_q <= err_read ? rd_error_addr : wr_error_addr;
+  end
+
+  assign err_valid = err_valid_q;
+  assign err_ctx   = err_ctx_q;
+  assign err_addr  = err_addr_q;
+
 `ifndef SYNTHESIS
+  // one error per engine and cycle
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_error_set));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wr_error_set));
   logic [7:0] aw_len_fifo[$];
   logic [7:0] w_count_q;
   int unsigned rd_out_q;

@@ -11,17 +11,18 @@ module mar_dma_rd
     input logic run,
 
     // command hand-over, index 0 is the hi port
-    input  logic                     cmd_take,
-    input  logic                     cmd_port,
+    input  logic                      cmd_take,
+    input  logic                      cmd_port,
     // tag, ctx and imm stay in the slot table
     /* verilator lint_off UNUSEDSIGNAL */
-    input  mar_dma_cmd_t             cmd,
+    input  mar_dma_cmd_t              cmd,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         [SlotW-1:0] cmd_slot,
-    output logic         [      1:0] port_free,
-    input  logic         [SLOTS-1:0] slot_error,
-    output logic         [SLOTS-1:0] slot_busy,
-    output logic         [SLOTS-1:0] error_set,
+    input  logic         [ SlotW-1:0] cmd_slot,
+    output logic         [       1:0] port_free,
+    input  logic         [ SLOTS-1:0] slot_error,
+    output logic         [ SLOTS-1:0] slot_busy,
+    output logic         [ SLOTS-1:0] error_set,
+    output logic         [ADDR_W-1:0] error_addr,
 
     // AXI read address and data
     output logic        ar_valid,
@@ -388,6 +389,16 @@ module mar_dma_rd
     error_set = '0;
     if (beat_pop && beat.error) error_set[bt.slot] = 1'b1;
   end
+
+  // address of the next beat per tracker, for error reports
+  logic [ADDR_W-OffsetW-1:0] trk_beat_addr_q[Trackers];
+
+  always_ff @(posedge clk) begin
+    if (beat_pop) trk_beat_addr_q[beat_trk] <= trk_beat_addr_q[beat_trk] + 1'b1;
+    if (alloc) trk_beat_addr_q[free_trk] <= ar_push.addr[ADDR_W-1:OffsetW];
+  end
+
+  assign error_addr = {trk_beat_addr_q[beat_trk], OffsetW'(0)};
 
   // trackers
   always_ff @(posedge clk or negedge rst_n) begin

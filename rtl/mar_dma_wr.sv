@@ -12,17 +12,18 @@ module mar_dma_wr
     input logic run,
 
     // command hand-over, index 0 is the hi port
-    input  logic                     cmd_take,
-    input  logic                     cmd_port,
+    input  logic                      cmd_take,
+    input  logic                      cmd_port,
     // tag and ctx stay in the slot table
     /* verilator lint_off UNUSEDSIGNAL */
-    input  mar_dma_cmd_t             cmd,
+    input  mar_dma_cmd_t              cmd,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         [SlotW-1:0] cmd_slot,
-    output logic         [      1:0] port_free,
-    input  logic         [SLOTS-1:0] slot_error,
-    output logic         [SLOTS-1:0] slot_busy,
-    output logic         [SLOTS-1:0] error_set,
+    input  logic         [ SlotW-1:0] cmd_slot,
+    output logic         [       1:0] port_free,
+    input  logic         [ SLOTS-1:0] slot_error,
+    output logic         [ SLOTS-1:0] slot_busy,
+    output logic         [ SLOTS-1:0] error_set,
+    output logic         [ADDR_W-1:0] error_addr,
 
     // AXI write address, data and response
     output logic        aw_valid,
@@ -306,6 +307,15 @@ module mar_dma_wr
     error_set = '0;
     if (b_valid && b_ready && b.resp[1]) error_set[trk_slot_q[b_trk]] = 1'b1;
   end
+
+  // burst address per tracker, for error reports
+  logic [ADDR_W-1:0] trk_addr_q[Trackers];
+
+  always_ff @(posedge clk) begin
+    if (step) trk_addr_q[free_trk] <= aw_push.ax.addr;
+  end
+
+  assign error_addr = trk_addr_q[b_trk];
 
   // bursts whose address is out, in AW order
   assign wq_push = aw_valid && aw_ready;

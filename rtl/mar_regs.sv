@@ -1,5 +1,6 @@
 module mar_regs
   import mar_pkg::*;
+  import mar_regs_pkg::*;
 #(
     parameter mar_cfg_t CFG = MAR_CFG_FULL,
     parameter type axil_req_t = mar_axil_req_t,
@@ -29,6 +30,8 @@ module mar_regs
     input  mar_resume_t                   resume_wr,
     input  logic         [    NumCtx-1:0] ctx_running,
     input  logic         [    NumCtx-1:0] ctx_ready,
+    input  logic         [    NumCtx-1:0] ctx_pending,
+    input  logic         [    NumCtx-1:0] ctx_blocked,
     input  mar_status_e                   ctx_last_status[NumCtx],
     output mar_resume_t                   ctx_resume     [NumCtx],
     output logic                          abort_valid,
@@ -53,8 +56,21 @@ module mar_regs
     input logic                  irq_set_valid,
     input logic [  CTX_ID_W-1:0] irq_set_ctx,
     input logic [ERR_CAUSES-1:0] err_set,
+    input logic                  retire_valid,
+    input logic [  CTX_ID_W-1:0] retire_ctx,
+    input logic                  retire_end_of_job,
+    input logic                  dma_err_valid,
+    input logic [  CTX_ID_W-1:0] dma_err_ctx,
+    input logic [    ADDR_W-1:0] dma_err_addr,
     input logic                  engine_busy,
     input logic                  mac_active,
+    input logic                  feed_busy,
+    input logic                  drain_valid,
+    input logic                  drain_ready,
+    input logic                  seq_idle,
+    input logic                  dma_idle,
+    input logic [     QUADS-1:0] quad_want,
+    input logic [     QUADS-1:0] quad_on,
 
     // interrupts
     output logic [IrqGroups-1:0] irq,
@@ -64,6 +80,7 @@ module mar_regs
   localparam int unsigned WordW = AXIL_ADDR_W - 2;
   localparam int unsigned PerfW = 64;
   localparam int unsigned CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
+  localparam int unsigned SpadKiB = CFG.SPAD_BANKS * CFG.SPAD_BANK_LINES * LINE_BYTES / 1024;
 
   typedef enum logic [2:0] {
     S_IDLE,
@@ -95,21 +112,27 @@ module mar_regs
     d.ctx = ctx;
     if (word_addr[AXIL_ADDR_W-1]) begin
       d.ctx_hit = 32'(ctx) < NumCtx;
-      d.mapped = d.ctx_hit && (offset <= CTX_RESUME_TILE);
+      d.mapped = d.ctx_hit;
       d.writable = d.mapped
-          && !(offset inside {CTX_CONSUMER, CTX_STATUS, CTX_RESUME, CTX_RESUME_TILE});
+          && !(offset inside {CTX_CONSUMER, CTX_STATUS, CTX_RESUME, CTX_RESUME_TILE, CTX_JOBS});
     end else if (word_addr >= REG_SEM_BASE
         && word_addr < REG_SEM_BASE + AXIL_ADDR_W'(4 * NumSem)) begin
       d.mapped   = 1'b1;
       d.writable = 1'b1;
+    end else if (word_addr >= REG_RUN_CYCLES_BASE
+        && word_addr < REG_RUN_CYCLES_BASE + AXIL_ADDR_W'(4 * NumCtx)) begin
+      d.mapped = 1'b1;
+    end else if (word_addr >= REG_PERF_BASE
+        && word_addr < REG_PERF_BASE + AXIL_ADDR_W'(8 * MAR_PERF_COUNTERS)) begin
+      d.mapped = 1'b1;
     end else begin
       case (word_addr)
-        REG_ID, REG_CONFIG, REG_STATUS, REG_PERF_BUSY_LO, REG_PERF_BUSY_HI, REG_PERF_MAC_LO,
-            REG_PERF_MAC_HI: begin
+        REG_ID, REG_CONFIG, REG_STATUS, REG_VERSION, REG_FEATURES, REG_SPAD_CONFIG, REG_IRQ_MASKED,
+            REG_IRQ_LINES, REG_ERR_MASKED, REG_ERR_ADDR_LO, REG_ERR_ADDR_HI: begin
           d.mapped = 1'b1;
         end
         REG_CTRL, REG_DISCIPLINE, REG_PRESCALER, REG_TIME_LO, REG_TIME_HI, REG_IRQ_STATUS,
-            REG_IRQ_ENABLE, REG_ERR_STATUS, REG_ERR_ENABLE, REG_LEAD_TIME: begin
+            REG_IRQ_ENABLE, REG_ERR_STATUS, REG_ERR_ENABLE, REG_LEAD_TIME, REG_ERR_CAPTURE: begin
           d.mapped   = 1'b1;
           d.writable = 1'b1;
         end
@@ -160,8 +183,6 @@ module mar_regs
   logic         [     NumCtx-1:0] irq_enable_q;
   logic         [ ERR_CAUSES-1:0] err_status_q;
   logic         [ ERR_CAUSES-1:0] err_enable_q;
-  logic         [      PerfW-1:0] perf_busy_q;
-  logic         [      PerfW-1:0] perf_mac_q;
   logic         [           31:0] perf_hi_latch_q;
   logic                           doorbell_q;
   logic         [   CTX_ID_W-1:0] doorbell_ctx_q;
@@ -407,16 +428,45 @@ module mar_regs
     end
   end
 
-  // performance counters
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      perf_busy_q <= '0;
-      perf_mac_q  <= '0;
-    end else begin
-      if (engine_busy) perf_busy_q <= perf_busy_q + 1'b1;
-      if (mac_active) perf_mac_q <= perf_mac_q + 1'b1;
-    end
-  end
+  // counters and error capture
+  logic             [PerfW-1:0] perf          [MAR_PERF_COUNTERS];
+  logic             [     31:0] run_cycles    [           NumCtx];
+  logic             [     31:0] jobs_done     [           NumCtx];
+  mar_err_capture_t             capture;
+  logic                         capture_clear;
+
+  assign capture_clear = glob_we && {wr_addr[AXIL_ADDR_W-1:2], 2'b00} == REG_ERR_CAPTURE
+      && wr_data[31];
+
+  mar_regs_stat #(
+      .CFG(CFG)
+  ) u_stat (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .engine_busy      (engine_busy),
+      .mac_active       (mac_active),
+      .feed_busy        (feed_busy),
+      .drain_valid      (drain_valid),
+      .drain_ready      (drain_ready),
+      .seq_idle         (seq_idle),
+      .dma_idle         (dma_idle),
+      .quad_want        (quad_want),
+      .quad_on          (quad_on),
+      .ctx_running      (ctx_running),
+      .retire_valid     (retire_valid),
+      .retire_ctx       (retire_ctx),
+      .retire_end_of_job(retire_end_of_job),
+      .cons_idx         (cons_idx),
+      .ctx_last_status  (ctx_last_status),
+      .dma_err_valid    (dma_err_valid),
+      .dma_err_ctx      (dma_err_ctx),
+      .dma_err_addr     (dma_err_addr),
+      .capture_clear    (capture_clear),
+      .perf             (perf),
+      .run_cycles       (run_cycles),
+      .jobs_done        (jobs_done),
+      .capture          (capture)
+  );
 
   // read data
   logic         [AXIL_DATA_W-1:0] ctx_rdata;
@@ -429,6 +479,18 @@ module mar_regs
 
   assign rd_cfg    = cfg_q[rd_ctx];
   assign rd_resume = resume_q[rd_ctx];
+
+  // context state, the first that applies
+  mar_ctx_state_e rd_state;
+
+  always_comb begin
+    if (ctx_running[rd_ctx]) rd_state = CTX_RUNNING;
+    else if (ctx_blocked[rd_ctx]) rd_state = CTX_BLOCKED;
+    else if (rd_resume.valid) rd_state = CTX_SUSPENDED;
+    else if (ctx_ready[rd_ctx]) rd_state = CTX_READY;
+    else if (ctx_pending[rd_ctx]) rd_state = CTX_WAITING;
+    else rd_state = CTX_IDLE;
+  end
 
   always_comb begin
     ctx_rdata = '0;
@@ -445,24 +507,52 @@ module mar_regs
       CTX_WINDOW: ctx_rdata = {2'b00, rd_cfg.win_lines, 3'b000, rd_cfg.win_base};
       CTX_CONTROL: ctx_rdata = {29'b0, rd_cfg.overrun_abort, rd_cfg.periodic, rd_cfg.enable};
       CTX_STATUS: begin
-        ctx_rdata = {16'b0, ctx_last_status[rd_ctx], 6'b0, ctx_ready[rd_ctx], ctx_running[rd_ctx]};
+        ctx_rdata = {
+          cons_idx[rd_ctx],
+          ctx_last_status[rd_ctx],
+          1'b0,
+          rd_state,
+          2'b00,
+          ctx_ready[rd_ctx],
+          ctx_running[rd_ctx]
+        };
       end
       CTX_RESUME: ctx_rdata = {rd_resume.valid, 15'b0, rd_resume.desc_idx};
       CTX_RESUME_TILE: ctx_rdata = 32'(rd_resume.tile);
+      CTX_JOBS: ctx_rdata = jobs_done[rd_ctx];
       default: ;
     endcase
   end
 
   localparam int unsigned SemIdxW = (NumSem > 1) ? $clog2(NumSem) : 1;
 
-  logic [SemIdxW-1:0] sem_word;
+  localparam int unsigned PerfIdxW = $clog2(MAR_PERF_COUNTERS);
+
+  logic [ SemIdxW-1:0] sem_word;
+  logic [ CtxIdxW-1:0] run_word;
+  logic [PerfIdxW-1:0] perf_word;
+  logic                rd_sem;
+  logic                rd_run;
+  logic                rd_perf;
+
   assign sem_word = SemIdxW'(ar_addr_q[AXIL_ADDR_W-1:2] - REG_SEM_BASE[AXIL_ADDR_W-1:2]);
+  assign run_word = CtxIdxW'(ar_addr_q[AXIL_ADDR_W-1:2] - REG_RUN_CYCLES_BASE[AXIL_ADDR_W-1:2]);
+  assign perf_word = PerfIdxW'(ar_addr_q[AXIL_ADDR_W-1:3] - REG_PERF_BASE[AXIL_ADDR_W-1:3]);
+  assign rd_sem    = !ar_addr_q[AXIL_ADDR_W-1] && ar_addr_q >= REG_SEM_BASE
+      && ar_addr_q < REG_SEM_BASE + AXIL_ADDR_W'(4 * NumSem);
+  assign rd_run    = !ar_addr_q[AXIL_ADDR_W-1] && ar_addr_q >= REG_RUN_CYCLES_BASE
+      && ar_addr_q < REG_RUN_CYCLES_BASE + AXIL_ADDR_W'(4 * NumCtx);
+  assign rd_perf   = ar_addr_q >= REG_PERF_BASE
+      && ar_addr_q < REG_PERF_BASE + AXIL_ADDR_W'(8 * MAR_PERF_COUNTERS);
 
   always_comb begin
     glob_rdata = '0;
-    if (ar_addr_q >= REG_SEM_BASE && !ar_addr_q[AXIL_ADDR_W-1]
-        && ar_addr_q < REG_SEM_BASE + AXIL_ADDR_W'(4 * NumSem)) begin
+    if (rd_sem) begin
       glob_rdata = sem_value[sem_word];
+    end else if (rd_run) begin
+      glob_rdata = run_cycles[run_word];
+    end else if (rd_perf) begin
+      glob_rdata = ar_addr_q[2] ? perf_hi_latch_q : perf[perf_word][31:0];
     end else begin
       case ({
         ar_addr_q[AXIL_ADDR_W-1:2], 2'b00
@@ -472,6 +562,9 @@ module mar_regs
         REG_CTRL: glob_rdata = {31'b0, enable_q};
         REG_DISCIPLINE: glob_rdata = {30'b0, discipline_q};
         REG_PRESCALER: glob_rdata = {16'b0, prescaler_q};
+        REG_VERSION: glob_rdata = MAR_VERSION_VALUE;
+        REG_FEATURES: glob_rdata = MAR_FEATURES_VALUE;
+        REG_SPAD_CONFIG: glob_rdata = {8'b0, 8'(CFG.SPAD_BANKS), 16'(SpadKiB)};
         REG_LEAD_TIME: glob_rdata = 32'(lead_time_q);
         REG_TIME_LO: glob_rdata = time_now[31:0];
         REG_TIME_HI: glob_rdata = {16'b0, time_hi_latch_q};
@@ -480,10 +573,18 @@ module mar_regs
         REG_IRQ_ENABLE: glob_rdata = 32'(irq_enable_q);
         REG_ERR_STATUS: glob_rdata = 32'(err_status_q);
         REG_ERR_ENABLE: glob_rdata = 32'(err_enable_q);
-        REG_PERF_BUSY_LO: glob_rdata = perf_busy_q[31:0];
-        REG_PERF_BUSY_HI: glob_rdata = perf_hi_latch_q;
-        REG_PERF_MAC_LO: glob_rdata = perf_mac_q[31:0];
-        REG_PERF_MAC_HI: glob_rdata = perf_hi_latch_q;
+        REG_IRQ_MASKED: glob_rdata = 32'(irq_status_q & irq_enable_q);
+        REG_IRQ_LINES: glob_rdata = {15'b0, irq_err_q, 16'(irq_q)};
+        REG_ERR_MASKED: glob_rdata = 32'(err_status_q & err_enable_q);
+        REG_ERR_CAPTURE: begin
+          glob_rdata = {capture.valid, 2'b00, capture.ctx, capture.status, capture.desc_idx};
+        end
+        REG_ERR_ADDR_LO: glob_rdata = capture.addr[31:0];
+        REG_ERR_ADDR_HI: begin
+          glob_rdata = {
+            capture.addr_valid, 10'b0, capture.addr_ctx, 8'b0, capture.addr[ADDR_W-1:32]
+          };
+        end
         default: ;
       endcase
     end
@@ -495,14 +596,8 @@ module mar_regs
       time_hi_latch_q <= '0;
       perf_hi_latch_q <= '0;
     end else if (state_q == S_READ) begin
-      case ({
-        ar_addr_q[AXIL_ADDR_W-1:2], 2'b00
-      })
-        REG_TIME_LO: time_hi_latch_q <= time_now[47:32];
-        REG_PERF_BUSY_LO: perf_hi_latch_q <= perf_busy_q[63:32];
-        REG_PERF_MAC_LO: perf_hi_latch_q <= perf_mac_q[63:32];
-        default: ;
-      endcase
+      if ({ar_addr_q[AXIL_ADDR_W-1:2], 2'b00} == REG_TIME_LO) time_hi_latch_q <= time_now[47:32];
+      if (rd_perf && !ar_addr_q[2]) perf_hi_latch_q <= perf[perf_word][63:32];
     end
   end
 

@@ -32,6 +32,11 @@ module tb_mar_dma;
   logic                           abort_valid = 1'b0;
   logic            [CTX_ID_W-1:0] abort_ctx = '0;
   logic                           idle;
+  logic                           err_valid;
+  logic            [CTX_ID_W-1:0] err_ctx;
+  logic            [  ADDR_W-1:0] err_addr;
+  logic            [CTX_ID_W-1:0] err_ctx_expect = '0;
+  int unsigned                    err_reports = 0;
 
   int unsigned                    hi_pct = 70;
   int unsigned                    lo_pct = 70;
@@ -71,6 +76,9 @@ module tb_mar_dma;
       .spad_rd_rsp      (spad_rd_rsp),
       .abort_valid      (abort_valid),
       .abort_ctx        (abort_ctx),
+      .err_valid        (err_valid),
+      .err_ctx          (err_ctx),
+      .err_addr         (err_addr),
       .idle             (idle)
   );
 
@@ -96,6 +104,19 @@ module tb_mar_dma;
       .rsp_valid(spad_rd_rsp_valid),
       .rsp      (spad_rd_rsp)
   );
+
+  // error reports name the address the memory failed, in the order it failed them
+  always @(posedge clk) begin
+    if (rst_n && err_valid) begin
+      err_reports++;
+      if (u_axi.err_sent_addr.size() == 0) $fatal(1, "error report at %h with none sent", err_addr);
+      if (err_addr != u_axi.err_sent_addr[0])
+        $fatal(1, "error report at %h, memory failed %h", err_addr, u_axi.err_sent_addr[0]);
+      if (err_ctx != err_ctx_expect)
+        $fatal(1, "error report for context %0d, expected %0d", err_ctx, err_ctx_expect);
+      void'(u_axi.err_sent_addr.pop_front());
+    end
+  end
 
   // command drivers
   always @(posedge clk or negedge rst_n) begin
@@ -274,6 +295,7 @@ module tb_mar_dma;
                 u_axi.poison_hi = c.ext_addr + ADDR_W'(11 * 713 + 700);
               end
               u_axi.err_resp.push_back((phase == 10) ? AXI_RESP_DECERR : AXI_RESP_SLVERR);
+              err_ctx_expect = c.ctx;
               sb.issue((op == DMA_DESC) ? PortHi : PortLo, c, ERR_YES);
             end else begin
               sb.issue(PortLo, sb.make_random_2d(($urandom_range(1) == 0) ? DMA_LOAD : DMA_STORE));
@@ -352,6 +374,9 @@ module tb_mar_dma;
       wait_done(name);
       if (phase >= 9 && phase <= 11 && sb.errors_seen != errors_before + 1)
         $fatal(1, "%s: %0d errors reported", name, sb.errors_seen - errors_before);
+      repeat (2) @(posedge clk);
+      if (u_axi.err_sent_addr.size() != 0)
+        $fatal(1, "%s: %0d error responses not reported", name, u_axi.err_sent_addr.size());
       if (phase == 12 && sb.errors_seen < errors_before + 1) $fatal(1, "abort reported no error");
       if (phase == 13) begin
         stream_rate = 32768.0 / real'(last_fill - first_fill + 1);
@@ -367,8 +392,9 @@ module tb_mar_dma;
       sb.check(name);
     end
 
-    $display("PASS tb_mar_dma: %0d commands, %0d errors reported, %0d cycles", sb.done_total,
-             sb.errors_seen, cycle);
+    if (err_reports == 0) $fatal(1, "no error report seen");
+    $display("PASS tb_mar_dma: %0d commands, %0d errors reported, %0d addresses, %0d cycles",
+             sb.done_total, sb.errors_seen, err_reports, cycle);
     $finish;
   end
 

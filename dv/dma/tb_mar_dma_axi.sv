@@ -39,6 +39,8 @@ module tb_mar_dma_axi
   longint unsigned poison_since = 0;
   int unsigned poison_beats = 0;
   logic [1:0] err_resp[$];
+  // address of every error response sent: the beat for reads, the burst for writes
+  logic [ADDR_W-1:0] err_sent_addr[$];
 
   // observation
   longint unsigned cycle = 0;
@@ -190,7 +192,10 @@ module tb_mar_dma_axi
         r_beats++;
         if (first_r == 0) first_r = cycle;
         last_r = cycle;
-        if (rsp.r.resp != AXI_RESP_OKAY) errors_sent++;
+        if (rsp.r.resp != AXI_RESP_OKAY) begin
+          errors_sent++;
+          err_sent_addr.push_back(rd_q[cur_rd].addr + ADDR_W'(32 * rd_q[cur_rd].beat));
+        end
         if (rd_q[cur_rd].beat == rd_q[cur_rd].len) begin
           rd_q.delete(cur_rd);
           rd_out--;
@@ -215,6 +220,7 @@ module tb_mar_dma_axi
       if (rsp.b_valid && req.b_ready) begin
         if (b_q[cur_b].resp != AXI_RESP_OKAY) begin
           errors_sent++;
+          err_sent_addr.push_back(b_q[cur_b].addr);
           if (poison_since == 0 && b_q[cur_b].addr >= poison_lo && b_q[cur_b].addr <= poison_hi)
             poison_since = cycle;
         end

@@ -18,9 +18,9 @@ module tb_mar_regs;
   logic                           axil_hold;
   logic                           axil_busy;
   logic                           axil_valid_any;
-  mar_ctx_cfg_t                   ctx_cfg          [NumCtx];
-  logic          [RING_IDX_W-1:0] prod_idx         [NumCtx];
-  logic          [RING_IDX_W-1:0] cons_idx         [NumCtx];
+  mar_ctx_cfg_t                   ctx_cfg           [NumCtx];
+  logic          [RING_IDX_W-1:0] prod_idx          [NumCtx];
+  logic          [RING_IDX_W-1:0] cons_idx          [NumCtx];
   logic                           doorbell_valid;
   logic          [  CTX_ID_W-1:0] doorbell_ctx;
   logic                           resume_wr_valid;
@@ -28,8 +28,10 @@ module tb_mar_regs;
   mar_resume_t                    resume_wr;
   logic          [    NumCtx-1:0] ctx_running;
   logic          [    NumCtx-1:0] ctx_ready;
-  mar_status_e                    ctx_last_status  [NumCtx];
-  mar_resume_t                    ctx_resume       [NumCtx];
+  logic          [    NumCtx-1:0] ctx_pending;
+  logic          [    NumCtx-1:0] ctx_blocked;
+  mar_status_e                    ctx_last_status   [NumCtx];
+  mar_resume_t                    ctx_resume        [NumCtx];
   logic                           abort_valid;
   logic          [  CTX_ID_W-1:0] abort_ctx;
   logic          [REL_TIME_W-1:0] lead_time;
@@ -42,57 +44,85 @@ module tb_mar_regs;
   logic                           sem_wr_valid;
   logic          [  SEM_ID_W-1:0] sem_wr_idx;
   logic          [          31:0] sem_wr_value;
-  logic          [          31:0] sem_value        [NumSem];
+  logic          [          31:0] sem_value         [NumSem];
   logic                           irq_set_valid;
   logic          [  CTX_ID_W-1:0] irq_set_ctx;
   logic          [ERR_CAUSES-1:0] err_set;
+  logic                           retire_valid;
+  logic          [  CTX_ID_W-1:0] retire_ctx;
+  logic                           retire_end_of_job;
+  logic                           dma_err_valid;
+  logic          [  CTX_ID_W-1:0] dma_err_ctx;
+  logic          [    ADDR_W-1:0] dma_err_addr;
   logic                           engine_busy;
   logic                           mac_active;
+  logic                           feed_busy;
+  logic                           drain_valid;
+  logic                           drain_ready;
+  logic                           seq_idle;
+  logic                           dma_idle;
+  logic          [     QUADS-1:0] quad_want;
+  logic          [     QUADS-1:0] quad_on;
   logic          [ IrqGroups-1:0] irq;
   logic                           irq_err;
 
   mar_regs #(
       .CFG(CFG)
   ) dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .s_axil_req      (req),
-      .s_axil_rsp      (rsp),
-      .axil_hold       (axil_hold),
-      .axil_busy       (axil_busy),
-      .axil_valid_any  (axil_valid_any),
-      .ctx_cfg         (ctx_cfg),
-      .prod_idx        (prod_idx),
-      .cons_idx        (cons_idx),
-      .doorbell_valid  (doorbell_valid),
-      .doorbell_ctx    (doorbell_ctx),
-      .resume_wr_valid (resume_wr_valid),
-      .resume_wr_ctx   (resume_wr_ctx),
-      .resume_wr       (resume_wr),
-      .ctx_running     (ctx_running),
-      .ctx_ready       (ctx_ready),
-      .ctx_last_status (ctx_last_status),
-      .ctx_resume      (ctx_resume),
-      .abort_valid     (abort_valid),
-      .abort_ctx       (abort_ctx),
-      .engine_enable   (engine_enable),
-      .sched_discipline(sched_discipline),
-      .prescaler       (prescaler),
-      .lead_time       (lead_time),
-      .time_wr_valid   (time_wr_valid),
-      .time_wr_value   (time_wr_value),
-      .time_now        (time_now),
-      .sem_wr_valid    (sem_wr_valid),
-      .sem_wr_idx      (sem_wr_idx),
-      .sem_wr_value    (sem_wr_value),
-      .sem_value       (sem_value),
-      .irq_set_valid   (irq_set_valid),
-      .irq_set_ctx     (irq_set_ctx),
-      .err_set         (err_set),
-      .engine_busy     (engine_busy),
-      .mac_active      (mac_active),
-      .irq             (irq),
-      .irq_err         (irq_err)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_axil_req       (req),
+      .s_axil_rsp       (rsp),
+      .axil_hold        (axil_hold),
+      .axil_busy        (axil_busy),
+      .axil_valid_any   (axil_valid_any),
+      .ctx_cfg          (ctx_cfg),
+      .prod_idx         (prod_idx),
+      .cons_idx         (cons_idx),
+      .doorbell_valid   (doorbell_valid),
+      .doorbell_ctx     (doorbell_ctx),
+      .resume_wr_valid  (resume_wr_valid),
+      .resume_wr_ctx    (resume_wr_ctx),
+      .resume_wr        (resume_wr),
+      .ctx_running      (ctx_running),
+      .ctx_ready        (ctx_ready),
+      .ctx_pending      (ctx_pending),
+      .ctx_blocked      (ctx_blocked),
+      .ctx_last_status  (ctx_last_status),
+      .ctx_resume       (ctx_resume),
+      .abort_valid      (abort_valid),
+      .abort_ctx        (abort_ctx),
+      .engine_enable    (engine_enable),
+      .sched_discipline (sched_discipline),
+      .prescaler        (prescaler),
+      .lead_time        (lead_time),
+      .time_wr_valid    (time_wr_valid),
+      .time_wr_value    (time_wr_value),
+      .time_now         (time_now),
+      .sem_wr_valid     (sem_wr_valid),
+      .sem_wr_idx       (sem_wr_idx),
+      .sem_wr_value     (sem_wr_value),
+      .sem_value        (sem_value),
+      .irq_set_valid    (irq_set_valid),
+      .irq_set_ctx      (irq_set_ctx),
+      .err_set          (err_set),
+      .retire_valid     (retire_valid),
+      .retire_ctx       (retire_ctx),
+      .retire_end_of_job(retire_end_of_job),
+      .dma_err_valid    (dma_err_valid),
+      .dma_err_ctx      (dma_err_ctx),
+      .dma_err_addr     (dma_err_addr),
+      .engine_busy      (engine_busy),
+      .mac_active       (mac_active),
+      .feed_busy        (feed_busy),
+      .drain_valid      (drain_valid),
+      .drain_ready      (drain_ready),
+      .seq_idle         (seq_idle),
+      .dma_idle         (dma_idle),
+      .quad_want        (quad_want),
+      .quad_on          (quad_on),
+      .irq              (irq),
+      .irq_err          (irq_err)
   );
 
   int errors = 0;
@@ -220,7 +250,53 @@ module tb_mar_regs;
     rst_n = 1;
   endtask
 
-  logic [11:0] unmapped[7] = '{12'h034, 12'h050, 12'h0fc, 12'h180, 12'h7fc, 12'h83c, 12'h87c};
+  logic [11:0] unmapped[8] = '{
+      12'h07c,
+      12'h08c,
+      12'h0fc,
+      12'h180,
+      12'h1fc,
+      12'h280,
+      12'h7fc,
+      12'h3f0
+  };
+
+  // addresses and codes as the register map gives them
+  localparam logic [11:0] Version = 12'h034;
+  localparam logic [11:0] Features = 12'h038;
+  localparam logic [11:0] SpadConfig = 12'h03c;
+  localparam logic [11:0] PerfBase = 12'h040;
+  localparam logic [11:0] IrqMasked = 12'h070;
+  localparam logic [11:0] IrqLines = 12'h074;
+  localparam logic [11:0] ErrMasked = 12'h078;
+  localparam logic [11:0] ErrCapture = 12'h080;
+  localparam logic [11:0] ErrAddrLo = 12'h084;
+  localparam logic [11:0] ErrAddrHi = 12'h088;
+  localparam logic [11:0] RunCycles = 12'h200;
+  localparam logic [5:0] CtxJobs = 6'h3c;
+  localparam int unsigned Counters = 6;
+
+  // context state from the inputs, in the order the register map lists them
+  function automatic logic [2:0] ctx_state(bit running, bit blocked, bit suspended, bit ready,
+                                           bit pending);
+    if (running) return 3;
+    if (blocked) return 5;
+    if (suspended) return 4;
+    if (ready) return 2;
+    if (pending) return 1;
+    return 0;
+  endfunction
+
+  task automatic read64(input logic [11:0] addr, output logic [63:0] value);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    read(addr, data, resp);
+    value[31:0] = data;
+    check(resp == AXI_RESP_OKAY, $sformatf("counter low 0x%03x okay", addr));
+    read(addr + 12'd4, data, resp);
+    value[63:32] = data;
+    check(resp == AXI_RESP_OKAY, $sformatf("counter high 0x%03x okay", addr + 12'd4));
+  endtask
 
   // software-visible register model
   logic [31:0] rw_expect[logic [11:0]];
@@ -243,6 +319,21 @@ module tb_mar_regs;
     err_set = '0;
     engine_busy = 0;
     mac_active = 0;
+    feed_busy = 0;
+    drain_valid = 0;
+    drain_ready = 1;
+    seq_idle = 1;
+    dma_idle = 1;
+    quad_want = '0;
+    quad_on = '0;
+    ctx_pending = '0;
+    ctx_blocked = '0;
+    retire_valid = 0;
+    retire_ctx = '0;
+    retire_end_of_job = 0;
+    dma_err_valid = 0;
+    dma_err_ctx = '0;
+    dma_err_addr = '0;
     time_now = 48'h1234_5678_9abc;
     for (int c = 0; c < NumCtx; c++) begin
       cons_idx[c] = 16'(c * 3);
@@ -274,6 +365,13 @@ module tb_mar_regs;
     // identification
     expect_read(REG_ID, MAR_ID_VALUE, "id");
     expect_read(REG_CONFIG, {8'b0, 8'(NumSem), 8'(NumCtx), 8'(CFG.ARRAY_DIM)}, "config");
+    expect_read(Version, 32'h0000_0100, "version 1.0");
+    expect_read(Features, 32'h0000_0001, "features of this release");
+    expect_read(SpadConfig, {
+                8'b0, 8'(CFG.SPAD_BANKS), 16'(CFG.SPAD_BANKS * CFG.SPAD_BANK_LINES / 32)},
+                "scratchpad size");
+    expect_write(Version, 32'h0, AXI_RESP_OKAY, "version is read-only");
+    expect_read(Version, 32'h0000_0100, "version after write");
 
     // unmapped and read-only
     foreach (unmapped[i]) begin
@@ -475,7 +573,7 @@ module tb_mar_regs;
     ctx_running[7] = 1;
     ctx_ready[7] = 1;
     ctx_last_status[7] = ST_SKIPPED;
-    expect_read(ctx_reg(7, CTX_STATUS), 32'h0000_0503, "context status");
+    expect_read(ctx_reg(7, CTX_STATUS), 32'h0015_0533, "context status");
     @(negedge clk);
     resume_wr_valid = 1;
     resume_wr_ctx = 5'd7;
@@ -522,6 +620,212 @@ module tb_mar_regs;
     engine_busy = 0;
     expect_read(REG_PERF_MAC_LO, 32'd10, "mac counter");
     expect_read(REG_PERF_MAC_HI, 32'd0, "mac counter high");
+
+    // context states, each input case on its own context
+    for (int c = 0; c < NumCtx; c++) begin
+      ctx_running[c] = 0;
+      ctx_ready[c]   = 0;
+    end
+    for (int n = 0; n < 64; n++) begin
+      int c;
+      bit run, blk, sus, rdy, pnd;
+      c = $urandom_range(0, NumCtx - 1);
+      {run, blk, sus, rdy, pnd} = 5'($urandom);
+      // one running context at most
+      ctx_running = '0;
+      ctx_running[c] = run;
+      ctx_blocked[c] = blk;
+      ctx_ready[c] = rdy;
+      ctx_pending[c] = pnd;
+      @(negedge clk);
+      resume_wr_valid = 1;
+      resume_wr_ctx = CTX_ID_W'(c);
+      resume_wr = '{valid: sus, desc_idx: 16'(n), default: '0};
+      @(negedge clk);
+      resume_wr_valid = 0;
+      expect_read(ctx_reg(c, CTX_STATUS), {
+                  16'(cons_idx[c]),
+                  8'(ctx_last_status[c]),
+                  1'b0,
+                  ctx_state(run, blk, sus, rdy, pnd),
+                  2'b00,
+                  rdy,
+                  run
+                  }, $sformatf("state of context %0d", c));
+    end
+    ctx_running = '0;
+    ctx_ready   = '0;
+    ctx_blocked = '0;
+    ctx_pending = '0;
+
+    // activity counters against a count of the same conditions
+    begin
+      logic [63:0] base[Counters];
+      logic [63:0] seen[Counters];
+      longint expect_count[Counters];
+      logic [31:0] run_base[NumCtx];
+      int run_expect[NumCtx];
+      for (int p = 0; p < Counters; p++) begin
+        read64(PerfBase + 12'(8 * p), base[p]);
+        expect_count[p] = 0;
+      end
+      for (int c = 0; c < NumCtx; c++) begin
+        read(RunCycles + 12'(4 * c), data, resp);
+        run_base[c]   = data;
+        run_expect[c] = 0;
+      end
+      for (int n = 0; n < 3000; n++) begin
+        bit power_wait;
+        @(negedge clk);
+        engine_busy = $urandom_range(0, 1);
+        mac_active = $urandom_range(0, 1);
+        feed_busy = $urandom_range(0, 1);
+        drain_valid = $urandom_range(0, 1);
+        drain_ready = $urandom_range(0, 1);
+        seq_idle = $urandom_range(0, 3) == 0;
+        dma_idle = $urandom_range(0, 1);
+        quad_want = 4'($urandom);
+        quad_on = $urandom_range(0, 1) ? quad_want : 4'($urandom);
+        ctx_running = '0;
+        if ($urandom_range(0, 3) != 0) ctx_running[$urandom_range(0, NumCtx-1)] = 1;
+        power_wait = (quad_want & ~quad_on) != 0;
+        expect_count[0] += engine_busy;
+        expect_count[1] += mac_active;
+        expect_count[2] += feed_busy && !mac_active;
+        expect_count[3] += drain_valid && !drain_ready;
+        expect_count[4] += !seq_idle && !feed_busy && !dma_idle && !power_wait;
+        expect_count[5] += !seq_idle && power_wait;
+        for (int c = 0; c < NumCtx; c++) run_expect[c] += ctx_running[c];
+      end
+      @(negedge clk);
+      engine_busy = 0;
+      mac_active = 0;
+      feed_busy = 0;
+      drain_valid = 0;
+      seq_idle = 1;
+      dma_idle = 1;
+      quad_want = '0;
+      ctx_running = '0;
+      repeat (3) @(negedge clk);
+      for (int p = 0; p < Counters; p++) begin
+        read64(PerfBase + 12'(8 * p), seen[p]);
+        check(seen[p] - base[p] == 64'(expect_count[p]), $sformatf(
+              "counter %0d advanced %0d expected %0d", p, seen[p] - base[p], expect_count[p]));
+      end
+      for (int c = 0; c < NumCtx; c++) begin
+        read(RunCycles + 12'(4 * c), data, resp);
+        check(resp == AXI_RESP_OKAY && data - run_base[c] == 32'(run_expect[c]), $sformatf(
+              "run cycles of context %0d advanced %0d expected %0d",
+              c,
+              data - run_base[c],
+              run_expect[c]
+              ));
+      end
+    end
+
+    // the high half comes from the low read, so a carry in between does not tear it
+    begin
+      logic [63:0] value;
+      @(negedge clk);
+      engine_busy = 1;
+      read64(PerfBase, value);
+      check(value[31:0] != 0 && value[63:32] == 0, "busy counter halves");
+      @(negedge clk);
+      engine_busy = 0;
+    end
+
+    // jobs and error capture from retirements
+    begin
+      int jobs_expect[NumCtx];
+      logic [31:0] jobs_base[NumCtx];
+      bit captured;
+      logic [31:0] capture_expect;
+      bit addr_captured;
+      logic [31:0] addr_lo_expect;
+      logic [31:0] addr_hi_expect;
+      for (int c = 0; c < NumCtx; c++) begin
+        read(ctx_reg(c, CtxJobs), data, resp);
+        jobs_base[c]   = data;
+        jobs_expect[c] = 0;
+      end
+      read(ErrCapture, data, resp);
+      check(resp == AXI_RESP_OKAY && data == 0, "nothing captured after reset");
+      captured = 0;
+      addr_captured = 0;
+      for (int n = 0; n < 400; n++) begin
+        int c;
+        mar_status_e status;
+        c = $urandom_range(0, NumCtx - 1);
+        status = mar_status_e'($urandom_range(0, 5));
+        @(negedge clk);
+        // the command processor has moved the consumer index and last status by now
+        cons_idx[c] = cons_idx[c] + 1;
+        ctx_last_status[c] = status;
+        retire_valid = 1;
+        retire_ctx = CTX_ID_W'(c);
+        retire_end_of_job = $urandom_range(0, 1);
+        jobs_expect[c] += retire_end_of_job;
+        if (!captured && status inside {ST_DECODE_ERROR, ST_DMA_ERROR, ST_BUDGET_ABORT}) begin
+          captured = 1;
+          capture_expect = {1'b1, 2'b00, 5'(c), 8'(status), 16'(cons_idx[c] - 1)};
+        end
+        dma_err_valid = $urandom_range(0, 15) == 0;
+        dma_err_ctx   = CTX_ID_W'($urandom_range(0, NumCtx - 1));
+        dma_err_addr  = {8'($urandom), 32'($urandom)};
+        if (dma_err_valid && !addr_captured) begin
+          addr_captured  = 1;
+          addr_lo_expect = dma_err_addr[31:0];
+          addr_hi_expect = {1'b1, 10'b0, 5'(dma_err_ctx), 8'b0, dma_err_addr[39:32]};
+        end
+        @(negedge clk);
+        retire_valid  = 0;
+        dma_err_valid = 0;
+        // a retirement takes at least a cycle to follow another
+        repeat ($urandom_range(0, 2)) @(negedge clk);
+        if (n % 100 == 99) begin
+          repeat (2) @(negedge clk);
+          expect_read(ErrCapture, captured ? capture_expect : 32'h0, "first failing descriptor");
+          expect_read(ErrAddrLo, addr_captured ? addr_lo_expect : 32'h0, "first AXI error low");
+          expect_read(ErrAddrHi, addr_captured ? addr_hi_expect : 32'h0, "first AXI error high");
+          // bit 31 clear leaves the capture
+          expect_write(ErrCapture, 32'h7fff_ffff, AXI_RESP_OKAY, "capture write without bit 31");
+          expect_read(ErrCapture, captured ? capture_expect : 32'h0, "capture held");
+          expect_write(ErrCapture, 32'h8000_0000, AXI_RESP_OKAY, "capture clear");
+          expect_read(ErrCapture, 32'h0, "capture cleared");
+          expect_read(ErrAddrHi, 32'h0, "address capture cleared");
+          captured = 0;
+          addr_captured = 0;
+        end
+      end
+      repeat (2) @(negedge clk);
+      for (int c = 0; c < NumCtx; c++) begin
+        read(ctx_reg(c, CtxJobs), data, resp);
+        check(
+            resp == AXI_RESP_OKAY && data - jobs_base[c] == 32'(jobs_expect[c]), $sformatf(
+            "jobs of context %0d advanced %0d expected %0d", c, data - jobs_base[c], jobs_expect[c]
+            ));
+      end
+      expect_write(ctx_reg(2, CtxJobs), 32'h0, AXI_RESP_OKAY, "jobs is read-only");
+      read(ctx_reg(2, CtxJobs), data, resp);
+      check(data - jobs_base[2] == 32'(jobs_expect[2]), "jobs unchanged by a write");
+    end
+
+    // masked views and line states
+    expect_write(REG_IRQ_ENABLE, 32'h0000_0202, AXI_RESP_OKAY, "irq enable again");
+    expect_read(REG_IRQ_STATUS, 32'h200, "irq raw pending");
+    expect_read(IrqMasked, 32'h200, "irq masked");
+    expect_write(REG_IRQ_ENABLE, 32'h0000_0002, AXI_RESP_OKAY, "irq mask context 9");
+    repeat (2) @(posedge clk);
+    expect_read(IrqMasked, 32'h0, "masked pending bit hidden");
+    expect_read(REG_IRQ_STATUS, 32'h200, "raw pending bit stays");
+    check(irq == '0, "no line while masked");
+    expect_write(REG_IRQ_ENABLE, 32'h0000_0200, AXI_RESP_OKAY, "irq unmask context 9");
+    expect_read(IrqLines, 32'h0000_0002, "line 1 up");
+    check(irq == 4'b0010, "line 1 port");
+    expect_read(ErrMasked, 32'h0, "error causes masked");
+    expect_write(REG_ERR_ENABLE, 32'h1, AXI_RESP_OKAY, "enable budget overrun");
+    expect_read(ErrMasked, 32'h1, "pending cause shows");
+    expect_read(IrqLines, 32'h0001_0002, "error line up");
 
     // hold keeps new transactions off
     axil_hold = 1;
