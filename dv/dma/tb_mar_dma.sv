@@ -233,6 +233,7 @@ module tb_mar_dma;
       u_axi.poison_hi = '0;
       u_axi.poison_since = 0;
       u_axi.poison_beats = 0;
+      u_axi.poison_zero_beats = 0;
       errors_before = sb.errors_seen;
       case (phase)
         // unaligned 2D loads and stores, 4 KiB crossings and the straddling line
@@ -374,6 +375,11 @@ module tb_mar_dma;
       wait_done(name);
       if (phase >= 9 && phase <= 11 && sb.errors_seen != errors_before + 1)
         $fatal(1, "%s: %0d errors reported", name, sb.errors_seen - errors_before);
+      if (phase == 10) begin
+        $display("failing store: %0d owed beats with strobes, %0d with none after the error",
+                 u_axi.poison_beats, u_axi.poison_zero_beats);
+        if (u_axi.poison_zero_beats == 0) $fatal(1, "no owed W beat followed the store error");
+      end
       repeat (2) @(posedge clk);
       if (u_axi.err_sent_addr.size() != 0)
         $fatal(1, "%s: %0d error responses not reported", name, u_axi.err_sent_addr.size());

@@ -38,6 +38,7 @@ module tb_mar_dma_axi
   logic [ADDR_W-1:0] poison_hi = '0;
   longint unsigned poison_since = 0;
   int unsigned poison_beats = 0;
+  int unsigned poison_zero_beats = 0;
   logic [1:0] err_resp[$];
   // address of every error response sent: the beat for reads, the burst for writes
   logic [ADDR_W-1:0] err_sent_addr[$];
@@ -168,10 +169,15 @@ module tb_mar_dma_axi
         if (req.w.last != (aw_q[0].beat == aw_q[0].len))
           $fatal(1, "W last %0d on beat %0d of len %0d", req.w.last, aw_q[0].beat, aw_q[0].len);
         // two beats may already sit in the master's W buffer when the error returns
-        if (poison_since != 0 && req.w.strb != '0 && addr >= poison_lo && addr <= poison_hi) begin
-          poison_beats++;
-          if (poison_beats > 2)
-            $fatal(1, "W beat at %h carries strobes after its command failed", addr);
+        // and only as the first beats after the error
+        if (poison_since != 0 && addr >= poison_lo && addr <= poison_hi) begin
+          if (req.w.strb == '0) begin
+            poison_zero_beats++;
+          end else begin
+            poison_beats++;
+            if (poison_beats > 2 || poison_zero_beats > 0)
+              $fatal(1, "W beat at %h carries strobes after its command failed", addr);
+          end
         end
         if (aw_q[0].resp == AXI_RESP_OKAY) begin
           for (int b = 0; b < 32; b++) begin
