@@ -102,6 +102,11 @@ At most 16 read bursts are outstanding in all.
 Up to 8 write bursts are outstanding. Write data follows the order of the AW handshakes.
 ``cache`` is ``4'b0011`` and ``prot`` is ``3'b000``.
 A response of ``SLVERR`` or ``DECERR`` fails the descriptor that issued it (see `Errors`_).
+The failing transfer starts no new burst after the response, but every write burst whose address has been issued is completed with its full number of W beats, as AXI requires.
+After a failing write response has been taken, at most two W beats of the failing transfer still carry their strobes, and they are the first of its beats sent after the response.
+Every later W beat of the transfer has all strobes zero.
+The two beats are those already queued for output when the response arrived, and they are sent unchanged because a W beat must not change while WVALID is high.
+Memory written by these two beats is part of the output that DMA_ERROR allows to be partly written.
 The engine never issues a transaction while in reset, and ``awvalid``, ``wvalid`` and ``arvalid`` are low during reset.
 
 Register map
@@ -171,18 +176,74 @@ Global registers
      - LEAD_TIME
      - RW
      - Standby lead time in time-base ticks (see `Preemption`_).
+   * - 0x034
+     - VERSION
+     - RO
+     - [15:8] major, [7:0] minor. ``0x00000100`` (1.0).
+   * - 0x038
+     - FEATURES
+     - RO
+     - One bit per function present (see `Feature bits`_).
+   * - 0x03c
+     - SPAD_CONFIG
+     - RO
+     - [15:0] scratchpad size in KiB, [23:16] number of banks.
    * - 0x040, 0x044
      - PERF_BUSY_LO, HI
      - RO
-     - Cycles with STATUS.busy set, 64 bits. Reading LO latches HI.
+     - Cycles with STATUS.busy set.
    * - 0x048, 0x04c
      - PERF_MAC_LO, HI
      - RO
-     - Cycles in which a k-step entered the array, 64 bits. Reading LO latches HI.
+     - Cycles in which a k-step entered the array.
+   * - 0x050, 0x054
+     - PERF_STALL_OPERAND_LO, HI
+     - RO
+     - Cycles in which a tile is in the array feed and no k-step enters the array.
+   * - 0x058, 0x05c
+     - PERF_STALL_DRAIN_LO, HI
+     - RO
+     - Cycles in which the array offers a drained row that post-processing does not take.
+   * - 0x060, 0x064
+     - PERF_STALL_DMA_LO, HI
+     - RO
+     - Cycles in which a descriptor is in the sequencer, no tile is in the array feed, a DMA transfer is open and no quadrant power-up is awaited.
+   * - 0x068, 0x06c
+     - PERF_STALL_POWER_LO, HI
+     - RO
+     - Cycles in which a descriptor is in the sequencer and a quadrant it needs is not yet powered.
+   * - 0x070
+     - IRQ_MASKED
+     - RO
+     - IRQ_STATUS AND IRQ_ENABLE, one bit per context.
+   * - 0x074
+     - IRQ_LINES
+     - RO
+     - [NUM_CTX/8-1:0] the levels of ``irq``, [16] the level of ``irq_err``.
+   * - 0x078
+     - ERR_MASKED
+     - RO
+     - ERR_STATUS AND ERR_ENABLE.
+   * - 0x080
+     - ERR_CAPTURE
+     - RW
+     - First failing descriptor: [31] valid, [28:24] context, [23:16] status code, [15:0] descriptor index. A write with bit 31 set clears this register, ERR_ADDR_LO and ERR_ADDR_HI. Other writes have no effect.
+   * - 0x084
+     - ERR_ADDR_LO
+     - RO
+     - Bits [31:0] of the address of the first SLVERR or DECERR response.
+   * - 0x088
+     - ERR_ADDR_HI
+     - RO
+     - [31] valid, [20:16] context of the transfer, [7:0] address bits [39:32].
    * - 0x100 + 4s
      - SEM[s]
      - RW
      - Semaphore counter s, for s below NUM_SEM.
+   * - 0x200 + 4c
+     - RUN_CYCLES[c]
+     - RO
+     - Cycles in which context c was the running context, for c below NUM_CTX. Wraps at 2^32.
 
 Context registers
 ~~~~~~~~~~~~~~~~~
@@ -243,7 +304,7 @@ Context c has a 64-byte block at 0x800 + 64c.
    * - 0x2c
      - STATUS
      - RO
-     - [0] running, [1] ready, [15:8] status code of the last completion record.
+     - [0] running, [1] ready, [6:4] state (see `Context state`_), [15:8] status code of the last completion record, [31:16] current descriptor index, which equals CONSUMER.
    * - 0x30
      - RESUME
      - RO
@@ -256,6 +317,88 @@ Context c has a 64-byte block at 0x800 + 64c.
      - RESUME_TILE
      - RO
      - [15:0] number of output tiles of the suspended descriptor that had started before the preemption, counting every K chunk of every tile.
+   * - 0x3c
+     - JOBS
+     - RO
+     - Number of completed jobs, counted when the record of an END_OF_JOB descriptor has received its write response, whatever its status. Wraps at 2^32.
+
+Context state
+~~~~~~~~~~~~~
+
+STATUS[6:4] gives the first state of this list that applies.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - State
+     - Condition
+   * - 3
+     - RUNNING
+     - A descriptor of the context is running.
+   * - 5
+     - BLOCKED
+     - The descriptor at the consumer index is a SEM_WAIT whose target is not reached.
+   * - 4
+     - SUSPENDED
+     - RESUME is valid.
+   * - 2
+     - READY
+     - The context is ready (see `Scheduling`_).
+   * - 1
+     - WAITING
+     - Descriptors are pending and the context is not ready, for example because it is disabled or its job's release time has not come.
+   * - 0
+     - IDLE
+     - No descriptor is pending.
+
+Feature bits
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Function
+   * - 0
+     - INT8 x INT8 GEMM.
+   * - 1
+     - INT4 operand modes.
+   * - 2
+     - FP8 operand modes (E4M3, E5M2) with FP32 accumulation.
+   * - 3
+     - Half and quarter shapes.
+   * - 4
+     - K chunks with partial sums.
+   * - 5
+     - FP32 and FP8 outputs.
+   * - 6
+     - Preemption at tile boundaries.
+   * - 7
+     - Periodic release and standby prefetch.
+   * - 8
+     - Overrun abort (BUDGET_ABORT).
+   * - 9
+     - Software abort (SW_ABORT).
+
+A GEMM that needs an operand mode, shape, K chunk or output format whose bit is clear is retired with DECODE_ERROR.
+
+Interrupts
+~~~~~~~~~~
+
+A context's IRQ_STATUS bit is set by a completion with the IRQ flag and stays set until software writes 1 to it.
+``irq[g]`` is high while any of contexts 8g to 8g+7 has both its IRQ_STATUS and IRQ_ENABLE bits set, and ``irq_err`` while any cause has both its ERR_STATUS and ERR_ENABLE bits set.
+The lines are levels, registered, and follow a change of the status or enable bits one cycle later.
+IRQ_MASKED and ERR_MASKED read the same AND of status and enable, and IRQ_LINES reads the lines themselves.
+A masked pending bit stays in IRQ_STATUS and raises its line as soon as it is enabled.
+
+Counters
+~~~~~~~~
+
+The 64-bit counters are read as LO then HI. A read of LO returns bits [31:0] and latches bits [63:32], and a read of HI returns the latched bits, so the two halves are consistent even when a carry passes between the reads.
+TIME_LO and TIME_HI work the same way for the 48-bit time base.
+Each counter counts the condition of the cycle before, so a counter read during activity may lag by one cycle.
+All counters, RUN_CYCLES and JOBS are cleared by reset and cannot be written.
 
 The C header ``sw/mar_regs.h`` gives the same map.
 
@@ -574,6 +717,11 @@ Errors
 When a descriptor fails with DECODE_ERROR or DMA_ERROR, the remaining descriptors of its job (up to and including the next END_OF_JOB) are retired as SKIPPED without execution, each with its own record.
 The context's next job then runs normally.
 A DMA error also sets ERR_STATUS[2], and a decode error ERR_STATUS[3].
+A descriptor that fails with DMA_ERROR may have written part of its output, including up to two W beats that follow the failing write response (see `AXI4 master`_).
+
+The first descriptor retired with DECODE_ERROR, DMA_ERROR or BUDGET_ABORT is captured in ERR_CAPTURE, and the first SLVERR or DECERR response in ERR_ADDR_LO and ERR_ADDR_HI.
+Both captures hold until software clears them, and later failures do not overwrite them.
+A failure in the cycle of the clearing write is captured.
 
 Scheduling
 ----------

@@ -19,19 +19,61 @@ With the two-flop reset synchronizer of ``mar_top``, the first handshake is take
 Decode
 ------
 
-The word address is decoded into a global register, a semaphore, or a context register with its context number and offset.
-Offsets beyond RESUME, context numbers at or above NUM_CTX and holes in the global block are unmapped and get SLVERR.
+The word address is decoded into a global register, a semaphore, a RUN_CYCLES entry, a performance counter or a context register with its context number and offset.
+Context numbers at or above NUM_CTX and holes in the global block are unmapped and get SLVERR.
+Every offset of a context block is mapped, so the full configuration has no unmapped context address.
 Read-only registers take writes with OKAY and ignore them.
+The addresses and codes that ``mar_pkg`` does not carry are in ``mar_regs_pkg``, together with the FEATURES value of this release.
 
 Status and interrupts
 ---------------------
 
 IRQ_STATUS and ERR_STATUS are write-one-to-clear. A set event in the cycle of a clearing write wins, so an event is never lost.
 The interrupt lines are registered ORs of the pending and enabled bits, eight contexts per line.
-The 64-bit performance counters count busy cycles and k-step cycles. A read of the low half latches the high half for the next read of the high half.
+IRQ_MASKED, ERR_MASKED and IRQ_LINES are read from the same registers and gates, so they agree with the ports.
+
+Context STATUS is assembled at read time from the unit state inputs (``ctx_running``, ``ctx_blocked``, ``ctx_ready``, ``ctx_pending``) and the saved resume point, in the priority order of the state table.
+Its descriptor index is the consumer index from ``mar_cmd``.
+
+Counters and capture
+--------------------
+
+``mar_regs_stat`` holds everything that counts or captures, so that ``mar_regs`` keeps the slave, the configuration and the read multiplexer.
+Every activity and retirement input is registered once before it is counted, which keeps other units' output paths out of the incrementers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Counts a cycle when
+   * - PERF_BUSY
+     - ``engine_busy``
+   * - PERF_MAC
+     - ``kstep``
+   * - PERF_STALL_OPERAND
+     - ``feed_busy`` and not ``kstep``
+   * - PERF_STALL_DRAIN
+     - ``drain_valid`` and not ``drain_ready``
+   * - PERF_STALL_DMA
+     - not ``seq_idle``, not ``feed_busy``, not ``dma_idle`` and no power wait
+   * - PERF_STALL_POWER
+     - not ``seq_idle`` and a power wait, that is ``quad_want`` has a bit that ``quad_on`` lacks
+
+The six 64-bit counters sit in one array and are read through one multiplexer, with one high-half latch shared by all of them.
+RUN_CYCLES and JOBS are 32 registers of 32 bits each, and each array has one incrementer.
+The running context is encoded from the one-hot ``ctx_running`` a cycle ahead of the increment.
+A retirement (``retire_valid`` from ``mar_cmd``) is registered with the record's fields, read from ``cons_idx`` and ``ctx_last_status`` in the cycle of the event, because ``mar_cmd`` updates both in the cycle before ``retire_valid``.
+The descriptor index is the consumer index minus one.
+A context has one record in flight at a time, so the fields cannot change under a registered event.
+
+The capture takes the first retirement with DECODE_ERROR, DMA_ERROR or BUDGET_ABORT, and separately the first error report of ``mar_dma`` (``err_valid``, ``err_ctx``, ``err_addr``).
+A write of ERR_CAPTURE with bit 31 set clears both. A failure in the cycle of the clearing write is captured, as a set beats a clear in the status registers.
 
 Verification
 ------------
 
 ``make test-regs`` runs ``dv/regs/tb_mar_regs.sv`` against a register model in the testbench.
-It checks the reset handshake rule, every unmapped and read-only case, 600 random context register writes and readbacks with response backpressure and all three AW/W orders, the doorbell event timing, read priority over a write, the time base staging, semaphores, the set-over-clear rule, interrupt and error lines, counters, ``axil_hold`` and a reset in the middle of a write.
+It checks the reset handshake rule, every unmapped and read-only case, 600 random context register writes and readbacks with response backpressure and all three AW/W orders, the doorbell and abort event timing, read priority over a write, the time base staging, semaphores, the set-over-clear rule, interrupt and error lines and their masked views, LEAD_TIME, RESUME and RESUME_TILE.
+It drives 64 random combinations of the context state inputs and compares STATUS with the state table, and it drives 3,000 cycles of random activity and compares every counter and RUN_CYCLES entry with counts of the specified conditions.
+Four hundred random retirements with random status codes, end-of-job flags and AXI error reports are checked against JOBS, ERR_CAPTURE and ERR_ADDR, with a clear every hundred events.
+It ends with ``axil_hold`` and a reset in the middle of a write.

@@ -141,7 +141,7 @@ module mar_regs_stat
     end
   end
 
-  // first failing descriptor and first AXI error, held until cleared
+  // first failing descriptor and first AXI error, held until cleared, a failure beats a clear
   logic             record_fail;
   mar_err_capture_t capture_q;
 
@@ -151,16 +151,15 @@ module mar_regs_stat
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       capture_q <= '0;
-    end else if (capture_clear) begin
-      capture_q <= '0;
     end else begin
-      if (record_fail && !capture_q.valid) begin
+      if (capture_clear) capture_q <= '0;
+      if (record_fail && (!capture_q.valid || capture_clear)) begin
         capture_q.valid    <= 1'b1;
         capture_q.ctx      <= CTX_ID_W'(retire_idx_q);
         capture_q.desc_idx <= retire_desc_q;
         capture_q.status   <= retire_status_q;
       end
-      if (dma_err_valid && !capture_q.addr_valid) begin
+      if (dma_err_valid && (!capture_q.addr_valid || capture_clear)) begin
         capture_q.addr_valid <= 1'b1;
         capture_q.addr_ctx   <= dma_err_ctx;
         capture_q.addr       <= dma_err_addr;

@@ -17,17 +17,52 @@
 #define MAR_REG_ERR_STATUS     0x028u
 #define MAR_REG_ERR_ENABLE     0x02cu
 #define MAR_REG_LEAD_TIME      0x030u
+#define MAR_REG_VERSION        0x034u
+#define MAR_REG_FEATURES       0x038u
+#define MAR_REG_SPAD_CONFIG    0x03cu
 #define MAR_REG_PERF_BUSY_LO   0x040u
 #define MAR_REG_PERF_BUSY_HI   0x044u
 #define MAR_REG_PERF_MAC_LO    0x048u
 #define MAR_REG_PERF_MAC_HI    0x04cu
+#define MAR_REG_PERF_STALL_OPERAND_LO 0x050u
+#define MAR_REG_PERF_STALL_OPERAND_HI 0x054u
+#define MAR_REG_PERF_STALL_DRAIN_LO   0x058u
+#define MAR_REG_PERF_STALL_DRAIN_HI   0x05cu
+#define MAR_REG_PERF_STALL_DMA_LO     0x060u
+#define MAR_REG_PERF_STALL_DMA_HI     0x064u
+#define MAR_REG_PERF_STALL_POWER_LO   0x068u
+#define MAR_REG_PERF_STALL_POWER_HI   0x06cu
+#define MAR_REG_IRQ_MASKED     0x070u
+#define MAR_REG_IRQ_LINES      0x074u
+#define MAR_REG_ERR_MASKED     0x078u
+#define MAR_REG_ERR_CAPTURE    0x080u
+#define MAR_REG_ERR_ADDR_LO    0x084u
+#define MAR_REG_ERR_ADDR_HI    0x088u
 #define MAR_REG_SEM(s)         (0x100u + 4u * (uint32_t)(s))
+#define MAR_REG_RUN_CYCLES(c)  (0x200u + 4u * (uint32_t)(c))
 
 #define MAR_ID_VALUE           0x4d415231u
 
 #define MAR_CONFIG_DIM(v)      ((v) & 0xffu)
 #define MAR_CONFIG_CTX(v)      (((v) >> 8) & 0xffu)
 #define MAR_CONFIG_SEM(v)      (((v) >> 16) & 0xffu)
+
+#define MAR_VERSION_MAJOR(v)   (((v) >> 8) & 0xffu)
+#define MAR_VERSION_MINOR(v)   ((v) & 0xffu)
+
+#define MAR_FEAT_INT8          (1u << 0)
+#define MAR_FEAT_INT4          (1u << 1)
+#define MAR_FEAT_FP8           (1u << 2)
+#define MAR_FEAT_SHAPES        (1u << 3)
+#define MAR_FEAT_K_CHUNKS      (1u << 4)
+#define MAR_FEAT_WIDE_OUT      (1u << 5)
+#define MAR_FEAT_PREEMPT       (1u << 6)
+#define MAR_FEAT_PERIODIC      (1u << 7)
+#define MAR_FEAT_OVERRUN_ABORT (1u << 8)
+#define MAR_FEAT_SW_ABORT      (1u << 9)
+
+#define MAR_SPAD_KIB(v)        ((v) & 0xffffu)
+#define MAR_SPAD_BANKS(v)      (((v) >> 16) & 0xffu)
 
 #define MAR_CTRL_ENABLE        (1u << 0)
 
@@ -41,6 +76,16 @@
 #define MAR_ERR_DEADLINE       (1u << 1)
 #define MAR_ERR_DMA            (1u << 2)
 #define MAR_ERR_DECODE         (1u << 3)
+
+#define MAR_IRQ_LINES_ERR      (1u << 16)
+
+#define MAR_ERR_CAPTURE_VALID    (1u << 31)
+#define MAR_ERR_CAPTURE_CTX(v)   (((v) >> 24) & 0x1fu)
+#define MAR_ERR_CAPTURE_STATUS(v) (((v) >> 16) & 0xffu)
+#define MAR_ERR_CAPTURE_INDEX(v) ((v) & 0xffffu)
+#define MAR_ERR_ADDR_VALID       (1u << 31)
+#define MAR_ERR_ADDR_CTX(v)      (((v) >> 16) & 0x1fu)
+#define MAR_ERR_ADDR(lo, hi)     (((uint64_t)((hi) & 0xffu) << 32) | (uint32_t)(lo))
 
 /* context registers */
 #define MAR_CTX_BASE           0x800u
@@ -62,6 +107,7 @@
 #define MAR_CTX_RESUME         0x30u
 #define MAR_CTX_ABORT          0x34u
 #define MAR_CTX_RESUME_TILE    0x38u
+#define MAR_CTX_JOBS           0x3cu
 
 #define MAR_WINDOW(base, lines) (((uint32_t)(base) & 0x1fffu) | (((uint32_t)(lines) & 0x3fffu) << 16))
 
@@ -71,7 +117,16 @@
 
 #define MAR_CTX_STATUS_RUNNING        (1u << 0)
 #define MAR_CTX_STATUS_READY          (1u << 1)
+#define MAR_CTX_STATUS_STATE(v)       (((v) >> 4) & 0x7u)
 #define MAR_CTX_STATUS_LAST(v)        (((v) >> 8) & 0xffu)
+#define MAR_CTX_STATUS_INDEX(v)       (((v) >> 16) & 0xffffu)
+
+#define MAR_CTX_STATE_IDLE            0u
+#define MAR_CTX_STATE_WAITING         1u
+#define MAR_CTX_STATE_READY           2u
+#define MAR_CTX_STATE_RUNNING         3u
+#define MAR_CTX_STATE_SUSPENDED       4u
+#define MAR_CTX_STATE_BLOCKED         5u
 
 #define MAR_CTX_RESUME_VALID          (1u << 31)
 #define MAR_CTX_RESUME_INDEX(v)       ((v) & 0xffffu)

@@ -805,6 +805,26 @@ module tb_mar_regs;
             "jobs of context %0d advanced %0d expected %0d", c, data - jobs_base[c], jobs_expect[c]
             ));
       end
+      // an AXI error in the cycle of the clearing write is kept
+      @(negedge clk);
+      dma_err_ctx  = 5'd17;
+      dma_err_addr = 40'h12_3456_7fe0;
+      fork
+        begin
+          write(ErrCapture, 32'h8000_0000, resp, 0, hs);
+          check(resp == AXI_RESP_OKAY, "capture clear with an error");
+        end
+        begin
+          wait (req.aw_valid && req.w_valid);
+          dma_err_valid = 1;
+          @(posedge clk);
+          #0.1;
+          dma_err_valid = 0;
+        end
+      join
+      expect_read(ErrAddrLo, 32'h3456_7fe0, "error beside the clear kept, low");
+      expect_read(ErrAddrHi, 32'h8011_0012, "error beside the clear kept, high");
+      expect_write(ErrCapture, 32'h8000_0000, AXI_RESP_OKAY, "capture clear");
       expect_write(ctx_reg(2, CtxJobs), 32'h0, AXI_RESP_OKAY, "jobs is read-only");
       read(ctx_reg(2, CtxJobs), data, resp);
       check(data - jobs_base[2] == 32'(jobs_expect[2]), "jobs unchanged by a write");
