@@ -89,7 +89,15 @@ A SLVERR or DECERR response sets the error flag of the command's slot.
 An abort sets the flag of every open slot of ``abort_ctx``.
 A command with its flag set issues no further burst, except the second half of a straddling line that has already started.
 Its remaining R data is dropped in the realign stage and never reaches the scratchpad.
-Its W beats still owed are sent with zero strobes, except beats that were already in the W buffer when the flag was set (at most two).
+Its W beats still owed are sent with zero strobes, except beats that were already in the W buffer when the flag was set.
+The W buffer holds two beats and the flag is set in the cycle after the response, so at most two beats keep their strobes, and they are the first sent after the response.
+They cannot be cleared, because a presented W beat must not change.
+
+Every SLVERR or DECERR response is also reported on ``err_valid``, ``err_ctx`` and ``err_addr`` one cycle later, for the error capture of ``mar_regs``.
+The read engine keeps the address of the next beat of each tracker, which advances by 32 bytes with every beat, so a read error names the 32-byte beat that failed.
+The second burst of a straddling line starts exactly 32 bytes after the first, so the same count covers it.
+The write engine keeps the AW address of each tracker, so a write error names the burst.
+A read and a write error in one cycle report the read.
 The command reports done with the error bit once every tracker it owns is free, and other commands continue.
 
 Limits
@@ -119,7 +127,9 @@ Verification
 The unit testbench (``make test-dma``) runs the DMA against an AXI4 memory model with random latency (including 200 cycles), random backpressure on every channel, out-of-order and interleaved R beats, and injected SLVERR and DECERR responses.
 A scratchpad model returns read data exactly two cycles after acceptance and applies random ready on both ports.
 A byte-level model of memory and scratchpad checks every phase.
-Lines of a failing load that follow the failing beat in the same burst must keep their old contents, and a failing store may carry strobes on at most two W beats after its error response.
+Lines of a failing load that follow the failing beat in the same burst must keep their old contents.
+After the error response of a failing store, at most two W beats carry strobes and they come before every beat with zero strobes, and the store phase fails unless owed beats with zero strobes were seen.
+Every error report must name the address of the error response the memory model sent, in order, with the failing command's context, and every response sent must be reported.
 Assertions cover AXI valid stability, the outstanding limits, 4 KiB pages and W beat counts.
 
 .. list-table::
