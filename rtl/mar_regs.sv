@@ -525,7 +525,6 @@ module mar_regs
   end
 
   localparam int unsigned SemIdxW = (NumSem > 1) ? $clog2(NumSem) : 1;
-
   localparam int unsigned PerfIdxW = $clog2(MAR_PERF_COUNTERS);
 
   logic [ SemIdxW-1:0] sem_word;
