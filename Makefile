@@ -70,19 +70,24 @@ $(addprefix synth-,$(SYN_UNITS)): synth-%:
 	@awk '/^worst slack max/ {found = 1; print "synth-$* worst_slack_ps=" $$4; if ($$4 < 0) bad = 1} \
 	  END {if (!found) {print "synth-$*: no slack in the report"; exit 1} if (bad) exit 1}' $(SYN_WORK)/$*/sta.log
 
-# slow-corner synthesis of the full top level, hierarchical, with the RAM macros
+# slow-corner synthesis of the full top level, hierarchical, with the RAM macros and the array
+# cell synthesized once
 SYN_TOP_LIBS := $(foreach m,fakeram7_256x256 fakeregfile_128x64,$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
+SYN_TOP_NETLIST := $(SYN_WORK)/top/results/asap7/mar_top/base/1_2_yosys.v
+SYN_CELL_NETLIST := $(SYN_WORK)/top_cell/results/asap7/mar_cell/base/1_2_yosys.v
 
 .PHONY: synth
 synth:
-	rm -rf $(SYN_WORK)/top
-	mkdir -p $(SYN_WORK)/top
+	rm -rf $(SYN_WORK)/top $(SYN_WORK)/top_cell
+	mkdir -p $(SYN_WORK)/top $(SYN_WORK)/top_cell
+	cd $(SYN_WORK)/top_cell && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/cell/config.mk WORK_HOME=$(SYN_WORK)/top_cell NUM_CORES=$(JOBS) synth
 	cd $(SYN_WORK)/top && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/top/config.mk WORK_HOME=$(SYN_WORK)/top NUM_CORES=$(JOBS) synth
-	cd $(SYN_WORK)/top && STA_NETLIST=results/asap7/mar_top/base/1_2_yosys.v \
+	cd $(SYN_WORK)/top && STA_NETLIST="$(SYN_CELL_NETLIST) $(SYN_TOP_NETLIST)" \
 	  STA_SDC=$(CURDIR)/syn/constraint.sdc STA_EXTRA_LIBS="$(SYN_TOP_LIBS)" \
 	  sta -no_init -exit $(CURDIR)/syn/top/sta.tcl > sta.log 2>&1
-	$(PYTHON) syn/top/cell_count.py $(SYN_WORK)/top/results/asap7/mar_top/base/1_2_yosys.v mar_top \
+	$(PYTHON) syn/top/cell_count.py mar_top $(SYN_CELL_NETLIST) $(SYN_TOP_NETLIST) \
 	  > $(SYN_WORK)/top/cells.txt
 	@cat $(SYN_WORK)/top/cells.txt
 	@awk '/^worst slack max/ {found = 1; print "synth worst_slack_ps=" $$4; if ($$4 < 0) bad = 1} \

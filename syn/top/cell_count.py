@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Count standard cells and macros under each instance of the top module of a netlist."""
+"""Count standard cells and macros under each instance of the top module of one or more netlists."""
 
 import re
 import sys
@@ -9,20 +9,21 @@ INSTANCE = re.compile(r"^\s+(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$\[\]]*
 KEYWORDS = {"module", "input", "output", "inout", "wire", "reg", "assign", "endmodule"}
 
 
-def parse(path):
+def parse(paths):
     modules = defaultdict(list)
-    current = None
-    with open(path) as netlist:
-        for line in netlist:
-            if line.startswith("module "):
-                current = line.split()[1].split("(")[0]
-                continue
-            if line.startswith("endmodule"):
-                current = None
-                continue
-            match = INSTANCE.match(line)
-            if current and match and match.group(1) not in KEYWORDS:
-                modules[current].append((match.group(1), match.group(2).lstrip("\\")))
+    for path in paths:
+        current = None
+        with open(path) as netlist:
+            for line in netlist:
+                if line.startswith("module "):
+                    current = line.split()[1].split("(")[0]
+                    continue
+                if line.startswith("endmodule"):
+                    current = None
+                    continue
+                match = INSTANCE.match(line)
+                if current and match and match.group(1) not in KEYWORDS:
+                    modules[current].append((match.group(1), match.group(2).lstrip("\\")))
     return modules
 
 
@@ -39,8 +40,8 @@ def leaves(modules, name, memo):
 
 
 def main():
-    netlist, top = sys.argv[1], sys.argv[2]
-    modules = parse(netlist)
+    top, netlists = sys.argv[1], sys.argv[2:]
+    modules = parse(netlists)
     memo = {}
     total = leaves(modules, top, memo)
     glue = Counter()

@@ -6,7 +6,9 @@ foreach lib [lsort [glob $lib_dir/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*]] {
 foreach lib $::env(STA_EXTRA_LIBS) {
   read_liberty $lib
 }
-read_verilog $::env(STA_NETLIST)
+foreach netlist $::env(STA_NETLIST) {
+  read_verilog $netlist
+}
 link_design mar_top
 read_sdc $::env(STA_SDC)
 
