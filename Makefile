@@ -76,12 +76,16 @@ SYN_TOP_LIBS := $(foreach m,fakeram7_256x256 fakeregfile_128x64,$(FLOW_HOME)/pla
 SYN_TOP_NETLIST := $(SYN_WORK)/top/results/asap7/mar_top/base/1_2_yosys.v
 SYN_CELL_NETLIST := $(SYN_WORK)/top_cell/results/asap7/mar_cell/base/1_2_yosys.v
 
-.PHONY: synth
-synth:
-	rm -rf $(SYN_WORK)/top $(SYN_WORK)/top_cell
-	mkdir -p $(SYN_WORK)/top $(SYN_WORK)/top_cell
+.PHONY: synth synth-top-cell
+synth-top-cell:
+	rm -rf $(SYN_WORK)/top_cell
+	mkdir -p $(SYN_WORK)/top_cell
 	cd $(SYN_WORK)/top_cell && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/cell/config.mk WORK_HOME=$(SYN_WORK)/top_cell NUM_CORES=$(JOBS) synth
+
+synth: synth-top-cell
+	rm -rf $(SYN_WORK)/top
+	mkdir -p $(SYN_WORK)/top
 	cd $(SYN_WORK)/top && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/top/config.mk WORK_HOME=$(SYN_WORK)/top NUM_CORES=$(JOBS) synth
 	cd $(SYN_WORK)/top && STA_NETLIST="$(SYN_CELL_NETLIST) $(SYN_TOP_NETLIST)" \

@@ -21,6 +21,8 @@ export SYNTH_HIERARCHICAL = 1
 # The slang frontend names every instance's module apart, so the 1,024 array cells would be
 # synthesized one by one. The cell is left as a black box here and synthesized once on its own.
 export SYNTH_BLACKBOXES = mar_cell
+# every other module is kept, since the size estimate has no cost for the black box
+export SYNTH_MINIMUM_KEEP_SIZE =
 export ADDER_MAP_FILE :=
 
 # The feed transposers (2 x 8,192 bits, 64 read ports) and the post row buffer (8 x 1,051 bits)
