@@ -80,6 +80,10 @@ module mar_top
   logic           [    NumCtx-1:0]            ctx_running;
   logic           [    NumCtx-1:0]            ctx_ready;
   mar_status_e                                ctx_last_status   [    NumCtx];
+  mar_resume_t                                ctx_resume        [    NumCtx];
+  logic                                       ctx_abort_valid;
+  logic           [  CTX_ID_W-1:0]            ctx_abort_ctx;
+  logic           [REL_TIME_W-1:0]            lead_time;
   logic                                       engine_enable;
   mar_disc_e                                  sched_discipline;
   logic           [          15:0]            prescaler;
@@ -142,6 +146,9 @@ module mar_top
   logic                                       lo_done_valid;
   mar_dma_done_t                              lo_done;
   logic                                       dma_idle;
+  logic                                       dma_err_valid;
+  logic           [  CTX_ID_W-1:0]            dma_err_ctx;
+  logic           [    ADDR_W-1:0]            dma_err_addr;
 
   // scratchpad ports
   logic           [SPAD_PORTS-1:0]            spad_req_valid;
@@ -200,41 +207,60 @@ module mar_top
       .axil_req_t(axil_req_t),
       .axil_rsp_t(axil_rsp_t)
   ) u_regs (
-      .clk             (clk),
-      .rst_n           (rst_sync_n),
-      .s_axil_req      (s_axil_req),
-      .s_axil_rsp      (s_axil_rsp),
-      .axil_hold       (axil_hold),
-      .axil_busy       (axil_busy),
-      .axil_valid_any  (axil_valid_any),
-      .ctx_cfg         (ctx_cfg),
-      .prod_idx        (prod_idx),
-      .cons_idx        (cons_idx),
-      .doorbell_valid  (doorbell_valid),
-      .doorbell_ctx    (doorbell_ctx),
-      .resume_wr_valid (resume_wr_valid),
-      .resume_wr_ctx   (resume_wr_ctx),
-      .resume_wr       (resume_wr),
-      .ctx_running     (ctx_running),
-      .ctx_ready       (ctx_ready),
-      .ctx_last_status (ctx_last_status),
-      .engine_enable   (engine_enable),
-      .sched_discipline(sched_discipline),
-      .prescaler       (prescaler),
-      .time_wr_valid   (time_wr_valid),
-      .time_wr_value   (time_wr_value),
-      .time_now        (time_now),
-      .sem_wr_valid    (sem_wr_valid),
-      .sem_wr_idx      (sem_wr_idx),
-      .sem_wr_value    (sem_wr_value),
-      .sem_value       (sem_value),
-      .irq_set_valid   (irq_set_valid),
-      .irq_set_ctx     (irq_set_ctx),
-      .err_set         (err_set),
-      .engine_busy     (engine_busy),
-      .mac_active      (kstep),
-      .irq             (irq),
-      .irq_err         (irq_err)
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .s_axil_req       (s_axil_req),
+      .s_axil_rsp       (s_axil_rsp),
+      .axil_hold        (axil_hold),
+      .axil_busy        (axil_busy),
+      .axil_valid_any   (axil_valid_any),
+      .ctx_cfg          (ctx_cfg),
+      .prod_idx         (prod_idx),
+      .cons_idx         (cons_idx),
+      .doorbell_valid   (doorbell_valid),
+      .doorbell_ctx     (doorbell_ctx),
+      .resume_wr_valid  (resume_wr_valid),
+      .resume_wr_ctx    (resume_wr_ctx),
+      .resume_wr        (resume_wr),
+      .ctx_running      (ctx_running),
+      .ctx_ready        (ctx_ready),
+      .ctx_pending      (ctx_pending),
+      .ctx_blocked      (ctx_blocked),
+      .ctx_last_status  (ctx_last_status),
+      .ctx_resume       (ctx_resume),
+      .abort_valid      (ctx_abort_valid),
+      .abort_ctx        (ctx_abort_ctx),
+      .engine_enable    (engine_enable),
+      .sched_discipline (sched_discipline),
+      .prescaler        (prescaler),
+      .lead_time        (lead_time),
+      .time_wr_valid    (time_wr_valid),
+      .time_wr_value    (time_wr_value),
+      .time_now         (time_now),
+      .sem_wr_valid     (sem_wr_valid),
+      .sem_wr_idx       (sem_wr_idx),
+      .sem_wr_value     (sem_wr_value),
+      .sem_value        (sem_value),
+      .irq_set_valid    (irq_set_valid),
+      .irq_set_ctx      (irq_set_ctx),
+      .err_set          (err_set),
+      .retire_valid     (retire_valid),
+      .retire_ctx       (retire_ctx),
+      .retire_end_of_job(retire_end_of_job),
+      .dma_err_valid    (dma_err_valid),
+      .dma_err_ctx      (dma_err_ctx),
+      .dma_err_addr     (dma_err_addr),
+      .engine_busy      (engine_busy),
+      .mac_active       (kstep),
+      .feed_busy        (feed_busy),
+      .drain_valid      (drain_valid),
+      .drain_ready      (drain_ready),
+      .seq_idle         (seq_idle),
+      .dma_idle         (dma_idle),
+      .quad_want        (quad_want),
+      .quad_on          (quad_on),
+      .irq              (irq),
+      .irq_err          (irq_err)
   );
 
   assign err_set = cmd_err_set
@@ -397,6 +423,9 @@ module mar_top
       .spad_rd_rsp      (spad_rsp[SP_DMA_RD]),
       .abort_valid      (1'b0),
       .abort_ctx        ('0),
+      .err_valid        (dma_err_valid),
+      .err_ctx          (dma_err_ctx),
+      .err_addr         (dma_err_addr),
       .idle             (dma_idle)
   );
 
