@@ -1,5 +1,4 @@
 import numpy as np
-import ml_dtypes
 
 NUM_CTX = 32
 NUM_SEM = 32
@@ -241,14 +240,36 @@ def window_lines_needed(d, dim=ARRAY_DIM):
     """Lines of the lower and upper scratchpad halves that a GEMM needs."""
     tile_rows = dim if d["shape"] == SHAPE_FULL else dim // 2
     tile_cols = dim // 2 if d["shape"] == SHAPE_QUARTER else dim
-    kc_eff = d["k"] if d["kc"] == 0 or d["kc"] >= d["k"] else d["kc"]
-    kl = ceil_div(kc_eff, LINE_BYTES)
+    kl = ceil_div(kc_effective(d), LINE_BYTES)
     a_half = d["mb"] * tile_rows * kl
     out_half = d["mb"] * tile_rows * ceil_div(d["nb"] * tile_cols * out_bytes(d["fmt_out"]), LINE_BYTES)
     vec = ceil_div(d["nb"] * tile_cols * 4, LINE_BYTES)
     lower = 2 * a_half + 2 * out_half + 2 * vec
+    if 0 < d["kc"] < d["k"]:
+        lower += d["mb"] * tile_rows * vec
     upper = d["nb"] * tile_cols * kl
     return lower, upper
+
+
+def kc_effective(d):
+    return d["k"] if d["kc"] == 0 or d["kc"] >= d["k"] else d["kc"]
+
+
+INT_MODES = {(FMT_INT8, FMT_INT8), (FMT_INT8, FMT_INT4), (FMT_INT4, FMT_INT4)}
+FP8_FORMATS = (FMT_E4M3, FMT_E5M2)
+
+
+def is_fp8_mode(d):
+    return d["fmt_a"] in FP8_FORMATS and d["fmt_b"] in FP8_FORMATS
+
+
+def mode_allows(d):
+    """True when the A and B formats form a mode that allows the output format."""
+    if (d["fmt_a"], d["fmt_b"]) in INT_MODES:
+        return d["fmt_out"] in (OUT_INT8, OUT_INT32)
+    if is_fp8_mode(d):
+        return d["fmt_out"] in (OUT_FP32, OUT_E4M3, OUT_E5M2)
+    return False
 
 
 def decode_check(d, window):
@@ -263,11 +284,7 @@ def decode_check(d, window):
         return None
     if 0 in (d["m"], d["n"], d["k"], d["mb"], d["nb"]):
         return ST_DECODE_ERROR
-    if d["fmt_a"] != FMT_INT8 or d["fmt_b"] != FMT_INT8:
-        return ST_DECODE_ERROR
-    if d["fmt_out"] not in (OUT_INT8, OUT_INT32) or d["shape"] != SHAPE_FULL:
-        return ST_DECODE_ERROR
-    if 0 < d["kc"] < d["k"]:
+    if not mode_allows(d) or d["shape"] not in (SHAPE_FULL, SHAPE_HALF, SHAPE_QUARTER):
         return ST_DECODE_ERROR
     lower, upper = window_lines_needed(d)
     if first + lines > SPAD_HALF_LINES or lower > lines or upper > lines:
@@ -283,6 +300,11 @@ def unpack_int4(raw, count):
     high = (raw >> 4).astype(np.int16)
     both = np.stack([low, high], axis=-1).reshape(raw.shape[0], -1)[:, :count]
     return np.where(both >= 8, both - 16, both).astype(np.int8)
+
+
+def row_bytes(count, fmt):
+    """Bytes of one stored row of count elements."""
+    return ceil_div(count, 2) if fmt == FMT_INT4 else count
 
 
 def read_operand(mem, addr, stride, outer, inner, fmt):
@@ -352,54 +374,140 @@ def read_vectors(mem, d):
 
 # FP8 path, bit-exact to the stated accumulation order
 
-FP8_TYPES = {FMT_E4M3: ml_dtypes.float8_e4m3fn, FMT_E5M2: ml_dtypes.float8_e5m2}
-CANONICAL_NAN = np.uint32(0x7FC00000)
+# exponent bits, fraction bits, bias, largest finite code, NaN code written on output
+FP8_LAYOUT = {FMT_E4M3: (4, 3, 7, 0x7E, 0x7F), FMT_E5M2: (5, 2, 15, 0x7B, 0x7E)}
+OUT_FP8 = {OUT_E4M3: FMT_E4M3, OUT_E5M2: FMT_E5M2}
+CANONICAL_NAN = 0x7FC00000
+
+
+def fp8_table(fmt):
+    """Value of every FP8 code as float64, from the field definitions."""
+    exp_bits, frac_bits, bias, _, _ = FP8_LAYOUT[fmt]
+    values = np.zeros(256, dtype=np.float64)
+    exp_max = (1 << exp_bits) - 1
+    for code in range(256):
+        sign = -1.0 if code & 0x80 else 1.0
+        exponent = (code >> frac_bits) & exp_max
+        fraction = code & ((1 << frac_bits) - 1)
+        if fmt == FMT_E4M3 and exponent == exp_max and fraction == (1 << frac_bits) - 1:
+            value = np.nan
+        elif fmt == FMT_E5M2 and exponent == exp_max:
+            value = np.inf if fraction == 0 else np.nan
+        elif exponent == 0:
+            value = fraction * 2.0 ** (1 - bias - frac_bits)
+        else:
+            value = (1 + fraction / (1 << frac_bits)) * 2.0 ** (exponent - bias)
+        values[code] = sign * value
+    return values
+
+
+FP8_VALUES = {fmt: fp8_table(fmt) for fmt in FP8_LAYOUT}
 
 
 def fp8_to_f32(codes, fmt):
-    return np.ascontiguousarray(codes, dtype=np.uint8).view(FP8_TYPES[fmt]).astype(np.float32)
+    return FP8_VALUES[fmt][np.asarray(codes, dtype=np.uint8)].astype(np.float32)
 
 
-def canonical(x):
-    bits = x.astype(np.float32).view(np.uint32).copy()
+def f32_to_fp8(x, fmt):
+    """Round binary32 values to FP8 codes: nearest even, subnormals kept, saturation to the
+    largest finite value (infinities included), NaN as the format's output NaN code."""
+    exp_bits, frac_bits, bias, max_code, nan_code = FP8_LAYOUT[fmt]
+    x = np.asarray(x, dtype=np.float32).astype(np.float64)
+    top = FP8_VALUES[fmt][max_code]
+    magnitude = np.abs(np.where(np.isnan(x), 0.0, x))
+    finite = np.isfinite(magnitude)
+    safe = np.where(finite & (magnitude > 0), magnitude, 1.0)
+    exponent = np.floor(np.log2(safe))
+    # log2 can be off by one next to a power of two
+    exponent = np.where(2.0 ** exponent > safe, exponent - 1, exponent)
+    exponent = np.where(2.0 ** (exponent + 1) <= safe, exponent + 1, exponent)
+    quantum = 2.0 ** (np.maximum(exponent, 1 - bias) - frac_bits)
+    rounded = np.rint(np.where(finite, magnitude, 0.0) / quantum) * quantum
+    rounded = np.where(~finite | (rounded > top), top, rounded)
+    positive = np.where(np.isnan(FP8_VALUES[fmt][:0x80]), np.inf, FP8_VALUES[fmt][:0x80])
+    order = np.argsort(positive, kind="stable")
+    index = np.searchsorted(positive[order], rounded)
+    codes = order[np.minimum(index, order.size - 1)].astype(np.uint8)
+    codes |= np.where(np.signbit(x), 0x80, 0).astype(np.uint8)
+    return np.where(np.isnan(x), nan_code, codes).astype(np.uint8)
+
+
+def f32_bits(x):
+    bits = np.asarray(x, dtype=np.float32).view(np.uint32).copy()
     bits[np.isnan(x)] = CANONICAL_NAN
-    return bits.view(np.float32)
+    return bits
 
 
 def gemm_fp8(a_codes, b_codes, fmt_a, fmt_b, kc=0):
-    """FP32 accumulation: even and odd k of a chunk accumulate apart, summed on drain,
-    chunk sums added in chunk order. Products of two FP8 values are exact in FP32."""
+    """FP32 accumulation in the stated order: per chunk, even and odd k accumulate apart from +0
+    with zero products skipped, the chunk sum is e + o, and chunk sums are added in order."""
     a = fp8_to_f32(a_codes, fmt_a)
     b = fp8_to_f32(b_codes, fmt_b)
     k = a.shape[1]
     chunk = k if kc == 0 or kc >= k else kc
+    a_zero, b_zero = a == 0, b == 0
+    a_finite, b_finite = np.isfinite(a), np.isfinite(b)
     total = None
     with np.errstate(invalid="ignore", over="ignore"):
         for start in range(0, k, chunk):
-            accs = [np.zeros((a.shape[0], b.shape[1]), dtype=np.float32) for _ in range(2)]
-            for j in range(min(chunk, k - start)):
-                product = a[:, start + j, np.newaxis] * b[np.newaxis, start + j, :]
-                accs[j & 1] = canonical(accs[j & 1] + product)
-            part = canonical(accs[0] + accs[1])
-            total = part if total is None else canonical(total + part)
+            sums = [np.zeros((a.shape[0], b.shape[1]), dtype=np.float32) for _ in range(2)]
+            for j in range(start, min(start + chunk, k)):
+                product = a[:, j, np.newaxis] * b[np.newaxis, j, :]
+                skip = ((a_zero[:, j, np.newaxis] & b_finite[np.newaxis, j, :])
+                        | (a_finite[:, j, np.newaxis] & b_zero[np.newaxis, j, :]))
+                parity = (j - start) & 1
+                sums[parity] = np.where(skip, sums[parity], sums[parity] + product)
+            part = sums[0] + sums[1]
+            total = part if total is None else total + part
     return total
 
 
 def post_fp(acc, d, bias, scale):
+    """FP post-processing; returns FP32 bit patterns or FP8 codes."""
     x = acc.astype(np.float32)
     with np.errstate(invalid="ignore", over="ignore"):
         if d["bias_en"]:
-            x = canonical(x + bias[np.newaxis, :])
+            x = x + bias[np.newaxis, :]
         if d["scale_en"]:
-            x = canonical(x * scale[np.newaxis, :])
+            x = x * scale[np.newaxis, :]
         if d["relu"]:
-            x = np.where(x < 0, np.float32(0), x).astype(np.float32)
-        fmt = d["fmt_out"]
-        if fmt == OUT_FP32:
-            return canonical(x)
-        kind = ml_dtypes.float8_e4m3fn if fmt == OUT_E4M3 else ml_dtypes.float8_e5m2
-        top = np.float32(ml_dtypes.finfo(kind).max)
-        return np.clip(x, -top, top).astype(kind)
+            x = np.where(~np.isnan(x) & np.signbit(x), np.float32(0), x)
+        if d["clamp_en"]:
+            low = np.array([d["clamp_min"] & MASK32], dtype=np.uint32).view(np.float32)[0]
+            high = np.array([d["clamp_max"] & MASK32], dtype=np.uint32).view(np.float32)[0]
+            x = np.where(x < low, low, x)
+            x = np.where(x > high, high, x)
+    x = x.astype(np.float32)
+    if d["fmt_out"] == OUT_FP32:
+        return f32_bits(x)
+    return f32_to_fp8(x, OUT_FP8[d["fmt_out"]])
+
+
+def read_fp_vectors(mem, d):
+    n = d["n"]
+    bias = np.zeros(n, dtype=np.float32)
+    scale = np.ones(n, dtype=np.float32)
+    if d["bias_en"]:
+        bias = mem.read(d["bias"], 4 * n).view("<f4").astype(np.float32)
+    if d["scale_en"]:
+        scale = mem.read(d["scale"], 4 * n).view("<f4").astype(np.float32)
+    return bias, scale
+
+
+def gemm_result(mem, d):
+    """Output bytes of a GEMM as M rows of N times the output element size."""
+    a, b = operands(mem, d)
+    if is_fp8_mode(d):
+        bias, scale = read_fp_vectors(mem, d)
+        out = post_fp(gemm_fp8(a, b, d["fmt_a"], d["fmt_b"], d["kc"]), d, bias, scale)
+    else:
+        bias, mult, shift = read_vectors(mem, d)
+        out = post_int(gemm_int(a, b), d, bias, mult, shift)
+    if out_bytes(d["fmt_out"]) == 4:
+        data = out.astype("<u4" if out.dtype == np.uint32 else "<i4").view(np.uint8)
+    else:
+        data = out.view(np.uint8)
+    return data.reshape(d["m"], d["n"] * out_bytes(d["fmt_out"]))
 
 
 # engine
@@ -452,6 +560,8 @@ class Engine:
         m, n, k = d["m"], d["n"], d["k"]
         a_rows, a_len = (k, m) if d["trans_a"] else (m, k)
         b_rows, b_len = (n, k) if d["trans_b"] else (k, n)
+        a_len = row_bytes(a_len, d["fmt_a"])
+        b_len = row_bytes(b_len, d["fmt_b"])
         spans.append((d["a"], (a_rows - 1) * d["a_stride"] + a_len))
         spans.append((d["b"], (b_rows - 1) * d["b_stride"] + b_len))
         spans.append((d["c"], (m - 1) * d["c_stride"] + n * out_bytes(d["fmt_out"])))
@@ -471,11 +581,7 @@ class Engine:
             self.writable.add_rows(d["c"], d["c_stride"], d["m"], d["n"] * ob)
             self.dont_care.add_rows(d["c"], d["c_stride"], d["m"], d["n"] * ob)
             return ST_DMA_ERROR
-        a, b = operands(self.mem, d)
-        bias, mult, shift = read_vectors(self.mem, d)
-        out = post_int(gemm_int(a, b), d, bias, mult, shift)
-        data = out.astype("<i4").view(np.uint8) if ob == 4 else out.view(np.uint8)
-        self.mem.write_rows(d["c"], d["c_stride"], data.reshape(d["m"], d["n"] * ob))
+        self.mem.write_rows(d["c"], d["c_stride"], gemm_result(self.mem, d))
         self.writable.add_rows(d["c"], d["c_stride"], d["m"], d["n"] * ob)
         return ST_OK
 

@@ -1,7 +1,10 @@
+import math
 import os
+from fractions import Fraction
 import sys
 import tempfile
 
+import ml_dtypes
 import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
@@ -35,21 +38,45 @@ def python_post(acc, d, bias, mult, shift):
     return min(max(x, lo), hi)
 
 
-def make_gemm(rng, memory, m, n, k, trans_a, trans_b, fmt_out, options):
-    a = rng.integers(-128, 128, size=(m, k)).astype(np.int8)
-    b = rng.integers(-128, 128, size=(k, n)).astype(np.int8)
-    a_rows = a.T if trans_a else a
-    b_rows = b.T if trans_b else b
+def pack_int4_rows(rows, rng):
+    """Pack signed nibbles two per byte by hand, with a random pad nibble on odd rows."""
+    count = rows.shape[1]
+    out = np.zeros((rows.shape[0], (count + 1) // 2), dtype=np.uint8)
+    for r in range(rows.shape[0]):
+        for c in range(count):
+            nibble = int(rows[r, c]) & 0xF
+            out[r, c // 2] |= nibble << (4 * (c % 2))
+        if count % 2:
+            out[r, -1] |= int(rng.integers(0, 16)) << 4
+    return out
+
+
+def stored(values, fmt, rng):
+    if fmt == mm.FMT_INT4:
+        return pack_int4_rows(values, rng)
+    return np.ascontiguousarray(values).view(np.uint8)
+
+
+def make_gemm(rng, memory, m, n, k, trans_a, trans_b, fmt_out, options, fmt_a=mm.FMT_INT8, fmt_b=mm.FMT_INT8):
+    a_top = 8 if fmt_a == mm.FMT_INT4 else 128
+    b_top = 8 if fmt_b == mm.FMT_INT4 else 128
+    a = rng.integers(-a_top, a_top, size=(m, k)).astype(np.int8)
+    b = rng.integers(-b_top, b_top, size=(k, n)).astype(np.int8)
+    a_rows = stored(a.T if trans_a else a, fmt_a, rng)
+    b_rows = stored(b.T if trans_b else b, fmt_b, rng)
     base = 0x12_0000_0000 + int(rng.integers(0, 4096))
-    d = {"type": mm.DESC_GEMM, "flags": mm.FLAG_END_OF_JOB, "fmt_out": fmt_out, "trans_a": trans_a,
-         "trans_b": trans_b, "m": m, "n": n, "k": k, "mb": 1, "nb": 1}
+    d = {"type": mm.DESC_GEMM, "flags": mm.FLAG_END_OF_JOB, "fmt_a": fmt_a, "fmt_b": fmt_b, "fmt_out": fmt_out,
+         "trans_a": trans_a, "trans_b": trans_b, "m": m, "n": n, "k": k, "mb": 1, "nb": 1}
     d.update(options)
     d["a"], d["a_stride"] = base, a_rows.shape[1] + int(rng.integers(0, 9))
     d["b"], d["b_stride"] = base + 0x100000 + 3, b_rows.shape[1] + int(rng.integers(0, 9))
     d["c"], d["c_stride"] = base + 0x200000 + 5, n * mm.out_bytes(fmt_out) + int(rng.integers(0, 9))
     d["bias"], d["scale"] = base + 0x300000 + 1, base + 0x400000 + 2
-    memory.write_rows(d["a"], d["a_stride"], np.ascontiguousarray(a_rows).view(np.uint8))
-    memory.write_rows(d["b"], d["b_stride"], np.ascontiguousarray(b_rows).view(np.uint8))
+    # garbage between rows must not reach the result
+    memory.write(d["a"], rng.integers(0, 256, size=a_rows.shape[0] * d["a_stride"]).astype(np.uint8))
+    memory.write(d["b"], rng.integers(0, 256, size=b_rows.shape[0] * d["b_stride"]).astype(np.uint8))
+    memory.write_rows(d["a"], d["a_stride"], a_rows)
+    memory.write_rows(d["b"], d["b_stride"], b_rows)
     bias = rng.integers(-(1 << 31), 1 << 31, size=n)
     mult = rng.integers(-(1 << 15), 1 << 15, size=n)
     shift = rng.integers(0, 32, size=n)
@@ -77,8 +104,14 @@ def records(engine):
 
 
 def test_integer_gemm():
-    rng = np.random.default_rng(3)
-    shapes = [(1, 1, 1), (3, 5, 7), (33, 31, 32), (17, 40, 65)]
+    for fmt_a, fmt_b, shapes in ((mm.FMT_INT8, mm.FMT_INT8, [(1, 1, 1), (3, 5, 7), (33, 31, 32), (17, 40, 65)]),
+                                 (mm.FMT_INT8, mm.FMT_INT4, [(1, 1, 1), (5, 3, 7), (9, 17, 33)]),
+                                 (mm.FMT_INT4, mm.FMT_INT4, [(1, 1, 1), (7, 5, 3), (17, 9, 45)])):
+        integer_gemm(fmt_a, fmt_b, shapes)
+
+
+def integer_gemm(fmt_a, fmt_b, shapes):
+    rng = np.random.default_rng(3 + fmt_a + 2 * fmt_b)
     option_sets = [
         {},
         {"relu": 1},
@@ -93,9 +126,12 @@ def test_integer_gemm():
                     for options in option_sets:
                         memory = mm.Memory()
                         d, a, b, bias, mult, shift = make_gemm(rng, memory, m, n, k, trans_a, trans_b,
-                                                               fmt_out, options)
+                                                               fmt_out, options, fmt_a, fmt_b)
+                        if k > 1 and fmt_b == mm.FMT_INT8:
+                            # integer sums wrap, so a K chunk must not change the result
+                            d["kc"] = k // 2
                         engine, _ = run_one(memory, [d])
-                        check(records(engine) == [(0, mm.ST_OK)], f"gemm {m}x{n}x{k} status")
+                        check(records(engine) == [(0, mm.ST_OK)], f"gemm {fmt_a}x{fmt_b} {m}x{n}x{k} status")
                         full = dict({"bias_en": 0, "scale_en": 0, "relu": 0, "clamp_en": 0}, **d)
                         ob = mm.out_bytes(fmt_out)
                         for i in range(m):
@@ -105,7 +141,7 @@ def test_integer_gemm():
                                 acc = sum(int(a[i, x]) * int(b[x, j]) for x in range(k))
                                 want = python_post(acc, full, int(bias[j]), int(mult[j]), int(shift[j]))
                                 if int(got[j]) != want:
-                                    check(False, f"gemm {m}x{n}x{k} ta={trans_a} tb={trans_b} out={fmt_out} "
+                                    check(False, f"gemm {fmt_a}x{fmt_b} {m}x{n}x{k} ta={trans_a} tb={trans_b} out={fmt_out} "
                                                  f"{options} at ({i},{j}): {int(got[j])} != {want}")
                                     return
 
@@ -131,20 +167,56 @@ def test_decode_checks():
     window = (0, mm.SPAD_HALF_LINES)
     check(mm.decode_check(base, window) is None, "plain GEMM decodes")
     bad = [
-        {"type": 4}, {"m": 0}, {"n": 0}, {"k": 0}, {"mb": 0}, {"nb": 0}, {"fmt_a": mm.FMT_INT4},
-        {"fmt_b": mm.FMT_E4M3}, {"fmt_out": mm.OUT_FP32}, {"fmt_out": 5}, {"shape": mm.SHAPE_HALF},
-        {"shape": 3}, {"k": 64, "kc": 32},
+        {"type": 4}, {"type": 255}, {"m": 0}, {"n": 0}, {"k": 0}, {"mb": 0}, {"nb": 0}, {"shape": 3},
     ]
     for change in bad:
         check(mm.decode_check(dict(base, **change), window) == mm.ST_DECODE_ERROR, f"decode error for {change}")
+
+    # modes and output formats, written out from the table of modes
+    int8, int4, e4m3, e5m2 = mm.FMT_INT8, mm.FMT_INT4, mm.FMT_E4M3, mm.FMT_E5M2
+    allowed = {(int8, int8): {0, 1}, (int8, int4): {0, 1}, (int4, int4): {0, 1}}
+    for fp_a in (e4m3, e5m2):
+        for fp_b in (e4m3, e5m2):
+            allowed[(fp_a, fp_b)] = {2, 3, 4}
+    for fmt_a in range(4):
+        for fmt_b in range(4):
+            for fmt_out in range(8):
+                for shape in range(3):
+                    d = dict(base, fmt_a=fmt_a, fmt_b=fmt_b, fmt_out=fmt_out, shape=shape)
+                    good = fmt_out in allowed.get((fmt_a, fmt_b), set())
+                    got = mm.decode_check(d, window)
+                    check(got == (None if good else mm.ST_DECODE_ERROR),
+                          f"mode a={fmt_a} b={fmt_b} out={fmt_out} shape={shape} gives {got}")
+
+    check(mm.decode_check(dict(base, k=64, kc=32), window) is None, "Kc below K is accepted")
     check(mm.decode_check(dict(base, k=64, kc=64), window) is None, "Kc equal to K is accepted")
     check(mm.decode_check(dict(base, k=64, kc=100), window) is None, "Kc above K is accepted")
     check(mm.decode_check(base, (8000, 193)) == mm.ST_DECODE_ERROR, "window past the half")
     check(mm.decode_check(base, (8000, 192)) is None, "window at the end of the half")
     check(mm.decode_check(base, (0, 31)) == mm.ST_DECODE_ERROR, "B panel larger than window")
     check(mm.decode_check({"type": mm.DESC_SEM_WAIT, "sem": 32}, window) == mm.ST_DECODE_ERROR, "semaphore range")
+    check(mm.decode_check({"type": mm.DESC_SEM_SIGNAL, "sem": 31}, window) is None, "last semaphore")
     bench = dict(base, m=256, n=256, k=1024, mb=1, nb=8)
     check(mm.window_lines_needed(bench) == (2624, 8192), f"benchmark window {mm.window_lines_needed(bench)}")
+
+    # window sizes worked by hand from the rule (lower half, upper half)
+    worked = [
+        # full, Kl 2, A 128, out 192, vectors 12, partial sums 2 x 32 x 12
+        (dict(base, k=100, kc=40, mb=2, nb=3), (1432, 192)),
+        # quarter, Kl 2, A 32, out 16 x 1, vectors 4
+        (dict(base, fmt_a=e4m3, fmt_b=e4m3, fmt_out=mm.OUT_E4M3, shape=mm.SHAPE_QUARTER, k=64, nb=2), (104, 64)),
+        # half, Kl 1, A 48, out 48 x 4, vectors 4, partial sums 3 x 16 x 4
+        (dict(base, fmt_a=e5m2, fmt_b=e4m3, fmt_out=mm.OUT_FP32, shape=mm.SHAPE_HALF, k=33, kc=32, mb=3),
+         (680, 32)),
+        # INT4 uses the same Kl: full, K 65 gives Kl 3
+        (dict(base, fmt_a=int4, fmt_b=int4, k=65, nb=2), (2 * 96 + 2 * 64 + 2 * 8, 192)),
+    ]
+    for d, want in worked:
+        got = mm.window_lines_needed(d)
+        check(got == want, f"window lines {got}, expected {want}")
+        need = max(want)
+        check(mm.decode_check(d, (100, need)) is None, f"window of exactly {need} lines fits")
+        check(mm.decode_check(d, (100, need - 1)) == mm.ST_DECODE_ERROR, f"window of {need - 1} lines fails")
 
 
 def test_skipped_and_semaphores():
@@ -197,55 +269,288 @@ def test_int4_unpack():
     check(got == [[1, 2, 3, -1, -8]], f"INT4 unpack with odd K {got}")
 
 
-def f32_loop(a, b, kc):
-    """Scalar FP32 reference of the stated order."""
-    m, k = a.shape
-    n = b.shape[1]
-    out = np.zeros((m, n), dtype=np.float32)
+def f32(x):
+    """Round a Python float (float64) to binary32; exact for one add or multiply of binary32 values."""
+    return float(np.float32(x))
+
+
+def fp8_value(code, fmt):
+    """Decode one FP8 code from its fields."""
+    exp_bits, frac_bits, bias = (4, 3, 7) if fmt == mm.FMT_E4M3 else (5, 2, 15)
+    sign = -1.0 if code & 0x80 else 1.0
+    exponent = (code >> frac_bits) & ((1 << exp_bits) - 1)
+    fraction = code & ((1 << frac_bits) - 1)
+    if fmt == mm.FMT_E4M3 and code & 0x7F == 0x7F:
+        return math.nan
+    if fmt == mm.FMT_E5M2 and exponent == 31:
+        return sign * math.inf if fraction == 0 else math.nan
+    if exponent == 0:
+        return sign * fraction * 2.0 ** (1 - bias - frac_bits)
+    return sign * (1 + fraction / 2 ** frac_bits) * 2.0 ** (exponent - bias)
+
+
+def scalar_fp8(a_codes, b_codes, fmt_a, fmt_b, kc):
+    """Scalar reference of the FP8 order, one element at a time."""
+    m, k = a_codes.shape
+    n = b_codes.shape[1]
+    out = np.zeros((m, n), dtype=np.float64)
     chunk = k if kc == 0 or kc >= k else kc
     for i in range(m):
         for j in range(n):
-            total = None
+            acc = None
             for start in range(0, k, chunk):
-                accs = [np.float32(0), np.float32(0)]
+                sums = [0.0, 0.0]
                 for x in range(start, min(start + chunk, k)):
-                    accs[(x - start) & 1] = np.float32(accs[(x - start) & 1] + np.float32(a[i, x] * b[x, j]))
-                part = np.float32(accs[0] + accs[1])
-                total = part if total is None else np.float32(total + part)
-            out[i, j] = total
+                    a = fp8_value(int(a_codes[i, x]), fmt_a)
+                    b = fp8_value(int(b_codes[x, j]), fmt_b)
+                    if (a == 0 and math.isfinite(b)) or (b == 0 and math.isfinite(a)):
+                        continue
+                    if math.isnan(a) or math.isnan(b) or (a == 0 or b == 0):
+                        product = math.nan
+                    else:
+                        product = a * b
+                    parity = (x - start) & 1
+                    sums[parity] = f32(sums[parity] + product) if not math.isnan(product) else math.nan
+                part = f32(sums[0] + sums[1])
+                acc = part if acc is None else f32(acc + part)
+            out[i, j] = acc
     return out
 
 
-def same_f32(x, y):
-    return np.array_equal(np.isnan(x), np.isnan(y)) and np.array_equal(
-        np.where(np.isnan(x), 0, x).view(np.uint32), np.where(np.isnan(y), 0, y).view(np.uint32))
+def same_bits(got, want):
+    """Compare binary32 results bit for bit, all NaNs equal."""
+    got = np.asarray(got, dtype=np.float32)
+    want = np.asarray(want, dtype=np.float64).astype(np.float32)
+    nan_got, nan_want = np.isnan(got), np.isnan(want)
+    return np.array_equal(nan_got, nan_want) and np.array_equal(
+        np.where(nan_got, 0, got).view(np.uint32), np.where(nan_want, 0, want).view(np.uint32))
 
 
-def test_fp8():
+def test_fp8_decode():
+    for fmt, kind in ((mm.FMT_E4M3, ml_dtypes.float8_e4m3fn), (mm.FMT_E5M2, ml_dtypes.float8_e5m2)):
+        codes = np.arange(256, dtype=np.uint8)
+        model = mm.fp8_to_f32(codes, fmt).astype(np.float64)
+        fields = np.array([fp8_value(c, fmt) for c in range(256)])
+        library = codes.view(kind).astype(np.float64)
+        check(np.array_equal(np.isnan(model), np.isnan(fields)), f"NaN codes of format {fmt}")
+        check(np.array_equal(np.isnan(model), np.isnan(library)), f"NaN codes of format {fmt} against ml_dtypes")
+        real = ~np.isnan(fields)
+        check(np.array_equal(model[real], fields[real]), f"decode of format {fmt} from fields")
+        check(np.array_equal(model[real], library[real]), f"decode of format {fmt} against ml_dtypes")
+        check(np.array_equal(np.signbit(model[real]), np.signbit(fields[real])), f"zero signs of format {fmt}")
+    pairs = [(mm.FMT_E4M3, 0x7E, 448.0), (mm.FMT_E4M3, 0x01, 2.0 ** -9), (mm.FMT_E4M3, 0x08, 2.0 ** -6),
+             (mm.FMT_E4M3, 0xB8, -1.0), (mm.FMT_E5M2, 0x7B, 57344.0), (mm.FMT_E5M2, 0x01, 2.0 ** -16),
+             (mm.FMT_E5M2, 0x7C, math.inf), (mm.FMT_E5M2, 0xFC, -math.inf), (mm.FMT_E5M2, 0x3C, 1.0)]
+    for fmt, code, value in pairs:
+        got = float(mm.fp8_to_f32(np.array([code]), fmt)[0])
+        check(got == value, f"code 0x{code:02x} of format {fmt} is {got}, expected {value}")
+
+
+def nearest_fp8(x, fmt):
+    """Brute-force output rounding: nearest of all finite codes and the next value above the
+    largest, ties to the even code, then saturation to the largest finite value."""
+    if math.isnan(x):
+        return 0x7F if fmt == mm.FMT_E4M3 else 0x7E
+    top_code = 0x7E if fmt == mm.FMT_E4M3 else 0x7B
+    top = fp8_value(top_code, fmt)
+    sign = 0x80 if math.copysign(1.0, x) < 0 else 0
+    magnitude = abs(x)
+    if magnitude == math.inf:
+        return sign | top_code
+    magnitude = Fraction(magnitude)
+    candidates = [(Fraction(fp8_value(c, fmt)), c) for c in range(top_code + 1)]
+    # the next value up: exponent of the largest plus one fraction step, code parity of top_code + 1
+    step = Fraction(top) - Fraction(fp8_value(top_code - 1, fmt))
+    candidates.append((Fraction(top) + step, top_code + 1))
+    best = min(candidates, key=lambda vc: (abs(vc[0] - magnitude), vc[1] & 1))
+    code = top_code if best[1] > top_code else best[1]
+    return sign | code
+
+
+def test_fp8_encode():
+    rng = np.random.default_rng(21)
+    for fmt in (mm.FMT_E4M3, mm.FMT_E5M2):
+        values = [0.0, -0.0, math.inf, -math.inf, math.nan, 1e38, -1e38, 1e-30, -1e-30]
+        table = [fp8_value(c, fmt) for c in range(256)]
+        finite = sorted({v for v in table if math.isfinite(v) and v >= 0})
+        # every code, every midpoint and points just beside the midpoints
+        for low, high in zip(finite, finite[1:]):
+            middle = (low + high) / 2
+            values += [low, -low, middle, -middle, float(np.nextafter(np.float32(middle), np.float32(0))),
+                       float(np.nextafter(np.float32(middle), np.float32(np.inf)))]
+        top = finite[-1]
+        values += [top * 1.03, top * 1.07, top * 1.2, -top * 1.1]
+        values += list(np.float32(rng.normal(0, 1, 2000) * 2.0 ** rng.integers(-20, 20, 2000)).astype(float))
+        x = np.array(values, dtype=np.float32)
+        got = mm.f32_to_fp8(x, fmt)
+        want = np.array([nearest_fp8(float(v), fmt) for v in x], dtype=np.uint8)
+        wrong = np.nonzero(got != want)[0]
+        check(wrong.size == 0, f"FP8 output rounding of format {fmt}: " +
+              ", ".join(f"{float(x[i])!r} -> 0x{got[i]:02x} not 0x{want[i]:02x}" for i in wrong[:4]))
+        kind = ml_dtypes.float8_e4m3fn if fmt == mm.FMT_E4M3 else ml_dtypes.float8_e5m2
+        inside = np.isfinite(x) & (np.abs(x) <= top)
+        check(np.array_equal(got[inside], x[inside].astype(kind).view(np.uint8)),
+              f"FP8 output rounding of format {fmt} against ml_dtypes in range")
+    check(mm.f32_to_fp8(np.array([np.inf, -np.inf], dtype=np.float32), mm.FMT_E5M2).tolist() == [0x7B, 0xFB],
+          "E5M2 infinities saturate")
+
+
+def fp8_codes(rng, shape, fmt, special):
+    codes = rng.integers(0, 256, size=shape).astype(np.uint8)
+    values = mm.fp8_to_f32(codes, fmt)
+    if not special:
+        codes = np.where(np.isfinite(values), codes, 0x3C).astype(np.uint8)
+    return codes
+
+
+def test_fp8_order():
     rng = np.random.default_rng(11)
+    fmts = (mm.FMT_E4M3, mm.FMT_E5M2)
     with np.errstate(invalid="ignore", over="ignore"):
-        for fmt_a, fmt_b, kc in ((mm.FMT_E4M3, mm.FMT_E4M3, 0), (mm.FMT_E5M2, mm.FMT_E4M3, 4),
-                                 (mm.FMT_E5M2, mm.FMT_E5M2, 3)):
-            a_codes = rng.integers(0, 256, size=(5, 9)).astype(np.uint8)
-            b_codes = rng.integers(0, 256, size=(9, 6)).astype(np.uint8)
-            a_codes[a_codes == 0x7F] = 0x11
-            b_codes[b_codes == 0x7F] = 0x22
-            got = mm.gemm_fp8(a_codes, b_codes, fmt_a, fmt_b, kc)
-            want = f32_loop(mm.fp8_to_f32(a_codes, fmt_a), mm.fp8_to_f32(b_codes, fmt_b), kc)
-            check(same_f32(got, want), f"FP8 order fmt {fmt_a}x{fmt_b} kc {kc}")
-        nan_e4m3 = np.array([[0x7F]], dtype=np.uint8)
-        inf_e5m2 = np.array([[0x7C]], dtype=np.uint8)
-        zero = np.array([[0x00]], dtype=np.uint8)
-        check(np.isnan(mm.gemm_fp8(nan_e4m3, inf_e5m2, mm.FMT_E4M3, mm.FMT_E5M2))[0, 0], "E4M3 NaN x E5M2 inf")
-        check(np.isnan(mm.gemm_fp8(zero, inf_e5m2, mm.FMT_E4M3, mm.FMT_E5M2))[0, 0], "0 x inf is NaN")
-        nan_bits = mm.gemm_fp8(nan_e4m3, inf_e5m2, mm.FMT_E4M3, mm.FMT_E5M2).view(np.uint32)[0, 0]
-        check(nan_bits == 0x7FC00000, "NaN is canonical")
-        d = {"bias_en": 0, "scale_en": 0, "relu": 0, "fmt_out": mm.OUT_E4M3}
-        out = mm.post_fp(np.array([[1e6, -1e6]], dtype=np.float32), d, None, None)
-        check(out.astype(np.float32).tolist() == [[448.0, -448.0]], "E4M3 output saturates")
-        d["fmt_out"] = mm.OUT_E5M2
-        out = mm.post_fp(np.array([[1e6]], dtype=np.float32), d, None, None)
-        check(out.astype(np.float32).tolist() == [[57344.0]], "E5M2 output saturates")
+        for trial in range(24):
+            fmt_a, fmt_b = fmts[trial & 1], fmts[(trial >> 1) & 1]
+            m, n, k = (int(v) for v in rng.integers(1, 12, 3))
+            k = int(rng.integers(1, 40))
+            kc = int(rng.choice([0, 1, 2, 3, k - 1 if k > 1 else 0, k, k + 3]))
+            special = trial % 3 == 2
+            a = fp8_codes(rng, (m, k), fmt_a, special)
+            b = fp8_codes(rng, (k, n), fmt_b, special)
+            if trial % 4 == 1:
+                a[rng.random(a.shape) < 0.5] = rng.choice([0x00, 0x80])
+            got = mm.gemm_fp8(a, b, fmt_a, fmt_b, kc)
+            want = scalar_fp8(a, b, fmt_a, fmt_b, kc)
+            check(same_bits(got, want), f"FP8 order trial {trial} fmt {fmt_a}x{fmt_b} {m}x{n}x{k} kc {kc}")
+
+        # small integers keep every partial sum exact, so float64 gives the same result
+        for fmt_a, fmt_b in ((mm.FMT_E4M3, mm.FMT_E4M3), (mm.FMT_E5M2, mm.FMT_E4M3), (mm.FMT_E5M2, mm.FMT_E5M2)):
+            small = {fmt: [c for c in range(256) if fp8_value(c, fmt) in (-4, -3, -2, -1.5, -1, 0, 1, 1.5, 2, 3, 4)]
+                     for fmt in fmts}
+            a = rng.choice(small[fmt_a], size=(9, 70)).astype(np.uint8)
+            b = rng.choice(small[fmt_b], size=(70, 11)).astype(np.uint8)
+            exact = mm.fp8_to_f32(a, fmt_a).astype(np.float64) @ mm.fp8_to_f32(b, fmt_b).astype(np.float64)
+            for kc in (0, 1, 32, 33, 69):
+                check(same_bits(mm.gemm_fp8(a, b, fmt_a, fmt_b, kc), exact), f"exact sums {fmt_a}x{fmt_b} kc {kc}")
+
+
+def e5m2(value):
+    return int(mm.f32_to_fp8(np.array([value], dtype=np.float32), mm.FMT_E5M2)[0])
+
+
+def e4m3(value):
+    return int(mm.f32_to_fp8(np.array([value], dtype=np.float32), mm.FMT_E4M3)[0])
+
+
+def one_sum(a_values, b_values, kc=0, fmt_a=mm.FMT_E5M2, fmt_b=mm.FMT_E5M2):
+    encode = {mm.FMT_E5M2: e5m2, mm.FMT_E4M3: e4m3}
+    a = np.array([[encode[fmt_a](v) if not isinstance(v, str) else int(v, 16) for v in a_values]], dtype=np.uint8)
+    b = np.array([[encode[fmt_b](v) if not isinstance(v, str) else int(v, 16)] for v in b_values], dtype=np.uint8)
+    with np.errstate(invalid="ignore", over="ignore"):
+        return float(mm.gemm_fp8(a, b, fmt_a, fmt_b, kc)[0, 0])
+
+
+def bits(value):
+    return int(np.array([value], dtype=np.float32).view(np.uint32)[0])
+
+
+def test_fp8_corners():
+    big = 2.0 ** 12
+    # even k: 2^24 and -2^24 cancel, odd k holds 1
+    check(one_sum([big, 1, -big], [big, 1, big]) == 1.0, "even and odd k accumulate apart")
+    # chunk of two: 2^24 + 1 rounds to 2^24, then the second chunk cancels it
+    check(one_sum([big, 1, -big], [big, 1, big], kc=2) == 0.0, "chunk sums add in order")
+    check(one_sum([1, 2 ** -10], [1, 2 ** -10], kc=0) == 1.0 + 2.0 ** -20, "e + o is exact when representable")
+    check(math.isnan(one_sum(["7f"], ["7c"], fmt_a=mm.FMT_E4M3)), "E4M3 NaN times E5M2 infinity")
+    check(math.isnan(one_sum([0.0], ["7c"])), "zero times infinity")
+    check(math.isnan(one_sum([-0.0, 1], ["7c", 1])), "negative zero times infinity")
+    check(one_sum([2, 3], ["7c", 1]) == math.inf, "infinity times a finite value")
+    check(one_sum([-2, 3], ["7c", 1]) == -math.inf, "infinity keeps the product sign")
+    check(math.isnan(one_sum([1, 1], ["7c", "fc"])), "infinities of both signs in e and o")
+    check(math.isnan(one_sum([1, 1, 1], ["7c", 1, "fc"])), "infinities of both signs in e")
+    check(math.isnan(one_sum([1, 1], ["7c", "fc"], kc=1)), "infinities of both signs across chunks")
+    check(math.isnan(one_sum(["ff", 0], [0, 1], fmt_a=mm.FMT_E4M3, fmt_b=mm.FMT_E4M3)), "NaN times zero")
+    zero = one_sum([-0.0, 5, -0.0], [3, 0.0, -2])
+    check(zero == 0 and not math.copysign(1, zero) < 0, "skipped products leave +0")
+    check(bits(one_sum([1, -1], [2, 2])) == 0, "x + (-x) is +0")
+    check(one_sum([2 ** -16, 2 ** -16], [2 ** -16, 2 ** -16]) == 2.0 ** -31, "subnormal inputs are exact")
+    check(one_sum(["01"], ["01"], fmt_a=mm.FMT_E4M3, fmt_b=mm.FMT_E4M3) == 2.0 ** -18, "E4M3 subnormal product")
+
+    base = {"bias_en": 0, "scale_en": 0, "relu": 0, "clamp_en": 0, "fmt_out": mm.OUT_FP32}
+    one = np.ones(1, dtype=np.float32)
+
+    def post(value, bias=0.0, scale=1.0, **change):
+        d = dict(base, **change)
+        acc = np.array([[value]], dtype=np.float32)
+        with np.errstate(invalid="ignore", over="ignore"):
+            return int(mm.post_fp(acc, d, np.float32(bias) * one, np.float32(scale) * one)[0, 0])
+
+    check(post(math.nan) == 0x7FC00000, "NaN is written canonical")
+    check(post(1.0, bias=float("nan"), bias_en=1) == 0x7FC00000, "NaN bias gives the canonical NaN")
+    check(post(3e9, scale=1e30, scale_en=1) == 0x7F800000, "FP32 overflow to infinity")
+    check(post(3e9, scale=-1e30, scale_en=1) == 0xFF800000, "FP32 overflow to negative infinity")
+    check(post(3e38, bias=3e38, bias_en=1) == 0x7F800000, "bias add overflows")
+    check(post(0.0, scale=-2.0, scale_en=1) == 0x80000000, "zero times a negative scale is -0")
+    check(post(0.0, scale=-2.0, scale_en=1, relu=1) == 0, "ReLU turns -0 into +0")
+    check(post(-5.0, relu=1) == 0, "ReLU of a negative value")
+    check(post(math.nan, relu=1) == 0x7FC00000, "ReLU passes NaN")
+    clamp = {"clamp_en": 1, "clamp_min": bits(-2.0), "clamp_max": bits(3.0)}
+    check(post(-7.0, **clamp) == bits(-2.0) and post(9.0, **clamp) == bits(3.0), "clamp bounds")
+    check(post(math.nan, **clamp) == 0x7FC00000, "clamp passes NaN")
+    check(post(math.inf, **clamp) == bits(3.0), "clamp of infinity")
+    inverted = {"clamp_en": 1, "clamp_min": bits(5.0), "clamp_max": bits(-5.0)}
+    check(post(0.5, **inverted) == bits(-5.0), "minimum above maximum gives the maximum")
+    check(post(1.0, bias=0.5, scale=3.0, bias_en=1, scale_en=1) == bits(4.5), "bias before scale")
+    check(post(1e6, fmt_out=mm.OUT_E4M3) == 0x7E and post(-1e6, fmt_out=mm.OUT_E4M3) == 0xFE, "E4M3 saturates")
+    check(post(1e6, fmt_out=mm.OUT_E5M2) == 0x7B and post(-1e6, fmt_out=mm.OUT_E5M2) == 0xFB, "E5M2 saturates")
+    check(post(3e9, scale=1e30, scale_en=1, fmt_out=mm.OUT_E5M2) == 0x7B, "E5M2 infinity saturates")
+    check(post(464.0, fmt_out=mm.OUT_E4M3) == 0x7E, "E4M3 tie above the largest value saturates")
+    check(post(math.nan, fmt_out=mm.OUT_E4M3) == 0x7F and post(math.nan, fmt_out=mm.OUT_E5M2) == 0x7E,
+          "FP8 NaN codes")
+    check(post(2.0 ** -10, fmt_out=mm.OUT_E4M3) == 0x00, "E4M3 half of the smallest subnormal ties to zero")
+    check(post(-3 * 2.0 ** -10, fmt_out=mm.OUT_E4M3) == 0x82, "E4M3 subnormal tie to even")
+    check(post(-2.0 ** -30, fmt_out=mm.OUT_E5M2) == 0x80, "tiny negative value gives -0")
+
+
+def test_fp8_engine():
+    """FP8 operands in all four layouts through descriptor and memory."""
+    rng = np.random.default_rng(13)
+    for trial, (fmt_a, fmt_b, fmt_out) in enumerate(((mm.FMT_E4M3, mm.FMT_E5M2, mm.OUT_FP32),
+                                                     (mm.FMT_E5M2, mm.FMT_E4M3, mm.OUT_E4M3),
+                                                     (mm.FMT_E5M2, mm.FMT_E5M2, mm.OUT_E5M2),
+                                                     (mm.FMT_E4M3, mm.FMT_E4M3, mm.OUT_FP32))):
+        trans_a, trans_b = trial & 1, trial >> 1
+        m, n, k = 5, 7, 9
+        memory = mm.Memory()
+        a = fp8_codes(rng, (m, k), fmt_a, False)
+        b = fp8_codes(rng, (k, n), fmt_b, False)
+        d = {"type": mm.DESC_GEMM, "flags": mm.FLAG_END_OF_JOB, "fmt_a": fmt_a, "fmt_b": fmt_b, "fmt_out": fmt_out,
+             "trans_a": trans_a, "trans_b": trans_b, "m": m, "n": n, "k": k, "kc": 4, "mb": 1, "nb": 1,
+             "bias_en": 1, "scale_en": 1, "relu": 0, "clamp_en": 0,
+             "a": 0x1000, "a_stride": 13, "b": 0x3003, "b_stride": 11, "c": 0x5001, "c_stride": 40,
+             "bias": 0x7002, "scale": 0x8001}
+        memory.write_rows(d["a"], d["a_stride"], np.ascontiguousarray(a.T if trans_a else a))
+        memory.write_rows(d["b"], d["b_stride"], np.ascontiguousarray(b.T if trans_b else b))
+        bias = rng.normal(0, 100, n).astype(np.float32)
+        scale = rng.normal(0, 0.01, n).astype(np.float32)
+        memory.write(d["bias"], bias.astype("<f4").view(np.uint8))
+        memory.write(d["scale"], scale.astype("<f4").view(np.uint8))
+        engine, _ = run_one(memory, [d])
+        check(records(engine) == [(0, mm.ST_OK)], f"FP8 engine trial {trial} status")
+        acc = scalar_fp8(a, b, fmt_a, fmt_b, 4)
+        ob = mm.out_bytes(fmt_out)
+        for i in range(m):
+            row = memory.read(d["c"] + i * d["c_stride"], n * ob)
+            for j in range(n):
+                x = f32(f32(acc[i, j] + float(bias[j])) * float(scale[j]))
+                if fmt_out == mm.OUT_FP32:
+                    want = 0x7FC00000 if math.isnan(x) else bits(x)
+                    got = int(row[4 * j:4 * j + 4].view("<u4")[0])
+                else:
+                    want = nearest_fp8(x, mm.FMT_E4M3 if fmt_out == mm.OUT_E4M3 else mm.FMT_E5M2)
+                    got = int(row[j])
+                if got != want:
+                    check(False, f"FP8 engine trial {trial} at ({i},{j}): 0x{got:x} != 0x{want:x}")
+                    return
+        check(True, f"FP8 engine trial {trial}")
 
 
 def test_sched_model():
@@ -271,7 +576,8 @@ def test_sched_model():
 
 def main():
     for test in (test_integer_gemm, test_round_shift, test_bias_wrap, test_decode_checks,
-                 test_skipped_and_semaphores, test_dma_error, test_int4_unpack, test_fp8, test_sched_model):
+                 test_skipped_and_semaphores, test_dma_error, test_int4_unpack, test_fp8_decode, test_fp8_encode,
+                 test_fp8_order, test_fp8_corners, test_fp8_engine, test_sched_model):
         try:
             test()
         except Exception as error:  # a crash is a failure
