@@ -32,17 +32,81 @@ class Allocator:
         return start
 
 
-def operand_data(rng, shape, dist):
+FP8_SPECIALS = {mm.FMT_E4M3: [0x7F, 0xFF, 0x00, 0x80, 0x7E, 0xFE, 0x01, 0x81],
+                mm.FMT_E5M2: [0x7C, 0xFC, 0x7D, 0xFF, 0x00, 0x80, 0x7B, 0xFB, 0x01]}
+
+
+def operand_data(rng, shape, dist, fmt=mm.FMT_INT8):
+    """Operand elements: int8 values for the integer formats, codes for FP8."""
+    if fmt in mm.FP8_FORMATS:
+        return fp8_data(rng, shape, dist, fmt)
+    low, high = (-8, 8) if fmt == mm.FMT_INT4 else (-128, 128)
     if dist == "extreme":
-        return rng.choice(np.array([-128, 127, -127], dtype=np.int8), size=shape)
-    data = rng.integers(-128, 128, size=shape, dtype=np.int64).astype(np.int8)
+        values = [-8, 7, -7] if fmt == mm.FMT_INT4 else [-128, 127, -127]
+        return rng.choice(np.array(values, dtype=np.int8), size=shape)
+    data = rng.integers(low, high, size=shape, dtype=np.int64).astype(np.int8)
     if dist == "sparse":
         data[rng.random(shape) < 0.5] = 0
     return data
 
 
+def fp8_data(rng, shape, dist, fmt):
+    exp_bits, frac_bits = mm.FP8_LAYOUT[fmt][:2]
+    if dist == "random":
+        # every finite code, so sums span the whole exponent range
+        codes = rng.integers(0, 256, size=shape).astype(np.uint8)
+        finite = np.isfinite(mm.fp8_to_f32(codes, fmt))
+        return np.where(finite, codes, codes & 0x83).astype(np.uint8)
+    if dist in ("subnormal", "large"):
+        top_exponent = (1 << exp_bits) - (1 if fmt == mm.FMT_E4M3 else 2)
+        exponent = rng.integers(0, 2, size=shape)
+        if dist == "large":
+            exponent = top_exponent - exponent
+        fraction = rng.integers(0, 1 << frac_bits, size=shape)
+        sign = rng.integers(0, 2, size=shape) << 7
+        codes = (sign | (exponent << frac_bits) | fraction).astype(np.uint8)
+        nan = np.isnan(mm.fp8_to_f32(codes, fmt))
+        return np.where(nan, codes - 1, codes).astype(np.uint8)
+    codes = mm.f32_to_fp8(rng.normal(0.0, 1.0, size=shape).astype(np.float32), fmt)
+    if dist == "positive":
+        codes = codes & 0x7F
+        codes[codes == 0] = mm.f32_to_fp8(np.ones(1, dtype=np.float32), fmt)[0]
+    elif dist == "sparse":
+        zero = rng.random(shape) < 0.5
+        codes = np.where(zero, rng.choice(np.array([0x00, 0x80], dtype=np.uint8), size=shape), codes)
+    elif dist == "special":
+        special = rng.random(shape) < 0.01
+        codes = np.where(special, rng.choice(np.array(FP8_SPECIALS[fmt], dtype=np.uint8), size=shape), codes)
+    return codes.astype(np.uint8)
+
+
+def stored_rows(values, fmt, rng):
+    """Bytes of the stored rows, INT4 packed low nibble first with a random pad nibble."""
+    if fmt == mm.FMT_INT4:
+        count = values.shape[1]
+        nibbles = (values.astype(np.int16) & 0xF).astype(np.uint8)
+        if count % 2:
+            pad = rng.integers(0, 16, size=(values.shape[0], 1)).astype(np.uint8)
+            nibbles = np.concatenate([nibbles, pad], axis=1)
+        return nibbles[:, 0::2] | (nibbles[:, 1::2] << 4)
+    return np.ascontiguousarray(values).view(np.uint8)
+
+
 def place_rows(memory, addr, stride, rows):
     memory.write_rows(addr, stride, np.ascontiguousarray(rows).view(np.uint8))
+
+
+def f32_word(value):
+    return int(np.array([value], dtype=np.float32).view(np.uint32)[0])
+
+
+def fp_vector(rng, n, spec):
+    """Binary32 vector from a [low, high] range or a list of values repeated across N."""
+    if isinstance(spec, dict):
+        values = np.resize(np.array(spec["values"], dtype=np.float64), n)
+    else:
+        values = rng.uniform(spec[0], spec[1], size=n)
+    return values.astype(np.float32).astype("<f4").view(np.uint8)
 
 
 def build_gemm(spec, rng, alloc, memory, errors):
@@ -53,8 +117,8 @@ def build_gemm(spec, rng, alloc, memory, errors):
         "type": mm.DESC_GEMM,
         "fmt_a": FORMATS[spec.get("fmt_a", "int8")],
         "fmt_b": FORMATS[spec.get("fmt_b", "int8")],
-        "fmt_out": OUT_FORMATS[spec.get("out", "int8")],
-        "shape": SHAPES[spec.get("shape", "full")],
+        "fmt_out": spec["out_code"] if "out_code" in spec else OUT_FORMATS[spec.get("out", "int8")],
+        "shape": spec["shape_code"] if "shape_code" in spec else SHAPES[spec.get("shape", "full")],
         "trans_a": spec.get("trans_a", 0),
         "trans_b": spec.get("trans_b", 0),
         "m": m, "n": n, "k": k, "kc": spec.get("kc", 0),
@@ -67,17 +131,48 @@ def build_gemm(spec, rng, alloc, memory, errors):
         return int(rng.integers(1, 48)) if value == "random" else value
 
     dist = spec.get("data", "random")
-    a = operand_data(rng, (m, k), dist)
-    b = operand_data(rng, (k, n), dist)
-    a_rows = a.T if d["trans_a"] else a
-    b_rows = b.T if d["trans_b"] else b
+    a = operand_data(rng, (m, k), spec.get("data_a", dist), d["fmt_a"])
+    b = operand_data(rng, (k, n), spec.get("data_b", dist), d["fmt_b"])
+    for operand, row, col, value in spec.get("inject", []):
+        (a if operand == "a" else b)[row, col] = value
+    a_rows = stored_rows(a.T if d["trans_a"] else a, d["fmt_a"], rng)
+    b_rows = stored_rows(b.T if d["trans_b"] else b, d["fmt_b"], rng)
     d["a_stride"] = a_rows.shape[1] + pad()
     d["b_stride"] = b_rows.shape[1] + pad()
     d["a"] = alloc.take(a_rows.shape[0] * d["a_stride"], unaligned)
     d["b"] = alloc.take(b_rows.shape[0] * d["b_stride"], unaligned)
+    if spec.get("fill_gaps", False):
+        # bytes between stored rows must not reach the result
+        for name, rows in (("a", a_rows), ("b", b_rows)):
+            span = (rows.shape[0] - 1) * d[name + "_stride"] + rows.shape[1]
+            memory.write(d[name], rng.integers(0, 256, size=span, dtype=np.int64).astype(np.uint8))
     place_rows(memory, d["a"], d["a_stride"], a_rows)
     place_rows(memory, d["b"], d["b_stride"], b_rows)
 
+    if mm.is_fp8_mode(d):
+        build_fp_post(spec, rng, alloc, memory, d, unaligned)
+    else:
+        build_int_post(spec, rng, alloc, memory, d, unaligned)
+
+    ob = mm.out_bytes(d["fmt_out"])
+    d["c_stride"] = n * ob + pad()
+    span = (m - 1) * d["c_stride"] + n * ob
+    d["c"] = alloc.take(span, unaligned)
+    memory.write(d["c"] - GUARD, rng.integers(0, 256, size=span + 2 * GUARD, dtype=np.int64).astype(np.uint8))
+
+    if "error" in spec:
+        target = spec["error"]["operand"]
+        rows, length = {"a": a_rows.shape, "b": b_rows.shape}.get(target, (m, n * ob))
+        start = d[target]
+        end = start + (rows - 1) * d[target + "_stride"] + length
+        kind = spec["error"].get("resp", "slverr")
+        errors.append((start & ~31, (end + 31) & ~31, target != "c", target == "c", 2 if kind == "slverr" else 3))
+    return d
+
+
+def build_int_post(spec, rng, alloc, memory, d, unaligned):
+    """Integer bias, scale words and clamp bounds."""
+    n = d["n"]
     if "bias" in spec:
         lo, hi = spec["bias"]
         d["bias_en"] = 1
@@ -94,20 +189,21 @@ def build_gemm(spec, rng, alloc, memory, errors):
         d["clamp_en"] = 1
         d["clamp_min"], d["clamp_max"] = spec["clamp"]
 
-    ob = mm.out_bytes(d["fmt_out"])
-    d["c_stride"] = n * ob + pad()
-    span = (m - 1) * d["c_stride"] + n * ob
-    d["c"] = alloc.take(span, unaligned)
-    memory.write(d["c"] - GUARD, rng.integers(0, 256, size=span + 2 * GUARD, dtype=np.int64).astype(np.uint8))
 
-    if "error" in spec:
-        target = spec["error"]["operand"]
-        rows, length = {"a": a_rows.shape, "b": b_rows.shape}.get(target, (m, n * ob))
-        start = d[target]
-        end = start + (rows - 1) * d[target + "_stride"] + length
-        kind = spec["error"].get("resp", "slverr")
-        errors.append((start & ~31, (end + 31) & ~31, target != "c", target == "c", 2 if kind == "slverr" else 3))
-    return d
+def build_fp_post(spec, rng, alloc, memory, d, unaligned):
+    """Binary32 bias, scale and clamp bounds of an FP8 GEMM."""
+    n = d["n"]
+    if "bias" in spec:
+        d["bias_en"] = 1
+        d["bias"] = alloc.take(4 * n, unaligned)
+        memory.write(d["bias"], fp_vector(rng, n, spec["bias"]))
+    if "scale" in spec:
+        d["scale_en"] = 1
+        d["scale"] = alloc.take(4 * n, unaligned)
+        memory.write(d["scale"], fp_vector(rng, n, spec["scale"]))
+    if "clamp" in spec:
+        d["clamp_en"] = 1
+        d["clamp_min"], d["clamp_max"] = (f32_word(value) for value in spec["clamp"])
 
 
 def build_descriptor(spec, rng, alloc, memory, errors):
@@ -253,6 +349,9 @@ def expand(case, out_dir):
                              "control": c.control} for c, _ in contexts},
         "prescaler": case.get("prescaler", 0),
         "time": case.get("time", 0),
+        "max_tile_gap": case.get("max_tile_gap", 0),
+        "util_report": case.get("util_report", 0),
+        "gemm_tiles": gemm_tiles(contexts, engine),
     }
     with open(os.path.join(out_dir, "meta.json"), "w") as f:
         json.dump(meta, f, indent=1)
@@ -266,6 +365,24 @@ def expand(case, out_dir):
         for lo, hi, on_read, on_write, resp in errors:
             f.write(f"error {lo} {hi} {int(on_read)} {int(on_write)} {resp}\n")
     return meta
+
+
+def tile_count(d):
+    """Output tiles of a GEMM, each K chunk counted as a tile."""
+    tile_rows = mm.ARRAY_DIM if d["shape"] == mm.SHAPE_FULL else mm.ARRAY_DIM // 2
+    tile_cols = mm.ARRAY_DIM // 2 if d["shape"] == mm.SHAPE_QUARTER else mm.ARRAY_DIM
+    return (mm.ceil_div(d["m"], tile_rows) * mm.ceil_div(d["n"], tile_cols)
+            * mm.ceil_div(d["k"], mm.kc_effective(d)))
+
+
+def gemm_tiles(contexts, engine):
+    """Per context, the tile count and MACs of every GEMM that the model executed, in ring order."""
+    status = {(ctx, index): record & 0xFF for ctx, index, record in engine.records}
+    out = {}
+    for context, descs in contexts:
+        out[context.ctx] = [[tile_count(d), d["m"] * d["n"] * d["k"]] for index, d in enumerate(descs)
+                            if d["type"] == mm.DESC_GEMM and status.get((context.ctx, index)) == mm.ST_OK]
+    return out
 
 
 def assign_windows(specs, built):

@@ -141,8 +141,8 @@ def integer_gemm(fmt_a, fmt_b, shapes):
                                 acc = sum(int(a[i, x]) * int(b[x, j]) for x in range(k))
                                 want = python_post(acc, full, int(bias[j]), int(mult[j]), int(shift[j]))
                                 if int(got[j]) != want:
-                                    check(False, f"gemm {fmt_a}x{fmt_b} {m}x{n}x{k} ta={trans_a} tb={trans_b} out={fmt_out} "
-                                                 f"{options} at ({i},{j}): {int(got[j])} != {want}")
+                                    check(False, f"gemm {fmt_a}x{fmt_b} {m}x{n}x{k} ta={trans_a} tb={trans_b} "
+                                                 f"out={fmt_out} {options} at ({i},{j}): {int(got[j])} != {want}")
                                     return
 
 

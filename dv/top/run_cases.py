@@ -28,6 +28,52 @@ def load_xfail(path):
     return known
 
 
+def read_trace(path):
+    """Events of trace.txt as (kind, cycle, fields) in file order."""
+    events = []
+    with open(path) as f:
+        for line in f:
+            parts = line.split()
+            if len(parts) >= 2 and parts[1].isdigit():
+                events.append((parts[0], int(parts[1]), parts[2:]))
+    return events
+
+
+def tile_gaps(events, meta):
+    """Cycles from the last k-step of each GEMM to the first k-step of the next, in dispatch order."""
+    starts = [cycle for kind, cycle, _ in events if kind == "tile_start"]
+    ends = [cycle for kind, cycle, _ in events if kind == "tile_end"]
+    if not starts or not ends:
+        return None, "trace.txt has no tile_start or tile_end events"
+    pending = {int(ctx): list(gemms) for ctx, gemms in meta["gemm_tiles"].items()}
+    order = []
+    for kind, _, fields in events:
+        if kind == "dispatch" and pending.get(int(fields[0])):
+            order.append(pending[int(fields[0])].pop(0)[0])
+    expected = sum(order)
+    if len(starts) != expected or len(ends) != expected or len(order) != sum(len(g) for g in
+                                                                             meta["gemm_tiles"].values()):
+        return None, (f"trace has {len(starts)} tile starts, {len(ends)} tile ends and {len(order)} GEMM "
+                      f"dispatches, the model expects {expected} tiles")
+    gaps = []
+    last = 0
+    for count in order[:-1]:
+        last += count
+        gaps.append(starts[last] - ends[last - 1])
+    return gaps, ""
+
+
+def utilization(events, name, macs, macs_per_cycle):
+    doorbells = [cycle for kind, cycle, _ in events if kind == "doorbell"]
+    records = [cycle for kind, cycle, _ in events if kind == "record"]
+    if not doorbells or not records:
+        return None, "trace.txt has no doorbell or no record"
+    cycles = max(records) - min(doorbells)
+    ideal = macs / macs_per_cycle
+    return (f"util test={name} value={ideal / max(cycles, 1):.3f} target=none cycles={cycles} "
+            f"ideal={int(ideal)}"), ""
+
+
 def run_case(sim, case_path, out_root, timeout):
     with open(case_path) as f:
         case = json.load(f)
@@ -56,6 +102,23 @@ def run_case(sim, case_path, out_root, timeout):
         problems = sched_model.check_trace(os.path.join(out_dir, "trace.txt"), meta)
         if problems:
             return name, False, "schedule: " + "; ".join(problems[:4]), measures
+    if meta.get("max_tile_gap") or meta.get("util_report"):
+        events = read_trace(os.path.join(out_dir, "trace.txt"))
+    if meta.get("util_report"):
+        macs = sum(mac for gemms in meta["gemm_tiles"].values() for _, mac in gemms)
+        line, problem = utilization(events, name, macs, meta["util_report"])
+        if problem:
+            return name, False, problem, measures
+        measures = "\n".join(filter(None, [measures, line]))
+    if meta.get("max_tile_gap"):
+        gaps, problem = tile_gaps(events, meta)
+        if problem:
+            return name, False, "tile gap: " + problem, measures
+        limit = meta["max_tile_gap"]
+        measures = "\n".join(filter(None, [measures, f"tile_gap test={name} max={max(gaps, default=0)} "
+                                                      f"target={limit} gaps={','.join(map(str, gaps))}"]))
+        if max(gaps, default=0) > limit:
+            return name, False, f"tile gap of {max(gaps)} cycles between GEMMs, limit {limit}", measures
     return name, True, "", measures
 
 
