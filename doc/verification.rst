@@ -30,7 +30,7 @@ The testbench is plain SystemVerilog on Verilator, with modules and tasks and no
      - Builds descriptors and programs contexts with the offsets and field macros of ``sw/mar_regs.h``, called through DPI-C.
    * - Reference model
      - ``dv/model/mar_model.py``
-     - Descriptor decode and checks, SKIPPED propagation, semaphores, the INT8 GEMM with post-processing, and the FP8 and INT4 paths for later releases.
+     - Descriptor decode and checks, SKIPPED propagation, semaphores, and the GEMM in every mode, output format, shape and K chunk, with post-processing.
    * - Discipline model
      - ``dv/model/sched_model.py``
      - Checks every decision and dispatch of a recorded trace against the ready set and the keys of the discipline in force.
@@ -60,9 +60,15 @@ Integer results are exact: the product is taken in int64 and wrapped to INT32, b
 A descriptor that fails a decode check is retired as DECODE_ERROR, and the rest of its job as SKIPPED, where a skipped SEM_SIGNAL still increments its semaphore.
 A GEMM whose operand, vector or output range meets an injected error range is retired as DMA_ERROR, and its output bytes are then writable but not compared.
 
-The FP8 path accumulates even and odd k of each chunk separately in FP32, adds the two on drain, adds chunk sums in chunk order, then applies bias and scale.
-INT4 operands are unpacked low nibble first.
-Both paths are exercised by the model's self-test only, because this release retires FP8 and INT4 descriptors as DECODE_ERROR.
+The FP8 path follows the order of the specification one binary32 operation at a time.
+Each product is formed exactly, a product of a zero and a finite operand is skipped, the even and odd k of each chunk accumulate from +0, and the chunk sums are added in chunk order before bias, scale, ReLU and clamp.
+FP8 codes are decoded from their fields.
+FP8 outputs are rounded to nearest even by the model's own conversion, which saturates at 448 (E4M3) or 57,344 (E5M2) and writes NaN as 0x7f or 0x7e, because the E5M2 conversion of ml-dtypes overflows to infinity.
+INT4 operands are unpacked low nibble first, and the pad nibble of an odd row is dropped.
+Integer results do not depend on the K chunk, and the window rule adds the partial-sum lines when 0 < Kc < K.
+
+The clamp is modelled as ``x < CLAMP_MIN`` and ``x > CLAMP_MAX`` compares, so -0 passes a bound of +0 unchanged.
+The specification does not order the two zeros, so no case uses a zero clamp bound with FP8.
 
 Checks
 ------
@@ -200,6 +206,111 @@ Test cases
    * - ``review_c2_skipped_signal``
      - Context 1 runs a GEMM that gets SLVERR, then a SEM_SIGNAL with END_OF_JOB. Context 0 waits on the semaphore for target 1, then runs a GEMM.
      - A skipped SEM_SIGNAL still increments its semaphore, so the waiting job completes (review C2).
+
+Operand formats, shapes and K chunks
+------------------------------------
+
+These cases cover the modes, output formats, shapes and K chunks of the specification.
+Each GEMM's operands are placed with random bytes between stored rows and in INT4 pad nibbles, so a byte outside the stored elements changes the result if the engine uses it.
+FP8 operands are drawn from one of the kinds below, and special values are placed at chosen elements where a case needs them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - FP8 operand values
+   * - ``random``
+     - Every finite code with equal weight, so sums span the whole exponent range and rounding depends on the order.
+   * - ``gauss``
+     - Normal values with unit deviation, rounded to the format.
+   * - ``sparse``
+     - ``gauss`` with half of the elements +0 or -0.
+   * - ``positive``
+     - ``gauss`` without sign and without zeros.
+   * - ``subnormal``
+     - Exponent field 0 or 1, both signs.
+   * - ``large``
+     - The two largest finite exponents, both signs.
+   * - ``special``
+     - ``gauss`` with 1% of the elements replaced by NaN, infinities (E5M2), zeros of both signs, the largest value and the smallest subnormal.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Requirement
+   * - ``fmt_int8x8_int32``, ``fmt_int8x4_int8``, ``fmt_int8x4_int32``, ``fmt_int4x4_int8``, ``fmt_int4x4_int32``
+     - Five GEMMs each (1x1x1, 31x31x31, 32x32x32, 33x33x33 and 100x70x45) through the four operand layouts. The last one has bias and scale, and with INT8 output also ReLU and clamp.
+     - Every integer mode with each of its output formats.
+   * - ``fmt_<A>x<B>_<out>`` for A and B in ``e4m3`` and ``e5m2``, and out in ``fp32``, ``e4m3`` and ``e5m2``
+     - The same five sizes in twelve cases. FP32 outputs alternate ``random`` and ``gauss`` data. The last GEMM has binary32 bias, scale and clamp, and ReLU with FP8 outputs.
+     - FP8 accumulation order, post-processing and output rounding in every format pairing.
+   * - ``shape_<shape>_<family>`` for shape in ``full``, ``half`` and ``quarter``, and family in ``int8``, ``int4`` and ``fp8``
+     - Seven GEMMs each (M = N = K of 1, 15, 16, 17, 31 and 33, and 100x70x45 with Mb = Nb = 2) through the four layouts. The INT4 family alternates INT8 x INT4 and INT4 x INT4, and the FP8 family cycles through the format pairs and outputs.
+     - The shape changes the schedule and never the result.
+   * - ``review_r2_quarter_byte_out``
+     - Quarter shape, M = 16, K = 64, with N = 32 and Nb = 2 and with N = 40 and Nb = 3, each with INT8, E4M3 and E5M2 outputs.
+     - N-adjacent tiles keep their half of each output line (review R2).
+   * - ``int4_odd_k``
+     - INT8 x INT4 and INT4 x INT4 with K of 1, 7, 33 and 45 and odd M and N, in every layout, at unaligned addresses.
+     - Pad nibbles are ignored and odd rows start on a byte.
+   * - ``fp8_nan_e4m3_inf_e5m2``
+     - E4M3 NaN of both signs in A against E5M2 infinities of both signs in B, with FP32, E4M3 and E5M2 outputs.
+     - NaN and infinity products, the canonical NaN and the FP8 NaN codes.
+   * - ``fp8_inf_times_zero``
+     - +0 and -0 in A times infinities in B, in rows that otherwise give infinities.
+     - Zero times infinity is NaN and is not skipped.
+   * - ``fp8_inf_both_signs``
+     - Positive A. Opposite infinities in the even and odd sums, within the even sum, in two chunks (Kc = 8), and equal infinities.
+     - Infinities of both signs in one sum give NaN.
+   * - ``fp8_subnormal_inputs``
+     - ``subnormal`` operands in the four format pairs to FP32, and scaled into the subnormal range of E4M3 and E5M2 outputs.
+     - Subnormal inputs are exact, and outputs round through the subnormal range.
+   * - ``fp8_fp32_overflow``
+     - ``large`` E5M2 operands with scales up to 1e30 of both signs, and biases near the binary32 maximum.
+     - Overflow to infinity, and saturation of infinities at FP8 outputs.
+   * - ``fp8_saturate_out``
+     - Results beyond 448 and 57,344, and ``special`` operands that bring NaN and infinities to FP8 outputs.
+     - FP8 output saturation with the value's sign.
+   * - ``fp8_relu_clamp``
+     - ReLU and clamp on ``special`` and ``sparse`` data, an inverted clamp and negative scales.
+     - ReLU of -0 and of NaN, clamp order and NaN through the clamp.
+   * - ``kchunk_int8``, ``kchunk_fp8``
+     - M = 40, N = 36, K = 100 with Kc of 1, 32, 33 and 99 in every layout. The FP8 case uses ``random`` data to FP32, and adds an E4M3 output with bias and scale and a half-shape job.
+     - Partial sums of K chunks, and the FP8 chunk order.
+   * - ``review_r1_kchunk_int32``
+     - M = 96, N = 32, INT32 outputs, K of 1, 2, 31, 32, 33, 64 and 96 with Kc of 1, 1, 16, 31, 32, 32 and 33, then three FP8 jobs with chunks.
+     - Chunked short-K tiles back to back over several M tiles (review R1).
+   * - ``decode_formats_window``
+     - Three contexts whose windows hold exactly the lines that a full job with partial sums, a quarter job and a half job with partial sums need, and three with one line less followed by a NOP and a small job. Another context submits every pairing that is not a mode, every output that a mode does not allow, output codes 5 and 7 and shape 3.
+     - Descriptor checks and the window rule at its boundary.
+   * - ``fmt_switch_one_ctx``, ``fmt_switch_ctx``
+     - Eleven 64x64x64 jobs that change between INT8, INT4 and FP8 formats and between shapes, FP8 after FP8 included, in one context and in eleven contexts of rising priority value, with a memory latency of 4 cycles and no stalls.
+     - At most 64 cycles from the last k-step of one GEMM to the first k-step of the next (review C1).
+   * - ``bench_int4_256x256x1024``, ``bench_fp8_256x256x1024``
+     - INT4 x INT4 to INT8 and E4M3 x E4M3 to E4M3, B stored N x K, Mb 1, Nb 8, 200-cycle latencies, no stalls.
+     - Utilization, printed without a target.
+
+``run_cases.py`` takes both measurements from ``trace.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measurement
+     - Rule
+     - Printed as
+   * - Tile gap
+     - Tiles are taken in order from the ``tile_start`` and ``tile_end`` events, and each GEMM owns ceil(M / TM) ceil(N / TN) ceil(K / Kc_eff) of them in dispatch order. The gap is the first tile start of a GEMM less the last tile end of the previous one. The case fails above ``max_tile_gap``, when the trace has no tile events, or when the tile count differs from the model's.
+     - ``tile_gap test=<name> max=<n> target=64 gaps=<list>``
+   * - Utilization
+     - M N K divided by 2,048 (INT4 x INT4) or 1,024 (FP8) MACs per cycle, over the cycles from the first doorbell's W handshake to the last record's B handshake.
+     - ``util test=<name> value=<x.xxx> target=none``
+
+The 64-cycle bound of the specification holds for a preempting job whose descriptor, first operands and quadrants are ready at the end of the running tile.
+Back-to-back jobs without preemption have no such condition, so the measured gap also contains the operand loads of the next job, which the short memory latency keeps small.
+
+``make test-model`` checks the model against independent references: integer results against Python integers in every integer mode, FP8 sums against a scalar loop with one binary32 rounding per operation, FP8 sums of small integers against exact float64 sums, FP8 decoding against the field definitions and ml-dtypes, and FP8 output rounding against a search over every code.
 
 Cover points
 ------------

@@ -1,3 +1,5 @@
+import bisect
+import functools
 import math
 import os
 from fractions import Fraction
@@ -346,23 +348,30 @@ def test_fp8_decode():
         check(got == value, f"code 0x{code:02x} of format {fmt} is {got}, expected {value}")
 
 
+@functools.cache
+def fp8_candidates(fmt, top_code):
+    candidates = sorted((Fraction(fp8_value(c, fmt)), c) for c in range(top_code + 1))
+    # the next value up: exponent of the largest plus one fraction step, code parity of top_code + 1
+    step = candidates[-1][0] - candidates[-2][0]
+    candidates.append((candidates[-1][0] + step, top_code + 1))
+    return candidates
+
+
 def nearest_fp8(x, fmt):
     """Brute-force output rounding: nearest of all finite codes and the next value above the
     largest, ties to the even code, then saturation to the largest finite value."""
     if math.isnan(x):
         return 0x7F if fmt == mm.FMT_E4M3 else 0x7E
     top_code = 0x7E if fmt == mm.FMT_E4M3 else 0x7B
-    top = fp8_value(top_code, fmt)
     sign = 0x80 if math.copysign(1.0, x) < 0 else 0
     magnitude = abs(x)
     if magnitude == math.inf:
         return sign | top_code
     magnitude = Fraction(magnitude)
-    candidates = [(Fraction(fp8_value(c, fmt)), c) for c in range(top_code + 1)]
-    # the next value up: exponent of the largest plus one fraction step, code parity of top_code + 1
-    step = Fraction(top) - Fraction(fp8_value(top_code - 1, fmt))
-    candidates.append((Fraction(top) + step, top_code + 1))
-    best = min(candidates, key=lambda vc: (abs(vc[0] - magnitude), vc[1] & 1))
+    candidates = fp8_candidates(fmt, top_code)
+    above = bisect.bisect_left(candidates, (magnitude, -1))
+    near = candidates[max(above - 1, 0):above + 1]
+    best = min(near, key=lambda vc: (abs(vc[0] - magnitude), vc[1] & 1))
     code = top_code if best[1] > top_code else best[1]
     return sign | code
 
