@@ -11,6 +11,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import mar_case  # noqa: E402
 import mar_model as mm  # noqa: E402
 import sched_model  # noqa: E402
 
@@ -219,6 +220,15 @@ def test_decode_checks():
         need = max(want)
         check(mm.decode_check(d, (100, need)) is None, f"window of exactly {need} lines fits")
         check(mm.decode_check(d, (100, need - 1)) == mm.ST_DECODE_ERROR, f"window of {need - 1} lines fails")
+
+
+def test_tile_count():
+    base = {"m": 100, "n": 70, "k": 45, "kc": 0, "shape": mm.SHAPE_FULL}
+    worked = [({}, 12), ({"shape": mm.SHAPE_HALF}, 21), ({"shape": mm.SHAPE_QUARTER}, 35),
+              ({"m": 64, "n": 64, "k": 100, "kc": 33}, 16), ({"kc": 45}, 12), ({"kc": 1}, 540)]
+    for change, want in worked:
+        got = mar_case.tile_count(dict(base, **change))
+        check(got == want, f"tiles of {change}: {got}, expected {want}")
 
 
 def test_skipped_and_semaphores():
@@ -584,7 +594,7 @@ def test_sched_model():
 
 
 def main():
-    for test in (test_integer_gemm, test_round_shift, test_bias_wrap, test_decode_checks,
+    for test in (test_integer_gemm, test_round_shift, test_bias_wrap, test_decode_checks, test_tile_count,
                  test_skipped_and_semaphores, test_dma_error, test_int4_unpack, test_fp8_decode, test_fp8_encode,
                  test_fp8_order, test_fp8_corners, test_fp8_engine, test_sched_model):
         try:
