@@ -372,7 +372,8 @@ def kchunk_cases():
     for index, d in enumerate(fits):
         fields = {"m": d["m"], "n": d["n"], "k": d["k"], "kc": d.get("kc", 0), "mb": d.get("mb", 1),
                   "nb": d.get("nb", 1), "shape": {"full": 0, "half": 1, "quarter": 2}[d.get("shape", "full")],
-                  "fmt_out": {"int32": 1, "e4m3": 3, "fp32": 2}[d["out"]]}
+                  "fmt_out": {"int32": 1, "e4m3": 3, "fp32": 2}[d["out"]],
+                  "trans_a": d.get("trans_a", 0), "trans_b": d.get("trans_b", 0)}
         need = max(mm.window_lines_needed(fields))
         contexts.append({"ctx": 2 * index, "window": [first, need], "descriptors": [dict(d, flags=EOJ_IRQ)]})
         first += need
@@ -391,6 +392,7 @@ def kchunk_cases():
            {"type": "gemm", "m": 8, "n": 8, "k": 8, "flags": EOJ, "out_code": 5},
            {"type": "gemm", "m": 8, "n": 8, "k": 8, "flags": EOJ, "out_code": 7},
            {"type": "gemm", "m": 8, "n": 8, "k": 8, "flags": EOJ, "shape_code": 3},
+           gemm(8, 8, 9, EOJ, fmt_a="int4", fmt_b="int4", out="int32", kc=3),
            fp8("e4m3", "e5m2", "e5m2", 8, 8, 8, flags=EOJ_IRQ)]
     contexts.append({"ctx": 7, "descriptors": bad})
     out.append({"name": "decode_formats_window", "seed": 353, "contexts": contexts})

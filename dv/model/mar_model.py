@@ -241,13 +241,16 @@ def window_lines_needed(d, dim=ARRAY_DIM):
     tile_rows = dim if d["shape"] == SHAPE_FULL else dim // 2
     tile_cols = dim // 2 if d["shape"] == SHAPE_QUARTER else dim
     kl = ceil_div(kc_effective(d), LINE_BYTES)
-    a_half = d["mb"] * tile_rows * kl
+    # an operand stored one row per k takes a line per k whatever the tile width
+    a_strip = dim if d["trans_a"] else tile_rows
+    b_strip = tile_cols if d["trans_b"] else dim
+    a_half = d["mb"] * a_strip * kl
     out_half = d["mb"] * tile_rows * ceil_div(d["nb"] * tile_cols * out_bytes(d["fmt_out"]), LINE_BYTES)
     vec = ceil_div(d["nb"] * tile_cols * 4, LINE_BYTES)
     lower = 2 * a_half + 2 * out_half + 2 * vec
     if 0 < d["kc"] < d["k"]:
         lower += d["mb"] * tile_rows * vec
-    upper = d["nb"] * tile_cols * kl
+    upper = d["nb"] * b_strip * kl
     return lower, upper
 
 
@@ -285,6 +288,9 @@ def decode_check(d, window):
     if 0 in (d["m"], d["n"], d["k"], d["mb"], d["nb"]):
         return ST_DECODE_ERROR
     if not mode_allows(d) or d["shape"] not in (SHAPE_FULL, SHAPE_HALF, SHAPE_QUARTER):
+        return ST_DECODE_ERROR
+    if 0 < d["kc"] < d["k"] and d["kc"] % 2 == 1 and (
+            (d["fmt_a"] == FMT_INT4 and not d["trans_a"]) or (d["fmt_b"] == FMT_INT4 and d["trans_b"])):
         return ST_DECODE_ERROR
     lower, upper = window_lines_needed(d)
     if first + lines > SPAD_HALF_LINES or lower > lines or upper > lines:

@@ -166,7 +166,7 @@ def test_bias_wrap():
 
 def test_decode_checks():
     base = {"type": mm.DESC_GEMM, "m": 4, "n": 4, "k": 4, "mb": 1, "nb": 1, "flags": 0, "fmt_a": 0, "fmt_b": 0,
-            "fmt_out": 0, "shape": 0, "kc": 0, "sem": 0}
+            "fmt_out": 0, "shape": 0, "kc": 0, "sem": 0, "trans_a": 0, "trans_b": 0}
     window = (0, mm.SPAD_HALF_LINES)
     check(mm.decode_check(base, window) is None, "plain GEMM decodes")
     bad = [
@@ -192,6 +192,14 @@ def test_decode_checks():
                           f"mode a={fmt_a} b={fmt_b} out={fmt_out} shape={shape} gives {got}")
 
     check(mm.decode_check(dict(base, k=64, kc=32), window) is None, "Kc below K is accepted")
+    int4 = mm.FMT_INT4
+    odd = dict(base, fmt_a=int4, fmt_b=int4, k=65, kc=33)
+    check(mm.decode_check(odd, window) == mm.ST_DECODE_ERROR, "odd Kc with K-contiguous INT4 A")
+    check(mm.decode_check(dict(odd, trans_a=1), window) is None, "odd Kc with INT4 stored one row per k")
+    check(mm.decode_check(dict(odd, trans_a=1, trans_b=1), window) == mm.ST_DECODE_ERROR,
+          "odd Kc with K-contiguous INT4 B")
+    check(mm.decode_check(dict(odd, kc=32), window) is None, "even Kc with K-contiguous INT4")
+    check(mm.decode_check(dict(odd, kc=65), window) is None, "Kc equal to K with K-contiguous INT4")
     check(mm.decode_check(dict(base, k=64, kc=64), window) is None, "Kc equal to K is accepted")
     check(mm.decode_check(dict(base, k=64, kc=100), window) is None, "Kc above K is accepted")
     check(mm.decode_check(base, (8000, 193)) == mm.ST_DECODE_ERROR, "window past the half")
@@ -206,8 +214,13 @@ def test_decode_checks():
     worked = [
         # full, Kl 2, A 128, out 192, vectors 12, partial sums 2 x 32 x 12
         (dict(base, k=100, kc=40, mb=2, nb=3), (1432, 192)),
-        # quarter, Kl 2, A 32, out 16 x 1, vectors 4
-        (dict(base, fmt_a=e4m3, fmt_b=e4m3, fmt_out=mm.OUT_E4M3, shape=mm.SHAPE_QUARTER, k=64, nb=2), (104, 64)),
+        # quarter, Kl 2, A 32, out 16 x 1, vectors 4, B stored K x N takes a line per k: 2 x 32 x 2
+        (dict(base, fmt_a=e4m3, fmt_b=e4m3, fmt_out=mm.OUT_E4M3, shape=mm.SHAPE_QUARTER, k=64, nb=2), (104, 128)),
+        # same with B stored N x K: 2 x 16 x 2
+        (dict(base, fmt_a=e4m3, fmt_b=e4m3, fmt_out=mm.OUT_E4M3, shape=mm.SHAPE_QUARTER, k=64, nb=2, trans_b=1),
+         (104, 64)),
+        # half with A stored K x M, a line per k: A 2 x 32 x 2, out 2 x 16 x 1, vectors 8
+        (dict(base, shape=mm.SHAPE_HALF, k=64, trans_a=1), (168, 64)),
         # half, Kl 1, A 48, out 48 x 4, vectors 4, partial sums 3 x 16 x 4
         (dict(base, fmt_a=e5m2, fmt_b=e4m3, fmt_out=mm.OUT_FP32, shape=mm.SHAPE_HALF, k=33, kc=32, mb=3),
          (680, 32)),
