@@ -10,10 +10,25 @@ DISC_EDF = 2
 
 # a decision reflects the ready set of at most this many cycles before it
 DECISION_WINDOW = 8
+# the specified bound from a release to its decision
+RELEASE_DECISION = 4
 # time base and doorbell registration may lag a write by a few cycles
 TICK_SLACK = 4
 # a better context ready this long has surely been fetched and decoded
 STARVATION_CYCLES = 2000
+# the specified bound from the end of the running tile to the preempting first tile
+PREEMPT_BOUND = 64
+# a tile already being issued when the preempting decision is taken
+PREEMPT_SLACK = 2
+
+STATUS_OK = 0
+CONTROL_ENABLE = 1
+CONTROL_PERIODIC = 2
+FLAG_END_OF_JOB = 1
+DESC_GEMM = 1
+LINE = 32
+SHAPE_TILE = {0: (32, 32), 1: (16, 32), 2: (16, 16)}
+SHAPE_QUADS = {0: 0b1111, 1: 0b0011, 2: 0b0001}
 
 HEADER = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "sw", "mar_regs.h")
 
@@ -33,6 +48,15 @@ def before(a, b):
     return ((a - b) & TIME_MASK) >= (1 << (TIME_W - 1))
 
 
+def signed_diff(a, b):
+    d = (a - b) & TIME_MASK
+    return d - (1 << TIME_W) if d >= (1 << (TIME_W - 1)) else d
+
+
+def shift(interval, amount):
+    return ((interval[0] + amount) & TIME_MASK, (interval[1] + amount) & TIME_MASK)
+
+
 class Discipline:
     """Best ready context under a discipline, with keys known exactly or as an interval."""
 
@@ -44,12 +68,20 @@ class Discipline:
         if wrap:
             if before(hi_y, lo_x):
                 return True
-            exact = lo_x == hi_x == lo_y == hi_y
-        else:
-            if hi_y < lo_x:
-                return True
-            exact = lo_x == hi_x == lo_y == hi_y
+        elif hi_y < lo_x:
+            return True
+        exact = lo_x == hi_x == lo_y == hi_y
         return exact and ctx_y < ctx_x
+
+    @staticmethod
+    def surely_lower(key_x, key_y, wrap):
+        """Key x is strictly lower than key y whatever values the intervals take."""
+        return before(key_x[1], key_y[0]) if wrap else key_x[1] < key_y[0]
+
+    @staticmethod
+    def surely_not_lower(key_x, key_y, wrap):
+        """Key x is at or above key y whatever values the intervals take."""
+        return not before(key_x[0], key_y[1]) if wrap else key_x[0] >= key_y[1]
 
     @classmethod
     def candidates(cls, keys, wrap):
@@ -61,16 +93,133 @@ class Discipline:
         return out
 
 
+class TimeBase:
+    """Time base as an interval per cycle, from reset, TIME_LO and PRESCALER writes."""
+
+    def __init__(self, cycle):
+        self.start = cycle
+        self.base = (0, 0)
+        self.step = 1
+        self.lead = 0
+
+    def at(self, cycle):
+        elapsed = cycle - self.start
+        lo = self.base[0] + max(0, elapsed - TICK_SLACK - self.lead) // self.step
+        hi = self.base[1] + max(0, elapsed + TICK_SLACK) // self.step + 1
+        return lo & TIME_MASK, hi & TIME_MASK
+
+    def set_time(self, cycle, value):
+        self.start = cycle
+        self.base = (value, value)
+        self.lead = 0
+
+    def set_prescaler(self, cycle, value):
+        # the new value takes effect at the next advance of the old one
+        old = self.step
+        self.base = self.at(cycle)
+        self.start = cycle
+        self.lead = old
+        self.step = value + 1
+
+    def first_cycle(self, value, sure):
+        """First cycle at which the time base is surely (or possibly) not before value."""
+        if sure:
+            ticks = signed_diff(value, self.base[0])
+            return self.start + TICK_SLACK + self.lead + max(0, ticks) * self.step
+        ticks = signed_diff(value, self.base[1]) - 1
+        return self.start - TICK_SLACK + max(0, ticks) * self.step
+
+
+class Descriptor:
+    def __init__(self, fields):
+        self.type = fields.get("type", 0)
+        self.flags = fields.get("flags", 0)
+        self.fields = fields
+        self.tiles = 0
+        if self.type == DESC_GEMM:
+            m, n, k = fields.get("m", 0), fields.get("n", 0), fields.get("k", 0)
+            kc = fields.get("kc", 0)
+            tm, tn = SHAPE_TILE.get(fields.get("shape", 0), (32, 32))
+            kc_eff = k if kc == 0 or kc >= k else kc
+            if m and n and k and fields.get("shape", 0) in SHAPE_TILE:
+                self.tiles = -(-m // tm) * -(-n // tn) * -(-k // kc_eff)
+
+    @property
+    def end_of_job(self):
+        return bool(self.flags & FLAG_END_OF_JOB)
+
+    def quads(self):
+        return SHAPE_QUADS.get(self.fields.get("shape", 0), 0b1111)
+
+    def first_tile_lines(self):
+        """Memory lines holding the operands of the first tile, for 1-byte and INT4 formats."""
+        f = self.fields
+        m, n, k, kc = f.get("m", 0), f.get("n", 0), f.get("k", 0), f.get("kc", 0)
+        tm, tn = SHAPE_TILE.get(f.get("shape", 0), (32, 32))
+        k1 = k if kc == 0 or kc >= k else kc
+        m1, n1 = min(m, tm), min(n, tn)
+        lines = set()
+
+        def span(base, stride, rows, first, last, int4):
+            for r in range(rows):
+                lo = first // 2 if int4 else first
+                hi = (last + 1) // 2 if int4 else last
+                start = base + r * stride + lo
+                end = base + r * stride + hi
+                lines.update(range(start // LINE, (end - 1) // LINE + 1))
+
+        a_int4 = f.get("fmt_a", 0) == 1
+        b_int4 = f.get("fmt_b", 0) == 1
+        if f.get("trans_a", 0):
+            span(f.get("a", 0), f.get("a_stride", 0), k1, 0, m1, a_int4)
+        else:
+            span(f.get("a", 0), f.get("a_stride", 0), m1, 0, k1, a_int4)
+        if f.get("trans_b", 0):
+            span(f.get("b", 0), f.get("b_stride", 0), n1, 0, k1, b_int4)
+        else:
+            span(f.get("b", 0), f.get("b_stride", 0), k1, 0, n1, b_int4)
+        return lines
+
+
+def parse_stimulus(path):
+    """Descriptors, rings and model settings from the driver's stimulus file."""
+    descriptors = {}
+    rings = {}
+    settings = {"standby": set(), "expect_status": {}}
+    if not os.path.exists(path):
+        return descriptors, rings, settings
+    with open(path) as f:
+        for line in f:
+            parts = line.split()
+            if not parts:
+                continue
+            if parts[0] == "desc":
+                fields = {}
+                for item in parts[3:]:
+                    key, _, value = item.partition("=")
+                    fields[key] = int(value, 0)
+                descriptors[(int(parts[1]), int(parts[2]))] = Descriptor(fields)
+            elif parts[0] == "ctx":
+                fields = dict(item.split("=") for item in parts[2:] if "=" in item)
+                rings[int(parts[1])] = (int(fields["base"], 0), int(fields["log2"], 0))
+            elif parts[0] == "sched" and len(parts) >= 3:
+                if parts[1] == "standby":
+                    settings["standby"].add(int(parts[2]))
+                elif parts[1] == "expect_status" and len(parts) == 5:
+                    settings["expect_status"][(int(parts[2]), int(parts[3]))] = int(parts[4], 0)
+    return descriptors, rings, settings
+
+
 class State:
-    def __init__(self, offsets):
+    def __init__(self, offsets, descriptors):
         self.offsets = offsets
+        self.descriptors = descriptors
         self.reset(0)
 
     def reset(self, cycle):
         self.discipline = DISC_FP
-        self.prescaler = 0
+        self.time = TimeBase(cycle)
         self.time_hi_staged = 0
-        self.time_set = (cycle, 0)
         self.priority = {}
         self.period = {}
         self.deadline = {}
@@ -79,26 +228,21 @@ class State:
         self.completed = {}
         self.running = set()
         self.open = set()
-        self.job_deadline = {}
+        self.job_start = {}
+        self.release = {}
+        self.pending_time = {}
         self.ready_since = {}
-
-    def tick_range(self, cycle):
-        start, value = self.time_set
-        step = self.prescaler + 1
-        lo = value + max(0, cycle - start - TICK_SLACK) // step
-        hi = value + (cycle - start + TICK_SLACK) // step + 1
-        return lo & TIME_MASK, hi & TIME_MASK
 
     def write(self, cycle, addr, data):
         o = self.offsets
         if addr == o["MAR_REG_DISCIPLINE"]:
             self.discipline = data & 3 if data & 3 != 3 else DISC_FP
         elif addr == o["MAR_REG_PRESCALER"]:
-            self.prescaler = data & 0xFFFF
+            self.time.set_prescaler(cycle, data & 0xFFFF)
         elif addr == o["MAR_REG_TIME_HI"]:
             self.time_hi_staged = data & 0xFFFF
         elif addr == o["MAR_REG_TIME_LO"]:
-            self.time_set = (cycle, (self.time_hi_staged << 32) | data)
+            self.time.set_time(cycle, (self.time_hi_staged << 32) | data)
         elif addr >= o["MAR_CTX_BASE"]:
             ctx, offset = divmod(addr - o["MAR_CTX_BASE"], o["MAR_CTX_STRIDE"])
             if offset == o["MAR_CTX_PRIORITY"]:
@@ -110,44 +254,109 @@ class State:
             elif offset == o["MAR_CTX_CONTROL"]:
                 self.control[ctx] = data
 
+    def periodic(self, ctx):
+        return bool(self.control.get(ctx, 0) & CONTROL_PERIODIC)
+
+    def head(self, ctx):
+        return self.descriptors.get((ctx, self.completed.get(ctx, 0)))
+
+    def doorbell(self, cycle, ctx, value):
+        now = self.time.at(cycle)
+        if not self.pending(ctx):
+            self.job_start[ctx] = now
+            if self.periodic(ctx) and ctx not in self.release:
+                self.release[ctx] = now
+        index = self.producer.get(ctx, 0)
+        while index != value:
+            self.pending_time.setdefault((ctx, index), now)
+            index = (index + 1) & 0xFFFF
+        self.producer[ctx] = value
+        self.completed.setdefault(ctx, 0)
+
+    def record(self, ctx):
+        index = self.completed.get(ctx, 0)
+        desc = self.descriptors.get((ctx, index))
+        self.completed[ctx] = (index + 1) & 0xFFFF
+        self.running.discard(ctx)
+        self.open.discard(ctx)
+        if desc is None or desc.end_of_job:
+            if self.periodic(ctx) and ctx in self.release:
+                self.release[ctx] = shift(self.release[ctx], self.period.get(ctx, 0))
+            if self.pending(ctx):
+                self.job_start[ctx] = self.pending_time.get((ctx, self.completed[ctx]), self.job_start.get(ctx))
+        elif not self.pending(ctx):
+            # a job that runs dry restarts its deadline at the next doorbell
+            self.job_start.pop(ctx, None)
+
+    def held_deadline(self, ctx):
+        relative = self.deadline.get(ctx, 0)
+        if self.periodic(ctx) and ctx in self.release:
+            return shift(self.release[ctx], relative)
+        start = self.job_start.get(ctx, (0, 0))
+        return shift(start, relative)
+
     def pending(self, ctx):
         return (self.producer.get(ctx, 0) - self.completed.get(ctx, 0)) & 0xFFFF != 0
 
-    def ready(self, included=None):
-        """Ready set, counting the open contexts in included as ready."""
-        included = self.open if included is None else included
-        return {c for c in self.producer
-                if self.control.get(c, 0) & 1 and self.pending(c) and (c not in self.open or c in included)}
+    def released(self, ctx, cycle, sure):
+        if not self.periodic(ctx) or ctx not in self.release:
+            return True
+        lo, hi = self.time.at(cycle)
+        r_lo, r_hi = self.release[ctx]
+        return not before(lo, r_hi) if sure else not before(hi, r_lo)
+
+    def uncertain(self, cycle):
+        """Contexts whose readiness is not known at this cycle."""
+        out = set(self.open)
+        for c in self.producer:
+            if self.released(c, cycle, False) and not self.released(c, cycle, True):
+                out.add(c)
+        return out
+
+    def ready(self, cycle, included=None):
+        """Ready set, counting the uncertain contexts in included as ready."""
+        unknown = self.uncertain(cycle)
+        included = unknown if included is None else included
+        out = set()
+        for c in self.producer:
+            if not (self.control.get(c, 0) & CONTROL_ENABLE and self.pending(c)):
+                continue
+            if c in unknown:
+                if c in included:
+                    out.add(c)
+            elif self.released(c, cycle, True):
+                out.add(c)
+        return out
 
     def key(self, ctx):
         if self.discipline == DISC_RM:
             value = self.period.get(ctx, 0)
             return (value, value)
         if self.discipline == DISC_EDF:
-            return self.job_deadline[ctx]
+            return self.held_deadline(ctx)
         value = self.priority.get(ctx, 0)
         return (value, value)
 
-    def variants(self):
-        """Every assignment of ready or not to contexts dispatched since their last record."""
-        members = sorted(self.open)
+    def variants(self, cycle):
+        """Assignments of ready or not to the contexts whose readiness is not known."""
+        members = sorted(self.uncertain(cycle))
         if len(members) > 4:
             return [set(), set(members)]
         return [{c for i, c in enumerate(members) if mask >> i & 1} for mask in range(1 << len(members))]
 
-    def acceptable(self):
+    def acceptable(self, cycle):
         """Best ready contexts and whether some assignment has an empty ready set."""
         out = set()
         empty = False
-        for included in self.variants():
-            ready = self.ready(included)
+        for included in self.variants(cycle):
+            ready = self.ready(cycle, included)
             empty |= not ready
             keys = {c: self.key(c) for c in ready}
             out |= Discipline.candidates(keys, self.discipline == DISC_EDF)
         return out, empty
 
     def update_ready_since(self, cycle):
-        ready = self.ready(set())
+        ready = self.ready(cycle, set())
         for c in list(self.ready_since):
             if c not in ready:
                 del self.ready_since[c]
@@ -165,65 +374,351 @@ def parse(path):
     return events
 
 
+class Checker:
+    def __init__(self, path, offsets):
+        directory = os.path.dirname(os.path.abspath(path))
+        self.directory = directory
+        self.descriptors, self.rings, self.settings = parse_stimulus(os.path.join(directory, "stim.txt"))
+        self.state = State(offsets, self.descriptors)
+        self.problems = []
+        self.history = []
+        self.decisions = 0
+        self.decision_cycles = []
+        self.releases = []
+        self.summary = []
+        # tiles and preemption
+        self.current = None
+        self.started = {}
+        self.last_tile_end = None
+        self.tile_open = False
+        self.preempted = {}
+        self.waiting_first = {}
+        self.stop_after = None
+        self.stop_by = None
+        self.read_beats = {}
+        self.pwr_rise = {}
+        self.pwr_ack = 0
+        self.last_decision = {}
+        self.idle = []
+
+    def problem(self, text):
+        self.problems.append(text)
+
+    # releases due in the future get a window in which a decision must come
+    def arm_releases(self, cycle):
+        s = self.state
+        armed = {(ctx, r) for ctx, r, *_ in self.releases}
+        for ctx, r in s.release.items():
+            if (ctx, r) in armed or not s.pending(ctx) or not s.control.get(ctx, 0) & CONTROL_ENABLE:
+                continue
+            if ctx in s.running or s.released(ctx, cycle, False):
+                continue
+            lo = s.time.first_cycle(r[0], False)
+            hi = s.time.first_cycle(r[1], True)
+            self.releases.append((ctx, r, lo, hi + RELEASE_DECISION, False))
+
+    def settle_releases(self, cycle, decision):
+        keep = []
+        for ctx, r, lo, hi, seen in self.releases:
+            if decision and lo <= cycle <= hi:
+                seen = True
+            if cycle > hi:
+                if not seen and self.state.pending(ctx):
+                    self.problem(f"cycle {hi}: no decision within {RELEASE_DECISION} cycles of the release "
+                                 f"of ctx {ctx} (due between cycles {lo} and {hi - RELEASE_DECISION})")
+                if seen:
+                    self.summary.append(f"release ctx {ctx} due {lo}..{hi - RELEASE_DECISION} decided")
+                continue
+            keep.append((ctx, r, lo, hi, seen))
+        self.releases = keep
+
+    def on_dispatch(self, cycle, ctx):
+        s = self.state
+        ready = s.ready(cycle)
+        if ctx not in ready and ctx not in s.running:
+            self.problem(f"cycle {cycle}: dispatch of ctx {ctx} that is not ready")
+        for other, since in s.ready_since.items():
+            if other != ctx and other not in s.open and cycle - since > STARVATION_CYCLES and ctx in ready:
+                keys = {other: s.key(other), ctx: s.key(ctx)}
+                if Discipline.candidates(keys, s.discipline == DISC_EDF) == {other}:
+                    self.problem(f"cycle {cycle}: dispatch of ctx {ctx} while better ctx {other} "
+                                 f"waited {cycle - since} cycles")
+        # the running GEMM is suspended when it has tiles left
+        if self.current is not None:
+            running = self.current
+            desc = self.descriptors.get(running)
+            if desc is not None and desc.type == DESC_GEMM and 0 < desc.tiles and \
+                    self.started.get(running, 0) < desc.tiles and s.completed.get(running[0], 0) == running[1]:
+                wrap = s.discipline == DISC_EDF
+                self.preempted[running] = {
+                    "by": ctx, "cycle": cycle, "tile_end": self.last_tile_end,
+                    "strict": Discipline.surely_lower(s.key(ctx), s.key(running[0]), wrap),
+                    "not_lower": ctx == running[0] or Discipline.surely_not_lower(s.key(ctx), s.key(running[0]), wrap),
+                    "decision": self.last_decision.get(ctx),
+                }
+                s.open.discard(running[0])
+        index = s.completed.get(ctx, 0)
+        self.current = (ctx, index)
+        if (ctx, index) in self.preempted:
+            entry = self.preempted.pop((ctx, index))
+            if entry["not_lower"]:
+                self.problem(f"cycle {entry['cycle']}: ctx {ctx} descriptor {index} suspended for ctx "
+                             f"{entry['by']}, whose key is not strictly lower")
+            self.summary.append(f"resume ctx {ctx} descriptor {index} at cycle {cycle} after "
+                                f"{self.started.get((ctx, index), 0)} tiles")
+        preempting = any(entry["by"] == ctx and entry["cycle"] == cycle for entry in self.preempted.values())
+        if (ctx, index) not in self.started or preempting:
+            self.waiting_first[(ctx, index)] = {"dispatch": cycle, "preempting": preempting,
+                                                "tile_end": self.last_tile_end if preempting else None,
+                                                "decision": self.last_decision.get(ctx)}
+        self.stop_after = None
+        s.running = {ctx}
+        s.open.add(ctx)
+
+    def on_tile_start(self, cycle):
+        if self.current is None:
+            self.problem(f"cycle {cycle}: tile start with no descriptor dispatched")
+            return
+        if self.stop_after is not None and cycle > self.stop_after:
+            self.problem(f"cycle {cycle}: tile of ctx {self.current[0]} started after the decision for "
+                         f"ctx {self.stop_by} at cycle {self.stop_after - PREEMPT_SLACK}")
+            self.stop_after = None
+        key = self.current
+        desc = self.descriptors.get(key)
+        self.started[key] = self.started.get(key, 0) + 1
+        if desc is not None and self.started[key] > desc.tiles:
+            self.problem(f"cycle {cycle}: ctx {key[0]} descriptor {key[1]} started tile {self.started[key]} "
+                         f"of {desc.tiles}")
+        first = self.waiting_first.pop(key, None)
+        if first is not None and first["preempting"]:
+            self.check_preemption(cycle, key, desc, first)
+        self.tile_open = True
+
+    def check_preemption(self, cycle, key, desc, first):
+        ctx, index = key
+        tile_end = first["tile_end"] if first["tile_end"] is not None else first["dispatch"]
+        decision = first["decision"] if first["decision"] is not None else first["dispatch"]
+        ready = max(tile_end, decision)
+        from_tile = cycle - ready
+        data = ready
+        slot = None
+        if ctx in self.rings:
+            base, log2 = self.rings[ctx]
+            slot = base + 128 * (index & ((1 << log2) - 1))
+        lines = desc.first_tile_lines() if desc is not None else set()
+        if slot is not None:
+            lines |= set(range(slot // LINE, (slot + 128) // LINE))
+        for line in lines:
+            for beat in self.read_beats.get(line, []):
+                if beat <= cycle:
+                    data = max(data, beat)
+        if desc is not None:
+            for q in range(4):
+                if desc.quads() >> q & 1 and self.pwr_rise.get(q, 0) <= cycle:
+                    data = max(data, self.pwr_rise.get(q, 0))
+        from_ready = cycle - data
+        standby = ctx in self.settings["standby"]
+        self.summary.append(f"preempt ctx {ctx} descriptor {index} first_tile {cycle} tile_end {tile_end} "
+                            f"gap_from_tile_end {from_tile} gap_from_last_condition {from_ready}")
+        if standby and from_tile > PREEMPT_BOUND:
+            self.problem(f"cycle {cycle}: ctx {ctx} first tile {from_tile} cycles after the running tile's end, "
+                         f"above {PREEMPT_BOUND}")
+        elif from_ready > PREEMPT_BOUND:
+            self.problem(f"cycle {cycle}: ctx {ctx} first tile {from_ready} cycles after its data, decode, power "
+                         f"and the running tile's end, above {PREEMPT_BOUND}")
+
+    def on_decision(self, cycle, parts):
+        s = self.state
+        self.decisions += 1
+        choice = None if parts[2] == "none" else int(parts[2])
+        allowed = [entry for stamp, entry in self.history if stamp >= cycle - DECISION_WINDOW]
+        earlier = [entry for stamp, entry in self.history if stamp < cycle - DECISION_WINDOW]
+        if earlier:
+            allowed.append(earlier[-1])
+        allowed.append(s.acceptable(cycle))
+        if not any((choice is None and empty) or (choice in accepted) for accepted, empty in allowed):
+            options = sorted(set().union(*(a for a, _ in allowed)))
+            self.problem(f"cycle {cycle}: decision {parts[2]}, best ready was one of {options or 'none'}")
+        if choice is None:
+            return
+        self.last_decision.setdefault(choice, cycle)
+        # a strictly more urgent context stops the running GEMM at its tile boundary
+        if self.current is not None and choice != self.current[0] and self.stop_after is None:
+            running = self.current
+            desc = self.descriptors.get(running)
+            left = desc is not None and desc.type == DESC_GEMM and self.started.get(running, 0) < desc.tiles
+            if left and running[0] in s.running and Discipline.surely_lower(
+                    s.key(choice), s.key(running[0]), s.discipline == DISC_EDF):
+                self.stop_after = cycle + PREEMPT_SLACK
+                self.stop_by = choice
+
+    def on_record(self, cycle, parts):
+        s = self.state
+        ctx = int(parts[2])
+        index = int(parts[3])
+        status = int(parts[4])
+        key = (ctx, index)
+        desc = self.descriptors.get(key)
+        wanted = self.settings["expect_status"].get(key)
+        if wanted is not None and status != wanted:
+            self.problem(f"cycle {cycle}: ctx {ctx} descriptor {index} status {status}, expected {wanted}")
+        if desc is not None and desc.type == DESC_GEMM and status == STATUS_OK and desc.tiles and \
+                self.started.get(key, 0) not in (0, desc.tiles):
+            self.problem(f"cycle {cycle}: ctx {ctx} descriptor {index} completed after "
+                         f"{self.started.get(key, 0)} of {desc.tiles} tiles")
+        if key in self.preempted:
+            entry = self.preempted.pop(key)
+            if status == STATUS_OK:
+                self.problem(f"cycle {cycle}: ctx {ctx} descriptor {index} completed without resuming after "
+                             f"the dispatch of ctx {entry['by']} at cycle {entry['cycle']}")
+        if len(parts) >= 6:
+            self.check_miss(cycle, ctx, index, int(parts[5]), int(parts[6]) if len(parts) >= 7 else None)
+        s.record(ctx)
+        if self.current == key:
+            self.stop_after = None
+        self.last_decision.pop(ctx, None)
+
+    def check_miss(self, cycle, ctx, index, miss, stamp):
+        s = self.state
+        if ctx not in s.job_start and not (s.periodic(ctx) and ctx in s.release):
+            return
+        deadline = s.held_deadline(ctx)
+        lo, hi = s.time.at(cycle)
+        if stamp is not None:
+            # the record holds the low half of the time base at issue
+            full = (hi & ~0xFFFFFFFF) | stamp
+            if before(hi, full):
+                full = (full - (1 << 32)) & TIME_MASK
+            lo = hi = full
+        surely_late = before(deadline[1], lo)
+        surely_on_time = not before(deadline[0], hi)
+        if miss and surely_on_time:
+            self.problem(f"cycle {cycle}: ctx {ctx} descriptor {index} has DEADLINE_MISS before its deadline")
+        if not miss and surely_late:
+            self.problem(f"cycle {cycle}: ctx {ctx} descriptor {index} completed after its deadline "
+                         f"without DEADLINE_MISS")
+
+    def on_idle(self, parts):
+        start_ps, end_ps, quiet, powered = int(parts[3]), int(parts[4]), int(parts[5]), int(parts[6])
+        changes, names, signals = count_changes(os.path.join(self.directory, "idle.vcd"), start_ps, end_ps)
+        self.summary.append(f"idle cycles {int(parts[2]) - int(parts[1])} powered {powered:04b} "
+                            f"signals {signals} changes {changes}")
+        if signals == 0:
+            self.problem("idle window: no array or post-processing signal in the dump")
+        elif quiet and changes:
+            self.problem(f"idle window: {changes} value changes in the array and post-processing, "
+                         f"first in {', '.join(names[:4])}")
+        elif not quiet and not changes:
+            self.problem("idle window: no activity seen in a window that overlaps a job")
+        self.idle.append(quiet)
+
+    def run(self, path):
+        s = self.state
+        for parts in parse(path):
+            kind, cycle = parts[0], int(parts[1])
+            if kind != "rbeat":
+                self.settle_releases(cycle, kind == "decision")
+            if kind == "reset":
+                s.reset(cycle)
+                self.history = []
+                self.releases = []
+                self.current = None
+                self.preempted = {}
+                self.waiting_first = {}
+                self.stop_after = None
+            elif kind == "write":
+                s.write(cycle, int(parts[2]), int(parts[3]))
+                if int(parts[2]) in (self.state.offsets["MAR_REG_TIME_LO"], self.state.offsets["MAR_REG_PRESCALER"]):
+                    self.releases = []
+            elif kind == "doorbell":
+                s.doorbell(cycle, int(parts[2]), int(parts[3]))
+            elif kind == "record":
+                self.on_record(cycle, parts)
+            elif kind == "dispatch":
+                self.on_dispatch(cycle, int(parts[2]))
+            elif kind == "decision":
+                self.on_decision(cycle, parts)
+            elif kind == "tile_start":
+                self.on_tile_start(cycle)
+            elif kind == "tile_end":
+                self.last_tile_end = cycle
+                self.tile_open = False
+            elif kind == "rbeat":
+                self.read_beats.setdefault(int(parts[2]), []).append(cycle)
+                continue
+            elif kind == "pwr":
+                ack = int(parts[3])
+                for q in range(4):
+                    if ack >> q & 1 and not self.pwr_ack >> q & 1:
+                        self.pwr_rise[q] = cycle
+                self.pwr_ack = ack
+                continue
+            elif kind == "idle":
+                self.on_idle(parts)
+                continue
+            else:
+                continue
+            s.update_ready_since(cycle)
+            self.arm_releases(cycle)
+            self.history.append((cycle, s.acceptable(cycle)))
+            if len(self.history) > 64:
+                self.history = self.history[-64:]
+        return self.problems
+
+
+def count_changes(path, start_ps, end_ps):
+    """Value changes of the dumped signals in (start, end], ungated clock ports excluded."""
+    if not os.path.exists(path):
+        return 0, [], 0
+    names = {}
+    scope = []
+    changes = 0
+    changed = []
+    clocks = set()
+    time = 0
+    with open(path) as f:
+        for line in f:
+            if line.startswith("$enddefinitions"):
+                break
+            parts = line.split()
+            if not parts:
+                continue
+            if parts[0] == "$scope":
+                scope.append(parts[2])
+            elif parts[0] == "$upscope":
+                scope.pop()
+            elif parts[0] == "$var":
+                code, name = parts[3], parts[4]
+                path_name = ".".join(scope + [name])
+                if "u_array" in scope or "u_post" in scope:
+                    names.setdefault(code, path_name)
+                    if name == "clk":
+                        clocks.add(code)
+        for line in f:
+            if line.startswith("#"):
+                time = int(line[1:])
+                continue
+            if time <= start_ps or time > end_ps:
+                continue
+            line = line.strip()
+            if not line or line.startswith("$"):
+                continue
+            code = line.split()[1] if line[0] in "br" else line[1:]
+            if code in names and code not in clocks:
+                changes += 1
+                if len(changed) < 8 and names[code] not in changed:
+                    changed.append(names[code])
+    return changes, changed, len(names) - len(clocks)
+
+
 def check_trace(path, meta=None, offsets=None):
-    """Check every decision and dispatch of a trace; returns a list of problems."""
-    offsets = offsets or header_offsets()
-    state = State(offsets)
-    problems = []
-    history = []
-    decisions = 0
-    for parts in parse(path):
-        kind, cycle = parts[0], int(parts[1])
-        if kind == "reset":
-            state.reset(cycle)
-            history = []
-        elif kind == "write":
-            state.write(cycle, int(parts[2]), int(parts[3]))
-        elif kind == "doorbell":
-            ctx, value = int(parts[2]), int(parts[3])
-            if not state.pending(ctx):
-                lo, _ = state.tick_range(cycle)
-                _, hi = state.tick_range(cycle + TICK_SLACK)
-                relative = state.deadline.get(ctx, 0)
-                state.job_deadline[ctx] = ((lo + relative) & TIME_MASK, (hi + relative) & TIME_MASK)
-            state.producer[ctx] = value
-            state.completed.setdefault(ctx, 0)
-        elif kind == "record":
-            ctx = int(parts[2])
-            state.completed[ctx] = (state.completed.get(ctx, 0) + 1) & 0xFFFF
-            state.running.discard(ctx)
-            state.open.discard(ctx)
-        elif kind == "dispatch":
-            ctx = int(parts[2])
-            ready = state.ready()
-            if ctx not in ready and ctx not in state.running:
-                problems.append(f"cycle {cycle}: dispatch of ctx {ctx} that is not ready")
-            for other, since in state.ready_since.items():
-                if other != ctx and other not in state.open and cycle - since > STARVATION_CYCLES and ctx in ready:
-                    keys = {other: state.key(other), ctx: state.key(ctx)}
-                    if Discipline.candidates(keys, state.discipline == DISC_EDF) == {other}:
-                        problems.append(f"cycle {cycle}: dispatch of ctx {ctx} while better ctx {other} "
-                                        f"waited {cycle - since} cycles")
-            # a dispatch ends the previous descriptor's time on the array
-            state.running = {ctx}
-            state.open.add(ctx)
-        elif kind == "decision":
-            decisions += 1
-            choice = None if parts[2] == "none" else int(parts[2])
-            allowed = [entry for stamp, entry in history if stamp >= cycle - DECISION_WINDOW]
-            earlier = [entry for stamp, entry in history if stamp < cycle - DECISION_WINDOW]
-            if earlier:
-                allowed.append(earlier[-1])
-            allowed.append(state.acceptable())
-            if not any((choice is None and empty) or (choice in accepted) for accepted, empty in allowed):
-                options = sorted(set().union(*(a for a, _ in allowed)))
-                problems.append(f"cycle {cycle}: decision {parts[2]}, best ready was one of {options or 'none'}")
-        state.update_ready_since(cycle)
-        history.append((cycle, state.acceptable()))
-        if len(history) > 64:
-            history = history[-64:]
-    if meta is not None and meta.get("sched_check") and decisions == 0:
+    """Check every decision, dispatch, tile and record of a trace; returns a list of problems."""
+    checker = Checker(path, offsets or header_offsets())
+    problems = checker.run(path)
+    if meta is not None and meta.get("sched_check") and checker.decisions == 0:
         problems.append("no decisions in the trace")
+    with open(os.path.join(checker.directory, "sched.txt"), "w") as f:
+        f.write("\n".join(checker.summary + problems) + "\n")
     return problems
 
 

@@ -32,6 +32,7 @@ module mar_tb_axi_mem
   burst_t                           responses         [     $];
   mar_axi_w_t                       wbeats            [     $];
   write_event_t                     events            [     $];
+  read_event_t                      read_events       [     $];
   longint unsigned                  cycle = 0;
   int                               read_current;
   int                               failures;
@@ -105,6 +106,7 @@ module mar_tb_axi_mem
     responses.delete();
     wbeats.delete();
     events.delete();
+    read_events.delete();
     read_current = -1;
   endfunction
 
@@ -162,6 +164,7 @@ module mar_tb_axi_mem
     end else begin
       // retire first, so that an ID or slot freed at this edge may be reused at it
       if (rsp.r_valid && req.r_ready) begin
+        read_events.push_back('{cycle: cycle, line: (reads[read_current].addr >> 5) + reads[read_current].beat});
         read_beats++;
         reads[read_current].beat++;
         if (reads[read_current].beat > reads[read_current].len) begin

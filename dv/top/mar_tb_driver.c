@@ -17,8 +17,29 @@ enum {
   OP_CHECK_MEM = 6,
   OP_CHECK_IRQ = 7,
   OP_RESET = 8,
-  OP_FAIL = 9
+  OP_FAIL = 9,
+  OP_AFTER = 10,
+  OP_DEFER = 11,
+  OP_QREQ = 12,
+  OP_Q_SPLIT_WRITE = 13,
+  OP_Q_HELD_READ = 14,
+  OP_IDLE = 15
 };
+
+/* events that release a deferred operation */
+static const char *const event_names[] = {"cycle",    "time",   "tile_start", "tile_end",
+                                          "dispatch", "record", "decision",   "doorbell", NULL};
+
+/* registers that the header does not name yet, at their specified offsets */
+#ifndef MAR_REG_LEAD_TIME
+#define MAR_REG_LEAD_TIME 0x030u
+#endif
+#ifndef MAR_CTX_ABORT
+#define MAR_CTX_ABORT 0x34u
+#endif
+#ifndef MAR_CTX_RESUME_TILE
+#define MAR_CTX_RESUME_TILE 0x38u
+#endif
 
 /* the simulator compiles this file as C++ */
 #ifdef __cplusplus
@@ -50,6 +71,7 @@ static const reg_name_t global_regs[] = {
     {"IRQ_ENABLE", MAR_REG_IRQ_ENABLE},
     {"ERR_STATUS", MAR_REG_ERR_STATUS},
     {"ERR_ENABLE", MAR_REG_ERR_ENABLE},
+    {"LEAD_TIME", MAR_REG_LEAD_TIME},
     {"PERF_BUSY_LO", MAR_REG_PERF_BUSY_LO},
     {"PERF_BUSY_HI", MAR_REG_PERF_BUSY_HI},
     {"PERF_MAC_LO", MAR_REG_PERF_MAC_LO},
@@ -70,6 +92,7 @@ static const reg_name_t context_regs[] = {
     {"CONTROL", MAR_CTX_CONTROL},
     {"STATUS", MAR_CTX_STATUS},
     {"RESUME", MAR_CTX_RESUME},
+    {"RESUME_TILE", MAR_CTX_RESUME_TILE},
     {NULL, 0}};
 
 #define QUEUE_MAX 64
@@ -196,6 +219,36 @@ static void program_context(int ctx, const char *text) {
   push(OP_WRITE, MAR_CTX(ctx, MAR_CTX_CONTROL), (uint32_t)field(text, "control"), 0, 0);
 }
 
+static int event_code(const char *name) {
+  int i;
+  for (i = 0; event_names[i]; i++) {
+    if (strcmp(event_names[i], name) == 0) return i;
+  }
+  return -1;
+}
+
+/* event, context filter (any or a number), count and delay of a deferred operation */
+static int parse_trigger(const char *text, uint32_t *trigger, uint32_t *count, uint32_t *delay,
+                         int *used) {
+  char event[32];
+  char filter[16];
+  long value;
+  long wait;
+  int code;
+  if (sscanf(text, "%31s %15s %li %li%n", event, filter, &value, &wait, used) != 4) return 0;
+  code = event_code(event);
+  if (code < 0) return 0;
+  /* bits [7:0] event, [15:8] context, [16] any context */
+  *trigger = (uint32_t)code;
+  if (strcmp(filter, "any") == 0) *trigger |= 1u << 16;
+  else *trigger |= (uint32_t)(strtoul(filter, NULL, 0) & 0xffu) << 8;
+  *count = (uint32_t)value;
+  *delay = (uint32_t)wait;
+  return 1;
+}
+
+static void parse_line(char *text);
+
 /* turn one stimulus line into queued operations */
 static void parse_line(char *text) {
   char word[64];
@@ -207,7 +260,11 @@ static void parse_line(char *text) {
   long extra;
   long response;
   uint32_t offset;
+  uint32_t trigger;
+  uint32_t count;
+  uint32_t delay;
   int used;
+  int rest;
 
   if (sscanf(text, "%63s%n", word, &used) != 1 || word[0] == '#') return;
   text += used;
@@ -252,6 +309,33 @@ static void parse_line(char *text) {
     push(OP_CHECK_IRQ, (uint32_t)extra, (uint32_t)value, (uint32_t)mask, 0);
   } else if (strcmp(word, "reset_mid") == 0 && sscanf(text, "%li", &value) == 1) {
     push(OP_RESET, 0, (uint32_t)value, 0, 0);
+  } else if (strcmp(word, "abort") == 0 && sscanf(text, "%u", &ctx) == 1) {
+    push(OP_WRITE, MAR_CTX(ctx, MAR_CTX_ABORT), 1u, 0, 0);
+  } else if (strcmp(word, "after") == 0 && parse_trigger(text, &trigger, &count, &delay, &used)) {
+    /* the one operation that follows runs once the trigger has fired */
+    int before = queue_tail;
+    push(OP_AFTER, trigger, count, delay, 0);
+    parse_line(text + used);
+    if (queue_tail != before + 2 && !error_text[0])
+      snprintf(error_text, sizeof error_text, "line %d: 'after' needs exactly one operation",
+               line_number);
+  } else if (strcmp(word, "defer_doorbell") == 0 && sscanf(text, "%u%n", &ctx, &used) == 1 &&
+             parse_trigger(text + used, &trigger, &count, &delay, &rest)) {
+    push(OP_DEFER, trigger, count, delay, ctx);
+  } else if (strcmp(word, "qreq") == 0 && sscanf(text, "%63s %li", name, &value) == 2) {
+    /* expected answer: 0 accept, 1 deny, 2 either; value is the time to stay stopped */
+    uint32_t expect = strcmp(name, "accept") == 0 ? 0u : strcmp(name, "deny") == 0 ? 1u : 2u;
+    push(OP_QREQ, expect, 0, (uint32_t)value, 0);
+  } else if (strcmp(word, "q_split_write") == 0 &&
+             sscanf(text, "%li %li %li", &extra, &value, &mask) == 3) {
+    push(OP_Q_SPLIT_WRITE, (uint32_t)extra, (uint32_t)value, (uint32_t)mask, 0);
+  } else if (strcmp(word, "q_held_read") == 0 && sscanf(text, "%li %li", &extra, &mask) == 2) {
+    push(OP_Q_HELD_READ, (uint32_t)extra, 0, (uint32_t)mask, 0);
+  } else if (strcmp(word, "idle_window") == 0 && sscanf(text, "%li %li", &value, &extra) == 2) {
+    /* extra is 1 when the window must be quiet and 0 when it must show activity */
+    push(OP_IDLE, 0, (uint32_t)value, 0, (uint32_t)extra);
+  } else if (strcmp(word, "sched") == 0) {
+    /* settings of the discipline model, which reads them from this file */
   } else if (strcmp(word, "end") == 0) {
     push(OP_END, 0, 0, 0, 0);
   } else {

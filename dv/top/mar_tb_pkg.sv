@@ -30,4 +30,10 @@ package mar_tb_pkg;
     logic [1:0]          resp;
   } write_event_t;
 
+  // read data beats as taken by the master
+  typedef struct {
+    longint unsigned cycle;
+    addr_t           line;
+  } read_event_t;
+
 endpackage

@@ -5,52 +5,81 @@ module mar_tb_pwr #(
     input  logic             rst_n,
     input  logic [Quads-1:0] pwr_req,
     output logic [Quads-1:0] pwr_ack,
-    output logic             qreq_n,
+    input  logic             qreq_n,
     input  logic             qaccept_n,
     input  logic             qdeny
 );
 
-  // switch delay in picoseconds, so acknowledges land anywhere in a cycle
-  int unsigned max_delay_ps = 20000;
-  int          settled = 0;
-  int          failures = 0;
-  int          reset_edges = 0;
+  // switch delay in picoseconds, drawn per request, so acknowledges land anywhere in a cycle
+  int unsigned     min_delay_ps = 100;
+  int unsigned     max_delay_ps = 20000;
+  int              settled = 0;
+  int              failures = 0;
+  int              reset_edges = 0;
+  longint unsigned requests = 0;
 
-  initial begin
-    pwr_ack = '0;
-    qreq_n  = 1'b1;
-  end
+  logic            qreq_n_seen;
+  logic            qaccept_n_seen;
+  logic            qdeny_seen;
+  logic [Quads-1:0] pwr_req_seen;
+
+  initial pwr_ack = '0;
 
   for (genvar q = 0; q < Quads; q++) begin : g_switch
     always begin
       wait (pwr_ack[q] !== pwr_req[q] && (pwr_req[q] === 1'b0 || pwr_req[q] === 1'b1));
-      #($urandom_range(max_delay_ps, 100) * 1ps);
+      requests++;
+      #($urandom_range(max_delay_ps, min_delay_ps) * 1ps);
       pwr_ack[q] = pwr_req[q];
     end
   end
 
+  function automatic void fail(string text);
+    failures++;
+    $display("%%Error: power %s", text);
+  endfunction
+
   // outputs are checked in reset from its second clock edge, as in the memory model
   always @(posedge clk) reset_edges <= rst_n ? 0 : reset_edges + 1;
 
-  // qreq_n stays high, so the device must stay in run
+  // q-channel device rules, against the values at the previous edge
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       settled <= 0;
+      qreq_n_seen <= 1'b1;
+      qaccept_n_seen <= 1'b1;
+      qdeny_seen <= 1'b0;
+      pwr_req_seen <= '0;
     end else begin
       if (settled < 4) settled <= settled + 1;
-      if (settled >= 3 && (qaccept_n !== 1'b1 || qdeny !== 1'b0)) begin
-        failures++;
-        $display("%%Error: q-channel left run: qaccept_n %b qdeny %b", qaccept_n, qdeny);
+      if (settled >= 3) begin
+        if (qaccept_n !== 1'b1 && qaccept_n !== 1'b0) fail("qaccept_n unknown");
+        if (qdeny !== 1'b1 && qdeny !== 1'b0) fail("qdeny unknown");
+        if (!qaccept_n && qdeny) fail("qaccept_n and qdeny both asserted");
+        if (qaccept_n_seen && !qaccept_n && qreq_n_seen) fail("qaccept_n fell without a request");
+        if (!qaccept_n_seen && qaccept_n && !qreq_n_seen)
+          fail("qaccept_n rose while qreq_n was low");
+        if (!qdeny_seen && qdeny && (qreq_n_seen || !qaccept_n_seen))
+          fail("qdeny rose outside a request");
+        if (qdeny_seen && !qdeny && !qreq_n_seen) fail("qdeny fell while qreq_n was low");
+        if (qreq_n_seen && qaccept_n_seen && !qdeny_seen && (!qaccept_n || qdeny))
+          fail($sformatf("q-channel left run: qaccept_n %b qdeny %b", qaccept_n, qdeny));
       end
+      for (int q = 0; q < Quads; q++) begin
+        if (pwr_req[q] !== pwr_req_seen[q] && pwr_ack[q] !== pwr_req_seen[q]) begin
+          fail($sformatf("pwr_req[%0d] changed before its acknowledge", q));
+        end
+      end
+      qreq_n_seen <= qreq_n;
+      qaccept_n_seen <= qaccept_n;
+      qdeny_seen <= qdeny;
+      pwr_req_seen <= pwr_req;
     end
   end
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) !rst_n && reset_edges != 0 |-> pwr_req == '0)
-  else begin
-    failures++;
-    $display("%%Error: pwr_req raised during reset");
-  end
+  else fail("pwr_req raised during reset");
 `endif
 
 endmodule

@@ -16,6 +16,32 @@ module mar_tb_top;
   localparam int OpCheckIrq = 7;
   localparam int OpReset = 8;
   localparam int OpFail = 9;
+  localparam int OpAfter = 10;
+  localparam int OpDefer = 11;
+  localparam int OpQreq = 12;
+  localparam int OpQSplitWrite = 13;
+  localparam int OpQHeldRead = 14;
+  localparam int OpIdle = 15;
+
+  // trigger events, in the driver's order
+  localparam int EvCycle = 0;
+  localparam int EvTime = 1;
+  localparam int EvTileStart = 2;
+  localparam int EvTileEnd = 3;
+  localparam int EvDispatch = 4;
+  localparam int EvRecord = 5;
+  localparam int EvDecision = 6;
+  localparam int EvDoorbell = 7;
+  localparam int Events = 8;
+
+  // q-channel answers
+  localparam int QAccept = 0;
+  localparam int QDeny = 1;
+  localparam int QEither = 2;
+  localparam int QAnswerCycles = 4000;
+
+  // a pending job counts against a q-channel accept once it has been pending this long
+  localparam int PendingSettle = 3;
 
   localparam int unsigned DecisionTarget = 4;
 
@@ -38,7 +64,7 @@ module mar_tb_top;
   mar_axi_rsp_t                  axi_rsp;
   logic          [IrqGroups-1:0] irq;
   logic                          irq_err;
-  logic                          qreq_n;
+  logic                          qreq_n = 1'b1;
   logic                          qaccept_n;
   logic                          qdeny;
   logic                          qactive;
@@ -122,6 +148,36 @@ module mar_tb_top;
   int unsigned                     latency_count;
   longint unsigned                 decisions;
 
+  // triggers, time base estimate and bus sharing
+  longint unsigned                 event_count    [Events][CFG.NUM_CTX+1];
+  int                              background;
+  bit                              bus_busy;
+  bit                              deferred       [CFG.NUM_CTX];
+  int unsigned                     defer_trigger  [CFG.NUM_CTX];
+  int unsigned                     defer_count    [CFG.NUM_CTX];
+  int unsigned                     defer_delay    [CFG.NUM_CTX];
+  longint unsigned                 time_estimate;
+  int unsigned                     prescale_count;
+  int unsigned                     prescaler;
+  int unsigned                     prescaler_next;
+  logic            [         15:0] time_hi_staged;
+
+  // bus and work state seen by the q-channel checks
+  bit                              axil_open;
+  int                              pending_cycles;
+  bit                              idle_open;
+  bit                              idle_quiet;
+  longint unsigned                 idle_ksteps;
+  longint unsigned                 idle_doorbells;
+  logic            [    QUADS-1:0] pwr_req_seen;
+  logic            [    QUADS-1:0] pwr_ack_seen;
+  logic                            q_seen         [3];
+
+  // running descriptors, for the quadrant check on every k-step
+  logic            [    QUADS-1:0] quads_now;
+  logic            [    QUADS-1:0] quads_before;
+  longint unsigned                 dispatch_cycle;
+
   initial begin
     clk = 1'b0;
     forever #0.938 clk = ~clk;
@@ -166,6 +222,34 @@ module mar_tb_top;
     irq_allowed = '0;
     error_seen  = 1'b0;
     latency_pending.delete();
+    for (int c = 0; c < CFG.NUM_CTX; c++) deferred[c] = 1'b0;
+    quads_now = '0;
+    quads_before = '0;
+    dispatch_cycle = 0;
+  endfunction
+
+  function automatic int ctx_slot(int ctx);
+    return ctx < 0 ? CFG.NUM_CTX : ctx;
+  endfunction
+
+  function automatic void count_event(int kind, int ctx);
+    event_count[kind][CFG.NUM_CTX]++;
+    if (ctx >= 0) event_count[kind][ctx]++;
+  endfunction
+
+  function automatic logic [QUADS-1:0] shape_quads(logic [1:0] shape);
+    case (shape)
+      SHAPE_FULL: return 4'b1111;
+      SHAPE_HALF: return 4'b0011;
+      default: return 4'b0001;
+    endcase
+  endfunction
+
+  function automatic bit work_pending();
+    for (int c = 0; c < CFG.NUM_CTX; c++) begin
+      if (producer[c] != completed[c][15:0]) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // record bookkeeping on write bursts, in handshake order
@@ -230,7 +314,9 @@ module mar_tb_top;
       last_record = ev.cycle;
       if (word0[8+FLAG_IRQ]) irq_allowed[ctx/8] = 1'b1;
       if (record[7:0] == ST_DECODE_ERROR || record[7:0] == ST_DMA_ERROR) error_seen = 1'b1;
-      $fdisplay(trace_fd, "record %0d %0d %0d %0d", ev.cycle, ctx, record[31:16], record[7:0]);
+      count_event(EvRecord, ctx);
+      $fdisplay(trace_fd, "record %0d %0d %0d %0d %0d %0d", ev.cycle, ctx, record[31:16],
+                record[7:0], record[REC_DEADLINE_MISS], mem_word(slot + RECORD_OFFSET + 4));
     end
   endfunction
 
@@ -238,8 +324,14 @@ module mar_tb_top;
   always @(posedge clk) begin
     while (u_mem.events.size() != 0) on_write_event(u_mem.events.pop_front());
 
+    while (u_mem.read_events.size() != 0) begin
+      read_event_t beat = u_mem.read_events.pop_front();
+      $fdisplay(trace_fd, "rbeat %0d %0d", beat.cycle, beat.line);
+    end
+
     if (rst_n && trace.decision_valid) begin
       decisions++;
+      count_event(EvDecision, trace.decision_none ? -1 : int'(trace.decision_ctx));
       foreach (latency_pending[i]) begin
         longint unsigned latency;
         latency = u_mem.cycle - latency_pending[i];
@@ -250,8 +342,56 @@ module mar_tb_top;
       if (trace.decision_none) $fdisplay(trace_fd, "decision %0d none", u_mem.cycle);
       else $fdisplay(trace_fd, "decision %0d %0d", u_mem.cycle, trace.decision_ctx);
     end
-    if (rst_n && trace.dispatch_valid)
-      $fdisplay(trace_fd, "dispatch %0d %0d", u_mem.cycle, trace.dispatch_ctx);
+    if (rst_n && trace.dispatch_valid) begin
+      int ctx = int'(trace.dispatch_ctx);
+      addr_t slot = rings[ctx].base + 128 * (completed[ctx] & ((64'd1 << rings[ctx].log2) - 1));
+      logic [31:0] word0 = mem_word(slot);
+      count_event(EvDispatch, ctx);
+      $fdisplay(trace_fd, "dispatch %0d %0d", u_mem.cycle, ctx);
+      quads_before = quads_now;
+      quads_now = word0[7:0] == DESC_GEMM ? shape_quads(word0[29:28]) : '0;
+      dispatch_cycle = u_mem.cycle;
+    end
+    if (rst_n && trace.tile_start) begin
+      count_event(EvTileStart, -1);
+      $fdisplay(trace_fd, "tile_start %0d", u_mem.cycle);
+    end
+    if (rst_n && trace.tile_end) begin
+      count_event(EvTileEnd, -1);
+      $fdisplay(trace_fd, "tile_end %0d", u_mem.cycle);
+    end
+
+    // a k-step needs the quadrants of its shape powered; the previous descriptor's
+    // wavefront may still be entering shortly after a dispatch
+    if (rst_n && trace.kstep) begin
+      logic [QUADS-1:0] needed = quads_now;
+      if (u_mem.cycle - dispatch_cycle < 256) needed &= quads_before | quads_now;
+      if ((needed & ~(pwr_req & pwr_ack)) != '0) begin
+        fail($sformatf("k-step with quadrants %b unpowered (pwr_req %b pwr_ack %b)", needed, pwr_req,
+                       pwr_ack));
+      end
+      if (idle_open) idle_ksteps++;
+      if (!qaccept_n) fail("k-step while the q-channel is stopped");
+    end
+
+    if (pwr_req !== pwr_req_seen || pwr_ack !== pwr_ack_seen) begin
+      $fdisplay(trace_fd, "pwr %0d %0d %0d", u_mem.cycle, pwr_req, pwr_ack);
+      pwr_req_seen = pwr_req;
+      pwr_ack_seen = pwr_ack;
+    end
+    if (qreq_n !== q_seen[0] || qaccept_n !== q_seen[1] || qdeny !== q_seen[2]) begin
+      $fdisplay(trace_fd, "q %0d %0d %0d %0d %0d", u_mem.cycle, qreq_n, qaccept_n, qdeny, qactive);
+      if (rst_n && q_seen[1] === 1'b1 && qaccept_n === 1'b0) begin
+        if (axil_open) fail("q-channel accepted while an AXI4-Lite transaction was open");
+        if (pending_cycles >= PendingSettle) fail("q-channel accepted while a job was pending");
+      end
+      q_seen[0] = qreq_n;
+      q_seen[1] = qaccept_n;
+      q_seen[2] = qdeny;
+    end
+    if (rst_n && !qaccept_n && (axi_req.ar_valid || axi_req.aw_valid || axi_req.w_valid))
+      fail("AXI4 master valid while the q-channel is stopped");
+    pending_cycles = work_pending() ? pending_cycles + 1 : 0;
 
     if (rst_n) begin
       for (int g = 0; g < IrqGroups; g++) begin
@@ -267,6 +407,48 @@ module mar_tb_top;
     end
   end
 
+  // time base as the testbench expects it, within a few cycles of the engine's
+  bit              time_load;
+  longint unsigned time_load_value;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      time_estimate  = 0;
+      prescale_count = 0;
+      prescaler      = 0;
+      prescaler_next = 0;
+      time_load      = 1'b0;
+    end else if (time_load) begin
+      time_estimate  = time_load_value;
+      prescale_count = 0;
+      time_load      = 1'b0;
+    end else if (prescale_count >= prescaler) begin
+      time_estimate  = (time_estimate + 1) & ((64'd1 << MAX_TIME_W) - 1);
+      prescale_count = 0;
+      prescaler      = prescaler_next;
+    end else begin
+      prescale_count++;
+    end
+  end
+
+  function automatic void note_write(logic [AXIL_ADDR_W-1:0] addr, logic [31:0] data);
+    if (addr == REG_PRESCALER) prescaler_next = data[15:0];
+    if (addr == REG_TIME_HI) time_hi_staged = data[15:0];
+    if (addr == REG_TIME_LO) begin
+      time_load_value = {time_hi_staged, data};
+      time_load = 1'b1;
+    end
+  endfunction
+
+  task automatic bus_acquire();
+    while (bus_busy) @(posedge clk);
+    bus_busy = 1'b1;
+  endtask
+
+  task automatic bus_release();
+    bus_busy = 1'b0;
+  endtask
+
   // AXI4-Lite master
   task automatic axil_write(input logic [AXIL_ADDR_W-1:0] addr, input logic [31:0] data,
                             input bit together, output logic [1:0] resp,
@@ -276,6 +458,7 @@ module mar_tb_top;
     // the second valid follows after a fixed delay and never waits for a ready
     int unsigned order = together ? 0 : $urandom_range(2);
     int unsigned delay = $urandom_range(3, 1);
+    bus_acquire();
     axil_req.aw.addr  <= addr;
     axil_req.aw.prot  <= '0;
     axil_req.w.data   <= data;
@@ -286,11 +469,13 @@ module mar_tb_top;
       @(posedge clk);
       if (axil_req.aw_valid && axil_rsp.aw_ready) begin
         aw_done = 1'b1;
+        axil_open = 1'b1;
         axil_req.aw_valid <= 1'b0;
       end
       if (axil_req.w_valid && axil_rsp.w_ready) begin
         w_done  = 1'b1;
         w_cycle = u_mem.cycle;
+        axil_open = 1'b1;
         axil_req.w_valid <= 1'b0;
       end
       if (delay != 0 && --delay == 0) begin
@@ -301,21 +486,28 @@ module mar_tb_top;
     axil_req.b_ready <= 1'b1;
     do @(posedge clk); while (!(axil_req.b_ready && axil_rsp.b_valid));
     resp = axil_rsp.b_resp;
+    axil_open = 1'b0;
     axil_req.b_ready <= 1'b0;
+    note_write(addr, data);
+    bus_release();
   endtask
 
   task automatic axil_read(input logic [AXIL_ADDR_W-1:0] addr, output logic [31:0] data,
                            output logic [1:0] resp);
+    bus_acquire();
     axil_req.ar.addr  <= addr;
     axil_req.ar.prot  <= '0;
     axil_req.ar_valid <= 1'b1;
     do @(posedge clk); while (!(axil_req.ar_valid && axil_rsp.ar_ready));
+    axil_open = 1'b1;
     axil_req.ar_valid <= 1'b0;
     axil_req.r_ready  <= 1'b1;
     do @(posedge clk); while (!(axil_req.r_ready && axil_rsp.r_valid));
     data = axil_rsp.r.data;
     resp = axil_rsp.r.resp;
+    axil_open = 1'b0;
     axil_req.r_ready <= 1'b0;
+    bus_release();
   endtask
 
   // reset, with a read and a write presented in the first cycle after it ends
@@ -458,6 +650,7 @@ module mar_tb_top;
         "util_macs": util_macs = value;
         "err_expected": err_expected = value != 0;
         "pwr_delay_ps": u_pwr.max_delay_ps = int'(value);
+        "pwr_min_delay_ps": u_pwr.min_delay_ps = int'(value);
         "error": begin
           error_range_t range;
           longint unsigned hi;
@@ -492,82 +685,295 @@ module mar_tb_top;
     $fclose(fd);
   endtask
 
-  // driver loop
+  // triggers
+  function automatic bit fired(int unsigned trigger, longint unsigned start, int unsigned count);
+    int kind = int'(trigger[7:0]);
+    int slot = trigger[16] ? CFG.NUM_CTX : int'(trigger[15:8]);
+    if (kind == EvCycle) return 1'b1;
+    if (kind == EvTime) return 32'(time_estimate[31:0] - count) < 32'h8000_0000;
+    return event_count[kind][slot] - start >= count;
+  endfunction
+
+  task automatic wait_trigger(int unsigned trigger, int unsigned count, int unsigned delay);
+    int kind = int'(trigger[7:0]);
+    int slot = trigger[16] ? CFG.NUM_CTX : int'(trigger[15:8]);
+    longint unsigned start = kind == EvCycle || kind == EvTime ? 0 : event_count[kind][slot];
+    while (!fired(trigger, start, count)) @(posedge clk);
+    repeat (delay) @(posedge clk);
+  endtask
+
+  task automatic ring(input logic [AXIL_ADDR_W-1:0] addr, input int unsigned data,
+                      input int unsigned ctx);
+    logic [1:0] resp;
+    longint unsigned w_cycle;
+    bit newly_ready;
+    newly_ready = producer[ctx] == completed[ctx][15:0] && producer[ctx] != data[15:0];
+    axil_write(addr, data, 1'b1, resp, w_cycle);
+    if (resp != AXI_RESP_OKAY) fail($sformatf("doorbell %h got response %0d", addr, resp));
+    producer[ctx] = data[15:0];
+    count_event(EvDoorbell, int'(ctx));
+    if (idle_open) idle_doorbells++;
+    if (first_doorbell == 0) first_doorbell = w_cycle;
+    if (newly_ready) latency_pending.push_back(w_cycle);
+    $fdisplay(trace_fd, "doorbell %0d %0d %0d %0d", w_cycle, ctx, data[15:0], newly_ready);
+  endtask
+
+  // q-channel: wait for the device's answer and check it
+  task automatic q_answer(input int wanted, input int unsigned stopped_cycles);
+    int unsigned waited = 0;
+    string answer;
+    while (qaccept_n && !qdeny) begin
+      @(posedge clk);
+      if (++waited > QAnswerCycles) begin
+        fail($sformatf("q-channel gave no answer in %0d cycles", QAnswerCycles));
+        break;
+      end
+    end
+    answer = !qaccept_n ? "accept" : qdeny ? "deny" : "none";
+    $display("qchannel test=%s answer=%s after=%0d", name, answer, waited);
+    $fdisplay(trace_fd, "qanswer %0d %s", u_mem.cycle, answer);
+    if (wanted == QAccept && answer != "accept") fail($sformatf("q-channel %s, expected accept", answer));
+    if (wanted == QDeny && answer != "deny") fail($sformatf("q-channel %s, expected deny", answer));
+    if (!qaccept_n) begin
+      // stopped: the quadrants must go down and stay down
+      repeat (stopped_cycles) @(posedge clk);
+      if (pwr_req !== '0 || pwr_ack !== '0)
+        fail($sformatf("quadrants still powered %b/%b after %0d stopped cycles", pwr_req, pwr_ack,
+                       stopped_cycles));
+    end
+    #($urandom_range(1800, 100) * 1ps);
+    qreq_n = 1'b1;
+    waited = 0;
+    while (!qaccept_n || qdeny) begin
+      @(posedge clk);
+      if (++waited > QAnswerCycles) begin
+        fail("q-channel did not return to run");
+        break;
+      end
+    end
+  endtask
+
+  task automatic q_request(input int wanted, input int unsigned stopped_cycles);
+    bus_acquire();
+    @(posedge clk);
+    #($urandom_range(1800, 100) * 1ps);
+    qreq_n = 1'b0;
+    q_answer(wanted, stopped_cycles);
+    bus_release();
+  endtask
+
+  // a write with AW taken and W held back while qreq_n falls
+  task automatic q_split_write(input logic [AXIL_ADDR_W-1:0] addr, input logic [31:0] data,
+                               input int unsigned gap);
+    bus_acquire();
+    axil_req.aw.addr  <= addr;
+    axil_req.aw.prot  <= '0;
+    axil_req.aw_valid <= 1'b1;
+    do @(posedge clk); while (!(axil_req.aw_valid && axil_rsp.aw_ready));
+    axil_open = 1'b1;
+    axil_req.aw_valid <= 1'b0;
+    #($urandom_range(1800, 100) * 1ps);
+    qreq_n = 1'b0;
+    repeat (gap) begin
+      @(posedge clk);
+      if (!qaccept_n) fail("q-channel accepted with a write's W outstanding");
+    end
+    axil_req.w.data  <= data;
+    axil_req.w.strb  <= 4'hf;
+    axil_req.w_valid <= 1'b1;
+    do @(posedge clk); while (!(axil_req.w_valid && axil_rsp.w_ready));
+    axil_req.w_valid <= 1'b0;
+    axil_req.b_ready <= 1'b1;
+    do @(posedge clk); while (!(axil_req.b_ready && axil_rsp.b_valid));
+    if (axil_rsp.b_resp != AXI_RESP_OKAY) fail("split write got an error response");
+    axil_open = 1'b0;
+    axil_req.b_ready <= 1'b0;
+    note_write(addr, data);
+    $fdisplay(trace_fd, "write %0d %0d %0d", u_mem.cycle, addr, data);
+    q_answer(QEither, 400);
+    bus_release();
+  endtask
+
+  // a read whose data is left waiting with RREADY low while qreq_n falls
+  task automatic q_held_read(input logic [AXIL_ADDR_W-1:0] addr, input int unsigned gap);
+    bus_acquire();
+    axil_req.ar.addr  <= addr;
+    axil_req.ar.prot  <= '0;
+    axil_req.ar_valid <= 1'b1;
+    do @(posedge clk); while (!(axil_req.ar_valid && axil_rsp.ar_ready));
+    axil_open = 1'b1;
+    axil_req.ar_valid <= 1'b0;
+    #($urandom_range(1800, 100) * 1ps);
+    qreq_n = 1'b0;
+    repeat (gap) begin
+      @(posedge clk);
+      if (!qaccept_n) fail("q-channel accepted with read data not taken");
+    end
+    if (!axil_rsp.r_valid) fail("read data not presented while RREADY was low");
+    axil_req.r_ready <= 1'b1;
+    do @(posedge clk); while (!(axil_req.r_ready && axil_rsp.r_valid));
+    axil_open = 1'b0;
+    axil_req.r_ready <= 1'b0;
+    q_answer(QEither, 400);
+    bus_release();
+  endtask
+
+  // no flop of the array or post-processing may change in the window; the count is
+  // taken from the dump by the discipline model
+  task automatic idle_window(input int unsigned cycles, input bit quiet);
+    longint unsigned start;
+    longint unsigned start_ps;
+    logic [QUADS-1:0] powered = pwr_req & pwr_ack;
+    idle_ksteps = 0;
+    idle_doorbells = 0;
+    @(posedge clk);
+    $dumpfile({case_dir, "/idle.vcd"});
+    $dumpvars(0, u_dut);
+    @(posedge clk);
+    idle_open = 1'b1;
+    start = u_mem.cycle;
+    start_ps = longint'($realtime * 1000.0);
+    repeat (cycles) begin
+      @(posedge clk);
+      powered &= pwr_req & pwr_ack;
+    end
+    idle_open = 1'b0;
+    $dumpoff;
+    $dumpflush;
+    $fdisplay(trace_fd, "idle %0d %0d %0d %0d %0d %0d %0d %0d", start, u_mem.cycle, start_ps,
+              longint'($realtime * 1000.0), quiet, powered, idle_ksteps, idle_doorbells);
+    $display("idle test=%s cycles=%0d ksteps=%0d doorbells=%0d powered=%b", name, cycles,
+             idle_ksteps, idle_doorbells, powered);
+    if (quiet && (idle_ksteps != 0 || idle_doorbells != 0))
+      fail("idle window overlapped work or a doorbell");
+  endtask
+
+  // one driver operation
+  task automatic perform(input int op, input int unsigned addr, input int unsigned data,
+                         input int unsigned mask, input int unsigned arg, output bit done);
+    logic [31:0] rdata;
+    logic [1:0] resp;
+    longint unsigned w_cycle;
+    done = 1'b0;
+    case (op)
+      OpWrite: begin
+        axil_write(addr[AXIL_ADDR_W-1:0], data, 1'b0, resp, w_cycle);
+        $fdisplay(trace_fd, "write %0d %0d %0d", w_cycle, addr, data);
+        if (resp != 2'(arg))
+          fail($sformatf("write %h got response %0d, expected %0d", addr, resp, arg));
+      end
+      OpDoorbell: begin
+        if (deferred[arg]) begin
+          int unsigned ctx = arg;
+          deferred[ctx] = 1'b0;
+          background++;
+          fork
+            begin
+              wait_trigger(defer_trigger[ctx], defer_count[ctx], defer_delay[ctx]);
+              ring(addr[AXIL_ADDR_W-1:0], data, ctx);
+              background--;
+            end
+          join_none
+        end else begin
+          ring(addr[AXIL_ADDR_W-1:0], data, arg);
+        end
+      end
+      OpRead: begin
+        axil_read(addr[AXIL_ADDR_W-1:0], rdata, resp);
+        if (resp != 2'(arg) || ((rdata ^ data) & mask) != 0) begin
+          fail($sformatf(
+               "read %h: %h response %0d, expected %h under mask %h response %0d",
+               addr,
+               rdata,
+               resp,
+               data,
+               mask,
+               arg
+               ));
+        end
+      end
+      OpPoll: begin
+        waiting = $sformatf("ctx %0d CONSUMER to reach %0d", arg, data);
+        forever begin
+          axil_read(addr[AXIL_ADDR_W-1:0], rdata, resp);
+          if (16'(completed[arg] - rdata[15:0]) >= 16'h8000) begin
+            fail($sformatf(
+                 "ctx %0d CONSUMER %0d read before its record's response", arg, rdata[15:0]));
+          end
+          if ((rdata & mask) == data) break;
+          repeat ($urandom_range(24, 8)) @(posedge clk);
+        end
+        waiting = "";
+      end
+      OpWait: repeat (data) @(posedge clk);
+      OpCheckMem: check_memory();
+      OpCheckIrq: begin
+        @(posedge clk);
+        if (irq !== addr[IrqGroups-1:0])
+          fail($sformatf("irq lines %b, expected %b", irq, addr[IrqGroups-1:0]));
+        if (mask != 0 && irq_err !== data[0])
+          fail($sformatf("irq_err %b, expected %b", irq_err, data[0]));
+      end
+      OpReset: begin
+        repeat (data) @(posedge clk);
+        $display("reset test=%s at cycle %0d", name, u_mem.cycle);
+        reset_and_probe($urandom_range(10, 2), 1'b1);
+      end
+      OpDefer: begin
+        deferred[arg] = 1'b1;
+        defer_trigger[arg] = addr;
+        defer_count[arg] = data;
+        defer_delay[arg] = mask;
+      end
+      OpQreq: q_request(int'(addr), mask);
+      OpQSplitWrite: q_split_write(addr[AXIL_ADDR_W-1:0], data, mask);
+      OpQHeldRead: q_held_read(addr[AXIL_ADDR_W-1:0], mask);
+      OpIdle: idle_window(data, arg[0]);
+      OpEnd: done = 1'b1;
+      default: begin
+        fail("driver failed");
+        done = 1'b1;
+      end
+    endcase
+  endtask
+
+  // driver loop; an 'after' operation runs the next one in the background
   task automatic run_driver();
     int op;
     int unsigned addr;
     int unsigned data;
     int unsigned mask;
     int unsigned arg;
-    logic [31:0] rdata;
-    logic [1:0] resp;
-    longint unsigned w_cycle;
+    bit done;
     forever begin
       op = mar_drv_next(addr, data, mask, arg);
-      case (op)
-        OpWrite: begin
-          axil_write(addr[AXIL_ADDR_W-1:0], data, 1'b0, resp, w_cycle);
-          $fdisplay(trace_fd, "write %0d %0d %0d", w_cycle, addr, data);
-          if (resp != 2'(arg))
-            fail($sformatf("write %h got response %0d, expected %0d", addr, resp, arg));
-        end
-        OpDoorbell: begin
-          bit newly_ready = producer[arg] == completed[arg][15:0] && producer[arg] != data[15:0];
-          axil_write(addr[AXIL_ADDR_W-1:0], data, 1'b1, resp, w_cycle);
-          if (resp != AXI_RESP_OKAY) fail($sformatf("doorbell %h got response %0d", addr, resp));
-          producer[arg] = data[15:0];
-          if (first_doorbell == 0) first_doorbell = w_cycle;
-          if (newly_ready) latency_pending.push_back(w_cycle);
-          $fdisplay(trace_fd, "doorbell %0d %0d %0d %0d", w_cycle, arg, data[15:0], newly_ready);
-        end
-        OpRead: begin
-          axil_read(addr[AXIL_ADDR_W-1:0], rdata, resp);
-          if (resp != 2'(arg) || ((rdata ^ data) & mask) != 0) begin
-            fail($sformatf(
-                 "read %h: %h response %0d, expected %h under mask %h response %0d",
-                 addr,
-                 rdata,
-                 resp,
-                 data,
-                 mask,
-                 arg
-                 ));
+      if (op == OpAfter) begin
+        int unsigned trigger = addr;
+        int unsigned count = data;
+        int unsigned delay = mask;
+        int action;
+        int unsigned action_addr;
+        int unsigned action_data;
+        int unsigned action_mask;
+        int unsigned action_arg;
+        action = mar_drv_next(action_addr, action_data, action_mask, action_arg);
+        background++;
+        fork
+          begin
+            bit ignored;
+            wait_trigger(trigger, count, delay);
+            perform(action, action_addr, action_data, action_mask, action_arg, ignored);
+            background--;
           end
-        end
-        OpPoll: begin
-          waiting = $sformatf("ctx %0d CONSUMER to reach %0d", arg, data);
-          forever begin
-            axil_read(addr[AXIL_ADDR_W-1:0], rdata, resp);
-            if (16'(completed[arg] - rdata[15:0]) >= 16'h8000) begin
-              fail($sformatf(
-                   "ctx %0d CONSUMER %0d read before its record's response", arg, rdata[15:0]));
-            end
-            if ((rdata & mask) == data) break;
-            repeat ($urandom_range(24, 8)) @(posedge clk);
-          end
-          waiting = "";
-        end
-        OpWait: repeat (data) @(posedge clk);
-        OpCheckMem: check_memory();
-        OpCheckIrq: begin
-          @(posedge clk);
-          if (irq !== addr[IrqGroups-1:0])
-            fail($sformatf("irq lines %b, expected %b", irq, addr[IrqGroups-1:0]));
-          if (mask != 0 && irq_err !== data[0])
-            fail($sformatf("irq_err %b, expected %b", irq_err, data[0]));
-        end
-        OpReset: begin
-          repeat (data) @(posedge clk);
-          $display("reset test=%s at cycle %0d", name, u_mem.cycle);
-          reset_and_probe($urandom_range(10, 2), 1'b1);
-        end
-        OpEnd: return;
-        default: begin
-          fail("driver failed");
-          return;
-        end
-      endcase
+        join_none
+      end else begin
+        perform(op, addr, data, mask, arg, done);
+        if (done) break;
+      end
     end
+    waiting = "deferred operations";
+    while (background != 0) @(posedge clk);
+    waiting = "";
   endtask
 
   initial begin
@@ -581,6 +987,13 @@ module mar_tb_top;
     latency_max = 0;
     latency_count = 0;
     decisions = 0;
+    background = 0;
+    bus_busy = 1'b0;
+    axil_open = 1'b0;
+    idle_open = 1'b0;
+    pending_cycles = 0;
+    time_hi_staged = '0;
+    foreach (event_count[k, c]) event_count[k][c] = 0;
     reset_tracking();
     if (!$value$plusargs("name=%s", name)) name = "unnamed";
     if (!$value$plusargs("case_dir=%s", case_dir)) $fatal(1, "+case_dir is required");

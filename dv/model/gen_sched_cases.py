@@ -1,0 +1,266 @@
+import json
+import os
+import sys
+
+import numpy as np
+
+CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
+EOJ = ["eoj"]
+EOJ_IRQ = ["eoj", "irq"]
+
+ENABLE = 1
+PERIODIC = 2
+OVERRUN_ABORT = 4
+
+ST_OK = 0
+ST_BUDGET_ABORT = 3
+ST_SW_ABORT = 4
+ST_SKIPPED = 5
+
+CTX_BASE = 0x800
+CTX_STRIDE = 0x40
+CTX_PRIORITY = 0x14
+
+
+def gemm(m, n, k, flags=EOJ, **options):
+    return dict({"type": "gemm", "m": m, "n": n, "k": k, "flags": flags}, **options)
+
+
+def context(ctx, descriptors, **fields):
+    return dict({"ctx": ctx, "descriptors": descriptors}, **fields)
+
+
+def case(name, seed, contexts, **extra):
+    return dict({"name": name, "seed": seed, "contexts": contexts, "sched_check": True}, **extra)
+
+
+def periodic_cases():
+    out = []
+    # four rates, deadlines equal to the periods, three hyperperiods of 12,000 ticks
+    rates = ((2, 3000, 3, gemm(32, 32, 128, EOJ)),
+             (7, 4000, 2, gemm(64, 32, 64, EOJ)),
+             (12, 6000, 1, gemm(64, 64, 64, EOJ)),
+             (25, 12000, 0, gemm(96, 64, 128, EOJ, trans_b=1)))
+    for discipline in ("fp", "rm", "edf"):
+        contexts = []
+        for ctx, period, priority, job in rates:
+            jobs = 3 * 12000 // period
+            contexts.append(context(ctx, [dict(job) for _ in range(jobs)], priority=priority, period=period,
+                                    deadline=period, control=ENABLE | PERIODIC, ring_log2=4))
+        out.append(case(f"periodic_4ctx_{discipline}", 200 + len(out), contexts, discipline=discipline,
+                        max_cycles=150000))
+    return out
+
+
+def long_job(flags=EOJ_IRQ, **options):
+    # eight tiles of 1,024 k-steps
+    return gemm(128, 64, 1024, flags, **options)
+
+
+def preemption_cases():
+    out = []
+
+    # a periodic release with its first tile staged ahead by the lead time
+    contexts = [context(5, [gemm(32, 32, 64, EOJ) for _ in range(3)], priority=0, period=4000, deadline=4000,
+                        control=ENABLE | PERIODIC),
+                context(11, [long_job()], priority=6)]
+    out.append(case("preempt_release_k1024", 210, contexts, prologue=["reg LEAD_TIME 2000", "sched standby 5"],
+                    max_cycles=100000))
+
+    # a doorbell in the middle of the fourth tile
+    contexts = [context(11, [long_job()], priority=6),
+                context(5, [gemm(32, 32, 64, EOJ_IRQ)], priority=0)]
+    out.append(case("preempt_doorbell_k1024", 211, contexts,
+                    prologue=["defer_doorbell 5 tile_start any 4 300"], max_cycles=100000))
+
+    # a doorbell during the last tile finds no tile left to stop
+    contexts = [context(11, [gemm(64, 32, 1024, EOJ_IRQ)], priority=6),
+                context(5, [gemm(32, 32, 64, EOJ_IRQ)], priority=0)]
+    out.append(case("preempt_last_tile", 212, contexts,
+                    prologue=["defer_doorbell 5 tile_start any 2 200", "sched expect_status 11 0 0"],
+                    max_cycles=100000))
+
+    # review C1: an FP8 and a half-shape preemptor during a full-shape INT8 job
+    contexts = [context(3, [gemm(32, 32, 64, EOJ, fmt_a="e4m3", fmt_b="e5m2", out="fp32") for _ in range(2)],
+                        priority=0, period=4000, deadline=4000, control=ENABLE | PERIODIC),
+                context(4, [gemm(32, 64, 96, EOJ, shape="half") for _ in range(2)],
+                        priority=1, period=7000, deadline=7000, control=ENABLE | PERIODIC),
+                context(20, [long_job()], priority=6)]
+    out.append(case("review_c1_int8_by_fp8_and_half", 213, contexts,
+                    prologue=["reg LEAD_TIME 2500", "sched standby 3", "sched standby 4"], max_cycles=100000))
+
+    # review C1: FP8 preempting FP8
+    contexts = [context(3, [gemm(32, 32, 64, EOJ, fmt_a="e5m2", fmt_b="e5m2", out="e4m3") for _ in range(2)],
+                        priority=0, period=4000, deadline=4000, control=ENABLE | PERIODIC),
+                context(20, [long_job(fmt_a="e4m3", fmt_b="e4m3", out="fp32")], priority=6)]
+    out.append(case("review_c1_fp8_by_fp8", 214, contexts, prologue=["reg LEAD_TIME 2500", "sched standby 3"],
+                    max_cycles=100000))
+
+    # review C6: two would-be preemptors inside a 7,000-tick lead time during the benchmark's first M block
+    contexts = [context(1, [gemm(32, 32, 64, EOJ) for _ in range(2)], priority=0, period=5000, deadline=5000,
+                        control=ENABLE | PERIODIC),
+                context(2, [gemm(32, 32, 64, EOJ) for _ in range(2)], priority=1, period=8000, deadline=8000,
+                        control=ENABLE | PERIODIC),
+                context(0, [gemm(256, 256, 1024, EOJ_IRQ, trans_b=1, nb=4)], priority=6)]
+    out.append(case("review_c6_two_preemptors", 215, contexts,
+                    prologue=["reg LEAD_TIME 7000", "sched standby 1", "sched standby 2"],
+                    memory={"read_latency": 200, "write_latency": 200, "backpressure": 0, "reorder": 1,
+                            "interleave": 0},
+                    max_cycles=400000))
+    return out
+
+
+def scheduling_cases():
+    out = []
+
+    # deadline ties: pairs of contexts rung within one tick with equal relative deadlines
+    contexts = []
+    for ctx, deadline in ((6, 500), (2, 500), (9, 300), (4, 300), (13, 800), (1, 800)):
+        contexts.append(context(ctx, [gemm(64, 64, 256, EOJ), gemm(32, 32, 32, EOJ_IRQ)], deadline=deadline))
+    out.append(case("sched_edf_deadline_ties", 220, contexts, discipline="edf", prescaler=4095, max_cycles=150000))
+
+    # time base and periodic deadlines across the 48-bit wrap
+    contexts = [context(3, [gemm(32, 32, 64, EOJ) for _ in range(4)], period=2500, deadline=2000,
+                        control=ENABLE | PERIODIC),
+                context(8, [gemm(64, 32, 64, EOJ) for _ in range(3)], period=3500, deadline=3500,
+                        control=ENABLE | PERIODIC),
+                context(21, [gemm(64, 64, 512, EOJ_IRQ)], deadline=4000)]
+    out.append(case("sched_edf_periodic_wrap", 221, contexts, discipline="edf", time=(1 << 48) - 5000,
+                    max_cycles=100000))
+
+    # discipline switches while one job runs and others are queued
+    contexts = [context(10, [long_job()], priority=7, period=900, deadline=60000),
+                context(12, [gemm(32, 32, 64, EOJ_IRQ)], priority=8, period=100, deadline=90000),
+                context(14, [gemm(32, 32, 64, EOJ_IRQ)], priority=9, period=1000, deadline=20000)]
+    out.append(case("sched_discipline_switch", 222, contexts, discipline="fp",
+                    prologue=["after tile_start any 2 100 reg DISCIPLINE 0x1",
+                              "after tile_start any 5 100 reg DISCIPLINE 0x2"],
+                    max_cycles=100000))
+
+    # budget overrun with abort, and a following job that runs
+    contexts = [context(6, [long_job(flags=[]), gemm(32, 32, 32, EOJ), gemm(32, 32, 32, EOJ_IRQ)],
+                        priority=2, budget=3000, control=ENABLE | OVERRUN_ABORT),
+                context(9, [gemm(64, 64, 128, EOJ_IRQ)], priority=4)]
+    out.append(case("budget_overrun_abort", 223, contexts, err_care=0xE,
+                    prologue=["sched expect_status 6 0 3", "sched expect_status 6 1 5", "sched expect_status 6 2 0",
+                              "after record 6 3 0 expect ERR_STATUS 0x1 0x1"],
+                    max_cycles=100000))
+
+    # software abort while the job's loads are in flight
+    contexts = [context(7, [long_job(flags=[]), gemm(32, 32, 32, EOJ), gemm(32, 32, 32, EOJ_IRQ)], priority=1),
+                context(15, [gemm(64, 64, 128, EOJ_IRQ)], priority=3),
+                context(23, [gemm(40, 40, 96, EOJ_IRQ)], priority=5)]
+    out.append(case("sw_abort_mid_dma", 224, contexts,
+                    prologue=["after dispatch 7 1 40 abort 7", "sched expect_status 7 0 4",
+                              "sched expect_status 7 1 5", "sched expect_status 7 2 0"],
+                    max_cycles=100000))
+    return out
+
+
+def decision_cases():
+    out = []
+    rng = np.random.default_rng(230)
+    priorities = rng.permutation(32)
+    periods = 100 * (1 + rng.permutation(32))
+    deadlines = 1000 * (1 + rng.permutation(32))
+    for discipline in ("fp", "rm", "edf"):
+        # doorbells back to back, every key distinct
+        contexts = [context(ctx, [gemm(8, 8, 16, EOJ)], priority=int(priorities[ctx]), period=int(periods[ctx]),
+                            deadline=int(deadlines[ctx]), ring_log2=1) for ctx in range(32)]
+        out.append(case(f"decision_32ctx_doorbells_{discipline}", 231, contexts, discipline=discipline,
+                        max_cycles=200000))
+
+        # second jobs of 32 periodic contexts released on one tick
+        contexts = [context(ctx, [gemm(8, 8, 16, EOJ), gemm(8, 8, 16, EOJ)], priority=int(priorities[ctx]),
+                            period=1, deadline=2 + int(deadlines[ctx]) // 1000, ring_log2=1,
+                            control=ENABLE | PERIODIC) for ctx in range(32)]
+        out.append(case(f"decision_32ctx_releases_{discipline}", 232, contexts, discipline=discipline,
+                        prescaler=16383, time=1000, max_cycles=200000))
+
+        # 16 releases and 16 doorbells on the same tick
+        contexts = []
+        prologue = []
+        for ctx in range(32):
+            if ctx % 2 == 0:
+                contexts.append(context(ctx, [gemm(8, 8, 16, EOJ), gemm(8, 8, 16, EOJ)],
+                                        priority=int(priorities[ctx]), period=1,
+                                        deadline=2 + int(deadlines[ctx]) // 1000, ring_log2=1,
+                                        control=ENABLE | PERIODIC))
+            else:
+                contexts.append(context(ctx, [gemm(8, 8, 16, EOJ)], priority=int(priorities[ctx]),
+                                        period=int(periods[ctx]), deadline=1 + int(deadlines[ctx]) // 1000,
+                                        ring_log2=1))
+                prologue.append(f"defer_doorbell {ctx} time any 1001 0")
+        out.append(case(f"decision_32ctx_both_{discipline}", 233, contexts, discipline=discipline,
+                        prescaler=16383, time=1000, prologue=prologue, max_cycles=200000))
+    return out
+
+
+def power_cases():
+    out = []
+    unused_priority = CTX_BASE + CTX_STRIDE * 31 + CTX_PRIORITY
+
+    # accept when idle, quadrants down while stopped, then the next job after the wake-up
+    contexts = [context(0, [gemm(64, 64, 128, EOJ_IRQ)]),
+                context(1, [gemm(64, 64, 128, EOJ_IRQ)])]
+    out.append(case("q_accept_power_down_wake", 240, contexts,
+                    prologue=["after record 0 1 300 qreq accept 3000", "defer_doorbell 1 record 0 1 6000"],
+                    max_cycles=100000))
+
+    # refused while a job runs and another is queued behind it
+    contexts = [context(0, [long_job()], priority=1),
+                context(1, [gemm(32, 32, 64, EOJ_IRQ)], priority=3)]
+    out.append(case("q_deny_running_and_queued", 241, contexts,
+                    prologue=["after tile_start any 2 100 qreq deny 0"], max_cycles=100000))
+
+    # refused while the only job waits on a semaphore
+    contexts = [context(0, [{"type": "wait", "sem": 0, "target": 1}, gemm(32, 32, 64, EOJ_IRQ)]),
+                context(1, [{"type": "signal", "sem": 0, "flags": EOJ}])]
+    out.append(case("q_deny_blocked_job", 242, contexts,
+                    prologue=["after cycle any 0 3000 qreq deny 0", "defer_doorbell 1 cycle any 0 6000"],
+                    max_cycles=100000))
+
+    # a request while a write has AW without W, and while read data waits with RREADY low
+    contexts = [context(0, [gemm(64, 64, 128, EOJ_IRQ)]),
+                context(1, [gemm(64, 64, 128, EOJ_IRQ)])]
+    out.append(case("q_split_write_held_read", 243, contexts,
+                    prologue=[f"after record 0 1 200 q_split_write {unused_priority:#x} 0 24",
+                              "after record 0 1 2500 q_held_read 0x0 24",
+                              "defer_doorbell 1 record 0 1 6000"],
+                    max_cycles=100000))
+
+    # shapes up and down with slow power switches; quarter to full powers up during a drain
+    shapes = ("full", "half", "quarter", "full", "quarter", "half", "full", "half", "quarter")
+    contexts = [context(0, [gemm(48, 40, 96, EOJ, shape=s) for s in shapes[:-1]] +
+                        [gemm(48, 40, 96, EOJ_IRQ, shape=shapes[-1])])]
+    out.append(case("power_shape_sequence", 244, contexts,
+                    memory={"pwr_delay_ps": 400000, "pwr_min_delay_ps": 1000}, max_cycles=200000))
+
+    # no flop of the array or post-processing changes between periodic jobs
+    contexts = [context(0, [gemm(64, 64, 128, EOJ), gemm(64, 64, 128, EOJ_IRQ)], period=30000, deadline=30000,
+                        control=ENABLE | PERIODIC)]
+    out.append(case("idle_between_jobs", 245, contexts,
+                    prologue=["after record 0 1 600 idle_window 10000 1"], max_cycles=100000))
+
+    # the same check on a window inside a running job must see activity
+    contexts = [context(0, [gemm(64, 64, 1024, EOJ_IRQ)])]
+    out.append(case("idle_check_sees_activity", 246, contexts,
+                    prologue=["after tile_start any 1 20 idle_window 200 0"], max_cycles=100000))
+    return out
+
+
+def cases():
+    return periodic_cases() + preemption_cases() + scheduling_cases() + decision_cases() + power_cases()
+
+
+def main():
+    os.makedirs(CASES, exist_ok=True)
+    for c in cases():
+        with open(os.path.join(CASES, c["name"] + ".json"), "w") as f:
+            json.dump(c, f, indent=1)
+            f.write("\n")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
