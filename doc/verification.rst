@@ -24,7 +24,7 @@ The testbench is plain SystemVerilog on Verilator, with modules and tasks and no
      - Sparse memory slave with read and write-response latency, random stalls on every channel, out-of-order return between IDs, interleaved read beats and SLVERR or DECERR on chosen address ranges. It checks the master's protocol.
    * - Power and Q-channel
      - ``dv/top/mar_tb_pwr.sv``
-     - Each ``pwr_ack`` follows its ``pwr_req`` after a random delay that is not aligned to the clock. ``qreq_n`` is held high, and the device must stay in run.
+     - Each ``pwr_ack`` follows its ``pwr_req`` after a delay drawn for every request between two settings, not aligned to the clock. It checks the device side of the Q-channel and the power switch handshake. ``qreq_n`` is driven by the testbench.
    * - Software driver
      - ``dv/top/mar_tb_driver.c``
      - Builds descriptors and programs contexts with the offsets and field macros of ``sw/mar_regs.h``, called through DPI-C.
@@ -33,10 +33,13 @@ The testbench is plain SystemVerilog on Verilator, with modules and tasks and no
      - Descriptor decode and checks, SKIPPED propagation, semaphores, the INT8 GEMM with post-processing, and the FP8 and INT4 paths for later releases.
    * - Discipline model
      - ``dv/model/sched_model.py``
-     - Checks every decision and dispatch of a recorded trace against the ready set and the keys of the discipline in force.
+     - Checks every decision, dispatch, tile and record of a recorded trace against the ready set, the periodic releases, the preemption rules and the deadlines, and counts value changes in the idle dump.
    * - Case expansion
      - ``dv/model/mar_case.py``
      - Turns a case description into the driver's stimulus, the initial memory image and the expected memory and registers.
+   * - Scheduling case generator
+     - ``dv/model/gen_sched_cases.py``
+     - Writes the scheduling, preemption, power and Q-channel cases from fixed seeds.
 
 Verilator cannot suspend an exported DPI task, so the driver does not call the bus itself.
 It returns one operation at a time (register write, doorbell, read with an expected value, poll, wait, reset, check), and the testbench performs it with its own AXI4-Lite tasks.
@@ -51,6 +54,40 @@ The model then runs the rings and writes ``expect.hex``, which holds for every l
 
 The testbench loads the initial image, resets the engine, runs the driver's program, polls each context's CONSUMER until the model's final index, and then checks registers, interrupt lines and memory.
 ``dv/top/run_cases.py`` expands each case, runs the simulator once per case, runs the discipline model on the trace where the case asks for it, and prints one line per case.
+The discipline model also writes ``sched.txt`` beside the trace, with one line per preemption, resumption, release and idle window.
+
+Timed stimulus
+~~~~~~~~~~~~~~
+
+A case can place these commands in its ``prologue``, ahead of the program that ``mar_case.py`` writes.
+An event is ``cycle``, ``time``, ``tile_start``, ``tile_end``, ``dispatch``, ``record``, ``decision`` or ``doorbell``, with a context number or ``any``, and the count of such events after the command is read.
+For ``time`` the count is the time base value, as estimated by the testbench from reset and from its own writes of PRESCALER and TIME_LO.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Effect
+   * - ``after <event> <ctx> <count> <delay> <command>``
+     - Runs the one-operation command in the background, ``delay`` cycles after the event count is reached. Background operations share the AXI4-Lite master with the program and take it in turn.
+   * - ``defer_doorbell <ctx> <event> <ctx> <count> <delay>``
+     - Holds back the next doorbell of the context until the event, while the program goes on.
+   * - ``abort <ctx>``
+     - Writes 1 to the context's ABORT register.
+   * - ``qreq <accept|deny|either> <cycles>``
+     - Drives ``qreq_n`` low with the AXI4-Lite master idle, checks the answer, stays stopped for the given cycles after an accept, and returns the channel to run.
+   * - ``q_split_write <addr> <data> <gap>``
+     - Gives AW alone, drives ``qreq_n`` low, gives W ``gap`` cycles later, takes B, and then waits for either answer.
+   * - ``q_held_read <addr> <gap>``
+     - Gives AR, drives ``qreq_n`` low, keeps RREADY low for ``gap`` cycles, takes R, and then waits for either answer.
+   * - ``idle_window <cycles> <quiet>``
+     - Dumps the array and post-processing for the given cycles. With ``quiet`` set no value may change, and otherwise some value must change.
+   * - ``sched standby <ctx>``
+     - Preemptions by the context must start within 64 cycles of the running tile's end, because its first tile is staged within the lead time.
+   * - ``sched expect_status <ctx> <index> <code>``
+     - The record of that descriptor must carry the status code.
+   * - ``sched preemptions <n>``
+     - Exactly this many suspended descriptors must be dispatched again, so that a case cannot pass without the preemptions it is written for.
 
 Reference model
 ---------------
@@ -100,6 +137,27 @@ Checks
    * - Scheduling
      - discipline model
      - Each decision names a best ready context of some state in the 8 cycles before it, under the wrap-safe 48-bit compare with ties to the lower context. A dispatch never goes to a context that is not ready, nor passes over a strictly better context that has been ready for 2,000 cycles.
+   * - Tiles
+     - discipline model
+     - Tiles are counted per descriptor from ``tile_start`` after its dispatch. A descriptor never starts more tiles than it has (output tiles times K chunks), and one that completes with OK has started every tile once, across its resumptions.
+   * - Preemption
+     - discipline model
+     - A dispatch while the running GEMM has tiles left suspends it. The new context's key must be strictly lower, and the suspended descriptor must be dispatched again before its record. Once a decision names a strictly more urgent context, the running GEMM starts no tile more than 2 cycles later. The preempting first tile starts within 64 cycles of the latest of the running tile's end, the decision, the last read beat of its descriptor and first-tile operands, and the acknowledge of its quadrants, and within 64 cycles of the tile end alone for a ``standby`` context.
+   * - Releases
+     - discipline model
+     - A periodic job is released at r(n+1) = r(n) + PERIOD from the release of the first job, at the doorbell of its first descriptor. A decision follows within 4 cycles of the latest cycle at which the release can have come due.
+   * - Deadline miss
+     - discipline model
+     - DEADLINE_MISS in each record matches the record's time stamp against the job's held deadline, wherever the time base estimate decides it.
+   * - Quadrants
+     - testbench and power model
+     - No k-step enters while a quadrant of its descriptor's shape is not both requested and acknowledged. ``pwr_req`` changes only after ``pwr_ack`` has followed its last change.
+   * - Q-channel
+     - testbench and power model
+     - The device answers only a request, never with accept and deny together, and leaves an answer only after ``qreq_n`` rises. It never accepts while an AXI4-Lite transaction is open or a job has been pending for 3 cycles. While stopped, no AXI4 valid is high, no k-step enters, and after an accept every quadrant is off by the end of the stopped time.
+   * - Idle activity
+     - discipline model
+     - In a quiet window every signal dumped under ``u_array`` and ``u_post`` keeps its value, apart from the ungated ``clk`` ports. A window with no dumped signal fails.
    * - Watchdog
      - testbench
      - A case that runs past its cycle limit, or a poll that does not converge, fails.
@@ -124,6 +182,9 @@ Measured targets
    * - Utilization at least 0.90
      - ``bench_256x256x1024``
      - 65,536 ideal compute cycles over the cycles from the doorbell's W handshake to the B handshake of the completion record, with 200-cycle read and write-response latency and no stalls. Printed as ``util test=<name> value=<x.xxx> target=0.900``.
+   * - Preemption start within 64 cycles
+     - ``preempt_*``, ``review_c1_*``, ``review_c6_two_preemptors``, ``sched_discipline_switch``
+     - Cycles from the running tile's end, and from the latest of the tile end and the preempting job's data, decode and power, to its first ``tile_start``. Written to ``sched.txt`` as ``gap_from_tile_end`` and ``gap_from_last_condition``.
    * - Decision within 4 cycles
      - every case with a doorbell
      - Cycles from the W handshake of each doorbell that makes a context ready to the next ``trace.decision_valid``, including 32 contexts rung back to back. Printed as ``decision_latency test=<name> max=<n> target=4``.
@@ -201,6 +262,73 @@ Test cases
      - Context 1 runs a GEMM that gets SLVERR, then a SEM_SIGNAL with END_OF_JOB. Context 0 waits on the semaphore for target 1, then runs a GEMM.
      - A skipped SEM_SIGNAL still increments its semaphore, so the waiting job completes (review C2).
 
+Scheduling, preemption and power cases
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These cases run the discipline model on their trace.
+The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tiles of 1,024 k-steps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Requirement
+   * - ``periodic_4ctx_fp``, ``periodic_4ctx_rm``, ``periodic_4ctx_edf``
+     - Four periodic contexts with periods of 3,000 to 12,000 ticks and deadlines equal to the periods, all jobs of three hyperperiods posted at once. Priorities run against the rates.
+     - Periodic release, no deadline miss.
+   * - ``preempt_release_k1024``
+     - A periodic context releases twice during the long job, with a lead time of 2,000 ticks.
+     - Release preemption within 64 cycles of the tile end, bit-exact resumed result.
+   * - ``preempt_doorbell_k1024``
+     - A doorbell 300 cycles into the long job's fourth tile.
+     - Doorbell preemption within 64 cycles of its data, reported from the tile end and from the data.
+   * - ``preempt_last_tile``
+     - A doorbell during the last tile of a two-tile K = 1,024 job.
+     - The job completes with OK and nothing is suspended.
+   * - ``review_c1_int8_by_fp8_and_half``, ``review_c1_fp8_by_fp8``
+     - An FP8 and a half-shape periodic job preempt the long INT8 job, and an FP8 periodic job preempts an FP8 long job.
+     - Preemption across formats and shapes within 64 cycles of the tile end (review C1).
+   * - ``review_c5_equal_keys_resume``
+     - Two contexts of equal priority post the long job with Kc = 256, and a periodic context suspends the first of them.
+     - The suspended context resumes before the other, and both results are bit-exact with their partial sums (review C5).
+   * - ``review_c6_two_preemptors``
+     - Two periodic contexts release 5,000 and 8,000 ticks after their first jobs, so both lie within a 7,000-tick lead time during the first M block of the benchmark GEMM, run with Nb = 4 so that their windows fit, and 200-cycle latency.
+     - Both preemptions within 64 cycles of the tile end (review C6).
+   * - ``sched_edf_deadline_ties``
+     - Six contexts rung within one tick of 4,096 cycles, in pairs of equal relative deadline.
+     - Ties to the lower context.
+   * - ``sched_edf_periodic_wrap``
+     - Time preset 5,000 ticks before the 48-bit wrap, two periodic contexts and a long aperiodic job.
+     - Releases and deadlines across the wrap.
+   * - ``sched_discipline_switch``
+     - Fixed priority, then rate monotonic and earliest deadline first written while the long job runs, each making a queued context strictly more urgent.
+     - Discipline switch preempts at the next decision.
+   * - ``budget_overrun_abort``
+     - A budget of 3,000 cycles with OVERRUN_ABORT on a job of the long GEMM and a GEMM, then another job, and a second context.
+     - BUDGET_ABORT, SKIPPED, ERR_STATUS[0], the next job runs.
+   * - ``sw_abort_mid_dma``
+     - ABORT written 40 cycles after the dispatch of the long GEMM, with two other contexts running.
+     - SW_ABORT, SKIPPED, other results intact.
+   * - ``decision_32ctx_doorbells_*``, ``decision_32ctx_releases_*``, ``decision_32ctx_both_*``
+     - For each discipline, 32 doorbells back to back with distinct keys, 32 periodic releases due on one tick of 16,384 cycles, and 16 releases with 16 doorbells on the same tick.
+     - Decision within 4 cycles of every doorbell and release.
+   * - ``q_accept_power_down_wake``
+     - ``qreq_n`` falls 300 cycles after a job, stays stopped for 3,000 cycles, and a second job is rung 6,000 cycles after the first.
+     - Accept when idle, quadrants off while stopped, the job after the wake-up is bit-exact.
+   * - ``q_deny_running_and_queued``, ``q_deny_blocked_job``
+     - ``qreq_n`` falls during the long job with another job queued, and while the only job waits on a semaphore.
+     - Deny.
+   * - ``q_split_write_held_read``
+     - ``qreq_n`` falls while a write has AW without W, and while read data waits with RREADY low, each for 24 cycles.
+     - No accept while the transaction is open, either answer after it.
+   * - ``power_shape_sequence``
+     - Nine GEMMs alternating full, half and quarter shape in both directions, with switch delays up to 400 ns. The quarter-to-full steps request power while the quarter job drains.
+     - Quadrants powered for every k-step, bit-exact results.
+   * - ``idle_between_jobs``, ``idle_check_sees_activity``
+     - A 10,000-cycle window starting 600 cycles after a periodic job, before the next release, and a 200-cycle window inside a K = 1,024 job.
+     - No toggle in the array and post-processing while idle, and the check flags a running job.
+
 Cover points
 ------------
 
@@ -248,9 +376,9 @@ A failing case is reported as FAIL and fails the target, unless ``dv/xfail.txt``
 Not covered
 -----------
 
-Preemption, periodic release, budget overrun and software abort are not executed in this release and have no top-level case.
-The Q-channel handshake with ``qreq_n`` falling, quadrant power gating against live work and the half and quarter shapes are not tested at the top level.
-Idle toggle activity and the power comparison are measured outside this testbench.
+The power comparison is measured outside this testbench.
+The reference model does not yet retire a descriptor as BUDGET_ABORT or SW_ABORT, so ``budget_overrun_abort`` and ``sw_abort_mid_dma`` check their status codes through the discipline model and fail the memory comparison of the aborted outputs.
+The release decision bound is checked against the latest cycle at which the release can have come due, which the time base estimate places within about 10 cycles.
 
 Planned cases
 -------------
@@ -264,13 +392,5 @@ These cases come from the design review. They belong to features that are not bu
      - Case
    * - R2
      - Quarter shape, M = 16, N = 32 and N = 40, K = 64, with INT8, E4M3 and E5M2 outputs. Both N-adjacent tiles must keep their half of each output line.
-   * - R6
-     - A periodic release preempts a K = 1024 job, and the preempting job's first tile starts within 64 cycles of the running tile's end. A doorbell preemption reports the same figure measured from the arrival of its data.
-   * - C1
-     - A full-shape INT8 job is preempted by an FP8 job with its strips and quadrants ready, and by a half-shape job, and an FP8 job by another FP8 job. Each first tile starts within 64 cycles of the running tile's end.
    * - C4
      - A periodic context whose input is rewritten just before release time. The test writes the input before release minus the lead time and checks the result, and a second run writes it after that point and documents that the result is not defined.
-   * - C5
-     - Two contexts of equal priority with disjoint windows, one of them suspended by a more urgent context, resume in context order without touching each other's partial sums.
-   * - C6
-     - Two would-be preemptors released 3,000 and 6,000 cycles ahead with a 7,000-cycle lead time, during the benchmark's first M block. Both first tiles start within 64 cycles of the tile end at their releases.

@@ -64,20 +64,21 @@ def preemption_cases():
     contexts = [context(5, [gemm(32, 32, 64, EOJ) for _ in range(3)], priority=0, period=4000, deadline=4000,
                         control=ENABLE | PERIODIC),
                 context(11, [long_job()], priority=6)]
-    out.append(case("preempt_release_k1024", 210, contexts, prologue=["reg LEAD_TIME 2000", "sched standby 5"],
+    out.append(case("preempt_release_k1024", 210, contexts, prologue=["reg LEAD_TIME 2000", "sched standby 5", "sched preemptions 2"],
                     max_cycles=100000))
 
     # a doorbell in the middle of the fourth tile
     contexts = [context(11, [long_job()], priority=6),
                 context(5, [gemm(32, 32, 64, EOJ_IRQ)], priority=0)]
     out.append(case("preempt_doorbell_k1024", 211, contexts,
-                    prologue=["defer_doorbell 5 tile_start any 4 300"], max_cycles=100000))
+                    prologue=["defer_doorbell 5 tile_start any 4 300", "sched preemptions 1"], max_cycles=100000))
 
     # a doorbell during the last tile finds no tile left to stop
     contexts = [context(11, [gemm(64, 32, 1024, EOJ_IRQ)], priority=6),
                 context(5, [gemm(32, 32, 64, EOJ_IRQ)], priority=0)]
     out.append(case("preempt_last_tile", 212, contexts,
-                    prologue=["defer_doorbell 5 tile_start any 2 200", "sched expect_status 11 0 0"],
+                    prologue=["defer_doorbell 5 tile_start any 2 200", "sched expect_status 11 0 0",
+                              "sched preemptions 0"],
                     max_cycles=100000))
 
     # review C1: an FP8 and a half-shape preemptor during a full-shape INT8 job
@@ -87,14 +88,22 @@ def preemption_cases():
                         priority=1, period=7000, deadline=7000, control=ENABLE | PERIODIC),
                 context(20, [long_job()], priority=6)]
     out.append(case("review_c1_int8_by_fp8_and_half", 213, contexts,
-                    prologue=["reg LEAD_TIME 2500", "sched standby 3", "sched standby 4"], max_cycles=100000))
+                    prologue=["reg LEAD_TIME 2500", "sched standby 3", "sched standby 4", "sched preemptions 2"], max_cycles=100000))
 
     # review C1: FP8 preempting FP8
     contexts = [context(3, [gemm(32, 32, 64, EOJ, fmt_a="e5m2", fmt_b="e5m2", out="e4m3") for _ in range(2)],
                         priority=0, period=4000, deadline=4000, control=ENABLE | PERIODIC),
                 context(20, [long_job(fmt_a="e4m3", fmt_b="e4m3", out="fp32")], priority=6)]
-    out.append(case("review_c1_fp8_by_fp8", 214, contexts, prologue=["reg LEAD_TIME 2500", "sched standby 3"],
+    out.append(case("review_c1_fp8_by_fp8", 214, contexts, prologue=["reg LEAD_TIME 2500", "sched standby 3", "sched preemptions 1"],
                     max_cycles=100000))
+
+    # review C5: equal keys with K chunks, one suspended, resume in context order
+    contexts = [context(1, [gemm(32, 32, 64, EOJ) for _ in range(2)], priority=0, period=3000, deadline=3000,
+                        control=ENABLE | PERIODIC),
+                context(3, [long_job(kc=256)], priority=5),
+                context(6, [long_job(kc=256, out="int32")], priority=5)]
+    out.append(case("review_c5_equal_keys_resume", 216, contexts, prologue=["reg LEAD_TIME 2000", "sched standby 1", "sched preemptions 1"],
+                    max_cycles=150000))
 
     # review C6: two would-be preemptors inside a 7,000-tick lead time during the benchmark's first M block
     contexts = [context(1, [gemm(32, 32, 64, EOJ) for _ in range(2)], priority=0, period=5000, deadline=5000,
@@ -103,7 +112,7 @@ def preemption_cases():
                         control=ENABLE | PERIODIC),
                 context(0, [gemm(256, 256, 1024, EOJ_IRQ, trans_b=1, nb=4)], priority=6)]
     out.append(case("review_c6_two_preemptors", 215, contexts,
-                    prologue=["reg LEAD_TIME 7000", "sched standby 1", "sched standby 2"],
+                    prologue=["reg LEAD_TIME 7000", "sched standby 1", "sched standby 2", "sched preemptions 2"],
                     memory={"read_latency": 200, "write_latency": 200, "backpressure": 0, "reorder": 1,
                             "interleave": 0},
                     max_cycles=400000))
@@ -134,7 +143,7 @@ def scheduling_cases():
                 context(14, [gemm(32, 32, 64, EOJ_IRQ)], priority=9, period=1000, deadline=20000)]
     out.append(case("sched_discipline_switch", 222, contexts, discipline="fp",
                     prologue=["after tile_start any 2 100 reg DISCIPLINE 0x1",
-                              "after tile_start any 5 100 reg DISCIPLINE 0x2"],
+                              "after tile_start any 5 100 reg DISCIPLINE 0x2", "sched preemptions 2"],
                     max_cycles=100000))
 
     # budget overrun with abort, and a following job that runs

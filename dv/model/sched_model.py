@@ -185,7 +185,7 @@ def parse_stimulus(path):
     """Descriptors, rings and model settings from the driver's stimulus file."""
     descriptors = {}
     rings = {}
-    settings = {"standby": set(), "expect_status": {}}
+    settings = {"standby": set(), "expect_status": {}, "preemptions": None}
     if not os.path.exists(path):
         return descriptors, rings, settings
     with open(path) as f:
@@ -205,6 +205,8 @@ def parse_stimulus(path):
             elif parts[0] == "sched" and len(parts) >= 3:
                 if parts[1] == "standby":
                     settings["standby"].add(int(parts[2]))
+                elif parts[1] == "preemptions":
+                    settings["preemptions"] = int(parts[2])
                 elif parts[1] == "expect_status" and len(parts) == 5:
                     settings["expect_status"][(int(parts[2]), int(parts[3]))] = int(parts[4], 0)
     return descriptors, rings, settings
@@ -400,6 +402,7 @@ class Checker:
         self.pwr_ack = 0
         self.last_decision = {}
         self.idle = []
+        self.resumed = 0
 
     def problem(self, text):
         self.problems.append(text)
@@ -464,6 +467,7 @@ class Checker:
             if entry["not_lower"]:
                 self.problem(f"cycle {entry['cycle']}: ctx {ctx} descriptor {index} suspended for ctx "
                              f"{entry['by']}, whose key is not strictly lower")
+            self.resumed += 1
             self.summary.append(f"resume ctx {ctx} descriptor {index} at cycle {cycle} after "
                                 f"{self.started.get((ctx, index), 0)} tiles")
         preempting = any(entry["by"] == ctx and entry["cycle"] == cycle for entry in self.preempted.values())
@@ -663,6 +667,9 @@ class Checker:
             self.history.append((cycle, s.acceptable(cycle)))
             if len(self.history) > 64:
                 self.history = self.history[-64:]
+        wanted = self.settings["preemptions"]
+        if wanted is not None and self.resumed != wanted:
+            self.problem(f"{self.resumed} preemptions resumed, the case expects {wanted}")
         return self.problems
 
 
