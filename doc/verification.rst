@@ -60,7 +60,8 @@ Timed stimulus
 ~~~~~~~~~~~~~~
 
 A case can place these commands in its ``prologue``, ahead of the program that ``mar_case.py`` writes.
-An event is ``cycle``, ``time``, ``tile_start``, ``tile_end``, ``dispatch``, ``record``, ``decision`` or ``doorbell``, with a context number or ``any``, and the count of such events after the command is read.
+An event is ``cycle``, ``time``, ``tile_start``, ``tile_end``, ``dispatch``, ``record``, ``decision`` or ``doorbell``, with a context number or ``any`` and a count.
+Events are counted from the point where ``after`` is read, and for ``defer_doorbell`` from the point where the held doorbell is reached.
 For ``time`` the count is the time base value, as estimated by the testbench from reset and from its own writes of PRESCALER and TIME_LO.
 
 .. list-table::

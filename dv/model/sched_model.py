@@ -500,7 +500,8 @@ class Checker:
 
     def check_preemption(self, cycle, key, desc, first):
         ctx, index = key
-        tile_end = first["tile_end"] if first["tile_end"] is not None else first["dispatch"]
+        # the running tile may end after the dispatch, but always before this start
+        tile_end = self.last_tile_end if self.last_tile_end is not None else first["dispatch"]
         decision = first["decision"] if first["decision"] is not None else first["dispatch"]
         ready = max(tile_end, decision)
         from_tile = cycle - ready

@@ -325,7 +325,8 @@ module mar_tb_top;
     while (u_mem.events.size() != 0) on_write_event(u_mem.events.pop_front());
 
     while (u_mem.read_events.size() != 0) begin
-      read_event_t beat = u_mem.read_events.pop_front();
+      read_event_t beat;
+      beat = u_mem.read_events.pop_front();
       $fdisplay(trace_fd, "rbeat %0d %0d", beat.cycle, beat.line);
     end
 
@@ -343,9 +344,12 @@ module mar_tb_top;
       else $fdisplay(trace_fd, "decision %0d %0d", u_mem.cycle, trace.decision_ctx);
     end
     if (rst_n && trace.dispatch_valid) begin
-      int ctx = int'(trace.dispatch_ctx);
-      addr_t slot = rings[ctx].base + 128 * (completed[ctx] & ((64'd1 << rings[ctx].log2) - 1));
-      logic [31:0] word0 = mem_word(slot);
+      int ctx;
+      addr_t slot;
+      logic [31:0] word0;
+      ctx = int'(trace.dispatch_ctx);
+      slot = rings[ctx].base + 128 * (completed[ctx] & ((64'd1 << rings[ctx].log2) - 1));
+      word0 = mem_word(slot);
       count_event(EvDispatch, ctx);
       $fdisplay(trace_fd, "dispatch %0d %0d", u_mem.cycle, ctx);
       quads_before = quads_now;
@@ -364,7 +368,8 @@ module mar_tb_top;
     // a k-step needs the quadrants of its shape powered; the previous descriptor's
     // wavefront may still be entering shortly after a dispatch
     if (rst_n && trace.kstep) begin
-      logic [QUADS-1:0] needed = quads_now;
+      logic [QUADS-1:0] needed;
+      needed = quads_now;
       if (u_mem.cycle - dispatch_cycle < 256) needed &= quads_before | quads_now;
       if ((needed & ~(pwr_req & pwr_ack)) != '0) begin
         fail($sformatf("k-step with quadrants %b unpowered (pwr_req %b pwr_ack %b)", needed, pwr_req,
