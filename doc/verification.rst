@@ -82,7 +82,7 @@ For ``time`` the count is the time base value, as estimated by the testbench fro
    * - ``q_held_read <addr> <gap>``
      - Gives AR, drives ``qreq_n`` low, keeps RREADY low for ``gap`` cycles, takes R, and then waits for either answer.
    * - ``idle_window <cycles> <quiet>``
-     - Dumps the array and post-processing for the given cycles. With ``quiet`` set no value may change, and otherwise some value must change.
+     - Dumps the array and post-processing for the given cycles. With ``quiet`` set no value may change, and otherwise some value must change. Verilator keeps dumping after the window, so the window should close the case's activity, and the dump is deleted once counted.
    * - ``sched standby <ctx>``
      - Preemptions by the context must start within 64 cycles of the running tile's end, because its first tile is staged within the lead time.
    * - ``sched expect_status <ctx> <index> <code>``
@@ -326,8 +326,8 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
    * - ``power_shape_sequence``
      - Nine GEMMs alternating full, half and quarter shape in both directions, with switch delays up to 400 ns. The quarter-to-full steps request power while the quarter job drains.
      - Quadrants powered for every k-step, bit-exact results.
-   * - ``idle_between_jobs``, ``idle_check_sees_activity``
-     - A 10,000-cycle window starting 600 cycles after a periodic job, before the next release, and a 200-cycle window inside a K = 1,024 job.
+   * - ``idle_after_jobs``, ``idle_check_sees_activity``
+     - A 10,000-cycle window starting 600 cycles after the last record, with no further doorbell, and a 100-cycle window inside a tile of 256 k-steps.
      - No toggle in the array and post-processing while idle, and the check flags a running job.
 
 Cover points

@@ -245,16 +245,16 @@ def power_cases():
     out.append(case("power_shape_sequence", 244, contexts,
                     memory={"pwr_delay_ps": 400000, "pwr_min_delay_ps": 1000}, max_cycles=200000))
 
-    # no flop of the array or post-processing changes between periodic jobs
-    contexts = [context(0, [gemm(64, 64, 128, EOJ), gemm(64, 64, 128, EOJ_IRQ)], period=30000, deadline=30000,
-                        control=ENABLE | PERIODIC)]
-    out.append(case("idle_between_jobs", 245, contexts,
-                    prologue=["after record 0 1 600 idle_window 10000 1"], max_cycles=100000))
+    # no flop of the array or post-processing changes after the jobs end; the window closes the run,
+    # because the simulator dumps from the window's start to its end
+    contexts = [context(0, [gemm(64, 64, 128, EOJ), gemm(64, 64, 128, EOJ_IRQ)])]
+    out.append(case("idle_after_jobs", 245, contexts,
+                    prologue=["after record 0 2 600 idle_window 10000 1"], max_cycles=100000))
 
-    # the same check on a window inside a running job must see activity
-    contexts = [context(0, [gemm(64, 64, 1024, EOJ_IRQ)])]
+    # the same check on a window inside a running tile must see activity
+    contexts = [context(0, [gemm(32, 32, 256, EOJ_IRQ)])]
     out.append(case("idle_check_sees_activity", 246, contexts,
-                    prologue=["after tile_start any 1 20 idle_window 200 0"], max_cycles=100000))
+                    prologue=["after tile_start any 1 20 idle_window 100 0"], max_cycles=100000))
     return out
 
 

@@ -605,7 +605,11 @@ class Checker:
 
     def on_idle(self, parts):
         start_ps, end_ps, quiet, powered = int(parts[3]), int(parts[4]), int(parts[5]), int(parts[6])
-        changes, names, signals = count_changes(os.path.join(self.directory, "idle.vcd"), start_ps, end_ps)
+        dump = os.path.join(self.directory, "idle.vcd")
+        changes, names, signals = count_changes(dump, start_ps, end_ps)
+        # the simulator keeps dumping to the end of the run, so the file is not kept
+        if os.path.exists(dump):
+            os.remove(dump)
         self.summary.append(f"idle cycles {int(parts[2]) - int(parts[1])} powered {powered:04b} "
                             f"signals {signals} changes {changes}")
         if signals == 0:

@@ -22,6 +22,7 @@ module mar_tb_pwr #(
   logic            qaccept_n_seen;
   logic            qdeny_seen;
   logic [Quads-1:0] pwr_req_seen;
+  logic [Quads-1:0] pwr_ack_seen;
 
   initial pwr_ack = '0;
 
@@ -50,6 +51,7 @@ module mar_tb_pwr #(
       qaccept_n_seen <= 1'b1;
       qdeny_seen <= 1'b0;
       pwr_req_seen <= '0;
+      pwr_ack_seen <= '0;
     end else begin
       if (settled < 4) settled <= settled + 1;
       if (settled >= 3) begin
@@ -66,7 +68,7 @@ module mar_tb_pwr #(
           fail($sformatf("q-channel left run: qaccept_n %b qdeny %b", qaccept_n, qdeny));
       end
       for (int q = 0; q < Quads; q++) begin
-        if (pwr_req[q] !== pwr_req_seen[q] && pwr_ack[q] !== pwr_req_seen[q]) begin
+        if (pwr_req[q] !== pwr_req_seen[q] && pwr_ack_seen[q] !== pwr_req_seen[q]) begin
           fail($sformatf("pwr_req[%0d] changed before its acknowledge", q));
         end
       end
@@ -74,6 +76,7 @@ module mar_tb_pwr #(
       qaccept_n_seen <= qaccept_n;
       qdeny_seen <= qdeny;
       pwr_req_seen <= pwr_req;
+      pwr_ack_seen <= pwr_ack;
     end
   end
 
