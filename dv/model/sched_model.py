@@ -1,3 +1,4 @@
+import bisect
 import os
 import re
 import sys
@@ -10,6 +11,8 @@ DISC_EDF = 2
 
 # a decision reflects the ready set of at most this many cycles before it
 DECISION_WINDOW = 8
+# the engine knows a descriptor is done before its record's response reaches the memory port
+RECORD_LAG = 600
 # the specified bound from a release to its decision
 RELEASE_DECISION = 4
 # time base and doorbell registration may lag a write by a few cycles
@@ -22,10 +25,13 @@ PREEMPT_BOUND = 64
 PREEMPT_SLACK = 2
 
 STATUS_OK = 0
+STATUS_DECODE_ERROR = 1
+STATUS_SKIPPED = 5
 CONTROL_ENABLE = 1
 CONTROL_PERIODIC = 2
 FLAG_END_OF_JOB = 1
 DESC_GEMM = 1
+DESC_SEM_WAIT = 3
 LINE = 32
 SHAPE_TILE = {0: (32, 32), 1: (16, 32), 2: (16, 16)}
 SHAPE_QUADS = {0: 0b1111, 1: 0b0011, 2: 0b0001}
@@ -94,40 +100,65 @@ class Discipline:
 
 
 class TimeBase:
-    """Time base as an interval per cycle, from reset, TIME_LO and PRESCALER writes."""
+    """Time base as an interval per cycle, from reset, TIME_LO and PRESCALER writes.
+
+    Advances fall at an anchor plus whole steps. A PRESCALER write moves the anchor to the next
+    advance, and a TIME_LO write may or may not restart the count, so both anchors are kept."""
 
     def __init__(self, cycle):
         self.start = cycle
         self.base = (0, 0)
         self.step = 1
-        self.lead = 0
+        self.anchors = [(cycle - TICK_SLACK, cycle + TICK_SLACK, cycle)]
+
+    def advances(self, cycle):
+        """Fewest and most advances between the last write and the cycle."""
+        fewest = None
+        most = None
+        for first, last, since in self.anchors:
+            for anchor in range(first, last + 1):
+                # the engine's count may run a few cycles either side of the testbench's
+                early = max(0, (cycle - TICK_SLACK - anchor) // self.step - (since - anchor) // self.step)
+                late = max(0, (cycle + TICK_SLACK - anchor) // self.step - (since - anchor) // self.step)
+                fewest = early if fewest is None else min(fewest, early)
+                most = late if most is None else max(most, late)
+        return fewest, most
 
     def at(self, cycle):
-        elapsed = cycle - self.start
-        lo = self.base[0] + max(0, elapsed - TICK_SLACK - self.lead) // self.step
-        hi = self.base[1] + max(0, elapsed + TICK_SLACK) // self.step + 1
-        return lo & TIME_MASK, hi & TIME_MASK
+        fewest, most = self.advances(cycle)
+        return (self.base[0] + fewest) & TIME_MASK, (self.base[1] + most) & TIME_MASK
 
     def set_time(self, cycle, value):
+        near = [(first, last, cycle) for first, last, _ in self.anchors[:1]]
+        # a restarted count first advances one step after the write
+        restart = (cycle - TICK_SLACK + self.step, cycle + TICK_SLACK + self.step, cycle + TICK_SLACK)
+        self.anchors = near + [restart]
         self.start = cycle
         self.base = (value, value)
-        self.lead = 0
 
     def set_prescaler(self, cycle, value):
         # the new value takes effect at the next advance of the old one
-        old = self.step
         self.base = self.at(cycle)
         self.start = cycle
-        self.lead = old
+        self.anchors = [(cycle - TICK_SLACK, cycle + TICK_SLACK + self.step, cycle)]
         self.step = value + 1
 
     def first_cycle(self, value, sure):
         """First cycle at which the time base is surely (or possibly) not before value."""
-        if sure:
-            ticks = signed_diff(value, self.base[0])
-            return self.start + TICK_SLACK + self.lead + max(0, ticks) * self.step
-        ticks = signed_diff(value, self.base[1]) - 1
-        return self.start - TICK_SLACK + max(0, ticks) * self.step
+        ticks = signed_diff(value, self.base[0] if sure else self.base[1])
+        if ticks <= 0:
+            return self.start - TICK_SLACK if not sure else self.start + TICK_SLACK
+        low = self.start - TICK_SLACK
+        high = self.start + TICK_SLACK + (ticks + 1) * self.step + 2 * TICK_SLACK
+        # the count is monotonic in the cycle, so bisect for the first cycle that reaches it
+        while low < high:
+            middle = (low + high) // 2
+            fewest, most = self.advances(middle)
+            if (fewest if sure else most) >= ticks:
+                high = middle
+            else:
+                low = middle + 1
+        return low
 
 
 class Descriptor:
@@ -232,6 +263,7 @@ class State:
         self.open = set()
         self.job_start = {}
         self.release = {}
+        self.first_release = set()
         self.pending_time = {}
         self.ready_since = {}
 
@@ -267,7 +299,9 @@ class State:
         if not self.pending(ctx):
             self.job_start[ctx] = now
             if self.periodic(ctx) and ctx not in self.release:
+                # the first job is released by its own doorbell
                 self.release[ctx] = now
+                self.first_release.add(ctx)
         index = self.producer.get(ctx, 0)
         while index != value:
             self.pending_time.setdefault((ctx, index), now)
@@ -275,15 +309,18 @@ class State:
         self.producer[ctx] = value
         self.completed.setdefault(ctx, 0)
 
-    def record(self, ctx):
+    def record(self, ctx, last):
+        """Record of the descriptor at the consumer index; last when no later one was dispatched."""
         index = self.completed.get(ctx, 0)
         desc = self.descriptors.get((ctx, index))
         self.completed[ctx] = (index + 1) & 0xFFFF
-        self.running.discard(ctx)
-        self.open.discard(ctx)
+        if last:
+            self.running.discard(ctx)
+            self.open.discard(ctx)
         if desc is None or desc.end_of_job:
             if self.periodic(ctx) and ctx in self.release:
                 self.release[ctx] = shift(self.release[ctx], self.period.get(ctx, 0))
+                self.first_release.discard(ctx)
             if self.pending(ctx):
                 self.job_start[ctx] = self.pending_time.get((ctx, self.completed[ctx]), self.job_start.get(ctx))
         elif not self.pending(ctx):
@@ -301,7 +338,7 @@ class State:
         return (self.producer.get(ctx, 0) - self.completed.get(ctx, 0)) & 0xFFFF != 0
 
     def released(self, ctx, cycle, sure):
-        if not self.periodic(ctx) or ctx not in self.release:
+        if not self.periodic(ctx) or ctx not in self.release or ctx in self.first_release:
             return True
         lo, hi = self.time.at(cycle)
         r_lo, r_hi = self.release[ctx]
@@ -312,6 +349,10 @@ class State:
         out = set(self.open)
         for c in self.producer:
             if self.released(c, cycle, False) and not self.released(c, cycle, True):
+                out.add(c)
+            # a context blocks once its SEM_WAIT has been fetched and found short of its target
+            head = self.head(c)
+            if head is not None and head.type == DESC_SEM_WAIT and self.pending(c):
                 out.add(c)
         return out
 
@@ -340,11 +381,18 @@ class State:
         return (value, value)
 
     def variants(self, cycle):
-        """Assignments of ready or not to the contexts whose readiness is not known."""
-        members = sorted(self.uncertain(cycle))
+        """Assignments of ready or not to the contexts whose readiness is not known.
+
+        Dispatched and blocked contexts are taken one by one, releases due together all or none."""
+        unknown = self.uncertain(cycle)
+        releasing = {c for c in unknown if c not in self.open and self.released(c, cycle, False)
+                     and not self.released(c, cycle, True)}
+        members = sorted(unknown - releasing)
         if len(members) > 4:
-            return [set(), set(members)]
-        return [{c for i, c in enumerate(members) if mask >> i & 1} for mask in range(1 << len(members))]
+            singles = [set(), set(members)]
+        else:
+            singles = [{c for i, c in enumerate(members) if mask >> i & 1} for mask in range(1 << len(members))]
+        return [single | extra for single in singles for extra in ({frozenset()} | {frozenset(releasing)})]
 
     def acceptable(self, cycle):
         """Best ready contexts and whether some assignment has an empty ready set."""
@@ -403,6 +451,10 @@ class Checker:
         self.last_decision = {}
         self.idle = []
         self.resumed = 0
+        self.last_index = {}
+        self.final_status = {}
+        self.snapshots = []
+        self.pending_decisions = []
 
     def problem(self, text):
         self.problems.append(text)
@@ -460,7 +512,8 @@ class Checker:
                     "decision": self.last_decision.get(ctx),
                 }
                 s.open.discard(running[0])
-        index = s.completed.get(ctx, 0)
+        index = self.dispatch_index(ctx)
+        self.last_index[ctx] = index
         self.current = (ctx, index)
         if (ctx, index) in self.preempted:
             entry = self.preempted.pop((ctx, index))
@@ -478,6 +531,32 @@ class Checker:
         self.stop_after = None
         s.running = {ctx}
         s.open.add(ctx)
+
+    def dispatch_index(self, ctx):
+        """Descriptor that a dispatch starts: a suspended one resumes, else the one after the last."""
+        s = self.state
+        completed = s.completed.get(ctx, 0)
+        last = self.last_index.get(ctx)
+        if last is None or (last - completed) & 0xFFFF >= 0x8000:
+            return self.next_on_array(ctx, completed)
+        desc = self.descriptors.get((ctx, last))
+        same = self.current is not None and self.current[0] == ctx
+        if not same and (ctx, last) in self.preempted:
+            return last
+        if not same and desc is not None and desc.type == DESC_GEMM and self.started.get((ctx, last), 0) == 0:
+            return last
+        return self.next_on_array(ctx, (last + 1) & 0xFFFF)
+
+    def next_on_array(self, ctx, index):
+        """Only GEMMs that are not retired at decode start on the array."""
+        producer = self.state.producer.get(ctx, 0)
+        while index != producer:
+            desc = self.descriptors.get((ctx, index))
+            status = self.final_status.get((ctx, index))
+            if desc is not None and desc.type == DESC_GEMM and status not in (STATUS_DECODE_ERROR, STATUS_SKIPPED):
+                break
+            index = (index + 1) & 0xFFFF
+        return index
 
     def on_tile_start(self, cycle):
         if self.current is None:
@@ -536,14 +615,7 @@ class Checker:
         s = self.state
         self.decisions += 1
         choice = None if parts[2] == "none" else int(parts[2])
-        allowed = [entry for stamp, entry in self.history if stamp >= cycle - DECISION_WINDOW]
-        earlier = [entry for stamp, entry in self.history if stamp < cycle - DECISION_WINDOW]
-        if earlier:
-            allowed.append(earlier[-1])
-        allowed.append(s.acceptable(cycle))
-        if not any((choice is None and empty) or (choice in accepted) for accepted, empty in allowed):
-            options = sorted(set().union(*(a for a, _ in allowed)))
-            self.problem(f"cycle {cycle}: decision {parts[2]}, best ready was one of {options or 'none'}")
+        self.pending_decisions.append((cycle, choice, parts[2]))
         if choice is None:
             return
         self.last_decision.setdefault(choice, cycle)
@@ -552,10 +624,27 @@ class Checker:
             running = self.current
             desc = self.descriptors.get(running)
             left = desc is not None and desc.type == DESC_GEMM and self.started.get(running, 0) < desc.tiles
-            if left and running[0] in s.running and Discipline.surely_lower(
+            if left and running[0] in s.running and choice not in s.uncertain(cycle) and Discipline.surely_lower(
                     s.key(choice), s.key(running[0]), s.discipline == DISC_EDF):
                 self.stop_after = cycle + PREEMPT_SLACK
                 self.stop_by = choice
+
+    def check_decisions(self):
+        """Each decision names a best ready context of a state shortly before it, or of one shortly
+        after it whose only difference is a record still on its way."""
+        snapshots = sorted(self.snapshots, key=lambda entry: entry[0])
+        stamps = [stamp for stamp, _, _ in snapshots]
+        for cycle, choice, text in self.pending_decisions:
+            lo = bisect.bisect_left(stamps, cycle - DECISION_WINDOW)
+            now = bisect.bisect_right(stamps, cycle)
+            allowed = [entry for _, entry, _ in snapshots[max(0, lo - 1):now]]
+            for stamp, entry, kind in snapshots[now:]:
+                if stamp > cycle + RECORD_LAG or kind not in ("record", "decision", "tile_start", "tile_end"):
+                    break
+                allowed.append(entry)
+            if not any((choice is None and empty) or (choice in accepted) for accepted, empty in allowed):
+                options = sorted(set().union(*(a for a, _ in allowed))) if allowed else []
+                self.problem(f"cycle {cycle}: decision {text}, best ready was one of {options or 'none'}")
 
     def on_record(self, cycle, parts):
         s = self.state
@@ -578,7 +667,7 @@ class Checker:
                              f"the dispatch of ctx {entry['by']} at cycle {entry['cycle']}")
         if len(parts) >= 6:
             self.check_miss(cycle, ctx, index, int(parts[5]), int(parts[6]) if len(parts) >= 7 else None)
-        s.record(ctx)
+        s.record(ctx, self.last_index.get(ctx, index) == index)
         if self.current == key:
             self.stop_after = None
         self.last_decision.pop(ctx, None)
@@ -623,7 +712,11 @@ class Checker:
 
     def run(self, path):
         s = self.state
-        for parts in parse(path):
+        events = parse(path)
+        for parts in events:
+            if parts[0] == "record":
+                self.final_status[(int(parts[2]), int(parts[3]))] = int(parts[4])
+        for parts in events:
             kind, cycle = parts[0], int(parts[1])
             if kind != "rbeat":
                 self.settle_releases(cycle, kind == "decision")
@@ -669,9 +762,8 @@ class Checker:
                 continue
             s.update_ready_since(cycle)
             self.arm_releases(cycle)
-            self.history.append((cycle, s.acceptable(cycle)))
-            if len(self.history) > 64:
-                self.history = self.history[-64:]
+            self.snapshots.append((cycle, s.acceptable(cycle), kind))
+        self.check_decisions()
         wanted = self.settings["preemptions"]
         if wanted is not None and self.resumed != wanted:
             self.problem(f"{self.resumed} preemptions resumed, the case expects {wanted}")

@@ -354,6 +354,12 @@ module mar_tb_top;
       $fdisplay(trace_fd, "dispatch %0d %0d", u_mem.cycle, ctx);
       quads_before = quads_now;
       quads_now = word0[7:0] == DESC_GEMM ? shape_quads(word0[29:28]) : '0;
+      // the previous descriptor's record may still be on its way, so the dispatched one is
+      // this or the next, and only the quadrants both need are required
+      if (producer[ctx] != 16'(completed[ctx] + 1)) begin
+        word0 = mem_word(rings[ctx].base + 128 * ((completed[ctx] + 1) & ((64'd1 << rings[ctx].log2) - 1)));
+        quads_now &= word0[7:0] == DESC_GEMM ? shape_quads(word0[29:28]) : '0;
+      end
       dispatch_cycle = u_mem.cycle;
     end
     if (rst_n && trace.tile_start) begin
