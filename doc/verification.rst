@@ -170,6 +170,10 @@ The discipline model keys each context from the register writes in the trace, wi
 An EDF key is known as an interval, because the time base can lag a write by a few cycles, and a context is only counted as surely worse when its whole interval is later.
 A dispatch ends the time on the array of the previous descriptor.
 A context that was dispatched and has no record yet may count as ready or not, because the specification does not say when a finished descriptor stops being pending, and a decision is accepted when it matches either reading.
+For the same reason a decision is also accepted against a state that follows it within 600 cycles through records alone, since the engine knows a descriptor is finished before its record's response reaches the memory.
+A context whose next descriptor is a SEM_WAIT may count as ready or not, because the model does not see when the wait is fetched.
+The dispatched descriptor is the suspended one of the context if there is one, else the next GEMM that is not retired at decode, and its tiles are counted from its dispatch.
+The time base is estimated from reset and from the PRESCALER and TIME_LO writes, with advances placed within 4 cycles either way and with both readings of whether a TIME_LO write restarts the prescaler count.
 
 Measured targets
 ----------------

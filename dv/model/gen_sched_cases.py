@@ -175,7 +175,7 @@ def decision_cases():
     for discipline in ("fp", "rm", "edf"):
         # doorbells back to back, every key distinct
         contexts = [context(ctx, [gemm(8, 8, 16, EOJ)], priority=int(priorities[ctx]), period=int(periods[ctx]),
-                            deadline=int(deadlines[ctx]), ring_log2=1) for ctx in range(32)]
+                            deadline=100 * int(deadlines[ctx]), ring_log2=1) for ctx in range(32)]
         out.append(case(f"decision_32ctx_doorbells_{discipline}", 231, contexts, discipline=discipline,
                         max_cycles=200000))
 
