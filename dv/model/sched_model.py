@@ -244,9 +244,10 @@ def parse_stimulus(path):
 
 
 class State:
-    def __init__(self, offsets, descriptors):
+    def __init__(self, offsets, descriptors, final_status):
         self.offsets = offsets
         self.descriptors = descriptors
+        self.final_status = final_status
         self.reset(0)
 
     def reset(self, cycle):
@@ -350,9 +351,12 @@ class State:
         for c in self.producer:
             if self.released(c, cycle, False) and not self.released(c, cycle, True):
                 out.add(c)
-            # a context blocks once its SEM_WAIT has been fetched and found short of its target
+            # a SEM_WAIT blocks once fetched, and descriptors that never reach the array finish
+            # unseen before their records
             head = self.head(c)
-            if head is not None and head.type == DESC_SEM_WAIT and self.pending(c):
+            if head is not None and self.pending(c) and (
+                    head.type != DESC_GEMM or self.final_status.get((c, self.completed.get(c, 0))) in
+                    (STATUS_DECODE_ERROR, STATUS_SKIPPED)):
                 out.add(c)
         return out
 
@@ -429,7 +433,8 @@ class Checker:
         directory = os.path.dirname(os.path.abspath(path))
         self.directory = directory
         self.descriptors, self.rings, self.settings = parse_stimulus(os.path.join(directory, "stim.txt"))
-        self.state = State(offsets, self.descriptors)
+        self.final_status = {}
+        self.state = State(offsets, self.descriptors, self.final_status)
         self.problems = []
         self.history = []
         self.decisions = 0
@@ -452,7 +457,6 @@ class Checker:
         self.idle = []
         self.resumed = 0
         self.last_index = {}
-        self.final_status = {}
         self.snapshots = []
         self.pending_decisions = []
 
