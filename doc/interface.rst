@@ -696,7 +696,7 @@ TM and TN are 16 and 32 for half, and 16 and 16 for quarter. Kl is the same in e
 SA is TM when TRANS_A is 0 and 32 when TRANS_A is 1, and SB is TN when TRANS_B is 1 and 32 when TRANS_B is 0, because an operand stored one row per k takes a line per k whatever the tile width.
 When 0 < Kc < K, the first amount also includes Mb TM ceil(Nb TN 4 / 32) lines for the partial sums of a block.
 
-Windows of enabled contexts must not overlap (see `Scheduling`_).
+Windows of contexts that are enabled, have pending descriptors or hold a valid resume point must not overlap (see `Scheduling`_).
 
 NOP
 ~~~
@@ -784,7 +784,7 @@ Every periodic context whose release falls within LEAD_TIME ticks and that would
 So a release preempts within the bound when LEAD_TIME covers the descriptor fetch and the load of one tile's operand strips at the memory latency, counted in ticks.
 The operands of a periodic job must therefore be valid in memory by its release time minus LEAD_TIME.
 
-Every enabled context must have a window that overlaps no other enabled context's window, whatever the priorities and discipline, because a suspended job keeps partial sums and staged outputs in its window.
+A context that is enabled, has pending descriptors or holds a valid resume point must have a window that overlaps no other such context's window, whatever the priorities and discipline, because a suspended job keeps partial sums and staged outputs in its window.
 
 Budget and abort
 ~~~~~~~~~~~~~~~~
@@ -798,6 +798,37 @@ The descriptor at the consumer index, running, suspended or waiting, starts no f
 A context with no pending descriptor ignores the write. Other contexts are not affected.
 
 Scratchpad and array are not visible at the ports.
+
+Power
+-----
+
+Quadrant power switches
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each quadrant has a four-phase handshake with its power switch.
+``pwr_req[q]`` rises only while ``pwr_ack[q]`` is low and falls only while it is high, so the switch acknowledges every edge by making ``pwr_ack[q]`` equal to ``pwr_req[q]``.
+A quadrant is powered up when a dispatched GEMM's shape uses it, and the GEMM's first tile waits until the acknowledge has arrived and the quadrant's reset and isolation are released.
+A quadrant is powered down when no running GEMM uses it and it holds no live accumulator and no operand in flight.
+Reset drives ``pwr_req`` low at once. After reset a quadrant requests power again only once ``pwr_ack[q]`` has been seen low, so a switch that is still acknowledging the old request is never reused before it has finished.
+
+Q-channel
+~~~~~~~~~
+
+The engine is the device side of an AMBA Q-channel and follows its state order (run, request, stopped, exit, denied, continue).
+``qreq_n`` is sampled through a two-flop synchronizer.
+One cycle after the engine sees ``qreq_n`` low it decides. It accepts, by driving ``qaccept_n`` low, when all of these hold, and otherwise denies by driving ``qdeny`` high:
+
+* no context has a pending descriptor, and no periodic release is armed;
+* no descriptor fetch, data transfer or record write is in progress;
+* every quadrant is powered down;
+* the AXI4-Lite slave has no open transaction (an accepted AW or AR without its B or R handshake, or a W owed).
+
+From the cycle the request is seen until ``qreq_n`` rises again after an accept, no new AXI4-Lite handshake is taken, and while stopped no descriptor is dispatched.
+After a denial ``qdeny`` stays high until ``qreq_n`` rises, and then falls.
+After an accept, ``qaccept_n`` rises one cycle after the engine sees ``qreq_n`` high, and the engine runs again.
+``qactive`` is high while a context has pending descriptors, a release is armed or an AXI4-Lite transaction is open, and also, without a flop in the path, while AWVALID, WVALID or ARVALID is high, so that a register access can wake the clock.
+The time base counts engine cycles, so it does not advance while the clock is stopped. Software that keeps periodic contexts across a stop reloads TIME_LO and TIME_HI after the exit.
+After reset the channel is in the run state with ``qaccept_n`` high and ``qdeny`` low. The power controller must not hold ``qreq_n`` low across a reset of the engine.
 
 Reset
 -----

@@ -20,7 +20,10 @@ OPERATORS = [
 
 TESTS = {"cell": "test-array"}
 
-for number, row in enumerate(sys.stdin, start=1):
+# ids continue from the first argument, 1 for a new table
+first = int(sys.argv[1]) if len(sys.argv) > 1 else 1
+
+for number, row in enumerate(sys.stdin, start=first):
     group, unit, path, line = row.rstrip("\n").split("\t")
     text = open(path).read().split("\n")[int(line) - 1]
     code = text.split("//")[0]
