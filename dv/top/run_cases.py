@@ -13,7 +13,7 @@ sys.path.insert(0, os.path.join(HERE, "..", "model"))
 import mar_case  # noqa: E402
 import sched_model  # noqa: E402
 
-MEASURE = re.compile(r"^(util|decision_latency|reset_probe) .*$", re.M)
+MEASURE = re.compile(r"^(util|decision_latency|reset_probe|idle|qchannel) .*$", re.M)
 
 
 def load_xfail(path):
@@ -102,6 +102,11 @@ def run_case(sim, case_path, out_root, timeout):
         problems = sched_model.check_trace(os.path.join(out_dir, "trace.txt"), meta)
         if problems:
             return name, False, "schedule: " + "; ".join(problems[:4]), measures
+        summary = os.path.join(out_dir, "sched.txt")
+        if os.path.exists(summary):
+            with open(summary) as f:
+                found = [line.strip() for line in f if line.startswith(("preempt", "idle"))]
+            measures = "\n".join(filter(None, [measures] + found))
     if meta.get("max_tile_gap") or meta.get("util_report"):
         events = read_trace(os.path.join(out_dir, "trace.txt"))
     if meta.get("util_report"):
