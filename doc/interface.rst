@@ -656,7 +656,7 @@ Post-processing then follows in this order, each step in binary32 with round to 
 * x1 = acc + bias(n) when BIAS_EN, else acc. bias(n) is a binary32 value at BIAS + 4n.
 * x2 = x1 scale(n) when SCALE_EN, else x1. scale(n) is a binary32 value at SCALE + 4n.
 * x3 = +0 when RELU and x2 is negative or -0, else x2. A NaN passes unchanged.
-* x4 = min(max(x3, CLAMP_MIN), CLAMP_MAX) when CLAMP_EN, where the bounds are read as binary32. A NaN passes unchanged, and the bounds are applied in that order, so a minimum above the maximum gives the maximum.
+* x4 = min(max(x3, CLAMP_MIN), CLAMP_MAX) when CLAMP_EN, where the bounds are read as binary32. The comparison orders -0 below +0. A NaN value passes unchanged, a NaN bound is not applied, and the bounds are applied in that order, so a minimum above the maximum gives the maximum.
 * FP32 output writes x4, with NaN as 0x7fc00000.
 * E4M3 and E5M2 outputs round x4 to nearest even in the output format, subnormals included.
   A value whose magnitude rounds above the largest finite value, and an infinity, saturate to the largest finite value with the value's sign (448 for E4M3, 57,344 for E5M2).
