@@ -3,7 +3,7 @@ Design review
 
 The architecture plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through the plan and reported the faults that they could show.
-A second review of the plan added cases C1 to C6.
+A second review of the plan added cases C1 to C6, and a review of the specification of operand formats, K chunks, preemption, periodic release and abort added cases D1 to D20.
 Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it with its state.
 Where a named test or run does not exist yet, the row says so.
 
@@ -91,3 +91,103 @@ Where a named test or run does not exist yet, the row says so.
      - high
      - Prefetch the first tile of every would-be preemptor due within the lead time, in release order, above the running job's loads, and specify the minimum lead time.
      - Standby prefetch is not built yet. The case is in the test plan.
+   * - D1
+     - A release preempts a job whose short-K or partial-sum tiles are limited by the drain (INT8 with INT32 outputs and K = 32). Finished tiles wait ahead of the drain, so the preemptor's accumulators are free only about 158 cycles after the running tile ends.
+     - high
+     - None yet. The sequencer would have to hold back a tile while a preemption is pending unless its drain can clear in time.
+     - Not covered. Listed in the known issues.
+   * - D2
+     - FP8 tiles back to back leave no adder slot for the fold e + o of the finished tile.
+     - high
+     - The feed leaves two cycles without a k-step after an FP8 tile's last k-step, and the cell folds e + o in its own adder in those cycles into one of two drain registers.
+     - ``test-array`` (FP8 tiles back to back with K = 1, 2, 3 and 32, gaps of 3 cycles measured).
+   * - D3
+     - The odd running sum of a one-element FP8 chunk, and a first product of -0, would leave a stale or negative-zero sum.
+     - high
+     - The fold adds +0 for the odd sum of a one-element chunk, and a first k-step with a zero product writes +0.
+     - ``test-array-cell`` and the top-level FP8 cases with K = 1 and Kc = 32 for K = 33.
+   * - D4
+     - INT4 with an odd Kc below K and a K-contiguous operand starts every other chunk in the middle of a byte.
+     - high
+     - Such a descriptor is retired with DECODE_ERROR.
+     - ``test-model`` (decode checks) and the top-level case ``decode_formats_window``.
+   * - D5
+     - The window rule undercounted strips stored one row per k in half and quarter shapes, whose 16-byte rows take a line each.
+     - high
+     - Such strips are counted at 32 lines per 32 k in the window rule.
+     - ``test-seq`` and ``test-model`` (window sizes worked by hand).
+   * - D6
+     - After a resume in the same N tile as the preempting job, the post unit could keep the preemptor's bias and scale lanes.
+     - high
+     - None yet. Lane registers must be reloaded on every resume.
+     - Not covered, because preemption is not active at the top level. Listed in the known issues.
+   * - D7
+     - A trailing NOP or SEM_SIGNAL of the running job holds the array for its record, so a preemptor waits about 1,000 cycles with the array idle.
+     - medium
+     - None yet.
+     - Not covered. Listed in the known issues.
+   * - D8
+     - A SEM_SIGNAL behind a GEMM whose last tile coincided with a preemption waits until its context is dispatched again, so a waiter on another context stays blocked for the whole preempting job.
+     - high
+     - None yet. Descriptors other than GEMM should retire in ring order without holding the array.
+     - Not covered. Listed in the known issues.
+   * - D9
+     - A periodic context that pauses for many periods releases a burst of stale jobs with past deadlines.
+     - high
+     - None yet. A job that becomes pending a period or more after its release time should restart the release.
+     - Not covered. Listed in the known issues.
+   * - D10
+     - The time base stops while the Q-channel has stopped the clock, so periodic releases drift from wall time.
+     - high
+     - The specification states that the time base counts engine cycles and that software reloads it after the exit.
+     - Specification only.
+   * - D11
+     - A context blocked on a semaphore leaves the ready queue and may never return when the wake-up only sets a ready bit.
+     - high
+     - Ready is computed per context as a level from pending, enabled, released, blocked and running.
+     - Top-level case ``semaphores`` and ``test-sched``.
+   * - D12
+     - A suspended job's partial sums can be overwritten by a context enabled later with an overlapping window while the suspended one is disabled.
+     - high
+     - The disjoint-window rule covers every context that is enabled, has pending descriptors or holds a valid resume point.
+     - Specification only.
+   * - D13
+     - An aborted SEM_SIGNAL does not increment its semaphore, so a waiter on another context hangs.
+     - high
+     - None yet.
+     - Not covered. Listed in the known issues.
+   * - D14
+     - An abort while a job's first GEMM is storing and its second is running marks the finished one SW_ABORT and the running one SKIPPED.
+     - medium
+     - None yet.
+     - Not covered. Listed in the known issues.
+   * - D15
+     - RESUME stays valid after the suspended descriptor retires through an abort or a DMA error.
+     - medium
+     - None yet.
+     - Not covered. Listed in the known issues.
+   * - D16
+     - A descriptor fetch or record write that gets DECERR leaves the end of the job undefined.
+     - medium
+     - None yet.
+     - Not covered. Listed in the known issues.
+   * - D17
+     - A discipline or priority write inside the lead time makes a periodic context a preemptor too late for its prefetch.
+     - medium
+     - None yet.
+     - Not covered. Listed in the known issues.
+   * - D18
+     - A switch that still acknowledges an old request after an engine reset could be reused before it has powered down.
+     - medium
+     - The specification states the four-phase handshake, and a quadrant requests power after reset only once pwr_ack has been seen low.
+     - ``test-pwr`` and the top-level power-switch model, which checks every edge of the handshake.
+   * - D19
+     - RESUME_TILE cannot hold the tile count of a large chunked job.
+     - low
+     - The register holds the count modulo 2^16 and is for observation.
+     - Specification only.
+   * - D20
+     - A job streamed one descriptor at a time that fails after its first descriptor makes the next job SKIPPED.
+     - low
+     - The specification states that skipping runs to the next END_OF_JOB, including descriptors that become pending after the failure.
+     - Specification only.

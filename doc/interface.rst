@@ -316,7 +316,7 @@ Context c has a 64-byte block at 0x800 + 64c.
    * - 0x38
      - RESUME_TILE
      - RO
-     - [15:0] number of output tiles of the suspended descriptor that had started before the preemption, counting every K chunk of every tile.
+     - [15:0] number of output tiles of the suspended descriptor that had started before the preemption, counting every K chunk of every tile, modulo 2^16.
    * - 0x3c
      - JOBS
      - RO
@@ -716,7 +716,7 @@ The failure is visible in the producer's records.
 Errors
 ------
 
-When a descriptor fails with DECODE_ERROR or DMA_ERROR, the remaining descriptors of its job (up to and including the next END_OF_JOB) are retired as SKIPPED without execution, each with its own record.
+When a descriptor fails with DECODE_ERROR or DMA_ERROR, the remaining descriptors of its job (up to and including the next END_OF_JOB) are retired as SKIPPED without execution, each with its own record. This includes descriptors that become pending after the failure.
 The context's next job then runs normally.
 A DMA error also sets ERR_STATUS[2], and a decode error ERR_STATUS[3].
 A descriptor that fails with DMA_ERROR may have written part of its output, including up to two W beats that follow the failing write response (see `AXI4 master`_).
