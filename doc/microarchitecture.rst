@@ -91,11 +91,14 @@ Array edges
 A k-step enters row 0 and column 0 in cycle t.
 Row i of A receives A(i, k) in cycle t + i with ``a_valid[i]``, and column j of B receives B(k, j) in cycle t + j with ``b_valid[j]``.
 ``a_first[i]`` marks k = 0 and ``a_last[i]`` marks the tile's last k. A one-step tile has both.
+``a_mode[i]`` carries the tile's mode and is skewed exactly like ``a_first[i]``, so each row changes format with the first k-step of the new tile.
 Each edge element is a ``mar_operand_t`` with a zero flag.
-``mode`` changes only while the array is empty.
 
-A tile accumulates into one of the two accumulators of every cell, alternating tile by tile.
-``mar_feed`` holds two accumulator credits. The first k-step of a tile takes one, and every ``drain_done`` returns one.
+A tile accumulates into one of the two drain registers of every cell, alternating tile by tile.
+``mar_feed`` holds two drain credits. The last k-step of a tile spends one, every other k-step needs none, and every ``drain_done`` returns one.
+A change of mode or shape needs no other wait, so the first k-step of the next tile can follow the last k-step of the one before in the next cycle.
+The exception is FP8, whose cells add the even and odd sums in the two cycles after the last k-step.
+The feed therefore leaves those two cycles without a k-step after the last k-step of every FP8 tile.
 
 Drain
 ~~~~~

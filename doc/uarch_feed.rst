@@ -6,7 +6,7 @@ It has one fetch engine and one transposer per operand.
 Each fetch engine reads its operand's strips through two scratchpad ports into a transposer of three block buffers, one block of 32 k-steps at a time.
 INT4 elements are unpacked as lines are written into the transposer.
 An issue stage takes one k-step per cycle from the heads of both transposers, a decode stage forms the operands and zero flags for the formats of the tile, and two skew buffers delay row i of A and column j of B by i and j cycles.
-The mode and the shape of a tile travel with its k-steps, so tiles of any mode and shape follow each other without a gap.
+The mode and the shape of a tile travel with its k-steps, so tiles of any mode and shape follow each other without a gap, except for two idle cycles after an FP8 tile.
 
 ::
 
@@ -51,7 +51,7 @@ Ports
      - Column operands at the top edge.
    * - ``drain_done``
      - in
-     - Returns one accumulator credit.
+     - Returns one drain credit.
    * - ``kstep``
      - out
      - A k-step enters row 0 in this cycle.
@@ -183,11 +183,14 @@ K-step issue
 ------------
 
 A k-step issues when the heads of both transposers are valid.
-The first k-step of a tile also needs an accumulator credit.
+The last k-step of a tile also needs a drain credit, and no k-step issues in the two cycles after the last k-step of an FP8 tile.
 
-The unit holds two credits after reset.
-The first k-step of a tile takes one credit when it issues, and every ``drain_done`` pulse returns one.
-The first k-step of a third tile therefore waits until the first tile has drained.
+The unit holds two credits after reset, one for each drain register of the array cells.
+The last k-step of a tile takes one credit when it issues, and every ``drain_done`` pulse returns one.
+The other k-steps of a tile, the first included, need no credit, so a third tile streams through every k-step but its last while the first tile drains.
+
+The cells of an FP8 tile add the even and odd sums in their own adder in the two cycles after the last k-step.
+A two-cycle counter set by the issue of an FP8 last k-step holds issue off for those cycles.
 Nothing else holds a tile, whatever the mode, formats and shape of the tile before it.
 
 The read stage registers the mode, the formats of A and B, the shape and the pad bit with each k-step, and the decode and skew stages use these registered values only.
@@ -249,7 +252,7 @@ A k-step that issues in cycle t enters row 0 and column 0 in cycle t + 2, and ro
    * - Fetch
      - A 13-bit add and a select by the number of lines taken.
    * - Issue
-     - Head valid of both transposers and the credit, then a 96-to-1 byte select per element (three buffers of 32 bytes) into the read register.
+     - Head valid of both transposers, the credit and the FP8 idle count, then a 96-to-1 byte select per element (three buffers of 32 bytes) into the read register.
    * - Decode
      - The FP8 decode or the INT4 selection, the zero detect, the valid-count compare and a four-way select by format.
    * - Transposer write
@@ -263,6 +266,7 @@ Throughput
 ----------
 
 With no refusals and credits available, one k-step enters the array in every cycle across blocks and tiles, in both layouts and in every mode, including changes of mode and shape between tiles.
+The only gaps are the two cycles after the last k-step of each FP8 tile.
 A k-major block is complete 20 cycles after its buffer is claimed (16 cycles of two reads, the read latency and the write), and a block in the other layout streams as its lines arrive.
 The third buffer lets the fetch engine run up to two blocks ahead of the block being read, so a short last block of a tile costs no cycle, whatever its length and layout.
 A k-major block takes 16 cycles of reads however few k-steps it holds, so the fetch keeps ahead only while blocks average more than about 16 k-steps.
@@ -271,7 +275,7 @@ INT4 x INT4 in the other layout reads two lines per k-step, which is the whole b
 Such a block streams at one k-step per cycle only while no request is refused, and every refused cycle is a lost k-step.
 Between two such tiles the first block of the second tile claims its buffer one cycle after the last line of the first, so one cycle is lost at each tile change.
 
-For tiles of fewer than about 100 k-steps, the tile rate is set by the accumulator credits and the drain, not by these figures.
+For tiles of fewer than about 100 k-steps, the tile rate is set by the drain credits and the drain, not by these figures.
 
 Assertions
 ----------
@@ -283,7 +287,8 @@ Concurrent assertions at the end of each module check the following.
 * A transposer nibble is written only in a claimed buffer and at most once per block, the two ports never write the same nibble, and a head is popped only when valid.
 * A pad bit is set only on the last block of an INT4 x INT4 tile.
 * The two operand streams agree on the first and last k-step, the pad bit, the mode and the shape of every tile.
-* The credit count stays between 0 and 2, and a first k-step never issues without a credit.
+* The credit count stays between 0 and 2, and a last k-step never issues without a credit.
+* Two cycles without a k-step follow the last k-step of an FP8 tile.
 * The done counts of the two fetch engines never differ by more than four tiles (three buffered blocks and the tile being closed), ``a_first`` and ``a_last`` are set only with ``a_valid``, and ``a_mode`` of a row changes only with ``a_first``.
 
 Verification
@@ -307,10 +312,10 @@ The run fails unless every mode has appeared with all four layout pairs, and eac
      - Check
    * - Random
      - 150 tiles, 20% refusal bursts, drains 20 to 120 cycles after the last k-step
-     - Data, flags, modes, skew, done order and tags, credits, read count
+     - Data, flags, modes, skew, done order and tags, credits, FP8 idle cycles, read count
    * - Stream
      - 40 back-to-back tiles of random modes and shapes and 32 to 159 k-steps, with no refusals and early drains, INT4 x INT4 in the k-major layout only
-     - No cycle without a k-step from the first to the last
+     - No cycle without a k-step from the first to the last, other than two after each FP8 tile
    * - Pairs
      - 20 back-to-back INT4 x INT4 tiles with both operands in the other layout, no refusals
      - At most one lost cycle per tile change
@@ -319,13 +324,16 @@ The run fails unless every mode has appeared with all four layout pairs, and eac
      - No lost cycle
    * - Credit
      - Four tiles with every ``drain_done`` withheld
-     - Exactly two tiles start, the third starts within five cycles of one returned credit
+     - Exactly two tiles end and the third stops before its last k-step, which enters within five cycles of one returned credit
    * - Reset
      - Reset in mid-traffic, with a tile presented during and after reset
      - No activity during reset, then 40 further tiles
 
 The test (``make test-feed``) runs with the shipped and the small configuration, three seeds each, from random initial state with assertions on.
 Every run passes.
-The stream and sweep phases have no lost cycle (the stream phase crosses 32 to 35 changes of mode or shape in each run), and the pairs phase loses exactly one cycle at each tile change.
+The stream phase loses no cycle other than the two after each FP8 tile (it crosses 28 to 39 changes of mode or shape in each run), the sweep phase loses no cycle, and the pairs phase loses exactly one cycle at each tile change.
+
+The feed is also run with the array in ``make test-array`` (``tb_mar_feed_array``, small configuration), with INT8, INT8 x INT4, INT4 x INT4 and FP8 tiles of ragged valid counts back to back and half of the scratchpad bytes zero.
+Its expected sums are computed in the testbench from the scratchpad image, the integer sums directly and the FP8 sums in the order of the interface specification through the C binary32 model.
 
 Planted faults were run on copies of the unit against the small configuration, one seed each, and each one failed the test: no zeroing of the pad nibble, a wrong E5M2 subnormal exponent, E4M3 NaN taken from the exponent alone, INT4 not sign-extended, swapped nibbles of a pair, the upper half of a line never selected, rows outside the shape left valid, pair slots read before their high nibble is written, and the line of a split INT4 row advanced every block.

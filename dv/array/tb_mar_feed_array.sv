@@ -12,6 +12,7 @@ module tb_mar_feed_array;
   localparam int unsigned UsedLines = 2048;
   localparam int unsigned Int32Rate = 4;
   localparam int unsigned StallLimit = 20000;
+  localparam int unsigned FpLines = UsedLines / 2;
 
   typedef enum int unsigned {
     READY_INT32,
@@ -19,43 +20,77 @@ module tb_mar_feed_array;
     READY_RANDOM
   } ready_e;
 
+  import "DPI-C" function int mar_fp_env_check();
+  import "DPI-C" function int mar_fp32_add_ref(
+    int x,
+    int y
+  );
+  import "DPI-C" function int mar_fp8_product(
+    int a_byte,
+    int a_e5m2,
+    int b_byte,
+    int b_e5m2
+  );
+
   // scratchpad image, operand A in the lower half and B in the upper half
   logic [7:0] image[2][UsedLines][LINE_BYTES];
 
   // one output tile with operands taken from the scratchpad image
   class tile_c;
-    mar_tile_cmd_t cmd;
-    int            sums[];
+    static int unsigned        fp8_finite     = 0;
+    static int unsigned        fp8_special    = 0;
+    mar_tile_cmd_t             cmd;
+    logic               [31:0] sums       [];
 
-    function new(int unsigned k_len, int unsigned tag);
+    function new(mar_mode_e mode, int unsigned k_len, int unsigned tag);
       int unsigned a_lines;
       int unsigned b_lines;
+      int unsigned low_line;
       cmd = '0;
       cmd.k_len = DIM_W'(k_len);
       cmd.m_valid = TILE_CNT_W'(pick_count());
       cmd.n_valid = TILE_CNT_W'(pick_count());
-      cmd.mode = MODE_I8I8;
+      cmd.mode = mode;
+      case (mode)
+        MODE_I8I4: begin
+          cmd.fmt_a = FMT_INT8;
+          cmd.fmt_b = FMT_INT4;
+        end
+        MODE_I4I4: begin
+          cmd.fmt_a = FMT_INT4;
+          cmd.fmt_b = FMT_INT4;
+        end
+        MODE_FP8: begin
+          cmd.fmt_a = $urandom_range(1) ? FMT_E5M2 : FMT_E4M3;
+          cmd.fmt_b = $urandom_range(1) ? FMT_E5M2 : FMT_E4M3;
+        end
+        default: begin
+          cmd.fmt_a = FMT_INT8;
+          cmd.fmt_b = FMT_INT8;
+        end
+      endcase
       cmd.shape = SHAPE_FULL;
       cmd.tag = TAG_W'(tag);
       cmd.a_kmajor = 1'($urandom);
       cmd.b_kmajor = 1'($urandom);
-      cmd.a_row_lines = SPAD_LINE_W'((k_len + LINE_BYTES - 1) / LINE_BYTES + $urandom_range(1));
-      cmd.b_row_lines = SPAD_LINE_W'((k_len + LINE_BYTES - 1) / LINE_BYTES + $urandom_range(1));
+      cmd.a_row_lines = SPAD_LINE_W'(ceil_lines(row_bytes(cmd.fmt_a, k_len)) + $urandom_range(1));
+      cmd.b_row_lines = SPAD_LINE_W'(ceil_lines(row_bytes(cmd.fmt_b, k_len)) + $urandom_range(1));
       a_lines = cmd.a_kmajor ? Dim * cmd.a_row_lines : k_len;
       b_lines = cmd.b_kmajor ? Dim * cmd.b_row_lines : k_len;
+
+      // FP8 operands come from the upper part of the image, where specials are rare
+      low_line = (mode == MODE_FP8) ? FpLines : 0;
       cmd.a_base.half = 1'b0;
-      cmd.a_base.line = SPAD_LINE_W'($urandom_range(UsedLines - a_lines));
+      cmd.a_base.line = SPAD_LINE_W'($urandom_range(UsedLines - a_lines, low_line));
       cmd.b_base.half = 1'b1;
-      cmd.b_base.line = SPAD_LINE_W'($urandom_range(UsedLines - b_lines));
+      cmd.b_base.line = SPAD_LINE_W'($urandom_range(UsedLines - b_lines, low_line));
+
       sums = new[Dim * Dim];
       for (int i = 0; i < Dim; i++) begin
         for (int j = 0; j < Dim; j++) begin
-          int sum;
-          sum = 0;
-          if (i < cmd.m_valid && j < cmd.n_valid) begin
-            for (int k = 0; k < k_len; k++) sum += a_elem(i, k) * b_elem(k, j);
-          end
-          sums[i*Dim+j] = sum;
+          if (i >= cmd.m_valid || j >= cmd.n_valid) sums[i*Dim+j] = '0;
+          else if (mode == MODE_FP8) sums[i*Dim+j] = fp8_sum(i, j);
+          else sums[i*Dim+j] = int_sum(i, j);
         end
       end
     endfunction
@@ -64,22 +99,65 @@ module tb_mar_feed_array;
       return ($urandom_range(2) == 0) ? $urandom_range(Dim, 1) : Dim;
     endfunction
 
-    function int a_elem(int i, int k);
+    static function int unsigned row_bytes(mar_fmt_e fmt, int unsigned count);
+      return (fmt == FMT_INT4) ? (count + 1) / 2 : count;
+    endfunction
+
+    static function int unsigned ceil_lines(int unsigned bytes);
+      return (bytes + LINE_BYTES - 1) / LINE_BYTES;
+    endfunction
+
+    // raw element of a stored row, a byte or a sign-extended nibble
+    static function int element(int unsigned half, int unsigned base, bit kmajor,
+                                int unsigned row_lines, mar_fmt_e fmt, int unsigned index,
+                                int unsigned k);
+      int unsigned position;
       int unsigned line;
-      int unsigned byte_index;
-      line = cmd.a_kmajor ? cmd.a_base.line + i * cmd.a_row_lines + k / LINE_BYTES
-          : cmd.a_base.line + k;
-      byte_index = cmd.a_kmajor ? k % LINE_BYTES : i;
-      return int'($signed(image[0][line][byte_index]));
+      logic [7:0] value;
+      position = kmajor ? k : index;
+      if (fmt == FMT_INT4) begin
+        line  = kmajor ? base + index * row_lines + (position / 2) / LINE_BYTES : base + k;
+        value = image[half][line][(position/2)%LINE_BYTES];
+        return (position % 2 == 1) ? int'($signed(value[7:4])) : int'($signed(value[3:0]));
+      end
+      line  = kmajor ? base + index * row_lines + position / LINE_BYTES : base + k;
+      value = image[half][line][position%LINE_BYTES];
+      return (fmt == FMT_INT8) ? int'($signed(value)) : int'(value);
+    endfunction
+
+    function int a_elem(int i, int k);
+      return element(0, cmd.a_base.line, cmd.a_kmajor, cmd.a_row_lines, cmd.fmt_a, i, k);
     endfunction
 
     function int b_elem(int k, int j);
-      int unsigned line;
-      int unsigned byte_index;
-      line = cmd.b_kmajor ? cmd.b_base.line + j * cmd.b_row_lines + k / LINE_BYTES
-          : cmd.b_base.line + k;
-      byte_index = cmd.b_kmajor ? k % LINE_BYTES : j;
-      return int'($signed(image[1][line][byte_index]));
+      return element(1, cmd.b_base.line, cmd.b_kmajor, cmd.b_row_lines, cmd.fmt_b, j, k);
+    endfunction
+
+    function logic [31:0] int_sum(int i, int j);
+      int sum;
+      sum = 0;
+      for (int k = 0; k < cmd.k_len; k++) sum += a_elem(i, k) * b_elem(k, j);
+      return 32'(sum);
+    endfunction
+
+    // even and odd k from +0 with zero products skipped, then e + o
+    function logic [31:0] fp8_sum(int i, int j);
+      int even;
+      int odd;
+      even = 0;
+      odd  = 0;
+      for (int k = 0; k < cmd.k_len; k++) begin
+        int product;
+        product = mar_fp8_product(a_elem(i, k), int'(cmd.fmt_a == FMT_E5M2), b_elem(k, j),
+                                  int'(cmd.fmt_b == FMT_E5M2));
+        if ((product & 32'h7fff_ffff) == 0) continue;
+        if (k % 2 == 0) even = mar_fp32_add_ref(even, product);
+        else odd = mar_fp32_add_ref(odd, product);
+      end
+      even = mar_fp32_add_ref(even, odd);
+      if (even[30:23] == 8'hff) fp8_special++;
+      else if (even[30:0] != 0) fp8_finite++;
+      return 32'(even);
     endfunction
   endclass
 
@@ -151,13 +229,12 @@ module tb_mar_feed_array;
       .busy          (feed_busy)
   );
 
-  // every tile here is INT8, so the array's single mode input takes row 0
   mar_array #(
       .CFG(CFG)
   ) u_array (
       .clk        (clk),
       .rst_n      (rst_n),
-      .mode       (a_mode[0]),
+      .a_mode     (a_mode),
       .a_opd      (a_opd),
       .a_valid    (a_valid),
       .a_first    (a_first),
@@ -202,6 +279,8 @@ module tb_mar_feed_array;
   int unsigned drain_done_count = 0;
   int unsigned rows_checked = 0;
   int unsigned next_tag = 0;
+  int unsigned mode_tiles              [4] = '{0, 0, 0, 0};
+  int unsigned mode_changes = 0;
   int unsigned ready_pct = 100;
   int unsigned ready_phase = 0;
   ready_e      ready_mode = READY_FULL;
@@ -304,9 +383,9 @@ module tb_mar_feed_array;
                  drain_last, drain_row_expect);
         end
         for (int j = 0; j < Dim; j++) begin
-          if (drain_data[j] != 32'(t.sums[drain_row_expect*Dim+j])) begin
-            $fatal(1, "tile %0d (k %0d) sum (%0d,%0d) is %0d, expected %0d", drain_index,
-                   t.cmd.k_len, drain_row_expect, j, $signed(drain_data[j]),
+          if (drain_data[j] !== t.sums[drain_row_expect*Dim+j]) begin
+            $fatal(1, "tile %0d (%s, k %0d) sum (%0d,%0d) is %h, expected %h", drain_index,
+                   t.cmd.mode.name(), t.cmd.k_len, drain_row_expect, j, drain_data[j],
                    t.sums[drain_row_expect*Dim+j]);
           end
         end
@@ -344,15 +423,21 @@ module tb_mar_feed_array;
     quad_iso = '0;
   endtask
 
+  // a tile per k, in the modes of the list taken in turn or at random when the list is empty
   task automatic run_phase(string name, ready_e phase_ready, int unsigned phase_pct,
-                           int unsigned k_list[$]);
+                           mar_mode_e modes[$], int unsigned k_list[$]);
     longint phase_start;
     phase_start = cycle;
     ready_mode  = phase_ready;
     ready_pct   = phase_pct;
     foreach (k_list[n]) begin
-      tile_c t;
-      t = new(k_list[n], next_tag);
+      tile_c     t;
+      mar_mode_e mode;
+      if (modes.size() == 0) mode = mar_mode_e'($urandom_range(3));
+      else mode = modes[n%modes.size()];
+      t = new(mode, k_list[n], next_tag);
+      mode_tiles[mode]++;
+      if (tiles.size() > 0 && tiles[tiles.size()-1].cmd.mode != mode) mode_changes++;
       next_tag = (next_tag + 1) % (1 << TAG_W);
       tiles.push_back(t);
     end
@@ -364,19 +449,31 @@ module tb_mar_feed_array;
     $display("phase %s: %0d tiles, %0d cycles", name, k_list.size(), cycle - phase_start);
   endtask
 
+  // half the bytes are zero (a quarter of those -0 in FP8), and the FP8 lines hold an infinity
+  // or NaN in about one byte in 1,000 so that most FP8 sums stay finite
+  function automatic logic [7:0] image_byte(bit fp8_line);
+    logic [7:0] value;
+    if ($urandom_range(1) == 0) return ($urandom_range(3) == 0) ? 8'h80 : 8'h00;
+    value = 8'($urandom);
+    if (fp8_line && value[6:2] == 5'h1f && $urandom_range(15) != 0) value[6] = 1'b0;
+    return value;
+  endfunction
+
   initial begin
     int unsigned seed_value;
-    int unsigned k_sweep[$];
-    int unsigned short_k[$];
-    int unsigned mixed[$];
+    int unsigned k_sweep    [$];
+    int unsigned short_k    [$];
+    int unsigned mixed      [$];
+    int unsigned random_k   [$];
+    int          env;
 
     seed_value = SEED;
     void'($urandom(seed_value));
+    env = mar_fp_env_check();
+    if (env != 0) $fatal(1, "C float environment is not IEEE round to nearest (check %0d)", env);
     for (int h = 0; h < 2; h++) begin
       for (int l = 0; l < UsedLines; l++) begin
-        for (int b = 0; b < LINE_BYTES; b++) begin
-          image[h][l][b] = ($urandom_range(3) == 0) ? 8'h00 : 8'($urandom);
-        end
+        for (int b = 0; b < LINE_BYTES; b++) image[h][l][b] = image_byte(l >= FpLines);
       end
     end
 
@@ -392,16 +489,39 @@ module tb_mar_feed_array;
     k_sweep = '{1, 2, 31, 32, 33, 64, 96, 1, 1, 2};
     short_k = '{1, 1, 1, 1, 1, 1, 2, 2, 2, 1, 3, 1};
     mixed   = '{33, 1, 64, 2, 1, 31, 1, 96, 32, 1};
+    for (int n = 0; n < 40; n++) begin
+      random_k.push_back(($urandom_range(3) == 0) ? $urandom_range(3, 1) : $urandom_range(130, 1));
+    end
 
-    run_phase("int32 rate k sweep", READY_INT32, 0, k_sweep);
-    run_phase("int32 rate short k", READY_INT32, 0, short_k);
-    run_phase("full rate short k", READY_FULL, 100, short_k);
-    run_phase("random ready", READY_RANDOM, 40, mixed);
-    run_phase("int32 rate mixed", READY_INT32, 0, mixed);
+    run_phase("int8 int32 rate k sweep", READY_INT32, 0, '{MODE_I8I8}, k_sweep);
+    run_phase("int8 int32 rate short k", READY_INT32, 0, '{MODE_I8I8}, short_k);
+    run_phase("int8 full rate short k", READY_FULL, 100, '{MODE_I8I8}, short_k);
+    run_phase("int8 x int4 k sweep", READY_FULL, 100, '{MODE_I8I4}, k_sweep);
+    run_phase("int4 x int4 k sweep", READY_FULL, 100, '{MODE_I4I4}, '{1, 2, 3, 63, 64, 65, 96, 1});
+    run_phase("fp8 k sweep", READY_FULL, 100, '{MODE_FP8}, k_sweep);
+    run_phase("fp8 short k", READY_INT32, 0, '{MODE_FP8}, short_k);
+    run_phase("formats in turn short k", READY_FULL, 100,
+              '{MODE_FP8, MODE_I8I8, MODE_FP8, MODE_I4I4, MODE_I8I4, MODE_FP8}, short_k);
+    run_phase("formats in turn", READY_RANDOM, 40, '{MODE_I8I4, MODE_FP8, MODE_I4I4, MODE_I8I8},
+              mixed);
+    run_phase("random formats", READY_RANDOM, 70, '{}, random_k);
+    run_phase("random formats int32 rate", READY_INT32, 0, '{}, mixed);
 
+    if (mode_changes < 20 || mode_tiles[MODE_FP8] == 0 || mode_tiles[MODE_I4I4] == 0
+        || mode_tiles[MODE_I8I4] == 0) begin
+      $fatal(1, "stimulus too weak: %0d format changes", mode_changes);
+    end
+    if (tile_c::fp8_special == 0 || tile_c::fp8_finite < 4 * tile_c::fp8_special) begin
+      $fatal(1, "FP8 stimulus too weak: %0d finite nonzero sums, %0d infinities or NaN",
+             tile_c::fp8_finite, tile_c::fp8_special);
+    end
+
+    $display("FP8 sums: %0d finite nonzero, %0d infinities or NaN", tile_c::fp8_finite,
+             tile_c::fp8_special);
     $display("cycles %0d", cycle);
-    $display("PASS tb_mar_feed_array dim %0d: %0d tiles, %0d rows checked", Dim, tiles.size(),
-             rows_checked);
+    $display(
+        "PASS tb_mar_feed_array dim %0d: %0d tiles (%0d FP8, %0d format changes), %0d rows checked",
+        Dim, tiles.size(), mode_tiles[MODE_FP8], mode_changes, rows_checked);
     $finish;
   end
 

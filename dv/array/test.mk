@@ -47,7 +47,7 @@ test-array-full:
 test-array-feed:
 	@mkdir -p $(ARRAY_BUILD)
 	$(VERILATOR_SIM) --top-module tb_mar_feed_array -GSMALL=1 -GSEED=5 --Mdir $(ARRAY_BUILD)/feed \
-	    -o tb_mar_feed_array $(ARRAY_RTL) $(FEED_ARRAY_RTL) dv/array/tb_mar_feed_array.sv \
+	    -o tb_mar_feed_array $(ARRAY_RTL) $(FEED_ARRAY_RTL) dv/array/tb_mar_feed_array.sv $(FP_MODEL) \
 	    > $(ARRAY_BUILD)/feed_build.log
 	$(call array_run,$(ARRAY_BUILD)/feed/tb_mar_feed_array,$(ARRAY_BUILD)/feed.log,5)
 

@@ -782,9 +782,7 @@ module tb_feed;
           // the credit was taken when the k-step issued, two cycles before row 0
           if (ends - drain_hist[(cyc+5)%8] > 1) begin
             fail($sformatf(
-                 "tile ended without a credit (%0d ended, %0d drained)",
-                 ends,
-                 drain_hist[(cyc+5)%8]
+                 "tile ended without a credit (%0d ended, %0d drained)", ends, drain_hist[(cyc+5)%8]
                  ));
           end
           ends++;
