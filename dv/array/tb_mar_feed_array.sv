@@ -88,9 +88,7 @@ module tb_mar_feed_array;
       sums = new[Dim * Dim];
       for (int i = 0; i < Dim; i++) begin
         for (int j = 0; j < Dim; j++) begin
-          if (i >= cmd.m_valid || j >= cmd.n_valid) sums[i*Dim+j] = '0;
-          else if (mode == MODE_FP8) sums[i*Dim+j] = fp8_sum(i, j);
-          else sums[i*Dim+j] = int_sum(i, j);
+          sums[i*Dim+j] = (mode == MODE_FP8) ? fp8_sum(i, j) : int_sum(i, j);
         end
       end
     endfunction
@@ -125,11 +123,15 @@ module tb_mar_feed_array;
       return (fmt == FMT_INT8) ? int'($signed(value)) : int'(value);
     endfunction
 
+    // rows and columns beyond the valid counts enter as zero operands, so an FP8 infinity
+    // across one of them still gives NaN in the cells that no result uses
     function int a_elem(int i, int k);
+      if (i >= cmd.m_valid) return 0;
       return element(0, cmd.a_base.line, cmd.a_kmajor, cmd.a_row_lines, cmd.fmt_a, i, k);
     endfunction
 
     function int b_elem(int k, int j);
+      if (j >= cmd.n_valid) return 0;
       return element(1, cmd.b_base.line, cmd.b_kmajor, cmd.b_row_lines, cmd.fmt_b, j, k);
     endfunction
 
