@@ -331,7 +331,7 @@ module mar_feed
     );
   end
 
-  // k-step issue, a tile of any mode or shape follows the last one directly
+  // k-step issue
   assign end_ok = !head_last[OPD_A] || (credit_q != '0);
   assign issue = (&head_valid) && end_ok && (fold_q == '0);
   assign issue_last = issue && head_last[OPD_A];
