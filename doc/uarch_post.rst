@@ -359,6 +359,10 @@ Results for seeds 3 and 17:
    * - Register sample unchanged over 16 idle cycles after each batch
      - yes
 
+The top-level cases other than the 256x256x1024 benchmark (61 cases) pass with this unit in place.
+They reach the integer path only, including full-shape tiles of 16 columns or less that are merged, because ``mar_seq`` issues no binary32 tiles, K chunks or quarter-shape tiles yet.
+A reset in the middle of partial-sum or merge traffic is not tested.
+
 ``mar_post_fp_lane`` was synthesized alone with the ASAP7 flow (10,942 cells) and timed at the slow corner before placement, with an ideal clock and no wire load.
 Its longest register-to-register path, from the bias adder's result into the 24x12 partial products of the multiplier, arrives at 1.54 ns and leaves 319 ps of the 1.876 ns period.
 Paths from its input ports miss by 134 ps under the unit constraint, which gives inputs 30% of the period.
