@@ -338,6 +338,10 @@ It runs these batches with each seed:
      - 24 one- and two-row tiles at alternating offsets on the same line, with the write port closed for 48 of every 64 cycles.
    * - rate_int8, rate_int32, rate_e4m3, rate_fp32, rate_merge, rate_psum
      - Back-to-back tiles with no gaps or stalls. The merged tiles alternate offsets on the same lines, and the partial-sum tiles combine and spill on two alternating places.
+   * - reset_psum
+     - 48 tiles of partial-sum chains and merged pairs. Reset is applied after a third of them.
+   * - recover
+     - 8 random tiles of all five formats, starting in the first cycle after that reset.
 
 Results for seeds 3 and 17:
 
@@ -349,7 +353,7 @@ Results for seeds 3 and 17:
    * - Unit results of ``test-fp32`` against the model
      - 300,000 per seed, no mismatch
    * - Lines checked against the model by ``test-post``
-     - 15,801 and 15,950, no mismatch
+     - 17,356 and 16,996, no mismatch
    * - INT8 and E4M3 rows per cycle (target 0.98)
      - 1.000 and 1.000
    * - Merged rows per cycle (target 0.98)
@@ -361,7 +365,6 @@ Results for seeds 3 and 17:
 
 The top-level cases other than the 256x256x1024 benchmark (61 cases) pass with this unit in place.
 They reach the integer path only, including full-shape tiles of 16 columns or less that are merged, because ``mar_seq`` issues no binary32 tiles, K chunks or quarter-shape tiles yet.
-A reset in the middle of partial-sum or merge traffic is not tested.
 
 ``mar_post_fp_lane`` was synthesized alone with the ASAP7 flow (10,942 cells) and timed at the slow corner before placement, with an ideal clock and no wire load.
 Its longest register-to-register path, from the bias adder's result into the 24x12 partial products of the multiplier, arrives at 1.54 ns and leaves 319 ps of the 1.876 ns period.

@@ -175,7 +175,7 @@ class Generator:
 
     def place_vector(self, half, words):
         if self.vec_line + VEC_LINES > VEC_REGION[1]:
-            self.vec_line = VEC_REGION[0]
+            raise RuntimeError("lane vectors do not fit their region")
         line = self.vec_line
         self.vec_line += VEC_LINES
         for part in range(VEC_LINES):
@@ -554,6 +554,13 @@ class Generator:
             fp = fmt in FP_FORMATS
             self.emit(tile, self.fp_rows() if fp else self.random_rows(), fp_lanes if fp else lanes)
 
+    def reset_psum_batch(self):
+        """Partial-sum chains and merged pairs, for a reset in the middle of their traffic."""
+        for fp in (0, 1):
+            self.psum_chain(fp, 3, 2, OUT_E4M3 if fp else OUT_INT8)
+            self.psum_chain(fp, 3, 1, OUT_FP32 if fp else OUT_INT32, quarter=True)
+        self.quarter_batch()
+
     def rate_batch(self, fmt, tiles, reload=True, **fixed):
         lanes = None
         fp = fmt in FP_FORMATS
@@ -617,6 +624,11 @@ def main():
     gen.rate_batch(OUT_INT8, 16, reload=False, n_valid=16)
     gen.batch("rate_psum")
     gen.rate_psum_batch(8)
+    # late, because the lines that its cut tiles would have written stay unknown
+    gen.batch("reset_psum")
+    gen.reset_psum_batch()
+    gen.batch("recover")
+    gen.random_batch(8, merges=False, fp=True)
     gen.batch("end")
     with open(args.out, "w") as f:
         f.write("\n".join(gen.records) + "\n")

@@ -5,7 +5,7 @@ module tb_mar_post;
   localparam int unsigned Dim = CFG.ARRAY_DIM;
   localparam int unsigned HalfLines = 8192;
   localparam int unsigned MaxTiles = 512;
-  localparam int unsigned MaxBatches = 16;
+  localparam int unsigned MaxBatches = 20;
   localparam int unsigned Fields = 25;
   localparam int unsigned BatchWatchdog = 100_000;
   localparam real MinLineRate = 0.98;
@@ -422,7 +422,7 @@ module tb_mar_post;
 
     for (int b = 0; b + 1 < batches; b++) begin
       case (batch_name[b])
-        "random", "directed", "fp_random", "fp_directed", "psum", "quarter": begin
+        "random", "directed", "fp_random", "fp_directed", "psum", "quarter", "recover": begin
           start_batch(b, 30, 30);
           finish_batch(b);
         end
@@ -433,13 +433,13 @@ module tb_mar_post;
           finish_batch(b);
           burst_stall = 1'b0;
         end
-        "reset": begin
+        "reset", "reset_psum": begin
           start_batch(b, 20, 20);
           while (done_next < batch_first[b] + (tile_end - batch_first[b]) / 3) @(posedge clk);
           repeat ($urandom % 16) @(posedge clk);
           reset_pulse();
-          $display("batch reset: reset after %0d of %0d tiles", done_next - batch_first[b],
-                   tile_end - batch_first[b]);
+          $display("batch %s: reset after %0d of %0d tiles", batch_name[b],
+                   done_next - batch_first[b], tile_end - batch_first[b]);
           tile_end   = cmd_next;
           done_next  = tile_end;
           drain_next = tile_end * Dim;
