@@ -468,6 +468,22 @@ def gemm_fp8(a_codes, b_codes, fmt_a, fmt_b, kc=0):
     return total
 
 
+def order_key(values):
+    """Keys that order binary32 values with -0 below +0."""
+    bits = np.asarray(values, dtype=np.float32).view(np.uint32).astype(np.int64)
+    return np.where(bits & 0x80000000, 0xFFFFFFFF - bits, bits | 0x80000000)
+
+
+def clamp_ordered(x, low, high):
+    """Clamp with a NaN value passing and a NaN bound not applied."""
+    x = np.asarray(x, dtype=np.float32)
+    if not np.isnan(low):
+        x = np.where(~np.isnan(x) & (order_key(x) < order_key(low)), np.float32(low), x)
+    if not np.isnan(high):
+        x = np.where(~np.isnan(x) & (order_key(x) > order_key(high)), np.float32(high), x)
+    return x.astype(np.float32)
+
+
 def post_fp(acc, d, bias, scale):
     """FP post-processing; returns FP32 bit patterns or FP8 codes."""
     x = acc.astype(np.float32)
@@ -481,8 +497,7 @@ def post_fp(acc, d, bias, scale):
         if d["clamp_en"]:
             low = np.array([d["clamp_min"] & MASK32], dtype=np.uint32).view(np.float32)[0]
             high = np.array([d["clamp_max"] & MASK32], dtype=np.uint32).view(np.float32)[0]
-            x = np.where(x < low, low, x)
-            x = np.where(x > high, high, x)
+            x = clamp_ordered(x, low, high)
     x = x.astype(np.float32)
     if d["fmt_out"] == OUT_FP32:
         return f32_bits(x)

@@ -606,10 +606,24 @@ def test_sched_model():
     check(sched_model.before(top, 5) and not sched_model.before(5, top), "wrap-safe compare across 2^48")
 
 
+def test_clamp_order():
+    neg_zero = np.float32(-0.0)
+    got = mm.clamp_ordered(np.array([neg_zero, np.float32(-1), np.float32(np.nan), np.float32(3)]),
+                           np.float32(0.0), np.float32(2.0))
+    bits = got.view(np.uint32)
+    check(bits[0] == 0x00000000, "clamp raises -0 to a +0 minimum")
+    check(bits[1] == 0x00000000, "clamp raises -1 to the minimum")
+    check(np.isnan(got[2]), "a NaN value passes the clamp")
+    check(got[3] == np.float32(2), "clamp lowers to the maximum")
+    got = mm.clamp_ordered(np.array([np.float32(5), neg_zero]), np.float32(np.nan), neg_zero)
+    bits = got.view(np.uint32)
+    check(bits[0] == 0x80000000 and bits[1] == 0x80000000, "a NaN minimum is not applied")
+
+
 def main():
     for test in (test_integer_gemm, test_round_shift, test_bias_wrap, test_decode_checks, test_tile_count,
                  test_skipped_and_semaphores, test_dma_error, test_int4_unpack, test_fp8_decode, test_fp8_encode,
-                 test_fp8_order, test_fp8_corners, test_fp8_engine, test_sched_model):
+                 test_fp8_order, test_fp8_corners, test_fp8_engine, test_clamp_order, test_sched_model):
         try:
             test()
         except Exception as error:  # a crash is a failure
