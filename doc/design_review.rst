@@ -19,7 +19,7 @@ Where a named test or run does not exist yet, the row says so.
    * - R1
      - Short-K tiles overwrite an accumulator that is still draining (INT8, M = 96, N = 32, K = 32, three tiles back to back).
      - high
-     - The drain returns a credit per accumulator, and a tile's first k-step waits for the credit of the accumulator it will use.
+     - Each cell captures a finished tile's sum in one of two drain registers. The drain returns a credit per drain register, and a tile's last k-step waits for a free one, so a finished sum never overwrites one that is still draining.
      - ``test-feed`` (credit wait), ``test-array`` (back-to-back tiles at K = 1, 2, 31, 32, 33). Top-level K sweep with INT32 outputs: Passes. Top-level case ``review_r1_short_k`` (M = 96, N = 32, K = 1, 2, 31, 32, 33, 64 and 96, INT8 and INT32) passes. Kc < K is not built.
    * - R2
      - Quarter-shape tiles with one-byte outputs clobber each other's half of a scratchpad line.
