@@ -26,7 +26,7 @@ Missed targets
    * - Target
      - Reason
    * - ``formal-sched-prove``
-     - The unbounded scheduler proof (abc pdr) is undecided within its 480 s limit. A separate 25-minute run proved 24 of its 36 properties. Only the bounded proofs (depth 10, and 7 for EDF) run in ``make formal``, and the EDF one does not reach a second insert against a held entry.
+     - The unbounded scheduler proof (abc pdr) was undecided within its 480 s limit before the release chains were added, and it was not run on the design with them. No strengthening invariants have been added. Only the bounded proofs (depth 10, and 7 for EDF, counting the reset step) run in ``make formal``. The EDF depth of seven steps predates the input registers, and which scenarios it now reaches was not examined.
    * - ``formal-cmd``, bounded task
      - The properties that the consumer index never passes the producer index and that records name submitted descriptors are proved to depth 24 only, and the first record appears near step 22.
    * - Mutants M20 and M21
@@ -36,15 +36,19 @@ Missed targets
    * - Timing closure
      - Only single units were synthesized and timed, at the slow corner before placement with ideal clocks. ``mar_cmd`` has 1 ps of slack. Full-size synthesis and layout were not run.
    * - ``mar_sched`` timing
-     - ``make synth-sched`` misses 1.876 ns by 358 ps (total negative slack 43.9 ns) on paths from its input ports, which the unit constraints give 30% of the period. The worst register-to-register path has +75 ps. The retirement and configuration inputs must be registered inside the scheduler, or the top level timed as a whole.
+     - SCHED_TIMING_ROW
    * - EDF decision latency
-     - The 2-cycle decision after ``ctx_pending`` holds while at most four distinct arrival times wait for insertion into the EDF array. Beyond that, decisions are correct but late, so the 4-cycle doorbell bound is not guaranteed for more than four arrival times in a burst.
+     - The 2-cycle decision after ``ctx_pending`` holds for up to two jobs of running release chains arriving in one cycle and while a free arrival group remains. Three or more such arrivals in one cycle, which only the unit test makes, hold back EDF decisions until they are inserted.
+   * - Configuration write before a doorbell
+     - A PRIORITY, PERIOD, DEADLINE or ENABLE write to a context within three cycles before that context's own doorbell delays the doorbell's decision by up to two cycles, because the scheduler registers its configuration inputs and applies the new keys first. Writes to other contexts do not delay it.
+   * - Release after an overrun
+     - A release that falls within four cycles of the end-of-job issue that set it (a job that ended after its next release time) is seen once its release queue entry is inserted, up to NUM_CTX cycles later, so the 4-cycle bound is not guaranteed for it.
    * - Feed after a short K block
      - A K-major tile whose last 32-k block is shorter than 20 steps loses up to 19 cycles before the next block, and a direct-layout block under 5 steps up to 4 cycles.
    * - Store error strobes
      - After a write error, up to two W beats that were already presented keep their strobes, because AXI forbids changing a presented beat. The specification asks for zero strobes on owed beats.
    * - Semaphore wake-up race
-     - A semaphore change during the poll of a blocked SEM_WAIT is a narrow race that the ``mar_cmd`` unit test does not reach. A fault placed there was not detected.
+     - The ``mar_cmd`` unit test now lands a semaphore change during the poll of a blocked SEM_WAIT about a thousand times per seed and checks that a wait whose counter has reached its target wakes within two polls. A copy of ``mar_cmd`` that drops the re-arm still passes all three seeds, because a later change of any semaphore re-polls the wait within that time.
    * - Idle toggle activity
      - Not measured. Array flops sit behind quadrant and row-group clock gates that close while no wavefront or drain is in them, and post-processing registers load only with valid data, but no test counts toggles while the engine is idle.
    * - Q-channel at the top level
@@ -70,13 +74,13 @@ Features not built
    * - FP32 and FP8 outputs
      - Not built. Retired as DECODE_ERROR.
    * - Preemption at tile boundaries and the resume point
-     - Not built. A started descriptor runs to its end, and RESUME stays invalid.
-   * - Periodic release, release queue and standby prefetch
-     - Not built. PERIODIC is stored but has no effect.
+     - Not built. ``preempt_req`` is held low, a started descriptor runs to its end, and RESUME stays invalid.
+   * - Standby prefetch
+     - Not built. LEAD_TIME has no effect. Periodic release and the release queue are built.
    * - Overrun abort (BUDGET_ABORT)
      - Overruns are detected and raise ERR_STATUS[0], but no descriptor is aborted.
    * - Software abort (SW_ABORT)
-     - Not built. The DMA can abort one context's commands, but nothing drives it.
+     - Not built. The DMA can abort one context's commands, but nothing drives it, and the ABORT register has no effect.
    * - Power measurement of zero-operand gating
      - See the power entry under missed targets.
    * - RAM macro mapping of ``mar_ram_1r1w``

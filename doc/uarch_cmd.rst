@@ -50,6 +50,12 @@ Ports
    * - ``retire_valid``, ``retire_ctx``, ``retire_end_of_job``
      - out
      - One pulse per record response.
+   * - ``ctx_issue_eoj``
+     - out
+     - Per context, a descriptor with END_OF_JOB issued this cycle, locally or by dispatch.
+   * - ``ctx_release_ok``
+     - in
+     - Per context, the head job has been released. Low for a periodic job before its release time.
    * - ``deadline_passed``, ``time_now``
      - in
      - Sampled into each record.
@@ -157,6 +163,8 @@ Local execution
 ---------------
 
 Heads that are not an executable GEMM go through a four-stage issue pipeline: select, read the head record, compare the semaphore, issue.
+A head is selected only while ``ctx_release_ok`` is set for its context and no END_OF_JOB descriptor of the context has issued in the two cycles before.
+The scheduler clears the release of a periodic context two cycles after ``ctx_issue_eoj``, and the hold keeps the next job's local descriptors from issuing on the old release.
 A context is locked while it is in the pipeline.
 A SEM_WAIT issues when ``(counter - target) mod 2^32`` is below ``2^31`` and otherwise leaves its context blocked (``ctx_blocked``).
 A blocked wait is polled again only after a semaphore has changed.

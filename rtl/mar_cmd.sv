@@ -660,6 +660,8 @@ module mar_cmd
   assert property (@(posedge clk) disable iff (!rst_n) dispatch_valid |-> disp_ok[job_ctx]);
   assert property (@(posedge clk) disable iff (!rst_n) done_valid
                    |-> gemm_busy_q[done.ctx[CtxW-1:0]]);
+  // no GEMM is suspended while the scheduler raises no preemption
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> !done.suspended);
   assert property (@(posedge clk) disable iff (!rst_n) done_record |-> rec_busy_q[done_ctx]);
   assert property (@(posedge clk) disable iff (!rst_n) done_fetch
                    |-> !slot_full_q[done_ctx][done_slot] && !slot_err_q[done_ctx][done_slot]);
