@@ -416,10 +416,20 @@ module mar_sched
   logic                     edf_insert;
   logic                     static_busy;
   logic    [    NumCtx-1:0] static_wait;
+  logic    [    NumCtx-1:0] enable_early;
 
-  assign dirty = static_dirty | (pending_q ^ edf_member_q) | (pending_q & ~edf_sync_q);
+  // An ENABLE write is usually the last one before the context's first doorbell, so its update
+  // is selected from the port a cycle before the registered copy changes. Fetch then reads the
+  // registered copy.
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) enable_early[c] = ctx_cfg[c].enable != member_q[c];
+  end
+
+  assign dirty = static_dirty | enable_early | (pending_q ^ edf_member_q)
+      | (pending_q & ~edf_sync_q);
   assign candidate = dirty & ~in_flight;
-  assign urgent = candidate & (static_dirty | (pending_q & ~edf_sync_q & ~grouped_q));
+  assign urgent = candidate & (static_dirty | enable_early
+      | (pending_q & ~edf_sync_q & ~grouped_q));
   // Only a ready context with keys not yet applied holds back decisions, because the arrays are
   // read through the ready set. A write to an idle context then does not delay a doorbell.
   always_comb begin
