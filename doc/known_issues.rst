@@ -36,11 +36,11 @@ Missed targets
    * - Timing closure
      - Only single units were synthesized and timed, at the slow corner before placement with ideal clocks. ``mar_cmd`` has 1 ps of slack. Full-size synthesis and layout were not run.
    * - ``mar_sched`` timing
-     - SCHED_TIMING_ROW
+     - ``make synth-sched`` met 1.876 ns with 82 ps of slack before the last three scheduler changes, which were not synthesized again (see ``uarch_sched.rst``). The unit is timed alone, before placement, with ideal clocks.
    * - EDF decision latency
      - The 2-cycle decision after ``ctx_pending`` holds for up to two jobs of running release chains arriving in one cycle and while a free arrival group remains. Three or more such arrivals in one cycle, which only the unit test makes, hold back EDF decisions until they are inserted.
    * - Configuration write before a doorbell
-     - A PRIORITY, PERIOD, DEADLINE or ENABLE write to a context within three cycles before that context's own doorbell delays the doorbell's decision by up to two cycles, because the scheduler registers its configuration inputs and applies the new keys first. Writes to other contexts do not delay it.
+     - A PRIORITY, PERIOD or DEADLINE write to a context within three cycles before that context's own doorbell delays the doorbell's decision by up to two cycles, because the scheduler registers its configuration inputs and applies the new keys first. Writes to other contexts do not delay it, and an ENABLE write is selected early enough.
    * - Release after an overrun
      - A release that falls within four cycles of the end-of-job issue that set it (a job that ended after its next release time) is seen once its release queue entry is inserted, up to NUM_CTX cycles later, so the 4-cycle bound is not guaranteed for it.
    * - Feed after a short K block

@@ -2,8 +2,66 @@ Scheduler microarchitecture
 ===========================
 
 ``mar_sched`` keeps the ready order of the contexts in sorted shift arrays and turns a change of the ready set into a decision two cycles later.
-It also owns the time base, the held absolute deadlines, the dispatch handshake to ``mar_cmd`` and the budget counter of the running job.
+It also owns the time base, the held absolute deadlines, the release chains of periodic contexts, the dispatch handshake to ``mar_cmd`` and the budget counter of the running job.
 The arrays are ``mar_sched_queue`` instances, the sorted shift array with one comparator per entry described in "A Configurable Hardware Scheduler (CHS) for Real-Time Systems", section "CHS Architecture (2)".
+The release chains and their queue are in ``mar_sched_release``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``ctx_cfg``, ``sched_discipline``, ``engine_enable``, ``prescaler``
+     - in
+     - Context table and global registers from ``mar_regs``.
+   * - ``time_wr_valid``, ``time_wr_value``, ``time_now``
+     - in, in, out
+     - Time base write and value.
+   * - ``ctx_pending``, ``ctx_head_ready``, ``ctx_blocked``
+     - in
+     - Work state per context from ``mar_cmd``.
+   * - ``dispatch_valid``, ``dispatch_ready``, ``dispatch_ctx``, ``dispatch_hold``, ``seq_idle``
+     - out, in, out, in, in
+     - Dispatch handshake to ``mar_cmd``.
+   * - ``retire_valid``, ``retire_ctx``, ``retire_end_of_job``
+     - in
+     - Record responses from ``mar_cmd``. An END_OF_JOB record ends the held deadline.
+   * - ``job_done_valid``
+     - in
+     - The running GEMM has ended.
+   * - ``ctx_issue_eoj``
+     - in
+     - Per context, ``mar_cmd`` issued a descriptor with END_OF_JOB, which moves a release chain on.
+   * - ``ctx_release_ok``
+     - out
+     - Per context, the head job may start. Low for a periodic job before its release.
+   * - ``preempt_req``, ``tile_boundary``
+     - out, in
+     - Preemption handshake with ``mar_seq``. Not built, so ``preempt_req`` is low.
+   * - ``deadline_passed``, ``ctx_running``, ``ctx_ready``, ``release_armed``
+     - out
+     - Status. ``release_armed`` is set while a pending periodic job waits for its release.
+   * - ``overrun_err``, ``deadline_err``
+     - out
+     - Error pulses for ERR_STATUS.
+   * - ``decision_valid``, ``decision_none``, ``decision_ctx``
+     - out
+     - Trace of every decision.
+
+Input registers
+---------------
+
+Every input except ``ctx_pending`` is registered before it reaches the decision logic, because the unit constraints give the ports 30% of the period.
+``ctx_pending`` is taken as it arrives, so that a doorbell is decided two cycles after ``mar_cmd`` sees the new producer index.
+Its paths lead to the ready set, the arrival detect and the first decision stage, but not through the arrival group logic (see `Decision`_).
+The ENABLE bits are also read at the port, but only to select their maintenance update a cycle early (see `Maintenance`_).
+
+A change of any other input therefore reaches the decision one cycle later.
+``job_done_valid`` is registered too, so the running context is cleared one cycle after the end of its job, and the budget count leaves that cycle out.
 
 Sorted arrays
 -------------
@@ -30,72 +88,116 @@ A remove by ID closes the gap in the same cycle, and an insert and a remove of t
    * - earliest deadline
      - absolute deadline (TIME_W bits, wrap-safe)
      - contexts with a held deadline
+   * - release (in ``mar_sched_release``)
+     - release time (TIME_W bits, wrap-safe)
+     - periodic contexts whose next release is still to come
 
 The ready bit of an entry is looked up by its ID from the ready vector of the current cycle, so a doorbell, a block or a dispatch changes the order in force without touching the arrays.
-A context is ready when it is enabled, has pending descriptors, is not blocked and is not running.
+A context is ready when it is enabled, has pending descriptors, is not blocked, is not running and, if it runs a release chain, its job has been released.
+
+The two wrap-safe arrays take a ``live`` mask per context.
+An entry whose key is not live may lie anywhere on the wrapping time line, so it is not compared, and an insert goes behind the last live entry that is ahead of it.
+The live entries then stay sorted, and entries that are not live are carried along until they are removed.
 
 Maintenance
 ~~~~~~~~~~~
 
-One context is updated per cycle, in all four arrays together.
+One context is updated per cycle, in the four decision arrays together.
 The update is a three-stage pipe: select, fetch and apply.
 Select picks a context whose configuration differs from the copy taken at its last update, or whose held deadline has changed.
 Fetch reads its configuration, start time and pending bit, updates the copies and computes the EDF key.
 Apply removes the context from every array and inserts it again where it is a member.
-A change of PRIORITY, PERIOD, DEADLINE or ENABLE holds back decisions until its update has been applied, which takes three cycles.
+A change of PRIORITY, PERIOD, DEADLINE or ENABLE holds back decisions until its update has been applied, which takes three cycles after the registered input changes, but only while the context is ready.
+The arrays are read through the ready set, so the keys of a context that is not ready do not matter, and a write to an idle context does not delay a doorbell to another one.
+An ENABLE write is selected from the port, so its update is applied a cycle sooner, because it is usually the last write before a context's first doorbell.
+A PRIORITY, PERIOD or DEADLINE write to a context within three cycles before its own doorbell delays that doorbell's decision by up to two cycles.
 
-Fetch takes DEADLINE from a copy registered one cycle earlier, so that the key adder does not start at the port.
-An update whose fetched DEADLINE differs from the maintenance copy therefore also holds back decisions, and a DEADLINE written during the fetch leaves the context dirty for a second update.
+Contexts whose configuration changed go first, then arrivals that no group holds, then members of the youngest arrival group, then any other context.
 
-Stale entries
-~~~~~~~~~~~~~
+Ended jobs
+~~~~~~~~~~
 
-An EDF entry is stale once its job has ended, that is after ``ctx_pending`` falls or a new job arrives, until the entry is removed.
-Its key is no longer a live time, so software may move the time base by up to half the wrap in the meantime (see `Time base`_).
-An insert compared against such a key can find its slot before some entries and after a later one, which duplicates or loses entries.
-Two rules keep every compared key live:
-
-* Contexts with a stale entry are selected at the same priority as contexts that hold back decisions.
-* An EDF insert is dropped while another context holds a stale entry. The context is removed from the EDF array, stays dirty and is inserted by a later update. Until then it competes through its arrival group, or holds back EDF decisions if it has none.
-
-A stale entry of the context being updated does not block the insert, because the same update removes it.
+An EDF key is live while its job is pending and the key was inserted after the job arrived.
+Once the job ends, that is after ``ctx_pending`` falls or a new job arrives, the key is no longer a live time, and software may move the time base by up to half the wrap before the entry is removed (see `Time base`_).
+Such an entry is left out of the compares, so it never holds back an insert.
 
 Held deadlines
-~~~~~~~~~~~~~~
+--------------
 
 A job arrives when ``ctx_pending`` rises, or when ``retire_end_of_job`` is seen while the context still has pending work.
-The time base value at the arrival is kept as the job's start time, and the absolute deadline is that start plus DEADLINE.
-``deadline_passed[c]`` is set while context c has pending work and its absolute deadline is before the time base, three cycles after the arrival at the earliest.
-The absolute deadline uses the registered copy of DEADLINE, so ``deadline_passed`` reflects a DEADLINE write three cycles after it.
+The job's start is kept per context: the time base at the arrival for a context without a release chain, and the release time of the job for one with a chain.
+The absolute deadline is that start plus DEADLINE.
+``deadline_passed[c]`` is set while context c has a job open and its absolute deadline is before the time base, three cycles after the arrival at the earliest.
+
+Release chains
+--------------
+
+A periodic context (enabled, with PERIODIC) starts its chain when its first job arrives.
+That job is released at once, and its release time is the time base at the arrival.
+Each ``ctx_issue_eoj`` of the context moves the release on by PERIOD and clears the released bit, so the next job waits for ``r(n+1) = r(n) + PERIOD``.
+The sum is formed a cycle ahead in a register per context, so the update waits for no adder.
+A context issues at most one descriptor in two cycles, which an assertion checks, so the sum is never stale.
+Clearing ENABLE or PERIODIC stops the chain, and the next job starts a new one.
+
+The release queue holds the contexts whose next release is still to come, keyed by release time.
+It is kept by its own select, fetch and apply pipe, one context per cycle.
+Every entry compares its key with the time base, and an entry whose release has come sets its context's released bit in the next cycle.
+So every release due on one tick sets its ready bit in the same cycle, and the released context then leaves the queue.
+The released bit is held until the next ``ctx_issue_eoj``, so a job rung after its release time is ready as soon as it is pending.
+
+Only releases still to come are compared in the queue.
+They lie within one PERIOD of the time base while the time base moves forward, so their keys are always in one half of the wrap.
+
+``ctx_release_ok`` is the released bit, or set for a context without a chain.
+``mar_cmd`` holds local descriptors of a context whose job is not released, so a chain of NOP or semaphore descriptors keeps to its releases as well.
 
 Arrival groups
-~~~~~~~~~~~~~~
+--------------
 
-The EDF array takes one insert per cycle, so up to 32 arrivals in one cycle cannot enter it at once.
-Arrivals are therefore placed in one of four arrival groups, keyed by the time base value at arrival.
-All members of a group share their start time, so their order is the order of the relative deadline array.
-Until a member is inserted into the EDF array, it competes through its group.
-Contexts that hold back decisions are updated first, then members of the youngest group.
-An arrival that finds no group with its time and no free group holds back EDF decisions until it has been inserted.
+The EDF array takes one insert per cycle, so arrivals compete for a few cycles before they are inserted.
+Arrivals that start at the time base of the arrival cycle form one group, whose members are ordered by the relative deadline array.
+A job of a running chain starts at its release time instead, so such a late arrival takes a group of its own.
+Up to two late arrivals in one cycle get groups, as many as a doorbell and a job end can bring.
+There are four groups, and a group is freed when its last member has been inserted, three cycles after its arrival when nothing else waits.
+
+A ready context that is neither in the EDF array nor in a group holds back EDF decisions until it has been inserted.
+That happens only when three or more late arrivals come in one cycle or all four groups are busy, which doorbells at the AXI4-Lite rate, releases and job ends do not cause.
 
 Decision
 --------
 
 The decision takes two cycles.
-In the first cycle, each array gives its first ready entry, and each arrival group gives its first ready member from the relative deadline array.
-In the second cycle, the EDF array head and the group candidates are compared pairwise as start plus offset, and the discipline selects the result.
+In the first cycle, each array gives its first ready entry.
+Under EDF, eight candidates are taken: the head of the EDF array among fresh entries, the best ready member of each group from the relative deadline array, the best of this cycle's arrivals that start now, and the two late arrivals of this cycle.
+Arrivals of the current cycle are candidates directly, so their group assignment is only registered and stays off the decision path.
+In the second cycle, the candidates are compared pairwise as start plus offset, and the discipline selects the result.
+The compare folds the context-number tie-break into the difference as a borrow, so no equality test follows the subtraction.
 
 A decision is started in every cycle in which the ready set, the discipline, a key or an arrival changes.
 ``decision_valid`` is asserted two cycles later with ``decision_ctx`` or ``decision_none``, reflecting the ready set and keys of the cycle in which it started.
-A change of ``ctx_pending`` therefore gives its decision two cycles later, whatever the number of contexts that changed.
-With EDF, this holds while no more than four distinct arrival times wait for insertion.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cycles to ``decision_valid``
+   * - ``ctx_pending`` changes
+     - 2
+   * - A release: the first cycle in which the time base is not before the release time
+     - 3
+   * - Any registered input changes
+     - 3
+   * - PRIORITY, PERIOD, DEADLINE or ENABLE of a ready context changes
+     - 2 after its update is applied
+
+A release whose time comes within four cycles of the ``ctx_issue_eoj`` that set it, for instance a job that overran its next release, is seen once its queue entry has been inserted, up to NUM_CTX cycles later when every context re-keys at once.
 
 Dispatch
 --------
 
 ``dispatch_valid`` is raised with the last decided context when CTRL.ENABLE is set, ``dispatch_hold`` is low, ``seq_idle`` is high, no context runs, no decision is in flight, and the decided context is still ready and has ``ctx_head_ready``.
 It is held with a stable ``dispatch_ctx`` until ``dispatch_ready``.
-The context runs from the handshake until ``job_done_valid``, and the next decision follows from the change of the ready set.
+The context runs from the handshake until the registered ``job_done_valid``, and the next decision follows from the change of the ready set.
 
 Budget and deadline errors
 --------------------------
@@ -112,18 +214,17 @@ Time base
 The time base is a TIME_W-bit counter that advances every PRESCALER+1 cycles.
 The prescaler counts down from PRESCALER and the time base advances when it reaches zero, so a new PRESCALER value takes effect at the next advance.
 A write through ``time_wr_valid`` loads the time base and reloads the prescaler.
-Held deadlines keep their values across a write.
+Held deadlines and release times keep their values across a write.
 
 Keys are compared wrap-safe, which is correct while all live keys lie within half the wrap of the time base.
 Software must keep the start of every pending job within that window when it writes the time base.
-Keys of ended jobs are not bound by the window, which is why stale EDF entries are never compared (see `Stale entries`_).
 
 Not built
 ---------
 
-Preemption and periodic releases are not built.
-``preempt_req`` and ``release_armed`` are held low, and ``tile_boundary`` is not used.
-The release queue will be a further ``mar_sched_queue`` keyed by release time whose expired entries set arrivals.
+Preemption is not built.
+``preempt_req`` is held low and ``tile_boundary`` is not used, so a started descriptor runs to its end.
+Standby prefetch ahead of a release (LEAD_TIME) is not built.
 
 Timing
 ------
@@ -136,19 +237,21 @@ Timing
    * - Figure
      - Value
    * - Cells
-     - 148,336
+     - 218,190
    * - Area
-     - 18,176 um2
+     - 27,505 um2
    * - Worst setup slack
-     - 23 ps
+     - 82 ps
    * - Total negative slack
      - 0
    * - Worst hold slack
      - 19 ps
 
-The worst path runs from ``retire_end_of_job`` through the arrival detect, the group view and the relative deadline find-first into ``cand_off_q``.
-The pairwise compare of the second decision stage has 219 ps of slack.
-Three paths failed in an earlier run and were moved off the ports: the prescaler compare ahead of the 48-bit increment, and the two key adders that took DEADLINE from the port.
+The worst path runs from ``ctx_pending`` through the ready lookup and the relative deadline find-first of a group into ``cand_off_q``.
+These figures were taken before the last three changes (the placement rule of the release queue, the hold for ready contexts only and the early ENABLE select), which add paths from ``ctx_pending`` and ``ctx_cfg`` to the first decision stage and to the maintenance select, and were not synthesized again.
+With every input registered, an earlier run had 45 ps of slack, on the pairwise compare of the second stage.
+The release queue and the three added candidates make the unit about half as large again.
+
 Placement and routing were not run.
 
 Verification
@@ -160,33 +263,50 @@ Verification
    * - Check
      - Where
    * - Decision equals an independent reference, two cycles after its view
-     - ``test-sched``, assertions in ``mar_sched``, ``formal-sched``
-   * - No ID twice, entries form a prefix, sorted order
-     - assertions in ``mar_sched_queue``, ``formal-sched``
+     - ``test-sched``, assertions in ``mar_sched``, ``formal-sched-bmc``
+   * - No ID twice, entries form a prefix, live entries sorted
+     - assertions in ``mar_sched_queue``, ``formal-sched-bmc``
    * - Array membership and keys match the maintenance copies
-     - assertions in ``mar_sched``, ``formal-sched``
+     - assertions in ``mar_sched``, ``formal-sched-bmc``
+   * - A chained context is never released before its release time
+     - ``formal-sched-bmc``, ``test-sched`` (``ctx_release_ok`` against a model of the chains)
    * - 32 contexts pending in one cycle under each discipline, decision after two cycles
+     - ``test-sched``
+   * - A doorbell every other cycle to all 32 contexts with distinct deadlines, each decided two cycles later, under each discipline
+     - ``test-sched``
+   * - 16 chains released on one tick while the other 16 contexts are rung across that tick, under EDF and fixed priority
+     - ``test-sched``
+   * - Jobs of chains rung after their release, decided in order of release plus DEADLINE
      - ``test-sched``
    * - Time base near the 48-bit wrap with deadlines on both sides
      - ``test-sched``
    * - Jobs end and the time base moves by half the wrap, then new jobs arrive
      - ``test-sched``
+   * - Random traffic with chains, end-of-job issues, job ends, configuration writes and time base writes, with the decision latency checked
+     - ``test-sched``
    * - Overrun when a job resumes with its count exactly at BUDGET
      - ``test-sched`` (random traffic)
+
+In random traffic the unit test also makes many contexts pending in one cycle.
+After a cycle with more than two late arrivals, which no AXI4-Lite traffic can cause, the latency check is waived for NUM_CTX + 8 cycles while the decisions are still checked.
+It prints how many latency checks were made and waived.
+A release that falls within 48 cycles of the end-of-job issue that set it is not checked for its exact cycle, because the queue insert may delay it.
 
 Proof
 ~~~~~
 
 The harness instantiates ``mar_sched`` with 4 contexts and a proof-only TIME_W of 6 bits, so the wrap is reached within a few steps.
-It recomputes the best ready context from the ports and checks every decision against it, and the assertions of ``mar_sched`` and ``mar_sched_queue`` are proved with it.
+It recomputes the best ready context from the ports and checks every decision against it, and the assertions of ``mar_sched``, ``mar_sched_release`` and ``mar_sched_queue`` are proved with it.
+The reference takes releases from ``ctx_release_ok``, and a separate assertion ties that output to a model of the chains: a chained context is never released before the time base has reached its release time.
 The environment is constrained as follows:
 
 * ``rst_n`` is low in the first step only.
 * PRIORITY is below 4, PERIOD below 8 and DEADLINE below 16.
-* The start of every job that is pending, or was pending in the previous cycle, lies less than 16 ticks behind the time base. All live keys are then within half the wrap, as the specification requires, while keys of ended jobs are free.
+* The start of every job that is pending, or was pending in the previous cycle, lies less than 16 ticks from the time base. All live keys are then within half the wrap, as the specification requires, while keys of ended jobs are free.
 * ``job_done_valid`` is only asserted while a context runs.
+* ``ctx_issue_eoj`` comes from a context that has been pending for two cycles, did not arrive in the same cycle, and did not issue in the cycle before.
 
-Time base writes are unconstrained, so a stale EDF entry can lie anywhere relative to a new key.
+Time base writes are unconstrained, so an ended EDF key can lie anywhere relative to a new key.
 
 .. list-table::
    :header-rows: 1
@@ -198,24 +318,21 @@ Time base writes are unconstrained, so a stale EDF entry can lie anywhere relati
    * - ``bmc_fp`` (fixed priority only)
      - abc bmc3
      - 10 steps
-     - pass, about 2 minutes
+     - pass
    * - ``bmc_rm`` (rate monotonic only)
      - abc bmc3
      - 10 steps
-     - pass, about 2 minutes
+     - pass
    * - ``bmc_edf`` (EDF only)
      - abc bmc3
      - 7 steps
-     - pass, 14 seconds
+     - pass
    * - ``prove`` (all disciplines, switching)
      - abc pdr
      - unbounded
-     - undecided (timeout 480 seconds)
+     - not run on this design, see ``known_issues.rst``
 
 The bounded depths count the reset step.
-Seven steps cover one EDF insert and the decision after it, but not a second insert against a held entry, so the EDF proof does not yet reach the stale-entry case.
-Under EDF, the eighth step did not finish within five minutes with abc bmc3, smtbmc with bitwuzla or smtbmc with yices, with or without time base writes.
-The stale-entry case is covered by simulation.
-
-The unbounded proof is not complete, so ``formal-sched`` fails.
-The flattened harness has 36 properties, and a separate 25-minute run of abc pdr proved 24 of them and left the rest open.
+The EDF depth predates the input registers, and which scenarios seven steps now reach was not examined.
+A run of the bounded tasks takes about 12 minutes on a loaded machine.
+The stale-entry case and the release queue under load are covered by simulation.
