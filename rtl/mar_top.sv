@@ -84,6 +84,9 @@ module mar_top
   logic                                       ctx_abort_valid;
   logic           [  CTX_ID_W-1:0]            ctx_abort_ctx;
   logic           [REL_TIME_W-1:0]            lead_time;
+  logic           [    NumCtx-1:0]            ctx_overrun_abort;
+  logic                                       seq_abort_req;
+  mar_status_e                                seq_abort_status;
   logic                                       engine_enable;
   mar_disc_e                                  sched_discipline;
   logic           [          15:0]            prescaler;
@@ -353,6 +356,16 @@ module mar_top
       .idle             (cmd_idle)
   );
 
+  // aborts of the running job stop it at its next tile boundary
+  for (genvar c = 0; c < NumCtx; c++) begin : g_overrun_abort
+    assign ctx_overrun_abort[c] = ctx_cfg[c].overrun_abort;
+  end
+
+  assign seq_abort_req = (overrun_err && |(ctx_running & ctx_overrun_abort))
+      || (ctx_abort_valid && |(ctx_running & (NumCtx'(1) << ctx_abort_ctx)));
+  assign seq_abort_status = (overrun_err && |(ctx_running & ctx_overrun_abort)) ? ST_BUDGET_ABORT
+      : ST_SW_ABORT;
+
   mar_seq #(
       .CFG(CFG)
   ) u_seq (
@@ -365,8 +378,8 @@ module mar_top
       .done           (job_done),
       .idle           (seq_idle),
       .preempt_req    (preempt_req),
-      .abort_req      (1'b0),
-      .abort_status   (ST_OK),
+      .abort_req      (seq_abort_req),
+      .abort_status   (seq_abort_status),
       .tile_boundary  (tile_boundary),
       .resume_wr_valid(resume_wr_valid),
       .resume_wr_ctx  (resume_wr_ctx),
