@@ -217,16 +217,31 @@ module tb_mar_cmd
   endfunction
 
   // window rule from the specification
-  function automatic bit gemm_fits(int mb, int nb, int k, int kc, bit out32, int win_lines);
-    int kc_eff, kl, tm, tn, ob, lower, upper;
+  function automatic bit gemm_fits(int mb, int nb, int k, int kc, int shape, bit trans_a, bit trans_b,
+                                   int ob, int win_lines);
+    int kc_eff, kl, tm, tn, strip_a, strip_b, lower, upper;
     kc_eff = (kc == 0 || kc >= k) ? k : kc;
     kl = (kc_eff + 31) / 32;
-    tm = Dim;
-    tn = Dim;
-    ob = out32 ? 4 : 1;
-    lower = 2 * mb * tm * kl + 2 * mb * tm * ((nb * tn * ob + 31) / 32) + 2 * ((nb * tn * 4 + 31) / 32);
-    upper = nb * tn * kl;
+    tm = (shape == SHAPE_FULL) ? Dim : Dim / 2;
+    tn = (shape == SHAPE_QUARTER) ? Dim / 2 : Dim;
+    strip_a = trans_a ? Dim : tm;
+    strip_b = trans_b ? tn : Dim;
+    lower = 2 * mb * strip_a * kl + 2 * mb * tm * ((nb * tn * ob + 31) / 32) + 2 * ((nb * tn * 4 + 31) / 32);
+    if (kc != 0 && kc < k) lower += mb * tm * ((nb * tn * 4 + 31) / 32);
+    upper = nb * strip_b * kl;
     return (lower <= win_lines) && (upper <= win_lines);
+  endfunction
+
+  // modes and the output formats each allows
+  function automatic bit mode_allows(logic [1:0] fmt_a, logic [1:0] fmt_b, logic [2:0] fmt_out);
+    bit int_mode;
+    bit fp_mode;
+    int_mode = (fmt_a == FMT_INT8 && (fmt_b == FMT_INT8 || fmt_b == FMT_INT4))
+        || (fmt_a == FMT_INT4 && fmt_b == FMT_INT4);
+    fp_mode = (fmt_a == FMT_E4M3 || fmt_a == FMT_E5M2) && (fmt_b == FMT_E4M3 || fmt_b == FMT_E5M2);
+    if (int_mode) return fmt_out == OUT_INT8 || fmt_out == OUT_INT32;
+    if (fp_mode) return fmt_out == OUT_FP32 || fmt_out == OUT_E4M3 || fmt_out == OUT_E5M2;
+    return 0;
   endfunction
 
   function automatic bit producers_busy();
@@ -296,20 +311,29 @@ module tb_mar_cmd
         2: k = 0;
         3: mb = 0;
         4: nb = 0;
-        5: w0[17:16] = FMT_INT4;
-        6: w0[21:20] = FMT_E4M3;
-        7: w0[26:24] = OUT_FP32;
-        8: w0[29:28] = SHAPE_HALF;
+        5: w0[17:16] = 2'(urand(0, 3));
+        6: w0[21:20] = 2'(urand(0, 3));
+        7: w0[26:24] = 3'(urand(0, 7));
+        8: w0[29:28] = 2'(urand(0, 3));
         9: if (k > 1) kc = urand(1, k - 1);
+        10: begin
+          w0[17:16] = FMT_INT4;
+          w0[21:20] = FMT_INT4;
+          if (k > 1) kc = urand(1, k - 1);
+        end
         default: ;
       endcase
       if (m == 0 || n == 0 || k == 0 || mb == 0 || nb == 0) bad = 1'b1;
-      if (w0[17:16] != FMT_INT8 || w0[21:20] != FMT_INT8) bad = 1'b1;
-      if (w0[29:28] != SHAPE_FULL) bad = 1'b1;
-      if (w0[26:24] == OUT_FP32) bad = 1'b1;
-      if (kc != 0 && kc < k) bad = 1'b1;
+      if (!mode_allows(w0[17:16], w0[21:20], w0[26:24])) bad = 1'b1;
+      if (w0[29:28] == 2'd3) bad = 1'b1;
+      if (kc != 0 && kc < k && kc % 2 == 1
+          && ((w0[17:16] == FMT_INT4 && !w0[30]) || (w0[21:20] == FMT_INT4 && w0[31])))
+        bad = 1'b1;
       if (int'(ctx_cfg[c].win_base) + int'(ctx_cfg[c].win_lines) > HalfLines) bad = 1'b1;
-      if (!bad && !gemm_fits(mb, nb, k, kc, out32, int'(ctx_cfg[c].win_lines))) bad = 1'b1;
+      out32 = (w0[26:24] == OUT_INT32) || (w0[26:24] == OUT_FP32);
+      if (!bad && !gemm_fits(mb, nb, k, kc, int'(w0[29:28]), w0[30], w0[31], out32 ? 4 : 1,
+                             int'(ctx_cfg[c].win_lines)))
+        bad = 1'b1;
       d[32*DW_MN+:32] = {16'(n), 16'(m)};
       d[32*DW_K+:32] = {16'(kc), 16'(k)};
       d[32*DW_BLOCK+:32] = {12'h0, 4'(urand(0, 15)), 8'(nb), 8'(mb)};
