@@ -52,7 +52,7 @@ module mar_array_power
   ) u_array (
       .clk        (clk),
       .rst_n      (rst_n),
-      .mode       (mar_mode_e'(mode)),
+      .a_mode     ({DIM{mar_mode_e'(mode)}}),
       .a_opd      (a_opd),
       .a_valid    (a_valid),
       .a_first    (a_first),
