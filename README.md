@@ -23,19 +23,20 @@ The engine fetches, schedules and runs them, and writes a completion record for 
 
 ## Features
 
-- 32x32 output-stationary INT8 x INT8 array in four 16x16 quadrants, two accumulators per cell so tiles run back to back while the previous one drains, INT32 accumulation.
-- Zero operands travel as flags. A cell holds its multiplier inputs, product and accumulator while the product is zero, and row-group and quadrant clock gates stop idle parts of the array.
-- GEMM with M, N and K from 1 to 65,535, either layout per operand (M x K or K x M for A, K x N or N x K for B), arbitrary byte addresses and row strides, ragged edges.
-- Post-processing with per-column INT32 bias, per-channel 16-bit scale with rounding shift, ReLU, clamp and saturation to INT8 or INT32 outputs.
+- 32x32 output-stationary array in four 16x16 quadrants: 1,024 INT8 x INT8, INT8 x INT4 or FP8 MACs per cycle, or 2,048 in INT4 x INT4, with INT32 or IEEE binary32 accumulation.
+- FP8 with A and B each E4M3 or E5M2, subnormal inputs, NaN and infinity. The cell holds the exact product and a two-stage binary32 adder that alternates between two accumulators on even and odd k, then folds them into one of two drain registers, so tiles of any format follow each other.
+- Zero operands travel as flags. A cell holds its multiplier inputs, product and accumulators while the product is zero, and row-group and quadrant clock gates stop idle parts of the array.
+- GEMM with M, N and K from 1 to 65,535, either layout per operand, INT4 packed two per byte with odd K, arbitrary byte addresses and row strides, ragged edges, full, half and quarter array shapes, and K chunks with partial sums kept in the scratchpad.
+- Post-processing with bias, per-channel scale (16-bit multiplier and rounding shift, or binary32), ReLU, clamp and output to INT8, INT32, FP32, E4M3 or E5M2 with saturation.
 - Tile sequencer with B-panel reuse across M blocks, a double-buffered A panel, double-buffered output blocks and strip loads issued as soon as their buffers free.
 - 512 KiB scratchpad of 16 banks with an XOR bank hash, A and B in separate bank halves, feed priority and a bounded wait for every other requestor.
 - 256-bit AXI4 master with 16 reads and 8 writes outstanding, 2D unaligned loads and stores, 4 KiB-safe bursts and error recovery per command.
 - 32 contexts with descriptor rings, two prefetched descriptors per context, descriptor checks, NOP, FENCE, semaphores, in-order completion records, SKIPPED propagation after a failure, and interrupts.
-- Scheduler with fixed-priority, rate-monotonic and EDF sorted shift arrays kept together, so the discipline can be switched while running. 48-bit wrap-safe time base with prescaler, deadline-miss flags and budget overrun detection.
-- Quadrant power-switch sequencing and an AMBA Q-channel that accepts only when the engine is quiescent.
-- AXI4-Lite register block with a C header, `sw/mar_regs.h`.
+- Scheduler with fixed-priority, rate-monotonic and EDF sorted shift arrays kept together, so the discipline can be switched while running, periodic release from a sorted release queue, a 48-bit wrap-safe time base with prescaler, deadline-miss flags and budget overrun detection. A budget overrun with OVERRUN_ABORT, and a software abort of the running job, stop it at its next tile boundary.
+- Quadrant power-switch sequencing per job shape and an AMBA Q-channel that accepts only when the engine is quiescent.
+- AXI4-Lite register block with identification, per-context status, error capture, interrupt views and performance counters, and a C header, `sw/mar_regs.h`.
 
-Descriptors that ask for a mode this release does not execute (FP8, INT4, half and quarter shapes, K chunks, FP outputs) are retired with DECODE_ERROR. Preemption, periodic release and overrun abort are not built. `doc/known_issues.rst` lists every open item.
+Preemption, the resume point and standby prefetch are not built, and a software abort of a context that is not running has no effect. `doc/known_issues.rst` lists every open item.
 
 ## Measured results
 
@@ -43,28 +44,24 @@ Figures come from the make target named in each row, run on the shipped configur
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Array utilization, 256x256x1024 INT8, 200-cycle read and write latency, doorbell to record response | at least 0.90 | 0.934 (70,147 cycles against 65,536 ideal) | `make test-top` (case `bench_256x256x1024`) |
-| Doorbell to scheduling decision | at most 4 cycles | at most 4 cycles in all 61 cases with a doorbell, including 32 contexts rung together under each discipline | `make test-top` |
-| Dynamic power with 50% zero INT8 activations against dense random data | at least 25% lower | 35.0% lower, on an 8x8 array (gate-level simulation, TT corner, before placement) | `make power` |
-| Line and branch coverage of the RTL | at least 90% each | 99.6% of lines, 98.7% of branches, every unit above 94%, all 13 plan cover points hit | `make coverage` |
-| Mutants | 30 drawn, each killed or proved equivalent, at most two waived | 24 killed, 4 proved equivalent with eqy, 2 waived (M20, M21, equivalence proofs unfinished) | `make mutants` |
-| Toggles in the array and post-processing while idle | none | not measured | none |
+| Array utilization, 256x256x1024 INT8, 200-cycle read and write latency, doorbell to record response | at least 0.90 | 0.932 (70,347 cycles against 65,536 ideal) | `make test-top` (case `bench_256x256x1024`) |
+| Array utilization, 256x256x1024 INT4 x INT4 and FP8, same memory | none set | INT4 x INT4 0.918 (35,688 cycles against 32,768), FP8 0.930 (70,454 cycles against 65,536) | `make test-top` (cases `bench_int4_256x256x1024`, `bench_fp8_256x256x1024`) |
+| Doorbell or release to scheduling decision | at most 4 cycles | at most 4 cycles in all 110 cases with a doorbell, including 32 contexts rung together or released on one tick under each discipline | `make test-top` |
+| Start of a preempting job's first tile after the running tile's end | at most 64 cycles | not measured, preemption is not built | none |
+| Dynamic power with 50% zero INT8 activations against dense random data | at least 25% lower | 35.0% lower on an 8x8 array of the integer-only cell (gate-level simulation, TT corner, before placement). Not measured on the current cell | `make power` |
+| Toggles in the array and post-processing while idle | none | no change in any of 175,893 traced signals over 10,000 idle cycles after jobs, with every quadrant powered down (the check sees 4.5 million changes in a window over a running tile) | `make test-top` (cases `idle_after_jobs`, `idle_between_periodic_jobs`) |
+| Mutants | 30 drawn, each killed or proved equivalent, at most two waived | 25 killed, 4 proved equivalent with eqy, 1 waived (M21, proof unfinished) | `make mutants` |
 | DMA load streaming rate, 32 KiB at 200-cycle latency | 32 B per cycle peak | 32.0 B per cycle from first to last line | `make test-dma` |
-| Worst setup slack at 1.876 ns, slow corner, after synthesis and before placement | 0 ps or more | `mar_cell` +343 ps, `mar_seq` +561 ps, `mar_cmd` +1 ps, `mar_sched` −358 ps (missed, see below) | `make synth-cell`, `synth-seq`, `synth-cmd`, `synth-sched` |
+| Worst setup slack at 1.876 ns, slow corner, after synthesis and before placement | 0 ps or more | `mar_cell` +528 ps (with FP8), `mar_seq` +369 ps, `mar_sched` +82 ps before its last three changes, `mar_cmd` +1 ps before this release's changes | `make synth-cell`, `synth-seq`, `synth-sched`, `synth-cmd` |
 
-The proofs run by `make formal` are listed below.
+The proofs below were run on the scheduler and command units as they stand. `mar_pwr` did not change, and `formal-pwr` was not run again. Line and branch coverage (`make coverage`) was not run on this release.
 
 | Proof | Properties | Result |
 |---|---|---|
-| `formal-pwr` | the Q-channel never accepts with work pending, no quadrant is gated while it holds live accumulators or operands, switch order | unbounded (abc pdr), pass |
-| `formal-cmd` | every descriptor retired exactly once and in ring order (16 properties) | unbounded (abc pdr), pass |
+| `formal-sched-bmc` | the dispatched context is the best ready one, no entry duplicated or lost, no periodic context released before its release time | bounded, depth 10 (fixed priority, rate monotonic) and 7 (EDF), pass |
+| `formal-cmd` | every descriptor retired exactly once and in ring order | unbounded (abc pdr), pass |
 | `formal-cmd` | the consumer index never passes the producer index, records name submitted descriptors | bounded, depth 24, pass |
-| `formal-sched-bmc` | the dispatched context is the best ready one, no entry duplicated or lost | bounded, depth 10 (fixed priority, rate monotonic) and 7 (EDF), pass |
-
-The unbounded scheduler proof (`formal-sched-prove`) is undecided within its time limit and is listed as a known issue.
-
-The unit timing uses `syn/constraint.sdc`, which gives every input and output port 30% of the period. `mar_sched` misses by 358 ps on paths that start at its input ports (`retire_ctx` and the other scheduler inputs). Its worst register-to-register path has +75 ps. Its inputs come from registers in `mar_regs` and `mar_cmd`, but the assembled top level was not timed, so the miss stands.
-Full-size synthesis and layout were not run.
+Full-size synthesis (`make synth`) was started but did not finish, and layout (`make pnr`) has not been run. A synthesis of the small top level, attempted as a first layout step, gave 299,169 cells, most of them flops of register arrays, which is too large to place on this machine in one run.
 
 ## Layout
 
@@ -93,8 +90,8 @@ make lint test elab mutants
 | `elab` | Yosys `read_slang` of the whole design, failing on latches other than the clock gate, combinational loops, undriven and multiply driven nets |
 | `formal` | the SymbiYosys proofs of `mar_pwr`, `mar_cmd` and `mar_sched` |
 | `coverage` | every unit test and the top-level cases with Verilator coverage, line and branch figures per unit |
-| `mutants` | the 30 one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy of the design and run against its unit test. These are deliberate test bugs, never a switch in the product. |
-| `power`, `synth-<unit>` | outside CI: the gate-level power measurement and single-unit slow-corner synthesis with the OpenROAD flow |
+| `mutants` | the 30 one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy of the design and run against its unit test. These are deliberate test bugs, never a switch in the product. Rows whose line was removed by later edits are kept in `dv/mutants/retired.tsv`, and `dv/mutants/redraw.py` draws their replacements. |
+| `power`, `synth-<unit>`, `synth` | outside CI: the gate-level power measurement, single-unit slow-corner synthesis and full-size synthesis with the OpenROAD flow |
 
 Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with abc and yices, Icarus Verilog for `make power`, and Python 3 with NumPy 2.4.6 and ml-dtypes 0.7.0 (installed by `.ci/run`) are needed.
 The OpenROAD flow scripts (`FLOW_HOME`) and the ASAP7 platform are needed for the synthesis targets.
