@@ -25,17 +25,17 @@ Where a named test or run does not exist yet, the row says so.
      - Quarter-shape tiles with one-byte outputs clobber each other's half of a scratchpad line.
      - high
      - ``mar_post`` writes half-line rows by read-modify-write.
-     - Quarter shape is not built yet. The case is in the test plan.
+     - ``test-post`` (quarter pairs merged by read-modify-write at one row per cycle) and the top-level case ``review_r2_quarter_byte_out`` (N = 32 and 40, INT8, E4M3 and E5M2 outputs) pass.
    * - R3
      - Releases on one tick reach the ready queue one per cycle, so the best context decides about 35 cycles late.
      - high
      - Every context with an armed job keeps sorted entries with a ready bit, and all expired releases set their bits in the same cycle.
-     - ``test-sched`` (32 contexts ready in one cycle, latency asserted), ``formal-sched``. Periodic release is not built yet. Passes, with the decision 2 cycles after ``ctx_pending``. The top-level cases ``sched_32ctx_fp``, ``sched_32ctx_rm`` and ``sched_32ctx_edf`` pass with at most 4 cycles from doorbell to decision.
+     - ``test-sched`` (32 contexts ready in one cycle, latency asserted), ``formal-sched``. Passes, with the decision 2 cycles after ``ctx_pending``. The top-level cases ``decision_32ctx_releases_*`` and ``decision_32ctx_both_*`` release 32 contexts on one tick under each discipline and pass. The top-level cases ``sched_32ctx_fp``, ``sched_32ctx_rm`` and ``sched_32ctx_edf`` pass with at most 4 cycles from doorbell to decision.
    * - R4
      - The Q-channel accepts while an AXI4-Lite transaction is open, which gives stale read data or a hung store.
      - high
      - Accept only when the slave is quiescent, take no new handshake in Q_REQUEST, and assert qactive for open transactions and valids.
-     - ``formal-pwr``, ``test-pwr``, ``test-regs`` (hold blocks new transactions). All pass. The top-level test with a split AW/W and RREADY held low is not built.
+     - ``formal-pwr``, ``test-pwr``, ``test-regs`` (hold blocks new transactions), and the top-level cases ``q_split_write_held_read``, ``q_deny_blocked_job``, ``q_deny_running_and_queued`` and ``q_accept_power_down_wake``. All pass.
    * - R5
      - Stale 32-bit wrap-safe keys make the EDF order non-transitive.
      - high
@@ -45,7 +45,7 @@ Where a named test or run does not exist yet, the row says so.
      - The 64-cycle preemption start cannot be met when the preempting job's data is off chip.
      - high
      - Standby prefetch of the best would-be preemptor, no further tile after a preemption decision, and the bound measured from the later of tile end and data arrival.
-     - Preemption is not built yet. The case is in the test plan.
+     - Preemption and standby prefetch are not built. The cases ``preempt_release_k1024`` and ``preempt_doorbell_k1024`` fail and are listed.
    * - R7
      - The benchmark overhead was undercounted, and A and B feed reads could meet in one bank.
      - medium
@@ -55,7 +55,7 @@ Where a named test or run does not exist yet, the row says so.
      - The FP32 accumulate loop does not fit two stages with add, normalize and round in series.
      - high
      - Leading-zero anticipation and alignment in stage 1, near/far-path add with a compound adder in stage 2.
-     - FP8 is not built yet. ``synth-cell`` times the integer cell at the slow corner. ``mar_cell`` has +343 ps of slack at 1.876 ns for the integer path.
+     - ``make synth-cell`` meets 1.876 ns at the slow corner with the FP8 path in, with +528 ps before placement. ``test-array-cell`` checks the adder against C float arithmetic over 400,000 sums per seed.
    * - R9
      - Zero-operand gating froze forwarded registers and corrupted neighbours, left the multiplier toggling, and kept a stale accumulator on a zero first k.
      - high
@@ -65,7 +65,7 @@ Where a named test or run does not exist yet, the row says so.
      - A preempting job that changes format or shape, or follows an FP8 tile, waits for the whole drain (97 to 193 cycles), past the 64-cycle bound.
      - high
      - Carry format and shape with each tile's wavefront through array and post, and capture finished sums in a drain register per cell so both accumulators are free.
-     - Preemption and FP8 are not built yet. The case is in the test plan.
+     - Format travels per row with the wavefront, and each cell has two drain registers, so a tile of another format follows after 1 cycle, or 3 after an FP8 tile (``test-array``, ``test-array-feed``). Preemption is not built, so the cases ``review_c1_int8_by_fp8_and_half`` and ``review_c1_fp8_by_fp8`` fail and are listed.
    * - C2
      - A failed job skips its SEM_SIGNAL, so a context waiting on the semaphore never completes.
      - high
@@ -80,17 +80,17 @@ Where a named test or run does not exist yet, the row says so.
      - Standby prefetch reads a periodic job's input before its release, so a frame written just before the release is computed stale.
      - medium
      - The specification requires operands to be valid by release minus the lead time.
-     - Standby prefetch is not built yet. The rule is in the specification.
+     - Standby prefetch is not built. The rule is in the specification.
    * - C5
      - Two contexts of equal priority with overlapping windows overwrite a suspended job's partial sums.
      - high
      - Windows of all enabled contexts must be disjoint, and equal keys never preempt.
-     - Rule in the specification. Preemption is not built yet.
+     - Rule in the specification. Preemption is not built, and the case ``review_c5_equal_keys_resume`` is listed as failing.
    * - C6
      - One standby context on spare DMA bandwidth cannot meet the 64-cycle start for a second preemptor or while the DMA is saturated.
      - high
      - Prefetch the first tile of every would-be preemptor due within the lead time, in release order, above the running job's loads, and specify the minimum lead time.
-     - Standby prefetch is not built yet. The case is in the test plan.
+     - Standby prefetch is not built. The case ``review_c6_two_preemptors`` is listed as failing.
    * - D1
      - A release preempts a job whose short-K or partial-sum tiles are limited by the drain (INT8 with INT32 outputs and K = 32). Finished tiles wait ahead of the drain, so the preemptor's accumulators are free only about 158 cycles after the running tile ends.
      - high
