@@ -69,7 +69,7 @@ Commands on one port may complete out of order.
 * ``DMA_DESC`` reads 128 bytes at a 128-byte aligned ``ext_addr`` and returns them as four ``desc_beat`` events (beats 0 to 3, in order) with the command's tag, then reports done.
 * ``DMA_RECORD`` writes the 8 bytes of ``imm`` at an 8-byte aligned ``ext_addr`` and reports done after the write response.
 
-On SLVERR or DECERR the command issues no further bursts, drops the rest of its read data, sends any W beats owed with zero strobes, and reports done with the error bit once every response is in.
+On SLVERR or DECERR the command issues no further bursts, drops the rest of its read data, sends the W beats it owes with zero strobes, except at most two beats already queued when the response arrived, and reports done with the error bit once every response is in.
 
 Tile commands
 ~~~~~~~~~~~~~
@@ -111,7 +111,7 @@ Post commands
 
 For each tile, ``mar_post`` takes the next ``mar_post_cmd_t`` and 32 drain rows.
 If ``lane_load`` is set, it first reads the tile's 32 bias words from the four lines at ``bias_base`` and 32 scale words from the four lines at ``scale_base`` (word j at byte 4j of the four lines).
-Row r below ``m_valid`` is written to line ``out_base.line + r * out_row_lines``, one line for INT8 and four consecutive lines for INT32, with columns at or above ``n_valid`` written as zero.
+Row r below ``m_valid`` is written to line ``out_base.line + r * out_row_lines``, as ceil(``n_valid`` / 8) lines for INT32 and FP32 and one line for one-byte formats. A one-byte row of 16 columns or less is written as the 16 bytes at ``out_line_offset``, by read-modify-write of its line. With ``psum_in`` the row at ``psum_base.line + r * psum_row_lines`` is added before bias, and with ``psum_out`` the combined row is written there as 4-byte words instead of the output.
 ``done`` pulses with the tag after the tile's last write has been accepted.
 
 Buffer states
