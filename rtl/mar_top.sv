@@ -85,6 +85,7 @@ module mar_top
   logic           [  CTX_ID_W-1:0]            ctx_abort_ctx;
   logic           [REL_TIME_W-1:0]            lead_time;
   logic           [    NumCtx-1:0]            ctx_overrun_abort;
+  logic                                       budget_abort;
   logic                                       seq_abort_req;
   mar_status_e                                seq_abort_status;
   logic                                       engine_enable;
@@ -361,10 +362,10 @@ module mar_top
     assign ctx_overrun_abort[c] = ctx_cfg[c].overrun_abort;
   end
 
-  assign seq_abort_req = (overrun_err && |(ctx_running & ctx_overrun_abort))
+  assign budget_abort = overrun_err && |(ctx_running & ctx_overrun_abort);
+  assign seq_abort_req = budget_abort
       || (ctx_abort_valid && |(ctx_running & (NumCtx'(1) << ctx_abort_ctx)));
-  assign seq_abort_status = (overrun_err && |(ctx_running & ctx_overrun_abort)) ? ST_BUDGET_ABORT
-      : ST_SW_ABORT;
+  assign seq_abort_status = budget_abort ? ST_BUDGET_ABORT : ST_SW_ABORT;
 
   mar_seq #(
       .CFG(CFG)
