@@ -50,7 +50,7 @@ Figures come from the make target named in each row, run on the shipped configur
 | Start of a preempting job's first tile after the running tile's end | at most 64 cycles | not measured, preemption is not built | none |
 | Dynamic power with 50% zero INT8 activations against dense random data | at least 25% lower | 35.0% lower on an 8x8 array of the integer-only cell (gate-level simulation, TT corner, before placement). Not measured on the current cell | `make power` |
 | Toggles in the array and post-processing while idle | none | no change in any of 175,893 traced signals over 10,000 idle cycles after jobs, with every quadrant powered down (the check sees 4.5 million changes in a window over a running tile) | `make test-top` (case `idle_after_jobs`) |
-| Mutants | 30 drawn, each killed or proved equivalent, at most two waived | 25 killed, 4 proved equivalent with eqy, 1 waived (M21, proof unfinished) | `make mutants` |
+| Mutants | 30 drawn, each killed or proved equivalent, at most two waived | 24 killed, 5 proved equivalent with eqy, 1 waived (M21, proof unfinished) | `make mutants` |
 | DMA load streaming rate, 32 KiB at 200-cycle latency | 32 B per cycle peak | 32.0 B per cycle from first to last line | `make test-dma` |
 | Worst setup slack at 1.876 ns, slow corner, after synthesis and before placement | 0 ps or more | `mar_cell` +528 ps (with FP8), `mar_seq` +369 ps, `mar_sched` +82 ps before its last three changes, `mar_cmd` +1 ps before this release's changes | `make synth-cell`, `synth-seq`, `synth-sched`, `synth-cmd` |
 
