@@ -10,6 +10,3 @@ lint_off -rule UNUSEDPARAM -file "*/mar_regs_pkg.sv"
 lint_off -rule SYNCASYNCNET
 // scheduler ids are CTX_ID_W wide in every build and stay below NUM_CTX, so the four-context build indexes with spare bits
 lint_off -rule WIDTHTRUNC -file "*/mar_sched*.sv" -match "Bit extraction of *requires 2 bit index, not 5 bits*"
-// LEAD_TIME and the saved resume points are held for software, and no unit reads them until standby prefetch and preemption are built
-lint_off -rule UNUSEDSIGNAL -file "*/mar_top.sv" -match "*'lead_time'*"
-lint_off -rule UNUSEDSIGNAL -file "*/mar_top.sv" -match "*'ctx_resume'*"

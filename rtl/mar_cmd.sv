@@ -34,6 +34,22 @@ module mar_cmd
     output logic [CTX_ID_W-1:0] retire_ctx,
     output logic                retire_end_of_job,
 
+    // resume points and aborts with mar_regs
+    input  mar_resume_t                ctx_resume      [NumCtx],
+    input  logic                       abort_valid,
+    input  logic        [CTX_ID_W-1:0] abort_ctx,
+    output logic                       resume_clr_valid,
+    output logic        [CTX_ID_W-1:0] resume_clr_ctx,
+    output logic                       dma_abort_valid,
+    output logic        [CTX_ID_W-1:0] dma_abort_ctx,
+
+    // standby job for the sequencer's prefetch
+    input  logic                     standby_valid,
+    input  logic      [CTX_ID_W-1:0] standby_ctx,
+    output logic                     pre_valid,
+    input  logic                     pre_ready,
+    output mar_gemm_t                pre_job,
+
     // sequencer
     output logic          job_valid,
     input  logic          job_ready,
@@ -457,14 +473,14 @@ module mar_cmd
   // per-context events
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      h3_here[c]       = h3_valid_q && (h3_ctx_q == CtxW'(c));
-      disp_here[c]     = disp_acc && (job_ctx == CtxW'(c));
-      issue_now[c]     = (h3_here[c] && h3_go_q) || disp_here[c];
+      h3_here[c] = h3_valid_q && (h3_ctx_q == CtxW'(c));
+      disp_here[c] = disp_acc && (job_ctx == CtxW'(c));
+      issue_now[c] = (h3_here[c] && h3_go_q) || disp_here[c];
       ctx_issue_eoj[c] = (h3_here[c] && h3_go_q && h3_entry_q.end_of_job)
           || (disp_here[c] && head_q[c].end_of_job);
       rec_done_here[c] = done_record && (done_ctx == CtxW'(c));
       job_done_here[c] = done_valid && (done.ctx[CtxW-1:0] == CtxW'(c));
-      fetch_here[c]    = fetch_take && fetch_grant[c];
+      fetch_here[c] = fetch_take && fetch_grant[c];
     end
   end
 
@@ -643,6 +659,20 @@ module mar_cmd
   assign idle              = (out_cnt_q == '0) && cmd_empty && (known_any == '0) && dec_idle
       && !h1_valid_q && !h2_valid_q && !h3_valid_q;
 
+
+  // resume, abort and standby are not built yet
+  assign resume_clr_valid = 1'b0;
+  assign resume_clr_ctx = '0;
+  assign dma_abort_valid = 1'b0;
+  assign dma_abort_ctx = '0;
+  assign pre_valid = 1'b0;
+  assign pre_job = '0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_stub;
+  assign unused_stub = abort_valid || (|abort_ctx) || standby_valid || (|standby_ctx) || pre_ready
+      || ctx_resume[0].valid;
+  /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
   // the checks read one field of the record

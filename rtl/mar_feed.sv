@@ -34,6 +34,11 @@ module mar_feed
     output logic         [Dim-1:0] b_valid,
     input  logic                   drain_done,
 
+    // preemption: accepted tiles that have not started are dropped
+    input  logic                   flush_req,
+    output logic                   flush_done,
+    output logic [FLUSH_CNT_W-1:0] flush_dropped,
+
     output logic kstep,
     output logic busy
 );
@@ -482,6 +487,13 @@ module mar_feed
 
   assign busy = (|queue_count) || (|fetch_busy) || (|transpose_busy) || read_valid_q
       || (|skew_busy);
+
+  // the flush is not built yet and drops nothing
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) flush_done <= 1'b0;
+    else flush_done <= flush_req;
+  end
+  assign flush_dropped = '0;
 
 `ifndef SYNTHESIS
   logic tile_mode_ok;

@@ -20,20 +20,22 @@ module mar_regs
     output logic      axil_valid_any,
 
     // context table
-    output mar_ctx_cfg_t                  ctx_cfg        [NumCtx],
-    output logic         [RING_IDX_W-1:0] prod_idx       [NumCtx],
-    input  logic         [RING_IDX_W-1:0] cons_idx       [NumCtx],
+    output mar_ctx_cfg_t                  ctx_cfg         [NumCtx],
+    output logic         [RING_IDX_W-1:0] prod_idx        [NumCtx],
+    input  logic         [RING_IDX_W-1:0] cons_idx        [NumCtx],
     output logic                          doorbell_valid,
     output logic         [  CTX_ID_W-1:0] doorbell_ctx,
     input  logic                          resume_wr_valid,
     input  logic         [  CTX_ID_W-1:0] resume_wr_ctx,
     input  mar_resume_t                   resume_wr,
+    input  logic                          resume_clr_valid,
+    input  logic         [  CTX_ID_W-1:0] resume_clr_ctx,
     input  logic         [    NumCtx-1:0] ctx_running,
     input  logic         [    NumCtx-1:0] ctx_ready,
     input  logic         [    NumCtx-1:0] ctx_pending,
     input  logic         [    NumCtx-1:0] ctx_blocked,
-    input  mar_status_e                   ctx_last_status[NumCtx],
-    output mar_resume_t                   ctx_resume     [NumCtx],
+    input  mar_status_e                   ctx_last_status [NumCtx],
+    output mar_resume_t                   ctx_resume      [NumCtx],
     output logic                          abort_valid,
     output logic         [  CTX_ID_W-1:0] abort_ctx,
 
@@ -391,6 +393,8 @@ module mar_regs
       end
 
       if (resume_wr_valid) resume_q[resume_ctx] <= resume_wr;
+      // an abort clears the point that a preemption saves in the same cycle
+      if (resume_clr_valid) resume_q[resume_clr_ctx[CtxIdxW-1:0]].valid <= 1'b0;
     end
   end
 
@@ -628,6 +632,7 @@ module mar_regs
   // event ids name existing contexts
   assert property (@(posedge clk) disable iff (!rst_n) irq_set_valid |-> 32'(irq_set_ctx) < NumCtx);
   assert property (@(posedge clk) disable iff (!rst_n) resume_wr_valid |-> 32'(resume_wr_ctx) < NumCtx);
+  assert property (@(posedge clk) disable iff (!rst_n) resume_clr_valid |-> 32'(resume_clr_ctx) < NumCtx);
   // one transaction at a time
   assert property (@(posedge clk) disable iff (!rst_n) !(ar_take && (aw_take || w_take)));
   assert property (@(posedge clk) disable iff (!rst_n) (state_q != S_IDLE && state_q != S_WRITE)

@@ -44,6 +44,12 @@ module mar_sched
     output logic preempt_req,
     input  logic tile_boundary,
 
+    // standby prefetch ahead of a release
+    input  logic [REL_TIME_W-1:0] lead_time,
+    input  logic [    NumCtx-1:0] ctx_preloaded,
+    output logic                  standby_valid,
+    output logic [  CTX_ID_W-1:0] standby_ctx,
+
     // status
     output logic [NumCtx-1:0] deadline_passed,
     output logic [NumCtx-1:0] ctx_running,
@@ -88,10 +94,10 @@ module mar_sched
   // a doorbell is decided two cycles after its producer index changes. Its paths avoid the
   // arrival group logic.
   logic      [    NumCtx-1:0] enable;
-  logic      [    PRIO_W-1:0] prio          [NumCtx];
-  logic      [REL_TIME_W-1:0] period        [NumCtx];
-  logic      [REL_TIME_W-1:0] dline         [NumCtx];
-  logic      [REL_TIME_W-1:0] budget        [NumCtx];
+  logic      [    PRIO_W-1:0] prio       [NumCtx];
+  logic      [REL_TIME_W-1:0] period     [NumCtx];
+  logic      [REL_TIME_W-1:0] dline      [NumCtx];
+  logic      [REL_TIME_W-1:0] budget     [NumCtx];
   mar_disc_e                  disc;
   logic                       engine_on;
   logic                       hold;
@@ -99,13 +105,13 @@ module mar_sched
   logic      [    NumCtx-1:0] pending_in;
 
   assign pending_in = ctx_pending;
-  logic      [    NumCtx-1:0] head_ready;
-  logic      [    NumCtx-1:0] blocked;
-  logic                       retire_eoj;
-  ctx_id_t                    retire_id;
-  logic                       job_done;
-  logic      [    NumCtx-1:0] periodic;
-  logic      [    NumCtx-1:0] issue_eoj;
+  logic    [NumCtx-1:0] head_ready;
+  logic    [NumCtx-1:0] blocked;
+  logic                 retire_eoj;
+  ctx_id_t              retire_id;
+  logic                 job_done;
+  logic    [NumCtx-1:0] periodic;
+  logic    [NumCtx-1:0] issue_eoj;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -130,9 +136,9 @@ module mar_sched
     end else begin
       for (int c = 0; c < NumCtx; c++) begin
         enable[c] <= ctx_cfg[c].enable;
-        prio[c]   <= ctx_cfg[c].prio;
+        prio[c] <= ctx_cfg[c].prio;
         period[c] <= ctx_cfg[c].period;
-        dline[c]  <= ctx_cfg[c].deadline;
+        dline[c] <= ctx_cfg[c].deadline;
         budget[c] <= ctx_cfg[c].budget;
         periodic[c] <= ctx_cfg[c].enable && ctx_cfg[c].periodic;
       end
@@ -252,26 +258,26 @@ module mar_sched
   assign deadline_passed = passed_q;
 
   // arrival groups
-  logic  [   NumCtx-1:0] group_q        [NumGroups];
-  time_t                 group_time_q   [NumGroups];
-  logic  [   GroupW-1:0] young_q;
-  logic  [NumGroups-1:0] group_busy;
-  logic  [NumGroups-1:0] group_match;
-  logic                  group_join;
-  logic                  group_alloc;
-  logic  [   GroupW-1:0] group_target;
-  logic  [   NumCtx-1:0] group_view     [NumGroups];
-  time_t                 group_time_view[NumGroups];
-  logic  [   NumCtx-1:0] grouped_q;
-  logic  [   NumCtx-1:0] group_leave;
-  logic  [   NumCtx-1:0] arrive_now;
-  logic  [   NumCtx-1:0] arrive_late;
-  logic  [   NumCtx-1:0] late_pick      [NumLate];
-  logic  [  NumLate-1:0] late_alloc;
-  logic  [   GroupW-1:0] late_target    [NumLate];
-  time_t                 late_time      [NumLate];
-  ctx_id_t               late_id        [NumLate];
-  time_t                 late_off       [NumLate];
+  logic    [   NumCtx-1:0] group_q        [NumGroups];
+  time_t                   group_time_q   [NumGroups];
+  logic    [   GroupW-1:0] young_q;
+  logic    [NumGroups-1:0] group_busy;
+  logic    [NumGroups-1:0] group_match;
+  logic                    group_join;
+  logic                    group_alloc;
+  logic    [   GroupW-1:0] group_target;
+  logic    [   NumCtx-1:0] group_view     [NumGroups];
+  time_t                   group_time_view[NumGroups];
+  logic    [   NumCtx-1:0] grouped_q;
+  logic    [   NumCtx-1:0] group_leave;
+  logic    [   NumCtx-1:0] arrive_now;
+  logic    [   NumCtx-1:0] arrive_late;
+  logic    [   NumCtx-1:0] late_pick      [  NumLate];
+  logic    [  NumLate-1:0] late_alloc;
+  logic    [   GroupW-1:0] late_target    [  NumLate];
+  time_t                   late_time      [  NumLate];
+  ctx_id_t                 late_id        [  NumLate];
+  time_t                   late_off       [  NumLate];
 
   // Arrivals that start now share a group. A job of a running release chain starts at its
   // release time instead, so the lowest and the highest such arrival each take a free group of
@@ -343,7 +349,7 @@ module mar_sched
   end
 
   always_comb begin
-    grouped_q    = '0;
+    grouped_q = '0;
     for (int g = 0; g < NumGroups; g++) begin
       group_view[g] = group_q[g] & ~arrive;
       if ((group_join || group_alloc) && group_target == GroupW'(g)) group_view[g] |= arrive_now;
@@ -620,9 +626,9 @@ module mar_sched
   logic                    rm_any;
   ctx_id_t                 rm_ctx;
   logic      [NumCand-1:0] cand_any;
-  ctx_id_t                 cand_ctx   [NumCand];
-  time_t                   cand_base  [NumCand];
-  time_t                   cand_off   [NumCand];
+  ctx_id_t                 cand_ctx   [  NumCand];
+  time_t                   cand_base  [  NumCand];
+  time_t                   cand_off   [  NumCand];
 
   logic      [ NumCtx-1:0] group_dec  [NumGroups];
   logic      [ NumCtx-1:0] covered;
@@ -697,9 +703,9 @@ module mar_sched
     for (int k = 0; k < NumLate; k++) begin
       cand_any[CandLate+k]  = |(late_pick[k] & ready_now)
           && (k == 0 || late_pick[k] != late_pick[0]);
-      cand_ctx[CandLate+k]  = late_id[k];
+      cand_ctx[CandLate+k] = late_id[k];
       cand_base[CandLate+k] = late_time[k];
-      cand_off[CandLate+k]  = late_off[k];
+      cand_off[CandLate+k] = late_off[k];
     end
   end
 
@@ -906,12 +912,18 @@ module mar_sched
   assign release_armed = |(enable & pending_in & ~release_ok);
 
   // preemption is not built yet
-  assign preempt_req = 1'b0;
+  assign preempt_req   = 1'b0;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // tile boundaries only matter once preemption is built
   logic unused_inputs;
-  assign unused_inputs = tile_boundary;
+  assign unused_inputs = tile_boundary || (|lead_time) || (|ctx_preloaded);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // standby prefetch is not built yet
+  assign standby_valid = 1'b0;
+  assign standby_ctx   = '0;
+  /* verilator lint_off UNUSEDSIGNAL */
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS

@@ -1,7 +1,8 @@
 module mar_seq
   import mar_pkg::*;
 #(
-    parameter mar_cfg_t CFG = MAR_CFG_FULL
+    parameter mar_cfg_t CFG = MAR_CFG_FULL,
+    localparam int unsigned NumCtx = CFG.NUM_CTX
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,6 +23,17 @@ module mar_seq
     output logic                       resume_wr_valid,
     output logic        [CTX_ID_W-1:0] resume_wr_ctx,
     output mar_resume_t                resume_wr,
+
+    // standby loads of a would-be preemptor
+    input  logic                   pre_valid,
+    output logic                   pre_ready,
+    input  mar_gemm_t              pre_job,
+    output logic      [NumCtx-1:0] ctx_preloaded,
+
+    // tiles that the feed holds are dropped at a preemption
+    output logic                   feed_flush_req,
+    input  logic                   feed_flush_done,
+    input  logic [FLUSH_CNT_W-1:0] feed_flush_dropped,
 
     // DMA, low-priority port
     output logic          dma_cmd_valid,
@@ -121,14 +133,14 @@ module mar_seq
   logic                             mul_load2;
   logic                             mul_step2;
   logic          [       DIM_W-1:0] m_tiles_q;
-  logic          [       DIM_W-1:0] mul1_a         [Muls];
-  logic          [      ADDR_W-1:0] mul1_b         [Muls];
-  logic          [       DIM_W-1:0] mul1_shift_q   [Muls];
-  logic          [      ADDR_W-1:0] mul1_q         [Muls];
-  logic          [       DIM_W-1:0] mul2_a         [Muls];
-  logic          [      ADDR_W-1:0] mul2_b         [Muls];
-  logic          [       DIM_W-1:0] mul2_shift_q   [Muls];
-  logic          [      ADDR_W-1:0] mul2_q         [Muls];
+  logic          [       DIM_W-1:0] mul1_a                [Muls];
+  logic          [      ADDR_W-1:0] mul1_b                [Muls];
+  logic          [       DIM_W-1:0] mul1_shift_q          [Muls];
+  logic          [      ADDR_W-1:0] mul1_q                [Muls];
+  logic          [       DIM_W-1:0] mul2_a                [Muls];
+  logic          [      ADDR_W-1:0] mul2_b                [Muls];
+  logic          [       DIM_W-1:0] mul2_shift_q          [Muls];
+  logic          [      ADDR_W-1:0] mul2_q                [Muls];
 
   // resume point and the offsets it implies
   logic                             resuming;
@@ -316,7 +328,7 @@ module mar_seq
             if (abort_q) done_q.status <= abort_status_q;
             else if (error_q) done_q.status <= ST_DMA_ERROR;
             else done_q.status <= ST_OK;
-            done_q.suspended <= suspend;
+            done_q.suspended  <= suspend;
             resume_wr_valid_q <= suspend;
           end
         end
@@ -813,8 +825,18 @@ module mar_seq
   end
 
   assign resume_wr_valid = resume_wr_valid_q;
-  assign resume_wr_ctx = done_q.ctx;
-  assign resume_wr = resume_wr_q;
+  assign resume_wr_ctx   = done_q.ctx;
+  assign resume_wr       = resume_wr_q;
+
+  // standby loads and the feed flush are not built yet
+  assign pre_ready       = 1'b0;
+  assign ctx_preloaded   = '0;
+  assign feed_flush_req  = 1'b0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_stub;
+  assign unused_stub = pre_valid || (|pre_job) || feed_flush_done || (|feed_flush_dropped);
+  /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -840,8 +862,11 @@ module mar_seq
   assert property (@(posedge clk) disable iff (!rst_n) resume_wr_valid |-> done_valid);
   assert property (@(posedge clk) disable iff (!rst_n) stop_q && !halt |=> !load_valid);
   // a tile dispatched in the cycle the request arrives is still presented
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == SEQ_RUN && $past(stop_q) |-> !(tile_valid && !$past(tile_valid)));
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == SEQ_RUN && $past(
+      stop_q
+  ) |-> !(tile_valid && !$past(
+      tile_valid
+  )));
 `endif
 
 endmodule

@@ -66,145 +66,158 @@ module mar_top
   );
 
   // registers and context table
-  logic                                       axil_hold;
-  logic                                       axil_busy;
-  logic                                       axil_valid_any;
-  mar_ctx_cfg_t                               ctx_cfg           [    NumCtx];
-  logic           [RING_IDX_W-1:0]            prod_idx          [    NumCtx];
-  logic           [RING_IDX_W-1:0]            cons_idx          [    NumCtx];
-  logic                                       doorbell_valid;
-  logic           [  CTX_ID_W-1:0]            doorbell_ctx;
-  logic                                       resume_wr_valid;
-  logic           [  CTX_ID_W-1:0]            resume_wr_ctx;
-  mar_resume_t                                resume_wr;
-  logic           [    NumCtx-1:0]            ctx_running;
-  logic           [    NumCtx-1:0]            ctx_ready;
-  mar_status_e                                ctx_last_status   [    NumCtx];
-  mar_resume_t                                ctx_resume        [    NumCtx];
-  logic                                       ctx_abort_valid;
-  logic           [  CTX_ID_W-1:0]            ctx_abort_ctx;
-  logic           [REL_TIME_W-1:0]            lead_time;
-  logic           [    NumCtx-1:0]            ctx_overrun_abort;
-  logic                                       budget_abort;
-  logic                                       seq_abort_req;
-  mar_status_e                                seq_abort_status;
-  logic                                       engine_enable;
-  mar_disc_e                                  sched_discipline;
-  logic           [          15:0]            prescaler;
-  logic                                       time_wr_valid;
-  logic           [MAX_TIME_W-1:0]            time_wr_value;
-  logic           [MAX_TIME_W-1:0]            time_now;
-  logic                                       sem_wr_valid;
-  logic           [  SEM_ID_W-1:0]            sem_wr_idx;
-  logic           [          31:0]            sem_wr_value;
-  logic           [          31:0]            sem_value         [    NumSem];
-  logic                                       irq_set_valid;
-  logic           [  CTX_ID_W-1:0]            irq_set_ctx;
-  logic           [ERR_CAUSES-1:0]            err_set;
-  logic           [ERR_CAUSES-1:0]            cmd_err_set;
-  logic                                       engine_busy;
+  logic                                        axil_hold;
+  logic                                        axil_busy;
+  logic                                        axil_valid_any;
+  mar_ctx_cfg_t                                ctx_cfg            [    NumCtx];
+  logic           [ RING_IDX_W-1:0]            prod_idx           [    NumCtx];
+  logic           [ RING_IDX_W-1:0]            cons_idx           [    NumCtx];
+  logic                                        doorbell_valid;
+  logic           [   CTX_ID_W-1:0]            doorbell_ctx;
+  logic                                        resume_wr_valid;
+  logic           [   CTX_ID_W-1:0]            resume_wr_ctx;
+  mar_resume_t                                 resume_wr;
+  logic           [     NumCtx-1:0]            ctx_running;
+  logic           [     NumCtx-1:0]            ctx_ready;
+  mar_status_e                                 ctx_last_status    [    NumCtx];
+  mar_resume_t                                 ctx_resume         [    NumCtx];
+  logic                                        ctx_abort_valid;
+  logic           [   CTX_ID_W-1:0]            ctx_abort_ctx;
+  logic           [ REL_TIME_W-1:0]            lead_time;
+  logic           [     NumCtx-1:0]            ctx_overrun_abort;
+  logic                                        budget_abort;
+  logic                                        seq_abort_req;
+  logic                                        resume_clr_valid;
+  logic           [   CTX_ID_W-1:0]            resume_clr_ctx;
+  logic                                        dma_abort_valid;
+  logic           [   CTX_ID_W-1:0]            dma_abort_ctx;
+  mar_status_e                                 seq_abort_status;
+  logic                                        engine_enable;
+  mar_disc_e                                   sched_discipline;
+  logic           [           15:0]            prescaler;
+  logic                                        time_wr_valid;
+  logic           [ MAX_TIME_W-1:0]            time_wr_value;
+  logic           [ MAX_TIME_W-1:0]            time_now;
+  logic                                        sem_wr_valid;
+  logic           [   SEM_ID_W-1:0]            sem_wr_idx;
+  logic           [           31:0]            sem_wr_value;
+  logic           [           31:0]            sem_value          [    NumSem];
+  logic                                        irq_set_valid;
+  logic           [   CTX_ID_W-1:0]            irq_set_ctx;
+  logic           [ ERR_CAUSES-1:0]            err_set;
+  logic           [ ERR_CAUSES-1:0]            cmd_err_set;
+  logic                                        engine_busy;
 
   // scheduler
-  logic           [    NumCtx-1:0]            ctx_pending;
-  logic           [    NumCtx-1:0]            ctx_head_ready;
-  logic           [    NumCtx-1:0]            ctx_blocked;
-  logic                                       dispatch_hold;
-  logic                                       dispatch_valid;
-  logic                                       dispatch_ready;
-  logic           [  CTX_ID_W-1:0]            dispatch_ctx;
-  logic                                       retire_valid;
-  logic           [  CTX_ID_W-1:0]            retire_ctx;
-  logic                                       retire_end_of_job;
-  logic                                       preempt_req;
-  logic                                       tile_boundary;
-  logic           [    NumCtx-1:0]            deadline_passed;
-  logic                                       release_armed;
-  logic           [    NumCtx-1:0]            ctx_issue_eoj;
-  logic           [    NumCtx-1:0]            ctx_release_ok;
-  logic                                       overrun_err;
-  logic                                       deadline_err;
-  logic                                       decision_valid;
-  logic                                       decision_none;
-  logic           [  CTX_ID_W-1:0]            decision_ctx;
+  logic           [     NumCtx-1:0]            ctx_pending;
+  logic           [     NumCtx-1:0]            ctx_head_ready;
+  logic           [     NumCtx-1:0]            ctx_blocked;
+  logic                                        dispatch_hold;
+  logic                                        dispatch_valid;
+  logic                                        dispatch_ready;
+  logic           [   CTX_ID_W-1:0]            dispatch_ctx;
+  logic                                        retire_valid;
+  logic           [   CTX_ID_W-1:0]            retire_ctx;
+  logic                                        retire_end_of_job;
+  logic                                        preempt_req;
+  logic                                        tile_boundary;
+  logic           [     NumCtx-1:0]            deadline_passed;
+  logic                                        release_armed;
+  logic           [     NumCtx-1:0]            ctx_issue_eoj;
+  logic           [     NumCtx-1:0]            ctx_release_ok;
+  logic                                        overrun_err;
+  logic                                        deadline_err;
+  logic                                        standby_valid;
+  logic           [   CTX_ID_W-1:0]            standby_ctx;
+  logic           [     NumCtx-1:0]            ctx_preloaded;
+  logic                                        decision_valid;
+  logic                                        decision_none;
+  logic           [   CTX_ID_W-1:0]            decision_ctx;
 
   // command processor and sequencer
-  logic                                       job_valid;
-  logic                                       job_ready;
-  mar_gemm_t                                  job;
-  logic                                       job_done_valid;
-  mar_job_done_t                              job_done;
-  logic                                       seq_idle;
-  logic                                       cmd_idle;
+  logic                                        job_valid;
+  logic                                        job_ready;
+  mar_gemm_t                                   job;
+  logic                                        job_done_valid;
+  mar_job_done_t                               job_done;
+  logic                                        seq_idle;
+  logic                                        cmd_idle;
+  logic                                        pre_valid;
+  logic                                        pre_ready;
+  mar_gemm_t                                   pre_job;
+  logic                                        feed_flush_req;
+  logic                                        feed_flush_done;
+  logic           [FLUSH_CNT_W-1:0]            feed_flush_dropped;
 
   // DMA
-  logic                                       hi_cmd_valid;
-  logic                                       hi_cmd_ready;
-  mar_dma_cmd_t                               hi_cmd;
-  logic                                       hi_done_valid;
-  mar_dma_done_t                              hi_done;
-  logic                                       desc_beat_valid;
-  mar_desc_beat_t                             desc_beat;
-  logic                                       lo_cmd_valid;
-  logic                                       lo_cmd_ready;
-  mar_dma_cmd_t                               lo_cmd;
-  logic                                       lo_done_valid;
-  mar_dma_done_t                              lo_done;
-  logic                                       dma_idle;
-  logic                                       dma_err_valid;
-  logic           [  CTX_ID_W-1:0]            dma_err_ctx;
-  logic           [    ADDR_W-1:0]            dma_err_addr;
+  logic                                        hi_cmd_valid;
+  logic                                        hi_cmd_ready;
+  mar_dma_cmd_t                                hi_cmd;
+  logic                                        hi_done_valid;
+  mar_dma_done_t                               hi_done;
+  logic                                        desc_beat_valid;
+  mar_desc_beat_t                              desc_beat;
+  logic                                        lo_cmd_valid;
+  logic                                        lo_cmd_ready;
+  mar_dma_cmd_t                                lo_cmd;
+  logic                                        lo_done_valid;
+  mar_dma_done_t                               lo_done;
+  logic                                        dma_idle;
+  logic                                        dma_err_valid;
+  logic           [   CTX_ID_W-1:0]            dma_err_ctx;
+  logic           [     ADDR_W-1:0]            dma_err_addr;
 
   // scratchpad ports
-  logic           [SPAD_PORTS-1:0]            spad_req_valid;
-  logic           [SPAD_PORTS-1:0]            spad_req_ready;
-  mar_spad_req_t                              spad_req          [SPAD_PORTS];
+  logic           [ SPAD_PORTS-1:0]            spad_req_valid;
+  logic           [ SPAD_PORTS-1:0]            spad_req_ready;
+  mar_spad_req_t                               spad_req           [SPAD_PORTS];
   // write ports return no data
   /* verilator lint_off UNUSEDSIGNAL */
-  logic           [SPAD_PORTS-1:0]            spad_rsp_valid;
+  logic           [ SPAD_PORTS-1:0]            spad_rsp_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  mar_spad_rsp_t                              spad_rsp          [SPAD_PORTS];
-  logic           [           3:0]            feed_req_valid;
-  mar_spad_req_t                              feed_req          [         4];
-  mar_spad_rsp_t                              feed_rsp          [         4];
+  mar_spad_rsp_t                               spad_rsp           [SPAD_PORTS];
+  logic           [            3:0]            feed_req_valid;
+  mar_spad_req_t                               feed_req           [         4];
+  mar_spad_rsp_t                               feed_rsp           [         4];
 
   // tiles
-  logic                                       tile_valid;
-  logic                                       tile_ready;
-  mar_tile_cmd_t                              tile;
-  logic                                       feed_done_valid;
-  logic           [     TAG_W-1:0]            feed_done_tag;
-  logic                                       post_cmd_valid;
-  logic                                       post_cmd_ready;
-  mar_post_cmd_t                              post_cmd;
-  logic                                       post_done_valid;
-  logic           [     TAG_W-1:0]            post_done_tag;
+  logic                                        tile_valid;
+  logic                                        tile_ready;
+  mar_tile_cmd_t                               tile;
+  logic                                        feed_done_valid;
+  logic           [      TAG_W-1:0]            feed_done_tag;
+  logic                                        post_cmd_valid;
+  logic                                        post_cmd_ready;
+  mar_post_cmd_t                               post_cmd;
+  logic                                        post_done_valid;
+  logic           [      TAG_W-1:0]            post_done_tag;
 
   // array edges and drain
-  mar_mode_e      [       Dim-1:0]            array_mode;
-  mar_operand_t   [       Dim-1:0]            a_opd;
-  logic           [       Dim-1:0]            a_valid;
-  logic           [       Dim-1:0]            a_first;
-  logic           [       Dim-1:0]            a_last;
-  mar_operand_t   [       Dim-1:0]            b_opd;
-  logic           [       Dim-1:0]            b_valid;
-  logic                                       drain_valid;
-  logic                                       drain_ready;
-  logic           [       Dim-1:0][ACC_W-1:0] drain_data;
-  logic           [TILE_CNT_W-1:0]            drain_row;
-  logic                                       drain_last;
-  logic                                       drain_done;
-  logic                                       kstep;
-  logic                                       feed_busy;
-  logic                                       array_busy;
-  logic                                       post_busy;
+  mar_mode_e      [        Dim-1:0]            array_mode;
+  mar_operand_t   [        Dim-1:0]            a_opd;
+  logic           [        Dim-1:0]            a_valid;
+  logic           [        Dim-1:0]            a_first;
+  logic           [        Dim-1:0]            a_last;
+  mar_operand_t   [        Dim-1:0]            b_opd;
+  logic           [        Dim-1:0]            b_valid;
+  logic                                        drain_valid;
+  logic                                        drain_ready;
+  logic           [        Dim-1:0][ACC_W-1:0] drain_data;
+  logic           [ TILE_CNT_W-1:0]            drain_row;
+  logic                                        drain_last;
+  logic                                        drain_done;
+  logic                                        kstep;
+  logic                                        feed_busy;
+  logic                                        array_busy;
+  logic                                        post_busy;
 
   // power
-  logic           [     QUADS-1:0]            quad_want;
-  logic           [     QUADS-1:0]            quad_on;
-  logic           [     QUADS-1:0]            quad_busy;
-  logic           [     QUADS-1:0]            quad_rst_n;
-  logic           [     QUADS-1:0]            quad_iso;
-  logic           [     QUADS-1:0]            quad_clk_en;
+  logic           [      QUADS-1:0]            quad_want;
+  logic           [      QUADS-1:0]            quad_on;
+  logic           [      QUADS-1:0]            quad_busy;
+  logic           [      QUADS-1:0]            quad_rst_n;
+  logic           [      QUADS-1:0]            quad_iso;
+  logic           [      QUADS-1:0]            quad_clk_en;
 
   mar_regs #(
       .CFG       (CFG),
@@ -226,6 +239,8 @@ module mar_top
       .resume_wr_valid  (resume_wr_valid),
       .resume_wr_ctx    (resume_wr_ctx),
       .resume_wr        (resume_wr),
+      .resume_clr_valid (resume_clr_valid),
+      .resume_clr_ctx   (resume_clr_ctx),
       .ctx_running      (ctx_running),
       .ctx_ready        (ctx_ready),
       .ctx_pending      (ctx_pending),
@@ -300,6 +315,10 @@ module mar_top
       .ctx_release_ok   (ctx_release_ok),
       .preempt_req      (preempt_req),
       .tile_boundary    (tile_boundary),
+      .lead_time        (lead_time),
+      .ctx_preloaded    (ctx_preloaded),
+      .standby_valid    (standby_valid),
+      .standby_ctx      (standby_ctx),
       .deadline_passed  (deadline_passed),
       .ctx_running      (ctx_running),
       .ctx_ready        (ctx_ready),
@@ -334,6 +353,18 @@ module mar_top
       .retire_valid     (retire_valid),
       .retire_ctx       (retire_ctx),
       .retire_end_of_job(retire_end_of_job),
+      .ctx_resume       (ctx_resume),
+      .abort_valid      (ctx_abort_valid),
+      .abort_ctx        (ctx_abort_ctx),
+      .resume_clr_valid (resume_clr_valid),
+      .resume_clr_ctx   (resume_clr_ctx),
+      .dma_abort_valid  (dma_abort_valid),
+      .dma_abort_ctx    (dma_abort_ctx),
+      .standby_valid    (standby_valid),
+      .standby_ctx      (standby_ctx),
+      .pre_valid        (pre_valid),
+      .pre_ready        (pre_ready),
+      .pre_job          (pre_job),
       .job_valid        (job_valid),
       .job_ready        (job_ready),
       .job              (job),
@@ -370,38 +401,45 @@ module mar_top
   mar_seq #(
       .CFG(CFG)
   ) u_seq (
-      .clk            (clk),
-      .rst_n          (rst_sync_n),
-      .job_valid      (job_valid),
-      .job_ready      (job_ready),
-      .job            (job),
-      .done_valid     (job_done_valid),
-      .done           (job_done),
-      .idle           (seq_idle),
-      .preempt_req    (preempt_req),
-      .abort_req      (seq_abort_req),
-      .abort_status   (seq_abort_status),
-      .tile_boundary  (tile_boundary),
-      .resume_wr_valid(resume_wr_valid),
-      .resume_wr_ctx  (resume_wr_ctx),
-      .resume_wr      (resume_wr),
-      .dma_cmd_valid  (lo_cmd_valid),
-      .dma_cmd_ready  (lo_cmd_ready),
-      .dma_cmd        (lo_cmd),
-      .dma_done_valid (lo_done_valid),
-      .dma_done       (lo_done),
-      .tile_valid     (tile_valid),
-      .tile_ready     (tile_ready),
-      .tile           (tile),
-      .feed_done_valid(feed_done_valid),
-      .feed_done_tag  (feed_done_tag),
-      .post_valid     (post_cmd_valid),
-      .post_ready     (post_cmd_ready),
-      .post_cmd       (post_cmd),
-      .post_done_valid(post_done_valid),
-      .post_done_tag  (post_done_tag),
-      .quad_want      (quad_want),
-      .quad_on        (quad_on)
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .job_valid         (job_valid),
+      .job_ready         (job_ready),
+      .job               (job),
+      .done_valid        (job_done_valid),
+      .done              (job_done),
+      .idle              (seq_idle),
+      .preempt_req       (preempt_req),
+      .abort_req         (seq_abort_req),
+      .abort_status      (seq_abort_status),
+      .tile_boundary     (tile_boundary),
+      .resume_wr_valid   (resume_wr_valid),
+      .resume_wr_ctx     (resume_wr_ctx),
+      .resume_wr         (resume_wr),
+      .pre_valid         (pre_valid),
+      .pre_ready         (pre_ready),
+      .pre_job           (pre_job),
+      .ctx_preloaded     (ctx_preloaded),
+      .feed_flush_req    (feed_flush_req),
+      .feed_flush_done   (feed_flush_done),
+      .feed_flush_dropped(feed_flush_dropped),
+      .dma_cmd_valid     (lo_cmd_valid),
+      .dma_cmd_ready     (lo_cmd_ready),
+      .dma_cmd           (lo_cmd),
+      .dma_done_valid    (lo_done_valid),
+      .dma_done          (lo_done),
+      .tile_valid        (tile_valid),
+      .tile_ready        (tile_ready),
+      .tile              (tile),
+      .feed_done_valid   (feed_done_valid),
+      .feed_done_tag     (feed_done_tag),
+      .post_valid        (post_cmd_valid),
+      .post_ready        (post_cmd_ready),
+      .post_cmd          (post_cmd),
+      .post_done_valid   (post_done_valid),
+      .post_done_tag     (post_done_tag),
+      .quad_want         (quad_want),
+      .quad_on           (quad_on)
   );
 
   mar_dma #(
@@ -435,8 +473,8 @@ module mar_top
       .spad_rd          (spad_req[SP_DMA_RD]),
       .spad_rd_rsp_valid(spad_rsp_valid[SP_DMA_RD]),
       .spad_rd_rsp      (spad_rsp[SP_DMA_RD]),
-      .abort_valid      (1'b0),
-      .abort_ctx        ('0),
+      .abort_valid      (dma_abort_valid),
+      .abort_ctx        (dma_abort_ctx),
       .err_valid        (dma_err_valid),
       .err_ctx          (dma_err_ctx),
       .err_addr         (dma_err_addr),
@@ -489,6 +527,9 @@ module mar_top
       .b_opd         (b_opd),
       .b_valid       (b_valid),
       .drain_done    (drain_done),
+      .flush_req     (feed_flush_req),
+      .flush_done    (feed_flush_done),
+      .flush_dropped (feed_flush_dropped),
       .kstep         (kstep),
       .busy          (feed_busy)
   );
