@@ -308,7 +308,7 @@ Context c has a 64-byte block at 0x800 + 64c.
    * - 0x30
      - RESUME
      - RO
-     - [31] valid, [15:0] descriptor index of the saved resume point. Valid is cleared when the descriptor resumes.
+     - [31] valid, [15:0] descriptor index of the saved resume point. Valid stays set while the descriptor runs again, and is cleared when its record is written, also when it is retired as SW_ABORT or BUDGET_ABORT.
    * - 0x34
      - ABORT
      - WO
@@ -796,6 +796,9 @@ If CONTROL.OVERRUN_ABORT is set, the running descriptor also starts no further t
 A write of 1 to bit 0 of a context's ABORT register aborts the context's current job.
 The descriptor at the consumer index, running, suspended or waiting, starts no further tile or transfer, and once its outstanding AXI transactions have completed it is retired as SW_ABORT, with the rest of its job retired as SKIPPED.
 A context with no pending descriptor ignores the write. Other contexts are not affected.
+
+An aborted GEMM may have written part of its output in memory, and every byte it wrote holds its final value, because output blocks are stored only once complete and a store that has started on AXI is finished.
+An overrun stops only a GEMM. A NOP, SEM_SIGNAL or SEM_WAIT at the consumer index, and a GEMM whose last tile has started, complete normally.
 
 Scratchpad and array are not visible at the ports.
 
