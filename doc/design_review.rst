@@ -4,6 +4,7 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through the plan and reported the faults that they could show.
 A second review of the plan added cases C1 to C6, and a review of the specification of operand formats, K chunks, preemption, periodic release and abort added cases D1 to D20.
+A review of the plan for preemption, standby prefetch, the feed flush and context abort added cases E1 to E13.
 Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it with its state.
 Where a named test or run does not exist yet, the row says so.
 
@@ -191,3 +192,68 @@ Where a named test or run does not exist yet, the row says so.
      - low
      - The specification states that skipping runs to the next END_OF_JOB, including descriptors that become pending after the failure.
      - Specification only.
+   * - E1
+     - A preemption drops a tile whose post command ``mar_post`` has already taken. With INT8 tiles of K = 1,024 the post unit is idle, so its loader takes the next tile's command about 1,000 cycles before that tile starts, and a job's first tile can be dropped during its 20-cycle block fetch. ``mar_post`` then waits for drain rows that never come, and the job never suspends. ``mar_seq`` cannot hold post commands back until the start, because none of its ports tells it when a tile starts.
+     - high
+     - ``mar_feed`` pulses the tag of each tile whose first k-step issues, and ``mar_seq`` sends a post command only after that pulse. ``mar_post`` still receives the command k_len + 63 cycles before the first drain row. This adds a port from ``mar_feed`` to ``mar_seq``.
+     - Not covered. ``test-seq`` needs a post model that takes commands at once, and the top-level case ``review_e1_preempt_queued_post`` does not exist yet.
+   * - E2
+     - A tile that has been read into a transposer buffer but has not started has already reported its feed done (INT8, K = 32, INT32 output, the running tile waiting for a drain credit). When the flush drops it, either ``mar_seq`` counts it twice and its count of tiles in flight goes below zero, or the resume point lands one tile late and the tile is never computed, so stale output lines are stored with status OK.
+     - high
+     - ``mar_feed`` reports done only once the tile's first k-step has issued, so a dropped tile has no done. Strips are then freed later by the time a tile waits in the transposer, and by nothing else.
+     - Not covered. ``test-feed`` must flush with complete blocks queued behind a tile that waits for a credit, and ``test-seq`` must drop tiles whose done has come.
+   * - E3
+     - The feed can hold six accepted tiles that have not started: two complete blocks in the transposer behind a tile waiting for a credit, one tile being fetched, one staged and two queued. ``flush_dropped`` is specified as 0 to 4 and the resume position FIFO of ``mar_seq`` is sized for four, so only the depth of the sequencer's post queue keeps the count in range.
+     - medium
+     - One named limit for accepted tiles not yet started, taken from the structure of the feed, sizes the count and the FIFO. ``mar_seq`` stops handing tiles at that limit, and both units assert it.
+     - Not covered. ``test-feed`` needs a flush with every buffer and queue entry full.
+   * - E4
+     - The preempting GEMM misses the 64-cycle start even with its operands loaded and its quadrants on, because the scheduler dispatches only on ``seq_idle``. With the running GEMM at K = 1,024 and INT8 output, its last tile's post-processing ends about 105 cycles after the tile end. The dispatch (4 cycles), the ``mar_cmd`` dispatch read (6 to 8), setup (21) and the tile hand-off with a k-major block fill (about 25) then put the first tile near 165 cycles, and near 270 with INT32 or FP32 output. Strip loads already issued (32 KiB each at K = 1,024) and the store of a finished block are waited for as well, which adds several hundred to over a thousand cycles. A release during the last tile waits for the last block's store in the same way.
+     - high
+     - ``mar_seq`` takes the next job once the flush is done and the post commands of the started tiles are sent, and finishes the old job's drain, post-processing and transfers under a job tag bit. Its loads not yet issued are cancelled. The standby job's setup is computed when the job is taken, because with a fresh setup the dispatch path alone uses about 60 of the 64 cycles. The scheduler dispatches on a new ready output of ``mar_seq``, and a context is not dispatched again while transfers of its old job are in flight.
+     - ``preempt_release_k1024`` and the ``review_c1`` cases stay failing under the plan. A case whose preempted job has INT32 output is to be added.
+   * - E5
+     - A periodic job of one GEMM with END_OF_JOB (PRIORITY 4, PERIOD 20,000 ticks, DEADLINE 10,000) is preempted after 500 cycles by a job of PRIORITY 1. ``mar_cmd`` pulses ``ctx_issue_eoj`` at the dispatch, which clears the released bit, so the suspended job is not ready until its next release and misses its deadline. The release queue also holds the next release by then, so standby can pick a context that holds a suspended descriptor.
+     - high
+     - For a GEMM, ``ctx_issue_eoj`` pulses when the descriptor completes without ``suspended``, not at its dispatch. Local descriptors keep the present rule.
+     - Not covered. ``test-cmd`` and the top-level case ``review_e5_periodic_resume`` are to be written.
+   * - E6
+     - An ABORT write 1 to 7 cycles after the context's dispatch handshake, or the overrun of a resumed job whose saved count is at BUDGET (for example after BUDGET was lowered while it was suspended), arrives while the job is still on its way to ``mar_seq``, which takes 6 to 8 cycles. ``mar_top`` forwards it as a one-cycle pulse gated by ``ctx_running``, ``mar_seq`` is idle and ignores it, and the GEMM completes with OK. The overrun abort is lost for the rest of the job.
+     - high
+     - ``mar_cmd`` keeps an abort flag per context until that descriptor's done, ``mar_sched`` keeps an overrun flag for the running job, and ``mar_top`` routes the flags of the job in ``mar_seq`` as levels. An abort in the cycle of a done with ``suspended`` applies to the suspended descriptor.
+     - Not covered. ``test-cmd`` and the top-level cases ``review_e6_abort_at_dispatch`` and ``review_e6_overrun_at_resume`` are to be written.
+   * - E7
+     - A standby load gets SLVERR while another context runs. The error path of ``mar_seq`` retires the running job as DMA_ERROR. If the standby done is kept apart, the plan still sets ``ctx_preloaded`` on the error done, and the standby context later skips the load and computes on lines that kept their old contents, with status OK. The four tag streams already use ``tag[7:6]``, so standby loads have no tag of their own.
+     - high
+     - Standby loads get their own tag stream and do not set the running job's error. An error done sets ``ctx_preloaded``, so the standby output moves on, together with a failed bit that makes the context's job load its first tile again.
+     - Not covered. ``test-seq`` with an error on a standby load and the top-level case ``review_e7_standby_slverr`` are to be written.
+   * - E8
+     - The first periodic context in release order within LEAD_TIME has a head that ``mar_cmd`` will not present, such as a SEM_WAIT before its GEMM or a GEMM that fails decode. Its ``ctx_preloaded`` bit never rises, so ``standby_ctx`` stays on it until its release, and a second periodic context due 10 ticks later is not loaded and misses the 64-cycle start.
+     - medium
+     - ``mar_cmd`` gives the scheduler a bit per context for a head that is a decoded GEMM, and the standby selection passes over contexts without it.
+     - Not covered. ``test-sched`` and ``test-cmd``.
+   * - E9
+     - An ABORT of the standby context arrives while its strip loads are in flight. ``mar_cmd`` retires the waiting descriptor at once as SW_ABORT and drives the DMA abort only for a running context, so the record is written while loads of the descriptor still read memory and write its window. Software may then give the window to another context, whose lines the late fills overwrite.
+     - medium
+     - ``mar_seq`` stops the standby loads of an aborted context, and ``mar_cmd`` writes the record only once they have completed.
+     - Not covered.
+   * - E10
+     - The running job is half shape, and Q2 and Q3 are off. A full-shape periodic preemptor's loads finish just before its release, with LEAD_TIME covering the fetch and the loads as the specification says is enough. The plan raises ``quad_want`` only once the context is preloaded, so the power-up handshake starts then and the first tile waits for it.
+     - medium
+     - ``quad_want`` rises when the standby job is taken. The specification must state that LEAD_TIME also covers the power-up of the quadrants that the running job does not use.
+     - Not covered. The top-level case ``review_e10_standby_power_up``, with a switch latency of 100 cycles, is to be written.
+   * - E11
+     - A standby strip waits behind the running job's strip load. ``mar_dma`` splits one ``lo`` read command at a time and accepts the next only after the split ends, so at K = 1,024 a standby load waits about 700 cycles for a 32 KiB strip to issue its last burst, and its data then follows the rest of that strip. The standby tile is loaded about 1,000 cycles later than the lead time in the specification allows for.
+     - medium
+     - ``mar_dma`` gives standby loads a split state of their own that wins the read issue slot, or the specification adds one strip load of the running job to the lead time.
+     - Not covered. ``test-dma`` needs a standby load presented behind a 32 KiB load.
+   * - E12
+     - RESUME reads valid while the resumed descriptor runs. The plan clears it when the descriptor completes, and the specification clears it when the descriptor resumes.
+     - low
+     - ``mar_cmd`` pulses ``resume_clr`` at the dispatch that resumes, after the point has been copied into the job.
+     - Not covered. ``test-regs`` needs a read of RESUME during a resumed run.
+   * - E13
+     - ``mar_pwr`` receives ``release_armed`` but no release time, so the policy that keeps quadrants on while a release is due within a hold-off cannot be built. With any periodic context armed, only the idle-cycle rule powers a quadrant down.
+     - low
+     - ``mar_sched`` drives a bit for a release due within the hold-off, compared like the standby lead time, or the policy uses the idle-cycle rule alone.
+     - Not covered. ``test-pwr``.
