@@ -4,7 +4,7 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through the plan and reported the faults that they could show.
 A second review of the plan added cases C1 to C6, and a review of the specification of operand formats, K chunks, preemption, periodic release and abort added cases D1 to D20.
-A review of the plan for preemption, standby prefetch, the feed flush and context abort added cases E1 to E13.
+A review of the plan for preemption, standby prefetch, the feed flush and context abort added cases E1 to E14.
 Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it with its state.
 Where a named test or run does not exist yet, the row says so.
 
@@ -215,10 +215,10 @@ Where a named test or run does not exist yet, the row says so.
    * - E5
      - A periodic job of one GEMM with END_OF_JOB (PRIORITY 4, PERIOD 20,000 ticks, DEADLINE 10,000) is preempted after 500 cycles by a job of PRIORITY 1. ``mar_cmd`` pulses ``ctx_issue_eoj`` at the dispatch, which clears the released bit, so the suspended job is not ready until its next release and misses its deadline. The release queue also holds the next release by then, so standby can pick a context that holds a suspended descriptor.
      - high
-     - For a GEMM, ``ctx_issue_eoj`` pulses when the descriptor completes without ``suspended``, not at its dispatch. Local descriptors keep the present rule.
+     - For a GEMM, ``ctx_issue_eoj`` pulses when the descriptor retires for any reason other than a suspend, not at its dispatch, and no descriptor of the next job issues before that pulse. Local descriptors keep the present rule.
      - Not covered. ``test-cmd`` and the top-level case ``review_e5_periodic_resume`` are to be written.
    * - E6
-     - An ABORT write 1 to 7 cycles after the context's dispatch handshake, or the overrun of a resumed job whose saved count is at BUDGET (for example after BUDGET was lowered while it was suspended), arrives while the job is still on its way to ``mar_seq``, which takes 6 to 8 cycles. ``mar_top`` forwards it as a one-cycle pulse gated by ``ctx_running``, ``mar_seq`` is idle and ignores it, and the GEMM completes with OK. The overrun abort is lost for the rest of the job.
+     - An ABORT write 1 to 7 cycles after the context's dispatch handshake, or an overrun with OVERRUN_ABORT in the same cycles (BUDGET of 5 or less, or a resumed job whose saved count equals BUDGET), arrives while the job is still on its way to ``mar_seq``, which takes 6 to 8 cycles. ``mar_top`` forwards it as a one-cycle pulse gated by ``ctx_running``, ``mar_seq`` is idle and ignores it, and the GEMM completes with OK. The overrun abort is lost for the rest of the job.
      - high
      - ``mar_cmd`` keeps an abort flag per context until that descriptor's done, ``mar_sched`` keeps an overrun flag for the running job, and ``mar_top`` routes the flags of the job in ``mar_seq`` as levels. An abort in the cycle of a done with ``suspended`` applies to the suspended descriptor.
      - Not covered. ``test-cmd`` and the top-level cases ``review_e6_abort_at_dispatch`` and ``review_e6_overrun_at_resume`` are to be written.
@@ -233,8 +233,8 @@ Where a named test or run does not exist yet, the row says so.
      - ``mar_cmd`` gives the scheduler a bit per context for a head that is a decoded GEMM, and the standby selection passes over contexts without it.
      - Not covered. ``test-sched`` and ``test-cmd``.
    * - E9
-     - An ABORT of the standby context arrives while its strip loads are in flight. ``mar_cmd`` retires the waiting descriptor at once as SW_ABORT and drives the DMA abort only for a running context, so the record is written while loads of the descriptor still read memory and write its window. Software may then give the window to another context, whose lines the late fills overwrite.
-     - medium
+     - An ABORT of the standby context arrives while its strip loads are in flight. ``mar_cmd`` retires the waiting descriptor at once as SW_ABORT and drives the DMA abort only for a running context, so the record is written while loads of the descriptor still write its window. The context's next job can then be dispatched and load its first strips into the same lines, and because reads on different IDs may return in any order, a late fill of the aborted descriptor can overwrite them, which gives a wrong result with status OK.
+     - high
      - ``mar_seq`` stops the standby loads of an aborted context, and ``mar_cmd`` writes the record only once they have completed.
      - Not covered.
    * - E10
@@ -257,3 +257,8 @@ Where a named test or run does not exist yet, the row says so.
      - low
      - ``mar_sched`` drives a bit for a release due within the hold-off, compared like the standby lead time, or the policy uses the idle-cycle rule alone.
      - Not covered. ``test-pwr``.
+   * - E14
+     - An ABORT reaches a periodic context whose head is the END_OF_JOB GEMM of a job that is not released yet. The plan does not say whether the direct retirement issues END_OF_JOB. Without it, the release chain keeps the aborted job's release, so every later job of the context is released one period early. If the retirement goes through the local issue path instead, the SW_ABORT record waits for the release.
+     - medium
+     - A descriptor with END_OF_JOB that ``mar_cmd`` retires directly after an abort pulses ``ctx_issue_eoj`` in that cycle, whatever its release.
+     - Not covered. ``test-cmd`` needs an abort of an unreleased periodic job.
