@@ -4,7 +4,7 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through the plan and reported the faults that they could show.
 A second review of the plan added cases C1 to C6, and a review of the specification of operand formats, K chunks, preemption, periodic release and abort added cases D1 to D20.
-A review of the plan for preemption, standby prefetch, the feed flush and context abort added cases E1 to E14.
+A review of the plan for preemption, standby prefetch, the feed flush and context abort added cases E1 to E15.
 Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it with its state.
 Where a named test or run does not exist yet, the row says so.
 
@@ -262,3 +262,8 @@ Where a named test or run does not exist yet, the row says so.
      - medium
      - A descriptor with END_OF_JOB that ``mar_cmd`` retires directly after an abort pulses ``ctx_issue_eoj`` in that cycle, whatever its release.
      - Not covered. ``test-cmd`` needs an abort of an unreleased periodic job.
+   * - E15
+     - The standby job of context S stays presented on ``pre_valid`` while ``mar_seq`` is still loading another standby context, and S is dispatched meanwhile. ``pre_valid`` cannot drop before the transfer, so ``mar_seq`` takes S's job later and loads its first strips while S's own job runs. With K chunks the A half of visit 0 is used again by visit 2, so a late standby fill overwrites a strip of the running job, and ``ctx_preloaded`` is set for a job that has already started.
+     - medium
+     - ``mar_seq`` takes a standby job whose context is running, or has started at that descriptor since it was presented, without loading anything and without setting ``ctx_preloaded``.
+     - Not covered. ``test-seq`` needs a standby job taken after its context has been dispatched.
