@@ -195,7 +195,7 @@ Where a named test or run does not exist yet, the row says so.
    * - E1
      - A preemption drops a tile whose post command ``mar_post`` has already taken. With INT8 tiles of K = 1,024 the post unit is idle, so its loader takes the next tile's command about 1,000 cycles before that tile starts, and a job's first tile can be dropped during its 20-cycle block fetch. ``mar_post`` then waits for drain rows that never come, and the job never suspends. ``mar_seq`` cannot hold post commands back until the start, because none of its ports tells it when a tile starts.
      - high
-     - ``mar_feed`` pulses the tag of each tile whose first k-step issues, and ``mar_seq`` sends a post command only after that pulse. ``mar_post`` still receives the command k_len + 63 cycles before the first drain row. This adds a port from ``mar_feed`` to ``mar_seq``.
+     - ``mar_feed`` pulses the tag of each tile whose first k-step issues, and ``mar_seq`` sends a post command only after that pulse. ``mar_post`` still receives the command at least 64 cycles before the first drain row, because the drain timer alone takes 63. This adds a port from ``mar_feed`` to ``mar_seq``.
      - Not covered. ``test-seq`` needs a post model that takes commands at once, and the top-level case ``review_e1_preempt_queued_post`` does not exist yet.
    * - E2
      - A tile that has been read into a transposer buffer but has not started has already reported its feed done (INT8, K = 32, INT32 output, the running tile waiting for a drain credit). When the flush drops it, either ``mar_seq`` counts it twice and its count of tiles in flight goes below zero, or the resume point lands one tile late and the tile is never computed, so stale output lines are stored with status OK.
@@ -203,7 +203,7 @@ Where a named test or run does not exist yet, the row says so.
      - ``mar_feed`` reports done only once the tile's first k-step has issued, so a dropped tile has no done. Strips are then freed later by the time a tile waits in the transposer, and by nothing else.
      - Not covered. ``test-feed`` must flush with complete blocks queued behind a tile that waits for a credit, and ``test-seq`` must drop tiles whose done has come.
    * - E3
-     - The feed can hold six accepted tiles that have not started: two complete blocks in the transposer behind a tile waiting for a credit, one tile being fetched, one staged and two queued. ``flush_dropped`` is specified as 0 to 4 and the resume position FIFO of ``mar_seq`` is sized for four, so only the depth of the sequencer's post queue keeps the count in range.
+     - The feed can hold six accepted tiles that have not started: two complete blocks in the transposer behind a tile waiting for a credit, one tile being fetched, one staged and two queued. The plan gives ``flush_dropped`` as 0 to 4 and sizes the resume position FIFO of ``mar_seq`` for four, so only the depth of the sequencer's post queue keeps the count in range.
      - medium
      - One named limit for accepted tiles not yet started, taken from the structure of the feed, sizes the count and the FIFO. ``mar_seq`` stops handing tiles at that limit, and both units assert it.
      - Not covered. ``test-feed`` needs a flush with every buffer and queue entry full.
@@ -218,7 +218,7 @@ Where a named test or run does not exist yet, the row says so.
      - For a GEMM, ``ctx_issue_eoj`` pulses when the descriptor retires for any reason other than a suspend, not at its dispatch, and no descriptor of the next job issues before that pulse. Local descriptors keep the present rule.
      - Not covered. ``test-cmd`` and the top-level case ``review_e5_periodic_resume`` are to be written.
    * - E6
-     - An ABORT write 1 to 7 cycles after the context's dispatch handshake, or an overrun with OVERRUN_ABORT in the same cycles (BUDGET of 5 or less, or a resumed job whose saved count equals BUDGET), arrives while the job is still on its way to ``mar_seq``, which takes 6 to 8 cycles. ``mar_top`` forwards it as a one-cycle pulse gated by ``ctx_running``, ``mar_seq`` is idle and ignores it, and the GEMM completes with OK. The overrun abort is lost for the rest of the job.
+     - An ABORT write 1 to 7 cycles after the context's dispatch handshake, or an overrun with OVERRUN_ABORT in the same cycles (BUDGET of 4 or less, or a resumed job whose saved count equals BUDGET), arrives while the job is still on its way to ``mar_seq``, which takes 6 to 8 cycles. ``mar_top`` forwards it as a one-cycle pulse gated by ``ctx_running``, ``mar_seq`` is idle and ignores it, and the GEMM completes with OK. The overrun abort is lost for the rest of the job.
      - high
      - ``mar_cmd`` keeps an abort flag per context until that descriptor's done, ``mar_sched`` keeps an overrun flag for the running job, and ``mar_top`` routes the flags of the job in ``mar_seq`` as levels. An abort in the cycle of a done with ``suspended`` applies to the suspended descriptor.
      - Not covered. ``test-cmd`` and the top-level cases ``review_e6_abort_at_dispatch`` and ``review_e6_overrun_at_resume`` are to be written.
@@ -243,7 +243,7 @@ Where a named test or run does not exist yet, the row says so.
      - ``quad_want`` rises when the standby job is taken. The specification must state that LEAD_TIME also covers the power-up of the quadrants that the running job does not use.
      - Not covered. The top-level case ``review_e10_standby_power_up``, with a switch latency of 100 cycles, is to be written.
    * - E11
-     - A standby strip waits behind the running job's strip load. ``mar_dma`` splits one ``lo`` read command at a time and accepts the next only after the split ends, so at K = 1,024 a standby load waits about 700 cycles for a 32 KiB strip to issue its last burst, and its data then follows the rest of that strip. The standby tile is loaded about 1,000 cycles later than the lead time in the specification allows for.
+     - A standby strip waits behind the running job's strip load. ``mar_dma`` splits one ``lo`` read command at a time and accepts the next only after the split ends, so at K = 1,024 a standby load waits about 700 cycles for a 32 KiB strip to issue its last burst, and its data then follows the rest of that strip. The standby tile is loaded about 1,000 cycles later than the lead time that the specification calls enough.
      - medium
      - ``mar_dma`` gives standby loads a split state of their own that wins the read issue slot, or the specification adds one strip load of the running job to the lead time.
      - Not covered. ``test-dma`` needs a standby load presented behind a 32 KiB load.
