@@ -69,9 +69,9 @@ module mar_top
   logic                                        axil_hold;
   logic                                        axil_busy;
   logic                                        axil_valid_any;
-  mar_ctx_cfg_t                                ctx_cfg            [    NumCtx];
-  logic           [ RING_IDX_W-1:0]            prod_idx           [    NumCtx];
-  logic           [ RING_IDX_W-1:0]            cons_idx           [    NumCtx];
+  mar_ctx_cfg_t                                ctx_cfg             [    NumCtx];
+  logic           [ RING_IDX_W-1:0]            prod_idx            [    NumCtx];
+  logic           [ RING_IDX_W-1:0]            cons_idx            [    NumCtx];
   logic                                        doorbell_valid;
   logic           [   CTX_ID_W-1:0]            doorbell_ctx;
   logic                                        resume_wr_valid;
@@ -79,8 +79,8 @@ module mar_top
   mar_resume_t                                 resume_wr;
   logic           [     NumCtx-1:0]            ctx_running;
   logic           [     NumCtx-1:0]            ctx_ready;
-  mar_status_e                                 ctx_last_status    [    NumCtx];
-  mar_resume_t                                 ctx_resume         [    NumCtx];
+  mar_status_e                                 ctx_last_status     [    NumCtx];
+  mar_resume_t                                 ctx_resume          [    NumCtx];
   logic                                        ctx_abort_valid;
   logic           [   CTX_ID_W-1:0]            ctx_abort_ctx;
   logic           [ REL_TIME_W-1:0]            lead_time;
@@ -92,6 +92,11 @@ module mar_top
   logic                                        dma_abort_valid;
   logic           [   CTX_ID_W-1:0]            dma_abort_ctx;
   mar_status_e                                 seq_abort_status;
+  logic                                        abort_now;
+  mar_status_e                                 abort_now_status;
+  logic                                        job_open_q;
+  logic                                        abort_hold_q;
+  mar_status_e                                 abort_hold_status_q;
   logic                                        engine_enable;
   mar_disc_e                                   sched_discipline;
   logic           [           15:0]            prescaler;
@@ -101,7 +106,7 @@ module mar_top
   logic                                        sem_wr_valid;
   logic           [   SEM_ID_W-1:0]            sem_wr_idx;
   logic           [           31:0]            sem_wr_value;
-  logic           [           31:0]            sem_value          [    NumSem];
+  logic           [           31:0]            sem_value           [    NumSem];
   logic                                        irq_set_valid;
   logic           [   CTX_ID_W-1:0]            irq_set_ctx;
   logic           [ ERR_CAUSES-1:0]            err_set;
@@ -170,15 +175,15 @@ module mar_top
   // scratchpad ports
   logic           [ SPAD_PORTS-1:0]            spad_req_valid;
   logic           [ SPAD_PORTS-1:0]            spad_req_ready;
-  mar_spad_req_t                               spad_req           [SPAD_PORTS];
+  mar_spad_req_t                               spad_req            [SPAD_PORTS];
   // write ports return no data
   /* verilator lint_off UNUSEDSIGNAL */
   logic           [ SPAD_PORTS-1:0]            spad_rsp_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  mar_spad_rsp_t                               spad_rsp           [SPAD_PORTS];
+  mar_spad_rsp_t                               spad_rsp            [SPAD_PORTS];
   logic           [            3:0]            feed_req_valid;
-  mar_spad_req_t                               feed_req           [         4];
-  mar_spad_rsp_t                               feed_rsp           [         4];
+  mar_spad_req_t                               feed_req            [         4];
+  mar_spad_rsp_t                               feed_rsp            [         4];
 
   // tiles
   logic                                        tile_valid;
@@ -394,9 +399,30 @@ module mar_top
   end
 
   assign budget_abort = overrun_err && |(ctx_running & ctx_overrun_abort);
-  assign seq_abort_req = budget_abort
-      || (ctx_abort_valid && |(ctx_running & (NumCtx'(1) << ctx_abort_ctx)));
-  assign seq_abort_status = budget_abort ? ST_BUDGET_ABORT : ST_SW_ABORT;
+  assign abort_now = budget_abort || (ctx_abort_valid && |(ctx_running & (NumCtx'(1) << ctx_abort_ctx)));
+  assign abort_now_status = budget_abort ? ST_BUDGET_ABORT : ST_SW_ABORT;
+
+  // The request is held until the job ends, because the sequencer only takes it while the job is
+  // there, and a job is on its way for several cycles after its dispatch.
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      job_open_q <= 1'b0;
+      abort_hold_q <= 1'b0;
+      abort_hold_status_q <= ST_OK;
+    end else begin
+      if (job_done_valid) job_open_q <= 1'b0;
+      else if (dispatch_valid && dispatch_ready) job_open_q <= 1'b1;
+
+      if (job_done_valid) abort_hold_q <= 1'b0;
+      else if (abort_now && job_open_q && !abort_hold_q) begin
+        abort_hold_q <= 1'b1;
+        abort_hold_status_q <= abort_now_status;
+      end
+    end
+  end
+
+  assign seq_abort_req = abort_hold_q || (abort_now && job_open_q);
+  assign seq_abort_status = abort_hold_q ? abort_hold_status_q : abort_now_status;
 
   mar_seq #(
       .CFG(CFG)
