@@ -183,6 +183,9 @@ module mar_sched
 
   // ready set
   logic [NumCtx-1:0] running_q;
+  logic              running_any;
+  ctx_id_t           run_ctx_q;
+  logic              counting;
   logic [NumCtx-1:0] ready_now;
   logic [NumCtx-1:0] ready_q;
   logic [NumCtx-1:0] release_ok;
@@ -623,8 +626,12 @@ module mar_sched
   mar_disc_e               disc_q;
   logic                    fp_any;
   ctx_id_t                 fp_ctx;
+  logic      [ PRIO_W-1:0] fp_best_key;
   logic                    rm_any;
   ctx_id_t                 rm_ctx;
+  logic      [REL_TIME_W-1:0] rm_best_key;
+  logic                    run_key_changed;
+  logic                    run_rekey_q;
   logic      [NumCand-1:0] cand_any;
   ctx_id_t                 cand_ctx   [  NumCand];
   time_t                   cand_base  [  NumCand];
@@ -645,22 +652,27 @@ module mar_sched
   assign fresh_view = edf_fresh_q & ~arrive;
   assign orphan = ready_now & ~fresh_view & ~covered;
   assign view_ok = !static_busy && (disc != DISC_EDF || orphan == '0);
-  assign changed = (ready_now != ready_q) || (disc != disc_q) || (|arrive) || static_busy;
+  assign changed = (ready_now != ready_q) || (disc != disc_q) || (|arrive) || static_busy
+      || run_key_changed || run_rekey_q;
   assign fire = (changed || owed_q) && view_ok;
 
   always_comb begin
-    fp_any = 1'b0;
-    fp_ctx = '0;
-    rm_any = 1'b0;
-    rm_ctx = '0;
+    fp_any      = 1'b0;
+    fp_ctx      = '0;
+    fp_best_key = '0;
+    rm_any      = 1'b0;
+    rm_ctx      = '0;
+    rm_best_key = '0;
     for (int i = NumCtx - 1; i >= 0; i--) begin
       if (fp_valid[i] && ready_now[fp_id[i]]) begin
-        fp_any = 1'b1;
-        fp_ctx = fp_id[i];
+        fp_any      = 1'b1;
+        fp_ctx      = fp_id[i];
+        fp_best_key = fp_key[i];
       end
       if (rm_valid[i] && ready_now[rm_id[i]]) begin
-        rm_any = 1'b1;
-        rm_ctx = rm_id[i];
+        rm_any      = 1'b1;
+        rm_ctx      = rm_id[i];
+        rm_best_key = rm_key[i];
       end
     end
   end
@@ -713,8 +725,10 @@ module mar_sched
   mar_disc_e               disc_a_q;
   logic                    fp_any_q;
   ctx_id_t                 fp_ctx_q;
+  logic      [ PRIO_W-1:0] fp_key_q;
   logic                    rm_any_q;
   ctx_id_t                 rm_ctx_q;
+  logic   [REL_TIME_W-1:0] rm_key_q;
   logic      [NumCand-1:0] cand_any_q;
   ctx_id_t                 cand_ctx_q [NumCand];
   time_t                   cand_base_q[NumCand];
@@ -739,8 +753,10 @@ module mar_sched
   always_ff @(posedge clk) begin
     fp_any_q <= fp_any;
     fp_ctx_q <= fp_ctx;
+    fp_key_q <= fp_best_key;
     rm_any_q <= rm_any;
     rm_ctx_q <= rm_ctx;
+    rm_key_q <= rm_best_key;
     for (int k = 0; k < NumCand; k++) begin
       cand_any_q[k]  <= cand_any[k];
       cand_ctx_q[k]  <= cand_ctx[k];
@@ -749,12 +765,53 @@ module mar_sched
     end
   end
 
+  // running context keys
+  logic                  run_view_q;
+  logic [    PRIO_W-1:0] run_prio_q;
+  logic [REL_TIME_W-1:0] run_period_q;
+  logic [REL_TIME_W-1:0] run_dline_q;
+  time_t                 run_abs_q;
+
+  // A key write to the running context, or a new job of it, starts a decision of its own,
+  // because the running context is not ready and would otherwise not be looked at again.
+  assign run_key_changed = running_any && (prio[run_ctx_q] != run_prio_q
+      || period[run_ctx_q] != run_period_q || dline[run_ctx_q] != run_dline_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_view_q  <= 1'b0;
+      run_rekey_q <= 1'b0;
+    end else begin
+      run_view_q  <= counting;
+      run_rekey_q <= |(arrive & running_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    run_prio_q   <= prio[run_ctx_q];
+    run_period_q <= period[run_ctx_q];
+    run_dline_q  <= dline[run_ctx_q];
+    run_abs_q    <= start_q[run_ctx_q] + to_time(dline[run_ctx_q]);
+  end
+
   // decision, second stage: earliest edf candidate and discipline select
   logic    [NumCand-1:0] beats    [NumCand];
   logic                  edf_any;
   ctx_id_t               edf_ctx;
   logic                  best_any;
   ctx_id_t               best_ctx;
+  logic    [NumCand-1:0] run_beaten;
+  logic                  better;
+
+  // Any candidate before the running deadline means the earliest one is, so no compare waits
+  // for the pairwise result. Equal keys never preempt, so there is no tie-break here.
+  always_comb begin
+    for (int k = 0; k < NumCand; k++) begin
+      time_t diff;
+      diff = cand_base_q[k] + cand_off_q[k] - run_abs_q;
+      run_beaten[k] = cand_any_q[k] && diff[TimeW-1];
+    end
+  end
 
   always_comb begin
     for (int k = 0; k < NumCand; k++) begin
@@ -775,14 +832,17 @@ module mar_sched
       DISC_RM: begin
         best_any = rm_any_q;
         best_ctx = rm_ctx_q;
+        better   = rm_any_q && rm_key_q < run_period_q;
       end
       DISC_EDF: begin
         best_any = edf_any;
         best_ctx = edf_ctx;
+        better   = |run_beaten;
       end
       default: begin
         best_any = fp_any_q;
         best_ctx = fp_ctx_q;
+        better   = fp_any_q && fp_key_q < run_prio_q;
       end
     endcase
   end
@@ -809,16 +869,24 @@ module mar_sched
   end
 
   // dispatch
-  logic    dispatch_go;
-  logic    handshake;
-  logic    running_any;
-  ctx_id_t run_ctx_q;
+  logic dispatch_go;
+  logic handshake;
 
   assign running_any = |running_q;
   assign handshake = dispatch_valid && dispatch_ready;
   assign dispatch_go = !dispatch_valid && !running_any && engine_on && !hold && idle
       && decided_valid_q && !fire_q && !owed_q && ready_q[decided_ctx_q]
       && head_ready[decided_ctx_q];
+
+  // The request is raised with the decision that finds a better context and is held until the
+  // job ends, because mar_seq flushes the feed on its first cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      preempt_req <= 1'b0;
+    end else begin
+      preempt_req <= counting && (preempt_req || (fire_q && run_view_q && better));
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -856,7 +924,6 @@ module mar_sched
   logic [BudgetW-1:0] used_next;
   logic [BudgetW-1:0] run_budget_q;
   logic               dl_reported_q;
-  logic               counting;
 
   // the registered job end trails the last running cycle by one
   assign counting = running_any && !job_done;
@@ -911,11 +978,8 @@ module mar_sched
   // a pending periodic job waits for its release time
   assign release_armed = |(enable & pending_in & ~release_ok);
 
-  // preemption is not built yet
-  assign preempt_req   = 1'b0;
-
   /* verilator lint_off UNUSEDSIGNAL */
-  // tile boundaries only matter once preemption is built
+  // mar_seq stops at its own tile boundaries, so the scheduler does not need them
   logic unused_inputs;
   assign unused_inputs = tile_boundary || (|lead_time) || (|ctx_preloaded);
   /* verilator lint_on UNUSEDSIGNAL */
@@ -937,10 +1001,15 @@ module mar_sched
   logic    [       1:0] ref_any_q;
   ctx_id_t [       1:0] ref_ctx_q;
   logic    [       1:0] ref_fire_q;
+  logic                 ref_better;
+  logic    [       1:0] ref_better_q;
+  logic                 counting_q;
+  logic                 preempt_q;
 
   always_comb begin
     time_t ref_abs;
     time_t best_abs;
+    time_t run_abs;
     ref_any  = 1'b0;
     ref_ctx  = '0;
     best_abs = '0;
@@ -965,14 +1034,28 @@ module mar_sched
         end
       end
     end
+    run_abs = start_q[run_ctx_q] + to_time(dline[run_ctx_q]);
+    case (disc)
+      DISC_RM: ref_better = period[ref_ctx] < period[run_ctx_q];
+      DISC_EDF: ref_better = time_before(best_abs, run_abs);
+      default: ref_better = prio[ref_ctx] < prio[run_ctx_q];
+    endcase
+    ref_better = ref_better && ref_any && counting;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ref_fire_q <= '0;
+      ref_fire_q   <= '0;
+      ref_better_q <= '0;
+      counting_q   <= 1'b0;
+      preempt_q    <= 1'b0;
     end else begin
-      ref_fire_q[0] <= fire;
-      ref_fire_q[1] <= ref_fire_q[0];
+      ref_fire_q[0]   <= fire;
+      ref_fire_q[1]   <= ref_fire_q[0];
+      ref_better_q[0] <= ref_better;
+      ref_better_q[1] <= ref_better_q[0];
+      counting_q      <= counting;
+      preempt_q       <= preempt_req;
     end
   end
 
@@ -1018,6 +1101,15 @@ module mar_sched
       !decision_valid || decision_none == !ref_any_q[1]);
   assert property (@(posedge clk) disable iff (!rst_n)
       !decision_valid || decision_none || decision_ctx == ref_ctx_q[1]);
+
+  // preemption request: raised by a decision that finds a strictly better context, held until
+  // the job ends
+  assert property (@(posedge clk) disable iff (!rst_n) !preempt_req || running_any);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !preempt_req || preempt_q || (decision_valid && ref_better_q[1]));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(decision_valid && ref_better_q[1] && counting_q) || preempt_req);
+  assert property (@(posedge clk) disable iff (!rst_n) !(preempt_q && counting_q) || preempt_req);
 
   // entries are neither lost nor stale
   for (genvar a = 0; a < 3; a++) begin : g_static_member

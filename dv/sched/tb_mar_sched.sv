@@ -35,6 +35,10 @@ module tb_mar_sched;
   logic         [    NumCtx-1:0] ctx_release_ok;
   logic                          preempt_req;
   logic                          tile_boundary;
+  logic         [REL_TIME_W-1:0] lead_time;
+  logic         [    NumCtx-1:0] ctx_preloaded;
+  logic                          standby_valid;
+  ctx_id_t                       standby_ctx;
   logic         [    NumCtx-1:0] deadline_passed;
   logic         [    NumCtx-1:0] ctx_running;
   logic         [    NumCtx-1:0] ctx_ready;
@@ -73,6 +77,10 @@ module tb_mar_sched;
       .ctx_release_ok   (ctx_release_ok),
       .preempt_req      (preempt_req),
       .tile_boundary    (tile_boundary),
+      .lead_time        (lead_time),
+      .ctx_preloaded    (ctx_preloaded),
+      .standby_valid    (standby_valid),
+      .standby_ctx      (standby_ctx),
       .deadline_passed  (deadline_passed),
       .ctx_running      (ctx_running),
       .ctx_ready        (ctx_ready),
@@ -135,6 +143,15 @@ module tb_mar_sched;
   int                        latency_waived;
   int                        releases;
 
+  // preemption: a strictly better ready context than the running one, from the same view as the
+  // decision
+  logic                      ref_better     [     3];
+  logic                      run_view_prev;
+  logic                      preempt_prev;
+  int                        better_age;
+  int                        preempts;
+  int                        preempt_checks;
+
   function automatic logic earlier(time_t a, time_t b);
     time_t diff;
     diff = a - b;
@@ -184,9 +201,21 @@ module tb_mar_sched;
   endfunction
 
   // best ready context from the inputs as the scheduler registered them
-  task automatic reference(output logic any, output ctx_id_t best);
-    time_t abs_key[NumCtx];
-    logic  ready;
+  function automatic logic running_view();
+    return model_running != '0 && !v_job_done;
+  endfunction
+
+  function automatic ctx_id_t running_ctx();
+    ctx_id_t r;
+    r = '0;
+    for (int c = 0; c < NumCtx; c++) if (model_running[c]) r = ctx_id_t'(c);
+    return r;
+  endfunction
+
+  task automatic reference(output logic any, output ctx_id_t best, output logic better);
+    time_t   abs_key[NumCtx];
+    logic    ready;
+    ctx_id_t run;
     any  = 1'b0;
     best = '0;
     for (int c = 0; c < NumCtx; c++) begin
@@ -212,6 +241,17 @@ module tb_mar_sched;
         end
       end
     end
+    // the held deadline of the running job, without the tie-break
+    run = running_ctx();
+    case (disc_eff(
+        v_disc
+    ))
+      DISC_RM: better = v_cfg[best].period < v_cfg[run].period;
+      DISC_EDF:
+      better = earlier(abs_key[best], model_start[run] + time_t'(v_cfg[run].deadline));
+      default: better = v_cfg[best].prio < v_cfg[run].prio;
+    endcase
+    better = better && any && running_view();
   endtask
 
   function automatic logic [NumCtx-1:0] ready_set();
@@ -241,16 +281,21 @@ module tb_mar_sched;
       expect_overrun <= 1'b0;
       dispatch_held  <= 1'b0;
       ready_prev     <= '0;
+      run_view_prev  <= 1'b0;
+      preempt_prev   <= 1'b0;
+      better_age     <= 0;
       for (int c = 0; c < NumCtx; c++) model_used[c] <= '0;
       for (int k = 0; k < 3; k++) begin
         ref_change[k] <= 1'b0;
         ref_quiet[k]  <= 1'b0;
+        ref_better[k] <= 1'b0;
       end
       quiet_count <= 0;
       for (int c = 0; c < NumCtx; c++) cfg_age[c] = 8;
     end else begin
       logic    any;
       ctx_id_t best;
+      logic    better;
       logic    cfg_change;
       cycle++;
 
@@ -268,7 +313,7 @@ module tb_mar_sched;
       end
 
       // decision against the view of two cycles ago
-      reference(any, best);
+      reference(any, best, better);
       if (decision_valid && !ref_unsure[1]) begin
         decisions++;
         if (decision_none != !ref_any[1]) fail("decision_none");
@@ -300,6 +345,29 @@ module tb_mar_sched;
       cfg_seen  = v_cfg;
       disc_seen = disc_eff(v_disc);
       quiet_count <= cfg_change ? 0 : quiet_count + 1;
+      // preemption request against the view of the decision that raises it
+      if (preempt_req && model_running == '0) fail("preempt_req while nothing runs");
+      if (preempt_req && !preempt_prev) begin
+        preempts++;
+        if (!decision_valid) fail("preempt_req rose without a decision");
+        else if (!ref_unsure[1] && !ref_better[1]) fail("preempt_req rose without a better context");
+      end
+      if (decision_valid && !ref_unsure[1] && ref_better[1] && run_view_prev) begin
+        preempt_checks++;
+        if (!preempt_req) fail($sformatf("no preempt_req with decision %0d", decision_ctx));
+      end
+      if (preempt_prev && run_view_prev && !preempt_req) fail("preempt_req fell before the job end");
+      if (better && !unsure() && late_arrivals() <= LateGroups && crowd_hold == 0) begin
+        if (better_age > 24 && !preempt_req) fail("a better context waits without preempt_req");
+        better_age <= better_age + 1;
+      end else begin
+        better_age <= 0;
+      end
+      preempt_prev  <= preempt_req;
+      run_view_prev <= running_view();
+      ref_better[1] <= ref_better[0];
+      ref_better[0] <= better;
+
       ref_any[1] <= ref_any[0];
       ref_ctx[1] <= ref_ctx[0];
       ref_any[0] <= any;
@@ -432,6 +500,8 @@ module tb_mar_sched;
     job_done_valid = 1'b0;
     ctx_issue_eoj = '0;
     tile_boundary = 1'b0;
+    lead_time = '0;
+    ctx_preloaded = '0;
     check_latency = 1'b1;
     repeat (3) @(posedge clk);
     #0.2 rst_n = 1'b1;
@@ -591,8 +661,149 @@ module tb_mar_sched;
     step();
   endtask
 
+  // dispatch one context and keep the sequencer busy with it
+  task automatic start_job(int c);
+    engine_enable = 1'b1;
+    dispatch_ready = 1'b1;
+    seq_idle = 1'b1;
+    ctx_pending[c] = 1'b1;
+    for (int n = 0; n < 20 && !ctx_running[c]; n++) step();
+    if (!ctx_running[c]) fail($sformatf("ctx %0d was not dispatched", c));
+    seq_idle = 1'b0;
+    repeat (4) step();
+  endtask
+
+  task automatic end_job();
+    job_done_valid = 1'b1;
+    step();
+    step();
+    seq_idle = 1'b1;
+  endtask
+
+  // nothing pending, nothing running, no dispatch
+  task automatic quiesce();
+    ctx_pending = '0;
+    repeat (4) step();
+    if (ctx_running != '0) end_job();
+    engine_enable = 1'b0;
+    repeat (20) step();
+  endtask
+
+  // ring c and expect a request two cycles later exactly when expected
+  task automatic ring_expect(int c, logic expected, string what);
+    ctx_pending[c] = 1'b1;
+    repeat (2) step();
+    if (preempt_req != expected) fail($sformatf("%s: preempt_req %0b", what, preempt_req));
+    repeat (6) step();
+    if (preempt_req != expected) fail($sformatf("%s: preempt_req %0b later", what, preempt_req));
+  endtask
+
+  // equal priorities never preempt, whatever the context numbers
+  task automatic preempt_fixed();
+    sched_discipline = DISC_FP;
+    ctx_cfg[4].prio = 8'd3;
+    ctx_cfg[9].prio = 8'd3;
+    ctx_cfg[3].prio = 8'd3;
+    ctx_cfg[2].prio = 8'd1;
+    repeat (40) step();
+    start_job(4);
+    ring_expect(9, 1'b0, "fp tie with a higher number");
+    ring_expect(3, 1'b0, "fp tie with a lower number");
+    ring_expect(2, 1'b1, "fp better priority");
+    repeat (30) step();
+    if (!preempt_req) fail("fp: preempt_req not held");
+    ctx_pending[4] = 1'b0;
+    end_job();
+    if (preempt_req) fail("fp: preempt_req held after the job end");
+    for (int n = 0; n < 20 && !ctx_running[2]; n++) step();
+    if (!ctx_running[2]) fail("fp: the preemptor was not dispatched next");
+    seq_idle = 1'b0;
+    repeat (4) step();
+    quiesce();
+  endtask
+
+  // absolute deadlines on both sides of the 48-bit wrap, with a stopped time base
+  task automatic preempt_edf_wrap();
+    sched_discipline = DISC_EDF;
+    prescaler = 16'd2000;
+    time_wr_value = 48'hffff_ffff_fff0;
+    time_wr_valid = 1'b1;
+    step();
+    ctx_cfg[6].deadline = 32'd40;
+    ctx_cfg[7].deadline = 32'd40;
+    ctx_cfg[5].deadline = 32'd40;
+    ctx_cfg[10].deadline = 32'd41;
+    ctx_cfg[8].deadline = 32'd8;
+    repeat (40) step();
+    start_job(6);
+    ring_expect(7, 1'b0, "edf tie with a higher number");
+    ring_expect(5, 1'b0, "edf tie with a lower number");
+    ring_expect(10, 1'b0, "edf later deadline");
+    ring_expect(8, 1'b1, "edf deadline before the wrap");
+    ctx_pending[6] = 1'b0;
+    end_job();
+    for (int n = 0; n < 20 && !ctx_running[8]; n++) step();
+    if (!ctx_running[8]) fail("edf: the preemptor was not dispatched next");
+    seq_idle = 1'b0;
+    repeat (4) step();
+    quiesce();
+    prescaler = '0;
+    time_wr_value = '0;
+    time_wr_valid = 1'b1;
+    step();
+  endtask
+
+  // a discipline write while a job runs is taken at the next decision
+  task automatic preempt_switch();
+    sched_discipline = DISC_FP;
+    ctx_cfg[11].prio = 8'd0;
+    ctx_cfg[11].period = 32'd500;
+    ctx_cfg[12].prio = 8'd5;
+    ctx_cfg[12].period = 32'd100;
+    repeat (40) step();
+    start_job(11);
+    ring_expect(12, 1'b0, "switch: fixed priority");
+    sched_discipline = DISC_RM;
+    repeat (3) step();
+    if (!preempt_req) fail("switch: no preempt_req three cycles after the discipline write");
+    sched_discipline = DISC_FP;
+    repeat (10) step();
+    if (!preempt_req) fail("switch: preempt_req dropped with the discipline");
+    quiesce();
+  endtask
+
+  // a better context rung around the end of the running job
+  task automatic preempt_at_end();
+    sched_discipline = DISC_FP;
+    ctx_cfg[13].prio = 8'd4;
+    ctx_cfg[14].prio = 8'd1;
+    repeat (40) step();
+    for (int offset = -3; offset <= 1; offset++) begin
+      logic seen;
+      seen = 1'b0;
+      start_job(13);
+      ctx_pending[13] = 1'b0;
+      for (int k = 0; k < 8; k++) begin
+        if (k == 3 + offset) ctx_pending[14] = 1'b1;
+        if (k == 3) job_done_valid = 1'b1;
+        step();
+        seen |= preempt_req;
+      end
+      seq_idle = 1'b1;
+      if (seen != (offset < 0)) begin
+        fail($sformatf("ring %0d cycles from the job end: preempt_req %0b", offset, seen));
+      end
+      for (int n = 0; n < 20 && !ctx_running[14]; n++) step();
+      if (!ctx_running[14]) fail("job end: the rung context was not dispatched next");
+      seq_idle = 1'b0;
+      repeat (4) step();
+      quiesce();
+    end
+  endtask
+
   int unsigned seed;
   int          job_left;
+  logic        stopping;
   int          issued_at[NumCtx];
   int          retired_at[NumCtx];
 
@@ -605,6 +816,9 @@ module tb_mar_sched;
     dispatches = 0;
     overruns = 0;
     releases = 0;
+    preempts = 0;
+    preempt_checks = 0;
+    stopping = 1'b0;
     latency_checked = 0;
     latency_waived = 0;
     reset_all();
@@ -647,6 +861,11 @@ module tb_mar_sched;
     releases_one_tick(DISC_FP);
     $display("cycle %0d: late doorbells", cycle);
     late_doorbell();
+    $display("cycle %0d: preemption", cycle);
+    preempt_fixed();
+    preempt_edf_wrap();
+    preempt_switch();
+    preempt_at_end();
     $display("cycle %0d: random traffic", cycle);
 
     // random traffic
@@ -700,9 +919,17 @@ module tb_mar_sched;
       ctx_head_ready = ctx_head_ready ^ (32'($urandom) & 32'($urandom) & 32'($urandom));
       dispatch_ready = $urandom_range(0, 2) != 0;
       dispatch_hold  = $urandom_range(0, 19) == 0;
+      // the sequencer stops at a tile boundary a few cycles after a preemption request
       if (model_running != '0 && !v_job_done) begin
         seq_idle = 1'b0;
-        if (job_left == 0) job_left = $urandom_range(1, 120);
+        if (job_left == 0) begin
+          job_left = $urandom_range(1, 120);
+          stopping = 1'b0;
+        end
+        if (preempt_req && !stopping) begin
+          stopping = 1'b1;
+          if (job_left > 6) job_left = $urandom_range(1, 6);
+        end
         job_left--;
         if (job_left == 0) job_done_valid = 1'b1;
       end else begin
@@ -716,8 +943,9 @@ module tb_mar_sched;
     $display("decisions %0d, dispatches %0d, overruns %0d, releases %0d, cycles %0d", decisions,
              dispatches, overruns, releases, cycle);
     $display("latency checked %0d, waived %0d", latency_checked, latency_waived);
+    $display("preemptions %0d, preempt checks %0d", preempts, preempt_checks);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
-    if (dispatches < 100 || overruns == 0 || releases < 100)
+    if (dispatches < 100 || overruns == 0 || releases < 100 || preempts < 50)
       $fatal(1, "FAIL: random traffic did too little");
     $display("PASS test-sched");
     $finish;
