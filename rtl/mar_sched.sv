@@ -105,28 +105,32 @@ module mar_sched
   logic      [    NumCtx-1:0] pending_in;
 
   assign pending_in = ctx_pending;
-  logic    [NumCtx-1:0] head_ready;
-  logic    [NumCtx-1:0] blocked;
-  logic                 retire_eoj;
-  ctx_id_t              retire_id;
-  logic                 job_done;
-  logic    [NumCtx-1:0] periodic;
-  logic    [NumCtx-1:0] issue_eoj;
+  logic    [    NumCtx-1:0] head_ready;
+  logic    [    NumCtx-1:0] blocked;
+  logic                     retire_eoj;
+  ctx_id_t                  retire_id;
+  logic                     job_done;
+  logic    [    NumCtx-1:0] periodic;
+  logic    [    NumCtx-1:0] issue_eoj;
+  logic    [REL_TIME_W-1:0] lead_q;
+  logic    [    NumCtx-1:0] preloaded_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      enable     <= '0;
-      disc       <= DISC_FP;
-      engine_on  <= 1'b0;
-      hold       <= 1'b0;
-      idle       <= 1'b0;
-      head_ready <= '0;
-      blocked    <= '0;
-      retire_eoj <= 1'b0;
-      retire_id  <= '0;
-      job_done   <= 1'b0;
-      periodic   <= '0;
-      issue_eoj  <= '0;
+      enable      <= '0;
+      disc        <= DISC_FP;
+      engine_on   <= 1'b0;
+      hold        <= 1'b0;
+      idle        <= 1'b0;
+      head_ready  <= '0;
+      blocked     <= '0;
+      retire_eoj  <= 1'b0;
+      retire_id   <= '0;
+      job_done    <= 1'b0;
+      periodic    <= '0;
+      issue_eoj   <= '0;
+      lead_q      <= '0;
+      preloaded_q <= '0;
       for (int c = 0; c < NumCtx; c++) begin
         prio[c]   <= '0;
         period[c] <= '0;
@@ -146,15 +150,17 @@ module mar_sched
         DISC_RM, DISC_EDF: disc <= sched_discipline;
         default: disc <= DISC_FP;
       endcase
-      engine_on  <= engine_enable;
-      hold       <= dispatch_hold;
-      idle       <= seq_idle;
-      head_ready <= ctx_head_ready;
-      blocked    <= ctx_blocked;
-      retire_eoj <= retire_valid && retire_end_of_job;
-      retire_id  <= retire_ctx;
-      job_done   <= job_done_valid;
-      issue_eoj  <= ctx_issue_eoj;
+      engine_on   <= engine_enable;
+      hold        <= dispatch_hold;
+      idle        <= seq_idle;
+      head_ready  <= ctx_head_ready;
+      blocked     <= ctx_blocked;
+      retire_eoj  <= retire_valid && retire_end_of_job;
+      retire_id   <= retire_ctx;
+      job_done    <= job_done_valid;
+      issue_eoj   <= ctx_issue_eoj;
+      lead_q      <= lead_time;
+      preloaded_q <= ctx_preloaded;
     end
   end
 
@@ -182,29 +188,31 @@ module mar_sched
   assign time_now = MAX_TIME_W'(time_q);
 
   // ready set
-  logic [NumCtx-1:0] running_q;
-  logic              running_any;
-  ctx_id_t           run_ctx_q;
-  logic              counting;
-  logic [NumCtx-1:0] ready_now;
-  logic [NumCtx-1:0] ready_q;
-  logic [NumCtx-1:0] release_ok;
+  logic    [NumCtx-1:0] running_q;
+  logic                 running_any;
+  ctx_id_t              run_ctx_q;
+  logic                 counting;
+  logic    [NumCtx-1:0] ready_now;
+  logic    [NumCtx-1:0] ready_q;
+  logic    [NumCtx-1:0] release_ok;
 
   assign ready_now = enable & pending_in & ~blocked & ~running_q & release_ok;
 
   // job arrivals
   logic  [NumCtx-1:0] pending_q;
   logic  [NumCtx-1:0] arrive;
-  time_t              start_q    [NumCtx];
-  time_t              abs_q      [NumCtx];
+  time_t              start_q      [NumCtx];
+  time_t              abs_q        [NumCtx];
   logic  [NumCtx-1:0] abs_ok_q;
   logic  [NumCtx-1:0] passed_q;
   logic  [NumCtx-1:0] job_open_q;
   logic  [NumCtx-1:0] job_end;
   logic  [NumCtx-1:0] chained;
   logic  [NumCtx-1:0] released;
-  time_t              rel_time   [NumCtx];
-  time_t              start_now  [NumCtx];
+  time_t              rel_time     [NumCtx];
+  time_t              start_now    [NumCtx];
+  time_t              horizon_q;
+  logic  [NumCtx-1:0] standby_want;
 
   // a periodic job starts at its release, every other job when it arrives
   always_comb begin
@@ -218,17 +226,21 @@ module mar_sched
   mar_sched_release #(
       .CFG(CFG)
   ) u_release (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .time_now    (time_q),
-      .periodic    (periodic),
-      .period      (period),
-      .pending     (pending_in),
-      .chain_start (arrive & periodic & ~chained),
-      .job_issued  (issue_eoj),
-      .chained     (chained),
-      .release_time(rel_time),
-      .released    (released)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .time_now     (time_q),
+      .periodic     (periodic),
+      .period       (period),
+      .pending      (pending_in),
+      .chain_start  (arrive & periodic & ~chained),
+      .job_issued   (issue_eoj),
+      .chained      (chained),
+      .release_time (rel_time),
+      .released     (released),
+      .horizon      (horizon_q),
+      .standby_want (standby_want),
+      .standby_valid(standby_valid),
+      .standby_ctx  (standby_ctx)
   );
 
   assign release_ok = ~chained | released;
@@ -617,28 +629,28 @@ module mar_sched
   );
 
   // decision, first stage: head of every array
-  logic      [ NumCtx-1:0] fresh_view;
-  logic      [ NumCtx-1:0] orphan;
-  logic                    view_ok;
-  logic                    changed;
-  logic                    fire;
-  logic                    owed_q;
-  mar_disc_e               disc_q;
-  logic                    fp_any;
-  ctx_id_t                 fp_ctx;
-  logic      [ PRIO_W-1:0] fp_best_key;
-  logic                    rm_any;
-  ctx_id_t                 rm_ctx;
+  logic      [    NumCtx-1:0] fresh_view;
+  logic      [    NumCtx-1:0] orphan;
+  logic                       view_ok;
+  logic                       changed;
+  logic                       fire;
+  logic                       owed_q;
+  mar_disc_e                  disc_q;
+  logic                       fp_any;
+  ctx_id_t                    fp_ctx;
+  logic      [    PRIO_W-1:0] fp_best_key;
+  logic                       rm_any;
+  ctx_id_t                    rm_ctx;
   logic      [REL_TIME_W-1:0] rm_best_key;
-  logic                    run_key_changed;
-  logic                    run_rekey_q;
-  logic      [NumCand-1:0] cand_any;
-  ctx_id_t                 cand_ctx   [  NumCand];
-  time_t                   cand_base  [  NumCand];
-  time_t                   cand_off   [  NumCand];
+  logic                       run_key_changed;
+  logic                       run_rekey_q;
+  logic      [   NumCand-1:0] cand_any;
+  ctx_id_t                    cand_ctx        [  NumCand];
+  time_t                      cand_base       [  NumCand];
+  time_t                      cand_off        [  NumCand];
 
-  logic      [ NumCtx-1:0] group_dec  [NumGroups];
-  logic      [ NumCtx-1:0] covered;
+  logic      [    NumCtx-1:0] group_dec       [NumGroups];
+  logic      [    NumCtx-1:0] covered;
 
   // Arrivals of this cycle compete directly, so the view does not wait for their groups.
   always_comb begin
@@ -721,18 +733,18 @@ module mar_sched
     end
   end
 
-  logic                    fire_q;
-  mar_disc_e               disc_a_q;
-  logic                    fp_any_q;
-  ctx_id_t                 fp_ctx_q;
-  logic      [ PRIO_W-1:0] fp_key_q;
-  logic                    rm_any_q;
-  ctx_id_t                 rm_ctx_q;
-  logic   [REL_TIME_W-1:0] rm_key_q;
-  logic      [NumCand-1:0] cand_any_q;
-  ctx_id_t                 cand_ctx_q [NumCand];
-  time_t                   cand_base_q[NumCand];
-  time_t                   cand_off_q [NumCand];
+  logic                       fire_q;
+  mar_disc_e                  disc_a_q;
+  logic                       fp_any_q;
+  ctx_id_t                    fp_ctx_q;
+  logic      [    PRIO_W-1:0] fp_key_q;
+  logic                       rm_any_q;
+  ctx_id_t                    rm_ctx_q;
+  logic      [REL_TIME_W-1:0] rm_key_q;
+  logic      [   NumCand-1:0] cand_any_q;
+  ctx_id_t                    cand_ctx_q [NumCand];
+  time_t                      cand_base_q[NumCand];
+  time_t                      cand_off_q [NumCand];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -766,11 +778,11 @@ module mar_sched
   end
 
   // running context keys
-  logic                  run_view_q;
-  logic [    PRIO_W-1:0] run_prio_q;
-  logic [REL_TIME_W-1:0] run_period_q;
-  logic [REL_TIME_W-1:0] run_dline_q;
-  time_t                 run_abs_q;
+  logic                   run_view_q;
+  logic  [    PRIO_W-1:0] run_prio_q;
+  logic  [REL_TIME_W-1:0] run_period_q;
+  logic  [REL_TIME_W-1:0] run_dline_q;
+  time_t                  run_abs_q;
 
   // A key write to the running context, or a new job of it, starts a decision of its own,
   // because the running context is not ready and would otherwise not be looked at again.
@@ -795,7 +807,7 @@ module mar_sched
   end
 
   // decision, second stage: earliest edf candidate and discipline select
-  logic    [NumCand-1:0] beats    [NumCand];
+  logic    [NumCand-1:0] beats      [NumCand];
   logic                  edf_any;
   ctx_id_t               edf_ctx;
   logic                  best_any;
@@ -978,24 +990,37 @@ module mar_sched
   // a pending periodic job waits for its release time
   assign release_armed = |(enable & pending_in & ~release_ok);
 
+  // standby: contexts whose next job would preempt the running one
+  // The running keys are those of the previous cycle, because the deadline of the running job
+  // needs an add of its own before the per-context compares.
+  always_ff @(posedge clk) horizon_q <= time_q + to_time(lead_q);
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      time_t diff;
+      logic  lower;
+      diff = rel_time[c] + to_time(dline[c]) - run_abs_q;
+      case (disc)
+        DISC_RM:  lower = period[c] < run_period_q;
+        DISC_EDF: lower = diff[TimeW-1];
+        default:  lower = prio[c] < run_prio_q;
+      endcase
+      standby_want[c] = counting && run_view_q && lower && !preloaded_q[c];
+    end
+  end
+
   /* verilator lint_off UNUSEDSIGNAL */
   // mar_seq stops at its own tile boundaries, so the scheduler does not need them
   logic unused_inputs;
-  assign unused_inputs = tile_boundary || (|lead_time) || (|ctx_preloaded);
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // standby prefetch is not built yet
-  assign standby_valid = 1'b0;
-  assign standby_ctx   = '0;
-  /* verilator lint_off UNUSEDSIGNAL */
+  assign unused_inputs = tile_boundary;
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(sel_id_q) < NumCtx && 32'(op_id_q) < NumCtx && 32'(run_ctx_q) < NumCtx);
   // reference choice from the ready set and the configured keys
-  logic    [NumCtx-1:0] ref_present[4];
-  logic    [NumCtx-1:0] ref_key_ok [4];
+  logic    [NumCtx-1:0] ref_present  [4];
+  logic    [NumCtx-1:0] ref_key_ok   [4];
   logic                 ref_any;
   ctx_id_t              ref_ctx;
   logic    [       1:0] ref_any_q;
@@ -1036,9 +1061,9 @@ module mar_sched
     end
     run_abs = start_q[run_ctx_q] + to_time(dline[run_ctx_q]);
     case (disc)
-      DISC_RM: ref_better = period[ref_ctx] < period[run_ctx_q];
+      DISC_RM:  ref_better = period[ref_ctx] < period[run_ctx_q];
       DISC_EDF: ref_better = time_before(best_abs, run_abs);
-      default: ref_better = prio[ref_ctx] < prio[run_ctx_q];
+      default:  ref_better = prio[ref_ctx] < prio[run_ctx_q];
     endcase
     ref_better = ref_better && ref_any && counting;
   end

@@ -10,7 +10,7 @@ module mar_sched_release
 
     input logic [     TimeW-1:0] time_now,
     input logic [    NumCtx-1:0] periodic,
-    input logic [REL_TIME_W-1:0] period    [NumCtx],
+    input logic [REL_TIME_W-1:0] period  [NumCtx],
     input logic [    NumCtx-1:0] pending,
 
     // first job of a chain and issue of each job's last descriptor
@@ -19,7 +19,13 @@ module mar_sched_release
 
     output logic [NumCtx-1:0] chained,
     output logic [ TimeW-1:0] release_time[NumCtx],
-    output logic [NumCtx-1:0] released
+    output logic [NumCtx-1:0] released,
+
+    // standby ahead of a release
+    input  logic [   TimeW-1:0] horizon,
+    input  logic [  NumCtx-1:0] standby_want,
+    output logic                standby_valid,
+    output logic [CTX_ID_W-1:0] standby_ctx
 );
 
   typedef logic [TimeW-1:0] time_t;
@@ -145,8 +151,8 @@ module mar_sched_release
 
   // sorted release queue, one due compare per entry
   logic    [NumCtx-1:0] entry_valid;
-  ctx_id_t              entry_id   [NumCtx];
-  time_t                entry_key  [NumCtx];
+  ctx_id_t              entry_id    [NumCtx];
+  time_t                entry_key   [NumCtx];
   logic    [NumCtx-1:0] live;
 
   // Only releases of pending jobs still to come are compared, because the specification keeps
@@ -171,14 +177,45 @@ module mar_sched_release
       .entry_key   (entry_key)
   );
 
-  // every entry due on one tick sets its context's bit in the same cycle
+  // The due compare reads each chain's own release time rather than the queue, so a release
+  // that has come before its entry is inserted is not held back, also across a time base write.
   always_comb begin
-    due = '0;
-    for (int i = 0; i < NumCtx; i++) begin
-      if (entry_valid[i] && fresh_q[entry_id[i]] && want[entry_id[i]]
-          && !time_before(time_now, entry_key[i])) begin
-        due[entry_id[i]] = 1'b1;
+    for (int c = 0; c < NumCtx; c++) due[c] = want[c] && !time_before(time_now, rel_q[c]);
+  end
+
+  // standby: the first queued release up to the horizon among the wanted contexts
+  logic    [NumCtx-1:0] near_q;
+  logic                 near_any;
+  ctx_id_t              near_ctx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      near_q <= '0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        near_q[c] <= live[c] && standby_want[c] && !time_before(horizon, rel_q[c]);
       end
+    end
+  end
+
+  always_comb begin
+    near_any = 1'b0;
+    near_ctx = '0;
+    for (int i = NumCtx - 1; i >= 0; i--) begin
+      if (entry_valid[i] && near_q[entry_id[i]]) begin
+        near_any = 1'b1;
+        near_ctx = entry_id[i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      standby_valid <= 1'b0;
+      standby_ctx   <= '0;
+    end else begin
+      standby_valid <= near_any;
+      standby_ctx   <= near_ctx;
     end
   end
 
@@ -189,16 +226,38 @@ module mar_sched_release
 `ifndef SYNTHESIS
   // a chain is re-keyed at most once in two cycles, so the next release is never stale
   logic [NumCtx-1:0] rekey_q;
+  logic [NumCtx-1:0] near_prev_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rekey_q <= '0;
-    else rekey_q <= rekey;
+    if (!rst_n) begin
+      rekey_q     <= '0;
+      near_prev_q <= '0;
+    end else begin
+      rekey_q     <= rekey;
+      near_prev_q <= near_q;
+    end
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) (rekey & rekey_q & chain_q) == '0);
   assert property (@(posedge clk) disable iff (!rst_n) (chain_start & chain_q) == '0);
   assert property (@(posedge clk) disable iff (!rst_n) (released_q & ~chain_q) == '0);
   assert property (@(posedge clk) disable iff (!rst_n) (live & ~member_q) == '0);
+
+  // a live entry holds its chain's release time, which the standby order relies on
+  logic [NumCtx-1:0] key_bad;
+
+  always_comb begin
+    key_bad = '0;
+    for (int i = 0; i < NumCtx; i++) begin
+      key_bad[i] = entry_valid[i] && live[entry_id[i]] && entry_key[i] != rel_q[entry_id[i]];
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) key_bad == '0);
+
+  // the standby context was near a cycle before
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !standby_valid || (int'(standby_ctx) < NumCtx && near_prev_q[standby_ctx]));
 `endif
 
 endmodule

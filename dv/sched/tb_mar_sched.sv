@@ -4,8 +4,8 @@ module tb_mar_sched;
   localparam mar_cfg_t Cfg = MAR_CFG_FULL;
   localparam int unsigned NumCtx = Cfg.NUM_CTX;
   localparam int unsigned TimeW = Cfg.TIME_W;
-  localparam int unsigned SettleCycles = 48;
   localparam int unsigned LateGroups = 2;
+  localparam int unsigned QueueSettle = 12;
 
   typedef logic [TimeW-1:0] time_t;
   typedef logic [CTX_ID_W-1:0] ctx_id_t;
@@ -95,62 +95,77 @@ module tb_mar_sched;
   always #1 clk = !clk;
 
   // reference state, advanced at every rising edge from the driven inputs
-  time_t                     model_time;
-  logic         [      15:0] model_prescale;
-  logic         [NumCtx-1:0] model_pending;
-  logic         [NumCtx-1:0] model_running;
-  time_t                     model_start    [NumCtx];
-  logic         [      31:0] model_used     [NumCtx];
-  logic                      expect_overrun;
-  logic                      ref_any        [     3];
-  ctx_id_t                   ref_ctx        [     3];
-  logic                      ref_change     [     3];
-  logic                      ref_quiet      [     3];
-  mar_ctx_cfg_t              cfg_seen       [NumCtx];
-  mar_disc_e                 disc_seen;
-  int                        cycle;
-  int                        errors;
-  int                        decisions;
-  int                        dispatches;
-  int                        overruns;
-  int                        quiet_count;
-  int                        cfg_age        [NumCtx];
-  logic                      check_latency;
-  logic                      dispatch_held;
-  logic                      last_any;
-  ctx_id_t                   last_ctx;
+  time_t                         model_time;
+  logic         [          15:0] model_prescale;
+  logic         [    NumCtx-1:0] model_pending;
+  logic         [    NumCtx-1:0] model_running;
+  time_t                         model_start     [NumCtx];
+  logic         [          31:0] model_used      [NumCtx];
+  logic                          expect_overrun;
+  logic                          ref_any         [     3];
+  ctx_id_t                       ref_ctx         [     3];
+  logic                          ref_change      [     3];
+  logic                          ref_quiet       [     3];
+  mar_ctx_cfg_t                  cfg_seen        [NumCtx];
+  mar_disc_e                     disc_seen;
+  int                            cycle;
+  int                            errors;
+  int                            decisions;
+  int                            dispatches;
+  int                            overruns;
+  int                            quiet_count;
+  int                            cfg_age         [NumCtx];
+  logic                          check_latency;
+  logic                          dispatch_held;
+  logic                          last_any;
+  ctx_id_t                       last_ctx;
 
   // inputs as the scheduler sees them, one cycle after they are driven, except ctx_pending
-  mar_ctx_cfg_t              v_cfg          [NumCtx];
-  mar_disc_e                 v_disc;
-  logic         [NumCtx-1:0] v_blocked;
-  logic                      v_retire_eoj;
-  ctx_id_t                   v_retire_ctx;
-  logic                      v_job_done;
-  logic         [NumCtx-1:0] v_issue_eoj;
-  logic         [      31:0] v_period_prev  [NumCtx];
+  mar_ctx_cfg_t                  v_cfg           [NumCtx];
+  mar_disc_e                     v_disc;
+  logic         [    NumCtx-1:0] v_blocked;
+  logic                          v_retire_eoj;
+  ctx_id_t                       v_retire_ctx;
+  logic                          v_job_done;
+  logic         [    NumCtx-1:0] v_issue_eoj;
+  logic         [          31:0] v_period_prev   [NumCtx];
 
   // release chains: a chain starts with the first job, and each issued end of job moves the
   // release on by PERIOD
-  logic         [NumCtx-1:0] model_chain;
-  logic         [NumCtx-1:0] model_released;
-  time_t                     model_rel      [NumCtx];
-  int                        model_settle   [NumCtx];
-  logic                      ref_unsure     [     2];
-  logic                      ref_crowd      [     2];
-  int                        crowd_hold;
-  int                        latency_checked;
-  int                        latency_waived;
-  int                        releases;
+  logic         [    NumCtx-1:0] model_chain;
+  logic         [    NumCtx-1:0] model_released;
+  time_t                         model_rel       [NumCtx];
+  logic                          ref_crowd       [     2];
+  int                            crowd_hold;
+  int                            latency_checked;
+  int                            latency_waived;
+  int                            releases;
 
   // preemption: a strictly better ready context than the running one, from the same view as the
   // decision
-  logic                      ref_better     [     3];
-  logic                      run_view_prev;
-  logic                      preempt_prev;
-  int                        better_age;
-  int                        preempts;
-  int                        preempt_checks;
+  logic                          ref_better      [     3];
+  logic                          run_view_prev;
+  logic                          preempt_prev;
+  int                            better_age;
+  int                            preempts;
+  int                            preempt_checks;
+
+  // standby: the first queued release within the lead time whose job would preempt, with the
+  // running keys and the time base of the cycle before
+  logic         [REL_TIME_W-1:0] v_lead;
+  logic         [    NumCtx-1:0] v_preloaded;
+  time_t                         horizon;
+  logic         [    PRIO_W-1:0] prev_run_prio;
+  logic         [REL_TIME_W-1:0] prev_run_period;
+  time_t                         prev_run_abs;
+  logic         [    NumCtx-1:0] prev_periodic;
+  int                            queue_settle    [NumCtx];
+  logic                          ref_sb_valid    [     2];
+  ctx_id_t                       ref_sb_ctx      [     2];
+  logic                          ref_sb_unsure   [     2];
+  int                            standby_checked;
+  int                            standby_named;
+  int                            standby_waived;
 
   function automatic logic earlier(time_t a, time_t b);
     time_t diff;
@@ -174,17 +189,6 @@ module tb_mar_sched;
 
   function automatic time_t start_now(int c);
     return model_chain[c] ? model_rel[c] : model_time;
-  endfunction
-
-  // a release due within the queue update time after its end of job may be seen late
-  function automatic logic unsure();
-    logic u;
-    u = 1'b0;
-    for (int c = 0; c < NumCtx; c++) begin
-      u |= model_settle[c] != 0 && v_cfg[c].enable && ctx_pending[c] && !v_blocked[c]
-          && !model_running[c];
-    end
-    return u;
   endfunction
 
   // Jobs of running chains start at their release times, and only two of them can arrive in one
@@ -246,10 +250,9 @@ module tb_mar_sched;
     case (disc_eff(
         v_disc
     ))
-      DISC_RM: better = v_cfg[best].period < v_cfg[run].period;
-      DISC_EDF:
-      better = earlier(abs_key[best], model_start[run] + time_t'(v_cfg[run].deadline));
-      default: better = v_cfg[best].prio < v_cfg[run].prio;
+      DISC_RM:  better = v_cfg[best].period < v_cfg[run].period;
+      DISC_EDF: better = earlier(abs_key[best], model_start[run] + time_t'(v_cfg[run].deadline));
+      default:  better = v_cfg[best].prio < v_cfg[run].prio;
     endcase
     better = better && any && running_view();
   endtask
@@ -264,6 +267,39 @@ module tb_mar_sched;
 
   logic [NumCtx-1:0] ready_prev;
 
+  // a queue entry is placed a few cycles after its context is re-keyed or rung
+  function automatic logic queue_event(int c);
+    return (ctx_pending[c] && !model_pending[c]) || v_issue_eoj[c]
+        || (v_cfg[c].enable && v_cfg[c].periodic) != prev_periodic[c]
+        || (v_retire_eoj && v_retire_ctx == ctx_id_t'(c));
+  endfunction
+
+  task automatic standby_reference(output logic valid, output ctx_id_t ctx, output logic unsure_sb);
+    valid = 1'b0;
+    ctx = '0;
+    unsure_sb = 1'b0;
+    for (int c = 0; c < NumCtx; c++) begin
+      logic queued;
+      logic lower;
+      queued = model_chain[c] && !model_released[c] && ctx_pending[c] && v_cfg[c].enable
+          && v_cfg[c].periodic;
+      case (disc_eff(
+          v_disc
+      ))
+        DISC_RM:  lower = v_cfg[c].period < prev_run_period;
+        DISC_EDF: lower = earlier(model_rel[c] + time_t'(v_cfg[c].deadline), prev_run_abs);
+        default:  lower = v_cfg[c].prio < prev_run_prio;
+      endcase
+      if (queued && lower && running_view() && run_view_prev && !v_preloaded[c] && !earlier(
+              horizon, model_rel[c]
+          )) begin
+        if (!valid || earlier(model_rel[c], model_rel[ctx])) ctx = ctx_id_t'(c);
+        valid = 1'b1;
+      end
+      unsure_sb |= queued && (queue_settle[c] != 0 || queue_event(c));
+    end
+  endtask
+
   always @(posedge clk) begin
     if (!rst_n) begin
       model_time     <= '0;
@@ -272,9 +308,6 @@ module tb_mar_sched;
       model_running  <= '0;
       model_chain    <= '0;
       model_released <= '0;
-      for (int c = 0; c < NumCtx; c++) model_settle[c] <= 0;
-      ref_unsure[0]  <= 1'b0;
-      ref_unsure[1]  <= 1'b0;
       ref_crowd[0]   <= 1'b0;
       ref_crowd[1]   <= 1'b0;
       crowd_hold     <= 0;
@@ -284,6 +317,12 @@ module tb_mar_sched;
       run_view_prev  <= 1'b0;
       preempt_prev   <= 1'b0;
       better_age     <= 0;
+      prev_periodic  <= '0;
+      for (int c = 0; c < NumCtx; c++) queue_settle[c] <= 0;
+      for (int k = 0; k < 2; k++) begin
+        ref_sb_valid[k]  <= 1'b0;
+        ref_sb_unsure[k] <= 1'b1;
+      end
       for (int c = 0; c < NumCtx; c++) model_used[c] <= '0;
       for (int k = 0; k < 3; k++) begin
         ref_change[k] <= 1'b0;
@@ -296,6 +335,9 @@ module tb_mar_sched;
       logic    any;
       ctx_id_t best;
       logic    better;
+      logic    sb_valid;
+      ctx_id_t sb_ctx;
+      logic    sb_unsure;
       logic    cfg_change;
       cycle++;
 
@@ -314,7 +356,7 @@ module tb_mar_sched;
 
       // decision against the view of two cycles ago
       reference(any, best, better);
-      if (decision_valid && !ref_unsure[1]) begin
+      if (decision_valid) begin
         decisions++;
         if (decision_none != !ref_any[1]) fail("decision_none");
         else if (!decision_none && decision_ctx != ref_ctx[1]) begin
@@ -326,11 +368,10 @@ module tb_mar_sched;
         last_ctx = decision_ctx;
       end
       if (check_latency && ref_change[1] && ref_quiet[1]) begin
-        if (ref_unsure[1] || ref_crowd[1]) latency_waived++;
+        if (ref_crowd[1]) latency_waived++;
         else latency_checked++;
       end
-      if (check_latency && ref_change[1] && ref_quiet[1] && !ref_unsure[1] && !ref_crowd[1]
-          && !decision_valid) begin
+      if (check_latency && ref_change[1] && ref_quiet[1] && !ref_crowd[1] && !decision_valid) begin
         fail("ready set change without decision two cycles later");
       end
       // a configuration write delays decisions only while its context is ready
@@ -340,7 +381,7 @@ module tb_mar_sched;
             || v_cfg[c].period != cfg_seen[c].period || v_cfg[c].deadline != cfg_seen[c].deadline)
           cfg_age[c] = 0;
         else if (cfg_age[c] < 8) cfg_age[c]++;
-        cfg_change |= ready_set()[c] && cfg_age[c] < 5;
+        cfg_change |= ready_set() [c] && cfg_age[c] < 5;
       end
       cfg_seen  = v_cfg;
       disc_seen = disc_eff(v_disc);
@@ -350,36 +391,64 @@ module tb_mar_sched;
       if (preempt_req && !preempt_prev) begin
         preempts++;
         if (!decision_valid) fail("preempt_req rose without a decision");
-        else if (!ref_unsure[1] && !ref_better[1]) fail("preempt_req rose without a better context");
+        else if (!ref_better[1]) fail("preempt_req rose without a better context");
       end
-      if (decision_valid && !ref_unsure[1] && ref_better[1] && run_view_prev) begin
+      if (decision_valid && ref_better[1] && run_view_prev) begin
         preempt_checks++;
         if (!preempt_req) fail($sformatf("no preempt_req with decision %0d", decision_ctx));
       end
-      if (preempt_prev && run_view_prev && !preempt_req) fail("preempt_req fell before the job end");
-      if (better && !unsure() && late_arrivals() <= LateGroups && crowd_hold == 0) begin
+      if (preempt_prev && run_view_prev && !preempt_req)
+        fail("preempt_req fell before the job end");
+      if (better && late_arrivals() <= LateGroups && crowd_hold == 0) begin
         if (better_age > 24 && !preempt_req) fail("a better context waits without preempt_req");
         better_age <= better_age + 1;
       end else begin
         better_age <= 0;
       end
-      preempt_prev  <= preempt_req;
-      run_view_prev <= running_view();
-      ref_better[1] <= ref_better[0];
-      ref_better[0] <= better;
+      // standby against the view of two cycles ago
+      standby_reference(sb_valid, sb_ctx, sb_unsure);
+      if (ref_sb_unsure[1]) begin
+        standby_waived++;
+      end else begin
+        standby_checked++;
+        if (standby_valid) standby_named++;
+        if (standby_valid != ref_sb_valid[1]) begin
+          fail($sformatf("standby_valid %0b expected %0b", standby_valid, ref_sb_valid[1]));
+        end else if (standby_valid && standby_ctx != ref_sb_ctx[1]) begin
+          fail($sformatf("standby_ctx %0d expected %0d", standby_ctx, ref_sb_ctx[1]));
+        end
+      end
+      ref_sb_valid[1]  <= ref_sb_valid[0];
+      ref_sb_ctx[1]    <= ref_sb_ctx[0];
+      ref_sb_unsure[1] <= ref_sb_unsure[0];
+      ref_sb_valid[0]  <= sb_valid;
+      ref_sb_ctx[0]    <= sb_ctx;
+      ref_sb_unsure[0] <= sb_unsure;
+      for (int c = 0; c < NumCtx; c++) begin
+        if (queue_event(c)) queue_settle[c] <= QueueSettle;
+        else if (queue_settle[c] != 0) queue_settle[c] <= queue_settle[c] - 1;
+        prev_periodic[c] <= v_cfg[c].enable && v_cfg[c].periodic;
+      end
+      horizon         <= model_time + time_t'(v_lead);
+      prev_run_prio   <= v_cfg[running_ctx()].prio;
+      prev_run_period <= v_cfg[running_ctx()].period;
+      prev_run_abs    <= model_start[running_ctx()] + time_t'(v_cfg[running_ctx()].deadline);
 
-      ref_any[1] <= ref_any[0];
-      ref_ctx[1] <= ref_ctx[0];
-      ref_any[0] <= any;
-      ref_ctx[0] <= best;
-      ref_change[1] <= ref_change[0];
-      ref_change[0] <= ready_set() != ready_prev;
-      ref_quiet[1] <= ref_quiet[0];
-      ref_quiet[0] <= quiet_count > 4 && !cfg_change;
-      ref_unsure[1] <= ref_unsure[0];
-      ref_unsure[0] <= unsure();
-      ref_crowd[1]  <= ref_crowd[0];
-      ref_crowd[0]  <= crowd_hold != 0 || late_arrivals() > LateGroups;
+      preempt_prev    <= preempt_req;
+      run_view_prev   <= running_view();
+      ref_better[1]   <= ref_better[0];
+      ref_better[0]   <= better;
+
+      ref_any[1]      <= ref_any[0];
+      ref_ctx[1]      <= ref_ctx[0];
+      ref_any[0]      <= any;
+      ref_ctx[0]      <= best;
+      ref_change[1]   <= ref_change[0];
+      ref_change[0]   <= ready_set() != ready_prev;
+      ref_quiet[1]    <= ref_quiet[0];
+      ref_quiet[0]    <= quiet_count > 4 && !cfg_change;
+      ref_crowd[1]    <= ref_crowd[0];
+      ref_crowd[0]    <= crowd_hold != 0 || late_arrivals() > LateGroups;
       if (late_arrivals() > LateGroups) crowd_hold <= NumCtx + 8;
       else if (crowd_hold != 0) crowd_hold <= crowd_hold - 1;
       ready_prev <= ready_set();
@@ -391,14 +460,12 @@ module tb_mar_sched;
         arrive = ctx_pending[c] && (!model_pending[c]
             || (v_retire_eoj && v_retire_ctx == ctx_id_t'(c)));
         periodic = v_cfg[c].enable && v_cfg[c].periodic;
-        if (model_settle[c] == 0 && ctx_release_ok[c] != gate(c)) begin
+        if (ctx_release_ok[c] != gate(c)) begin
           fail($sformatf("ctx %0d release_ok %0b expected %0b", c, ctx_release_ok[c], gate(c)));
         end
-        if (model_settle[c] != 0) model_settle[c] <= model_settle[c] - 1;
         if (!periodic) begin
           model_chain[c]    <= 1'b0;
           model_released[c] <= 1'b0;
-          model_settle[c]   <= 0;
         end else if (arrive && !model_chain[c]) begin
           model_chain[c]    <= 1'b1;
           model_released[c] <= 1'b1;
@@ -408,9 +475,9 @@ module tb_mar_sched;
           next = model_rel[c] + time_t'(v_period_prev[c]);
           model_rel[c]      <= next;
           model_released[c] <= 1'b0;
-          model_settle[c]   <= earlier(model_time + time_t'(SettleCycles), next) ? 0 : SettleCycles;
-        end else if (model_chain[c] && !model_released[c] && !earlier(model_time, model_rel[c]))
-        begin
+        end else if (model_chain[c] && !model_released[c] && !earlier(
+                model_time, model_rel[c]
+            )) begin
           model_released[c] <= 1'b1;
           releases++;
         end
@@ -455,12 +522,14 @@ module tb_mar_sched;
     end
     v_cfg        <= ctx_cfg;
     v_disc       <= sched_discipline;
-    ctx_pending    <= rst_n ? ctx_pending : '0;
+    ctx_pending  <= rst_n ? ctx_pending : '0;
     v_blocked    <= rst_n ? ctx_blocked : '0;
     v_retire_eoj <= rst_n && retire_valid && retire_end_of_job;
     v_retire_ctx <= retire_ctx;
     v_job_done   <= rst_n && job_done_valid;
     v_issue_eoj  <= rst_n ? ctx_issue_eoj : '0;
+    v_lead       <= rst_n ? lead_time : '0;
+    v_preloaded  <= rst_n ? ctx_preloaded : '0;
     for (int c = 0; c < NumCtx; c++) v_period_prev[c] <= v_cfg[c].period;
   end
 
@@ -537,7 +606,7 @@ module tb_mar_sched;
     for (int n = 0; n < NumCtx; n++) begin
       int c;
       c = (n * 7 + 3) % NumCtx;
-      if (n + 4 < NumCtx) ctx_cfg[((n + 4) * 7 + 3) % NumCtx].prio ^= 8'h40;
+      if (n + 4 < NumCtx) ctx_cfg[((n+4)*7+3)%NumCtx].prio ^= 8'h40;
       step();
       ctx_pending[c] = 1'b1;
       step();
@@ -629,7 +698,7 @@ module tb_mar_sched;
     sched_discipline = DISC_EDF;
     for (int c = 0; c < 4; c++) begin
       ctx_cfg[c].periodic = 1'b1;
-      ctx_cfg[c].period = 32'(40 + 10 * c);
+      ctx_cfg[c].period   = 32'(40 + 10 * c);
       ctx_cfg[c].deadline = 32'(400 - 90 * c);
     end
     repeat (60) step();
@@ -701,10 +770,10 @@ module tb_mar_sched;
   // equal priorities never preempt, whatever the context numbers
   task automatic preempt_fixed();
     sched_discipline = DISC_FP;
-    ctx_cfg[4].prio = 8'd3;
-    ctx_cfg[9].prio = 8'd3;
-    ctx_cfg[3].prio = 8'd3;
-    ctx_cfg[2].prio = 8'd1;
+    ctx_cfg[4].prio  = 8'd3;
+    ctx_cfg[9].prio  = 8'd3;
+    ctx_cfg[3].prio  = 8'd3;
+    ctx_cfg[2].prio  = 8'd1;
     repeat (40) step();
     start_job(4);
     ring_expect(9, 1'b0, "fp tie with a higher number");
@@ -729,11 +798,11 @@ module tb_mar_sched;
     time_wr_value = 48'hffff_ffff_fff0;
     time_wr_valid = 1'b1;
     step();
-    ctx_cfg[6].deadline = 32'd40;
-    ctx_cfg[7].deadline = 32'd40;
-    ctx_cfg[5].deadline = 32'd40;
+    ctx_cfg[6].deadline  = 32'd40;
+    ctx_cfg[7].deadline  = 32'd40;
+    ctx_cfg[5].deadline  = 32'd40;
     ctx_cfg[10].deadline = 32'd41;
-    ctx_cfg[8].deadline = 32'd8;
+    ctx_cfg[8].deadline  = 32'd8;
     repeat (40) step();
     start_job(6);
     ring_expect(7, 1'b0, "edf tie with a higher number");
@@ -755,10 +824,10 @@ module tb_mar_sched;
 
   // a discipline write while a job runs is taken at the next decision
   task automatic preempt_switch();
-    sched_discipline = DISC_FP;
-    ctx_cfg[11].prio = 8'd0;
+    sched_discipline   = DISC_FP;
+    ctx_cfg[11].prio   = 8'd0;
     ctx_cfg[11].period = 32'd500;
-    ctx_cfg[12].prio = 8'd5;
+    ctx_cfg[12].prio   = 8'd5;
     ctx_cfg[12].period = 32'd100;
     repeat (40) step();
     start_job(11);
@@ -801,10 +870,56 @@ module tb_mar_sched;
     end
   endtask
 
+  // Periodic contexts queued behind a running job are named in release order, skipping those
+  // that would not preempt it, and each one is taken as loaded after three cycles.
+  task automatic standby_order();
+    ctx_id_t named[$];
+    logic    stopped;
+    sched_discipline = DISC_FP;
+    for (int c = 21; c <= 24; c++) begin
+      ctx_cfg[c].periodic = 1'b1;
+      ctx_cfg[c].period   = 32'(300 + 20 * (c - 21));
+    end
+    ctx_cfg[20].prio = 8'd5;
+    ctx_cfg[21].prio = 8'd2;
+    ctx_cfg[22].prio = 8'd7;
+    ctx_cfg[23].prio = 8'd5;
+    ctx_cfg[24].prio = 8'd1;
+    repeat (40) step();
+    ctx_pending[24:21] = '1;
+    repeat (4) step();
+    for (int c = 21; c <= 24; c++) begin
+      ctx_issue_eoj[c] = 1'b1;
+      repeat (2) step();
+    end
+    repeat (10) step();
+    start_job(20);
+    lead_time = 32'd250;
+    stopped   = 1'b0;
+    for (int n = 0; n < 400 && !ctx_release_ok[21]; n++) begin
+      if (standby_valid && (named.size() == 0 || named[$] != standby_ctx)) begin
+        named.push_back(standby_ctx);
+      end
+      if (standby_valid && n > 2) ctx_preloaded[standby_ctx] = 1'b1;
+      step();
+    end
+    if (named.size() != 2 || named[0] != ctx_id_t'(21) || named[1] != ctx_id_t'(24)) begin
+      fail($sformatf("standby order %p, expected 21 then 24", named));
+    end
+    repeat (4) step();
+    if (!preempt_req) fail("standby: the release did not preempt");
+    if (standby_valid) fail("standby: still named with every context loaded");
+    quiesce();
+    for (int c = 21; c <= 24; c++) ctx_cfg[c].periodic = 1'b0;
+    ctx_preloaded = '0;
+    lead_time = '0;
+    repeat (40) step();
+  endtask
+
   int unsigned seed;
   int          job_left;
   logic        stopping;
-  int          issued_at[NumCtx];
+  int          issued_at [NumCtx];
   int          retired_at[NumCtx];
 
   initial begin
@@ -818,6 +933,9 @@ module tb_mar_sched;
     releases = 0;
     preempts = 0;
     preempt_checks = 0;
+    standby_checked = 0;
+    standby_named = 0;
+    standby_waived = 0;
     stopping = 1'b0;
     latency_checked = 0;
     latency_waived = 0;
@@ -866,6 +984,8 @@ module tb_mar_sched;
     preempt_edf_wrap();
     preempt_switch();
     preempt_at_end();
+    $display("cycle %0d: standby", cycle);
+    standby_order();
     $display("cycle %0d: random traffic", cycle);
 
     // random traffic
@@ -874,9 +994,11 @@ module tb_mar_sched;
     for (int c = 0; c < NumCtx; c++) begin
       ctx_cfg[c].budget = 32'($urandom_range(0, 3) * 20);
       ctx_cfg[c].period = 32'($urandom_range(0, 7) * 29);
+      ctx_cfg[c].periodic = c % 2 == 0;
       issued_at[c] = -10;
       retired_at[c] = -10;
     end
+    lead_time = 32'd300;
     repeat (60) step();
     for (int n = 0; n < 40000; n++) begin
       if ($urandom_range(0, 99) < 3) ctx_pending[$urandom_range(0, NumCtx-1)] ^= 1'b1;
@@ -889,7 +1011,7 @@ module tb_mar_sched;
             0, 4
         ))
           0: ctx_cfg[c].prio = 8'($urandom_range(0, 7));
-          1: ctx_cfg[c].period = 32'($urandom_range(0, 7));
+          1: ctx_cfg[c].period = 32'($urandom_range(0, 7) * ($urandom_range(0, 1) ? 1 : 29));
           2: ctx_cfg[c].deadline = 32'($urandom_range(0, 60));
           3: ctx_cfg[c].periodic = $urandom_range(0, 1);
           default: ctx_cfg[c].enable = $urandom_range(0, 3) != 0;
@@ -897,6 +1019,9 @@ module tb_mar_sched;
       end
       if ($urandom_range(0, 499) == 0) sched_discipline = mar_disc_e'($urandom_range(0, 3));
       if ($urandom_range(0, 999) == 0) prescaler = 16'($urandom_range(0, 3));
+      if ($urandom_range(0, 499) == 0) lead_time = 32'($urandom_range(0, 600));
+      if (standby_valid && $urandom_range(0, 15) == 0) ctx_preloaded[standby_ctx] = 1'b1;
+      if ($urandom_range(0, 99) < 3) ctx_preloaded[$urandom_range(0, NumCtx-1)] = 1'b0;
       if ($urandom_range(0, 1999) == 0) begin
         time_wr_value = 48'hffff_ffff_ff00 + 48'($urandom_range(0, 511));
         time_wr_valid = 1'b1;
@@ -932,6 +1057,16 @@ module tb_mar_sched;
         end
         job_left--;
         if (job_left == 0) job_done_valid = 1'b1;
+        // a GEMM that completes issues its end of job with its completion
+        if (job_left == 0 && !stopping && $urandom_range(0, 1) == 0) begin
+          int c;
+          c = running_ctx();
+          if (ctx_pending[c] && model_pending[c] && n - issued_at[c] > 2 && n - retired_at[c] > 2)
+          begin
+            ctx_issue_eoj[c] = 1'b1;
+            issued_at[c] = n;
+          end
+        end
       end else begin
         seq_idle = 1'b1;
       end
@@ -944,8 +1079,10 @@ module tb_mar_sched;
              dispatches, overruns, releases, cycle);
     $display("latency checked %0d, waived %0d", latency_checked, latency_waived);
     $display("preemptions %0d, preempt checks %0d", preempts, preempt_checks);
+    $display("standby checked %0d (%0d named), waived %0d", standby_checked, standby_named,
+             standby_waived);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
-    if (dispatches < 100 || overruns == 0 || releases < 100 || preempts < 50)
+    if (dispatches < 100 || overruns == 0 || releases < 100 || preempts < 50 || standby_named < 200)
       $fatal(1, "FAIL: random traffic did too little");
     $display("PASS test-sched");
     $finish;
