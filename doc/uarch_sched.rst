@@ -2,7 +2,7 @@ Scheduler microarchitecture
 ===========================
 
 ``mar_sched`` keeps the ready order of the contexts in sorted shift arrays and turns a change of the ready set into a decision two cycles later.
-It also owns the time base, the held absolute deadlines, the release chains of periodic contexts, the dispatch handshake to ``mar_cmd`` and the budget counter of the running job.
+It also owns the time base, the held absolute deadlines, the release chains of periodic contexts, the dispatch handshake to ``mar_cmd``, the preemption request to ``mar_seq``, the standby choice ahead of a release and the budget counter of the running job.
 The arrays are ``mar_sched_queue`` instances, the sorted shift array with one comparator per entry described in "A Configurable Hardware Scheduler (CHS) for Real-Time Systems", section "CHS Architecture (2)".
 The release chains and their queue are in ``mar_sched_release``.
 
@@ -39,9 +39,21 @@ Ports
    * - ``ctx_release_ok``
      - out
      - Per context, the head job may start. Low for a periodic job before its release.
-   * - ``preempt_req``, ``tile_boundary``
-     - out, in
-     - Preemption handshake with ``mar_seq``. Not built, so ``preempt_req`` is low.
+   * - ``preempt_req``
+     - out
+     - A ready context has a strictly lower key than the running one. Held until the registered ``job_done_valid``.
+   * - ``tile_boundary``
+     - in
+     - Not used. ``mar_seq`` stops at its own tile boundaries.
+   * - ``lead_time``
+     - in
+     - LEAD_TIME in time-base ticks.
+   * - ``ctx_preloaded``
+     - in
+     - Per context, the first tile of its next job has been loaded ahead of its release.
+   * - ``standby_valid``, ``standby_ctx``
+     - out
+     - The periodic context whose first tile should be loaded next (see `Standby`_).
    * - ``deadline_passed``, ``ctx_running``, ``ctx_ready``, ``release_armed``
      - out
      - Status. ``release_armed`` is set while a pending periodic job waits for its release.
@@ -139,14 +151,14 @@ The sum is formed a cycle ahead in a register per context, so the update waits f
 A context issues at most one descriptor in two cycles, which an assertion checks, so the sum is never stale.
 Clearing ENABLE or PERIODIC stops the chain, and the next job starts a new one.
 
-The release queue holds the contexts whose next release is still to come, keyed by release time.
-It is kept by its own select, fetch and apply pipe, one context per cycle.
-Every entry compares its key with the time base, and an entry whose release has come sets its context's released bit in the next cycle.
-So every release due on one tick sets its ready bit in the same cycle, and the released context then leaves the queue.
+Each chain compares its own release time with the time base, and a chain whose release has come sets its released bit in the next cycle.
+So every release due on one tick sets its ready bit in the same cycle, also when the release has already passed at the ``ctx_issue_eoj`` that set it.
 The released bit is held until the next ``ctx_issue_eoj``, so a job rung after its release time is ready as soon as it is pending.
+Only chains whose release is still to come are compared.
+They lie within one PERIOD of the time base while the time base moves forward, so their release times are always in one half of the wrap.
 
-Only releases still to come are compared in the queue.
-They lie within one PERIOD of the time base while the time base moves forward, so their keys are always in one half of the wrap.
+The release queue holds the same chains sorted by release time, for the standby choice.
+It is kept by its own select, fetch and apply pipe, one context per cycle, and an entry takes part in the order once its context is pending and its key has been inserted.
 
 ``ctx_release_ok`` is the released bit, or set for a context without a chain.
 ``mar_cmd`` holds local descriptors of a context whose job is not released, so a chain of NOP or semaphore descriptors keeps to its releases as well.
@@ -190,7 +202,7 @@ A decision is started in every cycle in which the ready set, the discipline, a k
    * - PRIORITY, PERIOD, DEADLINE or ENABLE of a ready context changes
      - 2 after its update is applied
 
-A release whose time comes within four cycles of the ``ctx_issue_eoj`` that set it, for instance a job that overran its next release, is seen once its queue entry has been inserted, up to NUM_CTX cycles later when every context re-keys at once.
+A key write to the running context and a new job of the running context also start a decision, so that the preemption compare sees the new running key.
 
 Dispatch
 --------
@@ -198,6 +210,63 @@ Dispatch
 ``dispatch_valid`` is raised with the last decided context when CTRL.ENABLE is set, ``dispatch_hold`` is low, ``seq_idle`` is high, no context runs, no decision is in flight, and the decided context is still ready and has ``ctx_head_ready``.
 It is held with a stable ``dispatch_ctx`` until ``dispatch_ready``.
 The context runs from the handshake until the registered ``job_done_valid``, and the next decision follows from the change of the ready set.
+A suspended job ends in the same way. Its context still has the descriptor pending, so it is ready again in the cycle after, and the next dispatch takes the best ready context.
+
+Preemption
+----------
+
+``preempt_req`` is raised with a decision whose best ready context has a key strictly lower than the running context's key under the discipline in force.
+It is asserted in the same cycle as the ``decision_valid`` that names the preemptor, and held until the job ends.
+The compare is made in the second decision stage, beside the candidate compares, so no stage is added.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Discipline
+     - Best key (first stage)
+     - Running key (first stage)
+     - Second stage
+   * - fixed priority
+     - PRIORITY of the first ready entry of the array
+     - PRIORITY of the running context
+     - 8-bit less-than
+   * - rate monotonic
+     - PERIOD of the first ready entry of the array
+     - PERIOD of the running context
+     - 32-bit less-than
+   * - earliest deadline
+     - the eight candidates, as for the decision
+     - start plus DEADLINE of the running job
+     - each candidate against the running deadline, ORed
+
+Under EDF, any candidate before the running deadline means that the earliest candidate is before it, so the result does not wait for the pairwise compare.
+Equal keys never preempt, whatever the context numbers.
+
+The view of a decision counts as running when a context runs and the registered job end is low.
+The request is set only if the job still runs when the decision completes, so a preemptor that arrives in the cycle of the registered job end, or later, does not raise it, and it is decided for the next dispatch instead.
+A DISCIPLINE write while a job runs reaches the decision three cycles after the write, and can raise the request.
+The preempted context keeps its pending descriptor and is a candidate again once ``ctx_running`` falls.
+
+The budget count of the job is saved in the budget RAM at every job end, including a suspension, and reloaded at the next dispatch of the same job, so it counts across preemptions.
+
+Standby
+-------
+
+``standby_valid`` and ``standby_ctx`` name, in release order, the first context in the release queue that meets all of these:
+
+* its release time r satisfies r - now <= LEAD_TIME, compared wrap-safe against ``now + LEAD_TIME``,
+* its next job's key is strictly lower than the running context's key (PRIORITY, PERIOD, or r + DEADLINE against the running deadline),
+* its job is pending and its ``ctx_preloaded`` bit is low.
+
+Both outputs are low when no such context exists or no job runs.
+A context whose bit rises is passed over at the next evaluation, so the output moves on to the next such context.
+
+The choice takes two cycles.
+In the first cycle every context forms its eligibility bit, using the time base and LEAD_TIME of the cycle before and the running keys of the cycle before, which are registered for the preemption compare.
+The running context must have run in both cycles.
+In the second cycle the release queue is scanned for its first eligible entry, and the result is registered.
+So the outputs reflect the ready state of two cycles before, and ``ctx_preloaded`` of three cycles before.
+A context that is re-keyed or rung takes part once its queue entry is in place, a few cycles later.
 
 Budget and deadline errors
 --------------------------
@@ -218,13 +287,6 @@ Held deadlines and release times keep their values across a write.
 
 Keys are compared wrap-safe, which is correct while all live keys lie within half the wrap of the time base.
 Software must keep the start of every pending job within that window when it writes the time base.
-
-Not built
----------
-
-Preemption is not built.
-``preempt_req`` is held low and ``tile_boundary`` is not used, so a started descriptor runs to its end.
-Standby prefetch ahead of a release (LEAD_TIME) is not built.
 
 Timing
 ------
@@ -251,6 +313,7 @@ The worst path runs from ``ctx_pending`` through the ready lookup and the relati
 These figures were taken before the last three changes (the placement rule of the release queue, the hold for ready contexts only and the early ENABLE select), which add paths from ``ctx_pending`` and ``ctx_cfg`` to the first decision stage and to the maintenance select, and were not synthesized again.
 With every input registered, an earlier run had 45 ps of slack, on the pairwise compare of the second stage.
 The release queue and the three added candidates make the unit about half as large again.
+The preemption compare, the standby choice and the per-chain release compares were added after all of these runs, and this version has not been synthesized.
 
 Placement and routing were not run.
 
@@ -286,11 +349,30 @@ Verification
      - ``test-sched``
    * - Overrun when a job resumes with its count exactly at BUDGET
      - ``test-sched`` (random traffic)
+   * - ``preempt_req`` rises only with a decision whose view had a strictly better ready context, is set by every such decision while the job runs, and falls only at the job end
+     - ``test-sched`` (against the reference, every cycle), assertions in ``mar_sched``, ``formal-sched-bmc``
+   * - A strictly better context that stays ready for 24 cycles while a job runs has raised ``preempt_req``
+     - ``test-sched``
+   * - Ties of PRIORITY and of absolute deadline with lower and higher context numbers do not preempt, and a deadline before the 48-bit wrap preempts one after it
+     - ``test-sched``
+   * - A switch from fixed priority to rate monotonic while a job runs raises ``preempt_req`` three cycles after the write
+     - ``test-sched``
+   * - A better context rung from three cycles before to one cycle after the job end, preempting only when rung at least one cycle before ``job_done_valid``, and dispatched next in every case
+     - ``test-sched``
+   * - Random traffic in which ``mar_seq`` ends the job one to six cycles after ``preempt_req``, with the budget count carried across the suspension
+     - ``test-sched``
+   * - ``standby_valid`` and ``standby_ctx`` equal a reference two cycles later
+     - ``test-sched`` (waived for 12 cycles after a queued context is re-keyed, rung or made periodic)
+   * - Four chains queued behind a running job are named in release order, skipping an equal and a worse priority, and moving on when ``ctx_preloaded`` rises
+     - ``test-sched``
+   * - A dispatch names the best ready context of two cycles before
+     - ``formal-sched-bmc``
 
 In random traffic the unit test also makes many contexts pending in one cycle.
 After a cycle with more than two late arrivals, which no AXI4-Lite traffic can cause, the latency check is waived for NUM_CTX + 8 cycles while the decisions are still checked.
-It prints how many latency checks were made and waived.
-A release that falls within 48 cycles of the end-of-job issue that set it is not checked for its exact cycle, because the queue insert may delay it.
+It prints how many latency and standby checks were made and waived.
+Half of the contexts run release chains, and a job that completes without a preemption request issues its END_OF_JOB with its completion half of the time.
+Every release is checked for its exact cycle.
 
 Proof
 ~~~~~

@@ -21,7 +21,9 @@ module mar_sched_formal
     input logic                          retire_end_of_job,
     input logic                          job_done_valid,
     input logic         [           3:0] ctx_issue_eoj,
-    input logic                          tile_boundary
+    input logic                          tile_boundary,
+    input logic         [REL_TIME_W-1:0] lead_time,
+    input logic         [           3:0] ctx_preloaded
 );
 
   // small configuration with a 6-bit time base, used by the proof only
@@ -60,6 +62,8 @@ module mar_sched_formal
   logic                     decision_none;
   ctx_id_t                  decision_ctx;
   logic    [    NumCtx-1:0] ctx_release_ok;
+  logic                     standby_valid;
+  ctx_id_t                  standby_ctx;
 
   mar_sched #(
       .CFG(ProofCfg)
@@ -89,6 +93,10 @@ module mar_sched_formal
       .ctx_release_ok   (ctx_release_ok),
       .preempt_req      (preempt_req),
       .tile_boundary    (tile_boundary),
+      .lead_time        (lead_time),
+      .ctx_preloaded    (ctx_preloaded),
+      .standby_valid    (standby_valid),
+      .standby_ctx      (standby_ctx),
       .deadline_passed  (deadline_passed),
       .ctx_running      (ctx_running),
       .ctx_ready        (ctx_ready),
@@ -226,9 +234,25 @@ module mar_sched_formal
   logic    [       1:0] ref_any_q;
   ctx_id_t [       1:0] ref_ctx_q;
   logic    [       1:0] live_q;
+  logic                 done_q;
+  logic                 runs;
+  ctx_id_t              run_ctx;
+  logic                 ref_better;
+  logic    [       1:0] ref_better_q;
+  logic                 runs_q;
+  logic                 preempt_q;
+  logic                 dispatch_q;
+
+  // the running context, from dispatch to the registered job end
+  always_comb begin
+    run_ctx = '0;
+    for (int c = 0; c < NumCtx; c++) if (ctx_running[c]) run_ctx = ctx_id_t'(c);
+    runs = ctx_running != '0 && !done_q;
+  end
 
   always_comb begin
     time_t key_abs[NumCtx];
+    time_t run_abs;
     ready   = '0;
     ref_any = 1'b0;
     ref_ctx = '0;
@@ -251,6 +275,12 @@ module mar_sched_formal
         end
       end
     end
+    // strictly lower than the running job's key, with no tie-break
+    run_abs = start_q[run_ctx] + time_t'(v_cfg[run_ctx].deadline);
+    if (v_disc == DISC_RM) ref_better = v_cfg[ref_ctx].period < v_cfg[run_ctx].period;
+    else if (v_disc == DISC_EDF) ref_better = edf_before(key_abs[ref_ctx], run_abs);
+    else ref_better = v_cfg[ref_ctx].prio < v_cfg[run_ctx].prio;
+    ref_better = ref_better && ref_any && runs;
   end
 
   always_ff @(posedge clk) begin
@@ -259,6 +289,12 @@ module mar_sched_formal
     ref_any_q[1] <= ref_any_q[0];
     ref_ctx_q[1] <= ref_ctx_q[0];
     live_q <= rst_n ? {live_q[0], 1'b1} : 2'b00;
+    ref_better_q[0] <= ref_better;
+    ref_better_q[1] <= ref_better_q[0];
+    runs_q <= runs;
+    done_q <= rst_n && job_done_valid;
+    preempt_q <= rst_n && preempt_req;
+    dispatch_q <= rst_n && dispatch_valid;
   end
 
   always_comb begin
@@ -267,5 +303,29 @@ module mar_sched_formal
       assert (decision_none || decision_ctx == ref_ctx_q[1]);
     end
   end
+
+  // A dispatch names the best ready context of two cycles before, and preempt_req is raised
+  // exactly by a decision that finds a strictly better one while a job runs, then held until
+  // the job ends.
+  always_comb begin
+    if (rst_n && live_q[1]) begin
+      assert (!dispatch_valid || dispatch_q || (ref_any_q[1] && dispatch_ctx == ref_ctx_q[1]));
+      assert (!preempt_req || ctx_running != '0);
+      assert (!preempt_req || preempt_q || (decision_valid && ref_better_q[1]));
+      assert (!(decision_valid && ref_better_q[1] && runs_q) || preempt_req);
+      assert (!(preempt_q && runs_q) || preempt_req);
+    end
+  end
+
+`ifdef PROOF_COVER
+  // the first raised request and the first standby choice, which set the depth the bounded
+  // proofs need to reach them
+  always_comb begin
+    if (rst_n) begin
+      cover (preempt_req);
+      cover (standby_valid);
+    end
+  end
+`endif
 
 endmodule
