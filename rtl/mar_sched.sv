@@ -105,28 +105,32 @@ module mar_sched
   logic      [    NumCtx-1:0] pending_in;
 
   assign pending_in = ctx_pending;
-  logic    [NumCtx-1:0] head_ready;
-  logic    [NumCtx-1:0] blocked;
-  logic                 retire_eoj;
-  ctx_id_t              retire_id;
-  logic                 job_done;
-  logic    [NumCtx-1:0] periodic;
-  logic    [NumCtx-1:0] issue_eoj;
+  logic    [    NumCtx-1:0] head_ready;
+  logic    [    NumCtx-1:0] blocked;
+  logic                     retire_eoj;
+  ctx_id_t                  retire_id;
+  logic                     job_done;
+  logic    [    NumCtx-1:0] periodic;
+  logic    [    NumCtx-1:0] issue_eoj;
+  logic    [REL_TIME_W-1:0] lead_q;
+  logic    [    NumCtx-1:0] preloaded_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      enable     <= '0;
-      disc       <= DISC_FP;
-      engine_on  <= 1'b0;
-      hold       <= 1'b0;
-      idle       <= 1'b0;
-      head_ready <= '0;
-      blocked    <= '0;
-      retire_eoj <= 1'b0;
-      retire_id  <= '0;
-      job_done   <= 1'b0;
-      periodic   <= '0;
-      issue_eoj  <= '0;
+      enable      <= '0;
+      disc        <= DISC_FP;
+      engine_on   <= 1'b0;
+      hold        <= 1'b0;
+      idle        <= 1'b0;
+      head_ready  <= '0;
+      blocked     <= '0;
+      retire_eoj  <= 1'b0;
+      retire_id   <= '0;
+      job_done    <= 1'b0;
+      periodic    <= '0;
+      issue_eoj   <= '0;
+      lead_q      <= '0;
+      preloaded_q <= '0;
       for (int c = 0; c < NumCtx; c++) begin
         prio[c]   <= '0;
         period[c] <= '0;
@@ -146,15 +150,17 @@ module mar_sched
         DISC_RM, DISC_EDF: disc <= sched_discipline;
         default: disc <= DISC_FP;
       endcase
-      engine_on  <= engine_enable;
-      hold       <= dispatch_hold;
-      idle       <= seq_idle;
-      head_ready <= ctx_head_ready;
-      blocked    <= ctx_blocked;
-      retire_eoj <= retire_valid && retire_end_of_job;
-      retire_id  <= retire_ctx;
-      job_done   <= job_done_valid;
-      issue_eoj  <= ctx_issue_eoj;
+      engine_on   <= engine_enable;
+      hold        <= dispatch_hold;
+      idle        <= seq_idle;
+      head_ready  <= ctx_head_ready;
+      blocked     <= ctx_blocked;
+      retire_eoj  <= retire_valid && retire_end_of_job;
+      retire_id   <= retire_ctx;
+      job_done    <= job_done_valid;
+      issue_eoj   <= ctx_issue_eoj;
+      lead_q      <= lead_time;
+      preloaded_q <= ctx_preloaded;
     end
   end
 
@@ -182,26 +188,31 @@ module mar_sched
   assign time_now = MAX_TIME_W'(time_q);
 
   // ready set
-  logic [NumCtx-1:0] running_q;
-  logic [NumCtx-1:0] ready_now;
-  logic [NumCtx-1:0] ready_q;
-  logic [NumCtx-1:0] release_ok;
+  logic    [NumCtx-1:0] running_q;
+  logic                 running_any;
+  ctx_id_t              run_ctx_q;
+  logic                 counting;
+  logic    [NumCtx-1:0] ready_now;
+  logic    [NumCtx-1:0] ready_q;
+  logic    [NumCtx-1:0] release_ok;
 
   assign ready_now = enable & pending_in & ~blocked & ~running_q & release_ok;
 
   // job arrivals
   logic  [NumCtx-1:0] pending_q;
   logic  [NumCtx-1:0] arrive;
-  time_t              start_q    [NumCtx];
-  time_t              abs_q      [NumCtx];
+  time_t              start_q      [NumCtx];
+  time_t              abs_q        [NumCtx];
   logic  [NumCtx-1:0] abs_ok_q;
   logic  [NumCtx-1:0] passed_q;
   logic  [NumCtx-1:0] job_open_q;
   logic  [NumCtx-1:0] job_end;
   logic  [NumCtx-1:0] chained;
   logic  [NumCtx-1:0] released;
-  time_t              rel_time   [NumCtx];
-  time_t              start_now  [NumCtx];
+  time_t              rel_time     [NumCtx];
+  time_t              start_now    [NumCtx];
+  time_t              horizon_q;
+  logic  [NumCtx-1:0] standby_want;
 
   // a periodic job starts at its release, every other job when it arrives
   always_comb begin
@@ -215,17 +226,21 @@ module mar_sched
   mar_sched_release #(
       .CFG(CFG)
   ) u_release (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .time_now    (time_q),
-      .periodic    (periodic),
-      .period      (period),
-      .pending     (pending_in),
-      .chain_start (arrive & periodic & ~chained),
-      .job_issued  (issue_eoj),
-      .chained     (chained),
-      .release_time(rel_time),
-      .released    (released)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .time_now     (time_q),
+      .periodic     (periodic),
+      .period       (period),
+      .pending      (pending_in),
+      .chain_start  (arrive & periodic & ~chained),
+      .job_issued   (issue_eoj),
+      .chained      (chained),
+      .release_time (rel_time),
+      .released     (released),
+      .horizon      (horizon_q),
+      .standby_want (standby_want),
+      .standby_valid(standby_valid),
+      .standby_ctx  (standby_ctx)
   );
 
   assign release_ok = ~chained | released;
@@ -614,24 +629,28 @@ module mar_sched
   );
 
   // decision, first stage: head of every array
-  logic      [ NumCtx-1:0] fresh_view;
-  logic      [ NumCtx-1:0] orphan;
-  logic                    view_ok;
-  logic                    changed;
-  logic                    fire;
-  logic                    owed_q;
-  mar_disc_e               disc_q;
-  logic                    fp_any;
-  ctx_id_t                 fp_ctx;
-  logic                    rm_any;
-  ctx_id_t                 rm_ctx;
-  logic      [NumCand-1:0] cand_any;
-  ctx_id_t                 cand_ctx   [  NumCand];
-  time_t                   cand_base  [  NumCand];
-  time_t                   cand_off   [  NumCand];
+  logic      [    NumCtx-1:0] fresh_view;
+  logic      [    NumCtx-1:0] orphan;
+  logic                       view_ok;
+  logic                       changed;
+  logic                       fire;
+  logic                       owed_q;
+  mar_disc_e                  disc_q;
+  logic                       fp_any;
+  ctx_id_t                    fp_ctx;
+  logic      [    PRIO_W-1:0] fp_best_key;
+  logic                       rm_any;
+  ctx_id_t                    rm_ctx;
+  logic      [REL_TIME_W-1:0] rm_best_key;
+  logic                       run_key_changed;
+  logic                       run_rekey_q;
+  logic      [   NumCand-1:0] cand_any;
+  ctx_id_t                    cand_ctx        [  NumCand];
+  time_t                      cand_base       [  NumCand];
+  time_t                      cand_off        [  NumCand];
 
-  logic      [ NumCtx-1:0] group_dec  [NumGroups];
-  logic      [ NumCtx-1:0] covered;
+  logic      [    NumCtx-1:0] group_dec       [NumGroups];
+  logic      [    NumCtx-1:0] covered;
 
   // Arrivals of this cycle compete directly, so the view does not wait for their groups.
   always_comb begin
@@ -645,22 +664,27 @@ module mar_sched
   assign fresh_view = edf_fresh_q & ~arrive;
   assign orphan = ready_now & ~fresh_view & ~covered;
   assign view_ok = !static_busy && (disc != DISC_EDF || orphan == '0);
-  assign changed = (ready_now != ready_q) || (disc != disc_q) || (|arrive) || static_busy;
+  assign changed = (ready_now != ready_q) || (disc != disc_q) || (|arrive) || static_busy
+      || run_key_changed || run_rekey_q;
   assign fire = (changed || owed_q) && view_ok;
 
   always_comb begin
-    fp_any = 1'b0;
-    fp_ctx = '0;
-    rm_any = 1'b0;
-    rm_ctx = '0;
+    fp_any      = 1'b0;
+    fp_ctx      = '0;
+    fp_best_key = '0;
+    rm_any      = 1'b0;
+    rm_ctx      = '0;
+    rm_best_key = '0;
     for (int i = NumCtx - 1; i >= 0; i--) begin
       if (fp_valid[i] && ready_now[fp_id[i]]) begin
-        fp_any = 1'b1;
-        fp_ctx = fp_id[i];
+        fp_any      = 1'b1;
+        fp_ctx      = fp_id[i];
+        fp_best_key = fp_key[i];
       end
       if (rm_valid[i] && ready_now[rm_id[i]]) begin
-        rm_any = 1'b1;
-        rm_ctx = rm_id[i];
+        rm_any      = 1'b1;
+        rm_ctx      = rm_id[i];
+        rm_best_key = rm_key[i];
       end
     end
   end
@@ -709,16 +733,18 @@ module mar_sched
     end
   end
 
-  logic                    fire_q;
-  mar_disc_e               disc_a_q;
-  logic                    fp_any_q;
-  ctx_id_t                 fp_ctx_q;
-  logic                    rm_any_q;
-  ctx_id_t                 rm_ctx_q;
-  logic      [NumCand-1:0] cand_any_q;
-  ctx_id_t                 cand_ctx_q [NumCand];
-  time_t                   cand_base_q[NumCand];
-  time_t                   cand_off_q [NumCand];
+  logic                       fire_q;
+  mar_disc_e                  disc_a_q;
+  logic                       fp_any_q;
+  ctx_id_t                    fp_ctx_q;
+  logic      [    PRIO_W-1:0] fp_key_q;
+  logic                       rm_any_q;
+  ctx_id_t                    rm_ctx_q;
+  logic      [REL_TIME_W-1:0] rm_key_q;
+  logic      [   NumCand-1:0] cand_any_q;
+  ctx_id_t                    cand_ctx_q [NumCand];
+  time_t                      cand_base_q[NumCand];
+  time_t                      cand_off_q [NumCand];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -739,8 +765,10 @@ module mar_sched
   always_ff @(posedge clk) begin
     fp_any_q <= fp_any;
     fp_ctx_q <= fp_ctx;
+    fp_key_q <= fp_best_key;
     rm_any_q <= rm_any;
     rm_ctx_q <= rm_ctx;
+    rm_key_q <= rm_best_key;
     for (int k = 0; k < NumCand; k++) begin
       cand_any_q[k]  <= cand_any[k];
       cand_ctx_q[k]  <= cand_ctx[k];
@@ -749,12 +777,53 @@ module mar_sched
     end
   end
 
+  // running context keys
+  logic                   run_view_q;
+  logic  [    PRIO_W-1:0] run_prio_q;
+  logic  [REL_TIME_W-1:0] run_period_q;
+  logic  [REL_TIME_W-1:0] run_dline_q;
+  time_t                  run_abs_q;
+
+  // A key write to the running context, or a new job of it, starts a decision of its own,
+  // because the running context is not ready and would otherwise not be looked at again.
+  assign run_key_changed = running_any && (prio[run_ctx_q] != run_prio_q
+      || period[run_ctx_q] != run_period_q || dline[run_ctx_q] != run_dline_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_view_q  <= 1'b0;
+      run_rekey_q <= 1'b0;
+    end else begin
+      run_view_q  <= counting;
+      run_rekey_q <= |(arrive & running_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    run_prio_q   <= prio[run_ctx_q];
+    run_period_q <= period[run_ctx_q];
+    run_dline_q  <= dline[run_ctx_q];
+    run_abs_q    <= start_q[run_ctx_q] + to_time(dline[run_ctx_q]);
+  end
+
   // decision, second stage: earliest edf candidate and discipline select
-  logic    [NumCand-1:0] beats    [NumCand];
+  logic    [NumCand-1:0] beats      [NumCand];
   logic                  edf_any;
   ctx_id_t               edf_ctx;
   logic                  best_any;
   ctx_id_t               best_ctx;
+  logic    [NumCand-1:0] run_beaten;
+  logic                  better;
+
+  // Any candidate before the running deadline means the earliest one is, so no compare waits
+  // for the pairwise result. Equal keys never preempt, so there is no tie-break here.
+  always_comb begin
+    for (int k = 0; k < NumCand; k++) begin
+      time_t diff;
+      diff = cand_base_q[k] + cand_off_q[k] - run_abs_q;
+      run_beaten[k] = cand_any_q[k] && diff[TimeW-1];
+    end
+  end
 
   always_comb begin
     for (int k = 0; k < NumCand; k++) begin
@@ -775,14 +844,17 @@ module mar_sched
       DISC_RM: begin
         best_any = rm_any_q;
         best_ctx = rm_ctx_q;
+        better   = rm_any_q && rm_key_q < run_period_q;
       end
       DISC_EDF: begin
         best_any = edf_any;
         best_ctx = edf_ctx;
+        better   = |run_beaten;
       end
       default: begin
         best_any = fp_any_q;
         best_ctx = fp_ctx_q;
+        better   = fp_any_q && fp_key_q < run_prio_q;
       end
     endcase
   end
@@ -809,16 +881,24 @@ module mar_sched
   end
 
   // dispatch
-  logic    dispatch_go;
-  logic    handshake;
-  logic    running_any;
-  ctx_id_t run_ctx_q;
+  logic dispatch_go;
+  logic handshake;
 
   assign running_any = |running_q;
   assign handshake = dispatch_valid && dispatch_ready;
   assign dispatch_go = !dispatch_valid && !running_any && engine_on && !hold && idle
       && decided_valid_q && !fire_q && !owed_q && ready_q[decided_ctx_q]
       && head_ready[decided_ctx_q];
+
+  // The request is raised with the decision that finds a better context and is held until the
+  // job ends, because mar_seq flushes the feed on its first cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      preempt_req <= 1'b0;
+    end else begin
+      preempt_req <= counting && (preempt_req || (fire_q && run_view_q && better));
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -856,7 +936,6 @@ module mar_sched
   logic [BudgetW-1:0] used_next;
   logic [BudgetW-1:0] run_budget_q;
   logic               dl_reported_q;
-  logic               counting;
 
   // the registered job end trails the last running cycle by one
   assign counting = running_any && !job_done;
@@ -911,36 +990,51 @@ module mar_sched
   // a pending periodic job waits for its release time
   assign release_armed = |(enable & pending_in & ~release_ok);
 
-  // preemption is not built yet
-  assign preempt_req   = 1'b0;
+  // standby: contexts whose next job would preempt the running one
+  // The running keys are those of the previous cycle, because the deadline of the running job
+  // needs an add of its own before the per-context compares.
+  always_ff @(posedge clk) horizon_q <= time_q + to_time(lead_q);
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      time_t diff;
+      logic  lower;
+      diff = rel_time[c] + to_time(dline[c]) - run_abs_q;
+      case (disc)
+        DISC_RM:  lower = period[c] < run_period_q;
+        DISC_EDF: lower = diff[TimeW-1];
+        default:  lower = prio[c] < run_prio_q;
+      endcase
+      standby_want[c] = counting && run_view_q && lower && !preloaded_q[c];
+    end
+  end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // tile boundaries only matter once preemption is built
+  // mar_seq stops at its own tile boundaries, so the scheduler does not need them
   logic unused_inputs;
-  assign unused_inputs = tile_boundary || (|lead_time) || (|ctx_preloaded);
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // standby prefetch is not built yet
-  assign standby_valid = 1'b0;
-  assign standby_ctx   = '0;
-  /* verilator lint_off UNUSEDSIGNAL */
+  assign unused_inputs = tile_boundary;
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(sel_id_q) < NumCtx && 32'(op_id_q) < NumCtx && 32'(run_ctx_q) < NumCtx);
   // reference choice from the ready set and the configured keys
-  logic    [NumCtx-1:0] ref_present[4];
-  logic    [NumCtx-1:0] ref_key_ok [4];
+  logic    [NumCtx-1:0] ref_present  [4];
+  logic    [NumCtx-1:0] ref_key_ok   [4];
   logic                 ref_any;
   ctx_id_t              ref_ctx;
   logic    [       1:0] ref_any_q;
   ctx_id_t [       1:0] ref_ctx_q;
   logic    [       1:0] ref_fire_q;
+  logic                 ref_better;
+  logic    [       1:0] ref_better_q;
+  logic                 counting_q;
+  logic                 preempt_q;
 
   always_comb begin
     time_t ref_abs;
     time_t best_abs;
+    time_t run_abs;
     ref_any  = 1'b0;
     ref_ctx  = '0;
     best_abs = '0;
@@ -965,14 +1059,28 @@ module mar_sched
         end
       end
     end
+    run_abs = start_q[run_ctx_q] + to_time(dline[run_ctx_q]);
+    case (disc)
+      DISC_RM:  ref_better = period[ref_ctx] < period[run_ctx_q];
+      DISC_EDF: ref_better = time_before(best_abs, run_abs);
+      default:  ref_better = prio[ref_ctx] < prio[run_ctx_q];
+    endcase
+    ref_better = ref_better && ref_any && counting;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ref_fire_q <= '0;
+      ref_fire_q   <= '0;
+      ref_better_q <= '0;
+      counting_q   <= 1'b0;
+      preempt_q    <= 1'b0;
     end else begin
-      ref_fire_q[0] <= fire;
-      ref_fire_q[1] <= ref_fire_q[0];
+      ref_fire_q[0]   <= fire;
+      ref_fire_q[1]   <= ref_fire_q[0];
+      ref_better_q[0] <= ref_better;
+      ref_better_q[1] <= ref_better_q[0];
+      counting_q      <= counting;
+      preempt_q       <= preempt_req;
     end
   end
 
@@ -1018,6 +1126,15 @@ module mar_sched
       !decision_valid || decision_none == !ref_any_q[1]);
   assert property (@(posedge clk) disable iff (!rst_n)
       !decision_valid || decision_none || decision_ctx == ref_ctx_q[1]);
+
+  // preemption request: raised by a decision that finds a strictly better context, held until
+  // the job ends
+  assert property (@(posedge clk) disable iff (!rst_n) !preempt_req || running_any);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !preempt_req || preempt_q || (decision_valid && ref_better_q[1]));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(decision_valid && ref_better_q[1] && counting_q) || preempt_req);
+  assert property (@(posedge clk) disable iff (!rst_n) !(preempt_q && counting_q) || preempt_req);
 
   // entries are neither lost nor stale
   for (genvar a = 0; a < 3; a++) begin : g_static_member
