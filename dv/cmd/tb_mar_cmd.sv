@@ -258,7 +258,7 @@ module tb_mar_cmd
   // build descriptor i of context c
   task automatic make_desc(int c, int i);
     logic [DESC_W-1:0] d;
-    int kind, r, sem;
+    int kind, r, sem, debt;
     bit bad;
     int m, n, k, kc, mb, nb;
     bit out32;
@@ -275,8 +275,11 @@ module tb_mar_cmd
     else if (r < 75) kind = KindBadType;
     else kind = KindGemm;
 
-    // producers near the end of their budget pay off targets still owed
-    if (role_producer[c] && target_count[c] - produced[c] <= 8) begin
+    // Producers near the end of their budget pay off every target still owed. The margin grows with
+    // the debt, because a wait can raise the debt of all used semaphores at once.
+    debt = 0;
+    for (int q = 0; q < SemUsed; q++) if (owed[q] > signals_made[q]) debt += owed[q] - signals_made[q];
+    if (role_producer[c] && target_count[c] - produced[c] <= debt + 8) begin
       for (int q = 0; q < SemUsed; q++) begin
         if (owed[q] > signals_made[q]) kind = KindSignal;
       end
@@ -851,7 +854,15 @@ module tb_mar_cmd
             ctx_head_ready[c],
             ctx_blocked[c]
         );
+      if (ctx_blocked[c])
+        $display("  ctx %0d waits on semaphore %0d for %h, counter %h, signals made %0d, owed %0d",
+                 c, dut.head_q[c].sem, dut.head_q[c].target, sem_value[int'(dut.head_q[c].sem)],
+                 signals_made[int'(dut.head_q[c].sem)], owed[int'(dut.head_q[c].sem)]);
     end
+    for (int c = 0; c < NumCtx; c++)
+      if (active[c] && role_producer[c])
+        $display("  producer %0d made %0d of %0d, %0d records", c, produced[c], target_count[c],
+                 resp_count[c]);
   endtask
 
   task automatic apply_reset(int cycles);
