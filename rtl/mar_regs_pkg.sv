@@ -18,7 +18,10 @@ package mar_regs_pkg;
   localparam int unsigned FEAT_SW_ABORT = 9;
 
   // the functions this release carries
-  localparam logic [31:0] MAR_FEATURES_VALUE = 32'(1) << FEAT_INT8;
+  localparam logic [31:0] MAR_FEATURES_VALUE = (32'(1) << FEAT_INT8) | (32'(1) << FEAT_INT4)
+      | (32'(1) << FEAT_FP8) | (32'(1) << FEAT_SHAPES) | (32'(1) << FEAT_K_CHUNKS)
+      | (32'(1) << FEAT_WIDE_OUT) | (32'(1) << FEAT_PREEMPT) | (32'(1) << FEAT_PERIODIC)
+      | (32'(1) << FEAT_OVERRUN_ABORT) | (32'(1) << FEAT_SW_ABORT);
 
   // global registers beyond those of mar_pkg
   localparam logic [AXIL_ADDR_W-1:0] REG_VERSION = 12'h034;

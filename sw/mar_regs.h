@@ -60,6 +60,10 @@
 #define MAR_FEAT_PERIODIC      (1u << 7)
 #define MAR_FEAT_OVERRUN_ABORT (1u << 8)
 #define MAR_FEAT_SW_ABORT      (1u << 9)
+/* FEATURES as this release reads it */
+#define MAR_FEATURES_VALUE     (MAR_FEAT_INT8 | MAR_FEAT_INT4 | MAR_FEAT_FP8 | MAR_FEAT_SHAPES | \
+                                MAR_FEAT_K_CHUNKS | MAR_FEAT_WIDE_OUT | MAR_FEAT_PREEMPT | \
+                                MAR_FEAT_PERIODIC | MAR_FEAT_OVERRUN_ABORT | MAR_FEAT_SW_ABORT)
 
 #define MAR_SPAD_KIB(v)        ((v) & 0xffffu)
 #define MAR_SPAD_BANKS(v)      (((v) >> 16) & 0xffu)

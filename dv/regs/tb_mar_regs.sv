@@ -26,6 +26,8 @@ module tb_mar_regs;
   logic                           resume_wr_valid;
   logic          [  CTX_ID_W-1:0] resume_wr_ctx;
   mar_resume_t                    resume_wr;
+  logic                           resume_clr_valid;
+  logic          [  CTX_ID_W-1:0] resume_clr_ctx;
   logic          [    NumCtx-1:0] ctx_running;
   logic          [    NumCtx-1:0] ctx_ready;
   logic          [    NumCtx-1:0] ctx_pending;
@@ -84,6 +86,8 @@ module tb_mar_regs;
       .resume_wr_valid  (resume_wr_valid),
       .resume_wr_ctx    (resume_wr_ctx),
       .resume_wr        (resume_wr),
+      .resume_clr_valid (resume_clr_valid),
+      .resume_clr_ctx   (resume_clr_ctx),
       .ctx_running      (ctx_running),
       .ctx_ready        (ctx_ready),
       .ctx_pending      (ctx_pending),
@@ -312,6 +316,8 @@ module tb_mar_regs;
     resume_wr_valid = 0;
     resume_wr_ctx = '0;
     resume_wr = '0;
+    resume_clr_valid = 0;
+    resume_clr_ctx = '0;
     ctx_running = '0;
     ctx_ready = '0;
     irq_set_valid = 0;
@@ -364,9 +370,10 @@ module tb_mar_regs;
 
     // identification
     expect_read(REG_ID, MAR_ID_VALUE, "id");
+    // every function of the feature list is present
     expect_read(REG_CONFIG, {8'b0, 8'(NumSem), 8'(NumCtx), 8'(CFG.ARRAY_DIM)}, "config");
     expect_read(Version, 32'h0000_0100, "version 1.0");
-    expect_read(Features, 32'h0000_0001, "features of this release");
+    expect_read(Features, 32'h0000_03ff, "features of this release");
     expect_read(SpadConfig, {
                 8'b0, 8'(CFG.SPAD_BANKS), 16'(CFG.SPAD_BANKS * CFG.SPAD_BANK_LINES / 32)},
                 "scratchpad size");
@@ -593,6 +600,32 @@ module tb_mar_regs;
     resume_wr_valid = 0;
     expect_read(ctx_reg(7, CTX_RESUME), 32'h0, "resume point cleared");
     check(!ctx_resume[7].valid, "resume output cleared");
+
+    // a clear drops the valid bit, and wins over a point saved in the same cycle
+    @(negedge clk);
+    resume_wr_valid = 1;
+    resume_wr_ctx = 5'd9;
+    resume_wr = '{valid: 1'b1, desc_idx: 16'h1234, tile: 16'h0011, default: '0};
+    @(negedge clk);
+    resume_wr_valid = 0;
+    expect_read(ctx_reg(9, CTX_RESUME), 32'h8000_1234, "second resume point");
+    @(negedge clk);
+    resume_clr_valid = 1;
+    resume_clr_ctx   = 5'd9;
+    @(negedge clk);
+    resume_clr_valid = 0;
+    read(ctx_reg(9, CTX_RESUME), data, resp);
+    check(resp == AXI_RESP_OKAY && !data[31], "resume point invalid after its clear");
+    check(!ctx_resume[9].valid, "resume output invalid after its clear");
+    @(negedge clk);
+    resume_wr_valid = 1;
+    resume_wr = '{valid: 1'b1, desc_idx: 16'h0077, tile: 16'h0002, default: '0};
+    resume_clr_valid = 1;
+    @(negedge clk);
+    resume_wr_valid  = 0;
+    resume_clr_valid = 0;
+    check(!ctx_resume[9].valid, "a clear wins over a save in the same cycle");
+    expect_read(ctx_reg(7, CTX_RESUME), 32'h0, "other context untouched");
 
     // lead time
     expect_write(REG_LEAD_TIME, 32'h8765_4321, AXI_RESP_OKAY, "lead time");
