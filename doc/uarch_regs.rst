@@ -24,6 +24,7 @@ Context numbers at or above NUM_CTX and holes in the global block are unmapped a
 Every offset of a context block is mapped, so the full configuration has no unmapped context address.
 Read-only registers take writes with OKAY and ignore them.
 The addresses and codes that ``mar_pkg`` does not carry are in ``mar_regs_pkg``, together with the FEATURES value of this release.
+FEATURES reads ``0x3ff``, every function of the feature list, and ``sw/mar_regs.h`` gives the same value as ``MAR_FEATURES_VALUE``.
 
 Status and interrupts
 ---------------------
@@ -34,6 +35,10 @@ IRQ_MASKED, ERR_MASKED and IRQ_LINES are read from the same registers and gates,
 
 Context STATUS is assembled at read time from the unit state inputs (``ctx_running``, ``ctx_blocked``, ``ctx_ready``, ``ctx_pending``) and the saved resume point, in the priority order of the state table.
 Its descriptor index is the consumer index from ``mar_cmd``.
+
+The resume point of a context is written by ``resume_wr_valid`` from ``mar_seq`` and its valid bit is cleared by ``resume_clr_valid`` from ``mar_cmd``, which comes once the descriptor has been retired or aborted.
+A clear in the same cycle as a write of the same context wins, so an abort that meets a preemption leaves no point behind.
+The descriptor index and tile count stay readable after the clear.
 
 Counters and capture
 --------------------
@@ -73,7 +78,7 @@ Verification
 ------------
 
 ``make test-regs`` runs ``dv/regs/tb_mar_regs.sv`` against a register model in the testbench.
-It checks the reset handshake rule, every unmapped and read-only case, 600 random context register writes and readbacks with response backpressure and all three AW/W orders, the doorbell and abort event timing, read priority over a write, the time base staging, semaphores, the set-over-clear rule, interrupt and error lines and their masked views, LEAD_TIME, RESUME and RESUME_TILE.
+It checks the reset handshake rule, every unmapped and read-only case, 600 random context register writes and readbacks with response backpressure and all three AW/W orders, the doorbell and abort event timing, read priority over a write, the time base staging, semaphores, the set-over-clear rule, interrupt and error lines and their masked views, LEAD_TIME, RESUME and RESUME_TILE, the resume point clear and its priority over a write in the same cycle, and the FEATURES value.
 It drives 64 random combinations of the context state inputs and compares STATUS with the state table, and it drives 3,000 cycles of random activity and compares every counter and RUN_CYCLES entry with counts of the specified conditions.
 Four hundred random retirements with random status codes, end-of-job flags and AXI error reports are checked against JOBS, ERR_CAPTURE and ERR_ADDR, with a clear every hundred events.
 It ends with ``axil_hold`` and a reset in the middle of a write.
