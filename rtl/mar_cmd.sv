@@ -95,7 +95,6 @@ module mar_cmd
   // completion entry, one per issued descriptor without a record response
   typedef struct packed {
     logic                valid;
-    logic                known;
     mar_status_e         status;
     logic                end_of_job;
     logic                irq;
@@ -104,30 +103,29 @@ module mar_cmd
   } entry_t;
 
   // ring state
-  logic          [RING_IDX_W-1:0] fetch_idx_q     [NumCtx];
-  logic          [RING_IDX_W-1:0] issue_idx_q     [NumCtx];
-  logic          [RING_IDX_W-1:0] cons_idx_q      [NumCtx];
-  logic          [      CntW-1:0] fetch_cnt_q     [NumCtx];
-  logic          [      CntW-1:0] compl_cnt_q     [NumCtx];
-  logic          [DESC_SLOTS-1:0] slot_full_q     [NumCtx];
-  logic          [DESC_SLOTS-1:0] slot_err_q      [NumCtx];
+  logic          [RING_IDX_W-1:0] fetch_idx_q        [NumCtx];
+  logic          [RING_IDX_W-1:0] issue_idx_q        [NumCtx];
+  logic          [RING_IDX_W-1:0] cons_idx_q         [NumCtx];
+  logic          [      CntW-1:0] fetch_cnt_q        [NumCtx];
+  logic          [      CntW-1:0] compl_cnt_q        [NumCtx];
+  logic          [DESC_SLOTS-1:0] slot_full_q        [NumCtx];
+  logic          [DESC_SLOTS-1:0] slot_err_q         [NumCtx];
 
   // head descriptor
-  mar_cmd_head_t                  head_q          [NumCtx];
+  mar_cmd_head_t                  head_q             [NumCtx];
   logic          [    NumCtx-1:0] head_valid_q;
   logic          [    NumCtx-1:0] dec_busy_q;
   logic          [    NumCtx-1:0] head_lock_q;
   logic          [    NumCtx-1:0] wait_armed_q;
   logic          [    NumCtx-1:0] skip_q;
   logic          [    NumCtx-1:0] gemm_busy_q;
-  logic          [    NumCtx-1:0] gemm_eoj_q;
   logic          [    NumCtx-1:0] eoj_hold_q;
   logic          [    NumCtx-1:0] eoj_hold2_q;
 
   // completion
-  entry_t                         entry_q         [NumCtx] [DESC_SLOTS];
+  entry_t                         entry_q            [NumCtx] [DESC_SLOTS];
   logic          [    NumCtx-1:0] rec_busy_q;
-  mar_status_e                    last_status_q   [NumCtx];
+  mar_status_e                    last_status_q      [NumCtx];
   logic          [      OutW-1:0] out_cnt_q;
 
   // per-context requests
@@ -140,8 +138,10 @@ module mar_cmd
   logic          [    NumCtx-1:0] dec_req;
   logic          [    NumCtx-1:0] head_req;
   logic          [    NumCtx-1:0] rec_req;
-  logic          [    NumCtx-1:0] known_any;
-  entry_t                         rec_entry       [NumCtx];
+  logic          [    NumCtx-1:0] entry_any;
+  logic          [    NumCtx-1:0] entry_eoj;
+  entry_t                         rec_entry          [NumCtx];
+  logic          [    NumCtx-1:0] pre_ok;
 
   // per-context events
   logic          [    NumCtx-1:0] h3_here;
@@ -149,7 +149,39 @@ module mar_cmd
   logic          [    NumCtx-1:0] issue_now;
   logic          [    NumCtx-1:0] rec_done_here;
   logic          [    NumCtx-1:0] job_done_here;
+  logic          [    NumCtx-1:0] fin_here;
   logic          [    NumCtx-1:0] fetch_here;
+
+  // aborts
+  logic          [    NumCtx-1:0] abort_arm_q;
+  logic          [    NumCtx-1:0] abort_run_q;
+  logic          [    NumCtx-1:0] abort_here;
+  logic          [    NumCtx-1:0] run_now;
+  logic          [    NumCtx-1:0] run_set;
+  logic          [    NumCtx-1:0] arm_set;
+  logic          [    NumCtx-1:0] arm_clr;
+  logic                           dma_abort_valid_q;
+  logic          [  CTX_ID_W-1:0] dma_abort_ctx_q;
+
+  // resume points
+  logic          [    NumCtx-1:0] head_resume;
+  mar_resume_t                    disp_resume;
+  mar_resume_t                    pre_resume;
+  logic          [    NumCtx-1:0] clr_owed_q;
+  logic          [    NumCtx-1:0] clr_set;
+  logic                           clr_gv;
+  logic          [    NumCtx-1:0] clr_grant;
+  logic          [      CtxW-1:0] clr_gidx;
+  logic                           resume_clr_valid_q;
+  logic          [  CTX_ID_W-1:0] resume_clr_ctx_q;
+
+  // standby
+  logic          [      CtxW-1:0] stby_ctx;
+  logic                           stby_in_range;
+  logic                           pre_req_valid;
+  logic                           pre_req_ready;
+  logic                           pre_sent_q;
+  logic          [      CtxW-1:0] pre_sent_ctx_q;
 
   // arbiters
   logic                           fetch_gv;
@@ -188,8 +220,6 @@ module mar_cmd
   logic          [  CTX_ID_W-1:0] res_ctx;
   mar_cmd_head_t                  res_head;
   logic                           disp_busy;
-  logic                           lock_valid;
-  logic          [  CTX_ID_W-1:0] lock_ctx;
   logic                           dec_idle;
   logic                           disp_acc;
 
@@ -204,17 +234,19 @@ module mar_cmd
   logic          [  SEM_ID_W-1:0] h2_sem_q;
   logic          [          31:0] h2_target_q;
   logic                           h2_skip_q;
+  logic                           h2_abort_q;
   logic          [          31:0] h2_sem_value;
   logic                           h2_reached;
   logic                           h2_go;
   mar_status_e                    h2_status;
   logic                           h3_valid_q;
   logic                           h3_go_q;
+  logic                           h3_abort_q;
   logic          [      CtxW-1:0] h3_ctx_q;
   entry_t                         h3_entry_q;
 
   // semaphores
-  logic          [          31:0] sem_q           [NumSem];
+  logic          [          31:0] sem_q              [NumSem];
   logic                           sem_inc_q;
   logic          [      SemW-1:0] sem_inc_idx_q;
   logic                           sem_changed;
@@ -228,6 +260,9 @@ module mar_cmd
   logic                           done_eoj;
   logic                           done_irq;
   logic          [      CtxW-1:0] job_ctx;
+  logic          [      CtxW-1:0] gemm_ctx;
+  logic                           done_fin;
+  mar_status_e                    fin_status;
   logic                           retire_valid_q;
   logic          [  CTX_ID_W-1:0] retire_ctx_q;
   logic                           retire_eoj_q;
@@ -240,19 +275,26 @@ module mar_cmd
       fence_ok[c] = !head_q[c].fence || (compl_cnt_q[c] == '0);
       room[c] = (compl_cnt_q[c] != SlotsFull);
       head_go[c] = head_valid_q[c] && !gemm_busy_q[c] && fence_ok[c] && room[c];
-      local_head[c] = (head_q[c].kind != HEAD_GEMM) || skip_q[c];
-      disp_ok[c] = head_go[c] && !local_head[c];
+      local_head[c] = (head_q[c].kind != HEAD_GEMM) || skip_q[c] || abort_arm_q[c];
+      disp_ok[c] = head_go[c] && (head_q[c].kind == HEAD_GEMM) && !skip_q[c];
+      // a dispatch already offered for this head keeps it from the local path
       head_req[c]   = ctx_cfg[c].enable && ctx_release_ok[c] && !eoj_hold_q[c] && !eoj_hold2_q[c]
           && head_go[c] && local_head[c] && !head_lock_q[c]
-          && ((head_q[c].kind != HEAD_WAIT) || skip_q[c] || wait_armed_q[c]);
+          && !(dispatch_valid && (dispatch_ctx == CTX_ID_W'(c)))
+          && ((head_q[c].kind != HEAD_WAIT) || skip_q[c] || abort_arm_q[c] || wait_armed_q[c]);
       fetch_req[c]  = ctx_cfg[c].enable && (fetch_idx_q[c] != prod_idx[c])
-          && (fetch_cnt_q[c] != SlotsFull) && !(lock_valid && (lock_ctx == CTX_ID_W'(c)));
+          && (fetch_cnt_q[c] != SlotsFull);
       dec_req[c]    = !head_valid_q[c] && !dec_busy_q[c]
           && (slot_full_q[c][issue_idx_q[c][0]] || slot_err_q[c][issue_idx_q[c][0]]);
       rec_entry[c] = entry_q[c][cons_idx_q[c][0]];
-      rec_req[c] = !rec_busy_q[c] && rec_entry[c].valid && rec_entry[c].known;
-      known_any[c]  = (entry_q[c][0].valid && entry_q[c][0].known)
-          || (entry_q[c][1].valid && entry_q[c][1].known);
+      rec_req[c] = !rec_busy_q[c] && rec_entry[c].valid;
+      entry_any[c] = entry_q[c][0].valid || entry_q[c][1].valid;
+      entry_eoj[c]  = (entry_q[c][0].valid && entry_q[c][0].end_of_job)
+          || (entry_q[c][1].valid && entry_q[c][1].end_of_job);
+      pre_ok[c] = ctx_cfg[c].enable && head_valid_q[c] && (head_q[c].kind == HEAD_GEMM)
+          && !skip_q[c] && !abort_arm_q[c] && !gemm_busy_q[c] && room[c]
+          && !(dispatch_valid && (dispatch_ctx == CTX_ID_W'(c)));
+      head_resume[c] = ctx_resume[c].valid && (ctx_resume[c].desc_idx == issue_idx_q[c]);
     end
   end
 
@@ -260,7 +302,7 @@ module mar_cmd
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       ctx_pending[c]    = ctx_cfg[c].enable && (prod_idx[c] != issue_idx_q[c]);
-      ctx_head_ready[c] = ctx_cfg[c].enable && disp_ok[c];
+      ctx_head_ready[c] = ctx_cfg[c].enable && disp_ok[c] && !abort_arm_q[c];
       ctx_blocked[c]    = head_valid_q[c] && (head_q[c].kind == HEAD_WAIT) && !skip_q[c];
     end
   end
@@ -372,37 +414,53 @@ module mar_cmd
 
   // decode and job hand-off
   assign dec_accept = dec_gv && dec_ready;
-  assign disp_acc   = dispatch_valid && dispatch_ready;
-  assign job_ctx    = dispatch_ctx[CtxW-1:0];
+  assign disp_acc = dispatch_valid && dispatch_ready;
+  assign job_ctx = dispatch_ctx[CtxW-1:0];
   assign dispatch_ready = !disp_busy && disp_ok[job_ctx];
+  assign disp_resume = head_resume[job_ctx] ? ctx_resume[job_ctx] : '0;
+
+  // standby read of a head that could be dispatched but for its fence
+  assign stby_ctx = standby_ctx[CtxW-1:0];
+  assign stby_in_range = (32'(standby_ctx) < NumCtx);
+  assign pre_req_valid = standby_valid && stby_in_range && pre_ok[stby_ctx]
+      && !(pre_sent_q && (pre_sent_ctx_q == stby_ctx));
+  assign pre_resume = head_resume[stby_ctx] ? ctx_resume[stby_ctx] : '0;
 
   mar_cmd_decode #(
       .CFG(CFG)
   ) u_decode (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .ctx_cfg      (ctx_cfg),
-      .beat_valid   (desc_beat_valid),
-      .beat         (desc_beat),
-      .req_valid    (dec_gv),
-      .req_ready    (dec_ready),
-      .req_ctx      (CTX_ID_W'(dec_gidx)),
-      .req_slot     (issue_idx_q[dec_gidx][0]),
-      .req_fetch_err(slot_err_q[dec_gidx][issue_idx_q[dec_gidx][0]]),
-      .res_valid    (res_valid),
-      .res_ctx      (res_ctx),
-      .res_head     (res_head),
-      .disp_valid   (disp_acc),
-      .disp_ctx     (dispatch_ctx),
-      .disp_slot    (issue_idx_q[job_ctx][0]),
-      .disp_idx     (issue_idx_q[job_ctx]),
-      .disp_busy    (disp_busy),
-      .lock_valid   (lock_valid),
-      .lock_ctx     (lock_ctx),
-      .job_valid    (job_valid),
-      .job_ready    (job_ready),
-      .job          (job),
-      .idle         (dec_idle)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctx_cfg       (ctx_cfg),
+      .beat_valid    (desc_beat_valid),
+      .beat          (desc_beat),
+      .req_valid     (dec_gv),
+      .req_ready     (dec_ready),
+      .req_ctx       (CTX_ID_W'(dec_gidx)),
+      .req_slot      (issue_idx_q[dec_gidx][0]),
+      .req_fetch_err (slot_err_q[dec_gidx][issue_idx_q[dec_gidx][0]]),
+      .res_valid     (res_valid),
+      .res_ctx       (res_ctx),
+      .res_head      (res_head),
+      .disp_valid    (disp_acc),
+      .disp_ctx      (dispatch_ctx),
+      .disp_slot     (issue_idx_q[job_ctx][0]),
+      .disp_idx      (issue_idx_q[job_ctx]),
+      .disp_resume   (disp_resume),
+      .disp_busy     (disp_busy),
+      .pre_req_valid (pre_req_valid),
+      .pre_req_ready (pre_req_ready),
+      .pre_req_ctx   (CTX_ID_W'(stby_ctx)),
+      .pre_req_slot  (issue_idx_q[stby_ctx][0]),
+      .pre_req_idx   (issue_idx_q[stby_ctx]),
+      .pre_req_resume(pre_resume),
+      .job_valid     (job_valid),
+      .job_ready     (job_ready),
+      .job           (job),
+      .pre_valid     (pre_valid),
+      .pre_ready     (pre_ready),
+      .pre_job       (pre_job),
+      .idle          (dec_idle)
   );
 
   // head pipeline: select, read head, compare semaphore, issue
@@ -418,8 +476,10 @@ module mar_cmd
       h2_sem_q   <= '0;
       h2_target_q <= '0;
       h2_skip_q  <= 1'b0;
+      h2_abort_q <= 1'b0;
       h3_valid_q <= 1'b0;
       h3_go_q    <= 1'b0;
+      h3_abort_q <= 1'b0;
       h3_ctx_q   <= '0;
       h3_entry_q <= '0;
     end else begin
@@ -434,13 +494,14 @@ module mar_cmd
         h2_sem_q    <= head_q[h1_ctx_q].sem;
         h2_target_q <= head_q[h1_ctx_q].target;
         h2_skip_q <= skip_q[h1_ctx_q];
+        h2_abort_q <= abort_arm_q[h1_ctx_q];
       end
       h3_valid_q <= h2_valid_q;
       if (h2_valid_q) begin
         h3_go_q               <= h2_go;
+        h3_abort_q            <= h2_abort_q;
         h3_ctx_q              <= h2_ctx_q;
         h3_entry_q.valid      <= 1'b1;
-        h3_entry_q.known      <= 1'b1;
         h3_entry_q.status     <= h2_status;
         h3_entry_q.end_of_job <= h2_eoj_q;
         h3_entry_q.irq        <= h2_irq_q;
@@ -453,10 +514,11 @@ module mar_cmd
   // a wait is reached when (counter - target) mod 2^32 is below 2^31
   assign h2_sem_value = sem_q[h2_sem_q[SemW-1:0]];
   assign h2_reached = ((h2_sem_value - h2_target_q) >> 31) == 32'd0;
-  assign h2_go = h2_skip_q || (h2_kind_q != HEAD_WAIT) || h2_reached;
+  assign h2_go = h2_abort_q || h2_skip_q || (h2_kind_q != HEAD_WAIT) || h2_reached;
 
   always_comb begin
-    if (h2_skip_q) h2_status = ST_SKIPPED;
+    if (h2_abort_q) h2_status = ST_SW_ABORT;
+    else if (h2_skip_q) h2_status = ST_SKIPPED;
     else if (h2_kind_q == HEAD_BAD) h2_status = ST_DECODE_ERROR;
     else if (h2_kind_q == HEAD_FETCH_ERR) h2_status = ST_DMA_ERROR;
     else h2_status = ST_OK;
@@ -470,17 +532,59 @@ module mar_cmd
   assign done_eoj    = rec_entry[done_ctx].end_of_job;
   assign done_irq    = rec_entry[done_ctx].irq;
 
+  // A suspended GEMM stays the head and is issued only when it completes, so its slot, its
+  // END_OF_JOB issue and the consumer index wait for the last done.
+  assign gemm_ctx = done.ctx[CtxW-1:0];
+  assign done_fin = done_valid && (!done.suspended || abort_run_q[gemm_ctx]);
+
+  // an aborted job keeps an abort status even if it ended before the sequencer saw the abort
+  always_comb begin
+    if (!abort_run_q[gemm_ctx]) fin_status = done.status;
+    else if (done.status == ST_BUDGET_ABORT) fin_status = ST_BUDGET_ABORT;
+    else fin_status = ST_SW_ABORT;
+  end
+
   // per-context events
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       h3_here[c] = h3_valid_q && (h3_ctx_q == CtxW'(c));
       disp_here[c] = disp_acc && (job_ctx == CtxW'(c));
-      issue_now[c] = (h3_here[c] && h3_go_q) || disp_here[c];
+      job_done_here[c] = done_valid && (gemm_ctx == CtxW'(c));
+      fin_here[c] = done_fin && (gemm_ctx == CtxW'(c));
+      issue_now[c] = (h3_here[c] && h3_go_q) || fin_here[c];
       ctx_issue_eoj[c] = (h3_here[c] && h3_go_q && h3_entry_q.end_of_job)
-          || (disp_here[c] && head_q[c].end_of_job);
+          || (fin_here[c] && head_q[c].end_of_job);
       rec_done_here[c] = done_record && (done_ctx == CtxW'(c));
-      job_done_here[c] = done_valid && (done.ctx[CtxW-1:0] == CtxW'(c));
       fetch_here[c] = fetch_take && fetch_grant[c];
+    end
+  end
+
+  // An abort of a running GEMM is stopped by the sequencer, and one of a dispatch in flight is
+  // taken as running. Otherwise it arms the head, which then issues as SW_ABORT. An issued
+  // descriptor keeps its status, so the abort is ignored once the job's END_OF_JOB has issued.
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      abort_here[c] = abort_valid && (abort_ctx == CTX_ID_W'(c));
+      run_now[c] = (gemm_busy_q[c] && !job_done_here[c]) || disp_here[c];
+      run_set[c] = (abort_here[c] && run_now[c] && !abort_run_q[c])
+          || (disp_here[c] && abort_arm_q[c]);
+      arm_set[c] = 1'b0;
+      if (abort_here[c] && !run_now[c] && !abort_run_q[c] && !entry_eoj[c]) begin
+        if (fin_here[c]) begin
+          arm_set[c] = !head_q[c].end_of_job && (issue_idx_q[c] + 1'b1 != prod_idx[c]);
+        end else if (h3_here[c] && h3_go_q) begin
+          arm_set[c] = !h3_abort_q && !h3_entry_q.end_of_job
+              && (issue_idx_q[c] + 1'b1 != prod_idx[c]);
+        end else begin
+          arm_set[c] = (issue_idx_q[c] != prod_idx[c]);
+        end
+      end
+      arm_clr[c] = (h3_here[c] && h3_go_q && (h3_abort_q || h3_entry_q.end_of_job))
+          || (disp_here[c] && abort_arm_q[c]);
+
+      // a resume point is dropped when its descriptor is retired
+      clr_set[c] = (fin_here[c] && (ctx_resume[c].valid || done.suspended))
+          || (h3_here[c] && h3_go_q && h3_abort_q && ctx_resume[c].valid);
     end
   end
 
@@ -499,14 +603,18 @@ module mar_cmd
         last_status_q[c] <= ST_OK;
         for (int s = 0; s < DESC_SLOTS; s++) entry_q[c][s] <= '0;
       end
-      head_valid_q <= '0;
-      dec_busy_q   <= '0;
-      head_lock_q  <= '0;
-      wait_armed_q <= '0;
-      skip_q       <= '0;
-      gemm_busy_q  <= '0;
-      gemm_eoj_q   <= '0;
-      rec_busy_q   <= '0;
+      head_valid_q   <= '0;
+      dec_busy_q     <= '0;
+      head_lock_q    <= '0;
+      wait_armed_q   <= '0;
+      skip_q         <= '0;
+      gemm_busy_q    <= '0;
+      abort_arm_q    <= '0;
+      abort_run_q    <= '0;
+      clr_owed_q     <= '0;
+      pre_sent_q     <= 1'b0;
+      pre_sent_ctx_q <= '0;
+      rec_busy_q     <= '0;
     end else begin
       for (int c = 0; c < NumCtx; c++) begin
 
@@ -547,14 +655,20 @@ module mar_cmd
         if (h3_here[c] && h3_go_q) begin
           skip_q[c] <= (h3_entry_q.status != ST_OK) && !h3_entry_q.end_of_job;
         end
-        if (disp_here[c]) begin
-          gemm_busy_q[c] <= 1'b1;
-          gemm_eoj_q[c]  <= head_q[c].end_of_job;
-        end
-        if (job_done_here[c]) begin
-          gemm_busy_q[c] <= 1'b0;
-          skip_q[c]      <= (done.status != ST_OK) && !gemm_eoj_q[c];
-        end
+        if (disp_here[c]) gemm_busy_q[c] <= 1'b1;
+        if (job_done_here[c]) gemm_busy_q[c] <= 1'b0;
+        if (fin_here[c]) skip_q[c] <= (fin_status != ST_OK) && !head_q[c].end_of_job;
+
+        // aborts
+        if (arm_clr[c]) abort_arm_q[c] <= 1'b0;
+        if (arm_set[c]) abort_arm_q[c] <= 1'b1;
+        if (job_done_here[c]) abort_run_q[c] <= 1'b0;
+        if (run_set[c]) abort_run_q[c] <= 1'b1;
+
+        // a new resume point replaces a clear still owed for the old one
+        if (clr_set[c]) clr_owed_q[c] <= 1'b1;
+        else if (clr_gv && clr_grant[c]) clr_owed_q[c] <= 1'b0;
+        else if (job_done_here[c] && !done_fin) clr_owed_q[c] <= 1'b0;
 
         // completion entries
         if (rec_take && rec_grant[c]) rec_busy_q[c] <= 1'b1;
@@ -563,22 +677,54 @@ module mar_cmd
           last_status_q[c]                   <= rec_entry[c].status;
           entry_q[c][cons_idx_q[c][0]].valid <= 1'b0;
         end
-        if (job_done_here[c]) begin
-          entry_q[c][!issue_idx_q[c][0]].known  <= 1'b1;
-          entry_q[c][!issue_idx_q[c][0]].status <= done.status;
-        end
         if (h3_here[c] && h3_go_q) begin
           entry_q[c][issue_idx_q[c][0]] <= h3_entry_q;
         end
-        if (disp_here[c]) begin
+        if (fin_here[c]) begin
           entry_q[c][issue_idx_q[c][0]].valid      <= 1'b1;
-          entry_q[c][issue_idx_q[c][0]].known      <= 1'b0;
-          entry_q[c][issue_idx_q[c][0]].status     <= ST_OK;
+          entry_q[c][issue_idx_q[c][0]].status     <= fin_status;
           entry_q[c][issue_idx_q[c][0]].end_of_job <= head_q[c].end_of_job;
           entry_q[c][issue_idx_q[c][0]].irq        <= head_q[c].irq;
           entry_q[c][issue_idx_q[c][0]].signal     <= 1'b0;
           entry_q[c][issue_idx_q[c][0]].sem        <= '0;
         end
+      end
+
+      // a standby head is offered once while it stays the head and standby stays on it
+      if (pre_req_valid && pre_req_ready) begin
+        pre_sent_q     <= 1'b1;
+        pre_sent_ctx_q <= stby_ctx;
+      end else if (!standby_valid || (stby_ctx != pre_sent_ctx_q) || issue_now[pre_sent_ctx_q]) begin
+        pre_sent_q <= 1'b0;
+      end
+    end
+  end
+
+  // resume clears and DMA aborts
+  mar_cmd_arbiter #(
+      .N(NumCtx)
+  ) u_clr_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (clr_owed_q),
+      .accept     (1'b1),
+      .grant_valid(clr_gv),
+      .grant      (clr_grant),
+      .grant_idx  (clr_gidx)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resume_clr_valid_q <= 1'b0;
+      resume_clr_ctx_q   <= '0;
+      dma_abort_valid_q  <= 1'b0;
+      dma_abort_ctx_q    <= '0;
+    end else begin
+      resume_clr_valid_q <= clr_gv;
+      if (clr_gv) resume_clr_ctx_q <= CTX_ID_W'(clr_gidx);
+      dma_abort_valid_q <= (run_set != '0);
+      for (int c = 0; c < NumCtx; c++) begin
+        if (run_set[c]) dma_abort_ctx_q <= CTX_ID_W'(c);
       end
     end
   end
@@ -643,7 +789,7 @@ module mar_cmd
       end
       err_set_q <= '0;
       err_set_q[ERR_DMA]       <= (dma_done_valid && dma_done.error)
-          || (done_valid && (done.status == ST_DMA_ERROR));
+          || (done_fin && (fin_status == ST_DMA_ERROR));
       err_set_q[ERR_DECODE] <= h3_valid_q && h3_go_q && (h3_entry_q.status == ST_DECODE_ERROR);
     end
   end
@@ -656,23 +802,12 @@ module mar_cmd
   assign irq_set_valid = irq_set_valid_q;
   assign irq_set_ctx = retire_ctx_q;
   assign err_set = err_set_q;
-  assign idle              = (out_cnt_q == '0) && cmd_empty && (known_any == '0) && dec_idle
-      && !h1_valid_q && !h2_valid_q && !h3_valid_q;
-
-
-  // resume, abort and standby are not built yet
-  assign resume_clr_valid = 1'b0;
-  assign resume_clr_ctx = '0;
-  assign dma_abort_valid = 1'b0;
-  assign dma_abort_ctx = '0;
-  assign pre_valid = 1'b0;
-  assign pre_job = '0;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_stub;
-  assign unused_stub = abort_valid || (|abort_ctx) || standby_valid || (|standby_ctx) || pre_ready
-      || ctx_resume[0].valid;
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign idle              = (out_cnt_q == '0) && cmd_empty && (entry_any == '0) && dec_idle
+      && !h1_valid_q && !h2_valid_q && !h3_valid_q && (clr_owed_q == '0);
+  assign resume_clr_valid = resume_clr_valid_q;
+  assign resume_clr_ctx = resume_clr_ctx_q;
+  assign dma_abort_valid = dma_abort_valid_q;
+  assign dma_abort_ctx = dma_abort_ctx_q;
 
 `ifndef SYNTHESIS
   // the checks read one field of the record
@@ -690,8 +825,12 @@ module mar_cmd
   assert property (@(posedge clk) disable iff (!rst_n) dispatch_valid |-> disp_ok[job_ctx]);
   assert property (@(posedge clk) disable iff (!rst_n) done_valid
                    |-> gemm_busy_q[done.ctx[CtxW-1:0]]);
-  // no GEMM is suspended while the scheduler raises no preemption
-  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> !done.suspended);
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(run_set));
+  assert property (@(posedge clk) disable iff (!rst_n) (abort_arm_q & (gemm_busy_q | abort_run_q)) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) pre_valid && !pre_ready
+                   |=> pre_valid && $stable(
+      pre_job
+  ));
   assert property (@(posedge clk) disable iff (!rst_n) done_record |-> rec_busy_q[done_ctx]);
   assert property (@(posedge clk) disable iff (!rst_n) done_fetch
                    |-> !slot_full_q[done_ctx][done_slot] && !slot_err_q[done_ctx][done_slot]);

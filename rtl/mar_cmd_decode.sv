@@ -27,18 +27,30 @@ module mar_cmd_decode
     output mar_cmd_head_t                res_head,
 
     // dispatch
-    input  logic                  disp_valid,
-    input  logic [  CTX_ID_W-1:0] disp_ctx,
-    input  logic                  disp_slot,
-    input  logic [RING_IDX_W-1:0] disp_idx,
-    output logic                  disp_busy,
-    output logic                  lock_valid,
-    output logic [  CTX_ID_W-1:0] lock_ctx,
+    input  logic                         disp_valid,
+    input  logic        [  CTX_ID_W-1:0] disp_ctx,
+    input  logic                         disp_slot,
+    input  logic        [RING_IDX_W-1:0] disp_idx,
+    input  mar_resume_t                  disp_resume,
+    output logic                         disp_busy,
+
+    // standby reads
+    input  logic                         pre_req_valid,
+    output logic                         pre_req_ready,
+    input  logic        [  CTX_ID_W-1:0] pre_req_ctx,
+    input  logic                         pre_req_slot,
+    input  logic        [RING_IDX_W-1:0] pre_req_idx,
+    input  mar_resume_t                  pre_req_resume,
 
     // job to the sequencer
     output logic      job_valid,
     input  logic      job_ready,
     output mar_gemm_t job,
+
+    // standby job
+    output logic      pre_valid,
+    input  logic      pre_ready,
+    output mar_gemm_t pre_job,
 
     output logic idle
 );
@@ -66,23 +78,29 @@ module mar_cmd_decode
   logic          [   CTX_ID_W-1:0] rd_ctx_q;
   logic                            rd_slot_q;
   logic                            rd_disp_q;
+  logic                            rd_pre_q;
   logic                            rd_fetch_err_q;
   logic          [ RING_IDX_W-1:0] rd_idx_q;
   logic                            can_start;
   logic                            start_disp;
+  logic                            start_pre;
   logic                            start_dec;
+  logic                            pre_busy;
 
   // pending dispatch read
   logic                            disp_pend_q;
   logic          [   CTX_ID_W-1:0] disp_ctx_q;
   logic                            disp_slot_q;
   logic          [ RING_IDX_W-1:0] disp_idx_q;
+  mar_resume_t                     disp_resume_q;
+  mar_resume_t                     pre_resume_q;
 
   // read data stage
   logic                            data_valid_q;
   logic          [      BeatW-1:0] data_beat_q;
   logic          [   CTX_ID_W-1:0] data_ctx_q;
   logic                            data_disp_q;
+  logic                            data_pre_q;
   logic                            data_fetch_err_q;
   logic          [ RING_IDX_W-1:0] data_idx_q;
   logic          [     LINE_W-1:0] hold_q           [DESC_READ_BEATS-1];
@@ -119,9 +137,11 @@ module mar_cmd_decode
   logic          [   CTX_ID_W-1:0] res_ctx_q;
   mar_cmd_head_t                   res_head_q;
 
-  // job
+  // job and standby job
   logic                            job_valid_q;
   mar_gemm_t                       job_q;
+  logic                            pre_valid_q;
+  mar_gemm_t                       pre_job_q;
 
   // descriptor words carry reserved bits
   /* verilator lint_off UNUSEDSIGNAL */
@@ -187,11 +207,14 @@ module mar_cmd_decode
       .rd_data(buf_rd_data)
   );
 
-  // reader, dispatch first
-  assign can_start  = !rd_active_q || (rd_beat_q == LastBeat);
+  // reader: dispatch, then standby, then decode
+  assign pre_busy = (rd_active_q && rd_pre_q) || (data_valid_q && data_pre_q) || pre_valid_q;
+  assign can_start = !rd_active_q || (rd_beat_q == LastBeat);
   assign start_disp = can_start && disp_pend_q;
-  assign start_dec  = can_start && !disp_pend_q && req_valid;
-  assign req_ready  = can_start && !disp_pend_q;
+  assign start_pre = can_start && !disp_pend_q && pre_req_valid && !pre_busy;
+  assign start_dec = can_start && !disp_pend_q && !start_pre && req_valid;
+  assign req_ready = can_start && !disp_pend_q && !start_pre;
+  assign pre_req_ready = start_pre;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -205,10 +228,12 @@ module mar_cmd_decode
 
   always_ff @(posedge clk) begin
     if (disp_valid) begin
-      disp_ctx_q  <= disp_ctx;
-      disp_slot_q <= disp_slot;
-      disp_idx_q  <= disp_idx;
+      disp_ctx_q    <= disp_ctx;
+      disp_slot_q   <= disp_slot;
+      disp_idx_q    <= disp_idx;
+      disp_resume_q <= disp_resume;
     end
+    if (start_pre) pre_resume_q <= pre_req_resume;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -218,6 +243,7 @@ module mar_cmd_decode
       rd_ctx_q       <= '0;
       rd_slot_q      <= 1'b0;
       rd_disp_q      <= 1'b0;
+      rd_pre_q       <= 1'b0;
       rd_fetch_err_q <= 1'b0;
       rd_idx_q       <= '0;
     end else if (start_disp) begin
@@ -226,14 +252,25 @@ module mar_cmd_decode
       rd_ctx_q       <= disp_ctx_q;
       rd_slot_q      <= disp_slot_q;
       rd_disp_q      <= 1'b1;
+      rd_pre_q       <= 1'b0;
       rd_fetch_err_q <= 1'b0;
       rd_idx_q       <= disp_idx_q;
+    end else if (start_pre) begin
+      rd_active_q    <= 1'b1;
+      rd_beat_q      <= '0;
+      rd_ctx_q       <= pre_req_ctx;
+      rd_slot_q      <= pre_req_slot;
+      rd_disp_q      <= 1'b0;
+      rd_pre_q       <= 1'b1;
+      rd_fetch_err_q <= 1'b0;
+      rd_idx_q       <= pre_req_idx;
     end else if (start_dec) begin
       rd_active_q    <= 1'b1;
       rd_beat_q      <= '0;
       rd_ctx_q       <= req_ctx;
       rd_slot_q      <= req_slot;
       rd_disp_q      <= 1'b0;
+      rd_pre_q       <= 1'b0;
       rd_fetch_err_q <= req_fetch_err;
       rd_idx_q       <= '0;
     end else if (rd_active_q) begin
@@ -249,6 +286,7 @@ module mar_cmd_decode
       data_beat_q      <= '0;
       data_ctx_q       <= '0;
       data_disp_q      <= 1'b0;
+      data_pre_q       <= 1'b0;
       data_fetch_err_q <= 1'b0;
       data_idx_q       <= '0;
     end else begin
@@ -256,6 +294,7 @@ module mar_cmd_decode
       data_beat_q      <= rd_beat_q;
       data_ctx_q       <= rd_ctx_q;
       data_disp_q      <= rd_disp_q;
+      data_pre_q       <= rd_pre_q;
       data_fetch_err_q <= rd_fetch_err_q;
       data_idx_q       <= rd_idx_q;
     end
@@ -289,11 +328,35 @@ module mar_cmd_decode
   end
 
   always_ff @(posedge clk) begin
-    if (desc_valid && data_disp_q) job_q <= desc_gemm;
+    if (desc_valid && data_disp_q) begin
+      job_q        <= desc_gemm;
+      job_q.resume <= disp_resume_q;
+    end
   end
 
   assign job_valid = job_valid_q;
   assign job = job_q;
+
+  // standby job
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pre_valid_q <= 1'b0;
+    end else if (desc_valid && data_pre_q) begin
+      pre_valid_q <= 1'b1;
+    end else if (pre_ready) begin
+      pre_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (desc_valid && data_pre_q) begin
+      pre_job_q        <= desc_gemm;
+      pre_job_q.resume <= pre_resume_q;
+    end
+  end
+
+  assign pre_valid = pre_valid_q;
+  assign pre_job   = pre_job_q;
 
   // decode fields
   always_ff @(posedge clk or negedge rst_n) begin
@@ -301,13 +364,13 @@ module mar_cmd_decode
       chk_valid_q  <= 1'b0;
       wait_valid_q <= 1'b0;
     end else begin
-      chk_valid_q  <= desc_valid && !data_disp_q;
+      chk_valid_q  <= desc_valid && !data_disp_q && !data_pre_q;
       wait_valid_q <= chk_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (desc_valid && !data_disp_q) begin
+    if (desc_valid && !data_disp_q && !data_pre_q) begin
       chk_ctx_q       <= data_ctx_q;
       chk_fetch_err_q <= data_fetch_err_q;
       chk_type_q      <= desc_word(desc, DW_CTRL) [7:0];
@@ -392,8 +455,7 @@ module mar_cmd_decode
   // status
   assign disp_busy  = disp_pend_q || (rd_active_q && rd_disp_q) || (data_valid_q && data_disp_q)
       || job_valid_q;
-  assign lock_valid = disp_pend_q || (rd_active_q && rd_disp_q);
-  assign lock_ctx = disp_pend_q ? disp_ctx_q : rd_ctx_q;
+  // a standby job waiting for the sequencer is not activity
   assign idle       = !disp_busy && !rd_active_q && !data_valid_q && !chk_valid_q && !wait_valid_q
       && !res_valid_q;
 
@@ -402,6 +464,15 @@ module mar_cmd_decode
   assert property (@(posedge clk) disable iff (!rst_n) job_valid && !job_ready |=> job_valid);
   assert property (@(posedge clk) disable iff (!rst_n) job_valid && !job_ready |=> $stable(job));
   assert property (@(posedge clk) disable iff (!rst_n) disp_valid |-> !disp_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) pre_valid && !pre_ready |=> pre_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) pre_valid && !pre_ready |=> $stable(
+      pre_job
+  ));
+
+  // a fetch never lands in the slot that a dispatch or standby read is reading
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid && rd_active_q
+                   && (rd_disp_q || rd_pre_q) |-> buf_wr_addr[BufAddrW-1:BeatW]
+                   != buf_rd_addr[BufAddrW-1:BeatW]);
 
   // the layout inputs are held for the multicycle path
   assert property (@(posedge clk) disable iff (!rst_n) chk_valid_q |=> !chk_valid_q);

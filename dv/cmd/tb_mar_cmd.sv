@@ -67,8 +67,22 @@ module tb_mar_cmd
   logic           [ERR_CAUSES-1:0] err_set;
   logic                            idle;
 
+  // resume points, aborts and the standby job
+  mar_resume_t                     ctx_resume        [NumCtx];
+  logic                            abort_valid;
+  logic           [  CTX_ID_W-1:0] abort_ctx;
+  logic                            resume_clr_valid;
+  logic           [  CTX_ID_W-1:0] resume_clr_ctx;
+  logic                            dma_abort_valid;
+  logic           [  CTX_ID_W-1:0] dma_abort_ctx;
+  logic                            standby_valid;
+  logic           [  CTX_ID_W-1:0] standby_ctx;
+  logic                            pre_valid;
+  logic                            pre_ready;
+  mar_gemm_t                       pre_job;
+
   // release chains are the scheduler's, so every head is released here
-  logic [NumCtx-1:0] ctx_issue_eoj;
+  logic           [    NumCtx-1:0] ctx_issue_eoj;
 
   mar_cmd #(
       .CFG(CFG)
@@ -93,6 +107,18 @@ module tb_mar_cmd
       .retire_valid     (retire_valid),
       .retire_ctx       (retire_ctx),
       .retire_end_of_job(retire_end_of_job),
+      .ctx_resume       (ctx_resume),
+      .abort_valid      (abort_valid),
+      .abort_ctx        (abort_ctx),
+      .resume_clr_valid (resume_clr_valid),
+      .resume_clr_ctx   (resume_clr_ctx),
+      .dma_abort_valid  (dma_abort_valid),
+      .dma_abort_ctx    (dma_abort_ctx),
+      .standby_valid    (standby_valid),
+      .standby_ctx      (standby_ctx),
+      .pre_valid        (pre_valid),
+      .pre_ready        (pre_ready),
+      .pre_job          (pre_job),
       .job_valid        (job_valid),
       .job_ready        (job_ready),
       .job              (job),
@@ -136,8 +162,41 @@ module tb_mar_cmd
 
   // reference walk over each ring
   mar_status_e exp_status[NumCtx][MaxDesc];
+  bit skip_at[NumCtx][MaxDesc];
   int ref_pos[NumCtx];
   bit ref_skip[NumCtx];
+
+  // resume registers as mar_regs keeps them, written and cleared a cycle after the event
+  mar_resume_t resume_model[NumCtx];
+  bit resume_wr_due;
+  int resume_wr_ctx;
+  mar_resume_t resume_wr_point;
+  bit resume_clr_due;
+  int resume_clr_ctx_m;
+  int suspends[NumCtx][MaxDesc];
+  int clr_due[NumCtx];
+  int clr_idx[NumCtx];
+
+  // Aborts. An abort whose target is not known from outside waits with the window of
+  // descriptors it may hit, from the first without a record to the last pending one.
+  bit ab_pend[NumCtx];
+  bit ab_must[NumCtx];
+  int ab_lo[NumCtx];
+  int ab_hi[NumCtx];
+  int ab_cycle[NumCtx];
+  int fetch_done_at[NumCtx][MaxDesc];
+  int gemm_done_at[NumCtx][MaxDesc];
+  int abort_odds;
+  int dma_abort_due;
+  int dma_abort_due_ctx;
+
+  // END_OF_JOB issues, next descriptor index to match
+  int eoj_scan[NumCtx];
+
+  // standby
+  int pre_last_ctx;
+  int pre_last_idx;
+  bit stby_moved;
 
   // software and scoreboard state per context
   bit active[NumCtx];
@@ -175,6 +234,9 @@ module tb_mar_cmd
   // sequencer and scheduler models
   bit disp_active;
   bit seq_busy;
+  int busy_ctx;
+  bit seq_abort_seen;
+  bit seq_aborted;
   bit seq_has_job;
   int seq_ctx;
   int seq_idx;
@@ -205,6 +267,18 @@ module tb_mar_cmd
   int sem_write_odds;
   int n_poll_races;
   int wake_wait[NumCtx];
+  int n_suspend;
+  int n_resumed;
+  int n_clr;
+  int n_abort;
+  int n_abort_hit;
+  int n_abort_running;
+  int n_abort_suspended;
+  int n_abort_wait;
+  int n_abort_ignored;
+  int n_abort_taking;
+  int n_dma_abort;
+  int n_pre;
 
   function automatic void fail(string msg);
     $display("ERROR cycle %0d: %s", cycle, msg);
@@ -217,8 +291,8 @@ module tb_mar_cmd
   endfunction
 
   // window rule from the specification
-  function automatic bit gemm_fits(int mb, int nb, int k, int kc, int shape, bit trans_a, bit trans_b,
-                                   int ob, int win_lines);
+  function automatic bit gemm_fits(int mb, int nb, int k, int kc, int shape, bit trans_a,
+                                   bit trans_b, int ob, int win_lines);
     int kc_eff, kl, tm, tn, strip_a, strip_b, lower, upper;
     kc_eff = (kc == 0 || kc >= k) ? k : kc;
     kl = (kc_eff + 31) / 32;
@@ -255,6 +329,16 @@ module tb_mar_cmd
     return desc_raw[c][i][32*w+:32];
   endfunction
 
+  // a failed fetch ends its job
+  function automatic bit eoj_eff(int c, int i);
+    return (fetch_state[c][i] == Failed) ? 1'b1 : desc_eoj[c][i];
+  endfunction
+
+  function automatic bit runs_gemm(int c, int i);
+    return fetch_state[c][i] == Good && !desc_bad[c][i] && desc_kind[c][i] == KindGemm
+        && !skip_at[c][i];
+  endfunction
+
   // build descriptor i of context c
   task automatic make_desc(int c, int i);
     logic [DESC_W-1:0] d;
@@ -278,7 +362,8 @@ module tb_mar_cmd
     // Producers near the end of their budget pay off every target still owed. The margin grows with
     // the debt, because a wait can raise the debt of all used semaphores at once.
     debt = 0;
-    for (int q = 0; q < SemUsed; q++) if (owed[q] > signals_made[q]) debt += owed[q] - signals_made[q];
+    for (int q = 0; q < SemUsed; q++)
+      if (owed[q] > signals_made[q]) debt += owed[q] - signals_made[q];
     if (role_producer[c] && target_count[c] - produced[c] <= debt + 8) begin
       for (int q = 0; q < SemUsed; q++) begin
         if (owed[q] > signals_made[q]) kind = KindSignal;
@@ -334,8 +419,17 @@ module tb_mar_cmd
         bad = 1'b1;
       if (int'(ctx_cfg[c].win_base) + int'(ctx_cfg[c].win_lines) > HalfLines) bad = 1'b1;
       out32 = (w0[26:24] == OUT_INT32) || (w0[26:24] == OUT_FP32);
-      if (!bad && !gemm_fits(mb, nb, k, kc, int'(w0[29:28]), w0[30], w0[31], out32 ? 4 : 1,
-                             int'(ctx_cfg[c].win_lines)))
+      if (!bad && !gemm_fits(
+              mb,
+              nb,
+              k,
+              kc,
+              int'(w0[29:28]),
+              w0[30],
+              w0[31],
+              out32 ? 4 : 1,
+              int'(ctx_cfg[c].win_lines)
+          ))
         bad = 1'b1;
       d[32*DW_MN+:32] = {16'(n), 16'(m)};
       d[32*DW_K+:32] = {16'(kc), 16'(k)};
@@ -396,7 +490,8 @@ module tb_mar_cmd
       bit eoj;
       i = ref_pos[c];
       if (fetch_state[c][i] == Unknown) break;
-      eoj = (fetch_state[c][i] == Failed) ? 1'b1 : desc_eoj[c][i];
+      skip_at[c][i] = ref_skip[c];
+      eoj = eoj_eff(c, i);
       if (ref_skip[c]) begin
         st = ST_SKIPPED;
       end else if (fetch_state[c][i] == Failed) begin
@@ -420,6 +515,14 @@ module tb_mar_cmd
     disp_active = 0;
     seq_busy = 0;
     seq_has_job = 0;
+    seq_abort_seen = 0;
+    seq_aborted = 0;
+    resume_wr_due = 0;
+    resume_clr_due = 0;
+    dma_abort_due = -1;
+    pre_last_ctx = -1;
+    pre_last_idx = -1;
+    stby_moved = 1;
     resp_rec_last = 0;
     dma_err_last = 0;
     for (int c = 0; c < NumCtx; c++) begin
@@ -432,6 +535,17 @@ module tb_mar_cmd
       ref_skip[c] = 0;
       last_stamp[c] = '0;
       prod_idx[c] = '0;
+      resume_model[c] = '0;
+      ctx_resume[c] = '0;
+      clr_due[c] = 0;
+      ab_pend[c] = 0;
+      eoj_scan[c] = 0;
+      for (int i = 0; i < MaxDesc; i++) begin
+        suspends[c][i] = 0;
+        fetch_done_at[c][i] = 0;
+        gemm_done_at[c][i] = 0;
+        skip_at[c][i] = 0;
+      end
     end
     for (int s = 0; s < NumSem; s++) begin
       sem_model[s] = '0;
@@ -472,7 +586,26 @@ module tb_mar_cmd
     job_ready = (urand(0, 99) < 60);
     resp_rec_last = 0;
     dma_err_last = 0;
+    abort_valid = 1'b0;
+    pre_ready = (urand(0, 99) < 50);
     for (int c = 0; c < NumCtx; c++) resp_prev[c] = resp_count[c];
+
+    // resume registers, where a clear wins over a write of the same cycle
+    if (resume_wr_due) resume_model[resume_wr_ctx] = resume_wr_point;
+    if (resume_clr_due) resume_model[resume_clr_ctx_m].valid = 1'b0;
+    resume_wr_due = 0;
+    resume_clr_due = 0;
+    ctx_resume = resume_model;
+
+    // standby moves now and then
+    if (urand(0, 39) == 0) begin
+      int c;
+      c = urand(0, NumCtx - 1);
+      if (!standby_valid || int'(standby_ctx) != c) stby_moved = 1;
+      standby_valid = (urand(0, 3) != 0);
+      if (!standby_valid) stby_moved = 1;
+      standby_ctx = CTX_ID_W'(c);
+    end
 
     // deadline flags change now and then
     if (urand(0, 49) == 0) deadline_passed[urand(0, NumCtx-1)] ^= 1'b1;
@@ -521,16 +654,85 @@ module tb_mar_cmd
     end
     dispatch_valid = disp_active;
 
-    // sequencer: report the job once its delay has passed
+    // Sequencer: report the job once its delay has passed, or suspend it and save a point. An
+    // abort that came before the job was taken is not seen here, as in mar_seq.
     if (seq_has_job && cycle >= seq_done_at) begin
+      bit suspend;
+      suspend = !seq_abort_seen && suspends[seq_ctx][seq_idx] < 4 && urand(0, 99) < 35;
       done_valid = 1'b1;
       done.ctx = CTX_ID_W'(seq_ctx);
-      done.status = seq_error ? ST_DMA_ERROR : ST_OK;
-      gemm_state[seq_ctx][seq_idx] = Good;
-      gemm_status[seq_ctx][seq_idx] = done.status;
-      if (seq_error) dma_err_last = 1;
+      done.suspended = suspend;
+      if (suspend) begin
+        done.status = ST_OK;
+        suspends[seq_ctx][seq_idx]++;
+        n_suspend++;
+        resume_wr_due = 1;
+        resume_wr_ctx = seq_ctx;
+        resume_wr_point = '0;
+        resume_wr_point.valid = 1'b1;
+        resume_wr_point.desc_idx = RING_IDX_W'(seq_idx);
+        resume_wr_point.tile = DIM_W'($urandom);
+        resume_wr_point.n_block = DIM_W'($urandom);
+        resume_wr_point.m_block = DIM_W'($urandom);
+        resume_wr_point.k_chunk = DIM_W'($urandom);
+        resume_wr_point.m_tile = BLOCK_W'($urandom);
+        resume_wr_point.n_tile = BLOCK_W'($urandom);
+      end else begin
+        done.status = seq_abort_seen ? ST_SW_ABORT : seq_error ? ST_DMA_ERROR : ST_OK;
+        if (done.status == ST_DMA_ERROR && !seq_aborted) dma_err_last = 1;
+      end
+      // an aborted job ends here even when the sequencer suspended it
+      if (!suspend || seq_aborted) begin
+        gemm_state[seq_ctx][seq_idx]   = Good;
+        gemm_status[seq_ctx][seq_idx]  = seq_aborted ? ST_SW_ABORT : done.status;
+        gemm_done_at[seq_ctx][seq_idx] = cycle;
+      end
       seq_has_job = 0;
       seq_busy = 0;
+      seq_abort_seen = 0;
+      seq_aborted = 0;
+    end
+
+    // software abort of a context
+    if (urand(0, abort_odds - 1) == 0) begin
+      int c;
+      int held[$];
+      for (int h = 0; h < NumCtx; h++) if (resume_model[h].valid) held.push_back(h);
+      c = urand(0, NumCtx - 1);
+      if (held.size() > 0 && urand(0, 2) == 0) c = held[urand(0, held.size()-1)];
+      else if (seq_busy && urand(0, 1) == 0) c = busy_ctx;
+      if (active[c] && !ab_pend[c]) begin
+        abort_valid = 1'b1;
+        abort_ctx   = CTX_ID_W'(c);
+        n_abort++;
+        ab_cycle[c] = cycle;
+        ab_must[c]  = 0;
+        if (seq_busy && busy_ctx == c) begin
+          // Running: mar_top stops the sequencer once it holds the job. A job not yet taken
+          // names its descriptor when it is.
+          ab_pend[c] = 1;
+          ab_must[c] = 1;
+          ab_lo[c] = seq_has_job ? seq_idx : MaxDesc;
+          ab_hi[c] = seq_has_job ? seq_idx + 1 : MaxDesc;
+          seq_aborted = 1;
+          if (!seq_has_job) n_abort_taking++;
+          if (seq_has_job) begin
+            seq_abort_seen = 1;
+            if (seq_done_at > cycle + 8) seq_done_at = cycle + urand(1, 8);
+          end
+          dma_abort_due = cycle + 1;
+          dma_abort_due_ctx = c;
+        end else if (rec_next[c] == produced[c]) begin
+          n_abort_ignored++;
+        end else if (rec_next[c] != resp_count[c] && eoj_eff(c, rec_next[c] - 1)) begin
+          // the job's last record is being written
+          n_abort_ignored++;
+        end else begin
+          ab_pend[c] = 1;
+          ab_lo[c]   = rec_next[c];
+          ab_hi[c]   = produced[c];
+        end
+      end
     end
 
     // DMA: one descriptor beat and one done per cycle
@@ -569,7 +771,8 @@ module tb_mar_cmd
           resp_rec_last = 1;
           resp_ctx_last = c;
         end else begin
-          fetch_state[c][dma_q[j].idx] = dma_q[j].error ? Failed : Good;
+          fetch_state[c][dma_q[j].idx]   = dma_q[j].error ? Failed : Good;
+          fetch_done_at[c][dma_q[j].idx] = cycle;
         end
         dma_q.delete(j);
       end
@@ -594,6 +797,45 @@ module tb_mar_cmd
     if (rec_next[c] != resp_count[c])
       fail($sformatf("ctx %0d record %0d issued before the previous response", c, i));
     ref_advance(c);
+
+    // An abort hits one descriptor of its window. A descriptor fetched after the abort, or a GEMM
+    // that had not finished by then, cannot have been issued before it.
+    if (ab_pend[c] && i >= ab_hi[c]) begin
+      ab_pend[c] = 0;
+      n_abort_ignored++;
+    end
+    if (ab_pend[c] && i >= ab_lo[c]) begin
+      bit must;
+      bit gemm_open;
+      gemm_open = (ref_pos[c] <= i) || (runs_gemm(c, i) && gemm_done_at[c][i] > ab_cycle[c]);
+      must = ab_must[c] || fetch_done_at[c][i] > ab_cycle[c] || gemm_open;
+      if (rec.status == ST_SW_ABORT) begin
+        exp_status[c][i] = ST_SW_ABORT;
+        skip_at[c][i] = 0;
+        ref_pos[c] = i + 1;
+        ref_skip[c] = !eoj_eff(c, i);
+        ab_pend[c] = 0;
+        n_abort_hit++;
+        if (ab_must[c]) n_abort_running++;
+        else if (desc_kind[c][i] == KindGemm && suspends[c][i] > 0) n_abort_suspended++;
+        else if (desc_kind[c][i] == KindWait) n_abort_wait++;
+      end else if (must) begin
+        fail($sformatf("ctx %0d record %0d status %0d, expected SW_ABORT", c, i, rec.status));
+      end else if (eoj_eff(c, i)) begin
+        ab_pend[c] = 0;
+        n_abort_ignored++;
+      end
+    end
+
+    // the point of a finished descriptor is dropped soon after
+    if (resume_model[c].valid && int'(resume_model[c].desc_idx) == (i & 16'hffff)) begin
+      clr_due[c] = cycle + 64;
+      clr_idx[c] = i;
+    end
+
+    // its END_OF_JOB issue came first
+    if (eoj_eff(c, i) && eoj_scan[c] <= i)
+      fail($sformatf("ctx %0d record %0d of a job end without its END_OF_JOB issue", c, i));
     if (ref_pos[c] <= i) begin
       fail($sformatf("ctx %0d record %0d written before its outcome is known", c, i));
     end else if (rec.status != exp_status[c][i]) begin
@@ -630,14 +872,65 @@ module tb_mar_cmd
     rec_next[c]++;
   endtask
 
+  // the saved point of this descriptor, else none
+  function automatic mar_resume_t resume_of(int c, int i);
+    if (resume_model[c].valid && int'(resume_model[c].desc_idx) == (i & 16'hffff))
+      return resume_model[c];
+    return '0;
+  endfunction
+
   task automatic check_job(mar_gemm_t g);
     int c, i;
     c = int'(g.ctx);
     i = int'(g.desc_idx);
     n_gemm++;
     ref_advance(c);
-    if (ref_pos[c] != i || desc_kind[c][i] != KindGemm || desc_bad[c][i] || gemm_state[c][i] != Unknown)
+    // an abort not yet resolved stops the reference walk short of this descriptor
+    if ((ref_pos[c] != i && !(ab_pend[c] && ref_pos[c] < i)) || desc_kind[c][i] != KindGemm
+        || desc_bad[c][i] || gemm_state[c][i] != Unknown)
       fail($sformatf("ctx %0d job %0d should not execute (reference at %0d)", c, i, ref_pos[c]));
+    check_fields(g, "job");
+    if (g.resume != resume_of(c, i))
+      fail($sformatf("ctx %0d job %0d resume point differs from RESUME", c, i));
+    if (suspends[c][i] > 0 && !g.resume.valid)
+      fail($sformatf("ctx %0d job %0d resumed without its point", c, i));
+    if (g.resume.valid) n_resumed++;
+    if (seq_aborted) begin
+      ab_lo[c] = i;
+      ab_hi[c] = i + 1;
+    end
+    if (desc_fence[c][i] && int'(cons_idx[c]) != i)
+      fail($sformatf("ctx %0d fenced job %0d started with consumer %0d", c, i, cons_idx[c]));
+    seq_has_job = 1;
+    seq_ctx = c;
+    seq_idx = i;
+    seq_done_at = cycle + urand(1, 60);
+    seq_error = (urand(0, 9) == 0);
+  endtask
+
+  // a standby job is a GEMM at its context's head that has not finished
+  task automatic check_pre(mar_gemm_t g);
+    int c, i;
+    c = int'(g.ctx);
+    i = int'(g.desc_idx);
+    n_pre++;
+    if (c >= NumCtx || i >= produced[c] || i < rec_next[c] || desc_kind[c][i] != KindGemm
+        || desc_bad[c][i] || fetch_state[c][i] != Good || gemm_state[c][i] != Unknown)
+      fail($sformatf("ctx %0d standby job %0d is not a waiting GEMM", c, i));
+    check_fields(g, "standby job");
+    if (g.resume != resume_of(c, i))
+      fail($sformatf("ctx %0d standby job %0d resume point differs from RESUME", c, i));
+    if (c == pre_last_ctx && i == pre_last_idx && !stby_moved)
+      fail($sformatf("ctx %0d standby job %0d offered twice", c, i));
+    pre_last_ctx = c;
+    pre_last_idx = i;
+    stby_moved   = 0;
+  endtask
+
+  task automatic check_fields(mar_gemm_t g, string what);
+    int c, i;
+    c = int'(g.ctx);
+    i = int'(g.desc_idx);
     if (g.m != word_of(
             c, i, DW_MN
         ) [15:0] || g.n != word_of(
@@ -679,14 +972,7 @@ module tb_mar_cmd
         ) [30] || g.trans_b != word_of(
             c, i, DW_CTRL
         ) [31] || g.win_base != ctx_cfg[c].win_base || g.win_lines != ctx_cfg[c].win_lines)
-      fail($sformatf("ctx %0d job %0d fields differ from the descriptor", c, i));
-    if (desc_fence[c][i] && int'(cons_idx[c]) != i)
-      fail($sformatf("ctx %0d fenced job %0d started with consumer %0d", c, i, cons_idx[c]));
-    seq_has_job = 1;
-    seq_ctx = c;
-    seq_idx = i;
-    seq_done_at = cycle + urand(1, 60);
-    seq_error = (urand(0, 9) == 0);
+      fail($sformatf("ctx %0d %s %0d fields differ from the descriptor", c, what, i));
   endtask
 
   // observe the cycle after the drive has settled
@@ -698,7 +984,7 @@ module tb_mar_cmd
     // wake-up lost to a change during a poll would wait for the next change of any semaphore.
     for (int c = 0; c < NumCtx; c++) begin
       logic [31:0] counter;
-      counter = sem_value[int'(dut.head_q[c].sem) % NumSem];
+      counter = sem_value[int'(dut.head_q[c].sem)%NumSem];
       if (ctx_blocked[c] && dut.head_go[c] && ((counter - dut.head_q[c].target) >> 31) == 0)
         wake_wait[c]++;
       else wake_wait[c] = 0;
@@ -751,9 +1037,62 @@ module tb_mar_cmd
     end
 
     // dispatch and job hand-off
-    if (dispatch_valid && dispatch_ready) disp_active = 0;
-    if (dispatch_valid && dispatch_ready) seq_busy = 1;
+    if (dispatch_valid && dispatch_ready) begin
+      disp_active = 0;
+      seq_busy = 1;
+      busy_ctx = int'(dispatch_ctx);
+    end
     if (job_valid && job_ready) check_job(job);
+    if (pre_valid && pre_ready) check_pre(pre_job);
+
+    // resume clears, never of a point whose descriptor is still suspended
+    if (resume_clr_valid) begin
+      int c, i;
+      c = int'(resume_clr_ctx);
+      i = int'(resume_model[c].desc_idx);
+      n_clr++;
+      resume_clr_due   = 1;
+      resume_clr_ctx_m = c;
+      if (resume_model[c].valid && gemm_state[c][i] == Unknown && !ab_pend[c])
+        fail($sformatf("ctx %0d resume point of %0d cleared while suspended", c, i));
+    end
+    for (int c = 0; c < NumCtx; c++) begin
+      if (clr_due[c] != 0 && cycle > clr_due[c]) begin
+        if (resume_model[c].valid && int'(resume_model[c].desc_idx) == (clr_idx[c] & 16'hffff))
+          fail($sformatf("ctx %0d resume point of retired %0d still valid", c, clr_idx[c]));
+        clr_due[c] = 0;
+      end
+    end
+
+    // DMA aborts follow an abort of the running context
+    if (dma_abort_valid) begin
+      n_dma_abort++;
+      if (!(dma_abort_due == cycle && int'(dma_abort_ctx) == dma_abort_due_ctx)
+          && !(seq_busy && busy_ctx == int'(dma_abort_ctx) && ab_pend[int'(dma_abort_ctx)]
+          && ab_cycle[int'(dma_abort_ctx)] < cycle))
+        fail($sformatf("DMA abort of ctx %0d, which has no running aborted job", dma_abort_ctx));
+    end
+    if (dma_abort_due == cycle && !(dma_abort_valid && int'(dma_abort_ctx) == dma_abort_due_ctx))
+      fail($sformatf("no DMA abort for running ctx %0d", dma_abort_due_ctx));
+
+    // END_OF_JOB issues come once per job, in ring order, and a GEMM's at its last done
+    for (int c = 0; c < NumCtx; c++) begin
+      if (ctx_issue_eoj[c]) begin
+        int j;
+        j = eoj_scan[c];
+        while (j < produced[c] && fetch_state[c][j] != Unknown && !eoj_eff(c, j)) j++;
+        if (j >= produced[c] || fetch_state[c][j] == Unknown) begin
+          fail($sformatf("ctx %0d END_OF_JOB issue with no job end pending", c));
+        end else begin
+          if (j < rec_next[c])
+            fail($sformatf("ctx %0d END_OF_JOB issue of %0d after its record", c, j));
+          if (desc_kind[c][j] == KindGemm && gemm_state[c][j] == Unknown
+              && ((seq_busy && busy_ctx == c) || (suspends[c][j] > 0 && !ab_pend[c])))
+            fail($sformatf("ctx %0d END_OF_JOB issue of %0d before its last done", c, j));
+          eoj_scan[c] = j + 1;
+        end
+      end
+    end
 
     // consumer indices follow record responses
     for (int c = 0; c < NumCtx; c++) begin
@@ -836,6 +1175,9 @@ module tb_mar_cmd
       if (done_at >= 0 && t > done_at + 20) begin
         if (!idle) fail("not idle after the last record");
         if (ctx_pending != '0) fail("pending work after the last record");
+        for (int c = 0; c < NumCtx; c++) begin
+          if (resume_model[c].valid) fail($sformatf("ctx %0d resume point left valid", c));
+        end
         return;
       end
     end
@@ -855,14 +1197,25 @@ module tb_mar_cmd
             ctx_blocked[c]
         );
       if (ctx_blocked[c])
-        $display("  ctx %0d waits on semaphore %0d for %h, counter %h, signals made %0d, owed %0d",
-                 c, dut.head_q[c].sem, dut.head_q[c].target, sem_value[int'(dut.head_q[c].sem)],
-                 signals_made[int'(dut.head_q[c].sem)], owed[int'(dut.head_q[c].sem)]);
+        $display(
+            "  ctx %0d waits on semaphore %0d for %h, counter %h, signals made %0d, owed %0d",
+            c,
+            dut.head_q[c].sem,
+            dut.head_q[c].target,
+            sem_value[int'(dut.head_q[c].sem)],
+            signals_made[int'(dut.head_q[c].sem)],
+            owed[int'(dut.head_q[c].sem)]
+        );
     end
     for (int c = 0; c < NumCtx; c++)
       if (active[c] && role_producer[c])
-        $display("  producer %0d made %0d of %0d, %0d records", c, produced[c], target_count[c],
-                 resp_count[c]);
+        $display(
+            "  producer %0d made %0d of %0d, %0d records",
+            c,
+            produced[c],
+            target_count[c],
+            resp_count[c]
+        );
   endtask
 
   task automatic apply_reset(int cycles);
@@ -876,10 +1229,17 @@ module tb_mar_cmd
     sem_wr_valid = 1'b0;
     job_ready = 1'b0;
     dma_cmd_ready = 1'b0;
-    for (int c = 0; c < NumCtx; c++) prod_idx[c] = '0;
+    abort_valid = 1'b0;
+    standby_valid = 1'b0;
+    pre_ready = 1'b0;
+    for (int c = 0; c < NumCtx; c++) begin
+      prod_idx[c]   = '0;
+      ctx_resume[c] = '0;
+    end
     repeat (cycles) @(negedge clk);
     #1;
-    if (dma_cmd_valid || job_valid || retire_valid || irq_set_valid || err_set != '0 || !idle)
+    if (dma_cmd_valid || job_valid || retire_valid || irq_set_valid || err_set != '0 || !idle
+        || pre_valid || resume_clr_valid || dma_abort_valid)
       fail("outputs active in reset");
     for (int c = 0; c < NumCtx; c++) if (cons_idx[c] != '0) fail("consumer index not reset");
     rst_n = 1'b1;
@@ -913,12 +1273,30 @@ module tb_mar_cmd
     sem_wr_value = '0;
     resp_rec_prev_q = 0;
     dma_err_prev_q = 0;
+    abort_valid = 1'b0;
+    abort_ctx = '0;
+    standby_valid = 1'b0;
+    standby_ctx = '0;
+    pre_ready = 1'b0;
+    abort_odds = 300;
+    n_suspend = 0;
+    n_resumed = 0;
+    n_clr = 0;
+    n_abort = 0;
+    n_abort_hit = 0;
+    n_abort_running = 0;
+    n_abort_suspended = 0;
+    n_abort_wait = 0;
+    n_abort_ignored = 0;
+    n_abort_taking = 0;
+    n_dma_abort = 0;
+    n_pre = 0;
 
     apply_reset(4);
 
     // traffic cut by a reset, then a full run
     sem_write_odds = 200;
-    n_poll_races = 0;
+    n_poll_races   = 0;
     for (int c = 0; c < NumCtx; c++) wake_wait[c] = 0;
     run_phase(60, 4000, 2500);
     apply_reset(3);
@@ -946,6 +1324,17 @@ module tb_mar_cmd
         "gemm=%0d fetch_errors=%0d record_errors=%0d irq=%0d blocked_cycles=%0d max_outstanding=%0d cycles=%0d",
         n_gemm, n_fetch_err, n_rec_err, n_irq, n_blocked_cycles, max_outstanding, cycle);
     $display("semaphore changes during a poll %0d", n_poll_races);
+    $display("suspends=%0d resumed=%0d resume_clears=%0d standby_jobs=%0d", n_suspend, n_resumed,
+             n_clr, n_pre);
+    $display(
+        "aborts=%0d hit=%0d running=%0d before_taken=%0d suspended=%0d wait=%0d ignored=%0d dma_aborts=%0d",
+        n_abort, n_abort_hit, n_abort_running, n_abort_taking, n_abort_suspended, n_abort_wait,
+        n_abort_ignored, n_dma_abort);
+    if (n_suspend == 0 || n_resumed == 0 || n_clr == 0 || n_pre == 0)
+      fail("suspend, resume or standby case not reached");
+    if (n_abort_running == 0 || n_abort_taking == 0 || n_abort_suspended == 0 || n_abort_wait == 0
+        || n_abort_ignored == 0 || n_dma_abort == 0)
+      fail("an abort case was not reached");
     if (errors != 0) $fatal(1, "FAIL test-cmd seed %0d: %0d errors", seed, errors);
     $display("PASS test-cmd seed %0d", seed);
     $finish;

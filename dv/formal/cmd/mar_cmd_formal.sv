@@ -25,6 +25,15 @@ module mar_cmd_formal
     input logic            job_ready,
     input logic            seq_done,
     input logic            seq_error,
+    input logic            seq_suspend,
+
+    // aborts, resume points and standby
+    input logic                     abort_req,
+    input logic        [  CtxW-1:0] abort_pick,
+    input mar_resume_t [NumCtx-1:0] resume_in,
+    input logic                     standby_req,
+    input logic        [  CtxW-1:0] standby_pick,
+    input logic                     pre_take,
 
     // DMA
     input logic            dma_cmd_ready,
@@ -72,6 +81,17 @@ module mar_cmd_formal
   logic           [  CTX_ID_W-1:0] irq_set_ctx;
   logic           [ERR_CAUSES-1:0] err_set;
   logic                            idle;
+  mar_resume_t                     ctx_resume        [    NumCtx];
+  logic                            abort_valid;
+  logic           [  CTX_ID_W-1:0] abort_ctx;
+  logic                            resume_clr_valid;
+  logic           [  CTX_ID_W-1:0] resume_clr_ctx;
+  logic                            dma_abort_valid;
+  logic           [  CTX_ID_W-1:0] dma_abort_ctx;
+  logic                            standby_valid;
+  logic           [  CTX_ID_W-1:0] standby_ctx;
+  logic                            pre_valid;
+  mar_gemm_t                       pre_job;
 
   // environment state
   logic                            live_q;
@@ -95,8 +115,9 @@ module mar_cmd_formal
   // software and scheduler
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      ctx_cfg[c]  = cfg_in[c];
-      prod_idx[c] = prod_q[c];
+      ctx_cfg[c]    = cfg_in[c];
+      prod_idx[c]   = prod_q[c];
+      ctx_resume[c] = resume_in[c];
     end
   end
 
@@ -107,10 +128,17 @@ module mar_cmd_formal
   assign dispatch_valid = disp_pend_q || disp_start;
   assign dispatch_ctx = CTX_ID_W'(disp_pend_q ? disp_ctx_q : dispatch_pick);
 
-  // sequencer reports its one job
+  // sequencer reports its one job, finished or suspended
   assign done_valid = seq_done && seq_job_q;
   assign done.ctx = CTX_ID_W'(seq_ctx_q);
   assign done.status = seq_error ? ST_DMA_ERROR : ST_OK;
+  assign done.suspended = seq_suspend && !seq_error;
+
+  // aborts and standby name existing contexts
+  assign abort_valid = abort_req;
+  assign abort_ctx = CTX_ID_W'(abort_pick);
+  assign standby_valid = standby_req;
+  assign standby_ctx = CTX_ID_W'(standby_pick);
 
   // DMA answers only what it was given
   assign cmd_take = dma_cmd_valid && dma_cmd_ready;
@@ -203,6 +231,18 @@ module mar_cmd_formal
       .retire_valid     (retire_valid),
       .retire_ctx       (retire_ctx),
       .retire_end_of_job(retire_end_of_job),
+      .ctx_resume       (ctx_resume),
+      .abort_valid      (abort_valid),
+      .abort_ctx        (abort_ctx),
+      .resume_clr_valid (resume_clr_valid),
+      .resume_clr_ctx   (resume_clr_ctx),
+      .dma_abort_valid  (dma_abort_valid),
+      .dma_abort_ctx    (dma_abort_ctx),
+      .standby_valid    (standby_valid),
+      .standby_ctx      (standby_ctx),
+      .pre_valid        (pre_valid),
+      .pre_ready        (pre_take),
+      .pre_job          (pre_job),
       .job_valid        (job_valid),
       .job_ready        (job_ready),
       .job              (job),
