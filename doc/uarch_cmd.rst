@@ -3,6 +3,7 @@ Command processor (mar_cmd)
 
 ``mar_cmd`` turns the per-context rings into work.
 It fetches descriptors into an on-chip buffer, decodes and checks the head descriptor of each context, hands GEMM descriptors to ``mar_seq`` when the scheduler dispatches their context, executes NOP, SEM_SIGNAL and SEM_WAIT itself, and writes one completion record per descriptor in ring order.
+It also keeps a preempted GEMM at the head of its context until it is dispatched again, carries out software aborts, and reads the standby job that ``mar_seq`` prefetches for a would-be preemptor.
 All of its memory traffic goes through the high-priority command port of ``mar_dma``.
 
 The unit is split into four modules.
@@ -15,11 +16,11 @@ The unit is split into four modules.
    * - ``mar_cmd``
      - Ring indices and counters per context, request arbitration, the issue pipeline for locally executed descriptors, dispatch, completion entries, semaphores and retirement.
    * - ``mar_cmd_decode``
-     - Descriptor buffer (``mar_ram_1r1w``), the buffer reader, field checks, the window check through ``mar_gemm_layout()`` and assembly of ``mar_gemm_t`` for the sequencer.
+     - Descriptor buffer (``mar_ram_1r1w``), the buffer reader, field checks, the window check through ``mar_gemm_layout()`` and assembly of ``mar_gemm_t`` for the sequencer, both for a dispatch and for the standby job.
    * - ``mar_cmd_dma``
      - Address stage and a two-entry command queue toward ``mar_dma``, guarded by credits.
    * - ``mar_cmd_arbiter``
-     - Round-robin arbiter with log-depth find-first, used four times.
+     - Round-robin arbiter with log-depth find-first, used five times.
 
 Types local to the unit (head kind and head record, tag layout) are in ``mar_cmd_pkg``.
 
@@ -52,7 +53,7 @@ Ports
      - One pulse per record response.
    * - ``ctx_issue_eoj``
      - out
-     - Per context, a descriptor with END_OF_JOB issued this cycle, locally or by dispatch.
+     - Per context, a descriptor with END_OF_JOB issued this cycle. A GEMM issues when it completes, not when it is dispatched.
    * - ``ctx_release_ok``
      - in
      - Per context, the head job has been released. Low for a periodic job before its release time.
@@ -64,7 +65,25 @@ Ports
      - Decoded GEMM (``mar_gemm_t``) to ``mar_seq``.
    * - ``done_valid``, ``done``
      - in
-     - Job end from ``mar_seq`` with OK or DMA_ERROR.
+     - Job end from ``mar_seq``, with OK, DMA_ERROR, BUDGET_ABORT or SW_ABORT, or with ``suspended`` set for a preempted GEMM.
+   * - ``ctx_resume``
+     - in
+     - Saved resume point per context from ``mar_regs``.
+   * - ``resume_clr_valid``, ``resume_clr_ctx``
+     - out
+     - Clears the valid bit of a context's resume point once its descriptor has been retired.
+   * - ``abort_valid``, ``abort_ctx``
+     - in
+     - One pulse per write of 1 to a context's ABORT register.
+   * - ``dma_abort_valid``, ``dma_abort_ctx``
+     - out
+     - One pulse per abort of a running or dispatched GEMM, so ``mar_dma`` cancels that context's low-port commands not yet issued on AXI.
+   * - ``standby_valid``, ``standby_ctx``
+     - in
+     - Standby context chosen by ``mar_sched``.
+   * - ``pre_valid``, ``pre_ready``, ``pre_job``
+     - out, in, out
+     - Standby job (``mar_gemm_t``) for the prefetch of ``mar_seq``.
    * - ``dma_cmd_*``, ``dma_done_*``, ``desc_beat_*``
      - out, in, in
      - High-priority command port of ``mar_dma``.
@@ -91,7 +110,7 @@ Every context keeps four 16-bit descriptor indices that move forward in this ord
    * - ``cons_idx``
      - Next descriptor whose record response is awaited. Output to ``mar_regs`` as CONSUMER.
    * - issue index
-     - Next descriptor to dispatch or to execute locally (the head).
+     - Next descriptor to issue (the head). A GEMM stays the head until its last ``done``.
    * - fetch index
      - Next descriptor to fetch.
    * - ``prod_idx``
@@ -99,7 +118,7 @@ Every context keeps four 16-bit descriptor indices that move forward in this ord
 
 Descriptor i uses buffer slot i mod 2 and completion entry i mod 2.
 The fetch index runs at most two ahead of the issue index, and the issue index at most two ahead of the consumer index, so two slots and two entries per context are enough and no slot table is needed.
-``ctx_pending`` is the context's enable ANDed with a compare of ``prod_idx`` against the issue index.
+``ctx_pending`` is the context's enable ANDed with a compare of ``prod_idx`` against the issue index, so a context stays pending while its GEMM runs or is suspended.
 It is combinational from registers, so it is valid in the cycle that the new producer index is visible, which is no later than the cycle after ``doorbell_valid``.
 ``doorbell_valid`` itself is not needed by the logic.
 
@@ -122,7 +141,7 @@ Decode
 
 The decode arbiter picks a context whose head slot is full or failed and whose head is not yet decoded.
 The reader reads beats 0 to 2 in three cycles and assembles the 768 bits of descriptor words 0 to 23.
-A dispatch read takes precedence over a decode read, and the reader starts the next request in the cycle of the last read, so it sustains one request every three cycles.
+A dispatch read comes first, then a standby read, then a decode read, and the reader starts the next request in the cycle of the last read, so it sustains one request every three cycles.
 
 The checks follow the descriptor checks of the interface specification.
 Simple field checks are made from a register stage.
@@ -153,11 +172,71 @@ The descriptor is then treated as END_OF_JOB with IRQ, so the failure is reporte
 Dispatch
 --------
 
-``ctx_head_ready`` is set for an enabled context whose head is a decoded GEMM, whose job has not failed, that has no GEMM in the sequencer, that has a free completion entry, and whose FENCE (if set) is met because every earlier descriptor has its record response.
-``dispatch_ready`` is the same condition without the enable, taken for ``dispatch_ctx``, while no earlier dispatch is still being read or handed off.
-A dispatch handshake advances the issue index, frees the slot, opens a completion entry that waits for ``done``, and queues a buffer read.
+``ctx_head_ready`` is set for an enabled context whose head is a decoded GEMM, whose job has not failed and has no abort waiting, that has no GEMM in the sequencer, that has a free completion entry, and whose FENCE (if set) is met because every earlier descriptor has its record response.
+``dispatch_ready`` is the same condition without the enable and the abort, taken for ``dispatch_ctx``, while no earlier dispatch is still being read or handed off.
+A dispatch handshake marks the context's GEMM as in the sequencer and queues a buffer read.
+The issue index, the slot and the completion entries do not move.
 The job is on ``job`` six to eight cycles later and is held until ``job_ready``.
-Fetches into the freed slot are held off until its three beats have been read.
+Its ``resume`` field is ``ctx_resume[ctx]`` when that point is valid and names the head descriptor, and zero otherwise.
+
+A ``done`` without ``suspended`` issues the GEMM: the issue index advances, the slot is freed, a completion entry is opened with the status of the ``done``, and ``ctx_issue_eoj`` pulses if the descriptor has END_OF_JOB.
+If the context holds a valid resume point, ``resume_clr_valid`` then clears it, so RESUME reads invalid once the resumed descriptor has finished.
+The next head is decoded after the ``done``, about seven cycles, because the head register holds the GEMM until then.
+
+Suspend and resume
+------------------
+
+A ``done`` with ``suspended`` set only clears the in-sequencer mark.
+The descriptor stays the head with its slot full, no entry is opened, the consumer index does not move and END_OF_JOB is not issued, so the context stays pending and its periodic release stays set.
+``ctx_head_ready`` rises again once the FENCE and entry conditions hold, which they still do, and the next dispatch reads the same slot and hands the same descriptor to ``mar_seq`` with the saved point.
+``mar_seq`` writes the point into ``mar_regs`` in the cycle of the ``done``, and the register is visible the cycle after, long before the context can be dispatched again.
+A descriptor can be suspended any number of times.
+Since nothing is issued, a suspend cannot fetch into the held slot, meet a FENCE again, issue a later local descriptor or repeat END_OF_JOB.
+
+Abort
+-----
+
+An abort of context c acts on the oldest descriptor of c whose status is not yet decided.
+A descriptor that has issued keeps its status, and its record stands even if it has not yet been written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State of context c at ``abort_valid``
+     - Action
+   * - A GEMM is in the sequencer, or is being dispatched in this cycle
+     - ``mar_top`` stops ``mar_seq`` at its next tile boundary, which reports SW_ABORT. ``mar_cmd`` marks the GEMM as aborted and pulses ``dma_abort_valid`` in the next cycle.
+   * - An issued descriptor of c with END_OF_JOB still waits for its record
+     - Ignored, because the job has ended.
+   * - The head is undecided (a suspended GEMM, a blocked SEM_WAIT, any descriptor still being fetched or decoded, or a GEMM waiting for dispatch)
+     - The head is armed. It issues through the local pipeline as SW_ABORT, and the rest of its job is SKIPPED.
+   * - No undecided descriptor is pending
+     - Ignored.
+
+An armed head is not offered to the scheduler.
+If a dispatch of it is already waiting on ``dispatch_valid``, the dispatch is taken and treated as an abort of a running GEMM, because ``mar_sched`` holds a dispatch until its handshake.
+An armed SEM_WAIT issues without waiting for its counter, and an armed SEM_SIGNAL still increments its counter, as a SKIPPED one does.
+An armed descriptor keeps the release and enable conditions of every local descriptor, so a periodic job that is not yet released is retired at its release.
+Retiring an armed descriptor that holds a resume point clears the point through ``resume_clr_valid``.
+
+When the aborted GEMM's ``done`` arrives, its status becomes SW_ABORT whatever ``mar_seq`` reported, except that BUDGET_ABORT is kept.
+A ``done`` with ``suspended`` for an aborted GEMM retires it in the same way, and the point that ``mar_seq`` saved with it is cleared.
+This covers an abort that reaches ``mar_top`` after the dispatch and before ``mar_seq`` has taken the job, which ``mar_seq`` does not see, and an abort in the cycle of a preemption, where the abort wins.
+SW_ABORT raises no ``err_set`` bit, and the DMA_ERROR of an aborted job (from its cancelled low-port commands) is not reported as ``ERR_DMA``.
+An abort changes nothing in another context.
+
+Resume point clears are queued per context and sent one per cycle by a round-robin arbiter.
+A point saved again for the same context drops a clear still queued for the old one.
+
+Standby job
+-----------
+
+While ``standby_valid`` is set, the head of ``standby_ctx`` is read for ``mar_seq`` when it is a decoded GEMM that could be dispatched but for its FENCE: enabled, not failed, not armed for an abort, not in the sequencer, with a free entry and no dispatch of it waiting.
+The read uses the reader like a dispatch read, after any dispatch read, and issues nothing and moves no index.
+The result is on ``pre_job``, with ``resume`` filled as for a dispatch, and is held until ``pre_ready``.
+There is one standby job at a time.
+The same context is not read again until standby moves to another context or drops, or the context's head issues.
+A standby job waiting for ``pre_ready`` does not count against ``idle``.
 
 Local execution
 ---------------
@@ -179,7 +258,7 @@ Errors and skipping
 -------------------
 
 A failed job is tracked by one flag per context.
-A DECODE_ERROR or DMA_ERROR issued locally, or a ``done`` with a status other than OK, sets the flag unless that descriptor has END_OF_JOB.
+A DECODE_ERROR, DMA_ERROR or SW_ABORT issued locally, or a finished GEMM with a status other than OK, sets the flag unless that descriptor has END_OF_JOB.
 While the flag is set, every head issues as SKIPPED without execution, and the flag clears after the descriptor with END_OF_JOB.
 No descriptor of a context issues while its GEMM is in the sequencer, so the flag is always current when the next descriptor issues.
 
@@ -188,7 +267,7 @@ No descriptor of a context issues while its GEMM is in the sequencer, so the fla
 
    * - Event
      - ``err_set`` bit
-   * - Fetch done with error, record done with error, or ``done`` with DMA_ERROR
+   * - Fetch done with error, record done with error, or a GEMM of a job that was not aborted finishing with DMA_ERROR
      - ``ERR_DMA``
    * - A descriptor issued with DECODE_ERROR
      - ``ERR_DECODE``
@@ -196,7 +275,8 @@ No descriptor of a context issues while its GEMM is in the sequencer, so the fla
 Completion
 ----------
 
-A context requests a record when the entry at its consumer index has a known status and no record of the context is in flight.
+A context requests a record when the entry at its consumer index is open and no record of the context is in flight.
+Every entry holds its final status, because a GEMM opens its entry only when it finishes.
 The record is a ``mar_record_t`` with the status, ``deadline_passed[ctx]`` and ``time_now[31:0]`` sampled in the stage after the grant, and the descriptor index.
 It is written with DMA_RECORD to the slot address plus 120.
 On the record's ``done`` the consumer index advances, the entry is freed and ``ctx_last_status`` is updated.
@@ -204,18 +284,19 @@ In the next cycle ``retire_valid`` pulses with the context and END_OF_JOB, and `
 A record write that fails still retires its descriptor and raises ``ERR_DMA``.
 Records of different contexts are in flight together.
 
-``idle`` is high when no high-port command is queued or outstanding, no completion entry holds a known status, and the reader, decode and issue pipelines are empty.
+``idle`` is high when no high-port command is queued or outstanding, no completion entry is open, no resume point clear is queued, and the reader, decode and issue pipelines are empty.
 
 Verification
 ------------
 
-The concurrent assertions at the end of ``mar_cmd`` check the index order (consumer, issue, fetch, producer), the counters against the indices, that the consumer index moves by exactly one per record response, that every record names the consumer index of its context with no other record of the context in flight, that a dispatched GEMM is the decoded head with its fence met, and the protocols of every input.
-The sub-modules check their handshakes, the credits and the held layout inputs.
+The concurrent assertions at the end of ``mar_cmd`` check the index order (consumer, issue, fetch, producer), the counters against the indices, that the consumer index moves by exactly one per record response, that every record names the consumer index of its context with no other record of the context in flight, that a dispatched GEMM is the decoded head with its fence met, that an armed context has no GEMM in the sequencer, that at most one DMA abort is raised per cycle, and the protocols of every input and of ``pre_job``.
+The sub-modules check their handshakes, the credits, the held layout inputs, and that no descriptor beat is written into a slot that a dispatch or standby read is reading.
 
 The proof in ``dv/formal/cmd`` (``make formal-cmd``) runs at ``MAR_CFG_SMALL`` (4 contexts) with the DMA, sequencer, scheduler, doorbells, semaphores and context configuration driven by the solver under their protocols.
 Its properties are immediate assertions on registered history, and each matches a concurrent assertion in the RTL.
 As a proof-only reduction, the descriptor buffer returns free data on every read, which covers every descriptor content without storing the buffer.
 Software is assumed to keep at most 2^15 descriptors pending.
+Aborts, standby requests, ``pre_ready`` and the resume points are free inputs, and the sequencer model may end any job with ``suspended`` set.
 
 .. list-table::
    :header-rows: 1
@@ -247,12 +328,28 @@ The first record of a context appears about 22 cycles after reset, so the bounde
 The same two properties are checked by concurrent assertions and the scoreboard in every unit test run.
 Liveness (every submitted descriptor is eventually retired) is not part of the proof and is covered by the watchdog of the unit test.
 
-The unit test (``make test-cmd``) runs the shipped configuration against a behavioral DMA with memory (random latency up to 220 cycles, interleaved beats, fetch and record errors), a sequencer model (random delay, DMA_ERROR), a scheduler model and random doorbells on 13 contexts.
+The unit test (``make test-cmd``) runs the shipped configuration against a behavioral DMA with memory (random latency up to 220 cycles, interleaved beats, fetch and record errors), a sequencer model, a scheduler model, random doorbells on 13 contexts and a model of the resume registers of ``mar_regs``.
+The sequencer model ends a job after a random delay with OK or DMA_ERROR, or suspends it (up to four times per descriptor) and saves a random resume point.
+It stops a job that it holds when that context is aborted and reports SW_ABORT, and, like ``mar_seq``, it does not see an abort that comes before it has taken the job.
 Descriptors mix NOP, GEMM, SEM_SIGNAL, SEM_WAIT, FENCE, IRQ and END_OF_JOB with every kind of bad descriptor, including windows that are too small or cross a half.
-The reference in the testbench walks each ring from the specification and checks every record (index, address, status, deadline flag, time), consumer indices cycle by cycle, retirement and interrupt events, error pulses, job fields, fences, semaphore values and wait targets.
-A first run is cut by a reset in mid-traffic, and a second run goes to completion.
+Software aborts a random context about every 300 cycles, biased toward the running context and contexts with a saved point, and the standby context moves at random.
 
-.. list-table:: Unit test results (shipped configuration, second run)
+The reference in the testbench walks each ring from the specification and checks every record (index, address, status, deadline flag, time), consumer indices cycle by cycle, retirement and interrupt events, error pulses, job fields, fences, semaphore values and wait targets.
+It also checks these rules:
+
+* Every descriptor gets one record, in order, however often it is suspended, and a suspended descriptor is never issued.
+* A dispatched or standby job carries exactly the saved point of its descriptor, or none, and a resumed descriptor always carries one.
+* RESUME is never cleared while its descriptor is suspended and is invalid within 64 cycles of the record of its descriptor, and no point is left at the end.
+* ``ctx_issue_eoj`` pulses once per job, in ring order, before the job's last record, and for a GEMM only at its last ``done``.
+* An abort of a running job hits that GEMM. Otherwise it hits one descriptor between the first without a record and the last pending one, and the rest of the job is SKIPPED. A descriptor fetched after the abort, or a GEMM that had not finished by then, must be the one hit. An abort of a context with nothing pending, or during the record write of its job's last descriptor, is ignored.
+* ``dma_abort_valid`` pulses in the cycle after an abort of a running job, and only for a context whose aborted GEMM is dispatched.
+* A standby job is an unfinished GEMM at the head of its context, with the descriptor's fields, and is not offered twice while standby stays on its context.
+
+A first run is cut by a reset in mid-traffic, and two further runs go to completion, the last with a software write to an unused semaphore every few cycles, so that semaphore changes land during the polls of blocked waits.
+A wait whose counter has reached its target must leave the blocked state within two polls.
+The test fails if any of these cases is not reached: a suspend, a resume, a resume clear, a standby job, an abort of a running job, of a job not yet taken by the sequencer, of a suspended GEMM and of a SEM_WAIT, an ignored abort and a DMA abort.
+
+.. list-table:: Unit test results (shipped configuration, last run)
    :header-rows: 1
 
    * - Seed
@@ -260,37 +357,40 @@ A first run is cut by a reset in mid-traffic, and a second run goes to completio
      - DECODE_ERROR
      - DMA_ERROR
      - SKIPPED
-     - GEMM jobs
-     - Fetch errors
-     - Record errors
-     - Cycles (both runs)
+     - Suspends
+     - Resumed jobs
+     - Standby jobs
+     - Aborts (hit, ignored)
    * - 1
-     - 666
-     - 345
-     - 49
-     - 500
-     - 276
-     - 44
+     - 667
+     - 296
      - 67
-     - 39,671
-   * - 2
-     - 639
-     - 363
-     - 54
-     - 504
+     - 489
      - 270
+     - 250
+     - 26
+     - 143 (93, 50)
+   * - 2
+     - 664
+     - 306
      - 61
-     - 53
-     - 40,710
+     - 483
+     - 290
+     - 278
+     - 47
+     - 150 (88, 62)
    * - 3
-     - 642
-     - 351
-     - 52
-     - 515
-     - 255
-     - 42
-     - 52
-     - 32,489
+     - 698
+     - 287
+     - 61
+     - 472
+     - 345
+     - 330
+     - 67
+     - 140 (90, 50)
 
 Fetch errors are not injected on SEM_SIGNAL descriptors, because a lost signal could leave a waiter blocked for good and hang the test.
-The wake-up re-arm of a blocked wait (a semaphore change during a poll) is a narrow race that the unit test does not reach, and a fault placed there was not detected.
+The producers of the test pay off every semaphore target that a wait has set ahead of the signals made so far, with a margin that grows with the debt, so that every wait can be released.
+The abort check accepts any descriptor of the window that was already fetched when the abort came, because the issue of a local descriptor is not visible outside the unit.
+
+Four faults were planted one at a time in a copy of the RTL and each was detected by seed 1: END_OF_JOB issued at dispatch, a dispatch without its resume point, aborts that arm only a suspended head, and a standby job offered again without standby moving.
