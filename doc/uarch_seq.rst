@@ -273,11 +273,18 @@ The post command of a tile is queued when the feed accepts the tile command.
    * - ``acc_fp``
      - Set in MODE_FP8.
    * - ``lane_load``
-     - Bias or scale enabled and the tile's N tile differs from that of the previous tile, which is every tile unless the N block has a single N tile. In that case it is set on the first final-chunk tile of the N block only.
+     - See the lane rule below.
    * - ``bias_base``, ``scale_base``
      - Vector lines of the N tile.
-   * - ``fmt_out``, ``relu``, ``clamp_en``, ``clamp_min``, ``clamp_max``, ``bias_en``, ``scale_en``
+   * - ``bias_en``, ``scale_en``
+     - From the job on final-chunk tiles, clear on partial-sum tiles.
+   * - ``fmt_out``, ``relu``, ``clamp_en``, ``clamp_min``, ``clamp_max``
      - From the job.
+
+The lane registers of ``mar_post`` hold the bias and scale words of one N tile and are read only by final-chunk tiles.
+``lane_load`` is set, when bias or scale is enabled, on the first final-chunk tile after the start or resumption of the job and on every later final-chunk tile whose N tile differs from that of the final-chunk tile before it.
+With several N tiles in the N block that is every final-chunk tile, and with a single N tile it is the first final-chunk tile of the N block.
+Partial-sum tiles never load the lanes and are sent with ``bias_en`` and ``scale_en`` clear, so a chunked job whose first tiles are partial sums never presents a tile that reads lanes left from an earlier job or from reset.
 
 A post command leaves the queue only when two conditions hold for the first final-chunk tile of its block and of its N block:
 
@@ -362,7 +369,7 @@ A job whose ``resume.valid`` is set starts both walks at the beginning of the sa
 The panels of that visit are loaded in full, whatever the single-chunk and resident-panel rules would skip.
 The tile walk then passes over the tiles of the visit before the saved tile at one per cycle, without sending them, as soon as their strips are loaded.
 Passing over a tile releases its strips and, for the first tile, queues the block's store entry.
-The first final-chunk tile that is sent opens its OUT half and loads the lanes.
+The first final-chunk tile that is sent opens its OUT half and, by the lane rule, loads the lanes.
 The saved tile count continues, so a second preemption reports the total.
 The OUT half of the saved block follows the block parity rule above, for which the setup forms the parity of the number of M blocks by a 16-step restoring division.
 A job stopped again before it has passed the saved tile saves the same point.

@@ -799,8 +799,9 @@ module mar_seq
     post_cmd.clamp_en = job_q.clamp_en;
     post_cmd.clamp_min = job_q.clamp_min;
     post_cmd.clamp_max = job_q.clamp_max;
-    post_cmd.bias_en = job_q.bias_en;
-    post_cmd.scale_en = job_q.scale_en;
+    // partial-sum tiles take no vectors, so they never read the lanes
+    post_cmd.bias_en = job_q.bias_en && !post_psum_out;
+    post_cmd.scale_en = job_q.scale_en && !post_psum_out;
     post_cmd.lane_load = post_lane_load;
     post_cmd.bias_base.half = 1'b0;
     post_cmd.bias_base.line = post_bias_line;

@@ -341,7 +341,7 @@ module mar_seq_issue
     post_next.m_valid = m_valid;
     post_next.n_valid = n_valid;
     // lanes stay loaded while consecutive final-chunk tiles share their N tile
-    post_next.lane_load = lane_en && (!(nt == '0 && last_nt) || nblk_first_eff);
+    post_next.lane_load = lane_en && last_kc && (!(nt == '0 && last_nt) || nblk_first_eff);
     post_next.bias_line = bias_line + vec_off_q;
     post_next.scale_line = scale_line + vec_off_q;
     post_next.tag = tag_q;

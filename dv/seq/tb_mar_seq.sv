@@ -740,6 +740,11 @@ module tb_mar_seq;
   longint post_end;
   int lane_bias[Dim];
   int lane_scale[Dim];
+  // lane rule: the first final-chunk tile of a run, and of every N tile after it, loads
+  bit lanes_loaded;
+  bit lane_fresh;
+  int lane_nblk;
+  int lane_nt;
 
   function automatic void check_post_line(int line, string what);
     if (!in_window(line, line + 1)) fail($sformatf("%s write to line %0d outside window", what, line));
@@ -761,9 +766,29 @@ module tb_mar_seq;
     int col_bytes = e.nt * tn * ob;
     int out_off = e.mt * tm * r.out_row + col_bytes / 32;
     int vec_off = e.nt * tn * 4 / 32;
-    if (p.fmt_out != cur.fmt_out || p.relu != cur.relu || p.bias_en != cur.bias_en ||
-        p.scale_en != cur.scale_en || p.clamp_en != cur.clamp_en) begin
+    bit want_lanes;
+    if (p.fmt_out != cur.fmt_out || p.relu != cur.relu || p.clamp_en != cur.clamp_en) begin
       fail("post options");
+    end
+    if (p.bias_en != (cur.bias_en && e.last_chunk) || p.scale_en != (cur.scale_en && e.last_chunk)) begin
+      fail($sformatf("bias_en %0d scale_en %0d on a tile of chunk %0d", p.bias_en, p.scale_en, e.kc));
+    end
+
+    // lanes
+    want_lanes = (cur.bias_en || cur.scale_en) && e.last_chunk &&
+        (lane_fresh || e.nblk != lane_nblk || e.nt != lane_nt);
+    if (p.lane_load != want_lanes) begin
+      fail($sformatf("lane_load %0d at block %0d/%0d chunk %0d tile %0d/%0d, expected %0d",
+                     p.lane_load, e.nblk, e.mblk, e.kc, e.mt, e.nt, want_lanes));
+    end
+    if ((p.bias_en || p.scale_en) && !p.lane_load && !lanes_loaded) begin
+      fail("post command uses lanes that were never loaded");
+    end
+    if (p.lane_load) lanes_loaded = 1'b1;
+    if (e.last_chunk) begin
+      lane_fresh = 1'b0;
+      lane_nblk  = e.nblk;
+      lane_nt    = e.nt;
     end
     if (p.acc_fp != (mode_of(cur) == MODE_FP8)) fail("acc_fp");
     if (p.psum_in != !e.first_chunk || p.psum_out != !e.last_chunk) begin
@@ -914,6 +939,7 @@ module tb_mar_seq;
       expect_tag = 0;
       quad_delay = 0;
       tile_was_valid = 1'b0;
+      lanes_loaded = 1'b0;
       cycle = 0;
     end else begin
       cycle++;
@@ -1113,6 +1139,7 @@ module tb_mar_seq;
     tiles_before = tiles_seen;
     job = to_gemm(j, ctx);
     job_valid = 1'b1;
+    lane_fresh = 1'b1;
     if (from_reset) rst_n = 1'b1;
     do @(negedge clk); while (accepts == 0 || accept_cycle != cycle);
     if (from_reset && accept_cycle != 1) fail("job not taken in the first cycle after reset");
@@ -1203,6 +1230,7 @@ module tb_mar_seq;
     if (!idle) fail("not idle between runs");
     job = g;
     job_valid = 1'b1;
+    lane_fresh = 1'b1;
     do @(negedge clk); while (accept_cycle != cycle);
     job_valid = 1'b0;
     job = '0;
@@ -1598,6 +1626,7 @@ module tb_mar_seq;
     fill_memory(j);
     job = to_gemm(j, cur_ctx);
     job_valid = 1'b1;
+    lane_fresh = 1'b1;
     do @(negedge clk); while (accept_cycle != cycle);
     job_valid = 1'b0;
     repeat ($urandom_range(3000, 300)) @(negedge clk);
