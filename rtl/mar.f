@@ -20,6 +20,7 @@ rtl/mar_seq_loop.sv
 rtl/mar_seq_load.sv
 rtl/mar_seq_issue.sv
 rtl/mar_seq_out.sv
+rtl/mar_seq_queue.sv
 rtl/mar_seq_track.sv
 rtl/mar_seq.sv
 rtl/mar_dma_rd.sv

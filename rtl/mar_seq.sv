@@ -34,6 +34,8 @@ module mar_seq
     output logic                   feed_flush_req,
     input  logic                   feed_flush_done,
     input  logic [FLUSH_CNT_W-1:0] feed_flush_dropped,
+    input  logic                   feed_start_valid,
+    input  logic [      TAG_W-1:0] feed_start_tag,
 
     // DMA, low-priority port
     output logic          dma_cmd_valid,
@@ -179,6 +181,11 @@ module mar_seq
   logic                             abort_q;
   mar_status_e                      abort_status_q;
   logic                             halt_load;
+  logic                             withdraw;
+  logic                             flushed_q;
+  logic                             flush_pending;
+  logic                             unstarted;
+  logic          [       DIM_W-1:0] pos_tiles;
   logic                             suspend;
   logic                             resume_wr_valid_q;
   mar_resume_t                      resume_wr_q;
@@ -240,7 +247,6 @@ module mar_seq
   logic                             nblk_posted;
   logic                             tiles_finished;
   logic                             issue_quiet;
-  logic          [       DIM_W-1:0] tiles_issued;
 
   // output blocks and vectors
   logic                             store_push;
@@ -275,11 +281,18 @@ module mar_seq
       && (setup_count_q == (resuming ? SetupW'(ResumeCycles) : SetupW'(SetupCycles)));
   assign halt = error_q || abort_q || (state_q != SEQ_RUN);
   assign halt_load = halt || stop_q;
+  assign withdraw = stop_q || abort_q;
   assign dma_quiet = (outstanding_q == '0) && !dma_cmd_valid_q;
-  assign finish = (state_q == SEQ_RUN) && issue_quiet && dma_quiet && out_quiet &&
-      (error_q || abort_q || stop_q || (tiles_finished && !load_valid));
-  // a request during the last tile finds no further tile, so the job completes
-  assign suspend = stop_q && !tiles_finished && !error_q && !abort_q;
+
+  // feed flush, once per job, from the cycle the request is seen until the feed is clean
+  assign feed_flush_req = (state_q == SEQ_RUN) && !flushed_q
+      && (preempt_req || abort_req || stop_q || abort_q);
+  assign flush_pending = feed_flush_req;
+
+  assign finish = (state_q == SEQ_RUN) && !flush_pending && issue_quiet && dma_quiet && out_quiet
+      && (error_q || abort_q || stop_q || (tiles_finished && !load_valid));
+  // a request once every tile has started finds no further tile, so the job completes
+  assign suspend = stop_q && (!tiles_finished || unstarted) && !error_q && !abort_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -293,7 +306,9 @@ module mar_seq
       abort_q <= 1'b0;
       abort_status_q <= ST_OK;
       resume_wr_valid_q <= 1'b0;
+      flushed_q <= 1'b0;
     end else begin
+      if (feed_flush_done) flushed_q <= 1'b1;
       done_valid_q <= 1'b0;
       resume_wr_valid_q <= 1'b0;
       if ((state_q != SEQ_IDLE) && preempt_req) stop_q <= 1'b1;
@@ -309,6 +324,7 @@ module mar_seq
             error_q <= 1'b0;
             stop_q <= 1'b0;
             abort_q <= 1'b0;
+            flushed_q <= 1'b0;
           end
         end
         SEQ_SETUP: begin
@@ -577,6 +593,7 @@ module mar_seq
       .start                (start),
       .halt                 (halt),
       .stop                 (stop_q),
+      .withdraw             (withdraw),
       .m                    (job_q.m),
       .mb                   (job_q.mb),
       .nb                   (job_q.nb),
@@ -637,6 +654,10 @@ module mar_seq
       .tile_tag             (tile_tag),
       .feed_done_valid      (feed_done_valid),
       .feed_done_tag        (feed_done_tag),
+      .feed_start_valid     (feed_start_valid),
+      .feed_start_tag       (feed_start_tag),
+      .flush_done           (feed_flush_done),
+      .flush_dropped        (feed_flush_dropped),
       .post_valid           (post_valid),
       .post_ready           (post_ready),
       .post_out_line        (post_out_line),
@@ -669,7 +690,8 @@ module mar_seq
       .store_half           (store_half),
       .finished             (tiles_finished),
       .quiet                (issue_quiet),
-      .tiles_issued         (tiles_issued),
+      .unstarted            (unstarted),
+      .pos_tiles            (pos_tiles),
       .pos_nblk             (pos_nblk),
       .pos_mblk             (pos_mblk),
       .pos_kc               (pos_kc),
@@ -687,7 +709,7 @@ module mar_seq
       .rst_n                (rst_n),
       .start                (start),
       .halt                 (halt),
-      .stop_quiet           (stop_q && issue_quiet),
+      .stop_quiet           (stop_q && flushed_q && issue_quiet),
       .ctx                  (job_q.ctx),
       .n                    (start_n_rem),
       .nb_cols              (nb_cols_q),
@@ -815,7 +837,7 @@ module mar_seq
     if (finish) begin
       resume_wr_q.valid <= 1'b1;
       resume_wr_q.desc_idx <= job_q.desc_idx;
-      resume_wr_q.tile <= tiles_issued;
+      resume_wr_q.tile <= pos_tiles;
       // a job stopped before it passed its saved tile keeps that tile
       resume_wr_q.n_block <= skipping ? rs_nblk : pos_nblk;
       resume_wr_q.m_block <= skipping ? rs_mblk : pos_mblk;
@@ -829,14 +851,13 @@ module mar_seq
   assign resume_wr_ctx   = done_q.ctx;
   assign resume_wr       = resume_wr_q;
 
-  // standby loads and the feed flush are not built yet
+  // standby loads are not built yet
   assign pre_ready       = 1'b0;
   assign ctx_preloaded   = '0;
-  assign feed_flush_req  = 1'b0;
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_stub;
-  assign unused_stub = pre_valid || (|pre_job) || feed_flush_done || (|feed_flush_dropped);
+  assign unused_stub = pre_valid || (|pre_job);
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
@@ -845,7 +866,7 @@ module mar_seq
       dma_cmd
   ));
   assert property (@(posedge clk) disable iff (!rst_n)
-      tile_valid && !tile_ready |=> tile_valid && $stable(
+      tile_valid && !tile_ready && !withdraw |=> (tile_valid || withdraw) && $stable(
       tile
   ));
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -862,6 +883,10 @@ module mar_seq
       halt |=> !(store_valid || vec_valid || load_valid));
   assert property (@(posedge clk) disable iff (!rst_n) resume_wr_valid |-> done_valid);
   assert property (@(posedge clk) disable iff (!rst_n) stop_q && !halt |=> !load_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) feed_flush_done |-> feed_flush_req);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      feed_flush_req && !feed_flush_done |=> feed_flush_req);
+  assert property (@(posedge clk) disable iff (!rst_n) withdraw |-> !tile_valid);
   // a tile dispatched in the cycle the request arrives is still presented
   assert property (@(posedge clk) disable iff (!rst_n) state_q == SEQ_RUN && $past(
       stop_q

@@ -10,6 +10,7 @@ module mar_seq_issue
     input logic start,
     input logic halt,
     input logic stop,
+    input logic withdraw,
 
     // job constants
     input logic [      DIM_W-1:0] m,
@@ -78,6 +79,10 @@ module mar_seq_issue
     output logic [      TAG_W-1:0] tile_tag,
     input  logic                   feed_done_valid,
     input  logic [      TAG_W-1:0] feed_done_tag,
+    input  logic                   feed_start_valid,
+    input  logic [      TAG_W-1:0] feed_start_tag,
+    input  logic                   flush_done,
+    input  logic [FLUSH_CNT_W-1:0] flush_dropped,
 
     // post command to mar_post
     output logic                   post_valid,
@@ -115,9 +120,11 @@ module mar_seq_issue
     output logic [ DIM_W-1:0] store_row_bytes,
     output logic              store_half,
 
+    // first tile that has not started
     output logic               finished,
     output logic               quiet,
-    output logic [  DIM_W-1:0] tiles_issued,
+    output logic               unstarted,
+    output logic [  DIM_W-1:0] pos_tiles,
     output logic [  DIM_W-1:0] pos_nblk,
     output logic [  DIM_W-1:0] pos_mblk,
     output logic [  DIM_W-1:0] pos_kc,
@@ -127,10 +134,24 @@ module mar_seq_issue
 );
 
   typedef struct packed {
+    logic [DIM_W-1:0]   tiles;
+    logic [DIM_W-1:0]   nblk;
+    logic [DIM_W-1:0]   mblk;
+    logic [DIM_W-1:0]   kc;
+    logic [BLOCK_W-1:0] mt;
+    logic [BLOCK_W-1:0] nt;
+  } tile_point_t;
+
+  typedef struct packed {
     logic             a_release;
     logic             b_release;
     logic [TAG_W-1:0] tag;
   } feed_entry_t;
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    tile_point_t      point;
+  } start_entry_t;
 
   localparam int unsigned OutPosW = SPAD_LINE_W + 5;
 
@@ -233,16 +254,27 @@ module mar_seq_issue
   post_entry_t                   post_q;
   post_entry_t                   post_next;
   logic                          accept;
+  tile_point_t                   point_next;
+  tile_point_t                   point_q;
+  logic                          withdrawn_q;
+  logic                          dropped_q;
+  tile_point_t                   drop_point_q;
 
   // in-flight queues
   logic                          feed_push_ready;
   logic                          feed_pop_valid;
   feed_entry_t                   feed_head;
   logic        [ FeedCountW-1:0] feed_count;
+  start_entry_t                  start_next;
+  start_entry_t                  start_head;
+  start_entry_t                  start_dropped;
+  logic                          start_pop_valid;
+  logic        [ FeedCountW-1:0] start_count;
   logic                          post_push_ready;
   logic                          post_pop_valid;
   post_entry_t                   post_head;
   logic        [ PostCountW-1:0] post_count;
+  logic        [ PostCountW-1:0] post_open_q;
   logic                          track_push_ready;
   logic                          track_pop_valid;
   post_track_t                   track_next;
@@ -329,6 +361,13 @@ module mar_seq_issue
       && (!(block_first || walk_first_q) || store_space);
   assign advance = dispatch || skip;
 
+  assign point_next.tiles = tiles_q;
+  assign point_next.nblk = nblk;
+  assign point_next.mblk = mblk;
+  assign point_next.kc = kc;
+  assign point_next.mt = mt;
+  assign point_next.nt = nt;
+
   assign out_row_next = out_row_q + out_m_step;
   assign psum_row_next = psum_row_q + psum_m_step;
 
@@ -383,6 +422,9 @@ module mar_seq_issue
       c_row_q <= start_c_row;
       c_col_q <= start_c_col;
       tiles_q <= start_tiles;
+    end else if (withdraw && tile_valid_q) begin
+      // the tag of a tile the feed never took is handed out again
+      tag_q <= feed_q.tag;
     end else if (advance) begin
       if (dispatch) begin
         tag_q   <= tag_q + 1'b1;
@@ -438,14 +480,21 @@ module mar_seq_issue
     end
   end
 
-  // tile register
+  // tile register; a stop takes back a tile that the feed has not accepted
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tile_valid_q <= 1'b0;
+      withdrawn_q  <= 1'b0;
+    end else if (start) begin
+      tile_valid_q <= 1'b0;
+      withdrawn_q  <= 1'b0;
     end else if (dispatch) begin
       tile_valid_q <= 1'b1;
     end else if (accept) begin
       tile_valid_q <= 1'b0;
+    end else if (withdraw && tile_valid_q) begin
+      tile_valid_q <= 1'b0;
+      withdrawn_q  <= 1'b1;
     end
   end
 
@@ -457,13 +506,14 @@ module mar_seq_issue
       feed_q.a_release <= a_release_next;
       feed_q.b_release <= b_release_next;
       feed_q.tag <= tag_q;
+      point_q <= point_next;
       post_q <= post_next;
     end
   end
 
-  assign accept = tile_valid_q && tile_ready;
+  assign accept = tile_valid && tile_ready;
 
-  assign tile_valid = tile_valid_q;
+  assign tile_valid = tile_valid_q && !withdraw;
   assign tile_a_line = a_line_q;
   assign tile_b_line = b_line_q;
   assign tile_m_valid = post_q.m_valid;
@@ -499,11 +549,12 @@ module mar_seq_issue
   assign store_row_bytes = ((n_rem_blk >= nb_cols) ? nb_cols : n_rem_blk) << out_shift;
   assign store_half = out_half;
 
-  // tiles in the feed
-  mar_fifo #(
+  // tiles in the feed; a flush drops the youngest, which have not started
+  /* verilator lint_off PINCONNECTEMPTY */
+  mar_seq_queue #(
       .data_t(feed_entry_t),
       .DEPTH (FEED_DEPTH)
-  ) u_feed_fifo (
+  ) u_feed_queue (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(accept),
@@ -512,8 +563,49 @@ module mar_seq_issue
       .pop_valid (feed_pop_valid),
       .pop_ready (feed_done_valid),
       .pop_data  (feed_head),
-      .count     (feed_count)
+      .count     (feed_count),
+      .trim_valid(flush_done),
+      .trim_count(FeedCountW'(flush_dropped)),
+      .trim_data ()
   );
+
+  // positions of the tiles accepted and not started
+  assign start_next.tag = feed_q.tag;
+  assign start_next.point = point_q;
+
+  mar_seq_queue #(
+      .data_t(start_entry_t),
+      .DEPTH (FEED_DEPTH)
+  ) u_start_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(accept),
+      .push_ready(),
+      .push_data (start_next),
+      .pop_valid (start_pop_valid),
+      .pop_ready (feed_start_valid),
+      .pop_data  (start_head),
+      .count     (start_count),
+      .trim_valid(flush_done),
+      .trim_count(FeedCountW'(flush_dropped)),
+      .trim_data (start_dropped)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // first dropped tile
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dropped_q <= 1'b0;
+    end else if (start) begin
+      dropped_q <= 1'b0;
+    end else if (flush_done && (flush_dropped != '0)) begin
+      dropped_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flush_done) drop_point_q <= start_dropped.point;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -534,10 +626,11 @@ module mar_seq_issue
   assign b_released = b_released_q;
 
   // post commands waiting for their buffers
-  mar_fifo #(
+  /* verilator lint_off PINCONNECTEMPTY */
+  mar_seq_queue #(
       .data_t(post_entry_t),
       .DEPTH (POST_DEPTH)
-  ) u_post_fifo (
+  ) u_post_queue (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(accept),
@@ -546,14 +639,24 @@ module mar_seq_issue
       .pop_valid (post_pop_valid),
       .pop_ready (post_send),
       .pop_data  (post_head),
-      .count     (post_count)
+      .count     (post_count),
+      .trim_valid(flush_done),
+      .trim_count(PostCountW'(flush_dropped)),
+      .trim_data ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // a flush can drop a tile until its first k-step issues, so its post command waits for that
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) post_open_q <= '0;
+    else post_open_q <= post_open_q + PostCountW'(feed_start_valid) - PostCountW'(post_send);
+  end
 
   assign post_head_block_first = post_head.block_first;
   assign post_head_nblk_first = post_head.nblk_first;
   assign post_head_half = post_head.out_half;
 
-  assign post_valid = post_pop_valid && post_gate && track_push_ready;
+  assign post_valid = post_pop_valid && (post_open_q != '0) && post_gate && track_push_ready;
   assign post_send = post_valid && post_ready;
   assign post_out_line = post_head.out_line;
   assign post_out_offset = post_head.out_offset;
@@ -595,17 +698,39 @@ module mar_seq_issue
 
   assign finished = !pos_valid;
   assign quiet = !tile_valid_q && (feed_count == '0) && (post_count == '0) && (track_count == '0);
-  assign tiles_issued = tiles_q;
-  assign pos_nblk = nblk;
-  assign pos_mblk = mblk;
-  assign pos_kc = kc;
-  assign pos_mt = mt;
-  assign pos_nt = nt;
+  assign unstarted = dropped_q || withdrawn_q;
+
+  // a dropped tile is older than a withdrawn one
+  always_comb begin
+    if (dropped_q) begin
+      pos_tiles = drop_point_q.tiles;
+      pos_nblk = drop_point_q.nblk;
+      pos_mblk = drop_point_q.mblk;
+      pos_kc = drop_point_q.kc;
+      pos_mt = drop_point_q.mt;
+      pos_nt = drop_point_q.nt;
+    end else if (withdrawn_q) begin
+      pos_tiles = point_q.tiles;
+      pos_nblk = point_q.nblk;
+      pos_mblk = point_q.mblk;
+      pos_kc = point_q.kc;
+      pos_mt = point_q.mt;
+      pos_nt = point_q.nt;
+    end else begin
+      pos_tiles = tiles_q;
+      pos_nblk = nblk;
+      pos_mblk = mblk;
+      pos_kc = kc;
+      pos_mt = mt;
+      pos_nt = nt;
+    end
+  end
+
   assign skipping = skip_q;
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n)
-      tile_valid && !tile_ready |=> tile_valid && $stable(
+      tile_valid && !tile_ready && !withdraw |=> (tile_valid || withdraw) && $stable(
       a_line_q
   ) && $stable(
       b_line_q
@@ -631,6 +756,17 @@ module mar_seq_issue
       skip_q |-> nblk == start_nblk && mblk == start_mblk && kc == start_kc);
   assert property (@(posedge clk) disable iff (!rst_n)
       tile_valid && !tile_ready |=> $stable(k_len_q));
+  assert property (@(posedge clk) disable iff (!rst_n) withdraw |-> !dispatch && !skip);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      feed_start_valid |-> start_pop_valid && start_head.tag == feed_start_tag);
+  // a tile is done only after it has started
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(start_count) <= 32'(feed_count));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_done |-> 32'(flush_dropped) + 32'(feed_start_valid) == 32'(start_count));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_done |-> 32'(flush_dropped) <= 32'(post_count) - 32'(post_open_q));
+  assert property (@(posedge clk) disable iff (!rst_n) post_send |-> post_open_q != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(post_open_q) <= 32'(post_count));
 `endif
 
 endmodule

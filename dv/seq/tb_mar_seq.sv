@@ -65,6 +65,7 @@ module tb_mar_seq;
 
   class tile_op;
     mar_tile_cmd_t cmd;
+    bit started;
     tile_exp_t want;
     longint ready;
     logic [7:0] a_op[];
@@ -122,6 +123,15 @@ module tb_mar_seq;
   logic [TAG_W-1:0] post_done_tag;
   logic [QUADS-1:0] quad_want;
   logic [QUADS-1:0] quad_on;
+  logic pre_valid;
+  logic pre_ready;
+  mar_gemm_t pre_job;
+  logic [MAR_CFG_FULL.NUM_CTX-1:0] ctx_preloaded;
+  logic feed_flush_req;
+  logic feed_flush_done;
+  logic [FLUSH_CNT_W-1:0] feed_flush_dropped;
+  logic feed_start_valid;
+  logic [TAG_W-1:0] feed_start_tag;
 
   mar_seq #(
       .CFG(MAR_CFG_FULL)
@@ -141,6 +151,15 @@ module tb_mar_seq;
       .resume_wr_valid(resume_wr_valid),
       .resume_wr_ctx  (resume_wr_ctx),
       .resume_wr      (resume_wr),
+      .pre_valid      (pre_valid),
+      .pre_ready      (pre_ready),
+      .pre_job        (pre_job),
+      .ctx_preloaded  (ctx_preloaded),
+      .feed_flush_req (feed_flush_req),
+      .feed_flush_done(feed_flush_done),
+      .feed_flush_dropped(feed_flush_dropped),
+      .feed_start_valid(feed_start_valid),
+      .feed_start_tag (feed_start_tag),
       .dma_cmd_valid  (dma_cmd_valid),
       .dma_cmd_ready  (dma_cmd_ready),
       .dma_cmd        (dma_cmd),
@@ -598,6 +617,17 @@ module tb_mar_seq;
   // feed model
   int tiles_seen;
   int expect_tag;
+  int tiles_run;
+  int starts_run;
+  int flushes_run;
+  int dropped_total;
+  int withdrawn_total;
+  int feed_stall;
+  bit flushing;
+  bit flush_first;
+  int flush_wait;
+  int flush_dropped;
+  bit dropped_tag[int];
 
   function automatic void check_tile(mar_tile_cmd_t t, tile_exp_t e);
     regions_t r = regions(cur);
@@ -633,9 +663,11 @@ module tb_mar_seq;
     logic [QUADS-1:0] need = quads_of(cur.shape);
     op.cmd = t;
     tiles_seen++;
+    tiles_run++;
+    if (flushing && !flush_first) fail("tile accepted during the flush");
     if (err_cycle >= 0 && cycle > err_cycle + 1) tiles_after_err++;
     if ((quad_on & need) != need) fail("tile accepted before the quadrants are on");
-    if (t.tag != TAG_W'(expect_tag)) fail("tile tags out of order");
+    if (t.tag != TAG_W'(expect_tag)) fail($sformatf("tile tag %0d, expected %0d", t.tag, TAG_W'(expect_tag)));
     expect_tag++;
     if (plan_feed.size() == 0) begin
       fail("tile beyond the end of the walk");
@@ -707,10 +739,61 @@ module tb_mar_seq;
     end
   endfunction
 
+  function automatic void start_tile(tile_op op);
+    if (op.started) return;
+    op.started = 1'b1;
+    starts_run++;
+    feed_start_valid <= 1'b1;
+    feed_start_tag   <= op.cmd.tag;
+  endfunction
+
+  // at a flush the oldest waiting tile may still start, as if its first k-step were in the
+  // issue pipeline, and the rest is dropped
+  function automatic void flush_begin(bit taken_now);
+    int keep = (feed_wait.size() > int'(taken_now)) ? $urandom_range(1, 0) : 0;
+    if (keep != 0) start_tile(feed_wait[0]);
+    flush_dropped = 0;
+    while (feed_wait.size() > keep) begin
+      tile_op op = feed_wait.pop_back();
+      plan_feed.push_front(op.want);
+      dropped_tag[int'(op.cmd.tag)] = 1'b1;
+      tiles_seen--;
+      tiles_run--;
+      flush_dropped++;
+      dropped_total++;
+    end
+    flush_wait = $urandom_range(8, 1);
+  endfunction
+
+  task automatic step_flush();
+    feed_flush_done <= 1'b0;
+    flush_first = 1'b0;
+    if (feed_flush_req && !flushing && !feed_flush_done) begin
+      flushing = 1'b1;
+      flush_first = 1'b1;
+      flushes_run++;
+      if (flushes_run > 1) fail("second flush in one run");
+    end else if (flushing && !feed_flush_req) begin
+      fail("flush request dropped before its done");
+      flushing = 1'b0;
+    end
+  endtask
+
   task automatic step_feed();
     longint steps;
     feed_done_valid <= 1'b0;
+    feed_start_valid <= 1'b0;
     if (tile_valid && tile_ready) feed_accept(tile);
+    if (flush_first) flush_begin(tile_valid && tile_ready);
+    if (flushing && !flush_first) begin
+      if (flush_wait == 0) begin
+        feed_flush_done <= 1'b1;
+        feed_flush_dropped <= FLUSH_CNT_W'(flush_dropped);
+        flushing = 1'b0;
+      end else begin
+        flush_wait--;
+      end
+    end
     if (feed_cur != null) ksteps++;
     if (feed_cur != null && cycle >= feed_end) begin
       feed_finish(feed_cur);
@@ -720,8 +803,9 @@ module tb_mar_seq;
       drain_q.push_back(feed_cur);
       feed_cur = null;
     end
-    if (feed_cur == null && feed_wait.size() != 0 && credits > 0) begin
+    if (feed_cur == null && feed_wait.size() != 0 && credits > 0 && !flush_first) begin
       feed_cur = feed_wait.pop_front();
+      start_tile(feed_cur);
       credits--;
       // INT4 x INT4 takes two k per cycle
       steps = longint'(feed_cur.cmd.k_len);
@@ -730,7 +814,10 @@ module tb_mar_seq;
       else feed_end = cycle + steps / 4 + $urandom_range(40, 0);
     end
     if (tile_boundary !== (tile_valid && tile_ready)) fail("tile_boundary");
-    tile_ready <= (feed_wait.size() < 2) && (bench || $urandom_range(3, 0) != 0);
+    // the feed holds up to four tiles that have not started, and refuses in bursts
+    if (feed_stall > 0) feed_stall--;
+    else if (!bench && $urandom_range(15, 0) == 0) feed_stall = $urandom_range(30, 1);
+    tile_ready <= (feed_wait.size() < 4) && (feed_stall == 0) && (bench || $urandom_range(3, 0) != 0);
   endtask
 
   // post model
@@ -864,7 +951,10 @@ module tb_mar_seq;
   task automatic step_post();
     int tn = cols_of(cur.shape);
     post_done_valid <= 1'b0;
-    if (post_valid && post_ready) post_wait.push_back(post_cmd);
+    if (post_valid && post_ready) begin
+      if (dropped_tag.exists(int'(post_cmd.tag))) fail($sformatf("post command of dropped tile %0d", post_cmd.tag));
+      post_wait.push_back(post_cmd);
+    end
     if (post_tile != null && cycle >= post_end) begin
       post_write(post_cur, post_tile);
       post_done_valid <= 1'b1;
@@ -913,6 +1003,8 @@ module tb_mar_seq;
   int resume_writes;
   mar_resume_t last_resume;
   bit tile_was_valid;
+  bit tile_was_taken;
+  bit preempt_was;
   longint stop_cycle;
   int accepts;
   int dones;
@@ -939,7 +1031,14 @@ module tb_mar_seq;
       expect_tag = 0;
       quad_delay = 0;
       tile_was_valid = 1'b0;
+      tile_was_taken = 1'b0;
       lanes_loaded = 1'b0;
+      feed_flush_done <= 1'b0;
+      feed_flush_dropped <= '0;
+      feed_start_valid <= 1'b0;
+      flushing = 1'b0;
+      flush_first = 1'b0;
+      feed_stall = 0;
       cycle = 0;
     end else begin
       cycle++;
@@ -965,7 +1064,20 @@ module tb_mar_seq;
       if (tile_valid && !tile_was_valid && stop_cycle >= 0 && cycle > stop_cycle + 1) begin
         fail("tile presented after the stop");
       end
+      // a stop takes back a tile the feed did not accept, and its tag is used again
+      if (tile_was_valid && !tile_was_taken && !tile_valid) begin
+        if (stop_cycle < 0) fail("tile withdrawn without a stop");
+        withdrawn_total++;
+      end
       tile_was_valid = tile_valid;
+      tile_was_taken = tile_valid && tile_ready;
+      // the flush request follows a preemption in the same cycle once tiles are in the feed
+      if ((preempt_req || abort_req) && !preempt_was && !idle && tiles_run > 0 && flushes_run == 0 &&
+          !feed_flush_req) begin
+        fail("no flush request in the cycle of the preemption");
+      end
+      preempt_was = preempt_req || abort_req;
+      step_flush();
       step_dma();
       step_feed();
       step_post();
@@ -1139,7 +1251,7 @@ module tb_mar_seq;
     tiles_before = tiles_seen;
     job = to_gemm(j, ctx);
     job_valid = 1'b1;
-    lane_fresh = 1'b1;
+    run_begin();
     if (from_reset) rst_n = 1'b1;
     do @(negedge clk); while (accepts == 0 || accept_cycle != cycle);
     if (from_reset && accept_cycle != 1) fail("job not taken in the first cycle after reset");
@@ -1209,12 +1321,14 @@ module tb_mar_seq;
     end
   endfunction
 
+  // requests are levels held until the job ends
   task automatic wait_done(int dones_before, string name);
     longint t0 = cycle;
     while (dones == dones_before) begin
       @(negedge clk);
       if (cycle - t0 > JobTimeout) $fatal(1, "%s: no done after %0d cycles", name, JobTimeout);
     end
+    preempt_req = 1'b0;
     repeat (3) @(negedge clk);
     stop_cycle = -1;
     if (dones != dones_before + 1) fail("more than one done");
@@ -1225,19 +1339,44 @@ module tb_mar_seq;
     end
   endtask
 
+  function automatic void run_begin();
+    lane_fresh = 1'b1;
+    tiles_run = 0;
+    starts_run = 0;
+    flushes_run = 0;
+    dropped_tag.delete();
+  endfunction
+
   task automatic present(mar_gemm_t g);
     @(negedge clk);
     if (!idle) fail("not idle between runs");
+    run_begin();
     job = g;
     job_valid = 1'b1;
-    lane_fresh = 1'b1;
     do @(negedge clk); while (accept_cycle != cycle);
     job_valid = 1'b0;
     job = '0;
   endtask
 
+  // wait until a random tile of the run, often the first or the last, is accepted or started
+  task automatic wait_tile(int dones_before);
+    int remaining = plan_feed.size();
+    int target;
+    bit on_start = 1'($urandom());
+    case ($urandom_range(3, 0))
+      0: target = 0;
+      1: target = remaining - 1;
+      default: target = $urandom_range(remaining - 1, 0);
+    endcase
+    while (dones == dones_before && (on_start ? starts_run : tiles_run) <= target) @(negedge clk);
+    repeat ($urandom_range(3, 0)) begin
+      if (dones == dones_before) @(negedge clk);
+    end
+  endtask
+
   // preempt up to stops times, resume from each saved point, and require the full result
-  task automatic run_preempt(job_cfg_t j, string name, int stops, int max_delay, bit early = 1'b0);
+  task automatic run_preempt(job_cfg_t j, string name, int stops, int max_delay, bit early = 1'b0,
+                             bit by_tile = 1'b0);
     mar_gemm_t g;
     int tiles_before;
     int dones_before;
@@ -1262,12 +1401,12 @@ module tb_mar_seq;
       if (suspensions < stops) begin
         // an early stop after a resume lands in set-up or while passing over finished tiles
         int delay = (early && suspensions > 0) ? $urandom_range(40, 0) : $urandom_range(max_delay, 1);
-        for (int c = 0; c < delay && dones == dones_before; c++) @(negedge clk);
+        if (by_tile) wait_tile(dones_before);
+        else for (int c = 0; c < delay && dones == dones_before; c++) @(negedge clk);
         if (dones == dones_before) begin
           preempt_req = 1'b1;
           @(negedge clk);
           stop_cycle = cycle;
-          preempt_req = 1'b0;
         end
       end
       wait_done(dones_before, name);
@@ -1455,6 +1594,17 @@ module tb_mar_seq;
     preempt_req = 1'b0;
     abort_req = 1'b0;
     abort_status = ST_OK;
+    pre_valid = 1'b0;
+    pre_job = '0;
+    flushing = 1'b0;
+    flush_first = 1'b0;
+    feed_stall = 0;
+    dropped_total = 0;
+    withdrawn_total = 0;
+    tiles_run = 0;
+    starts_run = 0;
+    flushes_run = 0;
+    preempt_was = 1'b0;
     stop_cycle = -1;
     resume_writes = 0;
     job_valid = 1'b0;
@@ -1608,6 +1758,22 @@ module tb_mar_seq;
     place(j);
     run_preempt(j, "preempt in the last tile", 1, 600);
 
+    // preemption at chosen tiles with the feed flush, for every chunk case and shape
+    for (int i = 0; i < 12; i++) begin
+      int kc_case = 2 + i / 3;
+      j = random_job(i % 4, i % 3, kc_case);
+      if (kc_case != 2) begin
+        j.m = (i % 2 != 0) ? 100 : 45;
+        j.n = (i % 2 != 0) ? 45 : 70;
+        j.k = (i % 2 != 0) ? 100 : 70;
+        j.kc = pick_kc(j.k, kc_case);
+        even_int4_chunks(j);
+      end
+      j.bias_en = 1'($urandom_range(3, 0) != 0);
+      place(j);
+      run_preempt(j, $sformatf("preempt at tiles %0d", i), 6, 0, 1'b0, 1'b1);
+    end
+
     // abort alone and with a preemption in the same cycle
     for (int i = 0; i < 6; i++) begin
       run_abort(random_job(), $sformatf("abort %0d", i), (i % 2 != 0) ? ST_SW_ABORT : ST_BUDGET_ABORT,
@@ -1626,7 +1792,7 @@ module tb_mar_seq;
     fill_memory(j);
     job = to_gemm(j, cur_ctx);
     job_valid = 1'b1;
-    lane_fresh = 1'b1;
+    run_begin();
     do @(negedge clk); while (accept_cycle != cycle);
     job_valid = 1'b0;
     repeat ($urandom_range(3000, 300)) @(negedge clk);
@@ -1684,6 +1850,9 @@ module tb_mar_seq;
              bench_ksteps, util / 10, util % 10);
     if (bench_cycles > BenchBudget) fail($sformatf("benchmark over %0d cycles", BenchBudget));
 
+    $display("flushes dropped %0d tiles, and %0d tiles were withdrawn before the feed took them",
+             dropped_total, withdrawn_total);
+    if (dropped_total == 0) fail("no flush dropped a tile");
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS tb_mar_seq: %0d jobs", accepts);
     $finish;
