@@ -266,8 +266,11 @@ module mar_seq_issue
   feed_entry_t                   feed_head;
   logic        [ FeedCountW-1:0] feed_count;
   start_entry_t                  start_next;
+  // only the head's tag is read, by an assertion, and only the dropped entry's point
+  /* verilator lint_off UNUSEDSIGNAL */
   start_entry_t                  start_head;
   start_entry_t                  start_dropped;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                          start_pop_valid;
   logic        [ FeedCountW-1:0] start_count;
   logic                          post_push_ready;
