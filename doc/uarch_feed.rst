@@ -33,7 +33,7 @@ Ports
      - Tile commands (``mar_tile_cmd_t``) from ``mar_seq``.
    * - ``done_valid``, ``done_tag``
      - out
-     - Pulses with the tile's tag once every line read of the tile has been accepted.
+     - Pulses with the tile's tag once every line read of the tile has been accepted and the tile's first k-step has issued.
    * - ``spad_req_valid``, ``spad_req_ready``, ``spad_req``
      - out, in, out
      - Read requests on the scratchpad ports A0, A1, B0 and B1, in that order. ``we`` is always low.
@@ -52,6 +52,15 @@ Ports
    * - ``drain_done``
      - in
      - Returns one drain credit.
+   * - ``flush_req``
+     - in
+     - Drop every accepted tile that has not started (see `Flush`_). A level from ``mar_seq``, held until ``flush_done``.
+   * - ``flush_done``, ``flush_dropped``
+     - out
+     - One-cycle pulse at the end of a flush, with the number of tile commands dropped (0 to 7).
+   * - ``start_valid``, ``start_tag``
+     - out
+     - Pulses with the tile's tag in the cycle after its first k-step issues, one cycle before the k-step enters row 0. A flush never drops a tile that has sent this pulse.
    * - ``kstep``
      - out
      - A k-step enters row 0 in this cycle.
@@ -109,8 +118,10 @@ The next block claims its buffer in the cycle that issues the last line of the b
 
 The next tile is taken in the cycle that issues the last line of a tile, and its first block claims a buffer in the following cycle.
 Its lines are issued only once every request of the tile before has been accepted, so tiles complete in order.
-In the cycle of that last acceptance the engine reports the tile complete, and ``done_valid`` follows two cycles later, once both engines have reported the tile.
+In the cycle of that last acceptance the engine reports the tile complete.
+Once both engines have reported it, the tile's tag enters a four-entry done queue, and ``done_valid`` pulses for it three cycles after the last acceptance, or two cycles after the tile's first k-step issues if that is later, so always after its ``start_valid`` pulse.
 The done pulse can therefore precede the arrival of the last read data, which is safe because the scratchpad serves the requests to a line in the order they are accepted.
+A short tile can be read completely while it waits behind another tile, and holding its done pulse until it starts means that a flush never drops a tile whose done has been reported.
 
 Scratchpad placement
 --------------------
@@ -277,6 +288,45 @@ Between two such tiles the first block of the second tile claims its buffer one 
 
 For tiles of fewer than about 100 k-steps, the tile rate is set by the drain credits and the drain, not by these figures.
 
+Flush
+-----
+
+At a preemption ``mar_seq`` raises ``flush_req`` and holds it until ``flush_done``.
+The flush drops every tile that the unit has accepted but that has not started.
+A tile starts when its first k-step enters the array (``a_valid[0]`` and ``a_first[0]``), two cycles after the k-step issues.
+
+``flush_req`` is registered.
+From the cycle after it rises, the issue stage holds back every first k-step and ``tile_ready`` is low.
+A first k-step that issues in the cycle ``flush_req`` rises passes the read register and the first skew stage and starts its tile two cycles later, so no tile starts more than two cycles after the request rises.
+A tile command accepted in the cycle ``flush_req`` rises is accepted and then dropped like the others.
+
+The tile being issued when the request is registered runs to its last k-step, which still needs a drain credit, and its done pulse and its drain follow as usual.
+The unit then stops its fetch engines, which issue no further read and claim no further buffer, and empties its tile queues and done queue.
+Once every read request still held on a port has been accepted and its data has arrived, the fetch engines return to idle, the transposers release every buffer and the done pairing is cleared, all in one cycle.
+``flush_done`` pulses in the next cycle with ``flush_dropped``, and ``tile_ready`` rises in the same cycle.
+The next tiles may have any mode, format and shape.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Lasts
+   * - Request registered, first k-steps held
+     - 1 cycle
+   * - Tile being issued finishes
+     - until its last k-step issues and its done pulse has been sent
+   * - Fetch stopped, queues emptied, reads returned
+     - at least 2 cycles, more while requests are refused
+   * - Clear, then ``flush_done``
+     - 2 cycles
+
+A dropped tile sends no k-step into the array, so it takes no drain credit, sets no FP8 idle count and causes no drain, and it never reports done.
+Its reads already issued return into buffers that are then released.
+``flush_dropped`` is the number of accepted tile commands whose first k-step had not issued by the end of the cycle in which ``flush_req`` rose, which is the number of accepted tiles that have sent no ``start_valid`` pulse by ``flush_done``.
+The tags of accepted tiles wait in an eight-entry ring for their start pulse, and the flush empties the ring.
+It is at most seven, because an operand holds its unstarted tiles in two tile queue entries, the staged command of its fetch engine, the tile being read and three transposer buffers, and both operands hold the same tiles.
+``mar_seq`` receives no done pulse for these tiles.
+
 Assertions
 ----------
 
@@ -290,6 +340,9 @@ Concurrent assertions at the end of each module check the following.
 * The credit count stays between 0 and 2, and a last k-step never issues without a credit.
 * Two cycles without a k-step follow the last k-step of an FP8 tile.
 * The done counts of the two fetch engines never differ by more than four tiles (three buffered blocks and the tile being closed), ``a_first`` and ``a_last`` are set only with ``a_valid``, and ``a_mode`` of a row changes only with ``a_first``.
+* A done pulse follows the tile's first k-step, and the done queue never overflows.
+* ``flush_req`` stays high while a flush is in progress, no tile starts from the third cycle after the flush request was registered until ``flush_done``, nothing issues while the fetch is stopped, and the clear happens only when no read is outstanding and no buffer is claimed or written.
+* The count of accepted tiles that have not started never wraps.
 
 Verification
 ------------
@@ -328,6 +381,15 @@ The run fails unless every mode has appeared with all four layout pairs, and eac
    * - Reset
      - Reset in mid-traffic, with a tile presented during and after reset
      - No activity during reset, then 40 further tiles
+   * - Flush
+     - 70 flushes, ten of each kind: before any tile starts, in the cycle a tile command is accepted, in the middle of a tile, in the cycle the last k-step of a tile issues, while that k-step waits for a credit, with both tile queues full under 90% refusals, and at a random time. Each job is two to nine tiles of one random mode (or of random modes), and one to six tiles of random modes follow each flush
+     - No tile start later than two cycles after the request, ``flush_dropped``, start pulses, done pulses only for started tiles, data of the tiles kept, read count after the flush
+
+In the flush phase the testbench numbers the tiles in the order they are accepted and counts tile starts at row 0.
+When ``flush_done`` pulses it expects ``flush_dropped`` to equal the tiles accepted before that cycle less the tiles started, and it removes exactly those tiles from its expected k-steps and done pulses, so a k-step, done pulse or drain of a dropped tile fails the run as an unexpected event.
+Every ``start_valid`` pulse must come one cycle before a tile start at row 0 and carry that tile's tag, and every done pulse must follow its tile's start.
+Read counting restarts at ``flush_done``, so a read issued for a dropped tile after the flush fails the read count at the end of the phase.
+The phase fails unless each kind of flush has occurred.
 
 The test (``make test-feed``) runs with the shipped and the small configuration, three seeds each, from random initial state with assertions on.
 Every run passes.

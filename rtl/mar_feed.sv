@@ -39,6 +39,10 @@ module mar_feed
     output logic                   flush_done,
     output logic [FLUSH_CNT_W-1:0] flush_dropped,
 
+    // tile starts
+    output logic             start_valid,
+    output logic [TAG_W-1:0] start_tag,
+
     output logic kstep,
     output logic busy
 );
@@ -57,11 +61,22 @@ module mar_feed
   localparam int unsigned BufferW = 2;
   localparam int unsigned ModeW = $bits(mar_mode_e);
   localparam int unsigned CtrlW = 4 + ModeW;
+  localparam int unsigned DoneDepth = 4;
+  localparam int unsigned DoneCountW = $clog2(DoneDepth + 1);
+  localparam int unsigned StartedW = 2;
+  localparam int unsigned Pending = 1 << FLUSH_CNT_W;
 
   typedef enum int unsigned {
     OPD_A = 0,
     OPD_B = 1
   } operand_e;
+
+  typedef enum logic [1:0] {
+    FL_IDLE,
+    FL_FINISH,
+    FL_HALT,
+    FL_DONE
+  } flush_state_e;
 
   localparam int unsigned Operands = 2;
 
@@ -82,82 +97,109 @@ module mar_feed
     return (shape == SHAPE_QUARTER) ? Dim / 2 : Dim;
   endfunction
 
-  logic                                                       intake_open_q;
-  logic                                                       tile_take;
+  logic                                                          intake_open_q;
+  logic                                                          tile_take;
 
   // per-operand tile queues
-  logic          [Operands-1:0]                               queue_ready;
-  logic          [Operands-1:0]                               queue_valid;
-  logic          [Operands-1:0]                               queue_pop;
-  mar_tile_cmd_t                                              queue_cmd         [Operands];
-  logic          [Operands-1:0][QueueCountW-1:0]              queue_count;
+  logic          [   Operands-1:0]                               queue_ready;
+  logic          [   Operands-1:0]                               queue_valid;
+  logic          [   Operands-1:0]                               fetch_ready;
+  mar_tile_cmd_t                                                 queue_cmd         [Operands];
+  logic          [   Operands-1:0][QueueCountW-1:0]              queue_count;
 
   // fetch and transposer wiring
-  logic          [Operands-1:0]                               alloc_valid;
-  logic          [Operands-1:0]                               alloc_ready;
-  logic          [Operands-1:0][    BufferW-1:0]              alloc_buffer;
-  logic          [Operands-1:0]                               alloc_kmajor;
-  logic          [Operands-1:0][      SlotW-1:0]              alloc_last_col;
-  logic          [Operands-1:0]                               alloc_pad;
-  logic          [Operands-1:0][ TILE_CNT_W-1:0]              alloc_count;
-  logic          [Operands-1:0]                               alloc_first;
-  logic          [Operands-1:0]                               alloc_last;
-  mar_mode_e                                                  alloc_mode        [Operands];
-  mar_fmt_e                                                   alloc_fmt         [Operands];
-  mar_shape_e                                                 alloc_shape       [Operands];
-  logic          [Operands-1:0][      Ports-1:0]              wr_valid;
-  logic          [Operands-1:0][      Ports-1:0][BufferW-1:0] wr_buffer;
-  logic          [Operands-1:0][      Ports-1:0][  SlotW-1:0] wr_slot;
-  logic          [Operands-1:0][      Ports-1:0][        1:0] wr_nibbles;
-  logic          [Operands-1:0][      Ports-1:0]              wr_unpack;
-  logic          [Operands-1:0][      Ports-1:0]              wr_upper;
-  logic          [Operands-1:0][      Ports-1:0][ LINE_W-1:0] wr_data;
-  logic          [Operands-1:0]                               fetch_done;
-  logic          [Operands-1:0][      TAG_W-1:0]              fetch_done_tag;
-  logic          [Operands-1:0]                               fetch_busy;
-  logic          [Operands-1:0]                               transpose_busy;
+  logic          [   Operands-1:0]                               alloc_valid;
+  logic          [   Operands-1:0]                               alloc_ready;
+  logic          [   Operands-1:0][    BufferW-1:0]              alloc_buffer;
+  logic          [   Operands-1:0]                               alloc_kmajor;
+  logic          [   Operands-1:0][      SlotW-1:0]              alloc_last_col;
+  logic          [   Operands-1:0]                               alloc_pad;
+  logic          [   Operands-1:0][ TILE_CNT_W-1:0]              alloc_count;
+  logic          [   Operands-1:0]                               alloc_first;
+  logic          [   Operands-1:0]                               alloc_last;
+  mar_mode_e                                                     alloc_mode        [Operands];
+  mar_fmt_e                                                      alloc_fmt         [Operands];
+  mar_shape_e                                                    alloc_shape       [Operands];
+  logic          [   Operands-1:0][      Ports-1:0]              wr_valid;
+  logic          [   Operands-1:0][      Ports-1:0][BufferW-1:0] wr_buffer;
+  logic          [   Operands-1:0][      Ports-1:0][  SlotW-1:0] wr_slot;
+  logic          [   Operands-1:0][      Ports-1:0][        1:0] wr_nibbles;
+  logic          [   Operands-1:0][      Ports-1:0]              wr_unpack;
+  logic          [   Operands-1:0][      Ports-1:0]              wr_upper;
+  logic          [   Operands-1:0][      Ports-1:0][ LINE_W-1:0] wr_data;
+  logic          [   Operands-1:0]                               fetch_done;
+  logic          [   Operands-1:0][      TAG_W-1:0]              fetch_done_tag;
+  logic          [   Operands-1:0]                               fetch_busy;
+  logic          [   Operands-1:0]                               fetch_quiet;
+  logic          [   Operands-1:0]                               transpose_busy;
 
   // heads of the two operand streams
-  logic          [Operands-1:0]                               head_valid;
-  logic          [Operands-1:0][        Dim-1:0][        7:0] head_data;
-  logic          [Operands-1:0]                               head_first;
-  logic          [Operands-1:0]                               head_last;
-  logic          [Operands-1:0]                               head_pad;
-  logic          [Operands-1:0][ TILE_CNT_W-1:0]              head_count;
-  mar_mode_e                                                  head_mode         [Operands];
-  mar_fmt_e                                                   head_fmt          [Operands];
-  mar_shape_e                                                 head_shape        [Operands];
+  logic          [   Operands-1:0]                               head_valid;
+  logic          [   Operands-1:0][        Dim-1:0][        7:0] head_data;
+  logic          [   Operands-1:0]                               head_first;
+  logic          [   Operands-1:0]                               head_last;
+  logic          [   Operands-1:0]                               head_pad;
+  logic          [   Operands-1:0][ TILE_CNT_W-1:0]              head_count;
+  mar_mode_e                                                     head_mode         [Operands];
+  mar_fmt_e                                                      head_fmt          [Operands];
+  mar_shape_e                                                    head_shape        [Operands];
 
   // issue control
-  logic                                                       end_ok;
-  logic                                                       issue;
-  logic                                                       issue_last;
-  logic          [ CreditW-1:0]                               credit_q;
-  logic          [   FoldW-1:0]                               fold_q;
+  logic                                                          end_ok;
+  logic                                                          start_ok;
+  logic                                                          issue;
+  logic                                                          start;
+  logic                                                          issue_last;
+  logic          [    CreditW-1:0]                               credit_q;
+  logic          [      FoldW-1:0]                               fold_q;
 
   // read registers
-  logic                                                       read_valid_q;
-  logic                                                       read_first_q;
-  logic                                                       read_last_q;
-  logic                                                       read_pad_q;
-  logic                                                       read_rows_upper_q;
-  logic                                                       read_cols_upper_q;
-  mar_mode_e                                                  read_mode_q;
-  mar_fmt_e                                                   read_fmt_q        [Operands];
-  logic          [Operands-1:0][        Dim-1:0][        7:0] read_data_q;
-  logic          [Operands-1:0][ TILE_CNT_W-1:0]              read_count_q;
+  logic                                                          read_valid_q;
+  logic                                                          read_first_q;
+  logic                                                          read_last_q;
+  logic                                                          read_pad_q;
+  logic                                                          read_rows_upper_q;
+  logic                                                          read_cols_upper_q;
+  mar_mode_e                                                     read_mode_q;
+  mar_fmt_e                                                      read_fmt_q        [Operands];
+  logic          [   Operands-1:0][        Dim-1:0][        7:0] read_data_q;
+  logic          [   Operands-1:0][ TILE_CNT_W-1:0]              read_count_q;
 
   // decode and skew
-  mar_operand_t  [Operands-1:0][        Dim-1:0]              dec_opd;
-  row_ctrl_t                                                  read_ctrl;
-  row_ctrl_t     [     Dim-1:0]                               a_ctrl;
-  logic          [     Dim-1:0][            1:0]              b_ctrl;
-  logic          [Operands-1:0]                               skew_busy;
+  mar_operand_t  [   Operands-1:0][        Dim-1:0]              dec_opd;
+  row_ctrl_t                                                     read_ctrl;
+  row_ctrl_t     [        Dim-1:0]                               a_ctrl;
+  logic          [        Dim-1:0][            1:0]              b_ctrl;
+  logic          [   Operands-1:0]                               skew_busy;
 
-  // tile done pairing
-  logic signed   [  AheadW-1:0]                               ahead_q;
-  logic                                                       done_q;
-  logic          [   TAG_W-1:0]                               done_tag_q;
+  // tile done pairing, released once the tile has started
+  logic signed   [     AheadW-1:0]                               ahead_q;
+  logic                                                          pair_push;
+  logic          [      TAG_W-1:0]                               pair_tag;
+  logic                                                          pair_ready;
+  logic                                                          paired_valid;
+  logic                                                          paired_pop;
+  logic          [      TAG_W-1:0]                               paired_tag;
+  logic          [ DoneCountW-1:0]                               paired_count;
+  logic          [   StartedW-1:0]                               started_q;
+  logic                                                          done_q;
+  logic          [      TAG_W-1:0]                               done_tag_q;
+
+  // flush
+  flush_state_e                                                  flush_state_q;
+  logic                                                          hold;
+  logic                                                          halt;
+  logic                                                          flush_clear;
+  logic                                                          open_q;
+  logic          [FLUSH_CNT_W-1:0]                               pending;
+  logic          [      TAG_W-1:0]                               pending_tag_q     [ Pending];
+  logic          [FLUSH_CNT_W-1:0]                               tag_wr_ptr_q;
+  logic          [FLUSH_CNT_W-1:0]                               tag_rd_ptr_q;
+  logic                                                          start_valid_q;
+  logic          [      TAG_W-1:0]                               start_tag_q;
+  logic                                                          flush_done_q;
+  logic          [FLUSH_CNT_W-1:0]                               flush_dropped_q;
+  logic          [   Operands-1:0]                               queue_pop;
 
   // tile intake
   always_ff @(posedge clk or negedge rst_n) begin
@@ -168,7 +210,7 @@ module mar_feed
     end
   end
 
-  assign tile_ready = intake_open_q && (&queue_ready);
+  assign tile_ready = intake_open_q && (&queue_ready) && !hold;
   assign tile_take  = tile_valid && tile_ready;
 
   for (genvar o = 0; o < Operands; o++) begin : g_queue
@@ -186,6 +228,9 @@ module mar_feed
         .pop_data  (queue_cmd[o]),
         .count     (queue_count[o])
     );
+
+    // a halted flush empties the queues
+    assign queue_pop[o] = halt ? queue_valid[o] : fetch_ready[o];
   end
 
   // operand A
@@ -209,7 +254,7 @@ module mar_feed
       .clk           (clk),
       .rst_n         (rst_n),
       .cmd_valid     (queue_valid[OPD_A]),
-      .cmd_ready     (queue_pop[OPD_A]),
+      .cmd_ready     (fetch_ready[OPD_A]),
       .cmd_base      (queue_cmd[OPD_A].a_base),
       .cmd_kmajor    (queue_cmd[OPD_A].a_kmajor),
       .cmd_row_lines (queue_cmd[OPD_A].a_row_lines),
@@ -245,6 +290,9 @@ module mar_feed
       .wr_data       (wr_data[OPD_A]),
       .done_valid    (fetch_done[OPD_A]),
       .done_tag      (fetch_done_tag[OPD_A]),
+      .halt          (halt),
+      .clear         (flush_clear),
+      .quiet         (fetch_quiet[OPD_A]),
       .busy          (fetch_busy[OPD_A])
   );
 
@@ -257,7 +305,7 @@ module mar_feed
       .clk           (clk),
       .rst_n         (rst_n),
       .cmd_valid     (queue_valid[OPD_B]),
-      .cmd_ready     (queue_pop[OPD_B]),
+      .cmd_ready     (fetch_ready[OPD_B]),
       .cmd_base      (queue_cmd[OPD_B].b_base),
       .cmd_kmajor    (queue_cmd[OPD_B].b_kmajor),
       .cmd_row_lines (queue_cmd[OPD_B].b_row_lines),
@@ -293,6 +341,9 @@ module mar_feed
       .wr_data       (wr_data[OPD_B]),
       .done_valid    (fetch_done[OPD_B]),
       .done_tag      (fetch_done_tag[OPD_B]),
+      .halt          (halt),
+      .clear         (flush_clear),
+      .quiet         (fetch_quiet[OPD_B]),
       .busy          (fetch_busy[OPD_B])
   );
 
@@ -332,14 +383,17 @@ module mar_feed
         .head_mode     (head_mode[o]),
         .head_fmt      (head_fmt[o]),
         .head_shape    (head_shape[o]),
+        .clear         (flush_clear),
         .busy          (transpose_busy[o])
     );
   end
 
   // k-step issue
   assign end_ok = !head_last[OPD_A] || (credit_q != '0);
-  assign issue = (&head_valid) && end_ok && (fold_q == '0);
+  assign start_ok = !head_first[OPD_A] || !hold;
+  assign issue = (&head_valid) && end_ok && start_ok && (fold_q == '0);
   assign issue_last = issue && head_last[OPD_A];
+  assign start = issue && head_first[OPD_A];
 
   // drain credits, spent by a tile's last k-step
   always_ff @(posedge clk or negedge rst_n) begin
@@ -451,49 +505,128 @@ module mar_feed
   assign kstep = a_valid[0];
 
   // tile done once both operands have every read accepted
+  always_comb begin
+    pair_push = 1'b0;
+    pair_tag  = fetch_done_tag[OPD_A];
+    case (fetch_done)
+      2'b11: begin
+        pair_push = 1'b1;
+        pair_tag  = (ahead_q > 0) ? fetch_done_tag[OPD_B] : fetch_done_tag[OPD_A];
+      end
+      2'b01:   pair_push = ahead_q < 0;
+      2'b10: begin
+        pair_push = ahead_q > 0;
+        pair_tag  = fetch_done_tag[OPD_B];
+      end
+      default: ;
+    endcase
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ahead_q    <= '0;
-      done_q     <= 1'b0;
-      done_tag_q <= '0;
+      ahead_q <= '0;
+    end else if (flush_clear) begin
+      ahead_q <= '0;
     end else begin
-      done_q <= 1'b0;
       case (fetch_done)
-        2'b11: begin
-          done_q     <= 1'b1;
-          done_tag_q <= (ahead_q > 0) ? fetch_done_tag[OPD_B] : fetch_done_tag[OPD_A];
-        end
-        2'b01: begin
-          ahead_q <= ahead_q + AheadW'(1);
-          if (ahead_q < 0) begin
-            done_q     <= 1'b1;
-            done_tag_q <= fetch_done_tag[OPD_A];
-          end
-        end
-        2'b10: begin
-          ahead_q <= ahead_q - AheadW'(1);
-          if (ahead_q > 0) begin
-            done_q     <= 1'b1;
-            done_tag_q <= fetch_done_tag[OPD_B];
-          end
-        end
+        2'b01:   ahead_q <= ahead_q + AheadW'(1);
+        2'b10:   ahead_q <= ahead_q - AheadW'(1);
         default: ;
       endcase
     end
   end
 
+  mar_fifo #(
+      .data_t(logic [TAG_W-1:0]),
+      .DEPTH (DoneDepth)
+  ) u_done_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(pair_push),
+      .push_ready(pair_ready),
+      .push_data (pair_tag),
+      .pop_valid (paired_valid),
+      .pop_ready (paired_pop),
+      .pop_data  (paired_tag),
+      .count     (paired_count)
+  );
+
+  // hold a done until its tile has started, because a short tile can be read completely while it
+  // waits behind another and a flush may still drop it
+  assign paired_pop = paired_valid && (halt || started_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q  <= '0;
+      done_q     <= 1'b0;
+      done_tag_q <= '0;
+    end else begin
+      started_q <= started_q + StartedW'(start) - StartedW'(paired_pop && !halt);
+      done_q    <= paired_pop && !halt;
+      if (paired_pop) done_tag_q <= paired_tag;
+    end
+  end
+
   assign done_valid = done_q;
-  assign done_tag = done_tag_q;
+  assign done_tag   = done_tag_q;
+
+  // tags of the accepted tiles that have not started, in order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q        <= 1'b0;
+      tag_wr_ptr_q  <= '0;
+      tag_rd_ptr_q  <= '0;
+      start_valid_q <= 1'b0;
+      start_tag_q   <= '0;
+    end else begin
+      if (start && !issue_last) open_q <= 1'b1;
+      else if (issue_last) open_q <= 1'b0;
+
+      if (tile_take) tag_wr_ptr_q <= tag_wr_ptr_q + 1'b1;
+      if (start) tag_rd_ptr_q <= tag_rd_ptr_q + 1'b1;
+      if (flush_clear) tag_rd_ptr_q <= tag_wr_ptr_q;
+
+      start_valid_q <= start;
+      if (start) start_tag_q <= pending_tag_q[tag_rd_ptr_q];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tile_take) pending_tag_q[tag_wr_ptr_q] <= tile.tag;
+  end
+
+  assign pending     = tag_wr_ptr_q - tag_rd_ptr_q;
+  assign start_valid = start_valid_q;
+  assign start_tag   = start_tag_q;
+
+  // flush control
+  assign hold        = (flush_state_q == FL_FINISH) || (flush_state_q == FL_HALT);
+  assign halt        = flush_state_q == FL_HALT;
+  assign flush_clear = halt && (&fetch_quiet) && (queue_count == '0) && (paired_count == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_state_q   <= FL_IDLE;
+      flush_done_q    <= 1'b0;
+      flush_dropped_q <= '0;
+    end else begin
+      flush_done_q <= flush_clear;
+      if (flush_clear) flush_dropped_q <= pending;
+      case (flush_state_q)
+        FL_IDLE:   if (flush_req) flush_state_q <= FL_FINISH;
+        FL_FINISH: if (!open_q && started_q == '0) flush_state_q <= FL_HALT;
+        FL_HALT:   if (flush_clear) flush_state_q <= FL_DONE;
+        FL_DONE:   if (!flush_req) flush_state_q <= FL_IDLE;
+        default:   flush_state_q <= FL_IDLE;
+      endcase
+    end
+  end
+
+  assign flush_done = flush_done_q;
+  assign flush_dropped = flush_dropped_q;
 
   assign busy = (|queue_count) || (|fetch_busy) || (|transpose_busy) || read_valid_q
-      || (|skew_busy);
-
-  // the flush is not built yet and drops nothing
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) flush_done <= 1'b0;
-    else flush_done <= flush_req;
-  end
-  assign flush_dropped = '0;
+      || (|skew_busy) || paired_valid;
 
 `ifndef SYNTHESIS
   logic tile_mode_ok;
@@ -535,10 +668,26 @@ module mar_feed
   assert property (@(posedge clk) disable iff (!rst_n)
       issue_last && head_mode[OPD_A] == MODE_FP8 |=> !issue ##1 !issue);
 
+  // flush
+  assert property (@(posedge clk) disable iff (!rst_n) hold |-> flush_req);
+  assert property (@(posedge clk) disable iff (!rst_n) flush_done |-> flush_state_q == FL_DONE);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      hold, 2
+  ) |-> !(a_valid[0] && a_first[0]));
+  assert property (@(posedge clk) disable iff (!rst_n) halt |-> !issue && !open_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(pending == '1 && tile_take && !start) && !(pending == '0 && start && !tile_take));
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !open_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n) pair_push |-> pair_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) started_q <= StartedW'(2));
+  assert property (@(posedge clk) disable iff (!rst_n) paired_pop && !halt |-> started_q != '0);
+
   // done pairing stays within the read-ahead of one operand, three blocks and the closing tile
   assert property (@(posedge clk) disable iff (!rst_n) ahead_q <= AheadMax && ahead_q >= -AheadMax);
   assert property (@(posedge clk) disable iff (!rst_n)
       &fetch_done && ahead_q == 0 |-> fetch_done_tag[OPD_A] == fetch_done_tag[OPD_B]);
+  assert property (@(posedge clk) disable iff (!rst_n) flush_clear |-> fetch_done == '0);
 
   // the mode changes only at a tile start on every row
   for (genvar i = 0; i < Dim; i++) begin : g_edge_sva

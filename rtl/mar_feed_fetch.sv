@@ -59,6 +59,11 @@ module mar_feed_fetch
     output logic             done_valid,
     output logic [TAG_W-1:0] done_tag,
 
+    // flush
+    input  logic halt,
+    input  logic clear,
+    output logic quiet,
+
     output logic busy
 );
 
@@ -169,10 +174,12 @@ module mar_feed_fetch
   assign cmd_step   = cmd_kmajor ? cmd_row_lines : SPAD_LINE_W'(1);
   assign cmd_pair   = cmd_mode == MODE_I4I4;
   assign cmd_nibble = cmd_fmt == FMT_INT4;
-  assign cmd_ready  = !next_valid_q || next_take;
+  assign cmd_ready  = !halt && (!next_valid_q || next_take);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      next_valid_q <= 1'b0;
+    end else if (clear) begin
       next_valid_q <= 1'b0;
     end else if (cmd_ready) begin
       next_valid_q <= cmd_valid;
@@ -248,8 +255,8 @@ module mar_feed_fetch
   assign close_wait     = closing_q && !(&port_free);
 
   always_comb begin
-    take[0] = (state_q == ST_LOAD) && !close_wait && port_free[0];
-    take[1] = (state_q == ST_LOAD) && !close_wait && port_free[1]
+    take[0] = (state_q == ST_LOAD) && !halt && !close_wait && port_free[0];
+    take[1] = (state_q == ST_LOAD) && !halt && !close_wait && port_free[1]
         && (!port_free[0] || lines_left_q > LinesW'(1));
     take_count = LinesW'(take[0]) + LinesW'(take[1]);
   end
@@ -257,14 +264,14 @@ module mar_feed_fetch
   // the next block is claimed in the cycle of the last line of this one, to avoid a gap between
   // blocks of pairs, which need both ports in every cycle
   assign block_done  = (state_q == ST_LOAD) && (lines_left_q == take_count);
-  assign alloc_valid = (state_q == ST_ALLOC) || (block_done && !last_block_q);
+  assign alloc_valid = !halt && ((state_q == ST_ALLOC) || (block_done && !last_block_q));
   assign tile_end    = block_done && last_block_q;
 
   // the next tile is taken in the cycle of the last line of this one
   always_comb begin
     next_take = 1'b0;
     case (state_q)
-      ST_IDLE: next_take = next_valid_q;
+      ST_IDLE: next_take = next_valid_q && !halt;
       ST_LOAD: next_take = next_valid_q && tile_end;
       default: next_take = 1'b0;
     endcase
@@ -350,6 +357,7 @@ module mar_feed_fetch
         end
         default:  state_q <= ST_IDLE;
       endcase
+      if (clear) state_q <= ST_IDLE;
     end
   end
 
@@ -440,6 +448,7 @@ module mar_feed_fetch
   assign done_tag = done_tag_q;
   assign busy       = (state_q != ST_IDLE) || next_valid_q || closing_q || (|req_valid_q)
       || (|pipe_valid_q);
+  assign quiet = !closing_q && !done_q && !(|req_valid_q) && !(|pipe_valid_q);
 
 `ifndef SYNTHESIS
   logic [Ports-1:0] req_held;
@@ -452,7 +461,9 @@ module mar_feed_fetch
     assert property (@(posedge clk) disable iff (!rst_n) spad_rsp_valid[p] == wr_valid[p]);
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && !cmd_ready |=> cmd_valid);
+  // the queue in front is emptied while halted
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && !cmd_ready && !halt |=> cmd_valid);
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid && cmd_ready |-> cmd_k_len != '0 && cmd_count != '0
       && cmd_count <= TILE_CNT_W'(CFG.ARRAY_DIM));
@@ -460,6 +471,12 @@ module mar_feed_fetch
       state_q == ST_LOAD |-> lines_left_q != '0 && take_count <= lines_left_q);
   assert property (@(posedge clk) disable iff (!rst_n) state_q != ST_LOAD |-> take == '0);
   assert property (@(posedge clk) disable iff (!rst_n) tile_end && closing_q |-> closed);
+  assert property (@(posedge clk) disable iff (!rst_n) clear |-> halt && quiet);
+  assert property (@(posedge clk) disable iff (!rst_n) halt |-> take == '0 && !alloc_valid);
+
+  // a flush withdraws a pending buffer claim
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid && !alloc_ready |=> alloc_valid || halt);
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == ST_LOAD && !kmajor_q && !pair_q |-> lines_left_q <= LinesW'(KBlock));
   assert property (@(posedge clk) disable iff (!rst_n)

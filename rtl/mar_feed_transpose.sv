@@ -47,6 +47,9 @@ module mar_feed_transpose
     output mar_fmt_e                         head_fmt,
     output mar_shape_e                       head_shape,
 
+    // releases every buffer at a flush
+    input logic clear,
+
     output logic busy
 );
 
@@ -153,6 +156,13 @@ module mar_feed_transpose
           col_q <= col_q + SlotW'(1);
         end
       end
+
+      if (clear) begin
+        held_q   <= '0;
+        wr_ptr_q <= '0;
+        rd_ptr_q <= '0;
+        col_q    <= '0;
+      end
     end
   end
 
@@ -215,7 +225,8 @@ module mar_feed_transpose
   assert property (@(posedge clk) disable iff (!rst_n)
       alloc_valid && alloc_ready && alloc_pad |-> alloc_last && alloc_mode == MODE_I4I4);
   assert property (@(posedge clk) disable iff (!rst_n) head_pop |-> head_valid);
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid && !alloc_ready |=> alloc_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear |-> !head_pop && !(alloc_valid && alloc_ready) && wr_valid == '0);
   assert property (@(posedge clk) disable iff (!rst_n)
       held_q[rd_ptr_q] |-> col_q <= last_col_q[rd_ptr_q]);
 `endif

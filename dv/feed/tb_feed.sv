@@ -19,8 +19,21 @@ module tb_feed;
     GEN_STREAM,
     GEN_PAIRS,
     GEN_SWEEP,
-    GEN_CREDIT
+    GEN_CREDIT,
+    GEN_FLUSH
   } gen_e;
+
+  // where a flush lands
+  typedef enum int {
+    FLUSH_BEFORE_START,
+    FLUSH_WITH_TILE,
+    FLUSH_MID_TILE,
+    FLUSH_LAST_KSTEP,
+    FLUSH_CREDIT_WAIT,
+    FLUSH_QUEUES_FULL,
+    FLUSH_ANY_TIME,
+    FLUSH_KINDS
+  } flush_kind_e;
 
   // coverage bins that every run must reach
   typedef enum int {
@@ -60,10 +73,13 @@ module tb_feed;
     mar_fmt_e            fmt_a;
     mar_fmt_e            fmt_b;
     logic [TAG_W-1:0]    tag;
+    logic [31:0]         idx;
   } kstep_t;
 
   class tile_c;
     mar_tile_cmd_t cmd;
+    int            idx;
+    longint        reads[2];
     int            lines[$];
   endclass
 
@@ -72,29 +88,34 @@ module tb_feed;
     logic [7:0] elem[Dim][];
   endclass
 
-  logic                          clk = 1'b0;
-  logic                          rst_n = 1'b1;
+  logic                            clk = 1'b0;
+  logic                            rst_n = 1'b1;
 
-  logic                          tile_valid;
-  logic                          tile_ready;
-  mar_tile_cmd_t                 tile;
-  logic                          done_valid;
-  logic          [    TAG_W-1:0] done_tag;
-  logic          [FeedPorts-1:0] spad_req_valid;
-  logic          [FeedPorts-1:0] spad_req_ready;
-  mar_spad_req_t                 spad_req       [FeedPorts];
-  logic          [FeedPorts-1:0] spad_rsp_valid;
-  mar_spad_rsp_t                 spad_rsp       [FeedPorts];
-  mar_mode_e     [      Dim-1:0] a_mode;
-  mar_operand_t  [      Dim-1:0] a_opd;
-  logic          [      Dim-1:0] a_valid;
-  logic          [      Dim-1:0] a_first;
-  logic          [      Dim-1:0] a_last;
-  mar_operand_t  [      Dim-1:0] b_opd;
-  logic          [      Dim-1:0] b_valid;
-  logic                          drain_done;
-  logic                          kstep;
-  logic                          busy;
+  logic                            tile_valid;
+  logic                            tile_ready;
+  mar_tile_cmd_t                   tile;
+  logic                            done_valid;
+  logic          [      TAG_W-1:0] done_tag;
+  logic          [  FeedPorts-1:0] spad_req_valid;
+  logic          [  FeedPorts-1:0] spad_req_ready;
+  mar_spad_req_t                   spad_req       [FeedPorts];
+  logic          [  FeedPorts-1:0] spad_rsp_valid;
+  mar_spad_rsp_t                   spad_rsp       [FeedPorts];
+  mar_mode_e     [        Dim-1:0] a_mode;
+  mar_operand_t  [        Dim-1:0] a_opd;
+  logic          [        Dim-1:0] a_valid;
+  logic          [        Dim-1:0] a_first;
+  logic          [        Dim-1:0] a_last;
+  mar_operand_t  [        Dim-1:0] b_opd;
+  logic          [        Dim-1:0] b_valid;
+  logic                            drain_done;
+  logic                            flush_req;
+  logic                            flush_done;
+  logic          [FLUSH_CNT_W-1:0] flush_dropped;
+  logic                            start_valid;
+  logic          [      TAG_W-1:0] start_tag;
+  logic                            kstep;
+  logic                            busy;
 
   always #1 clk = ~clk;
 
@@ -123,6 +144,11 @@ module tb_feed;
       .b_opd         (b_opd),
       .b_valid       (b_valid),
       .drain_done    (drain_done),
+      .flush_req     (flush_req),
+      .flush_done    (flush_done),
+      .flush_dropped (flush_dropped),
+      .start_valid   (start_valid),
+      .start_tag     (start_tag),
       .kstep         (kstep),
       .busy          (busy)
   );
@@ -196,6 +222,27 @@ module tb_feed;
   int meas_fold_last = -1;
 
   int gap_left = 0;
+
+  // flush model, with tiles numbered in the order they were drawn
+  int force_mode = -1;
+  int gen_total = 0;
+  int accept_total = 0;
+  int start_total = 0;
+  bit flush_prev = 1'b0;
+  bit flush_open = 1'b0;
+  int flush_rise = -1;
+  int flush_count = 0;
+  int flush_late = 0;
+  int dropped_total = 0;
+  int dropped_hist[8];
+  int flush_kinds[FLUSH_KINDS];
+  int flush_started_mid = 0;
+  int last_end_row0 = -1;
+  bit start_prev = 1'b0;
+  logic [TAG_W-1:0] start_prev_tag = '0;
+  int flush_wait_min = 1 << 30;
+  int flush_wait_max = 0;
+  longint flush_wait_sum = 0;
 
   assign spad_req_ready = ready_q;
   assign spad_rsp_valid = stage2_valid;
@@ -330,6 +377,18 @@ module tb_feed;
     mar_shape_e shape;
 
     pick_mode(mode, fmt);
+    if (gen_mode == GEN_FLUSH && force_mode >= 0) begin
+      mode = mar_mode_e'(force_mode);
+      case (mode)
+        MODE_I8I8: fmt = '{FMT_INT8, FMT_INT8};
+        MODE_I8I4: fmt = '{FMT_INT8, FMT_INT4};
+        MODE_I4I4: fmt = '{FMT_INT4, FMT_INT4};
+        default: begin
+          fmt[0] = $urandom_range(1, 0) ? FMT_E5M2 : FMT_E4M3;
+          fmt[1] = $urandom_range(1, 0) ? FMT_E5M2 : FMT_E4M3;
+        end
+      endcase
+    end
     if (gen_mode == GEN_SWEEP || gen_mode == GEN_CREDIT) begin
       mode = MODE_I8I8;
       fmt  = '{FMT_INT8, FMT_INT8};
@@ -356,7 +415,7 @@ module tb_feed;
     steps = pair ? (k_len + 1) / 2 : k_len;
 
     shape = SHAPE_FULL;
-    if (gen_mode == GEN_RANDOM || gen_mode == GEN_STREAM) begin
+    if (gen_mode == GEN_RANDOM || gen_mode == GEN_STREAM || gen_mode == GEN_FLUSH) begin
       case ($urandom_range(
           9, 0
       ))
@@ -421,12 +480,12 @@ module tb_feed;
             t.lines.push_back(o * Lines + (base[o] + i * row_lines[o] + l) % Lines);
           end
         end
-        reads_exp[o] += count[o] * ((k_len + (pair ? 2 : 1) * KBlock - 1) /
-                                    ((pair ? 2 : 1) * KBlock));
+        t.reads[o] = count[o] * ((k_len + (pair ? 2 : 1) * KBlock - 1) / ((pair ? 2 : 1) * KBlock));
       end else begin
         for (int k = 0; k < k_len; k++) t.lines.push_back(o * Lines + (base[o] + k) % Lines);
-        reads_exp[o] += k_len;
+        t.reads[o] = k_len;
       end
+      reads_exp[o] += t.reads[o];
       if (nibble[o] && !kmajor[o] && count[o] % 2 == 1) cov[COV_ODD_COUNT_DIRECT_INT4]++;
     end
 
@@ -459,7 +518,9 @@ module tb_feed;
     t.cmd.fmt_b       = fmt[1];
     t.cmd.shape       = shape;
     t.cmd.tag         = TAG_W'(next_tag);
+    t.idx             = gen_total;
     next_tag++;
+    gen_total++;
     tile_count++;
 
     for (int s = 0; s < steps; s++) begin
@@ -468,6 +529,7 @@ module tb_feed;
       e.first = (s == 0);
       e.last = (s == steps - 1);
       e.tag = t.cmd.tag;
+      e.idx = t.idx;
       e.shape = shape;
       e.mode = mode;
       e.fmt_a = fmt[0];
@@ -650,7 +712,7 @@ module tb_feed;
     end
   endfunction
 
-  function automatic void flush();
+  function automatic void clear_model();
     exp_q.delete();
     done_q.delete();
     drain_due.delete();
@@ -665,9 +727,46 @@ module tb_feed;
     drains = 0;
     for (int h = 0; h < 8; h++) drain_hist[h] = 0;
     for (int s = 0; s < Ring; s++) entry[s] = 1'b0;
-    in_flight  = 0;
-    reads_exp  = '{0, 0};
+    in_flight    = 0;
+    reads_exp    = '{0, 0};
+    reads_seen   = '{0, 0};
+    gen_total    = 0;
+    accept_total = 0;
+    start_total  = 0;
+  endfunction
+
+  // a flush ends: tiles accepted before this cycle that had not started by two cycles after the
+  // request rose are gone, and read counting restarts with the tiles still to be accepted
+  function automatic void flush_complete();
+    int     dropped;
+    tile_c  kept    [$];
+    kstep_t left    [$];
+    dropped = accept_total - start_total;
+    flush_count++;
+    if (flush_dropped !== FLUSH_CNT_W'(dropped)) begin
+      fail($sformatf("flush dropped %0d tiles, expected %0d", flush_dropped, dropped));
+    end
+    if (dropped >= 0 && dropped < 8) dropped_hist[dropped]++;
+    dropped_total += dropped;
+    foreach (done_q[n]) begin
+      if (done_q[n].idx < start_total || done_q[n].idx >= accept_total) kept.push_back(done_q[n]);
+    end
+    done_q = kept;
+    foreach (exp_q[n]) begin
+      if (exp_q[n].idx < start_total || exp_q[n].idx >= accept_total) left.push_back(exp_q[n]);
+    end
+    exp_q = left;
+    if (in_flight > exp_q.size()) fail("k-steps in the array from a dropped tile");
     reads_seen = '{0, 0};
+    reads_exp  = '{0, 0};
+    foreach (done_q[n]) begin
+      if (done_q[n].idx >= accept_total) begin
+        reads_exp[0] += done_q[n].reads[0];
+        reads_exp[1] += done_q[n].reads[1];
+      end
+    end
+    // numbering continues, and the tiles that were dropped are counted as started
+    start_total = accept_total;
   endfunction
 
   function automatic void schedule_drain(int due);
@@ -689,7 +788,29 @@ module tb_feed;
       stage2_valid <= '0;
       drain_done   <= 1'b0;
       last_progress = cyc;
+      flush_prev = 1'b0;
+      flush_open = 1'b0;
+      start_prev = 1'b0;
     end else begin
+      // flush request and completion
+      if (flush_req && !flush_prev) begin
+        flush_rise = cyc;
+        flush_open = 1'b1;
+      end
+      if (flush_done) begin
+        int wait_from;
+        if (!flush_open) fail("flush done without a request");
+        // counted from the request or from the issue of the last k-step that finished
+        wait_from = (last_end_row0 - 2 > flush_rise) ? last_end_row0 - 2 : flush_rise;
+        if (cyc - wait_from < flush_wait_min) flush_wait_min = cyc - wait_from;
+        if (cyc - wait_from > flush_wait_max) flush_wait_max = cyc - wait_from;
+        flush_wait_sum += cyc - wait_from;
+        flush_complete();
+        flush_open    = 1'b0;
+        last_progress = cyc;
+      end
+      flush_prev = flush_req;
+
       // spad ports
       for (int p = 0; p < FeedPorts; p++) begin
         if (held[p] && (!spad_req_valid[p] || spad_req[p].addr != held_addr[p])) begin
@@ -727,6 +848,21 @@ module tb_feed;
       if (b_valid[0] !== a_valid[0]) fail("A and B wavefronts not aligned");
       entry[cyc%Ring] = a_valid[0];
       entry_shape[cyc%Ring] = SHAPE_FULL;
+
+      // the start pulse comes one cycle before the first k-step reaches row 0
+      if (a_valid[0] && a_first[0]) begin
+        if (!start_prev) begin
+          fail("tile started without a start pulse");
+        end else if (in_flight < exp_q.size() && start_prev_tag !== exp_q[in_flight].tag) begin
+          fail($sformatf(
+               "start pulse for tile %0d, tile %0d started", start_prev_tag, exp_q[in_flight].tag));
+        end
+      end else if (start_prev) begin
+        fail("start pulse without a tile start");
+      end
+      start_prev = start_valid;
+      start_prev_tag = start_tag;
+
       if (a_valid[0]) begin
         if (in_flight < exp_q.size()) entry_shape[cyc%Ring] = exp_q[in_flight].shape;
         in_flight++;
@@ -776,7 +912,12 @@ module tb_feed;
         if (fold_left > 0) fail("k-step in the two cycles after the last k-step of an FP8 tile");
         if (a_first[0]) begin
           starts++;
+          start_total++;
           start_cycle.push_back(cyc);
+          if (flush_open && cyc > flush_rise + 2) begin
+            fail($sformatf("tile started %0d cycles after the flush request", cyc - flush_rise));
+            flush_late++;
+          end
         end
         if (a_last[0]) begin
           // the credit was taken when the k-step issued, two cycles before row 0
@@ -786,6 +927,7 @@ module tb_feed;
                  ));
           end
           ends++;
+          last_end_row0 = cyc;
           end_cycle.push_back(cyc);
           if (drain_mode == DRAIN_EARLY) schedule_drain(cyc + 1);
           if (drain_mode == DRAIN_LATE) schedule_drain(cyc + $urandom_range(120, 20));
@@ -814,6 +956,7 @@ module tb_feed;
           tile_c t;
           t = done_q.pop_front();
           tiles_done++;
+          if (t.idx >= start_total) fail($sformatf("done of tile %0d before it started", t.idx));
           if (done_tag !== t.cmd.tag)
             fail($sformatf("done tag %0d, expected %0d", done_tag, t.cmd.tag));
           foreach (t.lines[n]) begin
@@ -823,6 +966,8 @@ module tb_feed;
           end
         end
       end
+
+      if (tile_valid && tile_ready) accept_total++;
 
       // tile driver
       if (!tile_valid || tile_ready) begin
@@ -984,6 +1129,92 @@ module tb_feed;
              end_cycle[2] - first_drain);
   endtask
 
+  // preemption flushes at chosen points of a job, then the next job
+  task automatic phase_flush(int rounds);
+    mar_mode_e modes[4] = '{MODE_I8I8, MODE_I8I4, MODE_I4I4, MODE_FP8};
+    for (int r = 0; r < rounds; r++) begin
+      flush_kind_e kind;
+      int          guard;
+      int          starts_before;
+      bit          fired;
+      kind = flush_kind_e'(r % FLUSH_KINDS);
+      if (kind == FLUSH_BEFORE_START) wait_idle();
+      gen_mode      = GEN_FLUSH;
+      drain_mode    = DRAIN_LATE;
+      force_mode    = ($urandom_range(2, 0) == 0) ? -1 : int'(modes[$urandom_range(3, 0)]);
+      refuse_pct    = (kind == FLUSH_QUEUES_FULL) ? 90 : 20;
+      gap_pct       = (kind == FLUSH_QUEUES_FULL) ? 0 : 20;
+      to_send       = (kind == FLUSH_CREDIT_WAIT) ? 9 : $urandom_range(9, 2);
+      starts_before = start_total;
+      fired         = 1'b0;
+      guard         = 0;
+      while (!fired) begin
+        @(negedge clk);
+        guard++;
+        case (kind)
+          FLUSH_BEFORE_START:
+          fired = start_total == starts_before && accept_total > 0 &&
+              guard > int'($urandom_range(6, 1));
+          FLUSH_WITH_TILE: fired = tile_valid && tile_ready;
+          FLUSH_MID_TILE: fired = start_total > starts_before && $urandom_range(30, 0) == 0;
+          FLUSH_LAST_KSTEP: fired = dut.issue_last;
+          FLUSH_CREDIT_WAIT: fired = (&dut.head_valid) && dut.head_last[0] && dut.credit_q == '0;
+          FLUSH_QUEUES_FULL: fired = tile_valid && !tile_ready && dut.queue_count[0] == 2'd2;
+          default: fired = $urandom_range(200, 0) == 0;
+        endcase
+        if (!fired && (guard > 1500 || (to_send == 0 && !tile_valid && exp_q.size() == 0))) begin
+          fired = 1'b1;
+          kind  = FLUSH_ANY_TIME;
+        end
+      end
+      flush_kinds[kind]++;
+      if (dut.open_q) flush_started_mid++;
+      flush_req = 1'b1;
+      @(negedge clk);
+      to_send = 0;
+      guard   = 0;
+      while (!flush_done) begin
+        @(negedge clk);
+        guard++;
+        if (guard > 20000) $fatal(1, "FAIL tb_feed: flush never done");
+      end
+
+      // the request falls with the done pulse or one cycle after it
+      if ($urandom_range(1, 0) == 1) @(negedge clk);
+      flush_req = 1'b0;
+      force_mode = -1;
+      gen_mode = GEN_RANDOM;
+      refuse_pct = 20;
+      to_send = $urandom_range(6, 1);
+      if (r % 4 == 3 || r == rounds - 1) begin
+        wait_idle();
+        if (reads_seen[0] != reads_exp[0] || reads_seen[1] != reads_exp[1]) begin
+          fail($sformatf(
+               "reads after a flush A %0d B %0d, expected %0d %0d",
+               reads_seen[0],
+               reads_seen[1],
+               reads_exp[0],
+               reads_exp[1]
+               ));
+        end
+      end
+    end
+    $display("flush: %0d flushes, %0d tiles dropped, %0d with a tile being issued", flush_count,
+             dropped_total, flush_started_mid);
+    $display(
+        "flush: done %0d to %0d cycles after the request or the last issued k-step, %0.1f mean",
+        flush_wait_min, flush_wait_max, real'(flush_wait_sum) / real'(flush_count));
+    $display("flush: dropped 0..7 %0d %0d %0d %0d %0d %0d %0d %0d", dropped_hist[0],
+             dropped_hist[1], dropped_hist[2], dropped_hist[3], dropped_hist[4], dropped_hist[5],
+             dropped_hist[6], dropped_hist[7]);
+    for (int k = 0; k < FLUSH_KINDS; k++) begin
+      flush_kind_e name;
+      name = flush_kind_e'(k);
+      $display("flush: %s %0d", name.name(), flush_kinds[k]);
+      if (flush_kinds[k] == 0) fail($sformatf("no flush of kind %s", name.name()));
+    end
+  endtask
+
   // reset in mid-traffic, with a tile waiting through the reset
   task automatic phase_reset(int tiles);
     gen_mode   = GEN_RANDOM;
@@ -995,7 +1226,7 @@ module tb_feed;
     #0.3;
     rst_n = 1'b0;
     @(negedge clk);
-    flush();
+    clear_model();
     begin
       tile_c t;
       t = gen_tile();
@@ -1022,6 +1253,9 @@ module tb_feed;
     tile_valid = 1'b0;
     tile = '0;
     drain_done = 1'b0;
+    flush_req = 1'b0;
+    for (int k = 0; k < FLUSH_KINDS; k++) flush_kinds[k] = 0;
+    for (int d = 0; d < 8; d++) dropped_hist[d] = 0;
     for (int p = 0; p < FeedPorts; p++) refuse_left[p] = 0;
     for (int s = 0; s < Ring; s++) entry[s] = 1'b0;
     for (int h = 0; h < 8; h++) drain_hist[h] = 0;
@@ -1052,6 +1286,7 @@ module tb_feed;
     phase_sweep();
     phase_credit();
     phase_reset(40);
+    phase_flush(70);
 
     for (int c = 0; c < COV_BINS; c++) begin
       cov_e bin;
