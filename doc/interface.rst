@@ -107,6 +107,8 @@ After a failing write response has been taken, at most two W beats of the failin
 Every later W beat of the transfer has all strobes zero.
 The two beats are those already queued for output when the response arrived, and they are sent unchanged because a W beat must not change while WVALID is high.
 Memory written by these two beats is part of the output that DMA_ERROR allows to be partly written.
+An abort of a job (see `Budget and abort`_) cancels only the loads and stores that have not issued a burst.
+A transfer that has issued a burst completes with all of its bursts and full strobes, so memory output of an aborted job can still be written after the ABORT write, until the descriptor is retired.
 The engine never issues a transaction while in reset, and ``awvalid``, ``wvalid`` and ``arvalid`` are low during reset.
 
 Register map

@@ -86,7 +86,6 @@ Errors and abort
 ----------------
 
 A SLVERR or DECERR response sets the error flag of the command's slot.
-An abort sets the flag of every open slot of ``abort_ctx``.
 A command with its flag set issues no further burst, except the second half of a straddling line that has already started.
 Its remaining R data is dropped in the realign stage and never reaches the scratchpad.
 Its W beats still owed are sent with zero strobes, except beats that were already in the W buffer when the flag was set.
@@ -99,6 +98,15 @@ The second burst of a straddling line starts exactly 32 bytes after the first, s
 The write engine keeps the AW address of each tracker, so a write error names the burst.
 A read and a write error in one cycle report the read.
 The command reports done with the error bit once every tracker it owns is free, and other commands continue.
+
+An abort (``abort_valid`` for one cycle with ``abort_ctx``) cancels the low-port commands of that context that have not yet issued a burst.
+Each slot holds an issued bit, which is set when the split of either engine hands a burst of the command to the AR or AW queue.
+A burst in the queue always reaches the bus, so a command counts as issued from that cycle on, and a burst handed over in the abort cycle itself makes the command issued.
+The abort sets the error flag of every valid low-port slot of ``abort_ctx`` whose issued bit is clear and that hands no burst over in the abort cycle, and of a low-port command of ``abort_ctx`` accepted in that cycle.
+The split state of a cancelled command stops at its next turn without a burst, and the command reports done with the error bit, having written nothing.
+Every issued command runs to its end as if there were no abort, with all of its bursts, fills and W beats, and reports done without error.
+High-port commands (descriptor fetches and records) are never cancelled.
+An abort raises no ``err_valid``, so the error capture in ``mar_regs`` does not see it.
 
 Limits
 ------
@@ -130,7 +138,11 @@ A byte-level model of memory and scratchpad checks every phase.
 Lines of a failing load that follow the failing beat in the same burst must keep their old contents.
 After the error response of a failing store, at most two W beats carry strobes and they come before every beat with zero strobes, and the store phase fails unless owed beats with zero strobes were seen.
 Every error report must name the address of the error response the memory model sent, in order, with the failing command's context, and every response sent must be reported.
-Assertions cover AXI valid stability, the outstanding limits, 4 KiB pages and W beat counts.
+Assertions cover AXI valid stability, the outstanding limits, 4 KiB pages and W beat counts, and that a cancelled command never issues a burst and a high-port command is never cancelled.
+In the abort phase the testbench notes the first cycle in which a burst of each command of the aborted context is presented on AR or AW, matched by address.
+A command that reports an error must have presented no burst and left its scratchpad lines or memory bytes unchanged, every other command must have completed in full, and a command presented on the bus by the abort cycle must not be cancelled.
+High-port commands of the aborted context must complete without error, and any error report fails the run.
+The phase fails unless some command is cancelled and some command that was on the bus at its abort completes.
 
 .. list-table::
    :header-rows: 1
@@ -146,11 +158,14 @@ Assertions cover AXI valid stability, the outstanding limits, 4 KiB pages and W 
    * - error
      - One failing burst among twelve commands, for a load, a store and a descriptor fetch
    * - abort
-     - Abort of one context while another context's commands run
+     - Twelve aborts of one context while another context's loads and stores run, each with six loads and stores and three descriptor fetches or records of the aborted context: at a random time with every read outstanding, in the cycle a command's first burst is presented on AR or AW, in the cycle a command's first burst enters the address queue, and in the cycle a command is accepted
    * - throughput
      - A 32 KiB load at 200-cycle latency without backpressure
    * - reset
      - Reset during traffic, then commands on both ports in the first cycle after it
+
+With seeds 1 and 2 the abort phase cancelled 4 and 5 commands and completed 15 and 10 commands that were open at their abort, 11 and 6 of which had a burst on the bus by the abort cycle.
+A low-port command can be accepted only while its engine's split state for the low port is free, so at most one load and one store of a context are waiting without a burst when an abort arrives.
 
 Measured with seeds 1 and 2, the 32 KiB load writes 32.0 bytes per cycle from its first to its last line, and 16 reads are outstanding at the peak.
 From command to last line the rate is 26.6 bytes per cycle, because the 200-cycle latency of the first burst is included.

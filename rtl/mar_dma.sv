@@ -78,6 +78,9 @@ module mar_dma
   mar_dma_cmd_t                engine_cmd;
   logic         [   Slots-1:0] rd_busy;
   logic         [   Slots-1:0] wr_busy;
+  logic         [   Slots-1:0] rd_issue;
+  logic         [   Slots-1:0] wr_issue;
+  logic         [   Slots-1:0] slot_issued_q;
   logic         [   Slots-1:0] rd_error_set;
   logic         [   Slots-1:0] wr_error_set;
   logic         [  ADDR_W-1:0] rd_error_addr;
@@ -150,6 +153,7 @@ module mar_dma
       .port_free    (rd_port_free),
       .slot_error   (slot_error_q),
       .slot_busy    (rd_busy),
+      .slot_issue   (rd_issue),
       .error_set    (rd_error_set),
       .error_addr   (rd_error_addr),
       .ar_valid     (m_axi_req.ar_valid),
@@ -183,6 +187,7 @@ module mar_dma
       .port_free        (wr_port_free),
       .slot_error       (slot_error_q),
       .slot_busy        (wr_busy),
+      .slot_issue       (wr_issue),
       .error_set        (wr_error_set),
       .error_addr       (wr_error_addr),
       .aw_valid         (m_axi_req.aw_valid),
@@ -201,10 +206,12 @@ module mar_dma
       .spad_rd_rsp      (spad_rd_rsp)
   );
 
-  // command slots
+  // an abort cancels the low-port commands of its context that have handed no burst to an
+  // address queue, including one that is accepted in the abort cycle, and leaves the rest alone
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
-      abort_hit[s] = abort_valid && (slot_ctx_q[s] == abort_ctx);
+      abort_hit[s] = abort_valid && slot_valid_q[s] && (slot_port_q[s] == 1'(PortLo))
+          && !slot_issued_q[s] && !rd_issue[s] && !wr_issue[s] && (slot_ctx_q[s] == abort_ctx);
     end
   end
 
@@ -226,6 +233,7 @@ module mar_dma
       slot_valid_q  <= '0;
       slot_port_q   <= '0;
       slot_error_q  <= '0;
+      slot_issued_q <= '0;
       hi_done_valid <= 1'b0;
       lo_done_valid <= 1'b0;
       for (int s = 0; s < Slots; s++) begin
@@ -233,7 +241,8 @@ module mar_dma
         slot_ctx_q[s] <= '0;
       end
     end else begin
-      slot_error_q  <= slot_error_q | rd_error_set | wr_error_set | (abort_hit & slot_valid_q);
+      slot_error_q  <= slot_error_q | rd_error_set | wr_error_set | abort_hit;
+      slot_issued_q <= slot_issued_q | rd_issue | wr_issue;
 
       // done, one per port and cycle
       hi_done_valid <= |hi_finished;
@@ -243,10 +252,11 @@ module mar_dma
 
       if (take) begin
         slot_valid_q[free_slot] <= 1'b1;
-        slot_port_q[free_slot]  <= take_port;
-        slot_error_q[free_slot] <= abort_valid && (abort_ctx == take_cmd.ctx);
-        slot_tag_q[free_slot]   <= take_cmd.tag;
-        slot_ctx_q[free_slot]   <= take_cmd.ctx;
+        slot_port_q[free_slot] <= take_port;
+        slot_error_q[free_slot] <= abort_valid && take_port && (abort_ctx == take_cmd.ctx);
+        slot_issued_q[free_slot] <= 1'b0;
+        slot_tag_q[free_slot] <= take_cmd.tag;
+        slot_ctx_q[free_slot] <= take_cmd.ctx;
       end
     end
   end
@@ -379,6 +389,12 @@ module mar_dma
       lo_cmd_valid && !lo_cmd_ready |=> lo_cmd_valid);
   assert property (@(posedge clk) disable iff (!rst_n) take |-> !slot_valid_q[free_slot]);
   assert property (@(posedge clk) disable iff (!rst_n) !(|((rd_busy | wr_busy) & ~slot_valid_q)));
+
+  // a cancelled command never reaches the bus, and the high port is never cancelled
+  assert property (@(posedge clk) disable iff (!rst_n) !(|((rd_issue | wr_issue) & ~slot_valid_q)));
+  assert property (@(posedge clk) disable iff (!rst_n) !(|(abort_hit & ~slot_port_q)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(|(slot_error_q & ~slot_issued_q & (rd_issue | wr_issue))));
 `endif
 
 endmodule

@@ -21,6 +21,7 @@ module mar_dma_rd
     output logic         [       1:0] port_free,
     input  logic         [ SLOTS-1:0] slot_error,
     output logic         [ SLOTS-1:0] slot_busy,
+    output logic         [ SLOTS-1:0] slot_issue,
     output logic         [ SLOTS-1:0] error_set,
     output logic         [ADDR_W-1:0] error_addr,
 
@@ -528,6 +529,12 @@ module mar_dma_rd
       desc_beat <= out_head.addr.line[1:0];
       desc_data <= out_head.data;
     end
+  end
+
+  // bursts handed to the address queue, by command
+  always_comb begin
+    slot_issue = '0;
+    if (step) slot_issue[st.slot] = 1'b1;
   end
 
   // commands still owning a split state or a tracker

@@ -44,6 +44,51 @@ module tb_mar_dma;
   scoreboard                      sb;
   longint unsigned                first_fill = 0;
   longint unsigned                last_fill = 0;
+  localparam logic [CTX_ID_W-1:0] AbortCtx = 5'd7;
+  int unsigned abort_kinds[4] = '{0, 0, 0, 0};
+
+  // low-port slots of the aborted context
+  function automatic logic [7:0] abort_slots();
+    logic [7:0] slots;
+    for (int s = 0; s < 8; s++) begin
+      slots[s] = u_dut.slot_valid_q[s] && u_dut.slot_port_q[s] && u_dut.slot_ctx_q[s] == AbortCtx;
+    end
+    return slots;
+  endfunction
+
+  // watched commands accepted that have presented no burst yet
+  function automatic int unsigned waiting_commands();
+    int unsigned count;
+    count = 0;
+    for (int t = 0; t < 256; t++) begin
+      if (sb.expect_q[PortLo][t].live && sb.expect_q[PortLo][t].watch
+          && sb.expect_q[PortLo][t].accepted && !sb.expect_q[PortLo][t].on_bus)
+        count++;
+    end
+    return count;
+  endfunction
+
+  // a watched command presents its first burst in this cycle
+  function automatic bit watched_first_burst();
+    for (int t = 0; t < 256; t++) begin
+      expect_t e;
+      e = sb.expect_q[PortLo][t];
+      if (!e.live || !e.watch || e.on_bus) continue;
+      for (int r = 0; r < int'(e.cmd.rows); r++) begin
+        logic [ADDR_W-1:0] row_first;
+        logic [ADDR_W-1:0] row_last;
+        row_first = sb.row_addr(e.cmd, r);
+        row_last  = row_first + ADDR_W'(e.cmd.row_bytes) - 1;
+        if (axi_req.ar_valid && row_first <= axi_req.ar.addr + ADDR_W'(32 * (int'(axi_req.ar.len) + 1) - 1)
+            && row_last >= axi_req.ar.addr)
+          return 1;
+        if (axi_req.aw_valid && row_first <= axi_req.aw.addr + ADDR_W'(32 * (int'(axi_req.aw.len) + 1) - 1)
+            && row_last >= axi_req.aw.addr)
+          return 1;
+      end
+    end
+    return 0;
+  endfunction
 
   always #1 clk = ~clk;
 
@@ -150,6 +195,9 @@ module tb_mar_dma;
       if (cycle > Watchdog) $fatal(1, "watchdog expired");
       if (hi_cmd_valid && hi_cmd_ready) sb.accepted(PortHi, hi_cmd.tag);
       if (lo_cmd_valid && lo_cmd_ready) sb.accepted(PortLo, lo_cmd.tag);
+      if (sb.watching && axi_req.ar_valid) sb.bus(axi_req.ar, cycle);
+      if (sb.watching && axi_req.aw_valid) sb.bus(axi_req.aw, cycle);
+      if (abort_valid) sb.abort(abort_ctx, cycle);
       if (desc_beat_valid) sb.desc_beat(desc_beat);
       if (hi_done_valid) sb.done(PortHi, hi_done);
       if (lo_done_valid) sb.done(PortLo, lo_done);
@@ -305,27 +353,62 @@ module tb_mar_dma;
           end
         end
 
-        // abort of one context among others
+        // aborts of one context under traffic of others: at a random time with every read
+        // outstanding, with a command's first burst on the bus, with its first burst entering
+        // the address queue, and with its acceptance
         12: begin
           name = "abort";
-          knobs(90, 100);
-          for (int n = 0; n < 4; n++) begin
-            c = sb.make_2d((n % 2 == 0) ? DMA_LOAD : DMA_STORE, 8, 1000, 1024, $urandom_range(31),
-                           0);
-            c.ctx = 5'd7;
-            sb.issue(PortLo, c, ERR_ANY);
+          sb.watching = 1;
+          sb.watch_ctx = AbortCtx;
+          for (int round = 0; round < 12; round++) begin
+            int unsigned kind;
+            int unsigned guard;
+            bit          fired;
+            kind = round % 4;
+            knobs((kind == 0) ? 90 : 70, (kind == 0) ? 100 : 30);
+            for (int n = 0; n < 6; n++) begin
+              c = sb.make_random_2d((n % 2 == 0) ? DMA_LOAD : DMA_STORE);
+              c.ctx = AbortCtx;
+              sb.issue(PortLo, c);
+              c = sb.make_random_2d((n % 2 == 0) ? DMA_STORE : DMA_LOAD);
+              c.ctx = 5'd2;
+              sb.issue(PortLo, c);
+              if (n % 2 == 0) begin
+                c = (n == 2) ? sb.make_record() : sb.make_desc();
+                c.ctx = AbortCtx;
+                sb.issue(PortHi, c);
+              end
+            end
+            fired = 0;
+            guard = 0;
+            while (!fired) begin
+              @(negedge clk);
+              guard++;
+              case (kind)
+                0: fired = waiting_commands() >= 2 || guard > 600;
+                1: fired = watched_first_burst();
+                2:
+                fired = |((u_dut.rd_issue | u_dut.wr_issue) & ~u_dut.slot_issued_q & abort_slots());
+                default: fired = lo_cmd_valid && lo_cmd_ready && lo_cmd.ctx == AbortCtx;
+              endcase
+              if (guard > 20000) $fatal(1, "abort round %0d never found its moment", round);
+            end
+            abort_kinds[kind]++;
+            abort_ctx   = AbortCtx;
+            abort_valid = 1'b1;
+            @(negedge clk);
+            abort_valid = 1'b0;
+            wait_done(name);
+            sb.check_abort(name);
           end
-          for (int n = 0; n < 4; n++) begin
-            c = sb.make_random_2d((n % 2 == 0) ? DMA_LOAD : DMA_STORE);
-            c.ctx = 5'd2;
-            sb.issue(PortLo, c);
+          sb.watching = 0;
+          $display("abort: %0d cancelled, %0d completed, %0d of them on the bus by the abort",
+                   sb.cancelled_total, sb.kept_total, sb.kept_on_bus_total);
+          if (sb.cancelled_total == 0) $fatal(1, "no command was cancelled");
+          if (sb.kept_on_bus_total == 0) $fatal(1, "no started command outlived an abort");
+          for (int k = 0; k < 4; k++) begin
+            if (abort_kinds[k] == 0) $fatal(1, "no abort of kind %0d", k);
           end
-          repeat (120) @(posedge clk);
-          sb.abort(5'd7);
-          abort_ctx   <= 5'd7;
-          abort_valid <= 1'b1;
-          @(posedge clk);
-          abort_valid <= 1'b0;
         end
 
         // load throughput at 200-cycle latency without backpressure
@@ -383,7 +466,6 @@ module tb_mar_dma;
       repeat (2) @(posedge clk);
       if (u_axi.err_sent_addr.size() != 0)
         $fatal(1, "%s: %0d error responses not reported", name, u_axi.err_sent_addr.size());
-      if (phase == 12 && sb.errors_seen < errors_before + 1) $fatal(1, "abort reported no error");
       if (phase == 13) begin
         stream_rate = 32768.0 / real'(last_fill - first_fill + 1);
         total_rate  = 32768.0 / real'(last_fill - start + 1);

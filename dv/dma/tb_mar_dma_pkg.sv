@@ -25,7 +25,21 @@ package tb_mar_dma_pkg;
     logic [ADDR_W-1:0] err_beat;
     int unsigned       beats;
     logic [LINE_W-1:0] desc[DESC_BEATS];
+    bit                watch;
+    bit                on_bus;
+    longint unsigned   bus_cycle;
+    bit                abortable;
+    longint unsigned   abort_cycle;
   } expect_t;
+
+  // outcome of a command that an abort may have cancelled
+  typedef struct {
+    mar_dma_cmd_t    cmd;
+    bit              error;
+    bit              on_bus;
+    longint unsigned bus_cycle;
+    longint unsigned abort_cycle;
+  } abort_outcome_t;
 
   function automatic int unsigned mem_index(logic [ADDR_W-1:0] addr);
     logic [ADDR_W-1:0] offset;
@@ -51,6 +65,12 @@ package tb_mar_dma_pkg;
     int unsigned ext_ptr;
     int unsigned spad_ptr[2];
     logic [ADDR_W-1:0] err_addr;
+    logic [CTX_ID_W-1:0] watch_ctx;
+    bit watching;
+    abort_outcome_t outcomes[$];
+    int unsigned cancelled_total;
+    int unsigned kept_total;
+    int unsigned kept_on_bus_total;
 
     function new();
       live = 0;
@@ -59,6 +79,11 @@ package tb_mar_dma_pkg;
       tag_next[0] = '0;
       tag_next[1] = '0;
       err_addr = '1;
+      watching = 0;
+      watch_ctx = '0;
+      cancelled_total = 0;
+      kept_total = 0;
+      kept_on_bus_total = 0;
       for (int i = 0; i < int'(MemBytes); i++) begin
         axi_mem[i] = 8'($urandom());
       end
@@ -200,6 +225,13 @@ package tb_mar_dma_pkg;
       expect_q[port][c.tag].err = err;
       expect_q[port][c.tag].err_beat = (err == ERR_YES) ? err_addr : '1;
       expect_q[port][c.tag].beats = 0;
+      expect_q[port][c.tag].watch = watching && port == int'(PortLo) && c.ctx == watch_ctx;
+      expect_q[port][c.tag].on_bus = 0;
+      expect_q[port][c.tag].bus_cycle = 0;
+      expect_q[port][c.tag].abortable = 0;
+      expect_q[port][c.tag].abort_cycle = 0;
+      if (expect_q[port][c.tag].watch) err = ERR_ANY;
+      expect_q[port][c.tag].err = err;
       model(c, port, err);
       drive_q[port].push_back(c);
       live++;
@@ -219,7 +251,18 @@ package tb_mar_dma_pkg;
         $fatal(1, "port %0d tag %0d %s missed its error", port, d.tag, e.cmd.op.name());
       if (e.cmd.op == DMA_DESC && !d.error && e.beats != DESC_BEATS)
         $fatal(1, "descriptor tag %0d done after %0d beats", d.tag, e.beats);
-      if (d.error) errors_seen++;
+      if (e.watch && d.error && !e.abortable)
+        $fatal(1, "port %0d tag %0d %s failed without an abort", port, d.tag, e.cmd.op.name());
+      if (e.abortable) begin
+        abort_outcome_t o;
+        o.cmd = e.cmd;
+        o.error = d.error;
+        o.on_bus = e.on_bus;
+        o.bus_cycle = e.bus_cycle;
+        o.abort_cycle = e.abort_cycle;
+        outcomes.push_back(o);
+      end
+      if (d.error && !e.abortable) errors_seen++;
       expect_q[port][d.tag].live = 0;
       live--;
       done_total++;
@@ -239,14 +282,93 @@ package tb_mar_dma_pkg;
       expect_q[PortHi][beat.tag].beats++;
     endfunction
 
-    // the context of every open command of ctx must now fail
-    function void abort(logic [CTX_ID_W-1:0] ctx);
-      for (int p = 0; p < 2; p++) begin
-        for (int t = 0; t < 256; t++) begin
-          if (expect_q[p][t].live && expect_q[p][t].accepted && expect_q[p][t].cmd.ctx == ctx)
-            expect_q[p][t].err = ERR_YES;
+    // an abort may cancel every open low-port command of ctx, and the outcome is checked once
+    // the command is done
+    function void abort(logic [CTX_ID_W-1:0] ctx, longint unsigned cycle);
+      for (int t = 0; t < 256; t++) begin
+        if (expect_q[PortLo][t].live && expect_q[PortLo][t].accepted
+            && expect_q[PortLo][t].cmd.ctx == ctx) begin
+          expect_q[PortLo][t].abortable   = 1;
+          expect_q[PortLo][t].abort_cycle = cycle;
         end
       end
+    endfunction
+
+    // the first cycle a burst of each watched command is presented on AR or AW
+    function void bus(mar_axi_ax_t ax, longint unsigned cycle);
+      logic [ADDR_W-1:0] first;
+      logic [ADDR_W-1:0] last;
+      first = ax.addr;
+      last  = ax.addr + ADDR_W'(32 * (int'(ax.len) + 1) - 1);
+      for (int t = 0; t < 256; t++) begin
+        expect_t e;
+        e = expect_q[PortLo][t];
+        if (!e.live || !e.watch || e.on_bus) continue;
+        for (int r = 0; r < int'(e.cmd.rows); r++) begin
+          logic [ADDR_W-1:0] row_first;
+          logic [ADDR_W-1:0] row_last;
+          row_first = row_addr(e.cmd, r);
+          row_last  = row_first + ADDR_W'(e.cmd.row_bytes) - 1;
+          if (row_first <= last && row_last >= first) begin
+            expect_q[PortLo][t].on_bus = 1;
+            expect_q[PortLo][t].bus_cycle = cycle;
+            break;
+          end
+        end
+      end
+    endfunction
+
+    // a cancelled command never reached the bus and changed nothing, any other completed in
+    // full, and a command on the bus by the abort cycle was not cancelled
+    function void check_abort(string name);
+      foreach (outcomes[n]) begin
+        abort_outcome_t o;
+        mar_dma_cmd_t c;
+        int unsigned bad;
+        o   = outcomes[n];
+        c   = o.cmd;
+        bad = 0;
+        if (o.error && o.on_bus)
+          $fatal(
+              1,
+              "%s: %s at %h cancelled after its burst at cycle %0d",
+              name,
+              c.op.name(),
+              c.ext_addr,
+              o.bus_cycle
+          );
+        if (o.error) cancelled_total++;
+        else kept_total++;
+        if (!o.error && o.on_bus && o.bus_cycle <= o.abort_cycle) kept_on_bus_total++;
+        for (int r = 0; r < int'(c.rows); r++) begin
+          if (c.op == DMA_LOAD) begin
+            for (int l = 0; l < (int'(c.row_bytes) + 31) / 32; l++) begin
+              int unsigned line;
+              logic [LINE_W-1:0] want;
+              line = spad_line(c, r, l);
+              want = o.error ? old_spad[c.spad_addr.half][line] : exp_spad[c.spad_addr.half][line];
+              if (spad_mem[c.spad_addr.half][line] !== want) bad++;
+            end
+          end else begin
+            for (int b = 0; b < int'(c.row_bytes); b++) begin
+              int unsigned i;
+              i = mem_index(row_addr(c, r) + ADDR_W'(b));
+              if (axi_mem[i] !== (o.error ? old_mem[i] : exp_mem[i])) bad++;
+            end
+          end
+        end
+        if (bad != 0)
+          $fatal(
+              1,
+              "%s: %s at %h %s with %0d wrong lines or bytes",
+              name,
+              c.op.name(),
+              c.ext_addr,
+              o.error ? "cancelled" : "completed",
+              bad
+          );
+      end
+      outcomes.delete();
     endfunction
 
     function void check(string name);
