@@ -323,8 +323,8 @@ The next tiles may have any mode, format and shape.
 A dropped tile sends no k-step into the array, so it takes no drain credit, sets no FP8 idle count and causes no drain, and it never reports done.
 Its reads already issued return into buffers that are then released.
 ``flush_dropped`` is the number of accepted tile commands whose first k-step had not issued by the end of the cycle in which ``flush_req`` rose, which is the number of accepted tiles that have sent no ``start_valid`` pulse by ``flush_done``.
-The tags of accepted tiles wait in an eight-entry ring for their start pulse, and the flush empties the ring.
-It is at most seven, because an operand holds its unstarted tiles in two tile queue entries, the staged command of its fetch engine, the tile being read and three transposer buffers, and both operands hold the same tiles.
+The count is at most seven, because an operand holds its unstarted tiles in two tile queue entries, the staged command of its fetch engine, the tile being read and three transposer buffers, and both operands hold the same tiles.
+The tags of accepted tiles wait in an eight-entry ring for their start pulse, and the clear empties the ring.
 ``mar_seq`` receives no done pulse for these tiles.
 
 Assertions
@@ -382,7 +382,7 @@ The run fails unless every mode has appeared with all four layout pairs, and eac
      - Reset in mid-traffic, with a tile presented during and after reset
      - No activity during reset, then 40 further tiles
    * - Flush
-     - 70 flushes, ten of each kind: before any tile starts, in the cycle a tile command is accepted, in the middle of a tile, in the cycle the last k-step of a tile issues, while that k-step waits for a credit, with both tile queues full under 90% refusals, and at a random time. Each job is two to nine tiles of one random mode (or of random modes), and one to six tiles of random modes follow each flush
+     - 70 flushes of seven kinds in turn: before any tile starts, in the cycle a tile command is accepted, in the middle of a tile, in the cycle the last k-step of a tile issues, while that k-step waits for a credit, with both tile queues full under 90% refusals, and at a random time. A flush whose moment does not come within 1,500 cycles is made at that point and counted as random. Each job is two to nine tiles of one random mode (one job in three mixes modes), and one to six tiles of random modes follow each flush
      - No tile start later than two cycles after the request, ``flush_dropped``, start pulses, done pulses only for started tiles, data of the tiles kept, read count after the flush
 
 In the flush phase the testbench numbers the tiles in the order they are accepted and counts tile starts at row 0.
@@ -397,5 +397,6 @@ The stream phase loses no cycle other than the two after each FP8 tile (it cross
 
 The feed is also run with the array in ``make test-array`` (``tb_mar_feed_array``, small configuration), with INT8, INT8 x INT4, INT4 x INT4 and FP8 tiles of ragged valid counts back to back and half of the scratchpad bytes zero.
 Its expected sums are computed in the testbench from the scratchpad image, the integer sums directly and the FP8 sums in the order of the interface specification through the C binary32 model.
+Its last phase makes twelve flushes at random points of jobs of random formats, each followed by a further job, and removes the tiles accepted and not started from the expected drains, so every started tile must drain its exact sums and a dropped tile must neither drain nor report done (41 tiles dropped with seed 5).
 
 Planted faults were run on copies of the unit against the small configuration, one seed each, and each one failed the test: no zeroing of the pad nibble, a wrong E5M2 subnormal exponent, E4M3 NaN taken from the exponent alone, INT4 not sign-extended, swapped nibbles of a pair, the upper half of a line never selected, rows outside the shape left valid, pair slots read before their high nibble is written, and the line of a split INT4 row advanced every block.

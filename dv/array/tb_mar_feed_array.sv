@@ -164,41 +164,46 @@ module tb_mar_feed_array;
   endclass
 
   // held low from time zero so that no reset edge ever reaches the array
-  logic                                      clk = 1'b0;
-  logic                                      rst_n = 1'b0;
+  logic                                       clk = 1'b0;
+  logic                                       rst_n = 1'b0;
 
-  logic                                      tile_valid;
-  logic                                      tile_ready;
-  mar_tile_cmd_t                             tile;
-  logic                                      done_valid;
-  logic          [     TAG_W-1:0]            done_tag;
-  logic          [ FeedPorts-1:0]            spad_req_valid;
-  logic          [ FeedPorts-1:0]            spad_req_ready;
-  mar_spad_req_t                             spad_req         [FeedPorts];
-  logic          [ FeedPorts-1:0]            spad_rsp_valid;
-  mar_spad_rsp_t                             spad_rsp         [FeedPorts];
-  mar_mode_e     [       Dim-1:0]            a_mode;
-  mar_operand_t  [       Dim-1:0]            a_opd;
-  logic          [       Dim-1:0]            a_valid;
-  logic          [       Dim-1:0]            a_first;
-  logic          [       Dim-1:0]            a_last;
-  mar_operand_t  [       Dim-1:0]            b_opd;
-  logic          [       Dim-1:0]            b_valid;
-  logic                                      drain_valid;
-  logic                                      drain_ready;
-  logic          [       Dim-1:0][ACC_W-1:0] drain_data;
-  logic          [TILE_CNT_W-1:0]            drain_row;
-  logic                                      drain_last;
-  logic                                      drain_done;
-  logic                                      kstep;
-  logic                                      feed_busy;
-  logic                                      array_busy;
+  logic                                       tile_valid;
+  logic                                       tile_ready;
+  mar_tile_cmd_t                              tile;
+  logic                                       done_valid;
+  logic          [      TAG_W-1:0]            done_tag;
+  logic          [  FeedPorts-1:0]            spad_req_valid;
+  logic          [  FeedPorts-1:0]            spad_req_ready;
+  mar_spad_req_t                              spad_req         [FeedPorts];
+  logic          [  FeedPorts-1:0]            spad_rsp_valid;
+  mar_spad_rsp_t                              spad_rsp         [FeedPorts];
+  mar_mode_e     [        Dim-1:0]            a_mode;
+  mar_operand_t  [        Dim-1:0]            a_opd;
+  logic          [        Dim-1:0]            a_valid;
+  logic          [        Dim-1:0]            a_first;
+  logic          [        Dim-1:0]            a_last;
+  mar_operand_t  [        Dim-1:0]            b_opd;
+  logic          [        Dim-1:0]            b_valid;
+  logic                                       drain_valid;
+  logic                                       drain_ready;
+  logic          [        Dim-1:0][ACC_W-1:0] drain_data;
+  logic          [ TILE_CNT_W-1:0]            drain_row;
+  logic                                       drain_last;
+  logic                                       drain_done;
+  logic                                       flush_req = 1'b0;
+  logic                                       flush_done;
+  logic          [FLUSH_CNT_W-1:0]            flush_dropped;
+  logic                                       start_valid;
+  logic          [      TAG_W-1:0]            start_tag;
+  logic                                       kstep;
+  logic                                       feed_busy;
+  logic                                       array_busy;
 
   // quadrants start switched off, as mar_pwr holds them through reset
-  logic          [     QUADS-1:0]            quad_rst_n = '0;
-  logic          [     QUADS-1:0]            quad_iso = '1;
-  logic          [     QUADS-1:0]            quad_clk_en = '0;
-  logic          [     QUADS-1:0]            quad_busy;
+  logic          [      QUADS-1:0]            quad_rst_n = '0;
+  logic          [      QUADS-1:0]            quad_iso = '1;
+  logic          [      QUADS-1:0]            quad_clk_en = '0;
+  logic          [      QUADS-1:0]            quad_busy;
 
   always #1 clk = !clk;
 
@@ -227,6 +232,11 @@ module tb_mar_feed_array;
       .b_opd         (b_opd),
       .b_valid       (b_valid),
       .drain_done    (drain_done),
+      .flush_req     (flush_req),
+      .flush_done    (flush_done),
+      .flush_dropped (flush_dropped),
+      .start_valid   (start_valid),
+      .start_tag     (start_tag),
       .kstep         (kstep),
       .busy          (feed_busy)
   );
@@ -288,12 +298,29 @@ module tb_mar_feed_array;
   ready_e      ready_mode = READY_FULL;
   longint      cycle = 0;
   longint      last_progress = 0;
+  int unsigned start_index = 0;
+  longint      flush_rise = -1;
+  bit          flush_open = 1'b0;
+  int unsigned flushes = 0;
+  int unsigned dropped_total = 0;
 
-  // tile commands
+  // tile commands, where a flush removes the tiles accepted and not started
   always @(posedge clk) begin
     if (!rst_n) begin
       tile_valid <= 1'b0;
     end else begin
+      if (flush_done) begin
+        if (!flush_open) $fatal(1, "flush done without a request at cycle %0d", cycle);
+        if (int'(flush_dropped) != int'(send_index - start_index)) begin
+          $fatal(1, "flush dropped %0d tiles, expected %0d", flush_dropped,
+                 send_index - start_index);
+        end
+        dropped_total += send_index - start_index;
+        for (int n = int'(send_index) - 1; n >= int'(start_index); n--) tiles.delete(n);
+        send_index = start_index;
+        flush_open = 1'b0;
+        flushes++;
+      end
       if (tile_valid && tile_ready) send_index++;
       tile_valid <= (send_index < tiles.size());
       if (send_index < tiles.size()) tile <= tiles[send_index].cmd;
@@ -361,7 +388,25 @@ module tb_mar_feed_array;
     if (rst_n) begin
       cycle++;
 
+      // tile starts, announced one cycle ahead, and none later than two cycles after a flush
+      if (flush_req && !flush_open && !flush_done) begin
+        flush_rise = cycle;
+        flush_open = 1'b1;
+      end
+      if (a_valid[0] && a_first[0]) begin
+        if (flush_open && cycle > flush_rise + 2) begin
+          $fatal(1, "tile started %0d cycles after the flush request", cycle - flush_rise);
+        end
+        start_index++;
+      end
+      if (start_valid) begin
+        if (start_index >= tiles.size() || start_tag != tiles[start_index].cmd.tag) begin
+          $fatal(1, "start pulse for tag %0d at cycle %0d out of order", start_tag, cycle);
+        end
+      end
+
       if (done_valid) begin
+        if (done_index >= start_index) $fatal(1, "feed done before its tile started");
         if (done_index >= tiles.size()) $fatal(1, "feed done with no tile at cycle %0d", cycle);
         if (done_tag != tiles[done_index].cmd.tag) begin
           $fatal(1, "feed done tag %0d, expected %0d", done_tag, tiles[done_index].cmd.tag);
@@ -451,6 +496,52 @@ module tb_mar_feed_array;
     $display("phase %s: %0d tiles, %0d cycles", name, k_list.size(), cycle - phase_start);
   endtask
 
+  // flushes at random points of jobs in random formats, then the next job
+  task automatic flush_phase(string name, int unsigned rounds);
+    longint phase_start;
+    phase_start = cycle;
+    ready_mode  = READY_RANDOM;
+    ready_pct   = 70;
+    for (int r = 0; r < int'(rounds); r++) begin
+      for (int phase_job = 0; phase_job < 2; phase_job++) begin
+        int unsigned count;
+        count = $urandom_range(7, 2);
+        for (int n = 0; n < int'(count); n++) begin
+          tile_c     t;
+          mar_mode_e mode;
+          mode = mar_mode_e'($urandom_range(3));
+          t = new(
+              mode,
+              ($urandom_range(
+                  3
+              ) == 0) ? $urandom_range(
+                  3, 1
+              ) : $urandom_range(
+                  130, 1
+              ),
+              next_tag
+          );
+          mode_tiles[mode]++;
+          if (tiles.size() > 0 && tiles[tiles.size()-1].cmd.mode != mode) mode_changes++;
+          next_tag = (next_tag + 1) % (1 << TAG_W);
+          tiles.push_back(t);
+        end
+        if (phase_job == 1) break;
+        repeat ($urandom_range(300)) @(negedge clk);
+        flush_req = 1'b1;
+        while (!flush_done) @(negedge clk);
+        flush_req = 1'b0;
+      end
+    end
+    while (drain_index < tiles.size() || done_index < tiles.size()) @(posedge clk);
+    while (feed_busy || array_busy) @(posedge clk);
+    if (drain_done_count != tiles.size()) begin
+      $fatal(1, "%s: %0d drain_done pulses for %0d tiles", name, drain_done_count, tiles.size());
+    end
+    $display("phase %s: %0d flushes, %0d tiles dropped, %0d cycles", name, flushes, dropped_total,
+             cycle - phase_start);
+  endtask
+
   // half the bytes are zero (a quarter of those -0 in FP8), and the FP8 lines hold an infinity
   // or NaN in about one byte in 1,000 so that most FP8 sums stay finite
   function automatic logic [7:0] image_byte(bit fp8_line);
@@ -508,6 +599,8 @@ module tb_mar_feed_array;
               mixed);
     run_phase("random formats", READY_RANDOM, 70, '{}, random_k);
     run_phase("random formats int32 rate", READY_INT32, 0, '{}, mixed);
+    flush_phase("flush", 12);
+    if (dropped_total == 0) $fatal(1, "no tile was dropped by a flush");
 
     if (mode_changes < 20 || mode_tiles[MODE_FP8] == 0 || mode_tiles[MODE_I4I4] == 0
         || mode_tiles[MODE_I8I4] == 0) begin
