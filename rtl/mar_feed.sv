@@ -641,8 +641,13 @@ module mar_feed
     endcase
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) tile_valid && !tile_ready |=> tile_valid);
-  assert property (@(posedge clk) disable iff (!rst_n) tile_valid && !tile_ready |=> $stable(tile));
+  // a tile command still waiting when a flush is requested may be withdrawn
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tile_valid && !tile_ready && !flush_req |=> tile_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tile_valid && !tile_ready && !flush_req |=> $stable(
+      tile
+  ));
   assert property (@(posedge clk) disable iff (!rst_n)
       tile_take |-> tile_mode_ok && tile.shape != 2'd3 && tile.k_len != '0);
   assert property (@(posedge clk) disable iff (!rst_n)

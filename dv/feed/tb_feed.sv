@@ -239,6 +239,8 @@ module tb_feed;
   int flush_started_mid = 0;
   int last_end_row0 = -1;
   bit start_prev = 1'b0;
+  bit withdraw = 1'b0;
+  int withdrawn = 0;
   logic [TAG_W-1:0] start_prev_tag = '0;
   int flush_wait_min = 1 << 30;
   int flush_wait_max = 0;
@@ -969,8 +971,21 @@ module tb_feed;
 
       if (tile_valid && tile_ready) accept_total++;
 
-      // tile driver
-      if (!tile_valid || tile_ready) begin
+      // a command still waiting at a flush request may be withdrawn, and none is handed in
+      // during the flush
+      if (flush_req && withdraw) begin
+        if (tile_valid && !tile_ready) begin
+          tile_c t;
+          t = done_q.pop_back();
+          while (exp_q.size() > 0 && exp_q[$].idx == t.idx) void'(exp_q.pop_back());
+          reads_exp[0] -= t.reads[0];
+          reads_exp[1] -= t.reads[1];
+          gen_total--;
+          withdrawn++;
+        end
+        tile_valid <= 1'b0;
+      end else if (!tile_valid || tile_ready) begin
+        // tile driver
         if (to_send > 0 && gap_left == 0) begin
           tile_c t;
           t = gen_tile();
@@ -1146,6 +1161,7 @@ module tb_feed;
       gap_pct       = (kind == FLUSH_QUEUES_FULL) ? 0 : 20;
       to_send       = (kind == FLUSH_CREDIT_WAIT) ? 9 : $urandom_range(9, 2);
       starts_before = start_total;
+      withdraw      = 1'($urandom_range(1, 0));
       fired         = 1'b0;
       guard         = 0;
       while (!fired) begin
@@ -1199,8 +1215,10 @@ module tb_feed;
         end
       end
     end
+    withdraw = 1'b0;
     $display("flush: %0d flushes, %0d tiles dropped, %0d with a tile being issued", flush_count,
              dropped_total, flush_started_mid);
+    $display("flush: %0d waiting tile commands withdrawn", withdrawn);
     $display(
         "flush: done %0d to %0d cycles after the request or the last issued k-step, %0.1f mean",
         flush_wait_min, flush_wait_max, real'(flush_wait_sum) / real'(flush_count));
