@@ -85,6 +85,7 @@ module tb_mar_power;
   // tile plan, data and reference sums
   int unsigned        tile_k    [        AllTiles];
   int unsigned        tile_start[        AllTiles];
+  int unsigned        step_base [        AllTiles];
   int unsigned        a_base    [        AllTiles];
   int unsigned        b_base    [        AllTiles];
   logic        [ 7:0] a_val     [    DIM*AllSteps];
@@ -108,6 +109,7 @@ module tb_mar_power;
       tile_k[t] = (t < WarmTiles) ? WarmK : K;
       tile_start[t] = (t == 0) ? 0 : tile_start[t-1] + tile_k[t-1];
       if (t == WarmTiles) tile_start[t] = MeasureStart;
+      step_base[t] = (t == 0) ? 0 : step_base[t-1] + tile_k[t-1];
       a_base[t] = (t == 0) ? 0 : a_base[t-1] + DIM * tile_k[t-1];
       b_base[t] = a_base[t];
     end
@@ -209,22 +211,58 @@ module tb_mar_power;
     assign b_opd[i] = {b_zero_lane[i], b_data_lane[i]};
   end
 
-  // row i and column j see the k-step of row 0 i and j cycles later
+  // row 0 issues the steps in order, and row i and column j see them i and j cycles later
+  localparam int unsigned HistoryLen = CycleLimit + 2 * DIM + 8;
+
+  int          issued    [HistoryLen];
+  int unsigned next_step;
+  int unsigned credits;
+  int unsigned stalls;
+
+  function automatic int tile_of(int step);
+    int t;
+    t = -1;
+    for (int n = 0; n < AllTiles; n++) begin
+      if (step >= int'(step_base[n]) && step < int'(step_base[n] + tile_k[n])) t = n;
+    end
+    return t;
+  endfunction
+
+  // the last k-step of a tile waits for a drain credit, and every drain_done returns one
+  task automatic issue_step();
+    int t;
+    int k;
+    issued[cycle] = -1;
+    if (drain_done) credits++;
+    if (credits > Credits) $fatal(1, "drain_done with no credit spent at cycle %0d", cycle);
+    if (next_step < AllSteps) begin
+      t = tile_of(next_step);
+      k = next_step - step_base[t];
+      if (k != 0 || cycle >= int'(tile_start[t])) begin
+        if (k == int'(tile_k[t]) - 1 && credits == 0) begin
+          stalls++;
+        end else begin
+          if (k == int'(tile_k[t]) - 1) credits--;
+          if (k == 0) tiles_started++;
+          issued[cycle] = next_step;
+          next_step++;
+        end
+      end
+    end
+  endtask
+
   task automatic drive_edges();
     for (int i = 0; i < DIM; i++) begin
-      int s;
+      int step;
       int t;
       int k;
       int a_index;
       int b_index;
-      s = cycle - i;
-      t = -1;
-      for (int n = 0; n < AllTiles; n++) begin
-        if (s >= int'(tile_start[n]) && s < int'(tile_start[n] + tile_k[n])) t = n;
-      end
+      step = (cycle >= i) ? issued[cycle-i] : -1;
+      t = (step >= 0) ? tile_of(step) : -1;
 
       if (t >= 0) begin
-        k = s - tile_start[t];
+        k = step - step_base[t];
         a_index = a_base[t] + i * tile_k[t] + k;
         b_index = b_base[t] + k * DIM + i;
         a_valid[i] = 1'b1;
@@ -238,13 +276,6 @@ module tb_mar_power;
         if (!a_zero[a_index]) a_data_lane[i] = {{(DataW - 8) {a_val[a_index][7]}}, a_val[a_index]};
         if (b_val[b_index] != 8'd0)
           b_data_lane[i] = {{(DataW - 8) {b_val[b_index][7]}}, b_val[b_index]};
-
-        if (i == 0 && k == 0) begin
-          if (tiles_started >= Credits + drains_done) begin
-            $fatal(1, "tile %0d would start without an accumulator credit", t);
-          end
-          tiles_started++;
-        end
       end else begin
         a_valid[i] = 1'b0;
         a_first[i] = 1'b0;
@@ -273,6 +304,7 @@ module tb_mar_power;
     if (running) begin
       check_drain();
       if (cycle == int'(MeasureStart)) start_window();
+      issue_step();
       drive_edges();
       cycle++;
     end
@@ -286,6 +318,9 @@ module tb_mar_power;
     rows_checked     = 0;
     drain_tile       = 0;
     drain_row_expect = 0;
+    next_step        = 0;
+    credits          = Credits;
+    stalls           = 0;
     if (!$value$plusargs("zero_pct=%d", zero_pct)) zero_pct = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("vcd=%s", vcd_file)) vcd_file = "";
@@ -322,8 +357,11 @@ module tb_mar_power;
       $fatal(1, "%0d drain_done pulses for %0d tiles", drains_done, AllTiles);
     end
     if (quad_busy !== '0) $fatal(1, "quad_busy %b after the last drain", quad_busy);
+    if (credits != Credits) $fatal(1, "%0d drain credits after the last drain", credits);
+    if (tiles_started != AllTiles) $fatal(1, "%0d of %0d tiles started", tiles_started, AllTiles);
     $display("window_cycles %0d", cycle - int'(MeasureStart));
     $display("a_zero_fraction %0.4f", real'(a_zeros) / real'(TILES * DIM * K));
+    $display("credit_stalls %0d", stalls);
     $display("PASS tb_mar_power dim %0d, %0d tiles of k %0d, %0d percent zero A, %0d rows checked",
              DIM, TILES, K, zero_pct, rows_checked);
     $finish;
