@@ -37,6 +37,11 @@ module mar_pwr
     output logic dispatch_hold
 );
 
+  // An unused quadrant stays powered with its clock stopped for at most this many cycles while
+  // work is pending, so that a following GEMM of the same shape skips the switch handshake.
+  localparam int unsigned IdleCycles = 4096;
+  localparam int unsigned IdleW = $clog2(IdleCycles);
+
   typedef enum logic [3:0] {
     PWR_OFF,
     PWR_UP_ACK,
@@ -44,7 +49,7 @@ module mar_pwr
     PWR_UP_CLOCK,
     PWR_ON,
     PWR_DOWN_ISO,
-    PWR_DOWN_CLOCK,
+    PWR_IDLE,
     PWR_DOWN_RESET,
     PWR_DOWN_ACK
   } pwr_state_e;
@@ -67,11 +72,11 @@ module mar_pwr
 
   function automatic switch_t switch_of(pwr_state_e state);
     case (state)
-      PWR_OFF, PWR_DOWN_ACK:        return '{req: 1'b0, rst_n: 1'b0, clk_en: 1'b0, iso: 1'b1};
-      PWR_UP_ACK, PWR_DOWN_RESET:   return '{req: 1'b1, rst_n: 1'b0, clk_en: 1'b0, iso: 1'b1};
-      PWR_UP_RESET, PWR_DOWN_CLOCK: return '{req: 1'b1, rst_n: 1'b1, clk_en: 1'b0, iso: 1'b1};
-      PWR_UP_CLOCK, PWR_DOWN_ISO:   return '{req: 1'b1, rst_n: 1'b1, clk_en: 1'b1, iso: 1'b1};
-      default:                      return '{req: 1'b1, rst_n: 1'b1, clk_en: 1'b1, iso: 1'b0};
+      PWR_OFF, PWR_DOWN_ACK:      return '{req: 1'b0, rst_n: 1'b0, clk_en: 1'b0, iso: 1'b1};
+      PWR_UP_ACK, PWR_DOWN_RESET: return '{req: 1'b1, rst_n: 1'b0, clk_en: 1'b0, iso: 1'b1};
+      PWR_UP_RESET, PWR_IDLE:     return '{req: 1'b1, rst_n: 1'b1, clk_en: 1'b0, iso: 1'b1};
+      PWR_UP_CLOCK, PWR_DOWN_ISO: return '{req: 1'b1, rst_n: 1'b1, clk_en: 1'b1, iso: 1'b1};
+      default:                    return '{req: 1'b1, rst_n: 1'b1, clk_en: 1'b1, iso: 1'b0};
     endcase
   endfunction
 
@@ -79,15 +84,21 @@ module mar_pwr
   q_state_e             q_state_next;
   logic                 qaccept_n_q;
   logic                 qdeny_q;
+  logic                 settled;
   logic                 quiet;
   logic                 up_allowed;
+  logic                 nothing_due;
   logic     [QUADS-1:0] quad_off;
 
   // quadrant sequencers
   for (genvar q = 0; q < QUADS; q++) begin : g_quad
-    pwr_state_e state_q;
-    pwr_state_e state_next;
-    switch_t    switch_q;
+    pwr_state_e             state_q;
+    pwr_state_e             state_next;
+    switch_t                switch_q;
+    logic       [IdleW-1:0] idle_count_q;
+    logic                   idle_done;
+
+    assign idle_done = (idle_count_q == IdleW'(IdleCycles - 1));
 
     always_comb begin
       state_next = state_q;
@@ -97,8 +108,14 @@ module mar_pwr
         PWR_UP_RESET:   state_next = PWR_UP_CLOCK;
         PWR_UP_CLOCK:   state_next = PWR_ON;
         PWR_ON:         if (!quad_want[q] && !quad_busy[q]) state_next = PWR_DOWN_ISO;
-        PWR_DOWN_ISO:   state_next = PWR_DOWN_CLOCK;
-        PWR_DOWN_CLOCK: state_next = PWR_DOWN_RESET;
+        PWR_DOWN_ISO:   state_next = PWR_IDLE;
+        PWR_IDLE: begin
+          if (quad_want[q]) begin
+            if (up_allowed) state_next = PWR_UP_CLOCK;
+          end else if (nothing_due || idle_done) begin
+            state_next = PWR_DOWN_RESET;
+          end
+        end
         PWR_DOWN_RESET: state_next = PWR_DOWN_ACK;
         PWR_DOWN_ACK:   if (!pwr_ack[q]) state_next = PWR_OFF;
         default:        state_next = PWR_DOWN_ISO;
@@ -116,6 +133,13 @@ module mar_pwr
       end
     end
 
+    // idle time with the clock stopped
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) idle_count_q <= '0;
+      else if (state_q == PWR_IDLE) idle_count_q <= idle_count_q + 1'b1;
+      else idle_count_q <= '0;
+    end
+
     assign pwr_req[q]     = switch_q.req;
     assign quad_rst_n[q]  = switch_q.rst_n;
     assign quad_clk_en[q] = switch_q.clk_en;
@@ -124,8 +148,12 @@ module mar_pwr
     assign quad_off[q]    = (state_q == PWR_OFF);
   end
 
+  // power-down policy
+  assign nothing_due = !work_pending && !release_armed;
+
   // Q-channel
-  assign quiet = !work_pending && !release_armed && dma_idle && (&quad_off) && !axil_busy;
+  assign settled = nothing_due && dma_idle && !axil_busy;
+  assign quiet = settled && (&quad_off);
 
   // no quadrant starts up while a request is being decided or granted
   assign up_allowed = (q_state_q == Q_RUN) || (q_state_q == Q_DENIED) || (q_state_q == Q_CONTINUE);
@@ -134,7 +162,11 @@ module mar_pwr
     q_state_next = q_state_q;
     case (q_state_q)
       Q_RUN:      if (!qreq_n) q_state_next = Q_REQUEST;
-      Q_REQUEST:  q_state_next = quiet ? Q_STOPPED : Q_DENIED;
+      Q_REQUEST: begin
+        // unwanted quadrants are still powering down, so the answer waits for them
+        if (quiet) q_state_next = Q_STOPPED;
+        else if (!settled || (|quad_want)) q_state_next = Q_DENIED;
+      end
       Q_STOPPED:  if (qreq_n) q_state_next = Q_EXIT;
       Q_EXIT:     q_state_next = Q_RUN;
       Q_DENIED:   if (qreq_n) q_state_next = Q_CONTINUE;
@@ -164,6 +196,27 @@ module mar_pwr
   assign qactive       = work_pending || release_armed || axil_busy || axil_valid_any;
 
 `ifndef SYNTHESIS
+  logic [QUADS-1:0]      clocked_unused;
+  logic [QUADS-1:0][2:0] clocked_unused_q;
+  logic [QUADS-1:0]      down_allowed;
+  logic [QUADS-1:0]      down_allowed_q;
+
+  assign clocked_unused = quad_clk_en & ~quad_want & ~quad_busy;
+
+  for (genvar q = 0; q < QUADS; q++) begin : g_history
+    assign down_allowed[q] = !quad_want[q] && (nothing_due || g_quad[q].idle_done);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        clocked_unused_q[q] <= '0;
+        down_allowed_q[q]   <= 1'b0;
+      end else begin
+        clocked_unused_q[q] <= {clocked_unused_q[q][1:0], clocked_unused[q]};
+        down_allowed_q[q]   <= down_allowed[q];
+      end
+    end
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n) $fell(qaccept_n) |-> $past(quiet));
   assert property (@(posedge clk) disable iff (!rst_n) !qaccept_n && !qreq_n |-> quiet);
   assert property (@(posedge clk) disable iff (!rst_n) !(qdeny && !qaccept_n));
@@ -180,6 +233,13 @@ module mar_pwr
     assert property (@(posedge clk) disable iff (!rst_n) !quad_iso[q] |-> quad_on[q]);
     assert property (@(posedge clk) disable iff (!rst_n)
         quad_on[q] |-> pwr_ack[q] && quad_clk_en[q] && !quad_iso[q]);
+
+    // an unused quadrant is clocked for at most three cycles
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(clocked_unused[q] && (&clocked_unused_q[q])));
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(
+        quad_rst_n[q]
+    ) |-> down_allowed_q[q]);
   end
 `endif
 

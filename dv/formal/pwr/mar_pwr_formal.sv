@@ -59,18 +59,23 @@ module mar_pwr_formal
   assign quiet = !work_pending && !release_armed && dma_idle && (&quad_off) && !axil_busy;
 
   // registered history
-  logic             started_q = 1'b0;
-  logic             out_of_reset_q;
-  logic             qaccept_n_q;
-  logic             quiet_q;
-  logic             hold_q;
-  logic             work_pending_q;
-  logic             release_armed_q;
-  logic             dma_idle_q;
-  logic             axil_busy_q;
-  logic [QUADS-1:0] busy_q;
-  logic [QUADS-1:0] pwr_req_q;
-  logic             checked;
+  logic                        started_q = 1'b0;
+  logic                        out_of_reset_q;
+  logic                        qaccept_n_q;
+  logic                        quiet_q;
+  logic                        hold_q;
+  logic                        work_pending_q;
+  logic                        release_armed_q;
+  logic                        dma_idle_q;
+  logic                        axil_busy_q;
+  logic [QUADS-1:0]            busy_q;
+  logic [QUADS-1:0]            pwr_req_q;
+  logic [QUADS-1:0]            quad_rst_n_q;
+  logic [QUADS-1:0]            want_q;
+  logic [QUADS-1:0]            unused;
+  logic [QUADS-1:0]            gated_late;
+  logic [      2:0][QUADS-1:0] gated_late_q;
+  logic                        checked;
 
   always_ff @(posedge clk) begin
     started_q       <= 1'b1;
@@ -84,7 +89,13 @@ module mar_pwr_formal
     axil_busy_q     <= axil_busy;
     busy_q          <= quad_busy & {QUADS{rst_n}};
     pwr_req_q       <= pwr_req;
+    quad_rst_n_q    <= quad_rst_n;
+    want_q          <= quad_want;
+    gated_late_q    <= rst_n ? {gated_late_q[1:0], gated_late} : '0;
   end
+
+  assign unused = ~quad_want & ~quad_busy;
+  assign gated_late = unused & quad_clk_en;
 
   assign checked = started_q && rst_n && out_of_reset_q;
 
@@ -103,11 +114,18 @@ module mar_pwr_formal
   assert property (@(posedge clk) !(checked && qaccept_n_q && !qaccept_n) || quiet_q);
   assert property (@(posedge clk) !(checked && !qaccept_n && !qreq_n) || quiet);
   assert property (@(posedge clk) !(checked && !qaccept_n && qdeny));
+  assert property (@(posedge clk) !(checked && !qaccept_n && !qreq_n && work_pending));
 
   // quadrant switches
   assert property (@(posedge clk) !rst_n || &(~quad_busy | (quad_clk_en & quad_rst_n & pwr_req)));
   assert property (@(posedge clk) !checked || &(~(pwr_req_q & ~pwr_req) | (quad_iso & ~quad_clk_en)));
   assert property (@(posedge clk) !rst_n || &(~quad_clk_en | (quad_rst_n & pwr_req)));
   assert property (@(posedge clk) !rst_n || &(quad_iso | quad_on));
+
+  // an unused quadrant is clocked for at most the three cycles of a sequence that runs to its
+  // end, and it leaves power only while unwanted
+  assert property (@(posedge clk) !rst_n
+      || &(~gated_late | ~gated_late_q[0] | ~gated_late_q[1] | ~gated_late_q[2]));
+  assert property (@(posedge clk) !checked || &(~(quad_rst_n_q & ~quad_rst_n) | ~want_q));
 
 endmodule
