@@ -808,7 +808,17 @@ Quadrant power switches
 Each quadrant has a four-phase handshake with its power switch.
 ``pwr_req[q]`` rises only while ``pwr_ack[q]`` is low and falls only while it is high, so the switch acknowledges every edge by making ``pwr_ack[q]`` equal to ``pwr_req[q]``.
 A quadrant is powered up when a dispatched GEMM's shape uses it, and the GEMM's first tile waits until the acknowledge has arrived and the quadrant's reset and isolation are released.
-A quadrant is powered down when no running GEMM uses it and it holds no live accumulator and no operand in flight.
+
+When no running GEMM uses a quadrant and it holds no live accumulator and no operand in flight, its clock is stopped and its outputs are isolated, but ``pwr_req[q]`` stays high.
+The quadrant is then idle. Its flops keep their state and do not toggle.
+An idle quadrant that is still unused starts its power-down (reset asserted, then ``pwr_req[q]`` low) at the end of the first idle cycle in which either of these holds:
+
+* no context has a pending descriptor and no periodic release is armed;
+* it is the quadrant's 4,096th idle cycle.
+
+A GEMM whose shape uses an idle quadrant restarts its clock without the switch handshake, and the quadrant is on again two cycles later.
+A quadrant is never reset between two GEMMs that find it idle, and it is reset at every power-up.
+Pending work includes a descriptor of any context and a running sequencer job, so between back-to-back GEMMs of one shape the quadrants stay powered, and after the last job they power down at once.
 Reset drives ``pwr_req`` low at once. After reset a quadrant requests power again only once ``pwr_ack[q]`` has been seen low, so a switch that is still acknowledging the old request is never reused before it has finished.
 
 Q-channel
@@ -816,13 +826,17 @@ Q-channel
 
 The engine is the device side of an AMBA Q-channel and follows its state order (run, request, stopped, exit, denied, continue).
 ``qreq_n`` is sampled through a two-flop synchronizer.
-One cycle after the engine sees ``qreq_n`` low it decides. It accepts, by driving ``qaccept_n`` low, when all of these hold, and otherwise denies by driving ``qdeny`` high:
+One cycle after the engine sees ``qreq_n`` low it decides, unless it must first power quadrants down as described below. It accepts, by driving ``qaccept_n`` low, when all of these hold, and otherwise denies by driving ``qdeny`` high:
 
 * no context has a pending descriptor, and no periodic release is armed;
 * no descriptor fetch, data transfer or record write is in progress;
 * every quadrant is powered down;
 * the AXI4-Lite slave has no open transaction (an accepted AW or AR without its B or R handshake, or a W owed).
 
+A quadrant that is still powered does not cause a denial by itself.
+When every other condition holds and no GEMM wants a quadrant, the engine leaves the request unanswered while the powered quadrants power down, and accepts once the last of them is off.
+An idle quadrant starts at once, because no work is pending, and a busy one first finishes its drain, so the answer waits for the drain, the power-down steps and the switch acknowledge.
+If a condition fails during the wait, the engine denies.
 From the cycle the request is seen until ``qreq_n`` rises again after an accept, no new AXI4-Lite handshake is taken, and while stopped no descriptor is dispatched.
 After a denial ``qdeny`` stays high until ``qreq_n`` rises, and then falls.
 After an accept, ``qaccept_n`` rises one cycle after the engine sees ``qreq_n`` high, and the engine runs again.

@@ -28,7 +28,7 @@ Ports
      - Power switch handshake per quadrant.
    * - ``quad_want``
      - in
-     - Quadrants the sequencer needs for the running or next job.
+     - Quadrants the sequencer needs for the running job.
    * - ``quad_on``
      - out
      - The quadrant is powered, out of reset, clocked and not isolated.
@@ -98,13 +98,13 @@ The sequencer moves one step per cycle.
      - 1
      - 1
      - 1
-     - ``PWR_DOWN_CLOCK``
-   * - ``PWR_DOWN_CLOCK``
+     - ``PWR_IDLE``
+   * - ``PWR_IDLE``
      - 1
      - 1
      - 0
      - 1
-     - ``PWR_DOWN_RESET``
+     - ``PWR_UP_CLOCK`` when wanted and power-up is allowed, otherwise ``PWR_DOWN_RESET`` when not wanted and either nothing is due or the idle time is up
    * - ``PWR_DOWN_RESET``
      - 1
      - 0
@@ -119,10 +119,39 @@ The sequencer moves one step per cycle.
      - ``PWR_OFF`` when ``pwr_ack`` is low
 
 ``quad_on`` is high in ``PWR_ON`` only, three cycles after the synchronized ``pwr_ack`` rises.
-A sequence always runs to its end, so a quadrant that is wanted again during a power-down first reaches ``PWR_OFF`` and then starts up.
 The quadrant's flops are reset during the whole time it is unpowered, and its reset is released before its clock starts.
 
-Power-up is allowed in ``Q_RUN``, ``Q_DENIED`` and ``Q_CONTINUE`` only.
+Idle quadrants
+--------------
+
+A quadrant that is neither wanted nor busy leaves ``PWR_ON`` through ``PWR_DOWN_ISO`` into ``PWR_IDLE``.
+There it stays powered and out of reset, with its clock enable low and its outputs isolated, so none of its flops toggle and its neighbours see it exactly as if it were off.
+Nothing is due when ``work_pending`` and ``release_armed`` are both low.
+``work_pending`` is the OR of the pending descriptors of every context and the sequencer's busy state, so it stays high between two GEMMs of one job or of one context and falls after the last job.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case in ``PWR_IDLE``
+     - Action
+   * - Wanted, power-up allowed
+     - Wake through ``PWR_UP_CLOCK``. ``quad_on`` rises two cycles after ``quad_want``, with no switch handshake and no reset.
+   * - Not wanted, nothing due
+     - Power down at once through ``PWR_DOWN_RESET``.
+   * - Not wanted, work due, 4,096th cycle in ``PWR_IDLE``
+     - Power down through ``PWR_DOWN_RESET``.
+   * - Otherwise
+     - Stay.
+
+A 12-bit counter per quadrant counts the cycles in ``PWR_IDLE`` and clears in every other state.
+The limit (``IdleCycles``, 4,096 cycles, 7.7 us at 533 MHz) bounds the leakage of a quadrant that a long run of smaller-shape GEMMs leaves unused, and it is long against the gap between two GEMMs, which is a few hundred cycles of descriptor decode and operand loads.
+``release_armed`` carries no release time, so an armed release holds an idle quadrant for up to the full limit, however far off the release is.
+
+A sequence always runs to its end.
+A quadrant wanted again during ``PWR_DOWN_ISO`` passes through ``PWR_IDLE`` and wakes from there, and one wanted again during ``PWR_DOWN_RESET`` or ``PWR_DOWN_ACK`` first reaches ``PWR_OFF`` and then starts up.
+An unused quadrant is clocked for at most three cycles, the ``PWR_UP_CLOCK``, ``PWR_ON`` and ``PWR_DOWN_ISO`` of a power-up that ran to its end after the want fell.
+
+Power-up and the wake from ``PWR_IDLE`` are allowed in ``Q_RUN``, ``Q_DENIED`` and ``Q_CONTINUE`` only.
 A quadrant is never powered down while ``quad_busy`` is high, and ``quad_busy`` may only rise while the quadrant is on, which holds because the sequencer issues a tile only into quadrants with ``quad_on`` set.
 
 Q-channel
@@ -145,7 +174,7 @@ Q-channel
      - 1
      - 0
      - ``axil_hold``
-     - ``Q_STOPPED`` when quiescent, otherwise ``Q_DENIED``
+     - ``Q_STOPPED`` when quiescent, ``Q_DENIED`` when settled is low or a quadrant is wanted, otherwise stay
    * - ``Q_STOPPED``
      - 0
      - 0
@@ -167,8 +196,11 @@ Q-channel
      -
      - ``Q_RUN``
 
-The engine is quiescent when no work is pending, no release is armed, the DMA and the command unit are idle, every quadrant is in ``PWR_OFF`` and the AXI4-Lite slave has no open transaction.
-The decision is taken in the first cycle of ``Q_REQUEST``, so a request is answered two cycles after ``qreq_n`` falls at the unit.
+The engine is settled when no work is pending, no release is armed, the DMA and the command unit are idle and the AXI4-Lite slave has no open transaction.
+It is quiescent when it is settled and every quadrant is in ``PWR_OFF``.
+A settled engine with no quadrant wanted has every powered quadrant on its way down, because nothing is due, so ``Q_REQUEST`` waits for them instead of denying.
+The wait ends with an accept, unless work or a want appears first, and it is bounded by the drain of a busy quadrant, the power-down steps and the switch acknowledge.
+With every quadrant already off, the decision is taken in the first cycle of ``Q_REQUEST``, so the request is answered two cycles after ``qreq_n`` falls at the unit.
 Because ``axil_hold`` is already high in that cycle, no register access can start between the decision and the stop.
 An AXI4-Lite valid that arrives while stopped waits until ``qreq_n`` rises, and it raises ``qactive`` without a flop in the path so that the controller can restart the clock.
 
@@ -197,6 +229,14 @@ The same properties are proved on ``mar_pwr`` by SymbiYosys with ``abc pdr``, an
      - Proved
    * - Isolation is removed only while the quadrant is on.
      - Proved
+   * - While ``qaccept_n`` and ``qreq_n`` are both low, no work is pending.
+     - Proved
+   * - A quadrant that is neither wanted nor busy is clocked for at most three cycles in a row.
+     - Proved
+   * - ``quad_rst_n`` falls only after a cycle in which the quadrant was not wanted.
+     - Proved
+   * - ``quad_rst_n`` falls only after a cycle in which nothing was due or the idle time was up.
+     - Simulation only
 
 The proof assumes that reset is asserted in the first cycle, that ``quad_busy`` rises only while the quadrant is on, and that while ``axil_hold`` is high none of ``work_pending``, ``release_armed`` and ``axil_busy`` rises and ``dma_idle`` does not fall.
 ``pwr_ack``, ``qreq_n`` and ``quad_want`` are unconstrained.
@@ -205,5 +245,21 @@ Verification
 ------------
 
 ``make test-pwr`` drives the unit for 200,000 cycles against a power switch model with an acknowledge delay of 1 to 6 cycles, a Q-channel controller that follows the protocol, random wants and busy periods, and a reset in mid-traffic.
-It checks the order of every switch step, ``quad_on``, the bound on power-up and power-down time, the holds and ``qactive``.
-With seed 5 it sees 117 accepts, 6,542 denies and 12,916 power-ups.
+Epochs of 25,000 cycles alternate between fast random traffic and steady traffic, in which work stays pending and wants change about every 3,000 cycles, so that idle quadrants reach the time limit.
+The testbench keeps its own model of the idle policy and checks the order of every switch step, ``quad_on``, that an unused quadrant stops its clock at once, that an idle quadrant powers down exactly when the policy says and wakes when wanted, that a request is denied only for pending work, a transfer or a wanted quadrant, the bound on the answer time, the holds and ``qactive``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed 5
+     - Count
+   * - Accepts (of them after a power-down)
+     - 190 (147)
+   * - Denies
+     - 2,920
+   * - Power-ups
+     - 5,711
+   * - Wakes from ``PWR_IDLE``
+     - 987
+   * - Idle time-outs with work pending
+     - 14
