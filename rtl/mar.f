@@ -42,6 +42,7 @@ rtl/mar_fp32_cvt.sv
 rtl/mar_post_fp_lane.sv
 rtl/mar_post_psum.sv
 rtl/mar_post_read.sv
+rtl/mar_post_line_buf.sv
 rtl/mar_post_write.sv
 rtl/mar_post.sv
 rtl/mar_pwr.sv

@@ -53,9 +53,11 @@ module mar_post
   localparam int unsigned FpClampStage = 13;
   localparam int unsigned FpCvtStage = 14;
   localparam int unsigned RowBufDepth = 20;
-  localparam int unsigned WideBufDepth = 8;
+  localparam int unsigned LineBufDepth = 32;
   localparam int unsigned CreditW = $clog2(RowBufDepth + 1);
-  localparam int unsigned WideCreditW = $clog2(WideBufDepth + 1);
+  localparam int unsigned LineCreditW = $clog2(LineBufDepth + 1);
+  localparam int unsigned LineCountW = $clog2(LineBufDepth + VecLines + 1);
+  localparam int unsigned PortWaitW = $clog2(FpStages + VecLines);
   localparam int unsigned UserW = 5;
   localparam int unsigned RunDepth = 2;
   localparam logic [ACC_W-1:0] Int8Min = ACC_W'(-128);
@@ -125,8 +127,7 @@ module mar_post
     logic [TAG_W-1:0]   tag;
   } row_t;
 
-  typedef logic [Dim-1:0][ACC_W-1:0] wide_data_t;
-  typedef logic [Dim-1:0][7:0] narrow_data_t;
+  typedef logic [Dim-1:0][ACC_W-1:0] row_data_t;
 
   function automatic logic [ACC_W-1:0] saturate_int8(logic [ACC_W-1:0] value);
     if (value[ACC_W-1] && !(&value[ACC_W-2:7])) return Int8Min;
@@ -210,11 +211,13 @@ module mar_post
   logic           [ TILE_CNT_W-1:0]            row_q;
   logic           [SPAD_LINE_W-1:0]            row_offset_q;
   logic           [    CreditW-1:0]            credit_q;
-  logic           [WideCreditW-1:0]            wide_credit_q;
-  logic                                        next_wide;
+  logic           [LineCreditW-1:0]            line_credit_q;
+  logic           [  PortWaitW-1:0]            port_wait_q;
+  logic           [     LinesW-1:0]            next_lines;
+  logic           [     LinesW-1:0]            next_slots;
   logic                                        next_keep;
   logic                                        next_last;
-  logic                                        path_free;
+  logic                                        port_free;
   logic                                        accept;
   logic                                        inject;
   logic                                        inject_int;
@@ -224,32 +227,24 @@ module mar_post
   // pipeline
   logic           [  IntStages-1:0]            int_valid_q;
   logic           [   FpStages-1:0]            fp_valid_q;
-  row_ctrl_t                                   ctrl_q            [FpStages];
+  row_ctrl_t                                   ctrl_q          [FpStages];
   logic           [   LaneSets-1:0]            release_set;
   logic           [        Dim-1:0][ACC_W-1:0] int_result;
   logic           [        Dim-1:0][ACC_W-1:0] fp_result;
   logic                                        row_done;
   row_t                                        row_in;
-  wide_data_t                                  row_data;
-  narrow_data_t                                row_bytes;
-  logic                                        push_wide;
-  logic                                        push_narrow;
+  row_data_t                                   row_data;
 
   // writer
   logic                                        buf_push_ready;
   logic                                        buf_valid;
   row_t                                        buf_head;
   logic                                        buf_pop;
-  logic                                        pop_wide;
   logic           [    CreditW-1:0]            buf_count;
-  logic                                        wide_push_ready;
-  logic                                        wide_valid;
-  wide_data_t                                  wide_head;
-  logic           [WideCreditW-1:0]            wide_count;
-  logic                                        narrow_push_ready;
-  logic                                        narrow_valid;
-  narrow_data_t                                narrow_head;
-  wide_data_t                                  head_data;
+  logic                                        line_valid;
+  logic                                        line_pop;
+  logic           [     LINE_W-1:0]            line_data;
+  logic           [ LineCountW-1:0]            line_count;
   logic                                        merge_rsp;
   logic                                        done_spill;
   logic                                        spill_done;
@@ -489,13 +484,17 @@ module mar_post
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // drain intake, with integer rows held back while floating-point rows are in flight
+  // drain intake
   assign next_keep = row_q < run.m_valid;
   assign next_last = row_q == TILE_CNT_W'(Dim - 1);
-  assign path_free = run.fp || (fp_valid_q == '0);
-  assign next_wide = next_keep && run.wide;
-  assign drain_ready = run_valid && (((credit_q != '0) && (!next_wide || wide_credit_q != '0) && path_free
-      && (!(run.psum_in && next_keep) || psum_row_valid)) || (!next_keep && !next_last));
+  assign next_lines = !next_keep ? '0 : run.wide ? run.lines : LinesW'(1);
+  assign next_slots = (next_keep && run.wide) ? run.lines : LinesW'(1);
+
+  // a row leaves its pipeline only after the rows before it have written all their lines
+  assign port_free = 32'(port_wait_q) <= (run.fp ? FpStages : IntStages);
+
+  assign drain_ready = run_valid && (((credit_q != '0) && (line_credit_q >= LineCreditW'(next_lines))
+      && port_free && (!(run.psum_in && next_keep) || psum_row_valid)) || (!next_keep && !next_last));
   assign accept = drain_valid && drain_ready;
   assign inject = accept && (next_keep || next_last);
   assign inject_int = inject && !run.fp;
@@ -533,14 +532,26 @@ module mar_post
     intake_ctrl.tag       = run.tag;
   end
 
-  // rows in the pipelines plus rows buffered never exceed the row buffer
+  // rows and lines in the pipelines plus those buffered never exceed the buffers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_q      <= CreditW'(RowBufDepth);
-      wide_credit_q <= WideCreditW'(WideBufDepth);
+      line_credit_q <= LineCreditW'(LineBufDepth);
     end else begin
-      credit_q      <= credit_q - CreditW'(inject) + CreditW'(buf_pop);
-      wide_credit_q <= wide_credit_q - WideCreditW'(inject && next_wide) + WideCreditW'(pop_wide);
+      credit_q <= credit_q - CreditW'(inject) + CreditW'(buf_pop);
+      line_credit_q <= line_credit_q - (inject ? LineCreditW'(next_lines) : '0)
+          + LineCreditW'(line_pop);
+    end
+  end
+
+  // cycles until the line buffer input is free, counted from the pipeline exits
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_wait_q <= '0;
+    end else if (inject) begin
+      port_wait_q <= PortWaitW'((run.fp ? FpStages : IntStages) + 32'(next_slots) - 1);
+    end else if (port_wait_q != '0) begin
+      port_wait_q <= port_wait_q - 1'b1;
     end
   end
 
@@ -670,16 +681,6 @@ module mar_post
     end
   end
 
-  // only kept rows carry data, 4-byte rows in the wide buffer and 1-byte rows in the narrow one
-  for (genvar j = 0; j < Dim; j++) begin : g_bytes
-    assign row_bytes[j] = row_data[j][7:0];
-    assign head_data[j] = buf_head.wide ? wide_head[j] : ACC_W'(narrow_head[j]);
-  end
-
-  assign push_wide   = row_done && row_in.keep && row_in.wide;
-  assign push_narrow = row_done && row_in.keep && !row_in.wide;
-  assign pop_wide    = buf_pop && buf_head.keep && buf_head.wide;
-
   mar_fifo #(
       .data_t(row_t),
       .DEPTH (RowBufDepth)
@@ -695,37 +696,21 @@ module mar_post
       .count     (buf_count)
   );
 
-  mar_fifo #(
-      .data_t(wide_data_t),
-      .DEPTH (WideBufDepth)
-  ) u_wide_buf (
+  // only kept rows carry data
+  mar_post_line_buf #(
+      .CFG  (CFG),
+      .DEPTH(LineBufDepth)
+  ) u_line_buf (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(push_wide),
-      .push_ready(wide_push_ready),
-      .push_data (row_data),
-      .pop_valid (wide_valid),
-      .pop_ready (pop_wide),
-      .pop_data  (wide_head),
-      .count     (wide_count)
-  );
-
-  mar_fifo #(
-      .data_t(narrow_data_t),
-      .DEPTH (RowBufDepth)
-  ) u_narrow_buf (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(push_narrow),
-      .push_ready(narrow_push_ready),
-      .push_data (row_bytes),
-      .pop_valid (narrow_valid),
-      .pop_ready (buf_pop && buf_head.keep && !buf_head.wide),
-      .pop_data  (narrow_head),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // the row buffer count already bounds the narrow rows
-      .count     ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .row_valid (row_done && row_in.keep),
+      .row_wide  (row_in.wide),
+      .row_lines (row_in.lines),
+      .row_data  (row_data),
+      .line_valid(line_valid),
+      .line_pop  (line_pop),
+      .line_data (line_data),
+      .count     (line_count)
   );
 
   // line writer
@@ -746,7 +731,9 @@ module mar_post
       .row_offset     (buf_head.offset),
       .row_addr       (buf_head.addr),
       .row_tag        (buf_head.tag),
-      .row_data       (head_data),
+      .line_valid     (line_valid),
+      .line_pop       (line_pop),
+      .line_data      (line_data),
       .merge_req_valid(merge_req),
       .merge_req_grant(merge_grant),
       .merge_req_addr (merge_addr),
@@ -772,7 +759,7 @@ module mar_post
   logic                               drain_stalled_q;
   logic          [Dim-1:0][ACC_W-1:0] drain_held_q;
   logic                               rd_stalled_q;
-  int unsigned                        wide_in_flight;
+  int unsigned                        lines_in_flight;
   logic                               wr_stalled_q;
   spad_req_t                          rd_held_q;
   spad_req_t                          wr_held_q;
@@ -793,10 +780,10 @@ module mar_post
   end
 
   always_comb begin
-    wide_in_flight = 0;
+    lines_in_flight = 0;
     for (int s = 0; s < FpStages; s++) begin
-      if ((fp_valid_q[s] || (s < IntStages && int_valid_q[s])) && ctrl_q[s].keep && ctrl_q[s].wide)
-        wide_in_flight++;
+      if ((fp_valid_q[s] || (s < IntStages && int_valid_q[s])) && ctrl_q[s].keep)
+        lines_in_flight += ctrl_q[s].wide ? 32'(ctrl_q[s].lines) : 1;
     end
   end
 
@@ -844,12 +831,9 @@ module mar_post
       fp_valid_q
   )) == RowBufDepth);
   assert property (@(posedge clk) disable iff (!rst_n) row_done |-> buf_push_ready);
-  assert property (@(posedge clk) disable iff (!rst_n) push_wide |-> wide_push_ready);
-  assert property (@(posedge clk) disable iff (!rst_n) push_narrow |-> narrow_push_ready);
   assert property (@(posedge clk) disable iff (!rst_n)
-      buf_valid && buf_head.keep |-> (buf_head.wide ? wide_valid : narrow_valid));
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(wide_credit_q) + 32'(wide_count) + 32'(wide_in_flight) == WideBufDepth);
+      32'(line_credit_q) + 32'(line_count) + lines_in_flight == LineBufDepth);
+  assert property (@(posedge clk) disable iff (!rst_n) port_wait_q <= PortWaitW'(FpStages + VecLines - 1));
   assert property (@(posedge clk) disable iff (!rst_n)
       !(int_valid_q[IntStages-1] && fp_valid_q[FpStages-1]));
   for (genvar s = 0; s < LaneSets; s++) begin : g_users_sva

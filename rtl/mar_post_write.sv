@@ -12,18 +12,22 @@ module mar_post_write
     input logic rst_n,
 
     // head of the row buffer
-    input  logic                                    row_valid,
-    output logic                                    row_pop,
-    input  logic                                    row_keep,
-    input  logic                                    row_last,
-    input  logic                                    row_wide,
-    input  logic                                    row_merge,
-    input  logic                                    row_spill,
-    input  logic           [ LinesW-1:0]            row_lines,
-    input  logic           [OffsetW-1:0]            row_offset,
-    input  mar_spad_addr_t                          row_addr,
-    input  logic           [  TAG_W-1:0]            row_tag,
-    input  logic           [    Dim-1:0][ACC_W-1:0] row_data,
+    input  logic                         row_valid,
+    output logic                         row_pop,
+    input  logic                         row_keep,
+    input  logic                         row_last,
+    input  logic                         row_wide,
+    input  logic                         row_merge,
+    input  logic                         row_spill,
+    input  logic           [ LinesW-1:0] row_lines,
+    input  logic           [OffsetW-1:0] row_offset,
+    input  mar_spad_addr_t               row_addr,
+    input  logic           [  TAG_W-1:0] row_tag,
+
+    // lines of kept rows, 1-byte rows unshifted
+    input  logic              line_valid,
+    output logic              line_pop,
+    input  logic [LINE_W-1:0] line_data,
 
     // line reads for read-modify-write
     output logic                        merge_req_valid,
@@ -48,7 +52,6 @@ module mar_post_write
   localparam int unsigned OpPtrW = $clog2(OpDepth);
   localparam int unsigned OpCountW = $clog2(OpDepth + 1);
   localparam int unsigned LineSelW = (RowLines > 1) ? $clog2(RowLines) : 1;
-  localparam int unsigned LineWords = LINE_BYTES * 8 / ACC_W;
   localparam int unsigned MergeBytes = Dim / 2;
 
   typedef struct packed {
@@ -62,28 +65,6 @@ module mar_post_write
     logic [LINE_W-1:0]  data;
   } op_t;
 
-  function automatic logic [LINE_W-1:0] pack_line(logic [Dim-1:0][ACC_W-1:0] data, logic wide,
-                                                  logic [LineSelW-1:0] line,
-                                                  logic [OffsetW-1:0] offset);
-    logic [LINE_W-1:0] packed_line;
-    packed_line = '0;
-    if (wide) begin
-      for (int l = 0; l < RowLines; l++) begin
-        for (int w = 0; w < LineWords; w++) begin
-          if (l * LineWords + w < Dim && line == LineSelW'(l)) begin
-            packed_line[ACC_W*w+:ACC_W] = data[l*LineWords+w];
-          end
-        end
-      end
-    end else begin
-      for (int j = 0; j < Dim; j++) begin
-        packed_line[8*j+:8] = data[j][7:0];
-      end
-      packed_line = packed_line << (8 * offset);
-    end
-    return packed_line;
-  endfunction
-
   // a merged row owns the half line at its offset
   function automatic logic [LINE_W-1:0] merge_mask(logic [OffsetW-1:0] offset);
     return {{(LINE_W - 8 * MergeBytes) {1'b0}}, {(8 * MergeBytes) {1'b1}}} << (8 * offset);
@@ -95,6 +76,7 @@ module mar_post_write
   logic [OpCountW-1:0] op_count_q;
   logic [LineSelW-1:0] line_q;
   logic                last_line;
+  logic                line_ready;
   logic                hazard;
   logic                issue_ok;
   logic                issue;
@@ -125,7 +107,7 @@ module mar_post_write
     op_in.offset    = row_offset;
     op_in.addr.half = row_addr.half;
     op_in.addr.line = row_addr.line + SPAD_LINE_W'(line_q);
-    op_in.data      = pack_line(row_data, row_wide, line_q, row_offset);
+    op_in.data      = line_data << (8 * row_offset);
   end
 
   // a merge read waits for every queued write to its line
@@ -139,11 +121,14 @@ module mar_post_write
     end
   end
 
-  assign merge_req_valid = row_valid && op_in.merge && !hazard && (op_count_q != OpCountW'(OpDepth));
+  assign line_ready = !row_keep || line_valid;
+  assign merge_req_valid = row_valid && line_ready && op_in.merge && !hazard
+      && (op_count_q != OpCountW'(OpDepth));
   assign merge_req_addr = op_in.addr;
   assign issue_ok = op_in.merge ? merge_req_grant : (op_count_q != OpCountW'(OpDepth));
-  assign issue = row_valid && issue_ok;
+  assign issue = row_valid && line_ready && issue_ok;
   assign row_pop = issue && last_line;
+  assign line_pop = issue && row_keep;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) line_q <= '0;
@@ -223,6 +208,7 @@ module mar_post_write
   assert property (@(posedge clk) disable iff (!rst_n) merge_req_grant |-> merge_req_valid);
   assert property (@(posedge clk) disable iff (!rst_n)
       row_valid && row_keep && row_merge |-> !row_wide && row_offset[OffsetW-2:0] == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) row_valid && row_wide |-> row_offset == '0);
 `endif
 
 endmodule

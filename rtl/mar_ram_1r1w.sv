@@ -12,8 +12,9 @@ module mar_ram_1r1w #(
     output logic [WIDTH-1:0] rd_data
 );
 
-  localparam int unsigned MacroWidth = 64;
-  localparam int unsigned MacroDepth = (DEPTH <= 64) ? 64 : 128;
+  // shallow arrays take the 32-word register file, which packs them tighter than the 64-word one
+  localparam int unsigned MacroWidth = (DEPTH <= 32) ? 46 : 64;
+  localparam int unsigned MacroDepth = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;
   localparam int unsigned MacroAddrW = $clog2(MacroDepth);
   localparam bit UseMacro = (WIDTH * DEPTH > 4096)
       && ((DEPTH <= MacroDepth) || (DEPTH % MacroDepth == 0));
@@ -63,7 +64,19 @@ module mar_ram_1r1w #(
 
       for (genvar c = 0; c < Cols; c++) begin : g_col
 `ifdef MAR_FAKERAM
-        if (MacroDepth == 64) begin : g_64
+        if (MacroDepth == 32) begin : g_32
+          fakeregfile_32x46 u_ram (
+              .rclk     (clk),
+              .ren_in   (row_rd_en),
+              .raddr_in (macro_rd_addr),
+              .rdata_out(row_rdata[r][c*MacroWidth+:MacroWidth]),
+              .wclk     (clk),
+              .wen_in   (row_wr_en),
+              .waddr_in (macro_wr_addr),
+              .wdata_in (wr_data_pad[c*MacroWidth+:MacroWidth]),
+              .wmask_in ({MacroWidth{1'b1}})
+          );
+        end else if (MacroDepth == 64) begin : g_64
           fakeregfile_64x64 u_ram (
               .rclk     (clk),
               .ren_in   (row_rd_en),

@@ -584,6 +584,13 @@ class Generator:
                              psum_half=half, psum_line=line, psum_row_lines=VEC_LINES, lane_load=int(i == 0))
             self.emit(tile, self.random_rows(), lanes)
 
+    def switch_batch(self, tiles):
+        for i in range(tiles):
+            fp = i % 2 == 0
+            tile = self.tile(fmt=OUT_E4M3 if fp else OUT_INT8, m_valid=32, n_valid=32, lane_load=1)
+            lanes = self.fp_lanes() if fp else self.lanes()
+            self.emit(tile, self.fp_rows() if fp else self.random_rows(), lanes)
+
     def batch(self, name):
         self.records.append(f"B {name}")
 
@@ -624,6 +631,8 @@ def main():
     gen.rate_batch(OUT_INT8, 16, reload=False, n_valid=16)
     gen.batch("rate_psum")
     gen.rate_psum_batch(8)
+    gen.batch("rate_switch")
+    gen.switch_batch(16)
     # late, because the lines that its cut tiles would have written stay unknown
     gen.batch("reset_psum")
     gen.reset_psum_batch()

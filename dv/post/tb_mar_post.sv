@@ -10,6 +10,7 @@ module tb_mar_post;
   localparam int unsigned BatchWatchdog = 100_000;
   localparam real MinLineRate = 0.98;
   localparam real MinWideRate = 0.245;
+  localparam int unsigned MaxSwitchGap = 11;
 
   typedef logic [Dim-1:0][ACC_W-1:0] row_data_t;
 
@@ -93,6 +94,8 @@ module tb_mar_post;
   int unsigned first_accept;
   int unsigned last_accept;
   int unsigned rows_accepted;
+  int unsigned fp_int_gap;
+  int unsigned tile_gap;
   logic [LINE_W-1:0] rsp_pipe[$];
   int unsigned rsp_cycle[$];
 
@@ -239,6 +242,15 @@ module tb_mar_post;
 
       // drain rows
       if (drain_valid && drain_ready) begin
+        // idle cycles before the first row of each tile, apart for binary32 to integer changes
+        if (first_accept != 0 && drain_next % Dim == 0) begin
+          automatic int unsigned gap = cycle - last_accept - 1;
+          if (tile_cmd[drain_next/Dim-1].acc_fp && !tile_cmd[drain_next/Dim].acc_fp) begin
+            if (gap > fp_int_gap) fp_int_gap = gap;
+          end else if (gap > tile_gap) begin
+            tile_gap = gap;
+          end
+        end
         drain_next++;
         rows_accepted++;
         if (first_accept == 0) first_accept = cycle;
@@ -343,6 +355,10 @@ module tb_mar_post;
       dut.u_write.op_q[0],
       dut.u_psum.slot_q[0][0],
       dut.credit_q,
+      dut.line_credit_q,
+      dut.port_wait_q,
+      dut.u_line_buf.stage_q[0],
+      dut.u_line_buf.g_held.held_q[0],
       dut.g_lane[0].u_fp_lane.acc_q,
       dut.g_lane[0].u_fp_lane.u_psum_add.raw_q,
       dut.g_lane[0].u_fp_lane.u_bias_add.norm_q,
@@ -371,6 +387,8 @@ module tb_mar_post;
     stall_percent = stalls;
     first_accept = 0;
     rows_accepted = 0;
+    fp_int_gap = 0;
+    tile_gap = 0;
   endtask
 
   task automatic finish_batch(int unsigned b);
@@ -454,6 +472,16 @@ module tb_mar_post;
           $display("batch %s: %.4f rows per cycle (target %.3f)", batch_name[b], rate, target);
           if (rate < target)
             fail($sformatf("row rate %.4f below target in %s", rate, batch_name[b]));
+        end
+        "rate_switch": begin
+          start_batch(b, 0, 0);
+          finish_batch(b);
+          $display(
+              "batch %s: %0d idle cycles at a binary32 to integer change (limit %0d), %0d at others",
+              batch_name[b], fp_int_gap, MaxSwitchGap, tile_gap);
+          if (fp_int_gap > MaxSwitchGap || tile_gap != 0)
+            fail($sformatf("tile change gaps %0d and %0d in %s", fp_int_gap, tile_gap, batch_name[b]
+                 ));
         end
         default: $fatal(1, "unknown batch %s", batch_name[b]);
       endcase
