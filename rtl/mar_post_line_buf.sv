@@ -175,8 +175,8 @@ module mar_post_line_buf
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) row_valid |-> left_q == '0);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      row_valid && row_wide |-> row_lines != '0 && 32'(row_lines) <= RowLines);
+  assert property (@(posedge clk) disable iff (!rst_n) row_valid && row_wide |-> row_lines != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(left_q) < RowLines);
   assert property (@(posedge clk) disable iff (!rst_n) ram_wr |-> 32'(stored_q) < DEPTH);
   assert property (@(posedge clk) disable iff (!rst_n) ram_wr && ram_rd |-> wr_addr_q != rd_addr_q);
   assert property (@(posedge clk) disable iff (!rst_n) 32'(staged_q) <= StageDepth);
