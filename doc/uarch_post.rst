@@ -6,7 +6,7 @@ For K chunks it also adds a partial sum read from the scratchpad, and it can wri
 
 ::
 
-   cmd --> loader --> run queue --> intake --+--> integer lanes (6 stages) --+--> row buffers --> line writer --> wr
+   cmd --> loader --> run queue --> intake --+--> integer lanes (6 stages) --+--> row, line buffers --> line writer --> wr
               |                        ^     +--> FP32 lanes (17 stages) ----+                         |
               |                        |                                                            |
               +-- lane loads --+       +-- partial-sum slots <-- partial-sum reader                 |
@@ -33,6 +33,8 @@ The unit is built from ``mar_post`` and these sub-modules:
      - Partial-sum reader with two row slots and the table of outstanding spills.
    * - ``mar_post_read``
      - Read port arbiter, its output register and the queue of response owners.
+   * - ``mar_post_line_buf``
+     - Line buffer of the row data on ``mar_ram_1r1w``, with the hold register of four-byte rows and the output stage.
    * - ``mar_post_write``
      - Line writer with the operation queue and the read-modify-write of half-line rows.
 
@@ -214,7 +216,10 @@ A command with ``lane_load`` reads four bias lines from ``bias_base`` and then f
 Word j of the four lines belongs to column j.
 The integer lane takes the multiplier from bits [15:0] and the shift from bits [20:16] of the scale word, and the binary32 lane uses the whole word.
 Both vectors are read whether or not ``bias_en`` and ``scale_en`` are set.
-A command without ``lane_load`` uses the set of the previous tile.
+A command with ``lane_load`` is never served from a set that already holds the same vectors, so it reloads in every case.
+A command without ``lane_load`` uses the set of the previous tile, whichever job issued that tile, because the command carries no job or context.
+An assertion fires when such a command enables bias or scale before any set has been loaded since reset.
+Lanes left by a tile of another job are not detected here, so the sequencer must set ``lane_load`` on the first tile after every dispatch and resume.
 
 A set is loaded only when every tile bound to it has passed the last stage that reads it, which is the shift stage of the integer lane and stage 8 of the binary32 lane.
 The loader takes a command, computes its limits, loads the lanes if asked, and hands the tile to a queue of two tiles that feeds the row intake.
@@ -248,7 +253,8 @@ A queue of four entries records the owner of every accepted read, and each respo
 Line writer
 -----------
 
-The writer takes one row from the row buffer at a time, splits it into line operations and places them in a queue of six operations.
+The writer takes the control of one row from the row buffer at a time and the row's lines from the line buffer, and places one line operation per cycle in a queue of six operations.
+It shifts a one-byte row to its offset as the operation enters the queue.
 A one-byte row of 16 columns or less is merged.
 Its operation reads the old line when it enters the queue, and the write combines the old line with the tile's 16 bytes once the data has returned.
 A merge read waits while the queue holds a write to the same line, because the read must return that write's data.
@@ -259,16 +265,26 @@ An operation stays in the queue for about five cycles when the ports are free (r
 Flow control and rates
 ----------------------
 
-Rows leave the pipelines into three buffers.
-The row buffer holds the control of twenty rows, the narrow buffer the bytes of twenty one-byte rows, and the wide buffer the words of eight four-byte rows.
-Dropped rows and end tokens carry no data, and one-byte rows take no room in the wide buffer, so the row data takes 13 Kbit of storage.
+Rows leave the pipelines into two buffers.
+The row buffer holds the control of twenty rows in registers, dropped rows and end tokens included.
+The line buffer holds the data of kept rows as 32 lines, in the order in which the writer uses them.
+A one-byte row takes one line and a four-byte row takes ceil(``n_valid`` / 8) lines.
 
-Rows in the two pipelines plus rows in the row buffer never exceed twenty, and four-byte rows in the pipelines and the wide buffer never exceed eight.
-Two credit counters track this, and ``drain_ready`` is high when a tile is queued, the credits for the next row are free, and the tile's partial-sum row is ready if it needs one.
-Twenty credits cover the round trip of a binary32 row, so one-byte outputs keep one row per cycle on both paths, and eight cover a four-byte row every fourth cycle.
+Rows in the two pipelines plus rows in the row buffer never exceed twenty, and lines of kept rows in the pipelines and the line buffer never exceed 32.
+Two credit counters track this, and ``drain_ready`` is high when a tile is queued, the credits for the next row are free, the line buffer input will be free when the row leaves its pipeline, and the tile's partial-sum row is ready if it needs one.
+Twenty row credits cover the round trip of a binary32 row, so one-byte outputs keep one row per cycle on both paths.
 Rows at or above ``m_valid`` are not processed and need no credit, except row 31, which passes as a token that carries the end of the tile.
-An integer row is not taken while binary32 rows are in flight, because it would overtake them, so a change from a binary32 tile to an integer tile costs up to 17 cycles.
 ``drain_ready`` depends only on registers, not on ``drain_valid`` or the row data.
+
+The line buffer takes one line per cycle.
+A one-byte row is written in the cycle it leaves its pipeline.
+A four-byte row writes its first line in that cycle and its other lines from a hold register in the following cycles, so no row may leave a pipeline until they are written.
+The intake counts the cycles until the line buffer input is free and takes a row only if the row leaves its pipeline at or after that point, 6 cycles after it is taken on the integer path and 17 cycles after on the binary32 path.
+Every row reserves one cycle of the input, and a kept four-byte row one cycle per line, so four-byte rows enter at most every fourth cycle, which is the rate at which the writer empties them.
+
+The same count keeps rows in order across the two pipelines.
+An integer row enters once it can no longer overtake the binary32 row before it, at the earliest 12 cycles after a one-byte binary32 row and 15 cycles after a four-byte one.
+A change from a binary32 tile to an integer tile therefore costs 11 cycles in both cases, and a change from an integer tile to a binary32 tile costs none.
 
 .. list-table::
    :header-rows: 1
@@ -288,6 +304,45 @@ The first line of a whole-line integer row is offered to the scratchpad eight cy
 ``done_valid`` pulses with the tile's tag in the cycle after its last line write is accepted.
 When the last row of the tile is dropped, the end token follows the last written row through the writer, so the same rule holds.
 
+Line buffer
+-----------
+
+The line buffer is a 256-bit ``mar_ram_1r1w`` of 32 words with a write pointer, a read pointer and a count of stored lines.
+With ``MAR_FAKERAM`` the wrapper maps it to six ``fakeregfile_32x46`` macros side by side, which hold 32 words of 276 bits.
+The macros hold 8,832 bits, of which 8,192 are used and 640 (the top 20 bits of every word) are unused.
+
+The storage has a one-cycle read latency, so the head line is served from an output stage of three registers.
+A line goes directly into the output stage when no line is stored and the stage has room, and otherwise into the storage.
+A read is issued whenever lines are stored and the output stage, counting the read in flight, has room.
+Both decisions depend only on the buffer's own registers and not on the writer's pop, so the macro enables do not wait for the write port handshake.
+With two stage registers a read would have to count on the pop of the same cycle to keep one line per cycle moving, which is why the stage has three.
+The storage is never read and written at the same address in one cycle.
+The two pointers meet only when the storage is empty, when nothing is read, or full, when the line credits admit no further line.
+
+The arrays of the unit that stay in registers are listed below.
+Each is below the 4,096-bit limit of the synthesis flow.
+The writer queue must stay in registers because every entry is compared with the address of a merge read, and the lane sets because every column reads its own words in every cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Size (bits)
+   * - Row buffer control
+     - 20 x 35 = 700
+   * - Line buffer output stage
+     - 3 x 256 = 768
+   * - Line buffer hold register
+     - 3 x 256 = 768
+   * - Writer operation queue
+     - 6 x 287 = 1,722
+   * - Merge data queue
+     - 6 x 256 = 1,536
+   * - Partial-sum slots
+     - 2 x 4 x 256 = 2,048
+   * - Bias and scale lane sets, in the 32 lanes
+     - 32 x 2 x 2 x 32 = 4,096
+
 Reset and idle
 --------------
 
@@ -296,7 +351,7 @@ A command or row presented in that cycle is taken in the next one.
 Everything in flight at reset is dropped without a done event.
 
 Every data register loads only with a valid row and only for columns below ``n_valid``, and each lane loads only the registers of its own path.
-The lane sets load only from lane read responses, the partial-sum slots only from their responses, and the writer queue only with a line.
+The lane sets load only from lane read responses, the partial-sum slots only from their responses, the line buffer only with a line and the writer queue only with a line operation.
 While no command or row is present, no register of the unit changes.
 
 Verification
@@ -338,10 +393,14 @@ It runs these batches with each seed:
      - 24 one- and two-row tiles at alternating offsets on the same line, with the write port closed for 48 of every 64 cycles.
    * - rate_int8, rate_int32, rate_e4m3, rate_fp32, rate_merge, rate_psum
      - Back-to-back tiles with no gaps or stalls. The merged tiles alternate offsets on the same lines, and the partial-sum tiles combine and spill on two alternating places.
+   * - rate_switch
+     - 16 back-to-back tiles alternating between E4M3 and INT8, each loading its lanes. The idle drain cycles before the first row of every tile are counted, and a change to an integer tile may cost at most 11 of them and any other change none.
    * - reset_psum
      - 48 tiles of partial-sum chains and merged pairs. Reset is applied after a third of them.
    * - recover
      - 8 random tiles of all five formats, starting in the first cycle after that reset.
+
+Seed 17 is also run with the ``MAR_FAKERAM`` mapping and the simulation model of ``fakeregfile_32x46``, whose read data is unknown in any cycle not after a read.
 
 Results for seeds 3 and 17:
 
@@ -353,21 +412,22 @@ Results for seeds 3 and 17:
    * - Unit results of ``test-fp32`` against the model
      - 300,000 per seed, no mismatch
    * - Lines checked against the model by ``test-post``
-     - 17,356 and 16,996, no mismatch
+     - 17,765 and 17,367, no mismatch, and 17,367 for seed 17 on the macro models
    * - INT8 and E4M3 rows per cycle (target 0.98)
      - 1.000 and 1.000
    * - Merged rows per cycle (target 0.98)
      - 1.000
    * - INT32, FP32 and ``psum_in`` rows per cycle (target 0.245)
-     - 0.256, 0.253 and 0.251
+     - 0.251, 0.251 and 0.251
+   * - Idle drain cycles at a change from E4M3 to INT8, and at other tile changes
+     - 11 and 0
    * - Register sample unchanged over 16 idle cycles after each batch
      - yes
 
-The top-level cases other than the 256x256x1024 benchmark (61 cases) pass with this unit in place.
-They reach the integer path only, including full-shape tiles of 16 columns or less that are merged, because ``mar_seq`` issues no binary32 tiles, K chunks or quarter-shape tiles yet.
+The top-level cases were not run with the line buffer in place.
 
 ``mar_post_fp_lane`` was synthesized alone with the ASAP7 flow (10,942 cells) and timed at the slow corner before placement, with an ideal clock and no wire load.
 Its longest register-to-register path, from the bias adder's result into the 24x12 partial products of the multiplier, arrives at 1.54 ns and leaves 319 ps of the 1.876 ns period.
 Paths from its input ports miss by 134 ps under the unit constraint, which gives inputs 30% of the period.
 Inside ``mar_post`` these inputs come from lane-set and control registers through a two-way set select, so the constraint overstates them, but the lane was not timed in place.
-``mar_post_lane`` was synthesized before the partial-sum input was added to its bias stage, and the partial-sum reader, the read port, the writer and the whole unit were not synthesized.
+``mar_post_lane`` was synthesized before the partial-sum input was added to its bias stage, and the partial-sum reader, the read port, the line buffer, the writer and the whole unit were not synthesized.
