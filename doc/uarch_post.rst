@@ -394,7 +394,7 @@ It runs these batches with each seed:
    * - rate_int8, rate_int32, rate_e4m3, rate_fp32, rate_merge, rate_psum
      - Back-to-back tiles with no gaps or stalls. The merged tiles alternate offsets on the same lines, and the partial-sum tiles combine and spill on two alternating places.
    * - rate_switch
-     - 16 back-to-back tiles alternating between E4M3 and INT8, each loading its lanes. The idle drain cycles before the first row of every tile are counted, and a change to an integer tile may cost at most 11 of them and any other change none.
+     - 16 back-to-back tiles alternating between E4M3 and INT8, then 8 alternating between FP32 and INT32, each loading its lanes. The idle drain cycles before the first row of every tile, beyond the three that follow every 32-column four-byte row, are counted. A change from a binary32 tile to an integer tile may cost at most 11 of them and any other change none.
    * - reset_psum
      - 48 tiles of partial-sum chains and merged pairs. Reset is applied after a third of them.
    * - recover
@@ -412,14 +412,14 @@ Results for seeds 3 and 17:
    * - Unit results of ``test-fp32`` against the model
      - 300,000 per seed, no mismatch
    * - Lines checked against the model by ``test-post``
-     - 17,765 and 17,367, no mismatch, and 17,367 for seed 17 on the macro models
+     - 18,334 and 18,757, no mismatch, and 18,757 for seed 17 on the macro models
    * - INT8 and E4M3 rows per cycle (target 0.98)
      - 1.000 and 1.000
    * - Merged rows per cycle (target 0.98)
      - 1.000
    * - INT32, FP32 and ``psum_in`` rows per cycle (target 0.245)
      - 0.251, 0.251 and 0.251
-   * - Idle drain cycles at a change from E4M3 to INT8, and at other tile changes
+   * - Idle drain cycles at a change from a binary32 tile to an integer tile, and at other tile changes
      - 11 and 0
    * - Register sample unchanged over 16 idle cycles after each batch
      - yes

@@ -584,10 +584,14 @@ class Generator:
                              psum_half=half, psum_line=line, psum_row_lines=VEC_LINES, lane_load=int(i == 0))
             self.emit(tile, self.random_rows(), lanes)
 
-    def switch_batch(self, tiles):
-        for i in range(tiles):
+    def switch_batch(self, tiles, wide_tiles):
+        for i in range(tiles + wide_tiles):
             fp = i % 2 == 0
-            tile = self.tile(fmt=OUT_E4M3 if fp else OUT_INT8, m_valid=32, n_valid=32, lane_load=1)
+            if i < tiles:
+                fmt = OUT_E4M3 if fp else OUT_INT8
+            else:
+                fmt = OUT_FP32 if fp else OUT_INT32
+            tile = self.tile(fmt=fmt, m_valid=32, n_valid=32, lane_load=1)
             lanes = self.fp_lanes() if fp else self.lanes()
             self.emit(tile, self.fp_rows() if fp else self.random_rows(), lanes)
 
@@ -632,7 +636,7 @@ def main():
     gen.batch("rate_psum")
     gen.rate_psum_batch(8)
     gen.batch("rate_switch")
-    gen.switch_batch(16)
+    gen.switch_batch(16, 8)
     # late, because the lines that its cut tiles would have written stay unknown
     gen.batch("reset_psum")
     gen.reset_psum_batch()

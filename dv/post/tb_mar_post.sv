@@ -94,13 +94,19 @@ module tb_mar_post;
   int unsigned first_accept;
   int unsigned last_accept;
   int unsigned rows_accepted;
-  int unsigned fp_int_gap;
-  int unsigned tile_gap;
+  int fp_int_gap;
+  int tile_gap;
   logic [LINE_W-1:0] rsp_pipe[$];
   int unsigned rsp_cycle[$];
 
   function automatic int unsigned key(logic half, int unsigned line);
     return (half ? HalfLines : 0) + line;
+  endfunction
+
+  // idle cycles that a full 4-byte row leaves behind it at the rate of one line per cycle
+  function automatic int unsigned row_spacing(mar_post_cmd_t c);
+    if (!c.psum_out && !(c.fmt_out inside {OUT_INT32, OUT_FP32})) return 0;
+    return (int'(c.n_valid) + 7) / 8 - 1;
   endfunction
 
   task automatic fail(string message);
@@ -242,10 +248,12 @@ module tb_mar_post;
 
       // drain rows
       if (drain_valid && drain_ready) begin
-        // idle cycles before the first row of each tile, apart for binary32 to integer changes
+        // idle cycles before the first row of each tile beyond the spacing of 4-byte rows, apart
+        // for binary32 to integer changes
         if (first_accept != 0 && drain_next % Dim == 0) begin
-          automatic int unsigned gap = cycle - last_accept - 1;
-          if (tile_cmd[drain_next/Dim-1].acc_fp && !tile_cmd[drain_next/Dim].acc_fp) begin
+          automatic mar_post_cmd_t previous = tile_cmd[drain_next/Dim-1];
+          automatic int gap = int'(cycle - last_accept - 1 - row_spacing(previous));
+          if (previous.acc_fp && !tile_cmd[drain_next/Dim].acc_fp) begin
             if (gap > fp_int_gap) fp_int_gap = gap;
           end else if (gap > tile_gap) begin
             tile_gap = gap;
