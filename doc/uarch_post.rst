@@ -216,7 +216,7 @@ A command with ``lane_load`` reads four bias lines from ``bias_base`` and then f
 Word j of the four lines belongs to column j.
 The integer lane takes the multiplier from bits [15:0] and the shift from bits [20:16] of the scale word, and the binary32 lane uses the whole word.
 Both vectors are read whether or not ``bias_en`` and ``scale_en`` are set.
-A command with ``lane_load`` is never served from a set that already holds the same vectors, so it reloads in every case.
+A command with ``lane_load`` always reads both vectors into the free set, even when the other set holds the same vectors.
 A command without ``lane_load`` uses the set of the previous tile, whichever job issued that tile, because the command carries no job or context.
 An assertion fires when such a command enables bias or scale before any set has been loaded since reset.
 Lanes left by a tile of another job are not detected here, so the sequencer must set ``lane_load`` on the first tile after every dispatch and resume.
