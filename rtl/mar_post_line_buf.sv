@@ -112,8 +112,8 @@ module mar_post_line_buf
     assign held_line = '0;
   end
 
-  // The store is only read and written from local registers, so the macro enables do not wait
-  // for the writer's pop. The third stage entry covers the read in flight for that reason.
+  // Reads and bypasses are decided without the writer's pop, so the macro enables do not wait
+  // for the write port handshake. The third stage register keeps one line per cycle moving.
   assign stage_room = (32'(staged_q) + 32'(read_q)) < StageDepth;
   assign bypass     = push_valid && (stored_q == '0) && stage_room;
   assign ram_wr     = push_valid && !bypass;
