@@ -430,4 +430,6 @@ The top-level cases were not run with the line buffer in place.
 Its longest register-to-register path, from the bias adder's result into the 24x12 partial products of the multiplier, arrives at 1.54 ns and leaves 319 ps of the 1.876 ns period.
 Paths from its input ports miss by 134 ps under the unit constraint, which gives inputs 30% of the period.
 Inside ``mar_post`` these inputs come from lane-set and control registers through a two-way set select, so the constraint overstates them, but the lane was not timed in place.
-``mar_post_lane`` was synthesized before the partial-sum input was added to its bias stage, and the partial-sum reader, the read port, the line buffer, the writer and the whole unit were not synthesized.
+``mar_post_line_buf`` was synthesized alone in the same way with ``MAR_FAKERAM`` defined, which gave 9,908 cells and six ``fakeregfile_32x46`` macros.
+Every path meets the period, the worst with 832 ps of slack (from the stage count to the ``count`` output) and the worst register-to-register path with 1,294 ps.
+``mar_post_lane`` was synthesized before the partial-sum input was added to its bias stage, and the partial-sum reader, the read port, the writer and the whole unit were not synthesized.
