@@ -14,6 +14,7 @@ SHAPES = {"full": mm.SHAPE_FULL, "half": mm.SHAPE_HALF, "quarter": mm.SHAPE_QUAR
 TYPES = {"nop": mm.DESC_NOP, "gemm": mm.DESC_GEMM, "signal": mm.DESC_SEM_SIGNAL, "wait": mm.DESC_SEM_WAIT}
 FLAGS = {"eoj": mm.FLAG_END_OF_JOB, "irq": mm.FLAG_IRQ, "fence": mm.FLAG_FENCE}
 DISCIPLINES = {"fp": 0, "rm": 1, "edf": 2}
+ABORTS = {"sw": mm.ST_SW_ABORT, "budget": mm.ST_BUDGET_ABORT}
 POISON = 0xDEADBEEF
 DEFAULT_MEMORY = {"read_latency": 20, "write_latency": 20, "backpressure": 20, "reorder": 1, "interleave": 1}
 GUARD = 64
@@ -249,7 +250,8 @@ def expand(case, out_dir):
         contexts.append((context, descs))
 
     initial = memory.copy()
-    engine = mm.Engine(memory, [(lo, hi) for lo, hi, *_ in errors])
+    aborts = {(a["ctx"], a["index"]): ABORTS[a.get("status", "sw")] for a in case.get("aborts", [])}
+    engine = mm.Engine(memory, [(lo, hi) for lo, hi, *_ in errors], aborts)
     for context, _ in contexts:
         engine.add_context(context)
     for s, value in case.get("sems", {}).items():
@@ -303,6 +305,11 @@ def expand(case, out_dir):
             engine.doorbell(context.ctx, producer)
         engine.run()
 
+    # software writes of semaphores, timed by the prologue, release the waiters that are left
+    for s, value in case.get("sem_writes", {}).items():
+        engine.sems[int(s)] = value & mm.MASK32
+    engine.run()
+
     for context, descs in contexts:
         program.append(f"poll_consumer {context.ctx} {context.consumer}")
     for context, descs in contexts:
@@ -310,6 +317,8 @@ def expand(case, out_dir):
         if context.consumer:
             checks.append(f"expect_ctx {context.ctx} STATUS 0xff00 0x{context.last_status << 8:x}")
     err_care = case.get("err_care", 0xF)
+    if err_care & mm.ERR_BUDGET_OVERRUN and engine.unsure_overrun and not engine.err_status & mm.ERR_BUDGET_OVERRUN:
+        raise ValueError("a budget may or may not pass, so ERR_STATUS[0] must be left out of err_care")
     checks.append(f"expect IRQ_STATUS 0xffffffff 0x{engine.irq_status:x}")
     checks.append(f"expect ERR_STATUS 0x{err_care:x} 0x{engine.err_status & err_care:x}")
     for s in sorted({int(s) for s in case.get("sems", {})} | case_sems(case)):
@@ -320,6 +329,9 @@ def expand(case, out_dir):
     err_line_care = 1 if (err_enable & ~err_care & 0xF) == 0 or err_line else 0
     checks.append(f"check_irq 0x{irq_lines:x} {err_line} {err_line_care}")
     checks.append("check_mem")
+    capture = error_capture(engine)
+    if capture is not None:
+        checks.append(f"expect ERR_CAPTURE 0x{capture[0]:x} 0x{capture[1]:x}")
     checks.append("reg IRQ_STATUS 0xffffffff")
     checks.append("reg ERR_STATUS 0xf")
     checks.append("wait 8")
@@ -337,6 +349,7 @@ def expand(case, out_dir):
         f.write("\n".join(stim) + "\n")
     write_init(initial, os.path.join(out_dir, "init.hex"))
     write_expect(initial, memory, engine, os.path.join(out_dir, "expect.hex"))
+    write_either(engine, os.path.join(out_dir, "either.hex"))
     meta = {
         "name": case["name"],
         "max_cycles": case.get("max_cycles", 200000),
@@ -365,6 +378,16 @@ def expand(case, out_dir):
         for lo, hi, on_read, on_write, resp in errors:
             f.write(f"error {lo} {hi} {int(on_read)} {int(on_write)} {resp}\n")
     return meta
+
+
+def error_capture(engine):
+    """Mask and value of ERR_CAPTURE, or None when failures of several contexts race for it."""
+    if not engine.captured:
+        return 0x80000000, 0
+    if len({ctx for ctx, _, _ in engine.captured}) > 1:
+        return None
+    ctx, index, status = engine.captured[0]
+    return 0x9FFFFFFF, 0x80000000 | (ctx << 24) | (status << 16) | index
 
 
 def tile_count(d):
@@ -455,6 +478,20 @@ def write_expect(initial, final, engine, path):
                 compare = sum(1 << i for i in range(mm.LINE_BYTES) if not dont_care[offset + i])
                 write = sum(1 << i for i in range(mm.LINE_BYTES) if writable[offset + i])
                 f.write(f"{(base + offset) >> 5:x} {line_hex(data[line]):064x} {compare:08x} {write:08x}\n")
+
+
+def write_either(engine, path):
+    """Bytes that may also hold their earlier value, as line, earlier data and byte mask."""
+    with open(path, "w") as f:
+        for number in sorted(engine.either.pages):
+            base = number * mm.Memory.PAGE
+            either = engine.either.get(base, mm.Memory.PAGE)
+            data = engine.before.read(base, mm.Memory.PAGE)
+            for offset in range(0, mm.Memory.PAGE, mm.LINE_BYTES):
+                mask = sum(1 << i for i in range(mm.LINE_BYTES) if either[offset + i])
+                if mask:
+                    f.write(f"{(base + offset) >> 5:x} {line_hex(data[offset:offset + mm.LINE_BYTES]):064x} "
+                            f"{mask:08x}\n")
 
 
 def main():

@@ -46,6 +46,10 @@ ERR_DECODE = 1 << 3
 
 CTX_CONTROL_ENABLE = 1 << 0
 CTX_CONTROL_PERIODIC = 1 << 1
+CTX_CONTROL_OVERRUN_ABORT = 1 << 2
+
+ABORT_STATUS = (ST_BUDGET_ABORT, ST_SW_ABORT)
+CAPTURED_STATUS = (ST_DECODE_ERROR, ST_DMA_ERROR, ST_BUDGET_ABORT)
 
 MASK32 = (1 << 32) - 1
 MASK40 = (1 << 40) - 1
@@ -256,6 +260,18 @@ def window_lines_needed(d, dim=ARRAY_DIM):
 
 def kc_effective(d):
     return d["k"] if d["kc"] == 0 or d["kc"] >= d["k"] else d["kc"]
+
+
+def min_run_cycles(d, dim=ARRAY_DIM):
+    """Fewest cycles a GEMM is the running context: one per k-step of every tile."""
+    tile_rows = dim if d["shape"] == SHAPE_FULL else dim // 2
+    tile_cols = dim // 2 if d["shape"] == SHAPE_QUARTER else dim
+    per_step = 2 if d["fmt_a"] == FMT_INT4 and d["fmt_b"] == FMT_INT4 else 1
+    chunk = kc_effective(d)
+    steps = 0
+    for start in range(0, d["k"], chunk):
+        steps += ceil_div(min(chunk, d["k"] - start), per_step)
+    return ceil_div(d["m"], tile_rows) * ceil_div(d["n"], tile_cols) * steps
 
 
 INT_MODES = {(FMT_INT8, FMT_INT8), (FMT_INT8, FMT_INT4), (FMT_INT4, FMT_INT4)}
@@ -550,6 +566,7 @@ class Context:
         self.consumer = 0
         self.skipping = False
         self.last_status = 0
+        self.job_cycles = 0
 
     def slot_addr(self, index):
         return self.ring_base + DESC_BYTES * (index & ((1 << self.ring_log2) - 1))
@@ -558,16 +575,21 @@ class Context:
 class Engine:
     """Executes pending descriptors of every context until none can progress."""
 
-    def __init__(self, memory, dma_errors=()):
+    def __init__(self, memory, dma_errors=(), aborts=None):
         self.mem = memory
         self.contexts = {}
         self.sems = [0] * NUM_SEM
         self.irq_status = 0
         self.err_status = 0
         self.dma_errors = list(dma_errors)
+        self.aborts = dict(aborts or {})
         self.writable = ByteSet()
         self.dont_care = ByteSet()
+        self.either = ByteSet()
+        self.before = Memory()
         self.records = []
+        self.captured = []
+        self.unsure_overrun = set()
 
     def add_context(self, context):
         self.contexts[context.ctx] = context
@@ -606,6 +628,38 @@ class Engine:
         self.writable.add_rows(d["c"], d["c_stride"], d["m"], d["n"] * ob)
         return ST_OK
 
+    def _aborted_gemm(self, d):
+        """An aborted GEMM leaves each output byte either as it was or at its uninterrupted value,
+        because its finished tiles may have been stored before the abort."""
+        ob = out_bytes(d["fmt_out"])
+        for r in range(d["m"]):
+            addr = d["c"] + r * d["c_stride"]
+            self.before.write(addr, self.mem.read(addr, d["n"] * ob))
+        self.either.add_rows(d["c"], d["c_stride"], d["m"], d["n"] * ob)
+        if not self._dma_error(d, None):
+            self.mem.write_rows(d["c"], d["c_stride"], gemm_result(self.mem, d))
+        self.writable.add_rows(d["c"], d["c_stride"], d["m"], d["n"] * ob)
+
+    def _budget(self, context, index, d):
+        """Abort status of a GEMM that passes its job's budget, None when it runs to the end.
+
+        The model knows only the fewest cycles of a job, so an overrun is certain when the k-steps
+        alone pass BUDGET. When an earlier descriptor of the job may already have passed it, the
+        case must name the aborted descriptor."""
+        if not context.budget or (context.ctx, index) in self.aborts:
+            return None
+        context.job_cycles += min_run_cycles(d)
+        if context.job_cycles <= context.budget:
+            self.unsure_overrun.add(context.ctx)
+            return None
+        self.err_status |= ERR_BUDGET_OVERRUN
+        if not context.control & CTX_CONTROL_OVERRUN_ABORT:
+            return None
+        if context.job_cycles - min_run_cycles(d) > 0:
+            raise ValueError(f"ctx {context.ctx} descriptor {index}: the budget may pass in an earlier "
+                             f"descriptor of the job, so the case must name the aborted descriptor")
+        return ST_BUDGET_ABORT
+
     def _step(self, context):
         """Retire the head descriptor of a context; False when it cannot progress."""
         index = context.consumer
@@ -619,7 +673,17 @@ class Engine:
                 self.sems[d["sem"]] = (self.sems[d["sem"]] + 1) & MASK32
         else:
             status = decode_check(d, context.window)
-            if status is None:
+            wanted = self.aborts.get((context.ctx, index))
+            if wanted is not None and status is None:
+                if d["type"] == DESC_GEMM:
+                    self._aborted_gemm(d)
+                status = wanted
+                if wanted == ST_BUDGET_ABORT:
+                    self.err_status |= ERR_BUDGET_OVERRUN
+            elif status is None and d["type"] == DESC_GEMM and self._budget(context, index, d) is not None:
+                self._aborted_gemm(d)
+                status = ST_BUDGET_ABORT
+            elif status is None:
                 if d["type"] == DESC_GEMM:
                     status = self._gemm(context, d)
                 elif d["type"] == DESC_SEM_SIGNAL:
@@ -635,10 +699,13 @@ class Engine:
                 self.err_status |= ERR_DECODE
             elif status == ST_DMA_ERROR:
                 self.err_status |= ERR_DMA
+            if status in CAPTURED_STATUS:
+                self.captured.append((context.ctx, index, status))
             if status != ST_OK:
                 context.skipping = True
         if flags & FLAG_END_OF_JOB:
             context.skipping = False
+            context.job_cycles = 0
         miss = 1 if context.deadline_miss else 0
         record = status | (miss << 8) | ((index & 0xFFFF) << 16)
         self.mem.write32(slot + RECORD_OFFSET, record)

@@ -23,10 +23,18 @@ STARVATION_CYCLES = 2000
 PREEMPT_BOUND = 64
 # a tile already being issued when the preempting decision is taken
 PREEMPT_SLACK = 2
+# a register read is checked only when its context has not changed for this many cycles
+SAMPLE_MARGIN = 40
 
 STATUS_OK = 0
 STATUS_DECODE_ERROR = 1
+STATUS_BUDGET_ABORT = 3
+STATUS_SW_ABORT = 4
 STATUS_SKIPPED = 5
+# statuses that a descriptor may get without reaching the array
+UNSEEN_STATUS = (STATUS_DECODE_ERROR, STATUS_BUDGET_ABORT, STATUS_SW_ABORT, STATUS_SKIPPED)
+STATE_SUSPENDED = 4
+RESUME_VALID = 1 << 31
 CONTROL_ENABLE = 1
 CONTROL_PERIODIC = 2
 FLAG_END_OF_JOB = 1
@@ -216,7 +224,7 @@ def parse_stimulus(path):
     """Descriptors, rings and model settings from the driver's stimulus file."""
     descriptors = {}
     rings = {}
-    settings = {"standby": set(), "expect_status": {}, "preemptions": None}
+    settings = {"standby": set(), "expect_status": {}, "preemptions": None, "samples": None}
     if not os.path.exists(path):
         return descriptors, rings, settings
     with open(path) as f:
@@ -233,6 +241,8 @@ def parse_stimulus(path):
             elif parts[0] == "ctx":
                 fields = dict(item.split("=") for item in parts[2:] if "=" in item)
                 rings[int(parts[1])] = (int(fields["base"], 0), int(fields["log2"], 0))
+            elif "sample_ctx" in parts:
+                settings["samples"] = (settings["samples"] or 0) + 1
             elif parts[0] == "sched" and len(parts) >= 3:
                 if parts[1] == "standby":
                     settings["standby"].add(int(parts[2]))
@@ -356,7 +366,7 @@ class State:
             head = self.head(c)
             if head is not None and self.pending(c) and (
                     head.type != DESC_GEMM or self.final_status.get((c, self.completed.get(c, 0))) in
-                    (STATUS_DECODE_ERROR, STATUS_SKIPPED)):
+                    UNSEEN_STATUS):
                 out.add(c)
         return out
 
@@ -459,6 +469,8 @@ class Checker:
         self.last_index = {}
         self.snapshots = []
         self.pending_decisions = []
+        self.changed = {}
+        self.samples = 0
 
     def problem(self, text):
         self.problems.append(text)
@@ -615,6 +627,39 @@ class Checker:
             self.problem(f"cycle {cycle}: ctx {ctx} first tile {from_ready} cycles after its data, decode, power "
                          f"and the running tile's end, above {PREEMPT_BOUND}")
 
+    def on_sample(self, parts):
+        """A context register read while the model knows whether the context is suspended."""
+        o = self.state.offsets
+        ar_cycle, addr, value = int(parts[1]), int(parts[3]), int(parts[4])
+        ctx, offset = divmod(addr - o["MAR_CTX_BASE"], o["MAR_CTX_STRIDE"])
+        self.samples += 1
+        if self.changed.get(ctx, -SAMPLE_MARGIN) > ar_cycle - SAMPLE_MARGIN:
+            self.problem(f"cycle {ar_cycle}: read of ctx {ctx} offset {offset:#x} within {SAMPLE_MARGIN} cycles "
+                         f"of a change of the context, so it cannot be checked")
+            return
+        suspended = [key for key in self.preempted if key[0] == ctx]
+        if offset == o["MAR_CTX_RESUME"]:
+            want = RESUME_VALID | suspended[0][1] if suspended else 0
+            got = value & (RESUME_VALID | 0xFFFF) if suspended else value & RESUME_VALID
+            self.summary.append(f"sample ctx {ctx} RESUME {value:#010x}")
+            if got != want:
+                self.problem(f"cycle {ar_cycle}: ctx {ctx} RESUME {value:#010x}, expected {want:#010x}")
+        elif offset == o["MAR_CTX_RESUME_TILE"]:
+            self.summary.append(f"sample ctx {ctx} RESUME_TILE {value}")
+            if not suspended:
+                self.problem(f"cycle {ar_cycle}: RESUME_TILE of ctx {ctx} read while nothing is suspended")
+            elif value & 0xFFFF != self.started.get(suspended[0], 0) & 0xFFFF:
+                self.problem(f"cycle {ar_cycle}: ctx {ctx} RESUME_TILE {value & 0xFFFF}, expected "
+                             f"{self.started.get(suspended[0], 0)} started tiles")
+        elif offset == o["MAR_CTX_STATUS"]:
+            state = (value >> 4) & 7
+            self.summary.append(f"sample ctx {ctx} STATUS {value:#010x}")
+            if suspended and (state != STATE_SUSPENDED or value >> 16 != suspended[0][1]):
+                self.problem(f"cycle {ar_cycle}: ctx {ctx} STATUS {value:#010x}, expected state "
+                             f"{STATE_SUSPENDED} at descriptor {suspended[0][1]}")
+            elif not suspended and state == STATE_SUSPENDED:
+                self.problem(f"cycle {ar_cycle}: ctx {ctx} STATUS {value:#010x} is SUSPENDED with nothing saved")
+
     def on_decision(self, cycle, parts):
         s = self.state
         self.decisions += 1
@@ -739,12 +784,18 @@ class Checker:
             elif kind == "doorbell":
                 s.doorbell(cycle, int(parts[2]), int(parts[3]))
             elif kind == "record":
+                self.changed[int(parts[2])] = cycle
                 self.on_record(cycle, parts)
             elif kind == "dispatch":
+                if self.current is not None:
+                    self.changed[self.current[0]] = cycle
+                self.changed[int(parts[2])] = cycle
                 self.on_dispatch(cycle, int(parts[2]))
             elif kind == "decision":
                 self.on_decision(cycle, parts)
             elif kind == "tile_start":
+                if self.current is not None:
+                    self.changed[self.current[0]] = cycle
                 self.on_tile_start(cycle)
             elif kind == "tile_end":
                 self.last_tile_end = cycle
@@ -762,12 +813,18 @@ class Checker:
             elif kind == "idle":
                 self.on_idle(parts)
                 continue
+            elif kind == "regread":
+                self.on_sample(parts)
+                continue
             else:
                 continue
             s.update_ready_since(cycle)
             self.arm_releases(cycle)
             self.snapshots.append((cycle, s.acceptable(cycle), kind))
         self.check_decisions()
+        wanted_samples = self.settings["samples"]
+        if wanted_samples is not None and self.samples != wanted_samples:
+            self.problem(f"{self.samples} register reads checked, the case makes {wanted_samples}")
         wanted = self.settings["preemptions"]
         if wanted is not None and self.resumed != wanted:
             self.problem(f"{self.resumed} preemptions resumed, the case expects {wanted}")

@@ -88,9 +88,10 @@ def make_gemm(rng, memory, m, n, k, trans_a, trans_b, fmt_out, options, fmt_a=mm
     return d, a, b, bias, mult, shift
 
 
-def run_one(memory, descriptors, window=(0, mm.SPAD_HALF_LINES), sems=None, errors=()):
-    engine = mm.Engine(memory, errors)
-    context = mm.Context(0, 0x4000_0000, 4, window)
+def run_one(memory, descriptors, window=(0, mm.SPAD_HALF_LINES), sems=None, errors=(), aborts=None,
+            control=mm.CTX_CONTROL_ENABLE, budget=0):
+    engine = mm.Engine(memory, errors, aborts)
+    context = mm.Context(0, 0x4000_0000, 4, window, control=control, budget=budget)
     engine.add_context(context)
     if sems:
         engine.sems[:len(sems)] = sems
@@ -286,6 +287,71 @@ def test_dma_error():
     engine, _ = run_one(memory, [d, after, dict(d, flags=mm.FLAG_END_OF_JOB)], errors=[(d["a"], d["a"] + 1)])
     check(records(engine)[:2] == [(0, mm.ST_DMA_ERROR), (1, mm.ST_SKIPPED)], "DMA error then SKIPPED")
     check(engine.err_status == mm.ERR_DMA, "DMA error sets ERR_STATUS[2]")
+
+
+def test_aborts():
+    memory = mm.Memory()
+    rng = np.random.default_rng(13)
+    d, a, b, *_ = make_gemm(rng, memory, 8, 8, 40, 0, 0, mm.OUT_INT32, {})
+    other, *_ = make_gemm(rng, memory, 4, 4, 4, 0, 0, mm.OUT_INT8, {})
+    other["c"] += 0x800000
+    old = memory.read_rows(d["c"], d["c_stride"], 8, 32).copy()
+    signal = {"type": mm.DESC_SEM_SIGNAL, "sem": 2, "flags": 0}
+    descs = [dict(d, flags=0), signal, dict(other, flags=mm.FLAG_END_OF_JOB | mm.FLAG_IRQ),
+             dict(other, flags=mm.FLAG_END_OF_JOB)]
+    engine, context = run_one(memory, descs, aborts={(0, 0): mm.ST_SW_ABORT})
+    want = [(0, mm.ST_SW_ABORT), (1, mm.ST_SKIPPED), (2, mm.ST_SKIPPED), (3, mm.ST_OK)]
+    check(records(engine) == want, f"software abort then SKIPPED to the end of the job {records(engine)}")
+    check(engine.err_status == 0 and not engine.captured, "a software abort sets no error and is not captured")
+    check(engine.sems[2] == 1, "a SEM_SIGNAL skipped after an abort still increments")
+    check(engine.irq_status == 1, "the IRQ flag of a skipped descriptor after an abort sets the pending bit")
+    either = engine.either.get(d["c"], 32)
+    check(either.all() and (engine.before.read(d["c"], 32) == old[0]).all(),
+          "an aborted GEMM's output may keep its earlier bytes")
+    full = (a.astype(np.int64) @ b.astype(np.int64)).astype("<i4").view(np.uint8)
+    check((memory.read(d["c"], 32) == full[0]).all(), "or hold its uninterrupted result")
+    check(not engine.either.get(other["c"], 4).any(), "a skipped GEMM's output is not in the either set")
+
+    # the k-steps alone pass the budget: 2 x 2 tiles of 1,024 k-steps against 3,000 cycles
+    memory = mm.Memory()
+    big, *_ = make_gemm(rng, memory, 64, 64, 1024, 0, 0, mm.OUT_INT8, {"shape": mm.SHAPE_FULL, "kc": 0})
+    check(mm.min_run_cycles(big) == 4096, "fewest running cycles of a GEMM")
+    check(mm.min_run_cycles(dict(big, fmt_a=mm.FMT_INT4, fmt_b=mm.FMT_INT4, kc=33)) == 4 * (31 * 17 + 1),
+          "INT4 x INT4 takes two k per k-step in every chunk")
+    small = dict(big, m=4, n=4, k=4, flags=mm.FLAG_END_OF_JOB)
+    descs = [dict(big, flags=0), dict(small, flags=mm.FLAG_END_OF_JOB), small]
+    engine, _ = run_one(memory, descs, control=mm.CTX_CONTROL_ENABLE | mm.CTX_CONTROL_OVERRUN_ABORT, budget=3000)
+    check(records(engine) == [(0, mm.ST_BUDGET_ABORT), (1, mm.ST_SKIPPED), (2, mm.ST_OK)],
+          f"overrun abort of the running GEMM {records(engine)}")
+    check(engine.err_status == mm.ERR_BUDGET_OVERRUN, "an overrun sets ERR_STATUS[0]")
+    check(engine.captured == [(0, 0, mm.ST_BUDGET_ABORT)], "BUDGET_ABORT is captured")
+    memory = mm.Memory()
+    big, *_ = make_gemm(rng, memory, 64, 64, 1024, 0, 0, mm.OUT_INT8, {"shape": mm.SHAPE_FULL, "kc": 0})
+    engine, _ = run_one(memory, [big], budget=3000)
+    check(records(engine) == [(0, mm.ST_OK)] and engine.err_status == mm.ERR_BUDGET_OVERRUN,
+          "without OVERRUN_ABORT the overrun only sets ERR_STATUS[0]")
+    try:
+        run_one(mm.Memory(), [dict(small, flags=0), dict(big, flags=mm.FLAG_END_OF_JOB)],
+                control=mm.CTX_CONTROL_ENABLE | mm.CTX_CONTROL_OVERRUN_ABORT, budget=3000)
+        check(False, "an overrun that may fall in an earlier descriptor must be named by the case")
+    except ValueError:
+        check(True, "")
+
+
+def test_abort_case():
+    """Expansion of an aborted case: records, either file and ERR_CAPTURE."""
+    case = {"name": "t", "seed": 3, "aborts": [{"ctx": 2, "index": 0}],
+            "contexts": [{"ctx": 2, "descriptors": [{"type": "gemm", "m": 8, "n": 8, "k": 8, "flags": []},
+                                                    {"type": "gemm", "m": 8, "n": 8, "k": 8, "flags": ["eoj"]}]}]}
+    with tempfile.TemporaryDirectory() as out:
+        mar_case.expand(case, out)
+        with open(os.path.join(out, "either.hex")) as f:
+            lines = f.read().split()
+        with open(os.path.join(out, "stim.txt")) as f:
+            stim = f.read()
+    check(len(lines) >= 3, "either.hex lists the aborted GEMM's output")
+    check("expect ERR_CAPTURE 0x80000000 0x0" in stim, "no capture after a software abort")
+    check("expect_ctx 2 STATUS 0xff00 0x500" in stim, "last record of the aborted job is SKIPPED")
 
 
 def test_int4_unpack():
@@ -606,6 +672,43 @@ def test_sched_model():
     check(sched_model.before(top, 5) and not sched_model.before(5, top), "wrap-safe compare across 2^48")
 
 
+def test_sched_samples():
+    """RESUME, RESUME_TILE and STATUS reads against the suspended descriptor of a trace."""
+    offsets = sched_model.header_offsets()
+    base, stride = offsets["MAR_CTX_BASE"], offsets["MAR_CTX_STRIDE"]
+
+    def ctx_reg(ctx, name):
+        return base + stride * ctx + offsets[name]
+
+    lines = ["reset 0"]
+    for ctx, prio in ((0, 1), (1, 6)):
+        lines.append(f"write 10 {ctx_reg(ctx, 'MAR_CTX_PRIORITY')} {prio}")
+        lines.append(f"write 11 {ctx_reg(ctx, 'MAR_CTX_CONTROL')} 1")
+    lines += ["doorbell 20 1 1 1", "decision 23 1", "dispatch 100 1", "tile_start 200 ", "tile_end 1223",
+              "tile_start 1230", "doorbell 1500 0 1 1", "decision 1503 0", "tile_end 2253", "dispatch 2260 0",
+              "tile_start 2300", "tile_end 2363"]
+
+    def run(reads):
+        with tempfile.TemporaryDirectory() as directory:
+            with open(os.path.join(directory, "stim.txt"), "w") as f:
+                f.write("desc 1 0 type=0x1 flags=0x1 m=0x80 n=0x20 k=0x400 kc=0x0 shape=0x0\n")
+                f.write("desc 0 0 type=0x1 flags=0x1 m=0x20 n=0x20 k=0x40 kc=0x0 shape=0x0\n")
+                for _ in reads:
+                    f.write("after dispatch 0 1 10 sample_ctx 1 RESUME\n")
+            with open(os.path.join(directory, "trace.txt"), "w") as f:
+                f.write("\n".join(lines + reads) + "\n")
+            return sched_model.check_trace(os.path.join(directory, "trace.txt"))
+
+    good = [f"regread 2320 2325 {ctx_reg(1, 'MAR_CTX_RESUME')} {0x80000000}",
+            f"regread 2330 2335 {ctx_reg(1, 'MAR_CTX_RESUME_TILE')} 2",
+            f"regread 2340 2345 {ctx_reg(1, 'MAR_CTX_STATUS')} {0x40}"]
+    check(run(good) == [], f"reads of a suspended context {run(good)}")
+    check(len(run([good[0].replace(str(0x80000000), "0")])) == 1, "a clear RESUME valid is reported")
+    check(len(run([good[1][:-1] + "3"])) == 1, "a wrong RESUME_TILE is reported")
+    check(len(run([f"regread 2280 2285 {ctx_reg(1, 'MAR_CTX_RESUME')} {0x80000000}"])) == 1,
+          "a read next to a change is reported as unchecked")
+
+
 def test_clamp_order():
     neg_zero = np.float32(-0.0)
     got = mm.clamp_ordered(np.array([neg_zero, np.float32(-1), np.float32(np.nan), np.float32(3)]),
@@ -622,8 +725,9 @@ def test_clamp_order():
 
 def main():
     for test in (test_integer_gemm, test_round_shift, test_bias_wrap, test_decode_checks, test_tile_count,
-                 test_skipped_and_semaphores, test_dma_error, test_int4_unpack, test_fp8_decode, test_fp8_encode,
-                 test_fp8_order, test_fp8_corners, test_fp8_engine, test_clamp_order, test_sched_model):
+                 test_skipped_and_semaphores, test_dma_error, test_aborts, test_abort_case, test_int4_unpack, test_fp8_decode, test_fp8_encode,
+                 test_fp8_order, test_fp8_corners, test_fp8_engine, test_clamp_order, test_sched_model,
+                 test_sched_samples):
         try:
             test()
         except Exception as error:  # a crash is a failure

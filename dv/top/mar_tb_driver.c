@@ -23,12 +23,14 @@ enum {
   OP_QREQ = 12,
   OP_Q_SPLIT_WRITE = 13,
   OP_Q_HELD_READ = 14,
-  OP_IDLE = 15
+  OP_IDLE = 15,
+  OP_SAMPLE = 16
 };
 
 /* events that release a deferred operation */
-static const char *const event_names[] = {"cycle",    "time",   "tile_start", "tile_end",
-                                          "dispatch", "record", "decision",   "doorbell", NULL};
+static const char *const event_names[] = {"cycle",    "time",     "tile_start", "tile_end",
+                                          "dispatch", "record",   "decision",   "doorbell",
+                                          "record_issue", NULL};
 
 /* registers that the header does not name yet, at their specified offsets */
 #ifndef MAR_REG_LEAD_TIME
@@ -76,6 +78,7 @@ static const reg_name_t global_regs[] = {
     {"PERF_BUSY_HI", MAR_REG_PERF_BUSY_HI},
     {"PERF_MAC_LO", MAR_REG_PERF_MAC_LO},
     {"PERF_MAC_HI", MAR_REG_PERF_MAC_HI},
+    {"ERR_CAPTURE", MAR_REG_ERR_CAPTURE},
     {NULL, 0}};
 
 static const reg_name_t context_regs[] = {
@@ -93,6 +96,7 @@ static const reg_name_t context_regs[] = {
     {"STATUS", MAR_CTX_STATUS},
     {"RESUME", MAR_CTX_RESUME},
     {"RESUME_TILE", MAR_CTX_RESUME_TILE},
+    {"JOBS", MAR_CTX_JOBS},
     {NULL, 0}};
 
 #define QUEUE_MAX 64
@@ -309,6 +313,10 @@ static void parse_line(char *text) {
     push(OP_CHECK_IRQ, (uint32_t)extra, (uint32_t)value, (uint32_t)mask, 0);
   } else if (strcmp(word, "reset_mid") == 0 && sscanf(text, "%li", &value) == 1) {
     push(OP_RESET, 0, (uint32_t)value, 0, 0);
+  } else if (strcmp(word, "sample_ctx") == 0 && sscanf(text, "%u %63s", &ctx, name) == 2 &&
+             lookup(context_regs, name, &offset)) {
+    /* the value goes to the trace, where the discipline model checks it */
+    push(OP_SAMPLE, MAR_CTX(ctx, offset), 0, 0, ctx);
   } else if (strcmp(word, "abort") == 0 && sscanf(text, "%u", &ctx) == 1) {
     push(OP_WRITE, MAR_CTX(ctx, MAR_CTX_ABORT), 1u, 0, 0);
   } else if (strcmp(word, "after") == 0 && parse_trigger(text, &trigger, &count, &delay, &used)) {

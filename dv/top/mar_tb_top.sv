@@ -22,6 +22,7 @@ module mar_tb_top;
   localparam int OpQSplitWrite = 13;
   localparam int OpQHeldRead = 14;
   localparam int OpIdle = 15;
+  localparam int OpSample = 16;
 
   // trigger events, in the driver's order
   localparam int EvCycle = 0;
@@ -32,7 +33,8 @@ module mar_tb_top;
   localparam int EvRecord = 5;
   localparam int EvDecision = 6;
   localparam int EvDoorbell = 7;
-  localparam int Events = 8;
+  localparam int EvRecordIssue = 8;
+  localparam int Events = 9;
 
   // q-channel answers
   localparam int QAccept = 0;
@@ -275,6 +277,8 @@ module mar_tb_top;
       if (record_open[ctx])
         fail($sformatf("ctx %0d record issued before the previous record's response", ctx));
       record_open[ctx] = 1'b1;
+      count_event(EvRecordIssue, ctx);
+      $fdisplay(trace_fd, "record_issue %0d %0d", ev.cycle, ctx);
       if (word0[7:0] == DESC_GEMM && mem_word(
               slot + 4
           ) [15:0] != 0 && mem_word(
@@ -313,7 +317,9 @@ module mar_tb_top;
       completed[ctx]++;
       last_record = ev.cycle;
       if (word0[8+FLAG_IRQ]) irq_allowed[ctx/8] = 1'b1;
-      if (record[7:0] == ST_DECODE_ERROR || record[7:0] == ST_DMA_ERROR) error_seen = 1'b1;
+      if (record[7:0] == ST_DECODE_ERROR || record[7:0] == ST_DMA_ERROR ||
+          record[7:0] == ST_BUDGET_ABORT)
+        error_seen = 1'b1;
       count_event(EvRecord, ctx);
       $fdisplay(trace_fd, "record %0d %0d %0d %0d %0d %0d", ev.cycle, ctx, record[31:16],
                 record[7:0], record[REC_DEADLINE_MISS], mem_word(slot + RECORD_OFFSET + 4));
@@ -505,11 +511,18 @@ module mar_tb_top;
 
   task automatic axil_read(input logic [AXIL_ADDR_W-1:0] addr, output logic [31:0] data,
                            output logic [1:0] resp);
+    longint unsigned ar_cycle;
+    axil_read_at(addr, data, resp, ar_cycle);
+  endtask
+
+  task automatic axil_read_at(input logic [AXIL_ADDR_W-1:0] addr, output logic [31:0] data,
+                              output logic [1:0] resp, output longint unsigned ar_cycle);
     bus_acquire();
     axil_req.ar.addr  <= addr;
     axil_req.ar.prot  <= '0;
     axil_req.ar_valid <= 1'b1;
     do @(posedge clk); while (!(axil_req.ar_valid && axil_rsp.ar_ready));
+    ar_cycle = u_mem.cycle;
     axil_open = 1'b1;
     axil_req.ar_valid <= 1'b0;
     axil_req.r_ready  <= 1'b1;
@@ -598,14 +611,31 @@ module mar_tb_top;
 
   // scoreboard
   task automatic check_memory();
-    int fd = $fopen({case_dir, "/expect.hex"}, "r");
+    int fd = $fopen({case_dir, "/either.hex"}, "r");
     addr_t line;
     logic [LINE_W-1:0] data;
     logic [LINE_BYTES-1:0] compare;
     logic [LINE_BYTES-1:0] writable;
     logic [LINE_BYTES-1:0] allowed[addr_t];
+    logic [LINE_W-1:0] earlier[addr_t];
+    logic [LINE_BYTES-1:0] either[addr_t];
     int mismatches = 0;
     int lines = 0;
+
+    // bytes of an aborted GEMM's output may also keep their value from before the job
+    if (fd == 0) begin
+      fail("cannot open either.hex");
+      return;
+    end
+    while ($fscanf(
+        fd, "%h %h %h\n", line, data, compare
+    ) == 3) begin
+      earlier[line] = data;
+      either[line]  = compare;
+    end
+    $fclose(fd);
+
+    fd = $fopen({case_dir, "/expect.hex"}, "r");
     if (fd == 0) begin
       fail("cannot open expect.hex");
       return;
@@ -617,7 +647,8 @@ module mar_tb_top;
       lines++;
       allowed[line] = writable;
       for (int b = 0; b < LINE_BYTES; b++) begin
-        if (compare[b] && seen[8*b+:8] != data[8*b+:8]) begin
+        bit kept = either.exists(line) && either[line][b] && seen[8*b+:8] == earlier[line][8*b+:8];
+        if (compare[b] && seen[8*b+:8] != data[8*b+:8] && !kept) begin
           mismatches++;
           if (mismatches <= 10) begin
             $display("mismatch at %h: expected %h seen %h", (line << 5) + b, data[8*b+:8],
@@ -940,6 +971,12 @@ module mar_tb_top;
       OpQSplitWrite: q_split_write(addr[AXIL_ADDR_W-1:0], data, mask);
       OpQHeldRead: q_held_read(addr[AXIL_ADDR_W-1:0], mask);
       OpIdle: idle_window(data, arg[0]);
+      OpSample: begin
+        longint unsigned ar_cycle;
+        axil_read_at(addr[AXIL_ADDR_W-1:0], rdata, resp, ar_cycle);
+        if (resp != AXI_RESP_OKAY) fail($sformatf("read %h got response %0d", addr, resp));
+        $fdisplay(trace_fd, "regread %0d %0d %0d %0d", ar_cycle, u_mem.cycle, addr, rdata);
+      end
       OpEnd: done = 1'b1;
       default: begin
         fail("driver failed");
