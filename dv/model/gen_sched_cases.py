@@ -150,7 +150,7 @@ def scheduling_cases():
     contexts = [context(6, [long_job(flags=[]), gemm(32, 32, 32, EOJ), gemm(32, 32, 32, EOJ_IRQ)],
                         priority=2, budget=3000, control=ENABLE | OVERRUN_ABORT),
                 context(9, [gemm(64, 64, 128, EOJ_IRQ)], priority=4)]
-    out.append(case("budget_overrun_abort", 223, contexts, err_care=0xE,
+    out.append(case("budget_overrun_abort", 223, contexts,
                     prologue=["sched expect_status 6 0 3", "sched expect_status 6 1 5", "sched expect_status 6 2 0",
                               "after record 6 3 0 expect ERR_STATUS 0x1 0x1"],
                     max_cycles=100000))
@@ -159,9 +159,158 @@ def scheduling_cases():
     contexts = [context(7, [long_job(flags=[]), gemm(32, 32, 32, EOJ), gemm(32, 32, 32, EOJ_IRQ)], priority=1),
                 context(15, [gemm(64, 64, 128, EOJ_IRQ)], priority=3),
                 context(23, [gemm(40, 40, 96, EOJ_IRQ)], priority=5)]
-    out.append(case("sw_abort_mid_dma", 224, contexts,
+    out.append(case("sw_abort_mid_dma", 224, contexts, aborts=[{"ctx": 7, "index": 0}],
                     prologue=["after dispatch 7 1 40 abort 7", "sched expect_status 7 0 4",
                               "sched expect_status 7 1 5", "sched expect_status 7 2 0"],
+                    max_cycles=100000))
+    return out
+
+
+def aborted_job(ctx, priority, first=None, **fields):
+    """A long GEMM and a short one in a job that is aborted, then a job that must run normally."""
+    descriptors = [first or long_job(flags=[]), gemm(32, 32, 32, EOJ), gemm(32, 32, 64, EOJ_IRQ)]
+    return context(ctx, descriptors, priority=priority, **fields)
+
+
+def abort_cases():
+    out = []
+
+    # a suspended context: read its resume point, abort it while the preemptor runs, read it again
+    contexts = [aborted_job(11, 6), context(5, [gemm(64, 64, 512, EOJ_IRQ)], priority=0)]
+    out.append(case("abort_suspended", 260, contexts, aborts=[{"ctx": 11, "index": 0}],
+                    prologue=["defer_doorbell 5 tile_start any 2 300",
+                              "after dispatch 5 1 150 sample_ctx 11 RESUME",
+                              "after dispatch 5 1 250 sample_ctx 11 RESUME_TILE",
+                              "after dispatch 5 1 350 sample_ctx 11 STATUS",
+                              "after dispatch 5 1 600 abort 11",
+                              "after dispatch 5 1 1500 sample_ctx 11 RESUME",
+                              "sched expect_status 11 0 4", "sched expect_status 11 1 5",
+                              "sched expect_status 11 2 0"],
+                    max_cycles=100000))
+
+    # a context blocked on a SEM_WAIT that is never signalled; the semaphore keeps its value
+    contexts = [context(4, [{"type": "wait", "sem": 6, "target": 1}, gemm(32, 32, 64, EOJ),
+                            gemm(32, 32, 64, EOJ_IRQ)], priority=2),
+                context(9, [gemm(64, 64, 256, EOJ_IRQ)], priority=3)]
+    out.append(case("abort_blocked_wait", 261, contexts, aborts=[{"ctx": 4, "index": 0}], sems={"6": 0},
+                    prologue=["after cycle any 0 3000 expect_ctx 4 STATUS 0x70 0x50",
+                              "after cycle any 0 3500 abort 4",
+                              "sched expect_status 4 0 4", "sched expect_status 4 1 5",
+                              "sched expect_status 4 2 0"],
+                    max_cycles=100000))
+
+    # a pending context behind a better running job, aborted before it is ever dispatched
+    contexts = [context(2, [long_job()], priority=1),
+                context(8, [gemm(32, 32, 64, []), gemm(32, 32, 64, EOJ), gemm(32, 32, 64, EOJ_IRQ)], priority=5)]
+    out.append(case("abort_pending", 262, contexts, aborts=[{"ctx": 8, "index": 0}],
+                    prologue=["after dispatch 2 1 1000 expect_ctx 8 STATUS 0x70 0x20",
+                              "after dispatch 2 1 2000 abort 8",
+                              "sched expect_status 8 0 4", "sched expect_status 8 1 5",
+                              "sched expect_status 8 2 0"],
+                    max_cycles=100000))
+
+    # ABORT written while a record write is open: the record stands and the abort moves on to the
+    # next descriptor of the job, or is ignored when the record ends the job
+    contexts = [context(3, [gemm(32, 32, 64, []), gemm(32, 32, 64, EOJ), gemm(32, 32, 64, EOJ_IRQ)], priority=1),
+                context(6, [gemm(32, 32, 64, EOJ), gemm(32, 32, 64, EOJ_IRQ)], priority=2)]
+    out.append(case("abort_during_record", 263, contexts, aborts=[{"ctx": 3, "index": 1}],
+                    memory={"write_latency": 200},
+                    prologue=["after record_issue 3 1 0 abort 3", "after record_issue 6 1 0 abort 6",
+                              "sched expect_status 3 0 0", "sched expect_status 3 1 4",
+                              "sched expect_status 3 2 0", "sched expect_status 6 0 0",
+                              "sched expect_status 6 1 0"],
+                    max_cycles=100000))
+
+    # ABORT against a preemption of the same context, swept across the preempting decision and
+    # across the end of the tile at which the context is suspended; the abort wins every time
+    for delay in (0, 2, 4, 6):
+        contexts = [aborted_job(11, 6, gemm(64, 64, 1024, [])), context(5, [gemm(32, 32, 64, EOJ_IRQ)], priority=0)]
+        out.append(case(f"abort_preempt_decision_d{delay}", 264, contexts, aborts=[{"ctx": 11, "index": 0}],
+                        prologue=["defer_doorbell 5 tile_start any 2 300",
+                                  f"after tile_start any 2 {300 + delay} abort 11",
+                                  "after record 5 1 400 sample_ctx 11 RESUME",
+                                  "sched expect_status 11 0 4", "sched expect_status 11 2 0"],
+                        max_cycles=100000))
+    for delay in (0, 4, 16, 48):
+        contexts = [aborted_job(11, 6, gemm(64, 64, 1024, [])), context(5, [gemm(32, 32, 64, EOJ_IRQ)], priority=0)]
+        out.append(case(f"abort_preempt_tile_end_d{delay}", 265, contexts, aborts=[{"ctx": 11, "index": 0}],
+                        prologue=["defer_doorbell 5 tile_start any 2 300",
+                                  f"after tile_end any 2 {delay} abort 11",
+                                  "after record 5 1 400 sample_ctx 11 RESUME",
+                                  "sched expect_status 11 0 4", "sched expect_status 11 2 0"],
+                        max_cycles=100000))
+
+    # the budget of 3,000 cycles passes in the third tile, where a better context also arrives,
+    # once before and once after the overrun
+    for label, delay in (("before", 2600), ("after", 3100)):
+        contexts = [aborted_job(11, 6, gemm(64, 64, 1024, []), budget=3000, control=ENABLE | OVERRUN_ABORT),
+                    context(5, [gemm(32, 32, 64, EOJ_IRQ)], priority=0)]
+        out.append(case(f"budget_preempt_same_tile_{label}", 266, contexts,
+                        prologue=[f"defer_doorbell 5 dispatch 11 1 {delay}",
+                                  "after record 5 1 400 sample_ctx 11 RESUME",
+                                  "sched expect_status 11 0 3", "sched expect_status 11 1 5",
+                                  "sched expect_status 11 2 0"],
+                        max_cycles=100000))
+    return out
+
+
+def kchunk_preempt_cases():
+    """K chunks with bias and scale, suspended between chunks of one output block and resumed."""
+    out = []
+    # chunk, and the tile start after which the preempting doorbell rings: inside the second block
+    points = ((1, 150, 0), (32, 4, 0), (33, 4, 0), (95, 3, 10))
+    modes = (("int8", {"out": "int32", "bias": [-(1 << 20), 1 << 20], "scale": [[-32768, 32767], [0, 12]]},
+              {"fmt_a": "e4m3", "fmt_b": "e4m3", "out": "fp32"}),
+             ("fp8", {"fmt_a": "e4m3", "fmt_b": "e5m2", "out": "fp32", "data": "random", "bias": [-50.0, 50.0],
+                      "scale": [-4.0, 4.0]}, {}))
+    for mode, options, preemptor in modes:
+        for kc, tile, delay in points:
+            contexts = [context(11, [gemm(64, 64, 96, EOJ_IRQ, kc=kc, **options)], priority=6),
+                        context(5, [gemm(64, 64, 256, EOJ_IRQ, **preemptor)], priority=0)]
+            out.append(case(f"kchunk_preempt_{mode}_kc{kc}", 270, contexts,
+                            prologue=[f"defer_doorbell 5 tile_start any {tile} {delay}",
+                                      "after dispatch 5 1 100 sample_ctx 11 RESUME",
+                                      "after dispatch 5 1 200 sample_ctx 11 RESUME_TILE",
+                                      "after dispatch 5 1 300 sample_ctx 11 STATUS",
+                                      "sched preemptions 1"],
+                            max_cycles=200000))
+    return out
+
+
+def semaphore_race_cases():
+    """Semaphore writes swept across the fetch and first check of each blocked SEM_WAIT."""
+    contexts = []
+    prologue = []
+    sems = {}
+    for ctx in range(12):
+        contexts.append(context(ctx, [{"type": "wait", "sem": ctx, "target": 1}, gemm(32, 32, 32, EOJ_IRQ)],
+                                priority=ctx))
+        prologue += [f"defer_doorbell {ctx} cycle any 0 {1000 * (ctx + 1)}", f"after doorbell {ctx} 1 {6 * ctx} sem {ctx} 1"]
+        sems[str(ctx)] = 1
+    # a SEM_SIGNAL of another context just after, and just before, the waiter's doorbell
+    for waiter, signaller, first, second in ((12, 13, 12, 13), (14, 15, 15, 14)):
+        contexts.append(context(waiter, [{"type": "wait", "sem": waiter, "target": 1}, gemm(32, 32, 32, EOJ_IRQ)],
+                                priority=waiter))
+        contexts.append(context(signaller, [{"type": "signal", "sem": waiter, "flags": EOJ_IRQ}], priority=signaller))
+        prologue += [f"defer_doorbell {first} cycle any 0 {1000 * first + 2000}",
+                     f"defer_doorbell {second} doorbell {first} 1 20"]
+    return [case("sem_wake_race", 280, contexts, prologue=prologue, sem_writes=sems, max_cycles=100000)]
+
+
+def idle_powered_cases():
+    """The idle check between jobs while work is still pending."""
+    out = []
+    # a periodic context between its first and second release
+    contexts = [context(0, [gemm(64, 64, 128, EOJ), gemm(64, 64, 128, EOJ_IRQ)], period=30000, deadline=30000,
+                        control=ENABLE | PERIODIC)]
+    out.append(case("idle_between_periodic_jobs", 290, contexts,
+                    prologue=["after record 0 1 600 idle_window 10000 1"], max_cycles=100000))
+
+    # a context blocked on a semaphore after another context's job
+    contexts = [context(0, [gemm(64, 64, 128, EOJ_IRQ)]),
+                context(1, [{"type": "wait", "sem": 3, "target": 1}, gemm(32, 32, 64, EOJ_IRQ)])]
+    out.append(case("idle_blocked_wait", 291, contexts, sem_writes={"3": 1},
+                    prologue=["after record 0 1 600 idle_window 10000 1", "after record 0 1 11000 sem 3 1"],
                     max_cycles=100000))
     return out
 
@@ -259,7 +408,8 @@ def power_cases():
 
 
 def cases():
-    return periodic_cases() + preemption_cases() + scheduling_cases() + decision_cases() + power_cases()
+    return (periodic_cases() + preemption_cases() + scheduling_cases() + decision_cases() + power_cases()
+            + abort_cases() + kchunk_preempt_cases() + semaphore_race_cases() + idle_powered_cases())
 
 
 def main():

@@ -316,6 +316,7 @@ def expand(case, out_dir):
         checks.append(f"expect_ctx {context.ctx} CONSUMER 0xffff 0x{context.consumer:x}")
         if context.consumer:
             checks.append(f"expect_ctx {context.ctx} STATUS 0xff00 0x{context.last_status << 8:x}")
+        checks.append(f"expect_ctx {context.ctx} JOBS 0xffffffff 0x{context.jobs:x}")
     err_care = case.get("err_care", 0xF)
     if err_care & mm.ERR_BUDGET_OVERRUN and engine.unsure_overrun and not engine.err_status & mm.ERR_BUDGET_OVERRUN:
         raise ValueError("a budget may or may not pass, so ERR_STATUS[0] must be left out of err_care")

@@ -567,6 +567,7 @@ class Context:
         self.skipping = False
         self.last_status = 0
         self.job_cycles = 0
+        self.jobs = 0
 
     def slot_addr(self, index):
         return self.ring_base + DESC_BYTES * (index & ((1 << self.ring_log2) - 1))
@@ -706,6 +707,7 @@ class Engine:
         if flags & FLAG_END_OF_JOB:
             context.skipping = False
             context.job_cycles = 0
+            context.jobs = (context.jobs + 1) & MASK32
         miss = 1 if context.deadline_miss else 0
         record = status | (miss << 8) | ((index & 0xFFFF) << 16)
         self.mem.write32(slot + RECORD_OFFSET, record)
