@@ -59,7 +59,8 @@ Timed stimulus
 ~~~~~~~~~~~~~~
 
 A case can place these commands in its ``prologue``, ahead of the program that ``mar_case.py`` writes.
-An event is ``cycle``, ``time``, ``tile_start``, ``tile_end``, ``dispatch``, ``record``, ``decision`` or ``doorbell``, with a context number or ``any`` and a count.
+An event is ``cycle``, ``time``, ``tile_start``, ``tile_end``, ``dispatch``, ``record``, ``record_issue``, ``decision`` or ``doorbell``, with a context number or ``any`` and a count.
+``record`` counts the write response of a completion record and ``record_issue`` its AW handshake.
 Events are counted from the point where ``after`` is read, and for ``defer_doorbell`` from the point where the held doorbell is reached.
 For ``time`` the count is the time base value, as estimated by the testbench from reset and from its own writes of PRESCALER and TIME_LO.
 
@@ -74,6 +75,8 @@ For ``time`` the count is the time base value, as estimated by the testbench fro
      - Holds back the next doorbell of the context until the event, while the program goes on.
    * - ``abort <ctx>``
      - Writes 1 to the context's ABORT register.
+   * - ``sample_ctx <ctx> <register>``
+     - Reads RESUME, RESUME_TILE or STATUS of the context and writes the value to the trace, where the discipline model checks it.
    * - ``qreq <accept|deny|either> <cycles>``
      - Drives ``qreq_n`` low with the AXI4-Lite master idle, checks the answer, stays stopped for the given cycles after an accept, and returns the channel to run.
    * - ``q_split_write <addr> <data> <gap>``
@@ -89,6 +92,10 @@ For ``time`` the count is the time base value, as estimated by the testbench fro
    * - ``sched preemptions <n>``
      - Exactly this many suspended descriptors must be dispatched again, so that a case cannot pass without the preemptions it is written for.
 
+Two further keys of a case feed the model.
+``aborts`` lists the descriptors that the stimulus aborts, each as a context, an index and ``sw`` or ``budget``.
+``sem_writes`` gives semaphore values that the prologue writes, which the model applies after the rings have run as far as they can, so that blocked waiters then complete.
+
 Reference model
 ---------------
 
@@ -103,6 +110,17 @@ FP8 codes are decoded from their fields.
 FP8 outputs are rounded to nearest even by the model's own conversion, which saturates at 448 (E4M3) or 57,344 (E5M2) and writes NaN as 0x7f or 0x7e, because the E5M2 conversion of ml-dtypes overflows to infinity.
 INT4 operands are unpacked low nibble first, and the pad nibble of an odd row is dropped.
 Integer results do not depend on the K chunk, and the window rule adds the partial-sum lines when 0 < Kc < K.
+
+An abort cannot be timed by the model, so the case names the aborted descriptor, and the records in the trace and in memory show whether the engine aborted the same one.
+The named descriptor is retired as SW_ABORT or BUDGET_ABORT, and the rest of its job as SKIPPED, with the same semaphore and interrupt effects as after a decode error.
+A budget overrun is certain when the job's k-steps alone pass BUDGET, counting one cycle per k-step of every tile and chunk (two k per k-step for INT4 x INT4).
+The model then sets ERR_STATUS[0], and with OVERRUN_ABORT it retires the GEMM as BUDGET_ABORT when it is the first GEMM of its job, because an earlier one could have used up the budget at an unknown time.
+A case whose budget may or may not pass leaves ERR_STATUS[0] out of its compared bits.
+The specification does not say what an aborted GEMM leaves in its output.
+The model reads it as any prefix of its stores, and since every store writes final values, each output byte must either keep its value from before the job or hold the uninterrupted result.
+These bytes are listed in ``either.hex``, and the scoreboard accepts either value for them.
+Output of other contexts, and of the skipped GEMMs, is compared exactly.
+After an abort no resume point is left, so RESUME reads as not valid once the aborted record is written.
 
 The clamp is modelled as ``x < CLAMP_MIN`` and ``x > CLAMP_MAX`` compares, so -0 passes a bound of +0 unchanged.
 The specification does not order the two zeros, so no case uses a zero clamp bound with FP8.
@@ -127,7 +145,10 @@ Checks
      - CONSUMER reaches the model's value, and a read never shows an index whose record has no write response yet.
    * - Registers
      - driver
-     - IRQ_STATUS, ERR_STATUS, the last status code in each context's STATUS and the semaphores match the model.
+     - IRQ_STATUS, ERR_STATUS, the last status code in each context's STATUS, each context's JOBS and the semaphores match the model. ERR_CAPTURE matches the first DECODE_ERROR, DMA_ERROR or BUDGET_ABORT when all of them come from one context, and reads as not valid when there is none.
+   * - Resume point
+     - discipline model
+     - A ``sample_ctx`` read of a suspended context finds RESUME valid with the suspended descriptor's index, RESUME_TILE equal to the tiles it started (chunks included), and STATUS in state SUSPENDED at that index. Otherwise RESUME is not valid and STATUS is not SUSPENDED. A read within 40 cycles of a dispatch, tile start or record of the context cannot be decided and fails.
    * - Interrupt lines
      - monitor and scoreboard
      - ``irq[g]`` never rises before a record with the IRQ flag of group g has its response, and at the end equals the model's pending and enabled bits. Both lines fall after the status registers are cleared.
@@ -425,6 +446,33 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
    * - ``sw_abort_mid_dma``
      - ABORT written 40 cycles after the dispatch of the long GEMM, with two other contexts running.
      - SW_ABORT, SKIPPED, other results intact.
+   * - ``abort_suspended``
+     - A doorbell 300 cycles into the long job's second tile suspends it. RESUME, RESUME_TILE and STATUS are read while the preemptor runs, ABORT is written 600 cycles after its dispatch, and RESUME is read again.
+     - Abort of a suspended context, resume point while suspended and cleared after the abort.
+   * - ``abort_blocked_wait``
+     - A SEM_WAIT that is never signalled, STATUS read as BLOCKED, then ABORT.
+     - Abort of a blocked context, the semaphore keeps its value.
+   * - ``abort_pending``
+     - A context queued behind the long job of a better context, STATUS read as READY, then ABORT.
+     - Abort of a context that was never dispatched.
+   * - ``abort_during_record``
+     - With 200-cycle write latency, ABORT is written at the AW of a record that is followed by a descriptor of the same job, and at the AW of a record that ends its job.
+     - The record stands. The abort applies to the next descriptor of the job, and is ignored when there is none.
+   * - ``abort_preempt_decision_d*``, ``abort_preempt_tile_end_d*``
+     - A 64 x 64 x 1,024 job is preempted by a doorbell in its second tile. ABORT follows the doorbell by 0 to 6 cycles, so that it lands around the preempting decision, or follows the end of the tile at which the job is suspended by 0 to 48 cycles.
+     - The abort wins, no resume point is left, the next job of the context runs normally.
+   * - ``budget_preempt_same_tile_before``, ``budget_preempt_same_tile_after``
+     - A budget of 3,000 cycles with OVERRUN_ABORT on a 64 x 64 x 1,024 job, and a preempting doorbell 2,600 or 3,100 cycles after its dispatch, both in its third tile.
+     - The overrun wins with BUDGET_ABORT, no resume point is left, ERR_STATUS[0] and ERR_CAPTURE.
+   * - ``kchunk_preempt_int8_kc*``, ``kchunk_preempt_fp8_kc*``
+     - A 64 x 64 x 96 GEMM with bias and scale and Kc of 1, 32, 33 and 95, in INT8 with INT32 output and in E4M3 x E5M2 with FP32 output, suspended by a GEMM of the other mode between two chunks of its second output block. RESUME, RESUME_TILE and STATUS are read while it is suspended.
+     - Resumed results bit-exact with partial sums, bias and scale applied once.
+   * - ``sem_wake_race``
+     - Twelve contexts each wait on their own semaphore, which is written 0 to 66 cycles after their doorbell. Two more waiters are released by a SEM_SIGNAL rung 20 cycles after, and 20 cycles before, the waiter's doorbell.
+     - No waiter is left blocked when its semaphore changes around its check.
+   * - ``idle_between_periodic_jobs``, ``idle_blocked_wait``
+     - A 10,000-cycle window after a periodic job with the next release 30,000 ticks away, and after a job while another context waits on a semaphore.
+     - No toggle in the array and post-processing while work is pending. The powered quadrants are written to ``sched.txt``.
    * - ``decision_32ctx_doorbells_*``, ``decision_32ctx_releases_*``, ``decision_32ctx_both_*``
      - For each discipline, 32 doorbells back to back with distinct keys, 32 periodic releases due on one tick of 16,384 cycles, and 16 releases with 16 doorbells on the same tick.
      - Decision within 4 cycles of every doorbell and release.
@@ -492,7 +540,7 @@ Not covered
 -----------
 
 The power comparison is measured outside this testbench.
-The reference model does not yet retire a descriptor as BUDGET_ABORT or SW_ABORT, so ``budget_overrun_abort`` and ``sw_abort_mid_dma`` check their status codes through the discipline model and fail the memory comparison of the aborted outputs.
+The point at which an abort takes effect is named by each case, not derived, and a budget abort is derived only for the first GEMM of a job.
 The release decision bound is checked against the latest cycle at which the release can have come due, which the time base estimate places within about 10 cycles.
 
 Planned cases
