@@ -58,7 +58,7 @@ The discipline model also writes ``sched.txt`` beside the trace, with one line p
 Timed stimulus
 ~~~~~~~~~~~~~~
 
-A case can place these commands in its ``prologue``, ahead of the program that ``mar_case.py`` writes.
+A case can place these commands in its ``prologue``, ahead of the program that ``mar_case.py`` writes, or in its ``epilogue``, which runs after the final checks.
 An event is ``cycle``, ``time``, ``tile_start``, ``tile_end``, ``dispatch``, ``record``, ``record_issue``, ``decision`` or ``doorbell``, with a context number or ``any`` and a count.
 ``record`` counts the write response of a completion record and ``record_issue`` its AW handshake.
 Events are counted from the point where ``after`` is read, and for ``defer_doorbell`` from the point where the held doorbell is reached.

@@ -166,6 +166,10 @@ def scheduling_cases():
     return out
 
 
+# read once every record is written: an aborted descriptor leaves no resume point
+RESUME_CLEAR = ["sample_ctx 11 RESUME", "sample_ctx 11 STATUS"]
+
+
 def aborted_job(ctx, priority, first=None, **fields):
     """A long GEMM and a short one in a job that is aborted, then a job that must run normally."""
     descriptors = [first or long_job(flags=[]), gemm(32, 32, 32, EOJ), gemm(32, 32, 64, EOJ_IRQ)]
@@ -177,13 +181,12 @@ def abort_cases():
 
     # a suspended context: read its resume point, abort it while the preemptor runs, read it again
     contexts = [aborted_job(11, 6), context(5, [gemm(64, 64, 512, EOJ_IRQ)], priority=0)]
-    out.append(case("abort_suspended", 260, contexts, aborts=[{"ctx": 11, "index": 0}],
+    out.append(case("abort_suspended", 260, contexts, aborts=[{"ctx": 11, "index": 0}], epilogue=RESUME_CLEAR,
                     prologue=["defer_doorbell 5 tile_start any 2 300",
                               "after dispatch 5 1 150 sample_ctx 11 RESUME",
                               "after dispatch 5 1 250 sample_ctx 11 RESUME_TILE",
                               "after dispatch 5 1 350 sample_ctx 11 STATUS",
                               "after dispatch 5 1 600 abort 11",
-                              "after dispatch 5 1 1500 sample_ctx 11 RESUME",
                               "sched expect_status 11 0 4", "sched expect_status 11 1 5",
                               "sched expect_status 11 2 0"],
                     max_cycles=100000))
@@ -226,17 +229,17 @@ def abort_cases():
     for delay in (0, 2, 4, 6):
         contexts = [aborted_job(11, 6, gemm(64, 64, 1024, [])), context(5, [gemm(32, 32, 64, EOJ_IRQ)], priority=0)]
         out.append(case(f"abort_preempt_decision_d{delay}", 264, contexts, aborts=[{"ctx": 11, "index": 0}],
+                        epilogue=RESUME_CLEAR,
                         prologue=["defer_doorbell 5 tile_start any 2 300",
                                   f"after tile_start any 2 {300 + delay} abort 11",
-                                  "after record 5 1 400 sample_ctx 11 RESUME",
                                   "sched expect_status 11 0 4", "sched expect_status 11 2 0"],
                         max_cycles=100000))
     for delay in (0, 4, 16, 48):
         contexts = [aborted_job(11, 6, gemm(64, 64, 1024, [])), context(5, [gemm(32, 32, 64, EOJ_IRQ)], priority=0)]
         out.append(case(f"abort_preempt_tile_end_d{delay}", 265, contexts, aborts=[{"ctx": 11, "index": 0}],
+                        epilogue=RESUME_CLEAR,
                         prologue=["defer_doorbell 5 tile_start any 2 300",
                                   f"after tile_end any 2 {delay} abort 11",
-                                  "after record 5 1 400 sample_ctx 11 RESUME",
                                   "sched expect_status 11 0 4", "sched expect_status 11 2 0"],
                         max_cycles=100000))
 
@@ -245,9 +248,8 @@ def abort_cases():
     for label, delay in (("before", 2600), ("after", 3100)):
         contexts = [aborted_job(11, 6, gemm(64, 64, 1024, []), budget=3000, control=ENABLE | OVERRUN_ABORT),
                     context(5, [gemm(32, 32, 64, EOJ_IRQ)], priority=0)]
-        out.append(case(f"budget_preempt_same_tile_{label}", 266, contexts,
+        out.append(case(f"budget_preempt_same_tile_{label}", 266, contexts, epilogue=RESUME_CLEAR,
                         prologue=[f"defer_doorbell 5 dispatch 11 1 {delay}",
-                                  "after record 5 1 400 sample_ctx 11 RESUME",
                                   "sched expect_status 11 0 3", "sched expect_status 11 1 5",
                                   "sched expect_status 11 2 0"],
                         max_cycles=100000))

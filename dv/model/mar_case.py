@@ -343,7 +343,7 @@ def expand(case, out_dir):
         stim = program + [f"reset_mid {case['reset_after']}"] + program + checks
     else:
         stim = program + checks
-    stim = list(case.get("prologue", [])) + stim + ["end"]
+    stim = list(case.get("prologue", [])) + stim + list(case.get("epilogue", [])) + ["end"]
 
     os.makedirs(out_dir, exist_ok=True)
     with open(os.path.join(out_dir, "stim.txt"), "w") as f:
