@@ -471,7 +471,7 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
      - Twelve contexts each wait on their own semaphore, which is written 0 to 66 cycles after their doorbell. Two more waiters are released by a SEM_SIGNAL rung 20 cycles after, and 20 cycles before, the waiter's doorbell.
      - No waiter is left blocked when its semaphore changes around its check.
    * - ``idle_between_periodic_jobs``, ``idle_blocked_wait``
-     - A 10,000-cycle window after a periodic job with the next release 30,000 ticks away, and after a job while another context waits on a semaphore.
+     - A 10,000-cycle window after a periodic job with the next release 30,000 ticks away, and after a job while another context waits on a semaphore. The pending job is aborted after the window, so that no array activity follows it.
      - No toggle in the array and post-processing while work is pending. The powered quadrants are written to ``sched.txt``.
    * - ``decision_32ctx_doorbells_*``, ``decision_32ctx_releases_*``, ``decision_32ctx_both_*``
      - For each discipline, 32 doorbells back to back with distinct keys, 32 periodic releases due on one tick of 16,384 cycles, and 16 releases with 16 doorbells on the same tick.

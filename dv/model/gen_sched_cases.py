@@ -300,19 +300,21 @@ def semaphore_race_cases():
 
 
 def idle_powered_cases():
-    """The idle check between jobs while work is still pending."""
+    """The idle check between jobs while work is still pending. The pending job is aborted after
+    the window, because the simulator goes on dumping and must see no more array activity."""
     out = []
     # a periodic context between its first and second release
     contexts = [context(0, [gemm(64, 64, 128, EOJ), gemm(64, 64, 128, EOJ_IRQ)], period=30000, deadline=30000,
                         control=ENABLE | PERIODIC)]
-    out.append(case("idle_between_periodic_jobs", 290, contexts,
-                    prologue=["after record 0 1 600 idle_window 10000 1"], max_cycles=100000))
+    out.append(case("idle_between_periodic_jobs", 290, contexts, aborts=[{"ctx": 0, "index": 1}],
+                    prologue=["after record 0 1 600 idle_window 10000 1", "after record 0 1 11000 abort 0"],
+                    max_cycles=100000))
 
     # a context blocked on a semaphore after another context's job
     contexts = [context(0, [gemm(64, 64, 128, EOJ_IRQ)]),
                 context(1, [{"type": "wait", "sem": 3, "target": 1}, gemm(32, 32, 64, EOJ_IRQ)])]
-    out.append(case("idle_blocked_wait", 291, contexts, sem_writes={"3": 1},
-                    prologue=["after record 0 1 600 idle_window 10000 1", "after record 0 1 11000 sem 3 1"],
+    out.append(case("idle_blocked_wait", 291, contexts, aborts=[{"ctx": 1, "index": 0}],
+                    prologue=["after record 0 1 600 idle_window 10000 1", "after record 0 1 11000 abort 1"],
                     max_cycles=100000))
     return out
 
