@@ -644,21 +644,27 @@ class Engine:
     def _budget(self, context, index, d):
         """Abort status of a GEMM that passes its job's budget, None when it runs to the end.
 
-        The model knows only the fewest cycles of a job, so an overrun is certain when the k-steps
-        alone pass BUDGET. When an earlier descriptor of the job may already have passed it, the
-        case must name the aborted descriptor."""
+        The model knows only the fewest cycles of a job, one per k-step. A GEMM is surely aborted
+        when the k-steps of every tile but its last pass BUDGET, since an overrun lets a started
+        last tile finish. A job whose k-steps stay within BUDGET is taken to finish within it."""
         if not context.budget or (context.ctx, index) in self.aborts:
             return None
-        context.job_cycles += min_run_cycles(d)
+        steps = min_run_cycles(d)
+        before_last = steps - ceil_div(kc_effective(d), 2 if d["fmt_a"] == d["fmt_b"] == FMT_INT4 else 1)
+        earlier = context.job_cycles
+        context.job_cycles += steps
         if context.job_cycles <= context.budget:
             self.unsure_overrun.add(context.ctx)
             return None
         self.err_status |= ERR_BUDGET_OVERRUN
         if not context.control & CTX_CONTROL_OVERRUN_ABORT:
             return None
-        if context.job_cycles - min_run_cycles(d) > 0:
+        if earlier > 0:
             raise ValueError(f"ctx {context.ctx} descriptor {index}: the budget may pass in an earlier "
                              f"descriptor of the job, so the case must name the aborted descriptor")
+        if before_last <= context.budget:
+            raise ValueError(f"ctx {context.ctx} descriptor {index}: the budget may pass after the last tile "
+                             f"has started, so the outcome is not known")
         return ST_BUDGET_ABORT
 
     def _step(self, context):

@@ -471,6 +471,7 @@ class Checker:
         self.pending_decisions = []
         self.changed = {}
         self.samples = 0
+        self.resume_held = {}
 
     def problem(self, text):
         self.problems.append(text)
@@ -527,6 +528,7 @@ class Checker:
                     "not_lower": ctx == running[0] or Discipline.surely_not_lower(s.key(ctx), s.key(running[0]), wrap),
                     "decision": self.last_decision.get(ctx),
                 }
+                self.resume_held[running[0]] = running
                 s.open.discard(running[0])
         index = self.dispatch_index(ctx)
         self.last_index[ctx] = index
@@ -637,18 +639,20 @@ class Checker:
             self.problem(f"cycle {ar_cycle}: read of ctx {ctx} offset {offset:#x} within {SAMPLE_MARGIN} cycles "
                          f"of a change of the context, so it cannot be checked")
             return
+        # RESUME stays valid while a suspended descriptor runs again, until its record
         suspended = [key for key in self.preempted if key[0] == ctx]
+        held = self.resume_held.get(ctx)
         if offset == o["MAR_CTX_RESUME"]:
-            want = RESUME_VALID | suspended[0][1] if suspended else 0
-            got = value & (RESUME_VALID | 0xFFFF) if suspended else value & RESUME_VALID
+            want = RESUME_VALID | held[1] if held else 0
+            got = value & (RESUME_VALID | 0xFFFF) if held else value & RESUME_VALID
             self.summary.append(f"sample ctx {ctx} RESUME {value:#010x}")
             if got != want:
                 self.problem(f"cycle {ar_cycle}: ctx {ctx} RESUME {value:#010x}, expected {want:#010x}")
         elif offset == o["MAR_CTX_RESUME_TILE"]:
             self.summary.append(f"sample ctx {ctx} RESUME_TILE {value}")
-            if not suspended:
+            if not held:
                 self.problem(f"cycle {ar_cycle}: RESUME_TILE of ctx {ctx} read while nothing is suspended")
-            elif value & 0xFFFF != self.started.get(suspended[0], 0) & 0xFFFF:
+            elif suspended and value & 0xFFFF != self.started.get(suspended[0], 0) & 0xFFFF:
                 self.problem(f"cycle {ar_cycle}: ctx {ctx} RESUME_TILE {value & 0xFFFF}, expected "
                              f"{self.started.get(suspended[0], 0)} started tiles")
         elif offset == o["MAR_CTX_STATUS"]:
@@ -657,7 +661,7 @@ class Checker:
             if suspended and (state != STATE_SUSPENDED or value >> 16 != suspended[0][1]):
                 self.problem(f"cycle {ar_cycle}: ctx {ctx} STATUS {value:#010x}, expected state "
                              f"{STATE_SUSPENDED} at descriptor {suspended[0][1]}")
-            elif not suspended and state == STATE_SUSPENDED:
+            elif not held and state == STATE_SUSPENDED:
                 self.problem(f"cycle {ar_cycle}: ctx {ctx} STATUS {value:#010x} is SUSPENDED with nothing saved")
 
     def on_decision(self, cycle, parts):
@@ -709,6 +713,8 @@ class Checker:
                 self.started.get(key, 0) not in (0, desc.tiles):
             self.problem(f"cycle {cycle}: ctx {ctx} descriptor {index} completed after "
                          f"{self.started.get(key, 0)} of {desc.tiles} tiles")
+        if self.resume_held.get(ctx) == key:
+            del self.resume_held[ctx]
         if key in self.preempted:
             entry = self.preempted.pop(key)
             if status == STATUS_OK:
@@ -775,6 +781,7 @@ class Checker:
                 self.releases = []
                 self.current = None
                 self.preempted = {}
+                self.resume_held = {}
                 self.waiting_first = {}
                 self.stop_after = None
             elif kind == "write":

@@ -691,9 +691,9 @@ def test_sched_samples():
     def run(reads):
         with tempfile.TemporaryDirectory() as directory:
             with open(os.path.join(directory, "stim.txt"), "w") as f:
-                f.write("desc 1 0 type=0x1 flags=0x1 m=0x80 n=0x20 k=0x400 kc=0x0 shape=0x0\n")
+                f.write("desc 1 0 type=0x1 flags=0x1 m=0x60 n=0x20 k=0x400 kc=0x0 shape=0x0\n")
                 f.write("desc 0 0 type=0x1 flags=0x1 m=0x20 n=0x20 k=0x40 kc=0x0 shape=0x0\n")
-                for _ in reads:
+                for _ in [line for line in reads if line.startswith("regread")]:
                     f.write("after dispatch 0 1 10 sample_ctx 1 RESUME\n")
             with open(os.path.join(directory, "trace.txt"), "w") as f:
                 f.write("\n".join(lines + reads) + "\n")
@@ -707,6 +707,13 @@ def test_sched_samples():
     check(len(run([good[1][:-1] + "3"])) == 1, "a wrong RESUME_TILE is reported")
     check(len(run([f"regread 2280 2285 {ctx_reg(1, 'MAR_CTX_RESUME')} {0x80000000}"])) == 1,
           "a read next to a change is reported as unchecked")
+    # no DEADLINE is written, so every record carries DEADLINE_MISS
+    resumed = ["record 2500 0 0 0 1", "dispatch 2520 1", "tile_start 2600",
+               f"regread 2700 2705 {ctx_reg(1, 'MAR_CTX_RESUME')} {0x80000000}", "tile_end 3623",
+               "record 3800 1 0 0 1", f"regread 3900 3905 {ctx_reg(1, 'MAR_CTX_RESUME')} 0"]
+    check(run(resumed) == [], f"RESUME stays valid while the descriptor runs again {run(resumed)}")
+    stale = resumed[:-1] + [f"regread 3900 3905 {ctx_reg(1, 'MAR_CTX_RESUME')} {0x80000000}"]
+    check(len(run(stale)) == 1, "RESUME still valid after the record is reported")
 
 
 def test_clamp_order():
