@@ -114,13 +114,15 @@ Integer results do not depend on the K chunk, and the window rule adds the parti
 An abort cannot be timed by the model, so the case names the aborted descriptor, and the records in the trace and in memory show whether the engine aborted the same one.
 The named descriptor is retired as SW_ABORT or BUDGET_ABORT, and the rest of its job as SKIPPED, with the same semaphore and interrupt effects as after a decode error.
 A budget overrun is certain when the job's k-steps alone pass BUDGET, counting one cycle per k-step of every tile and chunk (two k per k-step for INT4 x INT4).
-The model then sets ERR_STATUS[0], and with OVERRUN_ABORT it retires the GEMM as BUDGET_ABORT when it is the first GEMM of its job, because an earlier one could have used up the budget at an unknown time.
-A case whose budget may or may not pass leaves ERR_STATUS[0] out of its compared bits.
-The specification does not say what an aborted GEMM leaves in its output.
-The model reads it as any prefix of its stores, and since every store writes final values, each output byte must either keep its value from before the job or hold the uninterrupted result.
+The model then sets ERR_STATUS[0], and with OVERRUN_ABORT it retires the GEMM as BUDGET_ABORT.
+It does so only for the first GEMM of a job, because an earlier one could have used up the budget at an unknown time, and only when the k-steps of every tile but the last pass BUDGET, because a last tile that has started completes normally.
+Other overruns with OVERRUN_ABORT stop the expansion of the case.
+A job whose k-steps stay within BUDGET is taken to finish within it, and a case with such a job leaves ERR_STATUS[0] out of its compared bits unless another job sets it.
+An aborted GEMM may have written part of its output, and every byte it wrote holds its final value.
+Each of its output bytes must therefore either keep its value from before the job or hold the uninterrupted result.
 These bytes are listed in ``either.hex``, and the scoreboard accepts either value for them.
 Output of other contexts, and of the skipped GEMMs, is compared exactly.
-After an abort no resume point is left, so RESUME reads as not valid once the aborted record is written.
+No resume point is left after an abort, so RESUME reads as not valid once the aborted record is written.
 
 The clamp is modelled as ``x < CLAMP_MIN`` and ``x > CLAMP_MAX`` compares, so -0 passes a bound of +0 unchanged.
 The specification does not order the two zeros, so no case uses a zero clamp bound with FP8.
@@ -148,7 +150,7 @@ Checks
      - IRQ_STATUS, ERR_STATUS, the last status code in each context's STATUS, each context's JOBS and the semaphores match the model. ERR_CAPTURE matches the first DECODE_ERROR, DMA_ERROR or BUDGET_ABORT when all of them come from one context, and reads as not valid when there is none.
    * - Resume point
      - discipline model
-     - A ``sample_ctx`` read of a suspended context finds RESUME valid with the suspended descriptor's index, RESUME_TILE equal to the tiles it started (chunks included), and STATUS in state SUSPENDED at that index. Otherwise RESUME is not valid and STATUS is not SUSPENDED. A read within 40 cycles of a dispatch, tile start or record of the context cannot be decided and fails.
+     - A ``sample_ctx`` read of a suspended context finds RESUME valid with the suspended descriptor's index, RESUME_TILE equal to the tiles it started (chunks included), and STATUS in state SUSPENDED at that index. RESUME keeps the index while the descriptor runs again, until its record is written, and is not valid otherwise. STATUS is SUSPENDED only while a descriptor is suspended. A read within 40 cycles of a dispatch, tile start or record of the context cannot be decided and fails.
    * - Interrupt lines
      - monitor and scoreboard
      - ``irq[g]`` never rises before a record with the IRQ flag of group g has its response, and at the end equals the model's pending and enabled bits. Both lines fall after the status registers are cleared.
@@ -462,7 +464,7 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
      - A 64 x 64 x 1,024 job is preempted by a doorbell in its second tile. ABORT follows the doorbell by 0 to 6 cycles, so that it lands around the preempting decision, or follows the end of the tile at which the job is suspended by 0 to 48 cycles.
      - The abort wins, no resume point is left, the next job of the context runs normally.
    * - ``budget_preempt_same_tile_before``, ``budget_preempt_same_tile_after``
-     - A budget of 3,000 cycles with OVERRUN_ABORT on a 64 x 64 x 1,024 job, and a preempting doorbell 2,600 or 3,100 cycles after its dispatch, both in its third tile.
+     - A budget of 3,000 cycles with OVERRUN_ABORT on a 64 x 64 x 1,024 job, and a preempting doorbell 2,600 or 3,100 cycles after its dispatch, so that the decision comes shortly before or after the overrun in the same tile.
      - The overrun wins with BUDGET_ABORT, no resume point is left, ERR_STATUS[0] and ERR_CAPTURE.
    * - ``kchunk_preempt_int8_kc*``, ``kchunk_preempt_fp8_kc*``
      - A 64 x 64 x 96 GEMM with bias and scale and Kc of 1, 32, 33 and 95, in INT8 with INT32 output and in E4M3 x E5M2 with FP32 output, suspended by a GEMM of the other mode between two chunks of its second output block. RESUME, RESUME_TILE and STATUS are read while it is suspended.
