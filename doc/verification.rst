@@ -472,6 +472,15 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
    * - ``sem_wake_race``
      - Twelve contexts each wait on their own semaphore, which is written 0 to 66 cycles after their doorbell. Two more waiters are released by a SEM_SIGNAL rung 20 cycles after, and 20 cycles before, the waiter's doorbell.
      - No waiter is left blocked when its semaphore changes around its check.
+   * - ``review_e5_periodic_resume``
+     - A periodic job of one 64 x 64 x 1,024 GEMM (PRIORITY 4, PERIOD 20,000, DEADLINE 10,000) is preempted 500 cycles after its dispatch by a job of PRIORITY 1.
+     - The suspended job stays ready, resumes and meets its deadline (review E5).
+   * - ``review_e6_abort_at_dispatch_d*``
+     - ABORT follows the dispatch of a 64 x 64 x 1,024 GEMM by 0 to 4 cycles plus the bus time, while the job is on its way to the sequencer.
+     - The abort is not lost (review E6).
+   * - ``review_e14_abort_unreleased``
+     - A periodic context with PERIOD 6,000 reads as WAITING after its first job, and its second job, one END_OF_JOB GEMM, is aborted before its release.
+     - SW_ABORT without the release, and the third job is released two periods after the first (review E14).
    * - ``idle_between_periodic_jobs``, ``idle_blocked_wait``
      - A 10,000-cycle window after a periodic job with the next release 30,000 ticks away, and after a job while another context waits on a semaphore. The pending job is aborted after the window, so that no array activity follows it.
      - No toggle in the array and post-processing while work is pending. The powered quadrants are written to ``sched.txt``.

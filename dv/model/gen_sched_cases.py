@@ -256,6 +256,37 @@ def abort_cases():
     return out
 
 
+def review_abort_cases():
+    """Top-level cases that the review of the preemption and abort plan asks for."""
+    out = []
+
+    # E5: a periodic one-GEMM job preempted 500 cycles in must resume and meet its deadline
+    contexts = [context(3, [gemm(64, 64, 1024, EOJ), gemm(64, 64, 1024, EOJ_IRQ)], priority=4, period=20000,
+                        deadline=10000, control=ENABLE | PERIODIC),
+                context(1, [gemm(64, 64, 256, EOJ_IRQ)], priority=1)]
+    out.append(case("review_e5_periodic_resume", 300, contexts,
+                    prologue=["defer_doorbell 1 dispatch 3 1 500", "sched preemptions 1"], max_cycles=100000))
+
+    # E6: ABORT a few cycles after the dispatch, while the job is on its way to the sequencer
+    for delay in (0, 2, 4):
+        contexts = [aborted_job(7, 1, gemm(64, 64, 1024, []))]
+        out.append(case(f"review_e6_abort_at_dispatch_d{delay}", 301, contexts, aborts=[{"ctx": 7, "index": 0}],
+                        epilogue=["sample_ctx 7 RESUME"],
+                        prologue=[f"after dispatch 7 1 {delay} abort 7", "sched expect_status 7 0 4",
+                                  "sched expect_status 7 1 5", "sched expect_status 7 2 0"],
+                        max_cycles=100000))
+
+    # E14: the END_OF_JOB GEMM of an unreleased periodic job is aborted, and the job after it must
+    # still be released two periods after the first
+    contexts = [context(2, [gemm(32, 32, 64, EOJ), gemm(32, 32, 64, EOJ), gemm(32, 32, 64, EOJ_IRQ)],
+                        period=6000, deadline=6000, control=ENABLE | PERIODIC)]
+    out.append(case("review_e14_abort_unreleased", 302, contexts, aborts=[{"ctx": 2, "index": 1}],
+                    prologue=["after record 2 1 1000 expect_ctx 2 STATUS 0x70 0x10", "after record 2 1 1500 abort 2",
+                              "sched expect_status 2 1 4", "sched expect_status 2 2 0"],
+                    max_cycles=100000))
+    return out
+
+
 def kchunk_preempt_cases():
     """K chunks with bias and scale, suspended between chunks of one output block and resumed."""
     out = []
@@ -413,7 +444,8 @@ def power_cases():
 
 def cases():
     return (periodic_cases() + preemption_cases() + scheduling_cases() + decision_cases() + power_cases()
-            + abort_cases() + kchunk_preempt_cases() + semaphore_race_cases() + idle_powered_cases())
+            + abort_cases() + kchunk_preempt_cases() + semaphore_race_cases() + idle_powered_cases()
+            + review_abort_cases())
 
 
 def main():
