@@ -3,52 +3,80 @@ VERILATOR ?= verilator
 SLANG    ?= slang
 YOSYS    ?= yosys
 PYTHON   ?= python3
-JOBS     ?= $(shell nproc)
+
+# one job per core, and no more than one per 2 GiB of available memory
+JOB_MEMORY_KB := 2097152
+ifeq ($(origin JOBS),undefined)
+JOBS := $(shell awk -v cores=$$(nproc) -v share=$(JOB_MEMORY_KB) \
+          '/^MemAvailable:/ {jobs = int($$2 / share); if (jobs > cores) jobs = cores; \
+           if (jobs < 1) jobs = 1; print jobs}' /proc/meminfo)
+endif
 
 RTL_F       := rtl/mar.f
 RTL_SMALL_F := rtl/mar_small.f
 RTL_SRCS    := $(shell sed -n 's/^\(rtl\/.*\.sv\)$$/\1/p' $(RTL_F))
 
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall -Wpedantic rtl/lint.vlt
+# Under make -j the C++ compile of every build takes its jobs from the make job server, and
+# the constructors and other run-once code are compiled without optimization.
 VERILATOR_SIM  := $(VERILATOR) --binary --timing --assert -j $(JOBS) \
                   -Wno-fatal -Wno-lint -Wno-style rtl/lint.vlt \
-                  --x-assign unique --x-initial unique
+                  --x-assign unique --x-initial unique -MAKEFLAGS OPT_SLOW=-O0
 
 UNIT_TESTS :=
 TOP_TESTS  :=
 FORMAL_TARGETS := formal-pwr formal-cmd formal-sched-bmc
 
-.PHONY: all lint lint-full lint-small test elab formal mutants mutants-draw clean
+.PHONY: all lint lint-full lint-small test elab elab-top elab-cell formal mutants mutants-draw clean jobs
 all: lint test elab
 
 include $(sort $(wildcard dv/*/test.mk))
 
 lint: lint-full lint-small
+lint-full: lint-verilator-full lint-slang-full
+lint-small: lint-verilator-small lint-slang-small
 
-lint-full:
+.PHONY: lint-verilator-full lint-slang-full lint-verilator-small lint-slang-small
+lint-verilator-full:
 	$(VERILATOR_LINT) -f $(RTL_F) --top-module mar_top
+
+lint-slang-full:
 	$(SLANG) -q -f $(RTL_F) --top mar_top
 
-lint-small:
+lint-verilator-small:
 	$(VERILATOR_LINT) -f $(RTL_SMALL_F) --top-module mar_top_small
+
+lint-slang-small:
 	$(SLANG) -q -f $(RTL_SMALL_F) --top mar_top_small
 
-test: $(UNIT_TESTS) $(TOP_TESTS)
+# the top level goes first, since its build and cases are the longest chain
+test: $(TOP_TESTS) $(UNIT_TESTS)
 
 formal: $(FORMAL_TARGETS)
 
 # the share of a unit joins once its own tests pass
 MUTANT_UNITS ?= regs sched cmd seq dma pwr spad feed cell array post
 
+# the runner takes one make job per mutant, and JOBS mutants without a job server
 mutants:
-	$(PYTHON) dv/mutants/run.py --units "$(MUTANT_UNITS)" --work $(abspath $(BUILD))/mutants
+	+$(PYTHON) dv/mutants/run.py --units "$(MUTANT_UNITS)" --work $(abspath $(BUILD))/mutants \
+	  --parallel $(JOBS)
 
 mutants-draw:
 	dv/mutants/draw.sh
 
-elab:
+elab: elab-top elab-cell
+
+elab-top:
 	@mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	$(YOSYS) -q -l $(BUILD)/elab/top.log -s syn/elab.ys
+
+elab-cell:
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/cell.log -s syn/elab_cell.ys
+
+jobs:
+	@echo $(JOBS)
 
 clean:
 	rm -rf $(BUILD)
@@ -96,3 +124,27 @@ synth: synth-top-cell
 	@cat $(SYN_WORK)/top/cells.txt
 	@awk '/^worst slack max/ {found = 1; print "synth worst_slack_ps=" $$4; if ($$4 < 0) bad = 1} \
 	  END {if (!found) {print "synth: no slack in the report"; exit 1} if (bad) exit 1}' $(SYN_WORK)/top/sta.log
+
+# layout of single units with the stock flow from syn/pnr/config.mk, outside the per-landing CI
+PNR_WORK      := $(abspath $(BUILD))/pnr
+PNR_UNITS     ?= cell seq sched cmd pwr
+PNR_MAX_CELLS := 40000
+PNR_FLOW = cd $(PNR_WORK)/$* && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk MAR_UNIT=$* WORK_HOME=$(PNR_WORK)/$* NUM_CORES=$(JOBS)
+
+.PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
+.NOTPARALLEL: pnr
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	rm -rf $(PNR_WORK)/$*
+	mkdir -p $(PNR_WORK)/$*
+	$(PNR_FLOW) synth > $(PNR_WORK)/$*/flow.log 2>&1 || { tail -20 $(PNR_WORK)/$*/flow.log; exit 1; }
+	@awk -v limit=$(PNR_MAX_CELLS) '$$NF == "cells" {cells = $$1} \
+	  END {if (cells == "") {print "pnr-$*: no cell count in the synthesis report"; exit 1} \
+	  print "pnr-$* cells=" cells; if (cells > limit) {print "pnr-$*: over " limit " cells"; exit 1}}' \
+	  $(PNR_WORK)/$*/reports/asap7/*/base/synth_stat.txt
+	$(PNR_FLOW) >> $(PNR_WORK)/$*/flow.log 2>&1 || { tail -20 $(PNR_WORK)/$*/flow.log; exit 1; }
+	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr/check.tcl > $(PNR_WORK)/$*/check.log 2>&1; \
+	  status=$$?; grep '^pnr-check' $(PNR_WORK)/$*/check.log; \
+	  [ $$status -eq 0 ] && grep -q '^pnr-check: pass' $(PNR_WORK)/$*/check.log

@@ -7,11 +7,56 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 COPY_ITEMS = ["rtl", "dv", "sw", "syn", "Makefile"]
 OUTCOMES = {"killed-by-new-test", "equivalent-eqy", "waived", "open"}
 BUILD_ERROR = re.compile(r"(Exiting due to \d+ error|error: |No rule to make target)")
+
+
+class JobSlots:
+    """Make job server tokens, so that mutants share the cores with the rest of the run."""
+
+    def __init__(self):
+        self.read_fd = self.write_fd = None
+        self.lock = threading.Lock()
+        self.own_free = True
+        flags = os.environ.get("MAKEFLAGS", "")
+        fifo = re.search(r"--jobserver-auth=fifo:(\S+)", flags)
+        pipe = re.search(r"--jobserver-auth=(\d+),(\d+)", flags)
+        try:
+            if fifo:
+                self.read_fd = self.write_fd = os.open(fifo.group(1), os.O_RDWR)
+            elif pipe:
+                self.read_fd, self.write_fd = int(pipe.group(1)), int(pipe.group(2))
+                os.fstat(self.read_fd)
+                os.fstat(self.write_fd)
+        except OSError:
+            self.read_fd = self.write_fd = None
+
+    # the runner's own job slot is used first, and every further mutant waits for a token
+    def take(self):
+        with self.lock:
+            if self.own_free or self.read_fd is None:
+                self.own_free = False
+                return None
+        return os.read(self.read_fd, 1)
+
+    def give(self, token):
+        if token is None:
+            with self.lock:
+                self.own_free = True
+        else:
+            os.write(self.write_fd, token)
+
+
+def with_slot(slots, work, *args):
+    token = slots.take()
+    try:
+        return work(*args)
+    finally:
+        slots.give(token)
 
 
 def load_table(path):
@@ -166,13 +211,15 @@ def main():
     os.makedirs(args.work, exist_ok=True)
     os.makedirs(eqy_work, exist_ok=True)
     outcome = {}
+    slots = JobSlots()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
         jobs = []
         for row in rows:
             if row["id"] in proofs:
-                jobs.append(pool.submit(prove_one, row, proofs[row["id"]], eqy_work, args.timeout))
+                jobs.append(pool.submit(with_slot, slots, prove_one, row, proofs[row["id"]], eqy_work,
+                                        args.timeout))
             else:
-                jobs.append(pool.submit(run_one, row, args.work, args.timeout))
+                jobs.append(pool.submit(with_slot, slots, run_one, row, args.work, args.timeout))
         for job in concurrent.futures.as_completed(jobs):
             mutant, state, log = job.result()
             outcome[mutant] = state

@@ -3,6 +3,12 @@ TOP_SIM   := $(TOP_BUILD)/obj/Vmar_tb_top
 TOP_SRCS  := dv/top/mar_tb_pkg.sv dv/top/mar_tb_axi_mem.sv dv/top/mar_tb_pwr.sv dv/top/mar_tb_top.sv
 TOP_CASES ?=
 
+# every case is a make job of its own, and the benchmarks start first because they run longest
+TOP_ALL_CASES := $(sort $(basename $(notdir $(wildcard dv/tests/cases/*.json))))
+TOP_RUN_CASES := $(or $(TOP_CASES),$(filter bench_%,$(TOP_ALL_CASES)) \
+                   $(filter-out bench_%,$(TOP_ALL_CASES)))
+TOP_RESULTS   := $(TOP_BUILD)/results
+
 $(TOP_SIM): $(RTL_SRCS) $(TOP_SRCS) dv/top/mar_tb_driver.c dv/top/mar_tb_trace.vlt sw/mar_regs.h
 	@mkdir -p $(TOP_BUILD)
 	$(VERILATOR_SIM) --timescale 1ns/1ps --trace --trace-underscore dv/top/mar_tb_trace.vlt \
@@ -10,12 +16,26 @@ $(TOP_SIM): $(RTL_SRCS) $(TOP_SRCS) dv/top/mar_tb_driver.c dv/top/mar_tb_trace.v
 	  -CFLAGS "-I$(CURDIR)/sw" --top-module mar_tb_top -Mdir $(TOP_BUILD)/obj -o Vmar_tb_top \
 	  > $(TOP_BUILD)/build.log 2>&1 || (tail -40 $(TOP_BUILD)/build.log; exit 1)
 
-.PHONY: test-top test-model top-sim
+.PHONY: test-top test-model top-sim $(addprefix top-case-,$(TOP_RUN_CASES))
 top-sim: $(TOP_SIM)
 
-test-top: $(TOP_SIM)
+# A case job records its verdict and always succeeds, so that every case runs. test-top then
+# fails on any case without a PASS or XFAIL line.
+$(addprefix top-case-,$(TOP_RUN_CASES)): top-case-%: $(TOP_SIM)
+	@mkdir -p $(TOP_RESULTS)
+	@start=$$(date +%s); \
 	$(PYTHON) dv/top/run_cases.py --sim $(TOP_SIM) --cases dv/tests/cases --out $(TOP_BUILD)/cases \
-	  --xfail dv/xfail.txt --jobs $(JOBS) $(TOP_CASES)
+	  --xfail dv/xfail.txt --jobs 1 $* > $(TOP_RESULTS)/$*.log 2>&1; \
+	grep -v '^[A-Z]* test-top ' $(TOP_RESULTS)/$*.log; \
+	echo "case $* ran $$(( $$(date +%s) - start )) s"
+
+test-top: $(addprefix top-case-,$(TOP_RUN_CASES))
+	@failed=0; \
+	for name in $(TOP_RUN_CASES); do \
+	  grep -q -E "^(PASS|XPASS|XFAIL) $$name( |:|$$)" $(TOP_RESULTS)/$$name.log || failed=$$((failed + 1)); \
+	done; \
+	echo "$$( [ $$failed -eq 0 ] && echo PASS || echo FAIL) test-top cases=$(words $(TOP_RUN_CASES)) failed=$$failed"; \
+	[ $$failed -eq 0 ]
 
 test-model:
 	$(PYTHON) dv/model/test_model.py
