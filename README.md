@@ -73,24 +73,28 @@ Full-size synthesis (`make synth`) was started but did not finish, and layout (`
 | `sw/mar_regs.h` | register map and descriptor layout for software |
 | `syn/` | timing constraints and OpenROAD flow configurations |
 
-## Build and test
+## Running
 
-The test command, which `.ci/run` calls, is:
+The test command, which `.ci/run` calls with the job count that `make jobs` prints, is:
 
 ```
-make lint test elab mutants
+make -j8 JOBS=8 lint test elab mutants
 ```
 
+`make jobs` gives one job per core, but no more than one per 2 GiB of available memory.
+Every target then shares one make job server, so unit tests, top-level cases, mutants and the C++ compiles of the Verilator builds run side by side.
+Without `-j` the targets run one after another.
 `make formal` and `make coverage` are run by hand when their units change, and are not part of the CI run until every feature is built.
 
 | Target | What it runs |
 |---|---|
-| `lint` | Verilator `-Wall` and slang on the full and small builds |
-| `test` | every unit test and the top-level tests |
-| `elab` | Yosys `read_slang` of the whole design, failing on latches other than the clock gate, combinational loops, undriven and multiply driven nets |
+| `lint` | Verilator `-Wall` and slang on the full and small builds, as four jobs |
+| `test` | every unit test, and the top-level simulator with one job per case (`top-case-<name>`) |
+| `elab` | Yosys `read_slang` of the whole design in two parts. `elab-top` checks `mar_top` with the array cell as a black box, and `elab-cell` checks the cell alone. Either fails on latches other than the clock gate, combinational loops, undriven and multiply driven nets |
 | `formal` | the SymbiYosys proofs of `mar_pwr`, `mar_cmd` and `mar_sched` |
 | `coverage` | every unit test and the top-level cases with Verilator coverage, line and branch figures per unit |
 | `mutants` | the 30 one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy of the design and run against its unit test. These are deliberate test bugs, never a switch in the product. Rows whose line was removed by later edits are kept in `dv/mutants/retired.tsv`, and `dv/mutants/redraw.py` draws their replacements. |
+| `pnr`, `pnr-<unit>` | outside CI: layout of single units with the OpenROAD flow to routed design and sign-off timing at both corners |
 | `power`, `synth-<unit>`, `synth` | outside CI: the gate-level power measurement, single-unit slow-corner synthesis and full-size synthesis with the OpenROAD flow |
 
 Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with abc and yices, Icarus Verilog for `make power`, and Python 3 with NumPy 2.4.6 and ml-dtypes 0.7.0 (installed by `.ci/run`) are needed.
