@@ -488,6 +488,93 @@ Running
 ``make test-top`` builds the simulator once and runs every case, and ``make test-top TOP_CASES="gemm_1x1x1 decode_skip"`` runs a subset.
 A failing case is reported as FAIL and fails the target, unless ``dv/xfail.txt`` lists it as ``<case name> <reason>``, in which case it is reported as XFAIL.
 
+CI
+--
+
+``.ci/run`` installs the system and Python packages and then runs the test command with one make job server for every target:
+
+.. code-block:: none
+
+   make -j<N> JOBS=<N> --output-sync=target lint test elab mutants
+
+The job count ``N`` is printed by ``make jobs``.
+It is the number of cores, but no more than one job for every 2 GiB of available memory, so a shared workstation with little free memory gets fewer jobs than it has cores.
+Every target takes its jobs from the same server:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Jobs
+   * - ``lint``
+     - Verilator and slang on the full and the small build, four jobs.
+   * - ``test``
+     - One job per unit test target. The C++ compile of every Verilator build takes further jobs from the server, because Verilator leaves out its own ``-j`` when make passes a job server. The top-level simulator is built once, and each case is then a job of its own (``top-case-<name>``), with the three 256x256x1024 benchmarks first as the largest GEMMs. ``test-top`` fails unless every case has a PASS or XFAIL line.
+   * - ``elab``
+     - ``elab-top`` and ``elab-cell``, two jobs.
+   * - ``mutants``
+     - ``dv/mutants/run.py`` takes one token for every mutant after the first, and the mutant's own build takes its compile jobs from the server as well.
+
+The C++ of the constructors and other run-once code (``OPT_SLOW``) is compiled with ``-O0``, and the code that runs every cycle keeps Verilator's default.
+The top-level simulator is traced only in ``u_array`` and ``u_post``, the scopes that the idle check counts.
+
+Elaboration
+~~~~~~~~~~~
+
+Yosys reads the design with ``read_slang``, which flattens every module below the top.
+The 1,024 array cells would be most of the flattened design, so the cell is a black box in the top-level check and is checked once on its own.
+Every instance has the same parameters, and the cell's contents do not depend on them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Design
+     - Fails on
+   * - ``elab-top``
+     - ``mar_top`` in the shipped configuration, flattened, with ``mar_cell`` as a black box
+     - A combinational loop within or across modules, a net with two drivers (cell outputs included), a used net without a driver, any latch other than the clock gate enables, and a path without a flop from any cell's ``drain_out`` to any cell's ``drain_slot``.
+   * - ``elab-cell``
+     - ``mar_cell`` with its adder and FP8 multiplier, flattened
+     - A combinational loop, a net with two drivers, a used net without a driver, any latch, and a path without a flop from an input to an output other than ``drain_slot`` to ``drain_out``.
+
+A black box has no paths of its own in ``check``.
+The cell has exactly one path without a flop, the slot select of its drain register, so a loop through cells must run from some ``drain_out`` to some ``drain_slot`` outside them, which ``elab-top`` rules out.
+That search follows whole wires rather than bits, so it can report a loop that is not there but never misses one.
+
+``read_slang`` ties an undriven variable to X, so ``check`` reports only undriven nets.
+Undriven variables and bits are found by Verilator's UNDRIVEN warning in ``make lint``, which has no waiver.
+
+Layout
+~~~~~~
+
+``make pnr`` runs the stock OpenROAD flow on single units, outside the per-landing CI, one unit at a time.
+Every unit runs from ``syn/pnr/config.mk``, which reads the unit's own ``syn/<unit>/config.mk`` and adds the slow and fast corners (``CORNERS = WC BC``), with ``syn/constraint.sdc`` for every unit.
+``make pnr-<unit>`` stops with an error when:
+
+- the synthesized unit has more than 40,000 cells,
+- a stage of the flow fails, which includes any unrouted net,
+- the router leaves a DRC violation,
+- the setup or hold slack is negative at either corner, from the extracted parasitics of the routed design,
+- a result or report that these checks read is missing.
+
+The units are ``mar_cell``, ``mar_seq``, ``mar_sched``, ``mar_cmd`` and ``mar_pwr``, all at full size (``PNR_UNITS``).
+The other blocks have no layout configuration yet.
+
+Netlist simulation
+~~~~~~~~~~~~~~~~~~
+
+A release also needs the synthesized netlist to pass one top-level case, and to leave reset with every control output known when it starts from X in Icarus.
+Neither is built.
+Both need the full-size netlist of ``make synth``, which has not finished, with the separately synthesized ``mar_cell`` netlist and the ASAP7 cell models.
+
+The top-level case would run the Verilator testbench on the netlist.
+The testbench reads the ``trace`` port of ``mar_top`` as a ``mar_trace_t`` and dumps ``u_array`` and ``u_post`` by name, so it needs a wrapper that rebuilds the AXI and trace structures from the netlist's bit vectors, and a case without an idle window, such as ``gemm_32x32x32``.
+The scratchpad and descriptor buffers are macros in the netlist (``MAR_FAKERAM``), so the simulation also needs the macro models in ``dv/ram``.
+
+The reset check cannot use the same testbench, because its driver is called through DPI-C, which Icarus does not run.
+It needs a small Icarus testbench that holds ``rst_n`` low for a set number of clocks with ``qreq_n`` high and the AXI inputs idle, releases it, and then fails on any X or Z on the AXI valid and ready outputs, the interrupt lines, ``qaccept_n``, ``qdeny``, ``qactive`` and ``pwr_req``.
+
 Not covered
 -----------
 
