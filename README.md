@@ -97,5 +97,15 @@ Without `-j` the targets run one after another.
 | `pnr`, `pnr-<unit>` | outside CI: layout of single units with the OpenROAD flow to routed design and sign-off timing at both corners |
 | `power`, `synth-<unit>`, `synth` | outside CI: the gate-level power measurement, single-unit slow-corner synthesis and full-size synthesis with the OpenROAD flow |
 
+Layout results of single units, each run once outside CI:
+
+| Unit | Cells | Routing | Worst setup slack | Worst hold slack | Make target |
+|---|---|---|---|---|---|
+| `mar_cell`, full size | 5,925 after layout (301 flops), 41% core utilization | every net routed, 0 router DRC violations, 0 antenna violations | +217 ps over both corners, minimum clock period 1,659 ps | +9.2 ps over both corners | settings of `make pnr-cell`, on commit 95febb0 |
+| `mar_pwr`, full size | 250 after synthesis | every net routed, 0 router DRC violations | +640.2 ps (WC), +701.4 ps (BC) | +5.7 ps (WC), +24.3 ps (BC) | `make pnr-pwr JOBS=2` |
+
+The false paths of `syn/constraint.sdc` on `qreq_n` and `pwr_ack` also match the `mar_pwr` inputs of those names, which come from synchronizers inside `mar_top`, so those two input paths of the `mar_pwr` layout are not timed.
+`mar_seq`, `mar_sched` and `mar_cmd` are in `make pnr` but have not been laid out.
+
 Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with abc and yices, Icarus Verilog for `make power`, and Python 3 with NumPy 2.4.6 and ml-dtypes 0.7.0 (installed by `.ci/run`) are needed.
 The OpenROAD flow scripts (`FLOW_HOME`) and the ASAP7 platform are needed for the synthesis targets.
