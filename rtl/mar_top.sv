@@ -153,6 +153,8 @@ module mar_top
   logic                                        feed_flush_req;
   logic                                        feed_flush_done;
   logic           [FLUSH_CNT_W-1:0]            feed_flush_dropped;
+  logic                                        feed_start_valid;
+  logic           [      TAG_W-1:0]            feed_start_tag;
 
   // DMA
   logic                                        hi_cmd_valid;
@@ -449,6 +451,8 @@ module mar_top
       .feed_flush_req    (feed_flush_req),
       .feed_flush_done   (feed_flush_done),
       .feed_flush_dropped(feed_flush_dropped),
+      .feed_start_valid  (feed_start_valid),
+      .feed_start_tag    (feed_start_tag),
       .dma_cmd_valid     (lo_cmd_valid),
       .dma_cmd_ready     (lo_cmd_ready),
       .dma_cmd           (lo_cmd),
@@ -556,6 +560,8 @@ module mar_top
       .flush_req     (feed_flush_req),
       .flush_done    (feed_flush_done),
       .flush_dropped (feed_flush_dropped),
+      .start_valid   (feed_start_valid),
+      .start_tag     (feed_start_tag),
       .kstep         (kstep),
       .busy          (feed_busy)
   );
