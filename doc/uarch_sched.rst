@@ -379,16 +379,17 @@ Proof
 
 The harness instantiates ``mar_sched`` with 4 contexts and a proof-only TIME_W of 6 bits, so the wrap is reached within a few steps.
 It recomputes the best ready context from the ports and checks every decision against it, and the assertions of ``mar_sched``, ``mar_sched_release`` and ``mar_sched_queue`` are proved with it.
+It also checks that a dispatch names the best ready context of two cycles before, and that ``preempt_req`` is raised exactly by a decision whose view had a strictly better ready context while a job ran, is held until the registered job end, and is low while nothing runs.
 The reference takes releases from ``ctx_release_ok``, and a separate assertion ties that output to a model of the chains: a chained context is never released before the time base has reached its release time.
 The environment is constrained as follows:
 
 * ``rst_n`` is low in the first step only.
 * PRIORITY is below 4, PERIOD below 8 and DEADLINE below 16.
 * The start of every job that is pending, or was pending in the previous cycle, lies less than 16 ticks from the time base. All live keys are then within half the wrap, as the specification requires, while keys of ended jobs are free.
-* ``job_done_valid`` is only asserted while a context runs.
+* ``job_done_valid`` is only asserted while a context runs. It is not tied to ``preempt_req``, so a job may end at any cycle of the request.
 * ``ctx_issue_eoj`` comes from a context that has been pending for two cycles, did not arrive in the same cycle, and did not issue in the cycle before.
 
-Time base writes are unconstrained, so an ended EDF key can lie anywhere relative to a new key.
+Time base writes, LEAD_TIME and ``ctx_preloaded`` are unconstrained, so an ended EDF key can lie anywhere relative to a new key.
 
 .. list-table::
    :header-rows: 1
@@ -409,12 +410,21 @@ Time base writes are unconstrained, so an ended EDF key can lie anywhere relativ
      - abc bmc3
      - 7 steps
      - pass
+   * - ``cover`` (fixed priority, first ``preempt_req`` and first ``standby_valid``)
+     - smtbmc yices
+     - 16 steps
+     - reached in steps 10 and 11
    * - ``prove`` (all disciplines, switching)
      - abc pdr
      - unbounded
-     - not run on this design, see ``known_issues.rst``
+     - undecided at the 480 s limit, 27 property outputs proved
 
 The bounded depths count the reset step.
-The EDF depth predates the input registers, and which scenarios seven steps now reach was not examined.
-A run of the bounded tasks takes about 12 minutes on a loaded machine.
+In the cover traces a context is dispatched in step 7 and runs from step 8, ``preempt_req`` is first raised in step 10 and ``standby_valid`` is first set in step 11.
+The 10-step tasks therefore check the dispatch choice, and that no request is raised without cause up to step 9, but they reach no raised request, and the rise and hold of ``preempt_req`` are checked by simulation only.
+The EDF depth predates the input registers.
+A run of the bounded tasks takes about 21 minutes on a loaded machine, almost all of it in the last step of the two 10-step tasks.
 The stale-entry case and the release queue under load are covered by simulation.
+
+The unbounded task was run once on this design, with no strengthening invariants added, and stopped at its 480 s limit.
+Its property outputs are the assertions of the harness and of the three modules, and the remaining ones were still open in frames 6 to 10 of the PDR run.

@@ -758,7 +758,7 @@ module tb_mar_sched;
     repeat (20) step();
   endtask
 
-  // ring c and expect a request two cycles later exactly when expected
+  // ring c and check the request two and eight cycles later
   task automatic ring_expect(int c, logic expected, string what);
     ctx_pending[c] = 1'b1;
     repeat (2) step();
