@@ -196,7 +196,10 @@ module tb_mar_cmd
   // standby
   int pre_last_ctx;
   int pre_last_idx;
-  bit stby_moved;
+  int stby_move_at;
+  int pre_rise_at;
+  int pre_last_rise;
+  bit pre_valid_last;
 
   // software and scoreboard state per context
   bit active[NumCtx];
@@ -522,7 +525,8 @@ module tb_mar_cmd
     dma_abort_due = -1;
     pre_last_ctx = -1;
     pre_last_idx = -1;
-    stby_moved = 1;
+    stby_move_at = 0;
+    pre_valid_last = 0;
     resp_rec_last = 0;
     dma_err_last = 0;
     for (int c = 0; c < NumCtx; c++) begin
@@ -601,9 +605,9 @@ module tb_mar_cmd
     if (urand(0, 39) == 0) begin
       int c;
       c = urand(0, NumCtx - 1);
-      if (!standby_valid || int'(standby_ctx) != c) stby_moved = 1;
+      if (!standby_valid || int'(standby_ctx) != c) stby_move_at = cycle;
       standby_valid = (urand(0, 3) != 0);
-      if (!standby_valid) stby_moved = 1;
+      if (!standby_valid) stby_move_at = cycle;
       standby_ctx = CTX_ID_W'(c);
     end
 
@@ -920,11 +924,13 @@ module tb_mar_cmd
     check_fields(g, "standby job");
     if (g.resume != resume_of(c, i))
       fail($sformatf("ctx %0d standby job %0d resume point differs from RESUME", c, i));
-    if (c == pre_last_ctx && i == pre_last_idx && !stby_moved)
+    // The read of a standby job starts at most eight cycles before it is offered, and standby
+    // must have moved since the read of the last one.
+    if (c == pre_last_ctx && i == pre_last_idx && stby_move_at < pre_last_rise - 8)
       fail($sformatf("ctx %0d standby job %0d offered twice", c, i));
-    pre_last_ctx = c;
-    pre_last_idx = i;
-    stby_moved   = 0;
+    pre_last_ctx  = c;
+    pre_last_idx  = i;
+    pre_last_rise = pre_rise_at;
   endtask
 
   task automatic check_fields(mar_gemm_t g, string what);
@@ -1043,6 +1049,8 @@ module tb_mar_cmd
       busy_ctx = int'(dispatch_ctx);
     end
     if (job_valid && job_ready) check_job(job);
+    if (pre_valid && !pre_valid_last) pre_rise_at = cycle;
+    pre_valid_last = pre_valid;
     if (pre_valid && pre_ready) check_pre(pre_job);
 
     // resume clears, never of a point whose descriptor is still suspended
