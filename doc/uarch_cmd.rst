@@ -393,4 +393,6 @@ Fetch errors are not injected on SEM_SIGNAL descriptors, because a lost signal c
 The producers of the test pay off every semaphore target that a wait has set ahead of the signals made so far, with a margin that grows with the debt, so that every wait can be released.
 The abort check accepts any descriptor of the window that was already fetched when the abort came, because the issue of a local descriptor is not visible outside the unit.
 
-Four faults were planted one at a time in a copy of the RTL and each was detected by seed 1: END_OF_JOB issued at dispatch, a dispatch without its resume point, aborts that arm only a suspended head, and a standby job offered again without standby moving.
+Faults were planted one at a time in a copy of the RTL.
+END_OF_JOB issued at dispatch, a dispatch without its resume point, aborts that arm only a suspended head, a standby job offered again without standby moving, and an aborted GEMM retired with the status of its ``done`` were each detected.
+Removing the re-arm of a wait whose poll met a semaphore change was not detected by seeds 1 and 2, because the next change of any semaphore polls the wait again well within the wake-up limit of the test.
