@@ -297,6 +297,7 @@ Its properties are immediate assertions on registered history, and each matches 
 As a proof-only reduction, the descriptor buffer returns free data on every read, which covers every descriptor content without storing the buffer.
 Software is assumed to keep at most 2^15 descriptors pending.
 Aborts, standby requests, ``pre_ready`` and the resume points are free inputs, and the sequencer model may end any job with ``suspended`` set.
+The ``prove`` task takes about a minute and the ``bounded`` task about 17 minutes on an unloaded machine.
 
 .. list-table::
    :header-rows: 1
