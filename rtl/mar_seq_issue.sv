@@ -754,6 +754,10 @@ module mar_seq_issue
   assert property (@(posedge clk) disable iff (!rst_n) dispatch |-> m_valid <= tile_rows);
   assert property (@(posedge clk) disable iff (!rst_n)
       dispatch && first_nblk && first_mblk && out_first |-> post_next.lane_load == lane_en);
+  // lanes may hold another job's vectors after any start or resumption
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dispatch && out_fresh_q && last_kc |-> post_next.lane_load == lane_en);
+  assert property (@(posedge clk) disable iff (!rst_n) dispatch && !last_kc |-> !post_next.lane_load);
   assert property (@(posedge clk) disable iff (!rst_n) !(dispatch && skip));
   assert property (@(posedge clk) disable iff (!rst_n)
       skip_q |-> nblk == start_nblk && mblk == start_mblk && kc == start_kc);
