@@ -5,7 +5,7 @@ Tile sequencer
 It loads operand strips and bias and scale vectors into the context's scratchpad window through the low-priority DMA port, sends one tile command to ``mar_feed`` and one post command to ``mar_post`` per tile and chunk, stores each finished output block with one 2D DMA store, and reports the job done to ``mar_cmd``.
 Loads, tiles and stores overlap.
 Every load is issued as soon as its buffer is free, so the strips of later tiles arrive while the array works on earlier ones.
-A preemption request stops the job at a tile boundary and saves a resume point, and a job that arrives with a resume point continues from it.
+A preemption request stops the job at a tile boundary, has the feed drop the tiles it holds that have not started, and saves a resume point, and a job that arrives with a resume point continues from it.
 
 ::
 
@@ -65,9 +65,21 @@ Ports
    * - ``abort_req``, ``abort_status``
      - in
      - Abort the running job and retire it with ``abort_status`` (ST_BUDGET_ABORT or ST_SW_ABORT). Sampled like ``preempt_req``. The first request of a job sets the status.
+   * - ``feed_flush_req``
+     - out
+     - Drop the tiles that the feed holds and has not started. A level, from the cycle a preemption or abort request is seen until ``feed_flush_done``.
+   * - ``feed_flush_done``, ``feed_flush_dropped``
+     - in
+     - One pulse per flush with the number of accepted tile commands dropped (0 to 4).
+   * - ``feed_start_valid``, ``feed_start_tag``
+     - in
+     - The first k-step of the tagged tile has issued into the array. Tags arrive in tile order.
    * - ``tile_boundary``
      - out
      - Pulses in the cycle a tile command is accepted by ``mar_feed``.
+   * - ``pre_valid``, ``pre_ready``, ``pre_job``, ``ctx_preloaded``
+     - in, out, in, out
+     - Standby loads of a would-be preemptor. Not built in this release (``pre_ready`` and ``ctx_preloaded`` are held low).
    * - ``resume_wr_valid``, ``resume_wr_ctx``, ``resume_wr``
      - out
      - Resume record of a suspended job, in the same cycle as its ``done_valid``.
@@ -79,7 +91,7 @@ Ports
      - Completion of a command, identified by its tag.
    * - ``tile_valid``, ``tile_ready``, ``tile``
      - out, in, out
-     - Tile commands to ``mar_feed``.
+     - Tile commands to ``mar_feed``. A command not accepted by the cycle of a preemption or abort request is withdrawn in the next cycle.
    * - ``feed_done_valid``, ``feed_done_tag``
      - in
      - The feed has read every line of the tile. Tags must arrive in tile order.
@@ -253,7 +265,9 @@ Tile tags count up by one per tile.
    * - ``b_release``
      - Last M tile of the visit. With a single chunk, only in the last M block of the N block.
 
-The post command of a tile is queued when the feed accepts the tile command.
+The post command of a tile is queued when the feed accepts the tile command and is sent to ``mar_post`` only after ``feed_start_valid`` for its tag.
+Until its first k-step issues, a flush can still drop the tile, and ``mar_post`` waits for the drain of every command it accepts, so a dropped tile's command must never reach it.
+The post unit still has the tile's k-steps plus the array latency before the first drain row.
 
 .. list-table::
    :header-rows: 1
@@ -342,11 +356,41 @@ Tags carry the stream in bits [7:6]:
 Preemption
 ----------
 
-``preempt_req`` stops the tile walk at its current position.
-A tile command already presented to the feed is still taken, and every tile accepted before the stop runs to the end of its post-processing, so its outputs or partial sums are in the window.
+``preempt_req`` stops the tile walk at its current position in the cycle it is seen.
+``feed_flush_req`` is driven from ``preempt_req`` without a register, ANDed with the unit's own state (running, no flush done yet for this job), and is held by the registered stop until ``feed_flush_done``.
+A tile command presented in the cycle of the request can still be accepted, and the feed then counts it as dropped.
+From the next cycle ``tile_valid`` is low, and a command that was presented but not accepted is withdrawn.
+The feed starts no accepted tile later than 2 cycles after ``feed_flush_req`` rises, drops every accepted tile that has not started, and then pulses ``feed_flush_done`` with the number dropped.
+Dropped tiles produce no start, no feed done and no drain.
+
+The unit keeps the tiles handed to the feed in three queues of four entries (``mar_seq_queue``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Queue
+     - Entry
+     - Pushed
+     - Popped
+   * - Start
+     - Tag and loop position (tiles started before it, N block, M block, K chunk, M tile, N tile)
+     - At acceptance
+     - At ``feed_start_valid``
+   * - Feed
+     - Tag and strip release bits
+     - At acceptance
+     - At feed done
+   * - Post
+     - Post command
+     - At acceptance
+     - When sent to ``mar_post``
+
+At ``feed_flush_done`` the youngest ``feed_flush_dropped`` entries are removed from every queue.
+These are exactly the entries of the start queue, which is checked by an assertion, and the oldest of them gives the resume point.
+Tiles that started run to the end of their post-processing, so their outputs or partial sums are in the window.
 No strip load is issued after the stop, while loads already issued, stores of complete blocks and vector loads run to their end.
 The store entry of the incomplete block is dropped.
-When nothing is left in flight, ``done`` is pulsed with ``suspended`` set and status ST_OK, together with the resume record:
+When the flush is done and nothing is left in flight, ``done`` is pulsed with ``suspended`` set and status ST_OK, together with the resume record:
 
 .. list-table::
    :header-rows: 1
@@ -362,8 +406,10 @@ When nothing is left in flight, ``done`` is pulsed with ``suspended`` set and st
    * - ``n_block``, ``m_block``, ``k_chunk``, ``m_tile``, ``n_tile``
      - Position of the first tile not started.
 
-When the walk has already passed its last tile, the request finds nothing to stop, and the job completes normally with no resume record.
-A request in setup suspends the job before its first tile, at the point where it would have started.
+The first tile not started is, in this order of precedence, the first dropped tile, the withdrawn tile, or the next position of the tile walk.
+A withdrawn tile gives its tag back, so the tags of accepted tiles stay consecutive.
+A request after every tile has started finds nothing to stop, nothing is dropped, and the job completes normally with no resume record.
+A request in setup suspends the job before its first tile, at the point where it would have started. Its flush, raised when the job enters the run state, finds the feed empty.
 
 A job whose ``resume.valid`` is set starts both walks at the beginning of the saved visit, that is at M tile 0 and N tile 0 of the saved block and chunk.
 The panels of that visit are loaded in full, whatever the single-chunk and resident-panel rules would skip.
@@ -374,12 +420,24 @@ The saved tile count continues, so a second preemption reports the total.
 The OUT half of the saved block follows the block parity rule above, for which the setup forms the parity of the number of M blocks by a 16-step restoring division.
 A job stopped again before it has passed the saved tile saves the same point.
 
+The preemptor is dispatched only once this unit is idle, so after the end of the running tile (its last k-step) it waits for:
+
+* the drain and post-processing of the last started tile, and of every started tile before it, since ``done`` waits for their post done;
+* the write responses of the stores of complete blocks, including a block that the last tile completed;
+* the completions of strip and vector loads already issued, which at K = 1,024 can be several 32 KiB strips;
+* ``feed_flush_done``;
+* the scheduler's decision, the command unit's dispatch and the 21 or 38 setup cycles of the next job, followed by its first tile command and block fetch.
+
+The drain of the last tile alone takes the array latency plus one cycle per output row, so the start bound of 64 cycles after the tile end is not met by this release (see `Limits of this release`_).
+The wait was not measured in the unit testbench.
+
 Abort and DMA errors
 --------------------
 
 ``abort_req`` and a DMA done with the error bit both stop the job from issuing anything new.
-A DMA command or tile command already presented keeps its valid until it is taken.
-Post commands of tiles already accepted by the feed are still sent.
+An abort flushes the feed as a preemption does and withdraws a tile command that was not accepted, but saves no point.
+After a DMA error a DMA command or tile command already presented keeps its valid until it is taken, and no flush is requested.
+Post commands of tiles that have started are still sent.
 One whose output half or vectors are not ready waits until no DMA command is outstanding, because the store or load it waited for will not be issued.
 When every outstanding DMA command, tile and post command has finished, ``done`` reports ``abort_status`` after an abort, else ST_DMA_ERROR, and no resume record is written.
 An abort together with a preemption therefore retires the job.
@@ -389,22 +447,28 @@ Limits of this release
 ----------------------
 
 * A K-contiguous INT4 operand (A stored M x K, or B stored N x K) with an odd Kc below K would start every other chunk at the high nibble of a byte, and the tile command carries no nibble offset. Decode therefore retires such a descriptor with DECODE_ERROR.
-* Tiles accepted by the feed before the stop run, even if they have not reached the array.
+* The next job is accepted only when the unit is idle, so a preemptor waits for the drain, post-processing, stores and issued loads of the preempted job (listed under `Preemption`_) and misses the 64-cycle start bound.
+* Standby loads (``pre_valid``, ``pre_job``, ``ctx_preloaded``) are not built, and their outputs are held low.
 * A vector load that becomes due while a stopped job drains is still issued.
 
 Verification
 ------------
 
 ``make test-seq`` runs ``dv/seq/tb_mar_seq.sv`` in Verilator with assertions on and random initial state.
-The testbench contains behavioral models of the DMA (byte memory, scratchpad array, random and out-of-order latency, error injection), the feed (reads the named operand lines at tile acceptance and again at done, and requires them to be equal), the array drain with two accumulator credits, the post unit (partial-sum combine and spill, bias, scale, ReLU, clamp and saturation from its lane registers, and byte writes within shared output lines) and quadrant power.
-An independent tile walk in the testbench gives the expected order, edges, ``k_len``, chunk flags and window placement of every tile and post command.
+The testbench contains behavioral models of the DMA (byte memory, scratchpad array, random and out-of-order latency, error injection), the feed (reads the named operand lines at tile acceptance and again at done, and requires them to be equal, holds up to four accepted tiles that have not started, refuses commands in random bursts, and reports each start with its tag), the feed flush, the array drain with two accumulator credits, the post unit (partial-sum combine and spill, bias, scale, ReLU, clamp and saturation from its lane registers, and byte writes within shared output lines) and quadrant power.
+An independent tile walk in the testbench gives the expected order, edges, ``k_len``, chunk flags, window placement and ``lane_load`` of every tile and post command.
+The flush model lets the oldest waiting tile start at random, as if its first k-step were already issued, drops the others, returns their expected positions to the front of the walk, and pulses ``feed_flush_done`` 1 to 8 cycles later.
+It fails a flush request that falls before its done, a second flush in one run, a tile accepted after the first flush cycle, a missing flush request in the cycle of a preemption, a tile withdrawn without a stop, and a post command of a dropped tile.
+A post command that reads the lanes without a lane load since reset is also reported.
 Every operand element that the feed reads is compared with the source matrix in memory, and every load must read only bytes of the stored operand and vector rows.
 An independent checker computes C from the source matrices and compares every element and that every C byte is written exactly once.
 It also reports a load that overwrites a strip of a tile still in the feed, a post write into a block being stored, any buffer outside the window, and any command issued after an error or abort.
 The array and post models compute FP8 jobs with integer arithmetic on the raw codes, because the sequencer only moves bytes, so FP8 jobs check data movement and not FP8 values.
 
 Jobs cover M, N and K in {1, 31, 32, 33, 100, 256}, Mb and Nb from 1 to 8, every mode and output format, every shape, Kc of 0, K, 1, 32, 33, K - 1 and random values, both transposes, odd strides and unaligned addresses, bias and scale.
-Preemption tests stop jobs at random points up to 20 times each, resume them from the saved record after filling every scratchpad line except the OUT halves and PSUM of the window with random data, and require the saved position to be that of the next tile of the testbench's walk and the result to be exact.
+Preemption tests hold ``preempt_req`` until the job ends and stop jobs at random points up to 20 times each, resume them from the saved record after filling every scratchpad line except the OUT halves and PSUM of the window with random data, and require the saved position to be that of the next tile of the testbench's walk and the result to be exact.
+Twelve jobs, one per shape and Kc of 1, 32, 33 and K - 1, are stopped up to six times each when a chosen tile of the run is accepted or starts, followed by 0 to 3 cycles, with the first and the last tile each chosen in a quarter of the stops.
+Every tile must be sent exactly once over all runs of a job, the tile count of the resume record must equal the tiles that started, and the result must be exact.
 Other tests stop a job again within 40 cycles of its resumption, request a preemption during a job's only tile, abort jobs with both statuses, and abort and preempt in the same cycle.
 A job is also interrupted by reset, and the next job is presented in the first cycle after reset.
 
@@ -417,16 +481,20 @@ Its budget is the 72,817-cycle target less 500 cycles for the descriptor fetch a
    * - Run (seed 11)
      - Result
    * - Jobs accepted, each resumption counted
-     - 110, all passed, with one DMA error job, six abort jobs and one reset
+     - 142, all passed, with one DMA error job, six abort jobs and one reset
+   * - Tiles dropped by flushes, and tile commands withdrawn
+     - 27 and 4
    * - The same test with seeds 7 and 23 (run by hand)
-     - 119 and 116 jobs, all passed
+     - 154 and 157 jobs, all passed, with 44 and 48 tiles dropped and 6 and 3 commands withdrawn
    * - Benchmark cycles, job accepted to done
      - 68,712 (budget 72,317)
    * - Array busy in the benchmark
      - 65,536 k-steps, 95.3%
    * - Synthesis of ``mar_seq`` alone (``make synth-seq``), ASAP7 slow corner, before placement
-     - 30,012 cells, worst setup slack +369 ps at 1,876 ps, on a path to the ``tile`` output
+     - 32,416 cells, worst setup slack +376 ps at 1,876 ps, on a path to the ``tile`` output
    * - Faults planted in a copy of the RTL (OUT half of a resumed block, end of the pass-over, OUT half opening after a resume)
      - Each one failed the test
+   * - Faults planted in a copy of the RTL, with the flush (resume point from the walk instead of the first dropped tile, post commands sent before their tile starts, tile command not withdrawn) and the earlier lane rule
+     - Each one failed the test, the second with the RTL assertions removed as well
 
 Layout of the unit was not run.
