@@ -45,19 +45,19 @@ module mar_seq_issue
     input logic [SPAD_LINE_W-1:0] psum_line,
 
     // first visit; a resumed job passes over the tiles of the visit that had run
-    input logic [   DIM_W-1:0] start_nblk,
-    input logic [   DIM_W-1:0] start_mblk,
-    input logic [   DIM_W-1:0] start_kc,
-    input logic [   DIM_W-1:0] start_k_first,
-    input logic [   DIM_W-1:0] start_m_rem,
-    input logic [   DIM_W-1:0] start_n_rem,
-    input logic                start_out_half,
-    input logic [  ADDR_W-1:0] start_c_row,
-    input logic [  ADDR_W-1:0] start_c_col,
-    input logic [   DIM_W-1:0] start_tiles,
-    input logic                start_skip,
-    input logic [ BLOCK_W-1:0] start_mt,
-    input logic [ BLOCK_W-1:0] start_nt,
+    input logic [  DIM_W-1:0] start_nblk,
+    input logic [  DIM_W-1:0] start_mblk,
+    input logic [  DIM_W-1:0] start_kc,
+    input logic [  DIM_W-1:0] start_k_first,
+    input logic [  DIM_W-1:0] start_m_rem,
+    input logic [  DIM_W-1:0] start_n_rem,
+    input logic               start_out_half,
+    input logic [ ADDR_W-1:0] start_c_row,
+    input logic [ ADDR_W-1:0] start_c_col,
+    input logic [  DIM_W-1:0] start_tiles,
+    input logic               start_skip,
+    input logic [BLOCK_W-1:0] start_mt,
+    input logic [BLOCK_W-1:0] start_nt,
 
     // strip state
     input  logic [DIM_W-1:0] a_loaded,
@@ -184,126 +184,126 @@ module mar_seq_issue
   localparam int unsigned PostCountW = $clog2(POST_DEPTH + 1);
 
   // tile walker
-  logic                          pos_valid;
-  logic        [      DIM_W-1:0] k_len;
-  logic                          first_kc;
-  logic                          last_kc;
-  logic                          single_kc;
-  logic        [    BLOCK_W-1:0] mt;
-  logic        [    BLOCK_W-1:0] nt;
-  logic        [ TILE_CNT_W-1:0] m_valid;
-  logic        [ TILE_CNT_W-1:0] n_valid;
-  logic        [      DIM_W-1:0] m_rem_blk;
-  logic        [      DIM_W-1:0] n_rem_blk;
-  logic                          first_mblk;
-  logic                          first_nblk;
-  logic                          last_mt;
-  logic                          last_nt;
-  logic                          last_mblk;
-  logic                          last_nblk;
-  logic                          single_mblk;
-  logic                          a_half;
-  logic                          out_half;
-  logic                          block_first;
-  logic                          block_last;
-  logic                          out_first;
-  logic                          out_first_eff;
-  logic                          nblk_first_eff;
-  logic                          resident_a;
-  logic        [      DIM_W-1:0] nblk;
-  logic        [      DIM_W-1:0] mblk;
-  logic        [      DIM_W-1:0] kc;
-  logic                          skip_q;
-  logic                          skip;
-  logic                          advance;
-  logic                          walk_first_q;
-  logic                          out_fresh_q;
-  logic                          a_release_next;
-  logic                          b_release_next;
+  logic                           pos_valid;
+  logic         [      DIM_W-1:0] k_len;
+  logic                           first_kc;
+  logic                           last_kc;
+  logic                           single_kc;
+  logic         [    BLOCK_W-1:0] mt;
+  logic         [    BLOCK_W-1:0] nt;
+  logic         [ TILE_CNT_W-1:0] m_valid;
+  logic         [ TILE_CNT_W-1:0] n_valid;
+  logic         [      DIM_W-1:0] m_rem_blk;
+  logic         [      DIM_W-1:0] n_rem_blk;
+  logic                           first_mblk;
+  logic                           first_nblk;
+  logic                           last_mt;
+  logic                           last_nt;
+  logic                           last_mblk;
+  logic                           last_nblk;
+  logic                           single_mblk;
+  logic                           a_half;
+  logic                           out_half;
+  logic                           block_first;
+  logic                           block_last;
+  logic                           out_first;
+  logic                           out_first_eff;
+  logic                           nblk_first_eff;
+  logic                           resident_a;
+  logic         [      DIM_W-1:0] nblk;
+  logic         [      DIM_W-1:0] mblk;
+  logic         [      DIM_W-1:0] kc;
+  logic                           skip_q;
+  logic                           skip;
+  logic                           advance;
+  logic                           walk_first_q;
+  logic                           out_fresh_q;
+  logic                           a_release_next;
+  logic                           b_release_next;
 
   // strips and buffers of the walker position
-  logic        [      DIM_W-1:0] a_cur_q;
-  logic        [      DIM_W-1:0] b_cur_q;
-  logic        [      DIM_W-1:0] b_blk_q;
-  logic        [SPAD_LINE_W-1:0] a_off_q;
-  logic        [SPAD_LINE_W-1:0] b_off_q;
-  logic        [SPAD_LINE_W-1:0] out_row_q;
-  logic        [    OutPosW-1:0] out_pos_q;
-  logic        [SPAD_LINE_W-1:0] out_row_next;
-  logic        [SPAD_LINE_W-1:0] psum_row_q;
-  logic        [SPAD_LINE_W-1:0] psum_tile_q;
-  logic        [SPAD_LINE_W-1:0] psum_row_next;
-  logic        [SPAD_LINE_W-1:0] vec_off_q;
-  logic        [     ADDR_W-1:0] c_row_q;
-  logic        [     ADDR_W-1:0] c_col_q;
-  logic        [      DIM_W-1:0] a_gap;
-  logic        [      DIM_W-1:0] b_gap;
-  logic                          a_ready;
-  logic                          b_ready;
-  logic                          quad_ok;
-  logic                          dispatch;
-  logic        [      TAG_W-1:0] tag_q;
-  logic        [      DIM_W-1:0] tiles_q;
+  logic         [      DIM_W-1:0] a_cur_q;
+  logic         [      DIM_W-1:0] b_cur_q;
+  logic         [      DIM_W-1:0] b_blk_q;
+  logic         [SPAD_LINE_W-1:0] a_off_q;
+  logic         [SPAD_LINE_W-1:0] b_off_q;
+  logic         [SPAD_LINE_W-1:0] out_row_q;
+  logic         [    OutPosW-1:0] out_pos_q;
+  logic         [SPAD_LINE_W-1:0] out_row_next;
+  logic         [SPAD_LINE_W-1:0] psum_row_q;
+  logic         [SPAD_LINE_W-1:0] psum_tile_q;
+  logic         [SPAD_LINE_W-1:0] psum_row_next;
+  logic         [SPAD_LINE_W-1:0] vec_off_q;
+  logic         [     ADDR_W-1:0] c_row_q;
+  logic         [     ADDR_W-1:0] c_col_q;
+  logic         [      DIM_W-1:0] a_gap;
+  logic         [      DIM_W-1:0] b_gap;
+  logic                           a_ready;
+  logic                           b_ready;
+  logic                           quad_ok;
+  logic                           dispatch;
+  logic         [      TAG_W-1:0] tag_q;
+  logic         [      DIM_W-1:0] tiles_q;
 
   // tile register
-  logic                          tile_valid_q;
-  logic        [SPAD_LINE_W-1:0] a_line_q;
-  logic        [SPAD_LINE_W-1:0] b_line_q;
-  logic        [      DIM_W-1:0] k_len_q;
-  feed_entry_t                   feed_q;
-  post_entry_t                   post_q;
-  post_entry_t                   post_next;
-  logic                          accept;
-  tile_point_t                   point_next;
-  tile_point_t                   point_q;
-  logic                          withdrawn_q;
-  logic                          dropped_q;
-  tile_point_t                   drop_point_q;
+  logic                           tile_valid_q;
+  logic         [SPAD_LINE_W-1:0] a_line_q;
+  logic         [SPAD_LINE_W-1:0] b_line_q;
+  logic         [      DIM_W-1:0] k_len_q;
+  feed_entry_t                    feed_q;
+  post_entry_t                    post_q;
+  post_entry_t                    post_next;
+  logic                           accept;
+  tile_point_t                    point_next;
+  tile_point_t                    point_q;
+  logic                           withdrawn_q;
+  logic                           dropped_q;
+  tile_point_t                    drop_point_q;
 
   // in-flight queues
-  logic                          feed_push_ready;
-  logic                          feed_pop_valid;
-  feed_entry_t                   feed_head;
-  logic        [ FeedCountW-1:0] feed_count;
-  start_entry_t                  start_next;
+  logic                           feed_push_ready;
+  logic                           feed_pop_valid;
+  feed_entry_t                    feed_head;
+  logic         [ FeedCountW-1:0] feed_count;
+  start_entry_t                   start_next;
   // only the head's tag is read, by an assertion, and only the dropped entry's point
   /* verilator lint_off UNUSEDSIGNAL */
-  start_entry_t                  start_head;
-  start_entry_t                  start_dropped;
+  start_entry_t                   start_head;
+  start_entry_t                   start_dropped;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                          start_pop_valid;
-  logic        [ FeedCountW-1:0] start_count;
-  logic                          post_push_ready;
-  logic                          post_pop_valid;
-  post_entry_t                   post_head;
-  logic        [ PostCountW-1:0] post_count;
-  logic        [ PostCountW-1:0] post_open_q;
-  logic                          track_push_ready;
-  logic                          track_pop_valid;
-  post_track_t                   track_next;
-  post_track_t                   track_head;
-  logic        [ PostCountW-1:0] track_count;
-  logic                          post_send;
-  logic        [      DIM_W-1:0] a_released_q;
-  logic        [      DIM_W-1:0] b_released_q;
+  logic                           start_pop_valid;
+  logic         [ FeedCountW-1:0] start_count;
+  logic                           post_push_ready;
+  logic                           post_pop_valid;
+  post_entry_t                    post_head;
+  logic         [ PostCountW-1:0] post_count;
+  logic         [ PostCountW-1:0] post_open_q;
+  logic                           track_push_ready;
+  logic                           track_pop_valid;
+  post_track_t                    track_next;
+  post_track_t                    track_head;
+  logic         [ PostCountW-1:0] track_count;
+  logic                           post_send;
+  logic         [      DIM_W-1:0] a_released_q;
+  logic         [      DIM_W-1:0] b_released_q;
 
   // the tile walk needs no first element
   /* verilator lint_off PINCONNECTEMPTY */
   mar_seq_loop u_loop (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start      (start),
-      .stop       (halt),
-      .advance    (advance),
-      .m          (m),
-      .mb         (mb),
-      .nb         (nb),
-      .tile_rows  (tile_rows),
-      .tile_cols  (tile_cols),
-      .mb_rows    (mb_rows),
-      .nb_cols    (nb_cols),
-      .k          (k),
-      .kc_eff     (kc_eff),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (start),
+      .stop          (halt),
+      .advance       (advance),
+      .m             (m),
+      .mb            (mb),
+      .nb            (nb),
+      .tile_rows     (tile_rows),
+      .tile_cols     (tile_cols),
+      .mb_rows       (mb_rows),
+      .nb_cols       (nb_cols),
+      .k             (k),
+      .kc_eff        (kc_eff),
       .start_nblk    (start_nblk),
       .start_mblk    (start_mblk),
       .start_kc      (start_kc),
@@ -311,30 +311,30 @@ module mar_seq_issue
       .start_m_rem   (start_m_rem),
       .start_n_rem   (start_n_rem),
       .start_out_half(start_out_half),
-      .valid      (pos_valid),
-      .nblk       (nblk),
-      .mblk       (mblk),
-      .kc         (kc),
-      .k_first    (),
-      .k_len      (k_len),
-      .first_kc   (first_kc),
-      .last_kc    (last_kc),
-      .single_kc  (single_kc),
-      .mt         (mt),
-      .nt         (nt),
-      .m_valid    (m_valid),
-      .n_valid    (n_valid),
-      .m_rem_blk  (m_rem_blk),
-      .n_rem_blk  (n_rem_blk),
-      .first_mblk (first_mblk),
-      .first_nblk (first_nblk),
-      .last_mt    (last_mt),
-      .last_nt    (last_nt),
-      .last_mblk  (last_mblk),
-      .last_nblk  (last_nblk),
-      .single_mblk(single_mblk),
-      .a_half     (a_half),
-      .out_half   (out_half)
+      .valid         (pos_valid),
+      .nblk          (nblk),
+      .mblk          (mblk),
+      .kc            (kc),
+      .k_first       (),
+      .k_len         (k_len),
+      .first_kc      (first_kc),
+      .last_kc       (last_kc),
+      .single_kc     (single_kc),
+      .mt            (mt),
+      .nt            (nt),
+      .m_valid       (m_valid),
+      .n_valid       (n_valid),
+      .m_rem_blk     (m_rem_blk),
+      .n_rem_blk     (n_rem_blk),
+      .first_mblk    (first_mblk),
+      .first_nblk    (first_nblk),
+      .last_mt       (last_mt),
+      .last_nt       (last_nt),
+      .last_mblk     (last_mblk),
+      .last_nblk     (last_nblk),
+      .single_mblk   (single_mblk),
+      .a_half        (a_half),
+      .out_half      (out_half)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -573,7 +573,7 @@ module mar_seq_issue
   );
 
   // positions of the tiles accepted and not started
-  assign start_next.tag = feed_q.tag;
+  assign start_next.tag   = feed_q.tag;
   assign start_next.point = point_q;
 
   mar_seq_queue #(
@@ -761,8 +761,9 @@ module mar_seq_issue
   assert property (@(posedge clk) disable iff (!rst_n) !(dispatch && skip));
   assert property (@(posedge clk) disable iff (!rst_n)
       skip_q |-> nblk == start_nblk && mblk == start_mblk && kc == start_kc);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tile_valid && !tile_ready |=> $stable(k_len_q));
+  assert property (@(posedge clk) disable iff (!rst_n) tile_valid && !tile_ready |=> $stable(
+      k_len_q
+  ));
   assert property (@(posedge clk) disable iff (!rst_n) withdraw |-> !dispatch && !skip);
   assert property (@(posedge clk) disable iff (!rst_n)
       feed_start_valid |-> start_pop_valid && start_head.tag == feed_start_tag);

@@ -16,9 +16,9 @@ module mar_seq_queue #(
     output logic  [CountW-1:0] count,
 
     // remove the youngest entries; trim_data is the oldest of them
-    input  logic              trim_valid,
-    input  logic [CountW-1:0] trim_count,
-    output data_t             trim_data
+    input  logic               trim_valid,
+    input  logic  [CountW-1:0] trim_count,
+    output data_t              trim_data
 );
 
   localparam int unsigned PtrW = $clog2(DEPTH);
