@@ -470,7 +470,7 @@ Preemption tests hold ``preempt_req`` until the job ends and stop jobs at random
 Twelve jobs, one per shape and Kc of 1, 32, 33 and K - 1, are stopped up to six times each when a chosen tile of the run is accepted or starts, followed by 0 to 3 cycles, with the first and the last tile each chosen in a quarter of the stops.
 Every tile must be sent exactly once over all runs of a job, the tile count of the resume record must equal the tiles that started, and the result must be exact.
 Other tests stop a job again within 40 cycles of its resumption, request a preemption during a job's only tile, abort jobs with both statuses, and abort and preempt in the same cycle.
-A job is also interrupted by reset, and the next job is presented in the first cycle after reset.
+A job is also interrupted by reset one cycle into a flush, and the next job is presented in the first cycle after reset.
 
 The benchmark job is 256x256x1024 INT8 with A stored MxK, B stored NxK, Mb = 1 and Nb = 8, against 200 cycles of read and write latency at 32 bytes per cycle each way, a feed of one k-step per cycle, 64 cycles from the last k-step to the first output row, and one output row per cycle.
 Its budget is the 72,817-cycle target less 500 cycles for the descriptor fetch and completion record, which ``mar_seq`` does not see.
@@ -483,9 +483,9 @@ Its budget is the 72,817-cycle target less 500 cycles for the descriptor fetch a
    * - Jobs accepted, each resumption counted
      - 142, all passed, with one DMA error job, six abort jobs and one reset
    * - Tiles dropped by flushes, and tile commands withdrawn
-     - 27 and 4
+     - 31 and 4
    * - The same test with seeds 7 and 23 (run by hand)
-     - 154 and 157 jobs, all passed, with 44 and 48 tiles dropped and 6 and 3 commands withdrawn
+     - 154 and 157 jobs, all passed, with 44 and 51 tiles dropped and 6 and 3 commands withdrawn
    * - Benchmark cycles, job accepted to done
      - 68,712 (budget 72,317)
    * - Array busy in the benchmark

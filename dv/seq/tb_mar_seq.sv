@@ -1800,9 +1800,18 @@ module tb_mar_seq;
     job_valid = 1'b0;
     repeat ($urandom_range(3000, 300)) @(negedge clk);
     if (idle) fail("job ended before the reset");
+    // reset lands in the middle of a flush
+    preempt_req = 1'b1;
+    stop_cycle = cycle;
+    @(negedge clk);
+    if (!feed_flush_req) fail("no flush before the reset");
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
-    if (!idle || dma_cmd_valid || tile_valid || post_valid || quad_want != '0) fail("reset state");
+    preempt_req = 1'b0;
+    stop_cycle = -1;
+    if (!idle || dma_cmd_valid || tile_valid || post_valid || quad_want != '0 || feed_flush_req) begin
+      fail("reset state");
+    end
     j   = random_job();
     j.m = 100;
     j.n = 256;
