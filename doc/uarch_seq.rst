@@ -386,7 +386,7 @@ The unit keeps the tiles handed to the feed in three queues of four entries (``m
      - When sent to ``mar_post``
 
 At ``feed_flush_done`` the youngest ``feed_flush_dropped`` entries are removed from every queue.
-These are exactly the entries of the start queue, which is checked by an assertion, and the oldest of them gives the resume point.
+An assertion checks that they are the entries left in the start queue, apart from a tile whose start pulse comes in the same cycle, and the oldest of them gives the resume point.
 Tiles that started run to the end of their post-processing, so their outputs or partial sums are in the window.
 No strip load is issued after the stop, while loads already issued, stores of complete blocks and vector loads run to their end.
 The store entry of the incomplete block is dropped.
@@ -409,7 +409,8 @@ When the flush is done and nothing is left in flight, ``done`` is pulsed with ``
 The first tile not started is, in this order of precedence, the first dropped tile, the withdrawn tile, or the next position of the tile walk.
 A withdrawn tile gives its tag back, so the tags of accepted tiles stay consecutive.
 A request after every tile has started finds nothing to stop, nothing is dropped, and the job completes normally with no resume record.
-A request in setup suspends the job before its first tile, at the point where it would have started. Its flush, raised when the job enters the run state, finds the feed empty.
+A request in setup suspends the job before its first tile, at the point where it would have started.
+Its flush is raised when the job enters the run state and finds the feed empty.
 
 A job whose ``resume.valid`` is set starts both walks at the beginning of the saved visit, that is at M tile 0 and N tile 0 of the saved block and chunk.
 The panels of that visit are loaded in full, whatever the single-chunk and resident-panel rules would skip.
