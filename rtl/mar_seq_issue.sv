@@ -767,6 +767,7 @@ module mar_seq_issue
   assert property (@(posedge clk) disable iff (!rst_n) withdraw |-> !dispatch && !skip);
   assert property (@(posedge clk) disable iff (!rst_n)
       feed_start_valid |-> start_pop_valid && start_head.tag == feed_start_tag);
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> 32'(start_count) < FEED_DEPTH);
   // a tile is done only after it has started
   assert property (@(posedge clk) disable iff (!rst_n) 32'(start_count) <= 32'(feed_count));
   assert property (@(posedge clk) disable iff (!rst_n)
