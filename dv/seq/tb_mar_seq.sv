@@ -1123,8 +1123,11 @@ module tb_mar_seq;
     end
   endfunction
 
+  // decode retires an odd chunk of a K-contiguous INT4 operand, so no test may present one
   function automatic void place_check(job_cfg_t j);
+    bit packed_k = (j.fmt_a == FMT_INT4 && !j.trans_a) || (j.fmt_b == FMT_INT4 && j.trans_b);
     if (!window_fits(j)) $fatal(1, "job does not fit its window");
+    if (packed_k && j.kc % 2 == 1 && j.kc < j.k) $fatal(1, "odd chunk of a K-contiguous INT4 operand");
   endfunction
 
   function automatic void fill_memory(job_cfg_t j);
@@ -1797,9 +1800,18 @@ module tb_mar_seq;
     job_valid = 1'b0;
     repeat ($urandom_range(3000, 300)) @(negedge clk);
     if (idle) fail("job ended before the reset");
+    // reset lands in the middle of a flush
+    preempt_req = 1'b1;
+    stop_cycle = cycle;
+    @(negedge clk);
+    if (!feed_flush_req) fail("no flush before the reset");
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
-    if (!idle || dma_cmd_valid || tile_valid || post_valid || quad_want != '0) fail("reset state");
+    preempt_req = 1'b0;
+    stop_cycle = -1;
+    if (!idle || dma_cmd_valid || tile_valid || post_valid || quad_want != '0 || feed_flush_req) begin
+      fail("reset state");
+    end
     j   = random_job();
     j.m = 100;
     j.n = 256;
@@ -1814,12 +1826,14 @@ module tb_mar_seq;
     j.m = 100;
     j.n = 100;
     j.k = 100;
+    even_int4_chunks(j);
     place(j);
     run_job(j, 4, "dma error");
     j   = random_job();
     j.m = 100;
     j.n = 33;
     j.k = 256;
+    even_int4_chunks(j);
     place(j);
     run_job(j, 0, "after error");
 
