@@ -104,7 +104,7 @@ Each slot holds an issued bit, which is set when the split of either engine hand
 A burst in the queue always reaches the bus, so a command counts as issued from that cycle on, and a burst handed over in the abort cycle itself makes the command issued.
 The abort sets the error flag of every valid low-port slot of ``abort_ctx`` whose issued bit is clear and that hands no burst over in the abort cycle, and of a low-port command of ``abort_ctx`` accepted in that cycle.
 The split state of a cancelled command stops at its next turn without a burst, and the command reports done with the error bit, having written nothing.
-Every issued command runs to its end as if there were no abort, with all of its bursts, fills and W beats, and reports done without error.
+Every issued command runs to its end as if there were no abort, with all of its bursts, fills and W beats, and reports done as usual.
 High-port commands (descriptor fetches and records) are never cancelled.
 An abort raises no ``err_valid``, so the error capture in ``mar_regs`` does not see it.
 

@@ -116,7 +116,8 @@ Requests on the two ports can therefore be accepted out of order.
 Each request carries the transposer buffer and slot that its data will fill and the way its INT4 elements are unpacked, and a two-stage pipe per port returns them with the read data two cycles after acceptance.
 The next block claims its buffer in the cycle that issues the last line of the block before, if that buffer is free, so the lines of consecutive blocks follow without a gap.
 
-The next tile is taken in the cycle that issues the last line of a tile, and its first block claims a buffer in the following cycle.
+The next tile is taken in the cycle that issues the last line of a tile, and its first block claims a buffer in the same cycle if one is free.
+The shape of that first block is computed from the staged command, so the lines of consecutive tiles follow without a gap.
 Its lines are issued only once every request of the tile before has been accepted, so tiles complete in order.
 In the cycle of that last acceptance the engine reports the tile complete.
 Once both engines have reported it, the tile's tag enters a four-entry done queue, and ``done_valid`` pulses for it three cycles after the last acceptance, or two cycles after the tile's first k-step issues if that is later, so always after its ``start_valid`` pulse.
@@ -283,8 +284,8 @@ The third buffer lets the fetch engine run up to two blocks ahead of the block b
 A k-major block takes 16 cycles of reads however few k-steps it holds, so the fetch keeps ahead only while blocks average more than about 16 k-steps.
 
 INT4 x INT4 in the other layout reads two lines per k-step, which is the whole bandwidth of the two ports of an operand.
-Such a block streams at one k-step per cycle only while no request is refused, and every refused cycle is a lost k-step.
-Between two such tiles the first block of the second tile claims its buffer one cycle after the last line of the first, so one cycle is lost at each tile change.
+Such a block streams at one k-step per cycle only while no request is refused, and every refused cycle is a lost k-step, because the fetch cannot run ahead of the issue.
+Consecutive tiles of this kind stream without a gap.
 
 For tiles of fewer than about 100 k-steps, the tile rate is set by the drain credits and the drain, not by these figures.
 
@@ -371,7 +372,7 @@ The run fails unless every mode has appeared with all four layout pairs, and eac
      - No cycle without a k-step from the first to the last, other than two after each FP8 tile
    * - Pairs
      - 20 back-to-back INT4 x INT4 tiles with both operands in the other layout, no refusals
-     - At most one lost cycle per tile change
+     - No lost cycle at a tile change
    * - Sweep
      - INT8 tile pairs from an idle unit, the first of 33 to 63 k-steps with a last block of 1 to 31, the second of 64, in each layout
      - No lost cycle
@@ -393,7 +394,9 @@ The phase fails unless each kind of flush has occurred.
 
 The test (``make test-feed``) runs with the shipped and the small configuration, three seeds each, from random initial state with assertions on.
 Every run passes.
-The stream phase loses no cycle other than the two after each FP8 tile (it crosses 28 to 39 changes of mode or shape in each run), the sweep phase loses no cycle, and the pairs phase loses exactly one cycle at each tile change.
+The stream phase loses no cycle other than the two after each FP8 tile (it crosses 33 to 39 changes of mode or shape in each run), the sweep phase loses no cycle, and the pairs phase loses no cycle over its 19 tile changes.
+The flush phase drops 0 to 5 tiles per flush (about 170 in each run), withdraws 9 to 12 waiting commands, and sends ``flush_done`` 3 to 129 cycles after the request or the issue of the last k-step of the tile that was finishing, 9 to 13 cycles on average.
+The long waits come from the phase with 90% refusals, where the held read requests are accepted slowly.
 
 The feed is also run with the array in ``make test-array`` (``tb_mar_feed_array``, small configuration), with INT8, INT8 x INT4, INT4 x INT4 and FP8 tiles of ragged valid counts back to back and half of the scratchpad bytes zero.
 Its expected sums are computed in the testbench from the scratchpad image, the integer sums directly and the FP8 sums in the order of the interface specification through the C binary32 model.

@@ -76,6 +76,16 @@ module mar_feed_fetch
     ST_LOAD
   } state_e;
 
+  // shape of one block of a tile
+  typedef struct packed {
+    logic                   last;
+    logic [SlotW-1:0]       last_col;
+    logic                   pad;
+    logic [LinesW-1:0]      lines;
+    logic [SPAD_LINE_W-1:0] step;
+    logic [DIM_W-1:0]       k;
+  } block_t;
+
   // where a line lands in the transposer
   typedef struct packed {
     logic [BufferW-1:0] buffer;
@@ -123,15 +133,12 @@ module mar_feed_fetch
   logic           [      TAG_W-1:0]            tag_q;
   logic           [SPAD_LINE_W-1:0]            block_line_q;
   logic           [SPAD_LINE_W-1:0]            block_second_q;
-  logic           [SPAD_LINE_W-1:0]            block_step;
   logic                                        block_odd_q;
+  block_t                                      block;
+  block_t                                      first_block;
+  logic                                        early_alloc;
   logic           [      DIM_W-1:0]            k_left_q;
-  logic           [      DIM_W-1:0]            block_k;
   logic                                        first_block_q;
-  logic                                        block_last;
-  logic           [      SlotW-1:0]            block_last_col;
-  logic                                        block_pad;
-  logic           [     LinesW-1:0]            block_lines;
 
   // current block
   logic                                        last_block_q;
@@ -205,54 +212,53 @@ module mar_feed_fetch
     end
   end
 
-  // block shape, a pair block holds 64 k in 32 steps
+  // block shape, a pair block holds 64 k in 32 steps, and an INT4 row split over two blocks
+  // keeps its line for the second one
+  function automatic block_t block_shape(logic pair, logic kmajor, logic split, logic odd,
+                                         logic [DIM_W-1:0] k_left, logic [TILE_CNT_W-1:0] count);
+    block_t b;
+    b.last = pair ? (k_left >> (SlotW + 1)) == '0 : (k_left >> SlotW) == '0;
+    b.pad = pair && b.last && !k_left[0];
+    b.last_col = '1;
+    if (b.last) b.last_col = pair ? k_left[SlotW:1] : k_left[SlotW-1:0];
+    if (kmajor) b.lines = LinesW'(count);
+    else if (pair) b.lines = b.last ? LinesW'(k_left[SlotW:0]) + LinesW'(1) : LinesW'(2 * KBlock);
+    else b.lines = LinesW'(b.last_col) + LinesW'(1);
+    if (kmajor) b.step = SPAD_LINE_W'(!split || odd);
+    else b.step = pair ? SPAD_LINE_W'(2 * KBlock) : SPAD_LINE_W'(KBlock);
+    b.k = pair ? DIM_W'(2 * KBlock) : DIM_W'(KBlock);
+    return b;
+  endfunction
+
+  assign block = block_shape(pair_q, kmajor_q, split_q, block_odd_q, k_left_q, count_q);
+  assign first_block = block_shape(
+      next_pair_q, next_kmajor_q, next_split_q, 1'b0, next_k_left_q, next_count_q
+  );
   assign step2 = step_q << 1;
   assign line_plus_one = line1_q + step_q;
   assign line_plus_two = line1_q + step2;
-  assign block_k = pair_q ? DIM_W'(2 * KBlock) : DIM_W'(KBlock);
-  assign block_last = pair_q ? (k_left_q >> (SlotW + 1)) == '0 : (k_left_q >> SlotW) == '0;
-  assign block_pad = pair_q && block_last && !k_left_q[0];
 
-  always_comb begin
-    block_last_col = '1;
-    if (block_last) block_last_col = pair_q ? k_left_q[SlotW:1] : k_left_q[SlotW-1:0];
-  end
-
-  always_comb begin
-    if (kmajor_q) begin
-      block_lines = LinesW'(count_q);
-    end else if (pair_q) begin
-      block_lines = block_last ? LinesW'(k_left_q[SlotW:0]) + LinesW'(1) : LinesW'(2 * KBlock);
-    end else begin
-      block_lines = LinesW'(block_last_col) + LinesW'(1);
-    end
-  end
-
-  // an INT4 row split over two blocks keeps its line for the second one
-  always_comb begin
-    if (kmajor_q) block_step = SPAD_LINE_W'(!split_q || block_odd_q);
-    else block_step = pair_q ? SPAD_LINE_W'(2 * KBlock) : SPAD_LINE_W'(KBlock);
-  end
-
-  assign alloc_take     = alloc_valid && alloc_ready;
-  assign alloc_kmajor   = kmajor_q;
-  assign alloc_last_col = block_last_col;
-  assign alloc_pad      = block_pad;
-  assign alloc_count    = count_q;
-  assign alloc_first    = first_block_q;
-  assign alloc_last     = block_last;
-  assign alloc_mode     = mode_q;
-  assign alloc_fmt      = fmt_q;
-  assign alloc_shape    = shape_q;
+  // the first block of the staged tile is claimed in the cycle of the last line of a tile
+  assign alloc_take = alloc_valid && alloc_ready;
+  assign early_alloc = (state_q == ST_LOAD) && tile_end && next_valid_q;
+  assign alloc_kmajor = early_alloc ? next_kmajor_q : kmajor_q;
+  assign alloc_last_col = early_alloc ? first_block.last_col : block.last_col;
+  assign alloc_pad = early_alloc ? first_block.pad : block.pad;
+  assign alloc_count = early_alloc ? next_count_q : count_q;
+  assign alloc_first = early_alloc || first_block_q;
+  assign alloc_last = early_alloc ? first_block.last : block.last;
+  assign alloc_mode = early_alloc ? next_mode_q : mode_q;
+  assign alloc_fmt = early_alloc ? next_fmt_q : fmt_q;
+  assign alloc_shape = early_alloc ? next_shape_q : shape_q;
 
   // port assignment
-  assign port_free      = ~req_valid_q | spad_req_ready;
-  assign accept         = req_valid_q & spad_req_ready;
+  assign port_free = ~req_valid_q | spad_req_ready;
+  assign accept = req_valid_q & spad_req_ready;
 
   // a tile's lines wait until every request of the tile before is accepted, so done follows
   // tile order
-  assign closed         = closing_q && (&port_free);
-  assign close_wait     = closing_q && !(&port_free);
+  assign closed = closing_q && (&port_free);
+  assign close_wait = closing_q && !(&port_free);
 
   always_comb begin
     take[0] = (state_q == ST_LOAD) && !halt && !close_wait && port_free[0];
@@ -263,9 +269,10 @@ module mar_feed_fetch
 
   // the next block is claimed in the cycle of the last line of this one, to avoid a gap between
   // blocks of pairs, which need both ports in every cycle
-  assign block_done  = (state_q == ST_LOAD) && (lines_left_q == take_count);
-  assign alloc_valid = !halt && ((state_q == ST_ALLOC) || (block_done && !last_block_q));
-  assign tile_end    = block_done && last_block_q;
+  assign block_done = (state_q == ST_LOAD) && (lines_left_q == take_count);
+  assign alloc_valid = !halt && ((state_q == ST_ALLOC) || (block_done && !last_block_q)
+      || early_alloc);
+  assign tile_end = block_done && last_block_q;
 
   // the next tile is taken in the cycle of the last line of this one
   always_comb begin
@@ -326,7 +333,22 @@ module mar_feed_fetch
         first_block_q  <= 1'b1;
       end
 
-      if (alloc_take) begin
+      if (alloc_take && early_alloc) begin
+        buffer_q       <= alloc_buffer;
+        buf_pairs_q    <= next_pair_q && !next_kmajor_q;
+        buf_unpack_q   <= next_unpack_q;
+        buf_upper_q    <= 1'b0;
+        line0_q        <= next_line_q;
+        line1_q        <= next_second_q;
+        index_q        <= '0;
+        lines_left_q   <= first_block.lines;
+        last_block_q   <= first_block.last;
+        first_block_q  <= 1'b0;
+        block_line_q   <= next_line_q + first_block.step;
+        block_second_q <= next_second_q + first_block.step;
+        block_odd_q    <= 1'b1;
+        k_left_q       <= next_k_left_q - first_block.k;
+      end else if (alloc_take) begin
         buffer_q       <= alloc_buffer;
         buf_pairs_q    <= pair_q && !kmajor_q;
         buf_unpack_q   <= unpack_q;
@@ -334,13 +356,13 @@ module mar_feed_fetch
         line0_q        <= block_line_q;
         line1_q        <= block_second_q;
         index_q        <= '0;
-        lines_left_q   <= block_lines;
-        last_block_q   <= block_last;
+        lines_left_q   <= block.lines;
+        last_block_q   <= block.last;
         first_block_q  <= 1'b0;
-        block_line_q   <= block_line_q + block_step;
-        block_second_q <= block_second_q + block_step;
+        block_line_q   <= block_line_q + block.step;
+        block_second_q <= block_second_q + block.step;
         block_odd_q    <= !block_odd_q;
-        k_left_q       <= k_left_q - block_k;
+        k_left_q       <= k_left_q - block.k;
       end else if (take_count != '0) begin
         line0_q      <= (take_count == LinesW'(2)) ? line_plus_one : line1_q;
         line1_q      <= (take_count == LinesW'(2)) ? line_plus_two : line_plus_one;
@@ -352,7 +374,7 @@ module mar_feed_fetch
         ST_IDLE:  if (next_take) state_q <= ST_ALLOC;
         ST_ALLOC: if (alloc_take) state_q <= ST_LOAD;
         ST_LOAD: begin
-          if (tile_end) state_q <= next_valid_q ? ST_ALLOC : ST_IDLE;
+          if (tile_end) state_q <= !next_valid_q ? ST_IDLE : alloc_take ? ST_LOAD : ST_ALLOC;
           else if (block_done && !alloc_take) state_q <= ST_ALLOC;
         end
         default:  state_q <= ST_IDLE;
@@ -480,7 +502,10 @@ module mar_feed_fetch
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == ST_LOAD && !kmajor_q && !pair_q |-> lines_left_q <= LinesW'(KBlock));
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_take |-> block_lines != '0 && block_lines <= LinesW'(2 * KBlock));
+      alloc_take && !early_alloc |-> block.lines != '0 && block.lines <= LinesW'(2 * KBlock));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_take && early_alloc |-> first_block.lines != '0
+      && first_block.lines <= LinesW'(2 * KBlock));
 `endif
 
 endmodule

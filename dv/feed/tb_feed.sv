@@ -12,7 +12,7 @@ module tb_feed;
   localparam int KBlock = LINE_BYTES;
   localparam int Ring = 128;
   localparam int Watchdog = 4000;
-  localparam int PairTileLoss = 1;
+  localparam int PairTileLoss = 0;
 
   typedef enum int {
     GEN_RANDOM,
