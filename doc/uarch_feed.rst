@@ -396,7 +396,7 @@ The test (``make test-feed``) runs with the shipped and the small configuration,
 Every run passes.
 The stream phase loses no cycle other than the two after each FP8 tile (it crosses 33 to 39 changes of mode or shape in each run), the sweep phase loses no cycle, and the pairs phase loses no cycle over its 19 tile changes.
 The flush phase drops 0 to 5 tiles per flush (about 170 in each run), withdraws 9 to 12 waiting commands, and sends ``flush_done`` 3 to 129 cycles after the request or the issue of the last k-step of the tile that was finishing, 9 to 13 cycles on average.
-The long waits come from the phase with 90% refusals, where the held read requests are accepted slowly.
+The wait includes the acceptance of read requests of dropped tiles that the scratchpad model refuses, and the cause of the longest waits was not traced.
 
 The feed is also run with the array in ``make test-array`` (``tb_mar_feed_array``, small configuration), with INT8, INT8 x INT4, INT4 x INT4 and FP8 tiles of ragged valid counts back to back and half of the scratchpad bytes zero.
 Its expected sums are computed in the testbench from the scratchpad image, the integer sums directly and the FP8 sums in the order of the interface specification through the C binary32 model.
