@@ -288,16 +288,17 @@ module tb_mar_power;
   endtask
 
   // activity is recorded from the first measured k-step to the end of the last drain
-  string vcd_file;
+  string dump_file;
 
   task automatic start_window();
     if (busy !== 1'b0 || drain_tile != WarmTiles) begin
       $fatal(1, "array not idle after the warm-up tiles at cycle %0d", cycle);
     end
-    if (vcd_file != "") begin
-      $dumpfile(vcd_file);
+    if (dump_file != "") begin
+      $dumpfile(dump_file);
       $dumpvars(0, u_dut);
     end
+    $display("window_start_ps %0d", longint'($realtime * 1000.0));
   endtask
 
   always @(negedge clk) begin
@@ -323,7 +324,7 @@ module tb_mar_power;
     stalls           = 0;
     if (!$value$plusargs("zero_pct=%d", zero_pct)) zero_pct = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("vcd=%s", vcd_file)) vcd_file = "";
+    if (!$value$plusargs("vcd=%s", dump_file)) dump_file = "";
     plan_tiles();
     make_tiles();
 
@@ -351,7 +352,7 @@ module tb_mar_power;
 
     while (drain_tile < AllTiles || busy !== 1'b0) @(negedge clk);
     @(posedge clk);
-    if (vcd_file != "") $dumpflush;
+    if (dump_file != "") $dumpflush;
 
     if (drains_done != AllTiles) begin
       $fatal(1, "%0d drain_done pulses for %0d tiles", drains_done, AllTiles);

@@ -19,6 +19,11 @@ export SDC_FILE = $(MAR_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
+
+# The slang frontend names every instance's module apart, so the array cells would be synthesized
+# one by one. The cell is left as a black box and synthesized once on its own.
+export SYNTH_BLACKBOXES = mar_cell
+export SYNTH_MINIMUM_KEEP_SIZE =
 export ADDER_MAP_FILE :=
 
 # power is read at the typical corner

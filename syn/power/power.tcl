@@ -3,7 +3,9 @@ set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 foreach lib [lsort [glob $lib_dir/asap7sc7p5t_*_RVT_TT_nldm_2*.lib*]] {
   read_liberty $lib
 }
-read_verilog $::env(POWER_NETLIST)
+foreach netlist $::env(POWER_NETLIST) {
+  read_verilog $netlist
+}
 link_design $::env(POWER_TOP)
 read_sdc $::env(POWER_SDC)
 
