@@ -16,14 +16,14 @@ Two flows take the activity from different simulations.
      - Array size
    * - ``make power``
      - Gate-level simulation of the netlist (Icarus Verilog), value change dump
-     - Every pin of the netlist
+     - Every pin of the netlist that the dump names (at least 95 % required)
      - 8 x 8 by default (``POWER_DIM``)
    * - ``make power-full``
      - RTL simulation (Verilator), SAIF
      - The pins that drive nets named in the RTL, with the rest propagated by OpenSTA
      - 32 x 32 by default (``POWER_FULL_DIM``)
 
-Both run outside the per-landing CI, and neither may run at the same time as another build of the same size.
+Both run outside the per-landing CI.
 
 Design under measurement
 ------------------------
