@@ -200,6 +200,7 @@ The engine is settled when no work is pending, no release is armed, the DMA and 
 It is quiescent when it is settled and every quadrant is in ``PWR_OFF``.
 A settled engine with no quadrant wanted has every powered quadrant on its way down, because nothing is due, so ``Q_REQUEST`` waits for them instead of denying.
 The wait ends with an accept, unless work or a want appears first, and it is bounded by the drain of a busy quadrant, the power-down steps and the switch acknowledge.
+Note that a switch that never drops ``pwr_ack`` keeps the request unanswered and ``axil_hold`` high until the engine is reset.
 With every quadrant already off, the decision is taken in the first cycle of ``Q_REQUEST``, so the request is answered two cycles after ``qreq_n`` falls at the unit.
 Because ``axil_hold`` is already high in that cycle, no register access can start between the decision and the stop.
 An AXI4-Lite valid that arrives while stopped waits until ``qreq_n`` rises, and it raises ``qactive`` without a flop in the path so that the controller can restart the clock.
