@@ -518,6 +518,54 @@ Every target takes its jobs from the same server:
 The C++ of the constructors and other run-once code (``OPT_SLOW``) is compiled with ``-O0``, and the code that runs every cycle keeps Verilator's default.
 The top-level simulator is traced only in ``u_array`` and ``u_post``, the scopes that the idle check counts.
 
+Run time
+~~~~~~~~
+
+The last CI run before these changes took 4,021 s on an 8-core machine.
+Most of it is the 32x32 array, for which Verilator emits the cell's logic once per instance (about eight functions for each of the 1,024 cells).
+The array testbench alone is 144 MB of C++, and the top level holds the same array.
+
+The figures below were taken on this 8-core machine while it was shared with other builds and layouts, so they show the order of each time and not a clean comparison.
+Before the changes every target ran alone with ``JOBS=3``.
+After them the listed targets ran together under ``make -j3 JOBS=3``, where each target shares three jobs with the others and the load was higher.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Before, alone (s)
+     - After, under ``make -j3`` (s)
+   * - ``lint``
+     - 251 (``make lint``)
+     - 712 (``lint-verilator-full``, with ``lint-verilator-small`` 134, ``lint-slang-full`` 18 and ``lint-slang-small`` 4 beside it)
+   * - ``test-array-cell``
+     - 41
+     - 206
+   * - ``test-array-small``
+     - 100
+     - 234
+   * - ``test-array-full``
+     - 959
+     - 3,015
+   * - ``test-array-feed``
+     - 637
+     - 820
+   * - ``test-cmd``, ``test-dma``, ``test-feed``, ``test-post`` (with ``test-fp32``), ``test-pwr``, ``test-ram``, ``test-regs``
+     - not measured
+     - 463, 823, 1,284, 191 for ``test-fp32``, 141, 296, 441
+   * - ``elab-cell``
+     - none
+     - 1 (alone)
+   * - ``elab-top``, ``top-sim``, ``test-top``, ``mutants``, the whole command
+     - not measured
+     - not measured
+
+Neither run covered the whole command.
+The runs before the changes were stopped after the array tests, and the run after them had not reached the top-level cases or the mutants by the end of the session.
+``elab-top`` was started twice on its own and stopped both times at about 5.5 GB when the machine ran short of memory, so it has not been run to the end on the shipped configuration.
+The same script on ``mar_top_small``, with 16 cells, passes in 381 s and 1.1 GB.
+The top-level build after the changes spent about 25 minutes in Verilator before its C++ compile started.
+
 Elaboration
 ~~~~~~~~~~~
 

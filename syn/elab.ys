@@ -15,7 +15,10 @@ select -assert-none @stray_latches
 # A black box hides its own paths from check. The cell has one, from drain_slot to drain_out,
 # so no drain_out may reach a drain_slot without a flop. Wires are followed whole, which can
 # only report too much.
+select -assert-count 1024 t:mar_cell
 select -set slot_in t:mar_cell %ci:+mar_cell[drain_slot] w:* %i
 select -set drain_out t:mar_cell %co:+mar_cell[drain_out] w:* %i
+select -assert-min 1 @slot_in
+select -assert-min 1 @drain_out
 select -set slot_loops @drain_out %co*:-$dff,$dffe,$adff,$adffe,$sdff,$sdffe,$sdffce,$aldff,$aldffe,$dffsr,$dffsre,mar_cell @slot_in %i
 select -assert-none @slot_loops
