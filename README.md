@@ -109,3 +109,20 @@ The false paths of `syn/constraint.sdc` on `qreq_n` and `pwr_ack` also match the
 
 Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with abc and yices, Icarus Verilog for `make power`, and Python 3 with NumPy 2.4.6 and ml-dtypes 0.7.0 (installed by `.ci/run`) are needed.
 The OpenROAD flow scripts (`FLOW_HOME`) and the ASAP7 platform are needed for the synthesis targets.
+
+## CI
+
+`.ci/run` installs the packages, prints the job count and runs the test command above with it, and prints the run time of the command at the end.
+The last run before the job server took 4,021 s on an 8-core machine.
+Most of that time goes to the 32x32 array, for which Verilator emits the cell's logic once for each of the 1,024 cells (144 MB of C++ for the array testbench alone).
+The times below were measured on this shared 8-core machine at a load average of 19 to 36, each target alone before the change and together under `make -j3 JOBS=3` after it, so they are not a clean comparison.
+
+| Target | Before, alone (s) | After, under `make -j3` (s) |
+|---|---|---|
+| `lint` | 251 | 712, the four lint jobs side by side |
+| `test-array-cell`, `-small`, `-full`, `-feed` | 41, 100, 959, 637 | 206, 234, 3,015, 820 |
+| `test-cmd`, `test-dma`, `test-feed`, `test-fp32`, `test-pwr`, `test-ram`, `test-regs` | not measured | 463, 823, 1,284, 191, 141, 296, 441 |
+| `elab-cell` | none | 1 |
+| `elab-top`, `top-sim`, `test-top`, `mutants`, whole command | not measured | not measured |
+
+Neither run reached the end of the command, and `elab-top` has not finished on the shipped configuration on this machine because of the memory other builds held. `doc/verification.rst` gives the details.
