@@ -125,4 +125,4 @@ The times below were measured on this shared 8-core machine at a load average of
 | `elab-cell` | none | 1 |
 | `elab-top`, `top-sim`, `test-top`, `mutants`, whole command | not measured | not measured |
 
-Neither run reached the end of the command, and `elab-top` has not finished on the shipped configuration on this machine because of the memory other builds held. `doc/verification.rst` gives the details.
+Neither run reached the end of the command, and `elab-top` has not finished on the shipped configuration on this machine because of the memory other builds held. The CI section of the verification plan gives the details.
