@@ -3,7 +3,7 @@ TOP_SIM   := $(TOP_BUILD)/obj/Vmar_tb_top
 TOP_SRCS  := dv/top/mar_tb_pkg.sv dv/top/mar_tb_axi_mem.sv dv/top/mar_tb_pwr.sv dv/top/mar_tb_top.sv
 TOP_CASES ?=
 
-# every case is a make job of its own, and the benchmarks start first because they run longest
+# every case is a make job of its own, and the three benchmarks, the largest GEMMs, start first
 TOP_ALL_CASES := $(sort $(basename $(notdir $(wildcard dv/tests/cases/*.json))))
 TOP_RUN_CASES := $(or $(TOP_CASES),$(filter bench_%,$(TOP_ALL_CASES)) \
                    $(filter-out bench_%,$(TOP_ALL_CASES)))
