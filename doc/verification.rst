@@ -521,13 +521,13 @@ The top-level simulator is traced only in ``u_array`` and ``u_post``, the scopes
 Run time
 ~~~~~~~~
 
-The last CI run before these changes took 4,021 s on an 8-core machine.
-Most of it is the 32x32 array, for which Verilator emits the cell's logic once per instance (about eight functions for each of the 1,024 cells).
+The last CI run before the job server took 4,021 s on an 8-core machine.
+Much of it goes to the 32x32 array, for which Verilator emits the cell's logic once per instance (about eight functions for each of the 1,024 cells).
 The array testbench alone is 144 MB of C++, and the top level holds the same array.
 
 The figures below were taken on this 8-core machine while it was shared with other builds and layouts, so they show the order of each time and not a clean comparison.
-Before the changes every target ran alone with ``JOBS=3``.
-After them the listed targets ran together under ``make -j3 JOBS=3``, where each target shares three jobs with the others and the load was higher.
+Before the job server every target ran alone with ``JOBS=3``.
+With it the listed targets ran together under ``make -j3 JOBS=3``, where each target shares three jobs with the others and the load was higher.
 
 .. list-table::
    :header-rows: 1
@@ -561,10 +561,10 @@ After them the listed targets ran together under ``make -j3 JOBS=3``, where each
      - not measured
 
 Neither run covered the whole command.
-The runs before the changes were stopped after the array tests, and the run after them had not reached the top-level cases or the mutants by the end of the session.
+The runs without the job server were stopped after the array tests, and the run with it had not reached the top-level cases or the mutants by the end of the session.
 ``elab-top`` was started twice on its own and stopped both times at about 5.5 GB when the machine ran short of memory, so it has not been run to the end on the shipped configuration.
 The same script on ``mar_top_small``, with 16 cells, passes in 381 s and 1.1 GB.
-The top-level build after the changes spent about 25 minutes in Verilator before its C++ compile started.
+The top-level build with the job server spent about 25 minutes in Verilator before its C++ compile started.
 
 Elaboration
 ~~~~~~~~~~~
