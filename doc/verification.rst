@@ -533,8 +533,8 @@ With it the listed targets ran together under ``make -j3 JOBS=3``, where each ta
    :header-rows: 1
 
    * - Target
-     - Before, alone (s)
-     - After, under ``make -j3`` (s)
+     - Alone (s)
+     - Under ``make -j3`` (s)
    * - ``lint``
      - 251 (``make lint``)
      - 712 (``lint-verilator-full``, with ``lint-verilator-small`` 134, ``lint-slang-full`` 18 and ``lint-slang-small`` 4 beside it)

@@ -114,10 +114,10 @@ The OpenROAD flow scripts (`FLOW_HOME`) and the ASAP7 platform are needed for th
 
 `.ci/run` installs the packages, prints the job count and runs the test command above with it, and prints the run time of the command at the end.
 The last run before the job server took 4,021 s on an 8-core machine.
-Most of that time goes to the 32x32 array, for which Verilator emits the cell's logic once for each of the 1,024 cells (144 MB of C++ for the array testbench alone).
-The times below were measured on this shared 8-core machine at a load average of 19 to 36, each target alone before the change and together under `make -j3 JOBS=3` after it, so they are not a clean comparison.
+Much of that time goes to the 32x32 array, for which Verilator emits the cell's logic once for each of the 1,024 cells (144 MB of C++ for the array testbench alone).
+The times below were measured on this shared 8-core machine at a load average of 19 to 36, each target alone without the job server and together under `make -j3 JOBS=3` with it, so they are not a clean comparison.
 
-| Target | Before, alone (s) | After, under `make -j3` (s) |
+| Target | Alone (s) | Under `make -j3` (s) |
 |---|---|---|
 | `lint` | 251 | 712, the four lint jobs side by side |
 | `test-array-cell`, `-small`, `-full`, `-feed` | 41, 100, 959, 637 | 206, 234, 3,015, 820 |
