@@ -299,21 +299,21 @@ Timing
    * - Figure
      - Value
    * - Cells
-     - 218,190
+     - 242,403
    * - Area
-     - 27,505 um2
+     - 30,099 um2
    * - Worst setup slack
-     - 82 ps
+     - -63 ps
    * - Total negative slack
-     - 0
+     - -110 ps
    * - Worst hold slack
      - 19 ps
 
-The worst path runs from ``ctx_pending`` through the ready lookup and the relative deadline find-first of a group into ``cand_off_q``.
-These figures were taken before the last three changes (the placement rule of the release queue, the hold for ready contexts only and the early ENABLE select), which add paths from ``ctx_pending`` and ``ctx_cfg`` to the first decision stage and to the maintenance select, and were not synthesized again.
-With every input registered, an earlier run had 45 ps of slack, on the pairwise compare of the second stage.
-The release queue and the three added candidates make the unit about half as large again.
-The preemption compare, the standby choice and the per-chain release compares were added after all of these runs, and this version has not been synthesized.
+The unit misses the period, and the three worst paths all end in ``cand_base_q[0]``.
+They run from ``ctx_pending`` through the ready lookup and the find-first over the EDF array head into that register.
+The find-first is mapped as a chain of about 27 gates over the 32 entries, so a tree-shaped priority select is the likely fix, and it has not been made.
+The paths of the preemption compare, the standby choice and the per-chain release compares are not among the three worst.
+An earlier run, before the release queue placement rule, the hold for ready contexts only and the early ENABLE select, had 82 ps of slack with 218,190 cells, on a path from ``ctx_pending`` into ``cand_off_q``.
 
 Placement and routing were not run.
 
