@@ -167,9 +167,56 @@ Unannotated internal nets are therefore estimates, and the annotated share is gi
 Results
 -------
 
-The gate-level flow was re-run at 8 x 8 with the current ``mar_cell``, which holds the FP8 datapath and has three times the cells of the earlier integer-only cell.
-The netlist simulates at about 0.5 cycles per second with dense data, and the run had not completed when these results were recorded, so no gate-level figure for the current cell is given here.
-The earlier result of 35.0 % was measured on the integer-only cell and no longer describes the array.
+Gate-level flow, 8 x 8, seed 1, measured with ``make power``.
+Dynamic power is internal plus switching power of the whole ``mar_array`` instance, averaged over the window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Internal (mW)
+     - Switching (mW)
+     - Dynamic (mW)
+     - ``mar_cell`` instances (mW)
+     - Leakage (uW)
+     - Pins annotated
+   * - Dense
+     - 16.061
+     - 10.931
+     - 26.992
+     - 25.665
+     - 41.3
+     - 1,325,074 of 1,325,074
+   * - Sparse
+     - 10.133
+     - 6.587
+     - 16.720
+     - 15.433
+     - 41.1
+     - 1,325,074 of 1,325,074
+
+The array's dynamic power falls by 38.1 % with half of the A activations zero, which meets the 25 % requirement.
+The 64 ``mar_cell`` instances alone fall by 39.9 %, and they take 95 % of the dynamic power at this size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Dense (mW)
+     - Sparse (mW)
+   * - Sequential
+     - 5.428
+     - 4.074
+   * - Combinational
+     - 21.387
+     - 12.470
+   * - Clock (gates and clock nets)
+     - 0.176
+     - 0.176
+
+The multiplier and adder logic gives most of the saving.
+The flops save less, because ``mar_cell`` holds its multiplier inputs, product and accumulators with enable-qualified flops, whose clock pins toggle in every active cycle in both runs.
+The netlist simulates at about 0.5 cycles per second with dense data, so the gate-level simulation takes about 40 minutes of the run.
 
 RTL activity flow, 8 x 8, seed 1, measured with ``make power-full POWER_FULL_DIM=8`` on the same RTL,.
 
@@ -200,7 +247,7 @@ RTL activity flow, 8 x 8, seed 1, measured with ``make power-full POWER_FULL_DIM
 
 The array's dynamic power falls by 48.6 % with half of the A activations zero, and the 64 ``mar_cell`` instances alone fall by 49.5 %.
 Only 1.7 % of the pins carry activity from the RTL run (the register outputs and array inputs), and the combinational logic, which takes about 90 % of the dynamic power, is propagated by OpenSTA.
-The figure is therefore an estimate, and a gate-level result at this size is needed to confirm it against the requirement.
+Against the gate-level result the propagated estimate is three times too high in absolute power and overstates the saving (48.6 % against 38.1 %), so it is no substitute for the gate-level figure.
 
 Full size
 ---------
@@ -210,7 +257,8 @@ At that size only the synthesis and a link of the two netlists in OpenSTA were r
 The netlist contains 1,024 instances of the 5,510-cell ``mar_cell``, about 5.7 million leaf cells, and the link alone took 8.4 GB and 14 minutes.
 The power step holds the whole netlist in each of the two runs.
 The Verilator build of the 32 x 32 testbench with SAIF tracing was stopped unfinished after 45 minutes.
-Neither fits on the shared build machine beside the other builds, so the requirement is checked at 8 x 8, where both flows run, and ``make power-full`` at full size needs a machine with at least 16 GB free.
+Neither fits on the shared build machine beside the other builds, so ``make power-full`` at full size needs a machine with at least 16 GB free.
+The requirement is checked at 8 x 8 with the gate-level flow as a reduced-size result.
 
 Limits
 ------
