@@ -216,9 +216,9 @@ The 64 ``mar_cell`` instances alone fall by 39.9 %, and they take 95 % of the dy
 
 The multiplier and adder logic gives most of the saving.
 The flops save less, because ``mar_cell`` holds its multiplier inputs, product and accumulators with enable-qualified flops, whose clock pins toggle in every active cycle in both runs.
-The netlist simulates at about 0.5 cycles per second with dense data, so the gate-level simulation takes about 40 minutes of the run.
+The netlist simulates at about 0.5 cycles per second with dense data, so the gate-level simulation takes about 35 minutes of the run.
 
-RTL activity flow, 8 x 8, seed 1, measured with ``make power-full POWER_FULL_DIM=8`` on the same RTL,.
+RTL activity flow, 8 x 8, seed 1, measured with ``make power-full POWER_FULL_DIM=8`` on the same RTL, as a check of the method against the gate-level result.
 
 .. list-table::
    :header-rows: 1
