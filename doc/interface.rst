@@ -668,7 +668,7 @@ Shape
 ^^^^^
 
 The shape sets the output tile: 32 x 32 for full, 16 x 32 (16 rows of M, 32 columns of N) for half and 16 x 16 for quarter.
-Full uses all four array quadrants, half uses Q0 and Q1, and quarter uses Q0. Quadrants that no job uses are powered down.
+Full uses all four array quadrants, half uses Q0 and Q1, and quarter uses Q0. Quadrants that no running job uses are clock-gated at once and powered down as described in `Quadrant power switches`_.
 The shape changes only the schedule, the scratchpad use and the power, never the result.
 
 Descriptor checks
