@@ -403,3 +403,4 @@ Its expected sums are computed in the testbench from the scratchpad image, the i
 Its last phase makes twelve flushes at random points of jobs of random formats, each followed by a further job, and removes the tiles accepted and not started from the expected drains, so every started tile must drain its exact sums and a dropped tile must neither drain nor report done (41 tiles dropped with seed 5).
 
 Planted faults were run on copies of the unit against the small configuration, one seed each, and each one failed the test: no zeroing of the pad nibble, a wrong E5M2 subnormal exponent, E4M3 NaN taken from the exponent alone, INT4 not sign-extended, swapped nibbles of a pair, the upper half of a line never selected, rows outside the shape left valid, pair slots read before their high nibble is written, and the line of a split INT4 row advanced every block.
+Three flush faults were run the same way with the assertions compiled out, and the testbench failed each one: first k-steps not held during a flush, done pulses not held until the tile starts, and the transposer read pointer not cleared.
