@@ -143,6 +143,7 @@ In the abort phase the testbench notes the first cycle in which a burst of each 
 A command that reports an error must have presented no burst and left its scratchpad lines or memory bytes unchanged, every other command must have completed in full, and a command presented on the bus by the abort cycle must not be cancelled.
 High-port commands of the aborted context must complete without error, and any error report fails the run.
 The phase fails unless some command is cancelled and some command that was on the bus at its abort completes.
+Two faults were planted on copies with the assertions compiled out: an abort that ignores a burst handed over in the abort cycle failed the test, but an abort that also cancels high-port commands passed it, because no descriptor fetch or record was waiting without a burst at any abort, and only the assertion on the abort catches that fault.
 
 .. list-table::
    :header-rows: 1
@@ -158,7 +159,7 @@ The phase fails unless some command is cancelled and some command that was on th
    * - error
      - One failing burst among twelve commands, for a load, a store and a descriptor fetch
    * - abort
-     - Twelve aborts of one context while another context's loads and stores run, each with six loads and stores and three descriptor fetches or records of the aborted context: at a random time with every read outstanding, in the cycle a command's first burst is presented on AR or AW, in the cycle a command's first burst enters the address queue, and in the cycle a command is accepted
+     - Twelve aborts of one context while another context's loads and stores run, each with six loads and stores and three descriptor fetches or records of the aborted context: once two accepted commands have presented no burst (long latency, every read outstanding), in the cycle a command's first burst is presented on AR or AW, in the cycle a command's first burst enters the address queue, and in the cycle a command is accepted
    * - throughput
      - A 32 KiB load at 200-cycle latency without backpressure
    * - reset
