@@ -687,6 +687,8 @@ Not covered
 
 The power comparison is measured outside this testbench.
 The point at which an abort takes effect is named by each case, not derived, and a budget abort is derived only for the first GEMM of a job.
+The cases ``abort_*``, ``budget_preempt_same_tile_*``, ``kchunk_preempt_*``, ``sem_wake_race``, ``idle_between_periodic_jobs``, ``idle_blocked_wait`` and ``review_e5``, ``review_e6`` and ``review_e14`` have been expanded and checked against the model's self-test, but not yet run on the engine.
+With the power policy for pending work, a quadrant that stays idle for 4,096 cycles is reset and powered down, which falls inside the 10,000-cycle windows of the two idle cases.
 The release decision bound is checked against the latest cycle at which the release can have come due, which the time base estimate places within about 10 cycles.
 
 Planned cases
