@@ -89,6 +89,8 @@ For ``time`` the count is the time base value, as estimated by the testbench fro
      - Preemptions by the context must start within 64 cycles of the running tile's end, because its first tile is staged within the lead time.
    * - ``sched expect_status <ctx> <index> <code>``
      - The record of that descriptor must carry the status code.
+   * - ``sched idle_powered <mask>``
+     - The quadrants that must stay powered through every idle window of the case.
    * - ``sched preemptions <n>``
      - Exactly this many suspended descriptors must be dispatched again, so that a case cannot pass without the preemptions it is written for.
 
@@ -482,8 +484,8 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
      - A periodic context with PERIOD 6,000 reads as WAITING after its first job, and its second job, one END_OF_JOB GEMM, is aborted before its release.
      - SW_ABORT without the release, and the third job is released two periods after the first (review E14).
    * - ``idle_between_periodic_jobs``, ``idle_blocked_wait``
-     - A 10,000-cycle window after a periodic job with the next release 30,000 ticks away, and after a job while another context waits on a semaphore. The pending job is aborted after the window, so that no array activity follows it.
-     - No toggle in the array and post-processing while work is pending. The powered quadrants are written to ``sched.txt``.
+     - A 2,500-cycle window from 600 cycles after a periodic job, whose next release is 30,000 ticks away, and a 10,000-cycle window from 6,000 cycles after a job while another context waits on a semaphore. The pending job is aborted after the window, so that no array activity follows it.
+     - No toggle in the array and post-processing while work is pending, with all four quadrants powered throughout the first window and none in the second, which lies after the 4,096-cycle idle power-down.
    * - ``decision_32ctx_doorbells_*``, ``decision_32ctx_releases_*``, ``decision_32ctx_both_*``
      - For each discipline, 32 doorbells back to back with distinct keys, 32 periodic releases due on one tick of 16,384 cycles, and 16 releases with 16 doorbells on the same tick.
      - Decision within 4 cycles of every doorbell and release.
@@ -688,7 +690,7 @@ Not covered
 The power comparison is measured outside this testbench.
 The point at which an abort takes effect is named by each case, not derived, and a budget abort is derived only for the first GEMM of a job.
 The cases ``abort_*``, ``budget_preempt_same_tile_*``, ``kchunk_preempt_*``, ``sem_wake_race``, ``idle_between_periodic_jobs``, ``idle_blocked_wait`` and ``review_e5``, ``review_e6`` and ``review_e14`` have been expanded and checked against the model's self-test, but not yet run on the engine.
-With the power policy for pending work, a quadrant that stays idle for 4,096 cycles is reset and powered down, which falls inside the 10,000-cycle windows of the two idle cases.
+A quadrant that is idle while work is pending is reset and powered down after 4,096 cycles, so no 10,000-cycle window can lie wholly in the powered idle state, and the idle cases check that state for 2,500 cycles and the state after the power-down for 10,000.
 The release decision bound is checked against the latest cycle at which the release can have come due, which the time base estimate places within about 10 cycles.
 
 Planned cases

@@ -331,21 +331,25 @@ def semaphore_race_cases():
 
 
 def idle_powered_cases():
-    """The idle check between jobs while work is still pending. The pending job is aborted after
-    the window, because the simulator goes on dumping and must see no more array activity."""
+    """Idle windows while work is still pending. A quadrant stays powered and clock-gated for
+    4,096 idle cycles and is then reset and powered down, so one window lies before that point
+    and one after it. The pending job is aborted after the window, because the simulator goes on
+    dumping and must see no more array activity."""
     out = []
-    # a periodic context between its first and second release
+    # a periodic context between its first and second release, quadrants still powered
     contexts = [context(0, [gemm(64, 64, 128, EOJ), gemm(64, 64, 128, EOJ_IRQ)], period=30000, deadline=30000,
                         control=ENABLE | PERIODIC)]
     out.append(case("idle_between_periodic_jobs", 290, contexts, aborts=[{"ctx": 0, "index": 1}],
-                    prologue=["after record 0 1 600 idle_window 10000 1", "after record 0 1 11000 abort 0"],
+                    prologue=["after record 0 1 600 idle_window 2500 1", "after record 0 1 4000 abort 0",
+                              "sched idle_powered 15"],
                     max_cycles=100000))
 
-    # a context blocked on a semaphore after another context's job
+    # a context blocked on a semaphore after another context's job, once the quadrants are down
     contexts = [context(0, [gemm(64, 64, 128, EOJ_IRQ)]),
                 context(1, [{"type": "wait", "sem": 3, "target": 1}, gemm(32, 32, 64, EOJ_IRQ)])]
     out.append(case("idle_blocked_wait", 291, contexts, aborts=[{"ctx": 1, "index": 0}],
-                    prologue=["after record 0 1 600 idle_window 10000 1", "after record 0 1 11000 abort 1"],
+                    prologue=["after record 0 1 6000 idle_window 10000 1", "after record 0 1 16500 abort 1",
+                              "sched idle_powered 0"],
                     max_cycles=100000))
     return out
 

@@ -224,7 +224,7 @@ def parse_stimulus(path):
     """Descriptors, rings and model settings from the driver's stimulus file."""
     descriptors = {}
     rings = {}
-    settings = {"standby": set(), "expect_status": {}, "preemptions": None, "samples": None}
+    settings = {"standby": set(), "expect_status": {}, "preemptions": None, "samples": None, "idle_powered": None}
     if not os.path.exists(path):
         return descriptors, rings, settings
     with open(path) as f:
@@ -248,6 +248,8 @@ def parse_stimulus(path):
                     settings["standby"].add(int(parts[2]))
                 elif parts[1] == "preemptions":
                     settings["preemptions"] = int(parts[2])
+                elif parts[1] == "idle_powered":
+                    settings["idle_powered"] = int(parts[2], 0)
                 elif parts[1] == "expect_status" and len(parts) == 5:
                     settings["expect_status"][(int(parts[2]), int(parts[3]))] = int(parts[4], 0)
     return descriptors, rings, settings
@@ -763,6 +765,9 @@ class Checker:
                          f"first in {', '.join(names[:4])}")
         elif not quiet and not changes:
             self.problem("idle window: no activity seen in a window that overlaps a job")
+        wanted = self.settings["idle_powered"]
+        if wanted is not None and powered != wanted:
+            self.problem(f"idle window: quadrants {powered:04b} powered throughout, expected {wanted:04b}")
         self.idle.append(quiet)
 
     def run(self, path):
