@@ -485,7 +485,7 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
      - SW_ABORT without the release, and the third job is released two periods after the first (review E14).
    * - ``idle_between_periodic_jobs``, ``idle_blocked_wait``
      - A 2,500-cycle window from 600 cycles after a periodic job, whose next release is 30,000 ticks away, and a 10,000-cycle window from 6,000 cycles after a job while another context waits on a semaphore. The pending job is aborted after the window, so that no array activity follows it.
-     - No toggle in the array and post-processing while work is pending, with all four quadrants powered throughout the first window and none in the second, which lies after the 4,096-cycle idle power-down.
+     - No toggle in the array and post-processing while work is pending, with all four quadrants powered throughout the first window and no quadrant powered throughout the second, which starts after the 4,096-cycle idle power-down.
    * - ``decision_32ctx_doorbells_*``, ``decision_32ctx_releases_*``, ``decision_32ctx_both_*``
      - For each discipline, 32 doorbells back to back with distinct keys, 32 periodic releases due on one tick of 16,384 cycles, and 16 releases with 16 doorbells on the same tick.
      - Decision within 4 cycles of every doorbell and release.
