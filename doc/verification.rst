@@ -550,18 +550,18 @@ With it the listed targets ran together under ``make -j3 JOBS=3``, where each ta
    * - ``test-array-feed``
      - 637
      - 820
-   * - ``test-cmd``, ``test-dma``, ``test-feed``, ``test-post`` (with ``test-fp32``), ``test-pwr``, ``test-ram``, ``test-regs``
+   * - ``test-cmd``, ``test-dma``, ``test-feed``, ``test-fp32``, ``test-post``, ``test-pwr``, ``test-ram``, ``test-regs``, ``test-sched``, ``test-seq`` (build and run), ``test-spad``, ``test-model``
      - not measured
-     - 463, 823, 1,284, 191 for ``test-fp32``, 141, 296, 441
+     - 463, 823, 2,418, 191, 262, 141, 296, 441, 833, 894, 447, 19
    * - ``elab-cell``
      - none
      - 1 (alone)
    * - ``elab-top``, ``top-sim``, ``test-top``, ``mutants``, the whole command
      - not measured
-     - not measured
+     - not measured, 22 of the 30 mutants done (18 killed, 3 proved, M21 waived) when the run was stopped
 
 Neither run covered the whole command.
-The runs without the job server were stopped after the array tests, and the run with it had not reached the top-level cases or the mutants by the end of the session.
+The runs without the job server were stopped after the array tests, and the run with it was stopped while the top-level simulator was still compiling and eight mutants were left.
 ``elab-top`` was started twice on its own and stopped both times at about 5.5 GB when the machine ran short of memory, so it has not been run to the end on the shipped configuration.
 The same script on ``mar_top_small``, with 16 cells, passes in 381 s and 1.1 GB.
 The top-level build with the job server spent about 25 minutes in Verilator before its C++ compile started.
