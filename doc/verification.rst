@@ -556,15 +556,21 @@ With it the listed targets ran together under ``make -j3 JOBS=3``, where each ta
    * - ``elab-cell``
      - none
      - 1 (alone)
-   * - ``elab-top``, ``top-sim``, ``test-top``, ``mutants``, the whole command
+   * - ``mutants``
      - not measured
-     - not measured, 22 of the 30 mutants done (18 killed, 3 proved, M21 waived) when the run was stopped
+     - 1,721, with 24 killed, 5 proved equivalent and M21 waived
+   * - lint, unit tests, ``elab-cell`` and ``mutants`` together
+     - not measured
+     - 6,164
+   * - ``elab-top``, ``top-sim``, ``test-top``, the whole command
+     - not measured
+     - not measured
 
 Neither run covered the whole command.
-The runs without the job server were stopped after the array tests, and the run with it was stopped while the top-level simulator was still compiling and eight mutants were left.
+The runs without the job server were stopped after the array tests, and the run with it covered every target but ``elab-top`` and ``test-top``. A separate ``make -j3 test-top`` was stopped after 71 minutes, while the top-level simulator was still compiling.
 ``elab-top`` was started twice on its own and stopped both times at about 5.5 GB when the machine ran short of memory, so it has not been run to the end on the shipped configuration.
 The same script on ``mar_top_small``, with 16 cells, passes in 381 s and 1.1 GB.
-The top-level build with the job server spent about 25 minutes in Verilator before its C++ compile started.
+The top-level build spent about 25 minutes in Verilator before its C++ compile started.
 
 Elaboration
 ~~~~~~~~~~~

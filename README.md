@@ -123,6 +123,8 @@ The times below were measured on this shared 8-core machine at a load average of
 | `test-array-cell`, `-small`, `-full`, `-feed` | 41, 100, 959, 637 | 206, 234, 3,015, 820 |
 | `test-cmd`, `test-dma`, `test-feed`, `test-fp32`, `test-post`, `test-pwr`, `test-ram`, `test-regs`, `test-sched`, `test-seq` (build and run), `test-spad`, `test-model` | not measured | 463, 823, 2,418, 191, 262, 141, 296, 441, 833, 894, 447, 19 |
 | `elab-cell` | none | 1 |
-| `elab-top`, `top-sim`, `test-top`, `mutants`, whole command | not measured | not measured, 22 of the 30 mutants done (18 killed, 3 proved, M21 waived) when it was stopped |
+| `mutants` | not measured | 1,721, with 24 killed, 5 proved equivalent and M21 waived |
+| lint, unit tests, `elab-cell` and `mutants` together | not measured | 6,164 |
+| `elab-top`, `top-sim`, `test-top`, whole command | not measured | not measured |
 
 Neither run reached the end of the command, and `elab-top` has not finished on the shipped configuration on this machine because of the memory other builds held. The CI section of the verification plan gives the details.
