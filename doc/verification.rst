@@ -567,8 +567,9 @@ With it the listed targets ran together under ``make -j3 JOBS=3``, where each ta
      - not measured
 
 Neither run covered the whole command.
-The runs without the job server were stopped after the array tests, and the run with it covered every target but ``elab-top`` and ``test-top``. A separate ``make -j3 test-top`` was stopped after 71 minutes, while the top-level simulator was still compiling.
-``elab-top`` was started twice on its own and stopped both times at about 5.5 GB when the machine ran short of memory, so it has not been run to the end on the shipped configuration.
+The runs without the job server were stopped after the array tests, and the run with it covered every target but ``elab-top`` and ``test-top``.
+A separate ``make -j3 test-top`` was stopped after 71 minutes, while the top-level simulator was still compiling.
+``elab-top`` was started twice on its own and stopped both times when the machine ran short of memory, once at 5.5 GB of its own and once at 2.1 GB, so it has not been run to the end on the shipped configuration.
 The same script on ``mar_top_small``, with 16 cells, passes in 381 s and 1.1 GB.
 The top-level build spent about 25 minutes in Verilator before its C++ compile started.
 
