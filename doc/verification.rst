@@ -689,7 +689,7 @@ Not covered
 
 The power comparison is measured outside this testbench.
 The point at which an abort takes effect is named by each case, not derived, and a budget abort is derived only for the first GEMM of a job.
-The cases ``abort_*``, ``budget_preempt_same_tile_*``, ``kchunk_preempt_*``, ``sem_wake_race``, ``idle_between_periodic_jobs``, ``idle_blocked_wait`` and ``review_e5``, ``review_e6`` and ``review_e14`` have been expanded and checked against the model's self-test, but not yet run on the engine.
+Of the new abort, overrun, K chunk, semaphore, idle and review cases, only ``abort_pending``, ``abort_blocked_wait``, ``abort_during_record``, ``review_e6_abort_at_dispatch_d0``, ``idle_between_periodic_jobs`` and ``kchunk_preempt_int8_kc33`` have been run on the engine.
 A quadrant that is idle while work is pending is reset and powered down after 4,096 cycles, so no 10,000-cycle window can lie wholly in the powered idle state, and the idle cases check that state for 2,500 cycles and the state after the power-down for 10,000.
 The release decision bound is checked against the latest cycle at which the release can have come due, which the time base estimate places within about 10 cycles.
 
