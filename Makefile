@@ -100,7 +100,7 @@ $(addprefix synth-,$(SYN_UNITS)): synth-%:
 
 # slow-corner synthesis of the full top level, hierarchical, with the RAM macros and the array
 # cell synthesized once
-SYN_TOP_LIBS := $(foreach m,fakeram7_256x256 fakeregfile_128x64,$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
+SYN_TOP_LIBS := $(foreach m,fakeram7_256x256 fakeregfile_128x64 fakeregfile_32x46,$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
 SYN_TOP_NETLIST := $(SYN_WORK)/top/results/asap7/mar_top/base/1_2_yosys.v
 SYN_CELL_NETLIST := $(SYN_WORK)/top_cell/results/asap7/mar_cell/base/1_2_yosys.v
 

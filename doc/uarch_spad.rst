@@ -142,19 +142,22 @@ With ``MAR_FAKERAM`` defined (synthesis does), the wrappers instantiate the macr
    * - Descriptor buffer of ``mar_cmd``
      - ``mar_ram_1r1w``, 256 bits
      - 2 x 4 ``fakeregfile_128x64`` (256 words)
-     - 4 x ``fakeregfile_64x64`` (32 words)
+     - 6 x ``fakeregfile_32x46`` (32 words)
+   * - Line buffer of ``mar_post``
+     - ``mar_ram_1r1w``, 256 bits
+     - 6 x ``fakeregfile_32x46`` (32 words)
+     - 6 x ``fakeregfile_32x46`` (32 words)
 
-``mar_ram_1r1w`` tiles 64-bit columns and 128-word rows (64 words when the depth fits), pads the last column and selects the read row with a register taken at the read.
+``mar_ram_1r1w`` tiles 64-bit columns and 128-word rows (64 words when the depth fits, and 46-bit columns of 32 words when the depth is 32 or less), pads the last column and selects the read row with a register taken at the read.
 Both wrappers read in one cycle. With the macros, read data is only defined in the cycle after a read, and a read of the word written in the same cycle is undefined, so ``mar_ram_1r1w`` asserts that the two ports never meet on one address.
 The flop model of ``mar_ram_1r1w`` returns the old word in that case and holds read data between reads.
 
-The simulation models of the three macros are in ``dv/ram``.
+The simulation models of the four macros are in ``dv/ram``.
 They follow the pins of the macro libraries and drive unknown data where the libraries leave the output undefined, so a user that relies on held data fails in simulation.
 ``make test-ram`` runs random reads and writes on both wrappers in the sizes above and a padded 384 x 72 shape, once on the flop models and once on the macro models, against a reference array in the testbench.
 ``make test-spad`` runs its first seed a second time on the macro model of the banks.
 
-Two arrays above 4,096 bits remain flops and are not behind a wrapper.
+One array above 4,096 bits remains flops and is not behind a wrapper.
 Each feed transposer holds 2 x 8,192 bits with 64 read ports, which no macro offers.
-The post-processing row buffer is an eight-entry FIFO of 1,051 bits, which would take 23 of the narrow register-file macros.
-The full-size synthesis raises the flow's memory limit to 16,384 bits to let both through.
+The full-size synthesis raises the flow's memory limit to 16,384 bits to let it through.
 

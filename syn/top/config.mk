@@ -9,7 +9,7 @@ export VERILOG_DEFINES = -DSYNTHESIS -DMAR_FAKERAM -DMAR_ASAP7_ICG
 export SDC_FILE = $(MAR_ROOT)/syn/constraint.sdc
 
 # scratchpad banks and descriptor buffer
-MAR_MACROS = fakeram7_256x256 fakeregfile_128x64
+MAR_MACROS = fakeram7_256x256 fakeregfile_128x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach m,$(MAR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(MAR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*
@@ -25,8 +25,8 @@ export SYNTH_BLACKBOXES = mar_cell
 export SYNTH_MINIMUM_KEEP_SIZE =
 export ADDER_MAP_FILE :=
 
-# The feed transposers (2 x 8,192 bits, 64 read ports) and the post row buffer (8 x 1,051 bits)
-# are register arrays with no macro equivalent and are built from flops on purpose.
+# The feed transposers (2 x 8,192 bits, 64 read ports) are register arrays with no macro
+# equivalent and are built from flops on purpose.
 export SYNTH_MEMORY_MAX_BITS = 16384
 
 export CORNER = WC
