@@ -3,7 +3,6 @@ Known issues
 
 This list holds every failing test, missed target and feature not yet built, one line each with its reason.
 Failing top-level cases are also listed by name in ``dv/xfail.txt``, where they print XFAIL and do not fail ``make test``.
-A failing unit-test seed is listed in its ``test.mk`` and prints XFAIL.
 
 Failing tests
 -------------
@@ -14,16 +13,16 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``test-cmd`` seed 2
-     - A context stays blocked on a SEM_WAIT until the cycle limit, with 106 of 120 records written. It is believed to be the semaphore wake-up race below, which the wider decode mix of the test now reaches. The seed prints XFAIL.
-   * - ``budget_overrun_abort``, ``sw_abort_mid_dma``
-     - The engine retires the overrun or aborted GEMM as BUDGET_ABORT or SW_ABORT and the rest of its job as SKIPPED, but the reference model does not model aborts and expects OK. ``sw_abort_mid_dma`` also needs preemption.
-   * - ``kchunk_int8``, ``kchunk_fp8``
-     - An assertion in ``mar_post`` fires: a final-chunk tile with bias or scale arrives whose lane registers were never loaded, because the earlier partial-sum tiles of the N tile do not load them.
+   * - ``abort_during_record``
+     - An ABORT written while the record of an END_OF_JOB descriptor is being written should be ignored, because that job has no descriptor left. The engine instead retires the next job's first descriptor as SW_ABORT. Whether the write lands before or after the record response in this case has not been traced.
+   * - ``preempt_release_k1024``, ``review_c1_fp8_by_fp8``, ``review_c1_int8_by_fp8_and_half``, ``review_c5_equal_keys_resume``, ``review_c6_two_preemptors``
+     - Preemption works and the resumed results are exact, but standby loads are not built, so the preempting job's first tile starts 535 to 3,304 cycles after the running tile's end against 64 (see Missed targets).
+   * - ``review_e5_periodic_resume``, ``sched_edf_periodic_wrap``
+     - A deadline passes (ERR_STATUS[1] and irq_err) that the reference model does not predict. It is believed to come from the preemption delay after the tile end, and was not diagnosed further.
+   * - ``periodic_4ctx_fp``
+     - A deadline passes at cycle 3,749 that the model does not predict, and from cycle 12,166 on the discipline model finds decisions naming a context other than the best ready one. Not diagnosed. A scheduler fault is not ruled out.
    * - ``fmt_switch_one_ctx``, ``fmt_switch_ctx``
-     - The gap between the last k-step of one GEMM and the first of the next is 313 to 744 cycles against 64, because a GEMM is dispatched after the previous record and then waits for its own loads. Within a GEMM, tiles of any format follow with a gap of 1 or 3 cycles (``test-array``).
-   * - ``multi_ctx_fp``, ``periodic_4ctx_fp``, ``periodic_4ctx_rm``, ``periodic_4ctx_edf``, ``preempt_doorbell_k1024``, ``preempt_release_k1024``, ``review_c1_fp8_by_fp8``, ``review_c1_int8_by_fp8_and_half``, ``review_c5_equal_keys_resume``, ``review_c6_two_preemptors``, ``sched_discipline_switch``, ``sched_edf_periodic_wrap``
-     - Preemption and standby prefetch are not built, so the discipline model sees a tile of the running job start after a better context is decided, or a deadline passes while a worse job runs and raises irq_err.
+     - The gap between the last k-step of one GEMM and the first of the next is 706 and 744 cycles against 64, because a GEMM is dispatched only when the sequencer is idle and then waits for its own loads. Within a GEMM, tiles of any format follow with a gap of 1 or 3 cycles (``test-array``).
 
 Missed targets
 --------------
@@ -35,43 +34,59 @@ Missed targets
    * - Target
      - Reason
    * - Preemption start bound
-     - Not measured. Preemption is not built, so a better context waits for the running descriptor to end. When it is built, drain-limited short-K tiles will delay the preemptor past 64 cycles (review D1).
+     - Measured by ``make test-top`` in every preemption case: the preempting first tile starts 27 to 33 cycles after the last of its data, decode, power and the running tile's end, within 64. From the running tile's end alone it takes 187 to 3,304 cycles, because standby loads are not built and the scheduler dispatches only once ``mar_seq`` is idle, after the drain, post-processing, stores and issued loads of the preempted job (review E4).
    * - Tile gap between separate jobs
-     - A GEMM that follows another GEMM is dispatched after the previous record, and its first tile then waits for its loads, 313 to 744 cycles in the cases ``fmt_switch_one_ctx`` and ``fmt_switch_ctx``.
+     - 706 and 744 cycles in ``fmt_switch_one_ctx`` and ``fmt_switch_ctx``, for the same reason.
    * - ``formal-sched-prove``
-     - The unbounded scheduler proof was undecided within its 480 s limit before the release queue was added, and it was not run since. No strengthening invariants have been added. Only the bounded proofs (depth 10, and 7 for EDF, counting the reset step) run in ``make formal``.
+     - Run once on this version with no strengthening invariants. Undecided at its 480 s limit with 27 property outputs proved. The bounded tasks (depth 10, and 7 for EDF, counting the reset step) reach a dispatch, but the first raised ``preempt_req`` appears only in step 10, so its rise and hold are checked in simulation only.
    * - ``formal-cmd``, bounded task
-     - The properties that the consumer index never passes the producer index and that records name submitted descriptors are proved to depth 24 only, and the first record appears near step 22.
+     - Proved to depth 24 only, and the first record appears near step 22. On a loaded machine the task ran out of time at step 23 inside ``make formal-cmd``, which then failed. Run alone with ``sby``, it passed to depth 24 in 17 minutes.
    * - Mutant M21
      - Survives its unit test and is waived. It is believed equivalent (an out-of-range loop iteration), but its eqy proof did not run to completion.
    * - Coverage
-     - ``make coverage`` was not run on this release, so the 90% line and branch figures are not known for the new FP8, INT4, shape, K-chunk, release-queue and register logic.
+     - ``make coverage`` was not run on this release, so the 90% line and branch figures are not known.
    * - Power at full size
-     - ``make power`` was last run on an 8x8 array of the integer-only cell, and gave 35.0%. It was not run on the current cell, and its testbench still waits for the accumulator credit on a tile's first k-step, which the array no longer uses. The 32x32 array was not measured because its gate-level simulation is too slow.
+     - ``make power`` gives 38.1% lower array power at 50% zero INT8 activations on an 8x8 array of the current cell (gate-level activity, all pins annotated). The 32x32 array was not measured: linking its netlist in OpenSTA alone took 8.4 GB and 14 minutes, and the 32x32 Verilator build of ``make power-full`` did not finish in 45 minutes on this machine. ``make power-full`` at 8x8 annotates only 1.7% of pins from the RTL activity and gives 48.6%, so it is no substitute.
    * - Timing closure
-     - Only single units were synthesized and timed, at the slow corner before placement with ideal clocks. ``make synth`` exists and keeps ``mar_cell`` as one module, but its run did not finish. ``mar_post`` was timed only for its FP lane (+319 ps register to register, and paths from its inputs miss by 134 ps under the unit constraints). ``mar_cmd`` and ``mar_sched`` were not synthesized again after their last changes.
+     - ``make synth-sched`` misses the slow corner by 63 ps (total negative slack -110 ps) on the find-first over the EDF array head from ``ctx_pending``. ``mar_cmd`` was not synthesized after this release's changes. The full-size ``make synth`` did not finish on this machine. Only ``mar_cell`` and ``mar_pwr`` were laid out (``make pnr``).
    * - Register arrays over 4,096 bits
-     - The feed transposers (2 x 8,192 bits with 64 read ports) and the post row buffer remain flops, so ``syn/top/config.mk`` raises the flow's memory limit to 16,384 bits, with the reason written there.
-   * - Layout
-     - Not run. A synthesis of the small top level gave 299,169 cells, most of them flops of register arrays, which cannot be placed on this machine in one run.
+     - The feed transposers (2 x 8,192 bits with 64 read ports) remain flops, so ``syn/top/config.mk`` raises the flow's memory limit to 16,384 bits, with the reason written there.
    * - EDF decision latency
      - The 2-cycle decision after ``ctx_pending`` holds for up to two jobs of running release chains arriving in one cycle and while a free arrival group remains. Three or more such arrivals in one cycle, which only the unit test makes, hold back EDF decisions until they are inserted.
    * - Configuration write before a doorbell
      - A PRIORITY, PERIOD or DEADLINE write to a context within three cycles before that context's own doorbell delays the doorbell's decision by up to two cycles.
-   * - Release after an overrun
-     - A release that falls within four cycles of the end-of-job issue that set it is seen up to NUM_CTX cycles later, so the 4-cycle bound is not guaranteed for it.
-   * - Semaphore wake-up race
-     - A semaphore change during the poll of a blocked SEM_WAIT can leave the wait blocked. ``test-cmd`` seed 2 ends with such a context blocked.
-   * - Quadrant power between jobs
-     - Quadrants are powered down after every GEMM, even when the next GEMM of the same shape follows at once, so each job pays the power-up handshake, and the idle state with quadrants powered and clock-gated does not occur.
    * - INT4 x INT4 in the direct layout
-     - Two reads per k-step use the whole bandwidth of that operand's two feed ports, so a refused read is a lost k-step, and one cycle is lost per tile change.
+     - Two reads per k-step use the whole bandwidth of that operand's two feed ports, so a refused read is a lost k-step.
    * - Post-processing mode change
-     - Switching from an FP tile to an integer tile in ``mar_post`` costs up to 17 cycles.
+     - Switching from an FP tile to an integer tile in ``mar_post`` costs 11 cycles (``test-post``).
    * - Full-shape edge tiles
      - ``mar_post`` merges a one-byte row of 16 columns or less by read-modify-write in every shape, so a full-shape edge tile that narrow costs a read per row. The bytes written are the same.
-   * - FEATURES register
-     - The FEATURES constant still reports the INT8 path only.
+   * - Idle quadrants with a release armed
+     - ``mar_pwr`` sees only that a release is armed, not when it is due, so an armed release keeps an idle quadrant powered (and clock-gated) for the full 4,096 cycles before it is switched off (review E13).
+   * - Q-channel with a stuck switch
+     - A power switch that never lowers ``pwr_ack`` holds a Q-channel request, and ``axil_hold`` with it, until reset.
+
+Weaknesses
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - State
+   * - Semaphore wait re-arm
+     - A copy of ``mar_cmd`` without the re-arm of a blocked SEM_WAIT after a missed poll passed ``test-cmd`` seeds 1 and 2, so the unit test does not reach that race.
+   * - DMA abort of command-port work
+     - A copy of ``mar_dma`` whose abort also cancels descriptor fetches and records passed ``test-dma``. Only an assertion in ``mar_dma`` catches it.
+   * - Feed flush depth
+     - The feed can hold up to seven accepted tiles that have not started. ``test-feed`` dropped at most five in one flush.
+   * - Quadrant state across jobs
+     - A quadrant found idle by the next GEMM is not reset again. The array holds no state across tiles, and the top-level cases pass, but no test targets it.
+   * - Module size
+     - ``mar_sched.sv`` (about 1,000 lines of logic), ``mar_post.sv`` (845 lines) and ``mar_cmd.sv`` (about 560 lines of logic plus declarations) are at or over the 600-line guide and are not split.
+   * - Synthesized netlist checks
+     - The synthesized netlist has not been run through a top-level test or started from X in Icarus.
 
 Features not built
 ------------------
@@ -82,17 +97,13 @@ Features not built
 
    * - Feature
      - State
-   * - Preemption at tile boundaries and the resume point
-     - Not built. ``preempt_req`` is held low, a started descriptor runs to its end, and RESUME stays invalid. ``mar_seq`` can stop at a tile boundary and resume from saved counters, and ``test-seq`` checks it, but ``mar_sched`` and ``mar_cmd`` do not use it. Reviews D6, D7, D8, D14, D15 and D17 apply to it.
    * - Standby prefetch
-     - Not built. LEAD_TIME is stored and has no effect.
-   * - Software abort of a context that is not running
-     - An ABORT write to a context whose descriptor is not running, or is waiting on a semaphore, has no effect. The DMA abort of a context's commands is not driven. Reviews D13 and D14 apply.
-   * - Budget abort of a non-GEMM descriptor
-     - An overrun with OVERRUN_ABORT stops only a running GEMM.
+     - ``mar_sched`` names the standby context on ``standby_valid`` and ``standby_ctx``, and ``mar_cmd`` presents its decoded GEMM to ``mar_seq``, but ``mar_seq`` does not load it (``pre_ready`` and ``ctx_preloaded`` are held low), so LEAD_TIME has no effect on loads. Reviews E7 to E11 and E15 apply when it is built.
+   * - Next job while the sequencer finishes
+     - The scheduler dispatches only when ``mar_seq`` is idle, so a preempting or following job waits for the previous job's drain, post-processing, stores and issued loads (review E4).
    * - Periodic release restart
      - A periodic job that becomes pending long after its release time keeps its old release and deadline (review D9).
    * - Descriptor fetch and record errors
      - A failed descriptor fetch or record write leaves the end of the job as the specification does not yet state it (review D16).
    * - Non-GEMM descriptors behind a GEMM
-     - A NOP or SEM_SIGNAL waits for its context to be dispatched, so a waiter on another context can stay blocked behind a long job (reviews D7 and D8).
+     - A NOP or SEM_SIGNAL waits for its context's GEMM to complete, so a waiter on another context can stay blocked behind a long job (reviews D7 and D8).

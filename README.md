@@ -32,11 +32,13 @@ The engine fetches, schedules and runs them, and writes a completion record for 
 - 512 KiB scratchpad of 16 banks with an XOR bank hash, A and B in separate bank halves, feed priority and a bounded wait for every other requestor.
 - 256-bit AXI4 master with 16 reads and 8 writes outstanding, 2D unaligned loads and stores, 4 KiB-safe bursts and error recovery per command.
 - 32 contexts with descriptor rings, two prefetched descriptors per context, descriptor checks, NOP, FENCE, semaphores, in-order completion records, SKIPPED propagation after a failure, and interrupts.
-- Scheduler with fixed-priority, rate-monotonic and EDF sorted shift arrays kept together, so the discipline can be switched while running, periodic release from a sorted release queue, a 48-bit wrap-safe time base with prescaler, deadline-miss flags and budget overrun detection. A budget overrun with OVERRUN_ABORT, and a software abort of the running job, stop it at its next tile boundary.
-- Quadrant power-switch sequencing per job shape and an AMBA Q-channel that accepts only when the engine is quiescent.
+- Scheduler with fixed-priority, rate-monotonic and EDF sorted shift arrays kept together, so the discipline can be switched while running, periodic release from a sorted release queue, a 48-bit wrap-safe time base with prescaler, deadline-miss flags and budget overrun detection.
+- Preemption at output-tile boundaries: a strictly better ready context stops the running GEMM, tiles that the feed holds but has not started are dropped, the resume point is saved in the context table, and the job later continues from it with exact results, also within K chunks.
+- Budget overrun with OVERRUN_ABORT, and a software abort of any context (running, suspended, waiting on a semaphore or pending), which cancels its queued DMA work and retires the rest of its job as SKIPPED.
+- Quadrant power-switch sequencing per job shape. A quadrant that no running GEMM uses is clock-gated at once and switched off when no work is pending, or after 4,096 idle cycles. An AMBA Q-channel accepts only when the engine is quiescent.
 - AXI4-Lite register block with identification, per-context status, error capture, interrupt views and performance counters, and a C header, `sw/mar_regs.h`.
 
-Preemption, the resume point and standby prefetch are not built, and a software abort of a context that is not running has no effect. `doc/known_issues.rst` lists every open item.
+Standby prefetch selects and decodes a would-be preemptor but does not load its operands yet, and the next job is dispatched only once the sequencer is idle, so a preempting job starts well after the running tile's end. `doc/known_issues.rst` lists every open item.
 
 ## Measured results
 
@@ -46,22 +48,25 @@ Figures come from the make target named in each row, run on the shipped configur
 |---|---|---|---|
 | Array utilization, 256x256x1024 INT8, 200-cycle read and write latency, doorbell to record response | at least 0.90 | 0.932 (70,347 cycles against 65,536 ideal) | `make test-top` (case `bench_256x256x1024`) |
 | Array utilization, 256x256x1024 INT4 x INT4 and FP8, same memory | none set | INT4 x INT4 0.918 (35,688 cycles against 32,768), FP8 0.930 (70,454 cycles against 65,536) | `make test-top` (cases `bench_int4_256x256x1024`, `bench_fp8_256x256x1024`) |
-| Doorbell or release to scheduling decision | at most 4 cycles | at most 4 cycles in all 110 cases with a doorbell, including 32 contexts rung together or released on one tick under each discipline | `make test-top` |
-| Start of a preempting job's first tile after the running tile's end | at most 64 cycles | not measured, preemption is not built | none |
-| Dynamic power with 50% zero INT8 activations against dense random data | at least 25% lower | 35.0% lower on an 8x8 array of the integer-only cell (gate-level simulation, TT corner, before placement). Not measured on the current cell | `make power` |
-| Toggles in the array and post-processing while idle | none | no change in any of 175,893 traced signals over 10,000 idle cycles after jobs, with every quadrant powered down (the check sees 4.5 million changes in a window over a running tile) | `make test-top` (case `idle_after_jobs`) |
+| Doorbell or release to scheduling decision | at most 4 cycles | at most 4 cycles in all 164 cases with a doorbell, including 32 contexts rung together or released on one tick under each discipline | `make test-top` |
+| Start of a preempting job's first tile after the running tile's end | at most 64 cycles | missed: 187 to 3,304 cycles, because standby loads are not built. Counted from the last of its data, decode, power and the tile end, 27 to 33 cycles in all 49 preemptions | `make test-top` |
+| Dynamic power with 50% zero INT8 activations against dense random data | at least 25% lower | 38.1% lower on an 8x8 array of the current cell (gate-level simulation, TT corner, before placement). The 32x32 array did not fit this machine | `make power` |
+| Toggles in the array and post-processing while idle | none | no change in any of 175,905 traced signals over 10,000 idle cycles after jobs with every quadrant off, over 2,500 cycles with every quadrant powered and gated while a periodic job waits, and over 10,000 cycles while a context is blocked (the check sees 4.5 million changes in a window over a running tile) | `make test-top` (cases `idle_after_jobs`, `idle_between_periodic_jobs`, `idle_blocked_wait`) |
 | Mutants | 30 drawn, each killed or proved equivalent, at most two waived | 24 killed, 5 proved equivalent with eqy, 1 waived (M21, proof unfinished) | `make mutants` |
 | DMA load streaming rate, 32 KiB at 200-cycle latency | 32 B per cycle peak | 32.0 B per cycle from first to last line | `make test-dma` |
-| Worst setup slack at 1.876 ns, slow corner, after synthesis and before placement | 0 ps or more | `mar_cell` +528 ps (with FP8), `mar_seq` +369 ps, `mar_sched` +82 ps before its last three changes, `mar_cmd` +1 ps before this release's changes | `make synth-cell`, `synth-seq`, `synth-sched`, `synth-cmd` |
+| Worst setup slack at 1.876 ns, slow corner, after synthesis and before placement | 0 ps or more | `mar_cell` +528 ps (with FP8), `mar_seq` +376 ps, `mar_sched` -63 ps (missed, total -110 ps), `mar_cmd` +1 ps before this release's changes | `make synth-cell`, `synth-seq`, `synth-sched`, `synth-cmd` |
 
-The proofs below were run on the scheduler and command units as they stand. `mar_pwr` did not change, and `formal-pwr` was not run again. Line and branch coverage (`make coverage`) was not run on this release.
+The proofs below were run on the scheduler, command and power units as they stand. Line and branch coverage (`make coverage`) was not run on this release.
 
 | Proof | Properties | Result |
 |---|---|---|
-| `formal-sched-bmc` | the dispatched context is the best ready one, no entry duplicated or lost, no periodic context released before its release time | bounded, depth 10 (fixed priority, rate monotonic) and 7 (EDF), pass |
+| `formal-sched-bmc` | the dispatched context is the best ready one, no false preemption request, no entry duplicated or lost, no periodic context released before its release time | bounded, depth 10 (fixed priority, rate monotonic) and 7 (EDF), pass. The first preemption request appears in step 10 |
+| `formal-sched-prove` | the same, unbounded | undecided at its 480 s limit |
 | `formal-cmd` | every descriptor retired exactly once and in ring order | unbounded (abc pdr), pass |
-| `formal-cmd` | the consumer index never passes the producer index, records name submitted descriptors | bounded, depth 24, pass |
-Full-size synthesis (`make synth`) was started but did not finish, and layout (`make pnr`) has not been run. A synthesis of the small top level, attempted as a first layout step, gave 299,169 cells, most of them flops of register arrays, which is too large to place on this machine in one run.
+| `formal-cmd` | the consumer index never passes the producer index, records name submitted descriptors | bounded, depth 24, pass when run alone with `sby` (the make target ran out of time at step 23 on a loaded machine) |
+| `formal-pwr` | no quadrant gated while busy, no Q-channel accept with work pending | unbounded, pass |
+
+Full-size synthesis (`make synth`) was started but did not finish. Layout (`make pnr`) has been run on `mar_cell` and `mar_pwr` only, as listed under Running.
 
 ## Layout
 
