@@ -120,8 +120,8 @@ Where a named test or run does not exist yet, the row says so.
    * - D6
      - After a resume in the same N tile as the preempting job, the post unit could keep the preemptor's bias and scale lanes.
      - high
-     - None yet. Lane registers must be reloaded on every resume.
-     - Not covered, because preemption is not active at the top level. Listed in the known issues.
+     - ``mar_seq`` sets ``lane_load`` on the first final-chunk tile after every start and resume, and on every final-chunk tile of another N tile. Partial-sum tiles carry no bias or scale.
+     - ``test-seq`` (lane rule checked for every post command) and the top-level cases ``kchunk_preempt_int8_kc*`` and ``kchunk_preempt_fp8_kc*`` with bias and scale, which pass.
    * - D7
      - A trailing NOP or SEM_SIGNAL of the running job holds the array for its record, so a preemptor waits about 1,000 cycles with the array idle.
      - medium
@@ -165,8 +165,8 @@ Where a named test or run does not exist yet, the row says so.
    * - D15
      - RESUME stays valid after the suspended descriptor retires through an abort or a DMA error.
      - medium
-     - None yet.
-     - Not covered. Listed in the known issues.
+     - ``mar_cmd`` clears the resume point when the descriptor holding it retires for any reason, and RESUME reads invalid once its record is written.
+     - ``test-cmd``, ``test-regs`` and the top-level case ``abort_suspended``, which pass.
    * - D16
      - A descriptor fetch or record write that gets DECERR leaves the end of the job undefined.
      - medium
@@ -196,37 +196,37 @@ Where a named test or run does not exist yet, the row says so.
      - A preemption drops a tile whose post command ``mar_post`` has already taken. With INT8 tiles of K = 1,024 the post unit is idle, so its loader takes the next tile's command about 1,000 cycles before that tile starts, and a job's first tile can be dropped during its 20-cycle block fetch. ``mar_post`` then waits for drain rows that never come, and the job never suspends. ``mar_seq`` cannot hold post commands back until the start, because none of its ports tells it when a tile starts.
      - high
      - ``mar_feed`` pulses the tag of each tile whose first k-step issues, and ``mar_seq`` sends a post command only after that pulse. ``mar_post`` still receives the command at least 64 cycles before the first drain row, because the drain timer alone takes 63. This adds a port from ``mar_feed`` to ``mar_seq``.
-     - Not covered. ``test-seq`` needs a post model that takes commands at once, and the top-level case ``review_e1_preempt_queued_post`` does not exist yet.
+     - ``test-seq`` (a copy that sends post commands before the start fails) and ``test-feed``. The top-level case ``review_e1_preempt_queued_post`` was not written, and the preemption cases pass their data checks.
    * - E2
      - A tile that has been read into a transposer buffer but has not started has already reported its feed done (INT8, K = 32, INT32 output, the running tile waiting for a drain credit). When the flush drops it, either ``mar_seq`` counts it twice and its count of tiles in flight goes below zero, or the resume point lands one tile late and the tile is never computed, so stale output lines are stored with status OK.
      - high
      - ``mar_feed`` reports done only once the tile's first k-step has issued, so a dropped tile has no done. Strips are then freed later by the time a tile waits in the transposer, and by nothing else.
-     - Not covered. ``test-feed`` must flush with complete blocks queued behind a tile that waits for a credit, and ``test-seq`` must drop tiles whose done has come.
+     - ``test-feed`` (a copy whose done does not wait for the start fails) and ``test-seq``.
    * - E3
      - The feed can hold six accepted tiles that have not started: two complete blocks in the transposer behind a tile waiting for a credit, one tile being fetched, one staged and two queued. The plan gives ``flush_dropped`` as 0 to 4 and sizes the resume position FIFO of ``mar_seq`` for four, so only the depth of the sequencer's post queue keeps the count in range.
      - medium
-     - One named limit for accepted tiles not yet started, taken from the structure of the feed, sizes the count and the FIFO. ``mar_seq`` stops handing tiles at that limit, and both units assert it.
-     - Not covered. ``test-feed`` needs a flush with every buffer and queue entry full.
+     - The feed holds at most seven accepted tiles that have not started, and ``flush_dropped`` (three bits) counts up to seven. ``mar_seq`` keeps the started tiles in queues that can drop their youngest entries.
+     - ``test-feed`` dropped up to five tiles in one flush. Six and seven were not reached.
    * - E4
      - The preempting GEMM misses the 64-cycle start even with its operands loaded and its quadrants on, because the scheduler dispatches only on ``seq_idle``. With the running GEMM at K = 1,024 and INT8 output, its last tile's post-processing ends about 105 cycles after the tile end. The dispatch (4 cycles), the ``mar_cmd`` dispatch read (6 to 8), setup (21) and the tile hand-off with a k-major block fill (about 25) then put the first tile near 165 cycles, and near 270 with INT32 or FP32 output. Strip loads already issued (32 KiB each at K = 1,024) and the store of a finished block are waited for as well, which adds several hundred to over a thousand cycles. A release during the last tile waits for the last block's store in the same way.
      - high
-     - ``mar_seq`` takes the next job once the flush is done and the post commands of the started tiles are sent, and finishes the old job's drain, post-processing and transfers under a job tag bit. Its loads not yet issued are cancelled. The standby job's setup is computed when the job is taken, because with a fresh setup the dispatch path alone uses about 60 of the 64 cycles. The scheduler dispatches on a new ready output of ``mar_seq``, and a context is not dispatched again while transfers of its old job are in flight.
-     - ``preempt_release_k1024`` and the ``review_c1`` cases stay failing under the plan. A case whose preempted job has INT32 output is to be added.
+     - None yet. The fix stands as written and is listed in the known issues.
+     - Measured by ``make test-top``: 187 to 3,304 cycles from the running tile's end. ``preempt_release_k1024``, the ``review_c1`` cases, ``review_c5_equal_keys_resume`` and ``review_c6_two_preemptors`` fail and are listed.
    * - E5
      - A periodic job of one GEMM with END_OF_JOB (PRIORITY 4, PERIOD 20,000 ticks, DEADLINE 10,000) is preempted after 500 cycles by a job of PRIORITY 1. ``mar_cmd`` pulses ``ctx_issue_eoj`` at the dispatch, which clears the released bit, so the suspended job is not ready until its next release and misses its deadline. The release queue also holds the next release by then, so standby can pick a context that holds a suspended descriptor.
      - high
      - For a GEMM, ``ctx_issue_eoj`` pulses when the descriptor retires for any reason other than a suspend, not at its dispatch, and no descriptor of the next job issues before that pulse. Local descriptors keep the present rule.
-     - Not covered. ``test-cmd`` and the top-level case ``review_e5_periodic_resume`` are to be written.
+     - ``test-cmd`` and the top-level case ``review_e5_periodic_resume``, which fails on a deadline that passes and is listed.
    * - E6
      - An ABORT write 1 to 7 cycles after the context's dispatch handshake, or an overrun with OVERRUN_ABORT in the same cycles (BUDGET of 4 or less, or a resumed job whose saved count equals BUDGET), arrives while the job is still on its way to ``mar_seq``, which takes 6 to 8 cycles. ``mar_top`` forwards it as a one-cycle pulse gated by ``ctx_running``, ``mar_seq`` is idle and ignores it, and the GEMM completes with OK. The overrun abort is lost for the rest of the job.
      - high
-     - ``mar_cmd`` keeps an abort flag per context until that descriptor's done, ``mar_sched`` keeps an overrun flag for the running job, and ``mar_top`` routes the flags of the job in ``mar_seq`` as levels. An abort in the cycle of a done with ``suspended`` applies to the suspended descriptor.
-     - Not covered. ``test-cmd`` and the top-level cases ``review_e6_abort_at_dispatch`` and ``review_e6_overrun_at_resume`` are to be written.
+     - ``mar_top`` holds the abort request to ``mar_seq`` from the abort or overrun until the job's done, and ``mar_cmd`` records the job as SW_ABORT whatever its done reports.
+     - ``test-cmd`` and the top-level cases ``review_e6_abort_at_dispatch_d0``, ``_d2`` and ``_d4``, which pass. ``review_e6_overrun_at_resume`` was not written.
    * - E7
      - A standby load gets SLVERR while another context runs. The error path of ``mar_seq`` retires the running job as DMA_ERROR. If the standby done is kept apart, the plan still sets ``ctx_preloaded`` on the error done, and the standby context later skips the load and computes on lines that kept their old contents, with status OK. The four tag streams already use ``tag[7:6]``, so standby loads have no tag of their own.
      - high
      - Standby loads get their own tag stream and do not set the running job's error. An error done sets ``ctx_preloaded``, so the standby output moves on, together with a failed bit that makes the context's job load its first tile again.
-     - Not covered. ``test-seq`` with an error on a standby load and the top-level case ``review_e7_standby_slverr`` are to be written.
+     - Not covered. Standby loads are not built, so the case cannot arise yet.
    * - E8
      - The first periodic context in release order within LEAD_TIME has a head that ``mar_cmd`` will not present, such as a SEM_WAIT before its GEMM or a GEMM that fails decode. Its ``ctx_preloaded`` bit never rises, so ``standby_ctx`` stays on it until its release, and a second periodic context due 10 ticks later is not loaded and misses the 64-cycle start.
      - medium
@@ -236,34 +236,34 @@ Where a named test or run does not exist yet, the row says so.
      - An ABORT of the standby context arrives while its strip loads are in flight. ``mar_cmd`` retires the waiting descriptor at once as SW_ABORT and drives the DMA abort only for a running context, so the record is written while loads of the descriptor still write its window. The context's next job can then be dispatched and load its first strips into the same lines, and because reads on different IDs may return in any order, a late fill of the aborted descriptor can overwrite them, which gives a wrong result with status OK.
      - high
      - ``mar_seq`` stops the standby loads of an aborted context, and ``mar_cmd`` writes the record only once they have completed.
-     - Not covered.
+     - Not covered. Standby loads are not built, so the case cannot arise yet.
    * - E10
      - The running job is half shape, and Q2 and Q3 are off. A full-shape periodic preemptor's loads finish just before its release, with LEAD_TIME covering the fetch and the loads as the specification says is enough. The plan raises ``quad_want`` only once the context is preloaded, so the power-up handshake starts then and the first tile waits for it.
      - medium
      - ``quad_want`` rises when the standby job is taken. The specification must state that LEAD_TIME also covers the power-up of the quadrants that the running job does not use.
-     - Not covered. The top-level case ``review_e10_standby_power_up``, with a switch latency of 100 cycles, is to be written.
+     - Not covered. Standby loads are not built, so the case cannot arise yet.
    * - E11
      - A standby strip waits behind the running job's strip load. ``mar_dma`` splits one ``lo`` read command at a time and accepts the next only after the split ends, so at K = 1,024 a standby load waits about 700 cycles for a 32 KiB strip to issue its last burst, and its data then follows the rest of that strip. The standby tile is loaded about 1,000 cycles later than the lead time that the specification calls enough.
      - medium
      - ``mar_dma`` gives standby loads a split state of their own that wins the read issue slot, or the specification adds one strip load of the running job to the lead time.
-     - Not covered. ``test-dma`` needs a standby load presented behind a 32 KiB load.
+     - Not covered. Standby loads are not built, so the case cannot arise yet.
    * - E12
      - RESUME reads valid while the resumed descriptor runs. The plan clears it when the descriptor completes, and the specification clears it when the descriptor resumes.
      - low
-     - ``mar_cmd`` pulses ``resume_clr`` at the dispatch that resumes, after the point has been copied into the job.
-     - Not covered. ``test-regs`` needs a read of RESUME during a resumed run.
+     - The specification now clears RESUME when the descriptor's record is written, also after an abort, which is what ``mar_cmd`` does.
+     - ``test-regs`` and ``test-cmd``.
    * - E13
      - ``mar_pwr`` receives ``release_armed`` but no release time, so the policy that keeps quadrants on while a release is due within a hold-off cannot be built. With any periodic context armed, only the idle-cycle rule powers a quadrant down.
      - low
-     - ``mar_sched`` drives a bit for a release due within the hold-off, compared like the standby lead time, or the policy uses the idle-cycle rule alone.
-     - Not covered. ``test-pwr``.
+     - The policy uses ``release_armed`` and a 4,096-cycle idle limit, and the cost is listed in the known issues.
+     - ``test-pwr``.
    * - E14
      - An ABORT reaches a periodic context whose head is the END_OF_JOB GEMM of a job that is not released yet. The plan does not say whether the direct retirement issues END_OF_JOB. Without it, the release chain keeps the aborted job's release, so every later job of the context is released one period early. If the retirement goes through the local issue path instead, the SW_ABORT record waits for the release.
      - medium
      - A descriptor with END_OF_JOB that ``mar_cmd`` retires directly after an abort pulses ``ctx_issue_eoj`` in that cycle, whatever its release.
-     - Not covered. ``test-cmd`` needs an abort of an unreleased periodic job.
+     - ``test-cmd`` and the top-level case ``review_e14_abort_unreleased``, which passes.
    * - E15
      - The standby job of context S stays presented on ``pre_valid`` while ``mar_seq`` is still loading another standby context, and S is dispatched meanwhile. ``pre_valid`` cannot drop before the transfer, so ``mar_seq`` takes S's job later and loads its first strips while S's own job runs. With K chunks the A half of visit 0 is used again by visit 2, so a late standby fill overwrites a strip of the running job, and ``ctx_preloaded`` is set for a job that has already started.
      - medium
      - ``mar_seq`` takes a standby job whose context is running, or has started at that descriptor since it was presented, without loading anything and without setting ``ctx_preloaded``.
-     - Not covered. ``test-seq`` needs a standby job taken after its context has been dispatched.
+     - Not covered. Standby loads are not built, so the case cannot arise yet.
