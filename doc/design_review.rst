@@ -46,7 +46,7 @@ Where a named test or run does not exist yet, the row says so.
      - The 64-cycle preemption start cannot be met when the preempting job's data is off chip.
      - high
      - Standby prefetch of the best would-be preemptor, no further tile after a preemption decision, and the bound measured from the later of tile end and data arrival.
-     - Preemption and standby prefetch are not built. The cases ``preempt_release_k1024`` and ``preempt_doorbell_k1024`` fail and are listed.
+     - No further tile starts after a preemption decision (tiles held by the feed are dropped), and ``preempt_doorbell_k1024`` passes. Standby loads are not built, so ``preempt_release_k1024`` misses the bound from the tile end and is listed.
    * - R7
      - The benchmark overhead was undercounted, and A and B feed reads could meet in one bank.
      - medium
@@ -61,12 +61,12 @@ Where a named test or run does not exist yet, the row says so.
      - Zero-operand gating froze forwarded registers and corrupted neighbours, left the multiplier toggling, and kept a stale accumulator on a zero first k.
      - high
      - Forwarded registers hold only on their own zero flag, multiplier inputs, product and accumulator hold on a zero product, first-k always writes.
-     - ``test-array`` (50% zeros, zero first k). The power comparison run is not built yet. Passes. ``make power`` measures 35.0% lower dynamic power with 50% zero activations on an 8x8 array.
+     - ``test-array`` (50% zeros, zero first k). Passes. ``make power`` measures 38.1% lower dynamic power with 50% zero activations on an 8x8 array of the current cell.
    * - C1
      - A preempting job that changes format or shape, or follows an FP8 tile, waits for the whole drain (97 to 193 cycles), past the 64-cycle bound.
      - high
      - Carry format and shape with each tile's wavefront through array and post, and capture finished sums in a drain register per cell so both accumulators are free.
-     - Format travels per row with the wavefront, and each cell has two drain registers, so a tile of another format follows after 1 cycle, or 3 after an FP8 tile (``test-array``, ``test-array-feed``). Preemption is not built, so the cases ``review_c1_int8_by_fp8_and_half`` and ``review_c1_fp8_by_fp8`` fail and are listed.
+     - Format travels per row with the wavefront, and each cell has two drain registers, so a tile of another format follows after 1 cycle, or 3 after an FP8 tile (``test-array``, ``test-array-feed``). The cases ``review_c1_int8_by_fp8_and_half`` and ``review_c1_fp8_by_fp8`` preempt with exact results but miss the bound from the tile end, because standby loads are not built, and are listed.
    * - C2
      - A failed job skips its SEM_SIGNAL, so a context waiting on the semaphore never completes.
      - high
@@ -86,12 +86,12 @@ Where a named test or run does not exist yet, the row says so.
      - Two contexts of equal priority with overlapping windows overwrite a suspended job's partial sums.
      - high
      - Windows of all enabled contexts must be disjoint, and equal keys never preempt.
-     - Rule in the specification. Preemption is not built, and the case ``review_c5_equal_keys_resume`` is listed as failing.
+     - Rule in the specification. In ``review_c5_equal_keys_resume`` the equal key does not preempt and the resumed results are exact, but the preemptor misses the bound from the tile end, so the case is listed as failing.
    * - C6
      - One standby context on spare DMA bandwidth cannot meet the 64-cycle start for a second preemptor or while the DMA is saturated.
      - high
      - Prefetch the first tile of every would-be preemptor due within the lead time, in release order, above the running job's loads, and specify the minimum lead time.
-     - Standby prefetch is not built. The case ``review_c6_two_preemptors`` is listed as failing.
+     - Standby loads are not built, although the scheduler names the standby contexts in release order. The case ``review_c6_two_preemptors`` is listed as failing.
    * - D1
      - A release preempts a job whose short-K or partial-sum tiles are limited by the drain (INT8 with INT32 outputs and K = 32). Finished tiles wait ahead of the drain, so the preemptor's accumulators are free only about 158 cycles after the running tile ends.
      - high
