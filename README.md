@@ -50,7 +50,7 @@ Figures come from the make target named in each row, run on the shipped configur
 | Array utilization, 256x256x1024 INT4 x INT4 and FP8, same memory | none set | INT4 x INT4 0.918 (35,688 cycles against 32,768), FP8 0.930 (70,454 cycles against 65,536) | `make test-top` (cases `bench_int4_256x256x1024`, `bench_fp8_256x256x1024`) |
 | Doorbell or release to scheduling decision | at most 4 cycles | at most 4 cycles in all 164 cases with a doorbell, including 32 contexts rung together or released on one tick under each discipline | `make test-top` |
 | Start of a preempting job's first tile after the running tile's end | at most 64 cycles | missed: 187 to 3,304 cycles, because standby loads are not built. Counted from the last of its data, decode, power and the tile end, 27 to 33 cycles in all 49 preemptions | `make test-top` |
-| Dynamic power with 50% zero INT8 activations against dense random data | at least 25% lower | 38.1% lower on an 8x8 array of the current cell (gate-level simulation, TT corner, before placement). The 32x32 array did not fit this machine | `make power` |
+| Dynamic power with 50% zero INT8 activations against dense random data | at least 25% lower | 38.1% lower on an 8x8 array of the current cell (gate-level simulation, TT corner, before placement), a reduced-size result. The 32x32 array was not measured, because linking its netlist in OpenSTA alone took 8.4 GB and 14 minutes and its Verilator build for `make power-full` had not finished after 45 minutes on this machine | `make power` |
 | Toggles in the array and post-processing while idle | none | no change in any of 175,905 traced signals over 10,000 idle cycles after jobs with every quadrant off, over 2,500 cycles with every quadrant powered and gated while a periodic job waits, and over 10,000 cycles while a context is blocked (the check sees 4.5 million changes in a window over a running tile) | `make test-top` (cases `idle_after_jobs`, `idle_between_periodic_jobs`, `idle_blocked_wait`) |
 | Mutants | 30 drawn, each killed or proved equivalent, at most two waived | 24 killed, 5 proved equivalent with eqy, 1 waived (M21, proof unfinished) | `make mutants` |
 | DMA load streaming rate, 32 KiB at 200-cycle latency | 32 B per cycle peak | 32.0 B per cycle from first to last line | `make test-dma` |
