@@ -100,6 +100,8 @@ $(addprefix synth-,$(SYN_UNITS)): synth-%:
 
 # slow-corner synthesis of the full top level, hierarchical, with the RAM macros and the array
 # cell synthesized once
+# OpenSTA and the flow's database step refuse the parameter overrides that synthesis leaves on the
+# black-box cell instances, so the flow stops at the netlist and the overrides are removed.
 SYN_TOP_LIBS := $(foreach m,fakeram7_256x256 fakeregfile_128x64 fakeregfile_32x46,$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
 SYN_TOP_NETLIST := $(SYN_WORK)/top/results/asap7/mar_top/base/1_2_yosys.v
 SYN_CELL_NETLIST := $(SYN_WORK)/top_cell/results/asap7/mar_cell/base/1_2_yosys.v
@@ -115,8 +117,11 @@ synth: synth-top-cell
 	rm -rf $(SYN_WORK)/top
 	mkdir -p $(SYN_WORK)/top
 	cd $(SYN_WORK)/top && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(CURDIR)/syn/top/config.mk WORK_HOME=$(SYN_WORK)/top NUM_CORES=$(JOBS) synth
-	cd $(SYN_WORK)/top && STA_NETLIST="$(SYN_CELL_NETLIST) $(SYN_TOP_NETLIST)" \
+	  DESIGN_CONFIG=$(CURDIR)/syn/top/config.mk WORK_HOME=$(SYN_WORK)/top NUM_CORES=$(JOBS) \
+	  $(SYN_TOP_NETLIST)
+	perl -0pe 's/\bmar_cell #\((\s*\.\w+\([^()]*\),?)*\s*\)/mar_cell/g' $(SYN_TOP_NETLIST) \
+	  > $(SYN_WORK)/top/mar_top.v
+	cd $(SYN_WORK)/top && STA_NETLIST="$(SYN_CELL_NETLIST) $(SYN_WORK)/top/mar_top.v" \
 	  STA_SDC=$(CURDIR)/syn/constraint.sdc STA_EXTRA_LIBS="$(SYN_TOP_LIBS)" \
 	  sta -no_init -exit $(CURDIR)/syn/top/sta.tcl > sta.log 2>&1
 	$(PYTHON) syn/top/cell_count.py mar_top $(SYN_CELL_NETLIST) $(SYN_TOP_NETLIST) \
