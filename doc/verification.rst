@@ -583,6 +583,7 @@ Run time
 ~~~~~~~~
 
 The last CI run before the job server took 4,021 s on an 8-core machine.
+With the job server, ``.ci/run`` on a clean clone with an empty HOME took 37.5 minutes in all on the same machine, of which ``make -j8 JOBS=8 lint test elab mutants`` took 2,245 s while a synthesis ran beside it.
 Much of it goes to the 32x32 array, for which Verilator emits the cell's logic once per instance (about eight functions for each of the 1,024 cells).
 The array testbench alone is 144 MB of C++, and the top level holds the same array.
 

@@ -52,7 +52,7 @@ Figures come from the make target named in each row, run on the shipped configur
 | Start of a preempting job's first tile after the running tile's end | at most 64 cycles | missed: 187 to 3,304 cycles, because standby loads are not built. Counted from the last of its data, decode, power and the tile end, 27 to 33 cycles in all 49 preemptions | `make test-top` |
 | Dynamic power with 50% zero INT8 activations against dense random data | at least 25% lower | 38.1% lower on an 8x8 array of the current cell (gate-level simulation, TT corner, before placement), a reduced-size result. The 32x32 array was not measured, because linking its netlist in OpenSTA alone took 8.4 GB and 14 minutes and its Verilator build for `make power-full` had not finished after 45 minutes on this machine | `make power` |
 | Toggles in the array and post-processing while idle | none | no change in any of 175,905 traced signals over 10,000 idle cycles after jobs with every quadrant off, over 2,500 cycles with every quadrant powered and gated while a periodic job waits, and over 10,000 cycles while a context is blocked (the check sees 4.5 million changes in a window over a running tile) | `make test-top` (cases `idle_after_jobs`, `idle_between_periodic_jobs`, `idle_blocked_wait`) |
-| Mutants | 30 drawn, each killed or proved equivalent, at most two waived | 24 killed, 5 proved equivalent with eqy, 1 waived (M21, proof unfinished) | `make mutants` |
+| Mutants | 30 drawn, each killed or proved equivalent, at most two waived | 23 killed, 6 proved equivalent with eqy, 1 waived (M21, proof unfinished) | `make mutants` |
 | DMA load streaming rate, 32 KiB at 200-cycle latency | 32 B per cycle peak | 32.0 B per cycle from first to last line | `make test-dma` |
 | Worst setup slack at 1.876 ns, slow corner, after synthesis and before placement | 0 ps or more | `mar_cell` +528 ps (with FP8), `mar_seq` +376 ps, `mar_sched` -63 ps (missed, total -110 ps), `mar_cmd` +1 ps before this release's changes | `make synth-cell`, `synth-seq`, `synth-sched`, `synth-cmd` |
 
@@ -119,6 +119,7 @@ The OpenROAD flow scripts (`FLOW_HOME`) and the ASAP7 platform are needed for th
 
 `.ci/run` installs the packages, prints the job count and runs the test command above with it, and prints the run time of the command at the end.
 The last run before the job server took 4,021 s on an 8-core machine.
+With the job server, a run of `.ci/run` on a clean clone with an empty HOME took 37.5 minutes in all on this 8-core machine, of which `make -j8 JOBS=8 lint test elab mutants` took 2,245 s (a synthesis ran beside it). Every unit test and all 166 top-level cases passed, with the cases of `dv/xfail.txt` printing XFAIL, and of the 30 mutants 23 were killed, 6 proved equivalent and M21 waived.
 Much of that time goes to the 32x32 array, for which Verilator emits the cell's logic once for each of the 1,024 cells (144 MB of C++ for the array testbench alone).
 The times below were measured on this shared 8-core machine at a load average of 19 to 36, each target alone without the job server and together under `make -j3 JOBS=3` with it, so they are not a clean comparison.
 
@@ -130,6 +131,6 @@ The times below were measured on this shared 8-core machine at a load average of
 | `elab-cell` | none | 1 |
 | `mutants` | not measured | 1,721, with 24 killed, 5 proved equivalent and M21 waived |
 | lint, unit tests, `elab-cell` and `mutants` together | not measured | 6,164 |
-| `elab-top`, `top-sim`, `test-top`, whole command | not measured | not measured |
+| `elab-top`, `top-sim`, `test-top`, whole command | not measured | not measured (the whole command on a clean clone is given above) |
 
-Neither run reached the end of the command, and `elab-top` has not finished on the shipped configuration on this machine because of the memory other builds held. The CI section of the verification plan gives the details.
+`make elab` (both parts) took 10 minutes and 6.2 GB on the shipped configuration, with top-level cases running beside it. The CI section of the verification plan gives the details.
