@@ -48,7 +48,7 @@ Missed targets
    * - Power at full size
      - ``make power`` gives 38.1% lower array power at 50% zero INT8 activations on an 8x8 array of the current cell (gate-level activity, all pins annotated). The 32x32 array was not measured: linking its netlist in OpenSTA alone took 8.4 GB and 14 minutes, and the 32x32 Verilator build of ``make power-full`` did not finish in 45 minutes on this machine. ``make power-full`` at 8x8 annotates only 1.7% of pins from the RTL activity and gives 48.6%, so it is no substitute.
    * - Timing closure
-     - ``make synth-sched`` misses the slow corner by 63 ps (total negative slack -110 ps) on the find-first over the EDF array head from ``ctx_pending``. ``mar_cmd`` was not synthesized after this release's changes. The full-size ``make synth`` did not finish on this machine. Only ``mar_cell`` and ``mar_pwr`` were laid out (``make pnr``).
+     - ``make synth-sched`` misses the slow corner by 63 ps (total negative slack -110 ps) on the find-first over the EDF array head from ``ctx_pending``. ``mar_cmd`` was not synthesized after this release's changes. The full-size ``make synth`` did not finish on this machine in two attempts. The second ran for over three hours and was still mapping the feed transposers, the largest register arrays, when it was stopped, so there is no full-size slack or cell count. Only ``mar_cell`` and ``mar_pwr`` were laid out (``make pnr``).
    * - Register arrays over 4,096 bits
      - The feed transposers (2 x 8,192 bits with 64 read ports) remain flops, so ``syn/top/config.mk`` raises the flow's memory limit to 16,384 bits, with the reason written there.
    * - EDF decision latency
