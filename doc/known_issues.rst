@@ -85,6 +85,8 @@ Weaknesses
      - A quadrant found idle by the next GEMM is not reset again. The array holds no state across tiles, and the top-level cases pass, but no test targets it.
    * - Module size
      - ``mar_sched.sv`` (about 1,000 lines of logic), ``mar_post.sv`` (845 lines) and ``mar_cmd.sv`` (about 560 lines of logic plus declarations) are at or over the 600-line guide and are not split.
+   * - Abort in the dispatch cycle
+     - ``mar_top`` holds the abort request for a job from the cycle after its dispatch handshake. An ABORT of that context in the handshake cycle itself is recorded as SW_ABORT by ``mar_cmd``, but ``mar_seq`` is not told, so the GEMM runs all its tiles first. Found by reading the logic. No test lands a write in that cycle.
    * - Synthesized netlist checks
      - The synthesized netlist has not been run through a top-level test or started from X in Icarus.
 
