@@ -7,7 +7,7 @@ FP32_SRCS  := rtl/mar_pkg.sv rtl/mar_fp32_add.sv rtl/mar_fp32_mul.sv rtl/mar_fp3
               dv/post/tb_mar_fp32.sv
 POST_SEEDS := 3 17
 POST_MACRO_SEED := 17
-POST_MACROS := dv/ram/fakeregfile_32x46.sv
+POST_MACROS := dv/ram/fakeregfile_model.sv dv/ram/fakeregfile_32x46.sv
 
 .PHONY: test-post test-fp32
 UNIT_TESTS += test-post

@@ -11,17 +11,19 @@ module fakeregfile_128x64 (
     input  logic [63:0] wmask_in
 );
 
-  logic [63:0] mem[128];
-
-  always_ff @(posedge wclk) begin
-    if (wen_in) mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-  end
-
-  // the output is only defined in the cycle after a read, and a read of the word being
-  // written in the same cycle is undefined
-  always_ff @(posedge rclk) begin
-    if (ren_in && !(wen_in && waddr_in == raddr_in)) rdata_out <= mem[raddr_in];
-    else rdata_out <= 'x;
-  end
+  fakeregfile_model #(
+      .WORDS(128),
+      .BITS (64)
+  ) u_model (
+      .rclk     (rclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out),
+      .wclk     (wclk),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in)
+  );
 
 endmodule

@@ -1,5 +1,5 @@
 RAM_BUILD  := $(BUILD)/ram
-RAM_MODELS := dv/ram/fakeram7_256x256.sv dv/ram/fakeregfile_32x46.sv dv/ram/fakeregfile_64x64.sv \
+RAM_MODELS := dv/ram/fakeram7_256x256.sv dv/ram/fakeregfile_model.sv dv/ram/fakeregfile_32x46.sv dv/ram/fakeregfile_64x64.sv \
               dv/ram/fakeregfile_128x64.sv
 RAM_SRCS   := rtl/mar_ram_sp.sv rtl/mar_ram_1r1w.sv dv/ram/tb_mar_ram_1r1w_port.sv \
               dv/ram/tb_mar_ram_sp_port.sv dv/ram/tb_mar_ram.sv
