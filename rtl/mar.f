@@ -23,6 +23,7 @@ rtl/mar_seq_out.sv
 rtl/mar_seq_queue.sv
 rtl/mar_seq_track.sv
 rtl/mar_seq.sv
+rtl/mar_seq_dual.sv
 rtl/mar_dma_rd.sv
 rtl/mar_dma_wr.sv
 rtl/mar_dma.sv

@@ -56,7 +56,9 @@ package mar_pkg;
   localparam int unsigned ACC_W = 32;
   localparam int unsigned PRIO_W = 8;
   localparam int unsigned REL_TIME_W = 32;
-  localparam int unsigned TAG_W = 8;
+  localparam int unsigned TAG_W = 9;
+  // tile and low-port DMA tags carry the sequencer instance in their top bit
+  localparam int unsigned SEQ_INST_BIT = TAG_W - 1;
   // tile commands that the feed can hold before their first k-step
   localparam int unsigned FLUSH_CNT_W = 3;
   localparam int unsigned QUADS = 4;

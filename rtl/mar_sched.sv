@@ -22,8 +22,8 @@ module mar_sched
     input logic [NumCtx-1:0] ctx_head_ready,
     input logic [NumCtx-1:0] ctx_blocked,
 
-    // dispatch to mar_cmd
-    input  logic                seq_idle,
+    // dispatch to mar_cmd; seq_free: no job holds the tile channel and a sequencer can take one
+    input  logic                seq_free,
     output logic                dispatch_valid,
     input  logic                dispatch_ready,
     output logic [CTX_ID_W-1:0] dispatch_ctx,
@@ -33,8 +33,8 @@ module mar_sched
     input logic [CTX_ID_W-1:0] retire_ctx,
     input logic                retire_end_of_job,
 
-    // job end from mar_seq
-    input logic job_done_valid,
+    // the running job left the tile channel: it starts no further tile
+    input logic job_stop,
 
     // release chains with mar_cmd
     input  logic [NumCtx-1:0] ctx_issue_eoj,
@@ -152,12 +152,12 @@ module mar_sched
       endcase
       engine_on   <= engine_enable;
       hold        <= dispatch_hold;
-      idle        <= seq_idle;
+      idle        <= seq_free;
       head_ready  <= ctx_head_ready;
       blocked     <= ctx_blocked;
       retire_eoj  <= retire_valid && retire_end_of_job;
       retire_id   <= retire_ctx;
-      job_done    <= job_done_valid;
+      job_done    <= job_stop;
       issue_eoj   <= ctx_issue_eoj;
       lead_q      <= lead_time;
       preloaded_q <= ctx_preloaded;

@@ -2,7 +2,8 @@ module mar_seq
   import mar_pkg::*;
 #(
     parameter mar_cfg_t CFG = MAR_CFG_FULL,
-    localparam int unsigned NumCtx = CFG.NUM_CTX
+    // instance number, carried in tag[SEQ_INST_BIT] of every tile and DMA command
+    parameter logic INST = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,6 +15,9 @@ module mar_seq
     output logic          done_valid,
     output mar_job_done_t done,
     output logic          idle,
+    // a dispatched job holds the tile channel: from its acceptance until it will present no
+    // further tile command and its flush, if any, is done
+    output logic          front,
 
     // preemption and abort
     input  logic                       preempt_req,
@@ -24,11 +28,15 @@ module mar_seq
     output logic        [CTX_ID_W-1:0] resume_wr_ctx,
     output mar_resume_t                resume_wr,
 
-    // standby loads of a would-be preemptor
-    input  logic                   pre_valid,
-    output logic                   pre_ready,
-    input  mar_gemm_t              pre_job,
-    output logic      [NumCtx-1:0] ctx_preloaded,
+    // standby loads of a would-be preemptor: taken when idle, held until a matching job_valid
+    // (accepted at once) or pre_drop (the loads in flight complete, then idle)
+    input  logic                      pre_valid,
+    output logic                      pre_ready,
+    input  mar_gemm_t                 pre_job,
+    input  logic                      pre_drop,
+    output logic                      pre_held,
+    output logic      [CTX_ID_W-1:0]  pre_ctx,
+    output logic                      pre_loaded,
 
     // tiles that the feed holds are dropped at a preemption
     output logic                   feed_flush_req,
@@ -853,11 +861,14 @@ module mar_seq
 
   // standby loads are not built yet
   assign pre_ready       = 1'b0;
-  assign ctx_preloaded   = '0;
+  assign pre_held        = 1'b0;
+  assign pre_ctx         = '0;
+  assign pre_loaded      = 1'b0;
+  assign front           = !idle;
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_stub;
-  assign unused_stub = pre_valid || (|pre_job);
+  assign unused_stub = pre_valid || pre_drop || (|pre_job) || INST;
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS

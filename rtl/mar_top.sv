@@ -85,18 +85,19 @@ module mar_top
   logic           [   CTX_ID_W-1:0]            ctx_abort_ctx;
   logic           [ REL_TIME_W-1:0]            lead_time;
   logic           [     NumCtx-1:0]            ctx_overrun_abort;
-  logic                                        budget_abort;
-  logic                                        seq_abort_req;
+  logic           [     NumCtx-1:0]            abort_budget_now;
+  logic           [     NumCtx-1:0]            abort_sw_now;
+  logic           [     NumCtx-1:0]            dispatch_onehot;
+  logic           [     NumCtx-1:0]            done_onehot;
   logic                                        resume_clr_valid;
   logic           [   CTX_ID_W-1:0]            resume_clr_ctx;
   logic                                        dma_abort_valid;
   logic           [   CTX_ID_W-1:0]            dma_abort_ctx;
-  mar_status_e                                 seq_abort_status;
-  logic                                        abort_now;
-  mar_status_e                                 abort_now_status;
-  logic                                        job_open_q;
-  logic                                        abort_hold_q;
-  mar_status_e                                 abort_hold_status_q;
+  logic           [     NumCtx-1:0]            job_open_q;
+  logic           [     NumCtx-1:0]            abort_pend_q;
+  logic           [     NumCtx-1:0]            abort_budget_q;
+  logic           [     NumCtx-1:0]            seq_abort_pend;
+  logic           [     NumCtx-1:0]            seq_abort_budget;
   logic                                        engine_enable;
   mar_disc_e                                   sched_discipline;
   logic           [           15:0]            prescaler;
@@ -146,6 +147,8 @@ module mar_top
   logic                                        job_done_valid;
   mar_job_done_t                               job_done;
   logic                                        seq_idle;
+  logic                                        seq_free;
+  logic                                        job_stop;
   logic                                        cmd_idle;
   logic                                        pre_valid;
   logic                                        pre_ready;
@@ -310,14 +313,14 @@ module mar_top
       .ctx_pending      (ctx_pending),
       .ctx_head_ready   (ctx_head_ready),
       .ctx_blocked      (ctx_blocked),
-      .seq_idle         (seq_idle),
+      .seq_free         (seq_free),
       .dispatch_valid   (dispatch_valid),
       .dispatch_ready   (dispatch_ready),
       .dispatch_ctx     (dispatch_ctx),
       .retire_valid     (retire_valid),
       .retire_ctx       (retire_ctx),
       .retire_end_of_job(retire_end_of_job),
-      .job_done_valid   (job_done_valid),
+      .job_stop         (job_stop),
       .ctx_issue_eoj    (ctx_issue_eoj),
       .ctx_release_ok   (ctx_release_ok),
       .preempt_req      (preempt_req),
@@ -395,38 +398,36 @@ module mar_top
       .idle             (cmd_idle)
   );
 
-  // aborts of the running job stop it at its next tile boundary
+  // Aborts stop a dispatched job at its next tile boundary. The request of a context is held
+  // from the abort or overrun until its job's done, because a job is on its way to the sequencer
+  // for several cycles after its dispatch, and the abort may land in the dispatch cycle itself.
   for (genvar c = 0; c < NumCtx; c++) begin : g_overrun_abort
     assign ctx_overrun_abort[c] = ctx_cfg[c].overrun_abort;
   end
 
-  assign budget_abort = overrun_err && |(ctx_running & ctx_overrun_abort);
-  assign abort_now = budget_abort || (ctx_abort_valid && |(ctx_running & (NumCtx'(1) << ctx_abort_ctx)));
-  assign abort_now_status = budget_abort ? ST_BUDGET_ABORT : ST_SW_ABORT;
+  assign abort_budget_now = {NumCtx{overrun_err}} & ctx_running & ctx_overrun_abort;
+  assign abort_sw_now = {NumCtx{ctx_abort_valid}} & (NumCtx'(1) << ctx_abort_ctx);
+  assign dispatch_onehot = {NumCtx{dispatch_valid && dispatch_ready}} & (NumCtx'(1) << dispatch_ctx);
+  assign done_onehot = {NumCtx{job_done_valid}} & (NumCtx'(1) << job_done.ctx);
 
-  // The request is held until the job ends, because the sequencer only takes it while the job is
-  // there, and a job is on its way for several cycles after its dispatch.
   always_ff @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
-      job_open_q <= 1'b0;
-      abort_hold_q <= 1'b0;
-      abort_hold_status_q <= ST_OK;
+      job_open_q <= '0;
+      abort_pend_q <= '0;
+      abort_budget_q <= '0;
     end else begin
-      if (job_done_valid) job_open_q <= 1'b0;
-      else if (dispatch_valid && dispatch_ready) job_open_q <= 1'b1;
-
-      if (job_done_valid) abort_hold_q <= 1'b0;
-      else if (abort_now && job_open_q && !abort_hold_q) begin
-        abort_hold_q <= 1'b1;
-        abort_hold_status_q <= abort_now_status;
-      end
+      job_open_q <= (job_open_q | dispatch_onehot) & ~done_onehot;
+      abort_pend_q <= (abort_pend_q | seq_abort_pend) & ~done_onehot;
+      abort_budget_q <= (abort_pend_q & abort_budget_q)
+          | (~abort_pend_q & abort_budget_now);
     end
   end
 
-  assign seq_abort_req = abort_hold_q || (abort_now && job_open_q);
-  assign seq_abort_status = abort_hold_q ? abort_hold_status_q : abort_now_status;
+  assign seq_abort_pend = abort_pend_q
+      | ((abort_budget_now | abort_sw_now) & (job_open_q | dispatch_onehot));
+  assign seq_abort_budget = (abort_pend_q & abort_budget_q) | (~abort_pend_q & abort_budget_now);
 
-  mar_seq #(
+  mar_seq_dual #(
       .CFG(CFG)
   ) u_seq (
       .clk               (clk),
@@ -437,9 +438,13 @@ module mar_top
       .done_valid        (job_done_valid),
       .done              (job_done),
       .idle              (seq_idle),
+      .free              (seq_free),
+      .stop_valid        (job_stop),
       .preempt_req       (preempt_req),
-      .abort_req         (seq_abort_req),
-      .abort_status      (seq_abort_status),
+      .abort_pend        (seq_abort_pend),
+      .abort_budget      (seq_abort_budget),
+      .ctx_abort_valid   (ctx_abort_valid),
+      .ctx_abort_ctx     (ctx_abort_ctx),
       .tile_boundary     (tile_boundary),
       .resume_wr_valid   (resume_wr_valid),
       .resume_wr_ctx     (resume_wr_ctx),

@@ -23,14 +23,14 @@ module tb_mar_sched;
   logic         [    NumCtx-1:0] ctx_pending;
   logic         [    NumCtx-1:0] ctx_head_ready;
   logic         [    NumCtx-1:0] ctx_blocked;
-  logic                          seq_idle;
+  logic                          seq_free;
   logic                          dispatch_valid;
   logic                          dispatch_ready;
   ctx_id_t                       dispatch_ctx;
   logic                          retire_valid;
   ctx_id_t                       retire_ctx;
   logic                          retire_end_of_job;
-  logic                          job_done_valid;
+  logic                          job_stop;
   logic         [    NumCtx-1:0] ctx_issue_eoj;
   logic         [    NumCtx-1:0] ctx_release_ok;
   logic                          preempt_req;
@@ -65,14 +65,14 @@ module tb_mar_sched;
       .ctx_pending      (ctx_pending),
       .ctx_head_ready   (ctx_head_ready),
       .ctx_blocked      (ctx_blocked),
-      .seq_idle         (seq_idle),
+      .seq_free         (seq_free),
       .dispatch_valid   (dispatch_valid),
       .dispatch_ready   (dispatch_ready),
       .dispatch_ctx     (dispatch_ctx),
       .retire_valid     (retire_valid),
       .retire_ctx       (retire_ctx),
       .retire_end_of_job(retire_end_of_job),
-      .job_done_valid   (job_done_valid),
+      .job_stop   (job_stop),
       .ctx_issue_eoj    (ctx_issue_eoj),
       .ctx_release_ok   (ctx_release_ok),
       .preempt_req      (preempt_req),
@@ -525,7 +525,7 @@ module tb_mar_sched;
     v_blocked    <= rst_n ? ctx_blocked : '0;
     v_retire_eoj <= rst_n && retire_valid && retire_end_of_job;
     v_retire_ctx <= retire_ctx;
-    v_job_done   <= rst_n && job_done_valid;
+    v_job_done   <= rst_n && job_stop;
     v_issue_eoj  <= rst_n ? ctx_issue_eoj : '0;
     v_lead       <= rst_n ? lead_time : '0;
     v_preloaded  <= rst_n ? ctx_preloaded : '0;
@@ -538,7 +538,7 @@ module tb_mar_sched;
     #0.2;
     time_wr_valid  = 1'b0;
     retire_valid   = 1'b0;
-    job_done_valid = 1'b0;
+    job_stop = 1'b0;
     ctx_issue_eoj  = '0;
   endtask
 
@@ -560,12 +560,12 @@ module tb_mar_sched;
     ctx_pending = '0;
     ctx_head_ready = '1;
     ctx_blocked = '0;
-    seq_idle = 1'b1;
+    seq_free = 1'b1;
     dispatch_ready = 1'b0;
     retire_valid = 1'b0;
     retire_ctx = '0;
     retire_end_of_job = 1'b0;
-    job_done_valid = 1'b0;
+    job_stop = 1'b0;
     ctx_issue_eoj = '0;
     tile_boundary = 1'b0;
     lead_time = '0;
@@ -733,19 +733,19 @@ module tb_mar_sched;
   task automatic start_job(int c);
     engine_enable = 1'b1;
     dispatch_ready = 1'b1;
-    seq_idle = 1'b1;
+    seq_free = 1'b1;
     ctx_pending[c] = 1'b1;
     for (int n = 0; n < 20 && !ctx_running[c]; n++) step();
     if (!ctx_running[c]) fail($sformatf("ctx %0d was not dispatched", c));
-    seq_idle = 1'b0;
+    seq_free = 1'b0;
     repeat (4) step();
   endtask
 
   task automatic end_job();
-    job_done_valid = 1'b1;
+    job_stop = 1'b1;
     step();
     step();
-    seq_idle = 1'b1;
+    seq_free = 1'b1;
   endtask
 
   // nothing pending, nothing running, no dispatch
@@ -785,7 +785,7 @@ module tb_mar_sched;
     if (preempt_req) fail("fp: preempt_req held after the job end");
     for (int n = 0; n < 20 && !ctx_running[2]; n++) step();
     if (!ctx_running[2]) fail("fp: the preemptor was not dispatched next");
-    seq_idle = 1'b0;
+    seq_free = 1'b0;
     repeat (4) step();
     quiesce();
   endtask
@@ -812,7 +812,7 @@ module tb_mar_sched;
     end_job();
     for (int n = 0; n < 20 && !ctx_running[8]; n++) step();
     if (!ctx_running[8]) fail("edf: the preemptor was not dispatched next");
-    seq_idle = 1'b0;
+    seq_free = 1'b0;
     repeat (4) step();
     quiesce();
     prescaler = '0;
@@ -853,17 +853,17 @@ module tb_mar_sched;
       ctx_pending[13] = 1'b0;
       for (int k = 0; k < 8; k++) begin
         if (k == 3 + offset) ctx_pending[14] = 1'b1;
-        if (k == 3) job_done_valid = 1'b1;
+        if (k == 3) job_stop = 1'b1;
         step();
         seen |= preempt_req;
       end
-      seq_idle = 1'b1;
+      seq_free = 1'b1;
       if (seen != (offset < 0)) begin
         fail($sformatf("ring %0d cycles from the job end: preempt_req %0b", offset, seen));
       end
       for (int n = 0; n < 20 && !ctx_running[14]; n++) step();
       if (!ctx_running[14]) fail("job end: the rung context was not dispatched next");
-      seq_idle = 1'b0;
+      seq_free = 1'b0;
       repeat (4) step();
       quiesce();
     end
@@ -1045,7 +1045,7 @@ module tb_mar_sched;
       dispatch_hold  = $urandom_range(0, 19) == 0;
       // the sequencer stops at a tile boundary a few cycles after a preemption request
       if (model_running != '0 && !v_job_done) begin
-        seq_idle = 1'b0;
+        seq_free = 1'b0;
         if (job_left == 0) begin
           job_left = $urandom_range(1, 120);
           stopping = 1'b0;
@@ -1055,7 +1055,7 @@ module tb_mar_sched;
           if (job_left > 6) job_left = $urandom_range(1, 6);
         end
         job_left--;
-        if (job_left == 0) job_done_valid = 1'b1;
+        if (job_left == 0) job_stop = 1'b1;
         // a GEMM that completes issues its end of job with its completion
         if (job_left == 0 && !stopping && $urandom_range(0, 1) == 0) begin
           int c;
@@ -1067,7 +1067,7 @@ module tb_mar_sched;
           end
         end
       end else begin
-        seq_idle = 1'b1;
+        seq_free = 1'b1;
       end
       step();
     end

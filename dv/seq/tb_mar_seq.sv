@@ -126,7 +126,11 @@ module tb_mar_seq;
   logic pre_valid;
   logic pre_ready;
   mar_gemm_t pre_job;
-  logic [MAR_CFG_FULL.NUM_CTX-1:0] ctx_preloaded;
+  logic pre_drop;
+  logic pre_held;
+  logic [CTX_ID_W-1:0] pre_ctx;
+  logic pre_loaded;
+  logic front;
   logic feed_flush_req;
   logic feed_flush_done;
   logic [FLUSH_CNT_W-1:0] feed_flush_dropped;
@@ -154,7 +158,11 @@ module tb_mar_seq;
       .pre_valid      (pre_valid),
       .pre_ready      (pre_ready),
       .pre_job        (pre_job),
-      .ctx_preloaded  (ctx_preloaded),
+      .pre_drop       (pre_drop),
+      .pre_held       (pre_held),
+      .pre_ctx        (pre_ctx),
+      .pre_loaded     (pre_loaded),
+      .front          (front),
       .feed_flush_req (feed_flush_req),
       .feed_flush_done(feed_flush_done),
       .feed_flush_dropped(feed_flush_dropped),
@@ -1598,6 +1606,7 @@ module tb_mar_seq;
     abort_req = 1'b0;
     abort_status = ST_OK;
     pre_valid = 1'b0;
+    pre_drop = 1'b0;
     pre_job = '0;
     flushing = 1'b0;
     flush_first = 1'b0;

@@ -14,12 +14,12 @@ module mar_sched_formal
     input logic         [           3:0] ctx_pending,
     input logic         [           3:0] ctx_head_ready,
     input logic         [           3:0] ctx_blocked,
-    input logic                          seq_idle,
+    input logic                          seq_free,
     input logic                          dispatch_ready,
     input logic                          retire_valid,
     input logic         [  CTX_ID_W-1:0] retire_ctx,
     input logic                          retire_end_of_job,
-    input logic                          job_done_valid,
+    input logic                          job_stop,
     input logic         [           3:0] ctx_issue_eoj,
     input logic                          tile_boundary,
     input logic         [REL_TIME_W-1:0] lead_time,
@@ -81,14 +81,14 @@ module mar_sched_formal
       .ctx_pending      (ctx_pending),
       .ctx_head_ready   (ctx_head_ready),
       .ctx_blocked      (ctx_blocked),
-      .seq_idle         (seq_idle),
+      .seq_free         (seq_free),
       .dispatch_valid   (dispatch_valid),
       .dispatch_ready   (dispatch_ready),
       .dispatch_ctx     (dispatch_ctx),
       .retire_valid     (retire_valid),
       .retire_ctx       (retire_ctx),
       .retire_end_of_job(retire_end_of_job),
-      .job_done_valid   (job_done_valid),
+      .job_stop   (job_stop),
       .ctx_issue_eoj    (ctx_issue_eoj),
       .ctx_release_ok   (ctx_release_ok),
       .preempt_req      (preempt_req),
@@ -220,7 +220,7 @@ module mar_sched_formal
       // an end of job issues from a head pending for two cycles, once in two cycles
       assume (!ctx_issue_eoj[c] || (ctx_pending[c] && pending_q[c] && !arrive[c] && !v_issue[c]));
     end
-    assume (!(job_done_valid && ctx_running == '0));
+    assume (!(job_stop && ctx_running == '0));
 `ifdef PROOF_DISC
     assume (sched_discipline == `PROOF_DISC);
 `endif
@@ -292,7 +292,7 @@ module mar_sched_formal
     ref_better_q[0] <= ref_better;
     ref_better_q[1] <= ref_better_q[0];
     runs_q <= runs;
-    done_q <= rst_n && job_done_valid;
+    done_q <= rst_n && job_stop;
     preempt_q <= rst_n && preempt_req;
     dispatch_q <= rst_n && dispatch_valid;
   end
