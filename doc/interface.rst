@@ -782,9 +782,16 @@ Otherwise it starts within 64 cycles of the last of these.
 A doorbell needs a descriptor fetch and operand loads at the memory latency first, so a doorbell that comes shortly before the end of the running tile cannot meet the bound from the tile end.
 
 The standby lead time is LEAD_TIME.
-Every periodic context whose release falls within LEAD_TIME ticks and that would preempt the running job has its descriptor decoded and the operands of its first tile loaded into its window ahead of its release, in release order, with DMA priority above the running job's loads.
-So a release preempts within the bound when LEAD_TIME covers the descriptor fetch and the load of one tile's operand strips at the memory latency, counted in ticks.
-The operands of a periodic job must therefore be valid in memory by its release time minus LEAD_TIME.
+A periodic context whose release falls within LEAD_TIME ticks and that would preempt the running job has its descriptor decoded and the operands of its first tile loaded into its window ahead of its release, with DMA priority above the running job's loads.
+One such standby job is held at a time, the first in release order, and the next is loaded once it has been dispatched.
+A standby load starts only after the running job's strip load in progress, which for a K-contiguous strip is up to 32 rows of K bytes.
+LEAD_TIME must therefore cover, in ticks, the descriptor fetch, one strip load of the running job, the load of the standby job's first-tile strips at the memory latency, and the power-up of any quadrant that the running job does not use.
+With a shorter LEAD_TIME the first tile starts within 64 cycles of the last of these, as above.
+The operands of a periodic job must be valid in memory by its release time minus LEAD_TIME.
+A failed standby load is reported in ERR_STATUS like any DMA error, and the job, once dispatched, is retired as DMA_ERROR without starting a tile.
+
+The running context is the one whose job may still start tiles.
+Once a job will start no further tile, because it was preempted, aborted or has started its last tile, the next job is dispatched while the previous one finishes its drain, stores and records.
 
 A context that is enabled, has pending descriptors or holds a valid resume point must have a window that overlaps no other such context's window, whatever the priorities and discipline, because a suspended job keeps partial sums and staged outputs in its window.
 
