@@ -306,7 +306,7 @@ Context c has a 64-byte block at 0x800 + 64c.
    * - 0x2c
      - STATUS
      - RO
-     - [0] running, [1] ready, [6:4] state (see `Context state`_), [15:8] status code of the last completion record, [31:16] current descriptor index, which equals CONSUMER.
+     - [0] running, [1] ready, [6:4] state (see `Context state`_), [15:8] status code of the last completion record (DMA_ERROR when its write failed), [31:16] current descriptor index, which equals CONSUMER.
    * - 0x30
      - RESUME
      - RO
@@ -721,6 +721,13 @@ Errors
 When a descriptor fails with DECODE_ERROR or DMA_ERROR, the remaining descriptors of its job (up to and including the next END_OF_JOB) are retired as SKIPPED without execution, each with its own record. This includes descriptors that become pending after the failure.
 The context's next job then runs normally.
 A DMA error also sets ERR_STATUS[2], and a decode error ERR_STATUS[3].
+
+A descriptor whose fetch gets SLVERR or DECERR is retired as DMA_ERROR.
+Its flags cannot be read, so it is taken to have END_OF_JOB and IRQ set.
+It ends its job and sets the context's IRQ_STATUS bit when its record is written, and the descriptor after it starts a new job.
+A record write that gets SLVERR or DECERR is not repeated.
+The descriptor is retired all the same, CONSUMER advances, ERR_STATUS[2] is set, and STATUS[15:8] reads DMA_ERROR whatever status the record carried, so ERR_CAPTURE also takes the descriptor as DMA_ERROR.
+The other descriptors of its job are not affected.
 A descriptor that fails with DMA_ERROR may have written part of its output, including up to two W beats that follow the failing write response (see `AXI4 master`_).
 
 The first descriptor retired with DECODE_ERROR, DMA_ERROR or BUDGET_ABORT is captured in ERR_CAPTURE, and the first SLVERR or DECERR response in ERR_ADDR_LO and ERR_ADDR_HI.
