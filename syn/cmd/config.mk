@@ -6,7 +6,12 @@ export PLATFORM = asap7
 
 export VERILOG_FILES = $(addprefix $(MAR_ROOT)/rtl/,mar_pkg.sv mar_cmd_pkg.sv mar_ram_1r1w.sv \
                        mar_fifo.sv mar_cmd_arbiter.sv mar_cmd_decode.sv mar_cmd_dma.sv mar_cmd.sv)
-export VERILOG_DEFINES = -DSYNTHESIS
+export VERILOG_DEFINES = -DSYNTHESIS -DMAR_FAKERAM
+
+# descriptor buffer
+MAR_MACROS = fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(MAR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(MAR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export SDC_FILE = $(MAR_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
