@@ -30,13 +30,13 @@ module mar_seq
 
     // standby loads of a would-be preemptor: taken when idle, held until a matching job_valid
     // (accepted at once) or pre_drop (the loads in flight complete, then idle)
-    input  logic                      pre_valid,
-    output logic                      pre_ready,
-    input  mar_gemm_t                 pre_job,
-    input  logic                      pre_drop,
-    output logic                      pre_held,
-    output logic      [CTX_ID_W-1:0]  pre_ctx,
-    output logic                      pre_loaded,
+    input  logic                     pre_valid,
+    output logic                     pre_ready,
+    input  mar_gemm_t                pre_job,
+    input  logic                     pre_drop,
+    output logic                     pre_held,
+    output logic      [CTX_ID_W-1:0] pre_ctx,
+    output logic                     pre_loaded,
 
     // tiles that the feed holds are dropped at a preemption
     output logic                   feed_flush_req,
@@ -87,7 +87,7 @@ module mar_seq
   localparam int unsigned TrackDepth = 32;
   localparam int unsigned TrackIndexW = $clog2(TrackDepth);
 
-  // tag stream codes in tag[7:6]
+  // tag stream codes, under the instance bit
   localparam logic [1:0] StreamA = 2'd0;
   localparam logic [1:0] StreamB = 2'd1;
   localparam logic [1:0] StreamVec = 2'd2;
@@ -108,6 +108,22 @@ module mar_seq
   logic                             done_valid_q;
   mar_job_done_t                    done_q;
   logic          [       QUADS-1:0] quad_want_q;
+  logic                             take_fresh;
+  logic                             take_match;
+  logic                             take_pre;
+  logic                             job_match;
+  logic                             front_q;
+  logic                             front_end;
+
+  // standby job
+  logic                             standby_q;
+  logic                             drop_q;
+  logic                             drop_req;
+  logic                             pre_loaded_q;
+  logic                             pre_done;
+  logic                             load_reached;
+  logic                             load_counted;
+  logic                             vec_first_done;
 
   // job constants
   mar_gemm_t                        job_q;
@@ -255,6 +271,8 @@ module mar_seq
   logic                             nblk_posted;
   logic                             tiles_finished;
   logic                             issue_quiet;
+  logic                             tile_held;
+  logic                             all_started;
 
   // output blocks and vectors
   logic                             store_push;
@@ -287,18 +305,37 @@ module mar_seq
   assign resuming = job_q.resume.valid;
   assign start = (state_q == SEQ_SETUP)
       && (setup_count_q == (resuming ? SetupW'(ResumeCycles) : SetupW'(SetupCycles)));
-  assign halt = error_q || abort_q || (state_q != SEQ_RUN);
+  assign halt = error_q || abort_q || drop_q || (state_q != SEQ_RUN);
   assign halt_load = halt || stop_q;
   assign withdraw = stop_q || abort_q;
   assign dma_quiet = (outstanding_q == '0) && !dma_cmd_valid_q;
 
-  // feed flush, once per job, from the cycle the request is seen until the feed is clean
-  assign feed_flush_req = (state_q == SEQ_RUN) && !flushed_q
+  // fresh and standby jobs are taken when idle, and a held job continues on a match
+  assign job_match = standby_q && !drop_q && (job == job_q);
+  assign job_ready = (state_q == SEQ_IDLE) || job_match;
+  assign pre_ready = (state_q == SEQ_IDLE) && !job_valid;
+  assign take_fresh = job_valid && (state_q == SEQ_IDLE);
+  assign take_match = job_valid && job_match;
+  assign take_pre = pre_valid && pre_ready;
+  // a drop in the cycle of a match is ignored, since the job is no longer a standby
+  assign drop_req = standby_q && pre_drop && !take_match;
+
+  // feed flush, once per job and only while it holds the tile channel
+  assign feed_flush_req = front_q && (state_q == SEQ_RUN) && !flushed_q
       && (preempt_req || abort_req || stop_q || abort_q);
   assign flush_pending = feed_flush_req;
 
-  assign finish = (state_q == SEQ_RUN) && !flush_pending && issue_quiet && dma_quiet && out_quiet
-      && (error_q || abort_q || stop_q || (tiles_finished && !load_valid));
+  // the tile channel is free once no tile will follow and every tile handed over has started,
+  // so that a flush of the next job cannot drop one of ours
+  assign front_end = front_q && (state_q == SEQ_RUN) && !flush_pending && !tile_held
+      && all_started && (error_q || abort_q || stop_q || tiles_finished);
+
+  assign finish = (state_q == SEQ_RUN) && !standby_q && !flush_pending && issue_quiet && dma_quiet
+      && out_quiet && (error_q || abort_q || stop_q || (tiles_finished && !load_valid));
+
+  // standby loads are complete, or one of them failed and the rest have landed
+  assign pre_done = standby_q && !drop_q && (state_q == SEQ_RUN) && dma_quiet
+      && (error_q || (load_reached && load_counted && !load_valid && vec_first_done && !skipping));
   // a request once every tile has started finds no further tile, so the job completes
   assign suspend = stop_q && (!tiles_finished || unstarted) && !error_q && !abort_q;
 
@@ -310,6 +347,10 @@ module mar_seq
       done_valid_q <= 1'b0;
       done_q <= '0;
       quad_want_q <= '0;
+      front_q <= 1'b0;
+      standby_q <= 1'b0;
+      drop_q <= 1'b0;
+      pre_loaded_q <= 1'b0;
       stop_q <= 1'b0;
       abort_q <= 1'b0;
       abort_status_q <= ST_OK;
@@ -319,32 +360,51 @@ module mar_seq
       if (feed_flush_done) flushed_q <= 1'b1;
       done_valid_q <= 1'b0;
       resume_wr_valid_q <= 1'b0;
-      if ((state_q != SEQ_IDLE) && preempt_req) stop_q <= 1'b1;
-      if ((state_q != SEQ_IDLE) && abort_req && !abort_q) begin
+      if (front_q && preempt_req) stop_q <= 1'b1;
+      if ((state_q != SEQ_IDLE) && !standby_q && abort_req && !abort_q) begin
         abort_q <= 1'b1;
         abort_status_q <= abort_status;
       end
+      if (take_fresh || take_match) front_q <= 1'b1;
+      else if (front_end) front_q <= 1'b0;
+      if (take_match) standby_q <= 1'b0;
+      if (drop_req) drop_q <= 1'b1;
+      if (take_match || drop_req || drop_q) pre_loaded_q <= 1'b0;
+      else if (pre_done) pre_loaded_q <= 1'b1;
       case (state_q)
         SEQ_IDLE: begin
-          if (job_valid) begin
+          if (take_fresh || take_pre) begin
             state_q <= SEQ_SETUP;
             setup_count_q <= '0;
             error_q <= 1'b0;
             stop_q <= 1'b0;
             abort_q <= 1'b0;
             flushed_q <= 1'b0;
+            standby_q <= take_pre;
+            drop_q <= 1'b0;
+            pre_loaded_q <= 1'b0;
           end
         end
         SEQ_SETUP: begin
           setup_count_q <= setup_count_q + 1'b1;
-          if (start) begin
+          // nothing is in flight before the walks start
+          if (drop_q || drop_req) begin
+            state_q   <= SEQ_IDLE;
+            standby_q <= 1'b0;
+            drop_q    <= 1'b0;
+          end else if (start) begin
             state_q <= SEQ_RUN;
             quad_want_q <= quad_need_q;
           end
         end
         SEQ_RUN: begin
           if (dma_done_valid && dma_done.error) error_q <= 1'b1;
-          if (finish) begin
+          if (drop_q && dma_quiet) begin
+            state_q <= SEQ_IDLE;
+            quad_want_q <= '0;
+            standby_q <= 1'b0;
+            drop_q <= 1'b0;
+          end else if (finish) begin
             state_q <= SEQ_IDLE;
             quad_want_q <= '0;
             done_valid_q <= 1'b1;
@@ -362,11 +422,15 @@ module mar_seq
   end
 
   always_ff @(posedge clk) begin
-    if (job_valid && job_ready) job_q <= job;
+    if (take_fresh) job_q <= job;
+    else if (take_pre) job_q <= pre_job;
   end
 
-  assign job_ready = (state_q == SEQ_IDLE);
   assign idle = (state_q == SEQ_IDLE);
+  assign front = front_q;
+  assign pre_held = standby_q;
+  assign pre_ctx = job_q.ctx;
+  assign pre_loaded = pre_loaded_q;
   assign done_valid = done_valid_q;
   assign done = done_q;
   assign quad_want = quad_want_q;
@@ -529,7 +593,7 @@ module mar_seq
   assign psum_row_lines = SPAD_LINE_W'(layout_q.psum_row_lines);
 
   // completions by tag stream
-  assign done_stream = dma_done.tag[TAG_W-1-:2];
+  assign done_stream = dma_done.tag[SEQ_INST_BIT-1-:2];
   assign a_done = dma_done_valid && (done_stream == StreamA);
   assign b_done = dma_done_valid && (done_stream == StreamB);
   assign vec_done = dma_done_valid && (done_stream == StreamVec);
@@ -539,12 +603,18 @@ module mar_seq
   mar_seq_load #(
       .TRACK_DEPTH(TrackDepth),
       .STREAM_A   (StreamA),
-      .STREAM_B   (StreamB)
+      .STREAM_B   (StreamB),
+      .INST       (INST)
   ) u_load (
       .clk          (clk),
       .rst_n        (rst_n),
       .start        (start),
       .halt         (halt_load),
+      .limit        (standby_q),
+      .limit_mt     (rs_mt),
+      .limit_nt     (rs_nt),
+      .reached      (load_reached),
+      .counted      (load_counted),
       .ctx          (job_q.ctx),
       .m            (job_q.m),
       .mb           (job_q.mb),
@@ -595,12 +665,15 @@ module mar_seq
   );
 
   // tile and post commands
-  mar_seq_issue u_issue (
+  mar_seq_issue #(
+      .INST(INST)
+  ) u_issue (
       .clk                  (clk),
       .rst_n                (rst_n),
       .start                (start),
       .halt                 (halt),
       .stop                 (stop_q),
+      .hold                 (standby_q),
       .withdraw             (withdraw),
       .m                    (job_q.m),
       .mb                   (job_q.mb),
@@ -698,6 +771,8 @@ module mar_seq
       .store_half           (store_half),
       .finished             (tiles_finished),
       .quiet                (issue_quiet),
+      .tile_held            (tile_held),
+      .all_started          (all_started),
       .unstarted            (unstarted),
       .pos_tiles            (pos_tiles),
       .pos_nblk             (pos_nblk),
@@ -711,7 +786,8 @@ module mar_seq
   // output block stores, bias and scale loads
   mar_seq_out #(
       .STREAM_VEC  (StreamVec),
-      .STREAM_STORE(StreamStore)
+      .STREAM_STORE(StreamStore),
+      .INST        (INST)
   ) u_out (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -757,6 +833,7 @@ module mar_seq
       .vec_valid            (vec_valid),
       .vec_ready            (vec_ready),
       .vec_cmd              (vec_cmd),
+      .vec_first_done       (vec_first_done),
       .quiet                (out_quiet)
   );
 
@@ -859,18 +936,6 @@ module mar_seq
   assign resume_wr_ctx   = done_q.ctx;
   assign resume_wr       = resume_wr_q;
 
-  // standby loads are not built yet
-  assign pre_ready       = 1'b0;
-  assign pre_held        = 1'b0;
-  assign pre_ctx         = '0;
-  assign pre_loaded      = 1'b0;
-  assign front           = !idle;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_stub;
-  assign unused_stub = pre_valid || pre_drop || (|pre_job) || INST;
-  /* verilator lint_on UNUSEDSIGNAL */
-
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n)
       dma_cmd_valid && !dma_cmd_ready |=> dma_cmd_valid && $stable(
@@ -885,10 +950,32 @@ module mar_seq
       post_cmd
   ));
   assert property (@(posedge clk) disable iff (!rst_n) dma_done_valid |-> outstanding_q != '0);
-  assert property (@(posedge clk) disable iff (!rst_n) job_ready |-> idle);
+  assert property (@(posedge clk) disable iff (!rst_n) job_ready |-> idle || standby_q);
+  assert property (@(posedge clk) disable iff (!rst_n) !(take_pre && (take_fresh || take_match)));
+
+  // the tile channel
+  assert property (@(posedge clk) disable iff (!rst_n) tile_valid |-> front);
+  assert property (@(posedge clk) disable iff (!rst_n) feed_flush_req |-> front);
+  assert property (@(posedge clk) disable iff (!rst_n) (idle || standby_q) |-> !front);
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      front
+  ) |-> $past(
+      job_valid && job_ready
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(front) |-> $past(front_end));
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> !front);
+
+  // standby
+  assert property (@(posedge clk) disable iff (!rst_n) standby_q |-> !tile_valid && !post_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      standby_q && dma_cmd_valid |-> dma_cmd.op == DMA_LOAD);
+  assert property (@(posedge clk) disable iff (!rst_n) pre_loaded |-> pre_held && !drop_q);
+  assert property (@(posedge clk) disable iff (!rst_n) drop_q |-> standby_q && !done_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) drop_q |=> !load_valid && !vec_valid);
   assert property (@(posedge clk) disable iff (!rst_n)
       (tile_valid || post_valid || dma_cmd_valid) |-> state_q == SEQ_RUN);
   assert property (@(posedge clk) disable iff (!rst_n) idle |-> quad_want == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> outstanding_q == '0);
   assert property (@(posedge clk) disable iff (!rst_n) state_q == SEQ_RUN |-> layout_q.fits);
   assert property (@(posedge clk) disable iff (!rst_n)
       halt |=> !(store_valid || vec_valid || load_valid));

@@ -2,7 +2,8 @@ module mar_seq_issue
   import mar_pkg::*;
 #(
     parameter int unsigned FEED_DEPTH = 4,
-    parameter int unsigned POST_DEPTH = 4
+    parameter int unsigned POST_DEPTH = 4,
+    parameter logic INST = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -10,6 +11,8 @@ module mar_seq_issue
     input logic start,
     input logic halt,
     input logic stop,
+    // a standby job sends no tile, but passes over the finished tiles of its first visit
+    input logic hold,
     input logic withdraw,
 
     // job constants
@@ -123,6 +126,8 @@ module mar_seq_issue
     // first tile that has not started
     output logic               finished,
     output logic               quiet,
+    output logic               tile_held,
+    output logic               all_started,
     output logic               unstarted,
     output logic [  DIM_W-1:0] pos_tiles,
     output logic [  DIM_W-1:0] pos_nblk,
@@ -181,6 +186,7 @@ module mar_seq_issue
   } post_track_t;
 
   localparam int unsigned FeedCountW = $clog2(FEED_DEPTH + 1);
+  localparam int unsigned TagCountW = SEQ_INST_BIT;
   localparam int unsigned PostCountW = $clog2(POST_DEPTH + 1);
 
   // tile walker
@@ -242,7 +248,8 @@ module mar_seq_issue
   logic                           b_ready;
   logic                           quad_ok;
   logic                           dispatch;
-  logic         [      TAG_W-1:0] tag_q;
+  logic         [  TagCountW-1:0] tag_count_q;
+  logic         [      TAG_W-1:0] tag_next;
   logic         [      DIM_W-1:0] tiles_q;
 
   // tile register
@@ -357,7 +364,7 @@ module mar_seq_issue
   assign a_ready = (a_gap != '0) && !a_gap[DIM_W-1];
   assign b_ready = (b_gap != '0) && !b_gap[DIM_W-1];
   assign quad_ok = ((quad_on & quad_need) == quad_need);
-  assign dispatch = !halt && !stop && !skip_q && pos_valid && !tile_valid_q && a_ready && b_ready
+  assign dispatch = !halt && !stop && !hold && !skip_q && pos_valid && !tile_valid_q && a_ready && b_ready
       && quad_ok && feed_push_ready && post_push_ready
       && (!(block_first || walk_first_q) || store_space);
   assign skip = !halt && !stop && skip_q && pos_valid && a_ready && b_ready
@@ -370,6 +377,9 @@ module mar_seq_issue
   assign point_next.kc = kc;
   assign point_next.mt = mt;
   assign point_next.nt = nt;
+
+  // tiles count in the low tag bits, under the instance bit
+  assign tag_next = {INST, tag_count_q};
 
   assign out_row_next = out_row_q + out_m_step;
   assign psum_row_next = psum_row_q + psum_m_step;
@@ -386,7 +396,7 @@ module mar_seq_issue
     post_next.lane_load = lane_en && last_kc && (!(nt == '0 && last_nt) || nblk_first_eff);
     post_next.bias_line = bias_line + vec_off_q;
     post_next.scale_line = scale_line + vec_off_q;
-    post_next.tag = tag_q;
+    post_next.tag = tag_next;
     post_next.block_first = out_first_eff;
     post_next.block_last = block_last;
     post_next.nblk_first = nblk_first_eff;
@@ -409,7 +419,7 @@ module mar_seq_issue
       vec_off_q <= '0;
       c_row_q <= '0;
       c_col_q <= '0;
-      tag_q <= '0;
+      tag_count_q <= '0;
       tiles_q <= '0;
     end else if (start) begin
       a_cur_q <= '0;
@@ -427,10 +437,10 @@ module mar_seq_issue
       tiles_q <= start_tiles;
     end else if (withdraw && tile_valid_q) begin
       // the tag of a tile the feed never took is handed out again
-      tag_q <= feed_q.tag;
+      tag_count_q <= feed_q.tag[TagCountW-1:0];
     end else if (advance) begin
       if (dispatch) begin
-        tag_q   <= tag_q + 1'b1;
+        tag_count_q <= tag_count_q + 1'b1;
         tiles_q <= tiles_q + 1'b1;
       end
       if (!last_nt) begin
@@ -508,7 +518,7 @@ module mar_seq_issue
       k_len_q <= k_len;
       feed_q.a_release <= a_release_next;
       feed_q.b_release <= b_release_next;
-      feed_q.tag <= tag_q;
+      feed_q.tag <= tag_next;
       point_q <= point_next;
       post_q <= post_next;
     end
@@ -701,6 +711,8 @@ module mar_seq_issue
 
   assign finished = !pos_valid;
   assign quiet = !tile_valid_q && (feed_count == '0) && (post_count == '0) && (track_count == '0);
+  assign tile_held = tile_valid_q;
+  assign all_started = (start_count == '0);
   assign unstarted = dropped_q || withdrawn_q;
 
   // a dropped tile is older than a withdrawn one

@@ -4,6 +4,7 @@ module mar_seq_load
     parameter int unsigned TRACK_DEPTH = 32,
     parameter logic [1:0] STREAM_A = 2'd0,
     parameter logic [1:0] STREAM_B = 2'd1,
+    parameter logic INST = 1'b0,
     localparam int unsigned TrackIndexW = $clog2(TRACK_DEPTH)
 ) (
     input logic clk,
@@ -11,6 +12,13 @@ module mar_seq_load
 
     input logic start,
     input logic halt,
+
+    // a standby job loads only up to its first tile
+    input  logic               limit,
+    input  logic [BLOCK_W-1:0] limit_mt,
+    input  logic [BLOCK_W-1:0] limit_nt,
+    output logic               reached,
+    output logic               counted,
 
     // job constants
     input logic [   CTX_ID_W-1:0] ctx,
@@ -69,7 +77,7 @@ module mar_seq_load
     output mar_dma_cmd_t cmd
 );
 
-  localparam int unsigned TagIndexW = TAG_W - 2;
+  localparam int unsigned TagIndexW = SEQ_INST_BIT - 2;
 
   // position of the next load
   logic                           pos_valid;
@@ -134,6 +142,8 @@ module mar_seq_load
   logic                           issue_b;
   logic                           skip;
   logic                           step;
+  logic                           hold;
+  logic                           reached_q;
   logic                           cmd_valid_q;
   mar_dma_cmd_t                   cmd_q;
   mar_dma_cmd_t                   a_cmd;
@@ -142,20 +152,20 @@ module mar_seq_load
   // the load walk needs no block remainders, chunk index or output halves
   /* verilator lint_off PINCONNECTEMPTY */
   mar_seq_loop u_loop (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start      (start),
-      .stop       (halt),
-      .advance    (step),
-      .m          (m),
-      .mb         (mb),
-      .nb         (nb),
-      .tile_rows  (tile_rows),
-      .tile_cols  (tile_cols),
-      .mb_rows    (mb_rows),
-      .nb_cols    (nb_cols),
-      .k          (k),
-      .kc_eff     (kc_eff),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (start),
+      .stop          (halt),
+      .advance       (step),
+      .m             (m),
+      .mb            (mb),
+      .nb            (nb),
+      .tile_rows     (tile_rows),
+      .tile_cols     (tile_cols),
+      .mb_rows       (mb_rows),
+      .nb_cols       (nb_cols),
+      .k             (k),
+      .kc_eff        (kc_eff),
       .start_nblk    (start_nblk),
       .start_mblk    (start_mblk),
       .start_kc      (start_kc),
@@ -163,30 +173,30 @@ module mar_seq_load
       .start_m_rem   (start_m_rem),
       .start_n_rem   (start_n_rem),
       .start_out_half(1'b0),
-      .valid      (pos_valid),
-      .nblk       (),
-      .mblk       (),
-      .kc         (),
-      .k_first    (k_first),
-      .k_len      (k_len),
-      .first_kc   (),
-      .last_kc    (last_kc),
-      .single_kc  (single_kc),
-      .mt         (mt),
-      .nt         (nt),
-      .m_valid    (m_valid),
-      .n_valid    (n_valid),
-      .m_rem_blk  (),
-      .n_rem_blk  (),
-      .first_mblk (first_mblk),
-      .first_nblk (first_nblk),
-      .last_mt    (last_mt),
-      .last_nt    (last_nt),
-      .last_mblk  (last_mblk),
-      .last_nblk  (),
-      .single_mblk(single_mblk),
-      .a_half     (a_half),
-      .out_half   ()
+      .valid         (pos_valid),
+      .nblk          (),
+      .mblk          (),
+      .kc            (),
+      .k_first       (k_first),
+      .k_len         (k_len),
+      .first_kc      (),
+      .last_kc       (last_kc),
+      .single_kc     (single_kc),
+      .mt            (mt),
+      .nt            (nt),
+      .m_valid       (m_valid),
+      .n_valid       (n_valid),
+      .m_rem_blk     (),
+      .n_rem_blk     (),
+      .first_mblk    (first_mblk),
+      .first_nblk    (first_nblk),
+      .last_mt       (last_mt),
+      .last_nt       (last_nt),
+      .last_mblk     (last_mblk),
+      .last_nblk     (),
+      .single_mblk   (single_mblk),
+      .a_half        (a_half),
+      .out_half      ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -205,10 +215,11 @@ module mar_seq_load
   assign b_resident = b_issued - b_released;
   assign b_free = (b_resident < b_prev_q);
 
-  assign can_load = !halt && !cmd_valid_q;
+  assign hold = limit && reached_q;
+  assign can_load = !halt && !hold && !cmd_valid_q;
   assign issue_a = can_load && a_pending && a_free && a_room;
   assign issue_b = can_load && !a_pending && need_b && b_free && b_room;
-  assign skip = !halt && pos_valid && !a_pending && !need_b;
+  assign skip = !halt && !hold && pos_valid && !a_pending && !need_b;
   assign step = skip || issue_b || (issue_a && !need_b);
 
   assign a_half_line = a_half ? a1_line : a0_line;
@@ -225,7 +236,7 @@ module mar_seq_load
   always_comb begin
     a_cmd = '0;
     a_cmd.op = DMA_LOAD;
-    a_cmd.tag = {STREAM_A, TagIndexW'(a_issued)};
+    a_cmd.tag = {INST, STREAM_A, TagIndexW'(a_issued)};
     a_cmd.ctx = ctx;
     a_cmd.ext_addr = a_ext_q + (trans_a ? a_kaddr_q : ADDR_W'(a_k_offset));
     a_cmd.ext_stride = a_stride;
@@ -239,7 +250,7 @@ module mar_seq_load
   always_comb begin
     b_cmd = '0;
     b_cmd.op = DMA_LOAD;
-    b_cmd.tag = {STREAM_B, TagIndexW'(b_issued)};
+    b_cmd.tag = {INST, STREAM_B, TagIndexW'(b_issued)};
     b_cmd.ctx = ctx;
     b_cmd.ext_addr = b_ext_q + (trans_b ? ADDR_W'(b_k_offset) : b_kaddr_q);
     b_cmd.ext_stride = b_stride;
@@ -349,6 +360,20 @@ module mar_seq_load
     end
   end
 
+  // last tile of the first visit that a standby job loads for
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reached_q <= 1'b0;
+    end else if (start) begin
+      reached_q <= 1'b0;
+    end else if (step && first_visit_q && (mt == limit_mt) && (nt == limit_nt)) begin
+      reached_q <= 1'b1;
+    end
+  end
+
+  assign reached = reached_q;
+  assign counted = (a_loaded == a_issued) && (b_loaded == b_issued);
+
   // command register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -403,6 +428,7 @@ module mar_seq_load
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) !(issue_a && issue_b));
+  assert property (@(posedge clk) disable iff (!rst_n) hold |-> !step && !issue_a && !issue_b);
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid_q && !cmd_ready && !halt && !start |=> cmd_valid_q && $stable(
       cmd_q

@@ -3,7 +3,8 @@ module mar_seq_out
 #(
     parameter int unsigned STORE_DEPTH = 4,
     parameter logic [1:0] STREAM_VEC = 2'd2,
-    parameter logic [1:0] STREAM_STORE = 2'd3
+    parameter logic [1:0] STREAM_STORE = 2'd3,
+    parameter logic INST = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -58,6 +59,7 @@ module mar_seq_out
     output logic         vec_valid,
     input  logic         vec_ready,
     output mar_dma_cmd_t vec_cmd,
+    output logic         vec_first_done,
 
     output logic quiet
 );
@@ -71,7 +73,7 @@ module mar_seq_out
   } store_entry_t;
 
   localparam int unsigned StoreCountW = $clog2(STORE_DEPTH + 1);
-  localparam int unsigned TagIndexW = TAG_W - 2;
+  localparam int unsigned TagIndexW = SEQ_INST_BIT - 2;
 
   // stores
   store_entry_t                   store_next;
@@ -162,7 +164,7 @@ module mar_seq_out
   always_comb begin
     store_cmd_next = '0;
     store_cmd_next.op = DMA_STORE;
-    store_cmd_next.tag = {STREAM_STORE, TagIndexW'(store_head.half)};
+    store_cmd_next.tag = {INST, STREAM_STORE, TagIndexW'(store_head.half)};
     store_cmd_next.ctx = ctx;
     store_cmd_next.ext_addr = store_head.c_row + store_head.c_col;
     store_cmd_next.ext_stride = c_stride;
@@ -191,7 +193,7 @@ module mar_seq_out
   always_comb begin
     vec_next = '0;
     vec_next.op = DMA_LOAD;
-    vec_next.tag = {STREAM_VEC, TagIndexW'(!vec_is_bias)};
+    vec_next.tag = {INST, STREAM_VEC, TagIndexW'(!vec_is_bias)};
     vec_next.ctx = ctx;
     vec_next.ext_addr = vec_is_bias ? bias_ext_q : scale_ext_q;
     vec_next.rows = DIM_W'(1);
@@ -262,6 +264,9 @@ module mar_seq_out
   assign head_out_free = !post_head_block_first || !out_busy_q[post_head_half];
   assign head_vec_ready = !post_head_nblk_first || !vec_en || (vec_loaded_q != post_nblk_q);
   assign post_gate = (head_out_free && head_vec_ready) || (halt && dma_quiet);
+
+  // vectors of the first N block have landed, all that a standby job loads
+  assign vec_first_done = !vec_en || (vec_loaded_q != '0);
 
   assign quiet = (store_count == '0) && !store_valid_q && !vec_valid_q;
 

@@ -1,5 +1,8 @@
-module tb_mar_seq;
+module tb_mar_seq
   import mar_pkg::*;
+#(
+    parameter logic INST = 1'b0
+);
 
   localparam int Dim = 32;
   localparam int MemBytes = 1 << 22;
@@ -138,7 +141,8 @@ module tb_mar_seq;
   logic [TAG_W-1:0] feed_start_tag;
 
   mar_seq #(
-      .CFG(MAR_CFG_FULL)
+      .CFG (MAR_CFG_FULL),
+      .INST(INST)
   ) dut (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -424,6 +428,48 @@ module tb_mar_seq;
     plan_total = plan_feed.size();
   endfunction
 
+  // standby job: the region of each operand that its first tile, or the saved tile and the
+  // tiles before it in its visit, reads
+  typedef struct {
+    job_cfg_t cfg;
+    int m_lo;
+    int m_hi;
+    int n_lo;
+    int n_hi;
+    int n_blk_hi;
+    int k_lo;
+    int k_hi;
+    int a_strips;
+    int b_strips;
+    int vectors;
+  } standby_t;
+
+  standby_t sb;
+  mar_gemm_t sb_gemm;
+  int sb_strips;
+  int sb_vectors;
+  int sb_late;
+  bit sb_dropping;
+  int sb_after_drop;
+
+  function automatic standby_t standby_region(job_cfg_t j, tile_exp_t e);
+    standby_t r;
+    int tm = rows_of(j.shape);
+    int tn = cols_of(j.shape);
+    r.cfg = j;
+    r.m_lo = e.mblk * j.mb * tm;
+    r.m_hi = min2(j.m, r.m_lo + (e.mt + 1) * tm);
+    r.n_lo = e.nblk * j.nb * tn;
+    r.n_blk_hi = min2(j.n, r.n_lo + j.nb * tn);
+    r.n_hi = (e.mt > 0) ? r.n_blk_hi : min2(j.n, r.n_lo + (e.nt + 1) * tn);
+    r.k_lo = e.k0;
+    r.k_hi = e.k0 + e.k_len;
+    r.a_strips = e.mt + 1;
+    r.b_strips = (r.n_hi - r.n_lo + tn - 1) / tn;
+    r.vectors = int'(j.bias_en) + int'(j.scale_en);
+    return r;
+  endfunction
+
   // DMA model
   dma_op dma_pending[$];
   longint rd_free;
@@ -475,6 +521,35 @@ module tb_mar_seq;
     end
   endfunction
 
+  // rows [row_lo, row_hi) and elements [col_lo, col_hi) of a stored operand
+  function automatic bit inside_box(mar_dma_cmd_t c, longint addr, int stride, mar_fmt_e f,
+                                    int row_lo, int row_hi, int col_lo, int col_hi);
+    int byte_lo = (f == FMT_INT4) ? col_lo / 2 : col_lo;
+    int byte_hi = (f == FMT_INT4) ? (col_hi + 1) / 2 : col_hi;
+    return inside_rows(c, addr + longint'(row_lo) * stride + byte_lo, stride, row_hi - row_lo,
+                       byte_hi - byte_lo);
+  endfunction
+
+  function automatic void check_standby_load(mar_dma_cmd_t c);
+    job_cfg_t j = sb.cfg;
+    bit in_a;
+    bit in_b;
+    bit in_v;
+    in_a = j.trans_a ? inside_box(c, j.a_addr, j.a_stride, j.fmt_a, sb.k_lo, sb.k_hi, sb.m_lo, sb.m_hi)
+                     : inside_box(c, j.a_addr, j.a_stride, j.fmt_a, sb.m_lo, sb.m_hi, sb.k_lo, sb.k_hi);
+    in_b = j.trans_b ? inside_box(c, j.b_addr, j.b_stride, j.fmt_b, sb.n_lo, sb.n_hi, sb.k_lo, sb.k_hi)
+                     : inside_box(c, j.b_addr, j.b_stride, j.fmt_b, sb.k_lo, sb.k_hi, sb.n_lo, sb.n_hi);
+    in_v = (j.bias_en && inside_rows(c, j.bias_addr + 4 * sb.n_lo, 4 * j.n, 1, 4 * (sb.n_blk_hi - sb.n_lo)))
+        || (j.scale_en && inside_rows(c, j.scale_addr + 4 * sb.n_lo, 4 * j.n, 1, 4 * (sb.n_blk_hi - sb.n_lo)));
+    if (c.op != DMA_LOAD || !(in_a || in_b || in_v)) begin
+      fail($sformatf("standby command at %0h, %0d rows of %0d bytes, beyond the first tile",
+                     c.ext_addr, c.rows, c.row_bytes));
+    end
+    if (in_v) sb_vectors++;
+    else sb_strips++;
+    if (sb_dropping) sb_after_drop++;
+  endfunction
+
   tile_op feed_wait[$];
   tile_op feed_cur;
   longint feed_end;
@@ -521,9 +596,12 @@ module tb_mar_seq;
     op.err = (err_at != 0) && (dma_cmds == err_at);
     if (err_cycle >= 0 && cycle > err_cycle + 1) cmds_after_err++;
     if (c.ctx != CTX_ID_W'(cur_ctx)) fail("DMA command with a foreign context");
+    if (c.tag[SEQ_INST_BIT] != INST) fail($sformatf("DMA tag %0h without the instance bit", c.tag));
+    if ((c.op == DMA_STORE) != (c.tag[7:6] == 2'd3)) fail($sformatf("DMA tag %0h, stream code", c.tag));
     dma_range(c, lo, hi);
     if (!in_window(lo, hi)) fail($sformatf("DMA lines %0d..%0d outside window", lo, hi - 1));
     nbeats = dma_beats(c);
+    if (pre_held) check_standby_load(c);
     if (c.op == DMA_LOAD) begin
       check_load_hazard(c);
       check_load_source(c);
@@ -547,6 +625,7 @@ module tb_mar_seq;
       end else begin
         op.due = cycle + $urandom_range(300, 1);
       end
+      if (pre_held && sb_late > 0) op.due = cycle + $urandom_range(sb_late, sb_late / 2);
     end else if (c.op == DMA_STORE) begin
       for (int r = 0; r < int'(c.rows); r++) begin
         for (int l = 0; l < ceil_lines(int'(c.row_bytes)); l++) begin
@@ -675,7 +754,9 @@ module tb_mar_seq;
     if (flushing && !flush_first) fail("tile accepted during the flush");
     if (err_cycle >= 0 && cycle > err_cycle + 1) tiles_after_err++;
     if ((quad_on & need) != need) fail("tile accepted before the quadrants are on");
-    if (t.tag != TAG_W'(expect_tag)) fail($sformatf("tile tag %0d, expected %0d", t.tag, TAG_W'(expect_tag)));
+    if (t.tag != {INST, 8'(expect_tag)}) begin
+      fail($sformatf("tile tag %0h, expected %0h", t.tag, {INST, 8'(expect_tag)}));
+    end
     expect_tag++;
     if (plan_feed.size() == 0) begin
       fail("tile beyond the end of the walk");
@@ -961,6 +1042,7 @@ module tb_mar_seq;
     post_done_valid <= 1'b0;
     if (post_valid && post_ready) begin
       if (dropped_tag.exists(int'(post_cmd.tag))) fail($sformatf("post command of dropped tile %0d", post_cmd.tag));
+      if (post_cmd.tag[SEQ_INST_BIT] != INST) fail("post tag without the instance bit");
       post_wait.push_back(post_cmd);
     end
     if (post_tile != null && cycle >= post_end) begin
@@ -1019,6 +1101,20 @@ module tb_mar_seq;
   mar_job_done_t last_done;
   longint accept_cycle;
   longint done_cycle;
+  // the tile channel and the standby job
+  bit front_was;
+  bit front_fell;
+  bit accepted_was;
+  bit dispatched;
+  bit match_timed;
+  longint match_cycle;
+  longint first_tile_wait;
+  longint first_tile_worst;
+  int first_tile_timed;
+  longint pre_cycle;
+  longint pre_loaded_cycle;
+  bit pre_loaded_was;
+  localparam int FirstTileBound = 2;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1047,19 +1143,65 @@ module tb_mar_seq;
       flushing = 1'b0;
       flush_first = 1'b0;
       feed_stall = 0;
+      front_was = 1'b0;
+      accepted_was = 1'b0;
+      dispatched = 1'b0;
+      match_timed = 1'b0;
+      pre_loaded_was = 1'b0;
       cycle = 0;
     end else begin
       cycle++;
       if (job_valid && job_ready) begin
         accepts++;
         accept_cycle = cycle;
+        if (dispatched) fail("a job accepted while another one runs");
+        dispatched = 1'b1;
+        front_fell = 1'b0;
+        // a held job whose loads are in and whose quadrants are on sends its first tile at once
+        match_timed = pre_held && pre_loaded && quad_on == quads_of(cur.shape) && err_at == 0;
+        match_cycle = cycle;
       end
+      if (pre_valid && pre_ready) begin
+        pre_cycle = cycle;
+        if (!idle || job_valid) fail("standby job taken while busy");
+      end
+      if (pre_loaded && !pre_loaded_was) pre_loaded_cycle = cycle;
+      pre_loaded_was = pre_loaded;
+      if (pre_loaded && !pre_held) fail("pre_loaded without a standby job");
+      if (tile_valid && match_timed) begin
+        first_tile_wait = cycle - match_cycle;
+        if (first_tile_wait > FirstTileBound) begin
+          fail($sformatf("first tile %0d cycles after the match", first_tile_wait));
+        end
+        if (first_tile_wait > first_tile_worst) first_tile_worst = first_tile_wait;
+        first_tile_timed++;
+        match_timed = 1'b0;
+      end
+
+      // the tile channel is held from acceptance until no tile follows and all have started
+      if (front && !front_was && !accepted_was) fail("front rose without a job accepted");
+      if (!front && front_was) begin
+        if (front_fell) fail("front fell twice for one job");
+        foreach (feed_wait[i]) begin
+          if (!feed_wait[i].started) fail("front fell with a tile in the feed that has not started");
+        end
+        front_fell = 1'b1;
+      end
+      if (tile_valid && !front) fail("tile presented without front");
+      if (feed_flush_req && !front) fail("flush requested without front");
+      if (front && !dispatched) fail("front in idle or standby");
+      if (done_valid && front) fail("front still high at done");
+      if (done_valid && !front_fell) fail("front never fell");
+      front_was = front;
+      accepted_was = job_valid && job_ready;
       if (done_valid) begin
+        if (!dispatched) fail("done without a dispatched job");
+        dispatched = 1'b0;
         dones++;
         last_done  = done;
         done_cycle = cycle;
       end
-      if (job_ready && !idle) fail("job_ready while busy");
+      if (job_ready && !idle && !(pre_held && job == sb_gemm)) fail("job_ready while busy");
       if (idle && quad_want != '0) fail("quadrants wanted while idle");
       if (quad_want != '0 && quad_want != quads_of(cur.shape)) fail("quadrants for the shape");
       if (resume_wr_valid) begin
@@ -1080,7 +1222,7 @@ module tb_mar_seq;
       tile_was_valid = tile_valid;
       tile_was_taken = tile_valid && tile_ready;
       // the flush request follows a preemption in the same cycle once tiles are in the feed
-      if ((preempt_req || abort_req) && !preempt_was && !idle && tiles_run > 0 && flushes_run == 0 &&
+      if ((preempt_req || abort_req) && !preempt_was && front && tiles_run > 0 && flushes_run == 0 &&
           !feed_flush_req) begin
         fail("no flush request in the cycle of the preemption");
       end
@@ -1369,6 +1511,173 @@ module tb_mar_seq;
     job = '0;
   endtask
 
+  // standby jobs
+  task automatic standby_begin(mar_gemm_t g, tile_exp_t first);
+    @(negedge clk);
+    if (!idle) fail("not idle before the standby job");
+    sb = standby_region(cur, first);
+    sb_gemm = g;
+    sb_strips = 0;
+    sb_vectors = 0;
+    sb_dropping = 1'b0;
+    sb_after_drop = 0;
+    pre_job = g;
+    pre_valid = 1'b1;
+    do @(negedge clk); while (!pre_held);
+    pre_valid = 1'b0;
+    pre_job = '0;
+  endtask
+
+  // 0: loads complete, 1: in set-up, 2: first load accepted
+  task automatic standby_wait(int phase, string name);
+    longint t0 = cycle;
+    case (phase)
+      0: begin
+        while (!pre_loaded) begin
+          @(negedge clk);
+          if (cycle - t0 > JobTimeout) $fatal(1, "%s: standby loads never complete", name);
+        end
+        if (err_at == 0 && (sb_strips != sb.a_strips + sb.b_strips || sb_vectors != sb.vectors)) begin
+          fail($sformatf("standby loaded %0d strips and %0d vectors, expected %0d and %0d",
+                         sb_strips, sb_vectors, sb.a_strips + sb.b_strips, sb.vectors));
+        end
+        repeat ($urandom_range(30, 0)) @(negedge clk);
+      end
+      1: repeat ($urandom_range(15, 0)) @(negedge clk);
+      default: begin
+        while (sb_strips + sb_vectors == 0) begin
+          @(negedge clk);
+          if (cycle - t0 > JobTimeout) $fatal(1, "%s: no standby load", name);
+        end
+        repeat ($urandom_range(3, 0)) @(negedge clk);
+      end
+    endcase
+  endtask
+
+  task automatic dispatch_held(mar_gemm_t g);
+    run_begin();
+    job = g;
+    job_valid = 1'b1;
+    do @(negedge clk); while (accept_cycle != cycle);
+    job_valid = 1'b0;
+    job = '0;
+  endtask
+
+  function automatic void job_begin(job_cfg_t j, string name, int fail_at);
+    cur = j;
+    cur_name = $sformatf("%s (%s)", name, job_text(j));
+    cur_ctx = $urandom_range(31, 0);
+    place_check(j);
+    plan_tiles(j);
+    err_at = fail_at;
+    err_cycle = -1;
+    cmds_after_err = 0;
+    tiles_after_err = 0;
+    dma_cmds = 0;
+    fill_memory(j);
+  endfunction
+
+  // a standby job, then the same job dispatched, with or without a failed standby load
+  task automatic run_standby(job_cfg_t j, string name, int phase, bit with_error = 1'b0);
+    mar_gemm_t g;
+    int dones_before;
+    int tiles_before;
+    int cmds_before;
+    standby_t r;
+    job_begin(j, name, 0);
+    r = standby_region(j, plan_feed[0]);
+    if (with_error) err_at = $urandom_range(r.a_strips + r.b_strips + r.vectors, 1);
+    g = to_gemm(j, cur_ctx);
+    dones_before = dones;
+    tiles_before = tiles_seen;
+    standby_begin(g, plan_feed[0]);
+    standby_wait(with_error ? 0 : phase, name);
+    cmds_before = dma_cmds;
+    dispatch_held(g);
+    wait_done(dones_before, name);
+    if (with_error) begin
+      if (last_done.status != ST_DMA_ERROR) fail($sformatf("status %0d", last_done.status));
+      if (err_cycle < 0) fail("error was not injected");
+      if (tiles_seen != tiles_before) fail("a tile was sent after a failed standby load");
+      if (dma_cmds != cmds_before) fail("a DMA command was sent after a failed standby load");
+      $display("%s: %s, standby load %0d failed, retired at dispatch", name, job_text(j), err_at);
+      err_at = 0;
+    end else begin
+      if (last_done.status != ST_OK) fail($sformatf("status %0d", last_done.status));
+      if (tiles_seen - tiles_before != plan_total || plan_feed.size() != 0) begin
+        fail($sformatf("%0d tiles issued, %0d expected", tiles_seen - tiles_before, plan_total));
+      end
+      check_result(j);
+      $display("%s: %s, standby phase %0d, %0d tiles, %0d cycles", name, job_text(j), phase,
+               plan_total, done_cycle - accept_cycle);
+    end
+  endtask
+
+  // drop a standby job and run another job of the same context in the same window at once; the
+  // dropped loads land late. A mismatching job waits without pre_drop first.
+  task automatic run_drop(job_cfg_t j, string name, int phase, bit mismatch);
+    mar_gemm_t g;
+    mar_gemm_t g2;
+    job_cfg_t j2;
+    int dones_before;
+    int tiles_before;
+    int ctx;
+    job_begin(j, name, 0);
+    ctx = cur_ctx;
+    g = to_gemm(j, ctx);
+    sb_late = 600;
+    standby_begin(g, plan_feed[0]);
+    standby_wait(phase, name);
+    if (mismatch) begin
+      j2 = j;
+      g2 = g;
+      g2.desc_idx = g.desc_idx + 1'b1;
+    end else begin
+      j2 = random_job();
+      j2.win_base = j.win_base;
+      j2.win_lines = j.win_lines;
+      place(j2);
+      g2 = to_gemm(j2, ctx);
+      g2.desc_idx = g.desc_idx;
+    end
+    job = g2;
+    job_valid = 1'b1;
+    if (mismatch) begin
+      repeat ($urandom_range(40, 10)) begin
+        @(negedge clk);
+        if (accept_cycle == cycle) fail("a mismatching job was taken over a standby");
+      end
+    end
+    pre_drop = 1'b1;
+    sb_dropping = 1'b1;
+    @(negedge clk);
+    pre_drop = 1'b0;
+    while (accept_cycle != cycle) @(negedge clk);
+    job_valid = 1'b0;
+    job = '0;
+    sb_late = 0;
+    if (dma_pending.size() != 0) fail("next job taken before the dropped loads landed");
+    if (sb_after_drop > 1) fail($sformatf("%0d standby loads after the drop", sb_after_drop));
+    sb_dropping = 1'b0;
+
+    // the next job is checked as a job of its own from here
+    dones_before = dones;
+    tiles_before = tiles_seen;
+    cur = j2;
+    cur_name = $sformatf("%s, next (%s)", name, job_text(j2));
+    place_check(j2);
+    plan_tiles(j2);
+    fill_memory(j2);
+    run_begin();
+    wait_done(dones_before, name);
+    if (last_done.status != ST_OK) fail($sformatf("status %0d", last_done.status));
+    if (tiles_seen - tiles_before != plan_total || plan_feed.size() != 0) begin
+      fail($sformatf("%0d tiles issued, %0d expected", tiles_seen - tiles_before, plan_total));
+    end
+    check_result(j2);
+    $display("%s: dropped in phase %0d, then %s, %0d tiles", name, phase, job_text(j2), plan_total);
+  endtask
+
   // wait until a random tile of the run, often the first or the last, is accepted or started
   task automatic wait_tile(int dones_before);
     int remaining = plan_feed.size();
@@ -1387,7 +1696,7 @@ module tb_mar_seq;
 
   // preempt up to stops times, resume from each saved point, and require the full result
   task automatic run_preempt(job_cfg_t j, string name, int stops, int max_delay, bit early = 1'b0,
-                             bit by_tile = 1'b0);
+                             bit by_tile = 1'b0, bit via_standby = 1'b0);
     mar_gemm_t g;
     int tiles_before;
     int dones_before;
@@ -1408,7 +1717,13 @@ module tb_mar_seq;
     while (!finished) begin
       dones_before = dones;
       writes_before = resume_writes;
-      present(g);
+      if (via_standby && suspensions > 0) begin
+        standby_begin(g, plan_feed[0]);
+        standby_wait($urandom_range(2, 0), name);
+        dispatch_held(g);
+      end else begin
+        present(g);
+      end
       if (suspensions < stops) begin
         // an early stop after a resume lands in set-up or while passing over finished tiles
         int delay = (early && suspensions > 0) ? $urandom_range(40, 0) : $urandom_range(max_delay, 1);
@@ -1608,6 +1923,11 @@ module tb_mar_seq;
     pre_valid = 1'b0;
     pre_drop = 1'b0;
     pre_job = '0;
+    sb_gemm = '0;
+    sb_late = 0;
+    sb_dropping = 1'b0;
+    first_tile_worst = 0;
+    first_tile_timed = 0;
     flushing = 1'b0;
     flush_first = 1'b0;
     feed_stall = 0;
@@ -1792,6 +2112,38 @@ module tb_mar_seq;
                 i >= 3, 3000);
     end
 
+    // standby jobs dispatched after their loads, in set-up and with loads in flight, in every
+    // shape and chunk case
+    for (int i = 0; i < 18; i++) begin
+      j = random_job(i % 4, i % 3, i / 3);
+      run_standby(j, $sformatf("standby %0d", i), (i + i / 3) % 3);
+    end
+    for (int i = 0; i < 3; i++) begin
+      j = random_job(-1, i, 3 + i);
+      even_int4_chunks(j);
+      run_standby(j, $sformatf("standby load error %0d", i), 0, 1'b1);
+    end
+
+    // drops in every phase, each followed at once by a job of the same context and window
+    for (int i = 0; i < 6; i++) begin
+      j = random_job(-1, -1, (i % 2 != 0) ? 4 : 0);
+      run_drop(j, $sformatf("drop %0d", i), i % 3, i >= 3);
+    end
+
+    // resumed jobs that come back through a standby
+    for (int i = 0; i < 4; i++) begin
+      j = random_job(i, 2 - i % 3, 3 + i % 3);
+      j.m = 100;
+      j.n = 70;
+      j.k = 100;
+      j.mb = 2;
+      j.nb = 2;
+      j.kc = pick_kc(j.k, 3 + i % 3);
+      even_int4_chunks(j);
+      place(j);
+      run_preempt(j, $sformatf("resume through standby %0d", i), 3, 0, 1'b0, 1'b1, 1'b1);
+    end
+
     // reset in mid-job, then a job in the first cycle after reset
     j   = random_job(0, 0, 0);
     j.m = 256;
@@ -1873,11 +2225,26 @@ module tb_mar_seq;
              bench_ksteps, util / 10, util % 10);
     if (bench_cycles > BenchBudget) fail($sformatf("benchmark over %0d cycles", BenchBudget));
 
+    // standby loads of the benchmark's first tile at the benchmark latency
+    job_begin(j, "standby lead", 0);
+    standby_begin(to_gemm(j, cur_ctx), plan_feed[0]);
+    standby_wait(0, "standby lead");
+    $display("standby %0dx%0dx%0d: pre_valid to pre_loaded %0d cycles", j.m, j.n, j.k,
+             pre_loaded_cycle - pre_cycle);
+    pre_drop = 1'b1;
+    @(negedge clk);
+    pre_drop = 1'b0;
+    while (!idle) @(negedge clk);
+
+    $display("first tile of a loaded standby job: worst %0d cycles after acceptance over %0d jobs",
+             first_tile_worst, first_tile_timed);
+    if (first_tile_timed == 0) fail("no first tile of a loaded standby job was timed");
+
     $display("flushes dropped %0d tiles, and %0d tiles were withdrawn before the feed took them",
              dropped_total, withdrawn_total);
     if (dropped_total == 0) fail("no flush dropped a tile");
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
-    $display("PASS tb_mar_seq: %0d jobs", accepts);
+    $display("PASS tb_mar_seq (instance %0d): %0d jobs", INST, accepts);
     $finish;
   end
 

@@ -3,12 +3,19 @@ SEQ_SRCS  := rtl/mar_pkg.sv rtl/mar_fifo.sv rtl/mar_seq_loop.sv rtl/mar_seq_trac
              rtl/mar_seq_load.sv rtl/mar_seq_queue.sv rtl/mar_seq_issue.sv rtl/mar_seq_out.sv rtl/mar_seq.sv \
              dv/seq/tb_mar_seq.sv
 
-.PHONY: test-seq
-test-seq: $(SEQ_BUILD)/Vtb_mar_seq
-	$(SEQ_BUILD)/Vtb_mar_seq +verilator+rand+reset+2 +verilator+seed+11
+# both instance numbers, since every tag carries the instance in its top bit
+.PHONY: test-seq test-seq-inst0 test-seq-inst1
+test-seq: test-seq-inst0 test-seq-inst1
 
-$(SEQ_BUILD)/Vtb_mar_seq: $(SEQ_SRCS) dv/seq/test.mk
-	@mkdir -p $(SEQ_BUILD)
-	$(VERILATOR_SIM) --top-module tb_mar_seq -Mdir $(SEQ_BUILD) -o Vtb_mar_seq $(SEQ_SRCS)
+test-seq-inst0: $(SEQ_BUILD)/inst0/Vtb_mar_seq
+	$(SEQ_BUILD)/inst0/Vtb_mar_seq +verilator+rand+reset+2 +verilator+seed+11
+
+test-seq-inst1: $(SEQ_BUILD)/inst1/Vtb_mar_seq
+	$(SEQ_BUILD)/inst1/Vtb_mar_seq +verilator+rand+reset+2 +verilator+seed+12
+
+$(SEQ_BUILD)/inst%/Vtb_mar_seq: $(SEQ_SRCS) dv/seq/test.mk
+	@mkdir -p $(SEQ_BUILD)/inst$*
+	$(VERILATOR_SIM) --top-module tb_mar_seq -GINST=$* -Mdir $(SEQ_BUILD)/inst$* -o Vtb_mar_seq \
+	  $(SEQ_SRCS)
 
 UNIT_TESTS += test-seq
