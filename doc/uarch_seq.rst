@@ -6,6 +6,8 @@ It loads operand strips and bias and scale vectors into the context's scratchpad
 Loads, tiles and stores overlap.
 Every load is issued as soon as its buffer is free, so the strips of later tiles arrive while the array works on earlier ones.
 A preemption request stops the job at a tile boundary, has the feed drop the tiles it holds that have not started, and saves a resume point, and a job that arrives with a resume point continues from it.
+An idle unit can also take a standby job, run its setup and load only the strips of its first tile, and continue from there without repeating either when the same job is dispatched.
+Two instances sit behind ``mar_seq_dual``, described under Two instances below, and the parameter ``INST`` gives the instance number that every tag carries.
 
 ::
 
@@ -52,40 +54,52 @@ Ports
      - Description
    * - ``job_valid``, ``job_ready``, ``job``
      - in, out, in
-     - Decoded GEMM from ``mar_cmd``. ``job_ready`` is high only while the unit is idle.
+     - Decoded GEMM. ``job_ready`` is high while the unit is idle, and while it holds a standby job equal to ``job`` in every field and is not dropping it.
    * - ``done_valid``, ``done``
      - out
      - One pulse per job with the context, the status and ``suspended``.
    * - ``idle``
      - out
-     - No job is active and nothing is in flight.
+     - No job is active, no standby job is held and nothing is in flight.
+   * - ``front``
+     - out
+     - The dispatched job holds the tile channel (see `Tile channel`_).
    * - ``preempt_req``
      - in
-     - Start no further tile of the running job. Sampled in every cycle outside idle and held until the job ends.
+     - Start no further tile of the running job. Sampled only while ``front`` is high.
    * - ``abort_req``, ``abort_status``
      - in
-     - Abort the running job and retire it with ``abort_status`` (ST_BUDGET_ABORT or ST_SW_ABORT). Sampled like ``preempt_req``. The first request of a job sets the status.
+     - Abort the dispatched job and retire it with ``abort_status`` (ST_BUDGET_ABORT or ST_SW_ABORT). Sampled in every cycle from the cycle after acceptance until ``done``, and ignored for a standby job. The first request of a job sets the status.
    * - ``feed_flush_req``
      - out
-     - Drop the tiles that the feed holds and has not started. A level, from the cycle a preemption or abort request is seen until ``feed_flush_done``.
+     - Drop the tiles that the feed holds and has not started. A level, from the cycle a preemption or abort request is seen while ``front`` is high until ``feed_flush_done``.
    * - ``feed_flush_done``, ``feed_flush_dropped``
      - in
      - One pulse per flush with the number of accepted tile commands dropped (0 to 4).
    * - ``feed_start_valid``, ``feed_start_tag``
      - in
-     - The first k-step of the tagged tile has issued into the array. Tags arrive in tile order.
+     - The first k-step of the tagged tile has issued into the array. Tags arrive in tile order. Every incoming tag carries this instance's number.
    * - ``tile_boundary``
      - out
      - Pulses in the cycle a tile command is accepted by ``mar_feed``.
-   * - ``pre_valid``, ``pre_ready``, ``pre_job``, ``ctx_preloaded``
-     - in, out, in, out
-     - Standby loads of a would-be preemptor. Not built in this release (``pre_ready`` and ``ctx_preloaded`` are held low).
+   * - ``pre_valid``, ``pre_ready``, ``pre_job``
+     - in, out, in
+     - Standby job. ``pre_ready`` is high while the unit is idle and ``job_valid`` is low.
+   * - ``pre_drop``
+     - in
+     - Discard the standby job. Sampled while ``pre_held`` is high, as a pulse or a level.
+   * - ``pre_held``, ``pre_ctx``
+     - out
+     - A standby job is held, until it is dispatched or its drop has completed, and its context.
+   * - ``pre_loaded``
+     - out
+     - Every standby load has completed, or one has failed and the others have completed.
    * - ``resume_wr_valid``, ``resume_wr_ctx``, ``resume_wr``
      - out
      - Resume record of a suspended job, in the same cycle as its ``done_valid``.
    * - ``dma_cmd_valid``, ``dma_cmd_ready``, ``dma_cmd``
      - out, in, out
-     - Loads and stores on the DMA ``lo`` port.
+     - Loads and stores on the DMA ``lo`` port. A standby job sends loads only.
    * - ``dma_done_valid``, ``dma_done``
      - in
      - Completion of a command, identified by its tag.
@@ -108,7 +122,7 @@ Ports
 Job flow
 --------
 
-A job is accepted only in the idle state.
+A fresh job is accepted only in the idle state.
 The unit then spends 21 setup cycles on a fresh job and 38 on a resumed one.
 ``mar_gemm_layout`` gives the region sizes, and the region bases, strip sizes and address steps follow from them one register stage at a time.
 Products that depend on the job (Kc times a row stride, and for a resume the block and chunk offsets times the row strides) are formed by shift and add, one multiplier bit per setup cycle, in two banks of five.
@@ -241,7 +255,7 @@ Tile and post commands
 ----------------------
 
 The tile walk issues a tile once its A and B strips are counted as loaded, every quadrant of the shape is on, the feed and post queues have room, no preemption or abort is pending, and, for the first tile of an output block, the store queue has room.
-Tile tags count up by one per tile.
+Tile tags count up by one per tile in ``tag[7:0]``, and ``tag[8]`` is ``INST``.
 
 .. list-table::
    :header-rows: 1
@@ -332,7 +346,7 @@ The OUT half is reused only after its store is done.
 The bias and scale vectors of an N block are loaded, one row of min(Nb x TN, N - n0) words each, once the last post command of the previous N block is done, and only when enabled.
 
 The DMA command register takes stores first, then vectors, then strips.
-Tags carry the stream in bits [7:6]:
+``tag[8]`` of every command is ``INST``, and the stream is in ``tag[7:6]``:
 
 .. list-table::
    :header-rows: 1
@@ -421,16 +435,54 @@ The saved tile count continues, so a second preemption reports the total.
 The OUT half of the saved block follows the block parity rule above, for which the setup forms the parity of the number of M blocks by a 16-step restoring division.
 A job stopped again before it has passed the saved tile saves the same point.
 
-The preemptor is dispatched only once this unit is idle, so after the end of the running tile (its last k-step) it waits for:
+A stopped job gives up the tile channel when its flush is done, and the preemptor runs in the other instance while this one drains, stores and writes its record.
+The preemptor skips setup and its first loads when it was held as a standby job (see `Standby jobs`_).
 
-* the drain and post-processing of the last started tile, and of every started tile before it, since ``done`` waits for their post done;
-* the write responses of the stores of complete blocks, including a block that the last tile completed;
-* the completions of strip and vector loads already issued, which at K = 1,024 can be several 32 KiB strips;
-* ``feed_flush_done``;
-* the scheduler's decision, the command unit's dispatch and the 21 or 38 setup cycles of the next job, followed by its first tile command and block fetch.
+Tile channel
+------------
 
-The drain of the last tile alone takes the array latency plus one cycle per output row, so the start bound of 64 cycles after the tile end is not met by this release (see `Limits of this release`_).
-The wait was not measured in the unit testbench.
+``front`` rises in the cycle after a job handshake and falls once per dispatched job, when all of these hold:
+
+* no further tile command will be presented, because the tile walk has passed its last tile or the job was preempted, aborted or hit a DMA error, and no tile command is waiting for ``tile_ready``;
+* the flush that a preemption or abort requested is done;
+* every tile handed to the feed has started.
+
+The last condition is needed because a flush drops every accepted tile that has not started, whichever instance sent it.
+Once ``front`` is low, a flush of the next job cannot drop one of this job's tiles.
+``front`` falls at the latest in the cycle the job goes idle, and it stays low in idle and while a standby job is held.
+``preempt_req`` is sampled only while ``front`` is high, and ``feed_flush_req`` is raised only then, so the dual can route the request to the front instance alone.
+``abort_req`` is honoured from the cycle after acceptance until ``done``, also once ``front`` has fallen, when it stops the stores and vector loads that remain but needs no flush.
+Assertions check that ``tile_valid`` and ``feed_flush_req`` are high only with ``front``, that ``front`` rises only after a handshake and falls only by the rule above, and that it is low at ``done``.
+
+Standby jobs
+------------
+
+An idle unit takes a standby job on ``pre_valid`` when no job is presented in the same cycle.
+It runs the setup of the job as for a dispatched one, raises ``quad_want`` for the shape at the end of setup, and then issues only the loads that the tile walk needs before it can send its first tile:
+
+* for a fresh job, the A and B strips of tile (0, 0) of the first visit;
+* for a resumed job, the strips of the tiles of the saved visit up to and including the saved tile, which the tile walk passes over in standby;
+* the bias and scale vectors of the first N block, when enabled.
+
+The load walk stops after the position of that tile, and the tile walk sends nothing.
+No post command, store or flush request is issued, ``front`` stays low and ``abort_req`` is ignored.
+``pre_held`` is high and ``pre_ctx`` gives the context.
+``pre_loaded`` rises once the load walk has stopped, every load has completed and been counted, and the pass-over of a resumed job is done.
+A failed load stops the loads, and ``pre_loaded`` then rises when the others have completed.
+
+A job presented on ``job_valid`` that equals the held job in every field of ``mar_gemm_t`` is accepted at once, also during setup or with loads in flight.
+The unit continues from where the standby stopped, with no second setup and no repeated load, and ``front`` rises.
+With ``pre_loaded`` high and the quadrants on, the first ``tile_valid`` comes in the second cycle after the handshake.
+After a failed standby load the job retires as ST_DMA_ERROR without sending a tile or a DMA command.
+A job that differs in any field, a changed resume point included, is not accepted, and ``job_ready`` stays low until the standby has been dropped and the unit is idle.
+
+``pre_drop`` discards the standby job.
+``pre_loaded`` falls at once, and no further load is issued.
+In setup the unit goes idle in the next cycle.
+Otherwise it waits until every load in flight has completed and then goes idle, without a ``done``.
+``pre_held`` stays high until then, and an assertion checks that the unit is never idle with a DMA command outstanding.
+A late fill of a dropped standby therefore cannot land in a window after the next job of this instance has loaded it.
+A ``pre_drop`` in the cycle that a matching job is accepted is ignored.
 
 Abort and DMA errors
 --------------------
@@ -448,14 +500,12 @@ Limits of this release
 ----------------------
 
 * A K-contiguous INT4 operand (A stored M x K, or B stored N x K) with an odd Kc below K would start every other chunk at the high nibble of a byte, and the tile command carries no nibble offset. Decode therefore retires such a descriptor with DECODE_ERROR.
-* The next job is accepted only when the unit is idle, so a preemptor waits for the drain, post-processing, stores and issued loads of the preempted job (listed under `Preemption`_) and misses the 64-cycle start bound.
-* Standby loads (``pre_valid``, ``pre_job``, ``ctx_preloaded``) are not built, and their outputs are held low.
 * A vector load that becomes due while a stopped job drains is still issued.
 
 Verification
 ------------
 
-``make test-seq`` runs ``dv/seq/tb_mar_seq.sv`` in Verilator with assertions on and random initial state.
+``make test-seq`` runs ``dv/seq/tb_mar_seq.sv`` in Verilator with assertions on and random initial state, built once with ``INST`` = 0 (``test-seq-inst0``, seed 11) and once with ``INST`` = 1 (``test-seq-inst1``, seed 12).
 The testbench contains behavioral models of the DMA (byte memory, scratchpad array, random and out-of-order latency, error injection), the feed (reads the named operand lines at tile acceptance and again at done, and requires them to be equal, holds up to four accepted tiles that have not started, refuses commands in random bursts, and reports each start with its tag), the feed flush, the array drain with two accumulator credits, the post unit (partial-sum combine and spill, bias, scale, ReLU, clamp and saturation from its lane registers, and byte writes within shared output lines) and quadrant power.
 An independent tile walk in the testbench gives the expected order, edges, ``k_len``, chunk flags, window placement and ``lane_load`` of every tile and post command.
 The flush model lets the oldest waiting tile start at random, as if its first k-step were already issued, drops the others, returns their expected positions to the front of the walk, and pulses ``feed_flush_done`` 1 to 8 cycles later.
@@ -473,25 +523,39 @@ Every tile must be sent exactly once over all runs of a job, the tile count of t
 Other tests stop a job again within 40 cycles of its resumption, request a preemption during a job's only tile, abort jobs with both statuses, and abort and preempt in the same cycle.
 A job is also interrupted by reset one cycle into a flush, and the next job is presented in the first cycle after reset.
 
+Every tile and DMA tag must carry ``INST`` in bit 8, and a store must carry stream code 3.
+The testbench fails a ``front`` that rises without a handshake, falls twice in one job, falls while the feed holds a tile of the job that has not started, is high in idle or standby or at ``done``, or never falls, and a ``tile_valid`` or flush request without ``front``.
+Standby tests hand 18 jobs over as standby jobs, one per mode, shape and Kc case of 0, K, 1, 32, 33 and K - 1, and dispatch each one after its loads are complete, during setup, or just after its first load.
+Every load accepted while a standby job is held must read only rows and elements that the first tile reads (for a resume, the tiles of the saved visit up to the saved tile) or the first N block's vectors, and when ``pre_loaded`` rises the strip and vector loads must number exactly those of the first tile.
+The result of every job must be exact.
+Three standby jobs fail one of their loads and must retire as ST_DMA_ERROR at dispatch with no tile and no further DMA command.
+Six standby jobs are dropped, two in each phase, and the DMA model returns their loads 300 to 600 cycles late.
+Three of them are followed in the cycle of the drop by a different job of the same context and window, and three are first presented with a job that differs only in its descriptor index, which must not be accepted for 10 to 40 cycles before ``pre_drop``.
+The next job must be accepted only once no load of the dropped job is in flight, and its result must be exact.
+Four jobs are preempted up to three times each at a chosen tile and come back through a standby before each resumption.
+When a matching job is accepted with ``pre_loaded`` high and its quadrants on, ``tile_valid`` must rise within 2 cycles of the handshake.
+
 The benchmark job is 256x256x1024 INT8 with A stored MxK, B stored NxK, Mb = 1 and Nb = 8, against 200 cycles of read and write latency at 32 bytes per cycle each way, a feed of one k-step per cycle, 64 cycles from the last k-step to the first output row, and one output row per cycle.
 Its budget is the 72,817-cycle target less 500 cycles for the descriptor fetch and completion record, which ``mar_seq`` does not see.
 
 .. list-table::
    :header-rows: 1
 
-   * - Run (seed 11)
+   * - Run
      - Result
-   * - Jobs accepted, each resumption counted
-     - 142, all passed, with one DMA error job, six abort jobs and one reset
+   * - Jobs accepted, each resumption counted, ``test-seq-inst0`` (seed 11) and ``test-seq-inst1`` (seed 12)
+     - 207 and 175, all passed, each with four DMA error jobs (three of them failed standby loads), six abort jobs, six dropped standby jobs and one reset
    * - Tiles dropped by flushes, and tile commands withdrawn
-     - 31 and 4
-   * - The same test with seeds 7 and 23 (run by hand)
-     - 154 and 157 jobs, all passed, with 44 and 51 tiles dropped and 6 and 3 commands withdrawn
+     - 63 and 4 (``INST`` = 0), 29 and 2 (``INST`` = 1)
+   * - Loaded standby job, handshake to first ``tile_valid``
+     - 2 cycles in each of the 11 and 7 timed jobs
+   * - Standby copy of the benchmark job, ``pre_valid`` handshake to ``pre_loaded``, at the benchmark's DMA timing
+     - 2,338 cycles (21 setup cycles, two 32 KiB strips of 1,056 beats each, and the 200-cycle latency)
    * - Benchmark cycles, job accepted to done
      - 68,712 (budget 72,317)
    * - Array busy in the benchmark
      - 65,536 k-steps, 95.3%
-   * - Synthesis of ``mar_seq`` alone (``make synth-seq``), ASAP7 slow corner, before placement
+   * - Synthesis of ``mar_seq`` alone (``make synth-seq``), ASAP7 slow corner, before placement, measured before standby jobs and ``front`` were added
      - 32,416 cells, worst setup slack +376 ps at 1,876 ps, on a path to the ``tile`` output
    * - Faults planted in a copy of the RTL (OUT half of a resumed block, end of the pass-over, OUT half opening after a resume)
      - Each one failed the test
