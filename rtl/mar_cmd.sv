@@ -561,12 +561,13 @@ module mar_cmd
 
   // An abort of a running GEMM is stopped by the sequencer, and one of a dispatch in flight is
   // taken as running. Otherwise it arms the head, which then issues as SW_ABORT. An issued
-  // descriptor keeps its status, so the abort is ignored once the job's END_OF_JOB has issued.
+  // descriptor keeps its status, so the abort is ignored once the job's END_OF_JOB has issued,
+  // even when the next job's GEMM already runs behind that record.
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       abort_here[c] = abort_valid && (abort_ctx == CTX_ID_W'(c));
       run_now[c] = (gemm_busy_q[c] && !job_done_here[c]) || disp_here[c];
-      run_set[c] = (abort_here[c] && run_now[c] && !abort_run_q[c])
+      run_set[c] = (abort_here[c] && run_now[c] && !abort_run_q[c] && !entry_eoj[c])
           || (disp_here[c] && abort_arm_q[c]);
       arm_set[c] = 1'b0;
       if (abort_here[c] && !run_now[c] && !abort_run_q[c] && !entry_eoj[c]) begin
@@ -672,9 +673,10 @@ module mar_cmd
 
         // completion entries
         if (rec_take && rec_grant[c]) rec_busy_q[c] <= 1'b1;
+        // a record write that fails is not repeated, and STATUS reports it instead
         if (rec_done_here[c]) begin
           rec_busy_q[c]                      <= 1'b0;
-          last_status_q[c]                   <= rec_entry[c].status;
+          last_status_q[c]                   <= dma_done.error ? ST_DMA_ERROR : rec_entry[c].status;
           entry_q[c][cons_idx_q[c][0]].valid <= 1'b0;
         end
         if (h3_here[c] && h3_go_q) begin

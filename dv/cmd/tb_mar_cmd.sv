@@ -234,17 +234,21 @@ module tb_mar_cmd
   } dma_item_t;
   dma_item_t dma_q[$];
 
-  // sequencer and scheduler models
+  // Sequencer and scheduler models. The sequencer holds up to two jobs of different contexts,
+  // one draining and one running, and ends them in either order, one done per cycle.
+  localparam int SeqSlots = 2;
   bit disp_active;
-  bit seq_busy;
-  int busy_ctx;
-  bit seq_abort_seen;
-  bit seq_aborted;
-  bit seq_has_job;
-  int seq_ctx;
-  int seq_idx;
-  int seq_done_at;
-  bit seq_error;
+  bit seq_busy[SeqSlots];
+  int seq_ctx[SeqSlots];
+  bit seq_has_job[SeqSlots];
+  int seq_idx[SeqSlots];
+  int seq_exp_idx[SeqSlots];
+  int seq_done_at[SeqSlots];
+  bit seq_error[SeqSlots];
+  bit seq_abort_seen[SeqSlots];
+  bit seq_aborted[SeqSlots];
+  int seq_order[SeqSlots];
+  int seq_dispatches;
 
   // deadline history, indexed by cycle
   logic [NumCtx-1:0] deadline_hist[int];
@@ -282,6 +286,26 @@ module tb_mar_cmd
   int n_abort_taking;
   int n_dma_abort;
   int n_pre;
+  int n_abort_eoj_running;
+  int n_abort_signal;
+  int n_two_jobs;
+  int n_done_reordered;
+  int n_resumed_failed;
+  int n_rec_err_retired;
+
+  // record status seen per descriptor, and the cycles of the directed abort cases
+  mar_status_e rec_seen[NumCtx][MaxDesc];
+  bit rec_failed[NumCtx][MaxDesc];
+  bit directed;
+  int dir_ctx;
+  int dir_kind0;
+  bit dir_eoj0;
+  int dir_offset;
+  int dir_abort_at;
+  int dir_bell_at;
+  int dir_done_at;
+  int dir_rec_at;
+  int dir_resp_at;
 
   function automatic void fail(string msg);
     $display("ERROR cycle %0d: %s", cycle, msg);
@@ -335,6 +359,30 @@ module tb_mar_cmd
   // a failed fetch ends its job
   function automatic bit eoj_eff(int c, int i);
     return (fetch_state[c][i] == Failed) ? 1'b1 : desc_eoj[c][i];
+  endfunction
+
+  // the slot of the sequencer model that holds a job of context c, else -1
+  function automatic int slot_of(int c);
+    for (int s = 0; s < SeqSlots; s++) if (seq_busy[s] && seq_ctx[s] == c) return s;
+    return -1;
+  endfunction
+
+  function automatic int free_slot();
+    for (int s = 0; s < SeqSlots; s++) if (!seq_busy[s]) return s;
+    return -1;
+  endfunction
+
+  function automatic int jobs_in_flight();
+    int n;
+    n = 0;
+    for (int s = 0; s < SeqSlots; s++) n += int'(seq_busy[s]);
+    return n;
+  endfunction
+
+  // a descriptor that ends a job lies in [lo, hi)
+  function automatic bit job_end_in(int c, int lo, int hi);
+    for (int j = lo; j < hi; j++) if (eoj_eff(c, j)) return 1'b1;
+    return 1'b0;
   endfunction
 
   function automatic bit runs_gemm(int c, int i);
@@ -516,19 +564,22 @@ module tb_mar_cmd
   task automatic reset_models();
     dma_q.delete();
     disp_active = 0;
-    seq_busy = 0;
-    seq_has_job = 0;
-    seq_abort_seen = 0;
-    seq_aborted = 0;
-    resume_wr_due = 0;
+    seq_dispatches = 0;
+    for (int s = 0; s < SeqSlots; s++) begin
+      seq_busy[s] = 0;
+      seq_has_job[s] = 0;
+      seq_abort_seen[s] = 0;
+      seq_aborted[s] = 0;
+    end
+    resume_wr_due  = 0;
     resume_clr_due = 0;
-    dma_abort_due = -1;
-    pre_last_ctx = -1;
-    pre_last_idx = -1;
-    stby_move_at = 0;
+    dma_abort_due  = -1;
+    pre_last_ctx   = -1;
+    pre_last_idx   = -1;
+    stby_move_at   = 0;
     pre_valid_last = 0;
-    resp_rec_last = 0;
-    dma_err_last = 0;
+    resp_rec_last  = 0;
+    dma_err_last   = 0;
     for (int c = 0; c < NumCtx; c++) begin
       produced[c] = 0;
       fetch_next[c] = 0;
@@ -546,6 +597,7 @@ module tb_mar_cmd
       eoj_scan[c] = 0;
       for (int i = 0; i < MaxDesc; i++) begin
         suspends[c][i] = 0;
+        rec_failed[c][i] = 0;
         fetch_done_at[c][i] = 0;
         gemm_done_at[c][i] = 0;
         skip_at[c][i] = 0;
@@ -578,6 +630,69 @@ module tb_mar_cmd
     end
   endtask
 
+  // Software abort of context c, with the descriptor it must hit where that is known from
+  // outside. Returns whether the write was made.
+  function automatic bit soft_abort(int c);
+    int s;
+    s = slot_of(c);
+    if (!active[c] || ab_pend[c]) return 1'b0;
+    // the descriptor of a dispatched job is known from the reference walk at its dispatch
+    if (s >= 0 && !seq_has_job[s] && seq_exp_idx[s] < 0) return 1'b0;
+    abort_valid = 1'b1;
+    abort_ctx   = CTX_ID_W'(c);
+    n_abort++;
+    ab_cycle[c] = cycle;
+    ab_must[c]  = 0;
+    if (s >= 0) begin
+      int i;
+      i = seq_has_job[s] ? seq_idx[s] : seq_exp_idx[s];
+      if (job_end_in(c, resp_count[c], i)) begin
+        // the job ended with a descriptor still waiting for its record response, and the GEMM
+        // in the sequencer belongs to the next job
+        n_abort_ignored++;
+        n_abort_eoj_running++;
+      end else begin
+        // running: mar_top stops the sequencer once it holds the job
+        ab_pend[c] = 1;
+        ab_must[c] = 1;
+        ab_lo[c] = i;
+        ab_hi[c] = i + 1;
+        seq_aborted[s] = 1;
+        if (!seq_has_job[s]) n_abort_taking++;
+        if (seq_has_job[s]) begin
+          seq_abort_seen[s] = 1;
+          if (seq_done_at[s] > cycle + 8) seq_done_at[s] = cycle + urand(1, 8);
+        end
+        dma_abort_due = cycle + 1;
+        dma_abort_due_ctx = c;
+      end
+    end else if (rec_next[c] == produced[c]) begin
+      n_abort_ignored++;
+    end else if (job_end_in(c, resp_count[c], rec_next[c])) begin
+      // the job's last record is being written
+      n_abort_ignored++;
+    end else begin
+      ab_pend[c] = 1;
+      ab_lo[c]   = rec_next[c];
+      ab_hi[c]   = produced[c];
+    end
+    return 1'b1;
+  endfunction
+
+  // descriptor i of context c with a given kind and END_OF_JOB, no IRQ and no FENCE
+  task automatic make_fixed(int c, int i, int kind, bit eoj);
+    logic [ADDR_W-1:0] slot;
+    do make_desc(c, i); while (desc_kind[c][i] != kind || desc_bad[c][i]);
+    desc_raw[c][i][8+FLAG_END_OF_JOB] = eoj;
+    desc_raw[c][i][8+FLAG_IRQ] = 1'b0;
+    desc_raw[c][i][8+FLAG_FENCE] = 1'b0;
+    desc_eoj[c][i] = eoj;
+    desc_irq[c][i] = 1'b0;
+    desc_fence[c][i] = 1'b0;
+    slot = ctx_cfg[c].ring_base + ADDR_W'(DESC_BYTES * (i % (1 << ctx_cfg[c].ring_log2)));
+    mem[slot] = desc_raw[c][i][LINE_W-1:0];
+  endtask
+
   // drive one cycle of stimulus
   task automatic drive();
     time_now = MAX_TIME_W'(cycle);
@@ -586,8 +701,8 @@ module tb_mar_cmd
     desc_beat_valid = 1'b0;
     done_valid = 1'b0;
     sem_wr_valid = 1'b0;
-    dma_cmd_ready = (urand(0, 99) < 70);
-    job_ready = (urand(0, 99) < 60);
+    dma_cmd_ready = directed || (urand(0, 99) < 70);
+    job_ready = directed || (urand(0, 99) < 60);
     resp_rec_last = 0;
     dma_err_last = 0;
     abort_valid = 1'b0;
@@ -602,7 +717,9 @@ module tb_mar_cmd
     ctx_resume = resume_model;
 
     // standby moves now and then
-    if (urand(0, 39) == 0) begin
+    if (directed) begin
+      standby_valid = 1'b0;
+    end else if (urand(0, 39) == 0) begin
       int c;
       c = urand(0, NumCtx - 1);
       if (!standby_valid || int'(standby_ctx) != c) stby_move_at = cycle;
@@ -621,7 +738,15 @@ module tb_mar_cmd
     end
 
     // software: new descriptors and a doorbell
-    if (urand(0, 9) == 0) begin
+    if (directed && cycle == phase_start + 2) begin
+      dir_bell_at = cycle;
+      make_fixed(dir_ctx, 0, dir_kind0, dir_eoj0);
+      make_fixed(dir_ctx, 1, KindGemm, 1'b1);
+      produced[dir_ctx] = 2;
+      prod_idx[dir_ctx] = RING_IDX_W'(2);
+      doorbell_valid = 1'b1;
+      doorbell_ctx = CTX_ID_W'(dir_ctx);
+    end else if (!directed && urand(0, 9) == 0) begin
       int c, n, size;
       c = urand(0, NumCtx - 1);
       size = 1 << ctx_cfg[c].ring_log2;
@@ -640,15 +765,15 @@ module tb_mar_cmd
     end
 
     // software write to a semaphore no descriptor uses
-    if (urand(0, sem_write_odds - 1) == 0) begin
+    if (!directed && urand(0, sem_write_odds - 1) == 0) begin
       sem_wr_valid = 1'b1;
       sem_wr_idx = SEM_ID_W'(SemSoftware);
       sem_wr_value = $urandom;
       sem_model[SemSoftware] = sem_wr_value;
     end
 
-    // scheduler: dispatch a ready head while the sequencer is idle
-    if (!disp_active && !seq_busy && urand(0, 1) == 0) begin
+    // scheduler: dispatch a ready head while the sequencer can take a job
+    if (!disp_active && free_slot() >= 0 && (directed || urand(0, 1) == 0)) begin
       int pick[$];
       for (int c = 0; c < NumCtx; c++) if (ctx_head_ready[c]) pick.push_back(c);
       if (pick.size() > 0) begin
@@ -658,85 +783,76 @@ module tb_mar_cmd
     end
     dispatch_valid = disp_active;
 
-    // Sequencer: report the job once its delay has passed, or suspend it and save a point. An
+    // Sequencer: report one job once its delay has passed, or suspend it and save a point. An
     // abort that came before the job was taken is not seen here, as in mar_seq.
-    if (seq_has_job && cycle >= seq_done_at) begin
-      bit suspend;
-      suspend = !seq_abort_seen && suspends[seq_ctx][seq_idx] < 4 && urand(0, 99) < 35;
-      done_valid = 1'b1;
-      done.ctx = CTX_ID_W'(seq_ctx);
-      done.suspended = suspend;
-      if (suspend) begin
-        done.status = ST_OK;
-        suspends[seq_ctx][seq_idx]++;
-        n_suspend++;
-        resume_wr_due = 1;
-        resume_wr_ctx = seq_ctx;
-        resume_wr_point = '0;
-        resume_wr_point.valid = 1'b1;
-        resume_wr_point.desc_idx = RING_IDX_W'(seq_idx);
-        resume_wr_point.tile = DIM_W'($urandom);
-        resume_wr_point.n_block = DIM_W'($urandom);
-        resume_wr_point.m_block = DIM_W'($urandom);
-        resume_wr_point.k_chunk = DIM_W'($urandom);
-        resume_wr_point.m_tile = BLOCK_W'($urandom);
-        resume_wr_point.n_tile = BLOCK_W'($urandom);
-      end else begin
-        done.status = seq_abort_seen ? ST_SW_ABORT : seq_error ? ST_DMA_ERROR : ST_OK;
-        if (done.status == ST_DMA_ERROR && !seq_aborted) dma_err_last = 1;
+    begin
+      int ends[$];
+      for (int s = 0; s < SeqSlots; s++) begin
+        if (seq_has_job[s] && cycle >= seq_done_at[s]) ends.push_back(s);
       end
-      // an aborted job ends here even when the sequencer suspended it
-      if (!suspend || seq_aborted) begin
-        gemm_state[seq_ctx][seq_idx]   = Good;
-        gemm_status[seq_ctx][seq_idx]  = seq_aborted ? ST_SW_ABORT : done.status;
-        gemm_done_at[seq_ctx][seq_idx] = cycle;
+      if (ends.size() > 0) begin
+        int s;
+        bit suspend;
+        s = ends[urand(0, ends.size()-1)];
+        for (int o = 0; o < SeqSlots; o++) begin
+          if (o != s && seq_busy[o] && seq_order[o] < seq_order[s]) n_done_reordered++;
+        end
+        suspend = !directed && !seq_abort_seen[s] && suspends[seq_ctx[s]][seq_idx[s]] < 4 &&
+            urand(0, 99) < 35;
+        done_valid = 1'b1;
+        done.ctx = CTX_ID_W'(seq_ctx[s]);
+        done.suspended = suspend;
+        if (suspend) begin
+          done.status = ST_OK;
+          suspends[seq_ctx[s]][seq_idx[s]]++;
+          n_suspend++;
+          resume_wr_due = 1;
+          resume_wr_ctx = seq_ctx[s];
+          resume_wr_point = '0;
+          resume_wr_point.valid = 1'b1;
+          resume_wr_point.desc_idx = RING_IDX_W'(seq_idx[s]);
+          resume_wr_point.tile = DIM_W'($urandom);
+          resume_wr_point.n_block = DIM_W'($urandom);
+          resume_wr_point.m_block = DIM_W'($urandom);
+          resume_wr_point.k_chunk = DIM_W'($urandom);
+          resume_wr_point.m_tile = BLOCK_W'($urandom);
+          resume_wr_point.n_tile = BLOCK_W'($urandom);
+        end else begin
+          done.status = seq_abort_seen[s] ? ST_SW_ABORT : seq_error[s] ? ST_DMA_ERROR : ST_OK;
+          if (done.status == ST_DMA_ERROR && !seq_aborted[s]) dma_err_last = 1;
+        end
+        // an aborted job ends here even when the sequencer suspended it
+        if (!suspend || seq_aborted[s]) begin
+          gemm_state[seq_ctx[s]][seq_idx[s]]   = Good;
+          gemm_status[seq_ctx[s]][seq_idx[s]]  = seq_aborted[s] ? ST_SW_ABORT : done.status;
+          gemm_done_at[seq_ctx[s]][seq_idx[s]] = cycle;
+        end
+        if (directed && seq_ctx[s] == dir_ctx && seq_idx[s] == 0) dir_done_at = cycle;
+        seq_has_job[s] = 0;
+        seq_busy[s] = 0;
+        seq_abort_seen[s] = 0;
+        seq_aborted[s] = 0;
       end
-      seq_has_job = 0;
-      seq_busy = 0;
-      seq_abort_seen = 0;
-      seq_aborted = 0;
     end
 
     // software abort of a context
-    if (urand(0, abort_odds - 1) == 0) begin
+    if (directed) begin
+      if (cycle == phase_start + 2 + dir_offset) begin
+        dir_abort_at = cycle;
+        if (!soft_abort(dir_ctx)) fail("directed abort not sent");
+      end
+    end else if (urand(0, abort_odds - 1) == 0) begin
       int c;
       int held[$];
-      for (int h = 0; h < NumCtx; h++) if (resume_model[h].valid) held.push_back(h);
+      int busy[$];
+      for (int h = 0; h < NumCtx; h++) begin
+        if (resume_model[h].valid && slot_of(h) < 0) held.push_back(h);
+      end
+      for (int s = 0; s < SeqSlots; s++) if (seq_busy[s]) busy.push_back(seq_ctx[s]);
       c = urand(0, NumCtx - 1);
       if (held.size() > 0 && urand(0, 2) == 0) c = held[urand(0, held.size()-1)];
-      else if (seq_busy && urand(0, 1) == 0) c = busy_ctx;
-      if (active[c] && !ab_pend[c]) begin
-        abort_valid = 1'b1;
-        abort_ctx   = CTX_ID_W'(c);
-        n_abort++;
-        ab_cycle[c] = cycle;
-        ab_must[c]  = 0;
-        if (seq_busy && busy_ctx == c) begin
-          // Running: mar_top stops the sequencer once it holds the job. A job not yet taken
-          // names its descriptor when it is.
-          ab_pend[c] = 1;
-          ab_must[c] = 1;
-          ab_lo[c] = seq_has_job ? seq_idx : MaxDesc;
-          ab_hi[c] = seq_has_job ? seq_idx + 1 : MaxDesc;
-          seq_aborted = 1;
-          if (!seq_has_job) n_abort_taking++;
-          if (seq_has_job) begin
-            seq_abort_seen = 1;
-            if (seq_done_at > cycle + 8) seq_done_at = cycle + urand(1, 8);
-          end
-          dma_abort_due = cycle + 1;
-          dma_abort_due_ctx = c;
-        end else if (rec_next[c] == produced[c]) begin
-          n_abort_ignored++;
-        end else if (rec_next[c] != resp_count[c] && eoj_eff(c, rec_next[c] - 1)) begin
-          // the job's last record is being written
-          n_abort_ignored++;
-        end else begin
-          ab_pend[c] = 1;
-          ab_lo[c]   = rec_next[c];
-          ab_hi[c]   = produced[c];
-        end
-      end
+      else if (busy.size() > 0 && urand(0, 1) == 0) c = busy[urand(0, busy.size()-1)];
+      void'(soft_abort(c));
     end
 
     // DMA: one descriptor beat and one done per cycle
@@ -752,7 +868,7 @@ module tb_mar_cmd
       if (beat_pick.size() > 0) begin
         int j;
         logic [ADDR_W-1:0] line;
-        j = beat_pick[urand(0, beat_pick.size()-1)];
+        j = directed ? beat_pick[0] : beat_pick[urand(0, beat_pick.size()-1)];
         line = ctx_cfg[dma_q[j].ctx].ring_base
             + ADDR_W'(DESC_BYTES * (dma_q[j].idx % (1 << ctx_cfg[dma_q[j].ctx].ring_log2)))
             + ADDR_W'(LINE_BYTES * dma_q[j].beats_sent);
@@ -764,13 +880,15 @@ module tb_mar_cmd
       end
       if (done_pick.size() > 0) begin
         int j, c;
-        j = done_pick[urand(0, done_pick.size()-1)];
+        j = directed ? done_pick[0] : done_pick[urand(0, done_pick.size()-1)];
         c = dma_q[j].ctx;
         dma_done_valid = 1'b1;
         dma_done.tag = dma_q[j].tag;
         dma_done.error = dma_q[j].error;
         if (dma_q[j].error) dma_err_last = 1;
         if (dma_q[j].record) begin
+          rec_failed[c][dma_q[j].idx] = dma_q[j].error;
+          if (directed && c == dir_ctx && dma_q[j].idx == 0) dir_resp_at = cycle;
           resp_count[c]++;
           resp_rec_last = 1;
           resp_ctx_last = c;
@@ -858,6 +976,11 @@ module tb_mar_cmd
       fail($sformatf("ctx %0d record %0d deadline flag %0d", c, i, rec.deadline_miss));
     last_stamp[c] = rec.timestamp;
     n_status[rec.status]++;
+    rec_seen[c][i] = mar_status_e'(rec.status);
+    if (rec.status == ST_SW_ABORT && desc_kind[c][i] == KindSignal && fetch_state[c][i] == Good
+        && !desc_bad[c][i])
+      n_abort_signal++;
+    if (suspends[c][i] > 0 && rec.status != ST_OK) n_resumed_failed++;
 
     // semaphores, counted in record order
     if (fetch_state[c][i] == Good && !desc_bad[c][i]) begin
@@ -884,10 +1007,18 @@ module tb_mar_cmd
   endfunction
 
   task automatic check_job(mar_gemm_t g);
-    int c, i;
+    int c, i, s;
     c = int'(g.ctx);
     i = int'(g.desc_idx);
     n_gemm++;
+    s = -1;
+    for (int t = 0; t < SeqSlots; t++) if (seq_busy[t] && !seq_has_job[t]) s = t;
+    if (s < 0 || seq_ctx[s] != c) begin
+      fail($sformatf("ctx %0d job %0d without its dispatch", c, i));
+      return;
+    end
+    if (seq_exp_idx[s] >= 0 && seq_exp_idx[s] != i)
+      fail($sformatf("ctx %0d job %0d, dispatched head was %0d", c, i, seq_exp_idx[s]));
     ref_advance(c);
     // an abort not yet resolved stops the reference walk short of this descriptor
     if ((ref_pos[c] != i && !(ab_pend[c] && ref_pos[c] < i)) || desc_kind[c][i] != KindGemm
@@ -899,17 +1030,17 @@ module tb_mar_cmd
     if (suspends[c][i] > 0 && !g.resume.valid)
       fail($sformatf("ctx %0d job %0d resumed without its point", c, i));
     if (g.resume.valid) n_resumed++;
-    if (seq_aborted) begin
+    if (seq_aborted[s]) begin
       ab_lo[c] = i;
       ab_hi[c] = i + 1;
     end
     if (desc_fence[c][i] && int'(cons_idx[c]) != i)
       fail($sformatf("ctx %0d fenced job %0d started with consumer %0d", c, i, cons_idx[c]));
-    seq_has_job = 1;
-    seq_ctx = c;
-    seq_idx = i;
-    seq_done_at = cycle + urand(1, 60);
-    seq_error = (urand(0, 9) == 0);
+    seq_has_job[s] = 1;
+    seq_idx[s] = i;
+    if (directed) seq_done_at[s] = cycle + ((i == 0) ? 20 : 150);
+    else seq_done_at[s] = cycle + urand(1, 60);
+    seq_error[s] = !directed && (urand(0, 9) == 0);
   endtask
 
   // a standby job is a GEMM at its context's head that has not finished
@@ -1005,7 +1136,8 @@ module tb_mar_cmd
       it.record = (dma_cmd.op == DMA_RECORD);
       it.tag = dma_cmd.tag;
       it.ctx = c;
-      it.ready_at = cycle + ((urand(0, 9) == 0) ? urand(100, 220) : urand(2, 40));
+      if (directed) it.ready_at = cycle + ((dma_cmd.op == DMA_RECORD) ? 40 : 4);
+      else it.ready_at = cycle + ((urand(0, 9) == 0) ? urand(100, 220) : urand(2, 40));
       it.beats_sent = 0;
       it.beats_due = DESC_BEATS;
       it.error = 0;
@@ -1023,7 +1155,7 @@ module tb_mar_cmd
         it.idx = fetch_next[c];
         fetch_next[c]++;
         // a signal lost to a fetch error could leave a waiter blocked for good
-        if (urand(0, 29) == 0 && desc_kind[c][it.idx] != KindSignal) begin
+        if (!directed && urand(0, 29) == 0 && desc_kind[c][it.idx] != KindSignal) begin
           it.error = 1;
           it.beats_due = urand(0, DESC_BEATS);
           n_fetch_err++;
@@ -1031,7 +1163,8 @@ module tb_mar_cmd
       end else if (dma_cmd.op == DMA_RECORD) begin
         it.idx = rec_next[c];
         check_record(dma_cmd);
-        if (urand(0, 29) == 0) begin
+        if (directed && c == dir_ctx && it.idx == 0) dir_rec_at = cycle;
+        if (!directed && urand(0, 29) == 0) begin
           it.error = 1;
           n_rec_err++;
         end
@@ -1044,9 +1177,21 @@ module tb_mar_cmd
 
     // dispatch and job hand-off
     if (dispatch_valid && dispatch_ready) begin
+      int s, c;
+      c = int'(dispatch_ctx);
+      s = free_slot();
       disp_active = 0;
-      seq_busy = 1;
-      busy_ctx = int'(dispatch_ctx);
+      if (s < 0 || slot_of(c) >= 0) begin
+        fail($sformatf("ctx %0d dispatched with the sequencer full or holding the context", c));
+      end else begin
+        seq_busy[s] = 1;
+        seq_ctx[s] = c;
+        seq_has_job[s] = 0;
+        seq_order[s] = seq_dispatches++;
+        ref_advance(c);
+        seq_exp_idx[s] = ab_pend[c] ? -1 : ref_pos[c];
+        if (jobs_in_flight() == SeqSlots) n_two_jobs++;
+      end
     end
     if (job_valid && job_ready) check_job(job);
     if (pre_valid && !pre_valid_last) pre_rise_at = cycle;
@@ -1074,10 +1219,12 @@ module tb_mar_cmd
 
     // DMA aborts follow an abort of the running context
     if (dma_abort_valid) begin
+      int c;
+      c = int'(dma_abort_ctx);
       n_dma_abort++;
-      if (!(dma_abort_due == cycle && int'(dma_abort_ctx) == dma_abort_due_ctx)
-          && !(seq_busy && busy_ctx == int'(dma_abort_ctx) && ab_pend[int'(dma_abort_ctx)]
-          && ab_cycle[int'(dma_abort_ctx)] < cycle))
+      if (!(dma_abort_due == cycle && c == dma_abort_due_ctx) && !(slot_of(
+              c
+          ) >= 0 && ab_pend[c] && ab_cycle[c] < cycle))
         fail($sformatf("DMA abort of ctx %0d, which has no running aborted job", dma_abort_ctx));
     end
     if (dma_abort_due == cycle && !(dma_abort_valid && int'(dma_abort_ctx) == dma_abort_due_ctx))
@@ -1092,10 +1239,11 @@ module tb_mar_cmd
         if (j >= produced[c] || fetch_state[c][j] == Unknown) begin
           fail($sformatf("ctx %0d END_OF_JOB issue with no job end pending", c));
         end else begin
+          bit held;
           if (j < rec_next[c])
             fail($sformatf("ctx %0d END_OF_JOB issue of %0d after its record", c, j));
-          if (desc_kind[c][j] == KindGemm && gemm_state[c][j] == Unknown
-              && ((seq_busy && busy_ctx == c) || (suspends[c][j] > 0 && !ab_pend[c])))
+          held = (slot_of(c) >= 0) || (suspends[c][j] > 0 && !ab_pend[c]);
+          if (desc_kind[c][j] == KindGemm && gemm_state[c][j] == Unknown && held)
             fail($sformatf("ctx %0d END_OF_JOB issue of %0d before its last done", c, j));
           eoj_scan[c] = j + 1;
         end
@@ -1121,7 +1269,10 @@ module tb_mar_cmd
       if (retire_end_of_job != eoj) fail($sformatf("ctx %0d retire %0d end-of-job flag", c, i));
       if (irq_set_valid != irq || (irq && irq_set_ctx != retire_ctx))
         fail($sformatf("ctx %0d retire %0d interrupt event", c, i));
-      if (ctx_last_status[c] != exp_status[c][i]) fail($sformatf("ctx %0d last status", c));
+      // a record write that failed leaves DMA_ERROR in STATUS whatever the record said
+      if (ctx_last_status[c] != (rec_failed[c][i] ? ST_DMA_ERROR : exp_status[c][i]))
+        fail($sformatf("ctx %0d last status %0d after record %0d", c, ctx_last_status[c], i));
+      if (rec_failed[c][i]) n_rec_err_retired++;
       if (irq) n_irq++;
     end else if (irq_set_valid) begin
       fail("interrupt without retirement");
@@ -1142,6 +1293,14 @@ module tb_mar_cmd
   task automatic run_phase(int per_ctx, int limit, int cut_at);
     int done_at;
     setup_contexts(per_ctx);
+    if (directed) begin
+      for (int c = 0; c < NumCtx; c++) begin
+        active[c] = (c == dir_ctx);
+        enable_late[c] = 0;
+        target_count[c] = active[c] ? 2 : 0;
+        ctx_cfg[c].enable = active[c];
+      end
+    end
     for (int s = 0; s < NumSem; s++) begin
       sem_base[s] = (s == 1) ? 32'hffff_fff8 : $urandom;
     end
@@ -1226,6 +1385,77 @@ module tb_mar_cmd
         );
   endtask
 
+  // Directed: descriptor 0 (a GEMM, NOP or SEM_SIGNAL, with or without END_OF_JOB) and a GEMM
+  // with END_OF_JOB behind it, the second running through the record of the first. One ABORT per
+  // run, a cycle later in every run, until it lands after the record response of descriptor 0.
+  task automatic run_abort_sweep(int kind0, bit eoj0);
+    int first, span, covered;
+    bit gemm0;
+    mar_status_e exp0, exp1;
+    directed  = 1;
+    dir_ctx   = 5;
+    dir_kind0 = kind0;
+    dir_eoj0  = eoj0;
+    gemm0     = (kind0 == KindGemm);
+    covered   = 0;
+    span      = -1;
+    for (dir_offset = 0; dir_offset < 400; dir_offset++) begin
+      dir_abort_at = -1;
+      dir_done_at  = -1;
+      dir_rec_at   = -1;
+      dir_resp_at  = -1;
+      apply_reset(3);
+      run_phase(2, 5000, -1);
+      // a GEMM aborted before its dispatch never runs and issues locally
+      first = (gemm0 && dir_done_at >= 0) ? dir_done_at : dir_rec_at;
+      if (dir_abort_at < 0 || first < 0 || dir_resp_at < 0) begin
+        fail($sformatf("directed abort run %0d did not reach the record response", dir_offset));
+        break;
+      end
+
+      // the descriptor the ABORT may still hit, from the specification
+      if (dir_abort_at < first) begin
+        // a NOP may issue before the abort without a sign outside, so either outcome holds
+        exp0 = (!gemm0 && rec_seen[dir_ctx][0] == ST_OK) ? ST_OK : ST_SW_ABORT;
+        if (exp0 == ST_SW_ABORT) exp1 = eoj0 ? ST_OK : ST_SKIPPED;
+        else exp1 = eoj0 ? ST_OK : ST_SW_ABORT;
+      end else if (dir_abort_at <= dir_resp_at) begin
+        exp0 = ST_OK;
+        exp1 = eoj0 ? ST_OK : ST_SW_ABORT;
+        covered++;
+        span = dir_resp_at - first + 1;
+      end else begin
+        exp0 = ST_OK;
+        exp1 = ST_SW_ABORT;
+      end
+      if (rec_seen[dir_ctx][0] != exp0 || rec_seen[dir_ctx][1] != exp1)
+        fail($sformatf(
+             "abort %0d cycles after the doorbell (record %0d to %0d): statuses %0d %0d, expected %0d %0d",
+             dir_offset,
+             first - dir_bell_at,
+             dir_resp_at - dir_bell_at,
+             rec_seen[dir_ctx][0],
+             rec_seen[dir_ctx][1],
+             exp0,
+             exp1
+             ));
+      // a signal adds one whatever its status
+      if (kind0 == KindSignal && sem_value[desc_sem[dir_ctx][0]] != sem_base[desc_sem[dir_ctx][0]] + 1)
+        fail($sformatf(
+             "signal with status %0d left semaphore %0d at %h",
+             rec_seen[dir_ctx][0],
+             desc_sem[dir_ctx][0],
+             sem_value[desc_sem[dir_ctx][0]]
+             ));
+      if (dir_abort_at > dir_resp_at + 1) break;
+    end
+    if (span <= 0 || covered != span)
+      fail($sformatf("abort sweep covered %0d of %0d cycles of the record's life", covered, span));
+    $display("abort sweep kind=%0d eoj=%0d: %0d runs, %0d in the record's life", kind0, eoj0,
+             dir_offset + 1, covered);
+    directed = 0;
+  endtask
+
   task automatic apply_reset(int cycles);
     @(negedge clk);
     rst_n = 1'b0;
@@ -1299,6 +1529,15 @@ module tb_mar_cmd
     n_abort_taking = 0;
     n_dma_abort = 0;
     n_pre = 0;
+    n_abort_eoj_running = 0;
+    n_abort_signal = 0;
+    n_two_jobs = 0;
+    n_done_reordered = 0;
+    n_resumed_failed = 0;
+    n_rec_err_retired = 0;
+    directed = 0;
+    dir_offset = 0;
+    dir_ctx = 0;
 
     apply_reset(4);
 
@@ -1340,9 +1579,25 @@ module tb_mar_cmd
         n_abort_ignored, n_dma_abort);
     if (n_suspend == 0 || n_resumed == 0 || n_clr == 0 || n_pre == 0)
       fail("suspend, resume or standby case not reached");
+    $display(
+        "two_jobs=%0d done_reordered=%0d aborted_signals=%0d failed_resumed=%0d record_errors_retired=%0d",
+        n_two_jobs, n_done_reordered, n_abort_signal, n_resumed_failed, n_rec_err_retired);
     if (n_abort_running == 0 || n_abort_taking == 0 || n_abort_suspended == 0 || n_abort_wait == 0
         || n_abort_ignored == 0 || n_dma_abort == 0)
       fail("an abort case was not reached");
+    if (n_two_jobs == 0 || n_done_reordered == 0 || n_resumed_failed == 0 || n_rec_err_retired == 0)
+      fail("a case of two jobs, a late done, a failed resumed job or a failed record not reached");
+
+    // an ABORT in every cycle of a record's life
+    n_abort_eoj_running = 0;
+    n_abort_signal = 0;
+    run_abort_sweep(KindGemm, 1'b1);
+    if (n_abort_eoj_running == 0) fail("no abort ignored behind an END_OF_JOB record");
+    run_abort_sweep(KindGemm, 1'b0);
+    run_abort_sweep(KindNop, 1'b1);
+    run_abort_sweep(KindSignal, 1'b0);
+    if (n_abort_signal == 0) fail("no SEM_SIGNAL was aborted");
+    $display("aborted signals in the sweep=%0d", n_abort_signal);
     if (errors != 0) $fatal(1, "FAIL test-cmd seed %0d: %0d errors", seed, errors);
     $display("PASS test-cmd seed %0d", seed);
     $finish;
