@@ -77,7 +77,7 @@ Ports
      - One pulse per write of 1 to a context's ABORT register.
    * - ``dma_abort_valid``, ``dma_abort_ctx``
      - out
-     - One pulse per abort of a running or dispatched GEMM, so ``mar_dma`` cancels that context's low-port commands not yet issued on AXI.
+     - One pulse per abort that hits a running or dispatched GEMM. ``mar_top`` stops that context's job in ``mar_seq`` with it, and ``mar_dma`` cancels the context's low-port commands not yet issued on AXI.
    * - ``standby_valid``, ``standby_ctx``
      - in
      - Standby context chosen by ``mar_sched``.
@@ -130,7 +130,7 @@ One fetch arbiter and one record arbiter run in parallel, and the two alternate 
 A grant advances the fetch index in the same cycle, so several fetches of different contexts, and both slots of one context, can be outstanding.
 The slot address is ``RING_BASE + 128 (i mod 2^RING_SIZE)``, formed in two registered stages (mask, then a 33-bit add on the 128-byte aligned base).
 
-The tag of a high-port command holds the record flag (bit 7), the context (bits 5:1) and the slot (bit 0).
+The tag of a high-port command holds the record flag (bit 8, the top bit), the context (bits 5:1) and the slot (bit 0).
 Each ``desc_beat`` is written straight into the buffer at ``{context, slot, beat}``.
 The buffer holds ``NUM_CTX`` x 2 x 4 lines of 256 bits (64 Kibit in the shipped configuration).
 Beat 3 carries only reserved words and the record, so it is written but never read.
@@ -175,6 +175,8 @@ Dispatch
 ``ctx_head_ready`` is set for an enabled context whose head is a decoded GEMM, whose job has not failed and has no abort waiting, that has no GEMM in the sequencer, that has a free completion entry, and whose FENCE (if set) is met because every earlier descriptor has its record response.
 ``dispatch_ready`` is the same condition without the enable and the abort, taken for ``dispatch_ctx``, while no earlier dispatch is still being read or handed off.
 A dispatch handshake marks the context's GEMM as in the sequencer and queues a buffer read.
+The mark is kept per context, and ``mar_seq`` can hold two GEMMs of different contexts at once, one draining while the next runs.
+Their ``done`` pulses come in either order, at most one per cycle, and each acts only on the state of its own context.
 The issue index, the slot and the completion entries do not move.
 The job is on ``job`` six to eight cycles later and is held until ``job_ready``.
 Its ``resume`` field is ``ctx_resume[ctx]`` when that point is valid and names the head descriptor, and zero otherwise.
@@ -204,10 +206,10 @@ A descriptor that has issued keeps its status, and its record stands even if it 
 
    * - State of context c at ``abort_valid``
      - Action
-   * - A GEMM is in the sequencer, or is being dispatched in this cycle
-     - ``mar_top`` stops ``mar_seq`` at its next tile boundary, which reports SW_ABORT. ``mar_cmd`` marks the GEMM as aborted and pulses ``dma_abort_valid`` in the next cycle.
    * - An issued descriptor of c with END_OF_JOB still waits for its record
-     - Ignored, because the job has ended.
+     - Ignored, because the job has ended. A GEMM of c in the sequencer then belongs to the next job and goes on.
+   * - A GEMM is in the sequencer, or is being dispatched in this cycle
+     - ``mar_cmd`` marks the GEMM as aborted and pulses ``dma_abort_valid`` in the next cycle. ``mar_top`` then stops ``mar_seq`` at its next tile boundary, which reports SW_ABORT.
    * - The head is undecided (a suspended GEMM, a blocked SEM_WAIT, any descriptor still being fetched or decoded, or a GEMM waiting for dispatch)
      - The head is armed. It issues through the local pipeline as SW_ABORT, and the rest of its job is SKIPPED.
    * - No undecided descriptor is pending
@@ -280,8 +282,8 @@ Every entry holds its final status, because a GEMM opens its entry only when it 
 The record is a ``mar_record_t`` with the status, ``deadline_passed[ctx]`` and ``time_now[31:0]`` sampled in the stage after the grant, and the descriptor index.
 It is written with DMA_RECORD to the slot address plus 120.
 On the record's ``done`` the consumer index advances, the entry is freed and ``ctx_last_status`` is updated.
+A record write that fails is not repeated. It retires its descriptor all the same, raises ``ERR_DMA`` and leaves DMA_ERROR in ``ctx_last_status`` whatever status the record carried, because the record in memory cannot be trusted.
 In the next cycle ``retire_valid`` pulses with the context and END_OF_JOB, and ``irq_set_valid`` pulses with it when the descriptor has IRQ.
-A record write that fails still retires its descriptor and raises ``ERR_DMA``.
 Records of different contexts are in flight together.
 
 ``idle`` is high when no high-port command is queued or outstanding, no completion entry is open, no resume point clear is queued, and the reader, decode and issue pipelines are empty.
@@ -297,6 +299,7 @@ Its properties are immediate assertions on registered history, and each matches 
 As a proof-only reduction, the descriptor buffer returns free data on every read, which covers every descriptor content without storing the buffer.
 Software is assumed to keep at most 2^15 descriptors pending.
 Aborts, standby requests, ``pre_ready`` and the resume points are free inputs, and the sequencer model may end any job with ``suspended`` set.
+The proof's sequencer model holds one job at a time, so two jobs in flight are checked by the unit test only.
 The ``prove`` task takes about a minute and the ``bounded`` task about 17 minutes on an unloaded machine.
 
 .. list-table::
@@ -330,8 +333,9 @@ The same two properties are checked by concurrent assertions and the scoreboard 
 Liveness (every submitted descriptor is eventually retired) is not part of the proof and is covered by the watchdog of the unit test.
 
 The unit test (``make test-cmd``) runs the shipped configuration against a behavioral DMA with memory (random latency up to 220 cycles, interleaved beats, fetch and record errors), a sequencer model, a scheduler model, random doorbells on 13 contexts and a model of the resume registers of ``mar_regs``.
-The sequencer model ends a job after a random delay with OK or DMA_ERROR, or suspends it (up to four times per descriptor) and saves a random resume point.
-It stops a job that it holds when that context is aborted and reports SW_ABORT, and, like ``mar_seq``, it does not see an abort that comes before it has taken the job.
+The sequencer model holds up to two jobs of different contexts, as the two instances of ``mar_seq`` do, and the scheduler model dispatches whenever it has room, so one job often drains while the next runs.
+Each job ends after its own random delay, so the ``done`` pulses come in either order, one per cycle, with OK or DMA_ERROR, or the job is suspended (up to four times per descriptor) with a random resume point.
+The model stops a job that it holds when that context is aborted and reports SW_ABORT, and, like ``mar_seq``, it does not see an abort that comes before it has taken the job.
 Descriptors mix NOP, GEMM, SEM_SIGNAL, SEM_WAIT, FENCE, IRQ and END_OF_JOB with every kind of bad descriptor, including windows that are too small or cross a half.
 Software aborts a random context about every 300 cycles, biased toward the running context and contexts with a saved point, and the standby context moves at random.
 
@@ -342,15 +346,24 @@ It also checks these rules:
 * A dispatched or standby job carries exactly the saved point of its descriptor, or none, and a resumed descriptor always carries one.
 * RESUME is never cleared while its descriptor is suspended and is invalid within 64 cycles of the record of its descriptor, and no point is left at the end.
 * ``ctx_issue_eoj`` pulses once per job, in ring order, before the job's last record, and for a GEMM only at its last ``done``.
-* An abort of a running job hits that GEMM. Otherwise it hits one descriptor between the first without a record and the last pending one, and the rest of the job is SKIPPED. A descriptor fetched after the abort, or a GEMM that had not finished by then, must be the one hit. An abort of a context with nothing pending, or during the record write of its job's last descriptor, is ignored.
+* An abort of a running job hits that GEMM, unless a descriptor with END_OF_JOB ahead of it still waits for its record response, in which case the abort is ignored. Otherwise it hits one descriptor between the first without a record and the last pending one, and the rest of the job is SKIPPED. A descriptor fetched after the abort, or a GEMM that had not finished by then, must be the one hit. An abort of a context with nothing pending, or during the record write of its job's last descriptor, is ignored.
 * ``dma_abort_valid`` pulses in the cycle after an abort of a running job, and only for a context whose aborted GEMM is dispatched.
 * A standby job is an unfinished GEMM at the head of its context, with the descriptor's fields, and is not offered twice while standby stays on its context.
+* A failed fetch retires its descriptor as DMA_ERROR with END_OF_JOB and IRQ, and after a failed record write ``ctx_last_status`` reads DMA_ERROR and the record is not written again.
 
 A first run is cut by a reset in mid-traffic, and two further runs go to completion, the last with a software write to an unused semaphore every few cycles, so that semaphore changes land during the polls of blocked waits.
 A wait whose counter has reached its target must leave the blocked state within two polls.
-The test fails if any of these cases is not reached: a suspend, a resume, a resume clear, a standby job, an abort of a running job, of a job not yet taken by the sequencer, of a suspended GEMM and of a SEM_WAIT, an ignored abort and a DMA abort.
+The test fails if any of these cases is not reached: a suspend, a resume, a resume clear, a standby job, two jobs in the sequencer, a ``done`` ahead of an earlier dispatched job's, a resumed GEMM retired with an error or an abort, a failed record write, an abort of a running job, of a job not yet taken by the sequencer, of a suspended GEMM and of a SEM_WAIT, an ignored abort and a DMA abort.
 
-.. list-table:: Unit test results (shipped configuration, last run)
+Four directed sweeps follow on one context, with fixed DMA latencies (4 cycles for a fetch, 40 for a record).
+Descriptor 0 is a GEMM with END_OF_JOB, a GEMM without it, a NOP with END_OF_JOB or a SEM_SIGNAL without it, and descriptor 1 is a GEMM with END_OF_JOB that is dispatched and runs while the record of descriptor 0 is written.
+Each run makes one ABORT, one cycle later than the run before, from the doorbell until the cycle after the record response of descriptor 0, so every cycle from the retirement of descriptor 0 (its ``done``, or for a NOP or SEM_SIGNAL its record command) through its write response gets an ABORT.
+The expected statuses follow the concurrency table of the interface specification.
+An ABORT in the record's life of an END_OF_JOB descriptor is ignored, and one after the response, or in the record's life of a descriptor without END_OF_JOB, aborts descriptor 1.
+The SEM_SIGNAL must add one to its counter whether it is retired as OK or as SW_ABORT.
+The test fails unless an ABORT is ignored while descriptor 1 is in the sequencer and unless the SEM_SIGNAL is aborted in at least one run.
+
+.. list-table:: Unit test results (shipped configuration, last run, random runs only)
    :header-rows: 1
 
    * - Seed
@@ -362,38 +375,48 @@ The test fails if any of these cases is not reached: a suspend, a resume, a resu
      - Resumed jobs
      - Standby jobs
      - Aborts (hit, ignored)
+     - Dispatches with two jobs in flight
+     - Jobs ended ahead of an earlier one
    * - 1
-     - 667
-     - 296
-     - 67
-     - 489
-     - 270
-     - 250
-     - 26
-     - 143 (93, 50)
-   * - 2
-     - 664
-     - 306
+     - 636
+     - 329
      - 61
-     - 483
-     - 290
-     - 278
-     - 47
-     - 150 (88, 62)
-   * - 3
-     - 698
-     - 287
-     - 61
-     - 472
-     - 345
+     - 510
      - 330
-     - 67
-     - 140 (90, 50)
+     - 322
+     - 12
+     - 131 (51, 80)
+     - 528
+     - 143
+   * - 2
+     - 687
+     - 287
+     - 51
+     - 494
+     - 323
+     - 316
+     - 19
+     - 166 (90, 76)
+     - 428
+     - 115
+   * - 3
+     - 660
+     - 316
+     - 60
+     - 504
+     - 342
+     - 338
+     - 16
+     - 106 (54, 52)
+     - 543
+     - 132
+
+The four sweeps run 93, 93, 70 and 70 times on every seed, with 45, 45, 41 and 41 ABORTs in the record's life, and 21 runs retire the SEM_SIGNAL as SW_ABORT.
 
 Fetch errors are not injected on SEM_SIGNAL descriptors, because a lost signal could leave a waiter blocked for good and hang the test.
 The producers of the test pay off every semaphore target that a wait has set ahead of the signals made so far, with a margin that grows with the debt, so that every wait can be released.
 The abort check accepts any descriptor of the window that was already fetched when the abort came, because the issue of a local descriptor is not visible outside the unit.
 
 Faults were planted one at a time in a copy of the RTL.
-END_OF_JOB issued at dispatch, a dispatch without its resume point, aborts that arm only a suspended head, a standby job offered again without standby moving, and an aborted GEMM retired with the status of its ``done`` were each detected.
+END_OF_JOB issued at dispatch, a dispatch without its resume point, aborts that arm only a suspended head, a standby job offered again without standby moving, an aborted GEMM retired with the status of its ``done``, and an abort taken as hitting the GEMM in the sequencer while an END_OF_JOB record of its context was open were each detected.
 Removing the re-arm of a wait whose poll met a semaphore change was not detected by seeds 1 and 2, because the next change of any semaphore polls the wait again well within the wake-up limit of the test.
