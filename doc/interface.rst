@@ -306,7 +306,7 @@ Context c has a 64-byte block at 0x800 + 64c.
    * - 0x2c
      - STATUS
      - RO
-     - [0] running, [1] ready, [6:4] state (see `Context state`_), [15:8] status code of the last completion record, [31:16] current descriptor index, which equals CONSUMER.
+     - [0] running, [1] ready, [6:4] state (see `Context state`_), [15:8] status code of the last completion record (DMA_ERROR when its write failed), [31:16] current descriptor index, which equals CONSUMER.
    * - 0x30
      - RESUME
      - RO
@@ -721,6 +721,13 @@ Errors
 When a descriptor fails with DECODE_ERROR or DMA_ERROR, the remaining descriptors of its job (up to and including the next END_OF_JOB) are retired as SKIPPED without execution, each with its own record. This includes descriptors that become pending after the failure.
 The context's next job then runs normally.
 A DMA error also sets ERR_STATUS[2], and a decode error ERR_STATUS[3].
+
+A descriptor whose fetch gets SLVERR or DECERR is retired as DMA_ERROR.
+Its flags cannot be read, so it is taken to have END_OF_JOB and IRQ set.
+It ends its job and sets the context's IRQ_STATUS bit when its record is written, and the descriptor after it starts a new job.
+A record write that gets SLVERR or DECERR is not repeated.
+The descriptor is retired all the same, CONSUMER advances, ERR_STATUS[2] is set, and STATUS[15:8] reads DMA_ERROR whatever status the record carried, so ERR_CAPTURE also takes the descriptor as DMA_ERROR.
+The other descriptors of its job are not affected.
 A descriptor that fails with DMA_ERROR may have written part of its output, including up to two W beats that follow the failing write response (see `AXI4 master`_).
 
 The first descriptor retired with DECODE_ERROR, DMA_ERROR or BUDGET_ABORT is captured in ERR_CAPTURE, and the first SLVERR or DECERR response in ERR_ADDR_LO and ERR_ADDR_HI.
@@ -782,9 +789,16 @@ Otherwise it starts within 64 cycles of the last of these.
 A doorbell needs a descriptor fetch and operand loads at the memory latency first, so a doorbell that comes shortly before the end of the running tile cannot meet the bound from the tile end.
 
 The standby lead time is LEAD_TIME.
-Every periodic context whose release falls within LEAD_TIME ticks and that would preempt the running job has its descriptor decoded and the operands of its first tile loaded into its window ahead of its release, in release order, with DMA priority above the running job's loads.
-So a release preempts within the bound when LEAD_TIME covers the descriptor fetch and the load of one tile's operand strips at the memory latency, counted in ticks.
-The operands of a periodic job must therefore be valid in memory by its release time minus LEAD_TIME.
+A periodic context whose release falls within LEAD_TIME ticks and that would preempt the running job has its descriptor decoded and the operands of its first tile loaded into its window ahead of its release, with DMA priority above the running job's loads.
+One such standby job is held at a time, the first in release order, and the next is loaded once it has been dispatched.
+A standby load starts only after the running job's strip load in progress, which for a K-contiguous strip is up to 32 rows of K bytes.
+LEAD_TIME must therefore cover, in ticks, the descriptor fetch, one strip load of the running job, the load of the standby job's first-tile strips at the memory latency, and the power-up of any quadrant that the running job does not use.
+With a shorter LEAD_TIME the first tile starts within 64 cycles of the last of these, as above.
+The operands of a periodic job must be valid in memory by its release time minus LEAD_TIME.
+A failed standby load is reported in ERR_STATUS like any DMA error, and the job, once dispatched, is retired as DMA_ERROR without starting a tile.
+
+The running context is the one whose job may still start tiles.
+Once a job will start no further tile, because it was preempted, aborted or has started its last tile, the next job is dispatched while the previous one finishes its drain, stores and records.
 
 A context that is enabled, has pending descriptors or holds a valid resume point must have a window that overlaps no other such context's window, whatever the priorities and discipline, because a suspended job keeps partial sums and staged outputs in its window.
 
