@@ -12,13 +12,17 @@ For K chunks it also adds a partial sum read from the scratchpad, and it can wri
               +-- lane loads --+       +-- partial-sum slots <-- partial-sum reader                 |
                                +--> read port <----------------------------------------------- merge reads
 
-The unit is built from ``mar_post`` and these sub-modules:
+``mar_post`` holds the column lanes and connects these sub-modules:
 
 .. list-table::
    :header-rows: 1
 
    * - Module
      - Content
+   * - ``mar_post_load``
+     - Command loader: the limit fold, the tile entry for the run queue, the lane vector reads and the count of tiles bound to each lane set.
+   * - ``mar_post_intake``
+     - Run queue, drain intake with the row and line credits, the control word of every pipeline stage, and the row buffer.
    * - ``mar_post_lane``
      - Integer lane of one column, and the column's two bias and scale lane sets.
    * - ``mar_post_fp_lane``

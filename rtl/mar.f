@@ -46,6 +46,8 @@ rtl/mar_post_psum.sv
 rtl/mar_post_read.sv
 rtl/mar_post_line_buf.sv
 rtl/mar_post_write.sv
+rtl/mar_post_load.sv
+rtl/mar_post_intake.sv
 rtl/mar_post.sv
 rtl/mar_pwr.sv
 rtl/mar_top.sv

@@ -355,16 +355,16 @@ module tb_mar_post;
   // a sample of pipeline and writer flops that must hold while the unit is idle
   function automatic logic [4095:0] idle_sample();
     return {
-      dut.int_valid_q,
-      dut.fp_valid_q,
-      dut.ctrl_q[0],
-      dut.ctrl_q[Dim%17],
+      dut.u_intake.int_valid_q,
+      dut.u_intake.fp_valid_q,
+      dut.u_intake.ctrl_q[0],
+      dut.u_intake.ctrl_q[Dim%17],
       dut.u_read.addr_q,
       dut.u_write.op_q[0],
       dut.u_psum.slot_q[0][0],
-      dut.credit_q,
-      dut.line_credit_q,
-      dut.port_wait_q,
+      dut.u_intake.credit_q,
+      dut.u_intake.line_credit_q,
+      dut.u_intake.port_wait_q,
       dut.u_line_buf.stage_q[0],
       dut.u_line_buf.g_held.held_q[0],
       dut.g_lane[0].u_fp_lane.acc_q,

@@ -2,7 +2,8 @@ POST_BUILD := $(BUILD)/post
 POST_SRCS  := rtl/mar_pkg.sv rtl/mar_fifo.sv rtl/mar_ram_1r1w.sv rtl/mar_post_lane.sv \
               rtl/mar_fp32_add.sv rtl/mar_fp32_mul.sv rtl/mar_fp32_cvt.sv rtl/mar_post_fp_lane.sv \
               rtl/mar_post_psum.sv rtl/mar_post_read.sv rtl/mar_post_line_buf.sv \
-              rtl/mar_post_write.sv rtl/mar_post.sv dv/post/tb_mar_post.sv
+              rtl/mar_post_write.sv rtl/mar_post_load.sv rtl/mar_post_intake.sv rtl/mar_post.sv \
+              dv/post/tb_mar_post.sv
 FP32_SRCS  := rtl/mar_pkg.sv rtl/mar_fp32_add.sv rtl/mar_fp32_mul.sv rtl/mar_fp32_cvt.sv \
               dv/post/tb_mar_fp32.sv
 POST_SEEDS := 3 17
