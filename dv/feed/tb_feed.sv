@@ -13,6 +13,7 @@ module tb_feed;
   localparam int Ring = 128;
   localparam int Watchdog = 4000;
   localparam int PairTileLoss = 0;
+  localparam int MaxUnstarted = 7;
 
   typedef enum int {
     GEN_RANDOM,
@@ -20,7 +21,8 @@ module tb_feed;
     GEN_PAIRS,
     GEN_SWEEP,
     GEN_CREDIT,
-    GEN_FLUSH
+    GEN_FLUSH,
+    GEN_DEPTH
   } gen_e;
 
   // where a flush lands
@@ -163,6 +165,7 @@ module tb_feed;
   int gap_pct = 0;
   int to_send = 0;
   int sweep_k_len = 0;
+  int depth_drawn = 0;
   bit sweep_kmajor = 1'b0;
   int tile_count = 0;
   int stream_changes = 0;
@@ -409,6 +412,14 @@ module tb_feed;
       end
       GEN_SWEEP:  k_len = sweep_k_len;
       GEN_CREDIT: k_len = 40;
+      GEN_DEPTH: begin
+        // two tiles take both credits, so the single k-step of the third waits for one, and every
+        // later tile fits in one block
+        if (depth_drawn < 2) k_len = $urandom_range(80, 1);
+        else if (depth_drawn == 2) k_len = pair ? $urandom_range(2, 1) : 1;
+        else k_len = $urandom_range(pair ? 2 * KBlock : KBlock, 1);
+        depth_drawn++;
+      end
       default: begin
         if ($urandom_range(1, 0) == 1) k_len = pick_k();
         else k_len = $urandom_range(200, 1);
@@ -417,7 +428,7 @@ module tb_feed;
     steps = pair ? (k_len + 1) / 2 : k_len;
 
     shape = SHAPE_FULL;
-    if (gen_mode == GEN_RANDOM || gen_mode == GEN_STREAM || gen_mode == GEN_FLUSH) begin
+    if (gen_mode inside {GEN_RANDOM, GEN_STREAM, GEN_FLUSH, GEN_DEPTH}) begin
       case ($urandom_range(
           9, 0
       ))
@@ -1233,6 +1244,85 @@ module tb_feed;
     end
   endtask
 
+  // withheld drains keep a single k-step tile from starting, so the tiles behind it pile up for
+  // the flush, and the deepest round offers one tile more than the unit can hold
+  task automatic phase_flush_depth();
+    for (int depth = 0; depth <= MaxUnstarted; depth++) begin
+      int guard;
+      int accepted_before;
+      int ends_before;
+      int dropped_before;
+      int offered;
+      wait_idle();
+      gen_mode        = GEN_DEPTH;
+      drain_mode      = DRAIN_HOLD;
+      refuse_pct      = 20;
+      gap_pct         = 20;
+      withdraw        = 1'b1;
+      depth_drawn     = 0;
+      accepted_before = accept_total;
+      ends_before     = ends;
+      dropped_before  = dropped_total;
+      offered         = 2 + depth + ((depth == MaxUnstarted) ? 1 : 0);
+      to_send         = offered;
+      guard           = 0;
+      while (ends - ends_before < 2 || accept_total - accepted_before < 2 + depth || to_send > 0) begin
+        @(negedge clk);
+        guard++;
+        if (guard > 3000) break;
+      end
+      repeat ($urandom_range(60, 20)) @(negedge clk);
+      if (accept_total - accepted_before != 2 + depth) begin
+        fail($sformatf(
+             "%0d of %0d tiles accepted with the credits held, expected %0d",
+             accept_total - accepted_before,
+             offered,
+             2 + depth
+             ));
+      end
+      if (start_total - accepted_before != 2) begin
+        fail($sformatf(
+             "%0d tiles started with the credits held, expected 2", start_total - accepted_before));
+      end
+      if (depth == MaxUnstarted && !(tile_valid && !tile_ready)) begin
+        fail("no tile left waiting with the unit full");
+      end
+
+      flush_req = 1'b1;
+      @(negedge clk);
+      guard = 0;
+      while (!flush_done) begin
+        @(negedge clk);
+        guard++;
+        if (guard > 20000) $fatal(1, "FAIL tb_feed: flush never done");
+      end
+      @(negedge clk);
+      flush_req = 1'b0;
+      if (dropped_total - dropped_before != depth) begin
+        fail($sformatf(
+             "flush behind held credits dropped %0d tiles, expected %0d",
+             dropped_total - dropped_before,
+             depth
+             ));
+      end
+
+      // the two held drains return
+      for (int n = 0; n < 2; n++) begin
+        drain_due.push_back(cyc);
+        repeat (2) @(negedge clk);
+      end
+      gen_mode = GEN_RANDOM;
+    end
+    withdraw = 1'b0;
+    wait_idle();
+    for (int d = 0; d <= MaxUnstarted; d++) begin
+      if (dropped_hist[d] == 0) fail($sformatf("no flush dropped exactly %0d tiles", d));
+    end
+    $display("flush depth: dropped 0..7 %0d %0d %0d %0d %0d %0d %0d %0d", dropped_hist[0],
+             dropped_hist[1], dropped_hist[2], dropped_hist[3], dropped_hist[4], dropped_hist[5],
+             dropped_hist[6], dropped_hist[7]);
+  endtask
+
   // reset in mid-traffic, with a tile waiting through the reset
   task automatic phase_reset(int tiles);
     gen_mode   = GEN_RANDOM;
@@ -1305,6 +1395,7 @@ module tb_feed;
     phase_credit();
     phase_reset(40);
     phase_flush(70);
+    phase_flush_depth();
 
     for (int c = 0; c < COV_BINS; c++) begin
       cov_e bin;
