@@ -601,8 +601,8 @@ package mar_pkg;
     tile_rows = (g.shape == SHAPE_FULL) ? dim : dim >> 1;
     tile_cols = (g.shape == SHAPE_QUARTER) ? dim >> 1 : dim;
     // a strip stored one row per k fills a line per k whatever the tile width
-    a_half = 32'(g.mb) * (g.trans_a ? dim : tile_rows) * kc_lines;
-    b_panel = 32'(g.nb) * (g.trans_b ? tile_cols : dim) * kc_lines;
+    a_half = 32'(g.mb) * (g.trans_a ? LINE_BYTES : tile_rows) * kc_lines;
+    b_panel = 32'(g.nb) * (g.trans_b ? tile_cols : LINE_BYTES) * kc_lines;
     row_bytes = (32'(g.nb) * tile_cols) << out_bytes_log2(g.fmt_out);
     out_row = (row_bytes + LINE_BYTES - 1) >> $clog2(LINE_BYTES);
     out_half = 32'(g.mb) * tile_rows * out_row;
