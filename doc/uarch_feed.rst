@@ -385,6 +385,9 @@ The run fails unless every mode has appeared with all four layout pairs, and eac
    * - Flush
      - 70 flushes of seven kinds in turn: before any tile starts, in the cycle a tile command is accepted, in the middle of a tile, in the cycle the last k-step of a tile issues, while that k-step waits for a credit, with both tile queues full under 90% refusals, and at a random time. A flush whose moment does not come within 1,500 cycles is made at that point and counted as random. Each job is two to nine tiles of one random mode (one job in three mixes modes), and one to six tiles of random modes follow each flush
      - No tile start later than two cycles after the request, ``flush_dropped``, start pulses, done pulses only for started tiles, data of the tiles kept, read count after the flush
+   * - Flush depth
+     - Drains withheld after two tiles, then a tile of one k-step and up to six tiles of one block, one round per count, and one tile more than the unit holds in the last round
+     - ``flush_dropped`` equal to the tiles piled up (0 to 7), the extra tile refused, and every count from 0 to 7 dropped at least once
 
 In the flush phase the testbench numbers the tiles in the order they are accepted and counts tile starts at row 0.
 When ``flush_done`` pulses it expects ``flush_dropped`` to equal the tiles accepted before that cycle less the tiles started, and it removes exactly those tiles from its expected k-steps and done pulses, so a k-step, done pulse or drain of a dropped tile fails the run as an unexpected event.
@@ -395,7 +398,8 @@ The phase fails unless each kind of flush has occurred.
 The test (``make test-feed``) runs with the shipped and the small configuration, three seeds each, from random initial state with assertions on.
 Every run passes.
 The stream phase loses no cycle other than the two after each FP8 tile (it crosses 33 to 39 changes of mode or shape in each run), the sweep phase loses no cycle, and the pairs phase loses no cycle over its 19 tile changes.
-The flush phase drops 0 to 5 tiles per flush (about 170 in each run), withdraws 9 to 12 waiting commands, and sends ``flush_done`` 3 to 129 cycles after the request or the issue of the last k-step of the tile that was finishing, 9 to 13 cycles on average.
+The flush phase drops 0 to 6 tiles per flush (about 170 in each run), and the flush depth phase drops every count from 0 to 7 in every run.
+The flush phase withdraws 9 to 12 waiting commands, and sends ``flush_done`` 3 to 129 cycles after the request or the issue of the last k-step of the tile that was finishing, 9 to 13 cycles on average.
 The wait includes the acceptance of read requests of dropped tiles that the scratchpad model refuses, and the cause of the longest waits was not traced.
 
 The feed is also run with the array in ``make test-array`` (``tb_mar_feed_array``, small configuration), with INT8, INT8 x INT4, INT4 x INT4 and FP8 tiles of ragged valid counts back to back and half of the scratchpad bytes zero.
