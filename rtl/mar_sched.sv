@@ -88,6 +88,33 @@ module mar_sched
     return TimeW'(value);
   endfunction
 
+  typedef struct packed {
+    ctx_id_t id;
+    time_t   key;
+  } pick_t;
+
+  localparam int unsigned TreeLevels = $clog2(NumCtx);
+  localparam int unsigned TreeW = 1 << TreeLevels;
+
+  // lowest hit entry, as a tree of pairs
+  function automatic void first_hit(input logic [NumCtx-1:0] hit, input pick_t item[NumCtx],
+                                    output logic any, output pick_t pick);
+    logic  [TreeW-1:0] node_hit;
+    pick_t             node     [TreeW];
+    for (int i = 0; i < TreeW; i++) begin
+      node_hit[i] = i < NumCtx ? hit[i] : 1'b0;
+      node[i]     = i < NumCtx ? item[i] : '0;
+    end
+    for (int level = 0; level < TreeLevels; level++) begin
+      for (int i = 0; i < (TreeW >> (level + 1)); i++) begin
+        node[i]     = node_hit[2*i] ? node[2*i] : node[2*i+1];
+        node_hit[i] = node_hit[2*i] || node_hit[2*i+1];
+      end
+    end
+    any  = node_hit[0];
+    pick = node[0];
+  endfunction
+
   // input registers
   // Inputs are registered before they reach the decision logic, because the unit constraints
   // leave only 70% of the period to paths from the ports. ctx_pending is the exception, so that
@@ -668,68 +695,90 @@ module mar_sched
       || run_key_changed || run_rekey_q;
   assign fire = (changed || owed_q) && view_ok;
 
+  // Every find-first below is a tree over the array entries, and ctx_pending enters each entry
+  // only through its own lookup, ANDed with a mask formed from registers. A chain of overrides
+  // maps to one gate per entry without abc, which misses the period from the port.
+  logic  [NumCtx-1:0] base_ok;
+  logic  [NumCtx-1:0] fresh_ok;
+  logic  [NumCtx-1:0] now_ok;
+  logic  [NumCtx-1:0] group_ok     [NumGroups];
+  logic  [NumCtx-1:0] fp_hit;
+  logic  [NumCtx-1:0] rm_hit;
+  logic  [NumCtx-1:0] edf_hit;
+  logic  [NumCtx-1:0] now_hit;
+  logic  [NumCtx-1:0] group_hit    [NumGroups];
+  pick_t              fp_item      [   NumCtx];
+  pick_t              rm_item      [   NumCtx];
+  pick_t              edf_item     [   NumCtx];
+  pick_t              rel_item     [   NumCtx];
+  pick_t              fp_pick;
+  pick_t              rm_pick;
+  pick_t              edf_pick;
+  pick_t              now_pick;
+  pick_t              group_pick   [NumGroups];
+  logic  [NumCtx-1:0] fp_pending;
+  logic  [NumCtx-1:0] rm_pending;
+  logic  [NumCtx-1:0] rel_pending;
+  logic  [NumCtx-1:0] edf_pending;
+
+  // ready_now without ctx_pending, and the views that hold a pending context back from arriving
   always_comb begin
-    fp_any      = 1'b0;
-    fp_ctx      = '0;
-    fp_best_key = '0;
-    rm_any      = 1'b0;
-    rm_ctx      = '0;
-    rm_best_key = '0;
-    for (int i = NumCtx - 1; i >= 0; i--) begin
-      if (fp_valid[i] && ready_now[fp_id[i]]) begin
-        fp_any      = 1'b1;
-        fp_ctx      = fp_id[i];
-        fp_best_key = fp_key[i];
+    base_ok  = enable & ~blocked & ~running_q & release_ok;
+    fresh_ok = base_ok & edf_fresh_q & pending_q & ~job_end;
+    now_ok   = base_ok & ~chained & (~pending_q | job_end);
+    for (int g = 0; g < NumGroups; g++) group_ok[g] = base_ok & group_q[g] & pending_q & ~job_end;
+  end
+
+  always_comb begin
+    for (int i = 0; i < NumCtx; i++) begin
+      fp_pending[i]  = pending_in[fp_id[i]];
+      rm_pending[i]  = pending_in[rm_id[i]];
+      rel_pending[i] = pending_in[rel_id[i]];
+      edf_pending[i] = pending_in[edf_id[i]];
+      fp_hit[i]      = fp_valid[i] && fp_pending[i] && base_ok[fp_id[i]];
+      rm_hit[i]      = rm_valid[i] && rm_pending[i] && base_ok[rm_id[i]];
+      edf_hit[i]     = edf_valid[i] && edf_pending[i] && fresh_ok[edf_id[i]];
+      now_hit[i]     = rel_valid[i] && rel_pending[i] && now_ok[rel_id[i]];
+      for (int g = 0; g < NumGroups; g++) begin
+        group_hit[g][i] = rel_valid[i] && rel_pending[i] && group_ok[g][rel_id[i]];
       end
-      if (rm_valid[i] && ready_now[rm_id[i]]) begin
-        rm_any      = 1'b1;
-        rm_ctx      = rm_id[i];
-        rm_best_key = rm_key[i];
-      end
+      fp_item[i]  = '{id: fp_id[i], key: time_t'(fp_key[i])};
+      rm_item[i]  = '{id: rm_id[i], key: time_t'(rm_key[i])};
+      edf_item[i] = '{id: edf_id[i], key: edf_key[i]};
+      rel_item[i] = '{id: rel_id[i], key: time_t'(rel_key[i])};
     end
+    first_hit(fp_hit, fp_item, fp_any, fp_pick);
+    first_hit(rm_hit, rm_item, rm_any, rm_pick);
+    fp_ctx      = fp_pick.id;
+    fp_best_key = fp_pick.key[PRIO_W-1:0];
+    rm_ctx      = rm_pick.id;
+    rm_best_key = rm_pick.key[REL_TIME_W-1:0];
   end
 
   // edf array head, the best of each arrival group and of this cycle's arrivals in relative
   // deadline order, and the jobs of running chains that arrive in this cycle
   always_comb begin
-    for (int k = 0; k < NumCand; k++) begin
-      cand_any[k]  = 1'b0;
-      cand_ctx[k]  = '0;
-      cand_base[k] = '0;
-      cand_off[k]  = '0;
-    end
-    for (int i = NumCtx - 1; i >= 0; i--) begin
-      if (edf_valid[i] && ready_now[edf_id[i]] && fresh_view[edf_id[i]]) begin
-        cand_any[0]  = 1'b1;
-        cand_ctx[0]  = edf_id[i];
-        cand_base[0] = edf_key[i];
-      end
-    end
+    first_hit(edf_hit, edf_item, cand_any[0], edf_pick);
+    cand_ctx[0]  = edf_pick.id;
+    cand_base[0] = edf_pick.key;
+    cand_off[0]  = '0;
     for (int g = 0; g < NumGroups; g++) begin
+      first_hit(group_hit[g], rel_item, cand_any[g+1], group_pick[g]);
+      cand_ctx[g+1]  = group_pick[g].id;
       cand_base[g+1] = group_time_q[g];
-      for (int i = NumCtx - 1; i >= 0; i--) begin
-        if (rel_valid[i] && ready_now[rel_id[i]] && group_dec[g][rel_id[i]]) begin
-          cand_any[g+1] = 1'b1;
-          cand_ctx[g+1] = rel_id[i];
-          cand_off[g+1] = to_time(rel_key[i]);
-        end
-      end
+      cand_off[g+1]  = group_pick[g].key;
     end
+    first_hit(now_hit, rel_item, cand_any[CandNow], now_pick);
+    cand_ctx[CandNow]  = now_pick.id;
     cand_base[CandNow] = time_q;
-    for (int i = NumCtx - 1; i >= 0; i--) begin
-      if (rel_valid[i] && ready_now[rel_id[i]] && arrive_now[rel_id[i]]) begin
-        cand_any[CandNow] = 1'b1;
-        cand_ctx[CandNow] = rel_id[i];
-        cand_off[CandNow] = to_time(rel_key[i]);
-      end
-    end
+    cand_off[CandNow]  = now_pick.key;
     // with a single such arrival both picks name it, and the pairwise compare needs it once
     for (int k = 0; k < NumLate; k++) begin
       cand_any[CandLate+k]  = |(late_pick[k] & ready_now)
           && (k == 0 || late_pick[k] != late_pick[0]);
-      cand_ctx[CandLate+k] = late_id[k];
+      cand_ctx[CandLate+k]  = late_id[k];
       cand_base[CandLate+k] = late_time[k];
-      cand_off[CandLate+k] = late_off[k];
+      cand_off[CandLate+k]  = late_off[k];
     end
   end
 
