@@ -24,15 +24,18 @@ Ports
    * - ``ctx_pending``, ``ctx_head_ready``, ``ctx_blocked``
      - in
      - Work state per context from ``mar_cmd``.
-   * - ``dispatch_valid``, ``dispatch_ready``, ``dispatch_ctx``, ``dispatch_hold``, ``seq_idle``
-     - out, in, out, in, in
+   * - ``dispatch_valid``, ``dispatch_ready``, ``dispatch_ctx``, ``dispatch_hold``
+     - out, in, out, in
      - Dispatch handshake to ``mar_cmd``.
+   * - ``seq_free``
+     - in
+     - No job holds the tile channel, and a sequencer instance can take the next job.
    * - ``retire_valid``, ``retire_ctx``, ``retire_end_of_job``
      - in
      - Record responses from ``mar_cmd``. An END_OF_JOB record ends the held deadline.
-   * - ``job_done_valid``
+   * - ``job_stop``
      - in
-     - The running GEMM has ended.
+     - The running GEMM has left the tile channel and starts no further tile. It may still drain.
    * - ``ctx_issue_eoj``
      - in
      - Per context, ``mar_cmd`` issued a descriptor with END_OF_JOB, which moves a release chain on.
@@ -41,7 +44,7 @@ Ports
      - Per context, the head job may start. Low for a periodic job before its release.
    * - ``preempt_req``
      - out
-     - A ready context has a strictly lower key than the running one. Held until the registered ``job_done_valid``.
+     - A ready context has a strictly lower key than the running one. Held until the registered ``job_stop``.
    * - ``tile_boundary``
      - in
      - Not used. ``mar_seq`` stops at its own tile boundaries.
@@ -73,7 +76,7 @@ Its paths lead to the ready set, the arrival detect and the first decision stage
 The ENABLE bits are also read at the port, but only to select their maintenance update a cycle early (see `Maintenance`_).
 
 A change of any other input therefore reaches the decision one cycle later.
-``job_done_valid`` is registered too, so the running context is cleared one cycle after the end of its job, and the budget count leaves that cycle out.
+``job_stop`` is registered too, so the running context is cleared one cycle after its job stops, and the budget count leaves that cycle out.
 
 Sorted arrays
 -------------
@@ -207,16 +210,25 @@ A key write to the running context and a new job of the running context also sta
 Dispatch
 --------
 
-``dispatch_valid`` is raised with the last decided context when CTRL.ENABLE is set, ``dispatch_hold`` is low, ``seq_idle`` is high, no context runs, no decision is in flight, and the decided context is still ready and has ``ctx_head_ready``.
+The running context is the one whose job holds the tile channel.
+It runs from the dispatch handshake until the registered ``job_stop``, which ``mar_seq_dual`` raises when the job will start no further tile.
+The job then drains in its sequencer instance (the tiles in the array, post-processing, stores and its record), and the next job can be dispatched meanwhile.
+
+``dispatch_valid`` is raised with the last decided context when CTRL.ENABLE is set, ``dispatch_hold`` is low, the registered ``seq_free`` is high, no context runs, no decision is in flight, and the decided context is still ready and has ``ctx_head_ready``.
 It is held with a stable ``dispatch_ctx`` until ``dispatch_ready``.
-The context runs from the handshake until the registered ``job_done_valid``, and the next decision follows from the change of the ready set.
-A suspended job ends in the same way. Its context still has the descriptor pending, so it is ready again in the cycle after, and the next dispatch takes the best ready context.
+No dispatch is made in the cycle after the running context is cleared, because the decision in hand was taken while that context was running.
+Its context usually still has the descriptor pending, so it is ready again, and the decision that follows from the change of the ready set includes it.
+
+A stopped context stays pending until its done, whether it was suspended or completed.
+If it is the best ready context, the dispatch waits for it, because ``mar_cmd`` holds its ``ctx_head_ready`` low until the done and the next head is decoded.
+A suspended job is therefore resumed only after its resume point has been written.
+A better context, such as the preemptor, is dispatched while the stopped job drains.
 
 Preemption
 ----------
 
 ``preempt_req`` is raised with a decision whose best ready context has a key strictly lower than the running context's key under the discipline in force.
-It is asserted in the same cycle as the ``decision_valid`` that names the preemptor, and held until the job ends.
+It is asserted in the same cycle as the ``decision_valid`` that names the preemptor, and held until the job stops.
 The compare is made in the second decision stage, beside the candidate compares, so no stage is added.
 
 .. list-table::
@@ -242,12 +254,13 @@ The compare is made in the second decision stage, beside the candidate compares,
 Under EDF, any candidate before the running deadline means that the earliest candidate is before it, so the result does not wait for the pairwise compare.
 Equal keys never preempt, whatever the context numbers.
 
-The view of a decision counts as running when a context runs and the registered job end is low.
-The request is set only if the job still runs when the decision completes, so a preemptor that arrives in the cycle of the registered job end, or later, does not raise it, and it is decided for the next dispatch instead.
+The view of a decision counts as running when a context runs and the registered ``job_stop`` is low.
+The request is set only if the job still runs when the decision completes, so a preemptor that arrives in the cycle of the registered stop, or later, does not raise it, and it is decided for the next dispatch instead.
 A DISCIPLINE write while a job runs reaches the decision three cycles after the write, and can raise the request.
 The preempted context keeps its pending descriptor and is a candidate again once ``ctx_running`` falls.
 
-The budget count of the job is saved in the budget RAM at every job end, including a suspension, and reloaded at the next dispatch of the same job, so it counts across preemptions.
+The budget count of the job is saved in the budget RAM at every stop, including a suspension, and reloaded at the next dispatch of the same job, so it counts across preemptions.
+The cycles of the drain are not counted.
 
 Standby
 -------
@@ -349,7 +362,7 @@ Verification
      - ``test-sched``
    * - Overrun when a job resumes with its count exactly at BUDGET
      - ``test-sched`` (random traffic)
-   * - ``preempt_req`` rises only with a decision whose view had a strictly better ready context, is set by every such decision while the job runs, and falls only at the job end
+   * - ``preempt_req`` rises only with a decision whose view had a strictly better ready context, is set by every such decision while the job runs, and falls only at the stop
      - ``test-sched`` (against the reference, every cycle), assertions in ``mar_sched``, ``formal-sched-bmc``
    * - A strictly better context that stays ready for 24 cycles while a job runs has raised ``preempt_req``
      - ``test-sched``
@@ -357,9 +370,13 @@ Verification
      - ``test-sched``
    * - A switch from fixed priority to rate monotonic while a job runs raises ``preempt_req`` three cycles after the write
      - ``test-sched``
-   * - A better context rung from three cycles before to one cycle after the job end, preempting only when rung at least one cycle before ``job_done_valid``, and dispatched next in every case
+   * - A better context rung from three cycles before to one cycle after the stop, preempting only when rung at least one cycle before ``job_stop``, and dispatched next in every case
      - ``test-sched``
    * - Random traffic in which ``mar_seq`` ends the job one to six cycles after ``preempt_req``, with the budget count carried across the suspension
+     - ``test-sched``
+   * - Random traffic with two sequencer instances, in which a stopped job drains for 1 to 80 cycles with its ``ctx_head_ready`` low, the next job is dispatched during the drain, and every dispatch names the best ready context of two cycles before
+     - ``test-sched``
+   * - A preemptor dispatched while the suspended job drains, and a completed context with more work pending dispatched again after its done, with nothing dispatched ahead of it
      - ``test-sched``
    * - ``standby_valid`` and ``standby_ctx`` equal a reference two cycles later
      - ``test-sched`` (waived for 12 cycles after a queued context is re-keyed, rung or made periodic)
@@ -379,14 +396,14 @@ Proof
 
 The harness instantiates ``mar_sched`` with 4 contexts and a proof-only TIME_W of 6 bits, so the wrap is reached within a few steps.
 It recomputes the best ready context from the ports and checks every decision against it, and the assertions of ``mar_sched``, ``mar_sched_release`` and ``mar_sched_queue`` are proved with it.
-It also checks that a dispatch names the best ready context of two cycles before, and that ``preempt_req`` is raised exactly by a decision whose view had a strictly better ready context while a job ran, is held until the registered job end, and is low while nothing runs.
+It also checks that a dispatch names the best ready context of two cycles before, counting a context whose job stops in that cycle as ready, and that ``preempt_req`` is raised exactly by a decision whose view had a strictly better ready context while a job ran, is held until the registered stop, and is low while nothing runs.
 The reference takes releases from ``ctx_release_ok``, and a separate assertion ties that output to a model of the chains: a chained context is never released before the time base has reached its release time.
 The environment is constrained as follows:
 
 * ``rst_n`` is low in the first step only.
 * PRIORITY is below 4, PERIOD below 8 and DEADLINE below 16.
 * The start of every job that is pending, or was pending in the previous cycle, lies less than 16 ticks from the time base. All live keys are then within half the wrap, as the specification requires, while keys of ended jobs are free.
-* ``job_done_valid`` is only asserted while a context runs. It is not tied to ``preempt_req``, so a job may end at any cycle of the request.
+* ``job_stop`` is only asserted while a context runs. It is not tied to ``preempt_req``, so a job may stop at any cycle of the request.
 * ``ctx_issue_eoj`` comes from a context that has been pending for two cycles, did not arrive in the same cycle, and did not issue in the cycle before.
 
 Time base writes, LEAD_TIME and ``ctx_preloaded`` are unconstrained, so an ended EDF key can lie anywhere relative to a new key.

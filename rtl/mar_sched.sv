@@ -88,9 +88,11 @@ module mar_sched
     return TimeW'(value);
   endfunction
 
+  localparam int unsigned PickW = TimeW > REL_TIME_W ? TimeW : REL_TIME_W;
+
   typedef struct packed {
-    ctx_id_t id;
-    time_t   key;
+    ctx_id_t          id;
+    logic [PickW-1:0] key;
   } pick_t;
 
   localparam int unsigned TreeLevels = $clog2(NumCtx);
@@ -128,7 +130,7 @@ module mar_sched
   mar_disc_e                  disc;
   logic                       engine_on;
   logic                       hold;
-  logic                       idle;
+  logic                       seq_free_q;
   logic      [    NumCtx-1:0] pending_in;
 
   assign pending_in = ctx_pending;
@@ -148,7 +150,7 @@ module mar_sched
       disc        <= DISC_FP;
       engine_on   <= 1'b0;
       hold        <= 1'b0;
-      idle        <= 1'b0;
+      seq_free_q  <= 1'b0;
       head_ready  <= '0;
       blocked     <= '0;
       retire_eoj  <= 1'b0;
@@ -179,7 +181,7 @@ module mar_sched
       endcase
       engine_on   <= engine_enable;
       hold        <= dispatch_hold;
-      idle        <= seq_free;
+      seq_free_q  <= seq_free;
       head_ready  <= ctx_head_ready;
       blocked     <= ctx_blocked;
       retire_eoj  <= retire_valid && retire_end_of_job;
@@ -695,9 +697,9 @@ module mar_sched
       || run_key_changed || run_rekey_q;
   assign fire = (changed || owed_q) && view_ok;
 
-  // Every find-first below is a tree over the array entries, and ctx_pending enters each entry
-  // only through its own lookup, ANDed with a mask formed from registers. A chain of overrides
-  // maps to one gate per entry without abc, which misses the period from the port.
+  // ctx_pending enters each entry only through its own lookup, ANDed with a mask formed from
+  // registers, and every find-first is a tree over the entries. The port is given 30% of the
+  // period, and a find-first written as a chain of overrides missed the rest.
   logic  [NumCtx-1:0] base_ok;
   logic  [NumCtx-1:0] fresh_ok;
   logic  [NumCtx-1:0] now_ok;
@@ -742,10 +744,10 @@ module mar_sched
       for (int g = 0; g < NumGroups; g++) begin
         group_hit[g][i] = rel_valid[i] && rel_pending[i] && group_ok[g][rel_id[i]];
       end
-      fp_item[i]  = '{id: fp_id[i], key: time_t'(fp_key[i])};
-      rm_item[i]  = '{id: rm_id[i], key: time_t'(rm_key[i])};
-      edf_item[i] = '{id: edf_id[i], key: edf_key[i]};
-      rel_item[i] = '{id: rel_id[i], key: time_t'(rel_key[i])};
+      fp_item[i]  = '{id: fp_id[i], key: PickW'(fp_key[i])};
+      rm_item[i]  = '{id: rm_id[i], key: PickW'(rm_key[i])};
+      edf_item[i] = '{id: edf_id[i], key: PickW'(edf_key[i])};
+      rel_item[i] = '{id: rel_id[i], key: PickW'(rel_key[i])};
     end
     first_hit(fp_hit, fp_item, fp_any, fp_pick);
     first_hit(rm_hit, rm_item, rm_any, rm_pick);
@@ -760,18 +762,18 @@ module mar_sched
   always_comb begin
     first_hit(edf_hit, edf_item, cand_any[0], edf_pick);
     cand_ctx[0]  = edf_pick.id;
-    cand_base[0] = edf_pick.key;
+    cand_base[0] = edf_pick.key[TimeW-1:0];
     cand_off[0]  = '0;
     for (int g = 0; g < NumGroups; g++) begin
       first_hit(group_hit[g], rel_item, cand_any[g+1], group_pick[g]);
       cand_ctx[g+1]  = group_pick[g].id;
       cand_base[g+1] = group_time_q[g];
-      cand_off[g+1]  = group_pick[g].key;
+      cand_off[g+1]  = group_pick[g].key[TimeW-1:0];
     end
     first_hit(now_hit, rel_item, cand_any[CandNow], now_pick);
     cand_ctx[CandNow]  = now_pick.id;
     cand_base[CandNow] = time_q;
-    cand_off[CandNow]  = now_pick.key;
+    cand_off[CandNow]  = now_pick.key[TimeW-1:0];
     // with a single such arrival both picks name it, and the pairwise compare needs it once
     for (int k = 0; k < NumLate; k++) begin
       cand_any[CandLate+k]  = |(late_pick[k] & ready_now)
@@ -932,11 +934,19 @@ module mar_sched
   // dispatch
   logic dispatch_go;
   logic handshake;
+  logic stopped_q;
 
   assign running_any = |running_q;
   assign handshake = dispatch_valid && dispatch_ready;
-  assign dispatch_go = !dispatch_valid && !running_any && engine_on && !hold && idle
-      && decided_valid_q && !fire_q && !owed_q && ready_q[decided_ctx_q]
+  // The decision in hand when the running context stops was taken without that context, which
+  // is often still the best ready one, so no dispatch is made until its new decision is out.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stopped_q <= 1'b0;
+    else stopped_q <= job_done && running_any;
+  end
+
+  assign dispatch_go = !dispatch_valid && !running_any && !stopped_q && engine_on && !hold
+      && seq_free_q && decided_valid_q && !fire_q && !owed_q && ready_q[decided_ctx_q]
       && head_ready[decided_ctx_q];
 
   // The request is raised with the decision that finds a better context and is held until the

@@ -499,6 +499,9 @@ module tb_mar_sched;
       if (dispatch_valid && !dispatch_held) begin
         if (!last_any || dispatch_ctx != last_ctx)
           fail("dispatch of a context that was not decided");
+        else if (!ref_any[1] || dispatch_ctx != ref_ctx[1])
+          fail($sformatf("dispatch of %0d, best ready two cycles before %0d", dispatch_ctx,
+                         ref_ctx[1]));
       end
       dispatch_held <= dispatch_valid && !dispatch_ready;
       if (dispatch_valid && dispatch_ready) begin
@@ -869,6 +872,54 @@ module tb_mar_sched;
     end
   endtask
 
+  // A preempted job stops and drains while the preemptor is dispatched. A job that completes
+  // with more work pending is the best ready context again, so nothing else is dispatched until
+  // its head is back after its done.
+  task automatic drain_overlap();
+    int waited;
+    sched_discipline = DISC_FP;
+    ctx_cfg[15].prio = 8'd4;
+    ctx_cfg[16].prio = 8'd1;
+    ctx_cfg[17].prio = 8'd6;
+    repeat (40) step();
+    start_job(15);
+    ring_expect(16, 1'b1, "drain: better priority");
+    job_stop = 1'b1;
+    ctx_head_ready[15] = 1'b0;
+    step();
+    seq_free = 1'b1;
+    step();
+    if (preempt_req) fail("drain: preempt_req held after the stop");
+    if (ctx_running[15]) fail("drain: the stopped context still runs");
+    waited = 0;
+    while (!ctx_running[16] && waited < 20) begin
+      step();
+      waited++;
+    end
+    if (!ctx_running[16]) fail("drain: the preemptor was not dispatched during the drain");
+    seq_free = 1'b0;
+    ctx_head_ready[16] = 1'b0;
+    ctx_pending[17] = 1'b1;
+    repeat (30) step();
+    ctx_head_ready[15] = 1'b1;
+    repeat (4) step();
+    if (preempt_req) fail("drain: the suspended job preempts its preemptor");
+    job_stop = 1'b1;
+    step();
+    seq_free = 1'b1;
+    repeat (30) step();
+    if (ctx_running != '0 || dispatch_valid) begin
+      fail($sformatf("drain: a dispatch passed over the best context (running %h, dispatch %0b ctx %0d, decision %0d)", ctx_running, dispatch_valid, dispatch_ctx, decision_ctx));
+    end
+    ctx_head_ready[16] = 1'b1;
+    for (int n = 0; n < 20 && !ctx_running[16]; n++) step();
+    if (!ctx_running[16]) fail("drain: the completed context was not dispatched again");
+    seq_free = 1'b0;
+    repeat (4) step();
+    quiesce();
+    ctx_head_ready = '1;
+  endtask
+
   // Periodic contexts queued behind a running job are named in release order, skipping those
   // that would not preempt it, and each one is taken as loaded after three cycles.
   task automatic standby_order();
@@ -916,10 +967,107 @@ module tb_mar_sched;
   endtask
 
   int unsigned seed;
-  int          job_left;
-  logic        stopping;
   int          issued_at [NumCtx];
   int          retired_at[NumCtx];
+
+  // Two sequencer instances. A dispatched job reaches its instance a few cycles after the
+  // handshake, holds the tile channel (front) until it stops, and then drains before its done.
+  // The next job may be dispatched while one instance drains, and mar_cmd keeps the head of a
+  // context low from its dispatch to its done.
+  typedef enum logic [1:0] {
+    INST_IDLE,
+    INST_WAIT,
+    INST_FRONT,
+    INST_DRAIN
+  } inst_state_e;
+
+  inst_state_e             inst_state     [2];
+  ctx_id_t                 inst_ctx       [2];
+  int                      inst_left      [2];
+  logic                    inst_preempted [2];
+  logic        [NumCtx-1:0] head_base;
+  logic        [NumCtx-1:0] seq_held;
+  int                      drain_dispatches;
+  int                      drain_cycles;
+
+  function automatic logic [NumCtx-1:0] held_mask();
+    logic [NumCtx-1:0] m;
+    m = '0;
+    for (int k = 0; k < 2; k++) if (inst_state[k] != INST_IDLE) m[inst_ctx[k]] = 1'b1;
+    return m;
+  endfunction
+
+  // drive the channel of the two instances for the coming edge
+  task automatic seq_model(int n);
+    logic front;
+    logic spare;
+    logic draining;
+    for (int k = 0; k < 2; k++) begin
+      case (inst_state[k])
+        INST_WAIT: begin
+          inst_left[k]--;
+          if (inst_left[k] == 0) begin
+            inst_state[k] = INST_FRONT;
+            inst_left[k] = $urandom_range(1, 120);
+            inst_preempted[k] = 1'b0;
+          end
+        end
+        INST_FRONT: begin
+          // the sequencer stops at a tile boundary a few cycles after a preemption request
+          if (preempt_req && !inst_preempted[k]) begin
+            inst_preempted[k] = 1'b1;
+            if (inst_left[k] > 6) inst_left[k] = $urandom_range(1, 6);
+          end
+          inst_left[k]--;
+          if (inst_left[k] == 0) begin
+            job_stop = 1'b1;
+            inst_state[k] = INST_DRAIN;
+            inst_left[k] = $urandom_range(0, 3) == 0 ? $urandom_range(1, 3)
+                : $urandom_range(1, 80);
+          end
+        end
+        INST_DRAIN: begin
+          inst_left[k]--;
+          if (inst_left[k] == 0) begin
+            int c;
+            c = int'(inst_ctx[k]);
+            inst_state[k] = INST_IDLE;
+            // a GEMM that completes issues its end of job with its done
+            if (!inst_preempted[k] && $urandom_range(0, 1) == 0 && ctx_pending[c]
+                && model_pending[c] && n - issued_at[c] > 2 && n - retired_at[c] > 2) begin
+              ctx_issue_eoj[c] = 1'b1;
+              issued_at[c] = n;
+            end
+          end
+        end
+        default: ;
+      endcase
+    end
+    front = 1'b0;
+    spare = 1'b0;
+    draining = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      front |= inst_state[k] == INST_FRONT;
+      spare |= inst_state[k] == INST_IDLE;
+      draining |= inst_state[k] == INST_DRAIN;
+    end
+    seq_free = !front && spare;
+    if (draining) drain_cycles++;
+    seq_held = held_mask();
+    ctx_head_ready = head_base & ~seq_held;
+
+    // a handshake at this edge hands the job to the idle instance
+    if (dispatch_valid && dispatch_ready) begin
+      int k;
+      k = inst_state[0] == INST_IDLE ? 0 : 1;
+      if (seq_held[dispatch_ctx]) fail($sformatf("dispatch of ctx %0d before its done", dispatch_ctx));
+      if (inst_state[k] != INST_IDLE) fail("dispatch with no sequencer instance free");
+      if (draining) drain_dispatches++;
+      inst_state[k] = INST_WAIT;
+      inst_ctx[k] = dispatch_ctx;
+      inst_left[k] = $urandom_range(1, 8);
+    end
+  endtask
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -935,7 +1083,6 @@ module tb_mar_sched;
     standby_checked = 0;
     standby_named = 0;
     standby_waived = 0;
-    stopping = 1'b0;
     latency_checked = 0;
     latency_waived = 0;
     reset_all();
@@ -983,13 +1130,17 @@ module tb_mar_sched;
     preempt_edf_wrap();
     preempt_switch();
     preempt_at_end();
+    drain_overlap();
     $display("cycle %0d: standby", cycle);
     standby_order();
     $display("cycle %0d: random traffic", cycle);
 
     // random traffic
     engine_enable = 1'b1;
-    job_left = 0;
+    for (int k = 0; k < 2; k++) inst_state[k] = INST_IDLE;
+    head_base = ctx_head_ready;
+    drain_dispatches = 0;
+    drain_cycles = 0;
     for (int c = 0; c < NumCtx; c++) begin
       ctx_cfg[c].budget = 32'($urandom_range(0, 3) * 20);
       ctx_cfg[c].period = 32'($urandom_range(0, 7) * 29);
@@ -1040,35 +1191,10 @@ module tb_mar_sched;
           issued_at[c] = n;
         end
       end
-      ctx_head_ready = ctx_head_ready ^ (32'($urandom) & 32'($urandom) & 32'($urandom));
+      head_base = head_base ^ (32'($urandom) & 32'($urandom) & 32'($urandom));
       dispatch_ready = $urandom_range(0, 2) != 0;
       dispatch_hold  = $urandom_range(0, 19) == 0;
-      // the sequencer stops at a tile boundary a few cycles after a preemption request
-      if (model_running != '0 && !v_job_done) begin
-        seq_free = 1'b0;
-        if (job_left == 0) begin
-          job_left = $urandom_range(1, 120);
-          stopping = 1'b0;
-        end
-        if (preempt_req && !stopping) begin
-          stopping = 1'b1;
-          if (job_left > 6) job_left = $urandom_range(1, 6);
-        end
-        job_left--;
-        if (job_left == 0) job_stop = 1'b1;
-        // a GEMM that completes issues its end of job with its completion
-        if (job_left == 0 && !stopping && $urandom_range(0, 1) == 0) begin
-          int c;
-          c = running_ctx();
-          if (ctx_pending[c] && model_pending[c] && n - issued_at[c] > 2 && n - retired_at[c] > 2)
-          begin
-            ctx_issue_eoj[c] = 1'b1;
-            issued_at[c] = n;
-          end
-        end
-      end else begin
-        seq_free = 1'b1;
-      end
+      seq_model(n);
       step();
     end
     check_latency = 1'b0;
@@ -1078,10 +1204,12 @@ module tb_mar_sched;
              dispatches, overruns, releases, cycle);
     $display("latency checked %0d, waived %0d", latency_checked, latency_waived);
     $display("preemptions %0d, preempt checks %0d", preempts, preempt_checks);
+    $display("dispatches during a drain %0d, drain cycles %0d", drain_dispatches, drain_cycles);
     $display("standby checked %0d (%0d named), waived %0d", standby_checked, standby_named,
              standby_waived);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
-    if (dispatches < 100 || overruns == 0 || releases < 100 || preempts < 50 || standby_named < 50)
+    if (dispatches < 100 || overruns == 0 || releases < 100 || preempts < 50 || standby_named < 50
+        || drain_dispatches < 50)
       $fatal(1, "FAIL: random traffic did too little");
     $display("PASS test-sched");
     $finish;

@@ -242,6 +242,11 @@ module mar_sched_formal
   logic                 runs_q;
   logic                 preempt_q;
   logic                 dispatch_q;
+  logic    [NumCtx-1:0] next_ready;
+  logic                 next_any;
+  ctx_id_t              next_ctx;
+  logic    [       1:0] next_any_q;
+  ctx_id_t [       1:0] next_ctx_q;
 
   // the running context, from dispatch to the registered job end
   always_comb begin
@@ -275,6 +280,26 @@ module mar_sched_formal
         end
       end
     end
+    // for the dispatch, a context whose job stops in this cycle counts as ready again
+    next_ready = '0;
+    next_any = 1'b0;
+    next_ctx = '0;
+    for (int c = 0; c < NumCtx; c++) begin
+      next_ready[c] = v_cfg[c].enable && ctx_pending[c] && !v_blocked[c]
+          && !(ctx_running[c] && !done_q) && ctx_release_ok[c];
+      if (next_ready[c]) begin
+        if (!next_any) begin
+          next_any = 1'b1;
+          next_ctx = ctx_id_t'(c);
+        end else if (v_disc == DISC_RM) begin
+          if (v_cfg[c].period < v_cfg[next_ctx].period) next_ctx = ctx_id_t'(c);
+        end else if (v_disc == DISC_EDF) begin
+          if (edf_before(key_abs[c], key_abs[next_ctx])) next_ctx = ctx_id_t'(c);
+        end else begin
+          if (v_cfg[c].prio < v_cfg[next_ctx].prio) next_ctx = ctx_id_t'(c);
+        end
+      end
+    end
     // strictly lower than the running job's key, with no tie-break
     run_abs = start_q[run_ctx] + time_t'(v_cfg[run_ctx].deadline);
     if (v_disc == DISC_RM) ref_better = v_cfg[ref_ctx].period < v_cfg[run_ctx].period;
@@ -288,6 +313,10 @@ module mar_sched_formal
     ref_ctx_q[0] <= ref_ctx;
     ref_any_q[1] <= ref_any_q[0];
     ref_ctx_q[1] <= ref_ctx_q[0];
+    next_any_q[0] <= next_any;
+    next_ctx_q[0] <= next_ctx;
+    next_any_q[1] <= next_any_q[0];
+    next_ctx_q[1] <= next_ctx_q[0];
     live_q <= rst_n ? {live_q[0], 1'b1} : 2'b00;
     ref_better_q[0] <= ref_better;
     ref_better_q[1] <= ref_better_q[0];
@@ -304,12 +333,13 @@ module mar_sched_formal
     end
   end
 
-  // A dispatch names the best ready context of two cycles before, and preempt_req is raised
-  // exactly by a decision that finds a strictly better one while a job runs, then held until
-  // the job ends.
+  // A dispatch names the best ready context of two cycles before, also when the running job
+  // stopped in that cycle, and preempt_req is raised exactly by a decision that finds a strictly
+  // better one while a job runs, then held until the job ends.
   always_comb begin
     if (rst_n && live_q[1]) begin
       assert (!dispatch_valid || dispatch_q || (ref_any_q[1] && dispatch_ctx == ref_ctx_q[1]));
+      assert (!dispatch_valid || dispatch_q || (next_any_q[1] && dispatch_ctx == next_ctx_q[1]));
       assert (!preempt_req || ctx_running != '0);
       assert (!preempt_req || preempt_q || (decision_valid && ref_better_q[1]));
       assert (!(decision_valid && ref_better_q[1] && runs_q) || preempt_req);
