@@ -1150,6 +1150,30 @@ module mar_sched
     ref_ctx_q[1] <= ref_ctx_q[0];
   end
 
+  // Lemmas for the unbounded proof: registers that take the same value, the first decision
+  // stage against the reference of its view, and a view without a change keeping its best
+  // context.
+  logic [1:0] ref_live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ref_live_q <= '0;
+    else ref_live_q <= {ref_live_q[0], 1'b1};
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) ref_fire_q[0] == fire_q);
+  assert property (@(posedge clk) disable iff (!rst_n) run_view_q == counting_q);
+  assert property (@(posedge clk) disable iff (!rst_n) disc_a_q == disc_q);
+  assert property (@(posedge clk) disable iff (!rst_n) !(fire_q && disc_a_q == DISC_FP)
+      || (fp_any_q == ref_any_q[0] && (!fp_any_q || fp_ctx_q == ref_ctx_q[0])));
+  assert property (@(posedge clk) disable iff (!rst_n) !(fire_q && disc_a_q == DISC_RM)
+      || (rm_any_q == ref_any_q[0] && (!rm_any_q || rm_ctx_q == ref_ctx_q[0])));
+  assert property (@(posedge clk) disable iff (!rst_n) !(fire_q && disc_a_q == DISC_EDF)
+      || (edf_any == ref_any_q[0] && (!edf_any || edf_ctx == ref_ctx_q[0])));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(fire_q && run_view_q) || better == ref_better_q[0]);
+  assert property (@(posedge clk) disable iff (!rst_n) !ref_live_q[1] || fire_q || owed_q
+      || (ref_any_q[0] == ref_any_q[1] && ref_ctx_q[0] == ref_ctx_q[1]));
+
   // array contents against the maintenance copies
   always_comb begin
     for (int a = 0; a < 4; a++) begin
