@@ -374,7 +374,7 @@ Verification
      - ``test-sched``
    * - Random traffic in which ``mar_seq`` ends the job one to six cycles after ``preempt_req``, with the budget count carried across the suspension
      - ``test-sched``
-   * - Random traffic with two sequencer instances, in which a stopped job drains for 1 to 80 cycles with its ``ctx_head_ready`` low, the next job is dispatched during the drain, and every dispatch names the best ready context of two cycles before
+   * - Random traffic with two sequencer instances, in which a stopped job drains for 1 to 80 cycles with its ``ctx_head_ready`` low, the next job is dispatched during the drain, and every dispatch names the best ready context of two cycles before, also when the context whose job stopped in that cycle is counted as ready
      - ``test-sched``
    * - A preemptor dispatched while the suspended job drains, and a completed context with more work pending dispatched again after its done, with nothing dispatched ahead of it
      - ``test-sched``

@@ -103,6 +103,8 @@ module tb_mar_sched;
   logic         [          31:0] model_used      [NumCtx];
   logic                          expect_overrun;
   logic                          ref_any         [     3];
+  logic                          ref_next_any    [     2];
+  ctx_id_t                       ref_next_ctx    [     2];
   ctx_id_t                       ref_ctx         [     3];
   logic                          ref_change      [     3];
   logic                          ref_quiet       [     3];
@@ -216,7 +218,10 @@ module tb_mar_sched;
     return r;
   endfunction
 
-  task automatic reference(output logic any, output ctx_id_t best, output logic better);
+  // with stop_ready, a context whose job stopped in this cycle counts as ready, as it is for the
+  // dispatch that follows
+  task automatic reference(input logic stop_ready, output logic any, output ctx_id_t best,
+                           output logic better);
     time_t   abs_key[NumCtx];
     logic    ready;
     ctx_id_t run;
@@ -229,7 +234,8 @@ module tb_mar_sched;
       abs_key[c] = (arrive ? start_now(c) : model_start[c]) + time_t'(v_cfg[c].deadline);
     end
     for (int c = 0; c < NumCtx; c++) begin
-      ready = v_cfg[c].enable && ctx_pending[c] && !v_blocked[c] && !model_running[c] && gate(c);
+      ready = v_cfg[c].enable && ctx_pending[c] && !v_blocked[c] && gate(c)
+          && !(model_running[c] && !(stop_ready && v_job_done));
       if (ready) begin
         if (!any) begin
           any  = 1'b1;
@@ -334,6 +340,9 @@ module tb_mar_sched;
       logic    any;
       ctx_id_t best;
       logic    better;
+      logic    next_any;
+      ctx_id_t next_best;
+      logic    next_better;
       logic    sb_valid;
       ctx_id_t sb_ctx;
       logic    sb_unsure;
@@ -354,7 +363,8 @@ module tb_mar_sched;
       end
 
       // decision against the view of two cycles ago
-      reference(any, best, better);
+      reference(1'b0, any, best, better);
+      reference(1'b1, next_any, next_best, next_better);
       if (decision_valid) begin
         decisions++;
         if (decision_none != !ref_any[1]) fail("decision_none");
@@ -441,6 +451,10 @@ module tb_mar_sched;
       ref_any[1]      <= ref_any[0];
       ref_ctx[1]      <= ref_ctx[0];
       ref_any[0]      <= any;
+      ref_next_any[1] <= ref_next_any[0];
+      ref_next_ctx[1] <= ref_next_ctx[0];
+      ref_next_any[0] <= next_any;
+      ref_next_ctx[0] <= next_best;
       ref_ctx[0]      <= best;
       ref_change[1]   <= ref_change[0];
       ref_change[0]   <= ready_set() != ready_prev;
@@ -502,6 +516,9 @@ module tb_mar_sched;
         else if (!ref_any[1] || dispatch_ctx != ref_ctx[1])
           fail($sformatf("dispatch of %0d, best ready two cycles before %0d", dispatch_ctx,
                          ref_ctx[1]));
+        else if (!ref_next_any[1] || dispatch_ctx != ref_next_ctx[1])
+          fail($sformatf("dispatch of %0d, best two cycles before with the stopped job %0d",
+                         dispatch_ctx, ref_next_ctx[1]));
       end
       dispatch_held <= dispatch_valid && !dispatch_ready;
       if (dispatch_valid && dispatch_ready) begin
