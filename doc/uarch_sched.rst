@@ -434,14 +434,22 @@ Time base writes, LEAD_TIME and ``ctx_preloaded`` are unconstrained, so an ended
    * - ``prove`` (all disciplines, switching)
      - abc pdr
      - unbounded
-     - undecided at the 480 s limit, 27 property outputs proved
+     - undecided at the 480 s limit, 29 property outputs proved
+   * - ``induct`` (all disciplines, switching)
+     - smtbmc yices
+     - k-induction, 6 steps
+     - base case passes, induction step fails
 
 The bounded depths count the reset step.
 In the cover traces a context is dispatched in step 7 and runs from step 8, ``preempt_req`` is first raised in step 10 and ``standby_valid`` is first set in step 11.
+No assumption on the neighbouring units can bring the request earlier, because every step of it is a latency of this unit from reset: the insert that follows ENABLE (3 cycles), the decision (2), the dispatch (1), the registered running view (1) and the decision that finds the preemptor (2).
 The 10-step tasks therefore check the dispatch choice, and that no request is raised without cause up to step 9, but they reach no raised request, and the rise and hold of ``preempt_req`` are checked by simulation only.
 The EDF depth predates the input registers.
 A run of the bounded tasks takes about 21 minutes on a loaded machine, almost all of it in the last step of the two 10-step tasks.
 The stale-entry case and the release queue under load are covered by simulation.
 
-The unbounded task was run once on this design, with no strengthening invariants added, and stopped at its 480 s limit.
-Its property outputs are the assertions of the harness and of the three modules, and the remaining ones were still open in frames 6 to 10 of the PDR run.
+The unbounded tasks use lemmas asserted in ``mar_sched``: registers that take the same value (``fire_q`` and its reference copy, the running view and its copy, the two registered disciplines), the first decision stage against the reference of its view under each discipline, the preemption compare against the reference, and a view in which no change was seen keeping the best context of the view before.
+They hold in ``test-sched``.
+With them, the PDR run of ``prove`` still stops at its 480 s limit, with 29 outputs proved, against 26 without them.
+The ``induct`` task passes its base case, and its induction step fails on the release queue key assertion of ``mar_sched_release`` from a state that no reset reaches, in which the release queue holds context numbers of 4 and above.
+Range assertions on those numbers (``mar_sched_queue`` entries and the ``mar_sched_release`` pipe) were added after that run and hold in ``test-sched``, but neither unbounded task has been run with them.

@@ -163,6 +163,15 @@ module mar_sched_queue
   assert property (@(posedge clk) disable iff (!rst_n) gap == '0);
   assert property (@(posedge clk) disable iff (!rst_n) order == '0);
   assert property (@(posedge clk) disable iff (!rst_n) !(insert_valid && insert_present));
+
+  // ids of valid entries name a context, which induction does not learn from the inserts
+  logic [NumCtx-1:0] id_bad;
+
+  always_comb begin
+    for (int i = 0; i < NumCtx; i++) id_bad[i] = entry_q[i].valid && 32'(entry_q[i].id) >= NumCtx;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) id_bad == '0);
 `endif
 
 endmodule

@@ -242,6 +242,8 @@ module mar_sched_release
   assert property (@(posedge clk) disable iff (!rst_n) (chain_start & chain_q) == '0);
   assert property (@(posedge clk) disable iff (!rst_n) (released_q & ~chain_q) == '0);
   assert property (@(posedge clk) disable iff (!rst_n) (live & ~member_q) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(sel_id_q) < NumCtx && 32'(op_id_q) < NumCtx);
 
   // a live entry holds its chain's release time, which the standby order relies on
   logic [NumCtx-1:0] key_bad;

@@ -3,7 +3,7 @@ SCHED_SRCS  := rtl/mar_pkg.sv rtl/mar_ram_1r1w.sv rtl/mar_sched_queue.sv rtl/mar
                rtl/mar_sched.sv \
                dv/sched/tb_mar_sched.sv
 
-.PHONY: test-sched formal-sched formal-sched-bmc formal-sched-prove
+.PHONY: test-sched formal-sched formal-sched-bmc formal-sched-prove formal-sched-induct
 
 test-sched:
 	@mkdir -p $(SCHED_BUILD)
@@ -27,5 +27,11 @@ formal-sched-prove:
 	@mkdir -p $(SCHED_BUILD)/formal
 	cp $(SCHED_FORMAL_FILES) $(SCHED_BUILD)/formal/
 	cd $(SCHED_BUILD)/formal && sby -f sched.sby prove
+
+# k-induction, whose step fails on a state that no reset reaches, listed as a known issue
+formal-sched-induct:
+	@mkdir -p $(SCHED_BUILD)/formal
+	cp $(SCHED_FORMAL_FILES) $(SCHED_BUILD)/formal/
+	cd $(SCHED_BUILD)/formal && sby -f sched.sby induct
 
 UNIT_TESTS += test-sched

@@ -1,7 +1,9 @@
 # bounded depths: fixed priority and rate monotonic 10 steps, EDF 7 steps, step 0 in reset
+# induct is k-induction over the same properties with the lemmas, 6 steps
 # cover finds the first step of a preemption request and of a standby choice
 [tasks]
 prove
+induct
 bmc_fp
 bmc_rm
 bmc_edf
@@ -10,6 +12,8 @@ cover
 [options]
 prove: mode prove
 prove: timeout 480
+induct: mode prove
+induct: depth 6
 bmc_fp: mode bmc
 bmc_fp: depth 10
 bmc_rm: mode bmc
@@ -21,12 +25,14 @@ cover: depth 16
 
 [engines]
 prove: abc pdr
+induct: smtbmc yices
 bmc_fp: abc bmc3
 bmc_rm: abc bmc3
 bmc_edf: abc bmc3
 cover: smtbmc yices
 
 [script]
+induct: read_slang -U SYNTHESIS mar_pkg.sv mar_ram_1r1w.sv mar_sched_queue.sv mar_sched_release.sv mar_sched.sv mar_sched_formal.sv --top mar_sched_formal
 prove: read_slang -U SYNTHESIS mar_pkg.sv mar_ram_1r1w.sv mar_sched_queue.sv mar_sched_release.sv mar_sched.sv mar_sched_formal.sv --top mar_sched_formal
 bmc_fp: read_slang -U SYNTHESIS -D PROOF_DISC=0 mar_pkg.sv mar_ram_1r1w.sv mar_sched_queue.sv mar_sched_release.sv mar_sched.sv mar_sched_formal.sv --top mar_sched_formal
 bmc_rm: read_slang -U SYNTHESIS -D PROOF_DISC=1 mar_pkg.sv mar_ram_1r1w.sv mar_sched_queue.sv mar_sched_release.sv mar_sched.sv mar_sched_formal.sv --top mar_sched_formal
