@@ -141,7 +141,12 @@ Held deadlines
 
 A job arrives when ``ctx_pending`` rises, or when ``retire_end_of_job`` is seen while the context still has pending work.
 The job's start is kept per context: the time base at the arrival for a context without a release chain, and the release time of the job for one with a chain.
-The absolute deadline is that start plus DEADLINE.
+The absolute deadline is that start plus DEADLINE, and it is held until the record of the job's END_OF_JOB descriptor.
+
+The key of a chained context is taken apart from the held deadline.
+Its next job arrives for the key two cycles after ``ctx_issue_eoj``, when the chain has moved on to the next release, if the context is still pending.
+The EDF key is then the next release plus DEADLINE, while the held deadline of the previous job stays in force until its record, which can follow many cycles later.
+A context without a chain takes its key and its held deadline from the same arrival.
 ``deadline_passed[c]`` is set while context c has a job open and its absolute deadline is before the time base, three cycles after the arrival at the earliest.
 
 Release chains
@@ -172,11 +177,12 @@ Arrival groups
 The EDF array takes one insert per cycle, so arrivals compete for a few cycles before they are inserted.
 Arrivals that start at the time base of the arrival cycle form one group, whose members are ordered by the relative deadline array.
 A job of a running chain starts at its release time instead, so such a late arrival takes a group of its own.
-Up to two late arrivals in one cycle get groups, as many as a doorbell and a job end can bring.
+Up to two late arrivals in one cycle get groups, as many as a doorbell and an END_OF_JOB issue bring.
 There are four groups, and a group is freed when its last member has been inserted, three cycles after its arrival when nothing else waits.
 
 A ready context that is neither in the EDF array nor in a group holds back EDF decisions until it has been inserted.
-That happens only when three or more late arrivals come in one cycle or all four groups are busy, which doorbells at the AXI4-Lite rate, releases and job ends do not cause.
+That happens only when three or more late arrivals come in one cycle or all four groups are busy.
+Doorbells at the AXI4-Lite rate and releases do not cause it, but ``mar_cmd`` can issue two END_OF_JOB descriptors of chains in one cycle (a GEMM completion and a local descriptor), and with a doorbell of a third chain in the same cycle the EDF decisions wait a few cycles for the insert.
 
 Decision
 --------

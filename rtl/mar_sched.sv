@@ -236,6 +236,10 @@ module mar_sched
   logic  [NumCtx-1:0] passed_q;
   logic  [NumCtx-1:0] job_open_q;
   logic  [NumCtx-1:0] job_end;
+  logic  [NumCtx-1:0] moved_q;
+  logic  [NumCtx-1:0] next_job;
+  logic  [NumCtx-1:0] held_arrive;
+  time_t              held_start_q [NumCtx];
   logic  [NumCtx-1:0] chained;
   logic  [NumCtx-1:0] released;
   time_t              rel_time     [NumCtx];
@@ -243,13 +247,23 @@ module mar_sched
   time_t              horizon_q;
   logic  [NumCtx-1:0] standby_want;
 
-  // a periodic job starts at its release, every other job when it arrives
+  // A periodic job starts at its release, every other job when it arrives. The next job of a
+  // chain arrives, for its key, as soon as the chain has moved on to its release, because the
+  // record of the previous job can follow many cycles later and its deadline is no key for the
+  // job at the head. The held deadline still ends with that record.
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      job_end[c]   = retire_eoj && retire_id == ctx_id_t'(c);
-      arrive[c]    = pending_in[c] && (!pending_q[c] || job_end[c]);
-      start_now[c] = chained[c] ? rel_time[c] : time_q;
+      job_end[c]     = retire_eoj && retire_id == ctx_id_t'(c);
+      next_job[c]    = chained[c] ? moved_q[c] : job_end[c];
+      arrive[c]      = pending_in[c] && (!pending_q[c] || next_job[c]);
+      held_arrive[c] = pending_in[c] && (!pending_q[c] || job_end[c]);
+      start_now[c]   = chained[c] ? rel_time[c] : time_q;
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) moved_q <= '0;
+    else moved_q <= issue_eoj & chained;
   end
 
   mar_sched_release #(
@@ -277,7 +291,8 @@ module mar_sched
   always_ff @(posedge clk) begin
     for (int c = 0; c < NumCtx; c++) begin
       if (arrive[c]) start_q[c] <= start_now[c];
-      abs_q[c] <= start_q[c] + to_time(dline[c]);
+      if (held_arrive[c]) held_start_q[c] <= start_now[c];
+      abs_q[c] <= held_start_q[c] + to_time(dline[c]);
     end
   end
 
@@ -290,10 +305,10 @@ module mar_sched
       job_open_q <= '0;
     end else begin
       pending_q  <= pending_in;
-      abs_ok_q   <= ~arrive;
-      job_open_q <= arrive | (job_open_q & ~job_end);
+      abs_ok_q   <= ~held_arrive;
+      job_open_q <= held_arrive | (job_open_q & ~job_end);
       for (int c = 0; c < NumCtx; c++) begin
-        passed_q[c] <= job_open_q[c] && !job_end[c] && abs_ok_q[c] && !arrive[c] &&
+        passed_q[c] <= job_open_q[c] && !job_end[c] && abs_ok_q[c] && !held_arrive[c] &&
             time_before(abs_q[c], time_q);
       end
     end
@@ -325,8 +340,8 @@ module mar_sched
 
   // Arrivals that start now share a group. A job of a running release chain starts at its
   // release time instead, so the lowest and the highest such arrival each take a free group of
-  // their own, and any other one waits for its insert. A doorbell and a job end can bring two
-  // such arrivals in one cycle.
+  // their own, and any other one waits for its insert. A doorbell and an END_OF_JOB issue
+  // usually bring at most two such arrivals in one cycle.
   assign arrive_now  = arrive & ~chained;
   assign arrive_late = arrive & chained;
 
@@ -726,9 +741,9 @@ module mar_sched
   // ready_now without ctx_pending, and the views that hold a pending context back from arriving
   always_comb begin
     base_ok  = enable & ~blocked & ~running_q & release_ok;
-    fresh_ok = base_ok & edf_fresh_q & pending_q & ~job_end;
+    fresh_ok = base_ok & edf_fresh_q & pending_q & ~next_job;
     now_ok   = base_ok & ~chained & (~pending_q | job_end);
-    for (int g = 0; g < NumGroups; g++) group_ok[g] = base_ok & group_q[g] & pending_q & ~job_end;
+    for (int g = 0; g < NumGroups; g++) group_ok[g] = base_ok & group_q[g] & pending_q & ~next_job;
   end
 
   always_comb begin

@@ -130,6 +130,7 @@ module tb_mar_sched;
   ctx_id_t                       v_retire_ctx;
   logic                          v_job_done;
   logic         [    NumCtx-1:0] v_issue_eoj;
+  logic         [    NumCtx-1:0] v_moved;
   logic         [          31:0] v_period_prev   [NumCtx];
 
   // release chains: a chain starts with the first job, and each issued end of job moves the
@@ -193,6 +194,15 @@ module tb_mar_sched;
     return model_chain[c] ? model_rel[c] : model_time;
   endfunction
 
+  // A job arrives when its context becomes pending, or while it stays pending, when the previous
+  // job ends: for a chain when the chain has moved on after the END_OF_JOB issue, otherwise at
+  // the END_OF_JOB record.
+  function automatic logic arrival(int c);
+    logic next;
+    next = model_chain[c] ? v_moved[c] : (v_retire_eoj && v_retire_ctx == ctx_id_t'(c));
+    return ctx_pending[c] && (!model_pending[c] || next);
+  endfunction
+
   // Jobs of running chains start at their release times, and only two of them can arrive in one
   // cycle without waiting for their insert, as many as a doorbell and a job end can bring. The
   // latency check is waived for a while after a crowd of them, which only the unit test makes.
@@ -200,8 +210,7 @@ module tb_mar_sched;
     int n;
     n = 0;
     for (int c = 0; c < NumCtx; c++) begin
-      n += int'(ctx_pending[c] && (!model_pending[c] || (v_retire_eoj && v_retire_ctx == ctx_id_t'(c)))
-          && model_chain[c] && v_cfg[c].enable && v_cfg[c].periodic);
+      n += int'(arrival(c) && model_chain[c] && v_cfg[c].enable && v_cfg[c].periodic);
     end
     return n;
   endfunction
@@ -228,10 +237,7 @@ module tb_mar_sched;
     any  = 1'b0;
     best = '0;
     for (int c = 0; c < NumCtx; c++) begin
-      logic arrive;
-      arrive = ctx_pending[c] && (!model_pending[c]
-          || (v_retire_eoj && v_retire_ctx == ctx_id_t'(c)));
-      abs_key[c] = (arrive ? start_now(c) : model_start[c]) + time_t'(v_cfg[c].deadline);
+      abs_key[c] = (arrival(c) ? start_now(c) : model_start[c]) + time_t'(v_cfg[c].deadline);
     end
     for (int c = 0; c < NumCtx; c++) begin
       ready = v_cfg[c].enable && ctx_pending[c] && !v_blocked[c] && gate(c)
@@ -277,7 +283,7 @@ module tb_mar_sched;
   function automatic logic queue_event(int c);
     return (ctx_pending[c] && !model_pending[c]) || v_issue_eoj[c]
         || (v_cfg[c].enable && v_cfg[c].periodic) != prev_periodic[c]
-        || (v_retire_eoj && v_retire_ctx == ctx_id_t'(c));
+        || (v_retire_eoj && v_retire_ctx == ctx_id_t'(c)) || v_moved[c];
   endfunction
 
   task automatic standby_reference(output logic valid, output ctx_id_t ctx, output logic unsure_sb);
@@ -470,8 +476,7 @@ module tb_mar_sched;
       for (int c = 0; c < NumCtx; c++) begin
         logic arrive;
         logic periodic;
-        arrive = ctx_pending[c] && (!model_pending[c]
-            || (v_retire_eoj && v_retire_ctx == ctx_id_t'(c)));
+        arrive = arrival(c);
         periodic = v_cfg[c].enable && v_cfg[c].periodic;
         if (ctx_release_ok[c] != gate(c)) begin
           fail($sformatf("ctx %0d release_ok %0b expected %0b", c, ctx_release_ok[c], gate(c)));
@@ -498,8 +503,7 @@ module tb_mar_sched;
 
       // job start times
       for (int c = 0; c < NumCtx; c++) begin
-        if (ctx_pending[c] && (!model_pending[c]
-            || (v_retire_eoj && v_retire_ctx == ctx_id_t'(c)))) begin
+        if (arrival(c)) begin
           model_start[c] <= start_now(c);
         end
       end
@@ -529,8 +533,7 @@ module tb_mar_sched;
       // cycles used by each job, restarted when the next job arrives
       for (int c = 0; c < NumCtx; c++) begin
         logic [31:0] used;
-        used = (ctx_pending[c] && (!model_pending[c]
-            || (v_retire_eoj && v_retire_ctx == ctx_id_t'(c)))) ? '0 : model_used[c];
+        used = arrival(c) ? '0 : model_used[c];
         if (model_running[c] && !v_job_done) begin
           used = used + 1;
           if (v_cfg[c].budget != 0 && used == v_cfg[c].budget + 1) expect_overrun <= 1'b1;
@@ -547,6 +550,7 @@ module tb_mar_sched;
     v_retire_ctx <= retire_ctx;
     v_job_done   <= rst_n && job_stop;
     v_issue_eoj  <= rst_n ? ctx_issue_eoj : '0;
+    v_moved      <= rst_n ? v_issue_eoj & model_chain : '0;
     v_lead       <= rst_n ? lead_time : '0;
     v_preloaded  <= rst_n ? ctx_preloaded : '0;
     for (int c = 0; c < NumCtx; c++) v_period_prev[c] <= v_cfg[c].period;
@@ -937,6 +941,41 @@ module tb_mar_sched;
     ctx_head_ready = '1;
   endtask
 
+  // Under EDF, the next job of a chain is keyed by its own release once the END_OF_JOB of the
+  // previous job has issued, while the held deadline of that job lasts until its record. The
+  // running job's deadline lies between the two.
+  task automatic edf_next_key();
+    sched_discipline = DISC_EDF;
+    ctx_cfg[25].periodic = 1'b1;
+    ctx_cfg[25].period   = 32'd20;
+    ctx_cfg[25].deadline = 32'd60;
+    ctx_cfg[26].deadline = 32'd60;
+    repeat (40) step();
+    ctx_blocked[25] = 1'b1;
+    ctx_pending[25] = 1'b1;
+    repeat (2) step();
+    start_job(26);
+    repeat (25) step();
+    ctx_issue_eoj[25] = 1'b1;
+    repeat (4) step();
+    ctx_blocked[25] = 1'b0;
+    repeat (8) step();
+    if (preempt_req) fail("edf next key: the ended job's deadline preempts");
+    if (deadline_passed[25]) fail("edf next key: deadline passed too early");
+    repeat (20) step();
+    if (!deadline_passed[25]) fail("edf next key: the held deadline ended before its record");
+    retire_valid = 1'b1;
+    retire_ctx = ctx_id_t'(25);
+    retire_end_of_job = 1'b1;
+    step();
+    repeat (4) step();
+    if (deadline_passed[25]) fail("edf next key: the held deadline outlived its record");
+    if (preempt_req) fail("edf next key: preempt_req after the record");
+    quiesce();
+    ctx_cfg[25].periodic = 1'b0;
+    repeat (40) step();
+  endtask
+
   // Periodic contexts queued behind a running job are named in release order, skipping those
   // that would not preempt it, and each one is taken as loaded after three cycles.
   task automatic standby_order();
@@ -1148,6 +1187,7 @@ module tb_mar_sched;
     preempt_switch();
     preempt_at_end();
     drain_overlap();
+    edf_next_key();
     $display("cycle %0d: standby", cycle);
     standby_order();
     $display("cycle %0d: random traffic", cycle);

@@ -148,6 +148,7 @@ module mar_sched_formal
   logic  [NumCtx-1:0] arrive;
   logic  [NumCtx-1:0] periodic;
   logic  [NumCtx-1:0] chain_q;
+  logic  [NumCtx-1:0] moved_q;
   logic  [NumCtx-1:0] reached_q;
   time_t [NumCtx-1:0] rel_q;
   time_t [NumCtx-1:0] period_q;
@@ -159,8 +160,9 @@ module mar_sched_formal
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      arrive[c] = ctx_pending[c]
-          && (!pending_q[c] || (v_retire_eoj && v_retire_ctx == ctx_id_t'(c)));
+      // the next job of a chain arrives when the chain has moved on, any other one at the record
+      arrive[c] = ctx_pending[c] && (!pending_q[c] || (chain_q[c] ? moved_q[c]
+          : (v_retire_eoj && v_retire_ctx == ctx_id_t'(c))));
       periodic[c] = v_cfg[c].enable && v_cfg[c].periodic;
       start_now[c] = chain_q[c] ? rel_q[c] : now;
     end
@@ -171,10 +173,12 @@ module mar_sched_formal
       pending_q <= '0;
       arrived_q <= '0;
       chain_q   <= '0;
+      moved_q   <= '0;
       reached_q <= '0;
     end else begin
       pending_q <= ctx_pending;
       arrived_q <= arrived_q | arrive;
+      moved_q   <= v_issue & chain_q;
       for (int c = 0; c < NumCtx; c++) begin
         if (!periodic[c]) begin
           chain_q[c]   <= 1'b0;
