@@ -318,21 +318,21 @@ Timing
    * - Figure
      - Value
    * - Cells
-     - 242,403
+     - 244,182
    * - Area
-     - 30,099 um2
+     - 30,163 um2
    * - Worst setup slack
-     - -63 ps
+     - 62 ps
    * - Total negative slack
-     - -110 ps
+     - 0 ps
    * - Worst hold slack
-     - 19 ps
+     - 19 ps (9 ps on the removal check of ``rst_n``)
 
-The unit misses the period, and the three worst paths all end in ``cand_base_q[0]``.
-They run from ``ctx_pending`` through the ready lookup and the find-first over the EDF array head into that register.
-The find-first is mapped as a chain of about 27 gates over the 32 entries, so a tree-shaped priority select is the likely fix, and it has not been made.
-The paths of the preemption compare, the standby choice and the per-chain release compares are not among the three worst.
-An earlier run, before the release queue placement rule, the hold for ready contexts only and the early ENABLE select, had 82 ps of slack with 218,190 cells, on a path from ``ctx_pending`` into ``cand_off_q``.
+The three worst paths run from ``ctx_pending`` through the ``live`` mask of the release queue into the insert position of its key registers.
+The paths through the find-firsts of the first decision stage into ``cand_base_q`` and ``cand_off_q`` are no longer among the three worst.
+Every find-first there is a tree over the array entries, and ``ctx_pending`` enters each entry only through its own lookup, ANDed with a mask formed from registers.
+The earlier form, with each find-first written as a chain of overrides, missed the period by 63 ps on the EDF array head.
+These figures were taken before the dispatch wait after a stop and the separate key arrival of chained contexts were added, which add registers and change no path from a port in form.
 
 Placement and routing were not run.
 
