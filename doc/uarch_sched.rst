@@ -142,12 +142,12 @@ Held deadlines
 A job arrives when ``ctx_pending`` rises, or when ``retire_end_of_job`` is seen while the context still has pending work.
 The job's start is kept per context: the time base at the arrival for a context without a release chain, and the release time of the job for one with a chain.
 The absolute deadline is that start plus DEADLINE, and it is held until the record of the job's END_OF_JOB descriptor.
+``deadline_passed[c]`` is set while context c has a job open and its absolute deadline is before the time base, three cycles after the arrival at the earliest.
 
 The key of a chained context is taken apart from the held deadline.
 Its next job arrives for the key two cycles after ``ctx_issue_eoj``, when the chain has moved on to the next release, if the context is still pending.
 The EDF key is then the next release plus DEADLINE, while the held deadline of the previous job stays in force until its record, which can follow many cycles later.
 A context without a chain takes its key and its held deadline from the same arrival.
-``deadline_passed[c]`` is set while context c has a job open and its absolute deadline is before the time base, three cycles after the arrival at the earliest.
 
 Release chains
 --------------
@@ -384,6 +384,8 @@ Verification
      - ``test-sched``
    * - A preemptor dispatched while the suspended job drains, and a completed context with more work pending dispatched again after its done, with nothing dispatched ahead of it
      - ``test-sched``
+   * - Under EDF, a chain whose END_OF_JOB has issued is keyed by its next release and does not preempt a job whose deadline lies between its old and new deadlines, while ``deadline_passed`` of the old job holds until its record
+     - ``test-sched``
    * - ``standby_valid`` and ``standby_ctx`` equal a reference two cycles later
      - ``test-sched`` (waived for 12 cycles after a queued context is re-keyed, rung or made periodic)
    * - Four chains queued behind a running job are named in release order, skipping an equal and a worse priority, and moving on when ``ctx_preloaded`` rises
@@ -403,7 +405,8 @@ Proof
 The harness instantiates ``mar_sched`` with 4 contexts and a proof-only TIME_W of 6 bits, so the wrap is reached within a few steps.
 It recomputes the best ready context from the ports and checks every decision against it, and the assertions of ``mar_sched``, ``mar_sched_release`` and ``mar_sched_queue`` are proved with it.
 It also checks that a dispatch names the best ready context of two cycles before, counting a context whose job stops in that cycle as ready, and that ``preempt_req`` is raised exactly by a decision whose view had a strictly better ready context while a job ran, is held until the registered stop, and is low while nothing runs.
-The reference takes releases from ``ctx_release_ok``, and a separate assertion ties that output to a model of the chains: a chained context is never released before the time base has reached its release time.
+The reference keys the next job of a chain by its release from two cycles after its ``ctx_issue_eoj``, and any other job from its arrival or END_OF_JOB record.
+It takes releases from ``ctx_release_ok``, and a separate assertion ties that output to a model of the chains: a chained context is never released before the time base has reached its release time.
 The environment is constrained as follows:
 
 * ``rst_n`` is low in the first step only.
