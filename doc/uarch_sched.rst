@@ -24,15 +24,18 @@ Ports
    * - ``ctx_pending``, ``ctx_head_ready``, ``ctx_blocked``
      - in
      - Work state per context from ``mar_cmd``.
-   * - ``dispatch_valid``, ``dispatch_ready``, ``dispatch_ctx``, ``dispatch_hold``, ``seq_idle``
-     - out, in, out, in, in
+   * - ``dispatch_valid``, ``dispatch_ready``, ``dispatch_ctx``, ``dispatch_hold``
+     - out, in, out, in
      - Dispatch handshake to ``mar_cmd``.
+   * - ``seq_free``
+     - in
+     - No job holds the tile channel, and a sequencer instance can take the next job.
    * - ``retire_valid``, ``retire_ctx``, ``retire_end_of_job``
      - in
      - Record responses from ``mar_cmd``. An END_OF_JOB record ends the held deadline.
-   * - ``job_done_valid``
+   * - ``job_stop``
      - in
-     - The running GEMM has ended.
+     - The running GEMM has left the tile channel and starts no further tile. It may still drain.
    * - ``ctx_issue_eoj``
      - in
      - Per context, ``mar_cmd`` issued a descriptor with END_OF_JOB, which moves a release chain on.
@@ -41,7 +44,7 @@ Ports
      - Per context, the head job may start. Low for a periodic job before its release.
    * - ``preempt_req``
      - out
-     - A ready context has a strictly lower key than the running one. Held until the registered ``job_done_valid``.
+     - A ready context has a strictly lower key than the running one. Held until the registered ``job_stop``.
    * - ``tile_boundary``
      - in
      - Not used. ``mar_seq`` stops at its own tile boundaries.
@@ -73,7 +76,7 @@ Its paths lead to the ready set, the arrival detect and the first decision stage
 The ENABLE bits are also read at the port, but only to select their maintenance update a cycle early (see `Maintenance`_).
 
 A change of any other input therefore reaches the decision one cycle later.
-``job_done_valid`` is registered too, so the running context is cleared one cycle after the end of its job, and the budget count leaves that cycle out.
+``job_stop`` is registered too, so the running context is cleared one cycle after its job stops, and the budget count leaves that cycle out.
 
 Sorted arrays
 -------------
@@ -138,8 +141,13 @@ Held deadlines
 
 A job arrives when ``ctx_pending`` rises, or when ``retire_end_of_job`` is seen while the context still has pending work.
 The job's start is kept per context: the time base at the arrival for a context without a release chain, and the release time of the job for one with a chain.
-The absolute deadline is that start plus DEADLINE.
+The absolute deadline is that start plus DEADLINE, and it is held until the record of the job's END_OF_JOB descriptor.
 ``deadline_passed[c]`` is set while context c has a job open and its absolute deadline is before the time base, three cycles after the arrival at the earliest.
+
+The key of a chained context is taken apart from the held deadline.
+Its next job arrives for the key two cycles after ``ctx_issue_eoj``, when the chain has moved on to the next release, if the context is still pending.
+The EDF key is then the next release plus DEADLINE, while the held deadline of the previous job stays in force until its record, which can follow many cycles later.
+A context without a chain takes its key and its held deadline from the same arrival.
 
 Release chains
 --------------
@@ -169,11 +177,12 @@ Arrival groups
 The EDF array takes one insert per cycle, so arrivals compete for a few cycles before they are inserted.
 Arrivals that start at the time base of the arrival cycle form one group, whose members are ordered by the relative deadline array.
 A job of a running chain starts at its release time instead, so such a late arrival takes a group of its own.
-Up to two late arrivals in one cycle get groups, as many as a doorbell and a job end can bring.
+Up to two late arrivals in one cycle get groups, as many as a doorbell and an END_OF_JOB issue bring.
 There are four groups, and a group is freed when its last member has been inserted, three cycles after its arrival when nothing else waits.
 
 A ready context that is neither in the EDF array nor in a group holds back EDF decisions until it has been inserted.
-That happens only when three or more late arrivals come in one cycle or all four groups are busy, which doorbells at the AXI4-Lite rate, releases and job ends do not cause.
+That happens only when three or more late arrivals come in one cycle or all four groups are busy.
+Doorbells at the AXI4-Lite rate and releases do not cause it, but ``mar_cmd`` can issue two END_OF_JOB descriptors of chains in one cycle (a GEMM completion and a local descriptor), and with a doorbell of a third chain in the same cycle the EDF decisions wait a few cycles for the insert.
 
 Decision
 --------
@@ -207,16 +216,25 @@ A key write to the running context and a new job of the running context also sta
 Dispatch
 --------
 
-``dispatch_valid`` is raised with the last decided context when CTRL.ENABLE is set, ``dispatch_hold`` is low, ``seq_idle`` is high, no context runs, no decision is in flight, and the decided context is still ready and has ``ctx_head_ready``.
+The running context is the one whose job holds the tile channel.
+It runs from the dispatch handshake until the registered ``job_stop``, which ``mar_seq_dual`` raises when the job will start no further tile.
+The job then drains in its sequencer instance (the tiles in the array, post-processing, stores and its record), and the next job can be dispatched meanwhile.
+
+``dispatch_valid`` is raised with the last decided context when CTRL.ENABLE is set, ``dispatch_hold`` is low, the registered ``seq_free`` is high, no context runs, no decision is in flight, and the decided context is still ready and has ``ctx_head_ready``.
 It is held with a stable ``dispatch_ctx`` until ``dispatch_ready``.
-The context runs from the handshake until the registered ``job_done_valid``, and the next decision follows from the change of the ready set.
-A suspended job ends in the same way. Its context still has the descriptor pending, so it is ready again in the cycle after, and the next dispatch takes the best ready context.
+No dispatch is made in the cycle after the running context is cleared, because the decision in hand was taken while that context was running.
+Its context usually still has the descriptor pending, so it is ready again, and the decision that follows from the change of the ready set includes it.
+
+A stopped context stays pending until its done, whether it was suspended or completed.
+If it is the best ready context, the dispatch waits for it, because ``mar_cmd`` holds its ``ctx_head_ready`` low until the done and the next head is decoded.
+A suspended job is therefore resumed only after its resume point has been written.
+A better context, such as the preemptor, is dispatched while the stopped job drains.
 
 Preemption
 ----------
 
 ``preempt_req`` is raised with a decision whose best ready context has a key strictly lower than the running context's key under the discipline in force.
-It is asserted in the same cycle as the ``decision_valid`` that names the preemptor, and held until the job ends.
+It is asserted in the same cycle as the ``decision_valid`` that names the preemptor, and held until the job stops.
 The compare is made in the second decision stage, beside the candidate compares, so no stage is added.
 
 .. list-table::
@@ -242,12 +260,13 @@ The compare is made in the second decision stage, beside the candidate compares,
 Under EDF, any candidate before the running deadline means that the earliest candidate is before it, so the result does not wait for the pairwise compare.
 Equal keys never preempt, whatever the context numbers.
 
-The view of a decision counts as running when a context runs and the registered job end is low.
-The request is set only if the job still runs when the decision completes, so a preemptor that arrives in the cycle of the registered job end, or later, does not raise it, and it is decided for the next dispatch instead.
+The view of a decision counts as running when a context runs and the registered ``job_stop`` is low.
+The request is set only if the job still runs when the decision completes, so a preemptor that arrives in the cycle of the registered stop, or later, does not raise it, and it is decided for the next dispatch instead.
 A DISCIPLINE write while a job runs reaches the decision three cycles after the write, and can raise the request.
 The preempted context keeps its pending descriptor and is a candidate again once ``ctx_running`` falls.
 
-The budget count of the job is saved in the budget RAM at every job end, including a suspension, and reloaded at the next dispatch of the same job, so it counts across preemptions.
+The budget count of the job is saved in the budget RAM at every stop, including a suspension, and reloaded at the next dispatch of the same job, so it counts across preemptions.
+The cycles of the drain are not counted.
 
 Standby
 -------
@@ -299,21 +318,21 @@ Timing
    * - Figure
      - Value
    * - Cells
-     - 242,403
+     - 244,182
    * - Area
-     - 30,099 um2
+     - 30,163 um2
    * - Worst setup slack
-     - -63 ps
+     - 62 ps
    * - Total negative slack
-     - -110 ps
+     - 0 ps
    * - Worst hold slack
-     - 19 ps
+     - 19 ps (9 ps on the removal check of ``rst_n``)
 
-The unit misses the period, and the three worst paths all end in ``cand_base_q[0]``.
-They run from ``ctx_pending`` through the ready lookup and the find-first over the EDF array head into that register.
-The find-first is mapped as a chain of about 27 gates over the 32 entries, so a tree-shaped priority select is the likely fix, and it has not been made.
-The paths of the preemption compare, the standby choice and the per-chain release compares are not among the three worst.
-An earlier run, before the release queue placement rule, the hold for ready contexts only and the early ENABLE select, had 82 ps of slack with 218,190 cells, on a path from ``ctx_pending`` into ``cand_off_q``.
+The three worst paths run from ``ctx_pending`` through the ``live`` mask of the release queue into the insert position of its key registers.
+The paths through the find-firsts of the first decision stage into ``cand_base_q`` and ``cand_off_q`` are no longer among the three worst.
+Every find-first there is a tree over the array entries, and ``ctx_pending`` enters each entry only through its own lookup, ANDed with a mask formed from registers.
+The earlier form, with each find-first written as a chain of overrides, missed the period by 63 ps on the EDF array head.
+These figures were taken before the dispatch wait after a stop and the separate key arrival of chained contexts were added, which add registers and change no path from a port in form.
 
 Placement and routing were not run.
 
@@ -349,7 +368,7 @@ Verification
      - ``test-sched``
    * - Overrun when a job resumes with its count exactly at BUDGET
      - ``test-sched`` (random traffic)
-   * - ``preempt_req`` rises only with a decision whose view had a strictly better ready context, is set by every such decision while the job runs, and falls only at the job end
+   * - ``preempt_req`` rises only with a decision whose view had a strictly better ready context, is set by every such decision while the job runs, and falls only at the stop
      - ``test-sched`` (against the reference, every cycle), assertions in ``mar_sched``, ``formal-sched-bmc``
    * - A strictly better context that stays ready for 24 cycles while a job runs has raised ``preempt_req``
      - ``test-sched``
@@ -357,9 +376,15 @@ Verification
      - ``test-sched``
    * - A switch from fixed priority to rate monotonic while a job runs raises ``preempt_req`` three cycles after the write
      - ``test-sched``
-   * - A better context rung from three cycles before to one cycle after the job end, preempting only when rung at least one cycle before ``job_done_valid``, and dispatched next in every case
+   * - A better context rung from three cycles before to one cycle after the stop, preempting only when rung at least one cycle before ``job_stop``, and dispatched next in every case
      - ``test-sched``
    * - Random traffic in which ``mar_seq`` ends the job one to six cycles after ``preempt_req``, with the budget count carried across the suspension
+     - ``test-sched``
+   * - Random traffic with two sequencer instances, in which a stopped job drains for 1 to 80 cycles with its ``ctx_head_ready`` low, the next job is dispatched during the drain, and every dispatch names the best ready context of two cycles before, also when the context whose job stopped in that cycle is counted as ready
+     - ``test-sched``
+   * - A preemptor dispatched while the suspended job drains, and a completed context with more work pending dispatched again after its done, with nothing dispatched ahead of it
+     - ``test-sched``
+   * - Under EDF, a chain whose END_OF_JOB has issued is keyed by its next release and does not preempt a job whose deadline lies between its old and new deadlines, while ``deadline_passed`` of the old job holds until its record
      - ``test-sched``
    * - ``standby_valid`` and ``standby_ctx`` equal a reference two cycles later
      - ``test-sched`` (waived for 12 cycles after a queued context is re-keyed, rung or made periodic)
@@ -379,14 +404,15 @@ Proof
 
 The harness instantiates ``mar_sched`` with 4 contexts and a proof-only TIME_W of 6 bits, so the wrap is reached within a few steps.
 It recomputes the best ready context from the ports and checks every decision against it, and the assertions of ``mar_sched``, ``mar_sched_release`` and ``mar_sched_queue`` are proved with it.
-It also checks that a dispatch names the best ready context of two cycles before, and that ``preempt_req`` is raised exactly by a decision whose view had a strictly better ready context while a job ran, is held until the registered job end, and is low while nothing runs.
-The reference takes releases from ``ctx_release_ok``, and a separate assertion ties that output to a model of the chains: a chained context is never released before the time base has reached its release time.
+It also checks that a dispatch names the best ready context of two cycles before, counting a context whose job stops in that cycle as ready, and that ``preempt_req`` is raised exactly by a decision whose view had a strictly better ready context while a job ran, is held until the registered stop, and is low while nothing runs.
+The reference keys the next job of a chain by its release from two cycles after its ``ctx_issue_eoj``, and any other job from its arrival or END_OF_JOB record.
+It takes releases from ``ctx_release_ok``, and a separate assertion ties that output to a model of the chains: a chained context is never released before the time base has reached its release time.
 The environment is constrained as follows:
 
 * ``rst_n`` is low in the first step only.
 * PRIORITY is below 4, PERIOD below 8 and DEADLINE below 16.
 * The start of every job that is pending, or was pending in the previous cycle, lies less than 16 ticks from the time base. All live keys are then within half the wrap, as the specification requires, while keys of ended jobs are free.
-* ``job_done_valid`` is only asserted while a context runs. It is not tied to ``preempt_req``, so a job may end at any cycle of the request.
+* ``job_stop`` is only asserted while a context runs. It is not tied to ``preempt_req``, so a job may stop at any cycle of the request.
 * ``ctx_issue_eoj`` comes from a context that has been pending for two cycles, did not arrive in the same cycle, and did not issue in the cycle before.
 
 Time base writes, LEAD_TIME and ``ctx_preloaded`` are unconstrained, so an ended EDF key can lie anywhere relative to a new key.
@@ -417,14 +443,22 @@ Time base writes, LEAD_TIME and ``ctx_preloaded`` are unconstrained, so an ended
    * - ``prove`` (all disciplines, switching)
      - abc pdr
      - unbounded
-     - undecided at the 480 s limit, 27 property outputs proved
+     - undecided at the 480 s limit, 29 property outputs proved
+   * - ``induct`` (all disciplines, switching)
+     - smtbmc yices
+     - k-induction, 6 steps
+     - base case passes, induction step fails
 
 The bounded depths count the reset step.
 In the cover traces a context is dispatched in step 7 and runs from step 8, ``preempt_req`` is first raised in step 10 and ``standby_valid`` is first set in step 11.
+No assumption on the neighbouring units can bring the request earlier, because every step of it is a latency of this unit from reset: the insert that follows ENABLE (3 cycles), the decision (2), the dispatch (1), the registered running view (1) and the decision that finds the preemptor (2).
 The 10-step tasks therefore check the dispatch choice, and that no request is raised without cause up to step 9, but they reach no raised request, and the rise and hold of ``preempt_req`` are checked by simulation only.
 The EDF depth predates the input registers.
 A run of the bounded tasks takes about 21 minutes on a loaded machine, almost all of it in the last step of the two 10-step tasks.
 The stale-entry case and the release queue under load are covered by simulation.
 
-The unbounded task was run once on this design, with no strengthening invariants added, and stopped at its 480 s limit.
-Its property outputs are the assertions of the harness and of the three modules, and the remaining ones were still open in frames 6 to 10 of the PDR run.
+The unbounded tasks use lemmas asserted in ``mar_sched``: registers that take the same value (``fire_q`` and its reference copy, the running view and its copy, the two registered disciplines), the first decision stage against the reference of its view under each discipline, the preemption compare against the reference, and a view in which no change was seen keeping the best context of the view before.
+They hold in ``test-sched``.
+With them, the PDR run of ``prove`` still stops at its 480 s limit, with 29 outputs proved, against 26 without them.
+The ``induct`` task passes its base case, and its induction step fails on the release queue key assertion of ``mar_sched_release`` from a state that no reset reaches, in which the release queue holds context numbers of 4 and above.
+Range assertions on those numbers (``mar_sched_queue`` entries and the ``mar_sched_release`` pipe) were added after that run and hold in ``test-sched``, but neither unbounded task has been run with them.
