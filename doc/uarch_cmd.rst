@@ -6,7 +6,7 @@ It fetches descriptors into an on-chip buffer, decodes and checks the head descr
 It also keeps a preempted GEMM at the head of its context until it is dispatched again, carries out software aborts, and reads the standby job that ``mar_seq`` prefetches for a would-be preemptor.
 All of its memory traffic goes through the high-priority command port of ``mar_dma``.
 
-The unit is split into four modules.
+The unit is split into five modules.
 
 .. list-table::
    :header-rows: 1
@@ -14,7 +14,9 @@ The unit is split into four modules.
    * - Module
      - Contents
    * - ``mar_cmd``
-     - Ring indices and counters per context, request arbitration, the issue pipeline for locally executed descriptors, dispatch, completion entries, semaphores and retirement.
+     - Ring indices and counters per context, request arbitration, dispatch, aborts, completion entries, semaphores and retirement.
+   * - ``mar_cmd_issue``
+     - Issue pipeline for locally executed descriptors (select, read the head, compare the semaphore, issue).
    * - ``mar_cmd_decode``
      - Descriptor buffer (``mar_ram_1r1w``), the buffer reader, field checks, the window check through ``mar_gemm_layout()`` and assembly of ``mar_gemm_t`` for the sequencer, both for a dispatch and for the standby job.
    * - ``mar_cmd_dma``
@@ -22,7 +24,7 @@ The unit is split into four modules.
    * - ``mar_cmd_arbiter``
      - Round-robin arbiter with log-depth find-first, used five times.
 
-Types local to the unit (head kind and head record, tag layout) are in ``mar_cmd_pkg``.
+Types local to the unit (head kind, head record, completion entry and tag layout) are in ``mar_cmd_pkg``.
 
 Ports
 -----
@@ -243,7 +245,7 @@ A standby job waiting for ``pre_ready`` does not count against ``idle``.
 Local execution
 ---------------
 
-Heads that are not an executable GEMM go through a four-stage issue pipeline: select, read the head record, compare the semaphore, issue.
+Heads that are not an executable GEMM go through the four-stage issue pipeline of ``mar_cmd_issue``: select, read the head record, compare the semaphore, issue.
 A head is selected only while ``ctx_release_ok`` is set for its context and no END_OF_JOB descriptor of the context has issued in the two cycles before.
 The scheduler clears the release of a periodic context two cycles after ``ctx_issue_eoj``, and the hold keeps the next job's local descriptors from issuing on the old release.
 A context is locked while it is in the pipeline.
@@ -292,7 +294,7 @@ Verification
 ------------
 
 The concurrent assertions at the end of ``mar_cmd`` check the index order (consumer, issue, fetch, producer), the counters against the indices, that the consumer index moves by exactly one per record response, that every record names the consumer index of its context with no other record of the context in flight, that a dispatched GEMM is the decoded head with its fence met, that an armed context has no GEMM in the sequencer, that at most one DMA abort is raised per cycle, and the protocols of every input and of ``pre_job``.
-The sub-modules check their handshakes, the credits, the held layout inputs, and that no descriptor beat is written into a slot that a dispatch or standby read is reading.
+The sub-modules check their handshakes, the credits, the held layout inputs, that no descriptor beat is written into a slot that a dispatch or standby read is reading, and that a context is in the issue pipeline at most once.
 
 The proof in ``dv/formal/cmd`` (``make formal-cmd``) runs at ``MAR_CFG_SMALL`` (4 contexts) with the DMA, sequencer, scheduler, doorbells, semaphores and context configuration driven by the solver under their protocols.
 Its properties are immediate assertions on registered history, and each matches a concurrent assertion in the RTL.

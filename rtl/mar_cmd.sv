@@ -92,182 +92,157 @@ module mar_cmd
   localparam int unsigned SlotShift = $clog2(DESC_BYTES);
   localparam int unsigned SlotAddrW = ADDR_W - SlotShift;
 
-  // completion entry, one per issued descriptor without a record response
-  typedef struct packed {
-    logic                valid;
-    mar_status_e         status;
-    logic                end_of_job;
-    logic                irq;
-    logic                signal;
-    logic [SEM_ID_W-1:0] sem;
-  } entry_t;
-
   // ring state
-  logic          [RING_IDX_W-1:0] fetch_idx_q        [NumCtx];
-  logic          [RING_IDX_W-1:0] issue_idx_q        [NumCtx];
-  logic          [RING_IDX_W-1:0] cons_idx_q         [NumCtx];
-  logic          [      CntW-1:0] fetch_cnt_q        [NumCtx];
-  logic          [      CntW-1:0] compl_cnt_q        [NumCtx];
-  logic          [DESC_SLOTS-1:0] slot_full_q        [NumCtx];
-  logic          [DESC_SLOTS-1:0] slot_err_q         [NumCtx];
+  logic           [RING_IDX_W-1:0] fetch_idx_q        [NumCtx];
+  logic           [RING_IDX_W-1:0] issue_idx_q        [NumCtx];
+  logic           [RING_IDX_W-1:0] cons_idx_q         [NumCtx];
+  logic           [      CntW-1:0] fetch_cnt_q        [NumCtx];
+  logic           [      CntW-1:0] compl_cnt_q        [NumCtx];
+  logic           [DESC_SLOTS-1:0] slot_full_q        [NumCtx];
+  logic           [DESC_SLOTS-1:0] slot_err_q         [NumCtx];
 
   // head descriptor
-  mar_cmd_head_t                  head_q             [NumCtx];
-  logic          [    NumCtx-1:0] head_valid_q;
-  logic          [    NumCtx-1:0] dec_busy_q;
-  logic          [    NumCtx-1:0] head_lock_q;
-  logic          [    NumCtx-1:0] wait_armed_q;
-  logic          [    NumCtx-1:0] skip_q;
-  logic          [    NumCtx-1:0] gemm_busy_q;
-  logic          [    NumCtx-1:0] eoj_hold_q;
-  logic          [    NumCtx-1:0] eoj_hold2_q;
+  mar_cmd_head_t                   head_q             [NumCtx];
+  logic           [    NumCtx-1:0] head_valid_q;
+  logic           [    NumCtx-1:0] dec_busy_q;
+  logic           [    NumCtx-1:0] head_lock_q;
+  logic           [    NumCtx-1:0] wait_armed_q;
+  logic           [    NumCtx-1:0] skip_q;
+  logic           [    NumCtx-1:0] gemm_busy_q;
+  logic           [    NumCtx-1:0] eoj_hold_q;
+  logic           [    NumCtx-1:0] eoj_hold2_q;
 
   // completion
-  entry_t                         entry_q            [NumCtx] [DESC_SLOTS];
-  logic          [    NumCtx-1:0] rec_busy_q;
-  mar_status_e                    last_status_q      [NumCtx];
-  logic          [      OutW-1:0] out_cnt_q;
+  mar_cmd_entry_t                  entry_q            [NumCtx] [DESC_SLOTS];
+  logic           [    NumCtx-1:0] rec_busy_q;
+  mar_status_e                     last_status_q      [NumCtx];
+  logic           [      OutW-1:0] out_cnt_q;
 
   // per-context requests
-  logic          [    NumCtx-1:0] fence_ok;
-  logic          [    NumCtx-1:0] room;
-  logic          [    NumCtx-1:0] head_go;
-  logic          [    NumCtx-1:0] local_head;
-  logic          [    NumCtx-1:0] disp_ok;
-  logic          [    NumCtx-1:0] fetch_req;
-  logic          [    NumCtx-1:0] dec_req;
-  logic          [    NumCtx-1:0] head_req;
-  logic          [    NumCtx-1:0] rec_req;
-  logic          [    NumCtx-1:0] entry_any;
-  logic          [    NumCtx-1:0] entry_eoj;
-  entry_t                         rec_entry          [NumCtx];
-  logic          [    NumCtx-1:0] pre_ok;
+  logic           [    NumCtx-1:0] fence_ok;
+  logic           [    NumCtx-1:0] room;
+  logic           [    NumCtx-1:0] head_go;
+  logic           [    NumCtx-1:0] local_head;
+  logic           [    NumCtx-1:0] disp_ok;
+  logic           [    NumCtx-1:0] fetch_req;
+  logic           [    NumCtx-1:0] dec_req;
+  logic           [    NumCtx-1:0] head_req;
+  logic           [    NumCtx-1:0] rec_req;
+  logic           [    NumCtx-1:0] entry_any;
+  logic           [    NumCtx-1:0] entry_eoj;
+  mar_cmd_entry_t                  rec_entry          [NumCtx];
+  logic           [    NumCtx-1:0] pre_ok;
 
   // per-context events
-  logic          [    NumCtx-1:0] h3_here;
-  logic          [    NumCtx-1:0] disp_here;
-  logic          [    NumCtx-1:0] issue_now;
-  logic          [    NumCtx-1:0] rec_done_here;
-  logic          [    NumCtx-1:0] job_done_here;
-  logic          [    NumCtx-1:0] fin_here;
-  logic          [    NumCtx-1:0] fetch_here;
+  logic           [    NumCtx-1:0] issue_here;
+  logic           [    NumCtx-1:0] disp_here;
+  logic           [    NumCtx-1:0] issue_now;
+  logic           [    NumCtx-1:0] rec_done_here;
+  logic           [    NumCtx-1:0] job_done_here;
+  logic           [    NumCtx-1:0] fin_here;
+  logic           [    NumCtx-1:0] fetch_here;
 
   // aborts
-  logic          [    NumCtx-1:0] abort_arm_q;
-  logic          [    NumCtx-1:0] abort_run_q;
-  logic          [    NumCtx-1:0] abort_here;
-  logic          [    NumCtx-1:0] run_now;
-  logic          [    NumCtx-1:0] run_set;
-  logic          [    NumCtx-1:0] arm_set;
-  logic          [    NumCtx-1:0] arm_clr;
-  logic                           dma_abort_valid_q;
-  logic          [  CTX_ID_W-1:0] dma_abort_ctx_q;
+  logic           [    NumCtx-1:0] abort_arm_q;
+  logic           [    NumCtx-1:0] abort_run_q;
+  logic           [    NumCtx-1:0] abort_here;
+  logic           [    NumCtx-1:0] run_now;
+  logic           [    NumCtx-1:0] run_set;
+  logic           [    NumCtx-1:0] arm_set;
+  logic           [    NumCtx-1:0] arm_clr;
+  logic                            dma_abort_valid_q;
+  logic           [  CTX_ID_W-1:0] dma_abort_ctx_q;
 
   // resume points
-  logic          [    NumCtx-1:0] head_resume;
-  mar_resume_t                    disp_resume;
-  mar_resume_t                    pre_resume;
-  logic          [    NumCtx-1:0] clr_owed_q;
-  logic          [    NumCtx-1:0] clr_set;
-  logic                           clr_gv;
-  logic          [    NumCtx-1:0] clr_grant;
-  logic          [      CtxW-1:0] clr_gidx;
-  logic                           resume_clr_valid_q;
-  logic          [  CTX_ID_W-1:0] resume_clr_ctx_q;
+  logic           [    NumCtx-1:0] head_resume;
+  mar_resume_t                     disp_resume;
+  mar_resume_t                     pre_resume;
+  logic           [    NumCtx-1:0] clr_owed_q;
+  logic           [    NumCtx-1:0] clr_set;
+  logic                            clr_gv;
+  logic           [    NumCtx-1:0] clr_grant;
+  logic           [      CtxW-1:0] clr_gidx;
+  logic                            resume_clr_valid_q;
+  logic           [  CTX_ID_W-1:0] resume_clr_ctx_q;
 
   // standby
-  logic          [      CtxW-1:0] stby_ctx;
-  logic                           stby_in_range;
-  logic                           pre_req_valid;
-  logic                           pre_req_ready;
-  logic                           pre_sent_q;
-  logic          [      CtxW-1:0] pre_sent_ctx_q;
+  logic           [      CtxW-1:0] stby_ctx;
+  logic                            stby_in_range;
+  logic                            pre_req_valid;
+  logic                            pre_req_ready;
+  logic                            pre_sent_q;
+  logic           [      CtxW-1:0] pre_sent_ctx_q;
 
   // arbiters
-  logic                           fetch_gv;
-  logic          [    NumCtx-1:0] fetch_grant;
-  logic          [      CtxW-1:0] fetch_gidx;
-  logic                           rec_gv;
-  logic          [    NumCtx-1:0] rec_grant;
-  logic          [      CtxW-1:0] rec_gidx;
-  logic                           dec_gv;
-  logic          [    NumCtx-1:0] dec_grant;
-  logic          [      CtxW-1:0] dec_gidx;
-  logic                           head_gv;
-  logic          [    NumCtx-1:0] head_grant;
-  logic          [      CtxW-1:0] head_gidx;
+  logic                            fetch_gv;
+  logic           [    NumCtx-1:0] fetch_grant;
+  logic           [      CtxW-1:0] fetch_gidx;
+  logic                            rec_gv;
+  logic           [    NumCtx-1:0] rec_grant;
+  logic           [      CtxW-1:0] rec_gidx;
+  logic                            dec_gv;
+  logic           [    NumCtx-1:0] dec_grant;
+  logic           [      CtxW-1:0] dec_gidx;
+  logic                            head_gv;
+  logic           [    NumCtx-1:0] head_grant;
 
   // command stage
-  logic                           credit_ok;
-  logic                           prefer_rec_q;
-  logic                           pick_rec;
-  logic                           cmd_grant;
-  logic                           rec_take;
-  logic                           fetch_take;
-  logic                           s1_valid_q;
-  logic                           s1_record_q;
-  logic          [      CtxW-1:0] s1_ctx_q;
-  logic          [RING_IDX_W-1:0] s1_idx_q;
-  logic          [ SlotAddrW-1:0] s1_ring_base;
-  logic          [RING_IDX_W-1:0] s1_mask;
-  mar_record_t                    s1_record_data;
-  logic                           cmd_empty;
+  logic                            credit_ok;
+  logic                            prefer_rec_q;
+  logic                            pick_rec;
+  logic                            cmd_grant;
+  logic                            rec_take;
+  logic                            fetch_take;
+  logic                            s1_valid_q;
+  logic                            s1_record_q;
+  logic           [      CtxW-1:0] s1_ctx_q;
+  logic           [RING_IDX_W-1:0] s1_idx_q;
+  logic           [ SlotAddrW-1:0] s1_ring_base;
+  logic           [RING_IDX_W-1:0] s1_mask;
+  mar_record_t                     s1_record_data;
+  logic                            cmd_empty;
 
   // decode
-  logic                           dec_ready;
-  logic                           dec_accept;
-  logic                           res_valid;
-  logic          [  CTX_ID_W-1:0] res_ctx;
-  mar_cmd_head_t                  res_head;
-  logic                           disp_busy;
-  logic                           dec_idle;
-  logic                           disp_acc;
+  logic                            dec_ready;
+  logic                            dec_accept;
+  logic                            res_valid;
+  logic           [  CTX_ID_W-1:0] res_ctx;
+  mar_cmd_head_t                   res_head;
+  logic                            disp_busy;
+  logic                            dec_idle;
+  logic                            disp_acc;
 
-  // head pipeline
-  logic                           h1_valid_q;
-  logic          [      CtxW-1:0] h1_ctx_q;
-  logic                           h2_valid_q;
-  logic          [      CtxW-1:0] h2_ctx_q;
-  mar_cmd_kind_e                  h2_kind_q;
-  logic                           h2_eoj_q;
-  logic                           h2_irq_q;
-  logic          [  SEM_ID_W-1:0] h2_sem_q;
-  logic          [          31:0] h2_target_q;
-  logic                           h2_skip_q;
-  logic                           h2_abort_q;
-  logic          [          31:0] h2_sem_value;
-  logic                           h2_reached;
-  logic                           h2_go;
-  mar_status_e                    h2_status;
-  logic                           h3_valid_q;
-  logic                           h3_go_q;
-  logic                           h3_abort_q;
-  logic          [      CtxW-1:0] h3_ctx_q;
-  entry_t                         h3_entry_q;
+  // local issue
+  logic                            issue_valid;
+  logic                            issue_go;
+  logic                            issue_abort;
+  logic           [      CtxW-1:0] issue_ctx;
+  mar_cmd_entry_t                  issue_entry;
+  logic                            issue_busy;
 
   // semaphores
-  logic          [          31:0] sem_q              [NumSem];
-  logic                           sem_inc_q;
-  logic          [      SemW-1:0] sem_inc_idx_q;
-  logic                           sem_changed;
-  logic                           sem_changed_q;
+  logic           [          31:0] sem_q              [NumSem];
+  logic                            sem_inc_q;
+  logic           [      SemW-1:0] sem_inc_idx_q;
+  logic                            sem_changed;
+  logic                            sem_changed_q;
 
   // responses
-  logic                           done_record;
-  logic                           done_fetch;
-  logic          [      CtxW-1:0] done_ctx;
-  logic                           done_slot;
-  logic                           done_eoj;
-  logic                           done_irq;
-  logic          [      CtxW-1:0] job_ctx;
-  logic          [      CtxW-1:0] gemm_ctx;
-  logic                           done_fin;
-  mar_status_e                    fin_status;
-  logic                           retire_valid_q;
-  logic          [  CTX_ID_W-1:0] retire_ctx_q;
-  logic                           retire_eoj_q;
-  logic                           irq_set_valid_q;
-  logic          [ERR_CAUSES-1:0] err_set_q;
+  logic                            done_record;
+  logic                            done_fetch;
+  logic           [      CtxW-1:0] done_ctx;
+  logic                            done_slot;
+  logic                            done_eoj;
+  logic                            done_irq;
+  logic           [      CtxW-1:0] job_ctx;
+  logic           [      CtxW-1:0] gemm_ctx;
+  logic                            done_fin;
+  mar_status_e                     fin_status;
+  logic                            retire_valid_q;
+  logic           [  CTX_ID_W-1:0] retire_ctx_q;
+  logic                            retire_eoj_q;
+  logic                            irq_set_valid_q;
+  logic           [ERR_CAUSES-1:0] err_set_q;
 
   // per-context requests
   always_comb begin
@@ -342,18 +317,6 @@ module mar_cmd
       .grant_valid(dec_gv),
       .grant      (dec_grant),
       .grant_idx  (dec_gidx)
-  );
-
-  mar_cmd_arbiter #(
-      .N(NumCtx)
-  ) u_head_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (head_req),
-      .accept     (1'b1),
-      .grant_valid(head_gv),
-      .grant      (head_grant),
-      .grant_idx  (head_gidx)
   );
 
   // fetch and record commands share the port, alternating when both wait
@@ -463,66 +426,26 @@ module mar_cmd
       .idle          (dec_idle)
   );
 
-  // head pipeline: select, read head, compare semaphore, issue
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      h1_valid_q <= 1'b0;
-      h1_ctx_q   <= '0;
-      h2_valid_q <= 1'b0;
-      h2_ctx_q   <= '0;
-      h2_kind_q  <= HEAD_NOP;
-      h2_eoj_q   <= 1'b0;
-      h2_irq_q   <= 1'b0;
-      h2_sem_q   <= '0;
-      h2_target_q <= '0;
-      h2_skip_q  <= 1'b0;
-      h2_abort_q <= 1'b0;
-      h3_valid_q <= 1'b0;
-      h3_go_q    <= 1'b0;
-      h3_abort_q <= 1'b0;
-      h3_ctx_q   <= '0;
-      h3_entry_q <= '0;
-    end else begin
-      h1_valid_q <= head_gv;
-      if (head_gv) h1_ctx_q <= head_gidx;
-      h2_valid_q <= h1_valid_q;
-      if (h1_valid_q) begin
-        h2_ctx_q  <= h1_ctx_q;
-        h2_kind_q   <= head_q[h1_ctx_q].kind;
-        h2_eoj_q    <= head_q[h1_ctx_q].end_of_job;
-        h2_irq_q    <= head_q[h1_ctx_q].irq;
-        h2_sem_q    <= head_q[h1_ctx_q].sem;
-        h2_target_q <= head_q[h1_ctx_q].target;
-        h2_skip_q <= skip_q[h1_ctx_q];
-        h2_abort_q <= abort_arm_q[h1_ctx_q];
-      end
-      h3_valid_q <= h2_valid_q;
-      if (h2_valid_q) begin
-        h3_go_q               <= h2_go;
-        h3_abort_q            <= h2_abort_q;
-        h3_ctx_q              <= h2_ctx_q;
-        h3_entry_q.valid      <= 1'b1;
-        h3_entry_q.status     <= h2_status;
-        h3_entry_q.end_of_job <= h2_eoj_q;
-        h3_entry_q.irq        <= h2_irq_q;
-        h3_entry_q.signal     <= (h2_kind_q == HEAD_SIGNAL);
-        h3_entry_q.sem        <= h2_sem_q;
-      end
-    end
-  end
-
-  // a wait is reached when (counter - target) mod 2^32 is below 2^31
-  assign h2_sem_value = sem_q[h2_sem_q[SemW-1:0]];
-  assign h2_reached = ((h2_sem_value - h2_target_q) >> 31) == 32'd0;
-  assign h2_go = h2_abort_q || h2_skip_q || (h2_kind_q != HEAD_WAIT) || h2_reached;
-
-  always_comb begin
-    if (h2_abort_q) h2_status = ST_SW_ABORT;
-    else if (h2_skip_q) h2_status = ST_SKIPPED;
-    else if (h2_kind_q == HEAD_BAD) h2_status = ST_DECODE_ERROR;
-    else if (h2_kind_q == HEAD_FETCH_ERR) h2_status = ST_DMA_ERROR;
-    else h2_status = ST_OK;
-  end
+  // local issue: select, read head, compare semaphore, issue
+  mar_cmd_issue #(
+      .CFG(CFG)
+  ) u_issue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (head_req),
+      .head       (head_q),
+      .skip       (skip_q),
+      .abort_arm  (abort_arm_q),
+      .sel_valid  (head_gv),
+      .sel_grant  (head_grant),
+      .sem_value  (sem_q),
+      .issue_valid(issue_valid),
+      .issue_go   (issue_go),
+      .issue_abort(issue_abort),
+      .issue_ctx  (issue_ctx),
+      .issue_entry(issue_entry),
+      .busy       (issue_busy)
+  );
 
   // responses on the high port
   assign done_record = dma_done_valid && dma_done.tag[TAG_RECORD_BIT];
@@ -547,12 +470,12 @@ module mar_cmd
   // per-context events
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      h3_here[c] = h3_valid_q && (h3_ctx_q == CtxW'(c));
+      issue_here[c] = issue_valid && (issue_ctx == CtxW'(c));
       disp_here[c] = disp_acc && (job_ctx == CtxW'(c));
       job_done_here[c] = done_valid && (gemm_ctx == CtxW'(c));
       fin_here[c] = done_fin && (gemm_ctx == CtxW'(c));
-      issue_now[c] = (h3_here[c] && h3_go_q) || fin_here[c];
-      ctx_issue_eoj[c] = (h3_here[c] && h3_go_q && h3_entry_q.end_of_job)
+      issue_now[c] = (issue_here[c] && issue_go) || fin_here[c];
+      ctx_issue_eoj[c] = (issue_here[c] && issue_go && issue_entry.end_of_job)
           || (fin_here[c] && head_q[c].end_of_job);
       rec_done_here[c] = done_record && (done_ctx == CtxW'(c));
       fetch_here[c] = fetch_take && fetch_grant[c];
@@ -573,19 +496,19 @@ module mar_cmd
       if (abort_here[c] && !run_now[c] && !abort_run_q[c] && !entry_eoj[c]) begin
         if (fin_here[c]) begin
           arm_set[c] = !head_q[c].end_of_job && (issue_idx_q[c] + 1'b1 != prod_idx[c]);
-        end else if (h3_here[c] && h3_go_q) begin
-          arm_set[c] = !h3_abort_q && !h3_entry_q.end_of_job
+        end else if (issue_here[c] && issue_go) begin
+          arm_set[c] = !issue_abort && !issue_entry.end_of_job
               && (issue_idx_q[c] + 1'b1 != prod_idx[c]);
         end else begin
           arm_set[c] = (issue_idx_q[c] != prod_idx[c]);
         end
       end
-      arm_clr[c] = (h3_here[c] && h3_go_q && (h3_abort_q || h3_entry_q.end_of_job))
+      arm_clr[c] = (issue_here[c] && issue_go && (issue_abort || issue_entry.end_of_job))
           || (disp_here[c] && abort_arm_q[c]);
 
       // a resume point is dropped when its descriptor is retired
       clr_set[c] = (fin_here[c] && (ctx_resume[c].valid || done.suspended))
-          || (h3_here[c] && h3_go_q && h3_abort_q && ctx_resume[c].valid);
+          || (issue_here[c] && issue_go && issue_abort && ctx_resume[c].valid);
     end
   end
 
@@ -645,16 +568,16 @@ module mar_cmd
         end
         if (issue_now[c]) head_valid_q[c] <= 1'b0;
         if (head_gv && head_grant[c]) head_lock_q[c] <= 1'b1;
-        if (h3_here[c]) head_lock_q[c] <= 1'b0;
+        if (issue_here[c]) head_lock_q[c] <= 1'b0;
 
         // a poll that misses a concurrent semaphore change must poll again
         if (res_valid && (res_ctx == CTX_ID_W'(c))) wait_armed_q[c] <= 1'b1;
-        else if (h3_here[c] && !h3_go_q) wait_armed_q[c] <= sem_changed || sem_changed_q;
+        else if (issue_here[c] && !issue_go) wait_armed_q[c] <= sem_changed || sem_changed_q;
         else if (sem_changed) wait_armed_q[c] <= 1'b1;
 
         // job failure state
-        if (h3_here[c] && h3_go_q) begin
-          skip_q[c] <= (h3_entry_q.status != ST_OK) && !h3_entry_q.end_of_job;
+        if (issue_here[c] && issue_go) begin
+          skip_q[c] <= (issue_entry.status != ST_OK) && !issue_entry.end_of_job;
         end
         if (disp_here[c]) gemm_busy_q[c] <= 1'b1;
         if (job_done_here[c]) gemm_busy_q[c] <= 1'b0;
@@ -679,8 +602,8 @@ module mar_cmd
           last_status_q[c]                   <= dma_done.error ? ST_DMA_ERROR : rec_entry[c].status;
           entry_q[c][cons_idx_q[c][0]].valid <= 1'b0;
         end
-        if (h3_here[c] && h3_go_q) begin
-          entry_q[c][issue_idx_q[c][0]] <= h3_entry_q;
+        if (issue_here[c] && issue_go) begin
+          entry_q[c][issue_idx_q[c][0]] <= issue_entry;
         end
         if (fin_here[c]) begin
           entry_q[c][issue_idx_q[c][0]].valid      <= 1'b1;
@@ -792,7 +715,7 @@ module mar_cmd
       err_set_q <= '0;
       err_set_q[ERR_DMA]       <= (dma_done_valid && dma_done.error)
           || (done_fin && (fin_status == ST_DMA_ERROR));
-      err_set_q[ERR_DECODE] <= h3_valid_q && h3_go_q && (h3_entry_q.status == ST_DECODE_ERROR);
+      err_set_q[ERR_DECODE] <= issue_valid && issue_go && (issue_entry.status == ST_DECODE_ERROR);
     end
   end
 
@@ -805,7 +728,7 @@ module mar_cmd
   assign irq_set_ctx = retire_ctx_q;
   assign err_set = err_set_q;
   assign idle              = (out_cnt_q == '0) && cmd_empty && (entry_any == '0) && dec_idle
-      && !h1_valid_q && !h2_valid_q && !h3_valid_q && (clr_owed_q == '0);
+      && !issue_busy && (clr_owed_q == '0);
   assign resume_clr_valid = resume_clr_valid_q;
   assign resume_clr_ctx = resume_clr_ctx_q;
   assign dma_abort_valid = dma_abort_valid_q;

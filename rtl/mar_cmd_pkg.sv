@@ -21,6 +21,16 @@ package mar_cmd_pkg;
     logic [31:0]         target;
   } mar_cmd_head_t;
 
+  // completion entry, one per issued descriptor without a record response
+  typedef struct packed {
+    logic                valid;
+    mar_status_e         status;
+    logic                end_of_job;
+    logic                irq;
+    logic                signal;
+    logic [SEM_ID_W-1:0] sem;
+  } mar_cmd_entry_t;
+
   // high-port tag: record flag, context, descriptor slot
   localparam int unsigned TAG_RECORD_BIT = TAG_W - 1;
   localparam int unsigned TAG_CTX_LSB = 1;

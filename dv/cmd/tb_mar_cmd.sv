@@ -1115,7 +1115,7 @@ module tb_mar_cmd
   // observe the cycle after the drive has settled
   task automatic sample ();
     // a semaphore changed while the poll of a blocked wait was in flight
-    if (dut.h3_valid_q && !dut.h3_go_q && (dut.sem_changed || dut.sem_changed_q)) n_poll_races++;
+    if (dut.issue_valid && !dut.issue_go && (dut.sem_changed || dut.sem_changed_q)) n_poll_races++;
 
     // A wait whose counter has reached its target leaves the blocked state within two polls. A
     // wake-up lost to a change during a poll would wait for the next change of any semaphore.
