@@ -155,23 +155,23 @@ Where a named test or run does not exist yet, the row says so.
    * - D13
      - An aborted SEM_SIGNAL does not increment its semaphore, so a waiter on another context hangs.
      - high
-     - None yet.
-     - Not covered. Listed in the known issues.
+     - An armed or SKIPPED SEM_SIGNAL still adds one when its record is sent. Only a DECODE_ERROR, or a failed fetch whose type cannot be read, leaves the counter unchanged.
+     - ``test-cmd``, where a directed sweep retires a SEM_SIGNAL as SW_ABORT in 21 runs and checks its counter after every run, and the random runs check every counter at the end. Passes.
    * - D14
      - An abort while a job's first GEMM is storing and its second is running marks the finished one SW_ABORT and the running one SKIPPED.
      - medium
-     - None yet.
-     - Not covered. Listed in the known issues.
+     - The case cannot arise. A context's next GEMM is dispatched only after ``mar_cmd`` has the previous one's done, which comes after its last store, so two GEMMs of one context are never in flight together.
+     - Not covered by a test of its own.
    * - D15
      - RESUME stays valid after the suspended descriptor retires through an abort or a DMA error.
      - medium
      - ``mar_cmd`` clears the resume point when the descriptor holding it retires for any reason, and RESUME reads invalid once its record is written.
-     - ``test-cmd``, ``test-regs`` and the top-level case ``abort_suspended``, which pass.
+     - ``test-cmd`` (RESUME invalid within 64 cycles of the record of every resumed GEMM retired with DMA_ERROR or SW_ABORT, 34 to 52 per seed), ``test-regs`` and the top-level case ``abort_suspended``, which pass.
    * - D16
      - A descriptor fetch or record write that gets DECERR leaves the end of the job undefined.
      - medium
-     - None yet.
-     - Not covered. Listed in the known issues.
+     - A failed fetch retires the descriptor as DMA_ERROR with END_OF_JOB and IRQ. A failed record write is not repeated, advances CONSUMER and leaves DMA_ERROR in STATUS and ERR_STATUS[2]. The specification states both.
+     - ``test-cmd`` (fetch and record errors on every seed, 99 to 119 failed records, STATUS checked at every retirement). Passes.
    * - D17
      - A discipline or priority write inside the lead time makes a periodic context a preemptor too late for its prefetch.
      - medium
