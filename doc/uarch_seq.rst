@@ -555,8 +555,8 @@ Its budget is the 72,817-cycle target less 500 cycles for the descriptor fetch a
      - 68,712 (budget 72,317)
    * - Array busy in the benchmark
      - 65,536 k-steps, 95.3%
-   * - Synthesis of ``mar_seq`` alone (``make synth-seq``), ASAP7 slow corner, before placement, measured before standby jobs and ``front`` were added
-     - 32,416 cells, worst setup slack +376 ps at 1,876 ps, on a path to the ``tile`` output
+   * - Synthesis of ``mar_seq`` alone (``make synth-seq``), ASAP7 slow corner, before placement
+     - 34,987 cells, worst setup slack +280 ps at 1,876 ps, from ``job`` through the comparison with the held job to ``job_ready``, with 30% of the period as input and as output delay
    * - Faults planted in a copy of the RTL (OUT half of a resumed block, end of the pass-over, OUT half opening after a resume)
      - Each one failed the test
    * - Faults planted in a copy of the RTL, with the flush (resume point from the walk instead of the first dropped tile, post commands sent before their tile starts, tile command not withdrawn) and the earlier lane rule

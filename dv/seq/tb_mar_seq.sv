@@ -532,15 +532,16 @@ module tb_mar_seq
 
   function automatic void check_standby_load(mar_dma_cmd_t c);
     job_cfg_t j = sb.cfg;
+    int vec_bytes = 4 * (sb.n_blk_hi - sb.n_lo);
     bit in_a;
     bit in_b;
     bit in_v;
-    in_a = j.trans_a ? inside_box(c, j.a_addr, j.a_stride, j.fmt_a, sb.k_lo, sb.k_hi, sb.m_lo, sb.m_hi)
-                     : inside_box(c, j.a_addr, j.a_stride, j.fmt_a, sb.m_lo, sb.m_hi, sb.k_lo, sb.k_hi);
-    in_b = j.trans_b ? inside_box(c, j.b_addr, j.b_stride, j.fmt_b, sb.n_lo, sb.n_hi, sb.k_lo, sb.k_hi)
-                     : inside_box(c, j.b_addr, j.b_stride, j.fmt_b, sb.k_lo, sb.k_hi, sb.n_lo, sb.n_hi);
-    in_v = (j.bias_en && inside_rows(c, j.bias_addr + 4 * sb.n_lo, 4 * j.n, 1, 4 * (sb.n_blk_hi - sb.n_lo)))
-        || (j.scale_en && inside_rows(c, j.scale_addr + 4 * sb.n_lo, 4 * j.n, 1, 4 * (sb.n_blk_hi - sb.n_lo)));
+    if (j.trans_a) in_a = inside_box(c, j.a_addr, j.a_stride, j.fmt_a, sb.k_lo, sb.k_hi, sb.m_lo, sb.m_hi);
+    else in_a = inside_box(c, j.a_addr, j.a_stride, j.fmt_a, sb.m_lo, sb.m_hi, sb.k_lo, sb.k_hi);
+    if (j.trans_b) in_b = inside_box(c, j.b_addr, j.b_stride, j.fmt_b, sb.n_lo, sb.n_hi, sb.k_lo, sb.k_hi);
+    else in_b = inside_box(c, j.b_addr, j.b_stride, j.fmt_b, sb.k_lo, sb.k_hi, sb.n_lo, sb.n_hi);
+    in_v = (j.bias_en && inside_rows(c, j.bias_addr + 4 * sb.n_lo, 4 * j.n, 1, vec_bytes)) ||
+        (j.scale_en && inside_rows(c, j.scale_addr + 4 * sb.n_lo, 4 * j.n, 1, vec_bytes));
     if (c.op != DMA_LOAD || !(in_a || in_b || in_v)) begin
       fail($sformatf("standby command at %0h, %0d rows of %0d bytes, beyond the first tile",
                      c.ext_addr, c.rows, c.row_bytes));
