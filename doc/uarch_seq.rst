@@ -561,5 +561,7 @@ Its budget is the 72,817-cycle target less 500 cycles for the descriptor fetch a
      - Each one failed the test
    * - Faults planted in a copy of the RTL, with the flush (resume point from the walk instead of the first dropped tile, post commands sent before their tile starts, tile command not withdrawn) and the earlier lane rule
      - Each one failed the test, the second with the RTL assertions removed as well
+   * - Faults planted in a copy of the RTL for standby jobs and ``front`` (a drop that goes idle with loads in flight, no load limit in standby, ``front`` falling before the last tile starts)
+     - Each one failed ``test-seq-inst0``. The first failed on the assertion that the unit is never idle with a command outstanding, and with that assertion removed, on the testbench's check that the next job was taken before the dropped loads landed.
 
 Layout of the unit was not run.
