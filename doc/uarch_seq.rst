@@ -547,6 +547,8 @@ Its budget is the 72,817-cycle target less 500 cycles for the descriptor fetch a
      - 207 and 175, all passed, each with four DMA error jobs (three of them failed standby loads), six abort jobs, six dropped standby jobs and one reset
    * - Tiles dropped by flushes, and tile commands withdrawn
      - 63 and 4 (``INST`` = 0), 29 and 2 (``INST`` = 1)
+   * - The same test with seed 7 (``INST`` = 0) and seed 23 (``INST`` = 1), run by hand
+     - 203 and 200 jobs, all passed, with 61 and 45 tiles dropped and 5 and 6 commands withdrawn
    * - Loaded standby job, handshake to first ``tile_valid``
      - 2 cycles in each of the 11 and 7 timed jobs
    * - Standby copy of the benchmark job, ``pre_valid`` handshake to ``pre_loaded``, at the benchmark's DMA timing
