@@ -501,11 +501,13 @@ Limits of this release
 
 * A K-contiguous INT4 operand (A stored M x K, or B stored N x K) with an odd Kc below K would start every other chunk at the high nibble of a byte, and the tile command carries no nibble offset. Decode therefore retires such a descriptor with DECODE_ERROR.
 * A vector load that becomes due while a stopped job drains is still issued.
+* In the small configuration (``ARRAY_DIM`` = 4) an N tile's bias, scale and partial-sum words fill less than a line, and the post command carries no byte offset for them. A block with bias, scale or K chunks is correct only when it holds one N tile (Nb = 1), and decode does not reject other cases.
 
 Verification
 ------------
 
 ``make test-seq`` runs ``dv/seq/tb_mar_seq.sv`` in Verilator with assertions on and random initial state, built once with ``INST`` = 0 (``test-seq-inst0``, seed 11) and once with ``INST`` = 1 (``test-seq-inst1``, seed 12).
+``test-seq-small`` (seed 13) builds it for the small configuration and runs a shorter list of the same kinds of cases on M and N in {1, 3, 4, 5, 13, 32}, with Nb = 1 where the limit above applies.
 The testbench contains behavioral models of the DMA (byte memory, scratchpad array, random and out-of-order latency, error injection), the feed (reads the named operand lines at tile acceptance and again at done, and requires them to be equal, holds up to four accepted tiles that have not started, refuses commands in random bursts, and reports each start with its tag), the feed flush, the array drain with two accumulator credits, the post unit (partial-sum combine and spill, bias, scale, ReLU, clamp and saturation from its lane registers, and byte writes within shared output lines) and quadrant power.
 An independent tile walk in the testbench gives the expected order, edges, ``k_len``, chunk flags, window placement and ``lane_load`` of every tile and post command.
 The flush model lets the oldest waiting tile start at random, as if its first k-step were already issued, drops the others, returns their expected positions to the front of the walk, and pulses ``feed_flush_done`` 1 to 8 cycles later.
@@ -544,13 +546,15 @@ Its budget is the 72,817-cycle target less 500 cycles for the descriptor fetch a
    * - Run
      - Result
    * - Jobs accepted, each resumption counted, ``test-seq-inst0`` (seed 11) and ``test-seq-inst1`` (seed 12)
-     - 207 and 175, all passed, each with four DMA error jobs (three of them failed standby loads), six abort jobs, six dropped standby jobs and one reset
+     - 196 and 186, all passed, each with four DMA error jobs (three of them failed standby loads), six abort jobs, six dropped standby jobs and one reset
    * - Tiles dropped by flushes, and tile commands withdrawn
-     - 63 and 4 (``INST`` = 0), 29 and 2 (``INST`` = 1)
-   * - The same test with seed 7 (``INST`` = 0) and seed 23 (``INST`` = 1), run by hand
-     - 203 and 200 jobs, all passed, with 61 and 45 tiles dropped and 5 and 6 commands withdrawn
+     - 73 and 4 (``INST`` = 0), 54 and 7 (``INST`` = 1)
+   * - ``test-seq-small`` (seed 13)
+     - 73 jobs, all passed, with 5 tiles dropped and 1 command withdrawn
+   * - The same test with seed 7 (``INST`` = 0), seed 23 (``INST`` = 1) and seed 29 (small), run by hand
+     - 195, 199 and 75 jobs, all passed, with 86, 50 and 6 tiles dropped and 6, 5 and 2 commands withdrawn
    * - Loaded standby job, handshake to first ``tile_valid``
-     - 2 cycles in each of the 11 and 7 timed jobs
+     - 2 cycles in each of the 8, 8 and 3 timed jobs
    * - Standby copy of the benchmark job, ``pre_valid`` handshake to ``pre_loaded``, at the benchmark's DMA timing
      - 2,338 cycles (21 setup cycles, two 32 KiB strips of 1,056 beats each, and the 200-cycle latency)
    * - Benchmark cycles, job accepted to done
@@ -565,5 +569,7 @@ Its budget is the 72,817-cycle target less 500 cycles for the descriptor fetch a
      - Each one failed the test, the second with the RTL assertions removed as well
    * - Faults planted in a copy of the RTL for standby jobs and ``front`` (a drop that goes idle with loads in flight, no load limit in standby, ``front`` falling before the last tile starts)
      - Each one failed ``test-seq-inst0``. The first failed on the assertion that the unit is never idle with a command outstanding, and with that assertion removed, on the testbench's check that the next job was taken before the dropped loads landed.
+   * - A copy of the RTL with a strip stored one row per k sized at ``ARRAY_DIM`` lines per k, as before this release
+     - Failed ``test-seq-small`` on the B strip lines of the first half-shape job
 
 Layout of the unit was not run.

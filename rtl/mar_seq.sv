@@ -464,8 +464,9 @@ module mar_seq
       tile_cols_q <= TILE_CNT_W'(1) << col_shift_q;
       mb_rows_q <= DIM_W'(job_q.mb) << row_shift_q;
       nb_cols_q <= DIM_W'(job_q.nb) << col_shift_q;
-      a_strip_q <= kc_lines << (job_q.trans_a ? ShiftW'(DimLog2) : row_shift_q);
-      b_strip_q <= kc_lines << (job_q.trans_b ? col_shift_q : ShiftW'(DimLog2));
+      // a strip stored one row per k takes a line per k, whatever the tile width
+      a_strip_q <= job_q.trans_a ? kc_lines << LineLog2 : kc_lines << row_shift_q;
+      b_strip_q <= job_q.trans_b ? kc_lines << col_shift_q : kc_lines << LineLog2;
       out_m_step_q <= out_row_lines << row_shift_q;
       out_n_bytes_q <= 8'(DIM_W'(tile_cols_q) << out_shift_q);
       vec_step_q <= SPAD_LINE_W'((DIM_W'(tile_cols_q) << 2) >> LineLog2);

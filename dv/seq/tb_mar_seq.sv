@@ -1,10 +1,12 @@
 module tb_mar_seq
   import mar_pkg::*;
 #(
-    parameter logic INST = 1'b0
+    parameter logic INST  = 1'b0,
+    parameter bit   SMALL = 1'b0
 );
 
-  localparam int Dim = 32;
+  localparam mar_cfg_t Cfg = SMALL ? MAR_CFG_SMALL : MAR_CFG_FULL;
+  localparam int Dim = Cfg.ARRAY_DIM;
   localparam int MemBytes = 1 << 22;
   localparam int SpadLines = 1 << SPAD_LINE_W;
   localparam longint JobTimeout = 1_000_000;
@@ -141,7 +143,7 @@ module tb_mar_seq
   logic [TAG_W-1:0] feed_start_tag;
 
   mar_seq #(
-      .CFG (MAR_CFG_FULL),
+      .CFG (Cfg),
       .INST(INST)
   ) dut (
       .clk            (clk),
@@ -284,8 +286,8 @@ module tb_mar_seq
     r.out_row = ceil_lines(j.nb * tn * out_bytes(j.fmt_out));
     r.psum_row = vec;
     r.a0 = j.win_base;
-    r.a_strip = (j.trans_a ? Dim : tm) * r.kl;
-    r.b_strip = (j.trans_b ? tn : Dim) * r.kl;
+    r.a_strip = (j.trans_a ? LINE_BYTES : tm) * r.kl;
+    r.b_strip = (j.trans_b ? tn : LINE_BYTES) * r.kl;
     r.a1 = r.a0 + j.mb * r.a_strip;
     r.out0 = r.a1 + j.mb * r.a_strip;
     r.out1 = r.out0 + j.mb * tm * r.out_row;
@@ -1010,7 +1012,7 @@ module tb_mar_seq
     // spill
     if (p.psum_out) begin
       for (int r = 0; r < int'(p.m_valid); r++) begin
-        for (int q = 0; q < tn / 8; q++) begin
+        for (int q = 0; q < (tn + 7) / 8; q++) begin
           int line = int'(p.psum_base.line) + r * int'(p.psum_row_lines) + q;
           logic [LINE_W-1:0] data = '0;
           check_post_line(line, "partial sum");
@@ -1869,7 +1871,7 @@ module tb_mar_seq
   endfunction
 
   function automatic job_cfg_t random_job(int mode = -1, int shape = -1, int kc_case = -1);
-    int dims[6] = '{1, 31, 32, 33, 100, 256};
+    int dims[6] = SMALL ? '{1, 3, 4, 5, 13, 32} : '{1, 31, 32, 33, 100, 256};
     int small_k[5] = '{1, 2, 31, 33, 40};
     job_cfg_t j;
     j.m = dims[$urandom_range(5, 0)];
@@ -1899,72 +1901,61 @@ module tb_mar_seq
     j.clamp_max = int'($urandom_range(100_000, 0));
     j.win_base = $urandom_range(600, 0);
     j.win_lines = SpadLines - j.win_base;
+    // the post command has no byte offset for vectors and partial sums, and an N tile of the
+    // small array fills less than a line, so such a block holds one N tile
+    if (SMALL && (j.bias_en || j.scale_en || (j.kc != 0 && j.kc < j.k))) j.nb = 1;
     place(j);
     return j;
   endfunction
 
-  initial begin
+  // small configuration, with the same kinds of cases on smaller matrices
+  task automatic small_list(int jobs);
     job_cfg_t j;
-    int jobs;
+    for (int mode = 0; mode < 4; mode++) begin
+      for (int shape = 0; shape < 3; shape++) begin
+        run_job(random_job(mode, shape), 0, $sformatf("small mode %0d shape %0d", mode, shape));
+      end
+    end
+    for (int kc_case = 2; kc_case < 6; kc_case++) begin
+      run_job(random_job(-1, -1, kc_case), 0, $sformatf("small chunks %0d", kc_case));
+    end
+    for (int i = 0; i < jobs; i++) begin
+      run_job(random_job(), 0, $sformatf("small random %0d", i));
+    end
+    for (int i = 0; i < 6; i++) begin
+      run_preempt(random_job(i % 4, i % 3, 2 + i % 4), $sformatf("small preempt at tiles %0d", i), 4,
+                  0, 1'b0, 1'b1);
+    end
+    for (int i = 0; i < 6; i++) begin
+      run_standby(random_job(i % 4, i % 3, i), $sformatf("small standby %0d", i), i % 3);
+    end
+    j = random_job(-1, -1, 3);
+    run_standby(j, "small standby load error", 0, 1'b1);
+    for (int i = 0; i < 3; i++) begin
+      run_drop(random_job(), $sformatf("small drop %0d", i), i, i == 2);
+    end
+    for (int i = 0; i < 2; i++) begin
+      run_preempt(random_job(i, i, 3 + i), $sformatf("small resume through standby %0d", i), 3, 0,
+                  1'b0, 1'b1, 1'b1);
+    end
+    for (int i = 0; i < 2; i++) begin
+      run_abort(random_job(), $sformatf("small abort %0d", i), (i != 0) ? ST_SW_ABORT : ST_BUDGET_ABORT,
+                i != 0, 2000);
+    end
+    j = random_job(0, 0, 0);
+    j.m = 13;
+    j.n = 13;
+    j.k = 100;
+    place(j);
+    run_job(j, 4, "small dma error");
+  endtask
+
+  // shipped configuration
+  task automatic full_list(int jobs);
+    job_cfg_t j;
     int unsigned util;
     longint bench_cycles;
     longint bench_ksteps;
-    errors = 0;
-    cycle = 0;
-    bench = 1'b0;
-    err_at = 0;
-    err_cycle = -1;
-    credits = 2;
-    expect_tag = 0;
-    feed_cur = null;
-    post_tile = null;
-    preempt_req = 1'b0;
-    abort_req = 1'b0;
-    abort_status = ST_OK;
-    pre_valid = 1'b0;
-    pre_drop = 1'b0;
-    pre_job = '0;
-    sb_gemm = '0;
-    sb_late = 0;
-    sb_dropping = 1'b0;
-    first_tile_worst = 0;
-    first_tile_timed = 0;
-    flushing = 1'b0;
-    flush_first = 1'b0;
-    feed_stall = 0;
-    dropped_total = 0;
-    withdrawn_total = 0;
-    tiles_run = 0;
-    starts_run = 0;
-    flushes_run = 0;
-    preempt_was = 1'b0;
-    stop_cycle = -1;
-    resume_writes = 0;
-    job_valid = 1'b0;
-    job = '0;
-    quad_delay = 0;
-    rd_free = 0;
-    wr_free = 0;
-    cur = random_job(0, 0, 0);
-    if (!$value$plusargs("jobs=%d", jobs)) jobs = 24;
-    for (int h = 0; h < 2; h++) begin
-      for (int l = 0; l < SpadLines; l++) begin
-        spad[h][l] = {
-          $urandom(),
-          $urandom(),
-          $urandom(),
-          $urandom(),
-          $urandom(),
-          $urandom(),
-          $urandom(),
-          $urandom()
-        };
-      end
-    end
-    rst_n = 1'b0;
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
-
     // edge shapes
     j = random_job(0, 0, 0);
     j.m = 1;
@@ -2236,6 +2227,69 @@ module tb_mar_seq
     @(negedge clk);
     pre_drop = 1'b0;
     while (!idle) @(negedge clk);
+  endtask
+
+  initial begin
+    job_cfg_t j;
+    int jobs;
+    errors = 0;
+    cycle = 0;
+    bench = 1'b0;
+    err_at = 0;
+    err_cycle = -1;
+    credits = 2;
+    expect_tag = 0;
+    feed_cur = null;
+    post_tile = null;
+    preempt_req = 1'b0;
+    abort_req = 1'b0;
+    abort_status = ST_OK;
+    pre_valid = 1'b0;
+    pre_drop = 1'b0;
+    pre_job = '0;
+    sb_gemm = '0;
+    sb_late = 0;
+    sb_dropping = 1'b0;
+    first_tile_worst = 0;
+    first_tile_timed = 0;
+    flushing = 1'b0;
+    flush_first = 1'b0;
+    feed_stall = 0;
+    dropped_total = 0;
+    withdrawn_total = 0;
+    tiles_run = 0;
+    starts_run = 0;
+    flushes_run = 0;
+    preempt_was = 1'b0;
+    stop_cycle = -1;
+    resume_writes = 0;
+    job_valid = 1'b0;
+    job = '0;
+    quad_delay = 0;
+    rd_free = 0;
+    wr_free = 0;
+    cur = random_job(0, 0, 0);
+    if (!$value$plusargs("jobs=%d", jobs)) jobs = 24;
+    for (int h = 0; h < 2; h++) begin
+      for (int l = 0; l < SpadLines; l++) begin
+        spad[h][l] = {
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom()
+        };
+      end
+    end
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    if (SMALL) small_list(jobs);
+    else full_list(jobs);
 
     $display("first tile of a loaded standby job: worst %0d cycles after acceptance over %0d jobs",
              first_tile_worst, first_tile_timed);
