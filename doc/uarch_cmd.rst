@@ -300,9 +300,10 @@ The proof in ``dv/formal/cmd`` (``make formal-cmd``) runs at ``MAR_CFG_SMALL`` (
 Its properties are immediate assertions on registered history, and each matches a concurrent assertion in the RTL.
 As a proof-only reduction, the descriptor buffer returns free data on every read, which covers every descriptor content without storing the buffer.
 Software is assumed to keep at most 2^15 descriptors pending.
-Aborts, standby requests, ``pre_ready`` and the resume points are free inputs, and the sequencer model may end any job with ``suspended`` set.
-The proof's sequencer model holds one job at a time, so two jobs in flight are checked by the unit test only.
-The ``prove`` task takes about a minute and the ``bounded`` task about 17 minutes on an unloaded machine.
+Aborts, standby requests, ``pre_ready`` and the resume points are free inputs.
+The sequencer model holds up to two jobs of different contexts, ends either of them in any cycle, one per cycle, and may end any job with ``suspended`` set.
+No cover property shows that two jobs are in flight within the bounded depth.
+On this release the ``prove`` task took 30 seconds and the ``bounded`` task 12 minutes, on a loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -360,7 +361,7 @@ The test fails if any of these cases is not reached: a suspend, a resume, a resu
 Four directed sweeps follow on one context, with fixed DMA latencies (4 cycles for a fetch, 40 for a record).
 Descriptor 0 is a GEMM with END_OF_JOB, a GEMM without it, a NOP with END_OF_JOB or a SEM_SIGNAL without it, and descriptor 1 is a GEMM with END_OF_JOB that is dispatched and runs while the record of descriptor 0 is written.
 Each run makes one ABORT, one cycle later than the run before, from the doorbell until the cycle after the record response of descriptor 0, so every cycle from the retirement of descriptor 0 (its ``done``, or for a NOP or SEM_SIGNAL its record command) through its write response gets an ABORT.
-The expected statuses follow the concurrency table of the interface specification.
+The expected statuses follow the table of concurrent requests in the interface specification (Concurrent requests on one resource).
 An ABORT in the record's life of an END_OF_JOB descriptor is ignored, and one after the response, or in the record's life of a descriptor without END_OF_JOB, aborts descriptor 1.
 The SEM_SIGNAL must add one to its counter whether it is retired as OK or as SW_ABORT.
 The test fails unless an ABORT is ignored while descriptor 1 is in the sequencer and unless the SEM_SIGNAL is aborted in at least one run.

@@ -24,6 +24,7 @@ module mar_cmd_formal
     input logic [CtxW-1:0] dispatch_pick,
     input logic            job_ready,
     input logic            seq_done,
+    input logic [CtxW-1:0] seq_done_pick,
     input logic            seq_error,
     input logic            seq_suspend,
 
@@ -98,9 +99,9 @@ module mar_cmd_formal
   logic           [RING_IDX_W-1:0] prod_q            [    NumCtx];
   logic                            disp_pend_q;
   logic           [      CtxW-1:0] disp_ctx_q;
-  logic                            seq_busy_q;
-  logic                            seq_job_q;
-  logic           [      CtxW-1:0] seq_ctx_q;
+  logic           [    NumCtx-1:0] seq_open_q;
+  logic           [    NumCtx-1:0] seq_job_q;
+  logic                            seq_room;
   logic           [    NumCtx-1:0] out_rec_q;
   logic           [    NumCtx-1:0] out_fetch_q       [DESC_SLOTS];
   logic           [RING_IDX_W-1:0] cons_prev_q       [    NumCtx];
@@ -123,14 +124,15 @@ module mar_cmd_formal
 
   assign doorbell_valid = (ring_step != '0);
   assign doorbell_ctx = '0;
-  assign disp_start     = dispatch_start && !disp_pend_q && !seq_busy_q
-      && ctx_head_ready[dispatch_pick];
+  // the sequencer holds up to two jobs of different contexts
+  assign seq_room = ($countones(seq_open_q) < 2);
+  assign disp_start = dispatch_start && !disp_pend_q && seq_room && ctx_head_ready[dispatch_pick];
   assign dispatch_valid = disp_pend_q || disp_start;
   assign dispatch_ctx = CTX_ID_W'(disp_pend_q ? disp_ctx_q : dispatch_pick);
 
-  // sequencer reports its one job, finished or suspended
-  assign done_valid = seq_done && seq_job_q;
-  assign done.ctx = CTX_ID_W'(seq_ctx_q);
+  // sequencer reports either job, finished or suspended, one per cycle
+  assign done_valid = seq_done && seq_job_q[seq_done_pick];
+  assign done.ctx = CTX_ID_W'(seq_done_pick);
   assign done.status = seq_error ? ST_DMA_ERROR : ST_OK;
   assign done.suspended = seq_suspend && !seq_error;
 
@@ -160,9 +162,8 @@ module mar_cmd_formal
       live_q          <= 1'b0;
       disp_pend_q     <= 1'b0;
       disp_ctx_q      <= '0;
-      seq_busy_q      <= 1'b0;
-      seq_job_q       <= 1'b0;
-      seq_ctx_q       <= '0;
+      seq_open_q      <= '0;
+      seq_job_q       <= '0;
       out_rec_q       <= '0;
       rec_done_prev_q <= '0;
       for (int s = 0; s < DESC_SLOTS; s++) out_fetch_q[s] <= '0;
@@ -182,16 +183,13 @@ module mar_cmd_formal
         disp_ctx_q  <= dispatch_pick;
       end
       if (dispatch_valid && dispatch_ready) begin
-        disp_pend_q <= 1'b0;
-        seq_busy_q  <= 1'b1;
+        disp_pend_q                        <= 1'b0;
+        seq_open_q[dispatch_ctx[CtxW-1:0]] <= 1'b1;
       end
-      if (job_valid && job_ready) begin
-        seq_job_q <= 1'b1;
-        seq_ctx_q <= job.ctx[CtxW-1:0];
-      end
+      if (job_valid && job_ready) seq_job_q[job.ctx[CtxW-1:0]] <= 1'b1;
       if (done_valid) begin
-        seq_job_q  <= 1'b0;
-        seq_busy_q <= 1'b0;
+        seq_job_q[seq_done_pick]  <= 1'b0;
+        seq_open_q[seq_done_pick] <= 1'b0;
       end
 
       rec_done_prev_q <= '0;
