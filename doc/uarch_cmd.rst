@@ -364,7 +364,7 @@ Each run makes one ABORT, one cycle later than the run before, from the doorbell
 The expected statuses follow the table of concurrent requests in the interface specification (Concurrent requests on one resource).
 An ABORT in the record's life of an END_OF_JOB descriptor is ignored, and one after the response, or in the record's life of a descriptor without END_OF_JOB, aborts descriptor 1.
 The SEM_SIGNAL must add one to its counter whether it is retired as OK or as SW_ABORT.
-The test fails unless an ABORT is ignored while descriptor 1 is in the sequencer and unless the SEM_SIGNAL is aborted in at least one run.
+Each sweep must have descriptor 1 dispatched within the record's life, so that one ABORT lands in its dispatch cycle, and the test fails unless an ABORT is ignored while descriptor 1 is in the sequencer and the SEM_SIGNAL is aborted in at least one run.
 
 .. list-table:: Unit test results (shipped configuration, last run, random runs only)
    :header-rows: 1

@@ -248,6 +248,7 @@ module tb_mar_cmd
   bit seq_abort_seen[SeqSlots];
   bit seq_aborted[SeqSlots];
   int seq_order[SeqSlots];
+  int seq_disp_at[SeqSlots];
   int seq_dispatches;
 
   // deadline history, indexed by cycle
@@ -306,6 +307,7 @@ module tb_mar_cmd
   int dir_done_at;
   int dir_rec_at;
   int dir_resp_at;
+  int dir_disp_at;
 
   function automatic void fail(string msg);
     $display("ERROR cycle %0d: %s", cycle, msg);
@@ -1038,6 +1040,7 @@ module tb_mar_cmd
       fail($sformatf("ctx %0d fenced job %0d started with consumer %0d", c, i, cons_idx[c]));
     seq_has_job[s] = 1;
     seq_idx[s] = i;
+    if (directed && c == dir_ctx && i == 1) dir_disp_at = seq_disp_at[s];
     if (directed) seq_done_at[s] = cycle + ((i == 0) ? 20 : 150);
     else seq_done_at[s] = cycle + urand(1, 60);
     seq_error[s] = !directed && (urand(0, 9) == 0);
@@ -1190,6 +1193,7 @@ module tb_mar_cmd
         seq_order[s] = seq_dispatches++;
         ref_advance(c);
         seq_exp_idx[s] = ab_pend[c] ? -1 : ref_pos[c];
+        seq_disp_at[s] = cycle;
         if (jobs_in_flight() == SeqSlots) n_two_jobs++;
       end
     end
@@ -1389,21 +1393,23 @@ module tb_mar_cmd
   // with END_OF_JOB behind it, the second running through the record of the first. One ABORT per
   // run, a cycle later in every run, until it lands after the record response of descriptor 0.
   task automatic run_abort_sweep(int kind0, bit eoj0);
-    int first, span, covered;
+    int first, span, covered, at_dispatch;
     bit gemm0;
     mar_status_e exp0, exp1;
-    directed  = 1;
-    dir_ctx   = 5;
-    dir_kind0 = kind0;
-    dir_eoj0  = eoj0;
-    gemm0     = (kind0 == KindGemm);
-    covered   = 0;
-    span      = -1;
+    directed    = 1;
+    dir_ctx     = 5;
+    dir_kind0   = kind0;
+    dir_eoj0    = eoj0;
+    gemm0       = (kind0 == KindGemm);
+    covered     = 0;
+    span        = -1;
+    at_dispatch = 0;
     for (dir_offset = 0; dir_offset < 400; dir_offset++) begin
       dir_abort_at = -1;
       dir_done_at  = -1;
       dir_rec_at   = -1;
       dir_resp_at  = -1;
+      dir_disp_at  = -1;
       apply_reset(3);
       run_phase(2, 5000, -1);
       // a GEMM aborted before its dispatch never runs and issues locally
@@ -1424,6 +1430,7 @@ module tb_mar_cmd
         exp1 = eoj0 ? ST_OK : ST_SW_ABORT;
         covered++;
         span = dir_resp_at - first + 1;
+        if (dir_abort_at == dir_disp_at) at_dispatch++;
       end else begin
         exp0 = ST_OK;
         exp1 = ST_SW_ABORT;
@@ -1451,6 +1458,9 @@ module tb_mar_cmd
     end
     if (span <= 0 || covered != span)
       fail($sformatf("abort sweep covered %0d of %0d cycles of the record's life", covered, span));
+    // descriptor 1 is dispatched while the record is written, and one ABORT lands in that cycle
+    if (at_dispatch != 1)
+      fail("no ABORT in the dispatch cycle of descriptor 1 within the record's life");
     $display("abort sweep kind=%0d eoj=%0d: %0d runs, %0d in the record's life", kind0, eoj0,
              dir_offset + 1, covered);
     directed = 0;
