@@ -36,6 +36,9 @@ Ports
    * - ``job_stop``
      - in
      - The running GEMM has left the tile channel and starts no further tile. It may still drain.
+   * - ``job_done_valid``, ``job_done_ctx``
+     - in
+     - A sequencer has finished the job of a context, at most one in a cycle. It ends the drain of a stopped job.
    * - ``ctx_issue_eoj``
      - in
      - Per context, ``mar_cmd`` issued a descriptor with END_OF_JOB, which moves a release chain on.
@@ -108,7 +111,7 @@ A remove by ID closes the gap in the same cycle, and an insert and a remove of t
      - periodic contexts whose next release is still to come
 
 The ready bit of an entry is looked up by its ID from the ready vector of the current cycle, so a doorbell, a block or a dispatch changes the order in force without touching the arrays.
-A context is ready when it is enabled, has pending descriptors, is not blocked, is not running and, if it runs a release chain, its job has been released.
+A context is ready when it is enabled, has pending descriptors, is not blocked, is neither running nor draining and, if it runs a release chain, its job has been released.
 
 The two wrap-safe arrays take a ``live`` mask per context.
 An entry whose key is not live may lie anywhere on the wrapping time line, so it is not compared, and an insert goes behind the last live entry that is ahead of it.
@@ -218,17 +221,16 @@ Dispatch
 
 The running context is the one whose job holds the tile channel.
 It runs from the dispatch handshake until the registered ``job_stop``, which ``mar_seq_dual`` raises when the job will start no further tile.
-The job then drains in its sequencer instance (the tiles in the array, post-processing, stores and its record), and the next job can be dispatched meanwhile.
+The job then drains in its sequencer instance (the tiles in the array, post-processing and stores) until the registered ``job_done_valid`` for its context, and the next job can be dispatched meanwhile.
+A draining context is left out of the ready set, because ``mar_cmd`` cannot dispatch it again before the done, whether its job was suspended or completed.
 
 ``dispatch_valid`` is raised with the last decided context when CTRL.ENABLE is set, ``dispatch_hold`` is low, the registered ``seq_free`` is high, no context runs, no decision is in flight, and the decided context is still ready and has ``ctx_head_ready``.
 It is held with a stable ``dispatch_ctx`` until ``dispatch_ready``.
-No dispatch is made in the cycle after the running context is cleared, because the decision in hand was taken while that context was running.
-Its context usually still has the descriptor pending, so it is ready again, and the decision that follows from the change of the ready set includes it.
+No dispatch is made in a cycle in which a context has just left the running or draining state, because the decision in hand was taken without that context.
+Its context usually still has a descriptor pending, so it is ready again, and the decision that follows from the change of the ready set includes it.
 
-A stopped context stays pending until its done, whether it was suspended or completed.
-If it is the best ready context, the dispatch waits for it, because ``mar_cmd`` holds its ``ctx_head_ready`` low until the done and the next head is decoded.
-A suspended job is therefore resumed only after its resume point has been written.
-A better context, such as the preemptor, is dispatched while the stopped job drains.
+A suspended job is therefore resumed only after its done, which comes after its resume point has been written.
+A completed job with more work pending is ready again after its done, and preempts the job dispatched during its drain if its key is strictly lower.
 
 Preemption
 ----------
@@ -380,9 +382,9 @@ Verification
      - ``test-sched``
    * - Random traffic in which ``mar_seq`` ends the job one to six cycles after ``preempt_req``, with the budget count carried across the suspension
      - ``test-sched``
-   * - Random traffic with two sequencer instances, in which a stopped job drains for 1 to 80 cycles with its ``ctx_head_ready`` low, the next job is dispatched during the drain, and every dispatch names the best ready context of two cycles before, also when the context whose job stopped in that cycle is counted as ready
+   * - Random traffic with two sequencer instances, in which a stopped job drains for 0 to 80 cycles with its ``ctx_head_ready`` low, ends with one done in a cycle, the next job is dispatched during the drain, and every dispatch names the best ready context of two cycles before, also with the running and draining contexts of the cycle after
      - ``test-sched``
-   * - A preemptor dispatched while the suspended job drains, and a completed context with more work pending dispatched again after its done, with nothing dispatched ahead of it
+   * - A preemptor dispatched while the suspended job drains, the next best context dispatched while a completed job with more work pending drains, and preempted by it after its done
      - ``test-sched``
    * - Under EDF, a chain whose END_OF_JOB has issued is keyed by its next release and does not preempt a job whose deadline lies between its old and new deadlines, while ``deadline_passed`` of the old job holds until its record
      - ``test-sched``
@@ -404,7 +406,7 @@ Proof
 
 The harness instantiates ``mar_sched`` with 4 contexts and a proof-only TIME_W of 6 bits, so the wrap is reached within a few steps.
 It recomputes the best ready context from the ports and checks every decision against it, and the assertions of ``mar_sched``, ``mar_sched_release`` and ``mar_sched_queue`` are proved with it.
-It also checks that a dispatch names the best ready context of two cycles before, counting a context whose job stops in that cycle as ready, and that ``preempt_req`` is raised exactly by a decision whose view had a strictly better ready context while a job ran, is held until the registered stop, and is low while nothing runs.
+It also checks that a dispatch names the best ready context of two cycles before, also with the running and draining contexts of the cycle after, and that ``preempt_req`` is raised exactly by a decision whose view had a strictly better ready context while a job ran, is held until the registered stop, and is low while nothing runs.
 The reference keys the next job of a chain by its release from two cycles after its ``ctx_issue_eoj``, and any other job from its arrival or END_OF_JOB record.
 It takes releases from ``ctx_release_ok``, and a separate assertion ties that output to a model of the chains: a chained context is never released before the time base has reached its release time.
 The environment is constrained as follows:
@@ -413,6 +415,7 @@ The environment is constrained as follows:
 * PRIORITY is below 4, PERIOD below 8 and DEADLINE below 16.
 * The start of every job that is pending, or was pending in the previous cycle, lies less than 16 ticks from the time base. All live keys are then within half the wrap, as the specification requires, while keys of ended jobs are free.
 * ``job_stop`` is only asserted while a context runs. It is not tied to ``preempt_req``, so a job may stop at any cycle of the request.
+* ``job_done_valid`` names a context whose job has stopped and has had no done, at the earliest in the cycle of the stop.
 * ``ctx_issue_eoj`` comes from a context that has been pending for two cycles, did not arrive in the same cycle, and did not issue in the cycle before.
 
 Time base writes, LEAD_TIME and ``ctx_preloaded`` are unconstrained, so an ended EDF key can lie anywhere relative to a new key.

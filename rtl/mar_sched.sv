@@ -36,6 +36,10 @@ module mar_sched
     // the running job left the tile channel: it starts no further tile
     input logic job_stop,
 
+    // a sequencer has finished a job, at most one in a cycle
+    input logic                job_done_valid,
+    input logic [CTX_ID_W-1:0] job_done_ctx,
+
     // release chains with mar_cmd
     input  logic [NumCtx-1:0] ctx_issue_eoj,
     output logic [NumCtx-1:0] ctx_release_ok,
@@ -139,6 +143,8 @@ module mar_sched
   logic                     retire_eoj;
   ctx_id_t                  retire_id;
   logic                     job_done;
+  logic                     seq_done;
+  ctx_id_t                  seq_done_ctx;
   logic    [    NumCtx-1:0] periodic;
   logic    [    NumCtx-1:0] issue_eoj;
   logic    [REL_TIME_W-1:0] lead_q;
@@ -156,6 +162,8 @@ module mar_sched
       retire_eoj  <= 1'b0;
       retire_id   <= '0;
       job_done    <= 1'b0;
+      seq_done    <= 1'b0;
+      seq_done_ctx <= '0;
       periodic    <= '0;
       issue_eoj   <= '0;
       lead_q      <= '0;
@@ -187,6 +195,8 @@ module mar_sched
       retire_eoj  <= retire_valid && retire_end_of_job;
       retire_id   <= retire_ctx;
       job_done    <= job_stop;
+      seq_done    <= job_done_valid;
+      seq_done_ctx <= job_done_ctx;
       issue_eoj   <= ctx_issue_eoj;
       lead_q      <= lead_time;
       preloaded_q <= ctx_preloaded;
@@ -225,7 +235,11 @@ module mar_sched
   logic    [NumCtx-1:0] ready_q;
   logic    [NumCtx-1:0] release_ok;
 
-  assign ready_now = enable & pending_in & ~blocked & ~running_q & release_ok;
+  logic    [NumCtx-1:0] drain_q;
+  logic    [NumCtx-1:0] excluded_q;
+  logic                 freed;
+
+  assign ready_now = enable & pending_in & ~blocked & ~running_q & ~drain_q & release_ok;
 
   // job arrivals
   logic  [NumCtx-1:0] pending_q;
@@ -740,7 +754,7 @@ module mar_sched
 
   // ready_now without ctx_pending, and the views that hold a pending context back from arriving
   always_comb begin
-    base_ok  = enable & ~blocked & ~running_q & release_ok;
+    base_ok  = enable & ~blocked & ~running_q & ~drain_q & release_ok;
     fresh_ok = base_ok & edf_fresh_q & pending_q & ~next_job;
     now_ok   = base_ok & ~chained & (~pending_q | job_end);
     for (int g = 0; g < NumGroups; g++) group_ok[g] = base_ok & group_q[g] & pending_q & ~next_job;
@@ -949,18 +963,31 @@ module mar_sched
   // dispatch
   logic dispatch_go;
   logic handshake;
-  logic stopped_q;
 
   assign running_any = |running_q;
   assign handshake = dispatch_valid && dispatch_ready;
-  // The decision in hand when the running context stops was taken without that context, which
-  // is often still the best ready one, so no dispatch is made until its new decision is out.
+
+  // A stopped job drains in its sequencer until its done, and its context stays out of the
+  // ready set until then, because mar_cmd cannot dispatch it again before the done.
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) stopped_q <= 1'b0;
-    else stopped_q <= job_done && running_any;
+    if (!rst_n) begin
+      drain_q    <= '0;
+      excluded_q <= '0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        if (seq_done && seq_done_ctx == ctx_id_t'(c)) drain_q[c] <= 1'b0;
+        else if (job_done && running_q[c]) drain_q[c] <= 1'b1;
+      end
+      excluded_q <= running_q | drain_q;
+    end
   end
 
-  assign dispatch_go = !dispatch_valid && !running_any && !stopped_q && engine_on && !hold
+  // The decision in hand when a context leaves the running or draining state was taken without
+  // that context, which is often still the best ready one, so no dispatch is made until its new
+  // decision is out.
+  assign freed = |(excluded_q & ~(running_q | drain_q));
+
+  assign dispatch_go = !dispatch_valid && !running_any && !freed && engine_on && !hold
       && seq_free_q && decided_valid_q && !fire_q && !owed_q && ready_q[decided_ctx_q]
       && head_ready[decided_ctx_q];
 
@@ -1263,6 +1290,10 @@ module mar_sched
   assert property (@(posedge clk) disable iff (!rst_n) (running_q & (running_q - 1'b1)) == '0);
   assert property (@(posedge clk) disable iff (!rst_n) !(dispatch_valid && running_any));
   assert property (@(posedge clk) disable iff (!rst_n) !(handshake && job_done));
+  // a done ends the drain of a stopped job, and a draining context is never dispatched
+  assert property (@(posedge clk) disable iff (!rst_n) !seq_done || drain_q[seq_done_ctx]
+      || (job_done && running_q[seq_done_ctx]));
+  assert property (@(posedge clk) disable iff (!rst_n) !(dispatch_valid && drain_q[dispatch_ctx]));
   assert property (@(posedge clk) disable iff (!rst_n) !decision_valid || decision_none
       || int'(decision_ctx) < NumCtx);
 `endif

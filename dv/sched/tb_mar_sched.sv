@@ -31,6 +31,8 @@ module tb_mar_sched;
   ctx_id_t                       retire_ctx;
   logic                          retire_end_of_job;
   logic                          job_stop;
+  logic                          job_done_valid;
+  ctx_id_t                       job_done_ctx;
   logic         [    NumCtx-1:0] ctx_issue_eoj;
   logic         [    NumCtx-1:0] ctx_release_ok;
   logic                          preempt_req;
@@ -72,7 +74,9 @@ module tb_mar_sched;
       .retire_valid     (retire_valid),
       .retire_ctx       (retire_ctx),
       .retire_end_of_job(retire_end_of_job),
-      .job_stop   (job_stop),
+      .job_stop         (job_stop),
+      .job_done_valid   (job_done_valid),
+      .job_done_ctx     (job_done_ctx),
       .ctx_issue_eoj    (ctx_issue_eoj),
       .ctx_release_ok   (ctx_release_ok),
       .preempt_req      (preempt_req),
@@ -131,6 +135,9 @@ module tb_mar_sched;
   logic                          v_job_done;
   logic         [    NumCtx-1:0] v_issue_eoj;
   logic         [    NumCtx-1:0] v_moved;
+  logic                          v_done;
+  ctx_id_t                       v_done_ctx;
+  logic         [    NumCtx-1:0] model_drain;
   logic         [          31:0] v_period_prev   [NumCtx];
 
   // release chains: a chain starts with the first job, and each issued end of job moves the
@@ -227,8 +234,17 @@ module tb_mar_sched;
     return r;
   endfunction
 
-  // with stop_ready, a context whose job stopped in this cycle counts as ready, as it is for the
-  // dispatch that follows
+  // A context is out of the ready set while it runs and while its stopped job drains. With
+  // stop_ready the set is the one after this edge, which the next dispatch must respect.
+  function automatic logic excluded(int c);
+    return model_running[c] || model_drain[c];
+  endfunction
+
+  function automatic logic excluded_next(int c);
+    return (model_running[c] && !v_job_done) || ((model_drain[c] || (model_running[c]
+        && v_job_done)) && !(v_done && v_done_ctx == ctx_id_t'(c)));
+  endfunction
+
   task automatic reference(input logic stop_ready, output logic any, output ctx_id_t best,
                            output logic better);
     time_t   abs_key[NumCtx];
@@ -241,7 +257,7 @@ module tb_mar_sched;
     end
     for (int c = 0; c < NumCtx; c++) begin
       ready = v_cfg[c].enable && ctx_pending[c] && !v_blocked[c] && gate(c)
-          && !(model_running[c] && !(stop_ready && v_job_done));
+          && !(stop_ready ? excluded_next(c) : excluded(c));
       if (ready) begin
         if (!any) begin
           any  = 1'b1;
@@ -272,7 +288,7 @@ module tb_mar_sched;
   function automatic logic [NumCtx-1:0] ready_set();
     logic [NumCtx-1:0] r;
     for (int c = 0; c < NumCtx; c++) begin
-      r[c] = v_cfg[c].enable && ctx_pending[c] && !v_blocked[c] && !model_running[c] && gate(c);
+      r[c] = v_cfg[c].enable && ctx_pending[c] && !v_blocked[c] && !excluded(c) && gate(c);
     end
     return r;
   endfunction
@@ -317,6 +333,7 @@ module tb_mar_sched;
       model_prescale <= '0;
       model_pending  <= '0;
       model_running  <= '0;
+      model_drain    <= '0;
       model_chain    <= '0;
       model_released <= '0;
       ref_crowd[0]   <= 1'b0;
@@ -541,6 +558,10 @@ module tb_mar_sched;
         model_used[c] <= used;
       end
       if (v_job_done) model_running <= '0;
+      for (int c = 0; c < NumCtx; c++) begin
+        if (v_done && v_done_ctx == ctx_id_t'(c)) model_drain[c] <= 1'b0;
+        else if (v_job_done && model_running[c]) model_drain[c] <= 1'b1;
+      end
     end
     v_cfg        <= ctx_cfg;
     v_disc       <= sched_discipline;
@@ -549,6 +570,8 @@ module tb_mar_sched;
     v_retire_eoj <= rst_n && retire_valid && retire_end_of_job;
     v_retire_ctx <= retire_ctx;
     v_job_done   <= rst_n && job_stop;
+    v_done       <= rst_n && job_done_valid;
+    v_done_ctx   <= job_done_ctx;
     v_issue_eoj  <= rst_n ? ctx_issue_eoj : '0;
     v_moved      <= rst_n ? v_issue_eoj & model_chain : '0;
     v_lead       <= rst_n ? lead_time : '0;
@@ -563,6 +586,7 @@ module tb_mar_sched;
     time_wr_valid  = 1'b0;
     retire_valid   = 1'b0;
     job_stop = 1'b0;
+    job_done_valid = 1'b0;
     ctx_issue_eoj  = '0;
   endtask
 
@@ -590,6 +614,8 @@ module tb_mar_sched;
     retire_ctx = '0;
     retire_end_of_job = 1'b0;
     job_stop = 1'b0;
+    job_done_valid = 1'b0;
+    job_done_ctx = '0;
     ctx_issue_eoj = '0;
     tile_boundary = 1'b0;
     lead_time = '0;
@@ -767,7 +793,9 @@ module tb_mar_sched;
 
   task automatic end_job();
     job_stop = 1'b1;
+    job_done_ctx = running_ctx();
     step();
+    job_done_valid = 1'b1;
     step();
     seq_free = 1'b1;
   endtask
@@ -878,6 +906,10 @@ module tb_mar_sched;
       for (int k = 0; k < 8; k++) begin
         if (k == 3 + offset) ctx_pending[14] = 1'b1;
         if (k == 3) job_stop = 1'b1;
+        if (k == 5) begin
+          job_done_valid = 1'b1;
+          job_done_ctx = ctx_id_t'(13);
+        end
         step();
         seen |= preempt_req;
       end
@@ -894,8 +926,8 @@ module tb_mar_sched;
   endtask
 
   // A preempted job stops and drains while the preemptor is dispatched. A job that completes
-  // with more work pending is the best ready context again, so nothing else is dispatched until
-  // its head is back after its done.
+  // with more work pending is out of the ready set until its done, so the next best context is
+  // dispatched during its drain, and is preempted by it once it is back.
   task automatic drain_overlap();
     int waited;
     sched_discipline = DISC_FP;
@@ -922,19 +954,26 @@ module tb_mar_sched;
     ctx_head_ready[16] = 1'b0;
     ctx_pending[17] = 1'b1;
     repeat (30) step();
+    job_done_valid = 1'b1;
+    job_done_ctx = ctx_id_t'(15);
     ctx_head_ready[15] = 1'b1;
-    repeat (4) step();
+    repeat (6) step();
     if (preempt_req) fail("drain: the suspended job preempts its preemptor");
     job_stop = 1'b1;
     step();
     seq_free = 1'b1;
-    repeat (30) step();
-    if (ctx_running != '0 || dispatch_valid) begin
-      fail($sformatf("drain: a dispatch passed over the best context (running %h, dispatch %0b ctx %0d, decision %0d)", ctx_running, dispatch_valid, dispatch_ctx, decision_ctx));
-    end
+    for (int n = 0; n < 20 && !ctx_running[15]; n++) step();
+    if (!ctx_running[15]) fail("drain: the next best context was not dispatched during the drain");
+    seq_free = 1'b0;
+    repeat (10) step();
+    job_done_valid = 1'b1;
+    job_done_ctx = ctx_id_t'(16);
     ctx_head_ready[16] = 1'b1;
+    repeat (6) step();
+    if (!preempt_req) fail("drain: the drained context did not preempt once it was done");
+    end_job();
     for (int n = 0; n < 20 && !ctx_running[16]; n++) step();
-    if (!ctx_running[16]) fail("drain: the completed context was not dispatched again");
+    if (!ctx_running[16]) fail("drain: the drained context was not dispatched again");
     seq_free = 1'b0;
     repeat (4) step();
     quiesce();
@@ -1055,10 +1094,14 @@ module tb_mar_sched;
 
   // drive the channel of the two instances for the coming edge
   task automatic seq_model(int n);
+    logic done_used;
     logic front;
     logic spare;
     logic draining;
+    done_used = 1'b0;
     for (int k = 0; k < 2; k++) begin
+      logic stopped_now;
+      stopped_now = 1'b0;
       case (inst_state[k])
         INST_WAIT: begin
           inst_left[k]--;
@@ -1077,27 +1120,35 @@ module tb_mar_sched;
           inst_left[k]--;
           if (inst_left[k] == 0) begin
             job_stop = 1'b1;
+            stopped_now = 1'b1;
             inst_state[k] = INST_DRAIN;
-            inst_left[k] = $urandom_range(0, 3) == 0 ? $urandom_range(1, 3)
-                : $urandom_range(1, 80);
-          end
-        end
-        INST_DRAIN: begin
-          inst_left[k]--;
-          if (inst_left[k] == 0) begin
-            int c;
-            c = int'(inst_ctx[k]);
-            inst_state[k] = INST_IDLE;
-            // a GEMM that completes issues its end of job with its done
-            if (!inst_preempted[k] && $urandom_range(0, 1) == 0 && ctx_pending[c]
-                && model_pending[c] && n - issued_at[c] > 2 && n - retired_at[c] > 2) begin
-              ctx_issue_eoj[c] = 1'b1;
-              issued_at[c] = n;
-            end
+            case ($urandom_range(0, 7))
+              0: inst_left[k] = 0;
+              1, 2: inst_left[k] = $urandom_range(1, 3);
+              default: inst_left[k] = $urandom_range(1, 80);
+            endcase
           end
         end
         default: ;
       endcase
+      // the drain ends with the done, one done in a cycle, possibly in the cycle of the stop
+      if (inst_state[k] == INST_DRAIN) begin
+        if (inst_left[k] > 0 && !stopped_now) inst_left[k]--;
+        if (inst_left[k] == 0 && !done_used) begin
+          int c;
+          c = int'(inst_ctx[k]);
+          done_used = 1'b1;
+          job_done_valid = 1'b1;
+          job_done_ctx = inst_ctx[k];
+          inst_state[k] = INST_IDLE;
+          // a GEMM that completes issues its end of job with its done
+          if (!inst_preempted[k] && $urandom_range(0, 1) == 0 && ctx_pending[c]
+              && model_pending[c] && n - issued_at[c] > 2 && n - retired_at[c] > 2) begin
+            ctx_issue_eoj[c] = 1'b1;
+            issued_at[c] = n;
+          end
+        end
+      end
     end
     front = 1'b0;
     spare = 1'b0;

@@ -20,6 +20,8 @@ module mar_sched_formal
     input logic         [  CTX_ID_W-1:0] retire_ctx,
     input logic                          retire_end_of_job,
     input logic                          job_stop,
+    input logic                          job_done_valid,
+    input logic         [  CTX_ID_W-1:0] job_done_ctx,
     input logic         [           3:0] ctx_issue_eoj,
     input logic                          tile_boundary,
     input logic         [REL_TIME_W-1:0] lead_time,
@@ -88,7 +90,9 @@ module mar_sched_formal
       .retire_valid     (retire_valid),
       .retire_ctx       (retire_ctx),
       .retire_end_of_job(retire_end_of_job),
-      .job_stop   (job_stop),
+      .job_stop         (job_stop),
+      .job_done_valid   (job_done_valid),
+      .job_done_ctx     (job_done_ctx),
       .ctx_issue_eoj    (ctx_issue_eoj),
       .ctx_release_ok   (ctx_release_ok),
       .preempt_req      (preempt_req),
@@ -208,6 +212,39 @@ module mar_sched_formal
     end
   end
 
+  // jobs that have stopped and wait for their done, at the ports and as the scheduler sees them
+  logic [NumCtx-1:0] stop_wait_q;
+  logic              done_q;
+  logic [NumCtx-1:0] drain_q;
+  logic              v_done;
+  ctx_id_t           v_done_ctx;
+  logic [NumCtx-1:0] excl_next;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stop_wait_q <= '0;
+      drain_q     <= '0;
+      v_done      <= 1'b0;
+      v_done_ctx  <= '0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        if (job_done_valid && job_done_ctx == ctx_id_t'(c)) stop_wait_q[c] <= 1'b0;
+        else if (job_stop && ctx_running[c]) stop_wait_q[c] <= 1'b1;
+      end
+      drain_q    <= excl_next & ~(ctx_running & ~{NumCtx{done_q}});
+      v_done     <= job_done_valid;
+      v_done_ctx <= job_done_ctx;
+    end
+  end
+
+  // the running or draining contexts after this edge, without a dispatch
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      excl_next[c] = (ctx_running[c] && !done_q) || ((drain_q[c] || (ctx_running[c] && done_q))
+          && !(v_done && v_done_ctx == ctx_id_t'(c)));
+    end
+  end
+
   // Software keeps the start of every pending job less than Behind ticks behind the time base or
   // less than Ahead ticks ahead of it, for a release still to come. With deadlines below
   // MaxDeadline, all live keys then lie within half the wrap. Keys of ended jobs are not
@@ -225,6 +262,10 @@ module mar_sched_formal
       assume (!ctx_issue_eoj[c] || (ctx_pending[c] && pending_q[c] && !arrive[c] && !v_issue[c]));
     end
     assume (!(job_stop && ctx_running == '0));
+    // mar_seq_dual: one done in a cycle, for a job that has stopped and has had no done, at the
+    // earliest in the cycle of its stop
+    assume (!job_done_valid || (32'(job_done_ctx) < NumCtx && (stop_wait_q[job_done_ctx]
+        || (job_stop && ctx_running[job_done_ctx]))));
 `ifdef PROOF_DISC
     assume (sched_discipline == `PROOF_DISC);
 `endif
@@ -238,7 +279,6 @@ module mar_sched_formal
   logic    [       1:0] ref_any_q;
   ctx_id_t [       1:0] ref_ctx_q;
   logic    [       1:0] live_q;
-  logic                 done_q;
   logic                 runs;
   ctx_id_t              run_ctx;
   logic                 ref_better;
@@ -268,7 +308,7 @@ module mar_sched_formal
     for (int c = 0; c < NumCtx; c++) begin
       key_abs[c] = (arrive[c] ? start_now[c] : start_q[c]) + time_t'(v_cfg[c].deadline);
       ready[c]   = v_cfg[c].enable && ctx_pending[c] && !v_blocked[c] && !ctx_running[c]
-          && ctx_release_ok[c];
+          && !drain_q[c] && ctx_release_ok[c];
     end
     for (int c = 0; c < NumCtx; c++) begin
       if (ready[c]) begin
@@ -284,13 +324,13 @@ module mar_sched_formal
         end
       end
     end
-    // for the dispatch, a context whose job stops in this cycle counts as ready again
+    // for the dispatch, the running and draining contexts are those after this edge
     next_ready = '0;
     next_any = 1'b0;
     next_ctx = '0;
     for (int c = 0; c < NumCtx; c++) begin
-      next_ready[c] = v_cfg[c].enable && ctx_pending[c] && !v_blocked[c]
-          && !(ctx_running[c] && !done_q) && ctx_release_ok[c];
+      next_ready[c] = v_cfg[c].enable && ctx_pending[c] && !v_blocked[c] && !excl_next[c]
+          && ctx_release_ok[c];
       if (next_ready[c]) begin
         if (!next_any) begin
           next_any = 1'b1;
