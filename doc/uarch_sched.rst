@@ -334,7 +334,7 @@ The three worst paths run from ``ctx_pending`` through the ``live`` mask of the 
 The paths through the find-firsts of the first decision stage into ``cand_base_q`` and ``cand_off_q`` are no longer among the three worst.
 Every find-first there is a tree over the array entries, and ``ctx_pending`` enters each entry only through its own lookup, ANDed with a mask formed from registers.
 The earlier form, with each find-first written as a chain of overrides, missed the period by 63 ps on the EDF array head.
-These figures were taken before the dispatch wait after a stop and the separate key arrival of chained contexts were added, which add registers and change no path from a port in form.
+These figures were taken before the dispatch wait after a stop, the drain bits and the separate key arrival of chained contexts were added, which add registers and change no path from a port in form.
 
 Placement and routing were not run.
 
@@ -462,6 +462,7 @@ The stale-entry case and the release queue under load are covered by simulation.
 
 The unbounded tasks use lemmas asserted in ``mar_sched``: registers that take the same value (``fire_q`` and its reference copy, the running view and its copy, the two registered disciplines), the first decision stage against the reference of its view under each discipline, the preemption compare against the reference, and a view in which no change was seen keeping the best context of the view before.
 They hold in ``test-sched``.
-With them, the PDR run of ``prove`` still stops at its 480 s limit, with 29 outputs proved, against 26 without them.
+Both unbounded runs were made before the drain bits and the separate key arrival of chained contexts were added.
+With the lemmas, the PDR run of ``prove`` still stops at its 480 s limit, with 29 outputs proved, against 26 without them.
 The ``induct`` task passes its base case, and its induction step fails on the release queue key assertion of ``mar_sched_release`` from a state that no reset reaches, in which the release queue holds context numbers of 4 and above.
 Range assertions on those numbers (``mar_sched_queue`` entries and the ``mar_sched_release`` pipe) were added after that run and hold in ``test-sched``, but neither unbounded task has been run with them.
