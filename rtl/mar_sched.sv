@@ -152,22 +152,22 @@ module mar_sched
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      enable      <= '0;
-      disc        <= DISC_FP;
-      engine_on   <= 1'b0;
-      hold        <= 1'b0;
-      seq_free_q  <= 1'b0;
-      head_ready  <= '0;
-      blocked     <= '0;
-      retire_eoj  <= 1'b0;
-      retire_id   <= '0;
-      job_done    <= 1'b0;
-      seq_done    <= 1'b0;
+      enable       <= '0;
+      disc         <= DISC_FP;
+      engine_on    <= 1'b0;
+      hold         <= 1'b0;
+      seq_free_q   <= 1'b0;
+      head_ready   <= '0;
+      blocked      <= '0;
+      retire_eoj   <= 1'b0;
+      retire_id    <= '0;
+      job_done     <= 1'b0;
+      seq_done     <= 1'b0;
       seq_done_ctx <= '0;
-      periodic    <= '0;
-      issue_eoj   <= '0;
-      lead_q      <= '0;
-      preloaded_q <= '0;
+      periodic     <= '0;
+      issue_eoj    <= '0;
+      lead_q       <= '0;
+      preloaded_q  <= '0;
       for (int c = 0; c < NumCtx; c++) begin
         prio[c]   <= '0;
         period[c] <= '0;
@@ -187,19 +187,19 @@ module mar_sched
         DISC_RM, DISC_EDF: disc <= sched_discipline;
         default: disc <= DISC_FP;
       endcase
-      engine_on   <= engine_enable;
-      hold        <= dispatch_hold;
-      seq_free_q  <= seq_free;
-      head_ready  <= ctx_head_ready;
-      blocked     <= ctx_blocked;
-      retire_eoj  <= retire_valid && retire_end_of_job;
-      retire_id   <= retire_ctx;
-      job_done    <= job_stop;
-      seq_done    <= job_done_valid;
+      engine_on    <= engine_enable;
+      hold         <= dispatch_hold;
+      seq_free_q   <= seq_free;
+      head_ready   <= ctx_head_ready;
+      blocked      <= ctx_blocked;
+      retire_eoj   <= retire_valid && retire_end_of_job;
+      retire_id    <= retire_ctx;
+      job_done     <= job_stop;
+      seq_done     <= job_done_valid;
       seq_done_ctx <= job_done_ctx;
-      issue_eoj   <= ctx_issue_eoj;
-      lead_q      <= lead_time;
-      preloaded_q <= ctx_preloaded;
+      issue_eoj    <= ctx_issue_eoj;
+      lead_q       <= lead_time;
+      preloaded_q  <= ctx_preloaded;
     end
   end
 
@@ -732,21 +732,21 @@ module mar_sched
   logic  [NumCtx-1:0] base_ok;
   logic  [NumCtx-1:0] fresh_ok;
   logic  [NumCtx-1:0] now_ok;
-  logic  [NumCtx-1:0] group_ok     [NumGroups];
+  logic  [NumCtx-1:0] group_ok    [NumGroups];
   logic  [NumCtx-1:0] fp_hit;
   logic  [NumCtx-1:0] rm_hit;
   logic  [NumCtx-1:0] edf_hit;
   logic  [NumCtx-1:0] now_hit;
-  logic  [NumCtx-1:0] group_hit    [NumGroups];
-  pick_t              fp_item      [   NumCtx];
-  pick_t              rm_item      [   NumCtx];
-  pick_t              edf_item     [   NumCtx];
-  pick_t              rel_item     [   NumCtx];
+  logic  [NumCtx-1:0] group_hit   [NumGroups];
+  pick_t              fp_item     [   NumCtx];
+  pick_t              rm_item     [   NumCtx];
+  pick_t              edf_item    [   NumCtx];
+  pick_t              rel_item    [   NumCtx];
   pick_t              fp_pick;
   pick_t              rm_pick;
   pick_t              edf_pick;
   pick_t              now_pick;
-  pick_t              group_pick   [NumGroups];
+  pick_t              group_pick  [NumGroups];
   logic  [NumCtx-1:0] fp_pending;
   logic  [NumCtx-1:0] rm_pending;
   logic  [NumCtx-1:0] rel_pending;
@@ -807,9 +807,9 @@ module mar_sched
     for (int k = 0; k < NumLate; k++) begin
       cand_any[CandLate+k]  = |(late_pick[k] & ready_now)
           && (k == 0 || late_pick[k] != late_pick[0]);
-      cand_ctx[CandLate+k]  = late_id[k];
+      cand_ctx[CandLate+k] = late_id[k];
       cand_base[CandLate+k] = late_time[k];
-      cand_off[CandLate+k]  = late_off[k];
+      cand_off[CandLate+k] = late_off[k];
     end
   end
 
@@ -965,7 +965,7 @@ module mar_sched
   logic handshake;
 
   assign running_any = |running_q;
-  assign handshake = dispatch_valid && dispatch_ready;
+  assign handshake   = dispatch_valid && dispatch_ready;
 
   // A stopped job drains in its sequencer until its done, and its context stays out of the
   // ready set until then, because mar_cmd cannot dispatch it again before the done.

@@ -146,7 +146,7 @@ module mar_sched_queue
       for (int j = i + 1; j < NumCtx; j++) begin
         dup[i] |= entry_q[i].valid && entry_q[j].valid && entry_q[i].id == entry_q[j].id;
       end
-      gap[i] = (i + 1 < NumCtx) && !entry_q[i].valid && entry_q[(i+1)%NumCtx].valid;
+      gap[i]   = (i + 1 < NumCtx) && !entry_q[i].valid && entry_q[(i+1)%NumCtx].valid;
       order[i] = 1'b0;
       for (int j = i + 1; j < NumCtx; j++) begin
         order[i] |= entry_q[i].valid && live[entry_q[i].id] && entry_q[j].valid

@@ -256,8 +256,8 @@ module tb_mar_sched;
       abs_key[c] = (arrival(c) ? start_now(c) : model_start[c]) + time_t'(v_cfg[c].deadline);
     end
     for (int c = 0; c < NumCtx; c++) begin
-      ready = v_cfg[c].enable && ctx_pending[c] && !v_blocked[c] && gate(c)
-          && !(stop_ready ? excluded_next(c) : excluded(c));
+      ready = v_cfg[c].enable && ctx_pending[c] && !v_blocked[c] && gate(c) &&
+          !(stop_ready ? excluded_next(c) : excluded(c));
       if (ready) begin
         if (!any) begin
           any  = 1'b1;
@@ -493,7 +493,7 @@ module tb_mar_sched;
       for (int c = 0; c < NumCtx; c++) begin
         logic arrive;
         logic periodic;
-        arrive = arrival(c);
+        arrive   = arrival(c);
         periodic = v_cfg[c].enable && v_cfg[c].periodic;
         if (ctx_release_ok[c] != gate(c)) begin
           fail($sformatf("ctx %0d release_ok %0b expected %0b", c, ctx_release_ok[c], gate(c)));
@@ -535,11 +535,12 @@ module tb_mar_sched;
         if (!last_any || dispatch_ctx != last_ctx)
           fail("dispatch of a context that was not decided");
         else if (!ref_any[1] || dispatch_ctx != ref_ctx[1])
-          fail($sformatf("dispatch of %0d, best ready two cycles before %0d", dispatch_ctx,
-                         ref_ctx[1]));
+          fail($sformatf(
+               "dispatch of %0d, best ready two cycles before %0d", dispatch_ctx, ref_ctx[1]));
         else if (!ref_next_any[1] || dispatch_ctx != ref_next_ctx[1])
-          fail($sformatf("dispatch of %0d, best two cycles before with the stopped job %0d",
-                         dispatch_ctx, ref_next_ctx[1]));
+          fail($sformatf(
+               "dispatch of %0d, best with the next excluded set %0d", dispatch_ctx, ref_next_ctx[1]
+               ));
       end
       dispatch_held <= dispatch_valid && !dispatch_ready;
       if (dispatch_valid && dispatch_ready) begin
@@ -583,11 +584,11 @@ module tb_mar_sched;
   task automatic step();
     @(posedge clk);
     #0.2;
-    time_wr_valid  = 1'b0;
-    retire_valid   = 1'b0;
+    time_wr_valid = 1'b0;
+    retire_valid = 1'b0;
     job_stop = 1'b0;
     job_done_valid = 1'b0;
-    ctx_issue_eoj  = '0;
+    ctx_issue_eoj = '0;
   endtask
 
   task automatic reset_all();
@@ -908,7 +909,7 @@ module tb_mar_sched;
         if (k == 3) job_stop = 1'b1;
         if (k == 5) begin
           job_done_valid = 1'b1;
-          job_done_ctx = ctx_id_t'(13);
+          job_done_ctx   = ctx_id_t'(13);
         end
         step();
         seen |= preempt_req;
@@ -986,7 +987,7 @@ module tb_mar_sched;
   task automatic edf_next_key();
     sched_discipline = DISC_EDF;
     ctx_cfg[25].periodic = 1'b1;
-    ctx_cfg[25].period   = 32'd20;
+    ctx_cfg[25].period = 32'd20;
     ctx_cfg[25].deadline = 32'd60;
     ctx_cfg[26].deadline = 32'd60;
     repeat (40) step();
@@ -1076,14 +1077,14 @@ module tb_mar_sched;
     INST_DRAIN
   } inst_state_e;
 
-  inst_state_e             inst_state     [2];
-  ctx_id_t                 inst_ctx       [2];
-  int                      inst_left      [2];
-  logic                    inst_preempted [2];
+  inst_state_e              inst_state       [2];
+  ctx_id_t                  inst_ctx         [2];
+  int                       inst_left        [2];
+  logic                     inst_preempted   [2];
   logic        [NumCtx-1:0] head_base;
   logic        [NumCtx-1:0] seq_held;
-  int                      drain_dispatches;
-  int                      drain_cycles;
+  int                       drain_dispatches;
+  int                       drain_cycles;
 
   function automatic logic [NumCtx-1:0] held_mask();
     logic [NumCtx-1:0] m;
@@ -1122,7 +1123,9 @@ module tb_mar_sched;
             job_stop = 1'b1;
             stopped_now = 1'b1;
             inst_state[k] = INST_DRAIN;
-            case ($urandom_range(0, 7))
+            case ($urandom_range(
+                0, 7
+            ))
               0: inst_left[k] = 0;
               1, 2: inst_left[k] = $urandom_range(1, 3);
               default: inst_left[k] = $urandom_range(1, 80);
@@ -1142,8 +1145,10 @@ module tb_mar_sched;
           job_done_ctx = inst_ctx[k];
           inst_state[k] = INST_IDLE;
           // a GEMM that completes issues its end of job with its done
-          if (!inst_preempted[k] && $urandom_range(0, 1) == 0 && ctx_pending[c]
-              && model_pending[c] && n - issued_at[c] > 2 && n - retired_at[c] > 2) begin
+          if (!inst_preempted[k] && $urandom_range(
+                  0, 1
+              ) == 0 && ctx_pending[c] && model_pending[c] && n - issued_at[c] > 2 &&
+                  n - retired_at[c] > 2) begin
             ctx_issue_eoj[c] = 1'b1;
             issued_at[c] = n;
           end
@@ -1167,12 +1172,13 @@ module tb_mar_sched;
     if (dispatch_valid && dispatch_ready) begin
       int k;
       k = inst_state[0] == INST_IDLE ? 0 : 1;
-      if (seq_held[dispatch_ctx]) fail($sformatf("dispatch of ctx %0d before its done", dispatch_ctx));
+      if (seq_held[dispatch_ctx])
+        fail($sformatf("dispatch of ctx %0d before its done", dispatch_ctx));
       if (inst_state[k] != INST_IDLE) fail("dispatch with no sequencer instance free");
       if (draining) drain_dispatches++;
       inst_state[k] = INST_WAIT;
-      inst_ctx[k] = dispatch_ctx;
-      inst_left[k] = $urandom_range(1, 8);
+      inst_ctx[k]   = dispatch_ctx;
+      inst_left[k]  = $urandom_range(1, 8);
     end
   endtask
 
@@ -1301,7 +1307,7 @@ module tb_mar_sched;
       end
       head_base = head_base ^ (32'($urandom) & 32'($urandom) & 32'($urandom));
       dispatch_ready = $urandom_range(0, 2) != 0;
-      dispatch_hold  = $urandom_range(0, 19) == 0;
+      dispatch_hold = $urandom_range(0, 19) == 0;
       seq_model(n);
       step();
     end

@@ -213,12 +213,12 @@ module mar_sched_formal
   end
 
   // jobs that have stopped and wait for their done, at the ports and as the scheduler sees them
-  logic [NumCtx-1:0] stop_wait_q;
-  logic              done_q;
-  logic [NumCtx-1:0] drain_q;
-  logic              v_done;
-  ctx_id_t           v_done_ctx;
-  logic [NumCtx-1:0] excl_next;
+  logic    [NumCtx-1:0] stop_wait_q;
+  logic                 done_q;
+  logic    [NumCtx-1:0] drain_q;
+  logic                 v_done;
+  ctx_id_t              v_done_ctx;
+  logic    [NumCtx-1:0] excl_next;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -300,7 +300,7 @@ module mar_sched_formal
   end
 
   always_comb begin
-    time_t key_abs[NumCtx];
+    time_t key_abs [NumCtx];
     time_t run_abs;
     ready   = '0;
     ref_any = 1'b0;
@@ -326,8 +326,8 @@ module mar_sched_formal
     end
     // for the dispatch, the running and draining contexts are those after this edge
     next_ready = '0;
-    next_any = 1'b0;
-    next_ctx = '0;
+    next_any   = 1'b0;
+    next_ctx   = '0;
     for (int c = 0; c < NumCtx; c++) begin
       next_ready[c] = v_cfg[c].enable && ctx_pending[c] && !v_blocked[c] && !excl_next[c]
           && ctx_release_ok[c];
