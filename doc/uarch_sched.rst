@@ -453,6 +453,7 @@ Time base writes, LEAD_TIME and ``ctx_preloaded`` are unconstrained, so an ended
      - base case passes, induction step fails
 
 The bounded depths count the reset step.
+The three bounded tasks were run on this version, and the cover task before the drain bits were added.
 In the cover traces a context is dispatched in step 7 and runs from step 8, ``preempt_req`` is first raised in step 10 and ``standby_valid`` is first set in step 11.
 No assumption on the neighbouring units can bring the request earlier, because every step of it is a latency of this unit from reset: the insert that follows ENABLE (3 cycles), the decision (2), the dispatch (1), the registered running view (1) and the decision that finds the preemptor (2).
 The 10-step tasks therefore check the dispatch choice, and that no request is raised without cause up to step 9, but they reach no raised request, and the rise and hold of ``preempt_req`` are checked by simulation only.
