@@ -406,7 +406,8 @@ module mar_top
   end
 
   assign abort_budget_now = {NumCtx{overrun_err}} & ctx_running & ctx_overrun_abort;
-  assign abort_sw_now = {NumCtx{ctx_abort_valid}} & (NumCtx'(1) << ctx_abort_ctx);
+  // mar_cmd decides whether an abort hits the dispatched job, and not while its last record is open
+  assign abort_sw_now = {NumCtx{dma_abort_valid}} & (NumCtx'(1) << dma_abort_ctx);
   assign dispatch_onehot = {NumCtx{dispatch_valid && dispatch_ready}} & (NumCtx'(1) << dispatch_ctx);
   assign done_onehot = {NumCtx{job_done_valid}} & (NumCtx'(1) << job_done.ctx);
 
