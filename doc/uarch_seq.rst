@@ -499,3 +499,101 @@ Its budget is the 72,817-cycle target less 500 cycles for the descriptor fetch a
      - Each one failed the test, the second with the RTL assertions removed as well
 
 Layout of the unit was not run.
+
+Two instances
+-------------
+
+``mar_top`` holds ``mar_seq_dual``, which contains two ``mar_seq`` instances (``INST`` 0 and 1) and shares the tile, post and DMA channels between them.
+One instance holds the tile channel (it is *front*) while the other drains the job before it, so the next job can set up, load and present its first tile while the previous one finishes its drain, post-processing and stores.
+An instance that is idle can also take a standby job and load the first strips of a would-be preemptor.
+Both instances receive the same ``job`` and ``pre_job`` buses, and the wrapper decides which one sees ``job_valid`` and ``pre_valid``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``free``
+     - out
+     - No instance is front, and one instance is idle without a standby job or holds a standby job. ``mar_sched`` dispatches only while it is high.
+   * - ``stop_valid``
+     - out
+     - Pulses in the first cycle in which ``front`` of an instance is low after being high. ``mar_sched`` ends the running context there.
+   * - ``idle``
+     - out
+     - Both instances idle, no standby job held or being dropped, and no done waiting in the merge register.
+   * - ``abort_pend``, ``abort_budget``
+     - in
+     - Per context, abort the dispatched job of that context, with ST_BUDGET_ABORT where ``abort_budget`` is set, else ST_SW_ABORT. Held by ``mar_top`` until the context's done.
+   * - ``ctx_abort_valid``, ``ctx_abort_ctx``
+     - in
+     - A register ABORT of a context, which drops a standby job of that context.
+   * - ``ctx_preloaded``
+     - out
+     - Per context, an instance holds a standby job of the context and its standby loads are complete.
+
+Job routing
+~~~~~~~~~~~
+
+A job whose context is that of a held standby goes to the instance that holds it.
+If the job equals the standby job field for field, the instance accepts it at once and continues from the standby state.
+Otherwise ``job_ready`` stays low, the wrapper raises ``pre_drop`` from the next cycle, and the job is taken once the instance is idle.
+A job of any other context goes to an idle instance without a standby job, instance 0 first.
+If there is none, the standby job of another context is dropped (instance 0 first) and the job waits for that instance.
+
+An instance that drops a standby job still owns its context until it is idle, because its loads in flight can still write the context's window.
+A job or a standby job of that context waits until then and is never sent to the other instance.
+This keeps a late fill of a dropped load from landing after a new load of the same lines.
+
+Standby jobs
+~~~~~~~~~~~~
+
+A standby job is taken and discarded (``pre_ready`` high, no instance sees ``pre_valid``) when its context is held as a standby job, is dispatched to an instance, or is on ``job`` in the same cycle.
+It waits while its context is being dropped.
+Otherwise it goes to an idle instance without a standby job that is not the target of a job presented in the same cycle.
+A register ABORT of a context drops its standby job, unless the job of that context is accepted by the same instance in that cycle.
+Low-port DMA commands of an instance that holds a standby job win the port over the other instance.
+
+Shared channels
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Rule
+   * - Tile commands
+     - Only the front instance presents tiles. ``tile`` is taken from the instance whose ``tile_valid`` is high, and ``tile_boundary`` is the OR of both.
+   * - Feed start, feed done, post done
+     - Routed to the instance named by ``tag[SEQ_INST_BIT]``.
+   * - Post commands
+     - A FIFO of 8 instance numbers is pushed at every feed start, in start order. Only the instance at its head may pass ``post_valid``, and the handshake pops it.
+   * - DMA low port
+     - An instance that holds a standby job first, otherwise round robin. The grant is held while a command waits for ``dma_cmd_ready``. Completions are routed by ``tag[SEQ_INST_BIT]``.
+   * - Feed flush
+     - ``feed_flush_req`` is passed on only when the feed holds no unstarted tile of the other instance, and ``feed_flush_done`` goes to the requesting instance.
+   * - Done and resume record
+     - When both instances pulse ``done_valid`` in one cycle, instance 0 passes and instance 1 waits one cycle with its resume record in a one-entry register.
+   * - Preemption
+     - ``preempt_req`` goes to the front instance only.
+   * - Abort
+     - ``abort_req`` goes to the instance whose dispatched job has a context with ``abort_pend`` set. A standby job is never aborted this way.
+   * - Quadrants
+     - ``quad_want`` is the OR of both instances.
+
+The feed drops every tile it holds at a flush, whichever instance sent it.
+The previous job's last tiles can still wait for a drain register when the next job is preempted or aborted, so the wrapper counts the accepted and unstarted tiles of each instance and holds the flush of one instance until the other's count is zero.
+The held tiles are ahead of the flushing instance's tiles in the feed, so the flush is delayed only by their starts.
+
+The wrapper asserts that at most one instance is front and presents a tile, that a flush request comes only from the front instance, that no feed start arrives when the post order FIFO is full, that every routed start, done and completion belongs to an instance with a job (or, for a completion, a standby job), that the merge register is empty when an instance pulses done, and that the two instances never hold the same context.
+
+Verification of the wrapper
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make test-dual`` runs ``dv/dual/tb_mar_seq_dual.sv`` with both ``mar_seq`` instances, assertions on and random initial state.
+The testbench drives the wrapper as ``mar_sched`` and ``mar_cmd`` would: a job is dispatched while ``free`` is high, a preemption is held until ``stop_valid`` and the suspended job is dispatched again with its resume record.
+It contains behavioural models of the feed (up to three unstarted tiles, starts in tile order with two drain registers, done after the tile's k-steps, and a flush that drops the unstarted tiles 1 to 5 cycles after the request), the post unit (done in command order once the tile's feed done has arrived) and the DMA (completions out of order after 4 to 80 cycles, with injected errors in one phase).
+A reference model of the routing rules above, written from this section, reads the ports of both instances in every cycle and predicts ``job_valid`` and ``pre_valid`` of each instance, ``pre_drop``, ``job_ready``, ``pre_ready``, ``ctx_preloaded``, ``free``, ``stop_valid``, ``idle``, ``feed_flush_req``, the DMA grant, the preemption and abort requests of each instance and the merged done with its resume record.
+Every post command must carry the tag of the next started tile, every tile and DMA command must carry its instance in ``tag[SEQ_INST_BIT]``, and every job must end with the expected status, with all of its tiles started exactly once over all its runs, and with a resume record that counts the tiles started so far.
+The phases are plain back-to-back jobs, preemptions, aborts with both statuses, standby jobs that are matched, mismatched, evicted by another context and dropped by a register ABORT, backpressure at 30 % ready, DMA errors, and reset under traffic.
