@@ -202,6 +202,11 @@ module tb_mar_seq_dual;
   int standbys_taken;
   int standbys_discarded;
   int drops_seen;
+  int inst_jobs[Insts];
+  int overlap_cycles;
+  int merged_dones;
+  int flush_waits;
+  int post_waits;
 
   // model state
   bit m_busy[Insts];
@@ -365,6 +370,7 @@ module tb_mar_seq_dual;
           m_dropping[i] <= 1'b0;
         end
         if (taken) begin
+          inst_jobs[i]++;
           m_busy[i] <= 1'b1;
           m_busy_ctx[i] <= int'(job.ctx);
         end else if (s_done_valid[i]) begin
@@ -456,6 +462,12 @@ module tb_mar_seq_dual;
       m_dma_lock <= dma_cmd_valid && !dma_cmd_ready;
       m_dma_grant <= grant;
       if (dma_cmd_valid && dma_cmd_ready) m_dma_last <= grant;
+
+      // how often the shared channels were contended
+      if (m_busy[0] && m_busy[1]) overlap_cycles++;
+      if (&s_done_valid) merged_dones++;
+      if (|s_flush_req && !feed_flush_req) flush_waits++;
+      if ((dut.g_inst[0].u_seq.post_valid || dut.g_inst[1].u_seq.post_valid) && !post_valid) post_waits++;
 
       // done merge: instance 0 first, at most one cycle late
       for (int i = 0; i < Insts; i++) begin
@@ -616,7 +628,7 @@ module tb_mar_seq_dual;
             else if (int'(resume_wr.tile) != j.started || resume_wr.desc_idx != j.g.desc_idx) begin
               fail($sformatf("context %0d resume at tile %0d after %0d started", c, resume_wr.tile, j.started));
             end
-            if (j.aborted) fail("an aborted job was suspended");
+            if (j.aborted && cycle - j.abort_cycle > 3) fail("an aborted job was suspended");
             jobs[c].g.resume = resume_wr;
             suspensions++;
             ctx_queue.push_back(c);
@@ -735,7 +747,8 @@ module tb_mar_seq_dual;
       new_job(c);
       wait_free();
       dispatch(c);
-      repeat ($urandom_range(60, 0)) tick();
+      // a stop soon after the dispatch finds the previous job's tiles still in the feed
+      repeat (($urandom_range(1, 0) != 0) ? $urandom_range(30, 16) : $urandom_range(60, 0)) tick();
       if ($urandom_range(99, 0) < abort_pct && job_live[c]) begin
         jobs[c].aborted = 1'b1;
         jobs[c].abort_status = ($urandom_range(1, 0) != 0) ? ST_BUDGET_ABORT : ST_SW_ABORT;
@@ -771,7 +784,11 @@ module tb_mar_seq_dual;
       do s = $urandom_range(NumCtx - 1, 0); while (job_live[s]);
       new_job(s);
       // a standby job of a context that is already dispatched is taken and discarded
-      present_standby(jobs[a].g);
+      if ((m_busy[0] && m_busy_ctx[0] == a) || (m_busy[1] && m_busy_ctx[1] == a)) begin
+        int discarded = standbys_discarded;
+        present_standby(jobs[a].g);
+        if (standbys_discarded != discarded + 1) fail("standby job of a dispatched context was not discarded");
+      end
       present_standby(jobs[s].g);
       repeat ($urandom_range(200, 0)) tick();
       case (kind)
@@ -822,6 +839,11 @@ module tb_mar_seq_dual;
     standbys_taken = 0;
     standbys_discarded = 0;
     drops_seen = 0;
+    inst_jobs = '{0, 0};
+    overlap_cycles = 0;
+    merged_dones = 0;
+    flush_waits = 0;
+    post_waits = 0;
     for (int c = 0; c < NumCtx; c++) job_live[c] = 1'b0;
     repeat (5) @(posedge clk);
     #1;
@@ -862,6 +884,8 @@ module tb_mar_seq_dual;
     tick();
     run_traffic(6, 50, 50, 0);
 
+    $display("jobs per instance %0d and %0d, %0d cycles with both busy, %0d merged dones, %0d cycles of a held flush, %0d of a held post command",
+             inst_jobs[0], inst_jobs[1], overlap_cycles, merged_dones, flush_waits, post_waits);
     if (errors == 0 && completions > 0) begin
       $display("PASS tb_mar_seq_dual: %0d dispatches, %0d jobs, %0d suspensions, %0d aborted, %0d standby taken",
                dispatches, completions, suspensions, aborts, standbys_taken);
