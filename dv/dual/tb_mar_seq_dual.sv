@@ -254,7 +254,7 @@ module tb_mar_seq_dual;
     return ceil_div(int'(g.m), rows) * ceil_div(int'(g.n), cols) * ceil_div(int'(g.k), kc);
   endfunction
 
-  function automatic mar_gemm_t random_gemm(int ctx);
+  function automatic mar_gemm_t random_gemm(int ctx, bit tiny = 1'b0);
     mar_gemm_t g = '0;
     int fmts = $urandom_range(3, 0);
     g.ctx = CTX_ID_W'(ctx);
@@ -293,6 +293,12 @@ module tb_mar_seq_dual;
       if (g.mb > 1) g.mb--;
       else if (g.nb > 1) g.nb--;
       else g.kc = DIM_W'(2);
+    end
+    if (tiny) begin
+      g.m = DIM_W'($urandom_range(16, 1));
+      g.n = DIM_W'($urandom_range(16, 1));
+      g.k = DIM_W'($urandom_range(16, 1));
+      g.kc = '0;
     end
     // keep a walk well inside the 256 tile tags of one instance
     while (tiles_of(g) > 160) g.k = DIM_W'(int'(g.k) / 2 + 1);
@@ -686,8 +692,8 @@ module tb_mar_seq_dual;
     dispatches++;
   endtask
 
-  task automatic new_job(int c);
-    jobs[c].g = random_gemm(c);
+  task automatic new_job(int c, bit tiny = 1'b0);
+    jobs[c].g = random_gemm(c, tiny);
     jobs[c].total = tiles_of(jobs[c].g);
     jobs[c].started = 0;
     jobs[c].runs = 0;
@@ -740,11 +746,14 @@ module tb_mar_seq_dual;
 
   // back-to-back jobs of several contexts, the next dispatched once the previous leaves the tile
   // channel, with preemptions, standby jobs and aborts
-  task automatic run_traffic(int count, int preempt_pct, int standby_pct, int abort_pct);
+  task automatic run_traffic(int count, int preempt_pct, int standby_pct, int abort_pct,
+                             bit tiny = 1'b0);
     int c;
     for (int n = 0; n < count; n++) begin
+      // suspended jobs keep their contexts busy, so let them finish before more arrive
+      if (job_live.sum() with (int'(item)) > NumCtx / 2) drain_all();
       do c = $urandom_range(NumCtx - 1, 0); while (job_live[c]);
-      new_job(c);
+      new_job(c, tiny);
       wait_free();
       dispatch(c);
       // a stop soon after the dispatch finds the previous job's tiles still in the feed
@@ -759,7 +768,7 @@ module tb_mar_seq_dual;
       if ($urandom_range(99, 0) < preempt_pct) begin
         int p;
         do p = $urandom_range(NumCtx - 1, 0); while (job_live[p]);
-        new_job(p);
+        new_job(p, tiny);
         preempt_with(p, $urandom_range(99, 0) < standby_pct);
       end
       // a resumed job goes again once the scheduler sees the tile channel free
@@ -767,6 +776,18 @@ module tb_mar_seq_dual;
         c = ctx_queue.pop_front();
         dispatch(c);
       end
+    end
+    drain_all();
+  endtask
+
+  // one-tile jobs back to back, so that both instances finish in one cycle now and then
+  task automatic run_tiny(int count);
+    int c;
+    for (int n = 0; n < count; n++) begin
+      do c = $urandom_range(NumCtx - 1, 0); while (job_live[c]);
+      new_job(c, 1'b1);
+      wait_free();
+      dispatch(c);
     end
     drain_all();
   endtask
@@ -852,6 +873,9 @@ module tb_mar_seq_dual;
 
     run_traffic(12, 0, 0, 0);
     $display("plain: %0d dispatches, %0d jobs", dispatches, completions);
+    run_tiny(100);
+    run_traffic(200, 50, 0, 10, 1'b1);
+    $display("one-tile jobs: %0d merged dones", merged_dones);
     run_traffic(16, 60, 0, 0);
     $display("preemption: %0d dispatches, %0d suspensions", dispatches, suspensions);
     run_traffic(16, 40, 0, 40);
