@@ -572,7 +572,7 @@ Shared channels
    * - DMA low port
      - An instance that holds a standby job first, otherwise round robin. The grant is held while a command waits for ``dma_cmd_ready``. Completions are routed by ``tag[SEQ_INST_BIT]``.
    * - Feed flush
-     - ``feed_flush_req`` is passed on only when the feed holds no unstarted tile of the other instance, and ``feed_flush_done`` goes to the requesting instance.
+     - ``feed_flush_req`` is the OR of both instances, and ``feed_flush_done`` goes to the requesting instance.
    * - Done and resume record
      - When both instances pulse ``done_valid`` in one cycle, instance 0 passes and instance 1 waits one cycle with its resume record in a one-entry register.
    * - Preemption
@@ -583,8 +583,8 @@ Shared channels
      - ``quad_want`` is the OR of both instances.
 
 The feed drops every tile it holds at a flush, whichever instance sent it.
-The previous job's last tiles can still wait for a drain register when the next job is preempted or aborted, so the wrapper counts the accepted and unstarted tiles of each instance and holds the flush of one instance until the other's count is zero.
-The held tiles are ahead of the flushing instance's tiles in the feed, so the flush is delayed only by their starts.
+An instance leaves the tile channel only once all of its tiles have started, so a flush of the next job never drops a tile of the previous one.
+The wrapper counts the accepted and unstarted tiles of each instance in simulation and asserts this.
 
 The wrapper asserts that at most one instance is front and presents a tile, that a flush request comes only from the front instance, that no feed start arrives when the post order FIFO is full, that every routed start, done and completion belongs to an instance with a job (or, for a completion, a standby job), that the merge register is empty when an instance pulses done, and that the two instances never hold the same context.
 
@@ -593,7 +593,7 @@ Verification of the wrapper
 
 ``make test-dual`` runs ``dv/dual/tb_mar_seq_dual.sv`` with both ``mar_seq`` instances, assertions on and random initial state.
 The testbench drives the wrapper as ``mar_sched`` and ``mar_cmd`` would: a job is dispatched while ``free`` is high, a preemption is held until ``stop_valid`` and the suspended job is dispatched again with its resume record.
-It contains behavioural models of the feed (up to three unstarted tiles, starts in tile order with two drain registers, done after the tile's k-steps, and a flush that drops the unstarted tiles 1 to 5 cycles after the request), the post unit (done in command order once the tile's feed done has arrived) and the DMA (completions out of order after 4 to 80 cycles, with injected errors in one phase).
-A reference model of the routing rules above, written from this section, reads the ports of both instances in every cycle and predicts ``job_valid`` and ``pre_valid`` of each instance, ``pre_drop``, ``job_ready``, ``pre_ready``, ``ctx_preloaded``, ``free``, ``stop_valid``, ``idle``, ``feed_flush_req``, the DMA grant, the preemption and abort requests of each instance and the merged done with its resume record.
+It contains behavioural models of the feed (up to three unstarted tiles, starts in tile order with two drain registers, done after the tile's k-steps, and a flush that drops the unstarted tiles 1 to 5 cycles after the request, which must find none of the other instance), the post unit (done in command order once the tile's feed done has arrived) and the DMA (completions out of order after 4 to 80 cycles, with injected errors in one phase).
+A reference model of the routing rules above, written from this section, reads the ports of both instances in every cycle and predicts ``job_valid`` and ``pre_valid`` of each instance, ``pre_drop``, ``job_ready``, ``pre_ready``, ``ctx_preloaded``, ``free``, ``stop_valid``, ``idle``, ``feed_flush_req``, ``quad_want``, the DMA grant, the preemption and abort requests of each instance and the merged done with its resume record.
 Every post command must carry the tag of the next started tile, every tile and DMA command must carry its instance in ``tag[SEQ_INST_BIT]``, and every job must end with the expected status, with all of its tiles started exactly once over all its runs, and with a resume record that counts the tiles started so far.
 The phases are plain back-to-back jobs, preemptions, aborts with both statuses, standby jobs that are matched, mismatched, evicted by another context and dropped by a register ABORT, backpressure at 30 % ready, DMA errors, and reset under traffic.

@@ -76,7 +76,6 @@ module mar_seq_dual
   localparam int unsigned Insts = 2;
   localparam int unsigned OrderDepth = 8;
   localparam int unsigned OrderCountW = $clog2(OrderDepth + 1);
-  localparam int unsigned HeldW = FLUSH_CNT_W + 1;
 
   // instance outputs
   logic          [   Insts-1:0] seq_idle;
@@ -161,9 +160,6 @@ module mar_seq_dual
   logic                         dma_grant_q;
   logic                         dma_last_q;
   logic                         tile_sel;
-  logic          [   HeldW-1:0] held_q            [Insts];
-  logic          [   Insts-1:0] held_none;
-  logic          [   Insts-1:0] flush_go;
   logic                         hold_valid_q;
   mar_job_done_t                hold_done_q;
   logic                         hold_resume_valid_q;
@@ -234,7 +230,7 @@ module mar_seq_dual
     assign seq_feed_done_valid[i] = feed_done_valid && (feed_done_tag[SEQ_INST_BIT] == 1'(i));
     assign seq_post_done_valid[i] = post_done_valid && (post_done_tag[SEQ_INST_BIT] == 1'(i));
     assign seq_dma_done_valid[i] = dma_done_valid && (dma_done.tag[SEQ_INST_BIT] == 1'(i));
-    assign seq_flush_done[i] = feed_flush_done && flush_go[i];
+    assign seq_flush_done[i] = feed_flush_done && seq_flush_req[i];
 
     // preemption and abort
     assign seq_preempt[i] = preempt_req && seq_front[i];
@@ -341,26 +337,7 @@ module mar_seq_dual
   assign seq_tile_ready = {Insts{tile_ready}};
   assign tile_boundary = |seq_tile_boundary;
 
-  // tile commands that the feed holds and has not started, per instance
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int i = 0; i < Insts; i++) held_q[i] <= '0;
-    end else begin
-      for (int i = 0; i < Insts; i++) begin
-        held_q[i] <= held_q[i] + HeldW'(seq_tile_boundary[i]) - HeldW'(seq_start_valid[i])
-            - (seq_flush_done[i] ? HeldW'(feed_flush_dropped) : '0);
-      end
-    end
-  end
-
-  // The feed drops every tile it holds at a flush. A flush therefore waits until the tiles of
-  // the other instance, which has left the tile channel, have all started.
-  for (genvar i = 0; i < Insts; i++) begin : g_flush
-    assign held_none[i] = (held_q[i] == '0);
-    assign flush_go[i] = seq_flush_req[i] && held_none[1-i];
-  end
-
-  assign feed_flush_req = |flush_go;
+  assign feed_flush_req = |seq_flush_req;
 
   // post commands in tile start order
   mar_fifo #(
@@ -437,12 +414,27 @@ module mar_seq_dual
   assert property (@(posedge clk) disable iff (!rst_n) (seq_flush_req & ~seq_front) == '0);
   assert property (@(posedge clk) disable iff (!rst_n) feed_start_valid |-> order_ready);
   assert property (@(posedge clk) disable iff (!rst_n) feed_flush_done |-> feed_flush_req);
+
+  // The feed drops every unstarted tile at a flush, whichever instance sent it. An instance
+  // leaves the tile channel only once its tiles have started, so none of them can be dropped.
+  logic [FLUSH_CNT_W:0] held_q[Insts];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < Insts; i++) held_q[i] <= '0;
+    end else begin
+      for (int i = 0; i < Insts; i++) begin
+        held_q[i] <= held_q[i] + (FLUSH_CNT_W + 1)'(seq_tile_boundary[i])
+            - (FLUSH_CNT_W + 1)'(seq_start_valid[i])
+            - (seq_flush_done[i] ? (FLUSH_CNT_W + 1)'(feed_flush_dropped) : '0);
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(seq_front[0] && held_q[1] != '0));
+  assert property (@(posedge clk) disable iff (!rst_n) !(seq_front[1] && held_q[0] != '0));
   assert property (@(posedge clk) disable iff (!rst_n)
-      (seq_start_valid & held_none) == '0);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      feed_flush_done |-> held_q[!seq_flush_done[0]] >= HeldW'(feed_flush_dropped));
-  assert property (@(posedge clk) disable iff (!rst_n)
-      held_q[0] <= HeldW'(4) && held_q[1] <= HeldW'(4));
+      feed_flush_done |-> held_q[seq_flush_req[1]] >= (FLUSH_CNT_W + 1)'(feed_flush_dropped));
   assert property (@(posedge clk) disable iff (!rst_n) hold_valid_q |-> seq_done_valid == '0);
   assert property (@(posedge clk) disable iff (!rst_n) (seq_done_valid & ~busy_q) == '0);
   assert property (@(posedge clk) disable iff (!rst_n) (seq_start_valid & ~busy_q) == '0);

@@ -446,14 +446,15 @@ module tb_mar_seq_dual;
         end
       end
 
-      // a flush waits for the tiles of the other instance
+      // a flush must find no unstarted tile of the other instance in the feed
       for (int i = 0; i < Insts; i++) begin
         m_held[i] <= m_held[i] + int'(tile_valid && tile_ready && tile.tag[SEQ_INST_BIT] == 1'(i))
             - int'(feed_start_valid && feed_start_tag[SEQ_INST_BIT] == 1'(i))
             - ((feed_flush_done && s_flush_req[i]) ? int'(feed_flush_dropped) : 0);
       end
-      if (feed_flush_req !== ((s_flush_req[0] && m_held[1] == 0) || (s_flush_req[1] && m_held[0] == 0))) begin
-        fail("feed_flush_req");
+      if (feed_flush_req !== |s_flush_req) fail("feed_flush_req");
+      for (int i = 0; i < Insts; i++) begin
+        if (s_flush_req[i] && m_held[1-i] != 0) fail($sformatf("flush of instance %0d with tiles of the other in the feed", i));
       end
 
       // low DMA port: standby first, then round robin, held until the transfer
@@ -472,7 +473,7 @@ module tb_mar_seq_dual;
       // how often the shared channels were contended
       if (m_busy[0] && m_busy[1]) overlap_cycles++;
       if (&s_done_valid) merged_dones++;
-      if (|s_flush_req && !feed_flush_req) flush_waits++;
+      if (|s_flush_req && m_held[0] + m_held[1] != 0) flush_waits++;
       if ((dut.g_inst[0].u_seq.post_valid || dut.g_inst[1].u_seq.post_valid) && !post_valid) post_waits++;
 
       // done merge: instance 0 first, at most one cycle late
@@ -908,7 +909,7 @@ module tb_mar_seq_dual;
     tick();
     run_traffic(6, 50, 50, 0);
 
-    $display("jobs per instance %0d and %0d, %0d cycles with both busy, %0d merged dones, %0d cycles of a held flush, %0d of a held post command",
+    $display("jobs per instance %0d and %0d, %0d cycles with both busy, %0d merged dones, %0d cycles of a flush with tiles in the feed, %0d of a held post command",
              inst_jobs[0], inst_jobs[1], overlap_cycles, merged_dones, flush_waits, post_waits);
     if (errors == 0 && completions > 0) begin
       $display("PASS tb_mar_seq_dual: %0d dispatches, %0d jobs, %0d suspensions, %0d aborted, %0d standby taken",
