@@ -229,6 +229,9 @@ module tb_mar_seq_dual;
   bit feed_done_seen[logic [TAG_W-1:0]];
   event_t dma_open[$];
   int credits_used;
+  int dma_hold_inst;
+  bit quad_block;
+  int standby_races;
   longint flush_at;
   bit flush_done_wait;
 
@@ -317,6 +320,11 @@ module tb_mar_seq_dual;
 
   function automatic bit open_inst(int i);
     return s_idle[i] && !claims(i);
+  endfunction
+
+  // both instances ask for the DMA port and round robin alone would not pick the standby
+  function automatic bit grant_rr_differs(int last);
+    return s_pre_held[last] && !s_pre_held[1-last];
   endfunction
 
   // instance that the presented job goes to, -1 for none
@@ -458,6 +466,7 @@ module tb_mar_seq_dual;
       end
 
       // low DMA port: standby first, then round robin, held until the transfer
+      if (!m_dma_lock && &s_dma_valid && s_pre_held != '0 && grant_rr_differs(m_dma_last)) standby_races++;
       if (m_dma_lock) grant = m_dma_grant;
       else if (s_dma_valid[0] && s_pre_held[0]) grant = 0;
       else if (s_dma_valid[1] && s_pre_held[1]) grant = 1;
@@ -474,7 +483,7 @@ module tb_mar_seq_dual;
       if (m_busy[0] && m_busy[1]) overlap_cycles++;
       if (&s_done_valid) merged_dones++;
       if (|s_flush_req && m_held[0] + m_held[1] != 0) flush_waits++;
-      if ((dut.g_inst[0].u_seq.post_valid || dut.g_inst[1].u_seq.post_valid) && !post_valid) post_waits++;
+      if (dut.g_inst[0].u_seq.post_valid && dut.g_inst[1].u_seq.post_valid) post_waits++;
 
       // done merge: instance 0 first, at most one cycle late
       for (int i = 0; i < Insts; i++) begin
@@ -529,7 +538,7 @@ module tb_mar_seq_dual;
       feed_flush_done <= 1'b0;
       post_done_valid <= 1'b0;
       dma_done_valid <= 1'b0;
-      quad_on <= quad_want;
+      quad_on <= quad_block ? '0 : quad_want;
 
       // tiles in, with a flush that drops the ones not started
       if (tile_valid && tile_ready) begin
@@ -596,7 +605,7 @@ module tb_mar_seq_dual;
       end
       if (dma_open.size() > 0) begin
         automatic int pick = $urandom_range(dma_open.size() - 1, 0);
-        if (cycle >= dma_open[pick].due) begin
+        if (cycle >= dma_open[pick].due && int'(dma_open[pick].tag[SEQ_INST_BIT]) != dma_hold_inst) begin
           dma_done_valid <= 1'b1;
           dma_done.tag <= dma_open[pick].tag;
           dma_done.error <= ($urandom_range(999, 0) < dma_err_pct);
@@ -676,6 +685,14 @@ module tb_mar_seq_dual;
     while (!free) begin
       tick();
       if (cycle - t0 > Timeout) $fatal(1, "free never rose");
+    end
+  endtask
+
+  task automatic wait_stop();
+    longint t0 = cycle;
+    while (!stop_valid) begin
+      tick();
+      if (cycle - t0 > Timeout) $fatal(1, "the front job never left the tile channel");
     end
   endtask
 
@@ -793,6 +810,39 @@ module tb_mar_seq_dual;
     drain_all();
   endtask
 
+  // Both instances finish in one cycle only when their last events differ, so one job is
+  // aborted while it waits for its quadrants and the other one's last completions are released
+  // at offsets around the abort.
+  task automatic run_merge(int trials);
+    for (int n = 0; n < trials; n++) begin
+      int a;
+      int b;
+      int inst_a;
+      do a = $urandom_range(NumCtx - 1, 0); while (job_live[a]);
+      new_job(a, 1'b1);
+      wait_free();
+      dispatch(a);
+      inst_a = (m_busy[1] && m_busy_ctx[1] == a) ? 1 : 0;
+      wait_stop();
+      dma_hold_inst = inst_a;
+      quad_block = 1'b1;
+      do b = $urandom_range(NumCtx - 1, 0); while (job_live[b]);
+      new_job(b, 1'b1);
+      wait_free();
+      dispatch(b);
+      repeat (150) tick();
+      jobs[b].aborted = 1'b1;
+      jobs[b].abort_status = ST_SW_ABORT;
+      jobs[b].abort_cycle = cycle;
+      abort_budget[b] = 1'b0;
+      abort_pend[b] = 1'b1;
+      repeat (n % 12) tick();
+      dma_hold_inst = -1;
+      drain_all();
+      quad_block = 1'b0;
+    end
+  endtask
+
   // standby cases: matching dispatch, mismatching dispatch, eviction and register abort
   task automatic run_standby(int count);
     for (int n = 0; n < count; n++) begin
@@ -862,6 +912,9 @@ module tb_mar_seq_dual;
     standbys_discarded = 0;
     drops_seen = 0;
     inst_jobs = '{0, 0};
+    dma_hold_inst = -1;
+    quad_block = 1'b0;
+    standby_races = 0;
     overlap_cycles = 0;
     merged_dones = 0;
     flush_waits = 0;
@@ -876,12 +929,14 @@ module tb_mar_seq_dual;
     $display("plain: %0d dispatches, %0d jobs", dispatches, completions);
     run_tiny(100);
     run_traffic(200, 50, 0, 10, 1'b1);
+    run_merge(48);
     $display("one-tile jobs: %0d merged dones", merged_dones);
+    if (merged_dones == 0) fail("no two dones in one cycle, so the done merge went untested");
     run_traffic(16, 60, 0, 0);
     $display("preemption: %0d dispatches, %0d suspensions", dispatches, suspensions);
     run_traffic(16, 40, 0, 40);
     $display("aborts: %0d aborted", aborts);
-    run_standby(12);
+    run_standby(40);
     $display("standby: %0d taken, %0d discarded, %0d drops", standbys_taken, standbys_discarded, drops_seen);
     ready_pct = 30;
     run_traffic(16, 50, 50, 20);
@@ -909,7 +964,8 @@ module tb_mar_seq_dual;
     tick();
     run_traffic(6, 50, 50, 0);
 
-    $display("jobs per instance %0d and %0d, %0d cycles with both busy, %0d merged dones, %0d cycles of a flush with tiles in the feed, %0d of a held post command",
+    $display("%0d cycles in which the standby instance wins the DMA port against round robin", standby_races);
+    $display("jobs per instance %0d and %0d, %0d cycles with both busy, %0d merged dones, %0d cycles of a flush with tiles in the feed, %0d with post commands of both instances",
              inst_jobs[0], inst_jobs[1], overlap_cycles, merged_dones, flush_waits, post_waits);
     if (errors == 0 && completions > 0) begin
       $display("PASS tb_mar_seq_dual: %0d dispatches, %0d jobs, %0d suspensions, %0d aborted, %0d standby taken",
