@@ -610,8 +610,8 @@ An instance that drops a standby job still owns its context until it is idle, be
 A job or a standby job of that context waits until then and is never sent to the other instance.
 This keeps a late fill of a dropped load from landing after a new load of the same lines.
 
-Standby jobs
-~~~~~~~~~~~~
+Standby routing
+~~~~~~~~~~~~~~~
 
 A standby job is taken and discarded (``pre_ready`` high, no instance sees ``pre_valid``) when its context is held as a standby job, is dispatched to an instance, or is on ``job`` in the same cycle.
 It waits while its context is being dropped.
