@@ -35,10 +35,10 @@ module mar_seq_dual
     output mar_resume_t                resume_wr,
 
     // standby loads of a would-be preemptor
-    input  logic                  pre_valid,
-    output logic                  pre_ready,
-    input  mar_gemm_t             pre_job,
-    output logic     [NumCtx-1:0] ctx_preloaded,
+    input  logic                   pre_valid,
+    output logic                   pre_ready,
+    input  mar_gemm_t              pre_job,
+    output logic      [NumCtx-1:0] ctx_preloaded,
 
     // tiles that the feed holds are dropped at a preemption
     output logic                   feed_flush_req,
@@ -78,94 +78,94 @@ module mar_seq_dual
   localparam int unsigned OrderCountW = $clog2(OrderDepth + 1);
 
   // instance outputs
-  logic          [   Insts-1:0] seq_idle;
-  logic          [   Insts-1:0] seq_front;
-  logic          [   Insts-1:0] seq_job_ready;
-  logic          [   Insts-1:0] seq_done_valid;
-  mar_job_done_t                seq_done          [Insts];
-  logic          [   Insts-1:0] seq_tile_boundary;
-  logic          [   Insts-1:0] seq_resume_valid;
-  logic          [CTX_ID_W-1:0] seq_resume_ctx    [Insts];
-  mar_resume_t                  seq_resume        [Insts];
-  logic          [   Insts-1:0] seq_pre_ready;
-  logic          [   Insts-1:0] seq_pre_held;
-  logic          [CTX_ID_W-1:0] seq_pre_ctx       [Insts];
-  logic          [   Insts-1:0] seq_pre_loaded;
-  logic          [   Insts-1:0] seq_flush_req;
-  logic          [   Insts-1:0] seq_dma_valid;
-  mar_dma_cmd_t                 seq_dma_cmd       [Insts];
-  logic          [   Insts-1:0] seq_tile_valid;
-  mar_tile_cmd_t                seq_tile          [Insts];
-  logic          [   Insts-1:0] seq_post_valid;
-  mar_post_cmd_t                seq_post_cmd      [Insts];
-  logic          [   QUADS-1:0] seq_quad_want     [Insts];
+  logic          [      Insts-1:0] seq_idle;
+  logic          [      Insts-1:0] seq_front;
+  logic          [      Insts-1:0] seq_job_ready;
+  logic          [      Insts-1:0] seq_done_valid;
+  mar_job_done_t                   seq_done            [Insts];
+  logic          [      Insts-1:0] seq_tile_boundary;
+  logic          [      Insts-1:0] seq_resume_valid;
+  logic          [   CTX_ID_W-1:0] seq_resume_ctx      [Insts];
+  mar_resume_t                     seq_resume          [Insts];
+  logic          [      Insts-1:0] seq_pre_ready;
+  logic          [      Insts-1:0] seq_pre_held;
+  logic          [   CTX_ID_W-1:0] seq_pre_ctx         [Insts];
+  logic          [      Insts-1:0] seq_pre_loaded;
+  logic          [      Insts-1:0] seq_flush_req;
+  logic          [      Insts-1:0] seq_dma_valid;
+  mar_dma_cmd_t                    seq_dma_cmd         [Insts];
+  logic          [      Insts-1:0] seq_tile_valid;
+  mar_tile_cmd_t                   seq_tile            [Insts];
+  logic          [      Insts-1:0] seq_post_valid;
+  mar_post_cmd_t                   seq_post_cmd        [Insts];
+  logic          [      QUADS-1:0] seq_quad_want       [Insts];
 
   // instance inputs
-  logic          [   Insts-1:0] seq_job_valid;
-  logic          [   Insts-1:0] seq_pre_valid;
-  logic          [   Insts-1:0] seq_pre_drop;
-  logic          [   Insts-1:0] seq_preempt;
-  logic          [   Insts-1:0] seq_abort;
-  mar_status_e                  seq_abort_status  [Insts];
-  logic          [   Insts-1:0] seq_flush_done;
-  logic          [   Insts-1:0] seq_start_valid;
-  logic          [   Insts-1:0] seq_dma_ready;
-  logic          [   Insts-1:0] seq_dma_done_valid;
-  logic          [   Insts-1:0] seq_tile_ready;
-  logic          [   Insts-1:0] seq_feed_done_valid;
-  logic          [   Insts-1:0] seq_post_ready;
-  logic          [   Insts-1:0] seq_post_done_valid;
+  logic          [      Insts-1:0] seq_job_valid;
+  logic          [      Insts-1:0] seq_pre_valid;
+  logic          [      Insts-1:0] seq_pre_drop;
+  logic          [      Insts-1:0] seq_preempt;
+  logic          [      Insts-1:0] seq_abort;
+  mar_status_e                     seq_abort_status    [Insts];
+  logic          [      Insts-1:0] seq_flush_done;
+  logic          [      Insts-1:0] seq_start_valid;
+  logic          [      Insts-1:0] seq_dma_ready;
+  logic          [      Insts-1:0] seq_dma_done_valid;
+  logic          [      Insts-1:0] seq_tile_ready;
+  logic          [      Insts-1:0] seq_feed_done_valid;
+  logic          [      Insts-1:0] seq_post_ready;
+  logic          [      Insts-1:0] seq_post_done_valid;
 
   // dispatched jobs and standby claims
-  logic          [   Insts-1:0] busy_q;
-  logic          [CTX_ID_W-1:0] busy_ctx_q        [Insts];
-  logic          [   Insts-1:0] dropping_q;
-  logic          [CTX_ID_W-1:0] drop_ctx_q        [Insts];
-  logic          [   Insts-1:0] claim;
-  logic          [CTX_ID_W-1:0] claim_ctx         [Insts];
-  logic          [   Insts-1:0] open;
-  logic          [   Insts-1:0] drop_set;
+  logic          [      Insts-1:0] busy_q;
+  logic          [   CTX_ID_W-1:0] busy_ctx_q          [Insts];
+  logic          [      Insts-1:0] dropping_q;
+  logic          [   CTX_ID_W-1:0] drop_ctx_q          [Insts];
+  logic          [      Insts-1:0] claim;
+  logic          [   CTX_ID_W-1:0] claim_ctx           [Insts];
+  logic          [      Insts-1:0] open;
+  logic          [      Insts-1:0] drop_set;
 
   // job routing
-  logic          [   Insts-1:0] job_hit;
-  logic          [   Insts-1:0] job_hold;
-  logic                         job_target_valid;
-  logic                         job_target;
-  logic          [   Insts-1:0] job_take;
-  logic          [   Insts-1:0] mismatch_drop;
-  logic          [   Insts-1:0] evict_drop;
-  logic          [   Insts-1:0] abort_drop;
-  logic                         evict;
-  logic                         evict_target;
+  logic          [      Insts-1:0] job_hit;
+  logic          [      Insts-1:0] job_hold;
+  logic                            job_target_valid;
+  logic                            job_target;
+  logic          [      Insts-1:0] job_take;
+  logic          [      Insts-1:0] mismatch_drop;
+  logic          [      Insts-1:0] evict_drop;
+  logic          [      Insts-1:0] abort_drop;
+  logic                            evict;
+  logic                            evict_target;
 
   // standby routing
-  logic                         pre_discard;
-  logic                         pre_wait;
-  logic          [   Insts-1:0] pre_open;
-  logic                         pre_target_valid;
-  logic                         pre_target;
+  logic                            pre_discard;
+  logic                            pre_wait;
+  logic          [      Insts-1:0] pre_open;
+  logic                            pre_target_valid;
+  logic                            pre_target;
 
   // post order, DMA port and done merge
-  logic                         order_ready;
-  logic                         order_valid;
-  logic                         order_head;
+  logic                            order_ready;
+  logic                            order_valid;
+  logic                            order_head;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [ OrderCountW-1:0] order_count;
+  logic          [OrderCountW-1:0] order_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [   Insts-1:0] front_q;
-  logic          [   Insts-1:0] dma_standby;
-  logic                         dma_pick;
-  logic                         dma_grant;
-  logic                         dma_lock_q;
-  logic                         dma_grant_q;
-  logic                         dma_last_q;
-  logic                         tile_sel;
-  logic                         hold_valid_q;
-  mar_job_done_t                hold_done_q;
-  logic                         hold_resume_valid_q;
-  logic          [CTX_ID_W-1:0] hold_resume_ctx_q;
-  mar_resume_t                  hold_resume_q;
-  logic                         done_sel;
+  logic          [      Insts-1:0] front_q;
+  logic          [      Insts-1:0] dma_standby;
+  logic                            dma_pick;
+  logic                            dma_grant;
+  logic                            dma_lock_q;
+  logic                            dma_grant_q;
+  logic                            dma_last_q;
+  logic                            tile_sel;
+  logic                            hold_valid_q;
+  mar_job_done_t                   hold_done_q;
+  logic                            hold_resume_valid_q;
+  logic          [   CTX_ID_W-1:0] hold_resume_ctx_q;
+  mar_resume_t                     hold_resume_q;
+  logic                            done_sel;
 
   for (genvar i = 0; i < Insts; i++) begin : g_inst
     mar_seq #(
@@ -445,16 +445,18 @@ module mar_seq_dual
   assert property (@(posedge clk) disable iff (!rst_n) (seq_resume_valid & ~seq_done_valid) == '0);
   assert property (@(posedge clk) disable iff (!rst_n) (job_take & busy_q & ~seq_done_valid) == '0);
   assert property (@(posedge clk) disable iff (!rst_n) (seq_pre_valid & seq_pre_ready & claim) == '0);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      &busy_q |-> busy_ctx_q[0] != busy_ctx_q[1]);
+  assert property (@(posedge clk) disable iff (!rst_n) &busy_q |-> busy_ctx_q[0] != busy_ctx_q[1]);
   assert property (@(posedge clk) disable iff (!rst_n)
       &seq_pre_held |-> seq_pre_ctx[0] != seq_pre_ctx[1]);
   assert property (@(posedge clk) disable iff (!rst_n)
-      dma_cmd_valid && !dma_cmd_ready |=> dma_cmd_valid && $stable(dma_cmd));
+      dma_cmd_valid && !dma_cmd_ready |=> dma_cmd_valid && $stable(
+      dma_cmd
+  ));
   assert property (@(posedge clk) disable iff (!rst_n)
-      post_valid && !post_ready |=> post_valid && $stable(post_cmd));
-  assert property (@(posedge clk) disable iff (!rst_n)
-      job_valid && !job_ready |=> job_valid);
+      post_valid && !post_ready |=> post_valid && $stable(
+      post_cmd
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid && !job_ready |=> job_valid);
 `endif
 
 endmodule
