@@ -686,3 +686,5 @@ Two instances finish in the same cycle only when their last events differ, so a 
      - Each one failed the test
 
 Because each instance leaves a cycle between two DMA commands, both instances rarely ask for the port in the same cycle, and the standby priority has not changed a grant in any run, so a fault that removes it passes the test.
+A fault that lets an instance pass ``post_valid`` whatever the head of the order FIFO also passed with seed 5, in which the two instances never presented post commands together.
+Synthesis of ``mar_seq_dual`` was not run, and the Yosys elaboration of the wrapper with both instances (``proc`` and ``check -assert``) found no latch, loop or driver conflict.
