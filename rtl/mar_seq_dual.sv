@@ -252,10 +252,11 @@ module mar_seq_dual
   assign job_take = seq_job_valid & seq_job_ready;
   assign job_ready = |job_take;
 
-  // drops: a held standby that the job does not match, the standby that must make room for a
-  // job of another context, and the standby of an aborted context
+  // drops: a held standby that the job does not match, the standby of an aborted context, and
+  // a standby in the way of a job of another context once no other job is in flight. While
+  // one drains, the job waits for it instead, so the standby survives a back-to-back dispatch.
   assign mismatch_drop = seq_job_valid & ~seq_job_ready & seq_pre_held & job_hit;
-  assign evict = job_valid && !job_target_valid && !(|dropping_q) && |seq_pre_held;
+  assign evict = job_valid && !job_target_valid && !(|dropping_q) && |seq_pre_held && !(|busy_q);
   assign evict_target = !seq_pre_held[0];
   assign evict_drop = {Insts{evict}} & (Insts'(1) << evict_target);
   for (genvar i = 0; i < Insts; i++) begin : g_abort_drop

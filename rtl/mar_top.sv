@@ -321,6 +321,8 @@ module mar_top
       .retire_ctx       (retire_ctx),
       .retire_end_of_job(retire_end_of_job),
       .job_stop         (job_stop),
+      .job_done_valid   (job_done_valid),
+      .job_done_ctx     (job_done.ctx),
       .ctx_issue_eoj    (ctx_issue_eoj),
       .ctx_release_ok   (ctx_release_ok),
       .preempt_req      (preempt_req),
