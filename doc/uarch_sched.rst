@@ -318,23 +318,29 @@ Timing
    :header-rows: 1
 
    * - Figure
-     - Value
+     - Trees only
+     - With the dispatch wait and the key arrival of chains
    * - Cells
      - 244,182
+     - 251,760
    * - Area
      - 30,163 um2
+     - 31,163 um2
    * - Worst setup slack
      - 62 ps
+     - 40 ps
    * - Total negative slack
+     - 0 ps
      - 0 ps
    * - Worst hold slack
      - 19 ps (9 ps on the removal check of ``rst_n``)
+     - 19 ps (9 ps on the removal check of ``rst_n``)
 
-The three worst paths run from ``ctx_pending`` through the ``live`` mask of the release queue into the insert position of its key registers.
+In both runs the three worst paths run from ``ctx_pending`` through the ``live`` mask of the release queue into the insert position of its key registers.
 The paths through the find-firsts of the first decision stage into ``cand_base_q`` and ``cand_off_q`` are no longer among the three worst.
 Every find-first there is a tree over the array entries, and ``ctx_pending`` enters each entry only through its own lookup, ANDed with a mask formed from registers.
 The earlier form, with each find-first written as a chain of overrides, missed the period by 63 ps on the EDF array head.
-These figures were taken before the dispatch wait after a stop, the drain bits and the separate key arrival of chained contexts were added, which add registers and change no path from a port in form.
+The drain bits were added after the second run. They are registers that enter the ready set beside the running bits, and the unit with them has not been synthesized.
 
 Placement and routing were not run.
 
