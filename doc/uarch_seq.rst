@@ -614,7 +614,12 @@ A job whose context is that of a held standby goes to the instance that holds it
 If the job equals the standby job field for field, the instance accepts it at once and continues from the standby state.
 Otherwise ``job_ready`` stays low, the wrapper raises ``pre_drop`` from the next cycle, and the job is taken once the instance is idle.
 A job of any other context goes to an idle instance without a standby job, instance 0 first.
-If there is none, the standby job of another context is dropped (instance 0 first) and the job waits for that instance.
+If there is none, it waits for the instance that drains the previous job, and the standby job stays loaded for its own dispatch.
+Only when no instance has a dispatched job is a standby job of another context dropped (instance 0 first), and the job then waits for that instance.
+
+``free`` stays high while one instance drains and the other holds a standby job.
+It must, because the preemptor's own job is dispatched in exactly that state, right after the preempted job leaves the tile channel.
+A job of another context dispatched then waits in the wrapper until the draining instance is idle, and ``mar_sched`` counts it as running from its dispatch.
 
 An instance that drops a standby job still owns its context until it is idle, because its loads in flight can still write the context's window.
 A job or a standby job of that context waits until then and is never sent to the other instance.
@@ -670,7 +675,7 @@ The testbench drives the wrapper as ``mar_sched`` and ``mar_cmd`` would: a job i
 It contains behavioural models of the feed (up to three unstarted tiles, starts in tile order with two drain registers, done after the tile's k-steps, and a flush that drops the unstarted tiles 1 to 5 cycles after the request, which must find none of the other instance), the post unit (done in command order once the tile's feed done has arrived) and the DMA (completions out of order after 4 to 80 cycles, with injected errors in one phase).
 A reference model of the routing rules above, written from this section, reads the ports of both instances in every cycle and predicts ``job_valid`` and ``pre_valid`` of each instance, ``pre_drop``, ``job_ready``, ``pre_ready``, ``ctx_preloaded``, ``free``, ``stop_valid``, ``idle``, ``feed_flush_req``, ``quad_want``, the DMA grant, the preemption and abort requests of each instance and the merged done with its resume record.
 Every post command must carry the tag of the next started tile, every tile and DMA command must carry its instance in ``tag[SEQ_INST_BIT]``, and every job must end with the expected status, with all of its tiles started exactly once over all its runs, and with a resume record that counts the tiles started so far.
-The phases are plain back-to-back jobs, one-tile jobs with and without preemptions, preemptions, aborts with both statuses, standby jobs that are matched, mismatched, evicted by another context and dropped by a register ABORT, backpressure at 30 % ready, DMA errors, and reset under traffic.
+The phases are plain back-to-back jobs, one-tile jobs with and without preemptions, preemptions, aborts with both statuses, standby jobs that are matched, mismatched, kept while a job of another context waits for the draining instance, and dropped by a register ABORT, backpressure at 30 % ready, DMA errors, and reset under traffic.
 Two instances finish in the same cycle only when their last events differ, so a directed phase aborts a job that waits for its quadrants while the last completions of the other instance's job are released at offsets of 0 to 11 cycles from the abort.
 
 .. list-table::
@@ -681,20 +686,21 @@ Two instances finish in the same cycle only when their last events differ, so a 
    * - Jobs accepted, each resumption counted
      - 844, all passed, with 143 suspensions, 72 aborted jobs and one reset
    * - Jobs per instance, and cycles with both instances busy
-     - 437 and 407, 45,591 cycles
+     - 439 and 405, 44,912 cycles
    * - Standby jobs taken, discarded and dropped
-     - 46, 40 and 29
+     - 46, 40 and 18
    * - Dones of both instances in one cycle
      - 3
    * - Cycles with post commands of both instances presented
-     - 0 (6 with seed 23)
+     - 2
    * - Cycles in which the standby rule of the DMA port changed the grant
      - 0
    * - The same test with seeds 7 and 23 (run by hand)
-     - 817 and 832 jobs accepted, all passed
+     - 820 and 831 jobs accepted, all passed
    * - Faults planted in a copy of the wrapper (abort of every busy instance, no discard of a standby job of a dispatched context, merge register never loaded)
      - Each one failed the test
 
 Because each instance leaves a cycle between two DMA commands, both instances rarely ask for the port in the same cycle, and the standby priority has not changed a grant in any run, so a fault that removes it passes the test.
-A fault that lets an instance pass ``post_valid`` whatever the head of the order FIFO also passed with seed 5, in which the two instances never presented post commands together.
+A fault that lets an instance pass ``post_valid`` whatever the head of the order FIFO passed an earlier version of the test, in which the two instances never presented post commands together, and was not run again.
+With one standby job at a time, the eviction of a standby job (no instance idle and none with a dispatched job) does not arise in the test.
 Synthesis of ``mar_seq_dual`` was not run, and the Yosys elaboration of the wrapper with both instances (``proc`` and ``check -assert``) found no latch, loop or driver conflict.

@@ -373,7 +373,10 @@ module tb_mar_seq_dual;
         automatic bit taken = job_valid && target == i && !m_dropping[i] && s_job_ready[i];
         automatic bit drop = 1'b0;
         if (job_valid && target == i && !m_dropping[i] && s_pre_held[i] && !s_job_ready[i]) drop = 1'b1;
-        if (job_valid && target < 0 && !any_drop && s_pre_held[i] && (i == 0 || !s_pre_held[0])) drop = 1'b1;
+        if (job_valid && target < 0 && !any_drop && !m_busy[0] && !m_busy[1] && s_pre_held[i]
+            && (i == 0 || !s_pre_held[0])) begin
+          drop = 1'b1;
+        end
         if (ctx_abort_valid && s_pre_held[i] && !m_dropping[i] && s_pre_ctx[i] == ctx_abort_ctx && !taken) drop = 1'b1;
         if (s_pre_drop[i] !== (m_dropping[i] && s_pre_held[i])) fail($sformatf("instance %0d pre_drop", i));
         if (drop) begin
@@ -871,7 +874,7 @@ module tb_mar_seq_dual;
           preempt_with(s, 1'b0);
         end
         2: begin
-          // another context takes the free instance, then the standby makes room
+          // another context waits for the instance that drains, or takes a free one
           int o;
           do o = $urandom_range(NumCtx - 1, 0); while (job_live[o] || o == s);
           new_job(o);
