@@ -697,7 +697,7 @@ Two instances finish in the same cycle only when their last events differ, so a 
      - 0
    * - The same test with seeds 7 and 23 (run by hand)
      - 820 and 831 jobs accepted, all passed
-   * - Faults planted in a copy of the wrapper (abort of every busy instance, no discard of a standby job of a dispatched context, merge register never loaded)
+   * - Faults planted in a copy of the wrapper, before the eviction rule changed (abort of every busy instance, no discard of a standby job of a dispatched context, merge register never loaded)
      - Each one failed the test
 
 Because each instance leaves a cycle between two DMA commands, both instances rarely ask for the port in the same cycle, and the standby priority has not changed a grant in any run, so a fault that removes it passes the test.
