@@ -193,6 +193,8 @@ module tb_mar_gate;
       int tail;
       int slot;
       logic [LINE_W-1:0] data;
+      logic [LINE_W-1:0] wdata;
+      logic [LINE_BYTES-1:0] strb;
 
       if (axi_rsp.r_valid && axi_req.r_ready) begin
         read_beat++;
@@ -230,12 +232,14 @@ module tb_mar_gate;
       if (axi_req.w_valid && axi_rsp.w_ready) begin
         slot = slot_of(write_line[write_head] + write_beat);
         if (slot >= 0) begin
-          data = mem[slot];
+          data  = mem[slot];
+          strb  = axi_req.w.strb;
+          wdata = axi_req.w.data;
           for (int b = 0; b < LINE_BYTES; b++) begin
-            if (axi_req.w.strb[b]) data[8*b+:8] = axi_req.w.data[8*b+:8];
+            if (strb[b]) data[8*b+:8] = wdata[8*b+:8];
           end
           mem[slot] = data;
-          written[slot] = written[slot] | axi_req.w.strb;
+          written[slot] = written[slot] | strb;
         end
         if (axi_req.w.last != (write_beat == write_len[write_head]))
           fail($sformatf(
@@ -296,48 +300,39 @@ module tb_mar_gate;
   assign pwr_ack = ack_delay[AckDelay-1];
 
   // unknown outputs
+  // Icarus 13 reports a concatenation of struct members as unknown under $isunknown, so the
+  // checks use the reduction xor, which is unknown when any bit is
 
   task automatic check_known(input string when);
-    if ($isunknown(axil_rsp)) fail($sformatf("%s: s_axil_rsp %h", when, axil_rsp));
-    if ($isunknown(axi_req)) fail($sformatf("%s: m_axi_req %h", when, axi_req));
-    if ($isunknown({irq, irq_err})) fail($sformatf("%s: irq %b irq_err %b", when, irq, irq_err));
-    if ($isunknown({qaccept_n, qdeny, qactive}))
+    if ((^axil_rsp) === 1'bx) fail($sformatf("%s: s_axil_rsp %h", when, axil_rsp));
+    if ((^axi_req) === 1'bx) fail($sformatf("%s: m_axi_req %h", when, axi_req));
+    if ((^{irq, irq_err}) === 1'bx) fail($sformatf("%s: irq %b irq_err %b", when, irq, irq_err));
+    if ((^{qaccept_n, qdeny, qactive}) === 1'bx)
       fail($sformatf("%s: qaccept_n %b qdeny %b qactive %b", when, qaccept_n, qdeny, qactive));
-    if ($isunknown(pwr_req)) fail($sformatf("%s: pwr_req %b", when, pwr_req));
-    if ($isunknown(trace)) fail($sformatf("%s: trace %h", when, trace));
+    if ((^pwr_req) === 1'bx) fail($sformatf("%s: pwr_req %b", when, pwr_req));
+    if ((^trace) === 1'bx) fail($sformatf("%s: trace %h", when, trace));
   endtask
 
   // handshake and control outputs stay known while the case runs
+  wire [4:0] axil_handshake = {
+    axil_rsp.aw_ready, axil_rsp.w_ready, axil_rsp.b_valid, axil_rsp.ar_ready, axil_rsp.r_valid
+  };
+  wire [4:0] axi_handshake = {
+    axi_req.aw_valid, axi_req.w_valid, axi_req.b_ready, axi_req.ar_valid, axi_req.r_ready
+  };
+
   always @(posedge clk) begin
     if (running) begin
-      if ($isunknown(
-              {
-                axil_rsp.aw_ready,
-                axil_rsp.w_ready,
-                axil_rsp.b_valid,
-                axil_rsp.ar_ready,
-                axil_rsp.r_valid
-              }
-          ))
-        fail("AXI4-Lite handshake unknown");
-      if ($isunknown(
-              {
-                axi_req.aw_valid,
-                axi_req.w_valid,
-                axi_req.b_ready,
-                axi_req.ar_valid,
-                axi_req.r_ready
-              }
-          ))
-        fail("AXI4 handshake unknown");
-      if (axi_req.ar_valid === 1'b1 && $isunknown(axi_req.ar)) fail("read address unknown");
-      if (axi_req.aw_valid === 1'b1 && $isunknown(axi_req.aw)) fail("write address unknown");
-      if (axi_req.w_valid === 1'b1 && $isunknown({axi_req.w.strb, axi_req.w.last}))
+      if ((^axil_handshake) === 1'bx) fail("AXI4-Lite handshake unknown");
+      if ((^axi_handshake) === 1'bx) fail("AXI4 handshake unknown");
+      if (axi_req.ar_valid === 1'b1 && (^axi_req.ar) === 1'bx) fail("read address unknown");
+      if (axi_req.aw_valid === 1'b1 && (^axi_req.aw) === 1'bx) fail("write address unknown");
+      if (axi_req.w_valid === 1'b1 && (^{axi_req.w.strb, axi_req.w.last}) === 1'bx)
         fail("write strobes unknown");
-      if (axil_rsp.r_valid === 1'b1 && $isunknown(axil_rsp.r)) fail("register read data unknown");
-      if (axil_rsp.b_valid === 1'b1 && $isunknown(axil_rsp.b_resp))
+      if (axil_rsp.r_valid === 1'b1 && (^axil_rsp.r) === 1'bx) fail("register read data unknown");
+      if (axil_rsp.b_valid === 1'b1 && (^axil_rsp.b_resp) === 1'bx)
         fail("register write response unknown");
-      if ($isunknown({irq, irq_err, qaccept_n, qdeny, qactive, pwr_req}))
+      if ((^{irq, irq_err, qaccept_n, qdeny, qactive, pwr_req}) === 1'bx)
         fail("interrupt, q-channel or power request unknown");
       if (cycle > max_cycles) begin
         fail($sformatf("no end after %0d cycles", max_cycles));
