@@ -23,6 +23,10 @@ export SYNTH_HIERARCHICAL = 1
 export SYNTH_BLACKBOXES = mar_cell
 export SYNTH_MINIMUM_KEEP_SIZE =
 export ADDER_MAP_FILE :=
+
+# This netlist is only simulated, so abc maps it with the area script, one pass against the five
+# of the delay script, to shorten the mapping of the feed transposers.
+export ABC_AREA = 1
 export SYNTH_MEMORY_MAX_BITS = 16384
 
 export CORNER = WC
