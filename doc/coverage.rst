@@ -88,9 +88,16 @@ The results are placed in ``build/coverage``:
 Results
 -------
 
-The figures below come from the run of ``make coverage`` inside ``.ci/run`` on a clean clone, on an eight-core machine.
-Every unit target and every top-level case passed.
-The total is above 90% for lines and branches, and every plan point was hit.
+The figures below were measured on 2026-12-21 on an eight-core machine shared with other builds, for the units that this release does not change.
+They come from ``make coverage COVERAGE_TOP=0 JOBS=2`` with ``COVERAGE_TESTS`` set to the unit targets.
+The targets ran in three invocations side by side, each with its own ``BUILD`` (``test-regs test-dma test-spad test-feed``, ``test-array``, and ``test-pwr test-ram``).
+Their data files were then merged with ``verilator_coverage --write`` and read by ``dv/coverage/mar_coverage.py`` with the points file of the small build, as the target does.
+Every target named passed.
+The first invocation was stopped after 75 minutes, once ``test-feed`` had passed, because ``test-array`` ran in the second, and the one data file it had written for ``test-array`` was left out.
+The second and third took 53 and 22 minutes, and the largest used 1.9 GB of memory.
+
+A unit's figure counts every point of its files that any of these targets reached, so the feed also counts the points reached by ``test-array-feed`` and the scratchpad those reached by ``test-dma``.
+The total and the plan points are not given, because the top-level cases were left out, and the target fails for that reason alone.
 
 .. list-table::
    :header-rows: 1
@@ -98,44 +105,51 @@ The total is above 90% for lines and branches, and every plan point was hit.
    * - Unit
      - Lines
      - Branches
-   * - array (``mar_array``, ``mar_cell``)
-     - 99.4% (167/168)
-     - 98.8% (83/84)
-   * - cmd
-     - 100.0% (398/398)
-     - 100.0% (134/134)
+   * - array (``mar_array``, ``mar_cell``, ``mar_cell_fp_add``)
+     - 100.0% (318/318)
+     - 100.0% (145/145)
+   * - fp8 (``mar_fp8_mul``, inside the cell)
+     - 100.0% (5/5)
+     - 100.0% (5/5)
    * - common (FIFO, RAM, clock gate and synchronizer wrappers)
-     - 100.0% (33/33)
-     - 100.0% (24/24)
+     - 73.0% (27/37)
+     - 85.7% (24/28)
    * - dma
-     - 100.0% (389/389)
-     - 100.0% (138/138)
+     - 100.0% (417/417)
+     - 100.0% (154/154)
    * - feed
-     - 99.6% (238/239)
-     - 98.1% (104/106)
-   * - post
-     - 99.5% (191/192)
-     - 99.2% (117/118)
+     - 99.5% (413/415)
+     - 99.1% (227/229)
    * - pwr
-     - 100.0% (41/41)
-     - 100.0% (37/37)
+     - 98.0% (50/51)
+     - 97.8% (45/46)
    * - regs
-     - 97.1% (231/238)
-     - 94.7% (124/131)
-   * - sched
-     - 100.0% (333/333)
-     - 99.0% (102/103)
-   * - seq
-     - 99.8% (450/451)
-     - 99.5% (191/192)
+     - 98.2% (328/334)
+     - 96.6% (171/177)
    * - spad
      - 100.0% (52/52)
      - 95.8% (23/24)
-   * - Total
-     - 99.6% (2523/2534)
-     - 98.7% (1077/1091)
 
-``mar_top.sv`` and ``mar_top_small.sv`` contain only instances and continuous assignments, which Verilator does not instrument, so they have no points.
+The common figure is partial.
+``mar_sync`` and ``mar_reset_sync`` are instantiated only in ``mar_top``, so only the top-level cases reach them, and they account for every common point that was missed.
+
+The units below were not measured, because their RTL is being changed in this release and figures taken now would not describe what is released.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Files
+   * - sched
+     - ``mar_sched*.sv``
+   * - cmd
+     - ``mar_cmd*.sv``
+   * - seq
+     - ``mar_seq*.sv``, including ``mar_seq_dual.sv``
+   * - post
+     - ``mar_post*.sv`` and ``mar_fp32_*.sv``
+   * - top
+     - ``mar_top.sv``, ``mar_top_small.sv``
 
 Uncovered areas
 ~~~~~~~~~~~~~~~
@@ -145,16 +159,16 @@ Uncovered areas
 
    * - File
      - Never reached
-   * - ``rtl/mar_sched.sv``
-     - One branch arm.
    * - ``rtl/mar_regs.sv``
-     - Read-back of DISCIPLINE, ERR_ENABLE and the PERF_BUSY pair, and the default arms of the AXI4-Lite state and write decode.
-   * - ``rtl/mar_array.sv``, ``rtl/mar_feed_fetch.sv``, ``rtl/mar_post.sv``, ``rtl/mar_seq.sv``
-     - The default arm of one state or command ``case`` each.
-   * - ``rtl/mar_feed.sv``
-     - The ``?:`` arm that takes the done tag of operand B when both operands finish in one cycle with B ahead.
+     - Read-back of DISCIPLINE, STATUS, IRQ_ENABLE and ERR_ENABLE, and the default arms of the AXI4-Lite state ``case`` and of the context write decode.
+   * - ``rtl/mar_feed.sv``, ``rtl/mar_feed_fetch.sv``
+     - The default arm of the flush state ``case`` and of the fetch state ``case``.
+   * - ``rtl/mar_pwr.sv``
+     - The default arm of the Q-channel state ``case``.
    * - ``rtl/mar_spad.sv``
      - The ``else`` arm in which the age of a waiting requestor has reached its limit.
+   * - ``rtl/mar_sync.sv``, ``rtl/mar_reset_sync.sv``
+     - Every line, as described above.
 
 No ``cover property`` or covergroup exists in the RTL or the unit testbenches yet, so no cover point of that kind is checked.
 
@@ -162,5 +176,6 @@ Not run
 ~~~~~~~
 
 ``test-model`` is left out because it exercises no RTL.
+The top-level cases (``test-top``) were left out of the run above.
 The power measurement in ``dv/power`` has no ``test-power`` target and runs a gate-level netlist, so it is not part of this target.
 Formal proofs are not counted as coverage.
