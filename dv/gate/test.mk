@@ -16,8 +16,10 @@ GATE_TIME    := /usr/bin/time -f "%e s %M KB"
 
 gate: gate-rtl gate-sim
 
+gate-synth: $(GATE_NETLIST)
+
 # the cell is synthesized once and linked by name, as in the full-size build
-gate-synth:
+$(GATE_NETLIST): $(RTL_SRCS) rtl/mar_top_small.sv syn/cell/config.mk syn/top/config_small.mk
 	rm -rf $(GATE_BUILD)/cell $(GATE_BUILD)/syn
 	mkdir -p $(GATE_BUILD)/cell $(GATE_BUILD)/syn
 	cd $(GATE_BUILD)/cell && TMPDIR=/tmp $(GATE_TIME) -o $(GATE_BUILD)/cell/time.txt \
@@ -28,7 +30,8 @@ gate-synth:
 	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/top/config_small.mk \
 	  WORK_HOME=$(GATE_BUILD)/syn NUM_CORES=$(JOBS) $(GATE_SYNTH) > $(GATE_BUILD)/syn/synth.log 2>&1 \
 	  || { tail -20 $(GATE_BUILD)/syn/synth.log; exit 1; }
-	perl -0pe 's/\bmar_cell #\((\s*\.\w+\([^()]*\),?)*\s*\)/mar_cell/g' $(GATE_SYNTH) > $(GATE_NETLIST)
+	perl -0pe 's/\bmar_cell #\((\s*\.\w+\([^()]*\),?)*\s*\)/mar_cell/g' $(GATE_SYNTH) > $(GATE_NETLIST).tmp
+	mv $(GATE_NETLIST).tmp $(GATE_NETLIST)
 	@echo "gate-synth cell $$(cat $(GATE_BUILD)/cell/time.txt), mar_top_small $$(cat $(GATE_BUILD)/syn/time.txt)"
 
 # the case is expanded by the model, and its driver operations are written ahead
@@ -52,7 +55,7 @@ gate-rtl: gate-case
 	  grep -q '^PASS test=$(GATE_CASE) ' $(GATE_BUILD)/rtl/$(GATE_CASE).log
 
 # Icarus starts every net and flop unknown, so this run is also the reset check
-gate-sim: gate-synth gate-case
+gate-sim: $(GATE_NETLIST) gate-case
 	@mkdir -p $(GATE_BUILD)/sim
 	$(GATE_TIME) -o $(GATE_BUILD)/sim/build_time.txt \
 	  iverilog -g2012 -s tb_mar_gate -o $(GATE_BUILD)/sim/tb.vvp $(GATE_TB) $(GATE_NETLIST) $(GATE_CELL) \
