@@ -512,7 +512,7 @@ module tb_mar_gate;
         OpPoll: begin
           forever begin
             axil_read(addr[AXIL_ADDR_W-1:0], rdata, resp);
-            if ((rdata & mask) === data || failures != 0) break;
+            if ((rdata & mask) === data) break;
             repeat (PollGap) @(posedge clk);
           end
         end
