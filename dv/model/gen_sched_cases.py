@@ -21,6 +21,9 @@ CTX_BASE = 0x800
 CTX_STRIDE = 0x40
 CTX_PRIORITY = 0x14
 
+# RUN_CYCLES of the suspended context in review_e6_overrun_at_resume, read on the version that was run
+E6_SAVED_BUDGET = 3000
+
 
 def gemm(m, n, k, flags=EOJ, **options):
     return dict({"type": "gemm", "m": m, "n": n, "k": k, "flags": flags}, **options)
@@ -446,10 +449,103 @@ def power_cases():
     return out
 
 
+def standby_cases():
+    """Standby loads of the would-be preemptor, and the next job while the previous one drains."""
+    out = []
+    short = gemm(32, 32, 64, EOJ)
+
+    # E7: a standby load gets SLVERR; the running job completes, the standby job retires as DMA_ERROR
+    failing = gemm(32, 32, 64, [], error={"operand": "a", "resp": "slverr"})
+    contexts = [context(5, [dict(short), failing, dict(short), dict(short)], priority=0, period=3000,
+                        deadline=3000, control=ENABLE | PERIODIC),
+                context(11, [long_job()], priority=6)]
+    out.append(case("review_e7_standby_slverr", 310, contexts,
+                    prologue=["reg LEAD_TIME 2500", "sched standby 5", "sched expect_status 11 0 0",
+                              "sched expect_status 5 1 2", "sched expect_status 5 2 5", "sched expect_status 5 3 0",
+                              "sched preemptions 2"],
+                    max_cycles=100000))
+
+    # E9: ABORT of the standby context while its first-tile loads are in flight, then at once a new
+    # job of that context, whose standby loads go to the same window lines; the lead time is longer
+    # than two periods, so the new job is loaded as soon as the aborted one is retired
+    contexts = [context(5, [dict(short), dict(short), dict(short)], priority=0, period=4000, deadline=12000,
+                        control=ENABLE | PERIODIC, late_doorbell={"from": 2, "trigger": "record 5 1 601"}),
+                context(11, [long_job()], priority=6)]
+    out.append(case("review_e9_abort_standby", 311, contexts, aborts=[{"ctx": 5, "index": 1}],
+                    memory={"read_latency": 400, "write_latency": 20, "backpressure": 0, "reorder": 1,
+                            "interleave": 1},
+                    prologue=["reg LEAD_TIME 10000", "after record 5 1 600 abort 5", "sched standby 5",
+                              "sched loads_in_flight 5 1", "sched expect_status 5 0 0",
+                              "sched expect_status 5 1 4", "sched expect_status 5 2 0",
+                              "sched expect_status 11 0 0", "sched preemptions 1"],
+                    max_cycles=150000))
+
+    # E10: a half-shape job with Q2 and Q3 powered down, preempted by a full-shape periodic job whose
+    # lead time covers the power-up as well as its loads
+    contexts = [context(5, [dict(short) for _ in range(3)], priority=0, period=9000, deadline=9000,
+                        control=ENABLE | PERIODIC),
+                context(11, [gemm(192, 64, 1024, EOJ_IRQ, shape="half")], priority=6)]
+    out.append(case("review_e10_half_to_full", 312, contexts,
+                    memory={"pwr_delay_ps": 400000, "pwr_min_delay_ps": 200000},
+                    prologue=["reg LEAD_TIME 3000", "sched standby 5", "sched preemptions 2"],
+                    max_cycles=150000))
+
+    # E15: context 3 holds the standby while context 5, whose job is rung just after its release
+    # time, is dispatched by the doorbell's decision; the first doorbell of context 5 is held to a
+    # known time, so that its release times are known
+    contexts = [context(3, [dict(short), dict(short)], priority=1, period=7000, deadline=7000,
+                        control=ENABLE | PERIODIC),
+                context(5, [dict(short) for _ in range(3)], priority=0, period=3000, deadline=3000,
+                        control=ENABLE | PERIODIC, late_doorbell={"from": 1, "trigger": "time any 5080 0"}),
+                context(11, [long_job()], priority=6)]
+    out.append(case("review_e15_standby_dispatched", 313, contexts,
+                    prologue=["reg LEAD_TIME 6000", "defer_doorbell 5 time any 2000 0", "sched standby 3",
+                              "sched preemptions 4"],
+                    max_cycles=150000))
+
+    # E6: the budget equals the count the job saved when it was suspended, so it passes in the first
+    # cycle after the resumption, while the job is on its way to the sequencer; the budget is the
+    # RUN_CYCLES value of the suspended context on the version that was run
+    contexts = [aborted_job(11, 6, gemm(64, 64, 1024, []), budget=E6_SAVED_BUDGET,
+                            control=ENABLE | OVERRUN_ABORT),
+                context(5, [gemm(32, 32, 64, EOJ_IRQ)], priority=0)]
+    out.append(case("review_e6_overrun_at_resume", 303, contexts, epilogue=RESUME_CLEAR,
+                    aborts=[{"ctx": 11, "index": 0, "status": "budget"}],
+                    prologue=["defer_doorbell 5 tile_start any 2 300", "sched expect_status 11 0 3",
+                              "sched expect_status 11 1 5", "sched expect_status 11 2 0",
+                              "sched expect_tiles 11 0 2"],
+                    max_cycles=100000))
+
+    # ABORT whose W handshake lands in the cycle of the context's dispatch, and one and two cycles
+    # after it, on three jobs in turn; a fourth job runs normally
+    jobs = [gemm(64, 64, 1024, []), gemm(32, 32, 32, EOJ)] * 3 + [gemm(32, 32, 64, EOJ_IRQ)]
+    contexts = [context(9, [gemm(64, 64, 256, EOJ_IRQ)], priority=3),
+                context(7, jobs, priority=1)]
+    prologue = ["after doorbell 7 1 0 abort_at_dispatch 7 1 0",
+                "after dispatch 7 1 1 abort_at_dispatch 7 1 1",
+                "after dispatch 7 2 1 abort_at_dispatch 7 1 2"]
+    prologue += [f"sched expect_status 7 {index} {ST_SW_ABORT if index % 2 == 0 else ST_SKIPPED}"
+                 for index in range(6)]
+    prologue += ["sched expect_status 7 6 0", "sched expect_status 9 0 0"]
+    prologue += [f"sched expect_tiles 7 {index} 0" for index in (0, 2, 4)]
+    out.append(case("abort_in_dispatch_cycle", 304, contexts,
+                    aborts=[{"ctx": 7, "index": index} for index in (0, 2, 4)],
+                    prologue=prologue, max_cycles=100000))
+
+    # two long GEMMs of other formats and shapes back to back, and a third; the gaps are reported
+    contexts = [context(2, [gemm(128, 64, 1024, EOJ)], priority=1),
+                context(3, [gemm(64, 64, 1024, EOJ, fmt_a="e4m3", fmt_b="e5m2", out="fp32", shape="half")],
+                        priority=2),
+                context(4, [gemm(64, 64, 512, EOJ_IRQ, fmt_a="int4", fmt_b="int4", out="int32",
+                                 shape="quarter")], priority=3)]
+    out.append(case("next_job_overlap", 320, contexts, report_tile_gap=True, max_cycles=100000))
+    return out
+
+
 def cases():
     return (periodic_cases() + preemption_cases() + scheduling_cases() + decision_cases() + power_cases()
             + abort_cases() + kchunk_preempt_cases() + semaphore_race_cases() + idle_powered_cases()
-            + review_abort_cases())
+            + review_abort_cases() + standby_cases())
 
 
 def main():

@@ -282,6 +282,8 @@ def expand(case, out_dir):
         slots = 1 << context.ring_log2
         batches[context.ctx] = [descs[i:i + slots] for i in range(0, len(descs), slots)]
     checks = []
+    late_doorbells = {spec["ctx"]: (spec["late_doorbell"]["from"], spec["late_doorbell"]["trigger"])
+                      for spec in case["contexts"] if "late_doorbell" in spec}
     depth = max((len(b) for b in batches.values()), default=0)
     for batch in range(depth):
         ringing = []
@@ -299,8 +301,13 @@ def expand(case, out_dir):
                 for w, value in enumerate(words):
                     memory.write32(slot + 4 * w, value)
                 program.append(f"desc {context.ctx} {index} {c_line(d)}")
-            ringing.append((context, start + len(parts[batch])))
-        for context, producer in ringing:
+            ringing.append((context, start, start + len(parts[batch])))
+        for context, start, producer in ringing:
+            # descriptors from a given index on can be rung by a doorbell of their own, held until a trigger
+            late = late_doorbells.get(context.ctx)
+            if late is not None and start < late[0] < producer:
+                program.append(f"doorbell {context.ctx} {late[0]}")
+                program.append(f"defer_doorbell {context.ctx} {late[1]}")
             program.append(f"doorbell {context.ctx} {producer}")
             engine.doorbell(context.ctx, producer)
         engine.run()
@@ -364,6 +371,7 @@ def expand(case, out_dir):
         "prescaler": case.get("prescaler", 0),
         "time": case.get("time", 0),
         "max_tile_gap": case.get("max_tile_gap", 0),
+        "report_tile_gap": case.get("report_tile_gap", False),
         "util_report": case.get("util_report", 0),
         "gemm_tiles": gemm_tiles(contexts, engine),
     }

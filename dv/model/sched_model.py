@@ -25,6 +25,8 @@ PREEMPT_BOUND = 64
 PREEMPT_SLACK = 2
 # a register read is checked only when its context has not changed for this many cycles
 SAMPLE_MARGIN = 40
+# an ABORT write on its way from the register slave to the tile walk
+ABORT_SLACK = 4
 
 STATUS_OK = 0
 STATUS_DECODE_ERROR = 1
@@ -224,7 +226,8 @@ def parse_stimulus(path):
     """Descriptors, rings and model settings from the driver's stimulus file."""
     descriptors = {}
     rings = {}
-    settings = {"standby": set(), "expect_status": {}, "preemptions": None, "samples": None, "idle_powered": None}
+    settings = {"standby": set(), "expect_status": {}, "preemptions": None, "samples": None, "idle_powered": None,
+                "expect_tiles": {}, "loads_in_flight": set()}
     if not os.path.exists(path):
         return descriptors, rings, settings
     with open(path) as f:
@@ -252,6 +255,10 @@ def parse_stimulus(path):
                     settings["idle_powered"] = int(parts[2], 0)
                 elif parts[1] == "expect_status" and len(parts) == 5:
                     settings["expect_status"][(int(parts[2]), int(parts[3]))] = int(parts[4], 0)
+                elif parts[1] == "expect_tiles" and len(parts) == 5:
+                    settings["expect_tiles"][(int(parts[2]), int(parts[3]))] = int(parts[4], 0)
+                elif parts[1] == "loads_in_flight" and len(parts) == 4:
+                    settings["loads_in_flight"].add((int(parts[2]), int(parts[3])))
     return descriptors, rings, settings
 
 
@@ -474,6 +481,10 @@ class Checker:
         self.changed = {}
         self.samples = 0
         self.resume_held = {}
+        self.abort_writes = {}
+        self.tile_starts = {}
+        self.dispatches = {}
+        self.timed_aborts = []
 
     def problem(self, text):
         self.problems.append(text)
@@ -589,6 +600,7 @@ class Checker:
         key = self.current
         desc = self.descriptors.get(key)
         self.started[key] = self.started.get(key, 0) + 1
+        self.tile_starts.setdefault(key, []).append(cycle)
         if desc is not None and self.started[key] > desc.tiles:
             self.problem(f"cycle {cycle}: ctx {key[0]} descriptor {key[1]} started tile {self.started[key]} "
                          f"of {desc.tiles}")
@@ -630,6 +642,14 @@ class Checker:
         elif from_ready > PREEMPT_BOUND:
             self.problem(f"cycle {cycle}: ctx {ctx} first tile {from_ready} cycles after its data, decode, power "
                          f"and the running tile's end, above {PREEMPT_BOUND}")
+
+    def note_abort(self, cycle, addr, data):
+        o = self.state.offsets
+        if addr < o["MAR_CTX_BASE"] or not data & 1:
+            return
+        ctx, offset = divmod(addr - o["MAR_CTX_BASE"], o["MAR_CTX_STRIDE"])
+        if offset == o.get("MAR_CTX_ABORT", 0x34):
+            self.abort_writes.setdefault(ctx, []).append(cycle)
 
     def on_sample(self, parts):
         """A context register read while the model knows whether the context is suspended."""
@@ -715,6 +735,8 @@ class Checker:
                 self.started.get(key, 0) not in (0, desc.tiles):
             self.problem(f"cycle {cycle}: ctx {ctx} descriptor {index} completed after "
                          f"{self.started.get(key, 0)} of {desc.tiles} tiles")
+        if status == STATUS_SW_ABORT:
+            self.check_abort_tiles(cycle, key)
         if self.resume_held.get(ctx) == key:
             del self.resume_held[ctx]
         if key in self.preempted:
@@ -728,6 +750,43 @@ class Checker:
         if self.current == key:
             self.stop_after = None
         self.last_decision.pop(ctx, None)
+
+    def check_abort_tiles(self, cycle, key):
+        """An aborted descriptor starts no tile after the ABORT write that retired it."""
+        writes = [w for w in self.abort_writes.get(key[0], []) if w <= cycle]
+        if not writes:
+            return
+        late = [t for t in self.tile_starts.get(key, []) if t > writes[-1] + ABORT_SLACK]
+        if late:
+            self.problem(f"cycle {late[0]}: ctx {key[0]} descriptor {key[1]} started {len(late)} tiles after "
+                         f"the ABORT write at cycle {writes[-1]}, and was retired as SW_ABORT")
+
+    def check_loads_in_flight(self, key):
+        """The case aborts a descriptor while its first-tile loads are under way, so read beats of those
+        lines must arrive on both sides of the ABORT write."""
+        desc = self.descriptors.get(key)
+        writes = self.abort_writes.get(key[0], [])
+        if desc is None or not writes:
+            self.problem(f"ctx {key[0]} descriptor {key[1]}: no ABORT write or no descriptor to check loads against")
+            return
+        beats = sorted(beat for line in desc.first_tile_lines() for beat in self.read_beats.get(line, []))
+        abort = writes[0]
+        early = sum(1 for beat in beats if beat <= abort)
+        late = len(beats) - early
+        self.summary.append(f"abort ctx {key[0]} descriptor {key[1]} at cycle {abort}: {early} first-tile beats "
+                            f"before, {late} after")
+        if not early or not late:
+            self.problem(f"cycle {abort}: ABORT of ctx {key[0]} did not land while the first-tile loads of descriptor "
+                         f"{key[1]} were under way ({early} beats before it, {late} after)")
+
+    def check_timed_aborts(self):
+        """A timed ABORT must have landed at its dispatch plus the offset, or the case missed its point."""
+        for w_cycle, ctx, offset in self.timed_aborts:
+            if w_cycle - offset not in self.dispatches.get(ctx, set()):
+                self.problem(f"cycle {w_cycle}: ABORT of ctx {ctx} timed {offset} cycles after a dispatch, "
+                             f"but no dispatch of ctx {ctx} is at cycle {w_cycle - offset}")
+            else:
+                self.summary.append(f"abort ctx {ctx} at cycle {w_cycle}, {offset} cycles after its dispatch")
 
     def check_miss(self, cycle, ctx, index, miss, stamp):
         s = self.state
@@ -790,6 +849,7 @@ class Checker:
                 self.waiting_first = {}
                 self.stop_after = None
             elif kind == "write":
+                self.note_abort(cycle, int(parts[2]), int(parts[3]))
                 s.write(cycle, int(parts[2]), int(parts[3]))
                 if int(parts[2]) in (self.state.offsets["MAR_REG_TIME_LO"], self.state.offsets["MAR_REG_PRESCALER"]):
                     self.releases = []
@@ -798,7 +858,11 @@ class Checker:
             elif kind == "record":
                 self.changed[int(parts[2])] = cycle
                 self.on_record(cycle, parts)
+            elif kind == "abort_at_dispatch":
+                self.timed_aborts.append((cycle, int(parts[2]), int(parts[3])))
+                continue
             elif kind == "dispatch":
+                self.dispatches.setdefault(int(parts[2]), set()).add(cycle)
                 if self.current is not None:
                     self.changed[self.current[0]] = cycle
                 self.changed[int(parts[2])] = cycle
@@ -834,6 +898,13 @@ class Checker:
             self.arm_releases(cycle)
             self.snapshots.append((cycle, s.acceptable(cycle), kind))
         self.check_decisions()
+        self.check_timed_aborts()
+        for key, wanted in sorted(self.settings["expect_tiles"].items()):
+            if len(self.tile_starts.get(key, [])) != wanted:
+                self.problem(f"ctx {key[0]} descriptor {key[1]} started {len(self.tile_starts.get(key, []))} tiles, "
+                             f"the case expects {wanted}")
+        for key in sorted(self.settings["loads_in_flight"]):
+            self.check_loads_in_flight(key)
         wanted_samples = self.settings["samples"]
         if wanted_samples is not None and self.samples != wanted_samples:
             self.problem(f"{self.samples} register reads checked, the case makes {wanted_samples}")

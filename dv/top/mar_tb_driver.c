@@ -24,7 +24,8 @@ enum {
   OP_Q_SPLIT_WRITE = 13,
   OP_Q_HELD_READ = 14,
   OP_IDLE = 15,
-  OP_SAMPLE = 16
+  OP_SAMPLE = 16,
+  OP_ABORT_AT_DISPATCH = 17
 };
 
 /* events that release a deferred operation */
@@ -319,6 +320,10 @@ static void parse_line(char *text) {
     push(OP_SAMPLE, MAR_CTX(ctx, offset), 0, 0, ctx);
   } else if (strcmp(word, "abort") == 0 && sscanf(text, "%u", &ctx) == 1) {
     push(OP_WRITE, MAR_CTX(ctx, MAR_CTX_ABORT), 1u, 0, 0);
+  } else if (strcmp(word, "abort_at_dispatch") == 0 &&
+             sscanf(text, "%u %li %li", &ctx, &value, &extra) == 3 && ctx < 256) {
+    /* W of the ABORT write lands in the cycle of the value-th dispatch of the context plus extra */
+    push(OP_ABORT_AT_DISPATCH, MAR_CTX(ctx, MAR_CTX_ABORT), (uint32_t)value, (uint32_t)extra, ctx);
   } else if (strcmp(word, "after") == 0 && parse_trigger(text, &trigger, &count, &delay, &used)) {
     /* the one operation that follows runs once the trigger has fired */
     int before = queue_tail;

@@ -23,6 +23,7 @@ module mar_tb_top;
   localparam int OpQHeldRead = 14;
   localparam int OpIdle = 15;
   localparam int OpSample = 16;
+  localparam int OpAbortAtDispatch = 17;
 
   // trigger events, in the driver's order
   localparam int EvCycle = 0;
@@ -61,6 +62,7 @@ module mar_tb_top;
   logic                          clk;
   logic                          rst_n;
   mar_axil_req_t                 axil_req;
+  mar_axil_req_t                 axil_to_dut;
   mar_axil_rsp_t                 axil_rsp;
   mar_axi_req_t                  axi_req;
   mar_axi_rsp_t                  axi_rsp;
@@ -79,7 +81,7 @@ module mar_tb_top;
   ) u_dut (
       .clk       (clk),
       .rst_n     (rst_n),
-      .s_axil_req(axil_req),
+      .s_axil_req(axil_to_dut),
       .s_axil_rsp(axil_rsp),
       .m_axi_req (axi_req),
       .m_axi_rsp (axi_rsp),
@@ -179,6 +181,34 @@ module mar_tb_top;
   logic            [    QUADS-1:0] quads_now;
   logic            [    QUADS-1:0] quads_before;
   longint unsigned                 dispatch_cycle;
+
+  // an ABORT whose W handshake is timed from a dispatch of its context
+  localparam int AbortShift = 8;
+  bit                              abort_armed = 1'b0;
+  int unsigned                     abort_ctx;
+  int unsigned                     abort_count;
+  int unsigned                     abort_offset;
+  int unsigned                     abort_seen;
+  logic            [AbortShift-1:0] abort_pulse = '0;
+  logic                            abort_hold = 1'b0;
+  logic                            abort_match;
+  logic                            abort_fire;
+
+  // the W valid for offset 0 follows the trace port in the same cycle, and it then stays high
+  // until its handshake as AXI requires
+  always_comb begin
+    abort_match = abort_armed && trace.dispatch_valid && int'(trace.dispatch_ctx) == abort_ctx &&
+        abort_seen + 1 == abort_count;
+    abort_fire = abort_armed && (abort_hold || (abort_offset == 0 ? abort_match :
+        abort_pulse[abort_offset-1]));
+    axil_to_dut = axil_req;
+    if (abort_fire) axil_to_dut.w_valid = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    abort_pulse <= {abort_pulse[AbortShift-2:0], abort_match};
+    abort_hold  <= abort_fire && !axil_rsp.w_ready;
+  end
 
   initial begin
     clk = 1'b0;
@@ -836,6 +866,45 @@ module mar_tb_top;
     bus_release();
   endtask
 
+  // AW first, then W in the cycle of the count-th dispatch of the context plus the offset
+  task automatic abort_at_dispatch(input logic [AXIL_ADDR_W-1:0] addr, input int unsigned ctx,
+                                   input int unsigned count, input int unsigned offset);
+    longint unsigned w_cycle;
+    if (offset >= AbortShift || count == 0) begin
+      fail("abort_at_dispatch needs a count above 0 and an offset below 8");
+      return;
+    end
+    bus_acquire();
+    axil_req.aw.addr  <= addr;
+    axil_req.aw.prot  <= '0;
+    axil_req.aw_valid <= 1'b1;
+    axil_req.w.data   <= 32'd1;
+    axil_req.w.strb   <= 4'hf;
+    do @(posedge clk); while (!(axil_req.aw_valid && axil_rsp.aw_ready));
+    axil_open = 1'b1;
+    axil_req.aw_valid <= 1'b0;
+    abort_ctx    = ctx;
+    abort_count  = count;
+    abort_offset = offset;
+    abort_seen   = 0;
+    abort_armed  = 1'b1;
+    forever begin
+      @(posedge clk);
+      if (axil_to_dut.w_valid && axil_rsp.w_ready) break;
+      if (trace.dispatch_valid && int'(trace.dispatch_ctx) == ctx) abort_seen++;
+    end
+    w_cycle = u_mem.cycle;
+    abort_armed = 1'b0;
+    axil_req.b_ready <= 1'b1;
+    do @(posedge clk); while (!(axil_req.b_ready && axil_rsp.b_valid));
+    if (axil_rsp.b_resp != AXI_RESP_OKAY) fail("timed abort got an error response");
+    axil_open = 1'b0;
+    axil_req.b_ready <= 1'b0;
+    $fdisplay(trace_fd, "write %0d %0d %0d", w_cycle, addr, 1);
+    $fdisplay(trace_fd, "abort_at_dispatch %0d %0d %0d", w_cycle, ctx, offset);
+    bus_release();
+  endtask
+
   // a read whose data is left waiting with RREADY low while qreq_n falls
   task automatic q_held_read(input logic [AXIL_ADDR_W-1:0] addr, input int unsigned gap);
     bus_acquire();
@@ -971,6 +1040,7 @@ module mar_tb_top;
       OpQSplitWrite: q_split_write(addr[AXIL_ADDR_W-1:0], data, mask);
       OpQHeldRead: q_held_read(addr[AXIL_ADDR_W-1:0], mask);
       OpIdle: idle_window(data, arg[0]);
+      OpAbortAtDispatch: abort_at_dispatch(addr[AXIL_ADDR_W-1:0], arg, data, mask);
       OpSample: begin
         longint unsigned ar_cycle;
         axil_read_at(addr[AXIL_ADDR_W-1:0], rdata, resp, ar_cycle);

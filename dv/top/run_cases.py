@@ -107,7 +107,7 @@ def run_case(sim, case_path, out_root, timeout):
             with open(summary) as f:
                 found = [line.strip() for line in f if line.startswith(("preempt", "idle"))]
             measures = "\n".join(filter(None, [measures] + found))
-    if meta.get("max_tile_gap") or meta.get("util_report"):
+    if meta.get("max_tile_gap") or meta.get("util_report") or meta.get("report_tile_gap"):
         events = read_trace(os.path.join(out_dir, "trace.txt"))
     if meta.get("util_report"):
         macs = sum(mac for gemms in meta["gemm_tiles"].values() for _, mac in gemms)
@@ -115,6 +115,13 @@ def run_case(sim, case_path, out_root, timeout):
         if problem:
             return name, False, problem, measures
         measures = "\n".join(filter(None, [measures, line]))
+    if meta.get("report_tile_gap") and not meta.get("max_tile_gap"):
+        # a figure without a target, because the bound of the specification applies to preemption only
+        gaps, problem = tile_gaps(events, meta)
+        if problem:
+            return name, False, "tile gap: " + problem, measures
+        measures = "\n".join(filter(None, [measures, f"tile_gap test={name} max={max(gaps, default=0)} "
+                                                      f"target=none gaps={','.join(map(str, gaps))}"]))
     if meta.get("max_tile_gap"):
         gaps, problem = tile_gaps(events, meta)
         if problem:
