@@ -50,8 +50,17 @@ def periodic_cases():
             jobs = 3 * 12000 // period
             contexts.append(context(ctx, [dict(job) for _ in range(jobs)], priority=priority, period=period,
                                     deadline=period, control=ENABLE | PERIODIC, ring_log2=4))
+        extra = {}
+        if discipline == "fp":
+            # under fixed priority against the rates, context 2 waits for 2,304 beats of the other
+            # jobs' strips, more than its 3,000-tick deadline holds at the memory's stall rate, so
+            # whether a deadline passes depends on the engine's speed, which the specification does
+            # not bound; the discipline model checks DEADLINE_MISS against each record's time stamp
+            extra = {"err_care": 0xD}
+            for spec in contexts:
+                spec["deadline_miss"] = "either"
         out.append(case(f"periodic_4ctx_{discipline}", 200 + len(out), contexts, discipline=discipline,
-                        max_cycles=150000))
+                        max_cycles=150000, **extra))
     return out
 
 
@@ -131,14 +140,17 @@ def scheduling_cases():
         contexts.append(context(ctx, [gemm(64, 64, 256, EOJ), gemm(32, 32, 32, EOJ_IRQ)], deadline=deadline))
     out.append(case("sched_edf_deadline_ties", 220, contexts, discipline="edf", prescaler=4095, max_cycles=150000))
 
-    # time base and periodic deadlines across the 48-bit wrap
+    # time base and periodic deadlines across the 48-bit wrap; the aperiodic job's strips alone are
+    # 4,096 beats, more than its 4,000-tick deadline, and a periodic job that preempts it first
+    # waits for its strip load in progress, so deadlines depend on the engine's speed and
+    # DEADLINE_MISS is left to the discipline model
     contexts = [context(3, [gemm(32, 32, 64, EOJ) for _ in range(4)], period=2500, deadline=2000,
-                        control=ENABLE | PERIODIC),
+                        control=ENABLE | PERIODIC, deadline_miss="either"),
                 context(8, [gemm(64, 32, 64, EOJ) for _ in range(3)], period=3500, deadline=3500,
-                        control=ENABLE | PERIODIC),
-                context(21, [gemm(64, 64, 512, EOJ_IRQ)], deadline=4000)]
+                        control=ENABLE | PERIODIC, deadline_miss="either"),
+                context(21, [gemm(64, 64, 512, EOJ_IRQ)], deadline=4000, deadline_miss="either")]
     out.append(case("sched_edf_periodic_wrap", 221, contexts, discipline="edf", time=(1 << 48) - 5000,
-                    max_cycles=100000))
+                    err_care=0xD, max_cycles=100000))
 
     # discipline switches while one job runs and others are queued
     contexts = [context(10, [long_job()], priority=7, period=900, deadline=60000),
@@ -263,9 +275,11 @@ def review_abort_cases():
     """Top-level cases that the review of the preemption and abort plan asks for."""
     out = []
 
-    # E5: a periodic one-GEMM job preempted 500 cycles in must resume and meet its deadline
+    # E5: a periodic one-GEMM job preempted 500 cycles in must resume and meet its deadline; the
+    # job's strips alone are 8,192 beats, and a job left waiting for its next release would miss
+    # the deadline by over 1,000 ticks
     contexts = [context(3, [gemm(64, 64, 1024, EOJ), gemm(64, 64, 1024, EOJ_IRQ)], priority=4, period=20000,
-                        deadline=10000, control=ENABLE | PERIODIC),
+                        deadline=19000, control=ENABLE | PERIODIC),
                 context(1, [gemm(64, 64, 256, EOJ_IRQ)], priority=1)]
     out.append(case("review_e5_periodic_resume", 300, contexts,
                     prologue=["defer_doorbell 1 dispatch 3 1 500", "sched preemptions 1"], max_cycles=100000))

@@ -470,16 +470,18 @@ def write_expect(initial, final, engine, path):
     record_slots = {}
     for ctx, index, _ in engine.records:
         slot = engine.contexts[ctx].slot_addr(index)
-        record_slots[slot + mm.RECORD_OFFSET + 4] = True
+        record_slots[slot + mm.RECORD_OFFSET + 4] = 4
+        if engine.contexts[ctx].deadline_miss == "either":
+            record_slots[slot + mm.RECORD_OFFSET + 1] = 1
     with open(path, "w") as f:
         for number in numbers:
             base = number * mm.Memory.PAGE
             data = final.read(base, mm.Memory.PAGE)
             writable = engine.writable.get(base, mm.Memory.PAGE)
             dont_care = engine.dont_care.get(base, mm.Memory.PAGE)
-            for addr in record_slots:
+            for addr, size in record_slots.items():
                 if base <= addr < base + mm.Memory.PAGE:
-                    dont_care[addr - base:addr - base + 4] = True
+                    dont_care[addr - base:addr - base + size] = True
             for offset in range(0, mm.Memory.PAGE, mm.LINE_BYTES):
                 line = slice(offset, offset + mm.LINE_BYTES)
                 if not data[line].any() and not writable[line].any():

@@ -714,7 +714,8 @@ class Engine:
             context.skipping = False
             context.job_cycles = 0
             context.jobs = (context.jobs + 1) & MASK32
-        miss = 1 if context.deadline_miss else 0
+        # a context whose deadlines depend on the engine's speed leaves DEADLINE_MISS to the discipline model
+        miss = 1 if context.deadline_miss is True else 0
         record = status | (miss << 8) | ((index & 0xFFFF) << 16)
         self.mem.write32(slot + RECORD_OFFSET, record)
         self.writable.add(slot + RECORD_OFFSET, 8)

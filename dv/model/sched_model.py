@@ -406,7 +406,9 @@ class State:
     def variants(self, cycle):
         """Assignments of ready or not to the contexts whose readiness is not known.
 
-        Dispatched and blocked contexts are taken one by one, releases due together all or none."""
+        Dispatched and blocked contexts are taken one by one. Releases that may or may not have come
+        due are taken in release order, so an earlier release is never counted out while a later one
+        is counted in."""
         unknown = self.uncertain(cycle)
         releasing = {c for c in unknown if c not in self.open and self.released(c, cycle, False)
                      and not self.released(c, cycle, True)}
@@ -415,7 +417,10 @@ class State:
             singles = [set(), set(members)]
         else:
             singles = [{c for i, c in enumerate(members) if mask >> i & 1} for mask in range(1 << len(members))]
-        return [single | extra for single in singles for extra in ({frozenset()} | {frozenset(releasing)})]
+        now = self.time.at(cycle)[1]
+        order = sorted(releasing, key=lambda c: (signed_diff(self.release[c][0], now), c))
+        prefixes = {frozenset(order[:count]) for count in range(len(order) + 1)}
+        return [single | extra for single in singles for extra in prefixes]
 
     def acceptable(self, cycle):
         """Best ready contexts and whether some assignment has an empty ready set."""
