@@ -548,7 +548,7 @@ class Checker:
                 }
                 self.resume_held[running[0]] = running
                 s.open.discard(running[0])
-        index = self.dispatch_index(ctx)
+        index = self.dispatch_index(ctx, cycle)
         self.last_index[ctx] = index
         self.current = (ctx, index)
         if (ctx, index) in self.preempted:
@@ -568,31 +568,41 @@ class Checker:
         s.running = {ctx}
         s.open.add(ctx)
 
-    def dispatch_index(self, ctx):
+    def dispatch_index(self, ctx, cycle=None):
         """Descriptor that a dispatch starts: a suspended one resumes, else the one after the last."""
         s = self.state
         completed = s.completed.get(ctx, 0)
         last = self.last_index.get(ctx)
         if last is None or (last - completed) & 0xFFFF >= 0x8000:
-            return self.next_on_array(ctx, completed)
+            return self.next_on_array(ctx, completed, cycle)
         desc = self.descriptors.get((ctx, last))
         same = self.current is not None and self.current[0] == ctx
         if not same and (ctx, last) in self.preempted:
             return last
         if not same and desc is not None and desc.type == DESC_GEMM and self.started.get((ctx, last), 0) == 0:
             return last
-        return self.next_on_array(ctx, (last + 1) & 0xFFFF)
+        return self.next_on_array(ctx, (last + 1) & 0xFFFF, cycle)
 
-    def next_on_array(self, ctx, index):
-        """Only GEMMs that are not retired at decode start on the array."""
+    def next_on_array(self, ctx, index, cycle=None):
+        """Only GEMMs that are not retired at decode start on the array, and a GEMM aborted while it
+        waited is retired without a dispatch."""
         producer = self.state.producer.get(ctx, 0)
         while index != producer:
             desc = self.descriptors.get((ctx, index))
             status = self.final_status.get((ctx, index))
-            if desc is not None and desc.type == DESC_GEMM and status not in (STATUS_DECODE_ERROR, STATUS_SKIPPED):
+            if desc is not None and desc.type == DESC_GEMM and status not in (STATUS_DECODE_ERROR, STATUS_SKIPPED) \
+                    and not (status == STATUS_SW_ABORT and self.aborted_waiting(ctx, cycle)):
                 break
             index = (index + 1) & 0xFFFF
         return index
+
+    def aborted_waiting(self, ctx, cycle):
+        """An ABORT write reached the context after its last dispatch and well before this one."""
+        if cycle is None:
+            return False
+        earlier = [d for d in self.dispatches.get(ctx, ()) if d < cycle]
+        since = max(earlier, default=-1)
+        return any(since < w < cycle - ABORT_SLACK for w in self.abort_writes.get(ctx, []))
 
     def on_tile_start(self, cycle):
         if self.current is None:
