@@ -93,10 +93,17 @@ For ``time`` the count is the time base value, as estimated by the testbench fro
      - The quadrants that must stay powered through every idle window of the case.
    * - ``sched preemptions <n>``
      - Exactly this many suspended descriptors must be dispatched again, so that a case cannot pass without the preemptions it is written for.
+   * - ``abort_at_dispatch <ctx> <count> <offset>``
+     - Gives the AW of a write of 1 to the context's ABORT register, and then W in the cycle of the count-th dispatch of the context after the AW, plus ``offset`` cycles (0 to 7). For offset 0 the W valid follows ``trace.dispatch_valid`` in the same cycle. The W handshake is written to the trace, and the discipline model fails the case when it does not fall on that dispatch plus the offset.
+   * - ``sched expect_tiles <ctx> <index> <n>``
+     - The descriptor must start exactly this many tiles, counted across its resumptions.
+   * - ``sched loads_in_flight <ctx> <index>``
+     - The first ABORT write to the context must fall between two read beats of the descriptor's first-tile operand lines, so that a case cannot pass when its abort misses the loads it is written for.
 
 Two further keys of a case feed the model.
 ``aborts`` lists the descriptors that the stimulus aborts, each as a context, an index and ``sw`` or ``budget``.
 ``sem_writes`` gives semaphore values that the prologue writes, which the model applies after the rings have run as far as they can, so that blocked waiters then complete.
+``late_doorbell`` of a context gives a descriptor index and an event. The descriptors before that index are rung as usual, and the rest by a second doorbell that is held until the event, as with ``defer_doorbell``.
 
 Reference model
 ---------------
@@ -174,6 +181,9 @@ Checks
    * - Preemption
      - discipline model
      - A dispatch while the running GEMM has tiles left suspends it. The new context's key must be strictly lower, and the suspended descriptor must be dispatched again before its record. Once a decision names a strictly more urgent context, the running GEMM starts no tile more than 2 cycles later. The preempting first tile starts within 64 cycles of the latest of the running tile's end, the decision, the last read beat of its descriptor and first-tile operands, and the acknowledge of its quadrants, and within 64 cycles of the tile end alone for a ``standby`` context.
+   * - Abort
+     - discipline model
+     - A descriptor retired as SW_ABORT starts no tile more than 4 cycles after the last ABORT write to its context before its record.
    * - Releases
      - discipline model
      - A periodic job is released at r(n+1) = r(n) + PERIOD from the release of the first job, at the doorbell of its first descriptor. A decision follows within 4 cycles of the latest cycle at which the release can have come due.
@@ -203,6 +213,10 @@ A context that was dispatched and has no record yet may count as ready or not, b
 For the same reason a decision is also accepted against a state that follows it within 600 cycles through records alone, since the engine knows a descriptor is finished before its record's response reaches the memory.
 A context whose next descriptor is a SEM_WAIT may count as ready or not, because the model does not see when the wait is fetched.
 The dispatched descriptor is the suspended one of the context if there is one, else the next GEMM that is not retired at decode, and its tiles are counted from its dispatch.
+A GEMM retired as SW_ABORT whose ABORT write reached the context after its last dispatch and more than 4 cycles before this one is taken as retired without a dispatch.
+A periodic release that the time base estimate cannot place before or after a decision may count either way, but releases are counted in release order, so a context released two cycles after another is never counted ready without it.
+Where a case leaves DEADLINE_MISS to the discipline model (``deadline_miss`` of ``either`` on a context), the record byte that holds it is not compared in memory, and ERR_STATUS[1] is left out of the compared bits.
+This is done where the strips that must be loaded ahead of a deadline exceed what the memory delivers in that time, so that whether the deadline passes depends on the engine's speed, which the specification does not bound (``periodic_4ctx_fp``, ``sched_edf_periodic_wrap``).
 The time base is estimated from reset and from the PRESCALER and TIME_LO writes, with advances placed within 4 cycles either way and with both readings of whether a TIME_LO write restarts the prescaler count.
 
 Measured targets
@@ -416,7 +430,7 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
      - Requirement
    * - ``periodic_4ctx_fp``, ``periodic_4ctx_rm``, ``periodic_4ctx_edf``
      - Four periodic contexts with periods of 3,000 to 12,000 ticks and deadlines equal to the periods, all jobs of three hyperperiods posted at once. Priorities run against the rates.
-     - Periodic release, no deadline miss.
+     - Periodic release, and no deadline miss under rate monotonic and earliest deadline first.
    * - ``preempt_release_k1024``
      - A periodic context releases twice during the long job, with a lead time of 2,000 ticks.
      - Release preemption within 64 cycles of the tile end, bit-exact resumed result.
@@ -475,7 +489,7 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
      - Twelve contexts each wait on their own semaphore, which is written 0 to 66 cycles after their doorbell. Two more waiters are released by a SEM_SIGNAL rung 20 cycles after, and 20 cycles before, the waiter's doorbell.
      - No waiter is left blocked when its semaphore changes around its check.
    * - ``review_e5_periodic_resume``
-     - A periodic job of one 64 x 64 x 1,024 GEMM (PRIORITY 4, PERIOD 20,000, DEADLINE 10,000) is preempted 500 cycles after its dispatch by a job of PRIORITY 1.
+     - A periodic job of one 64 x 64 x 1,024 GEMM (PRIORITY 4, PERIOD 20,000, DEADLINE 19,000) is preempted 500 cycles after its dispatch by a job of PRIORITY 1. Its strips alone are 8,192 beats, and a job left waiting for its next release would pass the deadline before it resumes.
      - The suspended job stays ready, resumes and meets its deadline (review E5).
    * - ``review_e6_abort_at_dispatch_d*``
      - ABORT follows the dispatch of a 64 x 64 x 1,024 GEMM by 0 to 4 cycles plus the bus time, while the job is on its way to the sequencer.
@@ -483,6 +497,27 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
    * - ``review_e14_abort_unreleased``
      - A periodic context with PERIOD 6,000 reads as WAITING after its first job, and its second job, one END_OF_JOB GEMM, is aborted before its release.
      - SW_ABORT without the release, and the third job is released two periods after the first (review E14).
+   * - ``review_e6_overrun_at_resume``
+     - BUDGET with OVERRUN_ABORT on a 64 x 64 x 1,024 job that is suspended by a doorbell 300 cycles into its second tile. BUDGET equals the job's RUN_CYCLES while it is suspended, as read on the version under test, so the budget passes in the first running cycle after the resumption.
+     - BUDGET_ABORT, the rest of the job SKIPPED, no tile after the resumption (two tiles in all), and no resume point left (review E6).
+   * - ``abort_in_dispatch_cycle``
+     - Three jobs of a 64 x 64 x 1,024 GEMM and a short GEMM, each aborted by ``abort_at_dispatch`` with its W handshake 0, 1 and 2 cycles after the dispatch of its first GEMM, then a job that runs, beside a job of another context.
+     - SW_ABORT and SKIPPED, no tile of an aborted GEMM, and the other jobs exact.
+   * - ``review_e7_standby_slverr``
+     - A periodic context (PERIOD 3,000, LEAD_TIME 2,500) whose second job is a GEMM with SLVERR on A and a GEMM, while the long job runs, and a third job.
+     - The long job completes with OK. The failing GEMM is retired as DMA_ERROR with ERR_STATUS[2], ERR_CAPTURE and ``irq_err``, the rest of its job SKIPPED, and the third job preempts within 64 cycles of the tile end (review E7).
+   * - ``review_e9_abort_standby``
+     - A periodic context with PERIOD 4,000 and LEAD_TIME 10,000 beside the long job, with 400-cycle read latency. Its second job is aborted 600 cycles after the first job's record, while its standby loads are in flight, and its third job is rung in the next bus operation, so that it is loaded into the same window lines at once.
+     - SW_ABORT of the second job, the third job's results exact and its preemption within 64 cycles of the tile end (review E9).
+   * - ``review_e10_half_to_full``
+     - A 192 x 64 x 1,024 half-shape job with Q2 and Q3 powered down, preempted twice by a full-shape periodic job (PERIOD 9,000, LEAD_TIME 3,000), with power switch delays of 200 to 400 ns.
+     - Both preemptions within 64 cycles of the tile end, with the power-up inside the lead time (review E10).
+   * - ``review_e15_standby_dispatched``
+     - Context 3 (PERIOD 7,000) holds the standby beside the long job with LEAD_TIME 6,000, while context 5 (PERIOD 3,000, first doorbell held to time 2,000) has its second job rung at time 5,080, just after its release, so that its doorbell's decision dispatches it.
+     - Four preemptions, context 3 within 64 cycles of the tile end, and every result exact (review E15).
+   * - ``next_job_overlap``
+     - Three contexts of rising priority value rung at once: an INT8 full-shape 128 x 64 x 1,024 GEMM, an E4M3 x E5M2 half-shape 64 x 64 x 1,024 GEMM to FP32 and an INT4 x INT4 quarter-shape 64 x 64 x 512 GEMM to INT32.
+     - The gaps between the last k-step of one job and the first of the next are reported (see Measured targets).
    * - ``idle_between_periodic_jobs``, ``idle_blocked_wait``
      - A 2,500-cycle window from 600 cycles after a periodic job, whose next release is 30,000 ticks away, and a 10,000-cycle window from 6,000 cycles after a job while another context waits on a semaphore. The pending job is aborted after the window, so that no array activity follows it.
      - No toggle in the array and post-processing while work is pending, with all four quadrants powered throughout the first window and no quadrant powered throughout the second, which starts after the 4,096-cycle idle power-down.
