@@ -22,7 +22,7 @@ CTX_STRIDE = 0x40
 CTX_PRIORITY = 0x14
 
 # RUN_CYCLES of the suspended context in review_e6_overrun_at_resume, read on the version that was run
-E6_SAVED_BUDGET = 3000
+E6_SAVED_BUDGET = 5899
 
 
 def gemm(m, n, k, flags=EOJ, **options):

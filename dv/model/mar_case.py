@@ -307,6 +307,8 @@ def expand(case, out_dir):
             late = late_doorbells.get(context.ctx)
             if late is not None and start < late[0] < producer:
                 program.append(f"doorbell {context.ctx} {late[0]}")
+                # the first doorbell, if it is held as well, starts waiting before the second is held
+                program.append("wait 1")
                 program.append(f"defer_doorbell {context.ctx} {late[1]}")
             program.append(f"doorbell {context.ctx} {producer}")
             engine.doorbell(context.ctx, producer)

@@ -533,7 +533,17 @@ class Checker:
                 if Discipline.candidates(keys, s.discipline == DISC_EDF) == {other}:
                     self.problem(f"cycle {cycle}: dispatch of ctx {ctx} while better ctx {other} "
                                  f"waited {cycle - since} cycles")
-        # the running GEMM is suspended when it has tiles left
+        # the running GEMM is suspended when it has tiles left, unless its own context is dispatched
+        # again, which happens when the context that stopped it had nothing left to dispatch
+        redispatch = self.current is not None and self.current[0] == ctx and \
+            self.current in self.descriptors and self.started.get(self.current, 0) < self.descriptors[self.current].tiles \
+            and s.completed.get(ctx, 0) == self.current[1]
+        if redispatch:
+            self.summary.append(f"dispatch ctx {ctx} descriptor {self.current[1]} again at cycle {cycle}")
+            self.stop_after = None
+            s.running = {ctx}
+            s.open.add(ctx)
+            return
         if self.current is not None:
             running = self.current
             desc = self.descriptors.get(running)

@@ -976,11 +976,16 @@ module mar_tb_top;
       OpDoorbell: begin
         if (deferred[arg]) begin
           int unsigned ctx = arg;
+          // the trigger is copied now, because a later defer_doorbell of the context may
+          // overwrite it before the thread starts
+          int unsigned trigger = defer_trigger[arg];
+          int unsigned count = defer_count[arg];
+          int unsigned delay = defer_delay[arg];
           deferred[ctx] = 1'b0;
           background++;
           fork
             begin
-              wait_trigger(defer_trigger[ctx], defer_count[ctx], defer_delay[ctx]);
+              wait_trigger(trigger, count, delay);
               ring(addr[AXIL_ADDR_W-1:0], data, ctx);
               background--;
             end
