@@ -15,6 +15,7 @@ rtl/mar_sched.sv
 rtl/mar_cmd_arbiter.sv
 rtl/mar_cmd_decode.sv
 rtl/mar_cmd_dma.sv
+rtl/mar_cmd_issue.sv
 rtl/mar_cmd.sv
 rtl/mar_seq_loop.sv
 rtl/mar_seq_load.sv
@@ -46,6 +47,8 @@ rtl/mar_post_psum.sv
 rtl/mar_post_read.sv
 rtl/mar_post_line_buf.sv
 rtl/mar_post_write.sv
+rtl/mar_post_load.sv
+rtl/mar_post_intake.sv
 rtl/mar_post.sv
 rtl/mar_pwr.sv
 rtl/mar_top.sv

@@ -88,6 +88,35 @@ module mar_sched
     return TimeW'(value);
   endfunction
 
+  localparam int unsigned PickW = TimeW > REL_TIME_W ? TimeW : REL_TIME_W;
+
+  typedef struct packed {
+    ctx_id_t          id;
+    logic [PickW-1:0] key;
+  } pick_t;
+
+  localparam int unsigned TreeLevels = $clog2(NumCtx);
+  localparam int unsigned TreeW = 1 << TreeLevels;
+
+  // lowest hit entry, as a tree of pairs
+  function automatic void first_hit(input logic [NumCtx-1:0] hit, input pick_t item[NumCtx],
+                                    output logic any, output pick_t pick);
+    logic  [TreeW-1:0] node_hit;
+    pick_t             node     [TreeW];
+    for (int i = 0; i < TreeW; i++) begin
+      node_hit[i] = i < NumCtx ? hit[i] : 1'b0;
+      node[i]     = i < NumCtx ? item[i] : '0;
+    end
+    for (int level = 0; level < TreeLevels; level++) begin
+      for (int i = 0; i < (TreeW >> (level + 1)); i++) begin
+        node[i]     = node_hit[2*i] ? node[2*i] : node[2*i+1];
+        node_hit[i] = node_hit[2*i] || node_hit[2*i+1];
+      end
+    end
+    any  = node_hit[0];
+    pick = node[0];
+  endfunction
+
   // input registers
   // Inputs are registered before they reach the decision logic, because the unit constraints
   // leave only 70% of the period to paths from the ports. ctx_pending is the exception, so that
@@ -101,7 +130,7 @@ module mar_sched
   mar_disc_e                  disc;
   logic                       engine_on;
   logic                       hold;
-  logic                       idle;
+  logic                       seq_free_q;
   logic      [    NumCtx-1:0] pending_in;
 
   assign pending_in = ctx_pending;
@@ -121,7 +150,7 @@ module mar_sched
       disc        <= DISC_FP;
       engine_on   <= 1'b0;
       hold        <= 1'b0;
-      idle        <= 1'b0;
+      seq_free_q  <= 1'b0;
       head_ready  <= '0;
       blocked     <= '0;
       retire_eoj  <= 1'b0;
@@ -152,7 +181,7 @@ module mar_sched
       endcase
       engine_on   <= engine_enable;
       hold        <= dispatch_hold;
-      idle        <= seq_free;
+      seq_free_q  <= seq_free;
       head_ready  <= ctx_head_ready;
       blocked     <= ctx_blocked;
       retire_eoj  <= retire_valid && retire_end_of_job;
@@ -207,6 +236,10 @@ module mar_sched
   logic  [NumCtx-1:0] passed_q;
   logic  [NumCtx-1:0] job_open_q;
   logic  [NumCtx-1:0] job_end;
+  logic  [NumCtx-1:0] moved_q;
+  logic  [NumCtx-1:0] next_job;
+  logic  [NumCtx-1:0] held_arrive;
+  time_t              held_start_q [NumCtx];
   logic  [NumCtx-1:0] chained;
   logic  [NumCtx-1:0] released;
   time_t              rel_time     [NumCtx];
@@ -214,13 +247,23 @@ module mar_sched
   time_t              horizon_q;
   logic  [NumCtx-1:0] standby_want;
 
-  // a periodic job starts at its release, every other job when it arrives
+  // A periodic job starts at its release, every other job when it arrives. The next job of a
+  // chain arrives, for its key, as soon as the chain has moved on to its release, because the
+  // record of the previous job can follow many cycles later and its deadline is no key for the
+  // job at the head. The held deadline still ends with that record.
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      job_end[c]   = retire_eoj && retire_id == ctx_id_t'(c);
-      arrive[c]    = pending_in[c] && (!pending_q[c] || job_end[c]);
-      start_now[c] = chained[c] ? rel_time[c] : time_q;
+      job_end[c]     = retire_eoj && retire_id == ctx_id_t'(c);
+      next_job[c]    = chained[c] ? moved_q[c] : job_end[c];
+      arrive[c]      = pending_in[c] && (!pending_q[c] || next_job[c]);
+      held_arrive[c] = pending_in[c] && (!pending_q[c] || job_end[c]);
+      start_now[c]   = chained[c] ? rel_time[c] : time_q;
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) moved_q <= '0;
+    else moved_q <= issue_eoj & chained;
   end
 
   mar_sched_release #(
@@ -248,7 +291,8 @@ module mar_sched
   always_ff @(posedge clk) begin
     for (int c = 0; c < NumCtx; c++) begin
       if (arrive[c]) start_q[c] <= start_now[c];
-      abs_q[c] <= start_q[c] + to_time(dline[c]);
+      if (held_arrive[c]) held_start_q[c] <= start_now[c];
+      abs_q[c] <= held_start_q[c] + to_time(dline[c]);
     end
   end
 
@@ -261,10 +305,10 @@ module mar_sched
       job_open_q <= '0;
     end else begin
       pending_q  <= pending_in;
-      abs_ok_q   <= ~arrive;
-      job_open_q <= arrive | (job_open_q & ~job_end);
+      abs_ok_q   <= ~held_arrive;
+      job_open_q <= held_arrive | (job_open_q & ~job_end);
       for (int c = 0; c < NumCtx; c++) begin
-        passed_q[c] <= job_open_q[c] && !job_end[c] && abs_ok_q[c] && !arrive[c] &&
+        passed_q[c] <= job_open_q[c] && !job_end[c] && abs_ok_q[c] && !held_arrive[c] &&
             time_before(abs_q[c], time_q);
       end
     end
@@ -296,8 +340,8 @@ module mar_sched
 
   // Arrivals that start now share a group. A job of a running release chain starts at its
   // release time instead, so the lowest and the highest such arrival each take a free group of
-  // their own, and any other one waits for its insert. A doorbell and a job end can bring two
-  // such arrivals in one cycle.
+  // their own, and any other one waits for its insert. A doorbell and an END_OF_JOB issue
+  // usually bring at most two such arrivals in one cycle.
   assign arrive_now  = arrive & ~chained;
   assign arrive_late = arrive & chained;
 
@@ -668,68 +712,90 @@ module mar_sched
       || run_key_changed || run_rekey_q;
   assign fire = (changed || owed_q) && view_ok;
 
+  // ctx_pending enters each entry only through its own lookup, ANDed with a mask formed from
+  // registers, and every find-first is a tree over the entries. The port is given 30% of the
+  // period, and a find-first written as a chain of overrides missed the rest.
+  logic  [NumCtx-1:0] base_ok;
+  logic  [NumCtx-1:0] fresh_ok;
+  logic  [NumCtx-1:0] now_ok;
+  logic  [NumCtx-1:0] group_ok     [NumGroups];
+  logic  [NumCtx-1:0] fp_hit;
+  logic  [NumCtx-1:0] rm_hit;
+  logic  [NumCtx-1:0] edf_hit;
+  logic  [NumCtx-1:0] now_hit;
+  logic  [NumCtx-1:0] group_hit    [NumGroups];
+  pick_t              fp_item      [   NumCtx];
+  pick_t              rm_item      [   NumCtx];
+  pick_t              edf_item     [   NumCtx];
+  pick_t              rel_item     [   NumCtx];
+  pick_t              fp_pick;
+  pick_t              rm_pick;
+  pick_t              edf_pick;
+  pick_t              now_pick;
+  pick_t              group_pick   [NumGroups];
+  logic  [NumCtx-1:0] fp_pending;
+  logic  [NumCtx-1:0] rm_pending;
+  logic  [NumCtx-1:0] rel_pending;
+  logic  [NumCtx-1:0] edf_pending;
+
+  // ready_now without ctx_pending, and the views that hold a pending context back from arriving
   always_comb begin
-    fp_any      = 1'b0;
-    fp_ctx      = '0;
-    fp_best_key = '0;
-    rm_any      = 1'b0;
-    rm_ctx      = '0;
-    rm_best_key = '0;
-    for (int i = NumCtx - 1; i >= 0; i--) begin
-      if (fp_valid[i] && ready_now[fp_id[i]]) begin
-        fp_any      = 1'b1;
-        fp_ctx      = fp_id[i];
-        fp_best_key = fp_key[i];
+    base_ok  = enable & ~blocked & ~running_q & release_ok;
+    fresh_ok = base_ok & edf_fresh_q & pending_q & ~next_job;
+    now_ok   = base_ok & ~chained & (~pending_q | job_end);
+    for (int g = 0; g < NumGroups; g++) group_ok[g] = base_ok & group_q[g] & pending_q & ~next_job;
+  end
+
+  always_comb begin
+    for (int i = 0; i < NumCtx; i++) begin
+      fp_pending[i]  = pending_in[fp_id[i]];
+      rm_pending[i]  = pending_in[rm_id[i]];
+      rel_pending[i] = pending_in[rel_id[i]];
+      edf_pending[i] = pending_in[edf_id[i]];
+      fp_hit[i]      = fp_valid[i] && fp_pending[i] && base_ok[fp_id[i]];
+      rm_hit[i]      = rm_valid[i] && rm_pending[i] && base_ok[rm_id[i]];
+      edf_hit[i]     = edf_valid[i] && edf_pending[i] && fresh_ok[edf_id[i]];
+      now_hit[i]     = rel_valid[i] && rel_pending[i] && now_ok[rel_id[i]];
+      for (int g = 0; g < NumGroups; g++) begin
+        group_hit[g][i] = rel_valid[i] && rel_pending[i] && group_ok[g][rel_id[i]];
       end
-      if (rm_valid[i] && ready_now[rm_id[i]]) begin
-        rm_any      = 1'b1;
-        rm_ctx      = rm_id[i];
-        rm_best_key = rm_key[i];
-      end
+      fp_item[i]  = '{id: fp_id[i], key: PickW'(fp_key[i])};
+      rm_item[i]  = '{id: rm_id[i], key: PickW'(rm_key[i])};
+      edf_item[i] = '{id: edf_id[i], key: PickW'(edf_key[i])};
+      rel_item[i] = '{id: rel_id[i], key: PickW'(rel_key[i])};
     end
+    first_hit(fp_hit, fp_item, fp_any, fp_pick);
+    first_hit(rm_hit, rm_item, rm_any, rm_pick);
+    fp_ctx      = fp_pick.id;
+    fp_best_key = fp_pick.key[PRIO_W-1:0];
+    rm_ctx      = rm_pick.id;
+    rm_best_key = rm_pick.key[REL_TIME_W-1:0];
   end
 
   // edf array head, the best of each arrival group and of this cycle's arrivals in relative
   // deadline order, and the jobs of running chains that arrive in this cycle
   always_comb begin
-    for (int k = 0; k < NumCand; k++) begin
-      cand_any[k]  = 1'b0;
-      cand_ctx[k]  = '0;
-      cand_base[k] = '0;
-      cand_off[k]  = '0;
-    end
-    for (int i = NumCtx - 1; i >= 0; i--) begin
-      if (edf_valid[i] && ready_now[edf_id[i]] && fresh_view[edf_id[i]]) begin
-        cand_any[0]  = 1'b1;
-        cand_ctx[0]  = edf_id[i];
-        cand_base[0] = edf_key[i];
-      end
-    end
+    first_hit(edf_hit, edf_item, cand_any[0], edf_pick);
+    cand_ctx[0]  = edf_pick.id;
+    cand_base[0] = edf_pick.key[TimeW-1:0];
+    cand_off[0]  = '0;
     for (int g = 0; g < NumGroups; g++) begin
+      first_hit(group_hit[g], rel_item, cand_any[g+1], group_pick[g]);
+      cand_ctx[g+1]  = group_pick[g].id;
       cand_base[g+1] = group_time_q[g];
-      for (int i = NumCtx - 1; i >= 0; i--) begin
-        if (rel_valid[i] && ready_now[rel_id[i]] && group_dec[g][rel_id[i]]) begin
-          cand_any[g+1] = 1'b1;
-          cand_ctx[g+1] = rel_id[i];
-          cand_off[g+1] = to_time(rel_key[i]);
-        end
-      end
+      cand_off[g+1]  = group_pick[g].key[TimeW-1:0];
     end
+    first_hit(now_hit, rel_item, cand_any[CandNow], now_pick);
+    cand_ctx[CandNow]  = now_pick.id;
     cand_base[CandNow] = time_q;
-    for (int i = NumCtx - 1; i >= 0; i--) begin
-      if (rel_valid[i] && ready_now[rel_id[i]] && arrive_now[rel_id[i]]) begin
-        cand_any[CandNow] = 1'b1;
-        cand_ctx[CandNow] = rel_id[i];
-        cand_off[CandNow] = to_time(rel_key[i]);
-      end
-    end
+    cand_off[CandNow]  = now_pick.key[TimeW-1:0];
     // with a single such arrival both picks name it, and the pairwise compare needs it once
     for (int k = 0; k < NumLate; k++) begin
       cand_any[CandLate+k]  = |(late_pick[k] & ready_now)
           && (k == 0 || late_pick[k] != late_pick[0]);
-      cand_ctx[CandLate+k] = late_id[k];
+      cand_ctx[CandLate+k]  = late_id[k];
       cand_base[CandLate+k] = late_time[k];
-      cand_off[CandLate+k] = late_off[k];
+      cand_off[CandLate+k]  = late_off[k];
     end
   end
 
@@ -883,11 +949,19 @@ module mar_sched
   // dispatch
   logic dispatch_go;
   logic handshake;
+  logic stopped_q;
 
   assign running_any = |running_q;
   assign handshake = dispatch_valid && dispatch_ready;
-  assign dispatch_go = !dispatch_valid && !running_any && engine_on && !hold && idle
-      && decided_valid_q && !fire_q && !owed_q && ready_q[decided_ctx_q]
+  // The decision in hand when the running context stops was taken without that context, which
+  // is often still the best ready one, so no dispatch is made until its new decision is out.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stopped_q <= 1'b0;
+    else stopped_q <= job_done && running_any;
+  end
+
+  assign dispatch_go = !dispatch_valid && !running_any && !stopped_q && engine_on && !hold
+      && seq_free_q && decided_valid_q && !fire_q && !owed_q && ready_q[decided_ctx_q]
       && head_ready[decided_ctx_q];
 
   // The request is raised with the decision that finds a better context and is held until the
@@ -1090,6 +1164,30 @@ module mar_sched
     ref_any_q[1] <= ref_any_q[0];
     ref_ctx_q[1] <= ref_ctx_q[0];
   end
+
+  // Lemmas for the unbounded proof: registers that take the same value, the first decision
+  // stage against the reference of its view, and a view without a change keeping its best
+  // context.
+  logic [1:0] ref_live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ref_live_q <= '0;
+    else ref_live_q <= {ref_live_q[0], 1'b1};
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) ref_fire_q[0] == fire_q);
+  assert property (@(posedge clk) disable iff (!rst_n) run_view_q == counting_q);
+  assert property (@(posedge clk) disable iff (!rst_n) disc_a_q == disc_q);
+  assert property (@(posedge clk) disable iff (!rst_n) !(fire_q && disc_a_q == DISC_FP)
+      || (fp_any_q == ref_any_q[0] && (!fp_any_q || fp_ctx_q == ref_ctx_q[0])));
+  assert property (@(posedge clk) disable iff (!rst_n) !(fire_q && disc_a_q == DISC_RM)
+      || (rm_any_q == ref_any_q[0] && (!rm_any_q || rm_ctx_q == ref_ctx_q[0])));
+  assert property (@(posedge clk) disable iff (!rst_n) !(fire_q && disc_a_q == DISC_EDF)
+      || (edf_any == ref_any_q[0] && (!edf_any || edf_ctx == ref_ctx_q[0])));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(fire_q && run_view_q) || better == ref_better_q[0]);
+  assert property (@(posedge clk) disable iff (!rst_n) !ref_live_q[1] || fire_q || owed_q
+      || (ref_any_q[0] == ref_any_q[1] && ref_ctx_q[0] == ref_ctx_q[1]));
 
   // array contents against the maintenance copies
   always_comb begin

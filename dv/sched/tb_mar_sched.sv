@@ -103,6 +103,8 @@ module tb_mar_sched;
   logic         [          31:0] model_used      [NumCtx];
   logic                          expect_overrun;
   logic                          ref_any         [     3];
+  logic                          ref_next_any    [     2];
+  ctx_id_t                       ref_next_ctx    [     2];
   ctx_id_t                       ref_ctx         [     3];
   logic                          ref_change      [     3];
   logic                          ref_quiet       [     3];
@@ -128,6 +130,7 @@ module tb_mar_sched;
   ctx_id_t                       v_retire_ctx;
   logic                          v_job_done;
   logic         [    NumCtx-1:0] v_issue_eoj;
+  logic         [    NumCtx-1:0] v_moved;
   logic         [          31:0] v_period_prev   [NumCtx];
 
   // release chains: a chain starts with the first job, and each issued end of job moves the
@@ -191,6 +194,15 @@ module tb_mar_sched;
     return model_chain[c] ? model_rel[c] : model_time;
   endfunction
 
+  // A job arrives when its context becomes pending, or while it stays pending, when the previous
+  // job ends: for a chain when the chain has moved on after the END_OF_JOB issue, otherwise at
+  // the END_OF_JOB record.
+  function automatic logic arrival(int c);
+    logic next;
+    next = model_chain[c] ? v_moved[c] : (v_retire_eoj && v_retire_ctx == ctx_id_t'(c));
+    return ctx_pending[c] && (!model_pending[c] || next);
+  endfunction
+
   // Jobs of running chains start at their release times, and only two of them can arrive in one
   // cycle without waiting for their insert, as many as a doorbell and a job end can bring. The
   // latency check is waived for a while after a crowd of them, which only the unit test makes.
@@ -198,8 +210,7 @@ module tb_mar_sched;
     int n;
     n = 0;
     for (int c = 0; c < NumCtx; c++) begin
-      n += int'(ctx_pending[c] && (!model_pending[c] || (v_retire_eoj && v_retire_ctx == ctx_id_t'(c)))
-          && model_chain[c] && v_cfg[c].enable && v_cfg[c].periodic);
+      n += int'(arrival(c) && model_chain[c] && v_cfg[c].enable && v_cfg[c].periodic);
     end
     return n;
   endfunction
@@ -216,20 +227,21 @@ module tb_mar_sched;
     return r;
   endfunction
 
-  task automatic reference(output logic any, output ctx_id_t best, output logic better);
+  // with stop_ready, a context whose job stopped in this cycle counts as ready, as it is for the
+  // dispatch that follows
+  task automatic reference(input logic stop_ready, output logic any, output ctx_id_t best,
+                           output logic better);
     time_t   abs_key[NumCtx];
     logic    ready;
     ctx_id_t run;
     any  = 1'b0;
     best = '0;
     for (int c = 0; c < NumCtx; c++) begin
-      logic arrive;
-      arrive = ctx_pending[c] && (!model_pending[c]
-          || (v_retire_eoj && v_retire_ctx == ctx_id_t'(c)));
-      abs_key[c] = (arrive ? start_now(c) : model_start[c]) + time_t'(v_cfg[c].deadline);
+      abs_key[c] = (arrival(c) ? start_now(c) : model_start[c]) + time_t'(v_cfg[c].deadline);
     end
     for (int c = 0; c < NumCtx; c++) begin
-      ready = v_cfg[c].enable && ctx_pending[c] && !v_blocked[c] && !model_running[c] && gate(c);
+      ready = v_cfg[c].enable && ctx_pending[c] && !v_blocked[c] && gate(c)
+          && !(model_running[c] && !(stop_ready && v_job_done));
       if (ready) begin
         if (!any) begin
           any  = 1'b1;
@@ -271,7 +283,7 @@ module tb_mar_sched;
   function automatic logic queue_event(int c);
     return (ctx_pending[c] && !model_pending[c]) || v_issue_eoj[c]
         || (v_cfg[c].enable && v_cfg[c].periodic) != prev_periodic[c]
-        || (v_retire_eoj && v_retire_ctx == ctx_id_t'(c));
+        || (v_retire_eoj && v_retire_ctx == ctx_id_t'(c)) || v_moved[c];
   endfunction
 
   task automatic standby_reference(output logic valid, output ctx_id_t ctx, output logic unsure_sb);
@@ -334,6 +346,9 @@ module tb_mar_sched;
       logic    any;
       ctx_id_t best;
       logic    better;
+      logic    next_any;
+      ctx_id_t next_best;
+      logic    next_better;
       logic    sb_valid;
       ctx_id_t sb_ctx;
       logic    sb_unsure;
@@ -354,7 +369,8 @@ module tb_mar_sched;
       end
 
       // decision against the view of two cycles ago
-      reference(any, best, better);
+      reference(1'b0, any, best, better);
+      reference(1'b1, next_any, next_best, next_better);
       if (decision_valid) begin
         decisions++;
         if (decision_none != !ref_any[1]) fail("decision_none");
@@ -441,6 +457,10 @@ module tb_mar_sched;
       ref_any[1]      <= ref_any[0];
       ref_ctx[1]      <= ref_ctx[0];
       ref_any[0]      <= any;
+      ref_next_any[1] <= ref_next_any[0];
+      ref_next_ctx[1] <= ref_next_ctx[0];
+      ref_next_any[0] <= next_any;
+      ref_next_ctx[0] <= next_best;
       ref_ctx[0]      <= best;
       ref_change[1]   <= ref_change[0];
       ref_change[0]   <= ready_set() != ready_prev;
@@ -456,8 +476,7 @@ module tb_mar_sched;
       for (int c = 0; c < NumCtx; c++) begin
         logic arrive;
         logic periodic;
-        arrive = ctx_pending[c] && (!model_pending[c]
-            || (v_retire_eoj && v_retire_ctx == ctx_id_t'(c)));
+        arrive = arrival(c);
         periodic = v_cfg[c].enable && v_cfg[c].periodic;
         if (ctx_release_ok[c] != gate(c)) begin
           fail($sformatf("ctx %0d release_ok %0b expected %0b", c, ctx_release_ok[c], gate(c)));
@@ -484,8 +503,7 @@ module tb_mar_sched;
 
       // job start times
       for (int c = 0; c < NumCtx; c++) begin
-        if (ctx_pending[c] && (!model_pending[c]
-            || (v_retire_eoj && v_retire_ctx == ctx_id_t'(c)))) begin
+        if (arrival(c)) begin
           model_start[c] <= start_now(c);
         end
       end
@@ -499,6 +517,12 @@ module tb_mar_sched;
       if (dispatch_valid && !dispatch_held) begin
         if (!last_any || dispatch_ctx != last_ctx)
           fail("dispatch of a context that was not decided");
+        else if (!ref_any[1] || dispatch_ctx != ref_ctx[1])
+          fail($sformatf("dispatch of %0d, best ready two cycles before %0d", dispatch_ctx,
+                         ref_ctx[1]));
+        else if (!ref_next_any[1] || dispatch_ctx != ref_next_ctx[1])
+          fail($sformatf("dispatch of %0d, best two cycles before with the stopped job %0d",
+                         dispatch_ctx, ref_next_ctx[1]));
       end
       dispatch_held <= dispatch_valid && !dispatch_ready;
       if (dispatch_valid && dispatch_ready) begin
@@ -509,8 +533,7 @@ module tb_mar_sched;
       // cycles used by each job, restarted when the next job arrives
       for (int c = 0; c < NumCtx; c++) begin
         logic [31:0] used;
-        used = (ctx_pending[c] && (!model_pending[c]
-            || (v_retire_eoj && v_retire_ctx == ctx_id_t'(c)))) ? '0 : model_used[c];
+        used = arrival(c) ? '0 : model_used[c];
         if (model_running[c] && !v_job_done) begin
           used = used + 1;
           if (v_cfg[c].budget != 0 && used == v_cfg[c].budget + 1) expect_overrun <= 1'b1;
@@ -527,6 +550,7 @@ module tb_mar_sched;
     v_retire_ctx <= retire_ctx;
     v_job_done   <= rst_n && job_stop;
     v_issue_eoj  <= rst_n ? ctx_issue_eoj : '0;
+    v_moved      <= rst_n ? v_issue_eoj & model_chain : '0;
     v_lead       <= rst_n ? lead_time : '0;
     v_preloaded  <= rst_n ? ctx_preloaded : '0;
     for (int c = 0; c < NumCtx; c++) v_period_prev[c] <= v_cfg[c].period;
@@ -869,6 +893,89 @@ module tb_mar_sched;
     end
   endtask
 
+  // A preempted job stops and drains while the preemptor is dispatched. A job that completes
+  // with more work pending is the best ready context again, so nothing else is dispatched until
+  // its head is back after its done.
+  task automatic drain_overlap();
+    int waited;
+    sched_discipline = DISC_FP;
+    ctx_cfg[15].prio = 8'd4;
+    ctx_cfg[16].prio = 8'd1;
+    ctx_cfg[17].prio = 8'd6;
+    repeat (40) step();
+    start_job(15);
+    ring_expect(16, 1'b1, "drain: better priority");
+    job_stop = 1'b1;
+    ctx_head_ready[15] = 1'b0;
+    step();
+    seq_free = 1'b1;
+    step();
+    if (preempt_req) fail("drain: preempt_req held after the stop");
+    if (ctx_running[15]) fail("drain: the stopped context still runs");
+    waited = 0;
+    while (!ctx_running[16] && waited < 20) begin
+      step();
+      waited++;
+    end
+    if (!ctx_running[16]) fail("drain: the preemptor was not dispatched during the drain");
+    seq_free = 1'b0;
+    ctx_head_ready[16] = 1'b0;
+    ctx_pending[17] = 1'b1;
+    repeat (30) step();
+    ctx_head_ready[15] = 1'b1;
+    repeat (4) step();
+    if (preempt_req) fail("drain: the suspended job preempts its preemptor");
+    job_stop = 1'b1;
+    step();
+    seq_free = 1'b1;
+    repeat (30) step();
+    if (ctx_running != '0 || dispatch_valid) begin
+      fail($sformatf("drain: a dispatch passed over the best context (running %h, dispatch %0b ctx %0d, decision %0d)", ctx_running, dispatch_valid, dispatch_ctx, decision_ctx));
+    end
+    ctx_head_ready[16] = 1'b1;
+    for (int n = 0; n < 20 && !ctx_running[16]; n++) step();
+    if (!ctx_running[16]) fail("drain: the completed context was not dispatched again");
+    seq_free = 1'b0;
+    repeat (4) step();
+    quiesce();
+    ctx_head_ready = '1;
+  endtask
+
+  // Under EDF, the next job of a chain is keyed by its own release once the END_OF_JOB of the
+  // previous job has issued, while the held deadline of that job lasts until its record. The
+  // running job's deadline lies between the two.
+  task automatic edf_next_key();
+    sched_discipline = DISC_EDF;
+    ctx_cfg[25].periodic = 1'b1;
+    ctx_cfg[25].period   = 32'd20;
+    ctx_cfg[25].deadline = 32'd60;
+    ctx_cfg[26].deadline = 32'd60;
+    repeat (40) step();
+    ctx_blocked[25] = 1'b1;
+    ctx_pending[25] = 1'b1;
+    repeat (2) step();
+    start_job(26);
+    repeat (25) step();
+    ctx_issue_eoj[25] = 1'b1;
+    repeat (4) step();
+    ctx_blocked[25] = 1'b0;
+    repeat (8) step();
+    if (preempt_req) fail("edf next key: the ended job's deadline preempts");
+    if (deadline_passed[25]) fail("edf next key: deadline passed too early");
+    repeat (20) step();
+    if (!deadline_passed[25]) fail("edf next key: the held deadline ended before its record");
+    retire_valid = 1'b1;
+    retire_ctx = ctx_id_t'(25);
+    retire_end_of_job = 1'b1;
+    step();
+    repeat (4) step();
+    if (deadline_passed[25]) fail("edf next key: the held deadline outlived its record");
+    if (preempt_req) fail("edf next key: preempt_req after the record");
+    quiesce();
+    ctx_cfg[25].periodic = 1'b0;
+    repeat (40) step();
+  endtask
+
   // Periodic contexts queued behind a running job are named in release order, skipping those
   // that would not preempt it, and each one is taken as loaded after three cycles.
   task automatic standby_order();
@@ -916,10 +1023,107 @@ module tb_mar_sched;
   endtask
 
   int unsigned seed;
-  int          job_left;
-  logic        stopping;
   int          issued_at [NumCtx];
   int          retired_at[NumCtx];
+
+  // Two sequencer instances. A dispatched job reaches its instance a few cycles after the
+  // handshake, holds the tile channel (front) until it stops, and then drains before its done.
+  // The next job may be dispatched while one instance drains, and mar_cmd keeps the head of a
+  // context low from its dispatch to its done.
+  typedef enum logic [1:0] {
+    INST_IDLE,
+    INST_WAIT,
+    INST_FRONT,
+    INST_DRAIN
+  } inst_state_e;
+
+  inst_state_e             inst_state     [2];
+  ctx_id_t                 inst_ctx       [2];
+  int                      inst_left      [2];
+  logic                    inst_preempted [2];
+  logic        [NumCtx-1:0] head_base;
+  logic        [NumCtx-1:0] seq_held;
+  int                      drain_dispatches;
+  int                      drain_cycles;
+
+  function automatic logic [NumCtx-1:0] held_mask();
+    logic [NumCtx-1:0] m;
+    m = '0;
+    for (int k = 0; k < 2; k++) if (inst_state[k] != INST_IDLE) m[inst_ctx[k]] = 1'b1;
+    return m;
+  endfunction
+
+  // drive the channel of the two instances for the coming edge
+  task automatic seq_model(int n);
+    logic front;
+    logic spare;
+    logic draining;
+    for (int k = 0; k < 2; k++) begin
+      case (inst_state[k])
+        INST_WAIT: begin
+          inst_left[k]--;
+          if (inst_left[k] == 0) begin
+            inst_state[k] = INST_FRONT;
+            inst_left[k] = $urandom_range(1, 120);
+            inst_preempted[k] = 1'b0;
+          end
+        end
+        INST_FRONT: begin
+          // the sequencer stops at a tile boundary a few cycles after a preemption request
+          if (preempt_req && !inst_preempted[k]) begin
+            inst_preempted[k] = 1'b1;
+            if (inst_left[k] > 6) inst_left[k] = $urandom_range(1, 6);
+          end
+          inst_left[k]--;
+          if (inst_left[k] == 0) begin
+            job_stop = 1'b1;
+            inst_state[k] = INST_DRAIN;
+            inst_left[k] = $urandom_range(0, 3) == 0 ? $urandom_range(1, 3)
+                : $urandom_range(1, 80);
+          end
+        end
+        INST_DRAIN: begin
+          inst_left[k]--;
+          if (inst_left[k] == 0) begin
+            int c;
+            c = int'(inst_ctx[k]);
+            inst_state[k] = INST_IDLE;
+            // a GEMM that completes issues its end of job with its done
+            if (!inst_preempted[k] && $urandom_range(0, 1) == 0 && ctx_pending[c]
+                && model_pending[c] && n - issued_at[c] > 2 && n - retired_at[c] > 2) begin
+              ctx_issue_eoj[c] = 1'b1;
+              issued_at[c] = n;
+            end
+          end
+        end
+        default: ;
+      endcase
+    end
+    front = 1'b0;
+    spare = 1'b0;
+    draining = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      front |= inst_state[k] == INST_FRONT;
+      spare |= inst_state[k] == INST_IDLE;
+      draining |= inst_state[k] == INST_DRAIN;
+    end
+    seq_free = !front && spare;
+    if (draining) drain_cycles++;
+    seq_held = held_mask();
+    ctx_head_ready = head_base & ~seq_held;
+
+    // a handshake at this edge hands the job to the idle instance
+    if (dispatch_valid && dispatch_ready) begin
+      int k;
+      k = inst_state[0] == INST_IDLE ? 0 : 1;
+      if (seq_held[dispatch_ctx]) fail($sformatf("dispatch of ctx %0d before its done", dispatch_ctx));
+      if (inst_state[k] != INST_IDLE) fail("dispatch with no sequencer instance free");
+      if (draining) drain_dispatches++;
+      inst_state[k] = INST_WAIT;
+      inst_ctx[k] = dispatch_ctx;
+      inst_left[k] = $urandom_range(1, 8);
+    end
+  endtask
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -935,7 +1139,6 @@ module tb_mar_sched;
     standby_checked = 0;
     standby_named = 0;
     standby_waived = 0;
-    stopping = 1'b0;
     latency_checked = 0;
     latency_waived = 0;
     reset_all();
@@ -983,13 +1186,18 @@ module tb_mar_sched;
     preempt_edf_wrap();
     preempt_switch();
     preempt_at_end();
+    drain_overlap();
+    edf_next_key();
     $display("cycle %0d: standby", cycle);
     standby_order();
     $display("cycle %0d: random traffic", cycle);
 
     // random traffic
     engine_enable = 1'b1;
-    job_left = 0;
+    for (int k = 0; k < 2; k++) inst_state[k] = INST_IDLE;
+    head_base = ctx_head_ready;
+    drain_dispatches = 0;
+    drain_cycles = 0;
     for (int c = 0; c < NumCtx; c++) begin
       ctx_cfg[c].budget = 32'($urandom_range(0, 3) * 20);
       ctx_cfg[c].period = 32'($urandom_range(0, 7) * 29);
@@ -1040,35 +1248,10 @@ module tb_mar_sched;
           issued_at[c] = n;
         end
       end
-      ctx_head_ready = ctx_head_ready ^ (32'($urandom) & 32'($urandom) & 32'($urandom));
+      head_base = head_base ^ (32'($urandom) & 32'($urandom) & 32'($urandom));
       dispatch_ready = $urandom_range(0, 2) != 0;
       dispatch_hold  = $urandom_range(0, 19) == 0;
-      // the sequencer stops at a tile boundary a few cycles after a preemption request
-      if (model_running != '0 && !v_job_done) begin
-        seq_free = 1'b0;
-        if (job_left == 0) begin
-          job_left = $urandom_range(1, 120);
-          stopping = 1'b0;
-        end
-        if (preempt_req && !stopping) begin
-          stopping = 1'b1;
-          if (job_left > 6) job_left = $urandom_range(1, 6);
-        end
-        job_left--;
-        if (job_left == 0) job_stop = 1'b1;
-        // a GEMM that completes issues its end of job with its completion
-        if (job_left == 0 && !stopping && $urandom_range(0, 1) == 0) begin
-          int c;
-          c = running_ctx();
-          if (ctx_pending[c] && model_pending[c] && n - issued_at[c] > 2 && n - retired_at[c] > 2)
-          begin
-            ctx_issue_eoj[c] = 1'b1;
-            issued_at[c] = n;
-          end
-        end
-      end else begin
-        seq_free = 1'b1;
-      end
+      seq_model(n);
       step();
     end
     check_latency = 1'b0;
@@ -1078,10 +1261,12 @@ module tb_mar_sched;
              dispatches, overruns, releases, cycle);
     $display("latency checked %0d, waived %0d", latency_checked, latency_waived);
     $display("preemptions %0d, preempt checks %0d", preempts, preempt_checks);
+    $display("dispatches during a drain %0d, drain cycles %0d", drain_dispatches, drain_cycles);
     $display("standby checked %0d (%0d named), waived %0d", standby_checked, standby_named,
              standby_waived);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
-    if (dispatches < 100 || overruns == 0 || releases < 100 || preempts < 50 || standby_named < 50)
+    if (dispatches < 100 || overruns == 0 || releases < 100 || preempts < 50 || standby_named < 50
+        || drain_dispatches < 50)
       $fatal(1, "FAIL: random traffic did too little");
     $display("PASS test-sched");
     $finish;
