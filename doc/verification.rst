@@ -234,6 +234,9 @@ Measured targets
    * - Preemption start within 64 cycles
      - ``preempt_*``, ``review_c1_*``, ``review_c6_two_preemptors``, ``sched_discipline_switch``
      - Cycles from the running tile's end, and from the latest of the tile end and the preempting job's data, decode and power, to its first ``tile_start``. Written to ``sched.txt`` as ``gap_from_tile_end`` and ``gap_from_last_condition``.
+   * - Gap between separate jobs, no target
+     - ``next_job_overlap``
+     - Cycles from the last ``tile_end`` of one job to the first ``tile_start`` of the next, in dispatch order, printed as ``tile_gap test=next_job_overlap`` with ``target=none``. The 64-cycle bound of the specification applies to a preempting job only. On the version before the two sequencer instances the gaps were 2,731 cycles (INT8 full shape to FP8 half shape) and 1,400 cycles (FP8 half shape to INT4 quarter shape).
    * - Decision within 4 cycles
      - every case with a doorbell
      - Cycles from the W handshake of each doorbell that makes a context ready to the next ``trace.decision_valid``, including 32 contexts rung back to back. Printed as ``decision_latency test=<name> max=<n> target=4``.
@@ -733,6 +736,9 @@ Not covered
 The power comparison is measured outside this testbench.
 The point at which an abort takes effect is named by each case, not derived, and a budget abort is derived only for the first GEMM of a job.
 Of the new abort, overrun, K chunk, semaphore, idle and review cases, only ``abort_pending``, ``abort_blocked_wait``, ``abort_during_record``, ``review_e6_abort_at_dispatch_d0``, ``idle_between_periodic_jobs`` and ``kchunk_preempt_int8_kc33`` have been run on the engine.
+The standby, overrun-at-resume, dispatch-cycle abort and overlap cases were run only on the version before the two sequencer instances and the standby loads. There ``abort_in_dispatch_cycle``, ``review_e6_overrun_at_resume`` and ``next_job_overlap`` pass, and the four standby cases fail as listed in ``dv/xfail.txt``.
+The W handshake of ``abort_at_dispatch`` can be placed at ``trace.dispatch_valid`` or later, but not before it, so an ABORT in a dispatch handshake that precedes ``trace.dispatch_valid`` is not reached.
+The BUDGET of ``review_e6_overrun_at_resume`` (5,899) is the RUN_CYCLES of the suspended context on that version. A version with other timing saves another count, and the case then checks an overrun before or after the resumption instead, which its exact tile count of two detects.
 A quadrant that is idle while work is pending is reset and powered down after 4,096 cycles, so no 10,000-cycle window can lie wholly in the powered idle state, and the idle cases check that state for 2,500 cycles and the state after the power-down for 10,000.
 The release decision bound is checked against the latest cycle at which the release can have come due, which the time base estimate places within about 10 cycles.
 
