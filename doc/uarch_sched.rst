@@ -36,6 +36,9 @@ Ports
    * - ``job_stop``
      - in
      - The running GEMM has left the tile channel and starts no further tile. It may still drain.
+   * - ``job_done_valid``, ``job_done_ctx``
+     - in
+     - A sequencer has finished the job of a context, at most one in a cycle. It ends the drain of a stopped job.
    * - ``ctx_issue_eoj``
      - in
      - Per context, ``mar_cmd`` issued a descriptor with END_OF_JOB, which moves a release chain on.
@@ -108,7 +111,7 @@ A remove by ID closes the gap in the same cycle, and an insert and a remove of t
      - periodic contexts whose next release is still to come
 
 The ready bit of an entry is looked up by its ID from the ready vector of the current cycle, so a doorbell, a block or a dispatch changes the order in force without touching the arrays.
-A context is ready when it is enabled, has pending descriptors, is not blocked, is not running and, if it runs a release chain, its job has been released.
+A context is ready when it is enabled, has pending descriptors, is not blocked, is neither running nor draining and, if it runs a release chain, its job has been released.
 
 The two wrap-safe arrays take a ``live`` mask per context.
 An entry whose key is not live may lie anywhere on the wrapping time line, so it is not compared, and an insert goes behind the last live entry that is ahead of it.
@@ -218,17 +221,16 @@ Dispatch
 
 The running context is the one whose job holds the tile channel.
 It runs from the dispatch handshake until the registered ``job_stop``, which ``mar_seq_dual`` raises when the job will start no further tile.
-The job then drains in its sequencer instance (the tiles in the array, post-processing, stores and its record), and the next job can be dispatched meanwhile.
+The job then drains in its sequencer instance (the tiles in the array, post-processing and stores) until the registered ``job_done_valid`` for its context, and the next job can be dispatched meanwhile.
+A draining context is left out of the ready set, because ``mar_cmd`` cannot dispatch it again before the done, whether its job was suspended or completed.
 
 ``dispatch_valid`` is raised with the last decided context when CTRL.ENABLE is set, ``dispatch_hold`` is low, the registered ``seq_free`` is high, no context runs, no decision is in flight, and the decided context is still ready and has ``ctx_head_ready``.
 It is held with a stable ``dispatch_ctx`` until ``dispatch_ready``.
-No dispatch is made in the cycle after the running context is cleared, because the decision in hand was taken while that context was running.
-Its context usually still has the descriptor pending, so it is ready again, and the decision that follows from the change of the ready set includes it.
+No dispatch is made in a cycle in which a context has just left the running or draining state, because the decision in hand was taken without that context.
+Its context usually still has a descriptor pending, so it is ready again, and the decision that follows from the change of the ready set includes it.
 
-A stopped context stays pending until its done, whether it was suspended or completed.
-If it is the best ready context, the dispatch waits for it, because ``mar_cmd`` holds its ``ctx_head_ready`` low until the done and the next head is decoded.
-A suspended job is therefore resumed only after its resume point has been written.
-A better context, such as the preemptor, is dispatched while the stopped job drains.
+A suspended job is therefore resumed only after its done, which comes after its resume point has been written.
+A completed job with more work pending is ready again after its done, and preempts the job dispatched during its drain if its key is strictly lower.
 
 Preemption
 ----------
@@ -316,23 +318,29 @@ Timing
    :header-rows: 1
 
    * - Figure
-     - Value
+     - Trees only
+     - With the dispatch wait and the key arrival of chains
    * - Cells
      - 244,182
+     - 251,760
    * - Area
      - 30,163 um2
+     - 31,163 um2
    * - Worst setup slack
      - 62 ps
+     - 40 ps
    * - Total negative slack
+     - 0 ps
      - 0 ps
    * - Worst hold slack
      - 19 ps (9 ps on the removal check of ``rst_n``)
+     - 19 ps (9 ps on the removal check of ``rst_n``)
 
-The three worst paths run from ``ctx_pending`` through the ``live`` mask of the release queue into the insert position of its key registers.
+In both runs the three worst paths run from ``ctx_pending`` through the ``live`` mask of the release queue into the insert position of its key registers.
 The paths through the find-firsts of the first decision stage into ``cand_base_q`` and ``cand_off_q`` are no longer among the three worst.
 Every find-first there is a tree over the array entries, and ``ctx_pending`` enters each entry only through its own lookup, ANDed with a mask formed from registers.
 The earlier form, with each find-first written as a chain of overrides, missed the period by 63 ps on the EDF array head.
-These figures were taken before the dispatch wait after a stop and the separate key arrival of chained contexts were added, which add registers and change no path from a port in form.
+The drain bits were added after the second run. They are registers that enter the ready set beside the running bits, and the unit with them has not been synthesized.
 
 Placement and routing were not run.
 
@@ -380,9 +388,9 @@ Verification
      - ``test-sched``
    * - Random traffic in which ``mar_seq`` ends the job one to six cycles after ``preempt_req``, with the budget count carried across the suspension
      - ``test-sched``
-   * - Random traffic with two sequencer instances, in which a stopped job drains for 1 to 80 cycles with its ``ctx_head_ready`` low, the next job is dispatched during the drain, and every dispatch names the best ready context of two cycles before, also when the context whose job stopped in that cycle is counted as ready
+   * - Random traffic with two sequencer instances, in which a stopped job drains for 0 to 80 cycles with its ``ctx_head_ready`` low, ends with one done in a cycle, the next job is dispatched during the drain, and every dispatch names the best ready context of two cycles before, also with the running and draining contexts of the cycle after
      - ``test-sched``
-   * - A preemptor dispatched while the suspended job drains, and a completed context with more work pending dispatched again after its done, with nothing dispatched ahead of it
+   * - A preemptor dispatched while the suspended job drains, the next best context dispatched while a completed job with more work pending drains, and preempted by it after its done
      - ``test-sched``
    * - Under EDF, a chain whose END_OF_JOB has issued is keyed by its next release and does not preempt a job whose deadline lies between its old and new deadlines, while ``deadline_passed`` of the old job holds until its record
      - ``test-sched``
@@ -404,7 +412,7 @@ Proof
 
 The harness instantiates ``mar_sched`` with 4 contexts and a proof-only TIME_W of 6 bits, so the wrap is reached within a few steps.
 It recomputes the best ready context from the ports and checks every decision against it, and the assertions of ``mar_sched``, ``mar_sched_release`` and ``mar_sched_queue`` are proved with it.
-It also checks that a dispatch names the best ready context of two cycles before, counting a context whose job stops in that cycle as ready, and that ``preempt_req`` is raised exactly by a decision whose view had a strictly better ready context while a job ran, is held until the registered stop, and is low while nothing runs.
+It also checks that a dispatch names the best ready context of two cycles before, also with the running and draining contexts of the cycle after, and that ``preempt_req`` is raised exactly by a decision whose view had a strictly better ready context while a job ran, is held until the registered stop, and is low while nothing runs.
 The reference keys the next job of a chain by its release from two cycles after its ``ctx_issue_eoj``, and any other job from its arrival or END_OF_JOB record.
 It takes releases from ``ctx_release_ok``, and a separate assertion ties that output to a model of the chains: a chained context is never released before the time base has reached its release time.
 The environment is constrained as follows:
@@ -413,6 +421,7 @@ The environment is constrained as follows:
 * PRIORITY is below 4, PERIOD below 8 and DEADLINE below 16.
 * The start of every job that is pending, or was pending in the previous cycle, lies less than 16 ticks from the time base. All live keys are then within half the wrap, as the specification requires, while keys of ended jobs are free.
 * ``job_stop`` is only asserted while a context runs. It is not tied to ``preempt_req``, so a job may stop at any cycle of the request.
+* ``job_done_valid`` names a context whose job has stopped and has had no done, at the earliest in the cycle of the stop.
 * ``ctx_issue_eoj`` comes from a context that has been pending for two cycles, did not arrive in the same cycle, and did not issue in the cycle before.
 
 Time base writes, LEAD_TIME and ``ctx_preloaded`` are unconstrained, so an ended EDF key can lie anywhere relative to a new key.
@@ -450,6 +459,7 @@ Time base writes, LEAD_TIME and ``ctx_preloaded`` are unconstrained, so an ended
      - base case passes, induction step fails
 
 The bounded depths count the reset step.
+The three bounded tasks were run on this version, and the cover task before the drain bits were added.
 In the cover traces a context is dispatched in step 7 and runs from step 8, ``preempt_req`` is first raised in step 10 and ``standby_valid`` is first set in step 11.
 No assumption on the neighbouring units can bring the request earlier, because every step of it is a latency of this unit from reset: the insert that follows ENABLE (3 cycles), the decision (2), the dispatch (1), the registered running view (1) and the decision that finds the preemptor (2).
 The 10-step tasks therefore check the dispatch choice, and that no request is raised without cause up to step 9, but they reach no raised request, and the rise and hold of ``preempt_req`` are checked by simulation only.
@@ -459,6 +469,7 @@ The stale-entry case and the release queue under load are covered by simulation.
 
 The unbounded tasks use lemmas asserted in ``mar_sched``: registers that take the same value (``fire_q`` and its reference copy, the running view and its copy, the two registered disciplines), the first decision stage against the reference of its view under each discipline, the preemption compare against the reference, and a view in which no change was seen keeping the best context of the view before.
 They hold in ``test-sched``.
-With them, the PDR run of ``prove`` still stops at its 480 s limit, with 29 outputs proved, against 26 without them.
+Both unbounded runs were made before the drain bits and the separate key arrival of chained contexts were added.
+With the lemmas, the PDR run of ``prove`` still stops at its 480 s limit, with 29 outputs proved, against 26 without them.
 The ``induct`` task passes its base case, and its induction step fails on the release queue key assertion of ``mar_sched_release`` from a state that no reset reaches, in which the release queue holds context numbers of 4 and above.
 Range assertions on those numbers (``mar_sched_queue`` entries and the ``mar_sched_release`` pipe) were added after that run and hold in ``test-sched``, but neither unbounded task has been run with them.

@@ -321,6 +321,8 @@ module mar_top
       .retire_ctx       (retire_ctx),
       .retire_end_of_job(retire_end_of_job),
       .job_stop         (job_stop),
+      .job_done_valid   (job_done_valid),
+      .job_done_ctx     (job_done.ctx),
       .ctx_issue_eoj    (ctx_issue_eoj),
       .ctx_release_ok   (ctx_release_ok),
       .preempt_req      (preempt_req),
@@ -406,7 +408,8 @@ module mar_top
   end
 
   assign abort_budget_now = {NumCtx{overrun_err}} & ctx_running & ctx_overrun_abort;
-  assign abort_sw_now = {NumCtx{ctx_abort_valid}} & (NumCtx'(1) << ctx_abort_ctx);
+  // mar_cmd decides whether an abort hits the dispatched job, and not while its last record is open
+  assign abort_sw_now = {NumCtx{dma_abort_valid}} & (NumCtx'(1) << dma_abort_ctx);
   assign dispatch_onehot = {NumCtx{dispatch_valid && dispatch_ready}} & (NumCtx'(1) << dispatch_ctx);
   assign done_onehot = {NumCtx{job_done_valid}} & (NumCtx'(1) << job_done.ctx);
 
