@@ -25,6 +25,8 @@ PREEMPT_BOUND = 64
 PREEMPT_SLACK = 2
 # a register read is checked only when its context has not changed for this many cycles
 SAMPLE_MARGIN = 40
+# an ABORT write on its way from the register slave to the tile walk
+ABORT_SLACK = 4
 
 STATUS_OK = 0
 STATUS_DECODE_ERROR = 1
@@ -224,7 +226,8 @@ def parse_stimulus(path):
     """Descriptors, rings and model settings from the driver's stimulus file."""
     descriptors = {}
     rings = {}
-    settings = {"standby": set(), "expect_status": {}, "preemptions": None, "samples": None, "idle_powered": None}
+    settings = {"standby": set(), "expect_status": {}, "preemptions": None, "samples": None, "idle_powered": None,
+                "expect_tiles": {}, "loads_in_flight": set()}
     if not os.path.exists(path):
         return descriptors, rings, settings
     with open(path) as f:
@@ -252,6 +255,10 @@ def parse_stimulus(path):
                     settings["idle_powered"] = int(parts[2], 0)
                 elif parts[1] == "expect_status" and len(parts) == 5:
                     settings["expect_status"][(int(parts[2]), int(parts[3]))] = int(parts[4], 0)
+                elif parts[1] == "expect_tiles" and len(parts) == 5:
+                    settings["expect_tiles"][(int(parts[2]), int(parts[3]))] = int(parts[4], 0)
+                elif parts[1] == "loads_in_flight" and len(parts) == 4:
+                    settings["loads_in_flight"].add((int(parts[2]), int(parts[3])))
     return descriptors, rings, settings
 
 
@@ -399,7 +406,9 @@ class State:
     def variants(self, cycle):
         """Assignments of ready or not to the contexts whose readiness is not known.
 
-        Dispatched and blocked contexts are taken one by one, releases due together all or none."""
+        Dispatched and blocked contexts are taken one by one. Releases that may or may not have come
+        due are taken in release order, so an earlier release is never counted out while a later one
+        is counted in."""
         unknown = self.uncertain(cycle)
         releasing = {c for c in unknown if c not in self.open and self.released(c, cycle, False)
                      and not self.released(c, cycle, True)}
@@ -408,7 +417,10 @@ class State:
             singles = [set(), set(members)]
         else:
             singles = [{c for i, c in enumerate(members) if mask >> i & 1} for mask in range(1 << len(members))]
-        return [single | extra for single in singles for extra in ({frozenset()} | {frozenset(releasing)})]
+        now = self.time.at(cycle)[1]
+        order = sorted(releasing, key=lambda c: (signed_diff(self.release[c][0], now), c))
+        prefixes = {frozenset(order[:count]) for count in range(len(order) + 1)}
+        return [single | extra for single in singles for extra in prefixes]
 
     def acceptable(self, cycle):
         """Best ready contexts and whether some assignment has an empty ready set."""
@@ -474,6 +486,10 @@ class Checker:
         self.changed = {}
         self.samples = 0
         self.resume_held = {}
+        self.abort_writes = {}
+        self.tile_starts = {}
+        self.dispatches = {}
+        self.timed_aborts = []
 
     def problem(self, text):
         self.problems.append(text)
@@ -517,7 +533,17 @@ class Checker:
                 if Discipline.candidates(keys, s.discipline == DISC_EDF) == {other}:
                     self.problem(f"cycle {cycle}: dispatch of ctx {ctx} while better ctx {other} "
                                  f"waited {cycle - since} cycles")
-        # the running GEMM is suspended when it has tiles left
+        # the running GEMM is suspended when it has tiles left, unless its own context is dispatched
+        # again, which happens when the context that stopped it had nothing left to dispatch
+        redispatch = self.current is not None and self.current[0] == ctx and \
+            self.current in self.descriptors and self.started.get(self.current, 0) < self.descriptors[self.current].tiles \
+            and s.completed.get(ctx, 0) == self.current[1]
+        if redispatch:
+            self.summary.append(f"dispatch ctx {ctx} descriptor {self.current[1]} again at cycle {cycle}")
+            self.stop_after = None
+            s.running = {ctx}
+            s.open.add(ctx)
+            return
         if self.current is not None:
             running = self.current
             desc = self.descriptors.get(running)
@@ -532,7 +558,7 @@ class Checker:
                 }
                 self.resume_held[running[0]] = running
                 s.open.discard(running[0])
-        index = self.dispatch_index(ctx)
+        index = self.dispatch_index(ctx, cycle)
         self.last_index[ctx] = index
         self.current = (ctx, index)
         if (ctx, index) in self.preempted:
@@ -552,31 +578,41 @@ class Checker:
         s.running = {ctx}
         s.open.add(ctx)
 
-    def dispatch_index(self, ctx):
+    def dispatch_index(self, ctx, cycle=None):
         """Descriptor that a dispatch starts: a suspended one resumes, else the one after the last."""
         s = self.state
         completed = s.completed.get(ctx, 0)
         last = self.last_index.get(ctx)
         if last is None or (last - completed) & 0xFFFF >= 0x8000:
-            return self.next_on_array(ctx, completed)
+            return self.next_on_array(ctx, completed, cycle)
         desc = self.descriptors.get((ctx, last))
         same = self.current is not None and self.current[0] == ctx
         if not same and (ctx, last) in self.preempted:
             return last
         if not same and desc is not None and desc.type == DESC_GEMM and self.started.get((ctx, last), 0) == 0:
             return last
-        return self.next_on_array(ctx, (last + 1) & 0xFFFF)
+        return self.next_on_array(ctx, (last + 1) & 0xFFFF, cycle)
 
-    def next_on_array(self, ctx, index):
-        """Only GEMMs that are not retired at decode start on the array."""
+    def next_on_array(self, ctx, index, cycle=None):
+        """Only GEMMs that are not retired at decode start on the array, and a GEMM aborted while it
+        waited is retired without a dispatch."""
         producer = self.state.producer.get(ctx, 0)
         while index != producer:
             desc = self.descriptors.get((ctx, index))
             status = self.final_status.get((ctx, index))
-            if desc is not None and desc.type == DESC_GEMM and status not in (STATUS_DECODE_ERROR, STATUS_SKIPPED):
+            if desc is not None and desc.type == DESC_GEMM and status not in (STATUS_DECODE_ERROR, STATUS_SKIPPED) \
+                    and not (status == STATUS_SW_ABORT and self.aborted_waiting(ctx, cycle)):
                 break
             index = (index + 1) & 0xFFFF
         return index
+
+    def aborted_waiting(self, ctx, cycle):
+        """An ABORT write reached the context after its last dispatch and well before this one."""
+        if cycle is None:
+            return False
+        earlier = [d for d in self.dispatches.get(ctx, ()) if d < cycle]
+        since = max(earlier, default=-1)
+        return any(since < w < cycle - ABORT_SLACK for w in self.abort_writes.get(ctx, []))
 
     def on_tile_start(self, cycle):
         if self.current is None:
@@ -589,6 +625,7 @@ class Checker:
         key = self.current
         desc = self.descriptors.get(key)
         self.started[key] = self.started.get(key, 0) + 1
+        self.tile_starts.setdefault(key, []).append(cycle)
         if desc is not None and self.started[key] > desc.tiles:
             self.problem(f"cycle {cycle}: ctx {key[0]} descriptor {key[1]} started tile {self.started[key]} "
                          f"of {desc.tiles}")
@@ -630,6 +667,14 @@ class Checker:
         elif from_ready > PREEMPT_BOUND:
             self.problem(f"cycle {cycle}: ctx {ctx} first tile {from_ready} cycles after its data, decode, power "
                          f"and the running tile's end, above {PREEMPT_BOUND}")
+
+    def note_abort(self, cycle, addr, data):
+        o = self.state.offsets
+        if addr < o["MAR_CTX_BASE"] or not data & 1:
+            return
+        ctx, offset = divmod(addr - o["MAR_CTX_BASE"], o["MAR_CTX_STRIDE"])
+        if offset == o.get("MAR_CTX_ABORT", 0x34):
+            self.abort_writes.setdefault(ctx, []).append(cycle)
 
     def on_sample(self, parts):
         """A context register read while the model knows whether the context is suspended."""
@@ -715,6 +760,8 @@ class Checker:
                 self.started.get(key, 0) not in (0, desc.tiles):
             self.problem(f"cycle {cycle}: ctx {ctx} descriptor {index} completed after "
                          f"{self.started.get(key, 0)} of {desc.tiles} tiles")
+        if status == STATUS_SW_ABORT:
+            self.check_abort_tiles(cycle, key)
         if self.resume_held.get(ctx) == key:
             del self.resume_held[ctx]
         if key in self.preempted:
@@ -728,6 +775,43 @@ class Checker:
         if self.current == key:
             self.stop_after = None
         self.last_decision.pop(ctx, None)
+
+    def check_abort_tiles(self, cycle, key):
+        """An aborted descriptor starts no tile after the ABORT write that retired it."""
+        writes = [w for w in self.abort_writes.get(key[0], []) if w <= cycle]
+        if not writes:
+            return
+        late = [t for t in self.tile_starts.get(key, []) if t > writes[-1] + ABORT_SLACK]
+        if late:
+            self.problem(f"cycle {late[0]}: ctx {key[0]} descriptor {key[1]} started {len(late)} tiles after "
+                         f"the ABORT write at cycle {writes[-1]}, and was retired as SW_ABORT")
+
+    def check_loads_in_flight(self, key):
+        """The case aborts a descriptor while its first-tile loads are under way, so read beats of those
+        lines must arrive on both sides of the ABORT write."""
+        desc = self.descriptors.get(key)
+        writes = self.abort_writes.get(key[0], [])
+        if desc is None or not writes:
+            self.problem(f"ctx {key[0]} descriptor {key[1]}: no ABORT write or no descriptor to check loads against")
+            return
+        beats = sorted(beat for line in desc.first_tile_lines() for beat in self.read_beats.get(line, []))
+        abort = writes[0]
+        early = sum(1 for beat in beats if beat <= abort)
+        late = len(beats) - early
+        self.summary.append(f"abort ctx {key[0]} descriptor {key[1]} at cycle {abort}: {early} first-tile beats "
+                            f"before, {late} after")
+        if not early or not late:
+            self.problem(f"cycle {abort}: ABORT of ctx {key[0]} did not land while the first-tile loads of descriptor "
+                         f"{key[1]} were under way ({early} beats before it, {late} after)")
+
+    def check_timed_aborts(self):
+        """A timed ABORT must have landed at its dispatch plus the offset, or the case missed its point."""
+        for w_cycle, ctx, offset in self.timed_aborts:
+            if w_cycle - offset not in self.dispatches.get(ctx, set()):
+                self.problem(f"cycle {w_cycle}: ABORT of ctx {ctx} timed {offset} cycles after a dispatch, "
+                             f"but no dispatch of ctx {ctx} is at cycle {w_cycle - offset}")
+            else:
+                self.summary.append(f"abort ctx {ctx} at cycle {w_cycle}, {offset} cycles after its dispatch")
 
     def check_miss(self, cycle, ctx, index, miss, stamp):
         s = self.state
@@ -790,6 +874,7 @@ class Checker:
                 self.waiting_first = {}
                 self.stop_after = None
             elif kind == "write":
+                self.note_abort(cycle, int(parts[2]), int(parts[3]))
                 s.write(cycle, int(parts[2]), int(parts[3]))
                 if int(parts[2]) in (self.state.offsets["MAR_REG_TIME_LO"], self.state.offsets["MAR_REG_PRESCALER"]):
                     self.releases = []
@@ -798,7 +883,11 @@ class Checker:
             elif kind == "record":
                 self.changed[int(parts[2])] = cycle
                 self.on_record(cycle, parts)
+            elif kind == "abort_at_dispatch":
+                self.timed_aborts.append((cycle, int(parts[2]), int(parts[3])))
+                continue
             elif kind == "dispatch":
+                self.dispatches.setdefault(int(parts[2]), set()).add(cycle)
                 if self.current is not None:
                     self.changed[self.current[0]] = cycle
                 self.changed[int(parts[2])] = cycle
@@ -834,6 +923,13 @@ class Checker:
             self.arm_releases(cycle)
             self.snapshots.append((cycle, s.acceptable(cycle), kind))
         self.check_decisions()
+        self.check_timed_aborts()
+        for key, wanted in sorted(self.settings["expect_tiles"].items()):
+            if len(self.tile_starts.get(key, [])) != wanted:
+                self.problem(f"ctx {key[0]} descriptor {key[1]} started {len(self.tile_starts.get(key, []))} tiles, "
+                             f"the case expects {wanted}")
+        for key in sorted(self.settings["loads_in_flight"]):
+            self.check_loads_in_flight(key)
         wanted_samples = self.settings["samples"]
         if wanted_samples is not None and self.samples != wanted_samples:
             self.problem(f"{self.samples} register reads checked, the case makes {wanted_samples}")
