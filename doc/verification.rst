@@ -719,16 +719,33 @@ The other blocks have no layout configuration yet.
 Netlist simulation
 ~~~~~~~~~~~~~~~~~~
 
-A release also needs the synthesized netlist to pass one top-level case, and to leave reset with every control output known when it starts from X in Icarus.
-Neither is built.
-Both need the full-size netlist of ``make synth``, which has not finished, with the separately synthesized ``mar_cell`` netlist and the ASAP7 cell models.
+``make gate`` runs one top-level case on the synthesized netlist of ``mar_top_small`` (small configuration, 4x4 array), outside the per-landing CI.
+``gate-synth`` synthesizes ``mar_cell`` once with ``syn/cell/config.mk`` and the rest of ``mar_top_small`` with ``syn/top/config_small.mk``, in which the cell is a black box and the RAM wrappers map to the fakeram and fakeregfile macros (``MAR_FAKERAM``).
+Because this netlist is only simulated, abc maps it with its area script.
+``gate-case`` expands the case (``GATE_CASE``, ``gemm_31x31x31`` by default) with the reference model and runs the top-level driver ``dv/top/mar_tb_driver.c`` ahead of the simulation, which writes its register operations and descriptor words into ``ops.txt``.
+A case that needs triggers, a reset, the Q-channel or an idle window is refused.
 
-The top-level case would run the Verilator testbench on the netlist.
-The testbench reads the ``trace`` port of ``mar_top`` as a ``mar_trace_t`` and dumps ``u_array`` and ``u_post`` by name, so it needs a wrapper that rebuilds the AXI and trace structures from the netlist's bit vectors, and a case without an idle window, such as ``gemm_32x32x32``.
-The scratchpad and descriptor buffers are macros in the netlist (``MAR_FAKERAM``), so the simulation also needs the macro models in ``dv/ram``.
+The testbench ``dv/gate/tb_mar_gate.sv`` replays ``ops.txt`` over AXI4-Lite and serves the AXI4 master from an in-order memory with a 12-cycle latency and seeded stalls on every channel.
+Each power request is acknowledged three cycles after it.
+Memory is compared with ``expect.hex`` under its masks, and a write outside the output fails.
+The same testbench runs under Icarus on the netlist with the ASAP7 RVT cell models and the macro models in ``dv/ram`` (``gate-sim``), and under Verilator on the RTL of ``mar_top_small`` (``gate-rtl``), so a fault of the netlist can be told from one of the small configuration.
 
-The reset check cannot use the same testbench, because its driver is called through DPI-C, which Icarus does not run.
-It needs a small Icarus testbench that holds ``rst_n`` low for a set number of clocks with ``qreq_n`` high and the AXI inputs idle, releases it, and then fails on any X or Z on the AXI valid and ready outputs, the interrupt lines, ``qaccept_n``, ``qdeny``, ``qactive`` and ``pwr_req``.
+Icarus starts every flop, latch and macro word unknown, so ``gate-sim`` is also the reset check.
+The inputs are idle with ``qreq_n`` high and ``rst_n`` low for eight clocks.
+Every output bit must be known at the eighth edge in reset and 16 cycles after its release.
+While the case runs, the AXI and AXI4-Lite handshakes, the interrupt lines, the Q-channel outputs and ``pwr_req`` must stay known, and so must the payload of every valid transfer.
+
+``make gate`` is not part of CI, because the synthesis of ``mar_top_small`` alone takes 30 minutes on two cores.
+
+Measured on this machine with ``JOBS=2`` while it was shared: ``gate-rtl`` passes ``gemm_31x31x31`` on the RTL (4,036 cycles).
+``gate-synth`` took 185 s and 0.2 GB for ``mar_cell`` and 1,803 s and 2.4 GB for ``mar_top_small``, about 470,000 cell instances, most of them in the two feed transposers.
+A first synthesis with abc's delay script was stopped when the machine ran out of memory after 62 minutes, while abc was still mapping the first transposer.
+The Icarus build took 101 s and 6.0 GB.
+On the netlist, ``gemm_31x31x31`` ran to its end in 4,036 cycles, the same count as on the RTL, with every register read, interrupt check and all 100 expected lines matching.
+``gate-sim`` fails on the reset check.
+Every valid and ready output is known in reset and after it, so the control outputs leave reset known, but the read data and response of ``s_axil_rsp`` and the address and data payloads of ``m_axi_req`` are still unknown eight clocks into reset and 16 cycles after it.
+The Icarus run took 1,294 s and 2.2 GB.
+The full-size netlist has not been simulated.
 
 Not covered
 -----------
