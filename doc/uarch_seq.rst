@@ -649,7 +649,7 @@ Shared channels
    * - Post commands
      - A FIFO of 8 instance numbers is pushed at every feed start, in start order. Only the instance at its head may pass ``post_valid``, and the handshake pops it.
    * - DMA low port
-     - An instance that holds a standby job first, otherwise round robin. The grant is held while a command waits for ``dma_cmd_ready``. Completions are routed by ``tag[SEQ_INST_BIT]``.
+     - An instance that holds a standby job first, otherwise round robin. The grant is held while a command waits for ``dma_cmd_ready``. Completions are routed by ``tag[SEQ_INST_BIT]``. While one instance holds a standby job whose loads are not complete, the loads of the other instance are not presented, because ``mar_dma`` splits one low-port read at a time and a load already presented would hold the standby loads for a whole strip.
    * - Feed flush
      - ``feed_flush_req`` is the OR of both instances, and ``feed_flush_done`` goes to the requesting instance.
    * - Done and resume record
@@ -693,14 +693,13 @@ Two instances finish in the same cycle only when their last events differ, so a 
      - 3
    * - Cycles with post commands of both instances presented
      - 2
-   * - Cycles in which the standby rule of the DMA port changed the grant
-     - 0
+   * - Cycles in which a standby load won the DMA port over a waiting load of the other instance
+     - 97
    * - The same test with seeds 7 and 23 (run by hand)
      - 820 and 831 jobs accepted, all passed
    * - Faults planted in a copy of the wrapper, before the eviction rule changed (abort of every busy instance, no discard of a standby job of a dispatched context, merge register never loaded)
      - Each one failed the test
 
-Because each instance leaves a cycle between two DMA commands, both instances rarely ask for the port in the same cycle, and the standby priority has not changed a grant in any run, so a fault that removes it passes the test.
 A fault that lets an instance pass ``post_valid`` whatever the head of the order FIFO passed an earlier version of the test, in which the two instances never presented post commands together, and was not run again.
 With one standby job at a time, the eviction of a standby job (no instance idle and none with a dispatched job) does not arise in the test.
 Synthesis of ``mar_seq_dual`` was not run, and the Yosys elaboration of the wrapper with both instances (``proc`` and ``check -assert``) found no latch, loop or driver conflict.

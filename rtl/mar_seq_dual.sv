@@ -154,6 +154,8 @@ module mar_seq_dual
   /* verilator lint_on UNUSEDSIGNAL */
   logic          [      Insts-1:0] front_q;
   logic          [      Insts-1:0] dma_standby;
+  logic          [      Insts-1:0] dma_defer;
+  logic          [      Insts-1:0] dma_req;
   logic                            dma_pick;
   logic                            dma_grant;
   logic                            dma_lock_q;
@@ -361,17 +363,25 @@ module mar_seq_dual
   assign seq_post_ready = {Insts{post_ready && order_valid}} & (Insts'(1) << order_head);
 
   // DMA low port: standby loads first, then round robin, held until the transfer
-  assign dma_standby = seq_dma_valid & seq_pre_held;
+  // Loads of the other instance wait while a standby job still loads. mar_dma splits one low
+  // read at a time, so a load already presented would hold the standby loads for a whole strip.
+  for (genvar i = 0; i < Insts; i++) begin : g_dma_req
+    assign dma_defer[i] = seq_pre_held[1-i] && !seq_pre_loaded[1-i] && !dropping_q[1-i]
+        && !seq_pre_held[i] && (seq_dma_cmd[i].op == DMA_LOAD);
+  end
+
+  assign dma_req = seq_dma_valid & ~dma_defer;
+  assign dma_standby = dma_req & seq_pre_held;
   always_comb begin
     if (|dma_standby) dma_pick = !dma_standby[0];
-    else if (&seq_dma_valid) dma_pick = !dma_last_q;
-    else dma_pick = !seq_dma_valid[0];
+    else if (&dma_req) dma_pick = !dma_last_q;
+    else dma_pick = !dma_req[0];
   end
 
   assign dma_grant = dma_lock_q ? dma_grant_q : dma_pick;
-  assign dma_cmd_valid = seq_dma_valid[dma_grant];
+  assign dma_cmd_valid = dma_lock_q ? seq_dma_valid[dma_grant_q] : dma_req[dma_pick];
   assign dma_cmd = seq_dma_cmd[dma_grant];
-  assign seq_dma_ready = {Insts{dma_cmd_ready}} & (Insts'(1) << dma_grant);
+  assign seq_dma_ready = {Insts{dma_cmd_ready && dma_cmd_valid}} & (Insts'(1) << dma_grant);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

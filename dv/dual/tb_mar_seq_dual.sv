@@ -355,6 +355,7 @@ module tb_mar_seq_dual;
       logic [NumCtx-1:0] preloaded;
       bit exp_free;
       int grant;
+      logic [Insts-1:0] dma_req;
       done_t d;
 
       // job routing
@@ -470,12 +471,17 @@ module tb_mar_seq_dual;
 
       // low DMA port: standby first, then round robin, held until the transfer
       if (!m_dma_lock && &s_dma_valid && s_pre_held != '0 && grant_rr_differs(m_dma_last)) standby_races++;
+      // loads of the other instance wait while a standby job still loads
+      for (int i = 0; i < Insts; i++) begin
+        dma_req[i] = s_dma_valid[i] && !(s_pre_held[1-i] && !s_pre_loaded[1-i] && !m_dropping[1-i]
+            && !s_pre_held[i] && s_dma_cmd[i].op == DMA_LOAD);
+      end
       if (m_dma_lock) grant = m_dma_grant;
-      else if (s_dma_valid[0] && s_pre_held[0]) grant = 0;
-      else if (s_dma_valid[1] && s_pre_held[1]) grant = 1;
-      else if (&s_dma_valid) grant = 1 - m_dma_last;
-      else grant = s_dma_valid[1] ? 1 : 0;
-      if (dma_cmd_valid !== s_dma_valid[grant]) fail("dma_cmd_valid");
+      else if (dma_req[0] && s_pre_held[0]) grant = 0;
+      else if (dma_req[1] && s_pre_held[1]) grant = 1;
+      else if (&dma_req) grant = 1 - m_dma_last;
+      else grant = dma_req[1] ? 1 : 0;
+      if (dma_cmd_valid !== (m_dma_lock ? s_dma_valid[grant] : dma_req[grant])) fail("dma_cmd_valid");
       if (dma_cmd_valid && dma_cmd !== s_dma_cmd[grant]) fail("dma_cmd payload");
       if (dma_cmd_valid && dma_cmd.tag[SEQ_INST_BIT] !== 1'(grant)) fail("DMA tag instance bit");
       m_dma_lock <= dma_cmd_valid && !dma_cmd_ready;
