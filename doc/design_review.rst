@@ -210,8 +210,8 @@ Where a named test or run does not exist yet, the row says so.
    * - E4
      - The preempting GEMM misses the 64-cycle start even with its operands loaded and its quadrants on, because the scheduler dispatches only on ``seq_idle``. With the running GEMM at K = 1,024 and INT8 output, its last tile's post-processing ends about 105 cycles after the tile end. The dispatch (4 cycles), the ``mar_cmd`` dispatch read (6 to 8), setup (21) and the tile hand-off with a k-major block fill (about 25) then put the first tile near 165 cycles, and near 270 with INT32 or FP32 output. Strip loads already issued (32 KiB each at K = 1,024) and the store of a finished block are waited for as well, which adds several hundred to over a thousand cycles. A release during the last tile waits for the last block's store in the same way.
      - high
-     - None yet. The fix stands as written and is listed in the known issues.
-     - Measured by ``make test-top``: 187 to 3,304 cycles from the running tile's end. ``preempt_release_k1024``, the ``review_c1`` cases, ``review_c5_equal_keys_resume`` and ``review_c6_two_preemptors`` fail and are listed.
+     - None in this release. A version of ``mar_seq_dual`` with two ``mar_seq`` instances, in which the next job is dispatched once the running one will start no further tile, passed its own unit test but made top-level cases fail, among them a ``mar_cell`` drain assertion, and was left out.
+     - Measured by ``make test-top``, see ``doc/known_issues.rst``.
    * - E5
      - A periodic job of one GEMM with END_OF_JOB (PRIORITY 4, PERIOD 20,000 ticks, DEADLINE 10,000) is preempted after 500 cycles by a job of PRIORITY 1. ``mar_cmd`` pulses ``ctx_issue_eoj`` at the dispatch, which clears the released bit, so the suspended job is not ready until its next release and misses its deadline. The release queue also holds the next release by then, so standby can pick a context that holds a suspended descriptor.
      - high
@@ -225,8 +225,8 @@ Where a named test or run does not exist yet, the row says so.
    * - E7
      - A standby load gets SLVERR while another context runs. The error path of ``mar_seq`` retires the running job as DMA_ERROR. If the standby done is kept apart, the plan still sets ``ctx_preloaded`` on the error done, and the standby context later skips the load and computes on lines that kept their old contents, with status OK. The four tag streams already use ``tag[7:6]``, so standby loads have no tag of their own.
      - high
-     - Standby loads get their own tag stream and do not set the running job's error. An error done sets ``ctx_preloaded``, so the standby output moves on, together with a failed bit that makes the context's job load its first tile again.
-     - Not covered. Standby loads are not built, so the case cannot arise yet.
+     - In ``mar_seq``, standby loads of an instance never touch a running job's state, because a standby is held only by an idle instance. A failed standby load still raises ``pre_loaded``, and the job is retired as DMA_ERROR without a tile when it is dispatched. The specification states this.
+     - ``test-seq`` (standby load errors) passes. The standby handshake is built in ``mar_seq`` but not connected in this release, so the case cannot arise at the top level.
    * - E8
      - The first periodic context in release order within LEAD_TIME has a head that ``mar_cmd`` will not present, such as a SEM_WAIT before its GEMM or a GEMM that fails decode. Its ``ctx_preloaded`` bit never rises, so ``standby_ctx`` stays on it until its release, and a second periodic context due 10 ticks later is not loaded and misses the 64-cycle start.
      - medium
@@ -235,18 +235,18 @@ Where a named test or run does not exist yet, the row says so.
    * - E9
      - An ABORT of the standby context arrives while its strip loads are in flight. ``mar_cmd`` retires the waiting descriptor at once as SW_ABORT and drives the DMA abort only for a running context, so the record is written while loads of the descriptor still write its window. The context's next job can then be dispatched and load its first strips into the same lines, and because reads on different IDs may return in any order, a late fill of the aborted descriptor can overwrite them, which gives a wrong result with status OK.
      - high
-     - ``mar_seq`` stops the standby loads of an aborted context, and ``mar_cmd`` writes the record only once they have completed.
-     - Not covered. Standby loads are not built, so the case cannot arise yet.
+     - In ``mar_seq``, a dropped standby stops its loads and goes idle only once the loads in flight have landed, so the instance takes no job of that context before. A wrapper with two instances must also send every job of the standby's context to that instance.
+     - ``test-seq`` (drops in every phase followed by a job of the same context and window, with the dropped loads returned late) passes. The standby handshake is built in ``mar_seq`` but not connected in this release, so the case cannot arise at the top level.
    * - E10
      - The running job is half shape, and Q2 and Q3 are off. A full-shape periodic preemptor's loads finish just before its release, with LEAD_TIME covering the fetch and the loads as the specification says is enough. The plan raises ``quad_want`` only once the context is preloaded, so the power-up handshake starts then and the first tile waits for it.
      - medium
-     - ``quad_want`` rises when the standby job is taken. The specification must state that LEAD_TIME also covers the power-up of the quadrants that the running job does not use.
-     - Not covered. Standby loads are not built, so the case cannot arise yet.
+     - ``mar_seq`` raises ``quad_want`` at the end of a standby job's setup, and the specification counts the power-up of the quadrants that the running job does not use in LEAD_TIME.
+     - ``test-seq`` passes. The standby handshake is built in ``mar_seq`` but not connected in this release, so the case cannot arise at the top level.
    * - E11
      - A standby strip waits behind the running job's strip load. ``mar_dma`` splits one ``lo`` read command at a time and accepts the next only after the split ends, so at K = 1,024 a standby load waits about 700 cycles for a 32 KiB strip to issue its last burst, and its data then follows the rest of that strip. The standby tile is loaded about 1,000 cycles later than the lead time that the specification calls enough.
      - medium
-     - ``mar_dma`` gives standby loads a split state of their own that wins the read issue slot, or the specification adds one strip load of the running job to the lead time.
-     - Not covered. Standby loads are not built, so the case cannot arise yet.
+     - The specification counts one strip load of the running job in LEAD_TIME. A sequencer pair must also hold back the running instance's loads while a standby loads.
+     - Not covered. The standby handshake is built in ``mar_seq`` but not connected in this release, so the case cannot arise at the top level.
    * - E12
      - RESUME reads valid while the resumed descriptor runs. The plan clears it when the descriptor completes, and the specification clears it when the descriptor resumes.
      - low
@@ -265,5 +265,5 @@ Where a named test or run does not exist yet, the row says so.
    * - E15
      - The standby job of context S stays presented on ``pre_valid`` while ``mar_seq`` is still loading another standby context, and S is dispatched meanwhile. ``pre_valid`` cannot drop before the transfer, so ``mar_seq`` takes S's job later and loads its first strips while S's own job runs. With K chunks the A half of visit 0 is used again by visit 2, so a late standby fill overwrites a strip of the running job, and ``ctx_preloaded`` is set for a job that has already started.
      - medium
-     - ``mar_seq`` takes a standby job whose context is running, or has started at that descriptor since it was presented, without loading anything and without setting ``ctx_preloaded``.
-     - Not covered. Standby loads are not built, so the case cannot arise yet.
+     - A sequencer pair must take a presented standby job of a context that an instance holds or runs, and discard it without loading.
+     - Not covered. The standby handshake is built in ``mar_seq`` but not connected in this release, so the case cannot arise at the top level.

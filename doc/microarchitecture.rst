@@ -84,7 +84,6 @@ B(k, j) is read the same way from ``b_base`` with j and ``n_valid``.
 Rows at or above ``m_valid`` and columns at or above ``n_valid`` are fed as zero operands.
 ``mar_feed`` reports ``done`` with the tile's tag once every line read of the tile has been accepted, and ``mar_seq`` may then reuse the strips that the tile's ``a_release`` and ``b_release`` bits name.
 Feed and post ``done`` events come back in tile order, and ``mar_seq`` asserts this.
-The post commands of the two sequencer instances reach ``mar_post`` in the order in which their tiles start, because a flush drops tiles that the feed has accepted but not started.
 
 Array edges
 ~~~~~~~~~~~
@@ -125,10 +124,6 @@ The feed, the post unit and the DMA therefore need no view of the buffer table, 
 Jobs
 ~~~~
 
-``mar_top`` holds ``mar_seq_dual``, a wrapper of two ``mar_seq`` instances that share the tile, post and DMA ``lo`` channels (``uarch_seq.rst``, Two instances).
-One instance holds the tile channel while the other finishes the drain, post-processing and stores of the job before it, or loads the first strips of a standby job.
-``mar_cmd`` hands a decoded ``mar_gemm_t`` to ``mar_seq_dual`` on ``job``, and the wrapper passes it to one instance.
-``mar_seq`` reports ``done`` with OK or DMA_ERROR once every store of the job has its write response, and the wrapper passes one done per cycle to ``mar_cmd``.
-``mar_sched`` dispatches a context to ``mar_cmd`` only while ``seq_free`` is high (no job holds the tile channel and an instance can take one), and ``mar_cmd`` then passes that context's head descriptor to the wrapper.
-``job_stop`` tells ``mar_sched`` that the job holding the tile channel will start no further tile.
-Tile tags and ``lo`` DMA tags carry the instance number in ``tag[SEQ_INST_BIT]``, and ``mar_feed``, ``mar_post`` and ``mar_dma`` return them unchanged.
+``mar_cmd`` hands a decoded ``mar_gemm_t`` to ``mar_seq`` on ``job``.
+``mar_seq`` reports ``done`` with OK or DMA_ERROR once every store of the job has its write response.
+``mar_sched`` dispatches a context to ``mar_cmd`` only while ``seq_idle`` is high, and ``mar_cmd`` then passes that context's head descriptor to ``mar_seq``.

@@ -7,7 +7,7 @@ Loads, tiles and stores overlap.
 Every load is issued as soon as its buffer is free, so the strips of later tiles arrive while the array works on earlier ones.
 A preemption request stops the job at a tile boundary, has the feed drop the tiles it holds that have not started, and saves a resume point, and a job that arrives with a resume point continues from it.
 An idle unit can also take a standby job, run its setup and load only the strips of its first tile, and continue from there without repeating either when the same job is dispatched.
-Two instances sit behind ``mar_seq_dual``, described under Two instances below, and the parameter ``INST`` gives the instance number that every tag carries.
+``mar_top`` reaches the unit through ``mar_seq_dual`` (see `Wrapper`_), and the parameter ``INST`` gives the instance number that every tag carries.
 
 ::
 
@@ -574,132 +574,13 @@ Its budget is the 72,817-cycle target less 500 cycles for the descriptor fetch a
 
 Layout of the unit was not run.
 
-Two instances
--------------
+Wrapper
+-------
 
-``mar_top`` holds ``mar_seq_dual``, which contains two ``mar_seq`` instances (``INST`` 0 and 1) and shares the tile, post and DMA channels between them.
-One instance holds the tile channel (it is *front*) while the other drains the job before it, so the next job can set up, load and present its first tile while the previous one finishes its drain, post-processing and stores.
-An instance that is idle can also take a standby job and load the first strips of a would-be preemptor.
-Both instances receive the same ``job`` and ``pre_job`` buses, and the wrapper decides which one sees ``job_valid`` and ``pre_valid``.
+``mar_top`` holds ``mar_seq_dual``, whose ports are those of a sequencer pair: ``free`` and ``stop_valid`` towards ``mar_sched``, per-context abort requests, and the standby handshake towards ``mar_cmd``.
+In this release it holds one ``mar_seq`` instance (``INST`` 0).
+``free`` is the instance's ``idle`` and ``stop_valid`` is its ``done_valid``, so the next job is dispatched only once the instance is idle, and no standby job is taken (``pre_ready`` and ``ctx_preloaded`` are low).
+The instance's standby handshake and ``front`` are built and tested in ``test-seq`` but are not connected.
+An abort request reaches the instance while any context's request is pending and the instance is busy, which is exact because only one job is in flight.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Port
-     - Direction
-     - Description
-   * - ``free``
-     - out
-     - No instance is front, and one instance is idle without a standby job or holds a standby job. ``mar_sched`` dispatches only while it is high.
-   * - ``stop_valid``
-     - out
-     - Pulses in the first cycle in which ``front`` of an instance is low after being high. ``mar_sched`` ends the running context there.
-   * - ``idle``
-     - out
-     - Both instances idle, no standby job held or being dropped, and no done waiting in the merge register.
-   * - ``abort_pend``, ``abort_budget``
-     - in
-     - Per context, abort the dispatched job of that context, with ST_BUDGET_ABORT where ``abort_budget`` is set, else ST_SW_ABORT. Held by ``mar_top`` until the context's done.
-   * - ``ctx_abort_valid``, ``ctx_abort_ctx``
-     - in
-     - A register ABORT of a context, which drops a standby job of that context.
-   * - ``ctx_preloaded``
-     - out
-     - Per context, an instance holds a standby job of the context and its standby loads are complete.
-
-Job routing
-~~~~~~~~~~~
-
-A job whose context is that of a held standby goes to the instance that holds it.
-If the job equals the standby job field for field, the instance accepts it at once and continues from the standby state.
-Otherwise ``job_ready`` stays low, the wrapper raises ``pre_drop`` from the next cycle, and the job is taken once the instance is idle.
-A job of any other context goes to an idle instance without a standby job, instance 0 first.
-If there is none, it waits for the instance that drains the previous job, and the standby job stays loaded for its own dispatch.
-Only when no instance has a dispatched job is a standby job of another context dropped (instance 0 first), and the job then waits for that instance.
-
-``free`` stays high while one instance drains and the other holds a standby job.
-It must, because the preemptor's own job is dispatched in exactly that state, right after the preempted job leaves the tile channel.
-A job of another context dispatched then waits in the wrapper until the draining instance is idle, and ``mar_sched`` counts it as running from its dispatch.
-
-An instance that drops a standby job still owns its context until it is idle, because its loads in flight can still write the context's window.
-A job or a standby job of that context waits until then and is never sent to the other instance.
-This keeps a late fill of a dropped load from landing after a new load of the same lines.
-
-Standby routing
-~~~~~~~~~~~~~~~
-
-A standby job is taken and discarded (``pre_ready`` high, no instance sees ``pre_valid``) when its context is held as a standby job, is dispatched to an instance, or is on ``job`` in the same cycle.
-It waits while its context is being dropped.
-Otherwise it goes to an idle instance without a standby job that is not the target of a job presented in the same cycle.
-A register ABORT of a context drops its standby job, unless the job of that context is accepted by the same instance in that cycle.
-Low-port DMA commands of an instance that holds a standby job win the port over the other instance.
-
-Shared channels
-~~~~~~~~~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-
-   * - Channel
-     - Rule
-   * - Tile commands
-     - Only the front instance presents tiles. ``tile`` is taken from the instance whose ``tile_valid`` is high, and ``tile_boundary`` is the OR of both.
-   * - Feed start, feed done, post done
-     - Routed to the instance named by ``tag[SEQ_INST_BIT]``.
-   * - Post commands
-     - A FIFO of 8 instance numbers is pushed at every feed start, in start order. Only the instance at its head may pass ``post_valid``, and the handshake pops it.
-   * - DMA low port
-     - An instance that holds a standby job first, otherwise round robin. The grant is held while a command waits for ``dma_cmd_ready``. Completions are routed by ``tag[SEQ_INST_BIT]``. While one instance holds a standby job whose loads are not complete, the loads of the other instance are not presented, because ``mar_dma`` splits one low-port read at a time and a load already presented would hold the standby loads for a whole strip.
-   * - Feed flush
-     - ``feed_flush_req`` is the OR of both instances, and ``feed_flush_done`` goes to the requesting instance.
-   * - Done and resume record
-     - When both instances pulse ``done_valid`` in one cycle, instance 0 passes and instance 1 waits one cycle with its resume record in a one-entry register.
-   * - Preemption
-     - ``preempt_req`` goes to the front instance only.
-   * - Abort
-     - ``abort_req`` goes to the instance whose dispatched job has a context with ``abort_pend`` set. A standby job is never aborted this way.
-   * - Quadrants
-     - ``quad_want`` is the OR of both instances.
-
-The feed drops every tile it holds at a flush, whichever instance sent it.
-An instance leaves the tile channel only once all of its tiles have started, so a flush of the next job never drops a tile of the previous one.
-The wrapper counts the accepted and unstarted tiles of each instance in simulation and asserts this.
-
-The wrapper asserts that at most one instance is front and presents a tile, that a flush request comes only from the front instance, that no feed start arrives when the post order FIFO is full, that every routed start, done and completion belongs to an instance with a job (or, for a completion, a standby job), that the merge register is empty when an instance pulses done, and that the two instances never hold the same context.
-
-Verification of the wrapper
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``make test-dual`` runs ``dv/dual/tb_mar_seq_dual.sv`` with both ``mar_seq`` instances, assertions on and random initial state.
-The testbench drives the wrapper as ``mar_sched`` and ``mar_cmd`` would: a job is dispatched while ``free`` is high, a preemption is held until ``stop_valid`` and the suspended job is dispatched again with its resume record.
-It contains behavioural models of the feed (up to three unstarted tiles, starts in tile order with two drain registers, done after the tile's k-steps, and a flush that drops the unstarted tiles 1 to 5 cycles after the request, which must find none of the other instance), the post unit (done in command order once the tile's feed done has arrived) and the DMA (completions out of order after 4 to 80 cycles, with injected errors in one phase).
-A reference model of the routing rules above, written from this section, reads the ports of both instances in every cycle and predicts ``job_valid`` and ``pre_valid`` of each instance, ``pre_drop``, ``job_ready``, ``pre_ready``, ``ctx_preloaded``, ``free``, ``stop_valid``, ``idle``, ``feed_flush_req``, ``quad_want``, the DMA grant, the preemption and abort requests of each instance and the merged done with its resume record.
-Every post command must carry the tag of the next started tile, every tile and DMA command must carry its instance in ``tag[SEQ_INST_BIT]``, and every job must end with the expected status, with all of its tiles started exactly once over all its runs, and with a resume record that counts the tiles started so far.
-The phases are plain back-to-back jobs, one-tile jobs with and without preemptions, preemptions, aborts with both statuses, standby jobs that are matched, mismatched, kept while a job of another context waits for the draining instance, and dropped by a register ABORT, backpressure at 30 % ready, DMA errors, and reset under traffic.
-Two instances finish in the same cycle only when their last events differ, so a directed phase aborts a job that waits for its quadrants while the last completions of the other instance's job are released at offsets of 0 to 11 cycles from the abort.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run (seed 5)
-     - Result
-   * - Jobs accepted, each resumption counted
-     - 844, all passed, with 143 suspensions, 72 aborted jobs and one reset
-   * - Jobs per instance, and cycles with both instances busy
-     - 439 and 405, 44,912 cycles
-   * - Standby jobs taken, discarded and dropped
-     - 46, 40 and 18
-   * - Dones of both instances in one cycle
-     - 3
-   * - Cycles with post commands of both instances presented
-     - 2
-   * - Cycles in which a standby load won the DMA port over a waiting load of the other instance
-     - 97
-   * - The same test with seeds 7 and 23 (run by hand)
-     - 820 and 831 jobs accepted, all passed
-   * - Faults planted in a copy of the wrapper, before the eviction rule changed (abort of every busy instance, no discard of a standby job of a dispatched context, merge register never loaded)
-     - Each one failed the test
-
-A fault that lets an instance pass ``post_valid`` whatever the head of the order FIFO passed an earlier version of the test, in which the two instances never presented post commands together, and was not run again.
-With one standby job at a time, the eviction of a standby job (no instance idle and none with a dispatched job) does not arise in the test.
-Synthesis of ``mar_seq_dual`` was not run, and the Yosys elaboration of the wrapper with both instances (``proc`` and ``check -assert``) found no latch, loop or driver conflict.
+A version with two instances, in which the next job starts its tiles while the previous one drains and the idle instance loads a standby job, passed its own unit test but made top-level cases fail, among them a ``mar_cell`` drain assertion in ``decode_formats_window``, and is not part of this release (see ``doc/known_issues.rst``).
