@@ -19,8 +19,6 @@ OPERATORS = [
 ]
 
 TESTS = {"cell": "test-array"}
-# files whose unit test is not the one of their unit
-FILE_TESTS = {"rtl/mar_seq_dual.sv": "test-dual"}
 
 # ids continue from the first argument, 1 for a new table
 first = int(sys.argv[1]) if len(sys.argv) > 1 else 1
@@ -36,5 +34,5 @@ for number, row in enumerate(sys.stdin, start=first):
             break
     else:
         raise SystemExit(f"no operator applies to {path}:{line}")
-    test = FILE_TESTS.get(path, TESTS.get(unit, f"test-{unit}"))
+    test = TESTS.get(unit, f"test-{unit}")
     print(f"M{number:02d}\t{group}\t{unit}\t{path}\t{line}\t{text.strip()}\t{new.strip()}\t{test}")
