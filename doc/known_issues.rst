@@ -14,15 +14,13 @@ Failing tests
    * - Test
      - Reason
    * - ``abort_during_record``
-     - An ABORT written while the record of an END_OF_JOB descriptor is being written should be ignored, because that job has no descriptor left. The engine instead retires the next job's first descriptor as SW_ABORT. Whether the write lands before or after the record response in this case has not been traced.
+     - An ABORT written 3 cycles after the AW of an END_OF_JOB descriptor's record, 202 cycles before its response, should be ignored, because that job has no descriptor left. ``mar_cmd`` now ignores it (``test-cmd`` sweeps the ABORT over every cycle of the record's life), and ``mar_top`` passes an abort to ``mar_seq`` only when ``mar_cmd`` applies it, but the top-level case still retires the next job's first descriptor as SW_ABORT. Not diagnosed at the top level.
    * - ``preempt_release_k1024``, ``review_c1_fp8_by_fp8``, ``review_c1_int8_by_fp8_and_half``, ``review_c5_equal_keys_resume``, ``review_c6_two_preemptors``
-     - Preemption works and the resumed results are exact, but standby loads are not built, so the preempting job's first tile starts 535 to 3,304 cycles after the running tile's end against 64 (see Missed targets).
-   * - ``review_e5_periodic_resume``, ``sched_edf_periodic_wrap``
-     - A deadline passes (ERR_STATUS[1] and irq_err) that the reference model does not predict. It is believed to come from the preemption delay after the tile end, and was not diagnosed further.
-   * - ``periodic_4ctx_fp``
-     - A deadline passes at cycle 3,749 that the model does not predict, and from cycle 12,166 on the discipline model finds decisions naming a context other than the best ready one. Not diagnosed. A scheduler fault is not ruled out.
+     - Preemption works and the resumed results are exact, but standby loads are not connected at the top level and the next job is dispatched only once the sequencer is idle, so the preempting job's first tile starts hundreds to thousands of cycles after the running tile's end against 64 (see Missed targets).
+   * - ``review_e7_standby_slverr``, ``review_e9_abort_standby``, ``review_e10_half_to_full``, ``review_e15_standby_dispatched``
+     - The standby cases need standby loads at the top level, which this release does not connect, so their preempting first tiles start 459 to 25,514 cycles after the running tile's end or the release decision against 64, and in ``review_e15_standby_dispatched`` the first job passes its deadline.
    * - ``fmt_switch_one_ctx``, ``fmt_switch_ctx``
-     - The gap between the last k-step of one GEMM and the first of the next is 706 and 744 cycles against 64, because a GEMM is dispatched only when the sequencer is idle and then waits for its own loads. Within a GEMM, tiles of any format follow with a gap of 1 or 3 cycles (``test-array``).
+     - The gap between the last k-step of one GEMM and the first of the next is 706 and 744 cycles against 64, because a GEMM is dispatched only when the sequencer is idle and then waits for its own loads.
 
 Missed targets
 --------------
@@ -34,25 +32,29 @@ Missed targets
    * - Target
      - Reason
    * - Preemption start bound
-     - Measured by ``make test-top`` in every preemption case: the preempting first tile starts 27 to 33 cycles after the last of its data, decode, power and the running tile's end, within 64. From the running tile's end alone it takes 187 to 3,304 cycles, because standby loads are not built and the scheduler dispatches only once ``mar_seq`` is idle, after the drain, post-processing, stores and issued loads of the preempted job (review E4).
+     - Measured by ``make test-top`` in every preemption case before this release's scheduler and command changes: the preempting first tile starts 27 to 33 cycles after the last of its data, decode, power and the running tile's end, within 64. From the running tile's end alone it takes 187 to 3,304 cycles, because standby loads are not connected and the scheduler dispatches only once the sequencer is idle, after the drain, post-processing, stores and issued loads of the preempted job (review E4). A two-instance sequencer that dispatches at the running job's stop was built, but with it the first preempting tile still started 433 and 444 cycles after the tile end in ``preempt_release_k1024`` and ``review_c1_fp8_by_fp8``, because its standby loads waited behind the running job's 32 KiB strip loads. A change that holds those loads back was made and was not run at the top level. That version is not part of this release (see Features not built).
    * - Tile gap between separate jobs
-     - 706 and 744 cycles in ``fmt_switch_one_ctx`` and ``fmt_switch_ctx``, for the same reason.
+     - 706 and 744 cycles in ``fmt_switch_one_ctx`` and ``fmt_switch_ctx``, for the same reason. The gaps in ``next_job_overlap`` are 2,731 and 1,400 cycles.
    * - ``formal-sched-prove``
-     - Run once on this version with no strengthening invariants. Undecided at its 480 s limit with 27 property outputs proved. The bounded tasks (depth 10, and 7 for EDF, counting the reset step) reach a dispatch, but the first raised ``preempt_req`` appears only in step 10, so its rise and hold are checked in simulation only.
-   * - ``formal-cmd``, bounded task
-     - Proved to depth 24 only, and the first record appears near step 22. On a loaded machine the task ran out of time at step 23 inside ``make formal-cmd``, which then failed. Run alone with ``sby``, it passed to depth 24 in 17 minutes.
+     - Two attempts. PDR with lemmas on the first decision stage (``make formal-sched-prove``) was undecided at its 480 s limit with 29 property outputs proved. k-induction at depth 6 (``make formal-sched-induct``) passes its base case, but its induction step fails on the release-queue key assertion from a state that reset cannot reach (context numbers of 4 and above). Range assertions on those numbers were then added and pass ``test-sched``, but neither unbounded task was run again, and both runs predate the drain bits. The bounded task (``make formal-sched-bmc``) passes at depth 10 for fixed priority and rate monotonic and 7 for EDF, counting the reset step. A raised ``preempt_req`` appears only in step 10, which is the unit's own latency from reset.
+   * - Coverage
+     - ``make coverage`` was run on this release without the top-level cases and only on the units it does not change (``make coverage COVERAGE_TOP=0``), so the total and the plan points are not known, and sched, cmd, seq, post and top were not measured. Every measured unit is above 90% for lines and branches except the common wrappers, at 73.0% of lines and 85.7% of branches, because ``mar_sync`` and ``mar_reset_sync`` are instantiated only in ``mar_top`` and no unit test reaches them. Never reached: those two modules, the read-back of DISCIPLINE, STATUS, IRQ_ENABLE and ERR_ENABLE and two default arms in ``mar_regs``, the default arms of a state ``case`` in ``mar_feed``, ``mar_feed_fetch`` and ``mar_pwr``, and the age-limit ``else`` arm in ``mar_spad``.
+   * - Timing closure
+     - ``make synth-sched`` meets the slow corner with +39.75 ps (total negative slack 0) on the version before the drain bits, which add only registers beside the running bits and were not synthesized. ``make synth-seq`` gives +280 ps on the unit with its standby logic, on the compare of the whole job against the held standby job. ``mar_cmd`` was not synthesized on its own after this release's changes. The full-size ``make synth`` did not finish on this machine in two attempts in the previous release and was not run again, so there is no full-size slack or cell count.
+   * - Layout
+     - Only ``mar_cell`` and ``mar_pwr`` have been laid out. ``make pnr-seq``, run on the previous release's ``mar_seq``, stopped in clock-tree synthesis when hold repair reached the flow's buffer limit after 6,908 buffers, with a worst hold slack of -81 ps on paths from the ``job`` inputs straight into the job registers under the 37.5 ps minimum input delay of ``syn/constraint.sdc``. ``make pnr-cmd`` stopped after synthesis in two attempts: 440,705 cells with the descriptor buffer in flops, then 72,830 cells with it on eight ``fakeregfile_128x64`` macros, over the 40,000-cell limit above which a unit is laid out at reduced size. No reduced-size layout of ``mar_cmd`` was made.
+   * - Netlist simulation
+     - ``make gate`` on ``mar_top_small`` (4x4 array): the case ``gemm_31x31x31`` matches on the netlist, and every valid, ready and other control output is known in reset and after it, but ``gate-sim`` fails its own stricter check, because the read data and response of ``s_axil_rsp`` and the address and data payloads of ``m_axi_req`` are still unknown 16 cycles after reset. The full-size netlist has not been simulated.
+   * - EDF decision latency
+     - The 2-cycle decision after ``ctx_pending`` holds for up to two jobs of running release chains arriving in one cycle and while a free arrival group remains. Three or more such arrivals in one cycle, which ``mar_cmd`` can cause when the END_OF_JOB issues of two periodic contexts coincide with a doorbell of a third, hold back EDF decisions until they are inserted.
+   * - Small configuration with vectors or K chunks
+     - In the small configuration (``ARRAY_DIM`` = 4) the bias, scale and partial-sum words of one N tile are narrower than a line, and the post command carries no byte offset for them, so a block with bias, scale or K chunks and more than one N tile gives wrong results. Decode does not reject it, and ``test-seq-small`` keeps one N tile for such jobs. The shipped configuration is not affected.
    * - Mutant M21
      - Survives its unit test and is waived. It is believed equivalent (an out-of-range loop iteration), but its eqy proof did not run to completion.
-   * - Coverage
-     - ``make coverage`` was not run on this release, so the 90% line and branch figures are not known.
    * - Power at full size
      - ``make power`` gives 38.1% lower array power at 50% zero INT8 activations on an 8x8 array of the current cell (gate-level activity, all pins annotated). The 32x32 array was not measured: linking its netlist in OpenSTA alone took 8.4 GB and 14 minutes, and the 32x32 Verilator build of ``make power-full`` did not finish in 45 minutes on this machine. ``make power-full`` at 8x8 annotates only 1.7% of pins from the RTL activity and gives 48.6%, so it is no substitute.
-   * - Timing closure
-     - ``make synth-sched`` misses the slow corner by 63 ps (total negative slack -110 ps) on the find-first over the EDF array head from ``ctx_pending``. ``mar_cmd`` was not synthesized after this release's changes. The full-size ``make synth`` did not finish on this machine in two attempts. The second ran for over three hours and was still mapping the feed transposers, the largest register arrays, when it was stopped, so there is no full-size slack or cell count. Only ``mar_cell`` and ``mar_pwr`` were laid out (``make pnr``).
    * - Register arrays over 4,096 bits
      - The feed transposers (2 x 8,192 bits with 64 read ports) remain flops, so ``syn/top/config.mk`` raises the flow's memory limit to 16,384 bits, with the reason written there.
-   * - EDF decision latency
-     - The 2-cycle decision after ``ctx_pending`` holds for up to two jobs of running release chains arriving in one cycle and while a free arrival group remains. Three or more such arrivals in one cycle, which only the unit test makes, hold back EDF decisions until they are inserted.
    * - Configuration write before a doorbell
      - A PRIORITY, PERIOD or DEADLINE write to a context within three cycles before that context's own doorbell delays the doorbell's decision by up to two cycles.
    * - INT4 x INT4 in the direct layout
@@ -79,16 +81,22 @@ Weaknesses
      - A copy of ``mar_cmd`` without the re-arm of a blocked SEM_WAIT after a missed poll passed ``test-cmd`` seeds 1 and 2, so the unit test does not reach that race.
    * - DMA abort of command-port work
      - A copy of ``mar_dma`` whose abort also cancels descriptor fetches and records passed ``test-dma``. Only an assertion in ``mar_dma`` catches it.
-   * - Feed flush depth
-     - The feed can hold up to seven accepted tiles that have not started. ``test-feed`` dropped at most five in one flush.
    * - Quadrant state across jobs
      - A quadrant found idle by the next GEMM is not reset again. The array holds no state across tiles, and the top-level cases pass, but no test targets it.
    * - Module size
-     - ``mar_sched.sv`` (about 1,000 lines of logic), ``mar_post.sv`` (845 lines) and ``mar_cmd.sv`` (about 560 lines of logic plus declarations) are at or over the 600-line guide and are not split.
-   * - Abort in the dispatch cycle
-     - ``mar_top`` holds the abort request for a job from the cycle after its dispatch handshake. An ABORT of that context in the handshake cycle itself is recorded as SW_ABORT by ``mar_cmd``, but ``mar_seq`` is not told, so the GEMM runs all its tiles first. Found by reading the logic. No test lands a write in that cycle.
-   * - Synthesized netlist checks
-     - The synthesized netlist has not been run through a top-level test or started from X in Icarus.
+     - ``mar_sched.sv`` (1,270 lines), ``mar_seq.sv`` (996 lines) and ``mar_seq_issue.sv`` (793 lines) are over the 600-line guide and are not split. ``mar_cmd.sv`` is 818 lines with about 490 of logic.
+   * - Synthesized netlist
+     - Only the small configuration's netlist has been simulated (see Missed targets).
+   * - Aperiodic deadline after a queued job
+     - For an aperiodic context with jobs queued behind each other, the next job's deadline starts at the previous job's END_OF_JOB record, while the specification starts it when the job becomes the context's head job. Found by reading the logic, not tested.
+   * - Release window after END_OF_JOB
+     - The released bit of a periodic context stays set for two cycles after its END_OF_JOB issues, so a decision in that window can name a context whose next job is not released yet. No dispatch can follow, because ``mar_cmd`` takes longer to decode the next head. Found by reading the logic.
+   * - Standby in the sequencer
+     - ``mar_seq``'s standby handshake and ``front`` are tested only in ``test-seq``. No test drops a resumed standby while it passes over finished tiles.
+   * - Abort test coverage in ``test-cmd``
+     - The testbench skips an ABORT when the dispatched job's descriptor is still unknown behind an unresolved earlier abort. ``mar_seq`` learns of an abort a cycle after ``mar_cmd`` decides it.
+   * - Post sub-modules
+     - The type parameters of ``mar_post_load`` and ``mar_post_intake`` default to ``logic``, so they cannot be used without ``mar_post`` supplying its structs, and ``mar_post_intake`` takes a ``line_count`` input that only its assertion reads.
 
 Features not built
 ------------------
@@ -100,12 +108,11 @@ Features not built
    * - Feature
      - State
    * - Standby prefetch
-     - ``mar_sched`` names the standby context on ``standby_valid`` and ``standby_ctx``, and ``mar_cmd`` presents its decoded GEMM to ``mar_seq``, but ``mar_seq`` does not load it (``pre_ready`` and ``ctx_preloaded`` are held low), so LEAD_TIME has no effect on loads. Reviews E7 to E11 and E15 apply when it is built.
+     - ``mar_sched`` names the standby context, ``mar_cmd`` presents its decoded GEMM, and ``mar_seq`` can take it, load its first tile and hold it until its dispatch (``test-seq``), but ``mar_seq_dual`` holds one instance and does not connect the handshake, so LEAD_TIME has no effect on loads. Reviews E7 to E11 and E15 apply.
    * - Next job while the sequencer finishes
-     - The scheduler dispatches only when ``mar_seq`` is idle, so a preempting or following job waits for the previous job's drain, post-processing, stores and issued loads (review E4).
+     - ``mar_seq_dual`` holds one ``mar_seq``, so a preempting or following job waits for the previous job's drain, post-processing, stores and issued loads (review E4). A two-instance version was built and passed its unit test, but in ``make test-top`` it tripped the ``mar_cell`` drain assertion in ``decode_formats_window``, its dispatch at the running job's stop broke the RESUME read-backs of ``abort_suspended`` and the ``kchunk_preempt`` cases, and ``budget_overrun_abort`` and ``abort_in_dispatch_cycle`` failed. None of these was diagnosed, so it is not part of this release.
    * - Periodic release restart
      - A periodic job that becomes pending long after its release time keeps its old release and deadline (review D9).
-   * - Descriptor fetch and record errors
-     - A failed descriptor fetch or record write leaves the end of the job as the specification does not yet state it (review D16).
    * - Non-GEMM descriptors behind a GEMM
      - A NOP or SEM_SIGNAL waits for its context's GEMM to complete, so a waiter on another context can stay blocked behind a long job (reviews D7 and D8).
+

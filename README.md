@@ -31,14 +31,14 @@ The engine fetches, schedules and runs them, and writes a completion record for 
 - Tile sequencer with B-panel reuse across M blocks, a double-buffered A panel, double-buffered output blocks and strip loads issued as soon as their buffers free.
 - 512 KiB scratchpad of 16 banks with an XOR bank hash, A and B in separate bank halves, feed priority and a bounded wait for every other requestor.
 - 256-bit AXI4 master with 16 reads and 8 writes outstanding, 2D unaligned loads and stores, 4 KiB-safe bursts and error recovery per command.
-- 32 contexts with descriptor rings, two prefetched descriptors per context, descriptor checks, NOP, FENCE, semaphores, in-order completion records, SKIPPED propagation after a failure, and interrupts.
+- 32 contexts with descriptor rings, two prefetched descriptors per context, descriptor checks, NOP, FENCE, semaphores, in-order completion records, SKIPPED propagation after a failure, a defined end for failed descriptor fetches and record writes, and interrupts.
 - Scheduler with fixed-priority, rate-monotonic and EDF sorted shift arrays kept together, so the discipline can be switched while running, periodic release from a sorted release queue, a 48-bit wrap-safe time base with prescaler, deadline-miss flags and budget overrun detection.
 - Preemption at output-tile boundaries: a strictly better ready context stops the running GEMM, tiles that the feed holds but has not started are dropped, the resume point is saved in the context table, and the job later continues from it with exact results, also within K chunks.
 - Budget overrun with OVERRUN_ABORT, and a software abort of any context (running, suspended, waiting on a semaphore or pending), which cancels its queued DMA work and retires the rest of its job as SKIPPED.
 - Quadrant power-switch sequencing per job shape. A quadrant that no running GEMM uses is clock-gated at once and switched off when no work is pending, or after 4,096 idle cycles. An AMBA Q-channel accepts only when the engine is quiescent.
 - AXI4-Lite register block with identification, per-context status, error capture, interrupt views and performance counters, and a C header, `sw/mar_regs.h`.
 
-Standby prefetch selects and decodes a would-be preemptor but does not load its operands yet, and the next job is dispatched only once the sequencer is idle, so a preempting job starts well after the running tile's end. `doc/known_issues.rst` lists every open item.
+Standby prefetch selects and decodes a would-be preemptor, and the sequencer can load a standby job's first tile, but the two are not connected in this release. The next job is dispatched only once the sequencer is idle, so a preempting job starts well after the running tile's end. `doc/known_issues.rst` lists every open item.
 
 ## Measured results
 
@@ -54,16 +54,17 @@ Figures come from the make target named in each row, run on the shipped configur
 | Toggles in the array and post-processing while idle | none | no change in any of 175,905 traced signals over 10,000 idle cycles after jobs with every quadrant off, over 2,500 cycles with every quadrant powered and gated while a periodic job waits, and over 10,000 cycles while a context is blocked (the check sees 4.5 million changes in a window over a running tile) | `make test-top` (cases `idle_after_jobs`, `idle_between_periodic_jobs`, `idle_blocked_wait`) |
 | Mutants | 30 drawn, each killed or proved equivalent, at most two waived | 23 killed, 6 proved equivalent with eqy, 1 waived (M21, proof unfinished) | `make mutants` |
 | DMA load streaming rate, 32 KiB at 200-cycle latency | 32 B per cycle peak | 32.0 B per cycle from first to last line | `make test-dma` |
-| Worst setup slack at 1.876 ns, slow corner, after synthesis and before placement | 0 ps or more | `mar_cell` +528 ps (with FP8), `mar_seq` +376 ps, `mar_sched` -63 ps (missed, total -110 ps), `mar_cmd` +1 ps before this release's changes | `make synth-cell`, `synth-seq`, `synth-sched`, `synth-cmd` |
+| Worst setup slack at 1.876 ns, slow corner, after synthesis and before placement | 0 ps or more | `mar_cell` +528 ps (with FP8), `mar_seq` +280 ps (34,987 cells), `mar_sched` +39.75 ps before its drain bits were added, `mar_cmd` +1 ps in the previous release and not run on this one | `make synth-cell`, `synth-seq`, `synth-sched`, `synth-cmd` |
 
-The proofs below were run on the scheduler, command and power units as they stand. Line and branch coverage (`make coverage`) was not run on this release.
+The proofs below were run on the scheduler, command and power units, on the versions the table names. Line and branch coverage (`make coverage COVERAGE_TOP=0`) was run only on the units this release does not change, without the top-level cases, and is listed in `doc/coverage.rst`.
 
 | Proof | Properties | Result |
 |---|---|---|
-| `formal-sched-bmc` | the dispatched context is the best ready one, no false preemption request, no entry duplicated or lost, no periodic context released before its release time | bounded, depth 10 (fixed priority, rate monotonic) and 7 (EDF), pass. The first preemption request appears in step 10 |
-| `formal-sched-prove` | the same, unbounded | undecided at its 480 s limit |
+| `formal-sched-bmc` | the dispatched context is the best ready one, no false preemption request, no entry duplicated or lost, no periodic context released before its release time | bounded, depth 10 (fixed priority, rate monotonic) and 7 (EDF), pass, on the version with drain bits. The first preemption request appears in step 10 |
+| `formal-sched-prove` | the same, unbounded, with lemmas on the first decision stage | undecided at its 480 s limit, run before the drain bits |
+| `formal-sched-induct` | the same, k-induction at depth 6 | base case passes, induction step fails from a state that reset cannot reach, run before the drain bits |
 | `formal-cmd` | every descriptor retired exactly once and in ring order | unbounded (abc pdr), pass |
-| `formal-cmd` | the consumer index never passes the producer index, records name submitted descriptors | bounded, depth 24, pass when run alone with `sby` (the make target ran out of time at step 23 on a loaded machine) |
+| `formal-cmd` | the consumer index never passes the producer index, records name submitted descriptors, with two jobs in the sequencer model | bounded, depth 24, pass in 12 minutes inside `make formal-cmd` |
 | `formal-pwr` | no quadrant gated while busy, no Q-channel accept with work pending | unbounded, pass |
 
 Full-size synthesis (`make synth`) was started but did not finish. Layout (`make pnr`) has been run on `mar_cell` and `mar_pwr` only, as listed under Running.
@@ -101,6 +102,7 @@ Without `-j` the targets run one after another.
 | `mutants` | the 30 one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy of the design and run against its unit test. These are deliberate test bugs, never a switch in the product. Rows whose line was removed by later edits are kept in `dv/mutants/retired.tsv`, and `dv/mutants/redraw.py` draws their replacements. |
 | `pnr`, `pnr-<unit>` | outside CI: layout of single units with the OpenROAD flow to routed design and sign-off timing at both corners |
 | `power`, `synth-<unit>`, `synth` | outside CI: the gate-level power measurement, single-unit slow-corner synthesis and full-size synthesis with the OpenROAD flow |
+| `gate`, `gate-synth`, `gate-rtl`, `gate-sim` | outside CI: one top-level case on the synthesized netlist of `mar_top_small` in Icarus from unknown state, and on its RTL in Verilator |
 
 Layout results of single units, each run once outside CI:
 
@@ -110,7 +112,7 @@ Layout results of single units, each run once outside CI:
 | `mar_pwr`, full size | 250 after synthesis | every net routed, 0 router DRC violations | +640.2 ps (WC), +701.4 ps (BC) | +5.7 ps (WC), +24.3 ps (BC) | `make pnr-pwr JOBS=2` |
 
 The false paths of `syn/constraint.sdc` on `qreq_n` and `pwr_ack` also match the `mar_pwr` inputs of those names, which come from synchronizers inside `mar_top`, so those two input paths of the `mar_pwr` layout are not timed.
-`mar_seq`, `mar_sched` and `mar_cmd` are in `make pnr` but have not been laid out.
+`make pnr-seq` stopped in clock-tree synthesis when hold repair reached the flow's buffer limit on the paths from the `job` inputs into the job registers, and `make pnr-cmd` stopped after synthesis at 72,830 cells, over the 40,000-cell limit above which a unit is laid out at reduced size. `mar_sched` has not been laid out.
 
 Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with abc and yices, Icarus Verilog for `make power`, and Python 3 with NumPy 2.4.6 and ml-dtypes 0.7.0 (installed by `.ci/run`) are needed.
 The OpenROAD flow scripts (`FLOW_HOME`) and the ASAP7 platform are needed for the synthesis targets.
@@ -121,7 +123,7 @@ The OpenROAD flow scripts (`FLOW_HOME`) and the ASAP7 platform are needed for th
 The last run before the job server took 4,021 s on an 8-core machine.
 With the job server, a run of `.ci/run` on a clean clone with an empty HOME took 37.5 minutes in all on this 8-core machine, of which `make -j8 JOBS=8 lint test elab mutants` took 2,245 s (a synthesis ran beside it). Every unit test and all 166 top-level cases passed, with the cases of `dv/xfail.txt` printing XFAIL, and of the 30 mutants 23 were killed, 6 proved equivalent and M21 waived.
 Much of that time goes to the 32x32 array, for which Verilator emits the cell's logic once for each of the 1,024 cells (144 MB of C++ for the array testbench alone).
-The times below were measured on this shared 8-core machine at a load average of 19 to 36, each target alone without the job server and together under `make -j3 JOBS=3` with it, so they are not a clean comparison.
+The times below were measured on the previous release, on this shared 8-core machine at a load average of 19 to 36, each target alone without the job server and together under `make -j3 JOBS=3` with it, so they are not a clean comparison. `test-seq` now builds three testbenches (two instance numbers and the small configuration), so its figure no longer holds.
 
 | Target | Alone (s) | Under `make -j3` (s) |
 |---|---|---|
