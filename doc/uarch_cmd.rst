@@ -336,7 +336,7 @@ The same two properties are checked by concurrent assertions and the scoreboard 
 Liveness (every submitted descriptor is eventually retired) is not part of the proof and is covered by the watchdog of the unit test.
 
 The unit test (``make test-cmd``) runs the shipped configuration against a behavioral DMA with memory (random latency up to 220 cycles, interleaved beats, fetch and record errors), a sequencer model, a scheduler model, random doorbells on 13 contexts and a model of the resume registers of ``mar_regs``.
-The sequencer model holds up to two jobs of different contexts, as the two instances of ``mar_seq`` do, and the scheduler model dispatches whenever it has room, so one job often drains while the next runs.
+The sequencer model holds up to two jobs of different contexts, as a pair of sequencer instances would (``mar_seq_dual`` holds one in this release), and the scheduler model dispatches whenever it has room, so one job often drains while the next runs.
 Each job ends after its own random delay, so the ``done`` pulses come in either order, one per cycle, with OK or DMA_ERROR, or the job is suspended (up to four times per descriptor) with a random resume point.
 The model stops a job that it holds when that context is aborted and reports SW_ABORT, and, like ``mar_seq``, it does not see an abort that comes before it has taken the job.
 Descriptors mix NOP, GEMM, SEM_SIGNAL, SEM_WAIT, FENCE, IRQ and END_OF_JOB with every kind of bad descriptor, including windows that are too small or cross a half.

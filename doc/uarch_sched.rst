@@ -223,6 +223,7 @@ The running context is the one whose job holds the tile channel.
 It runs from the dispatch handshake until the registered ``job_stop``, which ``mar_seq_dual`` raises when the job will start no further tile.
 The job then drains in its sequencer instance (the tiles in the array, post-processing and stores) until the registered ``job_done_valid`` for its context, and the next job can be dispatched meanwhile.
 A draining context is left out of the ready set, because ``mar_cmd`` cannot dispatch it again before the done, whether its job was suspended or completed.
+In this release ``mar_seq_dual`` holds one sequencer instance, so ``job_stop`` and the done come in the same cycle and no job drains while another runs.
 
 ``dispatch_valid`` is raised with the last decided context when CTRL.ENABLE is set, ``dispatch_hold`` is low, the registered ``seq_free`` is high, no context runs, no decision is in flight, and the decided context is still ready and has ``ctx_head_ready``.
 It is held with a stable ``dispatch_ctx`` until ``dispatch_ready``.
