@@ -216,12 +216,12 @@ Where a named test or run does not exist yet, the row says so.
      - A periodic job of one GEMM with END_OF_JOB (PRIORITY 4, PERIOD 20,000 ticks, DEADLINE 10,000) is preempted after 500 cycles by a job of PRIORITY 1. ``mar_cmd`` pulses ``ctx_issue_eoj`` at the dispatch, which clears the released bit, so the suspended job is not ready until its next release and misses its deadline. The release queue also holds the next release by then, so standby can pick a context that holds a suspended descriptor.
      - high
      - For a GEMM, ``ctx_issue_eoj`` pulses when the descriptor retires for any reason other than a suspend, not at its dispatch, and no descriptor of the next job issues before that pulse. Local descriptors keep the present rule.
-     - ``test-cmd`` and the top-level case ``review_e5_periodic_resume``, which fails on a deadline that passes and is listed.
+     - ``test-cmd`` and the top-level case ``review_e5_periodic_resume``, which passes. Its DEADLINE was raised to 19,000 ticks because the job's strips alone take longer than the earlier 10,000, and a job left waiting for its next release still misses it.
    * - E6
      - An ABORT write 1 to 7 cycles after the context's dispatch handshake, or an overrun with OVERRUN_ABORT in the same cycles (BUDGET of 4 or less, or a resumed job whose saved count equals BUDGET), arrives while the job is still on its way to ``mar_seq``, which takes 6 to 8 cycles. ``mar_top`` forwards it as a one-cycle pulse gated by ``ctx_running``, ``mar_seq`` is idle and ignores it, and the GEMM completes with OK. The overrun abort is lost for the rest of the job.
      - high
      - ``mar_top`` holds the abort request to ``mar_seq`` from the abort or overrun until the job's done, and ``mar_cmd`` records the job as SW_ABORT whatever its done reports.
-     - ``test-cmd`` and the top-level cases ``review_e6_abort_at_dispatch_d0``, ``_d2`` and ``_d4``, which pass. ``review_e6_overrun_at_resume`` was not written.
+     - ``test-cmd`` and the top-level cases ``review_e6_abort_at_dispatch_d0``, ``_d2``, ``_d4`` and ``review_e6_overrun_at_resume``, which pass.
    * - E7
      - A standby load gets SLVERR while another context runs. The error path of ``mar_seq`` retires the running job as DMA_ERROR. If the standby done is kept apart, the plan still sets ``ctx_preloaded`` on the error done, and the standby context later skips the load and computes on lines that kept their old contents, with status OK. The four tag streams already use ``tag[7:6]``, so standby loads have no tag of their own.
      - high

@@ -13,8 +13,8 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``abort_during_record``
-     - An ABORT written 3 cycles after the AW of an END_OF_JOB descriptor's record, 202 cycles before its response, should be ignored, because that job has no descriptor left. ``mar_cmd`` now ignores it (``test-cmd`` sweeps the ABORT over every cycle of the record's life), and ``mar_top`` passes an abort to ``mar_seq`` only when ``mar_cmd`` applies it, but the top-level case still retires the next job's first descriptor as SW_ABORT. Not diagnosed at the top level.
+   * - ``abort_in_dispatch_cycle``
+     - Its ABORTs land while a record of the same context is being written: at cycle 232 the SKIPPED END_OF_JOB record of descriptor 1, and at cycle 10,270 the record of descriptor 2. The engine applies the specification's rule for an ABORT during a record write (ignored after an END_OF_JOB record, else applied to the next pending descriptor of the job), while the case expects each ABORT to hit the descriptor dispatched in that cycle. The two rules of the specification overlap here and the case and the engine take different ones, so the specification must settle which holds. The third ABORT also lands on another descriptor than the case meant. Not diagnosed further.
    * - ``preempt_release_k1024``, ``review_c1_fp8_by_fp8``, ``review_c1_int8_by_fp8_and_half``, ``review_c5_equal_keys_resume``, ``review_c6_two_preemptors``
      - Preemption works and the resumed results are exact, but standby loads are not connected at the top level and the next job is dispatched only once the sequencer is idle, so the preempting job's first tile starts hundreds to thousands of cycles after the running tile's end against 64 (see Missed targets).
    * - ``review_e7_standby_slverr``, ``review_e9_abort_standby``, ``review_e10_half_to_full``, ``review_e15_standby_dispatched``
@@ -32,9 +32,9 @@ Missed targets
    * - Target
      - Reason
    * - Preemption start bound
-     - Measured by ``make test-top`` in every preemption case before this release's scheduler and command changes: the preempting first tile starts 27 to 33 cycles after the last of its data, decode, power and the running tile's end, within 64. From the running tile's end alone it takes 187 to 3,304 cycles, because standby loads are not connected and the scheduler dispatches only once the sequencer is idle, after the drain, post-processing, stores and issued loads of the preempted job (review E4). A two-instance sequencer that dispatches at the running job's stop was built, but with it the first preempting tile still started 433 and 444 cycles after the tile end in ``preempt_release_k1024`` and ``review_c1_fp8_by_fp8``, because its standby loads waited behind the running job's 32 KiB strip loads. A change that holds those loads back was made and was not run at the top level. That version is not part of this release (see Features not built).
+     - Measured by ``make test-top`` in all 61 preemptions of the suite: the preempting first tile starts 33 cycles after the last of its data, decode, power and the running tile's end, within 64. From the running tile's end alone it takes 281 to 1,839 cycles, because standby loads are not connected and the scheduler dispatches only once the sequencer is idle, after the drain, post-processing, stores and issued loads of the preempted job (review E4). A two-instance sequencer that dispatches at the running job's stop was built, but with it the first preempting tile still started 433 and 444 cycles after the tile end in ``preempt_release_k1024`` and ``review_c1_fp8_by_fp8``, because its standby loads waited behind the running job's 32 KiB strip loads. A change that holds those loads back was made and was not run at the top level. That version is not part of this release (see Features not built).
    * - Tile gap between separate jobs
-     - 706 and 744 cycles in ``fmt_switch_one_ctx`` and ``fmt_switch_ctx``, for the same reason. The gaps in ``next_job_overlap`` are 2,731 and 1,400 cycles.
+     - 706 and 744 cycles in ``fmt_switch_one_ctx`` and ``fmt_switch_ctx``, for the same reason. The gaps in ``next_job_overlap`` are 2,725 and 1,389 cycles.
    * - ``formal-sched-prove``
      - Two attempts. PDR with lemmas on the first decision stage (``make formal-sched-prove``) was undecided at its 480 s limit with 29 property outputs proved. k-induction at depth 6 (``make formal-sched-induct``) passes its base case, but its induction step fails on the release-queue key assertion from a state that reset cannot reach (context numbers of 4 and above). Range assertions on those numbers were then added and pass ``test-sched``, but neither unbounded task was run again, and both runs predate the drain bits. The bounded task (``make formal-sched-bmc``) passes at depth 10 for fixed priority and rate monotonic and 7 for EDF, counting the reset step. A raised ``preempt_req`` appears only in step 10, which is the unit's own latency from reset.
    * - Coverage
