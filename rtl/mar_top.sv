@@ -421,8 +421,7 @@ module mar_top
     end else begin
       job_open_q <= (job_open_q | dispatch_onehot) & ~done_onehot;
       abort_pend_q <= (abort_pend_q | seq_abort_pend) & ~done_onehot;
-      abort_budget_q <= (abort_pend_q & abort_budget_q)
-          | (~abort_pend_q & abort_budget_now);
+      abort_budget_q <= seq_abort_budget;
     end
   end
 
