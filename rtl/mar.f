@@ -11,6 +11,9 @@ rtl/mar_regs_stat.sv
 rtl/mar_regs.sv
 rtl/mar_sched_queue.sv
 rtl/mar_sched_release.sv
+rtl/mar_sched_order.sv
+rtl/mar_sched_decide.sv
+rtl/mar_sched_budget.sv
 rtl/mar_sched.sv
 rtl/mar_cmd_arbiter.sv
 rtl/mar_cmd_decode.sv

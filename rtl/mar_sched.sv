@@ -71,12 +71,7 @@ module mar_sched
 
   localparam int unsigned TimeW = CFG.TIME_W;
   localparam int unsigned NumGroups = 4;
-  localparam int unsigned GroupW = $clog2(NumGroups);
-  localparam int unsigned BudgetW = REL_TIME_W;
   localparam int unsigned NumLate = 2;
-  localparam int unsigned NumCand = NumGroups + 2 + NumLate;
-  localparam int unsigned CandNow = NumGroups + 1;
-  localparam int unsigned CandLate = NumGroups + 2;
 
   typedef logic [TimeW-1:0] time_t;
   typedef logic [CTX_ID_W-1:0] ctx_id_t;
@@ -90,35 +85,6 @@ module mar_sched
 
   function automatic time_t to_time(logic [REL_TIME_W-1:0] value);
     return TimeW'(value);
-  endfunction
-
-  localparam int unsigned PickW = TimeW > REL_TIME_W ? TimeW : REL_TIME_W;
-
-  typedef struct packed {
-    ctx_id_t          id;
-    logic [PickW-1:0] key;
-  } pick_t;
-
-  localparam int unsigned TreeLevels = $clog2(NumCtx);
-  localparam int unsigned TreeW = 1 << TreeLevels;
-
-  // lowest hit entry, as a tree of pairs
-  function automatic void first_hit(input logic [NumCtx-1:0] hit, input pick_t item[NumCtx],
-                                    output logic any, output pick_t pick);
-    logic  [TreeW-1:0] node_hit;
-    pick_t             node     [TreeW];
-    for (int i = 0; i < TreeW; i++) begin
-      node_hit[i] = i < NumCtx ? hit[i] : 1'b0;
-      node[i]     = i < NumCtx ? item[i] : '0;
-    end
-    for (int level = 0; level < TreeLevels; level++) begin
-      for (int i = 0; i < (TreeW >> (level + 1)); i++) begin
-        node[i]     = node_hit[2*i] ? node[2*i] : node[2*i+1];
-        node_hit[i] = node_hit[2*i] || node_hit[2*i+1];
-      end
-    end
-    any  = node_hit[0];
-    pick = node[0];
   endfunction
 
   // input registers
@@ -330,534 +296,75 @@ module mar_sched
 
   assign deadline_passed = passed_q;
 
-  // arrival groups
-  logic    [   NumCtx-1:0] group_q        [NumGroups];
-  time_t                   group_time_q   [NumGroups];
-  logic    [   GroupW-1:0] young_q;
-  logic    [NumGroups-1:0] group_busy;
-  logic    [NumGroups-1:0] group_match;
-  logic                    group_join;
-  logic                    group_alloc;
-  logic    [   GroupW-1:0] group_target;
-  logic    [   NumCtx-1:0] group_view     [NumGroups];
-  time_t                   group_time_view[NumGroups];
-  logic    [   NumCtx-1:0] grouped_q;
-  logic    [   NumCtx-1:0] group_leave;
-  logic    [   NumCtx-1:0] arrive_now;
-  logic    [   NumCtx-1:0] arrive_late;
-  logic    [   NumCtx-1:0] late_pick      [  NumLate];
-  logic    [  NumLate-1:0] late_alloc;
-  logic    [   GroupW-1:0] late_target    [  NumLate];
-  time_t                   late_time      [  NumLate];
-  ctx_id_t                 late_id        [  NumLate];
-  time_t                   late_off       [  NumLate];
-
-  // Arrivals that start now share a group. A job of a running release chain starts at its
-  // release time instead, so the lowest and the highest such arrival each take a free group of
-  // their own, and any other one waits for its insert. A doorbell and an END_OF_JOB issue
-  // usually bring at most two such arrivals in one cycle.
-  assign arrive_now  = arrive & ~chained;
-  assign arrive_late = arrive & chained;
-
-  always_comb begin
-    for (int k = 0; k < NumLate; k++) begin
-      late_pick[k] = '0;
-      late_time[k] = '0;
-      late_id[k]   = '0;
-      late_off[k]  = '0;
-    end
-    for (int c = NumCtx - 1; c >= 0; c--) begin
-      if (arrive_late[c]) begin
-        late_pick[0]    = '0;
-        late_pick[0][c] = 1'b1;
-        late_time[0]    = rel_time[c];
-        late_id[0]      = ctx_id_t'(c);
-        late_off[0]     = to_time(dline[c]);
-      end
-    end
-    for (int c = 0; c < NumCtx; c++) begin
-      if (arrive_late[c]) begin
-        late_pick[1]    = '0;
-        late_pick[1][c] = 1'b1;
-        late_time[1]    = rel_time[c];
-        late_id[1]      = ctx_id_t'(c);
-        late_off[1]     = to_time(dline[c]);
-      end
-    end
-  end
-
-  always_comb begin
-    group_join   = 1'b0;
-    group_alloc  = 1'b0;
-    group_target = '0;
-    late_alloc   = '0;
-    for (int k = 0; k < NumLate; k++) late_target[k] = '0;
-    for (int g = 0; g < NumGroups; g++) begin
-      group_busy[g]  = |group_q[g];
-      group_match[g] = group_busy[g] && group_time_q[g] == time_q;
-    end
-    for (int g = NumGroups - 1; g >= 0; g--) begin
-      if (!group_busy[g]) begin
-        group_alloc  = 1'b1;
-        group_target = GroupW'(g);
-      end
-    end
-    for (int g = NumGroups - 1; g >= 0; g--) begin
-      if (group_match[g]) begin
-        group_join   = 1'b1;
-        group_target = GroupW'(g);
-      end
-    end
-    if (group_join || !(|arrive_now)) group_alloc = 1'b0;
-    for (int g = 0; g < NumGroups; g++) begin
-      if (!group_busy[g] && !(group_alloc && group_target == GroupW'(g))) begin
-        late_alloc[1]  = late_alloc[0];
-        late_target[1] = late_target[0];
-        late_alloc[0]  = 1'b1;
-        late_target[0] = GroupW'(g);
-      end
-    end
-    late_alloc[0] = late_alloc[0] && (|arrive_late);
-    late_alloc[1] = late_alloc[1] && (late_pick[1] != late_pick[0]) && (|arrive_late);
-  end
-
-  always_comb begin
-    grouped_q = '0;
-    for (int g = 0; g < NumGroups; g++) begin
-      group_view[g] = group_q[g] & ~arrive;
-      if ((group_join || group_alloc) && group_target == GroupW'(g)) group_view[g] |= arrive_now;
-      group_time_view[g] = group_time_q[g];
-      if (group_alloc && group_target == GroupW'(g)) group_time_view[g] = time_q;
-      for (int k = 0; k < NumLate; k++) begin
-        if (late_alloc[k] && late_target[k] == GroupW'(g)) begin
-          group_view[g] |= late_pick[k];
-          group_time_view[g] = late_time[k];
-        end
-      end
-      grouped_q |= group_q[g];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      young_q <= '0;
-      for (int g = 0; g < NumGroups; g++) group_q[g] <= '0;
-    end else begin
-      if (group_alloc) young_q <= group_target;
-      else if (late_alloc[0]) young_q <= late_target[0];
-      for (int g = 0; g < NumGroups; g++) group_q[g] <= group_view[g] & ~group_leave;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int g = 0; g < NumGroups; g++) group_time_q[g] <= group_time_view[g];
-  end
-
-  // queue maintenance state
-  logic    [    NumCtx-1:0] member_q;
-  logic    [    PRIO_W-1:0] prio_q       [NumCtx];
-  logic    [REL_TIME_W-1:0] period_q     [NumCtx];
-  logic    [REL_TIME_W-1:0] dline_q      [NumCtx];
-  logic    [    NumCtx-1:0] edf_member_q;
-  logic    [    NumCtx-1:0] edf_sync_q;
-  logic    [    NumCtx-1:0] edf_fresh_q;
-  logic    [    NumCtx-1:0] edf_held_q;
-  logic    [    NumCtx-1:0] edf_live;
-  logic    [    NumCtx-1:0] static_dirty;
-  logic    [    NumCtx-1:0] dirty;
-  logic    [    NumCtx-1:0] in_flight;
-  logic    [    NumCtx-1:0] candidate;
-  logic    [    NumCtx-1:0] urgent;
-  logic    [    NumCtx-1:0] pick_set;
-  logic                     pick_valid;
-  ctx_id_t                  pick_id;
-
-  always_comb begin
-    for (int c = 0; c < NumCtx; c++) begin
-      static_dirty[c] = (enable[c] != member_q[c]) || (enable[c]
-          && (prio[c] != prio_q[c] || period[c] != period_q[c] || dline[c] != dline_q[c]));
-    end
-  end
-
-  // select, fetch and apply stages
-  logic                     sel_valid_q;
-  ctx_id_t                  sel_id_q;
-  logic                     op_valid_q;
-  ctx_id_t                  op_id_q;
-  logic                     op_static_q;
-  logic                     op_member_q;
-  logic                     op_edf_member_q;
-  logic    [    PRIO_W-1:0] op_prio_q;
-  logic    [REL_TIME_W-1:0] op_period_q;
-  logic    [REL_TIME_W-1:0] op_dline_q;
-  time_t                    op_edf_key_q;
-  logic    [    NumCtx-1:0] op_select;
-  logic                     edf_insert;
+  // arrival groups and sorted arrays
+  logic    [    NumCtx-1:0] group_q     [NumGroups];
+  time_t                    group_time_q[NumGroups];
+  logic    [    NumCtx-1:0] late_pick   [  NumLate];
+  ctx_id_t                  late_id     [  NumLate];
+  time_t                    late_time   [  NumLate];
+  time_t                    late_off    [  NumLate];
   logic                     static_busy;
-  logic    [    NumCtx-1:0] static_wait;
-  logic    [    NumCtx-1:0] enable_early;
-
-  // An ENABLE write is usually the last one before the context's first doorbell, so its update
-  // is selected from the port a cycle before the registered copy changes. Fetch then reads the
-  // registered copy.
-  always_comb begin
-    for (int c = 0; c < NumCtx; c++) enable_early[c] = ctx_cfg[c].enable != member_q[c];
-  end
-
-  assign dirty = static_dirty | enable_early | (pending_q ^ edf_member_q)
-      | (pending_q & ~edf_sync_q);
-  assign candidate = dirty & ~in_flight;
-  assign urgent = candidate & (static_dirty | enable_early
-      | (pending_q & ~edf_sync_q & ~grouped_q));
-  // Only a ready context with keys not yet applied holds back decisions, because the arrays are
-  // read through the ready set. A write to an idle context then does not delay a doorbell.
-  always_comb begin
-    static_wait = static_dirty;
-    if (op_valid_q && op_static_q) static_wait[op_id_q] = 1'b1;
-  end
-
-  assign static_busy = |(static_wait & ready_now);
-
-  always_comb begin
-    for (int c = 0; c < NumCtx; c++) begin
-      in_flight[c] = (sel_valid_q && sel_id_q == ctx_id_t'(c))
-          || (op_valid_q && op_id_q == ctx_id_t'(c));
-      op_select[c] = op_valid_q && op_id_q == ctx_id_t'(c);
-      group_leave[c] = op_select[c] && edf_sync_q[c] && !arrive[c];
-    end
-  end
-
-  // A key left by an ended job may lie outside the wrap-safe window of the live keys. The EDF
-  // array leaves such entries out of its compares until they are removed.
-  assign edf_live   = edf_held_q & edf_fresh_q & pending_q;
-  assign edf_insert = op_valid_q && op_edf_member_q;
-
-  // contexts that hold back decisions go first, then the youngest group
-  always_comb begin
-    pick_set = candidate;
-    for (int k = NumGroups - 1; k >= 0; k--) begin
-      if (|(candidate & group_q[GroupW'(young_q+GroupW'(k))])) begin
-        pick_set = candidate & group_q[GroupW'(young_q+GroupW'(k))];
-      end
-    end
-    if (|urgent) pick_set = urgent;
-    pick_valid = |pick_set;
-    pick_id = '0;
-    for (int c = NumCtx - 1; c >= 0; c--) begin
-      if (pick_set[c]) pick_id = ctx_id_t'(c);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sel_valid_q  <= 1'b0;
-      sel_id_q     <= '0;
-      op_valid_q   <= 1'b0;
-      op_id_q      <= '0;
-      op_static_q  <= 1'b0;
-      member_q     <= '0;
-      edf_member_q <= '0;
-      edf_sync_q   <= '0;
-      edf_fresh_q  <= '0;
-      edf_held_q   <= '0;
-      for (int c = 0; c < NumCtx; c++) begin
-        prio_q[c]   <= '0;
-        period_q[c] <= '0;
-        dline_q[c]  <= '0;
-      end
-    end else begin
-      sel_valid_q <= pick_valid;
-      sel_id_q <= pick_id;
-      op_valid_q <= sel_valid_q;
-      op_id_q <= sel_id_q;
-      op_static_q <= sel_valid_q && static_dirty[sel_id_q];
-      if (sel_valid_q) begin
-        member_q[sel_id_q]     <= enable[sel_id_q];
-        prio_q[sel_id_q]       <= prio[sel_id_q];
-        period_q[sel_id_q]     <= period[sel_id_q];
-        dline_q[sel_id_q]      <= dline[sel_id_q];
-        edf_member_q[sel_id_q] <= pending_q[sel_id_q];
-      end
-      if (op_valid_q) edf_held_q[op_id_q] <= edf_insert;
-      for (int c = 0; c < NumCtx; c++) begin
-        if (arrive[c]) begin
-          edf_sync_q[c]  <= 1'b0;
-          edf_fresh_q[c] <= 1'b0;
-        end else begin
-          if (sel_valid_q && sel_id_q == ctx_id_t'(c)) edf_sync_q[c] <= 1'b1;
-          if (op_select[c]) edf_fresh_q[c] <= edf_sync_q[c] && edf_insert;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    op_member_q     <= enable[sel_id_q];
-    op_edf_member_q <= pending_q[sel_id_q];
-    op_prio_q       <= prio[sel_id_q];
-    op_period_q     <= period[sel_id_q];
-    op_dline_q      <= dline[sel_id_q];
-    op_edf_key_q    <= start_q[sel_id_q] + to_time(dline[sel_id_q]);
-  end
-
-  // sorted shift arrays
+  logic    [    NumCtx-1:0] edf_fresh_q;
   logic    [    NumCtx-1:0] fp_valid;
-  ctx_id_t                  fp_id     [NumCtx];
-  logic    [    PRIO_W-1:0] fp_key    [NumCtx];
+  ctx_id_t                  fp_id       [   NumCtx];
+  logic    [    PRIO_W-1:0] fp_key      [   NumCtx];
   logic    [    NumCtx-1:0] rm_valid;
-  ctx_id_t                  rm_id     [NumCtx];
-  logic    [REL_TIME_W-1:0] rm_key    [NumCtx];
+  ctx_id_t                  rm_id       [   NumCtx];
+  logic    [REL_TIME_W-1:0] rm_key      [   NumCtx];
   logic    [    NumCtx-1:0] rel_valid;
-  ctx_id_t                  rel_id    [NumCtx];
-  logic    [REL_TIME_W-1:0] rel_key   [NumCtx];
+  ctx_id_t                  rel_id      [   NumCtx];
+  logic    [REL_TIME_W-1:0] rel_key     [   NumCtx];
   logic    [    NumCtx-1:0] edf_valid;
-  ctx_id_t                  edf_id    [NumCtx];
-  time_t                    edf_key   [NumCtx];
-
-  mar_sched_queue #(
-      .CFG  (CFG),
-      .KEY_W(PRIO_W),
-      .WRAP (1'b0)
-  ) u_fp_queue (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .remove_valid(op_valid_q),
-      .remove_id   (op_id_q),
-      .insert_valid(op_valid_q && op_member_q),
-      .insert_id   (op_id_q),
-      .insert_key  (op_prio_q),
-      .live        ('1),
-      .entry_valid (fp_valid),
-      .entry_id    (fp_id),
-      .entry_key   (fp_key)
-  );
-
-  mar_sched_queue #(
-      .CFG  (CFG),
-      .KEY_W(REL_TIME_W),
-      .WRAP (1'b0)
-  ) u_rm_queue (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .remove_valid(op_valid_q),
-      .remove_id   (op_id_q),
-      .insert_valid(op_valid_q && op_member_q),
-      .insert_id   (op_id_q),
-      .insert_key  (op_period_q),
-      .live        ('1),
-      .entry_valid (rm_valid),
-      .entry_id    (rm_id),
-      .entry_key   (rm_key)
-  );
-
-  mar_sched_queue #(
-      .CFG  (CFG),
-      .KEY_W(REL_TIME_W),
-      .WRAP (1'b0)
-  ) u_rel_queue (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .remove_valid(op_valid_q),
-      .remove_id   (op_id_q),
-      .insert_valid(op_valid_q && op_member_q),
-      .insert_id   (op_id_q),
-      .insert_key  (op_dline_q),
-      .live        ('1),
-      .entry_valid (rel_valid),
-      .entry_id    (rel_id),
-      .entry_key   (rel_key)
-  );
-
-  mar_sched_queue #(
-      .CFG  (CFG),
-      .KEY_W(TimeW),
-      .WRAP (1'b1)
-  ) u_edf_queue (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .remove_valid(op_valid_q),
-      .remove_id   (op_id_q),
-      .insert_valid(edf_insert),
-      .insert_id   (op_id_q),
-      .insert_key  (op_edf_key_q),
-      .live        (edf_live),
-      .entry_valid (edf_valid),
-      .entry_id    (edf_id),
-      .entry_key   (edf_key)
-  );
-
-  // decision, first stage: head of every array
-  logic      [    NumCtx-1:0] fresh_view;
-  logic      [    NumCtx-1:0] orphan;
-  logic                       view_ok;
-  logic                       changed;
-  logic                       fire;
-  logic                       owed_q;
-  mar_disc_e                  disc_q;
-  logic                       fp_any;
-  ctx_id_t                    fp_ctx;
-  logic      [    PRIO_W-1:0] fp_best_key;
-  logic                       rm_any;
-  ctx_id_t                    rm_ctx;
-  logic      [REL_TIME_W-1:0] rm_best_key;
-  logic                       run_key_changed;
-  logic                       run_rekey_q;
-  logic      [   NumCand-1:0] cand_any;
-  ctx_id_t                    cand_ctx        [  NumCand];
-  time_t                      cand_base       [  NumCand];
-  time_t                      cand_off        [  NumCand];
-
-  logic      [    NumCtx-1:0] group_dec       [NumGroups];
-  logic      [    NumCtx-1:0] covered;
-
-  // Arrivals of this cycle compete directly, so the view does not wait for their groups.
-  always_comb begin
-    covered = arrive_now | late_pick[0] | late_pick[1];
-    for (int g = 0; g < NumGroups; g++) begin
-      group_dec[g] = group_q[g] & ~arrive;
-      covered |= group_dec[g];
-    end
-  end
-
-  assign fresh_view = edf_fresh_q & ~arrive;
-  assign orphan = ready_now & ~fresh_view & ~covered;
-  assign view_ok = !static_busy && (disc != DISC_EDF || orphan == '0);
-  assign changed = (ready_now != ready_q) || (disc != disc_q) || (|arrive) || static_busy
-      || run_key_changed || run_rekey_q;
-  assign fire = (changed || owed_q) && view_ok;
-
-  // ctx_pending enters each entry only through its own lookup, ANDed with a mask formed from
-  // registers, and every find-first is a tree over the entries. The port is given 30% of the
-  // period, and a find-first written as a chain of overrides missed the rest.
-  logic  [NumCtx-1:0] base_ok;
-  logic  [NumCtx-1:0] fresh_ok;
-  logic  [NumCtx-1:0] now_ok;
-  logic  [NumCtx-1:0] group_ok    [NumGroups];
-  logic  [NumCtx-1:0] fp_hit;
-  logic  [NumCtx-1:0] rm_hit;
-  logic  [NumCtx-1:0] edf_hit;
-  logic  [NumCtx-1:0] now_hit;
-  logic  [NumCtx-1:0] group_hit   [NumGroups];
-  pick_t              fp_item     [   NumCtx];
-  pick_t              rm_item     [   NumCtx];
-  pick_t              edf_item    [   NumCtx];
-  pick_t              rel_item    [   NumCtx];
-  pick_t              fp_pick;
-  pick_t              rm_pick;
-  pick_t              edf_pick;
-  pick_t              now_pick;
-  pick_t              group_pick  [NumGroups];
-  logic  [NumCtx-1:0] fp_pending;
-  logic  [NumCtx-1:0] rm_pending;
-  logic  [NumCtx-1:0] rel_pending;
-  logic  [NumCtx-1:0] edf_pending;
-
-  // ready_now without ctx_pending, and the views that hold a pending context back from arriving
-  always_comb begin
-    base_ok  = enable & ~blocked & ~running_q & ~drain_q & release_ok;
-    fresh_ok = base_ok & edf_fresh_q & pending_q & ~next_job;
-    now_ok   = base_ok & ~chained & (~pending_q | job_end);
-    for (int g = 0; g < NumGroups; g++) group_ok[g] = base_ok & group_q[g] & pending_q & ~next_job;
-  end
+  ctx_id_t                  edf_id      [   NumCtx];
+  time_t                    edf_key     [   NumCtx];
+  logic    [    NumCtx-1:0] enable_port;
 
   always_comb begin
-    for (int i = 0; i < NumCtx; i++) begin
-      fp_pending[i]  = pending_in[fp_id[i]];
-      rm_pending[i]  = pending_in[rm_id[i]];
-      rel_pending[i] = pending_in[rel_id[i]];
-      edf_pending[i] = pending_in[edf_id[i]];
-      fp_hit[i]      = fp_valid[i] && fp_pending[i] && base_ok[fp_id[i]];
-      rm_hit[i]      = rm_valid[i] && rm_pending[i] && base_ok[rm_id[i]];
-      edf_hit[i]     = edf_valid[i] && edf_pending[i] && fresh_ok[edf_id[i]];
-      now_hit[i]     = rel_valid[i] && rel_pending[i] && now_ok[rel_id[i]];
-      for (int g = 0; g < NumGroups; g++) begin
-        group_hit[g][i] = rel_valid[i] && rel_pending[i] && group_ok[g][rel_id[i]];
-      end
-      fp_item[i]  = '{id: fp_id[i], key: PickW'(fp_key[i])};
-      rm_item[i]  = '{id: rm_id[i], key: PickW'(rm_key[i])};
-      edf_item[i] = '{id: edf_id[i], key: PickW'(edf_key[i])};
-      rel_item[i] = '{id: rel_id[i], key: PickW'(rel_key[i])};
-    end
-    first_hit(fp_hit, fp_item, fp_any, fp_pick);
-    first_hit(rm_hit, rm_item, rm_any, rm_pick);
-    fp_ctx      = fp_pick.id;
-    fp_best_key = fp_pick.key[PRIO_W-1:0];
-    rm_ctx      = rm_pick.id;
-    rm_best_key = rm_pick.key[REL_TIME_W-1:0];
+    for (int c = 0; c < NumCtx; c++) enable_port[c] = ctx_cfg[c].enable;
   end
 
-  // edf array head, the best of each arrival group and of this cycle's arrivals in relative
-  // deadline order, and the jobs of running chains that arrive in this cycle
-  always_comb begin
-    first_hit(edf_hit, edf_item, cand_any[0], edf_pick);
-    cand_ctx[0]  = edf_pick.id;
-    cand_base[0] = edf_pick.key[TimeW-1:0];
-    cand_off[0]  = '0;
-    for (int g = 0; g < NumGroups; g++) begin
-      first_hit(group_hit[g], rel_item, cand_any[g+1], group_pick[g]);
-      cand_ctx[g+1]  = group_pick[g].id;
-      cand_base[g+1] = group_time_q[g];
-      cand_off[g+1]  = group_pick[g].key[TimeW-1:0];
-    end
-    first_hit(now_hit, rel_item, cand_any[CandNow], now_pick);
-    cand_ctx[CandNow]  = now_pick.id;
-    cand_base[CandNow] = time_q;
-    cand_off[CandNow]  = now_pick.key[TimeW-1:0];
-    // with a single such arrival both picks name it, and the pairwise compare needs it once
-    for (int k = 0; k < NumLate; k++) begin
-      cand_any[CandLate+k]  = |(late_pick[k] & ready_now)
-          && (k == 0 || late_pick[k] != late_pick[0]);
-      cand_ctx[CandLate+k] = late_id[k];
-      cand_base[CandLate+k] = late_time[k];
-      cand_off[CandLate+k] = late_off[k];
-    end
-  end
-
-  logic                       fire_q;
-  mar_disc_e                  disc_a_q;
-  logic                       fp_any_q;
-  ctx_id_t                    fp_ctx_q;
-  logic      [    PRIO_W-1:0] fp_key_q;
-  logic                       rm_any_q;
-  ctx_id_t                    rm_ctx_q;
-  logic      [REL_TIME_W-1:0] rm_key_q;
-  logic      [   NumCand-1:0] cand_any_q;
-  ctx_id_t                    cand_ctx_q [NumCand];
-  time_t                      cand_base_q[NumCand];
-  time_t                      cand_off_q [NumCand];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ready_q  <= '0;
-      disc_q   <= DISC_FP;
-      owed_q   <= 1'b0;
-      fire_q   <= 1'b0;
-      disc_a_q <= DISC_FP;
-    end else begin
-      ready_q  <= ready_now;
-      disc_q   <= disc;
-      owed_q   <= (changed || owed_q) && !view_ok;
-      fire_q   <= fire;
-      disc_a_q <= disc;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    fp_any_q <= fp_any;
-    fp_ctx_q <= fp_ctx;
-    fp_key_q <= fp_best_key;
-    rm_any_q <= rm_any;
-    rm_ctx_q <= rm_ctx;
-    rm_key_q <= rm_best_key;
-    for (int k = 0; k < NumCand; k++) begin
-      cand_any_q[k]  <= cand_any[k];
-      cand_ctx_q[k]  <= cand_ctx[k];
-      cand_base_q[k] <= cand_base[k];
-      cand_off_q[k]  <= cand_off[k];
-    end
-  end
+  mar_sched_order #(
+      .CFG(CFG)
+  ) u_order (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .enable_port (enable_port),
+      .enable      (enable),
+      .prio        (prio),
+      .period      (period),
+      .dline       (dline),
+      .time_now    (time_q),
+      .pending_q   (pending_q),
+      .arrive      (arrive),
+      .chained     (chained),
+      .release_time(rel_time),
+      .start_q     (start_q),
+      .ready_now   (ready_now),
+      .group_q     (group_q),
+      .group_time_q(group_time_q),
+      .late_pick   (late_pick),
+      .late_id     (late_id),
+      .late_time   (late_time),
+      .late_off    (late_off),
+      .static_busy (static_busy),
+      .edf_fresh_q (edf_fresh_q),
+      .fp_valid    (fp_valid),
+      .fp_id       (fp_id),
+      .fp_key      (fp_key),
+      .rm_valid    (rm_valid),
+      .rm_id       (rm_id),
+      .rm_key      (rm_key),
+      .rel_valid   (rel_valid),
+      .rel_id      (rel_id),
+      .rel_key     (rel_key),
+      .edf_valid   (edf_valid),
+      .edf_id      (edf_id),
+      .edf_key     (edf_key)
+  );
 
   // running context keys
+  logic                   run_key_changed;
+  logic                   run_rekey_q;
   logic                   run_view_q;
   logic  [    PRIO_W-1:0] run_prio_q;
   logic  [REL_TIME_W-1:0] run_period_q;
@@ -886,79 +393,73 @@ module mar_sched
     run_abs_q    <= start_q[run_ctx_q] + to_time(dline[run_ctx_q]);
   end
 
-  // decision, second stage: earliest edf candidate and discipline select
-  logic    [NumCand-1:0] beats      [NumCand];
-  logic                  edf_any;
-  ctx_id_t               edf_ctx;
-  logic                  best_any;
-  ctx_id_t               best_ctx;
-  logic    [NumCand-1:0] run_beaten;
-  logic                  better;
 
-  // Any candidate before the running deadline means the earliest one is, so no compare waits
-  // for the pairwise result. Equal keys never preempt, so there is no tie-break here.
-  always_comb begin
-    for (int k = 0; k < NumCand; k++) begin
-      time_t diff;
-      diff = cand_base_q[k] + cand_off_q[k] - run_abs_q;
-      run_beaten[k] = cand_any_q[k] && diff[TimeW-1];
-    end
-  end
-
-  always_comb begin
-    for (int k = 0; k < NumCand; k++) begin
-      for (int j = 0; j < NumCand; j++) begin
-        time_t diff;
-        // the lower context wins a tie, which takes one off the difference
-        diff = cand_base_q[k] + cand_off_q[k] - cand_base_q[j] - cand_off_q[j]
-            - time_t'(cand_ctx_q[k] < cand_ctx_q[j]);
-        beats[k][j] = (k == j) || (cand_any_q[k] && (!cand_any_q[j] || diff[TimeW-1]));
-      end
-    end
-    edf_any = |cand_any_q;
-    edf_ctx = '0;
-    for (int k = NumCand - 1; k >= 0; k--) begin
-      if (&beats[k]) edf_ctx = cand_ctx_q[k];
-    end
-    case (disc_a_q)
-      DISC_RM: begin
-        best_any = rm_any_q;
-        best_ctx = rm_ctx_q;
-        better   = rm_any_q && rm_key_q < run_period_q;
-      end
-      DISC_EDF: begin
-        best_any = edf_any;
-        best_ctx = edf_ctx;
-        better   = |run_beaten;
-      end
-      default: begin
-        best_any = fp_any_q;
-        best_ctx = fp_ctx_q;
-        better   = fp_any_q && fp_key_q < run_prio_q;
-      end
-    endcase
-  end
-
+  // decision
+  logic    fire;
+  logic    fire_q;
+  logic    owed_q;
+  logic    best_any;
+  ctx_id_t best_ctx;
+  logic    better;
   logic    decided_valid_q;
   ctx_id_t decided_ctx_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      decision_valid  <= 1'b0;
-      decision_none   <= 1'b0;
-      decision_ctx    <= '0;
-      decided_valid_q <= 1'b0;
-      decided_ctx_q   <= '0;
-    end else begin
-      decision_valid <= fire_q;
-      if (fire_q) begin
-        decision_none   <= !best_any;
-        decision_ctx    <= best_any ? best_ctx : '0;
-        decided_valid_q <= best_any;
-        decided_ctx_q   <= best_ctx;
-      end
-    end
-  end
+  mar_sched_decide #(
+      .CFG(CFG)
+  ) u_decide (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .disc           (disc),
+      .enable         (enable),
+      .blocked        (blocked),
+      .running_q      (running_q),
+      .drain_q        (drain_q),
+      .release_ok     (release_ok),
+      .time_now       (time_q),
+      .pending_in     (pending_in),
+      .pending_q      (pending_q),
+      .chained        (chained),
+      .arrive         (arrive),
+      .next_job       (next_job),
+      .job_end        (job_end),
+      .ready_now      (ready_now),
+      .ready_q        (ready_q),
+      .static_busy    (static_busy),
+      .edf_fresh_q    (edf_fresh_q),
+      .group_q        (group_q),
+      .group_time_q   (group_time_q),
+      .late_pick      (late_pick),
+      .late_id        (late_id),
+      .late_time      (late_time),
+      .late_off       (late_off),
+      .fp_valid       (fp_valid),
+      .fp_id          (fp_id),
+      .fp_key         (fp_key),
+      .rm_valid       (rm_valid),
+      .rm_id          (rm_id),
+      .rm_key         (rm_key),
+      .rel_valid      (rel_valid),
+      .rel_id         (rel_id),
+      .rel_key        (rel_key),
+      .edf_valid      (edf_valid),
+      .edf_id         (edf_id),
+      .edf_key        (edf_key),
+      .run_rekey      (run_key_changed || run_rekey_q),
+      .run_prio_q     (run_prio_q),
+      .run_period_q   (run_period_q),
+      .run_abs_q      (run_abs_q),
+      .fire           (fire),
+      .fire_q         (fire_q),
+      .owed_q         (owed_q),
+      .best_any       (best_any),
+      .best_ctx       (best_ctx),
+      .better         (better),
+      .decision_valid (decision_valid),
+      .decision_none  (decision_none),
+      .decision_ctx   (decision_ctx),
+      .decided_valid_q(decided_valid_q),
+      .decided_ctx_q  (decided_ctx_q)
+  );
 
   // dispatch
   logic dispatch_go;
@@ -1027,66 +528,30 @@ module mar_sched
   assign ctx_release_ok = release_ok;
   assign ctx_ready   = ready_q;
 
-  // budget of the running job, kept per context between its descriptors
-  logic [ NumCtx-1:0] budget_new_q;
-  logic               load_q;
-  logic               load_new_q;
-  logic [BudgetW-1:0] saved_used;
-  logic [BudgetW-1:0] used_q;
-  logic [BudgetW-1:0] used_base;
-  logic [BudgetW-1:0] used_next;
-  logic [BudgetW-1:0] run_budget_q;
-  logic               dl_reported_q;
 
+  // budget of the running job, kept per context between its descriptors
   // the registered job end trails the last running cycle by one
   assign counting = running_any && !job_done;
 
-  // a job that starts while its context runs restarts the count
-  always_comb begin
-    if ((load_q && load_new_q) || arrive[run_ctx_q]) used_base = '0;
-    else if (load_q) used_base = saved_used;
-    else used_base = used_q;
-  end
-  assign used_next = (&used_base) ? used_base : used_base + 1'b1;
-
-  mar_ram_1r1w #(
-      .WIDTH(BudgetW),
-      .DEPTH(NumCtx)
-  ) u_budget_ram (
-      .clk    (clk),
-      .wr_en  (job_done && running_any),
-      .wr_addr(run_ctx_q[$clog2(NumCtx)-1:0]),
-      .wr_data(used_base),
-      .rd_en  (dispatch_valid),
-      .rd_addr(dispatch_ctx[$clog2(NumCtx)-1:0]),
-      .rd_data(saved_used)
+  mar_sched_budget #(
+      .CFG(CFG)
+  ) u_budget (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .budget        (budget),
+      .dispatch_valid(dispatch_valid),
+      .dispatch_ctx  (dispatch_ctx),
+      .handshake     (handshake),
+      .running_q     (running_q),
+      .running_any   (running_any),
+      .run_ctx_q     (run_ctx_q),
+      .counting      (counting),
+      .job_done      (job_done),
+      .arrive        (arrive),
+      .passed_q      (passed_q),
+      .overrun_err   (overrun_err),
+      .deadline_err  (deadline_err)
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      budget_new_q  <= '0;
-      load_q        <= 1'b0;
-      load_new_q    <= 1'b0;
-      used_q        <= '0;
-      run_budget_q  <= '0;
-      overrun_err   <= 1'b0;
-      deadline_err  <= 1'b0;
-      dl_reported_q <= 1'b0;
-    end else begin
-      for (int c = 0; c < NumCtx; c++) begin
-        if (handshake && dispatch_ctx == ctx_id_t'(c)) budget_new_q[c] <= 1'b0;
-        else if (arrive[c]) budget_new_q[c] <= !running_q[c];
-      end
-      load_q       <= handshake;
-      load_new_q   <= budget_new_q[dispatch_ctx] || arrive[dispatch_ctx];
-      run_budget_q <= handshake ? budget[dispatch_ctx] : budget[run_ctx_q];
-      if (counting) used_q <= used_next;
-      overrun_err  <= counting && run_budget_q != '0 && used_base == run_budget_q;
-      deadline_err <= running_any && !dl_reported_q && passed_q[run_ctx_q];
-      if (handshake) dl_reported_q <= 1'b0;
-      else if (running_any && passed_q[run_ctx_q]) dl_reported_q <= 1'b1;
-    end
-  end
 
   // a pending periodic job waits for its release time
   assign release_armed = |(enable & pending_in & ~release_ok);
@@ -1117,20 +582,17 @@ module mar_sched
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(sel_id_q) < NumCtx && 32'(op_id_q) < NumCtx && 32'(run_ctx_q) < NumCtx);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(run_ctx_q) < NumCtx);
   // reference choice from the ready set and the configured keys
-  logic    [NumCtx-1:0] ref_present  [4];
-  logic    [NumCtx-1:0] ref_key_ok   [4];
-  logic                 ref_any;
-  ctx_id_t              ref_ctx;
-  logic    [       1:0] ref_any_q;
-  ctx_id_t [       1:0] ref_ctx_q;
-  logic    [       1:0] ref_fire_q;
-  logic                 ref_better;
-  logic    [       1:0] ref_better_q;
-  logic                 counting_q;
-  logic                 preempt_q;
+  logic          ref_any;
+  ctx_id_t       ref_ctx;
+  logic    [1:0] ref_any_q;
+  ctx_id_t [1:0] ref_ctx_q;
+  logic    [1:0] ref_fire_q;
+  logic          ref_better;
+  logic    [1:0] ref_better_q;
+  logic          counting_q;
+  logic          preempt_q;
 
   always_comb begin
     time_t ref_abs;
@@ -1204,46 +666,12 @@ module mar_sched
 
   assert property (@(posedge clk) disable iff (!rst_n) ref_fire_q[0] == fire_q);
   assert property (@(posedge clk) disable iff (!rst_n) run_view_q == counting_q);
-  assert property (@(posedge clk) disable iff (!rst_n) disc_a_q == disc_q);
-  assert property (@(posedge clk) disable iff (!rst_n) !(fire_q && disc_a_q == DISC_FP)
-      || (fp_any_q == ref_any_q[0] && (!fp_any_q || fp_ctx_q == ref_ctx_q[0])));
-  assert property (@(posedge clk) disable iff (!rst_n) !(fire_q && disc_a_q == DISC_RM)
-      || (rm_any_q == ref_any_q[0] && (!rm_any_q || rm_ctx_q == ref_ctx_q[0])));
-  assert property (@(posedge clk) disable iff (!rst_n) !(fire_q && disc_a_q == DISC_EDF)
-      || (edf_any == ref_any_q[0] && (!edf_any || edf_ctx == ref_ctx_q[0])));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !fire_q || (best_any == ref_any_q[0] && (!best_any || best_ctx == ref_ctx_q[0])));
   assert property (@(posedge clk) disable iff (!rst_n)
       !(fire_q && run_view_q) || better == ref_better_q[0]);
   assert property (@(posedge clk) disable iff (!rst_n) !ref_live_q[1] || fire_q || owed_q
       || (ref_any_q[0] == ref_any_q[1] && ref_ctx_q[0] == ref_ctx_q[1]));
-
-  // array contents against the maintenance copies
-  always_comb begin
-    for (int a = 0; a < 4; a++) begin
-      ref_present[a] = '0;
-      ref_key_ok[a]  = '1;
-    end
-    for (int i = 0; i < NumCtx; i++) begin
-      if (fp_valid[i]) begin
-        ref_present[0][fp_id[i]] = 1'b1;
-        ref_key_ok[0][fp_id[i]]  = fp_key[i] == prio_q[fp_id[i]];
-      end
-      if (rm_valid[i]) begin
-        ref_present[1][rm_id[i]] = 1'b1;
-        ref_key_ok[1][rm_id[i]]  = rm_key[i] == period_q[rm_id[i]];
-      end
-      if (rel_valid[i]) begin
-        ref_present[2][rel_id[i]] = 1'b1;
-        ref_key_ok[2][rel_id[i]]  = rel_key[i] == dline_q[rel_id[i]];
-      end
-      if (edf_valid[i]) ref_present[3][edf_id[i]] = 1'b1;
-    end
-  end
-
-  logic [NumCtx-1:0] settled;
-
-  always_comb begin
-    for (int c = 0; c < NumCtx; c++) settled[c] = !(op_valid_q && op_id_q == ctx_id_t'(c));
-  end
 
   // decision is the best ready context two cycles after the view it was taken from
   assert property (@(posedge clk) disable iff (!rst_n) decision_valid == ref_fire_q[1]);
@@ -1260,19 +688,6 @@ module mar_sched
   assert property (@(posedge clk) disable iff (!rst_n)
       !(decision_valid && ref_better_q[1] && counting_q) || preempt_req);
   assert property (@(posedge clk) disable iff (!rst_n) !(preempt_q && counting_q) || preempt_req);
-
-  // entries are neither lost nor stale
-  for (genvar a = 0; a < 3; a++) begin : g_static_member
-    assert property (@(posedge clk) disable iff (!rst_n)
-        ((ref_present[a] ^ member_q) & settled) == '0);
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (~ref_key_ok[a] & member_q & settled) == '0);
-  end
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ((ref_present[3] ^ edf_member_q) & settled) == '0);
-  assert property (@(posedge clk) disable iff (!rst_n) ref_present[3] == edf_held_q);
-  assert property (@(posedge clk) disable iff (!rst_n) (edf_fresh_q & ~edf_held_q) == '0);
-  assert property (@(posedge clk) disable iff (!rst_n) (edf_fresh_q & grouped_q) == '0);
 
   // dispatch handshake and running context
   logic    stall_q;
