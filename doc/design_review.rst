@@ -31,7 +31,7 @@ Where a named test or run does not exist yet, the row says so.
      - Releases on one tick reach the ready queue one per cycle, so the best context decides about 35 cycles late.
      - high
      - Every context with an armed job keeps sorted entries with a ready bit, and all expired releases set their bits in the same cycle.
-     - ``test-sched`` (32 contexts ready in one cycle, latency asserted), ``formal-sched``. Passes, with the decision 2 cycles after ``ctx_pending``. The top-level cases ``decision_32ctx_releases_*`` and ``decision_32ctx_both_*`` release 32 contexts on one tick under each discipline and pass. The top-level cases ``sched_32ctx_fp``, ``sched_32ctx_rm`` and ``sched_32ctx_edf`` pass with at most 4 cycles from doorbell to decision.
+     - ``test-sched`` (32 contexts ready in one cycle, END_OF_JOB issues of two chains with a doorbell of a third in one cycle under EDF, random bursts, latency asserted for every change of the ready set), ``formal-sched-bmc``. Passes, with the decision 2 cycles after ``ctx_pending`` under every discipline and arrival pattern. The top-level cases ``decision_32ctx_releases_*`` and ``decision_32ctx_both_*`` release 32 contexts on one tick under each discipline and pass. The top-level cases ``sched_32ctx_fp``, ``sched_32ctx_rm`` and ``sched_32ctx_edf`` pass with at most 4 cycles from doorbell to decision.
    * - R4
      - The Q-channel accepts while an AXI4-Lite transaction is open, which gives stale read data or a hung store.
      - high
@@ -40,7 +40,7 @@ Where a named test or run does not exist yet, the row says so.
    * - R5
      - Stale 32-bit wrap-safe keys make the EDF order non-transitive.
      - high
-     - The time base is 48 bits, and the specification states the 2^47 window. Entries of ended jobs are removed before any later insert compares against them, so a time write within the rules cannot break the order.
+     - The time base is 48 bits, and the specification states the 2^47 window. Under EDF only ready contexts are compared, and the key of a ready context is always that of its pending job, so a key of an ended job is never compared and a time write within the rules cannot break the order.
      - ``test-sched`` (time preset near the 48-bit wrap, deadlines straddling it, ties, and a 2^47 time jump after jobs end), ``formal-sched-bmc``. All pass. The unbounded proof is undecided (see the known issues).
    * - R6
      - The 64-cycle preemption start cannot be met when the preempting job's data is off chip.
@@ -135,8 +135,8 @@ Where a named test or run does not exist yet, the row says so.
    * - D9
      - A periodic context that pauses for many periods releases a burst of stale jobs with past deadlines.
      - high
-     - None yet. A job that becomes pending a period or more after its release time should restart the release.
-     - Not covered. Listed in the known issues.
+     - A job rung into an idle periodic context a period or more after its release time restarts the release at the doorbell, with its deadline counted from there.
+     - ``test-sched`` (a job rung within a period keeps its release and passes its deadline, one rung a period late restarts and does not), ``formal-sched-bmc`` (the proof reference restarts the chain in the same way). No top-level case yet.
    * - D10
      - The time base stops while the Q-channel has stopped the clock, so periodic releases drift from wall time.
      - high

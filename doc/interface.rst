@@ -751,12 +751,15 @@ Software must keep it so when it writes TIME_LO. A job's deadline stops being li
 Releases and deadlines
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The absolute deadline of an aperiodic context's job is the time base value when the job's first descriptor became pending, plus DEADLINE.
+The absolute deadline of an aperiodic context's job is the time base value when the job became the context's head job, plus DEADLINE.
+A job becomes the head job when its first descriptor becomes pending while the context has no pending descriptor, or, when it is queued behind another job, when the END_OF_JOB descriptor of that job is issued.
 If the context runs out of pending descriptors in the middle of a job, the next descriptor to become pending starts the deadline again.
 
 The first job of a periodic context is released at the time base value when its first descriptor became pending.
 Each later job n + 1 is released at r(n + 1) = r(n) + PERIOD, counted from the release of job n and not from its completion.
-A job whose descriptors become pending after its release time is ready as soon as they are pending, and its release time does not move.
+A job whose descriptors become pending after its release time, but less than PERIOD after it, is ready as soon as they are pending, and its release time does not move.
+A job whose first descriptor becomes pending PERIOD or more after its release time restarts the release.
+It is released at the time base value when it became pending, as a first job is, and later releases are counted from there.
 The absolute deadline of a periodic job is its release time plus DEADLINE.
 
 A deadline is held until the record of the job's END_OF_JOB descriptor has been written.
@@ -805,7 +808,9 @@ A context that is enabled, has pending descriptors or holds a valid resume point
 Budget and abort
 ~~~~~~~~~~~~~~~~
 
-A job's budget counts the cycles in which the job is the running context, across preemptions.
+A job's budget counts the cycles from the start of its first tile until the first tile of the next job starts, or until the job finishes if no other job starts first, so a job is charged for its own last tile.
+The count is kept across preemptions and starts again at the first tile after each dispatch of the job.
+The deadline-passed check of ERR_STATUS[1] likewise applies from the job's first tile start.
 When it passes BUDGET (0 means no budget), ERR_STATUS[0] is set.
 If CONTROL.OVERRUN_ABORT is set, the running descriptor also starts no further tile, and once its started tiles and outstanding transfers have finished it is retired as BUDGET_ABORT, with the rest of its job retired as SKIPPED.
 

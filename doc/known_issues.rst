@@ -36,17 +36,15 @@ Missed targets
    * - Tile gap between separate jobs
      - 706 and 744 cycles in ``fmt_switch_one_ctx`` and ``fmt_switch_ctx``, for the same reason. The gaps in ``next_job_overlap`` are 2,725 and 1,389 cycles.
    * - ``formal-sched-prove``
-     - Two attempts. PDR with lemmas on the first decision stage (``make formal-sched-prove``) was undecided at its 480 s limit with 29 property outputs proved. k-induction at depth 6 (``make formal-sched-induct``) passes its base case, but its induction step fails on the release-queue key assertion from a state that reset cannot reach (context numbers of 4 and above). Range assertions on those numbers were then added and pass ``test-sched``, but neither unbounded task was run again, and both runs predate the drain bits. The bounded task (``make formal-sched-bmc``) passes at depth 10 for fixed priority and rate monotonic and 7 for EDF, counting the reset step. A raised ``preempt_req`` appears only in step 10, which is the unit's own latency from reset.
+     - After the EDF decision was rebuilt without its sorted array and arrival groups, and with the running and standby invariants added, ``make formal-sched-prove`` (PDR) timed out at its 480 s limit with 38 property outputs proved, having reached frame 8 on a heavily loaded machine. A second attempt, ``make formal-sched-induct``, was stopped before it finished and gave no result. The bounded tasks pass at depth 10 for fixed priority and rate monotonic on this version, and the EDF task was stopped at step 5 without a failure, so the EDF depth proved on this version is 5 steps, counting the reset step.
    * - Coverage
      - ``make coverage`` was run on this release without the top-level cases and only on the units it does not change (``make coverage COVERAGE_TOP=0``), so the total and the plan points are not known, and sched, cmd, seq, post and top were not measured. Every measured unit is above 90% for lines and branches except the common wrappers, at 73.0% of lines and 85.7% of branches, because ``mar_sync`` and ``mar_reset_sync`` are instantiated only in ``mar_top`` and no unit test reaches them. Never reached: those two modules, the read-back of DISCIPLINE, STATUS, IRQ_ENABLE and ERR_ENABLE and two default arms in ``mar_regs``, the default arms of a state ``case`` in ``mar_feed``, ``mar_feed_fetch`` and ``mar_pwr``, and the age-limit ``else`` arm in ``mar_spad``.
    * - Timing closure
-     - ``make synth-sched`` meets the slow corner with +39.75 ps (total negative slack 0) on the version before the drain bits, which add only registers beside the running bits and were not synthesized. ``make synth-seq`` gives +280 ps on the unit with its standby logic, on the compare of the whole job against the held standby job. ``mar_cmd`` was not synthesized on its own after this release's changes. The full-size ``make synth`` did not finish on this machine in two attempts in the previous release and was not run again, so there is no full-size slack or cell count.
+     - ``make synth-sched`` met the slow corner with +39.75 ps (total negative slack 0) on the version before the drain bits. The unit has not been synthesized since its EDF decision was rebuilt: the run on the split unit was stopped before it finished, so there is no figure for it. ``make synth-seq`` gives +280 ps on the unit with its standby logic, on the compare of the whole job against the held standby job. ``mar_cmd`` was not synthesized on its own after this release's changes. The full-size ``make synth`` did not finish on this machine in two attempts in the previous release and was not run again, so there is no full-size slack or cell count.
    * - Layout
      - Only ``mar_cell`` and ``mar_pwr`` have been laid out. ``make pnr-seq``, run on the previous release's ``mar_seq``, stopped in clock-tree synthesis when hold repair reached the flow's buffer limit after 6,908 buffers, with a worst hold slack of -81 ps on paths from the ``job`` inputs straight into the job registers under the 37.5 ps minimum input delay of ``syn/constraint.sdc``. ``make pnr-cmd`` stopped after synthesis in two attempts: 440,705 cells with the descriptor buffer in flops, then 72,830 cells with it on eight ``fakeregfile_128x64`` macros, over the 40,000-cell limit above which a unit is laid out at reduced size. No reduced-size layout of ``mar_cmd`` was made.
    * - Netlist simulation
      - ``make gate`` on ``mar_top_small`` (4x4 array): the case ``gemm_31x31x31`` matches on the netlist, and every valid, ready and other control output is known in reset and after it, but ``gate-sim`` fails its own stricter check, because the read data and response of ``s_axil_rsp`` and the address and data payloads of ``m_axi_req`` are still unknown 16 cycles after reset. The full-size netlist has not been simulated.
-   * - EDF decision latency
-     - The 2-cycle decision after ``ctx_pending`` holds for up to two jobs of running release chains arriving in one cycle and while a free arrival group remains. Three or more such arrivals in one cycle, which ``mar_cmd`` can cause when the END_OF_JOB issues of two periodic contexts coincide with a doorbell of a third, hold back EDF decisions until they are inserted.
    * - Small configuration with vectors or K chunks
      - In the small configuration (``ARRAY_DIM`` = 4) the bias, scale and partial-sum words of one N tile are narrower than a line, and the post command carries no byte offset for them, so a block with bias, scale or K chunks and more than one N tile gives wrong results. Decode does not reject it, and ``test-seq-small`` keeps one N tile for such jobs. The shipped configuration is not affected.
    * - Mutant M21
@@ -56,7 +54,7 @@ Missed targets
    * - Register arrays over 4,096 bits
      - The feed transposers (2 x 8,192 bits with 64 read ports) remain flops, so ``syn/top/config.mk`` raises the flow's memory limit to 16,384 bits, with the reason written there.
    * - Configuration write before a doorbell
-     - A PRIORITY, PERIOD or DEADLINE write to a context within three cycles before that context's own doorbell delays the doorbell's decision by up to two cycles.
+     - Under fixed priority and rate monotonic, a PRIORITY or PERIOD write to a context within three cycles before that context's own doorbell delays the doorbell's decision by up to two cycles.
    * - INT4 x INT4 in the direct layout
      - Two reads per k-step use the whole bandwidth of that operand's two feed ports, so a refused read is a lost k-step.
    * - Post-processing mode change
@@ -84,13 +82,9 @@ Weaknesses
    * - Quadrant state across jobs
      - A quadrant found idle by the next GEMM is not reset again. The array holds no state across tiles, and the top-level cases pass, but no test targets it.
    * - Module size
-     - ``mar_sched.sv`` (1,270 lines), ``mar_seq.sv`` (996 lines) and ``mar_seq_issue.sv`` (793 lines) are over the 600-line guide and are not split. ``mar_cmd.sv`` is 818 lines with about 490 of logic.
+     - ``mar_seq.sv`` (996 lines) and ``mar_seq_issue.sv`` (793 lines) are over the 600-line guide and are not split. ``mar_cmd.sv`` is 818 lines with about 490 of logic.
    * - Synthesized netlist
      - Only the small configuration's netlist has been simulated (see Missed targets).
-   * - Aperiodic deadline after a queued job
-     - For an aperiodic context with jobs queued behind each other, the next job's deadline starts at the previous job's END_OF_JOB record, while the specification starts it when the job becomes the context's head job. Found by reading the logic, not tested.
-   * - Release window after END_OF_JOB
-     - The released bit of a periodic context stays set for two cycles after its END_OF_JOB issues, so a decision in that window can name a context whose next job is not released yet. No dispatch can follow, because ``mar_cmd`` takes longer to decode the next head. Found by reading the logic.
    * - Standby in the sequencer
      - ``mar_seq``'s standby handshake and ``front`` are tested only in ``test-seq``. No test drops a resumed standby while it passes over finished tiles.
    * - Abort test coverage in ``test-cmd``
@@ -111,8 +105,6 @@ Features not built
      - ``mar_sched`` names the standby context, ``mar_cmd`` presents its decoded GEMM, and ``mar_seq`` can take it, load its first tile and hold it until its dispatch (``test-seq``), but ``mar_seq_dual`` holds one instance and does not connect the handshake, so LEAD_TIME has no effect on loads. Reviews E7 to E11 and E15 apply.
    * - Next job while the sequencer finishes
      - ``mar_seq_dual`` holds one ``mar_seq``, so a preempting or following job waits for the previous job's drain, post-processing, stores and issued loads (review E4). A two-instance version was built and passed its unit test, but in ``make test-top`` it tripped the ``mar_cell`` drain assertion in ``decode_formats_window``, its dispatch at the running job's stop broke the RESUME read-backs of ``abort_suspended`` and the ``kchunk_preempt`` cases, and ``budget_overrun_abort`` and ``abort_in_dispatch_cycle`` failed. None of these was diagnosed, so it is not part of this release.
-   * - Periodic release restart
-     - A periodic job that becomes pending long after its release time keeps its old release and deadline (review D9).
    * - Non-GEMM descriptors behind a GEMM
      - A NOP or SEM_SIGNAL waits for its context's GEMM to complete, so a waiter on another context can stay blocked behind a long job (reviews D7 and D8).
 

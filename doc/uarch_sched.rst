@@ -1,10 +1,29 @@
 Scheduler microarchitecture
 ===========================
 
-``mar_sched`` keeps the ready order of the contexts in sorted shift arrays and turns a change of the ready set into a decision two cycles later.
-It also owns the time base, the held absolute deadlines, the release chains of periodic contexts, the dispatch handshake to ``mar_cmd``, the preemption request to ``mar_seq``, the standby choice ahead of a release and the budget counter of the running job.
-The arrays are ``mar_sched_queue`` instances, the sorted shift array with one comparator per entry described in "A Configurable Hardware Scheduler (CHS) for Real-Time Systems", section "CHS Architecture (2)".
-The release chains and their queue are in ``mar_sched_release``.
+``mar_sched`` turns a change of the ready set into a decision two cycles later, under every discipline and for any number of arrivals in one cycle.
+The fixed-priority and rate-monotonic orders are kept in sorted shift arrays, and under EDF the deadlines of all contexts are compared directly in two stages.
+The unit also owns the time base, the held absolute deadlines, the release chains of periodic contexts, the dispatch handshake to ``mar_cmd``, the preemption request to ``mar_seq``, the standby choice and the budget counter.
+
+The unit is split into five modules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``mar_sched``
+     - Input registers, time base, job arrivals and held deadlines, dispatch, preemption request, standby choice and the reference checks.
+   * - ``mar_sched_release``
+     - Release chains, the release queue and the chain half of the standby choice.
+   * - ``mar_sched_order``
+     - Maintenance pipe and the fixed-priority and rate-monotonic arrays, two ``mar_sched_queue`` instances.
+   * - ``mar_sched_decide``
+     - The two decision stages.
+   * - ``mar_sched_budget``
+     - Budget counter, budget RAM and the error pulses.
+
+``mar_sched_queue`` is the sorted shift array with one comparator per entry described in "A Configurable Hardware Scheduler (CHS) for Real-Time Systems", section "CHS Architecture (2)".
 
 Ports
 -----
@@ -36,6 +55,9 @@ Ports
    * - ``job_stop``
      - in
      - The running GEMM has left the tile channel and starts no further tile. It may still drain.
+   * - ``job_start_valid``, ``job_start_ctx``
+     - in
+     - The first tile of a dispatched job, new or resumed, starts in this cycle. Its budget count and deadline check begin here.
    * - ``job_done_valid``, ``job_done_ctx``
      - in
      - A sequencer has finished the job of a context, at most one in a cycle. It ends the drain of a stopped job.
@@ -56,10 +78,10 @@ Ports
      - LEAD_TIME in time-base ticks.
    * - ``ctx_preloaded``
      - in
-     - Per context, the first tile of its next job has been loaded ahead of its release.
-   * - ``standby_valid``, ``standby_ctx``
+     - Not used. A loaded standby stays named for as long as it qualifies.
+   * - ``standby_valid``, ``standby_ctx``, ``standby_preempt``
      - out
-     - The periodic context whose first tile should be loaded next (see `Standby`_).
+     - The context whose first tile should be loaded next, and whether it would preempt the running job (see `Standby`_).
    * - ``deadline_passed``, ``ctx_running``, ``ctx_ready``, ``release_armed``
      - out
      - Status. ``release_armed`` is set while a pending periodic job waits for its release.
@@ -73,18 +95,19 @@ Ports
 Input registers
 ---------------
 
-Every input except ``ctx_pending`` is registered before it reaches the decision logic, because the unit constraints give the ports 30% of the period.
+Every input except ``ctx_pending`` and ``ctx_issue_eoj`` is registered before it reaches the decision logic, because the unit constraints give the ports 30% of the period.
 ``ctx_pending`` is taken as it arrives, so that a doorbell is decided two cycles after ``mar_cmd`` sees the new producer index.
-Its paths lead to the ready set, the arrival detect and the first decision stage, but not through the arrival group logic (see `Decision`_).
+``ctx_issue_eoj`` masks the pending bit of its context in the same cycle when the context runs a release chain (see `Release chains`_).
+Both enter the decision only in the masks after the key compares (see `Decision`_).
 The ENABLE bits are also read at the port, but only to select their maintenance update a cycle early (see `Maintenance`_).
 
 A change of any other input therefore reaches the decision one cycle later.
-``job_stop`` is registered too, so the running context is cleared one cycle after its job stops, and the budget count leaves that cycle out.
+``job_stop`` is registered too, so the running context is cleared one cycle after its job stops.
 
-Sorted arrays
+Static orders
 -------------
 
-Each array holds up to NUM_CTX entries of key and context ID, best first, ordered by key and then by lower ID.
+Each of the fixed-priority and rate-monotonic arrays holds up to NUM_CTX entries of key and context ID, best first, ordered by key and then by lower ID.
 Every entry compares its key with the incoming key, so an insert finds its slot in one cycle.
 A remove by ID closes the gap in the same cycle, and an insert and a remove of the same ID re-key that context.
 
@@ -100,12 +123,6 @@ A remove by ID closes the gap in the same cycle, and an insert and a remove of t
    * - rate monotonic
      - PERIOD (32 bits)
      - enabled contexts
-   * - relative deadline
-     - DEADLINE (32 bits)
-     - enabled contexts
-   * - earliest deadline
-     - absolute deadline (TIME_W bits, wrap-safe)
-     - contexts with a held deadline
    * - release (in ``mar_sched_release``)
      - release time (TIME_W bits, wrap-safe)
      - periodic contexts whose next release is still to come
@@ -113,44 +130,46 @@ A remove by ID closes the gap in the same cycle, and an insert and a remove of t
 The ready bit of an entry is looked up by its ID from the ready vector of the current cycle, so a doorbell, a block or a dispatch changes the order in force without touching the arrays.
 A context is ready when it is enabled, has pending descriptors, is not blocked, is neither running nor draining and, if it runs a release chain, its job has been released.
 
-The two wrap-safe arrays take a ``live`` mask per context.
-An entry whose key is not live may lie anywhere on the wrapping time line, so it is not compared, and an insert goes behind the last live entry that is ahead of it.
-The live entries then stay sorted, and entries that are not live are carried along until they are removed.
-
 Maintenance
 ~~~~~~~~~~~
 
-One context is updated per cycle, in the four decision arrays together.
+One context is updated per cycle, in both arrays together.
 The update is a three-stage pipe: select, fetch and apply.
-Select picks a context whose configuration differs from the copy taken at its last update, or whose held deadline has changed.
-Fetch reads its configuration, start time and pending bit, updates the copies and computes the EDF key.
-Apply removes the context from every array and inserts it again where it is a member.
-A change of PRIORITY, PERIOD, DEADLINE or ENABLE holds back decisions until its update has been applied, which takes three cycles after the registered input changes, but only while the context is ready.
+Select picks the lowest context whose ENABLE, PRIORITY or PERIOD differs from the copy taken at its last update.
+Fetch reads its configuration and updates the copies.
+Apply removes the context from both arrays and inserts it again if it is enabled.
+Under fixed priority and rate monotonic, a change of PRIORITY, PERIOD or ENABLE holds back decisions until its update has been applied, which takes three cycles after the registered input changes, but only while the context is ready.
 The arrays are read through the ready set, so the keys of a context that is not ready do not matter, and a write to an idle context does not delay a doorbell to another one.
 An ENABLE write is selected from the port, so its update is applied a cycle sooner, because it is usually the last write before a context's first doorbell.
-A PRIORITY, PERIOD or DEADLINE write to a context within three cycles before its own doorbell delays that doorbell's decision by up to two cycles.
+A PRIORITY or PERIOD write to a context within three cycles before its own doorbell delays that doorbell's decision by up to two cycles under those two disciplines.
+EDF decisions are never held back, because the EDF keys are not kept in an array.
 
-Contexts whose configuration changed go first, then arrivals that no group holds, then members of the youngest arrival group, then any other context.
+Jobs and deadlines
+------------------
 
-Ended jobs
-~~~~~~~~~~
+A job becomes its context's head job when ``ctx_pending`` rises, or, while the context stays pending, when ``ctx_issue_eoj`` of the job before it is seen.
+The time base of that cycle is kept per context in ``head_time_q``.
+The job arrives for its key when ``ctx_pending`` rises, or two cycles after the ``ctx_issue_eoj``, when the release chain has moved on.
+Its start is kept per context in ``start_q``.
 
-An EDF key is live while its job is pending and the key was inserted after the job arrived.
-Once the job ends, that is after ``ctx_pending`` falls or a new job arrives, the key is no longer a live time, and software may move the time base by up to half the wrap before the entry is removed (see `Time base`_).
-Such an entry is left out of the compares, so it never holds back an insert.
+.. list-table::
+   :header-rows: 1
 
-Held deadlines
---------------
+   * - Job
+     - Start
+   * - of a release chain
+     - its release time
+   * - rung into an idle periodic context a period or more after its release time
+     - the time base at the doorbell, where the chain restarts
+   * - queued behind another job of an aperiodic context
+     - ``head_time_q``, the time base when the previous END_OF_JOB issued
+   * - rung into an idle aperiodic context
+     - the time base at the doorbell
 
-A job arrives when ``ctx_pending`` rises, or when ``retire_end_of_job`` is seen while the context still has pending work.
-The job's start is kept per context: the time base at the arrival for a context without a release chain, and the release time of the job for one with a chain.
-The absolute deadline is that start plus DEADLINE, and it is held until the record of the job's END_OF_JOB descriptor.
-``deadline_passed[c]`` is set while context c has a job open and its absolute deadline is before the time base, three cycles after the arrival at the earliest.
-
-The key of a chained context is taken apart from the held deadline.
-Its next job arrives for the key two cycles after ``ctx_issue_eoj``, when the chain has moved on to the next release, if the context is still pending.
-The EDF key is then the next release plus DEADLINE, while the held deadline of the previous job stays in force until its record, which can follow many cycles later.
-A context without a chain takes its key and its held deadline from the same arrival.
+The EDF key is the start plus DEADLINE.
+The held deadline, which drives ``deadline_passed`` and ``deadline_err``, takes the same start, but only once the record of the previous job's END_OF_JOB descriptor has been seen, which can follow many cycles later.
+Until then the previous job's held deadline stays in force.
+``deadline_passed[c]`` is set while context c has a job open and its held deadline is before the time base, three cycles after the arrival at the earliest.
 
 Release chains
 --------------
@@ -159,12 +178,17 @@ A periodic context (enabled, with PERIODIC) starts its chain when its first job 
 That job is released at once, and its release time is the time base at the arrival.
 Each ``ctx_issue_eoj`` of the context moves the release on by PERIOD and clears the released bit, so the next job waits for ``r(n+1) = r(n) + PERIOD``.
 The sum is formed a cycle ahead in a register per context, so the update waits for no adder.
-A context issues at most one descriptor in two cycles, which an assertion checks, so the sum is never stale.
+A context issues at most one descriptor in two cycles, and a restart needs a context without pending work, so no issue comes in the cycle after the release time changed and the sum is never stale, which an assertion checks.
 Clearing ENABLE or PERIODIC stops the chain, and the next job starts a new one.
+
+A job rung into an idle periodic context at or after ``r + PERIOD``, where r is its own release time, restarts the chain as a first job does (``overdue`` in ``mar_sched_release``).
+So a context that pauses for many periods does not release a burst of jobs whose deadlines have passed.
+A job that is rung earlier keeps its release time and is ready as soon as it is pending.
 
 Each chain compares its own release time with the time base, and a chain whose release has come sets its released bit in the next cycle.
 So every release due on one tick sets its ready bit in the same cycle, also when the release has already passed at the ``ctx_issue_eoj`` that set it.
-The released bit is held until the next ``ctx_issue_eoj``, so a job rung after its release time is ready as soon as it is pending.
+The released bit falls two cycles after the ``ctx_issue_eoj`` port, so the port masks the context's pending bit in the decision in the issue cycle, and the registered issue masks ``ctx_release_ok`` in the cycle after.
+No decision is therefore taken with a chain whose next job is not released.
 Only chains whose release is still to come are compared.
 They lie within one PERIOD of the time base while the time base moves forward, so their release times are always in one half of the wrap.
 
@@ -174,30 +198,22 @@ It is kept by its own select, fetch and apply pipe, one context per cycle, and a
 ``ctx_release_ok`` is the released bit, or set for a context without a chain.
 ``mar_cmd`` holds local descriptors of a context whose job is not released, so a chain of NOP or semaphore descriptors keeps to its releases as well.
 
-Arrival groups
---------------
-
-The EDF array takes one insert per cycle, so arrivals compete for a few cycles before they are inserted.
-Arrivals that start at the time base of the arrival cycle form one group, whose members are ordered by the relative deadline array.
-A job of a running chain starts at its release time instead, so such a late arrival takes a group of its own.
-Up to two late arrivals in one cycle get groups, as many as a doorbell and an END_OF_JOB issue bring.
-There are four groups, and a group is freed when its last member has been inserted, three cycles after its arrival when nothing else waits.
-
-A ready context that is neither in the EDF array nor in a group holds back EDF decisions until it has been inserted.
-That happens only when three or more late arrivals come in one cycle or all four groups are busy.
-Doorbells at the AXI4-Lite rate and releases do not cause it, but ``mar_cmd`` can issue two END_OF_JOB descriptors of chains in one cycle (a GEMM completion and a local descriptor), and with a doorbell of a third chain in the same cycle the EDF decisions wait a few cycles for the insert.
-
 Decision
 --------
 
-The decision takes two cycles.
-In the first cycle, each array gives its first ready entry.
-Under EDF, eight candidates are taken: the head of the EDF array among fresh entries, the best ready member of each group from the relative deadline array, the best of this cycle's arrivals that start now, and the two late arrivals of this cycle.
-Arrivals of the current cycle are candidates directly, so their group assignment is only registered and stays off the decision path.
-In the second cycle, the candidates are compared pairwise as start plus offset, and the discipline selects the result.
-The compare folds the context-number tie-break into the difference as a borrow, so no equality test follows the subtraction.
+The decision takes two cycles under every discipline.
+In the first cycle, each static array gives its first ready entry, and under EDF every context is compared with the others of its slice.
+The contexts are divided into four slices of NUM_CTX / 4 (eight at 32 contexts).
+Within a slice each pair is compared once as start plus DEADLINE, the lower context winning a tie, and the earliest ready context of the slice is registered with its start and DEADLINE.
+In the second cycle the four slice winners are compared pairwise in the same way, and the discipline selects the result.
+The compares fold the context-number tie-break into the difference as a borrow, so no equality test follows the subtraction.
 
-A decision is started in every cycle in which the ready set, the discipline, a key or an arrival changes.
+The start of a context in the first stage is its ``start_q``, or the start it would take if it arrived in this cycle, when it was not pending in the cycle before or its previous job's END_OF_JOB has just moved it on.
+Both are formed from registers, so every arrival of a cycle, however many there are, takes part at once, and ``ctx_pending`` enters only the ready masks after the compares.
+Only ready contexts take part, and a ready context always has a live key, so the key of an ended job is never compared.
+
+A decision is started in every cycle in which the ready set, the discipline, a DEADLINE, a key of the running context or an arrival changes.
+Under fixed priority and rate monotonic it waits for a pending array update of a ready context.
 ``decision_valid`` is asserted two cycles later with ``decision_ctx`` or ``decision_none``, reflecting the ready set and keys of the cycle in which it started.
 
 .. list-table::
@@ -211,7 +227,7 @@ A decision is started in every cycle in which the ready set, the discipline, a k
      - 3
    * - Any registered input changes
      - 3
-   * - PRIORITY, PERIOD, DEADLINE or ENABLE of a ready context changes
+   * - PRIORITY, PERIOD or ENABLE of a ready context changes, fixed priority or rate monotonic
      - 2 after its update is applied
 
 A key write to the running context and a new job of the running context also start a decision, so that the preemption compare sees the new running key.
@@ -256,11 +272,11 @@ The compare is made in the second decision stage, beside the candidate compares,
      - PERIOD of the running context
      - 32-bit less-than
    * - earliest deadline
-     - the eight candidates, as for the decision
+     - the four slice winners, as for the decision
      - start plus DEADLINE of the running job
-     - each candidate against the running deadline, ORed
+     - each slice winner against the running deadline, ORed
 
-Under EDF, any candidate before the running deadline means that the earliest candidate is before it, so the result does not wait for the pairwise compare.
+Under EDF, any slice winner before the running deadline means that the earliest one is before it, so the result does not wait for the pairwise compare.
 Equal keys never preempt, whatever the context numbers.
 
 The view of a decision counts as running when a context runs and the registered ``job_stop`` is low.
@@ -268,36 +284,41 @@ The request is set only if the job still runs when the decision completes, so a 
 A DISCIPLINE write while a job runs reaches the decision three cycles after the write, and can raise the request.
 The preempted context keeps its pending descriptor and is a candidate again once ``ctx_running`` falls.
 
-The budget count of the job is saved in the budget RAM at every stop, including a suspension, and reloaded at the next dispatch of the same job, so it counts across preemptions.
-The cycles of the drain are not counted.
-
 Standby
 -------
 
-``standby_valid`` and ``standby_ctx`` name, in release order, the first context in the release queue that meets all of these:
+``standby_valid`` and ``standby_ctx`` name the context whose first tile the sequencer pool should load next, while a job runs.
+``standby_preempt`` is set when that context is a would-be preemptor, and clear when it is the plain next job.
+The choice is made in this order:
 
-* its release time r satisfies r - now <= LEAD_TIME, compared wrap-safe against ``now + LEAD_TIME``,
-* its next job's key is strictly lower than the running context's key (PRIORITY, PERIOD, or r + DEADLINE against the running deadline),
-* its job is pending and its ``ctx_preloaded`` bit is low.
+#. The last decided context, if it is still ready and its decision found it strictly better than the running job. It preempts at once.
+#. The first chain in release order whose release r is due within the lead time (r - now <= LEAD_TIME, compared wrap-safe against ``now + LEAD_TIME``), whose job is pending, and whose next job's key is strictly lower than the running context's key (PRIORITY, PERIOD, or r + DEADLINE against the running deadline).
+#. The last decided context, if it is still ready. It is the best ready context other than the running one, and ``standby_preempt`` is clear.
 
-Both outputs are low when no such context exists or no job runs.
-A context whose bit rises is passed over at the next evaluation, so the output moves on to the next such context.
+Otherwise, and while no job runs, ``standby_valid`` is low.
+A standby that stops qualifying is no longer named.
+A loaded standby stays named for as long as it qualifies, so ``ctx_preloaded`` does not move the choice on.
 
-The choice takes two cycles.
-In the first cycle every context forms its eligibility bit, using the time base and LEAD_TIME of the cycle before and the running keys of the cycle before, which are registered for the preemption compare.
+The chain half takes two cycles in ``mar_sched_release``.
+In the first cycle every chain forms its eligibility bit, using the time base and LEAD_TIME of the cycle before and the running keys of the cycle before, which are registered for the preemption compare.
 The running context must have run in both cycles.
 In the second cycle the release queue is scanned for its first eligible entry, and the result is registered.
-So the outputs reflect the ready state of two cycles before, and ``ctx_preloaded`` of three cycles before.
-A context that is re-keyed or rung takes part once its queue entry is in place, a few cycles later.
+``mar_sched`` then registers the final choice, so the chain half reflects the state of three cycles before, and the two decided cases the decision of one cycle before.
+A context that is re-keyed or rung takes part in the chain half once its queue entry is in place, a few cycles later.
 
 Budget and deadline errors
 --------------------------
 
-One counter counts the cycles of the running context.
-It is saved per context in a 1R1W RAM when the descriptor ends and reloaded at the next dispatch of the same job, so the count covers the whole job.
-The count restarts when a new job of the context arrives, also when the arrival falls in the cycle of the dispatch.
+The budget charges the job whose tiles are in the array.
+A job is charged from the registered ``job_start_valid`` of its first tile after a dispatch until the next ``job_start_valid`` of another job, or until its own registered done when no other job starts first.
+So the previous job is charged up to the cycle in which the next one starts, including its own last tile and drain.
+The count is saved per context in a 1R1W RAM when the charge ends and read at the next dispatch of the same context, so the count covers the whole job across preemptions.
+It restarts at zero for a new job, that is when the context's next job arrives, also when the arrival falls in the cycle of the dispatch or of the start.
 ``overrun_err`` pulses once when the count passes a nonzero BUDGET, also when a resumed job starts exactly at BUDGET.
-``deadline_err`` pulses once per dispatch when the running context's deadline has passed.
+``deadline_err`` pulses once per charge when the charged job's held deadline has passed, from its first tile start.
+
+An assertion checks that a dispatched job starts before the next dispatch.
+Until the sequencer pool reports first tile starts, ``mar_top`` drives ``job_start_valid`` from the dispatch handshake, so the count begins at the dispatch.
 
 Time base
 ---------
@@ -341,7 +362,7 @@ In both runs the three worst paths run from ``ctx_pending`` through the ``live``
 The paths through the find-firsts of the first decision stage into ``cand_base_q`` and ``cand_off_q`` are no longer among the three worst.
 Every find-first there is a tree over the array entries, and ``ctx_pending`` enters each entry only through its own lookup, ANDed with a mask formed from registers.
 The earlier form, with each find-first written as a chain of overrides, missed the period by 63 ps on the EDF array head.
-The drain bits were added after the second run. They are registers that enter the ready set beside the running bits, and the unit with them has not been synthesized.
+The drain bits were added after the second run. Both runs predate the EDF decision without its array and groups, the standby choice and the budget charge from the first tile start, and that version has not been synthesized, because its run of ``make synth-sched`` was stopped before it finished.
 
 Placement and routing were not run.
 
@@ -395,16 +416,26 @@ Verification
      - ``test-sched``
    * - Under EDF, a chain whose END_OF_JOB has issued is keyed by its next release and does not preempt a job whose deadline lies between its old and new deadlines, while ``deadline_passed`` of the old job holds until its record
      - ``test-sched``
-   * - ``standby_valid`` and ``standby_ctx`` equal a reference two cycles later
-     - ``test-sched`` (waived for 12 cycles after a queued context is re-keyed, rung or made periodic)
-   * - Four chains queued behind a running job are named in release order, skipping an equal and a worse priority, and moving on when ``ctx_preloaded`` rises
+   * - ``standby_valid``, ``standby_ctx`` and ``standby_preempt`` equal a reference built from the decisions and a model of the release queue
+     - ``test-sched`` (the chain half waived for 12 cycles after a queued context is re-keyed, rung or made periodic)
+   * - A worse ready context is named as the plain next job, then the first chain in release order that would preempt, named LEAD_TIME ticks (246 to 252 cycles at 250) before its release and kept named after it is released
      - ``test-sched``
+   * - Under EDF, the END_OF_JOB issues of two chains whose releases have passed and a doorbell of a third context in one cycle, and the doorbell two cycles later with their key arrivals, each decided two cycles after every change of the ready set
+     - ``test-sched``
+   * - A periodic job rung within a period of its release keeps it and passes its deadline, and one rung a period late restarts the chain and meets its deadline
+     - ``test-sched``
+   * - An aperiodic job queued behind another is keyed and timed from the END_OF_JOB issue of that job, not its record
+     - ``test-sched``
+   * - A chain whose END_OF_JOB issues is not named by the decision that a doorbell starts in the same cycle, and its ``ctx_release_ok`` is low in the cycle after
+     - ``test-sched``
+   * - A job whose first tile starts 20 cycles after its dispatch passes a BUDGET of 10 about 10 cycles after the start, and a job is charged until the next start or its own done
+     - ``test-sched`` (directed, and every overrun of the random traffic against a model of the charge)
    * - A dispatch names the best ready context of two cycles before
      - ``formal-sched-bmc``
 
 In random traffic the unit test also makes many contexts pending in one cycle.
-After a cycle with more than two late arrivals, which no AXI4-Lite traffic can cause, the latency check is waived for NUM_CTX + 8 cycles while the decisions are still checked.
-It prints how many latency and standby checks were made and waived.
+Every change of the ready set is checked for its decision two cycles later, with no waiver for crowds of arrivals.
+It prints how many latency and standby checks were made, and how many standby checks were waived.
 Half of the contexts run release chains, and a job that completes without a preemption request issues its END_OF_JOB with its completion half of the time.
 Every release is checked for its exact cycle.
 
@@ -414,7 +445,7 @@ Proof
 The harness instantiates ``mar_sched`` with 4 contexts and a proof-only TIME_W of 6 bits, so the wrap is reached within a few steps.
 It recomputes the best ready context from the ports and checks every decision against it, and the assertions of ``mar_sched``, ``mar_sched_release`` and ``mar_sched_queue`` are proved with it.
 It also checks that a dispatch names the best ready context of two cycles before, also with the running and draining contexts of the cycle after, and that ``preempt_req`` is raised exactly by a decision whose view had a strictly better ready context while a job ran, is held until the registered stop, and is low while nothing runs.
-The reference keys the next job of a chain by its release from two cycles after its ``ctx_issue_eoj``, and any other job from its arrival or END_OF_JOB record.
+The reference keys the next job of every context from two cycles after its ``ctx_issue_eoj``, a chain's job by its release and any other by the time base of the issue, restarts a chain rung a period or more late, and leaves a chain whose END_OF_JOB issues out of the ready set in that cycle.
 It takes releases from ``ctx_release_ok``, and a separate assertion ties that output to a model of the chains: a chained context is never released before the time base has reached its release time.
 The environment is constrained as follows:
 
@@ -424,8 +455,9 @@ The environment is constrained as follows:
 * ``job_stop`` is only asserted while a context runs. It is not tied to ``preempt_req``, so a job may stop at any cycle of the request.
 * ``job_done_valid`` names a context whose job has stopped and has had no done, at the earliest in the cycle of the stop.
 * ``ctx_issue_eoj`` comes from a context that has been pending for two cycles, did not arrive in the same cycle, and did not issue in the cycle before.
+* ``job_start_valid`` and ``job_start_ctx`` follow the dispatch handshake, as ``mar_top`` connects them in this release.
 
-Time base writes, LEAD_TIME and ``ctx_preloaded`` are unconstrained, so an ended EDF key can lie anywhere relative to a new key.
+Time base writes, LEAD_TIME and ``ctx_preloaded`` are unconstrained, so the start of an ended job can lie anywhere relative to a new one.
 
 .. list-table::
    :header-rows: 1
@@ -445,32 +477,27 @@ Time base writes, LEAD_TIME and ``ctx_preloaded`` are unconstrained, so an ended
    * - ``bmc_edf`` (EDF only)
      - abc bmc3
      - 7 steps
-     - pass
+     - stopped at step 5 without a failure
    * - ``cover`` (fixed priority, first ``preempt_req`` and first ``standby_valid``)
      - smtbmc yices
      - 16 steps
-     - reached in steps 10 and 11
+     - not run on this version
    * - ``prove`` (all disciplines, switching)
      - abc pdr
      - unbounded
-     - undecided at the 480 s limit, 29 property outputs proved
+     - undecided at the 480 s limit, 38 property outputs proved, frame 8 reached
    * - ``induct`` (all disciplines, switching)
      - smtbmc yices
      - k-induction, 6 steps
-     - base case passes, induction step fails
+     - stopped before it finished, no result
 
 The bounded depths count the reset step.
-The three bounded tasks were run on this version, and the cover task before the drain bits were added.
-In the cover traces a context is dispatched in step 7 and runs from step 8, ``preempt_req`` is first raised in step 10 and ``standby_valid`` is first set in step 11.
+The results above are those of the version with the EDF decision in slices, the head job start, the periodic restart and the standby choice.
+The EDF task takes longer than before, because every pair of a slice is compared in the first stage, and it was stopped at step 5.
+In the cover traces of the previous version a context is dispatched in step 7 and runs from step 8, ``preempt_req`` is first raised in step 10 and ``standby_valid`` is first set in step 11.
 No assumption on the neighbouring units can bring the request earlier, because every step of it is a latency of this unit from reset: the insert that follows ENABLE (3 cycles), the decision (2), the dispatch (1), the registered running view (1) and the decision that finds the preemptor (2).
 The 10-step tasks therefore check the dispatch choice, and that no request is raised without cause up to step 9, but they reach no raised request, and the rise and hold of ``preempt_req`` are checked by simulation only.
-The EDF depth predates the input registers.
-A run of the bounded tasks takes about 21 minutes on a loaded machine, almost all of it in the last step of the two 10-step tasks.
-The stale-entry case and the release queue under load are covered by simulation.
 
-The unbounded tasks use lemmas asserted in ``mar_sched``: registers that take the same value (``fire_q`` and its reference copy, the running view and its copy, the two registered disciplines), the first decision stage against the reference of its view under each discipline, the preemption compare against the reference, and a view in which no change was seen keeping the best context of the view before.
-They hold in ``test-sched``.
-Both unbounded runs were made before the drain bits and the separate key arrival of chained contexts were added.
-With the lemmas, the PDR run of ``prove`` still stops at its 480 s limit, with 29 outputs proved, against 26 without them.
-The ``induct`` task passes its base case, and its induction step fails on the release queue key assertion of ``mar_sched_release`` from a state that no reset reaches, in which the release queue holds context numbers of 4 and above.
-Range assertions on those numbers (``mar_sched_queue`` entries and the ``mar_sched_release`` pipe) were added after that run and hold in ``test-sched``, but neither unbounded task has been run with them.
+The unbounded tasks use lemmas asserted in ``mar_sched`` and its modules: registers that take the same value (``fire_q`` and its reference copy, the running view and its copy, the two registered disciplines), the selected first-stage result against the reference of its view, the preemption compare against the reference, a view in which no change was seen keeping the best context of the view before, and the strengthening invariants.
+These are one entry per context in every array, entries forming a prefix in sorted order, context numbers in range in every array and pipe, release queue keys equal to the release times, exactly one winner in every EDF slice with a ready context, the running context one-hot and never draining, and ``preempt_req`` and the standby only while a job runs.
+The PDR run was made on a machine with all cores busy, so it had about a quarter of its 480 s of processor time.

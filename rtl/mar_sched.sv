@@ -36,6 +36,10 @@ module mar_sched
     // the running job left the tile channel: it starts no further tile
     input logic job_stop,
 
+    // the first tile of a dispatched job starts, which begins its budget count
+    input logic                job_start_valid,
+    input logic [CTX_ID_W-1:0] job_start_ctx,
+
     // a sequencer has finished a job, at most one in a cycle
     input logic                job_done_valid,
     input logic [CTX_ID_W-1:0] job_done_ctx,
@@ -53,6 +57,7 @@ module mar_sched
     input  logic [    NumCtx-1:0] ctx_preloaded,
     output logic                  standby_valid,
     output logic [  CTX_ID_W-1:0] standby_ctx,
+    output logic                  standby_preempt,
 
     // status
     output logic [NumCtx-1:0] deadline_passed,
@@ -70,8 +75,6 @@ module mar_sched
 
 
   localparam int unsigned TimeW = CFG.TIME_W;
-  localparam int unsigned NumGroups = 4;
-  localparam int unsigned NumLate = 2;
 
   typedef logic [TimeW-1:0] time_t;
   typedef logic [CTX_ID_W-1:0] ctx_id_t;
@@ -102,6 +105,7 @@ module mar_sched
   logic                       hold;
   logic                       seq_free_q;
   logic      [    NumCtx-1:0] pending_in;
+  logic      [    NumCtx-1:0] pend_view;
 
   assign pending_in = ctx_pending;
   logic    [    NumCtx-1:0] head_ready;
@@ -111,29 +115,31 @@ module mar_sched
   logic                     job_done;
   logic                     seq_done;
   ctx_id_t                  seq_done_ctx;
+  logic                     start_seen;
+  ctx_id_t                  start_seen_ctx;
   logic    [    NumCtx-1:0] periodic;
   logic    [    NumCtx-1:0] issue_eoj;
   logic    [REL_TIME_W-1:0] lead_q;
-  logic    [    NumCtx-1:0] preloaded_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      enable       <= '0;
-      disc         <= DISC_FP;
-      engine_on    <= 1'b0;
-      hold         <= 1'b0;
-      seq_free_q   <= 1'b0;
-      head_ready   <= '0;
-      blocked      <= '0;
-      retire_eoj   <= 1'b0;
-      retire_id    <= '0;
-      job_done     <= 1'b0;
-      seq_done     <= 1'b0;
-      seq_done_ctx <= '0;
-      periodic     <= '0;
-      issue_eoj    <= '0;
-      lead_q       <= '0;
-      preloaded_q  <= '0;
+      enable         <= '0;
+      disc           <= DISC_FP;
+      engine_on      <= 1'b0;
+      hold           <= 1'b0;
+      seq_free_q     <= 1'b0;
+      head_ready     <= '0;
+      blocked        <= '0;
+      retire_eoj     <= 1'b0;
+      retire_id      <= '0;
+      job_done       <= 1'b0;
+      seq_done       <= 1'b0;
+      seq_done_ctx   <= '0;
+      start_seen     <= 1'b0;
+      start_seen_ctx <= '0;
+      periodic       <= '0;
+      issue_eoj      <= '0;
+      lead_q         <= '0;
       for (int c = 0; c < NumCtx; c++) begin
         prio[c]   <= '0;
         period[c] <= '0;
@@ -153,19 +159,20 @@ module mar_sched
         DISC_RM, DISC_EDF: disc <= sched_discipline;
         default: disc <= DISC_FP;
       endcase
-      engine_on    <= engine_enable;
-      hold         <= dispatch_hold;
-      seq_free_q   <= seq_free;
-      head_ready   <= ctx_head_ready;
-      blocked      <= ctx_blocked;
-      retire_eoj   <= retire_valid && retire_end_of_job;
-      retire_id    <= retire_ctx;
-      job_done     <= job_stop;
-      seq_done     <= job_done_valid;
-      seq_done_ctx <= job_done_ctx;
-      issue_eoj    <= ctx_issue_eoj;
-      lead_q       <= lead_time;
-      preloaded_q  <= ctx_preloaded;
+      engine_on      <= engine_enable;
+      hold           <= dispatch_hold;
+      seq_free_q     <= seq_free;
+      head_ready     <= ctx_head_ready;
+      blocked        <= ctx_blocked;
+      retire_eoj     <= retire_valid && retire_end_of_job;
+      retire_id      <= retire_ctx;
+      job_done       <= job_stop;
+      seq_done       <= job_done_valid;
+      seq_done_ctx   <= job_done_ctx;
+      start_seen     <= job_start_valid;
+      start_seen_ctx <= job_start_ctx;
+      issue_eoj      <= ctx_issue_eoj;
+      lead_q         <= lead_time;
     end
   end
 
@@ -204,46 +211,69 @@ module mar_sched
   logic    [NumCtx-1:0] drain_q;
   logic    [NumCtx-1:0] excluded_q;
   logic                 freed;
+  logic    [NumCtx-1:0] base_ok;
+  logic    [NumCtx-1:0] chained;
 
-  assign ready_now = enable & pending_in & ~blocked & ~running_q & ~drain_q & release_ok;
+  // A chain whose END_OF_JOB issues in this cycle is no longer released, and its released bit
+  // falls two cycles later, so the issue port masks its pending bit until then.
+  assign base_ok   = enable & ~blocked & ~running_q & ~drain_q & release_ok;
+  assign pend_view = pending_in & ~(ctx_issue_eoj & chained);
+  assign ready_now = base_ok & pend_view;
 
   // job arrivals
-  logic  [NumCtx-1:0] pending_q;
-  logic  [NumCtx-1:0] arrive;
-  time_t              start_q      [NumCtx];
-  time_t              abs_q        [NumCtx];
-  logic  [NumCtx-1:0] abs_ok_q;
-  logic  [NumCtx-1:0] passed_q;
-  logic  [NumCtx-1:0] job_open_q;
-  logic  [NumCtx-1:0] job_end;
-  logic  [NumCtx-1:0] moved_q;
-  logic  [NumCtx-1:0] next_job;
-  logic  [NumCtx-1:0] held_arrive;
-  time_t              held_start_q [NumCtx];
-  logic  [NumCtx-1:0] chained;
-  logic  [NumCtx-1:0] released;
-  time_t              rel_time     [NumCtx];
-  time_t              start_now    [NumCtx];
-  time_t              horizon_q;
-  logic  [NumCtx-1:0] standby_want;
+  logic    [NumCtx-1:0] pending_q;
+  logic    [NumCtx-1:0] arrive;
+  time_t                start_q      [NumCtx];
+  time_t                abs_q        [NumCtx];
+  logic    [NumCtx-1:0] abs_ok_q;
+  logic    [NumCtx-1:0] passed_q;
+  logic    [NumCtx-1:0] job_open_q;
+  logic    [NumCtx-1:0] job_end;
+  logic    [NumCtx-1:0] moved_q;
+  logic    [NumCtx-1:0] next_job;
+  logic    [NumCtx-1:0] held_arrive;
+  time_t                held_start_q [NumCtx];
+  logic    [NumCtx-1:0] released;
+  time_t                rel_time     [NumCtx];
+  time_t                start_now    [NumCtx];
+  time_t                horizon_q;
+  logic    [NumCtx-1:0] standby_want;
+  logic    [NumCtx-1:0] restart;
+  logic    [NumCtx-1:0] overdue;
+  logic    [NumCtx-1:0] key_new;
+  time_t                head_time_q  [NumCtx];
+  time_t                edf_base     [NumCtx];
+  logic                 chain_valid;
+  ctx_id_t              chain_ctx;
 
-  // A periodic job starts at its release, every other job when it arrives. The next job of a
-  // chain arrives, for its key, as soon as the chain has moved on to its release, because the
-  // record of the previous job can follow many cycles later and its deadline is no key for the
-  // job at the head. The held deadline still ends with that record.
+  // A job becomes its context's head job when the END_OF_JOB of the job before it issues, and
+  // its key takes effect two cycles later. A periodic job starts at its release and any other at
+  // the time it became the head, or when it was rung into an idle context. A periodic job rung a
+  // period or more after its release restarts the chain. The held deadline of the previous job
+  // lasts until its record, which can follow many cycles later.
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       job_end[c]     = retire_eoj && retire_id == ctx_id_t'(c);
-      next_job[c]    = chained[c] ? moved_q[c] : job_end[c];
-      arrive[c]      = pending_in[c] && (!pending_q[c] || next_job[c]);
+      next_job[c]    = pending_q[c] && moved_q[c];
+      key_new[c]     = !pending_q[c] || moved_q[c];
+      arrive[c]      = pending_in[c] && key_new[c];
       held_arrive[c] = pending_in[c] && (!pending_q[c] || job_end[c]);
-      start_now[c]   = chained[c] ? rel_time[c] : time_q;
+      if (chained[c] && !restart[c]) start_now[c] = rel_time[c];
+      else if (next_job[c]) start_now[c] = head_time_q[c];
+      else start_now[c] = time_q;
+      edf_base[c] = key_new[c] ? start_now[c] : start_q[c];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) moved_q <= '0;
-    else moved_q <= issue_eoj & chained;
+    else moved_q <= issue_eoj;
+  end
+
+  assign restart = overdue & ~pending_q;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NumCtx; c++) if (ctx_issue_eoj[c]) head_time_q[c] <= time_q;
   end
 
   mar_sched_release #(
@@ -255,23 +285,24 @@ module mar_sched
       .periodic     (periodic),
       .period       (period),
       .pending      (pending_in),
-      .chain_start  (arrive & periodic & ~chained),
+      .chain_start  (arrive & periodic & (~chained | restart)),
       .job_issued   (issue_eoj),
       .chained      (chained),
       .release_time (rel_time),
       .released     (released),
+      .overdue      (overdue),
       .horizon      (horizon_q),
       .standby_want (standby_want),
-      .standby_valid(standby_valid),
-      .standby_ctx  (standby_ctx)
+      .standby_valid(chain_valid),
+      .standby_ctx  (chain_ctx)
   );
 
-  assign release_ok = ~chained | released;
+  assign release_ok = ~chained | (released & ~issue_eoj);
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NumCtx; c++) begin
       if (arrive[c]) start_q[c] <= start_now[c];
-      if (held_arrive[c]) held_start_q[c] <= start_now[c];
+      if (held_arrive[c]) held_start_q[c] <= arrive[c] ? start_now[c] : start_q[c];
       abs_q[c] <= held_start_q[c] + to_time(dline[c]);
     end
   end
@@ -296,27 +327,14 @@ module mar_sched
 
   assign deadline_passed = passed_q;
 
-  // arrival groups and sorted arrays
-  logic    [    NumCtx-1:0] group_q     [NumGroups];
-  time_t                    group_time_q[NumGroups];
-  logic    [    NumCtx-1:0] late_pick   [  NumLate];
-  ctx_id_t                  late_id     [  NumLate];
-  time_t                    late_time   [  NumLate];
-  time_t                    late_off    [  NumLate];
+  // sorted arrays of the static disciplines
   logic                     static_busy;
-  logic    [    NumCtx-1:0] edf_fresh_q;
   logic    [    NumCtx-1:0] fp_valid;
-  ctx_id_t                  fp_id       [   NumCtx];
-  logic    [    PRIO_W-1:0] fp_key      [   NumCtx];
+  ctx_id_t                  fp_id       [NumCtx];
+  logic    [    PRIO_W-1:0] fp_key      [NumCtx];
   logic    [    NumCtx-1:0] rm_valid;
-  ctx_id_t                  rm_id       [   NumCtx];
-  logic    [REL_TIME_W-1:0] rm_key      [   NumCtx];
-  logic    [    NumCtx-1:0] rel_valid;
-  ctx_id_t                  rel_id      [   NumCtx];
-  logic    [REL_TIME_W-1:0] rel_key     [   NumCtx];
-  logic    [    NumCtx-1:0] edf_valid;
-  ctx_id_t                  edf_id      [   NumCtx];
-  time_t                    edf_key     [   NumCtx];
+  ctx_id_t                  rm_id       [NumCtx];
+  logic    [REL_TIME_W-1:0] rm_key      [NumCtx];
   logic    [    NumCtx-1:0] enable_port;
 
   always_comb begin
@@ -326,41 +344,35 @@ module mar_sched
   mar_sched_order #(
       .CFG(CFG)
   ) u_order (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .enable_port (enable_port),
-      .enable      (enable),
-      .prio        (prio),
-      .period      (period),
-      .dline       (dline),
-      .time_now    (time_q),
-      .pending_q   (pending_q),
-      .arrive      (arrive),
-      .chained     (chained),
-      .release_time(rel_time),
-      .start_q     (start_q),
-      .ready_now   (ready_now),
-      .group_q     (group_q),
-      .group_time_q(group_time_q),
-      .late_pick   (late_pick),
-      .late_id     (late_id),
-      .late_time   (late_time),
-      .late_off    (late_off),
-      .static_busy (static_busy),
-      .edf_fresh_q (edf_fresh_q),
-      .fp_valid    (fp_valid),
-      .fp_id       (fp_id),
-      .fp_key      (fp_key),
-      .rm_valid    (rm_valid),
-      .rm_id       (rm_id),
-      .rm_key      (rm_key),
-      .rel_valid   (rel_valid),
-      .rel_id      (rel_id),
-      .rel_key     (rel_key),
-      .edf_valid   (edf_valid),
-      .edf_id      (edf_id),
-      .edf_key     (edf_key)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .enable_port(enable_port),
+      .enable     (enable),
+      .prio       (prio),
+      .period     (period),
+      .ready_now  (ready_now),
+      .static_busy(static_busy),
+      .fp_valid   (fp_valid),
+      .fp_id      (fp_id),
+      .fp_key     (fp_key),
+      .rm_valid   (rm_valid),
+      .rm_id      (rm_id),
+      .rm_key     (rm_key)
   );
+
+  // A DEADLINE write re-keys its context at once, so it starts a decision.
+  logic [REL_TIME_W-1:0] dline_q       [NumCtx];
+  logic                  dline_changed;
+
+  always_comb begin
+    dline_changed = 1'b0;
+    for (int c = 0; c < NumCtx; c++) dline_changed |= dline[c] != dline_q[c];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) for (int c = 0; c < NumCtx; c++) dline_q[c] <= '0;
+    else for (int c = 0; c < NumCtx; c++) dline_q[c] <= dline[c];
+  end
 
   // running context keys
   logic                   run_key_changed;
@@ -410,41 +422,21 @@ module mar_sched
       .clk            (clk),
       .rst_n          (rst_n),
       .disc           (disc),
-      .enable         (enable),
-      .blocked        (blocked),
-      .running_q      (running_q),
-      .drain_q        (drain_q),
-      .release_ok     (release_ok),
-      .time_now       (time_q),
-      .pending_in     (pending_in),
-      .pending_q      (pending_q),
-      .chained        (chained),
-      .arrive         (arrive),
-      .next_job       (next_job),
-      .job_end        (job_end),
+      .base_ok        (base_ok),
+      .pend_view      (pend_view),
       .ready_now      (ready_now),
       .ready_q        (ready_q),
+      .arrive         (arrive),
+      .rekey          (run_key_changed || run_rekey_q || dline_changed),
       .static_busy    (static_busy),
-      .edf_fresh_q    (edf_fresh_q),
-      .group_q        (group_q),
-      .group_time_q   (group_time_q),
-      .late_pick      (late_pick),
-      .late_id        (late_id),
-      .late_time      (late_time),
-      .late_off       (late_off),
       .fp_valid       (fp_valid),
       .fp_id          (fp_id),
       .fp_key         (fp_key),
       .rm_valid       (rm_valid),
       .rm_id          (rm_id),
       .rm_key         (rm_key),
-      .rel_valid      (rel_valid),
-      .rel_id         (rel_id),
-      .rel_key        (rel_key),
-      .edf_valid      (edf_valid),
-      .edf_id         (edf_id),
-      .edf_key        (edf_key),
-      .run_rekey      (run_key_changed || run_rekey_q),
+      .edf_base       (edf_base),
+      .dline          (dline),
       .run_prio_q     (run_prio_q),
       .run_period_q   (run_period_q),
       .run_abs_q      (run_abs_q),
@@ -529,10 +521,10 @@ module mar_sched
   assign ctx_ready   = ready_q;
 
 
-  // budget of the running job, kept per context between its descriptors
   // the registered job end trails the last running cycle by one
   assign counting = running_any && !job_done;
 
+  // budget of the job in the array, kept per context between its descriptors
   mar_sched_budget #(
       .CFG(CFG)
   ) u_budget (
@@ -542,11 +534,12 @@ module mar_sched
       .dispatch_valid(dispatch_valid),
       .dispatch_ctx  (dispatch_ctx),
       .handshake     (handshake),
-      .running_q     (running_q),
-      .running_any   (running_any),
-      .run_ctx_q     (run_ctx_q),
-      .counting      (counting),
-      .job_done      (job_done),
+      .start_port    (job_start_valid),
+      .start_port_ctx(job_start_ctx),
+      .start_valid   (start_seen),
+      .start_ctx     (start_seen_ctx),
+      .done_valid    (seq_done),
+      .done_ctx      (seq_done_ctx),
       .arrive        (arrive),
       .passed_q      (passed_q),
       .overrun_err   (overrun_err),
@@ -556,7 +549,7 @@ module mar_sched
   // a pending periodic job waits for its release time
   assign release_armed = |(enable & pending_in & ~release_ok);
 
-  // standby: contexts whose next job would preempt the running one
+  // standby: chains whose next job would preempt the running one
   // The running keys are those of the previous cycle, because the deadline of the running job
   // needs an add of its own before the per-context compares.
   always_ff @(posedge clk) horizon_q <= time_q + to_time(lead_q);
@@ -571,14 +564,48 @@ module mar_sched
         DISC_EDF: lower = diff[TimeW-1];
         default:  lower = prio[c] < run_prio_q;
       endcase
-      standby_want[c] = counting && run_view_q && lower && !preloaded_q[c];
+      standby_want[c] = counting && run_view_q && lower;
+    end
+  end
+
+  // standby choice
+  // A ready context that beats the running job comes first, then the first chain in release
+  // order that would preempt within the lead time, then the next job in decision order.
+  logic decided_better_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) decided_better_q <= 1'b0;
+    else if (fire_q) decided_better_q <= run_view_q && better;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      standby_valid   <= 1'b0;
+      standby_ctx     <= '0;
+      standby_preempt <= 1'b0;
+    end else begin
+      standby_valid   <= 1'b0;
+      standby_preempt <= 1'b0;
+      if (counting && decided_valid_q && ready_q[decided_ctx_q] && decided_better_q) begin
+        standby_valid   <= 1'b1;
+        standby_ctx     <= decided_ctx_q;
+        standby_preempt <= 1'b1;
+      end else if (counting && chain_valid) begin
+        standby_valid   <= 1'b1;
+        standby_ctx     <= chain_ctx;
+        standby_preempt <= 1'b1;
+      end else if (counting && decided_valid_q && ready_q[decided_ctx_q]) begin
+        standby_valid <= 1'b1;
+        standby_ctx   <= decided_ctx_q;
+      end
     end
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // mar_seq stops at its own tile boundaries, so the scheduler does not need them
+  // mar_seq stops at its own tile boundaries, and the pool keeps a loaded standby for as long as
+  // it is named, so neither input steers the scheduler
   logic unused_inputs;
-  assign unused_inputs = tile_boundary;
+  assign unused_inputs = tile_boundary ^ (|ctx_preloaded);
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
@@ -711,6 +738,16 @@ module mar_sched
   assert property (@(posedge clk) disable iff (!rst_n) !(dispatch_valid && drain_q[dispatch_ctx]));
   assert property (@(posedge clk) disable iff (!rst_n) !decision_valid || decision_none
       || int'(decision_ctx) < NumCtx);
+
+  // running and standby state, which the unbounded proof needs as strengthening
+  assert property (@(posedge clk) disable iff (!rst_n) !running_any || running_q[run_ctx_q]);
+  assert property (@(posedge clk) disable iff (!rst_n) (running_q & drain_q) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) !preempt_req || counting_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !decided_valid_q || int'(decided_ctx_q) < NumCtx);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !standby_valid || (counting_q && int'(standby_ctx) < NumCtx));
+  assert property (@(posedge clk) disable iff (!rst_n) !standby_preempt || standby_valid);
 `endif
 
 endmodule

@@ -9,15 +9,18 @@ module mar_sched_budget
 
     input logic [REL_TIME_W-1:0] budget[NumCtx],
 
-    // dispatch and running job
+    // dispatch handshake
     input logic                dispatch_valid,
     input logic [CTX_ID_W-1:0] dispatch_ctx,
     input logic                handshake,
-    input logic [  NumCtx-1:0] running_q,
-    input logic                running_any,
-    input logic [CTX_ID_W-1:0] run_ctx_q,
-    input logic                counting,
-    input logic                job_done,
+
+    // first tile of a job, at the port and registered, and the registered done
+    input logic                start_port,
+    input logic [CTX_ID_W-1:0] start_port_ctx,
+    input logic                start_valid,
+    input logic [CTX_ID_W-1:0] start_ctx,
+    input logic                done_valid,
+    input logic [CTX_ID_W-1:0] done_ctx,
 
     // new jobs and passed deadlines per context
     input logic [NumCtx-1:0] arrive,
@@ -31,22 +34,47 @@ module mar_sched_budget
 
   typedef logic [CTX_ID_W-1:0] ctx_id_t;
 
-  logic [ NumCtx-1:0] budget_new_q;
-  logic               load_q;
-  logic               load_new_q;
-  logic [BudgetW-1:0] saved_used;
-  logic [BudgetW-1:0] used_q;
-  logic [BudgetW-1:0] used_base;
-  logic [BudgetW-1:0] used_next;
-  logic [BudgetW-1:0] run_budget_q;
-  logic               dl_reported_q;
+  // The job whose tiles are in the array is charged from its first tile start until the next
+  // job's first tile starts or its own done, whichever comes first. Its count is saved at that
+  // point and reloaded when a later dispatch of the same job starts.
+  logic                  charge_q;
+  ctx_id_t               charge_ctx_q;
+  logic                  charging;
+  ctx_id_t               charge_ctx;
+  logic                  charge_end;
+  logic                  done_here;
+  logic    [ NumCtx-1:0] budget_new_q;
+  logic                  load_q;
+  logic                  load_new_q;
+  logic                  next_new_q;
+  logic    [BudgetW-1:0] next_used_q;
+  logic    [BudgetW-1:0] saved_used;
+  logic    [BudgetW-1:0] start_used;
+  logic    [BudgetW-1:0] used_q;
+  logic    [BudgetW-1:0] used_base;
+  logic    [BudgetW-1:0] used_next;
+  logic    [BudgetW-1:0] run_budget_q;
+  logic                  dl_reported_q;
 
-  // a job that starts while its context runs restarts the count
+  // count of the dispatched job, taken when its first tile starts
   always_comb begin
-    if ((load_q && load_new_q) || arrive[run_ctx_q]) used_base = '0;
-    else if (load_q) used_base = saved_used;
+    if (load_q) start_used = load_new_q ? '0 : saved_used;
+    else start_used = next_new_q ? '0 : next_used_q;
+  end
+
+  // the cycle of the registered done is not charged
+  assign done_here  = done_valid && done_ctx == charge_ctx_q;
+  assign charging   = start_valid || (charge_q && !done_here);
+  assign charge_ctx = start_valid ? start_ctx : charge_ctx_q;
+  assign charge_end = charge_q && (start_valid || done_here);
+
+  // a job that arrives while its context is charged restarts the count
+  always_comb begin
+    if (arrive[charge_ctx]) used_base = '0;
+    else if (start_valid) used_base = start_used;
     else used_base = used_q;
   end
+
   assign used_next = (&used_base) ? used_base : used_base + 1'b1;
 
   mar_ram_1r1w #(
@@ -54,9 +82,9 @@ module mar_sched_budget
       .DEPTH(NumCtx)
   ) u_budget_ram (
       .clk    (clk),
-      .wr_en  (job_done && running_any),
-      .wr_addr(run_ctx_q[$clog2(NumCtx)-1:0]),
-      .wr_data(used_base),
+      .wr_en  (charge_end),
+      .wr_addr(charge_ctx_q[$clog2(NumCtx)-1:0]),
+      .wr_data(arrive[charge_ctx_q] ? '0 : used_q),
       .rd_en  (dispatch_valid),
       .rd_addr(dispatch_ctx[$clog2(NumCtx)-1:0]),
       .rd_data(saved_used)
@@ -64,28 +92,53 @@ module mar_sched_budget
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      charge_q      <= 1'b0;
+      charge_ctx_q  <= '0;
       budget_new_q  <= '0;
       load_q        <= 1'b0;
       load_new_q    <= 1'b0;
+      next_new_q    <= 1'b0;
+      next_used_q   <= '0;
       used_q        <= '0;
       run_budget_q  <= '0;
       overrun_err   <= 1'b0;
       deadline_err  <= 1'b0;
       dl_reported_q <= 1'b0;
     end else begin
+      charge_q     <= charging;
+      charge_ctx_q <= charge_ctx;
       for (int c = 0; c < NumCtx; c++) begin
         if (handshake && dispatch_ctx == ctx_id_t'(c)) budget_new_q[c] <= 1'b0;
-        else if (arrive[c]) budget_new_q[c] <= !running_q[c];
+        else if (arrive[c]) budget_new_q[c] <= !(charging && charge_ctx == ctx_id_t'(c));
       end
-      load_q       <= handshake;
-      load_new_q   <= budget_new_q[dispatch_ctx] || arrive[dispatch_ctx];
-      run_budget_q <= handshake ? budget[dispatch_ctx] : budget[run_ctx_q];
-      if (counting) used_q <= used_next;
-      overrun_err  <= counting && run_budget_q != '0 && used_base == run_budget_q;
-      deadline_err <= running_any && !dl_reported_q && passed_q[run_ctx_q];
-      if (handshake) dl_reported_q <= 1'b0;
-      else if (running_any && passed_q[run_ctx_q]) dl_reported_q <= 1'b1;
+      load_q     <= handshake;
+      load_new_q <= budget_new_q[dispatch_ctx] || arrive[dispatch_ctx];
+      if (load_q) begin
+        next_used_q <= saved_used;
+        next_new_q  <= load_new_q;
+      end
+      if (start_port) run_budget_q <= budget[start_port_ctx];
+      else run_budget_q <= budget[charge_ctx];
+      if (charging) used_q <= used_next;
+      overrun_err  <= charging && run_budget_q != '0 && used_base == run_budget_q;
+      // the check of a job begins at its first tile start
+      deadline_err <= charging && (start_valid || !dl_reported_q) && passed_q[charge_ctx];
+      if (start_valid) dl_reported_q <= passed_q[start_ctx];
+      else if (charging && passed_q[charge_ctx]) dl_reported_q <= 1'b1;
     end
   end
+
+`ifndef SYNTHESIS
+  // a job's first tile starts after its dispatch, at most one job waits for its start
+  logic waiting_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) waiting_q <= 1'b0;
+    else if (handshake) waiting_q <= 1'b1;
+    else if (start_valid) waiting_q <= 1'b0;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(handshake && waiting_q && !start_valid));
+`endif
 
 endmodule

@@ -20,6 +20,7 @@ module mar_sched_release
     output logic [NumCtx-1:0] chained,
     output logic [ TimeW-1:0] release_time[NumCtx],
     output logic [NumCtx-1:0] released,
+    output logic [NumCtx-1:0] overdue,
 
     // standby ahead of a release
     input  logic [   TimeW-1:0] horizon,
@@ -75,6 +76,13 @@ module mar_sched_release
   // A context issues at most one descriptor in any two cycles.
   always_ff @(posedge clk) begin
     for (int c = 0; c < NumCtx; c++) rel_next_q[c] <= rel_q[c] + time_t'(period[c]);
+  end
+
+  // a job rung a period or more after its release restarts the chain
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      overdue[c] = chain_q[c] && !time_before(time_now, rel_q[c] + time_t'(period[c]));
+    end
   end
 
   // release queue maintenance: select, fetch and apply
@@ -224,7 +232,7 @@ module mar_sched_release
   assign released     = released_q;
 
 `ifndef SYNTHESIS
-  // a chain is re-keyed at most once in two cycles, so the next release is never stale
+  // an issue never follows a re-key directly, so the next release is never stale
   logic [NumCtx-1:0] rekey_q;
   logic [NumCtx-1:0] near_prev_q;
 
@@ -238,8 +246,9 @@ module mar_sched_release
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) (rekey & rekey_q & chain_q) == '0);
-  assert property (@(posedge clk) disable iff (!rst_n) (chain_start & chain_q) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (job_issued & rekey_q & chain_q) == '0);
+  // a running chain starts again only when its job is rung a period or more late
+  assert property (@(posedge clk) disable iff (!rst_n) (chain_start & chain_q & ~overdue) == '0);
   assert property (@(posedge clk) disable iff (!rst_n) (released_q & ~chain_q) == '0);
   assert property (@(posedge clk) disable iff (!rst_n) (live & ~member_q) == '0);
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -297,6 +297,19 @@ module mar_top
       | (ERR_CAUSES'(deadline_err) << ERR_DEADLINE);
   assign engine_busy = !seq_idle || !cmd_idle || !dma_idle || feed_busy || array_busy || post_busy;
 
+  // first tile start of a dispatched job
+  // Temporary until the sequencer pool reports first tile starts, so the budget count begins
+  // at the dispatch handshake.
+  logic                                        seq_job_start_valid;
+  logic           [   CTX_ID_W-1:0]            seq_job_start_ctx;
+  // read by the sequencer pool once its standby loads are connected
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                        sched_standby_preempt;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign seq_job_start_valid = dispatch_valid && dispatch_ready;
+  assign seq_job_start_ctx   = dispatch_ctx;
+
   mar_sched #(
       .CFG(CFG)
   ) u_sched (
@@ -321,6 +334,8 @@ module mar_top
       .retire_ctx       (retire_ctx),
       .retire_end_of_job(retire_end_of_job),
       .job_stop         (job_stop),
+      .job_start_valid  (seq_job_start_valid),
+      .job_start_ctx    (seq_job_start_ctx),
       .job_done_valid   (job_done_valid),
       .job_done_ctx     (job_done.ctx),
       .ctx_issue_eoj    (ctx_issue_eoj),
@@ -331,6 +346,7 @@ module mar_top
       .ctx_preloaded    (ctx_preloaded),
       .standby_valid    (standby_valid),
       .standby_ctx      (standby_ctx),
+      .standby_preempt  (sched_standby_preempt),
       .deadline_passed  (deadline_passed),
       .ctx_running      (ctx_running),
       .ctx_ready        (ctx_ready),

@@ -4,7 +4,6 @@ module tb_mar_sched;
   localparam mar_cfg_t Cfg = MAR_CFG_FULL;
   localparam int unsigned NumCtx = Cfg.NUM_CTX;
   localparam int unsigned TimeW = Cfg.TIME_W;
-  localparam int unsigned LateGroups = 2;
   localparam int unsigned QueueSettle = 12;
 
   typedef logic [TimeW-1:0] time_t;
@@ -78,6 +77,8 @@ module tb_mar_sched;
       .job_done_valid   (job_done_valid),
       .job_done_ctx     (job_done_ctx),
       .ctx_issue_eoj    (ctx_issue_eoj),
+      .job_start_valid  (job_start_valid),
+      .job_start_ctx    (job_start_ctx),
       .ctx_release_ok   (ctx_release_ok),
       .preempt_req      (preempt_req),
       .tile_boundary    (tile_boundary),
@@ -85,6 +86,7 @@ module tb_mar_sched;
       .ctx_preloaded    (ctx_preloaded),
       .standby_valid    (standby_valid),
       .standby_ctx      (standby_ctx),
+      .standby_preempt  (standby_preempt),
       .deadline_passed  (deadline_passed),
       .ctx_running      (ctx_running),
       .ctx_ready        (ctx_ready),
@@ -98,21 +100,37 @@ module tb_mar_sched;
 
   always #1 clk = !clk;
 
+  // The first tile of a job starts with its dispatch unless a case drives the start itself.
+  logic    job_start_valid;
+  ctx_id_t job_start_ctx;
+  logic    standby_preempt;
+  logic    start_manual;
+  logic    start_manual_valid;
+  ctx_id_t start_manual_ctx;
+
+  assign job_start_valid = start_manual ? start_manual_valid : dispatch_valid && dispatch_ready;
+  assign job_start_ctx   = start_manual ? start_manual_ctx : dispatch_ctx;
+
   // reference state, advanced at every rising edge from the driven inputs
   time_t                         model_time;
   logic         [          15:0] model_prescale;
   logic         [    NumCtx-1:0] model_pending;
   logic         [    NumCtx-1:0] model_running;
-  time_t                         model_start     [NumCtx];
-  logic         [          31:0] model_used      [NumCtx];
+  time_t                         model_start      [NumCtx];
+  time_t                         model_head_time  [NumCtx];
+  logic                          model_charge;
+  ctx_id_t                       model_charge_ctx;
+  logic                          v_start;
+  ctx_id_t                       v_start_ctx;
+  logic         [          31:0] model_used       [NumCtx];
   logic                          expect_overrun;
-  logic                          ref_any         [     3];
-  logic                          ref_next_any    [     2];
-  ctx_id_t                       ref_next_ctx    [     2];
-  ctx_id_t                       ref_ctx         [     3];
-  logic                          ref_change      [     3];
-  logic                          ref_quiet       [     3];
-  mar_ctx_cfg_t                  cfg_seen        [NumCtx];
+  logic                          ref_any          [     3];
+  logic                          ref_next_any     [     2];
+  ctx_id_t                       ref_next_ctx     [     2];
+  ctx_id_t                       ref_ctx          [     3];
+  logic                          ref_change       [     3];
+  logic                          ref_quiet        [     3];
+  mar_ctx_cfg_t                  cfg_seen         [NumCtx];
   mar_disc_e                     disc_seen;
   int                            cycle;
   int                            errors;
@@ -120,14 +138,14 @@ module tb_mar_sched;
   int                            dispatches;
   int                            overruns;
   int                            quiet_count;
-  int                            cfg_age         [NumCtx];
+  int                            cfg_age          [NumCtx];
   logic                          check_latency;
   logic                          dispatch_held;
   logic                          last_any;
   ctx_id_t                       last_ctx;
 
   // inputs as the scheduler sees them, one cycle after they are driven, except ctx_pending
-  mar_ctx_cfg_t                  v_cfg           [NumCtx];
+  mar_ctx_cfg_t                  v_cfg            [NumCtx];
   mar_disc_e                     v_disc;
   logic         [    NumCtx-1:0] v_blocked;
   logic                          v_retire_eoj;
@@ -138,22 +156,20 @@ module tb_mar_sched;
   logic                          v_done;
   ctx_id_t                       v_done_ctx;
   logic         [    NumCtx-1:0] model_drain;
-  logic         [          31:0] v_period_prev   [NumCtx];
+  logic         [          31:0] v_period_prev    [NumCtx];
 
   // release chains: a chain starts with the first job, and each issued end of job moves the
   // release on by PERIOD
   logic         [    NumCtx-1:0] model_chain;
   logic         [    NumCtx-1:0] model_released;
-  time_t                         model_rel       [NumCtx];
-  logic                          ref_crowd       [     2];
-  int                            crowd_hold;
+  time_t                         model_rel        [NumCtx];
   int                            latency_checked;
   int                            latency_waived;
   int                            releases;
 
   // preemption: a strictly better ready context than the running one, from the same view as the
   // decision
-  logic                          ref_better      [     3];
+  logic                          ref_better       [     3];
   logic                          run_view_prev;
   logic                          preempt_prev;
   int                            better_age;
@@ -169,13 +185,19 @@ module tb_mar_sched;
   logic         [REL_TIME_W-1:0] prev_run_period;
   time_t                         prev_run_abs;
   logic         [    NumCtx-1:0] prev_periodic;
-  int                            queue_settle    [NumCtx];
-  logic                          ref_sb_valid    [     2];
-  ctx_id_t                       ref_sb_ctx      [     2];
-  logic                          ref_sb_unsure   [     2];
+  int                            queue_settle     [NumCtx];
+  logic                          ref_sb_valid     [     2];
+  ctx_id_t                       ref_sb_ctx       [     2];
+  logic                          ref_sb_unsure    [     2];
   int                            standby_checked;
   int                            standby_named;
   int                            standby_waived;
+  int                            standby_preempts;
+  logic                          last_better;
+  logic                          exp_sb_valid;
+  ctx_id_t                       exp_sb_ctx;
+  logic                          exp_sb_preempt;
+  logic                          exp_sb_unsure;
 
   function automatic logic earlier(time_t a, time_t b);
     time_t diff;
@@ -193,33 +215,33 @@ module tb_mar_sched;
     if (errors > 10) $fatal(1, "too many errors");
   endtask
 
+  // a chain is not released from the cycle its END_OF_JOB issues until its next release
   function automatic logic gate(int c);
-    return !model_chain[c] || model_released[c];
+    return !model_chain[c] || (model_released[c] && !v_issue_eoj[c]);
   endfunction
 
+  function automatic logic pend_view(int c);
+    return ctx_pending[c] && !(ctx_issue_eoj[c] && model_chain[c]);
+  endfunction
+
+  // a periodic job rung a period or more after its release restarts the chain
+  function automatic logic restart(int c);
+    return model_chain[c] && !model_pending[c] &&
+        !earlier(model_time, model_rel[c] + time_t'(v_cfg[c].period));
+  endfunction
+
+  // A job starts at its release when it is periodic, at the time it became the head job when it
+  // was queued behind another one, and otherwise when it is rung.
   function automatic time_t start_now(int c);
-    return model_chain[c] ? model_rel[c] : model_time;
+    if (model_chain[c] && !restart(c)) return model_rel[c];
+    if (model_pending[c] && v_moved[c]) return model_head_time[c];
+    return model_time;
   endfunction
 
-  // A job arrives when its context becomes pending, or while it stays pending, when the previous
-  // job ends: for a chain when the chain has moved on after the END_OF_JOB issue, otherwise at
-  // the END_OF_JOB record.
+  // A job arrives when its context becomes pending, or while it stays pending, when the END_OF_JOB
+  // of the previous job has issued.
   function automatic logic arrival(int c);
-    logic next;
-    next = model_chain[c] ? v_moved[c] : (v_retire_eoj && v_retire_ctx == ctx_id_t'(c));
-    return ctx_pending[c] && (!model_pending[c] || next);
-  endfunction
-
-  // Jobs of running chains start at their release times, and only two of them can arrive in one
-  // cycle without waiting for their insert, as many as a doorbell and a job end can bring. The
-  // latency check is waived for a while after a crowd of them, which only the unit test makes.
-  function automatic int late_arrivals();
-    int n;
-    n = 0;
-    for (int c = 0; c < NumCtx; c++) begin
-      n += int'(arrival(c) && model_chain[c] && v_cfg[c].enable && v_cfg[c].periodic);
-    end
-    return n;
+    return ctx_pending[c] && (!model_pending[c] || v_moved[c]);
   endfunction
 
   // best ready context from the inputs as the scheduler registered them
@@ -256,7 +278,7 @@ module tb_mar_sched;
       abs_key[c] = (arrival(c) ? start_now(c) : model_start[c]) + time_t'(v_cfg[c].deadline);
     end
     for (int c = 0; c < NumCtx; c++) begin
-      ready = v_cfg[c].enable && ctx_pending[c] && !v_blocked[c] && gate(c) &&
+      ready = v_cfg[c].enable && pend_view(c) && !v_blocked[c] && gate(c) &&
           !(stop_ready ? excluded_next(c) : excluded(c));
       if (ready) begin
         if (!any) begin
@@ -288,7 +310,7 @@ module tb_mar_sched;
   function automatic logic [NumCtx-1:0] ready_set();
     logic [NumCtx-1:0] r;
     for (int c = 0; c < NumCtx; c++) begin
-      r[c] = v_cfg[c].enable && ctx_pending[c] && !v_blocked[c] && !excluded(c) && gate(c);
+      r[c] = v_cfg[c].enable && pend_view(c) && !v_blocked[c] && !excluded(c) && gate(c);
     end
     return r;
   endfunction
@@ -317,7 +339,7 @@ module tb_mar_sched;
         DISC_EDF: lower = earlier(model_rel[c] + time_t'(v_cfg[c].deadline), prev_run_abs);
         default:  lower = v_cfg[c].prio < prev_run_prio;
       endcase
-      if (queued && lower && running_view() && run_view_prev && !v_preloaded[c] && !earlier(
+      if (queued && lower && running_view() && run_view_prev && !earlier(
               horizon, model_rel[c]
           )) begin
         if (!valid || earlier(model_rel[c], model_rel[ctx])) ctx = ctx_id_t'(c);
@@ -333,12 +355,10 @@ module tb_mar_sched;
       model_prescale <= '0;
       model_pending  <= '0;
       model_running  <= '0;
+      model_charge   <= 1'b0;
       model_drain    <= '0;
       model_chain    <= '0;
       model_released <= '0;
-      ref_crowd[0]   <= 1'b0;
-      ref_crowd[1]   <= 1'b0;
-      crowd_hold     <= 0;
       expect_overrun <= 1'b0;
       dispatch_held  <= 1'b0;
       ready_prev     <= '0;
@@ -351,6 +371,11 @@ module tb_mar_sched;
         ref_sb_valid[k]  <= 1'b0;
         ref_sb_unsure[k] <= 1'b1;
       end
+      exp_sb_valid   <= 1'b0;
+      exp_sb_preempt <= 1'b0;
+      exp_sb_unsure  <= 1'b1;
+      last_better = 1'b0;
+      last_any    = 1'b0;
       for (int c = 0; c < NumCtx; c++) model_used[c] <= '0;
       for (int k = 0; k < 3; k++) begin
         ref_change[k] <= 1'b0;
@@ -399,11 +424,8 @@ module tb_mar_sched;
         last_any = !decision_none;
         last_ctx = decision_ctx;
       end
-      if (check_latency && ref_change[1] && ref_quiet[1]) begin
-        if (ref_crowd[1]) latency_waived++;
-        else latency_checked++;
-      end
-      if (check_latency && ref_change[1] && ref_quiet[1] && !ref_crowd[1] && !decision_valid) begin
+      if (check_latency && ref_change[1] && ref_quiet[1]) latency_checked++;
+      if (check_latency && ref_change[1] && ref_quiet[1] && !decision_valid) begin
         fail("ready set change without decision two cycles later");
       end
       // a configuration write delays decisions only while its context is ready
@@ -431,24 +453,52 @@ module tb_mar_sched;
       end
       if (preempt_prev && run_view_prev && !preempt_req)
         fail("preempt_req fell before the job end");
-      if (better && late_arrivals() <= LateGroups && crowd_hold == 0) begin
+      if (better) begin
         if (better_age > 24 && !preempt_req) fail("a better context waits without preempt_req");
         better_age <= better_age + 1;
       end else begin
         better_age <= 0;
       end
-      // standby against the view of two cycles ago
+      // Standby, one cycle after its inputs: a decided context that beats the running job, then
+      // the first chain in release order that would preempt within the lead time, from the view
+      // of two cycles before, then the decided context as the plain next job.
       standby_reference(sb_valid, sb_ctx, sb_unsure);
-      if (ref_sb_unsure[1]) begin
+      if (exp_sb_unsure) begin
         standby_waived++;
       end else begin
         standby_checked++;
         if (standby_valid) standby_named++;
-        if (standby_valid != ref_sb_valid[1]) begin
-          fail($sformatf("standby_valid %0b expected %0b", standby_valid, ref_sb_valid[1]));
-        end else if (standby_valid && standby_ctx != ref_sb_ctx[1]) begin
-          fail($sformatf("standby_ctx %0d expected %0d", standby_ctx, ref_sb_ctx[1]));
+        if (standby_valid && standby_preempt) standby_preempts++;
+        if (standby_valid != exp_sb_valid) begin
+          fail($sformatf("standby_valid %0b expected %0b", standby_valid, exp_sb_valid));
+        end else if (standby_valid && (standby_ctx != exp_sb_ctx
+            || standby_preempt != exp_sb_preempt)) begin
+          fail($sformatf(
+               "standby %0d preempt %0b expected %0d %0b",
+               standby_ctx,
+               standby_preempt,
+               exp_sb_ctx,
+               exp_sb_preempt
+               ));
         end
+      end
+      if (decision_valid) last_better = ref_better[1];
+      exp_sb_valid   <= 1'b0;
+      exp_sb_preempt <= 1'b0;
+      exp_sb_unsure  <= 1'b0;
+      if (running_view() && last_any && ctx_ready[last_ctx] && last_better) begin
+        exp_sb_valid   <= 1'b1;
+        exp_sb_ctx     <= last_ctx;
+        exp_sb_preempt <= 1'b1;
+      end else if (ref_sb_unsure[1]) begin
+        exp_sb_unsure <= 1'b1;
+      end else if (running_view() && ref_sb_valid[1]) begin
+        exp_sb_valid   <= 1'b1;
+        exp_sb_ctx     <= ref_sb_ctx[1];
+        exp_sb_preempt <= 1'b1;
+      end else if (running_view() && last_any && ctx_ready[last_ctx]) begin
+        exp_sb_valid <= 1'b1;
+        exp_sb_ctx   <= last_ctx;
       end
       ref_sb_valid[1]  <= ref_sb_valid[0];
       ref_sb_ctx[1]    <= ref_sb_ctx[0];
@@ -483,11 +533,7 @@ module tb_mar_sched;
       ref_change[0]   <= ready_set() != ready_prev;
       ref_quiet[1]    <= ref_quiet[0];
       ref_quiet[0]    <= quiet_count > 4 && !cfg_change;
-      ref_crowd[1]    <= ref_crowd[0];
-      ref_crowd[0]    <= crowd_hold != 0 || late_arrivals() > LateGroups;
-      if (late_arrivals() > LateGroups) crowd_hold <= NumCtx + 8;
-      else if (crowd_hold != 0) crowd_hold <= crowd_hold - 1;
-      ready_prev <= ready_set();
+      ready_prev      <= ready_set();
 
       // release chains
       for (int c = 0; c < NumCtx; c++) begin
@@ -501,7 +547,7 @@ module tb_mar_sched;
         if (!periodic) begin
           model_chain[c]    <= 1'b0;
           model_released[c] <= 1'b0;
-        end else if (arrive && !model_chain[c]) begin
+        end else if (arrive && (!model_chain[c] || restart(c))) begin
           model_chain[c]    <= 1'b1;
           model_released[c] <= 1'b1;
           model_rel[c]      <= model_time;
@@ -520,9 +566,8 @@ module tb_mar_sched;
 
       // job start times
       for (int c = 0; c < NumCtx; c++) begin
-        if (arrival(c)) begin
-          model_start[c] <= start_now(c);
-        end
+        if (arrival(c)) model_start[c] <= start_now(c);
+        if (ctx_issue_eoj[c]) model_head_time[c] <= model_time;
       end
       model_pending <= ctx_pending;
 
@@ -548,15 +593,25 @@ module tb_mar_sched;
         model_running[dispatch_ctx] <= 1'b1;
       end
 
-      // cycles used by each job, restarted when the next job arrives
+      // Cycles used by each job, restarted when the next job arrives. A job is charged from its
+      // first tile start until the next start or its own done.
       for (int c = 0; c < NumCtx; c++) begin
         logic [31:0] used;
+        logic        charged;
         used = arrival(c) ? '0 : model_used[c];
-        if (model_running[c] && !v_job_done) begin
+        charged = v_start ? v_start_ctx == ctx_id_t'(c) : model_charge
+            && model_charge_ctx == ctx_id_t'(c) && !(v_done && v_done_ctx == ctx_id_t'(c));
+        if (charged) begin
           used = used + 1;
           if (v_cfg[c].budget != 0 && used == v_cfg[c].budget + 1) expect_overrun <= 1'b1;
         end
         model_used[c] <= used;
+      end
+      if (v_start) begin
+        model_charge     <= 1'b1;
+        model_charge_ctx <= v_start_ctx;
+      end else if (v_done && v_done_ctx == model_charge_ctx) begin
+        model_charge <= 1'b0;
       end
       if (v_job_done) model_running <= '0;
       for (int c = 0; c < NumCtx; c++) begin
@@ -573,8 +628,10 @@ module tb_mar_sched;
     v_job_done   <= rst_n && job_stop;
     v_done       <= rst_n && job_done_valid;
     v_done_ctx   <= job_done_ctx;
+    v_start      <= rst_n && job_start_valid;
+    v_start_ctx  <= job_start_ctx;
     v_issue_eoj  <= rst_n ? ctx_issue_eoj : '0;
-    v_moved      <= rst_n ? v_issue_eoj & model_chain : '0;
+    v_moved      <= rst_n ? v_issue_eoj : '0;
     v_lead       <= rst_n ? lead_time : '0;
     v_preloaded  <= rst_n ? ctx_preloaded : '0;
     for (int c = 0; c < NumCtx; c++) v_period_prev[c] <= v_cfg[c].period;
@@ -589,6 +646,7 @@ module tb_mar_sched;
     job_stop = 1'b0;
     job_done_valid = 1'b0;
     ctx_issue_eoj = '0;
+    start_manual_valid = 1'b0;
   endtask
 
   task automatic reset_all();
@@ -622,6 +680,9 @@ module tb_mar_sched;
     lead_time = '0;
     ctx_preloaded = '0;
     check_latency = 1'b1;
+    start_manual = 1'b0;
+    start_manual_valid = 1'b0;
+    start_manual_ctx = '0;
     repeat (3) @(posedge clk);
     #0.2 rst_n = 1'b1;
     repeat (40) step();
@@ -778,6 +839,184 @@ module tb_mar_sched;
     time_wr_value = '0;
     time_wr_valid = 1'b1;
     step();
+  endtask
+
+  // Under EDF, the END_OF_JOB issues of two chains whose next releases have passed and a doorbell
+  // of a third context arrive in one cycle, once with the issues and once with the key arrivals
+  // two cycles later. Every change of the ready set is decided two cycles later, which the
+  // clocked checks require, and chain 0 with the earliest key is named within four cycles.
+  task automatic edf_crowd(int offset);
+    int found;
+    sched_discipline = DISC_EDF;
+    for (int c = 0; c < 2; c++) begin
+      ctx_cfg[c].periodic = 1'b1;
+      ctx_cfg[c].period   = 32'd5;
+      ctx_cfg[c].deadline = 32'(3 + 100 * c);
+    end
+    ctx_cfg[2].deadline = 32'd50;
+    repeat (40) step();
+    ctx_pending[1:0] = '1;
+    repeat (60) step();
+    ctx_issue_eoj[1:0] = '1;
+    repeat (offset) step();
+    ctx_pending[2] = 1'b1;
+    found = -1;
+    for (int n = 0; n < 8 && found < 0; n++) begin
+      step();
+      if (decision_valid && !decision_none && decision_ctx == ctx_id_t'(0)) found = n;
+    end
+    if (found < 0 || found > 4 + offset) fail($sformatf("crowd: chain 0 decided after %0d", found));
+    ctx_pending = '0;
+    repeat (20) step();
+    for (int c = 0; c < 2; c++) ctx_cfg[c].periodic = 1'b0;
+    ctx_cfg[0].deadline = 32'd1000;
+    ctx_cfg[1].deadline = 32'd999;
+    ctx_cfg[2].deadline = 32'd998;
+    repeat (20) step();
+  endtask
+
+  // A periodic job rung less than a period after its release keeps that release and its
+  // deadline, and one rung a period or more after it restarts the chain at the doorbell.
+  task automatic periodic_restart();
+    sched_discipline = DISC_FP;
+    ctx_cfg[5].periodic = 1'b1;
+    ctx_cfg[5].period = 32'd50;
+    ctx_cfg[5].deadline = 32'd30;
+    repeat (20) step();
+    for (int late = 0; late < 2; late++) begin
+      ctx_pending[5] = 1'b1;
+      step();
+      ctx_issue_eoj[5] = 1'b1;
+      step();
+      ctx_pending[5] = 1'b0;
+      step();
+      retire_valid = 1'b1;
+      retire_ctx = ctx_id_t'(5);
+      retire_end_of_job = 1'b1;
+      step();
+      // the next release is 50 ticks after the first doorbell
+      repeat (late != 0 ? 110 : 66) step();
+      ctx_pending[5] = 1'b1;
+      repeat (4) step();
+      if (!ctx_release_ok[5]) fail("restart: rung job not released");
+      repeat (20) step();
+      if (deadline_passed[5] == (late != 0))
+        fail($sformatf(
+             "restart: deadline_passed %0b rung %0s",
+             deadline_passed[5],
+             late != 0 ? "a period late" : "within a period"
+             ));
+      ctx_issue_eoj[5] = 1'b1;
+      step();
+      ctx_pending[5] = 1'b0;
+      step();
+      retire_valid = 1'b1;
+      retire_ctx = ctx_id_t'(5);
+      retire_end_of_job = 1'b1;
+      repeat (20) step();
+      ctx_cfg[5].periodic = 1'b0;
+      repeat (20) step();
+      ctx_cfg[5].periodic = 1'b1;
+      repeat (20) step();
+    end
+    ctx_cfg[5].periodic = 1'b0;
+    ctx_cfg[5].period   = 32'd105;
+    ctx_cfg[5].deadline = 32'd995;
+    repeat (20) step();
+  endtask
+
+  // An aperiodic job queued behind another is keyed and timed from the issue of the previous
+  // job's END_OF_JOB, when it becomes the head job, not from that job's record.
+  task automatic aperiodic_head();
+    sched_discipline = DISC_EDF;
+    ctx_cfg[6].deadline = 32'd40;
+    ctx_cfg[7].deadline = 32'd30;
+    ctx_cfg[8].deadline = 32'd5000;
+    repeat (20) step();
+    ctx_pending[6] = 1'b1;
+    repeat (100) step();
+    ctx_issue_eoj[6] = 1'b1;
+    repeat (20) step();
+    ctx_pending[7] = 1'b1;
+    repeat (30) step();
+    retire_valid = 1'b1;
+    retire_ctx = ctx_id_t'(6);
+    retire_end_of_job = 1'b1;
+    repeat (6) step();
+    if (!deadline_passed[6]) fail("head: queued job timed from its record");
+    ctx_pending[8] = 1'b1;
+    repeat (2) step();
+    if (!decision_valid || decision_none || decision_ctx != ctx_id_t'(6))
+      fail("head: queued job keyed from its record");
+    ctx_pending = '0;
+    repeat (20) step();
+    ctx_cfg[6].deadline = 32'd994;
+    ctx_cfg[7].deadline = 32'd993;
+    ctx_cfg[8].deadline = 32'd992;
+    repeat (20) step();
+  endtask
+
+  // A chain whose END_OF_JOB issues is out of the ready set from that cycle, so a decision
+  // started by a doorbell in the same cycle names another context.
+  task automatic release_window();
+    sched_discipline    = DISC_FP;
+    ctx_cfg[9].periodic = 1'b1;
+    ctx_cfg[9].period   = 32'd400;
+    ctx_cfg[9].prio     = 8'd0;
+    ctx_cfg[0].prio     = 8'd50;
+    repeat (20) step();
+    ctx_pending[9] = 1'b1;
+    repeat (10) step();
+    ctx_issue_eoj[9] = 1'b1;
+    ctx_pending[10]  = 1'b1;
+    step();
+    if (ctx_release_ok[9]) fail("window: release_ok held after the END_OF_JOB issue");
+    step();
+    if (!decision_valid || decision_none || decision_ctx != ctx_id_t'(10))
+      fail("window: decision named a chain whose next job is not released");
+    ctx_pending = '0;
+    repeat (20) step();
+    ctx_cfg[9].periodic = 1'b0;
+    ctx_cfg[9].prio     = 8'd9;
+    ctx_cfg[0].prio     = 8'd0;
+    repeat (20) step();
+  endtask
+
+  // The budget of a job counts from its first tile start, not from its dispatch, and the job
+  // is charged until the next job starts.
+  task automatic budget_start();
+    int started;
+    int overrun_at;
+    sched_discipline   = DISC_FP;
+    ctx_cfg[11].budget = 32'd10;
+    ctx_cfg[12].budget = 32'd0;
+    repeat (20) step();
+    start_manual = 1'b1;
+    start_job(11);
+    repeat (20) step();
+    start_manual_valid = 1'b1;
+    start_manual_ctx   = ctx_id_t'(11);
+    step();
+    started = cycle;
+    overrun_at = -1;
+    for (int n = 0; n < 30 && overrun_at < 0; n++) begin
+      if (overrun_err) overrun_at = cycle;
+      step();
+    end
+    if (overrun_at - started < 9 || overrun_at - started > 13)
+      fail($sformatf(
+           "budget: overrun %0d cycles after the first tile start, BUDGET 10", overrun_at - started
+           ));
+    end_job();
+    start_job(12);
+    start_manual_valid = 1'b1;
+    start_manual_ctx   = ctx_id_t'(12);
+    step();
+    ctx_pending[11] = 1'b0;
+    quiesce();
+    start_manual = 1'b0;
+    ctx_cfg[11].budget = 32'd0;
+    repeat (20) step();
   endtask
 
   // dispatch one context and keep the sequencer busy with it
@@ -1019,8 +1258,10 @@ module tb_mar_sched;
   // Periodic contexts queued behind a running job are named in release order, skipping those
   // that would not preempt it, and each one is taken as loaded after three cycles.
   task automatic standby_order();
-    ctx_id_t named[$];
-    logic    stopped;
+    ctx_id_t named         [$];
+    logic    flagged       [$];
+    int      first_named;
+    int      release_cycle;
     sched_discipline = DISC_FP;
     for (int c = 21; c <= 24; c++) begin
       ctx_cfg[c].periodic = 1'b1;
@@ -1031,6 +1272,7 @@ module tb_mar_sched;
     ctx_cfg[22].prio = 8'd7;
     ctx_cfg[23].prio = 8'd5;
     ctx_cfg[24].prio = 8'd1;
+    ctx_cfg[25].prio = 8'd9;
     repeat (40) step();
     ctx_pending[24:21] = '1;
     repeat (4) step();
@@ -1040,24 +1282,38 @@ module tb_mar_sched;
     end
     repeat (10) step();
     start_job(20);
+    ctx_pending[25] = 1'b1;
     lead_time = 32'd250;
-    stopped   = 1'b0;
-    for (int n = 0; n < 400 && !ctx_release_ok[21]; n++) begin
-      if (standby_valid && (named.size() == 0 || named[$] != standby_ctx)) begin
+    first_named = -1;
+    release_cycle = -1;
+    for (int n = 0; n < 400 && release_cycle < 0; n++) begin
+      if (standby_valid && (named.size() == 0 || named[$] != standby_ctx
+          || flagged[$] != standby_preempt)) begin
         named.push_back(standby_ctx);
+        flagged.push_back(standby_preempt);
+        if (standby_ctx == ctx_id_t'(21) && first_named < 0) first_named = n;
       end
-      if (standby_valid && n > 2) ctx_preloaded[standby_ctx] = 1'b1;
+      if (ctx_release_ok[21]) release_cycle = n;
       step();
     end
-    if (named.size() != 2 || named[0] != ctx_id_t'(21) || named[1] != ctx_id_t'(24)) begin
-      fail($sformatf("standby order %p, expected 21 then 24", named));
+    // the worse context 25 is the plain next job until chain 21 comes within the lead time
+    if (named.size() != 2 || named[0] != ctx_id_t'(25) || flagged[0]
+        || named[1] != ctx_id_t'(21) || !flagged[1]) begin
+      fail($sformatf("standby order %p %p, expected 25 then preempting 21", named, flagged));
+    end
+    if (release_cycle - first_named < 246 || release_cycle - first_named > 252) begin
+      fail($sformatf(
+           "standby named %0d cycles before the release, LEAD_TIME 250", release_cycle - first_named
+           ));
     end
     repeat (4) step();
     if (!preempt_req) fail("standby: the release did not preempt");
-    if (standby_valid) fail("standby: still named with every context loaded");
+    if (!standby_valid || standby_ctx != ctx_id_t'(21) || !standby_preempt)
+      fail("standby: the released preemptor is not named");
+    ctx_pending[25] = 1'b0;
     quiesce();
     for (int c = 21; c <= 24; c++) ctx_cfg[c].periodic = 1'b0;
-    ctx_preloaded = '0;
+    ctx_cfg[25].prio = 8'd25;
     lead_time = '0;
     repeat (40) step();
   endtask
@@ -1238,6 +1494,15 @@ module tb_mar_sched;
     releases_one_tick(DISC_FP);
     $display("cycle %0d: late doorbells", cycle);
     late_doorbell();
+    $display("cycle %0d: arrivals in one cycle under EDF", cycle);
+    edf_crowd(0);
+    edf_crowd(2);
+    $display("cycle %0d: periodic restart, head job, release window", cycle);
+    periodic_restart();
+    aperiodic_head();
+    release_window();
+    $display("cycle %0d: budget from the first tile", cycle);
+    budget_start();
     $display("cycle %0d: preemption", cycle);
     preempt_fixed();
     preempt_edf_wrap();
@@ -1316,14 +1581,14 @@ module tb_mar_sched;
 
     $display("decisions %0d, dispatches %0d, overruns %0d, releases %0d, cycles %0d", decisions,
              dispatches, overruns, releases, cycle);
-    $display("latency checked %0d, waived %0d", latency_checked, latency_waived);
+    $display("latency checked %0d", latency_checked);
     $display("preemptions %0d, preempt checks %0d", preempts, preempt_checks);
     $display("dispatches during a drain %0d, drain cycles %0d", drain_dispatches, drain_cycles);
-    $display("standby checked %0d (%0d named), waived %0d", standby_checked, standby_named,
-             standby_waived);
+    $display("standby checked %0d (%0d named, %0d preemptors), waived %0d", standby_checked,
+             standby_named, standby_preempts, standby_waived);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     if (dispatches < 100 || overruns == 0 || releases < 100 || preempts < 50 || standby_named < 50
-        || drain_dispatches < 50)
+        || standby_preempts < 20 || drain_dispatches < 50)
       $fatal(1, "FAIL: random traffic did too little");
     $display("PASS test-sched");
     $finish;

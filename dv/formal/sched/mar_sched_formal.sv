@@ -20,6 +20,8 @@ module mar_sched_formal
     input logic         [  CTX_ID_W-1:0] retire_ctx,
     input logic                          retire_end_of_job,
     input logic                          job_stop,
+    input logic                          job_start_valid,
+    input logic         [  CTX_ID_W-1:0] job_start_ctx,
     input logic                          job_done_valid,
     input logic         [  CTX_ID_W-1:0] job_done_ctx,
     input logic         [           3:0] ctx_issue_eoj,
@@ -66,6 +68,7 @@ module mar_sched_formal
   logic    [    NumCtx-1:0] ctx_release_ok;
   logic                     standby_valid;
   ctx_id_t                  standby_ctx;
+  logic                     standby_preempt;
 
   mar_sched #(
       .CFG(ProofCfg)
@@ -91,6 +94,8 @@ module mar_sched_formal
       .retire_ctx       (retire_ctx),
       .retire_end_of_job(retire_end_of_job),
       .job_stop         (job_stop),
+      .job_start_valid  (job_start_valid),
+      .job_start_ctx    (job_start_ctx),
       .job_done_valid   (job_done_valid),
       .job_done_ctx     (job_done_ctx),
       .ctx_issue_eoj    (ctx_issue_eoj),
@@ -101,6 +106,7 @@ module mar_sched_formal
       .ctx_preloaded    (ctx_preloaded),
       .standby_valid    (standby_valid),
       .standby_ctx      (standby_ctx),
+      .standby_preempt  (standby_preempt),
       .deadline_passed  (deadline_passed),
       .ctx_running      (ctx_running),
       .ctx_ready        (ctx_ready),
@@ -127,17 +133,13 @@ module mar_sched_formal
   mar_ctx_cfg_t [NumCtx-1:0] v_cfg;
   mar_disc_e                 v_disc;
   logic         [NumCtx-1:0] v_blocked;
-  logic                      v_retire_eoj;
-  ctx_id_t                   v_retire_ctx;
   logic         [NumCtx-1:0] v_issue;
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NumCtx; c++) v_cfg[c] <= rst_n ? ctx_cfg[c] : '0;
-    v_disc       <= rst_n ? sched_discipline : DISC_FP;
-    v_blocked    <= rst_n ? ctx_blocked : '0;
-    v_retire_eoj <= rst_n && retire_valid && retire_end_of_job;
-    v_retire_ctx <= retire_ctx;
-    v_issue      <= rst_n ? ctx_issue_eoj : '0;
+    v_disc    <= rst_n ? sched_discipline : DISC_FP;
+    v_blocked <= rst_n ? ctx_blocked : '0;
+    v_issue   <= rst_n ? ctx_issue_eoj : '0;
   end
 
   function automatic logic edf_before(time_t a, time_t b);
@@ -158,17 +160,24 @@ module mar_sched_formal
   time_t [NumCtx-1:0] period_q;
   time_t [NumCtx-1:0] start_q;
   time_t [NumCtx-1:0] start_now;
+  time_t [NumCtx-1:0] head_q;
+  logic  [NumCtx-1:0] restart;
   time_t              now;
 
   assign now = time_now[TimeW-1:0];
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      // the next job of a chain arrives when the chain has moved on, any other one at the record
-      arrive[c] = ctx_pending[c] && (!pending_q[c] || (chain_q[c] ? moved_q[c]
-          : (v_retire_eoj && v_retire_ctx == ctx_id_t'(c))));
+      // The next job arrives two cycles after the previous one's END_OF_JOB issue. It starts at
+      // its release when periodic, unless rung a period or more late, or else when it became the
+      // head job.
+      arrive[c] = ctx_pending[c] && (!pending_q[c] || moved_q[c]);
       periodic[c] = v_cfg[c].enable && v_cfg[c].periodic;
-      start_now[c] = chain_q[c] ? rel_q[c] : now;
+      restart[c] = chain_q[c] && !pending_q[c] &&
+          !edf_before(now, rel_q[c] + time_t'(v_cfg[c].period));
+      if (chain_q[c] && !restart[c]) start_now[c] = rel_q[c];
+      else if (pending_q[c] && moved_q[c]) start_now[c] = head_q[c];
+      else start_now[c] = now;
     end
   end
 
@@ -182,12 +191,12 @@ module mar_sched_formal
     end else begin
       pending_q <= ctx_pending;
       arrived_q <= arrived_q | arrive;
-      moved_q   <= v_issue & chain_q;
+      moved_q   <= v_issue;
       for (int c = 0; c < NumCtx; c++) begin
         if (!periodic[c]) begin
           chain_q[c]   <= 1'b0;
           reached_q[c] <= 1'b0;
-        end else if (arrive[c] && !chain_q[c]) begin
+        end else if (arrive[c] && (!chain_q[c] || restart[c])) begin
           chain_q[c]   <= 1'b1;
           reached_q[c] <= 1'b1;
           rel_q[c]     <= now;
@@ -201,6 +210,7 @@ module mar_sched_formal
     end
     for (int c = 0; c < NumCtx; c++) begin
       if (arrive[c]) start_q[c] <= start_now[c];
+      if (ctx_issue_eoj[c]) head_q[c] <= now;
       period_q[c] <= time_t'(v_cfg[c].period);
     end
   end
@@ -262,6 +272,9 @@ module mar_sched_formal
       assume (!ctx_issue_eoj[c] || (ctx_pending[c] && pending_q[c] && !arrive[c] && !v_issue[c]));
     end
     assume (!(job_stop && ctx_running == '0));
+    // the first tile starts with the dispatch, as the top level connects it in this release
+    assume (job_start_valid == (dispatch_valid && dispatch_ready));
+    assume (!job_start_valid || job_start_ctx == dispatch_ctx);
     // mar_seq_dual: one done in a cycle, for a job that has stopped and has had no done, at the
     // earliest in the cycle of its stop
     assume (!job_done_valid || (32'(job_done_ctx) < NumCtx && (stop_wait_q[job_done_ctx]
@@ -307,8 +320,8 @@ module mar_sched_formal
     ref_ctx = '0;
     for (int c = 0; c < NumCtx; c++) begin
       key_abs[c] = (arrive[c] ? start_now[c] : start_q[c]) + time_t'(v_cfg[c].deadline);
-      ready[c]   = v_cfg[c].enable && ctx_pending[c] && !v_blocked[c] && !ctx_running[c]
-          && !drain_q[c] && ctx_release_ok[c];
+      ready[c]   = v_cfg[c].enable && ctx_pending[c] && !(ctx_issue_eoj[c] && chain_q[c])
+          && !v_blocked[c] && !ctx_running[c] && !drain_q[c] && ctx_release_ok[c];
     end
     for (int c = 0; c < NumCtx; c++) begin
       if (ready[c]) begin
@@ -329,8 +342,8 @@ module mar_sched_formal
     next_any   = 1'b0;
     next_ctx   = '0;
     for (int c = 0; c < NumCtx; c++) begin
-      next_ready[c] = v_cfg[c].enable && ctx_pending[c] && !v_blocked[c] && !excl_next[c]
-          && ctx_release_ok[c];
+      next_ready[c] = v_cfg[c].enable && ctx_pending[c] && !(ctx_issue_eoj[c] && chain_q[c])
+          && !v_blocked[c] && !excl_next[c] && ctx_release_ok[c];
       if (next_ready[c]) begin
         if (!next_any) begin
           next_any = 1'b1;
