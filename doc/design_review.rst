@@ -31,7 +31,7 @@ Where a named test or run does not exist yet, the row says so.
      - Releases on one tick reach the ready queue one per cycle, so the best context decides about 35 cycles late.
      - high
      - Every context with an armed job keeps sorted entries with a ready bit, and all expired releases set their bits in the same cycle.
-     - ``test-sched`` (32 contexts ready in one cycle, END_OF_JOB issues of two chains with a doorbell of a third in one cycle under EDF, random bursts, latency asserted for every change of the ready set), ``formal-sched-bmc``. Passes, with the decision 2 cycles after ``ctx_pending`` under every discipline and arrival pattern. The top-level cases ``decision_32ctx_releases_*`` and ``decision_32ctx_both_*`` release 32 contexts on one tick under each discipline and pass. The top-level cases ``sched_32ctx_fp``, ``sched_32ctx_rm`` and ``sched_32ctx_edf`` pass with at most 4 cycles from doorbell to decision.
+     - ``test-sched`` (32 contexts ready in one cycle, END_OF_JOB issues of two chains with a doorbell of a third in one cycle under EDF, random bursts, latency asserted for every change of the ready set), ``formal-sched-bmc`` (fixed priority and rate monotonic to depth 10, EDF stopped at step 5). Passes, with the decision 2 cycles after ``ctx_pending`` under every discipline and arrival pattern. The top-level cases ``decision_32ctx_releases_*`` and ``decision_32ctx_both_*`` release 32 contexts on one tick under each discipline and pass. The top-level cases ``sched_32ctx_fp``, ``sched_32ctx_rm`` and ``sched_32ctx_edf`` pass with at most 4 cycles from doorbell to decision.
    * - R4
      - The Q-channel accepts while an AXI4-Lite transaction is open, which gives stale read data or a hung store.
      - high
