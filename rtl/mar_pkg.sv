@@ -465,6 +465,8 @@ package mar_pkg;
     logic                   psum_out;
     mar_spad_addr_t         psum_base;
     logic [SPAD_LINE_W-1:0] psum_row_lines;
+    // byte of column 0 in the first bias, scale and partial-sum line, zero from 8 columns up
+    logic [4:0]             vec_line_offset;
     logic                   relu;
     logic                   clamp_en;
     logic [31:0]            clamp_min;

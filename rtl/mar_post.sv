@@ -41,6 +41,7 @@ module mar_post
   localparam int unsigned LaneSets = 2;
   localparam int unsigned WordBytes = ACC_W / 8;
   localparam int unsigned LineWords = LINE_BYTES / WordBytes;
+  localparam int unsigned LaneWords = (Dim < LineWords) ? Dim : LineWords;
   localparam int unsigned VecLines = (Dim * WordBytes + LINE_BYTES - 1) / LINE_BYTES;
   localparam int unsigned LinesW = $clog2(VecLines + 1);
   localparam int unsigned OffsetW = $clog2(LINE_BYTES);
@@ -66,6 +67,7 @@ module mar_post
     logic                   fp;
     logic                   wide;
     logic                   merge;
+    logic                   narrow;
     logic                   psum_in;
     logic                   spill;
     logic [LinesW-1:0]      lines;
@@ -86,6 +88,7 @@ module mar_post
     logic                  scale_en;
     logic                  wide;
     logic                  merge;
+    logic                  narrow;
     logic                  spill;
     logic [LinesW-1:0]     lines;
     logic [OffsetW-1:0]    offset;
@@ -102,6 +105,7 @@ module mar_post
     logic               last;
     logic               wide;
     logic               merge;
+    logic               narrow;
     logic               spill;
     logic [LinesW-1:0]  lines;
     logic [OffsetW-1:0] offset;
@@ -116,6 +120,9 @@ module mar_post
   mar_spad_addr_t                                 bind_psum_base;
   logic           [SPAD_LINE_W-1:0]               bind_psum_row_lines;
   logic           [     LinesW-1:0]               word_lines;
+  logic           [    OffsetW-1:0]               word_offset;
+  logic           [    OffsetW-1:0]               lane_offset;
+  logic           [  LaneWords-1:0][   ACC_W-1:0] lane_data;
   logic           [   LaneSets-1:0][VecLines-1:0] bias_fill;
   logic           [   LaneSets-1:0][VecLines-1:0] scale_fill;
   logic                                           load_busy;
@@ -191,10 +198,12 @@ module mar_post
       .bind_psum_base     (bind_psum_base),
       .bind_psum_row_lines(bind_psum_row_lines),
       .bind_word_lines    (word_lines),
+      .bind_word_offset   (word_offset),
       .lane_req           (lane_req),
       .lane_grant         (lane_grant),
       .lane_addr          (lane_addr),
       .lane_rsp           (lane_rsp),
+      .lane_offset        (lane_offset),
       .bias_fill          (bias_fill),
       .scale_fill         (scale_fill),
       .release_set        (release_set),
@@ -242,6 +251,7 @@ module mar_post
       .bind_row_lines(bind_psum_row_lines),
       .bind_m_valid  (bind_tile.m_valid),
       .bind_lines    (word_lines),
+      .bind_offset   (word_offset),
       .spill_done    (spill_done),
       .req_valid     (psum_req),
       .req_grant     (psum_grant),
@@ -299,6 +309,9 @@ module mar_post
       .busy       (intake_busy)
   );
 
+  // lane words start at the command's byte offset when a tile's words fill less than a line
+  assign lane_data = (LaneWords * ACC_W)'(rd_rsp.rdata >> (8 * lane_offset));
+
   // column lanes
   for (genvar j = 0; j < Dim; j++) begin : g_lane
     logic [IntStages-1:0]            int_on;
@@ -329,7 +342,7 @@ module mar_post
         .clk        (clk),
         .bias_load  (bias_load),
         .scale_load (scale_load),
-        .load_word  (rd_rsp.rdata[ACC_W*(j%LineWords)+:ACC_W]),
+        .load_word  (lane_data[j%LineWords]),
         .bias_sets  (bias_sets),
         .scale_sets (scale_sets),
         .acc_en     (inject_int && column_in[j]),
@@ -402,6 +415,7 @@ module mar_post
       .row_last       (buf_head.last),
       .row_wide       (buf_head.wide),
       .row_merge      (buf_head.merge),
+      .row_narrow     (buf_head.narrow),
       .row_spill      (buf_head.spill),
       .row_lines      (buf_head.lines),
       .row_offset     (buf_head.offset),

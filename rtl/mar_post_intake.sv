@@ -151,6 +151,7 @@ module mar_post_intake
     intake_ctrl.scale_en  = run.scale_en;
     intake_ctrl.wide      = run.wide;
     intake_ctrl.merge     = run.merge;
+    intake_ctrl.narrow    = run.narrow;
     intake_ctrl.spill     = run.spill;
     intake_ctrl.lines     = run.lines;
     intake_ctrl.offset    = run.offset;
@@ -238,6 +239,7 @@ module mar_post_intake
       row_out.last   = ctrl_q[FP_STAGES-1].last;
       row_out.wide   = ctrl_q[FP_STAGES-1].wide;
       row_out.merge  = ctrl_q[FP_STAGES-1].merge;
+      row_out.narrow = ctrl_q[FP_STAGES-1].narrow;
       row_out.spill  = ctrl_q[FP_STAGES-1].spill;
       row_out.lines  = ctrl_q[FP_STAGES-1].lines;
       row_out.offset = ctrl_q[FP_STAGES-1].offset;
@@ -248,6 +250,7 @@ module mar_post_intake
       row_out.last   = ctrl_q[INT_STAGES-1].last;
       row_out.wide   = ctrl_q[INT_STAGES-1].wide;
       row_out.merge  = ctrl_q[INT_STAGES-1].merge;
+      row_out.narrow = ctrl_q[INT_STAGES-1].narrow;
       row_out.spill  = ctrl_q[INT_STAGES-1].spill;
       row_out.lines  = ctrl_q[INT_STAGES-1].lines;
       row_out.offset = ctrl_q[INT_STAGES-1].offset;

@@ -7,7 +7,8 @@ module mar_post_load
     localparam int unsigned LaneSets = 2,
     localparam int unsigned WordBytes = ACC_W / 8,
     localparam int unsigned VecLines = (Dim * WordBytes + LINE_BYTES - 1) / LINE_BYTES,
-    localparam int unsigned LinesW = $clog2(VecLines + 1)
+    localparam int unsigned LinesW = $clog2(VecLines + 1),
+    localparam int unsigned OffsetW = $clog2(LINE_BYTES)
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,12 +25,14 @@ module mar_post_load
     output mar_spad_addr_t                   bind_psum_base,
     output logic           [SPAD_LINE_W-1:0] bind_psum_row_lines,
     output logic           [     LinesW-1:0] bind_word_lines,
+    output logic           [    OffsetW-1:0] bind_word_offset,
 
     // lane vector reads
     output logic                                        lane_req,
     input  logic                                        lane_grant,
     output mar_spad_addr_t                              lane_addr,
     input  logic                                        lane_rsp,
+    output logic           [ OffsetW-1:0]               lane_offset,
     output logic           [LaneSets-1:0][VecLines-1:0] bias_fill,
     output logic           [LaneSets-1:0][VecLines-1:0] scale_fill,
 
@@ -42,6 +45,8 @@ module mar_post_load
   localparam int unsigned LineWords = LINE_BYTES / WordBytes;
   localparam int unsigned LineSelW = (VecLines > 1) ? $clog2(VecLines) : 1;
   localparam int unsigned UserW = 5;
+  // the words of a tile fill less than a line only in arrays under 8 columns
+  localparam bit PartLine = Dim * WordBytes < LINE_BYTES;
   localparam logic [ACC_W-1:0] Int8Min = ACC_W'(-128);
   localparam logic [ACC_W-1:0] Int8Max = ACC_W'(127);
   localparam logic [ACC_W-1:0] Int32Min = {1'b1, {(ACC_W - 1) {1'b0}}};
@@ -63,6 +68,11 @@ module mar_post_load
 
   function automatic logic wide_format(mar_out_fmt_e fmt);
     return out_bytes_log2(fmt) == 3'd2;
+  endfunction
+
+  // bytes of the line or lines that a row owns, whatever its n_valid
+  function automatic int unsigned row_span(logic wide, logic narrow);
+    return (narrow ? Dim / 2 : Dim) * (wide ? WordBytes : 1);
   endfunction
 
   function automatic logic fp_nan(logic [ACC_W-2:0] magnitude);
@@ -95,6 +105,9 @@ module mar_post_load
   logic                                    bind_fp;
   logic                                    bind_wide;
   logic          [  LinesW-1:0]            bind_lines;
+  logic                                    bind_narrow;
+  logic                                    bind_merge;
+  logic          [ OffsetW-1:0]            bind_offset;
   logic          [   ACC_W-1:0]            bound_min;
   logic          [   ACC_W-1:0]            bound_max;
   logic                                    min_on;
@@ -204,20 +217,27 @@ module mar_post_load
   end
 
   // a spill writes the combined row as 4-byte words and stops there
-  assign bind_wide       = cmd_q.psum_out || wide_format(cmd_q.fmt_out);
+  assign bind_wide = cmd_q.psum_out || wide_format(cmd_q.fmt_out);
   assign bind_word_lines = LinesW'((32'(cmd_q.n_valid) + LineWords - 1) >> $clog2(LineWords));
-  assign bind_lines      = bind_wide ? bind_word_lines : LinesW'(1);
+  assign bind_lines = bind_wide ? bind_word_lines : LinesW'(1);
+
+  // a row that owns less than a line is merged at its offset
+  assign bind_word_offset = PartLine ? cmd_q.vec_line_offset : '0;
+  assign bind_narrow = 32'(cmd_q.n_valid) <= Dim / 2;
+  assign bind_merge = row_span(bind_wide, bind_narrow) < LINE_BYTES;
+  assign bind_offset = !bind_merge ? '0 : cmd_q.psum_out ? bind_word_offset : cmd_q.out_line_offset;
 
   always_comb begin
     bind_tile.m_valid = cmd_q.m_valid;
     bind_tile.n_valid = cmd_q.n_valid;
     bind_tile.fp      = bind_fp;
     bind_tile.wide    = bind_wide;
-    bind_tile.merge   = !bind_wide && (32'(cmd_q.n_valid) <= Dim / 2);
+    bind_tile.merge   = bind_merge;
+    bind_tile.narrow  = bind_narrow;
     bind_tile.psum_in = cmd_q.psum_in;
     bind_tile.spill   = cmd_q.psum_out;
     bind_tile.lines   = bind_lines;
-    bind_tile.offset  = bind_wide ? '0 : cmd_q.out_line_offset;
+    bind_tile.offset  = bind_offset;
     bind_tile.set     = bind_set;
     bind_tile.tag     = cmd_q.tag;
     if (cmd_q.psum_out) begin
@@ -249,6 +269,7 @@ module mar_post_load
   assign lane_addr.half = req_scale_q ? cmd_q.scale_base.half : cmd_q.bias_base.half;
   assign lane_addr.line = (req_scale_q ? cmd_q.scale_base.line : cmd_q.bias_base.line)
       + SPAD_LINE_W'(req_line_q);
+  assign lane_offset = bind_word_offset;
 
   for (genvar s = 0; s < LaneSets; s++) begin : g_fill_set
     for (genvar l = 0; l < VecLines; l++) begin : g_fill_line
@@ -287,6 +308,13 @@ module mar_post_load
     cmd_held_q <= cmd;
   end
 
+  // a row that owns whole lines starts a line, and a merged row starts at a multiple of its size
+  function automatic logic offset_fits(logic [OffsetW-1:0] offset, logic wide, logic narrow);
+    int unsigned span = row_span(wide, narrow);
+    if (span >= LINE_BYTES) return offset == '0;
+    return (32'(offset) % span == 0) && (32'(offset) + span <= LINE_BYTES);
+  endfunction
+
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_stalled_q |-> cmd_valid && cmd == cmd_held_q);
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -294,14 +322,13 @@ module mar_post_load
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid && cmd_ready |-> cmd.fmt_out inside {OUT_INT8, OUT_INT32, OUT_FP32, OUT_E4M3, OUT_E5M2});
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_valid && cmd_ready && !cmd.psum_out && !wide_format(
-      cmd.fmt_out
-  ) && 32'(cmd.n_valid) <= Dim / 2 |-> 32'(cmd.out_line_offset) % (Dim / 2) == 0 &&
-      32'(cmd.out_line_offset) + Dim / 2 <= LINE_BYTES);
+      cmd_valid && cmd_ready && !cmd.psum_out |-> offset_fits(
+      cmd.out_line_offset, wide_format(cmd.fmt_out), 32'(cmd.n_valid) <= Dim / 2
+  ));
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_valid && cmd_ready && (cmd.psum_out || wide_format(
-      cmd.fmt_out
-  ) || 32'(cmd.n_valid) > Dim / 2) |-> cmd.out_line_offset == '0);
+      cmd_valid && cmd_ready && (cmd.psum_in || cmd.psum_out || cmd.lane_load) |-> offset_fits(
+      cmd.vec_line_offset, 1'b1, 32'(cmd.n_valid) <= Dim / 2
+  ));
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid && cmd_ready && (cmd.bias_en || cmd.scale_en) && !cmd.lane_load |-> lanes_valid_q);
   for (genvar s = 0; s < LaneSets; s++) begin : g_users_sva

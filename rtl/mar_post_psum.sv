@@ -4,7 +4,8 @@ module mar_post_psum
     parameter mar_cfg_t CFG = MAR_CFG_FULL,
     localparam int unsigned Dim = CFG.ARRAY_DIM,
     localparam int unsigned RowLines = (Dim * ACC_W / 8 + LINE_BYTES - 1) / LINE_BYTES,
-    localparam int unsigned LinesW = $clog2(RowLines + 1)
+    localparam int unsigned LinesW = $clog2(RowLines + 1),
+    localparam int unsigned OffsetW = $clog2(LINE_BYTES)
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,6 +19,7 @@ module mar_post_psum
     input  logic           [SPAD_LINE_W-1:0] bind_row_lines,
     input  logic           [ TILE_CNT_W-1:0] bind_m_valid,
     input  logic           [     LinesW-1:0] bind_lines,
+    input  logic           [    OffsetW-1:0] bind_offset,
 
     // done of a tile with psum_out, in tile order
     input logic spill_done,
@@ -57,6 +59,7 @@ module mar_post_psum
     logic [SPAD_LINE_W-1:0] row_lines;
     logic [TILE_CNT_W-1:0]  m_valid;
     logic [LinesW-1:0]      lines;
+    logic [OffsetW-1:0]     offset;
     logic [SpillPtrW-1:0]   older_end;
   } job_t;
 
@@ -94,6 +97,8 @@ module mar_post_psum
   logic   [      Slots-1:0][RowLines-1:0][LINE_W-1:0] slot_q;
   logic   [      Slots-1:0]                           full_q;
   logic   [     LinesW-1:0]                           slot_lines_q   [ Slots];
+  logic   [    OffsetW-1:0]                           slot_offset_q  [ Slots];
+  logic   [   RowLines-1:0][  LINE_W-1:0]             head_row;
   logic   [      Slots-1:0]                           reserved_q;
   logic                                               issue_slot_q;
   logic                                               fill_slot_q;
@@ -109,6 +114,7 @@ module mar_post_psum
     job_in.row_lines = bind_row_lines;
     job_in.m_valid   = bind_m_valid;
     job_in.lines     = bind_lines;
+    job_in.offset    = bind_offset;
     job_in.older_end = spill_wr_q;
   end
 
@@ -210,12 +216,18 @@ module mar_post_psum
   end
 
   always_ff @(posedge clk) begin
-    if (req_grant && line_q == '0) slot_lines_q[issue_slot_q] <= job.lines;
+    if (req_grant && line_q == '0) begin
+      slot_lines_q[issue_slot_q]  <= job.lines;
+      slot_offset_q[issue_slot_q] <= job.offset;
+    end
     if (rsp_valid) slot_q[fill_slot_q][fill_line_q] <= rsp_data;
   end
 
+  // the row's words start at the tile's byte offset in its first line
+  assign head_row = slot_q[head_slot_q] >> (8 * slot_offset_q[head_slot_q]);
+
   for (genvar j = 0; j < Dim; j++) begin : g_word
-    assign row_data[j] = slot_q[head_slot_q][j/LineWords][ACC_W*(j%LineWords)+:ACC_W];
+    assign row_data[j] = head_row[j/LineWords][ACC_W*(j%LineWords)+:ACC_W];
   end
 
   assign row_valid = full_q[head_slot_q];

@@ -18,6 +18,7 @@ module mar_post_write
     input  logic                         row_last,
     input  logic                         row_wide,
     input  logic                         row_merge,
+    input  logic                         row_narrow,
     input  logic                         row_spill,
     input  logic           [ LinesW-1:0] row_lines,
     input  logic           [OffsetW-1:0] row_offset,
@@ -52,11 +53,13 @@ module mar_post_write
   localparam int unsigned OpPtrW = $clog2(OpDepth);
   localparam int unsigned OpCountW = $clog2(OpDepth + 1);
   localparam int unsigned LineSelW = (RowLines > 1) ? $clog2(RowLines) : 1;
-  localparam int unsigned MergeBytes = Dim / 2;
+  localparam int unsigned WordBytes = ACC_W / 8;
 
   typedef struct packed {
     logic               write;
     logic               merge;
+    logic               wide;
+    logic               narrow;
     logic               done;
     logic               spill;
     logic [TAG_W-1:0]   tag;
@@ -65,9 +68,20 @@ module mar_post_write
     logic [LINE_W-1:0]  data;
   } op_t;
 
-  // a merged row owns the half line at its offset
-  function automatic logic [LINE_W-1:0] merge_mask(logic [OffsetW-1:0] offset);
-    return {{(LINE_W - 8 * MergeBytes) {1'b0}}, {(8 * MergeBytes) {1'b1}}} << (8 * offset);
+  // bytes that a row owns, half the columns when n_valid is at most half the array
+  function automatic int unsigned row_span(logic wide, logic narrow);
+    return (narrow ? Dim / 2 : Dim) * (wide ? WordBytes : 1);
+  endfunction
+
+  // a merged row owns the bytes of its span at its offset
+  function automatic logic [LINE_W-1:0] merge_mask(logic [OffsetW-1:0] offset, logic wide,
+                                                   logic narrow);
+    logic [LINE_W-1:0] span_mask;
+    span_mask = '0;
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      if (b < row_span(wide, narrow)) span_mask[8*b+:8] = 8'hff;
+    end
+    return span_mask << (8 * offset);
   endfunction
 
   op_t                 op_q             [OpDepth];
@@ -101,6 +115,8 @@ module mar_post_write
   always_comb begin
     op_in.write     = row_keep;
     op_in.merge     = row_keep && row_merge;
+    op_in.wide      = row_wide;
+    op_in.narrow    = row_narrow;
     op_in.done      = row_last && last_line;
     op_in.spill     = row_spill;
     op_in.tag       = row_tag;
@@ -179,9 +195,9 @@ module mar_post_write
   assign wr_req.we = 1'b1;
   assign wr_req.addr = head.addr;
   assign wr_req.wdata = head.merge ? (merge_data & ~merge_mask(
-      head.offset
+      head.offset, head.wide, head.narrow
   )) | (head.data & merge_mask(
-      head.offset
+      head.offset, head.wide, head.narrow
   )) : head.data;
 
   // done one cycle after the tile's last write is accepted
@@ -207,8 +223,14 @@ module mar_post_write
   assert property (@(posedge clk) disable iff (!rst_n) op_count_q <= OpCountW'(OpDepth));
   assert property (@(posedge clk) disable iff (!rst_n) merge_req_grant |-> merge_req_valid);
   assert property (@(posedge clk) disable iff (!rst_n)
-      row_valid && row_keep && row_merge |-> !row_wide && row_offset[OffsetW-2:0] == '0);
-  assert property (@(posedge clk) disable iff (!rst_n) row_valid && row_wide |-> row_offset == '0);
+      row_valid && row_keep && row_merge |-> row_span(
+      row_wide, row_narrow
+  ) < LINE_BYTES && 32'(row_offset) % row_span(
+      row_wide, row_narrow
+  ) == 0 && 32'(row_offset) + row_span(
+      row_wide, row_narrow
+  ) <= LINE_BYTES);
+  assert property (@(posedge clk) disable iff (!rst_n) row_valid && !row_merge |-> row_offset == '0);
 `endif
 
 endmodule

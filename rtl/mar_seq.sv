@@ -148,7 +148,6 @@ module mar_seq
   logic          [             7:0] out_n_bytes_q;
   logic          [ SPAD_LINE_W-1:0] psum_row_lines;
   logic          [ SPAD_LINE_W-1:0] psum_m_step_q;
-  logic          [ SPAD_LINE_W-1:0] psum_n_step_q;
   logic                             a_int4_q;
   logic                             b_int4_q;
   logic          [      ADDR_W-1:0] a_kstride;
@@ -219,7 +218,7 @@ module mar_seq
   logic          [     BLOCK_W-1:0] pos_mt;
   logic          [     BLOCK_W-1:0] pos_nt;
   logic                             skipping;
-  logic          [ SPAD_LINE_W-1:0] vec_step_q;
+  logic          [             7:0] vec_n_bytes_q;
   logic          [      ADDR_W-1:0] a_step_q;
   logic          [      ADDR_W-1:0] b_step_q;
   logic          [      ADDR_W-1:0] c_step_q;
@@ -255,6 +254,7 @@ module mar_seq
   logic                             post_psum_in;
   logic                             post_psum_out;
   logic          [ SPAD_LINE_W-1:0] post_psum_line;
+  logic          [             4:0] post_vec_offset;
   logic          [  TILE_CNT_W-1:0] post_m_valid;
   logic          [  TILE_CNT_W-1:0] post_n_valid;
   logic                             post_lane_load;
@@ -469,9 +469,8 @@ module mar_seq
       b_strip_q <= job_q.trans_b ? kc_lines << col_shift_q : kc_lines << LineLog2;
       out_m_step_q <= out_row_lines << row_shift_q;
       out_n_bytes_q <= 8'(DIM_W'(tile_cols_q) << out_shift_q);
-      vec_step_q <= SPAD_LINE_W'((DIM_W'(tile_cols_q) << 2) >> LineLog2);
+      vec_n_bytes_q <= 8'(DIM_W'(tile_cols_q) << 2);
       psum_m_step_q <= psum_row_lines << row_shift_q;
-      psum_n_step_q <= SPAD_LINE_W'((DIM_W'(tile_cols_q) << 2) >> LineLog2);
       a_step_q <= job_q.trans_a ? ADDR_W'(tile_rows_q) >> a_int4_q
                                 : ADDR_W'(job_q.a_stride) << row_shift_q;
       b_step_q <= job_q.trans_b ? ADDR_W'(job_q.b_stride) << col_shift_q
@@ -696,8 +695,7 @@ module mar_seq
       .out_m_step           (out_m_step_q),
       .out_n_bytes          (out_n_bytes_q),
       .psum_m_step          (psum_m_step_q),
-      .psum_n_step          (psum_n_step_q),
-      .vec_step             (vec_step_q),
+      .vec_n_bytes          (vec_n_bytes_q),
       .a0_line              (job_q.win_base),
       .a1_line              (a1_line_q),
       .b_line               (job_q.win_base),
@@ -747,6 +745,7 @@ module mar_seq
       .post_psum_in         (post_psum_in),
       .post_psum_out        (post_psum_out),
       .post_psum_line       (post_psum_line),
+      .post_vec_offset      (post_vec_offset),
       .post_m_valid         (post_m_valid),
       .post_n_valid         (post_n_valid),
       .post_lane_load       (post_lane_load),
@@ -903,6 +902,7 @@ module mar_seq
     post_cmd.psum_base.half = 1'b0;
     post_cmd.psum_base.line = post_psum_line;
     post_cmd.psum_row_lines = psum_row_lines;
+    post_cmd.vec_line_offset = post_vec_offset;
     post_cmd.relu = job_q.relu;
     post_cmd.clamp_en = job_q.clamp_en;
     post_cmd.clamp_min = job_q.clamp_min;

@@ -36,8 +36,7 @@ module mar_seq_issue
     input logic [SPAD_LINE_W-1:0] out_m_step,
     input logic [            7:0] out_n_bytes,
     input logic [SPAD_LINE_W-1:0] psum_m_step,
-    input logic [SPAD_LINE_W-1:0] psum_n_step,
-    input logic [SPAD_LINE_W-1:0] vec_step,
+    input logic [            7:0] vec_n_bytes,
     input logic [SPAD_LINE_W-1:0] a0_line,
     input logic [SPAD_LINE_W-1:0] a1_line,
     input logic [SPAD_LINE_W-1:0] b_line,
@@ -95,6 +94,7 @@ module mar_seq_issue
     output logic                   post_psum_in,
     output logic                   post_psum_out,
     output logic [SPAD_LINE_W-1:0] post_psum_line,
+    output logic [            4:0] post_vec_offset,
     output logic [ TILE_CNT_W-1:0] post_m_valid,
     output logic [ TILE_CNT_W-1:0] post_n_valid,
     output logic                   post_lane_load,
@@ -166,6 +166,7 @@ module mar_seq_issue
     logic                   psum_in;
     logic                   psum_out;
     logic [SPAD_LINE_W-1:0] psum_line;
+    logic [4:0]             vec_offset;
     logic [TILE_CNT_W-1:0]  m_valid;
     logic [TILE_CNT_W-1:0]  n_valid;
     logic                   lane_load;
@@ -237,9 +238,9 @@ module mar_seq_issue
   logic         [    OutPosW-1:0] out_pos_q;
   logic         [SPAD_LINE_W-1:0] out_row_next;
   logic         [SPAD_LINE_W-1:0] psum_row_q;
-  logic         [SPAD_LINE_W-1:0] psum_tile_q;
+  logic         [    OutPosW-1:0] psum_pos_q;
   logic         [SPAD_LINE_W-1:0] psum_row_next;
-  logic         [SPAD_LINE_W-1:0] vec_off_q;
+  logic         [    OutPosW-1:0] vec_pos_q;
   logic         [     ADDR_W-1:0] c_row_q;
   logic         [     ADDR_W-1:0] c_col_q;
   logic         [      DIM_W-1:0] a_gap;
@@ -389,13 +390,14 @@ module mar_seq_issue
     post_next.out_offset = out_pos_q[4:0];
     post_next.psum_in = !first_kc;
     post_next.psum_out = !last_kc;
-    post_next.psum_line = psum_line + psum_tile_q;
+    post_next.psum_line = psum_line + psum_pos_q[OutPosW-1:5];
+    post_next.vec_offset = vec_pos_q[4:0];
     post_next.m_valid = m_valid;
     post_next.n_valid = n_valid;
     // lanes stay loaded while consecutive final-chunk tiles share their N tile
     post_next.lane_load = lane_en && last_kc && (!(nt == '0 && last_nt) || nblk_first_eff);
-    post_next.bias_line = bias_line + vec_off_q;
-    post_next.scale_line = scale_line + vec_off_q;
+    post_next.bias_line = bias_line + vec_pos_q[OutPosW-1:5];
+    post_next.scale_line = scale_line + vec_pos_q[OutPosW-1:5];
     post_next.tag = tag_next;
     post_next.block_first = out_first_eff;
     post_next.block_last = block_last;
@@ -415,8 +417,8 @@ module mar_seq_issue
       out_row_q <= '0;
       out_pos_q <= '0;
       psum_row_q <= '0;
-      psum_tile_q <= '0;
-      vec_off_q <= '0;
+      psum_pos_q <= '0;
+      vec_pos_q <= '0;
       c_row_q <= '0;
       c_col_q <= '0;
       tag_count_q <= '0;
@@ -430,8 +432,8 @@ module mar_seq_issue
       out_row_q <= '0;
       out_pos_q <= '0;
       psum_row_q <= '0;
-      psum_tile_q <= '0;
-      vec_off_q <= '0;
+      psum_pos_q <= '0;
+      vec_pos_q <= '0;
       c_row_q <= start_c_row;
       c_col_q <= start_c_col;
       tiles_q <= start_tiles;
@@ -447,18 +449,18 @@ module mar_seq_issue
         b_cur_q <= b_cur_q + 1'b1;
         b_off_q <= b_off_q + b_strip_lines;
         out_pos_q <= out_pos_q + OutPosW'(out_n_bytes);
-        psum_tile_q <= psum_tile_q + psum_n_step;
-        vec_off_q <= vec_off_q + vec_step;
+        psum_pos_q <= psum_pos_q + OutPosW'(vec_n_bytes);
+        vec_pos_q <= vec_pos_q + OutPosW'(vec_n_bytes);
       end else begin
         b_off_q   <= '0;
-        vec_off_q <= '0;
+        vec_pos_q <= '0;
         if (!last_mt) begin
           a_cur_q <= a_cur_q + 1'b1;
           a_off_q <= a_off_q + a_strip_lines;
           out_row_q <= out_row_next;
           out_pos_q <= {out_row_next, 5'd0};
           psum_row_q <= psum_row_next;
-          psum_tile_q <= psum_row_next;
+          psum_pos_q <= {psum_row_next, 5'd0};
           if (last_kc) c_row_q <= c_row_q + c_step;
           b_cur_q <= b_blk_q;
         end else begin
@@ -466,7 +468,7 @@ module mar_seq_issue
           out_row_q <= '0;
           out_pos_q <= '0;
           psum_row_q <= '0;
-          psum_tile_q <= '0;
+          psum_pos_q <= '0;
           if (!last_kc) begin
             a_cur_q <= a_cur_q + 1'b1;
             b_cur_q <= b_cur_q + 1'b1;
@@ -676,6 +678,7 @@ module mar_seq_issue
   assign post_psum_in = post_head.psum_in;
   assign post_psum_out = post_head.psum_out;
   assign post_psum_line = post_head.psum_line;
+  assign post_vec_offset = post_head.vec_offset;
   assign post_m_valid = post_head.m_valid;
   assign post_n_valid = post_head.n_valid;
   assign post_lane_load = post_head.lane_load;

@@ -944,7 +944,7 @@ module tb_mar_seq
     int ob = out_bytes(cur.fmt_out);
     int col_bytes = e.nt * tn * ob;
     int out_off = e.mt * tm * r.out_row + col_bytes / 32;
-    int vec_off = e.nt * tn * 4 / 32;
+    int vec_pos = e.nt * tn * 4;
     bit want_lanes;
     if (p.fmt_out != cur.fmt_out || p.relu != cur.relu || p.clamp_en != cur.clamp_en) begin
       fail("post options");
@@ -974,6 +974,7 @@ module tb_mar_seq
       fail($sformatf("psum_in %0d psum_out %0d at k0 %0d", p.psum_in, p.psum_out, e.k0));
     end
     if (int'(p.out_line_offset) != col_bytes % 32) fail("out_line_offset");
+    if (int'(p.vec_line_offset) != vec_pos % 32) fail("vec_line_offset");
     if (int'(p.out_row_lines) != r.out_row) fail("out_row_lines");
     if (p.out_base.half != 1'b0 || !(int'(p.out_base.line) == r.out0 + out_off ||
                                      int'(p.out_base.line) == r.out1 + out_off)) begin
@@ -982,12 +983,13 @@ module tb_mar_seq
     if (!e.last_chunk || !e.first_chunk) begin
       if (int'(p.psum_row_lines) != r.psum_row) fail("psum_row_lines");
       if (p.psum_base.half != 1'b0 ||
-          int'(p.psum_base.line) != r.psum + e.mt * tm * r.psum_row + tn * 4 / 32 * e.nt) begin
+          int'(p.psum_base.line) != r.psum + e.mt * tm * r.psum_row + vec_pos / 32) begin
         fail($sformatf("partial sums at line %0d", p.psum_base.line));
       end
     end
     if ((cur.bias_en || cur.scale_en) &&
-        (int'(p.bias_base.line) != r.bias + vec_off || int'(p.scale_base.line) != r.scale + vec_off)) begin
+        (int'(p.bias_base.line) != r.bias + vec_pos / 32 ||
+         int'(p.scale_base.line) != r.scale + vec_pos / 32)) begin
       fail("vector lines");
     end
   endfunction
@@ -1002,24 +1004,22 @@ module tb_mar_seq
     if (p.psum_in) begin
       for (int r = 0; r < int'(p.m_valid); r++) begin
         for (int j = 0; j < int'(p.n_valid); j++) begin
-          int line = int'(p.psum_base.line) + r * int'(p.psum_row_lines) + j / 8;
+          int pos = int'(p.vec_line_offset) + 4 * j;
+          int line = int'(p.psum_base.line) + r * int'(p.psum_row_lines) + pos / 32;
           if (!in_window(line, line + 1)) fail("partial sum read outside window");
-          acc[r*Dim+j] += int'(spad[0][line][32*(j%8)+:32]);
+          acc[r*Dim+j] += int'(spad[0][line][8*(pos%32)+:32]);
         end
       end
     end
 
-    // spill
+    // spill, only the tile's own words of a shared line
     if (p.psum_out) begin
       for (int r = 0; r < int'(p.m_valid); r++) begin
-        for (int q = 0; q < (tn + 7) / 8; q++) begin
-          int line = int'(p.psum_base.line) + r * int'(p.psum_row_lines) + q;
-          logic [LINE_W-1:0] data = '0;
+        for (int j = 0; j < tn; j++) begin
+          int pos = int'(p.vec_line_offset) + 4 * j;
+          int line = int'(p.psum_base.line) + r * int'(p.psum_row_lines) + pos / 32;
           check_post_line(line, "partial sum");
-          for (int c = 0; c < 8; c++) begin
-            if (q * 8 + c < int'(p.n_valid)) data[32*c+:32] = acc[r*Dim+q*8+c];
-          end
-          spad[0][line] = data;
+          spad[0][line][8*(pos%32)+:32] = (j < int'(p.n_valid)) ? acc[r*Dim+j] : 0;
         end
       end
       return;
@@ -1066,10 +1066,11 @@ module tb_mar_seq
       check_post(post_cur, post_tile.want);
       if (post_cur.lane_load) begin
         for (int j = 0; j < tn; j++) begin
-          int bl = int'(post_cur.bias_base.line) + j / 8;
-          int sl = int'(post_cur.scale_base.line) + j / 8;
-          lane_bias[j]  = spad[0][bl][32*(j%8)+:32];
-          lane_scale[j] = spad[0][sl][32*(j%8)+:32];
+          int pos = int'(post_cur.vec_line_offset) + 4 * j;
+          int bl = int'(post_cur.bias_base.line) + pos / 32;
+          int sl = int'(post_cur.scale_base.line) + pos / 32;
+          lane_bias[j]  = spad[0][bl][8*(pos%32)+:32];
+          lane_scale[j] = spad[0][sl][8*(pos%32)+:32];
           if (cur.bias_en && !in_window(bl, bl + 1)) fail("bias lanes outside window");
           if (cur.scale_en && !in_window(sl, sl + 1)) fail("scale lanes outside window");
         end
@@ -1901,9 +1902,6 @@ module tb_mar_seq
     j.clamp_max = int'($urandom_range(100_000, 0));
     j.win_base = $urandom_range(600, 0);
     j.win_lines = SpadLines - j.win_base;
-    // the post command has no byte offset for vectors and partial sums, and an N tile of the
-    // small array fills less than a line, so such a block holds one N tile
-    if (SMALL && (j.bias_en || j.scale_en || (j.kc != 0 && j.kc < j.k))) j.nb = 1;
     place(j);
     return j;
   endfunction
@@ -1918,6 +1916,16 @@ module tb_mar_seq
     end
     for (int kc_case = 2; kc_case < 6; kc_case++) begin
       run_job(random_job(-1, -1, kc_case), 0, $sformatf("small chunks %0d", kc_case));
+    end
+    // N tiles of one block share the lines of their vectors and partial sums
+    for (int i = 0; i < 24; i++) begin
+      j = random_job(i % 4, i % 3, (i % 6 == 0) ? 0 : 1 + i % 6);
+      j.n = (i % 2 == 0) ? 13 : 32;
+      j.nb = 2 + i % 7;
+      j.bias_en = 1'b1;
+      j.scale_en = 1'b1;
+      place(j);
+      run_job(j, 0, $sformatf("small vectors %0d", i));
     end
     for (int i = 0; i < jobs; i++) begin
       run_job(random_job(), 0, $sformatf("small random %0d", i));
