@@ -47,8 +47,6 @@ Missed targets
      - ``make gate`` on ``mar_top_small`` (4x4 array): the case ``gemm_31x31x31`` matches on the netlist, and every valid, ready and other control output is known in reset and after it, but ``gate-sim`` fails its own stricter check, because the read data and response of ``s_axil_rsp`` and the address and data payloads of ``m_axi_req`` are still unknown 16 cycles after reset. The full-size netlist has not been simulated.
    * - EDF decision latency
      - The 2-cycle decision after ``ctx_pending`` holds for up to two jobs of running release chains arriving in one cycle and while a free arrival group remains. Three or more such arrivals in one cycle, which ``mar_cmd`` can cause when the END_OF_JOB issues of two periodic contexts coincide with a doorbell of a third, hold back EDF decisions until they are inserted.
-   * - Small configuration with vectors or K chunks
-     - In the small configuration (``ARRAY_DIM`` = 4) the bias, scale and partial-sum words of one N tile are narrower than a line, and the post command carries no byte offset for them, so a block with bias, scale or K chunks and more than one N tile gives wrong results. Decode does not reject it, and ``test-seq-small`` keeps one N tile for such jobs. The shipped configuration is not affected.
    * - Mutant M21
      - Survives its unit test and is waived. It is believed equivalent (an out-of-range loop iteration), but its eqy proof did not run to completion.
    * - Power at full size

@@ -110,6 +110,11 @@ Row r below ``m_valid`` goes to line ``base.line + r * row_lines``, where base a
 Columns at or above ``n_valid`` are written as zero within the lines or half line that the row owns.
 The command carries no shape, so a full-shape tile of 16 columns or less at the right edge of C is merged as well, which costs a read per row but gives the same bytes of C.
 
+In general a row owns ``ARRAY_DIM`` columns, or half of them when ``n_valid`` is at most ``ARRAY_DIM`` / 2, of one byte for INT8, E4M3 and E5M2 and of four bytes for INT32, FP32 and spills.
+A row that owns a line or more is written as whole lines from byte 0, and a smaller row is merged into one line.
+The table above is this rule for 32 columns.
+With ``ARRAY_DIM`` = 4 every row is merged, at ``out_line_offset`` for outputs and at ``vec_line_offset`` for spills, and an assertion checks that the offset is a multiple of the row's size.
+
 Integer lanes
 -------------
 
@@ -218,6 +223,8 @@ Lane loading
 Bias and scale words are held in two lane sets per column.
 A command with ``lane_load`` reads four bias lines from ``bias_base`` and then four scale lines from ``scale_base`` into the set that the previous tile does not use.
 Word j of the four lines belongs to column j.
+When the words of a tile fill less than a line (``ARRAY_DIM`` below 8), one line is read and word j is taken from byte ``vec_line_offset`` + 4j, so the N tiles of a block share the lines of their vectors.
+``vec_line_offset`` is ignored in the shipped configuration, and an assertion checks that it is zero there.
 The integer lane takes the multiplier from bits [15:0] and the shift from bits [20:16] of the scale word, and the binary32 lane uses the whole word.
 Both vectors are read whether or not ``bias_en`` and ``scale_en`` are set.
 A command with ``lane_load`` always reads both vectors into the free set, even when the other set holds the same vectors.
@@ -232,7 +239,8 @@ A lane load takes about 14 cycles when the read port is free, well within the 32
 Partial sums
 ------------
 
-A tile with ``psum_in`` adds, before bias, the row it finds at ``psum_base.line + r * psum_row_lines``, with the word of column j at byte 4j.
+A tile with ``psum_in`` adds, before bias, the row it finds at ``psum_base.line + r * psum_row_lines``, with the word of column j at byte ``vec_line_offset`` + 4j.
+The offset is zero in the shipped configuration, and a spill of the small configuration writes its words at the same offset.
 The integer lane adds it with wrap-around, and the binary32 lane computes psum + s.
 The reader runs ahead of the drain into two row slots, reading ceil(``n_valid`` / 8) lines per row.
 The intake takes a row of a ``psum_in`` tile only when its slot is full.
@@ -242,6 +250,7 @@ Every bound spill enters a table of up to four outstanding spills with its line 
 The entry leaves the table with the spill's ``done``.
 A ``psum_in`` tile starts its reads only when no older spill in the table overlaps its own range.
 Consecutive chunks of different output tiles therefore overlap freely, and a chunk that reads the place written by the tile just before it waits for that tile's last write.
+In the small configuration the N tiles of a block share their partial-sum lines, so a chunk also waits for the spills of its neighbours.
 
 Read port
 ---------
@@ -333,13 +342,13 @@ The writer queue must stay in registers because every entry is compared with the
    * - Array
      - Size (bits)
    * - Row buffer control
-     - 20 x 35 = 700
+     - 20 x 37 = 740
    * - Line buffer output stage
      - 3 x 256 = 768
    * - Line buffer hold register
      - 3 x 256 = 768
    * - Writer operation queue
-     - 6 x 287 = 1,722
+     - 6 x 290 = 1,740
    * - Merge data queue
      - 6 x 256 = 1,536
    * - Partial-sum slots

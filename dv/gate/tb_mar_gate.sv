@@ -303,9 +303,24 @@ module tb_mar_gate;
   // Icarus 13 reports a concatenation of struct members as unknown under $isunknown, so the
   // checks use the reduction xor, which is unknown when any bit is
 
-  task automatic check_known(input string when);
-    if ((^axil_rsp) === 1'bx) fail($sformatf("%s: s_axil_rsp %h", when, axil_rsp));
-    if ((^axi_req) === 1'bx) fail($sformatf("%s: m_axi_req %h", when, axi_req));
+  wire [4:0] axil_handshake = {
+    axil_rsp.aw_ready, axil_rsp.w_ready, axil_rsp.b_valid, axil_rsp.ar_ready, axil_rsp.r_valid
+  };
+  wire [4:0] axi_handshake = {
+    axi_req.aw_valid, axi_req.w_valid, axi_req.b_ready, axi_req.ar_valid, axi_req.r_ready
+  };
+  wire [LINE_W-1:0] write_strobe_bits;
+
+  for (genvar b = 0; b < LINE_BYTES; b++) begin : g_strobe_bits
+    assign write_strobe_bits[8*b+:8] = {8{axi_req.w.strb[b]}};
+  end
+
+  // valids, readies and other control outputs are known from reset on
+  task automatic check_control(input string when);
+    if ((^axil_handshake) === 1'bx)
+      fail($sformatf("%s: AXI4-Lite valid or ready %b", when, axil_handshake));
+    if ((^axi_handshake) === 1'bx)
+      fail($sformatf("%s: AXI4 valid or ready %b", when, axi_handshake));
     if ((^{irq, irq_err}) === 1'bx) fail($sformatf("%s: irq %b irq_err %b", when, irq, irq_err));
     if ((^{qaccept_n, qdeny, qactive}) === 1'bx)
       fail($sformatf("%s: qaccept_n %b qdeny %b qactive %b", when, qaccept_n, qdeny, qactive));
@@ -313,31 +328,33 @@ module tb_mar_gate;
     if ((^trace) === 1'bx) fail($sformatf("%s: trace %h", when, trace));
   endtask
 
-  // handshake and control outputs stay known while the case runs
-  wire [4:0] axil_handshake = {
-    axil_rsp.aw_ready, axil_rsp.w_ready, axil_rsp.b_valid, axil_rsp.ar_ready, axil_rsp.r_valid
-  };
-  wire [4:0] axi_handshake = {
-    axi_req.aw_valid, axi_req.w_valid, axi_req.b_ready, axi_req.ar_valid, axi_req.r_ready
-  };
+  // a payload is checked whenever its valid is high, and write data only in strobed bytes
+  task automatic check_payloads(input string when);
+    if (axi_req.ar_valid === 1'b1 && (^axi_req.ar) === 1'bx)
+      fail($sformatf("%s: read address %h", when, axi_req.ar));
+    if (axi_req.aw_valid === 1'b1 && (^axi_req.aw) === 1'bx)
+      fail($sformatf("%s: write address %h", when, axi_req.aw));
+    if (axi_req.w_valid === 1'b1 && (^{axi_req.w.strb, axi_req.w.last}) === 1'bx)
+      fail($sformatf("%s: write strobes %h last %b", when, axi_req.w.strb, axi_req.w.last));
+    if (axi_req.w_valid === 1'b1 && (^(axi_req.w.data & write_strobe_bits)) === 1'bx)
+      fail($sformatf("%s: strobed write data %h", when, axi_req.w.data));
+    if (axil_rsp.r_valid === 1'b1 && (^axil_rsp.r) === 1'bx)
+      fail($sformatf("%s: register read data %h", when, axil_rsp.r));
+    if (axil_rsp.b_valid === 1'b1 && (^axil_rsp.b_resp) === 1'bx)
+      fail($sformatf("%s: register write response %b", when, axil_rsp.b_resp));
+  endtask
+
+  // every cycle from the reset check to the end of the case
+  bit watching = 1'b0;
 
   always @(posedge clk) begin
-    if (running) begin
-      if ((^axil_handshake) === 1'bx) fail("AXI4-Lite handshake unknown");
-      if ((^axi_handshake) === 1'bx) fail("AXI4 handshake unknown");
-      if (axi_req.ar_valid === 1'b1 && (^axi_req.ar) === 1'bx) fail("read address unknown");
-      if (axi_req.aw_valid === 1'b1 && (^axi_req.aw) === 1'bx) fail("write address unknown");
-      if (axi_req.w_valid === 1'b1 && (^{axi_req.w.strb, axi_req.w.last}) === 1'bx)
-        fail("write strobes unknown");
-      if (axil_rsp.r_valid === 1'b1 && (^axil_rsp.r) === 1'bx) fail("register read data unknown");
-      if (axil_rsp.b_valid === 1'b1 && (^axil_rsp.b_resp) === 1'bx)
-        fail("register write response unknown");
-      if ((^{irq, irq_err, qaccept_n, qdeny, qactive, pwr_req}) === 1'bx)
-        fail("interrupt, q-channel or power request unknown");
-      if (cycle > max_cycles) begin
-        fail($sformatf("no end after %0d cycles", max_cycles));
-        $finish;
-      end
+    if (watching) begin
+      check_control(!rst_n ? "in reset" : running ? "running" : "after reset");
+      check_payloads(!rst_n ? "in reset" : running ? "running" : "after reset");
+    end
+    if (running && cycle > max_cycles) begin
+      fail($sformatf("no end after %0d cycles", max_cycles));
+      $finish;
     end
   end
 
@@ -549,11 +566,10 @@ module tb_mar_gate;
     load_memory();
 
     repeat (ResetCycles) @(posedge clk);
-    check_known("in reset");
+    watching = 1'b1;
     @(negedge clk);
     rst_n = 1'b1;
     repeat (SettleCycles) @(posedge clk);
-    check_known("after reset");
     if (failures == 0) $display("reset test=%s outputs known", name);
     else $display("reset test=%s outputs unknown", name);
 

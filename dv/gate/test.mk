@@ -9,10 +9,18 @@ GATE_MACROS  := dv/ram/fakeram7_256x256.sv dv/ram/fakeregfile_model.sv dv/ram/fa
                 dv/ram/fakeregfile_64x64.sv dv/ram/fakeregfile_32x46.sv
 GATE_TB      := dv/gate/mar_gate_pkg.sv dv/gate/tb_mar_gate.sv
 GATE_DIR     := $(GATE_BUILD)/case/$(GATE_CASE)
+GATE_OPS     := $(GATE_BUILD)/mar_gate_ops
+GATE_RTL_TB  := $(GATE_BUILD)/rtl/tb_mar_gate
+# cases of the RTL run: the netlist case, cases of several N tiles per block with bias, scale and
+# K chunks, and shipped cases whose windows fit the small scratchpad
+GATE_RTL_CASES ?= $(GATE_CASE) small_vectors_int8 small_vectors_kchunk small_vectors_fp8 \
+                  post_int32_bias_scale post_int8_all post_int8_scale shape_quarter_int8 \
+                  gemm_100x70x45 int4_odd_k
+gate_case_file = $(firstword $(wildcard dv/gate/cases/$(1).json dv/tests/cases/$(1).json))
 GATE_TIME    := /usr/bin/time -f "%e s %M KB"
 
 # gate-level run of mar_top_small, outside the per-landing CI
-.PHONY: gate gate-synth gate-case gate-rtl gate-sim
+.PHONY: gate gate-synth gate-case gate-rtl gate-sim $(addprefix gate-rtl-,$(GATE_RTL_CASES))
 
 gate: gate-rtl gate-sim
 
@@ -34,25 +42,37 @@ $(GATE_NETLIST): $(RTL_SRCS) rtl/mar_top_small.sv syn/cell/config.mk syn/top/con
 	mv $(GATE_NETLIST).tmp $(GATE_NETLIST)
 	@echo "gate-synth cell $$(cat $(GATE_BUILD)/cell/time.txt), mar_top_small $$(cat $(GATE_BUILD)/syn/time.txt)"
 
+$(GATE_OPS): dv/gate/mar_gate_ops.c dv/top/mar_tb_driver.c
+	@mkdir -p $(GATE_BUILD)
+	gcc -O1 -I$$($(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd -Isw \
+	  -o $@ dv/gate/mar_gate_ops.c dv/top/mar_tb_driver.c
+
 # the case is expanded by the model, and its driver operations are written ahead
-gate-case:
+gate-case: $(GATE_OPS)
 	rm -rf $(GATE_DIR)
 	mkdir -p $(GATE_DIR)
-	$(PYTHON) dv/model/mar_case.py dv/tests/cases/$(GATE_CASE).json $(GATE_DIR)
-	gcc -O1 -I$$($(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd -Isw \
-	  -o $(GATE_BUILD)/mar_gate_ops dv/gate/mar_gate_ops.c dv/top/mar_tb_driver.c
-	$(GATE_BUILD)/mar_gate_ops $(GATE_DIR)/stim.txt $(GATE_DIR)/ops.txt
+	$(PYTHON) dv/model/mar_case.py $(call gate_case_file,$(GATE_CASE)) $(GATE_DIR)
+	$(GATE_OPS) $(GATE_DIR)/stim.txt $(GATE_DIR)/ops.txt
 
-# the same testbench and case on the RTL of mar_top_small
-gate-rtl: gate-case
+$(GATE_RTL_TB): $(RTL_SRCS) rtl/mar_top_small.sv $(GATE_TB)
 	@mkdir -p $(GATE_BUILD)/rtl
 	$(VERILATOR_SIM) --timescale 1ns/1ps -f $(RTL_SMALL_F) $(GATE_TB) --top-module tb_mar_gate \
 	  -Mdir $(GATE_BUILD)/rtl -o tb_mar_gate > $(GATE_BUILD)/rtl/build.log 2>&1 \
 	  || { tail -20 $(GATE_BUILD)/rtl/build.log; exit 1; }
-	$(GATE_BUILD)/rtl/tb_mar_gate +case_dir=$(GATE_DIR) +name=$(GATE_CASE) +verilator+rand+reset+2 \
-	  +verilator+seed+$(GATE_SEED) > $(GATE_BUILD)/rtl/$(GATE_CASE).log 2>&1; \
-	  grep -E '^(PASS|FAIL|%Error|mismatch)' $(GATE_BUILD)/rtl/$(GATE_CASE).log | head -20; \
-	  grep -q '^PASS test=$(GATE_CASE) ' $(GATE_BUILD)/rtl/$(GATE_CASE).log
+
+# the same testbench on the RTL of mar_top_small, one job per case
+gate-rtl: $(addprefix gate-rtl-,$(GATE_RTL_CASES))
+
+$(addprefix gate-rtl-,$(GATE_RTL_CASES)): gate-rtl-%: $(GATE_RTL_TB) $(GATE_OPS)
+	rm -rf $(GATE_BUILD)/case/$*
+	mkdir -p $(GATE_BUILD)/case/$*
+	$(PYTHON) dv/model/mar_case.py $(call gate_case_file,$*) $(GATE_BUILD)/case/$* \
+	  > $(GATE_BUILD)/case/$*/model.log 2>&1 || { tail -5 $(GATE_BUILD)/case/$*/model.log; exit 1; }
+	$(GATE_OPS) $(GATE_BUILD)/case/$*/stim.txt $(GATE_BUILD)/case/$*/ops.txt
+	$(GATE_RTL_TB) +case_dir=$(GATE_BUILD)/case/$* +name=$* +verilator+rand+reset+2 \
+	  +verilator+seed+$(GATE_SEED) > $(GATE_BUILD)/rtl/$*.log 2>&1; \
+	  grep -E '^(PASS|FAIL|%Error|mismatch)' $(GATE_BUILD)/rtl/$*.log | head -20; \
+	  grep -q '^PASS test=$* ' $(GATE_BUILD)/rtl/$*.log
 
 # Icarus starts every net and flop unknown, so this run is also the reset check
 gate-sim: $(GATE_NETLIST) gate-case
