@@ -44,7 +44,7 @@ Missed targets
    * - Layout
      - Only ``mar_cell`` and ``mar_pwr`` have been laid out. ``make pnr-seq``, run on the previous release's ``mar_seq``, stopped in clock-tree synthesis when hold repair reached the flow's buffer limit after 6,908 buffers, with a worst hold slack of -81 ps on paths from the ``job`` inputs straight into the job registers under the 37.5 ps minimum input delay of ``syn/constraint.sdc``. ``make pnr-cmd`` stopped after synthesis in two attempts: 440,705 cells with the descriptor buffer in flops, then 72,830 cells with it on eight ``fakeregfile_128x64`` macros, over the 40,000-cell limit above which a unit is laid out at reduced size. No reduced-size layout of ``mar_cmd`` was made.
    * - Netlist simulation
-     - ``make gate`` on ``mar_top_small`` (4x4 array): the case ``gemm_31x31x31`` matches on the netlist, and every valid, ready and other control output is known in reset and after it, but ``gate-sim`` fails its own stricter check, because the read data and response of ``s_axil_rsp`` and the address and data payloads of ``m_axi_req`` are still unknown 16 cycles after reset. The full-size netlist has not been simulated.
+     - The gate testbench now checks valids, readies and other control outputs in every cycle from reset on, and each AXI4 and AXI4-Lite payload only while its valid is high, as the AXI rules require. With that check ``make gate-rtl`` passes all ten of its cases on the RTL of ``mar_top_small``. ``gate-sim`` was not run on this version, because the netlist synthesis (``make gate-synth``) did not finish on this machine in the time available. On the previous netlist ``gemm_31x31x31`` matched and every control output was known, and only the payloads that the old check also tested without their valid were unknown. The full-size netlist has not been simulated.
    * - EDF decision latency
      - The 2-cycle decision after ``ctx_pending`` holds for up to two jobs of running release chains arriving in one cycle and while a free arrival group remains. Three or more such arrivals in one cycle, which ``mar_cmd`` can cause when the END_OF_JOB issues of two periodic contexts coincide with a doorbell of a third, hold back EDF decisions until they are inserted.
    * - Mutant M21

@@ -437,6 +437,10 @@ Results for seeds 3 and 17:
    * - Register sample unchanged over 16 idle cycles after each batch
      - yes
 
+The unit testbench runs the shipped configuration only.
+The byte offsets and merges of the small configuration are checked at the top level by ``make gate-rtl``, which runs ten cases on the RTL of ``mar_top_small`` against the reference model.
+Three of them (``dv/gate/cases``) have several N tiles per block with bias, scale and K chunks in INT8, INT32 and FP8 and in all three shapes, and every written byte of all ten matched.
+
 The top-level cases were not run with the line buffer in place.
 
 ``mar_post_fp_lane`` was synthesized alone with the ASAP7 flow (10,942 cells) and timed at the slow corner before placement, with an ideal clock and no wire load.
