@@ -99,6 +99,8 @@ For ``time`` the count is the time base value, as estimated by the testbench fro
      - The descriptor must start exactly this many tiles, counted across its resumptions.
    * - ``sched loads_in_flight <ctx> <index>``
      - The first ABORT write to the context must fall between two read beats of the descriptor's first-tile operand lines, so that a case cannot pass when its abort misses the loads it is written for.
+   * - ``sched abort_in_record <ctx> <index>``
+     - The first ABORT write to the context must fall between the AW handshake of the descriptor's record and its write response.
 
 Two further keys of a case feed the model.
 ``aborts`` lists the descriptors that the stimulus aborts, each as a context, an index and ``sw`` or ``budget``.
@@ -183,10 +185,10 @@ Checks
      - A dispatch while the running GEMM has tiles left suspends it. The new context's key must be strictly lower, and the suspended descriptor must be dispatched again before its record. Once a decision names a strictly more urgent context, the running GEMM starts no tile more than 2 cycles later. The preempting first tile starts within 64 cycles of the latest of the running tile's end, the decision, the last read beat of its descriptor and first-tile operands, and the acknowledge of its quadrants, and within 64 cycles of the tile end alone for a ``standby`` context.
    * - Abort
      - discipline model
-     - A descriptor retired as SW_ABORT starts no tile more than 4 cycles after the last ABORT write to its context before its record.
+     - A descriptor retired as SW_ABORT starts no tile more than 4 cycles after the last ABORT write to its context before its record. Each ABORT write hits the descriptor that the abort rule below names, and every SW_ABORT record is explained by some ABORT write.
    * - Releases
      - discipline model
-     - A periodic job is released at r(n+1) = r(n) + PERIOD from the release of the first job, at the doorbell of its first descriptor. A decision follows within 4 cycles of the latest cycle at which the release can have come due.
+     - A periodic job is released at r(n+1) = r(n) + PERIOD from the release of the first job, at the doorbell of its first descriptor. A job whose first descriptor becomes pending at or after r(n) + PERIOD is released at that doorbell instead, and the chain continues from it. A decision follows within 4 cycles of the latest cycle at which the release can have come due. From the cycle after the AW handshake of a periodic context's END_OF_JOB record until its write response, no decision names that context while its next job is pending and surely not released.
    * - Deadline miss
      - discipline model
      - DEADLINE_MISS in each record matches the record's time stamp against the job's held deadline, wherever the time base estimate decides it.
@@ -214,6 +216,8 @@ For the same reason a decision is also accepted against a state that follows it 
 A context whose next descriptor is a SEM_WAIT may count as ready or not, because the model does not see when the wait is fetched.
 The dispatched descriptor is the suspended one of the context if there is one, else the next GEMM that is not retired at decode, and its tiles are counted from its dispatch.
 A GEMM retired as SW_ABORT whose ABORT write reached the context after its last dispatch and more than 4 cycles before this one is taken as retired without a dispatch.
+The abort rule gives the descriptor that an ABORT write hits from the dispatches, record issues, record responses and doorbells of the context. A GEMM that has been dispatched in the cycle of the write or earlier and has no record issued takes the abort. Otherwise, while a record write is open, the abort passes to the next pending descriptor of the job, or is ignored when the record is of an END_OF_JOB descriptor. Otherwise the descriptor at the consumer index takes it, and a context with nothing pending ignores it. The trace shows a dispatch or a record issue up to a few cycles after the engine has made it, so the rule is applied at every cycle from one before the write to 4 after it, and any of the resulting descriptors is accepted.
+The deadline of an aperiodic job queued behind another starts when it becomes the context's head job, which the model places anywhere between the AW handshake of the previous END_OF_JOB record and its write response.
 A periodic release that the time base estimate cannot place before or after a decision may count either way, but releases are counted in release order, so a context released two cycles after another is never counted ready without it.
 Where a case leaves DEADLINE_MISS to the discipline model (``deadline_miss`` of ``either`` on a context), the record byte that holds it is not compared in memory, and ERR_STATUS[1] is left out of the compared bits.
 This is done where the strips that must be loaded ahead of a deadline exceed what the memory delivers in that time, so that whether the deadline passes depends on the engine's speed, which the specification does not bound (``periodic_4ctx_fp``, ``sched_edf_periodic_wrap``).
@@ -477,8 +481,8 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
      - A context queued behind the long job of a better context, STATUS read as READY, then ABORT.
      - Abort of a context that was never dispatched.
    * - ``abort_during_record``
-     - With 200-cycle write latency, ABORT is written at the AW of a record that is followed by a descriptor of the same job, and at the AW of a record that ends its job.
-     - The record stands. The abort applies to the next descriptor of the job, and is ignored when there is none.
+     - With 200-cycle write latency, ABORT is written after the AW of a record that is followed by a descriptor of the same job (context 3), after the AW of a record that ends its job while the next job waits 30,000 ticks for its release (context 6), and after the dispatch of the next job's GEMM while the END_OF_JOB record of the previous job is open (context 10).
+     - The record stands. The abort applies to the next descriptor of the job, is ignored after an END_OF_JOB record, and hits a GEMM that has been dispatched.
    * - ``abort_preempt_decision_d*``, ``abort_preempt_tile_end_d*``
      - A 64 x 64 x 1,024 job is preempted by a doorbell in its second tile. ABORT follows the doorbell by 0 to 6 cycles, so that it lands around the preempting decision, or follows the end of the tile at which the job is suspended by 0 to 48 cycles.
      - The abort wins, no resume point is left, the next job of the context runs normally.
@@ -504,8 +508,8 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
      - BUDGET with OVERRUN_ABORT on a 64 x 64 x 1,024 job that is suspended by a doorbell 300 cycles into its second tile. BUDGET equals the job's RUN_CYCLES while it is suspended, as read on the version under test, so the budget passes in the first running cycle after the resumption.
      - BUDGET_ABORT, the rest of the job SKIPPED, no tile after the resumption (two tiles in all), and no resume point left (review E6).
    * - ``abort_in_dispatch_cycle``
-     - Three jobs of a 64 x 64 x 1,024 GEMM and a short GEMM, each aborted by ``abort_at_dispatch`` with its W handshake 0, 1 and 2 cycles after the dispatch of its first GEMM, then a job that runs, beside a job of another context.
-     - SW_ABORT and SKIPPED, no tile of an aborted GEMM, and the other jobs exact.
+     - Three jobs of a 64 x 64 x 1,024 GEMM and a short GEMM, each aborted by ``abort_at_dispatch`` with its W handshake 0, 1 and 2 cycles after the dispatch of its first GEMM, then a job that runs, beside a job of another context. The ABORTs can land while the record of the previous job is open.
+     - The dispatched GEMM takes the abort, whatever record is open. SW_ABORT and SKIPPED, no tile of an aborted GEMM, and the other jobs exact.
    * - ``review_e7_standby_slverr``
      - A periodic context (PERIOD 3,000, LEAD_TIME 2,500) whose second job is a GEMM with SLVERR on A and a GEMM, while the long job runs, and a third job.
      - The long job completes with OK. The failing GEMM is retired as DMA_ERROR with ERR_STATUS[2], ERR_CAPTURE and ``irq_err``, the rest of its job SKIPPED, and the third job preempts within 64 cycles of the tile end (review E7).
@@ -518,6 +522,24 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
    * - ``review_e15_standby_dispatched``
      - Context 3 (PERIOD 7,000) holds the standby beside the long job with LEAD_TIME 6,000, while context 5 (PERIOD 3,000, first doorbell held to time 2,000) has its second job rung at time 5,080, just after its release, so that its doorbell's decision dispatches it.
      - Four preemptions, context 3 within 64 cycles of the tile end, and every result exact (review E15).
+   * - ``sched_edf_three_arrivals``
+     - EDF with a 128-cycle tick. Two periodic contexts of one-NOP jobs (PERIOD 2) are released on the same ticks 15 times, and after every release two contexts are rung 0 to 87 cycles after the tick, so that doorbells meet the END_OF_JOB issues of both periodic contexts.
+     - Decision within 4 cycles of every doorbell and release.
+   * - ``sched_edf_bursts_1``, ``sched_edf_bursts_2``, ``sched_edf_bursts_3``
+     - EDF at 32 contexts with a 128-cycle tick. Eight periodic contexts of NOP or small GEMM jobs are released on the same ticks, and the other 24 contexts are rung at random 0 to 159 cycles after one of the first 11 releases, from fixed seeds.
+     - Decision within 4 cycles of every doorbell and release.
+   * - ``periodic_restart_fp``, ``periodic_restart_edf``
+     - Context 5 (PERIOD 3,000, DEADLINE 3,000) has its first job rung at time 2,000 and its next two jobs at 9,500, so the second job becomes pending more than a period after its release time of 5,000. Context 6 has its first job at 2,100 and the next two at 6,600, less than a period after its release time of 5,100.
+     - Context 5 restarts its release at 9,500 and its third job is released at 12,500, and no record has DEADLINE_MISS. Context 6 keeps its release, and its third job is released at 8,100.
+   * - ``aperiodic_head_deadline``
+     - EDF. Context 3 (DEADLINE 3,000) is rung at time 1,000 with the long job followed by a short job. Context 8 (DEADLINE 5,000) is rung at time 5,000.
+     - The long job has DEADLINE_MISS. The short job's deadline starts when it becomes the head job, so it completes without DEADLINE_MISS.
+   * - ``release_window_fp``, ``release_window_rm``, ``release_window_edf``
+     - Two periodic contexts (PERIOD 2,000 and 3,100) of short jobs, with a context of sixteen single-tile GEMMs that keeps the array busy, and no stalls on the memory channels.
+     - No decision names a periodic context from its END_OF_JOB record until its next release.
+   * - ``review_d7_d8_nongemm_order``
+     - Context 1 (PRIORITY 2) runs the long job followed by a SEM_SIGNAL. During it, context 4 (PRIORITY 6) is rung with a SEM_WAIT, a NOP and a SEM_SIGNAL, and 1,000 cycles later context 2 (PRIORITY 5) with a NOP, the SEM_SIGNAL that releases the waiter, and a NOP.
+     - Every record of contexts 2 and 4 is written while context 1 still reads as RUNNING at CONSUMER 0 (reviews D7 and D8).
    * - ``next_job_overlap``
      - Three contexts of rising priority value rung at once: an INT8 full-shape 128 x 64 x 1,024 GEMM, an E4M3 x E5M2 half-shape 64 x 64 x 1,024 GEMM to FP32 and an INT4 x INT4 quarter-shape 64 x 64 x 512 GEMM to INT32.
      - The gaps between the last k-step of one job and the first of the next are reported (see Measured targets).

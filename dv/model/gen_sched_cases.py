@@ -228,15 +228,23 @@ def abort_cases():
                     max_cycles=100000))
 
     # ABORT written while a record write is open: the record stands and the abort moves on to the
-    # next descriptor of the job, or is ignored when the record ends the job
+    # next descriptor of the job (context 3). After an END_OF_JOB record it is ignored while the next
+    # job waits for its release (context 6), and it hits the next job's GEMM once that has been
+    # dispatched (context 10).
     contexts = [context(3, [gemm(32, 32, 64, []), gemm(32, 32, 64, EOJ), gemm(32, 32, 64, EOJ_IRQ)], priority=1),
-                context(6, [gemm(32, 32, 64, EOJ), gemm(32, 32, 64, EOJ_IRQ)], priority=2)]
-    out.append(case("abort_during_record", 263, contexts, aborts=[{"ctx": 3, "index": 1}],
+                context(6, [gemm(32, 32, 64, EOJ), gemm(32, 32, 64, EOJ_IRQ)], priority=2, period=30000,
+                        control=ENABLE | PERIODIC),
+                context(10, [gemm(32, 32, 64, EOJ), gemm(32, 32, 64, EOJ), gemm(32, 32, 64, EOJ_IRQ)], priority=3)]
+    out.append(case("abort_during_record", 263, contexts,
+                    aborts=[{"ctx": 3, "index": 1}, {"ctx": 10, "index": 1}],
                     memory={"write_latency": 200},
                     prologue=["after record_issue 3 1 0 abort 3", "after record_issue 6 1 0 abort 6",
+                              "after dispatch 10 2 0 abort 10",
+                              "sched abort_in_record 3 0", "sched abort_in_record 6 0", "sched abort_in_record 10 0",
                               "sched expect_status 3 0 0", "sched expect_status 3 1 4",
                               "sched expect_status 3 2 0", "sched expect_status 6 0 0",
-                              "sched expect_status 6 1 0"],
+                              "sched expect_status 6 1 0", "sched expect_status 10 0 0",
+                              "sched expect_status 10 1 4", "sched expect_status 10 2 0"],
                     max_cycles=100000))
 
     # ABORT against a preemption of the same context, swept across the preempting decision and
@@ -556,10 +564,109 @@ def standby_cases():
     return out
 
 
+def edf_arrival_cases():
+    """Doorbells swept across the END_OF_JOB issues of periodic contexts released on one tick."""
+    out = []
+    tick = 128
+    first = 24
+    period = 2
+
+    # two periodic contexts of one-NOP jobs released together, and two doorbells after every release
+    contexts = [context(ctx, [{"type": "nop", "flags": EOJ} for _ in range(16)], period=period, deadline=period,
+                        control=ENABLE | PERIODIC) for ctx in (0, 1)]
+    prologue = ["defer_doorbell 0 time any 24 0", "defer_doorbell 1 time any 24 0"]
+    for release in range(1, 16):
+        for slot in range(2):
+            ctx = 2 * release + slot
+            contexts.append(context(ctx, [gemm(8, 8, 16, EOJ)], deadline=release + 3 * slot))
+            prologue.append(f"defer_doorbell {ctx} time any {first + period * release} {6 * (release - 1) + 3 * slot}")
+    out.append(case("sched_edf_three_arrivals", 330, contexts, discipline="edf", prescaler=tick - 1,
+                    prologue=prologue, max_cycles=200000))
+
+    # random bursts: periodic contexts of NOP and GEMM jobs on one tick, and doorbells of the other
+    # contexts spread over the cycles after each release
+    for number, seed in enumerate((331, 332, 333)):
+        rng = np.random.default_rng(seed)
+        periodic = sorted(int(c) for c in rng.choice(32, size=8, replace=False))
+        contexts = []
+        prologue = []
+        rung = 0
+        for ctx in range(32):
+            if ctx in periodic:
+                job = {"type": "nop", "flags": EOJ} if rng.integers(2) else gemm(8, 8, 16, EOJ)
+                contexts.append(context(ctx, [dict(job) for _ in range(12)], period=period,
+                                        deadline=int(rng.integers(1, 4)), control=ENABLE | PERIODIC))
+                prologue.append(f"defer_doorbell {ctx} time any {first} 0")
+            else:
+                release = 1 + rung % 11
+                rung += 1
+                contexts.append(context(ctx, [gemm(8, 8, 16, EOJ)], deadline=int(rng.integers(0, 40))))
+                prologue.append(f"defer_doorbell {ctx} time any {first + period * release} "
+                                f"{int(rng.integers(0, 160))}")
+        out.append(case(f"sched_edf_bursts_{number + 1}", seed, contexts, discipline="edf", prescaler=tick - 1,
+                        prologue=prologue, max_cycles=200000))
+    return out
+
+
+def correction_cases():
+    out = []
+    short = gemm(32, 32, 64, EOJ)
+
+    # a periodic job rung a period and more after its release time restarts the chain from its
+    # doorbell (context 5), and one rung less than a period late keeps its release (context 6)
+    for discipline in ("fp", "edf"):
+        contexts = [context(5, [dict(short) for _ in range(3)], priority=1, period=3000, deadline=3000,
+                            control=ENABLE | PERIODIC, late_doorbell={"from": 1, "trigger": "time any 9500 0"}),
+                    context(6, [dict(short) for _ in range(3)], priority=2, period=3000, deadline=3000,
+                            control=ENABLE | PERIODIC, late_doorbell={"from": 1, "trigger": "time any 6600 0"}),
+                    context(12, [gemm(64, 64, 256, EOJ_IRQ)], priority=6)]
+        out.append(case(f"periodic_restart_{discipline}", 340, contexts, discipline=discipline,
+                        prologue=["defer_doorbell 5 time any 2000 0", "defer_doorbell 6 time any 2100 0"],
+                        max_cycles=100000))
+
+    # an aperiodic job queued behind a long one starts its deadline when it becomes the head job, so
+    # it completes in time while the long job passes its own deadline; a third context's deadline
+    # lies between the two readings
+    contexts = [context(3, [long_job(flags=EOJ), gemm(32, 32, 64, EOJ_IRQ)], deadline=3000, deadline_miss="either"),
+                context(8, [gemm(32, 32, 64, EOJ_IRQ)], deadline=5000, deadline_miss="either")]
+    out.append(case("aperiodic_head_deadline", 341, contexts, discipline="edf", err_care=0xD,
+                    prologue=["defer_doorbell 3 time any 1000 0", "defer_doorbell 8 time any 5000 0",
+                              "sched expect_status 3 0 0", "sched expect_status 3 1 0"],
+                    max_cycles=100000))
+
+    # END_OF_JOB records of periodic contexts while an aperiodic context keeps the array busy; no
+    # decision may name a periodic context between its END_OF_JOB and its next release
+    for discipline in ("fp", "rm", "edf"):
+        contexts = [context(2, [dict(short) for _ in range(6)], priority=0, period=2000, deadline=2000,
+                            control=ENABLE | PERIODIC, ring_log2=3),
+                    context(4, [gemm(32, 32, 32, EOJ) for _ in range(4)], priority=1, period=3100, deadline=3100,
+                            control=ENABLE | PERIODIC, ring_log2=3),
+                    context(9, [gemm(32, 32, 256, EOJ) for _ in range(15)] + [gemm(32, 32, 256, EOJ_IRQ)],
+                            priority=7, period=60000)]
+        out.append(case(f"release_window_{discipline}", 342, contexts, discipline=discipline,
+                        memory={"backpressure": 0}, max_cycles=100000))
+
+    # NOP, SEM_SIGNAL and SEM_WAIT of other contexts retire while a long GEMM of a more urgent
+    # context runs, and the waiter on context 4 is released by context 2 before that GEMM ends
+    contexts = [context(1, [long_job(flags=[]), {"type": "signal", "sem": 7, "flags": EOJ_IRQ}], priority=2),
+                context(2, [{"type": "nop"}, {"type": "signal", "sem": 3}, {"type": "nop", "flags": EOJ_IRQ}],
+                        priority=5),
+                context(4, [{"type": "wait", "sem": 3, "target": 1}, {"type": "nop"},
+                            {"type": "signal", "sem": 5, "flags": EOJ_IRQ}], priority=6)]
+    out.append(case("review_d7_d8_nongemm_order", 343, contexts, sems={"3": 0, "5": 0, "7": 0},
+                    prologue=["defer_doorbell 2 dispatch 1 1 2000", "defer_doorbell 4 dispatch 1 1 1000",
+                              "after record 4 3 0 expect_ctx 1 STATUS 0x70 0x30",
+                              "after record 4 3 0 expect_ctx 1 CONSUMER 0xffff 0x0",
+                              "after record 2 3 0 expect_ctx 1 STATUS 0x70 0x30",
+                              "sched expect_status 2 1 0", "sched expect_status 4 0 0"],
+                    max_cycles=100000))
+    return out
+
+
 def cases():
     return (periodic_cases() + preemption_cases() + scheduling_cases() + decision_cases() + power_cases()
             + abort_cases() + kchunk_preempt_cases() + semaphore_race_cases() + idle_powered_cases()
-            + review_abort_cases() + standby_cases())
+            + review_abort_cases() + standby_cases() + edf_arrival_cases() + correction_cases())
 
 
 def main():

@@ -227,7 +227,7 @@ def parse_stimulus(path):
     descriptors = {}
     rings = {}
     settings = {"standby": set(), "expect_status": {}, "preemptions": None, "samples": None, "idle_powered": None,
-                "expect_tiles": {}, "loads_in_flight": set()}
+                "expect_tiles": {}, "loads_in_flight": set(), "abort_in_record": set()}
     if not os.path.exists(path):
         return descriptors, rings, settings
     with open(path) as f:
@@ -259,6 +259,8 @@ def parse_stimulus(path):
                     settings["expect_tiles"][(int(parts[2]), int(parts[3]))] = int(parts[4], 0)
                 elif parts[1] == "loads_in_flight" and len(parts) == 4:
                     settings["loads_in_flight"].add((int(parts[2]), int(parts[3])))
+                elif parts[1] == "abort_in_record" and len(parts) == 4:
+                    settings["abort_in_record"].add((int(parts[2]), int(parts[3])))
     return descriptors, rings, settings
 
 
@@ -286,6 +288,7 @@ class State:
         self.first_release = set()
         self.pending_time = {}
         self.ready_since = {}
+        self.issue_time = {}
 
     def write(self, cycle, addr, data):
         o = self.offsets
@@ -322,6 +325,8 @@ class State:
                 # the first job is released by its own doorbell
                 self.release[ctx] = now
                 self.first_release.add(ctx)
+            elif self.periodic(ctx):
+                self.restart_release(ctx, now)
         index = self.producer.get(ctx, 0)
         while index != value:
             self.pending_time.setdefault((ctx, index), now)
@@ -329,7 +334,23 @@ class State:
         self.producer[ctx] = value
         self.completed.setdefault(ctx, 0)
 
-    def record(self, ctx, last):
+    def restart_release(self, ctx, pending):
+        """A job that becomes pending a period or more after its release time is released when it
+        becomes pending, and the chain goes on from there. Where the time base estimate cannot
+        tell, the release may lie anywhere between the two."""
+        r_lo, r_hi = self.release[ctx]
+        period = self.period.get(ctx, 0)
+        late_lo, late_hi = shift((r_lo, r_hi), period)
+        if not before(pending[0], late_hi):
+            self.release[ctx] = pending
+            self.first_release.add(ctx)
+        elif not before(pending[1], late_lo):
+            self.release[ctx] = (r_lo, pending[1])
+
+    def record_issue(self, cycle, ctx):
+        self.issue_time[ctx] = self.time.at(cycle)
+
+    def record(self, ctx, last, cycle=None):
         """Record of the descriptor at the consumer index; last when no later one was dispatched."""
         index = self.completed.get(ctx, 0)
         desc = self.descriptors.get((ctx, index))
@@ -341,11 +362,27 @@ class State:
             if self.periodic(ctx) and ctx in self.release:
                 self.release[ctx] = shift(self.release[ctx], self.period.get(ctx, 0))
                 self.first_release.discard(ctx)
+                pending = self.pending_time.get((ctx, self.completed[ctx]))
+                if self.pending(ctx) and pending is not None:
+                    self.restart_release(ctx, pending)
             if self.pending(ctx):
-                self.job_start[ctx] = self.pending_time.get((ctx, self.completed[ctx]), self.job_start.get(ctx))
+                self.job_start[ctx] = self.head_start(ctx, cycle)
         elif not self.pending(ctx):
             # a job that runs dry restarts its deadline at the next doorbell
             self.job_start.pop(ctx, None)
+
+    def head_start(self, ctx, cycle):
+        """Deadline start of a job queued behind another: the time it becomes the context's head
+        job, which lies between the issue and the response of the previous END_OF_JOB record, and
+        never before its first descriptor became pending."""
+        pending = self.pending_time.get((ctx, self.completed[ctx]), self.job_start.get(ctx))
+        if cycle is None:
+            return pending
+        head = (self.issue_time.get(ctx, self.time.at(cycle))[0], self.time.at(cycle)[1])
+        if pending is None:
+            return head
+        return (pending[0] if before(head[0], pending[0]) else head[0],
+                pending[1] if before(head[1], pending[1]) else head[1])
 
     def held_deadline(self, ctx):
         relative = self.deadline.get(ctx, 0)
@@ -490,6 +527,13 @@ class Checker:
         self.tile_starts = {}
         self.dispatches = {}
         self.timed_aborts = []
+        # per context, in trace order: (cycle, descriptor) of dispatches, record issues and responses,
+        # and (cycle, producer index) of doorbells
+        self.dispatched = {}
+        self.issues = {}
+        self.responses = {}
+        self.producers = {}
+        self.ended = {}
 
     def problem(self, text):
         self.problems.append(text)
@@ -540,6 +584,7 @@ class Checker:
             and s.completed.get(ctx, 0) == self.current[1]
         if redispatch:
             self.summary.append(f"dispatch ctx {ctx} descriptor {self.current[1]} again at cycle {cycle}")
+            self.dispatched.setdefault(ctx, []).append((cycle, self.current[1]))
             self.stop_after = None
             s.running = {ctx}
             s.open.add(ctx)
@@ -560,6 +605,7 @@ class Checker:
                 s.open.discard(running[0])
         index = self.dispatch_index(ctx, cycle)
         self.last_index[ctx] = index
+        self.dispatched.setdefault(ctx, []).append((cycle, index))
         self.current = (ctx, index)
         if (ctx, index) in self.preempted:
             entry = self.preempted.pop((ctx, index))
@@ -718,6 +764,7 @@ class Checker:
         self.pending_decisions.append((cycle, choice, parts[2]))
         if choice is None:
             return
+        self.check_release_window(cycle, choice)
         self.last_decision.setdefault(choice, cycle)
         # a strictly more urgent context stops the running GEMM at its tile boundary
         if self.current is not None and choice != self.current[0] and self.stop_after is None:
@@ -728,6 +775,97 @@ class Checker:
                     s.key(choice), s.key(running[0]), s.discipline == DISC_EDF):
                 self.stop_after = cycle + PREEMPT_SLACK
                 self.stop_by = choice
+
+    def on_record_issue(self, cycle, ctx):
+        """An END_OF_JOB record of a periodic context ends its job, so until the next job's release no
+        decision may name the context. The check holds until the record's response, after which the
+        ready set of the model itself has the context wait for its release."""
+        s = self.state
+        s.record_issue(cycle, ctx)
+        index = s.completed.get(ctx, 0)
+        self.issues.setdefault(ctx, []).append((cycle, index))
+        desc = self.descriptors.get((ctx, index))
+        after = (s.producer.get(ctx, 0) - index) & 0xFFFF > 1
+        if desc is None or not desc.end_of_job or not s.periodic(ctx) or ctx not in s.release or not after:
+            return
+        self.ended[ctx] = (cycle, shift(s.release[ctx], s.period.get(ctx, 0)), index)
+
+    def check_release_window(self, cycle, ctx):
+        entry = self.ended.get(ctx)
+        if entry is None or cycle <= entry[0]:
+            return
+        issue, release, index = entry
+        if before(self.state.time.at(cycle)[1], release[0]):
+            self.problem(f"cycle {cycle}: decision names ctx {ctx}, whose END_OF_JOB record of descriptor {index} "
+                         f"was issued at cycle {issue} and whose next job is not released")
+
+    def abort_target(self, ctx, cycle):
+        """Descriptor that an ABORT write in this cycle hits under the abort rule, None when ignored.
+
+        A dispatched GEMM without an issued record takes the abort. Otherwise a record write in
+        progress passes it on to the next pending descriptor of its job, or drops it after an
+        END_OF_JOB record, and else the descriptor at the consumer index takes it."""
+        issued = {index for c, index in self.issues.get(ctx, []) if c <= cycle}
+        running = [index for c, index in self.dispatched.get(ctx, []) if c <= cycle and index not in issued]
+        if running:
+            return running[-1]
+        producer = max([value for c, value in self.producers.get(ctx, []) if c <= cycle], default=0)
+        answered = [index for c, index in self.responses.get(ctx, []) if c <= cycle]
+        consumer = (answered[-1] + 1) & 0xFFFF if answered else 0
+        open_records = [index for c, index in self.issues.get(ctx, []) if c <= cycle and index not in answered]
+        if open_records:
+            desc = self.descriptors.get((ctx, open_records[-1]))
+            if desc is None or desc.end_of_job:
+                return None
+            consumer = (open_records[-1] + 1) & 0xFFFF
+        return consumer if (producer - consumer) & 0xFFFF else None
+
+    def job_failed_before(self, ctx, index):
+        """An earlier descriptor of the same job failed, so this one is retired as SKIPPED."""
+        earlier = (index - 1) & 0xFFFF
+        while (ctx, earlier) in self.final_status:
+            desc = self.descriptors.get((ctx, earlier))
+            if desc is None or desc.end_of_job:
+                return False
+            if self.final_status[(ctx, earlier)] != STATUS_OK:
+                return True
+            earlier = (earlier - 1) & 0xFFFF
+        return False
+
+    def check_abort_rule(self):
+        """Every ABORT write hits the descriptor that the abort rule names, and every SW_ABORT record
+        comes from such a write. The trace shows dispatches and record issues up to a few cycles after
+        the engine sees them, so each write may take the target of any cycle in that margin."""
+        explained = set()
+        for ctx, writes in sorted(self.abort_writes.items()):
+            for write in writes:
+                targets = {self.abort_target(ctx, write + delta) for delta in range(-1, ABORT_SLACK + 1)}
+                explained |= {(ctx, t) for t in targets if t is not None}
+                if None in targets:
+                    self.summary.append(f"abort ctx {ctx} at cycle {write} may be ignored, targets "
+                                        f"{sorted(t for t in targets if t is not None)}")
+                    continue
+                self.summary.append(f"abort ctx {ctx} at cycle {write} hits descriptor {sorted(targets)}")
+                if not any(self.final_status.get((ctx, t)) == STATUS_SW_ABORT or
+                           self.job_failed_before(ctx, t) for t in targets):
+                    found = {t: self.final_status.get((ctx, t)) for t in sorted(targets)}
+                    self.problem(f"cycle {write}: ABORT of ctx {ctx} hits descriptor {sorted(targets)} under the "
+                                 f"abort rule, whose records have status {found}")
+        for (ctx, index), status in sorted(self.final_status.items()):
+            if status == STATUS_SW_ABORT and (ctx, index) not in explained:
+                self.problem(f"ctx {ctx} descriptor {index} retired as SW_ABORT, which no ABORT write hits "
+                             f"under the abort rule")
+
+    def check_abort_in_record(self):
+        """The case aborts while a record write of the descriptor is open, so that it cannot pass
+        without reaching the record-write branch of the rule."""
+        for ctx, index in sorted(self.settings["abort_in_record"]):
+            writes = self.abort_writes.get(ctx, [])
+            issue = [c for c, i in self.issues.get(ctx, []) if i == index]
+            response = [c for c, i in self.responses.get(ctx, []) if i == index]
+            if not writes or not issue or not response or not issue[0] < writes[0] < response[0]:
+                self.problem(f"ABORT of ctx {ctx} at cycle {writes[0] if writes else None} does not fall within "
+                             f"the record write of descriptor {index} (issue {issue[:1]}, response {response[:1]})")
 
     def check_decisions(self):
         """Each decision names a best ready context of a state shortly before it, or of one shortly
@@ -771,10 +909,13 @@ class Checker:
                              f"the dispatch of ctx {entry['by']} at cycle {entry['cycle']}")
         if len(parts) >= 6:
             self.check_miss(cycle, ctx, index, int(parts[5]), int(parts[6]) if len(parts) >= 7 else None)
-        s.record(ctx, self.last_index.get(ctx, index) == index)
+        self.responses.setdefault(ctx, []).append((cycle, index))
+        s.record(ctx, self.last_index.get(ctx, index) == index, cycle)
         if self.current == key:
             self.stop_after = None
         self.last_decision.pop(ctx, None)
+        if self.ended.get(ctx, (None, None, None))[2] == index:
+            del self.ended[ctx]
 
     def check_abort_tiles(self, cycle, key):
         """An aborted descriptor starts no tile after the ABORT write that retired it."""
@@ -873,13 +1014,19 @@ class Checker:
                 self.resume_held = {}
                 self.waiting_first = {}
                 self.stop_after = None
+                self.ended = {}
+                for table in (self.dispatched, self.issues, self.responses, self.producers):
+                    table.clear()
             elif kind == "write":
                 self.note_abort(cycle, int(parts[2]), int(parts[3]))
                 s.write(cycle, int(parts[2]), int(parts[3]))
                 if int(parts[2]) in (self.state.offsets["MAR_REG_TIME_LO"], self.state.offsets["MAR_REG_PRESCALER"]):
                     self.releases = []
             elif kind == "doorbell":
+                self.producers.setdefault(int(parts[2]), []).append((cycle, int(parts[3])))
                 s.doorbell(cycle, int(parts[2]), int(parts[3]))
+            elif kind == "record_issue":
+                self.on_record_issue(cycle, int(parts[2]))
             elif kind == "record":
                 self.changed[int(parts[2])] = cycle
                 self.on_record(cycle, parts)
@@ -924,6 +1071,8 @@ class Checker:
             self.snapshots.append((cycle, s.acceptable(cycle), kind))
         self.check_decisions()
         self.check_timed_aborts()
+        self.check_abort_rule()
+        self.check_abort_in_record()
         for key, wanted in sorted(self.settings["expect_tiles"].items()):
             if len(self.tile_starts.get(key, [])) != wanted:
                 self.problem(f"ctx {key[0]} descriptor {key[1]} started {len(self.tile_starts.get(key, []))} tiles, "
