@@ -523,10 +523,10 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
      - Context 3 (PERIOD 7,000) holds the standby beside the long job with LEAD_TIME 6,000, while context 5 (PERIOD 3,000, first doorbell held to time 2,000) has its second job rung at time 5,080, just after its release, so that its doorbell's decision dispatches it.
      - Four preemptions, context 3 within 64 cycles of the tile end, and every result exact (review E15).
    * - ``sched_edf_three_arrivals``
-     - EDF with a 128-cycle tick. Two periodic contexts of one-NOP jobs (PERIOD 2) are released on the same ticks 15 times, and after every release two contexts are rung 0 to 87 cycles after the tick, so that doorbells meet the END_OF_JOB issues of both periodic contexts.
+     - EDF with a 128-cycle tick. Two periodic contexts of one-NOP jobs (PERIOD 4) are released on the same ticks 15 times, and after every release two other contexts are rung 0 to 87 cycles after the tick, so that doorbells meet the END_OF_JOB issues of both periodic contexts. DEADLINE_MISS is left to the discipline model.
      - Decision within 4 cycles of every doorbell and release.
    * - ``sched_edf_bursts_1``, ``sched_edf_bursts_2``, ``sched_edf_bursts_3``
-     - EDF at 32 contexts with a 128-cycle tick. Eight periodic contexts of NOP or small GEMM jobs are released on the same ticks, and the other 24 contexts are rung at random 0 to 159 cycles after one of the first 11 releases, from fixed seeds.
+     - EDF at 32 contexts with a 128-cycle tick. Eight periodic contexts (PERIOD 8), six of one-NOP jobs and two of small GEMM jobs, are released on the same ticks, and the other 24 contexts are rung at random 0 to 159 cycles after one of the first 11 releases, from fixed seeds. DEADLINE_MISS is left to the discipline model.
      - Decision within 4 cycles of every doorbell and release.
    * - ``periodic_restart_fp``, ``periodic_restart_edf``
      - Context 5 (PERIOD 3,000, DEADLINE 3,000) has its first job rung at time 2,000 and its next two jobs at 9,500, so the second job becomes pending more than a period after its release time of 5,000. Context 6 has its first job at 2,100 and the next two at 6,600, less than a period after its release time of 5,100.

@@ -565,46 +565,50 @@ def standby_cases():
 
 
 def edf_arrival_cases():
-    """Doorbells swept across the END_OF_JOB issues of periodic contexts released on one tick."""
+    """Doorbells swept across the END_OF_JOB issues of periodic contexts released on one tick. The
+    array is loaded close to its limit, so DEADLINE_MISS is left to the discipline model."""
     out = []
     tick = 128
     first = 24
-    period = 2
 
     # two periodic contexts of one-NOP jobs released together, and two doorbells after every release
+    period = 4
     contexts = [context(ctx, [{"type": "nop", "flags": EOJ} for _ in range(16)], period=period, deadline=period,
-                        control=ENABLE | PERIODIC) for ctx in (0, 1)]
+                        control=ENABLE | PERIODIC, deadline_miss="either") for ctx in (0, 1)]
     prologue = ["defer_doorbell 0 time any 24 0", "defer_doorbell 1 time any 24 0"]
     for release in range(1, 16):
         for slot in range(2):
             ctx = 2 * release + slot
-            contexts.append(context(ctx, [gemm(8, 8, 16, EOJ)], deadline=release + 3 * slot))
+            contexts.append(context(ctx, [gemm(8, 8, 16, EOJ)], deadline=release + 3 * slot, deadline_miss="either"))
             prologue.append(f"defer_doorbell {ctx} time any {first + period * release} {6 * (release - 1) + 3 * slot}")
-    out.append(case("sched_edf_three_arrivals", 330, contexts, discipline="edf", prescaler=tick - 1,
+    out.append(case("sched_edf_three_arrivals", 330, contexts, discipline="edf", prescaler=tick - 1, err_care=0xD,
                     prologue=prologue, max_cycles=200000))
 
-    # random bursts: periodic contexts of NOP and GEMM jobs on one tick, and doorbells of the other
-    # contexts spread over the cycles after each release
+    # random bursts: periodic contexts of NOP jobs and two of GEMM jobs on one tick, and doorbells of
+    # the other contexts spread over the cycles after each release
+    period = 8
     for number, seed in enumerate((331, 332, 333)):
         rng = np.random.default_rng(seed)
-        periodic = sorted(int(c) for c in rng.choice(32, size=8, replace=False))
+        periodic = [int(c) for c in rng.choice(32, size=8, replace=False)]
         contexts = []
         prologue = []
         rung = 0
         for ctx in range(32):
             if ctx in periodic:
-                job = {"type": "nop", "flags": EOJ} if rng.integers(2) else gemm(8, 8, 16, EOJ)
+                job = gemm(8, 8, 16, EOJ) if periodic.index(ctx) < 2 else {"type": "nop", "flags": EOJ}
                 contexts.append(context(ctx, [dict(job) for _ in range(12)], period=period,
-                                        deadline=int(rng.integers(1, 4)), control=ENABLE | PERIODIC))
+                                        deadline=int(rng.integers(1, period + 1)), control=ENABLE | PERIODIC,
+                                        deadline_miss="either"))
                 prologue.append(f"defer_doorbell {ctx} time any {first} 0")
             else:
                 release = 1 + rung % 11
                 rung += 1
-                contexts.append(context(ctx, [gemm(8, 8, 16, EOJ)], deadline=int(rng.integers(0, 40))))
+                contexts.append(context(ctx, [gemm(8, 8, 16, EOJ)], deadline=int(rng.integers(0, 40)),
+                                        deadline_miss="either"))
                 prologue.append(f"defer_doorbell {ctx} time any {first + period * release} "
                                 f"{int(rng.integers(0, 160))}")
         out.append(case(f"sched_edf_bursts_{number + 1}", seed, contexts, discipline="edf", prescaler=tick - 1,
-                        prologue=prologue, max_cycles=200000))
+                        err_care=0xD, prologue=prologue, max_cycles=200000))
     return out
 
 
