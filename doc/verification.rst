@@ -421,7 +421,7 @@ FP8 operands are drawn from one of the kinds below, and special values are place
 The 64-cycle bound of the specification holds for a preempting job whose descriptor, first operands and quadrants are ready at the end of the running tile.
 Back-to-back jobs without preemption have no such condition, so the measured gap also contains the completion of the previous job and the operand loads of the next.
 
-``make test-model`` checks the model against independent references: integer results against Python integers in every integer mode, FP8 sums against a scalar loop with one binary32 rounding per operation, FP8 sums of small integers against exact float64 sums, FP8 decoding against the field definitions and ml-dtypes, and FP8 output rounding against a search over every code.
+``make test-model`` checks the model against independent references: integer results against Python integers in every integer mode, FP8 sums against a scalar loop with one binary32 rounding per operation, FP8 sums of small integers against exact float64 sums, FP8 decoding against the field definitions and ml-dtypes, and FP8 output rounding against a search over every code. It also runs the discipline model on short written traces, where the release restart, the head-job deadline, the abort rule and the release window must each accept a correct trace and report a wrong one.
 
 Scheduling, preemption and power cases
 --------------------------------------

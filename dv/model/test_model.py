@@ -716,6 +716,75 @@ def test_sched_samples():
     check(len(run(stale)) == 1, "RESUME still valid after the record is reported")
 
 
+def test_sched_corrections():
+    """Release restart, head-job deadline, the abort rule and the release window on short traces."""
+    offsets = sched_model.header_offsets()
+    base, stride = offsets["MAR_CTX_BASE"], offsets["MAR_CTX_STRIDE"]
+
+    def ctx_reg(ctx, name):
+        return base + stride * ctx + offsets[name]
+
+    eoj = sched_model.Descriptor({"type": 1, "flags": 1, "m": 32, "n": 32, "k": 64})
+    state = sched_model.State(offsets, {(0, i): eoj for i in range(4)}, {})
+    state.write(1, ctx_reg(0, "MAR_CTX_CONTROL"), 3)
+    state.write(2, ctx_reg(0, "MAR_CTX_PERIOD"), 100)
+    state.doorbell(10, 0, 1)
+    state.record(0, True, 60)
+    check(state.release[0][0] >= 100, "the next job is released a period after the first")
+    state.doorbell(150, 0, 2)
+    check(state.release[0][1] <= 120, "a job rung less than a period late keeps its release")
+    state.record(0, True, 200)
+    state.doorbell(500, 0, 4)
+    check(state.release[0][0] >= 490, f"a job rung a period late restarts its release {state.release[0]}")
+
+    state = sched_model.State(offsets, {(1, i): eoj for i in range(2)}, {})
+    state.write(1, ctx_reg(1, "MAR_CTX_CONTROL"), 1)
+    state.write(2, ctx_reg(1, "MAR_CTX_DEADLINE"), 50)
+    state.doorbell(10, 1, 2)
+    state.record_issue(1000, 1)
+    state.record(1, False, 1020)
+    low, high = state.held_deadline(1)
+    check(990 <= low and high <= 1080, f"a queued job's deadline starts when it becomes the head job {low} {high}")
+
+    def run(lines, stim=""):
+        with tempfile.TemporaryDirectory() as directory:
+            with open(os.path.join(directory, "stim.txt"), "w") as f:
+                f.write("desc 2 0 type=0x1 flags=0x1 m=0x20 n=0x20 k=0x40 kc=0x0 shape=0x0\n")
+                f.write("desc 2 1 type=0x1 flags=0x1 m=0x20 n=0x20 k=0x40 kc=0x0 shape=0x0\n")
+                f.write(stim)
+            with open(os.path.join(directory, "trace.txt"), "w") as f:
+                f.write("\n".join(lines) + "\n")
+            return sched_model.check_trace(os.path.join(directory, "trace.txt"))
+
+    setup = ["reset 0", f"write 10 {ctx_reg(2, 'MAR_CTX_CONTROL')} 1",
+             f"write 11 {ctx_reg(2, 'MAR_CTX_DEADLINE')} 100000", "doorbell 20 2 2 1", "decision 23 2",
+             "dispatch 100 2", "tile_start 150", "tile_end 213", "record_issue 300 2"]
+    abort = f"write {{}} {ctx_reg(2, 'MAR_CTX_ABORT')} 1"
+    # an END_OF_JOB record is open and the next job's GEMM is not dispatched: the abort is ignored
+    ignored = setup + [abort.format(320), "record 400 2 0 0 0", "dispatch 420 2", "tile_start 450",
+                       "tile_end 513", "record_issue 600 2", "record 700 2 1 0 0"]
+    check(run(ignored) == [], f"an abort during an END_OF_JOB record is ignored {run(ignored)}")
+    wrong = [line.replace("record 700 2 1 0 0", "record 700 2 1 4 0") for line in ignored]
+    check(any("no ABORT write hits" in p for p in run(wrong)), "an SW_ABORT that the rule does not name is reported")
+    # the next job's GEMM has been dispatched, so it takes the abort
+    hit = setup + ["dispatch 310 2", abort.format(320), "record 400 2 0 0 0", "record_issue 500 2",
+                   "record 600 2 1 4 0"]
+    check(run(hit, "sched abort_in_record 2 0\n") == [], f"a dispatched GEMM takes the abort {run(hit)}")
+    missed = [line.replace("record 600 2 1 4 0", "record 600 2 1 0 0") for line in hit]
+    check(any("under the abort rule" in p for p in run(missed)), "an abort that hits nothing is reported")
+    late = [line.replace(abort.format(320), abort.format(450)) for line in hit]
+    check(any("does not fall within" in p for p in run(late, "sched abort_in_record 2 0\n")),
+          "an abort outside the record write is reported")
+
+    # a periodic context named by a decision after its END_OF_JOB record and before its next release
+    window = ["reset 0", f"write 10 {ctx_reg(2, 'MAR_CTX_CONTROL')} 3", f"write 11 {ctx_reg(2, 'MAR_CTX_PERIOD')} 5000",
+              f"write 12 {ctx_reg(2, 'MAR_CTX_DEADLINE')} 5000", "doorbell 20 2 2 1", "decision 23 2", "dispatch 100 2", "tile_start 150", "tile_end 213",
+              "record_issue 300 2", "decision 302 none", "record 400 2 0 0 0"]
+    check(run(window) == [], f"no decision names the context in the window {run(window)}")
+    named = [line.replace("decision 302 none", "decision 302 2") for line in window]
+    check(any("not released" in p for p in run(named)), "a decision in the release window is reported")
+
+
 def test_clamp_order():
     neg_zero = np.float32(-0.0)
     got = mm.clamp_ordered(np.array([neg_zero, np.float32(-1), np.float32(np.nan), np.float32(3)]),
@@ -734,7 +803,7 @@ def main():
     for test in (test_integer_gemm, test_round_shift, test_bias_wrap, test_decode_checks, test_tile_count,
                  test_skipped_and_semaphores, test_dma_error, test_aborts, test_abort_case, test_int4_unpack, test_fp8_decode, test_fp8_encode,
                  test_fp8_order, test_fp8_corners, test_fp8_engine, test_clamp_order, test_sched_model,
-                 test_sched_samples):
+                 test_sched_samples, test_sched_corrections):
         try:
             test()
         except Exception as error:  # a crash is a failure
