@@ -19,6 +19,8 @@ Failing tests
      - Preemption works and the resumed results are exact, but standby loads are not connected at the top level and the next job is dispatched only once the sequencer is idle, so the preempting job's first tile starts hundreds to thousands of cycles after the running tile's end against 64 (see Missed targets).
    * - ``review_e7_standby_slverr``, ``review_e9_abort_standby``, ``review_e10_half_to_full``, ``review_e15_standby_dispatched``
      - The standby cases need standby loads at the top level, which this release does not connect, so their preempting first tiles start 459 to 25,514 cycles after the running tile's end or the release decision against 64, and in ``review_e15_standby_dispatched`` the first job passes its deadline.
+   * - ``abort_during_record``, ``sched_edf_three_arrivals``, ``sched_edf_bursts_1``, ``sched_edf_bursts_2``, ``sched_edf_bursts_3``, ``periodic_restart_fp``, ``periodic_restart_edf``, ``aperiodic_head_deadline``, ``release_window_fp``, ``release_window_rm``, ``release_window_edf``, ``review_d7_d8_nongemm_order``
+     - Not run on this version, because the top-level simulator build did not finish on the shared machine. They are written for the scheduler and command corrections (the abort rule for a dispatched GEMM, EDF decisions with three or more arrivals in one cycle, the periodic release restart, the head-job deadline, the released bit at END_OF_JOB, and NOP, SEM_SIGNAL and SEM_WAIT retiring beside another context's GEMM), which this version's engine does not have, so they are expected to fail on it. The discipline model's new checks (abort rule, release window, head-job deadline, release restart) were not run on the traces of the other cases either.
    * - ``fmt_switch_one_ctx``, ``fmt_switch_ctx``
      - The gap between the last k-step of one GEMM and the first of the next is 706 and 744 cycles against 64, because a GEMM is dispatched only when the sequencer is idle and then waits for its own loads.
 
