@@ -14,7 +14,7 @@ Failing tests
    * - Test
      - Reason
    * - ``abort_in_dispatch_cycle``
-     - Its ABORTs land while a record of the same context is being written: at cycle 232 the SKIPPED END_OF_JOB record of descriptor 1, and at cycle 10,270 the record of descriptor 2. The engine applies the specification's rule for an ABORT during a record write (ignored after an END_OF_JOB record, else applied to the next pending descriptor of the job), while the case expects each ABORT to hit the descriptor dispatched in that cycle. The two rules of the specification overlap here and the case and the engine take different ones, so the specification must settle which holds. The third ABORT also lands on another descriptor than the case meant. Not diagnosed further.
+     - Its ABORTs land while a record of the same context is being written: at cycle 232 the SKIPPED END_OF_JOB record of descriptor 1, and at cycle 10,270 the record of descriptor 2. The engine applies the specification's rule for an ABORT during a record write (ignored after an END_OF_JOB record, else applied to the next pending descriptor of the job), while the case expects each ABORT to hit the descriptor dispatched in that cycle. The abort rule now settles the overlap in the case's favour, because a GEMM that has been dispatched and has no record issued takes the abort whatever record is open, so the engine is wrong here. The third ABORT also lands on another descriptor than the case meant, which follows from the second being ignored.
    * - ``preempt_release_k1024``, ``review_c1_fp8_by_fp8``, ``review_c1_int8_by_fp8_and_half``, ``review_c5_equal_keys_resume``, ``review_c6_two_preemptors``
      - Preemption works and the resumed results are exact, but standby loads are not connected at the top level and the next job is dispatched only once the sequencer is idle, so the preempting job's first tile starts hundreds to thousands of cycles after the running tile's end against 64 (see Missed targets).
    * - ``review_e7_standby_slverr``, ``review_e9_abort_standby``, ``review_e10_half_to_full``, ``review_e15_standby_dispatched``
