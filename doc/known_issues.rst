@@ -14,11 +14,13 @@ Failing tests
    * - Test
      - Reason
    * - ``abort_in_dispatch_cycle``
-     - Its ABORTs land while a record of the same context is being written: at cycle 232 the SKIPPED END_OF_JOB record of descriptor 1, and at cycle 10,270 the record of descriptor 2. The engine applies the specification's rule for an ABORT during a record write (ignored after an END_OF_JOB record, else applied to the next pending descriptor of the job), while the case expects each ABORT to hit the descriptor dispatched in that cycle. The two rules of the specification overlap here and the case and the engine take different ones, so the specification must settle which holds. The third ABORT also lands on another descriptor than the case meant. Not diagnosed further.
+     - Its ABORTs land while a record of the same context is being written: at cycle 232 the SKIPPED END_OF_JOB record of descriptor 1, and at cycle 10,270 the record of descriptor 2. The engine applies the specification's rule for an ABORT during a record write (ignored after an END_OF_JOB record, else applied to the next pending descriptor of the job), while the case expects each ABORT to hit the descriptor dispatched in that cycle. The abort rule now settles the overlap in the case's favour, because a GEMM that has been dispatched and has no record issued takes the abort whatever record is open, so the engine is wrong here. The third ABORT also lands on another descriptor than the case meant, which follows from the second being ignored.
    * - ``preempt_release_k1024``, ``review_c1_fp8_by_fp8``, ``review_c1_int8_by_fp8_and_half``, ``review_c5_equal_keys_resume``, ``review_c6_two_preemptors``
      - Preemption works and the resumed results are exact, but standby loads are not connected at the top level and the next job is dispatched only once the sequencer is idle, so the preempting job's first tile starts hundreds to thousands of cycles after the running tile's end against 64 (see Missed targets).
    * - ``review_e7_standby_slverr``, ``review_e9_abort_standby``, ``review_e10_half_to_full``, ``review_e15_standby_dispatched``
      - The standby cases need standby loads at the top level, which this release does not connect, so their preempting first tiles start 459 to 25,514 cycles after the running tile's end or the release decision against 64, and in ``review_e15_standby_dispatched`` the first job passes its deadline.
+   * - ``abort_during_record``, ``sched_edf_three_arrivals``, ``sched_edf_bursts_1``, ``sched_edf_bursts_2``, ``sched_edf_bursts_3``, ``periodic_restart_fp``, ``periodic_restart_edf``, ``aperiodic_head_deadline``, ``release_window_fp``, ``release_window_rm``, ``release_window_edf``, ``review_d7_d8_nongemm_order``
+     - Not run on this version, because the top-level simulator build did not finish on the shared machine. They are written for the scheduler and command corrections (the abort rule for a dispatched GEMM, EDF decisions with three or more arrivals in one cycle, the periodic release restart, the head-job deadline, the released bit at END_OF_JOB, and NOP, SEM_SIGNAL and SEM_WAIT retiring beside another context's GEMM), which this version's engine does not have, so they are expected to fail on it. The discipline model's new checks (abort rule, release window, head-job deadline, release restart) were not run on the traces of the other cases either.
    * - ``fmt_switch_one_ctx``, ``fmt_switch_ctx``
      - The gap between the last k-step of one GEMM and the first of the next is 706 and 744 cycles against 64, because a GEMM is dispatched only when the sequencer is idle and then waits for its own loads.
 
