@@ -646,7 +646,9 @@ class Engine:
 
         The model knows only the fewest cycles of a job, one per k-step. A GEMM is surely aborted
         when the k-steps of every tile but its last pass BUDGET, since an overrun lets a started
-        last tile finish. A job whose k-steps stay within BUDGET is taken to finish within it."""
+        last tile finish. A job whose k-steps stay within BUDGET is taken to finish within it.
+        The count begins when the job's first tile starts, so the budget of a job that is one GEMM
+        of one tile passes only after its last tile has started."""
         if not context.budget or (context.ctx, index) in self.aborts:
             return None
         steps = min_run_cycles(d)
@@ -658,6 +660,8 @@ class Engine:
             return None
         self.err_status |= ERR_BUDGET_OVERRUN
         if not context.control & CTX_CONTROL_OVERRUN_ABORT:
+            return None
+        if earlier == 0 and before_last == 0:
             return None
         if earlier > 0:
             raise ValueError(f"ctx {context.ctx} descriptor {index}: the budget may pass in an earlier "

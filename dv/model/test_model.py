@@ -337,6 +337,13 @@ def test_aborts():
     except ValueError:
         check(True, "")
 
+    # one tile of 1,024 k-steps: the count starts with that tile, so the overrun lets it finish
+    memory = mm.Memory()
+    one, *_ = make_gemm(rng, memory, 32, 32, 1024, 0, 0, mm.OUT_INT8, {"shape": mm.SHAPE_FULL, "kc": 0})
+    engine, _ = run_one(memory, [one], control=mm.CTX_CONTROL_ENABLE | mm.CTX_CONTROL_OVERRUN_ABORT, budget=500)
+    check(records(engine) == [(0, mm.ST_OK)] and engine.err_status == mm.ERR_BUDGET_OVERRUN,
+          f"an overrun in the only tile of a one-tile job completes it {records(engine)}")
+
 
 def test_abort_case():
     """Expansion of an aborted case: records, either file and ERR_CAPTURE."""

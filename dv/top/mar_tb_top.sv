@@ -179,7 +179,8 @@ module mar_tb_top;
 
   // running descriptors, for the quadrant check on every k-step
   logic            [    QUADS-1:0] quads_now;
-  logic            [    QUADS-1:0] quads_before;
+  logic            [    QUADS-1:0] quads_next;
+  bit                              quads_switch;
   longint unsigned                 dispatch_cycle;
 
   // an ABORT whose W handshake is timed from a dispatch of its context
@@ -256,7 +257,8 @@ module mar_tb_top;
     latency_pending.delete();
     for (int c = 0; c < CFG.NUM_CTX; c++) deferred[c] = 1'b0;
     quads_now = '0;
-    quads_before = '0;
+    quads_next = '0;
+    quads_switch = 1'b0;
     dispatch_cycle = 0;
   endfunction
 
@@ -388,15 +390,22 @@ module mar_tb_top;
       word0 = mem_word(slot);
       count_event(EvDispatch, ctx);
       $fdisplay(trace_fd, "dispatch %0d %0d", u_mem.cycle, ctx);
-      quads_before = quads_now;
-      quads_now = word0[7:0] == DESC_GEMM ? shape_quads(word0[29:28]) : '0;
+      quads_next = word0[7:0] == DESC_GEMM ? shape_quads(word0[29:28]) : '0;
       // the previous descriptor's record may still be on its way, so the dispatched one is
       // this or the next, and only the quadrants both need are required
       if (producer[ctx] != 16'(completed[ctx] + 1)) begin
         word0 = mem_word(rings[ctx].base + 128 * ((completed[ctx] + 1) & ((64'd1 << rings[ctx].log2) - 1)));
-        quads_now &= word0[7:0] == DESC_GEMM ? shape_quads(word0[29:28]) : '0;
+        quads_next &= word0[7:0] == DESC_GEMM ? shape_quads(word0[29:28]) : '0;
       end
+      quads_switch = 1'b1;
       dispatch_cycle = u_mem.cycle;
+    end
+
+    // the job dispatched owns the k-steps from its first tile on, because the tiles already
+    // started by the job before it still enter the array after the dispatch
+    if (rst_n && trace.tile_start && quads_switch && u_mem.cycle > dispatch_cycle) begin
+      quads_now = quads_next;
+      quads_switch = 1'b0;
     end
     if (rst_n && trace.tile_start) begin
       count_event(EvTileStart, -1);
@@ -407,14 +416,10 @@ module mar_tb_top;
       $fdisplay(trace_fd, "tile_end %0d", u_mem.cycle);
     end
 
-    // a k-step needs the quadrants of its shape powered; the previous descriptor's
-    // wavefront may still be entering shortly after a dispatch
+    // a k-step needs the quadrants of its shape powered
     if (rst_n && trace.kstep) begin
-      logic [QUADS-1:0] needed;
-      needed = quads_now;
-      if (u_mem.cycle - dispatch_cycle < 256) needed &= quads_before | quads_now;
-      if ((needed & ~(pwr_req & pwr_ack)) != '0) begin
-        fail($sformatf("k-step with quadrants %b unpowered (pwr_req %b pwr_ack %b)", needed, pwr_req,
+      if ((quads_now & ~(pwr_req & pwr_ack)) != '0) begin
+        fail($sformatf("k-step with quadrants %b unpowered (pwr_req %b pwr_ack %b)", quads_now, pwr_req,
                        pwr_ack));
       end
       if (idle_open) idle_ksteps++;

@@ -14,6 +14,10 @@ import mar_case  # noqa: E402
 import sched_model  # noqa: E402
 
 MEASURE = re.compile(r"^(util|decision_latency|reset_probe|idle|qchannel) .*$", re.M)
+START = re.compile(r"^job_start test=\S+ .*kind=(\w+) .*from_tile_end=(\d+) from_last_condition=(\d+)", re.M)
+
+# the specification's bound from the end of the running tile to the next job's first tile
+START_BOUND = 64
 
 
 def load_xfail(path):
@@ -63,6 +67,149 @@ def tile_gaps(events, meta):
     return gaps, ""
 
 
+def operand_lines(desc):
+    """Memory lines of both operands of a GEMM, for a job resumed at a tile that is not its first."""
+    f = desc.fields
+    lines = set()
+    for operand, rows_key, cols_key in (("a", "m", "k"), ("b", "k", "n")):
+        rows, cols = f.get(rows_key, 0), f.get(cols_key, 0)
+        if f.get(f"trans_{operand}", 0):
+            rows, cols = cols, rows
+        width = (cols + 1) // 2 if f.get(f"fmt_{operand}", 0) == 1 else cols
+        base, stride = f.get(operand, 0), f.get(f"{operand}_stride", 0)
+        for row in range(rows):
+            start = base + row * stride
+            lines.update(range(start // sched_model.LINE, (start + max(width, 1) - 1) // sched_model.LINE + 1))
+    return lines
+
+
+def job_starts(events, stim_path):
+    """Every first tile of a job that follows another job's tile, with the cycles from the end of
+    the running tile and from the last of its conditions: descriptor, first-tile operands, powered
+    quadrants and the decision that made the context the next job."""
+    descriptors, rings, settings = sched_model.parse_stimulus(stim_path)
+    gemms = {}
+    for (ctx, index), desc in descriptors.items():
+        if desc.type == sched_model.DESC_GEMM and desc.tiles > 0:
+            gemms.setdefault(ctx, []).append(index)
+    starts = []
+
+    def reset_state():
+        return {"job": None, "owner": None, "tile_end": None, "decision": {}, "beats": {}, "rise": {},
+                "ack": 0, "started": {}, "recorded": set()}
+
+    st = reset_state()
+    for kind, cycle, fields in events:
+        if kind == "reset":
+            st = reset_state()
+        elif kind == "decision" and fields and fields[0] != "none":
+            st["decision"][int(fields[0])] = cycle
+        elif kind == "rbeat":
+            st["beats"][int(fields[0])] = cycle
+        elif kind == "pwr":
+            ack = int(fields[1])
+            for quad in range(4):
+                if ack >> quad & 1 and not st["ack"] >> quad & 1:
+                    st["rise"][quad] = cycle
+            st["ack"] = ack
+        elif kind == "record":
+            st["recorded"].add((int(fields[0]), int(fields[1])))
+        elif kind == "dispatch":
+            ctx = int(fields[0])
+            key = None
+            for index in sorted(gemms.get(ctx, [])):
+                if (ctx, index) not in st["recorded"] and \
+                        st["started"].get((ctx, index), 0) < descriptors[(ctx, index)].tiles:
+                    key = (ctx, index)
+                    break
+            st["job"] = {"ctx": ctx, "key": key, "dispatch": cycle, "started": False,
+                         "decision": st["decision"].get(ctx, cycle)}
+        elif kind == "tile_start":
+            job = st["job"]
+            if job is not None and not job["started"] and job["dispatch"] < cycle:
+                job["started"] = True
+                previous = st["owner"]
+                if previous is not None and st["tile_end"] is not None and previous["key"] != job["key"]:
+                    starts.append(measure_start(job, previous, cycle, st, descriptors, rings, settings))
+                st["owner"] = job
+            owner = st["owner"]
+            if owner is not None and owner["key"] is not None:
+                st["started"][owner["key"]] = st["started"].get(owner["key"], 0) + 1
+        elif kind == "tile_end":
+            st["tile_end"] = cycle
+    return starts
+
+
+def measure_start(job, previous, cycle, st, descriptors, rings, settings):
+    ctx = job["ctx"]
+    tile_end = st["tile_end"]
+    base = max(tile_end, job["decision"])
+    ready = base
+    desc = descriptors.get(job["key"]) if job["key"] is not None else None
+    lines = set()
+    if desc is not None:
+        index = job["key"][1]
+        if ctx in rings:
+            ring_base, log2 = rings[ctx]
+            slot = ring_base + 128 * (index & ((1 << log2) - 1))
+            lines |= set(range(slot // sched_model.LINE, (slot + 128) // sched_model.LINE))
+        lines |= desc.first_tile_lines() if st["started"].get(job["key"], 0) == 0 else operand_lines(desc)
+        for quad in range(4):
+            if desc.quads() >> quad & 1:
+                ready = max(ready, st["rise"].get(quad, 0))
+    for line in lines:
+        ready = max(ready, st["beats"].get(line, 0))
+    # a release covered by the lead time is held to the bound from the tile end, unless it came
+    # after that tile ended and so found nothing running
+    strict = ctx in settings["standby"] and job["decision"] <= tile_end
+    return {"ctx": ctx, "descriptor": job["key"][1] if job["key"] else -1, "first_tile": cycle,
+            "tile_end": tile_end, "kind": "one_ctx" if previous["ctx"] == ctx else "ctx",
+            "strict": strict, "from_tile_end": cycle - base, "from_last_condition": cycle - ready}
+
+
+def check_starts(starts, name):
+    lines = []
+    problems = []
+    for s in starts:
+        lines.append(f"job_start test={name} ctx={s['ctx']} descriptor={s['descriptor']} first_tile={s['first_tile']} "
+                     f"tile_end={s['tile_end']} kind={s['kind']} strict={int(s['strict'])} "
+                     f"from_tile_end={s['from_tile_end']} from_last_condition={s['from_last_condition']}")
+        # within one context the next GEMM waits for the previous one's stores, and the
+        # specification gives no bound for that, so the figures are reported only
+        if s["kind"] != "ctx":
+            continue
+        gap = s["from_tile_end"] if s["strict"] else s["from_last_condition"]
+        if gap > START_BOUND:
+            what = "the running tile's end" if s["strict"] else "the last of its conditions"
+            problems.append(f"cycle {s['first_tile']}: ctx {s['ctx']} first tile {gap} cycles after {what} "
+                            f"(tile end {s['tile_end']}), above {START_BOUND}")
+    return lines, problems
+
+
+def start_summary(results, names):
+    """Minimum and maximum of both start measures over the logs of the cases run."""
+    figures = {}
+    for name in sorted(os.listdir(results)):
+        if not name.endswith(".log") or (names and name[:-4] not in names):
+            continue
+        with open(os.path.join(results, name)) as f:
+            for kind, from_tile, from_ready in START.findall(f.read()):
+                figures.setdefault(kind, []).append((int(from_tile), int(from_ready)))
+    out = []
+    for kind in ("ctx", "one_ctx"):
+        values = figures.get(kind, [])
+        if not values:
+            out.append(f"start_bound kind={kind} starts=0")
+            continue
+        tiles = [v[0] for v in values]
+        ready = [v[1] for v in values]
+        target = START_BOUND if kind == "ctx" else "none"
+        out.append(f"start_bound kind={kind} starts={len(values)} from_tile_end_min={min(tiles)} "
+                   f"from_tile_end_max={max(tiles)} from_last_condition_min={min(ready)} "
+                   f"from_last_condition_max={max(ready)} target={target}")
+    return out
+
+
 def utilization(events, name, macs, macs_per_cycle):
     doorbells = [cycle for kind, cycle, _ in events if kind == "doorbell"]
     records = [cycle for kind, cycle, _ in events if kind == "record"]
@@ -98,6 +245,9 @@ def run_case(sim, case_path, out_root, timeout):
     if not passed:
         reasons = [line for line in log.splitlines() if "Error" in line or "FAIL" in line or "mismatch" in line]
         return name, False, "; ".join(reasons[:4]) or f"exit code {result.returncode}", measures
+    events = read_trace(os.path.join(out_dir, "trace.txt"))
+    found, start_problems = check_starts(job_starts(events, os.path.join(out_dir, "stim.txt")), name)
+    measures = "\n".join(filter(None, [measures] + found))
     if meta.get("sched_check"):
         problems = sched_model.check_trace(os.path.join(out_dir, "trace.txt"), meta)
         if problems:
@@ -107,8 +257,8 @@ def run_case(sim, case_path, out_root, timeout):
             with open(summary) as f:
                 found = [line.strip() for line in f if line.startswith(("preempt", "idle"))]
             measures = "\n".join(filter(None, [measures] + found))
-    if meta.get("max_tile_gap") or meta.get("util_report") or meta.get("report_tile_gap"):
-        events = read_trace(os.path.join(out_dir, "trace.txt"))
+    if start_problems:
+        return name, False, "start bound: " + "; ".join(start_problems[:4]), measures
     if meta.get("util_report"):
         macs = sum(mac for gemms in meta["gemm_tiles"].values() for _, mac in gemms)
         line, problem = utilization(events, name, macs, meta["util_report"])
@@ -136,14 +286,21 @@ def run_case(sim, case_path, out_root, timeout):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--sim", required=True)
-    parser.add_argument("--cases", required=True)
+    parser.add_argument("--sim")
+    parser.add_argument("--cases")
     parser.add_argument("--out", required=True)
-    parser.add_argument("--xfail", required=True)
+    parser.add_argument("--xfail")
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--summary", action="store_true", help="print the start measures of the logs in --out")
     parser.add_argument("names", nargs="*")
     args = parser.parse_args()
+
+    if args.summary:
+        print("\n".join(start_summary(args.out, args.names)))
+        return 0
+    if not (args.sim and args.cases and args.xfail):
+        parser.error("--sim, --cases and --xfail are required")
 
     paths = sorted(os.path.join(args.cases, f) for f in os.listdir(args.cases) if f.endswith(".json"))
     if args.names:

@@ -34,6 +34,7 @@ test-top: $(addprefix top-case-,$(TOP_RUN_CASES))
 	for name in $(TOP_RUN_CASES); do \
 	  grep -q -E "^(PASS|XPASS|XFAIL) $$name( |:|$$)" $(TOP_RESULTS)/$$name.log || failed=$$((failed + 1)); \
 	done; \
+	$(PYTHON) dv/top/run_cases.py --summary --out $(TOP_RESULTS) $(TOP_RUN_CASES); \
 	echo "$$( [ $$failed -eq 0 ] && echo PASS || echo FAIL) test-top cases=$(words $(TOP_RUN_CASES)) failed=$$failed"; \
 	[ $$failed -eq 0 ]
 
