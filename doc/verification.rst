@@ -181,6 +181,9 @@ Checks
    * - Preemption
      - discipline model
      - A dispatch while the running GEMM has tiles left suspends it. The new context's key must be strictly lower, and the suspended descriptor must be dispatched again before its record. Once a decision names a strictly more urgent context, the running GEMM starts no tile more than 2 cycles later. The preempting first tile starts within 64 cycles of the latest of the running tile's end, the decision, the last read beat of its descriptor and first-tile operands, and the acknowledge of its quadrants, and within 64 cycles of the tile end alone for a ``standby`` context.
+   * - Start of the next job
+     - testbench (``run_cases.py``), every case
+     - Each first tile of a job that follows another job's tile is checked. Tiles belong to the last job dispatched before the cycle of their ``tile_start``, and the descriptor is the context's first GEMM without a record and with tiles left. When the previous tile was of another context, the first tile starts within 64 cycles of the latest of the running tile's end, the last decision naming the context before its dispatch, the last read beat of its descriptor slot and first-tile operands (all operand lines for a resumed job), and the acknowledge of its quadrants. For a ``standby`` context whose decision came before the running tile ended, it starts within 64 cycles of the tile end and decision alone. Within one context both figures are reported without a bound.
    * - Abort
      - discipline model
      - A descriptor retired as SW_ABORT starts no tile more than 4 cycles after the last ABORT write to its context before its record.
@@ -192,7 +195,7 @@ Checks
      - DEADLINE_MISS in each record matches the record's time stamp against the job's held deadline, wherever the time base estimate decides it.
    * - Quadrants
      - testbench and power model
-     - No k-step enters while a quadrant of its descriptor's shape is not both requested and acknowledged. ``pwr_req`` changes only after ``pwr_ack`` has followed its last change.
+     - No k-step enters while a quadrant of its descriptor's shape is not both requested and acknowledged. A dispatched descriptor's shape applies from its first ``tile_start``, because the k-steps of a tile the previous job started still enter after the dispatch. ``pwr_req`` changes only after ``pwr_ack`` has followed its last change.
    * - Q-channel
      - testbench and power model
      - The device answers only a request, never with accept and deny together, and leaves an answer only after ``qreq_n`` rises. It never accepts while an AXI4-Lite transaction is open or a job has been pending for 3 cycles. While stopped, no AXI4 valid is high, no k-step enters, and after an accept every quadrant is off by the end of the stopped time.
@@ -231,12 +234,12 @@ Measured targets
    * - Utilization at least 0.90
      - ``bench_256x256x1024``
      - 65,536 ideal compute cycles over the cycles from the doorbell's W handshake to the B handshake of the completion record, with 200-cycle read and write-response latency and no stalls. Printed as ``util test=<name> value=<x.xxx> target=0.900``.
-   * - Preemption start within 64 cycles
-     - ``preempt_*``, ``review_c1_*``, ``review_c6_two_preemptors``, ``sched_discipline_switch``
-     - Cycles from the running tile's end, and from the latest of the tile end and the preempting job's data, decode and power, to its first ``tile_start``. Written to ``sched.txt`` as ``gap_from_tile_end`` and ``gap_from_last_condition``.
+   * - Start of the next job within 64 cycles
+     - every case with a change of job
+     - Cycles from the running tile's end (and a later decision), and from the last of the next job's conditions, to its first ``tile_start`` (see Checks). Printed per start as ``job_start test=<name> ... kind=<ctx|one_ctx> strict=<0|1> from_tile_end=<n> from_last_condition=<n>``, and by ``make test-top`` over all cases run as ``start_bound kind=<ctx|one_ctx> starts=<n>`` with the minimum and maximum of both figures. Preemptions are also written to ``sched.txt`` as ``gap_from_tile_end`` and ``gap_from_last_condition``.
    * - Gap between separate jobs, no target
      - ``next_job_overlap``
-     - Cycles from the last ``tile_end`` of one job to the first ``tile_start`` of the next, in dispatch order, printed as ``tile_gap test=next_job_overlap`` with ``target=none``. The 64-cycle bound of the specification applies to a preempting job only. On the version before the two sequencer instances the gaps were 2,731 cycles (INT8 full shape to FP8 half shape) and 1,400 cycles (FP8 half shape to INT4 quarter shape).
+     - Cycles from the last ``tile_end`` of one job to the first ``tile_start`` of the next, in dispatch order, printed as ``tile_gap test=next_job_overlap`` with ``target=none``. The 64-cycle bound is checked on these changes of job by the start check. On the version before the two sequencer instances the gaps were 2,731 cycles (INT8 full shape to FP8 half shape) and 1,400 cycles (FP8 half shape to INT4 quarter shape).
    * - Decision within 4 cycles
      - every case with a doorbell
      - Cycles from the W handshake of each doorbell that makes a context ready to the next ``trace.decision_valid``, including 32 contexts rung back to back. Printed as ``decision_latency test=<name> max=<n> target=4``.
@@ -414,8 +417,7 @@ FP8 operands are drawn from one of the kinds below, and special values are place
      - M N K divided by 2,048 (INT4 x INT4) or 1,024 (FP8) MACs per cycle, over the cycles from the first doorbell's W handshake to the last record's B handshake.
      - ``util test=<name> value=<x.xxx> target=none``
 
-The 64-cycle bound of the specification holds for a preempting job whose descriptor, first operands and quadrants are ready at the end of the running tile.
-Back-to-back jobs without preemption have no such condition, so the measured gap also contains the completion of the previous job and the operand loads of the next.
+The tile gap is taken from the running tile's end alone, whether or not the next job's descriptor, first operands and quadrants were ready by then, so for jobs rung together it is the strict form of the start check.
 
 ``make test-model`` checks the model against independent references: integer results against Python integers in every integer mode, FP8 sums against a scalar loop with one binary32 rounding per operation, FP8 sums of small integers against exact float64 sums, FP8 decoding against the field definitions and ml-dtypes, and FP8 output rounding against a search over every code.
 
@@ -521,6 +523,36 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
    * - ``next_job_overlap``
      - Three contexts of rising priority value rung at once: an INT8 full-shape 128 x 64 x 1,024 GEMM, an E4M3 x E5M2 half-shape 64 x 64 x 1,024 GEMM to FP32 and an INT4 x INT4 quarter-shape 64 x 64 x 512 GEMM to INT32.
      - The gaps between the last k-step of one job and the first of the next are reported (see Measured targets).
+   * - ``pool_s1_standby_kept``
+     - Context 11 runs a 64 x 64 x 1,024 GEMM, context 12 (worse) is ready with 16 tiles of K = 128, and periodic context 5 (better than both, LEAD_TIME 3,000) is the standby. Its second release comes shortly after the last tile of context 11 has ended, while that job drains and stores.
+     - Context 12 is dispatched at the last tile start of context 11 without taking the standby, and context 5 preempts it within 64 cycles of the tile end (review S1).
+   * - ``pool_s2_release_before_last_start``
+     - A better context is rung 500 cycles into the third of four tiles of K = 1,024, when the last tile has been issued and not started. A worse context is ready.
+     - The job is preempted before its last tile, which is dropped and resumed, its result is exact, and the preemptor starts within 64 cycles of the last of its conditions (review S2).
+   * - ``pool_s4_budget_from_first_tile``
+     - Context 9 (BUDGET 3,000, OVERRUN_ABORT) runs one half-shape tile of K = 4,096, and context 7 (BUDGET 2,000, OVERRUN_ABORT) is dispatched at its start with a 32 x 32 x 256 GEMM.
+     - Context 7 completes with OK, context 9 completes with OK, and ERR_STATUS[0] is set by the overrun of context 9 in its own last tile (review S4).
+   * - ``pool_s5_dropped_tiles_idle``
+     - Jobs of tiles of K = 64: context 7 is preempted in its third tile, aborted in its resumed run, and context 11 is preempted by a half-shape job. A 2,000-cycle idle window follows 6,000 cycles after the last record, and a Q-channel request 9,000 cycles after it.
+     - Results exact, no quadrant powered in the window, and the request accepted with every quadrant off (review S5).
+   * - ``pool_third_preempts_second``
+     - A better context is rung 20 cycles after the last tile of a 64 x 64 x 1,024 job ends, with 300-cycle write latency, while the next job of 16 tiles of K = 64 has taken over.
+     - The second job is preempted while the first still stores, and resumes. Every result exact.
+   * - ``pool_preempt_last_tile_standby``
+     - A better context is rung 300 cycles into the last tile of a 64 x 64 x 1,024 job, while the next job is already dispatched.
+     - The running job completes with OK, the preemptor starts within 64 cycles of the last of its conditions, every result exact.
+   * - ``pool_standby_replaced``
+     - Periodic context 5 (PERIOD 6,000, 32 x 32 x 512 jobs) is loading its standby first tile at 400-cycle read latency when the second job of periodic context 3 (better, released at time 5,500) is rung at time 3,600, inside LEAD_TIME 3,000.
+     - Context 3 becomes the standby and preempts within 64 cycles of the tile end, and the later job of context 5 is exact.
+   * - ``pool_abort_finishing``
+     - ABORT 100 cycles after the end of the last tile of a 64 x 64 x 1,024 GEMM, whose block store is slowed by 300-cycle write latency, while the next context's job runs.
+     - SW_ABORT, SKIPPED for the rest of the job, the next job of the context and the other context exact.
+   * - ``pool_quarter_to_full_drain``
+     - A quarter-shape job of 16 tiles, a full-shape job and a quarter-shape job, with power switch delays of 200 to 400 ns.
+     - Quadrants powered for every k-step of the full-shape job while the quarter job drains, starts within 64 cycles of the last of their conditions, results exact.
+   * - ``pool_kchunk_resume_storing``
+     - A 64 x 64 x 256 GEMM with Kc = 64 and INT32 output, preempted in the first chunk of its second output tile, with 1,500-cycle write latency.
+     - The job resumes while the store of its first output tile still waits for its response, RESUME_TILE as started, result exact.
    * - ``idle_between_periodic_jobs``, ``idle_blocked_wait``
      - A 2,500-cycle window from 600 cycles after a periodic job, whose next release is 30,000 ticks away, and a 10,000-cycle window from 6,000 cycles after a job while another context waits on a semaphore. The pending job is aborted after the window, so that no array activity follows it.
      - No toggle in the array and post-processing while work is pending, with all four quadrants powered throughout the first window and no quadrant powered throughout the second, which starts after the 4,096-cycle idle power-down.

@@ -24,6 +24,10 @@ CTX_PRIORITY = 0x14
 # RUN_CYCLES of the suspended context in review_e6_overrun_at_resume, read on the version that was run
 E6_SAVED_BUDGET = 5899
 
+# period of the standby context in pool_s1_standby_kept, placing its second release a little after
+# the end of the last tile of context 11 on the version that was run
+S1_PERIOD = 6000
+
 
 def gemm(m, n, k, flags=EOJ, **options):
     return dict({"type": "gemm", "m": m, "n": n, "k": k, "flags": flags}, **options)
@@ -556,10 +560,129 @@ def standby_cases():
     return out
 
 
+def pool_cases():
+    """Jobs in flight: a front job, up to two finishing jobs and a standby job at once."""
+    out = []
+    short = gemm(32, 32, 64, EOJ)
+
+    # S1: context 5 is the standby would-be preemptor while context 11 runs, and context 12, worse
+    # than both, is the plain next job; context 12 takes over at the last tile's start of context
+    # 11, and the release of context 5 comes while context 11 still drains and stores its block
+    contexts = [context(5, [dict(short), dict(short)], priority=0, period=S1_PERIOD, deadline=S1_PERIOD,
+                        control=ENABLE | PERIODIC),
+                context(11, [gemm(64, 64, 1024, EOJ_IRQ)], priority=4),
+                context(12, [gemm(256, 64, 128, EOJ_IRQ)], priority=6)]
+    out.append(case("pool_s1_standby_kept", 330, contexts,
+                    prologue=["reg LEAD_TIME 3000", "sched standby 5", "sched expect_status 11 0 0"],
+                    max_cycles=100000))
+
+    # S2: a better context rung while the next to last tile of a four-tile job of K = 1,024
+    # computes, when its last tile is already issued; context 12 is ready and worse than both
+    contexts = [context(11, [gemm(64, 64, 1024, EOJ_IRQ)], priority=4),
+                context(12, [gemm(64, 64, 256, EOJ_IRQ)], priority=6),
+                context(5, [gemm(32, 32, 64, EOJ_IRQ)], priority=0)]
+    out.append(case("pool_s2_release_before_last_start", 331, contexts,
+                    prologue=["defer_doorbell 5 tile_start any 3 500", "sched preemptions 1",
+                              "sched expect_status 11 0 0"],
+                    max_cycles=100000))
+
+    # S4: context 7, with a budget of 2,000 cycles and abort on overrun, is dispatched when the only
+    # tile of context 9, of K = 4,096, starts; context 9 passes its own budget in that tile and
+    # completes, so ERR_STATUS[0] comes from context 9 alone; the tile is of half shape, because
+    # the strips of a full-shape tile of that K do not fit in a window
+    contexts = [context(9, [gemm(16, 32, 4096, EOJ_IRQ, shape="half")], priority=1, budget=3000,
+                        control=ENABLE | OVERRUN_ABORT),
+                context(7, [gemm(32, 32, 256, EOJ_IRQ)], priority=3, budget=2000,
+                        control=ENABLE | OVERRUN_ABORT)]
+    out.append(case("pool_s4_budget_from_first_tile", 332, contexts,
+                    prologue=["sched expect_status 9 0 0", "sched expect_status 7 0 0"],
+                    max_cycles=100000))
+
+    # S5: context 7 is preempted by context 5 in its third tile of K = 64 and aborted after it has
+    # resumed, context 11 is preempted by the half-shape context 3, all while the feed holds tiles;
+    # then the engine idles, every quadrant goes down and a Q-channel request is accepted
+    contexts = [context(11, [gemm(128, 64, 64, EOJ_IRQ)], priority=6),
+                context(7, [gemm(128, 64, 64, []), gemm(32, 32, 32, EOJ), gemm(32, 32, 64, EOJ_IRQ)],
+                        priority=4),
+                context(5, [gemm(32, 32, 64, EOJ_IRQ)], priority=0),
+                context(3, [gemm(32, 64, 64, EOJ_IRQ, shape="half")], priority=1)]
+    records = 1 + 3 + 1 + 1
+    out.append(case("pool_s5_dropped_tiles_idle", 333, contexts, aborts=[{"ctx": 7, "index": 0}],
+                    prologue=["defer_doorbell 5 tile_start any 3 30", "after tile_start any 8 20 abort 7",
+                              "defer_doorbell 3 tile_start any 12 30",
+                              f"after record any {records} 6000 idle_window 2000 1",
+                              f"after record any {records} 9000 qreq accept 3000",
+                              "sched idle_powered 0", "sched preemptions 2", "sched expect_status 7 0 4",
+                              "sched expect_status 7 1 5", "sched expect_status 7 2 0"],
+                    max_cycles=100000))
+
+    # a third job preempts the second while the first still drains and stores its block
+    contexts = [context(11, [gemm(64, 64, 1024, EOJ_IRQ)], priority=4),
+                context(12, [gemm(256, 64, 64, EOJ_IRQ)], priority=6),
+                context(5, [gemm(32, 32, 64, EOJ_IRQ)], priority=0)]
+    out.append(case("pool_third_preempts_second", 334, contexts, memory={"write_latency": 300},
+                    prologue=["defer_doorbell 5 tile_end any 4 20", "sched preemptions 1",
+                              "sched expect_status 11 0 0"],
+                    max_cycles=100000))
+
+    # a preemption during the running job's last tile, when the next job is already the standby
+    contexts = [context(11, [gemm(64, 64, 1024, EOJ_IRQ)], priority=4),
+                context(12, [gemm(64, 64, 256, EOJ_IRQ)], priority=6),
+                context(5, [gemm(32, 32, 64, EOJ_IRQ)], priority=0)]
+    out.append(case("pool_preempt_last_tile_standby", 335, contexts,
+                    prologue=["defer_doorbell 5 tile_start any 4 300", "sched expect_status 11 0 0"],
+                    max_cycles=100000))
+
+    # context 5 is the standby and loads the first tile of its second job when a job of context 3,
+    # better and due sooner, is rung inside the lead time and takes the standby over
+    contexts = [context(5, [gemm(32, 32, 512, EOJ), gemm(32, 32, 512, EOJ)], priority=2, period=6000,
+                        deadline=6000, control=ENABLE | PERIODIC),
+                context(3, [dict(short), dict(short)], priority=0, period=5000, deadline=5000,
+                        control=ENABLE | PERIODIC, late_doorbell={"from": 1, "trigger": "time any 3600 0"}),
+                context(11, [gemm(128, 64, 1024, EOJ_IRQ)], priority=6)]
+    out.append(case("pool_standby_replaced", 336, contexts,
+                    memory={"read_latency": 400, "write_latency": 20, "backpressure": 0, "reorder": 1,
+                            "interleave": 1},
+                    prologue=["reg LEAD_TIME 3000", "defer_doorbell 3 time any 500 0", "sched standby 3",
+                              "sched expect_status 11 0 0"],
+                    max_cycles=150000))
+
+    # an ABORT of the finishing job, whose block store is slow, while the next job runs
+    contexts = [context(7, [gemm(64, 64, 1024, []), gemm(32, 32, 32, EOJ), gemm(32, 32, 64, EOJ_IRQ)],
+                        priority=2),
+                context(9, [gemm(64, 64, 256, EOJ_IRQ)], priority=4)]
+    out.append(case("pool_abort_finishing", 337, contexts, aborts=[{"ctx": 7, "index": 0}],
+                    memory={"write_latency": 300},
+                    prologue=["after tile_end any 4 100 abort 7", "sched expect_status 7 0 4",
+                              "sched expect_status 7 1 5", "sched expect_status 7 2 0",
+                              "sched expect_status 9 0 0"],
+                    max_cycles=100000))
+
+    # quarter shape to full shape with slow power switches, while the quarter job drains, and back
+    contexts = [context(2, [gemm(64, 64, 256, EOJ_IRQ, shape="quarter")], priority=1),
+                context(3, [gemm(64, 64, 256, EOJ_IRQ)], priority=2),
+                context(4, [gemm(32, 32, 256, EOJ_IRQ, shape="quarter")], priority=3)]
+    out.append(case("pool_quarter_to_full_drain", 338, contexts,
+                    memory={"pwr_delay_ps": 400000, "pwr_min_delay_ps": 200000},
+                    max_cycles=100000))
+
+    # a K-chunk job preempted in its second output tile and resumed while the store of its first
+    # output tile still waits for its response
+    contexts = [context(11, [gemm(64, 64, 256, EOJ_IRQ, kc=64, out="int32")], priority=6),
+                context(5, [gemm(32, 32, 64, EOJ_IRQ)], priority=0)]
+    out.append(case("pool_kchunk_resume_storing", 339, contexts, memory={"write_latency": 1500},
+                    prologue=["defer_doorbell 5 tile_start any 5 20",
+                              "after dispatch 5 1 100 sample_ctx 11 RESUME",
+                              "after dispatch 5 1 200 sample_ctx 11 RESUME_TILE",
+                              "sched preemptions 1"],
+                    max_cycles=100000))
+    return out
+
+
 def cases():
     return (periodic_cases() + preemption_cases() + scheduling_cases() + decision_cases() + power_cases()
             + abort_cases() + kchunk_preempt_cases() + semaphore_race_cases() + idle_powered_cases()
-            + review_abort_cases() + standby_cases())
+            + review_abort_cases() + standby_cases() + pool_cases())
 
 
 def main():
