@@ -524,7 +524,7 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
      - Three contexts of rising priority value rung at once: an INT8 full-shape 128 x 64 x 1,024 GEMM, an E4M3 x E5M2 half-shape 64 x 64 x 1,024 GEMM to FP32 and an INT4 x INT4 quarter-shape 64 x 64 x 512 GEMM to INT32.
      - The gaps between the last k-step of one job and the first of the next are reported (see Measured targets).
    * - ``pool_s1_standby_kept``
-     - Context 11 runs a 64 x 64 x 1,024 GEMM, context 12 (worse) is ready with 16 tiles of K = 128, and periodic context 5 (better than both, LEAD_TIME 3,000) is the standby. Its second release comes shortly after the last tile of context 11 has ended, while that job drains and stores.
+     - Context 11 runs a 64 x 64 x 1,024 GEMM, context 12 (worse) is ready with 16 tiles of K = 128, and periodic context 5 (better than both, LEAD_TIME 3,000) is the standby. Its second release, 6,700 ticks after the first, is meant to fall in the last tile of context 11, as estimated from its strip loads and k-steps.
      - Context 12 is dispatched at the last tile start of context 11 without taking the standby, and context 5 preempts it within 64 cycles of the tile end (review S1).
    * - ``pool_s2_release_before_last_start``
      - A better context is rung 500 cycles into the third of four tiles of K = 1,024, when the last tile has been issued and not started. A worse context is ready.

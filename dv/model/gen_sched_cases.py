@@ -24,9 +24,10 @@ CTX_PRIORITY = 0x14
 # RUN_CYCLES of the suspended context in review_e6_overrun_at_resume, read on the version that was run
 E6_SAVED_BUDGET = 5899
 
-# period of the standby context in pool_s1_standby_kept, placing its second release a little after
-# the end of the last tile of context 11 on the version that was run
-S1_PERIOD = 6000
+# period of the standby context in pool_s1_standby_kept; its second release should fall in the last
+# tile of context 11, estimated from 2,048 strip beats before the first tile and four tiles of
+# 1,024 k-steps, and not yet placed on a run
+S1_PERIOD = 6700
 
 
 def gemm(m, n, k, flags=EOJ, **options):
@@ -567,7 +568,7 @@ def pool_cases():
 
     # S1: context 5 is the standby would-be preemptor while context 11 runs, and context 12, worse
     # than both, is the plain next job; context 12 takes over at the last tile's start of context
-    # 11, and the release of context 5 comes while context 11 still drains and stores its block
+    # 11, and the release of context 5 comes while context 11 finishes
     contexts = [context(5, [dict(short), dict(short)], priority=0, period=S1_PERIOD, deadline=S1_PERIOD,
                         control=ENABLE | PERIODIC),
                 context(11, [gemm(64, 64, 1024, EOJ_IRQ)], priority=4),

@@ -737,11 +737,52 @@ def test_clamp_order():
     check(bits[0] == 0x80000000 and bits[1] == 0x80000000, "a NaN minimum is not applied")
 
 
+def test_start_check():
+    """The testbench's start check on a made-up trace of three jobs."""
+    sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "top"))
+    import run_cases
+
+    a_lines = 0x8000_0000 // sched_model.LINE
+    c_lines = 0x8004_0000 // sched_model.LINE
+    stim = ["ctx 1 base=0x40000000 log2=4", "ctx 2 base=0x40010000 log2=4", "ctx 3 base=0x40020000 log2=4",
+            "sched standby 3",
+            "desc 1 0 type=1 m=32 n=64 k=64 a=0x80000000 a_stride=64 b=0x80010000 b_stride=64 shape=0",
+            "desc 2 0 type=1 m=32 n=32 k=64 a=0x80020000 a_stride=64 b=0x80030000 b_stride=32 shape=0",
+            "desc 3 0 type=1 m=32 n=32 k=64 a=0x80040000 a_stride=64 b=0x80050000 b_stride=32 shape=0"]
+
+    def run(late, decision, dispatch):
+        # ctx 2 is dispatched at the last tile start of ctx 1, whose tile ends at 263, and its
+        # operands arrive at 240; ctx 3 preempts it after its first tile
+        events = [("dispatch", 100, ["1"]), ("rbeat", 150, [str(a_lines)]), ("tile_start", 130, []),
+                  ("tile_end", 193, []), ("dispatch", 200, ["2"]), ("tile_start", 200, []),
+                  ("tile_end", 263, []), ("rbeat", 240, [str(0x8002_0000 // sched_model.LINE)]),
+                  ("tile_start", 300 + late, []), ("rbeat", 310 + late, [str(c_lines)]),
+                  ("decision", decision + late, ["3"]), ("dispatch", dispatch + late, ["3"]),
+                  ("tile_end", 363 + late, []), ("tile_start", 400 + late, []), ("tile_end", 463 + late, [])]
+        events.sort(key=lambda e: e[1])
+        with tempfile.TemporaryDirectory() as out:
+            path = os.path.join(out, "stim.txt")
+            with open(path, "w") as f:
+                f.write("\n".join(stim) + "\n")
+            return run_cases.check_starts(run_cases.job_starts(events, path), "t")
+
+    lines, problems = run(0, 320, 330)
+    check(len(lines) == 2 and not problems, f"two starts within the bound {lines} {problems}")
+    check("ctx=2 descriptor=0 first_tile=300 tile_end=263 kind=ctx strict=0 from_tile_end=37 "
+          "from_last_condition=37" in lines[0], f"the tile started in the dispatch cycle is the old job's {lines}")
+    check("strict=1 from_tile_end=37" in lines[1], f"a standby decided before the tile end is strict {lines}")
+    lines, problems = run(40, 320, 330)
+    check(len(problems) == 1 and "ctx 2" in problems[0], f"a start 77 cycles after the tile end fails {problems}")
+    lines, problems = run(0, 380, 385)
+    check(not problems and len(lines) == 2 and "strict=0 from_tile_end=20 from_last_condition=20" in lines[1],
+          f"a standby decided after the tile end is measured from its conditions {lines}")
+
+
 def main():
     for test in (test_integer_gemm, test_round_shift, test_bias_wrap, test_decode_checks, test_tile_count,
                  test_skipped_and_semaphores, test_dma_error, test_aborts, test_abort_case, test_int4_unpack, test_fp8_decode, test_fp8_encode,
                  test_fp8_order, test_fp8_corners, test_fp8_engine, test_clamp_order, test_sched_model,
-                 test_sched_samples):
+                 test_sched_samples, test_start_check):
         try:
             test()
         except Exception as error:  # a crash is a failure
