@@ -20,7 +20,7 @@ Failing tests
    * - ``review_e7_standby_slverr``, ``review_e9_abort_standby``, ``review_e10_half_to_full``, ``review_e15_standby_dispatched``
      - The standby cases need standby loads at the top level, which this release does not connect, so their preempting first tiles start 459 to 25,514 cycles after the running tile's end or the release decision against 64, and in ``review_e15_standby_dispatched`` the first job passes its deadline.
    * - ``pool_*`` (ten cases)
-     - Not run on this version, because the top-level simulator build did not finish in time. They need the sequencer pool, which this release does not hold.
+     - Not run on this version, because the top-level simulator build was terminated after 70 minutes while the machine was out of memory. They need the sequencer pool, which this release does not hold. The start check of every change of job, and the quadrant check that follows a dispatched job from its first tile, were not run on any case either, and only ``make test-model`` covers them.
    * - ``fmt_switch_one_ctx``, ``fmt_switch_ctx``
      - The gap between the last k-step of one GEMM and the first of the next is 706 and 744 cycles against 64, because a GEMM is dispatched only when the sequencer is idle and then waits for its own loads.
 
