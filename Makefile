@@ -83,48 +83,59 @@ clean:
 
 # slow-corner synthesis of single units, outside the per-landing CI
 SYN_WORK := $(abspath $(BUILD))/syn
-SYN_UNITS := cell sched cmd seq
+SYN_UNITS := cell regs sched cmd seq seq_dual dma spad feed array post pwr
+SYN_MACRO_LIBS := $(foreach m,fakeram7_256x256 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64,\
+  $(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
+SYN_CELL_SOURCES := $(addprefix rtl/,mar_pkg.sv mar_clock_gate.sv mar_fp8_mul.sv mar_cell_fp_add.sv mar_cell.sv)
+SYN_CELL_LIB := $(SYN_WORK)/cell_model/mar_cell.lib
+SYN_FLOW = TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile NUM_CORES=$(JOBS)
+SYN_DESIGN = $$(sed -n 's/^export DESIGN_NAME = //p' $(CURDIR)/syn/$(1)/config.mk)
+
+# The flow's database step and OpenSTA refuse the parameter overrides that synthesis leaves on
+# black-box cell instances, so every unit stops at the netlist and the overrides are removed.
+define syn_netlist
+cd $(SYN_WORK)/$(1) && design=$(call SYN_DESIGN,$(2)) && \
+  $(SYN_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/$(2)/config.mk WORK_HOME=$(SYN_WORK)/$(1) \
+  $(SYN_WORK)/$(1)/results/asap7/$$design/base/1_2_yosys.v > flow.log 2>&1 && \
+  perl -0pe 's/\bmar_cell #\((\s*\.\w+\([^()]*\),?)*\s*\)/mar_cell/g' \
+  results/asap7/$$design/base/1_2_yosys.v > netlist.v
+endef
+
+# timing model of the synthesized array cell, for the array and the top level
+$(SYN_CELL_LIB): $(SYN_CELL_SOURCES) syn/cell/config.mk syn/constraint.sdc syn/cell_model.tcl
+	rm -rf $(SYN_WORK)/cell_model
+	mkdir -p $(SYN_WORK)/cell_model
+	$(call syn_netlist,cell_model,cell)
+	cd $(SYN_WORK)/cell_model && STA_NETLIST=netlist.v STA_TOP=mar_cell \
+	  STA_SDC=$(CURDIR)/syn/constraint.sdc STA_MODEL=$@ \
+	  sta -no_init -exit $(CURDIR)/syn/cell_model.tcl > model.log 2>&1
 
 .PHONY: $(addprefix synth-,$(SYN_UNITS))
+synth-array: $(SYN_CELL_LIB)
 $(addprefix synth-,$(SYN_UNITS)): synth-%:
 	rm -rf $(SYN_WORK)/$*
 	mkdir -p $(SYN_WORK)/$*
-	cd $(SYN_WORK)/$* && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(CURDIR)/syn/$*/config.mk WORK_HOME=$(SYN_WORK)/$* NUM_CORES=$(JOBS) synth
-	cd $(SYN_WORK)/$* && STA_NETLIST=$$(ls results/asap7/*/base/1_2_yosys.v) \
-	  STA_TOP=$$(sed -n 's/^export DESIGN_NAME = //p' $(CURDIR)/syn/$*/config.mk) \
+	$(call syn_netlist,$*,$*)
+	cd $(SYN_WORK)/$* && STA_NETLIST=netlist.v STA_TOP=$(call SYN_DESIGN,$*) \
 	  STA_SDC=$(CURDIR)/syn/constraint.sdc \
+	  STA_EXTRA_LIBS="$(SYN_MACRO_LIBS) $(if $(filter array,$*),$(SYN_CELL_LIB))" \
 	  sta -no_init -exit $(CURDIR)/syn/sta_synth.tcl > sta.log 2>&1
+	@$(PYTHON) syn/top/cell_count.py $(call SYN_DESIGN,$*) $(SYN_WORK)/$*/netlist.v \
+	  | awk '$$1 == "total" {print "synth-$* cells=" $$2 " macros=" $$3}'
 	@awk '/^worst slack max/ {found = 1; print "synth-$* worst_slack_ps=" $$4; if ($$4 < 0) bad = 1} \
 	  END {if (!found) {print "synth-$*: no slack in the report"; exit 1} if (bad) exit 1}' $(SYN_WORK)/$*/sta.log
 
-# slow-corner synthesis of the full top level, hierarchical, with the RAM macros and the array
-# cell synthesized once
-# OpenSTA and the flow's database step refuse the parameter overrides that synthesis leaves on the
-# black-box cell instances, so the flow stops at the netlist and the overrides are removed.
-SYN_TOP_LIBS := $(foreach m,fakeram7_256x256 fakeregfile_128x64 fakeregfile_32x46,$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
-SYN_TOP_NETLIST := $(SYN_WORK)/top/results/asap7/mar_top/base/1_2_yosys.v
-SYN_CELL_NETLIST := $(SYN_WORK)/top_cell/results/asap7/mar_cell/base/1_2_yosys.v
-
-.PHONY: synth synth-top-cell
-synth-top-cell:
-	rm -rf $(SYN_WORK)/top_cell
-	mkdir -p $(SYN_WORK)/top_cell
-	cd $(SYN_WORK)/top_cell && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(CURDIR)/syn/cell/config.mk WORK_HOME=$(SYN_WORK)/top_cell NUM_CORES=$(JOBS) synth
-
-synth: synth-top-cell
+# slow-corner synthesis of the whole engine, hierarchical, with the RAM macros and the array cell
+# as a black box timed from its model
+.PHONY: synth
+synth: $(SYN_CELL_LIB)
 	rm -rf $(SYN_WORK)/top
 	mkdir -p $(SYN_WORK)/top
-	cd $(SYN_WORK)/top && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(CURDIR)/syn/top/config.mk WORK_HOME=$(SYN_WORK)/top NUM_CORES=$(JOBS) \
-	  $(SYN_TOP_NETLIST)
-	perl -0pe 's/\bmar_cell #\((\s*\.\w+\([^()]*\),?)*\s*\)/mar_cell/g' $(SYN_TOP_NETLIST) \
-	  > $(SYN_WORK)/top/mar_top.v
-	cd $(SYN_WORK)/top && STA_NETLIST="$(SYN_CELL_NETLIST) $(SYN_WORK)/top/mar_top.v" \
-	  STA_SDC=$(CURDIR)/syn/constraint.sdc STA_EXTRA_LIBS="$(SYN_TOP_LIBS)" \
+	$(call syn_netlist,top,top)
+	cd $(SYN_WORK)/top && STA_NETLIST=netlist.v STA_SDC=$(CURDIR)/syn/constraint.sdc \
+	  STA_EXTRA_LIBS="$(SYN_MACRO_LIBS) $(SYN_CELL_LIB)" \
 	  sta -no_init -exit $(CURDIR)/syn/top/sta.tcl > sta.log 2>&1
-	$(PYTHON) syn/top/cell_count.py mar_top $(SYN_CELL_NETLIST) $(SYN_TOP_NETLIST) \
+	$(PYTHON) syn/top/cell_count.py mar_top $(SYN_WORK)/cell_model/netlist.v $(SYN_WORK)/top/netlist.v \
 	  > $(SYN_WORK)/top/cells.txt
 	@cat $(SYN_WORK)/top/cells.txt
 	@awk '/^worst slack max/ {found = 1; print "synth worst_slack_ps=" $$4; if ($$4 < 0) bad = 1} \

@@ -5,11 +5,23 @@ set io_min [expr {0.02 * $clk_period}]
 
 create_clock -name $clk_name -period $clk_period [get_ports clk]
 
+# Unit inputs are launched, and unit outputs captured, by flops of the engine on the same clock
+# tree. The port delays are therefore taken from the clock pin of one register of the unit, so
+# that after clock-tree synthesis they include the insertion delay that the driving flop sees as
+# well. Relative to the bare clock port, every input would look early by the whole insertion
+# delay and hold repair would pad paths that have no violation in the engine. Before the tree is
+# built the reference pin has the ideal clock, so synthesis timing is unchanged.
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
-set_input_delay -clock $clk_name -max $io_max $data_inputs
-set_input_delay -clock $clk_name -min $io_min $data_inputs
-set_output_delay -clock $clk_name -max $io_max [all_outputs]
-set_output_delay -clock $clk_name -min $io_min [all_outputs]
+set reference_pins [all_registers -edge_triggered -clock_pins]
+set reference [list]
+if {[llength $reference_pins] > 0} {
+  set names [lsort [lmap pin $reference_pins {get_full_name $pin}]]
+  set reference [list -reference_pin [get_pins [lindex $names 0]]]
+}
+set_input_delay -clock $clk_name -max $io_max {*}$reference $data_inputs
+set_input_delay -clock $clk_name -min $io_min {*}$reference $data_inputs
+set_output_delay -clock $clk_name -max $io_max {*}$reference [all_outputs]
+set_output_delay -clock $clk_name -min $io_min {*}$reference [all_outputs]
 
 # qreq_n and pwr_ack are asynchronous and land on two-flop synchronizers
 foreach port {qreq_n pwr_ack*} {
