@@ -109,6 +109,7 @@ $(SYN_CELL_LIB): $(SYN_CELL_SOURCES) syn/cell/config.mk syn/constraint.sdc syn/c
 	cd $(SYN_WORK)/cell_model && STA_NETLIST=netlist.v STA_TOP=mar_cell \
 	  STA_SDC=$(CURDIR)/syn/constraint.sdc STA_MODEL=$@ \
 	  sta -no_init -exit $(CURDIR)/syn/cell_model.tcl > model.log 2>&1
+	@awk '/^worst slack max/ {print "mar_cell inside worst_slack_ps=" $$4}' $(SYN_WORK)/cell_model/model.log
 
 .PHONY: $(addprefix synth-,$(SYN_UNITS))
 synth-array: $(SYN_CELL_LIB)

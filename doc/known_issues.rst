@@ -40,9 +40,9 @@ Missed targets
    * - Coverage
      - ``make coverage`` was run on this release without the top-level cases and only on the units it does not change (``make coverage COVERAGE_TOP=0``), so the total and the plan points are not known, and sched, cmd, seq, post and top were not measured. Every measured unit is above 90% for lines and branches except the common wrappers, at 73.0% of lines and 85.7% of branches, because ``mar_sync`` and ``mar_reset_sync`` are instantiated only in ``mar_top`` and no unit test reaches them. Never reached: those two modules, the read-back of DISCIPLINE, STATUS, IRQ_ENABLE and ERR_ENABLE and two default arms in ``mar_regs``, the default arms of a state ``case`` in ``mar_feed``, ``mar_feed_fetch`` and ``mar_pwr``, and the age-limit ``else`` arm in ``mar_spad``.
    * - Timing closure
-     - ``make synth-sched`` meets the slow corner with +39.75 ps (total negative slack 0) on the version before the drain bits, which add only registers beside the running bits and were not synthesized. ``make synth-seq`` gives +280 ps on the unit with its standby logic, on the compare of the whole job against the held standby job. ``mar_cmd`` was not synthesized on its own after this release's changes. The full-size ``make synth`` did not finish on this machine in two attempts in the previous release and was not run again, so there is no full-size slack or cell count.
+     - ``make synth-seq`` meets the slow corner with +215.25 ps at 34,910 cells on this release. ``make synth-sched`` gave +39.75 ps on the version before the drain bits, and ``mar_cmd`` +1 ps in the previous release. Every other unit has a ``synth-<unit>`` target that has not yet given a figure on this release, and the whole-engine ``make synth``, now hierarchical with the array cell timed from its Liberty model, has not run to completion. There is therefore no full-size slack or cell count, and no path between units or at the array edge has been timed.
    * - Layout
-     - Only ``mar_cell`` and ``mar_pwr`` have been laid out. ``make pnr-seq``, run on the previous release's ``mar_seq``, stopped in clock-tree synthesis when hold repair reached the flow's buffer limit after 6,908 buffers, with a worst hold slack of -81 ps on paths from the ``job`` inputs straight into the job registers under the 37.5 ps minimum input delay of ``syn/constraint.sdc``. ``make pnr-cmd`` stopped after synthesis in two attempts: 440,705 cells with the descriptor buffer in flops, then 72,830 cells with it on eight ``fakeregfile_128x64`` macros, over the 40,000-cell limit above which a unit is laid out at reduced size. No reduced-size layout of ``mar_cmd`` was made.
+     - Only ``mar_cell`` and ``mar_pwr`` have been laid out. ``make pnr-seq``, run on the previous release's ``mar_seq``, stopped in clock-tree synthesis when hold repair reached the flow's buffer limit after 6,908 buffers, with a worst hold slack of -81 ps on paths from the ``job`` inputs straight into the job registers. Those inputs were timed from the bare clock port with a 37.5 ps minimum input delay, so they looked early by the whole insertion delay of the tree. ``syn/constraint.sdc`` now takes the port delays from the clock pin of one register of the unit, which models the engine's driving flop on the same tree, and ``make pnr-seq`` has no result with it yet. ``make pnr-cmd`` stopped after synthesis in two attempts: 440,705 cells with the descriptor buffer in flops, then 72,830 cells with it on eight ``fakeregfile_128x64`` macros, over the 40,000-cell limit above which a unit is laid out at reduced size. No reduced-size layout of ``mar_cmd`` was made.
    * - Netlist simulation
      - ``make gate`` on ``mar_top_small`` (4x4 array): the case ``gemm_31x31x31`` matches on the netlist, and every valid, ready and other control output is known in reset and after it, but ``gate-sim`` fails its own stricter check, because the read data and response of ``s_axil_rsp`` and the address and data payloads of ``m_axi_req`` are still unknown 16 cycles after reset. The full-size netlist has not been simulated.
    * - EDF decision latency
@@ -52,7 +52,7 @@ Missed targets
    * - Mutant M21
      - Survives its unit test and is waived. It is believed equivalent (an out-of-range loop iteration), but its eqy proof did not run to completion.
    * - Power at full size
-     - ``make power`` gives 38.1% lower array power at 50% zero INT8 activations on an 8x8 array of the current cell (gate-level activity, all pins annotated). The 32x32 array was not measured: linking its netlist in OpenSTA alone took 8.4 GB and 14 minutes, and the 32x32 Verilator build of ``make power-full`` did not finish in 45 minutes on this machine. ``make power-full`` at 8x8 annotates only 1.7% of pins from the RTL activity and gives 48.6%, so it is no substitute.
+     - ``make power`` gives 38.1% lower array power at 50% zero INT8 activations on an 8x8 array of the current cell (gate-level activity, all pins annotated). This is the best figure, and the 32x32 array was not measured. Linking its netlist in OpenSTA alone took 8.4 GB and 14 minutes, and the 32x32 Verilator build of ``make power-full`` did not finish in 45 minutes. A Verilator build with the cell as a hierarchical block would build the cell once, but Verilator 5.052 writes no net inside such a block into the SAIF, as a two-instance example showed, so it cannot give the cell activity. ``make power-full`` at 8x8 annotates only 1.7% of pins from the RTL activity and gives 48.6%, so it is no substitute.
    * - Register arrays over 4,096 bits
      - The feed transposers (2 x 8,192 bits with 64 read ports) remain flops, so ``syn/top/config.mk`` raises the flow's memory limit to 16,384 bits, with the reason written there.
    * - Configuration write before a doorbell

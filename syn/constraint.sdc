@@ -5,12 +5,11 @@ set io_min [expr {0.02 * $clk_period}]
 
 create_clock -name $clk_name -period $clk_period [get_ports clk]
 
-# Unit inputs are launched, and unit outputs captured, by flops of the engine on the same clock
-# tree. The port delays are therefore taken from the clock pin of one register of the unit, so
-# that after clock-tree synthesis they include the insertion delay that the driving flop sees as
-# well. Relative to the bare clock port, every input would look early by the whole insertion
-# delay and hold repair would pad paths that have no violation in the engine. Before the tree is
-# built the reference pin has the ideal clock, so synthesis timing is unchanged.
+# Unit inputs are launched and unit outputs captured by flops of the engine on the same clock
+# tree, so port delays are taken from the clock pin of one register of the unit. After clock-tree
+# synthesis they then include the insertion delay that the engine's flop sees as well, where the
+# bare clock port would make every input early by that delay and hold repair would pad paths that
+# meet hold in the engine. Before the tree is built the pin has the ideal clock.
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
 set reference_pins [all_registers -edge_triggered -clock_pins]
 set reference [list]

@@ -44,5 +44,25 @@ foreach unit $units {
     report_checks -path_delay max -path_group $unit -group_path_count 3 -format full
   }
 }
+# paths that enter and leave each unit, and the array cells at the array edge
+foreach unit $units {
+  set inputs [get_pins -quiet $unit/* -filter "direction == input"]
+  set outputs [get_pins -quiet $unit/* -filter "direction == output"]
+  if {[llength $inputs] > 0} {
+    puts "into $unit"
+    report_checks -path_delay max -through $inputs -format full
+  }
+  if {[llength $outputs] > 0} {
+    puts "out of $unit"
+    report_checks -path_delay max -through $outputs -format full
+  }
+}
+set cells [get_cells -quiet -filter "ref_name == mar_cell" u_array/*]
+if {[llength $cells] > 0} {
+  puts "into the array cells"
+  report_checks -path_delay max -to $cells -format full
+  puts "out of the array cells"
+  report_checks -path_delay max -from $cells -format full
+}
 report_checks -path_delay min -group_path_count 1 -format end
 exit

@@ -54,7 +54,7 @@ Figures come from the make target named in each row, run on the shipped configur
 | Toggles in the array and post-processing while idle | none | no change in any of 175,881 traced signals over 10,000 idle cycles after jobs with every quadrant off, over 2,500 cycles with every quadrant powered and gated while a periodic job waits, and over 10,000 cycles while a context is blocked (the check sees 4.5 million changes in a window over a running tile) | `make test-top` (cases `idle_after_jobs`, `idle_between_periodic_jobs`, `idle_blocked_wait`) |
 | Mutants | 30 drawn, each killed or proved equivalent, at most two waived | 23 killed, 6 proved equivalent with eqy, 1 waived (M21, proof unfinished) | `make mutants` |
 | DMA load streaming rate, 32 KiB at 200-cycle latency | 32 B per cycle peak | 32.0 B per cycle from first to last line | `make test-dma` |
-| Worst setup slack at 1.876 ns, slow corner, after synthesis and before placement | 0 ps or more | `mar_cell` +528 ps (with FP8), `mar_seq` +280 ps (34,987 cells), `mar_sched` +39.75 ps before its drain bits were added, `mar_cmd` +1 ps in the previous release and not run on this one | `make synth-cell`, `synth-seq`, `synth-sched`, `synth-cmd` |
+| Worst setup slack at 1.876 ns, slow corner, after synthesis and before placement | 0 ps or more | `mar_seq` +215.25 ps (34,910 cells) on this release, `mar_cell` +528 ps (with FP8) and `mar_sched` +39.75 ps (before its drain bits were added) in earlier runs, `mar_cmd` +1 ps in the previous release. The other units and the whole engine have no figure yet | `make synth-seq JOBS=2`, `synth-cell`, `synth-sched`, `synth-cmd` |
 
 The proofs below were run on the scheduler, command and power units, on the versions the table names. Line and branch coverage (`make coverage COVERAGE_TOP=0`) was run only on the units this release does not change, without the top-level cases, and is listed in `doc/coverage.rst`.
 
@@ -67,7 +67,7 @@ The proofs below were run on the scheduler, command and power units, on the vers
 | `formal-cmd` | the consumer index never passes the producer index, records name submitted descriptors, with two jobs in the sequencer model | bounded, depth 24, pass in 12 minutes inside `make formal-cmd` |
 | `formal-pwr` | no quadrant gated while busy, no Q-channel accept with work pending | unbounded, pass |
 
-Full-size synthesis (`make synth`) was started but did not finish. Layout (`make pnr`) has been run on `mar_cell` and `mar_pwr` only, as listed under Running.
+`make synth` synthesizes the whole engine hierarchically, with `mar_cell` synthesized once on its own and left as a black box in the rest, where it is timed from a Liberty model of its netlist that `syn/cell_model.tcl` writes with OpenSTA. It reports the cells of each unit, with the array counted as 1,024 times the cell, the worst slack in each unit, the worst path into and out of each unit and the worst path into and out of the array cells. Paths inside the cell are timed when the model is written. The whole engine has not yet been synthesized to completion, so there is no full-size cell count or slack. Layout (`make pnr`) has been run on `mar_cell` and `mar_pwr` only, as listed under Running.
 
 ## Layout
 
@@ -104,6 +104,8 @@ Without `-j` the targets run one after another.
 | `power`, `synth-<unit>`, `synth` | outside CI: the gate-level power measurement, single-unit slow-corner synthesis and full-size synthesis with the OpenROAD flow |
 | `gate`, `gate-synth`, `gate-rtl`, `gate-sim` | outside CI: one top-level case on the synthesized netlist of `mar_top_small` in Icarus from unknown state, and on its RTL in Verilator |
 
+`synth-<unit>` exists for `cell`, `regs`, `sched`, `cmd`, `seq`, `seq_dual` (the two-instance wrapper), `dma`, `spad`, `feed`, `array` (without its cells, which are timed from the cell model), `post` and `pwr`. Each synthesizes its unit at full size with `syn/constraint.sdc`, times it at the slow corner with ideal clocks, prints the cell count and the worst slack, and fails on negative slack.
+
 Layout results of single units, each run once outside CI:
 
 | Unit | Cells | Routing | Worst setup slack | Worst hold slack | Make target |
@@ -112,7 +114,7 @@ Layout results of single units, each run once outside CI:
 | `mar_pwr`, full size | 250 after synthesis | every net routed, 0 router DRC violations | +640.2 ps (WC), +701.4 ps (BC) | +5.7 ps (WC), +24.3 ps (BC) | `make pnr-pwr JOBS=2` |
 
 The false paths of `syn/constraint.sdc` on `qreq_n` and `pwr_ack` also match the `mar_pwr` inputs of those names, which come from synchronizers inside `mar_top`, so those two input paths of the `mar_pwr` layout are not timed.
-`make pnr-seq` stopped in clock-tree synthesis when hold repair reached the flow's buffer limit on the paths from the `job` inputs into the job registers, and `make pnr-cmd` stopped after synthesis at 72,830 cells, over the 40,000-cell limit above which a unit is laid out at reduced size. `mar_sched` has not been laid out.
+`make pnr-seq` stopped in clock-tree synthesis in the previous release when hold repair reached the flow's buffer limit on the paths from the `job` inputs into the job registers. Those inputs were timed from the bare clock port, which made them early by the whole insertion delay of the unit's clock tree. In the engine they are launched by flops on the same tree, so `syn/constraint.sdc` now takes every port delay from the clock pin of one register of the unit, and `make pnr-seq` is being run again with it. `make pnr-cmd` stopped after synthesis at 72,830 cells, over the 40,000-cell limit above which a unit is laid out at reduced size. `mar_sched` has not been laid out.
 
 Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with abc and yices, Icarus Verilog for `make power`, and Python 3 with NumPy 2.4.6 and ml-dtypes 0.7.0 (installed by `.ci/run`) are needed.
 The OpenROAD flow scripts (`FLOW_HOME`) and the ASAP7 platform are needed for the synthesis targets.
