@@ -40,7 +40,7 @@ Missed targets
    * - Coverage
      - ``make coverage`` was run on this release without the top-level cases and only on the units it does not change (``make coverage COVERAGE_TOP=0``), so the total and the plan points are not known, and sched, cmd, seq, post and top were not measured. Every measured unit is above 90% for lines and branches except the common wrappers, at 73.0% of lines and 85.7% of branches, because ``mar_sync`` and ``mar_reset_sync`` are instantiated only in ``mar_top`` and no unit test reaches them. Never reached: those two modules, the read-back of DISCIPLINE, STATUS, IRQ_ENABLE and ERR_ENABLE and two default arms in ``mar_regs``, the default arms of a state ``case`` in ``mar_feed``, ``mar_feed_fetch`` and ``mar_pwr``, and the age-limit ``else`` arm in ``mar_spad``.
    * - Timing closure
-     - ``make synth-seq`` meets the slow corner with +215.25 ps at 34,910 cells on this release. ``make synth-sched`` gave +39.75 ps on the version before the drain bits, and ``mar_cmd`` +1 ps in the previous release. Every other unit has a ``synth-<unit>`` target that has not yet given a figure on this release, and the whole-engine ``make synth``, now hierarchical with the array cell timed from its Liberty model, has not run to completion. There is therefore no full-size slack or cell count, and no path between units or at the array edge has been timed.
+     - On this release ``make synth-regs`` meets the slow corner with +563.68 ps at 77,619 cells and ``make synth-seq`` with +215.25 ps at 34,910 cells. ``make synth-sched`` gave +39.75 ps on the version before the drain bits, and ``mar_cmd`` +1 ps in the previous release. Every other unit has a ``synth-<unit>`` target that has not yet given a figure on this release, and the whole-engine ``make synth``, now hierarchical with the array cell timed from its Liberty model, has not run to completion. There is therefore no full-size slack or cell count, and no path between units or at the array edge has been timed.
    * - Layout
      - Only ``mar_cell`` and ``mar_pwr`` have been laid out. ``make pnr-seq``, run on the previous release's ``mar_seq``, stopped in clock-tree synthesis when hold repair reached the flow's buffer limit after 6,908 buffers, with a worst hold slack of -81 ps on paths from the ``job`` inputs straight into the job registers. Those inputs were timed from the bare clock port with a 37.5 ps minimum input delay, so they looked early by the whole insertion delay of the tree. ``syn/constraint.sdc`` now takes the port delays from the clock pin of one register of the unit, which models the engine's driving flop on the same tree, and ``make pnr-seq`` has no result with it yet. ``make pnr-cmd`` stopped after synthesis in two attempts: 440,705 cells with the descriptor buffer in flops, then 72,830 cells with it on eight ``fakeregfile_128x64`` macros, over the 40,000-cell limit above which a unit is laid out at reduced size. No reduced-size layout of ``mar_cmd`` was made.
    * - Netlist simulation
