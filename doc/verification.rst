@@ -624,6 +624,9 @@ The last CI run before the job server took 4,021 s on an 8-core machine.
 With the job server, ``.ci/run`` on a clean clone with an empty HOME took 37.5 minutes in all on the same machine, of which ``make -j8 JOBS=8 lint test elab mutants`` took 2,245 s while a synthesis ran beside it.
 Much of it goes to the 32x32 array, for which Verilator emits the cell's logic once per instance (about eight functions for each of the 1,024 cells).
 The array testbench alone is 144 MB of C++, and the top level holds the same array.
+Hierarchical verilation of ``mar_cell`` was tried with Verilator 5.052 on the array testbench (``--hierarchical`` with ``hier_block`` in a configuration file), and it does not help in this version.
+Verilator builds a library of the cell but then verilates the testbench with every cell inlined and links no library.
+A small design with the ``hier_block`` metacomment on one module with an integer parameter and one with a struct parameter behaved the same with ``--binary`` and with ``--cc --exe --build --main``, so the array builds stay flat.
 
 The figures below were taken on this 8-core machine while it was shared with other builds and layouts, so they show the order of each time and not a clean comparison.
 Before the job server every target ran alone with ``JOBS=3``.

@@ -122,6 +122,8 @@ The OpenROAD flow scripts (`FLOW_HOME`) and the ASAP7 platform are needed for th
 `.ci/run` installs the packages, prints the job count and runs the test command above with it, and prints the run time of the command at the end.
 A run of `.ci/run` on a clean clone of this release with an empty HOME took 38.8 minutes in all on this 8-core machine, with nothing else running. Every unit test passed, of the 30 mutants 23 were killed, 6 proved equivalent and M21 waived, and of the 173 top-level cases one failed, `abort_in_dispatch_cycle`, which is now listed in `dv/xfail.txt` with its reason. That case and `abort_during_record` were then run again on the same build with the new list, and gave XFAIL and PASS. The whole `.ci/run` was not repeated after that change.
 Much of that time goes to the 32x32 array, for which Verilator emits the cell's logic once for each of the 1,024 cells (144 MB of C++ for the array testbench alone).
+Hierarchical verilation in Verilator 5.052 still inlines every cell in the testbench, so it does not shorten these builds, as the CI section of the verification plan describes.
+The time of the test command on a two-core machine has not been measured.
 The times below were measured on the previous release, on this shared 8-core machine at a load average of 19 to 36, each target alone without the job server and together under `make -j3 JOBS=3` with it, so they are not a clean comparison. `test-seq` now builds three testbenches (two instance numbers and the small configuration), so its figure no longer holds.
 
 | Target | Alone (s) | Under `make -j3` (s) |
