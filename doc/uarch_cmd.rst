@@ -6,7 +6,7 @@ It fetches descriptors into an on-chip buffer, decodes and checks the head descr
 It also keeps a preempted GEMM at the head of its context until it is dispatched again, carries out software aborts, and reads the standby job that ``mar_seq`` prefetches for a would-be preemptor.
 All of its memory traffic goes through the high-priority command port of ``mar_dma``.
 
-The unit is split into five modules.
+The unit is split into seven modules.
 
 .. list-table::
    :header-rows: 1
@@ -14,7 +14,11 @@ The unit is split into five modules.
    * - Module
      - Contents
    * - ``mar_cmd``
-     - Ring indices and counters per context, request arbitration, dispatch, aborts, completion entries, semaphores and retirement.
+     - Ring indices and counters per context, the decode request arbiter, dispatch, aborts, completion entries and retirement.
+   * - ``mar_cmd_port``
+     - Fetch and record request arbiters, the stage that picks one of them per cycle, the record contents, the count of outstanding commands and ``mar_cmd_dma``.
+   * - ``mar_cmd_sem``
+     - The ``NUM_SEM`` counters, with software writes and SEM_SIGNAL increments.
    * - ``mar_cmd_issue``
      - Issue pipeline for locally executed descriptors (select, read the head, compare the semaphore, issue).
    * - ``mar_cmd_decode``

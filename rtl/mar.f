@@ -16,6 +16,8 @@ rtl/mar_cmd_arbiter.sv
 rtl/mar_cmd_decode.sv
 rtl/mar_cmd_dma.sv
 rtl/mar_cmd_issue.sv
+rtl/mar_cmd_port.sv
+rtl/mar_cmd_sem.sv
 rtl/mar_cmd.sv
 rtl/mar_seq_loop.sv
 rtl/mar_seq_load.sv

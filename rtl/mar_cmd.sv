@@ -84,13 +84,8 @@ module mar_cmd
 );
 
   localparam int unsigned CtxW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
-  localparam int unsigned SemW = (NumSem > 1) ? $clog2(NumSem) : 1;
   localparam int unsigned CntW = $clog2(DESC_SLOTS + 1);
-  localparam int unsigned OutW = $clog2(3 * NumCtx + 1);
   localparam logic [CntW-1:0] SlotsFull = CntW'(DESC_SLOTS);
-  localparam int unsigned CmdDepth = 2;
-  localparam int unsigned SlotShift = $clog2(DESC_BYTES);
-  localparam int unsigned SlotAddrW = ADDR_W - SlotShift;
 
   // ring state
   logic           [RING_IDX_W-1:0] fetch_idx_q        [NumCtx];
@@ -116,7 +111,6 @@ module mar_cmd
   mar_cmd_entry_t                  entry_q            [NumCtx] [DESC_SLOTS];
   logic           [    NumCtx-1:0] rec_busy_q;
   mar_status_e                     last_status_q      [NumCtx];
-  logic           [      OutW-1:0] out_cnt_q;
 
   // per-context requests
   logic           [    NumCtx-1:0] fence_ok;
@@ -174,10 +168,7 @@ module mar_cmd
   logic           [      CtxW-1:0] pre_sent_ctx_q;
 
   // arbiters
-  logic                            fetch_gv;
   logic           [    NumCtx-1:0] fetch_grant;
-  logic           [      CtxW-1:0] fetch_gidx;
-  logic                            rec_gv;
   logic           [    NumCtx-1:0] rec_grant;
   logic           [      CtxW-1:0] rec_gidx;
   logic                            dec_gv;
@@ -186,21 +177,10 @@ module mar_cmd
   logic                            head_gv;
   logic           [    NumCtx-1:0] head_grant;
 
-  // command stage
-  logic                            credit_ok;
-  logic                            prefer_rec_q;
-  logic                            pick_rec;
-  logic                            cmd_grant;
+  // high port
   logic                            rec_take;
   logic                            fetch_take;
-  logic                            s1_valid_q;
-  logic                            s1_record_q;
-  logic           [      CtxW-1:0] s1_ctx_q;
-  logic           [RING_IDX_W-1:0] s1_idx_q;
-  logic           [ SlotAddrW-1:0] s1_ring_base;
-  logic           [RING_IDX_W-1:0] s1_mask;
-  mar_record_t                     s1_record_data;
-  logic                            cmd_empty;
+  logic                            port_idle;
 
   // decode
   logic                            dec_ready;
@@ -222,8 +202,6 @@ module mar_cmd
 
   // semaphores
   logic           [          31:0] sem_q              [NumSem];
-  logic                            sem_inc_q;
-  logic           [      SemW-1:0] sem_inc_idx_q;
   logic                            sem_changed;
   logic                            sem_changed_q;
 
@@ -282,31 +260,33 @@ module mar_cmd
     end
   end
 
-  // arbiters
-  mar_cmd_arbiter #(
-      .N(NumCtx)
-  ) u_fetch_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (fetch_req),
-      .accept     (fetch_take),
-      .grant_valid(fetch_gv),
-      .grant      (fetch_grant),
-      .grant_idx  (fetch_gidx)
+  // fetch and record commands
+  mar_cmd_port #(
+      .CFG(CFG)
+  ) u_port (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctx_cfg        (ctx_cfg),
+      .fetch_req      (fetch_req),
+      .fetch_idx      (fetch_idx_q),
+      .fetch_take     (fetch_take),
+      .fetch_grant    (fetch_grant),
+      .rec_req        (rec_req),
+      .cons_idx       (cons_idx_q),
+      .entry          (entry_q),
+      .deadline_passed(deadline_passed),
+      .time_low       (time_now[31:0]),
+      .rec_take       (rec_take),
+      .rec_grant      (rec_grant),
+      .rec_gidx       (rec_gidx),
+      .dma_cmd_valid  (dma_cmd_valid),
+      .dma_cmd_ready  (dma_cmd_ready),
+      .dma_cmd        (dma_cmd),
+      .dma_done_valid (dma_done_valid),
+      .idle           (port_idle)
   );
 
-  mar_cmd_arbiter #(
-      .N(NumCtx)
-  ) u_rec_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (rec_req),
-      .accept     (rec_take),
-      .grant_valid(rec_gv),
-      .grant      (rec_grant),
-      .grant_idx  (rec_gidx)
-  );
-
+  // decoder arbiter
   mar_cmd_arbiter #(
       .N(NumCtx)
   ) u_dec_arb (
@@ -317,62 +297,6 @@ module mar_cmd
       .grant_valid(dec_gv),
       .grant      (dec_grant),
       .grant_idx  (dec_gidx)
-  );
-
-  // fetch and record commands share the port, alternating when both wait
-  assign pick_rec   = rec_gv && (!fetch_gv || prefer_rec_q);
-  assign cmd_grant  = credit_ok && (rec_gv || fetch_gv);
-  assign rec_take   = cmd_grant && pick_rec;
-  assign fetch_take = cmd_grant && !pick_rec;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prefer_rec_q <= 1'b0;
-      s1_valid_q   <= 1'b0;
-      s1_record_q  <= 1'b0;
-      s1_ctx_q     <= '0;
-      s1_idx_q     <= '0;
-    end else begin
-      if (cmd_grant) prefer_rec_q <= !pick_rec;
-      s1_valid_q <= cmd_grant;
-      if (cmd_grant) begin
-        s1_record_q <= pick_rec;
-        s1_ctx_q    <= pick_rec ? rec_gidx : fetch_gidx;
-        s1_idx_q    <= pick_rec ? cons_idx_q[rec_gidx] : fetch_idx_q[fetch_gidx];
-      end
-    end
-  end
-
-  // slot offset and record
-  assign s1_ring_base = ctx_cfg[s1_ctx_q].ring_base[ADDR_W-1:SlotShift];
-  assign s1_mask      = ~({RING_IDX_W{1'b1}} << ctx_cfg[s1_ctx_q].ring_log2);
-
-  always_comb begin
-    s1_record_data               = '0;
-    s1_record_data.status        = entry_q[s1_ctx_q][s1_idx_q[0]].status;
-    s1_record_data.deadline_miss = deadline_passed[s1_ctx_q];
-    s1_record_data.desc_idx      = s1_idx_q;
-    s1_record_data.timestamp     = time_now[31:0];
-  end
-
-  mar_cmd_dma #(
-      .DEPTH(CmdDepth)
-  ) u_dma (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .reserve       (cmd_grant),
-      .credit_ok     (credit_ok),
-      .in_valid      (s1_valid_q),
-      .in_record     (s1_record_q),
-      .in_ctx        (CTX_ID_W'(s1_ctx_q)),
-      .in_slot       (s1_idx_q[0]),
-      .in_ring_base  (s1_ring_base),
-      .in_offset     (s1_idx_q & s1_mask),
-      .in_record_data(s1_record_data),
-      .dma_cmd_valid (dma_cmd_valid),
-      .dma_cmd_ready (dma_cmd_ready),
-      .dma_cmd       (dma_cmd),
-      .empty         (cmd_empty)
   );
 
   // decode and job hand-off
@@ -666,36 +590,23 @@ module mar_cmd
     end
   end
 
-  // semaphores, where a software write wins over an increment
-  assign sem_changed = sem_wr_valid || sem_inc_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int s = 0; s < NumSem; s++) sem_q[s] <= '0;
-      sem_inc_q     <= 1'b0;
-      sem_inc_idx_q <= '0;
-      sem_changed_q <= 1'b0;
-    end else begin
-      sem_inc_q     <= rec_take && rec_entry[rec_gidx].signal;
-      sem_inc_idx_q <= rec_entry[rec_gidx].sem[SemW-1:0];
-      sem_changed_q <= sem_changed;
-      for (int s = 0; s < NumSem; s++) begin
-        if (sem_wr_valid && (sem_wr_idx == SEM_ID_W'(s))) sem_q[s] <= sem_wr_value;
-        else if (sem_inc_q && (sem_inc_idx_q == SemW'(s))) sem_q[s] <= sem_q[s] + 1'b1;
-      end
-    end
-  end
+  // semaphores
+  mar_cmd_sem #(
+      .CFG(CFG)
+  ) u_sem (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .inc_valid   (rec_take && rec_entry[rec_gidx].signal),
+      .inc_idx     (rec_entry[rec_gidx].sem),
+      .sem_wr_valid(sem_wr_valid),
+      .sem_wr_idx  (sem_wr_idx),
+      .sem_wr_value(sem_wr_value),
+      .value       (sem_q),
+      .changed     (sem_changed),
+      .changed_prev(sem_changed_q)
+  );
 
   assign sem_value = sem_q;
-
-  // outstanding high-port commands
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_cnt_q <= '0;
-    end else begin
-      out_cnt_q <= out_cnt_q + OutW'(cmd_grant) - OutW'(dma_done_valid);
-    end
-  end
 
   // retirement and status events
   always_ff @(posedge clk or negedge rst_n) begin
@@ -727,8 +638,7 @@ module mar_cmd
   assign irq_set_valid = irq_set_valid_q;
   assign irq_set_ctx = retire_ctx_q;
   assign err_set = err_set_q;
-  assign idle              = (out_cnt_q == '0) && cmd_empty && (entry_any == '0) && dec_idle
-      && !issue_busy && (clr_owed_q == '0);
+  assign idle = port_idle && (entry_any == '0) && dec_idle && !issue_busy && (clr_owed_q == '0);
   assign resume_clr_valid = resume_clr_valid_q;
   assign resume_clr_ctx = resume_clr_ctx_q;
   assign dma_abort_valid = dma_abort_valid_q;
@@ -759,13 +669,6 @@ module mar_cmd
   assert property (@(posedge clk) disable iff (!rst_n) done_record |-> rec_busy_q[done_ctx]);
   assert property (@(posedge clk) disable iff (!rst_n) done_fetch
                    |-> !slot_full_q[done_ctx][done_slot] && !slot_err_q[done_ctx][done_slot]);
-  assert property (@(posedge clk) disable iff (!rst_n) dma_done_valid |-> out_cnt_q != '0);
-
-  // output handshakes
-  assert property (@(posedge clk) disable iff (!rst_n) dma_cmd_valid && !dma_cmd_ready
-                   |=> dma_cmd_valid && $stable(
-      dma_cmd
-  ));
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_ctx_checks
     // ring indices stay ordered: consumer, issue, fetch, producer
