@@ -417,6 +417,9 @@ The ring base, ring size and window of a context must not be changed while it ha
 
 A context with ENABLE set and pending descriptors is ready, unless it is running.
 Within a context, descriptors are executed and completed strictly in ring order.
+A NOP, SEM_SIGNAL or SEM_WAIT is executed by the engine without the array and is never dispatched.
+It waits for the earlier descriptors of its own context, its FENCE and the release of its job, and for nothing that another context's GEMM does.
+A NOP or SEM_SIGNAL behind a GEMM therefore retires once that GEMM has retired, while the next job of another context may already run.
 
 Completion
 ~~~~~~~~~~
@@ -893,8 +896,12 @@ Concurrent requests on one resource
      - The abort wins. The descriptor is retired as SW_ABORT and no resume point is saved.
    * - A budget overrun with OVERRUN_ABORT and a preemption at the same tile boundary
      - The overrun wins. The descriptor is retired as BUDGET_ABORT and no resume point is saved.
-   * - An ABORT write to a context during its descriptor's record write
-     - The record already issued stands. The abort applies to the next pending descriptor of the job, if any, else it is ignored.
+   * - An ABORT write to a context with a GEMM dispatched in that cycle or earlier and not yet retired
+     - The abort hits the GEMM's job, also while the record of an earlier descriptor with END_OF_JOB is being written. The GEMM is retired as SW_ABORT and the rest of its job as SKIPPED. Records already issued stand.
+   * - An ABORT write to a context with no such GEMM, during the record write of a descriptor with END_OF_JOB
+     - Ignored, because the job has ended. The record stands.
+   * - An ABORT write to a context with no such GEMM, during the record write of a descriptor without END_OF_JOB
+     - The record stands. The abort applies to the next pending descriptor of the job, and is ignored if there is none.
    * - A write of IRQ_STATUS clearing a bit in the cycle it is set
      - The bit stays set.
    * - A write of ERR_STATUS clearing a bit in the cycle it is set
