@@ -14,7 +14,7 @@ Failing tests
    * - Test
      - Reason
    * - ``abort_in_dispatch_cycle``
-     - Its ABORTs land while a record of the same context is being written: at cycle 232 the SKIPPED END_OF_JOB record of descriptor 1, and at cycle 10,270 the record of descriptor 2. The engine applies the specification's rule for an ABORT during a record write (ignored after an END_OF_JOB record, else applied to the next pending descriptor of the job), while the case expects each ABORT to hit the descriptor dispatched in that cycle. The two rules of the specification overlap here and the case and the engine take different ones, so the specification must settle which holds. The third ABORT also lands on another descriptor than the case meant. Not diagnosed further.
+     - Its ABORTs land while a record of the same context is being written: at cycle 232 the SKIPPED END_OF_JOB record of descriptor 1, and at cycle 10,270 the record of descriptor 2. The engine ignores an ABORT during the record write of a descriptor with END_OF_JOB even when the context's next GEMM is dispatched in that cycle or earlier. The specification (Concurrent requests on one resource) now says that such a GEMM is hit, as the case expects, and ``mar_cmd`` does not follow that rule in this release. The third ABORT also lands on another descriptor than the case meant. Not diagnosed further.
    * - ``preempt_release_k1024``, ``review_c1_fp8_by_fp8``, ``review_c1_int8_by_fp8_and_half``, ``review_c5_equal_keys_resume``, ``review_c6_two_preemptors``
      - Preemption works and the resumed results are exact, but standby loads are not connected at the top level and the next job is dispatched only once the sequencer is idle, so the preempting job's first tile starts hundreds to thousands of cycles after the running tile's end against 64 (see Missed targets).
    * - ``review_e7_standby_slverr``, ``review_e9_abort_standby``, ``review_e10_half_to_full``, ``review_e15_standby_dispatched``
@@ -84,7 +84,7 @@ Weaknesses
    * - Quadrant state across jobs
      - A quadrant found idle by the next GEMM is not reset again. The array holds no state across tiles, and the top-level cases pass, but no test targets it.
    * - Module size
-     - ``mar_sched.sv`` (1,270 lines), ``mar_seq.sv`` (996 lines) and ``mar_seq_issue.sv`` (793 lines) are over the 600-line guide and are not split. ``mar_cmd.sv`` is 818 lines with about 490 of logic.
+     - ``mar_sched.sv`` (1,270 lines), ``mar_seq.sv`` (996 lines) and ``mar_seq_issue.sv`` (793 lines) are over the 600-line guide and are not split. ``mar_cmd.sv`` is split into ``mar_cmd.sv`` (721 lines), ``mar_cmd_port.sv`` and ``mar_cmd_sem.sv``.
    * - Synthesized netlist
      - Only the small configuration's netlist has been simulated (see Missed targets).
    * - Aperiodic deadline after a queued job
