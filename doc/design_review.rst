@@ -125,13 +125,13 @@ Where a named test or run does not exist yet, the row says so.
    * - D7
      - A trailing NOP or SEM_SIGNAL of the running job holds the array for its record, so a preemptor waits about 1,000 cycles with the array idle.
      - medium
-     - None yet.
-     - Not covered. Listed in the known issues.
+     - The specification now states that a NOP, SEM_SIGNAL or SEM_WAIT waits only for the earlier descriptors of its own context, its FENCE and its release, never for another context's GEMM. ``mar_cmd`` executes them on its own issue path and dispatches only GEMMs, so it meets the rule. The array is freed for the next job by the sequencer pool and scheduler, which dispatch it once the running job has started its last tile.
+     - ``test-cmd`` issues local descriptors of one context while GEMMs of others run. No top-level case shows it yet.
    * - D8
      - A SEM_SIGNAL behind a GEMM whose last tile coincided with a preemption waits until its context is dispatched again, so a waiter on another context stays blocked for the whole preempting job.
      - high
-     - None yet. Descriptors other than GEMM should retire in ring order without holding the array.
-     - Not covered. Listed in the known issues.
+     - A preemption during a GEMM's last tile finds no further tile, so the GEMM completes and is not suspended, and the SEM_SIGNAL then retires in ring order as in D7. ``mar_cmd`` keeps a suspended GEMM at the head only when ``mar_seq`` reports it suspended.
+     - No top-level case shows it yet.
    * - D9
      - A periodic context that pauses for many periods releases a burst of stale jobs with past deadlines.
      - high

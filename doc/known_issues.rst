@@ -14,7 +14,9 @@ Failing tests
    * - Test
      - Reason
    * - ``abort_in_dispatch_cycle``
-     - Its ABORTs land while a record of the same context is being written: at cycle 232 the SKIPPED END_OF_JOB record of descriptor 1, and at cycle 10,270 the record of descriptor 2. The engine ignores an ABORT during the record write of a descriptor with END_OF_JOB even when the context's next GEMM is dispatched in that cycle or earlier. The specification (Concurrent requests on one resource) now says that such a GEMM is hit, as the case expects, and ``mar_cmd`` does not follow that rule in this release. The third ABORT also lands on another descriptor than the case meant. Not diagnosed further.
+     - Its ABORTs land while a record of the same context is being written: at cycle 232 the SKIPPED END_OF_JOB record of descriptor 1, and at cycle 10,270 the record of descriptor 2. The specification (Concurrent requests on one resource) now says that a GEMM dispatched in the cycle of the ABORT or earlier is hit, as the case expects, and ``mar_cmd`` follows that rule (``test-cmd``), but the case has not been run on it. The third ABORT also lands on another descriptor than the case meant. Not diagnosed further.
+   * - ``test-cmd`` seed 3
+     - Every check passes, but the random runs reach no abort of a suspended GEMM, which the test requires, since aborts of GEMMs dispatched behind an END_OF_JOB record now hit them and the random sequence differs. Seeds 1 and 2 reach it (3 and 1). The seed prints XFAIL.
    * - ``preempt_release_k1024``, ``review_c1_fp8_by_fp8``, ``review_c1_int8_by_fp8_and_half``, ``review_c5_equal_keys_resume``, ``review_c6_two_preemptors``
      - Preemption works and the resumed results are exact, but standby loads are not connected at the top level and the next job is dispatched only once the sequencer is idle, so the preempting job's first tile starts hundreds to thousands of cycles after the running tile's end against 64 (see Missed targets).
    * - ``review_e7_standby_slverr``, ``review_e9_abort_standby``, ``review_e10_half_to_full``, ``review_e15_standby_dispatched``

@@ -206,16 +206,17 @@ Abort
 
 An abort of context c acts on the oldest descriptor of c whose status is not yet decided.
 A descriptor that has issued keeps its status, and its record stands even if it has not yet been written.
+The rows are checked in order.
 
 .. list-table::
    :header-rows: 1
 
    * - State of context c at ``abort_valid``
      - Action
+   * - A GEMM is in the sequencer, or is being dispatched in this cycle, and its ``done`` has not come
+     - ``mar_cmd`` marks the GEMM as aborted and pulses ``dma_abort_valid`` in the next cycle. ``mar_top`` then stops ``mar_seq`` at its next tile boundary, which reports SW_ABORT. This holds also when a record with END_OF_JOB of the previous job is still open.
    * - An issued descriptor of c with END_OF_JOB still waits for its record
-     - Ignored, because the job has ended. A GEMM of c in the sequencer then belongs to the next job and goes on.
-   * - A GEMM is in the sequencer, or is being dispatched in this cycle
-     - ``mar_cmd`` marks the GEMM as aborted and pulses ``dma_abort_valid`` in the next cycle. ``mar_top`` then stops ``mar_seq`` at its next tile boundary, which reports SW_ABORT.
+     - Ignored, because the job has ended.
    * - The head is undecided (a suspended GEMM, a blocked SEM_WAIT, any descriptor still being fetched or decoded, or a GEMM waiting for dispatch)
      - The head is armed. It issues through the local pipeline as SW_ABORT, and the rest of its job is SKIPPED.
    * - No undecided descriptor is pending
@@ -353,7 +354,7 @@ It also checks these rules:
 * A dispatched or standby job carries exactly the saved point of its descriptor, or none, and a resumed descriptor always carries one.
 * RESUME is never cleared while its descriptor is suspended and is invalid within 64 cycles of the record of its descriptor, and no point is left at the end.
 * ``ctx_issue_eoj`` pulses once per job, in ring order, before the job's last record, and for a GEMM only at its last ``done``.
-* An abort of a running job hits that GEMM, unless a descriptor with END_OF_JOB ahead of it still waits for its record response, in which case the abort is ignored. Otherwise it hits one descriptor between the first without a record and the last pending one, and the rest of the job is SKIPPED. A descriptor fetched after the abort, or a GEMM that had not finished by then, must be the one hit. An abort of a context with nothing pending, or during the record write of its job's last descriptor, is ignored.
+* An abort of a context whose GEMM is dispatched in that cycle or earlier hits that GEMM, also when a descriptor with END_OF_JOB ahead of it still waits for its record response. Otherwise it hits one descriptor between the first without a record and the last pending one, and the rest of the job is SKIPPED. A descriptor fetched after the abort, or a GEMM that had not finished by then, must be the one hit. An abort of a context with nothing pending, or during the record write of its job's last descriptor, is ignored.
 * ``dma_abort_valid`` pulses in the cycle after an abort of a running job, and only for a context whose aborted GEMM is dispatched.
 * A standby job is an unfinished GEMM at the head of its context, with the descriptor's fields, and is not offered twice while standby stays on its context.
 * A failed fetch retires its descriptor as DMA_ERROR with END_OF_JOB and IRQ, and after a failed record write ``ctx_last_status`` reads DMA_ERROR and the record is not written again.
@@ -366,9 +367,9 @@ Four directed sweeps follow on one context, with fixed DMA latencies (4 cycles f
 Descriptor 0 is a GEMM with END_OF_JOB, a GEMM without it, a NOP with END_OF_JOB or a SEM_SIGNAL without it, and descriptor 1 is a GEMM with END_OF_JOB that is dispatched and runs while the record of descriptor 0 is written.
 Each run makes one ABORT, one cycle later than the run before, from the doorbell until the cycle after the record response of descriptor 0, so every cycle from the retirement of descriptor 0 (its ``done``, or for a NOP or SEM_SIGNAL its record command) through its write response gets an ABORT.
 The expected statuses follow the table of concurrent requests in the interface specification (Concurrent requests on one resource).
-An ABORT in the record's life of an END_OF_JOB descriptor is ignored, and one after the response, or in the record's life of a descriptor without END_OF_JOB, aborts descriptor 1.
+An ABORT in the dispatch cycle of descriptor 1 or later aborts descriptor 1. Before that dispatch, an ABORT in the record's life of an END_OF_JOB descriptor is ignored, and one in the record's life of a descriptor without END_OF_JOB aborts descriptor 1.
 The SEM_SIGNAL must add one to its counter whether it is retired as OK or as SW_ABORT.
-Each sweep must have descriptor 1 dispatched within the record's life, so that one ABORT lands in its dispatch cycle, and the test fails unless an ABORT is ignored while descriptor 1 is in the sequencer and the SEM_SIGNAL is aborted in at least one run.
+Each sweep must have descriptor 1 dispatched within the record's life, so that one ABORT lands in its dispatch cycle, and the test fails unless, behind an END_OF_JOB record, at least one ABORT is ignored before that dispatch and one hits descriptor 1 after it, and the SEM_SIGNAL is aborted in at least one run.
 
 .. list-table:: Unit test results (shipped configuration, last run, random runs only)
    :header-rows: 1
@@ -425,5 +426,5 @@ The producers of the test pay off every semaphore target that a wait has set ahe
 The abort check accepts any descriptor of the window that was already fetched when the abort came, because the issue of a local descriptor is not visible outside the unit.
 
 Faults were planted one at a time in a copy of the RTL.
-END_OF_JOB issued at dispatch, a dispatch without its resume point, aborts that arm only a suspended head, a standby job offered again without standby moving, an aborted GEMM retired with the status of its ``done``, and an abort taken as hitting the GEMM in the sequencer while an END_OF_JOB record of its context was open were each detected.
+END_OF_JOB issued at dispatch, a dispatch without its resume point, aborts that arm only a suspended head, a standby job offered again without standby moving and an aborted GEMM retired with the status of its ``done`` were each detected on the release before the abort rule changed.
 Removing the re-arm of a wait whose poll met a semaphore change was not detected by seeds 1 and 2, because the next change of any semaphore polls the wait again well within the wake-up limit of the test.

@@ -406,15 +406,14 @@ module mar_cmd
     end
   end
 
-  // An abort of a running GEMM is stopped by the sequencer, and one of a dispatch in flight is
-  // taken as running. Otherwise it arms the head, which then issues as SW_ABORT. An issued
-  // descriptor keeps its status, so the abort is ignored once the job's END_OF_JOB has issued,
-  // even when the next job's GEMM already runs behind that record.
+  // An abort hits a GEMM dispatched in its cycle or earlier, also one of the next job running
+  // behind a record with END_OF_JOB. Otherwise it arms the head, which then issues as SW_ABORT,
+  // unless the job's END_OF_JOB has already issued, because an issued descriptor keeps its status.
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       abort_here[c] = abort_valid && (abort_ctx == CTX_ID_W'(c));
       run_now[c] = (gemm_busy_q[c] && !job_done_here[c]) || disp_here[c];
-      run_set[c] = (abort_here[c] && run_now[c] && !abort_run_q[c] && !entry_eoj[c])
+      run_set[c] = (abort_here[c] && run_now[c] && !abort_run_q[c])
           || (disp_here[c] && abort_arm_q[c]);
       arm_set[c] = 1'b0;
       if (abort_here[c] && !run_now[c] && !abort_run_q[c] && !entry_eoj[c]) begin

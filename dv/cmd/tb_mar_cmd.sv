@@ -648,26 +648,21 @@ module tb_mar_cmd
     if (s >= 0) begin
       int i;
       i = seq_has_job[s] ? seq_idx[s] : seq_exp_idx[s];
-      if (job_end_in(c, resp_count[c], i)) begin
-        // the job ended with a descriptor still waiting for its record response, and the GEMM
-        // in the sequencer belongs to the next job
-        n_abort_ignored++;
-        n_abort_eoj_running++;
-      end else begin
-        // running: mar_top stops the sequencer once it holds the job
-        ab_pend[c] = 1;
-        ab_must[c] = 1;
-        ab_lo[c] = i;
-        ab_hi[c] = i + 1;
-        seq_aborted[s] = 1;
-        if (!seq_has_job[s]) n_abort_taking++;
-        if (seq_has_job[s]) begin
-          seq_abort_seen[s] = 1;
-          if (seq_done_at[s] > cycle + 8) seq_done_at[s] = cycle + urand(1, 8);
-        end
-        dma_abort_due = cycle + 1;
-        dma_abort_due_ctx = c;
+      // A dispatched GEMM is hit, also when it belongs to the next job behind a record with
+      // END_OF_JOB still being written. mar_top stops the sequencer once it holds the job.
+      if (job_end_in(c, resp_count[c], i)) n_abort_eoj_running++;
+      ab_pend[c] = 1;
+      ab_must[c] = 1;
+      ab_lo[c] = i;
+      ab_hi[c] = i + 1;
+      seq_aborted[s] = 1;
+      if (!seq_has_job[s]) n_abort_taking++;
+      if (seq_has_job[s]) begin
+        seq_abort_seen[s] = 1;
+        if (seq_done_at[s] > cycle + 8) seq_done_at[s] = cycle + urand(1, 8);
       end
+      dma_abort_due = cycle + 1;
+      dma_abort_due_ctx = c;
     end else if (rec_next[c] == produced[c]) begin
       n_abort_ignored++;
     end else if (job_end_in(c, resp_count[c], rec_next[c])) begin
@@ -1195,6 +1190,19 @@ module tb_mar_cmd
         seq_exp_idx[s] = ab_pend[c] ? -1 : ref_pos[c];
         seq_disp_at[s] = cycle;
         if (jobs_in_flight() == SeqSlots) n_two_jobs++;
+        // an ABORT in the dispatch cycle hits the GEMM, also behind an END_OF_JOB record
+        if (abort_valid && int'(abort_ctx) == c && ab_cycle[c] == cycle && !ab_pend[c]) begin
+          if (job_end_in(c, resp_count[c], seq_exp_idx[s])) n_abort_eoj_running++;
+          n_abort_ignored--;
+          ab_pend[c] = 1;
+          ab_must[c] = 1;
+          ab_lo[c] = seq_exp_idx[s];
+          ab_hi[c] = seq_exp_idx[s] + 1;
+          seq_aborted[s] = 1;
+          n_abort_taking++;
+          dma_abort_due = cycle + 1;
+          dma_abort_due_ctx = c;
+        end
       end
     end
     if (job_valid && job_ready) check_job(job);
@@ -1393,17 +1401,19 @@ module tb_mar_cmd
   // with END_OF_JOB behind it, the second running through the record of the first. One ABORT per
   // run, a cycle later in every run, until it lands after the record response of descriptor 0.
   task automatic run_abort_sweep(int kind0, bit eoj0);
-    int first, span, covered, at_dispatch;
+    int first, span, covered, at_dispatch, life_hit, life_ignored;
     bit gemm0;
     mar_status_e exp0, exp1;
-    directed    = 1;
-    dir_ctx     = 5;
-    dir_kind0   = kind0;
-    dir_eoj0    = eoj0;
-    gemm0       = (kind0 == KindGemm);
-    covered     = 0;
-    span        = -1;
-    at_dispatch = 0;
+    directed     = 1;
+    dir_ctx      = 5;
+    dir_kind0    = kind0;
+    dir_eoj0     = eoj0;
+    gemm0        = (kind0 == KindGemm);
+    covered      = 0;
+    span         = -1;
+    at_dispatch  = 0;
+    life_hit     = 0;
+    life_ignored = 0;
     for (dir_offset = 0; dir_offset < 400; dir_offset++) begin
       dir_abort_at = -1;
       dir_done_at  = -1;
@@ -1420,7 +1430,17 @@ module tb_mar_cmd
       end
 
       // the descriptor the ABORT may still hit, from the specification
-      if (dir_abort_at < first) begin
+      if (dir_abort_at >= first && dir_abort_at <= dir_resp_at) begin
+        covered++;
+        span = dir_resp_at - first + 1;
+        if (dir_abort_at == dir_disp_at) at_dispatch++;
+      end
+      if (dir_disp_at >= 0 && dir_abort_at >= dir_disp_at) begin
+        // descriptor 1 is dispatched and has no record, so it is hit
+        exp0 = ST_OK;
+        exp1 = ST_SW_ABORT;
+        if (eoj0 && dir_abort_at <= dir_resp_at) life_hit++;
+      end else if (dir_abort_at < first) begin
         // a NOP may issue before the abort without a sign outside, so either outcome holds
         exp0 = (!gemm0 && rec_seen[dir_ctx][0] == ST_OK) ? ST_OK : ST_SW_ABORT;
         if (exp0 == ST_SW_ABORT) exp1 = eoj0 ? ST_OK : ST_SKIPPED;
@@ -1428,9 +1448,7 @@ module tb_mar_cmd
       end else if (dir_abort_at <= dir_resp_at) begin
         exp0 = ST_OK;
         exp1 = eoj0 ? ST_OK : ST_SW_ABORT;
-        covered++;
-        span = dir_resp_at - first + 1;
-        if (dir_abort_at == dir_disp_at) at_dispatch++;
+        if (eoj0) life_ignored++;
       end else begin
         exp0 = ST_OK;
         exp1 = ST_SW_ABORT;
@@ -1461,8 +1479,16 @@ module tb_mar_cmd
     // descriptor 1 is dispatched while the record is written, and one ABORT lands in that cycle
     if (at_dispatch != 1)
       fail("no ABORT in the dispatch cycle of descriptor 1 within the record's life");
-    $display("abort sweep kind=%0d eoj=%0d: %0d runs, %0d in the record's life", kind0, eoj0,
-             dir_offset + 1, covered);
+    // behind an END_OF_JOB record, an ABORT is ignored before that dispatch and hits it after
+    if (eoj0 && (life_hit == 0 || life_ignored == 0))
+      fail($sformatf(
+           "END_OF_JOB record: %0d ABORTs hit descriptor 1 and %0d were ignored",
+           life_hit,
+           life_ignored
+           ));
+    $display(
+        "abort sweep kind=%0d eoj=%0d: %0d runs, %0d in the record's life (%0d hit, %0d ignored)",
+        kind0, eoj0, dir_offset + 1, covered, life_hit, life_ignored);
     directed = 0;
   endtask
 
@@ -1602,7 +1628,7 @@ module tb_mar_cmd
     n_abort_eoj_running = 0;
     n_abort_signal = 0;
     run_abort_sweep(KindGemm, 1'b1);
-    if (n_abort_eoj_running == 0) fail("no abort ignored behind an END_OF_JOB record");
+    if (n_abort_eoj_running == 0) fail("no abort of a GEMM dispatched behind an END_OF_JOB record");
     run_abort_sweep(KindGemm, 1'b0);
     run_abort_sweep(KindNop, 1'b1);
     run_abort_sweep(KindSignal, 1'b0);
