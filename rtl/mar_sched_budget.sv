@@ -16,7 +16,10 @@ module mar_sched_budget
 
     // first tile of a job, at the port and registered, and the registered done
     input logic                start_port,
+    // only the bits that index a context are read, fewer than CTX_ID_W in the small configuration
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic [CTX_ID_W-1:0] start_port_ctx,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                start_valid,
     input logic [CTX_ID_W-1:0] start_ctx,
     input logic                done_valid,
@@ -129,7 +132,8 @@ module mar_sched_budget
   end
 
 `ifndef SYNTHESIS
-  // a job's first tile starts after its dispatch, at most one job waits for its start
+  // a first tile start always follows a dispatch; a dispatched job can also end without a tile
+  // (abort, failed load, preemption before its first tile), so a later dispatch replaces it
   logic waiting_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -138,7 +142,7 @@ module mar_sched_budget
     else if (start_valid) waiting_q <= 1'b0;
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) !(handshake && waiting_q && !start_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) !(start_valid && !waiting_q));
 `endif
 
 endmodule

@@ -298,17 +298,29 @@ module mar_top
   assign engine_busy = !seq_idle || !cmd_idle || !dma_idle || feed_busy || array_busy || post_busy;
 
   // first tile start of a dispatched job
-  // Temporary until the sequencer pool reports first tile starts, so the budget count begins
-  // at the dispatch handshake.
+  // The sequencer takes a job only once the previous one has finished, so the first tile that
+  // starts after a dispatch belongs to the dispatched job.
   logic                                        seq_job_start_valid;
   logic           [   CTX_ID_W-1:0]            seq_job_start_ctx;
-  // read by the sequencer pool once its standby loads are connected
+  logic                                        start_wait_q;
+  // no sequencer instance holds a standby job, so the kind of standby is not used
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                        sched_standby_preempt;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign seq_job_start_valid = dispatch_valid && dispatch_ready;
-  assign seq_job_start_ctx   = dispatch_ctx;
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      start_wait_q      <= 1'b0;
+      seq_job_start_ctx <= '0;
+    end else if (dispatch_valid && dispatch_ready) begin
+      start_wait_q      <= 1'b1;
+      seq_job_start_ctx <= dispatch_ctx;
+    end else if (feed_start_valid) begin
+      start_wait_q <= 1'b0;
+    end
+  end
+
+  assign seq_job_start_valid = start_wait_q && feed_start_valid;
 
   mar_sched #(
       .CFG(CFG)
