@@ -4,7 +4,7 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through the plan and reported the faults that they could show.
 A second review of the plan added cases C1 to C6, and a review of the specification of operand formats, K chunks, preemption, periodic release and abort added cases D1 to D20.
-A review of the plan for preemption, standby prefetch, the feed flush and context abort added cases E1 to E15.
+A review of the plan for preemption, standby prefetch, the feed flush and context abort added cases E1 to E15, and a review of the plan for jobs in flight, with a pool of sequencer instances, added cases S1 to S5.
 Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it with its state.
 Where a named test or run does not exist yet, the row says so.
 
@@ -126,17 +126,17 @@ Where a named test or run does not exist yet, the row says so.
      - A trailing NOP or SEM_SIGNAL of the running job holds the array for its record, so a preemptor waits about 1,000 cycles with the array idle.
      - medium
      - The specification now states that a NOP, SEM_SIGNAL or SEM_WAIT waits only for the earlier descriptors of its own context, its FENCE and its release, never for another context's GEMM. ``mar_cmd`` executes them on its own issue path and dispatches only GEMMs, so it meets the rule. The array is freed for the next job by the sequencer pool and scheduler, which dispatch it once the running job has started its last tile.
-     - ``test-cmd`` issues local descriptors of one context while GEMMs of others run. No top-level case shows it yet.
+     - ``test-cmd`` issues local descriptors of one context while GEMMs of others run. The top-level case ``review_d7_d8_nongemm_order`` fails and is listed in the known issues.
    * - D8
      - A SEM_SIGNAL behind a GEMM whose last tile coincided with a preemption waits until its context is dispatched again, so a waiter on another context stays blocked for the whole preempting job.
      - high
      - A preemption during a GEMM's last tile finds no further tile, so the GEMM completes and is not suspended, and the SEM_SIGNAL then retires in ring order as in D7. ``mar_cmd`` keeps a suspended GEMM at the head only when ``mar_seq`` reports it suspended.
-     - No top-level case shows it yet.
+     - ``review_d7_d8_nongemm_order``, which fails and is listed in the known issues.
    * - D9
      - A periodic context that pauses for many periods releases a burst of stale jobs with past deadlines.
      - high
      - A job rung into an idle periodic context a period or more after its release time restarts the release at the doorbell, with its deadline counted from there.
-     - ``test-sched`` (a job rung within a period keeps its release and passes its deadline, one rung a period late restarts and does not), ``formal-sched-bmc`` (the proof reference restarts the chain in the same way). No top-level case yet.
+     - ``test-sched`` (a job rung within a period keeps its release and passes its deadline, one rung a period late restarts and does not), ``formal-sched-bmc`` (the proof reference restarts the chain in the same way), and the top-level cases ``periodic_restart_fp`` and ``periodic_restart_edf``, which pass.
    * - D10
      - The time base stops while the Q-channel has stopped the clock, so periodic releases drift from wall time.
      - high
@@ -210,7 +210,7 @@ Where a named test or run does not exist yet, the row says so.
    * - E4
      - The preempting GEMM misses the 64-cycle start even with its operands loaded and its quadrants on, because the scheduler dispatches only on ``seq_idle``. With the running GEMM at K = 1,024 and INT8 output, its last tile's post-processing ends about 105 cycles after the tile end. The dispatch (4 cycles), the ``mar_cmd`` dispatch read (6 to 8), setup (21) and the tile hand-off with a k-major block fill (about 25) then put the first tile near 165 cycles, and near 270 with INT32 or FP32 output. Strip loads already issued (32 KiB each at K = 1,024) and the store of a finished block are waited for as well, which adds several hundred to over a thousand cycles. A release during the last tile waits for the last block's store in the same way.
      - high
-     - None in this release. A version of ``mar_seq_dual`` with two ``mar_seq`` instances, in which the next job is dispatched once the running one will start no further tile, passed its own unit test but made top-level cases fail, among them a ``mar_cell`` drain assertion, and was left out.
+     - None in this release. Versions of ``mar_seq_dual`` with two and then three ``mar_seq`` instances, in which the next job is dispatched once the running one will start no further tile, passed their own unit tests but made top-level cases fail, as the known issues list, so the release holds one instance.
      - Measured by ``make test-top``, see ``doc/known_issues.rst``.
    * - E5
      - A periodic job of one GEMM with END_OF_JOB (PRIORITY 4, PERIOD 20,000 ticks, DEADLINE 10,000) is preempted after 500 cycles by a job of PRIORITY 1. ``mar_cmd`` pulses ``ctx_issue_eoj`` at the dispatch, which clears the released bit, so the suspended job is not ready until its next release and misses its deadline. The release queue also holds the next release by then, so standby can pick a context that holds a suspended descriptor.
@@ -267,3 +267,28 @@ Where a named test or run does not exist yet, the row says so.
      - medium
      - A sequencer pair must take a presented standby job of a context that an instance holds or runs, and discard it without loading.
      - Not covered. The standby handshake is built in ``mar_seq`` but not connected in this release, so the case cannot arise at the top level.
+   * - S1
+     - With two instances the standby is lost at an ordinary change of job. A runs on X, periodic C (better than A) is standby on Y, and B (worse) is ready. A's last tile starts, B is dispatched onto Y and C is dropped. C releases while X still finishes A's block store, finds no instance and starts over 1,500 cycles after B's tile end.
+     - high
+     - Three instances (front, finishing and standby), where an instance that holds a would-be preemptor never takes a plain next job. Not in this release, which holds one instance.
+     - ``pool_s1_standby_kept``, which fails (2,938 cycles) and is listed in the known issues.
+   * - S2
+     - Handing over at the last tile's issue. A (K = 1,024) issues its last tile while the one before computes, B becomes running, then C (better than both) releases. Keeping A's queued tile delays C by about 1,000 cycles, and dropping it loses A's tile with no resume point.
+     - high
+     - Handover at the start of the last tile, with the instance in the feed tag so that a flush drops only the front instance's tiles. Not in this release, which holds one instance.
+     - ``pool_s2_release_before_last_start`` passes its result and schedule checks on the one-instance engine.
+   * - S3
+     - The array section still said format and shape change only with the array empty, which gives a 97 to 193-cycle start for an FP8 or half-shape preemptor.
+     - high
+     - Format and shape travel with the wavefront, and every cell captures a finished tile's sums in one of two drain registers (review C1).
+     - ``test-array`` and the ``review_c1_*`` cases, which fail on the start bound only and are listed in the known issues.
+   * - S4
+     - The budget is charged to the wrong job. C, with a 2,000-cycle budget and abort on overrun, is dispatched just after a B tile of K = 4,096 starts, and is retired as BUDGET_ABORT before its first tile while B is not charged.
+     - high
+     - A job's budget count and deadline check begin at its first tile start, which ``mar_top`` reports to ``mar_sched`` from the first tile that starts after the dispatch.
+     - ``test-sched`` (a first tile 20 cycles after the dispatch) passes. ``pool_s4_budget_from_first_tile`` fails (the job is retired as BUDGET_ABORT) and is listed in the known issues.
+   * - S5
+     - Dropped tiles are counted nowhere. A preemption or abort drops a tile that the feed held. A quadrant's in-flight count never returns to zero, the quadrants stay on and the Q-channel refuses forever, and the resume point lies past the dropped tile.
+     - high
+     - ``mar_seq`` resumes at the first dropped tile, and ``mar_pwr`` keeps a quadrant on while the sequencer wants it or the array reports it busy, so a dropped tile leaves no count behind.
+     - ``test-seq`` (resume at the first dropped tile) and ``pool_s5_dropped_tiles_idle`` (preemptions and aborts with dropped tiles, then idle with every quadrant off and a Q-channel request accepted), which passes.

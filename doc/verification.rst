@@ -809,9 +809,9 @@ Not covered
 
 The power comparison is measured outside this testbench.
 The point at which an abort takes effect is named by each case, not derived, and a budget abort is derived only for the first GEMM of a job.
-Every case of the suite was run on this release by a clean-clone ``.ci/run``. Every case passes except those of ``dv/xfail.txt``, which fail as listed there. ``abort_during_record``, ``periodic_4ctx_fp``, ``review_e5_periodic_resume`` and ``sched_edf_periodic_wrap``, which failed on the previous release, now pass, and so do the new ``review_e6_overrun_at_resume`` and ``next_job_overlap``.
+Every case of the suite was run on this release by a clean-clone ``.ci/run``. Every case passes except those of ``dv/xfail.txt``, which fail as listed there. The list was brought to that run afterwards: ``abort_blocked_wait``, ``dma_read_error``, ``budget_preempt_same_tile_before`` and ``review_e6_overrun_at_resume`` were added, and the 17 cases that passed, among them ``abort_during_record``, the EDF arrival cases, the release-window and restart cases and six of the ``pool_*`` cases, were taken off.
 The W handshake of ``abort_at_dispatch`` can be placed at ``trace.dispatch_valid`` or later, but not before it, so an ABORT in a dispatch handshake that precedes ``trace.dispatch_valid`` is not reached.
-The BUDGET of ``review_e6_overrun_at_resume`` (5,899) is the RUN_CYCLES of the suspended context read on the previous release, and the case passes on this one. A version with other timing saves another count, so the case must then be given the RUN_CYCLES read on that version. Until then an overrun after the resumption fails the case on its exact tile count of two.
+The BUDGET of ``review_e6_overrun_at_resume`` (5,899) is the RUN_CYCLES of the suspended context read on an earlier release. This release counts a budget from the first tile start, so it saves another count and the case fails until it is given the RUN_CYCLES read on this version.
 A quadrant that is idle while work is pending is reset and powered down after 4,096 cycles, so no 10,000-cycle window can lie wholly in the powered idle state, and the idle cases check that state for 2,500 cycles and the state after the power-down for 10,000.
 The release decision bound is checked against the latest cycle at which the release can have come due, which the time base estimate places within about 10 cycles.
 

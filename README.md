@@ -32,13 +32,13 @@ The engine fetches, schedules and runs them, and writes a completion record for 
 - 512 KiB scratchpad of 16 banks with an XOR bank hash, A and B in separate bank halves, feed priority and a bounded wait for every other requestor.
 - 256-bit AXI4 master with 16 reads and 8 writes outstanding, 2D unaligned loads and stores, 4 KiB-safe bursts and error recovery per command.
 - 32 contexts with descriptor rings, two prefetched descriptors per context, descriptor checks, NOP, FENCE, semaphores, in-order completion records, SKIPPED propagation after a failure, a defined end for failed descriptor fetches and record writes, and interrupts.
-- Scheduler with fixed-priority, rate-monotonic and EDF sorted shift arrays kept together, so the discipline can be switched while running, periodic release from a sorted release queue, a 48-bit wrap-safe time base with prescaler, deadline-miss flags and budget overrun detection.
+- Scheduler with fixed-priority and rate-monotonic sorted shift arrays and an EDF choice by direct compare of every context's deadline in two stages, all kept together, so the discipline can be switched while running. Periodic release from a sorted release queue, with the release restarted for a job that becomes pending a period or more late, a 48-bit wrap-safe time base with prescaler, deadline-miss flags, and budget overrun detection counted from a job's first tile.
 - Preemption at output-tile boundaries: a strictly better ready context stops the running GEMM, tiles that the feed holds but has not started are dropped, the resume point is saved in the context table, and the job later continues from it with exact results, also within K chunks.
-- Budget overrun with OVERRUN_ABORT, and a software abort of any context (running, suspended, waiting on a semaphore or pending), which cancels its queued DMA work and retires the rest of its job as SKIPPED.
+- Budget overrun with OVERRUN_ABORT, and a software abort of any context (running, suspended, waiting on a semaphore or pending), which cancels its queued DMA work and retires the rest of its job as SKIPPED. An ABORT that meets a dispatch or a record write of its context follows one stated rule.
 - Quadrant power-switch sequencing per job shape. A quadrant that no running GEMM uses is clock-gated at once and switched off when no work is pending, or after 4,096 idle cycles. An AMBA Q-channel accepts only when the engine is quiescent.
 - AXI4-Lite register block with identification, per-context status, error capture, interrupt views and performance counters, and a C header, `sw/mar_regs.h`.
 
-Standby prefetch selects and decodes a would-be preemptor, and the sequencer can load a standby job's first tile, but the two are not connected in this release. The next job is dispatched only once the sequencer is idle, so a preempting job starts well after the running tile's end. `doc/known_issues.rst` lists every open item.
+Standby prefetch selects and decodes a standby job, and the sequencer can load a standby job's first tile, but the two are not connected in this release. The next job is dispatched only once the sequencer is idle, so a preempting job starts well after the running tile's end. `doc/known_issues.rst` lists every open item.
 
 ## Measured results
 
@@ -48,21 +48,21 @@ Figures come from the make target named in each row, run on the shipped configur
 |---|---|---|---|
 | Array utilization, 256x256x1024 INT8, 200-cycle read and write latency, doorbell to record response | at least 0.90 | 0.932 (70,347 cycles against 65,536 ideal) | `make test-top` (case `bench_256x256x1024`) |
 | Array utilization, 256x256x1024 INT4 x INT4 and FP8, same memory | none set | INT4 x INT4 0.918 (35,688 cycles against 32,768), FP8 0.930 (70,454 cycles against 65,536) | `make test-top` (cases `bench_int4_256x256x1024`, `bench_fp8_256x256x1024`) |
-| Doorbell or release to scheduling decision | at most 4 cycles | at most 4 cycles in all 172 cases with a doorbell, including 32 contexts rung together or released on one tick under each discipline | `make test-top` |
-| Start of a preempting job's first tile after the running tile's end | at most 64 cycles | missed: 281 to 1,839 cycles, because standby loads are not connected and the next job waits for an idle sequencer. Counted from the last of its data, decode, power and the tile end, 33 cycles in all 61 preemptions | `make test-top` |
+| Doorbell or release to scheduling decision | at most 4 cycles | at most 4 cycles in all 193 cases with a doorbell, including 32 contexts rung together or released on one tick under each discipline, END_OF_JOB issues of two periodic contexts with a doorbell of a third in one cycle, and random EDF bursts at 32 contexts | `make test-top` |
+| Start of a preempting job's first tile after the running tile's end | at most 64 cycles | missed: over all 980 changes of job between contexts, 86 to 6,463 cycles from the running tile's end and 1 to 309 from the last of the tile end, the decision, its descriptor and first-tile operands and its quadrants, because standby loads are not connected and the next job waits for an idle sequencer | `make test-top` (its `start_bound` line) |
 | Dynamic power with 50% zero INT8 activations against dense random data | at least 25% lower | 38.1% lower on an 8x8 array of the current cell (gate-level simulation, TT corner, before placement), a reduced-size result. The 32x32 array was not measured, because linking its netlist in OpenSTA alone took 8.4 GB and 14 minutes and its Verilator build for `make power-full` had not finished after 45 minutes on this machine | `make power` |
 | Toggles in the array and post-processing while idle | none | no change in any of 175,881 traced signals over 10,000 idle cycles after jobs with every quadrant off, over 2,500 cycles with every quadrant powered and gated while a periodic job waits, and over 10,000 cycles while a context is blocked (the check sees 4.5 million changes in a window over a running tile) | `make test-top` (cases `idle_after_jobs`, `idle_between_periodic_jobs`, `idle_blocked_wait`) |
 | Mutants | 30 drawn, each killed or proved equivalent, at most two waived | 23 killed, 6 proved equivalent with eqy, 1 waived (M21, proof unfinished) | `make mutants` |
 | DMA load streaming rate, 32 KiB at 200-cycle latency | 32 B per cycle peak | 32.0 B per cycle from first to last line | `make test-dma` |
-| Worst setup slack at 1.876 ns, slow corner, after synthesis and before placement | 0 ps or more | `mar_regs` +563.68 ps (77,619 cells) and `mar_seq` +215.25 ps (34,910 cells) on this release, `mar_cell` +528 ps (with FP8) and `mar_sched` +39.75 ps (before its drain bits were added) in earlier runs, `mar_cmd` +1 ps in the previous release. The other units and the whole engine have no figure yet | `make synth-regs JOBS=2`, `synth-seq`, `synth-cell`, `synth-sched`, `synth-cmd` |
+| Worst setup slack at 1.876 ns, slow corner, after synthesis and before placement | 0 ps or more | `mar_regs` +563.68 ps (77,619 cells), `mar_seq` +215.25 ps (34,910 cells, before the post byte offset), `mar_cell` +528 ps (with FP8) in an earlier run. `mar_sched` +39.75 ps and `mar_cmd` +1 ps were measured before this release's rework of both and were not run again. The other units and the whole engine have no figure yet | `make synth-regs JOBS=2`, `synth-seq`, `synth-cell`, `synth-sched`, `synth-cmd` |
 
 The proofs below were run on the scheduler, command and power units, on the versions the table names. Line and branch coverage (`make coverage COVERAGE_TOP=0`) was run only on the units this release does not change, without the top-level cases, and is listed in `doc/coverage.rst`.
 
 | Proof | Properties | Result |
 |---|---|---|
-| `formal-sched-bmc` | the dispatched context is the best ready one, no false preemption request, no entry duplicated or lost, no periodic context released before its release time | bounded, depth 10 (fixed priority, rate monotonic) and 7 (EDF), pass, on the version with drain bits. The first preemption request appears in step 10 |
-| `formal-sched-prove` | the same, unbounded, with lemmas on the first decision stage | undecided at its 480 s limit, run before the drain bits |
-| `formal-sched-induct` | the same, k-induction at depth 6 | base case passes, induction step fails from a state that reset cannot reach, run before the drain bits |
+| `formal-sched-bmc` | the dispatched context is the best ready one, no false preemption request, no entry duplicated or lost, no periodic context released before its release time | bounded, depth 10 (fixed priority, rate monotonic), pass, on the rebuilt scheduler before its last release-queue assertion change, which was not run. The EDF task was stopped at step 5 without a failure |
+| `formal-sched-prove` | the same, unbounded, with lemmas and invariants on context numbers, sorted order, release keys, the running context, the standby and the EDF slices | undecided at its 480 s limit with 38 property outputs proved, on a heavily loaded machine |
+| `formal-sched-induct` | the same, k-induction at depth 6 | stopped before it finished on the rebuilt scheduler, no result |
 | `formal-cmd` | every descriptor retired exactly once and in ring order | unbounded (abc pdr), pass |
 | `formal-cmd` | the consumer index never passes the producer index, records name submitted descriptors, with two jobs in the sequencer model | bounded, depth 24, pass in 12 minutes inside `make formal-cmd` |
 | `formal-pwr` | no quadrant gated while busy, no Q-channel accept with work pending | unbounded, pass |
@@ -122,10 +122,9 @@ The OpenROAD flow scripts (`FLOW_HOME`) and the ASAP7 platform are needed for th
 ## CI
 
 `.ci/run` installs the packages, prints the job count and runs the test command above with it, and prints the run time of the command at the end.
-A run of `.ci/run` on a clean clone of this release with an empty HOME took 38.8 minutes in all on this 8-core machine, with nothing else running. Every unit test passed, of the 30 mutants 23 were killed, 6 proved equivalent and M21 waived, and of the 173 top-level cases one failed, `abort_in_dispatch_cycle`, which is now listed in `dv/xfail.txt` with its reason. That case and `abort_during_record` were then run again on the same build with the new list, and gave XFAIL and PASS. The whole `.ci/run` was not repeated after that change.
-Much of that time goes to the 32x32 array, for which Verilator emits the cell's logic once for each of the 1,024 cells (144 MB of C++ for the array testbench alone).
-Hierarchical verilation in Verilator 5.052 still inlines every cell in the testbench, so it does not shorten these builds, as the CI section of the verification plan describes.
-The time of the test command on a two-core machine has not been measured.
+A run of `.ci/run` on a clean clone of this release's code with an empty HOME took 38 minutes 58 seconds on this 8-core machine, with nothing else running, and used 16,929 seconds of processor time. Every unit test passed except `test-cmd` seed 3, which is listed. Of the 30 mutants 23 were killed, 6 proved equivalent and M21 waived. Of the 194 top-level cases 4 failed that were not yet listed, and 17 listed cases passed. `dv/xfail.txt` and `doc/known_issues.rst` were then brought to that result, and `.ci/run` was not repeated after that change, which touched only those two files and the documents.
+Much of the time goes to the 32x32 array, for which Verilator emits the cell's logic once for each of the 1,024 cells (144 MB of C++ for the array testbench alone). Hierarchical verilation in Verilator 5.052 still inlines every cell in the testbench, so it does not shorten these builds.
+The processor time means that the test command needs at least 141 minutes on a two-core machine, over the 120-minute limit of a CI run there. It has not been run on two cores, and it is listed in `doc/known_issues.rst`.
 The times below were measured on the previous release, on this shared 8-core machine at a load average of 19 to 36, each target alone without the job server and together under `make -j3 JOBS=3` with it, so they are not a clean comparison. `test-seq` now builds three testbenches (two instance numbers and the small configuration), so its figure no longer holds.
 
 | Target | Alone (s) | Under `make -j3` (s) |
