@@ -132,8 +132,8 @@ module mar_sched_budget
   end
 
 `ifndef SYNTHESIS
-  // a first tile start always follows a dispatch; a dispatched job can also end without a tile
-  // (abort, failed load, preemption before its first tile), so a later dispatch replaces it
+  // A first tile start always follows a dispatch. A dispatched job can also end without a tile
+  // (abort, failed load, preemption before its first tile), and a later dispatch then replaces it.
   logic waiting_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
