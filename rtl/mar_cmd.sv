@@ -204,6 +204,7 @@ module mar_cmd
   logic           [          31:0] sem_q              [NumSem];
   logic                            sem_changed;
   logic                            sem_changed_q;
+  logic                            poll_rearm;
 
   // responses
   logic                            done_record;
@@ -493,9 +494,9 @@ module mar_cmd
         if (head_gv && head_grant[c]) head_lock_q[c] <= 1'b1;
         if (issue_here[c]) head_lock_q[c] <= 1'b0;
 
-        // a poll that misses a concurrent semaphore change must poll again
+        // wait polls
         if (res_valid && (res_ctx == CTX_ID_W'(c))) wait_armed_q[c] <= 1'b1;
-        else if (issue_here[c] && !issue_go) wait_armed_q[c] <= sem_changed || sem_changed_q;
+        else if (issue_here[c] && !issue_go) wait_armed_q[c] <= poll_rearm;
         else if (sem_changed) wait_armed_q[c] <= 1'b1;
 
         // job failure state
@@ -606,6 +607,10 @@ module mar_cmd
   );
 
   assign sem_value = sem_q;
+
+  // A semaphore that changes in the compare or issue stage of a missed poll is not seen by it,
+  // so the wait polls again.
+  assign poll_rearm = sem_changed || sem_changed_q;
 
   // retirement and status events
   always_ff @(posedge clk or negedge rst_n) begin

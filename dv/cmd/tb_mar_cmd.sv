@@ -293,11 +293,15 @@ module tb_mar_cmd
   int n_done_reordered;
   int n_resumed_failed;
   int n_rec_err_retired;
+  bit held_abort_bias;
+  int n_poll_race_now;
+  int n_poll_race_prev;
 
   // record status seen per descriptor, and the cycles of the directed abort cases
   mar_status_e rec_seen[NumCtx][MaxDesc];
   bit rec_failed[NumCtx][MaxDesc];
   bit directed;
+  bit dir_poll;
   int dir_ctx;
   int dir_kind0;
   bit dir_eoj0;
@@ -690,6 +694,15 @@ module tb_mar_cmd
     mem[slot] = desc_raw[c][i][LINE_W-1:0];
   endtask
 
+  // the target of wait descriptor i of context c, in its ring slot as well
+  task automatic set_target(int c, int i, logic [31:0] target);
+    logic [ADDR_W-1:0] slot;
+    desc_raw[c][i][32*DW_SEM_TARGET+:32] = target;
+    desc_target[c][i] = target;
+    slot = ctx_cfg[c].ring_base + ADDR_W'(DESC_BYTES * (i % (1 << ctx_cfg[c].ring_log2)));
+    for (int b = 0; b < DESC_BEATS; b++) mem[slot+ADDR_W'(LINE_BYTES*b)] = desc_raw[c][i][LINE_W*b+:LINE_W];
+  endtask
+
   // drive one cycle of stimulus
   task automatic drive();
     time_now = MAX_TIME_W'(cycle);
@@ -738,6 +751,7 @@ module tb_mar_cmd
     if (directed && cycle == phase_start + 2) begin
       dir_bell_at = cycle;
       make_fixed(dir_ctx, 0, dir_kind0, dir_eoj0);
+      if (dir_poll) set_target(dir_ctx, 0, sem_base[desc_sem[dir_ctx][0]] + 1);
       make_fixed(dir_ctx, 1, KindGemm, 1'b1);
       produced[dir_ctx] = 2;
       prod_idx[dir_ctx] = RING_IDX_W'(2);
@@ -762,7 +776,15 @@ module tb_mar_cmd
     end
 
     // software write to a semaphore no descriptor uses
-    if (!directed && urand(0, sem_write_odds - 1) == 0) begin
+    if (directed && dir_poll) begin
+      if (cycle == phase_start + 2 + dir_offset) begin
+        dir_abort_at = cycle;
+        sem_wr_valid = 1'b1;
+        sem_wr_idx = SEM_ID_W'(desc_sem[dir_ctx][0]);
+        sem_wr_value = desc_target[dir_ctx][0];
+        sem_model[desc_sem[dir_ctx][0]] = sem_wr_value;
+      end
+    end else if (!directed && urand(0, sem_write_odds - 1) == 0) begin
       sem_wr_valid = 1'b1;
       sem_wr_idx = SEM_ID_W'(SemSoftware);
       sem_wr_value = $urandom;
@@ -834,7 +856,7 @@ module tb_mar_cmd
 
     // software abort of a context
     if (directed) begin
-      if (cycle == phase_start + 2 + dir_offset) begin
+      if (!dir_poll && cycle == phase_start + 2 + dir_offset) begin
         dir_abort_at = cycle;
         if (!soft_abort(dir_ctx)) fail("directed abort not sent");
       end
@@ -850,6 +872,15 @@ module tb_mar_cmd
       if (held.size() > 0 && urand(0, 2) == 0) c = held[urand(0, held.size()-1)];
       else if (busy.size() > 0 && urand(0, 1) == 0) c = busy[urand(0, busy.size()-1)];
       void'(soft_abort(c));
+    end else if (held_abort_bias && urand(0, 3) == 0) begin
+      int held[$];
+      for (int h = 0; h < NumCtx; h++) begin
+        // a dispatch already offered would take the abort as a running one
+        if (resume_model[h].valid && slot_of(h) < 0 && !ab_pend[h]
+            && !(disp_active && int'(dispatch_ctx) == h))
+          held.push_back(h);
+      end
+      if (held.size() > 0) void'(soft_abort(held[urand(0, held.size()-1)]));
     end
 
     // DMA: one descriptor beat and one done per cycle
@@ -1114,6 +1145,8 @@ module tb_mar_cmd
   task automatic sample ();
     // a semaphore changed while the poll of a blocked wait was in flight
     if (dut.issue_valid && !dut.issue_go && (dut.sem_changed || dut.sem_changed_q)) n_poll_races++;
+    if (dut.issue_valid && !dut.issue_go && dut.sem_changed) n_poll_race_now++;
+    if (dut.issue_valid && !dut.issue_go && !dut.sem_changed && dut.sem_changed_q) n_poll_race_prev++;
 
     // A wait whose counter has reached its target leaves the blocked state within two polls. A
     // wake-up lost to a change during a poll would wait for the next change of any semaphore.
@@ -1492,6 +1525,41 @@ module tb_mar_cmd
     directed = 0;
   endtask
 
+  // Directed: a SEM_WAIT one below its target, then a GEMM. One software write per run brings
+  // the semaphore to the target, a cycle later in every run, so that runs land the change in
+  // each stage of the first poll. No other semaphore changes, so a wake-up lost in a poll is
+  // never repaired by a later change and the wait stays blocked.
+  task automatic run_poll_sweep();
+    directed         = 1;
+    dir_poll         = 1;
+    dir_ctx          = 4;
+    dir_kind0        = KindWait;
+    dir_eoj0         = 1'b1;
+    n_poll_race_now  = 0;
+    n_poll_race_prev = 0;
+    for (dir_offset = 0; dir_offset < 80; dir_offset++) begin
+      dir_abort_at = -1;
+      dir_rec_at   = -1;
+      dir_resp_at  = -1;
+      apply_reset(3);
+      run_phase(2, 3000, -1);
+      if (dir_abort_at < 0 || dir_resp_at < 0) begin
+        fail($sformatf("poll sweep run %0d: write at %0d, record response at %0d", dir_offset,
+                       dir_abort_at, dir_resp_at));
+        break;
+      end
+      if (rec_seen[dir_ctx][0] != ST_OK || rec_seen[dir_ctx][1] != ST_OK)
+        fail($sformatf("poll sweep run %0d: statuses %0d %0d", dir_offset, rec_seen[dir_ctx][0],
+                       rec_seen[dir_ctx][1]));
+    end
+    $display("poll sweep: %0d runs, changes in the issue stage of a missed poll %0d, in the compare stage %0d",
+             dir_offset, n_poll_race_now, n_poll_race_prev);
+    if (n_poll_race_now == 0 || n_poll_race_prev == 0)
+      fail("poll sweep: no semaphore change in the last two stages of a missed poll");
+    directed = 0;
+    dir_poll = 0;
+  endtask
+
   task automatic apply_reset(int cycles);
     @(negedge clk);
     rst_n = 1'b0;
@@ -1572,8 +1640,12 @@ module tb_mar_cmd
     n_resumed_failed = 0;
     n_rec_err_retired = 0;
     directed = 0;
+    dir_poll = 0;
     dir_offset = 0;
     dir_ctx = 0;
+    held_abort_bias = 0;
+    n_poll_race_now = 0;
+    n_poll_race_prev = 0;
 
     apply_reset(4);
 
@@ -1600,6 +1672,14 @@ module tb_mar_cmd
     if (n_decode_pulses != n_status[ST_DECODE_ERROR] || n_decode_pulses == 0)
       fail($sformatf(
            "%0d decode error pulses for %0d records", n_decode_pulses, n_status[ST_DECODE_ERROR]));
+
+    // Aborts of suspended GEMMs depend on a suspend, no dispatch soon after it and a random abort
+    // landing in between, so this run also aborts held contexts at random while they wait.
+    apply_reset(3);
+    sem_write_odds = 200;
+    held_abort_bias = 1;
+    run_phase(60, 200000, -1);
+    held_abort_bias = 0;
 
     $display("records ok=%0d decode_error=%0d dma_error=%0d skipped=%0d", n_status[ST_OK],
              n_status[ST_DECODE_ERROR], n_status[ST_DMA_ERROR], n_status[ST_SKIPPED]);
@@ -1634,6 +1714,9 @@ module tb_mar_cmd
     run_abort_sweep(KindSignal, 1'b0);
     if (n_abort_signal == 0) fail("no SEM_SIGNAL was aborted");
     $display("aborted signals in the sweep=%0d", n_abort_signal);
+
+    // a semaphore change in each stage of a wait's poll
+    run_poll_sweep();
     if (errors != 0) $fatal(1, "FAIL test-cmd seed %0d: %0d errors", seed, errors);
     $display("PASS test-cmd seed %0d", seed);
     $finish;
