@@ -46,6 +46,7 @@ module tb_mar_dma;
   longint unsigned                last_fill = 0;
   localparam logic [CTX_ID_W-1:0] AbortCtx = 5'd7;
   int unsigned abort_kinds[4] = '{0, 0, 0, 0};
+  int unsigned hi_abort_kinds[2] = '{0, 0};
 
   // low-port slots of the aborted context
   function automatic logic [7:0] abort_slots();
@@ -54,6 +55,16 @@ module tb_mar_dma;
       slots[s] = u_dut.slot_valid_q[s] && u_dut.slot_port_q[s] && u_dut.slot_ctx_q[s] == AbortCtx;
     end
     return slots;
+  endfunction
+
+  // high-port commands of the aborted context accepted and not yet handed a burst
+  function automatic bit hi_waiting();
+    for (int s = 0; s < 8; s++) begin
+      if (u_dut.slot_valid_q[s] && !u_dut.slot_port_q[s] && u_dut.slot_ctx_q[s] == AbortCtx
+          && !u_dut.slot_issued_q[s] && !u_dut.rd_issue[s] && !u_dut.wr_issue[s])
+        return 1;
+    end
+    return 0;
   endfunction
 
   // watched commands accepted that have presented no burst yet
@@ -253,7 +264,7 @@ module tb_mar_dma;
       '{6, 7, 4095, 12'hffc}
   };
 
-  localparam int unsigned Phases = 19;
+  localparam int unsigned Phases = 20;
 
   initial begin
     int unsigned seed;
@@ -409,6 +420,58 @@ module tb_mar_dma;
           for (int k = 0; k < 4; k++) begin
             if (abort_kinds[k] == 0) $fatal(1, "no abort of kind %0d", k);
           end
+        end
+
+        // Aborts while a descriptor fetch or record of the same context is accepted in that cycle
+        // or waits for its burst behind slow address channels. Those commands must complete.
+        19: begin
+          name = "abort beside the high port";
+          sb.watching = 1;
+          sb.watch_ctx = AbortCtx;
+          for (int round = 0; round < 16; round++) begin
+            int unsigned kind;
+            int unsigned guard;
+            bit          fired;
+            kind = round % 2;
+            knobs(70, 20);
+            u_axi.ar_ready_pct = 15;
+            u_axi.aw_ready_pct = 15;
+            for (int n = 0; n < 8; n++) begin
+              c = sb.make_random_2d((n % 2 == 0) ? DMA_LOAD : DMA_STORE);
+              c.ctx = 5'd2;
+              sb.issue(PortLo, c);
+              if (n % 4 == 0) begin
+                c = sb.make_random_2d((n % 8 == 0) ? DMA_STORE : DMA_LOAD);
+                c.ctx = AbortCtx;
+                sb.issue(PortLo, c);
+              end
+              c = (n % 2 == 0) ? sb.make_record() : sb.make_desc();
+              c.ctx = AbortCtx;
+              sb.issue(PortHi, c);
+            end
+            fired = 0;
+            guard = 0;
+            while (!fired && guard < 5000) begin
+              @(negedge clk);
+              guard++;
+              if (kind == 0) fired = hi_cmd_valid && hi_cmd_ready && hi_cmd.ctx == AbortCtx;
+              else fired = hi_waiting();
+            end
+            if (fired) begin
+              hi_abort_kinds[kind]++;
+              abort_ctx   = AbortCtx;
+              abort_valid = 1'b1;
+              @(negedge clk);
+              abort_valid = 1'b0;
+            end
+            wait_done(name);
+            sb.check_abort(name);
+          end
+          sb.watching = 0;
+          $display("abort beside the high port: %0d at a high-port acceptance, %0d with one waiting",
+                   hi_abort_kinds[0], hi_abort_kinds[1]);
+          if (hi_abort_kinds[0] == 0 || hi_abort_kinds[1] == 0)
+            $fatal(1, "no abort met a high-port command of its context in acceptance or waiting");
         end
 
         // load throughput at 200-cycle latency without backpressure
