@@ -95,9 +95,6 @@ module mar_cmd
   logic           [      CntW-1:0] compl_cnt_q        [NumCtx];
   logic           [DESC_SLOTS-1:0] slot_full_q        [NumCtx];
   logic           [DESC_SLOTS-1:0] slot_err_q         [NumCtx];
-  logic           [    NumCtx-1:0] fetch_left_q;
-  logic           [    NumCtx-1:0] fetch_left_now;
-  logic           [    NumCtx-1:0] fetch_left_next;
 
   // head descriptor
   mar_cmd_head_t                   head_q             [NumCtx];
@@ -239,7 +236,7 @@ module mar_cmd
           && head_go[c] && local_head[c] && !head_lock_q[c]
           && !(dispatch_valid && (dispatch_ctx == CTX_ID_W'(c)))
           && ((head_q[c].kind != HEAD_WAIT) || skip_q[c] || abort_arm_q[c] || wait_armed_q[c]);
-      fetch_req[c]  = ctx_cfg[c].enable && fetch_left_q[c]
+      fetch_req[c]  = ctx_cfg[c].enable && (fetch_idx_q[c] != prod_idx[c])
           && (fetch_cnt_q[c] != SlotsFull);
       dec_req[c]    = !head_valid_q[c] && !dec_busy_q[c]
           && (slot_full_q[c][issue_idx_q[c][0]] || slot_err_q[c][issue_idx_q[c][0]]);
@@ -436,26 +433,6 @@ module mar_cmd
       // a resume point is dropped when its descriptor is retired
       clr_set[c] = (fin_here[c] && (ctx_resume[c].valid || done.suspended))
           || (issue_here[c] && issue_go && issue_abort && ctx_resume[c].valid);
-    end
-  end
-
-  // The producer compare is registered to keep it off the path through the fetch arbiter. The
-  // flag lags a doorbell by one cycle and never runs ahead of the producer, which only moves
-  // forward.
-  always_comb begin
-    for (int c = 0; c < NumCtx; c++) begin
-      fetch_left_now[c]  = (fetch_idx_q[c] != prod_idx[c]);
-      fetch_left_next[c] = (fetch_idx_q[c] + 1'b1 != prod_idx[c]);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fetch_left_q <= '0;
-    end else begin
-      for (int c = 0; c < NumCtx; c++) begin
-        fetch_left_q[c] <= fetch_here[c] ? fetch_left_next[c] : fetch_left_now[c];
-      end
     end
   end
 
