@@ -19,14 +19,14 @@ Failing tests
      - The discipline model finds the ABORT at cycle 313 hitting descriptor 6 under the stated abort rule, while descriptor 4 is retired as SW_ABORT. ``mar_cmd`` follows the rule in ``test-cmd``. Not diagnosed whether the case's timing or the engine is at fault.
    * - ``budget_preempt_same_tile_before``, ``review_e6_overrun_at_resume``
      - ERR_STATUS reads 0 and ``irq_err`` stays low where the cases expect the overrun bit. The budget is now counted from a job's first tile start, and the saved budget of ``review_e6_overrun_at_resume`` was read on the earlier engine. Not diagnosed further.
-   * - ``test-cmd`` seed 3
-     - Every check passes, but the random runs reach no abort of a suspended GEMM, which the test requires, since aborts of GEMMs dispatched behind an END_OF_JOB record now hit them and the random sequence differs. Seeds 1 and 2 reach it (3 and 1). The seed prints XFAIL.
    * - ``preempt_release_k1024``, ``review_c1_fp8_by_fp8``, ``review_c1_int8_by_fp8_and_half``, ``review_c5_equal_keys_resume``, ``review_c6_two_preemptors``, ``review_e7_standby_slverr``, ``review_e10_half_to_full``, ``pool_s1_standby_kept``, ``pool_third_preempts_second``
      - Standby loads are not connected and the next job waits for an idle sequencer, so preempting first tiles start 470 to 3,556 cycles after the running tile's end against 64 (see Missed targets). In ``review_c6_two_preemptors`` and ``pool_third_preempts_second`` a preemption the case expects does not happen.
    * - ``review_e9_abort_standby``, ``review_e15_standby_dispatched``, ``pool_standby_replaced``
      - ``irq_err`` is raised where the case expects no error, with standby loads not connected. Not diagnosed.
    * - ``pool_s4_budget_from_first_tile``
      - The job is retired as BUDGET_ABORT and its output is not written, where the case expects it to complete. Not diagnosed.
+   * - ``test-dma`` seed 2
+     - In the phase that aborts a context beside its descriptor fetches and records, with AR and AW ready in 15% of cycles, the read-beat assertion of ``mar_dma_rd`` (RLAST against the tracker's last beat) fails. It fails at the same cycle when the phase makes no abort, so it comes from the slow address channels and not from the abort. Not diagnosed. Seed 1 passes the phase, with 8 aborts at a high-port acceptance and 8 with a high-port command waiting. The seed prints XFAIL.
    * - ``review_d7_d8_nongemm_order``
      - Context 1's STATUS reads 0x31 at cycle 2,377 where the case expects a state field of 0. Not diagnosed.
    * - ``fmt_switch_one_ctx``, ``fmt_switch_ctx``
@@ -50,7 +50,7 @@ Missed targets
    * - Coverage
      - ``make coverage`` was run on this release without the top-level cases and only on the units it does not change (``make coverage COVERAGE_TOP=0``), so the total and the plan points are not known, and sched, cmd, seq, post and top were not measured. Every measured unit is above 90% for lines and branches except the common wrappers, at 73.0% of lines and 85.7% of branches, because ``mar_sync`` and ``mar_reset_sync`` are instantiated only in ``mar_top`` and no unit test reaches them. Never reached: those two modules, the read-back of DISCIPLINE, STATUS, IRQ_ENABLE and ERR_ENABLE and two default arms in ``mar_regs``, the default arms of a state ``case`` in ``mar_feed``, ``mar_feed_fetch`` and ``mar_pwr``, and the age-limit ``else`` arm in ``mar_spad``.
    * - Timing closure
-     - ``make synth-regs`` meets the slow corner with +563.68 ps at 77,619 cells and ``make synth-seq`` with +215.25 ps at 34,910 cells, the latter on the sequencer before the post byte offset was added. ``make synth-sched`` met it with +39.75 ps on the version before the drain bits, and the rebuilt scheduler, whose EDF choice compares every context's deadline in two stages, has not been synthesized. ``mar_cmd`` gave +1 ps in an earlier release and was not synthesized after its split. The other ``synth-<unit>`` targets and the whole-engine ``make synth`` have given no figure yet, so no path between units or at the array edge has been timed.
+     - ``make synth-regs`` meets the slow corner with +563.68 ps at 77,619 cells and ``make synth-seq`` with +215.25 ps at 34,910 cells, the latter on the sequencer before the post byte offset was added. ``make synth-sched`` met it with +39.75 ps on the version before the drain bits, and the rebuilt scheduler, whose EDF choice compares every context's deadline in two stages, has not been synthesized. ``make synth-cmd`` on the split ``mar_cmd`` gives 73,093 cells (8 macros) and misses the slow corner by 124.01 ps. The worst path runs from the ``prod_idx`` input through the compare with each context's fetch index, the fetch arbiter of ``mar_cmd_port`` and the increment of ``fetch_idx_q``, and the next two paths end in ``fetch_idx_q`` and the port's index register in the same way. Registering the compare was tried once and gave -155.69 ps at 73,700 cells, because synthesis merged the increment into the registered compare and put the arbiter ahead of it again, so that change was taken back. The other ``synth-<unit>`` targets and the whole-engine ``make synth`` have given no figure yet, so no path between units or at the array edge has been timed.
    * - Layout
      - Only ``mar_cell`` and ``mar_pwr`` have been laid out. ``make pnr-seq``, run on the previous release's ``mar_seq``, stopped in clock-tree synthesis when hold repair reached the flow's buffer limit after 6,908 buffers, with a worst hold slack of -81 ps on paths from the ``job`` inputs straight into the job registers. Those inputs were timed from the bare clock port with a 37.5 ps minimum input delay, so they looked early by the whole insertion delay of the tree. ``syn/constraint.sdc`` now takes the port delays from the clock pin of one register of the unit, which models the engine's driving flop on the same tree, and ``make pnr-seq`` has no result with it yet. ``make pnr-cmd`` stopped after synthesis in two attempts: 440,705 cells with the descriptor buffer in flops, then 72,830 cells with it on eight ``fakeregfile_128x64`` macros, over the 40,000-cell limit above which a unit is laid out at reduced size. No reduced-size layout of ``mar_cmd`` was made.
    * - Netlist simulation
@@ -85,14 +85,10 @@ Weaknesses
 
    * - Item
      - State
-   * - Semaphore wait re-arm
-     - A copy of ``mar_cmd`` without the re-arm of a blocked SEM_WAIT after a missed poll passed ``test-cmd`` seeds 1 and 2, so the unit test does not reach that race.
-   * - DMA abort of command-port work
-     - A copy of ``mar_dma`` whose abort also cancels descriptor fetches and records passed ``test-dma``. Only an assertion in ``mar_dma`` catches it.
    * - Quadrant state across jobs
      - A quadrant found idle by the next GEMM is not reset again. The array holds no state across tiles, and the top-level cases pass, but no test targets it.
    * - Module size
-     - ``mar_seq.sv`` (996 lines) and ``mar_seq_issue.sv`` (793 lines) are over the 600-line guide and are not split. ``mar_sched.sv`` is split into ``mar_sched.sv`` (716 lines with its ports and declarations), ``mar_sched_order.sv``, ``mar_sched_decide.sv`` and ``mar_sched_budget.sv``, and ``mar_cmd.sv`` into ``mar_cmd.sv`` (721 lines), ``mar_cmd_port.sv`` and ``mar_cmd_sem.sv``.
+     - ``mar_seq.sv`` (996 lines) and ``mar_seq_issue.sv`` (793 lines) are over the 600-line guide and are not split. ``mar_sched.sv`` is split into ``mar_sched.sv`` (716 lines with its ports and declarations), ``mar_sched_order.sv``, ``mar_sched_decide.sv`` and ``mar_sched_budget.sv``, and ``mar_cmd.sv`` into ``mar_cmd.sv`` (729 lines), ``mar_cmd_port.sv`` and ``mar_cmd_sem.sv``.
    * - Synthesized netlist
      - Only the small configuration's netlist has been simulated (see Missed targets).
    * - Standby in the sequencer

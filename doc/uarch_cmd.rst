@@ -361,6 +361,7 @@ It also checks these rules:
 
 A first run is cut by a reset in mid-traffic, and two further runs go to completion, the last with a software write to an unused semaphore every few cycles, so that semaphore changes land during the polls of blocked waits.
 A wait whose counter has reached its target must leave the blocked state within two polls.
+A fourth run also aborts, in one cycle in four, a context whose GEMM is suspended and neither held by the sequencer model nor offered for dispatch, because the random aborts alone reach that case on some seeds only.
 The test fails if any of these cases is not reached: a suspend, a resume, a resume clear, a standby job, two jobs in the sequencer, a ``done`` ahead of an earlier dispatched job's, a resumed GEMM retired with an error or an abort, a failed record write, an abort of a running job, of a job not yet taken by the sequencer, of a suspended GEMM and of a SEM_WAIT, an ignored abort and a DMA abort.
 
 Four directed sweeps follow on one context, with fixed DMA latencies (4 cycles for a fetch, 40 for a record).
@@ -370,6 +371,12 @@ The expected statuses follow the table of concurrent requests in the interface s
 An ABORT in the dispatch cycle of descriptor 1 or later aborts descriptor 1. Before that dispatch, an ABORT in the record's life of an END_OF_JOB descriptor is ignored, and one in the record's life of a descriptor without END_OF_JOB aborts descriptor 1.
 The SEM_SIGNAL must add one to its counter whether it is retired as OK or as SW_ABORT.
 Each sweep must have descriptor 1 dispatched within the record's life, so that one ABORT lands in its dispatch cycle, and the test fails unless, behind an END_OF_JOB record, at least one ABORT is ignored before that dispatch and one hits descriptor 1 after it, and the SEM_SIGNAL is aborted in at least one run.
+
+A fifth sweep covers the re-poll of a wait.
+Descriptor 0 is a SEM_WAIT with END_OF_JOB whose target is one above its semaphore, and descriptor 1 a GEMM with END_OF_JOB.
+Each of 80 runs makes one software write that brings the semaphore to the target, one cycle later than the run before, and no other semaphore changes.
+A wake-up lost in a poll is therefore never repaired by a later change, and the wait stays blocked until the wake-up limit fails the run.
+The sweep fails unless at least one write lands in the compare stage of a poll that misses and one in its issue stage.
 
 .. list-table:: Unit test results (shipped configuration, last run, random runs only)
    :header-rows: 1
@@ -427,4 +434,5 @@ The abort check accepts any descriptor of the window that was already fetched wh
 
 Faults were planted one at a time in a copy of the RTL.
 END_OF_JOB issued at dispatch, a dispatch without its resume point, aborts that arm only a suspended head, a standby job offered again without standby moving and an aborted GEMM retired with the status of its ``done`` were each detected on the release before the abort rule changed.
-Removing the re-arm of a wait whose poll met a semaphore change was not detected by seeds 1 and 2, because the next change of any semaphore polls the wait again well within the wake-up limit of the test.
+Removing the re-arm of a wait whose poll met a semaphore change was not detected by the random runs of seeds 1 and 2, because the next change of any semaphore polls the wait again well within the wake-up limit of the test.
+The poll sweep was added for it, and mutant M37 keeps the re-arm only for two changes in a row.
