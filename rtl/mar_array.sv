@@ -391,9 +391,7 @@ module mar_array
         assign top_row[j] = quad_iso[Quad] ? '0 : sum_out[i][j];
       end
 
-      mar_cell #(
-          .CFG(CFG)
-      ) u_cell (
+      mar_cell u_cell (
           .clk        (group_clk[Group]),
           .rst_n      (quad_reset_n[Quad]),
           .a_in       (a_in[i][j].opd),

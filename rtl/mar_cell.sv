@@ -1,11 +1,6 @@
 module mar_cell
   import mar_pkg::*;
-#(
-    // the cell is the same in every configuration
-    /* verilator lint_off UNUSEDPARAM */
-    parameter mar_cfg_t CFG = MAR_CFG_FULL
-    /* verilator lint_on UNUSEDPARAM */
-) (
+(
     input logic clk,
     input logic rst_n,
 

@@ -50,9 +50,7 @@ module tb_mar_cell;
   logic         [     31:0] add_y;
   logic         [     31:0] add_sum;
 
-  mar_cell #(
-      .CFG(MAR_CFG_FULL)
-  ) u_dut (
+  mar_cell u_dut (
       .clk        (clk),
       .rst_n      (rst_n),
       .a_in       (a_in),
