@@ -21,13 +21,15 @@ An idle unit can also take a standby job, run its setup and load only the strips
                  +-> blocks and vectors (mar_seq_out) ------+
                        stores, bias, scale, output halves
 
-The unit is built from ``mar_seq`` (job control, constants, resume arithmetic, DMA arbitration) and five sub-modules:
+The unit is built from ``mar_seq`` (job control, DMA arbitration) and these sub-modules:
 
 .. list-table::
    :header-rows: 1
 
    * - Module
      - Contents
+   * - ``mar_seq_setup``
+     - Setup cycles. Job constants, window regions, the serial multiplies and the first visit of both walks, at the resume point for a resumed job.
    * - ``mar_seq_loop``
      - Loop counters of one walk through the tiles (N block, M block, K chunk, M tile, N tile), with the edge flags, the ragged ``m_valid`` and ``n_valid`` and the chunk length.
    * - ``mar_seq_load``
@@ -35,11 +37,17 @@ The unit is built from ``mar_seq`` (job control, constants, resume arithmetic, D
    * - ``mar_seq_track``
      - Completion tracker. Turns out-of-order DMA completions into an in-order count of loaded strips.
    * - ``mar_seq_issue``
-     - Tile walk. Issues tile and post commands, counts strip releases and passes over the finished tiles of a resumed visit.
+     - Tile issue. Decides each dispatch, holds the tile command register, and builds the tile command and the resume record.
+   * - ``mar_seq_walk``
+     - Tile walk. Position, strip and output buffer addresses, tags and post command fields of the next tile, and the pass over the finished tiles of a resumed visit.
+   * - ``mar_seq_inflight``
+     - Accepted tiles until their post command is done. Holds the start, feed and post queues and the strip release counts, and builds the post command.
    * - ``mar_seq_out``
      - Output block stores, bias and scale loads, and the ordering of post commands against them.
 
 ``mar_seq_loop`` is instantiated twice, once per walk, and ``mar_seq_track`` once per operand.
+``mar_seq_walk`` and ``mar_seq_inflight`` sit inside ``mar_seq_issue``.
+``mar_seq_pkg`` holds the structures passed between the sub-modules (job constants, first visit, tile position, feed and post entries).
 All sizes below are for the shipped configuration (``ARRAY_DIM`` = 32).
 TM and TN are the tile rows and columns of the shape: 32 and 32 for full, 16 and 32 for half, 16 and 16 for quarter.
 

@@ -1,6 +1,7 @@
 rtl/mar_pkg.sv
 rtl/mar_cmd_pkg.sv
 rtl/mar_regs_pkg.sv
+rtl/mar_seq_pkg.sv
 rtl/mar_ram_sp.sv
 rtl/mar_ram_1r1w.sv
 rtl/mar_clock_gate.sv
@@ -23,11 +24,14 @@ rtl/mar_cmd_port.sv
 rtl/mar_cmd_sem.sv
 rtl/mar_cmd.sv
 rtl/mar_seq_loop.sv
-rtl/mar_seq_load.sv
-rtl/mar_seq_issue.sv
-rtl/mar_seq_out.sv
 rtl/mar_seq_queue.sv
 rtl/mar_seq_track.sv
+rtl/mar_seq_load.sv
+rtl/mar_seq_walk.sv
+rtl/mar_seq_inflight.sv
+rtl/mar_seq_issue.sv
+rtl/mar_seq_out.sv
+rtl/mar_seq_setup.sv
 rtl/mar_seq.sv
 rtl/mar_seq_dual.sv
 rtl/mar_dma_rd.sv

@@ -4,7 +4,9 @@ export DESIGN_NAME = mar_seq_dual
 export DESIGN_NICKNAME = mar_seq_dual
 export PLATFORM = asap7
 
-export VERILOG_FILES = $(addprefix $(MAR_ROOT)/rtl/,mar_pkg.sv mar_fifo.sv mar_seq_loop.sv mar_seq_load.sv mar_seq_issue.sv mar_seq_out.sv mar_seq_queue.sv mar_seq_track.sv mar_seq.sv mar_seq_dual.sv)
+export VERILOG_FILES = $(addprefix $(MAR_ROOT)/rtl/,mar_pkg.sv mar_seq_pkg.sv mar_fifo.sv mar_seq_loop.sv \
+                       mar_seq_queue.sv mar_seq_track.sv mar_seq_load.sv mar_seq_walk.sv mar_seq_inflight.sv \
+                       mar_seq_issue.sv mar_seq_out.sv mar_seq_setup.sv mar_seq.sv mar_seq_dual.sv)
 export VERILOG_DEFINES = -DSYNTHESIS
 export SDC_FILE = $(MAR_ROOT)/syn/constraint.sdc
 
