@@ -144,6 +144,10 @@ A command that reports an error must have presented no burst and left its scratc
 High-port commands of the aborted context must complete without error, and any error report fails the run.
 The phase fails unless some command is cancelled and some command that was on the bus at its abort completes.
 Two faults were planted on copies with the assertions compiled out: an abort that ignores a burst handed over in the abort cycle failed the test, but an abort that also cancels high-port commands passed it, because no descriptor fetch or record was waiting without a burst at any abort, and only the assertion on the abort catches that fault.
+A second abort phase was added for it, with AR and AW ready in 15% of cycles so that descriptor fetches and records of the aborted context wait for their bursts.
+It aborts the context in the cycle one of its high-port commands is accepted, or while one is accepted and has handed no burst over, eight times each, and fails unless both moments occur.
+Mutants M38 and M39 cancel high-port commands in the slots and at acceptance.
+With seed 2 the phase stops on the read-beat assertion of ``mar_dma_rd``, also when it makes no abort, which is listed in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -160,6 +164,8 @@ Two faults were planted on copies with the assertions compiled out: an abort tha
      - One failing burst among twelve commands, for a load, a store and a descriptor fetch
    * - abort
      - Twelve aborts of one context while another context's loads and stores run, each with six loads and stores and three descriptor fetches or records of the aborted context: once two accepted commands have presented no burst (long latency, every read outstanding), in the cycle a command's first burst is presented on AR or AW, in the cycle a command's first burst enters the address queue, and in the cycle a command is accepted
+   * - abort beside the high port
+     - Sixteen aborts of one context, each among eight loads and stores of another context, two of its own and four descriptor fetches and four records of its own, alternately in the cycle one of its high-port commands is accepted and while one waits without a burst
    * - throughput
      - A 32 KiB load at 200-cycle latency without backpressure
    * - reset
