@@ -85,8 +85,8 @@ Weaknesses
 
    * - Item
      - State
-   * - Mutants M37 to M40
-     - Added for races that no test reached: the re-arm of a wait after a missed poll (M37, ``test-cmd`` poll sweep), an abort that also cancels descriptor fetches and records in the slots or at acceptance (M38 and M39, the second abort phase of ``test-dma``), and a tile queue one entry shallower, which only the six- and seven-tile rounds of the feed's flush depth phase can see (M40). The new test parts reach their races (the poll sweep sees a change in the compare and in the issue stage of a missed poll on every seed, the ``test-dma`` phase makes 8 aborts of each kind on seed 1), but the mutant runs did not finish on this machine before the release, so no kill is shown yet.
+   * - Mutant M40
+     - Added for the six- and seven-tile flushes of the feed, which only the last rounds of the flush depth phase of ``test-feed`` reach: a tile queue one entry shallower. Its run was stopped before it finished, so no kill is shown yet. M37 (wait re-arm), M38 and M39 (an abort that also cancels descriptor fetches and records) were killed by the new parts of ``test-cmd`` and ``test-dma``.
    * - Quadrant state across jobs
      - A quadrant found idle by the next GEMM is not reset again. The array holds no state across tiles, and the top-level cases pass, but no test targets it.
    * - Module size

@@ -52,7 +52,7 @@ Figures come from the make target named in each row, run on the shipped configur
 | Start of a preempting job's first tile after the running tile's end | at most 64 cycles | missed: over all 980 changes of job between contexts, 86 to 6,463 cycles from the running tile's end and 1 to 309 from the last of the tile end, the decision, its descriptor and first-tile operands and its quadrants, because standby loads are not connected and the next job waits for an idle sequencer | `make test-top` (its `start_bound` line) |
 | Dynamic power with 50% zero INT8 activations against dense random data | at least 25% lower | 38.1% lower on an 8x8 array of the current cell (gate-level simulation, TT corner, before placement), a reduced-size result. The 32x32 array was not measured, because linking its netlist in OpenSTA alone took 8.4 GB and 14 minutes and its Verilator build for `make power-full` had not finished after 45 minutes on this machine | `make power` |
 | Toggles in the array and post-processing while idle | none | no change in any of 175,881 traced signals over 10,000 idle cycles after jobs with every quadrant off, over 2,500 cycles with every quadrant powered and gated while a periodic job waits, and over 10,000 cycles while a context is blocked (the check sees 4.5 million changes in a window over a running tile) | `make test-top` (cases `idle_after_jobs`, `idle_between_periodic_jobs`, `idle_blocked_wait`) |
-| Mutants | 30 drawn, each killed or proved equivalent, at most two waived | 23 killed, 6 proved equivalent with eqy, 1 waived (M21, proof unfinished). Rows M37 to M40, added for races that no test reached, have no result yet | `make mutants` |
+| Mutants | 30 drawn, each killed or proved equivalent, at most two waived | 23 killed, 6 proved equivalent with eqy, 1 waived (M21, proof unfinished). Of rows M37 to M40, added for races that no test reached, M37, M38 and M39 were killed (`python3 dv/mutants/run.py --ids "M37 M38 M39"`) and M40 has no result yet | `make mutants` |
 | DMA load streaming rate, 32 KiB at 200-cycle latency | 32 B per cycle peak | 32.0 B per cycle from first to last line | `make test-dma` |
 | Worst setup slack at 1.876 ns, slow corner, after synthesis and before placement | 0 ps or more | `mar_regs` +563.68 ps (77,619 cells), `mar_seq` +215.25 ps (34,910 cells, before the post byte offset), `mar_cell` +528 ps (with FP8) in an earlier run. `mar_cmd` -124.01 ps (73,093 cells, missed, see the known issues). `mar_sched` +39.75 ps was measured before this release's rework and was not run again. The other units and the whole engine have no figure yet | `make synth-regs JOBS=2`, `synth-seq`, `synth-cell`, `synth-sched`, `synth-cmd` |
 
