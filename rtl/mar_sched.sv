@@ -54,7 +54,6 @@ module mar_sched
 
     // standby prefetch ahead of a release
     input  logic [REL_TIME_W-1:0] lead_time,
-    input  logic [    NumCtx-1:0] ctx_preloaded,
     output logic                  standby_valid,
     output logic [  CTX_ID_W-1:0] standby_ctx,
     output logic                  standby_preempt,
@@ -602,10 +601,9 @@ module mar_sched
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // mar_seq stops at its own tile boundaries, and the pool keeps a loaded standby for as long as
-  // it is named, so neither input steers the scheduler
+  // mar_seq stops at its own tile boundaries, so the input does not steer the scheduler
   logic unused_inputs;
-  assign unused_inputs = tile_boundary ^ (|ctx_preloaded);
+  assign unused_inputs = tile_boundary;
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS

@@ -135,7 +135,10 @@ module mar_top
   logic                                        deadline_err;
   logic                                        standby_valid;
   logic           [   CTX_ID_W-1:0]            standby_ctx;
+  // the one-instance sequencer ties it low and the scheduler does not read it
+  /* verilator lint_off UNUSEDSIGNAL */
   logic           [     NumCtx-1:0]            ctx_preloaded;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                        decision_valid;
   logic                                        decision_none;
   logic           [   CTX_ID_W-1:0]            decision_ctx;
@@ -355,7 +358,6 @@ module mar_top
       .preempt_req      (preempt_req),
       .tile_boundary    (tile_boundary),
       .lead_time        (lead_time),
-      .ctx_preloaded    (ctx_preloaded),
       .standby_valid    (standby_valid),
       .standby_ctx      (standby_ctx),
       .standby_preempt  (sched_standby_preempt),

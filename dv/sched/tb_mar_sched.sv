@@ -37,7 +37,6 @@ module tb_mar_sched;
   logic                          preempt_req;
   logic                          tile_boundary;
   logic         [REL_TIME_W-1:0] lead_time;
-  logic         [    NumCtx-1:0] ctx_preloaded;
   logic                          standby_valid;
   ctx_id_t                       standby_ctx;
   logic         [    NumCtx-1:0] deadline_passed;
@@ -83,7 +82,6 @@ module tb_mar_sched;
       .preempt_req      (preempt_req),
       .tile_boundary    (tile_boundary),
       .lead_time        (lead_time),
-      .ctx_preloaded    (ctx_preloaded),
       .standby_valid    (standby_valid),
       .standby_ctx      (standby_ctx),
       .standby_preempt  (standby_preempt),
@@ -179,7 +177,6 @@ module tb_mar_sched;
   // standby: the first queued release within the lead time whose job would preempt, with the
   // running keys and the time base of the cycle before
   logic         [REL_TIME_W-1:0] v_lead;
-  logic         [    NumCtx-1:0] v_preloaded;
   time_t                         horizon;
   logic         [    PRIO_W-1:0] prev_run_prio;
   logic         [REL_TIME_W-1:0] prev_run_period;
@@ -633,7 +630,6 @@ module tb_mar_sched;
     v_issue_eoj  <= rst_n ? ctx_issue_eoj : '0;
     v_moved      <= rst_n ? v_issue_eoj : '0;
     v_lead       <= rst_n ? lead_time : '0;
-    v_preloaded  <= rst_n ? ctx_preloaded : '0;
     for (int c = 0; c < NumCtx; c++) v_period_prev[c] <= v_cfg[c].period;
   end
 
@@ -678,7 +674,6 @@ module tb_mar_sched;
     ctx_issue_eoj = '0;
     tile_boundary = 1'b0;
     lead_time = '0;
-    ctx_preloaded = '0;
     check_latency = 1'b1;
     start_manual = 1'b0;
     start_manual_valid = 1'b0;
@@ -1549,8 +1544,6 @@ module tb_mar_sched;
       if ($urandom_range(0, 499) == 0) sched_discipline = mar_disc_e'($urandom_range(0, 3));
       if ($urandom_range(0, 999) == 0) prescaler = 16'($urandom_range(0, 3));
       if ($urandom_range(0, 499) == 0) lead_time = 32'($urandom_range(0, 600));
-      if (standby_valid && $urandom_range(0, 15) == 0) ctx_preloaded[standby_ctx] = 1'b1;
-      if ($urandom_range(0, 99) < 3) ctx_preloaded[$urandom_range(0, NumCtx-1)] = 1'b0;
       if ($urandom_range(0, 1999) == 0) begin
         time_wr_value = 48'hffff_ffff_ff00 + 48'($urandom_range(0, 511));
         time_wr_valid = 1'b1;

@@ -26,8 +26,7 @@ module mar_sched_formal
     input logic         [  CTX_ID_W-1:0] job_done_ctx,
     input logic         [           3:0] ctx_issue_eoj,
     input logic                          tile_boundary,
-    input logic         [REL_TIME_W-1:0] lead_time,
-    input logic         [           3:0] ctx_preloaded
+    input logic         [REL_TIME_W-1:0] lead_time
 );
 
   // small configuration with a 6-bit time base, used by the proof only
@@ -103,7 +102,6 @@ module mar_sched_formal
       .preempt_req      (preempt_req),
       .tile_boundary    (tile_boundary),
       .lead_time        (lead_time),
-      .ctx_preloaded    (ctx_preloaded),
       .standby_valid    (standby_valid),
       .standby_ctx      (standby_ctx),
       .standby_preempt  (standby_preempt),
