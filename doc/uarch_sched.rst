@@ -76,9 +76,6 @@ Ports
    * - ``lead_time``
      - in
      - LEAD_TIME in time-base ticks.
-   * - ``ctx_preloaded``
-     - in
-     - Not used. A loaded standby stays named for as long as it qualifies.
    * - ``standby_valid``, ``standby_ctx``, ``standby_preempt``
      - out
      - The context whose first tile should be loaded next, and whether it would preempt the running job (see `Standby`_).
@@ -297,7 +294,7 @@ The choice is made in this order:
 
 Otherwise, and while no job runs, ``standby_valid`` is low.
 A standby that stops qualifying is no longer named.
-A loaded standby stays named for as long as it qualifies, so ``ctx_preloaded`` does not move the choice on.
+A loaded standby stays named for as long as it qualifies.
 
 The chain half takes two cycles in ``mar_sched_release``.
 In the first cycle every chain forms its eligibility bit, using the time base and LEAD_TIME of the cycle before and the running keys of the cycle before, which are registered for the preemption compare.
@@ -314,11 +311,12 @@ A job is charged from the registered ``job_start_valid`` of its first tile after
 So the previous job is charged up to the cycle in which the next one starts, including its own last tile and drain.
 The count is saved per context in a 1R1W RAM when the charge ends and read at the next dispatch of the same context, so the count covers the whole job across preemptions.
 It restarts at zero for a new job, that is when the context's next job arrives, also when the arrival falls in the cycle of the dispatch or of the start.
+A job stays new until its first tile starts, because a dispatch can end without a tile (a preemption, an abort or a failed load before the first tile), and the RAM word of its context then still holds an earlier job's count.
 ``overrun_err`` pulses once when the count passes a nonzero BUDGET, also when a resumed job starts exactly at BUDGET.
 ``deadline_err`` pulses once per charge when the charged job's held deadline has passed, from its first tile start.
 
-An assertion checks that a dispatched job starts before the next dispatch.
-Until the sequencer pool reports first tile starts, ``mar_top`` drives ``job_start_valid`` from the dispatch handshake, so the count begins at the dispatch.
+An assertion checks that every first tile start follows a dispatch.
+With one sequencer instance, ``mar_top`` reports the first tile that starts after a dispatch, which belongs to the dispatched job.
 
 Time base
 ---------
@@ -430,6 +428,10 @@ Verification
      - ``test-sched``
    * - A job whose first tile starts 20 cycles after its dispatch passes a BUDGET of 10 about 10 cycles after the start, and a job is charged until the next start or its own done
      - ``test-sched`` (directed, and every overrun of the random traffic against a model of the charge)
+   * - A job stopped by a preemption before its first tile, with an earlier job's count of 40 in its RAM word, passes a BUDGET of 10 about 10 cycles after its first tile starts at the next dispatch
+     - ``test-sched`` (directed, fails when the job is taken as started at its first dispatch)
+   * - Random traffic in which a job's first tile starts 0 to 8 cycles after its dispatch, and a preemption stops some jobs before their first tile
+     - ``test-sched`` (at least 20 such stops per run)
    * - A dispatch names the best ready context of two cycles before
      - ``formal-sched-bmc``
 
@@ -455,9 +457,9 @@ The environment is constrained as follows:
 * ``job_stop`` is only asserted while a context runs. It is not tied to ``preempt_req``, so a job may stop at any cycle of the request.
 * ``job_done_valid`` names a context whose job has stopped and has had no done, at the earliest in the cycle of the stop.
 * ``ctx_issue_eoj`` comes from a context that has been pending for two cycles, did not arrive in the same cycle, and did not issue in the cycle before.
-* ``job_start_valid`` and ``job_start_ctx`` follow the dispatch handshake, as ``mar_top`` connects them in this release.
+* ``job_start_valid`` and ``job_start_ctx`` follow the dispatch handshake. The budget outputs do not steer the decision, so the properties do not depend on when a first tile starts, and the unit test drives the starts separately.
 
-Time base writes, LEAD_TIME and ``ctx_preloaded`` are unconstrained, so the start of an ended job can lie anywhere relative to a new one.
+Time base writes and LEAD_TIME are unconstrained, so the start of an ended job can lie anywhere relative to a new one.
 
 .. list-table::
    :header-rows: 1

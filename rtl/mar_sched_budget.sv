@@ -39,7 +39,9 @@ module mar_sched_budget
 
   // The job whose tiles are in the array is charged from its first tile start until the next
   // job's first tile starts or its own done, whichever comes first. Its count is saved at that
-  // point and reloaded when a later dispatch of the same job starts.
+  // point and reloaded when a later dispatch of the same job starts. A job stays new until its
+  // first tile starts, because a dispatch can end without a tile and the saved count then
+  // belongs to an earlier job.
   logic                  charge_q;
   ctx_id_t               charge_ctx_q;
   logic                  charging;
@@ -48,8 +50,6 @@ module mar_sched_budget
   logic                  done_here;
   logic    [ NumCtx-1:0] budget_new_q;
   logic                  load_q;
-  logic                  load_new_q;
-  logic                  next_new_q;
   logic    [BudgetW-1:0] next_used_q;
   logic    [BudgetW-1:0] saved_used;
   logic    [BudgetW-1:0] start_used;
@@ -61,8 +61,9 @@ module mar_sched_budget
 
   // count of the dispatched job, taken when its first tile starts
   always_comb begin
-    if (load_q) start_used = load_new_q ? '0 : saved_used;
-    else start_used = next_new_q ? '0 : next_used_q;
+    if (budget_new_q[start_ctx]) start_used = '0;
+    else if (load_q) start_used = saved_used;
+    else start_used = next_used_q;
   end
 
   // the cycle of the registered done is not charged
@@ -99,8 +100,6 @@ module mar_sched_budget
       charge_ctx_q  <= '0;
       budget_new_q  <= '0;
       load_q        <= 1'b0;
-      load_new_q    <= 1'b0;
-      next_new_q    <= 1'b0;
       next_used_q   <= '0;
       used_q        <= '0;
       run_budget_q  <= '0;
@@ -111,15 +110,11 @@ module mar_sched_budget
       charge_q     <= charging;
       charge_ctx_q <= charge_ctx;
       for (int c = 0; c < NumCtx; c++) begin
-        if (handshake && dispatch_ctx == ctx_id_t'(c)) budget_new_q[c] <= 1'b0;
-        else if (arrive[c]) budget_new_q[c] <= !(charging && charge_ctx == ctx_id_t'(c));
+        if (arrive[c]) budget_new_q[c] <= !(charging && charge_ctx == ctx_id_t'(c));
+        else if (start_valid && start_ctx == ctx_id_t'(c)) budget_new_q[c] <= 1'b0;
       end
-      load_q     <= handshake;
-      load_new_q <= budget_new_q[dispatch_ctx] || arrive[dispatch_ctx];
-      if (load_q) begin
-        next_used_q <= saved_used;
-        next_new_q  <= load_new_q;
-      end
+      load_q <= handshake;
+      if (load_q) next_used_q <= saved_used;
       if (start_port) run_budget_q <= budget[start_port_ctx];
       else run_budget_q <= budget[charge_ctx];
       if (charging) used_q <= used_next;

@@ -1014,6 +1014,66 @@ module tb_mar_sched;
     repeat (20) step();
   endtask
 
+  // A job stopped before its first tile has used nothing, so when it starts after its next
+  // dispatch its count begins at zero, not at the count that an earlier job of its context left.
+  task automatic budget_unstarted();
+    int started;
+    int overrun_at;
+    sched_discipline   = DISC_FP;
+    ctx_cfg[11].prio   = 8'd5;
+    ctx_cfg[12].prio   = 8'd1;
+    ctx_cfg[11].budget = 32'd0;
+    ctx_cfg[12].budget = 32'd0;
+    repeat (20) step();
+    start_manual = 1'b1;
+
+    // an earlier job of context 11 leaves a count of about 40
+    start_job(11);
+    start_manual_valid = 1'b1;
+    start_manual_ctx   = ctx_id_t'(11);
+    step();
+    repeat (40) step();
+    end_job();
+    ctx_pending[11] = 1'b0;
+    repeat (4) step();
+
+    // the next job is dispatched and stopped before its first tile by a better context, and it
+    // stays pending
+    ctx_cfg[11].budget = 32'd10;
+    start_job(11);
+    ctx_pending[12] = 1'b1;
+    repeat (4) step();
+    end_job();
+
+    // the better context runs, then the job of context 11 is dispatched again and starts
+    start_job(12);
+    start_manual_valid = 1'b1;
+    start_manual_ctx   = ctx_id_t'(12);
+    step();
+    repeat (5) step();
+    end_job();
+    ctx_pending[12] = 1'b0;
+    start_job(11);
+    start_manual_valid = 1'b1;
+    start_manual_ctx   = ctx_id_t'(11);
+    step();
+    started = cycle;
+    overrun_at = -1;
+    for (int n = 0; n < 30 && overrun_at < 0; n++) begin
+      if (overrun_err) overrun_at = cycle;
+      step();
+    end
+    if (overrun_at < 0 || overrun_at - started < 9 || overrun_at - started > 13)
+      fail($sformatf("budget: job stopped before its first tile, overrun at %0d, started at %0d",
+                     overrun_at, started));
+    quiesce();
+    start_manual = 1'b0;
+    ctx_cfg[11].budget = 32'd0;
+    ctx_cfg[11].prio   = 8'd6;
+    ctx_cfg[12].prio   = 8'd6;
+    repeat (20) step();
+  endtask
+
   // dispatch one context and keep the sequencer busy with it
   task automatic start_job(int c);
     engine_enable = 1'b1;
@@ -1318,7 +1378,8 @@ module tb_mar_sched;
   int          retired_at[NumCtx];
 
   // Two sequencer instances. A dispatched job reaches its instance a few cycles after the
-  // handshake, holds the tile channel (front) until it stops, and then drains before its done.
+  // handshake, starts its first tile, holds the tile channel (front) until it stops, and then
+  // drains before its done. A preemption can also stop it before its first tile.
   // The next job may be dispatched while one instance drains, and mar_cmd keeps the head of a
   // context low from its dispatch to its done.
   typedef enum logic [1:0] {
@@ -1336,6 +1397,7 @@ module tb_mar_sched;
   logic        [NumCtx-1:0] seq_held;
   int                       drain_dispatches;
   int                       drain_cycles;
+  int                       unstarted_stops;
 
   function automatic logic [NumCtx-1:0] held_mask();
     logic [NumCtx-1:0] m;
@@ -1357,10 +1419,19 @@ module tb_mar_sched;
       case (inst_state[k])
         INST_WAIT: begin
           inst_left[k]--;
-          if (inst_left[k] == 0) begin
+          if (preempt_req && $urandom_range(0, 3) == 0) begin
+            job_stop = 1'b1;
+            stopped_now = 1'b1;
+            inst_state[k] = INST_DRAIN;
+            inst_preempted[k] = 1'b1;
+            inst_left[k] = $urandom_range(0, 3);
+            unstarted_stops++;
+          end else if (inst_left[k] == 0) begin
             inst_state[k] = INST_FRONT;
             inst_left[k] = $urandom_range(1, 120);
             inst_preempted[k] = 1'b0;
+            start_manual_valid = 1'b1;
+            start_manual_ctx = inst_ctx[k];
           end
         end
         INST_FRONT: begin
@@ -1430,6 +1501,14 @@ module tb_mar_sched;
       inst_state[k] = INST_WAIT;
       inst_ctx[k]   = dispatch_ctx;
       inst_left[k]  = $urandom_range(1, 8);
+      // now and then the first tile starts in the handshake cycle itself
+      if ($urandom_range(0, 7) == 0) begin
+        inst_state[k] = INST_FRONT;
+        inst_left[k] = $urandom_range(1, 120);
+        inst_preempted[k] = 1'b0;
+        start_manual_valid = 1'b1;
+        start_manual_ctx = dispatch_ctx;
+      end
     end
   endtask
 
@@ -1498,6 +1577,7 @@ module tb_mar_sched;
     release_window();
     $display("cycle %0d: budget from the first tile", cycle);
     budget_start();
+    budget_unstarted();
     $display("cycle %0d: preemption", cycle);
     preempt_fixed();
     preempt_edf_wrap();
@@ -1515,6 +1595,8 @@ module tb_mar_sched;
     head_base = ctx_head_ready;
     drain_dispatches = 0;
     drain_cycles = 0;
+    unstarted_stops = 0;
+    start_manual = 1'b1;
     for (int c = 0; c < NumCtx; c++) begin
       ctx_cfg[c].budget = 32'($urandom_range(0, 3) * 20);
       ctx_cfg[c].period = 32'($urandom_range(0, 7) * 29);
@@ -1577,11 +1659,12 @@ module tb_mar_sched;
     $display("latency checked %0d", latency_checked);
     $display("preemptions %0d, preempt checks %0d", preempts, preempt_checks);
     $display("dispatches during a drain %0d, drain cycles %0d", drain_dispatches, drain_cycles);
+    $display("jobs stopped before their first tile %0d", unstarted_stops);
     $display("standby checked %0d (%0d named, %0d preemptors), waived %0d", standby_checked,
              standby_named, standby_preempts, standby_waived);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     if (dispatches < 100 || overruns == 0 || releases < 100 || preempts < 50 || standby_named < 50
-        || standby_preempts < 20 || drain_dispatches < 50)
+        || standby_preempts < 20 || drain_dispatches < 50 || unstarted_stops < 20)
       $fatal(1, "FAIL: random traffic did too little");
     $display("PASS test-sched");
     $finish;
