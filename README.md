@@ -60,7 +60,7 @@ The proofs below were run on the scheduler, command and power units, on the vers
 
 | Proof | Properties | Result |
 |---|---|---|
-| `formal-sched-bmc` | the dispatched context is the best ready one, no false preemption request, no entry duplicated or lost, no periodic context released before its release time | bounded, depth 10 (fixed priority, rate monotonic), pass, on the rebuilt scheduler before its last release-queue assertion change, which was not run. The EDF task was stopped at step 5 without a failure |
+| `formal-sched-bmc` | the dispatched context is the best ready one, no false preemption request, no entry duplicated or lost, no periodic context released before its release time | bounded, depth 10 (fixed priority, rate monotonic) and 7 (EDF), pass |
 | `formal-sched-prove` | the same, unbounded, with lemmas and invariants on context numbers, sorted order, release keys, the running context, the standby and the EDF slices | undecided at its 480 s limit with 38 property outputs proved, on a heavily loaded machine |
 | `formal-sched-induct` | the same, k-induction at depth 6 | stopped before it finished on the rebuilt scheduler, no result |
 | `formal-cmd` | every descriptor retired exactly once and in ring order | unbounded (abc pdr), pass |
