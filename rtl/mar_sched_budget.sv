@@ -11,7 +11,10 @@ module mar_sched_budget
 
     // dispatch handshake
     input logic                dispatch_valid,
+    // only the bits that index a context are read, fewer than CTX_ID_W in the small configuration
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic [CTX_ID_W-1:0] dispatch_ctx,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                handshake,
 
     // first tile of a job, at the port and registered, and the registered done
