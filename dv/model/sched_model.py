@@ -647,18 +647,24 @@ class Checker:
             desc = self.descriptors.get((ctx, index))
             status = self.final_status.get((ctx, index))
             if desc is not None and desc.type == DESC_GEMM and status not in (STATUS_DECODE_ERROR, STATUS_SKIPPED) \
-                    and not (status == STATUS_SW_ABORT and self.aborted_waiting(ctx, cycle)):
+                    and not (status == STATUS_SW_ABORT and self.aborted_waiting(ctx, index, cycle)):
                 break
             index = (index + 1) & 0xFFFF
         return index
 
-    def aborted_waiting(self, ctx, cycle):
-        """An ABORT write reached the context after its last dispatch and well before this one."""
+    def aborted_waiting(self, ctx, index, cycle):
+        """An ABORT write that the abort rule gives to this descriptor reached the context after its
+        last dispatch and well before this one. A write after the last dispatch that hit the GEMM of
+        that dispatch leaves the descriptors behind it to be dispatched."""
         if cycle is None:
             return False
         earlier = [d for d in self.dispatches.get(ctx, ()) if d < cycle]
         since = max(earlier, default=-1)
-        return any(since < w < cycle - ABORT_SLACK for w in self.abort_writes.get(ctx, []))
+        for write in self.abort_writes.get(ctx, []):
+            if since < write < cycle - ABORT_SLACK and \
+                    index in {self.abort_target(ctx, write + delta) for delta in range(-1, ABORT_SLACK + 1)}:
+                return True
+        return False
 
     def on_tile_start(self, cycle):
         if self.current is None:

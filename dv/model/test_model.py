@@ -783,6 +783,18 @@ def test_sched_corrections():
     check(any("does not fall within" in p for p in run(late, "sched abort_in_record 2 0\n")),
           "an abort outside the record write is reported")
 
+    # ABORTs in or just after the dispatch of three GEMMs in turn: each write hits the GEMM just
+    # dispatched, so the descriptors behind it are still dispatched and not taken as aborted waiting
+    more = "".join(f"desc 2 {index} type=0x1 flags=0x1 m=0x20 n=0x20 k=0x40 kc=0x0 shape=0x0\n"
+                   for index in (2, 3))
+    turns = ["reset 0", f"write 10 {ctx_reg(2, 'MAR_CTX_CONTROL')} 1",
+             f"write 11 {ctx_reg(2, 'MAR_CTX_DEADLINE')} 100000", "doorbell 20 2 4 1", "decision 23 2"]
+    for index, cycle in enumerate((100, 200, 300)):
+        turns += [f"dispatch {cycle} 2", abort.format(cycle + index), f"record_issue {cycle + 40} 2",
+                  f"record {cycle + 60} 2 {index} 4 0", f"decision {cycle + 62} 2"]
+    turns += ["dispatch 400 2", "tile_start 450", "tile_end 513", "record_issue 600 2", "record 700 2 3 0 0"]
+    check(run(turns, more) == [], f"aborts at their dispatches hit each dispatched GEMM {run(turns, more)}")
+
     # a periodic context named by a decision after its END_OF_JOB record and before its next release
     window = ["reset 0", f"write 10 {ctx_reg(2, 'MAR_CTX_CONTROL')} 3", f"write 11 {ctx_reg(2, 'MAR_CTX_PERIOD')} 5000",
               f"write 12 {ctx_reg(2, 'MAR_CTX_DEADLINE')} 5000", "doorbell 20 2 2 1", "decision 23 2", "dispatch 100 2", "tile_start 150", "tile_end 213",
