@@ -126,12 +126,12 @@ Where a named test or run does not exist yet, the row says so.
      - A trailing NOP or SEM_SIGNAL of the running job holds the array for its record, so a preemptor waits about 1,000 cycles with the array idle.
      - medium
      - The specification now states that a NOP, SEM_SIGNAL or SEM_WAIT waits only for the earlier descriptors of its own context, its FENCE and its release, never for another context's GEMM. ``mar_cmd`` executes them on its own issue path and dispatches only GEMMs, so it meets the rule. The array is freed for the next job by the sequencer pool and scheduler, which dispatch it once the running job has started its last tile.
-     - ``test-cmd`` issues local descriptors of one context while GEMMs of others run. The top-level case ``review_d7_d8_nongemm_order`` fails and is listed in the known issues.
+     - ``test-cmd`` issues local descriptors of one context while GEMMs of others run, and the top-level case ``review_d7_d8_nongemm_order`` passes.
    * - D8
      - A SEM_SIGNAL behind a GEMM whose last tile coincided with a preemption waits until its context is dispatched again, so a waiter on another context stays blocked for the whole preempting job.
      - high
      - A preemption during a GEMM's last tile finds no further tile, so the GEMM completes and is not suspended, and the SEM_SIGNAL then retires in ring order as in D7. ``mar_cmd`` keeps a suspended GEMM at the head only when ``mar_seq`` reports it suspended.
-     - ``review_d7_d8_nongemm_order``, which fails and is listed in the known issues.
+     - ``review_d7_d8_nongemm_order``, which passes. It does not place a preemption on the GEMM's last tile.
    * - D9
      - A periodic context that pauses for many periods releases a burst of stale jobs with past deadlines.
      - high
@@ -221,7 +221,7 @@ Where a named test or run does not exist yet, the row says so.
      - An ABORT write 1 to 7 cycles after the context's dispatch handshake, or an overrun with OVERRUN_ABORT in the same cycles (BUDGET of 4 or less, or a resumed job whose saved count equals BUDGET), arrives while the job is still on its way to ``mar_seq``, which takes 6 to 8 cycles. ``mar_top`` forwards it as a one-cycle pulse gated by ``ctx_running``, ``mar_seq`` is idle and ignores it, and the GEMM completes with OK. The overrun abort is lost for the rest of the job.
      - high
      - ``mar_top`` holds the abort request to ``mar_seq`` from the abort or overrun until the job's done, and ``mar_cmd`` records the job as SW_ABORT whatever its done reports.
-     - ``test-cmd`` and the top-level cases ``review_e6_abort_at_dispatch_d0``, ``_d2``, ``_d4`` and ``review_e6_overrun_at_resume``, which pass.
+     - ``test-cmd`` and the top-level cases ``review_e6_abort_at_dispatch_d0``, ``_d2``, ``_d4`` and ``review_e6_overrun_at_resume``, which pass. A budget now counts from the job's first tile start, so the overrun comes inside the first tile after a resumption, never on the way to ``mar_seq``.
    * - E7
      - A standby load gets SLVERR while another context runs. The error path of ``mar_seq`` retires the running job as DMA_ERROR. If the standby done is kept apart, the plan still sets ``ctx_preloaded`` on the error done, and the standby context later skips the load and computes on lines that kept their old contents, with status OK. The four tag streams already use ``tag[7:6]``, so standby loads have no tag of their own.
      - high

@@ -15,10 +15,6 @@ Failing tests
      - Reason
    * - ``abort_blocked_wait``, ``dma_read_error``
      - The start check of every change of job finds the next job's first tile 309 and 116 cycles after the last of its conditions. The single sequencer takes the next job only once the previous one has finished its drain, stores and record (review E4).
-   * - ``abort_in_dispatch_cycle``
-     - The discipline model finds the ABORT at cycle 313 hitting descriptor 6 under the stated abort rule, while descriptor 4 is retired as SW_ABORT. ``mar_cmd`` follows the rule in ``test-cmd``. Not diagnosed whether the case's timing or the engine is at fault.
-   * - ``budget_preempt_same_tile_before``, ``review_e6_overrun_at_resume``
-     - ERR_STATUS reads 0 and ``irq_err`` stays low where the cases expect the overrun bit. The budget is now counted from a job's first tile start, and the saved budget of ``review_e6_overrun_at_resume`` was read on the earlier engine. Not diagnosed further.
    * - ``test-cmd`` seed 3
      - Every check passes, but the random runs reach no abort of a suspended GEMM, which the test requires, since aborts of GEMMs dispatched behind an END_OF_JOB record now hit them and the random sequence differs. Seeds 1 and 2 reach it (3 and 1). The seed prints XFAIL.
    * - ``preempt_release_k1024``, ``review_c1_fp8_by_fp8``, ``review_c1_int8_by_fp8_and_half``, ``review_c5_equal_keys_resume``, ``review_c6_two_preemptors``, ``review_e7_standby_slverr``, ``review_e10_half_to_full``, ``pool_s1_standby_kept``, ``pool_third_preempts_second``
@@ -26,9 +22,7 @@ Failing tests
    * - ``review_e9_abort_standby``, ``review_e15_standby_dispatched``, ``pool_standby_replaced``
      - ``irq_err`` is raised where the case expects no error, with standby loads not connected. Not diagnosed.
    * - ``pool_s4_budget_from_first_tile``
-     - The job is retired as BUDGET_ABORT and its output is not written, where the case expects it to complete. Not diagnosed.
-   * - ``review_d7_d8_nongemm_order``
-     - Context 1's STATUS reads 0x31 at cycle 2,377 where the case expects a state field of 0. Not diagnosed.
+     - Context 9's only tile starts at cycle 9,790 and its budget of 3,000 passes inside it, yet the GEMM is retired as BUDGET_ABORT and its output is not written. The specification completes a GEMM whose last tile has started.
    * - ``fmt_switch_one_ctx``, ``fmt_switch_ctx``
      - The gap between the last k-step of one GEMM and the first of the next is 339 to 721 cycles against 64, because a GEMM is dispatched only when the sequencer is idle and then waits for its own loads.
 

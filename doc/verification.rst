@@ -62,6 +62,7 @@ A case can place these commands in its ``prologue``, ahead of the program that `
 An event is ``cycle``, ``time``, ``tile_start``, ``tile_end``, ``dispatch``, ``record``, ``record_issue``, ``decision`` or ``doorbell``, with a context number or ``any`` and a count.
 ``record`` counts the write response of a completion record and ``record_issue`` its AW handshake.
 Events are counted from the point where ``after`` is read, and for ``defer_doorbell`` from the point where the held doorbell is reached.
+Two ``after`` reads that fired in the same cycle were seen to mix their addresses and expected values, so every ``after`` of a case has its own event or delay.
 For ``time`` the count is the time base value, as estimated by the testbench from reset and from its own writes of PRESCALER and TIME_LO.
 
 .. list-table::
@@ -489,8 +490,8 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
      - A 64 x 64 x 1,024 job is preempted by a doorbell in its second tile. ABORT follows the doorbell by 0 to 6 cycles, so that it lands around the preempting decision, or follows the end of the tile at which the job is suspended by 0 to 48 cycles.
      - The abort wins, no resume point is left, the next job of the context runs normally.
    * - ``budget_preempt_same_tile_before``, ``budget_preempt_same_tile_after``
-     - A budget of 3,000 cycles with OVERRUN_ABORT on a 64 x 64 x 1,024 job, and a preempting doorbell 2,600 or 3,100 cycles after its dispatch, so that the decision comes shortly before or after the overrun in the same tile.
-     - The overrun wins with BUDGET_ABORT, no resume point is left, ERR_STATUS[0] and ERR_CAPTURE.
+     - A budget of 800 cycles with OVERRUN_ABORT on a 64 x 64 x 1,024 job, and a preempting doorbell 700 or 820 cycles after its first tile starts, so that the decision comes shortly before or after the overrun in that tile.
+     - The overrun wins with BUDGET_ABORT after one tile, nothing is resumed, no resume point is left, ERR_STATUS[0] and ERR_CAPTURE.
    * - ``kchunk_preempt_int8_kc*``, ``kchunk_preempt_fp8_kc*``
      - A 64 x 64 x 96 GEMM with bias and scale and Kc of 1, 32, 33 and 95, in INT8 with INT32 output and in E4M3 x E5M2 with FP32 output, suspended by a GEMM of the other mode between two chunks of its second output block. RESUME, RESUME_TILE and STATUS are read while it is suspended.
      - Resumed results bit-exact with partial sums, bias and scale applied once.
@@ -507,8 +508,8 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
      - A periodic context with PERIOD 6,000 reads as WAITING after its first job, and its second job, one END_OF_JOB GEMM, is aborted before its release.
      - SW_ABORT without the release, and the third job is released two periods after the first (review E14).
    * - ``review_e6_overrun_at_resume``
-     - BUDGET with OVERRUN_ABORT on a 64 x 64 x 1,024 job that is suspended by a doorbell 300 cycles into its second tile. BUDGET equals the job's RUN_CYCLES while it is suspended, as read on the version under test, so the budget passes in the first running cycle after the resumption.
-     - BUDGET_ABORT, the rest of the job SKIPPED, no tile after the resumption (two tiles in all), and no resume point left (review E6).
+     - BUDGET of 6,000 with OVERRUN_ABORT on a half-shape 48 x 32 x 4,096 job of three tiles, suspended by a doorbell 300 cycles into its first tile. The count saved at the suspension is the first tile and the wait for the preemptor's first tile (4,287 to 4,560 cycles on this release), so the budget passes inside the first tile after the resumption. The count does not advance between a dispatch and the first tile start, so an overrun cannot arrive while a resumed job is on its way to the sequencer.
+     - BUDGET_ABORT after two tiles, the rest of the job SKIPPED, one resumption, and no resume point left (review E6).
    * - ``abort_in_dispatch_cycle``
      - Three jobs of a 64 x 64 x 1,024 GEMM and a short GEMM, each aborted by ``abort_at_dispatch`` with its W handshake 0, 1 and 2 cycles after the dispatch of its first GEMM, then a job that runs, beside a job of another context. The ABORTs can land while the record of the previous job is open.
      - The dispatched GEMM takes the abort, whatever record is open. SW_ABORT and SKIPPED, no tile of an aborted GEMM, and the other jobs exact.
@@ -811,7 +812,7 @@ The power comparison is measured outside this testbench.
 The point at which an abort takes effect is named by each case, not derived, and a budget abort is derived only for the first GEMM of a job.
 Every case of the suite was run on this release by a clean-clone ``.ci/run``. Every case passes except those of ``dv/xfail.txt``, which fail as listed there. The list was brought to that run afterwards: ``abort_blocked_wait``, ``dma_read_error``, ``budget_preempt_same_tile_before`` and ``review_e6_overrun_at_resume`` were added, and the 17 cases that passed, among them ``abort_during_record``, the EDF arrival cases, the release-window and restart cases and six of the ``pool_*`` cases, were taken off.
 The W handshake of ``abort_at_dispatch`` can be placed at ``trace.dispatch_valid`` or later, but not before it, so an ABORT in a dispatch handshake that precedes ``trace.dispatch_valid`` is not reached.
-The BUDGET of ``review_e6_overrun_at_resume`` (5,899) is the RUN_CYCLES of the suspended context read on an earlier release. This release counts a budget from the first tile start, so it saves another count and the case fails until it is given the RUN_CYCLES read on this version.
+The count that a job saves at a suspension ends at the preemptor's first tile start, which the specification does not bound, so ``review_e6_overrun_at_resume`` places its budget 1,440 cycles or more inside the resumed tile and the overrun at the exact cycle of a resumption is not reached.
 A quadrant that is idle while work is pending is reset and powered down after 4,096 cycles, so no 10,000-cycle window can lie wholly in the powered idle state, and the idle cases check that state for 2,500 cycles and the state after the power-down for 10,000.
 The release decision bound is checked against the latest cycle at which the release can have come due, which the time base estimate places within about 10 cycles.
 

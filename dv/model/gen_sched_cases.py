@@ -21,8 +21,15 @@ CTX_BASE = 0x800
 CTX_STRIDE = 0x40
 CTX_PRIORITY = 0x14
 
-# RUN_CYCLES of the suspended context in review_e6_overrun_at_resume, read on the version that was run
-E6_SAVED_BUDGET = 5899
+# a budget counts from the job's first tile start, so within that tile the count is known from the
+# trace alone; budget_preempt_same_tile_* pass it 800 cycles into a first tile of 1,024 k-steps
+BOUNDARY_BUDGET = 800
+
+# review_e6_overrun_at_resume suspends a job of three tiles of 4,096 k-steps in its first tile, so it
+# saves the 4,096 cycles of that tile and the wait for the preemptor's first tile, which the
+# specification does not bound and which took up to about 700 cycles on the engines run; the budget
+# then passes well inside the first tile after the resumption
+E6_BUDGET = 6000
 
 # period of the standby context in pool_s1_standby_kept; its second release should fall in the last
 # tile of context 11, estimated from 2,048 strip beats before the first tile and four tiles of
@@ -271,15 +278,18 @@ def abort_cases():
                                   "sched expect_status 11 0 4", "sched expect_status 11 2 0"],
                         max_cycles=100000))
 
-    # the budget of 3,000 cycles passes in the third tile, where a better context also arrives,
-    # once before and once after the overrun
-    for label, delay in (("before", 2600), ("after", 3100)):
-        contexts = [aborted_job(11, 6, gemm(64, 64, 1024, []), budget=3000, control=ENABLE | OVERRUN_ABORT),
+    # the budget passes 800 cycles into the job's first tile, and a better context is rung in the
+    # same tile 100 cycles before and 20 cycles after the overrun, so that the boundary at the end
+    # of that tile meets both; the overrun wins, and no tile follows and nothing is resumed
+    for label, delay in (("before", BOUNDARY_BUDGET - 100), ("after", BOUNDARY_BUDGET + 20)):
+        contexts = [aborted_job(11, 6, gemm(64, 64, 1024, []), budget=BOUNDARY_BUDGET,
+                                control=ENABLE | OVERRUN_ABORT),
                     context(5, [gemm(32, 32, 64, EOJ_IRQ)], priority=0)]
         out.append(case(f"budget_preempt_same_tile_{label}", 266, contexts, epilogue=RESUME_CLEAR,
-                        prologue=[f"defer_doorbell 5 dispatch 11 1 {delay}",
+                        prologue=[f"defer_doorbell 5 tile_start any 1 {delay}",
                                   "sched expect_status 11 0 3", "sched expect_status 11 1 5",
-                                  "sched expect_status 11 2 0"],
+                                  "sched expect_status 11 2 0", "sched expect_tiles 11 0 1",
+                                  "sched preemptions 0"],
                         max_cycles=100000))
     return out
 
@@ -530,18 +540,20 @@ def standby_cases():
                               "sched preemptions 4"],
                     max_cycles=150000))
 
-    # E6: the budget equals the count the job saved when it was suspended, so it passes in the first
-    # cycle after the resumption, while the job is on its way to the sequencer; the budget is the
-    # RUN_CYCLES value of the suspended context on the version that was run
-    contexts = [aborted_job(11, 6, gemm(64, 64, 1024, []), budget=E6_SAVED_BUDGET,
+    # E6: an overrun after a resumption. The count does not advance between a dispatch and the
+    # job's first tile start, so the budget can pass no earlier than in the first tile after the
+    # resumption; it is placed well inside that tile, whose k-steps alone exceed any wait the count
+    # saved, so the tile finishes and no further tile starts. A count reset at the dispatch would
+    # let the third tile start, and a count that ran from the dispatch would stop the first tile.
+    contexts = [aborted_job(11, 6, gemm(48, 32, 4096, [], shape="half"), budget=E6_BUDGET,
                             control=ENABLE | OVERRUN_ABORT),
                 context(5, [gemm(32, 32, 64, EOJ_IRQ)], priority=0)]
     out.append(case("review_e6_overrun_at_resume", 303, contexts, epilogue=RESUME_CLEAR,
                     aborts=[{"ctx": 11, "index": 0, "status": "budget"}],
-                    prologue=["defer_doorbell 5 tile_start any 2 300", "sched expect_status 11 0 3",
+                    prologue=["defer_doorbell 5 tile_start any 1 300", "sched expect_status 11 0 3",
                               "sched expect_status 11 1 5", "sched expect_status 11 2 0",
-                              "sched expect_tiles 11 0 2"],
-                    max_cycles=100000))
+                              "sched expect_tiles 11 0 2", "sched preemptions 1"],
+                    max_cycles=150000))
 
     # ABORT whose W handshake lands in the cycle of the context's dispatch, and one and two cycles
     # after it, on three jobs in turn; a fourth job runs normally
@@ -656,7 +668,9 @@ def correction_cases():
                         memory={"backpressure": 0}, max_cycles=100000))
 
     # NOP, SEM_SIGNAL and SEM_WAIT of other contexts retire while a long GEMM of a more urgent
-    # context runs, and the waiter on context 4 is released by context 2 before that GEMM ends
+    # context runs, and the waiter on context 4 is released by context 2 before that GEMM ends. The
+    # reads after each record have delays of their own, because two background reads started in
+    # one cycle were seen to mix their addresses and expected values in the simulator.
     contexts = [context(1, [long_job(flags=[]), {"type": "signal", "sem": 7, "flags": EOJ_IRQ}], priority=2),
                 context(2, [{"type": "nop"}, {"type": "signal", "sem": 3}, {"type": "nop", "flags": EOJ_IRQ}],
                         priority=5),
@@ -665,8 +679,8 @@ def correction_cases():
     out.append(case("review_d7_d8_nongemm_order", 343, contexts, sems={"3": 0, "5": 0, "7": 0},
                     prologue=["defer_doorbell 2 dispatch 1 1 2000", "defer_doorbell 4 dispatch 1 1 1000",
                               "after record 4 3 0 expect_ctx 1 STATUS 0x70 0x30",
-                              "after record 4 3 0 expect_ctx 1 CONSUMER 0xffff 0x0",
-                              "after record 2 3 0 expect_ctx 1 STATUS 0x70 0x30",
+                              "after record 4 3 17 expect_ctx 1 CONSUMER 0xffff 0x0",
+                              "after record 2 3 41 expect_ctx 1 STATUS 0x70 0x30",
                               "sched expect_status 2 1 0", "sched expect_status 4 0 0"],
                     max_cycles=100000))
     return out

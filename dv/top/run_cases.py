@@ -88,6 +88,10 @@ def job_starts(events, stim_path):
     the running tile and from the last of its conditions: descriptor, first-tile operands, powered
     quadrants and the decision that made the context the next job."""
     descriptors, rings, settings = sched_model.parse_stimulus(stim_path)
+    # a descriptor skipped or failed at decode never reaches the array, although the next GEMM of
+    # its context can be dispatched before its record
+    unseen = {(int(fields[0]), int(fields[1])) for kind, _, fields in events
+              if kind == "record" and int(fields[2]) in (sched_model.STATUS_DECODE_ERROR, sched_model.STATUS_SKIPPED)}
     gemms = {}
     for (ctx, index), desc in descriptors.items():
         if desc.type == sched_model.DESC_GEMM and desc.tiles > 0:
@@ -118,7 +122,7 @@ def job_starts(events, stim_path):
             ctx = int(fields[0])
             key = None
             for index in sorted(gemms.get(ctx, [])):
-                if (ctx, index) not in st["recorded"] and \
+                if (ctx, index) not in st["recorded"] and (ctx, index) not in unseen and \
                         st["started"].get((ctx, index), 0) < descriptors[(ctx, index)].tiles:
                     key = (ctx, index)
                     break
