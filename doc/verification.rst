@@ -547,8 +547,8 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
      - Three contexts of rising priority value rung at once: an INT8 full-shape 128 x 64 x 1,024 GEMM, an E4M3 x E5M2 half-shape 64 x 64 x 1,024 GEMM to FP32 and an INT4 x INT4 quarter-shape 64 x 64 x 512 GEMM to INT32.
      - The gaps between the last k-step of one job and the first of the next are reported (see Measured targets).
    * - ``pool_s1_standby_kept``
-     - Context 11 runs a 64 x 64 x 1,024 GEMM, context 12 (worse) is ready with 16 tiles of K = 128, and periodic context 5 (better than both, LEAD_TIME 3,000) is the standby. Its second release, 6,700 ticks after the first, is meant to fall in the last tile of context 11, as estimated from its strip loads and k-steps.
-     - Context 12 is dispatched at the last tile start of context 11 without taking the standby, and context 5 preempts it within 64 cycles of the tile end (review S1).
+     - Periodic context 5 (better than both, PERIOD 12,500, LEAD_TIME 3,000) runs its first job, and at its record context 11 is rung with a 64 x 64 x 1,024 GEMM and context 12 (worse) with 16 tiles of K = 128, with 300-cycle write latency. On main's one-instance simulator the decision for the second release of context 5 came 550 cycles after the last tile of context 11 ended and 1,135 cycles before its record.
+     - Context 12 is dispatched at the last tile start of context 11 without taking the standby, context 5 preempts it while context 11 still stores, within 64 cycles of the tile end, and context 12 resumes (review S1).
    * - ``pool_s2_release_before_last_start``
      - A better context is rung 500 cycles into the third of four tiles of K = 1,024, when the last tile has been issued and not started. A worse context is ready.
      - The job is preempted before its last tile, which is dropped and resumed, its result is exact, and the preemptor starts within 64 cycles of the last of its conditions (review S2).
@@ -559,7 +559,7 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
      - Jobs of tiles of K = 64: context 7 is preempted in its third tile, aborted in its resumed run, and context 11 is preempted by a half-shape job. A 2,000-cycle idle window follows 6,000 cycles after the last record, and a Q-channel request 9,000 cycles after it.
      - Results exact, no quadrant powered in the window, and the request accepted with every quadrant off (review S5).
    * - ``pool_third_preempts_second``
-     - A better context is rung 20 cycles after the last tile of a 64 x 64 x 1,024 job ends, with 300-cycle write latency, while the next job of 16 tiles of K = 64 has taken over.
+     - A better context is rung 150 cycles after the last tile of a 64 x 64 x 1,024 job ends, with 300-cycle write latency, while the next job of 16 tiles of K = 64 has taken over and started its first tiles.
      - The second job is preempted while the first still stores, and resumes. Every result exact.
    * - ``pool_preempt_last_tile_standby``
      - A better context is rung 300 cycles into the last tile of a 64 x 64 x 1,024 job, while the next job is already dispatched.

@@ -31,10 +31,13 @@ BOUNDARY_BUDGET = 800
 # then passes well inside the first tile after the resumption
 E6_BUDGET = 6000
 
-# period of the standby context in pool_s1_standby_kept; its second release should fall in the last
-# tile of context 11, estimated from 2,048 strip beats before the first tile and four tiles of
-# 1,024 k-steps, and not yet placed on a run
-S1_PERIOD = 6700
+# period of the standby context in pool_s1_standby_kept. Contexts 11 and 12 are rung at the record of
+# the first job of context 5, so that their timing does not hang on when the engine takes a next
+# job. On main's simulator with 300-cycle write latency the last tile of context 11 ended about
+# 11,950 cycles after the first release of context 5, and its record followed about 1,700 cycles
+# later, so the second release falls about 550 cycles after that tile end, while context 12 runs
+# and context 11 still stores.
+S1_PERIOD = 12500
 
 
 def gemm(m, n, k, flags=EOJ, **options):
@@ -698,8 +701,10 @@ def pool_cases():
                         control=ENABLE | PERIODIC),
                 context(11, [gemm(64, 64, 1024, EOJ_IRQ)], priority=4),
                 context(12, [gemm(256, 64, 128, EOJ_IRQ)], priority=6)]
-    out.append(case("pool_s1_standby_kept", 330, contexts,
-                    prologue=["reg LEAD_TIME 3000", "sched standby 5", "sched expect_status 11 0 0"],
+    out.append(case("pool_s1_standby_kept", 330, contexts, memory={"write_latency": 300},
+                    prologue=["reg LEAD_TIME 3000", "defer_doorbell 11 record 5 1 0",
+                              "defer_doorbell 12 record 5 1 10", "sched standby 5", "sched preemptions 1",
+                              "sched expect_status 11 0 0"],
                     max_cycles=100000))
 
     # S2: a better context rung while the next to last tile of a four-tile job of K = 1,024
@@ -742,12 +747,15 @@ def pool_cases():
                               "sched expect_status 7 1 5", "sched expect_status 7 2 0"],
                     max_cycles=100000))
 
-    # a third job preempts the second while the first still drains and stores its block
+    # a third job preempts the second while the first still drains and stores its block; the
+    # doorbell comes 150 cycles after the first job's last tile, so that the second job, whose tiles
+    # are 64 k-steps, has started some of them, and the first job's store at 300-cycle write latency
+    # is still under way
     contexts = [context(11, [gemm(64, 64, 1024, EOJ_IRQ)], priority=4),
                 context(12, [gemm(256, 64, 64, EOJ_IRQ)], priority=6),
                 context(5, [gemm(32, 32, 64, EOJ_IRQ)], priority=0)]
     out.append(case("pool_third_preempts_second", 334, contexts, memory={"write_latency": 300},
-                    prologue=["defer_doorbell 5 tile_end any 4 20", "sched preemptions 1",
+                    prologue=["defer_doorbell 5 tile_end any 4 150", "sched preemptions 1",
                               "sched expect_status 11 0 0"],
                     max_cycles=100000))
 
