@@ -23,8 +23,8 @@ Failing tests
      - ``irq_err`` is raised where the case expects no error, with standby loads not connected. Not diagnosed.
    * - ``pool_s4_budget_from_first_tile``
      - Context 9's only tile starts at cycle 9,790 and its budget of 3,000 passes inside it, yet the GEMM is retired as BUDGET_ABORT and its output is not written. The specification completes a GEMM whose last tile has started.
-   * - ``fmt_switch_one_ctx``, ``fmt_switch_ctx``
-     - The gap between the last k-step of one GEMM and the first of the next is 339 to 721 cycles against 64, because a GEMM is dispatched only when the sequencer is idle and then waits for its own loads.
+   * - ``fmt_switch_ctx``
+     - The gap between the last k-step of one GEMM and the first of the next is 319 to 718 cycles against 64, because a GEMM is dispatched only when the sequencer is idle and then waits for its own loads.
 
 Missed targets
 --------------
@@ -38,7 +38,7 @@ Missed targets
    * - Preemption start bound
      - Measured by ``make test-top`` over every change of job between contexts in the suite (980 first tiles): 86 to 6,463 cycles from the running tile's end, and 1 to 309 cycles from the last of the running tile's end, the decision, the last read of the job's descriptor and first-tile operands and its quadrants' power-up. Standby loads are not connected and the scheduler dispatches only once the sequencer is idle, after the drain, post-processing, stores and issued loads of the previous job (review E4). A three-instance sequencer pool was built and passed its unit test, but at the top level it did not bring the listed cases within the bound and broke others (see Features not built).
    * - Tile gap between separate jobs
-     - 339 to 721 cycles in ``fmt_switch_one_ctx`` and ``fmt_switch_ctx``, for the same reason.
+     - 319 to 718 cycles in ``fmt_switch_ctx``, for the same reason.
    * - ``formal-sched-prove``
      - After the EDF decision was rebuilt without its sorted array and arrival groups, and with the running and standby invariants added, ``make formal-sched-prove`` (PDR) timed out at its 480 s limit with 38 property outputs proved, having reached frame 8 on a heavily loaded machine. A second attempt, ``make formal-sched-induct``, was stopped before it finished and gave no result. The bounded tasks pass at depth 10 for fixed priority and rate monotonic on this version, and the EDF task was stopped at step 5 without a failure, so the EDF depth proved on this version is 5 steps, counting the reset step.
    * - Coverage

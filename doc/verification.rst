@@ -186,7 +186,7 @@ Checks
      - A dispatch while the running GEMM has tiles left suspends it. The new context's key must be strictly lower, and the suspended descriptor must be dispatched again before its record. Once a decision names a strictly more urgent context, the running GEMM starts no tile more than 2 cycles later. The preempting first tile starts within 64 cycles of the latest of the running tile's end, the decision, the last read beat of its descriptor and first-tile operands, and the acknowledge of its quadrants, and within 64 cycles of the tile end alone for a ``standby`` context.
    * - Start of the next job
      - testbench (``run_cases.py``), every case
-     - Each first tile of a job that follows another job's tile is checked. Tiles belong to the last job dispatched before the cycle of their ``tile_start``, and the descriptor is the context's first GEMM without a record and with tiles left. When the previous tile was of another context, the first tile starts within 64 cycles of the latest of the running tile's end, the last decision naming the context before its dispatch, the last read beat of its descriptor slot and first-tile operands (all operand lines for a resumed job), and the acknowledge of its quadrants. For a ``standby`` context whose decision came before the running tile ended, it starts within 64 cycles of the tile end and decision alone. Within one context both figures are reported without a bound.
+     - Each first tile of a job that follows another job's tile is checked. Tiles belong to the last job dispatched before the cycle of their ``tile_start``, and the descriptor is the context's first GEMM without a record and with tiles left. When the previous tile was of another context, the first tile starts within 64 cycles of the latest of the running tile's end, the last decision naming the context before its dispatch, the last read beat of its descriptor slot and first-tile operands (all operand lines for a resumed job), and the acknowledge of its quadrants. For a ``standby`` context whose decision came before the running tile ended, it starts within 64 cycles of the tile end and decision alone. Within one context the next GEMM's loads follow the previous GEMM's store responses, so its first tile is held to 64 cycles from the last of its own conditions only, and the figure from the tile end is reported.
    * - Abort
      - discipline model
      - A descriptor retired as SW_ABORT starts no tile more than 4 cycles after the last ABORT write to its context before its record. Each ABORT write hits the descriptor that the abort rule below names, and every SW_ABORT record is explained by some ABORT write.
@@ -241,7 +241,7 @@ Measured targets
      - 65,536 ideal compute cycles over the cycles from the doorbell's W handshake to the B handshake of the completion record, with 200-cycle read and write-response latency and no stalls. Printed as ``util test=<name> value=<x.xxx> target=0.900``.
    * - Start of the next job within 64 cycles
      - every case with a change of job
-     - Cycles from the running tile's end (and a later decision), and from the last of the next job's conditions, to its first ``tile_start`` (see Checks). Printed per start as ``job_start test=<name> ... kind=<ctx|one_ctx> strict=<0|1> from_tile_end=<n> from_last_condition=<n>``, and by ``make test-top`` over all cases run as ``start_bound kind=<ctx|one_ctx> starts=<n>`` with the minimum and maximum of both figures. Preemptions are also written to ``sched.txt`` as ``gap_from_tile_end`` and ``gap_from_last_condition``.
+     - Cycles from the running tile's end (and a later decision), and from the last of the next job's conditions, to its first ``tile_start`` (see Checks). Printed per start as ``job_start test=<name> ... kind=<ctx|one_ctx> strict=<0|1> from_tile_end=<n> from_last_condition=<n>``, and by ``make test-top`` over all cases run as ``start_bound kind=<ctx|one_ctx> starts=<n>`` with the minimum and maximum of both figures and the bound that applies to the kind. Preemptions are also written to ``sched.txt`` as ``gap_from_tile_end`` and ``gap_from_last_condition``.
    * - Gap between separate jobs, no target
      - ``next_job_overlap``
      - Cycles from the last ``tile_end`` of one job to the first ``tile_start`` of the next, in dispatch order, printed as ``tile_gap test=next_job_overlap`` with ``target=none``. The 64-cycle bound is checked on these changes of job by the start check. On the version before the two sequencer instances the gaps were 2,731 cycles (INT8 full shape to FP8 half shape) and 1,400 cycles (FP8 half shape to INT4 quarter shape).
@@ -402,7 +402,7 @@ FP8 operands are drawn from one of the kinds below, and special values are place
      - Descriptor checks and the window rule at its boundary.
    * - ``fmt_switch_one_ctx``, ``fmt_switch_ctx``
      - Eleven 64x64x64 jobs that change between INT8, INT4 and FP8 formats and between shapes, FP8 after FP8 included, in one context and in eleven contexts of rising priority value, with a memory latency of 4 cycles and no stalls.
-     - At most 64 cycles from the last k-step of one GEMM to the first k-step of the next (review C1).
+     - Between contexts, at most 64 cycles from the last k-step of one GEMM to the first k-step of the next (review C1). Within one context a GEMM's loads wait for the previous GEMM's store responses, so each first tile is held to 64 cycles from the last of its own conditions by the start check, and the gaps are reported without a target.
    * - ``bench_int4_256x256x1024``, ``bench_fp8_256x256x1024``
      - INT4 x INT4 to INT8 and E4M3 x E4M3 to E4M3, B stored N x K, Mb 1, Nb 8, 200-cycle latencies, no stalls.
      - Utilization, printed without a target.

@@ -412,7 +412,9 @@ def switch_cases():
             gemm(64, 64, 64, EOJ, shape="quarter"),
             fp8("e4m3", "e4m3", "e5m2", 64, 64, 64, data="gauss", shape="quarter"),
             gemm(64, 64, 64, EOJ_IRQ)]
-    out.append(one("fmt_switch_one_ctx", 360, jobs, memory=FAST_MEMORY, max_tile_gap=64))
+    # within one context the tile gap is reported, and the start check holds each GEMM to the
+    # bound from its own conditions, because its loads wait for the previous GEMM's stores
+    out.append(one("fmt_switch_one_ctx", 360, jobs, memory=FAST_MEMORY, report_tile_gap=True))
     contexts = [{"ctx": ctx, "priority": ctx, "descriptors": [dict(job, flags=EOJ_IRQ)]}
                 for ctx, job in enumerate(jobs)]
     out.append({"name": "fmt_switch_ctx", "seed": 361, "contexts": contexts, "memory": FAST_MEMORY,

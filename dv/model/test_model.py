@@ -858,6 +858,14 @@ def test_start_check():
     check(not problems and len(lines) == 2 and "strict=0 from_tile_end=20 from_last_condition=20" in lines[1],
           f"a standby decided after the tile end is measured from its conditions {lines}")
 
+    # a second GEMM of one context is held to the bound from its own conditions only
+    one = {"ctx": 1, "descriptor": 1, "first_tile": 900, "tile_end": 300, "kind": "one_ctx", "strict": False,
+           "from_tile_end": 600, "from_last_condition": 40}
+    lines, problems = run_cases.check_starts([one], "t")
+    check(not problems and "kind=one_ctx" in lines[0], f"one context within its conditions passes {problems}")
+    lines, problems = run_cases.check_starts([dict(one, from_last_condition=65)], "t")
+    check(len(problems) == 1 and "in one context" in problems[0], f"one context past its conditions fails {problems}")
+
 
 def main():
     for test in (test_integer_gemm, test_round_shift, test_bias_wrap, test_decode_checks, test_tile_count,

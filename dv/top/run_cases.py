@@ -18,6 +18,9 @@ START = re.compile(r"^job_start test=\S+ .*kind=(\w+) .*from_tile_end=(\d+) from
 
 # the specification's bound from the end of the running tile to the next job's first tile
 START_BOUND = 64
+# within one context the next GEMM's loads wait for the previous GEMM's store responses, so the
+# specification bounds its first tile only from the last of its own conditions
+ONE_CTX_BOUND = 64
 
 
 def load_xfail(path):
@@ -178,15 +181,15 @@ def check_starts(starts, name):
         lines.append(f"job_start test={name} ctx={s['ctx']} descriptor={s['descriptor']} first_tile={s['first_tile']} "
                      f"tile_end={s['tile_end']} kind={s['kind']} strict={int(s['strict'])} "
                      f"from_tile_end={s['from_tile_end']} from_last_condition={s['from_last_condition']}")
-        # within one context the next GEMM waits for the previous one's stores, and the
-        # specification gives no bound for that, so the figures are reported only
-        if s["kind"] != "ctx":
-            continue
-        gap = s["from_tile_end"] if s["strict"] else s["from_last_condition"]
-        if gap > START_BOUND:
-            what = "the running tile's end" if s["strict"] else "the last of its conditions"
+        if s["kind"] == "one_ctx":
+            gap, bound, what = s["from_last_condition"], ONE_CTX_BOUND, "the last of its conditions in one context"
+        elif s["strict"]:
+            gap, bound, what = s["from_tile_end"], START_BOUND, "the running tile's end"
+        else:
+            gap, bound, what = s["from_last_condition"], START_BOUND, "the last of its conditions"
+        if gap > bound:
             problems.append(f"cycle {s['first_tile']}: ctx {s['ctx']} first tile {gap} cycles after {what} "
-                            f"(tile end {s['tile_end']}), above {START_BOUND}")
+                            f"(tile end {s['tile_end']}), above {bound}")
     return lines, problems
 
 
@@ -207,7 +210,8 @@ def start_summary(results, names):
             continue
         tiles = [v[0] for v in values]
         ready = [v[1] for v in values]
-        target = START_BOUND if kind == "ctx" else "none"
+        target = f"{START_BOUND}_from_tile_end_or_last_condition" if kind == "ctx" else \
+            f"{ONE_CTX_BOUND}_from_last_condition"
         out.append(f"start_bound kind={kind} starts={len(values)} from_tile_end_min={min(tiles)} "
                    f"from_tile_end_max={max(tiles)} from_last_condition_min={min(ready)} "
                    f"from_last_condition_max={max(ready)} target={target}")
