@@ -15,22 +15,16 @@ Failing tests
      - Reason
    * - ``abort_blocked_wait``, ``dma_read_error``
      - The start check of every change of job finds the next job's first tile 309 and 116 cycles after the last of its conditions. The single sequencer takes the next job only once the previous one has finished its drain, stores and record (review E4).
-   * - ``abort_in_dispatch_cycle``
-     - The discipline model finds the ABORT at cycle 313 hitting descriptor 6 under the stated abort rule, while descriptor 4 is retired as SW_ABORT. ``mar_cmd`` follows the rule in ``test-cmd``. Not diagnosed whether the case's timing or the engine is at fault.
-   * - ``budget_preempt_same_tile_before``, ``review_e6_overrun_at_resume``
-     - ERR_STATUS reads 0 and ``irq_err`` stays low where the cases expect the overrun bit. The budget is now counted from a job's first tile start, and the saved budget of ``review_e6_overrun_at_resume`` was read on the earlier engine. Not diagnosed further.
    * - ``preempt_release_k1024``, ``review_c1_fp8_by_fp8``, ``review_c1_int8_by_fp8_and_half``, ``review_c5_equal_keys_resume``, ``review_c6_two_preemptors``, ``review_e7_standby_slverr``, ``review_e10_half_to_full``, ``pool_s1_standby_kept``, ``pool_third_preempts_second``
      - Standby loads are not connected and the next job waits for an idle sequencer, so preempting first tiles start 470 to 3,556 cycles after the running tile's end against 64 (see Missed targets). In ``review_c6_two_preemptors`` and ``pool_third_preempts_second`` a preemption the case expects does not happen.
    * - ``review_e9_abort_standby``, ``review_e15_standby_dispatched``, ``pool_standby_replaced``
      - ``irq_err`` is raised where the case expects no error, with standby loads not connected. Not diagnosed.
    * - ``pool_s4_budget_from_first_tile``
-     - The job is retired as BUDGET_ABORT and its output is not written, where the case expects it to complete. Not diagnosed.
+     - Context 9's only tile starts at cycle 9,790 and its budget of 3,000 passes inside it, yet the GEMM is retired as BUDGET_ABORT and its output is not written. The specification completes a GEMM whose last tile has started.
    * - ``test-dma`` seed 2
      - In the phase that aborts a context beside its descriptor fetches and records, with AR and AW ready in 15% of cycles, the read-beat assertion of ``mar_dma_rd`` (RLAST against the tracker's last beat) fails. It fails at the same cycle when the phase makes no abort, so it comes from the slow address channels and not from the abort. Not diagnosed. Seed 1 passes the phase, with 8 aborts at a high-port acceptance and 8 with a high-port command waiting. The seed prints XFAIL.
-   * - ``review_d7_d8_nongemm_order``
-     - Context 1's STATUS reads 0x31 at cycle 2,377 where the case expects a state field of 0. Not diagnosed.
-   * - ``fmt_switch_one_ctx``, ``fmt_switch_ctx``
-     - The gap between the last k-step of one GEMM and the first of the next is 339 to 721 cycles against 64, because a GEMM is dispatched only when the sequencer is idle and then waits for its own loads.
+   * - ``fmt_switch_ctx``
+     - The gap between the last k-step of one GEMM and the first of the next is 319 to 718 cycles against 64, because a GEMM is dispatched only when the sequencer is idle and then waits for its own loads.
 
 Missed targets
 --------------
@@ -44,7 +38,7 @@ Missed targets
    * - Preemption start bound
      - Measured by ``make test-top`` over every change of job between contexts in the suite (980 first tiles): 86 to 6,463 cycles from the running tile's end, and 1 to 309 cycles from the last of the running tile's end, the decision, the last read of the job's descriptor and first-tile operands and its quadrants' power-up. Standby loads are not connected and the scheduler dispatches only once the sequencer is idle, after the drain, post-processing, stores and issued loads of the previous job (review E4). A three-instance sequencer pool was built and passed its unit test, but at the top level it did not bring the listed cases within the bound and broke others (see Features not built).
    * - Tile gap between separate jobs
-     - 339 to 721 cycles in ``fmt_switch_one_ctx`` and ``fmt_switch_ctx``, for the same reason.
+     - 319 to 718 cycles in ``fmt_switch_ctx``, for the same reason.
    * - ``formal-sched-prove``
      - After the EDF decision was rebuilt without its sorted array and arrival groups, and with the running and standby invariants added, ``make formal-sched-prove`` (PDR) timed out at its 480 s limit with 38 property outputs proved, having reached frame 8 on a heavily loaded machine. A second attempt, ``make formal-sched-induct``, was stopped before it finished and gave no result. The bounded tasks pass at depth 10 for fixed priority and rate monotonic on this version, and the EDF task was stopped at step 5 without a failure, so the EDF depth proved on this version is 5 steps, counting the reset step.
    * - Coverage
