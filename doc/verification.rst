@@ -62,7 +62,7 @@ A case can place these commands in its ``prologue``, ahead of the program that `
 An event is ``cycle``, ``time``, ``tile_start``, ``tile_end``, ``dispatch``, ``record``, ``record_issue``, ``decision`` or ``doorbell``, with a context number or ``any`` and a count.
 ``record`` counts the write response of a completion record and ``record_issue`` its AW handshake.
 Events are counted from the point where ``after`` is read, and for ``defer_doorbell`` from the point where the held doorbell is reached.
-Two ``after`` reads that fired in the same cycle were seen to mix their addresses and expected values, so every ``after`` of a case has its own event or delay.
+Background operations whose events fire in the same cycle are not reliable in this testbench (see the known issues), and no case has two ``after`` commands with the same event, count and delay.
 For ``time`` the count is the time base value, as estimated by the testbench from reset and from its own writes of PRESCALER and TIME_LO.
 
 .. list-table::
