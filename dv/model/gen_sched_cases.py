@@ -673,7 +673,7 @@ def correction_cases():
     # NOP, SEM_SIGNAL and SEM_WAIT of other contexts retire while a long GEMM of a more urgent
     # context runs, and the waiter on context 4 is released by context 2 before that GEMM ends. The
     # reads after each record have delays of their own, because two background reads started in
-    # one cycle were seen to mix their addresses and expected values in the simulator.
+    # one cycle mixed their operands in the testbench (see the known issues).
     contexts = [context(1, [long_job(flags=[]), {"type": "signal", "sem": 7, "flags": EOJ_IRQ}], priority=2),
                 context(2, [{"type": "nop"}, {"type": "signal", "sem": 3}, {"type": "nop", "flags": EOJ_IRQ}],
                         priority=5),
