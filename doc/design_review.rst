@@ -131,7 +131,7 @@ Where a named test or run does not exist yet, the row says so.
      - A SEM_SIGNAL behind a GEMM whose last tile coincided with a preemption waits until its context is dispatched again, so a waiter on another context stays blocked for the whole preempting job.
      - high
      - A preemption during a GEMM's last tile finds no further tile, so the GEMM completes and is not suspended, and the SEM_SIGNAL then retires in ring order as in D7. ``mar_cmd`` keeps a suspended GEMM at the head only when ``mar_seq`` reports it suspended.
-     - ``review_d7_d8_nongemm_order``, which passes. It does not place a preemption on the GEMM's last tile.
+     - ``review_d8_signal_after_last_tile``, which rings the preemptor in the GEMM's last tile.
    * - D9
      - A periodic context that pauses for many periods releases a burst of stale jobs with past deadlines.
      - high

@@ -542,7 +542,10 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
      - No decision names a periodic context from its END_OF_JOB record until its next release.
    * - ``review_d7_d8_nongemm_order``
      - Context 1 (PRIORITY 2) runs the long job followed by a SEM_SIGNAL. During it, context 4 (PRIORITY 6) is rung with a SEM_WAIT, a NOP and a SEM_SIGNAL, and 1,000 cycles later context 2 (PRIORITY 5) with a NOP, the SEM_SIGNAL that releases the waiter, and a NOP.
-     - Every record of contexts 2 and 4 is written while context 1 still reads as RUNNING at CONSUMER 0 (reviews D7 and D8).
+     - Every record of contexts 2 and 4 is written while context 1 still reads as RUNNING at CONSUMER 0 (review D7).
+   * - ``review_d8_signal_after_last_tile``
+     - Context 1 (PRIORITY 4) runs a 64 x 32 x 1,024 GEMM followed by a SEM_SIGNAL, context 6 waits on that semaphore, and context 5 (PRIORITY 0) is rung with the long job 200 cycles into the GEMM's last tile.
+     - The GEMM completes with both tiles and is not suspended, and the waiter's records are written while context 5 reads as RUNNING (review D8).
    * - ``next_job_overlap``
      - Three contexts of rising priority value rung at once: an INT8 full-shape 128 x 64 x 1,024 GEMM, an E4M3 x E5M2 half-shape 64 x 64 x 1,024 GEMM to FP32 and an INT4 x INT4 quarter-shape 64 x 64 x 512 GEMM to INT32.
      - The gaps between the last k-step of one job and the first of the next are reported (see Measured targets).

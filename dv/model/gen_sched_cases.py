@@ -686,6 +686,20 @@ def correction_cases():
                               "after record 2 3 41 expect_ctx 1 STATUS 0x70 0x30",
                               "sched expect_status 2 1 0", "sched expect_status 4 0 0"],
                     max_cycles=100000))
+
+    # D8: a better context is rung 200 cycles into the last tile of a GEMM that has a SEM_SIGNAL
+    # behind it. The GEMM finds no further tile and completes, and the SEM_SIGNAL then retires and
+    # wakes the waiter of context 6 while the preempting job of eight long tiles still runs.
+    contexts = [context(1, [gemm(64, 32, 1024, []), {"type": "signal", "sem": 7, "flags": EOJ_IRQ}], priority=4),
+                context(6, [{"type": "wait", "sem": 7, "target": 1}, {"type": "nop", "flags": EOJ_IRQ}],
+                        priority=7),
+                context(5, [long_job()], priority=0)]
+    out.append(case("review_d8_signal_after_last_tile", 344, contexts, sems={"7": 0},
+                    prologue=["defer_doorbell 5 tile_start any 2 200",
+                              "after record 6 2 0 expect_ctx 5 STATUS 0x70 0x30",
+                              "sched expect_status 1 0 0", "sched expect_status 1 1 0",
+                              "sched expect_tiles 1 0 2", "sched preemptions 0"],
+                    max_cycles=100000))
     return out
 
 
