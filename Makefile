@@ -84,21 +84,22 @@ clean:
 # slow-corner synthesis of single units, outside the per-landing CI
 SYN_WORK := $(abspath $(BUILD))/syn
 SYN_UNITS := cell regs sched cmd seq seq_dual dma spad feed array post pwr
+# units of mar_top, the longest first
+SYN_TOP_UNITS := feed post regs cmd sched seq_dual dma array spad pwr
 SYN_MACRO_LIBS := $(foreach m,fakeram7_256x256 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64,\
   $(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
 SYN_CELL_SOURCES := $(addprefix rtl/,mar_pkg.sv mar_clock_gate.sv mar_fp8_mul.sv mar_cell_fp_add.sv mar_cell.sv)
 SYN_CELL_LIB := $(SYN_WORK)/cell_model/mar_cell.lib
 SYN_FLOW = TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile NUM_CORES=$(JOBS)
 SYN_DESIGN = $$(sed -n 's/^export DESIGN_NAME = //p' $(CURDIR)/syn/$(1)/config.mk)
+SYN_TOP_NETLISTS := $(foreach u,$(SYN_TOP_UNITS) top,$(SYN_WORK)/$(u)/netlist.v)
 
-# The flow's database step and OpenSTA refuse the parameter overrides that synthesis leaves on
-# black-box cell instances, so every unit stops at the netlist and the overrides are removed.
+# every unit stops at the netlist
 define syn_netlist
 cd $(SYN_WORK)/$(1) && design=$(call SYN_DESIGN,$(2)) && \
   $(SYN_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/$(2)/config.mk WORK_HOME=$(SYN_WORK)/$(1) \
   $(SYN_WORK)/$(1)/results/asap7/$$design/base/1_2_yosys.v > flow.log 2>&1 && \
-  perl -0pe 's/\bmar_cell #\((\s*\.\w+\([^()]*\),?)*\s*\)/mar_cell/g' \
-  results/asap7/$$design/base/1_2_yosys.v > netlist.v
+  cp results/asap7/$$design/base/1_2_yosys.v netlist.v
 endef
 
 # timing model of the synthesized array cell, for the array and the top level
@@ -111,12 +112,24 @@ $(SYN_CELL_LIB): $(SYN_CELL_SOURCES) syn/cell/config.mk syn/constraint.sdc syn/c
 	  sta -no_init -exit $(CURDIR)/syn/cell_model.tcl > model.log 2>&1
 	@awk '/^worst slack max/ {print "mar_cell inside worst_slack_ps=" $$4}' $(SYN_WORK)/cell_model/model.log
 
-.PHONY: $(addprefix synth-,$(SYN_UNITS))
-synth-array: $(SYN_CELL_LIB)
-$(addprefix synth-,$(SYN_UNITS)): synth-%:
+# netlist of one unit, kept while the sources and its settings are unchanged
+$(SYN_WORK)/%/netlist.v: $(RTL_SRCS) syn/%/config.mk
 	rm -rf $(SYN_WORK)/$*
 	mkdir -p $(SYN_WORK)/$*
 	$(call syn_netlist,$*,$*)
+
+# OpenSTA refuses the parameters that synthesis leaves on the black-box units of the top level
+$(SYN_WORK)/top/netlist.v: $(RTL_SRCS) syn/top/config.mk syn/top/canonicalize.tcl
+	rm -rf $(SYN_WORK)/top
+	mkdir -p $(SYN_WORK)/top
+	$(call syn_netlist,top,top)
+	perl -0pi -e 's/\b(mar_\w+) #\((\s*\.\w+\([^()]*\),?)*\s*\)/$$1/g' $@
+
+$(SYN_WORK)/feed/netlist.v: syn/feed/canonicalize.tcl
+
+.PHONY: $(addprefix synth-,$(SYN_UNITS))
+synth-array: $(SYN_CELL_LIB)
+$(addprefix synth-,$(SYN_UNITS)): synth-%: $(SYN_WORK)/%/netlist.v
 	cd $(SYN_WORK)/$* && STA_NETLIST=netlist.v STA_TOP=$(call SYN_DESIGN,$*) \
 	  STA_SDC=$(CURDIR)/syn/constraint.sdc \
 	  STA_EXTRA_LIBS="$(SYN_MACRO_LIBS) $(if $(filter array,$*),$(SYN_CELL_LIB))" \
@@ -126,17 +139,15 @@ $(addprefix synth-,$(SYN_UNITS)): synth-%:
 	@awk '/^worst slack max/ {found = 1; print "synth-$* worst_slack_ps=" $$4; if ($$4 < 0) bad = 1} \
 	  END {if (!found) {print "synth-$*: no slack in the report"; exit 1} if (bad) exit 1}' $(SYN_WORK)/$*/sta.log
 
-# slow-corner synthesis of the whole engine, hierarchical, with the RAM macros and the array cell
-# as a black box timed from its model
+# Slow-corner synthesis of the whole engine. Every unit is synthesized on its own as in
+# synth-<unit>, the top level with the units as black boxes, and the timing run links them all,
+# with the array cell timed from its model.
 .PHONY: synth
-synth: $(SYN_CELL_LIB)
-	rm -rf $(SYN_WORK)/top
-	mkdir -p $(SYN_WORK)/top
-	$(call syn_netlist,top,top)
-	cd $(SYN_WORK)/top && STA_NETLIST=netlist.v STA_SDC=$(CURDIR)/syn/constraint.sdc \
+synth: $(SYN_CELL_LIB) $(SYN_TOP_NETLISTS)
+	cd $(SYN_WORK)/top && STA_NETLIST="$(SYN_TOP_NETLISTS)" STA_SDC=$(CURDIR)/syn/constraint.sdc \
 	  STA_EXTRA_LIBS="$(SYN_MACRO_LIBS) $(SYN_CELL_LIB)" \
 	  sta -no_init -exit $(CURDIR)/syn/top/sta.tcl > sta.log 2>&1
-	$(PYTHON) syn/top/cell_count.py mar_top $(SYN_WORK)/cell_model/netlist.v $(SYN_WORK)/top/netlist.v \
+	$(PYTHON) syn/top/cell_count.py mar_top $(SYN_WORK)/cell_model/netlist.v $(SYN_TOP_NETLISTS) \
 	  > $(SYN_WORK)/top/cells.txt
 	@cat $(SYN_WORK)/top/cells.txt
 	@awk '/^worst slack max/ {found = 1; print "synth worst_slack_ps=" $$4; if ($$4 < 0) bad = 1} \

@@ -27,7 +27,8 @@ gate: gate-rtl gate-sim
 gate-synth: $(GATE_NETLIST)
 
 # the cell is synthesized once and linked by name, as in the full-size build
-$(GATE_NETLIST): $(RTL_SRCS) rtl/mar_top_small.sv syn/cell/config.mk syn/top/config_small.mk
+$(GATE_NETLIST): $(RTL_SRCS) rtl/mar_top_small.sv syn/cell/config.mk syn/top/config_small.mk \
+                 syn/feed/canonicalize.tcl
 	rm -rf $(GATE_BUILD)/cell $(GATE_BUILD)/syn
 	mkdir -p $(GATE_BUILD)/cell $(GATE_BUILD)/syn
 	cd $(GATE_BUILD)/cell && TMPDIR=/tmp $(GATE_TIME) -o $(GATE_BUILD)/cell/time.txt \
@@ -38,8 +39,7 @@ $(GATE_NETLIST): $(RTL_SRCS) rtl/mar_top_small.sv syn/cell/config.mk syn/top/con
 	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/top/config_small.mk \
 	  WORK_HOME=$(GATE_BUILD)/syn NUM_CORES=$(JOBS) $(GATE_SYNTH) > $(GATE_BUILD)/syn/synth.log 2>&1 \
 	  || { tail -20 $(GATE_BUILD)/syn/synth.log; exit 1; }
-	perl -0pe 's/\bmar_cell #\((\s*\.\w+\([^()]*\),?)*\s*\)/mar_cell/g' $(GATE_SYNTH) > $(GATE_NETLIST).tmp
-	mv $(GATE_NETLIST).tmp $(GATE_NETLIST)
+	cp $(GATE_SYNTH) $(GATE_NETLIST)
 	@echo "gate-synth cell $$(cat $(GATE_BUILD)/cell/time.txt), mar_top_small $$(cat $(GATE_BUILD)/syn/time.txt)"
 
 $(GATE_OPS): dv/gate/mar_gate_ops.c dv/top/mar_tb_driver.c

@@ -5,7 +5,7 @@ export DESIGN_NICKNAME = mar_array
 export PLATFORM = asap7
 
 export VERILOG_FILES = $(addprefix $(MAR_ROOT)/rtl/,mar_pkg.sv mar_fifo.sv mar_clock_gate.sv mar_fp8_mul.sv mar_cell_fp_add.sv mar_cell.sv mar_array.sv)
-export VERILOG_DEFINES = -DSYNTHESIS
+export VERILOG_DEFINES = -DSYNTHESIS -DMAR_ASAP7_ICG
 export SDC_FILE = $(MAR_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang

@@ -10,6 +10,8 @@ export SDC_FILE = $(MAR_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_CANONICALIZE_TCL = $(MAR_ROOT)/syn/feed/canonicalize.tcl
 
 # The transposers are register arrays with 64 read ports and are built from flops on purpose.
 export SYNTH_MEMORY_MAX_BITS = 16384

@@ -15,6 +15,8 @@ export SDC_FILE = $(MAR_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# one module at a time for the 32 lanes
+export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE :=
 export CORNER = WC
 

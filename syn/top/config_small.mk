@@ -22,6 +22,8 @@ export SYNTH_HIERARCHICAL = 1
 # the array cell is synthesized once on its own, as in the full-size build
 export SYNTH_BLACKBOXES = mar_cell
 export SYNTH_MINIMUM_KEEP_SIZE =
+# merges the copies of the transposer buffer select before the first check, as for the feed
+export SYNTH_CANONICALIZE_TCL = $(MAR_ROOT)/syn/feed/canonicalize.tcl
 export ADDER_MAP_FILE :=
 
 # This netlist is only simulated, so abc maps it with the area script, one pass against the five
