@@ -94,12 +94,15 @@ SYN_FLOW = TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile NUM_CORES=$(JOBS)
 SYN_DESIGN = $$(sed -n 's/^export DESIGN_NAME = //p' $(CURDIR)/syn/$(1)/config.mk)
 SYN_TOP_NETLISTS := $(foreach u,$(SYN_TOP_UNITS) top,$(SYN_WORK)/$(u)/netlist.v)
 
-# every unit stops at the netlist
+# The flow's database step and OpenSTA refuse the parameters that synthesis leaves on black-box
+# instances, so every unit stops at the netlist and the parameters are removed. The cell has no
+# parameter, but the frontend still writes its local parameters on every cell instance.
 define syn_netlist
 cd $(SYN_WORK)/$(1) && design=$(call SYN_DESIGN,$(2)) && \
   $(SYN_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/$(2)/config.mk WORK_HOME=$(SYN_WORK)/$(1) \
   $(SYN_WORK)/$(1)/results/asap7/$$design/base/1_2_yosys.v > flow.log 2>&1 && \
-  cp results/asap7/$$design/base/1_2_yosys.v netlist.v
+  perl -0pe 's/\b(mar_\w+) #\((\s*\.\w+\([^()]*\),?)*\s*\)/$$1/g' \
+  results/asap7/$$design/base/1_2_yosys.v > netlist.v
 endef
 
 # timing model of the synthesized array cell, for the array and the top level
@@ -118,13 +121,7 @@ $(SYN_WORK)/%/netlist.v: $(RTL_SRCS) syn/%/config.mk
 	mkdir -p $(SYN_WORK)/$*
 	$(call syn_netlist,$*,$*)
 
-# OpenSTA refuses the parameters that synthesis leaves on the black-box units of the top level
-$(SYN_WORK)/top/netlist.v: $(RTL_SRCS) syn/top/config.mk syn/top/canonicalize.tcl
-	rm -rf $(SYN_WORK)/top
-	mkdir -p $(SYN_WORK)/top
-	$(call syn_netlist,top,top)
-	perl -0pi -e 's/\b(mar_\w+) #\((\s*\.\w+\([^()]*\),?)*\s*\)/$$1/g' $@
-
+$(SYN_WORK)/top/netlist.v: syn/top/canonicalize.tcl
 $(SYN_WORK)/feed/netlist.v: syn/feed/canonicalize.tcl
 
 .PHONY: $(addprefix synth-,$(SYN_UNITS))

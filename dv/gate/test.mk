@@ -39,7 +39,8 @@ $(GATE_NETLIST): $(RTL_SRCS) rtl/mar_top_small.sv syn/cell/config.mk syn/top/con
 	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/top/config_small.mk \
 	  WORK_HOME=$(GATE_BUILD)/syn NUM_CORES=$(JOBS) $(GATE_SYNTH) > $(GATE_BUILD)/syn/synth.log 2>&1 \
 	  || { tail -20 $(GATE_BUILD)/syn/synth.log; exit 1; }
-	cp $(GATE_SYNTH) $(GATE_NETLIST)
+	perl -0pe 's/\b(mar_\w+) #\((\s*\.\w+\([^()]*\),?)*\s*\)/$$1/g' $(GATE_SYNTH) > $(GATE_NETLIST).tmp
+	mv $(GATE_NETLIST).tmp $(GATE_NETLIST)
 	@echo "gate-synth cell $$(cat $(GATE_BUILD)/cell/time.txt), mar_top_small $$(cat $(GATE_BUILD)/syn/time.txt)"
 
 $(GATE_OPS): dv/gate/mar_gate_ops.c dv/top/mar_tb_driver.c
