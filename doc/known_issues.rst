@@ -50,17 +50,17 @@ Missed targets
    * - Coverage
      - ``make coverage`` was run on this release without the top-level cases and only on the units it does not change (``make coverage COVERAGE_TOP=0``), so the total and the plan points are not known, and sched, cmd, seq, post and top were not measured. Every measured unit is above 90% for lines and branches except the common wrappers, at 73.0% of lines and 85.7% of branches, because ``mar_sync`` and ``mar_reset_sync`` are instantiated only in ``mar_top`` and no unit test reaches them. Never reached: those two modules, the read-back of DISCIPLINE, STATUS, IRQ_ENABLE and ERR_ENABLE and two default arms in ``mar_regs``, the default arms of a state ``case`` in ``mar_feed``, ``mar_feed_fetch`` and ``mar_pwr``, and the age-limit ``else`` arm in ``mar_spad``.
    * - Timing closure
-     - ``make synth-regs`` meets the slow corner with +563.68 ps at 77,619 cells and ``make synth-seq`` with +215.25 ps at 34,910 cells, the latter on the sequencer before the post byte offset was added. ``make synth-sched`` met it with +39.75 ps on the version before the drain bits, and the rebuilt scheduler, whose EDF choice compares every context's deadline in two stages, has not been synthesized. ``mar_cmd`` gave +1 ps in an earlier release and was not synthesized after its split. The other ``synth-<unit>`` targets and the whole-engine ``make synth`` have given no figure yet, so no path between units or at the array edge has been timed.
+     - ``make synth-spad`` meets the slow corner with +58.90 ps at 123,998 cells and 64 macros. Its worst path runs from a request input through the bank arbiter to ``req_ready`` without a register, so in the engine it joins the requestor logic on both sides and must be timed by ``make synth``. ``make synth-pwr`` meets it with +624.01 ps at 454 cells, and the cell model of ``mar_cell`` has +528.43 ps inside the cell. ``make synth-regs`` gave +563.68 ps at 77,619 cells and ``make synth-seq`` +215.25 ps at 34,910 cells in earlier runs, the latter before the post byte offset and the sequencer split. ``make synth-sched`` met it with +39.75 ps on the version before the drain bits, and the rebuilt scheduler has not been synthesized. ``mar_cmd`` gave +1 ps in an earlier release and was not synthesized after its split. ``make synth-feed`` and ``make synth-post`` were started on this version and had not finished when the release was closed, on a machine whose memory was taken by other builds. ``synth-dma`` was not run. ``synth-array`` synthesized the array without its cells, and its first timing run stopped on the parameters that the frontend writes on black-box cell instances, which are now removed again. The whole engine has no figure, so no path between units or at the array edge has been timed. A single Yosys run over the whole engine was stopped after an hour, before technology mapping, at over 5 GB. Its first check pass alone took 15 minutes on the feed transposers, whose reads the frontend elaborates as one copy of the whole buffer select per byte (1.7 million wire bits in one module). ``make synth`` now synthesizes every unit on its own, the top level with the units as black boxes, and times the linked netlists, and ``syn/feed/canonicalize.tcl`` merges the transposer copies first.
    * - Layout
      - Only ``mar_cell`` and ``mar_pwr`` have been laid out. ``make pnr-seq``, run on the previous release's ``mar_seq``, stopped in clock-tree synthesis when hold repair reached the flow's buffer limit after 6,908 buffers, with a worst hold slack of -81 ps on paths from the ``job`` inputs straight into the job registers. Those inputs were timed from the bare clock port with a 37.5 ps minimum input delay, so they looked early by the whole insertion delay of the tree. ``syn/constraint.sdc`` now takes the port delays from the clock pin of one register of the unit, which models the engine's driving flop on the same tree, and ``make pnr-seq`` has no result with it yet. ``make pnr-cmd`` stopped after synthesis in two attempts: 440,705 cells with the descriptor buffer in flops, then 72,830 cells with it on eight ``fakeregfile_128x64`` macros, over the 40,000-cell limit above which a unit is laid out at reduced size. No reduced-size layout of ``mar_cmd`` was made.
    * - Netlist simulation
-     - The gate testbench now checks valids, readies and other control outputs in every cycle from reset on, and each AXI4 and AXI4-Lite payload only while its valid is high, as the AXI rules require. With that check ``make gate-rtl`` passes all ten of its cases on the RTL of ``mar_top_small``. ``gate-sim`` was not run on this version, because the netlist synthesis (``make gate-synth``) did not finish on this machine in the time available. On the previous netlist ``gemm_31x31x31`` matched and every control output was known, and only the payloads that the old check also tested without their valid were unknown. The full-size netlist has not been simulated.
+     - The gate testbench now checks valids, readies and other control outputs in every cycle from reset on, and each AXI4 and AXI4-Lite payload only while its valid is high, as the AXI rules require. With that check ``make gate-rtl`` passes all ten of its cases on the RTL of ``mar_top_small``. ``make gate`` was not run on this version. The netlist synthesis of the small configuration meets the same transposer check, which ``syn/feed/canonicalize.tcl`` now shortens, and the run was not started because the machine had no memory to spare before the release was closed. On the previous netlist ``gemm_31x31x31`` matched and every control output was known, and only the payloads that the old check also tested without their valid were unknown. The full-size netlist has not been simulated.
    * - Mutant M21
      - Survives its unit test and is waived. It is believed equivalent (an out-of-range loop iteration), but its eqy proof did not run to completion.
    * - Power at full size
      - ``make power`` gives 38.1% lower array power at 50% zero INT8 activations on an 8x8 array of the current cell (gate-level activity, all pins annotated). This is the best figure, and the 32x32 array was not measured. Linking its netlist in OpenSTA alone took 8.4 GB and 14 minutes, and the 32x32 Verilator build of ``make power-full`` did not finish in 45 minutes. A Verilator build with the cell as a hierarchical block would build the cell once, but Verilator 5.052 writes no net inside such a block into the SAIF, as a two-instance example showed, so it cannot give the cell activity. ``make power-full`` at 8x8 annotates only 1.7% of pins from the RTL activity and gives 48.6%, so it is no substitute.
    * - Register arrays over 4,096 bits
-     - The feed transposers (2 x 8,192 bits with 64 read ports) remain flops, so ``syn/top/config.mk`` raises the flow's memory limit to 16,384 bits, with the reason written there.
+     - The feed transposers (three buffers of 32 lines of 256 bits each, with 64 read ports) are built from flops and are not inferred as memories. The memory report of the stopped whole-engine run lists no inferred memory over 4,096 bits, and ``syn/feed/config.mk`` keeps the flow's limit at 16,384 bits.
    * - Configuration write before a doorbell
      - Under fixed priority and rate monotonic, a PRIORITY or PERIOD write to a context within three cycles before that context's own doorbell delays the doorbell's decision by up to two cycles.
    * - INT4 x INT4 in the direct layout

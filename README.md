@@ -54,7 +54,7 @@ Figures come from the make target named in each row, run on the shipped configur
 | Toggles in the array and post-processing while idle | none | no change in any of 175,881 traced signals over 10,000 idle cycles after jobs with every quadrant off, over 2,500 cycles with every quadrant powered and gated while a periodic job waits, and over 10,000 cycles while a context is blocked (the check sees 4.5 million changes in a window over a running tile) | `make test-top` (cases `idle_after_jobs`, `idle_between_periodic_jobs`, `idle_blocked_wait`) |
 | Mutants | 30 drawn, each killed or proved equivalent, at most two waived | 23 killed, 6 proved equivalent with eqy, 1 waived (M21, proof unfinished) | `make mutants` |
 | DMA load streaming rate, 32 KiB at 200-cycle latency | 32 B per cycle peak | 32.0 B per cycle from first to last line | `make test-dma` |
-| Worst setup slack at 1.876 ns, slow corner, after synthesis and before placement | 0 ps or more | `mar_regs` +563.68 ps (77,619 cells), `mar_seq` +215.25 ps (34,910 cells, before the post byte offset), `mar_cell` +528 ps (with FP8) in an earlier run. `mar_sched` +39.75 ps and `mar_cmd` +1 ps were measured before this release's rework of both and were not run again. The other units and the whole engine have no figure yet | `make synth-regs JOBS=2`, `synth-seq`, `synth-cell`, `synth-sched`, `synth-cmd` |
+| Worst setup slack at 1.876 ns, slow corner, after synthesis and before placement | 0 ps or more | `mar_spad` +58.90 ps (123,998 cells and 64 macros, worst path from a request input through the bank arbiter to `req_ready`), `mar_pwr` +624.01 ps (454 cells), `mar_cell` +528.43 ps inside the cell (from the cell model), `mar_regs` +563.68 ps (77,619 cells) and `mar_seq` +215.25 ps (34,910 cells) in earlier runs. `mar_sched` +39.75 ps and `mar_cmd` +1 ps were measured before this release's rework of both and were not run again. `synth-feed` and `synth-post` were started and had not finished, and `synth-dma`, `synth-array` and the whole engine have no figure | `make synth-spad JOBS=2`, `synth-pwr`, the cell model of `synth-array`, `synth-regs`, `synth-seq`, `synth-sched`, `synth-cmd` |
 
 The proofs below were run on the scheduler, command and power units, on the versions the table names. Line and branch coverage (`make coverage COVERAGE_TOP=0`) was run only on the units this release does not change, without the top-level cases, and is listed in `doc/coverage.rst`.
 
@@ -67,7 +67,7 @@ The proofs below were run on the scheduler, command and power units, on the vers
 | `formal-cmd` | the consumer index never passes the producer index, records name submitted descriptors, with two jobs in the sequencer model | bounded, depth 24, pass in 12 minutes inside `make formal-cmd` |
 | `formal-pwr` | no quadrant gated while busy, no Q-channel accept with work pending | unbounded, pass |
 
-`make synth` synthesizes the whole engine hierarchically, with `mar_cell` synthesized once on its own and left as a black box in the rest, where it is timed from a Liberty model of its netlist that `syn/cell_model.tcl` writes with OpenSTA. It reports the cells of each unit, with the array counted as 1,024 times the cell, the worst slack in each unit, the worst path into and out of each unit and the worst path into and out of the array cells. Paths inside the cell are timed when the model is written. The whole engine has not yet been synthesized to completion, so there is no full-size cell count or slack. Layout (`make pnr`) has been run on `mar_cell` and `mar_pwr` only, as listed under Running.
+`make synth` synthesizes the whole engine unit by unit. Every unit is synthesized on its own with the settings of its `synth-<unit>` target, the top level is synthesized with the units as black boxes, and one OpenSTA run links all the netlists. `mar_cell` is synthesized once and timed in the array from a Liberty model of its netlist that `syn/cell_model.tcl` writes with OpenSTA, and paths inside the cell are timed when the model is written. The run reports the cells of each unit, with the array counted as 1,024 times the cell, the worst slack in each unit, the worst path into and out of each unit and the worst path into and out of the array cells. A unit netlist is kept while the RTL and the unit settings are unchanged. The whole engine has not yet been synthesized to completion, so there is no full-size cell count or slack. Layout (`make pnr`) has been run on `mar_cell` and `mar_pwr` only, as listed under Running.
 
 ## Layout
 
@@ -104,7 +104,7 @@ Without `-j` the targets run one after another.
 | `power`, `synth-<unit>`, `synth` | outside CI: the gate-level power measurement, single-unit slow-corner synthesis and full-size synthesis with the OpenROAD flow |
 | `gate`, `gate-synth`, `gate-rtl`, `gate-sim` | outside CI: one top-level case on the synthesized netlist of `mar_top_small` in Icarus from unknown state, and ten cases (`GATE_RTL_CASES`) on its RTL in Verilator |
 
-`synth-<unit>` exists for `cell`, `regs`, `sched`, `cmd`, `seq`, `seq_dual` (the two-instance wrapper), `dma`, `spad`, `feed`, `array` (without its cells, which are timed from the cell model), `post` and `pwr`. Each synthesizes its unit at full size with `syn/constraint.sdc`, times it at the slow corner with ideal clocks, prints the cell count and the worst slack, and fails on negative slack.
+`synth-<unit>` exists for `cell`, `regs`, `sched`, `cmd`, `seq`, `seq_dual` (the two-instance wrapper), `dma`, `spad`, `feed`, `array` (without its cells, which are timed from the cell model), `post` and `pwr`. Each synthesizes its unit at full size with `syn/constraint.sdc`, times it at the slow corner with ideal clocks, prints the cell count and the worst slack, and fails on negative slack. It reuses the unit netlist of an earlier run while the RTL and the unit settings are unchanged.
 
 Layout results of single units, each run once outside CI:
 
