@@ -19,7 +19,7 @@ export SYNTH_ARGS = -noabc
 
 # Every unit is synthesized on its own with the settings in syn/<unit>, and the timing run links
 # those netlists under this one. A single Yosys run over the whole engine was stopped after an
-# hour in its whole-design passes, before technology mapping, at over 5 GB.
+# hour in its whole-design passes, before cell mapping, at over 5 GB.
 export SYNTH_CANONICALIZE_TCL = $(MAR_ROOT)/syn/top/canonicalize.tcl
 # units and the larger modules of the others, which are not elaborated here
 export SYNTH_BLACKBOXES = mar_sched mar_cmd mar_seq_dual mar_array mar_pwr mar_regs_stat \
