@@ -31,7 +31,7 @@ Where a named test or run does not exist yet, the row says so.
      - Releases on one tick reach the ready queue one per cycle, so the best context decides about 35 cycles late.
      - high
      - Every context with an armed job keeps sorted entries with a ready bit, and all expired releases set their bits in the same cycle.
-     - ``test-sched`` (32 contexts ready in one cycle, END_OF_JOB issues of two chains with a doorbell of a third in one cycle under EDF, random bursts, latency asserted for every change of the ready set), ``formal-sched-bmc`` (fixed priority and rate monotonic to depth 10, EDF stopped at step 5). Passes, with the decision 2 cycles after ``ctx_pending`` under every discipline and arrival pattern. The top-level cases ``decision_32ctx_releases_*`` and ``decision_32ctx_both_*`` release 32 contexts on one tick under each discipline and pass. The top-level cases ``sched_32ctx_fp``, ``sched_32ctx_rm`` and ``sched_32ctx_edf`` pass with at most 4 cycles from doorbell to decision.
+     - ``test-sched`` (32 contexts ready in one cycle, END_OF_JOB issues of two chains with a doorbell of a third in one cycle under EDF, random bursts, latency asserted for every change of the ready set), ``formal-sched-bmc`` (fixed priority and rate monotonic to depth 10, EDF to depth 7). Passes, with the decision 2 cycles after ``ctx_pending`` under every discipline and arrival pattern. The top-level cases ``decision_32ctx_releases_*`` and ``decision_32ctx_both_*`` release 32 contexts on one tick under each discipline and pass. The top-level cases ``sched_32ctx_fp``, ``sched_32ctx_rm`` and ``sched_32ctx_edf`` pass with at most 4 cycles from doorbell to decision.
    * - R4
      - The Q-channel accepts while an AXI4-Lite transaction is open, which gives stale read data or a hung store.
      - high
@@ -221,7 +221,7 @@ Where a named test or run does not exist yet, the row says so.
      - An ABORT write 1 to 7 cycles after the context's dispatch handshake, or an overrun with OVERRUN_ABORT in the same cycles (BUDGET of 4 or less, or a resumed job whose saved count equals BUDGET), arrives while the job is still on its way to ``mar_seq``, which takes 6 to 8 cycles. ``mar_top`` forwards it as a one-cycle pulse gated by ``ctx_running``, ``mar_seq`` is idle and ignores it, and the GEMM completes with OK. The overrun abort is lost for the rest of the job.
      - high
      - ``mar_top`` holds the abort request to ``mar_seq`` from the abort or overrun until the job's done, and ``mar_cmd`` records the job as SW_ABORT whatever its done reports.
-     - ``test-cmd`` and the top-level cases ``review_e6_abort_at_dispatch_d0``, ``_d2``, ``_d4`` and ``review_e6_overrun_at_resume``, which pass.
+     - ``test-cmd`` and the top-level cases ``review_e6_abort_at_dispatch_d0``, ``_d2`` and ``_d4``, which pass. Since the budget is counted from a job's first tile start, the count does not advance while a job travels to ``mar_seq``, so an overrun can no longer fall between the dispatch and the job's arrival there. ``review_e6_overrun_at_resume`` fails, because its BUDGET was taken from the count of the engine that counted from the dispatch, and is listed in the known issues.
    * - E7
      - A standby load gets SLVERR while another context runs. The error path of ``mar_seq`` retires the running job as DMA_ERROR. If the standby done is kept apart, the plan still sets ``ctx_preloaded`` on the error done, and the standby context later skips the load and computes on lines that kept their old contents, with status OK. The four tag streams already use ``tag[7:6]``, so standby loads have no tag of their own.
      - high

@@ -17,8 +17,10 @@ Failing tests
      - The start check of every change of job finds the next job's first tile 309 and 116 cycles after the last of its conditions. The single sequencer takes the next job only once the previous one has finished its drain, stores and record (review E4).
    * - ``abort_in_dispatch_cycle``
      - The discipline model finds the ABORT at cycle 313 hitting descriptor 6 under the stated abort rule, while descriptor 4 is retired as SW_ABORT. ``mar_cmd`` follows the rule in ``test-cmd``. Not diagnosed whether the case's timing or the engine is at fault.
-   * - ``budget_preempt_same_tile_before``, ``review_e6_overrun_at_resume``
-     - ERR_STATUS reads 0 and ``irq_err`` stays low where the cases expect the overrun bit. The budget is now counted from a job's first tile start, and the saved budget of ``review_e6_overrun_at_resume`` was read on the earlier engine. Not diagnosed further.
+   * - ``budget_preempt_same_tile_before``
+     - ERR_STATUS reads 0 where the case expects the overrun bit. The job of context 11 was preempted before its first tile, and ``mar_sched_budget`` then took the count left in the context's RAM word by an earlier job at the next dispatch, so the overrun was lost. The job now stays new until its first tile starts, which ``test-sched`` checks, but the case has not been run again on the fix.
+   * - ``review_e6_overrun_at_resume``
+     - ERR_STATUS reads 0 and ``irq_err`` stays low where the case expects the overrun bit. The case's BUDGET of 5,899 cycles is the RUN_CYCLES value of the engine that counted from the dispatch. Counted from the first tile start of each dispatch, the job is charged about 2,870 cycles before its suspension and about 5,700 in all, so it does not pass its BUDGET, and the engine follows the specification. The case is wrong.
    * - ``test-cmd`` seed 3
      - Every check passes, but the random runs reach no abort of a suspended GEMM, which the test requires, since aborts of GEMMs dispatched behind an END_OF_JOB record now hit them and the random sequence differs. Seeds 1 and 2 reach it (3 and 1). The seed prints XFAIL.
    * - ``preempt_release_k1024``, ``review_c1_fp8_by_fp8``, ``review_c1_int8_by_fp8_and_half``, ``review_c5_equal_keys_resume``, ``review_c6_two_preemptors``, ``review_e7_standby_slverr``, ``review_e10_half_to_full``, ``pool_s1_standby_kept``, ``pool_third_preempts_second``
@@ -26,7 +28,7 @@ Failing tests
    * - ``review_e9_abort_standby``, ``review_e15_standby_dispatched``, ``pool_standby_replaced``
      - ``irq_err`` is raised where the case expects no error, with standby loads not connected. Not diagnosed.
    * - ``pool_s4_budget_from_first_tile``
-     - The job is retired as BUDGET_ABORT and its output is not written, where the case expects it to complete. Not diagnosed.
+     - Context 9 passes its BUDGET inside its only tile, and ERR_STATUS[0] is set as the case expects. ``mar_seq`` then takes the overrun abort although every tile of the GEMM has started, so the GEMM is retired as BUDGET_ABORT and its stores are dropped, where the specification lets a GEMM whose last tile has started complete normally. ``mar_sched`` cannot tell which tile is the last, so the fault lies in the sequencer's abort path.
    * - ``review_d7_d8_nongemm_order``
      - Context 1's STATUS reads 0x31 at cycle 2,377 where the case expects a state field of 0. Not diagnosed.
    * - ``fmt_switch_one_ctx``, ``fmt_switch_ctx``
@@ -46,11 +48,11 @@ Missed targets
    * - Tile gap between separate jobs
      - 339 to 721 cycles in ``fmt_switch_one_ctx`` and ``fmt_switch_ctx``, for the same reason.
    * - ``formal-sched-prove``
-     - After the EDF decision was rebuilt without its sorted array and arrival groups, and with the running and standby invariants added, ``make formal-sched-prove`` (PDR) timed out at its 480 s limit with 38 property outputs proved, having reached frame 8 on a heavily loaded machine. A second attempt, ``make formal-sched-induct``, was stopped before it finished and gave no result. The bounded tasks pass at depth 10 for fixed priority and rate monotonic on this version, and the EDF task was stopped at step 5 without a failure, so the EDF depth proved on this version is 5 steps, counting the reset step.
+     - After the EDF decision was rebuilt without its sorted array and arrival groups, and with the running and standby invariants added, ``make formal-sched-prove`` (PDR) timed out at its 480 s limit with 38 property outputs proved, having reached frame 8 on a heavily loaded machine. A second attempt, ``make formal-sched-induct``, was stopped before it finished and gave no result. The bounded tasks pass at depth 10 for fixed priority and rate monotonic and at depth 7 for EDF, counting the reset step.
    * - Coverage
      - ``make coverage`` was run on this release without the top-level cases and only on the units it does not change (``make coverage COVERAGE_TOP=0``), so the total and the plan points are not known, and sched, cmd, seq, post and top were not measured. Every measured unit is above 90% for lines and branches except the common wrappers, at 73.0% of lines and 85.7% of branches, because ``mar_sync`` and ``mar_reset_sync`` are instantiated only in ``mar_top`` and no unit test reaches them. Never reached: those two modules, the read-back of DISCIPLINE, STATUS, IRQ_ENABLE and ERR_ENABLE and two default arms in ``mar_regs``, the default arms of a state ``case`` in ``mar_feed``, ``mar_feed_fetch`` and ``mar_pwr``, and the age-limit ``else`` arm in ``mar_spad``.
    * - Timing closure
-     - ``make synth-regs`` meets the slow corner with +563.68 ps at 77,619 cells and ``make synth-seq`` with +215.25 ps at 34,910 cells, the latter on the sequencer before the post byte offset was added. ``make synth-sched`` met it with +39.75 ps on the version before the drain bits, and the rebuilt scheduler, whose EDF choice compares every context's deadline in two stages, has not been synthesized. ``mar_cmd`` gave +1 ps in an earlier release and was not synthesized after its split. The other ``synth-<unit>`` targets and the whole-engine ``make synth`` have given no figure yet, so no path between units or at the array edge has been timed.
+     - ``make synth-regs`` meets the slow corner with +563.68 ps at 77,619 cells and ``make synth-seq`` with +215.25 ps at 34,910 cells, the latter on the sequencer before the post byte offset was added. ``make synth-sched`` met it with +39.75 ps on the version before the drain bits, and the rebuilt scheduler, whose EDF choice compares every context's deadline in two stages, has no figure. Its run of ``make synth-sched`` was still in the ABC mapping after 80 minutes on this machine at a load average of 35 to 45, and was not finished. ``mar_cmd`` gave +1 ps in an earlier release and was not synthesized after its split. The other ``synth-<unit>`` targets and the whole-engine ``make synth`` have given no figure yet, so no path between units or at the array edge has been timed.
    * - Layout
      - Only ``mar_cell`` and ``mar_pwr`` have been laid out. ``make pnr-seq``, run on the previous release's ``mar_seq``, stopped in clock-tree synthesis when hold repair reached the flow's buffer limit after 6,908 buffers, with a worst hold slack of -81 ps on paths from the ``job`` inputs straight into the job registers. Those inputs were timed from the bare clock port with a 37.5 ps minimum input delay, so they looked early by the whole insertion delay of the tree. ``syn/constraint.sdc`` now takes the port delays from the clock pin of one register of the unit, which models the engine's driving flop on the same tree, and ``make pnr-seq`` has no result with it yet. ``make pnr-cmd`` stopped after synthesis in two attempts: 440,705 cells with the descriptor buffer in flops, then 72,830 cells with it on eight ``fakeregfile_128x64`` macros, over the 40,000-cell limit above which a unit is laid out at reduced size. No reduced-size layout of ``mar_cmd`` was made.
    * - Netlist simulation
@@ -92,7 +94,7 @@ Weaknesses
    * - Quadrant state across jobs
      - A quadrant found idle by the next GEMM is not reset again. The array holds no state across tiles, and the top-level cases pass, but no test targets it.
    * - Module size
-     - ``mar_seq.sv`` (996 lines) and ``mar_seq_issue.sv`` (793 lines) are over the 600-line guide and are not split. ``mar_sched.sv`` is split into ``mar_sched.sv`` (716 lines with its ports and declarations), ``mar_sched_order.sv``, ``mar_sched_decide.sv`` and ``mar_sched_budget.sv``, and ``mar_cmd.sv`` into ``mar_cmd.sv`` (721 lines), ``mar_cmd_port.sv`` and ``mar_cmd_sem.sv``.
+     - ``mar_seq.sv`` (996 lines) and ``mar_seq_issue.sv`` (793 lines) are over the 600-line guide and are not split. ``mar_sched.sv`` is split into ``mar_sched.sv`` (751 lines with its ports and declarations), ``mar_sched_order.sv``, ``mar_sched_decide.sv`` and ``mar_sched_budget.sv``, and ``mar_cmd.sv`` into ``mar_cmd.sv`` (721 lines), ``mar_cmd_port.sv`` and ``mar_cmd_sem.sv``.
    * - Synthesized netlist
      - Only the small configuration's netlist has been simulated (see Missed targets).
    * - Standby in the sequencer

@@ -360,7 +360,7 @@ In both runs the three worst paths run from ``ctx_pending`` through the ``live``
 The paths through the find-firsts of the first decision stage into ``cand_base_q`` and ``cand_off_q`` are no longer among the three worst.
 Every find-first there is a tree over the array entries, and ``ctx_pending`` enters each entry only through its own lookup, ANDed with a mask formed from registers.
 The earlier form, with each find-first written as a chain of overrides, missed the period by 63 ps on the EDF array head.
-The drain bits were added after the second run. Both runs predate the EDF decision without its array and groups, the standby choice and the budget charge from the first tile start, and that version has not been synthesized, because its run of ``make synth-sched`` was stopped before it finished.
+The drain bits were added after the second run. Both runs predate the EDF decision without its array and groups, the standby choice and the budget charge from the first tile start, and that version has no figure, because its runs of ``make synth-sched`` did not finish. The second, on the version with the budget kept new until the first tile start, was still in the ABC mapping after 80 minutes on a machine at a load average of 35 to 45.
 
 Placement and routing were not run.
 

@@ -54,7 +54,7 @@ Figures come from the make target named in each row, run on the shipped configur
 | Toggles in the array and post-processing while idle | none | no change in any of 175,881 traced signals over 10,000 idle cycles after jobs with every quadrant off, over 2,500 cycles with every quadrant powered and gated while a periodic job waits, and over 10,000 cycles while a context is blocked (the check sees 4.5 million changes in a window over a running tile) | `make test-top` (cases `idle_after_jobs`, `idle_between_periodic_jobs`, `idle_blocked_wait`) |
 | Mutants | 30 drawn, each killed or proved equivalent, at most two waived | 23 killed, 6 proved equivalent with eqy, 1 waived (M21, proof unfinished) | `make mutants` |
 | DMA load streaming rate, 32 KiB at 200-cycle latency | 32 B per cycle peak | 32.0 B per cycle from first to last line | `make test-dma` |
-| Worst setup slack at 1.876 ns, slow corner, after synthesis and before placement | 0 ps or more | `mar_regs` +563.68 ps (77,619 cells), `mar_seq` +215.25 ps (34,910 cells, before the post byte offset), `mar_cell` +528 ps (with FP8) in an earlier run. `mar_sched` +39.75 ps and `mar_cmd` +1 ps were measured before this release's rework of both and were not run again. The other units and the whole engine have no figure yet | `make synth-regs JOBS=2`, `synth-seq`, `synth-cell`, `synth-sched`, `synth-cmd` |
+| Worst setup slack at 1.876 ns, slow corner, after synthesis and before placement | 0 ps or more | `mar_regs` +563.68 ps (77,619 cells), `mar_seq` +215.25 ps (34,910 cells, before the post byte offset), `mar_cell` +528 ps (with FP8) in an earlier run. `mar_sched` +39.75 ps and `mar_cmd` +1 ps were measured before this release's rework of both. A run of `synth-sched` on the reworked scheduler did not finish, and `mar_cmd` was not run again. The other units and the whole engine have no figure yet | `make synth-regs JOBS=2`, `synth-seq`, `synth-cell`, `synth-sched`, `synth-cmd` |
 
 The proofs below were run on the scheduler, command and power units, on the versions the table names. Line and branch coverage (`make coverage COVERAGE_TOP=0`) was run only on the units this release does not change, without the top-level cases, and is listed in `doc/coverage.rst`.
 
