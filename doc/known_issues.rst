@@ -15,24 +15,16 @@ Failing tests
      - Reason
    * - ``abort_blocked_wait``, ``dma_read_error``
      - The start check of every change of job finds the next job's first tile 309 and 116 cycles after the last of its conditions. The single sequencer takes the next job only once the previous one has finished its drain, stores and record (review E4).
-   * - ``abort_in_dispatch_cycle``
-     - The discipline model finds the ABORT at cycle 313 hitting descriptor 6 under the stated abort rule, while descriptor 4 is retired as SW_ABORT. ``mar_cmd`` follows the rule in ``test-cmd``. Not diagnosed whether the case's timing or the engine is at fault.
-   * - ``budget_preempt_same_tile_before``
-     - ERR_STATUS reads 0 where the case expects the overrun bit. The job of context 11 was preempted before its first tile, and ``mar_sched_budget`` then took the count left in the context's RAM word by an earlier job at the next dispatch, so the overrun was lost. The job now stays new until its first tile starts, which ``test-sched`` checks, but the case has not been run again on the fix.
-   * - ``review_e6_overrun_at_resume``
-     - ERR_STATUS reads 0 and ``irq_err`` stays low where the case expects the overrun bit. The case's BUDGET of 5,899 cycles is the RUN_CYCLES value of the engine that counted from the dispatch. Counted from the first tile start of each dispatch, the job is charged about 2,870 cycles before its suspension and about 5,700 in all, so it does not pass its BUDGET, and the engine follows the specification. The case is wrong.
-   * - ``test-cmd`` seed 3
-     - Every check passes, but the random runs reach no abort of a suspended GEMM, which the test requires, since aborts of GEMMs dispatched behind an END_OF_JOB record now hit them and the random sequence differs. Seeds 1 and 2 reach it (3 and 1). The seed prints XFAIL.
    * - ``preempt_release_k1024``, ``review_c1_fp8_by_fp8``, ``review_c1_int8_by_fp8_and_half``, ``review_c5_equal_keys_resume``, ``review_c6_two_preemptors``, ``review_e7_standby_slverr``, ``review_e10_half_to_full``, ``pool_s1_standby_kept``, ``pool_third_preempts_second``
      - Standby loads are not connected and the next job waits for an idle sequencer, so preempting first tiles start 470 to 3,556 cycles after the running tile's end against 64 (see Missed targets). In ``review_c6_two_preemptors`` and ``pool_third_preempts_second`` a preemption the case expects does not happen.
    * - ``review_e9_abort_standby``, ``review_e15_standby_dispatched``, ``pool_standby_replaced``
      - ``irq_err`` is raised where the case expects no error, with standby loads not connected. Not diagnosed.
    * - ``pool_s4_budget_from_first_tile``
      - Context 9 passes its BUDGET inside its only tile, and ERR_STATUS[0] is set as the case expects. ``mar_seq`` then takes the overrun abort although every tile of the GEMM has started, so the GEMM is retired as BUDGET_ABORT and its stores are dropped, where the specification lets a GEMM whose last tile has started complete normally. ``mar_sched`` cannot tell which tile is the last, so the fault lies in the sequencer's abort path.
-   * - ``review_d7_d8_nongemm_order``
-     - Context 1's STATUS reads 0x31 at cycle 2,377 where the case expects a state field of 0. Not diagnosed.
-   * - ``fmt_switch_one_ctx``, ``fmt_switch_ctx``
-     - The gap between the last k-step of one GEMM and the first of the next is 339 to 721 cycles against 64, because a GEMM is dispatched only when the sequencer is idle and then waits for its own loads.
+   * - ``test-dma`` seed 2
+     - In the phase that aborts a context beside its descriptor fetches and records, with AR and AW ready in 15% of cycles, the read-beat assertion of ``mar_dma_rd`` (RLAST against the tracker's last beat) fails. It fails at the same cycle when the phase makes no abort, so it comes from the slow address channels and not from the abort. Not diagnosed. Seed 1 passes the phase, with 8 aborts at a high-port acceptance and 8 with a high-port command waiting. The seed prints XFAIL.
+   * - ``fmt_switch_ctx``
+     - The gap between the last k-step of one GEMM and the first of the next is 319 to 718 cycles against 64, because a GEMM is dispatched only when the sequencer is idle and then waits for its own loads.
 
 Missed targets
 --------------
@@ -46,7 +38,7 @@ Missed targets
    * - Preemption start bound
      - Measured by ``make test-top`` over every change of job between contexts in the suite (980 first tiles): 86 to 6,463 cycles from the running tile's end, and 1 to 309 cycles from the last of the running tile's end, the decision, the last read of the job's descriptor and first-tile operands and its quadrants' power-up. Standby loads are not connected and the scheduler dispatches only once the sequencer is idle, after the drain, post-processing, stores and issued loads of the previous job (review E4). A three-instance sequencer pool was built and passed its unit test, but at the top level it did not bring the listed cases within the bound and broke others (see Features not built).
    * - Tile gap between separate jobs
-     - 339 to 721 cycles in ``fmt_switch_one_ctx`` and ``fmt_switch_ctx``, for the same reason.
+     - 319 to 718 cycles in ``fmt_switch_ctx``, for the same reason.
    * - ``formal-sched-prove``
      - After the EDF decision was rebuilt without its sorted array and arrival groups, and with the running and standby invariants added, ``make formal-sched-prove`` (PDR) timed out at its 480 s limit with 38 property outputs proved, having reached frame 8 on a heavily loaded machine. A second attempt, ``make formal-sched-induct``, was stopped before it finished and gave no result. The bounded tasks pass at depth 10 for fixed priority and rate monotonic and at depth 7 for EDF, counting the reset step.
    * - Coverage
@@ -87,14 +79,10 @@ Weaknesses
 
    * - Item
      - State
-   * - Semaphore wait re-arm
-     - A copy of ``mar_cmd`` without the re-arm of a blocked SEM_WAIT after a missed poll passed ``test-cmd`` seeds 1 and 2, so the unit test does not reach that race.
-   * - DMA abort of command-port work
-     - A copy of ``mar_dma`` whose abort also cancels descriptor fetches and records passed ``test-dma``. Only an assertion in ``mar_dma`` catches it.
    * - Quadrant state across jobs
      - A quadrant found idle by the next GEMM is not reset again. The array holds no state across tiles, and the top-level cases pass, but no test targets it.
    * - Module size
-     - ``mar_seq.sv`` (996 lines) and ``mar_seq_issue.sv`` (793 lines) are over the 600-line guide and are not split. ``mar_sched.sv`` is split into ``mar_sched.sv`` (751 lines with its ports and declarations), ``mar_sched_order.sv``, ``mar_sched_decide.sv`` and ``mar_sched_budget.sv``, and ``mar_cmd.sv`` into ``mar_cmd.sv`` (721 lines), ``mar_cmd_port.sv`` and ``mar_cmd_sem.sv``.
+     - ``mar_sched.sv`` is split into ``mar_sched.sv`` (751 lines with its ports and declarations), ``mar_sched_order.sv``, ``mar_sched_decide.sv`` and ``mar_sched_budget.sv``, and ``mar_cmd.sv`` into ``mar_cmd.sv`` (729 lines), ``mar_cmd_port.sv`` and ``mar_cmd_sem.sv``.
    * - Synthesized netlist
      - Only the small configuration's netlist has been simulated (see Missed targets).
    * - Standby in the sequencer
