@@ -12,7 +12,7 @@ import threading
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 COPY_ITEMS = ["rtl", "dv", "sw", "syn", "Makefile"]
 OUTCOMES = {"killed-by-new-test", "equivalent-eqy", "waived", "open"}
-BUILD_ERROR = re.compile(r"(Exiting due to \d+ error|error: |No rule to make target)")
+BUILD_ERROR = re.compile(r"(Exiting due to \d+ error|error: |No rule to make target|Can't write file)")
 
 
 class JobSlots:
