@@ -21,7 +21,13 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall -Wpedantic rtl/lint.vlt
 # the constructors and other run-once code are compiled without optimization.
 VERILATOR_SIM  := $(VERILATOR) --binary --timing --assert -j $(JOBS) \
                   -Wno-fatal -Wno-lint -Wno-style rtl/lint.vlt \
-                  --x-assign unique --x-initial unique -MAKEFLAGS OPT_SLOW=-O0
+                  --x-assign unique --x-initial unique -MAKEFLAGS OPT_SLOW=-O0 \
+                  -MAKEFLAGS OBJCACHE=$(CURDIR)/dv/objcache.py
+
+# Builds and mutant copies share compiled objects, most of all the Verilator runtime, which
+# every build compiles again with the same options.
+OBJCACHE_DIR ?= $(abspath $(BUILD))/objcache
+export MAR_OBJCACHE := $(OBJCACHE_DIR)
 
 UNIT_TESTS :=
 TOP_TESTS  :=

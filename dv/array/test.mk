@@ -38,7 +38,7 @@ test-array-small:
 
 test-array-full:
 	@mkdir -p $(ARRAY_BUILD)
-	$(VERILATOR_SIM) $(ARRAY_FAST_BUILD) --top-module tb_mar_array -GSEED=1 \
+	MAR_OBJCACHE= $(VERILATOR_SIM) $(ARRAY_FAST_BUILD) --top-module tb_mar_array -GSEED=1 \
 	    --Mdir $(ARRAY_BUILD)/full -o tb_mar_array $(ARRAY_RTL) dv/array/tb_mar_array.sv $(FP_MODEL) \
 	    > $(ARRAY_BUILD)/full_build.log
 	$(call array_run,$(ARRAY_BUILD)/full/tb_mar_array,$(ARRAY_BUILD)/full.log,1)

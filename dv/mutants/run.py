@@ -155,7 +155,7 @@ def prove_one(row, setup, work, timeout):
     return row["id"], "proof-failed", log_path
 
 
-def run_one(row, work, timeout):
+def run_one(row, work, objcache, timeout):
     copy = os.path.join(work, row["id"])
     make_copy(copy, COPY_ITEMS)
     if not apply_mutant(row, copy):
@@ -165,7 +165,7 @@ def run_one(row, work, timeout):
     try:
         with open(log_path, "w") as log:
             result = subprocess.run(
-                ["make", row["test"], "BUILD=build", "JOBS=2"],
+                ["make", row["test"], "BUILD=build", "JOBS=2", f"OBJCACHE_DIR={objcache}"],
                 cwd=copy, stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
         code = result.returncode
     except subprocess.TimeoutExpired:
@@ -187,6 +187,7 @@ def main():
     parser.add_argument("--work", default=os.path.join(ROOT, "build/mutants"))
     parser.add_argument("--parallel", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--eqy-work", default="", help="proof folder, beside --work by default")
+    parser.add_argument("--objcache", default="", help="object cache, beside --work by default")
     parser.add_argument("--timeout", type=int, default=1200)
     args = parser.parse_args()
 
@@ -207,6 +208,8 @@ def main():
     proofs = {key: row["evidence"] for key, row in outcomes.items()
               if row["outcome"] == "equivalent-eqy"}
     eqy_work = args.eqy_work or os.path.join(os.path.dirname(os.path.abspath(args.work)), "eqy")
+    # the copies compile into the object cache of the tree they were taken from
+    objcache = args.objcache or os.path.join(os.path.dirname(os.path.abspath(args.work)), "objcache")
 
     os.makedirs(args.work, exist_ok=True)
     os.makedirs(eqy_work, exist_ok=True)
@@ -219,7 +222,8 @@ def main():
                 jobs.append(pool.submit(with_slot, slots, prove_one, row, proofs[row["id"]], eqy_work,
                                         args.timeout))
             else:
-                jobs.append(pool.submit(with_slot, slots, run_one, row, args.work, args.timeout))
+                jobs.append(pool.submit(with_slot, slots, run_one, row, args.work, objcache,
+                                        args.timeout))
         for job in concurrent.futures.as_completed(jobs):
             mutant, state, log = job.result()
             outcome[mutant] = state

@@ -9,9 +9,10 @@ TOP_RUN_CASES := $(or $(TOP_CASES),$(filter bench_%,$(TOP_ALL_CASES)) \
                    $(filter-out bench_%,$(TOP_ALL_CASES)))
 TOP_RESULTS   := $(TOP_BUILD)/results
 
+# a single build with nothing to share, so the object cache is left out
 $(TOP_SIM): $(RTL_SRCS) $(TOP_SRCS) dv/top/mar_tb_driver.c dv/top/mar_tb_trace.vlt sw/mar_regs.h
 	@mkdir -p $(TOP_BUILD)
-	$(VERILATOR_SIM) --timescale 1ns/1ps --trace --trace-underscore dv/top/mar_tb_trace.vlt \
+	MAR_OBJCACHE= $(VERILATOR_SIM) --timescale 1ns/1ps --trace --trace-underscore dv/top/mar_tb_trace.vlt \
 	  -f $(RTL_F) $(TOP_SRCS) dv/top/mar_tb_driver.c \
 	  -CFLAGS "-I$(CURDIR)/sw" --top-module mar_tb_top -Mdir $(TOP_BUILD)/obj -o Vmar_tb_top \
 	  > $(TOP_BUILD)/build.log 2>&1 || (tail -40 $(TOP_BUILD)/build.log; exit 1)
