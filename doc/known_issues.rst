@@ -68,7 +68,7 @@ Missed targets
    * - Q-channel with a stuck switch
      - A power switch that never lowers ``pwr_ack`` holds a Q-channel request, and ``axil_hold`` with it, until reset.
    * - Test command on two cores
-     - The clean-clone ``.ci/run`` of this release took 38 minutes 58 seconds on eight cores with 16,929 seconds of processor time (user and system), so on two cores the test command needs at least 141 minutes, over the 90-minute aim and the 120-minute limit of a two-core CI run. It was not run on two cores. Hierarchical verilation of ``mar_cell`` with Verilator 5.052 still inlines every cell, so it does not shorten the 32x32 builds.
+     - The clean-clone ``.ci/run`` of this release took 38 minutes 58 seconds on eight cores with 16,929 seconds of processor time (user and system), so on two cores the test command needs at least 141 minutes, over the 90-minute aim and the 120-minute limit of a two-core CI run. A two-core run was started on a clean clone but had not finished when this release was cut, because the machine was overloaded. The 32x32 builds still hold the cell's logic once per instance.
 
 Weaknesses
 ----------

@@ -679,6 +679,36 @@ The last CI run before the job server took 4,021 s on an 8-core machine.
 With the job server, ``.ci/run`` on a clean clone with an empty HOME took 37.5 minutes in all on the same machine, of which ``make -j8 JOBS=8 lint test elab mutants`` took 2,245 s while a synthesis ran beside it.
 Much of it goes to the 32x32 array, for which Verilator emits the cell's logic once per instance (about eight functions for each of the 1,024 cells).
 The array testbench alone is 144 MB of C++, and the top level holds the same array.
+
+The C++ of the array testbench shows three reasons why the cell's functions are not shared between instances:
+
+- the cell's inputs are replaced by the array's own signals (``a_in[row][column]``), so each body names its own operands,
+- the locals of the adder's ``unpack`` function are numbered per call site, so the bodies differ in these names,
+- the concurrent assertions keep their sampled values under names that hold the instance path, and they sit in the same function as the cell's registers.
+
+Turning off the DFG optimizer or keeping the cell's inputs as they are does not change this:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Verilator options for ``tb_mar_array``
+     - Lines of C++
+     - Verilation (s of processor time)
+   * - default
+     - 1,845,031
+     - 163
+   * - ``-fno-dfg``
+     - 1,867,445
+     - 112
+   * - ``-fno-dfg``, with ``public_flat_rd`` on the cell's inputs
+     - 1,732,120
+     - 116
+
+Verilator 5.052 refuses ``no_inline`` for functions, so the numbering of the ``unpack`` locals cannot be avoided from a configuration file.
+
+Every other Verilator build compiles through ``dv/objcache.py``, which is Verilator's ``OBJCACHE`` launcher.
+It keys an object on the preprocessed source, the compiler and its code generation options, and copies the stored object on a hit.
+The top-level simulator and the full-size array testbench do not use it, because they are built once and share nothing.
 Hierarchical verilation of ``mar_cell`` was tried with Verilator 5.052 on the array testbench (``--hierarchical`` with ``hier_block`` in a configuration file), and it does not help in this version.
 Verilator builds a library of the cell but then verilates the testbench with every cell inlined and links no library.
 A small design with the ``hier_block`` metacomment on one module with an integer parameter and one with a struct parameter behaved the same with ``--binary`` and with ``--cc --exe --build --main``, so the array builds stay flat.

@@ -123,8 +123,13 @@ The OpenROAD flow scripts (`FLOW_HOME`) and the ASAP7 platform are needed for th
 
 `.ci/run` installs the packages, prints the job count and runs the test command above with it, and prints the run time of the command at the end.
 A run of `.ci/run` on a clean clone of this release's code with an empty HOME took 38 minutes 58 seconds on this 8-core machine, with nothing else running, and used 16,929 seconds of processor time. Every unit test passed except `test-cmd` seed 3, which is listed. Of the 30 mutants 23 were killed, 6 proved equivalent and M21 waived. Of the 194 top-level cases 4 failed that were not yet listed, and 17 listed cases passed. `dv/xfail.txt` and `doc/known_issues.rst` were then brought to that result, and `.ci/run` was not repeated after that change, which touched only those two files and the documents.
-Much of the time goes to the 32x32 array, for which Verilator emits the cell's logic once for each of the 1,024 cells (144 MB of C++ for the array testbench alone). Hierarchical verilation in Verilator 5.052 still inlines every cell in the testbench, so it does not shorten these builds.
-The processor time means that the test command needs at least 141 minutes on a two-core machine, over the 120-minute limit of a CI run there. It has not been run on two cores, and it is listed in `doc/known_issues.rst`.
+Much of the time goes to the 32x32 array, for which Verilator emits the cell's logic once for each of the 1,024 cells (144 MB of C++ for the array testbench alone). The verification plan gives the reasons.
+The processor time means that the test command needs at least 141 minutes on a two-core machine, over the 120-minute limit of a CI run there.
+A two-core run of the test command on a clean clone of commit 47b1c78 (`taskset -c 0,1 make -j2 JOBS=2 lint test elab mutants`) was started, but this machine was then at a load average of 31 to 37 with no free memory, and the run had not finished when this release was cut. Its top-level verilation alone took over 45 minutes, against about 4 minutes unloaded. No two-core time is given, and the limit is listed in `doc/known_issues.rst`.
+
+Every Verilator build except the top-level simulator and the full-size array testbench compiles through `dv/objcache.py`, which reuses an object when the preprocessed source, the compiler and its code generation options are the same. The objects are kept in `build/objcache`, and the mutant copies use the one of the tree they were taken from, so the Verilator runtime and every testbench a mutation leaves unchanged are compiled once. `make test-regs` took 72.8 s of processor time with an empty cache and 19.8 s when rebuilt from a filled one.
+
+In that clean-clone run the seven `test-regs` mutants counted as killed only because `test-regs` did not create `build/` in the fresh copy and Verilator could not write its output. `test-regs` now creates it, and `dv/mutants/run.py` counts that error as a failed build. Rerun alone, M03, M05, M07, M08, M09 and M10 were killed by failing checks of `tb_mar_regs`, and M31 reached the runner's 1,200 s limit while its testbench was still compiling on the overloaded machine, so its result is open.
 The times below were measured on the previous release, on this shared 8-core machine at a load average of 19 to 36, each target alone without the job server and together under `make -j3 JOBS=3` with it, so they are not a clean comparison. `test-seq` now builds three testbenches (two instance numbers and the small configuration), so its figure no longer holds.
 
 | Target | Alone (s) | Under `make -j3` (s) |
