@@ -104,12 +104,16 @@ def main():
         return 0
 
     code = run(command)
+    # a cache that cannot be written only costs the next build its hit
     if code == 0 and os.path.exists(output):
-        os.makedirs(os.path.dirname(stored), exist_ok=True)
-        handle, temporary = tempfile.mkstemp(dir=os.path.dirname(stored), suffix=".tmp")
-        os.close(handle)
-        shutil.copyfile(output, temporary)
-        os.replace(temporary, stored)
+        try:
+            os.makedirs(os.path.dirname(stored), exist_ok=True)
+            handle, temporary = tempfile.mkstemp(dir=os.path.dirname(stored), suffix=".tmp")
+            os.close(handle)
+            shutil.copyfile(output, temporary)
+            os.replace(temporary, stored)
+        except OSError:
+            pass
     return code
 
 

@@ -129,7 +129,7 @@ A two-core run of the test command on a clean clone of commit 47b1c78 (`taskset 
 
 Every Verilator build except the top-level simulator and the full-size array testbench compiles through `dv/objcache.py`, which reuses an object when the preprocessed source, the compiler and its code generation options are the same. The objects are kept in `build/objcache`, and the mutant copies use the one of the tree they were taken from, so the Verilator runtime and every testbench a mutation leaves unchanged are compiled once. `make test-regs` took 72.8 s of processor time with an empty cache and 19.8 s when rebuilt from a filled one.
 
-In that clean-clone run the seven `test-regs` mutants counted as killed only because `test-regs` did not create `build/` in the fresh copy and Verilator could not write its output. `test-regs` now creates it, and `dv/mutants/run.py` counts that error as a failed build. Rerun alone, M03, M05, M07, M08, M09 and M10 were killed by failing checks of `tb_mar_regs`, and M31 reached the runner's 1,200 s limit while its testbench was still compiling on the overloaded machine, so its result is open.
+In the eight-core clean-clone run above the seven `test-regs` mutants counted as killed only because `test-regs` did not create `build/` in the fresh copy and Verilator could not write its output. `test-regs` now creates it, and `dv/mutants/run.py` counts that error as a failed build. Rerun alone, M03, M05, M07, M08, M09 and M10 were killed by failing checks of `tb_mar_regs`, and M31 reached the runner's 1,200 s limit while its testbench was still compiling on the overloaded machine, so its result is open.
 The times below were measured on the previous release, on this shared 8-core machine at a load average of 19 to 36, each target alone without the job server and together under `make -j3 JOBS=3` with it, so they are not a clean comparison. `test-seq` now builds three testbenches (two instance numbers and the small configuration), so its figure no longer holds.
 
 | Target | Alone (s) | Under `make -j3` (s) |
