@@ -62,7 +62,7 @@ A case can place these commands in its ``prologue``, ahead of the program that `
 An event is ``cycle``, ``time``, ``tile_start``, ``tile_end``, ``dispatch``, ``record``, ``record_issue``, ``decision`` or ``doorbell``, with a context number or ``any`` and a count.
 ``record`` counts the write response of a completion record and ``record_issue`` its AW handshake.
 Events are counted from the point where ``after`` is read, and for ``defer_doorbell`` from the point where the held doorbell is reached.
-Two ``after`` reads that fired in the same cycle were seen to mix their addresses and expected values, so every ``after`` of a case has its own event or delay.
+Background operations whose events fire in the same cycle are not reliable in this testbench (see the known issues), and no case has two ``after`` commands with the same event, count and delay.
 For ``time`` the count is the time base value, as estimated by the testbench from reset and from its own writes of PRESCALER and TIME_LO.
 
 .. list-table::
@@ -542,7 +542,10 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
      - No decision names a periodic context from its END_OF_JOB record until its next release.
    * - ``review_d7_d8_nongemm_order``
      - Context 1 (PRIORITY 2) runs the long job followed by a SEM_SIGNAL. During it, context 4 (PRIORITY 6) is rung with a SEM_WAIT, a NOP and a SEM_SIGNAL, and 1,000 cycles later context 2 (PRIORITY 5) with a NOP, the SEM_SIGNAL that releases the waiter, and a NOP.
-     - Every record of contexts 2 and 4 is written while context 1 still reads as RUNNING at CONSUMER 0 (reviews D7 and D8).
+     - Every record of contexts 2 and 4 is written while context 1 still reads as RUNNING at CONSUMER 0 (review D7).
+   * - ``review_d8_signal_after_last_tile``
+     - Context 1 (PRIORITY 4) runs a 64 x 32 x 1,024 GEMM followed by a SEM_SIGNAL, context 6 waits on that semaphore, and context 5 (PRIORITY 0) is rung with the long job 200 cycles into the GEMM's last tile.
+     - The GEMM completes with both tiles and is not suspended, and the waiter's records are written while context 5 reads as RUNNING (review D8).
    * - ``next_job_overlap``
      - Three contexts of rising priority value rung at once: an INT8 full-shape 128 x 64 x 1,024 GEMM, an E4M3 x E5M2 half-shape 64 x 64 x 1,024 GEMM to FP32 and an INT4 x INT4 quarter-shape 64 x 64 x 512 GEMM to INT32.
      - The gaps between the last k-step of one job and the first of the next are reported (see Measured targets).
@@ -842,6 +845,7 @@ The power comparison is measured outside this testbench.
 The point at which an abort takes effect is named by each case, not derived, and a budget abort is derived only for the first GEMM of a job.
 Every case of the suite was run on this release by a clean-clone ``.ci/run``. Every case passes except those of ``dv/xfail.txt``, which fail as listed there. The list was brought to that run afterwards: ``abort_blocked_wait``, ``dma_read_error``, ``budget_preempt_same_tile_before`` and ``review_e6_overrun_at_resume`` were added, and the 17 cases that passed, among them ``abort_during_record``, the EDF arrival cases, the release-window and restart cases and six of the ``pool_*`` cases, were taken off.
 Later corrections of the discipline model, of case timing and of the start check were run one case at a time on the simulator of the same RTL, not as a whole suite. ``abort_in_dispatch_cycle``, ``budget_preempt_same_tile_before``, ``budget_preempt_same_tile_after``, ``review_e6_overrun_at_resume``, ``review_d7_d8_nongemm_order`` and ``fmt_switch_one_ctx`` then passed and were taken off the list, and ``pool_s4_budget_from_first_tile`` stays on it for an engine fault.
+The start check does not apply the specification's relaxed bound for a preemption that follows another before the first preempted job has finished, because the trace shows no write response of a suspended job's stores. A ``standby`` start in such a chain is held to 64 cycles from the running tile's end, which is stricter than the specification, and a failure there must be read against that rule.
 The W handshake of ``abort_at_dispatch`` can be placed at ``trace.dispatch_valid`` or later, but not before it, so an ABORT in a dispatch handshake that precedes ``trace.dispatch_valid`` is not reached.
 The count that a job saves at a suspension ends at the preemptor's first tile start, which the specification does not bound, so ``review_e6_overrun_at_resume`` places its budget 1,440 cycles or more inside the resumed tile and the overrun at the exact cycle of a resumption is not reached.
 A quadrant that is idle while work is pending is reset and powered down after 4,096 cycles, so no 10,000-cycle window can lie wholly in the powered idle state, and the idle cases check that state for 2,500 cycles and the state after the power-down for 10,000.
