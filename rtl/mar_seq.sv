@@ -115,7 +115,7 @@ module mar_seq
 
   // job and its constants
   mar_gemm_t                         job_q;
-  mar_seq_const_t                    cst;
+  mar_seq_const_t                    constants;
   mar_seq_start_t                    first;
 
   // preemption and abort
@@ -268,7 +268,7 @@ module mar_seq
             drop_q    <= 1'b0;
           end else if (start) begin
             state_q <= SEQ_RUN;
-            quad_want_q <= cst.quad_need;
+            quad_want_q <= constants.quad_need;
           end
         end
         SEQ_RUN: begin
@@ -320,7 +320,7 @@ module mar_seq
       .active(state_q == SEQ_SETUP),
       .job   (job_q),
       .start (start),
-      .cst   (cst),
+      .constants   (constants),
       .first (first)
   );
 
@@ -351,28 +351,28 @@ module mar_seq
       .m            (job_q.m),
       .mb           (job_q.mb),
       .nb           (job_q.nb),
-      .tile_rows    (cst.tile_rows),
-      .tile_cols    (cst.tile_cols),
-      .mb_rows      (cst.mb_rows),
-      .nb_cols      (cst.nb_cols),
+      .tile_rows    (constants.tile_rows),
+      .tile_cols    (constants.tile_cols),
+      .mb_rows      (constants.mb_rows),
+      .nb_cols      (constants.nb_cols),
       .trans_a      (job_q.trans_a),
       .trans_b      (job_q.trans_b),
-      .a_int4       (cst.a_int4),
-      .b_int4       (cst.b_int4),
+      .a_int4       (constants.a_int4),
+      .b_int4       (constants.b_int4),
       .k            (job_q.k),
-      .kc_eff       (cst.kc_eff),
-      .kc_lines     (cst.kc_lines),
+      .kc_eff       (constants.kc_eff),
+      .kc_lines     (constants.kc_lines),
       .a_addr       (job_q.a_addr),
       .a_stride     (job_q.a_stride),
-      .a_step       (cst.a_step),
-      .a_kstride    (cst.a_kstride),
+      .a_step       (constants.a_step),
+      .a_kstride    (constants.a_kstride),
       .b_stride     (job_q.b_stride),
-      .b_step       (cst.b_step),
-      .b_kstride    (cst.b_kstride),
-      .a_strip_lines(cst.a_strip_lines),
-      .b_strip_lines(cst.b_strip_lines),
+      .b_step       (constants.b_step),
+      .b_kstride    (constants.b_kstride),
+      .a_strip_lines(constants.a_strip_lines),
+      .b_strip_lines(constants.b_strip_lines),
       .a0_line      (job_q.win_base),
-      .a1_line      (cst.a1_line),
+      .a1_line      (constants.a1_line),
       .b_line       (job_q.win_base),
       .start_nblk   (first.nblk),
       .start_mblk   (first.mblk),
@@ -409,7 +409,7 @@ module mar_seq
       .withdraw             (withdraw),
       .finish               (finish),
       .job                  (job_q),
-      .cst                  (cst),
+      .constants            (constants),
       .first                (first),
       .a_loaded             (a_loaded),
       .b_loaded             (b_loaded),
@@ -467,18 +467,18 @@ module mar_seq
       .stop_quiet           (stop_q && flushed_q && issue_quiet),
       .ctx                  (job_q.ctx),
       .n                    (first.n_rem),
-      .nb_cols              (cst.nb_cols),
+      .nb_cols              (constants.nb_cols),
       .bias_en              (job_q.bias_en),
       .scale_en             (job_q.scale_en),
       .bias_addr            (first.bias),
       .scale_addr           (first.scale),
-      .vec_ext_step         (cst.vec_ext_step),
+      .vec_ext_step         (constants.vec_ext_step),
       .c_stride             (job_q.c_stride),
-      .out_row_lines        (cst.out_row_lines),
-      .out0_line            (cst.out0_line),
-      .out1_line            (cst.out1_line),
-      .bias_line            (cst.bias_line),
-      .scale_line           (cst.scale_line),
+      .out_row_lines        (constants.out_row_lines),
+      .out0_line            (constants.out0_line),
+      .out1_line            (constants.out1_line),
+      .bias_line            (constants.bias_line),
+      .scale_line           (constants.scale_line),
       .dma_quiet            (dma_quiet),
       .store_push           (store_push),
       .store_space          (store_space),

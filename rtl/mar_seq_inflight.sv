@@ -12,7 +12,7 @@ module mar_seq_inflight
     // the post command takes its format, clamp and vector enables from the job
     /* verilator lint_off UNUSEDSIGNAL */
     input mar_gemm_t      job,
-    input mar_seq_const_t cst,
+    input mar_seq_const_t constants,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // tile accepted by the feed
@@ -241,17 +241,17 @@ module mar_seq_inflight
   always_comb begin
     post_cmd.out_base.half = 1'b0;
     post_cmd.out_base.line = post_head.out_line;
-    post_cmd.out_row_lines = cst.out_row_lines;
+    post_cmd.out_row_lines = constants.out_row_lines;
     post_cmd.m_valid = post_head.m_valid;
     post_cmd.n_valid = post_head.n_valid;
     post_cmd.fmt_out = job.fmt_out;
-    post_cmd.acc_fp = cst.mode == MODE_FP8;
+    post_cmd.acc_fp = constants.mode == MODE_FP8;
     post_cmd.out_line_offset = post_head.out_offset;
     post_cmd.psum_in = post_head.psum_in;
     post_cmd.psum_out = post_head.psum_out;
     post_cmd.psum_base.half = 1'b0;
     post_cmd.psum_base.line = post_head.psum_line;
-    post_cmd.psum_row_lines = cst.psum_row_lines;
+    post_cmd.psum_row_lines = constants.psum_row_lines;
     post_cmd.vec_line_offset = post_head.vec_offset;
     post_cmd.relu = job.relu;
     post_cmd.clamp_en = job.clamp_en;

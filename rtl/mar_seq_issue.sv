@@ -20,7 +20,7 @@ module mar_seq_issue
     // job and its constants
     /* verilator lint_off UNUSEDSIGNAL */
     input mar_gemm_t      job,
-    input mar_seq_const_t cst,
+    input mar_seq_const_t constants,
     /* verilator lint_on UNUSEDSIGNAL */
     input mar_seq_start_t first,
 
@@ -133,7 +133,7 @@ module mar_seq_issue
       .c_addr         (job.c_addr),
       .lane_en        (job.bias_en || job.scale_en),
       .win_base       (job.win_base),
-      .cst            (cst),
+      .constants      (constants),
       .first          (first),
       .a_loaded       (a_loaded),
       .b_loaded       (b_loaded),
@@ -157,7 +157,7 @@ module mar_seq_issue
   );
 
   // strips present, quadrants on, room downstream
-  assign quad_ok = ((quad_on & cst.quad_need) == cst.quad_need);
+  assign quad_ok = ((quad_on & constants.quad_need) == constants.quad_need);
   assign dispatch = !halt && !stop && !hold && !skipping && walk_valid && !tile_valid_q && a_ready
       && b_ready && quad_ok && feed_push_ready && post_push_ready && (!opens_block || store_space);
   assign skip = !halt && !stop && skipping && walk_valid && a_ready && b_ready
@@ -201,15 +201,15 @@ module mar_seq_issue
     tile.a_base.half = 1'b0;
     tile.a_base.line = a_line_q;
     tile.a_kmajor = !job.trans_a;
-    tile.a_row_lines = job.trans_a ? SPAD_LINE_W'(1) : cst.kc_lines;
+    tile.a_row_lines = job.trans_a ? SPAD_LINE_W'(1) : constants.kc_lines;
     tile.b_base.half = 1'b1;
     tile.b_base.line = b_line_q;
     tile.b_kmajor = job.trans_b;
-    tile.b_row_lines = job.trans_b ? cst.kc_lines : SPAD_LINE_W'(1);
+    tile.b_row_lines = job.trans_b ? constants.kc_lines : SPAD_LINE_W'(1);
     tile.k_len = k_len_q;
     tile.m_valid = post_q.m_valid;
     tile.n_valid = post_q.n_valid;
-    tile.mode = cst.mode;
+    tile.mode = constants.mode;
     tile.fmt_a = job.fmt_a;
     tile.fmt_b = job.fmt_b;
     tile.shape = job.shape;
@@ -227,7 +227,7 @@ module mar_seq_issue
       .rst_n                (rst_n),
       .start                (start),
       .job                  (job),
-      .cst                  (cst),
+      .constants            (constants),
       .accept               (accept),
       .feed                 (feed_q),
       .point                (point_q),

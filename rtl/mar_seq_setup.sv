@@ -14,7 +14,7 @@ module mar_seq_setup
     input mar_gemm_t job,
 
     output logic           start,
-    output mar_seq_const_t cst,
+    output mar_seq_const_t constants,
     output mar_seq_start_t first
 );
 
@@ -266,38 +266,38 @@ module mar_seq_setup
   assign psum_row_lines = SPAD_LINE_W'(layout_q.psum_row_lines);
 
   // constants
-  assign cst.tile_rows = tile_rows_q;
-  assign cst.tile_cols = tile_cols_q;
-  assign cst.out_shift = out_shift_q;
-  assign cst.quad_need = quad_need_q;
-  assign cst.mode = mode_q;
-  assign cst.mb_rows = mb_rows_q;
-  assign cst.nb_cols = nb_cols_q;
-  assign cst.a_int4 = a_int4_q;
-  assign cst.b_int4 = b_int4_q;
-  assign cst.kc_eff = layout_q.kc_eff;
-  assign cst.kc_lines = kc_lines;
-  assign cst.out_row_lines = out_row_lines;
-  assign cst.psum_row_lines = psum_row_lines;
-  assign cst.a_strip_lines = a_strip_q;
-  assign cst.b_strip_lines = b_strip_q;
-  assign cst.out_m_step = out_m_step_q;
-  assign cst.out_n_bytes = out_n_bytes_q;
-  assign cst.psum_m_step = psum_m_step_q;
-  assign cst.vec_n_bytes = vec_n_bytes_q;
-  assign cst.a_step = a_step_q;
-  assign cst.b_step = b_step_q;
-  assign cst.a_kstride = mul1_q[0];
-  assign cst.b_kstride = mul1_q[1];
-  assign cst.c_step = c_step_q;
-  assign cst.c_col_step = c_col_step_q;
-  assign cst.vec_ext_step = vec_ext_step_q;
-  assign cst.a1_line = a1_line_q;
-  assign cst.out0_line = out0_line_q;
-  assign cst.out1_line = out1_line_q;
-  assign cst.bias_line = bias_line_q;
-  assign cst.scale_line = scale_line_q;
-  assign cst.psum_line = psum_line_q;
+  assign constants.tile_rows = tile_rows_q;
+  assign constants.tile_cols = tile_cols_q;
+  assign constants.out_shift = out_shift_q;
+  assign constants.quad_need = quad_need_q;
+  assign constants.mode = mode_q;
+  assign constants.mb_rows = mb_rows_q;
+  assign constants.nb_cols = nb_cols_q;
+  assign constants.a_int4 = a_int4_q;
+  assign constants.b_int4 = b_int4_q;
+  assign constants.kc_eff = layout_q.kc_eff;
+  assign constants.kc_lines = kc_lines;
+  assign constants.out_row_lines = out_row_lines;
+  assign constants.psum_row_lines = psum_row_lines;
+  assign constants.a_strip_lines = a_strip_q;
+  assign constants.b_strip_lines = b_strip_q;
+  assign constants.out_m_step = out_m_step_q;
+  assign constants.out_n_bytes = out_n_bytes_q;
+  assign constants.psum_m_step = psum_m_step_q;
+  assign constants.vec_n_bytes = vec_n_bytes_q;
+  assign constants.a_step = a_step_q;
+  assign constants.b_step = b_step_q;
+  assign constants.a_kstride = mul1_q[0];
+  assign constants.b_kstride = mul1_q[1];
+  assign constants.c_step = c_step_q;
+  assign constants.c_col_step = c_col_step_q;
+  assign constants.vec_ext_step = vec_ext_step_q;
+  assign constants.a1_line = a1_line_q;
+  assign constants.out0_line = out0_line_q;
+  assign constants.out1_line = out1_line_q;
+  assign constants.bias_line = bias_line_q;
+  assign constants.scale_line = scale_line_q;
+  assign constants.psum_line = psum_line_q;
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) !idle && !active |-> layout_q.fits);

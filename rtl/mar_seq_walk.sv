@@ -26,7 +26,7 @@ module mar_seq_walk
     input logic           [SPAD_LINE_W-1:0] win_base,
     // the walk reads the tile geometry and the window regions only
     /* verilator lint_off UNUSEDSIGNAL */
-    input mar_seq_const_t                   cst,
+    input mar_seq_const_t                   constants,
     input mar_seq_start_t                   first,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -126,12 +126,12 @@ module mar_seq_walk
       .m             (m),
       .mb            (mb),
       .nb            (nb),
-      .tile_rows     (cst.tile_rows),
-      .tile_cols     (cst.tile_cols),
-      .mb_rows       (cst.mb_rows),
-      .nb_cols       (cst.nb_cols),
+      .tile_rows     (constants.tile_rows),
+      .tile_cols     (constants.tile_cols),
+      .mb_rows       (constants.mb_rows),
+      .nb_cols       (constants.nb_cols),
       .k             (k),
-      .kc_eff        (cst.kc_eff),
+      .kc_eff        (constants.kc_eff),
       .start_nblk    (first.nblk),
       .start_mblk    (first.mblk),
       .start_kc      (first.kc),
@@ -195,22 +195,22 @@ module mar_seq_walk
   // tiles count in the low tag bits, under the instance bit
   assign tag_next = {INST, tag_count_q};
 
-  assign out_row_next = out_row_q + cst.out_m_step;
-  assign psum_row_next = psum_row_q + cst.psum_m_step;
+  assign out_row_next = out_row_q + constants.out_m_step;
+  assign psum_row_next = psum_row_q + constants.psum_m_step;
 
   always_comb begin
-    post.out_line = (out_half ? cst.out1_line : cst.out0_line) + out_pos_q[OutPosW-1:5];
+    post.out_line = (out_half ? constants.out1_line : constants.out0_line) + out_pos_q[OutPosW-1:5];
     post.out_offset = out_pos_q[4:0];
     post.psum_in = !first_kc;
     post.psum_out = !last_kc;
-    post.psum_line = cst.psum_line + psum_pos_q[OutPosW-1:5];
+    post.psum_line = constants.psum_line + psum_pos_q[OutPosW-1:5];
     post.vec_offset = vec_pos_q[4:0];
     post.m_valid = m_valid;
     post.n_valid = n_valid;
     // lanes stay loaded while consecutive final-chunk tiles share their N tile
     post.lane_load = lane_en && last_kc && (!(nt == '0 && last_nt) || nblk_first_eff);
-    post.bias_line = cst.bias_line + vec_pos_q[OutPosW-1:5];
-    post.scale_line = cst.scale_line + vec_pos_q[OutPosW-1:5];
+    post.bias_line = constants.bias_line + vec_pos_q[OutPosW-1:5];
+    post.scale_line = constants.scale_line + vec_pos_q[OutPosW-1:5];
     post.tag = tag_next;
     post.block_first = out_first_eff;
     post.block_last = block_last;
@@ -260,21 +260,21 @@ module mar_seq_walk
       end
       if (!last_nt) begin
         b_cur_q <= b_cur_q + 1'b1;
-        b_off_q <= b_off_q + cst.b_strip_lines;
-        out_pos_q <= out_pos_q + OutPosW'(cst.out_n_bytes);
-        psum_pos_q <= psum_pos_q + OutPosW'(cst.vec_n_bytes);
-        vec_pos_q <= vec_pos_q + OutPosW'(cst.vec_n_bytes);
+        b_off_q <= b_off_q + constants.b_strip_lines;
+        out_pos_q <= out_pos_q + OutPosW'(constants.out_n_bytes);
+        psum_pos_q <= psum_pos_q + OutPosW'(constants.vec_n_bytes);
+        vec_pos_q <= vec_pos_q + OutPosW'(constants.vec_n_bytes);
       end else begin
         b_off_q   <= '0;
         vec_pos_q <= '0;
         if (!last_mt) begin
           a_cur_q <= a_cur_q + 1'b1;
-          a_off_q <= a_off_q + cst.a_strip_lines;
+          a_off_q <= a_off_q + constants.a_strip_lines;
           out_row_q <= out_row_next;
           out_pos_q <= {out_row_next, 5'd0};
           psum_row_q <= psum_row_next;
           psum_pos_q <= {psum_row_next, 5'd0};
-          if (last_kc) c_row_q <= c_row_q + cst.c_step;
+          if (last_kc) c_row_q <= c_row_q + constants.c_step;
           b_cur_q <= b_blk_q;
         end else begin
           a_off_q <= '0;
@@ -289,7 +289,7 @@ module mar_seq_walk
           end else begin
             a_cur_q <= resident_a ? '0 : a_cur_q + 1'b1;
             if (!last_mblk) begin
-              c_row_q <= c_row_q + cst.c_step;
+              c_row_q <= c_row_q + constants.c_step;
               if (!single_kc) begin
                 b_cur_q <= b_cur_q + 1'b1;
                 b_blk_q <= b_cur_q + 1'b1;
@@ -298,7 +298,7 @@ module mar_seq_walk
               end
             end else begin
               c_row_q <= c_addr;
-              c_col_q <= c_col_q + cst.c_col_step;
+              c_col_q <= c_col_q + constants.c_col_step;
               b_cur_q <= b_cur_q + 1'b1;
               b_blk_q <= b_cur_q + 1'b1;
             end
@@ -331,12 +331,13 @@ module mar_seq_walk
   assign store_push = advance && opens_block;
   assign store_c_row = c_row_q;
   assign store_c_col = c_col_q;
-  assign store_rows = (m_rem_blk >= cst.mb_rows) ? cst.mb_rows : m_rem_blk;
-  assign store_row_bytes = ((n_rem_blk >= cst.nb_cols) ? cst.nb_cols : n_rem_blk) << cst.out_shift;
+  assign store_rows = (m_rem_blk >= constants.mb_rows) ? constants.mb_rows : m_rem_blk;
+  assign store_row_bytes = ((n_rem_blk >= constants.nb_cols) ? constants.nb_cols : n_rem_blk)
+      << constants.out_shift;
   assign store_half = out_half;
 
   // next tile
-  assign a_line = (a_half ? cst.a1_line : win_base) + a_off_q;
+  assign a_line = (a_half ? constants.a1_line : win_base) + a_off_q;
   assign b_line = win_base + b_off_q;
   assign feed.a_release = a_release_next;
   assign feed.b_release = b_release_next;
@@ -344,7 +345,7 @@ module mar_seq_walk
   assign skipping = skip_q;
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) dispatch |-> m_valid <= cst.tile_rows);
+  assert property (@(posedge clk) disable iff (!rst_n) dispatch |-> m_valid <= constants.tile_rows);
   assert property (@(posedge clk) disable iff (!rst_n)
       dispatch && first_nblk && first_mblk && out_first |-> post.lane_load == lane_en);
   // lanes may hold another job's vectors after any start or resumption
