@@ -204,6 +204,7 @@ module mar_cmd
   logic           [          31:0] sem_q              [NumSem];
   logic                            sem_changed;
   logic                            sem_changed_q;
+  logic                            poll_rearm;
 
   // responses
   logic                            done_record;
@@ -493,9 +494,9 @@ module mar_cmd
         if (head_gv && head_grant[c]) head_lock_q[c] <= 1'b1;
         if (issue_here[c]) head_lock_q[c] <= 1'b0;
 
-        // a poll that misses a concurrent semaphore change must poll again
+        // wait polls
         if (res_valid && (res_ctx == CTX_ID_W'(c))) wait_armed_q[c] <= 1'b1;
-        else if (issue_here[c] && !issue_go) wait_armed_q[c] <= sem_changed || sem_changed_q;
+        else if (issue_here[c] && !issue_go) wait_armed_q[c] <= poll_rearm;
         else if (sem_changed) wait_armed_q[c] <= 1'b1;
 
         // job failure state
@@ -607,6 +608,10 @@ module mar_cmd
 
   assign sem_value = sem_q;
 
+  // A semaphore that changes in the compare or issue stage of a missed poll is not seen by it,
+  // so the wait polls again.
+  assign poll_rearm = sem_changed || sem_changed_q;
+
   // retirement and status events
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -704,6 +709,10 @@ module mar_cmd
                      dma_cmd_valid && (dma_cmd.op == DMA_RECORD) && (dma_cmd.ctx == CTX_ID_W'(c))
                      |-> rec_busy_q[c] && (cmd_record.desc_idx == cons_idx_q[c])
                      && (compl_cnt_q[c] != '0));
+
+    // a fetch never passes the producer
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     fetch_take && fetch_grant[c] |-> fetch_idx_q[c] != prod_idx[c]);
 
     // a dispatched GEMM is the head, with its fence met
     assert property (@(posedge clk) disable iff (!rst_n)
