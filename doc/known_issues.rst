@@ -52,7 +52,7 @@ Missed targets
    * - Mutant M21
      - Survives its unit test and is waived. It is believed equivalent (an out-of-range loop iteration), but its eqy proof did not run to completion.
    * - Power at full size
-     - ``make power`` gives 38.1% lower array power at 50% zero INT8 activations on an 8x8 array of the current cell (gate-level activity, all pins annotated). This is the best figure, and the 32x32 array was not measured. Linking its netlist in OpenSTA alone took 8.4 GB and 14 minutes, and the 32x32 Verilator build of ``make power-full`` did not finish in 45 minutes. A Verilator build with the cell as a hierarchical block would build the cell once, but Verilator 5.052 writes no net inside such a block into the SAIF, as a two-instance example showed, so it cannot give the cell activity. ``make power-full`` at 8x8 annotates only 1.7% of pins from the RTL activity and gives 48.6%, so it is no substitute.
+     - ``make power`` gives 38.1% lower array power at 50% zero INT8 activations on an 8x8 array of the current cell (gate-level activity, all pins annotated). This is the best figure, and the 32x32 array was not measured. Linking its netlist in OpenSTA alone took 8.4 GB and 14 minutes, and the 32x32 Verilator build of ``make power-full`` did not finish in 45 minutes. A Verilator build with the cell as a hierarchical block would build the cell once, but Verilator 5.052 writes no net inside such a block into the SAIF, as a two-instance example showed, so it cannot give the cell activity. ``make power-full`` at 8x8 annotates only 1.7% of pins from the RTL activity and gives 48.6%, so it is no substitute. A second attempt measured the cells one at a time: a 32x32 RTL run with the cell as a hierarchical block recorded every cell's ports, the cell netlist replayed each cell, and OpenSTA read each cell's power from its replay. It was not kept. Both of its 32x32 builds (flat, and with the hierarchical cell) were stopped unfinished after 23 and 40 minutes on a machine without free memory, OpenSTA needed about 6 seconds per cell (about 3.5 hours for both cases), and at 8x8 it gave about 0.58 mW per cell where ``make power`` gives 0.40 mW, a difference that was not explained. The miss stands after two attempts, with the 8x8 figure as the best.
    * - Register arrays over 4,096 bits
      - The feed transposers (three buffers of 32 lines of 256 bits each, with 64 read ports) are built from flops and are not inferred as memories. The memory report of the stopped whole-engine run lists no inferred memory over 4,096 bits, and ``syn/feed/config.mk`` keeps the flow's limit at 16,384 bits.
    * - Configuration write before a doorbell
