@@ -15,22 +15,16 @@ Failing tests
      - Reason
    * - ``abort_blocked_wait``, ``dma_read_error``
      - The start check of every change of job finds the next job's first tile 309 and 116 cycles after the last of its conditions. The single sequencer takes the next job only once the previous one has finished its drain, stores and record (review E4).
-   * - ``abort_in_dispatch_cycle``
-     - The discipline model finds the ABORT at cycle 313 hitting descriptor 6 under the stated abort rule, while descriptor 4 is retired as SW_ABORT. ``mar_cmd`` follows the rule in ``test-cmd``. Not diagnosed whether the case's timing or the engine is at fault.
-   * - ``budget_preempt_same_tile_before``, ``review_e6_overrun_at_resume``
-     - ERR_STATUS reads 0 and ``irq_err`` stays low where the cases expect the overrun bit. The budget is now counted from a job's first tile start, and the saved budget of ``review_e6_overrun_at_resume`` was read on the earlier engine. Not diagnosed further.
    * - ``preempt_release_k1024``, ``review_c1_fp8_by_fp8``, ``review_c1_int8_by_fp8_and_half``, ``review_c5_equal_keys_resume``, ``review_c6_two_preemptors``, ``review_e7_standby_slverr``, ``review_e10_half_to_full``, ``pool_s1_standby_kept``, ``pool_third_preempts_second``
-     - Standby loads are not connected and the next job waits for an idle sequencer, so preempting first tiles start 470 to 3,556 cycles after the running tile's end against 64 (see Missed targets). In ``review_c6_two_preemptors`` and ``pool_third_preempts_second`` a preemption the case expects does not happen.
+     - Standby loads are not connected and the next job waits for an idle sequencer, so preempting first tiles start 470 to 3,556 cycles after the running tile's end against 64 (see Missed targets). In ``review_c6_two_preemptors``, ``pool_third_preempts_second`` and ``pool_s1_standby_kept`` a preemption the case expects does not happen.
    * - ``review_e9_abort_standby``, ``review_e15_standby_dispatched``, ``pool_standby_replaced``
      - ``irq_err`` is raised where the case expects no error, with standby loads not connected. Not diagnosed.
    * - ``pool_s4_budget_from_first_tile``
-     - The job is retired as BUDGET_ABORT and its output is not written, where the case expects it to complete. Not diagnosed.
+     - Context 9 passes its BUDGET inside its only tile, and ERR_STATUS[0] is set as the case expects. ``mar_seq`` then takes the overrun abort although every tile of the GEMM has started, so the GEMM is retired as BUDGET_ABORT and its stores are dropped, where the specification lets a GEMM whose last tile has started complete normally. ``mar_sched`` cannot tell which tile is the last, so the fault lies in the sequencer's abort path.
    * - ``test-dma`` seed 2
      - In the phase that aborts a context beside its descriptor fetches and records, with AR and AW ready in 15% of cycles, the read-beat assertion of ``mar_dma_rd`` (RLAST against the tracker's last beat) fails. It fails at the same cycle when the phase makes no abort, so it comes from the slow address channels and not from the abort. Not diagnosed. Seed 1 passes the phase, with 8 aborts at a high-port acceptance and 8 with a high-port command waiting. The seed prints XFAIL.
-   * - ``review_d7_d8_nongemm_order``
-     - Context 1's STATUS reads 0x31 at cycle 2,377 where the case expects a state field of 0. Not diagnosed.
-   * - ``fmt_switch_one_ctx``, ``fmt_switch_ctx``
-     - The gap between the last k-step of one GEMM and the first of the next is 339 to 721 cycles against 64, because a GEMM is dispatched only when the sequencer is idle and then waits for its own loads.
+   * - ``fmt_switch_ctx``
+     - The gap between the last k-step of one GEMM and the first of the next is 319 to 718 cycles against 64, because a GEMM is dispatched only when the sequencer is idle and then waits for its own loads.
 
 Missed targets
 --------------
@@ -44,23 +38,23 @@ Missed targets
    * - Preemption start bound
      - Measured by ``make test-top`` over every change of job between contexts in the suite (980 first tiles): 86 to 6,463 cycles from the running tile's end, and 1 to 309 cycles from the last of the running tile's end, the decision, the last read of the job's descriptor and first-tile operands and its quadrants' power-up. Standby loads are not connected and the scheduler dispatches only once the sequencer is idle, after the drain, post-processing, stores and issued loads of the previous job (review E4). A three-instance sequencer pool was built and passed its unit test, but at the top level it did not bring the listed cases within the bound and broke others (see Features not built).
    * - Tile gap between separate jobs
-     - 339 to 721 cycles in ``fmt_switch_one_ctx`` and ``fmt_switch_ctx``, for the same reason.
+     - 319 to 718 cycles in ``fmt_switch_ctx``, for the same reason.
    * - ``formal-sched-prove``
-     - After the EDF decision was rebuilt without its sorted array and arrival groups, and with the running and standby invariants added, ``make formal-sched-prove`` (PDR) timed out at its 480 s limit with 38 property outputs proved, having reached frame 8 on a heavily loaded machine. A second attempt, ``make formal-sched-induct``, was stopped before it finished and gave no result. The bounded tasks pass at depth 10 for fixed priority and rate monotonic on this version, and the EDF task was stopped at step 5 without a failure, so the EDF depth proved on this version is 5 steps, counting the reset step.
+     - After the EDF decision was rebuilt without its sorted array and arrival groups, and with the running and standby invariants added, ``make formal-sched-prove`` (PDR) timed out at its 480 s limit with 38 property outputs proved, having reached frame 8 on a heavily loaded machine. A second attempt, ``make formal-sched-induct``, was stopped before it finished and gave no result. The bounded tasks pass at depth 10 for fixed priority and rate monotonic and at depth 7 for EDF, counting the reset step.
    * - Coverage
      - ``make coverage`` was run on this release without the top-level cases and only on the units it does not change (``make coverage COVERAGE_TOP=0``), so the total and the plan points are not known, and sched, cmd, seq, post and top were not measured. Every measured unit is above 90% for lines and branches except the common wrappers, at 73.0% of lines and 85.7% of branches, because ``mar_sync`` and ``mar_reset_sync`` are instantiated only in ``mar_top`` and no unit test reaches them. Never reached: those two modules, the read-back of DISCIPLINE, STATUS, IRQ_ENABLE and ERR_ENABLE and two default arms in ``mar_regs``, the default arms of a state ``case`` in ``mar_feed``, ``mar_feed_fetch`` and ``mar_pwr``, and the age-limit ``else`` arm in ``mar_spad``.
    * - Timing closure
-     - ``make synth-regs`` meets the slow corner with +563.68 ps at 77,619 cells and ``make synth-seq`` with +215.25 ps at 34,910 cells, the latter on the sequencer before the post byte offset was added. ``make synth-sched`` met it with +39.75 ps on the version before the drain bits, and the rebuilt scheduler, whose EDF choice compares every context's deadline in two stages, has not been synthesized. ``make synth-cmd`` on the split ``mar_cmd`` gives 73,093 cells (8 macros) and misses the slow corner by 124.01 ps. The worst path runs from the ``prod_idx`` input through the compare with each context's fetch index, the fetch arbiter of ``mar_cmd_port`` and the increment of ``fetch_idx_q``, and the next two paths end in ``fetch_idx_q`` and the port's index register in the same way. Registering the compare was tried once and gave -155.69 ps at 73,700 cells, because synthesis merged the increment into the registered compare and put the arbiter ahead of it again, so that change was taken back. The other ``synth-<unit>`` targets and the whole-engine ``make synth`` have given no figure yet, so no path between units or at the array edge has been timed.
+     - ``make synth-spad`` meets the slow corner with +58.90 ps at 123,998 cells and 64 macros. Its worst path runs from a request input through the bank arbiter to ``req_ready`` without a register, so in the engine it joins the requestor logic on both sides and must be timed by ``make synth``. ``make synth-pwr`` meets it with +624.01 ps at 454 cells, and the cell model of ``mar_cell`` has +528.43 ps inside the cell. ``make synth-regs`` gave +563.68 ps at 77,619 cells and ``make synth-seq`` +215.25 ps at 34,910 cells in earlier runs, the latter before the post byte offset and the sequencer split. ``make synth-sched`` met it with +39.75 ps on the version before the drain bits, and the rebuilt scheduler, whose EDF choice compares every context's deadline in two stages, has no figure. Its run of ``make synth-sched`` was still in the ABC mapping after 80 minutes on this machine at a load average of 35 to 45, and was not finished. ``make synth-cmd`` on the split ``mar_cmd`` gives 73,093 cells (8 macros) and misses the slow corner by 124.01 ps. The worst path runs from the ``prod_idx`` input through the compare with each context's fetch index, the fetch arbiter of ``mar_cmd_port`` and the increment of ``fetch_idx_q``, and the next two paths end in ``fetch_idx_q`` and the port's index register in the same way. Registering the compare was tried once and gave -155.69 ps at 73,700 cells, because synthesis merged the increment into the registered compare and put the arbiter ahead of it again, so that change was taken back. ``make synth-feed`` and ``make synth-post`` were started on this version and had not finished when the release was closed, on a machine whose memory was taken by other builds. ``synth-dma`` was not run. ``make synth-array`` misses with -2,523.48 ps at 30,507 cells (the array without its cells). The worst register path starts at the drain slot register of row group 11 (``g_group[11].slot_q``) and passes two gates, one of them an unbuffered inverter of 4,030 ps that drives the drain select of every cell in the group, so it is a fanout that synthesis does not buffer before placement, and it is not fixed. The worst slack of the run, -23,773 ps, is on reset recovery paths, whose tree is only buffered in placement. Its first timing run stopped on the parameters that the frontend writes on black-box cell instances, which are now removed again. The whole engine has no figure, so no path between units or at the array edge has been timed. A single Yosys run over the whole engine was stopped after an hour, before cell mapping, at over 5 GB. Its first check pass alone took 15 minutes on the feed transposers, whose reads the frontend elaborates as one copy of the whole buffer select per byte (1.7 million wire bits in one module). ``make synth`` now synthesizes every unit on its own, the top level with the units as black boxes, and times the linked netlists, and ``syn/feed/canonicalize.tcl`` merges the transposer copies first.
    * - Layout
      - Only ``mar_cell`` and ``mar_pwr`` have been laid out. ``make pnr-seq``, run on the previous release's ``mar_seq``, stopped in clock-tree synthesis when hold repair reached the flow's buffer limit after 6,908 buffers, with a worst hold slack of -81 ps on paths from the ``job`` inputs straight into the job registers. Those inputs were timed from the bare clock port with a 37.5 ps minimum input delay, so they looked early by the whole insertion delay of the tree. ``syn/constraint.sdc`` now takes the port delays from the clock pin of one register of the unit, which models the engine's driving flop on the same tree, and ``make pnr-seq`` has no result with it yet. ``make pnr-cmd`` stopped after synthesis in two attempts: 440,705 cells with the descriptor buffer in flops, then 72,830 cells with it on eight ``fakeregfile_128x64`` macros, over the 40,000-cell limit above which a unit is laid out at reduced size. No reduced-size layout of ``mar_cmd`` was made.
    * - Netlist simulation
-     - The gate testbench now checks valids, readies and other control outputs in every cycle from reset on, and each AXI4 and AXI4-Lite payload only while its valid is high, as the AXI rules require. With that check ``make gate-rtl`` passes all ten of its cases on the RTL of ``mar_top_small``. ``gate-sim`` was not run on this version, because the netlist synthesis (``make gate-synth``) did not finish on this machine in the time available. On the previous netlist ``gemm_31x31x31`` matched and every control output was known, and only the payloads that the old check also tested without their valid were unknown. The full-size netlist has not been simulated.
+     - The gate testbench now checks valids, readies and other control outputs in every cycle from reset on, and each AXI4 and AXI4-Lite payload only while its valid is high, as the AXI rules require. With that check ``make gate-rtl`` passes all ten of its cases on the RTL of ``mar_top_small``. ``make gate`` was not run on this version. The netlist synthesis of the small configuration meets the same transposer check, which ``syn/feed/canonicalize.tcl`` now shortens, and the run was not started because the machine had no memory to spare before the release was closed. On the previous netlist ``gemm_31x31x31`` matched and every control output was known, and only the payloads that the old check also tested without their valid were unknown. The full-size netlist has not been simulated.
    * - Mutant M21
      - Survives its unit test and is waived. It is believed equivalent (an out-of-range loop iteration), but its eqy proof did not run to completion.
    * - Power at full size
-     - ``make power`` gives 38.1% lower array power at 50% zero INT8 activations on an 8x8 array of the current cell (gate-level activity, all pins annotated). This is the best figure, and the 32x32 array was not measured. Linking its netlist in OpenSTA alone took 8.4 GB and 14 minutes, and the 32x32 Verilator build of ``make power-full`` did not finish in 45 minutes. A Verilator build with the cell as a hierarchical block would build the cell once, but Verilator 5.052 writes no net inside such a block into the SAIF, as a two-instance example showed, so it cannot give the cell activity. ``make power-full`` at 8x8 annotates only 1.7% of pins from the RTL activity and gives 48.6%, so it is no substitute.
+     - ``make power`` gives 38.1% lower array power at 50% zero INT8 activations on an 8x8 array of the current cell (gate-level activity, all pins annotated). This is the best figure, and the 32x32 array was not measured. Linking its netlist in OpenSTA alone took 8.4 GB and 14 minutes, and the 32x32 Verilator build of ``make power-full`` did not finish in 45 minutes. A Verilator build with the cell as a hierarchical block would build the cell once, but Verilator 5.052 writes no net inside such a block into the SAIF, as a two-instance example showed, so it cannot give the cell activity. ``make power-full`` at 8x8 annotates only 1.7% of pins from the RTL activity and gives 48.6%, so it is no substitute. A second attempt measured the cells one at a time: a 32x32 RTL run with the cell as a hierarchical block recorded every cell's ports, the cell netlist replayed each cell, and OpenSTA read each cell's power from its replay. It was not kept. Both of its 32x32 builds (flat, and with the hierarchical cell) were stopped unfinished after 23 and 40 minutes on a machine without free memory, OpenSTA needed about 6 seconds per cell (about 3.5 hours for both cases), and at 8x8 it gave about 0.58 mW per cell where ``make power`` gives 0.40 mW, a difference that was not explained. The miss stands after two attempts, with the 8x8 figure as the best.
    * - Register arrays over 4,096 bits
-     - The feed transposers (2 x 8,192 bits with 64 read ports) remain flops, so ``syn/top/config.mk`` raises the flow's memory limit to 16,384 bits, with the reason written there.
+     - The feed transposers (three buffers of 32 lines of 256 bits each, with 64 read ports) are built from flops and are not inferred as memories. The memory report of the stopped whole-engine run lists no inferred memory over 4,096 bits, and ``syn/feed/config.mk`` keeps the flow's limit at 16,384 bits.
    * - Configuration write before a doorbell
      - Under fixed priority and rate monotonic, a PRIORITY or PERIOD write to a context within three cycles before that context's own doorbell delays the doorbell's decision by up to two cycles.
    * - INT4 x INT4 in the direct layout
@@ -74,7 +68,7 @@ Missed targets
    * - Q-channel with a stuck switch
      - A power switch that never lowers ``pwr_ack`` holds a Q-channel request, and ``axil_hold`` with it, until reset.
    * - Test command on two cores
-     - The clean-clone ``.ci/run`` of this release took 38 minutes 58 seconds on eight cores with 16,929 seconds of processor time (user and system), so on two cores the test command needs at least 141 minutes, over the 90-minute aim and the 120-minute limit of a two-core CI run. It was not run on two cores. Hierarchical verilation of ``mar_cell`` with Verilator 5.052 still inlines every cell, so it does not shorten the 32x32 builds.
+     - The clean-clone ``.ci/run`` of this release took 38 minutes 58 seconds on eight cores with 16,929 seconds of processor time (user and system), so on two cores the test command needs at least 141 minutes, over the 90-minute aim and the 120-minute limit of a two-core CI run. A two-core run was started on a clean clone but had not finished when this release was cut, because the machine was overloaded. The 32x32 builds still hold the cell's logic once per instance.
 
 Weaknesses
 ----------
@@ -87,10 +81,12 @@ Weaknesses
      - State
    * - Mutant M40
      - Added for the six- and seven-tile flushes of the feed, which only the last rounds of the flush depth phase of ``test-feed`` reach: a tile queue one entry shallower. Its run was stopped before it finished, so no kill is shown yet. M37 (wait re-arm), M38 and M39 (an abort that also cancels descriptor fetches and records) were killed by the new parts of ``test-cmd`` and ``test-dma``.
+   * - Background operations of the top-level testbench
+     - Two ``after`` reads of ``review_d7_d8_nongemm_order`` whose events fired in the same cycle mixed their operands in one run: a read of CONSUMER was checked under the mask and expected value of the STATUS read. The cause in ``dv/top/mar_tb_top.sv`` was not found, and a small Verilator example of the same fork pattern kept the values apart. A fix could not be built and run in time, so the case gives its reads delays of their own and no case starts two background operations in one cycle.
    * - Quadrant state across jobs
      - A quadrant found idle by the next GEMM is not reset again. The array holds no state across tiles, and the top-level cases pass, but no test targets it.
    * - Module size
-     - ``mar_sched.sv`` is split into ``mar_sched.sv`` (716 lines with its ports and declarations), ``mar_sched_order.sv``, ``mar_sched_decide.sv`` and ``mar_sched_budget.sv``, and ``mar_cmd.sv`` into ``mar_cmd.sv`` (729 lines), ``mar_cmd_port.sv`` and ``mar_cmd_sem.sv``.
+     - ``mar_sched.sv`` is split into ``mar_sched.sv`` (751 lines with its ports and declarations), ``mar_sched_order.sv``, ``mar_sched_decide.sv`` and ``mar_sched_budget.sv``, and ``mar_cmd.sv`` into ``mar_cmd.sv`` (729 lines), ``mar_cmd_port.sv`` and ``mar_cmd_sem.sv``.
    * - Synthesized netlist
      - Only the small configuration's netlist has been simulated (see Missed targets).
    * - Standby in the sequencer

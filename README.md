@@ -50,24 +50,24 @@ Figures come from the make target named in each row, run on the shipped configur
 | Array utilization, 256x256x1024 INT4 x INT4 and FP8, same memory | none set | INT4 x INT4 0.918 (35,688 cycles against 32,768), FP8 0.930 (70,454 cycles against 65,536) | `make test-top` (cases `bench_int4_256x256x1024`, `bench_fp8_256x256x1024`) |
 | Doorbell or release to scheduling decision | at most 4 cycles | at most 4 cycles in all 193 cases with a doorbell, including 32 contexts rung together or released on one tick under each discipline, END_OF_JOB issues of two periodic contexts with a doorbell of a third in one cycle, and random EDF bursts at 32 contexts | `make test-top` |
 | Start of a preempting job's first tile after the running tile's end | at most 64 cycles | missed: over all 980 changes of job between contexts, 86 to 6,463 cycles from the running tile's end and 1 to 309 from the last of the tile end, the decision, its descriptor and first-tile operands and its quadrants, because standby loads are not connected and the next job waits for an idle sequencer | `make test-top` (its `start_bound` line) |
-| Dynamic power with 50% zero INT8 activations against dense random data | at least 25% lower | 38.1% lower on an 8x8 array of the current cell (gate-level simulation, TT corner, before placement), a reduced-size result. The 32x32 array was not measured, because linking its netlist in OpenSTA alone took 8.4 GB and 14 minutes and its Verilator build for `make power-full` had not finished after 45 minutes on this machine | `make power` |
+| Dynamic power with 50% zero INT8 activations against dense random data | at least 25% lower | 38.1% lower on an 8x8 array of the current cell (gate-level simulation, TT corner, before placement), a reduced-size result. The 32x32 array was not measured, because linking its netlist in OpenSTA alone took 8.4 GB and 14 minutes and its Verilator build for `make power-full` had not finished after 45 minutes on this machine. A second attempt, which measured the cells one at a time, did not finish either and was not kept (see `doc/known_issues.rst`) | `make power` |
 | Toggles in the array and post-processing while idle | none | no change in any of 175,881 traced signals over 10,000 idle cycles after jobs with every quadrant off, over 2,500 cycles with every quadrant powered and gated while a periodic job waits, and over 10,000 cycles while a context is blocked (the check sees 4.5 million changes in a window over a running tile) | `make test-top` (cases `idle_after_jobs`, `idle_between_periodic_jobs`, `idle_blocked_wait`) |
 | Mutants | 30 drawn, each killed or proved equivalent, at most two waived | 23 killed, 6 proved equivalent with eqy, 1 waived (M21, proof unfinished). Of rows M37 to M40, added for races that no test reached, M37, M38 and M39 were killed (`python3 dv/mutants/run.py --ids "M37 M38 M39"`) and M40 has no result yet | `make mutants` |
 | DMA load streaming rate, 32 KiB at 200-cycle latency | 32 B per cycle peak | 32.0 B per cycle from first to last line | `make test-dma` |
-| Worst setup slack at 1.876 ns, slow corner, after synthesis and before placement | 0 ps or more | `mar_regs` +563.68 ps (77,619 cells), `mar_seq` +215.25 ps (34,910 cells, before the post byte offset), `mar_cell` +528 ps (with FP8) in an earlier run. `mar_cmd` -124.01 ps (73,093 cells, missed, see the known issues). `mar_sched` +39.75 ps was measured before this release's rework and was not run again. The other units and the whole engine have no figure yet | `make synth-regs JOBS=2`, `synth-seq`, `synth-cell`, `synth-sched`, `synth-cmd` |
+| Worst setup slack at 1.876 ns, slow corner, after synthesis and before placement | 0 ps or more | `mar_spad` +58.90 ps (123,998 cells and 64 macros, worst path from a request input through the bank arbiter to `req_ready`), `mar_pwr` +624.01 ps (454 cells), `mar_cell` +528.43 ps inside the cell (from the cell model), `mar_regs` +563.68 ps (77,619 cells) and `mar_seq` +215.25 ps (34,910 cells) in earlier runs. `mar_cmd` misses with -124.01 ps (73,093 cells and 8 macros, see the known issues). `mar_sched` +39.75 ps was measured before this release's rework, and a run of `synth-sched` on the reworked scheduler did not finish. `mar_array` without its cells missed with -2,523.48 ps (30,507 cells), from the drain slot register of group 11 through one unbuffered inverter (4,030 ps) that drives the drain select of a whole row group into the cells, and -23,773 ps on the unbuffered reset recovery paths. `synth-feed` and `synth-post` were started and had not finished, and `synth-dma` and the whole engine have no figure | `make synth-spad JOBS=2`, `synth-pwr`, `synth-array` and its cell model, `synth-regs`, `synth-seq`, `synth-sched`, `synth-cmd` |
 
 The proofs below were run on the scheduler, command and power units, on the versions the table names. Line and branch coverage (`make coverage COVERAGE_TOP=0`) was run only on the units this release does not change, without the top-level cases, and is listed in `doc/coverage.rst`.
 
 | Proof | Properties | Result |
 |---|---|---|
-| `formal-sched-bmc` | the dispatched context is the best ready one, no false preemption request, no entry duplicated or lost, no periodic context released before its release time | bounded, depth 10 (fixed priority, rate monotonic), pass, on the rebuilt scheduler before its last release-queue assertion change, which was not run. The EDF task was stopped at step 5 without a failure |
+| `formal-sched-bmc` | the dispatched context is the best ready one, no false preemption request, no entry duplicated or lost, no periodic context released before its release time | bounded, depth 10 (fixed priority, rate monotonic) and 7 (EDF), pass |
 | `formal-sched-prove` | the same, unbounded, with lemmas and invariants on context numbers, sorted order, release keys, the running context, the standby and the EDF slices | undecided at its 480 s limit with 38 property outputs proved, on a heavily loaded machine |
 | `formal-sched-induct` | the same, k-induction at depth 6 | stopped before it finished on the rebuilt scheduler, no result |
 | `formal-cmd` | every descriptor retired exactly once and in ring order | unbounded (abc pdr), pass |
 | `formal-cmd` | the consumer index never passes the producer index, records name submitted descriptors, with two jobs in the sequencer model | bounded, depth 24, pass in 12 minutes inside `make formal-cmd` |
 | `formal-pwr` | no quadrant gated while busy, no Q-channel accept with work pending | unbounded, pass |
 
-`make synth` synthesizes the whole engine hierarchically, with `mar_cell` synthesized once on its own and left as a black box in the rest, where it is timed from a Liberty model of its netlist that `syn/cell_model.tcl` writes with OpenSTA. It reports the cells of each unit, with the array counted as 1,024 times the cell, the worst slack in each unit, the worst path into and out of each unit and the worst path into and out of the array cells. Paths inside the cell are timed when the model is written. The whole engine has not yet been synthesized to completion, so there is no full-size cell count or slack. Layout (`make pnr`) has been run on `mar_cell` and `mar_pwr` only, as listed under Running.
+`make synth` synthesizes the whole engine unit by unit. Every unit is synthesized on its own with the settings of its `synth-<unit>` target, the top level is synthesized with the units as black boxes, and one OpenSTA run links all the netlists. `mar_cell` is synthesized once and timed in the array from a Liberty model of its netlist that `syn/cell_model.tcl` writes with OpenSTA, and paths inside the cell are timed when the model is written. The run reports the cells of each unit, with the array counted as 1,024 times the cell, the worst slack in each unit, the worst path into and out of each unit and the worst path into and out of the array cells. A unit netlist is kept while the RTL and the unit settings are unchanged. The whole engine has not yet been synthesized to completion, so there is no full-size cell count or slack. Layout (`make pnr`) has been run on `mar_cell` and `mar_pwr` only, as listed under Running.
 
 ## Layout
 
@@ -104,7 +104,7 @@ Without `-j` the targets run one after another.
 | `power`, `synth-<unit>`, `synth` | outside CI: the gate-level power measurement, single-unit slow-corner synthesis and full-size synthesis with the OpenROAD flow |
 | `gate`, `gate-synth`, `gate-rtl`, `gate-sim` | outside CI: one top-level case on the synthesized netlist of `mar_top_small` in Icarus from unknown state, and ten cases (`GATE_RTL_CASES`) on its RTL in Verilator |
 
-`synth-<unit>` exists for `cell`, `regs`, `sched`, `cmd`, `seq`, `seq_dual` (the two-instance wrapper), `dma`, `spad`, `feed`, `array` (without its cells, which are timed from the cell model), `post` and `pwr`. Each synthesizes its unit at full size with `syn/constraint.sdc`, times it at the slow corner with ideal clocks, prints the cell count and the worst slack, and fails on negative slack.
+`synth-<unit>` exists for `cell`, `regs`, `sched`, `cmd`, `seq`, `seq_dual` (the two-instance wrapper), `dma`, `spad`, `feed`, `array` (without its cells, which are timed from the cell model), `post` and `pwr`. Each synthesizes its unit at full size with `syn/constraint.sdc`, times it at the slow corner with ideal clocks, prints the cell count and the worst slack, and fails on negative slack. It reuses the unit netlist of an earlier run while the RTL and the unit settings are unchanged.
 
 Layout results of single units, each run once outside CI:
 
@@ -123,8 +123,13 @@ The OpenROAD flow scripts (`FLOW_HOME`) and the ASAP7 platform are needed for th
 
 `.ci/run` installs the packages, prints the job count and runs the test command above with it, and prints the run time of the command at the end.
 A run of `.ci/run` on a clean clone of this release's code with an empty HOME took 38 minutes 58 seconds on this 8-core machine, with nothing else running, and used 16,929 seconds of processor time. Every unit test passed except `test-cmd` seed 3, which is listed. Of the 30 mutants 23 were killed, 6 proved equivalent and M21 waived. Of the 194 top-level cases 4 failed that were not yet listed, and 17 listed cases passed. `dv/xfail.txt` and `doc/known_issues.rst` were then brought to that result, and `.ci/run` was not repeated after that change, which touched only those two files and the documents.
-Much of the time goes to the 32x32 array, for which Verilator emits the cell's logic once for each of the 1,024 cells (144 MB of C++ for the array testbench alone). Hierarchical verilation in Verilator 5.052 still inlines every cell in the testbench, so it does not shorten these builds.
-The processor time means that the test command needs at least 141 minutes on a two-core machine, over the 120-minute limit of a CI run there. It has not been run on two cores, and it is listed in `doc/known_issues.rst`.
+Much of the time goes to the 32x32 array, for which Verilator emits the cell's logic once for each of the 1,024 cells (144 MB of C++ for the array testbench alone). The verification plan gives the reasons.
+The processor time means that the test command needs at least 141 minutes on a two-core machine, over the 120-minute limit of a CI run there.
+A two-core run of the test command on a clean clone of commit 47b1c78 (`taskset -c 0,1 make -j2 JOBS=2 lint test elab mutants`) was started, but this machine was then at a load average of 31 to 37 with no free memory, and the run had not finished when this release was cut. Its top-level verilation alone took over 45 minutes, against about 4 minutes unloaded. No two-core time is given, and the limit is listed in `doc/known_issues.rst`.
+
+Every Verilator build except the top-level simulator and the full-size array testbench compiles through `dv/objcache.py`, which reuses an object when the preprocessed source, the compiler and its code generation options are the same. The objects are kept in `build/objcache`, and the mutant copies use the one of the tree they were taken from, so the Verilator runtime and every testbench a mutation leaves unchanged are compiled once. `make test-regs` took 72.8 s of processor time with an empty cache and 19.8 s when rebuilt from a filled one.
+
+In the eight-core clean-clone run above the seven `test-regs` mutants counted as killed only because `test-regs` did not create `build/` in the fresh copy and Verilator could not write its output. `test-regs` now creates it, and `dv/mutants/run.py` counts that error as a failed build. Rerun alone, M03, M05, M07, M08, M09 and M10 were killed by failing checks of `tb_mar_regs`, and M31 reached the runner's 1,200 s limit while its testbench was still compiling on the overloaded machine, so its result is open.
 The times below were measured on the previous release, on this shared 8-core machine at a load average of 19 to 36, each target alone without the job server and together under `make -j3 JOBS=3` with it, so they are not a clean comparison. `test-seq` now builds three testbenches (two instance numbers and the small configuration), so its figure no longer holds.
 
 | Target | Alone (s) | Under `make -j3` (s) |
