@@ -21,8 +21,6 @@ Failing tests
      - ``irq_err`` is raised where the case expects no error, with standby loads not connected. Not diagnosed.
    * - ``pool_s4_budget_from_first_tile``
      - Context 9 passes its BUDGET inside its only tile, and ERR_STATUS[0] is set as the case expects. ``mar_seq`` then takes the overrun abort although every tile of the GEMM has started, so the GEMM is retired as BUDGET_ABORT and its stores are dropped, where the specification lets a GEMM whose last tile has started complete normally. ``mar_sched`` cannot tell which tile is the last, so the fault lies in the sequencer's abort path.
-   * - ``test-dma`` seed 2
-     - In the phase that aborts a context beside its descriptor fetches and records, with AR and AW ready in 15% of cycles, the read-beat assertion of ``mar_dma_rd`` (RLAST against the tracker's last beat) fails. It fails at the same cycle when the phase makes no abort, so it comes from the slow address channels and not from the abort. Not diagnosed. Seed 1 passes the phase, with 8 aborts at a high-port acceptance and 8 with a high-port command waiting. The seed prints XFAIL.
    * - ``fmt_switch_ctx``
      - The gap between the last k-step of one GEMM and the first of the next is 319 to 718 cycles against 64, because a GEMM is dispatched only when the sequencer is idle and then waits for its own loads.
 

@@ -566,9 +566,25 @@ module mar_dma_rd
       beat_pop |-> beat.last == (last_beat || (bt.straddle && !bt.seen)));
   assert property (@(posedge clk) disable iff (!rst_n) a1_valid_q |-> out_push_ready);
   assert property (@(posedge clk) disable iff (!rst_n) !r_ready |-> beat_count == 2'd2 || !run);
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(ar_count) <= $countones(
+
+  // address queue holds bursts of open trackers only
+  logic [Trackers-1:0] trk_straddle;
+
+  always_comb begin
+    for (int i = 0; i < Trackers; i++) begin
+      trk_straddle[i] = trk_busy_q[i] && trk_q[i].straddle;
+    end
+  end
+
+  // a straddling tracker owns two queue entries once its second burst is pushed
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(ar_count) + 32'(split_q[0].second || split_q[1].second)
+      <= $countones(
       trk_busy_q
-  ) + 32'(split_q[0].second || split_q[1].second));
+  ) + $countones(
+      trk_straddle
+  ));
+
   assert property (@(posedge clk) disable iff (!rst_n) emit && a0_go |-> 8'(bt.lines_m1) <= 8'(bt.beats_m1) + 8'd1);
 
   // spad fill handshake

@@ -5,7 +5,7 @@ DMA_SRCS  := rtl/mar_pkg.sv rtl/mar_fifo.sv rtl/mar_ram_1r1w.sv \
              dv/dma/tb_mar_dma.sv
 DMA_SEEDS := 1 2
 # seeds that fail on a listed known issue print XFAIL and do not fail the target
-DMA_XFAIL_SEEDS := 2
+DMA_XFAIL_SEEDS :=
 
 .PHONY: test-dma
 test-dma:
