@@ -79,8 +79,6 @@ Weaknesses
 
    * - Item
      - State
-   * - Mutant M40
-     - Added for the six- and seven-tile flushes of the feed, which only the last rounds of the flush depth phase of ``test-feed`` reach: a tile queue one entry shallower. Its run was stopped before it finished, so no kill is shown yet. M37 (wait re-arm), M38 and M39 (an abort that also cancels descriptor fetches and records) were killed by the new parts of ``test-cmd`` and ``test-dma``.
    * - Background operations of the top-level testbench
      - Two ``after`` reads of ``review_d7_d8_nongemm_order`` whose events fired in the same cycle mixed their operands in one run: a read of CONSUMER was checked under the mask and expected value of the STATUS read. The cause in ``dv/top/mar_tb_top.sv`` was not found, and a small Verilator example of the same fork pattern kept the values apart. A fix could not be built and run in time, so the case gives its reads delays of their own and no case starts two background operations in one cycle.
    * - Quadrant state across jobs

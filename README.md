@@ -52,7 +52,7 @@ Figures come from the make target named in each row, run on the shipped configur
 | Start of a preempting job's first tile after the running tile's end | at most 64 cycles | missed: over all 980 changes of job between contexts, 86 to 6,463 cycles from the running tile's end and 1 to 309 from the last of the tile end, the decision, its descriptor and first-tile operands and its quadrants, because standby loads are not connected and the next job waits for an idle sequencer | `make test-top` (its `start_bound` line) |
 | Dynamic power with 50% zero INT8 activations against dense random data | at least 25% lower | 38.1% lower on an 8x8 array of the current cell (gate-level simulation, TT corner, before placement), a reduced-size result. The 32x32 array was not measured, because linking its netlist in OpenSTA alone took 8.4 GB and 14 minutes and its Verilator build for `make power-full` had not finished after 45 minutes on this machine. A second attempt, which measured the cells one at a time, did not finish either and was not kept (see `doc/known_issues.rst`) | `make power` |
 | Toggles in the array and post-processing while idle | none | no change in any of 175,881 traced signals over 10,000 idle cycles after jobs with every quadrant off, over 2,500 cycles with every quadrant powered and gated while a periodic job waits, and over 10,000 cycles while a context is blocked (the check sees 4.5 million changes in a window over a running tile) | `make test-top` (cases `idle_after_jobs`, `idle_between_periodic_jobs`, `idle_blocked_wait`) |
-| Mutants | 30 drawn, each killed or proved equivalent, at most two waived | 23 killed, 6 proved equivalent with eqy, 1 waived (M21, proof unfinished). Of rows M37 to M40, added for races that no test reached, M37, M38 and M39 were killed (`python3 dv/mutants/run.py --ids "M37 M38 M39"`) and M40 has no result yet | `make mutants` |
+| Mutants | 30 drawn, each killed or proved equivalent, at most two waived | 23 killed, 6 proved equivalent with eqy, 1 waived (M21, proof unfinished). Rows M37 to M40, added for races that no test reached, were killed (`python3 dv/mutants/run.py --ids "M37 M38 M39"` and `--ids M40`) | `make mutants` |
 | DMA load streaming rate, 32 KiB at 200-cycle latency | 32 B per cycle peak | 32.0 B per cycle from first to last line | `make test-dma` |
 | Worst setup slack at 1.876 ns, slow corner, after synthesis and before placement | 0 ps or more | `mar_spad` +58.90 ps (123,998 cells and 64 macros, worst path from a request input through the bank arbiter to `req_ready`), `mar_pwr` +624.01 ps (454 cells), `mar_cell` +528.43 ps inside the cell (from the cell model), `mar_regs` +563.68 ps (77,619 cells) and `mar_seq` +215.25 ps (34,910 cells) in earlier runs. `mar_cmd` misses with -124.01 ps (73,093 cells and 8 macros, see the known issues). `mar_sched` +39.75 ps was measured before this release's rework, and a run of `synth-sched` on the reworked scheduler did not finish. `mar_array` without its cells missed with -2,523.48 ps (30,507 cells), from the drain slot register of group 11 through one unbuffered inverter (4,030 ps) that drives the drain select of a whole row group into the cells, and -23,773 ps on the unbuffered reset recovery paths. `synth-feed` and `synth-post` were started and had not finished, and `synth-dma` and the whole engine have no figure | `make synth-spad JOBS=2`, `synth-pwr`, `synth-array` and its cell model, `synth-regs`, `synth-seq`, `synth-sched`, `synth-cmd` |
 
