@@ -147,7 +147,7 @@ Two faults were planted on copies with the assertions compiled out: an abort tha
 A second abort phase was added for it, with AR and AW ready in 15% of cycles so that descriptor fetches and records of the aborted context wait for their bursts.
 It aborts the context in the cycle one of its high-port commands is accepted, or while one is accepted and has handed no burst over, eight times each, and fails unless both moments occur.
 Mutants M38 and M39 cancel high-port commands in the slots and at acceptance.
-With seed 2 the phase stops on the read-beat assertion of ``mar_dma_rd``, also when it makes no abort, which is listed in the known issues.
+With its slow address channels a page-crossing line can hold both of its one-beat bursts in the AR queue under one tracker, so the bound that ``mar_dma_rd`` asserts on that queue counts two entries for such a tracker.
 
 .. list-table::
    :header-rows: 1
