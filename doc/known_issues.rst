@@ -106,7 +106,7 @@ Features not built
    * - Standby prefetch
      - ``mar_sched`` names the standby context, ``mar_cmd`` presents its decoded GEMM, and ``mar_seq`` can take it, load its first tile and hold it until its dispatch (``test-seq``), but ``mar_seq_dual`` holds one instance and does not connect the handshake, so LEAD_TIME has no effect on loads. Reviews E7 to E11 and E15 apply.
    * - Next job while the sequencer finishes
-     - ``mar_seq_dual`` holds one ``mar_seq``, so a preempting or following job waits for the previous job's drain, post-processing, stores and issued loads (review E4). A three-instance pool (front, finishing and standby instances) was built and passed its own unit test (838 dispatches, 130 suspensions, 82 aborts), but in ``make test-top`` it left every listed start-bound case above 64 cycles (1 to 3,160 cycles from the tile end over 704 starts), and it failed ``abort_suspended`` and the ``kchunk_preempt_*`` cases (RESUME, RESUME_TILE and STATUS read back before the preempted job's done writes its resume point), ``budget_overrun_abort`` and ``preempt_doorbell_k1024`` (a decision names no context while the preempted one is ready), ``decode_formats_window`` (the ``mar_cell`` drain assertion) and ``review_e6_overrun_at_resume``. None of these was diagnosed further, so it is not part of this release.
+     - ``mar_seq_dual`` holds one ``mar_seq``, so a preempting or following job waits for the previous job's drain, post-processing, stores and issued loads (review E4). A three-instance pool (front, finishing and standby instances) was built and passes its own unit test (``test-seq-dual``: 850 dispatches, 140 suspensions, 75 aborts). It writes the resume point when a job leaves the tile channel and passes a budget abort only to the front instance. It is not part of this release, because at the top level it fails cases that pass without it. Its latest version, merged with this release, ran 121 of the 195 top-level cases before the run was stopped for time: 105 passed, and ``abort_blocked_wait`` and ``dma_read_error`` passed where they fail without it. Thirteen cases that pass without it failed: ``abort_during_record`` (the discipline model finds tiles started after the ABORT write), ``budget_overrun_abort``, ``periodic_restart_fp``, ``periodic_restart_edf`` and the eight ``kchunk_preempt_*`` cases (a decision names no context while a context is ready), and ``decode_formats_window`` (the drain assertion of ``mar_cell``). None of these was diagnosed. Over the 576 changes of job between contexts in those cases, 264 first tiles started within 64 cycles of the running tile's end and the latest 1,545 cycles after it. The listed start-bound cases had not run when the run was stopped.
    * - Non-GEMM descriptors behind a GEMM
-     - The specification states that a NOP, SEM_SIGNAL or SEM_WAIT waits only on its own context, its FENCE and its release, and ``mar_cmd`` executes them on its own issue path (reviews D7 and D8). The top-level case ``review_d7_d8_nongemm_order`` fails (see Failing tests).
+     - The specification states that a NOP, SEM_SIGNAL or SEM_WAIT waits only on its own context, its FENCE and its release, and ``mar_cmd`` executes them on its own issue path (reviews D7 and D8). The top-level cases ``review_d7_d8_nongemm_order`` and ``review_d8_signal_after_last_tile`` pass.
 
