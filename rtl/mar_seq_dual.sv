@@ -41,10 +41,9 @@ module mar_seq_dual
     output mar_resume_t                resume_wr,
 
     // standby loads of a would-be preemptor
-    input  logic                  pre_valid,
-    output logic                  pre_ready,
-    input  mar_gemm_t             pre_job,
-    output logic     [NumCtx-1:0] ctx_preloaded,
+    input  logic      pre_valid,
+    output logic      pre_ready,
+    input  mar_gemm_t pre_job,
 
     // tiles that the feed holds are dropped at a preemption
     output logic                   feed_flush_req,
@@ -79,14 +78,14 @@ module mar_seq_dual
     input  logic [QUADS-1:0] quad_on
 );
 
-  logic                seq_idle;
-  logic                seq_front;
-  logic                seq_pre_ready;
-  logic                seq_pre_held;
-  logic [CTX_ID_W-1:0] seq_pre_ctx;
-  logic                seq_pre_loaded;
-  logic        seq_abort;
-  mar_status_e seq_abort_status;
+  logic                       seq_idle;
+  logic                       seq_front;
+  logic                       seq_pre_ready;
+  logic                       seq_pre_held;
+  logic        [CTX_ID_W-1:0] seq_pre_ctx;
+  logic                       seq_pre_loaded;
+  logic                       seq_abort;
+  mar_status_e                seq_abort_status;
 
   assign seq_abort = |abort_pend && !seq_idle;
   assign seq_abort_status = |(abort_pend & abort_budget) ? ST_BUDGET_ABORT : ST_SW_ABORT;
@@ -142,11 +141,10 @@ module mar_seq_dual
       .quad_on           (quad_on)
   );
 
-  assign idle          = seq_idle;
-  assign free          = seq_idle;
-  assign stop_valid    = done_valid;
-  assign pre_ready     = 1'b0;
-  assign ctx_preloaded = '0;
+  assign idle       = seq_idle;
+  assign free       = seq_idle;
+  assign stop_valid = done_valid;
+  assign pre_ready  = 1'b0;
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;

@@ -69,9 +69,9 @@ module mar_top
   logic                                        axil_hold;
   logic                                        axil_busy;
   logic                                        axil_valid_any;
-  mar_ctx_cfg_t                                ctx_cfg             [    NumCtx];
-  logic           [ RING_IDX_W-1:0]            prod_idx            [    NumCtx];
-  logic           [ RING_IDX_W-1:0]            cons_idx            [    NumCtx];
+  mar_ctx_cfg_t                                ctx_cfg            [    NumCtx];
+  logic           [ RING_IDX_W-1:0]            prod_idx           [    NumCtx];
+  logic           [ RING_IDX_W-1:0]            cons_idx           [    NumCtx];
   logic                                        doorbell_valid;
   logic           [   CTX_ID_W-1:0]            doorbell_ctx;
   logic                                        resume_wr_valid;
@@ -79,8 +79,8 @@ module mar_top
   mar_resume_t                                 resume_wr;
   logic           [     NumCtx-1:0]            ctx_running;
   logic           [     NumCtx-1:0]            ctx_ready;
-  mar_status_e                                 ctx_last_status     [    NumCtx];
-  mar_resume_t                                 ctx_resume          [    NumCtx];
+  mar_status_e                                 ctx_last_status    [    NumCtx];
+  mar_resume_t                                 ctx_resume         [    NumCtx];
   logic                                        ctx_abort_valid;
   logic           [   CTX_ID_W-1:0]            ctx_abort_ctx;
   logic           [ REL_TIME_W-1:0]            lead_time;
@@ -107,7 +107,7 @@ module mar_top
   logic                                        sem_wr_valid;
   logic           [   SEM_ID_W-1:0]            sem_wr_idx;
   logic           [           31:0]            sem_wr_value;
-  logic           [           31:0]            sem_value           [    NumSem];
+  logic           [           31:0]            sem_value          [    NumSem];
   logic                                        irq_set_valid;
   logic           [   CTX_ID_W-1:0]            irq_set_ctx;
   logic           [ ERR_CAUSES-1:0]            err_set;
@@ -135,10 +135,6 @@ module mar_top
   logic                                        deadline_err;
   logic                                        standby_valid;
   logic           [   CTX_ID_W-1:0]            standby_ctx;
-  // the one-instance sequencer ties it low and the scheduler does not read it
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic           [     NumCtx-1:0]            ctx_preloaded;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                        decision_valid;
   logic                                        decision_none;
   logic           [   CTX_ID_W-1:0]            decision_ctx;
@@ -183,15 +179,15 @@ module mar_top
   // scratchpad ports
   logic           [ SPAD_PORTS-1:0]            spad_req_valid;
   logic           [ SPAD_PORTS-1:0]            spad_req_ready;
-  mar_spad_req_t                               spad_req            [SPAD_PORTS];
+  mar_spad_req_t                               spad_req           [SPAD_PORTS];
   // write ports return no data
   /* verilator lint_off UNUSEDSIGNAL */
   logic           [ SPAD_PORTS-1:0]            spad_rsp_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  mar_spad_rsp_t                               spad_rsp            [SPAD_PORTS];
+  mar_spad_rsp_t                               spad_rsp           [SPAD_PORTS];
   logic           [            3:0]            feed_req_valid;
-  mar_spad_req_t                               feed_req            [         4];
-  mar_spad_rsp_t                               feed_rsp            [         4];
+  mar_spad_req_t                               feed_req           [         4];
+  mar_spad_rsp_t                               feed_rsp           [         4];
 
   // tiles
   logic                                        tile_valid;
@@ -303,12 +299,12 @@ module mar_top
   // first tile start of a dispatched job
   // The sequencer takes a job only once the previous one has finished, so the first tile that
   // starts after a dispatch belongs to the dispatched job.
-  logic                                        seq_job_start_valid;
-  logic           [   CTX_ID_W-1:0]            seq_job_start_ctx;
-  logic                                        start_wait_q;
+  logic                seq_job_start_valid;
+  logic [CTX_ID_W-1:0] seq_job_start_ctx;
+  logic                start_wait_q;
   // no sequencer instance holds a standby job, so the kind of standby is not used
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                        sched_standby_preempt;
+  logic                sched_standby_preempt;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk or negedge rst_sync_n) begin
@@ -484,7 +480,6 @@ module mar_top
       .pre_valid         (pre_valid),
       .pre_ready         (pre_ready),
       .pre_job           (pre_job),
-      .ctx_preloaded     (ctx_preloaded),
       .feed_flush_req    (feed_flush_req),
       .feed_flush_done   (feed_flush_done),
       .feed_flush_dropped(feed_flush_dropped),
