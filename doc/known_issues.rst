@@ -13,8 +13,10 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``abort_blocked_wait``, ``dma_read_error``
-     - The start check of every change of job finds the next job's first tile 309 and 116 cycles after the last of its conditions. The single sequencer takes the next job only once the previous one has finished its drain, stores and record (review E4).
+   * - ``dma_read_error``
+     - The start check of every change of job finds the next job's first tile 116 cycles after the last of its conditions. The single sequencer takes the next job only once the previous one has finished its drain, stores and record (review E4).
+   * - ``abort_during_record``
+     - The start check within one context finds the GEMM that follows an aborted GEMM of the same context 434 and 438 cycles after the last of its own conditions, against the 64 cycles that the testbench holds such a start to. The single sequencer takes the next job only once the aborted one has finished. The specification states no separate bound within one context, and the testbench applies the bound between contexts, measured from the job's own conditions.
    * - ``preempt_release_k1024``, ``review_c1_fp8_by_fp8``, ``review_c1_int8_by_fp8_and_half``, ``review_c5_equal_keys_resume``, ``review_c6_two_preemptors``, ``review_e7_standby_slverr``, ``review_e10_half_to_full``, ``pool_s1_standby_kept``, ``pool_third_preempts_second``
      - Standby loads are not connected and the next job waits for an idle sequencer, so preempting first tiles start 470 to 3,556 cycles after the running tile's end against 64 (see Missed targets). In ``review_c6_two_preemptors``, ``pool_third_preempts_second`` and ``pool_s1_standby_kept`` a preemption the case expects does not happen.
    * - ``review_e9_abort_standby``, ``review_e15_standby_dispatched``, ``pool_standby_replaced``
@@ -34,7 +36,7 @@ Missed targets
    * - Target
      - Reason
    * - Preemption start bound
-     - Measured by ``make test-top`` over every change of job between contexts in the suite (980 first tiles): 86 to 6,463 cycles from the running tile's end, and 1 to 309 cycles from the last of the running tile's end, the decision, the last read of the job's descriptor and first-tile operands and its quadrants' power-up. Standby loads are not connected and the scheduler dispatches only once the sequencer is idle, after the drain, post-processing, stores and issued loads of the previous job (review E4). A three-instance sequencer pool was built and passed its unit test, but at the top level it did not bring the listed cases within the bound and broke others (see Features not built).
+     - Measured by ``make test-top`` over every change of job between contexts in the suite (984 first tiles): 86 to 9,933 cycles from the running tile's end, and 1 to 116 cycles from the last of the running tile's end, the decision, the last read of the job's descriptor and first-tile operands and its quadrants' power-up. Standby loads are not connected and the scheduler dispatches only once the sequencer is idle, after the drain, post-processing, stores and issued loads of the previous job (review E4). A three-instance sequencer pool was built and passed its unit test, but at the top level it did not bring the listed cases within the bound and broke others (see Features not built).
    * - Tile gap between separate jobs
      - 319 to 718 cycles in ``fmt_switch_ctx``, for the same reason.
    * - ``formal-sched-prove``
@@ -66,7 +68,7 @@ Missed targets
    * - Q-channel with a stuck switch
      - A power switch that never lowers ``pwr_ack`` holds a Q-channel request, and ``axil_hold`` with it, until reset.
    * - Test command on two cores
-     - The clean-clone ``.ci/run`` of this release took 38 minutes 58 seconds on eight cores with 16,929 seconds of processor time (user and system), so on two cores the test command needs at least 141 minutes, over the 90-minute aim and the 120-minute limit of a two-core CI run. A two-core run was started on a clean clone but had not finished when this release was cut, because the machine was overloaded. The 32x32 builds still hold the cell's logic once per instance.
+     - The last complete clean-clone ``.ci/run``, on the previous release, took 38 minutes 58 seconds on eight cores with 16,929 seconds of processor time (user and system), so on two cores the test command needs at least 141 minutes, over the 90-minute aim and the 120-minute limit of a two-core CI run. A two-core run was started on a clean clone but was stopped unfinished, because the machine was overloaded. This release's clean-clone run stopped early on two mutant rows that could not be located (see the README), so it gives no whole-command time either. The 32x32 builds still hold the cell's logic once per instance.
 
 Weaknesses
 ----------
@@ -106,7 +108,7 @@ Features not built
    * - Standby prefetch
      - ``mar_sched`` names the standby context, ``mar_cmd`` presents its decoded GEMM, and ``mar_seq`` can take it, load its first tile and hold it until its dispatch (``test-seq``), but ``mar_seq_dual`` holds one instance and does not connect the handshake, so LEAD_TIME has no effect on loads. Reviews E7 to E11 and E15 apply.
    * - Next job while the sequencer finishes
-     - ``mar_seq_dual`` holds one ``mar_seq``, so a preempting or following job waits for the previous job's drain, post-processing, stores and issued loads (review E4). A three-instance pool (front, finishing and standby instances) was built and passes its own unit test (``test-seq-dual``: 850 dispatches, 140 suspensions, 75 aborts). It writes the resume point when a job leaves the tile channel and passes a budget abort only to the front instance. It is not part of this release, because at the top level it fails cases that pass without it. Its latest version, merged with this release, ran 121 of the 195 top-level cases before the run was stopped for time: 105 passed, and ``abort_blocked_wait`` and ``dma_read_error`` passed where they fail without it. Thirteen cases that pass without it failed: ``abort_during_record`` (the discipline model finds tiles started after the ABORT write), ``budget_overrun_abort``, ``periodic_restart_fp``, ``periodic_restart_edf`` and the eight ``kchunk_preempt_*`` cases (a decision names no context while a context is ready), and ``decode_formats_window`` (the drain assertion of ``mar_cell``). None of these was diagnosed. Over the 576 changes of job between contexts in those cases, 264 first tiles started within 64 cycles of the running tile's end and the latest 1,545 cycles after it. The listed start-bound cases had not run when the run was stopped.
+     - ``mar_seq_dual`` holds one ``mar_seq``, so a preempting or following job waits for the previous job's drain, post-processing, stores and issued loads (review E4). A three-instance pool (front, finishing and standby instances) was built and passes its own unit test (``test-seq-dual``: 850 dispatches, 140 suspensions, 75 aborts). It writes the resume point when a job leaves the tile channel and passes a budget abort only to the front instance. It is not part of this release, because at the top level it fails cases that pass without it. Its latest version, merged with this release, ran 121 of the 195 top-level cases before the run was stopped for time: 105 passed, and ``dma_read_error`` passed where it fails without it. Thirteen cases that pass without it failed: ``abort_during_record`` (the discipline model finds tiles started after the ABORT write), ``budget_overrun_abort``, ``periodic_restart_fp``, ``periodic_restart_edf`` and the eight ``kchunk_preempt_*`` cases (a decision names no context while a context is ready), and ``decode_formats_window`` (the drain assertion of ``mar_cell``). None of these was diagnosed. Over the 576 changes of job between contexts in those cases, 264 first tiles started within 64 cycles of the running tile's end and the latest 1,545 cycles after it. The listed start-bound cases had not run when the run was stopped.
    * - Non-GEMM descriptors behind a GEMM
      - The specification states that a NOP, SEM_SIGNAL or SEM_WAIT waits only on its own context, its FENCE and its release, and ``mar_cmd`` executes them on its own issue path (reviews D7 and D8). The top-level cases ``review_d7_d8_nongemm_order`` and ``review_d8_signal_after_last_tile`` pass.
 

@@ -49,10 +49,10 @@ Figures come from the make target named in each row, run on the shipped configur
 | Array utilization, 256x256x1024 INT8, 200-cycle read and write latency, doorbell to record response | at least 0.90 | 0.932 (70,347 cycles against 65,536 ideal) | `make test-top` (case `bench_256x256x1024`) |
 | Array utilization, 256x256x1024 INT4 x INT4 and FP8, same memory | none set | INT4 x INT4 0.918 (35,688 cycles against 32,768), FP8 0.930 (70,454 cycles against 65,536) | `make test-top` (cases `bench_int4_256x256x1024`, `bench_fp8_256x256x1024`) |
 | Doorbell or release to scheduling decision | at most 4 cycles | at most 4 cycles in all 193 cases with a doorbell, including 32 contexts rung together or released on one tick under each discipline, END_OF_JOB issues of two periodic contexts with a doorbell of a third in one cycle, and random EDF bursts at 32 contexts | `make test-top` |
-| Start of a preempting job's first tile after the running tile's end | at most 64 cycles | missed: over all 980 changes of job between contexts, 86 to 6,463 cycles from the running tile's end and 1 to 309 from the last of the tile end, the decision, its descriptor and first-tile operands and its quadrants, because standby loads are not connected and the next job waits for an idle sequencer | `make test-top` (its `start_bound` line) |
+| Start of a preempting job's first tile after the running tile's end | at most 64 cycles | missed: over all 984 changes of job between contexts, 86 to 9,933 cycles from the running tile's end and 1 to 116 from the last of the tile end, the decision, its descriptor and first-tile operands and its quadrants, because standby loads are not connected and the next job waits for an idle sequencer | `make test-top` (its `start_bound` line) |
 | Dynamic power with 50% zero INT8 activations against dense random data | at least 25% lower | 38.1% lower on an 8x8 array of the current cell (gate-level simulation, TT corner, before placement), a reduced-size result. The 32x32 array was not measured, because linking its netlist in OpenSTA alone took 8.4 GB and 14 minutes and its Verilator build for `make power-full` had not finished after 45 minutes on this machine. A second attempt, which measured the cells one at a time, did not finish either and was not kept (see `doc/known_issues.rst`) | `make power` |
 | Toggles in the array and post-processing while idle | none | no change in any of 175,881 traced signals over 10,000 idle cycles after jobs with every quadrant off, over 2,500 cycles with every quadrant powered and gated while a periodic job waits, and over 10,000 cycles while a context is blocked (the check sees 4.5 million changes in a window over a running tile) | `make test-top` (cases `idle_after_jobs`, `idle_between_periodic_jobs`, `idle_blocked_wait`) |
-| Mutants | 30 drawn, each killed or proved equivalent, at most two waived | 23 killed, 6 proved equivalent with eqy, 1 waived (M21, proof unfinished). Rows M37 to M40, added for races that no test reached, were killed (`python3 dv/mutants/run.py --ids "M37 M38 M39"` and `--ids M40`) | `make mutants` |
+| Mutants | 30 drawn, each killed or proved equivalent, at most two waived | 34 rows: 27 killed, 6 proved equivalent with eqy, 1 waived (M21, proof unfinished). Rows M37 to M40 were added for races that no test reached. In the clean-clone run 25 were killed, and M01 and M15, whose lines could not be located, were killed once their rows were moved (`python3 dv/mutants/run.py --ids "M01 M15"`) | `make mutants` |
 | DMA load streaming rate, 32 KiB at 200-cycle latency | 32 B per cycle peak | 32.0 B per cycle from first to last line | `make test-dma` |
 | Worst setup slack at 1.876 ns, slow corner, after synthesis and before placement | 0 ps or more | `mar_spad` +58.90 ps (123,998 cells and 64 macros, worst path from a request input through the bank arbiter to `req_ready`), `mar_pwr` +624.01 ps (454 cells), `mar_cell` +528.43 ps inside the cell (from the cell model), `mar_seq` +259.51 ps (34,951 cells, after the split into stages), `mar_regs` +563.68 ps (77,619 cells) in an earlier run. `mar_cmd` misses with -124.01 ps (73,093 cells and 8 macros, see the known issues). `mar_sched` misses with -471.45 ps (240,926 cells) on the reworked scheduler, from a context's period register through the key compare into the decision's candidate register (see the known issues). `mar_array` without its cells missed with -2,523.48 ps (30,507 cells), from the drain slot register of group 11 through one unbuffered inverter (4,030 ps) that drives the drain select of a whole row group into the cells, and -23,773 ps on the unbuffered reset recovery paths. `synth-feed` and `synth-post` were started and had not finished, and `synth-dma` and the whole engine have no figure | `make synth-spad JOBS=2`, `synth-pwr`, `synth-array` and its cell model, `synth-regs`, `synth-seq`, `synth-sched`, `synth-cmd` |
 
@@ -122,7 +122,8 @@ The OpenROAD flow scripts (`FLOW_HOME`) and the ASAP7 platform are needed for th
 ## CI
 
 `.ci/run` installs the packages, prints the job count and runs the test command above with it, and prints the run time of the command at the end.
-A run of `.ci/run` on a clean clone of this release's code with an empty HOME took 38 minutes 58 seconds on this 8-core machine, with nothing else running, and used 16,929 seconds of processor time. Every unit test passed except `test-cmd` seed 3, which is listed. Of the 30 mutants 23 were killed, 6 proved equivalent and M21 waived. Of the 194 top-level cases 4 failed that were not yet listed, and 17 listed cases passed. `dv/xfail.txt` and `doc/known_issues.rst` were then brought to that result, and `.ci/run` was not repeated after that change, which touched only those two files and the documents.
+A run of `.ci/run` on a clean clone of the previous release's code with an empty HOME took 38 minutes 58 seconds on this 8-core machine, with nothing else running, and used 16,929 seconds of processor time.
+On this release's code a clean-clone `.ci/run` with an empty HOME stopped after 37 minutes 4 seconds with 11,501 seconds of processor time, with a layout and a synthesis running beside it. Lint, `elab` and every unit test passed, but `make mutants` failed because the rows of M01 and M15 could no longer be located after the command unit's changes, and make then started no further top-level case (10 of 195 had run). The rows were moved to their lines, both mutants were then killed (`python3 dv/mutants/run.py --ids "M01 M15"`), and every top-level case was run on the simulator of that build with `dv/top/run_cases.py`. `dv/xfail.txt` and `doc/known_issues.rst` were brought to that run. `.ci/run` was not repeated, so no whole-command time is given for this release.
 Much of the time goes to the 32x32 array, for which Verilator emits the cell's logic once for each of the 1,024 cells (144 MB of C++ for the array testbench alone). The verification plan gives the reasons.
 The processor time means that the test command needs at least 141 minutes on a two-core machine, over the 120-minute limit of a CI run there.
 A two-core run of the test command on a clean clone of commit 47b1c78 (`taskset -c 0,1 make -j2 JOBS=2 lint test elab mutants`) was started, but this machine was then at a load average of 31 to 37 with no free memory, and the run had not finished when this release was cut. Its top-level verilation alone took over 45 minutes, against about 4 minutes unloaded. No two-core time is given, and the limit is listed in `doc/known_issues.rst`.
