@@ -114,7 +114,7 @@ Layout results of single units, each run once outside CI:
 | `mar_pwr`, full size | 250 after synthesis | every net routed, 0 router DRC violations | +640.2 ps (WC), +701.4 ps (BC) | +5.7 ps (WC), +24.3 ps (BC) | `make pnr-pwr JOBS=2` |
 
 The false paths of `syn/constraint.sdc` on `qreq_n` and `pwr_ack` also match the `mar_pwr` inputs of those names, which come from synchronizers inside `mar_top`, so those two input paths of the `mar_pwr` layout are not timed.
-`make pnr-seq` stopped in clock-tree synthesis in the previous release when hold repair reached the flow's buffer limit on the paths from the `job` inputs into the job registers. Those inputs were timed from the bare clock port, which made them early by the whole insertion delay of the unit's clock tree. In the engine they are launched by flops on the same tree, so `syn/constraint.sdc` now takes every port delay from the clock pin of one register of the unit, and `make pnr-seq` has no result with it yet. `make pnr-cmd` stopped after synthesis at 72,830 cells, over the 40,000-cell limit above which a unit is laid out at reduced size. `mar_sched` has not been laid out.
+`make pnr-seq` stopped in clock-tree synthesis in the previous release when hold repair reached the flow's buffer limit on the paths from the `job` inputs into the job registers. Those inputs were timed from the bare clock port, which made them early by the whole insertion delay of the unit's clock tree. In the engine they are launched by flops on the same tree, so `syn/constraint.sdc` now takes every port delay from the clock pin of one register of the unit, and `make pnr-seq`, run again with it on the sequencer before its split into stages, passed clock-tree synthesis with no hold violation and reached -62.06 ps of setup slack after global routing, but its detailed routing had not finished when this release was closed. `make pnr-cmd` stopped after synthesis at 72,830 cells, over the 40,000-cell limit above which a unit is laid out at reduced size. `mar_sched` has not been laid out.
 
 Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with abc and yices, Icarus Verilog for `make power`, and Python 3 with NumPy 2.4.6 and ml-dtypes 0.7.0 (installed by `.ci/run`) are needed.
 The OpenROAD flow scripts (`FLOW_HOME`) and the ASAP7 platform are needed for the synthesis targets.
