@@ -18,8 +18,9 @@ START = re.compile(r"^job_start test=\S+ .*kind=(\w+) .*from_tile_end=(\d+) from
 
 # the specification's bound from the end of the running tile to the next job's first tile
 START_BOUND = 64
-# within one context the next GEMM's loads wait for the previous GEMM's store responses, so the
-# specification bounds its first tile only from the last of its own conditions
+# The specification states no separate bound within one context. The next GEMM's loads wait for
+# the previous GEMM's store responses, so the testbench holds its first tile to the bound between
+# contexts, counted from the last of its own conditions.
 ONE_CTX_BOUND = 64
 
 
