@@ -90,8 +90,8 @@ clean:
 # slow-corner synthesis of single units, outside the per-landing CI
 SYN_WORK := $(abspath $(BUILD))/syn
 SYN_UNITS := cell regs sched cmd seq seq_dual dma spad feed array post pwr
-# units of mar_top, the longest first
-SYN_TOP_UNITS := feed post regs cmd sched seq_dual dma array spad pwr
+# units of mar_top, the largest first, so the scheduler runs beside all the others
+SYN_TOP_UNITS := sched feed post dma spad cmd regs seq_dual array pwr
 SYN_MACRO_LIBS := $(foreach m,fakeram7_256x256 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64,\
   $(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
 SYN_CELL_SOURCES := $(addprefix rtl/,mar_pkg.sv mar_clock_gate.sv mar_fp8_mul.sv mar_cell_fp_add.sv mar_cell.sv)
@@ -121,8 +121,11 @@ $(SYN_CELL_LIB): $(SYN_CELL_SOURCES) syn/cell/config.mk syn/constraint.sdc syn/c
 	  sta -no_init -exit $(CURDIR)/syn/cell_model.tcl > model.log 2>&1
 	@awk '/^worst slack max/ {print "mar_cell inside worst_slack_ps=" $$4}' $(SYN_WORK)/cell_model/model.log
 
-# netlist of one unit, kept while the sources and its settings are unchanged
-$(SYN_WORK)/%/netlist.v: $(RTL_SRCS) syn/%/config.mk
+# netlist of one unit, kept while its own sources and its settings are unchanged
+SYN_SOURCES = $(shell MAKEFLAGS= $(MAKE) -s --no-print-directory -f syn/$(1)/config.mk \
+  --eval 'sources: ; @echo $$(VERILOG_FILES)' sources)
+.SECONDEXPANSION:
+$(SYN_WORK)/%/netlist.v: $$(call SYN_SOURCES,$$*) syn/%/config.mk
 	rm -rf $(SYN_WORK)/$*
 	mkdir -p $(SYN_WORK)/$*
 	$(call syn_netlist,$*,$*)
@@ -146,7 +149,7 @@ $(addprefix synth-,$(SYN_UNITS)): synth-%: $(SYN_WORK)/%/netlist.v
 # synth-<unit>, the top level with the units as black boxes, and the timing run links them all,
 # with the array cell timed from its model.
 .PHONY: synth
-synth: $(SYN_CELL_LIB) $(SYN_TOP_NETLISTS)
+synth: $(SYN_TOP_NETLISTS) $(SYN_CELL_LIB)
 	cd $(SYN_WORK)/top && STA_NETLIST="$(SYN_TOP_NETLISTS)" STA_SDC=$(CURDIR)/syn/constraint.sdc \
 	  STA_EXTRA_LIBS="$(SYN_MACRO_LIBS) $(SYN_CELL_LIB)" \
 	  sta -no_init -exit $(CURDIR)/syn/top/sta.tcl > sta.log 2>&1
