@@ -44,7 +44,7 @@ Missed targets
    * - Coverage
      - ``make coverage`` was run on this release without the top-level cases and only on the units it does not change (``make coverage COVERAGE_TOP=0``), so the total and the plan points are not known, and sched, cmd, seq, post and top were not measured. Every measured unit is above 90% for lines and branches except the common wrappers, at 73.0% of lines and 85.7% of branches, because ``mar_sync`` and ``mar_reset_sync`` are instantiated only in ``mar_top`` and no unit test reaches them. Never reached: those two modules, the read-back of DISCIPLINE, STATUS, IRQ_ENABLE and ERR_ENABLE and two default arms in ``mar_regs``, the default arms of a state ``case`` in ``mar_feed``, ``mar_feed_fetch`` and ``mar_pwr``, and the age-limit ``else`` arm in ``mar_spad``.
    * - Timing closure
-     - ``make synth-spad`` meets the slow corner with +58.90 ps at 123,998 cells and 64 macros. Its worst path runs from a request input through the bank arbiter to ``req_ready`` without a register, so in the engine it joins the requestor logic on both sides and must be timed by ``make synth``. ``make synth-pwr`` meets it with +624.01 ps at 454 cells, and the cell model of ``mar_cell`` has +528.43 ps inside the cell. ``make synth-seq`` meets it with +259.51 ps at 34,951 cells on the sequencer split into stages, and ``make synth-regs`` gave +563.68 ps at 77,619 cells in an earlier run. ``make synth-sched`` met it with +39.75 ps on the version before the drain bits, and the rebuilt scheduler, whose EDF choice compares every context's deadline in two stages, misses it by 471.45 ps at 240,926 cells (``make synth-sched``). The worst path starts at a context's period register (``period[215]``), passes 48 gates of key arithmetic and compares, and ends in the candidate register of the decision's first stage (``u_decide.cand_base_q``). It has not been pipelined. An earlier run of the same target under a load average of 35 to 45 was stopped in the ABC mapping after 80 minutes. ``make synth-cmd`` on the split ``mar_cmd`` gives 73,093 cells (8 macros) and misses the slow corner by 124.01 ps. The worst path runs from the ``prod_idx`` input through the compare with each context's fetch index, the fetch arbiter of ``mar_cmd_port`` and the increment of ``fetch_idx_q``, and the next two paths end in ``fetch_idx_q`` and the port's index register in the same way. Registering the compare was tried once and gave -155.69 ps at 73,700 cells, because synthesis merged the increment into the registered compare and put the arbiter ahead of it again, so that change was taken back. ``make synth-feed`` and ``make synth-post`` were started on this version and had not finished when the release was closed, on a machine whose memory was taken by other builds. ``synth-dma`` was not run. ``make synth-array`` misses with -2,523.48 ps at 30,507 cells (the array without its cells). The worst register path starts at the drain slot register of row group 11 (``g_group[11].slot_q``) and passes two gates, one of them an unbuffered inverter of 4,030 ps that drives the drain select of every cell in the group, so it is a fanout that synthesis does not buffer before placement, and it is not fixed. The worst slack of the run, -23,773 ps, is on reset recovery paths, whose tree is only buffered in placement. Its first timing run stopped on the parameters that the frontend writes on black-box cell instances, which are now removed again. The whole engine has no figure, so no path between units or at the array edge has been timed. A single Yosys run over the whole engine was stopped after an hour, before cell mapping, at over 5 GB. Its first check pass alone took 15 minutes on the feed transposers, whose reads the frontend elaborates as one copy of the whole buffer select per byte (1.7 million wire bits in one module). ``make synth`` now synthesizes every unit on its own, the top level with the units as black boxes, and times the linked netlists, and ``syn/feed/canonicalize.tcl`` merges the transposer copies first.
+     - ``make synth-spad`` meets the slow corner with +58.90 ps at 123,998 cells and 64 macros. Its worst path runs from a request input through the bank arbiter to ``req_ready`` without a register, so in the engine it joins the requestor logic on both sides and must be timed by ``make synth``. ``make synth-pwr`` meets it with +624.01 ps at 454 cells, and the cell model of ``mar_cell`` has +528.43 ps inside the cell. ``make synth-seq`` meets it with +259.51 ps at 34,951 cells on the sequencer split into stages, and ``make synth-regs`` gave +563.68 ps at 77,619 cells in an earlier run. ``make synth-sched`` met it with +39.75 ps on the version before the drain bits, and the rebuilt scheduler, whose EDF choice compares every context's deadline in two stages, misses it by 471.45 ps at 240,926 cells (``make synth-sched``). The worst path starts at a context's period register (``period[215]``), passes 48 gates of key arithmetic and compares, and ends in the candidate register of the decision's first stage (``u_decide.cand_base_q``). It has not been pipelined. An earlier run of the same target under a load average of 35 to 45 was stopped in the ABC mapping after 80 minutes. ``make synth-cmd`` on the split ``mar_cmd`` gives 73,093 cells (8 macros) and misses the slow corner by 124.01 ps. The worst path runs from the ``prod_idx`` input through the compare with each context's fetch index, the fetch arbiter of ``mar_cmd_port`` and the increment of ``fetch_idx_q``, and the next two paths end in ``fetch_idx_q`` and the port's index register in the same way. Registering the compare was tried once and gave -155.69 ps at 73,700 cells, because synthesis merged the increment into the registered compare and put the arbiter ahead of it again, so that change was taken back. On the RTL of commit a6059a7, ``make synth-feed`` meets the slow corner with +512.92 ps at 431,440 cells. Its worst path starts at the ``spad_req_ready`` input of port B0 and passes the B fetch's line take and buffer claim into ``need_q`` of a transposer, so in the engine it follows the scratchpad's arbiter path to ``req_ready``. ``make synth-dma`` meets it with +517.70 ps at 90,030 cells, from ``hi_cmd_valid`` into the burst split register of the read engine. ``make synth-post`` had not finished. ``make synth-array`` misses with -2,523.48 ps at 30,507 cells (the array without its cells). The worst register path starts at the drain slot register of row group 11 (``g_group[11].slot_q``) and passes two gates, one of them an unbuffered inverter of 4,030 ps that drives the drain select of every cell in the group, so it is a fanout that synthesis does not buffer before placement, and it is not fixed. The worst slack of the run, -23,773 ps, is on reset recovery paths, whose tree is only buffered in placement. Its first timing run stopped on the parameters that the frontend writes on black-box cell instances, which are now removed again. The whole engine has no figure, so no path between units or at the array edge has been timed. A single Yosys run over the whole engine was stopped after an hour, before cell mapping, at over 5 GB. Its first check pass alone took 15 minutes on the feed transposers, whose reads the frontend elaborates as one copy of the whole buffer select per byte (1.7 million wire bits in one module). ``make synth`` now synthesizes every unit on its own, the top level with the units as black boxes, and times the linked netlists, and ``syn/feed/canonicalize.tcl`` merges the transposer copies first.
    * - Layout
      - Only ``mar_cell`` and ``mar_pwr`` have been laid out. ``make pnr-seq``, run on the previous release's ``mar_seq``, stopped in clock-tree synthesis when hold repair reached the flow's buffer limit after 6,908 buffers, with a worst hold slack of -81 ps on paths from the ``job`` inputs straight into the job registers. Those inputs were timed from the bare clock port with a 37.5 ps minimum input delay, so they looked early by the whole insertion delay of the tree. ``syn/constraint.sdc`` now takes the port delays from the clock pin of one register of the unit, which models the engine's driving flop on the same tree, and ``make pnr-seq`` was run again with it on the sequencer before its split into stages. Clock-tree synthesis then finished with no hold violation. After global routing the worst setup slack was -62.06 ps (total -62.06 ps) with no hold violation, and detailed routing was still running, at 30% with 6,716 violations left, when this release was closed, so there is no routed result. ``make pnr-cmd`` stopped after synthesis in two attempts: 440,705 cells with the descriptor buffer in flops, then 72,830 cells with it on eight ``fakeregfile_128x64`` macros, over the 40,000-cell limit above which a unit is laid out at reduced size. No reduced-size layout of ``mar_cmd`` was made.
    * - Netlist simulation
@@ -54,7 +54,7 @@ Missed targets
    * - Power at full size
      - ``make power`` gives 38.1% lower array power at 50% zero INT8 activations on an 8x8 array of the current cell (gate-level activity, all pins annotated). This is the best figure, and the 32x32 array was not measured. Linking its netlist in OpenSTA alone took 8.4 GB and 14 minutes, and the 32x32 Verilator build of ``make power-full`` did not finish in 45 minutes. A Verilator build with the cell as a hierarchical block would build the cell once, but Verilator 5.052 writes no net inside such a block into the SAIF, as a two-instance example showed, so it cannot give the cell activity. ``make power-full`` at 8x8 annotates only 1.7% of pins from the RTL activity and gives 48.6%, so it is no substitute. A second attempt measured the cells one at a time: a 32x32 RTL run with the cell as a hierarchical block recorded every cell's ports, the cell netlist replayed each cell, and OpenSTA read each cell's power from its replay. It was not kept. Both of its 32x32 builds (flat, and with the hierarchical cell) were stopped unfinished after 23 and 40 minutes on a machine without free memory, OpenSTA needed about 6 seconds per cell (about 3.5 hours for both cases), and at 8x8 it gave about 0.58 mW per cell where ``make power`` gives 0.40 mW, a difference that was not explained. The miss stands after two attempts, with the 8x8 figure as the best.
    * - Register arrays over 4,096 bits
-     - The feed transposers (three buffers of 32 lines of 256 bits each, with 64 read ports) are built from flops and are not inferred as memories. The memory report of the stopped whole-engine run lists no inferred memory over 4,096 bits, and ``syn/feed/config.mk`` keeps the flow's limit at 16,384 bits.
+     - The feed transposers (three buffers of 32 lines of 256 bits each, with 64 read ports) are built from flops and are not inferred as memories. The memory report of ``make synth-feed`` lists no inferred memory over 448 bits (the row delays of the skews), and ``syn/feed/config.mk`` keeps the flow's limit at 16,384 bits.
    * - Configuration write before a doorbell
      - Under fixed priority and rate monotonic, a PRIORITY or PERIOD write to a context within three cycles before that context's own doorbell delays the doorbell's decision by up to two cycles.
    * - INT4 x INT4 in the direct layout
