@@ -54,7 +54,7 @@ Figures come from the make target named in each row, run on the shipped configur
 | Toggles in the array and post-processing while idle | none | no change in any of 175,881 traced signals over 10,000 idle cycles after jobs with every quadrant off, over 2,500 cycles with every quadrant powered and gated while a periodic job waits, and over 10,000 cycles while a context is blocked (the check sees 4.5 million changes in a window over a running tile) | `make test-top` (cases `idle_after_jobs`, `idle_between_periodic_jobs`, `idle_blocked_wait`) |
 | Mutants | 30 drawn, each killed or proved equivalent, at most two waived | 34 rows: 27 killed, 6 proved equivalent with eqy, 1 waived (M21, proof unfinished). Rows M37 to M40 were added for races that no test reached. In the clean-clone run 25 were killed, and M01 and M15, whose lines could not be located, were killed once their rows were moved (`python3 dv/mutants/run.py --ids "M01 M15"`) | `make mutants` |
 | DMA load streaming rate, 32 KiB at 200-cycle latency | 32 B per cycle peak | 32.0 B per cycle from first to last line | `make test-dma` |
-| Worst setup slack at 1.876 ns, slow corner, after synthesis and before placement | 0 ps or more | `mar_spad` +58.90 ps (123,998 cells and 64 macros, worst path from a request input through the bank arbiter to `req_ready`), `mar_pwr` +624.01 ps (454 cells), `mar_cell` +528.43 ps inside the cell (from the cell model), `mar_seq` +259.51 ps (34,951 cells, after the split into stages), `mar_regs` +563.68 ps (77,619 cells) in an earlier run. `mar_cmd` misses with -124.01 ps (73,093 cells and 8 macros, see the known issues). `mar_sched` misses with -471.45 ps (240,926 cells) on the reworked scheduler, from a context's period register through the key compare into the decision's candidate register (see the known issues). `mar_array` without its cells missed with -2,523.48 ps (30,507 cells), from the drain slot register of group 11 through one unbuffered inverter (4,030 ps) that drives the drain select of a whole row group into the cells, and -23,773 ps on the unbuffered reset recovery paths. On the RTL of commit a6059a7, `mar_feed` meets with +512.92 ps (431,440 cells), worst path from the `spad_req_ready` input of port B0 through the B fetch's line take and buffer claim into `need_q` of a transposer, and `mar_dma` meets with +517.70 ps (90,030 cells), worst path from `hi_cmd_valid` into the read engine's burst split register. `synth-post` had not finished, and the whole engine has no figure | `make synth-spad JOBS=2`, `synth-pwr`, `synth-array` and its cell model, `synth-regs`, `synth-seq`, `synth-sched`, `synth-cmd`, `synth-feed`, `synth-dma` |
+| Worst setup slack at 1.876 ns, slow corner, after synthesis and before placement | 0 ps or more | `mar_spad` +58.90 ps (123,998 cells and 64 macros, worst path from a request input through the bank arbiter to `req_ready`), `mar_pwr` +624.01 ps (454 cells), `mar_cell` +528.43 ps inside the cell (from the cell model), `mar_seq` +259.51 ps (34,951 cells, after the split into stages), `mar_regs` +563.68 ps (77,619 cells) in an earlier run. `mar_cmd` misses with -124.01 ps (73,093 cells and 8 macros, see the known issues). `mar_sched` misses with -471.45 ps (240,926 cells) on the reworked scheduler, from a context's period register through the key compare into the decision's candidate register (see the known issues). `mar_array` without its cells missed with -2,523.48 ps (30,507 cells), from the drain slot register of group 11 through one unbuffered inverter (4,030 ps) that drives the drain select of a whole row group into the cells, and -23,773 ps on the unbuffered reset recovery paths. On the RTL of commit a6059a7, `mar_feed` meets with +512.92 ps (431,440 cells), worst path from the `spad_req_ready` input of port B0 through the B fetch's line take and buffer claim into `need_q` of a transposer, and `mar_dma` meets with +517.70 ps (90,030 cells), worst path from `hi_cmd_valid` into the read engine's burst split register. `synth-post` was stopped unfinished. The engine without `mar_post` has 6,776,043 cells and 72 macros, and its linked timing misses, as described below the table | `make synth-spad JOBS=2`, `synth-pwr`, `synth-array` and its cell model, `synth-regs`, `synth-seq`, `synth-sched`, `synth-cmd`, `synth-feed`, `synth-dma`, the netlists of `make synth` |
 
 The proofs below were run on the scheduler, command and power units, on the versions the table names. Line and branch coverage (`make coverage COVERAGE_TOP=0`) was run only on the units this release does not change, without the top-level cases, and is listed in `doc/coverage.rst`.
 
@@ -67,7 +67,22 @@ The proofs below were run on the scheduler, command and power units, on the vers
 | `formal-cmd` | the consumer index never passes the producer index, records name submitted descriptors, with two jobs in the sequencer model | bounded, depth 24, pass in 12 minutes inside `make formal-cmd` |
 | `formal-pwr` | no quadrant gated while busy, no Q-channel accept with work pending | unbounded, pass |
 
-`make synth` synthesizes the whole engine unit by unit. Every unit is synthesized on its own with the settings of its `synth-<unit>` target, the top level is synthesized with the units as black boxes, and one OpenSTA run links all the netlists. `mar_cell` is synthesized once and timed in the array from a Liberty model of its netlist that `syn/cell_model.tcl` writes with OpenSTA, and paths inside the cell are timed when the model is written. The run reports the cells of each unit, with the array counted as 1,024 times the cell, the worst slack in each unit, the worst path into and out of each unit and the worst path into and out of the array cells. A unit netlist is kept while the sources listed in its `syn/<unit>/config.mk` and the unit settings are unchanged. The whole engine has not yet been synthesized to completion, so there is no full-size cell count or slack. Layout (`make pnr`) has been run on `mar_cell` and `mar_pwr` only, as listed under Running.
+`make synth` synthesizes the whole engine unit by unit. Every unit is synthesized on its own with the settings of its `synth-<unit>` target, the top level is synthesized with the units as black boxes, and one OpenSTA run links all the netlists. `mar_cell` is synthesized once and timed in the array from a Liberty model of its netlist that `syn/cell_model.tcl` writes with OpenSTA, and paths inside the cell are timed when the model is written. The run reports the cells of each unit, with the array counted as 1,024 times the cell, the worst slack in each unit, the worst path into and out of each unit and the worst path into and out of the array cells. A unit netlist is kept while the sources listed in its `syn/<unit>/config.mk` and the unit settings are unchanged. The whole engine has not yet been synthesized to completion, so there is no full-size cell count or slack. In the run on the RTL of commit a6059a7, on a machine shared with other builds, the scheduler and the feed took 59 and 61 minutes of synthesis, the command, register and DMA units 10 to 13 minutes, and the sequencer pair and the top level under 7 minutes each. The netlists of `mar_spad`, `mar_array`, `mar_pwr` and the cell were kept from earlier runs on the same sources. `mar_post` was stopped after 58 minutes with 60 of its modules mapped, because every lane's FP32 adders, multiplier and converter are mapped as modules of their own. The timing of `syn/top/sta.tcl` was then run by hand on the other netlists, with `mar_post` linked as a black box, so no path into or out of `mar_post` is timed.
+
+| Path group (endpoints in) | Cells | Worst setup slack | Worst path |
+|---|---|---|---|
+| `u_array` | 5,704,491 (30,507 and 1,024 cells of 5,541) | -2,523.48 ps | drain slot register of row group 11 through its unbuffered drain select, as in `synth-array` |
+| `u_sched` | 240,926 | -471.45 ps | period register through the key compare, as in `synth-sched` |
+| `u_feed` | 431,440 | +50.01 ps | DMA read output queue pointer through the scratchpad arbiter to `spad_req_ready` of port B0, then the B fetch into `need_q` of a transposer |
+| `u_cmd` | 73,093 and 8 macros | +101.75 ps | inside the decoder, from `chk_gemm_q` into `res_head` |
+| `u_seq` | 33,354 | +312.71 ps | scheduler's `dispatch_ctx` into `done` of the first sequencer |
+| `u_dma` | 90,030 | +427.42 ps | DMA read output queue pointer through the scratchpad into the descriptor data register |
+| `u_spad` | 123,998 and 64 macros | +619.15 ps | DMA read output queue pointer into an age register of the arbiter |
+| `u_regs` | 77,619 | +735.26 ps | `s_axil_req` input into a timer write register |
+| `u_pwr` | 454 | +885.10 ps | `prod_idx` register of `mar_regs` into `qdeny` |
+| other endpoints | 638 of top-level glue | -185,420.39 ps | reset synchronizer of `mar_top` through one unbuffered inverter with 32,478 loads into the enable of the clock gate of array row group 0 |
+
+The total negative slack is -95,277,648 ps. `doc/known_issues.rst` describes the misses. Layout (`make pnr`) has been run on `mar_cell` and `mar_pwr` only, as listed under Running.
 
 ## Layout
 
