@@ -9,10 +9,13 @@ TOP_RUN_CASES := $(or $(TOP_CASES),$(filter bench_%,$(TOP_ALL_CASES)) \
                    $(filter-out bench_%,$(TOP_ALL_CASES)))
 TOP_RESULTS   := $(TOP_BUILD)/results
 
-# a single build with nothing to share, so the object cache is left out
-$(TOP_SIM): $(RTL_SRCS) $(TOP_SRCS) dv/top/mar_tb_driver.c dv/top/mar_tb_trace.vlt sw/mar_regs.h
+# A single build with nothing to share, so the object cache is left out. The value-change code
+# of the trace is compiled as run-once code (dv/top/verilated_trace.mk).
+$(TOP_SIM): $(RTL_SRCS) $(TOP_SRCS) dv/top/mar_tb_driver.c dv/top/mar_tb_trace.vlt sw/mar_regs.h \
+            dv/top/verilated_trace.mk
 	@mkdir -p $(TOP_BUILD)
 	MAR_OBJCACHE= $(VERILATOR_SIM) --timescale 1ns/1ps --trace --trace-underscore dv/top/mar_tb_trace.vlt \
+	  -MAKEFLAGS "-f $(CURDIR)/dv/top/verilated_trace.mk" \
 	  -f $(RTL_F) $(TOP_SRCS) dv/top/mar_tb_driver.c \
 	  -CFLAGS "-I$(CURDIR)/sw" --top-module mar_tb_top -Mdir $(TOP_BUILD)/obj -o Vmar_tb_top \
 	  > $(TOP_BUILD)/build.log 2>&1 || (tail -40 $(TOP_BUILD)/build.log; exit 1)
