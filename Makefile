@@ -23,6 +23,9 @@ VERILATOR_SIM  := $(VERILATOR) --binary --timing --assert -j $(JOBS) \
                   -Wno-fatal -Wno-lint -Wno-style rtl/lint.vlt \
                   --x-assign unique --x-initial unique -MAKEFLAGS OPT_SLOW=-O0 \
                   -MAKEFLAGS OBJCACHE=$(CURDIR)/dv/objcache.py
+# Testbenches whose C++ compiles for minutes and runs for seconds add this, so that their
+# per-cycle code is not optimized either.
+SIM_UNOPTIMIZED := -MAKEFLAGS OPT_FAST=-O0
 
 # Builds and mutant copies share compiled objects, most of all the Verilator runtime, which
 # every build compiles again with the same options.

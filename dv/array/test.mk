@@ -7,9 +7,6 @@ ARRAY_RUN   := +verilator+rand+reset+2
 FEED_ARRAY_RTL := rtl/mar_feed_fetch.sv rtl/mar_feed_transpose.sv rtl/mar_feed_decode.sv \
                   rtl/mar_feed_skew.sv rtl/mar_feed.sv
 
-# the 32x32 build is dominated by per-cell C++, so it is compiled without optimization
-ARRAY_FAST_BUILD := -MAKEFLAGS "OPT_FAST=-O0"
-
 # run BINARY LOG SEED: print the cycle rate and fail unless the PASS line appears
 define array_run
 	@start=$$(date +%s.%N); \
@@ -26,19 +23,19 @@ test-array: test-array-cell test-array-small test-array-full test-array-feed
 
 test-array-cell:
 	@mkdir -p $(ARRAY_BUILD)
-	$(VERILATOR_SIM) --top-module tb_mar_cell -GSEED=11 --Mdir $(ARRAY_BUILD)/cell -o tb_mar_cell \
+	$(VERILATOR_SIM) $(SIM_UNOPTIMIZED) --top-module tb_mar_cell -GSEED=11 --Mdir $(ARRAY_BUILD)/cell -o tb_mar_cell \
 	    $(CELL_RTL) dv/array/tb_mar_cell.sv $(FP_MODEL) > $(ARRAY_BUILD)/cell_build.log
 	$(call array_run,$(ARRAY_BUILD)/cell/tb_mar_cell,$(ARRAY_BUILD)/cell.log,11)
 
 test-array-small:
 	@mkdir -p $(ARRAY_BUILD)
-	$(VERILATOR_SIM) --top-module tb_mar_array -GSMALL=1 -GSEED=21 --Mdir $(ARRAY_BUILD)/small \
+	$(VERILATOR_SIM) $(SIM_UNOPTIMIZED) --top-module tb_mar_array -GSMALL=1 -GSEED=21 --Mdir $(ARRAY_BUILD)/small \
 	    -o tb_mar_array $(ARRAY_RTL) dv/array/tb_mar_array.sv $(FP_MODEL) > $(ARRAY_BUILD)/small_build.log
 	$(call array_run,$(ARRAY_BUILD)/small/tb_mar_array,$(ARRAY_BUILD)/small.log,21)
 
 test-array-full:
 	@mkdir -p $(ARRAY_BUILD)
-	MAR_OBJCACHE= $(VERILATOR_SIM) $(ARRAY_FAST_BUILD) --top-module tb_mar_array -GSEED=1 \
+	MAR_OBJCACHE= $(VERILATOR_SIM) $(SIM_UNOPTIMIZED) --top-module tb_mar_array -GSEED=1 \
 	    --Mdir $(ARRAY_BUILD)/full -o tb_mar_array $(ARRAY_RTL) dv/array/tb_mar_array.sv $(FP_MODEL) \
 	    > $(ARRAY_BUILD)/full_build.log
 	$(call array_run,$(ARRAY_BUILD)/full/tb_mar_array,$(ARRAY_BUILD)/full.log,1)
@@ -46,7 +43,7 @@ test-array-full:
 # feed and array together, from a reset held since power-on with the quadrants switched off
 test-array-feed:
 	@mkdir -p $(ARRAY_BUILD)
-	$(VERILATOR_SIM) --top-module tb_mar_feed_array -GSMALL=1 -GSEED=5 --Mdir $(ARRAY_BUILD)/feed \
+	$(VERILATOR_SIM) $(SIM_UNOPTIMIZED) --top-module tb_mar_feed_array -GSMALL=1 -GSEED=5 --Mdir $(ARRAY_BUILD)/feed \
 	    -o tb_mar_feed_array $(ARRAY_RTL) $(FEED_ARRAY_RTL) dv/array/tb_mar_feed_array.sv $(FP_MODEL) \
 	    > $(ARRAY_BUILD)/feed_build.log
 	$(call array_run,$(ARRAY_BUILD)/feed/tb_mar_feed_array,$(ARRAY_BUILD)/feed.log,5)

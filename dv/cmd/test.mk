@@ -10,7 +10,7 @@ CMD_XFAIL_SEEDS :=
 .PHONY: test-cmd formal-cmd
 test-cmd:
 	@mkdir -p $(CMD_BUILD)
-	$(VERILATOR_SIM) --top-module tb_mar_cmd -Mdir $(CMD_BUILD)/obj -o tb_mar_cmd \
+	$(VERILATOR_SIM) $(SIM_UNOPTIMIZED) --top-module tb_mar_cmd -Mdir $(CMD_BUILD)/obj -o tb_mar_cmd \
 	    $(CMD_RTL) dv/cmd/tb_mar_cmd.sv
 	@for seed in $(CMD_SEEDS); do \
 	  log=$(CMD_BUILD)/seed$$seed.log; \

@@ -7,7 +7,7 @@ SCHED_SRCS  := rtl/mar_pkg.sv rtl/mar_ram_1r1w.sv rtl/mar_sched_queue.sv rtl/mar
 
 test-sched:
 	@mkdir -p $(SCHED_BUILD)
-	$(VERILATOR_SIM) --timescale 1ns/10ps --top-module tb_mar_sched -Mdir $(SCHED_BUILD)/obj $(SCHED_SRCS)
+	$(VERILATOR_SIM) $(SIM_UNOPTIMIZED) --timescale 1ns/10ps --top-module tb_mar_sched -Mdir $(SCHED_BUILD)/obj $(SCHED_SRCS)
 	$(SCHED_BUILD)/obj/Vtb_mar_sched +verilator+rand+reset+2 +verilator+seed+7 +seed=7
 
 SCHED_FORMAL_FILES := rtl/mar_pkg.sv rtl/mar_ram_1r1w.sv rtl/mar_sched_queue.sv \
