@@ -672,8 +672,22 @@ Every target takes its jobs from the same server:
    * - ``mutants``
      - ``dv/mutants/run.py`` takes one token for every mutant after the first, and the mutant's own build takes its compile jobs from the server as well.
 
-The C++ of the constructors and other run-once code (``OPT_SLOW``) is compiled with ``-O0``, and the code that runs every cycle keeps Verilator's default.
+The C++ of the constructors and other run-once code (``OPT_SLOW``) is compiled with ``-O0``.
+The code that runs every cycle (``OPT_FAST``) keeps Verilator's ``-Os``, except in the testbenches whose compile takes far longer than their run, which add ``SIM_UNOPTIMIZED`` and compile it with ``-O0`` as well:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Per-cycle code
+     - Builds
+   * - ``-O0``
+     - ``tb_mar_cmd``, ``tb_mar_regs``, ``tb_mar_sched``, and the four testbenches of ``test-array`` (cell, small array, full array, feed and array)
+   * - ``-Os``
+     - the top-level simulator and every other testbench
+
+The mutant copies build with the same rules.
 The top-level simulator is traced only in ``u_array`` and ``u_post``, the scopes that the idle check counts.
+Its value-change code (the 43 ``__Trace__<n>.cpp`` files) runs only while a case dumps, so ``dv/top/verilated_trace.mk``, which the make of the simulator reads after its generated makefile, compiles those files like the run-once code, with ``-O0`` and the run-once precompiled header.
 
 Run time
 ~~~~~~~~
