@@ -697,6 +697,104 @@ With the job server, ``.ci/run`` on a clean clone with an empty HOME took 37.5 m
 Much of it goes to the 32x32 array, for which Verilator emits the cell's logic once per instance (about eight functions for each of the 1,024 cells).
 The array testbench alone is 144 MB of C++, and the top level holds the same array.
 
+The processor time of the test command was profiled on a clean clone of commit a6059a7 with ``make -j4 JOBS=4 lint test elab mutants`` on four cores of this shared machine, with every recipe line, including the compiler lines of Verilator's generated makefiles, timed on its own.
+The run was stopped by a shortage of memory while the top-level simulator was still compiling, so ``elab-top``, the top-level cases and the mutants were not reached.
+The figures of finished targets, in seconds of processor time (a build is verilation and C++ compile together):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Build
+     - Run
+   * - top-level simulator, the four per-cycle C++ groups at ``-Os``
+     - 1,286
+     -
+   * - top-level simulator, value-change files of the trace at ``-Os``
+     - 19.8 per file (14 of the 43 files finished)
+     -
+   * - ``test-seq`` (three testbenches)
+     - 539
+     - not reached
+   * - ``test-feed`` (two testbenches)
+     - 432
+     - 25
+   * - ``test-array-full``
+     - 408
+     - 106
+   * - ``test-cmd``
+     - 374
+     - 13
+   * - ``test-array-feed``
+     - 170
+     - 0.2
+   * - ``lint-verilator-full``
+     - 149
+     -
+   * - ``test-sched``
+     - 124
+     - 5
+   * - ``test-regs``
+     - 61
+     - 0.1
+   * - ``test-array-small``
+     - 56
+     - 0.1
+   * - ``test-dma``
+     - 38
+     - 2
+   * - every other finished unit build and run, and the rest of ``lint``
+     - 119
+     - 23
+
+The top-level cases took 5,622 s in an earlier run, of which about 290 s for each of the three benchmarks.
+``perf record`` of a benchmark on the simulator of main puts 53% of its time in the cells' ``act_sequent`` functions, which hold the cells' concurrent assertions and the register updates of their accumulator and drain arrays, and 23% in the cells' ``nba`` functions.
+Each of the 1,024 cells has its own copies of these functions, so the per-cycle code of the array alone is several megabytes.
+
+The following changes were measured one at a time, each as processor time against the same work on main:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Measured on
+     - Main
+     - Change
+   * - per-cycle code of ``tb_mar_cmd`` at ``-O0``
+     - ``make test-cmd JOBS=1``
+     - 387 s (run 13 s)
+     - 215 s (run 114 s)
+   * - per-cycle code of ``tb_mar_sched`` at ``-O0``
+     - ``make test-sched JOBS=1``
+     - 129 s (run 5 s)
+     - 89 s (run 41 s)
+   * - per-cycle code of ``tb_mar_feed_array`` at ``-O0``
+     - ``make test-array-feed JOBS=1``
+     - 170 s
+     - 81 s
+   * - per-cycle code of ``tb_mar_regs`` at ``-O0``
+     - ``make test-regs JOBS=1``
+     - 61 s
+     - 36 s
+   * - per-cycle code of the small ``tb_mar_array`` at ``-O0``
+     - ``make test-array-small JOBS=1``
+     - 56 s
+     - 38 s
+   * - value-change code of the top-level trace at ``-O0``
+     - compile of the generated files
+     - 19.8 s per file (14 files)
+     - 7.4 s per file (35 files)
+   * - value-change code of the top-level trace at ``-O0``
+     - ``idle_after_jobs``, time in the value-change functions (``perf``)
+     - 6.3 s
+     - 14.4 s
+
+The builds with a filled object cache were compared with the profile, whose cache was filled as well.
+Two changes were measured and not adopted.
+``tb_mar_dma`` at ``-O0`` compiled no faster and its two seeds took 15.2 s against 1.8 s.
+With the top-level simulator's per-cycle code at ``-O2`` the largest of its four groups took 973 s to compile, against at most 530 s for a group at ``-Os``, and four cases (``gemm_sparse_k1024``, ``preempt_doorbell_k1024``, ``shape_full_int8``, ``gemm_100x70x45``) took 95.0 s against 96.7 s, within the noise of the shared machine.
+``-O1`` compiled the command unit's C++ as slowly as ``-Os`` (about 26 s for each of its eight largest files, against 9 s at ``-O0``).
+
 The C++ of the array testbench shows three reasons why the cell's functions are not shared between instances:
 
 - the cell's inputs are replaced by the array's own signals (``a_in[row][column]``), so each body names its own operands,
