@@ -126,6 +126,7 @@ A run of `.ci/run` on a clean clone of the previous release's code with an empty
 On this release's code a clean-clone `.ci/run` with an empty HOME stopped after 37 minutes 4 seconds with 11,501 seconds of processor time, with a layout and a synthesis running beside it. Lint, `elab` and every unit test passed, but `make mutants` failed because the rows of M01 and M15 could no longer be located after the command unit's changes, and make then started no further top-level case (10 of 195 had run). The rows were moved to their lines, both mutants were then killed (`python3 dv/mutants/run.py --ids "M01 M15"`), and every top-level case was run on the simulator of that build with `dv/top/run_cases.py`. `dv/xfail.txt` and `doc/known_issues.rst` were brought to that run. `.ci/run` was not repeated, so no whole-command time is given for this release.
 Much of the time goes to the 32x32 array, for which Verilator emits the cell's logic once for each of the 1,024 cells (144 MB of C++ for the array testbench alone). The verification plan gives the reasons.
 The processor time means that the test command needs at least 141 minutes on a two-core machine, over the 120-minute limit of a CI run there.
+A profile of the test command on a clean clone of commit a6059a7 (`make -j4 JOBS=4 lint test elab mutants` on four cores, every recipe line timed) was stopped by a shortage of memory before the top-level simulator had finished compiling. Its finished targets and the measurements in the CI section of the verification plan show most of the processor time in the top-level simulator and its cases, the 32x32 array testbench and the builds of `tb_mar_seq`, `tb_feed` and `tb_mar_cmd`. The per-cycle C++ of the command, register, scheduler and array testbenches is now compiled with `-O0`, which took 172 s off `make test-cmd`, 40 s off `test-sched`, 90 s off `test-array-feed`, 25 s off `test-regs` and 18 s off `test-array-small`. The value-change code of the top-level trace is compiled as run-once code, at 7.4 s per file against 19.8 s for its 43 files, and it costs the idle cases time only while they dump (8.1 s more in `idle_after_jobs`). The two-core time of the test command has not been measured with these changes.
 A two-core run of the test command on a clean clone of commit 47b1c78 (`taskset -c 0,1 make -j2 JOBS=2 lint test elab mutants`) was started, but this machine was then at a load average of 31 to 37 with no free memory, and the run had not finished when this release was cut. Its top-level verilation alone took over 45 minutes, against about 4 minutes unloaded. No two-core time is given, and the limit is listed in `doc/known_issues.rst`.
 
 Every Verilator build except the top-level simulator and the full-size array testbench compiles through `dv/objcache.py`, which reuses an object when the preprocessed source, the compiler and its code generation options are the same. The objects are kept in `build/objcache`, and the mutant copies use the one of the tree they were taken from, so the Verilator runtime and every testbench a mutation leaves unchanged are compiled once. `make test-regs` took 72.8 s of processor time with an empty cache and 19.8 s when rebuilt from a filled one.
