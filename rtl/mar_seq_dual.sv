@@ -87,8 +87,11 @@ module mar_seq_dual
   logic                       seq_abort;
   mar_status_e                seq_abort_status;
 
-  assign seq_abort = |abort_pend && !seq_idle;
-  assign seq_abort_status = |(abort_pend & abort_budget) ? ST_BUDGET_ABORT : ST_SW_ABORT;
+  // an overrun once every tile has started lets the job complete
+  assign seq_abort = !seq_idle && (|(abort_pend & ~abort_budget)
+      || (seq_front && |(abort_pend & abort_budget)));
+  assign seq_abort_status = (seq_front && |(abort_pend & abort_budget)) ? ST_BUDGET_ABORT
+      : ST_SW_ABORT;
 
   mar_seq #(
       .CFG (CFG),
@@ -148,7 +151,7 @@ module mar_seq_dual
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = seq_front || pre_valid || ctx_abort_valid || (|ctx_abort_ctx)
+  assign unused_inputs = pre_valid || ctx_abort_valid || (|ctx_abort_ctx)
       || seq_pre_ready || seq_pre_held || (|seq_pre_ctx) || seq_pre_loaded;
   /* verilator lint_on UNUSEDSIGNAL */
 
