@@ -790,6 +790,8 @@ The following changes were measured one at a time, each as processor time agains
      - 14.4 s
 
 The builds with a filled object cache were compared with the profile, whose cache was filled as well.
+The mutant copies gain in the same way, because a mutation changes the grouped C++ files of its testbench and the object cache then finds nothing to reuse.
+In ``make -j2 JOBS=2 mutants`` on this branch the first five command mutants took 99 s on average to build at ``-O0`` and 123 s to run until their failing seed, against the 374 s build and 13 s run of ``test-cmd`` at ``-Os`` in the profile.
 Two changes were measured and not adopted.
 ``tb_mar_dma`` at ``-O0`` compiled no faster and its two seeds took 15.2 s against 1.8 s.
 With the top-level simulator's per-cycle code at ``-O2`` the largest of its four groups took 973 s to compile, against at most 530 s for a group at ``-Os``, and four cases (``gemm_sparse_k1024``, ``preempt_doorbell_k1024``, ``shape_full_int8``, ``gemm_100x70x45``) took 95.0 s against 96.7 s, within the noise of the shared machine.
