@@ -790,7 +790,7 @@ The following changes were measured one at a time, each as processor time agains
      - 14.4 s
 
 The builds with a filled object cache were compared with the profile, whose cache was filled as well.
-The mutant copies gain in the same way, because a mutation changes the grouped C++ files of its testbench and the object cache then finds nothing to reuse.
+The mutant copies gain in the same way. A mutation of the command unit changes both grouped C++ files of ``tb_mar_cmd``, so the object cache finds nothing to reuse.
 In ``make -j2 JOBS=2 mutants`` on this branch the first five command mutants took 99 s on average to build at ``-O0`` and 123 s to run until their failing seed, against the 374 s build and 13 s run of ``test-cmd`` at ``-Os`` in the profile.
 Two changes were measured and not adopted.
 ``tb_mar_dma`` at ``-O0`` compiled no faster and its two seeds took 15.2 s against 1.8 s.
