@@ -23,17 +23,9 @@ module mar_cell_fp_add (
     logic [SigW-1:0] sig;
   } unpacked_t;
 
-  function automatic unpacked_t unpack(logic [31:0] value);
-    unpacked_t result;
-    logic      denormal;
-    denormal    = value[30:23] == '0;
-    result.sign = value[31];
-    result.exp  = denormal ? ExpW'(1) : value[30:23];
-    result.sig  = {!denormal, value[22:0]};
-    return result;
-  endfunction
-
   // stage 1: order by magnitude, align, anticipate leading zeros
+  logic                     x_denormal;
+  logic                     y_denormal;
   unpacked_t                x_unpacked;
   unpacked_t                y_unpacked;
   unpacked_t                larger;
@@ -47,8 +39,14 @@ module mar_cell_fp_add (
   logic      [  AlignW-1:0] aligned;
   logic                     subtract;
 
-  assign x_unpacked = unpack(x);
-  assign y_unpacked = unpack(y);
+  assign x_denormal = x[30:23] == '0;
+  assign y_denormal = y[30:23] == '0;
+  assign x_unpacked.sign = x[31];
+  assign x_unpacked.exp = x_denormal ? ExpW'(1) : x[30:23];
+  assign x_unpacked.sig = {!x_denormal, x[22:0]};
+  assign y_unpacked.sign = y[31];
+  assign y_unpacked.exp = y_denormal ? ExpW'(1) : y[30:23];
+  assign y_unpacked.sig = {!y_denormal, y[22:0]};
   assign swap = y[30:0] > x[30:0];
   assign larger = swap ? y_unpacked : x_unpacked;
   assign smaller_sig = swap ? x_unpacked.sig : y_unpacked.sig;
