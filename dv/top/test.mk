@@ -14,7 +14,7 @@ TOP_RESULTS   := $(TOP_BUILD)/results
 $(TOP_SIM): $(RTL_SRCS) $(TOP_SRCS) dv/top/mar_tb_driver.c dv/top/mar_tb_trace.vlt sw/mar_regs.h \
             dv/top/verilated_trace.mk
 	@mkdir -p $(TOP_BUILD)
-	MAR_OBJCACHE= $(VERILATOR_SIM) --timescale 1ns/1ps --trace --trace-underscore dv/top/mar_tb_trace.vlt \
+	MAR_OBJCACHE= $(VERILATOR_SIM) $(SIM_SHARED_CELL) --timescale 1ns/1ps --trace --trace-underscore dv/top/mar_tb_trace.vlt \
 	  -MAKEFLAGS "-f $(CURDIR)/dv/top/verilated_trace.mk" \
 	  -f $(RTL_F) $(TOP_SRCS) dv/top/mar_tb_driver.c \
 	  -CFLAGS "-I$(CURDIR)/sw" --top-module mar_tb_top -Mdir $(TOP_BUILD)/obj -o Vmar_tb_top \
