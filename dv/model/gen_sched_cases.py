@@ -671,21 +671,23 @@ def correction_cases():
                         memory={"backpressure": 0}, max_cycles=100000))
 
     # NOP, SEM_SIGNAL and SEM_WAIT of other contexts retire while a long GEMM of a more urgent
-    # context runs, and the waiter on context 4 is released by context 2 before that GEMM ends. The
-    # reads after each record have delays of their own, because two background reads started in
-    # one cycle mixed their operands in the testbench (see the known issues).
+    # context runs, and the waiter on context 4 is released by context 2 before that GEMM ends.
+    # The second case starts both reads of context 1 on the same record, so that the two background
+    # reads are in flight together.
     contexts = [context(1, [long_job(flags=[]), {"type": "signal", "sem": 7, "flags": EOJ_IRQ}], priority=2),
                 context(2, [{"type": "nop"}, {"type": "signal", "sem": 3}, {"type": "nop", "flags": EOJ_IRQ}],
                         priority=5),
                 context(4, [{"type": "wait", "sem": 3, "target": 1}, {"type": "nop"},
                             {"type": "signal", "sem": 5, "flags": EOJ_IRQ}], priority=6)]
-    out.append(case("review_d7_d8_nongemm_order", 343, contexts, sems={"3": 0, "5": 0, "7": 0},
-                    prologue=["defer_doorbell 2 dispatch 1 1 2000", "defer_doorbell 4 dispatch 1 1 1000",
-                              "after record 4 3 0 expect_ctx 1 STATUS 0x70 0x30",
-                              "after record 4 3 17 expect_ctx 1 CONSUMER 0xffff 0x0",
-                              "after record 2 3 41 expect_ctx 1 STATUS 0x70 0x30",
-                              "sched expect_status 2 1 0", "sched expect_status 4 0 0"],
-                    max_cycles=100000))
+    for name, seed, consumer_delay in (("review_d7_d8_nongemm_order", 343, 17),
+                                       ("review_d7_d8_reads_same_cycle", 347, 0)):
+        out.append(case(name, seed, contexts, sems={"3": 0, "5": 0, "7": 0},
+                        prologue=["defer_doorbell 2 dispatch 1 1 2000", "defer_doorbell 4 dispatch 1 1 1000",
+                                  "after record 4 3 0 expect_ctx 1 STATUS 0x70 0x30",
+                                  f"after record 4 3 {consumer_delay} expect_ctx 1 CONSUMER 0xffff 0x0",
+                                  "after record 2 3 41 expect_ctx 1 STATUS 0x70 0x30",
+                                  "sched expect_status 2 1 0", "sched expect_status 4 0 0"],
+                        max_cycles=100000))
 
     # D8: a better context is rung 200 cycles into the last tile of a GEMM that has a SEM_SIGNAL
     # behind it. The GEMM finds no further tile and completes, and the SEM_SIGNAL then retires and

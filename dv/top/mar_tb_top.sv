@@ -986,12 +986,17 @@ module mar_tb_top;
           int unsigned trigger = defer_trigger[arg];
           int unsigned count = defer_count[arg];
           int unsigned delay = defer_delay[arg];
+          // The thread below must use these copies and never the task's arguments. Verilator
+          // keeps the arguments that a fork uses in one object per call site, so background
+          // operations in flight together would otherwise read each other's address and data.
+          logic [AXIL_ADDR_W-1:0] doorbell_addr = addr[AXIL_ADDR_W-1:0];
+          int unsigned doorbell_data = data;
           deferred[ctx] = 1'b0;
           background++;
           fork
             begin
               wait_trigger(trigger, count, delay);
-              ring(addr[AXIL_ADDR_W-1:0], data, ctx);
+              ring(doorbell_addr, doorbell_data, ctx);
               background--;
             end
           join_none
