@@ -553,7 +553,7 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
      - Periodic context 5 (better than both, PERIOD 12,500, LEAD_TIME 3,000) runs its first job, and at its record context 11 is rung with a 64 x 64 x 1,024 GEMM and context 12 (worse) with 16 tiles of K = 128, with 300-cycle write latency. On main's one-instance simulator the decision for the second release of context 5 came 550 cycles after the last tile of context 11 ended and 1,135 cycles before its record.
      - Context 12 is dispatched at the last tile start of context 11 without taking the standby, context 5 preempts it while context 11 still stores, within 64 cycles of the tile end, and context 12 resumes (review S1).
    * - ``pool_s2_release_before_last_start``
-     - A better context is rung 500 cycles into the third of four tiles of K = 1,024, when the last tile has been issued and not started. A worse context is ready.
+     - A better context is rung 750 cycles into the third of four half-shape tiles of K = 1,024 that share one B panel, when the last tile's A strip has landed and the tile has been issued and not started. A worse context is ready.
      - The job is preempted before its last tile, which is dropped and resumed, its result is exact, and the preemptor starts within 64 cycles of the last of its conditions (review S2).
    * - ``pool_s4_budget_from_first_tile``
      - Context 9 (BUDGET 3,000, OVERRUN_ABORT) runs one half-shape tile of K = 4,096, and context 7 (BUDGET 2,000, OVERRUN_ABORT) is dispatched at its start with a 32 x 32 x 256 GEMM.
@@ -568,10 +568,10 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
      - A better context is rung 300 cycles into the last tile of a 64 x 64 x 1,024 job, while the next job is already dispatched.
      - The running job completes with OK, the preemptor starts within 64 cycles of the last of its conditions, every result exact.
    * - ``pool_standby_replaced``
-     - Periodic context 5 (PERIOD 6,000, 32 x 32 x 512 jobs) is loading its standby first tile at 400-cycle read latency when the second job of periodic context 3 (better, released at time 5,500) is rung at time 3,600, inside LEAD_TIME 3,000.
+     - Periodic context 5 (PERIOD 22,000, 32 x 32 x 2,048 jobs) becomes the standby near time 10,120 beside the long job of context 11, with LEAD_TIME 12,000, K-contiguous B operands and 400-cycle read latency. The second job of periodic context 3 (better, released near time 19,500) is rung at time 13,000, while the standby load of context 5 is under way.
      - Context 3 becomes the standby and preempts within 64 cycles of the tile end, and the later job of context 5 is exact.
-   * - ``pool_abort_finishing``
-     - ABORT 100 cycles after the end of the last tile of a 64 x 64 x 1,024 GEMM, whose block store is slowed by 300-cycle write latency, while the next context's job runs.
+   * - ``pool_abort_finishing``, ``pool_abort_finishing_store``
+     - ABORT 100 or 250 cycles after the end of the last tile of a 64 x 64 x 1,024 GEMM, whose block store is slowed by 300-cycle write latency, while the next context's job runs. The first ABORT meets the drain before the last block's store is issued, and the second meets that store while it waits for its responses.
      - SW_ABORT, SKIPPED for the rest of the job, the next job of the context and the other context exact.
    * - ``pool_quarter_to_full_drain``
      - A quarter-shape job of 16 tiles, a full-shape job and a quarter-shape job, with power switch delays of 200 to 400 ns.

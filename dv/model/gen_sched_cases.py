@@ -724,12 +724,14 @@ def pool_cases():
                     max_cycles=100000))
 
     # S2: a better context rung while the next to last tile of a four-tile job of K = 1,024
-    # computes, when its last tile is already issued; context 12 is ready and worse than both
-    contexts = [context(11, [gemm(64, 64, 1024, EOJ_IRQ)], priority=4),
+    # computes, when its last tile is already issued; context 12 is ready and worse than both.
+    # The job is of half shape with one B panel, so each tile loads a 16-row A strip in about
+    # half a tile time and the last tile's strip has landed well before the doorbell.
+    contexts = [context(11, [gemm(64, 32, 1024, EOJ_IRQ, shape="half")], priority=4),
                 context(12, [gemm(64, 64, 256, EOJ_IRQ)], priority=6),
                 context(5, [gemm(32, 32, 64, EOJ_IRQ)], priority=0)]
     out.append(case("pool_s2_release_before_last_start", 331, contexts,
-                    prologue=["defer_doorbell 5 tile_start any 3 500", "sched preemptions 1",
+                    prologue=["defer_doorbell 5 tile_start any 3 750", "sched preemptions 1",
                               "sched expect_status 11 0 0"],
                     max_cycles=100000))
 
@@ -783,30 +785,40 @@ def pool_cases():
                     prologue=["defer_doorbell 5 tile_start any 4 300", "sched expect_status 11 0 0"],
                     max_cycles=100000))
 
-    # context 5 is the standby and loads the first tile of its second job when a job of context 3,
-    # better and due sooner, is rung inside the lead time and takes the standby over
-    contexts = [context(5, [gemm(32, 32, 512, EOJ), gemm(32, 32, 512, EOJ)], priority=2, period=6000,
-                        deadline=6000, control=ENABLE | PERIODIC),
-                context(3, [dict(short), dict(short)], priority=0, period=5000, deadline=5000,
-                        control=ENABLE | PERIODIC, late_doorbell={"from": 1, "trigger": "time any 3600 0"}),
-                context(11, [gemm(128, 64, 1024, EOJ_IRQ)], priority=6)]
+    # context 5 is the standby and loads the first tile of its second job (release near 22,120)
+    # while context 11 runs, when the second job of context 3, better and due sooner (release near
+    # 19,500), is rung at time 13,000 inside the lead time and takes the standby over. Every B
+    # operand is K-contiguous, so that loads at 400-cycle latency move whole rows per burst.
+    # Context 5 becomes standby near time 10,120, may first wait for one strip load of context 11,
+    # and then loads 4,096 lines in over 4,000 cycles, so its load is under way at 13,000 either
+    # way. The 6,500 ticks left to context 3 cover its fetch, one strip load of context 11 and its
+    # own loads at that latency.
+    k_contiguous = {"trans_b": 1}
+    contexts = [context(3, [gemm(32, 32, 64, EOJ, **k_contiguous) for _ in range(2)], priority=0,
+                        period=19376, deadline=19376, control=ENABLE | PERIODIC,
+                        late_doorbell={"from": 1, "trigger": "time any 13000 0"}),
+                context(5, [gemm(32, 32, 2048, EOJ, **k_contiguous) for _ in range(2)], priority=2,
+                        period=22000, deadline=22000, control=ENABLE | PERIODIC),
+                context(11, [gemm(128, 64, 1024, EOJ_IRQ, **k_contiguous)], priority=6)]
     out.append(case("pool_standby_replaced", 336, contexts,
                     memory={"read_latency": 400, "write_latency": 20, "backpressure": 0, "reorder": 1,
                             "interleave": 1},
-                    prologue=["reg LEAD_TIME 3000", "defer_doorbell 3 time any 500 0", "sched standby 3",
-                              "sched expect_status 11 0 0"],
+                    prologue=["reg LEAD_TIME 12000", "sched standby 3", "sched expect_status 11 0 0"],
                     max_cycles=150000))
 
-    # an ABORT of the finishing job, whose block store is slow, while the next job runs
+    # an ABORT of the finishing job, whose block store is slow, while the next job runs: 100 cycles
+    # after the last tile's end it meets the drain before the store issues, and 250 cycles after it
+    # meets the store waiting for its response
     contexts = [context(7, [gemm(64, 64, 1024, []), gemm(32, 32, 32, EOJ), gemm(32, 32, 64, EOJ_IRQ)],
                         priority=2),
                 context(9, [gemm(64, 64, 256, EOJ_IRQ)], priority=4)]
-    out.append(case("pool_abort_finishing", 337, contexts, aborts=[{"ctx": 7, "index": 0}],
-                    memory={"write_latency": 300},
-                    prologue=["after tile_end any 4 100 abort 7", "sched expect_status 7 0 4",
-                              "sched expect_status 7 1 5", "sched expect_status 7 2 0",
-                              "sched expect_status 9 0 0"],
-                    max_cycles=100000))
+    for name, seed, delay in (("pool_abort_finishing", 337, 100), ("pool_abort_finishing_store", 348, 250)):
+        out.append(case(name, seed, contexts, aborts=[{"ctx": 7, "index": 0}],
+                        memory={"write_latency": 300},
+                        prologue=[f"after tile_end any 4 {delay} abort 7", "sched expect_status 7 0 4",
+                                  "sched expect_status 7 1 5", "sched expect_status 7 2 0",
+                                  "sched expect_status 9 0 0"],
+                        max_cycles=100000))
 
     # quarter shape to full shape with slow power switches, while the quarter job drains, and back
     contexts = [context(2, [gemm(64, 64, 256, EOJ_IRQ, shape="quarter")], priority=1),
