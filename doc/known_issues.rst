@@ -20,7 +20,7 @@ Failing tests
    * - ``preempt_release_k1024``, ``review_c1_fp8_by_fp8``, ``review_c1_int8_by_fp8_and_half``, ``review_c5_equal_keys_resume``, ``review_c6_two_preemptors``, ``review_e7_standby_slverr``, ``review_e10_half_to_full``, ``pool_s1_standby_kept``, ``pool_third_preempts_second``, ``pool_standby_replaced``
      - Standby loads are not connected and the next job waits for an idle sequencer, so preempting first tiles start 470 to 3,556 cycles after the running tile's end against 64 (see Missed targets). In ``review_c6_two_preemptors``, ``pool_third_preempts_second`` and ``pool_s1_standby_kept`` a preemption the case expects does not happen.
    * - ``review_e9_abort_standby``, ``review_e15_standby_dispatched``
-     - ``irq_err`` is raised where the case expects no error, with standby loads not connected. Not diagnosed.
+     - ``irq_err`` is raised where the case expects no error. A job of the periodic context 5 is dispatched 3,100 to 23,000 cycles after its release decision, because the next job waits for an idle sequencer, and it starts its first tile after its deadline. ERR_STATUS[1] is then set as the specification requires, and the record has DEADLINE_MISS. Both cases expect the job to start in time.
    * - ``pool_s4_budget_from_first_tile``
      - Context 9 passes its BUDGET inside its only tile, and ERR_STATUS[0] is set as the case expects. ``mar_seq`` then takes the overrun abort although every tile of the GEMM has started, so the GEMM is retired as BUDGET_ABORT and its stores are dropped, where the specification lets a GEMM whose last tile has started complete normally. ``mar_sched`` cannot tell which tile is the last, so the fault lies in the sequencer's abort path.
    * - ``fmt_switch_ctx``
