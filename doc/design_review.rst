@@ -271,7 +271,7 @@ Where a named test or run does not exist yet, the row says so.
      - With two instances the standby is lost at an ordinary change of job. A runs on X, periodic C (better than A) is standby on Y, and B (worse) is ready. A's last tile starts, B is dispatched onto Y and C is dropped. C releases while X still finishes A's block store, finds no instance and starts over 1,500 cycles after B's tile end.
      - high
      - Three instances (front, finishing and standby), where an instance that holds a would-be preemptor never takes a plain next job. Not in this release, which holds one instance.
-     - ``pool_s1_standby_kept``, which fails (2,938 cycles) and is listed in the known issues.
+     - ``pool_s1_standby_kept``, which fails on the one-instance engine and is listed in the known issues. Context 12 is dispatched only after the record of context 11, so the second release of context 5 finds no job of context 12 to preempt, and context 5 starts 1,101 cycles after its release decision.
    * - S2
      - Handing over at the last tile's issue. A (K = 1,024) issues its last tile while the one before computes, B becomes running, then C (better than both) releases. Keeping A's queued tile delays C by about 1,000 cycles, and dropping it loses A's tile with no resume point.
      - high

@@ -80,7 +80,7 @@ Weaknesses
    * - Item
      - State
    * - Background operations of the top-level testbench
-     - Two ``after`` reads of ``review_d7_d8_nongemm_order`` whose events fired in the same cycle mixed their operands in one run: a read of CONSUMER was checked under the mask and expected value of the STATUS read. The cause in ``dv/top/mar_tb_top.sv`` was not found, and a small Verilator example of the same fork pattern kept the values apart. A fix could not be built and run in time, so the case gives its reads delays of their own and no case starts two background operations in one cycle.
+     - A fork inside a task that several threads run at once must use only variables declared in its own branch. Verilator 5.052 keeps the task arguments that a fork uses in one object per call site, and each call replaces it. The deferred doorbell in ``perform`` used ``addr`` and ``data`` that way, so a background read still waiting for its data took the address and expected value of the next background operation, which made ``review_d7_d8_nongemm_order`` check a STATUS read against the CONSUMER value. The doorbell now uses copies, and ``review_d7_d8_reads_same_cycle`` starts two reads in one cycle.
    * - Quadrant state across jobs
      - A quadrant found idle by the next GEMM is not reset again. The array holds no state across tiles, and the top-level cases pass, but no test targets it.
    * - Module size

@@ -62,7 +62,7 @@ A case can place these commands in its ``prologue``, ahead of the program that `
 An event is ``cycle``, ``time``, ``tile_start``, ``tile_end``, ``dispatch``, ``record``, ``record_issue``, ``decision`` or ``doorbell``, with a context number or ``any`` and a count.
 ``record`` counts the write response of a completion record and ``record_issue`` its AW handshake.
 Events are counted from the point where ``after`` is read, and for ``defer_doorbell`` from the point where the held doorbell is reached.
-Background operations whose events fire in the same cycle are not reliable in this testbench (see the known issues), and no case has two ``after`` commands with the same event, count and delay.
+Each background operation runs in a thread of its own, so several can fire in the same cycle and then take the AXI4-Lite master in turn.
 For ``time`` the count is the time base value, as estimated by the testbench from reset and from its own writes of PRESCALER and TIME_LO.
 
 .. list-table::
@@ -540,8 +540,8 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
    * - ``release_window_fp``, ``release_window_rm``, ``release_window_edf``
      - Two periodic contexts (PERIOD 2,000 and 3,100) of short jobs, with a context of sixteen single-tile GEMMs that keeps the array busy, and no stalls on the memory channels.
      - No decision names a periodic context from its END_OF_JOB record until its next release.
-   * - ``review_d7_d8_nongemm_order``
-     - Context 1 (PRIORITY 2) runs the long job followed by a SEM_SIGNAL. During it, context 4 (PRIORITY 6) is rung with a SEM_WAIT, a NOP and a SEM_SIGNAL, and 1,000 cycles later context 2 (PRIORITY 5) with a NOP, the SEM_SIGNAL that releases the waiter, and a NOP.
+   * - ``review_d7_d8_nongemm_order``, ``review_d7_d8_reads_same_cycle``
+     - Context 1 (PRIORITY 2) runs the long job followed by a SEM_SIGNAL. During it, context 4 (PRIORITY 6) is rung with a SEM_WAIT, a NOP and a SEM_SIGNAL, and 1,000 cycles later context 2 (PRIORITY 5) with a NOP, the SEM_SIGNAL that releases the waiter, and a NOP. STATUS and CONSUMER of context 1 are read after the last record of context 4, 17 cycles apart in the first case and in the same cycle in the second.
      - Every record of contexts 2 and 4 is written while context 1 still reads as RUNNING at CONSUMER 0 (review D7).
    * - ``review_d8_signal_after_last_tile``
      - Context 1 (PRIORITY 4) runs a 64 x 32 x 1,024 GEMM followed by a SEM_SIGNAL, context 6 waits on that semaphore, and context 5 (PRIORITY 0) is rung with the long job 200 cycles into the GEMM's last tile.
