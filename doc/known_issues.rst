@@ -22,7 +22,9 @@ Failing tests
    * - ``review_e9_abort_standby``, ``review_e15_standby_dispatched``
      - ``irq_err`` is raised where the case expects no error. A job of the periodic context 5 is dispatched 3,100 to 23,000 cycles after its release decision, because the next job waits for an idle sequencer, and it starts its first tile after its deadline. ERR_STATUS[1] is then set as the specification requires, and the record has DEADLINE_MISS. Both cases expect the job to start in time.
    * - ``pool_s4_budget_from_first_tile``
-     - Context 9 passes its BUDGET inside its only tile, and ERR_STATUS[0] is set as the case expects. ``mar_seq`` then takes the overrun abort although every tile of the GEMM has started, so the GEMM is retired as BUDGET_ABORT and its stores are dropped, where the specification lets a GEMM whose last tile has started complete normally. ``mar_sched`` cannot tell which tile is the last, so the fault lies in the sequencer's abort path.
+     - Context 9 passes its BUDGET inside its only tile, and ERR_STATUS[0] is set as the case expects. ``mar_seq`` then takes the overrun abort although every tile of the GEMM has started, so the GEMM is retired as BUDGET_ABORT and its stores are dropped, where the specification lets a GEMM whose last tile has started complete normally. ``mar_sched`` cannot tell which tile is the last, so the fault lies in the sequencer's abort path. The sequencer wrapper now passes a budget abort only while the sequencer is front, and the case has not been run on a simulator with that change.
+   * - ``review_d7_d8_reads_same_cycle``
+     - The case starts two background reads in one cycle and was added with the testbench fix for background operations (see Weaknesses). On a top-level simulator built before the fix it fails, with the STATUS read of context 1 checked against the CONSUMER value. No simulator with the fix could be built for this release, because the machine did not have the memory that a 32x32 build needs, so the case has not passed yet.
    * - ``fmt_switch_ctx``
      - The gap between the last k-step of one GEMM and the first of the next is 319 to 718 cycles against 64, because a GEMM is dispatched only when the sequencer is idle and then waits for its own loads.
 
@@ -80,7 +82,7 @@ Weaknesses
    * - Item
      - State
    * - Background operations of the top-level testbench
-     - A fork inside a task that several threads run at once must use only variables declared in its own branch. Verilator 5.052 keeps the task arguments that a fork uses in one object per call site, and each call replaces it. The deferred doorbell in ``perform`` used ``addr`` and ``data`` that way, so a background read still waiting for its data took the address and expected value of the next background operation, which made ``review_d7_d8_nongemm_order`` check a STATUS read against the CONSUMER value. The doorbell now uses copies, and ``review_d7_d8_reads_same_cycle`` starts two reads in one cycle.
+     - A fork inside a task that several threads run at once must use only variables declared in its own branch. Verilator 5.052 keeps the task arguments that a fork uses in one object per call site, and each call replaces it. The deferred doorbell in ``perform`` used ``addr`` and ``data`` that way, so a background read still waiting for its data took the address and expected value of the next background operation, which made ``review_d7_d8_nongemm_order`` check a STATUS read against the CONSUMER value. The doorbell now uses copies, and ``review_d7_d8_reads_same_cycle`` starts two reads in one cycle. A Verilator example with the same task, fork and call structure mixed the operands without the copies and kept them apart with them, but the top-level testbench with the fix has not been built and run.
    * - Quadrant state across jobs
      - A quadrant found idle by the next GEMM is not reset again. The array holds no state across tiles, and the top-level cases pass, but no test targets it.
    * - Module size
