@@ -13,10 +13,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``dma_read_error``
-     - The start check of every change of job finds the next job's first tile 116 cycles after the last of its conditions. The single sequencer takes the next job only once the previous one has finished its drain, stores and record (review E4).
-   * - ``abort_during_record``
-     - The start check within one context finds the GEMM that follows an aborted GEMM of the same context 434 and 438 cycles after the last of its own conditions, against the 64 cycles that the testbench holds such a start to. The single sequencer takes the next job only once the aborted one has finished. The specification states no separate bound within one context, and the testbench applies the bound between contexts, measured from the job's own conditions.
    * - ``preempt_release_k1024``, ``review_c1_fp8_by_fp8``, ``review_c1_int8_by_fp8_and_half``, ``review_c5_equal_keys_resume``, ``review_c6_two_preemptors``, ``review_e7_standby_slverr``, ``review_e10_half_to_full``, ``pool_s1_standby_kept``, ``pool_third_preempts_second``, ``pool_standby_replaced``
      - Standby loads are not connected and the next job waits for an idle sequencer, so preempting first tiles start 470 to 3,556 cycles after the running tile's end against 64 (see Missed targets). In ``review_c6_two_preemptors``, ``pool_third_preempts_second`` and ``pool_s1_standby_kept`` a preemption the case expects does not happen.
    * - ``review_e9_abort_standby``, ``review_e15_standby_dispatched``

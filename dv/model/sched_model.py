@@ -578,8 +578,13 @@ class Checker:
                     self.problem(f"cycle {cycle}: dispatch of ctx {ctx} while better ctx {other} "
                                  f"waited {cycle - since} cycles")
         # the running GEMM is suspended when it has tiles left, unless its own context is dispatched
-        # again, which happens when the context that stopped it had nothing left to dispatch
-        redispatch = self.current is not None and self.current[0] == ctx and \
+        # again, which happens when the context that stopped it had nothing left to dispatch. A GEMM
+        # that an ABORT hit after its dispatch is never dispatched again, so its context's next
+        # dispatch takes the descriptor behind it, even before the aborted record is written.
+        aborted = self.current is not None and self.current[0] == ctx and \
+            self.final_status.get(self.current) == STATUS_SW_ABORT and \
+            self.aborted_since_dispatch(ctx, self.current[1], cycle)
+        redispatch = not aborted and self.current is not None and self.current[0] == ctx and \
             self.current in self.descriptors and self.started.get(self.current, 0) < self.descriptors[self.current].tiles \
             and s.completed.get(ctx, 0) == self.current[1]
         if redispatch:
@@ -589,7 +594,7 @@ class Checker:
             s.running = {ctx}
             s.open.add(ctx)
             return
-        if self.current is not None:
+        if self.current is not None and not aborted:
             running = self.current
             desc = self.descriptors.get(running)
             if desc is not None and desc.type == DESC_GEMM and 0 < desc.tiles and \
@@ -662,6 +667,17 @@ class Checker:
         since = max(earlier, default=-1)
         for write in self.abort_writes.get(ctx, []):
             if since < write < cycle - ABORT_SLACK and \
+                    index in {self.abort_target(ctx, write + delta) for delta in range(-1, ABORT_SLACK + 1)}:
+                return True
+        return False
+
+    def aborted_since_dispatch(self, ctx, index, cycle):
+        """An ABORT write that the abort rule gives to this descriptor came between its context's last
+        dispatch, which the trace shows a few cycles late, and this one."""
+        earlier = [d for d in self.dispatches.get(ctx, ()) if d < cycle]
+        since = max(earlier, default=-1)
+        for write in self.abort_writes.get(ctx, []):
+            if since - ABORT_SLACK <= write < cycle and \
                     index in {self.abort_target(ctx, write + delta) for delta in range(-1, ABORT_SLACK + 1)}:
                 return True
         return False

@@ -90,7 +90,9 @@ def operand_lines(desc):
 def job_starts(events, stim_path):
     """Every first tile of a job that follows another job's tile, with the cycles from the end of
     the running tile and from the last of its conditions: descriptor, first-tile operands, powered
-    quadrants and the decision that made the context the next job."""
+    quadrants and the decision that made the context the next job. The descriptor is named at the
+    first tile, because a GEMM retired after its dispatch (aborted, or failed on a read) issues its
+    record and the next dispatch of its context then starts the descriptor behind it."""
     descriptors, rings, settings = sched_model.parse_stimulus(stim_path)
     # a descriptor skipped or failed at decode never reaches the array, although the next GEMM of
     # its context can be dispatched before its record
@@ -104,7 +106,7 @@ def job_starts(events, stim_path):
 
     def reset_state():
         return {"job": None, "owner": None, "tile_end": None, "decision": {}, "beats": {}, "rise": {},
-                "ack": 0, "started": {}, "recorded": set()}
+                "ack": 0, "started": {}, "issued": {}}
 
     st = reset_state()
     for kind, cycle, fields in events:
@@ -120,21 +122,23 @@ def job_starts(events, stim_path):
                 if ack >> quad & 1 and not st["ack"] >> quad & 1:
                     st["rise"][quad] = cycle
             st["ack"] = ack
-        elif kind == "record":
-            st["recorded"].add((int(fields[0]), int(fields[1])))
+        elif kind == "record_issue":
+            # records are issued in ring order, so the first ones of the context are issued
+            ctx = int(fields[0])
+            st["issued"][ctx] = st["issued"].get(ctx, 0) + 1
         elif kind == "dispatch":
             ctx = int(fields[0])
-            key = None
-            for index in sorted(gemms.get(ctx, [])):
-                if (ctx, index) not in st["recorded"] and (ctx, index) not in unseen and \
-                        st["started"].get((ctx, index), 0) < descriptors[(ctx, index)].tiles:
-                    key = (ctx, index)
-                    break
-            st["job"] = {"ctx": ctx, "key": key, "dispatch": cycle, "started": False,
+            st["job"] = {"ctx": ctx, "key": None, "dispatch": cycle, "started": False,
                          "decision": st["decision"].get(ctx, cycle)}
         elif kind == "tile_start":
             job = st["job"]
             if job is not None and not job["started"] and job["dispatch"] < cycle:
+                ctx = job["ctx"]
+                for index in sorted(gemms.get(ctx, [])):
+                    if index >= st["issued"].get(ctx, 0) and (ctx, index) not in unseen and \
+                            st["started"].get((ctx, index), 0) < descriptors[(ctx, index)].tiles:
+                        job["key"] = (ctx, index)
+                        break
                 job["started"] = True
                 previous = st["owner"]
                 if previous is not None and st["tile_end"] is not None and previous["key"] != job["key"]:
