@@ -106,7 +106,7 @@ Features not built
    * - Standby prefetch
      - ``mar_sched`` names the standby context, ``mar_cmd`` presents its decoded GEMM, and ``mar_seq`` can take it, load its first tile and hold it until its dispatch (``test-seq``), but ``mar_seq_dual`` holds one instance and does not connect the handshake, so LEAD_TIME has no effect on loads. Reviews E7 to E11 and E15 apply.
    * - Next job while the sequencer finishes
-     - ``mar_seq_dual`` holds one ``mar_seq``, so a preempting or following job waits for the previous job's drain, post-processing, stores and issued loads (review E4). A three-instance pool (front, finishing and standby instances) was built and passes its own unit test (``test-seq-dual``: 850 dispatches, 140 suspensions, 75 aborts). It writes the resume point when a job leaves the tile channel and passes a budget abort only to the front instance. It is not part of this release, because at the top level it fails cases that pass without it. Its latest version, merged with this release, ran 121 of the 195 top-level cases before the run was stopped for time: 105 passed, and ``dma_read_error`` passed where it fails without it. Thirteen cases that pass without it failed: ``abort_during_record`` (the discipline model finds tiles started after the ABORT write), ``budget_overrun_abort``, ``periodic_restart_fp``, ``periodic_restart_edf`` and the eight ``kchunk_preempt_*`` cases (a decision names no context while a context is ready), and ``decode_formats_window`` (the drain assertion of ``mar_cell``). None of these was diagnosed. Over the 576 changes of job between contexts in those cases, 264 first tiles started within 64 cycles of the running tile's end and the latest 1,545 cycles after it. The listed start-bound cases had not run when the run was stopped.
+     - ``mar_seq_dual`` holds one ``mar_seq``, so a preempting or following job waits for the previous job's drain, post-processing, stores and issued loads (review E4). A three-instance pool (front, finishing and standby instances) was built and passes its own unit test (``test-seq-dual``: 850 dispatches, 140 suspensions, 75 aborts). It writes the resume point when a job leaves the tile channel and passes a budget abort only to the front instance. It is not part of this release, because at the top level it fails cases that pass without it. Its latest version, merged with this release, ran 121 of the 195 top-level cases before the run was stopped for time: 105 passed, and ``dma_read_error`` passed where it fails without it. Thirteen cases that pass without it failed: ``abort_during_record`` (the discipline model finds tiles started after the ABORT write), ``budget_overrun_abort``, ``periodic_restart_fp``, ``periodic_restart_edf`` and the eight ``kchunk_preempt_*`` cases (a decision names no context while a context is ready), and ``decode_formats_window`` (the drain assertion of ``mar_cell``). None of these was diagnosed. Over the 576 changes of job between contexts in those cases, 264 first tiles started within 64 cycles of the running tile's end and the latest 1,545 cycles after it. The listed start-bound cases had not run when the run was stopped. A later version of the pool was run on the pool cases and on the start-bound cases of the failing list. Nine of the eleven pool cases passed, among them ``pool_s2_release_before_last_start``, ``pool_s4_budget_from_first_tile``, ``pool_s5_dropped_tiles_idle`` and ``pool_standby_replaced``, and ``review_c5_equal_keys_resume`` and ``review_e10_half_to_full`` passed as well. ``pool_s1_standby_kept`` and ``pool_third_preempts_second`` failed because the next job was not dispatched at the running job's last tile start, and ``fmt_switch_ctx`` failed on the drain assertion of ``mar_cell``. ``preempt_release_k1024``, ``review_c1_fp8_by_fp8``, ``review_c1_int8_by_fp8_and_half``, ``review_c6_two_preemptors``, ``review_e7_standby_slverr``, ``review_e9_abort_standby`` and ``review_e15_standby_dispatched`` failed because strips of other jobs were read ahead of the running job's first-tile operands, so periodic jobs started late or after their deadlines.
    * - Non-GEMM descriptors behind a GEMM
      - The specification states that a NOP, SEM_SIGNAL or SEM_WAIT waits only on its own context, its FENCE and its release, and ``mar_cmd`` executes them on its own issue path (reviews D7 and D8). The top-level cases ``review_d7_d8_nongemm_order`` and ``review_d8_signal_after_last_tile`` pass.
 
