@@ -62,7 +62,7 @@ A case can place these commands in its ``prologue``, ahead of the program that `
 An event is ``cycle``, ``time``, ``tile_start``, ``tile_end``, ``dispatch``, ``record``, ``record_issue``, ``decision`` or ``doorbell``, with a context number or ``any`` and a count.
 ``record`` counts the write response of a completion record and ``record_issue`` its AW handshake.
 Events are counted from the point where ``after`` is read, and for ``defer_doorbell`` from the point where the held doorbell is reached.
-Background operations whose events fire in the same cycle are not reliable in this testbench (see the known issues), and no case has two ``after`` commands with the same event, count and delay.
+Each background operation runs in a thread of its own, so several can fire in the same cycle and then take the AXI4-Lite master in turn.
 For ``time`` the count is the time base value, as estimated by the testbench from reset and from its own writes of PRESCALER and TIME_LO.
 
 .. list-table::
@@ -186,7 +186,7 @@ Checks
      - A dispatch while the running GEMM has tiles left suspends it. The new context's key must be strictly lower, and the suspended descriptor must be dispatched again before its record. Once a decision names a strictly more urgent context, the running GEMM starts no tile more than 2 cycles later. The preempting first tile starts within 64 cycles of the latest of the running tile's end, the decision, the last read beat of its descriptor and first-tile operands, and the acknowledge of its quadrants, and within 64 cycles of the tile end alone for a ``standby`` context.
    * - Start of the next job
      - testbench (``run_cases.py``), every case
-     - Each first tile of a job that follows another job's tile is checked. Tiles belong to the last job dispatched before the cycle of their ``tile_start``, and the descriptor is the context's first GEMM without a record and with tiles left. When the previous tile was of another context, the first tile starts within 64 cycles of the latest of the running tile's end, the last decision naming the context before its dispatch, the last read beat of its descriptor slot and first-tile operands (all operand lines for a resumed job), and the acknowledge of its quadrants. For a ``standby`` context whose decision came before the running tile ended, it starts within 64 cycles of the tile end and decision alone. Within one context the next GEMM's loads follow the previous GEMM's store responses, so its first tile is held to 64 cycles from the last of its own conditions only, and the figure from the tile end is reported.
+     - Each first tile of a job that follows another job's tile is checked. Tiles belong to the last job dispatched before the cycle of their ``tile_start``, and the descriptor is the context's first GEMM whose record has not been issued at that first tile and that has tiles left. When the previous tile was of another context, the first tile starts within 64 cycles of the latest of the running tile's end, the last decision naming the context before its dispatch, the last read beat of its descriptor slot and first-tile operands (all operand lines for a resumed job), and the acknowledge of its quadrants. For a ``standby`` context whose decision came before the running tile ended, it starts within 64 cycles of the tile end and decision alone. Within one context the next GEMM's loads follow the previous GEMM's store responses, so its first tile is held to 64 cycles from the last of its own conditions only, and the figure from the tile end is reported.
    * - Abort
      - discipline model
      - A descriptor retired as SW_ABORT starts no tile more than 4 cycles after the last ABORT write to its context before its record. Each ABORT write hits the descriptor that the abort rule below names, and every SW_ABORT record is explained by some ABORT write.
@@ -540,8 +540,8 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
    * - ``release_window_fp``, ``release_window_rm``, ``release_window_edf``
      - Two periodic contexts (PERIOD 2,000 and 3,100) of short jobs, with a context of sixteen single-tile GEMMs that keeps the array busy, and no stalls on the memory channels.
      - No decision names a periodic context from its END_OF_JOB record until its next release.
-   * - ``review_d7_d8_nongemm_order``
-     - Context 1 (PRIORITY 2) runs the long job followed by a SEM_SIGNAL. During it, context 4 (PRIORITY 6) is rung with a SEM_WAIT, a NOP and a SEM_SIGNAL, and 1,000 cycles later context 2 (PRIORITY 5) with a NOP, the SEM_SIGNAL that releases the waiter, and a NOP.
+   * - ``review_d7_d8_nongemm_order``, ``review_d7_d8_reads_same_cycle``
+     - Context 1 (PRIORITY 2) runs the long job followed by a SEM_SIGNAL. During it, context 4 (PRIORITY 6) is rung with a SEM_WAIT, a NOP and a SEM_SIGNAL, and 1,000 cycles later context 2 (PRIORITY 5) with a NOP, the SEM_SIGNAL that releases the waiter, and a NOP. STATUS and CONSUMER of context 1 are read after the last record of context 4, 17 cycles apart in the first case and in the same cycle in the second.
      - Every record of contexts 2 and 4 is written while context 1 still reads as RUNNING at CONSUMER 0 (review D7).
    * - ``review_d8_signal_after_last_tile``
      - Context 1 (PRIORITY 4) runs a 64 x 32 x 1,024 GEMM followed by a SEM_SIGNAL, context 6 waits on that semaphore, and context 5 (PRIORITY 0) is rung with the long job 200 cycles into the GEMM's last tile.
@@ -553,7 +553,7 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
      - Periodic context 5 (better than both, PERIOD 12,500, LEAD_TIME 3,000) runs its first job, and at its record context 11 is rung with a 64 x 64 x 1,024 GEMM and context 12 (worse) with 16 tiles of K = 128, with 300-cycle write latency. On main's one-instance simulator the decision for the second release of context 5 came 550 cycles after the last tile of context 11 ended and 1,135 cycles before its record.
      - Context 12 is dispatched at the last tile start of context 11 without taking the standby, context 5 preempts it while context 11 still stores, within 64 cycles of the tile end, and context 12 resumes (review S1).
    * - ``pool_s2_release_before_last_start``
-     - A better context is rung 500 cycles into the third of four tiles of K = 1,024, when the last tile has been issued and not started. A worse context is ready.
+     - A better context is rung 750 cycles into the third of four half-shape tiles of K = 1,024 that share one B panel, when the last tile's A strip has landed and the tile has been issued and not started. A worse context is ready.
      - The job is preempted before its last tile, which is dropped and resumed, its result is exact, and the preemptor starts within 64 cycles of the last of its conditions (review S2).
    * - ``pool_s4_budget_from_first_tile``
      - Context 9 (BUDGET 3,000, OVERRUN_ABORT) runs one half-shape tile of K = 4,096, and context 7 (BUDGET 2,000, OVERRUN_ABORT) is dispatched at its start with a 32 x 32 x 256 GEMM.
@@ -568,10 +568,10 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
      - A better context is rung 300 cycles into the last tile of a 64 x 64 x 1,024 job, while the next job is already dispatched.
      - The running job completes with OK, the preemptor starts within 64 cycles of the last of its conditions, every result exact.
    * - ``pool_standby_replaced``
-     - Periodic context 5 (PERIOD 6,000, 32 x 32 x 512 jobs) is loading its standby first tile at 400-cycle read latency when the second job of periodic context 3 (better, released at time 5,500) is rung at time 3,600, inside LEAD_TIME 3,000.
+     - Periodic context 5 (PERIOD 22,000, 32 x 32 x 2,048 jobs) becomes the standby near time 10,120 beside the long job of context 11, with LEAD_TIME 12,000, K-contiguous B operands and 400-cycle read latency. The second job of periodic context 3 (better, released near time 19,500) is rung at time 13,000, while the standby load of context 5 is under way.
      - Context 3 becomes the standby and preempts within 64 cycles of the tile end, and the later job of context 5 is exact.
-   * - ``pool_abort_finishing``
-     - ABORT 100 cycles after the end of the last tile of a 64 x 64 x 1,024 GEMM, whose block store is slowed by 300-cycle write latency, while the next context's job runs.
+   * - ``pool_abort_finishing``, ``pool_abort_finishing_store``
+     - ABORT 100 or 250 cycles after the end of the last tile of a 64 x 64 x 1,024 GEMM, whose block store is slowed by 300-cycle write latency, while the next context's job runs. The first ABORT meets the drain before the last block's store is issued, and the second meets that store while it waits for its responses.
      - SW_ABORT, SKIPPED for the rest of the job, the next job of the context and the other context exact.
    * - ``pool_quarter_to_full_drain``
      - A quarter-shape job of 16 tiles, a full-shape job and a quarter-shape job, with power switch delays of 200 to 400 ns.
@@ -959,6 +959,7 @@ The power comparison is measured outside this testbench.
 The point at which an abort takes effect is named by each case, not derived, and a budget abort is derived only for the first GEMM of a job.
 Every case of the suite was run on this release on the simulator of a clean-clone ``.ci/run``, with ``dv/top/run_cases.py`` and eight jobs, since that run stopped on two mutant rows before it had started most cases. Every case passes except those of ``dv/xfail.txt``, which fail as listed there. The list was brought to that run: ``abort_during_record`` was added for the start check within one context, and ``abort_blocked_wait``, which passed, was taken off.
 Over that run the start check saw 984 changes of job between contexts, 86 to 9,933 cycles from the running tile's end and 1 to 116 cycles from the last of the job's conditions, and 275 starts within one context, 1 to 438 cycles from the last of the job's own conditions.
+The 116 and 438-cycle figures came from a fault of the start check, which named the descriptor at the dispatch. After a GEMM was retired as DMA_ERROR (``dma_read_error``) or aborted after its dispatch (``abort_during_record``), the next GEMM's first tile was measured against the conditions of the retired one. The check now names the descriptor at the first tile, the discipline model no longer takes such a dispatch for a resumption of the aborted GEMM, and with both changes those two cases pass on main's simulator, 22 and 33 cycles from the last of the conditions.
 The start check does not apply the specification's relaxed bound for a preemption that follows another before the first preempted job has finished, because the trace shows no write response of a suspended job's stores. A ``standby`` start in such a chain is held to 64 cycles from the running tile's end, which is stricter than the specification, and a failure there must be read against that rule.
 The W handshake of ``abort_at_dispatch`` can be placed at ``trace.dispatch_valid`` or later, but not before it, so an ABORT in a dispatch handshake that precedes ``trace.dispatch_valid`` is not reached.
 The count that a job saves at a suspension ends at the preemptor's first tile start, which the specification does not bound, so ``review_e6_overrun_at_resume`` places its budget 1,440 cycles or more inside the resumed tile and the overrun at the exact cycle of a resumption is not reached.
