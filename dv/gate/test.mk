@@ -5,6 +5,7 @@ GATE_CELLS    = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELL    := $(GATE_BUILD)/cell/results/asap7/mar_cell/base/1_2_yosys.v
 GATE_SYNTH   := $(GATE_BUILD)/syn/results/asap7/mar_top_small/base/1_2_yosys.v
 GATE_NETLIST := $(GATE_BUILD)/mar_top_small.v
+GATE_VVP     := $(GATE_BUILD)/sim/tb.vvp
 GATE_MACROS  := dv/ram/fakeram7_256x256.sv dv/ram/fakeregfile_model.sv dv/ram/fakeregfile_128x64.sv \
                 dv/ram/fakeregfile_64x64.sv dv/ram/fakeregfile_32x46.sv
 GATE_TB      := dv/gate/mar_gate_pkg.sv dv/gate/tb_mar_gate.sv
@@ -75,16 +76,20 @@ $(addprefix gate-rtl-,$(GATE_RTL_CASES)): gate-rtl-%: $(GATE_RTL_TB) $(GATE_OPS)
 	  grep -E '^(PASS|FAIL|%Error|mismatch)' $(GATE_BUILD)/rtl/$*.log | head -20; \
 	  grep -q '^PASS test=$* ' $(GATE_BUILD)/rtl/$*.log
 
-# Icarus starts every net and flop unknown, so this run is also the reset check
-gate-sim: $(GATE_NETLIST) gate-case
+$(GATE_VVP): $(GATE_NETLIST) $(GATE_CELL) $(GATE_MACROS) $(GATE_TB)
 	@mkdir -p $(GATE_BUILD)/sim
 	$(GATE_TIME) -o $(GATE_BUILD)/sim/build_time.txt \
-	  iverilog -g2012 -s tb_mar_gate -o $(GATE_BUILD)/sim/tb.vvp $(GATE_TB) $(GATE_NETLIST) $(GATE_CELL) \
+	  iverilog -g2012 -s tb_mar_gate -o $@.tmp $(GATE_TB) $(GATE_NETLIST) $(GATE_CELL) \
 	  $(GATE_MACROS) $(sort $(wildcard $(GATE_CELLS)/*_RVT_TT_*.v)) $(GATE_CELLS)/empty.v \
 	  > $(GATE_BUILD)/sim/build.log 2>&1 || { tail -20 $(GATE_BUILD)/sim/build.log; exit 1; }
-	$(GATE_TIME) -o $(GATE_BUILD)/sim/time.txt vvp -n $(GATE_BUILD)/sim/tb.vvp +case_dir=$(GATE_DIR) \
+	mv $@.tmp $@
+	@echo "gate-sim build $$(cat $(GATE_BUILD)/sim/build_time.txt)"
+
+# Icarus starts every net and flop unknown, so this run is also the reset check
+gate-sim: $(GATE_VVP) gate-case
+	$(GATE_TIME) -o $(GATE_BUILD)/sim/$(GATE_CASE).time vvp -n $(GATE_VVP) +case_dir=$(GATE_DIR) \
 	  +name=$(GATE_CASE) > $(GATE_BUILD)/sim/$(GATE_CASE).log 2>&1; \
 	  grep -E '^(reset|PASS|FAIL|%Error|mismatch)' $(GATE_BUILD)/sim/$(GATE_CASE).log | head -20; \
-	  echo "gate-sim build $$(cat $(GATE_BUILD)/sim/build_time.txt), run $$(cat $(GATE_BUILD)/sim/time.txt)"; \
+	  echo "gate-sim $(GATE_CASE) run $$(cat $(GATE_BUILD)/sim/$(GATE_CASE).time)"; \
 	  grep -q '^reset test=$(GATE_CASE) outputs known' $(GATE_BUILD)/sim/$(GATE_CASE).log && \
 	  grep -q '^PASS test=$(GATE_CASE) ' $(GATE_BUILD)/sim/$(GATE_CASE).log
