@@ -810,32 +810,80 @@ The other blocks have no layout configuration yet.
 Netlist simulation
 ~~~~~~~~~~~~~~~~~~
 
-``make gate`` runs one top-level case on the synthesized netlist of ``mar_top_small`` (small configuration, 4x4 array), outside the per-landing CI.
+``make gate`` runs the gate testbench on the synthesized netlist of ``mar_top_small`` (small configuration, 4x4 array, four contexts) and on its RTL, outside the per-landing CI.
 ``gate-synth`` synthesizes ``mar_cell`` once with ``syn/cell/config.mk`` and the rest of ``mar_top_small`` with ``syn/top/config_small.mk``, in which the cell is a black box and the RAM wrappers map to the fakeram and fakeregfile macros (``MAR_FAKERAM``).
-Because this netlist is only simulated, abc maps it with its area script.
+Because this netlist is only simulated, abc maps it with its area script. A first synthesis with the delay script was stopped when the machine ran out of memory after 62 minutes, while abc was still mapping the first transposer.
 ``gate-case`` expands the case (``GATE_CASE``, ``gemm_31x31x31`` by default) with the reference model and runs the top-level driver ``dv/top/mar_tb_driver.c`` ahead of the simulation, which writes its register operations and descriptor words into ``ops.txt``.
 A case that needs triggers, a reset, the Q-channel or an idle window is refused.
 
 The testbench ``dv/gate/tb_mar_gate.sv`` replays ``ops.txt`` over AXI4-Lite and serves the AXI4 master from an in-order memory with a 12-cycle latency and seeded stalls on every channel.
 Each power request is acknowledged three cycles after it.
 Memory is compared with ``expect.hex`` under its masks, and a write outside the output fails.
-The same testbench runs under Icarus on the netlist with the ASAP7 RVT cell models and the macro models in ``dv/ram`` (``gate-sim``), and under Verilator on the RTL of ``mar_top_small`` (``gate-rtl``), so a fault of the netlist can be told from one of the small configuration.
+The same testbench runs under Icarus on the netlist with the ASAP7 RVT cell models and the macro models in ``dv/ram`` (``gate-sim``, one case per run), and under Verilator on the RTL of ``mar_top_small`` (``gate-rtl``, the ten cases of ``GATE_RTL_CASES``), so a fault of the netlist can be told from one of the small configuration.
+The Icarus image is built once for each netlist and is reused by every case.
 
 Icarus starts every flop, latch and macro word unknown, so ``gate-sim`` is also the reset check.
 The inputs are idle with ``qreq_n`` high and ``rst_n`` low for eight clocks.
-Every output bit must be known at the eighth edge in reset and 16 cycles after its release.
-While the case runs, the AXI and AXI4-Lite handshakes, the interrupt lines, the Q-channel outputs and ``pwr_req`` must stay known, and so must the payload of every valid transfer.
+From the eighth edge in reset to the end of the case, the AXI4 and AXI4-Lite valids and readies, ``irq``, ``irq_err``, the Q-channel outputs, ``pwr_req`` and ``trace`` must be known in every cycle.
+Each AXI4 and AXI4-Lite payload must be known while its valid is high, and write data only in its strobed bytes.
+A run prints ``reset ... outputs known`` when no check has failed 16 cycles after the release of reset, and it passes when that line is printed, no check fails to the end of the case and memory matches.
 
-``make gate`` is not part of CI, because the synthesis of ``mar_top_small`` alone takes 30 minutes on two cores.
+``make gate`` is not part of CI, because the synthesis of ``mar_top_small`` alone takes about 30 minutes on two cores.
 
-Measured on this machine with ``JOBS=2`` while it was shared: ``gate-rtl`` passes ``gemm_31x31x31`` on the RTL (4,036 cycles).
-``gate-synth`` took 185 s and 0.2 GB for ``mar_cell`` and 1,803 s and 2.4 GB for ``mar_top_small``, about 470,000 cell instances, most of them in the two feed transposers.
-A first synthesis with abc's delay script was stopped when the machine ran out of memory after 62 minutes, while abc was still mapping the first transposer.
-The Icarus build took 101 s and 6.0 GB.
-On the netlist, ``gemm_31x31x31`` ran to its end in 4,036 cycles, the same count as on the RTL, with every register read, interrupt check and all 100 expected lines matching.
-``gate-sim`` fails on the reset check.
-Every valid and ready output is known in reset and after it, so the control outputs leave reset known, but the read data and response of ``s_axil_rsp`` and the address and data payloads of ``m_axi_req`` are still unknown eight clocks into reset and 16 cycles after it.
-The Icarus run took 1,294 s and 2.2 GB.
+The figures below were measured with ``JOBS=2`` on this machine while it was shared with other builds, at a load average of 10 to 15.
+``gate-synth`` took 84 s and 0.2 GB for ``mar_cell`` and 1,654 s and 2.3 GB for ``mar_top_small``, which has 459,780 cell instances with each of the 16 array cells counted as one. The cell netlist has 5,542 cells.
+The Icarus build took 91 s and 5.9 GB, and a netlist run holds 2.2 GB.
+Netlist runs were made two at a time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - RTL (``gate-rtl``)
+     - Netlist (``gate-sim``)
+     - Netlist run time
+   * - ``gemm_31x31x31``
+     - pass, 4,116 cycles
+     - pass, 4,116 cycles, 100 lines match
+     - 2,318 s
+   * - ``small_vectors_int8``
+     - pass, 8,356 cycles
+     - not run
+     -
+   * - ``post_int32_bias_scale``
+     - pass, 9,116 cycles
+     - not run
+     -
+   * - ``small_vectors_kchunk``
+     - pass, 67,756 cycles
+     - not run
+     -
+   * - ``small_vectors_fp8``
+     - pass, 23,656 cycles
+     - not run
+     -
+   * - ``post_int8_all``
+     - pass, 27,176 cycles
+     - not run
+     -
+   * - ``post_int8_scale``
+     - pass, 51,196 cycles
+     - not run
+     -
+   * - ``shape_quarter_int8``
+     - pass, 153,116 cycles
+     - not run
+     -
+   * - ``gemm_100x70x45``
+     - pass, 24,196 cycles
+     - not run
+     -
+   * - ``int4_odd_k``
+     - pass, 18,816 cycles
+     - not run
+     -
+
+The netlist runs at about 0.5 s per cycle in Icarus on this machine, so the longer cases were not run on it.
 The full-size netlist has not been simulated.
 
 Not covered

@@ -102,7 +102,7 @@ Without `-j` the targets run one after another.
 | `mutants` | the 34 one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy of the design and run against its unit test. These are deliberate test bugs, never a switch in the product. Rows whose line was removed by later edits are kept in `dv/mutants/retired.tsv`, and `dv/mutants/redraw.py` draws their replacements. |
 | `pnr`, `pnr-<unit>` | outside CI: layout of single units with the OpenROAD flow to routed design and sign-off timing at both corners |
 | `power`, `synth-<unit>`, `synth` | outside CI: the gate-level power measurement, single-unit slow-corner synthesis and full-size synthesis with the OpenROAD flow |
-| `gate`, `gate-synth`, `gate-rtl`, `gate-sim` | outside CI: one top-level case on the synthesized netlist of `mar_top_small` in Icarus from unknown state, and ten cases (`GATE_RTL_CASES`) on its RTL in Verilator |
+| `gate`, `gate-synth`, `gate-rtl`, `gate-sim` | outside CI: one top-level case (`GATE_CASE`, `gemm_31x31x31` by default) on the synthesized netlist of `mar_top_small` in Icarus from unknown state, and ten cases (`GATE_RTL_CASES`) on its RTL in Verilator |
 
 `synth-<unit>` exists for `cell`, `regs`, `sched`, `cmd`, `seq`, `seq_dual` (the two-instance wrapper), `dma`, `spad`, `feed`, `array` (without its cells, which are timed from the cell model), `post` and `pwr`. Each synthesizes its unit at full size with `syn/constraint.sdc`, times it at the slow corner with ideal clocks, prints the cell count and the worst slack, and fails on negative slack. It reuses the unit netlist of an earlier run while the RTL and the unit settings are unchanged.
 
