@@ -48,7 +48,7 @@ Missed targets
    * - Layout
      - Only ``mar_cell`` and ``mar_pwr`` have been laid out. ``make pnr-seq``, run on the previous release's ``mar_seq``, stopped in clock-tree synthesis when hold repair reached the flow's buffer limit after 6,908 buffers, with a worst hold slack of -81 ps on paths from the ``job`` inputs straight into the job registers. Those inputs were timed from the bare clock port with a 37.5 ps minimum input delay, so they looked early by the whole insertion delay of the tree. ``syn/constraint.sdc`` now takes the port delays from the clock pin of one register of the unit, which models the engine's driving flop on the same tree, and ``make pnr-seq`` was run again with it on the sequencer before its split into stages. Clock-tree synthesis then finished with no hold violation. After global routing the worst setup slack was -62.06 ps (total -62.06 ps) with no hold violation, and detailed routing was still running, at 30% with 6,716 violations left, when this release was closed, so there is no routed result. ``make pnr-cmd`` stopped after synthesis in two attempts: 440,705 cells with the descriptor buffer in flops, then 72,830 cells with it on eight ``fakeregfile_128x64`` macros, over the 40,000-cell limit above which a unit is laid out at reduced size. No reduced-size layout of ``mar_cmd`` was made.
    * - Netlist simulation
-     - ``make gate`` passes ``gemm_31x31x31`` on the synthesized netlist of ``mar_top_small`` from unknown state. Every control output is known from the eighth clock of reset on, every AXI4 and AXI4-Lite payload is known while its valid is high, and the case ends in 4,116 cycles with all 100 expected lines matching, as on the RTL. The other cases of ``GATE_RTL_CASES`` pass on the RTL of ``mar_top_small`` only, because Icarus runs the netlist at about 0.5 s per cycle and they take 8,356 to 153,116 cycles. The full-size netlist has not been simulated.
+     - ``make gate`` passes ``gemm_31x31x31`` on the synthesized netlist of ``mar_top_small`` from unknown state. Every control output is known from the eighth clock of reset on, every AXI4 and AXI4-Lite payload is known while its valid is high, and the case ends in 4,116 cycles with all 100 expected lines matching, as on the RTL. ``small_vectors_int8`` (several N tiles per block, bias and scale) passes on the netlist in the same way, in 8,356 cycles with 247 lines matching. The other cases of ``GATE_RTL_CASES`` pass on the RTL of ``mar_top_small`` only, because Icarus runs the netlist at 0.45 to 0.56 s per cycle and they take 9,116 to 153,116 cycles. No case with K chunks has been run on the netlist, and a run of ``post_int32_bias_scale`` was stopped past its reset check. The full-size netlist has not been simulated.
    * - Mutant M21
      - Survives its unit test and is waived. It is believed equivalent (an out-of-range loop iteration), but its eqy proof did not run to completion.
    * - Power at full size

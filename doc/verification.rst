@@ -833,7 +833,7 @@ A run prints ``reset ... outputs known`` when no check has failed 16 cycles afte
 The figures below were measured with ``JOBS=2`` on this machine while it was shared with other builds, at a load average of 10 to 15.
 ``gate-synth`` took 84 s and 0.2 GB for ``mar_cell`` and 1,654 s and 2.3 GB for ``mar_top_small``, which has 459,780 cell instances with each of the 16 array cells counted as one. The cell netlist has 5,542 cells.
 The Icarus build took 91 s and 5.9 GB, and a netlist run holds 2.2 GB.
-Netlist runs were made two at a time.
+The netlist runs overlapped for part of their time.
 
 .. list-table::
    :header-rows: 1
@@ -848,12 +848,12 @@ Netlist runs were made two at a time.
      - 2,318 s
    * - ``small_vectors_int8``
      - pass, 8,356 cycles
-     - not run
-     -
+     - pass, 8,356 cycles, 247 lines match
+     - 3,770 s
    * - ``post_int32_bias_scale``
      - pass, 9,116 cycles
-     - not run
-     -
+     - stopped, no check failed before
+     - 494 s
    * - ``small_vectors_kchunk``
      - pass, 67,756 cycles
      - not run
@@ -883,7 +883,7 @@ Netlist runs were made two at a time.
      - not run
      -
 
-The netlist runs at about 0.5 s per cycle in Icarus on this machine, so the longer cases were not run on it.
+The netlist runs at 0.45 to 0.56 s per cycle in Icarus on this machine, so the longer cases were not run on it. The run of ``post_int32_bias_scale`` was stopped after 494 s, past its reset check, because it could not finish before this release was closed.
 The full-size netlist has not been simulated.
 
 Not covered
