@@ -13,16 +13,14 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``dma_read_error``
-     - The start check of every change of job finds the next job's first tile 116 cycles after the last of its conditions. The single sequencer takes the next job only once the previous one has finished its drain, stores and record (review E4).
-   * - ``abort_during_record``
-     - The start check within one context finds the GEMM that follows an aborted GEMM of the same context 434 and 438 cycles after the last of its own conditions, against the 64 cycles that the testbench holds such a start to. The single sequencer takes the next job only once the aborted one has finished. The specification states no separate bound within one context, and the testbench applies the bound between contexts, measured from the job's own conditions.
-   * - ``preempt_release_k1024``, ``review_c1_fp8_by_fp8``, ``review_c1_int8_by_fp8_and_half``, ``review_c5_equal_keys_resume``, ``review_c6_two_preemptors``, ``review_e7_standby_slverr``, ``review_e10_half_to_full``, ``pool_s1_standby_kept``, ``pool_third_preempts_second``
+   * - ``preempt_release_k1024``, ``review_c1_fp8_by_fp8``, ``review_c1_int8_by_fp8_and_half``, ``review_c5_equal_keys_resume``, ``review_c6_two_preemptors``, ``review_e7_standby_slverr``, ``review_e10_half_to_full``, ``pool_s1_standby_kept``, ``pool_third_preempts_second``, ``pool_standby_replaced``
      - Standby loads are not connected and the next job waits for an idle sequencer, so preempting first tiles start 470 to 3,556 cycles after the running tile's end against 64 (see Missed targets). In ``review_c6_two_preemptors``, ``pool_third_preempts_second`` and ``pool_s1_standby_kept`` a preemption the case expects does not happen.
-   * - ``review_e9_abort_standby``, ``review_e15_standby_dispatched``, ``pool_standby_replaced``
-     - ``irq_err`` is raised where the case expects no error, with standby loads not connected. Not diagnosed.
+   * - ``review_e9_abort_standby``, ``review_e15_standby_dispatched``
+     - ``irq_err`` is raised where the case expects no error. A job of the periodic context 5 is dispatched 3,100 to 23,000 cycles after its release decision, because the next job waits for an idle sequencer, and it starts its first tile after its deadline. ERR_STATUS[1] is then set as the specification requires, and the record has DEADLINE_MISS. Both cases expect the job to start in time.
    * - ``pool_s4_budget_from_first_tile``
-     - Context 9 passes its BUDGET inside its only tile, and ERR_STATUS[0] is set as the case expects. ``mar_seq`` then takes the overrun abort although every tile of the GEMM has started, so the GEMM is retired as BUDGET_ABORT and its stores are dropped, where the specification lets a GEMM whose last tile has started complete normally. ``mar_sched`` cannot tell which tile is the last, so the fault lies in the sequencer's abort path.
+     - Context 9 passes its BUDGET inside its only tile, and ERR_STATUS[0] is set as the case expects. ``mar_seq`` then takes the overrun abort although every tile of the GEMM has started, so the GEMM is retired as BUDGET_ABORT and its stores are dropped, where the specification lets a GEMM whose last tile has started complete normally. ``mar_sched`` cannot tell which tile is the last, so the fault lies in the sequencer's abort path. The sequencer wrapper now passes a budget abort only while the sequencer is front, and the case has not been run on a simulator with that change.
+   * - ``review_d7_d8_reads_same_cycle``
+     - The case starts two background reads in one cycle and was added with the testbench fix for background operations (see Weaknesses). On a top-level simulator built before the fix it fails, with the STATUS read of context 1 checked against the CONSUMER value. No simulator with the fix could be built for this release, because the machine did not have the memory that a 32x32 build needs, so the case has not passed yet.
    * - ``fmt_switch_ctx``
      - The gap between the last k-step of one GEMM and the first of the next is 319 to 718 cycles against 64, because a GEMM is dispatched only when the sequencer is idle and then waits for its own loads.
 
@@ -48,7 +46,7 @@ Missed targets
    * - Layout
      - Only ``mar_cell`` and ``mar_pwr`` have been laid out. ``make pnr-seq``, run on the previous release's ``mar_seq``, stopped in clock-tree synthesis when hold repair reached the flow's buffer limit after 6,908 buffers, with a worst hold slack of -81 ps on paths from the ``job`` inputs straight into the job registers. Those inputs were timed from the bare clock port with a 37.5 ps minimum input delay, so they looked early by the whole insertion delay of the tree. ``syn/constraint.sdc`` now takes the port delays from the clock pin of one register of the unit, which models the engine's driving flop on the same tree, and ``make pnr-seq`` was run again with it on the sequencer before its split into stages. Clock-tree synthesis then finished with no hold violation. After global routing the worst setup slack was -62.06 ps (total -62.06 ps) with no hold violation, and detailed routing was still running, at 30% with 6,716 violations left, when this release was closed, so there is no routed result. ``make pnr-cmd`` stopped after synthesis in two attempts: 440,705 cells with the descriptor buffer in flops, then 72,830 cells with it on eight ``fakeregfile_128x64`` macros, over the 40,000-cell limit above which a unit is laid out at reduced size. No reduced-size layout of ``mar_cmd`` was made.
    * - Netlist simulation
-     - The gate testbench now checks valids, readies and other control outputs in every cycle from reset on, and each AXI4 and AXI4-Lite payload only while its valid is high, as the AXI rules require. With that check ``make gate-rtl`` passes all ten of its cases on the RTL of ``mar_top_small``. ``make gate`` was not run on this version. The netlist synthesis of the small configuration meets the same transposer check, which ``syn/feed/canonicalize.tcl`` now shortens, and the run was not started because the machine had no memory to spare before the release was closed. On the previous netlist ``gemm_31x31x31`` matched and every control output was known, and only the payloads that the old check also tested without their valid were unknown. The full-size netlist has not been simulated.
+     - ``make gate`` passes ``gemm_31x31x31`` on the synthesized netlist of ``mar_top_small`` from unknown state. Every control output is known from the eighth clock of reset on, every AXI4 and AXI4-Lite payload is known while its valid is high, and the case ends in 4,116 cycles with all 100 expected lines matching, as on the RTL. ``small_vectors_int8`` (several N tiles per block, bias and scale) passes on the netlist in the same way, in 8,356 cycles with 247 lines matching. The other cases of ``GATE_RTL_CASES`` pass on the RTL of ``mar_top_small`` only, because Icarus runs the netlist at 0.45 to 0.56 s per cycle and they take 9,116 to 153,116 cycles. No case with K chunks has been run on the netlist, and a run of ``post_int32_bias_scale`` was stopped past its reset check. The full-size netlist has not been simulated.
    * - Mutant M21
      - Survives its unit test and is waived. It is believed equivalent (an out-of-range loop iteration), but its eqy proof did not run to completion.
    * - Power at full size
@@ -80,7 +78,7 @@ Weaknesses
    * - Item
      - State
    * - Background operations of the top-level testbench
-     - Two ``after`` reads of ``review_d7_d8_nongemm_order`` whose events fired in the same cycle mixed their operands in one run: a read of CONSUMER was checked under the mask and expected value of the STATUS read. The cause in ``dv/top/mar_tb_top.sv`` was not found, and a small Verilator example of the same fork pattern kept the values apart. A fix could not be built and run in time, so the case gives its reads delays of their own and no case starts two background operations in one cycle.
+     - A fork inside a task that several threads run at once must use only variables declared in its own branch. Verilator 5.052 keeps the task arguments that a fork uses in one object per call site, and each call replaces it. The deferred doorbell in ``perform`` used ``addr`` and ``data`` that way, so a background read still waiting for its data took the address and expected value of the next background operation, which made ``review_d7_d8_nongemm_order`` check a STATUS read against the CONSUMER value. The doorbell now uses copies, and ``review_d7_d8_reads_same_cycle`` starts two reads in one cycle. A Verilator example with the same task, fork and call structure mixed the operands without the copies and kept them apart with them, but the top-level testbench with the fix has not been built and run. The 34 cases with more than one background operation were run on main's simulator, and their traces place only two operations of ``review_d7_d8_nongemm_order`` in flight together, both STATUS reads with the same mask and value, so no earlier result rests on mixed operands.
    * - Quadrant state across jobs
      - A quadrant found idle by the next GEMM is not reset again. The array holds no state across tiles, and the top-level cases pass, but no test targets it.
    * - Module size
@@ -108,7 +106,7 @@ Features not built
    * - Standby prefetch
      - ``mar_sched`` names the standby context, ``mar_cmd`` presents its decoded GEMM, and ``mar_seq`` can take it, load its first tile and hold it until its dispatch (``test-seq``), but ``mar_seq_dual`` holds one instance and does not connect the handshake, so LEAD_TIME has no effect on loads. Reviews E7 to E11 and E15 apply.
    * - Next job while the sequencer finishes
-     - ``mar_seq_dual`` holds one ``mar_seq``, so a preempting or following job waits for the previous job's drain, post-processing, stores and issued loads (review E4). A three-instance pool (front, finishing and standby instances) was built and passes its own unit test (``test-seq-dual``: 850 dispatches, 140 suspensions, 75 aborts). It writes the resume point when a job leaves the tile channel and passes a budget abort only to the front instance. It is not part of this release, because at the top level it fails cases that pass without it. Its latest version, merged with this release, ran 121 of the 195 top-level cases before the run was stopped for time: 105 passed, and ``dma_read_error`` passed where it fails without it. Thirteen cases that pass without it failed: ``abort_during_record`` (the discipline model finds tiles started after the ABORT write), ``budget_overrun_abort``, ``periodic_restart_fp``, ``periodic_restart_edf`` and the eight ``kchunk_preempt_*`` cases (a decision names no context while a context is ready), and ``decode_formats_window`` (the drain assertion of ``mar_cell``). None of these was diagnosed. Over the 576 changes of job between contexts in those cases, 264 first tiles started within 64 cycles of the running tile's end and the latest 1,545 cycles after it. The listed start-bound cases had not run when the run was stopped.
+     - ``mar_seq_dual`` holds one ``mar_seq``, so a preempting or following job waits for the previous job's drain, post-processing, stores and issued loads (review E4). A three-instance pool (front, finishing and standby instances) was built and passes its own unit test (``test-seq-dual``: 850 dispatches, 140 suspensions, 75 aborts). It writes the resume point when a job leaves the tile channel and passes a budget abort only to the front instance. It is not part of this release, because at the top level it fails cases that pass without it. Its latest version, merged with this release, ran 121 of the 195 top-level cases before the run was stopped for time: 105 passed, and ``dma_read_error`` passed where it fails without it. Thirteen cases that pass without it failed: ``abort_during_record`` (the discipline model finds tiles started after the ABORT write), ``budget_overrun_abort``, ``periodic_restart_fp``, ``periodic_restart_edf`` and the eight ``kchunk_preempt_*`` cases (a decision names no context while a context is ready), and ``decode_formats_window`` (the drain assertion of ``mar_cell``). None of these was diagnosed. Over the 576 changes of job between contexts in those cases, 264 first tiles started within 64 cycles of the running tile's end and the latest 1,545 cycles after it. The listed start-bound cases had not run when the run was stopped. A later version of the pool was run on the pool cases and on the start-bound cases of the failing list. Nine of the eleven pool cases passed, among them ``pool_s2_release_before_last_start``, ``pool_s4_budget_from_first_tile``, ``pool_s5_dropped_tiles_idle`` and ``pool_standby_replaced``, and ``review_c5_equal_keys_resume`` and ``review_e10_half_to_full`` passed as well. ``pool_s1_standby_kept`` and ``pool_third_preempts_second`` failed because the next job was not dispatched at the running job's last tile start, and ``fmt_switch_ctx`` failed on the drain assertion of ``mar_cell``. ``preempt_release_k1024``, ``review_c1_fp8_by_fp8``, ``review_c1_int8_by_fp8_and_half``, ``review_c6_two_preemptors``, ``review_e7_standby_slverr``, ``review_e9_abort_standby`` and ``review_e15_standby_dispatched`` failed because strips of other jobs were read ahead of the running job's first-tile operands, so periodic jobs started late or after their deadlines.
    * - Non-GEMM descriptors behind a GEMM
      - The specification states that a NOP, SEM_SIGNAL or SEM_WAIT waits only on its own context, its FENCE and its release, and ``mar_cmd`` executes them on its own issue path (reviews D7 and D8). The top-level cases ``review_d7_d8_nongemm_order`` and ``review_d8_signal_after_last_tile`` pass.
 

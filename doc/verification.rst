@@ -62,7 +62,7 @@ A case can place these commands in its ``prologue``, ahead of the program that `
 An event is ``cycle``, ``time``, ``tile_start``, ``tile_end``, ``dispatch``, ``record``, ``record_issue``, ``decision`` or ``doorbell``, with a context number or ``any`` and a count.
 ``record`` counts the write response of a completion record and ``record_issue`` its AW handshake.
 Events are counted from the point where ``after`` is read, and for ``defer_doorbell`` from the point where the held doorbell is reached.
-Background operations whose events fire in the same cycle are not reliable in this testbench (see the known issues), and no case has two ``after`` commands with the same event, count and delay.
+Each background operation runs in a thread of its own, so several can fire in the same cycle and then take the AXI4-Lite master in turn.
 For ``time`` the count is the time base value, as estimated by the testbench from reset and from its own writes of PRESCALER and TIME_LO.
 
 .. list-table::
@@ -186,7 +186,7 @@ Checks
      - A dispatch while the running GEMM has tiles left suspends it. The new context's key must be strictly lower, and the suspended descriptor must be dispatched again before its record. Once a decision names a strictly more urgent context, the running GEMM starts no tile more than 2 cycles later. The preempting first tile starts within 64 cycles of the latest of the running tile's end, the decision, the last read beat of its descriptor and first-tile operands, and the acknowledge of its quadrants, and within 64 cycles of the tile end alone for a ``standby`` context.
    * - Start of the next job
      - testbench (``run_cases.py``), every case
-     - Each first tile of a job that follows another job's tile is checked. Tiles belong to the last job dispatched before the cycle of their ``tile_start``, and the descriptor is the context's first GEMM without a record and with tiles left. When the previous tile was of another context, the first tile starts within 64 cycles of the latest of the running tile's end, the last decision naming the context before its dispatch, the last read beat of its descriptor slot and first-tile operands (all operand lines for a resumed job), and the acknowledge of its quadrants. For a ``standby`` context whose decision came before the running tile ended, it starts within 64 cycles of the tile end and decision alone. Within one context the next GEMM's loads follow the previous GEMM's store responses, so its first tile is held to 64 cycles from the last of its own conditions only, and the figure from the tile end is reported.
+     - Each first tile of a job that follows another job's tile is checked. Tiles belong to the last job dispatched before the cycle of their ``tile_start``, and the descriptor is the context's first GEMM whose record has not been issued at that first tile and that has tiles left. When the previous tile was of another context, the first tile starts within 64 cycles of the latest of the running tile's end, the last decision naming the context before its dispatch, the last read beat of its descriptor slot and first-tile operands (all operand lines for a resumed job), and the acknowledge of its quadrants. For a ``standby`` context whose decision came before the running tile ended, it starts within 64 cycles of the tile end and decision alone. Within one context the next GEMM's loads follow the previous GEMM's store responses, so its first tile is held to 64 cycles from the last of its own conditions only, and the figure from the tile end is reported.
    * - Abort
      - discipline model
      - A descriptor retired as SW_ABORT starts no tile more than 4 cycles after the last ABORT write to its context before its record. Each ABORT write hits the descriptor that the abort rule below names, and every SW_ABORT record is explained by some ABORT write.
@@ -540,8 +540,8 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
    * - ``release_window_fp``, ``release_window_rm``, ``release_window_edf``
      - Two periodic contexts (PERIOD 2,000 and 3,100) of short jobs, with a context of sixteen single-tile GEMMs that keeps the array busy, and no stalls on the memory channels.
      - No decision names a periodic context from its END_OF_JOB record until its next release.
-   * - ``review_d7_d8_nongemm_order``
-     - Context 1 (PRIORITY 2) runs the long job followed by a SEM_SIGNAL. During it, context 4 (PRIORITY 6) is rung with a SEM_WAIT, a NOP and a SEM_SIGNAL, and 1,000 cycles later context 2 (PRIORITY 5) with a NOP, the SEM_SIGNAL that releases the waiter, and a NOP.
+   * - ``review_d7_d8_nongemm_order``, ``review_d7_d8_reads_same_cycle``
+     - Context 1 (PRIORITY 2) runs the long job followed by a SEM_SIGNAL. During it, context 4 (PRIORITY 6) is rung with a SEM_WAIT, a NOP and a SEM_SIGNAL, and 1,000 cycles later context 2 (PRIORITY 5) with a NOP, the SEM_SIGNAL that releases the waiter, and a NOP. STATUS and CONSUMER of context 1 are read after the last record of context 4, 17 cycles apart in the first case and in the same cycle in the second.
      - Every record of contexts 2 and 4 is written while context 1 still reads as RUNNING at CONSUMER 0 (review D7).
    * - ``review_d8_signal_after_last_tile``
      - Context 1 (PRIORITY 4) runs a 64 x 32 x 1,024 GEMM followed by a SEM_SIGNAL, context 6 waits on that semaphore, and context 5 (PRIORITY 0) is rung with the long job 200 cycles into the GEMM's last tile.
@@ -553,7 +553,7 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
      - Periodic context 5 (better than both, PERIOD 12,500, LEAD_TIME 3,000) runs its first job, and at its record context 11 is rung with a 64 x 64 x 1,024 GEMM and context 12 (worse) with 16 tiles of K = 128, with 300-cycle write latency. On main's one-instance simulator the decision for the second release of context 5 came 550 cycles after the last tile of context 11 ended and 1,135 cycles before its record.
      - Context 12 is dispatched at the last tile start of context 11 without taking the standby, context 5 preempts it while context 11 still stores, within 64 cycles of the tile end, and context 12 resumes (review S1).
    * - ``pool_s2_release_before_last_start``
-     - A better context is rung 500 cycles into the third of four tiles of K = 1,024, when the last tile has been issued and not started. A worse context is ready.
+     - A better context is rung 750 cycles into the third of four half-shape tiles of K = 1,024 that share one B panel, when the last tile's A strip has landed and the tile has been issued and not started. A worse context is ready.
      - The job is preempted before its last tile, which is dropped and resumed, its result is exact, and the preemptor starts within 64 cycles of the last of its conditions (review S2).
    * - ``pool_s4_budget_from_first_tile``
      - Context 9 (BUDGET 3,000, OVERRUN_ABORT) runs one half-shape tile of K = 4,096, and context 7 (BUDGET 2,000, OVERRUN_ABORT) is dispatched at its start with a 32 x 32 x 256 GEMM.
@@ -568,10 +568,10 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
      - A better context is rung 300 cycles into the last tile of a 64 x 64 x 1,024 job, while the next job is already dispatched.
      - The running job completes with OK, the preemptor starts within 64 cycles of the last of its conditions, every result exact.
    * - ``pool_standby_replaced``
-     - Periodic context 5 (PERIOD 6,000, 32 x 32 x 512 jobs) is loading its standby first tile at 400-cycle read latency when the second job of periodic context 3 (better, released at time 5,500) is rung at time 3,600, inside LEAD_TIME 3,000.
+     - Periodic context 5 (PERIOD 22,000, 32 x 32 x 2,048 jobs) becomes the standby near time 10,120 beside the long job of context 11, with LEAD_TIME 12,000, K-contiguous B operands and 400-cycle read latency. The second job of periodic context 3 (better, released near time 19,500) is rung at time 13,000, while the standby load of context 5 is under way.
      - Context 3 becomes the standby and preempts within 64 cycles of the tile end, and the later job of context 5 is exact.
-   * - ``pool_abort_finishing``
-     - ABORT 100 cycles after the end of the last tile of a 64 x 64 x 1,024 GEMM, whose block store is slowed by 300-cycle write latency, while the next context's job runs.
+   * - ``pool_abort_finishing``, ``pool_abort_finishing_store``
+     - ABORT 100 or 250 cycles after the end of the last tile of a 64 x 64 x 1,024 GEMM, whose block store is slowed by 300-cycle write latency, while the next context's job runs. The first ABORT meets the drain before the last block's store is issued, and the second meets that store while it waits for its responses.
      - SW_ABORT, SKIPPED for the rest of the job, the next job of the context and the other context exact.
    * - ``pool_quarter_to_full_drain``
      - A quarter-shape job of 16 tiles, a full-shape job and a quarter-shape job, with power switch delays of 200 to 400 ns.
@@ -672,8 +672,22 @@ Every target takes its jobs from the same server:
    * - ``mutants``
      - ``dv/mutants/run.py`` takes one token for every mutant after the first, and the mutant's own build takes its compile jobs from the server as well.
 
-The C++ of the constructors and other run-once code (``OPT_SLOW``) is compiled with ``-O0``, and the code that runs every cycle keeps Verilator's default.
+The C++ of the constructors and other run-once code (``OPT_SLOW``) is compiled with ``-O0``.
+The code that runs every cycle (``OPT_FAST``) keeps Verilator's ``-Os``, except in the testbenches whose compile takes far longer than their run, which add ``SIM_UNOPTIMIZED`` and compile it with ``-O0`` as well:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Per-cycle code
+     - Builds
+   * - ``-O0``
+     - ``tb_mar_cmd``, ``tb_mar_regs``, ``tb_mar_sched``, and the four testbenches of ``test-array`` (cell, small array, full array, feed and array)
+   * - ``-Os``
+     - the top-level simulator and every other testbench
+
+The mutant copies build with the same rules.
 The top-level simulator is traced only in ``u_array`` and ``u_post``, the scopes that the idle check counts.
+Its value-change code (the 43 ``__Trace__<n>.cpp`` files) runs only while a case dumps, so ``dv/top/verilated_trace.mk``, which the make of the simulator reads after its generated makefile, compiles those files like the run-once code, with ``-O0`` and the run-once precompiled header.
 
 Run time
 ~~~~~~~~
@@ -682,6 +696,106 @@ The last CI run before the job server took 4,021 s on an 8-core machine.
 With the job server, ``.ci/run`` on a clean clone with an empty HOME took 37.5 minutes in all on the same machine, of which ``make -j8 JOBS=8 lint test elab mutants`` took 2,245 s while a synthesis ran beside it.
 Much of it goes to the 32x32 array, for which Verilator emits the cell's logic once per instance (about eight functions for each of the 1,024 cells).
 The array testbench alone is 144 MB of C++, and the top level holds the same array.
+
+The processor time of the test command was profiled on a clean clone of commit a6059a7 with ``make -j4 JOBS=4 lint test elab mutants`` on four cores of this shared machine, with every recipe line, including the compiler lines of Verilator's generated makefiles, timed on its own.
+The run was stopped by a shortage of memory while the top-level simulator was still compiling, so ``elab-top``, the top-level cases and the mutants were not reached.
+The figures of finished targets, in seconds of processor time (a build is verilation and C++ compile together):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Build
+     - Run
+   * - top-level simulator, the four per-cycle C++ groups at ``-Os``
+     - 1,286
+     -
+   * - top-level simulator, value-change files of the trace at ``-Os``
+     - 19.8 per file (14 of the 43 files finished)
+     -
+   * - ``test-seq`` (three testbenches)
+     - 539
+     - not reached
+   * - ``test-feed`` (two testbenches)
+     - 432
+     - 25
+   * - ``test-array-full``
+     - 408
+     - 106
+   * - ``test-cmd``
+     - 374
+     - 13
+   * - ``test-array-feed``
+     - 170
+     - 0.2
+   * - ``lint-verilator-full``
+     - 149
+     -
+   * - ``test-sched``
+     - 124
+     - 5
+   * - ``test-regs``
+     - 61
+     - 0.1
+   * - ``test-array-small``
+     - 56
+     - 0.1
+   * - ``test-dma``
+     - 38
+     - 2
+   * - every other finished unit build and run, and the rest of ``lint``
+     - 119
+     - 23
+
+The top-level cases took 5,622 s in an earlier run, of which about 290 s for each of the three benchmarks.
+``perf record`` of a benchmark on the simulator of main puts 53% of its time in the cells' ``act_sequent`` functions, which hold the cells' concurrent assertions and the register updates of their accumulator and drain arrays, and 23% in the cells' ``nba`` functions.
+Each of the 1,024 cells has its own copies of these functions, so the per-cycle code of the array alone is several megabytes.
+
+The following changes were measured one at a time, each as processor time against the same work on main:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Measured on
+     - Main
+     - Change
+   * - per-cycle code of ``tb_mar_cmd`` at ``-O0``
+     - ``make test-cmd JOBS=1``
+     - 387 s (run 13 s)
+     - 215 s (run 114 s)
+   * - per-cycle code of ``tb_mar_sched`` at ``-O0``
+     - ``make test-sched JOBS=1``
+     - 129 s (run 5 s)
+     - 89 s (run 41 s)
+   * - per-cycle code of ``tb_mar_feed_array`` at ``-O0``
+     - ``make test-array-feed JOBS=1``
+     - 170 s
+     - 81 s
+   * - per-cycle code of ``tb_mar_regs`` at ``-O0``
+     - ``make test-regs JOBS=1``
+     - 61 s
+     - 36 s
+   * - per-cycle code of the small ``tb_mar_array`` at ``-O0``
+     - ``make test-array-small JOBS=1``
+     - 56 s
+     - 38 s
+   * - value-change code of the top-level trace at ``-O0``
+     - compile of the generated files
+     - 19.8 s per file (14 files)
+     - 7.4 s per file (35 files)
+   * - value-change code of the top-level trace at ``-O0``
+     - ``idle_after_jobs``, time in the value-change functions (``perf``)
+     - 6.3 s
+     - 14.4 s
+
+The builds with a filled object cache were compared with the profile, whose cache was filled as well.
+The mutant copies gain in the same way. A mutation of the command unit changes both grouped C++ files of ``tb_mar_cmd``, so the object cache finds nothing to reuse.
+In ``make -j2 JOBS=2 mutants`` on this branch the first five command mutants took 99 s on average to build at ``-O0`` and 123 s to run until their failing seed, against the 374 s build and 13 s run of ``test-cmd`` at ``-Os`` in the profile.
+Two changes were measured and not adopted.
+``tb_mar_dma`` at ``-O0`` compiled no faster and its two seeds took 15.2 s against 1.8 s.
+With the top-level simulator's per-cycle code at ``-O2`` the largest of its four groups took 973 s to compile, against at most 530 s for a group at ``-Os``, and four cases (``gemm_sparse_k1024``, ``preempt_doorbell_k1024``, ``shape_full_int8``, ``gemm_100x70x45``) took 95.0 s against 96.7 s, within the noise of the shared machine.
+``-O1`` compiled the command unit's C++ as slowly as ``-Os`` (about 26 s for each of its eight largest files, against 9 s at ``-O0``).
 
 The C++ of the array testbench shows three reasons why the cell's functions are not shared between instances:
 
@@ -810,32 +924,80 @@ The other blocks have no layout configuration yet.
 Netlist simulation
 ~~~~~~~~~~~~~~~~~~
 
-``make gate`` runs one top-level case on the synthesized netlist of ``mar_top_small`` (small configuration, 4x4 array), outside the per-landing CI.
+``make gate`` runs the gate testbench on the synthesized netlist of ``mar_top_small`` (small configuration, 4x4 array, four contexts) and on its RTL, outside the per-landing CI.
 ``gate-synth`` synthesizes ``mar_cell`` once with ``syn/cell/config.mk`` and the rest of ``mar_top_small`` with ``syn/top/config_small.mk``, in which the cell is a black box and the RAM wrappers map to the fakeram and fakeregfile macros (``MAR_FAKERAM``).
-Because this netlist is only simulated, abc maps it with its area script.
+Because this netlist is only simulated, abc maps it with its area script. A first synthesis with the delay script was stopped when the machine ran out of memory after 62 minutes, while abc was still mapping the first transposer.
 ``gate-case`` expands the case (``GATE_CASE``, ``gemm_31x31x31`` by default) with the reference model and runs the top-level driver ``dv/top/mar_tb_driver.c`` ahead of the simulation, which writes its register operations and descriptor words into ``ops.txt``.
 A case that needs triggers, a reset, the Q-channel or an idle window is refused.
 
 The testbench ``dv/gate/tb_mar_gate.sv`` replays ``ops.txt`` over AXI4-Lite and serves the AXI4 master from an in-order memory with a 12-cycle latency and seeded stalls on every channel.
 Each power request is acknowledged three cycles after it.
 Memory is compared with ``expect.hex`` under its masks, and a write outside the output fails.
-The same testbench runs under Icarus on the netlist with the ASAP7 RVT cell models and the macro models in ``dv/ram`` (``gate-sim``), and under Verilator on the RTL of ``mar_top_small`` (``gate-rtl``), so a fault of the netlist can be told from one of the small configuration.
+The same testbench runs under Icarus on the netlist with the ASAP7 RVT cell models and the macro models in ``dv/ram`` (``gate-sim``, one case per run), and under Verilator on the RTL of ``mar_top_small`` (``gate-rtl``, the ten cases of ``GATE_RTL_CASES``), so a fault of the netlist can be told from one of the small configuration.
+The Icarus image is built once for each netlist and is reused by every case.
 
 Icarus starts every flop, latch and macro word unknown, so ``gate-sim`` is also the reset check.
 The inputs are idle with ``qreq_n`` high and ``rst_n`` low for eight clocks.
-Every output bit must be known at the eighth edge in reset and 16 cycles after its release.
-While the case runs, the AXI and AXI4-Lite handshakes, the interrupt lines, the Q-channel outputs and ``pwr_req`` must stay known, and so must the payload of every valid transfer.
+From the eighth edge in reset to the end of the case, the AXI4 and AXI4-Lite valids and readies, ``irq``, ``irq_err``, the Q-channel outputs, ``pwr_req`` and ``trace`` must be known in every cycle.
+Each AXI4 and AXI4-Lite payload must be known while its valid is high, and write data only in its strobed bytes.
+A run prints ``reset ... outputs known`` when no check has failed 16 cycles after the release of reset, and it passes when that line is printed, no check fails to the end of the case and memory matches.
 
-``make gate`` is not part of CI, because the synthesis of ``mar_top_small`` alone takes 30 minutes on two cores.
+``make gate`` is not part of CI, because the synthesis of ``mar_top_small`` alone takes about 30 minutes on two cores.
 
-Measured on this machine with ``JOBS=2`` while it was shared: ``gate-rtl`` passes ``gemm_31x31x31`` on the RTL (4,036 cycles).
-``gate-synth`` took 185 s and 0.2 GB for ``mar_cell`` and 1,803 s and 2.4 GB for ``mar_top_small``, about 470,000 cell instances, most of them in the two feed transposers.
-A first synthesis with abc's delay script was stopped when the machine ran out of memory after 62 minutes, while abc was still mapping the first transposer.
-The Icarus build took 101 s and 6.0 GB.
-On the netlist, ``gemm_31x31x31`` ran to its end in 4,036 cycles, the same count as on the RTL, with every register read, interrupt check and all 100 expected lines matching.
-``gate-sim`` fails on the reset check.
-Every valid and ready output is known in reset and after it, so the control outputs leave reset known, but the read data and response of ``s_axil_rsp`` and the address and data payloads of ``m_axi_req`` are still unknown eight clocks into reset and 16 cycles after it.
-The Icarus run took 1,294 s and 2.2 GB.
+The figures below were measured with ``JOBS=2`` on this machine while it was shared with other builds, at a load average of 10 to 15.
+``gate-synth`` took 84 s and 0.2 GB for ``mar_cell`` and 1,654 s and 2.3 GB for ``mar_top_small``, which has 459,780 cell instances with each of the 16 array cells counted as one. The cell netlist has 5,542 cells.
+The Icarus build took 91 s and 5.9 GB, and a netlist run holds 2.2 GB.
+The netlist runs overlapped for part of their time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - RTL (``gate-rtl``)
+     - Netlist (``gate-sim``)
+     - Netlist run time
+   * - ``gemm_31x31x31``
+     - pass, 4,116 cycles
+     - pass, 4,116 cycles, 100 lines match
+     - 2,318 s
+   * - ``small_vectors_int8``
+     - pass, 8,356 cycles
+     - pass, 8,356 cycles, 247 lines match
+     - 3,770 s
+   * - ``post_int32_bias_scale``
+     - pass, 9,116 cycles
+     - stopped, no check failed before
+     - 494 s
+   * - ``small_vectors_kchunk``
+     - pass, 67,756 cycles
+     - not run
+     -
+   * - ``small_vectors_fp8``
+     - pass, 23,656 cycles
+     - not run
+     -
+   * - ``post_int8_all``
+     - pass, 27,176 cycles
+     - not run
+     -
+   * - ``post_int8_scale``
+     - pass, 51,196 cycles
+     - not run
+     -
+   * - ``shape_quarter_int8``
+     - pass, 153,116 cycles
+     - not run
+     -
+   * - ``gemm_100x70x45``
+     - pass, 24,196 cycles
+     - not run
+     -
+   * - ``int4_odd_k``
+     - pass, 18,816 cycles
+     - not run
+     -
+
+The netlist runs at 0.45 to 0.56 s per cycle in Icarus on this machine, so the longer cases were not run on it. The run of ``post_int32_bias_scale`` was stopped after 494 s, past its reset check, because it could not finish before this release was closed.
 The full-size netlist has not been simulated.
 
 Not covered
@@ -845,6 +1007,7 @@ The power comparison is measured outside this testbench.
 The point at which an abort takes effect is named by each case, not derived, and a budget abort is derived only for the first GEMM of a job.
 Every case of the suite was run on this release on the simulator of a clean-clone ``.ci/run``, with ``dv/top/run_cases.py`` and eight jobs, since that run stopped on two mutant rows before it had started most cases. Every case passes except those of ``dv/xfail.txt``, which fail as listed there. The list was brought to that run: ``abort_during_record`` was added for the start check within one context, and ``abort_blocked_wait``, which passed, was taken off.
 Over that run the start check saw 984 changes of job between contexts, 86 to 9,933 cycles from the running tile's end and 1 to 116 cycles from the last of the job's conditions, and 275 starts within one context, 1 to 438 cycles from the last of the job's own conditions.
+The 116 and 438-cycle figures came from a fault of the start check, which named the descriptor at the dispatch. After a GEMM was retired as DMA_ERROR (``dma_read_error``) or aborted after its dispatch (``abort_during_record``), the next GEMM's first tile was measured against the conditions of the retired one. The check now names the descriptor at the first tile, the discipline model no longer takes such a dispatch for a resumption of the aborted GEMM, and with both changes those two cases pass on main's simulator, 22 and 33 cycles from the last of the conditions.
 The start check does not apply the specification's relaxed bound for a preemption that follows another before the first preempted job has finished, because the trace shows no write response of a suspended job's stores. A ``standby`` start in such a chain is held to 64 cycles from the running tile's end, which is stricter than the specification, and a failure there must be read against that rule.
 The W handshake of ``abort_at_dispatch`` can be placed at ``trace.dispatch_valid`` or later, but not before it, so an ABORT in a dispatch handshake that precedes ``trace.dispatch_valid`` is not reached.
 The count that a job saves at a suspension ends at the preemptor's first tile start, which the specification does not bound, so ``review_e6_overrun_at_resume`` places its budget 1,440 cycles or more inside the resumed tile and the overrun at the exact cycle of a resumption is not reached.
