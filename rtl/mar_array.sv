@@ -38,6 +38,7 @@ module mar_array
   localparam int unsigned GroupRows = (QuadDim < 4) ? QuadDim : 4;
   localparam int unsigned QuadGroups = QuadDim / GroupRows;
   localparam int unsigned Groups = QUADS * QuadGroups;
+  localparam int unsigned QuadCols = 2;
 
   // cycles from the edge port to a captured sum, and from a drain issue to the cells
   localparam int unsigned EdgeStages = 1;
@@ -267,21 +268,30 @@ module mar_array
     end
   end
 
-  // distribution, first level per quadrant
-  logic [QUADS-1:0] shift_l1_q;
-  logic [QUADS-1:0] slot_l1_q;
-  logic             push_q;
+  // distribution, first level per row group
+  //
+  // The copies have the same inputs, so keep stops synthesis from merging them back into one
+  // register that drives every cell.
+  logic [Groups-1:0] group_shift_q;
+  logic [Groups-1:0] group_slot_q;
+  logic              push_q;
+
+  for (genvar g = 0; g < Groups; g++) begin : g_group_drain
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        group_shift_q[g] <= 1'b0;
+        group_slot_q[g]  <= 1'b0;
+      end else begin
+        group_shift_q[g] <= drain_issue;
+        group_slot_q[g]  <= drain_ptr_q;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      shift_l1_q <= '0;
-      slot_l1_q  <= '0;
-      push_q     <= 1'b0;
-    end else begin
-      shift_l1_q <= {QUADS{drain_issue}};
-      slot_l1_q  <= {QUADS{drain_ptr_q}};
-      push_q     <= shift_l1_q[0];
-    end
+    if (!rst_n) push_q <= 1'b0;
+    else push_q <= group_shift_q[0];
   end
 
   // quadrant clocks and resets
@@ -301,23 +311,25 @@ module mar_array
     );
   end
 
-  // row groups, second level of distribution
+  // row groups, and the second level of distribution per row of a quadrant
   logic [Groups-1:0] group_active;
   logic [Groups-1:0] group_active_q;
   logic              group_clk      [Groups];
-  logic              group_shift    [Groups];
-  logic              group_slot     [Groups];
+  logic              row_drain_shift[   Dim] [QuadCols];
+  logic              row_drain_slot [   Dim] [QuadCols];
+  logic              row_reset_n    [   Dim] [QuadCols];
 
   for (genvar g = 0; g < Groups; g++) begin : g_group
     localparam int unsigned Quad = g / QuadGroups;
+    localparam int unsigned Half = Quad % QuadCols;
     localparam int unsigned Row0 = ((Quad >= 2) ? QuadDim : 0) + (g % QuadGroups) * GroupRows;
-    localparam int unsigned Col0 = (Quad % 2 == 1) ? QuadDim : 0;
+    localparam int unsigned Col0 = (Half == 1) ? QuadDim : 0;
     localparam int unsigned Entry = Row0 + Col0 - ((Quad == 0) ? 0 : QuadDim);
     localparam int unsigned WindowLo = Entry + EdgeStages - 1;
     localparam int unsigned WindowHi = Entry + GroupRows + QuadDim + EdgeStages + CellStages - 4;
 
-    logic shift_q;
-    logic slot_q;
+    logic [GroupRows-1:0] shift_q;
+    logic [GroupRows-1:0] slot_q;
 
     // a k-step entering the quadrant needs this group's clock in a window of later cycles
     assign group_active[g] = |valid_seen[Quad][WindowHi:WindowLo];
@@ -327,25 +339,55 @@ module mar_array
       else group_active_q[g] <= group_active[g];
     end
 
-    always_ff @(posedge quad_clk[Quad] or negedge quad_reset_n[Quad]) begin
-      if (!quad_reset_n[Quad]) begin
-        shift_q <= 1'b0;
-        slot_q  <= 1'b0;
-      end else begin
-        shift_q <= shift_l1_q[Quad];
-        slot_q  <= slot_l1_q[Quad];
+    // Every synchronizer of the quadrant releases two cycles after rst_n and quad_rst_n are both
+    // high, so a k-step may enter the quadrant from the cycle after that. mar_pwr reports the
+    // quadrant on only two cycles after it raises quad_rst_n.
+    //
+    // The reset also passes around each synchronizer. In simulation a reset that is low from
+    // time zero clears the synchronizer only at its first clock edge, and the cells would
+    // otherwise start out of reset with random state until then.
+    logic group_sync_n;
+    logic group_reset_n;
+
+    mar_reset_sync u_reset_sync (
+        .clk       (clk),
+        .rst_n     (quad_reset_n[Quad]),
+        .rst_sync_n(group_sync_n)
+    );
+
+    assign group_reset_n = group_sync_n && quad_reset_n[Quad];
+
+    for (genvar r = 0; r < GroupRows; r++) begin : g_row
+      logic row_sync_n;
+
+      (* keep *)
+      always_ff @(posedge quad_clk[Quad] or negedge group_reset_n) begin
+        if (!group_reset_n) begin
+          shift_q[r] <= 1'b0;
+          slot_q[r]  <= 1'b0;
+        end else begin
+          shift_q[r] <= group_shift_q[g];
+          slot_q[r]  <= group_slot_q[g];
+        end
       end
+
+      mar_reset_sync u_cell_reset_sync (
+          .clk       (clk),
+          .rst_n     (quad_reset_n[Quad]),
+          .rst_sync_n(row_sync_n)
+      );
+
+      assign row_reset_n[Row0+r][Half] = row_sync_n && quad_reset_n[Quad];
+      assign row_drain_shift[Row0+r][Half] = shift_q[r];
+      assign row_drain_slot[Row0+r][Half] = slot_q[r];
     end
 
     mar_clock_gate u_clock_gate (
         .clk    (clk),
-        .en     ((quad_clk_en[Quad] && (group_active_q[g] || shift_q)) || !rst_n),
+        .en     ((quad_clk_en[Quad] && (group_active_q[g] || (|shift_q))) || !rst_n),
         .test_en(1'b0),
         .gclk   (group_clk[g])
     );
-
-    assign group_shift[g] = shift_q;
-    assign group_slot[g]  = slot_q;
   end
 
   // cells
@@ -361,6 +403,7 @@ module mar_array
     for (genvar j = 0; j < Dim; j++) begin : g_col
       localparam int unsigned Quad = ((i >= QuadDim) ? 2 : 0) + ((j >= QuadDim) ? 1 : 0);
       localparam int unsigned Group = Quad * QuadGroups + (i % QuadDim) / GroupRows;
+      localparam int unsigned Half = Quad % QuadCols;
 
       // an isolated quadrant drives zeros across its boundary
       if (j == 0) begin : g_a_edge
@@ -393,7 +436,7 @@ module mar_array
 
       mar_cell u_cell (
           .clk        (group_clk[Group]),
-          .rst_n      (quad_reset_n[Quad]),
+          .rst_n      (row_reset_n[i][Half]),
           .a_in       (a_in[i][j].opd),
           .a_in_valid (a_in[i][j].valid),
           .a_in_first (a_in[i][j].first),
@@ -410,8 +453,8 @@ module mar_array
           .a_out_slot (a_out[i][j].slot),
           .a_out_mode (a_out[i][j].mode),
           .b_out      (b_out[i][j]),
-          .drain_shift(group_shift[Group]),
-          .drain_slot (group_slot[Group]),
+          .drain_shift(row_drain_shift[i][Half]),
+          .drain_slot (row_drain_slot[i][Half]),
           .drain_in   (sum_in[i][j]),
           .drain_out  (sum_out[i][j])
       );
@@ -555,7 +598,32 @@ module mar_array
   ));
   assert property (@(posedge clk) disable iff (!rst_n) push_q |-> push_ready);
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(credit_q) + 32'(fifo_count) + 32'(shift_l1_q[0]) + 32'(push_q) == DrainDepth);
+      32'(credit_q) + 32'(fifo_count) + 32'(group_shift_q[0]) + 32'(push_q) == DrainDepth);
+
+  // drain controls reach every row of a clocked group two cycles after issue
+  for (genvar g = 0; g < Groups; g++) begin : g_copy_check
+    localparam int unsigned Quad = g / QuadGroups;
+
+    logic clocked_q;
+    logic shift_q;
+    logic slot_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        clocked_q <= 1'b0;
+        shift_q   <= 1'b0;
+        slot_q    <= 1'b0;
+      end else begin
+        clocked_q <= quad_clk_en[Quad] && g_group[g].group_reset_n;
+        shift_q   <= group_shift_q[g];
+        slot_q    <= group_slot_q[g];
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        clocked_q |-> g_group[g].shift_q == {GroupRows{shift_q}}
+        && g_group[g].slot_q == {GroupRows{slot_q}});
+  end
 
   // quadrants
   for (genvar q = 0; q < QUADS; q++) begin : g_quad_check

@@ -1,6 +1,6 @@
 ARRAY_BUILD := $(BUILD)/array
 CELL_RTL    := rtl/mar_pkg.sv rtl/mar_fp8_mul.sv rtl/mar_cell_fp_add.sv rtl/mar_cell.sv
-ARRAY_RTL   := rtl/mar_pkg.sv rtl/mar_clock_gate.sv rtl/mar_fifo.sv rtl/mar_fp8_mul.sv \
+ARRAY_RTL   := rtl/mar_pkg.sv rtl/mar_clock_gate.sv rtl/mar_fifo.sv rtl/mar_reset_sync.sv rtl/mar_fp8_mul.sv \
                rtl/mar_cell_fp_add.sv rtl/mar_cell.sv rtl/mar_array.sv
 FP_MODEL    := dv/array/mar_fp_model.c
 ARRAY_RUN   := +verilator+rand+reset+2

@@ -1,7 +1,7 @@
 POWER_BUILD   := $(abspath $(BUILD))/power
 POWER_DIM     ?= 8
 POWER_SEED    ?= 1
-POWER_RTL     := rtl/mar_pkg.sv rtl/mar_clock_gate.sv rtl/mar_fifo.sv rtl/mar_fp8_mul.sv rtl/mar_cell_fp_add.sv rtl/mar_cell.sv \
+POWER_RTL     := rtl/mar_pkg.sv rtl/mar_clock_gate.sv rtl/mar_fifo.sv rtl/mar_reset_sync.sv rtl/mar_fp8_mul.sv rtl/mar_cell_fp_add.sv rtl/mar_cell.sv \
                  rtl/mar_array.sv dv/power/mar_array_power.sv
 POWER_CELLS    = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 POWER_CELL    := $(POWER_BUILD)/cell/results/asap7/mar_cell/base/1_2_yosys.v

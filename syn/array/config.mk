@@ -4,7 +4,7 @@ export DESIGN_NAME = mar_array
 export DESIGN_NICKNAME = mar_array
 export PLATFORM = asap7
 
-export VERILOG_FILES = $(addprefix $(MAR_ROOT)/rtl/,mar_pkg.sv mar_fifo.sv mar_clock_gate.sv mar_fp8_mul.sv mar_cell_fp_add.sv mar_cell.sv mar_array.sv)
+export VERILOG_FILES = $(addprefix $(MAR_ROOT)/rtl/,mar_pkg.sv mar_fifo.sv mar_clock_gate.sv mar_reset_sync.sv mar_fp8_mul.sv mar_cell_fp_add.sv mar_cell.sv mar_array.sv)
 export VERILOG_DEFINES = -DSYNTHESIS -DMAR_ASAP7_ICG
 export SDC_FILE = $(MAR_ROOT)/syn/constraint.sdc
 
@@ -13,6 +13,11 @@ export SYNTH_ARGS = -noabc
 
 # The cells are left as black boxes and timed from the model of the synthesized cell.
 export SYNTH_BLACKBOXES = mar_cell
+
+# Each reset synchronizer drives one row of a quadrant. The copies have the same inputs, and
+# synthesis would merge them into one register for the whole quadrant unless they stay blocks.
+export SYNTH_KEEP_MODULES = mar_reset_sync
+
 export ADDER_MAP_FILE :=
 export CORNER = WC
 

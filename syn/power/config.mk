@@ -8,6 +8,7 @@ export PLATFORM = asap7
 export VERILOG_FILES = $(MAR_ROOT)/rtl/mar_pkg.sv \
                        $(MAR_ROOT)/rtl/mar_clock_gate.sv \
                        $(MAR_ROOT)/rtl/mar_fifo.sv \
+                       $(MAR_ROOT)/rtl/mar_reset_sync.sv \
                        $(MAR_ROOT)/rtl/mar_fp8_mul.sv \
                        $(MAR_ROOT)/rtl/mar_cell_fp_add.sv \
                        $(MAR_ROOT)/rtl/mar_cell.sv \
