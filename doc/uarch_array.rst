@@ -17,7 +17,7 @@ Tiles use the two drain registers in turn, so one tile can drain while the next 
    a_valid--> [Q2      ][Q3      ]         (top edge, 4 rows)
    (left edge registers)
 
-The array also contains the edge registers, the drain controller, the shift distribution, one clock gate per quadrant and one per row group (four rows of a quadrant, 16 in all).
+The array also contains the edge registers, the drain controller, the shift distribution, one clock gate per quadrant and one per row group (four rows of a quadrant, 16 in all), and the reset synchronizers of the quadrants.
 It computes INT8 x INT8, INT8 x INT4, INT4 x INT4 and FP8 x FP8 with FP32 accumulation.
 INT8 x INT4 runs on the INT8 path with B sign-extended by the feed.
 The format travels with every k-step, so tiles of different formats follow each other without draining the array.
@@ -186,6 +186,11 @@ The worst slack is +528 ps, on the path from the FP32 adder register through the
 The cell has 5,542 standard cells (643 um^2), 301 of them flops.
 This is synthesis timing with ideal clocks, before placement.
 
+``make synth-array`` synthesizes the array with ``mar_cell`` as a black box and times it from a Liberty model of the synthesized cell, which the same target writes first.
+In the model a cell's ``drain_slot`` pin loads 2.46 fF, ``drain_shift`` 0.51 fF and ``rst_n`` 27.7 fF, and ``rst_n`` has no recovery arc.
+Synthesis does not buffer a net whose loads are cell pins, so the array limits every register and reset net into the cells to one row of a quadrant (16 cells).
+The result of the run is given in the known issues.
+
 Drain
 -----
 
@@ -199,7 +204,9 @@ Tiles drain in the order of their last tags.
 
 A shift moves the selected drain register of every cell one row up.
 The top row's values are written into a four-row buffer, and row 31 takes in zeros.
-The shift and its register select reach the cells two cycles after issue (``TreeStages``), through one register per quadrant and one per row group, so no control signal fans out to all 1,024 cells in one cycle.
+The shift and its register select reach the cells two cycles after issue (``TreeStages``), through one register per row group on the ungated clock and one register per row of a quadrant on the quadrant clock.
+Each register of the second level drives the 16 cells of one row of a quadrant.
+The copies of both levels have the same inputs and carry the ``keep`` attribute, because synthesis would otherwise merge them into one register.
 The timer accounts for this latency, so the first shift meets the cells in the cycle after the last cell has captured its sum.
 
 The controller issues a shift only while it holds a credit for a buffer row.
@@ -228,6 +235,12 @@ Synthesis can map the enables to clock gates.
 In Verilator, a version of the integer cell with six ``mar_clock_gate`` instances ran the 32 x 32 testbench 2.6 times slower (8.56 s against 3.24 s for 5,721 cycles) and built 6.5 times slower (570 s against 88 s).
 
 ``quad_rst_n`` resets the control flops of a quadrant's cells and distribution registers, together with ``rst_n``.
+The reset asserts asynchronously and is released through ``mar_reset_sync`` instances on the ungated clock, one for the cells of each row of the quadrant (16 cells) and one for the distribution registers of each row group.
+Every synchronizer of a quadrant therefore releases in the same cycle, two cycles after ``rst_n`` and ``quad_rst_n`` are both high.
+A k-step may enter the quadrant from the next cycle, since it reaches its first cell two cycles after it enters the port.
+``mar_pwr`` reports a quadrant on two cycles after it raises ``quad_rst_n``, and the sequencer dispatches a tile only to quadrants that are on.
+The reset also bypasses each synchronizer through an AND gate, because in simulation a reset that is low from time zero would clear the synchronizer only at its first clock edge.
+Synthesis keeps ``mar_reset_sync`` as a block (``SYNTH_KEEP_MODULES`` in ``syn/array/config.mk``), since the synchronizers of a quadrant have the same inputs and would otherwise be merged.
 While ``rst_n`` is low, every quadrant and row-group gate is open whatever ``quad_clk_en`` says.
 A reset that is low from time zero has no falling edge, and in simulation it would then never reach flops whose clock is held off, so quadrants that are switched off through reset would power up with their initial valid and shift flags.
 Opening the gates costs clock power only for the few cycles of reset, during which every flop is held.
@@ -254,6 +267,8 @@ Assertions
    * - ``drain_valid`` with ``drain_ready`` low holds the row stable, and the buffer is never written full.
      - ``mar_array``
    * - Credits, buffered rows and shifts in flight always add up to four.
+     - ``mar_array``
+   * - In a clocked group out of reset, every row register holds the shift and select of its row group's register one cycle earlier.
      - ``mar_array``
    * - A busy quadrant is clocked, out of reset and not isolated.
      - ``mar_array``
