@@ -240,7 +240,7 @@ Every synchronizer of a quadrant therefore releases in the same cycle, two cycle
 A k-step may enter the quadrant from the next cycle, since it reaches its first cell two cycles after it enters the port.
 ``mar_pwr`` reports a quadrant on two cycles after it raises ``quad_rst_n``, and the sequencer dispatches a tile only to quadrants that are on.
 The reset also bypasses each synchronizer through an AND gate, because in simulation a reset that is low from time zero would clear the synchronizer only at its first clock edge.
-Synthesis keeps ``mar_reset_sync`` as a block (``SYNTH_KEEP_MODULES`` in ``syn/array/config.mk``), since the synchronizers of a quadrant have the same inputs and would otherwise be merged.
+Every synchronizer instance carries ``keep_hierarchy``, because the synchronizers of a quadrant have the same inputs and synthesis would otherwise merge them.
 While ``rst_n`` is low, every quadrant and row-group gate is open whatever ``quad_clk_en`` says.
 A reset that is low from time zero has no falling edge, and in simulation it would then never reach flops whose clock is held off, so quadrants that are switched off through reset would power up with their initial valid and shift flags.
 Opening the gates costs clock power only for the few cycles of reset, during which every flop is held.

@@ -349,6 +349,7 @@ module mar_array
     logic group_sync_n;
     logic group_reset_n;
 
+    (* keep_hierarchy *)
     mar_reset_sync u_reset_sync (
         .clk       (clk),
         .rst_n     (quad_reset_n[Quad]),
@@ -371,6 +372,7 @@ module mar_array
         end
       end
 
+      (* keep_hierarchy *)
       mar_reset_sync u_cell_reset_sync (
           .clk       (clk),
           .rst_n     (quad_reset_n[Quad]),

@@ -14,10 +14,6 @@ export SYNTH_ARGS = -noabc
 # The cells are left as black boxes and timed from the model of the synthesized cell.
 export SYNTH_BLACKBOXES = mar_cell
 
-# Each reset synchronizer drives one row of a quadrant. The copies have the same inputs, and
-# synthesis would merge them into one register for the whole quadrant unless they stay blocks.
-export SYNTH_KEEP_MODULES = mar_reset_sync
-
 export ADDER_MAP_FILE :=
 export CORNER = WC
 
