@@ -39,6 +39,8 @@ module mar_array
   localparam int unsigned QuadGroups = QuadDim / GroupRows;
   localparam int unsigned Groups = QUADS * QuadGroups;
   localparam int unsigned QuadCols = 2;
+  localparam int unsigned RowParts = 2;
+  localparam int unsigned PartCells = QuadDim / RowParts;
 
   // cycles from the edge port to a captured sum, and from a drain issue to the cells
   localparam int unsigned EdgeStages = 1;
@@ -315,9 +317,9 @@ module mar_array
   logic [Groups-1:0] group_active;
   logic [Groups-1:0] group_active_q;
   logic              group_clk      [Groups];
-  logic              row_drain_shift[   Dim] [QuadCols];
-  logic              row_drain_slot [   Dim] [QuadCols];
-  logic              row_reset_n    [   Dim] [QuadCols];
+  logic              row_drain_shift[   Dim] [QuadCols*RowParts];
+  logic              row_drain_slot [   Dim] [QuadCols*RowParts];
+  logic              row_reset_n    [   Dim] [         QuadCols];
 
   for (genvar g = 0; g < Groups; g++) begin : g_group
     localparam int unsigned Quad = g / QuadGroups;
@@ -328,8 +330,8 @@ module mar_array
     localparam int unsigned WindowLo = Entry + EdgeStages - 1;
     localparam int unsigned WindowHi = Entry + GroupRows + QuadDim + EdgeStages + CellStages - 4;
 
-    logic [GroupRows-1:0] shift_q;
-    logic [GroupRows-1:0] slot_q;
+    logic [GroupRows-1:0][RowParts-1:0] shift_q;
+    logic [GroupRows-1:0][RowParts-1:0] slot_q;
 
     // a k-step entering the quadrant needs this group's clock in a window of later cycles
     assign group_active[g] = |valid_seen[Quad][WindowHi:WindowLo];
@@ -361,15 +363,21 @@ module mar_array
     for (genvar r = 0; r < GroupRows; r++) begin : g_row
       logic row_sync_n;
 
-      (* keep *)
-      always_ff @(posedge quad_clk[Quad] or negedge group_reset_n) begin
-        if (!group_reset_n) begin
-          shift_q[r] <= 1'b0;
-          slot_q[r]  <= 1'b0;
-        end else begin
-          shift_q[r] <= group_shift_q[g];
-          slot_q[r]  <= group_slot_q[g];
+      // the select loads a cell pin with 2.5 fF, so one register serves half a row
+      for (genvar p = 0; p < RowParts; p++) begin : g_part
+        (* keep *)
+        always_ff @(posedge quad_clk[Quad] or negedge group_reset_n) begin
+          if (!group_reset_n) begin
+            shift_q[r][p] <= 1'b0;
+            slot_q[r][p]  <= 1'b0;
+          end else begin
+            shift_q[r][p] <= group_shift_q[g];
+            slot_q[r][p]  <= group_slot_q[g];
+          end
         end
+
+        assign row_drain_shift[Row0+r][Half*RowParts+p] = shift_q[r][p];
+        assign row_drain_slot[Row0+r][Half*RowParts+p]  = slot_q[r][p];
       end
 
       (* keep_hierarchy *)
@@ -380,8 +388,6 @@ module mar_array
       );
 
       assign row_reset_n[Row0+r][Half] = row_sync_n && quad_reset_n[Quad];
-      assign row_drain_shift[Row0+r][Half] = shift_q[r];
-      assign row_drain_slot[Row0+r][Half] = slot_q[r];
     end
 
     mar_clock_gate u_clock_gate (
@@ -406,6 +412,7 @@ module mar_array
       localparam int unsigned Quad = ((i >= QuadDim) ? 2 : 0) + ((j >= QuadDim) ? 1 : 0);
       localparam int unsigned Group = Quad * QuadGroups + (i % QuadDim) / GroupRows;
       localparam int unsigned Half = Quad % QuadCols;
+      localparam int unsigned Part = Half * RowParts + (j % QuadDim) / PartCells;
 
       // an isolated quadrant drives zeros across its boundary
       if (j == 0) begin : g_a_edge
@@ -455,8 +462,8 @@ module mar_array
           .a_out_slot (a_out[i][j].slot),
           .a_out_mode (a_out[i][j].mode),
           .b_out      (b_out[i][j]),
-          .drain_shift(row_drain_shift[i][Half]),
-          .drain_slot (row_drain_slot[i][Half]),
+          .drain_shift(row_drain_shift[i][Part]),
+          .drain_slot (row_drain_slot[i][Part]),
           .drain_in   (sum_in[i][j]),
           .drain_out  (sum_out[i][j])
       );
@@ -623,8 +630,8 @@ module mar_array
     end
 
     assert property (@(posedge clk) disable iff (!rst_n)
-        clocked_q |-> g_group[g].shift_q == {GroupRows{shift_q}}
-        && g_group[g].slot_q == {GroupRows{slot_q}});
+        clocked_q |-> g_group[g].shift_q == {(GroupRows * RowParts) {shift_q}}
+        && g_group[g].slot_q == {(GroupRows * RowParts) {slot_q}});
   end
 
   // quadrants
