@@ -44,7 +44,7 @@ Missed targets
    * - Coverage
      - ``make coverage`` was run on this release without the top-level cases and only on the units it does not change (``make coverage COVERAGE_TOP=0``), so the total and the plan points are not known, and sched, cmd, seq, post and top were not measured. Every measured unit is above 90% for lines and branches except the common wrappers, at 73.0% of lines and 85.7% of branches, because ``mar_sync`` and ``mar_reset_sync`` are instantiated only in ``mar_top`` and no unit test reaches them. Never reached: those two modules, the read-back of DISCIPLINE, STATUS, IRQ_ENABLE and ERR_ENABLE and two default arms in ``mar_regs``, the default arms of a state ``case`` in ``mar_feed``, ``mar_feed_fetch`` and ``mar_pwr``, and the age-limit ``else`` arm in ``mar_spad``.
    * - Timing closure
-     - ``make synth-spad`` meets the slow corner with +58.90 ps at 123,998 cells and 64 macros. Its worst path runs from a request input through the bank arbiter to ``req_ready`` without a register, so in the engine it joins the requestor logic on both sides and must be timed by ``make synth``. ``make synth-pwr`` meets it with +624.01 ps at 454 cells, and the cell model of ``mar_cell`` has +528.43 ps inside the cell. ``make synth-seq`` meets it with +259.51 ps at 34,951 cells on the sequencer split into stages, and ``make synth-regs`` gave +563.68 ps at 77,619 cells in an earlier run. ``make synth-sched`` met it with +39.75 ps on the version before the drain bits, and the rebuilt scheduler, whose EDF choice compares every context's deadline in two stages, misses it by 471.45 ps at 240,926 cells (``make synth-sched``). The worst path starts at a context's period register (``period[215]``), passes 48 gates of key arithmetic and compares, and ends in the candidate register of the decision's first stage (``u_decide.cand_base_q``). It has not been pipelined. An earlier run of the same target under a load average of 35 to 45 was stopped in the ABC mapping after 80 minutes. ``make synth-cmd`` on the split ``mar_cmd`` gives 73,093 cells (8 macros) and misses the slow corner by 124.01 ps. The worst path runs from the ``prod_idx`` input through the compare with each context's fetch index, the fetch arbiter of ``mar_cmd_port`` and the increment of ``fetch_idx_q``, and the next two paths end in ``fetch_idx_q`` and the port's index register in the same way. Registering the compare was tried once and gave -155.69 ps at 73,700 cells, because synthesis merged the increment into the registered compare and put the arbiter ahead of it again, so that change was taken back. ``make synth-feed`` and ``make synth-post`` were started on this version and had not finished when the release was closed, on a machine whose memory was taken by other builds. ``synth-dma`` was not run. ``make synth-array`` missed with -2,523.48 ps at 30,507 cells (the array without its cells) on the previous structure, in which one drain slot register drove the drain select of a whole row group through an unbuffered inverter of 4,030 ps and each quadrant reset drove every cell of the quadrant, with -23,773 ps on reset recovery. The drain shift and select now pass a register per row of a quadrant, and every row has its own reset synchronizer, so a register or reset net drives at most 16 cells. This structure has not been synthesized, because the machine had no memory to spare for the run before the release was closed. In the cell model every cell's ``rst_n`` pin loads 27.7 fF and has no recovery arc, so the 16-cell reset net of a row (443 fF) is not timed before placement and must be buffered there. Its first timing run stopped on the parameters that the frontend writes on black-box cell instances, which are now removed again. The whole engine has no figure, so no path between units or at the array edge has been timed. A single Yosys run over the whole engine was stopped after an hour, before cell mapping, at over 5 GB. Its first check pass alone took 15 minutes on the feed transposers, whose reads the frontend elaborates as one copy of the whole buffer select per byte (1.7 million wire bits in one module). ``make synth`` now synthesizes every unit on its own, the top level with the units as black boxes, and times the linked netlists, and ``syn/feed/canonicalize.tcl`` merges the transposer copies first.
+     - ``make synth-spad`` meets the slow corner with +58.90 ps at 123,998 cells and 64 macros. Its worst path runs from a request input through the bank arbiter to ``req_ready`` without a register, so in the engine it joins the requestor logic on both sides and must be timed by ``make synth``. ``make synth-pwr`` meets it with +624.01 ps at 454 cells, and the cell model of ``mar_cell`` has +528.43 ps inside the cell. ``make synth-seq`` meets it with +259.51 ps at 34,951 cells on the sequencer split into stages, and ``make synth-regs`` gave +563.68 ps at 77,619 cells in an earlier run. ``make synth-sched`` met it with +39.75 ps on the version before the drain bits, and the rebuilt scheduler, whose EDF choice compares every context's deadline in two stages, misses it by 471.45 ps at 240,926 cells (``make synth-sched``). The worst path starts at a context's period register (``period[215]``), passes 48 gates of key arithmetic and compares, and ends in the candidate register of the decision's first stage (``u_decide.cand_base_q``). It has not been pipelined. An earlier run of the same target under a load average of 35 to 45 was stopped in the ABC mapping after 80 minutes. ``make synth-cmd`` on the split ``mar_cmd`` gives 73,093 cells (8 macros) and misses the slow corner by 124.01 ps. The worst path runs from the ``prod_idx`` input through the compare with each context's fetch index, the fetch arbiter of ``mar_cmd_port`` and the increment of ``fetch_idx_q``, and the next two paths end in ``fetch_idx_q`` and the port's index register in the same way. Registering the compare was tried once and gave -155.69 ps at 73,700 cells, because synthesis merged the increment into the registered compare and put the arbiter ahead of it again, so that change was taken back. ``make synth-feed`` and ``make synth-post`` were started on this version and had not finished when the release was closed, on a machine whose memory was taken by other builds. ``synth-dma`` was not run. ``make synth-array`` meets the slow corner with +485.78 ps at 31,595 cells (the array without its cells). The worst path is combinational from the ``a_valid[16]`` input through five gates to the ``busy`` output. The worst path into the cells has +1,364.79 ps, from a drain select register through its inverter (8 cells, 19.7 fF, 281 ps slew) and the ``drain_slot`` to ``drain_out`` arc of one cell into the next cell up. It replaces -2,523.48 ps at 30,507 cells on the previous structure, in which one drain select register drove a whole row group of cells through an unbuffered inverter of 4,030 ps and each quadrant reset drove every cell of the quadrant, with -23,773 ps on reset recovery. The drain shift and select now pass a register per half row of a quadrant (8 cells), and every row of a quadrant has its own reset synchronizer (16 cells). The first run, with one select register per whole row, gave the same +485.78 ps at 31,308 cells, but the inverter after each register drove 39.3 fF with a slew of 558 ps, over the 320 ps limit of the cell pins. In the cell model every cell's ``rst_n`` pin loads 27.7 fF and has no recovery arc, so the reset net of a row (443 fF, an ``AND3x1`` output with a slew of 6.2 ns) is not timed before placement. These 64 nets are the only capacitance and slew violations of the run, and placement must buffer them. A removal check of -5.32 ps remains at the slow corner from the ``rst_n`` input straight into an edge register. Its first timing run stopped on the parameters that the frontend writes on black-box cell instances, which are now removed again. The whole engine has no figure, so no path between units or at the array edge has been timed. A single Yosys run over the whole engine was stopped after an hour, before cell mapping, at over 5 GB. Its first check pass alone took 15 minutes on the feed transposers, whose reads the frontend elaborates as one copy of the whole buffer select per byte (1.7 million wire bits in one module). ``make synth`` now synthesizes every unit on its own, the top level with the units as black boxes, and times the linked netlists, and ``syn/feed/canonicalize.tcl`` merges the transposer copies first.
    * - Layout
      - Only ``mar_cell`` and ``mar_pwr`` have been laid out. ``make pnr-seq``, run on the previous release's ``mar_seq``, stopped in clock-tree synthesis when hold repair reached the flow's buffer limit after 6,908 buffers, with a worst hold slack of -81 ps on paths from the ``job`` inputs straight into the job registers. Those inputs were timed from the bare clock port with a 37.5 ps minimum input delay, so they looked early by the whole insertion delay of the tree. ``syn/constraint.sdc`` now takes the port delays from the clock pin of one register of the unit, which models the engine's driving flop on the same tree, and ``make pnr-seq`` was run again with it on the sequencer before its split into stages. Clock-tree synthesis then finished with no hold violation. After global routing the worst setup slack was -62.06 ps (total -62.06 ps) with no hold violation, and detailed routing was still running, at 30% with 6,716 violations left, when this release was closed, so there is no routed result. ``make pnr-cmd`` stopped after synthesis in two attempts: 440,705 cells with the descriptor buffer in flops, then 72,830 cells with it on eight ``fakeregfile_128x64`` macros, over the 40,000-cell limit above which a unit is laid out at reduced size. No reduced-size layout of ``mar_cmd`` was made.
    * - Netlist simulation

@@ -188,7 +188,7 @@ This is synthesis timing with ideal clocks, before placement.
 
 ``make synth-array`` synthesizes the array with ``mar_cell`` as a black box and times it from a Liberty model of the synthesized cell, which the same target writes first.
 In the model a cell's ``drain_slot`` pin loads 2.46 fF, ``drain_shift`` 0.51 fF and ``rst_n`` 27.7 fF, and ``rst_n`` has no recovery arc.
-Synthesis does not buffer a net whose loads are cell pins, so the array limits every register and reset net into the cells to one row of a quadrant (16 cells).
+Synthesis does not buffer a net whose loads are cell pins, so every drain shift and select register of the array drives half a row of a quadrant (8 cells), and every reset net a whole row (16 cells).
 The result of the run is given in the known issues.
 
 Drain
@@ -204,8 +204,8 @@ Tiles drain in the order of their last tags.
 
 A shift moves the selected drain register of every cell one row up.
 The top row's values are written into a four-row buffer, and row 31 takes in zeros.
-The shift and its register select reach the cells two cycles after issue (``TreeStages``), through one register per row group on the ungated clock and one register per row of a quadrant on the quadrant clock.
-Each register of the second level drives the 16 cells of one row of a quadrant.
+The shift and its register select reach the cells two cycles after issue (``TreeStages``), through one register per row group on the ungated clock and one register per half row of a quadrant on the quadrant clock.
+Each register of the second level drives the 8 cells of half a row of a quadrant.
 The copies of both levels have the same inputs and carry the ``keep`` attribute, because synthesis would otherwise merge them into one register.
 The timer accounts for this latency, so the first shift meets the cells in the cycle after the last cell has captured its sum.
 
