@@ -297,17 +297,26 @@ module mar_array
   end
 
   // quadrant clocks and resets
-  logic quad_clk    [QUADS];
-  logic quad_reset_n[QUADS];
+  logic quad_clk     [QUADS];
+  logic quad_reset_n [QUADS];
 
-  // every gate opens while rst_n is low, so that the flops behind it also reset in simulation
-  // when rst_n is low from time zero and never shows a falling edge
+  // Every gate opens while the engine is in reset, so that the flops behind it also reset in
+  // simulation when rst_n is low from time zero and never shows a falling edge. The gates take
+  // a register of the reset rather than rst_n itself, which would put the reset tree on a data
+  // path into every enable.
+  logic gate_reset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) gate_reset_q <= 1'b1;
+    else gate_reset_q <= 1'b0;
+  end
+
   for (genvar q = 0; q < QUADS; q++) begin : g_quad
     assign quad_reset_n[q] = rst_n && quad_rst_n[q];
 
     mar_clock_gate u_clock_gate (
         .clk    (clk),
-        .en     (quad_clk_en[q] || !rst_n),
+        .en     (quad_clk_en[q] || gate_reset_q),
         .test_en(1'b0),
         .gclk   (quad_clk[q])
     );
@@ -392,7 +401,7 @@ module mar_array
 
     mar_clock_gate u_clock_gate (
         .clk    (clk),
-        .en     ((quad_clk_en[Quad] && (group_active_q[g] || (|shift_q))) || !rst_n),
+        .en     ((quad_clk_en[Quad] && (group_active_q[g] || (|shift_q))) || gate_reset_q),
         .test_en(1'b0),
         .gclk   (group_clk[g])
     );
