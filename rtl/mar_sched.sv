@@ -241,7 +241,8 @@ module mar_sched
   logic    [NumCtx-1:0] overdue;
   logic    [NumCtx-1:0] key_new;
   time_t                head_time_q  [NumCtx];
-  time_t                edf_base     [NumCtx];
+  time_t                key_base     [NumCtx];
+  logic    [NumCtx-1:0] key_on_rel;
   logic                 chain_valid;
   ctx_id_t              chain_ctx;
 
@@ -260,7 +261,10 @@ module mar_sched
       if (chained[c] && !restart[c]) start_now[c] = rel_time[c];
       else if (next_job[c]) start_now[c] = head_time_q[c];
       else start_now[c] = time_q;
-      edf_base[c] = key_new[c] ? start_now[c] : start_q[c];
+      key_on_rel[c] = key_new[c] && chained[c] && !restart[c];
+      if (!key_new[c]) key_base[c] = start_q[c];
+      else if (next_job[c]) key_base[c] = head_time_q[c];
+      else key_base[c] = time_q;
     end
   end
 
@@ -434,7 +438,9 @@ module mar_sched
       .rm_valid       (rm_valid),
       .rm_id          (rm_id),
       .rm_key         (rm_key),
-      .edf_base       (edf_base),
+      .key_base       (key_base),
+      .rel_time       (rel_time),
+      .key_on_rel     (key_on_rel),
       .dline          (dline),
       .run_prio_q     (run_prio_q),
       .run_period_q   (run_period_q),

@@ -27,9 +27,12 @@ module mar_sched_decide
     input logic [  CTX_ID_W-1:0] rm_id      [NumCtx],
     input logic [REL_TIME_W-1:0] rm_key     [NumCtx],
 
-    // EDF key of every context's head job as start plus DEADLINE
-    input logic [     TimeW-1:0] edf_base[NumCtx],
-    input logic [REL_TIME_W-1:0] dline   [NumCtx],
+    // EDF key of every context's head job as start plus DEADLINE, with the start taken from
+    // rel_time where key_on_rel is set and from key_base otherwise
+    input logic [     TimeW-1:0] key_base  [NumCtx],
+    input logic [     TimeW-1:0] rel_time  [NumCtx],
+    input logic [    NumCtx-1:0] key_on_rel,
+    input logic [REL_TIME_W-1:0] dline     [NumCtx],
 
     // keys of the running job, registered
     input logic [    PRIO_W-1:0] run_prio_q,
@@ -50,10 +53,6 @@ module mar_sched_decide
     output logic [CTX_ID_W-1:0] decided_ctx_q
 );
 
-  // Under EDF every context takes part with its own key. The first stage picks the earliest of
-  // each slice of contexts and the second stage the earliest of the slices.
-  localparam int unsigned NumSlices = 4;
-  localparam int unsigned SliceLen = NumCtx / NumSlices;
   localparam int unsigned PickW = REL_TIME_W;
   localparam int unsigned TreeLevels = $clog2(NumCtx);
   localparam int unsigned TreeW = 1 << TreeLevels;
@@ -119,46 +118,14 @@ module mar_sched_decide
     first_hit(rm_hit, rm_item, rm_any, rm_pick);
   end
 
-  // first stage, EDF: earliest ready context of each slice
-  // Every pair of a slice is compared once, and the lower context wins a tie. The keys are
-  // formed from registers, so ctx_pending only enters the masks after the compares.
-  logic    [ SliceLen-1:0] slice_win[NumSlices];
-  logic    [NumSlices-1:0] cand_any;
-  ctx_id_t                 cand_ctx [NumSlices];
-  time_t                   cand_base[NumSlices];
-  time_t                   cand_off [NumSlices];
+  // first stage, EDF: key of every context
+  // Both sums are formed and the release-time one is selected last, because its select waits for
+  // the overdue compare of the chain. ctx_pending does not enter the keys, only the ready set.
+  time_t key_q[NumCtx];
 
-  always_comb begin
-    for (int s = 0; s < NumSlices; s++) begin
-      logic [SliceLen-1:0] earlier[SliceLen];
-      logic [SliceLen-1:0] beats  [SliceLen];
-      for (int i = 0; i < SliceLen; i++) begin
-        for (int j = 0; j < SliceLen; j++) begin
-          time_t diff;
-          diff = edf_base[s*SliceLen+i] + time_t'(dline[s*SliceLen+i]) - edf_base[s*SliceLen+j]
-              - time_t'(dline[s*SliceLen+j]) - 1'b1;
-          earlier[i][j] = i < j && diff[TimeW-1];
-        end
-      end
-      for (int i = 0; i < SliceLen; i++) begin
-        for (int j = 0; j < SliceLen; j++) begin
-          logic first;
-          first = i < j ? earlier[i][j] : !earlier[j][i];
-          beats[i][j] = i == j || (ready_now[s*SliceLen+i] && (!ready_now[s*SliceLen+j] || first));
-        end
-        slice_win[s][i] = ready_now[s*SliceLen+i] && (&beats[i]);
-      end
-      cand_any[s]  = |ready_now[s*SliceLen+:SliceLen];
-      cand_ctx[s]  = '0;
-      cand_base[s] = '0;
-      cand_off[s]  = '0;
-      for (int i = 0; i < SliceLen; i++) begin
-        if (slice_win[s][i]) begin
-          cand_ctx[s] |= ctx_id_t'(s * SliceLen + i);
-          cand_base[s] |= edf_base[s*SliceLen+i];
-          cand_off[s] |= time_t'(dline[s*SliceLen+i]);
-        end
-      end
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NumCtx; c++) begin
+      key_q[c] <= key_on_rel[c] ? rel_time[c] + time_t'(dline[c]) : key_base[c] + time_t'(dline[c]);
     end
   end
 
@@ -170,10 +137,6 @@ module mar_sched_decide
   logic                       rm_any_q;
   ctx_id_t                    rm_ctx_q;
   logic      [REL_TIME_W-1:0] rm_key_q;
-  logic      [ NumSlices-1:0] cand_any_q;
-  ctx_id_t                    cand_ctx_q [NumSlices];
-  time_t                      cand_base_q[NumSlices];
-  time_t                      cand_off_q [NumSlices];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -198,44 +161,52 @@ module mar_sched_decide
     rm_any_q <= rm_any;
     rm_ctx_q <= rm_pick.id;
     rm_key_q <= rm_pick.key[REL_TIME_W-1:0];
-    for (int s = 0; s < NumSlices; s++) begin
-      cand_any_q[s]  <= cand_any[s];
-      cand_ctx_q[s]  <= cand_ctx[s];
-      cand_base_q[s] <= cand_base[s];
-      cand_off_q[s]  <= cand_off[s];
-    end
   end
 
-  // decision, second stage: earliest edf candidate and discipline select
-  logic    [NumSlices-1:0] beats      [NumSlices];
-  logic                    edf_any;
-  ctx_id_t                 edf_ctx;
-  logic    [NumSlices-1:0] run_beaten;
-
-  // Any candidate before the running deadline means the earliest one is, so no compare waits
-  // for the pairwise result. Equal keys never preempt, so there is no tie-break here.
-  always_comb begin
-    for (int k = 0; k < NumSlices; k++) begin
-      time_t diff;
-      diff = cand_base_q[k] + cand_off_q[k] - run_abs_q;
-      run_beaten[k] = cand_any_q[k] && diff[TimeW-1];
-    end
-  end
+  // decision, second stage: earliest ready EDF key and discipline select
+  // Every pair of contexts is compared once on the registered keys, and the lower context wins a
+  // tie. The wrap-safe test a <= b is the sign of a + ~b, so no equality test follows the add.
+  logic    [NumCtx-1:0] edf_first  [NumCtx];
+  logic    [NumCtx-1:0] edf_beats  [NumCtx];
+  logic    [NumCtx-1:0] edf_win;
+  logic    [NumCtx-1:0] run_beaten;
+  logic                 edf_any;
+  ctx_id_t              edf_ctx;
 
   always_comb begin
-    for (int k = 0; k < NumSlices; k++) begin
-      for (int j = 0; j < NumSlices; j++) begin
-        time_t diff;
-        // the lower slice holds the lower contexts and wins a tie, which takes one off
-        diff = cand_base_q[k] + cand_off_q[k] - cand_base_q[j] - cand_off_q[j] - time_t'(k < j);
-        beats[k][j] = (k == j) || (cand_any_q[k] && (!cand_any_q[j] || diff[TimeW-1]));
+    for (int i = 0; i < NumCtx; i++) begin
+      for (int j = 0; j < NumCtx; j++) begin
+        time_t sum;
+        sum = key_q[i] + ~key_q[j];
+        edf_first[i][j] = i < j && sum[TimeW-1];
       end
     end
-    edf_any = |cand_any_q;
-    edf_ctx = '0;
-    for (int k = NumSlices - 1; k >= 0; k--) begin
-      if (&beats[k]) edf_ctx = cand_ctx_q[k];
+    for (int i = 0; i < NumCtx; i++) begin
+      for (int j = 0; j < NumCtx; j++) begin
+        logic first;
+        first = i < j ? edf_first[i][j] : !edf_first[j][i];
+        edf_beats[i][j] = i == j || !ready_q[j] || first;
+      end
+      edf_win[i] = ready_q[i] && (&edf_beats[i]);
     end
+    edf_any = |ready_q;
+    edf_ctx = '0;
+    for (int i = 0; i < NumCtx; i++) begin
+      if (edf_win[i]) edf_ctx |= ctx_id_t'(i);
+    end
+  end
+
+  // Any ready key before the running deadline means the earliest one is, so this compare does
+  // not wait for the choice. Equal keys never preempt, so there is no tie-break here.
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      time_t diff;
+      diff = key_q[c] - run_abs_q;
+      run_beaten[c] = ready_q[c] && diff[TimeW-1];
+    end
+  end
+
+  always_comb begin
     case (disc_a_q)
       DISC_RM: begin
         best_any = rm_any_q;
@@ -275,14 +246,10 @@ module mar_sched_decide
   end
 
 `ifndef SYNTHESIS
-  initial assert (NumCtx % NumSlices == 0);
   assert property (@(posedge clk) disable iff (!rst_n) disc_a_q == disc_q);
-  // exactly one winner in every slice with a ready context
-  for (genvar s = 0; s < NumSlices; s++) begin : g_slice
-    assert property (@(posedge clk) disable iff (!rst_n)
-        cand_any[s] ? slice_win[s] != '0 && (slice_win[s] & (slice_win[s] - 1'b1)) == '0
-        : slice_win[s] == '0);
-  end
+  // exactly one EDF winner whenever a context is ready
+  assert property (@(posedge clk) disable iff (!rst_n)
+      edf_any ? edf_win != '0 && (edf_win & (edf_win - 1'b1)) == '0 : edf_win == '0);
 `endif
 
 endmodule
