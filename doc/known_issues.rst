@@ -94,7 +94,7 @@ Weaknesses
    * - Post sub-modules
      - The type parameters of ``mar_post_load`` and ``mar_post_intake`` default to ``logic``, so they cannot be used without ``mar_post`` supplying its structs, and ``mar_post_intake`` takes a ``line_count`` input that only its assertion reads.
    * - EDF without a sorted array
-     - Under EDF the ready queue is no longer a sorted shift array. Every ready context's deadline is compared with the others of its slice in the first cycle and the four slice winners in the second, so no arrival pattern holds a decision back. Fixed priority and rate monotonic keep their sorted arrays. This departs from the sorted ready queue of the reference scheduler ("Configurable Hardware Scheduler for Real-Time Systems") for one discipline, and the two-stage compare has not been synthesized.
+     - Under EDF the ready queue is no longer a sorted shift array. Every context's deadline is registered in the first cycle, and in the second every pair of registered deadlines is compared and the ready context that beats every other ready one is chosen, so no arrival pattern holds a decision back. Fixed priority and rate monotonic keep their sorted arrays. This departs from the sorted ready queue of the reference scheduler ("Configurable Hardware Scheduler for Real-Time Systems") for one discipline, and the two-stage compare has not been synthesized.
 
 Features not built
 ------------------

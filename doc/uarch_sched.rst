@@ -2,7 +2,7 @@ Scheduler microarchitecture
 ===========================
 
 ``mar_sched`` turns a change of the ready set into a decision two cycles later, under every discipline and for any number of arrivals in one cycle.
-The fixed-priority and rate-monotonic orders are kept in sorted shift arrays, and under EDF the deadlines of all contexts are compared directly in two stages.
+The fixed-priority and rate-monotonic orders are kept in sorted shift arrays, and under EDF every context's deadline is registered in the first stage and compared with every other in the second.
 The unit also owns the time base, the held absolute deadlines, the release chains of periodic contexts, the dispatch handshake to ``mar_cmd``, the preemption request to ``mar_seq``, the standby choice and the budget counter.
 
 The unit is split into five modules.
@@ -199,14 +199,14 @@ Decision
 --------
 
 The decision takes two cycles under every discipline.
-In the first cycle, each static array gives its first ready entry, and under EDF every context is compared with the others of its slice.
-The contexts are divided into four slices of NUM_CTX / 4 (eight at 32 contexts).
-Within a slice each pair is compared once as start plus DEADLINE, the lower context winning a tie, and the earliest ready context of the slice is registered with its start and DEADLINE.
-In the second cycle the four slice winners are compared pairwise in the same way, and the discipline selects the result.
-The compares fold the context-number tie-break into the difference as a borrow, so no equality test follows the subtraction.
+In the first cycle, each static array gives its first ready entry, and under EDF the key of every context (start plus DEADLINE) is summed into ``key_q`` and the ready set into ``ready_q``.
+In the second cycle every pair of registered keys is compared once (496 compares at 32 contexts), the lower context winning a tie, and the ready context that beats every other ready one is chosen.
+The discipline then selects the result.
+The compare of a with b is the sign of a + ~b, which folds the context-number tie-break into the sum, so no equality test follows it.
 
 The start of a context in the first stage is its ``start_q``, or the start it would take if it arrived in this cycle, when it was not pending in the cycle before or its previous job's END_OF_JOB has just moved it on.
-Both are formed from registers, so every arrival of a cycle, however many there are, takes part at once, and ``ctx_pending`` enters only the ready masks after the compares.
+Both are formed from registers, so every arrival of a cycle, however many there are, takes part at once, and ``ctx_pending`` enters only the registered ready set.
+The sum with a chain's release time and the sum with any other start are formed side by side, and the release-time one is selected last, because its select waits for the overdue compare of the chain (see `Release chains`_).
 Only ready contexts take part, and a ready context always has a live key, so the key of an ended job is never compared.
 
 A decision is started in every cycle in which the ready set, the discipline, a DEADLINE, a key of the running context or an arrival changes.
@@ -269,11 +269,11 @@ The compare is made in the second decision stage, beside the candidate compares,
      - PERIOD of the running context
      - 32-bit less-than
    * - earliest deadline
-     - the four slice winners, as for the decision
+     - ``key_q`` of every context, as for the decision
      - start plus DEADLINE of the running job
-     - each slice winner against the running deadline, ORed
+     - each ready key against the running deadline, ORed
 
-Under EDF, any slice winner before the running deadline means that the earliest one is before it, so the result does not wait for the pairwise compare.
+Under EDF, any ready key before the running deadline means that the earliest one is before it, so the result does not wait for the pairwise compare.
 Equal keys never preempt, whatever the context numbers.
 
 The view of a decision counts as running when a context runs and the registered ``job_stop`` is low.
@@ -501,5 +501,5 @@ No assumption on the neighbouring units can bring the request earlier, because e
 The 10-step tasks therefore check the dispatch choice, and that no request is raised without cause up to step 9, but they reach no raised request, and the rise and hold of ``preempt_req`` are checked by simulation only.
 
 The unbounded tasks use lemmas asserted in ``mar_sched`` and its modules: registers that take the same value (``fire_q`` and its reference copy, the running view and its copy, the two registered disciplines), the selected first-stage result against the reference of its view, the preemption compare against the reference, a view in which no change was seen keeping the best context of the view before, and the strengthening invariants.
-These are one entry per context in every array, entries forming a prefix in sorted order, context numbers in range in every array and pipe, release queue keys equal to the release times, exactly one winner in every EDF slice with a ready context, the running context one-hot and never draining, and ``preempt_req`` and the standby only while a job runs.
+These are one entry per context in every array, entries forming a prefix in sorted order, context numbers in range in every array and pipe, release queue keys equal to the release times, exactly one EDF winner whenever a context is ready under EDF, the running context one-hot and never draining, and ``preempt_req`` and the standby only while a job runs.
 The PDR run was made on a machine with all cores busy, so it had about a quarter of its 480 s of processor time.

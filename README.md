@@ -32,7 +32,7 @@ The engine fetches, schedules and runs them, and writes a completion record for 
 - 512 KiB scratchpad of 16 banks with an XOR bank hash, A and B in separate bank halves, feed priority and a bounded wait for every other requestor.
 - 256-bit AXI4 master with 16 reads and 8 writes outstanding, 2D unaligned loads and stores, 4 KiB-safe bursts and error recovery per command.
 - 32 contexts with descriptor rings, two prefetched descriptors per context, descriptor checks, NOP, FENCE, semaphores, in-order completion records, SKIPPED propagation after a failure, a defined end for failed descriptor fetches and record writes, and interrupts.
-- Scheduler with fixed-priority and rate-monotonic sorted shift arrays and an EDF choice by direct compare of every context's deadline in two stages, all kept together, so the discipline can be switched while running. Periodic release from a sorted release queue, with the release restarted for a job that becomes pending a period or more late, a 48-bit wrap-safe time base with prescaler, deadline-miss flags, and budget overrun detection counted from a job's first tile.
+- Scheduler with fixed-priority and rate-monotonic sorted shift arrays and an EDF choice that registers every context's deadline and compares each pair of them in the next cycle, all kept together, so the discipline can be switched while running. Periodic release from a sorted release queue, with the release restarted for a job that becomes pending a period or more late, a 48-bit wrap-safe time base with prescaler, deadline-miss flags, and budget overrun detection counted from a job's first tile.
 - Preemption at output-tile boundaries: a strictly better ready context stops the running GEMM, tiles that the feed holds but has not started are dropped, the resume point is saved in the context table, and the job later continues from it with exact results, also within K chunks.
 - Budget overrun with OVERRUN_ABORT, and a software abort of any context (running, suspended, waiting on a semaphore or pending), which cancels its queued DMA work and retires the rest of its job as SKIPPED. An ABORT that meets a dispatch or a record write of its context follows one stated rule.
 - Quadrant power-switch sequencing per job shape. A quadrant that no running GEMM uses is clock-gated at once and switched off when no work is pending, or after 4,096 idle cycles. An AMBA Q-channel accepts only when the engine is quiescent.
@@ -61,7 +61,7 @@ The proofs below were run on the scheduler, command and power units, on the vers
 | Proof | Properties | Result |
 |---|---|---|
 | `formal-sched-bmc` | the dispatched context is the best ready one, no false preemption request, no entry duplicated or lost, no periodic context released before its release time | bounded, depth 10 (fixed priority, rate monotonic) and 7 (EDF), pass |
-| `formal-sched-prove` | the same, unbounded, with lemmas and invariants on context numbers, sorted order, release keys, the running context, the standby and the EDF slices | undecided at its 480 s limit with 38 property outputs proved, on a heavily loaded machine |
+| `formal-sched-prove` | the same, unbounded, with lemmas and invariants on context numbers, sorted order, release keys, the running context, the standby and the EDF winner | undecided at its 480 s limit with 38 property outputs proved, on a heavily loaded machine |
 | `formal-sched-induct` | the same, k-induction at depth 6 | stopped before it finished on the rebuilt scheduler, no result |
 | `formal-cmd` | every descriptor retired exactly once and in ring order | unbounded (abc pdr), pass |
 | `formal-cmd` | the consumer index never passes the producer index, records name submitted descriptors, with two jobs in the sequencer model | bounded, depth 24, pass in 12 minutes inside `make formal-cmd` |
