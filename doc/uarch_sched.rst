@@ -471,15 +471,15 @@ Time base writes and LEAD_TIME are unconstrained, so the start of an ended job c
    * - ``bmc_fp`` (fixed priority only)
      - abc bmc3
      - 10 steps
-     - pass
+     - pass, in 2 minutes
    * - ``bmc_rm`` (rate monotonic only)
      - abc bmc3
      - 10 steps
-     - pass
+     - pass, in 2 minutes
    * - ``bmc_edf`` (EDF only)
      - abc bmc3
      - 7 steps
-     - pass, in 16 minutes
+     - pass, in 6 minutes
    * - ``cover`` (fixed priority, first ``preempt_req`` and first ``standby_valid``)
      - smtbmc yices
      - 16 steps
@@ -494,8 +494,9 @@ Time base writes and LEAD_TIME are unconstrained, so the start of an ended job c
      - stopped before it finished, no result
 
 The bounded depths count the reset step.
-The bounded results above are those of the version with the budget kept new until the first tile start, and the unbounded ones those of the version with the EDF decision in slices, the head job start, the periodic restart and the standby choice.
-The EDF task takes longer than the other two, because every pair of a slice is compared in the first stage. Its last step alone took about 8 minutes.
+The bounded results above are those of the version with registered EDF keys, with the three tasks run side by side on a loaded machine, and the unbounded ones those of the version with the EDF decision in slices, the head job start, the periodic restart and the standby choice.
+The EDF task takes longer than the other two, and its last step alone took about 4.5 minutes.
+The check of a single EDF winner is made only while EDF is in force, because with it active under the static disciplines the eighth step of ``bmc_fp`` did not finish in over an hour.
 In the cover traces of the previous version a context is dispatched in step 7 and runs from step 8, ``preempt_req`` is first raised in step 10 and ``standby_valid`` is first set in step 11.
 No assumption on the neighbouring units can bring the request earlier, because every step of it is a latency of this unit from reset: the insert that follows ENABLE (3 cycles), the decision (2), the dispatch (1), the registered running view (1) and the decision that finds the preemptor (2).
 The 10-step tasks therefore check the dispatch choice, and that no request is raised without cause up to step 9, but they reach no raised request, and the rise and hold of ``preempt_req`` are checked by simulation only.
