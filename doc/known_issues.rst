@@ -44,7 +44,7 @@ Missed targets
    * - Coverage
      - ``make coverage`` was run on this release without the top-level cases and only on the units it does not change (``make coverage COVERAGE_TOP=0``), so the total and the plan points are not known, and sched, cmd, seq, post and top were not measured. Every measured unit is above 90% for lines and branches except the common wrappers, at 73.0% of lines and 85.7% of branches, because ``mar_sync`` and ``mar_reset_sync`` are instantiated only in ``mar_top`` and no unit test reaches them. Never reached: those two modules, the read-back of DISCIPLINE, STATUS, IRQ_ENABLE and ERR_ENABLE and two default arms in ``mar_regs``, the default arms of a state ``case`` in ``mar_feed``, ``mar_feed_fetch`` and ``mar_pwr``, and the age-limit ``else`` arm in ``mar_spad``.
    * - Timing closure
-     - ``make synth-spad`` meets the slow corner with +58.90 ps at 123,998 cells and 64 macros. Its worst path runs from a request input through the bank arbiter to ``req_ready`` without a register, so in the engine it joins the requestor logic on both sides and must be timed by ``make synth``. ``make synth-pwr`` meets it with +624.01 ps at 454 cells, and the cell model of ``mar_cell`` has +528.43 ps inside the cell. ``make synth-seq`` meets it with +259.51 ps at 34,951 cells on the sequencer split into stages, and ``make synth-regs`` gave +563.68 ps at 77,619 cells in an earlier run. ``make synth-sched`` met it with +39.75 ps on the version before the drain bits, and the rebuilt scheduler, whose EDF choice formed every key inside the compares of its first stage, missed it by 471.45 ps at 240,926 cells (``make synth-sched``), on a path from a context's period register (``period[215]``) through 48 gates of key arithmetic and compares into the first-stage candidate register (``u_decide.cand_base_q``). The EDF keys are now summed into registers in the first stage and every pair of them is compared in the second. ``make synth-sched`` on that version was started late in the release on a loaded machine and had not finished when the release was closed, so the scheduler has no slack figure. ``make synth-cmd`` on the split ``mar_cmd`` gives 73,093 cells (8 macros) and misses the slow corner by 124.01 ps. The worst path runs from the ``prod_idx`` input through the compare with each context's fetch index, the fetch arbiter of ``mar_cmd_port`` and the increment of ``fetch_idx_q``, and the next two paths end in ``fetch_idx_q`` and the port's index register in the same way. Registering the compare was tried once and gave -155.69 ps at 73,700 cells, because synthesis merged the increment into the registered compare and put the arbiter ahead of it again, so that change was taken back. ``make synth-feed`` and ``make synth-post`` were started on this version and had not finished when the release was closed, on a machine whose memory was taken by other builds. ``synth-dma`` was not run. ``make synth-array`` misses with -2,523.48 ps at 30,507 cells (the array without its cells). The worst register path starts at the drain slot register of row group 11 (``g_group[11].slot_q``) and passes two gates, one of them an unbuffered inverter of 4,030 ps that drives the drain select of every cell in the group, so it is a fanout that synthesis does not buffer before placement, and it is not fixed. The worst slack of the run, -23,773 ps, is on reset recovery paths, whose tree is only buffered in placement. Its first timing run stopped on the parameters that the frontend writes on black-box cell instances, which are now removed again. The whole engine has no figure, so no path between units or at the array edge has been timed. A single Yosys run over the whole engine was stopped after an hour, before cell mapping, at over 5 GB. Its first check pass alone took 15 minutes on the feed transposers, whose reads the frontend elaborates as one copy of the whole buffer select per byte (1.7 million wire bits in one module). ``make synth`` now synthesizes every unit on its own, the top level with the units as black boxes, and times the linked netlists, and ``syn/feed/canonicalize.tcl`` merges the transposer copies first.
+     - ``make synth-spad`` meets the slow corner with +58.90 ps at 123,998 cells and 64 macros. Its worst path runs from a request input through the bank arbiter to ``req_ready`` without a register, so in the engine it joins the requestor logic on both sides and must be timed by ``make synth``. ``make synth-pwr`` meets it with +624.01 ps at 454 cells, and the cell model of ``mar_cell`` has +528.43 ps inside the cell. ``make synth-seq`` meets it with +259.51 ps at 34,951 cells on the sequencer split into stages, and ``make synth-regs`` gave +563.68 ps at 77,619 cells in an earlier run. ``make synth-sched`` met it with +39.75 ps on the version before the drain bits, and the rebuilt scheduler, whose EDF choice formed every key inside the compares of its first stage, missed it by 471.45 ps at 240,926 cells (``make synth-sched``), on a path from a context's period register (``period[215]``) through 48 gates of key arithmetic and compares into the first-stage candidate register (``u_decide.cand_base_q``). The EDF keys are now summed into registers in the first stage and every pair of them is compared in the second. On that version ``make synth-sched`` meets the slow corner with +75.31 ps at 254,267 cells, and its worst path runs from the ``ctx_pending`` input through the ``live`` mask of the release queue into its entry registers (``u_release.u_release_queue.id_q``). ``make synth-cmd`` on the split ``mar_cmd`` gives 73,093 cells (8 macros) and misses the slow corner by 124.01 ps. The worst path runs from the ``prod_idx`` input through the compare with each context's fetch index, the fetch arbiter of ``mar_cmd_port`` and the increment of ``fetch_idx_q``, and the next two paths end in ``fetch_idx_q`` and the port's index register in the same way. Registering the compare was tried once and gave -155.69 ps at 73,700 cells, because synthesis merged the increment into the registered compare and put the arbiter ahead of it again, so that change was taken back. ``make synth-feed`` and ``make synth-post`` were started on this version and had not finished when the release was closed, on a machine whose memory was taken by other builds. ``synth-dma`` was not run. ``make synth-array`` misses with -2,523.48 ps at 30,507 cells (the array without its cells). The worst register path starts at the drain slot register of row group 11 (``g_group[11].slot_q``) and passes two gates, one of them an unbuffered inverter of 4,030 ps that drives the drain select of every cell in the group, so it is a fanout that synthesis does not buffer before placement, and it is not fixed. The worst slack of the run, -23,773 ps, is on reset recovery paths, whose tree is only buffered in placement. Its first timing run stopped on the parameters that the frontend writes on black-box cell instances, which are now removed again. The whole engine has no figure, so no path between units or at the array edge has been timed. A single Yosys run over the whole engine was stopped after an hour, before cell mapping, at over 5 GB. Its first check pass alone took 15 minutes on the feed transposers, whose reads the frontend elaborates as one copy of the whole buffer select per byte (1.7 million wire bits in one module). ``make synth`` now synthesizes every unit on its own, the top level with the units as black boxes, and times the linked netlists, and ``syn/feed/canonicalize.tcl`` merges the transposer copies first.
    * - Layout
      - Only ``mar_cell`` and ``mar_pwr`` have been laid out. ``make pnr-seq``, run on the previous release's ``mar_seq``, stopped in clock-tree synthesis when hold repair reached the flow's buffer limit after 6,908 buffers, with a worst hold slack of -81 ps on paths from the ``job`` inputs straight into the job registers. Those inputs were timed from the bare clock port with a 37.5 ps minimum input delay, so they looked early by the whole insertion delay of the tree. ``syn/constraint.sdc`` now takes the port delays from the clock pin of one register of the unit, which models the engine's driving flop on the same tree, and ``make pnr-seq`` was run again with it on the sequencer before its split into stages. Clock-tree synthesis then finished with no hold violation. After global routing the worst setup slack was -62.06 ps (total -62.06 ps) with no hold violation, and detailed routing was still running, at 30% with 6,716 violations left, when this release was closed, so there is no routed result. ``make pnr-cmd`` stopped after synthesis in two attempts: 440,705 cells with the descriptor buffer in flops, then 72,830 cells with it on eight ``fakeregfile_128x64`` macros, over the 40,000-cell limit above which a unit is laid out at reduced size. No reduced-size layout of ``mar_cmd`` was made.
    * - Netlist simulation
@@ -94,7 +94,7 @@ Weaknesses
    * - Post sub-modules
      - The type parameters of ``mar_post_load`` and ``mar_post_intake`` default to ``logic``, so they cannot be used without ``mar_post`` supplying its structs, and ``mar_post_intake`` takes a ``line_count`` input that only its assertion reads.
    * - EDF without a sorted array
-     - Under EDF the ready queue is no longer a sorted shift array. Every context's deadline is registered in the first cycle, and in the second every pair of registered deadlines is compared and the ready context that beats every other ready one is chosen, so no arrival pattern holds a decision back. Fixed priority and rate monotonic keep their sorted arrays. This departs from the sorted ready queue of the reference scheduler ("Configurable Hardware Scheduler for Real-Time Systems") for one discipline, and the registered-key form has no synthesis figure yet.
+     - Under EDF the ready queue is no longer a sorted shift array. Every context's deadline is registered in the first cycle, and in the second every pair of registered deadlines is compared and the ready context that beats every other ready one is chosen, so no arrival pattern holds a decision back. Fixed priority and rate monotonic keep their sorted arrays. This departs from the sorted ready queue of the reference scheduler ("Configurable Hardware Scheduler for Real-Time Systems") for one discipline, and the registered-key form meets the slow corner in ``make synth-sched``.
 
 Features not built
 ------------------

@@ -362,7 +362,7 @@ Every find-first there is a tree over the array entries, and ``ctx_pending`` ent
 The earlier form, with each find-first written as a chain of overrides, missed the period by 63 ps on the EDF array head.
 The drain bits were added after the second run. Both runs predate the EDF decision without its array and groups, the standby choice and the budget charge from the first tile start, and that version has no figure, because its runs of ``make synth-sched`` did not finish. The second, on the version with the budget kept new until the first tile start, was still in the ABC mapping after 80 minutes on a machine at a load average of 35 to 45.
 
-The version with registered EDF keys, whose all-pairs compare is described under `Decision`_, has no figure yet, because its run of ``make synth-sched`` had not finished when the release was closed.
+The version with registered EDF keys, whose all-pairs compare is described under `Decision`_, meets the slow corner in ``make synth-sched`` with +75.31 ps worst setup slack, 0 ps total negative slack and 254,267 cells. Its three worst paths again run from ``ctx_pending`` through the ``live`` mask of the release queue into its entry registers, and no decision path is among them. The version before it, which formed the keys inside the first-stage compares, missed by 471.45 ps on a path from a PERIOD register into ``cand_base_q``.
 
 Placement and routing were not run.
 

@@ -54,7 +54,7 @@ Figures come from the make target named in each row, run on the shipped configur
 | Toggles in the array and post-processing while idle | none | no change in any of 175,881 traced signals over 10,000 idle cycles after jobs with every quadrant off, over 2,500 cycles with every quadrant powered and gated while a periodic job waits, and over 10,000 cycles while a context is blocked (the check sees 4.5 million changes in a window over a running tile) | `make test-top` (cases `idle_after_jobs`, `idle_between_periodic_jobs`, `idle_blocked_wait`) |
 | Mutants | 30 drawn, each killed or proved equivalent, at most two waived | 34 rows: 27 killed, 6 proved equivalent with eqy, 1 waived (M21, proof unfinished). Rows M37 to M40 were added for races that no test reached. In the clean-clone run 25 were killed, and M01 and M15, whose lines could not be located, were killed once their rows were moved (`python3 dv/mutants/run.py --ids "M01 M15"`) | `make mutants` |
 | DMA load streaming rate, 32 KiB at 200-cycle latency | 32 B per cycle peak | 32.0 B per cycle from first to last line | `make test-dma` |
-| Worst setup slack at 1.876 ns, slow corner, after synthesis and before placement | 0 ps or more | `mar_spad` +58.90 ps (123,998 cells and 64 macros, worst path from a request input through the bank arbiter to `req_ready`), `mar_pwr` +624.01 ps (454 cells), `mar_cell` +528.43 ps inside the cell (from the cell model), `mar_seq` +259.51 ps (34,951 cells, after the split into stages), `mar_regs` +563.68 ps (77,619 cells) in an earlier run. `mar_cmd` misses with -124.01 ps (73,093 cells and 8 macros, see the known issues). `mar_sched` missed with -471.45 ps (240,926 cells) before its EDF keys were registered, from a context's period register through the key compare into the decision's candidate register, and the version with registered keys has no figure (see the known issues). `mar_array` without its cells missed with -2,523.48 ps (30,507 cells), from the drain slot register of group 11 through one unbuffered inverter (4,030 ps) that drives the drain select of a whole row group into the cells, and -23,773 ps on the unbuffered reset recovery paths. `synth-feed` and `synth-post` were started and had not finished, and `synth-dma` and the whole engine have no figure | `make synth-spad JOBS=2`, `synth-pwr`, `synth-array` and its cell model, `synth-regs`, `synth-seq`, `synth-sched`, `synth-cmd` |
+| Worst setup slack at 1.876 ns, slow corner, after synthesis and before placement | 0 ps or more | `mar_spad` +58.90 ps (123,998 cells and 64 macros, worst path from a request input through the bank arbiter to `req_ready`), `mar_pwr` +624.01 ps (454 cells), `mar_cell` +528.43 ps inside the cell (from the cell model), `mar_seq` +259.51 ps (34,951 cells, after the split into stages), `mar_regs` +563.68 ps (77,619 cells) in an earlier run. `mar_cmd` misses with -124.01 ps (73,093 cells and 8 macros, see the known issues). `mar_sched` +75.31 ps (254,267 cells) with registered EDF keys, worst path from the `ctx_pending` input through the release queue's `live` mask into its entry registers, where it missed with -471.45 ps before the keys were registered. `mar_array` without its cells missed with -2,523.48 ps (30,507 cells), from the drain slot register of group 11 through one unbuffered inverter (4,030 ps) that drives the drain select of a whole row group into the cells, and -23,773 ps on the unbuffered reset recovery paths. `synth-feed` and `synth-post` were started and had not finished, and `synth-dma` and the whole engine have no figure | `make synth-spad JOBS=2`, `synth-pwr`, `synth-array` and its cell model, `synth-regs`, `synth-seq`, `synth-sched`, `synth-cmd` |
 
 The proofs below were run on the scheduler, command and power units, on the versions the table names. Line and branch coverage (`make coverage COVERAGE_TOP=0`) was run only on the units this release does not change, without the top-level cases, and is listed in `doc/coverage.rst`.
 
