@@ -2,7 +2,7 @@ Scheduler microarchitecture
 ===========================
 
 ``mar_sched`` turns a change of the ready set into a decision two cycles later, under every discipline and for any number of arrivals in one cycle.
-The fixed-priority and rate-monotonic orders are kept in sorted shift arrays, and under EDF the deadlines of all contexts are compared directly in two stages.
+The fixed-priority and rate-monotonic orders are kept in sorted shift arrays, and under EDF every context's deadline is registered in the first stage and compared with every other in the second.
 The unit also owns the time base, the held absolute deadlines, the release chains of periodic contexts, the dispatch handshake to ``mar_cmd``, the preemption request to ``mar_seq``, the standby choice and the budget counter.
 
 The unit is split into five modules.
@@ -199,14 +199,14 @@ Decision
 --------
 
 The decision takes two cycles under every discipline.
-In the first cycle, each static array gives its first ready entry, and under EDF every context is compared with the others of its slice.
-The contexts are divided into four slices of NUM_CTX / 4 (eight at 32 contexts).
-Within a slice each pair is compared once as start plus DEADLINE, the lower context winning a tie, and the earliest ready context of the slice is registered with its start and DEADLINE.
-In the second cycle the four slice winners are compared pairwise in the same way, and the discipline selects the result.
-The compares fold the context-number tie-break into the difference as a borrow, so no equality test follows the subtraction.
+In the first cycle, each static array gives its first ready entry, and under EDF the key of every context (start plus DEADLINE) is summed into ``key_q`` and the ready set into ``ready_q``.
+In the second cycle every pair of registered keys is compared once (496 compares at 32 contexts), the lower context winning a tie, and the ready context that beats every other ready one is chosen.
+The discipline then selects the result.
+The compare of a with b is the sign of a + ~b, which folds the context-number tie-break into the sum, so no equality test follows it.
 
 The start of a context in the first stage is its ``start_q``, or the start it would take if it arrived in this cycle, when it was not pending in the cycle before or its previous job's END_OF_JOB has just moved it on.
-Both are formed from registers, so every arrival of a cycle, however many there are, takes part at once, and ``ctx_pending`` enters only the ready masks after the compares.
+Both are formed from registers, so every arrival of a cycle, however many there are, takes part at once, and ``ctx_pending`` enters only the registered ready set.
+The sum with a chain's release time and the sum with any other start are formed side by side, and the release-time one is selected last, because its select waits for the overdue compare of the chain (see `Release chains`_).
 Only ready contexts take part, and a ready context always has a live key, so the key of an ended job is never compared.
 
 A decision is started in every cycle in which the ready set, the discipline, a DEADLINE, a key of the running context or an arrival changes.
@@ -269,11 +269,11 @@ The compare is made in the second decision stage, beside the candidate compares,
      - PERIOD of the running context
      - 32-bit less-than
    * - earliest deadline
-     - the four slice winners, as for the decision
+     - ``key_q`` of every context, as for the decision
      - start plus DEADLINE of the running job
-     - each slice winner against the running deadline, ORed
+     - each ready key against the running deadline, ORed
 
-Under EDF, any slice winner before the running deadline means that the earliest one is before it, so the result does not wait for the pairwise compare.
+Under EDF, any ready key before the running deadline means that the earliest one is before it, so the result does not wait for the pairwise compare.
 Equal keys never preempt, whatever the context numbers.
 
 The view of a decision counts as running when a context runs and the registered ``job_stop`` is low.
@@ -361,6 +361,8 @@ The paths through the find-firsts of the first decision stage into ``cand_base_q
 Every find-first there is a tree over the array entries, and ``ctx_pending`` enters each entry only through its own lookup, ANDed with a mask formed from registers.
 The earlier form, with each find-first written as a chain of overrides, missed the period by 63 ps on the EDF array head.
 The drain bits were added after the second run. Both runs predate the EDF decision without its array and groups, the standby choice and the budget charge from the first tile start, and that version has no figure, because its runs of ``make synth-sched`` did not finish. The second, on the version with the budget kept new until the first tile start, was still in the ABC mapping after 80 minutes on a machine at a load average of 35 to 45.
+
+The version with registered EDF keys, whose all-pairs compare is described under `Decision`_, meets the slow corner in ``make synth-sched`` with +75.31 ps worst setup slack, 0 ps total negative slack and 254,267 cells. Its three worst paths again run from ``ctx_pending`` through the ``live`` mask of the release queue into its entry registers, and no decision path is among them. The version before it, which formed the keys inside the first-stage compares, missed by 471.45 ps on a path from a PERIOD register into ``cand_base_q``.
 
 Placement and routing were not run.
 
@@ -471,15 +473,15 @@ Time base writes and LEAD_TIME are unconstrained, so the start of an ended job c
    * - ``bmc_fp`` (fixed priority only)
      - abc bmc3
      - 10 steps
-     - pass
+     - pass, in 2 minutes
    * - ``bmc_rm`` (rate monotonic only)
      - abc bmc3
      - 10 steps
-     - pass
+     - pass, in 2 minutes
    * - ``bmc_edf`` (EDF only)
      - abc bmc3
      - 7 steps
-     - pass, in 16 minutes
+     - pass, in 6 minutes
    * - ``cover`` (fixed priority, first ``preempt_req`` and first ``standby_valid``)
      - smtbmc yices
      - 16 steps
@@ -494,12 +496,13 @@ Time base writes and LEAD_TIME are unconstrained, so the start of an ended job c
      - stopped before it finished, no result
 
 The bounded depths count the reset step.
-The bounded results above are those of the version with the budget kept new until the first tile start, and the unbounded ones those of the version with the EDF decision in slices, the head job start, the periodic restart and the standby choice.
-The EDF task takes longer than the other two, because every pair of a slice is compared in the first stage. Its last step alone took about 8 minutes.
+The bounded results above are those of the version with registered EDF keys, with the three tasks run side by side on a loaded machine, and the unbounded ones those of the version with the EDF decision in slices, the head job start, the periodic restart and the standby choice.
+The EDF task takes longer than the other two, and its last step alone took about 4.5 minutes.
+The check of a single EDF winner is made only while EDF is in force, because with it active under the static disciplines the eighth step of ``bmc_fp`` did not finish in over an hour.
 In the cover traces of the previous version a context is dispatched in step 7 and runs from step 8, ``preempt_req`` is first raised in step 10 and ``standby_valid`` is first set in step 11.
 No assumption on the neighbouring units can bring the request earlier, because every step of it is a latency of this unit from reset: the insert that follows ENABLE (3 cycles), the decision (2), the dispatch (1), the registered running view (1) and the decision that finds the preemptor (2).
 The 10-step tasks therefore check the dispatch choice, and that no request is raised without cause up to step 9, but they reach no raised request, and the rise and hold of ``preempt_req`` are checked by simulation only.
 
 The unbounded tasks use lemmas asserted in ``mar_sched`` and its modules: registers that take the same value (``fire_q`` and its reference copy, the running view and its copy, the two registered disciplines), the selected first-stage result against the reference of its view, the preemption compare against the reference, a view in which no change was seen keeping the best context of the view before, and the strengthening invariants.
-These are one entry per context in every array, entries forming a prefix in sorted order, context numbers in range in every array and pipe, release queue keys equal to the release times, exactly one winner in every EDF slice with a ready context, the running context one-hot and never draining, and ``preempt_req`` and the standby only while a job runs.
+These are one entry per context in every array, entries forming a prefix in sorted order, context numbers in range in every array and pipe, release queue keys equal to the release times, exactly one EDF winner whenever a context is ready under EDF, the running context one-hot and never draining, and ``preempt_req`` and the standby only while a job runs.
 The PDR run was made on a machine with all cores busy, so it had about a quarter of its 480 s of processor time.

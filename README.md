@@ -32,7 +32,7 @@ The engine fetches, schedules and runs them, and writes a completion record for 
 - 512 KiB scratchpad of 16 banks with an XOR bank hash, A and B in separate bank halves, feed priority and a bounded wait for every other requestor.
 - 256-bit AXI4 master with 16 reads and 8 writes outstanding, 2D unaligned loads and stores, 4 KiB-safe bursts and error recovery per command.
 - 32 contexts with descriptor rings, two prefetched descriptors per context, descriptor checks, NOP, FENCE, semaphores, in-order completion records, SKIPPED propagation after a failure, a defined end for failed descriptor fetches and record writes, and interrupts.
-- Scheduler with fixed-priority and rate-monotonic sorted shift arrays and an EDF choice by direct compare of every context's deadline in two stages, all kept together, so the discipline can be switched while running. Periodic release from a sorted release queue, with the release restarted for a job that becomes pending a period or more late, a 48-bit wrap-safe time base with prescaler, deadline-miss flags, and budget overrun detection counted from a job's first tile.
+- Scheduler with fixed-priority and rate-monotonic sorted shift arrays and an EDF choice that registers every context's deadline and compares each pair of them in the next cycle, all kept together, so the discipline can be switched while running. Periodic release from a sorted release queue, with the release restarted for a job that becomes pending a period or more late, a 48-bit wrap-safe time base with prescaler, deadline-miss flags, and budget overrun detection counted from a job's first tile.
 - Preemption at output-tile boundaries: a strictly better ready context stops the running GEMM, tiles that the feed holds but has not started are dropped, the resume point is saved in the context table, and the job later continues from it with exact results, also within K chunks.
 - Budget overrun with OVERRUN_ABORT, and a software abort of any context (running, suspended, waiting on a semaphore or pending), which cancels its queued DMA work and retires the rest of its job as SKIPPED. An ABORT that meets a dispatch or a record write of its context follows one stated rule.
 - Quadrant power-switch sequencing per job shape. A quadrant that no running GEMM uses is clock-gated at once and switched off when no work is pending, or after 4,096 idle cycles. An AMBA Q-channel accepts only when the engine is quiescent.
@@ -54,14 +54,14 @@ Figures come from the make target named in each row, run on the shipped configur
 | Toggles in the array and post-processing while idle | none | no change in any of 175,881 traced signals over 10,000 idle cycles after jobs with every quadrant off, over 2,500 cycles with every quadrant powered and gated while a periodic job waits, and over 10,000 cycles while a context is blocked (the check sees 4.5 million changes in a window over a running tile) | `make test-top` (cases `idle_after_jobs`, `idle_between_periodic_jobs`, `idle_blocked_wait`) |
 | Mutants | 30 drawn, each killed or proved equivalent, at most two waived | 34 rows: 27 killed, 6 proved equivalent with eqy, 1 waived (M21, proof unfinished). Rows M37 to M40 were added for races that no test reached. In the clean-clone run 25 were killed, and M01 and M15, whose lines could not be located, were killed once their rows were moved (`python3 dv/mutants/run.py --ids "M01 M15"`) | `make mutants` |
 | DMA load streaming rate, 32 KiB at 200-cycle latency | 32 B per cycle peak | 32.0 B per cycle from first to last line | `make test-dma` |
-| Worst setup slack at 1.876 ns, slow corner, after synthesis and before placement | 0 ps or more | `mar_spad` +58.90 ps (123,998 cells and 64 macros, worst path from a request input through the bank arbiter to `req_ready`), `mar_pwr` +624.01 ps (454 cells), `mar_cell` +528.43 ps inside the cell (from the cell model), `mar_seq` +259.51 ps (34,951 cells, after the split into stages), `mar_regs` +563.68 ps (77,619 cells) in an earlier run. `mar_cmd` misses with -124.01 ps (73,093 cells and 8 macros, see the known issues). `mar_sched` misses with -471.45 ps (240,926 cells) on the reworked scheduler, from a context's period register through the key compare into the decision's candidate register (see the known issues). `mar_array` without its cells meets with +485.78 ps (31,595 cells) with a drain register per half row and a reset synchronizer per row of each quadrant, where it missed with -2,523.48 ps before, and its row reset nets are left to placement buffering (see the known issues). On the RTL of commit a6059a7, `mar_feed` meets with +512.92 ps (431,440 cells), worst path from the `spad_req_ready` input of port B0 through the B fetch's line take and buffer claim into `need_q` of a transposer, and `mar_dma` meets with +517.70 ps (90,030 cells), worst path from `hi_cmd_valid` into the read engine's burst split register. `synth-post` was stopped unfinished. The engine without `mar_post` has 6,776,043 cells and 72 macros, and its linked timing misses, as described below the table | `make synth-spad JOBS=2`, `synth-pwr`, `synth-array` and its cell model, `synth-regs`, `synth-seq`, `synth-sched`, `synth-cmd`, `synth-feed`, `synth-dma`, the netlists of `make synth` |
+| Worst setup slack at 1.876 ns, slow corner, after synthesis and before placement | 0 ps or more | `mar_spad` +58.90 ps (123,998 cells and 64 macros, worst path from a request input through the bank arbiter to `req_ready`), `mar_pwr` +624.01 ps (454 cells), `mar_cell` +528.43 ps inside the cell (from the cell model), `mar_seq` +259.51 ps (34,951 cells, after the split into stages), `mar_regs` +563.68 ps (77,619 cells) in an earlier run. `mar_cmd` misses with -124.01 ps (73,093 cells and 8 macros, see the known issues). `mar_sched` +75.31 ps (254,267 cells) with registered EDF keys, worst path from the `ctx_pending` input through the release queue's `live` mask into its entry registers, where it missed with -471.45 ps before the keys were registered. `mar_array` without its cells meets with +485.78 ps (31,595 cells) with a drain register per half row and a reset synchronizer per row of each quadrant, where it missed with -2,523.48 ps before, and its row reset nets are left to placement buffering (see the known issues). On the RTL of commit a6059a7, `mar_feed` meets with +512.92 ps (431,440 cells), worst path from the `spad_req_ready` input of port B0 through the B fetch's line take and buffer claim into `need_q` of a transposer, and `mar_dma` meets with +517.70 ps (90,030 cells), worst path from `hi_cmd_valid` into the read engine's burst split register. `synth-post` was stopped unfinished. The engine without `mar_post` has 6,776,043 cells and 72 macros, and its linked timing misses, as described below the table | `make synth-spad JOBS=2`, `synth-pwr`, `synth-array` and its cell model, `synth-regs`, `synth-seq`, `synth-sched`, `synth-cmd`, `synth-feed`, `synth-dma`, the netlists of `make synth` |
 
 The proofs below were run on the scheduler, command and power units, on the versions the table names. Line and branch coverage (`make coverage COVERAGE_TOP=0`) was run only on the units this release does not change, without the top-level cases, and is listed in `doc/coverage.rst`.
 
 | Proof | Properties | Result |
 |---|---|---|
 | `formal-sched-bmc` | the dispatched context is the best ready one, no false preemption request, no entry duplicated or lost, no periodic context released before its release time | bounded, depth 10 (fixed priority, rate monotonic) and 7 (EDF), pass |
-| `formal-sched-prove` | the same, unbounded, with lemmas and invariants on context numbers, sorted order, release keys, the running context, the standby and the EDF slices | undecided at its 480 s limit with 38 property outputs proved, on a heavily loaded machine |
+| `formal-sched-prove` | the same, unbounded, with lemmas and invariants on context numbers, sorted order, release keys, the running context, the standby and the EDF winner | undecided at its 480 s limit with 38 property outputs proved, on a heavily loaded machine |
 | `formal-sched-induct` | the same, k-induction at depth 6 | stopped before it finished on the rebuilt scheduler, no result |
 | `formal-cmd` | every descriptor retired exactly once and in ring order | unbounded (abc pdr), pass |
 | `formal-cmd` | the consumer index never passes the producer index, records name submitted descriptors, with two jobs in the sequencer model | bounded, depth 24, pass in 12 minutes inside `make formal-cmd` |
