@@ -54,7 +54,7 @@ Figures come from the make target named in each row, run on the shipped configur
 | Toggles in the array and post-processing while idle | none | no change in any of 175,881 traced signals over 10,000 idle cycles after jobs with every quadrant off, over 2,500 cycles with every quadrant powered and gated while a periodic job waits, and over 10,000 cycles while a context is blocked (the check sees 4.5 million changes in a window over a running tile) | `make test-top` (cases `idle_after_jobs`, `idle_between_periodic_jobs`, `idle_blocked_wait`) |
 | Mutants | 30 drawn, each killed or proved equivalent, at most two waived | 34 rows: 27 killed, 6 proved equivalent with eqy, 1 waived (M21, proof unfinished). Rows M37 to M40 were added for races that no test reached. In the clean-clone run 25 were killed, and M01 and M15, whose lines could not be located, were killed once their rows were moved (`python3 dv/mutants/run.py --ids "M01 M15"`) | `make mutants` |
 | DMA load streaming rate, 32 KiB at 200-cycle latency | 32 B per cycle peak | 32.0 B per cycle from first to last line | `make test-dma` |
-| Worst setup slack at 1.876 ns, slow corner, after synthesis and before placement | 0 ps or more | `mar_spad` +58.90 ps (123,998 cells and 64 macros, worst path from a request input through the bank arbiter to `req_ready`), `mar_pwr` +624.01 ps (454 cells), `mar_cell` +528.43 ps inside the cell (from the cell model), `mar_seq` +259.51 ps (34,951 cells, after the split into stages), `mar_regs` +563.68 ps (77,619 cells) in an earlier run. `mar_cmd` misses with -124.01 ps (73,093 cells and 8 macros, see the known issues). `mar_sched` +75.31 ps (254,267 cells) with registered EDF keys, worst path from the `ctx_pending` input through the release queue's `live` mask into its entry registers, where it missed with -471.45 ps before the keys were registered. `mar_array` without its cells meets with +485.78 ps (31,595 cells) with a drain register per half row and a reset synchronizer per row of each quadrant, where it missed with -2,523.48 ps before, and its row reset nets are left to placement buffering (see the known issues). On the RTL of commit a6059a7, `mar_feed` meets with +512.92 ps (431,440 cells), worst path from the `spad_req_ready` input of port B0 through the B fetch's line take and buffer claim into `need_q` of a transposer, and `mar_dma` meets with +517.70 ps (90,030 cells), worst path from `hi_cmd_valid` into the read engine's burst split register. `synth-post` was stopped unfinished. The engine without `mar_post` has 6,776,043 cells and 72 macros, and its linked timing misses, as described below the table | `make synth-spad JOBS=2`, `synth-pwr`, `synth-array` and its cell model, `synth-regs`, `synth-seq`, `synth-sched`, `synth-cmd`, `synth-feed`, `synth-dma`, the netlists of `make synth` |
+| Worst setup slack at 1.876 ns, slow corner, after synthesis and before placement | 0 ps or more | `mar_spad` +58.90 ps (123,998 cells and 64 macros, worst path from a request input through the bank arbiter to `req_ready`), `mar_pwr` +624.01 ps (454 cells), `mar_cell` +528.43 ps inside the cell (from the cell model), `mar_seq` +259.51 ps (34,951 cells, after the split into stages), `mar_regs` +563.68 ps (77,619 cells) in an earlier run. `mar_cmd` misses with -124.01 ps (73,093 cells and 8 macros, see the known issues). `mar_sched` +75.31 ps (254,267 cells) with registered EDF keys, worst path from the `ctx_pending` input through the release queue's `live` mask into its entry registers, where it missed with -471.45 ps before the keys were registered. `mar_array` without its cells meets with +529.71 ps (31,585 cells) with a drain register per half row and a reset synchronizer per row of each quadrant, where it missed with -2,523.48 ps before, and its row reset nets are left to placement buffering (see the known issues). On the RTL of commit a6059a7, `mar_feed` meets with +512.92 ps (431,440 cells), worst path from the `spad_req_ready` input of port B0 through the B fetch's line take and buffer claim into `need_q` of a transposer, and `mar_dma` meets with +517.70 ps (90,030 cells), worst path from `hi_cmd_valid` into the read engine's burst split register. `synth-post` was stopped unfinished. The engine without `mar_post` has 6,776,043 cells and 72 macros, and its linked timing misses, as described below the table | `make synth-spad JOBS=2`, `synth-pwr`, `synth-array` and its cell model, `synth-regs`, `synth-seq`, `synth-sched`, `synth-cmd`, `synth-feed`, `synth-dma`, the netlists of `make synth` |
 
 The proofs below were run on the scheduler, command and power units, on the versions the table names. Line and branch coverage (`make coverage COVERAGE_TOP=0`) was run only on the units this release does not change, without the top-level cases, and is listed in `doc/coverage.rst`.
 
@@ -129,7 +129,7 @@ Layout results of single units, each run once outside CI:
 | `mar_pwr`, full size | 250 after synthesis | every net routed, 0 router DRC violations | +640.2 ps (WC), +701.4 ps (BC) | +5.7 ps (WC), +24.3 ps (BC) | `make pnr-pwr JOBS=2` |
 
 The false paths of `syn/constraint.sdc` on `qreq_n` and `pwr_ack` also match the `mar_pwr` inputs of those names, which come from synchronizers inside `mar_top`, so those two input paths of the `mar_pwr` layout are not timed.
-`make pnr-seq` stopped in clock-tree synthesis in the previous release when hold repair reached the flow's buffer limit on the paths from the `job` inputs into the job registers. Those inputs were timed from the bare clock port, which made them early by the whole insertion delay of the unit's clock tree. In the engine they are launched by flops on the same tree, so `syn/constraint.sdc` now takes every port delay from the clock pin of one register of the unit, and `make pnr-seq`, run again with it on the sequencer before its split into stages, passed clock-tree synthesis with no hold violation and reached -62.06 ps of setup slack after global routing, but its detailed routing had not finished when this release was closed. `make pnr-cmd` stopped after synthesis at 72,830 cells, over the 40,000-cell limit above which a unit is laid out at reduced size. `mar_sched` has not been laid out.
+`make pnr-seq` stopped in clock-tree synthesis in the previous release when hold repair reached the flow's buffer limit on the paths from the `job` inputs into the job registers. Those inputs were timed from the bare clock port, which made them early by the whole insertion delay of the unit's clock tree. In the engine they are launched by flops on the same tree, so `syn/constraint.sdc` now takes every port delay from the clock pin of one register of the unit, and `make pnr-seq`, run again with it on the sequencer before its split into stages, passed clock-tree synthesis with no hold violation and reached -62.06 ps of setup slack after global routing. On the sequencer split into stages a second run reached +1.45 ps with no hold violation after global routing, and its detailed routing was stopped after the first pass with 8,667 violations, so no unit but the cell and the power controller has a routed layout. `make pnr-cmd` stopped after synthesis at 72,830 cells, over the 40,000-cell limit above which a unit is laid out at reduced size. `mar_sched` has not been laid out.
 
 Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with abc and yices, Icarus Verilog for `make power`, and Python 3 with NumPy 2.4.6 and ml-dtypes 0.7.0 (installed by `.ci/run`) are needed.
 The OpenROAD flow scripts (`FLOW_HOME`) and the ASAP7 platform are needed for the synthesis targets.
