@@ -82,7 +82,7 @@ The proofs below were run on the scheduler, command and power units, on the vers
 | `u_pwr` | 454 | +885.10 ps | `prod_idx` register of `mar_regs` into `qdeny` |
 | other endpoints | 638 of top-level glue | -185,420.39 ps | reset synchronizer of `mar_top` through one unbuffered inverter with 32,478 loads into the enable of the clock gate of array row group 0 |
 
-The total negative slack is -95,277,648 ps. `doc/known_issues.rst` describes the misses. Layout (`make pnr`) has been run on `mar_cell` and `mar_pwr` only, as listed under Running.
+The total negative slack is -95,277,648 ps. `doc/known_issues.rst` describes the misses. The table is the RTL of commit a6059a7. Since then `synth-array` meets with +529.71 ps, `synth-sched` with +75.31 ps, and the array's clock gates take a register of the reset instead of `rst_n`, which removes the worst path above, but the linked timing has not been run again. Layout (`make pnr`) has been run on `mar_cell` and `mar_pwr` only, as listed under Running.
 
 ## Layout
 
