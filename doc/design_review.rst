@@ -286,7 +286,7 @@ Where a named test or run does not exist yet, the row says so.
      - The budget is charged to the wrong job. C, with a 2,000-cycle budget and abort on overrun, is dispatched just after a B tile of K = 4,096 starts, and is retired as BUDGET_ABORT before its first tile while B is not charged.
      - high
      - A job's budget count and deadline check begin at its first tile start, which ``mar_top`` reports to ``mar_sched`` from the first tile that starts after the dispatch.
-     - ``test-sched`` (a first tile 20 cycles after the dispatch) passes. ``pool_s4_budget_from_first_tile`` fails (the job is retired as BUDGET_ABORT) and is listed in the known issues.
+     - ``test-sched`` (a first tile 20 cycles after the dispatch) passes. ``pool_s4_budget_from_first_tile`` passes, since a budget abort reaches the sequencer only while its job still has a tile to start.
    * - S5
      - Dropped tiles are counted nowhere. A preemption or abort drops a tile that the feed held. A quadrant's in-flight count never returns to zero, the quadrants stay on and the Q-channel refuses forever, and the resume point lies past the dropped tile.
      - high

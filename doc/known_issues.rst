@@ -17,10 +17,6 @@ Failing tests
      - Standby loads are not connected and the next job waits for an idle sequencer, so preempting first tiles start 470 to 3,556 cycles after the running tile's end against 64 (see Missed targets). In ``review_c6_two_preemptors``, ``pool_third_preempts_second`` and ``pool_s1_standby_kept`` a preemption the case expects does not happen.
    * - ``review_e9_abort_standby``, ``review_e15_standby_dispatched``
      - ``irq_err`` is raised where the case expects no error. A job of the periodic context 5 is dispatched 3,100 to 23,000 cycles after its release decision, because the next job waits for an idle sequencer, and it starts its first tile after its deadline. ERR_STATUS[1] is then set as the specification requires, and the record has DEADLINE_MISS. Both cases expect the job to start in time.
-   * - ``pool_s4_budget_from_first_tile``
-     - Context 9 passes its BUDGET inside its only tile, and ERR_STATUS[0] is set as the case expects. ``mar_seq`` then takes the overrun abort although every tile of the GEMM has started, so the GEMM is retired as BUDGET_ABORT and its stores are dropped, where the specification lets a GEMM whose last tile has started complete normally. ``mar_sched`` cannot tell which tile is the last, so the fault lies in the sequencer's abort path. The sequencer wrapper now passes a budget abort only while the sequencer is front, and the case has not been run on a simulator with that change.
-   * - ``review_d7_d8_reads_same_cycle``
-     - The case starts two background reads in one cycle and was added with the testbench fix for background operations (see Weaknesses). On a top-level simulator built before the fix it fails, with the STATUS read of context 1 checked against the CONSUMER value. No simulator with the fix could be built for this release, because the machine did not have the memory that a 32x32 build needs, so the case has not passed yet.
    * - ``fmt_switch_ctx``
      - The gap between the last k-step of one GEMM and the first of the next is 319 to 718 cycles against 64, because a GEMM is dispatched only when the sequencer is idle and then waits for its own loads.
 
@@ -34,7 +30,7 @@ Missed targets
    * - Target
      - Reason
    * - Preemption start bound
-     - Measured by ``make test-top`` over every change of job between contexts in the suite (984 first tiles): 86 to 9,933 cycles from the running tile's end, and 1 to 116 cycles from the last of the running tile's end, the decision, the last read of the job's descriptor and first-tile operands and its quadrants' power-up. Standby loads are not connected and the scheduler dispatches only once the sequencer is idle, after the drain, post-processing, stores and issued loads of the previous job (review E4). A three-instance sequencer pool was built and passed its unit test, but at the top level it did not bring the listed cases within the bound and broke others (see Features not built).
+     - Measured by ``make test-top`` over every change of job between contexts in the suite (991 first tiles): 86 to 9,933 cycles from the running tile's end, and 1 to 34 cycles from the last of the running tile's end, the decision, the last read of the job's descriptor and first-tile operands and its quadrants' power-up. Standby loads are not connected and the scheduler dispatches only once the sequencer is idle, after the drain, post-processing, stores and issued loads of the previous job (review E4). A three-instance sequencer pool was built and passed its unit test, but at the top level it did not bring the listed cases within the bound and broke others (see Features not built).
    * - Tile gap between separate jobs
      - 319 to 718 cycles in ``fmt_switch_ctx``, for the same reason.
    * - ``formal-sched-prove``
@@ -78,7 +74,7 @@ Weaknesses
    * - Item
      - State
    * - Background operations of the top-level testbench
-     - A fork inside a task that several threads run at once must use only variables declared in its own branch. Verilator 5.052 keeps the task arguments that a fork uses in one object per call site, and each call replaces it. The deferred doorbell in ``perform`` used ``addr`` and ``data`` that way, so a background read still waiting for its data took the address and expected value of the next background operation, which made ``review_d7_d8_nongemm_order`` check a STATUS read against the CONSUMER value. The doorbell now uses copies, and ``review_d7_d8_reads_same_cycle`` starts two reads in one cycle. A Verilator example with the same task, fork and call structure mixed the operands without the copies and kept them apart with them, but the top-level testbench with the fix has not been built and run. The 34 cases with more than one background operation were run on main's simulator, and their traces place only two operations of ``review_d7_d8_nongemm_order`` in flight together, both STATUS reads with the same mask and value, so no earlier result rests on mixed operands.
+     - A fork inside a task that several threads run at once must use only variables declared in its own branch. Verilator 5.052 keeps the task arguments that a fork uses in one object per call site, and each call replaces it. The deferred doorbell in ``perform`` used ``addr`` and ``data`` that way, so a background read still waiting for its data took the address and expected value of the next background operation, which made ``review_d7_d8_nongemm_order`` check a STATUS read against the CONSUMER value. The doorbell now uses copies, and ``review_d7_d8_reads_same_cycle`` starts two reads in one cycle. A Verilator example with the same task, fork and call structure mixed the operands without the copies and kept them apart with them, and ``review_d7_d8_reads_same_cycle`` passes on the top-level testbench with the fix. The 34 cases with more than one background operation were run on main's simulator, and their traces place only two operations of ``review_d7_d8_nongemm_order`` in flight together, both STATUS reads with the same mask and value, so no earlier result rests on mixed operands.
    * - Quadrant state across jobs
      - A quadrant found idle by the next GEMM is not reset again. The array holds no state across tiles, and the top-level cases pass, but no test targets it.
    * - Module size
@@ -106,7 +102,7 @@ Features not built
    * - Standby prefetch
      - ``mar_sched`` names the standby context, ``mar_cmd`` presents its decoded GEMM, and ``mar_seq`` can take it, load its first tile and hold it until its dispatch (``test-seq``), but ``mar_seq_dual`` holds one instance and does not connect the handshake, so LEAD_TIME has no effect on loads. Reviews E7 to E11 and E15 apply.
    * - Next job while the sequencer finishes
-     - ``mar_seq_dual`` holds one ``mar_seq``, so a preempting or following job waits for the previous job's drain, post-processing, stores and issued loads (review E4). A three-instance pool (front, finishing and standby instances) was built and passes its own unit test (``test-seq-dual``: 850 dispatches, 140 suspensions, 75 aborts). It writes the resume point when a job leaves the tile channel and passes a budget abort only to the front instance. It is not part of this release, because at the top level it fails cases that pass without it. Its latest version, merged with this release, ran 121 of the 195 top-level cases before the run was stopped for time: 105 passed, and ``dma_read_error`` passed where it fails without it. Thirteen cases that pass without it failed: ``abort_during_record`` (the discipline model finds tiles started after the ABORT write), ``budget_overrun_abort``, ``periodic_restart_fp``, ``periodic_restart_edf`` and the eight ``kchunk_preempt_*`` cases (a decision names no context while a context is ready), and ``decode_formats_window`` (the drain assertion of ``mar_cell``). None of these was diagnosed. Over the 576 changes of job between contexts in those cases, 264 first tiles started within 64 cycles of the running tile's end and the latest 1,545 cycles after it. The listed start-bound cases had not run when the run was stopped. A later version of the pool was run on the pool cases and on the start-bound cases of the failing list. Nine of the eleven pool cases passed, among them ``pool_s2_release_before_last_start``, ``pool_s4_budget_from_first_tile``, ``pool_s5_dropped_tiles_idle`` and ``pool_standby_replaced``, and ``review_c5_equal_keys_resume`` and ``review_e10_half_to_full`` passed as well. ``pool_s1_standby_kept`` and ``pool_third_preempts_second`` failed because the next job was not dispatched at the running job's last tile start, and ``fmt_switch_ctx`` failed on the drain assertion of ``mar_cell``. ``preempt_release_k1024``, ``review_c1_fp8_by_fp8``, ``review_c1_int8_by_fp8_and_half``, ``review_c6_two_preemptors``, ``review_e7_standby_slverr``, ``review_e9_abort_standby`` and ``review_e15_standby_dispatched`` failed because strips of other jobs were read ahead of the running job's first-tile operands, so periodic jobs started late or after their deadlines.
+     - ``mar_seq_dual`` holds one ``mar_seq``, so a preempting or following job waits for the previous job's drain, post-processing, stores and issued loads (review E4). A three-instance pool (front, finishing and standby instances) has been built outside this release and passes its own unit test (``test-seq-dual``: 850 dispatches, 140 suspensions, 75 aborts). Its scheduler keeps a stopped context ready while its job drains and dispatches it again only after its done, with a check in ``test-sched`` that fails without that rule. All 195 top-level cases of that version were run. ``budget_overrun_abort``, both ``periodic_restart_*`` cases and the eight ``kchunk_preempt_*`` cases, which failed on its earlier version, pass. ``review_c5_equal_keys_resume`` and ``review_e10_half_to_full`` pass there and fail here. It is not part of this release, because ``decode_formats_window`` fails there on the drain assertion of ``mar_cell`` (cycle 3,062) and passes here, and the cause is not found. ``fmt_switch_ctx`` fails there on the same assertion. ``pool_s1_standby_kept`` and ``pool_third_preempts_second`` resume no preemption, because a draining context with the best key holds the next dispatch until its done. ``preempt_release_k1024``, both ``review_c1_*`` cases and ``review_c6_two_preemptors`` start first tiles 192 to 2,572 cycles after the running tile's end, since strips of a worse next job are read ahead of the running job's first-tile operands. ``review_e7_standby_slverr``, ``review_e9_abort_standby``, ``review_e15_standby_dispatched`` and ``pool_standby_replaced`` fail on results or on ``irq_err``. The feed does not report dropped tiles with their quadrant mask (S5 as planned), and standby loads wait for a strip load that the DMA has already accepted, not only for the burst in progress.
    * - Non-GEMM descriptors behind a GEMM
      - The specification states that a NOP, SEM_SIGNAL or SEM_WAIT waits only on its own context, its FENCE and its release, and ``mar_cmd`` executes them on its own issue path (reviews D7 and D8). The top-level cases ``review_d7_d8_nongemm_order`` and ``review_d8_signal_after_last_tile`` pass.
 

@@ -1006,9 +1006,9 @@ Not covered
 
 The power comparison is measured outside this testbench.
 The point at which an abort takes effect is named by each case, not derived, and a budget abort is derived only for the first GEMM of a job.
-Every case of the suite was run on this release on the simulator of a clean-clone ``.ci/run``, with ``dv/top/run_cases.py`` and eight jobs, since that run stopped on two mutant rows before it had started most cases. Every case passes except those of ``dv/xfail.txt``, which fail as listed there. The list was brought to that run: ``abort_during_record`` was added for the start check within one context, and ``abort_blocked_wait``, which passed, was taken off.
-Over that run the start check saw 984 changes of job between contexts, 86 to 9,933 cycles from the running tile's end and 1 to 116 cycles from the last of the job's conditions, and 275 starts within one context, 1 to 438 cycles from the last of the job's own conditions.
-The 116 and 438-cycle figures came from a fault of the start check, which named the descriptor at the dispatch. After a GEMM was retired as DMA_ERROR (``dma_read_error``) or aborted after its dispatch (``abort_during_record``), the next GEMM's first tile was measured against the conditions of the retired one. The check now names the descriptor at the first tile, the discipline model no longer takes such a dispatch for a resumption of the aborted GEMM, and with both changes those two cases pass on main's simulator, 22 and 33 cycles from the last of the conditions.
+Every case of the suite ran in this release's clean-clone ``.ci/run``. Every case passes except those of ``dv/xfail.txt``, which fail as listed there, and ``pool_s4_budget_from_first_tile`` and ``review_d7_d8_reads_same_cycle``, listed until then, passed and were taken off the list.
+Over that run the start check saw 991 changes of job between contexts, 86 to 9,933 cycles from the running tile's end and 1 to 34 cycles from the last of the job's conditions, and 276 starts within one context, 1 to 35 cycles from the last of the job's own conditions.
+The previous release gave 116 and 438 cycles from a fault of the start check, which named the descriptor at the dispatch. After a GEMM was retired as DMA_ERROR (``dma_read_error``) or aborted after its dispatch (``abort_during_record``), the next GEMM's first tile was measured against the conditions of the retired one. The check now names the descriptor at the first tile, the discipline model no longer takes such a dispatch for a resumption of the aborted GEMM, and with both changes those two cases pass on main's simulator, 22 and 33 cycles from the last of the conditions.
 The start check does not apply the specification's relaxed bound for a preemption that follows another before the first preempted job has finished, because the trace shows no write response of a suspended job's stores. A ``standby`` start in such a chain is held to 64 cycles from the running tile's end, which is stricter than the specification, and a failure there must be read against that rule.
 The W handshake of ``abort_at_dispatch`` can be placed at ``trace.dispatch_valid`` or later, but not before it, so an ABORT in a dispatch handshake that precedes ``trace.dispatch_valid`` is not reached.
 The count that a job saves at a suspension ends at the preemptor's first tile start, which the specification does not bound, so ``review_e6_overrun_at_resume`` places its budget 1,440 cycles or more inside the resumed tile and the overrun at the exact cycle of a resumption is not reached.
