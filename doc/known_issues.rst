@@ -62,7 +62,7 @@ Missed targets
    * - Q-channel with a stuck switch
      - A power switch that never lowers ``pwr_ack`` holds a Q-channel request, and ``axil_hold`` with it, until reset.
    * - Test command on two cores
-     - The last complete clean-clone ``.ci/run``, on the previous release, took 38 minutes 58 seconds on eight cores with 16,929 seconds of processor time (user and system), so on two cores the test command needs at least 141 minutes, over the 90-minute aim and the 120-minute limit of a two-core CI run. A two-core run was started on a clean clone but was stopped unfinished, because the machine was overloaded. This release's clean-clone run stopped early on two mutant rows that could not be located (see the README), so it gives no whole-command time either. The 32x32 builds still hold the cell's logic once per instance.
+     - A two-core clean-clone ``.ci/run`` (``taskset -c 0,1``, so ``make jobs`` printed 2) of commit 0be28cd was stopped after 90 minutes with 103 of the 197 top-level cases run and everything else finished, and from the case times of the six-core run it needed about 120 minutes in all. The six-core run of this release used 14,169 seconds of processor time, which alone means at least 118 minutes on two cores. Both are over the 90-minute aim and at the 120-minute limit of a two-core CI run. The largest parts are the top-level cases (about 5,600 s), the mutants (3,898 s) and the top-level build (2,794 s).
 
 Weaknesses
 ----------

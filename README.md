@@ -49,7 +49,7 @@ Figures come from the make target named in each row, run on the shipped configur
 | Array utilization, 256x256x1024 INT8, 200-cycle read and write latency, doorbell to record response | at least 0.90 | 0.932 (70,347 cycles against 65,536 ideal) | `make test-top` (case `bench_256x256x1024`) |
 | Array utilization, 256x256x1024 INT4 x INT4 and FP8, same memory | none set | INT4 x INT4 0.918 (35,688 cycles against 32,768), FP8 0.930 (70,454 cycles against 65,536) | `make test-top` (cases `bench_int4_256x256x1024`, `bench_fp8_256x256x1024`) |
 | Doorbell or release to scheduling decision | at most 4 cycles | at most 4 cycles in all 193 cases with a doorbell, including 32 contexts rung together or released on one tick under each discipline, END_OF_JOB issues of two periodic contexts with a doorbell of a third in one cycle, and random EDF bursts at 32 contexts | `make test-top` |
-| Start of a preempting job's first tile after the running tile's end | at most 64 cycles | missed: over all 984 changes of job between contexts, 86 to 9,933 cycles from the running tile's end and 1 to 116 from the last of the tile end, the decision, its descriptor and first-tile operands and its quadrants, because standby loads are not connected and the next job waits for an idle sequencer | `make test-top` (its `start_bound` line) |
+| Start of a preempting job's first tile after the running tile's end | at most 64 cycles | missed: over all 991 changes of job between contexts, 86 to 9,933 cycles from the running tile's end and 1 to 34 from the last of the tile end, the decision, its descriptor and first-tile operands and its quadrants, because standby loads are not connected and the next job waits for an idle sequencer | `make test-top` (its `start_bound` line) |
 | Dynamic power with 50% zero INT8 activations against dense random data | at least 25% lower | 38.1% lower on an 8x8 array of the current cell (gate-level simulation, TT corner, before placement), a reduced-size result. The 32x32 array was not measured, because linking its netlist in OpenSTA alone took 8.4 GB and 14 minutes and its Verilator build for `make power-full` had not finished after 45 minutes on this machine. A second attempt, which measured the cells one at a time, did not finish either and was not kept (see `doc/known_issues.rst`) | `make power` |
 | Toggles in the array and post-processing while idle | none | no change in any of 175,881 traced signals over 10,000 idle cycles after jobs with every quadrant off, over 2,500 cycles with every quadrant powered and gated while a periodic job waits, and over 10,000 cycles while a context is blocked (the check sees 4.5 million changes in a window over a running tile) | `make test-top` (cases `idle_after_jobs`, `idle_between_periodic_jobs`, `idle_blocked_wait`) |
 | Mutants | 30 drawn, each killed or proved equivalent, at most two waived | 34 rows: 27 killed, 6 proved equivalent with eqy, 1 waived (M21, proof unfinished). Rows M37 to M40 were added for races that no test reached. In the clean-clone run 25 were killed, and M01 and M15, whose lines could not be located, were killed once their rows were moved (`python3 dv/mutants/run.py --ids "M01 M15"`) | `make mutants` |
@@ -137,26 +137,11 @@ The OpenROAD flow scripts (`FLOW_HOME`) and the ASAP7 platform are needed for th
 ## CI
 
 `.ci/run` installs the packages, prints the job count and runs the test command above with it, and prints the run time of the command at the end.
-A run of `.ci/run` on a clean clone of the previous release's code with an empty HOME took 38 minutes 58 seconds on this 8-core machine, with nothing else running, and used 16,929 seconds of processor time.
-On this release's code a clean-clone `.ci/run` with an empty HOME stopped after 37 minutes 4 seconds with 11,501 seconds of processor time, with a layout and a synthesis running beside it. Lint, `elab` and every unit test passed, but `make mutants` failed because the rows of M01 and M15 could no longer be located after the command unit's changes, and make then started no further top-level case (10 of 195 had run). The rows were moved to their lines, both mutants were then killed (`python3 dv/mutants/run.py --ids "M01 M15"`), and every top-level case was run on the simulator of that build with `dv/top/run_cases.py`. `dv/xfail.txt` and `doc/known_issues.rst` were brought to that run. `.ci/run` was not repeated, so no whole-command time is given for this release.
-Much of the time goes to the 32x32 array, for which Verilator emits the cell's logic once for each of the 1,024 cells (144 MB of C++ for the array testbench alone). The verification plan gives the reasons.
-The processor time means that the test command needs at least 141 minutes on a two-core machine, over the 120-minute limit of a CI run there.
-A profile of the test command on a clean clone of commit a6059a7 (`make -j4 JOBS=4 lint test elab mutants` on four cores, every recipe line timed) was stopped by a shortage of memory before the top-level simulator had finished compiling. Its finished targets and the measurements in the CI section of the verification plan show most of the processor time in the top-level simulator and its cases, the 32x32 array testbench and the builds of `tb_mar_seq`, `tb_feed` and `tb_mar_cmd`. The per-cycle C++ of the command, register, scheduler and array testbenches is now compiled with `-O0`, which took 172 s off `make test-cmd`, 40 s off `test-sched`, 90 s off `test-array-feed`, 25 s off `test-regs` and 18 s off `test-array-small`. The value-change code of the top-level trace is compiled as run-once code, at 7.4 s per file against 19.8 s for its 43 files, and it costs the idle cases time only while they dump (8.1 s more in `idle_after_jobs`). The two-core time of the test command has not been measured with these changes.
-A two-core run of the test command on a clean clone of commit 47b1c78 (`taskset -c 0,1 make -j2 JOBS=2 lint test elab mutants`) was started, but this machine was then at a load average of 31 to 37 with no free memory, and the run had not finished when this release was cut. Its top-level verilation alone took over 45 minutes, against about 4 minutes unloaded. No two-core time is given, and the limit is listed in `doc/known_issues.rst`.
+This release's clean-clone `.ci/run` (commit 9870612, empty HOME) was pinned to six cores of this machine (`taskset -c 2-7`, so `make jobs` printed 6), with the two-core run below on the other two cores. It passed in 40 minutes 52 seconds (2,445 s for the test command) and used 14,169 seconds of processor time. All 197 top-level cases passed or failed as listed in `dv/xfail.txt`, and of the 34 mutants 27 were killed, 6 proved equivalent and M21 waived. The previous release's clean-clone run took 38 minutes 58 seconds on eight cores and 16,929 seconds of processor time.
+A two-core run of `.ci/run` on a clean clone of commit 0be28cd (the same build rules, before the scheduler, array and testbench changes of this release) with an empty HOME, pinned with `taskset -c 0,1` so that `make jobs` printed 2, was stopped after 90 minutes 24 seconds. By then lint, every unit test, `elab`, the top-level build and all 34 mutants had finished, and 103 of the 197 top-level cases had run, none failing. The remaining cases took 3,063 s of case time in the six-core run, so the two-core run needed about 30 more minutes, about 120 minutes in all, against the 90-minute aim.
+The processor time of the six-core run alone means at least 118 minutes on two cores, over the 90-minute aim, and the limit is listed in `doc/known_issues.rst`. The largest parts, each measured on its own, are the top-level cases (5,622 s in the previous release), the mutants (3,898 s with this release's build rules, before the shared cell code), the top-level build (2,794 s), the unit tests and their builds (about 2,500 s in a profile of commit a6059a7, before the `-O0` changes) and `elab-top` (about 10 minutes).
+The 32x32 simulators now share one copy of the cell's code among the 1,024 cells. Verilator had replaced each cell's input ports by the array's signals, named its temporaries per instance and inlined the adder's unpack function with numbered locals per call site, so each cell had its own copy. With `-fno-gate -fno-dfg` on the two 32x32 builds and the function written as assignments, the top-level C++ shrank from 3.15 to 1.76 million lines (the cell's part from 1.34 million to 78,000). That build took 2,794 s of processor time with three jobs, and three long cases ran in 135 s against 141 s. The per-cycle C++ of the command, register, scheduler and array testbenches is compiled with `-O0`, which took 172 s off `make test-cmd`, 40 s off `test-sched`, 90 s off `test-array-feed`, 25 s off `test-regs` and 18 s off `test-array-small`, and the value-change code of the top-level trace is compiled as run-once code (7.4 s per file against 19.8 s for its 43 files). The verification plan's CI section gives the measurements.
 
 Every Verilator build except the top-level simulator and the full-size array testbench compiles through `dv/objcache.py`, which reuses an object when the preprocessed source, the compiler and its code generation options are the same. The objects are kept in `build/objcache`, and the mutant copies use the one of the tree they were taken from, so the Verilator runtime and every testbench a mutation leaves unchanged are compiled once. `make test-regs` took 72.8 s of processor time with an empty cache and 19.8 s when rebuilt from a filled one.
-
-In the eight-core clean-clone run above the seven `test-regs` mutants counted as killed only because `test-regs` did not create `build/` in the fresh copy and Verilator could not write its output. `test-regs` now creates it, and `dv/mutants/run.py` counts that error as a failed build. Rerun alone, M03, M05, M07, M08, M09 and M10 were killed by failing checks of `tb_mar_regs`, and M31 reached the runner's 1,200 s limit while its testbench was still compiling on the overloaded machine, so its result is open.
-The times below were measured on the previous release, on this shared 8-core machine at a load average of 19 to 36, each target alone without the job server and together under `make -j3 JOBS=3` with it, so they are not a clean comparison. `test-seq` now builds three testbenches (two instance numbers and the small configuration), so its figure no longer holds.
-
-| Target | Alone (s) | Under `make -j3` (s) |
-|---|---|---|
-| `lint` | 251 | 712, the four lint jobs side by side |
-| `test-array-cell`, `-small`, `-full`, `-feed` | 41, 100, 959, 637 | 206, 234, 3,015, 820 |
-| `test-cmd`, `test-dma`, `test-feed`, `test-fp32`, `test-post`, `test-pwr`, `test-ram`, `test-regs`, `test-sched`, `test-seq` (build and run), `test-spad`, `test-model` | not measured | 463, 823, 2,418, 191, 262, 141, 296, 441, 833, 894, 447, 19 |
-| `elab-cell` | none | 1 |
-| `mutants` | not measured | 1,721, with 24 killed, 5 proved equivalent and M21 waived |
-| lint, unit tests, `elab-cell` and `mutants` together | not measured | 6,164 |
-| `elab-top`, `top-sim`, `test-top`, whole command | not measured | not measured (the whole command on a clean clone is given above) |
 
 `make elab` (both parts) took 10 minutes and 6.2 GB on the shipped configuration, with top-level cases running beside it. The CI section of the verification plan gives the details.
