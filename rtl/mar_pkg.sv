@@ -56,9 +56,12 @@ package mar_pkg;
   localparam int unsigned ACC_W = 32;
   localparam int unsigned PRIO_W = 8;
   localparam int unsigned REL_TIME_W = 32;
-  localparam int unsigned TAG_W = 9;
-  // tile and low-port DMA tags carry the sequencer instance in their top bit
-  localparam int unsigned SEQ_INST_BIT = TAG_W - 1;
+  // tile and low-port DMA tags carry the sequencer instance in their top bits
+  localparam int unsigned SEQ_INST_W = 2;
+  localparam int unsigned SEQ_INSTS = 3;
+  localparam int unsigned TAG_W = 10;
+  localparam int unsigned SEQ_INST_LSB = TAG_W - SEQ_INST_W;
+  typedef logic [SEQ_INST_W-1:0] mar_seq_inst_t;
   // tile commands that the feed can hold before their first k-step
   localparam int unsigned FLUSH_CNT_W = 3;
   localparam int unsigned QUADS = 4;
@@ -418,6 +421,8 @@ package mar_pkg;
     mar_spad_addr_t            spad_addr;
     logic [SPAD_LINE_W-1:0]    spad_stride;
     logic [8*RECORD_BYTES-1:0] imm;
+    // a load of a would-be preemptor, served ahead of the other low-port loads
+    logic                      urgent;
   } mar_dma_cmd_t;
 
   typedef struct packed {

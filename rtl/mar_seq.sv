@@ -3,8 +3,8 @@ module mar_seq
   import mar_seq_pkg::*;
 #(
     parameter mar_cfg_t CFG = MAR_CFG_FULL,
-    // instance number, carried in tag[SEQ_INST_BIT] of every tile and DMA command
-    parameter logic INST = 1'b0
+    // instance number, carried in tag[SEQ_INST_LSB] of every tile and DMA command
+    parameter mar_seq_inst_t INST = '0
 ) (
     input logic clk,
     input logic rst_n,
@@ -325,7 +325,7 @@ module mar_seq
   );
 
   // completions by tag stream
-  assign done_stream = dma_done.tag[SEQ_INST_BIT-1-:2];
+  assign done_stream = dma_done.tag[SEQ_INST_LSB-1-:2];
   assign a_done = dma_done_valid && (done_stream == StreamA);
   assign b_done = dma_done_valid && (done_stream == StreamB);
   assign vec_done = dma_done_valid && (done_stream == StreamVec);

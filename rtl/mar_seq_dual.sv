@@ -40,6 +40,11 @@ module mar_seq_dual
     output logic        [CTX_ID_W-1:0] resume_wr_ctx,
     output mar_resume_t                resume_wr,
 
+    // the scheduler's standby context, and whether it would preempt the running job
+    input  logic                standby_valid,
+    input  logic [CTX_ID_W-1:0] standby_ctx,
+    input  logic                standby_preempt,
+
     // standby loads of a would-be preemptor
     input  logic      pre_valid,
     output logic      pre_ready,
@@ -95,7 +100,7 @@ module mar_seq_dual
 
   mar_seq #(
       .CFG (CFG),
-      .INST(1'b0)
+      .INST(mar_seq_inst_t'(0))
   ) u_seq0 (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -151,7 +156,7 @@ module mar_seq_dual
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = pre_valid || ctx_abort_valid || (|ctx_abort_ctx)
+  assign unused_inputs = pre_valid || standby_valid || (|standby_ctx) || standby_preempt || ctx_abort_valid || (|ctx_abort_ctx)
       || seq_pre_ready || seq_pre_held || (|seq_pre_ctx) || seq_pre_loaded;
   /* verilator lint_on UNUSEDSIGNAL */
 

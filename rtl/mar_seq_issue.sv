@@ -4,7 +4,7 @@ module mar_seq_issue
 #(
     parameter int unsigned FEED_DEPTH = 4,
     parameter int unsigned POST_DEPTH = 4,
-    parameter logic INST = 1'b0
+    parameter mar_seq_inst_t INST = '0
 ) (
     input logic clk,
     input logic rst_n,
@@ -125,7 +125,7 @@ module mar_seq_issue
       .dispatch       (dispatch),
       .skip           (skip),
       .retag          (withdraw && tile_valid_q),
-      .retag_count    (feed_q.tag[SEQ_INST_BIT-1:0]),
+      .retag_count    (feed_q.tag[SEQ_INST_LSB-1:0]),
       .m              (job.m),
       .mb             (job.mb),
       .nb             (job.nb),

@@ -4,7 +4,7 @@ module mar_seq_load
     parameter int unsigned TRACK_DEPTH = 32,
     parameter logic [1:0] STREAM_A = 2'd0,
     parameter logic [1:0] STREAM_B = 2'd1,
-    parameter logic INST = 1'b0,
+    parameter mar_seq_inst_t INST = '0,
     localparam int unsigned TrackIndexW = $clog2(TRACK_DEPTH)
 ) (
     input logic clk,
@@ -77,7 +77,7 @@ module mar_seq_load
     output mar_dma_cmd_t cmd
 );
 
-  localparam int unsigned TagIndexW = SEQ_INST_BIT - 2;
+  localparam int unsigned TagIndexW = SEQ_INST_LSB - 2;
 
   // position of the next load
   logic                           pos_valid;

@@ -4,7 +4,7 @@ module mar_seq_out
     parameter int unsigned STORE_DEPTH = 4,
     parameter logic [1:0] STREAM_VEC = 2'd2,
     parameter logic [1:0] STREAM_STORE = 2'd3,
-    parameter logic INST = 1'b0
+    parameter mar_seq_inst_t INST = '0
 ) (
     input logic clk,
     input logic rst_n,
@@ -73,7 +73,7 @@ module mar_seq_out
   } store_entry_t;
 
   localparam int unsigned StoreCountW = $clog2(STORE_DEPTH + 1);
-  localparam int unsigned TagIndexW = SEQ_INST_BIT - 2;
+  localparam int unsigned TagIndexW = SEQ_INST_LSB - 2;
 
   // stores
   store_entry_t                   store_next;

@@ -2,7 +2,7 @@ module mar_seq_walk
   import mar_pkg::*;
   import mar_seq_pkg::*;
 #(
-    parameter logic INST = 1'b0
+    parameter mar_seq_inst_t INST = '0
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,7 +14,7 @@ module mar_seq_walk
     input logic                    skip,
     // a tile that the feed never took hands its tag out again
     input logic                    retag,
-    input logic [SEQ_INST_BIT-1:0] retag_count,
+    input logic [SEQ_INST_LSB-1:0] retag_count,
 
     // job
     input logic           [      DIM_W-1:0] m,
@@ -56,7 +56,7 @@ module mar_seq_walk
 );
 
   localparam int unsigned OutPosW = SPAD_LINE_W + 5;
-  localparam int unsigned TagCountW = SEQ_INST_BIT;
+  localparam int unsigned TagCountW = SEQ_INST_LSB;
 
   // loop position
   logic                   first_kc;

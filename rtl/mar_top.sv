@@ -302,10 +302,7 @@ module mar_top
   logic                seq_job_start_valid;
   logic [CTX_ID_W-1:0] seq_job_start_ctx;
   logic                start_wait_q;
-  // no sequencer instance holds a standby job, so the kind of standby is not used
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                sched_standby_preempt;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
@@ -477,6 +474,9 @@ module mar_top
       .resume_wr_valid   (resume_wr_valid),
       .resume_wr_ctx     (resume_wr_ctx),
       .resume_wr         (resume_wr),
+      .standby_valid     (standby_valid),
+      .standby_ctx       (standby_ctx),
+      .standby_preempt   (sched_standby_preempt),
       .pre_valid         (pre_valid),
       .pre_ready         (pre_ready),
       .pre_job           (pre_job),

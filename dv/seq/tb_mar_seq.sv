@@ -1,7 +1,7 @@
 module tb_mar_seq
   import mar_pkg::*;
 #(
-    parameter logic INST  = 1'b0,
+    parameter mar_pkg::mar_seq_inst_t INST = '0,
     parameter bit   SMALL = 1'b0
 );
 
@@ -599,7 +599,7 @@ module tb_mar_seq
     op.err = (err_at != 0) && (dma_cmds == err_at);
     if (err_cycle >= 0 && cycle > err_cycle + 1) cmds_after_err++;
     if (c.ctx != CTX_ID_W'(cur_ctx)) fail("DMA command with a foreign context");
-    if (c.tag[SEQ_INST_BIT] != INST) fail($sformatf("DMA tag %0h without the instance bit", c.tag));
+    if (c.tag[TAG_W-1:SEQ_INST_LSB] != INST) fail($sformatf("DMA tag %0h without the instance bit", c.tag));
     if ((c.op == DMA_STORE) != (c.tag[7:6] == 2'd3)) fail($sformatf("DMA tag %0h, stream code", c.tag));
     dma_range(c, lo, hi);
     if (!in_window(lo, hi)) fail($sformatf("DMA lines %0d..%0d outside window", lo, hi - 1));
@@ -1045,7 +1045,7 @@ module tb_mar_seq
     post_done_valid <= 1'b0;
     if (post_valid && post_ready) begin
       if (dropped_tag.exists(int'(post_cmd.tag))) fail($sformatf("post command of dropped tile %0d", post_cmd.tag));
-      if (post_cmd.tag[SEQ_INST_BIT] != INST) fail("post tag without the instance bit");
+      if (post_cmd.tag[TAG_W-1:SEQ_INST_LSB] != INST) fail("post tag without the instance bit");
       post_wait.push_back(post_cmd);
     end
     if (post_tile != null && cycle >= post_end) begin
