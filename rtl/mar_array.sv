@@ -427,7 +427,21 @@ module mar_array
       if (j == 0) begin : g_a_edge
         assign a_in[i][j] = edge_a[i];
       end else if (j == QuadDim) begin : g_a_iso
-        assign a_in[i][j] = quad_iso[Quad-1] ? '0 : a_out[i][j-1];
+        a_lane_t crossing;
+
+        // A k-step enters the right quadrants only together with the B k-step of their first
+        // column, so the wave of a quarter-shape tile stops here. Cells there would otherwise
+        // take part of it while a drain clocks them, and capture into a drain register later.
+        always_comb begin
+          crossing = a_out[i][j-1];
+          if (!valid_seen[1][i+1]) begin
+            crossing.valid = 1'b0;
+            crossing.first = 1'b0;
+            crossing.last  = 1'b0;
+          end
+        end
+
+        assign a_in[i][j] = quad_iso[Quad-1] ? '0 : crossing;
       end else begin : g_a_chain
         assign a_in[i][j] = a_out[i][j-1];
       end

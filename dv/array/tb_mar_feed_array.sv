@@ -48,8 +48,9 @@ module tb_mar_feed_array;
       int unsigned low_line;
       cmd = '0;
       cmd.k_len = DIM_W'(k_len);
-      cmd.m_valid = TILE_CNT_W'(pick_count());
-      cmd.n_valid = TILE_CNT_W'(pick_count());
+      cmd.shape = mar_shape_e'($urandom_range(2));
+      cmd.m_valid = TILE_CNT_W'(pick_count(rows()));
+      cmd.n_valid = TILE_CNT_W'(pick_count(cols()));
       cmd.mode = mode;
       case (mode)
         MODE_I8I4: begin
@@ -69,7 +70,6 @@ module tb_mar_feed_array;
           cmd.fmt_b = FMT_INT8;
         end
       endcase
-      cmd.shape = SHAPE_FULL;
       cmd.tag = TAG_W'(tag);
       cmd.a_kmajor = 1'($urandom);
       cmd.b_kmajor = 1'($urandom);
@@ -93,8 +93,16 @@ module tb_mar_feed_array;
       end
     endfunction
 
-    static function int unsigned pick_count();
-      return ($urandom_range(2) == 0) ? $urandom_range(Dim, 1) : Dim;
+    function int unsigned rows();
+      return (cmd.shape == SHAPE_FULL) ? Dim : Dim / 2;
+    endfunction
+
+    function int unsigned cols();
+      return (cmd.shape == SHAPE_QUARTER) ? Dim / 2 : Dim;
+    endfunction
+
+    static function int unsigned pick_count(int unsigned limit);
+      return ($urandom_range(2) == 0) ? $urandom_range(limit, 1) : limit;
     endfunction
 
     static function int unsigned row_bytes(mar_fmt_e fmt, int unsigned count);
@@ -293,6 +301,7 @@ module tb_mar_feed_array;
   int unsigned next_tag = 0;
   int unsigned mode_tiles              [4] = '{0, 0, 0, 0};
   int unsigned mode_changes = 0;
+  int unsigned shape_changes = 0;
   int unsigned ready_pct = 100;
   int unsigned ready_phase = 0;
   ready_e      ready_mode = READY_FULL;
@@ -429,8 +438,10 @@ module tb_mar_feed_array;
           $fatal(1, "tile %0d drain_row %0d last %0b, expected row %0d", drain_index, drain_row,
                  drain_last, drain_row_expect);
         end
+        // outside the shape a cell holds whatever it last captured
         for (int j = 0; j < Dim; j++) begin
-          if (drain_data[j] !== t.sums[drain_row_expect*Dim+j]) begin
+          if (drain_row_expect < t.rows() && j < t.cols()
+              && drain_data[j] !== t.sums[drain_row_expect*Dim+j]) begin
             $fatal(1, "tile %0d (%s, k %0d) sum (%0d,%0d) is %h, expected %h", drain_index,
                    t.cmd.mode.name(), t.cmd.k_len, drain_row_expect, j, drain_data[j],
                    t.sums[drain_row_expect*Dim+j]);
@@ -485,6 +496,7 @@ module tb_mar_feed_array;
       t = new(mode, k_list[n], next_tag);
       mode_tiles[mode]++;
       if (tiles.size() > 0 && tiles[tiles.size()-1].cmd.mode != mode) mode_changes++;
+      if (tiles.size() > 0 && tiles[tiles.size()-1].cmd.shape != t.cmd.shape) shape_changes++;
       next_tag = (next_tag + 1) % (1 << TAG_W);
       tiles.push_back(t);
     end
@@ -523,6 +535,7 @@ module tb_mar_feed_array;
           );
           mode_tiles[mode]++;
           if (tiles.size() > 0 && tiles[tiles.size()-1].cmd.mode != mode) mode_changes++;
+          if (tiles.size() > 0 && tiles[tiles.size()-1].cmd.shape != t.cmd.shape) shape_changes++;
           next_tag = (next_tag + 1) % (1 << TAG_W);
           tiles.push_back(t);
         end
@@ -602,9 +615,10 @@ module tb_mar_feed_array;
     flush_phase("flush", 12);
     if (dropped_total == 0) $fatal(1, "no tile was dropped by a flush");
 
-    if (mode_changes < 20 || mode_tiles[MODE_FP8] == 0 || mode_tiles[MODE_I4I4] == 0
+    if (mode_changes < 20 || shape_changes < 20 || mode_tiles[MODE_FP8] == 0 || mode_tiles[MODE_I4I4] == 0
         || mode_tiles[MODE_I8I4] == 0) begin
-      $fatal(1, "stimulus too weak: %0d format changes", mode_changes);
+      $fatal(1, "stimulus too weak: %0d format changes, %0d shape changes", mode_changes,
+             shape_changes);
     end
     if (tile_c::fp8_special == 0 || tile_c::fp8_finite < 4 * tile_c::fp8_special) begin
       $fatal(1, "FP8 stimulus too weak: %0d finite nonzero sums, %0d infinities or NaN",
@@ -615,8 +629,8 @@ module tb_mar_feed_array;
              tile_c::fp8_special);
     $display("cycles %0d", cycle);
     $display(
-        "PASS tb_mar_feed_array dim %0d: %0d tiles (%0d FP8, %0d format changes), %0d rows checked",
-        Dim, tiles.size(), mode_tiles[MODE_FP8], mode_changes, rows_checked);
+        "PASS tb_mar_feed_array dim %0d: %0d tiles (%0d FP8, %0d format changes, %0d shape changes), %0d rows checked",
+        Dim, tiles.size(), mode_tiles[MODE_FP8], mode_changes, shape_changes, rows_checked);
     $finish;
   end
 
