@@ -776,6 +776,8 @@ A doorbell that makes a context ready, and a release, give a decision on the tra
 For a doorbell the cycles count from the W handshake of the doorbell write, and for a release from the first cycle in which the time base is not before the release time.
 When the array is idle and CTRL.ENABLE is set, the best ready context is dispatched once its next descriptor has been fetched and decoded.
 After each descriptor the best ready context is dispatched, which may be the same context.
+A context whose GEMM will start no further tile, because it has started its last tile or was preempted or aborted, stays ready while that GEMM finishes its drain, post-processing, stores and record, and takes part in every decision.
+When it is the best ready context, nothing is dispatched until that GEMM has finished, and the context is then dispatched within 4 cycles, so a worse context never goes ahead of it.
 
 Preemption
 ~~~~~~~~~~
@@ -804,7 +806,7 @@ The operands of a periodic job must be valid in memory by its release time minus
 A failed standby load is reported in ERR_STATUS like any DMA error, and the job, once dispatched, is retired as DMA_ERROR without starting a tile.
 
 The running context is the one whose job may still start tiles.
-Once a job will start no further tile, because it was preempted, aborted or has started its last tile, the next job is dispatched while the previous one finishes its drain, stores and records.
+Once a job will start no further tile, because it was preempted, aborted or has started its last tile, the next job is dispatched while the previous one finishes its drain, stores and records, unless the best ready context is the one whose job is finishing (see `Decisions`_).
 
 A context that is enabled, has pending descriptors or holds a valid resume point must have a window that overlaps no other such context's window, whatever the priorities and discipline, because a suspended job keeps partial sums and staged outputs in its window.
 

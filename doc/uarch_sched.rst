@@ -125,7 +125,8 @@ A remove by ID closes the gap in the same cycle, and an insert and a remove of t
      - periodic contexts whose next release is still to come
 
 The ready bit of an entry is looked up by its ID from the ready vector of the current cycle, so a doorbell, a block or a dispatch changes the order in force without touching the arrays.
-A context is ready when it is enabled, has pending descriptors, is not blocked, is neither running nor draining and, if it runs a release chain, its job has been released.
+A context is ready when it is enabled, has pending descriptors, is not blocked, is not running and, if it runs a release chain, its job has been released.
+A context whose stopped job is still draining is ready under the same conditions (see `Dispatch`_).
 
 Maintenance
 ~~~~~~~~~~~
@@ -235,16 +236,21 @@ Dispatch
 The running context is the one whose job holds the tile channel.
 It runs from the dispatch handshake until the registered ``job_stop``, which ``mar_seq_dual`` raises when the job will start no further tile.
 The job then drains in its sequencer instance (the tiles in the array, post-processing and stores) until the registered ``job_done_valid`` for its context, and the next job can be dispatched meanwhile.
-A draining context is left out of the ready set, because ``mar_cmd`` cannot dispatch it again before the done, whether its job was suspended or completed.
+A draining context stays in the ready set and takes part in every decision, whether its job was suspended or completed, so a worse context is never dispatched ahead of it.
+``mar_cmd`` cannot dispatch it again before the done, so while the decided context is draining no dispatch is made.
+Its drain bit clears in the cycle after the registered done, and the dispatch follows with no new decision, three cycles after ``job_done_valid`` when ``ctx_head_ready`` is already high.
 In this release ``mar_seq_dual`` holds one sequencer instance, so ``job_stop`` and the done come in the same cycle and no job drains while another runs.
 
-``dispatch_valid`` is raised with the last decided context when CTRL.ENABLE is set, ``dispatch_hold`` is low, the registered ``seq_free`` is high, no context runs, no decision is in flight, and the decided context is still ready and has ``ctx_head_ready``.
+``dispatch_valid`` is raised with the last decided context when CTRL.ENABLE is set, ``dispatch_hold`` is low, the registered ``seq_free`` is high, no context runs, no decision is in flight, and the decided context is still ready, is not draining and has ``ctx_head_ready``.
 It is held with a stable ``dispatch_ctx`` until ``dispatch_ready``.
-No dispatch is made in a cycle in which a context has just left the running or draining state, because the decision in hand was taken without that context.
+No dispatch is made in a cycle in which a context has just stopped running, because the decision in hand was taken without that context.
 Its context usually still has a descriptor pending, so it is ready again, and the decision that follows from the change of the ready set includes it.
+The done of a draining context does not change the ready set, so the decision in hand stays valid across it.
 
 A suspended job is therefore resumed only after its done, which comes after its resume point has been written.
-A completed job with more work pending is ready again after its done, and preempts the job dispatched during its drain if its key is strictly lower.
+A completed job with more work pending is dispatched again after its done when it is still the best ready context, and the array waits for it meanwhile.
+A draining context is never the running context of a preemption compare, so no request is raised against it.
+It can be the best ready context of a decision while another job runs, and then preempts that job, and is dispatched after its done.
 
 Preemption
 ----------
@@ -293,6 +299,8 @@ The choice is made in this order:
 #. The last decided context, if it is still ready. It is the best ready context other than the running one, and ``standby_preempt`` is clear.
 
 Otherwise, and while no job runs, ``standby_valid`` is low.
+A draining context is never named, in any of the three cases, because the next GEMM of a context may not load before the stores of its previous GEMM have completed.
+When the decided context is draining, the standby is therefore a chain that would preempt, or none.
 A standby that stops qualifying is no longer named.
 A loaded standby stays named for as long as it qualifies.
 
@@ -410,10 +418,12 @@ Verification
      - ``test-sched``
    * - Random traffic in which ``mar_seq`` ends the job one to six cycles after ``preempt_req``, with the budget count carried across the suspension
      - ``test-sched``
-   * - Random traffic with two sequencer instances, in which a stopped job drains for 0 to 80 cycles with its ``ctx_head_ready`` low, ends with one done in a cycle, the next job is dispatched during the drain, and every dispatch names the best ready context of two cycles before, also with the running and draining contexts of the cycle after
+   * - Random traffic with two sequencer instances, in which a stopped job drains for 0 to 80 cycles with its ``ctx_head_ready`` low, ends with one done in a cycle, the next job is dispatched during the drain, every dispatch names the best ready context of two cycles before, draining contexts included, also with the running context of the cycle after, and no draining context is dispatched or named as the standby
      - ``test-sched``
-   * - A preemptor dispatched while the suspended job drains, the next best context dispatched while a completed job with more work pending drains, and preempted by it after its done
+   * - A preemptor dispatched while the suspended job drains, and no dispatch while a completed job with more work pending drains as the best ready context, which is dispatched again within 4 cycles of its done
      - ``test-sched``
+   * - A preempted context still draining when its preemptor ends its only job, with a worse context ready: the worse one is not dispatched, the drained one is dispatched within 4 cycles of its done, and it is not named as the standby while the preemptor runs
+     - ``test-sched`` (directed, fails when a draining context is left out of the ready set)
    * - Under EDF, a chain whose END_OF_JOB has issued is keyed by its next release and does not preempt a job whose deadline lies between its old and new deadlines, while ``deadline_passed`` of the old job holds until its record
      - ``test-sched``
    * - ``standby_valid``, ``standby_ctx`` and ``standby_preempt`` equal a reference built from the decisions and a model of the release queue
@@ -448,7 +458,7 @@ Proof
 
 The harness instantiates ``mar_sched`` with 4 contexts and a proof-only TIME_W of 6 bits, so the wrap is reached within a few steps.
 It recomputes the best ready context from the ports and checks every decision against it, and the assertions of ``mar_sched``, ``mar_sched_release`` and ``mar_sched_queue`` are proved with it.
-It also checks that a dispatch names the best ready context of two cycles before, also with the running and draining contexts of the cycle after, and that ``preempt_req`` is raised exactly by a decision whose view had a strictly better ready context while a job ran, is held until the registered stop, and is low while nothing runs.
+It also checks that a dispatch names the best ready context of two cycles before, draining contexts included, also with the running context of the cycle after, that neither a dispatch nor the standby names a draining context, and that ``preempt_req`` is raised exactly by a decision whose view had a strictly better ready context while a job ran, is held until the registered stop, and is low while nothing runs.
 The reference keys the next job of every context from two cycles after its ``ctx_issue_eoj``, a chain's job by its release and any other by the time base of the issue, restarts a chain rung a period or more late, and leaves a chain whose END_OF_JOB issues out of the ready set in that cycle.
 It takes releases from ``ctx_release_ok``, and a separate assertion ties that output to a model of the chains: a chained context is never released before the time base has reached its release time.
 The environment is constrained as follows:

@@ -208,14 +208,14 @@ module mar_sched
   logic    [NumCtx-1:0] release_ok;
 
   logic    [NumCtx-1:0] drain_q;
-  logic    [NumCtx-1:0] excluded_q;
+  logic    [NumCtx-1:0] running_prev_q;
   logic                 freed;
   logic    [NumCtx-1:0] base_ok;
   logic    [NumCtx-1:0] chained;
 
   // A chain whose END_OF_JOB issues in this cycle is no longer released, and its released bit
   // falls two cycles later, so the issue port masks its pending bit until then.
-  assign base_ok   = enable & ~blocked & ~running_q & ~drain_q & release_ok;
+  assign base_ok   = enable & ~blocked & ~running_q & release_ok;
   assign pend_view = pending_in & ~(ctx_issue_eoj & chained);
   assign ready_now = base_ok & pend_view;
 
@@ -465,29 +465,29 @@ module mar_sched
   assign running_any = |running_q;
   assign handshake   = dispatch_valid && dispatch_ready;
 
-  // A stopped job drains in its sequencer until its done, and its context stays out of the
-  // ready set until then, because mar_cmd cannot dispatch it again before the done.
+  // A stopped job finishes in its sequencer until its done. Its context stays in the ready set
+  // and in the decision meanwhile, so that a worse context is not dispatched ahead of it, but
+  // mar_cmd cannot dispatch it again before the done, so a decision that names it waits.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drain_q    <= '0;
-      excluded_q <= '0;
+      running_prev_q <= '0;
     end else begin
       for (int c = 0; c < NumCtx; c++) begin
         if (seq_done && seq_done_ctx == ctx_id_t'(c)) drain_q[c] <= 1'b0;
         else if (job_done && running_q[c]) drain_q[c] <= 1'b1;
       end
-      excluded_q <= running_q | drain_q;
+      running_prev_q <= running_q;
     end
   end
 
-  // The decision in hand when a context leaves the running or draining state was taken without
-  // that context, which is often still the best ready one, so no dispatch is made until its new
-  // decision is out.
-  assign freed = |(excluded_q & ~(running_q | drain_q));
+  // The decision in hand when a context stops running was taken without that context, which is
+  // often still the best ready one, so no dispatch is made until its new decision is out.
+  assign freed = |(running_prev_q & ~running_q);
 
   assign dispatch_go = !dispatch_valid && !running_any && !freed && engine_on && !hold
       && seq_free_q && decided_valid_q && !fire_q && !owed_q && ready_q[decided_ctx_q]
-      && head_ready[decided_ctx_q];
+      && !drain_q[decided_ctx_q] && head_ready[decided_ctx_q];
 
   // The request is raised with the decision that finds a better context and is held until the
   // job ends, because mar_seq flushes the feed on its first cycle.
@@ -569,14 +569,19 @@ module mar_sched
         DISC_EDF: lower = diff[TimeW-1];
         default:  lower = prio[c] < run_prio_q;
       endcase
-      standby_want[c] = counting && run_view_q && lower;
+      standby_want[c] = counting && run_view_q && lower && !drain_q[c];
     end
   end
 
   // standby choice
   // A ready context that beats the running job comes first, then the first chain in release
-  // order that would preempt within the lead time, then the next job in decision order.
+  // order that would preempt within the lead time, then the next job in decision order. A
+  // finishing context is never named, because its next GEMM may not load before the stores of
+  // the previous one have completed.
   logic decided_better_q;
+  logic decided_loadable;
+
+  assign decided_loadable = decided_valid_q && ready_q[decided_ctx_q] && !drain_q[decided_ctx_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) decided_better_q <= 1'b0;
@@ -591,7 +596,7 @@ module mar_sched
     end else begin
       standby_valid   <= 1'b0;
       standby_preempt <= 1'b0;
-      if (counting && decided_valid_q && ready_q[decided_ctx_q] && decided_better_q) begin
+      if (counting && decided_loadable && decided_better_q) begin
         standby_valid   <= 1'b1;
         standby_ctx     <= decided_ctx_q;
         standby_preempt <= 1'b1;
@@ -599,7 +604,7 @@ module mar_sched
         standby_valid   <= 1'b1;
         standby_ctx     <= chain_ctx;
         standby_preempt <= 1'b1;
-      end else if (counting && decided_valid_q && ready_q[decided_ctx_q]) begin
+      end else if (counting && decided_loadable) begin
         standby_valid <= 1'b1;
         standby_ctx   <= decided_ctx_q;
       end
@@ -736,7 +741,8 @@ module mar_sched
   assert property (@(posedge clk) disable iff (!rst_n) (running_q & (running_q - 1'b1)) == '0);
   assert property (@(posedge clk) disable iff (!rst_n) !(dispatch_valid && running_any));
   assert property (@(posedge clk) disable iff (!rst_n) !(handshake && job_done));
-  // a done ends the drain of a stopped job, and a draining context is never dispatched
+  // a done ends the drain of a stopped job, and a draining context is never dispatched, though
+  // it can be decided
   assert property (@(posedge clk) disable iff (!rst_n) !seq_done || drain_q[seq_done_ctx]
       || (job_done && running_q[seq_done_ctx]));
   assert property (@(posedge clk) disable iff (!rst_n) !(dispatch_valid && drain_q[dispatch_ctx]));
@@ -752,6 +758,7 @@ module mar_sched
   assert property (@(posedge clk) disable iff (!rst_n)
       !standby_valid || (counting_q && int'(standby_ctx) < NumCtx));
   assert property (@(posedge clk) disable iff (!rst_n) !standby_preempt || standby_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) !standby_valid || !drain_q[standby_ctx]);
 `endif
 
 endmodule

@@ -253,15 +253,15 @@ module tb_mar_sched;
     return r;
   endfunction
 
-  // A context is out of the ready set while it runs and while its stopped job drains. With
-  // stop_ready the set is the one after this edge, which the next dispatch must respect.
+  // A context is out of the ready set only while it runs. A stopped job that is still finishing
+  // leaves its context in the set. With stop_ready the set is the one after this edge, which the
+  // next dispatch must respect.
   function automatic logic excluded(int c);
-    return model_running[c] || model_drain[c];
+    return model_running[c];
   endfunction
 
   function automatic logic excluded_next(int c);
-    return (model_running[c] && !v_job_done) || ((model_drain[c] || (model_running[c]
-        && v_job_done)) && !(v_done && v_done_ctx == ctx_id_t'(c)));
+    return model_running[c] && !v_job_done;
   endfunction
 
   task automatic reference(input logic stop_ready, output logic any, output ctx_id_t best,
@@ -336,7 +336,7 @@ module tb_mar_sched;
         DISC_EDF: lower = earlier(model_rel[c] + time_t'(v_cfg[c].deadline), prev_run_abs);
         default:  lower = v_cfg[c].prio < prev_run_prio;
       endcase
-      if (queued && lower && running_view() && run_view_prev && !earlier(
+      if (queued && lower && !model_drain[c] && running_view() && run_view_prev && !earlier(
               horizon, model_rel[c]
           )) begin
         if (!valid || earlier(model_rel[c], model_rel[ctx])) ctx = ctx_id_t'(c);
@@ -483,7 +483,8 @@ module tb_mar_sched;
       exp_sb_valid   <= 1'b0;
       exp_sb_preempt <= 1'b0;
       exp_sb_unsure  <= 1'b0;
-      if (running_view() && last_any && ctx_ready[last_ctx] && last_better) begin
+      if (running_view() && last_any && ctx_ready[last_ctx] && !model_drain[last_ctx]
+          && last_better) begin
         exp_sb_valid   <= 1'b1;
         exp_sb_ctx     <= last_ctx;
         exp_sb_preempt <= 1'b1;
@@ -493,7 +494,8 @@ module tb_mar_sched;
         exp_sb_valid   <= 1'b1;
         exp_sb_ctx     <= ref_sb_ctx[1];
         exp_sb_preempt <= 1'b1;
-      end else if (running_view() && last_any && ctx_ready[last_ctx]) begin
+      end else if (running_view() && last_any && ctx_ready[last_ctx] && !model_drain[last_ctx])
+      begin
         exp_sb_valid <= 1'b1;
         exp_sb_ctx   <= last_ctx;
       end
@@ -573,6 +575,8 @@ module tb_mar_sched;
       if (overrun_err != expect_overrun) fail("overrun_err");
       if (overrun_err) overruns++;
       expect_overrun <= 1'b0;
+      if (dispatch_valid && model_drain[dispatch_ctx])
+        fail($sformatf("dispatch of ctx %0d while its stopped job finishes", dispatch_ctx));
       if (dispatch_valid && !dispatch_held) begin
         if (!last_any || dispatch_ctx != last_ctx)
           fail("dispatch of a context that was not decided");
@@ -1064,13 +1068,16 @@ module tb_mar_sched;
       step();
     end
     if (overrun_at < 0 || overrun_at - started < 9 || overrun_at - started > 13)
-      fail($sformatf("budget: job stopped before its first tile, overrun at %0d, started at %0d",
-                     overrun_at, started));
+      fail($sformatf(
+           "budget: job stopped before its first tile, overrun at %0d, started at %0d",
+           overrun_at,
+           started
+           ));
     quiesce();
     start_manual = 1'b0;
     ctx_cfg[11].budget = 32'd0;
-    ctx_cfg[11].prio   = 8'd6;
-    ctx_cfg[12].prio   = 8'd6;
+    ctx_cfg[11].prio = 8'd6;
+    ctx_cfg[12].prio = 8'd6;
     repeat (20) step();
   endtask
 
@@ -1221,8 +1228,8 @@ module tb_mar_sched;
   endtask
 
   // A preempted job stops and drains while the preemptor is dispatched. A job that completes
-  // with more work pending is out of the ready set until its done, so the next best context is
-  // dispatched during its drain, and is preempted by it once it is back.
+  // with more work pending stays in the decision while it drains, so the worse ready context is
+  // not dispatched ahead of it, and it is dispatched again within four cycles of its done.
   task automatic drain_overlap();
     int waited;
     sched_discipline = DISC_FP;
@@ -1254,25 +1261,99 @@ module tb_mar_sched;
     ctx_head_ready[15] = 1'b1;
     repeat (6) step();
     if (preempt_req) fail("drain: the suspended job preempts its preemptor");
+
+    // context 16 completes a descriptor and has another one pending
     job_stop = 1'b1;
     step();
     seq_free = 1'b1;
-    for (int n = 0; n < 20 && !ctx_running[15]; n++) step();
-    if (!ctx_running[15]) fail("drain: the next best context was not dispatched during the drain");
-    seq_free = 1'b0;
-    repeat (10) step();
+    for (int n = 0; n < 30; n++) begin
+      if (dispatch_valid)
+        fail($sformatf("drain: ctx %0d dispatched ahead of the best", dispatch_ctx));
+      step();
+    end
     job_done_valid = 1'b1;
     job_done_ctx = ctx_id_t'(16);
     ctx_head_ready[16] = 1'b1;
-    repeat (6) step();
-    if (!preempt_req) fail("drain: the drained context did not preempt once it was done");
-    end_job();
-    for (int n = 0; n < 20 && !ctx_running[16]; n++) step();
-    if (!ctx_running[16]) fail("drain: the drained context was not dispatched again");
+    waited = 0;
+    while (!dispatch_valid && waited < 8) begin
+      step();
+      waited++;
+    end
+    if (!dispatch_valid || dispatch_ctx != ctx_id_t'(16) || waited > 4) begin
+      fail($sformatf(
+           "drain: dispatch of ctx %0d %0d cycles after the done of the best context",
+           dispatch_ctx,
+           waited
+           ));
+    end
+    step();
     seq_free = 1'b0;
     repeat (4) step();
     quiesce();
     ctx_head_ready = '1;
+  endtask
+
+  // A preempted context that is still finishing is not overtaken by a worse one. While its
+  // preemptor runs it is the next job but is not named as the standby, and when the preemptor
+  // ends, nothing is dispatched until its done.
+  task automatic finish_wait();
+    int waited;
+    sched_discipline = DISC_FP;
+    ctx_cfg[17].prio = 8'd6;
+    ctx_cfg[18].prio = 8'd2;
+    ctx_cfg[19].prio = 8'd1;
+    repeat (40) step();
+    start_job(18);
+    ctx_pending[17] = 1'b1;
+    ring_expect(19, 1'b1, "finish: better priority");
+    job_stop = 1'b1;
+    ctx_head_ready[18] = 1'b0;
+    step();
+    seq_free = 1'b1;
+    for (int n = 0; n < 20 && !ctx_running[19]; n++) step();
+    if (!ctx_running[19]) fail("finish: the preemptor was not dispatched");
+    seq_free = 1'b0;
+    ctx_head_ready[19] = 1'b0;
+    repeat (4) step();
+    for (int n = 0; n < 12; n++) begin
+      if (standby_valid) fail($sformatf("finish: standby %0d named", standby_ctx));
+      step();
+    end
+
+    // the preemptor ends its only job
+    ctx_pending[19] = 1'b0;
+    job_stop = 1'b1;
+    job_done_valid = 1'b1;
+    job_done_ctx = ctx_id_t'(19);
+    step();
+    seq_free = 1'b1;
+    ctx_head_ready[19] = 1'b1;
+    for (int n = 0; n < 30; n++) begin
+      if (dispatch_valid)
+        fail($sformatf("finish: ctx %0d dispatched ahead of ctx 18", dispatch_ctx));
+      step();
+    end
+    job_done_valid = 1'b1;
+    job_done_ctx = ctx_id_t'(18);
+    ctx_head_ready[18] = 1'b1;
+    waited = 0;
+    while (!dispatch_valid && waited < 8) begin
+      step();
+      waited++;
+    end
+    if (!dispatch_valid || dispatch_ctx != ctx_id_t'(18) || waited > 4) begin
+      fail($sformatf(
+           "finish: dispatch of ctx %0d %0d cycles after the done of ctx 18", dispatch_ctx, waited
+           ));
+    end
+    step();
+    seq_free = 1'b0;
+    repeat (4) step();
+    quiesce();
+    ctx_head_ready   = '1;
+    ctx_cfg[18].prio = 8'd5;
+    ctx_cfg[19].prio = 8'd5;
+    repeat (20) step();
   endtask
 
   // Under EDF, the next job of a chain is keyed by its own release once the END_OF_JOB of the
@@ -1584,6 +1665,7 @@ module tb_mar_sched;
     preempt_switch();
     preempt_at_end();
     drain_overlap();
+    finish_wait();
     edf_next_key();
     $display("cycle %0d: standby", cycle);
     standby_order();
@@ -1606,7 +1688,7 @@ module tb_mar_sched;
     end
     lead_time = 32'd300;
     repeat (60) step();
-    for (int n = 0; n < 40000; n++) begin
+    for (int n = 0; n < 80000; n++) begin
       if ($urandom_range(0, 99) < 3) ctx_pending[$urandom_range(0, NumCtx-1)] ^= 1'b1;
       if ($urandom_range(0, 199) == 0) ctx_pending = ctx_pending | 32'($urandom);
       if ($urandom_range(0, 99) < 2) ctx_blocked[$urandom_range(0, NumCtx-1)] ^= 1'b1;

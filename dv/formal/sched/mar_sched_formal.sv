@@ -227,6 +227,7 @@ module mar_sched_formal
   logic                 v_done;
   ctx_id_t              v_done_ctx;
   logic    [NumCtx-1:0] excl_next;
+  logic    [NumCtx-1:0] drain_next;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -239,17 +240,18 @@ module mar_sched_formal
         if (job_done_valid && job_done_ctx == ctx_id_t'(c)) stop_wait_q[c] <= 1'b0;
         else if (job_stop && ctx_running[c]) stop_wait_q[c] <= 1'b1;
       end
-      drain_q    <= excl_next & ~(ctx_running & ~{NumCtx{done_q}});
+      drain_q    <= drain_next;
       v_done     <= job_done_valid;
       v_done_ctx <= job_done_ctx;
     end
   end
 
-  // the running or draining contexts after this edge, without a dispatch
+  // the running and the draining contexts after this edge, without a dispatch
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      excl_next[c] = (ctx_running[c] && !done_q) || ((drain_q[c] || (ctx_running[c] && done_q))
-          && !(v_done && v_done_ctx == ctx_id_t'(c)));
+      excl_next[c] = ctx_running[c] && !done_q;
+      drain_next[c] = (drain_q[c] || (ctx_running[c] && done_q))
+          && !(v_done && v_done_ctx == ctx_id_t'(c));
     end
   end
 
@@ -319,7 +321,7 @@ module mar_sched_formal
     for (int c = 0; c < NumCtx; c++) begin
       key_abs[c] = (arrive[c] ? start_now[c] : start_q[c]) + time_t'(v_cfg[c].deadline);
       ready[c]   = v_cfg[c].enable && ctx_pending[c] && !(ctx_issue_eoj[c] && chain_q[c])
-          && !v_blocked[c] && !ctx_running[c] && !drain_q[c] && ctx_release_ok[c];
+          && !v_blocked[c] && !ctx_running[c] && ctx_release_ok[c];
     end
     for (int c = 0; c < NumCtx; c++) begin
       if (ready[c]) begin
@@ -335,7 +337,7 @@ module mar_sched_formal
         end
       end
     end
-    // for the dispatch, the running and draining contexts are those after this edge
+    // for the dispatch, the running context is the one after this edge
     next_ready = '0;
     next_any   = 1'b0;
     next_ctx   = '0;
@@ -390,9 +392,12 @@ module mar_sched_formal
 
   // A dispatch names the best ready context of two cycles before, also when the running job
   // stopped in that cycle, and preempt_req is raised exactly by a decision that finds a strictly
-  // better one while a job runs, then held until the job ends.
+  // better one while a job runs, then held until the job ends. A draining context stays in the
+  // choice but is neither dispatched nor named as the standby before its done.
   always_comb begin
     if (rst_n && live_q[1]) begin
+      assert (!dispatch_valid || !drain_q[dispatch_ctx]);
+      assert (!standby_valid || !drain_q[standby_ctx]);
       assert (!dispatch_valid || dispatch_q || (ref_any_q[1] && dispatch_ctx == ref_ctx_q[1]));
       assert (!dispatch_valid || dispatch_q || (next_any_q[1] && dispatch_ctx == next_ctx_q[1]));
       assert (!preempt_req || ctx_running != '0);
