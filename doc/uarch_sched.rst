@@ -136,10 +136,28 @@ The update is a three-stage pipe: select, fetch and apply.
 Select picks the lowest context whose ENABLE, PRIORITY or PERIOD differs from the copy taken at its last update.
 Fetch reads its configuration and updates the copies.
 Apply removes the context from both arrays and inserts it again if it is enabled.
-Under fixed priority and rate monotonic, a change of PRIORITY, PERIOD or ENABLE holds back decisions until its update has been applied, which takes three cycles after the registered input changes, but only while the context is ready.
-The arrays are read through the ready set, so the keys of a context that is not ready do not matter, and a write to an idle context does not delay a doorbell to another one.
-An ENABLE write is selected from the port, so its update is applied a cycle sooner, because it is usually the last write before a context's first doorbell.
-A PRIORITY or PERIOD write to a context within three cycles before its own doorbell delays that doorbell's decision by up to two cycles under those two disciplines.
+An ENABLE write is selected from the port, so its update is applied a cycle sooner.
+
+A context is moving from the first cycle in which its registered ENABLE, PRIORITY or PERIOD differs from its copy until its update has been applied, which is three cycles later when nothing else waits for the select.
+The entries of a moving context may hold old keys, so the first decision stage leaves them out of both find-firsts and reads the keys of the context from the configuration registers instead.
+Three slots carry them, one per place a moving context can be:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slot
+     - Context
+   * - 0
+     - The lowest context whose registers differ from its copy and which is in neither the select nor the apply stage, found by a tree over the contexts
+   * - 1
+     - The context in the select stage
+   * - 2
+     - The context in the apply stage
+
+Each slot registers its context number and the key of the discipline in force beside the array picks, and the second stage compares the array pick and the ready slots by key and then by context number (see `Decision`_).
+So a key write, an ENABLE write and a discipline switch, in any order and in any cycle before a doorbell, never delay its decision.
+Register writes on AXI4-Lite come at least two cycles apart, so slot 0 is always free for the next changed context.
+Only when two contexts change in the same or consecutive cycles, which the register port cannot produce, does a second one wait for the select, and decisions are then held while it is ready.
 EDF decisions are never held back, because the EDF keys are not kept in an array.
 
 Jobs and deadlines
@@ -200,8 +218,10 @@ Decision
 --------
 
 The decision takes two cycles under every discipline.
-In the first cycle, each static array gives its first ready entry, and under EDF the key of every context (start plus DEADLINE) is summed into ``key_q`` and the ready set into ``ready_q``.
+In the first cycle, each static array gives its first ready entry among contexts that are not moving, the three slots register the keys of the moving contexts (see `Maintenance`_), and under EDF the key of every context (start plus DEADLINE) is summed into ``key_q`` and the ready set into ``ready_q``.
 In the second cycle every pair of registered keys is compared once (496 compares at 32 contexts), the lower context winning a tie, and the ready context that beats every other ready one is chosen.
+Under fixed priority and rate monotonic the second cycle compares the array pick of the discipline and the slots whose context is ready, in six pairs, by key and then by context number.
+The pick and the slots always name different contexts, because the find-firsts leave the moving contexts out.
 The discipline then selects the result.
 The compare of a with b is the sign of a + ~b, which folds the context-number tie-break into the sum, so no equality test follows it.
 
@@ -211,7 +231,7 @@ The sum with a chain's release time and the sum with any other start are formed 
 Only ready contexts take part, and a ready context always has a live key, so the key of an ended job is never compared.
 
 A decision is started in every cycle in which the ready set, the discipline, a DEADLINE, a key of the running context or an arrival changes.
-Under fixed priority and rate monotonic it waits for a pending array update of a ready context.
+Under fixed priority and rate monotonic a decision is also started in every cycle in which a ready context is moving, and in the cycle after, because a key written back to its old value while the entry moves leaves the context settled with a key that the previous view did not have.
 ``decision_valid`` is asserted two cycles later with ``decision_ctx`` or ``decision_none``, reflecting the ready set and keys of the cycle in which it started.
 
 .. list-table::
@@ -226,7 +246,7 @@ Under fixed priority and rate monotonic it waits for a pending array update of a
    * - Any registered input changes
      - 3
    * - PRIORITY, PERIOD or ENABLE of a ready context changes, fixed priority or rate monotonic
-     - 2 after its update is applied
+     - 3
 
 A key write to the running context and a new job of the running context also start a decision, so that the preemption compare sees the new running key.
 
@@ -372,6 +392,9 @@ The drain bits were added after the second run. Both runs predate the EDF decisi
 
 The version with registered EDF keys, whose all-pairs compare is described under `Decision`_, meets the slow corner in ``make synth-sched`` with +75.31 ps worst setup slack, 0 ps total negative slack and 254,267 cells. Its three worst paths again run from ``ctx_pending`` through the ``live`` mask of the release queue into its entry registers, and no decision path is among them. The version before it, which formed the keys inside the first-stage compares, missed by 471.45 ps on a path from a PERIOD register into ``cand_base_q``.
 
+The moving-context slots were added after that run and have no synthesis figure.
+They add a tree over the contexts from registers to the slot registers in the first stage, the moving mask ahead of the lookups of the find-firsts on their register side, and six compares of key and context number in the second stage beside the EDF compares.
+
 Placement and routing were not run.
 
 Verification
@@ -388,12 +411,16 @@ Verification
      - assertions in ``mar_sched_queue``, ``formal-sched-bmc``
    * - Array membership and keys match the maintenance copies
      - assertions in ``mar_sched``, ``formal-sched-bmc``
+   * - Every moving context is held by a slot or holds decisions back, and exactly one static candidate wins the second stage
+     - assertions in ``mar_sched_order`` and ``mar_sched_decide``, ``formal-sched-bmc``
    * - A chained context is never released before its release time
      - ``formal-sched-bmc``, ``test-sched`` (``ctx_release_ok`` against a model of the chains)
    * - 32 contexts pending in one cycle under each discipline, decision after two cycles
      - ``test-sched``
    * - A doorbell every other cycle to all 32 contexts with distinct deadlines, each decided two cycles later, under each discipline
      - ``test-sched``
+   * - A PRIORITY or PERIOD write 0, 1, 2 and 3 cycles before the written context's own doorbell that makes it the best, under fixed priority and rate monotonic, and with a switch from each discipline to a static one in the same window: the doorbell is decided two cycles later and the written context is named within 4 cycles
+     - ``test-sched`` (directed, 24 cases, fails when a moving entry holds the decision back)
    * - 16 chains released on one tick while the other 16 contexts are rung across that tick, under EDF and fixed priority
      - ``test-sched``
    * - Jobs of chains rung after their release, decided in order of release plus DEADLINE
@@ -402,7 +429,7 @@ Verification
      - ``test-sched``
    * - Jobs end and the time base moves by half the wrap, then new jobs arrive
      - ``test-sched``
-   * - Random traffic with chains, end-of-job issues, job ends, configuration writes and time base writes, with the decision latency checked
+   * - Random traffic with chains, end-of-job issues, job ends, configuration writes at most every other cycle and time base writes, with the decision latency checked
      - ``test-sched``
    * - Overrun when a job resumes with its count exactly at BUDGET
      - ``test-sched`` (random traffic)
@@ -442,14 +469,16 @@ Verification
      - ``test-sched`` (directed, and every overrun of the random traffic against a model of the charge)
    * - A job stopped by a preemption before its first tile, with an earlier job's count of 40 in its RAM word, passes a BUDGET of 10 about 10 cycles after its first tile starts at the next dispatch
      - ``test-sched`` (directed, fails when the job is taken as started at its first dispatch)
-   * - Random traffic in which a job's first tile starts 0 to 8 cycles after its dispatch, and a preemption stops some jobs before their first tile
+   * - Random traffic in which a job's first tile starts 0 to 8 cycles after its dispatch, and for a quarter of the jobs 9 to 40 cycles after it, and a preemption stops some jobs before their first tile
      - ``test-sched`` (at least 20 such stops per run)
    * - A dispatch names the best ready context of two cycles before
      - ``formal-sched-bmc``
 
 In random traffic the unit test also makes many contexts pending in one cycle.
-Every change of the ready set is checked for its decision two cycles later, with no waiver for crowds of arrivals.
-It prints how many latency and standby checks were made, and how many standby checks were waived.
+Every change of the ready set is checked for its decision two cycles later, with no waiver for crowds of arrivals or for configuration writes.
+The directed cases change the keys of many contexts in one cycle during their setup, which the register port cannot do, and the latency check is waived for NUM_CTX + 8 cycles after such a change, because the updates then queue for the select.
+The test fails if any check is waived in random traffic.
+It prints how many latency and standby checks were made, and how many of each were waived.
 Half of the contexts run release chains, and a job that completes without a preemption request issues its END_OF_JOB with its completion half of the time.
 Every release is checked for its exact cycle.
 
@@ -483,15 +512,15 @@ Time base writes and LEAD_TIME are unconstrained, so the start of an ended job c
    * - ``bmc_fp`` (fixed priority only)
      - abc bmc3
      - 10 steps
-     - pass, in 2 minutes
+     - pass, in 1 minute
    * - ``bmc_rm`` (rate monotonic only)
      - abc bmc3
      - 10 steps
-     - pass, in 2 minutes
+     - pass, in 1 minute
    * - ``bmc_edf`` (EDF only)
      - abc bmc3
      - 7 steps
-     - pass, in 6 minutes
+     - pass, in 2 minutes
    * - ``cover`` (fixed priority, first ``preempt_req`` and first ``standby_valid``)
      - smtbmc yices
      - 16 steps
@@ -506,8 +535,9 @@ Time base writes and LEAD_TIME are unconstrained, so the start of an ended job c
      - stopped before it finished, no result
 
 The bounded depths count the reset step.
-The bounded results above are those of the version with registered EDF keys, with the three tasks run side by side on a loaded machine, and the unbounded ones those of the version with the EDF decision in slices, the head job start, the periodic restart and the standby choice.
-The EDF task takes longer than the other two, and its last step alone took about 4.5 minutes.
+The bounded results above are those of the version with the moving-context slots and the draining contexts in the decision, with the three tasks run side by side on a loaded machine, and the unbounded ones those of the version with the EDF decision in slices, the head job start, the periodic restart and the standby choice.
+The EDF task takes longer than the other two.
+On the first slot version, ``bmc_fp`` and ``bmc_rm`` failed the lemma that a view without a decision keeps the best context of the view before: a key written back to its old value while the entry was in the apply stage left the context settled with a different key and no decision, which is why the cycle after a move also starts one.
 The check of a single EDF winner is made only while EDF is in force, because with it active under the static disciplines the eighth step of ``bmc_fp`` did not finish in over an hour.
 In the cover traces of the previous version a context is dispatched in step 7 and runs from step 8, ``preempt_req`` is first raised in step 10 and ``standby_valid`` is first set in step 11.
 No assumption on the neighbouring units can bring the request earlier, because every step of it is a latency of this unit from reset: the insert that follows ENABLE (3 cycles), the decision (2), the dispatch (1), the registered running view (1) and the decision that finds the preemptor (2).

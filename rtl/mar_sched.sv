@@ -74,6 +74,7 @@ module mar_sched
 
 
   localparam int unsigned TimeW = CFG.TIME_W;
+  localparam int unsigned Slots = 3;
 
   typedef logic [TimeW-1:0] time_t;
   typedef logic [CTX_ID_W-1:0] ctx_id_t;
@@ -332,6 +333,11 @@ module mar_sched
 
   // sorted arrays of the static disciplines
   logic                     static_busy;
+  logic    [    NumCtx-1:0] moving;
+  logic    [     Slots-1:0] slot_valid;
+  ctx_id_t                  slot_id     [ Slots];
+  logic    [    PRIO_W-1:0] slot_prio   [ Slots];
+  logic    [REL_TIME_W-1:0] slot_period [ Slots];
   logic    [    NumCtx-1:0] fp_valid;
   ctx_id_t                  fp_id       [NumCtx];
   logic    [    PRIO_W-1:0] fp_key      [NumCtx];
@@ -354,6 +360,11 @@ module mar_sched
       .prio       (prio),
       .period     (period),
       .ready_now  (ready_now),
+      .moving     (moving),
+      .slot_valid (slot_valid),
+      .slot_id    (slot_id),
+      .slot_prio  (slot_prio),
+      .slot_period(slot_period),
       .static_busy(static_busy),
       .fp_valid   (fp_valid),
       .fp_id      (fp_id),
@@ -432,6 +443,11 @@ module mar_sched
       .arrive         (arrive),
       .rekey          (run_key_changed || run_rekey_q || dline_changed),
       .static_busy    (static_busy),
+      .moving         (moving),
+      .slot_valid     (slot_valid),
+      .slot_id        (slot_id),
+      .slot_prio      (slot_prio),
+      .slot_period    (slot_period),
       .fp_valid       (fp_valid),
       .fp_id          (fp_id),
       .fp_key         (fp_key),

@@ -2,7 +2,8 @@ module mar_sched_order
   import mar_pkg::*;
 #(
     parameter mar_cfg_t CFG = MAR_CFG_FULL,
-    localparam int unsigned NumCtx = CFG.NUM_CTX
+    localparam int unsigned NumCtx = CFG.NUM_CTX,
+    localparam int unsigned Slots = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,8 +15,14 @@ module mar_sched_order
     input logic [REL_TIME_W-1:0] period     [NumCtx],
     input logic [    NumCtx-1:0] ready_now,
 
-    // a ready context whose keys are not in the arrays yet
-    output logic static_busy,
+    // contexts whose entries may hold old keys, the moving ones and their keys from the
+    // configuration, and a ready moving context that no slot covers
+    output logic [    NumCtx-1:0] moving,
+    output logic [     Slots-1:0] slot_valid,
+    output logic [  CTX_ID_W-1:0] slot_id    [Slots],
+    output logic [    PRIO_W-1:0] slot_prio  [Slots],
+    output logic [REL_TIME_W-1:0] slot_period[Slots],
+    output logic                  static_busy,
 
     // sorted arrays
     output logic [    NumCtx-1:0] fp_valid,
@@ -59,7 +66,6 @@ module mar_sched_order
   ctx_id_t                  sel_id_q;
   logic                     op_valid_q;
   ctx_id_t                  op_id_q;
-  logic                     op_static_q;
   logic                     op_member_q;
   logic    [    PRIO_W-1:0] op_prio_q;
   logic    [REL_TIME_W-1:0] op_period_q;
@@ -73,13 +79,67 @@ module mar_sched_order
 
   assign candidate = (static_dirty | enable_early) & ~in_flight;
 
-  // Only a ready context with keys not yet applied holds back decisions, because the arrays are
-  // read through the ready set. A write to an idle context then does not delay a doorbell.
+  // moving contexts
+  // A context is moving from the cycle its registered keys differ from its entries until its
+  // update has been applied. The decision leaves its entries out and reads its keys from the
+  // configuration instead, through one of three slots: the lowest changed context not yet
+  // selected, the select stage and the apply stage. Register writes come at least two cycles
+  // apart, so no second changed context waits for the select, and the decision is not held.
+  localparam int unsigned TreeLevels = $clog2(NumCtx);
+  localparam int unsigned TreeW = 1 << TreeLevels;
+
+  typedef struct packed {
+    ctx_id_t               id;
+    logic [PRIO_W-1:0]     prio;
+    logic [REL_TIME_W-1:0] period;
+  } slot_t;
+
+  logic  [NumCtx-1:0] fresh;
+  logic  [NumCtx-1:0] fresh_rest;
+  slot_t              fresh_pick;
+
+  assign moving = static_dirty | in_flight;
+  assign fresh  = static_dirty & ~in_flight;
+
+  // lowest fresh context with its keys, as a tree of pairs
   always_comb begin
-    static_wait = static_dirty;
-    if (op_valid_q && op_static_q) static_wait[op_id_q] = 1'b1;
+    logic  [TreeW-1:0] node_hit;
+    slot_t             node     [TreeW];
+    for (int i = 0; i < TreeW; i++) begin
+      node_hit[i] = i < NumCtx ? fresh[i] : 1'b0;
+      node[i]     = i < NumCtx ? '{id: ctx_id_t'(i), prio: prio[i], period: period[i]} : '0;
+    end
+    for (int level = 0; level < TreeLevels; level++) begin
+      for (int i = 0; i < (TreeW >> (level + 1)); i++) begin
+        node[i]     = node_hit[2*i] ? node[2*i] : node[2*i+1];
+        node_hit[i] = node_hit[2*i] || node_hit[2*i+1];
+      end
+    end
+    fresh_pick = node[0];
   end
 
+  always_comb begin
+    slot_valid[0]  = |fresh;
+    slot_id[0]     = fresh_pick.id;
+    slot_prio[0]   = fresh_pick.prio;
+    slot_period[0] = fresh_pick.period;
+    slot_valid[1]  = sel_valid_q;
+    slot_id[1]     = sel_id_q;
+    slot_prio[1]   = prio[sel_id_q];
+    slot_period[1] = period[sel_id_q];
+    slot_valid[2]  = op_valid_q;
+    slot_id[2]     = op_id_q;
+    slot_prio[2]   = prio[op_id_q];
+    slot_period[2] = period[op_id_q];
+  end
+
+  // A changed ready context that no slot holds is not in the decision, so decisions wait for it.
+  always_comb begin
+    fresh_rest = fresh;
+    fresh_rest[fresh_pick.id] = 1'b0;
+  end
+
+  assign static_wait = fresh_rest;
   assign static_busy = |(static_wait & ready_now);
 
   // lowest context with a change
@@ -97,7 +157,6 @@ module mar_sched_order
       sel_id_q    <= '0;
       op_valid_q  <= 1'b0;
       op_id_q     <= '0;
-      op_static_q <= 1'b0;
       member_q    <= '0;
       for (int c = 0; c < NumCtx; c++) begin
         prio_q[c]   <= '0;
@@ -108,7 +167,6 @@ module mar_sched_order
       sel_id_q    <= pick_id;
       op_valid_q  <= sel_valid_q;
       op_id_q     <= sel_id_q;
-      op_static_q <= sel_valid_q && static_dirty[sel_id_q];
       if (sel_valid_q) begin
         member_q[sel_id_q] <= enable[sel_id_q];
         prio_q[sel_id_q]   <= prio[sel_id_q];
@@ -189,6 +247,16 @@ module mar_sched_order
   always_comb begin
     for (int c = 0; c < NumCtx; c++) settled[c] = !(op_valid_q && op_id_q == ctx_id_t'(c));
   end
+
+  // every moving context is held by a slot or holds decisions back
+  logic [NumCtx-1:0] slot_mask;
+
+  always_comb begin
+    slot_mask = '0;
+    for (int k = 0; k < Slots; k++) if (slot_valid[k]) slot_mask[slot_id[k]] = 1'b1;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) (moving & ~slot_mask & ~static_wait) == '0);
 
   // entries are neither lost nor stale
   for (genvar a = 0; a < 2; a++) begin : g_member

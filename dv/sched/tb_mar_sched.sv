@@ -129,14 +129,14 @@ module tb_mar_sched;
   logic                          ref_change       [     3];
   logic                          ref_quiet        [     3];
   mar_ctx_cfg_t                  cfg_seen         [NumCtx];
-  mar_disc_e                     disc_seen;
   int                            cycle;
   int                            errors;
   int                            decisions;
   int                            dispatches;
   int                            overruns;
   int                            quiet_count;
-  int                            cfg_age          [NumCtx];
+  int                            crowd_age;
+  logic                          changed_prev;
   logic                          check_latency;
   logic                          dispatch_held;
   logic                          last_any;
@@ -380,7 +380,8 @@ module tb_mar_sched;
         ref_better[k] <= 1'b0;
       end
       quiet_count <= 0;
-      for (int c = 0; c < NumCtx; c++) cfg_age[c] = 8;
+      crowd_age    = 64;
+      changed_prev = 1'b0;
     end else begin
       logic    any;
       ctx_id_t best;
@@ -422,20 +423,27 @@ module tb_mar_sched;
         last_ctx = decision_ctx;
       end
       if (check_latency && ref_change[1] && ref_quiet[1]) latency_checked++;
+      if (check_latency && ref_change[1] && !ref_quiet[1]) latency_waived++;
       if (check_latency && ref_change[1] && ref_quiet[1] && !decision_valid) begin
         fail("ready set change without decision two cycles later");
       end
-      // a configuration write delays decisions only while its context is ready
-      cfg_change = disc_eff(v_disc) != disc_seen;
-      for (int c = 0; c < NumCtx; c++) begin
-        if (v_cfg[c].enable != cfg_seen[c].enable || v_cfg[c].prio != cfg_seen[c].prio
-            || v_cfg[c].period != cfg_seen[c].period || v_cfg[c].deadline != cfg_seen[c].deadline)
-          cfg_age[c] = 0;
-        else if (cfg_age[c] < 8) cfg_age[c]++;
-        cfg_change |= ready_set() [c] && cfg_age[c] < 5;
+      // Register writes come at least two cycles apart, and then no write delays a decision.
+      // Keys of several contexts changed in one cycle or in consecutive cycles queue for their
+      // array updates, one a cycle, and decisions may wait for them meanwhile.
+      begin
+        int changed_now;
+        changed_now = 0;
+        for (int c = 0; c < NumCtx; c++) begin
+          if (v_cfg[c].enable != cfg_seen[c].enable || v_cfg[c].prio != cfg_seen[c].prio
+              || v_cfg[c].period != cfg_seen[c].period)
+            changed_now++;
+        end
+        if (changed_now > 1 || (changed_now == 1 && changed_prev)) crowd_age = 0;
+        else if (crowd_age < 64) crowd_age++;
+        changed_prev = changed_now != 0;
       end
-      cfg_seen  = v_cfg;
-      disc_seen = disc_eff(v_disc);
+      cfg_change = crowd_age < NumCtx + 8;
+      cfg_seen   = v_cfg;
       quiet_count <= cfg_change ? 0 : quiet_count + 1;
       // preemption request against the view of the decision that raises it
       if (preempt_req && model_running == '0) fail("preempt_req while nothing runs");
@@ -725,6 +733,61 @@ module tb_mar_sched;
     ctx_pending = '0;
     for (int c = 0; c < NumCtx; c++) ctx_cfg[c].deadline = saved[c];
     repeat (40) step();
+  endtask
+
+  // A key write to context 6, which makes it better than the ready context 21, comes write_ago
+  // cycles before its own doorbell. With switch_ago of 0 or more, the discipline is switched from
+  // disc to final_disc that many cycles before the doorbell, and the written key is that of
+  // final_disc. The doorbell is decided two cycles later and context 6 is named within four.
+  task automatic key_write_doorbell(mar_disc_e disc, mar_disc_e final_disc, int write_ago,
+                                    int switch_ago);
+    int named;
+    sched_discipline = disc;
+    ctx_cfg[6].prio = 8'd9;
+    ctx_cfg[6].period = 32'd600;
+    ctx_cfg[21].prio = 8'd5;
+    ctx_cfg[21].period = 32'd495;
+    repeat (20) step();
+    ctx_pending[21] = 1'b1;
+    repeat (10) step();
+    for (int ago = 3; ago >= 0; ago--) begin
+      if (ago == write_ago) begin
+        if (final_disc == DISC_RM) ctx_cfg[6].period = 32'd200;
+        else ctx_cfg[6].prio = 8'd2;
+      end
+      if (ago == switch_ago) sched_discipline = final_disc;
+      if (ago == 0) ctx_pending[6] = 1'b1;
+      else step();
+    end
+    named = -1;
+    for (int n = 1; n <= 8 && named < 0; n++) begin
+      step();
+      if (n == 2 && !decision_valid) begin
+        fail($sformatf(
+             "key write %0d cycles before the doorbell, %s to %s: no decision after two",
+             write_ago,
+             disc.name(),
+             final_disc.name()
+             ));
+      end
+      if (decision_valid && !decision_none && decision_ctx == ctx_id_t'(6)) named = n;
+    end
+    if (named < 0 || named > 4) begin
+      fail($sformatf(
+           "key write %0d cycles before the doorbell, %s to %s: named after %0d cycles",
+           write_ago,
+           disc.name(),
+           final_disc.name(),
+           named
+           ));
+    end
+    ctx_pending[6]  = 1'b0;
+    ctx_pending[21] = 1'b0;
+    repeat (20) step();
+    ctx_cfg[6].prio = 8'd7;
+    ctx_cfg[6].period = 32'd499;
+    ctx_cfg[21].period = 32'd495;
+    repeat (20) step();
   endtask
 
   // Jobs end and the time base jumps by half the wrap in the same cycle. New keys then lie before
@@ -1455,8 +1518,10 @@ module tb_mar_sched;
   endtask
 
   int unsigned seed;
-  int          issued_at [NumCtx];
-  int          retired_at[NumCtx];
+  int          last_write;
+  int          random_waived;
+  int          issued_at     [NumCtx];
+  int          retired_at    [NumCtx];
 
   // Two sequencer instances. A dispatched job reaches its instance a few cycles after the
   // handshake, starts its first tile, holds the tile channel (front) until it stops, and then
@@ -1581,7 +1646,8 @@ module tb_mar_sched;
       if (draining) drain_dispatches++;
       inst_state[k] = INST_WAIT;
       inst_ctx[k]   = dispatch_ctx;
-      inst_left[k]  = $urandom_range(1, 8);
+      // a first tile that waits for its loads now and then
+      inst_left[k]  = $urandom_range(0, 3) == 0 ? $urandom_range(9, 40) : $urandom_range(1, 8);
       // now and then the first tile starts in the handshake cycle itself
       if ($urandom_range(0, 7) == 0) begin
         inst_state[k] = INST_FRONT;
@@ -1624,6 +1690,15 @@ module tb_mar_sched;
     doorbells(DISC_FP);
     doorbells(DISC_RM);
     doorbells(DISC_EDF);
+    $display("cycle %0d: key writes before a doorbell", cycle);
+    for (int ago = 0; ago < 4; ago++) begin
+      key_write_doorbell(DISC_FP, DISC_FP, ago, -1);
+      key_write_doorbell(DISC_RM, DISC_RM, ago, -1);
+      key_write_doorbell(DISC_FP, DISC_RM, ago, (ago + 2) % 4);
+      key_write_doorbell(DISC_RM, DISC_FP, ago, (ago + 1) % 4);
+      key_write_doorbell(DISC_EDF, DISC_FP, ago, (ago + 3) % 4);
+      key_write_doorbell(DISC_EDF, DISC_RM, ago, ago);
+    end
 
     // deadline ties across the 48-bit wrap
     time_wr_value = 48'hffff_ffff_fff0;
@@ -1686,15 +1761,19 @@ module tb_mar_sched;
       issued_at[c] = -10;
       retired_at[c] = -10;
     end
-    lead_time = 32'd300;
+    lead_time  = 32'd300;
+    last_write = -10;
     repeat (60) step();
+    random_waived = latency_waived;
     for (int n = 0; n < 80000; n++) begin
       if ($urandom_range(0, 99) < 3) ctx_pending[$urandom_range(0, NumCtx-1)] ^= 1'b1;
       if ($urandom_range(0, 199) == 0) ctx_pending = ctx_pending | 32'($urandom);
       if ($urandom_range(0, 99) < 2) ctx_blocked[$urandom_range(0, NumCtx-1)] ^= 1'b1;
-      if ($urandom_range(0, 99) < 2) begin
+      // one configuration write at a time, at most every other cycle as on AXI4-Lite
+      if ($urandom_range(0, 99) < 2 && n - last_write >= 2) begin
         int c;
         c = $urandom_range(0, NumCtx - 1);
+        last_write = n;
         case ($urandom_range(
             0, 4
         ))
@@ -1733,12 +1812,15 @@ module tb_mar_sched;
       seq_model(n);
       step();
     end
+    random_waived = latency_waived - random_waived;
     check_latency = 1'b0;
     repeat (20) step();
+    if (random_waived != 0)
+      fail($sformatf("%0d latency checks waived in random traffic", random_waived));
 
     $display("decisions %0d, dispatches %0d, overruns %0d, releases %0d, cycles %0d", decisions,
              dispatches, overruns, releases, cycle);
-    $display("latency checked %0d", latency_checked);
+    $display("latency checked %0d, waived %0d", latency_checked, latency_waived);
     $display("preemptions %0d, preempt checks %0d", preempts, preempt_checks);
     $display("dispatches during a drain %0d, drain cycles %0d", drain_dispatches, drain_cycles);
     $display("jobs stopped before their first tile %0d", unstarted_stops);
