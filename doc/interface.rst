@@ -777,7 +777,7 @@ For a doorbell the cycles count from the W handshake of the doorbell write, and 
 When the array is idle and CTRL.ENABLE is set, the best ready context is dispatched once its next descriptor has been fetched and decoded.
 After each descriptor the best ready context is dispatched, which may be the same context.
 A context whose GEMM will start no further tile, because it has started its last tile or was preempted or aborted, stays ready while that GEMM finishes its drain, post-processing, stores and record, and takes part in every decision.
-When it is the best ready context, nothing is dispatched until that GEMM has finished, and the context is then dispatched within 4 cycles, so a worse context never goes ahead of it.
+When it is the best ready context, nothing is dispatched until that GEMM has finished, so a worse context never goes ahead of it, and the context is then dispatched within 4 cycles, provided its next descriptor has been fetched and decoded by then.
 
 Preemption
 ~~~~~~~~~~
