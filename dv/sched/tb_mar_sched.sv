@@ -129,14 +129,14 @@ module tb_mar_sched;
   logic                          ref_change       [     3];
   logic                          ref_quiet        [     3];
   mar_ctx_cfg_t                  cfg_seen         [NumCtx];
-  mar_disc_e                     disc_seen;
   int                            cycle;
   int                            errors;
   int                            decisions;
   int                            dispatches;
   int                            overruns;
   int                            quiet_count;
-  int                            cfg_age          [NumCtx];
+  int                            crowd_age;
+  logic                          changed_prev;
   logic                          check_latency;
   logic                          dispatch_held;
   logic                          last_any;
@@ -253,15 +253,15 @@ module tb_mar_sched;
     return r;
   endfunction
 
-  // A context is out of the ready set while it runs and while its stopped job drains. With
-  // stop_ready the set is the one after this edge, which the next dispatch must respect.
+  // A context is out of the ready set only while it runs. A stopped job that is still finishing
+  // leaves its context in the set. With stop_ready the set is the one after this edge, which the
+  // next dispatch must respect.
   function automatic logic excluded(int c);
-    return model_running[c] || model_drain[c];
+    return model_running[c];
   endfunction
 
   function automatic logic excluded_next(int c);
-    return (model_running[c] && !v_job_done) || ((model_drain[c] || (model_running[c]
-        && v_job_done)) && !(v_done && v_done_ctx == ctx_id_t'(c)));
+    return model_running[c] && !v_job_done;
   endfunction
 
   task automatic reference(input logic stop_ready, output logic any, output ctx_id_t best,
@@ -336,7 +336,7 @@ module tb_mar_sched;
         DISC_EDF: lower = earlier(model_rel[c] + time_t'(v_cfg[c].deadline), prev_run_abs);
         default:  lower = v_cfg[c].prio < prev_run_prio;
       endcase
-      if (queued && lower && running_view() && run_view_prev && !earlier(
+      if (queued && lower && !model_drain[c] && running_view() && run_view_prev && !earlier(
               horizon, model_rel[c]
           )) begin
         if (!valid || earlier(model_rel[c], model_rel[ctx])) ctx = ctx_id_t'(c);
@@ -380,7 +380,8 @@ module tb_mar_sched;
         ref_better[k] <= 1'b0;
       end
       quiet_count <= 0;
-      for (int c = 0; c < NumCtx; c++) cfg_age[c] = 8;
+      crowd_age    = 64;
+      changed_prev = 1'b0;
     end else begin
       logic    any;
       ctx_id_t best;
@@ -422,20 +423,27 @@ module tb_mar_sched;
         last_ctx = decision_ctx;
       end
       if (check_latency && ref_change[1] && ref_quiet[1]) latency_checked++;
+      if (check_latency && ref_change[1] && !ref_quiet[1]) latency_waived++;
       if (check_latency && ref_change[1] && ref_quiet[1] && !decision_valid) begin
         fail("ready set change without decision two cycles later");
       end
-      // a configuration write delays decisions only while its context is ready
-      cfg_change = disc_eff(v_disc) != disc_seen;
-      for (int c = 0; c < NumCtx; c++) begin
-        if (v_cfg[c].enable != cfg_seen[c].enable || v_cfg[c].prio != cfg_seen[c].prio
-            || v_cfg[c].period != cfg_seen[c].period || v_cfg[c].deadline != cfg_seen[c].deadline)
-          cfg_age[c] = 0;
-        else if (cfg_age[c] < 8) cfg_age[c]++;
-        cfg_change |= ready_set() [c] && cfg_age[c] < 5;
+      // Register writes come at least two cycles apart, and then no write delays a decision.
+      // Keys of several contexts changed in one cycle or in consecutive cycles queue for their
+      // array updates, one a cycle, and decisions may wait for them meanwhile.
+      begin
+        int changed_now;
+        changed_now = 0;
+        for (int c = 0; c < NumCtx; c++) begin
+          if (v_cfg[c].enable != cfg_seen[c].enable || v_cfg[c].prio != cfg_seen[c].prio
+              || v_cfg[c].period != cfg_seen[c].period)
+            changed_now++;
+        end
+        if (changed_now > 1 || (changed_now == 1 && changed_prev)) crowd_age = 0;
+        else if (crowd_age < 64) crowd_age++;
+        changed_prev = changed_now != 0;
       end
-      cfg_seen  = v_cfg;
-      disc_seen = disc_eff(v_disc);
+      cfg_change = crowd_age < NumCtx + 8;
+      cfg_seen   = v_cfg;
       quiet_count <= cfg_change ? 0 : quiet_count + 1;
       // preemption request against the view of the decision that raises it
       if (preempt_req && model_running == '0) fail("preempt_req while nothing runs");
@@ -483,7 +491,8 @@ module tb_mar_sched;
       exp_sb_valid   <= 1'b0;
       exp_sb_preempt <= 1'b0;
       exp_sb_unsure  <= 1'b0;
-      if (running_view() && last_any && ctx_ready[last_ctx] && last_better) begin
+      if (running_view() && last_any && ctx_ready[last_ctx] && !model_drain[last_ctx]
+          && last_better) begin
         exp_sb_valid   <= 1'b1;
         exp_sb_ctx     <= last_ctx;
         exp_sb_preempt <= 1'b1;
@@ -493,7 +502,8 @@ module tb_mar_sched;
         exp_sb_valid   <= 1'b1;
         exp_sb_ctx     <= ref_sb_ctx[1];
         exp_sb_preempt <= 1'b1;
-      end else if (running_view() && last_any && ctx_ready[last_ctx]) begin
+      end else if (running_view() && last_any && ctx_ready[last_ctx] && !model_drain[last_ctx])
+      begin
         exp_sb_valid <= 1'b1;
         exp_sb_ctx   <= last_ctx;
       end
@@ -573,6 +583,8 @@ module tb_mar_sched;
       if (overrun_err != expect_overrun) fail("overrun_err");
       if (overrun_err) overruns++;
       expect_overrun <= 1'b0;
+      if (dispatch_valid && model_drain[dispatch_ctx])
+        fail($sformatf("dispatch of ctx %0d while its stopped job finishes", dispatch_ctx));
       if (dispatch_valid && !dispatch_held) begin
         if (!last_any || dispatch_ctx != last_ctx)
           fail("dispatch of a context that was not decided");
@@ -721,6 +733,61 @@ module tb_mar_sched;
     ctx_pending = '0;
     for (int c = 0; c < NumCtx; c++) ctx_cfg[c].deadline = saved[c];
     repeat (40) step();
+  endtask
+
+  // A key write to context 6, which makes it better than the ready context 21, comes write_ago
+  // cycles before its own doorbell. With switch_ago of 0 or more, the discipline is switched from
+  // disc to final_disc that many cycles before the doorbell, and the written key is that of
+  // final_disc. The doorbell is decided two cycles later and context 6 is named within four.
+  task automatic key_write_doorbell(mar_disc_e disc, mar_disc_e final_disc, int write_ago,
+                                    int switch_ago);
+    int named;
+    sched_discipline = disc;
+    ctx_cfg[6].prio = 8'd9;
+    ctx_cfg[6].period = 32'd600;
+    ctx_cfg[21].prio = 8'd5;
+    ctx_cfg[21].period = 32'd495;
+    repeat (20) step();
+    ctx_pending[21] = 1'b1;
+    repeat (10) step();
+    for (int ago = 3; ago >= 0; ago--) begin
+      if (ago == write_ago) begin
+        if (final_disc == DISC_RM) ctx_cfg[6].period = 32'd200;
+        else ctx_cfg[6].prio = 8'd2;
+      end
+      if (ago == switch_ago) sched_discipline = final_disc;
+      if (ago == 0) ctx_pending[6] = 1'b1;
+      else step();
+    end
+    named = -1;
+    for (int n = 1; n <= 8 && named < 0; n++) begin
+      step();
+      if (n == 2 && !decision_valid) begin
+        fail($sformatf(
+             "key write %0d cycles before the doorbell, %s to %s: no decision after two",
+             write_ago,
+             disc.name(),
+             final_disc.name()
+             ));
+      end
+      if (decision_valid && !decision_none && decision_ctx == ctx_id_t'(6)) named = n;
+    end
+    if (named < 0 || named > 4) begin
+      fail($sformatf(
+           "key write %0d cycles before the doorbell, %s to %s: named after %0d cycles",
+           write_ago,
+           disc.name(),
+           final_disc.name(),
+           named
+           ));
+    end
+    ctx_pending[6]  = 1'b0;
+    ctx_pending[21] = 1'b0;
+    repeat (20) step();
+    ctx_cfg[6].prio = 8'd7;
+    ctx_cfg[6].period = 32'd499;
+    ctx_cfg[21].period = 32'd495;
+    repeat (20) step();
   endtask
 
   // Jobs end and the time base jumps by half the wrap in the same cycle. New keys then lie before
@@ -1064,13 +1131,16 @@ module tb_mar_sched;
       step();
     end
     if (overrun_at < 0 || overrun_at - started < 9 || overrun_at - started > 13)
-      fail($sformatf("budget: job stopped before its first tile, overrun at %0d, started at %0d",
-                     overrun_at, started));
+      fail($sformatf(
+           "budget: job stopped before its first tile, overrun at %0d, started at %0d",
+           overrun_at,
+           started
+           ));
     quiesce();
     start_manual = 1'b0;
     ctx_cfg[11].budget = 32'd0;
-    ctx_cfg[11].prio   = 8'd6;
-    ctx_cfg[12].prio   = 8'd6;
+    ctx_cfg[11].prio = 8'd6;
+    ctx_cfg[12].prio = 8'd6;
     repeat (20) step();
   endtask
 
@@ -1221,8 +1291,8 @@ module tb_mar_sched;
   endtask
 
   // A preempted job stops and drains while the preemptor is dispatched. A job that completes
-  // with more work pending is out of the ready set until its done, so the next best context is
-  // dispatched during its drain, and is preempted by it once it is back.
+  // with more work pending stays in the decision while it drains, so the worse ready context is
+  // not dispatched ahead of it, and it is dispatched again within four cycles of its done.
   task automatic drain_overlap();
     int waited;
     sched_discipline = DISC_FP;
@@ -1254,25 +1324,99 @@ module tb_mar_sched;
     ctx_head_ready[15] = 1'b1;
     repeat (6) step();
     if (preempt_req) fail("drain: the suspended job preempts its preemptor");
+
+    // context 16 completes a descriptor and has another one pending
     job_stop = 1'b1;
     step();
     seq_free = 1'b1;
-    for (int n = 0; n < 20 && !ctx_running[15]; n++) step();
-    if (!ctx_running[15]) fail("drain: the next best context was not dispatched during the drain");
-    seq_free = 1'b0;
-    repeat (10) step();
+    for (int n = 0; n < 30; n++) begin
+      if (dispatch_valid)
+        fail($sformatf("drain: ctx %0d dispatched ahead of the best", dispatch_ctx));
+      step();
+    end
     job_done_valid = 1'b1;
     job_done_ctx = ctx_id_t'(16);
     ctx_head_ready[16] = 1'b1;
-    repeat (6) step();
-    if (!preempt_req) fail("drain: the drained context did not preempt once it was done");
-    end_job();
-    for (int n = 0; n < 20 && !ctx_running[16]; n++) step();
-    if (!ctx_running[16]) fail("drain: the drained context was not dispatched again");
+    waited = 0;
+    while (!dispatch_valid && waited < 8) begin
+      step();
+      waited++;
+    end
+    if (!dispatch_valid || dispatch_ctx != ctx_id_t'(16) || waited > 4) begin
+      fail($sformatf(
+           "drain: dispatch of ctx %0d %0d cycles after the done of the best context",
+           dispatch_ctx,
+           waited
+           ));
+    end
+    step();
     seq_free = 1'b0;
     repeat (4) step();
     quiesce();
     ctx_head_ready = '1;
+  endtask
+
+  // A preempted context that is still finishing is not overtaken by a worse one. While its
+  // preemptor runs it is the next job but is not named as the standby, and when the preemptor
+  // ends, nothing is dispatched until its done.
+  task automatic finish_wait();
+    int waited;
+    sched_discipline = DISC_FP;
+    ctx_cfg[17].prio = 8'd6;
+    ctx_cfg[18].prio = 8'd2;
+    ctx_cfg[19].prio = 8'd1;
+    repeat (40) step();
+    start_job(18);
+    ctx_pending[17] = 1'b1;
+    ring_expect(19, 1'b1, "finish: better priority");
+    job_stop = 1'b1;
+    ctx_head_ready[18] = 1'b0;
+    step();
+    seq_free = 1'b1;
+    for (int n = 0; n < 20 && !ctx_running[19]; n++) step();
+    if (!ctx_running[19]) fail("finish: the preemptor was not dispatched");
+    seq_free = 1'b0;
+    ctx_head_ready[19] = 1'b0;
+    repeat (4) step();
+    for (int n = 0; n < 12; n++) begin
+      if (standby_valid) fail($sformatf("finish: standby %0d named", standby_ctx));
+      step();
+    end
+
+    // the preemptor ends its only job
+    ctx_pending[19] = 1'b0;
+    job_stop = 1'b1;
+    job_done_valid = 1'b1;
+    job_done_ctx = ctx_id_t'(19);
+    step();
+    seq_free = 1'b1;
+    ctx_head_ready[19] = 1'b1;
+    for (int n = 0; n < 30; n++) begin
+      if (dispatch_valid)
+        fail($sformatf("finish: ctx %0d dispatched ahead of ctx 18", dispatch_ctx));
+      step();
+    end
+    job_done_valid = 1'b1;
+    job_done_ctx = ctx_id_t'(18);
+    ctx_head_ready[18] = 1'b1;
+    waited = 0;
+    while (!dispatch_valid && waited < 8) begin
+      step();
+      waited++;
+    end
+    if (!dispatch_valid || dispatch_ctx != ctx_id_t'(18) || waited > 4) begin
+      fail($sformatf(
+           "finish: dispatch of ctx %0d %0d cycles after the done of ctx 18", dispatch_ctx, waited
+           ));
+    end
+    step();
+    seq_free = 1'b0;
+    repeat (4) step();
+    quiesce();
+    ctx_head_ready   = '1;
+    ctx_cfg[18].prio = 8'd5;
+    ctx_cfg[19].prio = 8'd5;
+    repeat (20) step();
   endtask
 
   // Under EDF, the next job of a chain is keyed by its own release once the END_OF_JOB of the
@@ -1374,8 +1518,10 @@ module tb_mar_sched;
   endtask
 
   int unsigned seed;
-  int          issued_at [NumCtx];
-  int          retired_at[NumCtx];
+  int          last_write;
+  int          random_waived;
+  int          issued_at     [NumCtx];
+  int          retired_at    [NumCtx];
 
   // Two sequencer instances. A dispatched job reaches its instance a few cycles after the
   // handshake, starts its first tile, holds the tile channel (front) until it stops, and then
@@ -1500,7 +1646,8 @@ module tb_mar_sched;
       if (draining) drain_dispatches++;
       inst_state[k] = INST_WAIT;
       inst_ctx[k]   = dispatch_ctx;
-      inst_left[k]  = $urandom_range(1, 8);
+      // a first tile that waits for its loads now and then
+      inst_left[k]  = $urandom_range(0, 3) == 0 ? $urandom_range(9, 40) : $urandom_range(1, 8);
       // now and then the first tile starts in the handshake cycle itself
       if ($urandom_range(0, 7) == 0) begin
         inst_state[k] = INST_FRONT;
@@ -1543,6 +1690,15 @@ module tb_mar_sched;
     doorbells(DISC_FP);
     doorbells(DISC_RM);
     doorbells(DISC_EDF);
+    $display("cycle %0d: key writes before a doorbell", cycle);
+    for (int ago = 0; ago < 4; ago++) begin
+      key_write_doorbell(DISC_FP, DISC_FP, ago, -1);
+      key_write_doorbell(DISC_RM, DISC_RM, ago, -1);
+      key_write_doorbell(DISC_FP, DISC_RM, ago, (ago + 2) % 4);
+      key_write_doorbell(DISC_RM, DISC_FP, ago, (ago + 1) % 4);
+      key_write_doorbell(DISC_EDF, DISC_FP, ago, (ago + 3) % 4);
+      key_write_doorbell(DISC_EDF, DISC_RM, ago, ago);
+    end
 
     // deadline ties across the 48-bit wrap
     time_wr_value = 48'hffff_ffff_fff0;
@@ -1584,6 +1740,7 @@ module tb_mar_sched;
     preempt_switch();
     preempt_at_end();
     drain_overlap();
+    finish_wait();
     edf_next_key();
     $display("cycle %0d: standby", cycle);
     standby_order();
@@ -1604,15 +1761,19 @@ module tb_mar_sched;
       issued_at[c] = -10;
       retired_at[c] = -10;
     end
-    lead_time = 32'd300;
+    lead_time  = 32'd300;
+    last_write = -10;
     repeat (60) step();
-    for (int n = 0; n < 40000; n++) begin
+    random_waived = latency_waived;
+    for (int n = 0; n < 80000; n++) begin
       if ($urandom_range(0, 99) < 3) ctx_pending[$urandom_range(0, NumCtx-1)] ^= 1'b1;
       if ($urandom_range(0, 199) == 0) ctx_pending = ctx_pending | 32'($urandom);
       if ($urandom_range(0, 99) < 2) ctx_blocked[$urandom_range(0, NumCtx-1)] ^= 1'b1;
-      if ($urandom_range(0, 99) < 2) begin
+      // one configuration write at a time, at most every other cycle as on AXI4-Lite
+      if ($urandom_range(0, 99) < 2 && n - last_write >= 2) begin
         int c;
         c = $urandom_range(0, NumCtx - 1);
+        last_write = n;
         case ($urandom_range(
             0, 4
         ))
@@ -1651,12 +1812,15 @@ module tb_mar_sched;
       seq_model(n);
       step();
     end
+    random_waived = latency_waived - random_waived;
     check_latency = 1'b0;
     repeat (20) step();
+    if (random_waived != 0)
+      fail($sformatf("%0d latency checks waived in random traffic", random_waived));
 
     $display("decisions %0d, dispatches %0d, overruns %0d, releases %0d, cycles %0d", decisions,
              dispatches, overruns, releases, cycle);
-    $display("latency checked %0d", latency_checked);
+    $display("latency checked %0d, waived %0d", latency_checked, latency_waived);
     $display("preemptions %0d, preempt checks %0d", preempts, preempt_checks);
     $display("dispatches during a drain %0d, drain cycles %0d", drain_dispatches, drain_cycles);
     $display("jobs stopped before their first tile %0d", unstarted_stops);
