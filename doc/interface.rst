@@ -169,7 +169,7 @@ Global registers
    * - 0x028
      - ERR_STATUS
      - W1C
-     - [0] budget overrun, [1] deadline passed while running, [2] DMA error, [3] decode error.
+     - [0] budget overrun, [1] deadline passed while running, [2] DMA error, [3] decode error, [4] power switch failure (see `Switch failure`_).
    * - 0x02c
      - ERR_ENABLE
      - RW
@@ -238,6 +238,14 @@ Global registers
      - ERR_ADDR_HI
      - RO
      - [31] valid, [20:16] context of the transfer, [7:0] address bits [39:32].
+   * - 0x08c
+     - PWR_TIMEOUT
+     - RW
+     - [15:0] LIMIT, the power switch acknowledge timeout in units of 16 cycles (see `Switch failure`_). Reset value ``0x00000400`` (16,384 cycles). Values 1 to 65535 are used as written, and 0 acts as 1.
+   * - 0x090
+     - PWR_FAILED
+     - W1C
+     - [3:0] One bit per failed quadrant. Writing 1 to a set bit returns that quadrant to service, and writing 1 to a clear bit has no effect.
    * - 0x100 + 4s
      - SEM[s]
      - RW
@@ -474,7 +482,7 @@ Record format
      - The job passed its budget with OVERRUN_ABORT set.
    * - 4
      - SW_ABORT
-     - Software aborted the job through ABORT.
+     - Software aborted the job through ABORT, or the GEMM needs a failed quadrant (see `Switch failure`_).
    * - 5
      - SKIPPED
      - An earlier descriptor of the same job failed, so this one was not executed.
@@ -834,6 +842,7 @@ Quadrant power switches
 
 Each quadrant has a four-phase handshake with its power switch.
 ``pwr_req[q]`` rises only while ``pwr_ack[q]`` is low and falls only while it is high, so the switch acknowledges every edge by making ``pwr_ack[q]`` equal to ``pwr_req[q]``.
+The one exception is a failed power-up (see `Switch failure`_).
 A quadrant is powered up when a dispatched GEMM's shape uses it, and the GEMM's first tile waits until the acknowledge has arrived and the quadrant's reset and isolation are released.
 
 When no running GEMM uses a quadrant and it holds no live accumulator and no operand in flight, its clock is stopped and its outputs are isolated, but ``pwr_req[q]`` stays high.
@@ -848,6 +857,48 @@ A quadrant is never reset between two GEMMs that find it idle, and it is reset a
 Pending work includes a descriptor of any context and a running sequencer job, so between back-to-back GEMMs of one shape the quadrants stay powered, and after the last job they power down at once.
 Reset drives ``pwr_req`` low at once. After reset a quadrant requests power again only once ``pwr_ack[q]`` has been seen low, so a switch that is still acknowledging the old request is never reused before it has finished.
 
+Switch failure
+~~~~~~~~~~~~~~
+
+A quadrant fails when its switch does not acknowledge in time.
+The time allowed is 16 x LIMIT cycles, with LIMIT from PWR_TIMEOUT, and it is counted in three cases:
+
+* after ``pwr_req[q]`` rises, until ``pwr_ack[q]`` is seen high;
+* after ``pwr_req[q]`` falls, until ``pwr_ack[q]`` is seen low;
+* while the quadrant is powered down and wanted by a GEMM, until ``pwr_ack[q]`` is seen low.
+
+A switch whose acknowledge reaches the port within 16 x LIMIT - 3 cycles of the ``pwr_req[q]`` edge never causes a failure, because ``pwr_ack`` passes through a two-flop synchronizer.
+A new LIMIT applies to a wait in progress, and a wait that has already lasted longer than the new time fails within 16 cycles of the write response.
+
+A failure after a ``pwr_req[q]`` edge takes effect exactly 16 x LIMIT cycles after that edge.
+At that point a failed power-up lowers ``pwr_req[q]`` while ``pwr_ack[q]`` is still low, which is the only case in which ``pwr_req[q]`` falls without an acknowledge.
+After a failed power-down ``pwr_req[q]`` stays low.
+A failed quadrant keeps ``pwr_req[q]`` low, is isolated, has its reset asserted and its clock stopped, and ignores ``pwr_ack[q]``.
+It is never requested again until its PWR_FAILED bit is cleared.
+
+A failure has these effects:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Where
+     - Effect
+   * - PWR_FAILED
+     - The quadrant's bit is set at the failure, at the same clock edge at which a failed power-up lowers ``pwr_req[q]``.
+   * - ERR_STATUS
+     - Bit 4 is set one cycle after the failure, once per failure. A quadrant that stays failed does not set it again after software has cleared it.
+   * - ``irq_err``
+     - Rises two cycles after the failure when ERR_ENABLE[4] is set, and stays high until ERR_STATUS[4] is cleared or disabled.
+   * - Q-channel
+     - A request that is waiting for the answer is denied. ``qdeny`` rises one cycle after the failure, and AXI4-Lite handshakes are taken again from the same cycle. While any quadrant is failed, every request is denied.
+   * - Completion record
+     - The GEMM of the running job, if its shape uses the quadrant, starts no tile and is retired as SW_ABORT once the loads it has issued have completed. The rest of its job is retired as SKIPPED. Every later GEMM whose shape uses a failed quadrant is retired the same way when it is dispatched. ERR_CAPTURE is not changed.
+
+A write of 1 to a PWR_FAILED bit clears it and returns the quadrant to the powered-down state, so that the next GEMM that needs it starts a new power-up.
+That power-up waits for ``pwr_ack[q]`` to be seen low, and a switch whose acknowledge is still high fails again after 16 x LIMIT cycles.
+PWR_FAILED and ERR_STATUS[4] are cleared separately. Reset clears both.
+A switch failure never sets ERR_STATUS[0] to ERR_STATUS[3] and never aborts a GEMM whose quadrants are all working.
+
 Q-channel
 ~~~~~~~~~
 
@@ -857,12 +908,13 @@ One cycle after the engine sees ``qreq_n`` low it decides, unless it must first 
 
 * no context has a pending descriptor, and no periodic release is armed;
 * no descriptor fetch, data transfer or record write is in progress;
-* every quadrant is powered down;
+* every quadrant is powered down, and none is failed;
 * the AXI4-Lite slave has no open transaction (an accepted AW or AR without its B or R handshake, or a W owed).
 
 A quadrant that is still powered does not cause a denial by itself.
 When every other condition holds and no GEMM wants a quadrant, the engine leaves the request unanswered while the powered quadrants power down, and accepts once the last of them is off.
 An idle quadrant starts at once, because no work is pending, and a busy one first finishes its drain, so the answer waits for the drain, the power-down steps and the switch acknowledge.
+A switch that does not acknowledge makes the quadrant fail after the acknowledge timeout, and the request is then denied.
 If a condition fails during the wait, the engine denies.
 From the cycle the request is seen until ``qreq_n`` rises again after an accept, no new AXI4-Lite handshake is taken, and while stopped no descriptor is dispatched.
 After a denial ``qdeny`` stays high until ``qreq_n`` rises, and then falls.
@@ -907,6 +959,8 @@ Concurrent requests on one resource
      - Ignored, because the job has ended. The record stands.
    * - An ABORT write to a context with no such GEMM, during the record write of a descriptor without END_OF_JOB
      - The record stands. The abort applies to the next pending descriptor of the job, and is ignored if there is none.
+   * - An ABORT write to a context whose GEMM is aborted by a switch failure
+     - The GEMM is retired once, as SW_ABORT, and the rest of its job as SKIPPED.
    * - A write of IRQ_STATUS clearing a bit in the cycle it is set
      - The bit stays set.
    * - A write of ERR_STATUS clearing a bit in the cycle it is set

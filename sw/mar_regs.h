@@ -38,6 +38,8 @@
 #define MAR_REG_ERR_CAPTURE    0x080u
 #define MAR_REG_ERR_ADDR_LO    0x084u
 #define MAR_REG_ERR_ADDR_HI    0x088u
+#define MAR_REG_PWR_TIMEOUT    0x08cu
+#define MAR_REG_PWR_FAILED     0x090u
 #define MAR_REG_SEM(s)         (0x100u + 4u * (uint32_t)(s))
 #define MAR_REG_RUN_CYCLES(c)  (0x200u + 4u * (uint32_t)(c))
 
@@ -80,6 +82,7 @@
 #define MAR_ERR_DEADLINE       (1u << 1)
 #define MAR_ERR_DMA            (1u << 2)
 #define MAR_ERR_DECODE         (1u << 3)
+#define MAR_ERR_POWER          (1u << 4)
 
 #define MAR_IRQ_LINES_ERR      (1u << 16)
 
@@ -90,6 +93,14 @@
 #define MAR_ERR_ADDR_VALID       (1u << 31)
 #define MAR_ERR_ADDR_CTX(v)      (((v) >> 16) & 0x1fu)
 #define MAR_ERR_ADDR(lo, hi)     (((uint64_t)((hi) & 0xffu) << 32) | (uint32_t)(lo))
+
+/* acknowledge timeout in units of 16 cycles, 0 acts as 1 */
+#define MAR_PWR_TIMEOUT_RESET    0x400u
+#define MAR_PWR_TIMEOUT_MAX      0xffffu
+#define MAR_PWR_TIMEOUT_CYCLES(v) \
+  (16u * ((((uint32_t)(v) & 0xffffu) != 0u) ? ((uint32_t)(v) & 0xffffu) : 1u))
+#define MAR_PWR_FAILED_QUAD(q)   (1u << (q))
+#define MAR_PWR_FAILED_MASK      0xfu
 
 /* context registers */
 #define MAR_CTX_BASE           0x800u
