@@ -3,8 +3,9 @@ module mar_pwr
 #(
     // four quadrants in every configuration
     /* verilator lint_off UNUSEDPARAM */
-    parameter mar_cfg_t CFG = MAR_CFG_FULL
+    parameter mar_cfg_t CFG = MAR_CFG_FULL,
     /* verilator lint_on UNUSEDPARAM */
+    localparam int unsigned AckLimitW = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,6 +28,11 @@ module mar_pwr
     output logic [QUADS-1:0] quad_iso,
     output logic [QUADS-1:0] quad_clk_en,
 
+    // acknowledge timeout in units of 16 cycles, and failed quadrants
+    input  logic [AckLimitW-1:0] ack_limit,
+    output logic [    QUADS-1:0] quad_failed,
+    input  logic [    QUADS-1:0] fail_clear,
+
     // quiescence
     input  logic work_pending,
     input  logic release_armed,
@@ -42,6 +48,11 @@ module mar_pwr
   localparam int unsigned IdleCycles = 4096;
   localparam int unsigned IdleW = $clog2(IdleCycles);
 
+  // acknowledge wait, in cycles
+  localparam int unsigned AckUnitW = 4;
+  localparam int unsigned AckWaitW = AckLimitW + AckUnitW;
+  localparam int unsigned AckWaitMax = ((2 ** AckLimitW) - 1) * (2 ** AckUnitW);
+
   typedef enum logic [3:0] {
     PWR_OFF,
     PWR_UP_ACK,
@@ -51,7 +62,8 @@ module mar_pwr
     PWR_DOWN_ISO,
     PWR_IDLE,
     PWR_DOWN_RESET,
-    PWR_DOWN_ACK
+    PWR_DOWN_ACK,
+    PWR_FAILED
   } pwr_state_e;
 
   typedef enum logic [2:0] {
@@ -72,7 +84,9 @@ module mar_pwr
 
   function automatic switch_t switch_of(pwr_state_e state);
     case (state)
-      PWR_OFF, PWR_DOWN_ACK:      return '{req: 1'b0, rst_n: 1'b0, clk_en: 1'b0, iso: 1'b1};
+      PWR_OFF, PWR_DOWN_ACK, PWR_FAILED: begin
+        return '{req: 1'b0, rst_n: 1'b0, clk_en: 1'b0, iso: 1'b1};
+      end
       PWR_UP_ACK, PWR_DOWN_RESET: return '{req: 1'b1, rst_n: 1'b0, clk_en: 1'b0, iso: 1'b1};
       PWR_UP_RESET, PWR_IDLE:     return '{req: 1'b1, rst_n: 1'b1, clk_en: 1'b0, iso: 1'b1};
       PWR_UP_CLOCK, PWR_DOWN_ISO: return '{req: 1'b1, rst_n: 1'b1, clk_en: 1'b1, iso: 1'b1};
@@ -80,31 +94,52 @@ module mar_pwr
     endcase
   endfunction
 
-  q_state_e             q_state_q;
-  q_state_e             q_state_next;
-  logic                 qaccept_n_q;
-  logic                 qdeny_q;
-  logic                 settled;
-  logic                 quiet;
-  logic                 up_allowed;
-  logic                 nothing_due;
-  logic     [QUADS-1:0] quad_off;
+  q_state_e                 q_state_q;
+  q_state_e                 q_state_next;
+  logic                     qaccept_n_q;
+  logic                     qdeny_q;
+  logic                     settled;
+  logic                     quiet;
+  logic                     up_allowed;
+  logic                     nothing_due;
+  logic     [    QUADS-1:0] quad_off;
+  logic     [AckLimitW-1:0] ack_limit_last;
+
+  // a limit of 0 acts as 1
+  assign ack_limit_last = (ack_limit == '0) ? '0 : ack_limit - 1'b1;
 
   // quadrant sequencers
   for (genvar q = 0; q < QUADS; q++) begin : g_quad
-    pwr_state_e             state_q;
-    pwr_state_e             state_next;
-    switch_t                switch_q;
-    logic       [IdleW-1:0] idle_count_q;
-    logic                   idle_done;
+    pwr_state_e                state_q;
+    pwr_state_e                state_next;
+    switch_t                   switch_q;
+    logic       [   IdleW-1:0] idle_count_q;
+    logic                      idle_done;
+    logic       [AckWaitW-1:0] ack_count_q;
+    logic                      ack_waiting;
+    logic                      ack_expired;
 
     assign idle_done = (idle_count_q == IdleW'(IdleCycles - 1));
+
+    // A powered-down quadrant that is wanted while the switch still acknowledges an old request
+    // waits too. The wait expires at the end of its 16 x limit cycle, or at the next 16-cycle
+    // step once a lowered limit is already passed.
+    assign ack_waiting = (state_q == PWR_UP_ACK) || (state_q == PWR_DOWN_ACK)
+        || (state_q == PWR_OFF && quad_want[q] && pwr_ack[q]);
+    assign ack_expired = ack_waiting && (&ack_count_q[AckUnitW-1:0])
+        && (ack_count_q[AckWaitW-1:AckUnitW] >= ack_limit_last);
 
     always_comb begin
       state_next = state_q;
       case (state_q)
-        PWR_OFF:        if (quad_want[q] && !pwr_ack[q] && up_allowed) state_next = PWR_UP_ACK;
-        PWR_UP_ACK:     if (pwr_ack[q]) state_next = PWR_UP_RESET;
+        PWR_OFF: begin
+          if (quad_want[q] && !pwr_ack[q] && up_allowed) state_next = PWR_UP_ACK;
+          else if (ack_expired) state_next = PWR_FAILED;
+        end
+        PWR_UP_ACK: begin
+          if (pwr_ack[q]) state_next = PWR_UP_RESET;
+          else if (ack_expired) state_next = PWR_FAILED;
+        end
         PWR_UP_RESET:   state_next = PWR_UP_CLOCK;
         PWR_UP_CLOCK:   state_next = PWR_ON;
         PWR_ON:         if (!quad_want[q] && !quad_busy[q]) state_next = PWR_DOWN_ISO;
@@ -117,7 +152,11 @@ module mar_pwr
           end
         end
         PWR_DOWN_RESET: state_next = PWR_DOWN_ACK;
-        PWR_DOWN_ACK:   if (!pwr_ack[q]) state_next = PWR_OFF;
+        PWR_DOWN_ACK: begin
+          if (!pwr_ack[q]) state_next = PWR_OFF;
+          else if (ack_expired) state_next = PWR_FAILED;
+        end
+        PWR_FAILED:     if (fail_clear[q]) state_next = PWR_OFF;
         default:        state_next = PWR_DOWN_ISO;
       endcase
     end
@@ -140,12 +179,20 @@ module mar_pwr
       else idle_count_q <= '0;
     end
 
+    // acknowledge wait
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) ack_count_q <= '0;
+      else if (ack_waiting && state_next == state_q) ack_count_q <= ack_count_q + 1'b1;
+      else ack_count_q <= '0;
+    end
+
     assign pwr_req[q]     = switch_q.req;
     assign quad_rst_n[q]  = switch_q.rst_n;
     assign quad_clk_en[q] = switch_q.clk_en;
     assign quad_iso[q]    = switch_q.iso;
     assign quad_on[q]     = (state_q == PWR_ON);
     assign quad_off[q]    = (state_q == PWR_OFF);
+    assign quad_failed[q] = (state_q == PWR_FAILED);
   end
 
   // power-down policy
@@ -165,7 +212,7 @@ module mar_pwr
       Q_REQUEST: begin
         // unwanted quadrants are still powering down, so the answer waits for them
         if (quiet) q_state_next = Q_STOPPED;
-        else if (!settled || (|quad_want)) q_state_next = Q_DENIED;
+        else if (!settled || (|quad_want) || (|quad_failed)) q_state_next = Q_DENIED;
       end
       Q_STOPPED:  if (qreq_n) q_state_next = Q_EXIT;
       Q_EXIT:     q_state_next = Q_RUN;
@@ -233,6 +280,22 @@ module mar_pwr
     assert property (@(posedge clk) disable iff (!rst_n) !quad_iso[q] |-> quad_on[q]);
     assert property (@(posedge clk) disable iff (!rst_n)
         quad_on[q] |-> pwr_ack[q] && quad_clk_en[q] && !quad_iso[q]);
+
+    // a failed quadrant is safe, never requested, and fails only on a missing acknowledge
+    assert property (@(posedge clk) disable iff (!rst_n)
+        quad_failed[q] |-> !pwr_req[q] && quad_iso[q] && !quad_rst_n[q] && !quad_clk_en[q]);
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        pwr_req[q]
+    ) |-> $past(
+        !quad_failed[q]
+    ));
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        quad_failed[q]
+    ) |-> $past(
+        pwr_ack[q] != pwr_req[q]
+    ));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_quad[q].ack_count_q < AckWaitW'(AckWaitMax));
 
     // an unused quadrant is clocked for at most three cycles
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -74,6 +74,11 @@ module mar_regs
     input logic [     QUADS-1:0] quad_want,
     input logic [     QUADS-1:0] quad_on,
 
+    // power switch failures
+    output logic [PWR_LIMIT_W-1:0] pwr_ack_limit,
+    input  logic [      QUADS-1:0] quad_failed,
+    output logic [      QUADS-1:0] quad_fail_clear,
+
     // interrupts
     output logic [IrqGroups-1:0] irq,
     output logic                 irq_err
@@ -134,7 +139,8 @@ module mar_regs
           d.mapped = 1'b1;
         end
         REG_CTRL, REG_DISCIPLINE, REG_PRESCALER, REG_TIME_LO, REG_TIME_HI, REG_IRQ_STATUS,
-            REG_IRQ_ENABLE, REG_ERR_STATUS, REG_ERR_ENABLE, REG_LEAD_TIME, REG_ERR_CAPTURE: begin
+            REG_IRQ_ENABLE, REG_ERR_STATUS, REG_ERR_ENABLE, REG_LEAD_TIME, REG_ERR_CAPTURE,
+            REG_PWR_TIMEOUT, REG_PWR_FAILED: begin
           d.mapped   = 1'b1;
           d.writable = 1'b1;
         end
@@ -183,8 +189,6 @@ module mar_regs
   logic         [           15:0] time_hi_latch_q;
   logic         [     NumCtx-1:0] irq_status_q;
   logic         [     NumCtx-1:0] irq_enable_q;
-  logic         [ ERR_CAUSES-1:0] err_status_q;
-  logic         [ ERR_CAUSES-1:0] err_enable_q;
   logic         [           31:0] perf_hi_latch_q;
   logic                           doorbell_q;
   logic         [   CTX_ID_W-1:0] doorbell_ctx_q;
@@ -300,9 +304,16 @@ module mar_regs
   assign axil_busy      = (state_q != S_IDLE);
   assign axil_valid_any = s_axil_req.aw_valid || s_axil_req.w_valid || s_axil_req.ar_valid;
 
+  // error causes and power switch failures
+  logic [ERR_ALL_CAUSES-1:0] err_status_q;
+  logic [ERR_ALL_CAUSES-1:0] err_enable_q;
+  logic [   PWR_LIMIT_W-1:0] ack_limit_q;
+  logic [         QUADS-1:0] fail_clear_q;
+  logic [         QUADS-1:0] failed_q;
+
   // register writes
-  logic glob_we;
-  logic ctx_we;
+  logic                      glob_we;
+  logic                      ctx_we;
   assign glob_we = wr_fire && wr_dec.writable && !wr_dec.ctx_hit;
   assign ctx_we  = wr_fire && wr_dec.writable && wr_dec.ctx_hit;
 
@@ -322,6 +333,8 @@ module mar_regs
       time_hi_stage_q <= '0;
       irq_enable_q    <= '0;
       err_enable_q    <= '0;
+      ack_limit_q     <= PWR_TIMEOUT_RESET;
+      fail_clear_q    <= '0;
       doorbell_q      <= 1'b0;
       doorbell_ctx_q  <= '0;
       time_wr_q       <= 1'b0;
@@ -334,6 +347,7 @@ module mar_regs
       abort_q    <= 1'b0;
       time_wr_q  <= 1'b0;
       sem_wr_q   <= 1'b0;
+      fail_clear_q <= '0;
 
       if (ctx_we) begin
         case (wr_dec.offset)
@@ -387,7 +401,10 @@ module mar_regs
             time_wr_value_q <= {time_hi_stage_q, wr_data};
           end
           REG_IRQ_ENABLE: irq_enable_q <= wr_data[NumCtx-1:0];
-          REG_ERR_ENABLE: err_enable_q <= wr_data[ERR_CAUSES-1:0];
+          REG_ERR_ENABLE: err_enable_q <= wr_data[ERR_ALL_CAUSES-1:0];
+          REG_PWR_TIMEOUT: ack_limit_q <= wr_data[PWR_LIMIT_W-1:0];
+          // only a failure that is already visible can be cleared
+          REG_PWR_FAILED: fail_clear_q <= wr_data[QUADS-1:0] & quad_failed;
           default: ;
         endcase
       end
@@ -401,7 +418,8 @@ module mar_regs
   // write-one-to-clear status, a set in the same cycle wins
   logic [NumCtx-1:0] irq_clear;
   logic [NumCtx-1:0] irq_set;
-  logic [ERR_CAUSES-1:0] err_clear;
+  logic [ERR_ALL_CAUSES-1:0] err_clear;
+  logic [ERR_ALL_CAUSES-1:0] err_raise;
 
   always_comb begin
     irq_clear = '0;
@@ -410,8 +428,10 @@ module mar_regs
       irq_clear = wr_data[NumCtx-1:0];
     end
     if (glob_we && {wr_addr[AXIL_ADDR_W-1:2], 2'b00} == REG_ERR_STATUS) begin
-      err_clear = wr_data[ERR_CAUSES-1:0];
+      err_clear = wr_data[ERR_ALL_CAUSES-1:0];
     end
+    err_raise = ERR_ALL_CAUSES'(err_set);
+    err_raise[ERR_POWER] = |(quad_failed & ~failed_q);
     irq_set = '0;
     if (irq_set_valid) irq_set[irq_ctx] = 1'b1;
   end
@@ -422,9 +442,11 @@ module mar_regs
       err_status_q <= '0;
       irq_q        <= '0;
       irq_err_q    <= 1'b0;
+      failed_q     <= '0;
     end else begin
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
-      err_status_q <= (err_status_q & ~err_clear) | err_set;
+      err_status_q <= (err_status_q & ~err_clear) | err_raise;
+      failed_q     <= quad_failed;
       for (int g = 0; g < IrqGroups; g++) begin
         irq_q[g] <= |((irq_status_q & irq_enable_q) >> (8 * g) & NumCtx'(8'hff));
       end
@@ -583,6 +605,8 @@ module mar_regs
           glob_rdata = {capture.valid, 2'b00, capture.ctx, capture.status, capture.desc_idx};
         end
         REG_ERR_ADDR_LO: glob_rdata = capture.addr[31:0];
+        REG_PWR_TIMEOUT: glob_rdata = 32'(ack_limit_q);
+        REG_PWR_FAILED: glob_rdata = 32'(quad_failed);
         REG_ERR_ADDR_HI: begin
           glob_rdata = {
             capture.addr_valid, 10'b0, capture.addr_ctx, 8'b0, capture.addr[ADDR_W-1:32]
@@ -627,6 +651,8 @@ module mar_regs
   assign sem_wr_value     = sem_wr_value_q;
   assign irq              = irq_q;
   assign irq_err          = irq_err_q;
+  assign pwr_ack_limit    = ack_limit_q;
+  assign quad_fail_clear  = fail_clear_q;
 
 `ifndef SYNTHESIS
   // event ids name existing contexts

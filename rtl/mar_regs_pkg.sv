@@ -34,9 +34,19 @@ package mar_regs_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_ERR_CAPTURE = 12'h080;
   localparam logic [AXIL_ADDR_W-1:0] REG_ERR_ADDR_LO = 12'h084;
   localparam logic [AXIL_ADDR_W-1:0] REG_ERR_ADDR_HI = 12'h088;
+  localparam logic [AXIL_ADDR_W-1:0] REG_PWR_TIMEOUT = 12'h08c;
+  localparam logic [AXIL_ADDR_W-1:0] REG_PWR_FAILED = 12'h090;
   localparam logic [AXIL_ADDR_W-1:0] REG_RUN_CYCLES_BASE = 12'h200;
 
   localparam logic [5:0] CTX_JOBS = 6'h3c;
+
+  // power switch acknowledge timeout, in units of 16 cycles
+  localparam int unsigned PWR_LIMIT_W = 16;
+  localparam logic [PWR_LIMIT_W-1:0] PWR_TIMEOUT_RESET = 16'h0400;
+
+  // error causes raised inside the register block follow those of mar_pkg
+  localparam int unsigned ERR_POWER = ERR_CAUSES;
+  localparam int unsigned ERR_ALL_CAUSES = ERR_CAUSES + 1;
 
   // performance counters, 64 bits at REG_PERF_BASE + 8p
   localparam int unsigned PERF_BUSY = 0;

@@ -1,5 +1,6 @@
 module mar_top
   import mar_pkg::*;
+  import mar_regs_pkg::PWR_LIMIT_W;
 #(
     parameter mar_cfg_t CFG = MAR_CFG_FULL,
     parameter type axil_req_t = mar_axil_req_t,
@@ -227,6 +228,10 @@ module mar_top
   logic           [      QUADS-1:0]            quad_rst_n;
   logic           [      QUADS-1:0]            quad_iso;
   logic           [      QUADS-1:0]            quad_clk_en;
+  logic           [PWR_LIMIT_W-1:0]            pwr_ack_limit;
+  logic           [      QUADS-1:0]            quad_failed;
+  logic           [      QUADS-1:0]            quad_fail_clear;
+  logic           [     NumCtx-1:0]            abort_power_now;
 
   mar_regs #(
       .CFG       (CFG),
@@ -287,6 +292,9 @@ module mar_top
       .dma_idle         (dma_idle),
       .quad_want        (quad_want),
       .quad_on          (quad_on),
+      .pwr_ack_limit    (pwr_ack_limit),
+      .quad_failed      (quad_failed),
+      .quad_fail_clear  (quad_fail_clear),
       .irq              (irq),
       .irq_err          (irq_err)
   );
@@ -448,8 +456,11 @@ module mar_top
     end
   end
 
+  // a running GEMM that needs a failed quadrant is retired as SW_ABORT
+  assign abort_power_now = {NumCtx{|(quad_want & quad_failed)}} & ctx_running;
+
   assign seq_abort_pend = abort_pend_q
-      | ((abort_budget_now | abort_sw_now) & (job_open_q | dispatch_onehot));
+      | ((abort_budget_now | abort_sw_now | abort_power_now) & (job_open_q | dispatch_onehot));
   assign seq_abort_budget = (abort_pend_q & abort_budget_q) | (~abort_pend_q & abort_budget_now);
 
   mar_seq_dual #(
@@ -668,6 +679,9 @@ module mar_top
       .quad_rst_n    (quad_rst_n),
       .quad_iso      (quad_iso),
       .quad_clk_en   (quad_clk_en),
+      .ack_limit     (pwr_ack_limit),
+      .quad_failed   (quad_failed),
+      .fail_clear    (quad_fail_clear),
       .work_pending  (|ctx_pending || !seq_idle),
       .release_armed (release_armed),
       .dma_idle      (dma_idle && cmd_idle),
