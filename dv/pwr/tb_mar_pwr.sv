@@ -8,6 +8,8 @@ module tb_mar_pwr;
   localparam int unsigned UpBound = AckDelayMax + 8;
   localparam int unsigned IdleCycles = 4096;
   localparam int unsigned EpochCycles = 25000;
+  localparam int unsigned RandomLimit = 2;
+  localparam int unsigned LimitMax = 65535;
 
   logic             clk;
   logic             rst_n;
@@ -30,6 +32,9 @@ module tb_mar_pwr;
   logic             axil_valid_any;
   logic             axil_hold;
   logic             dispatch_hold;
+  logic [     15:0] ack_limit;
+  logic [QUADS-1:0] quad_failed;
+  logic [QUADS-1:0] fail_clear;
 
   mar_pwr #(
       .CFG(MAR_CFG_FULL)
@@ -48,6 +53,9 @@ module tb_mar_pwr;
       .quad_rst_n    (quad_rst_n),
       .quad_iso      (quad_iso),
       .quad_clk_en   (quad_clk_en),
+      .ack_limit     (ack_limit),
+      .quad_failed   (quad_failed),
+      .fail_clear    (fail_clear),
       .work_pending  (work_pending),
       .release_armed (release_armed),
       .dma_idle      (dma_idle),
@@ -62,8 +70,9 @@ module tb_mar_pwr;
     forever #1 clk = !clk;
   end
 
-  // power switch model: ack follows req after a random delay
+  // power switch model: ack follows req after a random delay, unless the switch is stuck
   int unsigned ack_timer     [QUADS];
+  bit          stuck         [QUADS];
 
   // quadrant phase as seen at the switch controls, 0 off to 4 on
   int unsigned phase         [QUADS];
@@ -118,6 +127,7 @@ module tb_mar_pwr;
       $fatal(1, "cycle %0d: qactive wrong", cycle);
     end
     if (!qaccept_n && qdeny) $fatal(1, "cycle %0d: accept and deny together", cycle);
+    if (quad_failed != '0) $fatal(1, "cycle %0d: quadrant failed on a working switch", cycle);
     if (!qaccept_n && !qreq_n && !(axil_hold && dispatch_hold && quiet_now())) begin
       $fatal(1, "cycle %0d: stopped without holds or with work", cycle);
     end
@@ -210,11 +220,8 @@ module tb_mar_pwr;
       if (quad_busy[q]) busy_cycles++;
       if ($urandom_range(steady ? 2999 : 29) == 0) quad_want[q] = !quad_want[q];
 
-      if (pwr_ack[q] != pwr_req[q]) begin
-        if (ack_timer[q] == 0) ack_timer[q] = $urandom_range(1, AckDelayMax);
-        else if (--ack_timer[q] == 0) pwr_ack[q] = pwr_req[q];
-      end
     end
+    follow_switches();
 
     // system activity, none of which can start while the register slave is held
     if (work_pending) work_pending = steady || ($urandom_range(7) != 0);
@@ -251,9 +258,19 @@ module tb_mar_pwr;
     end
   endtask
 
+  task automatic follow_switches();
+    for (int q = 0; q < QUADS; q++) begin
+      if (pwr_ack[q] != pwr_req[q] && !stuck[q]) begin
+        if (ack_timer[q] == 0) ack_timer[q] = $urandom_range(1, AckDelayMax);
+        else if (--ack_timer[q] == 0) pwr_ack[q] = pwr_req[q];
+      end
+    end
+  endtask
+
   task automatic reset_state();
     for (int q = 0; q < QUADS; q++) begin
       ack_timer[q] = 0;
+      stuck[q] = 1'b0;
       phase[q] = 0;
       want_age[q] = 0;
       idle_age[q] = 0;
@@ -272,6 +289,266 @@ module tb_mar_pwr;
     dma_idle = 1'b1;
     axil_busy = 1'b0;
     axil_valid_any = 1'b0;
+    ack_limit = 16'(RandomLimit);
+    fail_clear = '0;
+  endtask
+
+  // directed switch failures
+
+  int unsigned failures_seen;
+
+  function automatic int unsigned limit_cycles(int unsigned limit);
+    return 16 * ((limit == 0) ? 1 : limit);
+  endfunction
+
+  // one cycle of a directed case, with the checks that hold in every state
+  task automatic tick();
+    @(negedge clk);
+    cycle++;
+    if (!qaccept_n && qdeny) $fatal(1, "cycle %0d: accept and deny together", cycle);
+    for (int q = 0; q < QUADS; q++) begin
+      if (quad_failed[q] && (pwr_req[q] || !quad_iso[q] || quad_rst_n[q] || quad_clk_en[q])) begin
+        $fatal(1, "cycle %0d: failed quadrant %0d not safe", cycle, q);
+      end
+    end
+    if (!qaccept_n && quad_failed != '0) begin
+      $fatal(1, "cycle %0d: accepted with a failed quadrant", cycle);
+    end
+    follow_switches();
+  endtask
+
+  task automatic ticks(int unsigned count);
+    repeat (count) tick();
+  endtask
+
+  typedef enum {
+    SIG_REQ,
+    SIG_ACK,
+    SIG_ON,
+    SIG_DENY,
+    SIG_ACCEPT_N
+  } signal_e;
+
+  function automatic logic probe(signal_e signal, int unsigned q);
+    case (signal)
+      SIG_REQ:  return pwr_req[q];
+      SIG_ACK:  return pwr_ack[q];
+      SIG_ON:   return quad_on[q];
+      SIG_DENY: return qdeny;
+      default:  return qaccept_n;
+    endcase
+  endfunction
+
+  task automatic wait_for(string what, int unsigned bound, signal_e signal, int unsigned q,
+                          logic level);
+    int unsigned waited;
+    waited = 0;
+    while (probe(
+        signal, q
+    ) !== level) begin
+      if (++waited > bound) $fatal(1, "cycle %0d: %s not seen in %0d cycles", cycle, what, bound);
+      tick();
+    end
+  endtask
+
+  task automatic restart(int unsigned limit);
+    rst_n = 1'b0;
+    reset_state();
+    ack_limit = 16'(limit);
+    @(negedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    ticks(2);
+  endtask
+
+  // a request while a switch stalls is held, with the register slave, until the failure denies it
+  task automatic request_during_stall(int unsigned q, longint edge_cycle, int unsigned limit);
+    longint fail_cycle;
+    qreq_n = 1'b0;
+    tick();
+    while (!quad_failed[q]) begin
+      if (!qaccept_n || qdeny) $fatal(1, "cycle %0d: request answered during the stall", cycle);
+      if (!axil_hold) $fatal(1, "cycle %0d: register slave not held during the stall", cycle);
+      if (cycle - edge_cycle > limit_cycles(limit)) begin
+        $fatal(1, "cycle %0d: quadrant %0d not failed after %0d cycles", cycle, q, limit_cycles(
+               limit));
+      end
+      tick();
+    end
+    fail_cycle = cycle;
+    if (fail_cycle - edge_cycle != limit_cycles(limit)) begin
+      $fatal(1, "quadrant %0d failed %0d cycles after the pwr_req edge, expected %0d", q,
+             fail_cycle - edge_cycle, limit_cycles(limit));
+    end
+    if (qdeny || !axil_hold) $fatal(1, "cycle %0d: denied in the cycle of the failure", cycle);
+    tick();
+    if (!qdeny || !qaccept_n || axil_hold) begin
+      $fatal(1, "cycle %0d: request not denied, or slave still held, after the failure", cycle);
+    end
+    failures_seen++;
+  endtask
+
+  // the controller withdraws its request after a denial
+  task automatic withdraw_request();
+    qreq_n = 1'b1;
+    wait_for("qdeny low", 8, SIG_DENY, 0, 1'b0);
+    ticks(2);
+  endtask
+
+  // a failed quadrant stays off when wanted, and every request is denied
+  task automatic check_failed_held(int unsigned q);
+    quad_want[q] = 1'b1;
+    work_pending = 1'b1;
+    repeat (3 * 16) begin
+      tick();
+      if (pwr_req[q] || !quad_failed[q])
+        $fatal(1, "cycle %0d: failed quadrant %0d requested", cycle, q);
+    end
+    quad_want[q] = 1'b0;
+    work_pending = 1'b0;
+    ticks(2);
+    qreq_n = 1'b0;
+    wait_for("denial with a failed quadrant", 4, SIG_DENY, 0, 1'b1);
+    withdraw_request();
+  endtask
+
+  task automatic clear_failure(int unsigned q);
+    if (!quad_failed[q]) $fatal(1, "cycle %0d: quadrant %0d not failed before the clear", cycle, q);
+    fail_clear[q] = 1'b1;
+    tick();
+    fail_clear[q] = 1'b0;
+    if (quad_failed[q] || pwr_req[q]) begin
+      $fatal(1, "cycle %0d: quadrant %0d not powered down by the clear", cycle, q);
+    end
+  endtask
+
+  // normal operation after a clear: power up, run, power down and stop the clock
+  task automatic check_normal(int unsigned q);
+    quad_want[q] = 1'b1;
+    work_pending = 1'b1;
+    wait_for("quadrant on after the clear", 2 * UpBound, SIG_ON, q, 1'b1);
+    quad_busy[q] = 1'b1;
+    ticks(5);
+    quad_busy[q] = 1'b0;
+    quad_want[q] = 1'b0;
+    work_pending = 1'b0;
+    wait_for("power-down after the clear", 2 * UpBound + 8, SIG_REQ, q, 1'b0);
+    wait_for("switch released", 2 * UpBound, SIG_ACK, q, 1'b0);
+    ticks(2);
+    qreq_n = 1'b0;
+    wait_for("accept after the clear", 8, SIG_ACCEPT_N, 0, 1'b0);
+    if (!axil_hold || !dispatch_hold) $fatal(1, "cycle %0d: stopped without holds", cycle);
+    qreq_n = 1'b1;
+    wait_for("exit after the clear", 8, SIG_ACCEPT_N, 0, 1'b1);
+    ticks(2);
+    if (quad_failed != '0) $fatal(1, "cycle %0d: failure after the clear", cycle);
+  endtask
+
+  // power-up with the acknowledge stuck low
+  task automatic stuck_low(int unsigned q, int unsigned limit);
+    longint rise_cycle;
+    restart(limit);
+    stuck[q] = 1'b1;
+    quad_want[q] = 1'b1;
+    work_pending = 1'b1;
+    wait_for("power-up request", 4, SIG_REQ, q, 1'b1);
+    rise_cycle   = cycle;
+
+    // the job goes away and the controller asks to stop while the switch hangs
+    quad_want[q] = 1'b0;
+    work_pending = 1'b0;
+    request_during_stall(q, rise_cycle, limit);
+    if (pwr_ack[q]) $fatal(1, "switch model acknowledged while stuck");
+    withdraw_request();
+    check_failed_held(q);
+
+    // the switch is repaired before the clear
+    stuck[q] = 1'b0;
+    clear_failure(q);
+    check_normal(q);
+  endtask
+
+  // power-down with the acknowledge stuck high
+  task automatic stuck_high(int unsigned q, int unsigned limit);
+    longint fall_cycle;
+    restart(limit);
+    quad_want[q] = 1'b1;
+    work_pending = 1'b1;
+    wait_for("quadrant on", 2 * UpBound, SIG_ON, q, 1'b1);
+    ticks(3);
+    stuck[q] = 1'b1;
+    quad_want[q] = 1'b0;
+    work_pending = 1'b0;
+    wait_for("power-down request", 8, SIG_REQ, q, 1'b0);
+    fall_cycle = cycle;
+    request_during_stall(q, fall_cycle, limit);
+    withdraw_request();
+    check_failed_held(q);
+
+    // cleared while the switch still hangs: the next power-up waits for the old acknowledge
+    clear_failure(q);
+    quad_want[q] = 1'b1;
+    work_pending = 1'b1;
+    tick();
+    fall_cycle = cycle;
+    while (!quad_failed[q]) begin
+      if (pwr_req[q]) $fatal(1, "cycle %0d: requested while the acknowledge is high", cycle);
+      if (cycle - fall_cycle > limit_cycles(limit) + 2) begin
+        $fatal(1, "cycle %0d: quadrant %0d wanted with the acknowledge high did not fail", cycle,
+               q);
+      end
+      tick();
+    end
+    if (cycle - fall_cycle + 2 < limit_cycles(limit)) begin
+      $fatal(1, "cycle %0d: quadrant %0d failed early on the old acknowledge", cycle, q);
+    end
+    failures_seen++;
+    quad_want[q] = 1'b0;
+    work_pending = 1'b0;
+
+    stuck[q] = 1'b0;
+    ticks(AckDelayMax + 2);
+    clear_failure(q);
+    check_normal(q);
+  endtask
+
+  // a limit lowered below the time already waited ends the wait within 16 cycles
+  task automatic lowered_limit(int unsigned q);
+    longint change_cycle;
+    restart(1000);
+    stuck[q] = 1'b1;
+    quad_want[q] = 1'b1;
+    work_pending = 1'b1;
+    wait_for("power-up request", 4, SIG_REQ, q, 1'b1);
+    ticks(503);
+    ack_limit = 16'd10;
+    change_cycle = cycle;
+    while (!quad_failed[q]) begin
+      if (cycle - change_cycle > 16) $fatal(1, "cycle %0d: lowered limit not applied", cycle);
+      tick();
+    end
+    if (cycle == change_cycle) $fatal(1, "failed before the limit changed");
+    failures_seen++;
+    stuck[q] = 1'b0;
+    quad_want[q] = 1'b0;
+    work_pending = 1'b0;
+    ticks(AckDelayMax + 2);
+    clear_failure(q);
+  endtask
+
+  // a clear of a working quadrant changes nothing
+  task automatic stray_clear(int unsigned q);
+    restart(RandomLimit);
+    quad_want[q] = 1'b1;
+    work_pending = 1'b1;
+    wait_for("quadrant on", 2 * UpBound, SIG_ON, q, 1'b1);
+    fail_clear = '1;
+    tick();
+    fail_clear = '0;
+    ticks(4);
+    if (!quad_on[q] || quad_failed != '0)
+      $fatal(1, "cycle %0d: stray clear disturbed a quadrant", cycle);
+    check_normal(q);
   endtask
 
   initial begin
@@ -305,6 +582,19 @@ module tb_mar_pwr;
       drive();
     end
 
+    // directed switch failures at the minimum, a middle and the maximum limit
+    stuck_low(0, 0);
+    stuck_low(1, 1);
+    stuck_low(2, 37);
+    stuck_low(3, LimitMax);
+    stuck_high(3, 1);
+    stuck_high(2, 0);
+    stuck_high(1, 200);
+    stuck_high(0, LimitMax);
+    lowered_limit(2);
+    stray_clear(1);
+    if (failures_seen != 13) $fatal(1, "%0d switch failures seen, expected 13", failures_seen);
+
     if (accepts == 0 || denies == 0 || power_ups == 0 || power_downs == 0 || busy_cycles == 0
         || wakes == 0 || idle_expiries == 0 || late_accepts == 0) begin
       $fatal(
@@ -316,6 +606,8 @@ module tb_mar_pwr;
     $display(
         "PASS tb_mar_pwr: %0d accepts (%0d after a power-down), %0d denies, %0d power-ups, %0d power-downs, %0d wakes from idle, %0d idle time-outs",
         accepts, late_accepts, denies, power_ups, power_downs, wakes, idle_expiries);
+    $display("PASS tb_mar_pwr switch failures: %0d, limits 0, 1, 37, 200 and %0d", failures_seen,
+             LimitMax);
     $finish;
   end
 
