@@ -67,6 +67,9 @@ module tb_mar_regs;
   logic          [     QUADS-1:0] quad_on;
   logic          [ IrqGroups-1:0] irq;
   logic                           irq_err;
+  logic          [          15:0] pwr_ack_limit;
+  logic          [     QUADS-1:0] quad_failed;
+  logic          [     QUADS-1:0] quad_fail_clear;
 
   mar_regs #(
       .CFG(CFG)
@@ -125,6 +128,9 @@ module tb_mar_regs;
       .dma_idle         (dma_idle),
       .quad_want        (quad_want),
       .quad_on          (quad_on),
+      .pwr_ack_limit    (pwr_ack_limit),
+      .quad_failed      (quad_failed),
+      .quad_fail_clear  (quad_fail_clear),
       .irq              (irq),
       .irq_err          (irq_err)
   );
@@ -140,6 +146,9 @@ module tb_mar_regs;
   logic [CTX_ID_W-1:0] last_abort_ctx;
   int last_abort_cycle;
   logic [MAX_TIME_W-1:0] last_time_wr;
+  int fail_clears_seen = 0;
+  logic [QUADS-1:0] last_fail_clear;
+  int last_fail_clear_cycle;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -156,6 +165,11 @@ module tb_mar_regs;
       last_abort_cycle <= cycle;
     end
     if (time_wr_valid) last_time_wr <= time_wr_value;
+    if (quad_fail_clear != '0) begin
+      fail_clears_seen <= fail_clears_seen + 1;
+      last_fail_clear <= quad_fail_clear;
+      last_fail_clear_cycle <= cycle;
+    end
   end
 
   task automatic check(input bit cond, input string what);
@@ -256,7 +270,7 @@ module tb_mar_regs;
 
   logic [11:0] unmapped[8] = '{
       12'h07c,
-      12'h08c,
+      12'h094,
       12'h0fc,
       12'h180,
       12'h1fc,
@@ -276,6 +290,8 @@ module tb_mar_regs;
   localparam logic [11:0] ErrCapture = 12'h080;
   localparam logic [11:0] ErrAddrLo = 12'h084;
   localparam logic [11:0] ErrAddrHi = 12'h088;
+  localparam logic [11:0] PwrTimeout = 12'h08c;
+  localparam logic [11:0] PwrFailed = 12'h090;
   localparam logic [11:0] RunCycles = 12'h200;
   localparam logic [5:0] CtxJobs = 6'h3c;
   localparam int unsigned Counters = 6;
@@ -338,6 +354,7 @@ module tb_mar_regs;
     retire_ctx = '0;
     retire_end_of_job = 0;
     dma_err_valid = 0;
+    quad_failed = '0;
     dma_err_ctx = '0;
     dma_err_addr = '0;
     time_now = 48'h1234_5678_9abc;
@@ -880,6 +897,84 @@ module tb_mar_regs;
     expect_read(ErrMasked, 32'h1, "pending cause shows");
     expect_read(IrqLines, 32'h0001_0002, "error line up");
 
+    // power switch failures
+    begin
+      int hs;
+      int count_before;
+      expect_read(PwrTimeout, 32'h0000_0400, "acknowledge timeout reset value");
+      check(pwr_ack_limit == 16'h0400, "acknowledge limit output after reset");
+      expect_write(PwrTimeout, 32'hffff_0000, AXI_RESP_OKAY, "timeout upper bits");
+      expect_read(PwrTimeout, 32'h0, "timeout keeps bits 15:0");
+      check(pwr_ack_limit == 16'h0, "limit 0 passed on");
+      expect_write(PwrTimeout, 32'h1234_ffff, AXI_RESP_OKAY, "timeout maximum");
+      expect_read(PwrTimeout, 32'h0000_ffff, "timeout maximum readback");
+      check(pwr_ack_limit == 16'hffff, "maximum limit output");
+      expect_write(PwrTimeout, 32'h25, AXI_RESP_OKAY, "timeout write");
+      check(pwr_ack_limit == 16'h25, "limit output");
+
+      expect_write(REG_ERR_STATUS, 32'hffff_ffff, AXI_RESP_OKAY, "clear every cause");
+      expect_read(REG_ERR_STATUS, 32'h0, "no cause pending");
+      expect_write(REG_ERR_ENABLE, 32'hffff_ffff, AXI_RESP_OKAY, "enable every cause");
+      expect_read(REG_ERR_ENABLE, 32'h1f, "five causes");
+      expect_write(REG_ERR_ENABLE, 32'h10, AXI_RESP_OKAY, "enable the power cause");
+      expect_read(PwrFailed, 32'h0, "no quadrant failed");
+      check(!irq_err, "error line low before the failure");
+
+      // status one cycle and the line two cycles after the failure
+      @(negedge clk);
+      quad_failed = 4'b0100;
+      @(posedge clk);
+      #0.1;
+      check(dut.err_status_q[4] && !irq_err, "status set one cycle after the failure");
+      @(posedge clk);
+      #0.1;
+      check(irq_err, "line up two cycles after the failure");
+      expect_read(PwrFailed, 32'h4, "failed quadrant 2");
+      expect_read(REG_ERR_STATUS, 32'h10, "power cause");
+      expect_read(ErrMasked, 32'h10, "power cause enabled");
+      expect_read(IrqLines, 32'h0001_0002, "error line with the power cause");
+
+      // the cause is reported once, however long the quadrant stays failed
+      expect_write(REG_ERR_STATUS, 32'h10, AXI_RESP_OKAY, "clear the power cause");
+      repeat (10) @(posedge clk);
+      check(!irq_err, "line stays low while the quadrant stays failed");
+      expect_read(REG_ERR_STATUS, 32'h0, "power cause not raised again");
+      expect_read(PwrFailed, 32'h4, "quadrant still failed");
+
+      // a second failure raises it again
+      @(negedge clk);
+      quad_failed = 4'b0101;
+      repeat (2) @(posedge clk);
+      #0.1;
+      check(irq_err, "second failure raises the line");
+      expect_read(PwrFailed, 32'h5, "failed quadrants 0 and 2");
+      expect_write(REG_ERR_STATUS, 32'h10, AXI_RESP_OKAY, "clear the power cause again");
+
+      // write-one-to-clear passes on only failed bits, one cycle after the handshake
+      count_before = fail_clears_seen;
+      write(PwrFailed, 32'hffff_fffe, resp, 0, hs);
+      check(resp == AXI_RESP_OKAY, "clear quadrant 2 okay");
+      check(
+          fail_clears_seen == count_before + 1 && last_fail_clear == 4'b0100
+            && last_fail_clear_cycle == hs + 1,
+          "clear of quadrant 2 only, one cycle after");
+      @(negedge clk);
+      quad_failed = 4'b0001;
+      expect_read(PwrFailed, 32'h1, "quadrant 0 still failed");
+      count_before = fail_clears_seen;
+      expect_write(PwrFailed, 32'h2, AXI_RESP_OKAY, "clear of a working quadrant");
+      check(fail_clears_seen == count_before, "no clear for a working quadrant");
+      expect_write(PwrFailed, 32'h1, AXI_RESP_OKAY, "clear quadrant 0");
+      check(fail_clears_seen == count_before + 1 && last_fail_clear == 4'b0001,
+            "clear of quadrant 0");
+      @(negedge clk);
+      quad_failed = '0;
+      expect_read(PwrFailed, 32'h0, "no quadrant failed after the clears");
+      expect_read(REG_ERR_STATUS, 32'h0, "clears leave the error status");
+      check(!irq_err, "error line low at the end");
+      expect_write(REG_ERR_ENABLE, 32'h1, AXI_RESP_OKAY, "enable budget overrun again");
+    end
+
     // hold keeps new transactions off
     axil_hold = 1;
     req.ar.addr = REG_ID;
@@ -910,6 +1005,8 @@ module tb_mar_regs;
     check(!axil_busy, "reset closes the transaction");
     expect_read(ctx_reg(0, CTX_PRIORITY), 32'h0, "reset clears the table");
     expect_read(REG_CTRL, 32'h0, "reset clears control");
+    expect_read(PwrTimeout, 32'h0000_0400, "reset restores the acknowledge timeout");
+    expect_read(REG_ERR_ENABLE, 32'h0, "reset clears the error enables");
 
     if (errors == 0) $display("PASS tb_mar_regs checks=%0d", checks);
     else $fatal(1, "FAIL tb_mar_regs errors=%0d checks=%0d", errors, checks);
