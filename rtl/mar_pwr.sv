@@ -121,11 +121,11 @@ module mar_pwr
 
     assign idle_done = (idle_count_q == IdleW'(IdleCycles - 1));
 
-    // A powered-down quadrant that is wanted while the switch still acknowledges an old request
-    // waits too. The wait expires at the end of its 16 x limit cycle, or at the next 16-cycle
-    // step once a lowered limit is already passed.
+    // A powered-down quadrant that may start and is wanted while the switch still acknowledges
+    // an old request waits too. The wait expires at the end of its 16 x limit cycle, or at the
+    // next 16-cycle step once a lowered limit is already passed.
     assign ack_waiting = (state_q == PWR_UP_ACK) || (state_q == PWR_DOWN_ACK)
-        || (state_q == PWR_OFF && quad_want[q] && pwr_ack[q]);
+        || (state_q == PWR_OFF && quad_want[q] && pwr_ack[q] && up_allowed);
     assign ack_expired = ack_waiting && (&ack_count_q[AckUnitW-1:0])
         && (ack_count_q[AckWaitW-1:AckUnitW] >= ack_limit_last);
 

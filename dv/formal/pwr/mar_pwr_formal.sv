@@ -11,7 +11,9 @@ module mar_pwr_formal
     input logic             release_armed,
     input logic             dma_idle,
     input logic             axil_busy,
-    input logic             axil_valid_any
+    input logic             axil_valid_any,
+    input logic [     15:0] ack_limit,
+    input logic [QUADS-1:0] fail_clear
 );
 
   logic             qaccept_n;
@@ -24,6 +26,7 @@ module mar_pwr_formal
   logic [QUADS-1:0] quad_clk_en;
   logic             axil_hold;
   logic             dispatch_hold;
+  logic [QUADS-1:0] quad_failed;
 
   mar_pwr #(
       .CFG(MAR_CFG_SMALL)
@@ -42,6 +45,9 @@ module mar_pwr_formal
       .quad_rst_n    (quad_rst_n),
       .quad_iso      (quad_iso),
       .quad_clk_en   (quad_clk_en),
+      .ack_limit     (ack_limit),
+      .quad_failed   (quad_failed),
+      .fail_clear    (fail_clear),
       .work_pending  (work_pending),
       .release_armed (release_armed),
       .dma_idle      (dma_idle),
@@ -72,6 +78,8 @@ module mar_pwr_formal
   logic [QUADS-1:0]            pwr_req_q;
   logic [QUADS-1:0]            quad_rst_n_q;
   logic [QUADS-1:0]            want_q;
+  logic [QUADS-1:0]            ack_q;
+  logic [QUADS-1:0]            failed_q;
   logic [QUADS-1:0]            unused;
   logic [QUADS-1:0]            gated_late;
   logic [      2:0][QUADS-1:0] gated_late_q;
@@ -91,6 +99,8 @@ module mar_pwr_formal
     pwr_req_q       <= pwr_req;
     quad_rst_n_q    <= quad_rst_n;
     want_q          <= quad_want;
+    ack_q           <= pwr_ack;
+    failed_q        <= quad_failed;
     gated_late_q    <= rst_n ? {gated_late_q[1:0], gated_late} : '0;
   end
 
@@ -127,5 +137,13 @@ module mar_pwr_formal
   assert property (@(posedge clk) !rst_n
       || &(~gated_late | ~gated_late_q[0] | ~gated_late_q[1] | ~gated_late_q[2]));
   assert property (@(posedge clk) !checked || &(~(quad_rst_n_q & ~quad_rst_n) | ~want_q));
+
+  // acknowledge timeout, with any limit and any clear at any time: a failed quadrant is off and
+  // never requested, it fails only on a switch that disagrees, and the channel never stops with it
+  assert property (@(posedge clk) !rst_n
+      || &(~quad_failed | (~pwr_req & quad_iso & ~quad_clk_en & ~quad_rst_n & ~quad_on)));
+  assert property (@(posedge clk) !checked || &(~failed_q | ~pwr_req));
+  assert property (@(posedge clk) !checked || &(~(quad_failed & ~failed_q) | (pwr_req_q ^ ack_q)));
+  assert property (@(posedge clk) !(checked && !qaccept_n && (|quad_failed)));
 
 endmodule
