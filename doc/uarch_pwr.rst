@@ -38,6 +38,15 @@ Ports
    * - ``quad_rst_n``, ``quad_iso``, ``quad_clk_en``
      - out
      - Quadrant reset, isolation and clock enable, each straight from a flop.
+   * - ``ack_limit``
+     - in
+     - Acknowledge timeout in units of 16 cycles, from PWR_TIMEOUT. 0 acts as 1.
+   * - ``quad_failed``
+     - out
+     - The quadrant is in ``PWR_FAILED``.
+   * - ``fail_clear``
+     - in
+     - One-cycle pulse per quadrant from a PWR_FAILED write, already masked with ``quad_failed``.
    * - ``work_pending``, ``release_armed``, ``dma_idle``, ``axil_busy``, ``axil_valid_any``
      - in
      - Quiescence of the rest of the engine.
@@ -68,13 +77,13 @@ The sequencer moves one step per cycle.
      - 0
      - 0
      - 1
-     - ``PWR_UP_ACK`` when wanted, ``pwr_ack`` is low and power-up is allowed
+     - ``PWR_UP_ACK`` when wanted, ``pwr_ack`` is low and power-up is allowed, ``PWR_FAILED`` when the acknowledge wait expires
    * - ``PWR_UP_ACK``
      - 1
      - 0
      - 0
      - 1
-     - ``PWR_UP_RESET`` when ``pwr_ack`` is high
+     - ``PWR_UP_RESET`` when ``pwr_ack`` is high, ``PWR_FAILED`` when the acknowledge wait expires
    * - ``PWR_UP_RESET``
      - 1
      - 1
@@ -116,7 +125,13 @@ The sequencer moves one step per cycle.
      - 0
      - 0
      - 1
-     - ``PWR_OFF`` when ``pwr_ack`` is low
+     - ``PWR_OFF`` when ``pwr_ack`` is low, ``PWR_FAILED`` when the acknowledge wait expires
+   * - ``PWR_FAILED``
+     - 0
+     - 0
+     - 0
+     - 1
+     - ``PWR_OFF`` on ``fail_clear``
 
 ``quad_on`` is high in ``PWR_ON`` only, three cycles after the synchronized ``pwr_ack`` rises.
 The quadrant's flops are reset during the whole time it is unpowered, and its reset is released before its clock starts.
@@ -154,6 +169,45 @@ An unused quadrant is clocked for at most three cycles, the ``PWR_UP_CLOCK``, ``
 Power-up and the wake from ``PWR_IDLE`` are allowed in ``Q_RUN``, ``Q_DENIED`` and ``Q_CONTINUE`` only.
 A quadrant is never powered down while ``quad_busy`` is high, and ``quad_busy`` may only rise while the quadrant is on, which holds because the sequencer issues a tile only into quadrants with ``quad_on`` set.
 
+Acknowledge timeout
+-------------------
+
+Each quadrant counts the cycles it waits for its switch in a 20-bit counter (``ack_count_q``), which clears in every cycle that does not continue a wait.
+The quadrant waits in these cases:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Waits for
+   * - ``PWR_UP_ACK``
+     - ``pwr_ack`` high
+   * - ``PWR_DOWN_ACK``
+     - ``pwr_ack`` low
+   * - ``PWR_OFF``, wanted, power-up allowed
+     - ``pwr_ack`` low, left high by an earlier request
+
+The wait expires in a cycle whose count has its low four bits all ones and its upper 16 bits at or above ``ack_limit`` - 1, with a limit of 0 taken as 1.
+An unchanged limit therefore ends the wait after exactly 16 x ``ack_limit`` cycles, and a limit lowered below the time already waited ends it at the next 16-cycle step.
+The counter never passes 16 x 65,535 - 1, so it cannot wrap.
+The comparison uses ``ack_limit`` - 1, computed once for all quadrants, against the upper counter bits, which keeps the path to 16 bits.
+
+On expiry the quadrant enters ``PWR_FAILED``, whose switch controls are those of ``PWR_OFF``.
+Because the controls come from flops loaded with the next state, a failed power-up drops ``pwr_req`` at the same edge at which ``quad_failed`` rises, 16 x ``ack_limit`` cycles after ``pwr_req`` rose.
+The request is dropped so that a switch that finishes late powers back down instead of leaving an isolated quadrant powered.
+The quadrant ignores ``quad_want`` and ``pwr_ack`` in ``PWR_FAILED``, and leaves only on ``fail_clear``, to ``PWR_OFF``, from where a new power-up once more waits for ``pwr_ack`` to be low.
+The wait on an old acknowledge in ``PWR_OFF`` is only counted while power-up is allowed, so a stopped engine, whose quadrants are all off, never has a quadrant fail.
+
+``mar_regs`` holds the limit in PWR_TIMEOUT (reset value ``0x400``, 16,384 cycles), reads ``quad_failed`` as PWR_FAILED and sets ERR_STATUS[4] on every rising bit of ``quad_failed``, which it detects against a registered copy.
+A PWR_FAILED write is masked with ``quad_failed`` in its own cycle and sent as a one-cycle ``fail_clear``, so a write that races a failure never clears it.
+
+``mar_top`` retires the job that needs a failed quadrant through the existing abort path.
+``abort_power_now`` is the running context (``ctx_running``) in every cycle in which ``quad_want`` and ``quad_failed`` share a bit.
+It is ORed with the overrun and software aborts into ``seq_abort_pend``, where, with ``seq_abort_budget`` clear, it stops the sequencer job as a software abort.
+The job starts no tile, because its first tile waits for every wanted quadrant to be on, and it is retired as SW_ABORT once its issued loads have completed. ``mar_cmd`` then retires the rest of the job as SKIPPED.
+``quad_want`` holds the needs of the job in the sequencer, which is the running context's job while a single sequencer runs one job at a time.
+A job that has started a tile cannot meet a failure, because its quadrants are all on and stay on while wanted.
+
 Q-channel
 ---------
 
@@ -174,7 +228,7 @@ Q-channel
      - 1
      - 0
      - ``axil_hold``
-     - ``Q_STOPPED`` when quiescent, ``Q_DENIED`` when settled is low or a quadrant is wanted, otherwise stay
+     - ``Q_STOPPED`` when quiescent, ``Q_DENIED`` when settled is low or a quadrant is wanted or failed, otherwise stay
    * - ``Q_STOPPED``
      - 0
      - 0
@@ -199,8 +253,10 @@ Q-channel
 The engine is settled when no work is pending, no release is armed, the DMA and the command unit are idle and the AXI4-Lite slave has no open transaction.
 It is quiescent when it is settled and every quadrant is in ``PWR_OFF``.
 A settled engine with no quadrant wanted has every powered quadrant on its way down, because nothing is due, so ``Q_REQUEST`` waits for them instead of denying.
-The wait ends with an accept, unless work or a want appears first, and it is bounded by the drain of a busy quadrant, the power-down steps and the switch acknowledge.
-Note that a switch that never drops ``pwr_ack`` keeps the request unanswered and ``axil_hold`` high until the engine is reset.
+The wait ends with an accept, unless work or a want appears first, and it is bounded by the drain of a busy quadrant, the power-down steps and the acknowledge timeout.
+A switch that never drops ``pwr_ack`` fails its quadrant when the timeout expires, and the request is denied in the next cycle, which also releases ``axil_hold``.
+With the largest PWR_TIMEOUT the register slave can therefore be held for 1,048,560 cycles (2.0 ms at 533 MHz).
+A failed quadrant is not in ``PWR_OFF``, so the engine is never quiescent while one exists and every later request is denied.
 With every quadrant already off, the decision is taken in the first cycle of ``Q_REQUEST``, so the request is answered two cycles after ``qreq_n`` falls at the unit.
 Because ``axil_hold`` is already high in that cycle, no register access can start between the decision and the stop.
 An AXI4-Lite valid that arrives while stopped waits until ``qreq_n`` rises, and it raises ``qactive`` without a flop in the path so that the controller can restart the clock.
@@ -238,9 +294,19 @@ The same properties are proved on ``mar_pwr`` by SymbiYosys with ``abc pdr``, an
      - Proved
    * - ``quad_rst_n`` falls only after a cycle in which nothing was due or the idle time was up.
      - Simulation only
+   * - A failed quadrant has ``pwr_req`` low, is isolated, in reset, unclocked and not on.
+     - Proved
+   * - ``pwr_req`` is low in the cycle after a cycle in ``PWR_FAILED``.
+     - Proved
+   * - A quadrant fails only after a cycle in which ``pwr_ack`` differed from ``pwr_req``.
+     - Proved
+   * - ``qaccept_n`` is never low while a quadrant is failed.
+     - Proved
+   * - The acknowledge counter stays below 16 x 65,535.
+     - Simulation only
 
 The proof assumes that reset is asserted in the first cycle, that ``quad_busy`` rises only while the quadrant is on, and that while ``axil_hold`` is high none of ``work_pending``, ``release_armed`` and ``axil_busy`` rises and ``dma_idle`` does not fall.
-``pwr_ack``, ``qreq_n`` and ``quad_want`` are unconstrained.
+``pwr_ack``, ``qreq_n``, ``quad_want``, ``ack_limit`` and ``fail_clear`` are unconstrained, so the properties hold for every limit, for a limit that changes at any time and for a clear in any cycle.
 
 Verification
 ------------
@@ -248,6 +314,30 @@ Verification
 ``make test-pwr`` drives the unit for 200,000 cycles against a power switch model with an acknowledge delay of 1 to 6 cycles, a Q-channel controller that follows the protocol, random wants and busy periods, and a reset in mid-traffic.
 Epochs of 25,000 cycles alternate between fast random traffic and steady traffic, in which work stays pending and wants change about every 3,000 cycles, so that idle quadrants reach the time limit.
 The testbench keeps its own model of the idle policy and checks the order of every switch step, ``quad_on``, that an unused quadrant stops its clock at once, that an idle quadrant powers down exactly when the policy says and wakes when wanted, that a request is denied only for pending work, a transfer or a wanted quadrant, the bound on the answer time, the holds and ``qactive``.
+The random part runs with ``ack_limit`` at 2 (32 cycles) and fails if any quadrant fails.
+
+Directed cases follow, each after a reset, with one switch of the model stuck.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - ``ack_limit``
+     - Checks
+   * - Acknowledge stuck low on power-up
+     - 0, 1, 37, 65,535
+     - The want and the work go away and a Q-channel request arrives during the stall. The request stays unanswered with ``axil_hold`` high, ``pwr_req`` falls and ``quad_failed`` rises exactly 16 x limit cycles after ``pwr_req`` rose, and ``qdeny`` rises and ``axil_hold`` falls one cycle later. While failed, the quadrant is not requested when wanted and a new request is denied. After the switch is repaired and the clear, the quadrant powers up, runs, powers down and a request is accepted.
+   * - Acknowledge stuck high on power-down
+     - 0, 1, 200, 65,535
+     - As above from the fall of ``pwr_req``. Then a clear with the switch still stuck and a want fail the quadrant again from ``PWR_OFF`` without raising ``pwr_req``. After the repair and a second clear, normal operation as above.
+   * - Limit lowered during a wait
+     - 1,000, then 10
+     - The quadrant fails within 16 cycles of the change.
+   * - Clear of working quadrants
+     - 2
+     - A clear of every quadrant while one is on changes nothing.
+
+Every directed cycle checks that a failed quadrant is off and isolated and that the engine never accepts with a failed quadrant.
 
 .. list-table::
    :header-rows: 1
@@ -255,12 +345,14 @@ The testbench keeps its own model of the idle policy and checks the order of eve
    * - Seed 5
      - Count
    * - Accepts (of them after a power-down)
-     - 190 (147)
+     - 192 (151)
    * - Denies
-     - 2,920
+     - 2,945
    * - Power-ups
-     - 5,711
+     - 5,605
    * - Wakes from ``PWR_IDLE``
-     - 987
+     - 1,012
    * - Idle time-outs with work pending
-     - 14
+     - 8
+   * - Switch failures in the directed cases
+     - 13
