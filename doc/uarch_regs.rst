@@ -33,6 +33,11 @@ IRQ_STATUS and ERR_STATUS are write-one-to-clear. A set event in the cycle of a 
 The interrupt lines are registered ORs of the pending and enabled bits, eight contexts per line.
 IRQ_MASKED, ERR_MASKED and IRQ_LINES are read from the same registers and gates, so they agree with the ports.
 
+ERR_STATUS has one cause more than ``mar_pkg`` lists, the power switch failure in bit 4 (``ERR_POWER`` in ``mar_regs_pkg``).
+It is raised inside the block on every rising bit of ``quad_failed`` from ``mar_pwr``, detected against a registered copy, so a quadrant that stays failed reports once.
+PWR_FAILED reads ``quad_failed`` directly. A write to it is masked with ``quad_failed`` of its own cycle and sent to ``mar_pwr`` as the one-cycle ``quad_fail_clear`` in the next cycle, so only a failure that is already visible can be cleared.
+PWR_TIMEOUT is a 16-bit register with reset value ``0x400`` that drives ``pwr_ack_limit``. The treatment of 0 as 1 is left to ``mar_pwr``.
+
 Context STATUS is assembled at read time from the unit state inputs (``ctx_running``, ``ctx_blocked``, ``ctx_ready``, ``ctx_pending``) and the saved resume point, in the priority order of the state table.
 Its descriptor index is the consumer index from ``mar_cmd``.
 
@@ -81,4 +86,5 @@ Verification
 It checks the reset handshake rule, every unmapped and read-only case, 600 random context register writes and readbacks with response backpressure and all three AW/W orders, the doorbell and abort event timing, read priority over a write, the time base staging, semaphores, the set-over-clear rule, interrupt and error lines and their masked views, LEAD_TIME, RESUME and RESUME_TILE, the resume point clear and its priority over a write in the same cycle, and the FEATURES value.
 It drives 64 random combinations of the context state inputs and compares STATUS with the state table, and it drives 3,000 cycles of random activity and compares every counter and RUN_CYCLES entry with counts of the specified conditions.
 Four hundred random retirements with random status codes, end-of-job flags and AXI error reports are checked against JOBS, ERR_CAPTURE and ERR_ADDR, with a clear every hundred events.
-It ends with ``axil_hold`` and a reset in the middle of a write.
+It checks the reset value, width and output of PWR_TIMEOUT, the timing of ERR_STATUS[4] and ``irq_err`` after a failure, that a quadrant which stays failed raises the cause only once and that a second failure raises it again, that PWR_FAILED follows ``quad_failed``, and that a PWR_FAILED write passes on only the failed bits, one cycle after its handshake.
+It ends with ``axil_hold`` and a reset in the middle of a write, after which PWR_TIMEOUT is back at its reset value.
