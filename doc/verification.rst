@@ -1014,6 +1014,9 @@ The W handshake of ``abort_at_dispatch`` can be placed at ``trace.dispatch_valid
 The count that a job saves at a suspension ends at the preemptor's first tile start, which the specification does not bound, so ``review_e6_overrun_at_resume`` places its budget 1,440 cycles or more inside the resumed tile and the overrun at the exact cycle of a resumption is not reached.
 A quadrant that is idle while work is pending is reset and powered down after 4,096 cycles, so no 10,000-cycle window can lie wholly in the powered idle state, and the idle cases check that state for 2,500 cycles and the state after the power-down for 10,000.
 The release decision bound is checked against the latest cycle at which the release can have come due, which the time base estimate places within about 10 cycles.
+The acknowledge timeout of the power switches (Switch failure in the interface specification) is tested on ``mar_pwr`` by ``test-pwr``, on the registers by ``test-regs`` and proved by ``formal-pwr``, as the power control microarchitecture describes.
+No top-level case has a stuck switch yet, because the power model acknowledges every request, and its handshake check would report the fall of ``pwr_req`` that ends a failed power-up.
+The abort of a GEMM that needs a failed quadrant, its SW_ABORT and SKIPPED records, ERR_STATUS[4] with ``irq_err``, PWR_FAILED and the Q-channel denial are therefore not yet checked at the top level.
 
 Planned cases
 -------------
