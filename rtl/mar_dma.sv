@@ -58,6 +58,8 @@ module mar_dma
   localparam int unsigned SlotW = $clog2(Slots);
   localparam int unsigned PortHi = 0;
   localparam int unsigned PortLo = 1;
+  localparam int unsigned SplitLo = 1;
+  localparam int unsigned SplitUrgent = 2;
 
   logic                        run_q;
   logic         [   Slots-1:0] slot_valid_q;
@@ -67,10 +69,14 @@ module mar_dma
   logic         [CTX_ID_W-1:0] slot_ctx_q    [Slots];
   logic         [   SlotW-1:0] free_slot;
   logic                        free_any;
-  logic         [         1:0] rd_port_free;
+  logic         [   Slots-1:0] free_mask;
+  logic                        free_two;
+  logic         [         2:0] rd_split_free;
   logic         [         1:0] wr_port_free;
   logic                        hi_is_read;
   logic                        lo_is_read;
+  logic                        lo_urgent;
+  logic         [         1:0] take_split;
   logic                        take;
   logic                        take_port;
   logic                        take_read;
@@ -113,17 +119,24 @@ module mar_dma
     end
   end
 
+  // the last free slot is kept for an urgent load
+  assign free_mask = ~slot_valid_q;
+  assign free_two = |(free_mask & (free_mask - 1'b1));
+
   assign hi_is_read = (hi_cmd.op == DMA_LOAD) || (hi_cmd.op == DMA_DESC);
   assign lo_is_read = (lo_cmd.op == DMA_LOAD) || (lo_cmd.op == DMA_DESC);
+  assign lo_urgent = lo_cmd.urgent && (lo_cmd.op == DMA_LOAD);
   assign hi_cmd_ready = run_q && free_any
-      && (hi_is_read ? rd_port_free[PortHi] : wr_port_free[PortHi]);
-  assign lo_cmd_ready = run_q && free_any && !hi_cmd_valid
-      && (lo_is_read ? rd_port_free[PortLo] : wr_port_free[PortLo]);
+      && (hi_is_read ? rd_split_free[PortHi] : wr_port_free[PortHi]);
+  assign lo_cmd_ready = run_q && !hi_cmd_valid && (lo_urgent ? free_any : free_two)
+      && (lo_urgent ? rd_split_free[SplitUrgent]
+                    : lo_is_read ? rd_split_free[SplitLo] : wr_port_free[PortLo]);
 
   assign take = (hi_cmd_valid && hi_cmd_ready) || (lo_cmd_valid && lo_cmd_ready);
   assign take_port = !(hi_cmd_valid && hi_cmd_ready);
   assign take_cmd = take_port ? lo_cmd : hi_cmd;
   assign take_read = take_port ? lo_is_read : hi_is_read;
+  assign take_split = !take_port ? 2'(PortHi) : lo_urgent ? 2'(SplitUrgent) : 2'(SplitLo);
 
   // descriptor fetch is one 128-byte row, a record one 8-byte row
   always_comb begin
@@ -147,10 +160,10 @@ module mar_dma
       .rst_n        (rst_n),
       .run          (run_q),
       .cmd_take     (take && take_read),
-      .cmd_port     (take_port),
+      .cmd_split    (take_split),
       .cmd          (engine_cmd),
       .cmd_slot     (free_slot),
-      .port_free    (rd_port_free),
+      .split_free   (rd_split_free),
       .slot_error   (slot_error_q),
       .slot_busy    (rd_busy),
       .slot_issue   (rd_issue),
@@ -387,6 +400,12 @@ module mar_dma
       hi_cmd_valid && !hi_cmd_ready |=> hi_cmd_valid);
   assert property (@(posedge clk) disable iff (!rst_n)
       lo_cmd_valid && !lo_cmd_ready |=> lo_cmd_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lo_cmd_valid && lo_cmd.urgent |-> lo_cmd.op == DMA_LOAD);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && take_port && !lo_urgent |-> $countones(
+      free_mask
+  ) >= 2);
   assert property (@(posedge clk) disable iff (!rst_n) take |-> !slot_valid_q[free_slot]);
   assert property (@(posedge clk) disable iff (!rst_n) !(|((rd_busy | wr_busy) & ~slot_valid_q)));
 

@@ -4,21 +4,22 @@ module mar_dma_rd
     parameter mar_cfg_t CFG = MAR_CFG_FULL,
     parameter type spad_req_t = mar_spad_req_t,
     parameter int unsigned SLOTS = 8,
-    localparam int unsigned SlotW = $clog2(SLOTS)
+    localparam int unsigned SlotW = $clog2(SLOTS),
+    localparam int unsigned Splits = 3
 ) (
     input logic clk,
     input logic rst_n,
     input logic run,
 
-    // command hand-over, index 0 is the hi port
+    // command hand-over to split 0 (hi), 1 (lo) or 2 (urgent lo)
     input  logic                      cmd_take,
-    input  logic                      cmd_port,
+    input  logic         [       1:0] cmd_split,
     // tag, ctx and imm stay in the slot table
     /* verilator lint_off UNUSEDSIGNAL */
     input  mar_dma_cmd_t              cmd,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic         [ SlotW-1:0] cmd_slot,
-    output logic         [       1:0] port_free,
+    output logic         [Splits-1:0] split_free,
     input  logic         [ SLOTS-1:0] slot_error,
     output logic         [ SLOTS-1:0] slot_busy,
     output logic         [ SLOTS-1:0] slot_issue,
@@ -54,6 +55,10 @@ module mar_dma_rd
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned OpenW = $clog2(Trackers + 1);
+  localparam int unsigned SplitHi = 0;
+  localparam int unsigned SplitLo = 1;
+  localparam int unsigned SplitUrgent = 2;
+  localparam int unsigned Reserve = 2;
 
   typedef struct packed {
     logic                   active;
@@ -108,8 +113,9 @@ module mar_dma_rd
     logic [LINE_W-1:0] data;
   } out_t;
 
-  split_t                       split_q        [       2];
-  logic                         sel;
+  split_t                       split_q        [  Splits];
+  logic        [           1:0] sel;
+  logic                         sel_lo;
   split_t                       st;
   logic        [   OffsetW-1:0] st_offset_low;
   logic        [          11:0] room_m1;
@@ -125,8 +131,21 @@ module mar_dma_rd
   logic                         ar_push_ready;
   logic        [           1:0] ar_need;
   logic                         ar_room;
+  logic                         trk_room;
   logic        [     OpenW-1:0] ar_open_q;
+  logic        [     OpenW-1:0] ar_limit;
+  logic        [     OpenW-1:0] trk_count_q;
   mar_axi_ax_t                  ar_push;
+  logic                         lo_push_ready;
+  logic                         pri_push_ready;
+  logic                         lo_ar_valid;
+  logic                         pri_ar_valid;
+  mar_axi_ax_t                  lo_ar;
+  mar_axi_ax_t                  pri_ar;
+  logic                         ar_pick_lo;
+  logic                         ar_lock_q;
+  logic        [           1:0] lo_ar_count;
+  logic        [           1:0] pri_ar_count;
 
   logic        [  Trackers-1:0] trk_busy_q;
   track_t                       trk_q          [Trackers];
@@ -154,7 +173,6 @@ module mar_dma_rd
   logic                         a0_second_q;
   logic        [LINE_BYTES-1:0] tail_mask;
   logic                         beat_space;
-  logic        [           1:0] ar_count;
   logic        [           1:0] beat_count;
   logic                         out_push_ready;
   logic        [ OutCountW-1:0] out_count;
@@ -174,8 +192,14 @@ module mar_dma_rd
   logic                         out_valid;
   logic                         out_pop;
 
-  // burst split, the hi port goes first
-  assign sel = split_q[1].second ? 1'b1 : !split_q[0].active;
+  // burst split, hi first, then urgent lo, then lo
+  always_comb begin
+    if (split_q[SplitHi].active) sel = 2'(SplitHi);
+    else if (split_q[SplitUrgent].active) sel = 2'(SplitUrgent);
+    else sel = 2'(SplitLo);
+  end
+
+  assign sel_lo = (sel == 2'(SplitLo));
   assign st = split_q[sel];
   assign st_offset_low = st.offset[OffsetW-1:0];
   assign room_m1 = ~st.offset;
@@ -199,8 +223,13 @@ module mar_dma_rd
 
   assign stop = st.active && !st.second && slot_error[st.slot];
   assign ar_need = st.second ? 2'd0 : straddle ? 2'd2 : 2'd1;
-  assign ar_room = (32'(ar_open_q) + 32'(ar_need) <= Trackers);
-  assign step = st.active && !stop && run && ar_push_ready && ar_room && (st.second || free_any);
+
+  // plain lo bursts leave Reserve reads and trackers to the urgent and hi splits
+  assign ar_limit = sel_lo ? OpenW'(Trackers - Reserve) : OpenW'(Trackers);
+  assign ar_room = ({1'b0, ar_open_q} + (OpenW + 1)'(ar_need) <= {1'b0, ar_limit});
+  assign trk_room = free_any && (!sel_lo || (32'(trk_count_q) < Trackers - Reserve));
+  assign ar_push_ready = sel_lo ? lo_push_ready : pri_push_ready;
+  assign step = st.active && !stop && run && ar_push_ready && ar_room && (st.second || trk_room);
   assign alloc = step && !st.second;
 
   // first free tracker
@@ -249,7 +278,7 @@ module mar_dma_rd
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int p = 0; p < 2; p++) begin
+      for (int p = 0; p < Splits; p++) begin
         split_q[p] <= '0;
       end
     end else begin
@@ -298,25 +327,25 @@ module mar_dma_rd
 
       // new command
       if (cmd_take) begin
-        split_q[cmd_port].active      <= (cmd.rows != '0) && (cmd.row_bytes != '0);
-        split_q[cmd_port].second      <= 1'b0;
-        split_q[cmd_port].second_trk  <= '0;
-        split_q[cmd_port].slot        <= cmd_slot;
-        split_q[cmd_port].desc        <= (cmd.op == DMA_DESC);
-        split_q[cmd_port].half        <= cmd.spad_addr.half;
-        split_q[cmd_port].rows_left   <= cmd.rows - 1'b1;
-        split_q[cmd_port].bytes_m1    <= cmd.row_bytes - 1'b1;
-        split_q[cmd_port].row_lines   <= RowLinesW'((cmd.row_bytes - 1'b1) >> OffsetW) + 1'b1;
-        split_q[cmd_port].ext_stride  <= cmd.ext_stride;
-        split_q[cmd_port].spad_stride <= cmd.spad_stride;
-        split_q[cmd_port].page        <= cmd.ext_addr[ADDR_W-1:12];
-        split_q[cmd_port].page_next   <= cmd.ext_addr[ADDR_W-1:12] + 1'b1;
-        split_q[cmd_port].offset      <= cmd.ext_addr[11:0];
-        split_q[cmd_port].rem_m1      <= cmd.row_bytes - 1'b1;
-        split_q[cmd_port].lines_left  <= RowLinesW'((cmd.row_bytes - 1'b1) >> OffsetW) + 1'b1;
-        split_q[cmd_port].next_row    <= cmd.ext_addr + ADDR_W'(cmd.ext_stride);
-        split_q[cmd_port].row_line    <= cmd.spad_addr.line;
-        split_q[cmd_port].line        <= cmd.spad_addr.line;
+        split_q[cmd_split].active      <= (cmd.rows != '0) && (cmd.row_bytes != '0);
+        split_q[cmd_split].second      <= 1'b0;
+        split_q[cmd_split].second_trk  <= '0;
+        split_q[cmd_split].slot        <= cmd_slot;
+        split_q[cmd_split].desc        <= (cmd.op == DMA_DESC);
+        split_q[cmd_split].half        <= cmd.spad_addr.half;
+        split_q[cmd_split].rows_left   <= cmd.rows - 1'b1;
+        split_q[cmd_split].bytes_m1    <= cmd.row_bytes - 1'b1;
+        split_q[cmd_split].row_lines   <= RowLinesW'((cmd.row_bytes - 1'b1) >> OffsetW) + 1'b1;
+        split_q[cmd_split].ext_stride  <= cmd.ext_stride;
+        split_q[cmd_split].spad_stride <= cmd.spad_stride;
+        split_q[cmd_split].page        <= cmd.ext_addr[ADDR_W-1:12];
+        split_q[cmd_split].page_next   <= cmd.ext_addr[ADDR_W-1:12] + 1'b1;
+        split_q[cmd_split].offset      <= cmd.ext_addr[11:0];
+        split_q[cmd_split].rem_m1      <= cmd.row_bytes - 1'b1;
+        split_q[cmd_split].lines_left  <= RowLinesW'((cmd.row_bytes - 1'b1) >> OffsetW) + 1'b1;
+        split_q[cmd_split].next_row    <= cmd.ext_addr + ADDR_W'(cmd.ext_stride);
+        split_q[cmd_split].row_line    <= cmd.spad_addr.line;
+        split_q[cmd_split].line        <= cmd.spad_addr.line;
       end
     end
   end
@@ -324,29 +353,60 @@ module mar_dma_rd
   // a straddling line reserves two of the outstanding reads
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ar_open_q <= '0;
+      ar_open_q   <= '0;
+      trk_count_q <= '0;
     end else begin
       ar_open_q <= ar_open_q + OpenW'(step ? ar_need : 2'd0) - OpenW'(r_valid && r_ready && r.last);
+      trk_count_q <= trk_count_q + OpenW'(alloc) - OpenW'(release_valid);
     end
   end
 
-  assign port_free[0] = !split_q[0].active;
-  assign port_free[1] = !split_q[1].active;
+  for (genvar p = 0; p < Splits; p++) begin : g_split_free
+    assign split_free[p] = !split_q[p].active;
+  end
+
+  // address queues, hi and urgent bursts apart from plain lo bursts
+  mar_fifo #(
+      .data_t(mar_axi_ax_t),
+      .DEPTH (2)
+  ) u_pri_ar_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(step && !sel_lo),
+      .push_ready(pri_push_ready),
+      .push_data (ar_push),
+      .pop_valid (pri_ar_valid),
+      .pop_ready (ar_ready && !ar_pick_lo),
+      .pop_data  (pri_ar),
+      .count     (pri_ar_count)
+  );
 
   mar_fifo #(
       .data_t(mar_axi_ax_t),
       .DEPTH (2)
-  ) u_ar_fifo (
+  ) u_lo_ar_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(step),
-      .push_ready(ar_push_ready),
+      .push_valid(step && sel_lo),
+      .push_ready(lo_push_ready),
       .push_data (ar_push),
-      .pop_valid (ar_valid),
-      .pop_ready (ar_ready),
-      .pop_data  (ar),
-      .count     (ar_count)
+      .pop_valid (lo_ar_valid),
+      .pop_ready (ar_ready && ar_pick_lo),
+      .pop_data  (lo_ar),
+      .count     (lo_ar_count)
   );
+
+  // Plain lo bursts wait while an urgent command is split, even when the urgent split stalls
+  // for a tracker, so that none is issued after an urgent command was taken. A plain burst once
+  // presented stays on AR until its handshake.
+  assign ar_pick_lo = ar_lock_q || (!pri_ar_valid && !split_q[SplitUrgent].active);
+  assign ar_valid   = ar_pick_lo ? lo_ar_valid : pri_ar_valid;
+  assign ar         = ar_pick_lo ? lo_ar : pri_ar;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ar_lock_q <= 1'b0;
+    else ar_lock_q <= ar_valid && !ar_ready && ar_pick_lo;
+  end
 
   // read data intake
   assign beat_in.id    = r.id;
@@ -541,7 +601,7 @@ module mar_dma_rd
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       slot_busy[s] = 1'b0;
-      for (int p = 0; p < 2; p++) begin
+      for (int p = 0; p < Splits; p++) begin
         if (split_q[p].active && split_q[p].slot == SlotW'(s)) slot_busy[s] = 1'b1;
       end
       for (int i = 0; i < Trackers; i++) begin
@@ -556,6 +616,8 @@ module mar_dma_rd
       step |-> (32'(ar_push.addr[11:0]) + ((32'(ar_push.len) + 1) << OffsetW)) <= 32'd4096);
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !trk_busy_q[free_trk]);
   assert property (@(posedge clk) disable iff (!rst_n) 32'(ar_open_q) <= Trackers);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(trk_count_q) == $countones(trk_busy_q));
+  assert property (@(posedge clk) disable iff (!rst_n) ar_lock_q |-> lo_ar_valid);
   assert property (@(posedge clk) disable iff (!rst_n)
       step && !st.second |-> 8'(burst_len) + 8'd1 >= burst_lines);
 
@@ -578,7 +640,8 @@ module mar_dma_rd
 
   // a straddling tracker owns two queue entries once its second burst is pushed
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(ar_count) + 32'(split_q[0].second || split_q[1].second)
+      32'(pri_ar_count) + 32'(lo_ar_count) + 32'(split_q[SplitHi].second)
+      + 32'(split_q[SplitLo].second) + 32'(split_q[SplitUrgent].second)
       <= $countones(
       trk_busy_q
   ) + $countones(

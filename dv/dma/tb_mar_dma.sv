@@ -4,6 +4,10 @@ module tb_mar_dma;
 
   localparam mar_cfg_t CFG = MAR_CFG_FULL;
   localparam longint unsigned Watchdog = 3_000_000;
+  // reads and trackers that plain low-port loads leave to urgent loads
+  localparam int unsigned UrgentReserve = 2;
+  // cycles from the later of acceptance and the previous AR handshake to an urgent burst on AR
+  localparam int unsigned UrgentBound = 2;
 
   logic                           clk = 1'b0;
   logic                           rst_n = 1'b1;
@@ -45,8 +49,72 @@ module tb_mar_dma;
   longint unsigned                first_fill = 0;
   longint unsigned                last_fill = 0;
   localparam logic [CTX_ID_W-1:0] AbortCtx = 5'd7;
-  int unsigned abort_kinds[4] = '{0, 0, 0, 0};
-  int unsigned hi_abort_kinds[2] = '{0, 0};
+  int unsigned     abort_kinds           [  4] = '{0, 0, 0, 0};
+  int unsigned     hi_abort_kinds        [  2] = '{0, 0};
+
+  // urgent load bookkeeping by low-port tag
+  longint unsigned urgent_accept         [256];
+  int unsigned     urgent_due            [256];
+  int unsigned     accept_seq            [256];
+  int unsigned     accept_count = 0;
+  bit              urgent_bound_on = 0;
+  bit              ar_held = 0;
+  longint unsigned ar_shown = 0;
+  longint unsigned ar_last_handshake = 0;
+  int unsigned     urgent_wait_max = 0;
+  int unsigned     urgent_bursts = 0;
+  int unsigned     urgent_first_seq = 0;
+  int unsigned     overtaken = 0;
+  int unsigned     held_behind = 0;
+  int unsigned     slots_full = 0;
+
+  // an urgent load the order checks follow, one with an expected error or an abort is left out
+  function automatic bit urgent_followed(int tag);
+    expect_t e;
+    e = sb.expect_q[PortLo][tag];
+    return e.live && e.accepted && e.cmd.urgent && e.err == ERR_NONE && !e.abortable;
+  endfunction
+
+  // an urgent burst is presented: it keeps the urgent order and meets the bound
+  task automatic urgent_burst(int tag);
+    int unsigned     wait_cycles;
+    longint unsigned since;
+    urgent_bursts++;
+    if (urgent_due[tag] == 0) $fatal(1, "urgent tag %0d presents more bursts than it has", tag);
+    for (int t = 0; t < 256; t++) begin
+      if (urgent_followed(t) && urgent_due[t] != 0 && accept_seq[t] < accept_seq[tag])
+        $fatal(1, "urgent tag %0d presented a burst before urgent tag %0d ended", tag, t);
+    end
+    since = (urgent_accept[tag] > ar_last_handshake) ? urgent_accept[tag] : ar_last_handshake;
+    wait_cycles = int'(cycle - since);
+    if (urgent_bound_on && urgent_followed(tag)) begin
+      if (wait_cycles > urgent_wait_max) urgent_wait_max = wait_cycles;
+      if (wait_cycles > UrgentBound)
+        $fatal(
+            1,
+            "urgent tag %0d burst at %h presented %0d cycles late",
+            tag,
+            axi_req.ar.addr,
+            wait_cycles
+        );
+    end
+    if (accept_seq[tag] > urgent_first_seq) urgent_first_seq = accept_seq[tag];
+    urgent_due[tag]--;
+  endtask
+
+  // a plain load burst passes its handshake: it was presented by the acceptance of every urgent
+  // load still waiting for a burst
+  task automatic plain_handshake(int tag);
+    for (int t = 0; t < 256; t++) begin
+      if (urgent_followed(t) && urgent_due[t] != 0) begin
+        if (ar_shown > urgent_accept[t])
+          $fatal(
+              1, "plain tag %0d burst at %h issued ahead of urgent tag %0d", tag, axi_req.ar.addr, t
+          );
+        held_behind++;
+      end
+    end
+  endtask
 
   // low-port slots of the aborted context
   function automatic logic [7:0] abort_slots();
@@ -188,8 +256,15 @@ module tb_mar_dma;
           hi_cmd_valid <= 1'b0;
         end
       end
-      if (!lo_cmd_valid || lo_cmd_ready) begin
-        if (sb.drive_q[PortLo].size() > 0 && $urandom_range(99) < lo_pct) begin
+      // an urgent load takes the place of a plain command that is waiting, as the pool does
+      if (lo_cmd_valid && !lo_cmd_ready && !lo_cmd.urgent && sb.urgent_q.size() > 0) begin
+        sb.drive_q[PortLo].push_front(lo_cmd);
+        lo_cmd <= sb.urgent_q.pop_front();
+      end else if (!lo_cmd_valid || lo_cmd_ready) begin
+        if (sb.urgent_q.size() > 0 && $urandom_range(99) < lo_pct) begin
+          lo_cmd       <= sb.urgent_q.pop_front();
+          lo_cmd_valid <= 1'b1;
+        end else if (sb.drive_q[PortLo].size() > 0 && $urandom_range(99) < lo_pct) begin
           lo_cmd       <= sb.drive_q[PortLo].pop_front();
           lo_cmd_valid <= 1'b1;
         end else begin
@@ -205,13 +280,52 @@ module tb_mar_dma;
       cycle++;
       if (cycle > Watchdog) $fatal(1, "watchdog expired");
       if (hi_cmd_valid && hi_cmd_ready) sb.accepted(PortHi, hi_cmd.tag);
-      if (lo_cmd_valid && lo_cmd_ready) sb.accepted(PortLo, lo_cmd.tag);
+      // with one urgent load at a time and no high-port traffic the intake never waits
+      if (urgent_bound_on && lo_cmd_valid && lo_cmd.urgent) begin
+        if (!lo_cmd_ready) $fatal(1, "urgent tag %0d refused at the low port", lo_cmd.tag);
+        if ($countones(u_dut.slot_valid_q) == 7) slots_full++;
+      end
+      if (lo_cmd_valid && lo_cmd_ready) begin
+        sb.accepted(PortLo, lo_cmd.tag);
+        accept_count++;
+        accept_seq[lo_cmd.tag] = accept_count;
+        if (lo_cmd.urgent) begin
+          urgent_accept[lo_cmd.tag] = cycle;
+          urgent_due[lo_cmd.tag] = sb.burst_count(lo_cmd);
+        end
+      end
+      if (axi_req.ar_valid) begin
+        int tag;
+        tag = sb.owner(axi_req.ar);
+        if (!ar_held) ar_shown = cycle;
+        if (tag >= 0 && !ar_held) begin
+          if (sb.expect_q[PortLo][tag].cmd.urgent) urgent_burst(tag);
+          else if (accept_seq[tag] < urgent_first_seq) overtaken++;
+        end
+        if (axi_rsp.ar_ready) begin
+          if (tag >= 0 && !sb.expect_q[PortLo][tag].cmd.urgent) plain_handshake(tag);
+          ar_last_handshake = cycle;
+        end
+      end
+      ar_held = axi_req.ar_valid && !axi_rsp.ar_ready;
       if (sb.watching && axi_req.ar_valid) sb.bus(axi_req.ar, cycle);
       if (sb.watching && axi_req.aw_valid) sb.bus(axi_req.aw, cycle);
       if (abort_valid) sb.abort(abort_ctx, cycle);
       if (desc_beat_valid) sb.desc_beat(desc_beat);
       if (hi_done_valid) sb.done(PortHi, hi_done);
-      if (lo_done_valid) sb.done(PortLo, lo_done);
+      if (lo_done_valid) begin
+        if (sb.expect_q[PortLo][lo_done.tag].cmd.urgent && urgent_followed(
+                int'(lo_done.tag)
+            ) && urgent_due[lo_done.tag] != 0)
+          $fatal(
+              1,
+              "urgent tag %0d done with %0d bursts never presented",
+              lo_done.tag,
+              urgent_due[lo_done.tag]
+          );
+        urgent_due[lo_done.tag] = 0;
+        sb.done(PortLo, lo_done);
+      end
       if (spad_wr_valid && spad_wr_ready) begin
         if (first_fill == 0) first_fill = cycle;
         last_fill = cycle;
@@ -220,6 +334,7 @@ module tb_mar_dma;
       if (axi_req.ar_valid || axi_req.aw_valid || axi_req.w_valid)
         $fatal(1, "AXI valid asserted during reset");
       if (hi_cmd_ready || lo_cmd_ready) $fatal(1, "command ready during reset");
+      ar_held = 0;
       if (spad_wr_valid || spad_rd_valid) $fatal(1, "spad request during reset");
     end
   end
@@ -264,7 +379,51 @@ module tb_mar_dma;
       '{6, 7, 4095, 12'hffc}
   };
 
-  localparam int unsigned Phases = 20;
+  localparam int unsigned Phases = 22;
+
+  // plain loads of long bursts, rows of 2 to 3.5 KiB at any offset
+  task automatic plain_loads(int unsigned count, logic [CTX_ID_W-1:0] ctx,
+                             int unsigned rows_min = 2, int unsigned rows_max = 3);
+    mar_dma_cmd_t c;
+    for (int n = 0; n < int'(count); n++) begin
+      int unsigned rows;
+      int unsigned bytes;
+      int unsigned stride;
+      rows = $urandom_range(rows_max, rows_min);
+      bytes = $urandom_range(3500, 2048);
+      stride = bytes + $urandom_range(200);
+      c = sb.make_2d(DMA_LOAD, rows, bytes, stride, $urandom_range(4095), 0);
+      c.ctx = ctx;
+      sb.issue(PortLo, c);
+    end
+  endtask
+
+  function automatic mar_dma_cmd_t urgent_load(int unsigned rows, int unsigned bytes,
+                                               int unsigned offset);
+    mar_dma_cmd_t c;
+    c = sb.make_2d(DMA_LOAD, rows, bytes, bytes + $urandom_range(64), offset, 0);
+    c.urgent = 1'b1;
+    return c;
+  endfunction
+
+  task automatic wait_tag_done(int unsigned tag);
+    longint unsigned start;
+    start = cycle;
+    while (sb.expect_q[PortLo][tag].live) begin
+      @(posedge clk);
+      if (cycle - start > 50_000) $fatal(1, "urgent tag %0d did not finish", tag);
+    end
+  endtask
+
+  // wait until plain loads hold every read they may have
+  task automatic wait_plain_full();
+    longint unsigned start;
+    start = cycle;
+    while (u_axi.rd_out < CFG.MAX_RD - UrgentReserve) begin
+      @(posedge clk);
+      if (cycle - start > 20_000) $fatal(1, "plain loads never filled the reads");
+    end
+  endtask
 
   initial begin
     int unsigned seed;
@@ -275,6 +434,8 @@ module tb_mar_dma;
     real stream_rate;
     real total_rate;
     longint unsigned start;
+    int unsigned cancelled_before;
+    int unsigned kept_before;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -468,8 +629,9 @@ module tb_mar_dma;
             sb.check_abort(name);
           end
           sb.watching = 0;
-          $display("abort beside the high port: %0d at a high-port acceptance, %0d with one waiting",
-                   hi_abort_kinds[0], hi_abort_kinds[1]);
+          $display(
+              "abort beside the high port: %0d at a high-port acceptance, %0d with one waiting",
+              hi_abort_kinds[0], hi_abort_kinds[1]);
           if (hi_abort_kinds[0] == 0 || hi_abort_kinds[1] == 0)
             $fatal(1, "no abort met a high-port command of its context in acceptance or waiting");
         end
@@ -508,6 +670,123 @@ module tb_mar_dma;
           if (!hi_cmd_valid || !lo_cmd_valid) $fatal(1, "commands not presented after reset");
         end
 
+        // Urgent loads among 40 queued plain loads at 200-cycle latency, one urgent load at a
+        // time, with AR always ready, with a slow AR channel and with backpressure everywhere.
+        // Every urgent burst must meet the bound and the plain loads must complete afterwards.
+        20: begin
+          name = "urgent";
+          urgent_wait_max = 0;
+          urgent_bursts = 0;
+          overtaken = 0;
+          held_behind = 0;
+          slots_full = 0;
+          u_axi.rd_out_max = 0;
+          for (int round = 0; round < 3; round++) begin
+            sb.new_phase();
+            knobs((round == 2) ? 80 : 100, 100);
+            if (round == 1) u_axi.ar_ready_pct = 40;
+            urgent_bound_on = 1;
+            // single-row loads in the last round keep seven slots busy
+            if (round == 2) plain_loads(96, 5'd2, 1, 1);
+            else plain_loads(40, 5'd2);
+            wait_plain_full();
+            for (int n = 0; n < 12; n++) begin
+              c = urgent_load($urandom_range(2, 1), 1024,
+                              (n % 2 == 0) ? 0 : 32 * $urandom_range(31));
+              c.ctx = 5'd3;
+              sb.issue(PortLo, c);
+              wait_tag_done(sb.tag_next[PortLo] - 1);
+              repeat ($urandom_range(60)) @(posedge clk);
+            end
+            if (sb.live == 0) $fatal(1, "urgent round %0d: plain loads ended first", round);
+            urgent_bound_on = 0;
+            wait_done(name);
+            sb.check(name);
+          end
+          $display(
+              "urgent: %0d bursts, %0d cycles at most, %0d plain bursts after a later urgent load",
+              urgent_bursts, urgent_wait_max, overtaken);
+          $display(
+              "urgent: %0d plain bursts in progress at an urgent acceptance, %0d urgent loads offered with seven slots in use",
+              held_behind, slots_full);
+          if (u_axi.rd_out_max != CFG.MAX_RD) $fatal(1, "%0d reads in flight", u_axi.rd_out_max);
+          if (overtaken == 0) $fatal(1, "no urgent load overtook a plain load");
+          if (held_behind == 0) $fatal(1, "no urgent load met a plain burst in progress");
+          if (slots_full == 0) $fatal(1, "no urgent load was offered with seven slots in use");
+        end
+
+        // Urgent loads queued back to back among plain loads and descriptor fetches, one of them
+        // failing with SLVERR, then aborts of the urgent loads' context at the acceptance of one
+        // and while one is on the bus.
+        21: begin
+          name = "urgent errors and abort";
+          knobs(80, 60);
+          plain_loads(32, 5'd2);
+          wait_plain_full();
+          failing = $urandom_range(5, 1);
+          for (int n = 0; n < 8; n++) begin
+            if (n == failing) c = urgent_load(3, 1500, $urandom_range(31));
+            else
+              c = urgent_load($urandom_range(4, 1), $urandom_range(3000, 40), $urandom_range(4095));
+            c.ctx = 5'd3;
+            if (n == failing) begin
+              sb.err_addr = {c.ext_addr[ADDR_W-1:5] + 35'd20, 5'b0};
+              u_axi.err_beat.push_back(sb.err_addr);
+              u_axi.err_resp.push_back(AXI_RESP_SLVERR);
+              err_ctx_expect = c.ctx;
+              sb.issue(PortLo, c, ERR_YES);
+            end else begin
+              sb.issue(PortLo, c);
+            end
+            if (n % 3 == 0) sb.issue(PortHi, sb.make_desc());
+          end
+          wait_done(name);
+          if (u_axi.err_sent_addr.size() != 0) $fatal(1, "%s: error response not reported", name);
+          sb.check(name);
+
+          u_axi.err_beat.delete();
+          u_axi.err_resp.delete();
+          sb.watching = 1;
+          sb.watch_ctx = AbortCtx;
+          cancelled_before = sb.cancelled_total;
+          kept_before = sb.kept_on_bus_total;
+          for (int round = 0; round < 8; round++) begin
+            int unsigned guard;
+            bit          fired;
+            sb.new_phase();
+            knobs(70, 60);
+            plain_loads(32, 5'd2);
+            wait_plain_full();
+            for (int n = 0; n < 4; n++) begin
+              c = urgent_load($urandom_range(4, 1), $urandom_range(3000, 40), $urandom_range(4095));
+              c.ctx = AbortCtx;
+              sb.issue(PortLo, c);
+            end
+            fired = 0;
+            guard = 0;
+            while (!fired) begin
+              @(negedge clk);
+              guard++;
+              if (round % 2 == 0) fired = lo_cmd_valid && lo_cmd_ready && lo_cmd.urgent;
+              else fired = watched_first_burst();
+              if (guard > 20000) $fatal(1, "urgent abort round %0d never found its moment", round);
+            end
+            abort_ctx   = AbortCtx;
+            abort_valid = 1'b1;
+            @(negedge clk);
+            abort_valid = 1'b0;
+            wait_done(name);
+            sb.check_abort(name);
+            sb.check(name);
+          end
+          sb.watching = 0;
+          $display("urgent abort: %0d cancelled, %0d completed on the bus by the abort",
+                   sb.cancelled_total - cancelled_before, sb.kept_on_bus_total - kept_before);
+          if (sb.cancelled_total == cancelled_before) $fatal(1, "no urgent load was cancelled");
+          if (sb.kept_on_bus_total == kept_before)
+            $fatal(1, "no urgent load on the bus outlived an abort");
+        end
+
         // a small mix with long latency and full backpressure on the spad
         default: begin
           name = $sformatf("tail %0d", phase - 15);
@@ -519,7 +798,7 @@ module tb_mar_dma;
       endcase
 
       wait_done(name);
-      if (phase >= 9 && phase <= 11 && sb.errors_seen != errors_before + 1)
+      if (((phase >= 9 && phase <= 11) || phase == 21) && sb.errors_seen != errors_before + 1)
         $fatal(1, "%s: %0d errors reported", name, sb.errors_seen - errors_before);
       if (phase == 10) begin
         $display("failing store: %0d owed beats with strobes, %0d with none after the error",
@@ -536,7 +815,8 @@ module tb_mar_dma;
             "load throughput: %0.2f bytes per cycle from first to last line, %0.2f from command",
             stream_rate, total_rate);
         $display("reads in flight: %0d at most", u_axi.rd_out_max);
-        if (u_axi.rd_out_max != CFG.MAX_RD) $fatal(1, "only %0d reads in flight", u_axi.rd_out_max);
+        if (u_axi.rd_out_max != CFG.MAX_RD - UrgentReserve)
+          $fatal(1, "%0d reads in flight", u_axi.rd_out_max);
         if (stream_rate < 28.0) $fatal(1, "load throughput %0.2f below 28", stream_rate);
         u_axi.switch_pct = 50;
       end

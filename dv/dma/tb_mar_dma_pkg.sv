@@ -58,6 +58,7 @@ package tb_mar_dma_pkg;
     bit spad_either[2][SpadLines];
     expect_t expect_q[2][256];
     mar_dma_cmd_t drive_q[2][$];
+    mar_dma_cmd_t urgent_q[$];
     logic [7:0] tag_next[2];
     int unsigned live;
     int unsigned done_total;
@@ -110,6 +111,7 @@ package tb_mar_dma_pkg;
     endfunction
 
     function void forget();
+      urgent_q.delete();
       for (int p = 0; p < 2; p++) begin
         drive_q[p].delete();
         for (int t = 0; t < 256; t++) expect_q[p][t].live = 0;
@@ -119,6 +121,57 @@ package tb_mar_dma_pkg;
 
     function logic [ADDR_W-1:0] row_addr(mar_dma_cmd_t c, int r);
       return c.ext_addr + ADDR_W'(longint'(r) * longint'(c.ext_stride));
+    endfunction
+
+    // AR bursts of a load: a new burst at every page, and two one-beat bursts for a line whose
+    // bytes straddle a page boundary
+    function int unsigned burst_count(mar_dma_cmd_t c);
+      int unsigned count;
+      count = 0;
+      for (int r = 0; r < int'(c.rows); r++) begin
+        logic [ ADDR_W-1:0] row_first;
+        logic [ ADDR_W-1:0] row_last;
+        bit                 open;
+        logic [ADDR_W-13:0] page;
+        row_first = row_addr(c, r);
+        row_last = row_first + ADDR_W'(c.row_bytes) - 1;
+        open = 0;
+        page = '0;
+        for (int l = 0; l < (int'(c.row_bytes) + 31) / 32; l++) begin
+          logic [ADDR_W-1:0] first;
+          logic [ADDR_W-1:0] last;
+          first = row_first + ADDR_W'(32 * l);
+          last  = (first + 31 < row_last) ? first + 31 : row_last;
+          if (first[ADDR_W-1:12] != last[ADDR_W-1:12]) begin
+            count += 2;
+            open = 0;
+          end else if (!open || first[ADDR_W-1:12] != page) begin
+            count++;
+            open = 1;
+            page = first[ADDR_W-1:12];
+          end
+        end
+      end
+      return count;
+    endfunction
+
+    // the open low-port command that a burst reads for, or -1
+    function int owner(mar_axi_ax_t ax);
+      logic [ADDR_W-1:0] first;
+      logic [ADDR_W-1:0] last;
+      first = ax.addr;
+      last  = ax.addr + ADDR_W'(32 * (int'(ax.len) + 1) - 1);
+      for (int t = 0; t < 256; t++) begin
+        expect_t e;
+        e = expect_q[PortLo][t];
+        if (!e.live || !e.accepted || e.cmd.op != DMA_LOAD) continue;
+        for (int r = 0; r < int'(e.cmd.rows); r++) begin
+          logic [ADDR_W-1:0] row_first;
+          row_first = row_addr(e.cmd, r);
+          if (row_first <= last && row_first + ADDR_W'(e.cmd.row_bytes) - 1 >= first) return t;
+        end
+      end
+      return -1;
     endfunction
 
     function int unsigned spad_line(mar_dma_cmd_t c, int r, int l);
@@ -233,7 +286,8 @@ package tb_mar_dma_pkg;
       if (expect_q[port][c.tag].watch) err = ERR_ANY;
       expect_q[port][c.tag].err = err;
       model(c, port, err);
-      drive_q[port].push_back(c);
+      if (c.urgent) urgent_q.push_back(c);
+      else drive_q[port].push_back(c);
       live++;
     endfunction
 
