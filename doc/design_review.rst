@@ -245,8 +245,8 @@ Where a named test or run does not exist yet, the row says so.
    * - E11
      - A standby strip waits behind the running job's strip load. ``mar_dma`` splits one ``lo`` read command at a time and accepts the next only after the split ends, so at K = 1,024 a standby load waits about 700 cycles for a 32 KiB strip to issue its last burst, and its data then follows the rest of that strip. The standby tile is loaded about 1,000 cycles later than the lead time that the specification calls enough.
      - medium
-     - The specification counts one strip load of the running job in LEAD_TIME. A sequencer pair must also hold back the running instance's loads while a standby loads.
-     - Not covered. The standby handshake is built in ``mar_seq`` but not connected in this release, so the case cannot arise at the top level.
+     - ``mar_dma`` serves urgent ``lo`` loads ahead of every plain ``lo`` command that has not issued a read burst, and plain loads leave two reads and a command slot free for them (DMA engine, section Urgent loads). The specification counts the data of the running job's read bursts already issued in LEAD_TIME.
+     - ``test-dma`` (urgent phases) passes. ``mar_seq`` does not yet set ``urgent``, and the standby handshake is built in ``mar_seq`` but not connected in this release, so the case cannot arise at the top level.
    * - E12
      - RESUME reads valid while the resumed descriptor runs. The plan clears it when the descriptor completes, and the specification clears it when the descriptor resumes.
      - low

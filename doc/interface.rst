@@ -98,7 +98,7 @@ The master issues INCR bursts of 32-byte beats (``size`` 5) that never cross a 4
 Reads use IDs 0 to 15, one per read tracker, so responses may return in any order and interleave between IDs.
 A load whose destination line takes source bytes from both sides of a 4 KiB boundary reads that line as two one-beat bursts on the same ID, one on each side.
 So two reads with one ID can be outstanding, and the memory must return them in order, as AXI requires for one ID.
-At most 16 read bursts are outstanding in all.
+At most 16 read bursts are outstanding in all, and loads of a running job hold at most 14 of them.
 Up to 8 write bursts are outstanding. Write data follows the order of the AW handshakes.
 ``cache`` is ``4'b0011`` and ``prot`` is ``3'b000``.
 A response of ``SLVERR`` or ``DECERR`` fails the descriptor that issued it (see `Errors`_).
@@ -797,8 +797,10 @@ A doorbell needs a descriptor fetch and operand loads at the memory latency firs
 The standby lead time is LEAD_TIME.
 A periodic context whose release falls within LEAD_TIME ticks and that would preempt the running job has its descriptor decoded and the operands of its first tile loaded into its window ahead of its release, with DMA priority above the running job's loads.
 One such standby job is held at a time, the first in release order, and the next is loaded once it has been dispatched.
-A standby load starts only after the running job's strip load in progress, which for a K-contiguous strip is up to 32 rows of K bytes.
-LEAD_TIME must therefore cover, in ticks, the descriptor fetch, one strip load of the running job, the load of the standby job's first-tile strips at the memory latency, and the power-up of any quadrant that the running job does not use.
+A standby load goes ahead of every load of the running job that has not yet issued a read burst.
+When no other standby load and no descriptor fetch is reading, its first read burst is issued no later than 2 cycles after the later of the load's issue to the DMA and the handshake of the read address in progress, unless a descriptor fetch or completion record is waiting, which goes first.
+Later bursts of the standby load wait only for read slots freed by bursts already issued, of which the running job holds at most 14.
+LEAD_TIME must therefore cover, in ticks, the descriptor fetch, the data of the running job's read bursts already issued, the load of the standby job's first-tile strips at the memory latency, and the power-up of any quadrant that the running job does not use.
 With a shorter LEAD_TIME the first tile starts within 64 cycles of the last of these, as above.
 The operands of a periodic job must be valid in memory by its release time minus LEAD_TIME.
 A failed standby load is reported in ERR_STATUS like any DMA error, and the job, once dispatched, is retired as DMA_ERROR without starting a tile.

@@ -60,6 +60,12 @@ DMA commands
 The ``hi`` port wins every issue slot it asks for.
 Each command reports once on its port's ``done`` with its tag and an error bit, after every one of its AXI responses is in.
 Commands on one port may complete out of order.
+A ``lo`` command carries no ordering with the other ``lo`` commands, so a source that needs one command's effect must wait for its ``done``.
+
+A ``DMA_LOAD`` on ``lo`` with ``urgent`` set is served ahead of every plain ``lo`` command that has not yet issued a read burst, and urgent loads keep their order among themselves.
+When no other urgent or ``hi`` read is open, its first read burst is presented on AR no later than 2 cycles after the later of its acceptance and the handshake of the AR in progress, unless a ``hi`` burst waits.
+An urgent load is accepted in the first cycle it is offered while no other urgent load is being split and no ``hi`` command is valid.
+While ``lo_cmd_ready`` is low, ``lo_cmd_valid`` must stay high but ``lo_cmd`` may change, so a waiting plain command can be replaced by an urgent load.
 
 * ``DMA_LOAD`` copies ``rows`` rows of ``row_bytes`` bytes from ``ext_addr + r * ext_stride`` into the scratchpad.
   Row r starts at byte 0 of line ``spad_addr.line + r * spad_stride`` and continues on the following lines, and its last line is zero-padded.

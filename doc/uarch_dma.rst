@@ -7,7 +7,7 @@ The two engines run at the same time and share only the command slots.
 
 ::
 
-   hi/lo cmd --> slots --+--> rd split (hi, lo) --> AR fifo --> AR
+   hi/lo cmd --> slots --+--> rd split (hi, urgent, lo) --> AR fifos (hi and urgent, lo) --> AR
                          |     trackers[16] <-- R --> beat fifo --> align --> fill fifo --> spad fill
                          |                                          |
                          |                                          +--> desc_beat
@@ -19,8 +19,11 @@ Command front end
 -----------------
 
 Every accepted command takes one of eight command slots, which holds its tag, context, port and error flag until the command reports done.
-A command is accepted when a slot is free and its engine has no command of the same port still being split.
+A command is accepted when a slot is free and its engine has no command of the same kind still being split.
+The kinds are ``hi`` commands, urgent ``lo`` loads (``DMA_LOAD`` with ``urgent`` set) and plain ``lo`` commands, so an urgent load is taken while a plain load is still being split.
+A plain ``lo`` command also needs a second free slot, which keeps the last slot for an urgent load.
 The ``hi`` port wins a cycle in which both ports are valid, and at most one command is accepted per cycle.
+While ``lo_cmd_ready`` is low, ``lo_cmd_valid`` must stay high but the command may change, so the source can put an urgent load in place of a waiting plain command.
 A descriptor fetch is handed to the read engine as one row of 128 bytes, and a record to the write engine as one row of 8 bytes whose data comes from ``imm``.
 
 A slot is finished when no split state and no tracker of either engine refers to it.
@@ -31,7 +34,8 @@ Command ready is low during reset and in the first cycle after it.
 Burst split
 -----------
 
-Each engine keeps one split state per port and works on the ``hi`` state whenever it holds a command.
+The write engine keeps one split state per port and works on the ``hi`` state whenever it holds a command.
+The read engine keeps three, for ``hi``, urgent and plain ``lo`` commands, and works on the first of them in that order that holds a command.
 The read split issues one AR per cycle.
 A burst covers whole destination lines of one row and stays inside one 4 KiB page, so a 1 KiB row is one burst of 32 beats when aligned and 33 when not.
 A burst ends at the row end or at the last line that fits before the page boundary.
@@ -40,8 +44,28 @@ A line whose source bytes straddle a page boundary is fetched as two one-beat bu
 Both use one tracker, and AXI ordering within an ID delivers them in order.
 Such a line reserves two of the 16 outstanding reads.
 
+A plain ``lo`` burst is split only if afterwards at most 14 reads are outstanding and at most 14 trackers are busy, so plain loads never hold the last two reads or the last two trackers.
+A straddling line of an urgent load fits in that reserve.
+
 The write split cuts each row at page boundaries only.
 Its bursts start on the beat that holds the first row byte and end on the beat that holds the last.
+
+Urgent loads
+------------
+
+``hi`` and urgent bursts wait in one two-entry address queue and plain ``lo`` bursts in another.
+The AR channel takes the ``hi`` and urgent queue first.
+While an urgent command is in its split state, plain bursts stay in their queue even when the urgent split waits for a tracker.
+So from the cycle after an urgent load is accepted until its last burst has been presented, no plain burst is presented on AR.
+A plain burst already presented stays there until its handshake, as AXI requires.
+Plain bursts in their queue keep their trackers, and the reserve lets the urgent split go on without them.
+Bursts already on the bus complete as usual, and R beats of urgent and plain bursts interleave by ID.
+
+An urgent burst is presented on AR no later than 2 cycles after the later of its command's acceptance and the handshake of the AR in progress, provided that no ``hi`` burst waits and a tracker and a read are free.
+The reserve makes this hold for the first two bursts of an urgent load whenever no other urgent or ``hi`` reads are open.
+Later bursts of a long urgent load take trackers as they are freed, and the plain split gets none of them while an urgent load is being split.
+Urgent loads keep their order among themselves, because they share one split state and one queue.
+Plain loads resume when no urgent load is left, so a steady stream of urgent loads can hold them back indefinitely.
 
 Read trackers
 -------------
@@ -99,7 +123,7 @@ The write engine keeps the AW address of each tracker, so a write error names th
 A read and a write error in one cycle report the read.
 The command reports done with the error bit once every tracker it owns is free, and other commands continue.
 
-An abort (``abort_valid`` for one cycle with ``abort_ctx``) cancels the low-port commands of that context that have not yet issued a burst.
+An abort (``abort_valid`` for one cycle with ``abort_ctx``) cancels the low-port commands of that context that have not yet issued a burst, urgent loads included.
 Each slot holds an issued bit, which is set when the split of either engine hands a burst of the command to the AR or AW queue.
 A burst in the queue always reaches the bus, so a command counts as issued from that cycle on, and a burst handed over in the abort cycle itself makes the command issued.
 The abort sets the error flag of every valid low-port slot of ``abort_ctx`` whose issued bit is clear and that hands no burst over in the abort cycle, and of a low-port command of ``abort_ctx`` accepted in that cycle.
@@ -118,12 +142,16 @@ Limits
      - Value
    * - Reads outstanding
      - ``CFG.MAX_RD`` (16), IDs 0 to 15
+   * - Reads and trackers of plain ``lo`` loads
+     - 14 reads, 14 trackers
    * - Writes outstanding
      - ``CFG.MAX_WR`` (8), IDs 0 to 7
    * - Burst length
      - 128 beats at most, never across 4 KiB
    * - Command slots
-     - 8
+     - 8, of which plain ``lo`` commands take at most 7
+   * - Urgent burst on AR
+     - 2 cycles after the later of acceptance and the AR handshake in progress
    * - Bursts split per cycle
      - 1 per engine
    * - Read data
@@ -168,11 +196,26 @@ With its slow address channels a page-crossing line can hold both of its one-bea
      - Sixteen aborts of one context, each among eight loads and stores of another context, two of its own and four descriptor fetches and four records of its own, alternately in the cycle one of its high-port commands is accepted and while one waits without a burst
    * - throughput
      - A 32 KiB load at 200-cycle latency without backpressure
+   * - urgent
+     - Three rounds of 40 plain loads of 2 to 3 rows of 2 to 3.5 KiB (96 single-row loads in the last round) at 200-cycle latency, with twelve urgent loads of one or two 1 KiB rows issued one at a time once the plain loads hold 14 reads, with AR ready always, in 10% of cycles, and with 80% ready on every channel
+   * - urgent errors and abort
+     - Eight urgent loads of up to four rows at any offset queued back to back among 32 plain loads and descriptor fetches, one failing with SLVERR, then eight aborts of the urgent loads' context, alternately in the cycle an urgent load is accepted and in the cycle one presents its first burst
    * - reset
      - Reset during traffic, then commands on both ports in the first cycle after it
 
-With seeds 1 and 2 the abort phase cancelled 4 and 5 commands and completed 15 and 10 commands that were open at their abort, 11 and 6 of which had a burst on the bus by the abort cycle.
-A low-port command can be accepted only while its engine's split state for the low port is free, so at most one load and one store of a context are waiting without a burst when an abort arrives.
+With seeds 1 and 2 the abort phase cancelled 4 and 6 commands and completed 13 and 14 commands that were open at their abort, 10 and 8 of which had a burst on the bus by the abort cycle.
+A low-port command can be accepted only while its split state is free, so at most one plain load, one urgent load and one store of a context are waiting without a burst when an abort arrives.
 
-Measured with seeds 1 and 2, the 32 KiB load writes 32.0 bytes per cycle from its first to its last line, and 16 reads are outstanding at the peak.
-From command to last line the rate is 26.6 bytes per cycle, because the 200-cycle latency of the first burst is included.
+Measured with seeds 1 and 2, the 32 KiB load writes 30.8 and 30.9 bytes per cycle from its first to its last line, and 14 reads are outstanding at the peak, the limit of a plain load.
+From command to last line the rate is 25.7 and 25.8 bytes per cycle, because the 200-cycle latency of the first burst is included.
+The throughput phase fails unless exactly 14 reads are outstanding at the peak, and the urgent phase fails unless 16 are.
+
+The urgent phases identify the command of every AR by its address and count the bursts each urgent load must present from its rows, pages and straddling lines.
+In the urgent phase every urgent burst must be presented on AR no later than 2 cycles after the later of its command's acceptance and the previous AR handshake, and an urgent load must be accepted in every cycle it is offered.
+In both phases a plain burst must not pass its AR handshake while an urgent load has bursts left, unless it was first presented by the cycle that load was accepted, and an urgent burst must not be presented before an earlier urgent load has presented all of its bursts.
+Urgent loads with an expected error or an abort are left out of these two order checks.
+The testbench offers an urgent load in place of a plain command that waits at the low port.
+The urgent phase fails unless some plain burst of a load accepted before an urgent load is presented after that load's first burst, some plain burst was in progress when an urgent load was accepted, and some urgent load was offered while plain commands held seven slots.
+The abort rounds fail unless some urgent load is cancelled and some urgent load that was on the bus at its abort completes.
+With seeds 1 and 2 the urgent phase presented 53 and 52 urgent bursts, each at most 2 cycles after its reference, and let 7 and 5 plain bursts that were in progress at an urgent acceptance pass, and the abort rounds cancelled 4 and 5 urgent loads.
+Three faults were planted and each failed the test: plain commands allowed the last slot (with its assertion removed), no reserve of reads and trackers (which also fails the throughput phase), and plain bursts let through from their queue while an urgent load is split.

@@ -684,7 +684,7 @@ module tb_mar_dma;
           for (int round = 0; round < 3; round++) begin
             sb.new_phase();
             knobs((round == 2) ? 80 : 100, 100);
-            if (round == 1) u_axi.ar_ready_pct = 40;
+            if (round == 1) u_axi.ar_ready_pct = 10;
             urgent_bound_on = 1;
             // single-row loads in the last round keep seven slots busy
             if (round == 2) plain_loads(96, 5'd2, 1, 1);
