@@ -133,7 +133,9 @@ module mar_dma
                     : lo_is_read ? rd_split_free[SplitLo] : wr_port_free[PortLo]);
 
   assign take = (hi_cmd_valid && hi_cmd_ready) || (lo_cmd_valid && lo_cmd_ready);
-  assign take_port = !(hi_cmd_valid && hi_cmd_ready);
+  // lo is never taken while hi is valid, so hi_cmd_valid alone selects the command and keeps
+  // the ready logic out of the select of the split register inputs
+  assign take_port = !hi_cmd_valid;
   assign take_cmd = take_port ? lo_cmd : hi_cmd;
   assign take_read = take_port ? lo_is_read : hi_is_read;
   assign take_split = !take_port ? 2'(PortHi) : lo_urgent ? 2'(SplitUrgent) : 2'(SplitLo);
@@ -407,6 +409,8 @@ module mar_dma
       free_mask
   ) >= 2);
   assert property (@(posedge clk) disable iff (!rst_n) take |-> !slot_valid_q[free_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take |-> take_port == !(hi_cmd_valid && hi_cmd_ready));
   assert property (@(posedge clk) disable iff (!rst_n) !(|((rd_busy | wr_busy) & ~slot_valid_q)));
 
   // a cancelled command never reaches the bus, and the high port is never cancelled
