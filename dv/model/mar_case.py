@@ -14,7 +14,7 @@ SHAPES = {"full": mm.SHAPE_FULL, "half": mm.SHAPE_HALF, "quarter": mm.SHAPE_QUAR
 TYPES = {"nop": mm.DESC_NOP, "gemm": mm.DESC_GEMM, "signal": mm.DESC_SEM_SIGNAL, "wait": mm.DESC_SEM_WAIT}
 FLAGS = {"eoj": mm.FLAG_END_OF_JOB, "irq": mm.FLAG_IRQ, "fence": mm.FLAG_FENCE}
 DISCIPLINES = {"fp": 0, "rm": 1, "edf": 2}
-ABORTS = {"sw": mm.ST_SW_ABORT, "budget": mm.ST_BUDGET_ABORT}
+ABORTS = {"sw": mm.ST_SW_ABORT, "budget": mm.ST_BUDGET_ABORT, "quadrant_failed": mm.QUADRANT_FAILED}
 POISON = 0xDEADBEEF
 DEFAULT_MEMORY = {"read_latency": 20, "write_latency": 20, "backpressure": 20, "reorder": 1, "interleave": 1}
 GUARD = 64
@@ -343,7 +343,7 @@ def expand(case, out_dir):
     if capture is not None:
         checks.append(f"expect ERR_CAPTURE 0x{capture[0]:x} 0x{capture[1]:x}")
     checks.append("reg IRQ_STATUS 0xffffffff")
-    checks.append("reg ERR_STATUS 0xf")
+    checks.append(f"reg ERR_STATUS 0x{case.get('err_clear', 0xF):x}")
     checks.append("wait 8")
     checks.append("check_irq 0x0 0 1")
     checks.append("expect IRQ_STATUS 0xffffffff 0x0")
@@ -388,6 +388,9 @@ def expand(case, out_dir):
             f.write(f"{key} {int(value)}\n")
         for lo, hi, on_read, on_write, resp in errors:
             f.write(f"error {lo} {hi} {int(on_read)} {int(on_write)} {resp}\n")
+        # a power switch that stops answering at the given request edge of its quadrant
+        for direction, quad, edge in case.get("pwr_stuck", []):
+            f.write(f"pwr_stuck_{direction} {int(quad)} {int(edge)}\n")
     return meta
 
 

@@ -38,11 +38,15 @@ ST_DMA_ERROR = 2
 ST_BUDGET_ABORT = 3
 ST_SW_ABORT = 4
 ST_SKIPPED = 5
+# an abort request of a case, not a record status: a GEMM that needs a failed quadrant is retired as
+# SW_ABORT without starting a tile, so its output keeps its earlier value
+QUADRANT_FAILED = "quadrant_failed"
 
 ERR_BUDGET_OVERRUN = 1 << 0
 ERR_DEADLINE = 1 << 1
 ERR_DMA = 1 << 2
 ERR_DECODE = 1 << 3
+ERR_POWER = 1 << 4
 
 CTX_CONTROL_ENABLE = 1 << 0
 CTX_CONTROL_PERIODIC = 1 << 1
@@ -685,7 +689,9 @@ class Engine:
         else:
             status = decode_check(d, context.window)
             wanted = self.aborts.get((context.ctx, index))
-            if wanted is not None and status is None:
+            if wanted == QUADRANT_FAILED and status is None:
+                status = ST_SW_ABORT
+            elif wanted is not None and status is None:
                 if d["type"] == DESC_GEMM:
                     self._aborted_gemm(d)
                 status = wanted

@@ -227,7 +227,8 @@ def parse_stimulus(path):
     descriptors = {}
     rings = {}
     settings = {"standby": set(), "expect_status": {}, "preemptions": None, "samples": None, "idle_powered": None,
-                "expect_tiles": {}, "loads_in_flight": set(), "abort_in_record": set()}
+                "expect_tiles": {}, "loads_in_flight": set(), "abort_in_record": set(), "named_at_doorbell": set(),
+                "power_abort": set()}
     if not os.path.exists(path):
         return descriptors, rings, settings
     with open(path) as f:
@@ -251,6 +252,10 @@ def parse_stimulus(path):
                     settings["standby"].add(int(parts[2]))
                 elif parts[1] == "preemptions":
                     settings["preemptions"] = int(parts[2])
+                elif parts[1] == "power_abort" and len(parts) == 4:
+                    settings["power_abort"].add((int(parts[2]), int(parts[3])))
+                elif parts[1] == "named_at_doorbell":
+                    settings["named_at_doorbell"].add(int(parts[2]))
                 elif parts[1] == "idle_powered":
                     settings["idle_powered"] = int(parts[2], 0)
                 elif parts[1] == "expect_status" and len(parts) == 5:
@@ -534,6 +539,7 @@ class Checker:
         self.responses = {}
         self.producers = {}
         self.ended = {}
+        self.placed_doorbells = []
 
     def problem(self, text):
         self.problems.append(text)
@@ -874,7 +880,8 @@ class Checker:
                     self.problem(f"cycle {write}: ABORT of ctx {ctx} hits descriptor {sorted(targets)} under the "
                                  f"abort rule, whose records have status {found}")
         for (ctx, index), status in sorted(self.final_status.items()):
-            if status == STATUS_SW_ABORT and (ctx, index) not in explained:
+            # a GEMM that needs a failed quadrant is also retired as SW_ABORT
+            if status == STATUS_SW_ABORT and (ctx, index) not in explained | self.settings["power_abort"]:
                 self.problem(f"ctx {ctx} descriptor {index} retired as SW_ABORT, which no ABORT write hits "
                              f"under the abort rule")
 
@@ -905,6 +912,25 @@ class Checker:
             if not any((choice is None and empty) or (choice in accepted) for accepted, empty in allowed):
                 options = sorted(set().union(*(a for a, _ in allowed))) if allowed else []
                 self.problem(f"cycle {cycle}: decision {text}, best ready was one of {options or 'none'}")
+
+    def check_placed_doorbells(self):
+        """A context whose doorbell follows a write of its key or of the discipline, and which the case
+        makes the best ready context by that write, is named by a decision within the decision bound
+        of the doorbell's W handshake."""
+        for doorbell, ctx, idle, distance in self.placed_doorbells:
+            self.summary.append(f"placed doorbell ctx {ctx} at cycle {doorbell} idle {idle} w_to_w {distance}")
+            if ctx not in self.settings["named_at_doorbell"]:
+                continue
+            named = [cycle for cycle, choice, _ in self.pending_decisions
+                     if choice == ctx and doorbell <= cycle <= doorbell + RELEASE_DECISION]
+            if not named:
+                seen = [(cycle, text) for cycle, _, text in self.pending_decisions
+                        if doorbell <= cycle <= doorbell + 2 * RELEASE_DECISION]
+                self.problem(f"cycle {doorbell}: doorbell of ctx {ctx}, {idle} idle cycles after the write before "
+                             f"it, has no decision naming it within {RELEASE_DECISION} cycles (decisions {seen})")
+        wanted = self.settings["named_at_doorbell"] - {ctx for _, ctx, _, _ in self.placed_doorbells}
+        if wanted:
+            self.problem(f"no placed doorbell of ctx {sorted(wanted)} in the trace")
 
     def on_record(self, cycle, parts):
         s = self.state
@@ -1055,6 +1081,9 @@ class Checker:
             elif kind == "abort_at_dispatch":
                 self.timed_aborts.append((cycle, int(parts[2]), int(parts[3])))
                 continue
+            elif kind == "write_before_doorbell":
+                self.placed_doorbells.append((cycle, int(parts[2]), int(parts[3]), int(parts[4])))
+                continue
             elif kind == "dispatch":
                 self.dispatches.setdefault(int(parts[2]), set()).add(cycle)
                 if self.current is not None:
@@ -1092,6 +1121,7 @@ class Checker:
             self.arm_releases(cycle)
             self.snapshots.append((cycle, s.acceptable(cycle), kind))
         self.check_decisions()
+        self.check_placed_doorbells()
         self.check_timed_aborts()
         self.check_abort_rule()
         self.check_abort_in_record()

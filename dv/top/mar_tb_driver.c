@@ -25,7 +25,9 @@ enum {
   OP_Q_HELD_READ = 14,
   OP_IDLE = 15,
   OP_SAMPLE = 16,
-  OP_ABORT_AT_DISPATCH = 17
+  OP_ABORT_AT_DISPATCH = 17,
+  OP_WRITE_BEFORE_DOORBELL = 18,
+  OP_Q_READ_DURING = 19
 };
 
 /* events that release a deferred operation */
@@ -36,6 +38,12 @@ static const char *const event_names[] = {"cycle",    "time",     "tile_start", 
 /* registers that the header does not name yet, at their specified offsets */
 #ifndef MAR_REG_LEAD_TIME
 #define MAR_REG_LEAD_TIME 0x030u
+#endif
+#ifndef MAR_REG_PWR_TIMEOUT
+#define MAR_REG_PWR_TIMEOUT 0x08cu
+#endif
+#ifndef MAR_REG_PWR_FAILED
+#define MAR_REG_PWR_FAILED 0x090u
 #endif
 #ifndef MAR_CTX_ABORT
 #define MAR_CTX_ABORT 0x34u
@@ -80,6 +88,8 @@ static const reg_name_t global_regs[] = {
     {"PERF_MAC_LO", MAR_REG_PERF_MAC_LO},
     {"PERF_MAC_HI", MAR_REG_PERF_MAC_HI},
     {"ERR_CAPTURE", MAR_REG_ERR_CAPTURE},
+    {"PWR_TIMEOUT", MAR_REG_PWR_TIMEOUT},
+    {"PWR_FAILED", MAR_REG_PWR_FAILED},
     {NULL, 0}};
 
 static const reg_name_t context_regs[] = {
@@ -324,6 +334,10 @@ static void parse_line(char *text) {
              sscanf(text, "%u %li %li", &ctx, &value, &extra) == 3 && ctx < 256) {
     /* W of the ABORT write lands in the cycle of the value-th dispatch of the context plus extra */
     push(OP_ABORT_AT_DISPATCH, MAR_CTX(ctx, MAR_CTX_ABORT), (uint32_t)value, (uint32_t)extra, ctx);
+  } else if (strcmp(word, "write_before_doorbell") == 0 &&
+             sscanf(text, "%u %li %li %li", &ctx, &extra, &value, &mask) == 4 && ctx < 256) {
+    /* the write at address extra goes out mask idle cycles before the next doorbell of ctx */
+    push(OP_WRITE_BEFORE_DOORBELL, (uint32_t)extra, (uint32_t)value, (uint32_t)mask, ctx);
   } else if (strcmp(word, "after") == 0 && parse_trigger(text, &trigger, &count, &delay, &used)) {
     /* the one operation that follows runs once the trigger has fired */
     int before = queue_tail;
@@ -339,6 +353,12 @@ static void parse_line(char *text) {
     /* expected answer: 0 accept, 1 deny, 2 either; value is the time to stay stopped */
     uint32_t expect = strcmp(name, "accept") == 0 ? 0u : strcmp(name, "deny") == 0 ? 1u : 2u;
     push(OP_QREQ, expect, 0, (uint32_t)value, 0);
+  } else if (strcmp(word, "q_read_during") == 0 &&
+             sscanf(text, "%63s %li %li %li %li", name, &extra, &mask, &value, &response) == 5) {
+    /* a read of extra offered response cycles after qreq_n falls, checked against value under mask */
+    uint32_t expect = strcmp(name, "accept") == 0 ? 0u : strcmp(name, "deny") == 0 ? 1u : 2u;
+    push(OP_Q_READ_DURING, (uint32_t)extra, (uint32_t)value, (uint32_t)mask,
+         expect | ((uint32_t)response << 2));
   } else if (strcmp(word, "q_split_write") == 0 &&
              sscanf(text, "%li %li %li", &extra, &value, &mask) == 3) {
     push(OP_Q_SPLIT_WRITE, (uint32_t)extra, (uint32_t)value, (uint32_t)mask, 0);

@@ -18,20 +18,50 @@ module mar_tb_pwr #(
   int              reset_edges = 0;
   longint unsigned requests = 0;
 
+  // A broken switch stops answering at the given request edge (1 is the first), counted per
+  // quadrant and direction, and never answers again. 0 keeps the switch working.
+  int unsigned     stuck_rise_at[Quads];
+  int unsigned     stuck_fall_at[Quads];
+  int unsigned     rises[Quads];
+  int unsigned     falls[Quads];
+  bit              stuck[Quads];
+
+  // acknowledge timeout of the engine in cycles, kept by the testbench from PWR_TIMEOUT writes
+  longint unsigned timeout_cycles = 16 * 1024;
+  longint unsigned cycle = 0;
+  longint unsigned req_edge[Quads];
+
   logic            qreq_n_seen;
   logic            qaccept_n_seen;
   logic            qdeny_seen;
   logic [Quads-1:0] pwr_req_seen;
   logic [Quads-1:0] pwr_ack_seen;
 
-  initial pwr_ack = '0;
+  initial begin
+    pwr_ack = '0;
+    for (int q = 0; q < Quads; q++) begin
+      stuck_rise_at[q] = 0;
+      stuck_fall_at[q] = 0;
+      rises[q] = 0;
+      falls[q] = 0;
+      stuck[q] = 1'b0;
+    end
+  end
 
   for (genvar q = 0; q < Quads; q++) begin : g_switch
     always begin
-      wait (pwr_ack[q] !== pwr_req[q] && (pwr_req[q] === 1'b0 || pwr_req[q] === 1'b1));
+      wait (!stuck[q] && pwr_ack[q] !== pwr_req[q] && (pwr_req[q] === 1'b0 || pwr_req[q] === 1'b1));
       requests++;
-      #($urandom_range(max_delay_ps, min_delay_ps) * 1ps);
-      pwr_ack[q] = pwr_req[q];
+      if (pwr_req[q]) rises[q]++;
+      else falls[q]++;
+      if (pwr_req[q] ? stuck_rise_at[q] != 0 && rises[q] >= stuck_rise_at[q] :
+          stuck_fall_at[q] != 0 && falls[q] >= stuck_fall_at[q]) begin
+        stuck[q] = 1'b1;
+        $display("power switch %0d stuck with pwr_ack %b", q, pwr_ack[q]);
+      end else begin
+        #($urandom_range(max_delay_ps, min_delay_ps) * 1ps);
+        pwr_ack[q] = pwr_req[q];
+      end
     end
   end
 
@@ -42,6 +72,8 @@ module mar_tb_pwr #(
 
   // outputs are checked in reset from its second clock edge, as in the memory model
   always @(posedge clk) reset_edges <= rst_n ? 0 : reset_edges + 1;
+
+  always @(posedge clk) cycle <= cycle + 1;
 
   // q-channel device rules, against the values at the previous edge
   always @(posedge clk or negedge rst_n) begin
@@ -68,9 +100,20 @@ module mar_tb_pwr #(
           fail($sformatf("q-channel left run: qaccept_n %b qdeny %b", qaccept_n, qdeny));
       end
       for (int q = 0; q < Quads; q++) begin
+        // a power-up that the switch never acknowledges is given up after exactly the timeout
         if (pwr_req[q] !== pwr_req_seen[q] && pwr_ack_seen[q] !== pwr_req_seen[q]) begin
-          fail($sformatf("pwr_req[%0d] changed before its acknowledge", q));
+          if (stuck[q] && pwr_req_seen[q] && !pwr_req[q]) begin
+            $display("power switch %0d power-up given up %0d cycles after pwr_req rose", q,
+                     cycle - req_edge[q]);
+            if (cycle - req_edge[q] != timeout_cycles) begin
+              fail($sformatf("pwr_req[%0d] fell %0d cycles after it rose without an acknowledge, not %0d",
+                             q, cycle - req_edge[q], timeout_cycles));
+            end
+          end else begin
+            fail($sformatf("pwr_req[%0d] changed before its acknowledge", q));
+          end
         end
+        if (pwr_req[q] !== pwr_req_seen[q]) req_edge[q] <= cycle;
       end
       qreq_n_seen <= qreq_n;
       qaccept_n_seen <= qaccept_n;

@@ -24,6 +24,8 @@ module mar_tb_top;
   localparam int OpIdle = 15;
   localparam int OpSample = 16;
   localparam int OpAbortAtDispatch = 17;
+  localparam int OpWriteBeforeDoorbell = 18;
+  localparam int OpQReadDuring = 19;
 
   // trigger events, in the driver's order
   localparam int EvCycle = 0;
@@ -47,6 +49,14 @@ module mar_tb_top;
   localparam int PendingSettle = 3;
 
   localparam int unsigned DecisionTarget = 4;
+
+  // acknowledge timeout register, in units of 16 cycles
+  localparam logic [AXIL_ADDR_W-1:0] RegPwrTimeout = 12'h08c;
+  localparam int unsigned PwrTimeoutReset = 'h400;
+  localparam int unsigned PwrTimeoutUnit = 16;
+
+  // cycles from the answer to a Q-channel request to the end of a register read offered while it waited
+  localparam int unsigned QReadRelease = 8;
 
   import "DPI-C" context function int mar_drv_init(input string path);
   import "DPI-C" function int unsigned mar_drv_offset(input string name);
@@ -168,6 +178,7 @@ module mar_tb_top;
 
   // bus and work state seen by the q-channel checks
   bit                              axil_open;
+  longint unsigned                 q_answer_cycle;
   int                              pending_cycles;
   bit                              idle_open;
   bit                              idle_quiet;
@@ -194,6 +205,12 @@ module mar_tb_top;
   logic                            abort_hold = 1'b0;
   logic                            abort_match;
   logic                            abort_fire;
+
+  // a register write placed a set number of idle bus cycles before the next doorbell of a context
+  bit                              prewrite_armed [CFG.NUM_CTX];
+  logic            [AXIL_ADDR_W-1:0] prewrite_addr  [CFG.NUM_CTX];
+  logic            [         31:0] prewrite_data  [CFG.NUM_CTX];
+  int unsigned                     prewrite_gap   [CFG.NUM_CTX];
 
   // the W valid for offset 0 follows the trace port in the same cycle, and it then stays high
   // until its handshake as AXI requires
@@ -256,6 +273,7 @@ module mar_tb_top;
     error_seen  = 1'b0;
     latency_pending.delete();
     for (int c = 0; c < CFG.NUM_CTX; c++) deferred[c] = 1'b0;
+    for (int c = 0; c < CFG.NUM_CTX; c++) prewrite_armed[c] = 1'b0;
     quads_now = '0;
     quads_next = '0;
     quads_switch = 1'b0;
@@ -484,6 +502,8 @@ module mar_tb_top;
   end
 
   function automatic void note_write(logic [AXIL_ADDR_W-1:0] addr, logic [31:0] data);
+    if (addr == RegPwrTimeout)
+      u_pwr.timeout_cycles = PwrTimeoutUnit * (data[15:0] == 0 ? 1 : longint'(data[15:0]));
     if (addr == REG_PRESCALER) prescaler_next = data[15:0];
     if (addr == REG_TIME_HI) time_hi_staged = data[15:0];
     if (addr == REG_TIME_LO) begin
@@ -544,6 +564,43 @@ module mar_tb_top;
     bus_release();
   endtask
 
+  // AW and W together on a bus already owned, with B taken at once; waits counts the edges at
+  // which AW or W was offered and not taken
+  task automatic axil_write_owned(input logic [AXIL_ADDR_W-1:0] addr, input logic [31:0] data,
+                                  output logic [1:0] resp, output longint unsigned w_cycle,
+                                  output int unsigned waits);
+    bit aw_done = 1'b0;
+    bit w_done = 1'b0;
+    waits = 0;
+    axil_req.aw.addr  <= addr;
+    axil_req.aw.prot  <= '0;
+    axil_req.w.data   <= data;
+    axil_req.w.strb   <= 4'hf;
+    axil_req.aw_valid <= 1'b1;
+    axil_req.w_valid  <= 1'b1;
+    axil_req.b_ready  <= 1'b1;
+    while (!(aw_done && w_done)) begin
+      @(posedge clk);
+      if (axil_req.aw_valid && axil_rsp.aw_ready) begin
+        aw_done = 1'b1;
+        axil_open = 1'b1;
+        axil_req.aw_valid <= 1'b0;
+      end
+      if (axil_req.w_valid && axil_rsp.w_ready) begin
+        w_done  = 1'b1;
+        w_cycle = u_mem.cycle;
+        axil_open = 1'b1;
+        axil_req.w_valid <= 1'b0;
+      end
+      if (!(aw_done && w_done)) waits++;
+    end
+    do @(posedge clk); while (!(axil_req.b_ready && axil_rsp.b_valid));
+    resp = axil_rsp.b_resp;
+    axil_open = 1'b0;
+    axil_req.b_ready <= 1'b0;
+    note_write(addr, data);
+  endtask
+
   task automatic axil_read(input logic [AXIL_ADDR_W-1:0] addr, output logic [31:0] data,
                            output logic [1:0] resp);
     longint unsigned ar_cycle;
@@ -582,6 +639,7 @@ module mar_tb_top;
     @(negedge clk);
     rst_n = 1'b0;
     axil_req = '0;
+    u_pwr.timeout_cycles = PwrTimeoutUnit * PwrTimeoutReset;
     if (reload) begin
       reset_tracking();
       load_memory();
@@ -728,6 +786,13 @@ module mar_tb_top;
         "err_expected": err_expected = value != 0;
         "pwr_delay_ps": u_pwr.max_delay_ps = int'(value);
         "pwr_min_delay_ps": u_pwr.min_delay_ps = int'(value);
+        "pwr_stuck_rise", "pwr_stuck_fall": begin
+          int edge_count;
+          void'($fscanf(fd, "%d\n", edge_count));
+          if (value >= QUADS || edge_count <= 0) fail({"bad setting ", key});
+          else if (key == "pwr_stuck_rise") u_pwr.stuck_rise_at[value] = edge_count;
+          else u_pwr.stuck_fall_at[value] = edge_count;
+        end
         "error": begin
           error_range_t range;
           longint unsigned hi;
@@ -785,7 +850,12 @@ module mar_tb_top;
     longint unsigned w_cycle;
     bit newly_ready;
     newly_ready = producer[ctx] == completed[ctx][15:0] && producer[ctx] != data[15:0];
-    axil_write(addr, data, 1'b1, resp, w_cycle);
+    if (prewrite_armed[ctx]) begin
+      prewrite_armed[ctx] = 1'b0;
+      write_before_doorbell(ctx, addr, data, resp, w_cycle);
+    end else begin
+      axil_write(addr, data, 1'b1, resp, w_cycle);
+    end
     if (resp != AXI_RESP_OKAY) fail($sformatf("doorbell %h got response %0d", addr, resp));
     producer[ctx] = data[15:0];
     count_event(EvDoorbell, int'(ctx));
@@ -793,6 +863,34 @@ module mar_tb_top;
     if (first_doorbell == 0) first_doorbell = w_cycle;
     if (newly_ready) latency_pending.push_back(w_cycle);
     $fdisplay(trace_fd, "doorbell %0d %0d %0d %0d", w_cycle, ctx, data[15:0], newly_ready);
+  endtask
+
+  // The armed write and the doorbell share one bus ownership. The doorbell's AW and W are offered
+  // the given number of cycles after the write's B handshake, and both transfers must be taken at
+  // the first edge they are offered, or the placement is not the one the case asks for.
+  task automatic write_before_doorbell(input int unsigned ctx, input logic [AXIL_ADDR_W-1:0] addr,
+                                       input int unsigned data, output logic [1:0] resp,
+                                       output longint unsigned w_cycle);
+    logic [1:0] write_resp;
+    longint unsigned write_cycle;
+    int unsigned write_waits;
+    int unsigned doorbell_waits;
+    bus_acquire();
+    axil_write_owned(prewrite_addr[ctx], prewrite_data[ctx], write_resp, write_cycle, write_waits);
+    if (write_resp != AXI_RESP_OKAY)
+      fail($sformatf("write %h before doorbell got response %0d", prewrite_addr[ctx], write_resp));
+    $fdisplay(trace_fd, "write %0d %0d %0d", write_cycle, prewrite_addr[ctx], prewrite_data[ctx]);
+    repeat (prewrite_gap[ctx]) @(posedge clk);
+    axil_write_owned(addr, data, resp, w_cycle, doorbell_waits);
+    bus_release();
+    $fdisplay(trace_fd, "write_before_doorbell %0d %0d %0d %0d", w_cycle, ctx, prewrite_gap[ctx],
+              w_cycle - write_cycle);
+    $display("write_before_doorbell test=%s ctx=%0d idle=%0d w_to_w=%0d", name, ctx,
+             prewrite_gap[ctx], w_cycle - write_cycle);
+    if (write_waits != 0 || doorbell_waits != 0) begin
+      fail($sformatf("write before doorbell of ctx %0d waited %0d and %0d cycles for ready", ctx,
+                     write_waits, doorbell_waits));
+    end
   endtask
 
   // q-channel: wait for the device's answer and check it
@@ -807,6 +905,7 @@ module mar_tb_top;
       end
     end
     answer = !qaccept_n ? "accept" : qdeny ? "deny" : "none";
+    q_answer_cycle = u_mem.cycle;
     $display("qchannel test=%s answer=%s after=%0d", name, answer, waited);
     $fdisplay(trace_fd, "qanswer %0d %s", u_mem.cycle, answer);
     if (wanted == QAccept && answer != "accept") fail($sformatf("q-channel %s, expected accept", answer));
@@ -836,6 +935,59 @@ module mar_tb_top;
     #($urandom_range(1800, 100) * 1ps);
     qreq_n = 1'b0;
     q_answer(wanted, stopped_cycles);
+    bus_release();
+  endtask
+
+  // A read offered while a request waits for its answer. It must not be taken before the answer,
+  // and after a denial it must end within a few cycles, because the slave is released with qdeny.
+  task automatic q_read_during(input int wanted, input logic [AXIL_ADDR_W-1:0] addr,
+                               input logic [31:0] mask, input logic [31:0] value,
+                               input int unsigned offer_delay);
+    longint unsigned ar_cycle = 0;
+    longint unsigned r_cycle = 0;
+    logic [31:0] rdata;
+    logic [1:0] rresp;
+    bus_acquire();
+    @(posedge clk);
+    #($urandom_range(1800, 100) * 1ps);
+    qreq_n = 1'b0;
+    q_answer_cycle = 0;
+    fork
+      q_answer(wanted, 0);
+      begin
+        repeat (offer_delay) @(posedge clk);
+        axil_req.ar.addr  <= addr;
+        axil_req.ar.prot  <= '0;
+        axil_req.ar_valid <= 1'b1;
+        axil_req.r_ready  <= 1'b1;
+        while (r_cycle == 0) begin
+          @(posedge clk);
+          if (axil_req.ar_valid && axil_rsp.ar_ready) begin
+            ar_cycle = u_mem.cycle;
+            axil_open = 1'b1;
+            axil_req.ar_valid <= 1'b0;
+          end else if (axil_req.r_ready && axil_rsp.r_valid) begin
+            r_cycle = u_mem.cycle;
+            rdata = axil_rsp.r.data;
+            rresp = axil_rsp.r.resp;
+            axil_open = 1'b0;
+            axil_req.r_ready <= 1'b0;
+          end
+        end
+      end
+    join
+    $display("q_read test=%s answer_cycle=%0d ar_cycle=%0d r_cycle=%0d", name, q_answer_cycle, ar_cycle,
+             r_cycle);
+    $fdisplay(trace_fd, "q_read %0d %0d %0d", ar_cycle, r_cycle, q_answer_cycle);
+    if (q_answer_cycle == 0 || ar_cycle < q_answer_cycle)
+      fail($sformatf("read offered during a q-channel request taken at cycle %0d, before the answer",
+                     ar_cycle));
+    else if (r_cycle > q_answer_cycle + QReadRelease)
+      fail($sformatf("read offered during a q-channel request ended %0d cycles after the answer",
+                     r_cycle - q_answer_cycle));
+    if (rresp != AXI_RESP_OKAY || ((rdata ^ value) & mask) != 0)
+      fail($sformatf("read %h during a q-channel request: %h response %0d, expected %h under mask %h",
+                     addr, rdata, rresp, value, mask));
     bus_release();
   endtask
 
@@ -1056,6 +1208,13 @@ module mar_tb_top;
       OpQHeldRead: q_held_read(addr[AXIL_ADDR_W-1:0], mask);
       OpIdle: idle_window(data, arg[0]);
       OpAbortAtDispatch: abort_at_dispatch(addr[AXIL_ADDR_W-1:0], arg, data, mask);
+      OpQReadDuring: q_read_during(int'(arg[1:0]), addr[AXIL_ADDR_W-1:0], mask, data, arg >> 2);
+      OpWriteBeforeDoorbell: begin
+        prewrite_armed[arg] = 1'b1;
+        prewrite_addr[arg]  = addr[AXIL_ADDR_W-1:0];
+        prewrite_data[arg]  = data;
+        prewrite_gap[arg]   = mask;
+      end
       OpSample: begin
         longint unsigned ar_cycle;
         axil_read_at(addr[AXIL_ADDR_W-1:0], rdata, resp, ar_cycle);
