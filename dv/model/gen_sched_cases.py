@@ -20,6 +20,9 @@ ST_SKIPPED = 5
 CTX_BASE = 0x800
 CTX_STRIDE = 0x40
 CTX_PRIORITY = 0x14
+CTX_PERIOD = 0x18
+REG_DISCIPLINE = 0x00C
+DISCIPLINE_CODES = {"fp": 0, "rm": 1}
 
 # a budget counts from the job's first tile start, so within that tile the count is known from the
 # trace alone; budget_preempt_same_tile_* pass it 800 cycles into a first tile of 1,024 k-steps
@@ -436,6 +439,40 @@ def decision_cases():
     return out
 
 
+def config_write_cases():
+    """A key or discipline write a few idle bus cycles before the doorbell of the context it concerns,
+    with every context active. Context 0 runs a job of two tiles of 1,024 k-steps, and contexts 1 to
+    30 wait behind it with keys worse than its own under both static disciplines. Context 31 is rung
+    300 cycles into the first tile. The write makes it, or leaves it, the best context, so the
+    doorbell's decision names it and it preempts context 0."""
+    out = []
+    rng = np.random.default_rng(300)
+    priorities = 20 + rng.permutation(30)
+    periods = 2000 + 100 * rng.permutation(30)
+    target = 31
+    # name, discipline in force, register, value written, and the keys of context 31 before the write
+    variants = (("prio_fp", "fp", CTX_PRIORITY, 1, 200, 5000),
+                ("prio_rm", "rm", CTX_PRIORITY, 2, 200, 100),
+                ("period_fp", "fp", CTX_PERIOD, 50, 1, 5000),
+                ("period_rm", "rm", CTX_PERIOD, 100, 200, 5000),
+                ("switch_fp_to_rm", "fp", None, DISCIPLINE_CODES["rm"], 200, 100),
+                ("switch_rm_to_fp", "rm", None, DISCIPLINE_CODES["fp"], 1, 5000))
+    for label, discipline, register, value, priority, period in variants:
+        address = REG_DISCIPLINE if register is None else CTX_BASE + CTX_STRIDE * target + register
+        for idle in range(4):
+            contexts = [context(0, [gemm(64, 32, 1024, EOJ_IRQ)], priority=10, period=1000)]
+            contexts += [context(ctx, [gemm(8, 8, 16, EOJ)], priority=int(priorities[ctx - 1]),
+                                 period=int(periods[ctx - 1]), ring_log2=1) for ctx in range(1, 31)]
+            contexts.append(context(target, [gemm(32, 32, 64, EOJ_IRQ)], priority=priority, period=period,
+                                    ring_log2=1))
+            prologue = [f"write_before_doorbell {target} {address:#x} {value} {idle}",
+                        f"defer_doorbell {target} tile_start any 1 300",
+                        f"sched named_at_doorbell {target}", "sched preemptions 1"]
+            out.append(case(f"cfg_doorbell_{label}_idle{idle}", 300 + idle, contexts, discipline=discipline,
+                            prologue=prologue, max_cycles=200000))
+    return out
+
+
 def power_cases():
     out = []
     unused_priority = CTX_BASE + CTX_STRIDE * 31 + CTX_PRIORITY
@@ -486,6 +523,58 @@ def power_cases():
     contexts = [context(0, [gemm(32, 32, 256, EOJ_IRQ)])]
     out.append(case("idle_check_sees_activity", 246, contexts,
                     prologue=["after tile_start any 1 20 idle_window 100 0"], max_cycles=100000))
+    return out
+
+
+def switch_failure_cases():
+    """Quadrant 3's power switch stops answering, on its first power-up or on its first power-down.
+    PWR_TIMEOUT is 0x40 (1,024 cycles). A Q-channel request with a register read offered while it waits
+    comes during the stall, and is denied. ERR_STATUS[4] is read, cleared once and read again, and
+    PWR_FAILED names the quadrant. Then half- and quarter-shape jobs run on the working quadrants, a
+    full-shape job is retired as SW_ABORT without a tile, and a last request is denied because the
+    quadrant stays failed."""
+    out = []
+    id_read = "0x0 0xffffffff 0x4d415231"
+    failed_read = "0x90 0xf 0x8"
+    after = [context(1, [gemm(48, 40, 96, EOJ, shape="half"), gemm(40, 24, 64, EOJ_IRQ, shape="quarter")]),
+             context(2, [gemm(64, 64, 64, EOJ_IRQ)]),
+             context(3, [gemm(32, 32, 64, EOJ_IRQ, shape="half")])]
+    settings = ["sched power_abort 2 0", "sched expect_status 2 0 4", "sched expect_tiles 2 0 0",
+                "sched expect_status 1 0 0", "sched expect_status 1 1 0", "sched expect_status 3 0 0"]
+
+    def error_reported_once(trigger, delay):
+        return [f"after {trigger} {delay} expect PWR_FAILED 0xf 0x8",
+                f"after {trigger} {delay + 40} expect ERR_STATUS 0x1f 0x10",
+                f"after {trigger} {delay + 80} reg ERR_STATUS 0x10",
+                f"after {trigger} {delay + 120} expect ERR_STATUS 0x1f 0x0"] + \
+               [f"defer_doorbell {ctx} {trigger} {delay + 200}" for ctx in (1, 2, 3)]
+
+    # stuck low on power-up: the full-shape job that asked for the quadrant is retired without a tile
+    contexts = [context(0, [gemm(64, 64, 128, EOJ_IRQ)])] + after
+    prologue = ["reg PWR_TIMEOUT 0x40",
+                f"after dispatch 0 1 300 q_read_during deny {id_read} 4",
+                "after dispatch 0 1 500 expect PWR_FAILED 0xf 0x0",
+                "sched power_abort 0 0", "sched expect_status 0 0 4", "sched expect_tiles 0 0 0"]
+    prologue += error_reported_once("record 0 1", 20) + settings
+    prologue += [f"after record 3 1 300 q_read_during deny {failed_read} 4"]
+    out.append(case("pwr_stuck_low_power_up", 310, contexts, prologue=prologue, err_enable=0x1F,
+                    err_care=0x1F, pwr_stuck=[["rise", 3, 1]],
+                    aborts=[{"ctx": 0, "index": 0, "status": "quadrant_failed"},
+                            {"ctx": 2, "index": 0, "status": "quadrant_failed"}],
+                    max_cycles=100000))
+
+    # stuck high on power-down after a full-shape job: the request waits for the power-down until the
+    # timeout, and the read offered meanwhile is held until the denial
+    contexts = [context(0, [gemm(64, 64, 128, EOJ_IRQ)])] + after
+    prologue = ["reg PWR_TIMEOUT 0x40",
+                f"after record 0 1 100 q_read_during deny {id_read} 8",
+                "sched expect_status 0 0 0"]
+    prologue += error_reported_once("record 0 1", 1600) + settings
+    prologue += [f"after record 3 1 300 q_read_during deny {failed_read} 4"]
+    out.append(case("pwr_stuck_high_power_down", 311, contexts, prologue=prologue, err_enable=0x1F,
+                    err_care=0x1F, pwr_stuck=[["fall", 3, 1]],
+                    aborts=[{"ctx": 2, "index": 0, "status": "quadrant_failed"}],
+                    max_cycles=100000))
     return out
 
 
@@ -845,7 +934,7 @@ def cases():
     return (periodic_cases() + preemption_cases() + scheduling_cases() + decision_cases() + power_cases()
             + abort_cases() + kchunk_preempt_cases() + semaphore_race_cases() + idle_powered_cases()
             + review_abort_cases() + standby_cases() + edf_arrival_cases() + correction_cases()
-            + pool_cases())
+            + pool_cases() + config_write_cases() + switch_failure_cases())
 
 
 def main():
