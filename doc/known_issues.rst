@@ -17,6 +17,10 @@ Failing tests
      - Standby loads are not connected and the next job waits for an idle sequencer, so preempting first tiles start 470 to 3,556 cycles after the running tile's end against 64 (see Missed targets). In ``review_c6_two_preemptors``, ``pool_third_preempts_second`` and ``pool_s1_standby_kept`` a preemption the case expects does not happen.
    * - ``review_e9_abort_standby``, ``review_e15_standby_dispatched``
      - ``irq_err`` is raised where the case expects no error. A job of the periodic context 5 is dispatched 3,100 to 23,000 cycles after its release decision, because the next job waits for an idle sequencer, and it starts its first tile after its deadline. ERR_STATUS[1] is then set as the specification requires, and the record has DEADLINE_MISS. Both cases expect the job to start in time.
+   * - ``cfg_doorbell_prio_fp_idle0``, ``cfg_doorbell_prio_rm_idle0``, ``cfg_doorbell_period_fp_idle0``, ``cfg_doorbell_period_rm_idle0``
+     - A PRIORITY or PERIOD write whose W handshake is 2 cycles before the W handshake of the same context's doorbell, the closest the register slave allows, delays the doorbell's decision to 5 cycles against 4 (see Configuration write before a doorbell). At 3 cycles the decision comes at the bound of 4 cycles, and at 4 and 5 cycles after 3 cycles, as without the write.
+   * - ``pwr_stuck_low_power_up``, ``pwr_stuck_high_power_down``
+     - This release has no power switch acknowledge timeout. PWR_TIMEOUT is not in its register map and answers SLVERR, a job that needs a quadrant whose switch never acknowledges waits for it without end, and a Q-channel request waits for a power-down that never completes (see Q-channel with a stuck switch).
    * - ``fmt_switch_ctx``
      - The gap between the last k-step of one GEMM and the first of the next is 319 to 718 cycles against 64, because a GEMM is dispatched only when the sequencer is idle and then waits for its own loads.
 

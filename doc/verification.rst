@@ -23,7 +23,7 @@ The testbench is plain SystemVerilog on Verilator, with modules and tasks and no
      - Sparse memory slave with read and write-response latency, random stalls on every channel, out-of-order return between IDs, interleaved read beats and SLVERR or DECERR on chosen address ranges. It checks the master's protocol.
    * - Power and Q-channel
      - ``dv/top/mar_tb_pwr.sv``
-     - Each ``pwr_ack`` follows its ``pwr_req`` after a delay drawn for every request between two settings, not aligned to the clock. It checks the device side of the Q-channel and the power switch handshake. ``qreq_n`` is driven by the testbench.
+     - Each ``pwr_ack`` follows its ``pwr_req`` after a delay drawn for every request between two settings, not aligned to the clock. A switch can be made to stop answering at a chosen power-up or power-down request of its quadrant, after which its acknowledge never changes again. It checks the device side of the Q-channel and the power switch handshake. ``qreq_n`` is driven by the testbench.
    * - Software driver
      - ``dv/top/mar_tb_driver.c``
      - Builds descriptors and programs contexts with the offsets and field macros of ``sw/mar_regs.h``, called through DPI-C.
@@ -102,10 +102,20 @@ For ``time`` the count is the time base value, as estimated by the testbench fro
      - The first ABORT write to the context must fall between two read beats of the descriptor's first-tile operand lines, so that a case cannot pass when its abort misses the loads it is written for.
    * - ``sched abort_in_record <ctx> <index>``
      - The first ABORT write to the context must fall between the AW handshake of the descriptor's record and its write response.
+   * - ``write_before_doorbell <ctx> <addr> <data> <idle>``
+     - Places a register write ahead of the next doorbell of the context. Both take the AXI4-Lite master together. The write is given with AW and W in one cycle, B is taken at once, and the doorbell's AW and W are given ``idle`` cycles after the write's B handshake. Both transfers must be taken at the first edge they are offered, or the case fails, so the distance between the two W handshakes is fixed by ``idle``. It is printed as ``write_before_doorbell ... w_to_w=<n>``.
+   * - ``sched named_at_doorbell <ctx>``
+     - A decision naming the context must come within 4 cycles of the W handshake of its placed doorbell.
+   * - ``q_read_during <accept|deny|either> <addr> <mask> <value> <delay>``
+     - Drives ``qreq_n`` low with the AXI4-Lite master idle, and offers a read ``delay`` cycles later while the request waits. The read must not be taken before the answer, and must end within 8 cycles of it. Its data is compared under the mask. Only a denial can meet the 8 cycles.
+   * - ``sched power_abort <ctx> <index>``
+     - The descriptor may be retired as SW_ABORT without an ABORT write, because its shape needs a failed quadrant.
 
 Two further keys of a case feed the model.
-``aborts`` lists the descriptors that the stimulus aborts, each as a context, an index and ``sw`` or ``budget``.
+``aborts`` lists the descriptors that the stimulus aborts, each as a context, an index and ``sw``, ``budget`` or ``quadrant_failed``. A descriptor given as ``quadrant_failed`` is retired as SW_ABORT with its output left unwritten, because it starts no tile.
 ``sem_writes`` gives semaphore values that the prologue writes, which the model applies after the rings have run as far as they can, so that blocked waiters then complete.
+``pwr_stuck`` lists broken switches, each as ``rise`` or ``fall``, a quadrant and the number of that quadrant's requests in that direction at which its switch stops answering (1 is the first).
+``err_clear`` is the value written to ERR_STATUS after the final checks (``0xf`` by default).
 ``late_doorbell`` of a context gives a descriptor index and an event. The descriptors before that index are rung as usual, and the rest by a second doorbell that is held until the event, as with ``defer_doorbell``.
 
 Reference model
@@ -198,7 +208,7 @@ Checks
      - DEADLINE_MISS in each record matches the record's time stamp against the job's held deadline, wherever the time base estimate decides it.
    * - Quadrants
      - testbench and power model
-     - No k-step enters while a quadrant of its descriptor's shape is not both requested and acknowledged. A dispatched descriptor's shape applies from its first ``tile_start``, because the k-steps of a tile the previous job started still enter after the dispatch. ``pwr_req`` changes only after ``pwr_ack`` has followed its last change.
+     - No k-step enters while a quadrant of its descriptor's shape is not both requested and acknowledged. A dispatched descriptor's shape applies from its first ``tile_start``, because the k-steps of a tile the previous job started still enter after the dispatch. ``pwr_req`` changes only after ``pwr_ack`` has followed its last change. The one exception is a broken switch that never acknowledged a power-up, whose ``pwr_req`` must fall exactly 16 x LIMIT cycles after it rose, with LIMIT from the last PWR_TIMEOUT write (0x400 after reset).
    * - Q-channel
      - testbench and power model
      - The device answers only a request, never with accept and deny together, and leaves an answer only after ``qreq_n`` rises. It never accepts while an AXI4-Lite transaction is open or a job has been pending for 3 cycles. While stopped, no AXI4 valid is high, no k-step enters, and after an accept every quadrant is off by the end of the stopped time.
@@ -585,6 +595,12 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
    * - ``decision_32ctx_doorbells_*``, ``decision_32ctx_releases_*``, ``decision_32ctx_both_*``
      - For each discipline, 32 doorbells back to back with distinct keys, 32 periodic releases due on one tick of 16,384 cycles, and 16 releases with 16 doorbells on the same tick.
      - Decision within 4 cycles of every doorbell and release.
+   * - ``cfg_doorbell_<write>_<discipline>_idle<n>`` for write ``prio`` and ``period``, discipline ``fp`` and ``rm``, and n from 0 to 3
+     - Context 0 runs a 64 x 32 x 1,024 GEMM of two tiles while contexts 1 to 30 wait behind it with worse keys. 300 cycles into the first tile, context 31 gets a PRIORITY or PERIOD write and then its doorbell, n idle bus cycles after the write's B handshake. The write either makes context 31 the best context under the discipline in force or changes its other key while it is already the best.
+     - Decision within 4 cycles of the doorbell, naming context 31, with every context active, and one preemption of context 0 that is resumed.
+   * - ``cfg_doorbell_switch_fp_to_rm_idle<n>``, ``cfg_doorbell_switch_rm_to_fp_idle<n>``
+     - The same, with a DISCIPLINE write in place of the key write. Context 31 is the worst context under the old discipline and the best under the new one.
+     - As above.
    * - ``q_accept_power_down_wake``
      - ``qreq_n`` falls 300 cycles after a job, stays stopped for 3,000 cycles, and a second job is rung 6,000 cycles after the first.
      - Accept when idle, quadrants off while stopped, the job after the wake-up is bit-exact.
@@ -597,6 +613,12 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
    * - ``power_shape_sequence``
      - Nine GEMMs alternating full, half and quarter shape in both directions, with switch delays up to 400 ns. The quarter-to-full steps request power while the quarter job drains.
      - Quadrants powered for every k-step, bit-exact results.
+   * - ``pwr_stuck_low_power_up``
+     - PWR_TIMEOUT of 0x40 (1,024 cycles). The switch of Q3 never acknowledges its first power-up, which a full-shape job asks for. During the stall a Q-channel request with a read of ID offered 4 cycles after ``qreq_n`` falls, and a read of PWR_FAILED. After the failure, PWR_FAILED and ERR_STATUS are read, ERR_STATUS[4] is cleared and read again. Then a half-shape and a quarter-shape job, a full-shape job and another half-shape job are rung, and a last request with a read of PWR_FAILED follows.
+     - The requests are denied and the reads end within 8 cycles of the denial. ``pwr_req[3]`` falls exactly at the timeout. PWR_FAILED reads 0x8 and ERR_STATUS[4] is set once and stays clear after it is cleared. Both full-shape jobs are retired as SW_ABORT without a tile and without output, and the other jobs are bit-exact.
+   * - ``pwr_stuck_high_power_down``
+     - The same timeout and jobs, with the switch of Q3 never acknowledging its first power-down, after a full-shape job that completes. The request comes 100 cycles after that job's record and its read of ID 8 cycles later, while the engine waits for the power-down.
+     - The request is denied at the timeout and its read is then taken and ends within 8 cycles. The rest as above, with the first job bit-exact.
    * - ``idle_after_jobs``, ``idle_check_sees_activity``
      - A 10,000-cycle window starting 600 cycles after the last record, with no further doorbell, and a 100-cycle window inside a tile of 256 k-steps.
      - No toggle in the array and post-processing while idle, and the check flags a running job.
@@ -1014,6 +1036,8 @@ The W handshake of ``abort_at_dispatch`` can be placed at ``trace.dispatch_valid
 The count that a job saves at a suspension ends at the preemptor's first tile start, which the specification does not bound, so ``review_e6_overrun_at_resume`` places its budget 1,440 cycles or more inside the resumed tile and the overrun at the exact cycle of a resumption is not reached.
 A quadrant that is idle while work is pending is reset and powered down after 4,096 cycles, so no 10,000-cycle window can lie wholly in the powered idle state, and the idle cases check that state for 2,500 cycles and the state after the power-down for 10,000.
 The release decision bound is checked against the latest cycle at which the release can have come due, which the time base estimate places within about 10 cycles.
+The register slave takes one transaction at a time, so the W handshakes of a key write and of the doorbell after it are at least 2 cycles apart, and the ``cfg_doorbell_*`` cases cover distances of 2 to 5 cycles. A write in the same cycle as the doorbell or one cycle before it cannot be made at the ports.
+The stuck switch cases leave quadrant 3 failed to the end. A second failure after PWR_FAILED is cleared, a PWR_TIMEOUT write during a wait, a failure of another quadrant, the cycle at which ``irq_err`` rises and an ABORT write that meets a power abort are not covered at the top level.
 
 Planned cases
 -------------
