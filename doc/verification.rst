@@ -596,7 +596,7 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
      - For each discipline, 32 doorbells back to back with distinct keys, 32 periodic releases due on one tick of 16,384 cycles, and 16 releases with 16 doorbells on the same tick.
      - Decision within 4 cycles of every doorbell and release.
    * - ``cfg_doorbell_<write>_<discipline>_idle<n>`` for write ``prio`` and ``period``, discipline ``fp`` and ``rm``, and n from 0 to 3
-     - Context 0 runs a 64 x 32 x 1,024 GEMM of two tiles while contexts 1 to 30 wait behind it with worse keys. 300 cycles into the first tile, context 31 gets a PRIORITY or PERIOD write and then its doorbell, n idle bus cycles after the write's B handshake. The write either makes context 31 the best context under the discipline in force or changes its other key while it is already the best.
+     - Context 0 runs a 64 x 32 x 1,024 GEMM of two tiles while contexts 1 to 30 wait behind it with worse keys. 300 cycles into the first tile, context 31 gets a PRIORITY or PERIOD write and then its doorbell, n idle bus cycles after the write's B handshake, so that the two W handshakes are n + 2 cycles apart. The write either makes context 31 the best context under the discipline in force or changes its other key while it is already the best.
      - Decision within 4 cycles of the doorbell, naming context 31, with every context active, and one preemption of context 0 that is resumed.
    * - ``cfg_doorbell_switch_fp_to_rm_idle<n>``, ``cfg_doorbell_switch_rm_to_fp_idle<n>``
      - The same, with a DISCIPLINE write in place of the key write. Context 31 is the worst context under the old discipline and the best under the new one.
