@@ -18,6 +18,9 @@ module mar_tb_axi_mem
   // settings
   int unsigned                      read_latency = 1;
   int unsigned                      write_latency = 1;
+  // upper ends of a latency drawn per burst, unused while at or below the fixed value
+  int unsigned                      read_latency_max = 0;
+  int unsigned                      write_latency_max = 0;
   int unsigned                      backpressure = 0;
   bit                               reorder = 0;
   bit                               interleave = 0;
@@ -63,6 +66,10 @@ module mar_tb_axi_mem
       end
     end
     return AXI_RESP_OKAY;
+  endfunction
+
+  function automatic int unsigned draw_latency(int unsigned low, int unsigned high);
+    return high > low ? $urandom_range(high, low) : low;
   endfunction
 
   function automatic bit stalled();
@@ -143,7 +150,7 @@ module mar_tb_axi_mem
       writes[0].beat++;
       if (writes[0].beat > writes[0].len) begin
         burst_t done = writes.pop_front();
-        done.due = cycle + write_latency;
+        done.due = cycle + draw_latency(write_latency, write_latency_max);
         responses.push_back(done);
       end
     end
@@ -205,7 +212,7 @@ module mar_tb_axi_mem
         burst.addr = addr_t'(req.ar.addr);
         burst.len  = int'(req.ar.len);
         burst.beat = 0;
-        burst.due  = cycle + read_latency;
+        burst.due  = cycle + draw_latency(read_latency, read_latency_max);
         burst.resp = error_resp(burst.addr, ((burst.addr >> 5) + burst.len + 1) << 5, 1'b1);
         reads.push_back(burst);
       end

@@ -25,7 +25,8 @@ enum {
   OP_Q_HELD_READ = 14,
   OP_IDLE = 15,
   OP_SAMPLE = 16,
-  OP_ABORT_AT_DISPATCH = 17
+  OP_ABORT_AT_DISPATCH = 17,
+  OP_DUMP_MEM = 18
 };
 
 /* events that release a deferred operation */
@@ -80,6 +81,8 @@ static const reg_name_t global_regs[] = {
     {"PERF_MAC_LO", MAR_REG_PERF_MAC_LO},
     {"PERF_MAC_HI", MAR_REG_PERF_MAC_HI},
     {"ERR_CAPTURE", MAR_REG_ERR_CAPTURE},
+    {"ERR_ADDR_LO", MAR_REG_ERR_ADDR_LO},
+    {"ERR_ADDR_HI", MAR_REG_ERR_ADDR_HI},
     {NULL, 0}};
 
 static const reg_name_t context_regs[] = {
@@ -318,6 +321,13 @@ static void parse_line(char *text) {
              lookup(context_regs, name, &offset)) {
     /* the value goes to the trace, where the discipline model checks it */
     push(OP_SAMPLE, MAR_CTX(ctx, offset), 0, 0, ctx);
+  } else if (strcmp(word, "sample") == 0 && sscanf(text, "%63s", name) == 1 &&
+             lookup(global_regs, name, &offset)) {
+    push(OP_SAMPLE, offset, 0, 0, 0);
+  } else if (strcmp(word, "sample_sem") == 0 && sscanf(text, "%u", &index) == 1) {
+    push(OP_SAMPLE, MAR_REG_SEM(index), 0, 0, 0);
+  } else if (strcmp(word, "dump_mem") == 0) {
+    push(OP_DUMP_MEM, 0, 0, 0, 0);
   } else if (strcmp(word, "abort") == 0 && sscanf(text, "%u", &ctx) == 1) {
     push(OP_WRITE, MAR_CTX(ctx, MAR_CTX_ABORT), 1u, 0, 0);
   } else if (strcmp(word, "abort_at_dispatch") == 0 &&

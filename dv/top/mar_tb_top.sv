@@ -24,6 +24,7 @@ module mar_tb_top;
   localparam int OpIdle = 15;
   localparam int OpSample = 16;
   localparam int OpAbortAtDispatch = 17;
+  localparam int OpDumpMem = 18;
 
   // trigger events, in the driver's order
   localparam int EvCycle = 0;
@@ -121,6 +122,8 @@ module mar_tb_top;
   longint unsigned max_cycles = 200000;
   longint unsigned util_macs = 0;
   bit              err_expected = 0;
+  // largest delay in cycles before RREADY or BREADY of an AXI4-Lite access, 0 for none
+  int unsigned     axil_stall = 0;
   int              failures = 0;
   int              trace_fd;
   string           waiting = "";
@@ -535,6 +538,7 @@ module mar_tb_top;
         if (order == 2 && !aw_done) axil_req.aw_valid <= 1'b1;
       end
     end
+    if (axil_stall != 0) repeat ($urandom_range(axil_stall)) @(posedge clk);
     axil_req.b_ready <= 1'b1;
     do @(posedge clk); while (!(axil_req.b_ready && axil_rsp.b_valid));
     resp = axil_rsp.b_resp;
@@ -560,6 +564,10 @@ module mar_tb_top;
     ar_cycle = u_mem.cycle;
     axil_open = 1'b1;
     axil_req.ar_valid <= 1'b0;
+    if (axil_stall != 0) begin
+      @(posedge clk);
+      repeat ($urandom_range(axil_stall)) @(posedge clk);
+    end
     axil_req.r_ready  <= 1'b1;
     do @(posedge clk); while (!(axil_req.r_ready && axil_rsp.r_valid));
     data = axil_rsp.r.data;
@@ -706,6 +714,18 @@ module mar_tb_top;
     else $display("memory test=%s lines=%0d match", name, lines);
   endtask
 
+  // every line the engine wrote, with its final data and the bytes written, for a check
+  // made after the run
+  task automatic dump_memory();
+    int fd = $fopen({case_dir, "/memdump.hex"}, "w");
+    if (fd == 0) begin
+      fail("cannot open memdump.hex");
+      return;
+    end
+    foreach (u_mem.written[l]) $fdisplay(fd, "%h %h %h", l, u_mem.line_read(l), u_mem.written[l]);
+    $fclose(fd);
+  endtask
+
   task automatic read_config();
     int fd = $fopen({case_dir, "/tb.cfg"}, "r");
     string key;
@@ -725,6 +745,9 @@ module mar_tb_top;
         "reorder": u_mem.reorder = value != 0;
         "interleave": u_mem.interleave = value != 0;
         "util_macs": util_macs = value;
+        "read_latency_max": u_mem.read_latency_max = int'(value);
+        "write_latency_max": u_mem.write_latency_max = int'(value);
+        "axil_stall": axil_stall = int'(value);
         "err_expected": err_expected = value != 0;
         "pwr_delay_ps": u_pwr.max_delay_ps = int'(value);
         "pwr_min_delay_ps": u_pwr.min_delay_ps = int'(value);
@@ -1033,6 +1056,7 @@ module mar_tb_top;
       end
       OpWait: repeat (data) @(posedge clk);
       OpCheckMem: check_memory();
+      OpDumpMem: dump_memory();
       OpCheckIrq: begin
         @(posedge clk);
         if (irq !== addr[IrqGroups-1:0])
