@@ -276,14 +276,19 @@ def expand(case, out_dir):
             f"period={context.period} deadline={context.deadline} budget={context.budget} "
             f"window_first={context.window[0]} window_lines={context.window[1]} control={context.control}")
 
+    observe = case.get("observe", False)
+    if observe:
+        for context, _ in contexts:
+            context.budget = 0
+
     # batches of at most one ring of descriptors per context
     batches = {}
     for context, descs in contexts:
         slots = 1 << context.ring_log2
         batches[context.ctx] = [descs[i:i + slots] for i in range(0, len(descs), slots)]
-    checks = []
     late_doorbells = {spec["ctx"]: (spec["late_doorbell"]["from"], spec["late_doorbell"]["trigger"])
                       for spec in case["contexts"] if "late_doorbell" in spec}
+    doorbell_at = {spec["ctx"]: spec["doorbell_at"] for spec in case["contexts"] if "doorbell_at" in spec}
     depth = max((len(b) for b in batches.values()), default=0)
     for batch in range(depth):
         ringing = []
@@ -303,6 +308,9 @@ def expand(case, out_dir):
                 program.append(f"desc {context.ctx} {index} {c_line(d)}")
             ringing.append((context, start, start + len(parts[batch])))
         for context, start, producer in ringing:
+            # the first doorbell of a context can be held for a number of cycles
+            if batch == 0 and context.ctx in doorbell_at:
+                program.append(f"defer_doorbell {context.ctx} cycle any 0 {doorbell_at[context.ctx]}")
             # descriptors from a given index on can be rung by a doorbell of their own, held until a trigger
             late = late_doorbells.get(context.ctx)
             if late is not None and start < late[0] < producer:
@@ -319,8 +327,65 @@ def expand(case, out_dir):
         engine.sems[int(s)] = value & mm.MASK32
     engine.run()
 
-    for context, descs in contexts:
-        program.append(f"poll_consumer {context.ctx} {context.consumer}")
+    polls = [f"poll_consumer {context.ctx} {context.consumer}" for context, _ in contexts]
+    if observe:
+        checks = observed_checks(case, contexts, engine, irq_enable)
+    else:
+        checks = fixed_checks(case, contexts, engine, irq_enable, err_enable)
+
+    if "reset_after" in case:
+        # the first run is either complete or still in traffic when the reset comes
+        first = program if case.get("reset_in_traffic", False) else program + polls
+        stim = first + [f"reset_mid {case['reset_after']}"] + program + polls + checks
+    else:
+        stim = program + polls + checks
+    stim = list(case.get("prologue", [])) + stim + list(case.get("epilogue", [])) + ["end"]
+
+    os.makedirs(out_dir, exist_ok=True)
+    with open(os.path.join(out_dir, "stim.txt"), "w") as f:
+        f.write("\n".join(stim) + "\n")
+    write_init(initial, os.path.join(out_dir, "init.hex"))
+    write_expect(initial, memory, engine, os.path.join(out_dir, "expect.hex"))
+    write_either(engine, os.path.join(out_dir, "either.hex"))
+    meta = {
+        "name": case["name"],
+        "max_cycles": case.get("max_cycles", 200000),
+        "memory": case.get("memory", {}),
+        "errors": errors,
+        "util_macs": case.get("util_macs", 0),
+        "sched_check": case.get("sched_check", False),
+        "discipline": DISCIPLINES[case.get("discipline", "fp")],
+        "contexts": {c.ctx: {"priority": c.priority, "period": c.period, "deadline": c.deadline,
+                             "control": c.control} for c, _ in contexts},
+        "prescaler": case.get("prescaler", 0),
+        "time": case.get("time", 0),
+        "max_tile_gap": case.get("max_tile_gap", 0),
+        "report_tile_gap": case.get("report_tile_gap", False),
+        "util_report": case.get("util_report", 0),
+        "gemm_tiles": gemm_tiles(contexts, engine),
+        "observe": observe,
+        "records": [[ctx, index, record & 0xFF] for ctx, index, record in engine.records],
+        "err_status": engine.err_status,
+        "capture": error_capture(engine),
+        "last_status": {c.ctx: c.last_status for c, _ in contexts if c.consumer},
+    }
+    with open(os.path.join(out_dir, "meta.json"), "w") as f:
+        json.dump(meta, f, indent=1)
+    settings = dict(DEFAULT_MEMORY, **case.get("memory", {}))
+    settings["max_cycles"] = meta["max_cycles"]
+    settings["util_macs"] = meta["util_macs"]
+    settings["err_expected"] = int(engine.err_status != 0 or case.get("err_care", 0xF) != 0xF)
+    with open(os.path.join(out_dir, "tb.cfg"), "w") as f:
+        for key, value in settings.items():
+            f.write(f"{key} {int(value)}\n")
+        for lo, hi, on_read, on_write, resp in errors:
+            f.write(f"error {lo} {hi} {int(on_read)} {int(on_write)} {resp}\n")
+    return meta
+
+
+def fixed_checks(case, contexts, engine, irq_enable, err_enable):
+    """Register, interrupt and memory checks of a case whose outcome the model knows."""
+    checks = []
     for context, descs in contexts:
         checks.append(f"expect_ctx {context.ctx} CONSUMER 0xffff 0x{context.consumer:x}")
         if context.consumer:
@@ -347,48 +412,42 @@ def expand(case, out_dir):
     checks.append("wait 8")
     checks.append("check_irq 0x0 0 1")
     checks.append("expect IRQ_STATUS 0xffffffff 0x0")
+    return checks
 
-    if "reset_after" in case:
-        stim = program + [f"reset_mid {case['reset_after']}"] + program + checks
-    else:
-        stim = program + checks
-    stim = list(case.get("prologue", [])) + stim + list(case.get("epilogue", [])) + ["end"]
 
-    os.makedirs(out_dir, exist_ok=True)
-    with open(os.path.join(out_dir, "stim.txt"), "w") as f:
-        f.write("\n".join(stim) + "\n")
-    write_init(initial, os.path.join(out_dir, "init.hex"))
-    write_expect(initial, memory, engine, os.path.join(out_dir, "expect.hex"))
-    write_either(engine, os.path.join(out_dir, "either.hex"))
-    meta = {
-        "name": case["name"],
-        "max_cycles": case.get("max_cycles", 200000),
-        "memory": case.get("memory", {}),
-        "errors": errors,
-        "util_macs": case.get("util_macs", 0),
-        "sched_check": case.get("sched_check", False),
-        "discipline": DISCIPLINES[case.get("discipline", "fp")],
-        "contexts": {c.ctx: {"priority": c.priority, "period": c.period, "deadline": c.deadline,
-                             "control": c.control} for c, _ in contexts},
-        "prescaler": case.get("prescaler", 0),
-        "time": case.get("time", 0),
-        "max_tile_gap": case.get("max_tile_gap", 0),
-        "report_tile_gap": case.get("report_tile_gap", False),
-        "util_report": case.get("util_report", 0),
-        "gemm_tiles": gemm_tiles(contexts, engine),
-    }
-    with open(os.path.join(out_dir, "meta.json"), "w") as f:
-        json.dump(meta, f, indent=1)
-    settings = dict(DEFAULT_MEMORY, **case.get("memory", {}))
-    settings["max_cycles"] = meta["max_cycles"]
-    settings["util_macs"] = meta["util_macs"]
-    settings["err_expected"] = int(engine.err_status != 0 or case.get("err_care", 0xF) != 0xF)
-    with open(os.path.join(out_dir, "tb.cfg"), "w") as f:
-        for key, value in settings.items():
-            f.write(f"{key} {int(value)}\n")
-        for lo, hi, on_read, on_write, resp in errors:
-            f.write(f"error {lo} {hi} {int(on_read)} {int(on_write)} {resp}\n")
-    return meta
+def observed_checks(case, contexts, engine, irq_enable):
+    """Checks of a case in which timing decides between permitted outcomes (aborts at random
+    cycles, budgets). What does not depend on the outcome is checked in the run, and the rest is
+    sampled and dumped for the check against the model after the run."""
+    checks = []
+    for context, descs in contexts:
+        checks.append(f"expect_ctx {context.ctx} CONSUMER 0xffff 0x{context.consumer:x}")
+        checks.append(f"expect_ctx {context.ctx} JOBS 0xffffffff 0x{context.jobs:x}")
+    checks.append(f"expect IRQ_STATUS 0xffffffff 0x{engine.irq_status:x}")
+    for s in sorted({int(s) for s in case.get("sems", {})} | case_sems(case)):
+        checks.append(f"expect_sem {s} 0xffffffff 0x{engine.sems[s]:x}")
+    groups = (mm.NUM_CTX + 7) // 8
+    irq_lines = sum(1 << g for g in range(groups) if ((engine.irq_status & irq_enable) >> (8 * g)) & 0xFF)
+    checks.append(f"check_irq 0x{irq_lines:x} 0 0")
+    # the discipline model refuses a context read within a few dozen cycles of its last change
+    checks.append("wait 64")
+    for context, descs in contexts:
+        checks.append(f"sample_ctx {context.ctx} STATUS")
+        checks.append(f"sample_ctx {context.ctx} RESUME")
+    for name in ("ERR_STATUS", "ERR_CAPTURE", "ERR_ADDR_HI", "STATUS"):
+        checks.append(f"sample {name}")
+    checks.append("dump_mem")
+    checks.append("reg IRQ_STATUS 0xffffffff")
+    checks.append("reg ERR_STATUS 0xf")
+    checks.append("wait 8")
+    checks.append("check_irq 0x0 0 1")
+    checks.append("expect IRQ_STATUS 0xffffffff 0x0")
+    # with nothing pending the engine accepts a Q-channel request once every quadrant is off
+    checks.append("qreq accept 64")
+    checks.append("expect STATUS 0x1 0x0")
+    for context, descs in contexts:
+        checks.append(f"expect_ctx {context.ctx} STATUS 0x73 0x0")
+    return checks
 
 
 def error_capture(engine):

@@ -227,7 +227,7 @@ def parse_stimulus(path):
     descriptors = {}
     rings = {}
     settings = {"standby": set(), "expect_status": {}, "preemptions": None, "samples": None, "idle_powered": None,
-                "expect_tiles": {}, "loads_in_flight": set(), "abort_in_record": set()}
+                "expect_tiles": {}, "loads_in_flight": set(), "abort_in_record": set(), "start_bound_report": False}
     if not os.path.exists(path):
         return descriptors, rings, settings
     with open(path) as f:
@@ -261,6 +261,8 @@ def parse_stimulus(path):
                     settings["loads_in_flight"].add((int(parts[2]), int(parts[3])))
                 elif parts[1] == "abort_in_record" and len(parts) == 4:
                     settings["abort_in_record"].add((int(parts[2]), int(parts[3])))
+                elif parts[1] == "start_bound" and parts[2] == "report":
+                    settings["start_bound_report"] = True
     return descriptors, rings, settings
 
 
@@ -451,7 +453,10 @@ class State:
                      and not self.released(c, cycle, True)}
         members = sorted(unknown - releasing)
         if len(members) > 4:
-            singles = [set(), set(members)]
+            # A context can be the best of some subset only if it is the best with no other uncertain
+            # context ready, so the empty set and each single context give every choice that all
+            # subsets give.
+            singles = [set(), set(members)] + [{c} for c in members]
         else:
             singles = [{c for i, c in enumerate(members) if mask >> i & 1} for mask in range(1 << len(members))]
         now = self.time.at(cycle)[1]
@@ -729,6 +734,8 @@ class Checker:
         standby = ctx in self.settings["standby"]
         self.summary.append(f"preempt ctx {ctx} descriptor {index} first_tile {cycle} tile_end {tile_end} "
                             f"gap_from_tile_end {from_tile} gap_from_last_condition {from_ready}")
+        if self.settings["start_bound_report"]:
+            return
         if standby and from_tile > PREEMPT_BOUND:
             self.problem(f"cycle {cycle}: ctx {ctx} first tile {from_tile} cycles after the running tile's end, "
                          f"above {PREEMPT_BOUND}")
@@ -748,6 +755,8 @@ class Checker:
         """A context register read while the model knows whether the context is suspended."""
         o = self.state.offsets
         ar_cycle, addr, value = int(parts[1]), int(parts[3]), int(parts[4])
+        if addr < o["MAR_CTX_BASE"]:
+            return
         ctx, offset = divmod(addr - o["MAR_CTX_BASE"], o["MAR_CTX_STRIDE"])
         self.samples += 1
         if self.changed.get(ctx, -SAMPLE_MARGIN) > ar_cycle - SAMPLE_MARGIN:
@@ -1037,7 +1046,11 @@ class Checker:
                 self.waiting_first = {}
                 self.stop_after = None
                 self.ended = {}
-                for table in (self.dispatched, self.issues, self.responses, self.producers):
+                # a reset in traffic leaves tiles of the first run that the second run starts again
+                self.last_tile_end = None
+                self.last_decision = {}
+                for table in (self.dispatched, self.issues, self.responses, self.producers, self.started,
+                              self.tile_starts, self.last_index, self.dispatches, self.abort_writes):
                     table.clear()
             elif kind == "write":
                 self.note_abort(cycle, int(parts[2]), int(parts[3]))

@@ -11,6 +11,7 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "model"))
 
 import mar_case  # noqa: E402
+import rand_check  # noqa: E402
 import sched_model  # noqa: E402
 
 MEASURE = re.compile(r"^(util|decision_latency|reset_probe|idle|qchannel) .*$", re.M)
@@ -198,6 +199,17 @@ def check_starts(starts, name):
     return lines, problems
 
 
+def start_range(starts, name, over):
+    """Minimum and maximum of the start measures of one case, for a case that only reports them."""
+    if not starts:
+        return f"start_bound test={name} starts=0"
+    tiles = [s["from_tile_end"] for s in starts]
+    ready = [s["from_last_condition"] for s in starts]
+    return (f"start_bound test={name} starts={len(starts)} from_tile_end_min={min(tiles)} "
+            f"from_tile_end_max={max(tiles)} from_last_condition_min={min(ready)} "
+            f"from_last_condition_max={max(ready)} above_bound={over} target=report")
+
+
 def start_summary(results, names):
     """Minimum and maximum of both start measures over the logs of the cases run."""
     figures = {}
@@ -259,7 +271,8 @@ def run_case(sim, case_path, out_root, timeout):
         reasons = [line for line in log.splitlines() if "Error" in line or "FAIL" in line or "mismatch" in line]
         return name, False, "; ".join(reasons[:4]) or f"exit code {result.returncode}", measures
     events = read_trace(os.path.join(out_dir, "trace.txt"))
-    found, start_problems = check_starts(job_starts(events, os.path.join(out_dir, "stim.txt")), name)
+    starts = job_starts(events, os.path.join(out_dir, "stim.txt"))
+    found, start_problems = check_starts(starts, name)
     measures = "\n".join(filter(None, [measures] + found))
     if meta.get("sched_check"):
         problems = sched_model.check_trace(os.path.join(out_dir, "trace.txt"), meta)
@@ -270,7 +283,15 @@ def run_case(sim, case_path, out_root, timeout):
             with open(summary) as f:
                 found = [line.strip() for line in f if line.startswith(("preempt", "idle"))]
             measures = "\n".join(filter(None, [measures] + found))
-    if start_problems:
+    if case.get("start_bound") == "report":
+        measures = "\n".join(filter(None, [measures, start_range(starts, name, len(start_problems))]))
+    if meta.get("observe"):
+        hits, problems = rand_check.check(case, out_dir, meta)
+        measures = "\n".join(filter(None, [measures, hits]))
+        if problems:
+            return name, False, "outcome: " + "; ".join(problems[:4]), measures
+    # a case may ask for the start bound to be measured only
+    if start_problems and not case.get("start_bound") == "report":
         return name, False, "start bound: " + "; ".join(start_problems[:4]), measures
     if meta.get("util_report"):
         macs = sum(mac for gemms in meta["gemm_tiles"].values() for _, mac in gemms)
