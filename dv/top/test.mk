@@ -47,3 +47,50 @@ test-model:
 
 TOP_TESTS += test-top
 UNIT_TESTS += test-model
+
+# Constrained-random cases are generated from a seed into the build folder. The seeds below run
+# in CI as case jobs of their own, and make regress runs SEEDS more outside CI.
+RAND_BUILD     := $(TOP_BUILD)/rand
+RAND_CI_SEEDS  := 1 2 3 4
+RAND_CI_CASES  := $(addprefix rand_,$(RAND_CI_SEEDS))
+RAND_SOURCES   := dv/model/gen_random.py dv/model/mar_case.py dv/model/mar_model.py
+SEEDS          ?= 200
+SEED_FIRST     ?= 1
+REGRESS_JOBS   ?= 3
+
+$(RAND_BUILD)/ci/rand_%.json: $(RAND_SOURCES)
+	@mkdir -p $(@D)
+	@$(PYTHON) dv/model/gen_random.py --seed $* --out $(@D)
+
+.PHONY: test-rand regress $(addprefix top-case-,$(RAND_CI_CASES))
+$(addprefix top-case-,$(RAND_CI_CASES)): top-case-rand_%: $(TOP_SIM) $(RAND_BUILD)/ci/rand_%.json
+	@mkdir -p $(TOP_RESULTS)
+	@start=$$(date +%s); \
+	$(PYTHON) dv/top/run_cases.py --sim $(TOP_SIM) --cases $(RAND_BUILD)/ci --out $(TOP_BUILD)/cases \
+	  --xfail dv/xfail.txt --jobs 1 rand_$* > $(TOP_RESULTS)/rand_$*.log 2>&1; \
+	grep -E '^(PASS|XPASS|XFAIL|FAIL) |^hits |^start_bound ' $(TOP_RESULTS)/rand_$*.log | grep -v '^[A-Z]* test-top '; \
+	echo "case rand_$* ran $$(( $$(date +%s) - start )) s"
+
+test-rand: $(addprefix top-case-,$(RAND_CI_CASES))
+	@failed=0; \
+	for name in $(RAND_CI_CASES); do \
+	  grep -q -E "^(PASS|XPASS|XFAIL) $$name( |:|$$)" $(TOP_RESULTS)/$$name.log || failed=$$((failed + 1)); \
+	done; \
+	echo "$$( [ $$failed -eq 0 ] && echo PASS || echo FAIL) test-rand seeds=$(words $(RAND_CI_CASES)) failed=$$failed"; \
+	[ $$failed -eq 0 ]
+
+# every failing seed is printed with its reason, and the per-seed histograms stay in the log
+regress: $(TOP_SIM)
+	@rm -rf $(RAND_BUILD)/regress
+	@mkdir -p $(RAND_BUILD)/regress
+	@$(PYTHON) dv/model/gen_random.py --first $(SEED_FIRST) --count $(SEEDS) --out $(RAND_BUILD)/regress/cases \
+	  > $(RAND_BUILD)/regress/stimulus.log
+	@$(PYTHON) dv/top/run_cases.py --sim $(TOP_SIM) --cases $(RAND_BUILD)/regress/cases \
+	  --out $(RAND_BUILD)/regress/out --xfail dv/xfail.txt --jobs $(REGRESS_JOBS) \
+	  > $(RAND_BUILD)/regress/run.log 2>&1; \
+	status=$$?; \
+	grep -E '^(FAIL|XFAIL|XPASS) rand_' $(RAND_BUILD)/regress/run.log; \
+	tail -1 $(RAND_BUILD)/regress/run.log | sed 's/test-top cases=/regress seeds=/'; \
+	exit $$status
+
+TOP_TESTS += test-rand
