@@ -102,11 +102,21 @@ For ``time`` the count is the time base value, as estimated by the testbench fro
      - The first ABORT write to the context must fall between two read beats of the descriptor's first-tile operand lines, so that a case cannot pass when its abort misses the loads it is written for.
    * - ``sched abort_in_record <ctx> <index>``
      - The first ABORT write to the context must fall between the AW handshake of the descriptor's record and its write response.
+   * - ``sample <register>``, ``sample_sem <s>``
+     - Reads a global register or a semaphore and writes the value to the trace.
+   * - ``dump_mem``
+     - Writes every line that the engine wrote to ``memdump.hex``, with its final data and the mask of the bytes written.
+   * - ``sched start_bound report``
+     - Preemption starts are written to ``sched.txt`` and do not fail the case.
 
 Two further keys of a case feed the model.
 ``aborts`` lists the descriptors that the stimulus aborts, each as a context, an index and ``sw`` or ``budget``.
 ``sem_writes`` gives semaphore values that the prologue writes, which the model applies after the rings have run as far as they can, so that blocked waiters then complete.
 ``late_doorbell`` of a context gives a descriptor index and an event. The descriptors before that index are rung as usual, and the rest by a second doorbell that is held until the event, as with ``defer_doorbell``.
+``doorbell_at`` of a context holds its first doorbell for the given number of cycles.
+``reset_in_traffic`` makes the reset of ``reset_after`` come while the first run of the rings is still in traffic, instead of after it has completed.
+``observe`` and ``start_bound`` are described under `Random regression`_.
+The memory settings of a case are ``read_latency``, ``write_latency``, ``backpressure`` (percent of cycles with a stall on each channel), ``reorder`` and ``interleave``, and also ``read_latency_max`` and ``write_latency_max``, which draw each burst's latency between the fixed value and the upper end, and ``axil_stall``, which holds RREADY and BREADY of the AXI4-Lite master back by up to that many cycles.
 
 Reference model
 ---------------
@@ -600,6 +610,100 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
    * - ``idle_after_jobs``, ``idle_check_sees_activity``
      - A 10,000-cycle window starting 600 cycles after the last record, with no further doorbell, and a 100-cycle window inside a tile of 256 k-steps.
      - No toggle in the array and post-processing while idle, and the check flags a running job.
+
+Random regression
+-----------------
+
+``dv/model/gen_random.py`` turns a seed into an ordinary case description, ``rand_<seed>.json``, written into the build folder and never into ``dv/tests/cases``.
+A seed fixes the whole case, so a failing seed is reproduced by generating it again.
+The generator prints one ``stimulus`` line per seed with counts of what the case contains, and ``run_cases.py`` prints a ``hits`` line with counts of what the run reached (statuses, dispatches, tiles, preemptions, resumptions, Q-channel answers), so that seeds can be chosen for breadth.
+
+Constraints
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Range
+   * - Contexts
+     - 1 to 32 with context numbers drawn at random, each enabled with its own window. The windows are disjoint, lie in random order with random gaps, and together fill at most the 8,192 lines of a scratchpad half. Each window holds at least 128 lines.
+   * - Context role
+     - Plain (60 %), aborted by software (20 %) or run with a budget (20 %). A context with a budget has one GEMM per job and no DMA error, and an aborted context has no SEM_SIGNAL and no DMA error.
+   * - Descriptors
+     - 1 to 6 per context before semaphores are placed, GEMM or NOP, with END_OF_JOB on 40 % and on the last, IRQ on 50 % and FENCE on 15 %. The ring holds all of them, and its size is up to four times that.
+   * - GEMM formats
+     - Integer pairs and FP8 pairs in about equal share, each output format the mode allows, and in 4 % of the GEMMs of plain contexts a pair that is not a mode, which is retired as DECODE_ERROR.
+   * - GEMM sizes
+     - M, N and K from 1 to 300, drawn log-uniformly, and K from 300 to 1,024 in 6 % of the GEMMs. Kc below K in 40 %, made even where an INT4 operand is stored K-contiguous. Mb and Nb from 1 to 4 in 25 %.
+   * - GEMM layout
+     - Shape, TRANS_A and TRANS_B uniform. Unaligned addresses in 50 %, padded strides in 50 %, random bytes between stored rows in 20 %.
+   * - Post-processing
+     - ReLU, bias, scale and clamp each in 25 % to 35 %, with clamp bounds in either order.
+   * - Operand data
+     - Uniform over all values, or sparse, extreme (integer), or normal, special, subnormal, large and positive (FP8).
+   * - DMA errors
+     - SLVERR or DECERR on the A, B or C range of 6 % of the GEMMs of plain contexts.
+   * - Semaphores
+     - Up to five semaphores, each with one signalling and one waiting context. Signals go only from a lower to a higher rank of a random order of the contexts, and the targets of a waiter rise in ring order up to the number of signals, so no cycle of waits can form.
+   * - Scheduling
+     - Discipline, PRESCALER (0 to 3), LEAD_TIME (0 to 3,000 ticks), PRIORITY (0 to 15) and PERIOD drawn at random. 30 % of the contexts are periodic, with periods that keep their jobs' releases within the seed's length. 40 % have a DEADLINE of 100 to 20,000 ticks and the rest none that a run reaches. A budget is 0.3 to 3 times the k-steps of the context's median GEMM, with OVERRUN_ABORT in 70 %.
+   * - Timed stimulus
+     - Half of the contexts ring their first doorbell after a random delay, and 30 % ring the rest of their ring with a second doorbell later. Each aborted context gets 1 to 3 ABORT writes, and every seed 0 to 3 DISCIPLINE writes and 0 to 2 Q-channel requests, all at random cycles.
+   * - Memory
+     - Read and write latency drawn per burst between a lower end of 20 to 120 cycles and an upper end of up to 400 cycles. Ready and valid stalls of 0 to 40 % on every AXI4 channel, read data reordered and interleaved or not, and RREADY and BREADY of the AXI4-Lite master held back by up to 6 cycles.
+   * - Reset
+     - 10 % of the seeds reset the engine at a random cycle while the first run of the rings is in traffic, and then run the rings again from the start. The testbench resets its memory model with the engine and reloads the initial image, because the specification abandons open AXI4 transactions at reset, so the second run starts from the initial memory and not from what the first run left. These seeds have no timed stimulus and no software abort.
+   * - Length
+     - A seed's GEMMs are drawn within an estimate of 8,000 to 30,000 cycles, and most seeds run for 10,000 to 50,000 cycles.
+
+Outcomes left to timing
+~~~~~~~~~~~~~~~~~~~~~~~
+
+For these the check accepts every outcome that the specification permits, takes the outcome that the run shows, and then checks everything that follows from it against the reference model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Permitted outcomes and what is checked
+   * - ABORT at a random cycle
+     - The descriptor that the abort rules of the interface specification (Budget and abort, and Concurrent requests on one resource) name for the cycle of the W handshake is retired as SW_ABORT, or the write is ignored where the rules say so. The discipline model checks each write and each SW_ABORT record against the rules. Each output byte of an aborted GEMM holds either its earlier value or its final value, and the rest of the job is SKIPPED.
+   * - Budget with OVERRUN_ABORT
+     - A GEMM of more than one tile may be retired as BUDGET_ABORT. It must be when its k-steps before its last tile alone pass the budget. A GEMM of one tile is never aborted.
+   * - ERR_STATUS[0]
+     - May be set wherever a context has a budget, and must be set when a job's k-steps alone pass its budget or a BUDGET_ABORT was seen.
+   * - ERR_STATUS[1] and DEADLINE_MISS
+     - ERR_STATUS[1] may be set only where some context has a deadline that a run can reach. DEADLINE_MISS is checked by the discipline model against the held deadline and the record's time stamp.
+   * - ERR_CAPTURE
+     - Checked only when the failures of a seed all belong to one context.
+   * - Q-channel request
+     - Accept or deny. The testbench fails an accept while a job is pending or an AXI4-Lite transaction is open, and checks that the quadrants are off while stopped.
+   * - Start bound
+     - Measured and reported as minimum and maximum per seed. A miss alone does not fail a seed.
+
+Checks
+~~~~~~
+
+Every seed runs with the discipline model and with the 4-cycle decision bound, and sets ``observe`` and ``start_bound: report`` in its case.
+After the rings have run, the testbench checks CONSUMER, JOBS, IRQ_STATUS, the semaphores and the ``irq`` lines, which do not depend on timing, reads STATUS and RESUME of every context and ERR_STATUS, ERR_CAPTURE and ERR_ADDR_HI into the trace, and writes every line the engine wrote to ``memdump.hex``.
+It then asks for a Q-channel stop, which must be accepted once every quadrant is off, and checks that STATUS.busy is clear and every context is idle with no resume point.
+``dv/model/rand_check.py`` then runs the model again with the aborts that the run shows and compares:
+
+* every descriptor has exactly one record, in ring order, with the status that the model gives;
+* STATUS[15:8] of each context is the status of its last record, and RESUME is not valid;
+* ERR_STATUS[3:2], ERR_CAPTURE and the valid bit of ERR_ADDR_HI;
+* every byte of memory that the model compares, and no byte written outside an output region or a record.
+
+Running
+~~~~~~~
+
+``make test`` runs the seeds of ``RAND_CI_SEEDS`` in ``dv/top/test.mk`` as case jobs of their own (``top-case-rand_<seed>``), and ``test-rand`` fails unless each has a PASS or XFAIL line.
+``make regress SEEDS=<n> SEED_FIRST=<s>`` generates seeds s to s+n-1, runs them three at a time and prints each failing seed with its reason.
+A seed that fails stays in use and is listed in ``dv/xfail.txt`` as ``rand_<seed>`` with its reason.
+
+These are not generated: errors on descriptor fetches and record writes, decode errors other than a pair of formats that is not a mode, writes of TIME_LO, PRIORITY, PERIOD, DEADLINE or CTRL while work is pending, disabled contexts with pending descriptors, rings refilled after they wrap, software aborts of contexts with a budget, a DMA error or a SEM_SIGNAL, and the small configuration.
+A reset is followed by a run from the initial memory, not from the state that the first run left.
 
 Cover points
 ------------

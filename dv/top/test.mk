@@ -51,7 +51,7 @@ UNIT_TESTS += test-model
 # Constrained-random cases are generated from a seed into the build folder. The seeds below run
 # in CI as case jobs of their own, and make regress runs SEEDS more outside CI.
 RAND_BUILD     := $(TOP_BUILD)/rand
-RAND_CI_SEEDS  := 1 2 3 4
+RAND_CI_SEEDS  := 10 11 112 113
 RAND_CI_CASES  := $(addprefix rand_,$(RAND_CI_SEEDS))
 RAND_SOURCES   := dv/model/gen_random.py dv/model/mar_case.py dv/model/mar_model.py
 SEEDS          ?= 200
