@@ -48,6 +48,7 @@ module mar_tb_top;
   localparam int PendingSettle = 3;
 
   localparam int unsigned DecisionTarget = 4;
+  localparam int unsigned DecisionHistory = 64;
 
   import "DPI-C" context function int mar_drv_init(input string path);
   import "DPI-C" function int unsigned mar_drv_offset(input string name);
@@ -151,6 +152,7 @@ module mar_tb_top;
   longint unsigned                 first_doorbell;
   longint unsigned                 last_record;
   longint unsigned                 latency_pending[          $];
+  longint unsigned                 decision_cycles[          $];
   longint unsigned                 latency_max;
   int unsigned                     latency_count;
   longint unsigned                 decisions;
@@ -258,11 +260,17 @@ module mar_tb_top;
     irq_allowed = '0;
     error_seen  = 1'b0;
     latency_pending.delete();
+    decision_cycles.delete();
     for (int c = 0; c < CFG.NUM_CTX; c++) deferred[c] = 1'b0;
     quads_now = '0;
     quads_next = '0;
     quads_switch = 1'b0;
     dispatch_cycle = 0;
+  endfunction
+
+  function automatic void note_latency(longint unsigned latency);
+    latency_count++;
+    if (latency > latency_max) latency_max = latency;
   endfunction
 
   function automatic int ctx_slot(int ctx);
@@ -374,13 +382,10 @@ module mar_tb_top;
     if (rst_n && trace.decision_valid) begin
       decisions++;
       count_event(EvDecision, trace.decision_none ? -1 : int'(trace.decision_ctx));
-      foreach (latency_pending[i]) begin
-        longint unsigned latency;
-        latency = u_mem.cycle - latency_pending[i];
-        latency_count++;
-        if (latency > latency_max) latency_max = latency;
-      end
+      foreach (latency_pending[i]) note_latency(u_mem.cycle - latency_pending[i]);
       latency_pending.delete();
+      decision_cycles.push_back(u_mem.cycle);
+      if (decision_cycles.size() > DecisionHistory) void'(decision_cycles.pop_front());
       if (trace.decision_none) $fdisplay(trace_fd, "decision %0d none", u_mem.cycle);
       else $fdisplay(trace_fd, "decision %0d %0d", u_mem.cycle, trace.decision_ctx);
     end
@@ -814,7 +819,15 @@ module mar_tb_top;
     count_event(EvDoorbell, int'(ctx));
     if (idle_open) idle_doorbells++;
     if (first_doorbell == 0) first_doorbell = w_cycle;
-    if (newly_ready) latency_pending.push_back(w_cycle);
+    // with BREADY held back, the decision may come before the write task returns
+    if (newly_ready) begin
+      longint unsigned decided = 0;
+      foreach (decision_cycles[i]) begin
+        if (decided == 0 && decision_cycles[i] > w_cycle) decided = decision_cycles[i];
+      end
+      if (decided != 0) note_latency(decided - w_cycle);
+      else latency_pending.push_back(w_cycle);
+    end
     $fdisplay(trace_fd, "doorbell %0d %0d %0d %0d", w_cycle, ctx, data[15:0], newly_ready);
   endtask
 
