@@ -539,6 +539,8 @@ class Checker:
         self.responses = {}
         self.producers = {}
         self.ended = {}
+        self.discipline_write = None
+        self.last_any_decision = -1
 
     def problem(self, text):
         self.problems.append(text)
@@ -576,8 +578,12 @@ class Checker:
         ready = s.ready(cycle)
         if ctx not in ready and ctx not in s.running:
             self.problem(f"cycle {cycle}: dispatch of ctx {ctx} that is not ready")
+        # a DISCIPLINE write takes effect at the next decision, so a dispatch that still follows a
+        # decision of the old discipline is not judged by the new one
+        current = self.discipline_write is None or self.discipline_write <= self.last_any_decision
         for other, since in s.ready_since.items():
-            if other != ctx and other not in s.open and cycle - since > STARVATION_CYCLES and ctx in ready:
+            if current and other != ctx and other not in s.open and cycle - since > STARVATION_CYCLES and \
+                    ctx in ready:
                 keys = {other: s.key(other), ctx: s.key(ctx)}
                 if Discipline.candidates(keys, s.discipline == DISC_EDF) == {other}:
                     self.problem(f"cycle {cycle}: dispatch of ctx {ctx} while better ctx {other} "
@@ -791,6 +797,7 @@ class Checker:
     def on_decision(self, cycle, parts):
         s = self.state
         self.decisions += 1
+        self.last_any_decision = cycle
         choice = None if parts[2] == "none" else int(parts[2])
         self.pending_decisions.append((cycle, choice, parts[2]))
         if choice is None:
@@ -1053,6 +1060,8 @@ class Checker:
                               self.tile_starts, self.last_index, self.dispatches, self.abort_writes):
                     table.clear()
             elif kind == "write":
+                if int(parts[2]) == self.state.offsets["MAR_REG_DISCIPLINE"]:
+                    self.discipline_write = cycle
                 self.note_abort(cycle, int(parts[2]), int(parts[3]))
                 s.write(cycle, int(parts[2]), int(parts[3]))
                 if int(parts[2]) in (self.state.offsets["MAR_REG_TIME_LO"], self.state.offsets["MAR_REG_PRESCALER"]):
