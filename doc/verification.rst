@@ -702,6 +702,23 @@ Running
 ``make regress SEEDS=<n> SEED_FIRST=<s>`` generates seeds s to s+n-1, runs them three at a time and prints each failing seed with its reason.
 A seed that fails stays in use and is listed in ``dv/xfail.txt`` as ``rand_<seed>`` with its reason.
 
+Results
+~~~~~~~
+
+On main's RTL of this release 46 seeds were run (1 to 20 and 100 to 125), at three jobs on a heavily loaded machine, in 8,745 to 43,920 cycles each.
+39 pass and 7 fail, and the failing seeds are listed in ``dv/xfail.txt``:
+
+* ``rand_101`` and ``rand_115``: the first record of a job queued behind a job that missed its deadline has DEADLINE_MISS, and the rest of that job does not.
+* ``rand_109`` and ``rand_114``: a GEMM that was dispatched but has started no tile is replaced by a context with an equal key.
+* ``rand_105``: a GEMM that was dispatched but had started no tile starts one after a decision for a context with a strictly earlier deadline.
+* ``rand_106``: after a BUDGET_ABORT of a periodic context nothing runs for 430 cycles, and the next decision names a context with a higher PRIORITY value while the periodic context's released job is ready.
+* ``rand_110``: a decision names no context while a context whose DMA_ERROR record has just been issued has a GEMM of its next job pending.
+
+Seven further seeds (``rand_7``, ``rand_8``, ``rand_9``, ``rand_108``, ``rand_111``, ``rand_116`` and ``rand_118``) failed only the decision bound in that run, from the testbench fault that is now corrected (a decision before BREADY was taken), and their traces give at most 3 cycles from each doorbell to its decision.
+They were not run again with the corrected testbench.
+The run reached 624 GEMMs (379 of them quarter shape, because a GEMM that does not fit its window or the seed's length after 60 draws is replaced by a small quarter-shape INT8 GEMM), 63 with K chunks, 619 dispatches, 1,092 tiles, 54 preempting first tiles and 48 resumptions, 41 SW_ABORT, 24 BUDGET_ABORT, 15 DMA_ERROR, 15 DECODE_ERROR and 37 SKIPPED records, 13 records with DEADLINE_MISS, 52 Q-channel denials and 5 accepts besides the one at the end of every seed, and 2 resets in traffic.
+Over the 30 seeds that reached the start check there were 304 changes of job between contexts, 113 to 10,982 cycles from the running tile's end and 1 to 34 cycles from the last of the job's conditions.
+
 These are not generated: errors on descriptor fetches and record writes, decode errors other than a pair of formats that is not a mode, writes of TIME_LO, PRIORITY, PERIOD, DEADLINE or CTRL while work is pending, disabled contexts with pending descriptors, rings refilled after they wrap, software aborts of contexts with a budget, a DMA error or a SEM_SIGNAL, and the small configuration.
 A reset is followed by a run from the initial memory, not from the state that the first run left.
 
