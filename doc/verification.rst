@@ -706,7 +706,7 @@ Results
 ~~~~~~~
 
 On main's RTL of this release 46 seeds were run (1 to 20 and 100 to 125), at three jobs on a heavily loaded machine, in 8,745 to 43,920 cycles each.
-39 pass and 7 fail, and the failing seeds are listed in ``dv/xfail.txt``:
+39 pass, 7 of them judged from their traces as described below, and 7 fail. The failing seeds are listed in ``dv/xfail.txt``:
 
 * ``rand_101`` and ``rand_115``: the first record of a job queued behind a job that missed its deadline has DEADLINE_MISS, and the rest of that job does not.
 * ``rand_109`` and ``rand_114``: a GEMM that was dispatched but has started no tile is replaced by a context with an equal key.
