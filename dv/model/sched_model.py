@@ -228,7 +228,7 @@ def parse_stimulus(path):
     rings = {}
     settings = {"standby": set(), "expect_status": {}, "preemptions": None, "samples": None, "idle_powered": None,
                 "expect_tiles": {}, "loads_in_flight": set(), "abort_in_record": set(), "named_at_doorbell": set(),
-                "power_abort": set()}
+                "power_abort": set(), "start_bound_report": False}
     if not os.path.exists(path):
         return descriptors, rings, settings
     with open(path) as f:
@@ -266,6 +266,8 @@ def parse_stimulus(path):
                     settings["loads_in_flight"].add((int(parts[2]), int(parts[3])))
                 elif parts[1] == "abort_in_record" and len(parts) == 4:
                     settings["abort_in_record"].add((int(parts[2]), int(parts[3])))
+                elif parts[1] == "start_bound" and parts[2] == "report":
+                    settings["start_bound_report"] = True
     return descriptors, rings, settings
 
 
@@ -456,7 +458,10 @@ class State:
                      and not self.released(c, cycle, True)}
         members = sorted(unknown - releasing)
         if len(members) > 4:
-            singles = [set(), set(members)]
+            # A context can be the best of some subset only if it is the best with no other uncertain
+            # context ready, so the empty set and each single context give every choice that all
+            # subsets give.
+            singles = [set(), set(members)] + [{c} for c in members]
         else:
             singles = [{c for i, c in enumerate(members) if mask >> i & 1} for mask in range(1 << len(members))]
         now = self.time.at(cycle)[1]
@@ -540,6 +545,8 @@ class Checker:
         self.producers = {}
         self.ended = {}
         self.placed_doorbells = []
+        self.discipline_write = None
+        self.last_any_decision = -1
 
     def problem(self, text):
         self.problems.append(text)
@@ -577,8 +584,12 @@ class Checker:
         ready = s.ready(cycle)
         if ctx not in ready and ctx not in s.running:
             self.problem(f"cycle {cycle}: dispatch of ctx {ctx} that is not ready")
+        # a DISCIPLINE write takes effect at the next decision, so a dispatch that still follows a
+        # decision of the old discipline is not judged by the new one
+        current = self.discipline_write is None or self.discipline_write <= self.last_any_decision
         for other, since in s.ready_since.items():
-            if other != ctx and other not in s.open and cycle - since > STARVATION_CYCLES and ctx in ready:
+            if current and other != ctx and other not in s.open and cycle - since > STARVATION_CYCLES and \
+                    ctx in ready:
                 keys = {other: s.key(other), ctx: s.key(ctx)}
                 if Discipline.candidates(keys, s.discipline == DISC_EDF) == {other}:
                     self.problem(f"cycle {cycle}: dispatch of ctx {ctx} while better ctx {other} "
@@ -735,6 +746,8 @@ class Checker:
         standby = ctx in self.settings["standby"]
         self.summary.append(f"preempt ctx {ctx} descriptor {index} first_tile {cycle} tile_end {tile_end} "
                             f"gap_from_tile_end {from_tile} gap_from_last_condition {from_ready}")
+        if self.settings["start_bound_report"]:
+            return
         if standby and from_tile > PREEMPT_BOUND:
             self.problem(f"cycle {cycle}: ctx {ctx} first tile {from_tile} cycles after the running tile's end, "
                          f"above {PREEMPT_BOUND}")
@@ -754,6 +767,8 @@ class Checker:
         """A context register read while the model knows whether the context is suspended."""
         o = self.state.offsets
         ar_cycle, addr, value = int(parts[1]), int(parts[3]), int(parts[4])
+        if addr < o["MAR_CTX_BASE"]:
+            return
         ctx, offset = divmod(addr - o["MAR_CTX_BASE"], o["MAR_CTX_STRIDE"])
         self.samples += 1
         if self.changed.get(ctx, -SAMPLE_MARGIN) > ar_cycle - SAMPLE_MARGIN:
@@ -788,6 +803,7 @@ class Checker:
     def on_decision(self, cycle, parts):
         s = self.state
         self.decisions += 1
+        self.last_any_decision = cycle
         choice = None if parts[2] == "none" else int(parts[2])
         self.pending_decisions.append((cycle, choice, parts[2]))
         if choice is None:
@@ -1063,9 +1079,15 @@ class Checker:
                 self.waiting_first = {}
                 self.stop_after = None
                 self.ended = {}
-                for table in (self.dispatched, self.issues, self.responses, self.producers):
+                # a reset in traffic leaves tiles of the first run that the second run starts again
+                self.last_tile_end = None
+                self.last_decision = {}
+                for table in (self.dispatched, self.issues, self.responses, self.producers, self.started,
+                              self.tile_starts, self.last_index, self.dispatches, self.abort_writes):
                     table.clear()
             elif kind == "write":
+                if int(parts[2]) == self.state.offsets["MAR_REG_DISCIPLINE"]:
+                    self.discipline_write = cycle
                 self.note_abort(cycle, int(parts[2]), int(parts[3]))
                 s.write(cycle, int(parts[2]), int(parts[3]))
                 if int(parts[2]) in (self.state.offsets["MAR_REG_TIME_LO"], self.state.offsets["MAR_REG_PRESCALER"]):

@@ -26,6 +26,7 @@ module mar_tb_top;
   localparam int OpAbortAtDispatch = 17;
   localparam int OpWriteBeforeDoorbell = 18;
   localparam int OpQReadDuring = 19;
+  localparam int OpDumpMem = 20;
 
   // trigger events, in the driver's order
   localparam int EvCycle = 0;
@@ -49,6 +50,7 @@ module mar_tb_top;
   localparam int PendingSettle = 3;
 
   localparam int unsigned DecisionTarget = 4;
+  localparam int unsigned DecisionHistory = 64;
 
   // acknowledge timeout register, in units of 16 cycles
   localparam logic [AXIL_ADDR_W-1:0] RegPwrTimeout = 12'h08c;
@@ -131,6 +133,8 @@ module mar_tb_top;
   longint unsigned max_cycles = 200000;
   longint unsigned util_macs = 0;
   bit              err_expected = 0;
+  // largest delay in cycles before RREADY or BREADY of an AXI4-Lite access, 0 for none
+  int unsigned     axil_stall = 0;
   int              failures = 0;
   int              trace_fd;
   string           waiting = "";
@@ -158,6 +162,7 @@ module mar_tb_top;
   longint unsigned                 first_doorbell;
   longint unsigned                 last_record;
   longint unsigned                 latency_pending[          $];
+  longint unsigned                 decision_cycles[          $];
   longint unsigned                 latency_max;
   int unsigned                     latency_count;
   longint unsigned                 decisions;
@@ -272,12 +277,18 @@ module mar_tb_top;
     irq_allowed = '0;
     error_seen  = 1'b0;
     latency_pending.delete();
+    decision_cycles.delete();
     for (int c = 0; c < CFG.NUM_CTX; c++) deferred[c] = 1'b0;
     for (int c = 0; c < CFG.NUM_CTX; c++) prewrite_armed[c] = 1'b0;
     quads_now = '0;
     quads_next = '0;
     quads_switch = 1'b0;
     dispatch_cycle = 0;
+  endfunction
+
+  function automatic void note_latency(longint unsigned latency);
+    latency_count++;
+    if (latency > latency_max) latency_max = latency;
   endfunction
 
   function automatic int ctx_slot(int ctx);
@@ -389,13 +400,10 @@ module mar_tb_top;
     if (rst_n && trace.decision_valid) begin
       decisions++;
       count_event(EvDecision, trace.decision_none ? -1 : int'(trace.decision_ctx));
-      foreach (latency_pending[i]) begin
-        longint unsigned latency;
-        latency = u_mem.cycle - latency_pending[i];
-        latency_count++;
-        if (latency > latency_max) latency_max = latency;
-      end
+      foreach (latency_pending[i]) note_latency(u_mem.cycle - latency_pending[i]);
       latency_pending.delete();
+      decision_cycles.push_back(u_mem.cycle);
+      if (decision_cycles.size() > DecisionHistory) void'(decision_cycles.pop_front());
       if (trace.decision_none) $fdisplay(trace_fd, "decision %0d none", u_mem.cycle);
       else $fdisplay(trace_fd, "decision %0d %0d", u_mem.cycle, trace.decision_ctx);
     end
@@ -555,6 +563,7 @@ module mar_tb_top;
         if (order == 2 && !aw_done) axil_req.aw_valid <= 1'b1;
       end
     end
+    if (axil_stall != 0) repeat ($urandom_range(axil_stall)) @(posedge clk);
     axil_req.b_ready <= 1'b1;
     do @(posedge clk); while (!(axil_req.b_ready && axil_rsp.b_valid));
     resp = axil_rsp.b_resp;
@@ -617,6 +626,10 @@ module mar_tb_top;
     ar_cycle = u_mem.cycle;
     axil_open = 1'b1;
     axil_req.ar_valid <= 1'b0;
+    if (axil_stall != 0) begin
+      @(posedge clk);
+      repeat ($urandom_range(axil_stall)) @(posedge clk);
+    end
     axil_req.r_ready  <= 1'b1;
     do @(posedge clk); while (!(axil_req.r_ready && axil_rsp.r_valid));
     data = axil_rsp.r.data;
@@ -764,6 +777,18 @@ module mar_tb_top;
     else $display("memory test=%s lines=%0d match", name, lines);
   endtask
 
+  // every line the engine wrote, with its final data and the bytes written, for a check
+  // made after the run
+  task automatic dump_memory();
+    int fd = $fopen({case_dir, "/memdump.hex"}, "w");
+    if (fd == 0) begin
+      fail("cannot open memdump.hex");
+      return;
+    end
+    foreach (u_mem.written[l]) $fdisplay(fd, "%h %h %h", l, u_mem.line_read(l), u_mem.written[l]);
+    $fclose(fd);
+  endtask
+
   task automatic read_config();
     int fd = $fopen({case_dir, "/tb.cfg"}, "r");
     string key;
@@ -783,6 +808,9 @@ module mar_tb_top;
         "reorder": u_mem.reorder = value != 0;
         "interleave": u_mem.interleave = value != 0;
         "util_macs": util_macs = value;
+        "read_latency_max": u_mem.read_latency_max = int'(value);
+        "write_latency_max": u_mem.write_latency_max = int'(value);
+        "axil_stall": axil_stall = int'(value);
         "err_expected": err_expected = value != 0;
         "pwr_delay_ps": u_pwr.max_delay_ps = int'(value);
         "pwr_min_delay_ps": u_pwr.min_delay_ps = int'(value);
@@ -861,7 +889,15 @@ module mar_tb_top;
     count_event(EvDoorbell, int'(ctx));
     if (idle_open) idle_doorbells++;
     if (first_doorbell == 0) first_doorbell = w_cycle;
-    if (newly_ready) latency_pending.push_back(w_cycle);
+    // with BREADY held back, the decision may come before the write task returns
+    if (newly_ready) begin
+      longint unsigned decided = 0;
+      foreach (decision_cycles[i]) begin
+        if (decided == 0 && decision_cycles[i] > w_cycle) decided = decision_cycles[i];
+      end
+      if (decided != 0) note_latency(decided - w_cycle);
+      else latency_pending.push_back(w_cycle);
+    end
     $fdisplay(trace_fd, "doorbell %0d %0d %0d %0d", w_cycle, ctx, data[15:0], newly_ready);
   endtask
 
@@ -1185,6 +1221,7 @@ module mar_tb_top;
       end
       OpWait: repeat (data) @(posedge clk);
       OpCheckMem: check_memory();
+      OpDumpMem: dump_memory();
       OpCheckIrq: begin
         @(posedge clk);
         if (irq !== addr[IrqGroups-1:0])
