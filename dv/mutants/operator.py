@@ -18,7 +18,7 @@ OPERATORS = [
     (r"!(?=[a-z(])", ""),
 ]
 
-TESTS = {"cell": "test-array"}
+TESTS = {"cell": "test-array", "seq_dual": "test-seq-dual"}
 
 # ids continue from the first argument, 1 for a new table
 first = int(sys.argv[1]) if len(sys.argv) > 1 else 1

@@ -39,10 +39,47 @@ def candidates(unit):
     return rows
 
 
+def shuffle_pick(pool, seed, count):
+    # the list goes on stdin, so the seed stream is a file of the repeated seed
+    source = os.path.join(ROOT, "build", "redraw_seed")
+    os.makedirs(os.path.dirname(source), exist_ok=True)
+    with open(source, "w") as f:
+        f.write((seed + "\n") * 4096)
+    return subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                          input="\n".join(pool) + "\n", capture_output=True, text=True,
+                          check=True).stdout.split("\n")[:count]
+
+
+# a unit whose RTL is new draws its share once, and the rows are appended
+def add_rows(unit, count, seed):
+    table_path = os.path.join(ROOT, "dv/mutants/mutants.tsv")
+    rows = run.load_table(table_path)
+    if any(row["unit"] == unit for row in rows):
+        sys.exit(f"{unit} already has rows; later draws only add rows for new units")
+    taken = {(row["file"], row["line"]) for row in rows}
+    pool = [c for c in candidates(unit) if tuple(c.split("\t")[1:]) not in taken]
+    if len(pool) < count:
+        sys.exit(f"{unit} has {len(pool)} candidate lines")
+    next_id = max(int(row["id"][1:]) for row in rows) + 1
+    picks = shuffle_pick(pool, f"{seed}-{unit}", count)
+    operated = subprocess.run([sys.executable, os.path.join(HERE, "operator.py"), str(next_id)],
+                              input="".join(f"control\t{pick}\n" for pick in picks),
+                              capture_output=True, text=True, cwd=ROOT, check=True).stdout
+    with open(table_path, "a") as f:
+        f.write(operated)
+    for line in operated.strip().split("\n"):
+        print("added " + " ".join(line.split("\t")[:5]))
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", default=os.environ.get("SEED", "20261220"))
+    parser.add_argument("--add-unit", default="", help="a unit whose first share of rows is drawn")
+    parser.add_argument("--count", type=int, default=0, help="rows to draw with --add-unit")
     args = parser.parse_args()
+    if args.add_unit:
+        return add_rows(args.add_unit, args.count, args.seed)
     table_path = os.path.join(ROOT, "dv/mutants/mutants.tsv")
     retired_path = os.path.join(ROOT, "dv/mutants/retired.tsv")
     outcome_path = os.path.join(ROOT, "dv/mutants/outcome.tsv")
