@@ -9,6 +9,7 @@ module mar_seq_issue
     input logic clk,
     input logic rst_n,
 
+    input logic enter,
     input logic start,
     input logic halt,
     input logic stop,
@@ -119,6 +120,7 @@ module mar_seq_issue
   ) u_walk (
       .clk            (clk),
       .rst_n          (rst_n),
+      .enter          (enter),
       .start          (start),
       .halt           (halt),
       .advance        (advance),

@@ -7,6 +7,8 @@ module mar_seq_walk
     input logic clk,
     input logic rst_n,
 
+    // a new job enters its setup
+    input logic                    enter,
     input logic                    start,
     input logic                    halt,
     input logic                    advance,
@@ -314,6 +316,9 @@ module mar_seq_walk
       walk_first_q <= 1'b0;
       skip_q <= 1'b0;
       out_fresh_q <= 1'b0;
+    end else if (enter) begin
+      // a job stopped before it passed its saved tile leaves the pass-over flag set
+      skip_q <= 1'b0;
     end else if (start) begin
       walk_first_q <= 1'b1;
       skip_q <= first.skip;
@@ -352,6 +357,7 @@ module mar_seq_walk
   assert property (@(posedge clk) disable iff (!rst_n)
       dispatch && out_fresh_q && last_kc |-> post.lane_load == lane_en);
   assert property (@(posedge clk) disable iff (!rst_n) dispatch && !last_kc |-> !post.lane_load);
+  assert property (@(posedge clk) disable iff (!rst_n) enter |-> !start);
   assert property (@(posedge clk) disable iff (!rst_n)
       skip_q |-> nblk == first.nblk && mblk == first.mblk && kc == first.kc);
 `endif
