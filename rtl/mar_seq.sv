@@ -28,6 +28,8 @@ module mar_seq
     output logic                       resume_wr_valid,
     output logic        [CTX_ID_W-1:0] resume_wr_ctx,
     output mar_resume_t                resume_wr,
+    // the resume point of a preempted job, once it has left the tile channel
+    output logic                       stop_resume_valid,
 
     // standby loads of a would-be preemptor: taken when idle, held until a matching job_valid
     // (accepted at once) or pre_drop (the loads in flight complete, then idle)
@@ -129,6 +131,8 @@ module mar_seq
   logic                              unstarted;
   logic                              suspend;
   logic                              resume_wr_valid_q;
+  logic                              stop_resume_q;
+  logic                              resume_capture;
   logic                              skipping;
 
   // strip loads
@@ -216,6 +220,11 @@ module mar_seq
   // a request once every tile has started finds no further tile, so the job completes
   assign suspend = stop_q && (!tiles_finished || unstarted) && !error_q && !abort_q;
 
+  // The resume point of a preempted job is taken when it leaves the tile channel, because its
+  // context can be chosen again long before its drain and stores end. A later abort or load
+  // error ends the job with a status that clears the point.
+  assign resume_capture = finish || (front_end && suspend);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= SEQ_IDLE;
@@ -231,8 +240,10 @@ module mar_seq
       abort_q <= 1'b0;
       abort_status_q <= ST_OK;
       resume_wr_valid_q <= 1'b0;
+      stop_resume_q <= 1'b0;
       flushed_q <= 1'b0;
     end else begin
+      stop_resume_q <= front_end && suspend;
       if (feed_flush_done) flushed_q <= 1'b1;
       done_valid_q <= 1'b0;
       resume_wr_valid_q <= 1'b0;
@@ -402,12 +413,13 @@ module mar_seq
   ) u_issue (
       .clk                  (clk),
       .rst_n                (rst_n),
+      .enter                (take_fresh || take_pre),
       .start                (start),
       .halt                 (halt),
       .stop                 (stop_q),
       .hold                 (standby_q),
       .withdraw             (withdraw),
-      .finish               (finish),
+      .finish               (resume_capture),
       .job                  (job_q),
       .constants            (constants),
       .first                (first),
@@ -537,6 +549,7 @@ module mar_seq
   assign tile_boundary = tile_valid && tile_ready;
 
   assign resume_wr_valid = resume_wr_valid_q;
+  assign stop_resume_valid = stop_resume_q;
   assign resume_wr_ctx = done_q.ctx;
 
 `ifndef SYNTHESIS
@@ -574,6 +587,7 @@ module mar_seq
   assert property (@(posedge clk) disable iff (!rst_n)
       halt |=> !(store_valid || vec_valid || load_valid));
   assert property (@(posedge clk) disable iff (!rst_n) resume_wr_valid |-> done_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) stop_resume_valid |-> !front && stop_q);
   assert property (@(posedge clk) disable iff (!rst_n) stop_q && !halt |=> !load_valid);
   assert property (@(posedge clk) disable iff (!rst_n) feed_flush_done |-> feed_flush_req);
   assert property (@(posedge clk) disable iff (!rst_n)

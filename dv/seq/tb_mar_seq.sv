@@ -111,6 +111,7 @@ module tb_mar_seq
   logic resume_wr_valid;
   logic [CTX_ID_W-1:0] resume_wr_ctx;
   mar_resume_t resume_wr;
+  logic stop_resume_valid;
   logic dma_cmd_valid;
   logic dma_cmd_ready;
   mar_dma_cmd_t dma_cmd;
@@ -161,6 +162,7 @@ module tb_mar_seq
       .resume_wr_valid(resume_wr_valid),
       .resume_wr_ctx  (resume_wr_ctx),
       .resume_wr      (resume_wr),
+      .stop_resume_valid(stop_resume_valid),
       .pre_valid      (pre_valid),
       .pre_ready      (pre_ready),
       .pre_job        (pre_job),
@@ -1096,6 +1098,8 @@ module tb_mar_seq
   // model clock edge
   int resume_writes;
   mar_resume_t last_resume;
+  bit stop_resume_seen;
+  mar_resume_t stop_resume;
   bit tile_was_valid;
   bit tile_was_taken;
   bit preempt_was;
@@ -1215,6 +1219,19 @@ module tb_mar_seq
         if (resume_wr_ctx != CTX_ID_W'(cur_ctx)) fail("resume write context");
       end
       if (done_valid && done.suspended && !resume_wr_valid) fail("suspended without a resume write");
+      // the point given when the job left the tile channel is the one of its done
+      if (stop_resume_valid) begin
+        if (front) fail("resume point before the tile channel was left");
+        stop_resume_seen = 1'b1;
+        stop_resume = resume_wr;
+      end
+      if (done_valid) begin
+        if (done.suspended && !stop_resume_seen) fail("suspended without a resume point at the stop");
+        if (done.suspended && stop_resume_seen && resume_wr != stop_resume) begin
+          fail("resume point changed after the stop");
+        end
+        stop_resume_seen = 1'b0;
+      end
       if (tile_valid && !tile_was_valid && stop_cycle >= 0 && cycle > stop_cycle + 1) begin
         fail("tile presented after the stop");
       end

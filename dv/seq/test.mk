@@ -4,15 +4,19 @@ SEQ_SRCS  := rtl/mar_pkg.sv rtl/mar_seq_pkg.sv rtl/mar_fifo.sv rtl/mar_seq_loop.
              rtl/mar_seq_issue.sv rtl/mar_seq_out.sv rtl/mar_seq_setup.sv rtl/mar_seq.sv \
              dv/seq/tb_mar_seq.sv
 
-# both instance numbers, since every tag carries the instance in its top bit, and the small array
-.PHONY: test-seq test-seq-inst0 test-seq-inst1 test-seq-small
-test-seq: test-seq-inst0 test-seq-inst1 test-seq-small
+# every instance number of the pool, since every tag carries the instance in its top bits, and the
+# small array
+.PHONY: test-seq test-seq-inst0 test-seq-inst1 test-seq-inst2 test-seq-small
+test-seq: test-seq-inst0 test-seq-inst1 test-seq-inst2 test-seq-small
 
 test-seq-inst0: $(SEQ_BUILD)/inst0/Vtb_mar_seq
 	$(SEQ_BUILD)/inst0/Vtb_mar_seq +verilator+rand+reset+2 +verilator+seed+11
 
 test-seq-inst1: $(SEQ_BUILD)/inst1/Vtb_mar_seq
 	$(SEQ_BUILD)/inst1/Vtb_mar_seq +verilator+rand+reset+2 +verilator+seed+12
+
+test-seq-inst2: $(SEQ_BUILD)/inst2/Vtb_mar_seq
+	$(SEQ_BUILD)/inst2/Vtb_mar_seq +verilator+rand+reset+2 +verilator+seed+14
 
 test-seq-small: $(SEQ_BUILD)/small/Vtb_mar_seq
 	$(SEQ_BUILD)/small/Vtb_mar_seq +verilator+rand+reset+2 +verilator+seed+13
