@@ -1,9 +1,3 @@
-// Tile sequencers. Two mar_seq instances share the tile, post and DMA channels, so that the next
-// job starts its tiles while the previous one drains, and the idle instance loads the first
-// strips of a standby job.
-//
-// This version holds one instance and behaves as a single sequencer: the next job is taken only
-// when it is idle, and no standby job is taken.
 module mar_seq_dual
   import mar_pkg::*;
 #(
@@ -14,17 +8,20 @@ module mar_seq_dual
     input logic rst_n,
 
     // jobs from mar_cmd
-    input  logic          job_valid,
-    output logic          job_ready,
-    input  mar_gemm_t     job,
-    output logic          done_valid,
-    output mar_job_done_t done,
-    // both instances idle, with no standby job held
-    output logic          idle,
+    input  logic                         job_valid,
+    output logic                         job_ready,
+    input  mar_gemm_t                    job,
+    output logic                         done_valid,
+    output mar_job_done_t                done,
+    // every instance idle, with no standby job held and no done owed
+    output logic                         idle,
     // no job holds the tile channel and an instance can take the next job
-    output logic          free,
+    output logic                         free,
     // the job that held the tile channel left it and starts no further tile
-    output logic          stop_valid,
+    output logic                         stop_valid,
+    // first tile start of a job
+    output logic                         start_valid,
+    output logic          [CTX_ID_W-1:0] start_ctx,
 
     // preemption of the job that holds the tile channel
     input  logic                       preempt_req,
@@ -41,11 +38,11 @@ module mar_seq_dual
     output mar_resume_t                resume_wr,
 
     // the scheduler's standby context, and whether it would preempt the running job
-    input  logic                standby_valid,
-    input  logic [CTX_ID_W-1:0] standby_ctx,
-    input  logic                standby_preempt,
+    input logic                standby_valid,
+    input logic [CTX_ID_W-1:0] standby_ctx,
+    input logic                standby_preempt,
 
-    // standby loads of a would-be preemptor
+    // standby job, whose first tile is loaded ahead
     input  logic      pre_valid,
     output logic      pre_ready,
     input  mar_gemm_t pre_job,
@@ -83,81 +80,456 @@ module mar_seq_dual
     input  logic [QUADS-1:0] quad_on
 );
 
-  logic                       seq_idle;
-  logic                       seq_front;
-  logic                       seq_pre_ready;
-  logic                       seq_pre_held;
-  logic        [CTX_ID_W-1:0] seq_pre_ctx;
-  logic                       seq_pre_loaded;
-  logic                       seq_abort;
-  mar_status_e                seq_abort_status;
+  localparam int unsigned Insts = SEQ_INSTS;
+  // every instance holds at most four tiles between start and post command
+  localparam int unsigned OrderDepth = 16;
+  localparam int unsigned OrderCountW = $clog2(OrderDepth + 1);
 
-  // an overrun once every tile has started lets the job complete
-  assign seq_abort = !seq_idle && (|(abort_pend & ~abort_budget)
-      || (seq_front && |(abort_pend & abort_budget)));
-  assign seq_abort_status = (seq_front && |(abort_pend & abort_budget)) ? ST_BUDGET_ABORT
-      : ST_SW_ABORT;
+  typedef logic [Insts-1:0] inst_mask_t;
 
-  mar_seq #(
-      .CFG (CFG),
-      .INST(mar_seq_inst_t'(0))
-  ) u_seq0 (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .job_valid         (job_valid),
-      .job_ready         (job_ready),
-      .job               (job),
-      .done_valid        (done_valid),
-      .done              (done),
-      .idle              (seq_idle),
-      .front             (seq_front),
-      .preempt_req       (preempt_req),
-      .abort_req         (seq_abort),
-      .abort_status      (seq_abort_status),
-      .tile_boundary     (tile_boundary),
-      .resume_wr_valid   (resume_wr_valid),
-      .resume_wr_ctx     (resume_wr_ctx),
-      .resume_wr         (resume_wr),
-      .pre_valid         (1'b0),
-      .pre_ready         (seq_pre_ready),
-      .pre_job           (pre_job),
-      .pre_drop          (1'b0),
-      .pre_held          (seq_pre_held),
-      .pre_ctx           (seq_pre_ctx),
-      .pre_loaded        (seq_pre_loaded),
-      .feed_flush_req    (feed_flush_req),
-      .feed_flush_done   (feed_flush_done),
-      .feed_flush_dropped(feed_flush_dropped),
-      .feed_start_valid  (feed_start_valid),
-      .feed_start_tag    (feed_start_tag),
-      .dma_cmd_valid     (dma_cmd_valid),
-      .dma_cmd_ready     (dma_cmd_ready),
-      .dma_cmd           (dma_cmd),
-      .dma_done_valid    (dma_done_valid),
-      .dma_done          (dma_done),
-      .tile_valid        (tile_valid),
-      .tile_ready        (tile_ready),
-      .tile              (tile),
-      .feed_done_valid   (feed_done_valid),
-      .feed_done_tag     (feed_done_tag),
-      .post_valid        (post_valid),
-      .post_ready        (post_ready),
-      .post_cmd          (post_cmd),
-      .post_done_valid   (post_done_valid),
-      .post_done_tag     (post_done_tag),
-      .quad_want         (quad_want),
-      .quad_on           (quad_on)
+  // per instance
+  inst_mask_t                      seq_job_valid;
+  inst_mask_t                      seq_job_ready;
+  inst_mask_t                      seq_done_valid;
+  mar_job_done_t                   seq_done          [Insts];
+  inst_mask_t                      seq_idle;
+  inst_mask_t                      seq_front;
+  inst_mask_t                      seq_preempt;
+  inst_mask_t                      seq_abort;
+  mar_status_e                     seq_abort_status  [Insts];
+  inst_mask_t                      seq_tile_boundary;
+  inst_mask_t                      seq_resume_valid;
+  inst_mask_t                      seq_stop_resume;
+  logic          [   CTX_ID_W-1:0] seq_resume_ctx    [Insts];
+  mar_resume_t                     seq_resume        [Insts];
+  inst_mask_t                      seq_pre_valid;
+  inst_mask_t                      seq_pre_ready;
+  inst_mask_t                      seq_pre_drop;
+  inst_mask_t                      seq_pre_held;
+  logic          [   CTX_ID_W-1:0] seq_ctx           [Insts];
+  inst_mask_t                      seq_pre_loaded;
+  inst_mask_t                      seq_flush_req;
+  inst_mask_t                      seq_flush_done;
+  inst_mask_t                      seq_start_valid;
+  inst_mask_t                      seq_dma_valid;
+  inst_mask_t                      seq_dma_ready;
+  mar_dma_cmd_t                    seq_dma_cmd       [Insts];
+  inst_mask_t                      seq_dma_done;
+  inst_mask_t                      seq_tile_valid;
+  inst_mask_t                      seq_tile_ready;
+  mar_tile_cmd_t                   seq_tile          [Insts];
+  inst_mask_t                      seq_feed_done;
+  inst_mask_t                      seq_post_valid;
+  inst_mask_t                      seq_post_ready;
+  mar_post_cmd_t                   seq_post_cmd      [Insts];
+  inst_mask_t                      seq_post_done;
+  logic          [      QUADS-1:0] seq_quad_want     [Insts];
+
+  // roles
+  inst_mask_t                      front_q;
+  inst_mask_t                      first_q;
+  inst_mask_t                      dropping_q;
+  inst_mask_t                      urgent_q;
+  inst_mask_t                      held;
+  inst_mask_t                      match;
+  inst_mask_t                      job_ctx_busy;
+  inst_mask_t                      pre_ctx_busy;
+  inst_mask_t                      job_pick;
+  inst_mask_t                      pre_pick;
+  inst_mask_t                      drop;
+  logic                            any_idle;
+  logic                            any_match;
+  logic                            pre_stale;
+
+  // instance numbers of tags
+  mar_seq_inst_t                   start_inst;
+  mar_seq_inst_t                   feed_done_inst;
+  mar_seq_inst_t                   post_done_inst;
+  mar_seq_inst_t                   dma_done_inst;
+
+  // post order
+  logic                            order_push_ready;
+  logic                            order_valid;
+  mar_seq_inst_t                   order_head;
+  logic          [OrderCountW-1:0] order_count;
+  logic                            post_send;
+
+  // DMA arbitration
+  inst_mask_t                      dma_urgent;
+  inst_mask_t                      dma_running;
+  inst_mask_t                      dma_plain;
+  inst_mask_t                      dma_pick;
+  inst_mask_t                      dma_grant;
+  inst_mask_t                      dma_grant_q;
+  inst_mask_t                      dma_last_q;
+  logic                            dma_lock_q;
+  logic                            dma_urgent_bit;
+  logic                            dma_urgent_q;
+
+  // dones
+  inst_mask_t                      owed_q;
+  mar_job_done_t                   owed_done_q       [Insts];
+  inst_mask_t                      owed_pick;
+
+  assign start_inst     = feed_start_tag[SEQ_INST_LSB+:SEQ_INST_W];
+  assign feed_done_inst = feed_done_tag[SEQ_INST_LSB+:SEQ_INST_W];
+  assign post_done_inst = post_done_tag[SEQ_INST_LSB+:SEQ_INST_W];
+  assign dma_done_inst  = dma_done.tag[SEQ_INST_LSB+:SEQ_INST_W];
+
+  function automatic logic ctx_bit(logic [NumCtx-1:0] vector, logic [CTX_ID_W-1:0] ctx);
+    logic bit_value;
+    bit_value = 1'b0;
+    for (int c = 0; c < NumCtx; c++) begin
+      if (ctx == CTX_ID_W'(c)) bit_value = vector[c];
+    end
+    return bit_value;
+  endfunction
+
+  function automatic inst_mask_t lowest(inst_mask_t mask);
+    return mask & ~(mask - 1'b1);
+  endfunction
+
+  // standby and job placement
+  always_comb begin
+    any_idle  = |seq_idle;
+    held      = seq_pre_held & ~dropping_q;
+    // a held standby that matches takes the job at once
+    match     = held & seq_job_ready;
+    any_match = |match;
+    for (int i = 0; i < Insts; i++) begin
+      job_ctx_busy[i] = !seq_idle[i] && !match[i] && (seq_ctx[i] == job.ctx);
+      pre_ctx_busy[i] = !seq_idle[i] && (seq_ctx[i] == pre_job.ctx);
+    end
+    // Within a context the next job waits until the previous one has its store responses,
+    // and a standby of the context that does not match is dropped first, because both load
+    // into the same window.
+    if (any_match) job_pick = match;
+    else if (|job_ctx_busy) job_pick = '0;
+    else job_pick = lowest(seq_idle);
+    seq_job_valid = {Insts{job_valid}} & job_pick;
+
+    for (int i = 0; i < Insts; i++) begin
+      drop[i] = held[i] && ((standby_valid && (standby_ctx != seq_ctx[i]))
+          || (ctx_abort_valid && (ctx_abort_ctx == seq_ctx[i]))
+          || (job_valid && !any_match && (job.ctx == seq_ctx[i]))
+          || (job_valid && !any_match && !any_idle && !urgent_q[i]));
+    end
+    seq_pre_drop = drop;
+
+    // An offer that is no longer the standby, or whose context has a job here, is taken and
+    // discarded, so that mar_cmd offers the head again once it is the standby. An offer whose
+    // context is still being dropped waits, since its loads and the dropped ones share a window.
+    pre_stale = (standby_valid && (standby_ctx != pre_job.ctx))
+        || (|(pre_ctx_busy & ~dropping_q))
+        || (job_valid && (job.ctx == pre_job.ctx))
+        || (ctx_abort_valid && (ctx_abort_ctx == pre_job.ctx));
+    // a job that waits keeps the idle instances
+    if (pre_stale || (|(pre_ctx_busy & dropping_q))
+        || (job_valid && !(|(seq_job_valid & seq_job_ready)))) begin
+      pre_pick = '0;
+    end else begin
+      pre_pick = lowest(seq_idle & ~job_pick);
+    end
+    seq_pre_valid = {Insts{pre_valid}} & pre_pick;
+  end
+
+  assign job_ready = |(seq_job_valid & seq_job_ready);
+  assign pre_ready = (pre_valid && pre_stale) || (|(seq_pre_valid & seq_pre_ready));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      front_q    <= '0;
+      first_q    <= '0;
+      dropping_q <= '0;
+      urgent_q   <= '0;
+    end else begin
+      front_q <= seq_front;
+      for (int i = 0; i < Insts; i++) begin
+        if (seq_job_valid[i] && seq_job_ready[i]) first_q[i] <= 1'b1;
+        else if (seq_start_valid[i] || seq_idle[i]) first_q[i] <= 1'b0;
+        if (seq_idle[i]) dropping_q[i] <= 1'b0;
+        else if (drop[i]) dropping_q[i] <= 1'b1;
+        // the would-be-preemptor flag follows the scheduler while it names the context
+        if (seq_pre_valid[i] && seq_pre_ready[i]) begin
+          urgent_q[i] <= standby_valid && standby_preempt && (standby_ctx == pre_job.ctx);
+        end else if (!seq_pre_held[i]) begin
+          urgent_q[i] <= 1'b0;
+        end else if (standby_valid && (standby_ctx == seq_ctx[i])) begin
+          urgent_q[i] <= standby_preempt;
+        end
+      end
+    end
+  end
+
+  // pool state
+  assign idle = (&seq_idle) && (owed_q == '0);
+  assign free = (seq_front == '0) && (front_q == '0) && (any_idle || (held != '0));
+  assign stop_valid = |(front_q & ~seq_front);
+  assign tile_boundary = |seq_tile_boundary;
+
+  always_comb begin
+    quad_want = '0;
+    for (int i = 0; i < Insts; i++) quad_want = quad_want | seq_quad_want[i];
+  end
+
+  // first tile start of each job
+  assign start_valid = feed_start_valid && first_q[start_inst];
+  assign start_ctx   = seq_ctx[start_inst];
+
+  // aborts go to the instance holding the context's job, and an overrun only to a job that
+  // still has a tile to start
+  always_comb begin
+    for (int i = 0; i < Insts; i++) begin
+      logic pend;
+      logic budget;
+      pend = ctx_bit(abort_pend, seq_ctx[i]);
+      budget = ctx_bit(abort_budget, seq_ctx[i]);
+      seq_preempt[i] = preempt_req && seq_front[i];
+      seq_abort[i] = !seq_idle[i] && pend && (!budget || seq_front[i]);
+      seq_abort_status[i] = (seq_front[i] && budget) ? ST_BUDGET_ABORT : ST_SW_ABORT;
+    end
+  end
+
+  // tile channel and feed progress
+  always_comb begin
+    tile_valid = 1'b0;
+    tile = seq_tile[0];
+    feed_flush_req = 1'b0;
+    for (int i = 0; i < Insts; i++) begin
+      if (seq_front[i]) begin
+        tile_valid = seq_tile_valid[i];
+        tile = seq_tile[i];
+      end
+      feed_flush_req = feed_flush_req || seq_flush_req[i];
+      seq_tile_ready[i] = tile_ready && seq_front[i];
+      seq_flush_done[i] = feed_flush_done && seq_flush_req[i];
+      seq_start_valid[i] = feed_start_valid && (start_inst == mar_seq_inst_t'(i));
+      seq_feed_done[i] = feed_done_valid && (feed_done_inst == mar_seq_inst_t'(i));
+      seq_post_done[i] = post_done_valid && (post_done_inst == mar_seq_inst_t'(i));
+      seq_dma_done[i] = dma_done_valid && (dma_done_inst == mar_seq_inst_t'(i));
+    end
+  end
+
+  // post commands in tile start order across instances
+  mar_fifo #(
+      .data_t(mar_seq_inst_t),
+      .DEPTH (OrderDepth)
+  ) u_order (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(feed_start_valid),
+      .push_ready(order_push_ready),
+      .push_data (start_inst),
+      .pop_valid (order_valid),
+      .pop_ready (post_send),
+      .pop_data  (order_head),
+      .count     (order_count)
   );
 
-  assign idle       = seq_idle;
-  assign free       = seq_idle;
-  assign stop_valid = done_valid;
-  assign pre_ready  = 1'b0;
+  always_comb begin
+    post_valid = 1'b0;
+    post_cmd   = seq_post_cmd[0];
+    for (int i = 0; i < Insts; i++) begin
+      if (order_head == mar_seq_inst_t'(i)) begin
+        post_valid = order_valid && seq_post_valid[i];
+        post_cmd   = seq_post_cmd[i];
+      end
+      seq_post_ready[i] = post_ready && order_valid && (order_head == mar_seq_inst_t'(i));
+    end
+  end
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_inputs;
-  assign unused_inputs = pre_valid || standby_valid || (|standby_ctx) || standby_preempt || ctx_abort_valid || (|ctx_abort_ctx)
-      || seq_pre_ready || seq_pre_held || (|seq_pre_ctx) || seq_pre_loaded;
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign post_send = post_valid && post_ready;
+
+  // DMA low port: loads of a would-be preemptor first, then the dispatched jobs in turn, and a
+  // plain standby only when no dispatched job has a command waiting. A granted command is held
+  // until the DMA takes it.
+  always_comb begin
+    dma_urgent  = seq_dma_valid & held & urgent_q;
+    dma_plain   = seq_dma_valid & seq_pre_held & ~dma_urgent;
+    dma_running = seq_dma_valid & ~seq_pre_held;
+    if (dma_urgent != '0) begin
+      dma_pick = lowest(dma_urgent);
+    end else if (dma_running != '0) begin
+      // turn by turn, starting above the last grant
+      dma_pick = lowest(dma_running & ~((dma_last_q << 1) - 1'b1));
+      if (dma_pick == '0) dma_pick = lowest(dma_running);
+    end else if ((seq_front & first_q) == '0) begin
+      dma_pick = lowest(dma_plain);
+    end else begin
+      dma_pick = '0;
+    end
+    dma_grant = dma_lock_q ? dma_grant_q : dma_pick;
+    dma_cmd_valid = |(dma_grant & seq_dma_valid);
+    dma_cmd = seq_dma_cmd[0];
+    dma_urgent_bit = 1'b0;
+    for (int i = 0; i < Insts; i++) begin
+      if (dma_grant[i]) begin
+        dma_cmd = seq_dma_cmd[i];
+        dma_urgent_bit = dma_urgent[i] && (seq_dma_cmd[i].op == DMA_LOAD);
+      end
+    end
+    // the flag of a waiting command stays as granted, although the standby can be dispatched
+    dma_cmd.urgent = dma_lock_q ? dma_urgent_q : dma_urgent_bit;
+    seq_dma_ready  = dma_grant & {Insts{dma_cmd_ready}};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dma_lock_q   <= 1'b0;
+      dma_grant_q  <= '0;
+      dma_last_q   <= '0;
+      dma_urgent_q <= 1'b0;
+    end else begin
+      dma_lock_q   <= dma_cmd_valid && !dma_cmd_ready;
+      dma_grant_q  <= dma_grant;
+      dma_urgent_q <= dma_cmd.urgent;
+      if (dma_cmd_valid && dma_cmd_ready && ((dma_grant & ~seq_pre_held) != '0)) begin
+        dma_last_q <= dma_grant;
+      end
+    end
+  end
+
+  // dones leave one per cycle, since mar_cmd takes one a cycle without a ready
+  always_comb begin
+    owed_pick = lowest(owed_q);
+    done_valid = (owed_q != '0);
+    done = owed_done_q[0];
+    for (int i = 0; i < Insts; i++) begin
+      if (owed_pick[i]) done = owed_done_q[i];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) owed_q <= '0;
+    else owed_q <= (owed_q & ~owed_pick) | seq_done_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < Insts; i++) begin
+      if (seq_done_valid[i]) owed_done_q[i] <= seq_done[i];
+    end
+  end
+
+  // the resume point is written when the preempted job leaves the tile channel
+  always_comb begin
+    resume_wr_valid = |seq_stop_resume;
+    resume_wr_ctx = seq_ctx[0];
+    resume_wr = seq_resume[0];
+    for (int i = 0; i < Insts; i++) begin
+      if (seq_stop_resume[i]) begin
+        resume_wr_ctx = seq_ctx[i];
+        resume_wr = seq_resume[i];
+      end
+    end
+  end
+
+  for (genvar i = 0; i < Insts; i++) begin : g_seq
+    // the resume point is written at the stop rather than at the done
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_outputs;
+    assign unused_outputs = seq_pre_loaded[i] || seq_resume_valid[i] || (|seq_resume_ctx[i]);
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    mar_seq #(
+        .CFG (CFG),
+        .INST(mar_seq_inst_t'(i))
+    ) u_seq (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .job_valid         (seq_job_valid[i]),
+        .job_ready         (seq_job_ready[i]),
+        .job               (job),
+        .done_valid        (seq_done_valid[i]),
+        .done              (seq_done[i]),
+        .idle              (seq_idle[i]),
+        .front             (seq_front[i]),
+        .preempt_req       (seq_preempt[i]),
+        .abort_req         (seq_abort[i]),
+        .abort_status      (seq_abort_status[i]),
+        .tile_boundary     (seq_tile_boundary[i]),
+        .resume_wr_valid   (seq_resume_valid[i]),
+        .resume_wr_ctx     (seq_resume_ctx[i]),
+        .resume_wr         (seq_resume[i]),
+        .stop_resume_valid (seq_stop_resume[i]),
+        .pre_valid         (seq_pre_valid[i]),
+        .pre_ready         (seq_pre_ready[i]),
+        .pre_job           (pre_job),
+        .pre_drop          (seq_pre_drop[i]),
+        .pre_held          (seq_pre_held[i]),
+        .pre_ctx           (seq_ctx[i]),
+        .pre_loaded        (seq_pre_loaded[i]),
+        .feed_flush_req    (seq_flush_req[i]),
+        .feed_flush_done   (seq_flush_done[i]),
+        .feed_flush_dropped(feed_flush_dropped),
+        .feed_start_valid  (seq_start_valid[i]),
+        .feed_start_tag    (feed_start_tag),
+        .dma_cmd_valid     (seq_dma_valid[i]),
+        .dma_cmd_ready     (seq_dma_ready[i]),
+        .dma_cmd           (seq_dma_cmd[i]),
+        .dma_done_valid    (seq_dma_done[i]),
+        .dma_done          (dma_done),
+        .tile_valid        (seq_tile_valid[i]),
+        .tile_ready        (seq_tile_ready[i]),
+        .tile              (seq_tile[i]),
+        .feed_done_valid   (seq_feed_done[i]),
+        .feed_done_tag     (feed_done_tag),
+        .post_valid        (seq_post_valid[i]),
+        .post_ready        (seq_post_ready[i]),
+        .post_cmd          (seq_post_cmd[i]),
+        .post_done_valid   (seq_post_done[i]),
+        .post_done_tag     (post_done_tag),
+        .quad_want         (seq_quad_want[i]),
+        .quad_on           (quad_on)
+    );
+  end
+
+`ifndef SYNTHESIS
+  // roles
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(seq_front));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(seq_flush_req));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(held));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(seq_job_valid & seq_job_ready));
+  assert property (@(posedge clk) disable iff (!rst_n) !(|(seq_job_valid & seq_pre_valid)));
+  assert property (@(posedge clk) disable iff (!rst_n) (seq_tile_valid & ~seq_front) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (seq_flush_req & ~seq_front) == '0);
+  // a job never shares its context with another instance
+  for (genvar i = 0; i < Insts; i++) begin : g_ctx_check
+    for (genvar j = i + 1; j < Insts; j++) begin : g_pair
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !seq_idle[i] && !seq_idle[j] && !dropping_q[i] && !dropping_q[j]
+          |-> seq_ctx[i] != seq_ctx[j]);
+    end
+  end
+
+  // feed and post traffic belongs to an instance that has a job
+  assert property (@(posedge clk) disable iff (!rst_n)
+      feed_start_valid |-> 32'(start_inst) < Insts && !seq_idle[start_inst]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      post_done_valid |-> 32'(post_done_inst) < Insts);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_done_valid |-> 32'(dma_done_inst) < Insts && !seq_idle[dma_done_inst]);
+  assert property (@(posedge clk) disable iff (!rst_n) feed_start_valid |-> order_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(order_count) <= 4 * Insts);
+
+  // handshakes
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_cmd_valid && !dma_cmd_ready |=> dma_cmd_valid && $stable(
+      dma_cmd
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(dma_grant));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      post_valid && !post_ready |=> post_valid && $stable(
+      post_cmd
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_valid && !job_ready |=> job_valid && $stable(
+      job
+  ));
+
+  // an instance owes at most one done
+  assert property (@(posedge clk) disable iff (!rst_n) (owed_q & seq_done_valid) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) stop_valid |-> !free);
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(seq_stop_resume));
+`endif
 
 endmodule

@@ -296,27 +296,9 @@ module mar_top
       | (ERR_CAUSES'(deadline_err) << ERR_DEADLINE);
   assign engine_busy = !seq_idle || !cmd_idle || !dma_idle || feed_busy || array_busy || post_busy;
 
-  // first tile start of a dispatched job
-  // The sequencer takes a job only once the previous one has finished, so the first tile that
-  // starts after a dispatch belongs to the dispatched job.
   logic                seq_job_start_valid;
   logic [CTX_ID_W-1:0] seq_job_start_ctx;
-  logic                start_wait_q;
   logic                sched_standby_preempt;
-
-  always_ff @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      start_wait_q      <= 1'b0;
-      seq_job_start_ctx <= '0;
-    end else if (dispatch_valid && dispatch_ready) begin
-      start_wait_q      <= 1'b1;
-      seq_job_start_ctx <= dispatch_ctx;
-    end else if (feed_start_valid) begin
-      start_wait_q <= 1'b0;
-    end
-  end
-
-  assign seq_job_start_valid = start_wait_q && feed_start_valid;
 
   mar_sched #(
       .CFG(CFG)
@@ -465,6 +447,8 @@ module mar_top
       .idle              (seq_idle),
       .free              (seq_free),
       .stop_valid        (job_stop),
+      .start_valid       (seq_job_start_valid),
+      .start_ctx         (seq_job_start_ctx),
       .preempt_req       (preempt_req),
       .abort_pend        (seq_abort_pend),
       .abort_budget      (seq_abort_budget),
