@@ -105,6 +105,9 @@ Ports
    * - ``resume_wr_valid``, ``resume_wr_ctx``, ``resume_wr``
      - out
      - Resume record of a suspended job, in the same cycle as its ``done_valid``.
+   * - ``stop_resume_valid``
+     - out
+     - The resume record of a preempted job on ``resume_wr``, in the cycle after its ``front`` falls. It equals the record given with a suspended ``done``.
    * - ``dma_cmd_valid``, ``dma_cmd_ready``, ``dma_cmd``
      - out, in, out
      - Loads and stores on the DMA ``lo`` port. A standby job sends loads only.
@@ -443,7 +446,7 @@ The saved tile count continues, so a second preemption reports the total.
 The OUT half of the saved block follows the block parity rule above, for which the setup forms the parity of the number of M blocks by a 16-step restoring division.
 A job stopped again before it has passed the saved tile saves the same point.
 
-A stopped job gives up the tile channel when its flush is done, and the preemptor runs in the other instance while this one drains, stores and writes its record.
+A stopped job gives up the tile channel when its flush is done, and the preemptor runs in another instance while this one drains, stores and writes its record.
 The preemptor skips setup and its first loads when it was held as a standby job (see `Standby jobs`_).
 
 Tile channel
@@ -458,7 +461,7 @@ Tile channel
 The last condition is needed because a flush drops every accepted tile that has not started, whichever instance sent it.
 Once ``front`` is low, a flush of the next job cannot drop one of this job's tiles.
 ``front`` falls at the latest in the cycle the job goes idle, and it stays low in idle and while a standby job is held.
-``preempt_req`` is sampled only while ``front`` is high, and ``feed_flush_req`` is raised only then, so the dual can route the request to the front instance alone.
+``preempt_req`` is sampled only while ``front`` is high, and ``feed_flush_req`` is raised only then, so the pool can route the request to the front instance alone.
 ``abort_req`` is honoured from the cycle after acceptance until ``done``, also once ``front`` has fallen, when it stops the stores and vector loads that remain but needs no flush.
 Assertions check that ``tile_valid`` and ``feed_flush_req`` are high only with ``front``, that ``front`` rises only after a handshake and falls only by the rule above, and that it is low at ``done``.
 
@@ -514,7 +517,7 @@ Limits of this release
 Verification
 ------------
 
-``make test-seq`` runs ``dv/seq/tb_mar_seq.sv`` in Verilator with assertions on and random initial state, built once with ``INST`` = 0 (``test-seq-inst0``, seed 11) and once with ``INST`` = 1 (``test-seq-inst1``, seed 12).
+``make test-seq`` runs ``dv/seq/tb_mar_seq.sv`` in Verilator with assertions on and random initial state, built once for each instance number, ``INST`` = 0 (``test-seq-inst0``, seed 11), 1 (``test-seq-inst1``, seed 12) and 2 (``test-seq-inst2``, seed 14).
 ``test-seq-small`` (seed 13) builds it for the small configuration and runs a shorter list of the same kinds of cases on M and N in {1, 3, 4, 5, 13, 32}, with Nb = 1 where the limit above applies.
 The testbench contains behavioral models of the DMA (byte memory, scratchpad array, random and out-of-order latency, error injection), the feed (reads the named operand lines at tile acceptance and again at done, and requires them to be equal, holds up to four accepted tiles that have not started, refuses commands in random bursts, and reports each start with its tag), the feed flush, the array drain with two accumulator credits, the post unit (partial-sum combine and spill, bias, scale, ReLU, clamp and saturation from its lane registers, and byte writes within shared output lines) and quadrant power.
 An independent tile walk in the testbench gives the expected order, edges, ``k_len``, chunk flags, window placement and ``lane_load`` of every tile and post command.
@@ -533,7 +536,7 @@ Every tile must be sent exactly once over all runs of a job, the tile count of t
 Other tests stop a job again within 40 cycles of its resumption, request a preemption during a job's only tile, abort jobs with both statuses, and abort and preempt in the same cycle.
 A job is also interrupted by reset one cycle into a flush, and the next job is presented in the first cycle after reset.
 
-Every tile and DMA tag must carry ``INST`` in bit 8, and a store must carry stream code 3.
+Every tile and DMA tag must carry ``INST`` in bits 9 and 8, and a store must carry stream code 3.
 The testbench fails a ``front`` that rises without a handshake, falls twice in one job, falls while the feed holds a tile of the job that has not started, is high in idle or standby or at ``done``, or never falls, and a ``tile_valid`` or flush request without ``front``.
 Standby tests hand 18 jobs over as standby jobs, one per mode, shape and Kc case of 0, K, 1, 32, 33 and K - 1, and dispatch each one after its loads are complete, during setup, or just after its first load.
 Every load accepted while a standby job is held must read only rows and elements that the first tile reads (for a resume, the tiles of the saved visit up to the saved tile) or the first N block's vectors, and when ``pre_loaded`` rises the strip and vector loads must number exactly those of the first tile.
@@ -585,10 +588,115 @@ Layout of the unit was not run.
 Wrapper
 -------
 
-``mar_top`` holds ``mar_seq_dual``, whose ports are those of a sequencer pair: ``free`` and ``stop_valid`` towards ``mar_sched``, per-context abort requests, and the standby handshake towards ``mar_cmd``.
-In this release it holds one ``mar_seq`` instance (``INST`` 0).
-``free`` is the instance's ``idle`` and ``stop_valid`` is its ``done_valid``, so the next job is dispatched only once the instance is idle, and no standby job is taken (``pre_ready`` and ``ctx_preloaded`` are low).
-The instance's standby handshake and ``front`` are built and tested in ``test-seq`` but are not connected.
-An abort request reaches the instance while any context's request is pending and the instance is busy, which is exact because only one job is in flight.
+``mar_top`` holds ``mar_seq_dual``, a pool of three ``mar_seq`` instances (``INST`` 0 to 2) that share the tile, post and DMA channels.
+Each instance has one role at a time:
 
-A version with two instances, in which the next job starts its tiles while the previous one drains and the idle instance loads a standby job, passed its own unit test but made top-level cases fail, among them a ``mar_cell`` drain assertion in ``decode_formats_window``, and is not part of this release (see ``doc/known_issues.rst``).
+.. list-table::
+   :header-rows: 1
+
+   * - Role
+     - Instance state
+   * - Front
+     - ``front`` high. The instance issues tile commands. At most one instance is front.
+   * - Finishing
+     - Active with ``front`` low. The job drains, post-processes, stores and reports its done, and starts no further tile.
+   * - Standby
+     - ``pre_held`` high. The instance holds the scheduler's standby job and loads its first tile.
+   * - Idle
+     - ``idle`` high.
+
+The front job becomes finishing when its ``front`` falls, which is in the cycle its last tile starts, or once the flush of a preemption or abort is done.
+The wrapper then pulses ``stop_valid`` for one cycle, and the scheduler dispatches the next job while the previous one finishes.
+
+Ports
+~~~~~
+
+Beyond the ports of one instance, the wrapper has these towards ``mar_sched``, ``mar_cmd`` and ``mar_top``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``free``
+     - out
+     - No instance is front, none lost ``front`` in the previous cycle, and an instance is idle or holds a standby job.
+   * - ``stop_valid``
+     - out
+     - One pulse in the cycle after the front instance's ``front`` falls.
+   * - ``idle``
+     - out
+     - Every instance is idle and no done is waiting to be sent.
+   * - ``start_valid``, ``start_ctx``
+     - out
+     - The first tile of a job has started (``feed_start_valid`` of the first tile taken by the instance after the job handshake), and the job's context.
+   * - ``abort_pend``, ``abort_budget``
+     - in
+     - Abort request per context, held until the context's done.
+   * - ``ctx_abort_valid``, ``ctx_abort_ctx``
+     - in
+     - A register ABORT, which drops a standby job of that context.
+   * - ``standby_valid``, ``standby_ctx``, ``standby_preempt``
+     - in
+     - The scheduler's standby context, and whether it would preempt the running job.
+
+Channels
+~~~~~~~~
+
+Tile commands and ``feed_flush_req`` come from the front instance alone, and ``tile_ready`` and ``feed_flush_done`` go to it.
+The feed holds only front tiles, because ``front`` falls only once all of the job's accepted tiles have started.
+``feed_start_valid``, ``feed_done_valid``, ``post_done_valid`` and DMA dones go to the instance named in tag bits 9 and 8.
+
+The array drains in start order, so post commands must reach ``mar_post`` in start order across instances.
+A 16-entry FIFO of instance numbers is pushed at every ``feed_start_valid``, and only the instance at its head may send a post command.
+The head is popped at the post handshake.
+Every started tile gets exactly one post command, and an instance holds at most four tiles between start and post command, so the FIFO holds at most 12 entries.
+An assertion checks that it is never full at a push.
+
+The DMA low port serves the instances in this order:
+
+#. the loads of a standby job that would preempt the running job, with ``urgent`` set;
+#. the commands of the front and finishing jobs, in turn;
+#. the loads of a plain standby job, or of a standby being dropped, only when no front or finishing job has a command waiting and the front job has started its first tile.
+
+A plain standby must not delay the running job's first-tile operands, which is why its loads come last.
+A command that was offered and not taken keeps its grant and its ``urgent`` flag until the DMA takes it.
+
+Dones leave one per cycle, because ``mar_cmd`` takes one per cycle without a ready.
+Each instance's done is held in a register until sent, lowest instance first, so it leaves at most two cycles after the instance goes idle.
+The resume point of a preempted job is written when the job leaves the tile channel (``stop_resume_valid`` of the instance), not at its done.
+Its context can be dispatched again, and software can read RESUME, long before the job's drain and stores end.
+A job that is then aborted or fails a load retires with a status that makes ``mar_cmd`` clear the point.
+
+Job and standby placement
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A job on ``job_valid`` goes to the instance that holds an equal standby job, otherwise to the lowest idle instance.
+It waits while another instance holds a job of the same context, a standby that does not match included, because both load into the same window.
+Such a standby is dropped at once.
+
+A standby job on ``pre_valid`` goes to the lowest idle instance that is not taking a job in the same cycle.
+The offer is taken and discarded when the scheduler names another standby context, when an instance already holds a job or standby of its context, when a job of its context is presented, or when its context is aborted in that cycle.
+``mar_cmd`` offers the head of the standby context again once the standby moves, so a discarded offer is not lost.
+An offer whose context is still being dropped in another instance waits, as does every offer while a presented job waits for an instance.
+The instance records whether the standby would preempt the running job, from ``standby_preempt`` at the take, and follows ``standby_preempt`` while the scheduler names the context.
+
+A held standby is dropped (``pre_drop``) when any of these holds:
+
+* the scheduler names a different standby context (``standby_valid`` high);
+* its context is aborted (``ctx_abort_valid``);
+* a job of its context is presented and does not match;
+* a job of another context is presented, no instance is idle, and the standby would not preempt the running job.
+
+A standby that would preempt is never given up for a plain job, which waits for an idle instance instead.
+While ``standby_valid`` is low, which is the case between a stop and the next dispatch, the standby is kept.
+
+Aborts and preemption
+~~~~~~~~~~~~~~~~~~~~~
+
+``preempt_req`` goes to the front instance only.
+An abort request of a context goes to the instance that holds a dispatched job of that context, front or finishing, with ST_SW_ABORT, and a budget abort only while the job is front (it still has a tile to start), with ST_BUDGET_ABORT.
+A standby job ignores aborts and is dropped through ``pre_drop`` instead.
+
+Assertions check that at most one instance is front, requests a flush or holds a standby that is not being dropped, that tile commands and flush requests come only from the front instance, that no two active instances share a context, that every feed start and DMA done names an active instance, that the post order FIFO is never full at a push, that the DMA and post channels hold their commands while not taken, and that an instance never owes two dones.
