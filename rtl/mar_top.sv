@@ -299,6 +299,7 @@ module mar_top
   logic                seq_job_start_valid;
   logic [CTX_ID_W-1:0] seq_job_start_ctx;
   logic                sched_standby_preempt;
+  logic [  NumCtx-1:0] charged_q;
 
   mar_sched #(
       .CFG(CFG)
@@ -412,7 +413,14 @@ module mar_top
     assign ctx_overrun_abort[c] = ctx_cfg[c].overrun_abort;
   end
 
-  assign abort_budget_now = {NumCtx{overrun_err}} & ctx_running & ctx_overrun_abort;
+  // An overrun belongs to the job whose tiles are charged, which from the dispatch of the next job
+  // until that job's first tile start is the previous one, and that job has no tile left to stop.
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) charged_q <= '0;
+    else if (seq_job_start_valid) charged_q <= NumCtx'(1) << seq_job_start_ctx;
+  end
+
+  assign abort_budget_now = {NumCtx{overrun_err}} & ctx_running & charged_q & ctx_overrun_abort;
   // mar_cmd decides whether an abort hits the dispatched job, and not while its last record is open
   assign abort_sw_now = {NumCtx{dma_abort_valid}} & (NumCtx'(1) << dma_abort_ctx);
   assign dispatch_onehot = {NumCtx{dispatch_valid && dispatch_ready}} & (NumCtx'(1) << dispatch_ctx);
