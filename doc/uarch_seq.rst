@@ -607,6 +607,7 @@ Each instance has one role at a time:
 
 The front job becomes finishing when its ``front`` falls, which is in the cycle its last tile starts, or once the flush of a preemption or abort is done.
 The wrapper then pulses ``stop_valid`` for one cycle, and the scheduler dispatches the next job while the previous one finishes.
+``front`` falls in the cycle after the last start is seen and ``stop_valid`` follows one cycle later, so the handover trails the last tile start by two cycles.
 
 Ports
 ~~~~~
@@ -621,13 +622,13 @@ Beyond the ports of one instance, the wrapper has these towards ``mar_sched``, `
      - Description
    * - ``free``
      - out
-     - No instance is front, none lost ``front`` in the previous cycle, and an instance is idle or holds a standby job.
+     - No instance is front, none lost ``front`` in the previous cycle, and an instance is idle or holds a standby job. A job of another context than a held standby that would preempt still waits for an idle instance.
    * - ``stop_valid``
      - out
      - One pulse in the cycle after the front instance's ``front`` falls.
    * - ``idle``
      - out
-     - Every instance is idle and no done is waiting to be sent.
+     - Every instance is idle and no done is waiting to be sent, the done of an instance in its last cycle included.
    * - ``start_valid``, ``start_ctx``
      - out
      - The first tile of a job has started (``feed_start_valid`` of the first tile taken by the instance after the job handshake), and the job's context.

@@ -262,7 +262,7 @@ module mar_seq_dual
   end
 
   // pool state
-  assign idle = (&seq_idle) && (owed_q == '0);
+  assign idle = (&seq_idle) && (owed_q == '0) && (seq_done_valid == '0);
   assign free = (seq_front == '0) && (front_q == '0) && (any_idle || (held != '0));
   assign stop_valid = |(front_q & ~seq_front);
   assign tile_boundary = |seq_tile_boundary;
