@@ -808,6 +808,19 @@ A failed standby load is reported in ERR_STATUS like any DMA error, and the job,
 The running context is the one whose job may still start tiles.
 Once a job will start no further tile, because it was preempted, aborted or has started its last tile, the next job is dispatched while the previous one finishes its drain, stores and records, unless the best ready context is the one whose job is finishing (see `Decisions`_).
 
+The engine holds up to three jobs at a time: the running job, a job that finishes, and a standby job.
+When no context would preempt, the standby is the best ready context, which runs next when the running job ends, and its first-tile operands are loaded ahead as for a release, but only while the running job has no load waiting.
+A change of job to a standby that has been loaded therefore also starts the next first tile within 64 cycles of the running tile's end.
+A doorbell or a release not covered by LEAD_TIME starts the first tile within 64 cycles of the last of its descriptor, its first-tile operands and its quadrants, as above.
+
+A standby that would preempt is kept for its release and is never given up for a plain next job.
+Only a chain of preemptions faster than a job's drain and stores leaves two jobs finishing at once with no place for the next job.
+The next job then waits until one of the finishing jobs is done, its operands are loaded only then, and its first tile starts within 64 cycles of the last of that done, its descriptor, its first-tile operands and its quadrants.
+
+Within a context, descriptors keep their sequential meaning.
+A GEMM's operand loads start only after the previous GEMM of the same context has received the responses of all its stores, so the next GEMM of a context is never loaded ahead, and its first tile starts within 64 cycles of the last of its descriptor, its first-tile operands and its quadrants.
+Across contexts, only fences and semaphores order descriptors.
+
 A context that is enabled, has pending descriptors or holds a valid resume point must have a window that overlaps no other such context's window, whatever the priorities and discipline, because a suspended job keeps partial sums and staged outputs in its window.
 
 Budget and abort
