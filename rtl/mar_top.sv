@@ -304,27 +304,10 @@ module mar_top
       | (ERR_CAUSES'(deadline_err) << ERR_DEADLINE);
   assign engine_busy = !seq_idle || !cmd_idle || !dma_idle || feed_busy || array_busy || post_busy;
 
-  // first tile start of a dispatched job
-  // The sequencer takes a job only once the previous one has finished, so the first tile that
-  // starts after a dispatch belongs to the dispatched job.
   logic                seq_job_start_valid;
   logic [CTX_ID_W-1:0] seq_job_start_ctx;
-  logic                start_wait_q;
   logic                sched_standby_preempt;
-
-  always_ff @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      start_wait_q      <= 1'b0;
-      seq_job_start_ctx <= '0;
-    end else if (dispatch_valid && dispatch_ready) begin
-      start_wait_q      <= 1'b1;
-      seq_job_start_ctx <= dispatch_ctx;
-    end else if (feed_start_valid) begin
-      start_wait_q <= 1'b0;
-    end
-  end
-
-  assign seq_job_start_valid = start_wait_q && feed_start_valid;
+  logic [  NumCtx-1:0] charged_q;
 
   mar_sched #(
       .CFG(CFG)
@@ -438,7 +421,14 @@ module mar_top
     assign ctx_overrun_abort[c] = ctx_cfg[c].overrun_abort;
   end
 
-  assign abort_budget_now = {NumCtx{overrun_err}} & ctx_running & ctx_overrun_abort;
+  // An overrun belongs to the job whose tiles are charged, which from the dispatch of the next job
+  // until that job's first tile start is the previous one, and that job has no tile left to stop.
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) charged_q <= '0;
+    else if (seq_job_start_valid) charged_q <= NumCtx'(1) << seq_job_start_ctx;
+  end
+
+  assign abort_budget_now = {NumCtx{overrun_err}} & ctx_running & charged_q & ctx_overrun_abort;
   // mar_cmd decides whether an abort hits the dispatched job, and not while its last record is open
   assign abort_sw_now = {NumCtx{dma_abort_valid}} & (NumCtx'(1) << dma_abort_ctx);
   assign dispatch_onehot = {NumCtx{dispatch_valid && dispatch_ready}} & (NumCtx'(1) << dispatch_ctx);
@@ -476,6 +466,8 @@ module mar_top
       .idle              (seq_idle),
       .free              (seq_free),
       .stop_valid        (job_stop),
+      .start_valid       (seq_job_start_valid),
+      .start_ctx         (seq_job_start_ctx),
       .preempt_req       (preempt_req),
       .abort_pend        (seq_abort_pend),
       .abort_budget      (seq_abort_budget),
