@@ -77,7 +77,9 @@ module mar_seq_dual
 
     // quadrant power
     output logic [QUADS-1:0] quad_want,
-    input  logic [QUADS-1:0] quad_on
+    input  logic [QUADS-1:0] quad_on,
+    // quadrants whose power switch failed, which retire every job that needs one
+    input  logic [QUADS-1:0] quad_failed
 );
 
   localparam int unsigned Insts = SEQ_INSTS;
@@ -277,7 +279,7 @@ module mar_seq_dual
   assign start_ctx   = seq_ctx[start_inst];
 
   // aborts go to the instance holding the context's job, and an overrun only to a job that
-  // still has a tile to start
+  // still has a tile to start. A job that needs a failed quadrant is retired as SW_ABORT.
   always_comb begin
     for (int i = 0; i < Insts; i++) begin
       logic pend;
@@ -285,8 +287,9 @@ module mar_seq_dual
       pend = ctx_bit(abort_pend, seq_ctx[i]);
       budget = ctx_bit(abort_budget, seq_ctx[i]);
       seq_preempt[i] = preempt_req && seq_front[i];
-      seq_abort[i] = !seq_idle[i] && pend && (!budget || seq_front[i]);
-      seq_abort_status[i] = (seq_front[i] && budget) ? ST_BUDGET_ABORT : ST_SW_ABORT;
+      seq_abort[i] = !seq_idle[i] && ((pend && (!budget || seq_front[i]))
+          || (|(seq_quad_want[i] & quad_failed)));
+      seq_abort_status[i] = (seq_front[i] && pend && budget) ? ST_BUDGET_ABORT : ST_SW_ABORT;
     end
   end
 

@@ -231,7 +231,6 @@ module mar_top
   logic           [PWR_LIMIT_W-1:0]            pwr_ack_limit;
   logic           [      QUADS-1:0]            quad_failed;
   logic           [      QUADS-1:0]            quad_fail_clear;
-  logic           [     NumCtx-1:0]            abort_power_now;
 
   mar_regs #(
       .CFG       (CFG),
@@ -446,11 +445,8 @@ module mar_top
     end
   end
 
-  // a running GEMM that needs a failed quadrant is retired as SW_ABORT
-  assign abort_power_now = {NumCtx{|(quad_want & quad_failed)}} & ctx_running;
-
   assign seq_abort_pend = abort_pend_q
-      | ((abort_budget_now | abort_sw_now | abort_power_now) & (job_open_q | dispatch_onehot));
+      | ((abort_budget_now | abort_sw_now) & (job_open_q | dispatch_onehot));
   assign seq_abort_budget = (abort_pend_q & abort_budget_q) | (~abort_pend_q & abort_budget_now);
 
   mar_seq_dual #(
@@ -504,7 +500,8 @@ module mar_top
       .post_done_valid   (post_done_valid),
       .post_done_tag     (post_done_tag),
       .quad_want         (quad_want),
-      .quad_on           (quad_on)
+      .quad_on           (quad_on),
+      .quad_failed       (quad_failed)
   );
 
   mar_dma #(
