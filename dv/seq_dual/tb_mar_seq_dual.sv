@@ -1,0 +1,2407 @@
+module tb_mar_seq_dual
+  import mar_pkg::*;
+;
+
+  localparam mar_cfg_t Cfg = MAR_CFG_FULL;
+  localparam int Dim = Cfg.ARRAY_DIM;
+  localparam int NumCtx = Cfg.NUM_CTX;
+  localparam int MemBytes = 1 << 25;
+  localparam int SlotBytes = 1 << 20;
+  localparam int Slots = MemBytes / SlotBytes;
+  localparam int SpadLines = 1 << SPAD_LINE_W;
+  localparam int Contexts = 4;
+  localparam int WinLines = 2048;
+  localparam longint StallLimit = 300_000;
+  localparam int FirstTileBound = 2;
+  // a standby counts as loaded this long after its last load landed
+  localparam int LoadSettle = 64;
+
+  typedef struct {
+    int m;
+    int n;
+    int k;
+    int kc;
+    int mb;
+    int nb;
+    bit trans_a;
+    bit trans_b;
+    mar_fmt_e fmt_a;
+    mar_fmt_e fmt_b;
+    mar_out_fmt_e fmt_out;
+    mar_shape_e shape;
+    bit relu;
+    bit bias_en;
+    bit scale_en;
+    bit clamp_en;
+    int clamp_min;
+    int clamp_max;
+    longint a_addr;
+    longint b_addr;
+    longint c_addr;
+    longint bias_addr;
+    longint scale_addr;
+    int a_stride;
+    int b_stride;
+    int c_stride;
+    int win_base;
+    int win_lines;
+  } job_cfg_t;
+
+  // one tile as the independent walk expects it
+  typedef struct {
+    int m0;
+    int n0;
+    int k0;
+    int k_len;
+    int m_valid;
+    int n_valid;
+    int mt;
+    int nt;
+    int nblk;
+    int mblk;
+    int kc;
+    bit first_chunk;
+    bit last_chunk;
+  } tile_exp_t;
+
+  // operand region that a standby job may load: its first tile, or the saved visit up to the
+  // saved tile, and the vectors of that N block
+  typedef struct {
+    int m_lo;
+    int m_hi;
+    int n_lo;
+    int n_hi;
+    int n_blk_hi;
+    int k_lo;
+    int k_hi;
+    int a_strips;
+    int b_strips;
+    int vectors;
+    int pass_over;
+  } standby_t;
+
+  typedef enum int {
+    J_WAIT,
+    J_SUSP,
+    J_DONE,
+    J_RETIRED
+  } job_state_e;
+
+  typedef class run_c;
+
+  class job_c;
+    int id;
+    int ctx;
+    int slot;
+    string name;
+    job_cfg_t cfg;
+    mar_gemm_t gemm;
+    tile_exp_t plan[$];
+    int plan_total;
+    int tiles_net;
+    job_state_e state;
+    job_c prev;
+    job_c next;
+    run_c cur_run;
+    int runs;
+    int suspensions;
+    int err_at;
+    bit err_done;
+    bit abort;
+    bit abort_budget;
+    longint abort_cycle;
+    bit abort_unsent;
+    bit abort_unstarted;
+    longint mem_used;
+    longint bytes_stored;
+    longint first_load;
+  endclass
+
+  class run_c;
+    int id;
+    job_c job;
+    int inst;
+    bit standby;
+    bit preempt;
+    bit dispatched;
+    bit kept;
+    bit dropped;
+    bit done;
+    bit stopped;
+    bit stop_req;
+    longint offer_cycle;
+    longint dispatch_cycle;
+    longint drop_cycle;
+    longint stop_cycle;
+    longint done_cycle;
+    int outstanding;
+    int cmds;
+    int cmds_dispatched;
+    bit err_hit;
+    longint err_cycle;
+    int cmds_after_err;
+    int tiles_after_err;
+    standby_t region;
+    int sb_strips;
+    int sb_vectors;
+    int after_drop;
+    longint last_load_done;
+    int tiles_run;
+    int starts_run;
+    int flushes;
+    longint last_start;
+    bit lane_fresh;
+    int lane_nblk;
+    int lane_nt;
+    longint sb_ext[$];
+    int sb_line[$];
+    bit sb_half[$];
+    bit timed;
+    bit first_tile_seen;
+    bit dropped_tag[int];
+  endclass
+
+  class dma_op;
+    mar_dma_cmd_t cmd;
+    run_c run;
+    longint due;
+    bit err;
+    logic [LINE_W-1:0] snap[$];
+  endclass
+
+  class tile_op;
+    mar_tile_cmd_t cmd;
+    run_c run;
+    bit started;
+    tile_exp_t want;
+    longint ready;
+    logic [7:0] a_op[];
+    logic [7:0] b_op[];
+    int acc[Dim*Dim];
+  endclass
+
+  // clock, reset, time
+  logic clk;
+  logic rst_n;
+  longint cycle;
+  int errors;
+  int fail_count[string];
+  bit running;
+
+  // memory and scratchpad, with the run whose load last filled each line
+  logic [7:0] mem[MemBytes];
+  logic [1:0] wcount[MemBytes];
+  logic [LINE_W-1:0] spad[2][SpadLines];
+  int spad_owner[2][SpadLines];
+
+  // DUT ports
+  logic job_valid;
+  logic job_ready;
+  mar_gemm_t job;
+  logic done_valid;
+  mar_job_done_t done;
+  logic idle;
+  logic free;
+  logic stop_valid;
+  logic preempt_req;
+  logic [NumCtx-1:0] abort_pend;
+  logic [NumCtx-1:0] abort_budget;
+  logic ctx_abort_valid;
+  logic [CTX_ID_W-1:0] ctx_abort_ctx;
+  logic tile_boundary;
+  logic resume_wr_valid;
+  logic [CTX_ID_W-1:0] resume_wr_ctx;
+  mar_resume_t resume_wr;
+  logic standby_valid;
+  logic [CTX_ID_W-1:0] standby_ctx;
+  logic standby_preempt;
+  logic pre_valid;
+  logic pre_ready;
+  mar_gemm_t pre_job;
+  logic feed_flush_req;
+  logic feed_flush_done;
+  logic [FLUSH_CNT_W-1:0] feed_flush_dropped;
+  logic feed_start_valid;
+  logic [TAG_W-1:0] feed_start_tag;
+  logic dma_cmd_valid;
+  logic dma_cmd_ready;
+  mar_dma_cmd_t dma_cmd;
+  logic dma_done_valid;
+  mar_dma_done_t dma_done;
+  logic tile_valid;
+  logic tile_ready;
+  mar_tile_cmd_t tile;
+  logic feed_done_valid;
+  logic [TAG_W-1:0] feed_done_tag;
+  logic post_valid;
+  logic post_ready;
+  mar_post_cmd_t post_cmd;
+  logic post_done_valid;
+  logic [TAG_W-1:0] post_done_tag;
+  logic [QUADS-1:0] quad_want;
+  logic [QUADS-1:0] quad_on;
+
+  mar_seq_dual #(
+      .CFG(Cfg)
+  ) dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .job_valid         (job_valid),
+      .job_ready         (job_ready),
+      .job               (job),
+      .done_valid        (done_valid),
+      .done              (done),
+      .idle              (idle),
+      .free              (free),
+      .stop_valid        (stop_valid),
+      .preempt_req       (preempt_req),
+      .abort_pend        (abort_pend),
+      .abort_budget      (abort_budget),
+      .ctx_abort_valid   (ctx_abort_valid),
+      .ctx_abort_ctx     (ctx_abort_ctx),
+      .tile_boundary     (tile_boundary),
+      .resume_wr_valid   (resume_wr_valid),
+      .resume_wr_ctx     (resume_wr_ctx),
+      .resume_wr         (resume_wr),
+      .standby_valid     (standby_valid),
+      .standby_ctx       (standby_ctx),
+      .standby_preempt   (standby_preempt),
+      .pre_valid         (pre_valid),
+      .pre_ready         (pre_ready),
+      .pre_job           (pre_job),
+      .feed_flush_req    (feed_flush_req),
+      .feed_flush_done   (feed_flush_done),
+      .feed_flush_dropped(feed_flush_dropped),
+      .feed_start_valid  (feed_start_valid),
+      .feed_start_tag    (feed_start_tag),
+      .dma_cmd_valid     (dma_cmd_valid),
+      .dma_cmd_ready     (dma_cmd_ready),
+      .dma_cmd           (dma_cmd),
+      .dma_done_valid    (dma_done_valid),
+      .dma_done          (dma_done),
+      .tile_valid        (tile_valid),
+      .tile_ready        (tile_ready),
+      .tile              (tile),
+      .feed_done_valid   (feed_done_valid),
+      .feed_done_tag     (feed_done_tag),
+      .post_valid        (post_valid),
+      .post_ready        (post_ready),
+      .post_cmd          (post_cmd),
+      .post_done_valid   (post_done_valid),
+      .post_done_tag     (post_done_tag),
+      .quad_want         (quad_want),
+      .quad_on           (quad_on)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  // failures are counted per check, and the first few of each are printed
+  function automatic void fail(string check, string msg);
+    errors++;
+    if (!fail_count.exists(check)) fail_count[check] = 0;
+    fail_count[check]++;
+    if (fail_count[check] <= 3) $display("ERROR cycle %0d: %s: %s", cycle, check, msg);
+  endfunction
+
+  function automatic int ceil_lines(int bytes);
+    return (bytes + LINE_BYTES - 1) / LINE_BYTES;
+  endfunction
+
+  function automatic int min2(int a, int b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic logic [7:0] spad_byte(bit half, int line, int b);
+    if (line < 0 || line >= SpadLines) return 8'hxx;
+    return spad[half][line][8*b+:8];
+  endfunction
+
+  function automatic logic [LINE_W-1:0] junk_line();
+    return {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
+            $urandom()};
+  endfunction
+
+  function automatic bit in_window(job_cfg_t j, int lo, int hi);
+    return lo >= j.win_base && hi <= j.win_base + j.win_lines && lo < hi;
+  endfunction
+
+  // job geometry
+  function automatic int rows_of(mar_shape_e shape);
+    return (shape == SHAPE_FULL) ? Dim : Dim / 2;
+  endfunction
+
+  function automatic int cols_of(mar_shape_e shape);
+    return (shape == SHAPE_QUARTER) ? Dim / 2 : Dim;
+  endfunction
+
+  function automatic int out_bytes(mar_out_fmt_e f);
+    return (f == OUT_INT32 || f == OUT_FP32) ? 4 : 1;
+  endfunction
+
+  function automatic int kc_eff(job_cfg_t j);
+    return (j.kc == 0 || j.kc >= j.k) ? j.k : j.kc;
+  endfunction
+
+  function automatic int stored_bytes(mar_fmt_e f, int len);
+    return (f == FMT_INT4) ? (len + 1) / 2 : len;
+  endfunction
+
+  function automatic mar_mode_e mode_of(job_cfg_t j);
+    if (j.fmt_a == FMT_INT8 && j.fmt_b == FMT_INT8) return MODE_I8I8;
+    if (j.fmt_a == FMT_INT8 && j.fmt_b == FMT_INT4) return MODE_I8I4;
+    if (j.fmt_a == FMT_INT4 && j.fmt_b == FMT_INT4) return MODE_I4I4;
+    return MODE_FP8;
+  endfunction
+
+  function automatic logic [QUADS-1:0] quads_of(mar_shape_e shape);
+    case (shape)
+      SHAPE_HALF: return 4'b0011;
+      SHAPE_QUARTER: return 4'b0001;
+      default: return 4'b1111;
+    endcase
+  endfunction
+
+  // window regions in placement order
+  typedef struct {
+    int kl;
+    int a_strip;
+    int b_strip;
+    int a0;
+    int a1;
+    int out0;
+    int out1;
+    int out_row;
+    int bias;
+    int scale;
+    int psum;
+    int psum_row;
+    int lower_end;
+    int upper_end;
+  } regions_t;
+
+  function automatic regions_t regions(job_cfg_t j);
+    regions_t r;
+    int tm = rows_of(j.shape);
+    int tn = cols_of(j.shape);
+    int vec = ceil_lines(j.nb * tn * 4);
+    r.kl = ceil_lines(kc_eff(j));
+    r.out_row = ceil_lines(j.nb * tn * out_bytes(j.fmt_out));
+    r.psum_row = vec;
+    r.a0 = j.win_base;
+    r.a_strip = (j.trans_a ? LINE_BYTES : tm) * r.kl;
+    r.b_strip = (j.trans_b ? tn : LINE_BYTES) * r.kl;
+    r.a1 = r.a0 + j.mb * r.a_strip;
+    r.out0 = r.a1 + j.mb * r.a_strip;
+    r.out1 = r.out0 + j.mb * tm * r.out_row;
+    r.bias = r.out1 + j.mb * tm * r.out_row;
+    r.scale = r.bias + vec;
+    r.psum = r.scale + vec;
+    r.lower_end = r.psum + ((j.kc != 0 && j.kc < j.k) ? j.mb * tm * r.psum_row : 0);
+    r.upper_end = j.win_base + j.nb * r.b_strip;
+    return r;
+  endfunction
+
+  // one element as the array sees it, INT4 sign-extended; FP8 codes pass as raw bytes
+  function automatic logic [7:0] element(mar_fmt_e f, logic [7:0] raw, int index);
+    logic [3:0] nibble;
+    if (f != FMT_INT4) return raw;
+    nibble = index[0] ? raw[7:4] : raw[3:0];
+    return {{4{nibble[3]}}, nibble};
+  endfunction
+
+  function automatic logic [7:0] mem_a(job_cfg_t j, int m, int k);
+    int row = j.trans_a ? k : m;
+    int col = j.trans_a ? m : k;
+    int at = (j.fmt_a == FMT_INT4) ? col / 2 : col;
+    return element(j.fmt_a, mem[j.a_addr+longint'(row)*j.a_stride+at], col);
+  endfunction
+
+  function automatic logic [7:0] mem_b(job_cfg_t j, int k, int n);
+    int row = j.trans_b ? n : k;
+    int col = j.trans_b ? k : n;
+    int at = (j.fmt_b == FMT_INT4) ? col / 2 : col;
+    return element(j.fmt_b, mem[j.b_addr+longint'(row)*j.b_stride+at], col);
+  endfunction
+
+  function automatic int mem_word(longint addr);
+    return {mem[addr+3], mem[addr+2], mem[addr+1], mem[addr]};
+  endfunction
+
+  // lines [lo, hi) that a load fills or a store reads
+  function automatic void dma_range(mar_dma_cmd_t c, output int lo, output int hi);
+    lo = int'(c.spad_addr.line);
+    hi = lo + (int'(c.rows) - 1) * int'(c.spad_stride) + ceil_lines(int'(c.row_bytes));
+  endfunction
+
+  // lines [lo, hi) that a tile reads from one operand
+  function automatic void opd_range(mar_spad_addr_t base, bit kmajor, int row_lines, int rows,
+                                    int k_bytes, int k_len, output int lo, output int hi);
+    lo = int'(base.line);
+    if (kmajor) hi = lo + (rows - 1) * row_lines + ceil_lines(k_bytes);
+    else hi = lo + k_len;
+  endfunction
+
+  function automatic void tile_ranges(job_cfg_t j, mar_tile_cmd_t t, bit half, output int lo,
+                                      output int hi);
+    if (half == 1'b0) begin
+      opd_range(t.a_base, t.a_kmajor, int'(t.a_row_lines), int'(t.m_valid),
+                stored_bytes(j.fmt_a, int'(t.k_len)), int'(t.k_len), lo, hi);
+    end else begin
+      opd_range(t.b_base, t.b_kmajor, int'(t.b_row_lines), int'(t.n_valid),
+                stored_bytes(j.fmt_b, int'(t.k_len)), int'(t.k_len), lo, hi);
+    end
+  endfunction
+
+  // operand as the feed reads it: stored rows copied from the start of their lines
+  function automatic logic [7:0] opd_a(job_cfg_t j, mar_tile_cmd_t t, int i, int k);
+    bit int4 = (j.fmt_a == FMT_INT4);
+    int at;
+    if (t.a_kmajor) begin
+      at = int4 ? k / 2 : k;
+      return element(j.fmt_a,
+                     spad_byte(0, int'(t.a_base.line) + i * int'(t.a_row_lines) + at / 32, at % 32),
+                     k);
+    end
+    at = int4 ? i / 2 : i;
+    return element(j.fmt_a, spad_byte(0, int'(t.a_base.line) + k, at), i);
+  endfunction
+
+  function automatic logic [7:0] opd_b(job_cfg_t j, mar_tile_cmd_t t, int k, int col);
+    bit int4 = (j.fmt_b == FMT_INT4);
+    int at;
+    if (t.b_kmajor) begin
+      at = int4 ? k / 2 : k;
+      return element(j.fmt_b,
+                     spad_byte(1, int'(t.b_base.line) + col * int'(t.b_row_lines) + at / 32, at % 32),
+                     k);
+    end
+    at = int4 ? col / 2 : col;
+    return element(j.fmt_b, spad_byte(1, int'(t.b_base.line) + k, at), col);
+  endfunction
+
+  // reference post-processing, integer rules for every mode
+  function automatic longint post_value(job_cfg_t j, int acc, int bias, int scale);
+    longint x;
+    longint p;
+    int shift;
+    x = acc;
+    if (j.bias_en) x = longint'(int'(acc + bias));
+    if (j.scale_en) begin
+      p = x * longint'($signed(scale[15:0]));
+      shift = scale[20:16];
+      x = (shift == 0) ? p : (p + (longint'(1) << (shift - 1))) >>> shift;
+    end
+    if (j.relu && x < 0) x = 0;
+    if (j.clamp_en) begin
+      if (x < j.clamp_min) x = j.clamp_min;
+      if (x > j.clamp_max) x = j.clamp_max;
+    end
+    if (out_bytes(j.fmt_out) == 1) begin
+      if (x > 127) x = 127;
+      if (x < -128) x = -128;
+    end else begin
+      if (x > 64'sh7fff_ffff) x = 64'sh7fff_ffff;
+      if (x < -64'sh8000_0000) x = -64'sh8000_0000;
+    end
+    return x;
+  endfunction
+
+  // independent tile walk: N block, M block, K chunk, M tile, N tile
+  function automatic void plan_tiles(job_c jb);
+    job_cfg_t j = jb.cfg;
+    int tm = rows_of(j.shape);
+    int tn = cols_of(j.shape);
+    int kce = kc_eff(j);
+    jb.plan.delete();
+    for (int nb0 = 0; nb0 < j.n; nb0 += j.nb * tn) begin
+      for (int mb0 = 0; mb0 < j.m; mb0 += j.mb * tm) begin
+        for (int k0 = 0; k0 < j.k; k0 += kce) begin
+          for (int m0 = mb0; m0 < min2(j.m, mb0 + j.mb * tm); m0 += tm) begin
+            for (int n0 = nb0; n0 < min2(j.n, nb0 + j.nb * tn); n0 += tn) begin
+              tile_exp_t e;
+              e.m0 = m0;
+              e.n0 = n0;
+              e.k0 = k0;
+              e.k_len = min2(kce, j.k - k0);
+              e.m_valid = min2(tm, j.m - m0);
+              e.n_valid = min2(tn, j.n - n0);
+              e.mt = (m0 - mb0) / tm;
+              e.nt = (n0 - nb0) / tn;
+              e.nblk = nb0 / (j.nb * tn);
+              e.mblk = mb0 / (j.mb * tm);
+              e.kc = k0 / kce;
+              e.first_chunk = (k0 == 0);
+              e.last_chunk = (k0 + kce >= j.k);
+              jb.plan.push_back(e);
+            end
+          end
+        end
+      end
+    end
+    jb.plan_total = jb.plan.size();
+  endfunction
+
+  function automatic standby_t standby_region(job_cfg_t j, tile_exp_t e);
+    standby_t r;
+    int tm = rows_of(j.shape);
+    int tn = cols_of(j.shape);
+    int tiles_n;
+    r.m_lo = e.mblk * j.mb * tm;
+    r.m_hi = min2(j.m, r.m_lo + (e.mt + 1) * tm);
+    r.n_lo = e.nblk * j.nb * tn;
+    r.n_blk_hi = min2(j.n, r.n_lo + j.nb * tn);
+    r.n_hi = (e.mt > 0) ? r.n_blk_hi : min2(j.n, r.n_lo + (e.nt + 1) * tn);
+    r.k_lo = e.k0;
+    r.k_hi = e.k0 + e.k_len;
+    r.a_strips = e.mt + 1;
+    r.b_strips = (r.n_hi - r.n_lo + tn - 1) / tn;
+    r.vectors = int'(j.bias_en) + int'(j.scale_en);
+    tiles_n = (r.n_blk_hi - r.n_lo + tn - 1) / tn;
+    r.pass_over = e.mt * tiles_n + e.nt;
+    return r;
+  endfunction
+
+  // runs and their instances
+  run_c inst_run[1<<SEQ_INST_W];
+  int inst_tag[1<<SEQ_INST_W];
+  run_c runs_live[$];
+  run_c front_run;
+  int run_ids;
+  longint front_gone;
+
+  function automatic bit quiet(run_c r);
+    return r.done || (r.dropped && r.outstanding == 0);
+  endfunction
+
+  function automatic string run_text(run_c r);
+    return $sformatf("job %0d (context %0d, %s) run %0d on instance %0d", r.job.id, r.job.ctx,
+                     r.job.name, r.id, r.inst);
+  endfunction
+
+  // the oldest run that has no instance yet; a dropped standby only just after its drop
+  function automatic run_c find_unbound(int ctx);
+    foreach (runs_live[i]) begin
+      run_c c = runs_live[i];
+      if (c.inst >= 0 || c.done) continue;
+      if (ctx >= 0 && c.job.ctx != ctx) continue;
+      if (ctx < 0 && c != front_run) continue;
+      if (c.dropped && cycle > c.drop_cycle + 2) continue;
+      return c;
+    end
+    return null;
+  endfunction
+
+  // the run behind a command of an instance: the run bound to it, or a new run of the context
+  function automatic run_c owner_of(int inst, int ctx, string what);
+    run_c r;
+    run_c n;
+    if (inst >= SEQ_INSTS) begin
+      fail("instance field", $sformatf("%s with instance %0d", what, inst));
+      return null;
+    end
+    r = inst_run[inst];
+    if (r != null && !r.done && (ctx < 0 || r.job.ctx == ctx)) begin
+      if (!(r.dropped && cycle > r.drop_cycle + 2)) return r;
+      n = find_unbound(ctx);
+      if (n == null) return r;
+      if (r.outstanding > 0) begin
+        fail("instance reused before dropped loads landed",
+             $sformatf("%s of %s while %0d loads of dropped %s are in flight", what, run_text(n),
+                       r.outstanding, run_text(r)));
+      end
+    end else if (r != null && !quiet(r)) begin
+      fail("instance shared", $sformatf("%s of context %0d from instance %0d, which holds %s", what,
+                                        ctx, inst, run_text(r)));
+      return null;
+    end
+    n = find_unbound(ctx);
+    if (n == null) begin
+      fail("command of no job", $sformatf("%s of context %0d from instance %0d matches no job",
+                                          what, ctx, inst));
+      return null;
+    end
+    n.inst = inst;
+    inst_run[inst] = n;
+    return n;
+  endfunction
+
+  // instances that hold a job, a standby or a dropped standby's loads, with a short grace
+  function automatic int instances_busy();
+    int busy = 0;
+    foreach (runs_live[i]) begin
+      run_c r = runs_live[i];
+      if (r.done && cycle > r.done_cycle + 2) continue;
+      if (r.dropped && r.outstanding == 0 && cycle > r.drop_cycle + 2 &&
+          cycle > r.last_load_done + 2) begin
+        continue;
+      end
+      busy++;
+    end
+    return busy;
+  endfunction
+
+  // loads of a job: operand rows, and for a standby only what its first tile needs
+  function automatic bit inside_rows(mar_dma_cmd_t c, longint base, int stride, int rows,
+                                     int row_len);
+    for (int r = 0; r < int'(c.rows); r++) begin
+      longint a = longint'(c.ext_addr) + longint'(r) * longint'(c.ext_stride);
+      longint off = a - base;
+      if (off < 0 || off / stride >= rows || off % stride + longint'(c.row_bytes) > row_len) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit inside_box(mar_dma_cmd_t c, longint addr, int stride, mar_fmt_e f,
+                                    int row_lo, int row_hi, int col_lo, int col_hi);
+    int byte_lo = (f == FMT_INT4) ? col_lo / 2 : col_lo;
+    int byte_hi = (f == FMT_INT4) ? (col_hi + 1) / 2 : col_hi;
+    return inside_rows(c, addr + longint'(row_lo) * stride + byte_lo, stride, row_hi - row_lo,
+                       byte_hi - byte_lo);
+  endfunction
+
+  function automatic void check_load_source(run_c r, mar_dma_cmd_t c);
+    job_cfg_t j = r.job.cfg;
+    bit in_a;
+    bit in_b;
+    bit in_v;
+    in_a = inside_rows(c, j.a_addr, j.a_stride, j.trans_a ? j.k : j.m,
+                       stored_bytes(j.fmt_a, j.trans_a ? j.m : j.k));
+    in_b = inside_rows(c, j.b_addr, j.b_stride, j.trans_b ? j.n : j.k,
+                       stored_bytes(j.fmt_b, j.trans_b ? j.k : j.n));
+    in_v = (j.bias_en && inside_rows(c, j.bias_addr, 4 * j.n, 1, 4 * j.n)) ||
+        (j.scale_en && inside_rows(c, j.scale_addr, 4 * j.n, 1, 4 * j.n));
+    if (!(in_a || in_b || in_v)) begin
+      fail("load source", $sformatf("%s: load at %0h, %0d rows of %0d bytes, outside the operands",
+                                    run_text(r), c.ext_addr, c.rows, c.row_bytes));
+    end
+  endfunction
+
+  function automatic void check_standby_load(run_c r, mar_dma_cmd_t c);
+    job_cfg_t j = r.job.cfg;
+    standby_t sb = r.region;
+    int vec_bytes = 4 * (sb.n_blk_hi - sb.n_lo);
+    bit in_a;
+    bit in_b;
+    bit in_v;
+    if (j.trans_a) in_a = inside_box(c, j.a_addr, j.a_stride, j.fmt_a, sb.k_lo, sb.k_hi, sb.m_lo, sb.m_hi);
+    else in_a = inside_box(c, j.a_addr, j.a_stride, j.fmt_a, sb.m_lo, sb.m_hi, sb.k_lo, sb.k_hi);
+    if (j.trans_b) in_b = inside_box(c, j.b_addr, j.b_stride, j.fmt_b, sb.n_lo, sb.n_hi, sb.k_lo, sb.k_hi);
+    else in_b = inside_box(c, j.b_addr, j.b_stride, j.fmt_b, sb.k_lo, sb.k_hi, sb.n_lo, sb.n_hi);
+    in_v = (j.bias_en && inside_rows(c, j.bias_addr + 4 * sb.n_lo, 4 * j.n, 1, vec_bytes)) ||
+        (j.scale_en && inside_rows(c, j.scale_addr + 4 * sb.n_lo, 4 * j.n, 1, vec_bytes));
+    if (c.op != DMA_LOAD || !(in_a || in_b || in_v)) begin
+      fail("standby beyond first tile", $sformatf(
+           "%s: standby command at %0h, %0d rows of %0d bytes", run_text(r), c.ext_addr, c.rows,
+           c.row_bytes));
+    end
+    if (in_v) r.sb_vectors++;
+    else r.sb_strips++;
+    if (r.sb_strips > sb.a_strips + sb.b_strips || r.sb_vectors > sb.vectors) begin
+      fail("standby load count", $sformatf("%s: %0d strips and %0d vectors, expected %0d and %0d",
+                                           run_text(r), r.sb_strips, r.sb_vectors,
+                                           sb.a_strips + sb.b_strips, sb.vectors));
+    end
+    r.sb_ext.push_back(longint'(c.ext_addr));
+    r.sb_line.push_back(int'(c.spad_addr.line));
+    r.sb_half.push_back(c.spad_addr.half);
+  endfunction
+
+  function automatic bit standby_loaded(run_c r);
+    return r.sb_strips == r.region.a_strips + r.region.b_strips &&
+        r.sb_vectors == r.region.vectors && r.outstanding == 0 &&
+        cycle >= r.last_load_done + LoadSettle + r.region.pass_over;
+  endfunction
+
+  // DMA model
+  dma_op dma_pending[$];
+  int dma_total;
+  int loads_urgent;
+
+  function automatic bit overlap(int lo0, int hi0, int lo1, int hi1);
+    return lo0 < hi1 && lo1 < hi0;
+  endfunction
+
+  function automatic int dma_beats(mar_dma_cmd_t c);
+    int total = 0;
+    for (int r = 0; r < int'(c.rows); r++) begin
+      longint a = longint'(c.ext_addr) + longint'(r) * longint'(c.ext_stride);
+      total += int'((a % 32 + longint'(c.row_bytes) + 31) / 32);
+    end
+    return total;
+  endfunction
+
+  tile_op feed_wait[$];
+  tile_op feed_cur;
+  longint feed_end;
+  tile_op drain_q[$];
+  int credits;
+
+  // a load must not overwrite lines that a tile in the feed reads, of any job
+  function automatic void check_load_hazard(run_c r, mar_dma_cmd_t c);
+    int lo;
+    int hi;
+    int tlo;
+    int thi;
+    tile_op busy[$];
+    dma_range(c, lo, hi);
+    busy = feed_wait;
+    if (feed_cur != null) busy.push_back(feed_cur);
+    foreach (busy[i]) begin
+      tile_ranges(busy[i].run.job.cfg, busy[i].cmd, c.spad_addr.half, tlo, thi);
+      if (overlap(lo, hi, tlo, thi)) begin
+        fail("load over a tile in flight", $sformatf(
+             "%s: load to lines %0d..%0d of half %0d overwrites tile %0h of %s", run_text(r), lo,
+             hi - 1, c.spad_addr.half, busy[i].cmd.tag, run_text(busy[i].run)));
+      end
+    end
+  endfunction
+
+  // within a context, a GEMM loads only after its predecessor's stores have their responses
+  function automatic void check_context_order(run_c r, mar_dma_cmd_t c);
+    job_c p = r.job.prev;
+    if (r.job.first_load < 0) r.job.first_load = cycle;
+    if (p == null || p.state == J_RETIRED) return;
+    foreach (dma_pending[i]) begin
+      if (dma_pending[i].run.job == p && dma_pending[i].cmd.op == DMA_STORE) begin
+        fail("context order", $sformatf("%s loads while a store of job %0d is in flight",
+                                        run_text(r), p.id));
+        return;
+      end
+    end
+  endfunction
+
+  function automatic void dma_accept(mar_dma_cmd_t c);
+    dma_op op = new();
+    run_c r;
+    int lo;
+    int hi;
+    bit want_urgent;
+    op.cmd = c;
+    dma_total++;
+    r = owner_of(int'(c.tag[TAG_W-1:SEQ_INST_LSB]), int'(c.ctx), "DMA command");
+    if (r == null) return;
+    op.run = r;
+    r.cmds++;
+    if (r.dispatched) r.cmds_dispatched++;
+    if (r.done) fail("command after done", run_text(r));
+    if (r.dropped && cycle > r.drop_cycle + 1) begin
+      r.after_drop++;
+      if (r.after_drop > 1) fail("standby load after its drop", run_text(r));
+    end
+    if (r.err_cycle >= 0 && cycle > r.err_cycle + 1) r.cmds_after_err++;
+    if (r.job.abort && r.stop_req && cycle > r.job.abort_cycle + 1 && !r.job.abort_budget) begin
+      r.cmds_after_err++;
+    end
+    if (!r.job.err_done && r.job.err_at != 0 && r.cmds == r.job.err_at) op.err = 1'b1;
+    if ((c.op == DMA_STORE) != (c.tag[7:6] == 2'd3)) begin
+      fail("stream code", $sformatf("%s: tag %0h of op %0d", run_text(r), c.tag, c.op));
+    end
+    dma_range(c, lo, hi);
+    if (!in_window(r.job.cfg, lo, hi)) begin
+      fail("DMA outside window", $sformatf("%s: lines %0d..%0d", run_text(r), lo, hi - 1));
+    end
+
+    // urgent marks the loads of a held would-be preemptor, and changes at its dispatch
+    want_urgent = c.op == DMA_LOAD && r.standby && r.preempt && !r.dispatched && !r.dropped;
+    if (c.urgent) loads_urgent++;
+    if (!(r.dispatched && cycle <= r.dispatch_cycle + 2) && !(r.dropped && cycle <= r.drop_cycle + 2)
+        && c.urgent != want_urgent) begin
+      fail("urgent flag", $sformatf("%s: urgent %0d on op %0d, expected %0d", run_text(r),
+                                    c.urgent, c.op, want_urgent));
+    end
+
+    if (r.standby && !r.dispatched && !r.dropped) check_standby_load(r, c);
+    if (r.kept && r.dispatched && !r.first_tile_seen && c.op == DMA_LOAD) begin
+      foreach (r.sb_ext[i]) begin
+        if (r.sb_ext[i] == longint'(c.ext_addr) && r.sb_line[i] == int'(c.spad_addr.line) &&
+            r.sb_half[i] == c.spad_addr.half) begin
+          fail("standby strip loaded again", $sformatf("%s: load at %0h to line %0d", run_text(r),
+                                                       c.ext_addr, c.spad_addr.line));
+        end
+      end
+    end
+
+    if (c.op == DMA_LOAD) begin
+      check_load_hazard(r, c);
+      check_load_source(r, c);
+      check_context_order(r, c);
+      // lines in flight hold junk until the load lands
+      for (int l = lo; l < hi && l < SpadLines; l++) begin
+        spad[c.spad_addr.half][l] = junk_line();
+        spad_owner[c.spad_addr.half][l] = -1;
+      end
+      op.due = cycle + $urandom_range(300, 1);
+      if (r.dropped) op.due = cycle + $urandom_range(600, 300);
+    end else if (c.op == DMA_STORE) begin
+      if (!r.dispatched) fail("store of a standby job", run_text(r));
+      for (int row = 0; row < int'(c.rows); row++) begin
+        for (int l = 0; l < ceil_lines(int'(c.row_bytes)); l++) begin
+          op.snap.push_back(spad[0][int'(c.spad_addr.line)+row*int'(c.spad_stride)+l]);
+        end
+      end
+      op.due = cycle + $urandom_range(600, 1);
+      if (r.job.next != null && r.job.next.first_load >= 0) begin
+        fail("context order", $sformatf("%s stores after job %0d of its context loaded",
+                                        run_text(r), r.job.next.id));
+      end
+    end else begin
+      fail("DMA op", $sformatf("%s: op %0d", run_text(r), c.op));
+      op.due = cycle + 1;
+    end
+    // a held standby's loads land late now and then, so that a drop finds them in flight
+    if (c.op == DMA_LOAD && r.standby && !r.dispatched && $urandom_range(3, 0) == 0) begin
+      op.due = cycle + $urandom_range(900, 300);
+    end
+    r.outstanding++;
+    dma_pending.push_back(op);
+  endfunction
+
+  function automatic void dma_complete(dma_op op);
+    mar_dma_cmd_t c = op.cmd;
+    run_c r = op.run;
+    int s = 0;
+    r.outstanding--;
+    if (op.err) begin
+      r.err_hit = 1'b1;
+      r.err_cycle = cycle;
+    end
+    if (c.op == DMA_LOAD) begin
+      r.last_load_done = cycle;
+      if (op.err) return;
+      for (int row = 0; row < int'(c.rows); row++) begin
+        longint src = longint'(c.ext_addr) + longint'(row) * longint'(c.ext_stride);
+        for (int l = 0; l < ceil_lines(int'(c.row_bytes)); l++) begin
+          logic [LINE_W-1:0] data = '0;
+          int line = int'(c.spad_addr.line) + row * int'(c.spad_stride) + l;
+          for (int b = 0; b < LINE_BYTES; b++) begin
+            if (l * LINE_BYTES + b < int'(c.row_bytes)) data[8*b+:8] = mem[src+l*LINE_BYTES+b];
+          end
+          spad[c.spad_addr.half][line] = data;
+          spad_owner[c.spad_addr.half][line] = r.id;
+        end
+      end
+    end else begin
+      for (int row = 0; row < int'(c.rows); row++) begin
+        longint dst = longint'(c.ext_addr) + longint'(row) * longint'(c.ext_stride);
+        for (int l = 0; l < ceil_lines(int'(c.row_bytes)); l++) begin
+          int line = int'(c.spad_addr.line) + row * int'(c.spad_stride) + l;
+          if (spad[0][line] !== op.snap[s]) begin
+            fail("line changed during its store", $sformatf("%s: line %0d", run_text(r), line));
+          end
+          for (int b = 0; b < LINE_BYTES; b++) begin
+            if (l * LINE_BYTES + b < int'(c.row_bytes) && !op.err) begin
+              longint at = dst + l * LINE_BYTES + b;
+              if (at < longint'(r.job.slot) * SlotBytes || at >= longint'(r.job.slot + 1) * SlotBytes) begin
+                fail("store outside the job's memory", run_text(r));
+              end else begin
+                mem[at] = op.snap[s][8*b+:8];
+                wcount[at] = wcount[at] + 1'b1;
+                r.job.bytes_stored++;
+              end
+            end
+          end
+          s++;
+        end
+      end
+    end
+  endfunction
+
+  task automatic step_dma();
+    int pick = -1;
+    dma_done_valid <= 1'b0;
+    if (dma_cmd_valid && dma_cmd_ready) dma_accept(dma_cmd);
+    foreach (dma_pending[i]) begin
+      if (dma_pending[i].due <= cycle && (pick < 0 || dma_pending[i].due < dma_pending[pick].due)) begin
+        pick = i;
+      end
+    end
+    if (pick >= 0) begin
+      dma_complete(dma_pending[pick]);
+      dma_done_valid <= 1'b1;
+      dma_done.tag   <= dma_pending[pick].cmd.tag;
+      dma_done.error <= dma_pending[pick].err;
+      dma_pending.delete(pick);
+    end
+    dma_cmd_ready <= ($urandom_range(3, 0) != 0);
+  endtask
+
+  // feed model
+  int tiles_total;
+  int dropped_total;
+  int withdrawn_total;
+  int feed_stall;
+  bit flushing;
+  bit flush_first;
+  int flush_wait;
+  int flush_dropped;
+  run_c flush_run;
+
+  function automatic void check_tile(run_c r, mar_tile_cmd_t t, tile_exp_t e);
+    job_cfg_t j = r.job.cfg;
+    regions_t g = regions(j);
+    int a_off = e.mt * g.a_strip;
+    int b_line = g.a0 + e.nt * g.b_strip;
+    string who = run_text(r);
+    if (t.a_kmajor == j.trans_a || t.b_kmajor != j.trans_b) fail("tile fields", {who, ": layout flags"});
+    if (int'(t.a_row_lines) != (j.trans_a ? 1 : g.kl)) fail("tile fields", {who, ": a_row_lines"});
+    if (int'(t.b_row_lines) != (j.trans_b ? g.kl : 1)) fail("tile fields", {who, ": b_row_lines"});
+    if (int'(t.k_len) != e.k_len) begin
+      fail("tile fields", $sformatf("%s: k_len %0d, expected %0d", who, t.k_len, e.k_len));
+    end
+    if (int'(t.m_valid) != e.m_valid || int'(t.n_valid) != e.n_valid) begin
+      fail("tile fields", $sformatf("%s: tile edges %0dx%0d, expected %0dx%0d", who, t.m_valid,
+                                    t.n_valid, e.m_valid, e.n_valid));
+    end
+    if (t.mode != mode_of(j) || t.fmt_a != j.fmt_a || t.fmt_b != j.fmt_b || t.shape != j.shape) begin
+      fail("tile fields", {who, ": mode, formats or shape"});
+    end
+    if (t.a_base.half != 1'b0 || !(int'(t.a_base.line) == g.a0 + a_off ||
+                                   int'(t.a_base.line) == g.a1 + a_off)) begin
+      fail("tile fields", $sformatf("%s: A strip at line %0d", who, t.a_base.line));
+    end
+    if (t.b_base.half != 1'b1 || int'(t.b_base.line) != b_line) begin
+      fail("tile fields", $sformatf("%s: B strip at line %0d, expected %0d", who, t.b_base.line,
+                                    b_line));
+    end
+  endfunction
+
+  // every line a tile reads was filled by a load of its own run
+  function automatic void check_owner(run_c r, mar_tile_cmd_t t);
+    int lines[$];
+    bit half[$];
+    int k_lines;
+    if (t.a_kmajor) begin
+      k_lines = ceil_lines(stored_bytes(r.job.cfg.fmt_a, int'(t.k_len)));
+      for (int i = 0; i < int'(t.m_valid); i++) begin
+        for (int l = 0; l < k_lines; l++) begin
+          lines.push_back(int'(t.a_base.line) + i * int'(t.a_row_lines) + l);
+          half.push_back(1'b0);
+        end
+      end
+    end else begin
+      for (int k = 0; k < int'(t.k_len); k++) begin
+        lines.push_back(int'(t.a_base.line) + k);
+        half.push_back(1'b0);
+      end
+    end
+    if (t.b_kmajor) begin
+      k_lines = ceil_lines(stored_bytes(r.job.cfg.fmt_b, int'(t.k_len)));
+      for (int i = 0; i < int'(t.n_valid); i++) begin
+        for (int l = 0; l < k_lines; l++) begin
+          lines.push_back(int'(t.b_base.line) + i * int'(t.b_row_lines) + l);
+          half.push_back(1'b1);
+        end
+      end
+    end else begin
+      for (int k = 0; k < int'(t.k_len); k++) begin
+        lines.push_back(int'(t.b_base.line) + k);
+        half.push_back(1'b1);
+      end
+    end
+    foreach (lines[i]) begin
+      if (lines[i] >= SpadLines) continue;
+      if (spad_owner[half[i]][lines[i]] != r.id) begin
+        fail("strip of another run", $sformatf(
+             "%s: tile %0h reads line %0d of half %0d filled by run %0d", run_text(r), t.tag,
+             lines[i], half[i], spad_owner[half[i]][lines[i]]));
+        return;
+      end
+    end
+  endfunction
+
+  function automatic void feed_accept(mar_tile_cmd_t t);
+    tile_op op = new();
+    run_c r;
+    job_cfg_t j;
+    int inst = int'(t.tag[TAG_W-1:SEQ_INST_LSB]);
+    int lo;
+    int hi;
+    int kl;
+    int bad = 0;
+    r = owner_of(inst, -1, "tile");
+    if (r == null) return;
+    j = r.job.cfg;
+    op.cmd = t;
+    op.run = r;
+    tiles_total++;
+    r.tiles_run++;
+    r.job.tiles_net++;
+    r.first_tile_seen = 1'b1;
+    if (r.dropped_tag.exists(int'(t.tag))) r.dropped_tag.delete(int'(t.tag));
+    if (flushing && !flush_first) fail("tile during flush", run_text(r));
+    if (r.err_cycle >= 0 && cycle > r.err_cycle + 1) r.tiles_after_err++;
+    if (r.job.abort && !r.job.abort_budget && cycle > r.job.abort_cycle + 1) r.tiles_after_err++;
+    if ((quad_on & quads_of(j.shape)) != quads_of(j.shape)) fail("tile before quadrants", run_text(r));
+    if (int'(t.tag[SEQ_INST_LSB-1:0]) != inst_tag[inst]) begin
+      fail("tile tag", $sformatf("%s: tag %0h, expected %0h", run_text(r), t.tag,
+                                 {2'(inst), 8'(inst_tag[inst])}));
+    end
+    inst_tag[inst] = (int'(t.tag[SEQ_INST_LSB-1:0]) + 1) % 256;
+    if (r.job.plan.size() == 0) begin
+      fail("tile beyond the walk", run_text(r));
+      op.want = '{default: 0};
+    end else begin
+      op.want = r.job.plan.pop_front();
+      check_tile(r, t, op.want);
+    end
+    tile_ranges(j, t, 1'b0, lo, hi);
+    if (!in_window(j, lo, hi)) fail("tile outside window", {run_text(r), ": A strip"});
+    tile_ranges(j, t, 1'b1, lo, hi);
+    if (!in_window(j, lo, hi)) fail("tile outside window", {run_text(r), ": B strip"});
+    check_owner(r, t);
+    kl = int'(t.k_len);
+    op.a_op = new[Dim * kl];
+    op.b_op = new[Dim * kl];
+    for (int i = 0; i < Dim; i++) begin
+      for (int k = 0; k < kl; k++) begin
+        int at = i * kl + k;
+        logic [7:0] av = 8'h00;
+        logic [7:0] bv = 8'h00;
+        if (i < int'(t.m_valid)) begin
+          av = opd_a(j, t, i, k);
+          if (av !== mem_a(j, op.want.m0 + i, op.want.k0 + k) && bad++ < 2) begin
+            fail("operand data", $sformatf("%s: tile %0h reads A(%0d,%0d) as %h", run_text(r),
+                                           t.tag, op.want.m0 + i, op.want.k0 + k, av));
+          end
+        end
+        if (i < int'(t.n_valid)) begin
+          bv = opd_b(j, t, k, i);
+          if (bv !== mem_b(j, op.want.k0 + k, op.want.n0 + i) && bad++ < 2) begin
+            fail("operand data", $sformatf("%s: tile %0h reads B(%0d,%0d) as %h", run_text(r),
+                                           t.tag, op.want.k0 + k, op.want.n0 + i, bv));
+          end
+        end
+        op.a_op[at] = av;
+        op.b_op[at] = bv;
+      end
+    end
+    feed_wait.push_back(op);
+  endfunction
+
+  function automatic void feed_finish(tile_op op);
+    mar_tile_cmd_t t = op.cmd;
+    job_cfg_t j = op.run.job.cfg;
+    int kl = int'(t.k_len);
+    for (int i = 0; i < int'(t.m_valid); i++) begin
+      for (int k = 0; k < kl; k++) begin
+        if (opd_a(j, t, i, k) !== op.a_op[i*kl+k]) begin
+          fail("operand changed in flight", $sformatf("%s: A of tile %0h", run_text(op.run), t.tag));
+          i = Dim;
+          break;
+        end
+      end
+    end
+    for (int c = 0; c < int'(t.n_valid); c++) begin
+      for (int k = 0; k < kl; k++) begin
+        if (opd_b(j, t, k, c) !== op.b_op[c*kl+k]) begin
+          fail("operand changed in flight", $sformatf("%s: B of tile %0h", run_text(op.run), t.tag));
+          c = Dim;
+          break;
+        end
+      end
+    end
+    for (int i = 0; i < Dim; i++) begin
+      for (int c = 0; c < Dim; c++) begin
+        int sum = 0;
+        for (int k = 0; k < kl; k++) begin
+          sum += int'($signed(op.a_op[i*kl+k])) * int'($signed(op.b_op[c*kl+k]));
+        end
+        op.acc[i*Dim+c] = sum;
+      end
+    end
+  endfunction
+
+  function automatic void start_tile(tile_op op);
+    if (op.started) return;
+    op.started = 1'b1;
+    op.run.starts_run++;
+    op.run.last_start = cycle;
+    feed_start_valid <= 1'b1;
+    feed_start_tag   <= op.cmd.tag;
+  endfunction
+
+  // at a flush the oldest waiting tile may still start, and the rest is dropped; every dropped
+  // tile must belong to the job that holds the tile channel
+  function automatic void flush_begin(bit taken_now);
+    int keep = (feed_wait.size() > int'(taken_now)) ? $urandom_range(1, 0) : 0;
+    if (keep != 0) start_tile(feed_wait[0]);
+    flush_dropped = 0;
+    while (feed_wait.size() > keep) begin
+      tile_op op = feed_wait.pop_back();
+      if (op.run != front_run) begin
+        fail("flush drops a tile of another job", $sformatf(
+             "tile %0h of %s dropped by the flush of %s", op.cmd.tag, run_text(op.run),
+             (front_run == null) ? "no job" : run_text(front_run)));
+      end
+      op.run.job.plan.push_front(op.want);
+      op.run.dropped_tag[int'(op.cmd.tag)] = 1'b1;
+      op.run.tiles_run--;
+      op.run.job.tiles_net--;
+      tiles_total--;
+      flush_dropped++;
+      dropped_total++;
+    end
+    flush_wait = $urandom_range(8, 1);
+  endfunction
+
+  task automatic step_flush();
+    feed_flush_done <= 1'b0;
+    flush_first = 1'b0;
+    if (feed_flush_req && !flushing && !feed_flush_done) begin
+      flushing = 1'b1;
+      flush_first = 1'b1;
+      flush_run = front_run;
+      if (front_run == null) begin
+        fail("flush without a front job", "feed_flush_req with no job holding the tile channel");
+      end else begin
+        front_run.flushes++;
+        if (front_run.flushes > 1) fail("second flush of a run", run_text(front_run));
+        if (!front_run.stop_req) fail("flush without a stop", run_text(front_run));
+      end
+    end else if (flushing && !feed_flush_req) begin
+      fail("flush request dropped before its done", "");
+      flushing = 1'b0;
+    end
+  endtask
+
+  task automatic step_feed();
+    longint steps;
+    feed_done_valid  <= 1'b0;
+    feed_start_valid <= 1'b0;
+    if (tile_valid && tile_ready) feed_accept(tile);
+    if (flush_first) flush_begin(tile_valid && tile_ready);
+    if (flushing && !flush_first) begin
+      if (flush_wait == 0) begin
+        feed_flush_done <= 1'b1;
+        feed_flush_dropped <= FLUSH_CNT_W'(flush_dropped);
+        flushing = 1'b0;
+      end else begin
+        flush_wait--;
+      end
+    end
+    if (feed_cur != null && cycle >= feed_end) begin
+      feed_finish(feed_cur);
+      feed_done_valid <= 1'b1;
+      feed_done_tag   <= feed_cur.cmd.tag;
+      feed_cur.ready = cycle + 2 * Dim;
+      drain_q.push_back(feed_cur);
+      feed_cur = null;
+    end
+    if (feed_cur == null && feed_wait.size() != 0 && credits > 0 && !flush_first) begin
+      feed_cur = feed_wait.pop_front();
+      start_tile(feed_cur);
+      credits--;
+      steps = longint'(feed_cur.cmd.k_len);
+      if (feed_cur.cmd.mode == MODE_I4I4) steps = (steps + 1) / 2;
+      feed_end = cycle + steps / 4 + $urandom_range(40, 0);
+    end
+    if (tile_boundary !== (tile_valid && tile_ready)) fail("tile_boundary", "");
+    // the feed holds up to four tiles that have not started, and refuses in bursts
+    if (feed_stall > 0) feed_stall--;
+    else if ($urandom_range(15, 0) == 0) feed_stall = $urandom_range(30, 1);
+    tile_ready <= (feed_wait.size() < 4) && (feed_stall == 0) && ($urandom_range(3, 0) != 0);
+  endtask
+
+  // post model, with the lane registers shared by every job as in mar_post
+  mar_post_cmd_t post_wait[$];
+  run_c post_wait_run[$];
+  tile_op post_tile;
+  mar_post_cmd_t post_cur;
+  longint post_end;
+  int lane_bias[Dim];
+  int lane_scale[Dim];
+  bit lanes_loaded;
+  int posts_total;
+
+  function automatic void check_post_line(job_cfg_t j, int line, string what);
+    if (!in_window(j, line, line + 1)) begin
+      fail("post outside window", $sformatf("%s write to line %0d", what, line));
+    end
+    foreach (dma_pending[i]) begin
+      int lo;
+      int hi;
+      dma_range(dma_pending[i].cmd, lo, hi);
+      if (dma_pending[i].cmd.op == DMA_STORE && line >= lo && line < hi) begin
+        fail("post into a block being stored", $sformatf("%s writes line %0d", what, line));
+      end
+    end
+  endfunction
+
+  function automatic void check_post(run_c r, mar_post_cmd_t p, tile_exp_t e);
+    job_cfg_t j = r.job.cfg;
+    regions_t g = regions(j);
+    int tm = rows_of(j.shape);
+    int tn = cols_of(j.shape);
+    int ob = out_bytes(j.fmt_out);
+    int col_bytes = e.nt * tn * ob;
+    int out_off = e.mt * tm * g.out_row + col_bytes / 32;
+    int vec_pos = e.nt * tn * 4;
+    bit want_lanes;
+    string who = run_text(r);
+    if (p.fmt_out != j.fmt_out || p.relu != j.relu || p.clamp_en != j.clamp_en) begin
+      fail("post fields", {who, ": options"});
+    end
+    if (p.bias_en != (j.bias_en && e.last_chunk) || p.scale_en != (j.scale_en && e.last_chunk)) begin
+      fail("post fields", $sformatf("%s: bias_en %0d scale_en %0d on chunk %0d", who, p.bias_en,
+                                    p.scale_en, e.kc));
+    end
+    want_lanes = (j.bias_en || j.scale_en) && e.last_chunk &&
+        (r.lane_fresh || e.nblk != r.lane_nblk || e.nt != r.lane_nt);
+    if (p.lane_load != want_lanes) begin
+      fail("lane_load", $sformatf("%s: lane_load %0d at %0d/%0d/%0d/%0d/%0d, expected %0d", who,
+                                  p.lane_load, e.nblk, e.mblk, e.kc, e.mt, e.nt, want_lanes));
+    end
+    if ((p.bias_en || p.scale_en) && !p.lane_load && !lanes_loaded) begin
+      fail("lanes never loaded", who);
+    end
+    if (p.lane_load) lanes_loaded = 1'b1;
+    if (e.last_chunk) begin
+      r.lane_fresh = 1'b0;
+      r.lane_nblk  = e.nblk;
+      r.lane_nt    = e.nt;
+    end
+    if (p.acc_fp != (mode_of(j) == MODE_FP8)) fail("post fields", {who, ": acc_fp"});
+    if (p.psum_in != !e.first_chunk || p.psum_out != !e.last_chunk) begin
+      fail("post fields", $sformatf("%s: psum_in %0d psum_out %0d at k0 %0d", who, p.psum_in,
+                                    p.psum_out, e.k0));
+    end
+    if (int'(p.out_line_offset) != col_bytes % 32) fail("post fields", {who, ": out_line_offset"});
+    if (int'(p.vec_line_offset) != vec_pos % 32) fail("post fields", {who, ": vec_line_offset"});
+    if (int'(p.out_row_lines) != g.out_row) fail("post fields", {who, ": out_row_lines"});
+    if (p.out_base.half != 1'b0 || !(int'(p.out_base.line) == g.out0 + out_off ||
+                                     int'(p.out_base.line) == g.out1 + out_off)) begin
+      fail("post fields", $sformatf("%s: output tile at line %0d", who, p.out_base.line));
+    end
+    if (!e.last_chunk || !e.first_chunk) begin
+      if (int'(p.psum_row_lines) != g.psum_row) fail("post fields", {who, ": psum_row_lines"});
+      if (p.psum_base.half != 1'b0 ||
+          int'(p.psum_base.line) != g.psum + e.mt * tm * g.psum_row + vec_pos / 32) begin
+        fail("post fields", $sformatf("%s: partial sums at line %0d", who, p.psum_base.line));
+      end
+    end
+    if ((j.bias_en || j.scale_en) &&
+        (int'(p.bias_base.line) != g.bias + vec_pos / 32 ||
+         int'(p.scale_base.line) != g.scale + vec_pos / 32)) begin
+      fail("post fields", {who, ": vector lines"});
+    end
+  endfunction
+
+  function automatic void post_write(mar_post_cmd_t p, tile_op t);
+    job_cfg_t j = t.run.job.cfg;
+    int tn = cols_of(j.shape);
+    int ob = out_bytes(j.fmt_out);
+    int acc[Dim*Dim];
+    for (int i = 0; i < Dim * Dim; i++) acc[i] = t.acc[i];
+
+    // combine
+    if (p.psum_in) begin
+      for (int r = 0; r < int'(p.m_valid); r++) begin
+        for (int c = 0; c < int'(p.n_valid); c++) begin
+          int pos = int'(p.vec_line_offset) + 4 * c;
+          int line = int'(p.psum_base.line) + r * int'(p.psum_row_lines) + pos / 32;
+          if (!in_window(j, line, line + 1)) fail("post outside window", "partial sum read");
+          acc[r*Dim+c] += int'(spad[0][line][8*(pos%32)+:32]);
+        end
+      end
+    end
+
+    // spill, only the tile's own words of a shared line
+    if (p.psum_out) begin
+      for (int r = 0; r < int'(p.m_valid); r++) begin
+        for (int c = 0; c < tn; c++) begin
+          int pos = int'(p.vec_line_offset) + 4 * c;
+          int line = int'(p.psum_base.line) + r * int'(p.psum_row_lines) + pos / 32;
+          check_post_line(j, line, "partial sum");
+          spad[0][line][8*(pos%32)+:32] = (c < int'(p.n_valid)) ? acc[r*Dim+c] : 0;
+        end
+      end
+      return;
+    end
+
+    // outputs, only the tile's own bytes of a shared line
+    for (int r = 0; r < int'(p.m_valid); r++) begin
+      for (int c = 0; c < tn; c++) begin
+        longint v = 0;
+        if (c < int'(p.n_valid)) v = post_value(j, acc[r*Dim+c], lane_bias[c], lane_scale[c]);
+        for (int b = 0; b < ob; b++) begin
+          int pos = int'(p.out_line_offset) + c * ob + b;
+          int line = int'(p.out_base.line) + r * int'(p.out_row_lines) + pos / 32;
+          check_post_line(j, line, "output");
+          spad[0][line][8*(pos%32)+:8] = v[8*b+:8];
+        end
+      end
+    end
+  endfunction
+
+  task automatic step_post();
+    int tn;
+    run_c r;
+    post_done_valid <= 1'b0;
+    if (post_valid && post_ready) begin
+      r = owner_of(int'(post_cmd.tag[TAG_W-1:SEQ_INST_LSB]), -1, "post command");
+      posts_total++;
+      if (r != null && !r.dispatched) fail("post of a standby job", run_text(r));
+      if (r != null && r.dropped_tag.exists(int'(post_cmd.tag))) begin
+        fail("post of a dropped tile", $sformatf("%s: tag %0h", run_text(r), post_cmd.tag));
+      end
+      post_wait.push_back(post_cmd);
+      post_wait_run.push_back(r);
+    end
+    if (post_tile != null && cycle >= post_end) begin
+      post_write(post_cur, post_tile);
+      post_done_valid <= 1'b1;
+      post_done_tag   <= post_cur.tag;
+      credits++;
+      post_tile = null;
+    end
+    if (post_tile == null && post_wait.size() != 0 && drain_q.size() != 0 &&
+        drain_q[0].ready <= cycle) begin
+      post_cur  = post_wait.pop_front();
+      r = post_wait_run.pop_front();
+      post_tile = drain_q.pop_front();
+      tn = cols_of(post_tile.run.job.cfg.shape);
+      if (post_cur.tag != post_tile.cmd.tag || r != post_tile.run) begin
+        fail("post order", $sformatf("post command %0h where tile %0h of %s drains", post_cur.tag,
+                                     post_tile.cmd.tag, run_text(post_tile.run)));
+      end
+      if (post_cur.m_valid != post_tile.cmd.m_valid || post_cur.n_valid != post_tile.cmd.n_valid) begin
+        fail("post fields", "post and tile edges differ");
+      end
+      check_post(post_tile.run, post_cur, post_tile.want);
+      if (post_cur.lane_load) begin
+        for (int c = 0; c < tn; c++) begin
+          int pos = int'(post_cur.vec_line_offset) + 4 * c;
+          int bl = int'(post_cur.bias_base.line) + pos / 32;
+          int sl = int'(post_cur.scale_base.line) + pos / 32;
+          lane_bias[c]  = spad[0][bl][8*(pos%32)+:32];
+          lane_scale[c] = spad[0][sl][8*(pos%32)+:32];
+          if (c >= int'(post_cur.n_valid)) continue;
+          if (post_tile.run.job.cfg.bias_en && spad_owner[0][bl] != post_tile.run.id) begin
+            fail("vector of another run", $sformatf("%s: bias line %0d", run_text(post_tile.run), bl));
+          end
+          if (post_tile.run.job.cfg.scale_en && spad_owner[0][sl] != post_tile.run.id) begin
+            fail("vector of another run", $sformatf("%s: scale line %0d", run_text(post_tile.run), sl));
+          end
+        end
+      end
+      post_end = cycle + $urandom_range(140, 1);
+    end
+    post_ready <= (post_wait.size() < 2) && ($urandom_range(3, 0) != 0);
+  endtask
+
+  // quadrant power model
+  int quad_delay;
+  logic [QUADS-1:0] quad_on_was;
+
+  task automatic step_quad();
+    quad_on_was = quad_on;
+    if (quad_on != quad_want) begin
+      if (quad_delay == 0) quad_on <= quad_want;
+      else quad_delay--;
+    end else begin
+      quad_delay = $urandom_range(40, 5);
+    end
+  endtask
+
+  // jobs of every context
+  job_c ctx_jobs[Contexts][$];
+  int ctx_ids[Contexts];
+  bit slot_used[Slots];
+  int jobs_made;
+  int jobs_finished;
+  int jobs_ok;
+  int jobs_aborted;
+  int jobs_dma_error;
+  int suspensions_total;
+  int resumes_checked;
+  int standby_taken;
+  int standby_kept;
+  int standby_dropped;
+  int standby_retired;
+  int first_tile_timed;
+  longint first_tile_worst;
+  int stops;
+  int plain_while_preemptor;
+
+  function automatic int odd_stride(int len);
+    int s = len + 2 * $urandom_range(4, 0);
+    return (s % 2 == 1) ? s : s + 1;
+  endfunction
+
+  function automatic bit window_fits(job_cfg_t j);
+    regions_t r = regions(j);
+    return r.lower_end <= j.win_base + j.win_lines && r.upper_end <= j.win_base + j.win_lines;
+  endfunction
+
+  function automatic longint place(ref job_cfg_t j, input int slot);
+    int ob = out_bytes(j.fmt_out);
+    longint at = longint'(slot) * SlotBytes + 64 + $urandom_range(31, 0);
+    j.a_stride = odd_stride(stored_bytes(j.fmt_a, j.trans_a ? j.m : j.k));
+    j.b_stride = odd_stride(stored_bytes(j.fmt_b, j.trans_b ? j.k : j.n));
+    j.c_stride = odd_stride(j.n * ob);
+    j.a_addr   = at;
+    at += longint'(j.trans_a ? j.k : j.m) * j.a_stride + 64 + $urandom_range(31, 0);
+    j.b_addr = at;
+    at += longint'(j.trans_b ? j.n : j.k) * j.b_stride + 64 + $urandom_range(31, 0);
+    j.bias_addr = at;
+    at += 4 * j.n + 64 + $urandom_range(31, 0);
+    j.scale_addr = at;
+    at += 4 * j.n + 64 + $urandom_range(31, 0);
+    j.c_addr = at;
+    at += longint'(j.m) * j.c_stride + 64;
+    if (at >= longint'(slot + 1) * SlotBytes) $fatal(1, "job does not fit its memory slot");
+    while (!window_fits(j)) begin
+      if (j.mb > 1 && (j.mb >= j.nb || j.nb == 1)) j.mb--;
+      else if (j.nb > 1) j.nb--;
+      else $fatal(1, "job does not fit any window");
+    end
+    return at;
+  endfunction
+
+  function automatic void fill_memory(job_c jb);
+    job_cfg_t j = jb.cfg;
+    longint base = longint'(jb.slot) * SlotBytes;
+    for (longint a = base; a < jb.mem_used; a++) begin
+      mem[a] = 8'($urandom());
+      wcount[a] = '0;
+    end
+    for (int x = 0; x < j.n; x++) begin
+      mem[j.scale_addr+4*x+0] = 8'($urandom());
+      mem[j.scale_addr+4*x+1] = 8'($urandom_range(255, 0));
+      mem[j.scale_addr+4*x+2] = 8'($urandom_range(20, 6));
+      mem[j.scale_addr+4*x+3] = 8'($urandom());
+      {mem[j.bias_addr+4*x+3], mem[j.bias_addr+4*x+2], mem[j.bias_addr+4*x+1],
+       mem[j.bias_addr+4*x+0]} = $urandom_range(400_000, 0) - 200_000;
+    end
+  endfunction
+
+  // with partial set, only the bytes written are compared, each at most once
+  function automatic void check_result(job_c jb, bit partial);
+    job_cfg_t j = jb.cfg;
+    int ob = out_bytes(j.fmt_out);
+    int bad = 0;
+    for (int r = 0; r < j.m; r++) begin
+      for (int c = 0; c < j.n; c++) begin
+        int acc = 0;
+        longint want;
+        longint base = j.c_addr + longint'(r) * j.c_stride + longint'(c) * ob;
+        bit written = 1'b1;
+        for (int b = 0; b < ob; b++) begin
+          if (wcount[base+b] > 2'd1 || (!partial && wcount[base+b] != 2'd1)) begin
+            if (bad++ < 3) begin
+              fail("result", $sformatf("job %0d (%s): C(%0d,%0d) byte %0d written %0d times",
+                                       jb.id, jb.name, r, c, b, wcount[base+b]));
+            end
+          end
+          if (wcount[base+b] == 2'd0) written = 1'b0;
+        end
+        if (!written) continue;
+        for (int k = 0; k < j.k; k++) begin
+          acc += int'($signed(mem_a(j, r, k))) * int'($signed(mem_b(j, k, c)));
+        end
+        want = post_value(j, acc, mem_word(j.bias_addr + 4 * c), mem_word(j.scale_addr + 4 * c));
+        if ((ob == 4 && mem_word(base) != int'(want)) || (ob == 1 && mem[base] != want[7:0])) begin
+          if (bad++ < 3) begin
+            fail("result", $sformatf("job %0d (%s): C(%0d,%0d) wrong, expected %0d", jb.id,
+                                     jb.name, r, c, want));
+          end
+        end
+      end
+    end
+    if (!partial && jb.bytes_stored != longint'(j.m) * j.n * ob) begin
+      fail("result", $sformatf("job %0d (%s): %0d bytes stored for a %0d byte result", jb.id,
+                               jb.name, jb.bytes_stored, j.m * j.n * ob));
+    end
+  endfunction
+
+  function automatic mar_gemm_t to_gemm(job_cfg_t j, int ctx);
+    mar_gemm_t g = '0;
+    g.ctx = CTX_ID_W'(ctx);
+    g.desc_idx = RING_IDX_W'($urandom());
+    g.fmt_a = j.fmt_a;
+    g.fmt_b = j.fmt_b;
+    g.fmt_out = j.fmt_out;
+    g.shape = j.shape;
+    g.trans_a = j.trans_a;
+    g.trans_b = j.trans_b;
+    g.m = DIM_W'(j.m);
+    g.n = DIM_W'(j.n);
+    g.k = DIM_W'(j.k);
+    g.kc = DIM_W'(j.kc);
+    g.mb = BLOCK_W'(j.mb);
+    g.nb = BLOCK_W'(j.nb);
+    g.relu = j.relu;
+    g.bias_en = j.bias_en;
+    g.scale_en = j.scale_en;
+    g.clamp_en = j.clamp_en;
+    g.clamp_min = j.clamp_min;
+    g.clamp_max = j.clamp_max;
+    g.a_addr = ADDR_W'(j.a_addr);
+    g.a_stride = j.a_stride;
+    g.b_addr = ADDR_W'(j.b_addr);
+    g.b_stride = j.b_stride;
+    g.c_addr = ADDR_W'(j.c_addr);
+    g.c_stride = j.c_stride;
+    g.bias_addr = ADDR_W'(j.bias_addr);
+    g.scale_addr = ADDR_W'(j.scale_addr);
+    g.win_base = SPAD_LINE_W'(j.win_base);
+    g.win_lines = SPAD_WIN_W'(j.win_lines);
+    return g;
+  endfunction
+
+  function automatic void pick_mode(ref job_cfg_t j, input int mode);
+    mar_out_fmt_e int_outs[2] = '{OUT_INT8, OUT_INT32};
+    mar_out_fmt_e fp_outs[3] = '{OUT_FP32, OUT_E4M3, OUT_E5M2};
+    case (mode)
+      0: begin
+        j.fmt_a = FMT_INT8;
+        j.fmt_b = FMT_INT8;
+      end
+      1: begin
+        j.fmt_a = FMT_INT8;
+        j.fmt_b = FMT_INT4;
+      end
+      2: begin
+        j.fmt_a = FMT_INT4;
+        j.fmt_b = FMT_INT4;
+      end
+      default: begin
+        j.fmt_a = ($urandom_range(1, 0) != 0) ? FMT_E4M3 : FMT_E5M2;
+        j.fmt_b = ($urandom_range(1, 0) != 0) ? FMT_E4M3 : FMT_E5M2;
+      end
+    endcase
+    if (mode < 3) j.fmt_out = int_outs[$urandom_range(1, 0)];
+    else j.fmt_out = fp_outs[$urandom_range(2, 0)];
+  endfunction
+
+  function automatic string job_text(job_cfg_t j);
+    string shape = (j.shape == SHAPE_FULL) ? "full" : (j.shape == SHAPE_HALF) ? "half" : "quarter";
+    return $sformatf(
+        "M=%0d N=%0d K=%0d Kc=%0d Mb=%0d Nb=%0d fmt=%0d/%0d out=%0d %s trans=%0d%0d bias=%0d scale=%0d",
+        j.m, j.n, j.k, j.kc, j.mb, j.nb, j.fmt_a, j.fmt_b, j.fmt_out, shape, j.trans_a, j.trans_b,
+        j.bias_en, j.scale_en);
+  endfunction
+
+  // a GEMM of a context, in its own window and memory slot
+  function automatic job_c make_job(int ci);
+    int dims[6] = '{1, 31, 33, 64, 100, 130};
+    int ks[5] = '{1, 32, 33, 100, 200};
+    job_c jb = new();
+    job_cfg_t j;
+    int slot = -1;
+    bit packed_k;
+    for (int s = 0; s < Slots; s++) begin
+      if (!slot_used[(jobs_made + s) % Slots]) begin
+        slot = (jobs_made + s) % Slots;
+        break;
+      end
+    end
+    if (slot < 0) $fatal(1, "no free memory slot");
+    slot_used[slot] = 1'b1;
+    j.m = dims[$urandom_range(5, 0)];
+    j.n = dims[$urandom_range(5, 0)];
+    j.k = ks[$urandom_range(4, 0)];
+    j.mb = $urandom_range(4, 1);
+    j.nb = $urandom_range(4, 1);
+    j.trans_a = 1'($urandom());
+    j.trans_b = 1'($urandom());
+    pick_mode(j, $urandom_range(3, 0));
+    j.shape = mar_shape_e'($urandom_range(2, 0));
+    case ($urandom_range(5, 0))
+      0: j.kc = 32;
+      1: j.kc = 33;
+      2: j.kc = (j.k > 1) ? j.k - 1 : 0;
+      3: j.kc = j.k;
+      default: j.kc = 0;
+    endcase
+    packed_k = (j.fmt_a == FMT_INT4 && !j.trans_a) || (j.fmt_b == FMT_INT4 && j.trans_b);
+    if (packed_k && j.kc % 2 == 1 && j.kc < j.k) j.kc = (j.kc + 1 < j.k) ? j.kc + 1 : 0;
+    j.relu = 1'($urandom());
+    j.bias_en = 1'($urandom());
+    j.scale_en = 1'($urandom());
+    j.clamp_en = 1'($urandom());
+    j.clamp_min = -int'($urandom_range(100_000, 0));
+    j.clamp_max = int'($urandom_range(100_000, 0));
+    j.win_base = ci * WinLines;
+    j.win_lines = WinLines;
+    jb.mem_used = place(j, slot);
+    jb.id = jobs_made++;
+    jb.ctx = ctx_ids[ci];
+    jb.slot = slot;
+    jb.cfg = j;
+    jb.name = job_text(j);
+    jb.gemm = to_gemm(j, jb.ctx);
+    jb.state = J_WAIT;
+    jb.first_load = -1;
+    jb.err_at = ($urandom_range(11, 0) == 0) ? $urandom_range(4, 1) : 0;
+    plan_tiles(jb);
+    fill_memory(jb);
+    return jb;
+  endfunction
+
+  // scramble what a suspended job may lose: everything of its window but the outputs and sums
+  function automatic void scramble_window(job_c jb);
+    regions_t g = regions(jb.cfg);
+    for (int h = 0; h < 2; h++) begin
+      for (int l = jb.cfg.win_base; l < jb.cfg.win_base + jb.cfg.win_lines; l++) begin
+        if (h == 0 && ((l >= g.out0 && l < g.bias) || (l >= g.psum && l < g.lower_end))) continue;
+        spad[h][l] = junk_line();
+        spad_owner[h][l] = -1;
+      end
+    end
+  endfunction
+
+  function automatic run_c new_run(job_c jb);
+    run_c r = new();
+    r.id = ++run_ids;
+    r.job = jb;
+    r.inst = -1;
+    r.err_cycle = -1;
+    r.last_load_done = -1;
+    r.lane_fresh = 1'b1;
+    r.stop_cycle = -1;
+    jb.runs++;
+    runs_live.push_back(r);
+    return r;
+  endfunction
+
+  // scheduler state
+  typedef enum int {
+    SB_NONE,
+    SB_OFFER,
+    SB_HELD
+  } sb_state_e;
+  sb_state_e sb_state;
+  job_c sb_job;
+  run_c sb_run;
+  bit sb_preempt;
+  int sb_timer;
+  int sb_gap;
+  bit sb_released;
+  job_c disp_job;
+  bit disp_plain;
+  bit disp_wait_free;
+  int disp_gap;
+  bit job_hs;
+  bit pre_hs;
+  int pre_mode;
+  int pre_timer;
+  int pre_target;
+  int pre_state;
+  run_c pre_run;
+  int ab_timer;
+  run_c ab_run;
+  int ab_ci;
+  longint last_progress;
+
+  // the next GEMM of a context that may be dispatched, behind a predecessor whose tiles have
+  // all started
+  function automatic job_c next_of_ctx(int ci);
+    for (int k = 0; k < ctx_jobs[ci].size(); k++) begin
+      job_c jb = ctx_jobs[ci][k];
+      if (jb.state == J_DONE || jb.state == J_RETIRED) continue;
+      if (jb.cur_run != null && !jb.cur_run.done) begin
+        if (jb.cur_run.stopped && jb.plan.size() == 0 && !jb.abort && !jb.cur_run.err_hit) continue;
+        return null;
+      end
+      return jb;
+    end
+    return null;
+  endfunction
+
+  // a standby is the head GEMM of a context whose predecessor has finished
+  function automatic job_c head_of_ctx(int ci);
+    for (int k = 0; k < ctx_jobs[ci].size(); k++) begin
+      job_c jb = ctx_jobs[ci][k];
+      if (jb.state == J_DONE || jb.state == J_RETIRED) continue;
+      if (jb.cur_run != null && !jb.cur_run.done) return null;
+      return jb;
+    end
+    return null;
+  endfunction
+
+  function automatic int ctx_index(int ctx);
+    for (int ci = 0; ci < Contexts; ci++) if (ctx_ids[ci] == ctx) return ci;
+    return -1;
+  endfunction
+
+  function automatic void withdraw_standby();
+    if (sb_state == SB_HELD && sb_run != null) begin
+      sb_run.dropped = 1'b1;
+      sb_run.drop_cycle = cycle + 1;
+      standby_dropped++;
+    end
+    sb_state = SB_NONE;
+    sb_run = null;
+    sb_job = null;
+    sb_released = 1'b0;
+    standby_valid = 1'b0;
+    pre_valid = 1'b0;
+    pre_job = '0;
+    sb_gap = $urandom_range(300, 0);
+  endfunction
+
+  function automatic void offer_standby(job_c jb, bit preempt);
+    sb_state = SB_OFFER;
+    sb_job = jb;
+    sb_run = null;
+    sb_preempt = preempt;
+    sb_released = 1'b0;
+    sb_timer = preempt ? $urandom_range(4000, 1500) : $urandom_range(600, 50);
+    standby_valid = 1'b1;
+    standby_ctx = CTX_ID_W'(jb.ctx);
+    standby_preempt = preempt;
+    pre_valid = 1'b1;
+    pre_job = jb.gemm;
+  endfunction
+
+  function automatic job_c standby_candidate();
+    job_c c[$];
+    for (int ci = 0; ci < Contexts; ci++) begin
+      job_c jb = head_of_ctx(ci);
+      if (jb == null || jb == disp_job) continue;
+      if (front_run != null && front_run.job.ctx == jb.ctx) continue;
+      if (abort_pend[jb.ctx]) continue;
+      c.push_back(jb);
+    end
+    if (c.size() == 0) return null;
+    return c[$urandom_range(c.size() - 1, 0)];
+  endfunction
+
+  function automatic void present_job(job_c jb, bit plain);
+    disp_job = jb;
+    disp_plain = plain;
+    disp_wait_free = plain;
+    if (!plain) begin
+      job_valid = 1'b1;
+      job = jb.gemm;
+    end
+  endfunction
+
+  // dispatch: a held standby, or a plain next job once the pool is free
+  function automatic void step_dispatch();
+    job_c c[$];
+    if (disp_job != null) begin
+      if (disp_wait_free && free) begin
+        disp_wait_free = 1'b0;
+        job_valid = 1'b1;
+        job = disp_job.gemm;
+      end
+      return;
+    end
+    if (disp_gap > 0) begin
+      disp_gap--;
+      return;
+    end
+    if (front_run != null || preempt_req) return;
+    if (sb_state == SB_HELD && (sb_released || !sb_preempt || $urandom_range(1, 0) == 0)) begin
+      present_job(sb_job, 1'b0);
+      return;
+    end
+    if (sb_state == SB_OFFER && sb_released) begin
+      job_c jb = sb_job;
+      withdraw_standby();
+      present_job(jb, 1'b1);
+      return;
+    end
+    for (int ci = 0; ci < Contexts; ci++) begin
+      job_c jb = next_of_ctx(ci);
+      if (jb == null || abort_pend[jb.ctx]) continue;
+      if (sb_state != SB_NONE && jb == sb_job) continue;
+      c.push_back(jb);
+    end
+    if (c.size() == 0) begin
+      if (sb_state == SB_HELD) present_job(sb_job, 1'b0);
+      return;
+    end
+    // a plain job while a preemptor is held must go to another instance
+    if (sb_state == SB_HELD && sb_preempt) plain_while_preemptor++;
+    if (sb_state == SB_HELD && !sb_preempt) withdraw_standby();
+    present_job(c[$urandom_range(c.size() - 1, 0)], 1'b1);
+  endfunction
+
+  function automatic void step_standby();
+    job_c jb;
+    case (sb_state)
+      SB_NONE: begin
+        if (sb_gap > 0) begin
+          sb_gap--;
+          return;
+        end
+        jb = standby_candidate();
+        if (jb == null) return;
+        offer_standby(jb, front_run != null && !front_run.stopped && $urandom_range(9, 0) < 6);
+      end
+      SB_OFFER: begin
+        if (disp_job == sb_job || pre_state != 0 || sb_released) return;
+        if (sb_timer > 0) sb_timer--;
+        else withdraw_standby();
+      end
+      default: begin
+        if (disp_job == sb_job || pre_state != 0 || sb_released) return;
+        if (sb_timer > 0) begin
+          sb_timer--;
+          return;
+        end
+        if (sb_timer < 0) return;
+        // drop: no standby, a better one, or an ABORT of its context
+        case ($urandom_range(2, 0))
+          0: withdraw_standby();
+          1: begin
+            withdraw_standby();
+            jb = standby_candidate();
+            if (jb != null && jb != sb_job) offer_standby(jb, sb_preempt);
+          end
+          default: begin
+            jb = sb_job;
+            ctx_abort_valid = 1'b1;
+            ctx_abort_ctx = CTX_ID_W'(jb.ctx);
+            withdraw_standby();
+            jb.state = J_RETIRED;
+            standby_retired++;
+            slot_used[jb.slot] = 1'b0;
+            jobs_finished++;
+          end
+        endcase
+      end
+    endcase
+  endfunction
+
+  // preemption of the front job on behalf of a would-be preemptor
+  function automatic void step_preempt();
+    case (pre_state)
+      0: begin
+        if (sb_state == SB_NONE || !sb_preempt || sb_released || front_run == null ||
+            front_run.stopped || front_run.stop_req) begin
+          return;
+        end
+        pre_run = front_run;
+        pre_mode = $urandom_range(3, (sb_state == SB_HELD) ? 0 : 1);
+        pre_timer = $urandom_range(2500, 0);
+        pre_target = $urandom_range(pre_run.job.plan.size() + pre_run.tiles_run, 0);
+        pre_state = 1;
+      end
+      1: begin
+        bit fire = 1'b0;
+        if (sb_state == SB_NONE || front_run != pre_run || pre_run.stopped) begin
+          pre_state = 0;
+          return;
+        end
+        case (pre_mode)
+          0: begin
+            if (sb_state == SB_HELD && sb_run != null && standby_loaded(sb_run)) begin
+              if (pre_timer > 30) pre_timer = $urandom_range(30, 0);
+              if (pre_timer == 0) fire = 1'b1;
+              else pre_timer--;
+            end
+          end
+          1: begin
+            if (pre_timer == 0) fire = 1'b1;
+            else pre_timer--;
+          end
+          2: if (pre_run.tiles_run > pre_target) fire = 1'b1;
+          default: if (pre_run.starts_run > pre_target) fire = 1'b1;
+        endcase
+        if (fire) begin
+          preempt_req = 1'b1;
+          pre_state = 2;
+        end
+      end
+      default: begin
+        if (pre_run.stopped) begin
+          preempt_req = 1'b0;
+          if (sb_state != SB_NONE) sb_released = 1'b1;
+          pre_state = 0;
+        end
+      end
+    endcase
+  endfunction
+
+  // aborts of a context's dispatched job, held until its done
+  function automatic void step_abort();
+    run_c c[$];
+    if (ab_run != null) begin
+      if (ab_run.done) begin
+        abort_pend[ab_run.job.ctx] = 1'b0;
+        abort_budget[ab_run.job.ctx] = 1'b0;
+        ab_run = null;
+        ab_timer = $urandom_range(9000, 1500);
+      end
+      return;
+    end
+    if (ab_timer > 0) begin
+      ab_timer--;
+      return;
+    end
+    foreach (runs_live[i]) begin
+      run_c r = runs_live[i];
+      int same = 0;
+      if (!r.dispatched || r.done || (r.job.err_at != 0 && !r.job.err_done)) continue;
+      foreach (runs_live[k]) begin
+        if (runs_live[k].dispatched && !runs_live[k].done && runs_live[k].job.ctx == r.job.ctx) same++;
+      end
+      if (same == 1) c.push_back(r);
+    end
+    if (c.size() == 0) return;
+    ab_run = c[$urandom_range(c.size() - 1, 0)];
+    abort_pend[ab_run.job.ctx] = 1'b1;
+    abort_budget[ab_run.job.ctx] = 1'($urandom());
+    ab_run.job.abort = 1'b1;
+    ab_run.job.abort_budget = abort_budget[ab_run.job.ctx];
+    ab_run.job.abort_cycle = cycle + 1;
+    if (!abort_budget[ab_run.job.ctx]) begin
+      ctx_abort_valid = 1'b1;
+      ctx_abort_ctx = CTX_ID_W'(ab_run.job.ctx);
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    if (running) begin
+      ctx_abort_valid = 1'b0;
+      if (job_hs) begin
+        job_hs = 1'b0;
+        job_valid = 1'b0;
+        job = '0;
+        if (disp_job == sb_job && sb_state == SB_HELD) begin
+          sb_state = SB_NONE;
+          sb_run = null;
+          sb_job = null;
+          sb_released = 1'b0;
+          standby_valid = 1'b0;
+          sb_gap = $urandom_range(200, 0);
+        end
+        disp_job = null;
+        disp_gap = ($urandom_range(2, 0) == 0) ? 0 : $urandom_range(30, 0);
+      end
+      if (pre_hs) begin
+        pre_hs = 1'b0;
+        pre_valid = 1'b0;
+        pre_job = '0;
+        sb_state = SB_HELD;
+        sb_timer = ($urandom_range(4, 0) == 0) ? $urandom_range(600, 0) : -1;
+      end
+      step_preempt();
+      step_abort();
+      step_standby();
+      step_dispatch();
+    end
+  end
+
+  // done of a run: status, resume record, tile count and result
+  function automatic void finish_run(run_c r);
+    job_c jb = r.job;
+    bit abort_may;
+    bit abort_must;
+    bit aborted;
+    string who = run_text(r);
+    r.done = 1'b1;
+    r.done_cycle = cycle;
+    if (!r.stopped) fail("done before stop_valid", who);
+    if (r.outstanding != 0) fail("done with DMA in flight", who);
+    foreach (feed_wait[i]) if (feed_wait[i].run == r) fail("done with tiles in flight", who);
+    foreach (drain_q[i]) if (drain_q[i].run == r) fail("done with tiles in flight", who);
+    if (feed_cur != null && feed_cur.run == r) fail("done with tiles in flight", who);
+    if (post_tile != null && post_tile.run == r) fail("done with tiles in flight", who);
+    foreach (post_wait_run[i]) if (post_wait_run[i] == r) fail("done with tiles in flight", who);
+
+    // which status the abort allows: a software abort always, an overrun only on the front job
+    abort_may = jb.abort && jb.abort_cycle <= cycle;
+    abort_must = jb.abort && cycle > jb.abort_cycle + 1;
+    if (jb.abort && jb.abort_budget) begin
+      if ((r.stop_cycle >= 0 && r.stop_cycle < jb.abort_cycle) ||
+          (!jb.abort_unsent && !jb.abort_unstarted)) begin
+        abort_may  = 1'b0;
+        abort_must = 1'b0;
+      end else if ((r.stop_cycle >= 0 && r.stop_cycle <= jb.abort_cycle + 1) || !jb.abort_unsent) begin
+        abort_must = 1'b0;
+      end
+    end
+    aborted = abort_may && done.status == (jb.abort_budget ? ST_BUDGET_ABORT : ST_SW_ABORT);
+    if (abort_must && !aborted) begin
+      fail("abort status", $sformatf("%s: status %0d suspended %0d after an abort at cycle %0d",
+                                     who, done.status, done.suspended, jb.abort_cycle));
+    end
+
+    if (aborted) begin
+      if (done.suspended || resume_wr_valid) fail("aborted job suspended", who);
+      if (r.cmds_after_err > 1 || r.tiles_after_err > 1) begin
+        fail("commands after abort", $sformatf("%s: %0d commands and %0d tiles", who,
+                                               r.cmds_after_err, r.tiles_after_err));
+      end
+      jobs_aborted++;
+      check_result(jb, 1'b1);
+      jb.state = J_DONE;
+    end else if (r.err_hit) begin
+      if (done.status != ST_DMA_ERROR || done.suspended) begin
+        fail("DMA error status", $sformatf("%s: status %0d suspended %0d", who, done.status,
+                                           done.suspended));
+      end
+      if (r.cmds_after_err > 1 || r.tiles_after_err > 1) begin
+        fail("commands after error", $sformatf("%s: %0d commands and %0d tiles", who,
+                                               r.cmds_after_err, r.tiles_after_err));
+      end
+      if (r.kept && r.err_cycle < r.dispatch_cycle && (r.cmds_dispatched != 0 || r.tiles_run != 0)) begin
+        fail("failed standby sent work", $sformatf("%s: %0d commands and %0d tiles after dispatch",
+                                                   who, r.cmds_dispatched, r.tiles_run));
+      end
+      jb.err_done = 1'b1;
+      jobs_dma_error++;
+      check_result(jb, 1'b1);
+      jb.state = J_DONE;
+    end else if (done.status != ST_OK) begin
+      fail("status", $sformatf("%s: status %0d", who, done.status));
+      jb.state = J_DONE;
+    end else if (done.suspended) begin
+      suspensions_total++;
+      jb.suspensions++;
+      if (!resume_wr_valid) begin
+        fail("resume record", {who, ": suspended without a resume write"});
+      end else if (jb.plan.size() == 0) begin
+        fail("resume record", {who, ": suspended with no tile left"});
+      end else begin
+        tile_exp_t e = jb.plan[0];
+        resumes_checked++;
+        if (int'(resume_wr.tile) != jb.tiles_net) begin
+          fail("resume record", $sformatf("%s: tile count %0d after %0d tiles", who,
+                                          resume_wr.tile, jb.tiles_net));
+        end
+        if (int'(resume_wr.n_block) != e.nblk || int'(resume_wr.m_block) != e.mblk ||
+            int'(resume_wr.k_chunk) != e.kc || int'(resume_wr.m_tile) != e.mt ||
+            int'(resume_wr.n_tile) != e.nt) begin
+          fail("resume record", $sformatf(
+               "%s: resume at %0d/%0d/%0d/%0d/%0d, first tile not started %0d/%0d/%0d/%0d/%0d",
+               who, resume_wr.n_block, resume_wr.m_block, resume_wr.k_chunk, resume_wr.m_tile,
+               resume_wr.n_tile, e.nblk, e.mblk, e.kc, e.mt, e.nt));
+        end
+        if (!resume_wr.valid || resume_wr.desc_idx != jb.gemm.desc_idx) begin
+          fail("resume record", {who, ": valid or descriptor index"});
+        end
+      end
+      jb.gemm.resume = resume_wr;
+      jb.state = J_SUSP;
+      scramble_window(jb);
+    end else begin
+      if (jb.tiles_net != jb.plan_total || jb.plan.size() != 0) begin
+        fail("tile count", $sformatf("%s: %0d tiles sent over %0d runs, %0d expected", who,
+                                     jb.tiles_net, jb.runs, jb.plan_total));
+      end
+      check_result(jb, 1'b0);
+      jobs_ok++;
+      jb.state = J_DONE;
+    end
+    if (jb.state == J_DONE) begin
+      jobs_finished++;
+      slot_used[jb.slot] = 1'b0;
+      $display("cycle %0d: job %0d context %0d done, status %0d, %0d runs, %0d tiles (%s)", cycle,
+               jb.id, jb.ctx, done.status, jb.runs, jb.plan_total, jb.name);
+    end
+    jb.abort = 1'b0;
+    last_progress = cycle;
+  endfunction
+
+  // monitors
+  bit tile_was_valid;
+  bit tile_was_taken;
+  mar_tile_cmd_t tile_was;
+  run_c timed_run;
+  longint timed_cycle;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dma_cmd_ready <= 1'b0;
+      dma_done_valid <= 1'b0;
+      tile_ready <= 1'b0;
+      feed_done_valid <= 1'b0;
+      post_ready <= 1'b0;
+      post_done_valid <= 1'b0;
+      feed_flush_done <= 1'b0;
+      feed_flush_dropped <= '0;
+      feed_start_valid <= 1'b0;
+      quad_on <= '0;
+      cycle = 0;
+    end else begin
+      run_c r;
+      run_c m;
+      job_c jb;
+      longint wait_cycles;
+      cycle++;
+
+      // the front job leaves the tile channel
+      if (stop_valid) begin
+        stops++;
+        if (front_run == null) begin
+          fail("stop_valid without a front job", "");
+        end else begin
+          r = front_run;
+          foreach (feed_wait[i]) begin
+            if (feed_wait[i].run == r && !feed_wait[i].started) begin
+              fail("stop before every tile started", run_text(r));
+              break;
+            end
+          end
+          if (feed_flush_req) fail("stop during the flush", run_text(r));
+          if (!r.stop_req && r.job.plan.size() != 0 && !r.err_hit) begin
+            fail("stop with tiles left", $sformatf("%s: %0d tiles not sent", run_text(r),
+                                                   r.job.plan.size()));
+          end
+          if (!r.stop_req && !r.err_hit && r.tiles_run > 0 && cycle > r.last_start + 2) begin
+            fail("stop late after the last tile start", $sformatf(
+                 "%s: last tile started at cycle %0d", run_text(r), r.last_start));
+          end
+          r.stopped = 1'b1;
+          r.stop_cycle = cycle;
+          front_run = null;
+          front_gone = cycle;
+        end
+      end
+
+      // stop requests that reach the front job
+      if (front_run != null && preempt_req) front_run.stop_req = 1'b1;
+      foreach (runs_live[i]) begin
+        r = runs_live[i];
+        if (r.dispatched && !r.done && r.job.abort && cycle == r.job.abort_cycle) begin
+          r.job.abort_unsent = r.job.plan.size() != 0 && !r.stop_req;
+          r.job.abort_unstarted = 1'b0;
+          foreach (feed_wait[k]) if (feed_wait[k].run == r && !feed_wait[k].started) r.job.abort_unstarted = 1'b1;
+        end
+        if (r.dispatched && !r.done && r.job.abort && abort_pend[r.job.ctx] &&
+            (!r.job.abort_budget || !r.stopped)) begin
+          r.stop_req = 1'b1;
+        end
+      end
+
+      // done, one per cycle, with the resume record in the same cycle
+      if (resume_wr_valid && !(done_valid && done.suspended)) fail("resume write without a suspended done", "");
+      if (resume_wr_valid && resume_wr_ctx != done.ctx) fail("resume write context", "");
+      if (done_valid) begin
+        m = null;
+        foreach (runs_live[i]) begin
+          if (runs_live[i].dispatched && !runs_live[i].done &&
+              runs_live[i].job.ctx == int'(done.ctx)) begin
+            m = runs_live[i];
+            break;
+          end
+        end
+        if (m == null) fail("done of no job", $sformatf("context %0d", done.ctx));
+        else finish_run(m);
+      end
+
+      // pool state
+      if (free && front_run != null) fail("free while a job holds the tile channel", run_text(front_run));
+      if (feed_flush_req && front_run == null) fail("flush without a front job", "");
+      if (idle) begin
+        foreach (runs_live[i]) begin
+          r = runs_live[i];
+          if ((r.dispatched && !r.done) || (r.standby && !r.dispatched && !r.dropped) ||
+              r.outstanding != 0) begin
+            fail("idle with work", run_text(r));
+            break;
+          end
+        end
+        if (quad_want != '0) fail("quadrants wanted while idle", "");
+      end
+      if (front_run == null && !free && !job_valid && cycle > front_gone + 2 &&
+          instances_busy() < SEQ_INSTS) begin
+        fail("free low with an instance idle", $sformatf("%0d instances busy", instances_busy()));
+      end
+
+      // job handshake: a held standby continues, anything else is a new run
+      if (job_valid && job_ready) begin
+        jb = disp_job;
+        job_hs = 1'b1;
+        last_progress = cycle;
+        if (front_run != null) fail("job taken while another holds the tile channel", run_text(front_run));
+        if (jb == null || job != jb.gemm) $fatal(1, "job handshake without a presented job");
+        if (sb_state == SB_HELD && sb_job == jb && sb_run != null) begin
+          r = sb_run;
+          r.kept = 1'b1;
+          standby_kept++;
+          if (r.inst >= 0 && inst_run[r.inst] != r) fail("standby lost its instance", run_text(r));
+          // a loaded standby with its quadrants on sends its first tile at once
+          if (standby_loaded(r) && !r.err_hit && (quad_on & quads_of(jb.cfg.shape)) == quads_of(jb.cfg.shape) &&
+              (quad_on_was & quads_of(jb.cfg.shape)) == quads_of(jb.cfg.shape) && !abort_pend[jb.ctx]) begin
+            timed_run = r;
+            timed_cycle = cycle;
+          end
+        end else begin
+          r = new_run(jb);
+        end
+        r.dispatched = 1'b1;
+        r.dispatch_cycle = cycle;
+        r.lane_fresh = 1'b1;
+        jb.cur_run = r;
+        front_run = r;
+        if (r.err_hit) r.stop_req = 1'b1;
+      end
+      if (job_valid && free && !job_ready) fail("free but the job was refused", "");
+
+      // standby handshake
+      if (pre_valid && pre_ready) begin
+        jb = sb_job;
+        pre_hs = 1'b1;
+        if (sb_state != SB_OFFER || jb == null || pre_job != jb.gemm) begin
+          $fatal(1, "standby handshake without an offer");
+        end
+        r = new_run(jb);
+        r.standby = 1'b1;
+        r.preempt = sb_preempt;
+        r.offer_cycle = cycle;
+        if (jb.plan.size() == 0) $fatal(1, "standby of a job with no tile left");
+        r.region = standby_region(jb.cfg, jb.plan[0]);
+        sb_run = r;
+        standby_taken++;
+      end
+
+      // the tile channel: one job presents, in dispatch order, and holds its command until taken
+      if (tile_valid) begin
+        r = inst_run[int'(tile.tag[TAG_W-1:SEQ_INST_LSB])];
+        if (r == null || r.done || !r.dispatched || r.stopped) begin
+          if (front_run == null || (front_run.inst >= 0 &&
+                                    front_run.inst != int'(tile.tag[TAG_W-1:SEQ_INST_LSB]))) begin
+            fail("tile from a job without the tile channel", $sformatf("tag %0h", tile.tag));
+          end
+        end else if (r != front_run) begin
+          fail("tile from a job without the tile channel", run_text(r));
+        end
+        if (timed_run != null && (r == timed_run || r == null)) begin
+          wait_cycles = cycle - timed_cycle;
+          if (wait_cycles > first_tile_worst) first_tile_worst = wait_cycles;
+          first_tile_timed++;
+          timed_run = null;
+        end
+      end
+      if (timed_run != null && cycle > timed_cycle + FirstTileBound) begin
+        fail("standby start latency", $sformatf("%s: no tile %0d cycles after dispatch",
+                                                run_text(timed_run), FirstTileBound));
+        timed_run = null;
+      end
+      if (tile_was_valid && !tile_was_taken) begin
+        if (!tile_valid || tile.tag != tile_was.tag) begin
+          r = inst_run[int'(tile_was.tag[TAG_W-1:SEQ_INST_LSB])];
+          if (tile_valid) fail("tile changed while waiting", $sformatf("%0h to %0h", tile_was.tag, tile.tag));
+          else if (r == null || !r.stop_req) fail("tile withdrawn without a stop", $sformatf("tag %0h", tile_was.tag));
+          withdrawn_total++;
+        end else if (tile != tile_was) begin
+          fail("tile changed while waiting", $sformatf("tag %0h", tile.tag));
+        end
+      end
+      tile_was_valid = tile_valid;
+      tile_was_taken = tile_valid && tile_ready;
+      tile_was = tile;
+
+      step_flush();
+      step_dma();
+      step_feed();
+      step_post();
+      step_quad();
+
+      // forget runs that can no longer send anything
+      for (int i = runs_live.size() - 1; i >= 0; i--) begin
+        r = runs_live[i];
+        if ((r.done && cycle > r.done_cycle + 4) ||
+            (r.dropped && r.outstanding == 0 && cycle > r.drop_cycle + 600)) begin
+          runs_live.delete(i);
+        end
+      end
+      if (cycle - last_progress > StallLimit) begin
+        $display("front %s, standby state %0d, %0d live runs, %0d DMA in flight",
+                 (front_run == null) ? "none" : run_text(front_run), sb_state, runs_live.size(),
+                 dma_pending.size());
+        $fatal(1, "no job taken or done for %0d cycles", StallLimit);
+      end
+    end
+  end
+
+  initial begin
+    int per_ctx;
+    job_c jb;
+    errors = 0;
+    cycle = 0;
+    running = 1'b0;
+    credits = 2;
+    feed_cur = null;
+    post_tile = null;
+    front_run = null;
+    front_gone = 0;
+    timed_run = null;
+    preempt_req = 1'b0;
+    abort_pend = '0;
+    abort_budget = '0;
+    ctx_abort_valid = 1'b0;
+    ctx_abort_ctx = '0;
+    standby_valid = 1'b0;
+    standby_ctx = '0;
+    standby_preempt = 1'b0;
+    pre_valid = 1'b0;
+    pre_job = '0;
+    job_valid = 1'b0;
+    job = '0;
+    sb_state = SB_NONE;
+    sb_gap = 50;
+    disp_gap = 0;
+    pre_state = 0;
+    ab_timer = 3000;
+    ab_run = null;
+    quad_delay = 0;
+    quad_on_was = '0;
+    ctx_ids = '{3, 9, 17, 30};
+    for (int i = 0; i < (1 << SEQ_INST_W); i++) inst_tag[i] = 0;
+    if (!$value$plusargs("jobs=%d", per_ctx)) per_ctx = 12;
+    for (int h = 0; h < 2; h++) begin
+      for (int l = 0; l < SpadLines; l++) begin
+        spad[h][l] = junk_line();
+        spad_owner[h][l] = -1;
+      end
+    end
+    for (int ci = 0; ci < Contexts; ci++) begin
+      for (int n = 0; n < per_ctx; n++) begin
+        jb = make_job(ci);
+        if (n > 0) begin
+          jb.prev = ctx_jobs[ci][n-1];
+          ctx_jobs[ci][n-1].next = jb;
+        end
+        ctx_jobs[ci].push_back(jb);
+      end
+    end
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    running = 1'b1;
+    last_progress = 0;
+
+    while (jobs_finished < Contexts * per_ctx) @(negedge clk);
+    running = 1'b0;
+    standby_valid = 1'b0;
+    pre_valid = 1'b0;
+    repeat (2000) begin
+      @(negedge clk);
+      if (idle && dma_pending.size() == 0) break;
+    end
+    if (!idle) fail("not idle at the end", "");
+
+    $display("jobs %0d: %0d exact, %0d aborted, %0d DMA errors, %0d retired as standby by ABORT",
+             jobs_made, jobs_ok, jobs_aborted, jobs_dma_error, standby_retired);
+    $display("suspensions %0d with %0d resume records checked, tiles %0d, dropped %0d, withdrawn %0d",
+             suspensions_total, resumes_checked, tiles_total, dropped_total, withdrawn_total);
+    $display("standby taken %0d, kept at dispatch %0d, dropped %0d, urgent loads %0d",
+             standby_taken, standby_kept, standby_dropped, loads_urgent);
+    $display("plain jobs dispatched with a preemptor held %0d, stops %0d, post commands %0d",
+             plain_while_preemptor, stops, posts_total);
+    $display("first tile of a loaded standby: worst %0d cycles over %0d dispatches", first_tile_worst,
+             first_tile_timed);
+    if (standby_taken == 0) fail("no standby taken", "the pool never took a standby job");
+    if (first_tile_timed == 0) fail("no standby start timed", "no loaded standby was dispatched");
+    if (dropped_total == 0) fail("no tile dropped", "no flush dropped a tile");
+    if (suspensions_total == 0) fail("no suspension", "no job was preempted");
+    foreach (fail_count[check]) $display("FAILED %s: %0d times", check, fail_count[check]);
+    if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
+    $display("PASS tb_mar_seq_dual: %0d jobs", jobs_made);
+    $finish;
+  end
+
+endmodule

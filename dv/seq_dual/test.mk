@@ -1,0 +1,17 @@
+SEQ_DUAL_BUILD := $(BUILD)/seq_dual
+SEQ_DUAL_SRCS  := rtl/mar_pkg.sv rtl/mar_seq_pkg.sv rtl/mar_fifo.sv rtl/mar_seq_loop.sv \
+                  rtl/mar_seq_queue.sv rtl/mar_seq_track.sv rtl/mar_seq_load.sv rtl/mar_seq_walk.sv \
+                  rtl/mar_seq_inflight.sv rtl/mar_seq_issue.sv rtl/mar_seq_out.sv \
+                  rtl/mar_seq_setup.sv rtl/mar_seq.sv rtl/mar_seq_dual.sv \
+                  dv/seq_dual/tb_mar_seq_dual.sv
+
+.PHONY: test-seq-dual
+test-seq-dual: $(SEQ_DUAL_BUILD)/Vtb_mar_seq_dual
+	$(SEQ_DUAL_BUILD)/Vtb_mar_seq_dual +verilator+rand+reset+2 +verilator+seed+17
+
+$(SEQ_DUAL_BUILD)/Vtb_mar_seq_dual: $(SEQ_DUAL_SRCS) dv/seq_dual/test.mk
+	@mkdir -p $(SEQ_DUAL_BUILD)
+	$(VERILATOR_SIM) --top-module tb_mar_seq_dual -Mdir $(SEQ_DUAL_BUILD) -o Vtb_mar_seq_dual \
+	  $(SEQ_DUAL_SRCS)
+
+UNIT_TESTS += test-seq-dual
