@@ -306,6 +306,12 @@ module tb_mar_seq_dual
     if (fail_count[check] <= 3) $display("ERROR cycle %0d: %s: %s", cycle, check, msg);
   endfunction
 
+  bit trace;
+
+  function automatic void note(string msg);
+    if (trace) $display("cycle %0d: %s", cycle, msg);
+  endfunction
+
   function automatic int ceil_lines(int bytes);
     return (bytes + LINE_BYTES - 1) / LINE_BYTES;
   endfunction
@@ -1174,7 +1180,10 @@ module tb_mar_seq_dual
     feed_done_valid  <= 1'b0;
     feed_start_valid <= 1'b0;
     if (tile_valid && tile_ready) feed_accept(tile);
-    if (flush_first) flush_begin(tile_valid && tile_ready);
+    if (flush_first) begin
+      flush_begin(tile_valid && tile_ready);
+      note($sformatf("flush drops %0d tiles", flush_dropped));
+    end
     if (flushing && !flush_first) begin
       if (flush_wait == 0) begin
         feed_flush_done <= 1'b1;
@@ -1380,12 +1389,15 @@ module tb_mar_seq_dual
           int sl = int'(post_cur.scale_base.line) + pos / 32;
           lane_bias[c]  = spad[0][bl][8*(pos%32)+:32];
           lane_scale[c] = spad[0][sl][8*(pos%32)+:32];
-          if (c >= int'(post_cur.n_valid)) continue;
+          // after a failed vector load the lanes hold junk and the job retires as DMA_ERROR
+          if (c >= int'(post_cur.n_valid) || post_tile.run.err_hit) continue;
           if (post_tile.run.job.cfg.bias_en && spad_owner[0][bl] != post_tile.run.id) begin
-            fail("vector of another run", $sformatf("%s: bias line %0d", run_text(post_tile.run), bl));
+            fail("vector of another run", $sformatf("%s: bias line %0d filled by run %0d",
+                                                     run_text(post_tile.run), bl, spad_owner[0][bl]));
           end
           if (post_tile.run.job.cfg.scale_en && spad_owner[0][sl] != post_tile.run.id) begin
-            fail("vector of another run", $sformatf("%s: scale line %0d", run_text(post_tile.run), sl));
+            fail("vector of another run", $sformatf("%s: scale line %0d filled by run %0d",
+                                                     run_text(post_tile.run), sl, spad_owner[0][sl]));
           end
         end
       end
@@ -1644,6 +1656,21 @@ module tb_mar_seq_dual
     return jb;
   endfunction
 
+  // each context has two GEMMs beyond the finished ones, so that memory slots are reused
+  int jobs_per_ctx;
+
+  function automatic void add_job(int ci);
+    job_c jb;
+    int n = ctx_jobs[ci].size();
+    if (n >= jobs_per_ctx) return;
+    jb = make_job(ci);
+    if (n > 0) begin
+      jb.prev = ctx_jobs[ci][n-1];
+      ctx_jobs[ci][n-1].next = jb;
+    end
+    ctx_jobs[ci].push_back(jb);
+  endfunction
+
   // scramble what a suspended job may lose: everything of its window but the outputs and sums
   function automatic void scramble_window(job_c jb);
     regions_t g = regions(jb.cfg);
@@ -1731,6 +1758,7 @@ module tb_mar_seq_dual
   endfunction
 
   function automatic void withdraw_standby();
+    if (sb_job != null) note($sformatf("standby of job %0d withdrawn in state %0d", sb_job.id, sb_state));
     if (sb_state == SB_HELD && sb_run != null) begin
       sb_run.dropped = 1'b1;
       sb_run.drop_cycle = cycle + 1;
@@ -1747,6 +1775,7 @@ module tb_mar_seq_dual
   endfunction
 
   function automatic void offer_standby(job_c jb, bit preempt);
+    note($sformatf("standby offer: job %0d context %0d, preempt %0d", jb.id, jb.ctx, preempt));
     sb_state = SB_OFFER;
     sb_job = jb;
     sb_run = null;
@@ -1865,6 +1894,7 @@ module tb_mar_seq_dual
             jb.state = J_RETIRED;
             standby_retired++;
             slot_used[jb.slot] = 1'b0;
+            add_job(ctx_index(jb.ctx));
             jobs_finished++;
           end
         endcase
@@ -1908,6 +1938,8 @@ module tb_mar_seq_dual
           default: if (pre_run.starts_run > pre_target) fire = 1'b1;
         endcase
         if (fire) begin
+          note($sformatf("preempt_req for %s, mode %0d, %0d accepted, %0d started", run_text(pre_run),
+                         pre_mode, pre_run.tiles_run, pre_run.starts_run));
           preempt_req = 1'b1;
           pre_state = 2;
         end
@@ -1954,6 +1986,7 @@ module tb_mar_seq_dual
     ab_run.job.abort = 1'b1;
     ab_run.job.abort_budget = abort_budget[ab_run.job.ctx];
     ab_run.job.abort_cycle = cycle + 1;
+    note($sformatf("abort %s, budget %0d", run_text(ab_run), abort_budget[ab_run.job.ctx]));
     if (!abort_budget[ab_run.job.ctx]) begin
       ctx_abort_valid = 1'b1;
       ctx_abort_ctx = CTX_ID_W'(ab_run.job.ctx);
@@ -1999,6 +2032,7 @@ module tb_mar_seq_dual
     bit abort_must;
     bit aborted;
     string who = run_text(r);
+    note($sformatf("done %s, status %0d suspended %0d", who, done.status, done.suspended));
     r.done = 1'b1;
     r.done_cycle = cycle;
     if (!r.stopped) fail("done before stop_valid", who);
@@ -2095,6 +2129,7 @@ module tb_mar_seq_dual
       jb.state = J_DONE;
     end
     if (jb.state == J_DONE) begin
+      add_job(ctx_index(jb.ctx));
       jobs_finished++;
       slot_used[jb.slot] = 1'b0;
       $display("cycle %0d: job %0d context %0d done, status %0d, %0d runs, %0d tiles (%s)", cycle,
@@ -2155,6 +2190,7 @@ module tb_mar_seq_dual
           end
           r.stopped = 1'b1;
           r.stop_cycle = cycle;
+          note($sformatf("stop_valid: %s, %0d tiles left", run_text(r), r.job.plan.size()));
           front_run = null;
           front_gone = cycle;
         end
@@ -2231,6 +2267,10 @@ module tb_mar_seq_dual
         end else begin
           r = new_run(jb);
         end
+        note($sformatf("dispatch %s%s, resume %0d at %0d/%0d/%0d/%0d/%0d", run_text(r),
+                       r.kept ? " (kept standby)" : "", jb.gemm.resume.valid, jb.gemm.resume.n_block,
+                       jb.gemm.resume.m_block, jb.gemm.resume.k_chunk, jb.gemm.resume.m_tile,
+                       jb.gemm.resume.n_tile));
         r.dispatched = 1'b1;
         r.dispatch_cycle = cycle;
         r.lane_fresh = 1'b1;
@@ -2239,6 +2279,9 @@ module tb_mar_seq_dual
         if (r.err_hit) r.stop_req = 1'b1;
       end
       if (job_valid && free && !job_ready) fail("free but the job was refused", "");
+      if (job_valid && !job_ready && front_run == null && sb_state == SB_HELD && disp_job == sb_job) begin
+        fail("held standby not taken at once", run_text(sb_run));
+      end
 
       // standby handshake
       if (pre_valid && pre_ready) begin
@@ -2255,6 +2298,7 @@ module tb_mar_seq_dual
         r.region = standby_region(jb.cfg, jb.plan[0]);
         sb_run = r;
         standby_taken++;
+        note($sformatf("standby taken: %s, preempt %0d", run_text(r), r.preempt));
       end
 
       // the tile channel: one job presents, in dispatch order, and holds its command until taken
@@ -2352,21 +2396,17 @@ module tb_mar_seq_dual
     ctx_ids = '{3, 9, 17, 30};
     for (int i = 0; i < (1 << SEQ_INST_W); i++) inst_tag[i] = 0;
     if (!$value$plusargs("jobs=%d", per_ctx)) per_ctx = 12;
+    trace = $test$plusargs("trace");
     for (int h = 0; h < 2; h++) begin
       for (int l = 0; l < SpadLines; l++) begin
         spad[h][l] = junk_line();
         spad_owner[h][l] = -1;
       end
     end
+    jobs_per_ctx = per_ctx;
     for (int ci = 0; ci < Contexts; ci++) begin
-      for (int n = 0; n < per_ctx; n++) begin
-        jb = make_job(ci);
-        if (n > 0) begin
-          jb.prev = ctx_jobs[ci][n-1];
-          ctx_jobs[ci][n-1].next = jb;
-        end
-        ctx_jobs[ci].push_back(jb);
-      end
+      add_job(ci);
+      add_job(ci);
     end
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
