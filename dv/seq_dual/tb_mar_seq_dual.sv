@@ -111,7 +111,6 @@ module tb_mar_seq_dual
     bit abort_budget;
     longint abort_cycle;
     bit abort_unsent;
-    bit abort_unstarted;
     longint mem_used;
     longint bytes_stored;
     longint first_load;
@@ -1722,6 +1721,8 @@ module tb_mar_seq_dual
   int pre_state;
   run_c pre_run;
   int ab_timer;
+  bit ab_early;
+  int ab_delay;
   run_c ab_run;
   int ab_ci;
   longint last_progress;
@@ -1962,7 +1963,9 @@ module tb_mar_seq_dual
         abort_pend[ab_run.job.ctx] = 1'b0;
         abort_budget[ab_run.job.ctx] = 1'b0;
         ab_run = null;
-        ab_timer = $urandom_range(9000, 1500);
+        ab_timer = $urandom_range(20000, 6000);
+        ab_early = $urandom_range(2, 0) == 0;
+        ab_delay = $urandom_range(60, 1);
       end
       return;
     end
@@ -1970,6 +1973,8 @@ module tb_mar_seq_dual
       ab_timer--;
       return;
     end
+    // some aborts land in the setup or the pass-over of the next dispatched job
+    if (ab_early && (front_run == null || cycle != front_run.dispatch_cycle + ab_delay)) return;
     foreach (runs_live[i]) begin
       run_c r = runs_live[i];
       int same = 0;
@@ -1977,7 +1982,7 @@ module tb_mar_seq_dual
       foreach (runs_live[k]) begin
         if (runs_live[k].dispatched && !runs_live[k].done && runs_live[k].job.ctx == r.job.ctx) same++;
       end
-      if (same == 1) c.push_back(r);
+      if (same == 1 && (!ab_early || r == front_run)) c.push_back(r);
     end
     if (c.size() == 0) return;
     ab_run = c[$urandom_range(c.size() - 1, 0)];
@@ -2047,8 +2052,8 @@ module tb_mar_seq_dual
     abort_may = jb.abort && jb.abort_cycle <= cycle;
     abort_must = jb.abort && cycle > jb.abort_cycle + 1;
     if (jb.abort && jb.abort_budget) begin
-      if ((r.stop_cycle >= 0 && r.stop_cycle < jb.abort_cycle) ||
-          (!jb.abort_unsent && !jb.abort_unstarted)) begin
+      // during a preemption's flush the job still holds the channel, and the overrun wins
+      if (r.stop_cycle >= 0 && r.stop_cycle < jb.abort_cycle) begin
         abort_may  = 1'b0;
         abort_must = 1'b0;
       end else if ((r.stop_cycle >= 0 && r.stop_cycle <= jb.abort_cycle + 1) || !jb.abort_unsent) begin
@@ -2202,8 +2207,6 @@ module tb_mar_seq_dual
         r = runs_live[i];
         if (r.dispatched && !r.done && r.job.abort && cycle == r.job.abort_cycle) begin
           r.job.abort_unsent = r.job.plan.size() != 0 && !r.stop_req;
-          r.job.abort_unstarted = 1'b0;
-          foreach (feed_wait[k]) if (feed_wait[k].run == r && !feed_wait[k].started) r.job.abort_unstarted = 1'b1;
         end
         if (r.dispatched && !r.done && r.job.abort && abort_pend[r.job.ctx] &&
             (!r.job.abort_budget || !r.stopped)) begin
