@@ -2398,7 +2398,7 @@ module tb_mar_seq_dual
     quad_on_was = '0;
     ctx_ids = '{3, 9, 17, 30};
     for (int i = 0; i < (1 << SEQ_INST_W); i++) inst_tag[i] = 0;
-    if (!$value$plusargs("jobs=%d", per_ctx)) per_ctx = 12;
+    if (!$value$plusargs("jobs=%d", per_ctx)) per_ctx = 20;
     trace = $test$plusargs("trace");
     for (int h = 0; h < 2; h++) begin
       for (int l = 0; l < SpadLines; l++) begin
