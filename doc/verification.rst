@@ -1001,6 +1001,30 @@ The netlist runs overlapped for part of their time.
 The netlist runs at 0.45 to 0.56 s per cycle in Icarus on this machine, so the longer cases were not run on it. The run of ``post_int32_bias_scale`` was stopped after 494 s, past its reset check, because it could not finish before this release was closed.
 The full-size netlist has not been simulated.
 
+Sequencer pool unit test
+------------------------
+
+``make test-seq-dual`` runs ``dv/seq_dual/tb_mar_seq_dual.sv`` against ``mar_seq_dual`` in the shipped configuration, with assertions on, random initial state and seed 17.
+The DMA, feed, flush, array drain, post and power models are those of the sequencer's own test, shared by every job, and a scheduler model drives the pool's job, standby, preemption and abort inputs.
+Four contexts (3, 9, 17 and 30) each run 20 GEMMs in a window of 2,048 lines of their own, with random shape, mode, output format, chunking, transposes, bias and scale.
+The scheduler offers the head GEMM of a context as a standby job, marked as a would-be preemptor in 60% of the offers made while a job runs, and once the front job has stopped it dispatches the held standby, or a plain next job when ``free`` is high.
+It preempts the front job at a random tile, after a random delay or once the standby's loads have landed, and it drops standby jobs by withdrawing them, by naming another one and by an ABORT of their context.
+Aborts hold ``abort_pend`` and ``abort_budget`` of the context until its done, and a third of them land in the setup or pass-over of the next dispatched job.
+One GEMM in twelve has a failed DMA command, and DMA latency with out-of-order completion and backpressure on the DMA, tile and post channels are random.
+
+Every done must belong to a dispatched job and carry the expected status and ``suspended`` flag, with the resume record in the same cycle.
+The record must name the first tile not started and count the tiles started over all runs of the job.
+Every tile must be sent exactly once over all runs, and the result of every completed GEMM must be exact with each output byte written once, while an aborted or failed GEMM may only have written correct bytes.
+Tiles must come from the job that holds the tile channel, in dispatch order, with an instance field of 0 to 2 and consecutive tags per instance, and a flush may drop only that job's tiles.
+Post commands must arrive in tile-start order.
+Every strip line that a tile reads, and every vector line that loads the lanes, must have been filled by a load of the same run, so the strips of a dropped standby are never used and a resumed job reloads its operands.
+No load may overwrite lines that a tile in the feed reads, and a GEMM may load only when no store of the previous GEMM of its context is in flight.
+``urgent`` must be set exactly on the loads of a held standby that would preempt.
+A standby's loads must lie in the region of its first tile, and a standby that is dispatched must keep its instance and not load those strips again.
+Once its loads have landed and its quadrants are on, its first ``tile_valid`` must come within 2 cycles of the handshake.
+``stop_valid`` must come in the cycle after the last tile's start at the latest, or after the flush of a stopped job.
+``free`` must be low while a job holds the tile channel and high when an instance is idle, and ``idle`` must be low while a job, a standby job or a load is outstanding.
+
 Not covered
 -----------
 
