@@ -128,6 +128,7 @@ module tb_mar_seq_dual
     bit done;
     bit stopped;
     bit stop_req;
+    longint stop_req_cycle;
     longint offer_cycle;
     longint dispatch_cycle;
     longint drop_cycle;
@@ -149,6 +150,8 @@ module tb_mar_seq_dual
     int starts_run;
     int flushes;
     longint last_start;
+    longint first_start;
+    bit start_seen;
     bit lane_fresh;
     int lane_nblk;
     int lane_nt;
@@ -202,6 +205,8 @@ module tb_mar_seq_dual
   logic idle;
   logic free;
   logic stop_valid;
+  logic start_valid;
+  logic [CTX_ID_W-1:0] start_ctx;
   logic preempt_req;
   logic [NumCtx-1:0] abort_pend;
   logic [NumCtx-1:0] abort_budget;
@@ -253,6 +258,8 @@ module tb_mar_seq_dual
       .idle              (idle),
       .free              (free),
       .stop_valid        (stop_valid),
+      .start_valid       (start_valid),
+      .start_ctx         (start_ctx),
       .preempt_req       (preempt_req),
       .abort_pend        (abort_pend),
       .abort_budget      (abort_budget),
@@ -575,6 +582,8 @@ module tb_mar_seq_dual
   run_c runs_live[$];
   run_c front_run;
   int run_ids;
+  mar_resume_t resume_held[int];
+  run_c last_stopped;
   longint front_gone;
 
   function automatic bit quiet(run_c r);
@@ -646,6 +655,16 @@ module tb_mar_seq_dual
       busy++;
     end
     return busy;
+  endfunction
+
+  function automatic bit ctx_active(int ctx);
+    foreach (runs_live[i]) begin
+      run_c r = runs_live[i];
+      if (r.job.ctx != ctx) continue;
+      if (r.dispatched && !r.done) return 1'b1;
+      if (r.standby && !r.dispatched && !(r.dropped && r.outstanding == 0)) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // loads of a job: operand rows, and for a standby only what its first tile needs
@@ -821,7 +840,8 @@ module tb_mar_seq_dual
     end
 
     if (r.standby && !r.dispatched && !r.dropped) check_standby_load(r, c);
-    if (r.kept && r.dispatched && !r.first_tile_seen && c.op == DMA_LOAD) begin
+    // a resumed standby's passed-over tiles free their slots, so a later visit may load them again
+    if (r.kept && r.dispatched && !r.first_tile_seen && c.op == DMA_LOAD && !r.job.gemm.resume.valid) begin
       foreach (r.sb_ext[i]) begin
         if (r.sb_ext[i] == longint'(c.ext_addr) && r.sb_line[i] == int'(c.spad_addr.line) &&
             r.sb_half[i] == c.spad_addr.half) begin
@@ -1126,6 +1146,7 @@ module tb_mar_seq_dual
     op.started = 1'b1;
     op.run.starts_run++;
     op.run.last_start = cycle;
+    if (op.run.starts_run == 1) op.run.first_start = cycle;
     feed_start_valid <= 1'b1;
     feed_start_tag   <= op.cmd.tag;
   endfunction
@@ -1133,8 +1154,13 @@ module tb_mar_seq_dual
   // at a flush the oldest waiting tile may still start, and the rest is dropped; every dropped
   // tile must belong to the job that holds the tile channel
   function automatic void flush_begin(bit taken_now);
-    int keep = (feed_wait.size() > int'(taken_now)) ? $urandom_range(1, 0) : 0;
-    if (keep != 0) start_tile(feed_wait[0]);
+    int first = 0;
+    int keep;
+    // tiles that started and wait for a drain credit stay
+    while (first < feed_wait.size() && feed_wait[first].started) first++;
+    keep = (feed_wait.size() - first > int'(taken_now)) ? $urandom_range(1, 0) : 0;
+    if (keep != 0) start_tile(feed_wait[first]);
+    keep += first;
     flush_dropped = 0;
     while (feed_wait.size() > keep) begin
       tile_op op = feed_wait.pop_back();
@@ -1708,6 +1734,7 @@ module tb_mar_seq_dual
   bit sb_preempt;
   int sb_timer;
   int sb_gap;
+  int sb_pause;
   bit sb_released;
   job_c disp_job;
   bit disp_plain;
@@ -1769,6 +1796,7 @@ module tb_mar_seq_dual
     sb_run = null;
     sb_job = null;
     sb_released = 1'b0;
+    sb_pause = 0;
     standby_valid = 1'b0;
     pre_valid = 1'b0;
     pre_job = '0;
@@ -1850,8 +1878,11 @@ module tb_mar_seq_dual
       return;
     end
     // a plain job while a preemptor is held must go to another instance
-    if (sb_state == SB_HELD && sb_preempt) plain_while_preemptor++;
-    if (sb_state == SB_HELD && !sb_preempt) withdraw_standby();
+    if (sb_state == SB_HELD && !sb_preempt) begin
+      present_job(sb_job, 1'b0);
+      return;
+    end
+    if (sb_state == SB_HELD) plain_while_preemptor++;
     present_job(c[$urandom_range(c.size() - 1, 0)], 1'b1);
   endfunction
 
@@ -1873,19 +1904,30 @@ module tb_mar_seq_dual
         else withdraw_standby();
       end
       default: begin
-        if (disp_job == sb_job || pre_state != 0 || sb_released) return;
+        if (sb_pause > 0) begin
+          sb_pause--;
+          if (sb_pause == 0) standby_valid = 1'b1;
+          return;
+        end
+        if (disp_job == sb_job || pre_state == 2 || sb_released) return;
         if (sb_timer > 0) begin
           sb_timer--;
           return;
         end
         if (sb_timer < 0) return;
-        // drop: no standby, a better one, or an ABORT of its context
+        // a pause of standby_valid keeps the standby; another standby or an ABORT drops it
         case ($urandom_range(2, 0))
-          0: withdraw_standby();
+          0: begin
+            standby_valid = 1'b0;
+            sb_pause = $urandom_range(50, 1);
+            sb_timer = -1;
+          end
           1: begin
-            withdraw_standby();
             jb = standby_candidate();
-            if (jb != null && jb != sb_job) offer_standby(jb, sb_preempt);
+            if (jb != null && jb != sb_job) begin
+              withdraw_standby();
+              offer_standby(jb, sb_preempt);
+            end
           end
           default: begin
             jb = sb_job;
@@ -2011,6 +2053,7 @@ module tb_mar_seq_dual
           sb_job = null;
           sb_released = 1'b0;
           standby_valid = 1'b0;
+          sb_pause = 0;
           sb_gap = $urandom_range(200, 0);
         end
         disp_job = null;
@@ -2021,7 +2064,7 @@ module tb_mar_seq_dual
         pre_valid = 1'b0;
         pre_job = '0;
         sb_state = SB_HELD;
-        sb_timer = ($urandom_range(4, 0) == 0) ? $urandom_range(600, 0) : -1;
+        sb_timer = ($urandom_range(1, 0) == 0) ? $urandom_range(600, 0) : -1;
       end
       step_preempt();
       step_abort();
@@ -2066,8 +2109,13 @@ module tb_mar_seq_dual
                                      who, done.status, done.suspended, jb.abort_cycle));
     end
 
+    // a job that is aborted or fails after its stop retires, and its record is cleared
+    if (resume_held.exists(jb.ctx) && !done.suspended) begin
+      if (done.status == ST_OK) fail("resume write for a job that completed", who);
+      resume_held.delete(jb.ctx);
+    end
     if (aborted) begin
-      if (done.suspended || resume_wr_valid) fail("aborted job suspended", who);
+      if (done.suspended) fail("aborted job suspended", who);
       if (r.cmds_after_err > 1 || r.tiles_after_err > 1) begin
         fail("commands after abort", $sformatf("%s: %0d commands and %0d tiles", who,
                                                r.cmds_after_err, r.tiles_after_err));
@@ -2096,32 +2144,37 @@ module tb_mar_seq_dual
       fail("status", $sformatf("%s: status %0d", who, done.status));
       jb.state = J_DONE;
     end else if (done.suspended) begin
+      mar_resume_t rec = '0;
       suspensions_total++;
       jb.suspensions++;
-      if (!resume_wr_valid) begin
+      if (resume_held.exists(jb.ctx)) begin
+        rec = resume_held[jb.ctx];
+        resume_held.delete(jb.ctx);
+      end
+      if (rec.valid == 1'b0) begin
         fail("resume record", {who, ": suspended without a resume write"});
       end else if (jb.plan.size() == 0) begin
         fail("resume record", {who, ": suspended with no tile left"});
       end else begin
         tile_exp_t e = jb.plan[0];
         resumes_checked++;
-        if (int'(resume_wr.tile) != jb.tiles_net) begin
+        if (int'(rec.tile) != jb.tiles_net) begin
           fail("resume record", $sformatf("%s: tile count %0d after %0d tiles", who,
-                                          resume_wr.tile, jb.tiles_net));
+                                          rec.tile, jb.tiles_net));
         end
-        if (int'(resume_wr.n_block) != e.nblk || int'(resume_wr.m_block) != e.mblk ||
-            int'(resume_wr.k_chunk) != e.kc || int'(resume_wr.m_tile) != e.mt ||
-            int'(resume_wr.n_tile) != e.nt) begin
+        if (int'(rec.n_block) != e.nblk || int'(rec.m_block) != e.mblk ||
+            int'(rec.k_chunk) != e.kc || int'(rec.m_tile) != e.mt ||
+            int'(rec.n_tile) != e.nt) begin
           fail("resume record", $sformatf(
                "%s: resume at %0d/%0d/%0d/%0d/%0d, first tile not started %0d/%0d/%0d/%0d/%0d",
-               who, resume_wr.n_block, resume_wr.m_block, resume_wr.k_chunk, resume_wr.m_tile,
-               resume_wr.n_tile, e.nblk, e.mblk, e.kc, e.mt, e.nt));
+               who, rec.n_block, rec.m_block, rec.k_chunk, rec.m_tile,
+               rec.n_tile, e.nblk, e.mblk, e.kc, e.mt, e.nt));
         end
-        if (!resume_wr.valid || resume_wr.desc_idx != jb.gemm.desc_idx) begin
+        if (!rec.valid || rec.desc_idx != jb.gemm.desc_idx) begin
           fail("resume record", {who, ": valid or descriptor index"});
         end
       end
-      jb.gemm.resume = resume_wr;
+      jb.gemm.resume = rec;
       jb.state = J_SUSP;
       scramble_window(jb);
     end else begin
@@ -2195,6 +2248,7 @@ module tb_mar_seq_dual
           end
           r.stopped = 1'b1;
           r.stop_cycle = cycle;
+          last_stopped = r;
           note($sformatf("stop_valid: %s, %0d tiles left", run_text(r), r.job.plan.size()));
           front_run = null;
           front_gone = cycle;
@@ -2202,21 +2256,33 @@ module tb_mar_seq_dual
       end
 
       // stop requests that reach the front job
-      if (front_run != null && preempt_req) front_run.stop_req = 1'b1;
+      if (front_run != null && preempt_req && !front_run.stop_req) begin
+        front_run.stop_req = 1'b1;
+        front_run.stop_req_cycle = cycle;
+      end
       foreach (runs_live[i]) begin
         r = runs_live[i];
         if (r.dispatched && !r.done && r.job.abort && cycle == r.job.abort_cycle) begin
           r.job.abort_unsent = r.job.plan.size() != 0 && !r.stop_req;
         end
         if (r.dispatched && !r.done && r.job.abort && abort_pend[r.job.ctx] &&
-            (!r.job.abort_budget || !r.stopped)) begin
+            (!r.job.abort_budget || !r.stopped) && !r.stop_req) begin
           r.stop_req = 1'b1;
+          r.stop_req_cycle = cycle;
         end
       end
 
-      // done, one per cycle, with the resume record in the same cycle
-      if (resume_wr_valid && !(done_valid && done.suspended)) fail("resume write without a suspended done", "");
-      if (resume_wr_valid && resume_wr_ctx != done.ctx) fail("resume write context", "");
+      // the resume record is written as the preempted job leaves the tile channel, and is kept
+      // for its context until the job's done
+      if (resume_wr_valid) begin
+        if (!stop_valid || last_stopped == null || int'(resume_wr_ctx) != last_stopped.job.ctx) begin
+          fail("resume write outside its job's stop", $sformatf("context %0d", resume_wr_ctx));
+        end
+        if (resume_held.exists(int'(resume_wr_ctx))) begin
+          fail("resume write twice", $sformatf("context %0d", resume_wr_ctx));
+        end
+        resume_held[int'(resume_wr_ctx)] = resume_wr;
+      end
       if (done_valid) begin
         m = null;
         foreach (runs_live[i]) begin
@@ -2228,6 +2294,25 @@ module tb_mar_seq_dual
         end
         if (m == null) fail("done of no job", $sformatf("context %0d", done.ctx));
         else finish_run(m);
+      end
+
+      // the first tile start of every run is reported once, by the cycle after the feed's pulse
+      if (start_valid) begin
+        m = null;
+        foreach (runs_live[i]) begin
+          if (runs_live[i].job.ctx == int'(start_ctx) && runs_live[i].starts_run > 0 &&
+              !runs_live[i].start_seen && cycle <= runs_live[i].first_start + 2) begin
+            m = runs_live[i];
+          end
+        end
+        if (m == null) fail("start_valid without a first tile start", $sformatf("context %0d", start_ctx));
+        else m.start_seen = 1'b1;
+      end
+      foreach (runs_live[i]) begin
+        if (runs_live[i].starts_run > 0 && !runs_live[i].start_seen &&
+            cycle == runs_live[i].first_start + 3) begin
+          fail("first tile start not reported", run_text(runs_live[i]));
+        end
       end
 
       // pool state
@@ -2281,7 +2366,11 @@ module tb_mar_seq_dual
         front_run = r;
         if (r.err_hit) r.stop_req = 1'b1;
       end
-      if (job_valid && free && !job_ready) fail("free but the job was refused", "");
+      // a job waits while its context is active elsewhere, and a plain job for an idle instance
+      if (job_valid && free && !job_ready && disp_job != null && !ctx_active(disp_job.ctx) &&
+          instances_busy() < SEQ_INSTS && cycle > front_gone + 2) begin
+        fail("free but the job was refused", $sformatf("job %0d", disp_job.id));
+      end
       if (job_valid && !job_ready && front_run == null && sb_state == SB_HELD && disp_job == sb_job) begin
         fail("held standby not taken at once", run_text(sb_run));
       end
@@ -2314,6 +2403,12 @@ module tb_mar_seq_dual
           end
         end else if (r != front_run) begin
           fail("tile from a job without the tile channel", run_text(r));
+        end
+        // after a preemption or abort only a command already presented may still be taken
+        if (r != null && r.stop_req && r.stop_req_cycle > 0 && cycle > r.stop_req_cycle + 1 &&
+            !(tile_was_valid && !tile_was_taken && tile == tile_was)) begin
+          fail("tile presented after the stop", $sformatf("%s: tag %0h, stop at cycle %0d",
+                                                          run_text(r), tile.tag, r.stop_req_cycle));
         end
         if (timed_run != null && (r == timed_run || r == null)) begin
           wait_cycles = cycle - timed_cycle;
@@ -2390,6 +2485,8 @@ module tb_mar_seq_dual
     job = '0;
     sb_state = SB_NONE;
     sb_gap = 50;
+    sb_pause = 0;
+    last_stopped = null;
     disp_gap = 0;
     pre_state = 0;
     ab_timer = 3000;
