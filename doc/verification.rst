@@ -1008,12 +1008,13 @@ Sequencer pool unit test
 The DMA, feed, flush, array drain, post and power models are those of the sequencer's own test, shared by every job, and a scheduler model drives the pool's job, standby, preemption and abort inputs.
 Four contexts (3, 9, 17 and 30) each run 20 GEMMs in a window of 2,048 lines of their own, with random shape, mode, output format, chunking, transposes, bias and scale.
 The scheduler offers the head GEMM of a context as a standby job, marked as a would-be preemptor in 60% of the offers made while a job runs, and once the front job has stopped it dispatches the held standby, or a plain next job when ``free`` is high.
-It preempts the front job at a random tile, after a random delay or once the standby's loads have landed, and it drops standby jobs by withdrawing them, by naming another one and by an ABORT of their context.
+It preempts the front job at a random tile, after a random delay or once the standby's loads have landed, and it drops held standby jobs by naming another standby context and by an ABORT of their context, and lowers ``standby_valid`` for a while, which must keep them.
 Aborts hold ``abort_pend`` and ``abort_budget`` of the context until its done, and a third of them land in the setup or pass-over of the next dispatched job.
 One GEMM in twelve has a failed DMA command, and DMA latency with out-of-order completion and backpressure on the DMA, tile and post channels are random.
 
-Every done must belong to a dispatched job and carry the expected status and ``suspended`` flag, with the resume record in the same cycle.
-The record must name the first tile not started and count the tiles started over all runs of the job.
+Every done must belong to a dispatched job and carry the expected status and ``suspended`` flag.
+The resume record must be written in the cycle of the preempted job's ``stop_valid``, name the first tile not started and count the tiles started over all runs of the job.
+``start_valid`` must report the first tile start of every dispatched job once, with its context.
 Every tile must be sent exactly once over all runs, and the result of every completed GEMM must be exact with each output byte written once, while an aborted or failed GEMM may only have written correct bytes.
 Tiles must come from the job that holds the tile channel, in dispatch order, with an instance field of 0 to 2 and consecutive tags per instance, and a flush may drop only that job's tiles.
 Post commands must arrive in tile-start order.
@@ -1024,6 +1025,24 @@ A standby's loads must lie in the region of its first tile, and a standby that i
 Once its loads have landed and its quadrants are on, its first ``tile_valid`` must come within 2 cycles of the handshake.
 ``stop_valid`` must come in the cycle after the last tile's start at the latest, or after the flush of a stopped job.
 ``free`` must be low while a job holds the tile channel and high when an instance is idle, and ``idle`` must be low while a job, a standby job or a load is outstanding.
+A tile may not be presented later than the cycle after a stop request.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run (seed 17, three-instance pool)
+     - Result
+   * - GEMMs
+     - 80: 53 exact, 9 aborted, 3 retired as DMA_ERROR, 15 retired by an ABORT while held as a standby job
+   * - Suspensions and tiles
+     - 48 suspensions, each resume record checked; 1,041 tiles, 56 dropped by flushes
+   * - Standby jobs
+     - 91 taken, 71 kept at dispatch, 20 dropped; 180 urgent loads; 4 plain jobs dispatched while a would-be preemptor was held
+   * - Loaded standby, handshake to first ``tile_valid``
+     - 2 cycles at worst over 37 timed dispatches
+   * - Failing checks
+     - ``idle`` rises one cycle before the last done is sent (8 times), and ``stop_valid`` comes two cycles after the last tile's start (51 times)
+
 
 Not covered
 -----------
