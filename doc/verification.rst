@@ -1035,9 +1035,9 @@ A tile may not be presented later than the cycle after a stop request.
    * - GEMMs
      - 80: 53 exact, 9 aborted, 3 retired as DMA_ERROR, 15 retired by an ABORT while held as a standby job
    * - Suspensions and tiles
-     - 48 suspensions, each resume record checked; 1,041 tiles, 56 dropped by flushes
+     - 48 suspensions, each with its resume record checked, and 1,041 tiles, of which 56 were dropped by flushes
    * - Standby jobs
-     - 91 taken, 71 kept at dispatch, 20 dropped; 180 urgent loads; 4 plain jobs dispatched while a would-be preemptor was held
+     - 91 taken, 71 kept at dispatch and 20 dropped, with 180 urgent loads and 4 plain jobs dispatched while a would-be preemptor was held
    * - Loaded standby, handshake to first ``tile_valid``
      - 2 cycles at worst over 37 timed dispatches
    * - Failing checks
