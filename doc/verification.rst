@@ -1042,6 +1042,8 @@ A tile may not be presented later than the cycle after a stop request.
      - 2 cycles at worst over 37 timed dispatches
    * - Failing checks
      - ``idle`` rises one cycle before the last done is sent (8 times), and ``stop_valid`` comes two cycles after the last tile's start (51 times)
+   * - Seeds 1, 2 and 3, run by hand
+     - Seed 3 fails the same two checks. Seeds 1 and 2 also see a load of a standby context after an ABORT dropped that context's standby job, and then stop with no job taken for 300,000 cycles
 
 
 Not covered
