@@ -296,7 +296,8 @@ module tb_mar_seq_dual
       .post_done_valid   (post_done_valid),
       .post_done_tag     (post_done_tag),
       .quad_want         (quad_want),
-      .quad_on           (quad_on)
+      .quad_on           (quad_on),
+      .quad_failed       ('0)
   );
 
   initial begin
