@@ -68,7 +68,7 @@ test: $(TOP_TESTS) $(UNIT_TESTS)
 formal: $(FORMAL_TARGETS)
 
 # the share of a unit joins once its own tests pass
-MUTANT_UNITS ?= regs sched cmd seq dma pwr spad feed cell array post
+MUTANT_UNITS ?= regs sched cmd seq seq_dual dma pwr spad feed cell array post
 
 # the runner takes one make job per mutant, and JOBS mutants without a job server
 mutants:
