@@ -13,16 +13,21 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``preempt_release_k1024``, ``review_c1_fp8_by_fp8``, ``review_c1_int8_by_fp8_and_half``, ``review_c5_equal_keys_resume``, ``review_c6_two_preemptors``, ``review_e7_standby_slverr``, ``review_e10_half_to_full``, ``pool_s1_standby_kept``, ``pool_third_preempts_second``, ``pool_standby_replaced``
-     - Standby loads are not connected and the next job waits for an idle sequencer, so preempting first tiles start 470 to 3,556 cycles after the running tile's end against 64 (see Missed targets). In ``review_c6_two_preemptors``, ``pool_third_preempts_second`` and ``pool_s1_standby_kept`` a preemption the case expects does not happen.
-   * - ``review_e9_abort_standby``, ``review_e15_standby_dispatched``
-     - ``irq_err`` is raised where the case expects no error. A job of the periodic context 5 is dispatched 3,100 to 23,000 cycles after its release decision, because the next job waits for an idle sequencer, and it starts its first tile after its deadline. ERR_STATUS[1] is then set as the specification requires, and the record has DEADLINE_MISS. Both cases expect the job to start in time.
-   * - ``cfg_doorbell_prio_fp_idle0``, ``cfg_doorbell_prio_rm_idle0``, ``cfg_doorbell_period_fp_idle0``, ``cfg_doorbell_period_rm_idle0``
-     - A PRIORITY or PERIOD write whose W handshake is 2 cycles before the W handshake of the same context's doorbell, the closest the register slave allows, delays the doorbell's decision to 5 cycles against 4 (see Configuration write before a doorbell). At 3 cycles the decision comes at the bound of 4 cycles, and at 4 and 5 cycles after 3 cycles, as without the write.
-   * - ``pwr_stuck_low_power_up``, ``pwr_stuck_high_power_down``
-     - This release has no power switch acknowledge timeout. PWR_TIMEOUT is not in its register map and answers SLVERR, a job that needs a quadrant whose switch never acknowledges waits for it without end, and a Q-channel request waits for a power-down that never completes (see Q-channel with a stuck switch).
+   * - ``pool_s1_standby_kept``, ``pool_third_preempts_second``
+     - No preemption is resumed where the case expects one. Not diagnosed.
+   * - ``preempt_release_k1024``, ``review_c1_int8_by_fp8_and_half``, ``review_e7_standby_slverr``
+     - A preempting first tile starts 730 to 2,401 cycles after the running tile's end against 64 (1,853 in ``preempt_release_k1024``, 730 and 2,401 in ``review_c1_int8_by_fp8_and_half``, 1,779 in ``review_e7_standby_slverr``), although the release is covered by the lead time, so its standby loads were not in place at the tile end. Not diagnosed.
+   * - ``review_c6_two_preemptors``, ``review_e9_abort_standby``, ``review_e15_standby_dispatched``
+     - ``irq_err`` rises where the case expects no error (cycles 8,139, 40,426 and 5,013). Not diagnosed. On the one-instance sequencer the cause was a periodic job dispatched after its deadline.
    * - ``fmt_switch_ctx``
-     - The gap between the last k-step of one GEMM and the first of the next is 319 to 718 cycles against 64, because a GEMM is dispatched only when the sequencer is idle and then waits for its own loads.
+     - The gaps between the last k-step of one GEMM and the first of the next GEMM of another context are 201 to 678 cycles against 64. Not diagnosed.
+   * - ``rand_113``
+     - A random seed of the CI list. The decision at cycle 14,747 names context 31 while the discipline model finds only context 22 ready. The seed passes with the scheduler of this release and one sequencer instance, so the fault lies in how the pool and the scheduler meet. Not diagnosed.
+   * - ``rand_101``, ``rand_115``, ``rand_105``, ``rand_22``, ``rand_106``, ``rand_25``, ``rand_29``, ``rand_109``, ``rand_114``, ``rand_110``, ``rand_33``
+     - Random seeds outside the CI list, run with ``make regress`` on the RTL before this release's scheduler and sequencer changes and not run again. The first record of a job queued behind a job that missed its deadline carries DEADLINE_MISS while the rest of that job does not (101, 115). A dispatched GEMM that started no tile is replaced by a context with an equal key (109, 114). The running GEMM starts a tile after a decision for a context with a strictly lower key (105, 22). A decision names a worse context one cycle before the best one, next to a record of the better context (106, 25, 29). A decision names no context while one is ready (110, 33).
+   * - ``test-seq-dual`` (check "stop late after the last tile start")
+     - ``stop_valid`` of the pool rises two cycles after the start pulse of the front job's last tile, and the test allows one. The plan hands over in the cycle the last tile starts. The start bound is not affected by these cycles, and the run prints XFAIL while no other check fails.
+
 
 Missed targets
 --------------
@@ -34,9 +39,9 @@ Missed targets
    * - Target
      - Reason
    * - Preemption start bound
-     - Measured by ``make test-top`` over every change of job between contexts in the suite (991 first tiles): 86 to 9,933 cycles from the running tile's end, and 1 to 34 cycles from the last of the running tile's end, the decision, the last read of the job's descriptor and first-tile operands and its quadrants' power-up. Standby loads are not connected and the scheduler dispatches only once the sequencer is idle, after the drain, post-processing, stores and issued loads of the previous job (review E4). A three-instance sequencer pool was built and passed its unit test, but at the top level it did not bring the listed cases within the bound and broke others (see Features not built).
+     - Measured by ``make test-top`` with the sequencer pool. Over every change of job between contexts in the suite (1,757 first tiles), 1 to 10,490 cycles from the running tile's end and 1 to 35 cycles from the last of the running tile's end, the decision, the last read of the job's descriptor and first-tile operands and its quadrants' power-up. Of the 99 preemptions that the discipline model measures, 17 start within 64 cycles of the running tile's end (41 to 4,623 cycles in all), and every one within 43 cycles of the last of its conditions. The cases whose release is covered by the lead time and that still miss the bound from the tile end are listed under Failing tests.
    * - Tile gap between separate jobs
-     - 319 to 718 cycles in ``fmt_switch_ctx``, for the same reason.
+     - 201 to 678 cycles in ``fmt_switch_ctx``, against 64.
    * - ``formal-sched-prove``
      - After the EDF decision was rebuilt without its sorted array and arrival groups, and with the running and standby invariants added, ``make formal-sched-prove`` (PDR) timed out at its 480 s limit with 38 property outputs proved, having reached frame 8 on a heavily loaded machine. A second attempt, ``make formal-sched-induct``, was stopped before it finished and gave no result. The bounded tasks pass on the version with registered EDF keys at depth 10 for fixed priority and rate monotonic and at depth 7 for EDF, counting the reset step. The unbounded tasks were not run on that version.
    * - Coverage
@@ -53,8 +58,6 @@ Missed targets
      - ``make power`` gives 38.1% lower array power at 50% zero INT8 activations on an 8x8 array of the current cell (gate-level activity, all pins annotated). This is the best figure, and the 32x32 array was not measured. Linking its netlist in OpenSTA alone took 8.4 GB and 14 minutes, and the 32x32 Verilator build of ``make power-full`` did not finish in 45 minutes. A Verilator build with the cell as a hierarchical block would build the cell once, but Verilator 5.052 writes no net inside such a block into the SAIF, as a two-instance example showed, so it cannot give the cell activity. ``make power-full`` at 8x8 annotates only 1.7% of pins from the RTL activity and gives 48.6%, so it is no substitute. A second attempt measured the cells one at a time: a 32x32 RTL run with the cell as a hierarchical block recorded every cell's ports, the cell netlist replayed each cell, and OpenSTA read each cell's power from its replay. It was not kept. Both of its 32x32 builds (flat, and with the hierarchical cell) were stopped unfinished after 23 and 40 minutes on a machine without free memory, OpenSTA needed about 6 seconds per cell (about 3.5 hours for both cases), and at 8x8 it gave about 0.58 mW per cell where ``make power`` gives 0.40 mW, a difference that was not explained. The miss stands after two attempts, with the 8x8 figure as the best.
    * - Register arrays over 4,096 bits
      - The feed transposers (three buffers of 32 lines of 256 bits each, with 64 read ports) are built from flops and are not inferred as memories. The memory report of ``make synth-feed`` lists no inferred memory over 448 bits (the row delays of the skews), and ``syn/feed/config.mk`` keeps the flow's limit at 16,384 bits.
-   * - Configuration write before a doorbell
-     - Under fixed priority and rate monotonic, a PRIORITY or PERIOD write to a context within three cycles before that context's own doorbell delays the doorbell's decision by up to two cycles.
    * - INT4 x INT4 in the direct layout
      - Two reads per k-step use the whole bandwidth of that operand's two feed ports, so a refused read is a lost k-step.
    * - Post-processing mode change
@@ -63,8 +66,6 @@ Missed targets
      - ``mar_post`` merges a one-byte row of 16 columns or less by read-modify-write in every shape, so a full-shape edge tile that narrow costs a read per row. The bytes written are the same.
    * - Idle quadrants with a release armed
      - ``mar_pwr`` sees only that a release is armed, not when it is due, so an armed release keeps an idle quadrant powered (and clock-gated) for the full 4,096 cycles before it is switched off (review E13).
-   * - Q-channel with a stuck switch
-     - A power switch that never lowers ``pwr_ack`` holds a Q-channel request, and ``axil_hold`` with it, until reset.
    * - Test command on two cores
      - A two-core clean-clone ``.ci/run`` (``taskset -c 0,1``, so ``make jobs`` printed 2) of commit 0be28cd was stopped after 90 minutes with 103 of the 197 top-level cases run and everything else finished, and from the case times of the six-core run it needed about 120 minutes in all. The six-core run of this release used 14,169 seconds of processor time, which alone means at least 118 minutes on two cores. Both are over the 90-minute aim and at the 120-minute limit of a two-core CI run. The largest parts are the top-level cases (about 5,600 s), the mutants (3,898 s) and the top-level build (2,794 s).
 
@@ -85,8 +86,10 @@ Weaknesses
      - ``mar_sched.sv`` is split into ``mar_sched.sv`` (751 lines with its ports and declarations), ``mar_sched_order.sv``, ``mar_sched_decide.sv`` and ``mar_sched_budget.sv``, and ``mar_cmd.sv`` into ``mar_cmd.sv`` (729 lines), ``mar_cmd_port.sv`` and ``mar_cmd_sem.sv``.
    * - Synthesized netlist
      - Only the small configuration's netlist has been simulated (see Missed targets).
-   * - Standby in the sequencer
-     - ``mar_seq``'s standby handshake and ``front`` are tested only in ``test-seq``. No test drops a resumed standby while it passes over finished tiles.
+   * - Standby in the sequencer pool
+     - In ``test-seq-dual`` at seeds 1 and 2 (not the CI seed), a standby taken while no instance was idle appears to start loading about 300 cycles after an ABORT of its context dropped it, and the run then stalls with no job taken. Whether the pool or the testbench's scheduler model is at fault is not known. A held standby whose context is disabled while no job runs is never dropped, so the pool does not report idle until the context is enabled or aborted. The Verilator build of the top level reports a combinational loop (UNOPTFLAT) through the DMA grant logic of ``mar_seq_dual``, which the RTL does not have as a loop in hardware terms but which was not examined further.
+   * - Synthesis of this release's changes
+     - The three-instance ``mar_seq_dual``, the moving-key slots of ``mar_sched_decide`` and ``mar_sched_order``, and the power switch timeout of ``mar_pwr`` have not been synthesized. ``make synth-dma`` was run on the urgent loads (see Timing closure).
    * - Abort test coverage in ``test-cmd``
      - The testbench skips an ABORT when the dispatched job's descriptor is still unknown behind an unresolved earlier abort. ``mar_seq`` learns of an abort a cycle after ``mar_cmd`` decides it.
    * - Post sub-modules
@@ -103,10 +106,6 @@ Features not built
 
    * - Feature
      - State
-   * - Standby prefetch
-     - ``mar_sched`` names the standby context, ``mar_cmd`` presents its decoded GEMM, and ``mar_seq`` can take it, load its first tile and hold it until its dispatch (``test-seq``), but ``mar_seq_dual`` holds one instance and does not connect the handshake, so LEAD_TIME has no effect on loads. Reviews E7 to E11 and E15 apply.
-   * - Next job while the sequencer finishes
-     - ``mar_seq_dual`` holds one ``mar_seq``, so a preempting or following job waits for the previous job's drain, post-processing, stores and issued loads (review E4). A three-instance pool (front, finishing and standby instances) has been built outside this release and passes its own unit test (``test-seq-dual``: 850 dispatches, 140 suspensions, 75 aborts). Its scheduler keeps a stopped context ready while its job drains and dispatches it again only after its done, with a check in ``test-sched`` that fails without that rule. All 195 top-level cases of that version were run. ``budget_overrun_abort``, both ``periodic_restart_*`` cases and the eight ``kchunk_preempt_*`` cases, which failed on its earlier version, pass. ``review_c5_equal_keys_resume`` and ``review_e10_half_to_full`` pass there and fail here. It is not part of this release, because ``decode_formats_window`` fails there on the drain assertion of ``mar_cell`` (cycle 3,062) and passes here, and the cause is not found. ``fmt_switch_ctx`` fails there on the same assertion. ``pool_s1_standby_kept`` and ``pool_third_preempts_second`` resume no preemption, because a draining context with the best key holds the next dispatch until its done. ``preempt_release_k1024``, both ``review_c1_*`` cases and ``review_c6_two_preemptors`` start first tiles 192 to 2,572 cycles after the running tile's end, since strips of a worse next job are read ahead of the running job's first-tile operands. ``review_e7_standby_slverr``, ``review_e9_abort_standby``, ``review_e15_standby_dispatched`` and ``pool_standby_replaced`` fail on results or on ``irq_err``. The feed does not report dropped tiles with their quadrant mask (S5 as planned), and standby loads wait for a strip load that the DMA has already accepted, not only for the burst in progress.
    * - Non-GEMM descriptors behind a GEMM
      - The specification states that a NOP, SEM_SIGNAL or SEM_WAIT waits only on its own context, its FENCE and its release, and ``mar_cmd`` executes them on its own issue path (reviews D7 and D8). The top-level cases ``review_d7_d8_nongemm_order`` and ``review_d8_signal_after_last_tile`` pass.
 
