@@ -210,8 +210,8 @@ Where a named test or run does not exist yet, the row says so.
    * - E4
      - The preempting GEMM misses the 64-cycle start even with its operands loaded and its quadrants on, because the scheduler dispatches only on ``seq_idle``. With the running GEMM at K = 1,024 and INT8 output, its last tile's post-processing ends about 105 cycles after the tile end. The dispatch (4 cycles), the ``mar_cmd`` dispatch read (6 to 8), setup (21) and the tile hand-off with a k-major block fill (about 25) then put the first tile near 165 cycles, and near 270 with INT32 or FP32 output. Strip loads already issued (32 KiB each at K = 1,024) and the store of a finished block are waited for as well, which adds several hundred to over a thousand cycles. A release during the last tile waits for the last block's store in the same way.
      - high
-     - None in this release. Versions of ``mar_seq_dual`` with two and then three ``mar_seq`` instances, in which the next job is dispatched once the running one will start no further tile, passed their own unit tests but made top-level cases fail, as the known issues list, so the release holds one instance.
-     - Measured by ``make test-top``, see ``doc/known_issues.rst``.
+     - ``mar_seq_dual`` holds three ``mar_seq`` instances. The next job is dispatched once the running one starts its last tile or has been flushed, and a standby job is loaded ahead of its dispatch.
+     - Measured by ``make test-top``. Every start comes within 35 cycles of the last of its conditions, and the cases that still miss the bound from the tile end are listed in ``doc/known_issues.rst``.
    * - E5
      - A periodic job of one GEMM with END_OF_JOB (PRIORITY 4, PERIOD 20,000 ticks, DEADLINE 10,000) is preempted after 500 cycles by a job of PRIORITY 1. ``mar_cmd`` pulses ``ctx_issue_eoj`` at the dispatch, which clears the released bit, so the suspended job is not ready until its next release and misses its deadline. The release queue also holds the next release by then, so standby can pick a context that holds a suspended descriptor.
      - high
@@ -226,7 +226,7 @@ Where a named test or run does not exist yet, the row says so.
      - A standby load gets SLVERR while another context runs. The error path of ``mar_seq`` retires the running job as DMA_ERROR. If the standby done is kept apart, the plan still sets ``ctx_preloaded`` on the error done, and the standby context later skips the load and computes on lines that kept their old contents, with status OK. The four tag streams already use ``tag[7:6]``, so standby loads have no tag of their own.
      - high
      - In ``mar_seq``, standby loads of an instance never touch a running job's state, because a standby is held only by an idle instance. A failed standby load still raises ``pre_loaded``, and the job is retired as DMA_ERROR without a tile when it is dispatched. The specification states this.
-     - ``test-seq`` (standby load errors) passes. The standby handshake is built in ``mar_seq`` but not connected in this release, so the case cannot arise at the top level.
+     - ``test-seq`` (standby load errors) passes. ``review_e7_standby_slverr`` retires the job correctly but misses the start bound of the job after it and is listed in the known issues.
    * - E8
      - The first periodic context in release order within LEAD_TIME has a head that ``mar_cmd`` will not present, such as a SEM_WAIT before its GEMM or a GEMM that fails decode. Its ``ctx_preloaded`` bit never rises, so ``standby_ctx`` stays on it until its release, and a second periodic context due 10 ticks later is not loaded and misses the 64-cycle start.
      - medium
@@ -236,17 +236,17 @@ Where a named test or run does not exist yet, the row says so.
      - An ABORT of the standby context arrives while its strip loads are in flight. ``mar_cmd`` retires the waiting descriptor at once as SW_ABORT and drives the DMA abort only for a running context, so the record is written while loads of the descriptor still write its window. The context's next job can then be dispatched and load its first strips into the same lines, and because reads on different IDs may return in any order, a late fill of the aborted descriptor can overwrite them, which gives a wrong result with status OK.
      - high
      - In ``mar_seq``, a dropped standby stops its loads and goes idle only once the loads in flight have landed, so the instance takes no job of that context before. A wrapper with two instances must also send every job of the standby's context to that instance.
-     - ``test-seq`` (drops in every phase followed by a job of the same context and window, with the dropped loads returned late) passes. The standby handshake is built in ``mar_seq`` but not connected in this release, so the case cannot arise at the top level.
+     - ``test-seq`` (drops in every phase followed by a job of the same context and window, with the dropped loads returned late) passes. ``mar_seq_dual`` holds a job of a context whose standby is being dropped until the drop has completed, and ``test-seq-dual`` checks that no tile reads a strip its own run did not load.
    * - E10
      - The running job is half shape, and Q2 and Q3 are off. A full-shape periodic preemptor's loads finish just before its release, with LEAD_TIME covering the fetch and the loads as the specification says is enough. The plan raises ``quad_want`` only once the context is preloaded, so the power-up handshake starts then and the first tile waits for it.
      - medium
      - ``mar_seq`` raises ``quad_want`` at the end of a standby job's setup, and the specification counts the power-up of the quadrants that the running job does not use in LEAD_TIME.
-     - ``test-seq`` passes. The standby handshake is built in ``mar_seq`` but not connected in this release, so the case cannot arise at the top level.
+     - ``test-seq`` passes, and ``review_e10_half_to_full`` passes at the top level.
    * - E11
      - A standby strip waits behind the running job's strip load. ``mar_dma`` splits one ``lo`` read command at a time and accepts the next only after the split ends, so at K = 1,024 a standby load waits about 700 cycles for a 32 KiB strip to issue its last burst, and its data then follows the rest of that strip. The standby tile is loaded about 1,000 cycles later than the lead time that the specification calls enough.
      - medium
      - ``mar_dma`` serves urgent ``lo`` loads ahead of every plain ``lo`` command that has not issued a read burst, and plain loads leave two reads and a command slot free for them (DMA engine, section Urgent loads). The specification counts the data of the running job's read bursts already issued in LEAD_TIME.
-     - ``test-dma`` (urgent phases) passes. ``mar_seq`` does not yet set ``urgent``, and the standby handshake is built in ``mar_seq`` but not connected in this release, so the case cannot arise at the top level.
+     - ``test-dma`` (urgent phases) passes. ``mar_seq_dual`` sets ``urgent`` on the loads of a standby that would preempt, which ``test-seq-dual`` checks, and ``review_c1_fp8_by_fp8`` meets the start bound at the top level.
    * - E12
      - RESUME reads valid while the resumed descriptor runs. The plan clears it when the descriptor completes, and the specification clears it when the descriptor resumes.
      - low
@@ -265,23 +265,23 @@ Where a named test or run does not exist yet, the row says so.
    * - E15
      - The standby job of context S stays presented on ``pre_valid`` while ``mar_seq`` is still loading another standby context, and S is dispatched meanwhile. ``pre_valid`` cannot drop before the transfer, so ``mar_seq`` takes S's job later and loads its first strips while S's own job runs. With K chunks the A half of visit 0 is used again by visit 2, so a late standby fill overwrites a strip of the running job, and ``ctx_preloaded`` is set for a job that has already started.
      - medium
-     - A sequencer pair must take a presented standby job of a context that an instance holds or runs, and discard it without loading.
-     - Not covered. The standby handshake is built in ``mar_seq`` but not connected in this release, so the case cannot arise at the top level.
+     - ``mar_seq_dual`` takes a presented standby job of a context that an instance holds or runs, or that is no longer the standby, and discards it without loading, so ``mar_cmd`` offers it again later.
+     - ``test-seq-dual`` (a GEMM loads only after the previous GEMM of its context has no store in flight). ``review_e15_standby_dispatched`` is listed in the known issues.
    * - S1
      - With two instances the standby is lost at an ordinary change of job. A runs on X, periodic C (better than A) is standby on Y, and B (worse) is ready. A's last tile starts, B is dispatched onto Y and C is dropped. C releases while X still finishes A's block store, finds no instance and starts over 1,500 cycles after B's tile end.
      - high
-     - Three instances (front, finishing and standby), where an instance that holds a would-be preemptor never takes a plain next job. Not in this release, which holds one instance.
-     - ``pool_s1_standby_kept``, which fails on the one-instance engine and is listed in the known issues. Context 12 is dispatched only after the record of context 11, so the second release of context 5 finds no job of context 12 to preempt, and context 5 starts 1,101 cycles after its release decision.
+     - Three instances (front, finishing and standby), where an instance that holds a would-be preemptor never takes a plain next job.
+     - ``test-seq-dual`` counts plain jobs dispatched while a preemptor is held. ``pool_s1_standby_kept`` still resumes no preemption where it expects one and is listed in the known issues.
    * - S2
      - Handing over at the last tile's issue. A (K = 1,024) issues its last tile while the one before computes, B becomes running, then C (better than both) releases. Keeping A's queued tile delays C by about 1,000 cycles, and dropping it loses A's tile with no resume point.
      - high
-     - Handover at the start of the last tile, with the instance in the feed tag so that a flush drops only the front instance's tiles. Not in this release, which holds one instance.
-     - ``pool_s2_release_before_last_start`` passes its result and schedule checks on the one-instance engine.
+     - Handover at the start of the last tile, with the instance in the feed tag so that a flush drops only the front instance's tiles.
+     - ``pool_s2_release_before_last_start`` passes, with its preemption 43 cycles after the running tile's end.
    * - S3
      - The array section still said format and shape change only with the array empty, which gives a 97 to 193-cycle start for an FP8 or half-shape preemptor.
      - high
      - Format and shape travel with the wavefront, and every cell captures a finished tile's sums in one of two drain registers (review C1).
-     - ``test-array`` and the ``review_c1_*`` cases, which fail on the start bound only and are listed in the known issues.
+     - ``test-array``, whose feed and array test now mixes shapes, and ``review_c1_fp8_by_fp8``, which passes. ``review_c1_int8_by_fp8_and_half`` misses the start bound and is listed in the known issues.
    * - S4
      - The budget is charged to the wrong job. C, with a 2,000-cycle budget and abort on overrun, is dispatched just after a B tile of K = 4,096 starts, and is retired as BUDGET_ABORT before its first tile while B is not charged.
      - high
