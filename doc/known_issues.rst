@@ -40,6 +40,8 @@ Missed targets
      - Reason
    * - Preemption start bound
      - Measured by ``make test-top`` with the sequencer pool. Over every change of job between contexts in the suite (1,757 first tiles), 1 to 10,490 cycles from the running tile's end and 1 to 35 cycles from the last of the running tile's end, the decision, the last read of the job's descriptor and first-tile operands and its quadrants' power-up. Of the 99 preemptions that the discipline model measures, 17 start within 64 cycles of the running tile's end (41 to 4,623 cycles in all), and every one within 43 cycles of the last of its conditions. The cases whose release is covered by the lead time and that still miss the bound from the tile end are listed under Failing tests.
+   * - DMA load streaming rate
+     - The 32 KiB load of ``make test-dma`` writes 30.8 and 30.9 bytes per cycle from its first to its last line (seeds 1 and 2) against 32, because a plain low-port load holds at most 14 of the 16 reads and keeps two for urgent loads. It gave 32.0 before the urgent loads.
    * - Tile gap between separate jobs
      - 201 to 678 cycles in ``fmt_switch_ctx``, against 64.
    * - ``formal-sched-prove``
