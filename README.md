@@ -111,16 +111,17 @@ Without `-j` the targets run one after another.
 | Target | What it runs |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the full and small builds, as four jobs |
-| `test` | every unit test, and the top-level simulator with one job per case (`top-case-<name>`) |
+| `test` | every unit test, the top-level simulator with one job per directed case (`top-case-<name>`), and four constrained-random seeds (`test-rand`, cases generated into the build folder by `dv/model/gen_random.py`) |
 | `elab` | Yosys `read_slang` of the whole design in two parts. `elab-top` checks `mar_top` with the array cell as a black box, and `elab-cell` checks the cell alone. Either fails on latches other than the clock gate, combinational loops, undriven and multiply driven nets |
 | `formal` | the SymbiYosys proofs of `mar_pwr`, `mar_cmd` and `mar_sched` |
+| `regress` | outside CI: `SEEDS` constrained-random seeds from `SEED_FIRST`, three at a time, with a line per failing seed |
 | `coverage` | every unit test and the top-level cases with Verilator coverage, line and branch figures per unit |
-| `mutants` | the 34 one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy of the design and run against its unit test. These are deliberate test bugs, never a switch in the product. Rows whose line was removed by later edits are kept in `dv/mutants/retired.tsv`, and `dv/mutants/redraw.py` draws their replacements. |
+| `mutants` | the 38 one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy of the design and run against its unit test. These are deliberate test bugs, never a switch in the product. Rows whose line was removed by later edits are kept in `dv/mutants/retired.tsv`, and `dv/mutants/redraw.py` draws their replacements. |
 | `pnr`, `pnr-<unit>` | outside CI: layout of single units with the OpenROAD flow to routed design and sign-off timing at both corners |
 | `power`, `synth-<unit>`, `synth` | outside CI: the gate-level power measurement, single-unit slow-corner synthesis and full-size synthesis with the OpenROAD flow |
 | `gate`, `gate-synth`, `gate-rtl`, `gate-sim` | outside CI: one top-level case (`GATE_CASE`, `gemm_31x31x31` by default) on the synthesized netlist of `mar_top_small` in Icarus from unknown state, and ten cases (`GATE_RTL_CASES`) on its RTL in Verilator |
 
-`synth-<unit>` exists for `cell`, `regs`, `sched`, `cmd`, `seq`, `seq_dual` (the two-instance wrapper), `dma`, `spad`, `feed`, `array` (without its cells, which are timed from the cell model), `post` and `pwr`. Each synthesizes its unit at full size with `syn/constraint.sdc`, times it at the slow corner with ideal clocks, prints the cell count and the worst slack, and fails on negative slack. It reuses the unit netlist of an earlier run while the unit's own sources and settings are unchanged.
+`synth-<unit>` exists for `cell`, `regs`, `sched`, `cmd`, `seq`, `seq_dual` (the pool of three instances), `dma`, `spad`, `feed`, `array` (without its cells, which are timed from the cell model), `post` and `pwr`. Each synthesizes its unit at full size with `syn/constraint.sdc`, times it at the slow corner with ideal clocks, prints the cell count and the worst slack, and fails on negative slack. It reuses the unit netlist of an earlier run while the unit's own sources and settings are unchanged.
 
 Layout results of single units, each run once outside CI:
 
