@@ -21,8 +21,6 @@ Failing tests
      - ``irq_err`` rises where the case expects no error (cycles 8,139, 40,426 and 5,013). Not diagnosed. On the one-instance sequencer the cause was a periodic job dispatched after its deadline.
    * - ``fmt_switch_ctx``
      - The gaps between the last k-step of one GEMM and the first of the next GEMM of another context are 201 to 678 cycles against 64. Not diagnosed.
-   * - ``rand_113``
-     - A random seed of the CI list. The decision at cycle 14,747 names context 31 while the discipline model finds only context 22 ready. The seed passes with the scheduler of this release and one sequencer instance, so the fault lies in how the pool and the scheduler meet. Not diagnosed.
    * - ``rand_101``, ``rand_115``, ``rand_105``, ``rand_22``, ``rand_106``, ``rand_25``, ``rand_29``, ``rand_109``, ``rand_114``, ``rand_110``, ``rand_33``
      - Random seeds outside the CI list, run with ``make regress`` on the RTL before this release's scheduler and sequencer changes and not run again. The first record of a job queued behind a job that missed its deadline carries DEADLINE_MISS while the rest of that job does not (101, 115). A dispatched GEMM that started no tile is replaced by a context with an equal key (109, 114). The running GEMM starts a tile after a decision for a context with a strictly lower key (105, 22). A decision names a worse context one cycle before the best one, next to a record of the better context (106, 25, 29). A decision names no context while one is ready (110, 33).
    * - ``test-seq-dual`` (check "stop late after the last tile start")

@@ -601,6 +601,11 @@ class Checker:
         aborted = self.current is not None and self.current[0] == ctx and \
             self.final_status.get(self.current) == STATUS_SW_ABORT and \
             self.aborted_since_dispatch(ctx, self.current[1], cycle)
+        # A GEMM whose record is already issued is retired, as after a budget overrun with
+        # OVERRUN_ABORT, so the dispatch takes the descriptor behind it even before the response.
+        retired = self.current is not None and self.current[0] == ctx and \
+            any(index == self.current[1] for _, index in self.issues.get(ctx, []))
+        aborted = aborted or retired
         redispatch = not aborted and self.current is not None and self.current[0] == ctx and \
             self.current in self.descriptors and self.started.get(self.current, 0) < self.descriptors[self.current].tiles \
             and s.completed.get(ctx, 0) == self.current[1]

@@ -795,6 +795,28 @@ def test_sched_corrections():
     turns += ["dispatch 400 2", "tile_start 450", "tile_end 513", "record_issue 600 2", "record 700 2 3 0 0"]
     check(run(turns, more) == [], f"aborts at their dispatches hit each dispatched GEMM {run(turns, more)}")
 
+    # a budget overrun retires a GEMM after its first tile, its record is issued and the next
+    # descriptor of its context is dispatched before the record's response, so the context stays
+    # dispatched and a decision for a worse context while it finishes is not wrong
+    overrun = ("desc 2 0 type=0x1 flags=0x1 m=0x40 n=0x20 k=0x40 kc=0x0 shape=0x0\n"
+               "desc 2 1 type=0x1 flags=0x1 m=0x20 n=0x20 k=0x40 kc=0x0 shape=0x0\n"
+               "desc 3 0 type=0x1 flags=0x1 m=0x20 n=0x20 k=0x40 kc=0x0 shape=0x0\n")
+    retired = ["reset 0", f"write 10 {ctx_reg(2, 'MAR_CTX_CONTROL')} 5", f"write 11 {ctx_reg(2, 'MAR_CTX_PRIORITY')} 1",
+               f"write 12 {ctx_reg(3, 'MAR_CTX_CONTROL')} 1", f"write 13 {ctx_reg(3, 'MAR_CTX_PRIORITY')} 5",
+               f"write 14 {ctx_reg(2, 'MAR_CTX_DEADLINE')} 100000", f"write 15 {ctx_reg(3, 'MAR_CTX_DEADLINE')} 100000",
+               "doorbell 20 2 2 1", "doorbell 22 3 1 1", "decision 25 2", "dispatch 100 2", "decision 103 3",
+               "tile_start 150", "tile_end 213", "record_issue 300 2", "dispatch 303 2", "decision 306 3",
+               "record 400 2 0 3 0", "tile_start 450", "tile_end 513", "decision 560 3", "dispatch 561 3",
+               "record_issue 600 2", "decision 602 3", "record 700 2 1 0 0", "tile_start 750", "tile_end 813",
+               "record_issue 900 3", "decision 902 none", "record 1000 3 0 0 0"]
+    check(run(retired, overrun) == [], f"a dispatch after an issued overrun record takes the next descriptor "
+                                       f"{run(retired, overrun)}")
+    early = [line for line in retired if line not in ("dispatch 303 2", "decision 306 3", "tile_start 450",
+                                                       "tile_end 513", "record_issue 600 2", "decision 602 3",
+                                                       "record 700 2 1 0 0")]
+    check(any("decision 3" in p for p in run(early, overrun)),
+          f"a decision for a worse context while the better one waits undispatched is reported {run(early, overrun)}")
+
     # a periodic context named by a decision after its END_OF_JOB record and before its next release
     window = ["reset 0", f"write 10 {ctx_reg(2, 'MAR_CTX_CONTROL')} 3", f"write 11 {ctx_reg(2, 'MAR_CTX_PERIOD')} 5000",
               f"write 12 {ctx_reg(2, 'MAR_CTX_DEADLINE')} 5000", "doorbell 20 2 2 1", "decision 23 2", "dispatch 100 2", "tile_start 150", "tile_end 213",
