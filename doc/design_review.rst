@@ -271,7 +271,7 @@ Where a named test or run does not exist yet, the row says so.
      - With two instances the standby is lost at an ordinary change of job. A runs on X, periodic C (better than A) is standby on Y, and B (worse) is ready. A's last tile starts, B is dispatched onto Y and C is dropped. C releases while X still finishes A's block store, finds no instance and starts over 1,500 cycles after B's tile end.
      - high
      - Three instances (front, finishing and standby), where an instance that holds a would-be preemptor never takes a plain next job.
-     - ``test-seq-dual`` counts plain jobs dispatched while a preemptor is held. ``pool_s1_standby_kept`` still resumes no preemption where it expects one and is listed in the known issues.
+     - ``test-seq-dual`` counts plain jobs dispatched while a preemptor is held. In ``pool_s1_standby_kept`` the next job is better than the finishing one, because the specification dispatches nothing while a better context finishes. The standby's strips are read again after that dispatch, so the case fails and is listed in the known issues, although the preemption meets the bound.
    * - S2
      - Handing over at the last tile's issue. A (K = 1,024) issues its last tile while the one before computes, B becomes running, then C (better than both) releases. Keeping A's queued tile delays C by about 1,000 cycles, and dropping it loses A's tile with no resume point.
      - high
@@ -286,7 +286,7 @@ Where a named test or run does not exist yet, the row says so.
      - The budget is charged to the wrong job. C, with a 2,000-cycle budget and abort on overrun, is dispatched just after a B tile of K = 4,096 starts, and is retired as BUDGET_ABORT before its first tile while B is not charged.
      - high
      - A job's budget count and deadline check begin at its first tile start, which ``mar_top`` reports to ``mar_sched`` from the first tile that starts after the dispatch.
-     - ``test-sched`` (a first tile 20 cycles after the dispatch) passes. ``pool_s4_budget_from_first_tile`` passes, since a budget abort reaches the sequencer only while its job still has a tile to start.
+     - ``test-sched`` (a first tile 20 cycles after the dispatch) passes. ``pool_s4_budget_from_first_tile``, in which the second job is better and is dispatched 68 cycles after the tile of K = 4,096 starts, passes.
    * - S5
      - Dropped tiles are counted nowhere. A preemption or abort drops a tile that the feed held. A quadrant's in-flight count never returns to zero, the quadrants stay on and the Q-channel refuses forever, and the resume point lies past the dropped tile.
      - high

@@ -102,7 +102,6 @@ For ``time`` the count is the time base value, as estimated by the testbench fro
      - The first ABORT write to the context must fall between two read beats of the descriptor's first-tile operand lines, so that a case cannot pass when its abort misses the loads it is written for.
    * - ``sched abort_in_record <ctx> <index>``
      - The first ABORT write to the context must fall between the AW handshake of the descriptor's record and its write response.
-<<<<<<< HEAD
    * - ``write_before_doorbell <ctx> <addr> <data> <idle>``
      - Places a register write ahead of the next doorbell of the context. Both take the AXI4-Lite master together. The write is given with AW and W in one cycle, B is taken at once, and the doorbell's AW and W are given ``idle`` cycles after the write's B handshake. Both transfers must be taken at the first edge they are offered, or the case fails, so the distance between the two W handshakes is fixed by ``idle``. It is printed as ``write_before_doorbell ... w_to_w=<n>``.
    * - ``sched named_at_doorbell <ctx>``
@@ -111,14 +110,14 @@ For ``time`` the count is the time base value, as estimated by the testbench fro
      - Drives ``qreq_n`` low with the AXI4-Lite master idle, and offers a read ``delay`` cycles later while the request waits. The read must not be taken before the answer, and must end within 8 cycles of it. Its data is compared under the mask. Only a denial can meet the 8 cycles.
    * - ``sched power_abort <ctx> <index>``
      - The descriptor may be retired as SW_ABORT without an ABORT write, because its shape needs a failed quadrant.
-=======
    * - ``sample <register>``, ``sample_sem <s>``
      - Reads a global register or a semaphore and writes the value to the trace.
    * - ``dump_mem``
      - Writes every line that the engine wrote to ``memdump.hex``, with its final data and the mask of the bytes written.
    * - ``sched start_bound report``
      - Preemption starts are written to ``sched.txt`` and do not fail the case.
->>>>>>> vrand
+   * - ``sched standby_kept <ctx>``
+     - A preempting first tile of the context must find each line of its first-tile operands read only once, so that a standby given up and loaded again fails even when the reload meets the bound. The case's operands must share no line between rows.
 
 Two further keys of a case feed the model.
 ``aborts`` lists the descriptors that the stimulus aborts, each as a context, an index and ``sw``, ``budget`` or ``quadrant_failed``. A descriptor given as ``quadrant_failed`` is retired as SW_ABORT with its output left unwritten, because it starts no tile.
@@ -128,6 +127,7 @@ Two further keys of a case feed the model.
 ``late_doorbell`` of a context gives a descriptor index and an event. The descriptors before that index are rung as usual, and the rest by a second doorbell that is held until the event, as with ``defer_doorbell``.
 ``doorbell_at`` of a context holds its first doorbell for the given number of cycles.
 ``reset_in_traffic`` makes the reset of ``reset_after`` come while the first run of the rings is still in traffic, instead of after it has completed.
+``start_operands`` set to ``first_read`` makes the start check count the operands of a descriptor that has started no tile from the first read of each line, because only the context's own loads write its window, so a read repeated after the dispatch does not move the condition.
 ``observe`` and ``start_bound`` are described under `Random regression`_.
 The memory settings of a case are ``read_latency``, ``write_latency``, ``backpressure`` (percent of cycles with a stall on each channel), ``reorder`` and ``interleave``, and also ``read_latency_max`` and ``write_latency_max``, which draw each burst's latency between the fixed value and the upper end, and ``axil_stall``, which holds RREADY and BREADY of the AXI4-Lite master back by up to that many cycles.
 
@@ -573,20 +573,32 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
      - Three contexts of rising priority value rung at once: an INT8 full-shape 128 x 64 x 1,024 GEMM, an E4M3 x E5M2 half-shape 64 x 64 x 1,024 GEMM to FP32 and an INT4 x INT4 quarter-shape 64 x 64 x 512 GEMM to INT32.
      - The gaps between the last k-step of one job and the first of the next are reported (see Measured targets).
    * - ``pool_s1_standby_kept``
-     - Periodic context 5 (better than both, PERIOD 12,500, LEAD_TIME 3,000) runs its first job, and at its record context 11 is rung with a 64 x 64 x 1,024 GEMM and context 12 (worse) with 16 tiles of K = 128, with 300-cycle write latency. On main's one-instance simulator the decision for the second release of context 5 came 550 cycles after the last tile of context 11 ended and 1,135 cycles before its record.
-     - Context 12 is dispatched at the last tile start of context 11 without taking the standby, context 5 preempts it while context 11 still stores, within 64 cycles of the tile end, and context 12 resumes (review S1).
+     - Periodic context 5 (better than both, PERIOD 13,600, LEAD_TIME 3,000) runs its first job, and at its record context 11 (PRIORITY 4) is rung with a 64 x 64 x 1,024 GEMM. Context 12 (PRIORITY 3) is rung with 16 tiles of K = 128 20 cycles after the last tile of context 11 starts, with 300-cycle write latency, so it is the best ready context while context 11 finishes. The second release of context 5 falls about 580 cycles after that tile's end, while context 11 still stores.
+     - Context 12 is dispatched while context 11 finishes without taking the standby, whose first-tile lines are read only once (``sched standby_kept``). Context 5 preempts context 12 within 64 cycles of the tile end or its release decision, and context 12 resumes (review S1).
    * - ``pool_s2_release_before_last_start``
      - A better context is rung 750 cycles into the third of four half-shape tiles of K = 1,024 that share one B panel, when the last tile's A strip has landed and the tile has been issued and not started. A worse context is ready.
      - The job is preempted before its last tile, which is dropped and resumed, its result is exact, and the preemptor starts within 64 cycles of the last of its conditions (review S2).
    * - ``pool_s4_budget_from_first_tile``
-     - Context 9 (BUDGET 3,000, OVERRUN_ABORT) runs one half-shape tile of K = 4,096, and context 7 (BUDGET 2,000, OVERRUN_ABORT) is dispatched at its start with a 32 x 32 x 256 GEMM.
-     - Context 7 completes with OK, context 9 completes with OK, and ERR_STATUS[0] is set by the overrun of context 9 in its own last tile (review S4).
+     - Context 9 (PRIORITY 1, BUDGET 3,000, OVERRUN_ABORT) runs one half-shape tile of K = 4,096. Context 7 (PRIORITY 0, BUDGET 2,000, OVERRUN_ABORT) is rung with a 32 x 32 x 256 GEMM 20 cycles after that tile starts, so it is dispatched while the tile computes and its first tile follows the tile's end about 4,000 cycles later.
+     - Context 7 completes with OK, context 9 completes with OK after its one tile, and ERR_STATUS[0] is set by the overrun of context 9 in its own last tile (review S4).
    * - ``pool_s5_dropped_tiles_idle``
      - Jobs of tiles of K = 64: context 7 is preempted in its third tile, aborted in its resumed run, and context 11 is preempted by a half-shape job. A 2,000-cycle idle window follows 6,000 cycles after the last record, and a Q-channel request 9,000 cycles after it.
      - Results exact, no quadrant powered in the window, and the request accepted with every quadrant off (review S5).
    * - ``pool_third_preempts_second``
-     - A better context is rung 150 cycles after the last tile of a 64 x 64 x 1,024 job ends, with 300-cycle write latency, while the next job of 16 tiles of K = 64 has taken over and started its first tiles.
+     - Context 12 (PRIORITY 3) is rung with 16 tiles of K = 64 20 cycles after the last tile of a 64 x 64 x 1,024 job of context 11 (PRIORITY 4) starts, and context 5 (PRIORITY 0) 150 cycles after that tile ends, with 300-cycle write latency, when context 12 has started its first tiles.
      - The second job is preempted while the first still stores, and resumes. Every result exact.
+   * - ``pool_standby_load_behind_running_strip``
+     - Context 11 runs a 32 x 32 x 512 GEMM whose B strip is 512 one-beat rows, with 200-cycle read latency, when the second job of periodic context 5 (PERIOD 6,000, LEAD_TIME 6,000) comes due. Its loads can start once the first job's stores are done, about 3,400 cycles before the release.
+     - The preemptor starts within 64 cycles of its release decision, and context 11 resumes.
+   * - ``pool_standby_kept_over_next_job``
+     - The second job of periodic context 5 (PERIOD 8,000, LEAD_TIME 5,500) is the standby and is loaded while context 4 runs four tiles. Context 11, with a B strip of 512 one-beat rows, is then dispatched as the plain next job, with 200-cycle read latency.
+     - The standby's first-tile lines are read only once, and it starts within 64 cycles of its release decision.
+   * - ``pool_dispatched_standby_starts``
+     - Periodic context 1 (PRIORITY 0, PERIOD 5,000) and context 2 (PRIORITY 1, PERIOD 8,000, DEADLINE 8,000) with LEAD_TIME 7,000 and 200-cycle latencies. Context 2 is dispatched when the first job of context 1 has finished, with its strips read as the standby, and the second job of context 1 then comes due within the lead time.
+     - Context 2 completes without DEADLINE_MISS and no error is raised.
+   * - ``pool_next_job_uses_standby_strips``
+     - Three contexts of rising priority value with one GEMM each, rung together, with 4-cycle latencies and ``start_operands`` set to ``first_read``.
+     - Each next job starts within 64 cycles of the last of its dispatch decision, its descriptor, the first read of its first-tile strips and its quadrants.
    * - ``pool_preempt_last_tile_standby``
      - A better context is rung 300 cycles into the last tile of a 64 x 64 x 1,024 job, while the next job is already dispatched.
      - The running job completes with OK, the preemptor starts within 64 cycles of the last of its conditions, every result exact.

@@ -34,13 +34,12 @@ BOUNDARY_BUDGET = 800
 # then passes well inside the first tile after the resumption
 E6_BUDGET = 6000
 
-# period of the standby context in pool_s1_standby_kept. Contexts 11 and 12 are rung at the record of
-# the first job of context 5, so that their timing does not hang on when the engine takes a next
-# job. On main's simulator with 300-cycle write latency the last tile of context 11 ended about
-# 11,950 cycles after the first release of context 5, and its record followed about 1,700 cycles
-# later, so the second release falls about 550 cycles after that tile end, while context 12 runs
-# and context 11 still stores.
-S1_PERIOD = 12500
+# period of the standby context in pool_s1_standby_kept. Context 11 is rung at the record of the
+# first job of context 5. On main's simulator with 300-cycle write latency the last tile of context
+# 11 ended about 13,020 cycles after the first release of context 5, and its record followed about
+# 1,650 cycles later, so the second release falls about 580 cycles after that tile end, while
+# context 12 runs and context 11 still stores.
+S1_PERIOD = 13600
 
 
 def gemm(m, n, k, flags=EOJ, **options):
@@ -799,17 +798,20 @@ def pool_cases():
     out = []
     short = gemm(32, 32, 64, EOJ)
 
-    # S1: context 5 is the standby would-be preemptor while context 11 runs, and context 12, worse
-    # than both, is the plain next job; context 12 takes over at the last tile's start of context
-    # 11, and the release of context 5 comes while context 11 finishes
+    # S1: context 5 is the standby would-be preemptor while context 11 runs. Context 12, better
+    # than context 11 and worse than context 5, is rung just after the last tile of context 11
+    # starts, so it is the best ready context while context 11 finishes and is dispatched then. It
+    # must take the idle instance and not the one that holds context 5. The release of context 5
+    # comes while context 12 runs and context 11 still stores.
     contexts = [context(5, [dict(short), dict(short)], priority=0, period=S1_PERIOD, deadline=S1_PERIOD,
                         control=ENABLE | PERIODIC),
                 context(11, [gemm(64, 64, 1024, EOJ_IRQ)], priority=4),
-                context(12, [gemm(256, 64, 128, EOJ_IRQ)], priority=6)]
+                context(12, [gemm(256, 64, 128, EOJ_IRQ)], priority=3)]
     out.append(case("pool_s1_standby_kept", 330, contexts, memory={"write_latency": 300},
                     prologue=["reg LEAD_TIME 3000", "defer_doorbell 11 record 5 1 0",
-                              "defer_doorbell 12 record 5 1 10", "sched standby 5", "sched preemptions 1",
-                              "sched expect_status 11 0 0"],
+                              "defer_doorbell 12 tile_start any 5 20", "sched standby 5", "sched standby_kept 5",
+                              "sched preemptions 1",
+                              "sched expect_status 11 0 0", "sched expect_status 12 0 0"],
                     max_cycles=100000))
 
     # S2: a better context rung while the next to last tile of a four-tile job of K = 1,024
@@ -824,16 +826,19 @@ def pool_cases():
                               "sched expect_status 11 0 0"],
                     max_cycles=100000))
 
-    # S4: context 7, with a budget of 2,000 cycles and abort on overrun, is dispatched when the only
-    # tile of context 9, of K = 4,096, starts; context 9 passes its own budget in that tile and
-    # completes, so ERR_STATUS[0] comes from context 9 alone; the tile is of half shape, because
-    # the strips of a full-shape tile of that K do not fit in a window
+    # S4: context 7, with a budget of 2,000 cycles and abort on overrun, is rung 20 cycles after the
+    # only tile of context 9, of K = 4,096, starts. It is better than context 9, so it is dispatched
+    # while that tile computes, and its first tile waits about 4,000 cycles for the tile's end.
+    # Context 9 passes its own budget in that tile and completes, so ERR_STATUS[0] comes from context 9
+    # alone. The tile is of half shape, because the strips of a full-shape tile of that K do not fit
+    # in a window.
     contexts = [context(9, [gemm(16, 32, 4096, EOJ_IRQ, shape="half")], priority=1, budget=3000,
                         control=ENABLE | OVERRUN_ABORT),
-                context(7, [gemm(32, 32, 256, EOJ_IRQ)], priority=3, budget=2000,
+                context(7, [gemm(32, 32, 256, EOJ_IRQ)], priority=0, budget=2000,
                         control=ENABLE | OVERRUN_ABORT)]
     out.append(case("pool_s4_budget_from_first_tile", 332, contexts,
-                    prologue=["sched expect_status 9 0 0", "sched expect_status 7 0 0"],
+                    prologue=["defer_doorbell 7 tile_start any 1 20", "sched expect_status 9 0 0",
+                              "sched expect_status 7 0 0", "sched expect_tiles 9 0 1"],
                     max_cycles=100000))
 
     # S5: context 7 is preempted by context 5 in its third tile of K = 64 and aborted after it has
@@ -854,16 +859,17 @@ def pool_cases():
                               "sched expect_status 7 1 5", "sched expect_status 7 2 0"],
                     max_cycles=100000))
 
-    # a third job preempts the second while the first still drains and stores its block; the
-    # doorbell comes 150 cycles after the first job's last tile, so that the second job, whose tiles
-    # are 64 k-steps, has started some of them, and the first job's store at 300-cycle write latency
-    # is still under way
+    # a third job preempts the second while the first still drains and stores its block. The second
+    # job is better than the first and is rung 20 cycles after the first job's last tile starts, so
+    # it is dispatched while that tile computes. The third is rung 150 cycles after that tile's end,
+    # when the second job, whose tiles are 64 k-steps, has started some of them, and the first job's
+    # store at 300-cycle write latency is still under way.
     contexts = [context(11, [gemm(64, 64, 1024, EOJ_IRQ)], priority=4),
-                context(12, [gemm(256, 64, 64, EOJ_IRQ)], priority=6),
+                context(12, [gemm(256, 64, 64, EOJ_IRQ)], priority=3),
                 context(5, [gemm(32, 32, 64, EOJ_IRQ)], priority=0)]
     out.append(case("pool_third_preempts_second", 334, contexts, memory={"write_latency": 300},
-                    prologue=["defer_doorbell 5 tile_end any 4 150", "sched preemptions 1",
-                              "sched expect_status 11 0 0"],
+                    prologue=["defer_doorbell 12 tile_start any 4 20", "defer_doorbell 5 tile_end any 4 150",
+                              "sched preemptions 1", "sched expect_status 11 0 0", "sched expect_status 12 0 0"],
                     max_cycles=100000))
 
     # a preemption during the running job's last tile, when the next job is already the standby
@@ -930,11 +936,69 @@ def pool_cases():
     return out
 
 
+def pool_reduced_cases():
+    """Short cases of the misses of the sequencer pool, each of one sequence."""
+    out = []
+    short_k = gemm(32, 32, 64, EOJ, trans_b=1)
+    slow = {"read_latency": 200, "write_latency": 20, "backpressure": 0, "reorder": 1, "interleave": 1}
+
+    # The running job reads a B strip of 512 one-beat rows, about 7,000 cycles at 200-cycle latency,
+    # when the next job of context 5 comes due. Its loads may start once the first job's stores are
+    # done, near cycle 2,700, and the lead time covers the 3,400 cycles to its release, so its first
+    # tile must start within 64 cycles of the release.
+    contexts = [context(5, [dict(short_k), dict(short_k)], priority=0, period=6000, deadline=40000,
+                        control=ENABLE | PERIODIC),
+                context(11, [gemm(32, 32, 512, EOJ_IRQ)], priority=6)]
+    out.append(case("pool_standby_load_behind_running_strip", 340, contexts, memory=dict(slow),
+                    prologue=["reg LEAD_TIME 6000", "sched standby 5", "sched preemptions 1",
+                              "sched expect_status 11 0 0"],
+                    max_cycles=100000))
+
+    # The second job of context 5 is the standby preemptor and its strips are read while context 4
+    # runs four tiles. Context 11, a plain next job with a long B strip, is dispatched when context 4
+    # has finished. The standby must be kept for its release, so its strips are not read again and
+    # its first tile starts within 64 cycles of the release.
+    contexts = [context(5, [dict(short_k), dict(short_k)], priority=0, period=8000, deadline=40000,
+                        control=ENABLE | PERIODIC),
+                context(4, [gemm(128, 32, 64, EOJ)], priority=1),
+                context(11, [gemm(32, 32, 512, EOJ_IRQ)], priority=6)]
+    out.append(case("pool_standby_kept_over_next_job", 341, contexts, memory=dict(slow),
+                    prologue=["reg LEAD_TIME 5500", "sched standby 5", "sched standby_kept 5",
+                              "sched expect_status 11 0 0", "sched expect_status 4 0 0"],
+                    max_cycles=100000))
+
+    # Context 1 finishes, context 2 is dispatched with its first-tile strips already read as the
+    # standby, and the second job of context 1 comes due within the lead time. The first tile of
+    # context 2 must start within 64 cycles of its dispatch, and its job ends long before its
+    # deadline.
+    contexts = [context(1, [gemm(32, 32, 64, EOJ), gemm(32, 32, 64, EOJ)], priority=0, period=5000,
+                        deadline=5000, control=ENABLE | PERIODIC),
+                context(2, [gemm(32, 32, 64, EOJ_IRQ)], priority=1, period=8000, deadline=8000,
+                        control=ENABLE | PERIODIC)]
+    out.append(case("pool_dispatched_standby_starts", 342, contexts,
+                    memory={"read_latency": 200, "write_latency": 200, "backpressure": 0, "reorder": 1,
+                            "interleave": 0},
+                    prologue=["reg LEAD_TIME 7000", "sched standby 1", "sched expect_status 2 0 0"],
+                    max_cycles=100000))
+
+    # Three contexts rung together, in falling priority. The second is the standby while the first
+    # runs, and once the first has finished it is dispatched with its strips in its window, so its
+    # first tile starts within 64 cycles of the dispatch decision; the strips are counted from
+    # their first read.
+    contexts = [context(1, [gemm(64, 64, 64, EOJ)], priority=1),
+                context(2, [gemm(32, 32, 64, EOJ)], priority=2),
+                context(3, [gemm(32, 32, 64, EOJ_IRQ)], priority=3)]
+    out.append(case("pool_next_job_uses_standby_strips", 343, contexts,
+                    memory={"read_latency": 4, "write_latency": 4, "backpressure": 0},
+                    start_operands="first_read", max_cycles=50000))
+    return out
+
+
 def cases():
     return (periodic_cases() + preemption_cases() + scheduling_cases() + decision_cases() + power_cases()
             + abort_cases() + kchunk_preempt_cases() + semaphore_race_cases() + idle_powered_cases()
             + review_abort_cases() + standby_cases() + edf_arrival_cases() + correction_cases()
-            + pool_cases() + config_write_cases() + switch_failure_cases())
+            + pool_cases() + pool_reduced_cases() + config_write_cases() + switch_failure_cases())
 
 
 def main():

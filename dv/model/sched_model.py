@@ -228,7 +228,7 @@ def parse_stimulus(path):
     rings = {}
     settings = {"standby": set(), "expect_status": {}, "preemptions": None, "samples": None, "idle_powered": None,
                 "expect_tiles": {}, "loads_in_flight": set(), "abort_in_record": set(), "named_at_doorbell": set(),
-                "power_abort": set(), "start_bound_report": False}
+                "power_abort": set(), "start_bound_report": False, "standby_kept": set()}
     if not os.path.exists(path):
         return descriptors, rings, settings
     with open(path) as f:
@@ -250,6 +250,8 @@ def parse_stimulus(path):
             elif parts[0] == "sched" and len(parts) >= 3:
                 if parts[1] == "standby":
                     settings["standby"].add(int(parts[2]))
+                elif parts[1] == "standby_kept":
+                    settings["standby_kept"].add(int(parts[2]))
                 elif parts[1] == "preemptions":
                     settings["preemptions"] = int(parts[2])
                 elif parts[1] == "power_abort" and len(parts) == 4:
@@ -751,6 +753,16 @@ class Checker:
         standby = ctx in self.settings["standby"]
         self.summary.append(f"preempt ctx {ctx} descriptor {index} first_tile {cycle} tile_end {tile_end} "
                             f"gap_from_tile_end {from_tile} gap_from_last_condition {from_ready}")
+        if ctx in self.settings["standby_kept"] and desc is not None:
+            # a kept standby reads each line of its first tile once, and the case's operands share
+            # no line between rows or with another descriptor
+            again = sorted(line for line in desc.first_tile_lines()
+                           if sum(1 for beat in self.read_beats.get(line, []) if beat <= cycle) > 1)
+            if again:
+                first_again = min(sorted(self.read_beats[line])[1] for line in again)
+                self.problem(f"cycle {cycle}: ctx {ctx} descriptor {index} read {len(again)} of its "
+                             f"{len(desc.first_tile_lines())} first-tile lines again from cycle {first_again}, "
+                             f"so its standby was not kept")
         if self.settings["start_bound_report"]:
             return
         if standby and from_tile > PREEMPT_BOUND:

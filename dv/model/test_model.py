@@ -880,6 +880,20 @@ def test_start_check():
     check(not problems and len(lines) == 2 and "strict=0 from_tile_end=20 from_last_condition=20" in lines[1],
           f"a standby decided after the tile end is measured from its conditions {lines}")
 
+    # operands read before the dispatch and again after it count from the first read with first_read
+    again = [("dispatch", 100, ["1"]), ("tile_start", 130, []), ("tile_end", 193, []),
+             ("rbeat", 150, [str(0x8002_0000 // sched_model.LINE)]), ("dispatch", 240, ["2"]),
+             ("rbeat", 330, [str(0x8002_0000 // sched_model.LINE)]), ("tile_start", 350, []), ("tile_end", 413, [])]
+    with tempfile.TemporaryDirectory() as out:
+        path = os.path.join(out, "stim.txt")
+        with open(path, "w") as f:
+            f.write("\n".join(stim) + "\n")
+        lines, problems = run_cases.check_starts(run_cases.job_starts(again, path), "t")
+        check(not problems and "from_last_condition=20" in lines[0], f"a repeated read moves the condition {lines}")
+        lines, problems = run_cases.check_starts(run_cases.job_starts(again, path, True), "t")
+        check(len(problems) == 1 and "from_last_condition=110" in lines[0],
+              f"with first_read the first read is the condition {lines} {problems}")
+
     # a second GEMM of one context is held to the bound from its own conditions only
     one = {"ctx": 1, "descriptor": 1, "first_tile": 900, "tile_end": 300, "kind": "one_ctx", "strict": False,
            "from_tile_end": 600, "from_last_condition": 40}
@@ -889,11 +903,49 @@ def test_start_check():
     check(len(problems) == 1 and "in one context" in problems[0], f"one context past its conditions fails {problems}")
 
 
+def test_standby_kept():
+    """A standby preemptor whose first-tile lines are read twice before its first tile is reported."""
+    offsets = sched_model.header_offsets()
+    base, stride = offsets["MAR_CTX_BASE"], offsets["MAR_CTX_STRIDE"]
+
+    def ctx_reg(ctx, name):
+        return base + stride * ctx + offsets[name]
+
+    stim = ("ctx 2 base=0x40000000 log2=4\nctx 5 base=0x40010000 log2=4\n"
+            "sched standby 5\nsched standby_kept 5\n"
+            "desc 2 0 type=1 flags=1 m=64 n=32 k=64 a=0x80000000 a_stride=64 b=0x80010000 b_stride=32 shape=0\n"
+            "desc 5 0 type=1 flags=1 m=32 n=32 k=64 a=0x80040000 a_stride=64 b=0x80050000 b_stride=32 shape=0\n")
+    lines = sorted(sched_model.Descriptor({"type": 1, "m": 32, "n": 32, "k": 64, "a": 0x8004_0000, "a_stride": 64,
+                                           "b": 0x8005_0000, "b_stride": 32}).first_tile_lines())
+    setup = ["reset 0"]
+    for ctx, priority in ((2, 6), (5, 0)):
+        setup += [f"write {10 + ctx} {ctx_reg(ctx, 'MAR_CTX_CONTROL')} 1",
+                  f"write {11 + ctx} {ctx_reg(ctx, 'MAR_CTX_PRIORITY')} {priority}",
+                  f"write {12 + ctx} {ctx_reg(ctx, 'MAR_CTX_DEADLINE')} 100000"]
+    trace = setup + ["doorbell 20 2 1 1", "decision 23 2", "dispatch 100 2", "tile_start 150", "doorbell 160 5 1 1",
+                     "decision 163 5"] + [f"rbeat {170 + i // 4} {line}" for i, line in enumerate(lines)] + \
+        ["tile_end 213", "dispatch 215 5", "tile_start 230", "tile_end 293", "record_issue 400 5",
+         "record 420 5 0 0 0", "decision 422 2", "dispatch 430 2", "tile_start 450", "tile_end 513",
+         "record_issue 600 2", "decision 602 none", "record 620 2 0 0 0"]
+
+    def run(events):
+        with tempfile.TemporaryDirectory() as directory:
+            with open(os.path.join(directory, "stim.txt"), "w") as f:
+                f.write(stim)
+            with open(os.path.join(directory, "trace.txt"), "w") as f:
+                f.write("\n".join(sorted(events, key=lambda e: int(e.split()[1]))) + "\n")
+            return sched_model.check_trace(os.path.join(directory, "trace.txt"))
+
+    check(run(trace) == [], f"a standby read once is kept {run(trace)}")
+    twice = trace + [f"rbeat {200 + i // 8} {line}" for i, line in enumerate(lines)]
+    check(any("was not kept" in p for p in run(twice)), f"a standby read twice is reported {run(twice)}")
+
+
 def main():
     for test in (test_integer_gemm, test_round_shift, test_bias_wrap, test_decode_checks, test_tile_count,
                  test_skipped_and_semaphores, test_dma_error, test_aborts, test_abort_case, test_int4_unpack, test_fp8_decode, test_fp8_encode,
                  test_fp8_order, test_fp8_corners, test_fp8_engine, test_clamp_order, test_sched_model,
-                 test_sched_samples, test_sched_corrections, test_start_check):
+                 test_sched_samples, test_sched_corrections, test_start_check, test_standby_kept):
         try:
             test()
         except Exception as error:  # a crash is a failure

@@ -88,12 +88,15 @@ def operand_lines(desc):
     return lines
 
 
-def job_starts(events, stim_path):
+def job_starts(events, stim_path, first_read=False):
     """Every first tile of a job that follows another job's tile, with the cycles from the end of
     the running tile and from the last of its conditions: descriptor, first-tile operands, powered
     quadrants and the decision that made the context the next job. The descriptor is named at the
     first tile, because a GEMM retired after its dispatch (aborted, or failed on a read) issues its
-    record and the next dispatch of its context then starts the descriptor behind it."""
+    record and the next dispatch of its context then starts the descriptor behind it. With
+    first_read the operands of a descriptor that has started no tile count from the first read of
+    each line, because only its own context loads into its window, so a read repeated after the
+    dispatch does not move the condition."""
     descriptors, rings, settings = sched_model.parse_stimulus(stim_path)
     # a descriptor skipped or failed at decode never reaches the array, although the next GEMM of
     # its context can be dispatched before its record
@@ -106,8 +109,8 @@ def job_starts(events, stim_path):
     starts = []
 
     def reset_state():
-        return {"job": None, "owner": None, "tile_end": None, "decision": {}, "beats": {}, "rise": {},
-                "ack": 0, "started": {}, "issued": {}}
+        return {"job": None, "owner": None, "tile_end": None, "decision": {}, "beats": {}, "first_beats": {},
+                "rise": {}, "ack": 0, "started": {}, "issued": {}, "first_read": first_read}
 
     st = reset_state()
     for kind, cycle, fields in events:
@@ -117,6 +120,7 @@ def job_starts(events, stim_path):
             st["decision"][int(fields[0])] = cycle
         elif kind == "rbeat":
             st["beats"][int(fields[0])] = cycle
+            st["first_beats"].setdefault(int(fields[0]), cycle)
         elif kind == "pwr":
             ack = int(fields[1])
             for quad in range(4):
@@ -170,8 +174,9 @@ def measure_start(job, previous, cycle, st, descriptors, rings, settings):
         for quad in range(4):
             if desc.quads() >> quad & 1:
                 ready = max(ready, st["rise"].get(quad, 0))
+    beats = st["first_beats"] if st["first_read"] and st["started"].get(job["key"], 0) == 0 else st["beats"]
     for line in lines:
-        ready = max(ready, st["beats"].get(line, 0))
+        ready = max(ready, beats.get(line, 0))
     # a release covered by the lead time is held to the bound from the tile end, unless it came
     # after that tile ended and so found nothing running
     strict = ctx in settings["standby"] and job["decision"] <= tile_end
@@ -271,7 +276,7 @@ def run_case(sim, case_path, out_root, timeout):
         reasons = [line for line in log.splitlines() if "Error" in line or "FAIL" in line or "mismatch" in line]
         return name, False, "; ".join(reasons[:4]) or f"exit code {result.returncode}", measures
     events = read_trace(os.path.join(out_dir, "trace.txt"))
-    starts = job_starts(events, os.path.join(out_dir, "stim.txt"))
+    starts = job_starts(events, os.path.join(out_dir, "stim.txt"), case.get("start_operands") == "first_read")
     found, start_problems = check_starts(starts, name)
     measures = "\n".join(filter(None, [measures] + found))
     if meta.get("sched_check"):
