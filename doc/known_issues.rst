@@ -22,7 +22,7 @@ Failing tests
    * - ``review_c6_two_preemptors``, ``review_e9_abort_standby``, ``review_e15_standby_dispatched``, ``pool_dispatched_standby_starts``
      - ``irq_err`` rises where the case expects no error (cycles 8,139, 40,426, 5,013 and 8,106). ERR_STATUS[1] is set because a periodic job runs past its deadline, and its record has DEADLINE_MISS. In ``review_c6_two_preemptors`` and ``pool_dispatched_standby_starts`` a job dispatched with its first-tile strips already read starts no tile until a later job preempts it, and its strips are read three times. In ``review_e9_abort_standby`` and ``review_e15_standby_dispatched`` the preemptor's strips get no read burst until the running job's B strip has been read in full.
    * - ``fmt_switch_ctx``, ``pool_next_job_uses_standby_strips``
-     - The gaps between the last k-step of one GEMM and the first of the next GEMM of another context are 201 to 678 cycles against 64 in ``fmt_switch_ctx``. Each next context is dispatched only after the finishing GEMM has issued its record, which the specification requires while the finishing context is the best ready one, and every context here is better than those after it. Its first tile then follows the dispatch by 160 to 246 cycles (198 in ``pool_next_job_uses_standby_strips``), because its standby strips are read again after the dispatch. The 64-cycle gap of ``fmt_switch_ctx`` cannot be met under the decision rule of the specification.
+     - The gaps between the last k-step of one GEMM and the first of the next GEMM of another context are 201 to 678 cycles against 64 in ``fmt_switch_ctx``. Each next context is dispatched only when the finishing GEMM issues its record, which the specification requires while the finishing context is the best ready one, and every context here is better than those after it. Its first tile then follows the dispatch by 160 to 246 cycles (198 in ``pool_next_job_uses_standby_strips``), because its standby strips are read again after the dispatch. The 64-cycle gap of ``fmt_switch_ctx`` cannot be met under the decision rule of the specification.
    * - ``rand_101``, ``rand_115``, ``rand_105``, ``rand_22``, ``rand_106``, ``rand_25``, ``rand_29``, ``rand_109``, ``rand_114``, ``rand_110``, ``rand_33``
      - Random seeds outside the CI list, run with ``make regress`` on the RTL before this release's scheduler and sequencer changes and not run again. The first record of a job queued behind a job that missed its deadline carries DEADLINE_MISS while the rest of that job does not (101, 115). A dispatched GEMM that started no tile is replaced by a context with an equal key (109, 114). The running GEMM starts a tile after a decision for a context with a strictly lower key (105, 22). A decision names a worse context one cycle before the best one, next to a record of the better context (106, 25, 29). A decision names no context while one is ready (110, 33).
    * - ``test-seq-dual`` (check "stop late after the last tile start")

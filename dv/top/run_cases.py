@@ -110,14 +110,18 @@ def job_starts(events, stim_path, first_read=False):
 
     def reset_state():
         return {"job": None, "owner": None, "tile_end": None, "decision": {}, "beats": {}, "first_beats": {},
-                "rise": {}, "ack": 0, "started": {}, "issued": {}, "first_read": first_read}
+                "rise": {}, "ack": 0, "started": {}, "issued": {}, "first_read": first_read, "named": None}
 
     st = reset_state()
     for kind, cycle, fields in events:
         if kind == "reset":
             st = reset_state()
-        elif kind == "decision" and fields and fields[0] != "none":
-            st["decision"][int(fields[0])] = cycle
+        elif kind == "decision" and fields:
+            # a decision that names the context again does not make it the next job again
+            named = None if fields[0] == "none" else int(fields[0])
+            if named is not None and named != st["named"]:
+                st["decision"][named] = cycle
+            st["named"] = named
         elif kind == "rbeat":
             st["beats"][int(fields[0])] = cycle
             st["first_beats"].setdefault(int(fields[0]), cycle)
