@@ -944,7 +944,7 @@ def pool_reduced_cases():
 
     # The running job reads a B strip of 512 one-beat rows, about 7,000 cycles at 200-cycle latency,
     # when the next job of context 5 comes due. Its loads may start once the first job's stores are
-    # done, near cycle 2,700, and the lead time covers the 3,400 cycles to its release, so its first
+    # done, near cycle 2,300, and the lead time covers the 3,800 cycles to its release, so its first
     # tile must start within 64 cycles of the release.
     contexts = [context(5, [dict(short_k), dict(short_k)], priority=0, period=6000, deadline=40000,
                         control=ENABLE | PERIODIC),
