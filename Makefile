@@ -131,13 +131,19 @@ $(SYN_CELL_LIB): $(SYN_CELL_SOURCES) syn/cell/config.mk syn/constraint.sdc syn/c
 # netlist of one unit, kept while its own sources and its settings are unchanged
 SYN_SOURCES = $(shell MAKEFLAGS= $(MAKE) -s --no-print-directory -f syn/$(1)/config.mk \
   --eval 'sources: ; @echo $$(VERILOG_FILES)' sources)
+# Blocks that a unit instantiates many times are synthesized once from syn/<block> and left as
+# black boxes in the unit, and their netlists are appended to the unit's, so every timing run and
+# cell count that reads the unit's netlist sees them.
+SYN_BLOCKS_post := post_lane post_fp_lane
 .SECONDEXPANSION:
 $(SYN_WORK)/%/netlist.v: $$(call SYN_SOURCES,$$*) syn/%/config.mk
 	rm -rf $(SYN_WORK)/$*
 	mkdir -p $(SYN_WORK)/$*
 	$(call syn_netlist,$*,$*)
+	$(if $(SYN_BLOCKS_$*),cat $(foreach b,$(SYN_BLOCKS_$*),$(SYN_WORK)/$(b)/netlist.v) >> $@)
 
 $(SYN_WORK)/top/netlist.v: syn/top/canonicalize.tcl
+$(SYN_WORK)/post/netlist.v: $(foreach b,$(SYN_BLOCKS_post),$(SYN_WORK)/$(b)/netlist.v)
 $(SYN_WORK)/feed/netlist.v: syn/feed/canonicalize.tcl
 
 .PHONY: $(addprefix synth-,$(SYN_UNITS))

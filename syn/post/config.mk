@@ -15,8 +15,10 @@ export SDC_FILE = $(MAR_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-# one module at a time for the 32 lanes
-export SYNTH_HIERARCHICAL = 1
+# The 32 integer and 32 FP32 lanes are synthesized once each from syn/post_lane and
+# syn/post_fp_lane. Kept as modules here, every lane's adders, multipliers and converter were
+# mapped one module at a time, and the run was stopped after 58 minutes with 60 modules mapped.
+export SYNTH_BLACKBOXES = mar_post_lane mar_post_fp_lane
 export ADDER_MAP_FILE :=
 export CORNER = WC
 
