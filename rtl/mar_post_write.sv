@@ -50,7 +50,8 @@ module mar_post_write
 );
 
   localparam int unsigned OpDepth = 6;
-  localparam int unsigned OpPtrW = $clog2(OpDepth);
+  localparam int unsigned QueueDepth = OpDepth - 1;
+  localparam int unsigned OpPtrW = $clog2(QueueDepth);
   localparam int unsigned OpCountW = $clog2(OpDepth + 1);
   localparam int unsigned LineSelW = (RowLines > 1) ? $clog2(RowLines) : 1;
   localparam int unsigned WordBytes = ACC_W / 8;
@@ -84,10 +85,12 @@ module mar_post_write
     return span_mask << (8 * offset);
   endfunction
 
-  op_t                 op_q             [OpDepth];
+  op_t                 op_q             [QueueDepth];
   logic [  OpPtrW-1:0] op_wr_q;
   logic [  OpPtrW-1:0] op_rd_q;
+  logic [OpCountW-1:0] queue_count_q;
   logic [OpCountW-1:0] op_count_q;
+  logic [  OpPtrW-1:0] age;
   logic [LineSelW-1:0] line_q;
   logic                last_line;
   logic                line_ready;
@@ -95,9 +98,12 @@ module mar_post_write
   logic                issue_ok;
   logic                issue;
   op_t                 op_in;
-  op_t                 head;
-  logic                head_valid;
+  op_t                 head_q;
+  logic                head_valid_q;
   logic                head_pop;
+  logic                head_load;
+  logic                queue_push;
+  logic                queue_pop;
   logic                merge_data_valid;
   logic [  LINE_W-1:0] merge_data;
   logic [OpCountW-1:0] merge_count;
@@ -106,7 +112,7 @@ module mar_post_write
   logic                done_spill_q;
 
   function automatic logic [OpPtrW-1:0] next_ptr(logic [OpPtrW-1:0] ptr);
-    return (ptr == OpPtrW'(OpDepth - 1)) ? '0 : ptr + 1'b1;
+    return (ptr == OpPtrW'(QueueDepth - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
   // row to line operations
@@ -128,10 +134,10 @@ module mar_post_write
 
   // a merge read waits for every queued write to its line
   always_comb begin
-    hazard = 1'b0;
-    for (int i = 0; i < OpDepth; i++) begin
-      if (OpCountW'((i + OpDepth - int'(op_rd_q)) % OpDepth) < op_count_q && op_q[i].write
-          && op_q[i].addr == op_in.addr) begin
+    hazard = head_valid_q && head_q.write && (head_q.addr == op_in.addr);
+    for (int i = 0; i < QueueDepth; i++) begin
+      age = (OpPtrW'(i) >= op_rd_q) ? OpPtrW'(i) - op_rd_q : OpPtrW'(i + QueueDepth) - op_rd_q;
+      if (OpCountW'(age) < queue_count_q && op_q[i].write && op_q[i].addr == op_in.addr) begin
         hazard = 1'b1;
       end
     end
@@ -151,26 +157,36 @@ module mar_post_write
     else if (issue) line_q <= last_line ? '0 : line_q + 1'b1;
   end
 
-  // operation queue
-  assign head_valid = op_count_q != '0;
-  assign head = op_q[op_rd_q];
-  assign wr_valid = head_valid && head.write && (!head.merge || merge_data_valid);
-  assign head_pop = head_valid && (head.write ? wr_valid && wr_ready : 1'b1);
+  // Operation queue behind a head register. The write request leaves from the register
+  // because in the engine it passes the scratchpad arbiter and a feed port's fetch within the
+  // same cycle. An operation issued with the head free goes straight to the head register, so
+  // the latency is that of the queue alone.
+  assign wr_valid   = head_valid_q && head_q.write && (!head_q.merge || merge_data_valid);
+  assign head_pop   = head_valid_q && (head_q.write ? wr_valid && wr_ready : 1'b1);
+  assign head_load  = !head_valid_q || head_pop;
+  assign queue_pop  = head_load && (queue_count_q != '0);
+  assign queue_push = issue && !(head_load && (queue_count_q == '0));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      op_wr_q    <= '0;
-      op_rd_q    <= '0;
-      op_count_q <= '0;
+      op_wr_q       <= '0;
+      op_rd_q       <= '0;
+      queue_count_q <= '0;
+      op_count_q    <= '0;
+      head_valid_q  <= 1'b0;
     end else begin
-      if (issue) op_wr_q <= next_ptr(op_wr_q);
-      if (head_pop) op_rd_q <= next_ptr(op_rd_q);
-      op_count_q <= op_count_q + OpCountW'(issue) - OpCountW'(head_pop);
+      if (queue_push) op_wr_q <= next_ptr(op_wr_q);
+      if (queue_pop) op_rd_q <= next_ptr(op_rd_q);
+      queue_count_q <= queue_count_q + OpCountW'(queue_push) - OpCountW'(queue_pop);
+      op_count_q    <= op_count_q + OpCountW'(issue) - OpCountW'(head_pop);
+      if (head_load) head_valid_q <= queue_pop || issue;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (issue) op_q[op_wr_q] <= op_in;
+    if (queue_push) op_q[op_wr_q] <= op_in;
+    if (queue_pop) head_q <= op_q[op_rd_q];
+    else if (head_load && issue) head_q <= op_in;
   end
 
   // old line contents, in the order of the merge reads
@@ -187,40 +203,43 @@ module mar_post_write
       /* verilator lint_on PINCONNECTEMPTY */
       .push_data (merge_rsp_data),
       .pop_valid (merge_data_valid),
-      .pop_ready (head_pop && head.merge),
+      .pop_ready (head_pop && head_q.merge),
       .pop_data  (merge_data),
       .count     (merge_count)
   );
 
   assign wr_req.we = 1'b1;
-  assign wr_req.addr = head.addr;
-  assign wr_req.wdata = head.merge ? (merge_data & ~merge_mask(
-      head.offset, head.wide, head.narrow
-  )) | (head.data & merge_mask(
-      head.offset, head.wide, head.narrow
-  )) : head.data;
+  assign wr_req.addr = head_q.addr;
+  assign wr_req.wdata = head_q.merge ? (merge_data & ~merge_mask(
+      head_q.offset, head_q.wide, head_q.narrow
+  )) | (head_q.data & merge_mask(
+      head_q.offset, head_q.wide, head_q.narrow
+  )) : head_q.data;
 
   // done one cycle after the tile's last write is accepted
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) done_valid_q <= 1'b0;
-    else done_valid_q <= head_pop && head.done;
+    else done_valid_q <= head_pop && head_q.done;
   end
 
   always_ff @(posedge clk) begin
-    if (head_pop && head.done) begin
-      done_tag_q   <= head.tag;
-      done_spill_q <= head.spill;
+    if (head_pop && head_q.done) begin
+      done_tag_q   <= head_q.tag;
+      done_spill_q <= head_q.spill;
     end
   end
 
   assign done_valid = done_valid_q;
   assign done_tag = done_tag_q;
   assign done_spill = done_spill_q;
-  assign busy = head_valid || done_valid_q;
+  assign busy = head_valid_q || done_valid_q;
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) merge_rsp_valid |-> merge_count < OpCountW'(OpDepth));
   assert property (@(posedge clk) disable iff (!rst_n) op_count_q <= OpCountW'(OpDepth));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_count_q == queue_count_q + OpCountW'(head_valid_q));
+  assert property (@(posedge clk) disable iff (!rst_n) !head_valid_q |-> queue_count_q == '0);
   assert property (@(posedge clk) disable iff (!rst_n) merge_req_grant |-> merge_req_valid);
   assert property (@(posedge clk) disable iff (!rst_n)
       row_valid && row_keep && row_merge |-> row_span(
