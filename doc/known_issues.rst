@@ -49,7 +49,7 @@ Missed targets
    * - Coverage
      - ``make coverage`` was run on this release without the top-level cases and only on the units it does not change (``make coverage COVERAGE_TOP=0``), so the total and the plan points are not known, and sched, cmd, seq, post and top were not measured. Every measured unit is above 90% for lines and branches except the common wrappers, at 73.0% of lines and 85.7% of branches, because ``mar_sync`` and ``mar_reset_sync`` are instantiated only in ``mar_top`` and no unit test reaches them. Never reached: those two modules, the read-back of DISCIPLINE, STATUS, IRQ_ENABLE and ERR_ENABLE and two default arms in ``mar_regs``, the default arms of a state ``case`` in ``mar_feed``, ``mar_feed_fetch`` and ``mar_pwr``, and the age-limit ``else`` arm in ``mar_spad``.
    * - Timing closure
-     - ``make synth-spad`` meets the slow corner with +58.90 ps at 123,998 cells and 64 macros. Its worst path runs from a request input through the bank arbiter to ``req_ready`` without a register, so in the engine it joins the requestor logic on both sides and must be timed by ``make synth``. ``make synth-pwr`` meets it with +624.01 ps at 454 cells, and the cell model of ``mar_cell`` has +528.43 ps inside the cell. ``make synth-seq`` meets it with +259.51 ps at 34,951 cells on the sequencer split into stages, and ``make synth-regs`` gave +563.68 ps at 77,619 cells in an earlier run. ``make synth-sched`` met it with +39.75 ps on the version before the drain bits, and the rebuilt scheduler, whose EDF choice formed every key inside the compares of its first stage, missed it by 471.45 ps at 240,926 cells (``make synth-sched``), on a path from a context's period register (``period[215]``) through 48 gates of key arithmetic and compares into the first-stage candidate register (``u_decide.cand_base_q``). The EDF keys are now summed into registers in the first stage and every pair of them is compared in the second. On that version ``make synth-sched`` meets the slow corner with +75.31 ps at 254,267 cells, and its worst path runs from the ``ctx_pending`` input through the ``live`` mask of the release queue into its entry registers (``u_release.u_release_queue.id_q``). ``make synth-cmd`` on the split ``mar_cmd`` gives 73,093 cells (8 macros) and misses the slow corner by 124.01 ps. The worst path runs from the ``prod_idx`` input through the compare with each context's fetch index, the fetch arbiter of ``mar_cmd_port`` and the increment of ``fetch_idx_q``, and the next two paths end in ``fetch_idx_q`` and the port's index register in the same way. Registering the compare was tried once and gave -155.69 ps at 73,700 cells, because synthesis merged the increment into the registered compare and put the arbiter ahead of it again, so that change was taken back. On the RTL of commit a6059a7, ``make synth-feed`` meets the slow corner with +512.92 ps at 431,440 cells. Its worst path starts at the ``spad_req_ready`` input of port B0 and passes the B fetch's line take and buffer claim into ``need_q`` of a transposer, so in the engine it follows the scratchpad's arbiter path to ``req_ready``. ``make synth-dma`` meets it with +385.19 ps at 91,190 cells, on the combinational path from ``hi_cmd_valid`` to ``lo_cmd_ready``. Before the split state of urgent loads it gave +517.70 ps at 90,030 cells, from ``hi_cmd_valid`` into the burst split register of the read engine. ``make synth-post`` was stopped after 58 minutes with 60 of its modules mapped, because every lane's FP32 adders, multiplier and converter are mapped as modules of their own, so ``mar_post`` has no figure. ``make synth-array`` meets the slow corner with +529.71 ps at 31,585 cells (the array without its cells), on the version whose clock gates open during reset from a register of the reset. The version before that change gave +485.78 ps at 31,595 cells. The worst path is combinational from the ``a_valid[16]`` input through five gates to the ``busy`` output. The worst path into the cells has +1,364.79 ps, from a drain select register through its inverter (8 cells, 19.7 fF, 281 ps slew) and the ``drain_slot`` to ``drain_out`` arc of one cell into the next cell up. It replaces -2,523.48 ps at 30,507 cells on the previous structure, in which one drain select register drove a whole row group of cells through an unbuffered inverter of 4,030 ps and each quadrant reset drove every cell of the quadrant, with -23,773 ps on reset recovery. The drain shift and select now pass a register per half row of a quadrant (8 cells), and every row of a quadrant has its own reset synchronizer (16 cells). The first run, with one select register per whole row, gave the same +485.78 ps at 31,308 cells, but the inverter after each register drove 39.3 fF with a slew of 558 ps, over the 320 ps limit of the cell pins. In the cell model every cell's ``rst_n`` pin loads 27.7 fF and has no recovery arc, so the reset net of a row (443 fF, an ``AND3x1`` output with a slew of 6.2 ns) is not timed before placement. These 64 nets are the only capacitance and slew violations of the run, and placement must buffer them. A removal check of -5.32 ps remains at the slow corner from the ``rst_n`` input straight into an edge register. The whole engine has no complete figure. ``make synth`` built every unit netlist but that of ``mar_post`` on the RTL of commit a6059a7, and the timing of ``syn/top/sta.tcl``, run by hand with ``mar_post`` as a black box, gives -185,420.39 ps and a total negative slack of -95,277,648 ps. The worst path starts at the reset synchronizer of ``mar_top``, whose output drives 32,478 loads through one unbuffered inverter (146 ns), and ends at the enable of the clock gate of array row group 0, which takes the reset as data, so the set false path on asynchronous pins does not cover it. The array's clock gates now take a register of the reset instead of ``rst_n``, so that path no longer exists, but the linked timing was not run again and the engine has no new figure. Paths into and out of ``mar_post`` are not timed. Of the paths that end in ``mar_feed``, ``mar_dma``, ``mar_cmd``, ``mar_seq``, ``mar_spad``, ``mar_regs`` and ``mar_pwr`` every one meets. The closest between units is +50.01 ps, from the DMA read output queue pointer through the scratchpad arbiter to ``spad_req_ready`` of port B0 and through the B fetch into ``need_q`` of a feed transposer, so this chain has little margin left for placement. Into the array cells the worst path was the drain select miss of ``make synth-array`` before its fix, and out of them +1,445.16 ps. Paths from other units into ``mar_array`` and ``mar_sched`` lie behind the misses inside those units and are not known. The reports of ``syn/top/sta.tcl`` through the pins of each unit do not give the worst such path, because the report out of ``mar_dma`` gave +1,014.78 ps although the +50.01 ps path above leaves it, so the worst path of each unit is taken from its path group. The README lists them. A single Yosys run over the whole engine was stopped after an hour, before cell mapping, at over 5 GB. Its first check pass alone took 15 minutes on the feed transposers, whose reads the frontend elaborates as one copy of the whole buffer select per byte (1.7 million wire bits in one module). ``make synth`` now synthesizes every unit on its own, the top level with the units as black boxes, and times the linked netlists, and ``syn/feed/canonicalize.tcl`` merges the transposer copies first.
+     - The whole engine misses the slow corner in ``make synth`` by 155.93 ps, with a total negative slack of -27,400.33 ps, at 7,520,591 cells and 78 macros. Its unit netlists come from the RTL of commit bea01dd (``make -k synth-sched synth-seq_dual synth-feed synth-dma synth-spad synth-cmd synth-regs synth-array synth-pwr`` and the cell model), except that of ``mar_post``, which comes from commit 0d9b3c3, and the top-level netlist, which was built again on 0d9b3c3, where the top level holds ``mar_post`` as a black box and has the RTL of bea01dd. Two path groups miss, and both paths pass through ``mar_cmd`` between other units. The ``u_sched`` group misses by 155.93 ps from the owed-done register of the sequencer pool (``u_seq/owed_q[0]``) through the pool's ``done`` output, the completion logic of ``mar_cmd`` to ``ctx_issue_eoj[25]`` and the key logic of ``mar_sched_decide`` into ``u_decide.rm_key_q[19]`` (271 ps in the pool, 779 ps in ``mar_cmd`` and 962 ps in the scheduler). The ``u_seq`` group misses by 114.84 ps from the scheduler's ``dispatch_ctx[0]`` register through ``dispatch_ready`` of ``mar_cmd``, the abort-pending logic of ``mar_top`` (``seq_abort_pend``) and the ``abort_pend`` input of the pool into ``done`` of its first instance (355 ps in the scheduler's buffers, 460 ps in ``mar_cmd``, 233 ps in ``mar_top`` and 909 ps in the pool). Every other group meets: ``u_feed`` +29.47 ps, ``u_post`` +53.80 ps, ``u_cmd`` +101.75 ps, the top-level glue +408.08 ps, ``u_dma`` +467.64 ps, ``u_spad`` +598.04 ps, ``u_regs`` +681.77 ps, ``u_pwr`` +805.00 ps and ``u_array`` +1,030.60 ps. The ``u_feed`` path runs from the read pointer of the DMA read output queue (``u_rd.u_out_fifo.rd_ptr_q``) through the scratchpad arbiter to ``spad_req_ready`` of port B0 and through the B fetch into ``need_q`` of a transposer, so this chain keeps little margin for placement. The worst path into the array cells has +1,190.27 ps (from an isolation register of ``mar_pwr`` to ``a_in_mode`` of a cell) and the worst out of them +1,445.11 ps. Every hold check of the run meets, the closest with +44.18 ps. The first linked run, with ``mar_post`` of commit d2efa72, gave the same worst slack and a total of -39,852.86 ps, and ``u_feed`` missed by 119.65 ps on the same chain started from the read pointer of the writer's operation queue in ``mar_post``, whose write request passed a six-way select. The request now leaves a head register. That run was stopped by the machine's memory limit at 6.1 GB after its path group reports, so its paths into and out of each unit were not reported. Alone, the units give these figures on bea01dd: ``make synth-sched`` +64.74 ps at 264,328 cells, ``make synth-feed`` +528.60 ps at 431,699 cells, ``make synth-dma`` +385.19 ps at 91,190 cells (from ``hi_cmd_valid`` to ``lo_cmd_ready``), ``make synth-spad`` +58.90 ps at 123,998 cells and 64 macros (from a request input through the bank arbiter to ``req_ready``), ``make synth-regs`` +564.47 ps at 77,992 cells, ``make synth-pwr`` +658.67 ps at 1,268 cells, ``make synth-array`` +486.03 ps at 31,613 cells (30,589 cells and the 1,024 cell instances, from the ``a_valid[16]`` input to the ``busy`` output), and the cell model +626.64 ps inside ``mar_cell`` at 5,545 cells. ``make synth-seq_dual`` misses by 248.69 ps at 105,660 cells, on a path without a register from the ``job[390]`` input through the standby and job placement compares to the ``pre_ready`` output. In the engine the worst path out of the pool is the ``u_sched`` path above. ``make synth-cmd`` misses by 124.01 ps at 73,095 cells and 8 macros, from the ``prod_idx`` input through the compare with each context's fetch index and the fetch arbiter of ``mar_cmd_port`` into ``fetch_idx_q``. Registering that compare was tried once and gave -155.69 ps, because synthesis merged the increment into the registered compare and put the arbiter ahead of it again, so that change was taken back. ``make synth-post`` on commit 0d9b3c3 meets with +53.80 ps at 641,942 cells and 6 macros (640,686 cells on d2efa72), from a control register of the intake through the scale set select into the FP32 multiplier of a lane. Its 32 integer and 32 FP32 lanes are synthesized once each from ``syn/post_lane`` and ``syn/post_fp_lane`` and appended to the unit's netlist, and the run takes about 8 minutes, where the lanes kept as modules of their own had it stopped after 58 minutes with 60 modules mapped. Every unit run but those of the scheduler, the pool and the DMA reports a removal check of -5.32 ps from the ``rst_n`` input straight into an edge register, and the linked run leaves recovery and removal to layout, where the reset tree is buffered. In the cell model every cell's ``rst_n`` pin loads 27.7 fF and has no recovery arc, so the reset net of an array row (443 fF, an ``AND3x1`` output with a slew of 6.2 ns) is not timed before placement and must be buffered there. The first linked run of ``make synth``, on commit a6059a7, gave -185,420.39 ps from the reset synchronizer of ``mar_top`` into the clock gate enables of the array, which now take a register of the reset. A single Yosys run over the whole engine was stopped after an hour, before cell mapping, at over 5 GB, so every unit is synthesized on its own and ``syn/feed/canonicalize.tcl`` merges the copies of the buffer select that the frontend builds for every byte a transposer reads.
    * - Layout
      - Only ``mar_cell`` and ``mar_pwr`` have been laid out. ``make pnr-seq``, run on the previous release's ``mar_seq``, stopped in clock-tree synthesis when hold repair reached the flow's buffer limit after 6,908 buffers, with a worst hold slack of -81 ps on paths from the ``job`` inputs straight into the job registers. Those inputs were timed from the bare clock port with a 37.5 ps minimum input delay, so they looked early by the whole insertion delay of the tree. ``syn/constraint.sdc`` now takes the port delays from the clock pin of one register of the unit, which models the engine's driving flop on the same tree, and ``make pnr-seq`` was run again with it on the sequencer before its split into stages. Clock-tree synthesis then finished with no hold violation. After global routing the worst setup slack was -62.06 ps (total -62.06 ps) with no hold violation, and detailed routing was stopped at 30% with 6,716 violations. A second attempt ran ``make pnr-seq JOBS=2`` on the sequencer split into stages (34,951 cells, 4,930 µm² at 42% utilization). Clock-tree synthesis and global routing both ended with a worst setup slack of +1.45 ps, no negative slack and no hold violation. The first pass of detailed routing took 48 minutes and ended with 8,667 violations at 10.5 GB, and the run was stopped at the start of the first repair pass because the machine had no memory left for other work. The layout of ``mar_seq`` stays a miss after two attempts, with +1.45 ps after global routing as its best figure and no routed result. ``make pnr-cmd`` stopped after synthesis in two attempts: 440,705 cells with the descriptor buffer in flops, then 72,830 cells with it on eight ``fakeregfile_128x64`` macros, over the 40,000-cell limit above which a unit is laid out at reduced size. No reduced-size layout of ``mar_cmd`` was made.
    * - Netlist simulation
@@ -91,7 +91,7 @@ Weaknesses
    * - Standby in the sequencer pool
      - In ``test-seq-dual`` at seeds 1 and 2 (not the CI seed), a standby taken while no instance was idle appears to start loading about 300 cycles after an ABORT of its context dropped it, and the run then stalls with no job taken. Whether the pool or the testbench's scheduler model is at fault is not known. A held standby whose context is disabled while no job runs is never dropped, so the pool does not report idle until the context is enabled or aborted. The Verilator build of the top level reports a combinational loop (UNOPTFLAT) through the DMA grant logic of ``mar_seq_dual``, which the RTL does not have as a loop in hardware terms but which was not examined further.
    * - Synthesis of this release's changes
-     - The three-instance ``mar_seq_dual``, the moving-key slots of ``mar_sched_decide`` and ``mar_sched_order``, and the power switch timeout of ``mar_pwr`` have not been synthesized. ``make synth-dma`` was run on the urgent loads (see Timing closure).
+     - Every unit of this release was synthesized on commit bea01dd (see Timing closure). ``mar_sched`` with the moving-key slots meets alone with +64.74 ps, and ``mar_pwr`` with the power switch timeout with +658.67 ps. The three-instance ``mar_seq_dual`` misses alone by 248.69 ps, and in the engine the groups of the scheduler and the pool miss on paths through ``mar_cmd``.
    * - Abort test coverage in ``test-cmd``
      - The testbench skips an ABORT when the dispatched job's descriptor is still unknown behind an unresolved earlier abort. ``mar_seq`` learns of an abort a cycle after ``mar_cmd`` decides it.
    * - Post sub-modules

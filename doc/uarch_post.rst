@@ -267,6 +267,8 @@ Line writer
 -----------
 
 The writer takes the control of one row from the row buffer at a time and the row's lines from the line buffer, and places one line operation per cycle in a queue of six operations.
+The oldest operation sits in a head register, which drives the write request, and an operation that finds the head register free is placed there directly.
+The write request therefore leaves a register, because in the engine it passes the scratchpad arbiter and a feed port's fetch in the same cycle.
 It shifts a one-byte row to its offset as the operation enters the queue.
 A one-byte row of 16 columns or less is merged.
 Its operation reads the old line when it enters the queue, and the write combines the old line with the tile's 16 bytes once the data has returned.
@@ -446,7 +448,9 @@ The top-level cases were not run with the line buffer in place.
 ``mar_post_fp_lane`` was synthesized alone with the ASAP7 flow (10,942 cells) and timed at the slow corner before placement, with an ideal clock and no wire load.
 Its longest register-to-register path, from the bias adder's result into the 24x12 partial products of the multiplier, arrives at 1.54 ns and leaves 319 ps of the 1.876 ns period.
 Paths from its input ports miss by 134 ps under the unit constraint, which gives inputs 30% of the period.
-Inside ``mar_post`` these inputs come from lane-set and control registers through a two-way set select, so the constraint overstates them, but the lane was not timed in place.
+Inside ``mar_post`` these inputs come from lane-set and control registers through a two-way set select, so the constraint overstates them.
 ``mar_post_line_buf`` was synthesized alone in the same way with ``MAR_FAKERAM`` defined, which gave 9,908 cells and six ``fakeregfile_32x46`` macros.
 Every path meets the period, the worst with 832 ps of slack (from the stage count to the ``count`` output) and the worst register-to-register path with 1,294 ps.
-``mar_post_lane`` was synthesized before the partial-sum input was added to its bias stage, and the partial-sum reader, the read port, the writer and the whole unit were not synthesized.
+``make synth-post`` synthesizes ``mar_post_lane`` (6,866 cells) and ``mar_post_fp_lane`` once each from ``syn/post_lane`` and ``syn/post_fp_lane``, synthesizes the rest of the unit with the lanes as black boxes and appends the two lane netlists, so the unit is timed with every lane in place.
+It meets the slow corner with +53.80 ps at 641,942 cells and six macros, and its worst path runs from a control register of the intake (``ctrl_q``) through the scale set select into the partial products of a lane's FP32 multiplier.
+With every lane's adders, multiplier and converter kept as modules of their own, the run had been stopped after 58 minutes with 60 modules mapped, and it now takes about 8 minutes.
