@@ -52,7 +52,7 @@ module mar_fifo #(
   end
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) count_q <= CountW'(DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(count_q) <= DEPTH);
   assert property (@(posedge clk) disable iff (!rst_n) push_valid && !push_ready |=> push_valid);
 `endif
 
