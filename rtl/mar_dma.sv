@@ -58,49 +58,47 @@ module mar_dma
   localparam int unsigned SlotW = $clog2(Slots);
   localparam int unsigned PortHi = 0;
   localparam int unsigned PortLo = 1;
-  localparam int unsigned SplitLo = 1;
-  localparam int unsigned SplitUrgent = 2;
 
-  logic                        run_q;
-  logic         [   Slots-1:0] slot_valid_q;
-  logic         [   Slots-1:0] slot_port_q;
-  logic         [   Slots-1:0] slot_error_q;
-  logic         [   TAG_W-1:0] slot_tag_q    [Slots];
-  logic         [CTX_ID_W-1:0] slot_ctx_q    [Slots];
-  logic         [   SlotW-1:0] free_slot;
-  logic                        free_any;
-  logic         [   Slots-1:0] free_mask;
-  logic                        free_two;
-  logic         [         2:0] rd_split_free;
-  logic         [         1:0] wr_port_free;
-  logic                        hi_is_read;
-  logic                        lo_is_read;
-  logic                        lo_urgent;
-  logic         [         1:0] take_split;
-  logic                        take;
-  logic                        take_port;
-  logic                        take_read;
-  mar_dma_cmd_t                take_cmd;
-  mar_dma_cmd_t                engine_cmd;
-  logic         [   Slots-1:0] rd_busy;
-  logic         [   Slots-1:0] wr_busy;
-  logic         [   Slots-1:0] rd_issue;
-  logic         [   Slots-1:0] wr_issue;
-  logic         [   Slots-1:0] slot_issued_q;
-  logic         [   Slots-1:0] rd_error_set;
-  logic         [   Slots-1:0] wr_error_set;
-  logic         [  ADDR_W-1:0] rd_error_addr;
-  logic         [  ADDR_W-1:0] wr_error_addr;
-  logic         [   Slots-1:0] abort_hit;
-  logic         [   Slots-1:0] finished;
-  logic         [   Slots-1:0] hi_finished;
-  logic         [   Slots-1:0] lo_finished;
-  logic         [   SlotW-1:0] hi_pick;
-  logic         [   SlotW-1:0] lo_pick;
-  logic                        desc_valid;
-  logic         [   SlotW-1:0] desc_slot;
-  logic         [         1:0] desc_index;
-  logic         [  LINE_W-1:0] desc_data;
+  logic                           run_q;
+  logic         [      Slots-1:0] slot_valid_q;
+  logic         [      Slots-1:0] slot_port_q;
+  logic         [      Slots-1:0] slot_error_q;
+  logic         [      TAG_W-1:0] slot_tag_q    [Slots];
+  logic         [   CTX_ID_W-1:0] slot_ctx_q    [Slots];
+  logic         [      SlotW-1:0] free_slot;
+  logic                           free_any;
+  logic         [      Slots-1:0] free_mask;
+  logic                           free_two;
+  logic         [ DMA_SPLITS-1:0] rd_split_free;
+  logic         [            1:0] wr_port_free;
+  logic                           hi_is_read;
+  logic                           lo_is_read;
+  logic                           lo_urgent;
+  logic         [DMA_SPLIT_W-1:0] take_split;
+  logic                           take;
+  logic                           take_port;
+  logic                           take_read;
+  mar_dma_cmd_t                   take_cmd;
+  mar_dma_cmd_t                   engine_cmd;
+  logic         [      Slots-1:0] rd_busy;
+  logic         [      Slots-1:0] wr_busy;
+  logic         [      Slots-1:0] rd_issue;
+  logic         [      Slots-1:0] wr_issue;
+  logic         [      Slots-1:0] slot_issued_q;
+  logic         [      Slots-1:0] rd_error_set;
+  logic         [      Slots-1:0] wr_error_set;
+  logic         [     ADDR_W-1:0] rd_error_addr;
+  logic         [     ADDR_W-1:0] wr_error_addr;
+  logic         [      Slots-1:0] abort_hit;
+  logic         [      Slots-1:0] finished;
+  logic         [      Slots-1:0] hi_finished;
+  logic         [      Slots-1:0] lo_finished;
+  logic         [      SlotW-1:0] hi_pick;
+  logic         [      SlotW-1:0] lo_pick;
+  logic                           desc_valid;
+  logic         [      SlotW-1:0] desc_slot;
+  logic         [            1:0] desc_index;
+  logic         [     LINE_W-1:0] desc_data;
 
   // intake, the hi port wins
   always_ff @(posedge clk or negedge rst_n) begin
@@ -127,10 +125,10 @@ module mar_dma
   assign lo_is_read = (lo_cmd.op == DMA_LOAD) || (lo_cmd.op == DMA_DESC);
   assign lo_urgent = lo_cmd.urgent && (lo_cmd.op == DMA_LOAD);
   assign hi_cmd_ready = run_q && free_any
-      && (hi_is_read ? rd_split_free[PortHi] : wr_port_free[PortHi]);
+      && (hi_is_read ? rd_split_free[DMA_SPLIT_HI] : wr_port_free[PortHi]);
   assign lo_cmd_ready = run_q && !hi_cmd_valid && (lo_urgent ? free_any : free_two)
-      && (lo_urgent ? rd_split_free[SplitUrgent]
-                    : lo_is_read ? rd_split_free[SplitLo] : wr_port_free[PortLo]);
+      && (lo_urgent ? rd_split_free[DMA_SPLIT_URGENT]
+                    : lo_is_read ? rd_split_free[DMA_SPLIT_LO] : wr_port_free[PortLo]);
 
   assign take = (hi_cmd_valid && hi_cmd_ready) || (lo_cmd_valid && lo_cmd_ready);
   // lo is never taken while hi is valid, so hi_cmd_valid alone selects the command and keeps
@@ -138,7 +136,8 @@ module mar_dma
   assign take_port = !hi_cmd_valid;
   assign take_cmd = take_port ? lo_cmd : hi_cmd;
   assign take_read = take_port ? lo_is_read : hi_is_read;
-  assign take_split = !take_port ? 2'(PortHi) : lo_urgent ? 2'(SplitUrgent) : 2'(SplitLo);
+  assign take_split = !take_port ? DMA_SPLIT_W'(DMA_SPLIT_HI)
+      : lo_urgent ? DMA_SPLIT_W'(DMA_SPLIT_URGENT) : DMA_SPLIT_W'(DMA_SPLIT_LO);
 
   // descriptor fetch is one 128-byte row, a record one 8-byte row
   always_comb begin

@@ -4,27 +4,26 @@ module mar_dma_rd
     parameter mar_cfg_t CFG = MAR_CFG_FULL,
     parameter type spad_req_t = mar_spad_req_t,
     parameter int unsigned SLOTS = 8,
-    localparam int unsigned SlotW = $clog2(SLOTS),
-    localparam int unsigned Splits = 3
+    localparam int unsigned SlotW = $clog2(SLOTS)
 ) (
     input logic clk,
     input logic rst_n,
     input logic run,
 
     // command hand-over to split 0 (hi), 1 (lo) or 2 (urgent lo)
-    input  logic                      cmd_take,
-    input  logic         [       1:0] cmd_split,
+    input  logic                           cmd_take,
+    input  logic         [DMA_SPLIT_W-1:0] cmd_split,
     // tag, ctx and imm stay in the slot table
     /* verilator lint_off UNUSEDSIGNAL */
-    input  mar_dma_cmd_t              cmd,
+    input  mar_dma_cmd_t                   cmd,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         [ SlotW-1:0] cmd_slot,
-    output logic         [Splits-1:0] split_free,
-    input  logic         [ SLOTS-1:0] slot_error,
-    output logic         [ SLOTS-1:0] slot_busy,
-    output logic         [ SLOTS-1:0] slot_issue,
-    output logic         [ SLOTS-1:0] error_set,
-    output logic         [ADDR_W-1:0] error_addr,
+    input  logic         [      SlotW-1:0] cmd_slot,
+    output logic         [ DMA_SPLITS-1:0] split_free,
+    input  logic         [      SLOTS-1:0] slot_error,
+    output logic         [      SLOTS-1:0] slot_busy,
+    output logic         [      SLOTS-1:0] slot_issue,
+    output logic         [      SLOTS-1:0] error_set,
+    output logic         [     ADDR_W-1:0] error_addr,
 
     // AXI read address and data
     output logic        ar_valid,
@@ -54,10 +53,9 @@ module mar_dma_rd
   localparam int unsigned BurstW = 7;
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
+  localparam int unsigned OutQueueDepth = OutDepth - 1;
+  localparam int unsigned OutQueueCountW = $clog2(OutQueueDepth + 1);
   localparam int unsigned OpenW = $clog2(Trackers + 1);
-  localparam int unsigned SplitHi = 0;
-  localparam int unsigned SplitLo = 1;
-  localparam int unsigned SplitUrgent = 2;
   localparam int unsigned Reserve = 2;
 
   typedef struct packed {
@@ -113,93 +111,98 @@ module mar_dma_rd
     logic [LINE_W-1:0] data;
   } out_t;
 
-  split_t                       split_q        [  Splits];
-  logic        [           1:0] sel;
-  logic                         sel_lo;
-  split_t                       st;
-  logic        [   OffsetW-1:0] st_offset_low;
-  logic        [          11:0] room_m1;
-  logic                         ends_row;
-  logic                         straddle;
-  logic        [           7:0] fit_lines;
-  logic        [           7:0] burst_lines;
-  logic        [    BurstW-1:0] burst_len;
-  logic        [       DIM_W:0] end_sum;
-  logic                         stop;
-  logic                         step;
-  logic                         alloc;
-  logic                         ar_push_ready;
-  logic        [           1:0] ar_need;
-  logic                         ar_room;
-  logic                         trk_room;
-  logic        [     OpenW-1:0] ar_open_q;
-  logic        [     OpenW-1:0] ar_limit;
-  logic        [     OpenW-1:0] trk_count_q;
-  mar_axi_ax_t                  ar_push;
-  logic                         lo_push_ready;
-  logic                         pri_push_ready;
-  logic                         lo_ar_valid;
-  logic                         pri_ar_valid;
-  mar_axi_ax_t                  lo_ar;
-  mar_axi_ax_t                  pri_ar;
-  logic                         ar_pick_lo;
-  logic                         ar_lock_q;
-  logic        [           1:0] lo_ar_count;
-  logic        [           1:0] pri_ar_count;
+  split_t                           split_q         [DMA_SPLITS];
+  logic        [   DMA_SPLIT_W-1:0] sel;
+  logic                             sel_lo;
+  split_t                           st;
+  logic        [       OffsetW-1:0] st_offset_low;
+  logic        [              11:0] room_m1;
+  logic                             ends_row;
+  logic                             straddle;
+  logic        [               7:0] fit_lines;
+  logic        [               7:0] burst_lines;
+  logic        [        BurstW-1:0] burst_len;
+  logic        [           DIM_W:0] end_sum;
+  logic                             stop;
+  logic                             step;
+  logic                             alloc;
+  logic                             ar_push_ready;
+  logic        [               1:0] ar_need;
+  logic                             ar_room;
+  logic                             trk_room;
+  logic        [         OpenW-1:0] ar_open_q;
+  logic        [         OpenW-1:0] ar_limit;
+  logic        [         OpenW-1:0] trk_count_q;
+  mar_axi_ax_t                      ar_push;
+  logic                             lo_push_ready;
+  logic                             pri_push_ready;
+  logic                             lo_ar_valid;
+  logic                             pri_ar_valid;
+  mar_axi_ax_t                      lo_ar;
+  mar_axi_ax_t                      pri_ar;
+  logic                             ar_pick_lo;
+  logic                             ar_lock_q;
+  logic        [               1:0] lo_ar_count;
+  logic        [               1:0] pri_ar_count;
 
-  logic        [  Trackers-1:0] trk_busy_q;
-  track_t                       trk_q          [Trackers];
-  logic        [      TrkW-1:0] free_trk;
-  logic                         free_any;
-  track_t                       trk_new;
-  logic                         release_valid;
-  logic        [      TrkW-1:0] release_trk;
+  logic        [      Trackers-1:0] trk_busy_q;
+  track_t                           trk_q           [  Trackers];
+  logic        [          TrkW-1:0] free_trk;
+  logic                             free_any;
+  track_t                           trk_new;
+  logic                             release_valid;
+  logic        [          TrkW-1:0] release_trk;
 
-  logic                         beat_valid;
-  logic                         beat_pop;
-  beat_t                        beat_in;
-  beat_t                        beat;
-  logic        [      TrkW-1:0] beat_trk;
-  track_t                       bt;
-  logic                         last_beat;
-  logic                         pair;
-  logic                         tail;
-  logic                         split_beat;
-  logic                         pair_now;
-  logic                         tail_now;
-  logic                         emit;
-  logic                         drop;
-  logic                         a0_go;
-  logic                         a0_second_q;
-  logic        [LINE_BYTES-1:0] tail_mask;
-  logic                         beat_space;
-  logic        [           1:0] beat_count;
-  logic                         out_push_ready;
-  logic        [ OutCountW-1:0] out_count;
+  logic                             beat_valid;
+  logic                             beat_pop;
+  beat_t                            beat_in;
+  beat_t                            beat;
+  logic        [          TrkW-1:0] beat_trk;
+  track_t                           bt;
+  logic                             last_beat;
+  logic                             pair;
+  logic                             tail;
+  logic                             split_beat;
+  logic                             pair_now;
+  logic                             tail_now;
+  logic                             emit;
+  logic                             drop;
+  logic                             a0_go;
+  logic                             a0_second_q;
+  logic        [    LINE_BYTES-1:0] tail_mask;
+  logic                             beat_space;
+  logic        [               1:0] beat_count;
+  logic                             out_push_ready;
+  logic        [     OutCountW-1:0] out_count;
 
-  logic                         a1_valid_q;
-  logic                         a1_pair_q;
-  logic        [   OffsetW-1:0] a1_shift_q;
-  logic        [LINE_BYTES-1:0] a1_mask_q;
-  out_t                         a1_q;
-  logic        [    LINE_W-1:0] prev_data;
-  logic        [    LINE_W-1:0] align_lo;
-  logic        [    LINE_W-1:0] align_hi;
-  logic        [    LINE_W-1:0] align_line;
-  logic        [    LINE_W-1:0] byte_mask;
-  out_t                         out_push;
-  out_t                         out_head;
-  logic                         out_valid;
-  logic                         out_pop;
+  logic                             a1_valid_q;
+  logic                             a1_pair_q;
+  logic        [       OffsetW-1:0] a1_shift_q;
+  logic        [    LINE_BYTES-1:0] a1_mask_q;
+  out_t                             a1_q;
+  logic        [        LINE_W-1:0] prev_data;
+  logic        [        LINE_W-1:0] align_lo;
+  logic        [        LINE_W-1:0] align_hi;
+  logic        [        LINE_W-1:0] align_line;
+  logic        [        LINE_W-1:0] byte_mask;
+  out_t                             out_push;
+  out_t                             out_head_q;
+  logic                             out_valid_q;
+  logic                             out_pop;
+  logic                             out_load;
+  out_t                             out_queue_head;
+  logic                             out_queue_valid;
+  logic                             out_queue_push;
+  logic        [OutQueueCountW-1:0] out_queue_count;
 
   // burst split, hi first, then urgent lo, then lo
   always_comb begin
-    if (split_q[SplitHi].active) sel = 2'(SplitHi);
-    else if (split_q[SplitUrgent].active) sel = 2'(SplitUrgent);
-    else sel = 2'(SplitLo);
+    if (split_q[DMA_SPLIT_HI].active) sel = DMA_SPLIT_W'(DMA_SPLIT_HI);
+    else if (split_q[DMA_SPLIT_URGENT].active) sel = DMA_SPLIT_W'(DMA_SPLIT_URGENT);
+    else sel = DMA_SPLIT_W'(DMA_SPLIT_LO);
   end
 
-  assign sel_lo = (sel == 2'(SplitLo));
+  assign sel_lo = (sel == DMA_SPLIT_W'(DMA_SPLIT_LO));
   assign st = split_q[sel];
   assign st_offset_low = st.offset[OffsetW-1:0];
   assign room_m1 = ~st.offset;
@@ -278,7 +281,7 @@ module mar_dma_rd
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int p = 0; p < Splits; p++) begin
+      for (int p = 0; p < DMA_SPLITS; p++) begin
         split_q[p] <= '0;
       end
     end else begin
@@ -361,7 +364,7 @@ module mar_dma_rd
     end
   end
 
-  for (genvar p = 0; p < Splits; p++) begin : g_split_free
+  for (genvar p = 0; p < DMA_SPLITS; p++) begin : g_split_free
     assign split_free[p] = !split_q[p].active;
   end
 
@@ -399,7 +402,7 @@ module mar_dma_rd
   // Plain lo bursts wait while an urgent command is split, even when the urgent split stalls
   // for a tracker, so that none is issued after an urgent command was taken. A plain burst once
   // presented stays on AR until its handshake.
-  assign ar_pick_lo = ar_lock_q || (!pri_ar_valid && !split_q[SplitUrgent].active);
+  assign ar_pick_lo = ar_lock_q || (!pri_ar_valid && !split_q[DMA_SPLIT_URGENT].active);
   assign ar_valid   = ar_pick_lo ? lo_ar_valid : pri_ar_valid;
   assign ar         = ar_pick_lo ? lo_ar : pri_ar;
 
@@ -546,48 +549,65 @@ module mar_dma_rd
     out_push.data = align_line & byte_mask;
   end
 
+  // Output queue behind a head register. The scratchpad write leaves from the register because
+  // in the engine it passes the scratchpad arbiter and a feed port's fetch within the same
+  // cycle. A line that finds the head register free goes straight to it.
+  assign out_load = !out_valid_q || out_pop;
+  assign out_queue_push = a1_valid_q && !(out_load && !out_queue_valid);
+  assign out_count = OutCountW'(out_queue_count) + OutCountW'(out_valid_q);
+
   mar_fifo #(
       .data_t(out_t),
-      .DEPTH (OutDepth)
+      .DEPTH (OutQueueDepth)
   ) u_out_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(a1_valid_q),
+      .push_valid(out_queue_push),
       .push_ready(out_push_ready),
       .push_data (out_push),
-      .pop_valid (out_valid),
-      .pop_ready (out_pop),
-      .pop_data  (out_head),
-      .count     (out_count)
+      .pop_valid (out_queue_valid),
+      .pop_ready (out_load),
+      .pop_data  (out_queue_head),
+      .count     (out_queue_count)
   );
 
-  assign out_pop = out_valid && (!out_head.write || spad_wr_ready);
-  assign spad_wr_valid = out_valid && out_head.write;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_valid_q <= 1'b0;
+    else if (out_load) out_valid_q <= out_queue_valid || a1_valid_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_load && out_queue_valid) out_head_q <= out_queue_head;
+    else if (out_load && a1_valid_q) out_head_q <= out_push;
+  end
+
+  assign out_pop = out_valid_q && (!out_head_q.write || spad_wr_ready);
+  assign spad_wr_valid = out_valid_q && out_head_q.write;
 
   always_comb begin
     spad_wr       = '0;
     spad_wr.we    = 1'b1;
-    spad_wr.addr  = out_head.addr;
-    spad_wr.wdata = out_head.data;
+    spad_wr.addr  = out_head_q.addr;
+    spad_wr.wdata = out_head_q.data;
   end
 
-  assign release_valid = out_pop && out_head.release_trk;
-  assign release_trk   = out_head.trk;
+  assign release_valid = out_pop && out_head_q.release_trk;
+  assign release_trk   = out_head_q.trk;
 
   // descriptor beat event
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       desc_valid <= 1'b0;
     end else begin
-      desc_valid <= out_pop && out_head.desc;
+      desc_valid <= out_pop && out_head_q.desc;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (out_pop && out_head.desc) begin
-      desc_slot <= out_head.slot;
-      desc_beat <= out_head.addr.line[1:0];
-      desc_data <= out_head.data;
+    if (out_pop && out_head_q.desc) begin
+      desc_slot <= out_head_q.slot;
+      desc_beat <= out_head_q.addr.line[1:0];
+      desc_data <= out_head_q.data;
     end
   end
 
@@ -601,7 +621,7 @@ module mar_dma_rd
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       slot_busy[s] = 1'b0;
-      for (int p = 0; p < Splits; p++) begin
+      for (int p = 0; p < DMA_SPLITS; p++) begin
         if (split_q[p].active && split_q[p].slot == SlotW'(s)) slot_busy[s] = 1'b1;
       end
       for (int i = 0; i < Trackers; i++) begin
@@ -627,6 +647,7 @@ module mar_dma_rd
   assert property (@(posedge clk) disable iff (!rst_n)
       beat_pop |-> beat.last == (last_beat || (bt.straddle && !bt.seen)));
   assert property (@(posedge clk) disable iff (!rst_n) a1_valid_q |-> out_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) !out_valid_q |-> !out_queue_valid);
   assert property (@(posedge clk) disable iff (!rst_n) !r_ready |-> beat_count == 2'd2 || !run);
 
   // address queue holds bursts of open trackers only
@@ -640,8 +661,8 @@ module mar_dma_rd
 
   // a straddling tracker owns two queue entries once its second burst is pushed
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(pri_ar_count) + 32'(lo_ar_count) + 32'(split_q[SplitHi].second)
-      + 32'(split_q[SplitLo].second) + 32'(split_q[SplitUrgent].second)
+      32'(pri_ar_count) + 32'(lo_ar_count) + 32'(split_q[DMA_SPLIT_HI].second)
+      + 32'(split_q[DMA_SPLIT_LO].second) + 32'(split_q[DMA_SPLIT_URGENT].second)
       <= $countones(
       trk_busy_q
   ) + $countones(

@@ -402,6 +402,13 @@ package mar_pkg;
     logic                suspended;
   } mar_job_done_t;
 
+  // burst splits of the DMA read engine
+  localparam int unsigned DMA_SPLITS = 3;
+  localparam int unsigned DMA_SPLIT_W = $clog2(DMA_SPLITS);
+  localparam int unsigned DMA_SPLIT_HI = 0;
+  localparam int unsigned DMA_SPLIT_LO = 1;
+  localparam int unsigned DMA_SPLIT_URGENT = 2;
+
   // DMA commands
   typedef enum logic [1:0] {
     DMA_LOAD   = 2'd0,
