@@ -91,6 +91,7 @@ The last source beat of every tracker is kept in a 16-entry RAM (``mar_ram_1r1w`
 The realign stage is registered on both sides.
 The first stage looks up the tracker and reads the previous beat, and the second rotates the 512-bit pair by the offset and zeroes the bytes past the row end.
 Lines then wait in a four-entry fill buffer for the scratchpad.
+Its oldest line is held in a register that drives the scratchpad write, because in the engine that request passes the scratchpad arbiter and a feed port's fetch in the same cycle, and a line that finds the register free is placed there directly.
 R beats are accepted only while the fill buffer has room for the lines already in the pipeline.
 A tracker is freed when its last line has been accepted by the scratchpad, so a load is done only after all of its fills.
 
