@@ -49,7 +49,7 @@ Missed targets
    * - Coverage
      - ``make coverage`` was run on this release without the top-level cases and only on the units it does not change (``make coverage COVERAGE_TOP=0``), so the total and the plan points are not known, and sched, cmd, seq, post and top were not measured. Every measured unit is above 90% for lines and branches except the common wrappers, at 73.0% of lines and 85.7% of branches, because ``mar_sync`` and ``mar_reset_sync`` are instantiated only in ``mar_top`` and no unit test reaches them. Never reached: those two modules, the read-back of DISCIPLINE, STATUS, IRQ_ENABLE and ERR_ENABLE and two default arms in ``mar_regs``, the default arms of a state ``case`` in ``mar_feed``, ``mar_feed_fetch`` and ``mar_pwr``, and the age-limit ``else`` arm in ``mar_spad``.
    * - Timing closure
-     - The whole engine misses the slow corner in ``make synth`` by 155.93 ps, with a total negative slack of -27,400.33 ps, at 7,520,591 cells and 78 macros. Its unit netlists come from the RTL of commit bea01dd (``make -k synth-sched synth-seq_dual synth-feed synth-dma synth-spad synth-cmd synth-regs synth-array synth-pwr`` and the cell model), except that of ``mar_post``, which comes from commit 0d9b3c3, and the top-level netlist, which was built again on 0d9b3c3, where the top level holds ``mar_post`` as a black box and has the RTL of bea01dd. Two path groups miss, and both paths pass through ``mar_cmd`` between other units. The ``u_sched`` group misses by 155.93 ps from the owed-done register of the sequencer pool (``u_seq/owed_q[0]``) through the pool's ``done`` output, the completion logic of ``mar_cmd`` to ``ctx_issue_eoj[25]`` and the key logic of ``mar_sched_decide`` into ``u_decide.rm_key_q[19]`` (271 ps in the pool, 779 ps in ``mar_cmd`` and 962 ps in the scheduler). The ``u_seq`` group misses by 114.84 ps from the scheduler's ``dispatch_ctx[0]`` register through ``dispatch_ready`` of ``mar_cmd``, the abort-pending logic of ``mar_top`` (``seq_abort_pend``) and the ``abort_pend`` input of the pool into ``done`` of its first instance (355 ps in the scheduler's buffers, 460 ps in ``mar_cmd``, 233 ps in ``mar_top`` and 909 ps in the pool). Every other group meets: ``u_feed`` +29.47 ps, ``u_post`` +53.80 ps, ``u_cmd`` +101.75 ps, the top-level glue +408.08 ps, ``u_dma`` +467.64 ps, ``u_spad`` +598.04 ps, ``u_regs`` +681.77 ps, ``u_pwr`` +805.00 ps and ``u_array`` +1,030.60 ps. The ``u_feed`` path runs from the read pointer of the DMA read output queue (``u_rd.u_out_fifo.rd_ptr_q``) through the scratchpad arbiter to ``spad_req_ready`` of port B0 and through the B fetch into ``need_q`` of a transposer, so this chain keeps little margin for placement. The worst path into the array cells has +1,190.27 ps (from an isolation register of ``mar_pwr`` to ``a_in_mode`` of a cell) and the worst out of them +1,445.11 ps. Every hold check of the run meets, the closest with +44.18 ps. The first linked run, with ``mar_post`` of commit d2efa72, gave the same worst slack and a total of -39,852.86 ps, and ``u_feed`` missed by 119.65 ps on the same chain started from the read pointer of the writer's operation queue in ``mar_post``, whose write request passed a six-way select. The request now leaves a head register. That run was stopped by the machine's memory limit at 6.1 GB after its path group reports, so its paths into and out of each unit were not reported. Alone, the units give these figures on bea01dd: ``make synth-sched`` +64.74 ps at 264,328 cells, ``make synth-feed`` +528.60 ps at 431,699 cells, ``make synth-dma`` +385.19 ps at 91,190 cells (from ``hi_cmd_valid`` to ``lo_cmd_ready``), ``make synth-spad`` +58.90 ps at 123,998 cells and 64 macros (from a request input through the bank arbiter to ``req_ready``), ``make synth-regs`` +564.47 ps at 77,992 cells, ``make synth-pwr`` +658.67 ps at 1,268 cells, ``make synth-array`` +486.03 ps at 31,613 cells (30,589 cells and the 1,024 cell instances, from the ``a_valid[16]`` input to the ``busy`` output), and the cell model +626.64 ps inside ``mar_cell`` at 5,545 cells. ``make synth-seq_dual`` misses by 248.69 ps at 105,660 cells, on a path without a register from the ``job[390]`` input through the standby and job placement compares to the ``pre_ready`` output. In the engine the worst path out of the pool is the ``u_sched`` path above. ``make synth-cmd`` misses by 124.01 ps at 73,095 cells and 8 macros, from the ``prod_idx`` input through the compare with each context's fetch index and the fetch arbiter of ``mar_cmd_port`` into ``fetch_idx_q``. Registering that compare was tried once and gave -155.69 ps, because synthesis merged the increment into the registered compare and put the arbiter ahead of it again, so that change was taken back. ``make synth-post`` on commit 0d9b3c3 meets with +53.80 ps at 641,942 cells and 6 macros (640,686 cells on d2efa72), from a control register of the intake through the scale set select into the FP32 multiplier of a lane. Its 32 integer and 32 FP32 lanes are synthesized once each from ``syn/post_lane`` and ``syn/post_fp_lane`` and appended to the unit's netlist, and the run takes about 8 minutes, where the lanes kept as modules of their own had it stopped after 58 minutes with 60 modules mapped. Every unit run but those of the scheduler, the pool and the DMA reports a removal check of -5.32 ps from the ``rst_n`` input straight into an edge register, and the linked run leaves recovery and removal to layout, where the reset tree is buffered. In the cell model every cell's ``rst_n`` pin loads 27.7 fF and has no recovery arc, so the reset net of an array row (443 fF, an ``AND3x1`` output with a slew of 6.2 ns) is not timed before placement and must be buffered there. The first linked run of ``make synth``, on commit a6059a7, gave -185,420.39 ps from the reset synchronizer of ``mar_top`` into the clock gate enables of the array, which now take a register of the reset. A single Yosys run over the whole engine was stopped after an hour, before cell mapping, at over 5 GB, so every unit is synthesized on its own and ``syn/feed/canonicalize.tcl`` merges the copies of the buffer select that the frontend builds for every byte a transposer reads.
+     - The whole engine misses the slow corner in ``make synth`` by 155.93 ps, with a total negative slack of -27,400.33 ps, at 7,520,628 cells and 78 macros. Its unit netlists come from the RTL of commit bea01dd (``make -k synth-sched synth-seq_dual synth-feed synth-dma synth-spad synth-cmd synth-regs synth-array synth-pwr`` and the cell model), except those of ``mar_post`` (``make synth-post`` on commit 0d9b3c3) and ``mar_dma`` (``make synth-dma`` on commit 1c76813), and the top-level netlist, which was built again on 0d9b3c3, where the top level holds both units as black boxes and has the RTL of bea01dd. Because 1c76813 changes ``mar_pkg``, after which ``make synth`` would synthesize every unit again, ``syn/top/sta.tcl`` and ``syn/top/cell_count.py`` were run by hand on these netlists with the inputs of the ``synth`` recipe. Two path groups miss, and both paths pass through ``mar_cmd`` between other units. The ``u_sched`` group misses by 155.93 ps from the owed-done register of the sequencer pool (``u_seq/owed_q[0]``) through the pool's ``done`` output, the completion logic of ``mar_cmd`` to ``ctx_issue_eoj[25]`` and the key logic of ``mar_sched_decide`` into ``u_decide.rm_key_q[19]`` (271 ps in the pool, 779 ps in ``mar_cmd`` and 962 ps in the scheduler). The ``u_seq`` group misses by 114.84 ps from the scheduler's ``dispatch_ctx[0]`` register through ``dispatch_ready`` of ``mar_cmd``, the abort-pending logic of ``mar_top`` (``seq_abort_pend``) and the ``abort_pend`` input of the pool into ``done`` of its first instance (355 ps in the scheduler's buffers, 460 ps in ``mar_cmd``, 233 ps in ``mar_top`` and 909 ps in the pool). Every other group meets: ``u_post`` +53.80 ps, ``u_feed`` +62.42 ps, ``u_cmd`` +101.75 ps, the top-level glue +408.08 ps, ``u_dma`` +492.75 ps, ``u_regs`` +681.77 ps, ``u_pwr`` +805.00 ps, ``u_spad`` +855.82 ps and ``u_array`` +1,030.60 ps. The ``u_feed`` path is the chain of the ``u_seq`` miss from ``dispatch_ctx[1]`` through the pool into ``flush_state_q[2]`` of the feed. The chain from a scratchpad requestor through the arbiter to ``spad_req_ready`` of port B0 and through the B fetch into ``need_q`` of a transposer now has +271.25 ps, from the read-data queue of the DMA write engine (``u_wr.u_rd_fifo.rd_ptr_q``). The worst path into the array cells has +1,190.27 ps (from an isolation register of ``mar_pwr`` to ``a_in_mode`` of a cell) and the worst out of them +1,445.11 ps. Every hold check of the run meets, the closest with +44.18 ps. Two earlier linked runs gave the same worst slack. In the first, with ``mar_post`` of commit d2efa72 (total -39,852.86 ps), ``u_feed`` missed by 119.65 ps on the scratchpad chain from the read pointer of the writer's operation queue in ``mar_post``, whose write request passed a six-way select. That run was stopped by the machine's memory limit at 6.1 GB after its path group reports, so its paths into and out of each unit were not reported. In the second, with ``mar_post`` of 0d9b3c3 (total -27,400.33 ps), the chain had +29.47 ps from the read pointer of the DMA read engine's fill buffer. The write requests of both now leave a head register. Alone, the units give these figures on bea01dd: ``make synth-sched`` +64.74 ps at 264,328 cells, ``make synth-feed`` +528.60 ps at 431,699 cells, ``make synth-dma`` +385.19 ps at 91,190 cells (from ``hi_cmd_valid`` to ``lo_cmd_ready``, and +434.01 ps at 91,227 cells on 1c76813 on the same path), ``make synth-spad`` +58.90 ps at 123,998 cells and 64 macros (from a request input through the bank arbiter to ``req_ready``), ``make synth-regs`` +564.47 ps at 77,992 cells, ``make synth-pwr`` +658.67 ps at 1,268 cells, ``make synth-array`` +486.03 ps at 31,613 cells (30,589 cells and the 1,024 cell instances, from the ``a_valid[16]`` input to the ``busy`` output), and the cell model +626.64 ps inside ``mar_cell`` at 5,545 cells. ``make synth-seq_dual`` misses by 248.69 ps at 105,660 cells, on a path without a register from the ``job[390]`` input through the standby and job placement compares to the ``pre_ready`` output. In the engine the worst path out of the pool is the ``u_sched`` path above. ``make synth-cmd`` misses by 124.01 ps at 73,095 cells and 8 macros, from the ``prod_idx`` input through the compare with each context's fetch index and the fetch arbiter of ``mar_cmd_port`` into ``fetch_idx_q``. Registering that compare was tried once and gave -155.69 ps, because synthesis merged the increment into the registered compare and put the arbiter ahead of it again, so that change was taken back. ``make synth-post`` on commit 0d9b3c3 meets with +53.80 ps at 641,942 cells and 6 macros (640,686 cells on d2efa72), from a control register of the intake through the scale set select into the FP32 multiplier of a lane. Its 32 integer and 32 FP32 lanes are synthesized once each from ``syn/post_lane`` and ``syn/post_fp_lane`` and appended to the unit's netlist, and the run takes about 8 minutes, where the lanes kept as modules of their own had it stopped after 58 minutes with 60 modules mapped. Every unit run but those of the scheduler, the pool and the DMA reports a removal check of -5.32 ps from the ``rst_n`` input straight into an edge register, and the linked run leaves recovery and removal to layout, where the reset tree is buffered. In the cell model every cell's ``rst_n`` pin loads 27.7 fF and has no recovery arc, so the reset net of an array row (443 fF, an ``AND3x1`` output with a slew of 6.2 ns) is not timed before placement and must be buffered there. The first linked run of ``make synth``, on commit a6059a7, gave -185,420.39 ps from the reset synchronizer of ``mar_top`` into the clock gate enables of the array, which now take a register of the reset. A single Yosys run over the whole engine was stopped after an hour, before cell mapping, at over 5 GB, so every unit is synthesized on its own and ``syn/feed/canonicalize.tcl`` merges the copies of the buffer select that the frontend builds for every byte a transposer reads.
    * - Layout
      - Only ``mar_cell`` and ``mar_pwr`` have been laid out. ``make pnr-seq``, run on the previous release's ``mar_seq``, stopped in clock-tree synthesis when hold repair reached the flow's buffer limit after 6,908 buffers, with a worst hold slack of -81 ps on paths from the ``job`` inputs straight into the job registers. Those inputs were timed from the bare clock port with a 37.5 ps minimum input delay, so they looked early by the whole insertion delay of the tree. ``syn/constraint.sdc`` now takes the port delays from the clock pin of one register of the unit, which models the engine's driving flop on the same tree, and ``make pnr-seq`` was run again with it on the sequencer before its split into stages. Clock-tree synthesis then finished with no hold violation. After global routing the worst setup slack was -62.06 ps (total -62.06 ps) with no hold violation, and detailed routing was stopped at 30% with 6,716 violations. A second attempt ran ``make pnr-seq JOBS=2`` on the sequencer split into stages (34,951 cells, 4,930 µm² at 42% utilization). Clock-tree synthesis and global routing both ended with a worst setup slack of +1.45 ps, no negative slack and no hold violation. The first pass of detailed routing took 48 minutes and ended with 8,667 violations at 10.5 GB, and the run was stopped at the start of the first repair pass because the machine had no memory left for other work. The layout of ``mar_seq`` stays a miss after two attempts, with +1.45 ps after global routing as its best figure and no routed result. ``make pnr-cmd`` stopped after synthesis in two attempts: 440,705 cells with the descriptor buffer in flops, then 72,830 cells with it on eight ``fakeregfile_128x64`` macros, over the 40,000-cell limit above which a unit is laid out at reduced size. No reduced-size layout of ``mar_cmd`` was made.
    * - Netlist simulation
