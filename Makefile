@@ -26,9 +26,10 @@ VERILATOR_SIM  := $(VERILATOR) --binary --timing --assert -j $(JOBS) \
 # Testbenches whose C++ compiles for minutes and runs for seconds add this, so that their
 # per-cycle code is not optimized either.
 SIM_UNOPTIMIZED := -MAKEFLAGS OPT_FAST=-O0
-# The 32x32 builds verilate the cell as a hierarchical block, a library of its own that every
-# instance links. A flat build gives each of the 1,024 cells its own copy of the cell's code.
-SIM_HIER_CELL := --hierarchical dv/array/mar_cell_hier.vlt
+# In the 32x32 builds Verilator would replace each cell's input ports by the array's signals and
+# name its temporaries per instance, which gives every cell its own copy of the cell's code. These
+# options keep one shared copy, which cuts the generated C++ by almost half.
+SIM_SHARED_CELL := -fno-gate -fno-dfg
 
 # Builds and mutant copies share compiled objects, most of all the Verilator runtime, which
 # every build compiles again with the same options.

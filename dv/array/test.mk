@@ -35,7 +35,7 @@ test-array-small:
 
 test-array-full:
 	@mkdir -p $(ARRAY_BUILD)
-	MAR_OBJCACHE= $(VERILATOR_SIM) $(SIM_UNOPTIMIZED) $(SIM_HIER_CELL) --top-module tb_mar_array \
+	MAR_OBJCACHE= $(VERILATOR_SIM) $(SIM_UNOPTIMIZED) $(SIM_SHARED_CELL) --top-module tb_mar_array \
 	    -GSEED=1 --Mdir $(ARRAY_BUILD)/full -o tb_mar_array $(ARRAY_RTL) dv/array/tb_mar_array.sv \
 	    $(FP_MODEL) > $(ARRAY_BUILD)/full_build.log
 	$(call array_run,$(ARRAY_BUILD)/full/tb_mar_array,$(ARRAY_BUILD)/full.log,1)

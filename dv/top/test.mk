@@ -12,9 +12,9 @@ TOP_RESULTS   := $(TOP_BUILD)/results
 # A single build with nothing to share, so the object cache is left out. The value-change code
 # of the trace is compiled as run-once code (dv/top/verilated_trace.mk).
 $(TOP_SIM): $(RTL_SRCS) $(TOP_SRCS) dv/top/mar_tb_driver.c dv/top/mar_tb_trace.vlt sw/mar_regs.h \
-            dv/top/verilated_trace.mk dv/array/mar_cell_hier.vlt
+            dv/top/verilated_trace.mk
 	@mkdir -p $(TOP_BUILD)
-	MAR_OBJCACHE= $(VERILATOR_SIM) $(SIM_HIER_CELL) --timescale 1ns/1ps --trace --trace-underscore dv/top/mar_tb_trace.vlt \
+	MAR_OBJCACHE= $(VERILATOR_SIM) $(SIM_SHARED_CELL) --timescale 1ns/1ps --trace --trace-underscore dv/top/mar_tb_trace.vlt \
 	  -MAKEFLAGS "-f $(CURDIR)/dv/top/verilated_trace.mk" \
 	  -f $(RTL_F) $(TOP_SRCS) dv/top/mar_tb_driver.c \
 	  -CFLAGS "-I$(CURDIR)/sw" --top-module mar_tb_top -Mdir $(TOP_BUILD)/obj -o Vmar_tb_top \
