@@ -973,9 +973,60 @@ Verilator 5.052 refuses ``no_inline`` for functions, so the numbering of the ``u
 Every other Verilator build compiles through ``dv/objcache.py``, which is Verilator's ``OBJCACHE`` launcher.
 It keys an object on the preprocessed source, the compiler and its code generation options, and copies the stored object on a hit.
 The top-level simulator and the full-size array testbench do not use it, because they are built once and share nothing.
-Hierarchical verilation of ``mar_cell`` was tried with Verilator 5.052 on the array testbench (``--hierarchical`` with ``hier_block`` in a configuration file), and it does not help in this version.
-Verilator builds a library of the cell but then verilates the testbench with every cell inlined and links no library.
-A small design with the ``hier_block`` metacomment on one module with an integer parameter and one with a struct parameter behaved the same with ``--binary`` and with ``--cc --exe --build --main``, so the array builds stay flat.
+The 32x32 builds were also made with ``mar_cell`` as a hierarchical block (``--hierarchical`` with ``hier_block -module "mar_cell"`` in a configuration file, in place of ``-fno-gate -fno-dfg``).
+Verilator 5.052 then verilates and compiles the cell once as a library and places a DPI wrapper at each of the 1,024 instances.
+The top-level C++ shrank from 230.7 MB in 172 files to 142 MB in 150 files, but the cases ran two to three times slower, so both 32x32 builds stay flat.
+The wrapper treats every cell output as combinational, so the port arrays of ``mar_array`` become combinational loops (UNOPTFLAT), and every evaluation compares each output of every cell with its previous value.
+The cell's assertions still run inside the library, as a two-instance example that stopped on its assertion showed.
+Its internal signals are missing from the trace, however, so the idle-window dump of ``idle_after_jobs`` held 7,168 signals against 196,209 in the flat build, and the idle check would no longer have seen the cells' registers.
+
+The builds were measured with ``/usr/bin/time -v`` on this machine while it was shared with other builds (load average 13 to 25).
+Case times are processor time in user mode of the case run as in ``top-case-<name>``, one case at a time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measured on
+     - Flat cell
+     - Hierarchical cell
+   * - ``make top-sim JOBS=2``, wall time
+     - 14 min 56 s
+     - 17 min 19 s
+   * - ``make top-sim JOBS=2``, processor time
+     - 1,102 s
+     - 748 s
+   * - ``make top-sim JOBS=2``, largest process
+     - 2.34 GB
+     - 1.70 GB
+   * - ``make test-array-full JOBS=2``, wall time
+     - 7 min 5 s
+     - 13 min 57 s
+   * - ``make test-array-full JOBS=2``, processor time
+     - 219 s
+     - 468 s
+   * - ``make test-array-full``, simulation speed
+     - 129 cycles per second
+     - 27 cycles per second
+   * - ``top-case-gemm_sparse_k1024``
+     - 11.5 s
+     - 33.9 s
+   * - ``top-case-preempt_doorbell_k1024``
+     - 24.6 s
+     - 54.1 s
+   * - ``top-case-shape_full_int8``
+     - 6.8 s
+     - 14.2 s
+   * - ``top-case-gemm_100x70x45``
+     - 3.7 s
+     - 7.6 s
+   * - ``top-case-idle_after_jobs``
+     - 68.7 s
+     - 35.3 s (smaller dump)
+   * - ``top-case-bench_256x256x1024``, ``bench_fp8_256x256x1024``, ``bench_int4_256x256x1024``
+     - 126.2 s, 115.6 s, 54.9 s
+     - not run
+
+Every case in the table passed on each simulator it was run on.
 
 The figures below were taken on this 8-core machine while it was shared with other builds and layouts, so they show the order of each time and not a clean comparison.
 Before the job server every target ran alone with ``JOBS=3``.
