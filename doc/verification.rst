@@ -1203,6 +1203,8 @@ Sequencer pool unit test
 
 ``make test-seq-dual`` runs ``dv/seq_dual/tb_mar_seq_dual.sv`` against ``mar_seq_dual`` in the shipped configuration, with assertions on, random initial state and seed 17.
 The DMA, feed, flush, array drain, post and power models are those of the sequencer's own test, shared by every job, and a scheduler model drives the pool's job, standby, preemption and abort inputs.
+Both testbenches import the job and tile records and the stateless helpers for job geometry and DMA ranges from ``dv/seq/tb_mar_seq_pkg.sv``.
+The models themselves are adapted copies that keep state per run and per instance, so they are not shared.
 Four contexts (3, 9, 17 and 30) each run 20 GEMMs in a window of 2,048 lines of their own, with random shape, mode, output format, chunking, transposes, bias and scale.
 The scheduler offers the head GEMM of a context as a standby job, marked as a would-be preemptor in 60% of the offers made while a job runs, and once the front job has stopped it dispatches the held standby, or a plain next job when ``free`` is high.
 It preempts the front job at a random tile, after a random delay or once the standby's loads have landed, and it drops held standby jobs by naming another standby context and by an ABORT of their context, and lowers ``standby_valid`` for a while, which must keep them.

@@ -1,5 +1,6 @@
 module tb_mar_seq
   import mar_pkg::*;
+  import tb_mar_seq_pkg::*;
 #(
     parameter mar_pkg::mar_seq_inst_t INST = '0,
     parameter bit   SMALL = 1'b0
@@ -13,60 +14,12 @@ module tb_mar_seq
   localparam int BenchLatency = 200;
   localparam int BenchBudget = 72_817 - 500;
 
-  typedef struct {
-    int m;
-    int n;
-    int k;
-    int kc;
-    int mb;
-    int nb;
-    bit trans_a;
-    bit trans_b;
-    mar_fmt_e fmt_a;
-    mar_fmt_e fmt_b;
-    mar_out_fmt_e fmt_out;
-    mar_shape_e shape;
-    bit relu;
-    bit bias_en;
-    bit scale_en;
-    bit clamp_en;
-    int clamp_min;
-    int clamp_max;
-    longint a_addr;
-    longint b_addr;
-    longint c_addr;
-    longint bias_addr;
-    longint scale_addr;
-    int a_stride;
-    int b_stride;
-    int c_stride;
-    int win_base;
-    int win_lines;
-  } job_cfg_t;
-
   class dma_op;
     mar_dma_cmd_t cmd;
     longint due;
     bit err;
     logic [LINE_W-1:0] snap[$];
   endclass
-
-  // one tile as the independent walk expects it
-  typedef struct {
-    int m0;
-    int n0;
-    int k0;
-    int k_len;
-    int m_valid;
-    int n_valid;
-    int mt;
-    int nt;
-    int nblk;
-    int mblk;
-    int kc;
-    bit first_chunk;
-    bit last_chunk;
-  } tile_exp_t;
 
   class tile_op;
     mar_tile_cmd_t cmd;
@@ -208,14 +161,6 @@ module tb_mar_seq
     if (errors > 20) $fatal(1, "too many errors");
   endfunction
 
-  function automatic int ceil_lines(int bytes);
-    return (bytes + LINE_BYTES - 1) / LINE_BYTES;
-  endfunction
-
-  function automatic int min2(int a, int b);
-    return (a < b) ? a : b;
-  endfunction
-
   function automatic logic [7:0] spad_byte(bit half, int line, int b);
     if (line < 0 || line >= SpadLines) return 8'hxx;
     return spad[half][line][8*b+:8];
@@ -232,33 +177,6 @@ module tb_mar_seq
 
   function automatic int cols_of(mar_shape_e shape);
     return (shape == SHAPE_QUARTER) ? Dim / 2 : Dim;
-  endfunction
-
-  function automatic int out_bytes(mar_out_fmt_e f);
-    return (f == OUT_INT32 || f == OUT_FP32) ? 4 : 1;
-  endfunction
-
-  function automatic int kc_eff(job_cfg_t j);
-    return (j.kc == 0 || j.kc >= j.k) ? j.k : j.kc;
-  endfunction
-
-  function automatic int stored_bytes(mar_fmt_e f, int len);
-    return (f == FMT_INT4) ? (len + 1) / 2 : len;
-  endfunction
-
-  function automatic mar_mode_e mode_of(job_cfg_t j);
-    if (j.fmt_a == FMT_INT8 && j.fmt_b == FMT_INT8) return MODE_I8I8;
-    if (j.fmt_a == FMT_INT8 && j.fmt_b == FMT_INT4) return MODE_I8I4;
-    if (j.fmt_a == FMT_INT4 && j.fmt_b == FMT_INT4) return MODE_I4I4;
-    return MODE_FP8;
-  endfunction
-
-  function automatic logic [QUADS-1:0] quads_of(mar_shape_e shape);
-    case (shape)
-      SHAPE_HALF: return 4'b0011;
-      SHAPE_QUARTER: return 4'b0001;
-      default: return 4'b1111;
-    endcase
   endfunction
 
   // window regions in placement order
@@ -301,14 +219,6 @@ module tb_mar_seq
     return r;
   endfunction
 
-  // one element as the array sees it, INT4 sign-extended; FP8 codes pass as raw bytes
-  function automatic logic [7:0] element(mar_fmt_e f, logic [7:0] raw, int index);
-    logic [3:0] nibble;
-    if (f != FMT_INT4) return raw;
-    nibble = index[0] ? raw[7:4] : raw[3:0];
-    return {{4{nibble[3]}}, nibble};
-  endfunction
-
   function automatic logic [7:0] mem_a(job_cfg_t j, int m, int k);
     int row = j.trans_a ? k : m;
     int col = j.trans_a ? m : k;
@@ -321,20 +231,6 @@ module tb_mar_seq
     int col = j.trans_b ? k : n;
     int at = (j.fmt_b == FMT_INT4) ? col / 2 : col;
     return element(j.fmt_b, mem[j.b_addr+longint'(row)*j.b_stride+at], col);
-  endfunction
-
-  // lines [lo, hi) that a load fills or a store reads
-  function automatic void dma_range(mar_dma_cmd_t c, output int lo, output int hi);
-    lo = int'(c.spad_addr.line);
-    hi = lo + (int'(c.rows) - 1) * int'(c.spad_stride) + ceil_lines(int'(c.row_bytes));
-  endfunction
-
-  // lines [lo, hi) that a tile reads from one operand
-  function automatic void opd_range(mar_spad_addr_t base, bit kmajor, int row_lines, int rows,
-                                    int k_bytes, int k_len, output int lo, output int hi);
-    lo = int'(base.line);
-    if (kmajor) hi = lo + (rows - 1) * row_lines + ceil_lines(k_bytes);
-    else hi = lo + k_len;
   endfunction
 
   // operand as the feed reads it: stored rows copied from the start of their lines
@@ -483,32 +379,6 @@ module tb_mar_seq
   int cmds_after_err;
   int tiles_after_err;
 
-  function automatic int dma_beats(mar_dma_cmd_t c);
-    int total = 0;
-    for (int r = 0; r < int'(c.rows); r++) begin
-      longint a = longint'(c.ext_addr) + longint'(r) * longint'(c.ext_stride);
-      total += int'((a % 32 + longint'(c.row_bytes) + 31) / 32);
-    end
-    return total;
-  endfunction
-
-  function automatic bit overlap(int lo0, int hi0, int lo1, int hi1);
-    return lo0 < hi1 && lo1 < hi0;
-  endfunction
-
-  // every source row of a load lies inside one stored row of an operand or vector
-  function automatic bit inside_rows(mar_dma_cmd_t c, longint base, int stride, int rows,
-                                     int row_len);
-    for (int r = 0; r < int'(c.rows); r++) begin
-      longint a = longint'(c.ext_addr) + longint'(r) * longint'(c.ext_stride);
-      longint off = a - base;
-      if (off < 0 || off / stride >= rows || off % stride + longint'(c.row_bytes) > row_len) begin
-        return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
-
   function automatic void check_load_source(mar_dma_cmd_t c);
     bit in_a;
     bit in_b;
@@ -523,15 +393,6 @@ module tb_mar_seq
       fail($sformatf("load at %0h, %0d rows of %0d bytes, reads outside the operands",
                      c.ext_addr, c.rows, c.row_bytes));
     end
-  endfunction
-
-  // rows [row_lo, row_hi) and elements [col_lo, col_hi) of a stored operand
-  function automatic bit inside_box(mar_dma_cmd_t c, longint addr, int stride, mar_fmt_e f,
-                                    int row_lo, int row_hi, int col_lo, int col_hi);
-    int byte_lo = (f == FMT_INT4) ? col_lo / 2 : col_lo;
-    int byte_hi = (f == FMT_INT4) ? (col_hi + 1) / 2 : col_hi;
-    return inside_rows(c, addr + longint'(row_lo) * stride + byte_lo, stride, row_hi - row_lo,
-                       byte_hi - byte_lo);
   endfunction
 
   function automatic void check_standby_load(mar_dma_cmd_t c);

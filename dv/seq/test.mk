@@ -2,7 +2,7 @@ SEQ_BUILD := $(BUILD)/seq
 SEQ_SRCS  := rtl/mar_pkg.sv rtl/mar_seq_pkg.sv rtl/mar_fifo.sv rtl/mar_seq_loop.sv rtl/mar_seq_queue.sv \
              rtl/mar_seq_track.sv rtl/mar_seq_load.sv rtl/mar_seq_walk.sv rtl/mar_seq_inflight.sv \
              rtl/mar_seq_issue.sv rtl/mar_seq_out.sv rtl/mar_seq_setup.sv rtl/mar_seq.sv \
-             dv/seq/tb_mar_seq.sv
+             dv/seq/tb_mar_seq_pkg.sv dv/seq/tb_mar_seq.sv
 
 # every instance number of the pool, since every tag carries the instance in its top bits, and the
 # small array

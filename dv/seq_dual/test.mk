@@ -3,7 +3,7 @@ SEQ_DUAL_SRCS  := rtl/mar_pkg.sv rtl/mar_seq_pkg.sv rtl/mar_fifo.sv rtl/mar_seq_
                   rtl/mar_seq_queue.sv rtl/mar_seq_track.sv rtl/mar_seq_load.sv rtl/mar_seq_walk.sv \
                   rtl/mar_seq_inflight.sv rtl/mar_seq_issue.sv rtl/mar_seq_out.sv \
                   rtl/mar_seq_setup.sv rtl/mar_seq.sv rtl/mar_seq_dual.sv \
-                  dv/seq_dual/tb_mar_seq_dual.sv
+                  dv/seq/tb_mar_seq_pkg.sv dv/seq_dual/tb_mar_seq_dual.sv
 
 .PHONY: test-seq-dual
 # A run that ends on the error summary with only checks listed in dv/xfail.txt (as
