@@ -1031,7 +1031,8 @@ Every case in the table passed on each simulator it was run on.
 No other waste of the same size was found in the test command.
 ``test-top`` and ``test-rand`` share the one top-level simulator, the four builds of ``test-seq`` differ in ``INST`` or ``SMALL``, and the two builds each of ``test-feed``, ``test-ram``, ``test-spad`` and ``test-post`` differ in size or in their RAM models.
 Only ``test-array-full`` and the top-level simulator hold the 32x32 array, and the other array tests use the small configuration.
-The three benchmarks start first and are the longest cases measured, so the order of the case jobs leaves little more than one shorter case running at the end.
+The case jobs start with the three benchmarks, of which the first two were the longest cases measured (126 s and 116 s).
+The cases with an idle window took 35 to 190 s of processor time under this load, because of their trace, and start in name order with the rest. The last cases in name order (``sched_*``, ``sem_*``, ``shape_*``, ``sw_abort_mid_dma``) are short, so the order leaves little work for one job alone at the end.
 Of the 38 mutants, 7 are proved by ``eqy`` and 31 rebuild and run their unit test, and their times were not measured one by one.
 
 The figures below were taken on this 8-core machine while it was shared with other builds and layouts, so they show the order of each time and not a clean comparison.
