@@ -1032,7 +1032,7 @@ No other waste of the same size was found in the test command.
 ``test-top`` and ``test-rand`` share the one top-level simulator, the four builds of ``test-seq`` differ in ``INST`` or ``SMALL``, and the two builds each of ``test-feed``, ``test-ram``, ``test-spad`` and ``test-post`` differ in size or in their RAM models.
 Only ``test-array-full`` and the top-level simulator hold the 32x32 array, and the other array tests use the small configuration.
 The case jobs start with the three benchmarks, of which the first two were the longest cases measured (126 s and 116 s).
-The cases with an idle window took 35 to 190 s of processor time under this load, because of their trace, and start in name order with the rest. The last cases in name order (``sched_*``, ``sem_*``, ``shape_*``, ``sw_abort_mid_dma``) are short, so the order leaves little work for one job alone at the end.
+The cases with an idle window took 35 to 190 s of processor time under this load, because of their trace, and start in name order with the rest. Of the cases that start last, only ``shape_full_int8`` was timed (6.8 s), and the other late cases and the four random seeds, which start after every directed case, were not, so the order was left as it is.
 Of the 38 mutants, 7 are proved by ``eqy`` and 31 rebuild and run their unit test, and their times were not measured one by one.
 
 The figures below were taken on this 8-core machine while it was shared with other builds and layouts, so they show the order of each time and not a clean comparison.
