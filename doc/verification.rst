@@ -1035,6 +1035,38 @@ The case jobs start with the three benchmarks, of which the first two were the l
 The cases with an idle window took 35 to 190 s of processor time under this load, because of their trace, and start in name order with the rest. Of the cases that start last, only ``shape_full_int8`` was timed (6.8 s), and the other late cases and the four random seeds, which start after every directed case, were not, so the order was left as it is.
 Of the 38 mutants, 7 are proved by ``eqy`` and 31 rebuild and run their unit test, and their times were not measured one by one.
 
+The two-core time was measured on a clean clone of commit df3718a, whose sources and targets are those of this release, with ``taskset -c 0,1 make -j2 JOBS=2 --output-sync=target lint test elab mutants`` under ``/usr/bin/time -v``.
+The machine was shared with other builds and simulations at a load average of 13 to 31 on its eight cores, so the two cores were not free for the run, and it was stopped unfinished after 93 minutes, having used 3,563 s of processor time.
+Its targets ended at these times after the start (with ``--output-sync=target`` a target's output appears when it ends):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Ended after (min)
+   * - ``lint``
+     - 18.5
+   * - ``test-array-cell``, ``test-array-small``
+     - 20.3, 22.2
+   * - ``test-array-full``, ``test-array-feed``
+     - 52.9, 54.6
+   * - top-level simulator
+     - 56.4
+   * - ``test-dma``, ``test-cmd``, ``test-fp32``, ``test-pwr``, ``test-ram``, ``test-regs``
+     - 57.8, 60.4, 60.7, 62.8, 63.1, 63.8
+   * - ``test-feed``, ``test-sched``, ``test-spad``, ``test-model``, ``elab-cell``
+     - 64.9, 65.9, 71.6, 71.7, 71.7
+   * - ``elab-top``
+     - 80.6
+   * - ``mutants``
+     - 13 of 38 ended (12 killed, 1 proved equivalent)
+   * - top-level cases
+     - 1 of 231 ended (``bench_256x256x1024``, 246 s, started after 80.6 min)
+   * - ``test-post``, ``test-seq``, ``test-seq-dual``
+     - not ended
+
+The simulator was ready after 56.4 minutes, but the first case started only after 80.6 minutes, while unit tests, ``elab-top`` and the mutants held the two job slots. On this load the two-core time is still not known.
+
 The figures below were taken on this 8-core machine while it was shared with other builds and layouts, so they show the order of each time and not a clean comparison.
 Before the job server every target ran alone with ``JOBS=3``.
 With it the listed targets ran together under ``make -j3 JOBS=3``, where each target shares three jobs with the others and the load was higher.
