@@ -1035,7 +1035,7 @@ The case jobs start with the three benchmarks, of which the first two were the l
 The cases with an idle window took 35 to 190 s of processor time under this load, because of their trace, and start in name order with the rest. Of the cases that start last, only ``shape_full_int8`` was timed (6.8 s), and the other late cases and the four random seeds, which start after every directed case, were not, so the order was left as it is.
 Of the 38 mutants, 7 are proved by ``eqy`` and 31 rebuild and run their unit test, and their times were not measured one by one.
 
-The two-core time was measured on a clean clone of commit df3718a, whose sources and targets are those of this release, with ``taskset -c 0,1 make -j2 JOBS=2 --output-sync=target lint test elab mutants`` under ``/usr/bin/time -v``.
+The test command was run on two cores on a clean clone of commit df3718a, whose sources and targets are those of this release, with ``taskset -c 0,1 make -j2 JOBS=2 --output-sync=target lint test elab mutants`` under ``/usr/bin/time -v``.
 The machine was shared with other builds and simulations at a load average of 13 to 31 on its eight cores, so the two cores were not free for the run, and it was stopped unfinished after 93 minutes, having used 3,563 s of processor time.
 Its targets ended at these times after the start (with ``--output-sync=target`` a target's output appears when it ends):
 
