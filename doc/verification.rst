@@ -985,9 +985,99 @@ Verilator 5.052 refuses ``no_inline`` for functions, so the numbering of the ``u
 Every other Verilator build compiles through ``dv/objcache.py``, which is Verilator's ``OBJCACHE`` launcher.
 It keys an object on the preprocessed source, the compiler and its code generation options, and copies the stored object on a hit.
 The top-level simulator and the full-size array testbench do not use it, because they are built once and share nothing.
-Hierarchical verilation of ``mar_cell`` was tried with Verilator 5.052 on the array testbench (``--hierarchical`` with ``hier_block`` in a configuration file), and it does not help in this version.
-Verilator builds a library of the cell but then verilates the testbench with every cell inlined and links no library.
-A small design with the ``hier_block`` metacomment on one module with an integer parameter and one with a struct parameter behaved the same with ``--binary`` and with ``--cc --exe --build --main``, so the array builds stay flat.
+The 32x32 builds were also made with ``mar_cell`` as a hierarchical block (``--hierarchical`` with ``hier_block -module "mar_cell"`` in a configuration file, in place of ``-fno-gate -fno-dfg``).
+Verilator 5.052 then verilates and compiles the cell once as a library and places a DPI wrapper at each of the 1,024 instances.
+The top-level C++ shrank from 230.7 MB in 172 files to 142 MB in 150 files, but the cases ran two to three times slower, so both 32x32 builds stay flat.
+The wrapper treats every cell output as combinational, so the port arrays of ``mar_array`` become combinational loops (UNOPTFLAT), and every evaluation compares each output of every cell with its previous value.
+The cell's assertions still run inside the library, as a two-instance example that stopped on its assertion showed.
+Its internal signals are missing from the trace, however, so the idle-window dump of ``idle_after_jobs`` held 7,168 signals against 196,209 in the flat build, and the idle check would no longer have seen the cells' registers.
+
+The builds were measured with ``/usr/bin/time -v`` on this machine while it was shared with other builds (load average 13 to 25).
+Case times are processor time in user mode of the case run as in ``top-case-<name>``, one case at a time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measured on
+     - Flat cell
+     - Hierarchical cell
+   * - ``make top-sim JOBS=2``, wall time
+     - 14 min 56 s
+     - 17 min 19 s
+   * - ``make top-sim JOBS=2``, processor time
+     - 1,102 s
+     - 748 s
+   * - ``make top-sim JOBS=2``, largest process
+     - 2.34 GB
+     - 1.70 GB
+   * - ``make test-array-full JOBS=2``, wall time
+     - 7 min 5 s
+     - 13 min 57 s
+   * - ``make test-array-full JOBS=2``, processor time
+     - 219 s
+     - 468 s
+   * - ``make test-array-full``, simulation speed
+     - 129 cycles per second
+     - 27 cycles per second
+   * - ``top-case-gemm_sparse_k1024``
+     - 11.5 s
+     - 33.9 s
+   * - ``top-case-preempt_doorbell_k1024``
+     - 24.6 s
+     - 54.1 s
+   * - ``top-case-shape_full_int8``
+     - 6.8 s
+     - 14.2 s
+   * - ``top-case-gemm_100x70x45``
+     - 3.7 s
+     - 7.6 s
+   * - ``top-case-idle_after_jobs``
+     - 68.7 s
+     - 35.3 s (smaller dump)
+   * - ``top-case-bench_256x256x1024``, ``bench_fp8_256x256x1024``, ``bench_int4_256x256x1024``
+     - 126.2 s, 115.6 s, 54.9 s
+     - not run
+
+Every case in the table passed on each simulator it was run on.
+
+No other waste of the same size was found in the test command.
+``test-top`` and ``test-rand`` share the one top-level simulator, the four builds of ``test-seq`` differ in ``INST`` or ``SMALL``, and the two builds each of ``test-feed``, ``test-ram``, ``test-spad`` and ``test-post`` differ in size or in their RAM models.
+Only ``test-array-full`` and the top-level simulator hold the 32x32 array, and the other array tests use the small configuration.
+The case jobs start with the three benchmarks, of which the first two were the longest cases measured (126 s and 116 s).
+The cases with an idle window took 35 to 190 s of processor time under this load, because of their trace, and start in name order with the rest. Of the cases that start last, only ``shape_full_int8`` was timed (6.8 s), and the other late cases and the four random seeds, which start after every directed case, were not, so the order was left as it is.
+Of the 38 mutants, 7 are proved by ``eqy`` and 31 rebuild and run their unit test, and their times were not measured one by one.
+
+The test command was run on two cores on a clean clone of commit df3718a, whose sources and targets are those of this release, with ``taskset -c 0,1 make -j2 JOBS=2 --output-sync=target lint test elab mutants`` under ``/usr/bin/time -v``.
+The machine was shared with other builds and simulations at a load average of 13 to 31 on its eight cores, so the two cores were not free for the run, and it was stopped unfinished after 93 minutes, having used 3,563 s of processor time.
+Its targets ended at these times after the start (with ``--output-sync=target`` a target's output appears when it ends):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Ended after (min)
+   * - ``lint``
+     - 18.5
+   * - ``test-array-cell``, ``test-array-small``
+     - 20.3, 22.2
+   * - ``test-array-full``, ``test-array-feed``
+     - 52.9, 54.6
+   * - top-level simulator
+     - 56.4
+   * - ``test-dma``, ``test-cmd``, ``test-fp32``, ``test-pwr``, ``test-ram``, ``test-regs``
+     - 57.8, 60.4, 60.7, 62.8, 63.1, 63.8
+   * - ``test-feed``, ``test-sched``, ``test-spad``, ``test-model``, ``elab-cell``
+     - 64.9, 65.9, 71.6, 71.7, 71.7
+   * - ``elab-top``
+     - 80.6
+   * - ``mutants``
+     - 13 of 38 ended (12 killed, 1 proved equivalent)
+   * - top-level cases
+     - 1 of 231 ended (``bench_256x256x1024``, 246 s, started after 80.6 min)
+   * - ``test-post``, ``test-seq``, ``test-seq-dual``
+     - not ended
+
+The simulator was ready after 56.4 minutes, but the first case started only after 80.6 minutes, while unit tests, ``elab-top`` and the mutants held the two job slots. On this load the two-core time is still not known.
 
 The figures below were taken on this 8-core machine while it was shared with other builds and layouts, so they show the order of each time and not a clean comparison.
 Before the job server every target ran alone with ``JOBS=3``.
@@ -1164,6 +1254,8 @@ Sequencer pool unit test
 
 ``make test-seq-dual`` runs ``dv/seq_dual/tb_mar_seq_dual.sv`` against ``mar_seq_dual`` in the shipped configuration, with assertions on, random initial state and seed 17.
 The DMA, feed, flush, array drain, post and power models are those of the sequencer's own test, shared by every job, and a scheduler model drives the pool's job, standby, preemption and abort inputs.
+Both testbenches import the job and tile records and the stateless helpers for job geometry and DMA ranges from ``dv/seq/tb_mar_seq_pkg.sv``.
+The models themselves are adapted copies that keep state per run and per instance, so they are not shared.
 Four contexts (3, 9, 17 and 30) each run 20 GEMMs in a window of 2,048 lines of their own, with random shape, mode, output format, chunking, transposes, bias and scale.
 The scheduler offers the head GEMM of a context as a standby job, marked as a would-be preemptor in 60% of the offers made while a job runs, and once the front job has stopped it dispatches the held standby, or a plain next job when ``free`` is high.
 It preempts the front job at a random tile, after a random delay or once the standby's loads have landed, and it drops held standby jobs by naming another standby context and by an ABORT of their context, and lowers ``standby_valid`` for a while, which must keep them.
