@@ -30,6 +30,7 @@ ABORT_SLACK = 4
 
 STATUS_OK = 0
 STATUS_DECODE_ERROR = 1
+STATUS_DMA_ERROR = 2
 STATUS_BUDGET_ABORT = 3
 STATUS_SW_ABORT = 4
 STATUS_SKIPPED = 5
@@ -547,6 +548,11 @@ class Checker:
         self.placed_doorbells = []
         self.discipline_write = None
         self.last_any_decision = -1
+        # per run between resets: record issue cycle of each descriptor and dispatch cycles of each
+        # context, taken from the whole trace
+        self.run_index = 0
+        self.record_issued = {}
+        self.dispatch_cycles = {}
 
     def problem(self, text):
         self.problems.append(text)
@@ -597,10 +603,13 @@ class Checker:
         # the running GEMM is suspended when it has tiles left, unless its own context is dispatched
         # again, which happens when the context that stopped it had nothing left to dispatch. A GEMM
         # that an ABORT hit after its dispatch is never dispatched again, so its context's next
-        # dispatch takes the descriptor behind it, even before the aborted record is written.
+        # dispatch takes the descriptor behind it, even before the aborted record is written. So
+        # does a GEMM retired in this dispatch for another reason, such as an overrun, whose record
+        # is issued before its context's next dispatch.
         aborted = self.current is not None and self.current[0] == ctx and \
-            self.final_status.get(self.current) == STATUS_SW_ABORT and \
-            self.aborted_since_dispatch(ctx, self.current[1], cycle)
+            (self.final_status.get(self.current) == STATUS_SW_ABORT and
+             self.aborted_since_dispatch(ctx, self.current[1], cycle) or
+             self.record_issued.get((self.run_index, ctx, self.current[1]), cycle + 1) <= cycle)
         redispatch = not aborted and self.current is not None and self.current[0] == ctx and \
             self.current in self.descriptors and self.started.get(self.current, 0) < self.descriptors[self.current].tiles \
             and s.completed.get(ctx, 0) == self.current[1]
@@ -615,7 +624,8 @@ class Checker:
             running = self.current
             desc = self.descriptors.get(running)
             if desc is not None and desc.type == DESC_GEMM and 0 < desc.tiles and \
-                    self.started.get(running, 0) < desc.tiles and s.completed.get(running[0], 0) == running[1]:
+                    self.started.get(running, 0) < desc.tiles and s.completed.get(running[0], 0) == running[1] \
+                    and not self.retired_before_dispatch(running, cycle):
                 wrap = s.discipline == DISC_EDF
                 self.preempted[running] = {
                     "by": ctx, "cycle": cycle, "tile_end": self.last_tile_end,
@@ -645,6 +655,17 @@ class Checker:
         self.stop_after = None
         s.running = {ctx}
         s.open.add(ctx)
+
+    def retired_before_dispatch(self, key, cycle):
+        """An overrun or a failed transfer retired the descriptor in the dispatch that ran it, and
+        its record is issued before the next dispatch of its context after this cycle, so a stop
+        that coincides with a preemption did not suspend it."""
+        ctx = key[0]
+        issue = self.record_issued.get((self.run_index, ctx, key[1]))
+        if issue is None or self.final_status.get(key) not in (STATUS_BUDGET_ABORT, STATUS_DMA_ERROR):
+            return False
+        later = [d for d in self.dispatch_cycles.get((self.run_index, ctx), []) if d > cycle]
+        return not later or issue < later[0]
 
     def dispatch_index(self, ctx, cycle=None):
         """Descriptor that a dispatch starts: a suspended one resumes, else the one after the last."""
@@ -1062,14 +1083,28 @@ class Checker:
     def run(self, path):
         s = self.state
         events = parse(path)
+        run_index = 0
+        issued = {}
         for parts in events:
-            if parts[0] == "record":
-                self.final_status[(int(parts[2]), int(parts[3]))] = int(parts[4])
+            if parts[0] == "reset":
+                run_index += 1
+                issued = {}
+            elif parts[0] == "record_issue":
+                issued.setdefault(int(parts[2]), []).append(int(parts[1]))
+            elif parts[0] == "dispatch":
+                self.dispatch_cycles.setdefault((run_index, int(parts[2])), []).append(int(parts[1]))
+            elif parts[0] == "record":
+                ctx = int(parts[2])
+                self.final_status[(ctx, int(parts[3]))] = int(parts[4])
+                # records of a context are issued one at a time, in ring order
+                if issued.get(ctx):
+                    self.record_issued[(run_index, ctx, int(parts[3]))] = issued[ctx].pop(0)
         for parts in events:
             kind, cycle = parts[0], int(parts[1])
             if kind != "rbeat":
                 self.settle_releases(cycle, kind == "decision")
             if kind == "reset":
+                self.run_index += 1
                 s.reset(cycle)
                 self.history = []
                 self.releases = []
