@@ -341,7 +341,8 @@ The count is saved per context in a 1R1W RAM when the charge ends and read at th
 It restarts at zero for a new job, that is when the context's next job arrives, also when the arrival falls in the cycle of the dispatch or of the start.
 A job stays new until its first tile starts, because a dispatch can end without a tile (a preemption, an abort or a failed load before the first tile), and the RAM word of its context then still holds an earlier job's count.
 ``overrun_err`` pulses once when the count passes a nonzero BUDGET, also when a resumed job starts exactly at BUDGET.
-``deadline_err`` pulses once per charge when the charged job's held deadline has passed, from its first tile start.
+``deadline_err`` pulses once per charge when the charged job's held deadline has passed while the job still runs, from its first tile start until the registered ``job_stop``.
+A job that has stopped and only finishes its last tiles and stores is still charged, but its deadline passing raises no error, because it no longer runs. Its record carries DEADLINE_MISS.
 
 An assertion checks that every first tile start follows a dispatch.
 With one sequencer instance, ``mar_top`` reports the first tile that starts after a dispatch, which belongs to the dispatched job.
@@ -469,6 +470,8 @@ Verification
      - ``test-sched`` (directed, and every overrun of the random traffic against a model of the charge)
    * - A job stopped by a preemption before its first tile, with an earlier job's count of 40 in its RAM word, passes a BUDGET of 10 about 10 cycles after its first tile starts at the next dispatch
      - ``test-sched`` (directed, fails when the job is taken as started at its first dispatch)
+   * - A running job that passes its deadline pulses ``deadline_err`` once, and a stopped job whose deadline passes while it finishes pulses nothing
+     - ``test-sched`` (directed, fails when the check lasts for the whole charge)
    * - Random traffic in which a job's first tile starts 0 to 8 cycles after its dispatch, and for a quarter of the jobs 9 to 40 cycles after it, and a preemption stops some jobs before their first tile
      - ``test-sched`` (at least 20 such stops per run)
    * - A dispatch names the best ready context of two cycles before

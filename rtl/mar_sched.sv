@@ -561,6 +561,7 @@ module mar_sched
       .start_ctx     (start_seen_ctx),
       .done_valid    (seq_done),
       .done_ctx      (seq_done_ctx),
+      .stop_valid    (job_done),
       .arrive        (arrive),
       .passed_q      (passed_q),
       .overrun_err   (overrun_err),

@@ -27,6 +27,8 @@ module mar_sched_budget
     input logic [CTX_ID_W-1:0] start_ctx,
     input logic                done_valid,
     input logic [CTX_ID_W-1:0] done_ctx,
+    // registered stop of the job that holds the tile channel
+    input logic                stop_valid,
 
     // new jobs and passed deadlines per context
     input logic [NumCtx-1:0] arrive,
@@ -61,6 +63,7 @@ module mar_sched_budget
   logic    [BudgetW-1:0] used_next;
   logic    [BudgetW-1:0] run_budget_q;
   logic                  dl_reported_q;
+  logic                  dl_live_q;
 
   // count of the dispatched job, taken when its first tile starts
   always_comb begin
@@ -109,6 +112,7 @@ module mar_sched_budget
       overrun_err   <= 1'b0;
       deadline_err  <= 1'b0;
       dl_reported_q <= 1'b0;
+      dl_live_q     <= 1'b0;
     end else begin
       charge_q     <= charging;
       charge_ctx_q <= charge_ctx;
@@ -121,11 +125,15 @@ module mar_sched_budget
       if (start_port) run_budget_q <= budget[start_port_ctx];
       else run_budget_q <= budget[charge_ctx];
       if (charging) used_q <= used_next;
-      overrun_err  <= charging && run_budget_q != '0 && used_base == run_budget_q;
-      // the check of a job begins at its first tile start
-      deadline_err <= charging && (start_valid || !dl_reported_q) && passed_q[charge_ctx];
+      overrun_err <= charging && run_budget_q != '0 && used_base == run_budget_q;
+      // The deadline check of a job runs from its first tile start to its stop. A job that is
+      // only finishing its last tiles and stores is still charged, but it no longer runs.
+      deadline_err <= charging && passed_q[charge_ctx]
+          && (start_valid || (dl_live_q && !stop_valid && !dl_reported_q));
       if (start_valid) dl_reported_q <= passed_q[start_ctx];
       else if (charging && passed_q[charge_ctx]) dl_reported_q <= 1'b1;
+      if (start_valid) dl_live_q <= !stop_valid;
+      else if (stop_valid) dl_live_q <= 1'b0;
     end
   end
 

@@ -1144,6 +1144,55 @@ module tb_mar_sched;
     repeat (20) step();
   endtask
 
+  // A running job that passes its deadline raises deadline_err once. A job that has stopped
+  // and only finishes its last tiles and stores no longer runs, so its deadline passing raises
+  // nothing, although the job is still charged.
+  task automatic deadline_drain();
+    int pulses;
+    sched_discipline = DISC_FP;
+    ctx_cfg[13].deadline = 32'd60;
+    ctx_cfg[14].deadline = 32'd60;
+    repeat (20) step();
+    start_manual = 1'b1;
+
+    start_job(13);
+    start_manual_valid = 1'b1;
+    start_manual_ctx   = ctx_id_t'(13);
+    step();
+    pulses = 0;
+    for (int n = 0; n < 80; n++) begin
+      if (deadline_err) pulses++;
+      step();
+    end
+    if (!deadline_passed[13]) fail("deadline: the running job did not pass its deadline");
+    if (pulses != 1) fail($sformatf("deadline: running job past its deadline, %0d pulses", pulses));
+    end_job();
+    ctx_pending[13] = 1'b0;
+    repeat (4) step();
+
+    start_job(14);
+    start_manual_valid = 1'b1;
+    start_manual_ctx   = ctx_id_t'(14);
+    step();
+    job_stop = 1'b1;
+    step();
+    pulses = 0;
+    for (int n = 0; n < 80; n++) begin
+      if (deadline_err) pulses++;
+      step();
+    end
+    if (!deadline_passed[14]) fail("deadline: the stopped job did not pass its deadline");
+    if (pulses != 0) fail($sformatf("deadline: stopped job past its deadline, %0d pulses", pulses));
+    job_done_valid = 1'b1;
+    job_done_ctx   = ctx_id_t'(14);
+    step();
+    quiesce();
+    start_manual = 1'b0;
+    ctx_cfg[13].deadline = 32'd1000;
+    ctx_cfg[14].deadline = 32'd1000;
+    repeat (20) step();
+  endtask
+
   // dispatch one context and keep the sequencer busy with it
   task automatic start_job(int c);
     engine_enable = 1'b1;
@@ -1734,6 +1783,7 @@ module tb_mar_sched;
     $display("cycle %0d: budget from the first tile", cycle);
     budget_start();
     budget_unstarted();
+    deadline_drain();
     $display("cycle %0d: preemption", cycle);
     preempt_fixed();
     preempt_edf_wrap();
