@@ -264,6 +264,7 @@ In this release ``mar_seq_dual`` holds one sequencer instance, so ``job_stop`` a
 ``dispatch_valid`` is raised with the last decided context when CTRL.ENABLE is set, ``dispatch_hold`` is low, the registered ``seq_free`` is high, no context runs, no decision is in flight, and the decided context is still ready, is not draining and has ``ctx_head_ready``.
 It is held with a stable ``dispatch_ctx`` until ``dispatch_ready``.
 No dispatch is made in a cycle in which a context has just stopped running, because the decision in hand was taken without that context.
+Nor is one made in the three cycles after a chain's END_OF_JOB issue, because the chain is out of the ready set in that window even when its next job is already released (see `Release chains`_), so a decision of the window may name a worse context. The decision that follows its return is in flight at the end of the window and holds the dispatch further.
 Its context usually still has a descriptor pending, so it is ready again, and the decision that follows from the change of the ready set includes it.
 The done of a draining context does not change the ready set, so the decision in hand stays valid across it.
 
@@ -452,6 +453,8 @@ Verification
      - ``test-sched``
    * - A preempted context still draining when its preemptor ends its only job, with a worse context ready: the worse one is not dispatched, the drained one is dispatched within 4 cycles of its done, and it is not named as the standby while the preemptor runs
      - ``test-sched`` (directed, fails when a draining context is left out of the ready set)
+   * - A draining chain whose next job is pending and already released, with a worse context ready, is dispatched next when its done and END_OF_JOB issue come, and the worse one is not dispatched in the three cycles the chain is out of the ready set
+     - ``test-sched`` (directed, fails when the dispatch is not held)
    * - Under EDF, a chain whose END_OF_JOB has issued is keyed by its next release and does not preempt a job whose deadline lies between its old and new deadlines, while ``deadline_passed`` of the old job holds until its record
      - ``test-sched``
    * - ``standby_valid``, ``standby_ctx`` and ``standby_preempt`` equal a reference built from the decisions and a model of the release queue

@@ -75,6 +75,7 @@ module mar_sched
 
   localparam int unsigned TimeW = CFG.TIME_W;
   localparam int unsigned Slots = 3;
+  localparam int unsigned ChainGap = 3;
 
   typedef logic [TimeW-1:0] time_t;
   typedef logic [CTX_ID_W-1:0] ctx_id_t;
@@ -501,9 +502,19 @@ module mar_sched
   // often still the best ready one, so no dispatch is made until its new decision is out.
   assign freed = |(running_prev_q & ~running_q);
 
+  // A chain leaves the ready set for three cycles from the issue of its END_OF_JOB, also when its
+  // next job is already released, and a decision of that window may name a worse context. No
+  // dispatch is made in the window, and the decision that sees the chain again holds the next.
+  logic [ChainGap-1:0] chain_issue_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chain_issue_q <= '0;
+    else chain_issue_q <= {chain_issue_q[ChainGap-2:0], |(ctx_issue_eoj & chained)};
+  end
+
   assign dispatch_go = !dispatch_valid && !running_any && !freed && engine_on && !hold
       && seq_free_q && decided_valid_q && !fire_q && !owed_q && ready_q[decided_ctx_q]
-      && !drain_q[decided_ctx_q] && head_ready[decided_ctx_q];
+      && !drain_q[decided_ctx_q] && head_ready[decided_ctx_q] && chain_issue_q == '0;
 
   // The request is raised with the decision that finds a better context and is held until the
   // job ends, because mar_seq flushes the feed on its first cycle.

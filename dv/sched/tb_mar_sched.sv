@@ -1468,6 +1468,59 @@ module tb_mar_sched;
     repeat (20) step();
   endtask
 
+  // A chain whose job finishes while its next job is pending and already released stays the best
+  // ready context. The END_OF_JOB issue takes it out of the ready set for a few cycles, and no
+  // worse context is dispatched in that window.
+  task automatic chain_issue_gap();
+    mar_ctx_cfg_t saved[2];
+    int waited;
+    saved[0] = ctx_cfg[20];
+    saved[1] = ctx_cfg[21];
+    sched_discipline = DISC_FP;
+    ctx_cfg[20].periodic = 1'b1;
+    ctx_cfg[20].prio = 8'd1;
+    ctx_cfg[20].period = 32'd10;
+    ctx_cfg[21].periodic = 1'b0;
+    ctx_cfg[21].prio = 8'd5;
+    repeat (20) step();
+    start_job(20);
+    ctx_pending[21] = 1'b1;
+    repeat (4) step();
+
+    job_stop = 1'b1;
+    ctx_head_ready[20] = 1'b0;
+    step();
+    seq_free = 1'b1;
+    for (int n = 0; n < 30; n++) begin
+      if (dispatch_valid)
+        fail($sformatf("chain gap: ctx %0d dispatched during the drain", dispatch_ctx));
+      step();
+    end
+
+    job_done_valid = 1'b1;
+    job_done_ctx = ctx_id_t'(20);
+    ctx_issue_eoj[20] = 1'b1;
+    ctx_head_ready[20] = 1'b1;
+    waited = 0;
+    while (!dispatch_valid && waited < 12) begin
+      step();
+      waited++;
+    end
+    if (!dispatch_valid || dispatch_ctx != ctx_id_t'(20))
+      fail($sformatf(
+           "chain gap: ctx %0d dispatched %0d cycles after the END_OF_JOB issue of ctx 20",
+           dispatch_ctx,
+           waited
+           ));
+    step();
+    seq_free = 1'b0;
+    repeat (4) step();
+    quiesce();
+    ctx_cfg[20] = saved[0];
+    ctx_cfg[21] = saved[1];
+    repeat (20) step();
+  endtask
+
   // Under EDF, the next job of a chain is keyed by its own release once the END_OF_JOB of the
   // previous job has issued, while the held deadline of that job lasts until its record. The
   // running job's deadline lies between the two.
@@ -1791,6 +1844,7 @@ module tb_mar_sched;
     preempt_at_end();
     drain_overlap();
     finish_wait();
+    chain_issue_gap();
     edf_next_key();
     $display("cycle %0d: standby", cycle);
     standby_order();
