@@ -186,6 +186,8 @@ The EDF key is the start plus DEADLINE.
 The held deadline, which drives ``deadline_passed`` and ``deadline_err``, takes the same start, but only once the record of the previous job's END_OF_JOB descriptor has been seen, which can follow many cycles later.
 Until then the previous job's held deadline stays in force.
 ``deadline_passed[c]`` is set while context c has a job open and its held deadline is before the time base, three cycles after the arrival at the earliest.
+The held deadline of the next job reaches ``passed_q`` three cycles after the registered record of the previous END_OF_JOB, but ``mar_cmd`` can grant the next record of the context in the cycle after that record's response, and reads ``deadline_passed`` one cycle later.
+For those three cycles ``deadline_passed[c]`` is therefore taken from the registered EDF key of the head job, which is the next job's deadline already, compared with the time base, so the first record of the next job carries DEADLINE_MISS by its own deadline.
 
 Release chains
 --------------
@@ -473,6 +475,8 @@ Verification
      - ``test-sched`` (directed, and every overrun of the random traffic against a model of the charge)
    * - A job stopped by a preemption before its first tile, with an earlier job's count of 40 in its RAM word, passes a BUDGET of 10 about 10 cycles after its first tile starts at the next dispatch
      - ``test-sched`` (directed, fails when the job is taken as started at its first dispatch)
+   * - In the cycles after the last record of a job, ``deadline_passed`` gives the deadline of the next job, met and passed
+     - ``test-sched`` (directed, fails when the held deadline of the ended job is kept until ``passed_q`` moves)
    * - A running job that passes its deadline pulses ``deadline_err`` once, and a stopped job whose deadline passes while it finishes pulses nothing
      - ``test-sched`` (directed, fails when the check lasts for the whole charge)
    * - Random traffic in which a job's first tile starts 0 to 8 cycles after its dispatch, and for a quarter of the jobs 9 to 40 cycles after it, and a preemption stops some jobs before their first tile

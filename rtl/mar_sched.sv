@@ -330,7 +330,28 @@ module mar_sched
     end
   end
 
-  assign deadline_passed = passed_q;
+  // The held deadline of the next job takes three cycles to reach passed_q after the last
+  // record of the job before it, and the next record of the context can read it in the first.
+  // Meanwhile the output follows the next job's key, which is its deadline already.
+  time_t              head_key      [NumCtx];
+  logic  [NumCtx-1:0] next_passed_q;
+  logic  [NumCtx-1:0] handover_q    [     2];
+  logic  [NumCtx-1:0] handover;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_passed_q <= '0;
+      handover_q[0] <= '0;
+      handover_q[1] <= '0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) next_passed_q[c] <= time_before(head_key[c], time_q);
+      handover_q[0] <= job_end;
+      handover_q[1] <= handover_q[0];
+    end
+  end
+
+  assign handover = job_end | handover_q[0] | handover_q[1];
+  assign deadline_passed = (handover & next_passed_q & pending_q) | (~handover & passed_q);
 
   // sorted arrays of the static disciplines
   logic                     static_busy;
@@ -459,6 +480,7 @@ module mar_sched
       .rel_time       (rel_time),
       .key_on_rel     (key_on_rel),
       .dline          (dline),
+      .head_key       (head_key),
       .run_prio_q     (run_prio_q),
       .run_period_q   (run_period_q),
       .run_abs_q      (run_abs_q),

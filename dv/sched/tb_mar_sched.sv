@@ -1193,6 +1193,44 @@ module tb_mar_sched;
     repeat (20) step();
   endtask
 
+  // The next record of a context can read deadline_passed in the cycle after the scheduler
+  // registers the last record of the previous job, and then sees the next job's deadline, met
+  // in the first run and passed in the second.
+  task automatic deadline_handover();
+    sched_discipline = DISC_FP;
+    ctx_cfg[9].deadline = 32'd30;
+    repeat (20) step();
+    ctx_pending[9] = 1'b1;
+    repeat (60) step();
+    for (int late = 0; late < 2; late++) begin
+      ctx_issue_eoj[9] = 1'b1;
+      repeat (late != 0 ? 60 : 5) step();
+      if (!deadline_passed[9]) fail("handover: the held deadline ended before its record");
+      retire_valid = 1'b1;
+      retire_ctx = ctx_id_t'(9);
+      retire_end_of_job = 1'b1;
+      step();
+      for (int n = 0; n < 10; n++) begin
+        if (deadline_passed[9] != (late != 0))
+          fail($sformatf(
+               "handover: deadline_passed %0b %0d cycles after the record, next job %s",
+               deadline_passed[9],
+               n + 1,
+               late != 0 ? "late" : "in time"
+               ));
+        step();
+      end
+    end
+    ctx_pending[9] = 1'b0;
+    repeat (4) step();
+    retire_valid = 1'b1;
+    retire_ctx = ctx_id_t'(9);
+    retire_end_of_job = 1'b1;
+    step();
+    ctx_cfg[9].deadline = 32'd1000;
+    repeat (20) step();
+  endtask
+
   // dispatch one context and keep the sequencer busy with it
   task automatic start_job(int c);
     engine_enable = 1'b1;
@@ -1837,6 +1875,7 @@ module tb_mar_sched;
     budget_start();
     budget_unstarted();
     deadline_drain();
+    deadline_handover();
     $display("cycle %0d: preemption", cycle);
     preempt_fixed();
     preempt_edf_wrap();
