@@ -548,6 +548,8 @@ class Checker:
         self.placed_doorbells = []
         self.discipline_write = None
         self.last_any_decision = -1
+        # the last context decided while a job ran whose key was strictly lower than the running one
+        self.better_by = None
         # per run between resets: record issue cycle of each descriptor and dispatch cycles of each
         # context, taken from the whole trace
         self.run_index = 0
@@ -627,11 +629,15 @@ class Checker:
                     self.started.get(running, 0) < desc.tiles and s.completed.get(running[0], 0) == running[1] \
                     and not self.retired_before_dispatch(running, cycle):
                 wrap = s.discipline == DISC_EDF
+                # A decision for a strictly better context stopped the job. That context may have
+                # run only local descriptors and never been dispatched, and the context dispatched
+                # now is then merely the next one, which may have an equal key.
+                by = self.better_by if self.better_by not in (None, running[0]) else ctx
                 self.preempted[running] = {
-                    "by": ctx, "cycle": cycle, "tile_end": self.last_tile_end,
-                    "strict": Discipline.surely_lower(s.key(ctx), s.key(running[0]), wrap),
-                    "not_lower": ctx == running[0] or Discipline.surely_not_lower(s.key(ctx), s.key(running[0]), wrap),
-                    "decision": self.last_decision.get(ctx),
+                    "by": by, "cycle": cycle, "tile_end": self.last_tile_end,
+                    "strict": Discipline.surely_lower(s.key(by), s.key(running[0]), wrap),
+                    "not_lower": by == running[0] or Discipline.surely_not_lower(s.key(by), s.key(running[0]), wrap),
+                    "decision": self.last_decision.get(by),
                 }
                 self.resume_held[running[0]] = running
                 s.open.discard(running[0])
@@ -653,6 +659,7 @@ class Checker:
                                                 "tile_end": self.last_tile_end if preempting else None,
                                                 "decision": self.last_decision.get(ctx)}
         self.stop_after = None
+        self.better_by = None
         s.running = {ctx}
         s.open.add(ctx)
 
@@ -832,6 +839,9 @@ class Checker:
         self.check_release_window(cycle, choice)
         self.last_decision.setdefault(choice, cycle)
         # a strictly more urgent context stops the running GEMM at its tile boundary
+        if self.current is not None and choice != self.current[0] and self.current[0] in s.running and \
+                Discipline.surely_lower(s.key(choice), s.key(self.current[0]), s.discipline == DISC_EDF):
+            self.better_by = choice
         if self.current is not None and choice != self.current[0] and self.stop_after is None:
             running = self.current
             desc = self.descriptors.get(running)
@@ -1113,6 +1123,7 @@ class Checker:
                 self.resume_held = {}
                 self.waiting_first = {}
                 self.stop_after = None
+                self.better_by = None
                 self.ended = {}
                 # a reset in traffic leaves tiles of the first run that the second run starts again
                 self.last_tile_end = None
