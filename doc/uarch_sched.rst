@@ -5,7 +5,7 @@ Scheduler microarchitecture
 The fixed-priority and rate-monotonic orders are kept in sorted shift arrays, and under EDF every context's deadline is registered in the first stage and compared with every other in the second.
 The unit also owns the time base, the held absolute deadlines, the release chains of periodic contexts, the dispatch handshake to ``mar_cmd``, the preemption request to ``mar_seq``, the standby choice and the budget counter.
 
-The unit is split into five modules.
+The unit is split into five modules and a shared find-first.
 
 .. list-table::
    :header-rows: 1
@@ -22,6 +22,8 @@ The unit is split into five modules.
      - The two decision stages.
    * - ``mar_sched_budget``
      - Budget counter, budget RAM and the error pulses.
+   * - ``mar_sched_first``
+     - Tree of pairs that picks the lowest hit entry, with the entry type as a parameter. It serves the two array find-firsts of the first decision stage and the slot 0 search of the maintenance (see `Maintenance`_).
 
 ``mar_sched_queue`` is the sorted shift array with one comparator per entry described in "A Configurable Hardware Scheduler (CHS) for Real-Time Systems", section "CHS Architecture (2)".
 

@@ -12,6 +12,7 @@ rtl/mar_regs_stat.sv
 rtl/mar_regs.sv
 rtl/mar_sched_queue.sv
 rtl/mar_sched_release.sv
+rtl/mar_sched_first.sv
 rtl/mar_sched_order.sv
 rtl/mar_sched_decide.sv
 rtl/mar_sched_budget.sv

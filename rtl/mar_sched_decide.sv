@@ -63,8 +63,6 @@ module mar_sched_decide
 );
 
   localparam int unsigned PickW = REL_TIME_W;
-  localparam int unsigned TreeLevels = $clog2(NumCtx);
-  localparam int unsigned TreeW = 1 << TreeLevels;
 
   typedef logic [TimeW-1:0] time_t;
   typedef logic [CTX_ID_W-1:0] ctx_id_t;
@@ -73,25 +71,6 @@ module mar_sched_decide
     ctx_id_t          id;
     logic [PickW-1:0] key;
   } pick_t;
-
-  // lowest hit entry, as a tree of pairs
-  function automatic void first_hit(input logic [NumCtx-1:0] hit, input pick_t item[NumCtx],
-                                    output logic any, output pick_t pick);
-    logic  [TreeW-1:0] node_hit;
-    pick_t             node     [TreeW];
-    for (int i = 0; i < TreeW; i++) begin
-      node_hit[i] = i < NumCtx ? hit[i] : 1'b0;
-      node[i]     = i < NumCtx ? item[i] : '0;
-    end
-    for (int level = 0; level < TreeLevels; level++) begin
-      for (int i = 0; i < (TreeW >> (level + 1)); i++) begin
-        node[i]     = node_hit[2*i] ? node[2*i] : node[2*i+1];
-        node_hit[i] = node_hit[2*i] || node_hit[2*i+1];
-      end
-    end
-    any  = node_hit[0];
-    pick = node[0];
-  endfunction
 
   // decision start
   logic      view_ok;
@@ -135,9 +114,27 @@ module mar_sched_decide
       fp_item[i] = '{id: fp_id[i], key: PickW'(fp_key[i])};
       rm_item[i] = '{id: rm_id[i], key: PickW'(rm_key[i])};
     end
-    first_hit(fp_hit, fp_item, fp_any, fp_pick);
-    first_hit(rm_hit, rm_item, rm_any, rm_pick);
   end
+
+  mar_sched_first #(
+      .N     (NumCtx),
+      .item_t(pick_t)
+  ) u_fp_first (
+      .hit (fp_hit),
+      .item(fp_item),
+      .any (fp_any),
+      .pick(fp_pick)
+  );
+
+  mar_sched_first #(
+      .N     (NumCtx),
+      .item_t(pick_t)
+  ) u_rm_first (
+      .hit (rm_hit),
+      .item(rm_item),
+      .any (rm_any),
+      .pick(rm_pick)
+  );
 
   // first stage, EDF: key of every context
   // Both sums are formed and the release-time one is selected last, because its select waits for

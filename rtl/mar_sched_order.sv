@@ -85,9 +85,6 @@ module mar_sched_order
   // configuration instead, through one of three slots: the lowest changed context not yet
   // selected, the select stage and the apply stage. Register writes come at least two cycles
   // apart, so no second changed context waits for the select, and the decision is not held.
-  localparam int unsigned TreeLevels = $clog2(NumCtx);
-  localparam int unsigned TreeW = 1 << TreeLevels;
-
   typedef struct packed {
     ctx_id_t               id;
     logic [PRIO_W-1:0]     prio;
@@ -96,30 +93,32 @@ module mar_sched_order
 
   logic  [NumCtx-1:0] fresh;
   logic  [NumCtx-1:0] fresh_rest;
+  slot_t              fresh_item [NumCtx];
+  logic               fresh_any;
   slot_t              fresh_pick;
 
   assign moving = static_dirty | in_flight;
   assign fresh  = static_dirty & ~in_flight;
 
-  // lowest fresh context with its keys, as a tree of pairs
+  // lowest fresh context with its keys
   always_comb begin
-    logic  [TreeW-1:0] node_hit;
-    slot_t             node     [TreeW];
-    for (int i = 0; i < TreeW; i++) begin
-      node_hit[i] = i < NumCtx ? fresh[i] : 1'b0;
-      node[i]     = i < NumCtx ? '{id: ctx_id_t'(i), prio: prio[i], period: period[i]} : '0;
+    for (int c = 0; c < NumCtx; c++) begin
+      fresh_item[c] = '{id: ctx_id_t'(c), prio: prio[c], period: period[c]};
     end
-    for (int level = 0; level < TreeLevels; level++) begin
-      for (int i = 0; i < (TreeW >> (level + 1)); i++) begin
-        node[i]     = node_hit[2*i] ? node[2*i] : node[2*i+1];
-        node_hit[i] = node_hit[2*i] || node_hit[2*i+1];
-      end
-    end
-    fresh_pick = node[0];
   end
 
+  mar_sched_first #(
+      .N     (NumCtx),
+      .item_t(slot_t)
+  ) u_fresh_first (
+      .hit (fresh),
+      .item(fresh_item),
+      .any (fresh_any),
+      .pick(fresh_pick)
+  );
+
   always_comb begin
-    slot_valid[0]  = |fresh;
+    slot_valid[0]  = fresh_any;
     slot_id[0]     = fresh_pick.id;
     slot_prio[0]   = fresh_pick.prio;
     slot_period[0] = fresh_pick.period;

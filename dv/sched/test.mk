@@ -1,7 +1,7 @@
 SCHED_BUILD := $(BUILD)/sched
 SCHED_SRCS  := rtl/mar_pkg.sv rtl/mar_ram_1r1w.sv rtl/mar_sched_queue.sv rtl/mar_sched_release.sv \
-               rtl/mar_sched_order.sv rtl/mar_sched_decide.sv rtl/mar_sched_budget.sv rtl/mar_sched.sv \
-               dv/sched/tb_mar_sched.sv
+               rtl/mar_sched_first.sv rtl/mar_sched_order.sv rtl/mar_sched_decide.sv \
+               rtl/mar_sched_budget.sv rtl/mar_sched.sv dv/sched/tb_mar_sched.sv
 
 .PHONY: test-sched formal-sched formal-sched-bmc formal-sched-prove formal-sched-induct
 
@@ -11,8 +11,8 @@ test-sched:
 	$(SCHED_BUILD)/obj/Vtb_mar_sched +verilator+rand+reset+2 +verilator+seed+7 +seed=7
 
 SCHED_FORMAL_FILES := rtl/mar_pkg.sv rtl/mar_ram_1r1w.sv rtl/mar_sched_queue.sv \
-                      rtl/mar_sched_release.sv rtl/mar_sched_order.sv rtl/mar_sched_decide.sv \
-                      rtl/mar_sched_budget.sv rtl/mar_sched.sv \
+                      rtl/mar_sched_release.sv rtl/mar_sched_first.sv rtl/mar_sched_order.sv \
+                      rtl/mar_sched_decide.sv rtl/mar_sched_budget.sv rtl/mar_sched.sv \
                       dv/formal/sched/mar_sched_formal.sv dv/formal/sched/sched.sby
 
 formal-sched: formal-sched-bmc formal-sched-prove

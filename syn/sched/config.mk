@@ -8,6 +8,7 @@ export VERILOG_FILES = $(MAR_ROOT)/rtl/mar_pkg.sv \
                        $(MAR_ROOT)/rtl/mar_ram_1r1w.sv \
                        $(MAR_ROOT)/rtl/mar_sched_queue.sv \
                        $(MAR_ROOT)/rtl/mar_sched_release.sv \
+                       $(MAR_ROOT)/rtl/mar_sched_first.sv \
                        $(MAR_ROOT)/rtl/mar_sched_order.sv \
                        $(MAR_ROOT)/rtl/mar_sched_decide.sv \
                        $(MAR_ROOT)/rtl/mar_sched_budget.sv \

@@ -32,12 +32,12 @@ bmc_edf: abc bmc3
 cover: smtbmc yices
 
 [script]
-induct: read_slang -U SYNTHESIS mar_pkg.sv mar_ram_1r1w.sv mar_sched_queue.sv mar_sched_release.sv mar_sched_order.sv mar_sched_decide.sv mar_sched_budget.sv mar_sched.sv mar_sched_formal.sv --top mar_sched_formal
-prove: read_slang -U SYNTHESIS mar_pkg.sv mar_ram_1r1w.sv mar_sched_queue.sv mar_sched_release.sv mar_sched_order.sv mar_sched_decide.sv mar_sched_budget.sv mar_sched.sv mar_sched_formal.sv --top mar_sched_formal
-bmc_fp: read_slang -U SYNTHESIS -D PROOF_DISC=0 mar_pkg.sv mar_ram_1r1w.sv mar_sched_queue.sv mar_sched_release.sv mar_sched_order.sv mar_sched_decide.sv mar_sched_budget.sv mar_sched.sv mar_sched_formal.sv --top mar_sched_formal
-bmc_rm: read_slang -U SYNTHESIS -D PROOF_DISC=1 mar_pkg.sv mar_ram_1r1w.sv mar_sched_queue.sv mar_sched_release.sv mar_sched_order.sv mar_sched_decide.sv mar_sched_budget.sv mar_sched.sv mar_sched_formal.sv --top mar_sched_formal
-bmc_edf: read_slang -U SYNTHESIS -D PROOF_DISC=2 mar_pkg.sv mar_ram_1r1w.sv mar_sched_queue.sv mar_sched_release.sv mar_sched_order.sv mar_sched_decide.sv mar_sched_budget.sv mar_sched.sv mar_sched_formal.sv --top mar_sched_formal
-cover: read_slang -U SYNTHESIS -D PROOF_DISC=0 -D PROOF_COVER mar_pkg.sv mar_ram_1r1w.sv mar_sched_queue.sv mar_sched_release.sv mar_sched_order.sv mar_sched_decide.sv mar_sched_budget.sv mar_sched.sv mar_sched_formal.sv --top mar_sched_formal
+induct: read_slang -U SYNTHESIS mar_pkg.sv mar_ram_1r1w.sv mar_sched_queue.sv mar_sched_release.sv mar_sched_first.sv mar_sched_order.sv mar_sched_decide.sv mar_sched_budget.sv mar_sched.sv mar_sched_formal.sv --top mar_sched_formal
+prove: read_slang -U SYNTHESIS mar_pkg.sv mar_ram_1r1w.sv mar_sched_queue.sv mar_sched_release.sv mar_sched_first.sv mar_sched_order.sv mar_sched_decide.sv mar_sched_budget.sv mar_sched.sv mar_sched_formal.sv --top mar_sched_formal
+bmc_fp: read_slang -U SYNTHESIS -D PROOF_DISC=0 mar_pkg.sv mar_ram_1r1w.sv mar_sched_queue.sv mar_sched_release.sv mar_sched_first.sv mar_sched_order.sv mar_sched_decide.sv mar_sched_budget.sv mar_sched.sv mar_sched_formal.sv --top mar_sched_formal
+bmc_rm: read_slang -U SYNTHESIS -D PROOF_DISC=1 mar_pkg.sv mar_ram_1r1w.sv mar_sched_queue.sv mar_sched_release.sv mar_sched_first.sv mar_sched_order.sv mar_sched_decide.sv mar_sched_budget.sv mar_sched.sv mar_sched_formal.sv --top mar_sched_formal
+bmc_edf: read_slang -U SYNTHESIS -D PROOF_DISC=2 mar_pkg.sv mar_ram_1r1w.sv mar_sched_queue.sv mar_sched_release.sv mar_sched_first.sv mar_sched_order.sv mar_sched_decide.sv mar_sched_budget.sv mar_sched.sv mar_sched_formal.sv --top mar_sched_formal
+cover: read_slang -U SYNTHESIS -D PROOF_DISC=0 -D PROOF_COVER mar_pkg.sv mar_ram_1r1w.sv mar_sched_queue.sv mar_sched_release.sv mar_sched_first.sv mar_sched_order.sv mar_sched_decide.sv mar_sched_budget.sv mar_sched.sv mar_sched_formal.sv --top mar_sched_formal
 prep -top mar_sched_formal
 async2sync
 
@@ -46,6 +46,7 @@ mar_pkg.sv
 mar_ram_1r1w.sv
 mar_sched_queue.sv
 mar_sched_release.sv
+mar_sched_first.sv
 mar_sched_order.sv
 mar_sched_decide.sv
 mar_sched_budget.sv
