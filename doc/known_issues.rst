@@ -17,14 +17,14 @@ Failing tests
      - No preemption is resumed where the case expects one. Not diagnosed.
    * - ``preempt_release_k1024``, ``review_c1_int8_by_fp8_and_half``, ``review_e7_standby_slverr``
      - A preempting first tile starts 730 to 2,401 cycles after the running tile's end against 64 (1,853 in ``preempt_release_k1024``, 730 and 2,401 in ``review_c1_int8_by_fp8_and_half``, 1,779 in ``review_e7_standby_slverr``), although the release is covered by the lead time, so its standby loads were not in place at the tile end. Not diagnosed.
-   * - ``review_c6_two_preemptors``, ``review_e9_abort_standby``, ``review_e15_standby_dispatched``
-     - ``irq_err`` rises where the case expects no error (cycles 8,139, 40,426 and 5,013). Not diagnosed. On the one-instance sequencer the cause was a periodic job dispatched after its deadline.
+   * - ``review_c6_two_preemptors``, ``review_e15_standby_dispatched``
+     - ``irq_err`` rises at cycles 8,139 and 5,013 from ERR_STATUS[1]. The deadline of a one-tile job passed while the job was finishing after its tile start, and the scheduler counted the finish as running. The deadline check now ends at the job's stop (``test-sched``, deadline while finishing), and the cases have not been run again on this RTL. The jobs are late because of the sequencer pool, which is not diagnosed: in ``review_c6_two_preemptors`` context 2 is dispatched at cycle 3,161 with its first-tile operands in place by 3,347 and starts no tile until it is preempted at 5,145, and in ``review_e15_standby_dispatched`` the first-tile loads of context 5 get no read burst until the running job's B strip (1,024 one-beat reads) has been read.
+   * - ``review_e9_abort_standby``
+     - ``irq_err`` rises at cycle 40,426 from ERR_STATUS[1], because context 5 starts its first tile after its deadline. The engine is wrong by the standby rules of the specification: its first-tile loads get no read burst until the running job's B strip (1,024 one-beat reads at 400 cycles latency) has been read, and its strips are then read twice. The cause lies in the sequencer pool and is not diagnosed further.
    * - ``fmt_switch_ctx``
      - The gaps between the last k-step of one GEMM and the first of the next GEMM of another context are 201 to 678 cycles against 64. Not diagnosed.
-   * - ``rand_113``
-     - A random seed of the CI list. The decision at cycle 14,747 names context 31 while the discipline model finds only context 22 ready. The seed passes with the scheduler of this release and one sequencer instance, so the fault lies in how the pool and the scheduler meet. Not diagnosed.
-   * - ``rand_101``, ``rand_115``, ``rand_105``, ``rand_22``, ``rand_106``, ``rand_25``, ``rand_29``, ``rand_109``, ``rand_114``, ``rand_110``, ``rand_33``
-     - Random seeds outside the CI list, run with ``make regress`` on the RTL before this release's scheduler and sequencer changes and not run again. The first record of a job queued behind a job that missed its deadline carries DEADLINE_MISS while the rest of that job does not (101, 115). A dispatched GEMM that started no tile is replaced by a context with an equal key (109, 114). The running GEMM starts a tile after a decision for a context with a strictly lower key (105, 22). A decision names a worse context one cycle before the best one, next to a record of the better context (106, 25, 29). A decision names no context while one is ready (110, 33).
+   * - ``rand_25``
+     - A random seed outside the CI list, under earliest deadline first. A job queued behind another one whose first descriptor became pending a period or more after its release time keeps that release in the scheduler, which restarts a chain only for a job rung into an idle context, while the specification restarts it at the time the job became pending. Periodic context 4 is then keyed earlier than the discipline model keys it, and is dispatched at cycle 25,475 ahead of context 18, which the model finds better. Restarting such a job needs the time its first descriptor became pending, which ``mar_cmd`` does not keep.
    * - ``test-seq-dual`` (check "stop late after the last tile start")
      - ``stop_valid`` of the pool rises two cycles after the start pulse of the front job's last tile, and the test allows one. The plan hands over in the cycle the last tile starts. The start bound is not affected by these cycles, and the run prints XFAIL while no other check fails.
 

@@ -739,6 +739,10 @@ On main's RTL of this release 46 seeds were run (1 to 20 and 100 to 125), at thr
 * ``rand_106``: after a BUDGET_ABORT of a periodic context nothing runs for 430 cycles, and the next decision names a context with a higher PRIORITY value while the periodic context's released job is ready.
 * ``rand_110``: a decision names no context while a context whose DMA_ERROR record has just been issued has a GEMM of its next job pending.
 
+These seeds, ``rand_22``, ``rand_25``, ``rand_29``, ``rand_33`` and the CI seed ``rand_113`` were run again on the RTL with the sequencer pool, before the scheduler changes that followed.
+With the discipline model corrected for a GEMM retired in its own dispatch (an overrun or a failed load, whose record is issued before its context's next dispatch) and for a preemptor that runs only local descriptors and is never dispatched, ``rand_22``, ``rand_29``, ``rand_33``, ``rand_105``, ``rand_106``, ``rand_109``, ``rand_110``, ``rand_113`` and ``rand_114`` pass.
+``rand_101``, ``rand_115`` and ``rand_25`` failed. After the scheduler changes that followed, ``rand_101`` and ``rand_115`` pass with the rest of these seeds, and ``rand_25`` fails as listed in the known issues.
+
 Seven further seeds (``rand_7``, ``rand_8``, ``rand_9``, ``rand_108``, ``rand_111``, ``rand_116`` and ``rand_118``) failed only the decision bound in that run, from the testbench fault that is now corrected (a decision before BREADY was taken), and their traces give at most 3 cycles from each doorbell to its decision.
 They were not run again with the corrected testbench.
 The run reached 624 GEMMs (379 of them quarter shape, because a GEMM that does not fit its window or the seed's length after 60 draws is replaced by a small quarter-shape INT8 GEMM), 63 with K chunks, 619 dispatches, 1,092 tiles, 54 preempting first tiles and 48 resumptions, 41 SW_ABORT, 24 BUDGET_ABORT, 15 DMA_ERROR, 15 DECODE_ERROR and 37 SKIPPED records, 13 records with DEADLINE_MISS, 52 Q-channel denials and 5 accepts besides the one at the end of every seed, and 2 resets in traffic.
