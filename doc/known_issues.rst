@@ -18,7 +18,7 @@ Failing tests
    * - ``preempt_release_k1024``, ``review_c1_int8_by_fp8_and_half``, ``review_e7_standby_slverr``
      - A preempting first tile starts 730 to 2,401 cycles after the running tile's end against 64 (1,853 in ``preempt_release_k1024``, 730 and 2,401 in ``review_c1_int8_by_fp8_and_half``, 1,779 in ``review_e7_standby_slverr``), although the release is covered by the lead time, so its standby loads were not in place at the tile end. Not diagnosed.
    * - ``review_c6_two_preemptors``, ``review_e15_standby_dispatched``
-     - ``irq_err`` rises at cycles 8,139 and 5,013 from ERR_STATUS[1]. The deadline of a one-tile job passed while the job was finishing after its tile start, and the scheduler counted the finish as running. The deadline check now ends at the job's stop (``test-sched``, deadline while finishing), and the cases have not been run again on this RTL. The jobs are late because of the sequencer pool, which is not diagnosed: in ``review_c6_two_preemptors`` context 2 is dispatched at cycle 3,161 with its first-tile operands in place by 3,347 and starts no tile until it is preempted at 5,145, and in ``review_e15_standby_dispatched`` the first-tile loads of context 5 get no read burst until the running job's B strip (1,024 one-beat reads) has been read.
+     - Records of the periodic jobs carry DEADLINE_MISS where the cases expect none (context 2 descriptor 0, and context 5 descriptors 0 and 1), because the jobs start late in the sequencer pool, which is not diagnosed. In ``review_c6_two_preemptors`` context 2 is dispatched at cycle 3,161 with its first-tile operands in place by 3,347, starts no tile until it is preempted at 5,145, and starts its only tile at 7,749 against a deadline at 8,133. In ``review_e15_standby_dispatched`` the first-tile loads of context 5 get no read burst until the running job's B strip (1,024 one-beat reads) has been read. ``irq_err`` no longer rises, because these deadlines pass while the one-tile jobs finish after their tile start, and the deadline check of ERR_STATUS[1] ends at the job's stop.
    * - ``review_e9_abort_standby``
      - ``irq_err`` rises at cycle 40,426 from ERR_STATUS[1], because context 5 starts its first tile after its deadline. The engine is wrong by the standby rules of the specification: its first-tile loads get no read burst until the running job's B strip (1,024 one-beat reads at 400 cycles latency) has been read, and its strips are then read twice. The cause lies in the sequencer pool and is not diagnosed further.
    * - ``fmt_switch_ctx``
