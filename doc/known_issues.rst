@@ -20,7 +20,7 @@ Failing tests
    * - ``review_c6_two_preemptors``, ``review_e15_standby_dispatched``
      - Records of the periodic jobs carry DEADLINE_MISS where the cases expect none (context 2 descriptor 0, and context 5 descriptors 0 and 1), because the jobs start late in the sequencer pool, which is not diagnosed. In ``review_c6_two_preemptors`` context 2 is dispatched at cycle 3,161 with its first-tile operands in place by 3,347, starts no tile until it is preempted at 5,145, and starts its only tile at 7,749 against a deadline at 8,133. In ``review_e15_standby_dispatched`` the first-tile loads of context 5 get no read burst until the running job's B strip (1,024 one-beat reads) has been read. ``irq_err`` no longer rises, because these deadlines pass while the one-tile jobs finish after their tile start, and the deadline check of ERR_STATUS[1] ends at the job's stop.
    * - ``review_e9_abort_standby``
-     - ``irq_err`` rises at cycle 40,426 from ERR_STATUS[1], because context 5 starts its first tile after its deadline. The engine is wrong by the standby rules of the specification: its first-tile loads get no read burst until the running job's B strip (1,024 one-beat reads at 400 cycles latency) has been read, and its strips are then read twice. The cause lies in the sequencer pool and is not diagnosed further.
+     - ``irq_err`` rises at cycle 69,560 from ERR_STATUS[1], because the third job of context 5 starts its first tile after its deadline. It is dispatched at cycle 35,878 and starts its tile at 69,557, while the first-tile B strip of context 11 (1,024 one-beat reads at 400 cycles latency) is read. The second job of context 5 is dispatched at 4,985 and aborted, and its SW_ABORT record waits until 35,873 for its loads. The engine is wrong by the standby rules of the specification, and the cause lies in the sequencer pool, which is not diagnosed further. On the RTL before the dispatch hold after a chain's END_OF_JOB, context 11 was dispatched in that window instead, and ``irq_err`` rose at 40,426.
    * - ``fmt_switch_ctx``
      - The gaps between the last k-step of one GEMM and the first of the next GEMM of another context are 201 to 678 cycles against 64. Not diagnosed.
    * - ``rand_25``
