@@ -25,6 +25,18 @@ Failing tests
      - The gaps between the last k-step of one GEMM and the first of the next GEMM of another context are 201 to 678 cycles against 64 in ``fmt_switch_ctx``. Each next context is dispatched only when the finishing GEMM issues its record, which the specification requires while the finishing context is the best ready one, and every context here is better than those after it. Its first tile then follows the dispatch by 160 to 246 cycles (198 in ``pool_next_job_uses_standby_strips``), because its standby strips are read again after the dispatch. The 64-cycle gap of ``fmt_switch_ctx`` cannot be met under the decision rule of the specification.
    * - ``rand_101``, ``rand_115``, ``rand_105``, ``rand_22``, ``rand_106``, ``rand_25``, ``rand_29``, ``rand_109``, ``rand_114``, ``rand_110``, ``rand_33``
      - Random seeds outside the CI list, run with ``make regress`` on the RTL before this release's scheduler and sequencer changes and not run again. The first record of a job queued behind a job that missed its deadline carries DEADLINE_MISS while the rest of that job does not (101, 115). A dispatched GEMM that started no tile is replaced by a context with an equal key (109, 114). The running GEMM starts a tile after a decision for a context with a strictly lower key (105, 22). A decision names a worse context one cycle before the best one, next to a record of the better context (106, 25, 29). A decision names no context while one is ready (110, 33).
+   * - ``pool_s1_standby_kept``, ``pool_third_preempts_second``
+     - No preemption is resumed where the case expects one. Not diagnosed.
+   * - ``preempt_release_k1024``, ``review_c1_int8_by_fp8_and_half``, ``review_e7_standby_slverr``
+     - A preempting first tile starts 730 to 2,401 cycles after the running tile's end against 64 (1,853 in ``preempt_release_k1024``, 730 and 2,401 in ``review_c1_int8_by_fp8_and_half``, 1,779 in ``review_e7_standby_slverr``), although the release is covered by the lead time, so its standby loads were not in place at the tile end. Not diagnosed.
+   * - ``review_c6_two_preemptors``, ``review_e15_standby_dispatched``
+     - Records of the periodic jobs carry DEADLINE_MISS where the cases expect none (context 2 descriptor 0, and context 5 descriptors 0 and 1), because the jobs start late in the sequencer pool, which is not diagnosed. In ``review_c6_two_preemptors`` context 2 is dispatched at cycle 3,161 with its first-tile operands in place by 3,347, starts no tile until it is preempted at 5,145, and starts its only tile at 7,749 against a deadline at 8,133. In ``review_e15_standby_dispatched`` the first-tile loads of context 5 get no read burst until the running job's B strip (1,024 one-beat reads) has been read. ``irq_err`` no longer rises, because these deadlines pass while the one-tile jobs finish after their tile start, and the deadline check of ERR_STATUS[1] ends at the job's stop.
+   * - ``review_e9_abort_standby``
+     - ``irq_err`` rises at cycle 69,560 from ERR_STATUS[1], because the third job of context 5 starts its first tile after its deadline. It is dispatched at cycle 35,878 and starts its tile at 69,557, while the first-tile B strip of context 11 (1,024 one-beat reads at 400 cycles latency) is read. The second job of context 5 is dispatched at 4,985 and aborted, and its SW_ABORT record waits until 35,873 for its loads. The engine is wrong by the standby rules of the specification, and the cause lies in the sequencer pool, which is not diagnosed further. On the RTL before the dispatch hold after a chain's END_OF_JOB, context 11 was dispatched in that window instead, and ``irq_err`` rose at 40,426.
+   * - ``fmt_switch_ctx``
+     - The gaps between the last k-step of one GEMM and the first of the next GEMM of another context are 201 to 678 cycles against 64. Not diagnosed.
+   * - ``rand_25``
+     - A random seed outside the CI list, under earliest deadline first. A job queued behind another one whose first descriptor became pending a period or more after its release time keeps that release in the scheduler, which restarts a chain only for a job rung into an idle context, while the specification restarts it at the time the job became pending. Periodic context 4 is then keyed earlier than the discipline model keys it, and is dispatched at cycle 25,475 ahead of context 18, which the model finds better. Restarting such a job needs the time its first descriptor became pending, which ``mar_cmd`` does not keep.
    * - ``test-seq-dual`` (check "stop late after the last tile start")
      - ``stop_valid`` of the pool rises two cycles after the start pulse of the front job's last tile, and the test allows one. The plan hands over in the cycle the last tile starts. The start bound is not affected by these cycles, and the run prints XFAIL while no other check fails.
 

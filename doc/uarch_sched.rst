@@ -5,7 +5,7 @@ Scheduler microarchitecture
 The fixed-priority and rate-monotonic orders are kept in sorted shift arrays, and under EDF every context's deadline is registered in the first stage and compared with every other in the second.
 The unit also owns the time base, the held absolute deadlines, the release chains of periodic contexts, the dispatch handshake to ``mar_cmd``, the preemption request to ``mar_seq``, the standby choice and the budget counter.
 
-The unit is split into five modules.
+The unit is split into five modules and a shared find-first.
 
 .. list-table::
    :header-rows: 1
@@ -22,6 +22,8 @@ The unit is split into five modules.
      - The two decision stages.
    * - ``mar_sched_budget``
      - Budget counter, budget RAM and the error pulses.
+   * - ``mar_sched_first``
+     - Tree of pairs that picks the lowest hit entry, with the entry type as a parameter. It serves the two array find-firsts of the first decision stage and the slot 0 search of the maintenance (see `Maintenance`_).
 
 ``mar_sched_queue`` is the sorted shift array with one comparator per entry described in "A Configurable Hardware Scheduler (CHS) for Real-Time Systems", section "CHS Architecture (2)".
 
@@ -186,6 +188,8 @@ The EDF key is the start plus DEADLINE.
 The held deadline, which drives ``deadline_passed`` and ``deadline_err``, takes the same start, but only once the record of the previous job's END_OF_JOB descriptor has been seen, which can follow many cycles later.
 Until then the previous job's held deadline stays in force.
 ``deadline_passed[c]`` is set while context c has a job open and its held deadline is before the time base, three cycles after the arrival at the earliest.
+The held deadline of the next job reaches ``passed_q`` three cycles after the registered record of the previous END_OF_JOB, but ``mar_cmd`` can grant the next record of the context in the cycle after that record's response, and reads ``deadline_passed`` one cycle later.
+For those three cycles ``deadline_passed[c]`` is therefore taken from the registered EDF key of the head job, which is the next job's deadline already, compared with the time base, so the first record of the next job carries DEADLINE_MISS by its own deadline.
 
 Release chains
 --------------
@@ -264,6 +268,7 @@ In this release ``mar_seq_dual`` holds one sequencer instance, so ``job_stop`` a
 ``dispatch_valid`` is raised with the last decided context when CTRL.ENABLE is set, ``dispatch_hold`` is low, the registered ``seq_free`` is high, no context runs, no decision is in flight, and the decided context is still ready, is not draining and has ``ctx_head_ready``.
 It is held with a stable ``dispatch_ctx`` until ``dispatch_ready``.
 No dispatch is made in a cycle in which a context has just stopped running, because the decision in hand was taken without that context.
+Nor is one made in the three cycles after a chain's END_OF_JOB issue, because the chain is out of the ready set in that window even when its next job is already released (see `Release chains`_), so a decision of the window may name a worse context. The decision that follows its return is in flight at the end of the window and holds the dispatch further.
 Its context usually still has a descriptor pending, so it is ready again, and the decision that follows from the change of the ready set includes it.
 The done of a draining context does not change the ready set, so the decision in hand stays valid across it.
 
@@ -341,7 +346,8 @@ The count is saved per context in a 1R1W RAM when the charge ends and read at th
 It restarts at zero for a new job, that is when the context's next job arrives, also when the arrival falls in the cycle of the dispatch or of the start.
 A job stays new until its first tile starts, because a dispatch can end without a tile (a preemption, an abort or a failed load before the first tile), and the RAM word of its context then still holds an earlier job's count.
 ``overrun_err`` pulses once when the count passes a nonzero BUDGET, also when a resumed job starts exactly at BUDGET.
-``deadline_err`` pulses once per charge when the charged job's held deadline has passed, from its first tile start.
+``deadline_err`` pulses once per charge when the charged job's held deadline has passed while the job still runs, from its first tile start until the registered ``job_stop``.
+A job that has stopped and only finishes its last tiles and stores is still charged, but its deadline passing raises no error, because it no longer runs. Its record carries DEADLINE_MISS.
 
 An assertion checks that every first tile start follows a dispatch.
 With one sequencer instance, ``mar_top`` reports the first tile that starts after a dispatch, which belongs to the dispatched job.
@@ -451,6 +457,8 @@ Verification
      - ``test-sched``
    * - A preempted context still draining when its preemptor ends its only job, with a worse context ready: the worse one is not dispatched, the drained one is dispatched within 4 cycles of its done, and it is not named as the standby while the preemptor runs
      - ``test-sched`` (directed, fails when a draining context is left out of the ready set)
+   * - A draining chain whose next job is pending and already released, with a worse context ready, is dispatched next when its done and END_OF_JOB issue come, and the worse one is not dispatched in the three cycles the chain is out of the ready set
+     - ``test-sched`` (directed, fails when the dispatch is not held)
    * - Under EDF, a chain whose END_OF_JOB has issued is keyed by its next release and does not preempt a job whose deadline lies between its old and new deadlines, while ``deadline_passed`` of the old job holds until its record
      - ``test-sched``
    * - ``standby_valid``, ``standby_ctx`` and ``standby_preempt`` equal a reference built from the decisions and a model of the release queue
@@ -469,6 +477,10 @@ Verification
      - ``test-sched`` (directed, and every overrun of the random traffic against a model of the charge)
    * - A job stopped by a preemption before its first tile, with an earlier job's count of 40 in its RAM word, passes a BUDGET of 10 about 10 cycles after its first tile starts at the next dispatch
      - ``test-sched`` (directed, fails when the job is taken as started at its first dispatch)
+   * - In the cycles after the last record of a job, ``deadline_passed`` gives the deadline of the next job, met and passed
+     - ``test-sched`` (directed, fails when the held deadline of the ended job is kept until ``passed_q`` moves)
+   * - A running job that passes its deadline pulses ``deadline_err`` once, and a stopped job whose deadline passes while it finishes pulses nothing
+     - ``test-sched`` (directed, fails when the check lasts for the whole charge)
    * - Random traffic in which a job's first tile starts 0 to 8 cycles after its dispatch, and for a quarter of the jobs 9 to 40 cycles after it, and a preemption stops some jobs before their first tile
      - ``test-sched`` (at least 20 such stops per run)
    * - A dispatch names the best ready context of two cycles before

@@ -206,7 +206,7 @@ Checks
      - Tiles are counted per descriptor from ``tile_start`` after its dispatch. A descriptor never starts more tiles than it has (output tiles times K chunks), and one that completes with OK has started every tile once, across its resumptions.
    * - Preemption
      - discipline model
-     - A dispatch while the running GEMM has tiles left suspends it. The new context's key must be strictly lower, and the suspended descriptor must be dispatched again before its record. Once a decision names a strictly more urgent context, the running GEMM starts no tile more than 2 cycles later. The preempting first tile starts within 64 cycles of the latest of the running tile's end, the decision, the last read beat of its descriptor and first-tile operands, and the acknowledge of its quadrants, and within 64 cycles of the tile end alone for a ``standby`` context.
+     - A dispatch while the running GEMM has tiles left suspends it, unless the GEMM's record is issued before its context is dispatched again, as after an overrun or a failed load. The key of the context that stopped it must be strictly lower, and the suspended descriptor must be dispatched again before its record. That context is the last one decided with a strictly lower key while the GEMM ran, which may have run only local descriptors, or else the context dispatched. Once a decision names a strictly more urgent context, the running GEMM starts no tile more than 2 cycles later. The preempting first tile starts within 64 cycles of the latest of the running tile's end, the decision, the last read beat of its descriptor and first-tile operands, and the acknowledge of its quadrants, and within 64 cycles of the tile end alone for a ``standby`` context.
    * - Start of the next job
      - testbench (``run_cases.py``), every case
      - Each first tile of a job that follows another job's tile is checked. Tiles belong to the last job dispatched before the cycle of their ``tile_start``, and the descriptor is the context's first GEMM whose record has not been issued at that first tile and that has tiles left. When the previous tile was of another context, the first tile starts within 64 cycles of the latest of the running tile's end, the first of the unbroken run of decisions naming the context before its dispatch, the last read beat of its descriptor slot and first-tile operands (all operand lines for a resumed job), and the acknowledge of its quadrants. For a ``standby`` context whose decision came before the running tile ended, it starts within 64 cycles of the tile end and decision alone. Within one context the next GEMM's loads follow the previous GEMM's store responses, so its first tile is held to 64 cycles from the last of its own conditions only, and the figure from the tile end is reported.
@@ -750,6 +750,10 @@ On main's RTL of this release 46 seeds were run (1 to 20 and 100 to 125), at thr
 * ``rand_105``: a GEMM that was dispatched but had started no tile starts one after a decision for a context with a strictly earlier deadline.
 * ``rand_106``: after a BUDGET_ABORT of a periodic context nothing runs for 430 cycles, and the next decision names a context with a higher PRIORITY value while the periodic context's released job is ready.
 * ``rand_110``: a decision names no context while a context whose DMA_ERROR record has just been issued has a GEMM of its next job pending.
+
+These seeds, ``rand_22``, ``rand_25``, ``rand_29``, ``rand_33`` and the CI seed ``rand_113`` were run again on the RTL with the sequencer pool, before the scheduler changes that followed.
+With the discipline model corrected for a GEMM retired in its own dispatch (an overrun or a failed load, whose record is issued before its context's next dispatch) and for a preemptor that runs only local descriptors and is never dispatched, ``rand_22``, ``rand_29``, ``rand_33``, ``rand_105``, ``rand_106``, ``rand_109``, ``rand_110``, ``rand_113`` and ``rand_114`` pass.
+``rand_101``, ``rand_115`` and ``rand_25`` failed. After the scheduler changes that followed, ``rand_101`` and ``rand_115`` pass with the rest of these seeds, and ``rand_25`` fails as listed in the known issues.
 
 Seven further seeds (``rand_7``, ``rand_8``, ``rand_9``, ``rand_108``, ``rand_111``, ``rand_116`` and ``rand_118``) failed only the decision bound in that run, from the testbench fault that is now corrected (a decision before BREADY was taken), and their traces give at most 3 cycles from each doorbell to its decision.
 They were not run again with the corrected testbench.

@@ -75,6 +75,7 @@ module mar_sched
 
   localparam int unsigned TimeW = CFG.TIME_W;
   localparam int unsigned Slots = 3;
+  localparam int unsigned ChainGap = 3;
 
   typedef logic [TimeW-1:0] time_t;
   typedef logic [CTX_ID_W-1:0] ctx_id_t;
@@ -329,7 +330,28 @@ module mar_sched
     end
   end
 
-  assign deadline_passed = passed_q;
+  // The held deadline of the next job takes three cycles to reach passed_q after the last
+  // record of the job before it, and the next record of the context can read it in the first.
+  // Meanwhile the output follows the next job's key, which is its deadline already.
+  time_t              head_key      [NumCtx];
+  logic  [NumCtx-1:0] next_passed_q;
+  logic  [NumCtx-1:0] handover_q    [     2];
+  logic  [NumCtx-1:0] handover;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_passed_q <= '0;
+      handover_q[0] <= '0;
+      handover_q[1] <= '0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) next_passed_q[c] <= time_before(head_key[c], time_q);
+      handover_q[0] <= job_end;
+      handover_q[1] <= handover_q[0];
+    end
+  end
+
+  assign handover = job_end | handover_q[0] | handover_q[1];
+  assign deadline_passed = (handover & next_passed_q & pending_q) | (~handover & passed_q);
 
   // sorted arrays of the static disciplines
   logic                     static_busy;
@@ -458,6 +480,7 @@ module mar_sched
       .rel_time       (rel_time),
       .key_on_rel     (key_on_rel),
       .dline          (dline),
+      .head_key       (head_key),
       .run_prio_q     (run_prio_q),
       .run_period_q   (run_period_q),
       .run_abs_q      (run_abs_q),
@@ -501,9 +524,19 @@ module mar_sched
   // often still the best ready one, so no dispatch is made until its new decision is out.
   assign freed = |(running_prev_q & ~running_q);
 
+  // A chain leaves the ready set for three cycles from the issue of its END_OF_JOB, also when its
+  // next job is already released, and a decision of that window may name a worse context. No
+  // dispatch is made in the window, and the decision that sees the chain again holds the next.
+  logic [ChainGap-1:0] chain_issue_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chain_issue_q <= '0;
+    else chain_issue_q <= {chain_issue_q[ChainGap-2:0], |(ctx_issue_eoj & chained)};
+  end
+
   assign dispatch_go = !dispatch_valid && !running_any && !freed && engine_on && !hold
       && seq_free_q && decided_valid_q && !fire_q && !owed_q && ready_q[decided_ctx_q]
-      && !drain_q[decided_ctx_q] && head_ready[decided_ctx_q];
+      && !drain_q[decided_ctx_q] && head_ready[decided_ctx_q] && chain_issue_q == '0;
 
   // The request is raised with the decision that finds a better context and is held until the
   // job ends, because mar_seq flushes the feed on its first cycle.
@@ -561,6 +594,7 @@ module mar_sched
       .start_ctx     (start_seen_ctx),
       .done_valid    (seq_done),
       .done_ctx      (seq_done_ctx),
+      .stop_valid    (job_done),
       .arrive        (arrive),
       .passed_q      (passed_q),
       .overrun_err   (overrun_err),

@@ -1144,6 +1144,93 @@ module tb_mar_sched;
     repeat (20) step();
   endtask
 
+  // A running job that passes its deadline raises deadline_err once. A job that has stopped
+  // and only finishes its last tiles and stores no longer runs, so its deadline passing raises
+  // nothing, although the job is still charged.
+  task automatic deadline_drain();
+    int pulses;
+    sched_discipline = DISC_FP;
+    ctx_cfg[13].deadline = 32'd60;
+    ctx_cfg[14].deadline = 32'd60;
+    repeat (20) step();
+    start_manual = 1'b1;
+
+    start_job(13);
+    start_manual_valid = 1'b1;
+    start_manual_ctx   = ctx_id_t'(13);
+    step();
+    pulses = 0;
+    for (int n = 0; n < 80; n++) begin
+      if (deadline_err) pulses++;
+      step();
+    end
+    if (!deadline_passed[13]) fail("deadline: the running job did not pass its deadline");
+    if (pulses != 1) fail($sformatf("deadline: running job past its deadline, %0d pulses", pulses));
+    end_job();
+    ctx_pending[13] = 1'b0;
+    repeat (4) step();
+
+    start_job(14);
+    start_manual_valid = 1'b1;
+    start_manual_ctx   = ctx_id_t'(14);
+    step();
+    job_stop = 1'b1;
+    step();
+    pulses = 0;
+    for (int n = 0; n < 80; n++) begin
+      if (deadline_err) pulses++;
+      step();
+    end
+    if (!deadline_passed[14]) fail("deadline: the stopped job did not pass its deadline");
+    if (pulses != 0) fail($sformatf("deadline: stopped job past its deadline, %0d pulses", pulses));
+    job_done_valid = 1'b1;
+    job_done_ctx   = ctx_id_t'(14);
+    step();
+    quiesce();
+    start_manual = 1'b0;
+    ctx_cfg[13].deadline = 32'd1000;
+    ctx_cfg[14].deadline = 32'd1000;
+    repeat (20) step();
+  endtask
+
+  // The next record of a context can read deadline_passed in the cycle after the scheduler
+  // registers the last record of the previous job, and then sees the next job's deadline, met
+  // in the first run and passed in the second.
+  task automatic deadline_handover();
+    sched_discipline = DISC_FP;
+    ctx_cfg[9].deadline = 32'd30;
+    repeat (20) step();
+    ctx_pending[9] = 1'b1;
+    repeat (60) step();
+    for (int late = 0; late < 2; late++) begin
+      ctx_issue_eoj[9] = 1'b1;
+      repeat (late != 0 ? 60 : 5) step();
+      if (!deadline_passed[9]) fail("handover: the held deadline ended before its record");
+      retire_valid = 1'b1;
+      retire_ctx = ctx_id_t'(9);
+      retire_end_of_job = 1'b1;
+      step();
+      for (int n = 0; n < 10; n++) begin
+        if (deadline_passed[9] != (late != 0))
+          fail($sformatf(
+               "handover: deadline_passed %0b %0d cycles after the record, next job %s",
+               deadline_passed[9],
+               n + 1,
+               late != 0 ? "late" : "in time"
+               ));
+        step();
+      end
+    end
+    ctx_pending[9] = 1'b0;
+    repeat (4) step();
+    retire_valid = 1'b1;
+    retire_ctx = ctx_id_t'(9);
+    retire_end_of_job = 1'b1;
+    step();
+    ctx_cfg[9].deadline = 32'd1000;
+    repeat (20) step();
+  endtask
+
   // dispatch one context and keep the sequencer busy with it
   task automatic start_job(int c);
     engine_enable = 1'b1;
@@ -1416,6 +1503,59 @@ module tb_mar_sched;
     ctx_head_ready   = '1;
     ctx_cfg[18].prio = 8'd5;
     ctx_cfg[19].prio = 8'd5;
+    repeat (20) step();
+  endtask
+
+  // A chain whose job finishes while its next job is pending and already released stays the best
+  // ready context. The END_OF_JOB issue takes it out of the ready set for a few cycles, and no
+  // worse context is dispatched in that window.
+  task automatic chain_issue_gap();
+    mar_ctx_cfg_t saved[2];
+    int waited;
+    saved[0] = ctx_cfg[20];
+    saved[1] = ctx_cfg[21];
+    sched_discipline = DISC_FP;
+    ctx_cfg[20].periodic = 1'b1;
+    ctx_cfg[20].prio = 8'd1;
+    ctx_cfg[20].period = 32'd10;
+    ctx_cfg[21].periodic = 1'b0;
+    ctx_cfg[21].prio = 8'd5;
+    repeat (20) step();
+    start_job(20);
+    ctx_pending[21] = 1'b1;
+    repeat (4) step();
+
+    job_stop = 1'b1;
+    ctx_head_ready[20] = 1'b0;
+    step();
+    seq_free = 1'b1;
+    for (int n = 0; n < 30; n++) begin
+      if (dispatch_valid)
+        fail($sformatf("chain gap: ctx %0d dispatched during the drain", dispatch_ctx));
+      step();
+    end
+
+    job_done_valid = 1'b1;
+    job_done_ctx = ctx_id_t'(20);
+    ctx_issue_eoj[20] = 1'b1;
+    ctx_head_ready[20] = 1'b1;
+    waited = 0;
+    while (!dispatch_valid && waited < 12) begin
+      step();
+      waited++;
+    end
+    if (!dispatch_valid || dispatch_ctx != ctx_id_t'(20))
+      fail($sformatf(
+           "chain gap: ctx %0d dispatched %0d cycles after the END_OF_JOB issue of ctx 20",
+           dispatch_ctx,
+           waited
+           ));
+    step();
+    seq_free = 1'b0;
+    repeat (4) step();
+    quiesce();
+    ctx_cfg[20] = saved[0];
+    ctx_cfg[21] = saved[1];
     repeat (20) step();
   endtask
 
@@ -1734,6 +1874,8 @@ module tb_mar_sched;
     $display("cycle %0d: budget from the first tile", cycle);
     budget_start();
     budget_unstarted();
+    deadline_drain();
+    deadline_handover();
     $display("cycle %0d: preemption", cycle);
     preempt_fixed();
     preempt_edf_wrap();
@@ -1741,6 +1883,7 @@ module tb_mar_sched;
     preempt_at_end();
     drain_overlap();
     finish_wait();
+    chain_issue_gap();
     edf_next_key();
     $display("cycle %0d: standby", cycle);
     standby_order();
