@@ -145,6 +145,8 @@ module tb_mar_seq_dual
     int sb_strips;
     int sb_vectors;
     int after_drop;
+    // a dropped standby may still present the load it held at the drop
+    bit cmd_owed;
     longint last_load_done;
     int tiles_run;
     int starts_run;
@@ -596,17 +598,26 @@ module tb_mar_seq_dual
                      r.job.name, r.id, r.inst);
   endfunction
 
-  // the oldest run that has no instance yet; a dropped standby only just after its drop
+  // The oldest run that has no instance yet. A dropped standby matches just after its drop, and
+  // later only while it may still present the load it held when it was dropped, because the pool
+  // grants that load only when no dispatched job has a command waiting.
   function automatic run_c find_unbound(int ctx);
     foreach (runs_live[i]) begin
       run_c c = runs_live[i];
       if (c.inst >= 0 || c.done) continue;
       if (ctx >= 0 && c.job.ctx != ctx) continue;
       if (ctx < 0 && c != front_run) continue;
-      if (c.dropped && cycle > c.drop_cycle + 2) continue;
+      if (c.dropped && cycle > c.drop_cycle + 2 && !c.cmd_owed) continue;
       return c;
     end
     return null;
+  endfunction
+
+  // a new run of a context shows that no dropped standby of the context still holds a load
+  function automatic void settle_dropped(int ctx);
+    foreach (runs_live[i]) begin
+      if (runs_live[i].job.ctx == ctx && runs_live[i].dropped) runs_live[i].cmd_owed = 1'b0;
+    end
   endfunction
 
   // the run behind a command of an instance: the run bound to it, or a new run of the context
@@ -649,7 +660,7 @@ module tb_mar_seq_dual
     foreach (runs_live[i]) begin
       run_c r = runs_live[i];
       if (r.done && cycle > r.done_cycle + 2) continue;
-      if (r.dropped && r.outstanding == 0 && cycle > r.drop_cycle + 2 &&
+      if (r.dropped && r.outstanding == 0 && !r.cmd_owed && cycle > r.drop_cycle + 2 &&
           cycle > r.last_load_done + 2) begin
         continue;
       end
@@ -663,7 +674,11 @@ module tb_mar_seq_dual
       run_c r = runs_live[i];
       if (r.job.ctx != ctx) continue;
       if (r.dispatched && !r.done) return 1'b1;
-      if (r.standby && !r.dispatched && !(r.dropped && r.outstanding == 0)) return 1'b1;
+      // a dropped standby's instance goes idle a few cycles after its last load lands
+      if (r.standby && !r.dispatched && !(r.dropped && r.outstanding == 0 && !r.cmd_owed &&
+                                          cycle > r.last_load_done + 2)) begin
+        return 1'b1;
+      end
     end
     return 1'b0;
   endfunction
@@ -816,6 +831,7 @@ module tb_mar_seq_dual
     if (r.done) fail("command after done", run_text(r));
     if (r.dropped && cycle > r.drop_cycle + 1) begin
       r.after_drop++;
+      r.cmd_owed = 1'b0;
       if (r.after_drop > 1) fail("standby load after its drop", run_text(r));
     end
     if (r.err_cycle >= 0 && cycle > r.err_cycle + 1) r.cmds_after_err++;
@@ -840,7 +856,7 @@ module tb_mar_seq_dual
                                     c.urgent, c.op, want_urgent));
     end
 
-    if (r.standby && !r.dispatched && !r.dropped) check_standby_load(r, c);
+    if (r.standby && !r.dispatched) check_standby_load(r, c);
     // a resumed standby's passed-over tiles free their slots, so a later visit may load them again
     if (r.kept && r.dispatched && !r.first_tile_seen && c.op == DMA_LOAD && !r.job.gemm.resume.valid) begin
       foreach (r.sb_ext[i]) begin
@@ -1791,6 +1807,7 @@ module tb_mar_seq_dual
     if (sb_state == SB_HELD && sb_run != null) begin
       sb_run.dropped = 1'b1;
       sb_run.drop_cycle = cycle + 1;
+      sb_run.cmd_owed = 1'b1;
       standby_dropped++;
     end
     sb_state = SB_NONE;
@@ -2329,6 +2346,7 @@ module tb_mar_seq_dual
           end
         end
         if (quad_want != '0) fail("quadrants wanted while idle", "");
+        foreach (runs_live[i]) runs_live[i].cmd_owed = 1'b0;
       end
       if (front_run == null && !free && !job_valid && cycle > front_gone + 2 &&
           instances_busy() < SEQ_INSTS) begin
@@ -2354,6 +2372,7 @@ module tb_mar_seq_dual
             timed_cycle = cycle;
           end
         end else begin
+          settle_dropped(jb.ctx);
           r = new_run(jb);
         end
         note($sformatf("dispatch %s%s, resume %0d at %0d/%0d/%0d/%0d/%0d", run_text(r),
@@ -2383,6 +2402,7 @@ module tb_mar_seq_dual
         if (sb_state != SB_OFFER || jb == null || pre_job != jb.gemm) begin
           $fatal(1, "standby handshake without an offer");
         end
+        settle_dropped(jb.ctx);
         r = new_run(jb);
         r.standby = 1'b1;
         r.preempt = sb_preempt;
@@ -2447,7 +2467,7 @@ module tb_mar_seq_dual
       for (int i = runs_live.size() - 1; i >= 0; i--) begin
         r = runs_live[i];
         if ((r.done && cycle > r.done_cycle + 4) ||
-            (r.dropped && r.outstanding == 0 && cycle > r.drop_cycle + 600)) begin
+            (r.dropped && r.outstanding == 0 && !r.cmd_owed && cycle > r.drop_cycle + 600)) begin
           runs_live.delete(i);
         end
       end
