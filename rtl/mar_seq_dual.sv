@@ -199,12 +199,15 @@ module mar_seq_dual
     match     = held & seq_job_ready;
     any_match = |match;
     for (int i = 0; i < Insts; i++) begin
-      job_ctx_busy[i] = !seq_idle[i] && !match[i] && (seq_ctx[i] == job.ctx);
+      job_ctx_busy[i] = (!seq_idle[i] && !match[i] && (seq_ctx[i] == job.ctx))
+          || (seq_done_valid[i] && (seq_done[i].ctx == job.ctx))
+          || (owed_q[i] && !owed_pick[i] && (owed_done_q[i].ctx == job.ctx));
       pre_ctx_busy[i] = !seq_idle[i] && (seq_ctx[i] == pre_job.ctx);
     end
     // Within a context the next job waits until the previous one has its store responses,
     // and a standby of the context that does not match is dropped first, because both load
-    // into the same window.
+    // into the same window. It also waits until the cycle in which the previous done is sent,
+    // because abort_pend of the context is held until that done and would abort the new job.
     if (any_match) job_pick = match;
     else if (|job_ctx_busy) job_pick = '0;
     else job_pick = lowest(seq_idle);
