@@ -459,6 +459,7 @@ Tile channel
 * every tile handed to the feed has started.
 
 The last condition is needed because a flush drops every accepted tile that has not started, whichever instance sent it.
+A start pulse in the current cycle counts, so after the last tile ``front`` is low from the cycle after that tile's ``feed_start_valid``.
 Once ``front`` is low, a flush of the next job cannot drop one of this job's tiles.
 ``front`` falls at the latest in the cycle the job goes idle, and it stays low in idle and while a standby job is held.
 ``preempt_req`` is sampled only while ``front`` is high, and ``feed_flush_req`` is raised only then, so the pool can route the request to the front instance alone.
@@ -607,7 +608,7 @@ Each instance has one role at a time:
 
 The front job becomes finishing when its ``front`` falls, which is in the cycle its last tile starts, or once the flush of a preemption or abort is done.
 The wrapper then pulses ``stop_valid`` for one cycle, and the scheduler dispatches the next job while the previous one finishes.
-``front`` falls in the cycle after the last start is seen and ``stop_valid`` follows one cycle later, so the handover trails the last tile start by two cycles.
+``stop_valid`` is raised in the first cycle in which ``front`` is low, so the handover follows the last tile's start pulse by one cycle.
 
 Ports
 ~~~~~
@@ -625,7 +626,7 @@ Beyond the ports of one instance, the wrapper has these towards ``mar_sched``, `
      - No instance is front, none lost ``front`` in the previous cycle, and an instance is idle or holds a standby job. A job of another context than a held standby that would preempt still waits for an idle instance.
    * - ``stop_valid``
      - out
-     - One pulse in the cycle after the front instance's ``front`` falls.
+     - One pulse in the first cycle in which the front instance's ``front`` is low.
    * - ``idle``
      - out
      - Every instance is idle and no done is waiting to be sent, the done of an instance in its last cycle included.

@@ -269,7 +269,8 @@ module mar_seq_inflight
   end
 
   assign empty = (feed_count == '0) && (post_count == '0) && (track_count == '0);
-  assign all_started = (start_count == '0);
+  // a start in this cycle counts, so that front falls in the cycle after the last start pulse
+  assign all_started = (start_count == '0) || ((start_count == FeedCountW'(1)) && feed_start_valid);
   assign dropped = dropped_q;
   assign drop_point = drop_point_q;
 
