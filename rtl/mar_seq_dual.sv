@@ -376,8 +376,11 @@ module mar_seq_dual
     end
     // the flag of a waiting command stays as granted, although the standby can be dispatched
     dma_cmd.urgent = dma_lock_q ? dma_urgent_q : dma_urgent_bit;
-    seq_dma_ready  = dma_grant & {Insts{dma_cmd_ready}};
   end
+
+  // Kept out of the block above, because dma_cmd_ready depends on dma_cmd inside mar_dma, and
+  // a simulator that orders the block as a whole would see a combinational loop.
+  assign seq_dma_ready = dma_grant & {Insts{dma_cmd_ready}};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
