@@ -642,6 +642,9 @@ Beyond the ports of one instance, the wrapper has these towards ``mar_sched``, `
    * - ``standby_valid``, ``standby_ctx``, ``standby_preempt``
      - in
      - The scheduler's standby context, and whether it would preempt the running job.
+   * - ``ctx_enable``
+     - in
+     - ENABLE of every context, from the context registers.
 
 Channels
 ~~~~~~~~
@@ -679,7 +682,7 @@ It waits while another instance holds a job of the same context, a standby that 
 Such a standby is dropped at once.
 
 A standby job on ``pre_valid`` goes to the lowest idle instance that is not taking a job in the same cycle.
-The offer is taken and discarded when the scheduler names another standby context, when an instance already holds a job or standby of its context, when a job of its context is presented, or when its context is aborted in that cycle.
+The offer is taken and discarded when the scheduler names another standby context, when an instance already holds a job or standby of its context, when a job of its context is presented, when its context is aborted in that cycle, or when its context is disabled.
 ``mar_cmd`` offers the head of the standby context again once the standby moves, so a discarded offer is not lost.
 An offer whose context is still being dropped in another instance waits, as does every offer while a presented job waits for an instance.
 The instance records whether the standby would preempt the running job, from ``standby_preempt`` at the take, and follows ``standby_preempt`` while the scheduler names the context.
@@ -688,11 +691,13 @@ A held standby is dropped (``pre_drop``) when any of these holds:
 
 * the scheduler names a different standby context (``standby_valid`` high);
 * its context is aborted (``ctx_abort_valid``);
+* its context is disabled (``ctx_enable`` low);
 * a job of its context is presented and does not match;
 * a job of another context is presented, no instance is idle, and the standby would not preempt the running job.
 
 A standby that would preempt is never given up for a plain job, which waits for an idle instance instead.
 While ``standby_valid`` is low, which is the case between a stop and the next dispatch, the standby is kept.
+The scheduler names no standby while no job runs, so only ``ctx_enable`` drops the standby of a context that is disabled then, and the pool can go idle.
 
 Aborts and preemption
 ~~~~~~~~~~~~~~~~~~~~~

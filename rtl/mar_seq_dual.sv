@@ -41,6 +41,8 @@ module mar_seq_dual
     input logic                standby_valid,
     input logic [CTX_ID_W-1:0] standby_ctx,
     input logic                standby_preempt,
+    // ENABLE of every context, since a standby of a disabled context is dropped
+    input logic [  NumCtx-1:0] ctx_enable,
 
     // standby job, whose first tile is loaded ahead
     input  logic      pre_valid,
@@ -136,6 +138,7 @@ module mar_seq_dual
   inst_mask_t                      match;
   inst_mask_t                      job_ctx_busy;
   inst_mask_t                      pre_ctx_busy;
+  inst_mask_t                      ctx_off;
   inst_mask_t                      job_pick;
   inst_mask_t                      pre_pick;
   inst_mask_t                      drop;
@@ -203,6 +206,7 @@ module mar_seq_dual
           || (seq_done_valid[i] && (seq_done[i].ctx == job.ctx))
           || (owed_q[i] && !owed_pick[i] && (owed_done_q[i].ctx == job.ctx));
       pre_ctx_busy[i] = !seq_idle[i] && (seq_ctx[i] == pre_job.ctx);
+      ctx_off[i] = !ctx_bit(ctx_enable, seq_ctx[i]);
     end
     // Within a context the next job waits until the previous one has its store responses,
     // and a standby of the context that does not match is dropped first, because both load
@@ -217,7 +221,8 @@ module mar_seq_dual
       drop[i] = held[i] && ((standby_valid && (standby_ctx != seq_ctx[i]))
           || (ctx_abort_valid && (ctx_abort_ctx == seq_ctx[i]))
           || (job_valid && !any_match && (job.ctx == seq_ctx[i]))
-          || (job_valid && !any_match && !any_idle && !urgent_q[i]));
+          || (job_valid && !any_match && !any_idle && !urgent_q[i])
+          || ctx_off[i]);
     end
     seq_pre_drop = drop;
 
@@ -227,7 +232,8 @@ module mar_seq_dual
     pre_stale = (standby_valid && (standby_ctx != pre_job.ctx))
         || (|(pre_ctx_busy & ~dropping_q))
         || (job_valid && (job.ctx == pre_job.ctx))
-        || (ctx_abort_valid && (ctx_abort_ctx == pre_job.ctx));
+        || (ctx_abort_valid && (ctx_abort_ctx == pre_job.ctx))
+        || (!ctx_bit(ctx_enable, pre_job.ctx));
     // a job that waits keeps the idle instances
     if (pre_stale || (|(pre_ctx_busy & dropping_q))
         || (job_valid && !(|(seq_job_valid & seq_job_ready)))) begin

@@ -86,6 +86,7 @@ module mar_top
   logic           [   CTX_ID_W-1:0]            ctx_abort_ctx;
   logic           [ REL_TIME_W-1:0]            lead_time;
   logic           [     NumCtx-1:0]            ctx_overrun_abort;
+  logic           [     NumCtx-1:0]            ctx_enable;
   logic           [     NumCtx-1:0]            abort_budget_now;
   logic           [     NumCtx-1:0]            abort_sw_now;
   logic           [     NumCtx-1:0]            dispatch_onehot;
@@ -418,6 +419,7 @@ module mar_top
   // for several cycles after its dispatch, and the abort may land in the dispatch cycle itself.
   for (genvar c = 0; c < NumCtx; c++) begin : g_overrun_abort
     assign ctx_overrun_abort[c] = ctx_cfg[c].overrun_abort;
+    assign ctx_enable[c] = ctx_cfg[c].enable;
   end
 
   // An overrun belongs to the job whose tiles are charged, which from the dispatch of the next job
@@ -476,6 +478,7 @@ module mar_top
       .standby_valid     (standby_valid),
       .standby_ctx       (standby_ctx),
       .standby_preempt   (sched_standby_preempt),
+      .ctx_enable        (ctx_enable),
       .pre_valid         (pre_valid),
       .pre_ready         (pre_ready),
       .pre_job           (pre_job),

@@ -221,6 +221,7 @@ module tb_mar_seq_dual
   logic standby_valid;
   logic [CTX_ID_W-1:0] standby_ctx;
   logic standby_preempt;
+  logic [NumCtx-1:0] ctx_enable;
   logic pre_valid;
   logic pre_ready;
   mar_gemm_t pre_job;
@@ -274,6 +275,7 @@ module tb_mar_seq_dual
       .standby_valid     (standby_valid),
       .standby_ctx       (standby_ctx),
       .standby_preempt   (standby_preempt),
+      .ctx_enable        (ctx_enable),
       .pre_valid         (pre_valid),
       .pre_ready         (pre_ready),
       .pre_job           (pre_job),
@@ -1481,6 +1483,7 @@ module tb_mar_seq_dual
   longint first_tile_worst;
   int stops;
   int plain_while_preemptor;
+  int standby_disabled;
 
   function automatic int odd_stride(int len);
     int s = len + 2 * $urandom_range(4, 0);
@@ -1770,6 +1773,11 @@ module tb_mar_seq_dual
   run_c ab_run;
   int ab_ci;
   longint last_progress;
+  // a context disabled while its standby is held and no job runs
+  localparam int OffLimit = 1000;
+  bit off_active;
+  int off_ctx;
+  longint off_quiet;
 
   // the next GEMM of a context that may be dispatched, behind a predecessor whose tiles have
   // all started
@@ -1859,9 +1867,42 @@ module tb_mar_seq_dual
     end
   endfunction
 
+  // Disable the context of the held standby while no job runs, and dispatch and offer nothing
+  // until the pool is idle, which it can only be once it has dropped the standby.
+  function automatic void disable_standby();
+    off_ctx = sb_job.ctx;
+    off_active = 1'b1;
+    off_quiet = -1;
+    ctx_enable[off_ctx] = 1'b0;
+    note($sformatf("context %0d disabled with its standby held", off_ctx));
+    withdraw_standby();
+  endfunction
+
+  function automatic void step_disabled();
+    bit busy = 1'b0;
+    if (!off_active) return;
+    foreach (runs_live[i]) if (runs_live[i].dispatched && !runs_live[i].done) busy = 1'b1;
+    if (idle) begin
+      ctx_enable[off_ctx] = 1'b1;
+      off_active = 1'b0;
+      standby_disabled++;
+      note($sformatf("context %0d enabled again", off_ctx));
+    end else if (busy) begin
+      off_quiet = -1;
+    end else if (off_quiet < 0) begin
+      off_quiet = cycle;
+    end else if (cycle > off_quiet + OffLimit) begin
+      fail("standby kept for a disabled context", $sformatf(
+           "context %0d: pool not idle %0d cycles after the last job's done", off_ctx, OffLimit));
+      ctx_enable[off_ctx] = 1'b1;
+      off_active = 1'b0;
+    end
+  endfunction
+
   // dispatch: a held standby, or a plain next job once the pool is free
   function automatic void step_dispatch();
     job_c c[$];
+    if (off_active) return;
     if (disp_job != null) begin
       if (disp_wait_free && free) begin
         disp_wait_free = 1'b0;
@@ -1875,6 +1916,10 @@ module tb_mar_seq_dual
       return;
     end
     if (front_run != null || preempt_req) return;
+    if (sb_state == SB_HELD && !abort_pend[sb_job.ctx] && $urandom_range(3, 0) == 0) begin
+      disable_standby();
+      return;
+    end
     if (sb_state == SB_HELD && (sb_released || !sb_preempt || $urandom_range(1, 0) == 0)) begin
       present_job(sb_job, 1'b0);
       return;
@@ -1906,6 +1951,7 @@ module tb_mar_seq_dual
 
   function automatic void step_standby();
     job_c jb;
+    if (off_active) return;
     case (sb_state)
       SB_NONE: begin
         if (sb_gap > 0) begin
@@ -2084,6 +2130,7 @@ module tb_mar_seq_dual
         sb_state = SB_HELD;
         sb_timer = ($urandom_range(1, 0) == 0) ? $urandom_range(600, 0) : -1;
       end
+      step_disabled();
       step_preempt();
       step_abort();
       step_standby();
@@ -2500,6 +2547,8 @@ module tb_mar_seq_dual
     standby_valid = 1'b0;
     standby_ctx = '0;
     standby_preempt = 1'b0;
+    ctx_enable = '1;
+    off_active = 1'b0;
     pre_valid = 1'b0;
     pre_job = '0;
     job_valid = 1'b0;
@@ -2553,12 +2602,14 @@ module tb_mar_seq_dual
              standby_taken, standby_kept, standby_dropped, loads_urgent);
     $display("plain jobs dispatched with a preemptor held %0d, stops %0d, post commands %0d",
              plain_while_preemptor, stops, posts_total);
+    $display("standby jobs dropped for a disabled context %0d", standby_disabled);
     $display("first tile of a loaded standby: worst %0d cycles over %0d dispatches", first_tile_worst,
              first_tile_timed);
     if (standby_taken == 0) fail("no standby taken", "the pool never took a standby job");
     if (first_tile_timed == 0) fail("no standby start timed", "no loaded standby was dispatched");
     if (dropped_total == 0) fail("no tile dropped", "no flush dropped a tile");
     if (suspensions_total == 0) fail("no suspension", "no job was preempted");
+    if (standby_disabled == 0) fail("no standby disabled", "no held standby's context was disabled");
     foreach (fail_count[check]) $display("FAILED %s: %0d times", check, fail_count[check]);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS tb_mar_seq_dual: %0d jobs", jobs_made);
