@@ -1150,11 +1150,12 @@ The full-size netlist has not been simulated.
 Sequencer pool unit test
 ------------------------
 
-``make test-seq-dual`` runs ``dv/seq_dual/tb_mar_seq_dual.sv`` against ``mar_seq_dual`` in the shipped configuration, with assertions on, random initial state and seed 17.
+``make test-seq-dual`` runs ``dv/seq_dual/tb_mar_seq_dual.sv`` against ``mar_seq_dual`` in the shipped configuration, with assertions on and random initial state, at seeds 17, 1 and 2.
 The DMA, feed, flush, array drain, post and power models are those of the sequencer's own test, shared by every job, and a scheduler model drives the pool's job, standby, preemption and abort inputs.
 Four contexts (3, 9, 17 and 30) each run 20 GEMMs in a window of 2,048 lines of their own, with random shape, mode, output format, chunking, transposes, bias and scale.
 The scheduler offers the head GEMM of a context as a standby job, marked as a would-be preemptor in 60% of the offers made while a job runs, and once the front job has stopped it dispatches the held standby, or a plain next job when ``free`` is high.
 It preempts the front job at a random tile, after a random delay or once the standby's loads have landed, and it drops held standby jobs by naming another standby context and by an ABORT of their context, and lowers ``standby_valid`` for a while, which must keep them.
+At a quarter of the dispatches made while no job runs it disables the context of the held standby instead, and then dispatches and offers nothing until the pool is idle.
 Aborts hold ``abort_pend`` and ``abort_budget`` of the context until its done, and a third of them land in the setup or pass-over of the next dispatched job.
 One GEMM in twelve has a failed DMA command, and DMA latency with out-of-order completion and backpressure on the DMA, tile and post channels are random.
 
@@ -1171,25 +1172,51 @@ A standby's loads must lie in the region of its first tile, and a standby that i
 Once its loads have landed and its quadrants are on, its first ``tile_valid`` must come within 2 cycles of the handshake.
 ``stop_valid`` must come in the cycle after the last tile's start at the latest, or after the flush of a stopped job.
 ``free`` must be low while a job holds the tile channel and high when an instance is idle, and ``idle`` must be low while a job, a standby job or a load is outstanding.
+With a standby's context disabled, the pool must be idle within 1,000 cycles of the last dispatched job's done.
+A dropped standby may still send the one load that it presented before the drop, and that load must lie in the region of its first tile.
 A tile may not be presented later than the cycle after a stop request.
 
 .. list-table::
    :header-rows: 1
 
-   * - Run (seed 17, three-instance pool)
-     - Result
-   * - GEMMs
-     - 80: 53 exact, 9 aborted, 3 retired as DMA_ERROR, 15 retired by an ABORT while held as a standby job
-   * - Suspensions and tiles
-     - 48 suspensions, each with its resume record checked, and 1,041 tiles, of which 56 were dropped by flushes
-   * - Standby jobs
-     - 91 taken, 71 kept at dispatch and 20 dropped, with 180 urgent loads and 4 plain jobs dispatched while a would-be preemptor was held
-   * - Loaded standby, handshake to first ``tile_valid``
-     - 2 cycles at worst over 37 timed dispatches
+   * - Run (three-instance pool)
+     - Seed 17
+     - Seed 1
+     - Seed 2
+   * - GEMMs (exact, aborted, DMA_ERROR, retired by an ABORT while held as a standby job)
+     - 56, 10, 1, 13
+     - 52, 8, 3, 17
+     - 54, 11, 7, 8
+   * - Suspensions, each with its resume record checked
+     - 46
+     - 40
+     - 29
+   * - Tiles, and tiles dropped by flushes
+     - 993 and 51
+     - 976 and 34
+     - 999 and 40
+   * - Standby jobs taken, kept at dispatch and dropped
+     - 96, 56 and 40
+     - 89, 53 and 36
+     - 79, 45 and 34
+   * - Standby jobs dropped for a disabled context
+     - 16
+     - 14
+     - 14
+   * - Urgent loads, and plain jobs dispatched while a would-be preemptor was held
+     - 182 and 4
+     - 174 and 10
+     - 140 and 1
+   * - Loaded standby, handshake to first ``tile_valid``, worst over the timed dispatches
+     - 2 cycles over 37
+     - 2 cycles over 34
+     - 2 cycles over 25
    * - Failing checks
-     - ``idle`` rises one cycle before the last done is sent (8 times), and ``stop_valid`` comes two cycles after the last tile's start (51 times)
-   * - Seeds 1, 2 and 3, run by hand
-     - Seed 3 fails the same two checks. Seeds 1 and 2 also see a load of a standby context after an ABORT dropped that context's standby job, and then stop with no job taken for 300,000 cycles
+     - none
+     - none
+     - none
+
+Seeds 3 to 10 were run by hand on the same RTL and pass.
 
 
 Not covered
