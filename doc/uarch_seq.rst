@@ -679,6 +679,7 @@ Job and standby placement
 
 A job on ``job_valid`` goes to the instance that holds an equal standby job, otherwise to the lowest idle instance.
 It waits while another instance holds a job of the same context, a standby that does not match included, because both load into the same window.
+It also waits until the cycle in which the done of the previous job of its context leaves the pool, because ``abort_pend`` of the context is held until that done and would abort the new job.
 Such a standby is dropped at once.
 
 A standby job on ``pre_valid`` goes to the lowest idle instance that is not taking a job in the same cycle.
