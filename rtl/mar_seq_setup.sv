@@ -251,14 +251,17 @@ module mar_seq_setup
   // first visit of the walks
   assign first.m_rem = job.m - m0;
   assign first.n_rem = job.n - n0;
-  assign first.out_half = first.mblk[0] ^ (first.nblk[0] & mblocks_odd_q);
+  // formed from the resume point rather than from other fields of first, which Verilator would
+  // order as a combinational loop through the structure
+  assign first.out_half = resuming
+      && (job.resume.m_block[0] ^ (job.resume.n_block[0] & mblocks_odd_q));
   assign first.a_ext = job.a_addr + (job.trans_a ? ADDR_W'(m0) >> a_int4_q : a_row_off);
   assign first.b_ext = job.b_addr + (job.trans_b ? b_row_off : ADDR_W'(n0) >> b_int4_q);
   assign first.c_row = job.c_addr + c_row_off;
   assign first.c_col = ADDR_W'(n0) << out_shift_q;
   assign first.bias = job.bias_addr + (ADDR_W'(n0) << 2);
   assign first.scale = job.scale_addr + (ADDR_W'(n0) << 2);
-  assign first.skip = (first.mt != '0) || (first.nt != '0);
+  assign first.skip = resuming && ((job.resume.m_tile != '0) || (job.resume.n_tile != '0));
   assign first.k_first = k0;
 
   assign kc_lines = layout_q.kc_lines;
