@@ -271,7 +271,7 @@ Where a named test or run does not exist yet, the row says so.
      - With two instances the standby is lost at an ordinary change of job. A runs on X, periodic C (better than A) is standby on Y, and B (worse) is ready. A's last tile starts, B is dispatched onto Y and C is dropped. C releases while X still finishes A's block store, finds no instance and starts over 1,500 cycles after B's tile end.
      - high
      - Three instances (front, finishing and standby), where an instance that holds a would-be preemptor never takes a plain next job.
-     - ``test-seq-dual`` counts plain jobs dispatched while a preemptor is held. ``pool_s1_standby_kept`` still resumes no preemption where it expects one and is listed in the known issues.
+     - ``test-seq-dual`` counts plain jobs dispatched while a preemptor is held. ``pool_s1_standby_kept`` still resumes no preemption where it expects one and is listed in the known issues, because it expects the worse context to be dispatched while the better one finishes, which the specification does not allow.
    * - S2
      - Handing over at the last tile's issue. A (K = 1,024) issues its last tile while the one before computes, B becomes running, then C (better than both) releases. Keeping A's queued tile delays C by about 1,000 cycles, and dropping it loses A's tile with no resume point.
      - high

@@ -14,7 +14,7 @@ Failing tests
    * - Test
      - Reason
    * - ``pool_s1_standby_kept``, ``pool_third_preempts_second``
-     - No preemption is resumed where the case expects one. Not diagnosed.
+     - No preemption is resumed where the case expects one. Both cases expect context 12 (PRIORITY 6) to be dispatched at the last tile start of context 11 (PRIORITY 4) and then to be preempted by context 5. The specification keeps a context ready while its GEMM finishes and dispatches nothing worse than it meanwhile (Scheduling, section Decisions), and the engine does that. The decisions after the last tile start of context 11 name context 11 (cycles 12,133 and 9,547), context 5 runs while context 11 finishes and starts 1 cycle after the running tile's end in ``pool_s1_standby_kept``, and context 12 is dispatched only after the record of context 11 (cycles 16,060 and 13,477), when nothing preempts it. The expectation of the cases conflicts with the specification, and the cases are unchanged.
    * - ``preempt_release_k1024``, ``review_c1_int8_by_fp8_and_half``, ``review_e7_standby_slverr``
      - A preempting first tile starts 730 to 2,401 cycles after the running tile's end against 64 (1,853 in ``preempt_release_k1024``, 730 and 2,401 in ``review_c1_int8_by_fp8_and_half``, 1,779 in ``review_e7_standby_slverr``), although the release is covered by the lead time, so its standby loads were not in place at the tile end. Not diagnosed.
    * - ``review_c6_two_preemptors``, ``review_e9_abort_standby``, ``review_e15_standby_dispatched``
@@ -86,8 +86,6 @@ Weaknesses
      - ``mar_sched.sv`` is split into ``mar_sched.sv`` (751 lines with its ports and declarations), ``mar_sched_order.sv``, ``mar_sched_decide.sv`` and ``mar_sched_budget.sv``, and ``mar_cmd.sv`` into ``mar_cmd.sv`` (729 lines), ``mar_cmd_port.sv`` and ``mar_cmd_sem.sv``.
    * - Synthesized netlist
      - Only the small configuration's netlist has been simulated (see Missed targets).
-   * - Standby in the sequencer pool
-     - In ``test-seq-dual`` at seeds 1 and 2 (not the CI seed), a standby taken while no instance was idle appears to start loading about 300 cycles after an ABORT of its context dropped it, and the run then stalls with no job taken. Whether the pool or the testbench's scheduler model is at fault is not known. A held standby whose context is disabled while no job runs is never dropped, so the pool does not report idle until the context is enabled or aborted. The Verilator build of the top level reports a combinational loop (UNOPTFLAT) through the DMA grant logic of ``mar_seq_dual``, which the RTL does not have as a loop in hardware terms but which was not examined further.
    * - Synthesis of this release's changes
      - The three-instance ``mar_seq_dual``, the moving-key slots of ``mar_sched_decide`` and ``mar_sched_order``, and the power switch timeout of ``mar_pwr`` have not been synthesized. ``make synth-dma`` was run on the urgent loads (see Timing closure).
    * - Abort test coverage in ``test-cmd``
