@@ -1174,6 +1174,7 @@ Once its loads have landed and its quadrants are on, its first ``tile_valid`` mu
 ``free`` must be low while a job holds the tile channel and high when an instance is idle, and ``idle`` must be low while a job, a standby job or a load is outstanding.
 With a standby's context disabled, the pool must be idle within 1,000 cycles of the last dispatched job's done.
 A dropped standby may still send the one load that it presented before the drop, and that load must lie in the region of its first tile.
+The testbench cannot see whether such a load is still held, so a dropped standby counts as busy until it sends a load after the drop, another run of its context is taken or the pool is idle, and the checks on ``free`` and on a refused job are skipped for it meanwhile.
 A tile may not be presented later than the cycle after a stop request.
 
 .. list-table::
