@@ -26,7 +26,7 @@ Failing tests
    * - ``rand_101``, ``rand_115``, ``rand_105``, ``rand_22``, ``rand_106``, ``rand_25``, ``rand_29``, ``rand_109``, ``rand_114``, ``rand_110``, ``rand_33``
      - Random seeds outside the CI list, run with ``make regress`` on the RTL before this release's scheduler and sequencer changes and not run again. The first record of a job queued behind a job that missed its deadline carries DEADLINE_MISS while the rest of that job does not (101, 115). A dispatched GEMM that started no tile is replaced by a context with an equal key (109, 114). The running GEMM starts a tile after a decision for a context with a strictly lower key (105, 22). A decision names a worse context one cycle before the best one, next to a record of the better context (106, 25, 29). A decision names no context while one is ready (110, 33).
    * - ``pool_s1_standby_kept``, ``pool_third_preempts_second``
-     - No preemption is resumed where the case expects one. Not diagnosed.
+     - No preemption is resumed where the case expects one. Both cases expect context 12 (PRIORITY 6) to be dispatched at the last tile start of context 11 (PRIORITY 4) and then to be preempted by context 5. The specification keeps a context ready while its GEMM finishes and dispatches nothing worse than it meanwhile (Scheduling, section Decisions), and the engine does that. The decisions after the last tile start of context 11 name context 11 (cycles 12,133 and 9,547), context 5 runs while context 11 finishes and starts 1 cycle after the running tile's end in ``pool_s1_standby_kept``, and context 12 is dispatched only after the record of context 11 (cycles 16,060 and 13,477), when nothing preempts it. The expectation of the cases conflicts with the specification, and the cases are unchanged.
    * - ``preempt_release_k1024``, ``review_c1_int8_by_fp8_and_half``, ``review_e7_standby_slverr``
      - A preempting first tile starts 730 to 2,401 cycles after the running tile's end against 64 (1,853 in ``preempt_release_k1024``, 730 and 2,401 in ``review_c1_int8_by_fp8_and_half``, 1,779 in ``review_e7_standby_slverr``), although the release is covered by the lead time, so its standby loads were not in place at the tile end. Not diagnosed.
    * - ``review_c6_two_preemptors``, ``review_e15_standby_dispatched``
@@ -37,8 +37,6 @@ Failing tests
      - The gaps between the last k-step of one GEMM and the first of the next GEMM of another context are 201 to 678 cycles against 64. Not diagnosed.
    * - ``rand_25``
      - A random seed outside the CI list, under earliest deadline first. A job queued behind another one whose first descriptor became pending a period or more after its release time keeps that release in the scheduler, which restarts a chain only for a job rung into an idle context, while the specification restarts it at the time the job became pending. Periodic context 4 is then keyed earlier than the discipline model keys it, and is dispatched at cycle 25,475 ahead of context 18, which the model finds better. Restarting such a job needs the time its first descriptor became pending, which ``mar_cmd`` does not keep.
-   * - ``test-seq-dual`` (check "stop late after the last tile start")
-     - ``stop_valid`` of the pool rises two cycles after the start pulse of the front job's last tile, and the test allows one. The plan hands over in the cycle the last tile starts. The start bound is not affected by these cycles, and the run prints XFAIL while no other check fails.
 
 
 Missed targets
@@ -100,8 +98,6 @@ Weaknesses
      - ``mar_sched.sv`` is split into ``mar_sched.sv`` (751 lines with its ports and declarations), ``mar_sched_order.sv``, ``mar_sched_decide.sv`` and ``mar_sched_budget.sv``, and ``mar_cmd.sv`` into ``mar_cmd.sv`` (729 lines), ``mar_cmd_port.sv`` and ``mar_cmd_sem.sv``.
    * - Synthesized netlist
      - Only the small configuration's netlist has been simulated (see Missed targets).
-   * - Standby in the sequencer pool
-     - In ``test-seq-dual`` at seeds 1 and 2 (not the CI seed), a standby taken while no instance was idle appears to start loading about 300 cycles after an ABORT of its context dropped it, and the run then stalls with no job taken. Whether the pool or the testbench's scheduler model is at fault is not known. A held standby whose context is disabled while no job runs is never dropped, so the pool does not report idle until the context is enabled or aborted. The Verilator build of the top level reports a combinational loop (UNOPTFLAT) through the DMA grant logic of ``mar_seq_dual``, which the RTL does not have as a loop in hardware terms but which was not examined further.
    * - Synthesis of this release's changes
      - Every unit of this release was synthesized on commit bea01dd (see Timing closure). ``mar_sched`` with the moving-key slots meets alone with +64.74 ps, and ``mar_pwr`` with the power switch timeout with +658.67 ps. The three-instance ``mar_seq_dual`` misses alone by 248.69 ps, and in the engine the groups of the scheduler and the pool miss on paths through ``mar_cmd``.
    * - Abort test coverage in ``test-cmd``

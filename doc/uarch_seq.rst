@@ -459,6 +459,7 @@ Tile channel
 * every tile handed to the feed has started.
 
 The last condition is needed because a flush drops every accepted tile that has not started, whichever instance sent it.
+A start pulse in the current cycle counts, so after the last tile ``front`` is low from the cycle after that tile's ``feed_start_valid``.
 Once ``front`` is low, a flush of the next job cannot drop one of this job's tiles.
 ``front`` falls at the latest in the cycle the job goes idle, and it stays low in idle and while a standby job is held.
 ``preempt_req`` is sampled only while ``front`` is high, and ``feed_flush_req`` is raised only then, so the pool can route the request to the front instance alone.
@@ -607,7 +608,7 @@ Each instance has one role at a time:
 
 The front job becomes finishing when its ``front`` falls, which is in the cycle its last tile starts, or once the flush of a preemption or abort is done.
 The wrapper then pulses ``stop_valid`` for one cycle, and the scheduler dispatches the next job while the previous one finishes.
-``front`` falls in the cycle after the last start is seen and ``stop_valid`` follows one cycle later, so the handover trails the last tile start by two cycles.
+``stop_valid`` is raised in the first cycle in which ``front`` is low, so the handover follows the last tile's start pulse by one cycle.
 
 Ports
 ~~~~~
@@ -625,7 +626,7 @@ Beyond the ports of one instance, the wrapper has these towards ``mar_sched``, `
      - No instance is front, none lost ``front`` in the previous cycle, and an instance is idle or holds a standby job. A job of another context than a held standby that would preempt still waits for an idle instance.
    * - ``stop_valid``
      - out
-     - One pulse in the cycle after the front instance's ``front`` falls.
+     - One pulse in the first cycle in which the front instance's ``front`` is low.
    * - ``idle``
      - out
      - Every instance is idle and no done is waiting to be sent, the done of an instance in its last cycle included.
@@ -641,6 +642,9 @@ Beyond the ports of one instance, the wrapper has these towards ``mar_sched``, `
    * - ``standby_valid``, ``standby_ctx``, ``standby_preempt``
      - in
      - The scheduler's standby context, and whether it would preempt the running job.
+   * - ``ctx_enable``
+     - in
+     - ENABLE of every context, from the context registers.
 
 Channels
 ~~~~~~~~
@@ -675,10 +679,11 @@ Job and standby placement
 
 A job on ``job_valid`` goes to the instance that holds an equal standby job, otherwise to the lowest idle instance.
 It waits while another instance holds a job of the same context, a standby that does not match included, because both load into the same window.
+It also waits until the cycle in which the done of the previous job of its context leaves the pool, because ``abort_pend`` of the context is held until that done and would abort the new job.
 Such a standby is dropped at once.
 
 A standby job on ``pre_valid`` goes to the lowest idle instance that is not taking a job in the same cycle.
-The offer is taken and discarded when the scheduler names another standby context, when an instance already holds a job or standby of its context, when a job of its context is presented, or when its context is aborted in that cycle.
+The offer is taken and discarded when the scheduler names another standby context, when an instance already holds a job or standby of its context, when a job of its context is presented, when its context is aborted in that cycle, or when its context is disabled.
 ``mar_cmd`` offers the head of the standby context again once the standby moves, so a discarded offer is not lost.
 An offer whose context is still being dropped in another instance waits, as does every offer while a presented job waits for an instance.
 The instance records whether the standby would preempt the running job, from ``standby_preempt`` at the take, and follows ``standby_preempt`` while the scheduler names the context.
@@ -687,11 +692,13 @@ A held standby is dropped (``pre_drop``) when any of these holds:
 
 * the scheduler names a different standby context (``standby_valid`` high);
 * its context is aborted (``ctx_abort_valid``);
+* its context is disabled (``ctx_enable`` low);
 * a job of its context is presented and does not match;
 * a job of another context is presented, no instance is idle, and the standby would not preempt the running job.
 
 A standby that would preempt is never given up for a plain job, which waits for an idle instance instead.
 While ``standby_valid`` is low, which is the case between a stop and the next dispatch, the standby is kept.
+The scheduler names no standby while no job runs, so only ``ctx_enable`` drops the standby of a context that is disabled then, and the pool can go idle.
 
 Aborts and preemption
 ~~~~~~~~~~~~~~~~~~~~~

@@ -41,6 +41,8 @@ module mar_seq_dual
     input logic                standby_valid,
     input logic [CTX_ID_W-1:0] standby_ctx,
     input logic                standby_preempt,
+    // ENABLE of every context, since a standby of a disabled context is dropped
+    input logic [  NumCtx-1:0] ctx_enable,
 
     // standby job, whose first tile is loaded ahead
     input  logic      pre_valid,
@@ -136,6 +138,7 @@ module mar_seq_dual
   inst_mask_t                      match;
   inst_mask_t                      job_ctx_busy;
   inst_mask_t                      pre_ctx_busy;
+  inst_mask_t                      ctx_off;
   inst_mask_t                      job_pick;
   inst_mask_t                      pre_pick;
   inst_mask_t                      drop;
@@ -199,12 +202,16 @@ module mar_seq_dual
     match     = held & seq_job_ready;
     any_match = |match;
     for (int i = 0; i < Insts; i++) begin
-      job_ctx_busy[i] = !seq_idle[i] && !match[i] && (seq_ctx[i] == job.ctx);
+      job_ctx_busy[i] = (!seq_idle[i] && !match[i] && (seq_ctx[i] == job.ctx))
+          || (seq_done_valid[i] && (seq_done[i].ctx == job.ctx))
+          || (owed_q[i] && !owed_pick[i] && (owed_done_q[i].ctx == job.ctx));
       pre_ctx_busy[i] = !seq_idle[i] && (seq_ctx[i] == pre_job.ctx);
+      ctx_off[i] = !ctx_bit(ctx_enable, seq_ctx[i]);
     end
     // Within a context the next job waits until the previous one has its store responses,
     // and a standby of the context that does not match is dropped first, because both load
-    // into the same window.
+    // into the same window. It also waits until the cycle in which the previous done is sent,
+    // because abort_pend of the context is held until that done and would abort the new job.
     if (any_match) job_pick = match;
     else if (|job_ctx_busy) job_pick = '0;
     else job_pick = lowest(seq_idle);
@@ -214,7 +221,8 @@ module mar_seq_dual
       drop[i] = held[i] && ((standby_valid && (standby_ctx != seq_ctx[i]))
           || (ctx_abort_valid && (ctx_abort_ctx == seq_ctx[i]))
           || (job_valid && !any_match && (job.ctx == seq_ctx[i]))
-          || (job_valid && !any_match && !any_idle && !urgent_q[i]));
+          || (job_valid && !any_match && !any_idle && !urgent_q[i])
+          || ctx_off[i]);
     end
     seq_pre_drop = drop;
 
@@ -224,7 +232,8 @@ module mar_seq_dual
     pre_stale = (standby_valid && (standby_ctx != pre_job.ctx))
         || (|(pre_ctx_busy & ~dropping_q))
         || (job_valid && (job.ctx == pre_job.ctx))
-        || (ctx_abort_valid && (ctx_abort_ctx == pre_job.ctx));
+        || (ctx_abort_valid && (ctx_abort_ctx == pre_job.ctx))
+        || (!ctx_bit(ctx_enable, pre_job.ctx));
     // a job that waits keeps the idle instances
     if (pre_stale || (|(pre_ctx_busy & dropping_q))
         || (job_valid && !(|(seq_job_valid & seq_job_ready)))) begin
@@ -373,8 +382,11 @@ module mar_seq_dual
     end
     // the flag of a waiting command stays as granted, although the standby can be dispatched
     dma_cmd.urgent = dma_lock_q ? dma_urgent_q : dma_urgent_bit;
-    seq_dma_ready  = dma_grant & {Insts{dma_cmd_ready}};
   end
+
+  // Kept out of the block above, because dma_cmd_ready depends on dma_cmd inside mar_dma, and
+  // a simulator that orders the block as a whole would see a combinational loop.
+  assign seq_dma_ready = dma_grant & {Insts{dma_cmd_ready}};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -98,6 +98,8 @@ module tb_mar_seq_dual
     int sb_strips;
     int sb_vectors;
     int after_drop;
+    // a dropped standby may still present the load it held at the drop
+    bit cmd_owed;
     longint last_load_done;
     int tiles_run;
     int starts_run;
@@ -172,6 +174,7 @@ module tb_mar_seq_dual
   logic standby_valid;
   logic [CTX_ID_W-1:0] standby_ctx;
   logic standby_preempt;
+  logic [NumCtx-1:0] ctx_enable;
   logic pre_valid;
   logic pre_ready;
   mar_gemm_t pre_job;
@@ -225,6 +228,7 @@ module tb_mar_seq_dual
       .standby_valid     (standby_valid),
       .standby_ctx       (standby_ctx),
       .standby_preempt   (standby_preempt),
+      .ctx_enable        (ctx_enable),
       .pre_valid         (pre_valid),
       .pre_ready         (pre_ready),
       .pre_job           (pre_job),
@@ -492,17 +496,26 @@ module tb_mar_seq_dual
                      r.job.name, r.id, r.inst);
   endfunction
 
-  // the oldest run that has no instance yet; a dropped standby only just after its drop
+  // The oldest run that has no instance yet. A dropped standby matches just after its drop, and
+  // later only while it may still present the load it held when it was dropped, because the pool
+  // grants that load only when no dispatched job has a command waiting.
   function automatic run_c find_unbound(int ctx);
     foreach (runs_live[i]) begin
       run_c c = runs_live[i];
       if (c.inst >= 0 || c.done) continue;
       if (ctx >= 0 && c.job.ctx != ctx) continue;
       if (ctx < 0 && c != front_run) continue;
-      if (c.dropped && cycle > c.drop_cycle + 2) continue;
+      if (c.dropped && cycle > c.drop_cycle + 2 && !c.cmd_owed) continue;
       return c;
     end
     return null;
+  endfunction
+
+  // a new run of a context shows that no dropped standby of the context still holds a load
+  function automatic void settle_dropped(int ctx);
+    foreach (runs_live[i]) begin
+      if (runs_live[i].job.ctx == ctx && runs_live[i].dropped) runs_live[i].cmd_owed = 1'b0;
+    end
   endfunction
 
   // the run behind a command of an instance: the run bound to it, or a new run of the context
@@ -545,7 +558,7 @@ module tb_mar_seq_dual
     foreach (runs_live[i]) begin
       run_c r = runs_live[i];
       if (r.done && cycle > r.done_cycle + 2) continue;
-      if (r.dropped && r.outstanding == 0 && cycle > r.drop_cycle + 2 &&
+      if (r.dropped && r.outstanding == 0 && !r.cmd_owed && cycle > r.drop_cycle + 2 &&
           cycle > r.last_load_done + 2) begin
         continue;
       end
@@ -559,7 +572,11 @@ module tb_mar_seq_dual
       run_c r = runs_live[i];
       if (r.job.ctx != ctx) continue;
       if (r.dispatched && !r.done) return 1'b1;
-      if (r.standby && !r.dispatched && !(r.dropped && r.outstanding == 0)) return 1'b1;
+      // a dropped standby's instance goes idle a few cycles after its last load lands
+      if (r.standby && !r.dispatched && !(r.dropped && r.outstanding == 0 && !r.cmd_owed &&
+                                          cycle > r.last_load_done + 2)) begin
+        return 1'b1;
+      end
     end
     return 1'b0;
   endfunction
@@ -679,6 +696,7 @@ module tb_mar_seq_dual
     if (r.done) fail("command after done", run_text(r));
     if (r.dropped && cycle > r.drop_cycle + 1) begin
       r.after_drop++;
+      r.cmd_owed = 1'b0;
       if (r.after_drop > 1) fail("standby load after its drop", run_text(r));
     end
     if (r.err_cycle >= 0 && cycle > r.err_cycle + 1) r.cmds_after_err++;
@@ -703,7 +721,7 @@ module tb_mar_seq_dual
                                     c.urgent, c.op, want_urgent));
     end
 
-    if (r.standby && !r.dispatched && !r.dropped) check_standby_load(r, c);
+    if (r.standby && !r.dispatched) check_standby_load(r, c);
     // a resumed standby's passed-over tiles free their slots, so a later visit may load them again
     if (r.kept && r.dispatched && !r.first_tile_seen && c.op == DMA_LOAD && !r.job.gemm.resume.valid) begin
       foreach (r.sb_ext[i]) begin
@@ -1328,6 +1346,7 @@ module tb_mar_seq_dual
   longint first_tile_worst;
   int stops;
   int plain_while_preemptor;
+  int standby_disabled;
 
   function automatic int odd_stride(int len);
     int s = len + 2 * $urandom_range(4, 0);
@@ -1617,6 +1636,11 @@ module tb_mar_seq_dual
   run_c ab_run;
   int ab_ci;
   longint last_progress;
+  // a context disabled while its standby is held and no job runs
+  localparam int OffLimit = 1000;
+  bit off_active;
+  int off_ctx;
+  longint off_quiet;
 
   // the next GEMM of a context that may be dispatched, behind a predecessor whose tiles have
   // all started
@@ -1654,6 +1678,7 @@ module tb_mar_seq_dual
     if (sb_state == SB_HELD && sb_run != null) begin
       sb_run.dropped = 1'b1;
       sb_run.drop_cycle = cycle + 1;
+      sb_run.cmd_owed = 1'b1;
       standby_dropped++;
     end
     sb_state = SB_NONE;
@@ -1705,9 +1730,42 @@ module tb_mar_seq_dual
     end
   endfunction
 
+  // Disable the context of the held standby while no job runs, and dispatch and offer nothing
+  // until the pool is idle, which it can only be once it has dropped the standby.
+  function automatic void disable_standby();
+    off_ctx = sb_job.ctx;
+    off_active = 1'b1;
+    off_quiet = -1;
+    ctx_enable[off_ctx] = 1'b0;
+    note($sformatf("context %0d disabled with its standby held", off_ctx));
+    withdraw_standby();
+  endfunction
+
+  function automatic void step_disabled();
+    bit busy = 1'b0;
+    if (!off_active) return;
+    foreach (runs_live[i]) if (runs_live[i].dispatched && !runs_live[i].done) busy = 1'b1;
+    if (idle) begin
+      ctx_enable[off_ctx] = 1'b1;
+      off_active = 1'b0;
+      standby_disabled++;
+      note($sformatf("context %0d enabled again", off_ctx));
+    end else if (busy) begin
+      off_quiet = -1;
+    end else if (off_quiet < 0) begin
+      off_quiet = cycle;
+    end else if (cycle > off_quiet + OffLimit) begin
+      fail("standby kept for a disabled context", $sformatf(
+           "context %0d: pool not idle %0d cycles after the last job's done", off_ctx, OffLimit));
+      ctx_enable[off_ctx] = 1'b1;
+      off_active = 1'b0;
+    end
+  endfunction
+
   // dispatch: a held standby, or a plain next job once the pool is free
   function automatic void step_dispatch();
     job_c c[$];
+    if (off_active) return;
     if (disp_job != null) begin
       if (disp_wait_free && free) begin
         disp_wait_free = 1'b0;
@@ -1721,6 +1779,10 @@ module tb_mar_seq_dual
       return;
     end
     if (front_run != null || preempt_req) return;
+    if (sb_state == SB_HELD && !abort_pend[sb_job.ctx] && $urandom_range(3, 0) == 0) begin
+      disable_standby();
+      return;
+    end
     if (sb_state == SB_HELD && (sb_released || !sb_preempt || $urandom_range(1, 0) == 0)) begin
       present_job(sb_job, 1'b0);
       return;
@@ -1752,6 +1814,7 @@ module tb_mar_seq_dual
 
   function automatic void step_standby();
     job_c jb;
+    if (off_active) return;
     case (sb_state)
       SB_NONE: begin
         if (sb_gap > 0) begin
@@ -1930,6 +1993,7 @@ module tb_mar_seq_dual
         sb_state = SB_HELD;
         sb_timer = ($urandom_range(1, 0) == 0) ? $urandom_range(600, 0) : -1;
       end
+      step_disabled();
       step_preempt();
       step_abort();
       step_standby();
@@ -2192,6 +2256,7 @@ module tb_mar_seq_dual
           end
         end
         if (quad_want != '0) fail("quadrants wanted while idle", "");
+        foreach (runs_live[i]) runs_live[i].cmd_owed = 1'b0;
       end
       if (front_run == null && !free && !job_valid && cycle > front_gone + 2 &&
           instances_busy() < SEQ_INSTS) begin
@@ -2217,6 +2282,7 @@ module tb_mar_seq_dual
             timed_cycle = cycle;
           end
         end else begin
+          settle_dropped(jb.ctx);
           r = new_run(jb);
         end
         note($sformatf("dispatch %s%s, resume %0d at %0d/%0d/%0d/%0d/%0d", run_text(r),
@@ -2246,6 +2312,7 @@ module tb_mar_seq_dual
         if (sb_state != SB_OFFER || jb == null || pre_job != jb.gemm) begin
           $fatal(1, "standby handshake without an offer");
         end
+        settle_dropped(jb.ctx);
         r = new_run(jb);
         r.standby = 1'b1;
         r.preempt = sb_preempt;
@@ -2310,7 +2377,7 @@ module tb_mar_seq_dual
       for (int i = runs_live.size() - 1; i >= 0; i--) begin
         r = runs_live[i];
         if ((r.done && cycle > r.done_cycle + 4) ||
-            (r.dropped && r.outstanding == 0 && cycle > r.drop_cycle + 600)) begin
+            (r.dropped && r.outstanding == 0 && !r.cmd_owed && cycle > r.drop_cycle + 600)) begin
           runs_live.delete(i);
         end
       end
@@ -2343,6 +2410,8 @@ module tb_mar_seq_dual
     standby_valid = 1'b0;
     standby_ctx = '0;
     standby_preempt = 1'b0;
+    ctx_enable = '1;
+    off_active = 1'b0;
     pre_valid = 1'b0;
     pre_job = '0;
     job_valid = 1'b0;
@@ -2396,12 +2465,14 @@ module tb_mar_seq_dual
              standby_taken, standby_kept, standby_dropped, loads_urgent);
     $display("plain jobs dispatched with a preemptor held %0d, stops %0d, post commands %0d",
              plain_while_preemptor, stops, posts_total);
+    $display("standby jobs dropped for a disabled context %0d", standby_disabled);
     $display("first tile of a loaded standby: worst %0d cycles over %0d dispatches", first_tile_worst,
              first_tile_timed);
     if (standby_taken == 0) fail("no standby taken", "the pool never took a standby job");
     if (first_tile_timed == 0) fail("no standby start timed", "no loaded standby was dispatched");
     if (dropped_total == 0) fail("no tile dropped", "no flush dropped a tile");
     if (suspensions_total == 0) fail("no suspension", "no job was preempted");
+    if (standby_disabled == 0) fail("no standby disabled", "no held standby's context was disabled");
     foreach (fail_count[check]) $display("FAILED %s: %0d times", check, fail_count[check]);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS tb_mar_seq_dual: %0d jobs", jobs_made);
