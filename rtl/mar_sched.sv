@@ -631,7 +631,9 @@ module mar_sched
   logic decided_better_q;
   logic decided_loadable;
 
-  assign decided_loadable = decided_valid_q && ready_q[decided_ctx_q] && !drain_q[decided_ctx_q];
+  // ready_q still holds a context in the cycle after its dispatch, so the running one is masked
+  assign decided_loadable = decided_valid_q && ready_q[decided_ctx_q] && !drain_q[decided_ctx_q]
+      && !running_q[decided_ctx_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) decided_better_q <= 1'b0;

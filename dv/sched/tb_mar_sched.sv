@@ -492,7 +492,7 @@ module tb_mar_sched;
       exp_sb_preempt <= 1'b0;
       exp_sb_unsure  <= 1'b0;
       if (running_view() && last_any && ctx_ready[last_ctx] && !model_drain[last_ctx]
-          && last_better) begin
+          && !model_running[last_ctx] && last_better) begin
         exp_sb_valid   <= 1'b1;
         exp_sb_ctx     <= last_ctx;
         exp_sb_preempt <= 1'b1;
@@ -502,8 +502,8 @@ module tb_mar_sched;
         exp_sb_valid   <= 1'b1;
         exp_sb_ctx     <= ref_sb_ctx[1];
         exp_sb_preempt <= 1'b1;
-      end else if (running_view() && last_any && ctx_ready[last_ctx] && !model_drain[last_ctx])
-      begin
+      end else if (running_view() && last_any && ctx_ready[last_ctx] && !model_drain[last_ctx]
+          && !model_running[last_ctx]) begin
         exp_sb_valid <= 1'b1;
         exp_sb_ctx   <= last_ctx;
       end
