@@ -326,7 +326,8 @@ static void parse_line(char *text) {
              sscanf(text, "%li %li %li", &extra, &value, &mask) == 3) {
     push(OP_CHECK_IRQ, (uint32_t)extra, (uint32_t)value, (uint32_t)mask, 0);
   } else if (strcmp(word, "reset_mid") == 0 && sscanf(text, "%li", &value) == 1) {
-    push(OP_RESET, 0, (uint32_t)value, 0, 0);
+    /* with keep, memory holds what the first run left and only the tracking starts again */
+    push(OP_RESET, strstr(text, "keep") != NULL ? 1u : 0u, (uint32_t)value, 0, 0);
   } else if (strcmp(word, "sample_ctx") == 0 && sscanf(text, "%u %63s", &ctx, name) == 2 &&
              lookup(context_regs, name, &offset)) {
     /* the value goes to the trace, where the discipline model checks it */

@@ -640,7 +640,8 @@ module mar_tb_top;
   endtask
 
   // reset, with a read and a write presented in the first cycle after it ends
-  task automatic reset_and_probe(input int unsigned low_cycles, input bit reload);
+  task automatic reset_and_probe(input int unsigned low_cycles, input bit restart,
+                                 input bit reload);
     longint unsigned rise;
     longint unsigned ar_cycle = 0;
     longint unsigned r_cycle = 0;
@@ -653,9 +654,9 @@ module mar_tb_top;
     rst_n = 1'b0;
     axil_req = '0;
     u_pwr.timeout_cycles = PwrTimeoutUnit * PwrTimeoutReset;
-    if (reload) begin
+    if (restart) begin
       reset_tracking();
-      load_memory();
+      if (reload) load_memory();
     end
     repeat (low_cycles) @(negedge clk);
     rst_n = 1'b1;
@@ -1232,7 +1233,7 @@ module mar_tb_top;
       OpReset: begin
         repeat (data) @(posedge clk);
         $display("reset test=%s at cycle %0d", name, u_mem.cycle);
-        reset_and_probe($urandom_range(10, 2), 1'b1);
+        reset_and_probe($urandom_range(10, 2), 1'b1, addr[0] == 1'b0);
       end
       OpDefer: begin
         deferred[arg] = 1'b1;
@@ -1330,7 +1331,7 @@ module mar_tb_top;
     read_config();
     load_memory();
     if (mar_drv_init({case_dir, "/stim.txt"}) == 0) fail("cannot open stim.txt");
-    reset_and_probe(5, 1'b0);
+    reset_and_probe(5, 1'b0, 1'b0);
     run_driver();
 
     if (latency_pending.size() != 0)
