@@ -78,9 +78,31 @@ def fp_post(rng, spec):
         spec["clamp"] = [float(v) for v in np.round(rng.uniform(-40, 40, size=2), 3)]
 
 
-def random_gemm(rng, lines, room, latency, plain):
+def shrunk(spec, lines, room, latency):
+    """The spec with M, N and K halved and single-tile blocks until it fits, or None."""
+    spec = dict(spec, mb=1, nb=1)
+    # the small fallback GEMM is taken whatever the room, so a shrunk one as long may be too
+    floor = gemm_cycles({"fmt_a": "int8", "fmt_b": "int8", "out": "int8", "shape": "quarter", "trans_a": 0,
+                         "trans_b": 0, "m": 16, "n": 16, "k": 32}, latency)
+    for _ in range(12):
+        lower, upper = mm.window_lines_needed(fields(spec))
+        if lower <= lines and upper <= lines and gemm_cycles(spec, latency) <= max(room, floor):
+            return spec
+        spec["m"], spec["n"], spec["k"] = max(1, spec["m"] // 2), max(1, spec["n"] // 2), max(1, spec["k"] // 2)
+        kc = spec.get("kc", 0) // 2
+        if kc % 2 and k_contiguous_int4(spec):
+            kc += 1
+        if 0 < kc < spec["k"]:
+            spec["kc"] = kc
+        else:
+            spec.pop("kc", None)
+    return None
+
+
+def random_gemm(rng, lines, room, latency, plain, shrink=False):
     """A GEMM whose buffers fit a window of the given lines and whose run fits the room left."""
     bad = plain and rng.random() < 0.04
+    spec = None
     for _ in range(60):
         roll = rng.random()
         if bad:
@@ -123,6 +145,9 @@ def random_gemm(rng, lines, room, latency, plain):
         cycles = gemm_cycles(spec, latency)
         if lower <= lines and upper <= lines and cycles <= room:
             return spec, cycles
+    smaller = shrunk(spec, lines, room, latency) if shrink and spec is not None else None
+    if smaller is not None:
+        return smaller, gemm_cycles(smaller, latency)
     spec = {"type": "gemm", "fmt_a": "int8", "fmt_b": "int8", "out": "int8", "shape": "quarter",
             "trans_a": 0, "trans_b": 0, "m": int(rng.integers(1, 17)), "n": int(rng.integers(1, 17)),
             "k": int(rng.integers(1, 33))}
@@ -149,9 +174,14 @@ def windows(rng, count):
     return out
 
 
-def generate(seed):
+def generate(seed, wide=False):
     rng = np.random.default_rng(seed)
+    # the wide additions draw from a stream of their own, so the draws of a plain seed never move
+    extra = np.random.default_rng([seed, 1]) if wide else None
     reset = rng.random() < 0.1
+    if wide and not reset:
+        reset = extra.random() < 0.1
+    keep = wide and reset and extra.random() < 0.6
     count = int(rng.choice([rng.integers(1, 5), rng.integers(5, 13), rng.integers(13, 33)], p=[0.3, 0.4, 0.3]))
     ctxs = [int(c) for c in rng.choice(mm.NUM_CTX, size=count, replace=False)]
     target = int(rng.integers(MIN_TARGET_CYCLES, MAX_TARGET_CYCLES))
@@ -168,6 +198,9 @@ def generate(seed):
     roles = [str(rng.choice(ROLES, p=[0.6, 0.2, 0.2])) for _ in ctxs]
     if reset:
         roles = ["plain" if role == "abort" else role for role in roles]
+    if keep:
+        # a budget abort in one run and not in the other would leave its skipped outputs written
+        roles = ["plain" if role == "budget" else role for role in roles]
     room = target
     contexts = []
     for i, ctx in enumerate(ctxs):
@@ -181,14 +214,22 @@ def generate(seed):
                 descs.append({"type": "nop"})
                 used += 200
                 continue
-            gemm, cycles = random_gemm(rng, window[i][1], max(600, share - used), latency, role == "plain")
+            gemm, cycles = random_gemm(rng, window[i][1], max(600, share - used), latency, role == "plain", wide)
             if role == "plain" and rng.random() < 0.06:
                 gemm["error"] = {"operand": str(rng.choice(["a", "b", "c"])),
                                  "resp": str(rng.choice(["slverr", "decerr"]))}
+                vectors = [name for name in ("bias", "scale") if name in gemm]
+                if wide and vectors and extra.random() < 0.4:
+                    gemm["error"]["operand"] = str(extra.choice(vectors))
             descs.append(gemm)
             used += cycles
             if used >= share:
                 break
+        if wide and role == "plain":
+            for at in range(len(descs)):
+                if extra.random() < 0.05:
+                    descs[at] = decode_error(extra)
+                    used += 400
         for d in descs:
             flags = []
             if role == "budget" or rng.random() < 0.4:
@@ -228,17 +269,25 @@ def generate(seed):
 
     place_semaphores(rng, contexts)
     for spec in contexts:
-        spec["ring_log2"] = max(spec["ring_log2"], math.ceil(math.log2(len(spec["descriptors"]))))
+        need = math.ceil(math.log2(len(spec["descriptors"])))
+        spec["ring_log2"] = max(spec["ring_log2"], need)
+        # a ring refilled after it wraps waits for its own records only, so a waiter never wraps
+        waits = any(d["type"] == "wait" for d in spec["descriptors"])
+        if wide and not reset and not waits and need > 0 and extra.random() < 0.25:
+            spec["ring_log2"] = max(0, need - 1 - int(extra.integers(0, 2)))
 
     estimate = sum(spec["estimate"] for spec in contexts) + 150 * sum(len(s["descriptors"]) for s in contexts)
-    prologue = ["sched start_bound report", f"reg LEAD_TIME 0x{int(rng.integers(0, 3000)):x}"]
-    case = {"name": f"rand_{seed}", "seed": seed, "discipline": DISCIPLINES[rng.integers(3)],
+    prologue = [f"reg LEAD_TIME 0x{int(rng.integers(0, 3000)):x}"]
+    case = {"name": f"{'wide' if wide else 'rand'}_{seed}", "seed": seed, "discipline": DISCIPLINES[rng.integers(3)],
             "prescaler": prescaler, "memory": memory, "sched_check": True, "observe": True,
-            "start_bound": "report", "irq_enable": int(rng.integers(0, 1 << 32)), "err_enable": 0xC,
+            "irq_enable": int(rng.integers(0, 1 << 32)), "err_enable": 0xC,
             "max_cycles": 4 * estimate + 150000}
+    if wide:
+        case["high_addresses"] = bool(extra.random() < 0.3)
     if reset:
         case["reset_after"] = int(rng.integers(100, max(200, estimate // 2)))
         case["reset_in_traffic"] = True
+        case["reset_keep_memory"] = keep
     else:
         timed(rng, case, contexts, prologue, estimate)
     case["prologue"] = prologue
@@ -246,6 +295,35 @@ def generate(seed):
                         for spec in contexts]
     case["estimate"] = estimate
     return case, contexts
+
+
+def decode_error(rng):
+    """A descriptor that fails one decode check other than a pair of formats that is not a mode."""
+    kind = str(rng.choice(["out", "shape", "block", "kc_odd", "window", "sem", "type"]))
+    size = {"m": int(rng.integers(1, 41)), "n": int(rng.integers(1, 41)), "k": int(rng.integers(3, 41))}
+    gemm = dict({"type": "gemm", "fmt_a": "int8", "fmt_b": "int8", "out": "int8", "shape": "quarter",
+                 "trans_a": int(rng.integers(2)), "trans_b": int(rng.integers(2)), "decode": kind}, **size)
+    if kind == "out":
+        fp = rng.random() < 0.5
+        if fp:
+            gemm["fmt_a"], gemm["fmt_b"], gemm["out"] = "e4m3", "e5m2", "fp32"
+        gemm["out_code"] = int(rng.choice([0, 1, 5, 6, 7] if fp else [2, 3, 4, 5, 6, 7]))
+    elif kind == "shape":
+        gemm["shape_code"] = 3
+    elif kind == "block":
+        gemm["mb" if rng.random() < 0.5 else "nb"] = 0
+    elif kind == "kc_odd":
+        gemm["fmt_a"], gemm["trans_a"], gemm["out"] = "int4", 0, "int32"
+        gemm["fmt_b"] = "int4"
+        gemm["kc"] = int(rng.integers(0, (gemm["k"] - 1) // 2)) * 2 + 1
+    elif kind == "window":
+        gemm["mb"], gemm["nb"], gemm["shape"] = 200, 200, "full"
+    elif kind == "sem":
+        return {"type": str(rng.choice(["signal", "wait"])), "sem": int(rng.integers(mm.NUM_SEM, 256)), "target": 1,
+                "decode": kind}
+    else:
+        return {"type": "raw", "code": int(rng.integers(4, 256)), "decode": kind}
+    return gemm
 
 
 def place_semaphores(rng, contexts):
@@ -309,8 +387,11 @@ def stimulus_histogram(case, contexts):
         hits["overrun_abort"] += bool(spec["control"] & mm.CTX_CONTROL_OVERRUN_ABORT)
         hits["doorbell_at"] += "doorbell_at" in spec
         hits["late_doorbell"] += "late_doorbell" in spec
+        hits["wrap"] += len(spec["descriptors"]) > 1 << spec["ring_log2"]
         for d in spec["descriptors"]:
             hits[d["type"]] += 1
+            if "decode" in d:
+                hits[f"decode_{d['decode']}"] += 1
             for flag in d["flags"]:
                 hits[flag] += 1
             if d["type"] != "gemm":
@@ -328,6 +409,8 @@ def stimulus_histogram(case, contexts):
     for line in case["prologue"]:
         for word in ("abort", "DISCIPLINE", "qreq"):
             hits[f"timed_{word.lower()}"] += f" {word} " in f" {line} "
+    hits["high_addresses"] = int(case.get("high_addresses", False))
+    hits["reset_keep_memory"] = int(case.get("reset_keep_memory", False))
     return (f"stimulus test={case['name']} contexts={len(contexts)} estimate={case['estimate']} "
             f"reset={int('reset_after' in case)} " + " ".join(f"{k}={v}" for k, v in sorted(hits.items())))
 
@@ -338,11 +421,12 @@ def main():
     parser.add_argument("--first", type=int, default=1)
     parser.add_argument("--count", type=int, default=0)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--wide", action="store_true", help="write wide_<seed>, the seed with the additions")
     args = parser.parse_args()
     seeds = list(args.seed) + list(range(args.first, args.first + args.count))
     os.makedirs(args.out, exist_ok=True)
     for seed in seeds:
-        case, contexts = generate(seed)
+        case, contexts = generate(seed, args.wide)
         with open(os.path.join(args.out, f"{case['name']}.json"), "w") as f:
             json.dump(case, f, indent=1)
         print(stimulus_histogram(case, contexts))

@@ -163,9 +163,12 @@ def build_gemm(spec, rng, alloc, memory, errors):
 
     if "error" in spec:
         target = spec["error"]["operand"]
-        rows, length = {"a": a_rows.shape, "b": b_rows.shape}.get(target, (m, n * ob))
         start = d[target]
-        end = start + (rows - 1) * d[target + "_stride"] + length
+        if target in ("bias", "scale"):
+            end = start + 4 * n
+        else:
+            rows, length = {"a": a_rows.shape, "b": b_rows.shape}.get(target, (m, n * ob))
+            end = start + (rows - 1) * d[target + "_stride"] + length
         kind = spec["error"].get("resp", "slverr")
         errors.append((start & ~31, (end + 31) & ~31, target != "c", target == "c", 2 if kind == "slverr" else 3))
     return d
@@ -336,7 +339,8 @@ def expand(case, out_dir):
     if "reset_after" in case:
         # the first run is either complete or still in traffic when the reset comes
         first = program if case.get("reset_in_traffic", False) else program + polls
-        stim = first + [f"reset_mid {case['reset_after']}"] + program + polls + checks
+        keep = " keep" if case.get("reset_keep_memory", False) else ""
+        stim = first + [f"reset_mid {case['reset_after']}{keep}"] + program + polls + checks
     else:
         stim = program + polls + checks
     stim = list(case.get("prologue", [])) + stim + list(case.get("epilogue", [])) + ["end"]
