@@ -601,7 +601,10 @@ class Checker:
         aborted = self.current is not None and self.current[0] == ctx and \
             self.final_status.get(self.current) == STATUS_SW_ABORT and \
             self.aborted_since_dispatch(ctx, self.current[1], cycle)
-        redispatch = not aborted and self.current is not None and self.current[0] == ctx and \
+        # nor is a GEMM whose record has been issued, as after a BUDGET_ABORT
+        issued = self.current is not None and self.current[0] == ctx and \
+            any(index == self.current[1] for _, index in self.issues.get(ctx, []))
+        redispatch = not aborted and not issued and self.current is not None and self.current[0] == ctx and \
             self.current in self.descriptors and self.started.get(self.current, 0) < self.descriptors[self.current].tiles \
             and s.completed.get(ctx, 0) == self.current[1]
         if redispatch:
@@ -611,7 +614,7 @@ class Checker:
             s.running = {ctx}
             s.open.add(ctx)
             return
-        if self.current is not None and not aborted:
+        if self.current is not None and not aborted and not issued:
             running = self.current
             desc = self.descriptors.get(running)
             if desc is not None and desc.type == DESC_GEMM and 0 < desc.tiles and \
