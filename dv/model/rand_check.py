@@ -59,7 +59,26 @@ def budget_rules(case):
     return permitted, required, overrun
 
 
-def memory_problems(out_dir, check_dir):
+def record_bytes(out_dir, keys, status):
+    """Line, data and byte mask of the status byte of each record slot named, for the either list."""
+    bases = {}
+    with open(os.path.join(out_dir, "stim.txt")) as f:
+        for line in f:
+            parts = line.split()
+            if len(parts) > 3 and parts[0] == "ctx" and parts[2].startswith("base="):
+                log2 = int(parts[3].split("=")[1])
+                bases[int(parts[1])] = (int(parts[2].split("=")[1], 16), log2)
+    out = {}
+    for ctx, index in keys:
+        base, log2 = bases[ctx]
+        addr = base + 128 * (index & ((1 << log2) - 1)) + mm.RECORD_OFFSET
+        line, byte = addr // mm.LINE_BYTES, addr % mm.LINE_BYTES
+        data, mask = out.get(line, (0, 0))
+        out[line] = (data | status << (8 * byte), mask | 1 << byte)
+    return out
+
+
+def memory_problems(out_dir, check_dir, extra_either=None):
     """Final memory against the model's expectation for the outcome seen."""
     init = {}
     with open(os.path.join(out_dir, "init.hex")) as f:
@@ -83,6 +102,11 @@ def memory_problems(out_dir, check_dir):
                 continue
             addr, data, mask = line.split()
             either[int(addr, 16)] = (int(data, 16), int(mask, 16))
+    for addr, (data, mask) in (extra_either or {}).items():
+        earlier, kept = either.get(addr, (0, 0))
+        if kept & mask:
+            raise ValueError(f"line {addr:#x} has two alternatives for one byte")
+        either[addr] = (earlier & kept_bytes(kept) | data, kept | mask)
     allowed = {}
     problems = []
     mismatches = 0
@@ -118,6 +142,10 @@ def memory_problems(out_dir, check_dir):
     return problems
 
 
+def kept_bytes(mask):
+    return sum(0xFF << (8 * b) for b in range(mm.LINE_BYTES) if mask >> b & 1)
+
+
 def check(case, out_dir, meta):
     """Check a run whose outcome timing may decide against the model run on the outcome seen.
     Returns the histogram line of what the run hit and a list of problems."""
@@ -147,6 +175,14 @@ def check(case, out_dir, meta):
     expected = mar_case.expand(replay, check_dir)
 
     wanted = {(ctx, index): status for ctx, index, status in expected["records"]}
+    # An ABORT write during the record write of an earlier descriptor of a job that has already
+    # failed applies to the next pending descriptor of the job, which its failure retires as
+    # SKIPPED. The specification gives both outcomes, so SW_ABORT is taken there as well, and the
+    # discipline model checks that an ABORT write hits the descriptor.
+    either_abort = {key for key, (status, _) in records.items()
+                    if status == mm.ST_SW_ABORT and wanted.get(key) == mm.ST_SKIPPED}
+    for key in either_abort:
+        wanted[key] = mm.ST_SW_ABORT
     for key in sorted(set(wanted) | set(records)):
         if key not in records:
             problems.append(f"ctx {key[0]} descriptor {key[1]} has no record")
@@ -163,6 +199,9 @@ def check(case, out_dir, meta):
             reads[int(fields[2])] = int(fields[3])
     base, stride = offsets["MAR_CTX_BASE"], offsets["MAR_CTX_STRIDE"]
     last_status = {int(ctx): status for ctx, status in expected["last_status"].items()}
+    for ctx, index in either_abort:
+        if max(i for c, i in records if c == ctx) == index:
+            last_status[ctx] = mm.ST_SW_ABORT
     for spec in case["contexts"]:
         ctx = spec["ctx"]
         status = reads.get(base + stride * ctx + offsets["MAR_CTX_STATUS"])
@@ -203,7 +242,7 @@ def check(case, out_dir, meta):
         problems.append(f"ERR_ADDR_HI valid {address >> 31}, while {'a' if failed_dma else 'no'} descriptor "
                         f"failed with DMA_ERROR")
 
-    problems += memory_problems(out_dir, check_dir)
+    problems += memory_problems(out_dir, check_dir, record_bytes(out_dir, either_abort, mm.ST_SW_ABORT))
     return histogram(case, out_dir, events, records), problems
 
 
