@@ -831,6 +831,11 @@ class Checker:
         s.record_issue(cycle, ctx)
         index = s.completed.get(ctx, 0)
         self.issues.setdefault(ctx, []).append((cycle, index))
+        # an overrun at the tile boundary of a preemption wins, so no resume point is saved
+        if (ctx, index) in self.preempted and self.final_status.get((ctx, index)) == STATUS_BUDGET_ABORT:
+            del self.preempted[(ctx, index)]
+            if self.resume_held.get(ctx) == (ctx, index):
+                del self.resume_held[ctx]
         desc = self.descriptors.get((ctx, index))
         after = (s.producer.get(ctx, 0) - index) & 0xFFFF > 1
         if desc is None or not desc.end_of_job or not s.periodic(ctx) or ctx not in s.release or not after:
