@@ -30,6 +30,7 @@ ABORT_SLACK = 4
 
 STATUS_OK = 0
 STATUS_DECODE_ERROR = 1
+STATUS_DMA_ERROR = 2
 STATUS_BUDGET_ABORT = 3
 STATUS_SW_ABORT = 4
 STATUS_SKIPPED = 5
@@ -831,11 +832,16 @@ class Checker:
         s.record_issue(cycle, ctx)
         index = s.completed.get(ctx, 0)
         self.issues.setdefault(ctx, []).append((cycle, index))
-        # an overrun at the tile boundary of a preemption wins, so no resume point is saved
-        if (ctx, index) in self.preempted and self.final_status.get((ctx, index)) == STATUS_BUDGET_ABORT:
+        # A GEMM that a dispatch of another context found with tiles left and that is then retired
+        # without a resumption was not suspended. An overrun at the tile boundary of a preemption
+        # wins over it, and a failed load retires the GEMM without a tile. Its context may count
+        # as ready or not until the record, as for any GEMM that is finishing.
+        if (ctx, index) in self.preempted and self.final_status.get((ctx, index)) in (STATUS_BUDGET_ABORT,
+                                                                                     STATUS_DMA_ERROR):
             del self.preempted[(ctx, index)]
             if self.resume_held.get(ctx) == (ctx, index):
                 del self.resume_held[ctx]
+            s.open.add(ctx)
         desc = self.descriptors.get((ctx, index))
         after = (s.producer.get(ctx, 0) - index) & 0xFFFF > 1
         if desc is None or not desc.end_of_job or not s.periodic(ctx) or ctx not in s.release or not after:
