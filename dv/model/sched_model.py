@@ -936,7 +936,7 @@ class Checker:
             now = bisect.bisect_right(stamps, cycle)
             allowed = [entry for _, entry, _ in snapshots[max(0, lo - 1):now]]
             for stamp, entry, kind in snapshots[now:]:
-                if stamp > cycle + RECORD_LAG or kind not in ("record", "decision", "tile_start", "tile_end"):
+                if stamp > cycle + RECORD_LAG or kind not in ("record", "record_issue", "decision", "tile_start", "tile_end"):
                     break
                 allowed.append(entry)
             if not any((choice is None and empty) or (choice in accepted) for accepted, empty in allowed):
