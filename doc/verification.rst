@@ -102,7 +102,6 @@ For ``time`` the count is the time base value, as estimated by the testbench fro
      - The first ABORT write to the context must fall between two read beats of the descriptor's first-tile operand lines, so that a case cannot pass when its abort misses the loads it is written for.
    * - ``sched abort_in_record <ctx> <index>``
      - The first ABORT write to the context must fall between the AW handshake of the descriptor's record and its write response.
-<<<<<<< HEAD
    * - ``write_before_doorbell <ctx> <addr> <data> <idle>``
      - Places a register write ahead of the next doorbell of the context. Both take the AXI4-Lite master together. The write is given with AW and W in one cycle, B is taken at once, and the doorbell's AW and W are given ``idle`` cycles after the write's B handshake. Both transfers must be taken at the first edge they are offered, or the case fails, so the distance between the two W handshakes is fixed by ``idle``. It is printed as ``write_before_doorbell ... w_to_w=<n>``.
    * - ``sched named_at_doorbell <ctx>``
@@ -111,14 +110,12 @@ For ``time`` the count is the time base value, as estimated by the testbench fro
      - Drives ``qreq_n`` low with the AXI4-Lite master idle, and offers a read ``delay`` cycles later while the request waits. The read must not be taken before the answer, and must end within 8 cycles of it. Its data is compared under the mask. Only a denial can meet the 8 cycles.
    * - ``sched power_abort <ctx> <index>``
      - The descriptor may be retired as SW_ABORT without an ABORT write, because its shape needs a failed quadrant.
-=======
    * - ``sample <register>``, ``sample_sem <s>``
      - Reads a global register or a semaphore and writes the value to the trace.
    * - ``dump_mem``
      - Writes every line that the engine wrote to ``memdump.hex``, with its final data and the mask of the bytes written.
    * - ``sched start_bound report``
      - Preemption starts are written to ``sched.txt`` and do not fail the case.
->>>>>>> vrand
 
 Two further keys of a case feed the model.
 ``aborts`` lists the descriptors that the stimulus aborts, each as a context, an index and ``sw``, ``budget`` or ``quadrant_failed``. A descriptor given as ``quadrant_failed`` is retired as SW_ABORT with its output left unwritten, because it starts no tile.

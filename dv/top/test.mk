@@ -52,24 +52,30 @@ UNIT_TESTS += test-model
 # in CI as case jobs of their own, and make regress runs SEEDS more outside CI.
 RAND_BUILD     := $(TOP_BUILD)/rand
 RAND_CI_SEEDS  := 10 11 112 113
-RAND_CI_CASES  := $(addprefix rand_,$(RAND_CI_SEEDS))
+WIDE_CI_SEEDS  := 3 37
+RAND_CI_CASES  := $(addprefix rand_,$(RAND_CI_SEEDS)) $(addprefix wide_,$(WIDE_CI_SEEDS))
 RAND_SOURCES   := dv/model/gen_random.py dv/model/mar_case.py dv/model/mar_model.py
 SEEDS          ?= 200
 SEED_FIRST     ?= 1
 REGRESS_JOBS   ?= 3
+PROFILE        ?= rand
 
 $(RAND_BUILD)/ci/rand_%.json: $(RAND_SOURCES)
 	@mkdir -p $(@D)
 	@$(PYTHON) dv/model/gen_random.py --seed $* --out $(@D)
 
+$(RAND_BUILD)/ci/wide_%.json: $(RAND_SOURCES)
+	@mkdir -p $(@D)
+	@$(PYTHON) dv/model/gen_random.py --wide --seed $* --out $(@D)
+
 .PHONY: test-rand regress $(addprefix top-case-,$(RAND_CI_CASES))
-$(addprefix top-case-,$(RAND_CI_CASES)): top-case-rand_%: $(TOP_SIM) $(RAND_BUILD)/ci/rand_%.json
+$(addprefix top-case-,$(RAND_CI_CASES)): top-case-%: $(TOP_SIM) $(RAND_BUILD)/ci/%.json
 	@mkdir -p $(TOP_RESULTS)
 	@start=$$(date +%s); \
 	$(PYTHON) dv/top/run_cases.py --sim $(TOP_SIM) --cases $(RAND_BUILD)/ci --out $(TOP_BUILD)/cases \
-	  --xfail dv/xfail.txt --jobs 1 rand_$* > $(TOP_RESULTS)/rand_$*.log 2>&1; \
-	grep -E '^(PASS|XPASS|XFAIL|FAIL) |^hits |^start_bound ' $(TOP_RESULTS)/rand_$*.log | grep -v '^[A-Z]* test-top '; \
-	echo "case rand_$* ran $$(( $$(date +%s) - start )) s"
+	  --xfail dv/xfail.txt --jobs 1 $* > $(TOP_RESULTS)/$*.log 2>&1; \
+	grep -E '^(PASS|XPASS|XFAIL|FAIL) |^hits |^start_bound ' $(TOP_RESULTS)/$*.log | grep -v '^[A-Z]* test-top '; \
+	echo "case $* ran $$(( $$(date +%s) - start )) s"
 
 test-rand: $(addprefix top-case-,$(RAND_CI_CASES))
 	@failed=0; \
@@ -83,13 +89,14 @@ test-rand: $(addprefix top-case-,$(RAND_CI_CASES))
 regress: $(TOP_SIM)
 	@rm -rf $(RAND_BUILD)/regress
 	@mkdir -p $(RAND_BUILD)/regress
-	@$(PYTHON) dv/model/gen_random.py --first $(SEED_FIRST) --count $(SEEDS) --out $(RAND_BUILD)/regress/cases \
+	@$(PYTHON) dv/model/gen_random.py $(if $(filter wide,$(PROFILE)),--wide) --first $(SEED_FIRST) --count $(SEEDS) \
+	  --out $(RAND_BUILD)/regress/cases \
 	  > $(RAND_BUILD)/regress/stimulus.log
 	@$(PYTHON) dv/top/run_cases.py --sim $(TOP_SIM) --cases $(RAND_BUILD)/regress/cases \
 	  --out $(RAND_BUILD)/regress/out --xfail dv/xfail.txt --jobs $(REGRESS_JOBS) \
 	  > $(RAND_BUILD)/regress/run.log 2>&1; \
 	status=$$?; \
-	grep -E '^(FAIL|XFAIL|XPASS) rand_' $(RAND_BUILD)/regress/run.log; \
+	grep -E '^(FAIL|XFAIL|XPASS) $(PROFILE)_' $(RAND_BUILD)/regress/run.log; \
 	tail -1 $(RAND_BUILD)/regress/run.log | sed 's/test-top cases=/regress seeds=/'; \
 	exit $$status
 
