@@ -111,10 +111,10 @@ Without `-j` the targets run one after another.
 | Target | What it runs |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the full and small builds, as four jobs |
-| `test` | every unit test, the top-level simulator with one job per directed case (`top-case-<name>`), and four constrained-random seeds (`test-rand`, cases generated into the build folder by `dv/model/gen_random.py`) |
+| `test` | every unit test, the top-level simulator with one job per directed case (`top-case-<name>`), and six constrained-random seeds, four of the plain profile and two of the wide one (`test-rand`, cases generated into the build folder by `dv/model/gen_random.py`) |
 | `elab` | Yosys `read_slang` of the whole design in two parts. `elab-top` checks `mar_top` with the array cell as a black box, and `elab-cell` checks the cell alone. Either fails on latches other than the clock gate, combinational loops, undriven and multiply driven nets |
 | `formal` | the SymbiYosys proofs of `mar_pwr`, `mar_cmd` and `mar_sched` |
-| `regress` | outside CI: `SEEDS` constrained-random seeds from `SEED_FIRST`, three at a time, with a line per failing seed |
+| `regress` | outside CI: `SEEDS` constrained-random seeds from `SEED_FIRST` of the profile `PROFILE` (`rand` or `wide`), three at a time, with a line per failing seed |
 | `coverage` | every unit test and the top-level cases with Verilator coverage, line and branch figures per unit |
 | `mutants` | the 38 one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy of the design and run against its unit test. These are deliberate test bugs, never a switch in the product. Rows whose line was removed by later edits are kept in `dv/mutants/retired.tsv`, and `dv/mutants/redraw.py` draws their replacements. |
 | `pnr`, `pnr-<unit>` | outside CI: layout of single units with the OpenROAD flow to routed design and sign-off timing at both corners |
