@@ -21,10 +21,14 @@ Failing tests
      - ``irq_err`` rises where the case expects no error (cycles 8,139, 40,426 and 5,013). Not diagnosed. On the one-instance sequencer the cause was a periodic job dispatched after its deadline.
    * - ``fmt_switch_ctx``
      - The gaps between the last k-step of one GEMM and the first of the next GEMM of another context are 201 to 678 cycles against 64. Not diagnosed.
-   * - ``rand_113``
-     - A random seed of the CI list. The decision at cycle 14,747 names context 31 while the discipline model finds only context 22 ready. The seed passes with the scheduler of this release and one sequencer instance, so the fault lies in how the pool and the scheduler meet. Not diagnosed.
-   * - ``rand_101``, ``rand_115``, ``rand_105``, ``rand_22``, ``rand_106``, ``rand_25``, ``rand_29``, ``rand_109``, ``rand_114``, ``rand_110``, ``rand_33``
-     - Random seeds outside the CI list, run with ``make regress`` on the RTL before this release's scheduler and sequencer changes and not run again. The first record of a job queued behind a job that missed its deadline carries DEADLINE_MISS while the rest of that job does not (101, 115). A dispatched GEMM that started no tile is replaced by a context with an equal key (109, 114). The running GEMM starts a tile after a decision for a context with a strictly lower key (105, 22). A decision names a worse context one cycle before the best one, next to a record of the better context (106, 25, 29). A decision names no context while one is ready (110, 33).
+   * - ``rand_1002``, ``rand_1018``, ``rand_1034``, ``rand_1054``, ``rand_1073``, ``rand_101``, ``rand_115``
+     - A job whose first descriptor is a NOP or SEM_SIGNAL, queued behind a job of the same aperiodic context that missed its deadline, gets DEADLINE_MISS on that first record, although its own deadline has not passed. The rest of the job is correct. Reproduced with one context, a late GEMM job and a NOP or SEM_SIGNAL job. Not diagnosed.
+   * - ``rand_1012``, ``rand_25``
+     - Under EDF a periodic job that becomes pending more than PERIOD after its release time keeps the old release instead of restarting it, and takes the array from a context with an earlier deadline. In ``rand_1012`` the context's previous GEMM, a 3x13x244 FP8 quarter-shape job, also reads its 134 operand lines 934 times over 11,000 cycles without starting a tile, and goes on issuing reads for 4,000 cycles after an ABORT of its context. Not diagnosed.
+   * - ``rand_1021``
+     - An ABORT write during the record write of a descriptor without END_OF_JOB, in a job that an earlier ABORT has already failed, retires the descriptor after the next one as SW_ABORT, where the abort rule names the next one. Not diagnosed.
+   * - ``rand_109``
+     - A GEMM that was dispatched and has started no tile is taken off the array for a context with an equal PRIORITY. Not diagnosed.
    * - ``test-seq-dual`` (check "stop late after the last tile start")
      - ``stop_valid`` of the pool rises two cycles after the start pulse of the front job's last tile, and the test allows one. The plan hands over in the cycle the last tile starts. The start bound is not affected by these cycles, and the run prints XFAIL while no other check fails.
 
