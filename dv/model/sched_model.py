@@ -497,7 +497,24 @@ def parse(path):
             parts = line.split()
             if parts:
                 events.append(parts)
-    return events
+    return in_write_order(events)
+
+
+def in_write_order(events):
+    """Register writes are written to the trace at their B handshake but stamped with their W
+    handshake, so each is moved back ahead of the first later event with a later cycle."""
+    out = []
+    for parts in events:
+        if parts[0] == "write" and len(parts) > 1 and parts[1].isdigit():
+            cycle = int(parts[1])
+            moved = len(out)
+            while moved > 0 and out[moved - 1][0] not in ("write", "reset") and out[moved - 1][1].isdigit() and \
+                    int(out[moved - 1][1]) > cycle:
+                moved -= 1
+            out.insert(moved, parts)
+        else:
+            out.append(parts)
+    return out
 
 
 class Checker:
