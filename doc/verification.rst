@@ -1,5 +1,5 @@
 Marinette-MXU verification
-===================
+==========================
 The top-level testbench drives ``mar_top`` in its shipped configuration through its ports only.
 Expected results come from a transaction-level reference model in Python that is written from the interface specification and never from the design.
 Every case is run from random initial state (``+verilator+rand+reset+2`` with ``--x-initial unique``), with a fixed seed derived from the case name and with assertions enabled.
@@ -124,7 +124,7 @@ Two further keys of a case feed the model.
 ``err_clear`` is the value written to ERR_STATUS after the final checks (``0xf`` by default).
 ``late_doorbell`` of a context gives a descriptor index and an event. The descriptors before that index are rung as usual, and the rest by a second doorbell that is held until the event, as with ``defer_doorbell``.
 ``doorbell_at`` of a context holds its first doorbell for the given number of cycles.
-``reset_in_traffic`` makes the reset of ``reset_after`` come while the first run of the rings is still in traffic, instead of after it has completed.
+``reset_in_traffic`` makes the reset of ``reset_after`` come while the first run of the rings is still in traffic, instead of after it has completed, and ``reset_keep_memory`` keeps the memory that the first run left instead of reloading the initial image (``reset_mid <cycles> keep`` in the stimulus).
 ``observe`` and ``start_bound`` are described under `Random regression`_.
 The memory settings of a case are ``read_latency``, ``write_latency``, ``backpressure`` (percent of cycles with a stall on each channel), ``reorder`` and ``interleave``, and also ``read_latency_max`` and ``write_latency_max``, which draw each burst's latency between the fixed value and the upper end, and ``axil_stall``, which holds RREADY and BREADY of the AXI4-Lite master back by up to that many cycles.
 
@@ -236,9 +236,10 @@ The discipline model keys each context from the register writes in the trace, wi
 An EDF key is known as an interval, because the time base can lag a write by a few cycles, and a context is only counted as surely worse when its whole interval is later.
 A dispatch ends the time on the array of the previous descriptor.
 A context that was dispatched and has no record yet may count as ready or not, because the specification does not say when a finished descriptor stops being pending, and a decision is accepted when it matches either reading.
-For the same reason a decision is also accepted against a state that follows it within 600 cycles through records alone, since the engine knows a descriptor is finished before its record's response reaches the memory.
+For the same reason a decision is also accepted against a state that follows it within 600 cycles through records and record issues alone, since the engine knows a descriptor is finished before its record's AW handshake or response reaches the memory.
 A context whose next descriptor is a SEM_WAIT may count as ready or not, because the model does not see when the wait is fetched.
 The dispatched descriptor is the suspended one of the context if there is one, else the next GEMM that is not retired at decode, and its tiles are counted from its dispatch.
+A GEMM whose record has been issued is never dispatched again. A GEMM that another context's dispatch finds with tiles left is taken as suspended, unless its record is then issued as BUDGET_ABORT or DMA_ERROR without a resumption, because an overrun at the tile boundary wins over the preemption and a failed load ends the GEMM without a tile. Its context then counts as finishing, ready or not, until the record.
 A GEMM retired as SW_ABORT whose ABORT write reached the context after its last dispatch and more than 4 cycles before this one is taken as retired without a dispatch.
 The abort rule gives the descriptor that an ABORT write hits from the dispatches, record issues, record responses and doorbells of the context. A GEMM that has been dispatched in the cycle of the write or earlier and has no record issued takes the abort. Otherwise, while a record write is open, the abort passes to the next pending descriptor of the job, or is ignored when the record is of an END_OF_JOB descriptor. Otherwise the descriptor at the consumer index takes it, and a context with nothing pending ignores it. The trace shows a dispatch or a record issue up to a few cycles after the engine has made it, so the rule is applied at every cycle from one before the write to 4 after it, and any of the resulting descriptors is accepted.
 The deadline of an aperiodic job queued behind another starts when it becomes the context's head job, which the model places anywhere between the AW handshake of the previous END_OF_JOB record and its write response.
@@ -636,8 +637,10 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
 Random regression
 -----------------
 
-``dv/model/gen_random.py`` turns a seed into an ordinary case description, ``rand_<seed>.json``, written into the build folder and never into ``dv/tests/cases``.
+``dv/model/gen_random.py`` turns a seed into an ordinary case description, written into the build folder and never into ``dv/tests/cases``.
 A seed fixes the whole case, so a failing seed is reproduced by generating it again.
+There are two profiles.
+``rand_<seed>`` is the plain profile, and ``wide_<seed>`` (``--wide``) is the same seed with the additions listed below, drawn from a random stream of their own, so that a plain seed keeps its case when the additions change.
 The generator prints one ``stimulus`` line per seed with counts of what the case contains, and ``run_cases.py`` prints a ``hits`` line with counts of what the run reached (statuses, dispatches, tiles, preemptions, resumptions, Q-channel answers), so that seeds can be chosen for breadth.
 
 Constraints
@@ -657,7 +660,7 @@ Constraints
    * - GEMM formats
      - Integer pairs and FP8 pairs in about equal share, each output format the mode allows, and in 4 % of the GEMMs of plain contexts a pair that is not a mode, which is retired as DECODE_ERROR.
    * - GEMM sizes
-     - M, N and K from 1 to 300, drawn log-uniformly, and K from 300 to 1,024 in 6 % of the GEMMs. Kc below K in 40 %, made even where an INT4 operand is stored K-contiguous. Mb and Nb from 1 to 4 in 25 %.
+     - M, N and K from 1 to 300, drawn log-uniformly, and K from 300 to 1,024 in 6 % of the GEMMs. Kc below K in 40 %, made even where an INT4 operand is stored K-contiguous. Mb and Nb from 1 to 4 in 25 %. A GEMM that does not fit its window or the seed's length after 60 draws is replaced by a small quarter-shape INT8 GEMM, so about two thirds of the GEMMs of the plain profile are quarter shape.
    * - GEMM layout
      - Shape, TRANS_A and TRANS_B uniform. Unaligned addresses in 50 %, padded strides in 50 %, random bytes between stored rows in 20 %.
    * - Post-processing
@@ -675,9 +678,29 @@ Constraints
    * - Memory
      - Read and write latency drawn per burst between a lower end of 20 to 120 cycles and an upper end of up to 400 cycles. Ready and valid stalls of 0 to 40 % on every AXI4 channel, read data reordered and interleaved or not, and RREADY and BREADY of the AXI4-Lite master held back by up to 6 cycles.
    * - Reset
-     - 10 % of the seeds reset the engine at a random cycle while the first run of the rings is in traffic, and then run the rings again from the start. The testbench resets its memory model with the engine and reloads the initial image, because the specification abandons open AXI4 transactions at reset, so the second run starts from the initial memory and not from what the first run left. These seeds have no timed stimulus and no software abort.
+     - 10 % of the seeds reset the engine at a random cycle while the first run of the rings is in traffic, and then program and run the rings again from the start. In the plain profile the testbench reloads the initial image at the reset. These seeds have no timed stimulus and no software abort.
    * - Length
      - A seed's GEMMs are drawn within an estimate of 8,000 to 30,000 cycles, and most seeds run for 10,000 to 50,000 cycles.
+
+The wide profile adds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Range
+   * - GEMM sizes
+     - A GEMM that does not fit its window or the seed's length is halved in M, N and K, with single-tile blocks, until it fits, and only then replaced. Full, half and quarter shape then come in about equal share.
+   * - Decode errors
+     - 5 % of the descriptors of plain contexts fail one other decode check: an output format that the mode does not allow (including codes 5 to 7), shape 3, Mb or Nb of 0, an odd Kc below K with an INT4 operand stored K-contiguous, Mb and Nb of 200 (buffers larger than any window), a SEM_SIGNAL or SEM_WAIT with a semaphore index of 32 to 255, or a type of 4 to 255.
+   * - DMA errors
+     - 40 % of the DMA errors of GEMMs with a bias or scale vector fall on that vector instead.
+   * - Addresses
+     - 30 % of the seeds place rings and operands above 4 GiB (bits 39:32 nonzero).
+   * - Ring wrap
+     - A quarter of the contexts without a SEM_WAIT get a ring of a half or a quarter of their descriptors, which software refills once the context's CONSUMER has reached the ring's end. A waiter never wraps, so a refill cannot wait on a signal that is placed behind it.
+   * - Reset
+     - A further 10 % of the seeds reset in traffic, and 60 % of the resets keep the memory that the first run left (``reset_keep_memory``). Budgets are left out of those seeds, because a budget abort in one run and not in the other would leave skipped output written.
 
 Outcomes left to timing
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -691,6 +714,8 @@ For these the check accepts every outcome that the specification permits, takes 
      - Permitted outcomes and what is checked
    * - ABORT at a random cycle
      - The descriptor that the abort rules of the interface specification (Budget and abort, and Concurrent requests on one resource) name for the cycle of the W handshake is retired as SW_ABORT, or the write is ignored where the rules say so. The discipline model checks each write and each SW_ABORT record against the rules. Each output byte of an aborted GEMM holds either its earlier value or its final value, and the rest of the job is SKIPPED.
+   * - ABORT during the record write of a descriptor of a job that has already failed
+     - The abort applies to the next pending descriptor of the job, which the failure also retires as SKIPPED. Both SKIPPED and SW_ABORT are accepted for it, with the record, STATUS[15:8] and the record's status byte in memory to match.
    * - Budget with OVERRUN_ABORT
      - A GEMM of more than one tile may be retired as BUDGET_ABORT. It must be when its k-steps before its last tile alone pass the budget. A GEMM of one tile is never aborted.
    * - ERR_STATUS[0]
@@ -701,48 +726,43 @@ For these the check accepts every outcome that the specification permits, takes 
      - Checked only when the failures of a seed all belong to one context.
    * - Q-channel request
      - Accept or deny. The testbench fails an accept while a job is pending or an AXI4-Lite transaction is open, and checks that the quadrants are off while stopped.
-   * - Start bound
-     - Measured and reported as minimum and maximum per seed. A miss alone does not fail a seed.
+   * - A GEMM that finishes while another context is dispatched
+     - A GEMM that has started its last tile, that passed its budget or whose loads failed may leave its context counted as ready or not until its record, and a decision may match the state just after the next record issue. A GEMM that another context's dispatch finds with tiles left and that is then retired as BUDGET_ABORT or DMA_ERROR without a resumption was not suspended.
+   * - Reset with the memory kept
+     - The run after the reset starts from the memory that the first run left, partly written bursts included. Each GEMM that completes in the second run must be bit-exact. Output of skipped and failed descriptors is compared as without the reset, because the first run cannot have run a descriptor that the second one skips.
 
 Checks
 ~~~~~~
 
-Every seed runs with the discipline model and with the 4-cycle decision bound, and sets ``observe`` and ``start_bound: report`` in its case.
+Every seed runs with the discipline model, the 4-cycle decision bound and the 64-cycle start bound, which is checked on every change of job as described under Checks and fails the seed when missed.
+Seeds of the 500-seed run below were generated before that and carry ``start_bound: report``, and their start measures were read from the run's log.
 After the rings have run, the testbench checks CONSUMER, JOBS, IRQ_STATUS, the semaphores and the ``irq`` lines, which do not depend on timing, reads STATUS and RESUME of every context and ERR_STATUS, ERR_CAPTURE and ERR_ADDR_HI into the trace, and writes every line the engine wrote to ``memdump.hex``.
 It then asks for a Q-channel stop, which must be accepted once every quadrant is off, and checks that STATUS.busy is clear and every context is idle with no resume point.
+The scoreboard checks throughout that each record carries the index of the context's next descriptor and lands in its slot, so a record lost, repeated or out of ring order fails.
+The cycle watchdog (``max_cycles`` of four times the estimate plus 150,000 cycles) fails a seed that hangs, and every assertion of the RTL and the testbench stays enabled.
 ``dv/model/rand_check.py`` then runs the model again with the aborts that the run shows and compares:
 
-* every descriptor has exactly one record, in ring order, with the status that the model gives;
+* every descriptor has exactly one record, with the status that the model gives;
 * STATUS[15:8] of each context is the status of its last record, and RESUME is not valid;
 * ERR_STATUS[3:2], ERR_CAPTURE and the valid bit of ERR_ADDR_HI;
 * every byte of memory that the model compares, and no byte written outside an output region or a record.
 
+The last check takes the union of all output regions, so a GEMM that writes into another GEMM's output is caught only by the compare of that output.
+
 Running
 ~~~~~~~
 
-``make test`` runs the seeds of ``RAND_CI_SEEDS`` in ``dv/top/test.mk`` as case jobs of their own (``top-case-rand_<seed>``), and ``test-rand`` fails unless each has a PASS or XFAIL line.
-``make regress SEEDS=<n> SEED_FIRST=<s>`` generates seeds s to s+n-1, runs them three at a time and prints each failing seed with its reason.
-A seed that fails stays in use and is listed in ``dv/xfail.txt`` as ``rand_<seed>`` with its reason.
+``make test`` runs the seeds of ``RAND_CI_SEEDS`` and ``WIDE_CI_SEEDS`` in ``dv/top/test.mk`` as case jobs of their own (``top-case-rand_<seed>``, ``top-case-wide_<seed>``), and ``test-rand`` fails unless each has a PASS or XFAIL line.
+``make regress SEEDS=<n> SEED_FIRST=<s>`` generates seeds s to s+n-1, runs them three at a time and prints each failing seed with its reason, and ``PROFILE=wide`` runs the wide profile.
+A seed that fails stays in use and is listed in ``dv/xfail.txt`` with its reason.
 
 Results
 ~~~~~~~
 
-On main's RTL of this release 46 seeds were run (1 to 20 and 100 to 125), at three jobs on a heavily loaded machine, in 8,745 to 43,920 cycles each.
-39 pass, 7 of them judged from their traces as described below, and 7 fail. The failing seeds are listed in ``dv/xfail.txt``:
+RESULTS_PLACEHOLDER
 
-* ``rand_101`` and ``rand_115``: the first record of a job queued behind a job that missed its deadline has DEADLINE_MISS, and the rest of that job does not.
-* ``rand_109`` and ``rand_114``: a GEMM that was dispatched but has started no tile is replaced by a context with an equal key.
-* ``rand_105``: a GEMM that was dispatched but had started no tile starts one after a decision for a context with a strictly earlier deadline.
-* ``rand_106``: after a BUDGET_ABORT of a periodic context nothing runs for 430 cycles, and the next decision names a context with a higher PRIORITY value while the periodic context's released job is ready.
-* ``rand_110``: a decision names no context while a context whose DMA_ERROR record has just been issued has a GEMM of its next job pending.
-
-Seven further seeds (``rand_7``, ``rand_8``, ``rand_9``, ``rand_108``, ``rand_111``, ``rand_116`` and ``rand_118``) failed only the decision bound in that run, from the testbench fault that is now corrected (a decision before BREADY was taken), and their traces give at most 3 cycles from each doorbell to its decision.
-They were not run again with the corrected testbench.
-The run reached 624 GEMMs (379 of them quarter shape, because a GEMM that does not fit its window or the seed's length after 60 draws is replaced by a small quarter-shape INT8 GEMM), 63 with K chunks, 619 dispatches, 1,092 tiles, 54 preempting first tiles and 48 resumptions, 41 SW_ABORT, 24 BUDGET_ABORT, 15 DMA_ERROR, 15 DECODE_ERROR and 37 SKIPPED records, 13 records with DEADLINE_MISS, 52 Q-channel denials and 5 accepts besides the one at the end of every seed, and 2 resets in traffic.
-Over the 30 seeds that reached the start check there were 304 changes of job between contexts, 113 to 10,982 cycles from the running tile's end and 1 to 34 cycles from the last of the job's conditions.
-
-These are not generated: errors on descriptor fetches and record writes, decode errors other than a pair of formats that is not a mode, writes of TIME_LO, PRIORITY, PERIOD, DEADLINE or CTRL while work is pending, disabled contexts with pending descriptors, rings refilled after they wrap, software aborts of contexts with a budget, a DMA error or a SEM_SIGNAL, and the small configuration.
-A reset is followed by a run from the initial memory, not from the state that the first run left.
+These are not generated: errors on descriptor fetches and record writes, writes of TIME_LO, PRIORITY, PERIOD, DEADLINE or CTRL while work is pending, disabled contexts with pending descriptors, software aborts of contexts with a budget, a DMA error or a SEM_SIGNAL, stalls of the AXI4-Lite master's own valid signals, and the small configuration.
+The plain profile's reset reloads the initial memory, and the wide profile's reset seeds keep it.
 
 Cover points
 ------------
