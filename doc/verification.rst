@@ -753,6 +753,7 @@ Running
 ~~~~~~~
 
 ``make test`` runs the seeds of ``RAND_CI_SEEDS`` and ``WIDE_CI_SEEDS`` in ``dv/top/test.mk`` as case jobs of their own (``top-case-rand_<seed>``, ``top-case-wide_<seed>``), and ``test-rand`` fails unless each has a PASS or XFAIL line.
+The CI seeds are ``rand_10``, ``rand_11``, ``rand_112`` and ``rand_113``, and ``wide_3`` (a reset in traffic with the memory kept, a DMA error and six contexts) and ``wide_37`` (18 contexts with decode errors of three kinds, DMA errors, software aborts, a ring that wraps and addresses above 4 GiB). Each takes 15 to 42 seconds of processor time.
 ``make regress SEEDS=<n> SEED_FIRST=<s>`` generates seeds s to s+n-1, runs them three at a time and prints each failing seed with its reason, and ``PROFILE=wide`` runs the wide profile.
 A seed that fails stays in use and is listed in ``dv/xfail.txt`` with its reason.
 
