@@ -760,7 +760,37 @@ A seed that fails stays in use and is listed in ``dv/xfail.txt`` with its reason
 Results
 ~~~~~~~
 
-RESULTS_PLACEHOLDER
+The plain profile was run on main's RTL and testbench as of the start of this date's work (commit bea01dd), with main's simulator, from seed 1000 on.
+500 seeds were planned, and 162 of them (1000 to 1149, and then 1450 to 1461 from the other end) finished in the time available, two or three at a time on a shared machine, in 1,676 to 59,260 cycles each.
+The other seeds were not run.
+The checks used are those of this release, which include five corrections of the discipline model and one of ``rand_check.py`` found on the first failing seeds of this run.
+148 seeds pass and 14 fail, all on the discipline model's checks:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Seeds
+     - Seen
+   * - DEADLINE_MISS
+     - 1002, 1018, 1034, 1054, 1073, 1097, 1100, 1104, 1112, 1117, 1455, 1458
+     - A job whose first descriptor is a NOP or SEM_SIGNAL, behind a job of the same context that missed its deadline, has DEADLINE_MISS on that record before its own deadline. Two of the contexts (1455, 1458) are periodic.
+   * - Periodic release
+     - 1012
+     - Under EDF a periodic job made pending more than PERIOD after its release keeps the old release and preempts a context with an earlier deadline.
+   * - Abort rule
+     - 1021
+     - An ABORT write during the record write of a descriptor of a job already failed by an abort hits the descriptor after the next one.
+
+No seed failed on record status, data, the start bound, a hang, an assertion or the idle check.
+Over the 162 seeds there were 1,694 changes of job between contexts and 454 within a context, every one within 35 cycles of the last of its conditions, and no standby start was measured from the tile end.
+The run reached 2,303 GEMMs (380 full, 317 half and 1,606 quarter shape, 195 with K chunks), 2,369 dispatches, 3,112 tiles, 273 preemptions and 230 resumptions, 132 SW_ABORT, 57 BUDGET_ABORT, 90 DMA_ERROR, 54 DECODE_ERROR and 142 SKIPPED records, 156 records with DEADLINE_MISS, 124 Q-channel denials and 179 accepts, and 16 resets in traffic.
+
+The seeds listed as failing on the release before this one were run again on main's simulator with the same checks.
+``rand_22``, ``rand_29``, ``rand_33``, ``rand_105``, ``rand_106``, ``rand_110``, ``rand_113`` and ``rand_114`` pass, and for 29, 33, 106, 110 and 113 the earlier discipline model still fails traces of main's simulator that the corrected one passes.
+``rand_101`` and ``rand_115`` fail in the DEADLINE_MISS group, ``rand_25`` in the periodic release group, and ``rand_109`` because a dispatched GEMM that has started no tile is taken off the array for a context with an equal PRIORITY.
+The four plain CI seeds pass with the start bound asserted, ``wide_3`` and ``wide_33`` pass on the testbench of this release (their resets keep the memory), ``wide_1`` and ``wide_27`` pass on main's simulator, and ``wide_37`` fails in the DEADLINE_MISS group. No other seed of the wide profile was run.
+The failing seeds are listed in ``dv/xfail.txt`` and ``doc/known_issues.rst``.
 
 These are not generated: errors on descriptor fetches and record writes, writes of TIME_LO, PRIORITY, PERIOD, DEADLINE or CTRL while work is pending, disabled contexts with pending descriptors, software aborts of contexts with a budget, a DMA error or a SEM_SIGNAL, stalls of the AXI4-Lite master's own valid signals, and the small configuration.
 The plain profile's reset reloads the initial memory, and the wide profile's reset seeds keep it.
