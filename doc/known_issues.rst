@@ -21,8 +21,8 @@ Failing tests
      - ``irq_err`` rises where the case expects no error (cycles 8,139, 40,426 and 5,013). Not diagnosed. On the one-instance sequencer the cause was a periodic job dispatched after its deadline.
    * - ``fmt_switch_ctx``
      - The gaps between the last k-step of one GEMM and the first of the next GEMM of another context are 201 to 678 cycles against 64. Not diagnosed.
-   * - ``rand_1002``, ``rand_1018``, ``rand_1034``, ``rand_1054``, ``rand_1073``, ``rand_1097``, ``rand_1100``, ``rand_1104``, ``rand_1112``, ``rand_1117``, ``rand_1455``, ``rand_1458``, ``rand_101``, ``rand_115``, ``wide_37``
-     - A job whose first descriptor is a NOP or SEM_SIGNAL, queued behind a job of the same context that missed its deadline (aperiodic, and periodic in 1455 and 1458), gets DEADLINE_MISS on that first record, although its own deadline has not passed. The rest of the job is correct. Reproduced with one context, a late GEMM job and a NOP or SEM_SIGNAL job. Not diagnosed.
+   * - ``rand_1002``, ``rand_1018``, ``rand_1034``, ``rand_1054``, ``rand_1073``, ``rand_1097``, ``rand_1100``, ``rand_1104``, ``rand_1112``, ``rand_1117``, ``rand_1174``, ``rand_1176``, ``rand_1180``, ``rand_1182``, ``rand_1184``, ``rand_1455``, ``rand_1458``, ``rand_101``, ``rand_115``, ``wide_37``
+     - A job whose first descriptor is a NOP or SEM_SIGNAL, queued behind a job of the same context that missed its deadline (aperiodic, and periodic in 1180, 1182, 1455 and 1458), gets DEADLINE_MISS on that first record, although its own deadline has not passed. The rest of the job is correct. Reproduced with one context, a late GEMM job and a NOP or SEM_SIGNAL job. Not diagnosed.
    * - ``rand_1012``, ``rand_25``
      - Under EDF a periodic job that becomes pending more than PERIOD after its release time keeps the old release instead of restarting it, and takes the array from a context with an earlier deadline. In ``rand_1012`` the context's previous GEMM, a 3x13x244 FP8 quarter-shape job, also reads its 134 operand lines 934 times over 11,000 cycles without starting a tile, and goes on issuing reads for 4,000 cycles after an ABORT of its context. Not diagnosed.
    * - ``rand_1021``

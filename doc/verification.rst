@@ -761,10 +761,10 @@ Results
 ~~~~~~~
 
 The plain profile was run on main's RTL and testbench as of the start of this date's work (commit bea01dd), with main's simulator, from seed 1000 on.
-500 seeds were planned, and 162 of them (1000 to 1149, and then 1450 to 1461 from the other end) finished in the time available, two or three at a time on a shared machine, in 1,676 to 59,260 cycles each.
+500 seeds were planned, and 198 of them (1000 to 1184, 1186, and 1450 to 1461 from the other end) finished in the time available, two or three at a time on a shared machine, in 1,676 to 88,657 cycles each.
 The other seeds were not run.
 The checks used are those of this release, which include five corrections of the discipline model and one of ``rand_check.py`` found on the first failing seeds of this run.
-148 seeds pass and 14 fail, all on the discipline model's checks:
+179 seeds pass and 19 fail, all on the discipline model's checks:
 
 .. list-table::
    :header-rows: 1
@@ -773,8 +773,8 @@ The checks used are those of this release, which include five corrections of the
      - Seeds
      - Seen
    * - DEADLINE_MISS
-     - 1002, 1018, 1034, 1054, 1073, 1097, 1100, 1104, 1112, 1117, 1455, 1458
-     - A job whose first descriptor is a NOP or SEM_SIGNAL, behind a job of the same context that missed its deadline, has DEADLINE_MISS on that record before its own deadline. Two of the contexts (1455, 1458) are periodic.
+     - 1002, 1018, 1034, 1054, 1073, 1097, 1100, 1104, 1112, 1117, 1174, 1176, 1180, 1182, 1184, 1455, 1458
+     - A job whose first descriptor is a NOP or SEM_SIGNAL, behind a job of the same context that missed its deadline, has DEADLINE_MISS on that record before its own deadline. Four of the contexts (1180, 1182, 1455, 1458) are periodic.
    * - Periodic release
      - 1012
      - Under EDF a periodic job made pending more than PERIOD after its release keeps the old release and preempts a context with an earlier deadline.
@@ -783,8 +783,8 @@ The checks used are those of this release, which include five corrections of the
      - An ABORT write during the record write of a descriptor of a job already failed by an abort hits the descriptor after the next one.
 
 No seed failed on record status, data, the start bound, a hang, an assertion or the idle check.
-Over the 162 seeds there were 1,694 changes of job between contexts and 454 within a context, every one within 35 cycles of the last of its conditions, and no standby start was measured from the tile end.
-The run reached 2,303 GEMMs (380 full, 317 half and 1,606 quarter shape, 195 with K chunks), 2,369 dispatches, 3,112 tiles, 273 preemptions and 230 resumptions, 132 SW_ABORT, 57 BUDGET_ABORT, 90 DMA_ERROR, 54 DECODE_ERROR and 142 SKIPPED records, 156 records with DEADLINE_MISS, 124 Q-channel denials and 179 accepts, and 16 resets in traffic.
+Over the 198 seeds there were 1,935 changes of job between contexts and 537 within a context, every one within 35 cycles of the last of its conditions, and no standby start was measured from the tile end.
+The run reached 2,658 GEMMs (449 full, 386 half and 1,823 quarter shape, 243 with K chunks), 2,712 dispatches, 3,632 tiles, 316 preemptions and 262 resumptions, 171 SW_ABORT, 66 BUDGET_ABORT, 101 DMA_ERROR, 62 DECODE_ERROR and 177 SKIPPED records, 174 records with DEADLINE_MISS, 136 Q-channel denials and 217 accepts, and 18 resets in traffic.
 
 The seeds listed as failing on the release before this one were run again on main's simulator with the same checks.
 ``rand_22``, ``rand_29``, ``rand_33``, ``rand_105``, ``rand_106``, ``rand_110``, ``rand_113`` and ``rand_114`` pass, and for 29, 33, 106, 110 and 113 the earlier discipline model still fails traces of main's simulator that the corrected one passes.
