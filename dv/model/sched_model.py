@@ -499,7 +499,24 @@ def parse(path):
             parts = line.split()
             if parts:
                 events.append(parts)
-    return events
+    return in_write_order(events)
+
+
+def in_write_order(events):
+    """Register writes are written to the trace at their B handshake but stamped with their W
+    handshake, so each is moved back ahead of the first later event with a later cycle."""
+    out = []
+    for parts in events:
+        if parts[0] == "write" and len(parts) > 1 and parts[1].isdigit():
+            cycle = int(parts[1])
+            moved = len(out)
+            while moved > 0 and out[moved - 1][0] not in ("write", "reset") and out[moved - 1][1].isdigit() and \
+                    int(out[moved - 1][1]) > cycle:
+                moved -= 1
+            out.insert(moved, parts)
+        else:
+            out.append(parts)
+    return out
 
 
 class Checker:
@@ -624,7 +641,7 @@ class Checker:
             s.running = {ctx}
             s.open.add(ctx)
             return
-        if self.current is not None and not aborted:
+        if self.current is not None and not aborted and not issued:
             running = self.current
             desc = self.descriptors.get(running)
             if desc is not None and desc.type == DESC_GEMM and 0 < desc.tiles and \
@@ -871,6 +888,16 @@ class Checker:
         s.record_issue(cycle, ctx)
         index = s.completed.get(ctx, 0)
         self.issues.setdefault(ctx, []).append((cycle, index))
+        # A GEMM that a dispatch of another context found with tiles left and that is then retired
+        # without a resumption was not suspended. An overrun at the tile boundary of a preemption
+        # wins over it, and a failed load retires the GEMM without a tile. Its context may count
+        # as ready or not until the record, as for any GEMM that is finishing.
+        if (ctx, index) in self.preempted and self.final_status.get((ctx, index)) in (STATUS_BUDGET_ABORT,
+                                                                                     STATUS_DMA_ERROR):
+            del self.preempted[(ctx, index)]
+            if self.resume_held.get(ctx) == (ctx, index):
+                del self.resume_held[ctx]
+            s.open.add(ctx)
         desc = self.descriptors.get((ctx, index))
         after = (s.producer.get(ctx, 0) - index) & 0xFFFF > 1
         if desc is None or not desc.end_of_job or not s.periodic(ctx) or ctx not in s.release or not after:
@@ -965,7 +992,7 @@ class Checker:
             now = bisect.bisect_right(stamps, cycle)
             allowed = [entry for _, entry, _ in snapshots[max(0, lo - 1):now]]
             for stamp, entry, kind in snapshots[now:]:
-                if stamp > cycle + RECORD_LAG or kind not in ("record", "decision", "tile_start", "tile_end"):
+                if stamp > cycle + RECORD_LAG or kind not in ("record", "record_issue", "decision", "tile_start", "tile_end"):
                     break
                 allowed.append(entry)
             if not any((choice is None and empty) or (choice in accepted) for accepted, empty in allowed):
