@@ -35,13 +35,18 @@ module mar_feed
     input  logic                   drain_done,
 
     // preemption: accepted tiles that have not started are dropped
-    input  logic                   flush_req,
-    output logic                   flush_done,
-    output logic [FLUSH_CNT_W-1:0] flush_dropped,
+    input  logic                                    flush_req,
+    output logic                                    flush_done,
+    output logic [FLUSH_CNT_W-1:0]                  flush_dropped,
+    output logic [      QUADS-1:0][FLUSH_CNT_W-1:0] flush_quads,
 
     // tile starts
     output logic             start_valid,
     output logic [TAG_W-1:0] start_tag,
+
+    // quadrants of the tile accepted, and of the tile whose drain ends
+    output logic [QUADS-1:0] tile_quads,
+    output logic [QUADS-1:0] drain_quads,
 
     output logic kstep,
     output logic busy
@@ -54,6 +59,7 @@ module mar_feed
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
   localparam int unsigned Credits = 2;
   localparam int unsigned CreditW = $clog2(Credits + 1);
+  localparam int unsigned EndedW = $clog2(Credits);
   localparam int unsigned FoldCycles = 2;
   localparam int unsigned FoldW = $clog2(FoldCycles + 1);
   localparam int unsigned AheadW = 4;
@@ -95,6 +101,15 @@ module mar_feed
 
   function automatic int unsigned shape_cols(mar_shape_e shape);
     return (shape == SHAPE_QUARTER) ? Dim / 2 : Dim;
+  endfunction
+
+  // quadrant 1 holds the upper columns and quadrant 2 the upper rows
+  function automatic logic [QUADS-1:0] shape_quads(mar_shape_e shape);
+    case (shape)
+      SHAPE_HALF:    return 4'b0011;
+      SHAPE_QUARTER: return 4'b0001;
+      default:       return 4'b1111;
+    endcase
   endfunction
 
   logic                                                          intake_open_q;
@@ -200,6 +215,14 @@ module mar_feed
   logic                                                          flush_done_q;
   logic          [FLUSH_CNT_W-1:0]                               flush_dropped_q;
   logic          [   Operands-1:0]                               queue_pop;
+
+  // quadrant accounting
+  logic          [      QUADS-1:0]                               start_quads;
+  logic          [      QUADS-1:0][FLUSH_CNT_W-1:0]              pending_quad_q;
+  logic          [      QUADS-1:0][FLUSH_CNT_W-1:0]              quad_dropped_q;
+  logic          [      QUADS-1:0]                               ended_quads_q     [ Credits];
+  logic          [     EndedW-1:0]                               ended_wr_q;
+  logic          [     EndedW-1:0]                               ended_rd_q;
 
   // tile intake
   always_ff @(posedge clk or negedge rst_n) begin
@@ -599,6 +622,40 @@ module mar_feed
   assign start_valid = start_valid_q;
   assign start_tag   = start_tag_q;
 
+  // accepted tiles that have not started, per quadrant
+  assign tile_quads  = tile_take ? shape_quads(tile.shape) : '0;
+  assign start_quads = start ? shape_quads(head_shape[OPD_A]) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_quad_q <= '0;
+    end else if (flush_clear) begin
+      pending_quad_q <= '0;
+    end else begin
+      for (int q = 0; q < QUADS; q++) begin
+        pending_quad_q[q] <= pending_quad_q[q] + FLUSH_CNT_W'(tile_quads[q])
+            - FLUSH_CNT_W'(start_quads[q]);
+      end
+    end
+  end
+
+  // tiles waiting to drain, in the order of their last k-steps
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ended_wr_q <= '0;
+      ended_rd_q <= '0;
+    end else begin
+      if (issue_last) ended_wr_q <= ended_wr_q + 1'b1;
+      if (drain_done) ended_rd_q <= ended_rd_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_last) ended_quads_q[ended_wr_q] <= shape_quads(head_shape[OPD_A]);
+  end
+
+  assign drain_quads = drain_done ? ended_quads_q[ended_rd_q] : '0;
+
   // flush control
   assign hold        = (flush_state_q == FL_FINISH) || (flush_state_q == FL_HALT);
   assign halt        = flush_state_q == FL_HALT;
@@ -609,9 +666,11 @@ module mar_feed
       flush_state_q   <= FL_IDLE;
       flush_done_q    <= 1'b0;
       flush_dropped_q <= '0;
+      quad_dropped_q  <= '0;
     end else begin
       flush_done_q <= flush_clear;
       if (flush_clear) flush_dropped_q <= pending;
+      if (flush_clear) quad_dropped_q <= pending_quad_q;
       case (flush_state_q)
         FL_IDLE:   if (flush_req) flush_state_q <= FL_FINISH;
         FL_FINISH: if (!open_q && started_q == '0) flush_state_q <= FL_HALT;
@@ -624,12 +683,19 @@ module mar_feed
 
   assign flush_done = flush_done_q;
   assign flush_dropped = flush_dropped_q;
+  assign flush_quads = quad_dropped_q;
 
   assign busy = (|queue_count) || (|fetch_busy) || (|transpose_busy) || read_valid_q
       || (|skew_busy) || paired_valid;
 
 `ifndef SYNTHESIS
-  logic tile_mode_ok;
+  logic          tile_mode_ok;
+  mar_seq_inst_t take_inst_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) take_inst_q <= '0;
+    else if (tile_take) take_inst_q <= tile.tag[TAG_W-1:SEQ_INST_LSB];
+  end
 
   always_comb begin
     case (tile.mode)
@@ -683,6 +749,19 @@ module mar_feed
   assert property (@(posedge clk) disable iff (!rst_n)
       !(pending == '1 && tile_take && !start) && !(pending == '0 && start && !tile_take));
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !open_q);
+
+  // Tiles of another instance are taken only once every accepted tile has started, so the
+  // tiles that a flush drops are all of the instance that requested it.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tile_take && tile.tag[TAG_W-1:SEQ_INST_LSB] != take_inst_q
+      |-> pending == '0 || (pending == FLUSH_CNT_W'(1) && start));
+
+  // every tile uses quadrant 0, and no quadrant counts more tiles than are waiting
+  assert property (@(posedge clk) disable iff (!rst_n) pending_quad_q[0] == pending);
+  for (genvar q = 1; q < QUADS; q++) begin : g_quad_sva
+    assert property (@(posedge clk) disable iff (!rst_n) pending_quad_q[q] <= pending_quad_q[0]);
+  end
+  assert property (@(posedge clk) disable iff (!rst_n) drain_done |-> credit_q != CreditW'(Credits));
 
   assert property (@(posedge clk) disable iff (!rst_n) pair_push |-> pair_ready);
   assert property (@(posedge clk) disable iff (!rst_n) started_q <= StartedW'(2));
