@@ -1,11 +1,11 @@
 module mar_pwr
   import mar_pkg::*;
+  import mar_regs_pkg::PWR_LIMIT_W;
 #(
     // four quadrants in every configuration
     /* verilator lint_off UNUSEDPARAM */
-    parameter mar_cfg_t CFG = MAR_CFG_FULL,
+    parameter mar_cfg_t CFG = MAR_CFG_FULL
     /* verilator lint_on UNUSEDPARAM */
-    localparam int unsigned AckLimitW = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,10 +28,16 @@ module mar_pwr
     output logic [QUADS-1:0] quad_iso,
     output logic [QUADS-1:0] quad_clk_en,
 
+    // tiles in flight: accepted by the feed, drained, or dropped at a flush
+    input logic [QUADS-1:0]                  tile_take,
+    input logic [QUADS-1:0]                  tile_drain,
+    input logic                              drop_valid,
+    input logic [QUADS-1:0][FLUSH_CNT_W-1:0] tile_drop,
+
     // acknowledge timeout in units of 16 cycles, and failed quadrants
-    input  logic [AckLimitW-1:0] ack_limit,
-    output logic [    QUADS-1:0] quad_failed,
-    input  logic [    QUADS-1:0] fail_clear,
+    input  logic [PWR_LIMIT_W-1:0] ack_limit,
+    output logic [      QUADS-1:0] quad_failed,
+    input  logic [      QUADS-1:0] fail_clear,
 
     // quiescence
     input  logic work_pending,
@@ -50,8 +56,13 @@ module mar_pwr
 
   // acknowledge wait, in cycles
   localparam int unsigned AckUnitW = 4;
-  localparam int unsigned AckWaitW = AckLimitW + AckUnitW;
-  localparam int unsigned AckWaitMax = ((2 ** AckLimitW) - 1) * (2 ** AckUnitW);
+  localparam int unsigned AckWaitW = PWR_LIMIT_W + AckUnitW;
+  localparam int unsigned AckWaitMax = ((2 ** PWR_LIMIT_W) - 1) * (2 ** AckUnitW);
+
+  // Tiles in flight per quadrant: seven accepted and not started, the one being issued and two
+  // waiting to drain.
+  localparam int unsigned TilesMax = 10;
+  localparam int unsigned TilesW = $clog2(TilesMax + 1);
 
   typedef enum logic [3:0] {
     PWR_OFF,
@@ -94,16 +105,17 @@ module mar_pwr
     endcase
   endfunction
 
-  q_state_e                 q_state_q;
-  q_state_e                 q_state_next;
-  logic                     qaccept_n_q;
-  logic                     qdeny_q;
-  logic                     settled;
-  logic                     quiet;
-  logic                     up_allowed;
-  logic                     nothing_due;
-  logic     [    QUADS-1:0] quad_off;
-  logic     [AckLimitW-1:0] ack_limit_last;
+  q_state_e                   q_state_q;
+  q_state_e                   q_state_next;
+  logic                       qaccept_n_q;
+  logic                       qdeny_q;
+  logic                       settled;
+  logic                       quiet;
+  logic                       up_allowed;
+  logic                       nothing_due;
+  logic     [      QUADS-1:0] quad_off;
+  logic     [      QUADS-1:0] quad_loaded;
+  logic     [PWR_LIMIT_W-1:0] ack_limit_last;
 
   // a limit of 0 acts as 1
   assign ack_limit_last = (ack_limit == '0) ? '0 : ack_limit - 1'b1;
@@ -118,6 +130,8 @@ module mar_pwr
     logic       [AckWaitW-1:0] ack_count_q;
     logic                      ack_waiting;
     logic                      ack_expired;
+    logic       [  TilesW-1:0] tiles_q;
+    logic       [  TilesW-1:0] tiles_down;
 
     assign idle_done = (idle_count_q == IdleW'(IdleCycles - 1));
 
@@ -142,7 +156,9 @@ module mar_pwr
         end
         PWR_UP_RESET:   state_next = PWR_UP_CLOCK;
         PWR_UP_CLOCK:   state_next = PWR_ON;
-        PWR_ON:         if (!quad_want[q] && !quad_busy[q]) state_next = PWR_DOWN_ISO;
+        PWR_ON: begin
+          if (!quad_want[q] && !quad_busy[q] && !quad_loaded[q]) state_next = PWR_DOWN_ISO;
+        end
         PWR_DOWN_ISO:   state_next = PWR_IDLE;
         PWR_IDLE: begin
           if (quad_want[q]) begin
@@ -186,6 +202,17 @@ module mar_pwr
       else ack_count_q <= '0;
     end
 
+    // A tile counts from its acceptance by the feed until its drain or its drop. The array's busy
+    // is kept as a second condition, because it also covers the last drain shifts.
+    assign tiles_down = TilesW'(tile_drain[q]) + (drop_valid ? TilesW'(tile_drop[q]) : '0);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) tiles_q <= '0;
+      else tiles_q <= tiles_q + TilesW'(tile_take[q]) - tiles_down;
+    end
+
+    assign quad_loaded[q] = (tiles_q != '0);
+
     assign pwr_req[q]     = switch_q.req;
     assign quad_rst_n[q]  = switch_q.rst_n;
     assign quad_clk_en[q] = switch_q.clk_en;
@@ -212,7 +239,9 @@ module mar_pwr
       Q_REQUEST: begin
         // unwanted quadrants are still powering down, so the answer waits for them
         if (quiet) q_state_next = Q_STOPPED;
-        else if (!settled || (|quad_want) || (|quad_failed)) q_state_next = Q_DENIED;
+        else if (!settled || (|quad_want) || (|quad_loaded) || (|quad_failed)) begin
+          q_state_next = Q_DENIED;
+        end
       end
       Q_STOPPED:  if (qreq_n) q_state_next = Q_EXIT;
       Q_EXIT:     q_state_next = Q_RUN;
@@ -248,7 +277,7 @@ module mar_pwr
   logic [QUADS-1:0]      down_allowed;
   logic [QUADS-1:0]      down_allowed_q;
 
-  assign clocked_unused = quad_clk_en & ~quad_want & ~quad_busy;
+  assign clocked_unused = quad_clk_en & ~quad_want & ~quad_busy & ~quad_loaded;
 
   for (genvar q = 0; q < QUADS; q++) begin : g_history
     assign down_allowed[q] = !quad_want[q] && (nothing_due || g_quad[q].idle_done);
@@ -296,6 +325,18 @@ module mar_pwr
     ));
     assert property (@(posedge clk) disable iff (!rst_n)
         g_quad[q].ack_count_q < AckWaitW'(AckWaitMax));
+
+    // tiles in flight enter only an on quadrant, never underflow or overflow, and are gone once
+    // the engine has settled
+    assert property (@(posedge clk) disable iff (!rst_n) tile_take[q] |-> quad_on[q]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        {1'b0, g_quad[q].tiles_q} + (TilesW + 1)'(tile_take[q])
+        >= {1'b0, g_quad[q].tiles_down});
+    assert property (@(posedge clk) disable iff (!rst_n)
+        {1'b0, g_quad[q].tiles_q} + (TilesW + 1)'(tile_take[q])
+        <= (TilesW + 1)'(TilesMax) + {1'b0, g_quad[q].tiles_down});
+    assert property (@(posedge clk) disable iff (!rst_n) settled |-> !quad_loaded[q]);
+    assert property (@(posedge clk) disable iff (!rst_n) quad_loaded[q] |-> quad_on[q]);
 
     // an unused quadrant is clocked for at most three cycles
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -6,7 +6,7 @@ UNIT_TESTS += test-pwr
 test-pwr:
 	@mkdir -p $(PWR_BUILD)
 	$(VERILATOR_SIM) --top-module tb_mar_pwr -GSEED=5 --Mdir $(PWR_BUILD)/sim -o tb_mar_pwr \
-	    rtl/mar_pkg.sv rtl/mar_pwr.sv dv/pwr/tb_mar_pwr.sv > $(PWR_BUILD)/sim_build.log
+	    rtl/mar_pkg.sv rtl/mar_regs_pkg.sv rtl/mar_pwr.sv dv/pwr/tb_mar_pwr.sv > $(PWR_BUILD)/sim_build.log
 	$(PWR_BUILD)/sim/tb_mar_pwr +verilator+rand+reset+2 +verilator+seed+5 > $(PWR_BUILD)/sim.log 2>&1; \
 	    status=$$?; cat $(PWR_BUILD)/sim.log; [ $$status -eq 0 ] && grep -q '^PASS' $(PWR_BUILD)/sim.log
 
