@@ -564,6 +564,11 @@ module mar_top
     assign feed_rsp[p]       = spad_rsp[p];
   end
 
+  // tiles per quadrant, from the feed to the power control
+  logic [QUADS-1:0][FLUSH_CNT_W-1:0] feed_flush_quads;
+  logic [QUADS-1:0]                  feed_tile_quads;
+  logic [QUADS-1:0]                  feed_drain_quads;
+
   mar_feed #(
       .CFG       (CFG),
       .spad_req_t(mar_spad_req_t),
@@ -592,8 +597,11 @@ module mar_top
       .flush_req     (feed_flush_req),
       .flush_done    (feed_flush_done),
       .flush_dropped (feed_flush_dropped),
+      .flush_quads   (feed_flush_quads),
       .start_valid   (feed_start_valid),
       .start_tag     (feed_start_tag),
+      .tile_quads    (feed_tile_quads),
+      .drain_quads   (feed_drain_quads),
       .kstep         (kstep),
       .busy          (feed_busy)
   );
@@ -668,6 +676,10 @@ module mar_top
       .quad_rst_n    (quad_rst_n),
       .quad_iso      (quad_iso),
       .quad_clk_en   (quad_clk_en),
+      .tile_take     (feed_tile_quads),
+      .tile_drain    (feed_drain_quads),
+      .drop_valid    (feed_flush_done),
+      .tile_drop     (feed_flush_quads),
       .ack_limit     (pwr_ack_limit),
       .quad_failed   (quad_failed),
       .fail_clear    (quad_fail_clear),
