@@ -10,31 +10,37 @@ module tb_mar_pwr;
   localparam int unsigned EpochCycles = 25000;
   localparam int unsigned RandomLimit = 2;
   localparam int unsigned LimitMax = 65535;
+  localparam int unsigned TilesMax = 10;
+  localparam int unsigned DropMax = 7;
 
-  logic             clk;
-  logic             rst_n;
-  logic             qreq_n;
-  logic             qaccept_n;
-  logic             qdeny;
-  logic             qactive;
-  logic [QUADS-1:0] pwr_req;
-  logic [QUADS-1:0] pwr_ack;
-  logic [QUADS-1:0] quad_want;
-  logic [QUADS-1:0] quad_on;
-  logic [QUADS-1:0] quad_busy;
-  logic [QUADS-1:0] quad_rst_n;
-  logic [QUADS-1:0] quad_iso;
-  logic [QUADS-1:0] quad_clk_en;
-  logic             work_pending;
-  logic             release_armed;
-  logic             dma_idle;
-  logic             axil_busy;
-  logic             axil_valid_any;
-  logic             axil_hold;
-  logic             dispatch_hold;
-  logic [     15:0] ack_limit;
-  logic [QUADS-1:0] quad_failed;
-  logic [QUADS-1:0] fail_clear;
+  logic                              clk;
+  logic                              rst_n;
+  logic                              qreq_n;
+  logic                              qaccept_n;
+  logic                              qdeny;
+  logic                              qactive;
+  logic [QUADS-1:0]                  pwr_req;
+  logic [QUADS-1:0]                  pwr_ack;
+  logic [QUADS-1:0]                  quad_want;
+  logic [QUADS-1:0]                  quad_on;
+  logic [QUADS-1:0]                  quad_busy;
+  logic [QUADS-1:0]                  quad_rst_n;
+  logic [QUADS-1:0]                  quad_iso;
+  logic [QUADS-1:0]                  quad_clk_en;
+  logic                              work_pending;
+  logic                              release_armed;
+  logic                              dma_idle;
+  logic                              axil_busy;
+  logic                              axil_valid_any;
+  logic                              axil_hold;
+  logic                              dispatch_hold;
+  logic [     15:0]                  ack_limit;
+  logic [QUADS-1:0]                  quad_failed;
+  logic [QUADS-1:0]                  fail_clear;
+  logic [QUADS-1:0]                  tile_take;
+  logic [QUADS-1:0]                  tile_drain;
+  logic                              drop_valid;
+  logic [QUADS-1:0][FLUSH_CNT_W-1:0] tile_drop;
 
   mar_pwr #(
       .CFG(MAR_CFG_FULL)
@@ -53,6 +59,10 @@ module tb_mar_pwr;
       .quad_rst_n    (quad_rst_n),
       .quad_iso      (quad_iso),
       .quad_clk_en   (quad_clk_en),
+      .tile_take     (tile_take),
+      .tile_drain    (tile_drain),
+      .drop_valid    (drop_valid),
+      .tile_drop     (tile_drop),
       .ack_limit     (ack_limit),
       .quad_failed   (quad_failed),
       .fail_clear    (fail_clear),
@@ -71,31 +81,55 @@ module tb_mar_pwr;
   end
 
   // power switch model: ack follows req after a random delay, unless the switch is stuck
-  int unsigned ack_timer     [QUADS];
-  bit          stuck         [QUADS];
+  int unsigned             ack_timer     [QUADS];
+  bit                      stuck         [QUADS];
 
   // quadrant phase as seen at the switch controls, 0 off to 4 on
-  int unsigned phase         [QUADS];
-  int unsigned want_age      [QUADS];
-  int unsigned idle_age      [QUADS];
-  bit          going_down    [QUADS];
-  int unsigned idle_run      [QUADS];
+  int unsigned             phase         [QUADS];
+  int unsigned             want_age      [QUADS];
+  int unsigned             idle_age      [QUADS];
+  bit                      going_down    [QUADS];
+  int unsigned             idle_run      [QUADS];
 
-  longint      cycle;
-  bit          run_now;
-  int unsigned accepts;
-  int unsigned denies;
-  int unsigned power_ups;
-  int unsigned power_downs;
-  int unsigned busy_cycles;
-  int unsigned q_wait;
-  int unsigned busy_wait;
-  bit          q_requested;
-  bit          run_stable;
-  bit          steady;
-  int unsigned wakes;
-  int unsigned idle_expiries;
-  int unsigned late_accepts;
+  longint                  cycle;
+  bit                      run_now;
+  int unsigned             accepts;
+  int unsigned             denies;
+  int unsigned             power_ups;
+  int unsigned             power_downs;
+  int unsigned             busy_cycles;
+  int unsigned             q_wait;
+  int unsigned             busy_wait;
+  bit                      q_requested;
+  bit                      run_stable;
+  bit                      steady;
+  int unsigned             wakes;
+  int unsigned             idle_expiries;
+  int unsigned             late_accepts;
+
+  // Tiles in flight, oldest first, as the feed reports them: taken into quadrants that are on
+  // and wanted, drained from the front and dropped from the back. tiles_before holds the counts
+  // that the unit saw at the last clock edge.
+  logic        [QUADS-1:0] flight        [    $];
+  int unsigned             tiles         [QUADS];
+  int unsigned             tiles_before  [QUADS];
+  int unsigned             tile_takes;
+  int unsigned             tile_drops;
+  int unsigned             held_by_tiles;
+
+  function automatic logic [QUADS-1:0] loaded(bit earlier);
+    logic [QUADS-1:0] mask;
+    for (int q = 0; q < QUADS; q++) mask[q] = earlier ? (tiles_before[q] != 0) : (tiles[q] != 0);
+    return mask;
+  endfunction
+
+  function automatic void count_tiles();
+    for (int q = 0; q < QUADS; q++) begin
+      tiles_before[q] = tiles[q];
+      tiles[q] = 0;
+      foreach (flight[n]) tiles[q] += int'(flight[n][q]);
+    end
+  endfunction
 
   function automatic int unsigned phase_of(int q);
     case ({
@@ -132,8 +166,8 @@ module tb_mar_pwr;
       $fatal(1, "cycle %0d: stopped without holds or with work", cycle);
     end
 
-    // a request is denied only for pending work, a transfer or a wanted quadrant
-    if (q_requested && qdeny && settled_now() && quad_want == '0) begin
+    // a request is denied only for pending work, a transfer, a wanted quadrant or a tile in flight
+    if (q_requested && qdeny && settled_now() && quad_want == '0 && loaded(1'b1) == '0) begin
       $fatal(1, "cycle %0d: request denied with nothing pending", cycle);
     end
 
@@ -155,10 +189,15 @@ module tb_mar_pwr;
       if (now == 1 && phase[q] == 0) power_ups++;
       if (now == 0 && phase[q] == 1) power_downs++;
 
-      // an unused quadrant stops its clock at once and then waits powered
-      if (phase[q] == 4 && now == 4 && !quad_want[q] && !quad_busy[q]) begin
+      // an unused quadrant stops its clock at once and then waits powered, and a quadrant with a
+      // tile in flight stays on
+      if (phase[q] == 4 && now == 4 && !quad_want[q] && !quad_busy[q] && tiles_before[q] == 0) begin
         $fatal(1, "cycle %0d: quadrant %0d kept its clock unused", cycle, q);
       end
+      if (tiles[q] != 0 && now != 4) begin
+        $fatal(1, "cycle %0d: quadrant %0d not on with %0d tiles in flight", cycle, q, tiles[q]);
+      end
+      if (tiles[q] != 0 && !quad_want[q] && !quad_busy[q]) held_by_tiles++;
       if (phase[q] == 3 && now != 2 && going_down[q]) begin
         $fatal(1, "cycle %0d: quadrant %0d did not stop its clock after isolation", cycle, q);
       end
@@ -193,7 +232,7 @@ module tb_mar_pwr;
 
       // progress bounds
       want_age[q] = (quad_want[q] && now != 4 && qaccept_n) ? want_age[q] + 1 : 0;
-      idle_age[q] = (!quad_want[q] && !quad_busy[q] && now != 0) ? idle_age[q] + 1 : 0;
+      idle_age[q] = (!quad_want[q] && !quad_busy[q] && tiles[q] == 0 && now != 0) ? idle_age[q] + 1 : 0;
       if (want_age[q] > 2 * UpBound + 8) $fatal(1, "cycle %0d: quadrant %0d never on", cycle, q);
       if (idle_age[q] > IdleCycles + 2 * UpBound + 8) begin
         $fatal(1, "cycle %0d: quadrant %0d never off", cycle, q);
@@ -239,7 +278,7 @@ module tb_mar_pwr;
     if (qreq_n && qaccept_n && !qdeny && $urandom_range(steady ? 19999 : 19) == 0) begin
       if ($urandom_range(1) == 0) begin
         quad_want = '0;
-        work_pending = 1'b0;
+        work_pending = (loaded(1'b0) != '0 || loaded(1'b1) != '0);
       end
       qreq_n = 1'b0;
       q_requested = 1'b1;
@@ -256,6 +295,42 @@ module tb_mar_pwr;
     end else if (!qreq_n && ++q_wait > 2 * UpBound + 12 + busy_wait) begin
       $fatal(1, "cycle %0d: no answer to a Q-channel request", cycle);
     end
+
+    // the sequencer stays busy while a tile is in flight
+    drive_tiles();
+    if (loaded(1'b0) != '0 || loaded(1'b1) != '0) work_pending = 1'b1;
+  endtask
+
+  // tiles are taken only into quadrants that are on and wanted, as the sequencer issues them
+  task automatic drive_tiles();
+    logic [QUADS-1:0] shapes[3] = '{4'b1111, 4'b0011, 4'b0001};
+    int unsigned drop;
+    tile_take = '0;
+    tile_drain = '0;
+    drop_valid = 1'b0;
+    tile_drop = '0;
+    drop = 0;
+    if (flight.size() > 1 && $urandom_range(steady ? 1999 : 149) == 0) begin
+      drop = $urandom_range((flight.size() - 1 < DropMax) ? flight.size() - 1 : DropMax, 1);
+      drop_valid = 1'b1;
+      repeat (drop) begin
+        logic [QUADS-1:0] mask;
+        mask = flight.pop_back();
+        for (int q = 0; q < QUADS; q++) tile_drop[q] += FLUSH_CNT_W'(mask[q]);
+      end
+      tile_drops += drop;
+    end
+    if (flight.size() > 0 && $urandom_range(steady ? 99 : 7) == 0) tile_drain = flight.pop_front();
+    if (flight.size() < TilesMax && $urandom_range(steady ? 49 : 5) == 0) begin
+      logic [QUADS-1:0] mask;
+      mask = shapes[$urandom_range(2)];
+      if ((quad_on & quad_want & mask) == mask) begin
+        tile_take = mask;
+        flight.push_back(mask);
+        tile_takes++;
+      end
+    end
+    count_tiles();
   endtask
 
   task automatic follow_switches();
@@ -291,6 +366,15 @@ module tb_mar_pwr;
     axil_valid_any = 1'b0;
     ack_limit = 16'(RandomLimit);
     fail_clear = '0;
+    tile_take = '0;
+    tile_drain = '0;
+    drop_valid = 1'b0;
+    tile_drop = '0;
+    flight.delete();
+    for (int q = 0; q < QUADS; q++) begin
+      tiles[q] = 0;
+      tiles_before[q] = 0;
+    end
   endtask
 
   // directed switch failures
@@ -551,6 +635,51 @@ module tb_mar_pwr;
     check_normal(q);
   endtask
 
+  // tiles dropped at a flush are the last ones that kept unwanted quadrants on
+  logic [QUADS-1:0] flight_masks[4] = '{4'b1111, 4'b1111, 4'b0011, 4'b0001};
+
+  task automatic dropped_tiles();
+    restart(RandomLimit);
+    quad_want = '1;
+    work_pending = 1'b1;
+    for (int q = 0; q < QUADS; q++) wait_for("quadrant on", 2 * UpBound, SIG_ON, q, 1'b1);
+    foreach (flight_masks[n]) begin
+      tile_take = flight_masks[n];
+      tick();
+    end
+    tile_take = '0;
+    quad_want = '0;
+    ticks(50);
+    if (quad_on != '1) $fatal(1, "cycle %0d: quadrants off with tiles in flight", cycle);
+
+    // the oldest tile drains and the other three are dropped
+    tile_drain = 4'b1111;
+    tick();
+    tile_drain = '0;
+    ticks(20);
+    if (quad_on != '1) $fatal(1, "cycle %0d: quadrants off with tiles in flight", cycle);
+    qreq_n = 1'b0;
+    wait_for("denial with tiles in flight", 8, SIG_DENY, 0, 1'b1);
+    withdraw_request();
+    drop_valid = 1'b1;
+    tile_drop  = {FLUSH_CNT_W'(1), FLUSH_CNT_W'(1), FLUSH_CNT_W'(2), FLUSH_CNT_W'(3)};
+    tick();
+    drop_valid = 1'b0;
+    tile_drop  = '0;
+    tick();
+    work_pending = 1'b0;
+    for (int q = 0; q < QUADS; q++) begin
+      wait_for("power-down after the drop", 2 * UpBound + 8, SIG_REQ, q, 1'b0);
+    end
+    for (int q = 0; q < QUADS; q++) wait_for("switch released", 2 * UpBound, SIG_ACK, q, 1'b0);
+    ticks(2);
+    qreq_n = 1'b0;
+    wait_for("accept after the drop", 8, SIG_ACCEPT_N, 0, 1'b0);
+    qreq_n = 1'b1;
+    wait_for("exit after the drop", 8, SIG_ACCEPT_N, 0, 1'b1);
+    ticks(2);
+  endtask
+
   initial begin
     int unsigned seed_value;
     seed_value = SEED;
@@ -593,10 +722,12 @@ module tb_mar_pwr;
     stuck_high(0, LimitMax);
     lowered_limit(2);
     stray_clear(1);
+    dropped_tiles();
     if (failures_seen != 13) $fatal(1, "%0d switch failures seen, expected 13", failures_seen);
 
     if (accepts == 0 || denies == 0 || power_ups == 0 || power_downs == 0 || busy_cycles == 0
-        || wakes == 0 || idle_expiries == 0 || late_accepts == 0) begin
+        || wakes == 0 || idle_expiries == 0 || late_accepts == 0 || tile_drops == 0
+        || held_by_tiles == 0) begin
       $fatal(
           1,
           "stimulus too weak: %0d accepts, %0d late, %0d denies, %0d ups, %0d downs, %0d wakes, %0d expiries",
@@ -606,6 +737,8 @@ module tb_mar_pwr;
     $display(
         "PASS tb_mar_pwr: %0d accepts (%0d after a power-down), %0d denies, %0d power-ups, %0d power-downs, %0d wakes from idle, %0d idle time-outs",
         accepts, late_accepts, denies, power_ups, power_downs, wakes, idle_expiries);
+    $display("PASS tb_mar_pwr tiles: %0d taken, %0d dropped, %0d quadrant cycles on only for tiles",
+             tile_takes, tile_drops, held_by_tiles);
     $display("PASS tb_mar_pwr switch failures: %0d, limits 0, 1, 37, 200 and %0d", failures_seen,
              LimitMax);
     $finish;

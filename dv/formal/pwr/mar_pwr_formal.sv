@@ -1,20 +1,27 @@
 module mar_pwr_formal
   import mar_pkg::*;
 (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             qreq_n,
-    input logic [QUADS-1:0] pwr_ack,
-    input logic [QUADS-1:0] quad_want,
-    input logic [QUADS-1:0] quad_busy,
-    input logic             work_pending,
-    input logic             release_armed,
-    input logic             dma_idle,
-    input logic             axil_busy,
-    input logic             axil_valid_any,
-    input logic [     15:0] ack_limit,
-    input logic [QUADS-1:0] fail_clear
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              qreq_n,
+    input logic [QUADS-1:0]                  pwr_ack,
+    input logic [QUADS-1:0]                  quad_want,
+    input logic [QUADS-1:0]                  quad_busy,
+    input logic                              work_pending,
+    input logic                              release_armed,
+    input logic                              dma_idle,
+    input logic                              axil_busy,
+    input logic                              axil_valid_any,
+    input logic [     15:0]                  ack_limit,
+    input logic [QUADS-1:0]                  fail_clear,
+    input logic [QUADS-1:0]                  tile_take,
+    input logic [QUADS-1:0]                  tile_drain,
+    input logic                              drop_valid,
+    input logic [QUADS-1:0][FLUSH_CNT_W-1:0] tile_drop
 );
+
+  localparam int unsigned TilesMax = 10;
+  localparam int unsigned TilesW = 4;
 
   logic             qaccept_n;
   logic             qdeny;
@@ -45,6 +52,10 @@ module mar_pwr_formal
       .quad_rst_n    (quad_rst_n),
       .quad_iso      (quad_iso),
       .quad_clk_en   (quad_clk_en),
+      .tile_take     (tile_take),
+      .tile_drain    (tile_drain),
+      .drop_valid    (drop_valid),
+      .tile_drop     (tile_drop),
       .ack_limit     (ack_limit),
       .quad_failed   (quad_failed),
       .fail_clear    (fail_clear),
@@ -104,7 +115,28 @@ module mar_pwr_formal
     gated_late_q    <= rst_n ? {gated_late_q[1:0], gated_late} : '0;
   end
 
-  assign unused = ~quad_want & ~quad_busy;
+  // tiles in flight, as the feed reports them
+  logic [QUADS-1:0][TilesW-1:0] tiles_q;
+  logic [QUADS-1:0][TilesW-1:0] tiles_down;
+  logic [QUADS-1:0]             loaded;
+
+  for (genvar q = 0; q < QUADS; q++) begin : g_tiles
+    assign tiles_down[q] = TilesW'(tile_drain[q]) + (drop_valid ? TilesW'(tile_drop[q]) : '0);
+    assign loaded[q] = tiles_q[q] != '0;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) tiles_q[q] <= '0;
+      else tiles_q[q] <= tiles_q[q] + TilesW'(tile_take[q]) - tiles_down[q];
+    end
+
+    // a tile enters only a quadrant that is on and wanted, and no more leave than are in flight
+    assume property (@(posedge clk) !(rst_n && tile_take[q]) || (quad_on[q] && quad_want[q]));
+    assume property (@(posedge clk) !rst_n
+        || ({1'b0, tiles_q[q]} + 5'(tile_take[q]) >= {1'b0, tiles_down[q]}
+        && {1'b0, tiles_q[q]} + 5'(tile_take[q]) <= 5'(TilesMax) + {1'b0, tiles_down[q]}));
+  end
+
+  assign unused = ~quad_want & ~quad_busy & ~loaded;
   assign gated_late = unused & quad_clk_en;
 
   assign checked = started_q && rst_n && out_of_reset_q;
@@ -131,6 +163,7 @@ module mar_pwr_formal
   assert property (@(posedge clk) !checked || &(~(pwr_req_q & ~pwr_req) | (quad_iso & ~quad_clk_en)));
   assert property (@(posedge clk) !rst_n || &(~quad_clk_en | (quad_rst_n & pwr_req)));
   assert property (@(posedge clk) !rst_n || &(quad_iso | quad_on));
+  assert property (@(posedge clk) !rst_n || &(~loaded | quad_on));
 
   // an unused quadrant is clocked for at most the three cycles of a sequence that runs to its
   // end, and it leaves power only while unwanted
