@@ -90,34 +90,37 @@ module tb_feed;
     logic [7:0] elem[Dim][];
   endclass
 
-  logic                            clk = 1'b0;
-  logic                            rst_n = 1'b1;
+  logic                                             clk = 1'b0;
+  logic                                             rst_n = 1'b1;
 
-  logic                            tile_valid;
-  logic                            tile_ready;
-  mar_tile_cmd_t                   tile;
-  logic                            done_valid;
-  logic          [      TAG_W-1:0] done_tag;
-  logic          [  FeedPorts-1:0] spad_req_valid;
-  logic          [  FeedPorts-1:0] spad_req_ready;
-  mar_spad_req_t                   spad_req       [FeedPorts];
-  logic          [  FeedPorts-1:0] spad_rsp_valid;
-  mar_spad_rsp_t                   spad_rsp       [FeedPorts];
-  mar_mode_e     [        Dim-1:0] a_mode;
-  mar_operand_t  [        Dim-1:0] a_opd;
-  logic          [        Dim-1:0] a_valid;
-  logic          [        Dim-1:0] a_first;
-  logic          [        Dim-1:0] a_last;
-  mar_operand_t  [        Dim-1:0] b_opd;
-  logic          [        Dim-1:0] b_valid;
-  logic                            drain_done;
-  logic                            flush_req;
-  logic                            flush_done;
-  logic          [FLUSH_CNT_W-1:0] flush_dropped;
-  logic                            start_valid;
-  logic          [      TAG_W-1:0] start_tag;
-  logic                            kstep;
-  logic                            busy;
+  logic                                             tile_valid;
+  logic                                             tile_ready;
+  mar_tile_cmd_t                                    tile;
+  logic                                             done_valid;
+  logic          [      TAG_W-1:0]                  done_tag;
+  logic          [  FeedPorts-1:0]                  spad_req_valid;
+  logic          [  FeedPorts-1:0]                  spad_req_ready;
+  mar_spad_req_t                                    spad_req       [FeedPorts];
+  logic          [  FeedPorts-1:0]                  spad_rsp_valid;
+  mar_spad_rsp_t                                    spad_rsp       [FeedPorts];
+  mar_mode_e     [        Dim-1:0]                  a_mode;
+  mar_operand_t  [        Dim-1:0]                  a_opd;
+  logic          [        Dim-1:0]                  a_valid;
+  logic          [        Dim-1:0]                  a_first;
+  logic          [        Dim-1:0]                  a_last;
+  mar_operand_t  [        Dim-1:0]                  b_opd;
+  logic          [        Dim-1:0]                  b_valid;
+  logic                                             drain_done;
+  logic                                             flush_req;
+  logic                                             flush_done;
+  logic          [FLUSH_CNT_W-1:0]                  flush_dropped;
+  logic          [      QUADS-1:0][FLUSH_CNT_W-1:0] flush_quads;
+  logic          [      QUADS-1:0]                  tile_quads;
+  logic          [      QUADS-1:0]                  drain_quads;
+  logic                                             start_valid;
+  logic          [      TAG_W-1:0]                  start_tag;
+  logic                                             kstep;
+  logic                                             busy;
 
   always #1 clk = ~clk;
 
@@ -149,8 +152,11 @@ module tb_feed;
       .flush_req     (flush_req),
       .flush_done    (flush_done),
       .flush_dropped (flush_dropped),
+      .flush_quads   (flush_quads),
       .start_valid   (start_valid),
       .start_tag     (start_tag),
+      .tile_quads    (tile_quads),
+      .drain_quads   (drain_quads),
       .kstep         (kstep),
       .busy          (busy)
   );
@@ -248,6 +254,19 @@ module tb_feed;
   int flush_wait_min = 1 << 30;
   int flush_wait_max = 0;
   longint flush_wait_sum = 0;
+
+  // Tags carry the sequencer instance of the job. A new job takes the next instance once every
+  // accepted tile has started, as the pool hands the feed to another instance.
+  mar_seq_inst_t front_inst = '0;
+  bit new_job = 1'b0;
+  int inst_changes = 0;
+  int flush_kept_other = 0;
+
+  // quadrant reports: tiles accepted and not yet drained or dropped, and tiles waiting to drain
+  int quad_tiles[QUADS];
+  logic [QUADS-1:0] ended_quads[$];
+  mar_seq_inst_t live_inst[$];
+  int quad_drops = 0;
 
   assign spad_req_ready = ready_q;
   assign spad_rsp_valid = stage2_valid;
@@ -530,8 +549,13 @@ module tb_feed;
     t.cmd.fmt_a       = fmt[0];
     t.cmd.fmt_b       = fmt[1];
     t.cmd.shape       = shape;
-    t.cmd.tag         = TAG_W'(next_tag);
-    t.idx             = gen_total;
+    if (new_job && accept_total == start_total) begin
+      front_inst = (front_inst == mar_seq_inst_t'(2)) ? '0 : front_inst + 1'b1;
+      new_job = 1'b0;
+      inst_changes++;
+    end
+    t.cmd.tag = {front_inst, (SEQ_INST_LSB)'(next_tag)};
+    t.idx     = gen_total;
     next_tag++;
     gen_total++;
     tile_count++;
@@ -572,6 +596,14 @@ module tb_feed;
     end
     done_q.push_back(t);
     return t;
+  endfunction
+
+  function automatic logic [QUADS-1:0] quads_of(mar_shape_e shape);
+    case (shape)
+      SHAPE_HALF:    return 4'b0011;
+      SHAPE_QUARTER: return 4'b0001;
+      default:       return 4'b1111;
+    endcase
   endfunction
 
   function automatic bit row_active(mar_shape_e shape, int i);
@@ -740,6 +772,9 @@ module tb_feed;
     drains = 0;
     for (int h = 0; h < 8; h++) drain_hist[h] = 0;
     for (int s = 0; s < Ring; s++) entry[s] = 1'b0;
+    for (int q = 0; q < QUADS; q++) quad_tiles[q] = 0;
+    ended_quads.delete();
+    live_inst.delete();
     in_flight    = 0;
     reads_exp    = '{0, 0};
     reads_seen   = '{0, 0};
@@ -761,6 +796,38 @@ module tb_feed;
     end
     if (dropped >= 0 && dropped < 8) dropped_hist[dropped]++;
     dropped_total += dropped;
+
+    // each dropped tile is the front instance's and counts in every quadrant of its shape, and
+    // started tiles of an earlier instance are kept
+    foreach (live_inst[n]) begin
+      if (live_inst[n] != front_inst) begin
+        flush_kept_other++;
+        break;
+      end
+    end
+    for (int q = 0; q < QUADS; q++) begin
+      int expected;
+      expected = 0;
+      foreach (done_q[n]) begin
+        if (done_q[n].idx >= start_total && done_q[n].idx < accept_total) begin
+          if (done_q[n].cmd.tag[TAG_W-1:SEQ_INST_LSB] != front_inst && q == 0) begin
+            fail($sformatf(
+                 "tile %0d of instance %0d dropped by a flush of instance %0d",
+                 done_q[n].idx,
+                 done_q[n].cmd.tag[TAG_W-1:SEQ_INST_LSB],
+                 front_inst
+                 ));
+          end
+          if (quads_of(done_q[n].cmd.shape) [q]) expected++;
+        end
+      end
+      if (flush_quads[q] !== FLUSH_CNT_W'(expected)) begin
+        fail($sformatf(
+             "flush dropped %0d tiles of quadrant %0d, expected %0d", flush_quads[q], q, expected));
+      end
+      quad_tiles[q] -= int'(flush_quads[q]);
+      quad_drops += int'(flush_quads[q]);
+    end
     foreach (done_q[n]) begin
       if (done_q[n].idx < start_total || done_q[n].idx >= accept_total) kept.push_back(done_q[n]);
     end
@@ -856,6 +923,26 @@ module tb_feed;
       stage2_valid <= stage1_valid;
       stage2_data  <= stage1_data;
 
+      // quadrants of each accepted and each drained tile
+      if (tile_quads !== ((tile_valid && tile_ready) ? quads_of(tile.shape) : '0)) begin
+        fail($sformatf(
+             "tile quadrants %b for an accepted tile of shape %s", tile_quads, tile.shape.name()));
+      end
+      if (drain_done) begin
+        if (ended_quads.size() == 0) begin
+          fail("drain with no tile ended");
+        end else if (drain_quads !== ended_quads.pop_front()) begin
+          fail($sformatf("drain quadrants %b", drain_quads));
+        end
+        if (live_inst.size() > 0) void'(live_inst.pop_front());
+      end else if (drain_quads !== '0) begin
+        fail("drain quadrants without a drain");
+      end
+      for (int q = 0; q < QUADS; q++) begin
+        quad_tiles[q] += int'(tile_quads[q]) - int'(drain_quads[q]);
+        if (quad_tiles[q] < 0) fail($sformatf("quadrant %0d counts below zero", q));
+      end
+
       // edge protocol
       if (kstep !== a_valid[0]) fail("kstep differs from the row 0 wavefront");
       if (b_valid[0] !== a_valid[0]) fail("A and B wavefronts not aligned");
@@ -878,6 +965,9 @@ module tb_feed;
 
       if (a_valid[0]) begin
         if (in_flight < exp_q.size()) entry_shape[cyc%Ring] = exp_q[in_flight].shape;
+        if (a_first[0] && in_flight < exp_q.size()) begin
+          live_inst.push_back(exp_q[in_flight].tag[TAG_W-1:SEQ_INST_LSB]);
+        end
         in_flight++;
       end
       for (int i = 0; i < Dim; i++) begin
@@ -940,6 +1030,7 @@ module tb_feed;
                  ));
           end
           ends++;
+          ended_quads.push_back(quads_of(entry_shape[cyc%Ring]));
           last_end_row0 = cyc;
           end_cycle.push_back(cyc);
           if (drain_mode == DRAIN_EARLY) schedule_drain(cyc + 1);
@@ -1028,6 +1119,9 @@ module tb_feed;
       if (guard > 400000) $fatal(1, "FAIL tb_feed: never idle");
     end
     repeat (4) @(negedge clk);
+    for (int q = 0; q < QUADS; q++) begin
+      if (quad_tiles[q] != 0) fail($sformatf("quadrant %0d left with %0d tiles", q, quad_tiles[q]));
+    end
   endtask
 
   // random traffic with refusals and late drains
@@ -1166,6 +1260,7 @@ module tb_feed;
       kind = flush_kind_e'(r % FLUSH_KINDS);
       if (kind == FLUSH_BEFORE_START) wait_idle();
       gen_mode      = GEN_FLUSH;
+      new_job       = 1'b1;
       drain_mode    = DRAIN_LATE;
       force_mode    = ($urandom_range(2, 0) == 0) ? -1 : int'(modes[$urandom_range(3, 0)]);
       refuse_pct    = (kind == FLUSH_QUEUES_FULL) ? 90 : 20;
@@ -1211,6 +1306,7 @@ module tb_feed;
       flush_req = 1'b0;
       force_mode = -1;
       gen_mode = GEN_RANDOM;
+      new_job = 1'b1;
       refuse_pct = 20;
       to_send = $urandom_range(6, 1);
       if (r % 4 == 3 || r == rounds - 1) begin
@@ -1230,6 +1326,10 @@ module tb_feed;
     $display("flush: %0d flushes, %0d tiles dropped, %0d with a tile being issued", flush_count,
              dropped_total, flush_started_mid);
     $display("flush: %0d waiting tile commands withdrawn", withdrawn);
+    $display("flush: %0d changes of instance, %0d flushes with tiles of an earlier instance kept",
+             inst_changes, flush_kept_other);
+    if (inst_changes < rounds) fail("fewer changes of instance than flushes");
+    if (flush_kept_other == 0) fail("no flush with a started tile of an earlier instance");
     $display(
         "flush: done %0d to %0d cycles after the request or the last issued k-step, %0.1f mean",
         flush_wait_min, flush_wait_max, real'(flush_wait_sum) / real'(flush_count));
@@ -1367,6 +1467,7 @@ module tb_feed;
     for (int p = 0; p < FeedPorts; p++) refuse_left[p] = 0;
     for (int s = 0; s < Ring; s++) entry[s] = 1'b0;
     for (int h = 0; h < 8; h++) drain_hist[h] = 0;
+    for (int q = 0; q < QUADS; q++) quad_tiles[q] = 0;
     for (int c = 0; c < COV_BINS; c++) cov[c] = 0;
     for (int o = 0; o < 2; o++) begin
       for (int l = 0; l < Lines; l++) begin
@@ -1413,6 +1514,8 @@ module tb_feed;
     end
 
     if (errors != 0) $fatal(1, "FAIL tb_feed: %0d errors", errors);
+    if (quad_drops == 0) fail("no tile reported dropped in a quadrant");
+    $display("quadrants: %0d tile drops reported over all quadrants", quad_drops);
     $display("PASS tb_feed: %0d tiles, %0d k-steps, %0d cycles", tiles_done, ksteps_total, cyc);
     $finish;
   end
