@@ -497,7 +497,7 @@ module tb_mar_feed_array;
       mode_tiles[mode]++;
       if (tiles.size() > 0 && tiles[tiles.size()-1].cmd.mode != mode) mode_changes++;
       if (tiles.size() > 0 && tiles[tiles.size()-1].cmd.shape != t.cmd.shape) shape_changes++;
-      next_tag = (next_tag + 1) % (1 << TAG_W);
+      next_tag = (next_tag + 1) % (1 << SEQ_INST_LSB);
       tiles.push_back(t);
     end
     while (drain_index < tiles.size() || done_index < tiles.size()) @(posedge clk);
@@ -536,7 +536,7 @@ module tb_mar_feed_array;
           mode_tiles[mode]++;
           if (tiles.size() > 0 && tiles[tiles.size()-1].cmd.mode != mode) mode_changes++;
           if (tiles.size() > 0 && tiles[tiles.size()-1].cmd.shape != t.cmd.shape) shape_changes++;
-          next_tag = (next_tag + 1) % (1 << TAG_W);
+          next_tag = (next_tag + 1) % (1 << SEQ_INST_LSB);
           tiles.push_back(t);
         end
         if (phase_job == 1) break;
