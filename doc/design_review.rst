@@ -290,5 +290,5 @@ Where a named test or run does not exist yet, the row says so.
    * - S5
      - Dropped tiles are counted nowhere. A preemption or abort drops a tile that the feed held. A quadrant's in-flight count never returns to zero, the quadrants stay on and the Q-channel refuses forever, and the resume point lies past the dropped tile.
      - high
-     - ``mar_seq`` resumes at the first dropped tile, and ``mar_pwr`` keeps a quadrant on while the sequencer wants it or the array reports it busy, so a dropped tile leaves no count behind.
-     - ``test-seq`` (resume at the first dropped tile) and ``pool_s5_dropped_tiles_idle`` (preemptions and aborts with dropped tiles, then idle with every quadrant off and a Q-channel request accepted), which passes.
+     - ``mar_seq`` resumes at the first dropped tile. The feed reports the quadrants of every tile it accepts and drains, and with ``flush_done`` the number of dropped tiles per quadrant. ``mar_pwr`` counts each quadrant's tiles up at acceptance and down at the drain or the drop, and keeps a quadrant on while it is wanted, busy in the array or holding a tile. Assertions check that the count never underflows or passes 10 and is zero once the engine has settled.
+     - ``test-feed`` (quadrants of every accepted, drained and dropped tile, and flushes that drop only the front instance's tiles), ``test-pwr`` (a quadrant with a tile in flight stays on, and a drop lets it power down), ``formal-pwr`` (a quadrant holding a tile is on), ``test-seq`` (resume at the first dropped tile) and ``pool_s5_dropped_tiles_idle`` (preemptions and aborts with dropped tiles, then idle with every quadrant off and a Q-channel request accepted), which passes.

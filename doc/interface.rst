@@ -863,6 +863,7 @@ The one exception is a failed power-up (see `Switch failure`_).
 A quadrant is powered up when a dispatched GEMM's shape uses it, and the GEMM's first tile waits until the acknowledge has arrived and the quadrant's reset and isolation are released.
 
 When no running GEMM uses a quadrant and it holds no live accumulator and no operand in flight, its clock is stopped and its outputs are isolated, but ``pwr_req[q]`` stays high.
+A tile is in flight in every quadrant of its shape from the cycle the operand feed accepts it until its results have drained from the array, or until a preemption or abort drops it before its first k-step.
 The quadrant is then idle. Its flops keep their state and do not toggle.
 An idle quadrant that is still unused starts its power-down (reset asserted, then ``pwr_req[q]`` low) at the end of the first idle cycle in which either of these holds:
 

@@ -58,6 +58,15 @@ Ports
    * - ``flush_done``, ``flush_dropped``
      - out
      - One-cycle pulse at the end of a flush, with the number of tile commands dropped (0 to 7).
+   * - ``flush_quads``
+     - out
+     - Per quadrant, the number of dropped tiles whose shape uses the quadrant (0 to 7). Valid with ``flush_done``.
+   * - ``tile_quads``
+     - out
+     - Quadrants of the shape of the tile command accepted in this cycle, zero in other cycles.
+   * - ``drain_quads``
+     - out
+     - Quadrants of the shape of the tile whose ``drain_done`` arrives in this cycle, zero in other cycles.
    * - ``start_valid``, ``start_tag``
      - out
      - Pulses with the tile's tag in the cycle after its first k-step issues, one cycle before the k-step enters row 0. A flush never drops a tile that has sent this pulse.
@@ -75,6 +84,30 @@ A tile command is copied into two queues of two entries, one for each fetch engi
 ``tile_ready`` is high while both queues have room.
 It is low during reset and rises at the first clock edge after ``rst_n`` is released.
 Each fetch engine also holds one staged command behind the tile it is reading, so it holds up to four tiles in all.
+
+Quadrant reports
+----------------
+
+The feed tells ``mar_pwr`` which quadrants each tile uses, so that a quadrant stays on from the acceptance of its first tile until the last one has drained or been dropped.
+A shape maps to quadrants as follows (quadrant 1 holds the upper columns and quadrant 2 the upper rows).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Shape
+     - Quadrants
+   * - Full
+     - 0, 1, 2 and 3
+   * - Half
+     - 0 and 1
+   * - Quarter
+     - 0
+
+``tile_quads`` is formed from the accepted command without a register.
+Tiles drain in the order of their last k-steps, and at most two wait for their drain because each holds a drain credit.
+The issue of a last k-step therefore writes the tile's quadrants into a two-entry ring, and ``drain_done`` reads the oldest entry onto ``drain_quads``.
+For the flush, a three-bit counter per quadrant counts the accepted tiles that have not started, up at acceptance and down at the tile's first k-step issue, and ``flush_quads`` is loaded from these counters in the clear cycle.
+Every tile uses quadrant 0, so that counter always equals ``flush_dropped``.
 
 Operand fetch
 -------------
@@ -304,7 +337,7 @@ A tile command accepted in the cycle ``flush_req`` rises is accepted and then dr
 The tile being issued when the request is registered runs to its last k-step, which still needs a drain credit, and its done pulse and its drain follow as usual.
 The unit then stops its fetch engines, which issue no further read and claim no further buffer, and empties its tile queues and done queue.
 Once every read request still held on a port has been accepted and its data has arrived, the fetch engines return to idle, the transposers release every buffer and the done pairing is cleared, all in one cycle.
-``flush_done`` pulses in the next cycle with ``flush_dropped``, and ``tile_ready`` rises in the same cycle.
+``flush_done`` pulses in the next cycle with ``flush_dropped`` and ``flush_quads``, and ``tile_ready`` rises in the same cycle.
 The next tiles may have any mode, format and shape.
 
 .. list-table::
@@ -328,6 +361,11 @@ The count is at most seven, because an operand holds its unstarted tiles in two 
 The tags of accepted tiles wait in an eight-entry ring for their start pulse, and the clear empties the ring.
 ``mar_seq`` receives no done pulse for these tiles.
 
+The flush takes no instance number.
+Bits 9 and 8 of a tag name the sequencer instance, and the pool hands the tile channel to another instance only once every tile of the front instance has started.
+The unstarted tiles are therefore all of the front instance, which is the one that requested the flush, and tiles of an earlier instance that have started are never dropped.
+An assertion checks that a tile of another instance than the last accepted one is taken only while no accepted tile is waiting to start.
+
 Assertions
 ----------
 
@@ -343,7 +381,9 @@ Concurrent assertions at the end of each module check the following.
 * The done counts of the two fetch engines never differ by more than four tiles (three buffered blocks and the tile being closed), ``a_first`` and ``a_last`` are set only with ``a_valid``, and ``a_mode`` of a row changes only with ``a_first``.
 * A done pulse follows the tile's first k-step, and the done queue never overflows.
 * ``flush_req`` stays high while a flush is in progress, no tile starts from the third cycle after the flush request was registered until ``flush_done``, nothing issues while the fetch is stopped, and the clear happens only when no read is outstanding and no buffer is claimed or written.
-* The count of accepted tiles that have not started never wraps.
+* The count of accepted tiles that have not started never wraps, and the per-quadrant counts never exceed it, with the quadrant 0 count equal to it.
+* A tile of another sequencer instance is accepted only while no accepted tile is waiting to start.
+* ``drain_done`` arrives only while a tile holds a drain credit.
 
 Verification
 ------------
@@ -388,6 +428,11 @@ The run fails unless every mode has appeared with all four layout pairs, and eac
    * - Flush depth
      - Drains withheld after two tiles, then a tile of one k-step and up to six tiles of one block, one round per count, and one tile more than the unit holds in the last round
      - ``flush_dropped`` equal to the tiles piled up (0 to 7), the extra tile refused, and every count from 0 to 7 dropped at least once
+
+The tags of a job carry a sequencer instance, and a new job, which begins with each flush round and after each flush, takes the next instance once every accepted tile has started.
+At each flush the testbench requires every dropped tile to be of the front instance, and it counts the flushes that find started tiles of an earlier instance not yet drained.
+In every phase it compares ``tile_quads`` with the shape of each accepted command, ``drain_quads`` with the shape of each tile in the order the tiles reach row 0 with their last k-step, and ``flush_quads`` with the dropped tiles that use each quadrant.
+It keeps a count per quadrant from these three reports, which must never fall below zero and must be zero whenever the unit is idle.
 
 In the flush phase the testbench numbers the tiles in the order they are accepted and counts tile starts at row 0.
 When ``flush_done`` pulses it expects ``flush_dropped`` to equal the tiles accepted before that cycle less the tiles started, and it removes exactly those tiles from its expected k-steps and done pulses, so a k-step, done pulse or drain of a dropped tile fails the run as an unexpected event.

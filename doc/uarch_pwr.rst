@@ -38,6 +38,15 @@ Ports
    * - ``quad_rst_n``, ``quad_iso``, ``quad_clk_en``
      - out
      - Quadrant reset, isolation and clock enable, each straight from a flop.
+   * - ``tile_take``
+     - in
+     - Quadrants of a tile accepted by the feed in this cycle (``tile_quads`` of ``mar_feed``).
+   * - ``tile_drain``
+     - in
+     - Quadrants of a tile whose drain ended in this cycle (``drain_quads`` of ``mar_feed``).
+   * - ``drop_valid``, ``tile_drop``
+     - in
+     - End of a feed flush (``flush_done``), with the number of dropped tiles per quadrant (``flush_quads``).
    * - ``ack_limit``
      - in
      - Acknowledge timeout in units of 16 cycles, from PWR_TIMEOUT. 0 acts as 1.
@@ -101,7 +110,7 @@ The sequencer moves one step per cycle.
      - 1
      - 1
      - 0
-     - ``PWR_DOWN_ISO`` when neither wanted nor busy
+     - ``PWR_DOWN_ISO`` when not wanted, not busy and holding no tile
    * - ``PWR_DOWN_ISO``
      - 1
      - 1
@@ -136,10 +145,24 @@ The sequencer moves one step per cycle.
 ``quad_on`` is high in ``PWR_ON`` only, three cycles after the synchronized ``pwr_ack`` rises.
 The quadrant's flops are reset during the whole time it is unpowered, and its reset is released before its clock starts.
 
+Tiles in flight
+---------------
+
+Each quadrant counts its tiles in flight in a four-bit counter.
+The count rises when the feed accepts a tile whose shape uses the quadrant and falls when that tile's drain ends or when a flush drops it, so every accepted tile is counted down exactly once.
+The quadrant holds a tile while its count is not zero.
+
+A quadrant leaves ``PWR_ON`` only when it is not wanted, ``quad_busy`` is low and it holds no tile.
+The array's busy is kept as a second condition, because ``drain_done`` comes with the last shift of a drain while ``quad_busy`` stays high for two more cycles.
+The count covers the tiles that the array has not seen yet, from acceptance until the first k-step enters the quadrant, and a flush returns the count of dropped tiles at once.
+
+The count stays within 10, which is seven tiles accepted and not started, the tile being issued and two tiles waiting for their drain.
+A tile is accepted only into quadrants that are on, because the sequencer issues a tile only once its quadrants are on, and the count keeps them on.
+
 Idle quadrants
 --------------
 
-A quadrant that is neither wanted nor busy leaves ``PWR_ON`` through ``PWR_DOWN_ISO`` into ``PWR_IDLE``.
+A quadrant that is neither wanted nor busy and holds no tile leaves ``PWR_ON`` through ``PWR_DOWN_ISO`` into ``PWR_IDLE``.
 There it stays powered and out of reset, with its clock enable low and its outputs isolated, so none of its flops toggle and its neighbours see it exactly as if it were off.
 Nothing is due when ``work_pending`` and ``release_armed`` are both low.
 ``work_pending`` is the OR of the pending descriptors of every context and the sequencer's busy state, so it stays high between two GEMMs of one job or of one context and falls after the last job.
@@ -167,7 +190,7 @@ A quadrant wanted again during ``PWR_DOWN_ISO`` passes through ``PWR_IDLE`` and 
 An unused quadrant is clocked for at most three cycles, the ``PWR_UP_CLOCK``, ``PWR_ON`` and ``PWR_DOWN_ISO`` of a power-up that ran to its end after the want fell.
 
 Power-up and the wake from ``PWR_IDLE`` are allowed in ``Q_RUN``, ``Q_DENIED`` and ``Q_CONTINUE`` only.
-A quadrant is never powered down while ``quad_busy`` is high, and ``quad_busy`` may only rise while the quadrant is on, which holds because the sequencer issues a tile only into quadrants with ``quad_on`` set.
+A quadrant is never powered down while ``quad_busy`` is high or it holds a tile, and ``quad_busy`` may only rise while the quadrant is on, which holds because the sequencer issues a tile only into quadrants with ``quad_on`` set.
 
 Acknowledge timeout
 -------------------
@@ -228,7 +251,7 @@ Q-channel
      - 1
      - 0
      - ``axil_hold``
-     - ``Q_STOPPED`` when quiescent, ``Q_DENIED`` when settled is low or a quadrant is wanted or failed, otherwise stay
+     - ``Q_STOPPED`` when quiescent, ``Q_DENIED`` when settled is low or a quadrant is wanted, holds a tile or has failed, otherwise stay
    * - ``Q_STOPPED``
      - 0
      - 0
@@ -253,6 +276,7 @@ Q-channel
 The engine is settled when no work is pending, no release is armed, the DMA and the command unit are idle and the AXI4-Lite slave has no open transaction.
 It is quiescent when it is settled and every quadrant is in ``PWR_OFF``.
 A settled engine with no quadrant wanted has every powered quadrant on its way down, because nothing is due, so ``Q_REQUEST`` waits for them instead of denying.
+A settled engine holds no tile, which an assertion checks. A tile count left behind would therefore deny the request rather than hold the register slave.
 The wait ends with an accept, unless work or a want appears first, and it is bounded by the drain of a busy quadrant, the power-down steps and the acknowledge timeout.
 A switch that never drops ``pwr_ack`` fails its quadrant when the timeout expires, and the request is denied in the next cycle, which also releases ``axil_hold``.
 With the largest PWR_TIMEOUT the register slave can therefore be held for 1,048,560 cycles (2.0 ms at 533 MHz).
@@ -288,7 +312,9 @@ The same properties are proved on ``mar_pwr`` by SymbiYosys with ``abc pdr``, an
      - Proved
    * - While ``qaccept_n`` and ``qreq_n`` are both low, no work is pending.
      - Proved
-   * - A quadrant that is neither wanted nor busy is clocked for at most three cycles in a row.
+   * - A quadrant that is neither wanted nor busy and holds no tile is clocked for at most three cycles in a row.
+     - Proved
+   * - A quadrant that holds a tile is on.
      - Proved
    * - ``quad_rst_n`` falls only after a cycle in which the quadrant was not wanted.
      - Proved
@@ -304,8 +330,14 @@ The same properties are proved on ``mar_pwr`` by SymbiYosys with ``abc pdr``, an
      - Proved
    * - The acknowledge counter stays below 16 x 65,535.
      - Simulation only
+   * - A tile is accepted only into a quadrant that is on.
+     - Simulation only
+   * - The tile count never falls below zero and never passes 10.
+     - Simulation only
+   * - A settled engine holds no tile.
+     - Simulation only
 
-The proof assumes that reset is asserted in the first cycle, that ``quad_busy`` rises only while the quadrant is on, and that while ``axil_hold`` is high none of ``work_pending``, ``release_armed`` and ``axil_busy`` rises and ``dma_idle`` does not fall.
+The proof assumes that reset is asserted in the first cycle, that ``quad_busy`` rises only while the quadrant is on, that a tile is taken only into a quadrant that is on and wanted, that the reports never take the count below zero or above 10 (the wrapper keeps its own copy of the count from the same reports), and that while ``axil_hold`` is high none of ``work_pending``, ``release_armed`` and ``axil_busy`` rises and ``dma_idle`` does not fall.
 ``pwr_ack``, ``qreq_n``, ``quad_want``, ``ack_limit`` and ``fail_clear`` are unconstrained, so the properties hold for every limit, for a limit that changes at any time and for a clear in any cycle.
 
 Verification
@@ -313,7 +345,8 @@ Verification
 
 ``make test-pwr`` drives the unit for 200,000 cycles against a power switch model with an acknowledge delay of 1 to 6 cycles, a Q-channel controller that follows the protocol, random wants and busy periods, and a reset in mid-traffic.
 Epochs of 25,000 cycles alternate between fast random traffic and steady traffic, in which work stays pending and wants change about every 3,000 cycles, so that idle quadrants reach the time limit.
-The testbench keeps its own model of the idle policy and checks the order of every switch step, ``quad_on``, that an unused quadrant stops its clock at once, that an idle quadrant powers down exactly when the policy says and wakes when wanted, that a request is denied only for pending work, a transfer or a wanted quadrant, the bound on the answer time, the holds and ``qactive``.
+Tiles are taken into quadrants that are on and wanted in the shapes of full, half and quarter tiles, drained oldest first and dropped youngest first by random flushes of one to seven tiles, and work stays pending while a tile is in flight.
+The testbench keeps its own model of the idle policy and checks the order of every switch step, that a quadrant holding a tile stays on, ``quad_on``, that an unused quadrant stops its clock at once, that an idle quadrant powers down exactly when the policy says and wakes when wanted, that a request is denied only for pending work, a transfer or a wanted quadrant, the bound on the answer time, the holds and ``qactive``.
 The random part runs with ``ack_limit`` at 2 (32 cycles) and fails if any quadrant fails.
 
 Directed cases follow, each after a reset, with one switch of the model stuck.
@@ -336,6 +369,9 @@ Directed cases follow, each after a reset, with one switch of the model stuck.
    * - Clear of working quadrants
      - 2
      - A clear of every quadrant while one is on changes nothing.
+   * - Dropped tiles
+     - 2
+     - Four tiles (two full, one half, one quarter) keep every quadrant on for 50 cycles with nothing wanted or busy. One full tile drains, the quadrants stay on and a request is denied. A flush drops the other three, and every quadrant then powers down and a request is accepted.
 
 Every directed cycle checks that a failed quadrant is off and isolated and that the engine never accepts with a failed quadrant.
 
@@ -345,14 +381,20 @@ Every directed cycle checks that a failed quadrant is off and isolated and that 
    * - Seed 5
      - Count
    * - Accepts (of them after a power-down)
-     - 192 (151)
+     - 181 (123)
    * - Denies
-     - 2,945
+     - 3,058
    * - Power-ups
-     - 5,605
+     - 4,860
    * - Wakes from ``PWR_IDLE``
-     - 1,012
+     - 1,481
    * - Idle time-outs with work pending
-     - 8
+     - 10
+   * - Tiles taken, and dropped by flushes
+     - 2,967, 136
+   * - Quadrant cycles on only because of a tile
+     - 15,290
    * - Switch failures in the directed cases
      - 13
+
+With the quadrant leaving ``PWR_ON`` on want and busy alone, as before the count was added, ``make test-pwr`` fails at cycle 179 on a quadrant that is not on with five tiles in flight, and ``make formal-pwr`` finds a counterexample at step 12 to the property that a quadrant holding a tile is on.
