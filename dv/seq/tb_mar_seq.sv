@@ -720,6 +720,8 @@ module tb_mar_seq
   int flush_wait;
   int flush_dropped;
   bit dropped_tag[int];
+  tile_exp_t first_dropped;
+  int resumes_at_drop;
 
   function automatic void check_tile(mar_tile_cmd_t t, tile_exp_t e);
     regions_t r = regions(cur);
@@ -849,6 +851,7 @@ module tb_mar_seq
     flush_dropped = 0;
     while (feed_wait.size() > keep) begin
       tile_op op = feed_wait.pop_back();
+      first_dropped = op.want;
       plan_feed.push_front(op.want);
       dropped_tag[int'(op.cmd.tag)] = 1'b1;
       tiles_seen--;
@@ -1766,6 +1769,15 @@ module tb_mar_seq
           finished = 1'b1;
         end else begin
           tile_exp_t e = plan_feed[0];
+          // the point is the first tile that the flush dropped, when it dropped any
+          if (flush_dropped != 0) begin
+            resumes_at_drop++;
+            if (e.nblk != first_dropped.nblk || e.mblk != first_dropped.mblk
+                || e.kc != first_dropped.kc || e.mt != first_dropped.mt
+                || e.nt != first_dropped.nt) begin
+              fail("first dropped tile not at the front of the walk");
+            end
+          end
           if (int'(last_resume.tile) != tiles_seen - tiles_before) begin
             fail($sformatf("resume tile %0d after %0d tiles", last_resume.tile,
                            tiles_seen - tiles_before));
@@ -2281,6 +2293,7 @@ module tb_mar_seq
     flush_first = 1'b0;
     feed_stall = 0;
     dropped_total = 0;
+    resumes_at_drop = 0;
     withdrawn_total = 0;
     tiles_run = 0;
     starts_run = 0;
@@ -2323,6 +2336,8 @@ module tb_mar_seq
     $display("flushes dropped %0d tiles, and %0d tiles were withdrawn before the feed took them",
              dropped_total, withdrawn_total);
     if (dropped_total == 0) fail("no flush dropped a tile");
+    $display("%0d resume points at the first dropped tile", resumes_at_drop);
+    if (resumes_at_drop == 0) fail("no resume point at a dropped tile");
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS tb_mar_seq (instance %0d): %0d jobs", INST, accepts);
     $finish;
