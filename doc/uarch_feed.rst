@@ -444,6 +444,8 @@ The test (``make test-feed``) runs with the shipped and the small configuration,
 Every run passes.
 The stream phase loses no cycle other than the two after each FP8 tile (it crosses 33 to 39 changes of mode or shape in each run), the sweep phase loses no cycle, and the pairs phase loses no cycle over its 19 tile changes.
 The flush phase drops 0 to 6 tiles per flush (about 170 in each run), and the flush depth phase drops every count from 0 to 7 in every run.
+The flush phase changes the instance 75 to 81 times in each run, and 1 to 6 of its flushes find started tiles of an earlier instance not yet drained, which are kept.
+Each run reports 642 to 729 dropped tiles over the four quadrants, and a copy of the unit with ``flush_quads`` tied to zero fails the small configuration (seed 1) on the drop counts and on the quadrant counts left when the unit is idle.
 The flush phase withdraws 9 to 12 waiting commands, and sends ``flush_done`` 3 to 129 cycles after the request or the issue of the last k-step of the tile that was finishing, 9 to 13 cycles on average.
 The wait includes the acceptance of read requests of dropped tiles that the scratchpad model refuses, and the cause of the longest waits was not traced.
 

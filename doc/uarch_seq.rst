@@ -531,6 +531,7 @@ The array and post models compute FP8 jobs with integer arithmetic on the raw co
 
 Jobs cover M, N and K in {1, 31, 32, 33, 100, 256}, Mb and Nb from 1 to 8, every mode and output format, every shape, Kc of 0, K, 1, 32, 33, K - 1 and random values, both transposes, odd strides and unaligned addresses, bias and scale.
 Preemption tests hold ``preempt_req`` until the job ends and stop jobs at random points up to 20 times each, resume them from the saved record after filling every scratchpad line except the OUT halves and PSUM of the window with random data, and require the saved position to be that of the next tile of the testbench's walk and the result to be exact.
+The flush model returns the dropped tiles to the front of the walk, so when a flush drops tiles the saved position must be that of the oldest dropped tile, and a run fails unless at least one resume point lands on a dropped tile (35 with ``INST`` = 0).
 Twelve jobs, one per shape and Kc of 1, 32, 33 and K - 1, are stopped up to six times each when a chosen tile of the run is accepted or starts, followed by 0 to 3 cycles, with the first and the last tile each chosen in a quarter of the stops.
 Every tile must be sent exactly once over all runs of a job, the tile count of the resume record must equal the tiles that started, and the result must be exact.
 Other tests stop a job again within 40 cycles of its resumption, request a preemption during a job's only tile, abort jobs with both statuses, and abort and preempt in the same cycle.
