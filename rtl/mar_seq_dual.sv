@@ -210,8 +210,11 @@ module mar_seq_dual
     else job_pick = lowest(seq_idle);
     seq_job_valid = {Insts{job_valid}} & job_pick;
 
+    // The scheduler names the next standby as soon as it dispatches a job, which reaches the
+    // pool some cycles later. No instance is front in between, so a standby change drops a held
+    // job only while one is, and a dispatched standby is not lost to the next one.
     for (int i = 0; i < Insts; i++) begin
-      drop[i] = held[i] && ((standby_valid && (standby_ctx != seq_ctx[i]))
+      drop[i] = held[i] && ((standby_valid && (standby_ctx != seq_ctx[i]) && (seq_front != '0))
           || (ctx_abort_valid && (ctx_abort_ctx == seq_ctx[i]))
           || (job_valid && !any_match && (job.ctx == seq_ctx[i]))
           || (job_valid && !any_match && !any_idle && !urgent_q[i]));
