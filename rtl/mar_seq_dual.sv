@@ -157,6 +157,7 @@ module mar_seq_dual
   logic                            post_send;
 
   // DMA arbitration
+  logic                            front_first;
   inst_mask_t                      dma_urgent;
   inst_mask_t                      dma_running;
   inst_mask_t                      dma_plain;
@@ -165,6 +166,7 @@ module mar_seq_dual
   inst_mask_t                      dma_grant_q;
   inst_mask_t                      dma_last_q;
   logic                            dma_lock_q;
+  logic                            dma_keep;
   logic                            dma_urgent_bit;
   logic                            dma_urgent_q;
 
@@ -346,12 +348,14 @@ module mar_seq_dual
 
   assign post_send = post_valid && post_ready;
 
-  // DMA low port: loads of a would-be preemptor first, then the dispatched jobs in turn, and a
-  // plain standby only when no dispatched job has a command waiting. A granted command is held
-  // until the DMA takes it.
+  // DMA low port: standby loads first and urgent, then the dispatched jobs in turn, then the
+  // loads of a standby being dropped. A plain standby waits while the front job has not started
+  // its first tile. A granted command is held until the DMA takes it, unless it is plain and an
+  // urgent load is waiting, which the DMA lets take its place.
   always_comb begin
-    dma_urgent  = seq_dma_valid & held & urgent_q;
-    dma_plain   = seq_dma_valid & seq_pre_held & ~dma_urgent;
+    front_first = (seq_front & first_q) != '0;
+    dma_urgent  = seq_dma_valid & held & (urgent_q | {Insts{!front_first}});
+    dma_plain   = seq_dma_valid & seq_pre_held & ~held;
     dma_running = seq_dma_valid & ~seq_pre_held;
     if (dma_urgent != '0) begin
       dma_pick = lowest(dma_urgent);
@@ -359,12 +363,11 @@ module mar_seq_dual
       // turn by turn, starting above the last grant
       dma_pick = lowest(dma_running & ~((dma_last_q << 1) - 1'b1));
       if (dma_pick == '0) dma_pick = lowest(dma_running);
-    end else if ((seq_front & first_q) == '0) begin
-      dma_pick = lowest(dma_plain);
     end else begin
-      dma_pick = '0;
+      dma_pick = lowest(dma_plain);
     end
-    dma_grant = dma_lock_q ? dma_grant_q : dma_pick;
+    dma_keep = dma_lock_q && (dma_urgent_q || (dma_urgent == '0));
+    dma_grant = dma_keep ? dma_grant_q : dma_pick;
     dma_cmd_valid = |(dma_grant & seq_dma_valid);
     dma_cmd = seq_dma_cmd[0];
     dma_urgent_bit = 1'b0;
@@ -375,7 +378,7 @@ module mar_seq_dual
       end
     end
     // the flag of a waiting command stays as granted, although the standby can be dispatched
-    dma_cmd.urgent = dma_lock_q ? dma_urgent_q : dma_urgent_bit;
+    dma_cmd.urgent = dma_keep ? dma_urgent_q : dma_urgent_bit;
     seq_dma_ready  = dma_grant & {Insts{dma_cmd_ready}};
   end
 
@@ -517,11 +520,13 @@ module mar_seq_dual
   assert property (@(posedge clk) disable iff (!rst_n) feed_start_valid |-> order_push_ready);
   assert property (@(posedge clk) disable iff (!rst_n) 32'(order_count) <= 4 * Insts);
 
-  // handshakes
+  // handshakes, where only an urgent load may replace a waiting plain command
   assert property (@(posedge clk) disable iff (!rst_n)
-      dma_cmd_valid && !dma_cmd_ready |=> dma_cmd_valid && $stable(
+      dma_cmd_valid && !dma_cmd_ready |=> dma_cmd_valid && ($stable(
       dma_cmd
-  ));
+  ) || (dma_cmd.urgent && !$past(
+      dma_cmd.urgent
+  ))));
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(dma_grant));
   assert property (@(posedge clk) disable iff (!rst_n)
       post_valid && !post_ready |=> post_valid && $stable(
