@@ -24,6 +24,8 @@ module mar_cmd
     output logic [  NumCtx-1:0] ctx_pending,
     output logic [  NumCtx-1:0] ctx_head_ready,
     output logic [  NumCtx-1:0] ctx_blocked,
+    // a descriptor is pending behind the one at the issue index
+    output logic [  NumCtx-1:0] ctx_follow,
     input  logic                dispatch_valid,
     output logic                dispatch_ready,
     input  logic [CTX_ID_W-1:0] dispatch_ctx,
@@ -253,6 +255,14 @@ module mar_cmd
   end
 
   // scheduler view
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_follow <= '0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) ctx_follow[c] <= (issue_idx_q[c] + 1'b1) != prod_idx[c];
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       ctx_pending[c]    = ctx_cfg[c].enable && (prod_idx[c] != issue_idx_q[c]);

@@ -21,6 +21,8 @@ module mar_sched
     input logic [NumCtx-1:0] ctx_pending,
     input logic [NumCtx-1:0] ctx_head_ready,
     input logic [NumCtx-1:0] ctx_blocked,
+    // a descriptor is pending behind the dispatched one
+    input logic [NumCtx-1:0] ctx_follow,
 
     // dispatch to mar_cmd; seq_free: no job holds the tile channel and a sequencer can take one
     input  logic                seq_free,
@@ -209,15 +211,18 @@ module mar_sched
   logic    [NumCtx-1:0] release_ok;
 
   logic    [NumCtx-1:0] drain_q;
+  logic    [NumCtx-1:0] drain_done_q;
   logic    [NumCtx-1:0] running_prev_q;
   logic                 freed;
   logic    [NumCtx-1:0] base_ok;
   logic    [NumCtx-1:0] chained;
 
   // A chain whose END_OF_JOB issues in this cycle is no longer released, and its released bit
-  // falls two cycles later, so the issue port masks its pending bit until then.
+  // falls two cycles later, so the issue port masks its pending bit until then. A GEMM that
+  // stopped without a preemption request completes, and when it is the last pending descriptor
+  // of its context nothing is left to wait for, so the context is not ready while it drains.
   assign base_ok   = enable & ~blocked & ~running_q & release_ok;
-  assign pend_view = pending_in & ~(ctx_issue_eoj & chained);
+  assign pend_view = pending_in & ~(ctx_issue_eoj & chained) & ~(drain_done_q & ~ctx_follow);
   assign ready_now = base_ok & pend_view;
 
   // job arrivals
@@ -487,11 +492,17 @@ module mar_sched
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drain_q    <= '0;
+      drain_done_q <= '0;
       running_prev_q <= '0;
     end else begin
       for (int c = 0; c < NumCtx; c++) begin
-        if (seq_done && seq_done_ctx == ctx_id_t'(c)) drain_q[c] <= 1'b0;
-        else if (job_done && running_q[c]) drain_q[c] <= 1'b1;
+        if (seq_done && seq_done_ctx == ctx_id_t'(c)) begin
+          drain_q[c] <= 1'b0;
+          drain_done_q[c] <= 1'b0;
+        end else if (job_done && running_q[c]) begin
+          drain_q[c] <= 1'b1;
+          drain_done_q[c] <= !preempt_req;
+        end
       end
       running_prev_q <= running_q;
     end

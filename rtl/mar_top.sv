@@ -119,6 +119,7 @@ module mar_top
   logic           [     NumCtx-1:0]            ctx_pending;
   logic           [     NumCtx-1:0]            ctx_head_ready;
   logic           [     NumCtx-1:0]            ctx_blocked;
+  logic           [     NumCtx-1:0]            ctx_follow;
   logic                                        dispatch_hold;
   logic                                        dispatch_valid;
   logic                                        dispatch_ready;
@@ -324,6 +325,7 @@ module mar_top
       .ctx_pending      (ctx_pending),
       .ctx_head_ready   (ctx_head_ready),
       .ctx_blocked      (ctx_blocked),
+      .ctx_follow       (ctx_follow),
       .seq_free         (seq_free),
       .dispatch_valid   (dispatch_valid),
       .dispatch_ready   (dispatch_ready),
@@ -369,6 +371,7 @@ module mar_top
       .ctx_pending      (ctx_pending),
       .ctx_head_ready   (ctx_head_ready),
       .ctx_blocked      (ctx_blocked),
+      .ctx_follow       (ctx_follow),
       .dispatch_valid   (dispatch_valid),
       .dispatch_ready   (dispatch_ready),
       .dispatch_ctx     (dispatch_ctx),

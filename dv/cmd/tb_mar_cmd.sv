@@ -98,6 +98,7 @@ module tb_mar_cmd
       .ctx_pending      (ctx_pending),
       .ctx_head_ready   (ctx_head_ready),
       .ctx_blocked      (ctx_blocked),
+      .ctx_follow       (),
       .dispatch_valid   (dispatch_valid),
       .dispatch_ready   (dispatch_ready),
       .dispatch_ctx     (dispatch_ctx),

@@ -65,6 +65,7 @@ module tb_mar_sched;
       .ctx_pending      (ctx_pending),
       .ctx_head_ready   (ctx_head_ready),
       .ctx_blocked      (ctx_blocked),
+      .ctx_follow       ('1),
       .seq_free         (seq_free),
       .dispatch_valid   (dispatch_valid),
       .dispatch_ready   (dispatch_ready),

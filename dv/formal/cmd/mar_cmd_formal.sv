@@ -220,6 +220,7 @@ module mar_cmd_formal
       .ctx_pending      (ctx_pending),
       .ctx_head_ready   (ctx_head_ready),
       .ctx_blocked      (ctx_blocked),
+      .ctx_follow       (),
       .dispatch_valid   (dispatch_valid),
       .dispatch_ready   (dispatch_ready),
       .dispatch_ctx     (dispatch_ctx),

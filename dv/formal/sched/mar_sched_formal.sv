@@ -85,6 +85,7 @@ module mar_sched_formal
       .ctx_pending      (ctx_pending),
       .ctx_head_ready   (ctx_head_ready),
       .ctx_blocked      (ctx_blocked),
+      .ctx_follow       ('1),
       .seq_free         (seq_free),
       .dispatch_valid   (dispatch_valid),
       .dispatch_ready   (dispatch_ready),
