@@ -157,7 +157,6 @@ module mar_seq_dual
   logic                            post_send;
 
   // DMA arbitration
-  logic                            front_first;
   inst_mask_t                      dma_urgent;
   inst_mask_t                      dma_running;
   inst_mask_t                      dma_plain;
@@ -348,14 +347,13 @@ module mar_seq_dual
 
   assign post_send = post_valid && post_ready;
 
-  // DMA low port: standby loads first and urgent, then the dispatched jobs in turn, then the
-  // loads of a standby being dropped. A plain standby waits while the front job has not started
-  // its first tile. A granted command is held until the DMA takes it, unless it is plain and an
-  // urgent load is waiting, which the DMA lets take its place.
+  // DMA low port: loads of a would-be preemptor first, then the dispatched jobs in turn, and a
+  // plain standby only when no dispatched job has a command waiting. A granted command is held
+  // until the DMA takes it, unless it is plain and an urgent load is waiting, which the DMA lets
+  // take its place.
   always_comb begin
-    front_first = (seq_front & first_q) != '0;
-    dma_urgent  = seq_dma_valid & held & (urgent_q | {Insts{!front_first}});
-    dma_plain   = seq_dma_valid & seq_pre_held & ~held;
+    dma_urgent  = seq_dma_valid & held & urgent_q;
+    dma_plain   = seq_dma_valid & seq_pre_held & ~dma_urgent;
     dma_running = seq_dma_valid & ~seq_pre_held;
     if (dma_urgent != '0) begin
       dma_pick = lowest(dma_urgent);
@@ -363,8 +361,10 @@ module mar_seq_dual
       // turn by turn, starting above the last grant
       dma_pick = lowest(dma_running & ~((dma_last_q << 1) - 1'b1));
       if (dma_pick == '0) dma_pick = lowest(dma_running);
-    end else begin
+    end else if ((seq_front & first_q) == '0) begin
       dma_pick = lowest(dma_plain);
+    end else begin
+      dma_pick = '0;
     end
     dma_keep = dma_lock_q && (dma_urgent_q || (dma_urgent == '0));
     dma_grant = dma_keep ? dma_grant_q : dma_pick;
