@@ -786,6 +786,7 @@ When the array is idle and CTRL.ENABLE is set, the best ready context is dispatc
 After each descriptor the best ready context is dispatched, which may be the same context.
 A context whose GEMM will start no further tile, because it has started its last tile or was preempted or aborted, stays ready while that GEMM finishes its drain, post-processing, stores and record, and takes part in every decision.
 When it is the best ready context, nothing is dispatched until that GEMM has finished, so a worse context never goes ahead of it, and the context is then dispatched within 4 cycles, provided its next descriptor has been fetched and decoded by then.
+A GEMM that stops without a preemption request, because it has started its last tile or was aborted, and that is the last pending descriptor of its context leaves nothing to wait for, so its context is not ready while the GEMM finishes and the next context is dispatched at once.
 
 Preemption
 ~~~~~~~~~~
@@ -810,8 +811,32 @@ One such standby job is held at a time, the first in release order, and the next
 A standby load goes ahead of every load of the running job that has not yet issued a read burst.
 When no other standby load and no descriptor fetch is reading, its first read burst is issued no later than 2 cycles after the later of the load's issue to the DMA and the handshake of the read address in progress, unless a descriptor fetch or completion record is waiting, which goes first.
 Later bursts of the standby load wait only for read slots freed by bursts already issued, of which the running job holds at most 14.
-LEAD_TIME must therefore cover, in ticks, the descriptor fetch, the data of the running job's read bursts already issued, the load of the standby job's first-tile strips at the memory latency, and the power-up of any quadrant that the running job does not use.
-With a shorter LEAD_TIME the first tile starts within 64 cycles of the last of these, as above.
+
+The first tile of a release starts within 64 cycles of the running tile's end when its descriptor has been fetched by the release time minus LEAD_TIME and LEAD_TIME x (PRESCALER + 1) is at least the standby time T, in cycles:
+
+T = 40 + P + R + B + (ceil(N / 16) + 1) x L
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Value
+   * - 40
+     - Naming of the standby, decode of its descriptor, the 21 setup cycles of the sequencer, the issue of its first load, and the write and count of its last line.
+   * - L
+     - Memory read latency in cycles, from the AR handshake to the first R beat of a burst.
+   * - N
+     - Read bursts of the standby's first-tile strips and, when enabled, bias and scale vectors. A stored row of a strip takes one burst for every 4 KiB page it touches. A tile of TM rows and TN columns over a chunk of k_len elements has TM rows of A stored M x K, k_len rows stored K x M, and likewise TN or k_len rows of B.
+   * - B
+     - R beats of those bursts, 32 bytes each.
+   * - R
+     - R beats of the running job's read bursts already issued, at most 14 bursts of at most 128 beats (1,792 beats).
+   * - P
+     - Power-up of a quadrant that the standby uses and the running job does not, from ``pwr_req`` to ``pwr_ack``, and 0 when the running job uses every quadrant of the standby.
+
+The standby load issues its first two bursts at once on the read slots that the running job leaves free, and the others as read slots free up, so after the running job's bursts complete it keeps 16 bursts in flight.
+For example, a full-shape INT8 job with K = 64 stored M x K and K x N has N = 96 and B = 128, and at L = 200 with R = 448 it needs T = 2,016 cycles.
+With a shorter LEAD_TIME the first tile starts within 64 cycles of the last of its descriptor, its first-tile operands and its quadrants, as above.
 The operands of a periodic job must be valid in memory by its release time minus LEAD_TIME.
 A failed standby load is reported in ERR_STATUS like any DMA error, and the job, once dispatched, is retired as DMA_ERROR without starting a tile.
 
@@ -819,16 +844,19 @@ The running context is the one whose job may still start tiles.
 Once a job will start no further tile, because it was preempted, aborted or has started its last tile, the next job is dispatched while the previous one finishes its drain, stores and records, unless the best ready context is the one whose job is finishing (see `Decisions`_).
 
 The engine holds up to three jobs at a time: the running job, a job that finishes, and a standby job.
-When no context would preempt, the standby is the best ready context, which runs next when the running job ends, and its first-tile operands are loaded ahead as for a release, but only while the running job has no load waiting.
+When no context would preempt, the standby is the best ready context, which runs next when the running job ends, and its first-tile operands are loaded ahead as for a release, but only once the running job has started its first tile and while it has no load waiting, so that a worse context never delays the running job.
 A change of job to a standby that has been loaded therefore also starts the next first tile within 64 cycles of the running tile's end.
 A doorbell or a release not covered by LEAD_TIME starts the first tile within 64 cycles of the last of its descriptor, its first-tile operands and its quadrants, as above.
 
 A standby that would preempt is kept for its release and is never given up for a plain next job.
 Only a chain of preemptions faster than a job's drain and stores leaves two jobs finishing at once with no place for the next job.
 The next job then waits until one of the finishing jobs is done, its operands are loaded only then, and its first tile starts within 64 cycles of the last of that done, its descriptor, its first-tile operands and its quadrants.
+Its first-tile load is issued no later than 24 cycles after that done (the hand-over and 21 setup cycles), so with the terms above its first tile starts no later than 88 + P + R + B + (ceil(N / 16) + 1) x L cycles after the done, where R counts the beats of every read that the DMA has accepted before it.
 
 Within a context, descriptors keep their sequential meaning.
 A GEMM's operand loads start only after the previous GEMM of the same context has received the responses of all its stores, so the next GEMM of a context is never loaded ahead, and its first tile starts within 64 cycles of the last of its descriptor, its first-tile operands and its quadrants.
+From the end of the previous GEMM's last tile, the drain and post-processing of that tile, the store of its last output block and the write latency therefore come first, then the dispatch, the 21 setup cycles and the first-tile load at the read latency.
+For 64 x 64 x 64 jobs with read and write latencies of 4 cycles this is 318 to 720 cycles, most of it the store of a 4 to 16 KiB output block.
 Across contexts, only fences and semaphores order descriptors.
 
 A context that is enabled, has pending descriptors or holds a valid resume point must have a window that overlaps no other such context's window, whatever the priorities and discipline, because a suspended job keeps partial sums and staged outputs in its window.

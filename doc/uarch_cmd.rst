@@ -51,6 +51,9 @@ Ports
    * - ``ctx_pending``, ``ctx_head_ready``, ``ctx_blocked``
      - out
      - Work state per context for ``mar_sched``.
+   * - ``ctx_follow``
+     - out
+     - A descriptor is pending behind the one at the issue index, per context, registered.
    * - ``dispatch_valid``, ``dispatch_ready``, ``dispatch_ctx``
      - in, out, in
      - Dispatch handshake from ``mar_sched``.
@@ -125,6 +128,7 @@ Every context keeps four 16-bit descriptor indices that move forward in this ord
 Descriptor i uses buffer slot i mod 2 and completion entry i mod 2.
 The fetch index runs at most two ahead of the issue index, and the issue index at most two ahead of the consumer index, so two slots and two entries per context are enough and no slot table is needed.
 ``ctx_pending`` is the context's enable ANDed with a compare of ``prod_idx`` against the issue index, so a context stays pending while its GEMM runs or is suspended.
+``ctx_follow`` registers the compare of ``prod_idx`` against the issue index plus one, so the scheduler can tell whether a GEMM that finishes is the last pending descriptor of its context.
 It is combinational from registers, so it is valid in the cycle that the new producer index is visible, which is no later than the cycle after ``doorbell_valid``.
 ``doorbell_valid`` itself is not needed by the logic.
 

@@ -43,6 +43,9 @@ Ports
    * - ``ctx_pending``, ``ctx_head_ready``, ``ctx_blocked``
      - in
      - Work state per context from ``mar_cmd``.
+   * - ``ctx_follow``
+     - in
+     - A descriptor is pending behind the one at the context's issue index, registered in ``mar_cmd``.
    * - ``dispatch_valid``, ``dispatch_ready``, ``dispatch_ctx``, ``dispatch_hold``
      - out, in, out, in
      - Dispatch handshake to ``mar_cmd``.
@@ -257,6 +260,8 @@ The running context is the one whose job holds the tile channel.
 It runs from the dispatch handshake until the registered ``job_stop``, which ``mar_seq_dual`` raises when the job will start no further tile.
 The job then drains in its sequencer instance (the tiles in the array, post-processing and stores) until the registered ``job_done_valid`` for its context, and the next job can be dispatched meanwhile.
 A draining context stays in the ready set and takes part in every decision, whether its job was suspended or completed, so a worse context is never dispatched ahead of it.
+The exception is a job that stopped while ``preempt_req`` was low, which therefore completes, and whose context has no descriptor behind it (``ctx_follow`` low).
+Its pending bit is masked until the done, because nothing of the context is left to dispatch, and the next context is dispatched during the drain.
 ``mar_cmd`` cannot dispatch it again before the done, so while the decided context is draining no dispatch is made.
 Its drain bit clears in the cycle after the registered done, and the dispatch follows with no new decision, three cycles after ``job_done_valid`` when ``ctx_head_ready`` is already high.
 In this release ``mar_seq_dual`` holds one sequencer instance, so ``job_stop`` and the done come in the same cycle and no job drains while another runs.

@@ -661,8 +661,10 @@ The DMA low port serves the instances in this order:
 #. the commands of the front and finishing jobs, in turn;
 #. the loads of a plain standby job, or of a standby being dropped, only when no front or finishing job has a command waiting and the front job has started its first tile.
 
-A plain standby must not delay the running job's first-tile operands, which is why its loads come last.
-A command that was offered and not taken keeps its grant and its ``urgent`` flag until the DMA takes it.
+A plain standby holds a context that does not beat the running one, so its loads come last and never delay the running job, even when its first tile is large.
+A command that was offered and not taken keeps its grant and its ``urgent`` flag until the DMA takes it, except that an urgent load takes the port in place of a waiting command without ``urgent``.
+``mar_dma`` allows this change while ``lo_cmd_ready`` is low, and the instance of the displaced command keeps it in its command register.
+An urgent load therefore waits at the port only for another urgent load or a ``hi`` command, and not for a plain load that waits for the read split.
 
 Dones leave one per cycle, because ``mar_cmd`` takes one per cycle without a ready.
 Each instance's done is held in a register until sent, lowest instance first, so it leaves at most two cycles after the instance goes idle.
@@ -685,13 +687,15 @@ The instance records whether the standby would preempt the running job, from ``s
 
 A held standby is dropped (``pre_drop``) when any of these holds:
 
-* the scheduler names a different standby context (``standby_valid`` high);
+* the scheduler names a different standby context (``standby_valid`` high) while an instance is front;
 * its context is aborted (``ctx_abort_valid``);
 * a job of its context is presented and does not match;
 * a job of another context is presented, no instance is idle, and the standby would not preempt the running job.
 
 A standby that would preempt is never given up for a plain job, which waits for an idle instance instead.
 While ``standby_valid`` is low, which is the case between a stop and the next dispatch, the standby is kept.
+The scheduler names the next standby a few cycles after a dispatch, while the dispatched job is still on its way through ``mar_cmd``, and no instance is front until that job is accepted.
+A standby change is therefore acted on only while an instance is front, so a dispatched standby is accepted and continues without reloading, and one that was not dispatched is dropped in the cycle after the next job is accepted.
 
 Aborts and preemption
 ~~~~~~~~~~~~~~~~~~~~~
