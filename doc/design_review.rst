@@ -46,7 +46,7 @@ Where a named test or run does not exist yet, the row says so.
      - The 64-cycle preemption start cannot be met when the preempting job's data is off chip.
      - high
      - Standby prefetch of the best would-be preemptor, no further tile after a preemption decision, and the bound measured from the later of tile end and data arrival.
-     - No further tile starts after a preemption decision (tiles held by the feed are dropped), and ``preempt_doorbell_k1024`` passes. Standby loads are not built, so ``preempt_release_k1024`` misses the bound from the tile end and is listed.
+     - No further tile starts after a preemption decision (tiles held by the feed are dropped), and ``preempt_doorbell_k1024`` passes. ``preempt_release_k1024`` meets the bound from the tile end with the standby loads passing a waiting plain load at the DMA port.
    * - R7
      - The benchmark overhead was undercounted, and A and B feed reads could meet in one bank.
      - medium
@@ -91,7 +91,7 @@ Where a named test or run does not exist yet, the row says so.
      - One standby context on spare DMA bandwidth cannot meet the 64-cycle start for a second preemptor or while the DMA is saturated.
      - high
      - Prefetch the first tile of every would-be preemptor due within the lead time, in release order, above the running job's loads, and specify the minimum lead time.
-     - Standby loads are not built, although the scheduler names the standby contexts in release order. The case ``review_c6_two_preemptors`` is listed as failing.
+     - The scheduler names the standby contexts in release order and the pool loads them ahead, and ``review_c6_two_preemptors`` passes.
    * - D1
      - A release preempts a job whose short-K or partial-sum tiles are limited by the drain (INT8 with INT32 outputs and K = 32). Finished tiles wait ahead of the drain, so the preemptor's accumulators are free only about 158 cycles after the running tile ends.
      - high
@@ -226,7 +226,7 @@ Where a named test or run does not exist yet, the row says so.
      - A standby load gets SLVERR while another context runs. The error path of ``mar_seq`` retires the running job as DMA_ERROR. If the standby done is kept apart, the plan still sets ``ctx_preloaded`` on the error done, and the standby context later skips the load and computes on lines that kept their old contents, with status OK. The four tag streams already use ``tag[7:6]``, so standby loads have no tag of their own.
      - high
      - In ``mar_seq``, standby loads of an instance never touch a running job's state, because a standby is held only by an idle instance. A failed standby load still raises ``pre_loaded``, and the job is retired as DMA_ERROR without a tile when it is dispatched. The specification states this.
-     - ``test-seq`` (standby load errors) passes. ``review_e7_standby_slverr`` retires the job correctly but misses the start bound of the job after it and is listed in the known issues.
+     - ``test-seq`` (standby load errors) passes. ``review_e7_standby_slverr`` retires the job correctly and meets the start bound of the job after it.
    * - E8
      - The first periodic context in release order within LEAD_TIME has a head that ``mar_cmd`` will not present, such as a SEM_WAIT before its GEMM or a GEMM that fails decode. Its ``ctx_preloaded`` bit never rises, so ``standby_ctx`` stays on it until its release, and a second periodic context due 10 ticks later is not loaded and misses the 64-cycle start.
      - medium
@@ -271,7 +271,7 @@ Where a named test or run does not exist yet, the row says so.
      - With two instances the standby is lost at an ordinary change of job. A runs on X, periodic C (better than A) is standby on Y, and B (worse) is ready. A's last tile starts, B is dispatched onto Y and C is dropped. C releases while X still finishes A's block store, finds no instance and starts over 1,500 cycles after B's tile end.
      - high
      - Three instances (front, finishing and standby), where an instance that holds a would-be preemptor never takes a plain next job.
-     - ``test-seq-dual`` counts plain jobs dispatched while a preemptor is held. ``pool_s1_standby_kept`` still resumes no preemption where it expects one and is listed in the known issues.
+     - ``test-seq-dual`` counts plain jobs dispatched while a preemptor is held. ``pool_s1_standby_kept`` passes since a dispatched standby is kept while the next standby is named.
    * - S2
      - Handing over at the last tile's issue. A (K = 1,024) issues its last tile while the one before computes, B becomes running, then C (better than both) releases. Keeping A's queued tile delays C by about 1,000 cycles, and dropping it loses A's tile with no resume point.
      - high
@@ -281,7 +281,7 @@ Where a named test or run does not exist yet, the row says so.
      - The array section still said format and shape change only with the array empty, which gives a 97 to 193-cycle start for an FP8 or half-shape preemptor.
      - high
      - Format and shape travel with the wavefront, and every cell captures a finished tile's sums in one of two drain registers (review C1).
-     - ``test-array``, whose feed and array test now mixes shapes, and ``review_c1_fp8_by_fp8``, which passes. ``review_c1_int8_by_fp8_and_half`` misses the start bound and is listed in the known issues.
+     - ``test-array``, whose feed and array test now mixes shapes, and ``review_c1_fp8_by_fp8``, which passes. ``review_c1_int8_by_fp8_and_half`` meets the bound for both preemptions but not for the resumption after the first, and is listed in the known issues.
    * - S4
      - The budget is charged to the wrong job. C, with a 2,000-cycle budget and abort on overrun, is dispatched just after a B tile of K = 4,096 starts, and is retired as BUDGET_ABORT before its first tile while B is not charged.
      - high

@@ -13,14 +13,10 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``pool_s1_standby_kept``, ``pool_third_preempts_second``
-     - No preemption is resumed where the case expects one. Not diagnosed.
-   * - ``preempt_release_k1024``, ``review_c1_int8_by_fp8_and_half``, ``review_e7_standby_slverr``
-     - A preempting first tile starts 730 to 2,401 cycles after the running tile's end against 64 (1,853 in ``preempt_release_k1024``, 730 and 2,401 in ``review_c1_int8_by_fp8_and_half``, 1,779 in ``review_e7_standby_slverr``), although the release is covered by the lead time, so its standby loads were not in place at the tile end. Not diagnosed.
-   * - ``review_c6_two_preemptors``, ``review_e9_abort_standby``, ``review_e15_standby_dispatched``
-     - ``irq_err`` rises where the case expects no error (cycles 8,139, 40,426 and 5,013). Not diagnosed. On the one-instance sequencer the cause was a periodic job dispatched after its deadline.
-   * - ``fmt_switch_ctx``
-     - The gaps between the last k-step of one GEMM and the first of the next GEMM of another context are 201 to 678 cycles against 64. Not diagnosed.
+   * - ``review_c1_int8_by_fp8_and_half``
+     - Both preempting first tiles start within 43 cycles of the running tile's end, but the resumed first tile of context 4 starts 831 cycles after the end of the preemptor's tile, against 64. A plain standby of context 20 (a 64 KiB first tile) has its two loads accepted by the DMA while context 4 has no command waiting, and the DMA splits plain loads in order, so the later loads of context 4 wait about 2,000 cycles behind them. The suspended job of context 4 is done, and its resume is loaded, only after that.
+   * - ``review_e9_abort_standby``, ``review_e15_standby_dispatched``
+     - ``irq_err`` rises where the case expects no error (cycles 40,426 and 5,013). Not diagnosed. On the one-instance sequencer the cause was a periodic job dispatched after its deadline.
    * - ``rand_113``
      - A random seed of the CI list. The decision at cycle 14,747 names context 31 while the discipline model finds only context 22 ready. The seed passes with the scheduler of this release and one sequencer instance, so the fault lies in how the pool and the scheduler meet. Not diagnosed.
    * - ``rand_101``, ``rand_115``, ``rand_105``, ``rand_22``, ``rand_106``, ``rand_25``, ``rand_29``, ``rand_109``, ``rand_114``, ``rand_110``, ``rand_33``
@@ -42,8 +38,6 @@ Missed targets
      - Measured by ``make test-top`` with the sequencer pool. Over every change of job between contexts in the suite (1,757 first tiles), 1 to 10,490 cycles from the running tile's end and 1 to 35 cycles from the last of the running tile's end, the decision, the last read of the job's descriptor and first-tile operands and its quadrants' power-up. Of the 99 preemptions that the discipline model measures, 17 start within 64 cycles of the running tile's end (41 to 4,623 cycles in all), and every one within 43 cycles of the last of its conditions. The cases whose release is covered by the lead time and that still miss the bound from the tile end are listed under Failing tests.
    * - DMA load streaming rate
      - The 32 KiB load of ``make test-dma`` writes 30.8 and 30.9 bytes per cycle from its first to its last line (seeds 1 and 2) against 32, because a plain low-port load holds at most 14 of the 16 reads and keeps two for urgent loads. It gave 32.0 before the urgent loads.
-   * - Tile gap between separate jobs
-     - 201 to 678 cycles in ``fmt_switch_ctx``, against 64.
    * - ``formal-sched-prove``
      - After the EDF decision was rebuilt without its sorted array and arrival groups, and with the running and standby invariants added, ``make formal-sched-prove`` (PDR) timed out at its 480 s limit with 38 property outputs proved, having reached frame 8 on a heavily loaded machine. A second attempt, ``make formal-sched-induct``, was stopped before it finished and gave no result. The bounded tasks pass on the version with registered EDF keys at depth 10 for fixed priority and rate monotonic and at depth 7 for EDF, counting the reset step. The unbounded tasks were not run on that version.
    * - Coverage

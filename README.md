@@ -39,7 +39,7 @@ The engine fetches, schedules and runs them, and writes a completion record for 
 - Quadrant power-switch sequencing per job shape. A quadrant that no running GEMM uses is clock-gated at once and switched off when no work is pending, or after 4,096 idle cycles. An AMBA Q-channel accepts only when the engine is quiescent. A switch that does not acknowledge within PWR_TIMEOUT marks its quadrant failed, reports it in ERR_STATUS and PWR_FAILED, retires every job that needs the quadrant as SW_ABORT and denies a pending Q-channel request.
 - AXI4-Lite register block with identification, per-context status, error capture, interrupt views and performance counters, and a C header, `sw/mar_regs.h`.
 
-The preemption start bound is met from the last of a job's conditions in every measured start, but several release preemptions covered by LEAD_TIME still start hundreds of cycles after the running tile's end. `doc/known_issues.rst` lists every open item.
+The preemption start bound is met from the last of a job's conditions in every measured start. A start whose release is covered by LEAD_TIME is held to the bound from the running tile's end, which one resumption behind a plain standby with a large first tile still misses. `doc/known_issues.rst` lists every open item.
 
 ## Measured results
 
