@@ -168,6 +168,7 @@ module mar_seq_dual
   inst_mask_t                      dma_grant_q;
   inst_mask_t                      dma_last_q;
   logic                            dma_lock_q;
+  logic                            dma_keep;
   logic                            dma_urgent_bit;
   logic                            dma_urgent_q;
 
@@ -217,8 +218,11 @@ module mar_seq_dual
     else job_pick = lowest(seq_idle);
     seq_job_valid = {Insts{job_valid}} & job_pick;
 
+    // The scheduler names the next standby as soon as it dispatches a job, which reaches the
+    // pool some cycles later. No instance is front in between, so a standby change drops a held
+    // job only while one is, and a dispatched standby is not lost to the next one.
     for (int i = 0; i < Insts; i++) begin
-      drop[i] = held[i] && ((standby_valid && (standby_ctx != seq_ctx[i]))
+      drop[i] = held[i] && ((standby_valid && (standby_ctx != seq_ctx[i]) && (seq_front != '0))
           || (ctx_abort_valid && (ctx_abort_ctx == seq_ctx[i]))
           || (job_valid && !any_match && (job.ctx == seq_ctx[i]))
           || (job_valid && !any_match && !any_idle && !urgent_q[i])
@@ -354,7 +358,8 @@ module mar_seq_dual
 
   // DMA low port: loads of a would-be preemptor first, then the dispatched jobs in turn, and a
   // plain standby only when no dispatched job has a command waiting. A granted command is held
-  // until the DMA takes it.
+  // until the DMA takes it, unless it is plain and an urgent load is waiting, which the DMA lets
+  // take its place.
   always_comb begin
     dma_urgent  = seq_dma_valid & held & urgent_q;
     dma_plain   = seq_dma_valid & seq_pre_held & ~dma_urgent;
@@ -370,7 +375,8 @@ module mar_seq_dual
     end else begin
       dma_pick = '0;
     end
-    dma_grant = dma_lock_q ? dma_grant_q : dma_pick;
+    dma_keep = dma_lock_q && (dma_urgent_q || (dma_urgent == '0));
+    dma_grant = dma_keep ? dma_grant_q : dma_pick;
     dma_cmd_valid = |(dma_grant & seq_dma_valid);
     dma_cmd = seq_dma_cmd[0];
     dma_urgent_bit = 1'b0;
@@ -381,7 +387,7 @@ module mar_seq_dual
       end
     end
     // the flag of a waiting command stays as granted, although the standby can be dispatched
-    dma_cmd.urgent = dma_lock_q ? dma_urgent_q : dma_urgent_bit;
+    dma_cmd.urgent = dma_keep ? dma_urgent_q : dma_urgent_bit;
   end
 
   // Kept out of the block above, because dma_cmd_ready depends on dma_cmd inside mar_dma, and
@@ -526,11 +532,13 @@ module mar_seq_dual
   assert property (@(posedge clk) disable iff (!rst_n) feed_start_valid |-> order_push_ready);
   assert property (@(posedge clk) disable iff (!rst_n) 32'(order_count) <= 4 * Insts);
 
-  // handshakes
+  // handshakes, where only an urgent load may replace a waiting plain command
   assert property (@(posedge clk) disable iff (!rst_n)
-      dma_cmd_valid && !dma_cmd_ready |=> dma_cmd_valid && $stable(
+      dma_cmd_valid && !dma_cmd_ready |=> dma_cmd_valid && ($stable(
       dma_cmd
-  ));
+  ) || (dma_cmd.urgent && !$past(
+      dma_cmd.urgent
+  ))));
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(dma_grant));
   assert property (@(posedge clk) disable iff (!rst_n)
       post_valid && !post_ready |=> post_valid && $stable(
