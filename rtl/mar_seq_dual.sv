@@ -238,8 +238,10 @@ module mar_seq_dual
         || (job_valid && (job.ctx == pre_job.ctx))
         || (ctx_abort_valid && (ctx_abort_ctx == pre_job.ctx))
         || (!ctx_bit(ctx_enable, pre_job.ctx));
-    // a job that waits keeps the idle instances
-    if (pre_stale || (|(pre_ctx_busy & dropping_q))
+    // A job that waits keeps the idle instances. A new offer also waits while another standby
+    // is held and not yet dropped, which happens between a dispatch and its acceptance, when a
+    // standby change does not drop the held job.
+    if (pre_stale || (|(pre_ctx_busy & dropping_q)) || (|held)
         || (job_valid && !(|(seq_job_valid & seq_job_ready)))) begin
       pre_pick = '0;
     end else begin
