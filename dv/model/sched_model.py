@@ -641,7 +641,7 @@ class Checker:
             s.running = {ctx}
             s.open.add(ctx)
             return
-        if self.current is not None and not aborted and not issued:
+        if self.current is not None and not aborted:
             running = self.current
             desc = self.descriptors.get(running)
             if desc is not None and desc.type == DESC_GEMM and 0 < desc.tiles and \
