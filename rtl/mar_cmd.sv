@@ -95,6 +95,7 @@ module mar_cmd
   logic           [      CntW-1:0] compl_cnt_q        [NumCtx];
   logic           [DESC_SLOTS-1:0] slot_full_q        [NumCtx];
   logic           [DESC_SLOTS-1:0] slot_err_q         [NumCtx];
+  logic           [    NumCtx-1:0] fetch_work_q;
 
   // head descriptor
   mar_cmd_head_t                   head_q             [NumCtx];
@@ -236,8 +237,7 @@ module mar_cmd
           && head_go[c] && local_head[c] && !head_lock_q[c]
           && !(dispatch_valid && (dispatch_ctx == CTX_ID_W'(c)))
           && ((head_q[c].kind != HEAD_WAIT) || skip_q[c] || abort_arm_q[c] || wait_armed_q[c]);
-      fetch_req[c]  = ctx_cfg[c].enable && (fetch_idx_q[c] != prod_idx[c])
-          && (fetch_cnt_q[c] != SlotsFull);
+      fetch_req[c] = ctx_cfg[c].enable && fetch_work_q[c] && (fetch_cnt_q[c] != SlotsFull);
       dec_req[c]    = !head_valid_q[c] && !dec_busy_q[c]
           && (slot_full_q[c][issue_idx_q[c][0]] || slot_err_q[c][issue_idx_q[c][0]]);
       rec_entry[c] = entry_q[c][cons_idx_q[c][0]];
@@ -436,6 +436,20 @@ module mar_cmd
     end
   end
 
+  // The producer compare is registered to keep prod_idx off the fetch arbiter. Both outcomes of
+  // the pending increment are compared ahead of the grant, which only selects between them. The
+  // bit lags a doorbell by a cycle, which is safe because the producer index only moves forward.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_work_q <= '0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        fetch_work_q[c] <= fetch_here[c] ? (prod_idx[c] != fetch_idx_q[c] + 1'b1)
+            : (prod_idx[c] != fetch_idx_q[c]);
+      end
+    end
+  end
+
   // per-context state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -606,7 +620,7 @@ module mar_cmd
       .changed_prev(sem_changed_q)
   );
 
-  assign sem_value = sem_q;
+  assign sem_value  = sem_q;
 
   // A semaphore that changes in the compare or issue stage of a missed poll is not seen by it,
   // so the wait polls again.
