@@ -102,6 +102,7 @@ module mar_seq
   logic                              take_match;
   logic                              take_pre;
   logic                              job_match;
+  logic                              job_same_q;
   logic                              front_q;
   logic                              front_end;
 
@@ -191,8 +192,9 @@ module mar_seq
   assign withdraw = stop_q || abort_q;
   assign dma_quiet = (outstanding_q == '0) && !dma_cmd_valid_q;
 
-  // fresh and standby jobs are taken when idle, and a held job continues on a match
-  assign job_match = standby_q && !drop_q && (job == job_q);
+  // Fresh and standby jobs are taken when idle, and a held job continues on a match. The match
+  // is registered off the wide compare, so it holds for a job presented since the previous cycle.
+  assign job_match = standby_q && !drop_q && job_same_q;
   assign job_ready = (state_q == SEQ_IDLE) || job_match;
   assign pre_ready = (state_q == SEQ_IDLE) && !job_valid;
   assign take_fresh = job_valid && (state_q == SEQ_IDLE);
@@ -304,6 +306,11 @@ module mar_seq
         default: state_q <= SEQ_IDLE;
       endcase
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) job_same_q <= 1'b0;
+    else job_same_q <= standby_q && (job == job_q);
   end
 
   always_ff @(posedge clk) begin
@@ -559,6 +566,7 @@ module mar_seq
   ));
   assert property (@(posedge clk) disable iff (!rst_n) dma_done_valid |-> outstanding_q != '0);
   assert property (@(posedge clk) disable iff (!rst_n) job_ready |-> idle || standby_q);
+  assert property (@(posedge clk) disable iff (!rst_n) take_match |-> job == job_q);
   assert property (@(posedge clk) disable iff (!rst_n) !(take_pre && (take_fresh || take_match)));
 
   // the tile channel

@@ -142,6 +142,7 @@ module mar_seq_dual
   logic                            any_idle;
   logic                            any_match;
   logic                            pre_stale;
+  logic                            job_wait_q;
 
   // instance numbers of tags
   mar_seq_inst_t                   start_inst;
@@ -195,8 +196,9 @@ module mar_seq_dual
   always_comb begin
     any_idle  = |seq_idle;
     held      = seq_pre_held & ~dropping_q;
-    // a held standby that matches takes the job at once
-    match     = held & seq_job_ready;
+    // A held standby matches from the cycle after the job is first presented, and the job waits
+    // for that cycle since a standby of its context counts as busy.
+    match     = held & seq_job_ready & {Insts{job_wait_q}};
     any_match = |match;
     for (int i = 0; i < Insts; i++) begin
       job_ctx_busy[i] = !seq_idle[i] && !match[i] && (seq_ctx[i] == job.ctx);
@@ -213,8 +215,8 @@ module mar_seq_dual
     for (int i = 0; i < Insts; i++) begin
       drop[i] = held[i] && ((standby_valid && (standby_ctx != seq_ctx[i]))
           || (ctx_abort_valid && (ctx_abort_ctx == seq_ctx[i]))
-          || (job_valid && !any_match && (job.ctx == seq_ctx[i]))
-          || (job_valid && !any_match && !any_idle && !urgent_q[i]));
+          || (job_valid && job_wait_q && !any_match && (job.ctx == seq_ctx[i]))
+          || (job_valid && job_wait_q && !any_match && !any_idle && !urgent_q[i]));
     end
     seq_pre_drop = drop;
 
@@ -244,8 +246,10 @@ module mar_seq_dual
       first_q    <= '0;
       dropping_q <= '0;
       urgent_q   <= '0;
+      job_wait_q <= 1'b0;
     end else begin
       front_q <= seq_front;
+      job_wait_q <= job_valid && !job_ready;
       for (int i = 0; i < Insts; i++) begin
         if (seq_job_valid[i] && seq_job_ready[i]) first_q[i] <= 1'b1;
         else if (seq_start_valid[i] || seq_idle[i]) first_q[i] <= 1'b0;
