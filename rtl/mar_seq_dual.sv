@@ -216,7 +216,8 @@ module mar_seq_dual
       drop[i] = held[i] && ((standby_valid && (standby_ctx != seq_ctx[i]))
           || (ctx_abort_valid && (ctx_abort_ctx == seq_ctx[i]))
           || (job_valid && job_wait_q && !any_match && (job.ctx == seq_ctx[i]))
-          || (job_valid && job_wait_q && !any_match && !any_idle && !urgent_q[i]));
+          || (job_valid && (job_wait_q || (job.ctx != seq_ctx[i])) && !any_match && !any_idle
+              && !urgent_q[i]));
     end
     seq_pre_drop = drop;
 
