@@ -132,6 +132,9 @@ Prefetch
 --------
 
 An enabled context requests a fetch while its fetch index differs from ``prod_idx`` and fewer than two of its slots are in use.
+The compare is registered, so that ``prod_idx`` does not reach the fetch arbiter, and a new producer index is seen one cycle later.
+Both the current fetch index and the index after a grant are compared, and the grant selects between them, so a granted fetch never leaves a stale request behind.
+This is exact because software only moves the producer index forward.
 One fetch arbiter and one record arbiter run in parallel, and the two alternate when both have a winner.
 A grant advances the fetch index in the same cycle, so several fetches of different contexts, and both slots of one context, can be outstanding.
 The slot address is ``RING_BASE + 128 (i mod 2^RING_SIZE)``, formed in two registered stages (mask, then a 33-bit add on the 128-byte aligned base).
