@@ -62,7 +62,7 @@ Ports
      - Description
    * - ``job_valid``, ``job_ready``, ``job``
      - in, out, in
-     - Decoded GEMM. ``job_ready`` is high while the unit is idle, and while it holds a standby job equal to ``job`` in every field and is not dropping it.
+     - Decoded GEMM. ``job_ready`` is high while the unit is idle, and while it holds a standby job equal in every field to ``job`` of the previous cycle and is not dropping it. ``job`` must be held for a cycle before ``job_valid`` is raised towards a standby.
    * - ``done_valid``, ``done``
      - out
      - One pulse per job with the context, the status and ``suspended``.
@@ -481,7 +481,9 @@ No post command, store or flush request is issued, ``front`` stays low and ``abo
 ``pre_loaded`` rises once the load walk has stopped, every load has completed and been counted, and the pass-over of a resumed job is done.
 A failed load stops the loads, and ``pre_loaded`` then rises when the others have completed.
 
-A job presented on ``job_valid`` that equals the held job in every field of ``mar_gemm_t`` is accepted at once, also during setup or with loads in flight.
+A job presented on ``job_valid`` that equals the held job in every field of ``mar_gemm_t`` is accepted, also during setup or with loads in flight.
+The comparison is registered, so ``job_ready`` follows ``job`` by one cycle and the handshake comes in the cycle after the job is first presented at the earliest.
+An assertion checks that an accepted standby equals ``job`` in its cycle.
 The unit continues from where the standby stopped, with no second setup and no repeated load, and ``front`` rises.
 With ``pre_loaded`` high and the quadrants on, the first ``tile_valid`` comes in the second cycle after the handshake.
 After a failed standby load the job retires as ST_DMA_ERROR without sending a tile or a DMA command.
@@ -675,7 +677,8 @@ Job and standby placement
 
 A job on ``job_valid`` goes to the instance that holds an equal standby job, otherwise to the lowest idle instance.
 It waits while another instance holds a job of the same context, a standby that does not match included, because both load into the same window.
-Such a standby is dropped at once.
+A match is taken only for a job that was already presented in the previous cycle, because the instance compares ``job`` of that cycle.
+A job of the context of a held standby therefore waits one cycle, is then accepted on a match, and otherwise the standby is dropped.
 
 A standby job on ``pre_valid`` goes to the lowest idle instance that is not taking a job in the same cycle.
 The offer is taken and discarded when the scheduler names another standby context, when an instance already holds a job or standby of its context, when a job of its context is presented, or when its context is aborted in that cycle.
@@ -689,6 +692,8 @@ A held standby is dropped (``pre_drop``) when any of these holds:
 * its context is aborted (``ctx_abort_valid``);
 * a job of its context is presented and does not match;
 * a job of another context is presented, no instance is idle, and the standby would not preempt the running job.
+
+A job of the standby's own context causes a drop only from its second cycle, once the match is known.
 
 A standby that would preempt is never given up for a plain job, which waits for an idle instance instead.
 While ``standby_valid`` is low, which is the case between a stop and the next dispatch, the standby is kept.
