@@ -663,7 +663,11 @@ module tb_mar_seq_dual
       run_c r = runs_live[i];
       if (r.job.ctx != ctx) continue;
       if (r.dispatched && !r.done) return 1'b1;
-      if (r.standby && !r.dispatched && !(r.dropped && r.outstanding == 0)) return 1'b1;
+      // a dropped standby goes idle two cycles after its last load response, as in instances_busy
+      if (r.standby && !r.dispatched &&
+          !(r.dropped && r.outstanding == 0 && cycle > r.last_load_done + 2)) begin
+        return 1'b1;
+      end
     end
     return 1'b0;
   endfunction
@@ -2204,6 +2208,7 @@ module tb_mar_seq_dual
   mar_tile_cmd_t tile_was;
   run_c timed_run;
   longint timed_cycle;
+  bit job_waited;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -2218,6 +2223,7 @@ module tb_mar_seq_dual
       feed_start_valid <= 1'b0;
       quad_on <= '0;
       cycle = 0;
+      job_waited = 1'b0;
     end else begin
       run_c r;
       run_c m;
@@ -2372,9 +2378,12 @@ module tb_mar_seq_dual
           instances_busy() < SEQ_INSTS && cycle > front_gone + 2) begin
         fail("free but the job was refused", $sformatf("job %0d", disp_job.id));
       end
-      if (job_valid && !job_ready && front_run == null && sb_state == SB_HELD && disp_job == sb_job) begin
-        fail("held standby not taken at once", run_text(sb_run));
+      // the standby match is registered, so a held standby takes its job in the second cycle
+      if (job_valid && !job_ready && job_waited && front_run == null && sb_state == SB_HELD &&
+          disp_job == sb_job) begin
+        fail("held standby not taken in the cycle after its job was presented", run_text(sb_run));
       end
+      job_waited = job_valid && !job_ready;
 
       // standby handshake
       if (pre_valid && pre_ready) begin
