@@ -49,7 +49,7 @@ Missed targets
    * - Coverage
      - ``make coverage`` was run on this release without the top-level cases and only on the units it does not change (``make coverage COVERAGE_TOP=0``), so the total and the plan points are not known, and sched, cmd, seq, post and top were not measured. Every measured unit is above 90% for lines and branches except the common wrappers, at 73.0% of lines and 85.7% of branches, because ``mar_sync`` and ``mar_reset_sync`` are instantiated only in ``mar_top`` and no unit test reaches them. Never reached: those two modules, the read-back of DISCIPLINE, STATUS, IRQ_ENABLE and ERR_ENABLE and two default arms in ``mar_regs``, the default arms of a state ``case`` in ``mar_feed``, ``mar_feed_fetch`` and ``mar_pwr``, and the age-limit ``else`` arm in ``mar_spad``.
    * - Timing closure
-     - ``make synth-spad`` meets the slow corner with +58.90 ps at 123,998 cells and 64 macros. Its worst path runs from a request input through the bank arbiter to ``req_ready`` without a register, so in the engine it joins the requestor logic on both sides and must be timed by ``make synth``. ``make synth-pwr`` meets it with +624.01 ps at 454 cells, and the cell model of ``mar_cell`` has +528.43 ps inside the cell. ``make synth-seq`` meets it with +259.51 ps at 34,951 cells on the sequencer split into stages, and ``make synth-regs`` gave +563.68 ps at 77,619 cells in an earlier run. ``make synth-sched`` met it with +39.75 ps on the version before the drain bits, and the rebuilt scheduler, whose EDF choice formed every key inside the compares of its first stage, missed it by 471.45 ps at 240,926 cells (``make synth-sched``), on a path from a context's period register (``period[215]``) through 48 gates of key arithmetic and compares into the first-stage candidate register (``u_decide.cand_base_q``). The EDF keys are now summed into registers in the first stage and every pair of them is compared in the second. On that version ``make synth-sched`` meets the slow corner with +75.31 ps at 254,267 cells, and its worst path runs from the ``ctx_pending`` input through the ``live`` mask of the release queue into its entry registers (``u_release.u_release_queue.id_q``). ``make synth-cmd`` on the split ``mar_cmd`` gives 73,093 cells (8 macros) and misses the slow corner by 124.01 ps. The worst path runs from the ``prod_idx`` input through the compare with each context's fetch index, the fetch arbiter of ``mar_cmd_port`` and the increment of ``fetch_idx_q``, and the next two paths end in ``fetch_idx_q`` and the port's index register in the same way. Registering the compare was tried once and gave -155.69 ps at 73,700 cells, because synthesis merged the increment into the registered compare and put the arbiter ahead of it again, so that change was taken back. On the RTL of commit a6059a7, ``make synth-feed`` meets the slow corner with +512.92 ps at 431,440 cells. Its worst path starts at the ``spad_req_ready`` input of port B0 and passes the B fetch's line take and buffer claim into ``need_q`` of a transposer, so in the engine it follows the scratchpad's arbiter path to ``req_ready``. ``make synth-dma`` meets it with +385.19 ps at 91,190 cells, on the combinational path from ``hi_cmd_valid`` to ``lo_cmd_ready``. Before the split state of urgent loads it gave +517.70 ps at 90,030 cells, from ``hi_cmd_valid`` into the burst split register of the read engine. ``make synth-post`` was stopped after 58 minutes with 60 of its modules mapped, because every lane's FP32 adders, multiplier and converter are mapped as modules of their own, so ``mar_post`` has no figure. ``make synth-array`` meets the slow corner with +529.71 ps at 31,585 cells (the array without its cells), on the version whose clock gates open during reset from a register of the reset. The version before that change gave +485.78 ps at 31,595 cells. The worst path is combinational from the ``a_valid[16]`` input through five gates to the ``busy`` output. The worst path into the cells has +1,364.79 ps, from a drain select register through its inverter (8 cells, 19.7 fF, 281 ps slew) and the ``drain_slot`` to ``drain_out`` arc of one cell into the next cell up. It replaces -2,523.48 ps at 30,507 cells on the previous structure, in which one drain select register drove a whole row group of cells through an unbuffered inverter of 4,030 ps and each quadrant reset drove every cell of the quadrant, with -23,773 ps on reset recovery. The drain shift and select now pass a register per half row of a quadrant (8 cells), and every row of a quadrant has its own reset synchronizer (16 cells). The first run, with one select register per whole row, gave the same +485.78 ps at 31,308 cells, but the inverter after each register drove 39.3 fF with a slew of 558 ps, over the 320 ps limit of the cell pins. In the cell model every cell's ``rst_n`` pin loads 27.7 fF and has no recovery arc, so the reset net of a row (443 fF, an ``AND3x1`` output with a slew of 6.2 ns) is not timed before placement. These 64 nets are the only capacitance and slew violations of the run, and placement must buffer them. A removal check of -5.32 ps remains at the slow corner from the ``rst_n`` input straight into an edge register. The whole engine has no complete figure. ``make synth`` built every unit netlist but that of ``mar_post`` on the RTL of commit a6059a7, and the timing of ``syn/top/sta.tcl``, run by hand with ``mar_post`` as a black box, gives -185,420.39 ps and a total negative slack of -95,277,648 ps. The worst path starts at the reset synchronizer of ``mar_top``, whose output drives 32,478 loads through one unbuffered inverter (146 ns), and ends at the enable of the clock gate of array row group 0, which takes the reset as data, so the set false path on asynchronous pins does not cover it. The array's clock gates now take a register of the reset instead of ``rst_n``, so that path no longer exists, but the linked timing was not run again and the engine has no new figure. Paths into and out of ``mar_post`` are not timed. Of the paths that end in ``mar_feed``, ``mar_dma``, ``mar_cmd``, ``mar_seq``, ``mar_spad``, ``mar_regs`` and ``mar_pwr`` every one meets. The closest between units is +50.01 ps, from the DMA read output queue pointer through the scratchpad arbiter to ``spad_req_ready`` of port B0 and through the B fetch into ``need_q`` of a feed transposer, so this chain has little margin left for placement. Into the array cells the worst path was the drain select miss of ``make synth-array`` before its fix, and out of them +1,445.16 ps. Paths from other units into ``mar_array`` and ``mar_sched`` lie behind the misses inside those units and are not known. The reports of ``syn/top/sta.tcl`` through the pins of each unit do not give the worst such path, because the report out of ``mar_dma`` gave +1,014.78 ps although the +50.01 ps path above leaves it, so the worst path of each unit is taken from its path group. The README lists them. A single Yosys run over the whole engine was stopped after an hour, before cell mapping, at over 5 GB. Its first check pass alone took 15 minutes on the feed transposers, whose reads the frontend elaborates as one copy of the whole buffer select per byte (1.7 million wire bits in one module). ``make synth`` now synthesizes every unit on its own, the top level with the units as black boxes, and times the linked netlists, and ``syn/feed/canonicalize.tcl`` merges the transposer copies first.
+     - ``make synth-spad`` meets the slow corner with +58.90 ps at 123,998 cells and 64 macros. Its worst path runs from a request input through the bank arbiter to ``req_ready`` without a register, so in the engine it joins the requestor logic on both sides and must be timed by ``make synth``. ``make synth-pwr`` meets it with +624.01 ps at 454 cells, and the cell model of ``mar_cell`` has +528.43 ps inside the cell. ``make synth-seq`` meets it with +259.51 ps at 34,951 cells on the sequencer split into stages, and ``make synth-regs`` gave +563.68 ps at 77,619 cells in an earlier run. ``make synth-sched`` met it with +39.75 ps on the version before the drain bits, and the rebuilt scheduler, whose EDF choice formed every key inside the compares of its first stage, missed it by 471.45 ps at 240,926 cells (``make synth-sched``), on a path from a context's period register (``period[215]``) through 48 gates of key arithmetic and compares into the first-stage candidate register (``u_decide.cand_base_q``). The EDF keys are now summed into registers in the first stage and every pair of them is compared in the second. On that version ``make synth-sched`` meets the slow corner with +75.31 ps at 254,267 cells, and its worst path runs from the ``ctx_pending`` input through the ``live`` mask of the release queue into its entry registers (``u_release.u_release_queue.id_q``). ``make synth-cmd`` on the split ``mar_cmd`` gave 73,093 cells (8 macros) and missed the slow corner by 124.01 ps, on a path from the ``prod_idx`` input through the compare with each context's fetch index, the fetch arbiter of ``mar_cmd_port`` and the increment of ``fetch_idx_q``. Registering the compare was tried once and gave -155.69 ps at 73,700 cells, because synthesis merged the increment into the registered compare and put the arbiter ahead of it again, so that change was taken back. The second attempt registers a work bit per context, computed from ``prod_idx`` against both the fetch index and the fetch index plus one, with the grant selecting between them. On the RTL of commit b27fae8, ``make synth-cmd`` gives 73,702 cells (8 macros) and misses by 106.03 ps, with a total negative slack of -607.43 ps against -4,571.88 ps before. Synthesis again shared the increment of ``fetch_idx_q`` with the compare, so the worst path runs from a context's enable bit (``ctx_cfg[711]``) through the fetch arbiter and the increment into ``fetch_work_q``. After two attempts the miss stands at -106.03 ps. ``make synth-seq_dual`` on the pool as first built gave 105,660 cells and missed by 248.69 ps, on a path from the ``job`` input through the compare with a held standby job and the job placement of ``mar_seq_dual`` to ``pre_ready`` (``job_ready`` -74.87 ps). With the compare registered in ``mar_seq``, ``make synth-seq_dual`` on the RTL of commit cfce20b gives 105,418 cells and misses by 6.50 ps, on a combinational path from the ``abort_budget[3]`` input through the abort routing of ``mar_seq_dual`` and an instance's flush request to ``feed_flush_req``, which had +42.89 ps in the earlier run. The path from ``job`` to ``pre_ready`` now has +44.71 ps. Commit b27fae8 changes only drop terms that end in registers and was not synthesized again. On the RTL of commit a6059a7, ``make synth-feed`` meets the slow corner with +512.92 ps at 431,440 cells. Its worst path starts at the ``spad_req_ready`` input of port B0 and passes the B fetch's line take and buffer claim into ``need_q`` of a transposer, so in the engine it follows the scratchpad's arbiter path to ``req_ready``. ``make synth-dma`` meets it with +385.19 ps at 91,190 cells, on the combinational path from ``hi_cmd_valid`` to ``lo_cmd_ready``. Before the split state of urgent loads it gave +517.70 ps at 90,030 cells, from ``hi_cmd_valid`` into the burst split register of the read engine. ``make synth-post`` was stopped after 58 minutes with 60 of its modules mapped, because every lane's FP32 adders, multiplier and converter are mapped as modules of their own, so ``mar_post`` has no figure. ``make synth-array`` meets the slow corner with +529.71 ps at 31,585 cells (the array without its cells), on the version whose clock gates open during reset from a register of the reset. The version before that change gave +485.78 ps at 31,595 cells. The worst path is combinational from the ``a_valid[16]`` input through five gates to the ``busy`` output. The worst path into the cells has +1,364.79 ps, from a drain select register through its inverter (8 cells, 19.7 fF, 281 ps slew) and the ``drain_slot`` to ``drain_out`` arc of one cell into the next cell up. It replaces -2,523.48 ps at 30,507 cells on the previous structure, in which one drain select register drove a whole row group of cells through an unbuffered inverter of 4,030 ps and each quadrant reset drove every cell of the quadrant, with -23,773 ps on reset recovery. The drain shift and select now pass a register per half row of a quadrant (8 cells), and every row of a quadrant has its own reset synchronizer (16 cells). The first run, with one select register per whole row, gave the same +485.78 ps at 31,308 cells, but the inverter after each register drove 39.3 fF with a slew of 558 ps, over the 320 ps limit of the cell pins. In the cell model every cell's ``rst_n`` pin loads 27.7 fF and has no recovery arc, so the reset net of a row (443 fF, an ``AND3x1`` output with a slew of 6.2 ns) is not timed before placement. These 64 nets are the only capacitance and slew violations of the run, and placement must buffer them. A removal check of -5.32 ps remains at the slow corner from the ``rst_n`` input straight into an edge register. The whole engine has no complete figure. ``make synth`` built every unit netlist but that of ``mar_post`` on the RTL of commit a6059a7, and the timing of ``syn/top/sta.tcl``, run by hand with ``mar_post`` as a black box, gives -185,420.39 ps and a total negative slack of -95,277,648 ps. The worst path starts at the reset synchronizer of ``mar_top``, whose output drives 32,478 loads through one unbuffered inverter (146 ns), and ends at the enable of the clock gate of array row group 0, which takes the reset as data, so the set false path on asynchronous pins does not cover it. The array's clock gates now take a register of the reset instead of ``rst_n``, so that path no longer exists, but the linked timing was not run again and the engine has no new figure. Paths into and out of ``mar_post`` are not timed. Of the paths that end in ``mar_feed``, ``mar_dma``, ``mar_cmd``, ``mar_seq``, ``mar_spad``, ``mar_regs`` and ``mar_pwr`` every one meets. The closest between units is +50.01 ps, from the DMA read output queue pointer through the scratchpad arbiter to ``spad_req_ready`` of port B0 and through the B fetch into ``need_q`` of a feed transposer, so this chain has little margin left for placement. Into the array cells the worst path was the drain select miss of ``make synth-array`` before its fix, and out of them +1,445.16 ps. Paths from other units into ``mar_array`` and ``mar_sched`` lie behind the misses inside those units and are not known. The reports of ``syn/top/sta.tcl`` through the pins of each unit do not give the worst such path, because the report out of ``mar_dma`` gave +1,014.78 ps although the +50.01 ps path above leaves it, so the worst path of each unit is taken from its path group. The README lists them. A single Yosys run over the whole engine was stopped after an hour, before cell mapping, at over 5 GB. Its first check pass alone took 15 minutes on the feed transposers, whose reads the frontend elaborates as one copy of the whole buffer select per byte (1.7 million wire bits in one module). ``make synth`` now synthesizes every unit on its own, the top level with the units as black boxes, and times the linked netlists, and ``syn/feed/canonicalize.tcl`` merges the transposer copies first.
    * - Layout
      - Only ``mar_cell`` and ``mar_pwr`` have been laid out. ``make pnr-seq``, run on the previous release's ``mar_seq``, stopped in clock-tree synthesis when hold repair reached the flow's buffer limit after 6,908 buffers, with a worst hold slack of -81 ps on paths from the ``job`` inputs straight into the job registers. Those inputs were timed from the bare clock port with a 37.5 ps minimum input delay, so they looked early by the whole insertion delay of the tree. ``syn/constraint.sdc`` now takes the port delays from the clock pin of one register of the unit, which models the engine's driving flop on the same tree, and ``make pnr-seq`` was run again with it on the sequencer before its split into stages. Clock-tree synthesis then finished with no hold violation. After global routing the worst setup slack was -62.06 ps (total -62.06 ps) with no hold violation, and detailed routing was stopped at 30% with 6,716 violations. A second attempt ran ``make pnr-seq JOBS=2`` on the sequencer split into stages (34,951 cells, 4,930 µm² at 42% utilization). Clock-tree synthesis and global routing both ended with a worst setup slack of +1.45 ps, no negative slack and no hold violation. The first pass of detailed routing took 48 minutes and ended with 8,667 violations at 10.5 GB, and the run was stopped at the start of the first repair pass because the machine had no memory left for other work. The layout of ``mar_seq`` stays a miss after two attempts, with +1.45 ps after global routing as its best figure and no routed result. ``make pnr-cmd`` stopped after synthesis in two attempts: 440,705 cells with the descriptor buffer in flops, then 72,830 cells with it on eight ``fakeregfile_128x64`` macros, over the 40,000-cell limit above which a unit is laid out at reduced size. No reduced-size layout of ``mar_cmd`` was made.
    * - Netlist simulation
@@ -91,7 +91,7 @@ Weaknesses
    * - Standby in the sequencer pool
      - In ``test-seq-dual`` at seeds 1 and 2 (not the CI seed), a standby taken while no instance was idle appears to start loading about 300 cycles after an ABORT of its context dropped it, and the run then stalls with no job taken. Whether the pool or the testbench's scheduler model is at fault is not known. A held standby whose context is disabled while no job runs is never dropped, so the pool does not report idle until the context is enabled or aborted. The Verilator build of the top level reports a combinational loop (UNOPTFLAT) through the DMA grant logic of ``mar_seq_dual``, which the RTL does not have as a loop in hardware terms but which was not examined further.
    * - Synthesis of this release's changes
-     - The three-instance ``mar_seq_dual``, the moving-key slots of ``mar_sched_decide`` and ``mar_sched_order``, and the power switch timeout of ``mar_pwr`` have not been synthesized. ``make synth-dma`` was run on the urgent loads (see Timing closure).
+     - The moving-key slots of ``mar_sched_decide`` and ``mar_sched_order``, and the power switch timeout of ``mar_pwr`` have not been synthesized. ``make synth-dma`` was run on the urgent loads (see Timing closure).
    * - Abort test coverage in ``test-cmd``
      - The testbench skips an ABORT when the dispatched job's descriptor is still unknown behind an unresolved earlier abort. ``mar_seq`` learns of an abort a cycle after ``mar_cmd`` decides it.
    * - Post sub-modules
