@@ -144,8 +144,11 @@ module mar_top
   logic                                        job_valid;
   logic                                        job_ready;
   mar_gemm_t                                   job;
+  logic                                        pool_done_valid;
+  mar_job_done_t                               pool_done;
   logic                                        job_done_valid;
   mar_job_done_t                               job_done;
+  logic                                        pool_idle;
   logic                                        seq_idle;
   logic                                        seq_free;
   logic                                        job_stop;
@@ -457,9 +460,9 @@ module mar_top
       .job_valid         (job_valid),
       .job_ready         (job_ready),
       .job               (job),
-      .done_valid        (job_done_valid),
-      .done              (job_done),
-      .idle              (seq_idle),
+      .done_valid        (pool_done_valid),
+      .done              (pool_done),
+      .idle              (pool_idle),
       .free              (seq_free),
       .stop_valid        (job_stop),
       .start_valid       (seq_job_start_valid),
@@ -503,6 +506,20 @@ module mar_top
       .quad_on           (quad_on),
       .quad_failed       (quad_failed)
   );
+
+  // The pool's done is registered before mar_cmd, mar_sched and the abort requests see it,
+  // because the END_OF_JOB issue that it triggers in mar_cmd reaches the scheduler's decision in
+  // the same cycle. The pool reports idle only once its last done has left the register.
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) job_done_valid <= 1'b0;
+    else job_done_valid <= pool_done_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (pool_done_valid) job_done <= pool_done;
+  end
+
+  assign seq_idle = pool_idle && !job_done_valid;
 
   mar_dma #(
       .CFG       (CFG),
