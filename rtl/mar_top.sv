@@ -88,6 +88,7 @@ module mar_top
   logic           [     NumCtx-1:0]            ctx_overrun_abort;
   logic           [     NumCtx-1:0]            abort_budget_now;
   logic           [     NumCtx-1:0]            abort_sw_now;
+  logic           [     NumCtx-1:0]            abort_now;
   logic           [     NumCtx-1:0]            dispatch_onehot;
   logic           [     NumCtx-1:0]            done_onehot;
   logic                                        resume_clr_valid;
@@ -435,6 +436,7 @@ module mar_top
   assign abort_sw_now = {NumCtx{dma_abort_valid}} & (NumCtx'(1) << dma_abort_ctx);
   assign dispatch_onehot = {NumCtx{dispatch_valid && dispatch_ready}} & (NumCtx'(1) << dispatch_ctx);
   assign done_onehot = {NumCtx{job_done_valid}} & (NumCtx'(1) << job_done.ctx);
+  assign abort_now = abort_budget_now | abort_sw_now;
 
   always_ff @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
@@ -443,13 +445,15 @@ module mar_top
       abort_budget_q <= '0;
     end else begin
       job_open_q <= (job_open_q | dispatch_onehot) & ~done_onehot;
-      abort_pend_q <= (abort_pend_q | seq_abort_pend) & ~done_onehot;
+      abort_pend_q <= (abort_pend_q | (abort_now & (job_open_q | dispatch_onehot))) & ~done_onehot;
       abort_budget_q <= seq_abort_budget;
     end
   end
 
-  assign seq_abort_pend = abort_pend_q
-      | ((abort_budget_now | abort_sw_now) & (job_open_q | dispatch_onehot));
+  // An abort in the dispatch cycle reaches the pool from abort_pend_q one cycle later, which keeps
+  // dispatch_ready off the pool's abort inputs. The job is still in mar_cmd in that cycle, and no
+  // other job of its context is open.
+  assign seq_abort_pend   = abort_pend_q | (abort_now & job_open_q);
   assign seq_abort_budget = (abort_pend_q & abort_budget_q) | (~abort_pend_q & abort_budget_now);
 
   mar_seq_dual #(
@@ -706,5 +710,9 @@ module mar_top
   assign trace.kstep          = kstep;
   assign trace.tile_start     = a_valid[0] && a_first[0];
   assign trace.tile_end       = a_valid[0] && a_last[0];
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_sync_n) (dispatch_onehot & job_open_q) == '0);
+`endif
 
 endmodule
