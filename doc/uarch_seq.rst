@@ -666,6 +666,9 @@ A command that was offered and not taken keeps its grant and its ``urgent`` flag
 
 Dones leave one per cycle, because ``mar_cmd`` takes one per cycle without a ready.
 Each instance's done is held in a register until sent, lowest instance first, so it leaves at most two cycles after the instance goes idle.
+``mar_top`` registers the pool's ``done`` once more, and ``mar_cmd``, ``mar_sched`` and the abort requests of ``mar_top`` all take it from that register, one cycle after the pool sends it.
+The register breaks the path from the pool through the END_OF_JOB issue of ``mar_cmd`` into the scheduler's decision.
+The engine counts the pool as idle only once the register is empty.
 The resume point of a preempted job is written when the job leaves the tile channel (``stop_resume_valid`` of the instance), not at its done.
 Its context can be dispatched again, and software can read RESUME, long before the job's drain and stores end.
 A job that is then aborted or fails a load retires with a status that makes ``mar_cmd`` clear the point.
@@ -699,5 +702,10 @@ Aborts and preemption
 ``preempt_req`` goes to the front instance only.
 An abort request of a context goes to the instance that holds a dispatched job of that context, front or finishing, with ST_SW_ABORT, and a budget abort only while the job is front (it still has a tile to start), with ST_BUDGET_ABORT.
 A standby job ignores aborts and is dropped through ``pre_drop`` instead.
+
+``mar_top`` holds the request of a context on ``abort_pend`` from the abort or overrun until the registered done of its job.
+An abort in the cycle of the job's dispatch enters that hold and reaches the pool one cycle later.
+In the dispatch cycle the job is still in ``mar_cmd``, six to eight cycles before it reaches the pool, and no other job of its context is open, which an assertion in ``mar_top`` checks.
+The request therefore arrives before any instance holds the job, and ``dispatch_ready`` stays off the pool's abort logic.
 
 Assertions check that at most one instance is front, requests a flush or holds a standby that is not being dropped, that tile commands and flush requests come only from the front instance, that no two active instances share a context, that every feed start and DMA done names an active instance, that the post order FIFO is never full at a push, that the DMA and post channels hold their commands while not taken, and that an instance never owes two dones.
