@@ -89,6 +89,7 @@ module mar_top
   logic           [     NumCtx-1:0]            ctx_enable;
   logic           [     NumCtx-1:0]            abort_budget_now;
   logic           [     NumCtx-1:0]            abort_sw_now;
+  logic           [     NumCtx-1:0]            abort_now;
   logic           [     NumCtx-1:0]            dispatch_onehot;
   logic           [     NumCtx-1:0]            done_onehot;
   logic                                        resume_clr_valid;
@@ -146,8 +147,11 @@ module mar_top
   logic                                        job_valid;
   logic                                        job_ready;
   mar_gemm_t                                   job;
+  logic                                        pool_done_valid;
+  mar_job_done_t                               pool_done;
   logic                                        job_done_valid;
   mar_job_done_t                               job_done;
+  logic                                        pool_idle;
   logic                                        seq_idle;
   logic                                        seq_free;
   logic                                        job_stop;
@@ -437,6 +441,7 @@ module mar_top
   assign abort_sw_now = {NumCtx{dma_abort_valid}} & (NumCtx'(1) << dma_abort_ctx);
   assign dispatch_onehot = {NumCtx{dispatch_valid && dispatch_ready}} & (NumCtx'(1) << dispatch_ctx);
   assign done_onehot = {NumCtx{job_done_valid}} & (NumCtx'(1) << job_done.ctx);
+  assign abort_now = abort_budget_now | abort_sw_now;
 
   always_ff @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
@@ -445,13 +450,15 @@ module mar_top
       abort_budget_q <= '0;
     end else begin
       job_open_q <= (job_open_q | dispatch_onehot) & ~done_onehot;
-      abort_pend_q <= (abort_pend_q | seq_abort_pend) & ~done_onehot;
+      abort_pend_q <= (abort_pend_q | (abort_now & (job_open_q | dispatch_onehot))) & ~done_onehot;
       abort_budget_q <= seq_abort_budget;
     end
   end
 
-  assign seq_abort_pend = abort_pend_q
-      | ((abort_budget_now | abort_sw_now) & (job_open_q | dispatch_onehot));
+  // An abort in the dispatch cycle reaches the pool from abort_pend_q one cycle later, which keeps
+  // dispatch_ready off the pool's abort inputs. The job is still in mar_cmd in that cycle, and no
+  // other job of its context is open.
+  assign seq_abort_pend   = abort_pend_q | (abort_now & job_open_q);
   assign seq_abort_budget = (abort_pend_q & abort_budget_q) | (~abort_pend_q & abort_budget_now);
 
   mar_seq_dual #(
@@ -462,9 +469,9 @@ module mar_top
       .job_valid         (job_valid),
       .job_ready         (job_ready),
       .job               (job),
-      .done_valid        (job_done_valid),
-      .done              (job_done),
-      .idle              (seq_idle),
+      .done_valid        (pool_done_valid),
+      .done              (pool_done),
+      .idle              (pool_idle),
       .free              (seq_free),
       .stop_valid        (job_stop),
       .start_valid       (seq_job_start_valid),
@@ -509,6 +516,20 @@ module mar_top
       .quad_on           (quad_on),
       .quad_failed       (quad_failed)
   );
+
+  // The pool's done is registered before mar_cmd, mar_sched and the abort requests see it,
+  // because the END_OF_JOB issue that it triggers in mar_cmd reaches the scheduler's decision in
+  // the same cycle. The pool reports idle only once its last done has left the register.
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) job_done_valid <= 1'b0;
+    else job_done_valid <= pool_done_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (pool_done_valid) job_done <= pool_done;
+  end
+
+  assign seq_idle = pool_idle && !job_done_valid;
 
   mar_dma #(
       .CFG       (CFG),
@@ -707,5 +728,9 @@ module mar_top
   assign trace.kstep          = kstep;
   assign trace.tile_start     = a_valid[0] && a_first[0];
   assign trace.tile_end       = a_valid[0] && a_last[0];
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_sync_n) (dispatch_onehot & job_open_q) == '0);
+`endif
 
 endmodule
