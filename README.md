@@ -47,15 +47,15 @@ Figures come from the make target named in each row, run on the shipped configur
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Array utilization, 256x256x1024 INT8, 200-cycle read and write latency, doorbell to record response | at least 0.90 | 0.929 (70,556 cycles against 65,536 ideal) | `make test-top` (case `bench_256x256x1024`) |
-| Array utilization, 256x256x1024 INT4 x INT4 and FP8, same memory | none set | INT4 x INT4 0.919 (35,637 cycles against 32,768), FP8 0.927 (70,707 cycles against 65,536) | `make test-top` (cases `bench_int4_256x256x1024`, `bench_fp8_256x256x1024`) |
+| Array utilization, 256x256x1024 INT8, 200-cycle read and write latency, doorbell to record response | at least 0.90 | 0.929 (70,558 cycles against 65,536 ideal) | `make test-top` (case `bench_256x256x1024`) |
+| Array utilization, 256x256x1024 INT4 x INT4 and FP8, same memory | none set | INT4 x INT4 0.919 (35,637 cycles against 32,768), FP8 0.934 (70,140 cycles against 65,536) | `make test-top` (cases `bench_int4_256x256x1024`, `bench_fp8_256x256x1024`) |
 | Doorbell or release to scheduling decision | at most 4 cycles | at most 4 cycles in every case with a doorbell, including a PRIORITY, PERIOD or DISCIPLINE write whose W handshake is 2 to 5 cycles before the doorbell's at 32 active contexts, 32 contexts rung together or released on one tick under each discipline, END_OF_JOB issues of two periodic contexts with a doorbell of a third in one cycle, and random EDF bursts at 32 contexts | `make test-top` |
-| Start of a preempting job's first tile after the running tile's end | at most 64 cycles from the tile end, or from the last of the job's conditions when they come later | met from the last condition in every measured start: over 1,757 changes of job between contexts, 1 to 35 cycles from the last of the tile end, the decision, its descriptor and first-tile operands and its quadrants (1 to 10,490 from the tile end). Of 99 preemptions, 17 start within 64 cycles of the tile end (41 to 4,623 in all). Missed from the tile end in 3 cases whose release LEAD_TIME covers (730 to 2,401 cycles), listed in `doc/known_issues.rst` | `make test-top` (its `start_bound` line) |
+| Start of a preempting job's first tile after the running tile's end | at most 64 cycles from the tile end, or from the last of the job's conditions when they come later | over 1,777 changes of job between contexts, 1 to 44 cycles from the last of the tile end, the decision, its descriptor and first-tile operands and its quadrants (1 to 14,659 from the tile end). Of 105 preemptions, 52 start within 64 cycles of the tile end (37 to 3,547 in all). Every start whose release the lead time covers meets 64 cycles from the tile end except one resumption in `review_c1_int8_by_fp8_and_half` (829 cycles), listed in `doc/known_issues.rst` | `make test-top` (its `start_bound` line) |
 | Dynamic power with 50% zero INT8 activations against dense random data | at least 25% lower | 38.1% lower on an 8x8 array of the current cell (gate-level simulation, TT corner, before placement), a reduced-size result. The 32x32 array was not measured, because linking its netlist in OpenSTA alone took 8.4 GB and 14 minutes and its Verilator build for `make power-full` had not finished after 45 minutes on this machine. A second attempt, which measured the cells one at a time, did not finish either and was not kept (see `doc/known_issues.rst`) | `make power` |
 | Toggles in the array and post-processing while idle | none | no change in any of 175,881 traced signals over 10,000 idle cycles after jobs with every quadrant off, over 2,500 cycles with every quadrant powered and gated while a periodic job waits, and over 10,000 cycles while a context is blocked (the check sees 4.5 million changes in a window over a running tile) | `make test-top` (cases `idle_after_jobs`, `idle_between_periodic_jobs`, `idle_blocked_wait`) |
 | Mutants | 30 drawn, each killed or proved equivalent, at most two waived | 38 rows: 30 killed, 7 proved equivalent with eqy, 1 waived (M21, proof unfinished). Rows M37 to M40 were added for races that no test reached, and M41 to M44 were drawn in the sequencer pool (three killed by `test-seq-dual`, M42 proved equivalent) | `make mutants` |
 | DMA load streaming rate, 32 KiB at 200-cycle latency | 32 B per cycle peak | missed: 30.8 B per cycle from first to last line, because a plain load holds at most 14 of the 16 reads and leaves two for urgent loads (32.0 B per cycle before) | `make test-dma` |
-| Worst setup slack at 1.876 ns, slow corner, after synthesis and before placement | 0 ps or more | `mar_spad` +58.90 ps (123,998 cells and 64 macros, worst path from a request input through the bank arbiter to `req_ready`), `mar_pwr` +624.01 ps (454 cells), `mar_cell` +528.43 ps inside the cell (from the cell model), `mar_seq` +259.51 ps (34,951 cells, after the split into stages), `mar_regs` +563.68 ps (77,619 cells) in an earlier run. `mar_cmd` misses with -124.01 ps (73,093 cells and 8 macros, see the known issues). `mar_sched` +75.31 ps (254,267 cells) with registered EDF keys, worst path from the `ctx_pending` input through the release queue's `live` mask into its entry registers, where it missed with -471.45 ps before the keys were registered. `mar_array` without its cells meets with +529.71 ps (31,585 cells) with a drain register per half row and a reset synchronizer per row of each quadrant, where it missed with -2,523.48 ps before, and its row reset nets are left to placement buffering (see the known issues). On the RTL of commit a6059a7, `mar_feed` meets with +512.92 ps (431,440 cells), worst path from the `spad_req_ready` input of port B0 through the B fetch's line take and buffer claim into `need_q` of a transposer, and `mar_dma` meets with +517.70 ps (90,030 cells), worst path from `hi_cmd_valid` into the read engine's burst split register. `synth-post` was stopped unfinished. The engine without `mar_post` has 6,776,043 cells and 72 macros, and its linked timing misses, as described below the table | `make synth-spad JOBS=2`, `synth-pwr`, `synth-array` and its cell model, `synth-regs`, `synth-seq`, `synth-sched`, `synth-cmd`, `synth-feed`, `synth-dma`, the netlists of `make synth` |
+| Worst setup slack at 1.876 ns, slow corner, after synthesis and before placement | 0 ps or more | units alone: `mar_sched` +64.74 ps (264,328 cells), `mar_feed` +528.60 ps (431,699), `mar_spad` +58.90 ps (123,998 and 64 macros), `mar_regs` +564.47 ps (77,992), `mar_pwr` +658.67 ps (1,268), `mar_array` without its cells +486.03 ps (31,613), `mar_cell` +626.64 ps inside the cell (5,545), all on commit bea01dd, `mar_dma` +434.01 ps (91,227) on 1c76813 and `mar_post` +53.80 ps (641,942 and 6 macros) on 0d9b3c3. Missed: `mar_seq_dual` -6.50 ps (105,418) on cfce20b and `mar_cmd` -106.03 ps (73,702 and 8 macros) on b27fae8, the latter after two attempts. Whole engine, linked: +23.92 ps at 7,520,628 cells and 78 macros with the registered pool done of this release's `mar_top` and the unit netlists above, which predate this release's scheduler, pool, feed, power and command changes (see `doc/known_issues.rst`) | `make synth-<unit> JOBS=2`, `make synth` (its timing run by hand on the listed netlists) |
 
 The proofs below were run on the scheduler, command and power units, on the versions the table names. Line and branch coverage (`make coverage COVERAGE_TOP=0`) was run only on the units this release does not change, without the top-level cases, and is listed in `doc/coverage.rst`.
 
@@ -68,22 +68,22 @@ The proofs below were run on the scheduler, command and power units, on the vers
 | `formal-cmd` | the consumer index never passes the producer index, records name submitted descriptors, with two jobs in the sequencer model | bounded, depth 24, pass in 12 minutes inside `make formal-cmd` |
 | `formal-pwr` | no quadrant gated while busy, no Q-channel accept with work pending | unbounded, pass |
 
-`make synth` synthesizes the whole engine unit by unit. Every unit is synthesized on its own with the settings of its `synth-<unit>` target, the top level is synthesized with the units as black boxes, and one OpenSTA run links all the netlists. `mar_cell` is synthesized once and timed in the array from a Liberty model of its netlist that `syn/cell_model.tcl` writes with OpenSTA, and paths inside the cell are timed when the model is written. The run reports the cells of each unit, with the array counted as 1,024 times the cell, the worst slack in each unit, the worst path into and out of each unit and the worst path into and out of the array cells. A unit netlist is kept while the sources listed in its `syn/<unit>/config.mk` and the unit settings are unchanged. The whole engine has not yet been synthesized to completion, so there is no full-size cell count or slack. In the run on the RTL of commit a6059a7, on a machine shared with other builds, the scheduler and the feed took 59 and 61 minutes of synthesis, the command, register and DMA units 10 to 13 minutes, and the sequencer pair and the top level under 7 minutes each. The netlists of `mar_spad`, `mar_array`, `mar_pwr` and the cell were kept from earlier runs on the same sources. `mar_post` was stopped after 58 minutes with 60 of its modules mapped, because every lane's FP32 adders, multiplier and converter are mapped as modules of their own. The timing of `syn/top/sta.tcl` was then run by hand on the other netlists, with `mar_post` linked as a black box, so no path into or out of `mar_post` is timed.
+`make synth` synthesizes the whole engine unit by unit. Every unit is synthesized on its own with the settings of its `synth-<unit>` target, the top level is synthesized with the units as black boxes, and one OpenSTA run links all the netlists. `mar_cell` is synthesized once and timed in the array from a Liberty model of its netlist that `syn/cell_model.tcl` writes with OpenSTA, and the 32 integer and 32 FP32 lanes of `mar_post` are synthesized once each and appended to its netlist. The run reports the cells of each unit, with the array counted as 1,024 times the cell, the worst slack in each unit, the worst path into and out of each unit and the worst path into and out of the array cells. The unit netlists of the last run took 52 minutes at two jobs on a shared machine (the scheduler and the feed about 25 minutes each) and `mar_post` about 8 minutes. The linked run needs about 6 GB and 15 minutes. The rows of `u_sched`, `u_seq` and `u_feed` come from the linked run with the top level of this release and the unit netlists of commit bea01dd (`mar_post` of 0d9b3c3). The other rows come from the run before that top-level change, with `mar_dma` of 1c76813, and were not reported again.
 
 | Path group (endpoints in) | Cells | Worst setup slack | Worst path |
 |---|---|---|---|
-| `u_array` | 5,704,491 (30,507 and 1,024 cells of 5,541) | -2,523.48 ps | drain slot register of row group 11 through its unbuffered drain select, as in `synth-array` |
-| `u_sched` | 240,926 | -471.45 ps | period register through the key compare, as in `synth-sched` |
-| `u_feed` | 431,440 | +50.01 ps | DMA read output queue pointer through the scratchpad arbiter to `spad_req_ready` of port B0, then the B fetch into `need_q` of a transposer |
-| `u_cmd` | 73,093 and 8 macros | +101.75 ps | inside the decoder, from `chk_gemm_q` into `res_head` |
-| `u_seq` | 33,354 | +312.71 ps | scheduler's `dispatch_ctx` into `done` of the first sequencer |
-| `u_dma` | 90,030 | +427.42 ps | DMA read output queue pointer through the scratchpad into the descriptor data register |
-| `u_spad` | 123,998 and 64 macros | +619.15 ps | DMA read output queue pointer into an age register of the arbiter |
-| `u_regs` | 77,619 | +735.26 ps | `s_axil_req` input into a timer write register |
-| `u_pwr` | 454 | +885.10 ps | `prod_idx` register of `mar_regs` into `qdeny` |
-| other endpoints | 638 of top-level glue | -185,420.39 ps | reset synchronizer of `mar_top` through one unbuffered inverter with 32,478 loads into the enable of the clock gate of array row group 0 |
+| `u_sched` | 264,328 | +23.92 ps | registered pool done in `mar_top` through `mar_cmd` into `u_decide.rm_key_q[19]` |
+| `u_feed` | 431,699 | +29.47 ps | DMA read engine fill buffer through the scratchpad arbiter to `spad_req_ready` of port B0, then the B fetch into `need_q` of a transposer |
+| `u_post` | 641,942 and 6 macros | +53.80 ps | intake `ctrl_q` through the scale set select into a lane's FP32 multiplier |
+| `u_cmd` | 73,095 and 8 macros | +101.75 ps | inside the decoder, from `chk_gemm_q` into `res_head` |
+| `u_seq` | 105,660 | +255.86 ps | inside the pool, `b_cur_q` into `store_c_col[39]` |
+| `u_dma` | 91,227 | +492.75 ps | a pool instance's held standby into the read split register |
+| `u_regs` | 77,992 | +681.77 ps | `s_axil_req` into `irq_enable_q` |
+| `u_pwr` | 1,268 | +805.00 ps | `prod_idx` register of `mar_regs` into `ack_count_q` |
+| `u_spad` | 123,998 and 64 macros | +855.82 ps | DMA write engine read-queue pointer into `bank_wdata_q` |
+| `u_array` | 5,708,669 (30,589 and 1,024 cells of 5,545) | +1,030.60 ps | post intake run-queue pointer into `credit_q` |
 
-The total negative slack is -95,277,648 ps. `doc/known_issues.rst` describes the misses. The table is the RTL of commit a6059a7. Since then `synth-array` meets with +529.71 ps, `synth-sched` with +75.31 ps, and the array's clock gates take a register of the reset instead of `rst_n`, which removes the worst path above, but the linked timing has not been run again. Layout (`make pnr`) has been run on `mar_cell` and `mar_pwr` only, as listed under Running.
+Before the pool's done was registered in `mar_top` the same run missed by 155.93 ps (total -27,400.33 ps) on that done path and on the path from the scheduler's `dispatch_ctx` through `mar_cmd` and the abort glue of `mar_top` into the pool. Every hold check meets, the closest with +44.18 ps. `doc/known_issues.rst` lists the unit misses and what was not synthesized again. Layout (`make pnr`) has been run on `mar_cell` and `mar_pwr` only, as listed under Running.
 
 ## Layout
 
