@@ -806,7 +806,7 @@ The seeds listed as failing on the release before this one were run again on mai
 ``rand_101`` and ``rand_115`` fail in the DEADLINE_MISS group, ``rand_25`` in the periodic release group, and ``rand_109`` because a dispatched GEMM that has started no tile is taken off the array for a context with an equal PRIORITY.
 The four plain CI seeds pass with the start bound asserted, ``wide_3`` and ``wide_33`` pass on the testbench of this release (their resets keep the memory), ``wide_1`` and ``wide_27`` pass on main's simulator, and ``wide_37`` fails in the DEADLINE_MISS group. No other seed of the wide profile was run.
 On the RTL of this release, every seed that failed in that run or in earlier ones (23 plain seeds), the CI seeds, the plain seeds 22, 29, 33, 105, 106, 110 and 114 and the wide seeds 1, 3, 27, 33 and 37 were run again with ``run_cases.py`` on the release's simulator, 39 seeds in all.
-36 pass, among them every seed of the periodic release and equal key groups and 16 of the 17 seeds of the DEADLINE_MISS group, after the scheduler changes of this release.
+36 pass, among them every seed of the periodic release and equal key groups 15 of the 17 seeds of the DEADLINE_MISS group, and ``rand_101``, ``rand_115`` and ``wide_37``, after the scheduler changes of this release.
 ``rand_1021`` (abort rule) and ``rand_1458`` (DEADLINE_MISS) still fail, and ``rand_1117`` now fails the start bound with 151 cycles from the last of its conditions.
 The other 302 seeds of the planned 500 were not run on any RTL.
 The failing seeds are listed in ``dv/xfail.txt`` and ``doc/known_issues.rst``.
