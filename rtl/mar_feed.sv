@@ -103,15 +103,6 @@ module mar_feed
     return (shape == SHAPE_QUARTER) ? Dim / 2 : Dim;
   endfunction
 
-  // quadrant 1 holds the upper columns and quadrant 2 the upper rows
-  function automatic logic [QUADS-1:0] shape_quads(mar_shape_e shape);
-    case (shape)
-      SHAPE_HALF:    return 4'b0011;
-      SHAPE_QUARTER: return 4'b0001;
-      default:       return 4'b1111;
-    endcase
-  endfunction
-
   logic                                                          intake_open_q;
   logic                                                          tile_take;
 
@@ -623,8 +614,8 @@ module mar_feed
   assign start_tag   = start_tag_q;
 
   // accepted tiles that have not started, per quadrant
-  assign tile_quads  = tile_take ? shape_quads(tile.shape) : '0;
-  assign start_quads = start ? shape_quads(head_shape[OPD_A]) : '0;
+  assign tile_quads  = tile_take ? mar_shape_quads(tile.shape) : '0;
+  assign start_quads = start ? mar_shape_quads(head_shape[OPD_A]) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -651,7 +642,7 @@ module mar_feed
   end
 
   always_ff @(posedge clk) begin
-    if (issue_last) ended_quads_q[ended_wr_q] <= shape_quads(head_shape[OPD_A]);
+    if (issue_last) ended_quads_q[ended_wr_q] <= mar_shape_quads(head_shape[OPD_A]);
   end
 
   assign drain_quads = drain_done ? ended_quads_q[ended_rd_q] : '0;

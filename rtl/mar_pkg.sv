@@ -582,6 +582,15 @@ package mar_pkg;
     logic                   fits;
   } mar_layout_t;
 
+  // quadrants a tile of each shape uses: quadrant 1 holds the upper columns, 2 the upper rows
+  function automatic logic [QUADS-1:0] mar_shape_quads(mar_shape_e shape);
+    case (shape)
+      SHAPE_HALF: mar_shape_quads = 4'b0011;
+      SHAPE_QUARTER: mar_shape_quads = 4'b0001;
+      default: mar_shape_quads = 4'b1111;
+    endcase
+  endfunction
+
   function automatic logic [2:0] out_bytes_log2(mar_out_fmt_e fmt);
     case (fmt)
       OUT_INT32, OUT_FP32: out_bytes_log2 = 3'd2;

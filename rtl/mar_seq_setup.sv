@@ -117,11 +117,7 @@ module mar_seq_setup
       row_shift_q <= (job.shape == SHAPE_FULL) ? ShiftW'(DimLog2) : ShiftW'(DimLog2 - 1);
       col_shift_q <= (job.shape == SHAPE_QUARTER) ? ShiftW'(DimLog2 - 1) : ShiftW'(DimLog2);
       out_shift_q <= 2'(out_bytes_log2(job.fmt_out));
-      case (job.shape)
-        SHAPE_HALF: quad_need_q <= 4'b0011;
-        SHAPE_QUARTER: quad_need_q <= 4'b0001;
-        default: quad_need_q <= 4'b1111;
-      endcase
+      quad_need_q <= mar_shape_quads(job.shape);
       case ({
         job.fmt_a, job.fmt_b
       })
