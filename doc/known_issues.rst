@@ -62,7 +62,7 @@ Missed targets
    * - Idle quadrants with a release armed
      - ``mar_pwr`` sees only that a release is armed, not when it is due, so an armed release keeps an idle quadrant powered (and clock-gated) for the full 4,096 cycles before it is switched off (review E13).
    * - Test command on two cores
-     - A two-core clean-clone ``.ci/run`` (``taskset -c 0,1``, so ``make jobs`` printed 2) of commit 0be28cd was stopped after 90 minutes with 103 of the 197 top-level cases run and everything else finished, and from the case times of the six-core run it needed about 120 minutes in all. The six-core run of this release used 14,169 seconds of processor time, which alone means at least 118 minutes on two cores. Both are over the 90-minute aim and at the 120-minute limit of a two-core CI run. The largest parts are the top-level cases (about 5,600 s), the mutants (3,898 s) and the top-level build (2,794 s). The eight-core clean-clone run of the previous release (commit 2e83528) used 8,573 seconds of processor time and that of this release (commit bf108c7) 8,719 seconds, which alone means at least 73 minutes on two cores, and a two-core run of the previous release's sources on this shared machine (load average 13 to 31) was stopped unfinished after 93 minutes with one top-level case ended, so the 90-minute aim is not shown to be met.
+     - A two-core clean-clone ``.ci/run`` (``taskset -c 0,1``, so ``make jobs`` printed 2) of commit 0be28cd was stopped after 90 minutes with 103 of the 197 top-level cases run and everything else finished, and from the case times of the six-core run it needed about 120 minutes in all. The six-core run of this release used 14,169 seconds of processor time, which alone means at least 118 minutes on two cores. Both are over the 90-minute aim and at the 120-minute limit of a two-core CI run. The largest parts are the top-level cases (about 5,600 s), the mutants (3,898 s) and the top-level build (2,794 s). The eight-core clean-clone run of the previous release (commit 2e83528) used 8,573 seconds of processor time and that of this release (commit 9f854d8) 7,862 seconds, which alone means at least 66 minutes on two cores, and a two-core run of the previous release's sources on this shared machine (load average 13 to 31) was stopped unfinished after 93 minutes with one top-level case ended, so the 90-minute aim is not shown to be met.
 
 Weaknesses
 ----------

@@ -139,7 +139,7 @@ The OpenROAD flow scripts (`FLOW_HOME`) and the ASAP7 platform are needed for th
 ## CI
 
 `.ci/run` installs the packages, prints the job count and runs the test command above with it, and prints the run time of the command at the end.
-This release's clean-clone `.ci/run` (commit bf108c7, empty HOME, `make jobs` printed 8) passed in 18 minutes 41 seconds (1,117 s for the test command) and used 8,719 seconds of processor time (8,280 s user, 439 s system). The 227 directed top-level cases and the 6 random seeds passed or failed as listed in `dv/xfail.txt` (3 listed cases failed), and of the 38 mutants 30 were killed, 7 proved equivalent and M21 waived. No other build ran on the machine during that run. The commit after bf108c7 changes only this paragraph and the known issues.
+This release's clean-clone `.ci/run` (commit 9f854d8, empty HOME, `make jobs` printed 8) passed in 16 minutes 45 seconds (1,001 s for the test command) and used 7,862 seconds of processor time (7,470 s user, 392 s system). The 227 directed top-level cases and the 6 random seeds passed or failed as listed in `dv/xfail.txt` (3 listed cases failed), and of the 38 mutants 30 were killed, 7 proved equivalent and M21 waived. No other build ran on the machine during that run. An earlier run on commit bf108c7, before the shape-to-quadrant function moved into `mar_pkg`, passed with the same results in 18 minutes 41 seconds. The commit after 9f854d8 changes only this paragraph and the known issues.
 A two-core run of this release's test command (`taskset -c 0,1 make -j2 JOBS=2`, commit df3718a) on the shared machine, at a load average of 13 to 31 on its eight cores, was stopped unfinished after 93 minutes and 3,563 s of processor time, with lint, elab, the top-level simulator and every unit test but `test-post`, `test-seq` and `test-seq-dual` ended, 13 of the 38 mutants and 1 of the 231 top-level cases and seeds, so the two-core time of this release is still not measured. Verilating `mar_cell` as a hierarchical block cut the top-level build from 1,102 to 748 s of processor time (`make top-sim JOBS=2`), but the cases ran two to three times slower and the cells' registers dropped out of the idle-window trace, so the 32x32 builds stay flat. The previous release's two-core run of `.ci/run` (commit 0be28cd, `taskset -c 0,1`) was stopped after 90 minutes 24 seconds with 103 of its 197 top-level cases run and was estimated at about 120 minutes in all. This release adds 26 directed cases, 4 random seeds, `test-seq-dual` and 4 mutants and holds three sequencer instances in the top-level simulator. Its processor time alone means at least 71 minutes on two cores, so the 90-minute aim is not shown to be met, and the limit stays listed in `doc/known_issues.rst`.
 The 32x32 simulators now share one copy of the cell's code among the 1,024 cells. Verilator had replaced each cell's input ports by the array's signals, named its temporaries per instance and inlined the adder's unpack function with numbered locals per call site, so each cell had its own copy. With `-fno-gate -fno-dfg` on the two 32x32 builds and the function written as assignments, the top-level C++ shrank from 3.15 to 1.76 million lines (the cell's part from 1.34 million to 78,000). That build took 2,794 s of processor time with three jobs, and three long cases ran in 135 s against 141 s. The per-cycle C++ of the command, register, scheduler and array testbenches is compiled with `-O0`, which took 172 s off `make test-cmd`, 40 s off `test-sched`, 90 s off `test-array-feed`, 25 s off `test-regs` and 18 s off `test-array-small`, and the value-change code of the top-level trace is compiled as run-once code (7.4 s per file against 19.8 s for its 43 files). The verification plan's CI section gives the measurements.
 
