@@ -5,6 +5,7 @@ export DESIGN_NICKNAME = mar_pwr
 export PLATFORM = asap7
 
 export VERILOG_FILES = $(MAR_ROOT)/rtl/mar_pkg.sv \
+                       $(MAR_ROOT)/rtl/mar_regs_pkg.sv \
                        $(MAR_ROOT)/rtl/mar_pwr.sv
 export VERILOG_DEFINES = -DSYNTHESIS
 export SDC_FILE = $(MAR_ROOT)/syn/constraint.sdc
