@@ -102,6 +102,7 @@ At most 16 read bursts are outstanding in all, and loads of a running job hold a
 Up to 8 write bursts are outstanding. Write data follows the order of the AW handshakes.
 ``cache`` is ``4'b0011`` and ``prot`` is ``3'b000``.
 A response of ``SLVERR`` or ``DECERR`` fails the descriptor that issued it (see `Errors`_).
+A transfer is one DMA operation of a descriptor: the load of one operand strip or of a bias or scale vector, or the store of one output block (Mb x Nb tiles).
 The failing transfer starts no new burst after the response, but every write burst whose address has been issued is completed with its full number of W beats, as AXI requires.
 After a failing write response has been taken, at most two W beats of the failing transfer still carry their strobes, and they are the first of its beats sent after the response.
 Every later W beat of the transfer has all strobes zero.
@@ -141,11 +142,11 @@ Global registers
    * - 0x00c
      - DISCIPLINE
      - RW
-     - [1:0] 0 fixed priority, 1 rate monotonic, 2 earliest deadline first. Value 3 acts as 0.
+     - [1:0] 0 fixed priority, 1 rate monotonic, 2 earliest deadline first. Value 3 acts as 0 and reads back as 0.
    * - 0x010
      - PRESCALER
      - RW
-     - [15:0] The time base advances by one every PRESCALER+1 cycles. A new value takes effect at the next advance.
+     - [15:0] The time base advances by one every PRESCALER+1 cycles. A new value takes effect at the next advance. A TIME_LO write restarts the count, so the next advance comes PRESCALER + 1 cycles after it.
    * - 0x014
      - TIME_LO
      - RW
@@ -233,7 +234,7 @@ Global registers
    * - 0x084
      - ERR_ADDR_LO
      - RO
-     - Bits [31:0] of the address of the first SLVERR or DECERR response.
+     - Bits [31:0] of the address of the first SLVERR or DECERR response: for a read, the address of the beat that carried it, and for a write, the address of the burst (both 32-byte aligned).
    * - 0x088
      - ERR_ADDR_HI
      - RO
@@ -504,7 +505,7 @@ Words 21 to 29 are reserved and should be zero. Words 30 and 31 hold the complet
      - Type: 0 NOP, 1 GEMM, 2 SEM_SIGNAL, 3 SEM_WAIT.
    * - 0
      - [15:8]
-     - Flags: [8] END_OF_JOB, [9] IRQ, [10] FENCE.
+     - Flags: [8] END_OF_JOB, [9] IRQ, [10] FENCE. With FENCE the descriptor waits until every earlier descriptor of its context has the write response of its record.
    * - 0
      - [17:16]
      - A format: 0 INT8, 1 INT4, 2 E4M3, 3 E5M2.
@@ -679,6 +680,7 @@ Shape
 ^^^^^
 
 The shape sets the output tile: 32 x 32 for full, 16 x 32 (16 rows of M, 32 columns of N) for half and 16 x 16 for quarter.
+With array dimension D (CONFIG[7:0]) the full, half and quarter tiles are D x D, D/2 x D and D/2 x D/2.
 Full uses all four array quadrants, half uses Q0 and Q1, and quarter uses Q0. Quadrants that no running job uses are clock-gated at once and powered down as described in `Quadrant power switches`_.
 The shape changes only the schedule, the scratchpad use and the power, never the result.
 
@@ -706,6 +708,7 @@ With TM = TN = 32 for the full shape, Kl = ceil(Kc_eff / 32) where Kc_eff is K w
 * Nb SB Kl lines (the B panel).
 
 TM and TN are 16 and 32 for half, and 16 and 16 for quarter. Kl is the same in every format.
+TM and TN follow the tile of the shape, and the 32 in SA, SB and Kl is the line size in bytes in every configuration.
 SA is TM when TRANS_A is 0 and 32 when TRANS_A is 1, and SB is TN when TRANS_B is 1 and 32 when TRANS_B is 0, because an operand stored one row per k takes a line per k whatever the tile width.
 When 0 < Kc < K, the first amount also includes Mb TM ceil(Nb TN 4 / 32) lines for the partial sums of a block.
 
@@ -749,7 +752,8 @@ Scheduling
 ----------
 
 The scheduler keeps a ready set of contexts.
-An aperiodic context is ready when it is enabled, has pending descriptors and is not running.
+An aperiodic context is ready when it is enabled, has a pending descriptor that has not yet issued and is not running.
+A NOP, SEM_SIGNAL, reached SEM_WAIT or a descriptor to be SKIPPED at the head keeps its context ready until it issues.
 A periodic context (CONTROL.PERIODIC) is ready under the same conditions once the release time of its pending job has come, that is at the first time base value that is not before the release time.
 Under the discipline in force, the best ready context is the one with the lowest key, and among equal keys the lowest context number.
 The key is PRIORITY under fixed priority, PERIOD under rate monotonic, and the absolute deadline under earliest deadline first.
@@ -763,7 +767,7 @@ Releases and deadlines
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The absolute deadline of an aperiodic context's job is the time base value when the job became the context's head job, plus DEADLINE.
-A job becomes the head job when its first descriptor becomes pending while the context has no pending descriptor, or, when it is queued behind another job, when the END_OF_JOB descriptor of that job is issued.
+A job becomes the head job when its first descriptor becomes pending while the context has no pending descriptor, or, when it is queued behind another job, when the END_OF_JOB descriptor of that job is issued (a GEMM issues when it has finished, with its stores and other transfers complete, and any other descriptor when it executes, both before the descriptor's record write).
 If the context runs out of pending descriptors in the middle of a job, the next descriptor to become pending starts the deadline again.
 
 The first job of a periodic context is released at the time base value when its first descriptor became pending.
@@ -793,6 +797,7 @@ Preemption
 
 A context preempts the running one when its key is strictly lower than the running context's key under the discipline in force.
 Equal keys never preempt, and the context-number tie-break orders dispatch only.
+A preemption decided in the cycle in which the running GEMM's last tile starts counts as a stop with a preemption request, so that context stays ready while the GEMM finishes.
 A preemption stops the running GEMM at an output-tile boundary: once the decision is taken, no further tile of the running GEMM starts.
 A tile starts when its first k-step enters the array, and it ends when its last k-step enters the array.
 The running GEMM's tiles already started are finished, and their results are kept in the context's window.
@@ -857,7 +862,7 @@ Within a context, descriptors keep their sequential meaning.
 A GEMM's operand loads start only after the previous GEMM of the same context has received the responses of all its stores, so the next GEMM of a context is never loaded ahead, and its first tile starts within 64 cycles of the last of its descriptor, its first-tile operands and its quadrants.
 From the end of the previous GEMM's last tile, the drain and post-processing of that tile, the store of its last output block and the write latency therefore come first, then the dispatch, the 21 setup cycles and the first-tile load at the read latency.
 For 64 x 64 x 64 jobs with read and write latencies of 4 cycles this is 318 to 720 cycles, most of it the store of a 4 to 16 KiB output block.
-Across contexts, only fences and semaphores order descriptors.
+Across contexts, only semaphores order descriptors.
 
 A context that is enabled, has pending descriptors or holds a valid resume point must have a window that overlaps no other such context's window, whatever the priorities and discipline, because a suspended job keeps partial sums and staged outputs in its window.
 
@@ -873,6 +878,7 @@ If CONTROL.OVERRUN_ABORT is set, the running descriptor also starts no further t
 A write of 1 to bit 0 of a context's ABORT register aborts the context's current job.
 The descriptor at the consumer index, running, suspended or waiting, starts no further tile or transfer, and once its outstanding AXI transactions have completed it is retired as SW_ABORT, with the rest of its job retired as SKIPPED.
 A context with no pending descriptor ignores the write. Other contexts are not affected.
+An ABORT also applies to a job that has already failed: its next descriptor that has not issued is retired as SW_ABORT, and the rest of the job as SKIPPED.
 
 An aborted GEMM may have written part of its output in memory, and every byte it wrote holds its final value, because output blocks are stored only once complete and a store that has started on AXI is finished.
 An overrun stops only a GEMM. A NOP, SEM_SIGNAL or SEM_WAIT at the consumer index, and a GEMM whose last tile has started, complete normally.
@@ -979,6 +985,10 @@ The first AXI4-Lite handshake can be taken at the fourth rising edge of ``clk`` 
 
 Concurrent requests on one resource
 -----------------------------------
+
+A record write begins when its descriptor issues (see `Releases and deadlines`_), and the descriptor keeps the status it issued with.
+Its AWVALID can follow some cycles later while other writes hold the channel.
+A NOP, or a SEM_WAIT whose target is reached, can issue while the record of the descriptor ahead of it is still being written, so an ABORT then applies to the descriptor after it.
 
 .. list-table::
    :header-rows: 1
