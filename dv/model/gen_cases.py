@@ -153,11 +153,14 @@ def cases():
         "expect ERR_STATUS 0xf 0x0",
         "expect STATUS 0x1 0x0"]})
 
-    # benchmark
+    # benchmark, A stored M x K and B stored N x K, then the other three layouts
+    bench_memory = {"read_latency": 200, "write_latency": 200, "backpressure": 0, "reorder": 1, "interleave": 0}
     out.append(one("bench_256x256x1024", 90, [gemm(256, 256, 1024, EOJ_IRQ, trans_b=1, nb=8)],
-                   memory={"read_latency": 200, "write_latency": 200, "backpressure": 0, "reorder": 1,
-                           "interleave": 0},
-                   util_macs=256 * 256 * 1024, max_cycles=600000))
+                   memory=bench_memory, util_macs=256 * 256 * 1024, max_cycles=600000))
+    for seed, suffix, ta, tb in ((91, "a_mk_b_kn", 0, 0), (92, "a_km_b_kn", 1, 0), (93, "a_km_b_nk", 1, 1)):
+        out.append(one(f"bench_256x256x1024_{suffix}", seed,
+                       [gemm(256, 256, 1024, EOJ_IRQ, trans_a=ta, trans_b=tb, nb=8)],
+                       memory=bench_memory, util_macs=256 * 256 * 1024, max_cycles=600000))
     out += format_cases()
     return out
 
