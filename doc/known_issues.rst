@@ -2,7 +2,7 @@ Known issues
 ============
 
 This list holds every failing test, missed target and feature not yet built, one line each with its reason.
-Failing top-level cases are also listed by name in ``dv/xfail.txt``, where they print XFAIL and do not fail ``make test``.
+Failing top-level cases are also listed in ``dv/xfail.txt`` with the symptoms they fail with, and print XFAIL and do not fail ``make test`` only while every failure they report matches a listed symptom.
 
 Failing tests
 -------------

@@ -767,7 +767,7 @@ The last check takes the union of all output regions, so a GEMM that writes into
 Running
 ~~~~~~~
 
-``make test`` runs the seeds of ``RAND_CI_SEEDS`` and ``WIDE_CI_SEEDS`` in ``dv/top/test.mk`` as case jobs of their own (``top-case-rand_<seed>``, ``top-case-wide_<seed>``), and ``test-rand`` fails unless each has a PASS or XFAIL line.
+``make test`` runs the seeds of ``RAND_CI_SEEDS`` and ``WIDE_CI_SEEDS`` in ``dv/top/test.mk`` as case jobs of their own (``top-case-rand_<seed>``, ``top-case-wide_<seed>``), and ``test-rand`` fails unless each has a PASS, XPASS or XFAIL line.
 The CI seeds are ``rand_10``, ``rand_11``, ``rand_112`` and ``rand_113``, and ``wide_3`` (a reset in traffic with the memory kept, a DMA error and six contexts) and ``wide_37`` (18 contexts with decode errors of three kinds, DMA errors, software aborts, a ring that wraps and addresses above 4 GiB). Each takes 15 to 42 seconds of processor time.
 ``make regress SEEDS=<n> SEED_FIRST=<s>`` generates seeds s to s+n-1, runs them three at a time and prints each failing seed with its reason, and ``PROFILE=wide`` runs the wide profile.
 A seed that fails stays in use and is listed in ``dv/xfail.txt`` with its reason.
@@ -856,7 +856,32 @@ Running
 
 ``make test-model`` runs the model's self-test against plain NumPy and scalar references.
 ``make test-top`` builds the simulator once and runs every case, and ``make test-top TOP_CASES="gemm_1x1x1 decode_skip"`` runs a subset.
-A failing case is reported as FAIL and fails the target, unless ``dv/xfail.txt`` lists it as ``<case name> <reason>``, in which case it is reported as XFAIL.
+A failing case is reported as FAIL and fails the target, unless it fails only as ``dv/xfail.txt`` lists it, in which case it is reported as XFAIL.
+A listed case that passes is reported as XPASS and counts as a pass, so a fix can land before its entry is removed.
+
+An entry of ``dv/xfail.txt`` is a line ``<case name> <reason>`` followed by indented lines ``symptom <pattern>``, each a Python regular expression that is searched for in one failure line.
+The failures of a case are reported as lines (Verilator's time stamp removed):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Failure
+     - Failure lines
+   * - Simulation ends on the testbench's verdict ``FAIL test=<name> cycles=<n> failures=<n>``
+     - Every log line that starts with ``%Error``, ``%Fatal``, ``%Warning``, ``ERROR``, ``FAIL``, ``mismatch at``, ``write outside output`` or ``driver:``, except the verdict, the ``$fatal`` that follows it and Verilator's ``Verilog $stop`` line.
+   * - Simulation ends without that verdict (watchdog, assertion, crash)
+     - The same lines, and ``run ended without the testbench's failing verdict (exit code <n>)``.
+   * - Simulation exceeds the runner's time limit, or the case cannot be expanded
+     - One line that says so.
+   * - Check of the runner after a passing simulation
+     - Every problem of the first check that fails, behind the check's name (``schedule:``, ``outcome:``, ``start bound:``), or the one problem of the utilization report or the tile gap.
+
+A listed case is XFAIL only when every one of its failure lines matches one of its symptoms.
+A failure line that no symptom matches, such as a time-out, an assertion, a crash or a data or record mismatch other than the listed one, makes it FAIL, and so does an entry without a symptom.
+Symptoms name the failing check and its values (register, byte address, context, descriptor, mismatch count) and leave cycle numbers open, so an unrelated change of timing does not turn a listed case into a failure.
+The runner's checks after a passing simulation run in the order schedule, outcome, start bound, utilization report and tile gap, and the first that fails ends the case, so a case listed on one of them is not checked by the ones after it.
+
+``test-seq-dual`` applies the same rule to each seed under the name ``test-seq-dual``, with the testbench's ``FAIL: <n> errors`` summary as its verdict (``dv/xfail.py``).
 
 CI
 --
@@ -879,7 +904,7 @@ Every target takes its jobs from the same server:
    * - ``lint``
      - Verilator and slang on the full and the small build, four jobs.
    * - ``test``
-     - One job per unit test target. The C++ compile of every Verilator build takes further jobs from the server, because Verilator leaves out its own ``-j`` when make passes a job server. The top-level simulator is built once, and each case is then a job of its own (``top-case-<name>``), with the three 256x256x1024 benchmarks first as the largest GEMMs. ``test-top`` fails unless every case has a PASS or XFAIL line.
+     - One job per unit test target. The C++ compile of every Verilator build takes further jobs from the server, because Verilator leaves out its own ``-j`` when make passes a job server. The top-level simulator is built once, and each case is then a job of its own (``top-case-<name>``), with the three 256x256x1024 benchmarks first as the largest GEMMs. ``test-top`` fails unless every case has a PASS, XPASS or XFAIL line.
    * - ``elab``
      - ``elab-top`` and ``elab-cell``, two jobs.
    * - ``mutants``

@@ -8,21 +8,15 @@ SEQ_DUAL_SRCS  := rtl/mar_pkg.sv rtl/mar_seq_pkg.sv rtl/mar_fifo.sv rtl/mar_seq_
 .PHONY: test-seq-dual
 # Seed 17 is the first run, and seeds 1 and 2 stalled once after a dropped standby.
 SEQ_DUAL_SEEDS := 17 1 2
-# A run that ends on the error summary with only checks listed in dv/xfail.txt (as
-# test-seq-dual:<check with underscores>) prints XFAIL and passes. Any other end fails.
+# A failing seed passes as XFAIL only when test-seq-dual is listed in dv/xfail.txt, the run
+# ends on the testbench's error summary and every failure line matches a listed symptom.
 test-seq-dual: $(SEQ_DUAL_BUILD)/Vtb_mar_seq_dual
 	@for seed in $(SEQ_DUAL_SEEDS); do \
 	  log=$(SEQ_DUAL_BUILD)/run_$$seed.log; \
 	  $(SEQ_DUAL_BUILD)/Vtb_mar_seq_dual +verilator+rand+reset+2 +verilator+seed+$$seed \
 	    > $$log 2>&1; status=$$?; echo "seed $$seed"; cat $$log; \
-	  [ $$status -eq 0 ] && continue; \
-	  grep -q 'FAIL: [0-9]* errors' $$log || exit 1; \
-	  checks=$$(sed -n 's/^FAILED \(.*\): [0-9]* times$$/\1/p' $$log | tr ' ' _); \
-	  [ -n "$$checks" ] || exit 1; \
-	  for check in $$checks; do \
-	    grep -q "^test-seq-dual:$$check " dv/xfail.txt || { echo "FAIL test-seq-dual: $$check"; exit 1; }; \
-	  done; \
-	  echo "XFAIL test-seq-dual: $$checks"; \
+	  $(PYTHON) dv/xfail.py --list dv/xfail.txt --name test-seq-dual --status $$status \
+	    --end 'tb_mar_seq_dual\.sv:[0-9]+: .*: FAIL: [0-9]+ errors$$' $$log || exit 1; \
 	done
 
 $(SEQ_DUAL_BUILD)/Vtb_mar_seq_dual: $(SEQ_DUAL_SRCS) dv/seq_dual/test.mk

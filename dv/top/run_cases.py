@@ -9,10 +9,12 @@ import zlib
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "model"))
+sys.path.insert(0, os.path.join(HERE, ".."))
 
 import mar_case  # noqa: E402
 import rand_check  # noqa: E402
 import sched_model  # noqa: E402
+import xfail  # noqa: E402
 
 MEASURE = re.compile(r"^(util|decision_latency|reset_probe|idle|qchannel) .*$", re.M)
 START = re.compile(r"^job_start test=\S+ .*kind=(\w+) .*from_tile_end=(\d+) from_last_condition=(\d+)", re.M)
@@ -23,18 +25,6 @@ START_BOUND = 64
 # the previous GEMM's store responses, so the testbench holds its first tile to the bound between
 # contexts, counted from the last of its own conditions.
 ONE_CTX_BOUND = 64
-
-
-def load_xfail(path):
-    known = {}
-    if os.path.exists(path):
-        with open(path) as f:
-            for line in f:
-                line = line.strip()
-                if line and not line.startswith("#"):
-                    name, _, reason = line.partition(" ")
-                    known[name] = reason.strip()
-    return known
 
 
 def read_trace(path):
@@ -255,6 +245,14 @@ def utilization(events, name, macs, macs_per_cycle):
             f"ideal={int(ideal)}"), ""
 
 
+def sim_failures(log, name, status):
+    """Failure lines of a failed simulation. Only a run that reaches the testbench's verdict has
+    ended normally, and its closing FAIL and $fatal lines are not failures of their own."""
+    end = [re.compile(rf"^FAIL test={re.escape(name)} cycles=\d+ failures=\d+$"),
+           re.compile(r"^%Fatal: \S*mar_tb_top\.sv:\d+: .*: test failed$")]
+    return xfail.log_failures(log, end, status)
+
+
 def run_case(sim, case_path, out_root, timeout):
     with open(case_path) as f:
         case = json.load(f)
@@ -277,8 +275,7 @@ def run_case(sim, case_path, out_root, timeout):
     measures = "\n".join(m.group(0) for m in MEASURE.finditer(log))
     passed = result.returncode == 0 and re.search(rf"^PASS test={re.escape(name)} ", log, re.M) is not None
     if not passed:
-        reasons = [line for line in log.splitlines() if "Error" in line or "FAIL" in line or "mismatch" in line]
-        return name, False, "; ".join(reasons[:4]) or f"exit code {result.returncode}", measures
+        return name, False, sim_failures(log, name, result.returncode), measures
     events = read_trace(os.path.join(out_dir, "trace.txt"))
     starts = job_starts(events, os.path.join(out_dir, "stim.txt"), case.get("start_operands") == "first_read")
     found, start_problems = check_starts(starts, name)
@@ -286,7 +283,7 @@ def run_case(sim, case_path, out_root, timeout):
     if meta.get("sched_check"):
         problems = sched_model.check_trace(os.path.join(out_dir, "trace.txt"), meta)
         if problems:
-            return name, False, "schedule: " + "; ".join(problems[:4]), measures
+            return name, False, ["schedule: " + p for p in problems], measures
         summary = os.path.join(out_dir, "sched.txt")
         if os.path.exists(summary):
             with open(summary) as f:
@@ -298,10 +295,10 @@ def run_case(sim, case_path, out_root, timeout):
         hits, problems = rand_check.check(case, out_dir, meta)
         measures = "\n".join(filter(None, [measures, hits]))
         if problems:
-            return name, False, "outcome: " + "; ".join(problems[:4]), measures
+            return name, False, ["outcome: " + p for p in problems], measures
     # a case may ask for the start bound to be measured only
     if start_problems and not case.get("start_bound") == "report":
-        return name, False, "start bound: " + "; ".join(start_problems[:4]), measures
+        return name, False, ["start bound: " + p for p in start_problems], measures
     if meta.get("util_report"):
         macs = sum(mac for gemms in meta["gemm_tiles"].values() for _, mac in gemms)
         line, problem = utilization(events, name, macs, meta["util_report"])
@@ -351,7 +348,7 @@ def main():
     if not paths:
         print("FAIL no cases found")
         return 1
-    known = load_xfail(args.xfail)
+    known = xfail.load(args.xfail)
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run_case, args.sim, p, args.out, args.timeout) for p in paths]
@@ -359,13 +356,9 @@ def main():
             name, passed, reason, measures = future.result()
             if measures:
                 print(measures)
-            if passed:
-                print(f"XPASS {name} (listed in xfail)" if name in known else f"PASS {name}")
-            elif name in known:
-                print(f"XFAIL {name}: {known[name]}")
-            else:
-                failed += 1
-                print(f"FAIL {name}: {reason}")
+            word, text = xfail.verdict(name, passed, reason, known)
+            failed += word == "FAIL"
+            print(xfail.report(word, name, text))
             sys.stdout.flush()
     print(f"{'PASS' if failed == 0 else 'FAIL'} test-top cases={len(paths)} failed={failed}")
     return 1 if failed else 0
