@@ -261,7 +261,7 @@ Measured targets
      - Case
      - Measurement
    * - Utilization at least 0.90
-     - ``bench_256x256x1024``
+     - ``bench_256x256x1024`` and the other three operand layouts, ``bench_256x256x1024_a_mk_b_kn``, ``bench_256x256x1024_a_km_b_kn`` and ``bench_256x256x1024_a_km_b_nk``
      - 65,536 ideal compute cycles over the cycles from the doorbell's W handshake to the B handshake of the completion record, with 200-cycle read and write-response latency and no stalls. Printed as ``util test=<name> value=<x.xxx> target=0.900``.
    * - Start of the next job within 64 cycles
      - every case with a change of job
@@ -339,6 +339,9 @@ Test cases
    * - ``bench_256x256x1024``
      - A stored M x K, B stored N x K, INT8 output, Mb 1, Nb 8, 200-cycle latencies, no stalls.
      - Throughput.
+   * - ``bench_256x256x1024_a_mk_b_kn``, ``bench_256x256x1024_a_km_b_kn``, ``bench_256x256x1024_a_km_b_nk``
+     - The same GEMM and memory with A stored M x K and B stored K x N (TRANS_A and TRANS_B clear), A stored K x M and B stored K x N, and A stored K x M and B stored N x K.
+     - Throughput in the other operand layouts.
    * - ``review_r1_short_k``
      - Fourteen GEMMs of M = 96 and N = 32 on one context, K of 1, 2, 31, 32, 33, 64 and 96, each with INT8 and INT32 output.
      - Short-K tiles back to back never reuse an accumulator that is still draining (review R1).
@@ -833,7 +836,7 @@ Each point below is reached by the cases named, which is checked by reading the 
    * - Unaligned operand, vector and output addresses, and strides that are not a multiple of 32
      - ``gemm_100x70x45``, ``post_int8_all``, ``gemm_MxNxK``
    * - Read data interleaved between IDs, and read and write responses out of order
-     - every case except ``in_order_memory`` and ``bench_256x256x1024``
+     - every case except ``in_order_memory`` and the ``bench_*`` cases
    * - Stalls on every channel, and 200-cycle latency with stalls
      - ``latency_200_backpressure``
    * - SLVERR and DECERR on a read, DECERR on a write
@@ -904,7 +907,7 @@ Every target takes its jobs from the same server:
    * - ``lint``
      - Verilator and slang on the full and the small build, four jobs.
    * - ``test``
-     - One job per unit test target. The C++ compile of every Verilator build takes further jobs from the server, because Verilator leaves out its own ``-j`` when make passes a job server. The top-level simulator is built once, and each case is then a job of its own (``top-case-<name>``), with the three 256x256x1024 benchmarks first as the largest GEMMs. ``test-top`` fails unless every case has a PASS, XPASS or XFAIL line.
+     - One job per unit test target. The C++ compile of every Verilator build takes further jobs from the server, because Verilator leaves out its own ``-j`` when make passes a job server. The top-level simulator is built once, and each case is then a job of its own (``top-case-<name>``), with the six 256x256x1024 benchmarks first as the largest GEMMs. ``test-top`` fails unless every case has a PASS, XPASS or XFAIL line.
    * - ``elab``
      - ``elab-top`` and ``elab-cell``, two jobs.
    * - ``mutants``

@@ -47,7 +47,8 @@ Figures come from the make target named in each row, run on the shipped configur
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Array utilization, 256x256x1024 INT8, 200-cycle read and write latency, doorbell to record response | at least 0.90 | 0.929 (70,558 cycles against 65,536 ideal) | `make test-top` (case `bench_256x256x1024`) |
+| Array utilization, 256x256x1024 INT8, A stored M x K and B stored N x K (TRANS_B set), 200-cycle read and write latency, doorbell to record response | at least 0.90 | 0.929 (70,558 cycles against 65,536 ideal) | `make test-top` (case `bench_256x256x1024`) |
+| Array utilization, same GEMM and memory, the other three operand layouts | at least 0.90 | missed: A M x K with B K x N (TRANS_A and TRANS_B clear) 0.361 (181,661 cycles), A K x M with B K x N 0.261 (250,986 cycles), A K x M with B N x K 0.472 (138,801 cycles), listed in `doc/known_issues.rst` | `make test-top` (cases `bench_256x256x1024_a_mk_b_kn`, `bench_256x256x1024_a_km_b_kn`, `bench_256x256x1024_a_km_b_nk`) |
 | Array utilization, 256x256x1024 INT4 x INT4 and FP8, same memory | none set | INT4 x INT4 0.919 (35,637 cycles against 32,768), FP8 0.934 (70,140 cycles against 65,536) | `make test-top` (cases `bench_int4_256x256x1024`, `bench_fp8_256x256x1024`) |
 | Doorbell or release to scheduling decision | at most 4 cycles | at most 4 cycles in every case with a doorbell, including a PRIORITY, PERIOD or DISCIPLINE write whose W handshake is 2 to 5 cycles before the doorbell's at 32 active contexts, 32 contexts rung together or released on one tick under each discipline, END_OF_JOB issues of two periodic contexts with a doorbell of a third in one cycle, and random EDF bursts at 32 contexts | `make test-top` |
 | Start of a preempting job's first tile after the running tile's end | at most 64 cycles from the tile end, or from the last of the job's conditions when they come later | over 1,777 changes of job between contexts, 1 to 44 cycles from the last of the tile end, the decision, its descriptor and first-tile operands and its quadrants (1 to 14,659 from the tile end). Of 105 preemptions, 52 start within 64 cycles of the tile end (37 to 3,547 in all). Every start whose release the lead time covers meets 64 cycles from the tile end except one resumption in `review_c1_int8_by_fp8_and_half` (829 cycles), listed in `doc/known_issues.rst` | `make test-top` (its `start_bound` line) |
