@@ -7,7 +7,7 @@ FAILURE = re.compile(r"^(%Error|%Fatal|%Warning|ERROR|FAIL|mismatch at |write ou
 # Verilator's time stamp in front of an assertion or $fatal report
 STAMP = re.compile(r"^\[\d+\] ")
 # what Verilator prints after any $fatal, $error or $stop, whose cause is reported above it
-STOP = re.compile(r"^(%Error: \S+: Verilog \$stop|Aborting\.\.\.)$")
+STOP = re.compile(r"^%Error: \S+: Verilog \$stop$")
 
 
 class Listing:
