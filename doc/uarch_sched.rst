@@ -63,9 +63,9 @@ Ports
    * - ``job_start_valid``, ``job_start_ctx``
      - in
      - The first tile of a dispatched job, new or resumed, starts in this cycle. Its budget count and deadline check begin here.
-   * - ``job_done_valid``, ``job_done_ctx``
+   * - ``job_done_valid``, ``job_done_ctx``, ``job_suspended``
      - in
-     - A sequencer has finished the job of a context, at most one in a cycle. It ends the drain of a stopped job.
+     - A sequencer has finished the job of a context, at most one in a cycle. It ends the drain of a stopped job. ``job_suspended`` marks the done of a job that a preemption suspended with tiles left.
    * - ``ctx_issue_eoj``
      - in
      - Per context, ``mar_cmd`` issued a descriptor with END_OF_JOB, which moves a release chain on.
@@ -345,8 +345,9 @@ Budget and deadline errors
 --------------------------
 
 The budget charges the job whose tiles are in the array.
-A job is charged from the registered ``job_start_valid`` of its first tile after a dispatch until the next ``job_start_valid`` of another job, or until its own registered done when no other job starts first.
+A job is charged from the registered ``job_start_valid`` of its first tile after a dispatch until the next ``job_start_valid`` of another job, or until its own registered final done when no other job starts first.
 So the previous job is charged up to the cycle in which the next one starts, including its own last tile and drain.
+A suspended done ends no charge, because the job has not finished. A preempted job is therefore charged through its drain until its preemptor's first tile starts, and when no other first tile starts before its own next one, its count runs on without a break.
 The count is saved per context in a 1R1W RAM when the charge ends and read at the next dispatch of the same context, so the count covers the whole job across preemptions.
 It restarts at zero for a new job, that is when the context's next job arrives, also when the arrival falls in the cycle of the dispatch or of the start.
 A job stays new until its first tile starts, because a dispatch can end without a tile (a preemption, an abort or a failed load before the first tile), and the RAM word of its context then still holds an earlier job's count.
@@ -454,7 +455,7 @@ Verification
      - ``test-sched``
    * - A better context rung from three cycles before to one cycle after the stop, preempting only when rung at least one cycle before ``job_stop``, and dispatched next in every case
      - ``test-sched``
-   * - Random traffic in which ``mar_seq`` ends the job one to six cycles after ``preempt_req``, with the budget count carried across the suspension
+   * - Random traffic in which ``mar_seq`` ends the job one to six cycles after ``preempt_req``, with a suspended done when tiles were left and the budget count carried across the suspension
      - ``test-sched``
    * - Random traffic with two sequencer instances, in which a stopped job drains for 0 to 80 cycles with its ``ctx_head_ready`` low, ends with one done in a cycle, the next job is dispatched during the drain, every dispatch names the best ready context of two cycles before, draining contexts included, also with the running context of the cycle after, and no draining context is dispatched or named as the standby
      - ``test-sched``
@@ -478,8 +479,10 @@ Verification
      - ``test-sched``
    * - A chain whose END_OF_JOB issues is not named by the decision that a doorbell starts in the same cycle, and its ``ctx_release_ok`` is low in the cycle after
      - ``test-sched``
-   * - A job whose first tile starts 20 cycles after its dispatch passes a BUDGET of 10 about 10 cycles after the start, and a job is charged until the next start or its own done
+   * - A job whose first tile starts 20 cycles after its dispatch passes a BUDGET of 10 about 10 cycles after the start, and a job is charged until the next start or its own final done
      - ``test-sched`` (directed, and every overrun of the random traffic against a model of the charge)
+   * - A job preempted 10 cycles after its first tile, with a suspended done 30 cycles before its preemptor's first tile, passes a BUDGET of 100 when the cycles up to that tile and from its own resumed tile add up to 100. With a BUDGET between those charged cycles and the wall time it does not pass. When the preemptor ends without a tile, the job passes 100 cycles after its first tile, the wait included
+     - ``test-sched`` (directed, fails when a suspended done ends the charge or when the resumed count is not the running one)
    * - A job stopped by a preemption before its first tile, with an earlier job's count of 40 in its RAM word, passes a BUDGET of 10 about 10 cycles after its first tile starts at the next dispatch
      - ``test-sched`` (directed, fails when the job is taken as started at its first dispatch)
    * - In the cycles after the last record of a job, ``deadline_passed`` gives the deadline of the next job, met and passed
@@ -513,7 +516,7 @@ The environment is constrained as follows:
 * PRIORITY is below 4, PERIOD below 8 and DEADLINE below 16.
 * The start of every job that is pending, or was pending in the previous cycle, lies less than 16 ticks from the time base. All live keys are then within half the wrap, as the specification requires, while keys of ended jobs are free.
 * ``job_stop`` is only asserted while a context runs. It is not tied to ``preempt_req``, so a job may stop at any cycle of the request.
-* ``job_done_valid`` names a context whose job has stopped and has had no done, at the earliest in the cycle of the stop.
+* ``job_done_valid`` names a context whose job has stopped and has had no done, at the earliest in the cycle of the stop. ``job_suspended`` is free.
 * ``ctx_issue_eoj`` comes from a context that has been pending for two cycles, did not arrive in the same cycle, and did not issue in the cycle before.
 * ``job_start_valid`` and ``job_start_ctx`` follow the dispatch handshake. The budget outputs do not steer the decision, so the properties do not depend on when a first tile starts, and the unit test drives the starts separately.
 

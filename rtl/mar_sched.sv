@@ -45,6 +45,7 @@ module mar_sched
     // a sequencer has finished a job, at most one in a cycle
     input logic                job_done_valid,
     input logic [CTX_ID_W-1:0] job_done_ctx,
+    input logic                job_suspended,
 
     // release chains with mar_cmd
     input  logic [NumCtx-1:0] ctx_issue_eoj,
@@ -118,6 +119,7 @@ module mar_sched
   logic                     job_done;
   logic                     seq_done;
   ctx_id_t                  seq_done_ctx;
+  logic                     seq_suspended;
   logic                     start_seen;
   ctx_id_t                  start_seen_ctx;
   logic    [    NumCtx-1:0] periodic;
@@ -138,6 +140,7 @@ module mar_sched
       job_done       <= 1'b0;
       seq_done       <= 1'b0;
       seq_done_ctx   <= '0;
+      seq_suspended  <= 1'b0;
       start_seen     <= 1'b0;
       start_seen_ctx <= '0;
       periodic       <= '0;
@@ -172,6 +175,7 @@ module mar_sched
       job_done       <= job_stop;
       seq_done       <= job_done_valid;
       seq_done_ctx   <= job_done_ctx;
+      seq_suspended  <= job_suspended;
       start_seen     <= job_start_valid;
       start_seen_ctx <= job_start_ctx;
       issue_eoj      <= ctx_issue_eoj;
@@ -605,6 +609,7 @@ module mar_sched
       .start_ctx     (start_seen_ctx),
       .done_valid    (seq_done),
       .done_ctx      (seq_done_ctx),
+      .done_suspended(seq_suspended),
       .stop_valid    (job_done),
       .arrive        (arrive),
       .passed_q      (passed_q),

@@ -27,6 +27,7 @@ module mar_sched_budget
     input logic [CTX_ID_W-1:0] start_ctx,
     input logic                done_valid,
     input logic [CTX_ID_W-1:0] done_ctx,
+    input logic                done_suspended,
     // registered stop of the job that holds the tile channel
     input logic                stop_valid,
 
@@ -43,10 +44,12 @@ module mar_sched_budget
   typedef logic [CTX_ID_W-1:0] ctx_id_t;
 
   // The job whose tiles are in the array is charged from its first tile start until the next
-  // job's first tile starts or its own done, whichever comes first. Its count is saved at that
-  // point and reloaded when a later dispatch of the same job starts. A job stays new until its
-  // first tile starts, because a dispatch can end without a tile and the saved count then
-  // belongs to an earlier job.
+  // job's first tile starts or its own final done, whichever comes first. A suspended done does
+  // not end the charge, so a preempted job pays for its drain and for the wait until its
+  // preemptor starts a tile. Its count is saved when the charge ends and reloaded when a later
+  // dispatch of the same job starts. A job still charged when its own next first tile starts
+  // goes on from its running count. A job stays new until its first tile starts, because a
+  // dispatch can end without a tile and the saved count then belongs to an earlier job.
   logic                  charge_q;
   ctx_id_t               charge_ctx_q;
   logic                  charging;
@@ -67,13 +70,14 @@ module mar_sched_budget
 
   // count of the dispatched job, taken when its first tile starts
   always_comb begin
-    if (budget_new_q[start_ctx]) start_used = '0;
+    if (charge_q && charge_ctx_q == start_ctx) start_used = used_q;
+    else if (budget_new_q[start_ctx]) start_used = '0;
     else if (load_q) start_used = saved_used;
     else start_used = next_used_q;
   end
 
-  // the cycle of the registered done is not charged
-  assign done_here  = done_valid && done_ctx == charge_ctx_q;
+  // the cycle of the registered final done is not charged
+  assign done_here  = done_valid && !done_suspended && done_ctx == charge_ctx_q;
   assign charging   = start_valid || (charge_q && !done_here);
   assign charge_ctx = start_valid ? start_ctx : charge_ctx_q;
   assign charge_end = charge_q && (start_valid || done_here);

@@ -343,6 +343,7 @@ module mar_top
       .job_start_ctx    (seq_job_start_ctx),
       .job_done_valid   (job_done_valid),
       .job_done_ctx     (job_done.ctx),
+      .job_suspended    (job_done.suspended),
       .ctx_issue_eoj    (ctx_issue_eoj),
       .ctx_release_ok   (ctx_release_ok),
       .preempt_req      (preempt_req),

@@ -32,6 +32,7 @@ module tb_mar_sched;
   logic                          job_stop;
   logic                          job_done_valid;
   ctx_id_t                       job_done_ctx;
+  logic                          job_suspended;
   logic         [    NumCtx-1:0] ctx_issue_eoj;
   logic         [    NumCtx-1:0] ctx_release_ok;
   logic                          preempt_req;
@@ -76,6 +77,7 @@ module tb_mar_sched;
       .job_stop         (job_stop),
       .job_done_valid   (job_done_valid),
       .job_done_ctx     (job_done_ctx),
+      .job_suspended    (job_suspended),
       .ctx_issue_eoj    (ctx_issue_eoj),
       .job_start_valid  (job_start_valid),
       .job_start_ctx    (job_start_ctx),
@@ -154,6 +156,7 @@ module tb_mar_sched;
   logic         [    NumCtx-1:0] v_moved;
   logic                          v_done;
   ctx_id_t                       v_done_ctx;
+  logic                          v_suspended;
   logic         [    NumCtx-1:0] model_drain;
   logic         [          31:0] v_period_prev    [NumCtx];
 
@@ -604,13 +607,14 @@ module tb_mar_sched;
       end
 
       // Cycles used by each job, restarted when the next job arrives. A job is charged from its
-      // first tile start until the next start or its own done.
+      // first tile start until the next start or its own final done.
       for (int c = 0; c < NumCtx; c++) begin
         logic [31:0] used;
         logic        charged;
         used = arrival(c) ? '0 : model_used[c];
         charged = v_start ? v_start_ctx == ctx_id_t'(c) : model_charge
-            && model_charge_ctx == ctx_id_t'(c) && !(v_done && v_done_ctx == ctx_id_t'(c));
+            && model_charge_ctx == ctx_id_t'(c) && !(v_done && !v_suspended
+            && v_done_ctx == ctx_id_t'(c));
         if (charged) begin
           used = used + 1;
           if (v_cfg[c].budget != 0 && used == v_cfg[c].budget + 1) expect_overrun <= 1'b1;
@@ -620,7 +624,7 @@ module tb_mar_sched;
       if (v_start) begin
         model_charge     <= 1'b1;
         model_charge_ctx <= v_start_ctx;
-      end else if (v_done && v_done_ctx == model_charge_ctx) begin
+      end else if (v_done && !v_suspended && v_done_ctx == model_charge_ctx) begin
         model_charge <= 1'b0;
       end
       if (v_job_done) model_running <= '0;
@@ -638,6 +642,7 @@ module tb_mar_sched;
     v_job_done   <= rst_n && job_stop;
     v_done       <= rst_n && job_done_valid;
     v_done_ctx   <= job_done_ctx;
+    v_suspended  <= job_suspended;
     v_start      <= rst_n && job_start_valid;
     v_start_ctx  <= job_start_ctx;
     v_issue_eoj  <= rst_n ? ctx_issue_eoj : '0;
@@ -654,6 +659,7 @@ module tb_mar_sched;
     retire_valid = 1'b0;
     job_stop = 1'b0;
     job_done_valid = 1'b0;
+    job_suspended = 1'b0;
     ctx_issue_eoj = '0;
     start_manual_valid = 1'b0;
   endtask
@@ -684,6 +690,7 @@ module tb_mar_sched;
     job_stop = 1'b0;
     job_done_valid = 1'b0;
     job_done_ctx = '0;
+    job_suspended = 1'b0;
     ctx_issue_eoj = '0;
     tile_boundary = 1'b0;
     lead_time = '0;
@@ -1143,6 +1150,146 @@ module tb_mar_sched;
     ctx_cfg[11].prio = 8'd6;
     ctx_cfg[12].prio = 8'd6;
     repeat (20) step();
+  endtask
+
+  // Context 11 starts a job with the given BUDGET, and context 12 preempts it 10 cycles later.
+  // Context 11 stops, is suspended 6 cycles after the dispatch of context 12, whose first tile
+  // starts 30 cycles after that done when other_tile is set. Otherwise context 12 ends without a
+  // tile. Context 11 is then dispatched again and runs for 60 cycles or until an overrun.
+  task automatic budget_preempt_run(input int budget, input logic other_tile, output int first,
+                                    output int other, output int resumed, output int overrun_at,
+                                    output int early);
+    sched_discipline   = DISC_FP;
+    ctx_cfg[11].prio   = 8'd5;
+    ctx_cfg[12].prio   = 8'd1;
+    ctx_cfg[11].budget = 32'(budget);
+    ctx_cfg[12].budget = 32'd0;
+    repeat (20) step();
+    start_manual = 1'b1;
+    early = 0;
+    other = -1;
+
+    start_job(11);
+    start_manual_valid = 1'b1;
+    start_manual_ctx   = ctx_id_t'(11);
+    step();
+    first = cycle;
+    repeat (10) step();
+    ctx_pending[12] = 1'b1;
+    for (int n = 0; n < 10 && !preempt_req; n++) step();
+    if (!preempt_req) fail("budget: context 12 does not preempt");
+    job_stop = 1'b1;
+    step();
+    seq_free = 1'b1;
+    for (int n = 0; n < 20 && !ctx_running[12]; n++) begin
+      if (overrun_err) early++;
+      step();
+    end
+    if (!ctx_running[12]) fail("budget: the preemptor was not dispatched");
+    seq_free = 1'b0;
+    repeat (6) step();
+    job_done_valid = 1'b1;
+    job_done_ctx   = ctx_id_t'(11);
+    job_suspended  = 1'b1;
+    step();
+    for (int n = 0; n < 30; n++) begin
+      if (overrun_err) early++;
+      step();
+    end
+
+    // the preemptor runs its only job, with or without a tile
+    if (other_tile) begin
+      start_manual_valid = 1'b1;
+      start_manual_ctx   = ctx_id_t'(12);
+      step();
+      other = cycle;
+      for (int n = 0; n < 20; n++) begin
+        if (overrun_err) early++;
+        step();
+      end
+    end
+    ctx_pending[12] = 1'b0;
+    end_job();
+    for (int n = 0; n < 20 && !ctx_running[11]; n++) begin
+      if (overrun_err) early++;
+      step();
+    end
+    if (!ctx_running[11]) fail("budget: the preempted job was not dispatched again");
+    seq_free = 1'b0;
+    repeat (4) step();
+    start_manual_valid = 1'b1;
+    start_manual_ctx   = ctx_id_t'(11);
+    step();
+    resumed = cycle;
+    overrun_at = -1;
+    for (int n = 0; n < 60 && overrun_at < 0; n++) begin
+      if (overrun_err) overrun_at = cycle;
+      step();
+    end
+    ctx_pending[11] = 1'b0;
+    end_job();
+    repeat (4) step();
+    start_manual = 1'b0;
+    ctx_cfg[11].budget = 32'd0;
+    ctx_cfg[11].prio = 8'd6;
+    ctx_cfg[12].prio = 8'd6;
+    repeat (20) step();
+  endtask
+
+  // A preempted job is charged through its drain until the first tile of its preemptor, and
+  // from its own first tile after the next dispatch. When no other tile starts in between, the
+  // charge runs on from its first tile to its next one. The first run places the budget beyond
+  // the charge before the preemptor's tile, the second between the charged cycles and the wall
+  // time, and the third across the wait for a preemptor without a tile.
+  task automatic budget_preempted();
+    int first;
+    int other;
+    int resumed;
+    int overrun_at;
+    int early;
+    int charged;
+    int budget;
+
+    budget = 100;
+    budget_preempt_run(budget, 1'b1, first, other, resumed, overrun_at, early);
+    charged = other - first + overrun_at - resumed;
+    $display(
+        "budget: preempted job charged %0d cycles before the preemptor tile, overrun %0d cycles after its resumed tile",
+        other - first, overrun_at - resumed);
+    if (early != 0) fail("budget: overrun before the preempted job resumed");
+    if (overrun_at < 0)
+      fail("budget: no overrun of the preempted job within 60 cycles of its resumed tile");
+    else if (charged < budget - 1 || charged > budget + 3)
+      fail($sformatf(
+           "budget: preempted job charged %0d cycles at its overrun, BUDGET %0d", charged, budget));
+
+    // 60 cycles after the resumed start the job has been charged for less than this budget
+    budget = other - first + 75;
+    budget_preempt_run(budget, 1'b1, first, other, resumed, overrun_at, early);
+    if (resumed + 60 - first <= budget) fail("budget: the wall time does not pass the budget");
+    if (early != 0 || overrun_at >= 0)
+      fail($sformatf(
+           "budget: overrun at %0d, wall time %0d, BUDGET %0d",
+           overrun_at - first,
+           resumed + 60 - first,
+           budget
+           ));
+
+    budget = 100;
+    budget_preempt_run(budget, 1'b0, first, other, resumed, overrun_at, early);
+    $display(
+        "budget: suspended job with no other tile resumed %0d cycles after its first tile, overrun %0d cycles after it",
+        resumed - first, overrun_at - first);
+    if (early != 0)
+      fail("budget: overrun before the suspended job resumed without a preemptor tile");
+    if (overrun_at < 0)
+      fail("budget: no overrun of the suspended job within 60 cycles of its resumed tile");
+    else if (overrun_at - first < budget - 1 || overrun_at - first > budget + 3)
+      fail($sformatf(
+           "budget: suspended job with no other tile overran %0d cycles after its first tile, BUDGET %0d",
+           overrun_at - first,
+           budget
+           ));
   endtask
 
   // A running job that passes its deadline raises deadline_err once. A job that has stopped
@@ -1680,6 +1827,7 @@ module tb_mar_sched;
   ctx_id_t                  inst_ctx         [2];
   int                       inst_left        [2];
   logic                     inst_preempted   [2];
+  logic                     inst_suspended   [2];
   logic        [NumCtx-1:0] head_base;
   logic        [NumCtx-1:0] seq_held;
   int                       drain_dispatches;
@@ -1711,6 +1859,7 @@ module tb_mar_sched;
             stopped_now = 1'b1;
             inst_state[k] = INST_DRAIN;
             inst_preempted[k] = 1'b1;
+            inst_suspended[k] = 1'b1;
             inst_left[k] = $urandom_range(0, 3);
             unstarted_stops++;
           end else if (inst_left[k] == 0) begin
@@ -1722,10 +1871,14 @@ module tb_mar_sched;
           end
         end
         INST_FRONT: begin
-          // the sequencer stops at a tile boundary a few cycles after a preemption request
+          // The sequencer stops at a tile boundary a few cycles after a preemption request. A job
+          // that would have ended by then completes, and one with tiles left is suspended.
           if (preempt_req && !inst_preempted[k]) begin
             inst_preempted[k] = 1'b1;
-            if (inst_left[k] > 6) inst_left[k] = $urandom_range(1, 6);
+            if (inst_left[k] > 6) begin
+              inst_left[k] = $urandom_range(1, 6);
+              inst_suspended[k] = 1'b1;
+            end
           end
           inst_left[k]--;
           if (inst_left[k] == 0) begin
@@ -1752,6 +1905,7 @@ module tb_mar_sched;
           done_used = 1'b1;
           job_done_valid = 1'b1;
           job_done_ctx = inst_ctx[k];
+          job_suspended = inst_suspended[k];
           inst_state[k] = INST_IDLE;
           // a GEMM that completes issues its end of job with its done
           if (!inst_preempted[k] && $urandom_range(
@@ -1786,9 +1940,10 @@ module tb_mar_sched;
       if (inst_state[k] != INST_IDLE) fail("dispatch with no sequencer instance free");
       if (draining) drain_dispatches++;
       inst_state[k] = INST_WAIT;
-      inst_ctx[k]   = dispatch_ctx;
+      inst_ctx[k] = dispatch_ctx;
+      inst_suspended[k] = 1'b0;
       // a first tile that waits for its loads now and then
-      inst_left[k]  = $urandom_range(0, 3) == 0 ? $urandom_range(9, 40) : $urandom_range(1, 8);
+      inst_left[k] = $urandom_range(0, 3) == 0 ? $urandom_range(9, 40) : $urandom_range(1, 8);
       // now and then the first tile starts in the handshake cycle itself
       if ($urandom_range(0, 7) == 0) begin
         inst_state[k] = INST_FRONT;
@@ -1875,6 +2030,7 @@ module tb_mar_sched;
     $display("cycle %0d: budget from the first tile", cycle);
     budget_start();
     budget_unstarted();
+    budget_preempted();
     deadline_drain();
     deadline_handover();
     $display("cycle %0d: preemption", cycle);

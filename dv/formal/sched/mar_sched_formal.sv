@@ -24,6 +24,7 @@ module mar_sched_formal
     input logic         [  CTX_ID_W-1:0] job_start_ctx,
     input logic                          job_done_valid,
     input logic         [  CTX_ID_W-1:0] job_done_ctx,
+    input logic                          job_suspended,
     input logic         [           3:0] ctx_issue_eoj,
     input logic                          tile_boundary,
     input logic         [REL_TIME_W-1:0] lead_time
@@ -98,6 +99,7 @@ module mar_sched_formal
       .job_start_ctx    (job_start_ctx),
       .job_done_valid   (job_done_valid),
       .job_done_ctx     (job_done_ctx),
+      .job_suspended    (job_suspended),
       .ctx_issue_eoj    (ctx_issue_eoj),
       .ctx_release_ok   (ctx_release_ok),
       .preempt_req      (preempt_req),
