@@ -692,7 +692,7 @@ A descriptor is retired with DECODE_ERROR, and nothing else is done for it, when
 * a GEMM's A and B formats are not a mode (see `Modes`_), or its output format is not one that the mode allows;
 * a GEMM's shape field is 3;
 * a GEMM has 0 < Kc < K with Kc odd and an INT4 operand stored K-contiguous (A with TRANS_A clear, or B with TRANS_B set), because such a chunk would start in the middle of a byte;
-* the GEMM's buffers do not fit in the context's window (see `Scratchpad window`_), or the window does not lie within a half of the scratchpad (first line plus number of lines above 8192);
+* the GEMM's buffers do not fit in the context's window (see `Scratchpad window`_), or the window does not lie within a half of the scratchpad, that is, its first line plus its number of lines is above SPAD_CONFIG[15:0] x 16 (8192 in the shipped configuration);
 * a SEM_SIGNAL or SEM_WAIT names a semaphore at or above NUM_SEM.
 
 Scratchpad window

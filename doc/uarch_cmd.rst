@@ -158,6 +158,7 @@ A dispatch read comes first, then a standby read, then a decode read, and the re
 
 The checks follow the descriptor checks of the interface specification.
 Simple field checks are made from a register stage.
+The half check compares the window's first line plus its number of lines with ``CFG.SPAD_BANKS`` x ``CFG.SPAD_BANK_LINES`` / 2, which is 8192 in the shipped configuration and 512 in the small one.
 The window rule is ``mar_gemm_layout()`` from ``mar_pkg``, called on registered inputs with ``CFG.ARRAY_DIM``.
 It contains multiplies followed by a three-term sum and a compare, about 2.2 ns at the slow corner.
 Its inputs are held for at least three cycles by construction, and its result is registered two cycles after the inputs, so the path from ``chk_gemm_q`` to ``res_head_q`` is a two-cycle path that needs a multicycle constraint.

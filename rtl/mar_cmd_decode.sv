@@ -60,7 +60,7 @@ module mar_cmd_decode
   localparam int unsigned BufDepth = NumCtx * DESC_SLOTS * DESC_BEATS;
   localparam int unsigned BufAddrW = $clog2(BufDepth);
   localparam logic [BeatW-1:0] LastBeat = BeatW'(DESC_READ_BEATS - 1);
-  localparam int unsigned HalfLines = 1 << SPAD_LINE_W;
+  localparam int unsigned HalfLines = CFG.SPAD_BANKS * CFG.SPAD_BANK_LINES / 2;
   localparam int unsigned SemW = 8;
   localparam int unsigned WinSumW = SPAD_WIN_W + 1;
   localparam mar_shape_e ShapeBad = mar_shape_e'(2'd3);
