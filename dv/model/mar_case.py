@@ -16,6 +16,10 @@ FLAGS = {"eoj": mm.FLAG_END_OF_JOB, "irq": mm.FLAG_IRQ, "fence": mm.FLAG_FENCE}
 DISCIPLINES = {"fp": 0, "rm": 1, "edf": 2}
 ABORTS = {"sw": mm.ST_SW_ABORT, "budget": mm.ST_BUDGET_ABORT, "quadrant_failed": mm.QUADRANT_FAILED}
 POISON = 0xDEADBEEF
+REG_SPAD_CONFIG = 0x03C
+CTX_BASE = 0x800
+CTX_STRIDE = 0x40
+CTX_CONTROL = 0x28
 DEFAULT_MEMORY = {"read_latency": 20, "write_latency": 20, "backpressure": 20, "reorder": 1, "interleave": 1}
 GUARD = 64
 
@@ -231,6 +235,7 @@ def c_line(d):
 
 
 def expand(case, out_dir):
+    config = mm.CONFIGS[case.get("config", "full")]
     rng = np.random.default_rng(case.get("seed", 1))
     memory = mm.Memory()
     errors = []
@@ -241,7 +246,7 @@ def expand(case, out_dir):
     contexts = []
     built = [[build_descriptor(s, rng, alloc, memory, errors) for s in spec["descriptors"]]
              for spec in case["contexts"]]
-    windows = assign_windows(case["contexts"], built)
+    windows = assign_windows(case["contexts"], built, config)
     for index, spec in enumerate(case["contexts"]):
         ctx = spec["ctx"]
         descs = built[index]
@@ -254,7 +259,7 @@ def expand(case, out_dir):
 
     initial = memory.copy()
     aborts = {(a["ctx"], a["index"]): ABORTS[a.get("status", "sw")] for a in case.get("aborts", [])}
-    engine = mm.Engine(memory, [(lo, hi) for lo, hi, *_ in errors], aborts)
+    engine = mm.Engine(memory, [(lo, hi) for lo, hi, *_ in errors], aborts, config)
     for context, _ in contexts:
         engine.add_context(context)
     for s, value in case.get("sems", {}).items():
@@ -269,15 +274,22 @@ def expand(case, out_dir):
         f"reg IRQ_ENABLE 0x{irq_enable:x}",
         f"reg ERR_ENABLE 0x{err_enable:x}",
     ]
+    if config != mm.FULL:
+        # the configuration that the model assumes must be the one the engine reports
+        program += [f"expect CONFIG 0xffffff 0x{config.num_sem << 16 | config.num_ctx << 8 | config.array_dim:x}",
+                    f"raw_read 0x{REG_SPAD_CONFIG:x} 0xffff 0x{config.spad_kib:x} 0"]
     if "time" in case:
         program += [f"reg TIME_HI 0x{case['time'] >> 32:x}", f"reg TIME_LO 0x{case['time'] & mm.MASK32:x}"]
     for s, value in case.get("sems", {}).items():
         program.append(f"sem {s} 0x{value:x}")
+    # a context can be programmed disabled and enabled after its first doorbell
+    enable_after = {spec["ctx"]: spec["enable_after"] for spec in case["contexts"] if "enable_after" in spec}
     for context, _ in contexts:
+        control = context.control & ~mm.CTX_CONTROL_ENABLE if context.ctx in enable_after else context.control
         program.append(
             f"ctx {context.ctx} base=0x{context.ring_base:x} log2={context.ring_log2} prio={context.priority} "
             f"period={context.period} deadline={context.deadline} budget={context.budget} "
-            f"window_first={context.window[0]} window_lines={context.window[1]} control={context.control}")
+            f"window_first={context.window[0]} window_lines={context.window[1]} control={control}")
 
     observe = case.get("observe", False)
     if observe:
@@ -323,6 +335,10 @@ def expand(case, out_dir):
                 program.append(f"defer_doorbell {context.ctx} {late[1]}")
             program.append(f"doorbell {context.ctx} {producer}")
             engine.doorbell(context.ctx, producer)
+            if batch == 0 and context.ctx in enable_after:
+                program += enable_after[context.ctx]
+                program.append(f"raw_write 0x{CTX_BASE + CTX_STRIDE * context.ctx + CTX_CONTROL:x} "
+                               f"0x{context.control:x} 0")
         engine.run()
 
     # software writes of semaphores, timed by the prologue, release the waiters that are left
@@ -332,9 +348,9 @@ def expand(case, out_dir):
 
     polls = [f"poll_consumer {context.ctx} {context.consumer}" for context, _ in contexts]
     if observe:
-        checks = observed_checks(case, contexts, engine, irq_enable)
+        checks = observed_checks(case, contexts, engine, irq_enable, config)
     else:
-        checks = fixed_checks(case, contexts, engine, irq_enable, err_enable)
+        checks = fixed_checks(case, contexts, engine, irq_enable, err_enable, config)
 
     if "reset_after" in case:
         # the first run is either complete or still in traffic when the reset comes
@@ -344,6 +360,9 @@ def expand(case, out_dir):
     else:
         stim = program + polls + checks
     stim = list(case.get("prologue", [])) + stim + list(case.get("epilogue", [])) + ["end"]
+    if config != mm.FULL:
+        # tile counts of the checks after the run follow the array of the configuration
+        stim = [f"sched array_dim {config.array_dim}"] + stim
 
     os.makedirs(out_dir, exist_ok=True)
     with open(os.path.join(out_dir, "stim.txt"), "w") as f:
@@ -366,7 +385,8 @@ def expand(case, out_dir):
         "max_tile_gap": case.get("max_tile_gap", 0),
         "report_tile_gap": case.get("report_tile_gap", False),
         "util_report": case.get("util_report", 0),
-        "gemm_tiles": gemm_tiles(contexts, engine),
+        "gemm_tiles": gemm_tiles(contexts, engine, config),
+        "config": case.get("config", "full"),
         "observe": observe,
         "records": [[ctx, index, record & 0xFF] for ctx, index, record in engine.records],
         "err_status": engine.err_status,
@@ -390,7 +410,7 @@ def expand(case, out_dir):
     return meta
 
 
-def fixed_checks(case, contexts, engine, irq_enable, err_enable):
+def fixed_checks(case, contexts, engine, irq_enable, err_enable, config=mm.FULL):
     """Register, interrupt and memory checks of a case whose outcome the model knows."""
     checks = []
     for context, descs in contexts:
@@ -403,9 +423,9 @@ def fixed_checks(case, contexts, engine, irq_enable, err_enable):
         raise ValueError("a budget may or may not pass, so ERR_STATUS[0] must be left out of err_care")
     checks.append(f"expect IRQ_STATUS 0xffffffff 0x{engine.irq_status:x}")
     checks.append(f"expect ERR_STATUS 0x{err_care:x} 0x{engine.err_status & err_care:x}")
-    for s in sorted({int(s) for s in case.get("sems", {})} | case_sems(case)):
+    for s in sorted({int(s) for s in case.get("sems", {})} | case_sems(case, config)):
         checks.append(f"expect_sem {s} 0xffffffff 0x{engine.sems[s]:x}")
-    groups = (mm.NUM_CTX + 7) // 8
+    groups = (config.num_ctx + 7) // 8
     irq_lines = sum(1 << g for g in range(groups) if ((engine.irq_status & irq_enable) >> (8 * g)) & 0xFF)
     err_line = 1 if engine.err_status & err_enable & err_care else 0
     err_line_care = 1 if (err_enable & ~err_care & 0xF) == 0 or err_line else 0
@@ -422,7 +442,7 @@ def fixed_checks(case, contexts, engine, irq_enable, err_enable):
     return checks
 
 
-def observed_checks(case, contexts, engine, irq_enable):
+def observed_checks(case, contexts, engine, irq_enable, config=mm.FULL):
     """Checks of a case in which timing decides between permitted outcomes (aborts at random
     cycles, budgets). What does not depend on the outcome is checked in the run, and the rest is
     sampled and dumped for the check against the model after the run."""
@@ -431,9 +451,9 @@ def observed_checks(case, contexts, engine, irq_enable):
         checks.append(f"expect_ctx {context.ctx} CONSUMER 0xffff 0x{context.consumer:x}")
         checks.append(f"expect_ctx {context.ctx} JOBS 0xffffffff 0x{context.jobs:x}")
     checks.append(f"expect IRQ_STATUS 0xffffffff 0x{engine.irq_status:x}")
-    for s in sorted({int(s) for s in case.get("sems", {})} | case_sems(case)):
+    for s in sorted({int(s) for s in case.get("sems", {})} | case_sems(case, config)):
         checks.append(f"expect_sem {s} 0xffffffff 0x{engine.sems[s]:x}")
-    groups = (mm.NUM_CTX + 7) // 8
+    groups = (config.num_ctx + 7) // 8
     irq_lines = sum(1 << g for g in range(groups) if ((engine.irq_status & irq_enable) >> (8 * g)) & 0xFF)
     checks.append(f"check_irq 0x{irq_lines:x} 0 0")
     # the discipline model refuses a context read within a few dozen cycles of its last change
@@ -467,26 +487,27 @@ def error_capture(engine):
     return 0x9FFFFFFF, 0x80000000 | (ctx << 24) | (status << 16) | index
 
 
-def tile_count(d):
+def tile_count(d, dim=mm.ARRAY_DIM):
     """Output tiles of a GEMM, each K chunk counted as a tile."""
-    tile_rows = mm.ARRAY_DIM if d["shape"] == mm.SHAPE_FULL else mm.ARRAY_DIM // 2
-    tile_cols = mm.ARRAY_DIM // 2 if d["shape"] == mm.SHAPE_QUARTER else mm.ARRAY_DIM
+    tile_rows = dim if d["shape"] == mm.SHAPE_FULL else dim // 2
+    tile_cols = dim // 2 if d["shape"] == mm.SHAPE_QUARTER else dim
     return (mm.ceil_div(d["m"], tile_rows) * mm.ceil_div(d["n"], tile_cols)
             * mm.ceil_div(d["k"], mm.kc_effective(d)))
 
 
-def gemm_tiles(contexts, engine):
+def gemm_tiles(contexts, engine, config=mm.FULL):
     """Per context, the tile count and MACs of every GEMM that the model executed, in ring order."""
     status = {(ctx, index): record & 0xFF for ctx, index, record in engine.records}
     out = {}
     for context, descs in contexts:
-        out[context.ctx] = [[tile_count(d), d["m"] * d["n"] * d["k"]] for index, d in enumerate(descs)
+        out[context.ctx] = [[tile_count(d, config.array_dim), d["m"] * d["n"] * d["k"]] for index, d in enumerate(descs)
                             if d["type"] == mm.DESC_GEMM and status.get((context.ctx, index)) == mm.ST_OK]
     return out
 
 
-def assign_windows(specs, built):
+def assign_windows(specs, built, config=mm.FULL):
     """Disjoint windows for enabled contexts, each sized for its largest GEMM."""
+    half = config.spad_half_lines
     taken = [tuple(spec["window"]) for spec in specs if "window" in spec]
     cursor = 0
     windows = []
@@ -496,24 +517,24 @@ def assign_windows(specs, built):
             continue
         need = 64
         for d in descs:
-            if d["type"] == mm.DESC_GEMM and mm.decode_check(d, (0, mm.SPAD_HALF_LINES)) is None:
-                need = max(need, *mm.window_lines_needed(d))
+            if d["type"] == mm.DESC_GEMM and mm.decode_check(d, (0, half), config) is None:
+                need = max(need, *mm.window_lines_needed(d, config.array_dim))
         need = (need + 63) & ~63
         while any(cursor < first + lines and first < cursor + need for first, lines in taken):
             cursor = max(first + lines for first, lines in taken if cursor < first + lines and first < cursor + need)
-        if cursor + need > mm.SPAD_HALF_LINES:
-            raise ValueError(f"windows of the case do not fit in {mm.SPAD_HALF_LINES} lines")
+        if cursor + need > half:
+            raise ValueError(f"windows of the case do not fit in {half} lines")
         windows.append((cursor, need))
         taken.append((cursor, need))
         cursor += need
     return windows
 
 
-def case_sems(case):
+def case_sems(case, config=mm.FULL):
     used = set()
     for spec in case["contexts"]:
         for d in spec["descriptors"]:
-            if d["type"] in ("signal", "wait") and d.get("sem", 0) < mm.NUM_SEM:
+            if d["type"] in ("signal", "wait") and d.get("sem", 0) < config.num_sem:
                 used.add(d.get("sem", 0))
     return used
 

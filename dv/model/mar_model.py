@@ -1,10 +1,25 @@
+from collections import namedtuple
+
 import numpy as np
 
-NUM_CTX = 32
-NUM_SEM = 32
-ARRAY_DIM = 32
-SPAD_HALF_LINES = 8192
 LINE_BYTES = 32
+
+
+# A half of the scratchpad holds half of its lines, SPAD_CONFIG[15:0] KiB x 16.
+class Config(namedtuple("Config", "array_dim num_ctx num_sem spad_kib")):
+    @property
+    def spad_half_lines(self):
+        return self.spad_kib * 1024 // LINE_BYTES // 2
+
+
+CONFIGS = {"full": Config(array_dim=32, num_ctx=32, num_sem=32, spad_kib=512),
+           "small": Config(array_dim=4, num_ctx=4, num_sem=4, spad_kib=32)}
+FULL = CONFIGS["full"]
+
+NUM_CTX = FULL.num_ctx
+NUM_SEM = FULL.num_sem
+ARRAY_DIM = FULL.array_dim
+SPAD_HALF_LINES = FULL.spad_half_lines
 DESC_BYTES = 128
 RECORD_OFFSET = 120
 
@@ -250,8 +265,8 @@ def window_lines_needed(d, dim=ARRAY_DIM):
     tile_cols = dim // 2 if d["shape"] == SHAPE_QUARTER else dim
     kl = ceil_div(kc_effective(d), LINE_BYTES)
     # an operand stored one row per k takes a line per k whatever the tile width
-    a_strip = dim if d["trans_a"] else tile_rows
-    b_strip = tile_cols if d["trans_b"] else dim
+    a_strip = LINE_BYTES if d["trans_a"] else tile_rows
+    b_strip = tile_cols if d["trans_b"] else LINE_BYTES
     a_half = d["mb"] * a_strip * kl
     out_half = d["mb"] * tile_rows * ceil_div(d["nb"] * tile_cols * out_bytes(d["fmt_out"]), LINE_BYTES)
     vec = ceil_div(d["nb"] * tile_cols * 4, LINE_BYTES)
@@ -295,14 +310,14 @@ def mode_allows(d):
     return False
 
 
-def decode_check(d, window):
+def decode_check(d, window, config=FULL):
     """Return DECODE_ERROR when the descriptor fails a check, else None."""
     first, lines = window
     kind = d["type"]
     if kind > DESC_SEM_WAIT:
         return ST_DECODE_ERROR
     if kind in (DESC_SEM_SIGNAL, DESC_SEM_WAIT):
-        return ST_DECODE_ERROR if d["sem"] >= NUM_SEM else None
+        return ST_DECODE_ERROR if d["sem"] >= config.num_sem else None
     if kind != DESC_GEMM:
         return None
     if 0 in (d["m"], d["n"], d["k"], d["mb"], d["nb"]):
@@ -312,8 +327,8 @@ def decode_check(d, window):
     if 0 < d["kc"] < d["k"] and d["kc"] % 2 == 1 and (
             (d["fmt_a"] == FMT_INT4 and not d["trans_a"]) or (d["fmt_b"] == FMT_INT4 and d["trans_b"])):
         return ST_DECODE_ERROR
-    lower, upper = window_lines_needed(d)
-    if first + lines > SPAD_HALF_LINES or lower > lines or upper > lines:
+    lower, upper = window_lines_needed(d, config.array_dim)
+    if first + lines > config.spad_half_lines or lower > lines or upper > lines:
         return ST_DECODE_ERROR
     return None
 
@@ -580,10 +595,11 @@ class Context:
 class Engine:
     """Executes pending descriptors of every context until none can progress."""
 
-    def __init__(self, memory, dma_errors=(), aborts=None):
+    def __init__(self, memory, dma_errors=(), aborts=None, config=FULL):
         self.mem = memory
+        self.config = config
         self.contexts = {}
-        self.sems = [0] * NUM_SEM
+        self.sems = [0] * config.num_sem
         self.irq_status = 0
         self.err_status = 0
         self.dma_errors = list(dma_errors)
@@ -655,7 +671,7 @@ class Engine:
         of one tile passes only after its last tile has started."""
         if not context.budget or (context.ctx, index) in self.aborts:
             return None
-        steps = min_run_cycles(d)
+        steps = min_run_cycles(d, self.config.array_dim)
         before_last = steps - ceil_div(kc_effective(d), 2 if d["fmt_a"] == d["fmt_b"] == FMT_INT4 else 1)
         earlier = context.job_cycles
         context.job_cycles += steps
@@ -684,10 +700,10 @@ class Engine:
         flags = d["flags"]
         if context.skipping:
             status = ST_SKIPPED
-            if d["type"] == DESC_SEM_SIGNAL and d["sem"] < NUM_SEM:
+            if d["type"] == DESC_SEM_SIGNAL and d["sem"] < self.config.num_sem:
                 self.sems[d["sem"]] = (self.sems[d["sem"]] + 1) & MASK32
         else:
-            status = decode_check(d, context.window)
+            status = decode_check(d, context.window, self.config)
             wanted = self.aborts.get((context.ctx, index))
             if wanted == QUADRANT_FAILED and status is None:
                 status = ST_SW_ABORT

@@ -172,16 +172,23 @@ class TimeBase:
         return low
 
 
+def shape_tile(shape, dim):
+    """Rows and columns of a tile of the shape on an array of the given dimension."""
+    tm, tn = SHAPE_TILE.get(shape, (32, 32))
+    return tm * dim // 32, tn * dim // 32
+
+
 class Descriptor:
-    def __init__(self, fields):
+    def __init__(self, fields, dim=32):
         self.type = fields.get("type", 0)
         self.flags = fields.get("flags", 0)
         self.fields = fields
+        self.dim = dim
         self.tiles = 0
         if self.type == DESC_GEMM:
             m, n, k = fields.get("m", 0), fields.get("n", 0), fields.get("k", 0)
             kc = fields.get("kc", 0)
-            tm, tn = SHAPE_TILE.get(fields.get("shape", 0), (32, 32))
+            tm, tn = shape_tile(fields.get("shape", 0), dim)
             kc_eff = k if kc == 0 or kc >= k else kc
             if m and n and k and fields.get("shape", 0) in SHAPE_TILE:
                 self.tiles = -(-m // tm) * -(-n // tn) * -(-k // kc_eff)
@@ -197,7 +204,7 @@ class Descriptor:
         """Memory lines holding the operands of the first tile, for 1-byte and INT4 formats."""
         f = self.fields
         m, n, k, kc = f.get("m", 0), f.get("n", 0), f.get("k", 0), f.get("kc", 0)
-        tm, tn = SHAPE_TILE.get(f.get("shape", 0), (32, 32))
+        tm, tn = shape_tile(f.get("shape", 0), self.dim)
         k1 = k if kc == 0 or kc >= k else kc
         m1, n1 = min(m, tm), min(n, tn)
         lines = set()
@@ -227,6 +234,7 @@ def parse_stimulus(path):
     """Descriptors, rings and model settings from the driver's stimulus file."""
     descriptors = {}
     rings = {}
+    dim = 32
     settings = {"standby": set(), "expect_status": {}, "preemptions": None, "samples": None, "idle_powered": None,
                 "expect_tiles": {}, "loads_in_flight": set(), "abort_in_record": set(), "named_at_doorbell": set(),
                 "power_abort": set(), "start_bound_report": False, "standby_kept": set()}
@@ -242,14 +250,16 @@ def parse_stimulus(path):
                 for item in parts[3:]:
                     key, _, value = item.partition("=")
                     fields[key] = int(value, 0)
-                descriptors[(int(parts[1]), int(parts[2]))] = Descriptor(fields)
+                descriptors[(int(parts[1]), int(parts[2]))] = Descriptor(fields, dim)
             elif parts[0] == "ctx":
                 fields = dict(item.split("=") for item in parts[2:] if "=" in item)
                 rings[int(parts[1])] = (int(fields["base"], 0), int(fields["log2"], 0))
             elif "sample_ctx" in parts:
                 settings["samples"] = (settings["samples"] or 0) + 1
             elif parts[0] == "sched" and len(parts) >= 3:
-                if parts[1] == "standby":
+                if parts[1] == "array_dim":
+                    dim = int(parts[2])
+                elif parts[1] == "standby":
                     settings["standby"].add(int(parts[2]))
                 elif parts[1] == "standby_kept":
                     settings["standby_kept"].add(int(parts[2]))

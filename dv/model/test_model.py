@@ -211,6 +211,19 @@ def test_decode_checks():
     bench = dict(base, m=256, n=256, k=1024, mb=1, nb=8)
     check(mm.window_lines_needed(bench) == (2624, 8192), f"benchmark window {mm.window_lines_needed(bench)}")
 
+    # small configuration: 32 KiB, so a half holds 512 lines, on a 4x4 array
+    small = mm.CONFIGS["small"]
+    check(small.spad_half_lines == 512, f"small half of {small.spad_half_lines} lines")
+    # full, Kl 2, A 2 x 4 x 2, out 2 x 4 x 1, vectors 2, B stored K x N takes a line per k: 32 x 2
+    tiny = dict(base, m=12, n=12, k=40)
+    got = mm.window_lines_needed(tiny, small.array_dim)
+    check(got == (26, 64), f"small window lines {got}")
+    check(mm.decode_check(tiny, (449, 64), small) == mm.ST_DECODE_ERROR, "small window one line past its half")
+    check(mm.decode_check(tiny, (448, 64), small) is None, "small window at the end of its half")
+    check(mm.decode_check(tiny, (449, 256)) is None, "a window past 512 lines in the shipped configuration")
+    check(mm.decode_check({"type": mm.DESC_SEM_WAIT, "sem": 4}, (0, 64), small) == mm.ST_DECODE_ERROR,
+          "small semaphore range")
+
     # window sizes worked by hand from the rule (lower half, upper half)
     worked = [
         # full, Kl 2, A 128, out 192, vectors 12, partial sums 2 x 32 x 12
