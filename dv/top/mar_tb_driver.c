@@ -28,7 +28,8 @@ enum {
   OP_ABORT_AT_DISPATCH = 17,
   OP_WRITE_BEFORE_DOORBELL = 18,
   OP_Q_READ_DURING = 19,
-  OP_DUMP_MEM = 20
+  OP_DUMP_MEM = 20,
+  OP_EXPECT_QACTIVE = 21
 };
 
 /* events that release a deferred operation */
@@ -337,6 +338,8 @@ static void parse_line(char *text) {
     push(OP_SAMPLE, offset, 0, 0, 0);
   } else if (strcmp(word, "sample_sem") == 0 && sscanf(text, "%u", &index) == 1) {
     push(OP_SAMPLE, MAR_REG_SEM(index), 0, 0, 0);
+  } else if (strcmp(word, "expect_qactive") == 0 && sscanf(text, "%li", &value) == 1) {
+    push(OP_EXPECT_QACTIVE, 0, (uint32_t)value, 0, 0);
   } else if (strcmp(word, "dump_mem") == 0) {
     push(OP_DUMP_MEM, 0, 0, 0, 0);
   } else if (strcmp(word, "abort") == 0 && sscanf(text, "%u", &ctx) == 1) {

@@ -2,7 +2,11 @@ module mar_tb_top;
   import mar_pkg::*;
   import mar_tb_pkg::*;
 
+`ifdef MAR_TB_SMALL
+  localparam mar_cfg_t CFG = MAR_CFG_SMALL;
+`else
   localparam mar_cfg_t CFG = MAR_CFG_FULL;
+`endif
   localparam int unsigned IrqGroups = (CFG.NUM_CTX + 7) / 8;
 
   // driver operations, shared with the C driver
@@ -27,6 +31,7 @@ module mar_tb_top;
   localparam int OpWriteBeforeDoorbell = 18;
   localparam int OpQReadDuring = 19;
   localparam int OpDumpMem = 20;
+  localparam int OpExpectQactive = 21;
 
   // trigger events, in the driver's order
   localparam int EvCycle = 0;
@@ -88,9 +93,13 @@ module mar_tb_top;
   logic          [    QUADS-1:0] pwr_ack;
   mar_trace_t                    trace;
 
+`ifdef MAR_TB_SMALL
+  mar_top_small u_dut (
+`else
   mar_top #(
       .CFG(CFG)
   ) u_dut (
+`endif
       .clk       (clk),
       .rst_n     (rst_n),
       .s_axil_req(axil_to_dut),
@@ -156,6 +165,7 @@ module mar_tb_top;
   longint unsigned                 completed      [CFG.NUM_CTX];
   logic            [         15:0] producer       [CFG.NUM_CTX];
   bit                              record_open    [CFG.NUM_CTX];
+  bit                              ctx_enabled    [CFG.NUM_CTX];
   open_write_t                     open_writes    [          $];
   bit              [IrqGroups-1:0] irq_allowed;
   bit                              error_seen;
@@ -272,6 +282,7 @@ module mar_tb_top;
       completed[c] = 0;
       producer[c] = '0;
       record_open[c] = 1'b0;
+      ctx_enabled[c] = 1'b0;
     end
     open_writes.delete();
     irq_allowed = '0;
@@ -510,9 +521,13 @@ module mar_tb_top;
   end
 
   function automatic void note_write(logic [AXIL_ADDR_W-1:0] addr, logic [31:0] data);
+    int ctx_offset = int'(addr) - int'(REG_CTX_BASE);
     if (addr == RegPwrTimeout)
       u_pwr.timeout_cycles = PwrTimeoutUnit * (data[15:0] == 0 ? 1 : longint'(data[15:0]));
     if (addr == REG_PRESCALER) prescaler_next = data[15:0];
+    if (ctx_offset >= 0 && ctx_offset < int'(REG_CTX_STRIDE * CFG.NUM_CTX) &&
+        ctx_offset % int'(REG_CTX_STRIDE) == int'(CTX_CONTROL))
+      ctx_enabled[ctx_offset/int'(REG_CTX_STRIDE)] = data[0];
     if (addr == REG_TIME_HI) time_hi_staged = data[15:0];
     if (addr == REG_TIME_LO) begin
       time_load_value = {time_hi_staged, data};
@@ -878,7 +893,10 @@ module mar_tb_top;
     logic [1:0] resp;
     longint unsigned w_cycle;
     bit newly_ready;
-    newly_ready = producer[ctx] == completed[ctx][15:0] && producer[ctx] != data[15:0];
+    // a doorbell of a disabled context makes it ready only once it is enabled, which has no
+    // decision bound
+    newly_ready = ctx_enabled[ctx] && producer[ctx] == completed[ctx][15:0] &&
+        producer[ctx] != data[15:0];
     if (prewrite_armed[ctx]) begin
       prewrite_armed[ctx] = 1'b0;
       write_before_doorbell(ctx, addr, data, resp, w_cycle);
@@ -1153,6 +1171,30 @@ module mar_tb_top;
       fail("idle window overlapped work or a doorbell");
   endtask
 
+  // qactive must be high in every cycle of the window in which work has been pending for a few
+  // cycles, as the testbench counts it from its doorbells and record responses
+  task automatic expect_qactive(input int unsigned cycles);
+    int unsigned pending = 0;
+    int unsigned low = 0;
+    longint unsigned first_low = 0;
+    repeat (cycles) begin
+      @(posedge clk);
+      if (pending_cycles >= PendingSettle) begin
+        pending++;
+        if (qactive !== 1'b1) begin
+          if (low == 0) first_low = u_mem.cycle;
+          low++;
+        end
+      end
+    end
+    $display("qactive test=%s end=%0d cycles=%0d pending=%0d low=%0d", name, u_mem.cycle, cycles,
+             pending, low);
+    if (pending == 0) fail("qactive window saw no pending work");
+    if (low != 0)
+      fail($sformatf("qactive low in %0d of %0d cycles with work pending, first at cycle %0d", low,
+                     pending, first_low));
+  endtask
+
   // one driver operation
   task automatic perform(input int op, input int unsigned addr, input int unsigned data,
                          input int unsigned mask, input int unsigned arg, output bit done);
@@ -1223,6 +1265,7 @@ module mar_tb_top;
       OpWait: repeat (data) @(posedge clk);
       OpCheckMem: check_memory();
       OpDumpMem: dump_memory();
+      OpExpectQactive: expect_qactive(data);
       OpCheckIrq: begin
         @(posedge clk);
         if (irq !== addr[IrqGroups-1:0])

@@ -101,3 +101,40 @@ regress: $(TOP_SIM)
 	exit $$status
 
 TOP_TESTS += test-rand
+
+# The small configuration (mar_top_small) on the same testbench, with cases of its own that the
+# case generators write into dv/tests/cases_small.
+TOP_SMALL_BUILD   := $(BUILD)/top_small
+TOP_SMALL_SIM     := $(TOP_SMALL_BUILD)/obj/Vmar_tb_top
+TOP_SMALL_CASES   := $(sort $(basename $(notdir $(wildcard dv/tests/cases_small/*.json))))
+TOP_SMALL_RESULTS := $(TOP_SMALL_BUILD)/results
+
+$(TOP_SMALL_SIM): $(RTL_SRCS) rtl/mar_top_small.sv $(TOP_SRCS) dv/top/mar_tb_driver.c \
+                  dv/top/mar_tb_trace.vlt sw/mar_regs.h dv/top/verilated_trace.mk
+	@mkdir -p $(TOP_SMALL_BUILD)
+	MAR_OBJCACHE= $(VERILATOR_SIM) --timescale 1ns/1ps --trace --trace-underscore dv/top/mar_tb_trace.vlt \
+	  -MAKEFLAGS "-f $(CURDIR)/dv/top/verilated_trace.mk" -DMAR_TB_SMALL \
+	  -f $(RTL_SMALL_F) $(TOP_SRCS) dv/top/mar_tb_driver.c \
+	  -CFLAGS "-I$(CURDIR)/sw" --top-module mar_tb_top -Mdir $(TOP_SMALL_BUILD)/obj -o Vmar_tb_top \
+	  > $(TOP_SMALL_BUILD)/build.log 2>&1 || (tail -40 $(TOP_SMALL_BUILD)/build.log; exit 1)
+
+.PHONY: test-top-small top-small-sim $(addprefix top-small-case-,$(TOP_SMALL_CASES))
+top-small-sim: $(TOP_SMALL_SIM)
+
+$(addprefix top-small-case-,$(TOP_SMALL_CASES)): top-small-case-%: $(TOP_SMALL_SIM)
+	@mkdir -p $(TOP_SMALL_RESULTS)
+	@start=$$(date +%s); \
+	$(PYTHON) dv/top/run_cases.py --sim $(TOP_SMALL_SIM) --cases dv/tests/cases_small \
+	  --out $(TOP_SMALL_BUILD)/cases --xfail dv/xfail.txt --jobs 1 $* > $(TOP_SMALL_RESULTS)/$*.log 2>&1; \
+	grep -v '^[A-Z]* test-top ' $(TOP_SMALL_RESULTS)/$*.log; \
+	echo "case $* ran $$(( $$(date +%s) - start )) s"
+
+test-top-small: $(addprefix top-small-case-,$(TOP_SMALL_CASES))
+	@failed=0; \
+	for name in $(TOP_SMALL_CASES); do \
+	  grep -q -E "^(PASS|XPASS|XFAIL) $$name( |:|$$)" $(TOP_SMALL_RESULTS)/$$name.log || failed=$$((failed + 1)); \
+	done; \
+	echo "$$( [ $$failed -eq 0 ] && echo PASS || echo FAIL) test-top-small cases=$(words $(TOP_SMALL_CASES)) failed=$$failed"; \
+	[ $$failed -eq 0 ]
+
+TOP_TESTS += test-top-small
