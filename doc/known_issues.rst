@@ -23,6 +23,16 @@ Failing tests
      - A random seed outside the CI list. Context 23 starts its first tile 151 cycles after the last of its data, decode, power and the running tile's end, against 64. On main's RTL of the previous release this seed failed on DEADLINE_MISS instead. Not diagnosed.
    * - ``rand_1458``
      - A random seed outside the CI list. The SEM_SIGNAL that starts a periodic job of context 5 gets DEADLINE_MISS at cycle 22,797 before its own deadline. Seventeen other seeds of this group pass with the handover of the next job's deadline on ``deadline_passed``. Not diagnosed.
+   * - ``pending_deadline_record``, ``small_pending_deadline_record``
+     - The second GEMM of a job is rung while the first GEMM's record is being written, so the first is still pending and the job keeps its deadline. The second record carries no DEADLINE_MISS (cycles 2,584 and 1,518), because the engine counts a descriptor as pending only until it is issued and starts the deadline again at that doorbell.
+   * - ``pending_qactive_record``, ``small_pending_qactive_record``
+     - ``qactive`` is low in 24 of the 30 cycles after the AW of a GEMM's record and in 27 of the 30 cycles after its write response (21 and 24 on the small configuration), while that GEMM and then a NOP are still pending, because the engine counts a descriptor as pending only until it is issued.
+   * - ``pending_disabled_waiting``, ``small_pending_disabled_waiting``
+     - A disabled context with a pending GEMM reads STATUS 0x0 (IDLE) where WAITING is expected, ``qactive`` is low, and a Q-channel request is accepted where it must be denied, because only descriptors of enabled contexts are counted as pending.
+   * - ``small_window_past_half``
+     - On the small configuration a window that ends one line past the 512 lines of a half is accepted, because the window check uses the 8,192 lines of the shipped configuration's half. The context is dispatched instead of retired as DECODE_ERROR, and the run stops on a scratchpad port assertion in ``mar_spad``.
+   * - ``small_budget_preempt_abort``
+     - A preempted job's budget count stops at its own suspended done instead of at the preemptor's first tile, so context 0 is charged too little and completes with OK after all nine tiles, where the count passes BUDGET 249 cycles into its resumed run and BUDGET_ABORT is expected.
 
 Missed targets
 --------------

@@ -1,6 +1,7 @@
 Marinette-MXU verification
 ==========================
 The top-level testbench drives ``mar_top`` in its shipped configuration through its ports only.
+A second build of the same testbench drives ``mar_top_small`` (see `Small configuration`_).
 Expected results come from a transaction-level reference model in Python that is written from the interface specification and never from the design.
 Every case is run from random initial state (``+verilator+rand+reset+2`` with ``--x-initial unique``), with a fixed seed derived from the case name and with assertions enabled.
 
@@ -118,6 +119,8 @@ For ``time`` the count is the time base value, as estimated by the testbench fro
      - Preemption starts are written to ``sched.txt`` and do not fail the case.
    * - ``sched standby_kept <ctx>``
      - A preempting first tile of the context must find each line of its first-tile operands read only once, so that a standby given up and loaded again fails even when the reload meets the bound. The case's operands must share no line between rows.
+   * - ``expect_qactive <cycles>``
+     - For the given cycles, ``qactive`` must be high in every cycle in which a descriptor has been pending for 3 cycles or more, counted from the testbench's doorbells and record write responses. A window without such a cycle fails.
 
 Two further keys of a case feed the model.
 ``aborts`` lists the descriptors that the stimulus aborts, each as a context, an index and ``sw``, ``budget`` or ``quadrant_failed``. A descriptor given as ``quadrant_failed`` is retired as SW_ABORT with its output left unwritten, because it starts no tile.
@@ -126,6 +129,8 @@ Two further keys of a case feed the model.
 ``err_clear`` is the value written to ERR_STATUS after the final checks (``0xf`` by default).
 ``late_doorbell`` of a context gives a descriptor index and an event. The descriptors before that index are rung as usual, and the rest by a second doorbell that is held until the event, as with ``defer_doorbell``.
 ``doorbell_at`` of a context holds its first doorbell for the given number of cycles.
+``enable_after`` of a context programs it with CONTROL.ENABLE clear and places the given stimulus lines after its first doorbell, followed by the write of its CONTROL value. The model runs the context as enabled.
+``config`` set to ``small`` expands the case for the small configuration (see `Small configuration`_).
 ``reset_in_traffic`` makes the reset of ``reset_after`` come while the first run of the rings is still in traffic, instead of after it has completed, and ``reset_keep_memory`` keeps the memory that the first run left instead of reloading the initial image (``reset_mid <cycles> keep`` in the stimulus).
 ``start_operands`` set to ``first_read`` makes the start check count the operands of a descriptor that has started no tile from the first read of each line, because only the context's own loads write its window, so a read repeated after the dispatch does not move the condition.
 ``observe`` and ``start_bound`` are described under `Random regression`_.
@@ -648,6 +653,43 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
    * - ``idle_after_jobs``, ``idle_check_sees_activity``
      - A 10,000-cycle window starting 600 cycles after the last record, with no further doorbell, and a 100-cycle window inside a tile of 256 k-steps.
      - No toggle in the array and post-processing while idle, and the check flags a running job.
+   * - ``pending_qactive_record``
+     - A 32 x 32 x 8 GEMM and a NOP, each with END_OF_JOB, rung by one doorbell, with 40-cycle write latency. ``expect_qactive`` runs for 30 cycles from the cycle after the AW of the GEMM's record, and for 30 cycles from the cycle after its write response.
+     - ``qactive`` stays high while either record is being written, because both descriptors are pending until CONSUMER passes them.
+   * - ``pending_disabled_waiting``
+     - Context 0 is programmed with CONTROL.ENABLE clear and rung with a 4 x 4 x 4 GEMM. 50 cycles later DOORBELL, CONSUMER and STATUS are read, ``expect_qactive`` runs for 64 cycles and a Q-channel request follows. ENABLE is then set.
+     - DOORBELL reads 1, CONSUMER 0 and STATUS 0x10 (WAITING), ``qactive`` is high, the request is denied, and the GEMM completes once enabled.
+   * - ``pending_deadline_record``
+     - An aperiodic context with a job of two 64 x 64 x 64 GEMMs. The second is rung one cycle after the AW of the first one's record, with 40-cycle write latency, so the first is still pending at that doorbell. DEADLINE lies between the cycles from the second doorbell to the second record and the cycles from the first doorbell to it.
+     - The job keeps the deadline of its first doorbell, so the second record carries DEADLINE_MISS (discipline model).
+
+Small configuration
+-------------------
+
+``make test-top-small`` builds the top-level testbench with ``MAR_TB_SMALL`` defined, which instantiates ``mar_top_small`` (4x4 array, 4 contexts, 4 semaphores, 32 KiB scratchpad), and runs the cases of ``dv/tests/cases_small``, each as a job of its own (``top-small-case-<name>``).
+It is part of ``make test``.
+The cases are written by ``dv/model/gen_sched_cases.py`` with ``config`` set to ``small``.
+The model then applies the configuration's array dimension to tiles and windows, its semaphore count to the descriptor checks and the lines of its scratchpad half (SPAD_CONFIG[15:0] x 16, 512 lines) to the window check.
+Each case reads CONFIG and SPAD_CONFIG at its start and fails unless they give the configuration that the model assumes, and the discipline model counts tiles on the 4x4 array.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Requirement
+   * - ``small_window_past_half``
+     - Three contexts with a 12 x 12 x 40 GEMM each, whose buffers take 26 and 64 lines. Context 0 has 64 lines from line 449, one line past the half, context 2 has 64 lines from line 513, and context 1 has 64 lines from line 0.
+     - Contexts 0 and 2 are retired as DECODE_ERROR, and context 1 is bit-exact.
+   * - ``small_budget_preempt_abort``
+     - Context 0 (PRIORITY 200, OVERRUN_ABORT) runs a 12 x 12 x 40 GEMM of nine tiles with 4-cycle latencies. Context 1 (PRIORITY 5) is rung with the same GEMM at context 0's third tile start, and context 0 resumes after it. BUDGET lies below the cycles from context 0's first tile to context 1's first tile plus those from its resumed first tile to its last tile start, and above the same count ended at context 0's suspended done.
+     - Context 0 is retired as BUDGET_ABORT, because the count passes BUDGET while tiles remain, and context 1 is bit-exact.
+   * - ``small_budget_preempt_ok``
+     - The same with BUDGET above every cycle charged to context 0 and below the cycles from its first tile to its last tile start.
+     - Both GEMMs complete with OK, because the preemptor's cycles are not charged.
+   * - ``small_pending_qactive_record``, ``small_pending_disabled_waiting``, ``small_pending_deadline_record``
+     - The cases ``pending_*`` of the shipped configuration, with GEMMs of 8 x 8 x 8, 4 x 4 x 4 and 8 x 8 x 16.
+     - As for the shipped configuration.
 
 Random regression
 -----------------
@@ -879,7 +921,7 @@ Every target takes its jobs from the same server:
    * - ``lint``
      - Verilator and slang on the full and the small build, four jobs.
    * - ``test``
-     - One job per unit test target. The C++ compile of every Verilator build takes further jobs from the server, because Verilator leaves out its own ``-j`` when make passes a job server. The top-level simulator is built once, and each case is then a job of its own (``top-case-<name>``), with the three 256x256x1024 benchmarks first as the largest GEMMs. ``test-top`` fails unless every case has a PASS or XFAIL line.
+     - One job per unit test target. The C++ compile of every Verilator build takes further jobs from the server, because Verilator leaves out its own ``-j`` when make passes a job server. The top-level simulator is built once, and each case is then a job of its own (``top-case-<name>``), with the three 256x256x1024 benchmarks first as the largest GEMMs. ``test-top`` fails unless every case has a PASS or XFAIL line. The small configuration's simulator is built once as well, and ``test-top-small`` runs its cases in the same way (``top-small-case-<name>``).
    * - ``elab``
      - ``elab-top`` and ``elab-cell``, two jobs.
    * - ``mutants``

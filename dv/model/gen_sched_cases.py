@@ -5,6 +5,7 @@ import sys
 import numpy as np
 
 CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
+CASES_SMALL = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases_small")
 EOJ = ["eoj"]
 EOJ_IRQ = ["eoj", "irq"]
 
@@ -40,6 +41,25 @@ E6_BUDGET = 6000
 # 1,650 cycles later, so the second release falls about 580 cycles after that tile end, while
 # context 12 runs and context 11 still stores.
 S1_PERIOD = 13600
+
+# Relative deadlines of the pending_deadline_* cases. The second GEMM of the job is rung one cycle
+# after the AW of the first GEMM's record, while the first is still pending, so the job keeps the
+# deadline of its first doorbell. On main's simulator the second record came 1,231 ticks after the
+# second doorbell and 2,467 after the first (695 and 1,395 on the small configuration), and the
+# first record 1,232 ticks after the first doorbell (695), so each value lies well inside both.
+PENDING_DEADLINE = 1850
+PENDING_DEADLINE_SMALL = 1045
+
+# Budgets of the small_budget_preempt_* cases. On main's simulator context 0 ran 556 cycles from its
+# first tile to context 1's first tile, and its resumed tiles started 0, 40, 80, 300, 340 and 380
+# cycles after the first of them, with its record issued 490 cycles after it. The count therefore
+# passes PREEMPT_BUDGET 249 cycles into the resumed run, after three resumed tiles and well before the
+# fourth. A count ended at context 0's suspended done instead stays below it up to the last tile
+# start, because that done came at most 374 cycles after the first tile (BUDGET_ABORT came at 674 only
+# after a seventh tile). PREEMPT_BUDGET_OK lies above the 1,046 cycles that the job can be charged and
+# below the 1,868 cycles from its first tile to its last tile start.
+PREEMPT_BUDGET = 805
+PREEMPT_BUDGET_OK = 1450
 
 
 def gemm(m, n, k, flags=EOJ, **options):
@@ -994,19 +1014,90 @@ def pool_reduced_cases():
     return out
 
 
+def pending_cases():
+    """Descriptors stay pending until their records have their write responses."""
+    out = []
+    slow_records = {"read_latency": 4, "write_latency": 40, "backpressure": 0}
+
+    # qactive stays high while a GEMM's record and then a NOP's record are written
+    contexts = [context(0, [gemm(32, 32, 8, EOJ), {"type": "nop", "flags": EOJ}], ring_log2=3)]
+    out.append(case("pending_qactive_record", 360, contexts, memory=slow_records,
+                    prologue=["after record_issue 0 1 1 expect_qactive 30", "after record 0 1 1 expect_qactive 30"],
+                    max_cycles=50000))
+
+    # a disabled context with a pending GEMM is WAITING, keeps qactive high and makes the Q-channel deny
+    contexts = [context(0, [gemm(4, 4, 4, EOJ_IRQ)], enable_after=disabled_checks())]
+    out.append(case("pending_disabled_waiting", 361, contexts, max_cycles=50000))
+
+    # the second GEMM of a job is rung while the first one's record is written, so the job keeps its deadline
+    contexts = [context(0, [gemm(64, 64, 64, []), gemm(64, 64, 64, EOJ)], deadline=PENDING_DEADLINE,
+                        deadline_miss="either", late_doorbell={"from": 1, "trigger": "record_issue 0 1 1"})]
+    out.append(case("pending_deadline_record", 362, contexts, memory=slow_records, err_care=0xD, max_cycles=50000))
+    return out
+
+
+def disabled_checks():
+    return ["wait 50", "expect_ctx 0 DOORBELL 0xffff 0x1", "expect_ctx 0 CONSUMER 0xffff 0x0",
+            "expect_ctx 0 STATUS 0xffffffff 0x10", "expect_qactive 64", "qreq deny 0"]
+
+
+def small_cases():
+    """Cases of the small configuration (4x4 array, 4 contexts, 32 KiB scratchpad)."""
+    out = []
+    slow_records = {"read_latency": 4, "write_latency": 40, "backpressure": 0}
+
+    # windows one line and 65 lines past the 512 lines of a half, beside a context whose window fits
+    contexts = [context(0, [gemm(12, 12, 40, EOJ_IRQ)], window=[449, 64]),
+                context(1, [gemm(12, 12, 40, EOJ_IRQ)], window=[0, 64]),
+                context(2, [gemm(12, 12, 40, EOJ_IRQ)], window=[513, 64])]
+    out.append(case("small_window_past_half", 370, contexts, config="small", max_cycles=50000))
+
+    # Context 0 (nine tiles of K = 40) is preempted after its third tile by context 1. The budget
+    # counts up to context 1's first tile and again from the resumed first tile, and passes while
+    # tiles remain, so the job is retired as BUDGET_ABORT.
+    def preempted(budget):
+        return [context(0, [gemm(12, 12, 40, EOJ_IRQ)], priority=200, budget=budget,
+                        control=ENABLE | OVERRUN_ABORT),
+                context(1, [gemm(12, 12, 40, EOJ_IRQ)], priority=5)]
+    fast = {"read_latency": 4, "write_latency": 4, "backpressure": 0}
+    out.append(case("small_budget_preempt_abort", 371, preempted(PREEMPT_BUDGET), config="small", memory=fast,
+                    aborts=[{"ctx": 0, "index": 0, "status": "budget"}],
+                    prologue=["defer_doorbell 1 tile_start any 3 0", "sched preemptions 1",
+                              "sched expect_status 0 0 3", "sched expect_tiles 0 0 6"], max_cycles=50000))
+    # a budget above the charged cycles and below the wall time must not abort the job
+    out.append(case("small_budget_preempt_ok", 372, preempted(PREEMPT_BUDGET_OK), config="small", memory=fast,
+                    err_care=0xE, prologue=["defer_doorbell 1 tile_start any 3 0", "sched preemptions 1",
+                              "sched expect_status 0 0 0", "sched expect_tiles 0 0 9"], max_cycles=50000))
+
+    # the pending cases on the small configuration
+    contexts = [context(0, [gemm(8, 8, 8, EOJ), {"type": "nop", "flags": EOJ}], ring_log2=3)]
+    out.append(case("small_pending_qactive_record", 373, contexts, config="small", memory=slow_records,
+                    prologue=["after record_issue 0 1 1 expect_qactive 30", "after record 0 1 1 expect_qactive 30"],
+                    max_cycles=50000))
+    contexts = [context(0, [gemm(4, 4, 4, EOJ_IRQ)], enable_after=disabled_checks())]
+    out.append(case("small_pending_disabled_waiting", 374, contexts, config="small", max_cycles=50000))
+    contexts = [context(0, [gemm(8, 8, 16, []), gemm(8, 8, 16, EOJ)], deadline=PENDING_DEADLINE_SMALL,
+                        deadline_miss="either", late_doorbell={"from": 1, "trigger": "record_issue 0 1 1"})]
+    out.append(case("small_pending_deadline_record", 375, contexts, config="small", memory=slow_records,
+                    err_care=0xD, max_cycles=50000))
+    return out
+
+
 def cases():
     return (periodic_cases() + preemption_cases() + scheduling_cases() + decision_cases() + power_cases()
             + abort_cases() + kchunk_preempt_cases() + semaphore_race_cases() + idle_powered_cases()
             + review_abort_cases() + standby_cases() + edf_arrival_cases() + correction_cases()
-            + pool_cases() + pool_reduced_cases() + config_write_cases() + switch_failure_cases())
+            + pool_cases() + pool_reduced_cases() + config_write_cases() + switch_failure_cases()
+            + pending_cases())
 
 
 def main():
-    os.makedirs(CASES, exist_ok=True)
-    for c in cases():
-        with open(os.path.join(CASES, c["name"] + ".json"), "w") as f:
-            json.dump(c, f, indent=1)
-            f.write("\n")
+    for directory, written in ((CASES, cases()), (CASES_SMALL, small_cases())):
+        os.makedirs(directory, exist_ok=True)
+        for c in written:
+            with open(os.path.join(directory, c["name"] + ".json"), "w") as f:
+                json.dump(c, f, indent=1)
+                f.write("\n")
     return 0
 
 
