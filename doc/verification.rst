@@ -229,7 +229,7 @@ Checks
      - No k-step enters while a quadrant of its descriptor's shape is not both requested and acknowledged. A dispatched descriptor's shape applies from its first ``tile_start``, because the k-steps of a tile the previous job started still enter after the dispatch. ``pwr_req`` changes only after ``pwr_ack`` has followed its last change. The one exception is a broken switch that never acknowledged a power-up, whose ``pwr_req`` must fall exactly 16 x LIMIT cycles after it rose, with LIMIT from the last PWR_TIMEOUT write (0x400 after reset).
    * - Q-channel
      - testbench and power model
-     - The device answers only a request, never with accept and deny together, and leaves an answer only after ``qreq_n`` rises. It never accepts while an AXI4-Lite transaction is open or a job has been pending for 3 cycles. While stopped, no AXI4 valid is high, no k-step enters, and after an accept every quadrant is off by the end of the stopped time.
+     - The device answers only a request, never with accept and deny together, and leaves an answer only after ``qreq_n`` rises. It never accepts while an AXI4-Lite transaction is open or a job has been pending for 3 cycles. While stopped, no AXI4 valid is high, no k-step enters, and after an accept every quadrant is off by the end of the stopped time. ``qactive`` is checked in the windows that a case opens with ``expect_qactive``.
    * - Idle activity
      - discipline model
      - In a quiet window every signal dumped under ``u_array`` and ``u_post`` keeps its value, apart from the ungated ``clk`` ports. A window with no dumped signal fails.
