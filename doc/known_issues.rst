@@ -17,6 +17,10 @@ Failing tests
      - Both preemptions start within 64 cycles of the running tile's end, but the resumed first tile of context 4 starts 829 cycles after the running tile's end against 64. The plain standby of context 20 has its two 32 KiB first-tile loads accepted by the DMA while context 4 has no command waiting, and the DMA splits plain loads in order, so context 4's resume loads wait behind them. Making plain standby loads urgent as well was tried and stalled context 4 behind them until it missed its deadline, so it was taken back. A limit on how much of a plain standby the DMA accepts ahead of the running job is not built.
    * - ``review_e15_standby_dispatched``, ``review_e9_abort_standby``
      - ERR_STATUS reads 0x2 at the end and ``irq_err`` rises (cycles 5,432 and 38,809) where the cases expect no error, and two bytes of the record area read 1 where 0 is expected. ERR_STATUS[1] is set only while a job that can still start tiles passes its deadline, so a periodic job of context 5 starts late in the sequencer pool. Not diagnosed further on this release's RTL.
+   * - ``abort_sweep_dispatch_gemm``, ``abort_sweep_dispatch_job``
+     - An ABORT whose W handshake comes 3 cycles before the dispatch of the head GEMM retires two descriptors as SW_ABORT (context 10 in both cases). The second is the GEMM of the job rung right after the ABORT in ``abort_sweep_dispatch_gemm``, and the NOP behind the head GEMM in ``abort_sweep_dispatch_job``, where OK and SKIPPED are expected.
+   * - ``abort_sweep_record``
+     - An ABORT whose W handshake comes 2 cycles after the AW of a record without END_OF_JOB, and 3 cycles before the dispatch of the next GEMM, retires that GEMM and the GEMM after it as SW_ABORT, where the second is expected as SKIPPED (contexts 0, 1 and 3).
    * - ``rand_1021``
      - A random seed outside the CI list. An ABORT write during the record write of a descriptor without END_OF_JOB, in a job that an earlier ABORT has already failed, retires the descriptor after the next one as SW_ABORT, where the abort rule names the next one. Not diagnosed.
    * - ``rand_1117``

@@ -21,6 +21,7 @@ CTX_BASE = 0x800
 CTX_STRIDE = 0x40
 CTX_PRIORITY = 0x14
 CTX_PERIOD = 0x18
+CTX_ABORT = 0x34
 REG_DISCIPLINE = 0x00C
 DISCIPLINE_CODES = {"fp": 0, "rm": 1}
 
@@ -296,6 +297,60 @@ def abort_cases():
                                   "sched expect_status 11 2 0", "sched expect_tiles 11 0 1",
                                   "sched preemptions 0"],
                         max_cycles=100000))
+    return out
+
+
+# cycles between the first doorbells of the contexts of a sweep, each context one offset
+SWEEP_SPACING = 1500
+# Offsets of the ABORT after the head GEMM's doorbell. On main's simulator the head was dispatched
+# 33 cycles after its doorbell's W handshake, and the placed ABORT's W handshake follows the
+# offset by 4 cycles, so the sweep runs from 11 cycles before that dispatch to 4 after it.
+DISPATCH_SWEEP = range(18, 34)
+# Offsets of the ABORT after the dispatch of a one-tile GEMM without END_OF_JOB. On main's simulator
+# its record AW came 432 cycles after the dispatch and the next GEMM was dispatched 5 cycles after
+# that AW. The ABORT's W handshake follows the offset by 2 to 5 cycles, so the sweep runs from the
+# second cycle of the record write to past that dispatch, and the first offset is repeated because
+# only some of its writes land in that second cycle.
+RECORD_SWEEP = [432] * 4 + list(range(433, 443))
+SWEEP_MEMORY = {"read_latency": 6, "write_latency": 24, "backpressure": 0, "reorder": 0, "interleave": 0}
+
+
+def abort_sweep_cases():
+    """ABORT swept cycle by cycle across the dispatch of a head GEMM and across a record write."""
+    out = []
+    short = gemm(32, 32, 32, EOJ)
+
+    # One context per offset, each rung alone. The next job's doorbell follows the head's doorbell by
+    # the offset, with the ABORT placed on the bus right before it, so that its W handshake is known
+    # to the cycle.
+    for label, head, statuses in (("gemm", [dict(short)], [ST_SW_ABORT]),
+                                  ("job", [gemm(32, 32, 32, []), {"type": "nop"}, dict(short)],
+                                   [ST_SW_ABORT, ST_SKIPPED, ST_SKIPPED])):
+        contexts, prologue = [], []
+        for ctx, delay in enumerate(DISPATCH_SWEEP):
+            contexts.append(context(ctx, head + [gemm(32, 32, 32, EOJ_IRQ)], priority=1,
+                                    doorbell_at=SWEEP_SPACING * (ctx + 1),
+                                    late_doorbell={"from": len(head), "trigger": f"doorbell {ctx} 1 {delay}"}))
+            abort = CTX_BASE + CTX_STRIDE * ctx + CTX_ABORT
+            prologue.append(f"after doorbell {ctx} 1 0 write_before_doorbell {ctx} 0x{abort:x} 1 0")
+            prologue += [f"sched expect_status {ctx} {index} {status}" for index, status in enumerate(statuses)]
+            prologue.append(f"sched expect_status {ctx} {len(head)} {ST_OK}")
+        out.append(case(f"abort_sweep_dispatch_{label}", 350, contexts,
+                        aborts=[{"ctx": ctx, "index": 0} for ctx in range(len(DISPATCH_SWEEP))],
+                        memory=SWEEP_MEMORY, prologue=prologue, max_cycles=100000))
+
+    # the ABORT lands in the record write of a GEMM without END_OF_JOB and takes the one-tile GEMM
+    # behind it, whatever the cycle of that GEMM's dispatch; the job's last GEMM is skipped
+    contexts, prologue = [], []
+    for ctx, delay in enumerate(RECORD_SWEEP):
+        descriptors = [gemm(32, 32, 32, []), gemm(32, 32, 32, []), dict(short), gemm(32, 32, 32, EOJ_IRQ)]
+        contexts.append(context(ctx, descriptors, priority=1, doorbell_at=2 * SWEEP_SPACING * (ctx + 1)))
+        prologue += [f"after dispatch {ctx} 1 {delay} abort {ctx}", f"sched abort_in_record {ctx} 0",
+                     f"sched expect_status {ctx} 0 {ST_OK}", f"sched expect_status {ctx} 1 {ST_SW_ABORT}",
+                     f"sched expect_status {ctx} 2 {ST_SKIPPED}", f"sched expect_status {ctx} 3 {ST_OK}"]
+    out.append(case("abort_sweep_record", 351, contexts,
+                    aborts=[{"ctx": ctx, "index": 1} for ctx in range(len(RECORD_SWEEP))],
+                    memory=SWEEP_MEMORY, prologue=prologue, max_cycles=100000))
     return out
 
 
@@ -997,8 +1052,9 @@ def pool_reduced_cases():
 def cases():
     return (periodic_cases() + preemption_cases() + scheduling_cases() + decision_cases() + power_cases()
             + abort_cases() + kchunk_preempt_cases() + semaphore_race_cases() + idle_powered_cases()
-            + review_abort_cases() + standby_cases() + edf_arrival_cases() + correction_cases()
-            + pool_cases() + pool_reduced_cases() + config_write_cases() + switch_failure_cases())
+            + review_abort_cases() + abort_sweep_cases() + standby_cases()
+            + edf_arrival_cases() + correction_cases() + pool_cases() + pool_reduced_cases() + config_write_cases()
+            + switch_failure_cases())
 
 
 def main():
