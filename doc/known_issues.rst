@@ -21,6 +21,8 @@ Failing tests
      - An ABORT whose W handshake comes 3 cycles before the dispatch of the head GEMM retires two descriptors as SW_ABORT (context 10 in both cases). The second is the GEMM of the job rung right after the ABORT in ``abort_sweep_dispatch_gemm``, and the NOP behind the head GEMM in ``abort_sweep_dispatch_job``, where OK and SKIPPED are expected.
    * - ``abort_sweep_record``
      - An ABORT whose W handshake comes 2 cycles after the AW of a record without END_OF_JOB, and 3 cycles before the dispatch of the next GEMM, retires that GEMM and the GEMM after it as SW_ABORT, where the second is expected as SKIPPED (contexts 0, 1 and 3).
+   * - ``abort_standby_resume``, ``abort_plain_standby``, ``abort_pending``
+     - A GEMM aborted while it waits as the standby or pending still has its queued operand loads issued once the running job's loads leave the DMA, after its SW_ABORT record has been written. Context 0 of ``abort_standby_resume``, suspended and aborted at cycle 2,060, reads the A rows of its resume tile from cycle 11,196 on, context 0 of ``abort_plain_standby``, aborted at cycle 516, reads its first-tile A strip from cycle 10,046 on, and context 8 of ``abort_pending``, aborted at cycle 2,158, reads its A operand from cycle 4,504 on (32 bursts in each case).
    * - ``rand_1021``
      - A random seed outside the CI list. An ABORT write during the record write of a descriptor without END_OF_JOB, in a job that an earlier ABORT has already failed, retires the descriptor after the next one as SW_ABORT, where the abort rule names the next one. Not diagnosed.
    * - ``rand_1117``

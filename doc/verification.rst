@@ -210,6 +210,9 @@ Checks
    * - Start of the next job
      - testbench (``run_cases.py``), every case
      - Each first tile of a job that follows another job's tile is checked. Tiles belong to the last job dispatched before the cycle of their ``tile_start``, and the descriptor is the context's first GEMM whose record has not been issued at that first tile and that has tiles left. When the previous tile was of another context, the first tile starts within 64 cycles of the latest of the running tile's end, the first of the unbroken run of decisions naming the context before its dispatch, the last read beat of its descriptor slot and first-tile operands (all operand lines for a resumed job), and the acknowledge of its quadrants. For a ``standby`` context whose decision came before the running tile ended, it starts within 64 cycles of the tile end and decision alone. Within one context the next GEMM's loads follow the previous GEMM's store responses, so its first tile is held to 64 cycles from the last of its own conditions only, and the figure from the tile end is reported.
+   * - Reads after an abort
+     - testbench (``run_cases.py``), every case
+     - No read burst is issued after the AW handshake of the record of a GEMM retired as SW_ABORT or BUDGET_ABORT that touches a memory line of that GEMM's A or B operand or of its enabled bias or scale vector. The testbench writes each AR handshake to the trace with its cycle, address and length, and a reset starts the check again for the next run.
    * - Abort
      - discipline model
      - A descriptor retired as SW_ABORT starts no tile more than 4 cycles after the last ABORT write to its context before its record. Each ABORT write hits the descriptor that the abort rule below names, and every SW_ABORT record is explained by some ABORT write.
@@ -543,6 +546,12 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
    * - ``abort_sweep_record``
      - Fourteen contexts rung 3,000 cycles apart with 24-cycle write latency, each with a job of three one-tile GEMMs, the first without END_OF_JOB, and a one-GEMM job, all rung together. The ABORT follows the first GEMM's dispatch, so that its W handshake lands 2 to 15 cycles after the AW of that GEMM's record, before and after the second GEMM's dispatch. The earliest offset is given to four contexts, because the bus places only some of its writes in the second cycle of the record write.
      - The record stands, the second GEMM is retired as SW_ABORT and the third as SKIPPED, and the next job completes with OK.
+   * - ``abort_standby_resume``
+     - Context 0 (PRIORITY 200) runs a 96 x 96 x 24 GEMM of nine tiles without END_OF_JOB, a GEMM with END_OF_JOB and a second job. Context 1 (PRIORITY 5) is rung with a 96 x 64 x 1,024 GEMM when the second tile starts and suspends context 0, and its first-tile loads hold the DMA for about 9,000 cycles at 100-cycle read latency. Context 0 then waits as the plain standby with its resume loads queued, and is aborted 900 cycles after context 1's dispatch.
+     - SW_ABORT and SKIPPED, context 0's next job and context 1 exact, and no read of the aborted GEMM's operands after its record.
+   * - ``abort_plain_standby``
+     - Context 1 (PRIORITY 5) runs a 64 x 64 x 1,024 GEMM at 100-cycle read latency. Context 0 (PRIORITY 200) is rung 50 cycles after its dispatch with a 64 x 64 x 1,024 GEMM without END_OF_JOB, a GEMM with END_OF_JOB and a second job, so that it waits as the plain standby, and is aborted 300 cycles after context 1's dispatch.
+     - SW_ABORT and SKIPPED, context 0's next job and context 1 exact, and no read of the aborted GEMM's operands after its record.
    * - ``review_e7_standby_slverr``
      - A periodic context (PERIOD 3,000, LEAD_TIME 2,500) whose second job is a GEMM with SLVERR on A and a GEMM, while the long job runs, and a third job.
      - The long job completes with OK. The failing GEMM is retired as DMA_ERROR with ERR_STATUS[2], ERR_CAPTURE and ``irq_err``, the rest of its job SKIPPED, and the third job preempts within 64 cycles of the tile end (review E7).

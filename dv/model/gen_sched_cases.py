@@ -354,6 +354,32 @@ def abort_sweep_cases():
     return out
 
 
+def abort_queued_load_cases():
+    """ABORT of a standby whose operand loads wait behind the running job's loads."""
+    out = []
+    memory = {"read_latency": 100, "backpressure": 0}
+    statuses = [f"sched expect_status 0 0 {ST_SW_ABORT}", f"sched expect_status 0 1 {ST_SKIPPED}",
+                f"sched expect_status 0 2 {ST_OK}", f"sched expect_status 1 0 {ST_OK}"]
+
+    # Context 0 is suspended in its second tile by context 1, whose first-tile loads hold the DMA
+    # for thousands of cycles, and is then the plain standby with its resume loads queued. The
+    # ABORT comes while they wait, and context 0's next job must still run.
+    contexts = [context(0, [gemm(96, 96, 24, []), gemm(32, 32, 32, EOJ), gemm(32, 32, 32, EOJ_IRQ)], priority=200),
+                context(1, [gemm(96, 64, 1024, EOJ_IRQ)], priority=5)]
+    out.append(case("abort_standby_resume", 352, contexts, aborts=[{"ctx": 0, "index": 0}], memory=memory,
+                    prologue=["defer_doorbell 1 tile_start any 2 0", "after dispatch 1 1 900 abort 0"] + statuses,
+                    max_cycles=100000))
+
+    # a waiting GEMM of a worse context is the plain standby beside a long running job, and is
+    # aborted while its first-tile loads wait behind that job's loads
+    contexts = [context(1, [gemm(64, 64, 1024, EOJ_IRQ)], priority=5),
+                context(0, [gemm(64, 64, 1024, []), gemm(32, 32, 32, EOJ), gemm(32, 32, 32, EOJ_IRQ)], priority=200)]
+    out.append(case("abort_plain_standby", 353, contexts, aborts=[{"ctx": 0, "index": 0}], memory=memory,
+                    prologue=["defer_doorbell 0 dispatch 1 1 50", "after dispatch 1 1 300 abort 0"] + statuses,
+                    max_cycles=100000))
+    return out
+
+
 def review_abort_cases():
     """Top-level cases that the review of the preemption and abort plan asks for."""
     out = []
@@ -1052,7 +1078,7 @@ def pool_reduced_cases():
 def cases():
     return (periodic_cases() + preemption_cases() + scheduling_cases() + decision_cases() + power_cases()
             + abort_cases() + kchunk_preempt_cases() + semaphore_race_cases() + idle_powered_cases()
-            + review_abort_cases() + abort_sweep_cases() + standby_cases()
+            + review_abort_cases() + abort_sweep_cases() + abort_queued_load_cases() + standby_cases()
             + edf_arrival_cases() + correction_cases() + pool_cases() + pool_reduced_cases() + config_write_cases()
             + switch_failure_cases())
 

@@ -1150,7 +1150,7 @@ class Checker:
                     self.record_issued[(run_index, ctx, int(parts[3]))] = issued[ctx].pop(0)
         for parts in events:
             kind, cycle = parts[0], int(parts[1])
-            if kind != "rbeat":
+            if kind not in ("rbeat", "ar"):
                 self.settle_releases(cycle, kind == "decision")
             if kind == "reset":
                 self.run_index += 1

@@ -396,6 +396,8 @@ module mar_tb_top;
       beat = u_mem.read_events.pop_front();
       $fdisplay(trace_fd, "rbeat %0d %0d", beat.cycle, beat.line);
     end
+    if (rst_n && axi_req.ar_valid && axi_rsp.ar_ready)
+      $fdisplay(trace_fd, "ar %0d %0d %0d", u_mem.cycle, axi_req.ar.addr, axi_req.ar.len);
 
     if (rst_n && trace.decision_valid) begin
       decisions++;

@@ -189,6 +189,59 @@ def measure_start(job, previous, cycle, st, descriptors, rings, settings):
             "strict": strict, "from_tile_end": cycle - base, "from_last_condition": cycle - ready}
 
 
+def descriptor_reads(desc):
+    """Memory lines that a GEMM reads: both operands, and its bias and scale vectors when enabled."""
+    f = desc.fields
+    lines = operand_lines(desc)
+    for vector in ("bias", "scale"):
+        if f.get(f"{vector}_en", 0):
+            start = f.get(vector, 0)
+            lines.update(range(start // sched_model.LINE, (start + 4 * f.get("n", 0) - 1) // sched_model.LINE + 1))
+    return lines
+
+
+def reads_after_abort(events, stim_path):
+    """Read bursts issued after the record AW of a descriptor retired as SW_ABORT or BUDGET_ABORT
+    that touch a line of that descriptor's operands or vectors. Records of a context are issued one
+    at a time in ring order, so the n-th record issue of a context belongs to its n-th record. A
+    reset starts a new run, whose reads of the same operands are its own."""
+    descriptors, _, _ = sched_model.parse_stimulus(stim_path)
+    aborted = (sched_model.STATUS_SW_ABORT, sched_model.STATUS_BUDGET_ABORT)
+    runs = [[]]
+    for event in events:
+        if event[0] == "reset":
+            runs.append([])
+        else:
+            runs[-1].append(event)
+    problems = []
+    for run in runs:
+        issues, records, bursts, beats = {}, {}, [], 0
+        for kind, cycle, fields in run:
+            if kind == "record_issue":
+                issues.setdefault(int(fields[0]), []).append(cycle)
+            elif kind == "record":
+                records.setdefault(int(fields[0]), []).append((int(fields[1]), int(fields[2])))
+            elif kind == "ar":
+                bursts.append((cycle, int(fields[0]), int(fields[1])))
+            elif kind == "rbeat":
+                beats += 1
+        for ctx, done in sorted(records.items()):
+            for (index, status), issued in zip(done, issues.get(ctx, [])):
+                desc = descriptors.get((ctx, index))
+                if status not in aborted or desc is None or desc.type != sched_model.DESC_GEMM:
+                    continue
+                if beats and not bursts:
+                    return ["trace.txt has read beats but no AR handshakes, so reads after an abort cannot be checked"]
+                lines = descriptor_reads(desc)
+                for cycle, addr, length in bursts:
+                    first = addr // sched_model.LINE
+                    if cycle > issued and lines.intersection(range(first, first + length + 1)):
+                        problems.append(f"cycle {cycle}: read of 0x{addr:x} (len {length}) of ctx {ctx} "
+                                        f"descriptor {index}, {cycle - issued} cycles after the AW of its "
+                                        f"record (status {status})")
+    return problems
+
+
 def check_starts(starts, name):
     lines = []
     problems = []
@@ -283,6 +336,9 @@ def run_case(sim, case_path, out_root, timeout):
     starts = job_starts(events, os.path.join(out_dir, "stim.txt"), case.get("start_operands") == "first_read")
     found, start_problems = check_starts(starts, name)
     measures = "\n".join(filter(None, [measures] + found))
+    stale_reads = reads_after_abort(events, os.path.join(out_dir, "stim.txt"))
+    if stale_reads:
+        return name, False, "read after abort: " + "; ".join(stale_reads[:4]), measures
     if meta.get("sched_check"):
         problems = sched_model.check_trace(os.path.join(out_dir, "trace.txt"), meta)
         if problems:
