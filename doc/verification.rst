@@ -541,7 +541,7 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
      - Three jobs of a 64 x 64 x 1,024 GEMM and a short GEMM, each aborted by ``abort_at_dispatch`` with its W handshake 0, 1 and 2 cycles after the dispatch of its first GEMM, then a job that runs, beside a job of another context. The ABORTs can land while the record of the previous job is open.
      - The dispatched GEMM takes the abort, whatever record is open. SW_ABORT and SKIPPED, no tile of an aborted GEMM, and the other jobs exact.
    * - ``abort_sweep_dispatch_gemm``, ``abort_sweep_dispatch_job``
-     - Sixteen contexts rung 1,500 cycles apart with 6-cycle read latency, each with a head job and a one-tile GEMM as the next job. The next job's doorbell follows the head's doorbell by 18 to 33 cycles with the ABORT placed right before it (``write_before_doorbell``), so that the ABORT's W handshake steps one cycle per context across the head GEMM's dispatch (13 cycles before it to 2 after it on the RTL of this release). The head job is a one-tile GEMM, or a GEMM, a NOP and a GEMM with END_OF_JOB.
+     - Sixteen contexts rung 1,500 cycles apart with 6-cycle read latency, each with a head job and a one-tile GEMM as the next job. The next job's doorbell is held for 18 to 33 cycles after the head's doorbell has completed, with the ABORT placed right before it (``write_before_doorbell``), so that the ABORT's W handshake steps one cycle per context across the head GEMM's dispatch (13 cycles before it to 2 after it on the RTL of this release). The head job is a one-tile GEMM, or a GEMM, a NOP and a GEMM with END_OF_JOB.
      - The head GEMM is retired as SW_ABORT and the rest of its job as SKIPPED, and the next job completes with OK.
    * - ``abort_sweep_record``
      - Fourteen contexts rung 3,000 cycles apart with 24-cycle write latency, each with a job of three one-tile GEMMs, the first without END_OF_JOB, and a one-GEMM job, all rung together. The ABORT follows the first GEMM's dispatch, so that its W handshake lands 2 to 15 cycles after the AW of that GEMM's record, before and after the second GEMM's dispatch. The earliest offset is given to four contexts, because the bus places only some of its writes in the second cycle of the record write.
