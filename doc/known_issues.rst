@@ -25,6 +25,8 @@ Failing tests
      - A GEMM aborted while it waits as the standby or pending still has its queued operand loads issued once the running job's loads leave the DMA, after its SW_ABORT record has been written. Context 0 of ``abort_standby_resume``, suspended and aborted at cycle 2,060, reads the A rows of its resume tile from cycle 11,196 on, context 0 of ``abort_plain_standby``, aborted at cycle 516, reads its first-tile A strip from cycle 10,046 on, and context 8 of ``abort_pending``, aborted at cycle 2,158, reads its A operand from cycle 4,504 on (32 bursts in each case).
    * - ``rand_1021``
      - A random seed outside the CI list. An ABORT write during the record write of a descriptor without END_OF_JOB, in a job that an earlier ABORT has already failed, retires the descriptor after the next one as SW_ABORT, where the abort rule names the next one. Not diagnosed.
+   * - ``rand_1016``, ``rand_1031``
+     - Random seeds outside the CI list that fail the check of reads after an abort. Context 14 of ``rand_1016``, descriptor 0, aborted at cycle 9,070 after its dispatch, has 185 reads of its operands issued from cycle 9,143 to 11,377, after its record AW at 9,083. Context 6 of ``rand_1031``, descriptor 1, aborted while pending at cycle 24,723, has 9 reads of its operands issued from cycle 25,320 to 25,631, after its record AW at 24,734. Not diagnosed beyond the trace.
    * - ``rand_1117``
      - A random seed outside the CI list. Context 23 starts its first tile 151 cycles after the last of its data, decode, power and the running tile's end, against 64. On main's RTL of the previous release this seed failed on DEADLINE_MISS instead. Not diagnosed.
    * - ``rand_1458``
