@@ -212,7 +212,7 @@ Checks
      - Each first tile of a job that follows another job's tile is checked. Tiles belong to the last job dispatched before the cycle of their ``tile_start``, and the descriptor is the context's first GEMM whose record has not been issued at that first tile and that has tiles left. When the previous tile was of another context, the first tile starts within 64 cycles of the latest of the running tile's end, the first of the unbroken run of decisions naming the context before its dispatch, the last read beat of its descriptor slot and first-tile operands (all operand lines for a resumed job), and the acknowledge of its quadrants. For a ``standby`` context whose decision came before the running tile ended, it starts within 64 cycles of the tile end and decision alone. Within one context the next GEMM's loads follow the previous GEMM's store responses, so its first tile is held to 64 cycles from the last of its own conditions only, and the figure from the tile end is reported.
    * - Reads after an abort
      - testbench (``run_cases.py``), every case
-     - No read burst is issued after the AW handshake of the record of a GEMM retired as SW_ABORT or BUDGET_ABORT that touches a memory line of that GEMM's A or B operand or of its enabled bias or scale vector. The testbench writes each AR handshake to the trace with its cycle, address and length, and a reset starts the check again for the next run.
+     - After the AW handshake of the record of a GEMM retired as SW_ABORT or BUDGET_ABORT, no read burst is issued that touches a memory line of that GEMM's A or B operand or of its enabled bias or scale vector. The testbench writes each AR handshake to the trace with its cycle, address and length, a trace with read beats and no AR handshake fails the check, and a reset starts the check again for the next run.
    * - Abort
      - discipline model
      - A descriptor retired as SW_ABORT starts no tile more than 4 cycles after the last ABORT write to its context before its record. Each ABORT write hits the descriptor that the abort rule below names, and every SW_ABORT record is explained by some ABORT write.
