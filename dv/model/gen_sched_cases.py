@@ -303,8 +303,8 @@ def abort_cases():
 # cycles between the first doorbells of the contexts of a sweep, each context one offset
 SWEEP_SPACING = 1500
 # Offsets of the ABORT after the head GEMM's doorbell. On main's simulator the head was dispatched
-# 33 cycles after its doorbell's W handshake, and the placed ABORT's W handshake follows the
-# offset by 4 cycles, so the sweep runs from 11 cycles before that dispatch to 4 after it.
+# 33 cycles after its doorbell's W handshake, and the placed ABORT's W handshake came 2 cycles after
+# the offset, so the sweep runs from 13 cycles before that dispatch to 2 after it.
 DISPATCH_SWEEP = range(18, 34)
 # Offsets of the ABORT after the dispatch of a one-tile GEMM without END_OF_JOB. On main's simulator
 # its record AW came 432 cycles after the dispatch and the next GEMM was dispatched 5 cycles after
