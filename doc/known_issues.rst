@@ -17,8 +17,16 @@ Failing tests
      - Both preemptions start within 64 cycles of the running tile's end, but the resumed first tile of context 4 starts 829 cycles after the running tile's end against 64. The plain standby of context 20 has its two 32 KiB first-tile loads accepted by the DMA while context 4 has no command waiting, and the DMA splits plain loads in order, so context 4's resume loads wait behind them. Making plain standby loads urgent as well was tried and stalled context 4 behind them until it missed its deadline, so it was taken back. A limit on how much of a plain standby the DMA accepts ahead of the running job is not built.
    * - ``review_e15_standby_dispatched``, ``review_e9_abort_standby``
      - ERR_STATUS reads 0x2 at the end and ``irq_err`` rises (cycles 5,432 and 38,809) where the cases expect no error, and two bytes of the record area read 1 where 0 is expected. ERR_STATUS[1] is set only while a job that can still start tiles passes its deadline, so a periodic job of context 5 starts late in the sequencer pool. Not diagnosed further on this release's RTL.
+   * - ``abort_sweep_dispatch_gemm``, ``abort_sweep_dispatch_job``
+     - An ABORT whose W handshake comes 3 cycles before the dispatch of the head GEMM retires two descriptors as SW_ABORT (context 10 in both cases). The second is the GEMM of the job rung right after the ABORT in ``abort_sweep_dispatch_gemm``, and the NOP behind the head GEMM in ``abort_sweep_dispatch_job``, where OK and SKIPPED are expected.
+   * - ``abort_sweep_record``
+     - An ABORT whose W handshake comes 2 cycles after the AW of a record without END_OF_JOB, and 3 cycles before the dispatch of the next GEMM, retires that GEMM and the GEMM after it as SW_ABORT, where the second is expected as SKIPPED (contexts 0, 1 and 3).
+   * - ``abort_standby_resume``, ``abort_plain_standby``, ``abort_pending``
+     - A GEMM aborted while it waits as the standby or pending still has its queued operand loads issued once the running job's loads leave the DMA, after its SW_ABORT record has been written. Context 0 of ``abort_standby_resume``, suspended and aborted at cycle 2,060, reads the A rows of its resume tile from cycle 11,196 on, context 0 of ``abort_plain_standby``, aborted at cycle 516, reads its first-tile A strip from cycle 10,046 on, and context 8 of ``abort_pending``, aborted at cycle 2,158, reads its A operand from cycle 4,504 on (32 bursts in each case).
    * - ``rand_1021``
      - A random seed outside the CI list. An ABORT write during the record write of a descriptor without END_OF_JOB, in a job that an earlier ABORT has already failed, retires the descriptor after the next one as SW_ABORT, where the abort rule names the next one. Not diagnosed.
+   * - ``rand_1016``, ``rand_1031``
+     - Random seeds outside the CI list that fail the check of reads after an abort. Context 14 of ``rand_1016``, descriptor 0, aborted at cycle 9,070 after its dispatch, has 185 reads of its operands issued from cycle 9,143 to 11,377, after its record AW at 9,083. Context 6 of ``rand_1031``, descriptor 1, aborted while pending at cycle 24,723, has 9 reads of its operands issued from cycle 25,320 to 25,631, after its record AW at 24,734. Not diagnosed beyond the trace.
    * - ``rand_1117``
      - A random seed outside the CI list. Context 23 starts its first tile 151 cycles after the last of its data, decode, power and the running tile's end, against 64. On main's RTL of the previous release this seed failed on DEADLINE_MISS instead. Not diagnosed.
    * - ``rand_1458``

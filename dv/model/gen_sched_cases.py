@@ -22,6 +22,7 @@ CTX_BASE = 0x800
 CTX_STRIDE = 0x40
 CTX_PRIORITY = 0x14
 CTX_PERIOD = 0x18
+CTX_ABORT = 0x34
 REG_DISCIPLINE = 0x00C
 DISCIPLINE_CODES = {"fp": 0, "rm": 1}
 
@@ -316,6 +317,86 @@ def abort_cases():
                                   "sched expect_status 11 2 0", "sched expect_tiles 11 0 1",
                                   "sched preemptions 0"],
                         max_cycles=100000))
+    return out
+
+
+# cycles between the first doorbells of the contexts of a sweep, each context one offset
+SWEEP_SPACING = 1500
+# Offsets of the ABORT after the head GEMM's doorbell. On main's simulator the head was dispatched
+# 33 cycles after its doorbell's W handshake, and the placed ABORT's W handshake came 2 cycles after
+# the offset, so the sweep runs from 13 cycles before that dispatch to 2 after it.
+DISPATCH_SWEEP = range(18, 34)
+# Offsets of the ABORT after the dispatch of a one-tile GEMM without END_OF_JOB. On main's simulator
+# its record AW came 432 cycles after the dispatch and the next GEMM was dispatched 5 cycles after
+# that AW. The ABORT's W handshake follows the offset by 2 to 5 cycles, so the sweep runs from the
+# second cycle of the record write to past that dispatch, and the first offset is repeated because
+# only some of its writes land in that second cycle.
+RECORD_SWEEP = [432] * 4 + list(range(433, 443))
+SWEEP_MEMORY = {"read_latency": 6, "write_latency": 24, "backpressure": 0, "reorder": 0, "interleave": 0}
+
+
+def abort_sweep_cases():
+    """ABORT swept cycle by cycle across the dispatch of a head GEMM and across a record write."""
+    out = []
+    short = gemm(32, 32, 32, EOJ)
+
+    # One context per offset, each rung alone. The next job's doorbell follows the head's doorbell by
+    # the offset, with the ABORT placed on the bus right before it, so that its W handshake is known
+    # to the cycle.
+    for label, head, statuses in (("gemm", [dict(short)], [ST_SW_ABORT]),
+                                  ("job", [gemm(32, 32, 32, []), {"type": "nop"}, dict(short)],
+                                   [ST_SW_ABORT, ST_SKIPPED, ST_SKIPPED])):
+        contexts, prologue = [], []
+        for ctx, delay in enumerate(DISPATCH_SWEEP):
+            contexts.append(context(ctx, head + [gemm(32, 32, 32, EOJ_IRQ)], priority=1,
+                                    doorbell_at=SWEEP_SPACING * (ctx + 1),
+                                    late_doorbell={"from": len(head), "trigger": f"doorbell {ctx} 1 {delay}"}))
+            abort = CTX_BASE + CTX_STRIDE * ctx + CTX_ABORT
+            prologue.append(f"after doorbell {ctx} 1 0 write_before_doorbell {ctx} 0x{abort:x} 1 0")
+            prologue += [f"sched expect_status {ctx} {index} {status}" for index, status in enumerate(statuses)]
+            prologue.append(f"sched expect_status {ctx} {len(head)} {ST_OK}")
+        out.append(case(f"abort_sweep_dispatch_{label}", 350, contexts,
+                        aborts=[{"ctx": ctx, "index": 0} for ctx in range(len(DISPATCH_SWEEP))],
+                        memory=SWEEP_MEMORY, prologue=prologue, max_cycles=100000))
+
+    # the ABORT lands in the record write of a GEMM without END_OF_JOB and takes the one-tile GEMM
+    # behind it, whatever the cycle of that GEMM's dispatch; the job's last GEMM is skipped
+    contexts, prologue = [], []
+    for ctx, delay in enumerate(RECORD_SWEEP):
+        descriptors = [gemm(32, 32, 32, []), gemm(32, 32, 32, []), dict(short), gemm(32, 32, 32, EOJ_IRQ)]
+        contexts.append(context(ctx, descriptors, priority=1, doorbell_at=2 * SWEEP_SPACING * (ctx + 1)))
+        prologue += [f"after dispatch {ctx} 1 {delay} abort {ctx}", f"sched abort_in_record {ctx} 0",
+                     f"sched expect_status {ctx} 0 {ST_OK}", f"sched expect_status {ctx} 1 {ST_SW_ABORT}",
+                     f"sched expect_status {ctx} 2 {ST_SKIPPED}", f"sched expect_status {ctx} 3 {ST_OK}"]
+    out.append(case("abort_sweep_record", 351, contexts,
+                    aborts=[{"ctx": ctx, "index": 1} for ctx in range(len(RECORD_SWEEP))],
+                    memory=SWEEP_MEMORY, prologue=prologue, max_cycles=100000))
+    return out
+
+
+def abort_queued_load_cases():
+    """ABORT of a standby whose operand loads wait behind the running job's loads."""
+    out = []
+    memory = {"read_latency": 100, "backpressure": 0}
+    statuses = [f"sched expect_status 0 0 {ST_SW_ABORT}", f"sched expect_status 0 1 {ST_SKIPPED}",
+                f"sched expect_status 0 2 {ST_OK}", f"sched expect_status 1 0 {ST_OK}"]
+
+    # Context 0 is suspended in its second tile by context 1, whose first-tile loads hold the DMA
+    # for thousands of cycles, and is then the plain standby with its resume loads queued. The
+    # ABORT comes while they wait, and context 0's next job must still run.
+    contexts = [context(0, [gemm(96, 96, 24, []), gemm(32, 32, 32, EOJ), gemm(32, 32, 32, EOJ_IRQ)], priority=200),
+                context(1, [gemm(96, 64, 1024, EOJ_IRQ)], priority=5)]
+    out.append(case("abort_standby_resume", 352, contexts, aborts=[{"ctx": 0, "index": 0}], memory=memory,
+                    prologue=["defer_doorbell 1 tile_start any 2 0", "after dispatch 1 1 900 abort 0"] + statuses,
+                    max_cycles=100000))
+
+    # a waiting GEMM of a worse context is the plain standby beside a long running job, and is
+    # aborted while its first-tile loads wait behind that job's loads
+    contexts = [context(1, [gemm(64, 64, 1024, EOJ_IRQ)], priority=5),
+                context(0, [gemm(64, 64, 1024, []), gemm(32, 32, 32, EOJ), gemm(32, 32, 32, EOJ_IRQ)], priority=200)]
+    out.append(case("abort_plain_standby", 353, contexts, aborts=[{"ctx": 0, "index": 0}], memory=memory,
+                    prologue=["defer_doorbell 0 dispatch 1 1 50", "after dispatch 1 1 300 abort 0"] + statuses,
+                    max_cycles=100000))
     return out
 
 
@@ -1086,9 +1167,9 @@ def small_cases():
 def cases():
     return (periodic_cases() + preemption_cases() + scheduling_cases() + decision_cases() + power_cases()
             + abort_cases() + kchunk_preempt_cases() + semaphore_race_cases() + idle_powered_cases()
-            + review_abort_cases() + standby_cases() + edf_arrival_cases() + correction_cases()
-            + pool_cases() + pool_reduced_cases() + config_write_cases() + switch_failure_cases()
-            + pending_cases())
+            + review_abort_cases() + abort_sweep_cases() + abort_queued_load_cases() + standby_cases()
+            + edf_arrival_cases() + correction_cases() + pool_cases() + pool_reduced_cases() + config_write_cases()
+            + switch_failure_cases() + pending_cases())
 
 
 def main():
