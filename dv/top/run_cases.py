@@ -335,7 +335,7 @@ def run_case(sim, case_path, out_root, timeout):
     measures = "\n".join(filter(None, [measures] + found))
     stale_reads = reads_after_abort(events, os.path.join(out_dir, "stim.txt"))
     if stale_reads:
-        return name, False, "read after abort: " + "; ".join(stale_reads[:4]), measures
+        return name, False, ["read after abort: " + r for r in stale_reads], measures
     if meta.get("sched_check"):
         problems = sched_model.check_trace(os.path.join(out_dir, "trace.txt"), meta)
         if problems:
