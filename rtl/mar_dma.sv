@@ -43,8 +43,10 @@ module mar_dma
     input  spad_rsp_t spad_rd_rsp,
 
     // abort of one context's commands
-    input logic                abort_valid,
-    input logic [CTX_ID_W-1:0] abort_ctx,
+    input logic                 abort_valid,
+    input logic [ CTX_ID_W-1:0] abort_ctx,
+    // per sequencer instance, named in tag[SEQ_INST_LSB], a cancel of its low-port commands
+    input logic [SEQ_INSTS-1:0] lo_cancel,
 
     // error responses
     output logic                err_valid,
@@ -90,6 +92,8 @@ module mar_dma
   logic         [     ADDR_W-1:0] rd_error_addr;
   logic         [     ADDR_W-1:0] wr_error_addr;
   logic         [      Slots-1:0] abort_hit;
+  logic         [      Slots-1:0] cancel_hit;
+  logic                           lo_discard;
   logic         [      Slots-1:0] finished;
   logic         [      Slots-1:0] hi_finished;
   logic         [      Slots-1:0] lo_finished;
@@ -117,6 +121,15 @@ module mar_dma
     end
   end
 
+  function automatic logic cancelled(mar_seq_inst_t inst);
+    logic hit;
+    hit = 1'b0;
+    for (int i = 0; i < SEQ_INSTS; i++) begin
+      if (inst == mar_seq_inst_t'(i)) hit = lo_cancel[i];
+    end
+    return hit;
+  endfunction
+
   // the last free slot is kept for an urgent load
   assign free_mask = ~slot_valid_q;
   assign free_two = |(free_mask & (free_mask - 1'b1));
@@ -126,11 +139,14 @@ module mar_dma
   assign lo_urgent = lo_cmd.urgent && (lo_cmd.op == DMA_LOAD);
   assign hi_cmd_ready = run_q && free_any
       && (hi_is_read ? rd_split_free[DMA_SPLIT_HI] : wr_port_free[PortHi]);
-  assign lo_cmd_ready = run_q && !hi_cmd_valid && (lo_urgent ? free_any : free_two)
+  // a cancelled command is taken without a slot and dropped, and reports no done
+  assign lo_discard = cancelled(lo_cmd.tag[SEQ_INST_LSB+:SEQ_INST_W]);
+  assign lo_cmd_ready = run_q && (lo_discard || (!hi_cmd_valid
+      && (lo_urgent ? free_any : free_two)
       && (lo_urgent ? rd_split_free[DMA_SPLIT_URGENT]
-                    : lo_is_read ? rd_split_free[DMA_SPLIT_LO] : wr_port_free[PortLo]);
+                    : lo_is_read ? rd_split_free[DMA_SPLIT_LO] : wr_port_free[PortLo])));
 
-  assign take = (hi_cmd_valid && hi_cmd_ready) || (lo_cmd_valid && lo_cmd_ready);
+  assign take = (hi_cmd_valid && hi_cmd_ready) || (lo_cmd_valid && lo_cmd_ready && !lo_discard);
   // lo is never taken while hi is valid, so hi_cmd_valid alone selects the command and keeps
   // the ready logic out of the select of the split register inputs
   assign take_port = !hi_cmd_valid;
@@ -226,6 +242,8 @@ module mar_dma
     for (int s = 0; s < Slots; s++) begin
       abort_hit[s] = abort_valid && slot_valid_q[s] && (slot_port_q[s] == 1'(PortLo))
           && !slot_issued_q[s] && !rd_issue[s] && !wr_issue[s] && (slot_ctx_q[s] == abort_ctx);
+      cancel_hit[s] = slot_valid_q[s] && (slot_port_q[s] == 1'(PortLo)) && !slot_issued_q[s]
+          && !rd_issue[s] && !wr_issue[s] && cancelled(slot_tag_q[s][SEQ_INST_LSB+:SEQ_INST_W]);
     end
   end
 
@@ -255,7 +273,7 @@ module mar_dma
         slot_ctx_q[s] <= '0;
       end
     end else begin
-      slot_error_q  <= slot_error_q | rd_error_set | wr_error_set | abort_hit;
+      slot_error_q  <= slot_error_q | rd_error_set | wr_error_set | abort_hit | cancel_hit;
       slot_issued_q <= slot_issued_q | rd_issue | wr_issue;
 
       // done, one per port and cycle
@@ -415,6 +433,9 @@ module mar_dma
   // a cancelled command never reaches the bus, and the high port is never cancelled
   assert property (@(posedge clk) disable iff (!rst_n) !(|((rd_issue | wr_issue) & ~slot_valid_q)));
   assert property (@(posedge clk) disable iff (!rst_n) !(|(abort_hit & ~slot_port_q)));
+  assert property (@(posedge clk) disable iff (!rst_n) !(|(cancel_hit & ~slot_port_q)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lo_cmd_valid && lo_discard |-> lo_cmd_ready && !(take && take_port));
   assert property (@(posedge clk) disable iff (!rst_n)
       !(|(slot_error_q & ~slot_issued_q & (rd_issue | wr_issue))));
 `endif

@@ -52,6 +52,9 @@ module mar_seq
     output logic          dma_cmd_valid,
     input  logic          dma_cmd_ready,
     output mar_dma_cmd_t  dma_cmd,
+    // the job's commands are cancelled: one taken now is discarded and gets no done, and the
+    // DMA reports its accepted ones that have issued no burst as done with error
+    output logic          dma_cancel,
     input  logic          dma_done_valid,
     input  mar_dma_done_t dma_done,
 
@@ -191,6 +194,9 @@ module mar_seq
   assign halt_load = halt || stop_q;
   assign withdraw = stop_q || abort_q;
   assign dma_quiet = (outstanding_q == '0) && !dma_cmd_valid_q;
+  // A budget overrun lets the job's transfers finish, so only a drop and a software abort cancel.
+  assign dma_cancel = (state_q == SEQ_RUN)
+      && (drop_q || (abort_q && (abort_status_q == ST_SW_ABORT)));
 
   // Fresh and standby jobs are taken when idle, and a held job continues on a match. The match
   // is registered off the wide compare, so it holds for a job presented since the previous cycle.
@@ -539,8 +545,9 @@ module mar_seq
     end else begin
       if (store_ready || vec_ready || load_ready) dma_cmd_valid_q <= 1'b1;
       else if (dma_cmd_ready) dma_cmd_valid_q <= 1'b0;
-      outstanding_q <= outstanding_q + OutstandingW'(dma_cmd_valid_q && dma_cmd_ready) -
-          OutstandingW'(dma_done_valid);
+      outstanding_q <= outstanding_q
+          + OutstandingW'(dma_cmd_valid_q && dma_cmd_ready && !dma_cancel)
+          - OutstandingW'(dma_done_valid);
     end
   end
 
@@ -565,6 +572,10 @@ module mar_seq
       dma_cmd
   ));
   assert property (@(posedge clk) disable iff (!rst_n) dma_done_valid |-> outstanding_q != '0);
+  // a cancelled command is taken at once and none follows
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_cancel && dma_cmd_valid |-> dma_cmd_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) dma_cancel |=> !dma_cmd_valid);
   assert property (@(posedge clk) disable iff (!rst_n) job_ready |-> idle || standby_q);
   assert property (@(posedge clk) disable iff (!rst_n) take_match |-> job == job_q);
   assert property (@(posedge clk) disable iff (!rst_n) !(take_pre && (take_fresh || take_match)));

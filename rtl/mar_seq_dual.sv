@@ -57,11 +57,14 @@ module mar_seq_dual
     input  logic [      TAG_W-1:0] feed_start_tag,
 
     // DMA, low-priority port
-    output logic          dma_cmd_valid,
-    input  logic          dma_cmd_ready,
-    output mar_dma_cmd_t  dma_cmd,
-    input  logic          dma_done_valid,
-    input  mar_dma_done_t dma_done,
+    output logic                          dma_cmd_valid,
+    input  logic                          dma_cmd_ready,
+    output mar_dma_cmd_t                  dma_cmd,
+    // per instance: its commands are cancelled, so the DMA discards the one offered and
+    // reports its accepted ones that have issued no burst as done with error
+    output logic          [SEQ_INSTS-1:0] dma_cancel,
+    input  logic                          dma_done_valid,
+    input  mar_dma_done_t                 dma_done,
 
     // operand feed
     output logic                      tile_valid,
@@ -117,6 +120,7 @@ module mar_seq_dual
   inst_mask_t                      seq_start_valid;
   inst_mask_t                      seq_dma_valid;
   inst_mask_t                      seq_dma_ready;
+  inst_mask_t                      seq_dma_cancel;
   mar_dma_cmd_t                    seq_dma_cmd       [Insts];
   inst_mask_t                      seq_dma_done;
   inst_mask_t                      seq_tile_valid;
@@ -366,11 +370,12 @@ module mar_seq_dual
   // DMA low port: loads of a would-be preemptor first, then the dispatched jobs in turn, and a
   // plain standby only when no dispatched job has a command waiting. A granted command is held
   // until the DMA takes it, unless it is plain and an urgent load is waiting, which the DMA lets
-  // take its place.
+  // take its place. A cancelled instance is never granted, and its command is discarded here,
+  // or by the DMA if it was granted before the cancel.
   always_comb begin
-    dma_urgent  = seq_dma_valid & held & urgent_q;
-    dma_plain   = seq_dma_valid & seq_pre_held & ~dma_urgent;
-    dma_running = seq_dma_valid & ~seq_pre_held;
+    dma_urgent  = seq_dma_valid & held & urgent_q & ~seq_dma_cancel;
+    dma_plain   = seq_dma_valid & seq_pre_held & ~dma_urgent & ~seq_dma_cancel;
+    dma_running = seq_dma_valid & ~seq_pre_held & ~seq_dma_cancel;
     if (dma_urgent != '0) begin
       dma_pick = lowest(dma_urgent);
     end else if (dma_running != '0) begin
@@ -399,7 +404,8 @@ module mar_seq_dual
 
   // Kept out of the block above, because dma_cmd_ready depends on dma_cmd inside mar_dma, and
   // a simulator that orders the block as a whole would see a combinational loop.
-  assign seq_dma_ready = dma_grant & {Insts{dma_cmd_ready}};
+  assign seq_dma_ready = (dma_grant & {Insts{dma_cmd_ready}}) | (seq_dma_cancel & ~dma_grant);
+  assign dma_cancel = seq_dma_cancel;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -494,6 +500,7 @@ module mar_seq_dual
         .dma_cmd_valid     (seq_dma_valid[i]),
         .dma_cmd_ready     (seq_dma_ready[i]),
         .dma_cmd           (seq_dma_cmd[i]),
+        .dma_cancel        (seq_dma_cancel[i]),
         .dma_done_valid    (seq_dma_done[i]),
         .dma_done          (dma_done),
         .tile_valid        (seq_tile_valid[i]),
@@ -547,6 +554,9 @@ module mar_seq_dual
       dma_cmd.urgent
   ))));
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(dma_grant));
+  // the DMA discards a command of a cancelled instance at once
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_cmd_valid && ((dma_grant & seq_dma_cancel) != '0) |-> dma_cmd_ready);
   assert property (@(posedge clk) disable iff (!rst_n)
       post_valid && !post_ready |=> post_valid && $stable(
       post_cmd

@@ -176,6 +176,7 @@ module mar_top
   logic                                        lo_cmd_valid;
   logic                                        lo_cmd_ready;
   mar_dma_cmd_t                                lo_cmd;
+  logic           [  SEQ_INSTS-1:0]            lo_cancel;
   logic                                        lo_done_valid;
   mar_dma_done_t                               lo_done;
   logic                                        dma_idle;
@@ -500,6 +501,7 @@ module mar_top
       .dma_cmd_valid     (lo_cmd_valid),
       .dma_cmd_ready     (lo_cmd_ready),
       .dma_cmd           (lo_cmd),
+      .dma_cancel        (lo_cancel),
       .dma_done_valid    (lo_done_valid),
       .dma_done          (lo_done),
       .tile_valid        (tile_valid),
@@ -564,6 +566,7 @@ module mar_top
       .spad_rd_rsp      (spad_rsp[SP_DMA_RD]),
       .abort_valid      (dma_abort_valid),
       .abort_ctx        (dma_abort_ctx),
+      .lo_cancel        (lo_cancel),
       .err_valid        (dma_err_valid),
       .err_ctx          (dma_err_ctx),
       .err_addr         (dma_err_addr),

@@ -35,6 +35,7 @@ module tb_mar_dma;
   mar_spad_rsp_t                  spad_rd_rsp;
   logic                           abort_valid = 1'b0;
   logic            [CTX_ID_W-1:0] abort_ctx = '0;
+  logic            [SEQ_INSTS-1:0] lo_cancel = '0;
   logic                           idle;
   logic                           err_valid;
   logic            [CTX_ID_W-1:0] err_ctx;
@@ -51,6 +52,8 @@ module tb_mar_dma;
   localparam logic [CTX_ID_W-1:0] AbortCtx = 5'd7;
   int unsigned     abort_kinds           [  4] = '{0, 0, 0, 0};
   int unsigned     hi_abort_kinds        [  2] = '{0, 0};
+  localparam int unsigned CancelInst = 1;
+  int unsigned     cancel_kinds          [  5] = '{0, 0, 0, 0, 0};
 
   // urgent load bookkeeping by low-port tag
   longint unsigned urgent_accept         [256];
@@ -123,6 +126,45 @@ module tb_mar_dma;
       slots[s] = u_dut.slot_valid_q[s] && u_dut.slot_port_q[s] && u_dut.slot_ctx_q[s] == AbortCtx;
     end
     return slots;
+  endfunction
+
+  // low-port slots of the cancelled instance
+  function automatic logic [7:0] cancel_slots();
+    logic [7:0] slots;
+    for (int s = 0; s < 8; s++) begin
+      slots[s] = u_dut.slot_valid_q[s] && u_dut.slot_port_q[s]
+          && int'(u_dut.slot_tag_q[s][SEQ_INST_LSB+:SEQ_INST_W]) == int'(CancelInst);
+    end
+    return slots;
+  endfunction
+
+  // At a cancel, note which accepted commands of the instance have handed a burst over. One
+  // that holds no slot has finished and its done is on the way.
+  task automatic start_cancel();
+    logic [7:0] slots;
+    slots = cancel_slots();
+    sb.cancel(CancelInst, cycle);
+    for (int t = 0; t < 256; t++) begin
+      if (sb.expect_q[PortLo][t].live && sb.expect_q[PortLo][t].cancel)
+        sb.expect_q[PortLo][t].issued = 1;
+    end
+    for (int s = 0; s < 8; s++) begin
+      if (slots[s]) begin
+        sb.expect_q[PortLo][u_dut.slot_tag_q[s][7:0]].issued = u_dut.slot_issued_q[s]
+            || u_dut.rd_issue[s] || u_dut.wr_issue[s];
+      end
+    end
+    lo_cancel[CancelInst] = 1'b1;
+  endtask
+
+  // commands of the cancelled instance still open or still to be offered
+  function automatic bit cancel_open();
+    for (int t = 0; t < 256; t++) begin
+      if (sb.expect_q[PortLo][t].live
+          && int'(sb.expect_q[PortLo][t].cmd.tag[SEQ_INST_LSB+:SEQ_INST_W]) == int'(CancelInst))
+        return 1;
+    end
+    return 0;
   endfunction
 
   // high-port commands of the aborted context accepted and not yet handed a burst
@@ -200,6 +242,7 @@ module tb_mar_dma;
       .spad_rd_rsp      (spad_rd_rsp),
       .abort_valid      (abort_valid),
       .abort_ctx        (abort_ctx),
+      .lo_cancel        (lo_cancel),
       .err_valid        (err_valid),
       .err_ctx          (err_ctx),
       .err_addr         (err_addr),
@@ -285,13 +328,23 @@ module tb_mar_dma;
         if (!lo_cmd_ready) $fatal(1, "urgent tag %0d refused at the low port", lo_cmd.tag);
         if ($countones(u_dut.slot_valid_q) == 7) slots_full++;
       end
-      if (lo_cmd_valid && lo_cmd_ready) begin
+      // a discarded command never takes a slot, so it cannot reach the bus or report done
+      for (int s = 0; s < 8; s++) begin
+        if (u_dut.slot_valid_q[s] && u_dut.slot_port_q[s]
+            && sb.expect_q[PortLo][u_dut.slot_tag_q[s][7:0]].discarded)
+          $fatal(1, "discarded tag %0d holds a slot", u_dut.slot_tag_q[s]);
+      end
+      if (lo_cmd_valid && lo_cancel[lo_cmd.tag[SEQ_INST_LSB+:SEQ_INST_W]] && !lo_cmd_ready)
+        $fatal(1, "tag %0d of a cancelled instance refused at the low port", lo_cmd.tag);
+      if (lo_cmd_valid && lo_cmd_ready && lo_cancel[lo_cmd.tag[SEQ_INST_LSB+:SEQ_INST_W]]) begin
+        sb.discard(lo_cmd.tag, cycle);
+      end else if (lo_cmd_valid && lo_cmd_ready) begin
         sb.accepted(PortLo, lo_cmd.tag);
         accept_count++;
-        accept_seq[lo_cmd.tag] = accept_count;
+        accept_seq[lo_cmd.tag[7:0]] = accept_count;
         if (lo_cmd.urgent) begin
-          urgent_accept[lo_cmd.tag] = cycle;
-          urgent_due[lo_cmd.tag] = sb.burst_count(lo_cmd);
+          urgent_accept[lo_cmd.tag[7:0]] = cycle;
+          urgent_due[lo_cmd.tag[7:0]] = sb.burst_count(lo_cmd);
         end
       end
       if (axi_req.ar_valid) begin
@@ -314,16 +367,16 @@ module tb_mar_dma;
       if (desc_beat_valid) sb.desc_beat(desc_beat);
       if (hi_done_valid) sb.done(PortHi, hi_done);
       if (lo_done_valid) begin
-        if (sb.expect_q[PortLo][lo_done.tag].cmd.urgent && urgent_followed(
-                int'(lo_done.tag)
-            ) && urgent_due[lo_done.tag] != 0)
+        if (sb.expect_q[PortLo][lo_done.tag[7:0]].cmd.urgent && urgent_followed(
+                int'(lo_done.tag[7:0])
+            ) && urgent_due[lo_done.tag[7:0]] != 0)
           $fatal(
               1,
               "urgent tag %0d done with %0d bursts never presented",
               lo_done.tag,
-              urgent_due[lo_done.tag]
+              urgent_due[lo_done.tag[7:0]]
           );
-        urgent_due[lo_done.tag] = 0;
+        urgent_due[lo_done.tag[7:0]] = 0;
         sb.done(PortLo, lo_done);
       end
       if (spad_wr_valid && spad_wr_ready) begin
@@ -379,7 +432,7 @@ module tb_mar_dma;
       '{6, 7, 4095, 12'hffc}
   };
 
-  localparam int unsigned Phases = 22;
+  localparam int unsigned Phases = 23;
 
   // plain loads of long bursts, rows of 2 to 3.5 KiB at any offset
   task automatic plain_loads(int unsigned count, logic [CTX_ID_W-1:0] ctx,
@@ -785,6 +838,86 @@ module tb_mar_dma;
           if (sb.cancelled_total == cancelled_before) $fatal(1, "no urgent load was cancelled");
           if (sb.kept_on_bus_total == kept_before)
             $fatal(1, "no urgent load on the bus outlived an abort");
+        end
+
+        // Cancels of one sequencer instance while another instance's loads and stores run: while
+        // one of its accepted commands has handed no burst over (slow address channels), in the
+        // cycle a command's first burst is presented or enters the address queue, in the cycle a
+        // command is taken, and while one waits at the low port.
+        // The cancel is held until every command of the instance has been offered and is done.
+        22: begin
+          name = "cancel";
+          sb.watching = 1;
+          sb.watch_ctx = AbortCtx;
+          cancelled_before = sb.cancelled_total;
+          kept_before = sb.kept_on_bus_total;
+          for (int round = 0; round < 15; round++) begin
+            int unsigned kind;
+            int unsigned guard;
+            bit          fired;
+            kind = round % 5;
+            knobs((kind == 0 || kind == 4) ? 90 : 70, (kind == 0 || kind == 4) ? 100 : 30);
+            if (kind == 0) begin
+              u_axi.ar_ready_pct = 15;
+              u_axi.aw_ready_pct = 15;
+            end
+            for (int n = 0; n < 6; n++) begin
+              sb.issue_inst = CancelInst;
+              c = sb.make_random_2d((n % 2 == 0) ? DMA_LOAD : DMA_STORE);
+              c.ctx = AbortCtx;
+              sb.issue(PortLo, c);
+              if (n % 2 == 0) begin
+                c = (n == 2) ? sb.make_record() : sb.make_desc();
+                c.ctx = AbortCtx;
+                sb.issue(PortHi, c);
+              end
+              sb.issue_inst = 0;
+              c = sb.make_random_2d((n % 2 == 0) ? DMA_STORE : DMA_LOAD);
+              c.ctx = 5'd2;
+              sb.issue(PortLo, c);
+            end
+            fired = 0;
+            guard = 0;
+            while (!fired) begin
+              @(negedge clk);
+              guard++;
+              case (kind)
+                0:
+                fired = |(cancel_slots() & ~u_dut.slot_issued_q & ~u_dut.rd_issue & ~u_dut.wr_issue);
+                1: fired = watched_first_burst();
+                2:
+                fired = |((u_dut.rd_issue | u_dut.wr_issue) & ~u_dut.slot_issued_q & cancel_slots());
+                3:
+                fired = lo_cmd_valid && lo_cmd_ready
+                    && int'(lo_cmd.tag[SEQ_INST_LSB+:SEQ_INST_W]) == int'(CancelInst);
+                default:
+                fired = lo_cmd_valid && !lo_cmd_ready
+                    && int'(lo_cmd.tag[SEQ_INST_LSB+:SEQ_INST_W]) == int'(CancelInst);
+              endcase
+              if (guard > 20000) $fatal(1, "cancel round %0d never found its moment", round);
+            end
+            cancel_kinds[kind]++;
+            start_cancel();
+            guard = 0;
+            while (cancel_open()) begin
+              @(negedge clk);
+              guard++;
+              if (guard > 400_000) $fatal(1, "cancel round %0d did not finish", round);
+            end
+            lo_cancel = '0;
+            wait_done(name);
+            sb.check_abort(name);
+            sb.settle();
+          end
+          sb.watching = 0;
+          $display("cancel: %0d discarded at the port, %0d cancelled, %0d on the bus completed",
+                   sb.discarded_total, sb.cancelled_total - cancelled_before - sb.discarded_total,
+                   sb.kept_on_bus_total - kept_before);
+          if (sb.discarded_total == 0) $fatal(1, "no command was discarded at the port");
+          if (sb.cancelled_total - cancelled_before == sb.discarded_total)
+            $fatal(1, "no accepted command was cancelled");
+          if (sb.kept_on_bus_total == kept_before)
+            $fatal(1, "no command on the bus outlived a cancel");
         end
 
         // a small mix with long latency and full backpressure on the spad

@@ -30,6 +30,11 @@ package tb_mar_dma_pkg;
     longint unsigned   bus_cycle;
     bit                abortable;
     longint unsigned   abort_cycle;
+    // a cancel met the command: taken at the port and discarded, or accepted with its burst
+    // handed over (issued) or not
+    bit                cancel;
+    bit                discarded;
+    bit                issued;
   } expect_t;
 
   // outcome of a command that an abort may have cancelled
@@ -39,6 +44,8 @@ package tb_mar_dma_pkg;
     bit              on_bus;
     longint unsigned bus_cycle;
     longint unsigned abort_cycle;
+    bit              cancel;
+    bit              issued;
   } abort_outcome_t;
 
   function automatic int unsigned mem_index(logic [ADDR_W-1:0] addr);
@@ -72,6 +79,9 @@ package tb_mar_dma_pkg;
     int unsigned cancelled_total;
     int unsigned kept_total;
     int unsigned kept_on_bus_total;
+    int unsigned discarded_total;
+    // sequencer instance put in the tag of every command issued
+    int unsigned issue_inst;
 
     function new();
       live = 0;
@@ -85,6 +95,8 @@ package tb_mar_dma_pkg;
       cancelled_total = 0;
       kept_total = 0;
       kept_on_bus_total = 0;
+      discarded_total = 0;
+      issue_inst = 0;
       for (int i = 0; i < int'(MemBytes); i++) begin
         axi_mem[i] = 8'($urandom());
       end
@@ -114,7 +126,10 @@ package tb_mar_dma_pkg;
       urgent_q.delete();
       for (int p = 0; p < 2; p++) begin
         drive_q[p].delete();
-        for (int t = 0; t < 256; t++) expect_q[p][t].live = 0;
+        for (int t = 0; t < 256; t++) begin
+          expect_q[p][t].live = 0;
+          expect_q[p][t].discarded = 0;
+        end
       end
       live = 0;
     endfunction
@@ -249,7 +264,7 @@ package tb_mar_dma_pkg;
         DMA_DESC: begin
           for (int k = 0; k < int'(DESC_BEATS); k++) begin
             for (int b = 0; b < 32; b++) begin
-              expect_q[port][c.tag].desc[k][8*b+:8] =
+              expect_q[port][c.tag[7:0]].desc[k][8*b+:8] =
                   exp_mem[mem_index(c.ext_addr+ADDR_W'(32*k+b))];
             end
           end
@@ -268,23 +283,27 @@ package tb_mar_dma_pkg;
 
     // an error is expected when the command touches the marked beat
     function void issue(int port, mar_dma_cmd_t c, err_e err = ERR_NONE);
-      while (expect_q[port][tag_next[port]].live) tag_next[port]++;
-      c.tag = tag_next[port];
+      while (expect_q[port][tag_next[port]].live || expect_q[port][tag_next[port]].discarded)
+        tag_next[port]++;
+      c.tag = TAG_W'(tag_next[port]) | (TAG_W'(issue_inst) << SEQ_INST_LSB);
       tag_next[port]++;
       if (err == ERR_NONE && err_addr != '1 && hits_error(c, err_addr)) err = ERR_YES;
-      expect_q[port][c.tag].live = 1;
-      expect_q[port][c.tag].accepted = 0;
-      expect_q[port][c.tag].cmd = c;
-      expect_q[port][c.tag].err = err;
-      expect_q[port][c.tag].err_beat = (err == ERR_YES) ? err_addr : '1;
-      expect_q[port][c.tag].beats = 0;
-      expect_q[port][c.tag].watch = watching && port == int'(PortLo) && c.ctx == watch_ctx;
-      expect_q[port][c.tag].on_bus = 0;
-      expect_q[port][c.tag].bus_cycle = 0;
-      expect_q[port][c.tag].abortable = 0;
-      expect_q[port][c.tag].abort_cycle = 0;
-      if (expect_q[port][c.tag].watch) err = ERR_ANY;
-      expect_q[port][c.tag].err = err;
+      expect_q[port][c.tag[7:0]].live = 1;
+      expect_q[port][c.tag[7:0]].accepted = 0;
+      expect_q[port][c.tag[7:0]].cmd = c;
+      expect_q[port][c.tag[7:0]].err = err;
+      expect_q[port][c.tag[7:0]].err_beat = (err == ERR_YES) ? err_addr : '1;
+      expect_q[port][c.tag[7:0]].beats = 0;
+      expect_q[port][c.tag[7:0]].watch = watching && port == int'(PortLo) && c.ctx == watch_ctx;
+      expect_q[port][c.tag[7:0]].on_bus = 0;
+      expect_q[port][c.tag[7:0]].bus_cycle = 0;
+      expect_q[port][c.tag[7:0]].abortable = 0;
+      expect_q[port][c.tag[7:0]].abort_cycle = 0;
+      expect_q[port][c.tag[7:0]].cancel = 0;
+      expect_q[port][c.tag[7:0]].discarded = 0;
+      expect_q[port][c.tag[7:0]].issued = 0;
+      if (expect_q[port][c.tag[7:0]].watch) err = ERR_ANY;
+      expect_q[port][c.tag[7:0]].err = err;
       model(c, port, err);
       if (c.urgent) urgent_q.push_back(c);
       else drive_q[port].push_back(c);
@@ -292,12 +311,13 @@ package tb_mar_dma_pkg;
     endfunction
 
     function void accepted(int port, logic [TAG_W-1:0] tag);
-      expect_q[port][tag].accepted = 1;
+      expect_q[port][tag[7:0]].accepted = 1;
     endfunction
 
     function void done(int port, mar_dma_done_t d);
       expect_t e;
-      e = expect_q[port][d.tag];
+      e = expect_q[port][d.tag[7:0]];
+      if (e.discarded) $fatal(1, "port %0d done for tag %0d that was discarded", port, d.tag);
       if (!e.live) $fatal(1, "port %0d done for tag %0d that is not open", port, d.tag);
       if (e.err == ERR_NONE && d.error)
         $fatal(1, "port %0d tag %0d %s reported an error", port, d.tag, e.cmd.op.name());
@@ -314,17 +334,19 @@ package tb_mar_dma_pkg;
         o.on_bus = e.on_bus;
         o.bus_cycle = e.bus_cycle;
         o.abort_cycle = e.abort_cycle;
+        o.cancel = e.cancel;
+        o.issued = e.issued;
         outcomes.push_back(o);
       end
       if (d.error && !e.abortable) errors_seen++;
-      expect_q[port][d.tag].live = 0;
+      expect_q[port][d.tag[7:0]].live = 0;
       live--;
       done_total++;
     endfunction
 
     function void desc_beat(mar_desc_beat_t beat);
       expect_t e;
-      e = expect_q[PortHi][beat.tag];
+      e = expect_q[PortHi][beat.tag[7:0]];
       if (!e.live || e.cmd.op != DMA_DESC)
         $fatal(1, "descriptor beat for tag %0d that is not an open fetch", beat.tag);
       if (32'(beat.beat) != e.beats)
@@ -333,7 +355,7 @@ package tb_mar_dma_pkg;
         $fatal(1, "descriptor tag %0d beat %0d delivered after its error", beat.tag, beat.beat);
       if (beat.data != e.desc[beat.beat])
         $fatal(1, "descriptor tag %0d beat %0d data mismatch", beat.tag, beat.beat);
-      expect_q[PortHi][beat.tag].beats++;
+      expect_q[PortHi][beat.tag[7:0]].beats++;
     endfunction
 
     // an abort may cancel every open low-port command of ctx, and the outcome is checked once
@@ -348,6 +370,45 @@ package tb_mar_dma_pkg;
       end
     endfunction
 
+    // A cancel of inst marks its accepted low-port commands, each with whether it had handed a
+    // burst to an address queue by the cancel cycle, which the caller sets.
+    function void cancel(int unsigned inst, longint unsigned cycle);
+      for (int t = 0; t < 256; t++) begin
+        if (expect_q[PortLo][t].live && expect_q[PortLo][t].accepted
+            && int'(expect_q[PortLo][t].cmd.tag[SEQ_INST_LSB+:SEQ_INST_W]) == int'(inst)) begin
+          expect_q[PortLo][t].abortable   = 1;
+          expect_q[PortLo][t].abort_cycle = cycle;
+          expect_q[PortLo][t].cancel      = 1;
+        end
+      end
+    endfunction
+
+    // a low-port command taken while its instance is cancelled is discarded: it never reaches
+    // the bus, changes nothing and reports no done
+    function void discard(logic [TAG_W-1:0] tag, longint unsigned cycle);
+      abort_outcome_t o;
+      expect_t e;
+      e = expect_q[PortLo][tag[7:0]];
+      if (!e.live || e.accepted) $fatal(1, "discard of tag %0d that is not waiting", tag);
+      o.cmd = e.cmd;
+      o.error = 1;
+      o.on_bus = 0;
+      o.bus_cycle = 0;
+      o.abort_cycle = cycle;
+      o.cancel = 1;
+      o.issued = 0;
+      outcomes.push_back(o);
+      expect_q[PortLo][tag[7:0]].live = 0;
+      expect_q[PortLo][tag[7:0]].discarded = 1;
+      live--;
+      discarded_total++;
+    endfunction
+
+    // discarded tags may be used again once their round is checked
+    function void settle();
+      for (int t = 0; t < 256; t++) expect_q[PortLo][t].discarded = 0;
+    endfunction
+
     // the first cycle a burst of each watched command is presented on AR or AW
     function void bus(mar_axi_ax_t ax, longint unsigned cycle);
       logic [ADDR_W-1:0] first;
@@ -357,7 +418,7 @@ package tb_mar_dma_pkg;
       for (int t = 0; t < 256; t++) begin
         expect_t e;
         e = expect_q[PortLo][t];
-        if (!e.live || !e.watch || e.on_bus) continue;
+        if (!e.live || !e.accepted || !e.watch || e.on_bus) continue;
         for (int r = 0; r < int'(e.cmd.rows); r++) begin
           logic [ADDR_W-1:0] row_first;
           logic [ADDR_W-1:0] row_last;
@@ -390,6 +451,14 @@ package tb_mar_dma_pkg;
               c.op.name(),
               c.ext_addr,
               o.bus_cycle
+          );
+        if (o.cancel && !o.error && !o.issued)
+          $fatal(
+              1,
+              "%s: %s at %h kept by a cancel without a burst handed over by then",
+              name,
+              c.op.name(),
+              c.ext_addr
           );
         if (o.error) cancelled_total++;
         else kept_total++;

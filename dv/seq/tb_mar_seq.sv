@@ -67,6 +67,8 @@ module tb_mar_seq
   logic stop_resume_valid;
   logic dma_cmd_valid;
   logic dma_cmd_ready;
+  logic dma_ready_q;
+  logic dma_cancel;
   mar_dma_cmd_t dma_cmd;
   logic dma_done_valid;
   mar_dma_done_t dma_done;
@@ -132,6 +134,7 @@ module tb_mar_seq
       .dma_cmd_valid  (dma_cmd_valid),
       .dma_cmd_ready  (dma_cmd_ready),
       .dma_cmd        (dma_cmd),
+      .dma_cancel     (dma_cancel),
       .dma_done_valid (dma_done_valid),
       .dma_done       (dma_done),
       .tile_valid     (tile_valid),
@@ -375,6 +378,9 @@ module tb_mar_seq
   longint rd_free;
   longint wr_free;
   int dma_cmds;
+  // commands of a cancelled job are taken at once and dropped, as the DMA does
+  int dma_discards;
+  assign dma_cmd_ready = dma_ready_q || dma_cancel;
   longint err_cycle;
   int cmds_after_err;
   int tiles_after_err;
@@ -550,7 +556,8 @@ module tb_mar_seq
   task automatic step_dma();
     int pick = -1;
     dma_done_valid <= 1'b0;
-    if (dma_cmd_valid && dma_cmd_ready) dma_accept(dma_cmd);
+    if (dma_cmd_valid && dma_cmd_ready && dma_cancel) dma_discards++;
+    else if (dma_cmd_valid && dma_cmd_ready) dma_accept(dma_cmd);
     foreach (dma_pending[i]) begin
       if (dma_pending[i].due <= cycle && (pick < 0 || dma_pending[i].due < dma_pending[pick].due)) begin
         pick = i;
@@ -564,7 +571,7 @@ module tb_mar_seq
       if (dma_pending[pick].err) err_cycle = cycle;
       dma_pending.delete(pick);
     end
-    dma_cmd_ready <= bench ? 1'b1 : ($urandom_range(3, 0) != 0);
+    dma_ready_q <= bench ? 1'b1 : ($urandom_range(3, 0) != 0);
   endtask
 
   // feed model
@@ -990,7 +997,7 @@ module tb_mar_seq
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      dma_cmd_ready <= 1'b0;
+      dma_ready_q <= 1'b0;
       dma_done_valid <= 1'b0;
       tile_ready <= 1'b0;
       feed_done_valid <= 1'b0;
@@ -2200,7 +2207,8 @@ module tb_mar_seq
     $display("%0d resume points at the first dropped tile", resumes_at_drop);
     if (resumes_at_drop == 0) fail("no resume point at a dropped tile");
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
-    $display("PASS tb_mar_seq (instance %0d): %0d jobs", INST, accepts);
+    $display("PASS tb_mar_seq (instance %0d): %0d jobs, %0d cancelled commands dropped", INST, accepts,
+             dma_discards);
     $finish;
   end
 

@@ -123,6 +123,10 @@ module tb_mar_seq_dual
     run_c run;
     longint due;
     bit err;
+    // the cycle its first burst is handed to the bus, unless a cancel comes first
+    longint issue_at;
+    bit issued;
+    bit cancelled;
     logic [LINE_W-1:0] snap[$];
   endclass
 
@@ -185,6 +189,8 @@ module tb_mar_seq_dual
   logic [TAG_W-1:0] feed_start_tag;
   logic dma_cmd_valid;
   logic dma_cmd_ready;
+  logic dma_ready_q;
+  logic [SEQ_INSTS-1:0] dma_cancel;
   mar_dma_cmd_t dma_cmd;
   logic dma_done_valid;
   mar_dma_done_t dma_done;
@@ -240,6 +246,7 @@ module tb_mar_seq_dual
       .dma_cmd_valid     (dma_cmd_valid),
       .dma_cmd_ready     (dma_cmd_ready),
       .dma_cmd           (dma_cmd),
+      .dma_cancel        (dma_cancel),
       .dma_done_valid    (dma_done_valid),
       .dma_done          (dma_done),
       .tile_valid        (tile_valid),
@@ -639,6 +646,39 @@ module tb_mar_seq_dual
   dma_op dma_pending[$];
   int dma_total;
   int loads_urgent;
+  int dma_discarded;
+  int dma_stall;
+  int dma_cancelled;
+
+  function automatic bit inst_cancelled(logic [TAG_W-1:0] tag);
+    int inst = int'(tag[TAG_W-1:SEQ_INST_LSB]);
+    return inst < SEQ_INSTS && dma_cancel[inst];
+  endfunction
+
+  // an instance holds a DMA command: a held standby, or a dispatched job
+  function automatic bit cmd_waiting(bit standby);
+    for (int i = 0; i < SEQ_INSTS; i++) begin
+      if (dut.seq_dma_valid[i] && !dut.seq_idle[i] && !dut.dropping_q[i]
+          && dut.seq_pre_held[i] == standby) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // the DMA discards a command of a cancelled instance at once, and never stalls it
+  assign dma_cmd_ready = dma_ready_q || (dma_cmd_valid && inst_cancelled(dma_cmd.tag));
+
+  // work of a job that the DMA must no longer start: a standby its instance drops, or a job
+  // aborted by software
+  function automatic bit run_stopped(run_c r, int inst);
+    return (r.standby && !r.dispatched && inst < SEQ_INSTS && dut.dropping_q[inst])
+        || (r.dispatched && r.job.abort && !r.job.abort_budget && cycle > r.job.abort_cycle + 1);
+  endfunction
+
+  function automatic bit run_cancelled(run_c r);
+    return r.dropped || (r.job.abort && !r.job.abort_budget);
+  endfunction
 
   tile_op feed_wait[$];
   tile_op feed_cur;
@@ -697,7 +737,10 @@ module tb_mar_seq_dual
     if (r.dropped && cycle > r.drop_cycle + 1) begin
       r.after_drop++;
       r.cmd_owed = 1'b0;
-      if (r.after_drop > 1) fail("standby load after its drop", run_text(r));
+    end
+    if (run_stopped(r, int'(c.tag[TAG_W-1:SEQ_INST_LSB]))) begin
+      fail("command taken after a drop or abort", $sformatf("%s: op %0d at %0h", run_text(r), c.op,
+                                                            c.ext_addr));
     end
     if (r.err_cycle >= 0 && cycle > r.err_cycle + 1) r.cmds_after_err++;
     if (r.job.abort && r.stop_req && cycle > r.job.abort_cycle + 1 && !r.job.abort_budget) begin
@@ -764,8 +807,43 @@ module tb_mar_seq_dual
     if (c.op == DMA_LOAD && r.standby && !r.dispatched && $urandom_range(3, 0) == 0) begin
       op.due = cycle + $urandom_range(900, 300);
     end
+    op.issue_at = cycle + (($urandom_range(3, 0) == 0) ? $urandom_range(60, 5) : $urandom_range(4, 0));
+    if (op.issue_at >= op.due) op.issue_at = op.due - 1;
     r.outstanding++;
     dma_pending.push_back(op);
+  endfunction
+
+  // a command taken while its instance is cancelled
+  function automatic void dma_discard(mar_dma_cmd_t c);
+    run_c r;
+    dma_discarded++;
+    r = owner_of(int'(c.tag[TAG_W-1:SEQ_INST_LSB]), int'(c.ctx), "discarded DMA command");
+    if (r == null) return;
+    r.cmd_owed = 1'b0;
+    if (!run_cancelled(r)) fail("command of a live job discarded", run_text(r));
+  endfunction
+
+  // An accepted command hands its first burst to the bus at issue_at. A cancel of its instance
+  // before then ends it with an error and no transfer, and a burst of a dropped or aborted job
+  // must never be issued after its drop or abort.
+  function automatic void dma_issue();
+    foreach (dma_pending[i]) begin
+      dma_op op = dma_pending[i];
+      if (op.issued || op.cancelled) continue;
+      if (inst_cancelled(op.cmd.tag)) begin
+        if (!run_cancelled(op.run)) fail("command of a live job cancelled", run_text(op.run));
+        op.cancelled = 1'b1;
+        op.err = 1'b1;
+        op.due = cycle + $urandom_range(3, 1);
+        dma_cancelled++;
+      end else if (cycle >= op.issue_at) begin
+        op.issued = 1'b1;
+        if (run_stopped(op.run, int'(op.cmd.tag[TAG_W-1:SEQ_INST_LSB]))) begin
+          fail("burst issued after a drop or abort", $sformatf(
+               "%s: op %0d at %0h", run_text(op.run), op.cmd.op, op.cmd.ext_addr));
+        end
+      end
+    end
   endfunction
 
   function automatic void dma_complete(dma_op op);
@@ -773,6 +851,10 @@ module tb_mar_seq_dual
     run_c r = op.run;
     int s = 0;
     r.outstanding--;
+    if (op.cancelled) begin
+      if (c.op == DMA_LOAD) r.last_load_done = cycle;
+      return;
+    end
     if (op.err) begin
       r.err_hit = 1'b1;
       r.err_cycle = cycle;
@@ -821,7 +903,9 @@ module tb_mar_seq_dual
   task automatic step_dma();
     int pick = -1;
     dma_done_valid <= 1'b0;
-    if (dma_cmd_valid && dma_cmd_ready) dma_accept(dma_cmd);
+    if (dma_cmd_valid && dma_cmd_ready && inst_cancelled(dma_cmd.tag)) dma_discard(dma_cmd);
+    else if (dma_cmd_valid && dma_cmd_ready) dma_accept(dma_cmd);
+    dma_issue();
     foreach (dma_pending[i]) begin
       if (dma_pending[i].due <= cycle && (pick < 0 || dma_pending[i].due < dma_pending[pick].due)) begin
         pick = i;
@@ -834,7 +918,14 @@ module tb_mar_seq_dual
       dma_done.error <= dma_pending[pick].err;
       dma_pending.delete(pick);
     end
-    dma_cmd_ready <= ($urandom_range(3, 0) != 0);
+    // now and then the port stalls for a while, so that commands wait at it
+    if (dma_stall > 0) begin
+      dma_stall--;
+      dma_ready_q <= 1'b0;
+    end else begin
+      if ($urandom_range(299, 0) == 0) dma_stall = $urandom_range(120, 20);
+      dma_ready_q <= ($urandom_range(3, 0) != 0);
+    end
   endtask
 
   // feed model
@@ -1616,6 +1707,7 @@ module tb_mar_seq_dual
   run_c sb_run;
   bit sb_preempt;
   int sb_timer;
+  int sb_cmd_wait = -1;
   int sb_gap;
   int sb_pause;
   bit sb_released;
@@ -1632,6 +1724,7 @@ module tb_mar_seq_dual
   run_c pre_run;
   int ab_timer;
   bit ab_early;
+  int ab_cmd_wait;
   int ab_delay;
   run_c ab_run;
   int ab_ci;
@@ -1842,6 +1935,13 @@ module tb_mar_seq_dual
           return;
         end
         if (sb_timer < 0) return;
+        // half of the drops wait up to 100 cycles for the standby to hold a DMA command
+        if (sb_cmd_wait < 0) sb_cmd_wait = ($urandom_range(1, 0) == 0) ? 100 : 0;
+        if (sb_cmd_wait > 0 && !cmd_waiting(1'b1)) begin
+          sb_cmd_wait--;
+          return;
+        end
+        sb_cmd_wait = -1;
         // a pause of standby_valid keeps the standby; another standby or an ABORT drops it
         case ($urandom_range(2, 0))
           0: begin
@@ -1934,6 +2034,7 @@ module tb_mar_seq_dual
         ab_run = null;
         ab_timer = $urandom_range(20000, 6000);
         ab_early = $urandom_range(2, 0) == 0;
+        ab_cmd_wait = ($urandom_range(1, 0) == 0) ? 300 : 0;
         ab_delay = $urandom_range(60, 1);
       end
       return;
@@ -1944,6 +2045,11 @@ module tb_mar_seq_dual
     end
     // some aborts land in the setup or the pass-over of the next dispatched job
     if (ab_early && (front_run == null || cycle != front_run.dispatch_cycle + ab_delay)) return;
+    // half of the other aborts wait up to 300 cycles for a dispatched job to hold a DMA command
+    if (!ab_early && ab_cmd_wait > 0 && !cmd_waiting(1'b0)) begin
+      ab_cmd_wait--;
+      return;
+    end
     foreach (runs_live[i]) begin
       run_c r = runs_live[i];
       int same = 0;
@@ -2135,7 +2241,7 @@ module tb_mar_seq_dual
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      dma_cmd_ready <= 1'b0;
+      dma_ready_q <= 1'b0;
       dma_done_valid <= 1'b0;
       tile_ready <= 1'b0;
       feed_done_valid <= 1'b0;
@@ -2428,6 +2534,7 @@ module tb_mar_seq_dual
     disp_gap = 0;
     pre_state = 0;
     ab_timer = 3000;
+    ab_cmd_wait = 300;
     ab_run = null;
     quad_delay = 0;
     quad_on_was = '0;
@@ -2471,6 +2578,10 @@ module tb_mar_seq_dual
     $display("plain jobs dispatched with a preemptor held %0d, stops %0d, post commands %0d",
              plain_while_preemptor, stops, posts_total);
     $display("standby jobs dropped for a disabled context %0d", standby_disabled);
+    $display("commands of dropped or aborted jobs: %0d discarded, %0d cancelled in the DMA",
+             dma_discarded, dma_cancelled);
+    if (dma_discarded == 0) fail("no command discarded", "no cancel met a command waiting");
+    if (dma_cancelled == 0) fail("no command cancelled", "no cancel met an accepted command");
     $display("first tile of a loaded standby: worst %0d cycles over %0d dispatches", first_tile_worst,
              first_tile_timed);
     if (standby_taken == 0) fail("no standby taken", "the pool never took a standby job");
