@@ -133,6 +133,13 @@ Every issued command runs to its end as if there were no abort, with all of its 
 High-port commands (descriptor fetches and records) are never cancelled.
 An abort raises no ``err_valid``, so the error capture in ``mar_regs`` does not see it.
 
+``lo_cancel`` has one bit per sequencer instance, which is named by tag bits 9 and 8 of every low-port command.
+While the bit of an instance is high, its low-port commands are cancelled as by an abort.
+The error flag is set on every slot of the instance that has not issued a burst and hands none over in that cycle.
+A command of the instance offered on the low port is taken in the same cycle, whatever the slots and split states, and is discarded.
+It takes no slot and reports no done.
+The pool holds the bit from the cycle after a standby is dropped or a job is aborted by software until the instance is idle, so an instance never waits for the DMA to take a command of a job that has ended.
+
 Limits
 ------
 
@@ -201,8 +208,15 @@ With its slow address channels a page-crossing line can hold both of its one-bea
      - Three rounds of 40 plain loads of 2 to 3 rows of 2 to 3.5 KiB (96 single-row loads in the last round) at 200-cycle latency, with twelve urgent loads of one or two 1 KiB rows issued one at a time once the plain loads hold 14 reads, with AR ready always, in 10% of cycles, and with 80% ready on every channel
    * - urgent errors and abort
      - Eight urgent loads of up to four rows at any offset queued back to back among 32 plain loads and descriptor fetches, one failing with SLVERR, then eight aborts of the urgent loads' context, alternately in the cycle an urgent load is accepted and in the cycle one presents its first burst
+   * - cancel
+     - Fifteen cancels of one instance, each among six loads and stores and three descriptor fetches or records tagged with that instance and six loads and stores of another instance, three each while one of its accepted commands has handed no burst over (AR and AW ready in 15% of cycles), in the cycle a command's first burst is presented, in the cycle it enters the address queue, in the cycle a command is taken and while one waits at the low port. The cancel is held until every command of the instance has been offered and is done
    * - reset
      - Reset during traffic, then commands on both ports in the first cycle after it
+
+In the cancel phase every command of the cancelled instance offered while its bit is high must be taken in that cycle, must never hold a slot, report a done or change memory or scratchpad, and every accepted command that had not handed a burst over by the cancel cycle must be cancelled.
+The other rules of the abort phase apply, and high-port commands with the instance's tag must complete without error.
+The phase fails unless some command is discarded at the port, some accepted command is cancelled and some command on the bus completes.
+With seeds 1 and 2 it discarded 76 and 77 commands at the port and cancelled 3 and 3 accepted ones.
 
 With seeds 1 and 2 the abort phase cancelled 4 and 6 commands and completed 13 and 14 commands that were open at their abort, 10 and 8 of which had a burst on the bus by the abort cycle.
 A low-port command can be accepted only while its split state is free, so at most one plain load, one urgent load and one store of a context are waiting without a burst when an abort arrives.

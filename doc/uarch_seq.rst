@@ -111,6 +111,9 @@ Ports
    * - ``dma_cmd_valid``, ``dma_cmd_ready``, ``dma_cmd``
      - out, in, out
      - Loads and stores on the DMA ``lo`` port. A standby job sends loads only.
+   * - ``dma_cancel``
+     - out
+     - The job's DMA commands are cancelled (see `Abort and DMA errors`_). A command taken while it is high gets no done, and it must be taken in the cycle it is presented.
    * - ``dma_done_valid``, ``dma_done``
      - in
      - Completion of a command, identified by its tag.
@@ -491,7 +494,7 @@ After a failed standby load the job retires as ST_DMA_ERROR without sending a ti
 A job that differs in any field, a changed resume point included, is not accepted, and ``job_ready`` stays low until the standby has been dropped and the unit is idle.
 
 ``pre_drop`` discards the standby job.
-``pre_loaded`` falls at once, and no further load is issued.
+``pre_loaded`` falls at once, no further load is issued, and ``dma_cancel`` is raised from the next cycle.
 In setup the unit goes idle in the next cycle.
 Otherwise it waits until every load in flight has completed and then goes idle, without a ``done``.
 ``pre_held`` stays high until then, and an assertion checks that the unit is never idle with a DMA command outstanding.
@@ -503,7 +506,13 @@ Abort and DMA errors
 
 ``abort_req`` and a DMA done with the error bit both stop the job from issuing anything new.
 An abort flushes the feed as a preemption does and withdraws a tile command that was not accepted, but saves no point.
+
+``dma_cancel`` is high while the unit runs a job that was aborted with ST_SW_ABORT or a standby that is being dropped.
+The DMA command register is then emptied in the same cycle, because the pool or the DMA takes and discards a command presented with ``dma_cancel`` high, and the command is not counted as outstanding.
+The DMA cancels every accepted command of the instance that has not issued a burst and reports it done with the error bit, so the unit waits only for the commands already on the bus.
+A budget abort leaves ``dma_cancel`` low, and its queued loads and stores run to their end.
 After a DMA error a DMA command or tile command already presented keeps its valid until it is taken, and no flush is requested.
+An error done of a command cancelled by ``dma_cancel`` sets the error state as well, but the abort status is reported.
 Post commands of tiles that have started are still sent.
 One whose output half or vectors are not ready waits until no DMA command is outstanding, because the store or load it waited for will not be issued.
 When every outstanding DMA command, tile and post command has finished, ``done`` reports ``abort_status`` after an abort, else ST_DMA_ERROR, and no resume record is written.
@@ -549,6 +558,7 @@ Three standby jobs fail one of their loads and must retire as ST_DMA_ERROR at di
 Six standby jobs are dropped, two in each phase, and the DMA model returns their loads 300 to 600 cycles late.
 Three of them are followed in the cycle of the drop by a different job of the same context and window, and three are first presented with a job that differs only in its descriptor index, which must not be accepted for 10 to 40 cycles before ``pre_drop``.
 The next job must be accepted only once no load of the dropped job is in flight, and its result must be exact.
+The DMA model takes a command presented while ``dma_cancel`` is high in that cycle and drops it, as the pool and ``mar_dma`` do.
 Four jobs are preempted up to three times each at a chosen tile and come back through a standby before each resumption.
 When a matching job is accepted with ``pre_loaded`` high and its quadrants on, ``tile_valid`` must rise within 2 cycles of the handshake.
 
@@ -642,6 +652,9 @@ Beyond the ports of one instance, the wrapper has these towards ``mar_sched``, `
    * - ``ctx_abort_valid``, ``ctx_abort_ctx``
      - in
      - A register ABORT, which drops a standby job of that context.
+   * - ``dma_cancel``
+     - out
+     - ``dma_cancel`` of each instance, to ``lo_cancel`` of ``mar_dma``.
    * - ``standby_valid``, ``standby_ctx``, ``standby_preempt``
      - in
      - The scheduler's standby context, and whether it would preempt the running job.
@@ -666,7 +679,11 @@ The DMA low port serves the instances in this order:
 
 #. the loads of a standby job that would preempt the running job, with ``urgent`` set;
 #. the commands of the front and finishing jobs, in turn;
-#. the loads of a plain standby job, or of a standby being dropped, only when no front or finishing job has a command waiting and the front job has started its first tile.
+#. the loads of a plain standby job, only when no front or finishing job has a command waiting and the front job has started its first tile.
+
+An instance with ``dma_cancel`` high is never granted the port, and its command is taken at once and discarded, by the pool if the command is not granted and by ``mar_dma`` if it was granted before the cancel.
+``dma_cancel`` of every instance goes to ``lo_cancel`` of ``mar_dma``, which also cancels the instance's accepted commands that have not issued a burst.
+A dropped or aborted job therefore starts no burst once its cancel is raised, one cycle after the drop or the abort request, and its instance waits only for the bursts already issued.
 
 A plain standby holds a context that does not beat the running one, so its loads come last and never delay the running job, even when its first tile is large.
 A command that was offered and not taken keeps its grant and its ``urgent`` flag until the DMA takes it, except that an urgent load takes the port in place of a waiting command without ``urgent``.
@@ -726,4 +743,8 @@ An abort in the cycle of the job's dispatch enters that hold and reaches the poo
 In the dispatch cycle the job is still in ``mar_cmd``, six to eight cycles before it reaches the pool, and no other job of its context is open, which an assertion in ``mar_top`` checks.
 The request therefore arrives before any instance holds the job, and ``dispatch_ready`` stays off the pool's abort logic.
 
-Assertions check that at most one instance is front, requests a flush or holds a standby that is not being dropped, that tile commands and flush requests come only from the front instance, that no two active instances share a context, that every feed start and DMA done names an active instance, that the post order FIFO is never full at a push, that the DMA and post channels hold their commands while not taken, and that an instance never owes two dones.
+Assertions check that at most one instance is front, requests a flush or holds a standby that is not being dropped, that tile commands and flush requests come only from the front instance, that no two active instances share a context, that every feed start and DMA done names an active instance, that the post order FIFO is never full at a push, that the DMA and post channels hold their commands while not taken, that the DMA takes a granted command of a cancelled instance at once, and that an instance never owes two dones.
+
+The DMA model of ``test-seq-dual`` discards a command presented while its instance's ``dma_cancel`` is high, and an accepted command whose first burst is due after its instance raises ``dma_cancel`` completes with the error bit and moves no data.
+The test fails on a command taken or a burst issued while the pool drops a standby, or from the second cycle after a software abort of a dispatched job, and unless some command is discarded and some accepted command is cancelled.
+Its other checks are listed in "Marinette-MXU verification", section "Sequencer pool unit test".
