@@ -97,7 +97,6 @@ module tb_mar_seq_dual
     standby_t region;
     int sb_strips;
     int sb_vectors;
-    int after_drop;
     // a dropped standby may still present the load it held at the drop
     bit cmd_owed;
     longint last_load_done;
@@ -734,10 +733,7 @@ module tb_mar_seq_dual
     r.cmds++;
     if (r.dispatched) r.cmds_dispatched++;
     if (r.done) fail("command after done", run_text(r));
-    if (r.dropped && cycle > r.drop_cycle + 1) begin
-      r.after_drop++;
-      r.cmd_owed = 1'b0;
-    end
+    if (r.dropped && cycle > r.drop_cycle + 1) r.cmd_owed = 1'b0;
     if (run_stopped(r, int'(c.tag[TAG_W-1:SEQ_INST_LSB]))) begin
       fail("command taken after a drop or abort", $sformatf("%s: op %0d at %0h", run_text(r), c.op,
                                                             c.ext_addr));
