@@ -66,6 +66,7 @@ A ``DMA_LOAD`` on ``lo`` with ``urgent`` set is served ahead of every plain ``lo
 When no other urgent or ``hi`` read is open, its first read burst is presented on AR no later than 2 cycles after the later of its acceptance and the handshake of the AR in progress, unless a ``hi`` burst waits.
 An urgent load is accepted in the first cycle it is offered while no other urgent load is being split and no ``hi`` command is valid.
 While ``lo_cmd_ready`` is low, ``lo_cmd_valid`` must stay high but ``lo_cmd`` may change, so a waiting plain command can be replaced by an urgent load.
+A ``lo`` command whose sequencer instance (tag bits 9 and 8) has its ``lo_cancel`` bit high is taken at once and discarded, with no done, and the instance's accepted commands that have not issued a burst report done with the error bit.
 
 * ``DMA_LOAD`` copies ``rows`` rows of ``row_bytes`` bytes from ``ext_addr + r * ext_stride`` into the scratchpad.
   Row r starts at byte 0 of line ``spad_addr.line + r * spad_stride`` and continues on the following lines, and its last line is zero-padded.

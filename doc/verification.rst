@@ -1402,6 +1402,7 @@ It preempts the front job at a random tile, after a random delay or once the sta
 At a quarter of the dispatches made while no job runs it disables the context of the held standby instead, and then dispatches and offers nothing until the pool is idle.
 Aborts hold ``abort_pend`` and ``abort_budget`` of the context until its done, and a third of them land in the setup or pass-over of the next dispatched job.
 One GEMM in twelve has a failed DMA command, and DMA latency with out-of-order completion and backpressure on the DMA, tile and post channels are random.
+The DMA port also stalls for 20 to 120 cycles now and then, and half of the standby drops and of the aborts outside setup wait up to 100 and 300 cycles for a held standby or a dispatched job to hold a DMA command.
 
 Every done must belong to a dispatched job and carry the expected status and ``suspended`` flag.
 The resume record must be written in the cycle of the preempted job's ``stop_valid``, name the first tile not started and count the tiles started over all runs of the job.
@@ -1417,8 +1418,12 @@ Once its loads have landed and its quadrants are on, its first ``tile_valid`` mu
 ``stop_valid`` must come in the cycle after the last tile's start at the latest, or after the flush of a stopped job.
 ``free`` must be low while a job holds the tile channel and high when an instance is idle, and ``idle`` must be low while a job, a standby job or a load is outstanding.
 With a standby's context disabled, the pool must be idle within 1,000 cycles of the last dispatched job's done.
-A dropped standby may still send the one load that it presented before the drop, and that load must lie in the region of its first tile.
-The testbench cannot see whether such a load is still held, so a dropped standby counts as busy until it sends a load after the drop, another run of its context is taken or the pool is idle, and the checks on ``free`` and on a refused job are skipped for it meanwhile.
+The DMA model takes a command presented while its instance's ``dma_cancel`` is high in that cycle and discards it, and it fails such a command of a job that is neither dropped nor aborted by software.
+It hands the first burst of every accepted command to the bus 0 to 60 cycles after acceptance, and a command whose instance raises ``dma_cancel`` before then completes with the error bit and moves no data.
+No command of a standby may be taken, and no burst of one issued, while the pool is dropping it, and none of a job aborted by software from the second cycle after its abort request.
+A run fails unless some command is discarded and some accepted command is cancelled.
+A dropped standby may still have the one load presented in the cycle of its drop taken, and that load must lie in the region of its first tile.
+The testbench cannot see whether a dropped standby still holds a command, so it counts as busy until a command of it is taken or discarded after the drop, another run of its context is taken or the pool is idle, and the checks on ``free`` and on a refused job are skipped for it meanwhile.
 A tile may not be presented later than the cycle after a stop request.
 
 .. list-table::
@@ -1429,33 +1434,37 @@ A tile may not be presented later than the cycle after a stop request.
      - Seed 1
      - Seed 2
    * - GEMMs (exact, aborted, DMA_ERROR, retired by an ABORT while held as a standby job)
-     - 56, 10, 1, 13
-     - 52, 8, 3, 17
-     - 54, 11, 7, 8
+     - 51, 15, 4, 10
+     - 49, 12, 6, 13
+     - 53, 11, 4, 12
    * - Suspensions, each with its resume record checked
-     - 46
-     - 40
-     - 29
+     - 45
+     - 32
+     - 49
    * - Tiles, and tiles dropped by flushes
-     - 993 and 51
-     - 976 and 34
-     - 999 and 40
+     - 1,321 and 74
+     - 922 and 43
+     - 1,153 and 35
    * - Standby jobs taken, kept at dispatch and dropped
-     - 96, 56 and 40
-     - 89, 53 and 36
-     - 79, 45 and 34
+     - 99, 61 and 38
+     - 81, 48 and 33
+     - 97, 57 and 40
    * - Standby jobs dropped for a disabled context
-     - 16
+     - 21
      - 14
-     - 14
+     - 21
    * - Urgent loads, and plain jobs dispatched while a would-be preemptor was held
-     - 182 and 4
-     - 174 and 10
-     - 140 and 1
+     - 183 and 2
+     - 142 and 3
+     - 200 and 9
+   * - Commands of dropped or aborted jobs discarded at the port, and cancelled after acceptance
+     - 1 and 5
+     - 1 and 2
+     - 2 and 3
    * - Loaded standby, handshake to first ``tile_valid``, worst over the timed dispatches
-     - 2 cycles over 37
-     - 2 cycles over 34
-     - 2 cycles over 25
+     - 2 cycles over 31
+     - 2 cycles over 27
+     - 2 cycles over 29
    * - Failing checks
      - none
      - none
