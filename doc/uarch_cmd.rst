@@ -230,7 +230,10 @@ The rows are checked in order.
      - Ignored.
 
 An armed head is not offered to the scheduler.
-If a dispatch of it is already waiting on ``dispatch_valid``, the dispatch is taken and treated as an abort of a running GEMM, because ``mar_sched`` holds a dispatch until its handshake.
+``mar_sched`` decides from ``ctx_head_ready`` registered twice, so it can still raise ``dispatch_valid`` for an armed GEMM up to two cycles after the arm, and it holds a dispatch until its handshake.
+Such a dispatch is taken and treated as an abort of a running GEMM.
+If the local pipeline already holds the head, the dispatch wins and the pipeline drops its issue, also while the dispatch waits for ``dispatch_ready``.
+The descriptor then issues once, at the ``done`` of the dispatched job, and a dispatch offer for a context keeps its head from being selected for local issue.
 An armed SEM_WAIT issues without waiting for its counter, and an armed SEM_SIGNAL still increments its counter, as a SKIPPED one does.
 An armed descriptor keeps the release and enable conditions of every local descriptor, so a periodic job that is not yet released is retired at its release.
 Retiring an armed descriptor that holds a resume point clears the point through ``resume_clr_valid``.
@@ -305,7 +308,7 @@ Records of different contexts are in flight together.
 Verification
 ------------
 
-The concurrent assertions at the end of ``mar_cmd`` check the index order (consumer, issue, fetch, producer), the counters against the indices, that the consumer index moves by exactly one per record response, that every record names the consumer index of its context with no other record of the context in flight, that a dispatched GEMM is the decoded head with its fence met, that an armed context has no GEMM in the sequencer, that at most one DMA abort is raised per cycle, and the protocols of every input and of ``pre_job``.
+The concurrent assertions at the end of ``mar_cmd`` check the index order (consumer, issue, fetch, producer), the counters against the indices, that the consumer index moves by exactly one per record response, that every record names the consumer index of its context with no other record of the context in flight, that a dispatched GEMM is the decoded head with its fence met, that an armed context has no GEMM in the sequencer, that every descriptor issues once (a local issue only for the head the pipeline selected and with no GEMM of the context in the sequencer, a ``done`` only for the descriptor that was dispatched, and never both in one cycle), that at most one DMA abort is raised per cycle, and the protocols of every input and of ``pre_job``.
 The sub-modules check their handshakes, the credits, the held layout inputs, that no descriptor beat is written into a slot that a dispatch or standby read is reading, and that a context is in the issue pipeline at most once.
 
 The proof in ``dv/formal/cmd`` (``make formal-cmd``) runs at ``MAR_CFG_SMALL`` (4 contexts) with the DMA, sequencer, scheduler, doorbells, semaphores and context configuration driven by the solver under their protocols.

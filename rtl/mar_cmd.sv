@@ -104,6 +104,7 @@ module mar_cmd
   logic           [    NumCtx-1:0] head_valid_q;
   logic           [    NumCtx-1:0] dec_busy_q;
   logic           [    NumCtx-1:0] head_lock_q;
+  logic           [    NumCtx-1:0] head_taken_q;
   logic           [    NumCtx-1:0] wait_armed_q;
   logic           [    NumCtx-1:0] skip_q;
   logic           [    NumCtx-1:0] gemm_busy_q;
@@ -132,6 +133,8 @@ module mar_cmd
 
   // per-context events
   logic           [    NumCtx-1:0] issue_here;
+  logic           [    NumCtx-1:0] issue_drop;
+  logic           [    NumCtx-1:0] issue_take;
   logic           [    NumCtx-1:0] disp_here;
   logic           [    NumCtx-1:0] issue_now;
   logic           [    NumCtx-1:0] rec_done_here;
@@ -407,10 +410,16 @@ module mar_cmd
     for (int c = 0; c < NumCtx; c++) begin
       issue_here[c] = issue_valid && (issue_ctx == CtxW'(c));
       disp_here[c] = disp_acc && (job_ctx == CtxW'(c));
+      // An armed GEMM can be offered by the scheduler after the local pipeline took it, because
+      // the scheduler decides from a registered ctx_head_ready. The dispatch keeps the head, and
+      // the local issue is dropped, so the descriptor issues once, at its done.
+      issue_drop[c] = issue_here[c]
+          && (head_taken_q[c] || (dispatch_valid && (dispatch_ctx == CTX_ID_W'(c))));
+      issue_take[c] = issue_here[c] && issue_go && !issue_drop[c];
       job_done_here[c] = done_valid && (gemm_ctx == CtxW'(c));
       fin_here[c] = done_fin && (gemm_ctx == CtxW'(c));
-      issue_now[c] = (issue_here[c] && issue_go) || fin_here[c];
-      ctx_issue_eoj[c] = (issue_here[c] && issue_go && issue_entry.end_of_job)
+      issue_now[c] = issue_take[c] || fin_here[c];
+      ctx_issue_eoj[c] = (issue_take[c] && issue_entry.end_of_job)
           || (fin_here[c] && head_q[c].end_of_job);
       rec_done_here[c] = done_record && (done_ctx == CtxW'(c));
       fetch_here[c] = fetch_take && fetch_grant[c];
@@ -430,19 +439,19 @@ module mar_cmd
       if (abort_here[c] && !run_now[c] && !abort_run_q[c] && !entry_eoj[c]) begin
         if (fin_here[c]) begin
           arm_set[c] = !head_q[c].end_of_job && (issue_idx_q[c] + 1'b1 != prod_idx[c]);
-        end else if (issue_here[c] && issue_go) begin
+        end else if (issue_take[c]) begin
           arm_set[c] = !issue_abort && !issue_entry.end_of_job
               && (issue_idx_q[c] + 1'b1 != prod_idx[c]);
         end else begin
           arm_set[c] = (issue_idx_q[c] != prod_idx[c]);
         end
       end
-      arm_clr[c] = (issue_here[c] && issue_go && (issue_abort || issue_entry.end_of_job))
+      arm_clr[c] = (issue_take[c] && (issue_abort || issue_entry.end_of_job))
           || (disp_here[c] && abort_arm_q[c]);
 
       // a resume point is dropped when its descriptor is retired
       clr_set[c] = (fin_here[c] && (ctx_resume[c].valid || done.suspended))
-          || (issue_here[c] && issue_go && issue_abort && ctx_resume[c].valid);
+          || (issue_take[c] && issue_abort && ctx_resume[c].valid);
     end
   end
 
@@ -478,6 +487,7 @@ module mar_cmd
       head_valid_q   <= '0;
       dec_busy_q     <= '0;
       head_lock_q    <= '0;
+      head_taken_q   <= '0;
       wait_armed_q   <= '0;
       skip_q         <= '0;
       gemm_busy_q    <= '0;
@@ -517,6 +527,8 @@ module mar_cmd
         if (issue_now[c]) head_valid_q[c] <= 1'b0;
         if (head_gv && head_grant[c]) head_lock_q[c] <= 1'b1;
         if (issue_here[c]) head_lock_q[c] <= 1'b0;
+        if (issue_here[c]) head_taken_q[c] <= 1'b0;
+        else if (disp_here[c] && head_lock_q[c]) head_taken_q[c] <= 1'b1;
 
         // wait polls
         if (res_valid && (res_ctx == CTX_ID_W'(c))) wait_armed_q[c] <= 1'b1;
@@ -524,7 +536,7 @@ module mar_cmd
         else if (sem_changed) wait_armed_q[c] <= 1'b1;
 
         // job failure state
-        if (issue_here[c] && issue_go) begin
+        if (issue_take[c]) begin
           skip_q[c] <= (issue_entry.status != ST_OK) && !issue_entry.end_of_job;
         end
         if (disp_here[c]) gemm_busy_q[c] <= 1'b1;
@@ -550,7 +562,7 @@ module mar_cmd
           last_status_q[c]                   <= dma_done.error ? ST_DMA_ERROR : rec_entry[c].status;
           entry_q[c][cons_idx_q[c][0]].valid <= 1'b0;
         end
-        if (issue_here[c] && issue_go) begin
+        if (issue_take[c]) begin
           entry_q[c][issue_idx_q[c][0]] <= issue_entry;
         end
         if (fin_here[c]) begin
@@ -737,6 +749,27 @@ module mar_cmd
     // a fetch never passes the producer
     assert property (@(posedge clk) disable iff (!rst_n)
                      fetch_take && fetch_grant[c] |-> fetch_idx_q[c] != prod_idx[c]);
+
+    // every descriptor issues once, through the local pipeline or at the done of its dispatch
+    logic [RING_IDX_W-1:0] disp_idx_q;
+    logic [RING_IDX_W-1:0] lock_idx_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        disp_idx_q <= '0;
+        lock_idx_q <= '0;
+      end else begin
+        if (disp_here[c]) disp_idx_q <= issue_idx_q[c];
+        if (head_gv && head_grant[c]) lock_idx_q <= issue_idx_q[c];
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) !(issue_take[c] && fin_here[c]));
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     fin_here[c] |-> issue_idx_q[c] == disp_idx_q);
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     issue_take[c] |-> !gemm_busy_q[c] && (issue_idx_q[c] == lock_idx_q));
+    assert property (@(posedge clk) disable iff (!rst_n) head_taken_q[c] |-> head_lock_q[c]);
 
     // a dispatched GEMM is the head, with its fence met
     assert property (@(posedge clk) disable iff (!rst_n)
