@@ -353,7 +353,7 @@ Liveness (every submitted descriptor is eventually retired) is not part of the p
 The unit test (``make test-cmd``) runs the shipped configuration against a behavioral DMA with memory (random latency up to 220 cycles, interleaved beats, fetch and record errors), a sequencer model, a scheduler model, random doorbells on 13 contexts and a model of the resume registers of ``mar_regs``.
 The sequencer model holds up to two jobs of different contexts, as a pair of sequencer instances would (``mar_seq_dual`` holds one in this release), and the scheduler model dispatches whenever it has room, so one job often drains while the next runs.
 Each job ends after its own random delay, so the ``done`` pulses come in either order, one per cycle, with OK or DMA_ERROR, or the job is suspended (up to four times per descriptor) with a random resume point.
-The model stops a job that it holds when that context is aborted and reports SW_ABORT, and, like ``mar_seq``, it does not see an abort that comes before it has taken the job.
+The model stops a job that it holds when that context is aborted or when ``dma_abort_valid`` names it, and reports SW_ABORT, and, like ``mar_seq``, it does not see an abort that comes before it has taken the job.
 Descriptors mix NOP, GEMM, SEM_SIGNAL, SEM_WAIT, FENCE, IRQ and END_OF_JOB with every kind of bad descriptor, including windows that are too small or cross a half.
 Software aborts a random context about every 300 cycles, biased toward the running context and contexts with a saved point, and the standby context moves at random.
 
@@ -372,6 +372,8 @@ It also checks these rules:
 A first run is cut by a reset in mid-traffic, and two further runs go to completion, the last with a software write to an unused semaphore every few cycles, so that semaphore changes land during the polls of blocked waits.
 A wait whose counter has reached its target must leave the blocked state within two polls.
 A fourth run also aborts, in one cycle in four, a context whose GEMM is suspended and neither held by the sequencer model nor offered for dispatch, because the random aborts alone reach that case on some seeds only.
+In a fifth run the scheduler model decides from ``ctx_head_ready`` of two cycles before, as ``mar_sched`` does. In one cycle in sixteen it also aborts a context whose head has just become ready, so that the dispatch decided from that readiness meets the armed head.
+The run fails unless a dispatch meets an armed head and the local pipeline drops its issue of one.
 The test fails if any of these cases is not reached: a suspend, a resume, a resume clear, a standby job, two jobs in the sequencer, a ``done`` ahead of an earlier dispatched job's, a resumed GEMM retired with an error or an abort, a failed record write, an abort of a running job, of a job not yet taken by the sequencer, of a suspended GEMM and of a SEM_WAIT, an ignored abort and a DMA abort.
 
 Four directed sweeps follow on one context, with fixed DMA latencies (4 cycles for a fetch, 40 for a record).
@@ -382,7 +384,15 @@ An ABORT in the dispatch cycle of descriptor 1 or later aborts descriptor 1. Bef
 The SEM_SIGNAL must add one to its counter whether it is retired as OK or as SW_ABORT.
 Each sweep must have descriptor 1 dispatched within the record's life, so that one ABORT lands in its dispatch cycle, and the test fails unless, behind an END_OF_JOB record, at least one ABORT is ignored before that dispatch and one hits descriptor 1 after it, and the SEM_SIGNAL is aborted in at least one run.
 
-A fifth sweep covers the re-poll of a wait.
+Two further sweeps race an ABORT with a dispatch.
+In them the scheduler model dispatches from ``ctx_head_ready`` of two cycles before, as ``mar_sched`` does, and every GEMM runs for 20 cycles.
+In the first, descriptor 0 is a GEMM with END_OF_JOB, and the next job, a GEMM with END_OF_JOB, is rung in the cycle after the ABORT.
+In the second, one job of three GEMMs is rung at once, and descriptor 1 is dispatched while the record of descriptor 0 is written.
+Each run makes one ABORT, one cycle later than the run before, until the ABORT lands after the last ``done``.
+The ABORT must retire the first GEMM of its job whose ``done`` has not come by its cycle as SW_ABORT and the rest of the job as SKIPPED, and the next job must retire as OK.
+Each sweep fails unless the raced GEMM is dispatched in the cycle of the ABORT, one cycle after it and two cycles after it in some run, and the second also needs three such runs within the record write of descriptor 0.
+
+A seventh sweep covers the re-poll of a wait.
 Descriptor 0 is a SEM_WAIT with END_OF_JOB whose target is one above its semaphore, and descriptor 1 a GEMM with END_OF_JOB.
 Each of 80 runs makes one software write that brings the semaphore to the target, one cycle later than the run before, and no other semaphore changes.
 A wake-up lost in a poll is therefore never repaired by a later change, and the wait stays blocked until the wake-up limit fails the run.

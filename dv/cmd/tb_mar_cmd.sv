@@ -20,6 +20,11 @@ module tb_mar_cmd
   localparam int KindWait = 3;
   localparam int KindBadType = 4;
 
+  // directed ABORT races with a dispatch
+  localparam int RaceNone = 0;
+  localparam int RaceNextJob = 1;
+  localparam int RaceRecord = 2;
+
   // fetch and job outcome
   localparam int Unknown = 0;
   localparam int Good = 1;
@@ -297,6 +302,9 @@ module tb_mar_cmd
   bit held_abort_bias;
   int n_poll_race_now;
   int n_poll_race_prev;
+  int n_armed_dispatch;
+  int n_issue_drop;
+  int n_drop_waiting;
 
   // record status seen per descriptor, and the cycles of the directed abort cases
   mar_status_e rec_seen[NumCtx][MaxDesc];
@@ -313,6 +321,15 @@ module tb_mar_cmd
   int dir_rec_at;
   int dir_resp_at;
   int dir_disp_at;
+  int dir_race;
+  int dir_count;
+  int dir_disp_cyc[4];
+
+  // mar_sched dispatches from ctx_head_ready registered twice, once into its view and once
+  // into dispatch_valid, so a head that loses its readiness can still be offered
+  bit sched_lag;
+  logic [NumCtx-1:0] head_ready_prev;
+  logic [NumCtx-1:0] head_ready_prev2;
 
   function automatic void fail(string msg);
     $display("ERROR cycle %0d: %s", cycle, msg);
@@ -587,6 +604,8 @@ module tb_mar_cmd
     pre_valid_last = 0;
     resp_rec_last  = 0;
     dma_err_last   = 0;
+    head_ready_prev  = '0;
+    head_ready_prev2 = '0;
     for (int c = 0; c < NumCtx; c++) begin
       produced[c] = 0;
       fetch_next[c] = 0;
@@ -749,7 +768,28 @@ module tb_mar_cmd
     end
 
     // software: new descriptors and a doorbell
-    if (directed && cycle == phase_start + 2) begin
+    if (directed && dir_race != RaceNone) begin
+      if (cycle == phase_start + 2) begin
+        // the job under the ABORT, three GEMMs in the record case
+        dir_bell_at = cycle;
+        make_fixed(dir_ctx, 0, KindGemm, dir_race == RaceNextJob);
+        if (dir_race == RaceRecord) begin
+          make_fixed(dir_ctx, 1, KindGemm, 1'b0);
+          make_fixed(dir_ctx, 2, KindGemm, 1'b1);
+        end
+        produced[dir_ctx] = (dir_race == RaceRecord) ? 3 : 1;
+        prod_idx[dir_ctx] = RING_IDX_W'(produced[dir_ctx]);
+        doorbell_valid = 1'b1;
+        doorbell_ctx = CTX_ID_W'(dir_ctx);
+      end else if (dir_race == RaceNextJob && dir_abort_at >= 0 && cycle == dir_abort_at + 1) begin
+        // the next job is rung the cycle after the ABORT
+        make_fixed(dir_ctx, 1, KindGemm, 1'b1);
+        produced[dir_ctx] = 2;
+        prod_idx[dir_ctx] = RING_IDX_W'(2);
+        doorbell_valid = 1'b1;
+        doorbell_ctx = CTX_ID_W'(dir_ctx);
+      end
+    end else if (directed && cycle == phase_start + 2) begin
       dir_bell_at = cycle;
       make_fixed(dir_ctx, 0, dir_kind0, dir_eoj0);
       if (dir_poll) set_target(dir_ctx, 0, sem_base[desc_sem[dir_ctx][0]] + 1);
@@ -795,13 +835,19 @@ module tb_mar_cmd
     // scheduler: dispatch a ready head while the sequencer can take a job
     if (!disp_active && free_slot() >= 0 && (directed || urand(0, 1) == 0)) begin
       int pick[$];
-      for (int c = 0; c < NumCtx; c++) if (ctx_head_ready[c]) pick.push_back(c);
+      logic [NumCtx-1:0] view;
+      view = sched_lag ? head_ready_prev2 : ctx_head_ready;
+      for (int c = 0; c < NumCtx; c++) if (view[c] && slot_of(c) < 0) pick.push_back(c);
       if (pick.size() > 0) begin
         disp_active  = 1;
         dispatch_ctx = CTX_ID_W'(pick[urand(0, pick.size()-1)]);
       end
     end
     dispatch_valid = disp_active;
+
+    // the scheduler's registered view
+    head_ready_prev2 = head_ready_prev;
+    head_ready_prev  = ctx_head_ready;
 
     // Sequencer: report one job once its delay has passed, or suspend it and save a point. An
     // abort that came before the job was taken is not seen here, as in mar_seq.
@@ -882,6 +928,14 @@ module tb_mar_cmd
           held.push_back(h);
       end
       if (held.size() > 0) void'(soft_abort(held[urand(0, held.size()-1)]));
+    end else if (sched_lag && urand(0, 15) == 0) begin
+      // an ABORT in the cycles between a head's readiness and the dispatch decided from it
+      int fresh[$];
+      for (int h = 0; h < NumCtx; h++) begin
+        if (head_ready_prev[h] && !head_ready_prev2[h] && slot_of(h) < 0 && !ab_pend[h])
+          fresh.push_back(h);
+      end
+      if (fresh.size() > 0) void'(soft_abort(fresh[urand(0, fresh.size()-1)]));
     end
 
     // DMA: one descriptor beat and one done per cycle
@@ -1068,7 +1122,8 @@ module tb_mar_cmd
     seq_has_job[s] = 1;
     seq_idx[s] = i;
     if (directed && c == dir_ctx && i == 1) dir_disp_at = seq_disp_at[s];
-    if (directed) seq_done_at[s] = cycle + ((i == 0) ? 20 : 150);
+    if (directed && c == dir_ctx && i < 4) dir_disp_cyc[i] = seq_disp_at[s];
+    if (directed) seq_done_at[s] = cycle + ((i == 0 || dir_race != RaceNone) ? 20 : 150);
     else seq_done_at[s] = cycle + urand(1, 60);
     seq_error[s] = !directed && (urand(0, 9) == 0);
   endtask
@@ -1207,6 +1262,11 @@ module tb_mar_cmd
       if (dma_q.size() > max_outstanding) max_outstanding = dma_q.size();
     end
 
+    // a dispatch that meets an armed head, and a local issue it drops
+    if (dispatch_valid && dispatch_ready && dut.abort_arm_q[int'(dispatch_ctx)]) n_armed_dispatch++;
+    if (dut.issue_drop != '0) n_issue_drop++;
+    if (dut.issue_drop != '0 && dispatch_valid && !dispatch_ready) n_drop_waiting++;
+
     // dispatch and job hand-off
     if (dispatch_valid && dispatch_ready) begin
       int s, c;
@@ -1272,6 +1332,16 @@ module tb_mar_cmd
               c
           ) >= 0 && ab_pend[c] && ab_cycle[c] < cycle))
         fail($sformatf("DMA abort of ctx %0d, which has no running aborted job", dma_abort_ctx));
+      // mar_top stops the job with it, also one dispatched onto an armed head
+      if (slot_of(c) >= 0 && !seq_aborted[slot_of(c)]) begin
+        int s;
+        s = slot_of(c);
+        seq_aborted[s] = 1;
+        if (seq_has_job[s]) begin
+          seq_abort_seen[s] = 1;
+          if (seq_done_at[s] > cycle + 8) seq_done_at[s] = cycle + urand(1, 8);
+        end
+      end
     end
     if (dma_abort_due == cycle && !(dma_abort_valid && int'(dma_abort_ctx) == dma_abort_due_ctx))
       fail($sformatf("no DMA abort for running ctx %0d", dma_abort_due_ctx));
@@ -1343,8 +1413,10 @@ module tb_mar_cmd
       for (int c = 0; c < NumCtx; c++) begin
         active[c] = (c == dir_ctx);
         enable_late[c] = 0;
-        target_count[c] = active[c] ? 2 : 0;
+        target_count[c] = active[c] ? dir_count : 0;
         ctx_cfg[c].enable = active[c];
+        // the ring holds the three descriptors of the record race
+        if (dir_race == RaceRecord && ctx_cfg[c].ring_log2 < 2) ctx_cfg[c].ring_log2 = 4'd2;
       end
     end
     for (int s = 0; s < NumSem; s++) begin
@@ -1526,6 +1598,80 @@ module tb_mar_cmd
     directed = 0;
   endtask
 
+  // Directed: an ABORT a cycle later in every run, across the dispatch of a GEMM, with the
+  // scheduler deciding from its registered view of ctx_head_ready. RaceNextJob has one GEMM with
+  // END_OF_JOB and rings the next job's GEMM the cycle after the ABORT. RaceRecord has a job of
+  // three GEMMs, and the second is dispatched while the record of the first is written. The
+  // ABORT hits the first GEMM not done by its cycle, and the rest of that job is SKIPPED.
+  task automatic run_abort_race_sweep(int race);
+    int raced, hit, job_len;
+    int lagged[3];
+    int in_record;
+    mar_status_e exp_st[3];
+    directed  = 1;
+    dir_race  = race;
+    dir_ctx   = 7;
+    dir_count = (race == RaceRecord) ? 3 : 2;
+    raced     = (race == RaceRecord) ? 1 : 0;
+    job_len   = (race == RaceRecord) ? 3 : 1;
+    sched_lag = 1;
+    in_record = 0;
+    for (int d = 0; d < 3; d++) lagged[d] = 0;
+    for (dir_offset = 0; dir_offset < 300; dir_offset++) begin
+      dir_abort_at = -1;
+      dir_rec_at   = -1;
+      dir_resp_at  = -1;
+      for (int i = 0; i < 4; i++) dir_disp_cyc[i] = -1;
+      apply_reset(3);
+      run_phase(2, 5000, -1);
+      if (dir_abort_at < 0 || dir_resp_at < 0) begin
+        fail($sformatf("race sweep run %0d did not reach the record response", dir_offset));
+        break;
+      end
+
+      // the descriptor the ABORT hits, from the specification
+      hit = job_len;
+      for (int i = job_len - 1; i >= 0; i--) begin
+        if (!(gemm_state[dir_ctx][i] == Good && gemm_done_at[dir_ctx][i] <= dir_abort_at)) hit = i;
+      end
+      for (int i = 0; i < 3; i++) begin
+        exp_st[i] = (i < hit) ? ST_OK : (i == hit) ? ST_SW_ABORT : ST_SKIPPED;
+      end
+      // the next job is never touched
+      if (race == RaceNextJob) exp_st[1] = ST_OK;
+      for (int i = 0; i < dir_count; i++) begin
+        if (rec_seen[dir_ctx][i] != exp_st[i])
+          fail($sformatf(
+               "race sweep %0d, abort %0d cycles after the doorbell: record %0d status %0d, expected %0d",
+               race,
+               dir_offset,
+               i,
+               rec_seen[dir_ctx][i],
+               exp_st[i]
+               ));
+      end
+
+      // a dispatch of the raced GEMM decided before the ABORT and offered after it
+      if (dir_disp_cyc[raced] >= dir_abort_at && dir_disp_cyc[raced] - dir_abort_at < 3) begin
+        lagged[dir_disp_cyc[raced]-dir_abort_at]++;
+        if (race == RaceRecord && dir_abort_at > dir_rec_at && dir_abort_at < dir_resp_at)
+          in_record++;
+      end
+      if (hit == job_len && dir_abort_at > gemm_done_at[dir_ctx][job_len-1] + 1) break;
+    end
+    $display(
+        "abort race sweep %0d: %0d runs, dispatch 0, 1 and 2 cycles after the ABORT %0d %0d %0d",
+        race, dir_offset + 1, lagged[0], lagged[1], lagged[2]);
+    if (lagged[0] == 0 || lagged[1] == 0 || lagged[2] == 0)
+      fail($sformatf("race sweep %0d: a dispatch 0 to 2 cycles after the ABORT not reached", race));
+    if (race == RaceRecord && in_record < 3)
+      fail($sformatf("race sweep: %0d races inside the record write of descriptor 0", in_record));
+    directed  = 0;
+    dir_race  = RaceNone;
+    dir_count = 2;
+    sched_lag = 0;
+  endtask
+
   // Directed: a SEM_WAIT one below its target, then a GEMM. One software write per run brings
   // the semaphore to the target, a cycle later in every run, so that runs land the change in
   // each stage of the first poll. No other semaphore changes, so a wake-up lost in a poll is
@@ -1643,6 +1789,9 @@ module tb_mar_cmd
     directed = 0;
     dir_poll = 0;
     dir_offset = 0;
+    dir_race = RaceNone;
+    dir_count = 2;
+    sched_lag = 0;
     dir_ctx = 0;
     held_abort_bias = 0;
     n_poll_race_now = 0;
@@ -1682,6 +1831,21 @@ module tb_mar_cmd
     run_phase(60, 200000, -1);
     held_abort_bias = 0;
 
+    // The scheduler model decides from ctx_head_ready of two cycles before, as mar_sched does, so
+    // an ABORT can arm a head that is then offered for dispatch while the local pipeline holds it.
+    apply_reset(3);
+    n_armed_dispatch = 0;
+    n_issue_drop = 0;
+    n_drop_waiting = 0;
+    sched_lag = 1;
+    run_phase(60, 200000, -1);
+    sched_lag = 0;
+    $display(
+        "lagged dispatch run: dispatches of an armed head %0d, local issues dropped %0d (%0d with the dispatch waiting)",
+        n_armed_dispatch, n_issue_drop, n_drop_waiting);
+    if (n_armed_dispatch == 0 || n_issue_drop == 0)
+      fail("no dispatch of an armed head, or no local issue dropped for one, in the lagged run");
+
     $display("records ok=%0d decode_error=%0d dma_error=%0d skipped=%0d", n_status[ST_OK],
              n_status[ST_DECODE_ERROR], n_status[ST_DMA_ERROR], n_status[ST_SKIPPED]);
     $display(
@@ -1715,6 +1879,10 @@ module tb_mar_cmd
     run_abort_sweep(KindSignal, 1'b0);
     if (n_abort_signal == 0) fail("no SEM_SIGNAL was aborted");
     $display("aborted signals in the sweep=%0d", n_abort_signal);
+
+    // an ABORT just before a dispatch the scheduler has already decided
+    run_abort_race_sweep(RaceNextJob);
+    run_abort_race_sweep(RaceRecord);
 
     // a semaphore change in each stage of a wait's poll
     run_poll_sweep();
