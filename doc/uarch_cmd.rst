@@ -316,9 +316,10 @@ Its properties are immediate assertions on registered history, and each matches 
 As a proof-only reduction, the descriptor buffer returns free data on every read, which covers every descriptor content without storing the buffer.
 Software is assumed to keep at most 2^15 descriptors pending.
 Aborts, standby requests, ``pre_ready`` and the resume points are free inputs.
+The scheduler model starts a dispatch from ``ctx_head_ready`` of the same cycle or, as ``mar_sched`` does, of two cycles before, so a dispatch can meet a head that an abort has armed in between.
 The sequencer model holds up to two jobs of different contexts, ends either of them in any cycle, one per cycle, and may end any job with ``suspended`` set.
 No cover property shows that two jobs are in flight within the bounded depth.
-On this release the ``prove`` task took 30 seconds and the ``bounded`` task 12 minutes, on a loaded machine.
+On this release the ``prove`` task took 21 seconds and the ``bounded`` task 4 minutes, on a loaded machine.
 
 .. list-table::
    :header-rows: 1

@@ -107,6 +107,8 @@ module mar_cmd_formal
   logic           [RING_IDX_W-1:0] cons_prev_q       [    NumCtx];
   logic           [    NumCtx-1:0] rec_done_prev_q;
   logic                            disp_start;
+  logic           [    NumCtx-1:0] head_ready_q;
+  logic           [    NumCtx-1:0] head_ready_q2;
   logic                            cmd_take;
   logic                            cmd_record;
   logic           [      CtxW-1:0] cmd_ctx;
@@ -126,7 +128,10 @@ module mar_cmd_formal
   assign doorbell_ctx = '0;
   // the sequencer holds up to two jobs of different contexts
   assign seq_room = ($countones(seq_open_q) < 2);
-  assign disp_start = dispatch_start && !disp_pend_q && seq_room && ctx_head_ready[dispatch_pick];
+  // mar_sched decides from ctx_head_ready registered twice, so it may offer a head that has
+  // since been armed by an abort
+  assign disp_start = dispatch_start && !disp_pend_q && seq_room && !seq_open_q[dispatch_pick]
+      && (ctx_head_ready[dispatch_pick] || head_ready_q2[dispatch_pick]);
   assign dispatch_valid = disp_pend_q || disp_start;
   assign dispatch_ctx = CTX_ID_W'(disp_pend_q ? disp_ctx_q : dispatch_pick);
 
@@ -160,6 +165,8 @@ module mar_cmd_formal
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_q          <= 1'b0;
+      head_ready_q    <= '0;
+      head_ready_q2   <= '0;
       disp_pend_q     <= 1'b0;
       disp_ctx_q      <= '0;
       seq_open_q      <= '0;
@@ -173,6 +180,8 @@ module mar_cmd_formal
       end
     end else begin
       live_q <= 1'b1;
+      head_ready_q <= ctx_head_ready;
+      head_ready_q2 <= head_ready_q;
       for (int c = 0; c < NumCtx; c++) begin
         if (ring_step[c] && (prod_q[c] - cons_idx[c] < PendingLimit)) prod_q[c] <= prod_q[c] + 1'b1;
         cons_prev_q[c] <= cons_idx[c];
