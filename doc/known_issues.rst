@@ -18,7 +18,7 @@ Failing tests
    * - ``review_e15_standby_dispatched``, ``review_e9_abort_standby``
      - ERR_STATUS reads 0x2 at the end and ``irq_err`` rises (cycles 5,432 and 38,809) where the cases expect no error, and two bytes of the record area read 1 where 0 is expected. ERR_STATUS[1] is set only while a job that can still start tiles passes its deadline, so a periodic job of context 5 starts late in the sequencer pool. Not diagnosed further on this release's RTL.
    * - ``rand_1021``
-     - A random seed outside the CI list. An ABORT write during the record write of a descriptor without END_OF_JOB, in a job that an earlier ABORT has already failed, retires the descriptor after the next one as SW_ABORT, where the abort rule names the next one. Not diagnosed.
+     - A random seed outside the CI list. Context 30 runs one job of six SEM_WAITs and a NOP with END_OF_JOB, and an earlier ABORT has retired descriptor 1 as SW_ABORT. An ABORT write during the record write of descriptor 1 retires descriptor 3 as SW_ABORT, where the abort rule names descriptor 2, the next descriptor whose record write has not begun. Descriptor 2 has already issued as SKIPPED by then, and ``mar_cmd`` gives an abort to the oldest descriptor that has not issued, so the abort passes over a descriptor that has issued and still waits for its record. By the same rule, such a descriptor that issued as OK keeps OK. Changing the status of an issued entry is not built.
    * - ``rand_1117``
      - A random seed outside the CI list. Context 23 starts its first tile 151 cycles after the last of its data, decode, power and the running tile's end, against 64. On main's RTL of the previous release this seed failed on DEADLINE_MISS instead. Not diagnosed.
    * - ``rand_1458``
