@@ -944,6 +944,23 @@ class Checker:
             consumer = (open_records[-1] + 1) & 0xFFFF
         return consumer if (producer - consumer) & 0xFFFF else None
 
+    def issued_ahead(self, ctx, target, cycle):
+        """The target and the descriptors that the abort reaches past it. The trace shows a record
+        write at its AW, which comes after the previous record's response, but a descriptor other
+        than a GEMM, or one to be SKIPPED, issues while that record is still being written, so the
+        abort then applies to the descriptor after it, or to none after an END_OF_JOB."""
+        found = {target}
+        producer = max([value for c, value in self.producers.get(ctx, []) if c <= cycle], default=0)
+        while target is not None and (producer - target) & 0xFFFF:
+            desc = self.descriptors.get((ctx, target))
+            if desc is None or (desc.type == DESC_GEMM and not self.job_failed_before(ctx, target)):
+                break
+            target = None if desc.end_of_job else (target + 1) & 0xFFFF
+            if target is not None and not (producer - target) & 0xFFFF:
+                target = None
+            found.add(target)
+        return found
+
     def job_failed_before(self, ctx, index):
         """An earlier descriptor of the same job failed, so this one is retired as SKIPPED."""
         earlier = (index - 1) & 0xFFFF
@@ -963,7 +980,9 @@ class Checker:
         explained = set()
         for ctx, writes in sorted(self.abort_writes.items()):
             for write in writes:
-                targets = {self.abort_target(ctx, write + delta) for delta in range(-1, ABORT_SLACK + 1)}
+                targets = set()
+                for delta in range(-1, ABORT_SLACK + 1):
+                    targets |= self.issued_ahead(ctx, self.abort_target(ctx, write + delta), write + delta)
                 explained |= {(ctx, t) for t in targets if t is not None}
                 if None in targets:
                     self.summary.append(f"abort ctx {ctx} at cycle {write} may be ignored, targets "
