@@ -48,9 +48,9 @@ Ports
    * - ``cons_idx``, ``ctx_last_status``
      - out
      - Consumer index and status of the last record, per context.
-   * - ``ctx_pending``, ``ctx_head_ready``, ``ctx_blocked``
+   * - ``ctx_pending``, ``ctx_queued``, ``ctx_head_ready``, ``ctx_blocked``
      - out
-     - Work state per context for ``mar_sched``.
+     - Work state per context for ``mar_sched``. ``ctx_pending`` also goes to ``mar_regs`` and ``mar_pwr``.
    * - ``ctx_follow``
      - out
      - A descriptor is pending behind the one at the issue index, per context, registered.
@@ -127,9 +127,11 @@ Every context keeps four 16-bit descriptor indices that move forward in this ord
 
 Descriptor i uses buffer slot i mod 2 and completion entry i mod 2.
 The fetch index runs at most two ahead of the issue index, and the issue index at most two ahead of the consumer index, so two slots and two entries per context are enough and no slot table is needed.
-``ctx_pending`` is the context's enable ANDed with a compare of ``prod_idx`` against the issue index, so a context stays pending while its GEMM runs or is suspended.
+``ctx_pending`` compares ``prod_idx`` with the consumer index, so it covers exactly the pending descriptors of the specification, whatever ENABLE is, and a context stays pending until the record response of its last descriptor.
+``ctx_queued`` compares ``prod_idx`` with the issue index and marks pending descriptors that have not been issued yet, which is what readiness and dispatch need.
+A context whose GEMM runs or is suspended is still queued, because a GEMM stays the head until its last ``done``.
 ``ctx_follow`` registers the compare of ``prod_idx`` against the issue index plus one, so the scheduler can tell whether a GEMM that finishes is the last pending descriptor of its context.
-It is combinational from registers, so it is valid in the cycle that the new producer index is visible, which is no later than the cycle after ``doorbell_valid``.
+Both compares are combinational from registers, so they are valid in the cycle that the new producer index is visible, which is no later than the cycle after ``doorbell_valid``.
 ``doorbell_valid`` itself is not needed by the logic.
 
 Prefetch

@@ -165,7 +165,7 @@ Idle quadrants
 A quadrant that is neither wanted nor busy and holds no tile leaves ``PWR_ON`` through ``PWR_DOWN_ISO`` into ``PWR_IDLE``.
 There it stays powered and out of reset, with its clock enable low and its outputs isolated, so none of its flops toggle and its neighbours see it exactly as if it were off.
 Nothing is due when ``work_pending`` and ``release_armed`` are both low.
-``work_pending`` is the OR of the pending descriptors of every context and the sequencer's busy state, so it stays high between two GEMMs of one job or of one context and falls after the last job.
+``work_pending`` is the OR of ``ctx_pending`` of every context and the sequencer's busy state, so it stays high between two GEMMs of one job or of one context, and also for a disabled context with pending descriptors. It falls once the record response of the last descriptor has arrived.
 
 .. list-table::
    :header-rows: 1

@@ -39,6 +39,7 @@ PWR_FAILED reads ``quad_failed`` directly. A write to it is masked with ``quad_f
 PWR_TIMEOUT is a 16-bit register with reset value ``0x400`` that drives ``pwr_ack_limit``. The treatment of 0 as 1 is left to ``mar_pwr``.
 
 Context STATUS is assembled at read time from the unit state inputs (``ctx_running``, ``ctx_blocked``, ``ctx_ready``, ``ctx_pending``) and the saved resume point, in the priority order of the state table.
+``ctx_pending`` is set from the doorbell until the record of the last descriptor, whatever ENABLE is, so a disabled context with pending descriptors reads WAITING.
 Its descriptor index is the consumer index from ``mar_cmd``.
 
 The resume point of a context is written by ``resume_wr_valid`` from ``mar_seq`` and its valid bit is cleared by ``resume_clr_valid`` from ``mar_cmd``, which comes once the descriptor has been retired or aborted.

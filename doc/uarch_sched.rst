@@ -42,9 +42,9 @@ Ports
    * - ``time_wr_valid``, ``time_wr_value``, ``time_now``
      - in, in, out
      - Time base write and value.
-   * - ``ctx_pending``, ``ctx_head_ready``, ``ctx_blocked``
+   * - ``ctx_pending``, ``ctx_queued``, ``ctx_head_ready``, ``ctx_blocked``
      - in
-     - Work state per context from ``mar_cmd``.
+     - Work state per context from ``mar_cmd``. ``ctx_pending`` covers every descriptor until its record, and ``ctx_queued`` only those not yet issued.
    * - ``ctx_follow``
      - in
      - A descriptor is pending behind the one at the context's issue index, registered in ``mar_cmd``.
@@ -97,8 +97,9 @@ Ports
 Input registers
 ---------------
 
-Every input except ``ctx_pending`` and ``ctx_issue_eoj`` is registered before it reaches the decision logic, because the unit constraints give the ports 30% of the period.
-``ctx_pending`` is taken as it arrives, so that a doorbell is decided two cycles after ``mar_cmd`` sees the new producer index.
+Every input except ``ctx_pending``, ``ctx_queued`` and ``ctx_issue_eoj`` is registered before it reaches the decision logic, because the unit constraints give the ports 30% of the period.
+``ctx_pending`` and ``ctx_queued`` are taken as they arrive, so that a doorbell is decided two cycles after ``mar_cmd`` sees the new producer index.
+The ready set, the release queue and ``release_armed`` use ``ctx_queued`` ANDed with the ENABLE bit at the port, and job arrivals and held deadlines use ``ctx_pending``.
 ``ctx_issue_eoj`` masks the pending bit of its context in the same cycle when the context runs a release chain (see `Release chains`_).
 Both enter the decision only in the masks after the key compares (see `Decision`_).
 The ENABLE bits are also read at the port, but only to select their maintenance update a cycle early (see `Maintenance`_).
@@ -130,7 +131,7 @@ A remove by ID closes the gap in the same cycle, and an insert and a remove of t
      - periodic contexts whose next release is still to come
 
 The ready bit of an entry is looked up by its ID from the ready vector of the current cycle, so a doorbell, a block or a dispatch changes the order in force without touching the arrays.
-A context is ready when it is enabled, has pending descriptors, is not blocked, is not running and, if it runs a release chain, its job has been released.
+A context is ready when it is enabled, has pending descriptors not yet issued (``ctx_queued``), is not blocked, is not running and, if it runs a release chain, its job has been released.
 A context whose stopped job is still draining is ready under the same conditions (see `Dispatch`_).
 
 Maintenance
@@ -171,6 +172,8 @@ Jobs and deadlines
 A job becomes its context's head job when ``ctx_pending`` rises, or, while the context stays pending, when ``ctx_issue_eoj`` of the job before it is seen.
 The time base of that cycle is kept per context in ``head_time_q``.
 The job arrives for its key when ``ctx_pending`` rises, or two cycles after the ``ctx_issue_eoj``, when the release chain has moved on.
+If nothing is queued behind the END_OF_JOB at that point, ``head_gap_q`` is set, and the job arrives when ``ctx_queued`` rises, which is its doorbell.
+A descriptor rung while the context is still pending in the middle of a job is not an arrival, so the job keeps its key and deadline until the context runs out of pending descriptors.
 Its start is kept per context in ``start_q``.
 
 .. list-table::
@@ -184,6 +187,8 @@ Its start is kept per context in ``start_q``.
      - the time base at the doorbell, where the chain restarts
    * - queued behind another job of an aperiodic context
      - ``head_time_q``, the time base when the previous END_OF_JOB issued
+   * - rung into an aperiodic context after the previous END_OF_JOB issued, before its record
+     - the time base at the doorbell
    * - rung into an idle aperiodic context
      - the time base at the doorbell
 
@@ -233,7 +238,7 @@ The discipline then selects the result.
 The compare of a with b is the sign of a + ~b, which folds the context-number tie-break into the sum, so no equality test follows it.
 
 The start of a context in the first stage is its ``start_q``, or the start it would take if it arrived in this cycle, when it was not pending in the cycle before or its previous job's END_OF_JOB has just moved it on.
-Both are formed from registers, so every arrival of a cycle, however many there are, takes part at once, and ``ctx_pending`` enters only the registered ready set.
+Both are formed from registers, so every arrival of a cycle, however many there are, takes part at once, and ``ctx_pending`` and ``ctx_queued`` enter only the registered ready set.
 The sum with a chain's release time and the sum with any other start are formed side by side, and the release-time one is selected last, because its select waits for the overdue compare of the chain (see `Release chains`_).
 Only ready contexts take part, and a ready context always has a live key, so the key of an ended job is never compared.
 
@@ -246,7 +251,7 @@ Under fixed priority and rate monotonic a decision is also started in every cycl
 
    * - Event
      - Cycles to ``decision_valid``
-   * - ``ctx_pending`` changes
+   * - ``ctx_queued`` changes
      - 2
    * - A release: the first cycle in which the time base is not before the release time
      - 3
@@ -491,7 +496,7 @@ Verification
    * - A dispatch names the best ready context of two cycles before
      - ``formal-sched-bmc``
 
-In random traffic the unit test also makes many contexts pending in one cycle.
+In random traffic the unit test also makes many contexts pending in one cycle, and keeps contexts pending for a while after their last queued descriptor.
 Every change of the ready set is checked for its decision two cycles later, with no waiver for crowds of arrivals or for configuration writes.
 The directed cases change the keys of many contexts in one cycle during their setup, which the register port cannot do, and the latency check is waived for NUM_CTX + 8 cycles after such a change, because the updates then queue for the select.
 The test fails if any check is waived in random traffic.
@@ -505,7 +510,7 @@ Proof
 The harness instantiates ``mar_sched`` with 4 contexts and a proof-only TIME_W of 6 bits, so the wrap is reached within a few steps.
 It recomputes the best ready context from the ports and checks every decision against it, and the assertions of ``mar_sched``, ``mar_sched_release`` and ``mar_sched_queue`` are proved with it.
 It also checks that a dispatch names the best ready context of two cycles before, draining contexts included, also with the running context of the cycle after, that neither a dispatch nor the standby names a draining context, and that ``preempt_req`` is raised exactly by a decision whose view had a strictly better ready context while a job ran, is held until the registered stop, and is low while nothing runs.
-The reference keys the next job of every context from two cycles after its ``ctx_issue_eoj``, a chain's job by its release and any other by the time base of the issue, restarts a chain rung a period or more late, and leaves a chain whose END_OF_JOB issues out of the ready set in that cycle.
+The reference keys the next job of every context from two cycles after its ``ctx_issue_eoj``, or from its doorbell when nothing was queued then, a chain's job by its release and any other by the time base of the issue, restarts a chain rung a period or more late, and leaves a chain whose END_OF_JOB issues out of the ready set in that cycle.
 It takes releases from ``ctx_release_ok``, and a separate assertion ties that output to a model of the chains: a chained context is never released before the time base has reached its release time.
 The environment is constrained as follows:
 
@@ -514,7 +519,8 @@ The environment is constrained as follows:
 * The start of every job that is pending, or was pending in the previous cycle, lies less than 16 ticks from the time base. All live keys are then within half the wrap, as the specification requires, while keys of ended jobs are free.
 * ``job_stop`` is only asserted while a context runs. It is not tied to ``preempt_req``, so a job may stop at any cycle of the request.
 * ``job_done_valid`` names a context whose job has stopped and has had no done, at the earliest in the cycle of the stop.
-* ``ctx_issue_eoj`` comes from a context that has been pending for two cycles, did not arrive in the same cycle, and did not issue in the cycle before.
+* A context with ``ctx_queued`` set is pending.
+* ``ctx_issue_eoj`` comes from a context that has been queued for two cycles, did not arrive in the same cycle, and did not issue in the cycle before.
 * ``job_start_valid`` and ``job_start_ctx`` follow the dispatch handshake. The budget outputs do not steer the decision, so the properties do not depend on when a first tile starts, and the unit test drives the starts separately.
 
 Time base writes and LEAD_TIME are unconstrained, so the start of an ended job can lie anywhere relative to a new one.

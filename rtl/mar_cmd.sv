@@ -22,6 +22,7 @@ module mar_cmd
 
     // scheduler
     output logic [  NumCtx-1:0] ctx_pending,
+    output logic [  NumCtx-1:0] ctx_queued,
     output logic [  NumCtx-1:0] ctx_head_ready,
     output logic [  NumCtx-1:0] ctx_blocked,
     // a descriptor is pending behind the one at the issue index
@@ -265,7 +266,8 @@ module mar_cmd
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      ctx_pending[c]    = ctx_cfg[c].enable && (prod_idx[c] != issue_idx_q[c]);
+      ctx_pending[c]    = prod_idx[c] != cons_idx_q[c];
+      ctx_queued[c]     = prod_idx[c] != issue_idx_q[c];
       ctx_head_ready[c] = ctx_cfg[c].enable && disp_ok[c] && !abort_arm_q[c];
       ctx_blocked[c]    = head_valid_q[c] && (head_q[c].kind == HEAD_WAIT) && !skip_q[c];
     end

@@ -17,8 +17,9 @@ module mar_sched
     input  logic         [MAX_TIME_W-1:0] time_wr_value,
     output logic         [MAX_TIME_W-1:0] time_now,
 
-    // work state from mar_cmd
+    // work state from mar_cmd; queued: a pending descriptor is not yet issued
     input logic [NumCtx-1:0] ctx_pending,
+    input logic [NumCtx-1:0] ctx_queued,
     input logic [NumCtx-1:0] ctx_head_ready,
     input logic [NumCtx-1:0] ctx_blocked,
     // a descriptor is pending behind the dispatched one
@@ -95,9 +96,9 @@ module mar_sched
 
   // input registers
   // Inputs are registered before they reach the decision logic, because the unit constraints
-  // leave only 70% of the period to paths from the ports. ctx_pending is the exception, so that
-  // a doorbell is decided two cycles after its producer index changes. Its paths avoid the
-  // arrival group logic.
+  // leave only 70% of the period to paths from the ports. ctx_pending and ctx_queued are the
+  // exception, so that a doorbell is decided two cycles after its producer index changes. Their
+  // paths avoid the arrival group logic.
   logic      [    NumCtx-1:0] enable;
   logic      [    PRIO_W-1:0] prio       [NumCtx];
   logic      [REL_TIME_W-1:0] period     [NumCtx];
@@ -108,9 +109,18 @@ module mar_sched
   logic                       hold;
   logic                       seq_free_q;
   logic      [    NumCtx-1:0] pending_in;
+  logic      [    NumCtx-1:0] queued_in;
+  logic      [    NumCtx-1:0] work_in;
   logic      [    NumCtx-1:0] pend_view;
 
+  // readiness and releases look at enabled work not yet issued
   assign pending_in = ctx_pending;
+  assign queued_in  = ctx_queued;
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) work_in[c] = ctx_cfg[c].enable && ctx_queued[c];
+  end
+
   logic    [    NumCtx-1:0] head_ready;
   logic    [    NumCtx-1:0] blocked;
   logic                     retire_eoj;
@@ -223,7 +233,7 @@ module mar_sched
   // stopped without a preemption request completes, and when it is the last pending descriptor
   // of its context nothing is left to wait for, so the context is not ready while it drains.
   assign base_ok   = enable & ~blocked & ~running_q & release_ok;
-  assign pend_view = pending_in & ~(ctx_issue_eoj & chained) & ~(drain_done_q & ~ctx_follow);
+  assign pend_view = work_in & ~(ctx_issue_eoj & chained) & ~(drain_done_q & ~ctx_follow);
   assign ready_now = base_ok & pend_view;
 
   // job arrivals
@@ -236,6 +246,7 @@ module mar_sched
   logic    [NumCtx-1:0] job_open_q;
   logic    [NumCtx-1:0] job_end;
   logic    [NumCtx-1:0] moved_q;
+  logic    [NumCtx-1:0] head_gap_q;
   logic    [NumCtx-1:0] next_job;
   logic    [NumCtx-1:0] held_arrive;
   time_t                held_start_q [NumCtx];
@@ -258,12 +269,16 @@ module mar_sched
   // the time it became the head, or when it was rung into an idle context. A periodic job rung a
   // period or more after its release restarts the chain. The held deadline of the previous job
   // lasts until its record, which can follow many cycles later.
+  // A context stays pending until the record of its last descriptor. When nothing is queued
+  // behind an issued END_OF_JOB, head_gap_q waits for the next job, whose key starts when its
+  // first descriptor is rung. A doorbell in the middle of a job that is still pending does not
+  // restart the job.
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       job_end[c]     = retire_eoj && retire_id == ctx_id_t'(c);
       next_job[c]    = pending_q[c] && moved_q[c];
-      key_new[c]     = !pending_q[c] || moved_q[c];
-      arrive[c]      = pending_in[c] && key_new[c];
+      key_new[c]     = !pending_q[c] || moved_q[c] || head_gap_q[c];
+      arrive[c]      = queued_in[c] && key_new[c];
       held_arrive[c] = pending_in[c] && (!pending_q[c] || job_end[c]);
       if (chained[c] && !restart[c]) start_now[c] = rel_time[c];
       else if (next_job[c]) start_now[c] = head_time_q[c];
@@ -276,11 +291,16 @@ module mar_sched
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) moved_q <= '0;
-    else moved_q <= issue_eoj;
+    if (!rst_n) begin
+      moved_q    <= '0;
+      head_gap_q <= '0;
+    end else begin
+      moved_q    <= issue_eoj;
+      head_gap_q <= (moved_q | head_gap_q) & ~queued_in & pending_in;
+    end
   end
 
-  assign restart = overdue & ~pending_q;
+  assign restart = overdue & (~pending_q | head_gap_q);
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NumCtx; c++) if (ctx_issue_eoj[c]) head_time_q[c] <= time_q;
@@ -294,7 +314,7 @@ module mar_sched
       .time_now     (time_q),
       .periodic     (periodic),
       .period       (period),
-      .pending      (pending_in),
+      .pending      (work_in),
       .chain_start  (arrive & periodic & (~chained | restart)),
       .job_issued   (issue_eoj),
       .chained      (chained),
@@ -613,7 +633,7 @@ module mar_sched
   );
 
   // a pending periodic job waits for its release time
-  assign release_armed = |(enable & pending_in & ~release_ok);
+  assign release_armed = |(enable & work_in & ~release_ok);
 
   // standby: chains whose next job would preempt the running one
   // The running keys are those of the previous cycle, because the deadline of the running job

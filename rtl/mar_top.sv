@@ -119,6 +119,7 @@ module mar_top
 
   // scheduler
   logic           [     NumCtx-1:0]            ctx_pending;
+  logic           [     NumCtx-1:0]            ctx_queued;
   logic           [     NumCtx-1:0]            ctx_head_ready;
   logic           [     NumCtx-1:0]            ctx_blocked;
   logic           [     NumCtx-1:0]            ctx_follow;
@@ -328,6 +329,7 @@ module mar_top
       .time_wr_value    (time_wr_value),
       .time_now         (time_now),
       .ctx_pending      (ctx_pending),
+      .ctx_queued       (ctx_queued),
       .ctx_head_ready   (ctx_head_ready),
       .ctx_blocked      (ctx_blocked),
       .ctx_follow       (ctx_follow),
@@ -374,6 +376,7 @@ module mar_top
       .doorbell_ctx     (doorbell_ctx),
       .ctx_last_status  (ctx_last_status),
       .ctx_pending      (ctx_pending),
+      .ctx_queued       (ctx_queued),
       .ctx_head_ready   (ctx_head_ready),
       .ctx_blocked      (ctx_blocked),
       .ctx_follow       (ctx_follow),

@@ -36,6 +36,7 @@ module tb_mar_cmd
   logic           [  CTX_ID_W-1:0] doorbell_ctx;
   mar_status_e                     ctx_last_status   [NumCtx];
   logic           [    NumCtx-1:0] ctx_pending;
+  logic           [    NumCtx-1:0] ctx_queued;
   logic           [    NumCtx-1:0] ctx_head_ready;
   logic           [    NumCtx-1:0] ctx_blocked;
   logic                            dispatch_valid;
@@ -96,6 +97,7 @@ module tb_mar_cmd
       .doorbell_ctx     (doorbell_ctx),
       .ctx_last_status  (ctx_last_status),
       .ctx_pending      (ctx_pending),
+      .ctx_queued       (ctx_queued),
       .ctx_head_ready   (ctx_head_ready),
       .ctx_blocked      (ctx_blocked),
       .ctx_follow       (),

@@ -20,6 +20,8 @@ module tb_mar_sched;
   logic         [MAX_TIME_W-1:0] time_wr_value;
   logic         [MAX_TIME_W-1:0] time_now;
   logic         [    NumCtx-1:0] ctx_pending;
+  logic         [    NumCtx-1:0] ctx_queued;
+  logic         [    NumCtx-1:0] ctx_unrecorded;
   logic         [    NumCtx-1:0] ctx_head_ready;
   logic         [    NumCtx-1:0] ctx_blocked;
   logic                          seq_free;
@@ -63,6 +65,7 @@ module tb_mar_sched;
       .time_wr_value    (time_wr_value),
       .time_now         (time_now),
       .ctx_pending      (ctx_pending),
+      .ctx_queued       (ctx_queued),
       .ctx_head_ready   (ctx_head_ready),
       .ctx_blocked      (ctx_blocked),
       .ctx_follow       ('1),
@@ -107,6 +110,9 @@ module tb_mar_sched;
   logic    start_manual_valid;
   ctx_id_t start_manual_ctx;
 
+  // a context stays pending while an issued descriptor waits for its record
+  assign ctx_pending = ctx_queued | ctx_unrecorded;
+
   assign job_start_valid = start_manual ? start_manual_valid : dispatch_valid && dispatch_ready;
   assign job_start_ctx   = start_manual ? start_manual_ctx : dispatch_ctx;
 
@@ -114,6 +120,8 @@ module tb_mar_sched;
   time_t                         model_time;
   logic         [          15:0] model_prescale;
   logic         [    NumCtx-1:0] model_pending;
+  logic         [    NumCtx-1:0] model_queued;
+  logic         [    NumCtx-1:0] model_gap;
   logic         [    NumCtx-1:0] model_running;
   time_t                         model_start      [NumCtx];
   time_t                         model_head_time  [NumCtx];
@@ -143,7 +151,8 @@ module tb_mar_sched;
   logic                          last_any;
   ctx_id_t                       last_ctx;
 
-  // inputs as the scheduler sees them, one cycle after they are driven, except ctx_pending
+  // inputs as the scheduler sees them, one cycle after they are driven, except ctx_pending and
+  // ctx_queued
   mar_ctx_cfg_t                  v_cfg            [NumCtx];
   mar_disc_e                     v_disc;
   logic         [    NumCtx-1:0] v_blocked;
@@ -219,12 +228,12 @@ module tb_mar_sched;
   endfunction
 
   function automatic logic pend_view(int c);
-    return ctx_pending[c] && !(ctx_issue_eoj[c] && model_chain[c]);
+    return ctx_cfg[c].enable && ctx_queued[c] && !(ctx_issue_eoj[c] && model_chain[c]);
   endfunction
 
   // a periodic job rung a period or more after its release restarts the chain
   function automatic logic restart(int c);
-    return model_chain[c] && !model_pending[c] &&
+    return model_chain[c] && (!model_pending[c] || model_gap[c]) &&
         !earlier(model_time, model_rel[c] + time_t'(v_cfg[c].period));
   endfunction
 
@@ -237,9 +246,10 @@ module tb_mar_sched;
   endfunction
 
   // A job arrives when its context becomes pending, or while it stays pending, when the END_OF_JOB
-  // of the previous job has issued.
+  // of the previous job has issued, or later when the first descriptor behind that END_OF_JOB is
+  // rung. A descriptor rung in the middle of a pending job is no arrival.
   function automatic logic arrival(int c);
-    return ctx_pending[c] && (!model_pending[c] || v_moved[c]);
+    return ctx_queued[c] && (!model_pending[c] || v_moved[c] || model_gap[c]);
   endfunction
 
   // best ready context from the inputs as the scheduler registered them
@@ -317,7 +327,7 @@ module tb_mar_sched;
 
   // a queue entry is placed a few cycles after its context is re-keyed or rung
   function automatic logic queue_event(int c);
-    return (ctx_pending[c] && !model_pending[c]) || v_issue_eoj[c]
+    return (ctx_queued[c] && !model_queued[c]) || v_issue_eoj[c]
         || (v_cfg[c].enable && v_cfg[c].periodic) != prev_periodic[c]
         || (v_retire_eoj && v_retire_ctx == ctx_id_t'(c)) || v_moved[c];
   endfunction
@@ -329,7 +339,7 @@ module tb_mar_sched;
     for (int c = 0; c < NumCtx; c++) begin
       logic queued;
       logic lower;
-      queued = model_chain[c] && !model_released[c] && ctx_pending[c];
+      queued = model_chain[c] && !model_released[c] && ctx_cfg[c].enable && ctx_queued[c];
       case (disc_eff(
           v_disc
       ))
@@ -352,6 +362,8 @@ module tb_mar_sched;
       model_time     <= '0;
       model_prescale <= '0;
       model_pending  <= '0;
+      model_queued   <= '0;
+      model_gap      <= '0;
       model_running  <= '0;
       model_charge   <= 1'b0;
       model_drain    <= '0;
@@ -578,6 +590,8 @@ module tb_mar_sched;
         if (ctx_issue_eoj[c]) model_head_time[c] <= model_time;
       end
       model_pending <= ctx_pending;
+      model_queued  <= ctx_queued;
+      model_gap     <= (v_moved | model_gap) & ~ctx_queued & ctx_pending;
 
       // dispatch and running context
       if (ctx_running != model_running) fail("ctx_running");
@@ -631,7 +645,8 @@ module tb_mar_sched;
     end
     v_cfg        <= ctx_cfg;
     v_disc       <= sched_discipline;
-    ctx_pending  <= rst_n ? ctx_pending : '0;
+    ctx_queued   <= rst_n ? ctx_queued : '0;
+    ctx_unrecorded <= rst_n ? ctx_unrecorded : '0;
     v_blocked    <= rst_n ? ctx_blocked : '0;
     v_retire_eoj <= rst_n && retire_valid && retire_end_of_job;
     v_retire_ctx <= retire_ctx;
@@ -673,7 +688,8 @@ module tb_mar_sched;
     prescaler = '0;
     time_wr_valid = 1'b0;
     time_wr_value = '0;
-    ctx_pending = '0;
+    ctx_queued = '0;
+    ctx_unrecorded = '0;
     ctx_head_ready = '1;
     ctx_blocked = '0;
     seq_free = 1'b1;
@@ -700,14 +716,14 @@ module tb_mar_sched;
   task automatic burst(mar_disc_e disc, int unsigned expected);
     sched_discipline = disc;
     repeat (8) step();
-    ctx_pending = '1;
+    ctx_queued = '1;
     repeat (2) step();
     if (!decision_valid) fail($sformatf("burst %s: no decision after two cycles", disc.name()));
     else if (decision_none || decision_ctx != ctx_id_t'(expected)) begin
       fail($sformatf("burst %s: decided %0d, expected %0d", disc.name(), decision_ctx, expected));
     end
     repeat (40) step();
-    ctx_pending = '0;
+    ctx_queued = '0;
     repeat (40) step();
   endtask
 
@@ -727,11 +743,11 @@ module tb_mar_sched;
       c = (n * 7 + 3) % NumCtx;
       if (n + 4 < NumCtx) ctx_cfg[((n+4)*7+3)%NumCtx].prio ^= 8'h40;
       step();
-      ctx_pending[c] = 1'b1;
+      ctx_queued[c] = 1'b1;
       step();
     end
     repeat (40) step();
-    ctx_pending = '0;
+    ctx_queued = '0;
     for (int c = 0; c < NumCtx; c++) ctx_cfg[c].deadline = saved[c];
     repeat (40) step();
   endtask
@@ -749,7 +765,7 @@ module tb_mar_sched;
     ctx_cfg[21].prio = 8'd5;
     ctx_cfg[21].period = 32'd495;
     repeat (20) step();
-    ctx_pending[21] = 1'b1;
+    ctx_queued[21] = 1'b1;
     repeat (10) step();
     for (int ago = 3; ago >= 0; ago--) begin
       if (ago == write_ago) begin
@@ -757,7 +773,7 @@ module tb_mar_sched;
         else ctx_cfg[6].prio = 8'd2;
       end
       if (ago == switch_ago) sched_discipline = final_disc;
-      if (ago == 0) ctx_pending[6] = 1'b1;
+      if (ago == 0) ctx_queued[6] = 1'b1;
       else step();
     end
     named = -1;
@@ -782,8 +798,8 @@ module tb_mar_sched;
            named
            ));
     end
-    ctx_pending[6]  = 1'b0;
-    ctx_pending[21] = 1'b0;
+    ctx_queued[6]  = 1'b0;
+    ctx_queued[21] = 1'b0;
     repeat (20) step();
     ctx_cfg[6].prio = 8'd7;
     ctx_cfg[6].period = 32'd499;
@@ -802,23 +818,23 @@ module tb_mar_sched;
     for (int c = 0; c < 8; c++) ctx_cfg[c].deadline = 32'(1000 + 10 * c);
     for (int c = 8; c < 16; c++) ctx_cfg[c].deadline = 32'(4 + 10 * (c - 8));
     repeat (60) step();
-    ctx_pending[7:0] = '1;
+    ctx_queued[7:0] = '1;
     base = model_time;
     repeat (40) step();
-    ctx_pending[7:0] = '0;
+    ctx_queued[7:0] = '0;
     time_wr_value = MAX_TIME_W'(base + (time_t'(1) << (TimeW - 1)) + time_t'(1000));
     time_wr_valid = 1'b1;
     step();
-    ctx_pending[15:8] = '1;
+    ctx_queued[15:8] = '1;
     repeat (2) step();
     if (!decision_valid || decision_none || decision_ctx != ctx_id_t'(8)) begin
       fail("stale keys: new jobs not decided in deadline order");
     end
     repeat (8) step();
-    ctx_pending[8] = 1'b0;
+    ctx_queued[8] = 1'b0;
     repeat (4) step();
     if (decision_none || decision_ctx != ctx_id_t'(9)) fail("stale keys: second decision");
-    ctx_pending = '0;
+    ctx_queued = '0;
     repeat (40) step();
     time_wr_value = '0;
     time_wr_valid = 1'b1;
@@ -841,7 +857,7 @@ module tb_mar_sched;
       ctx_cfg[c].prio = 8'((c * 5) % 7);
     end
     repeat (60) step();
-    for (int c = 0; c < NumCtx; c += 2) ctx_pending[c] = 1'b1;
+    for (int c = 0; c < NumCtx; c += 2) ctx_queued[c] = 1'b1;
     base = model_time;
     repeat (4) step();
     for (int c = 0; c < NumCtx; c += 2) begin
@@ -854,13 +870,13 @@ module tb_mar_sched;
     end
     while (earlier(model_time, base + time_t'(300 - 20))) step();
     for (int c = 1; c < NumCtx; c += 2) begin
-      ctx_pending[c] = 1'b1;
+      ctx_queued[c] = 1'b1;
       step();
       step();
     end
     repeat (60) step();
     if (!(&ctx_release_ok)) fail($sformatf("release_ok %h after the release", ctx_release_ok));
-    ctx_pending = '0;
+    ctx_queued = '0;
     repeat (40) step();
     for (int c = 0; c < NumCtx; c++) ctx_cfg[c].periodic = 1'b0;
     repeat (40) step();
@@ -876,12 +892,12 @@ module tb_mar_sched;
       ctx_cfg[c].deadline = 32'(400 - 90 * c);
     end
     repeat (60) step();
-    ctx_pending[3:0] = '1;
+    ctx_queued[3:0] = '1;
     repeat (4) step();
     for (int c = 0; c < 4; c++) begin
       ctx_issue_eoj[c] = 1'b1;
       step();
-      ctx_pending[c] = 1'b0;
+      ctx_queued[c] = 1'b0;
       step();
       retire_valid = 1'b1;
       retire_ctx = ctx_id_t'(c);
@@ -890,12 +906,12 @@ module tb_mar_sched;
     end
     repeat (100) step();
     for (int c = 0; c < 4; c++) begin
-      ctx_pending[c] = 1'b1;
+      ctx_queued[c] = 1'b1;
       repeat (2) step();
       if (!decision_valid || decision_none || decision_ctx != ctx_id_t'(c))
         fail($sformatf("late doorbell ctx %0d not decided first", c));
     end
-    ctx_pending = '0;
+    ctx_queued = '0;
     repeat (40) step();
     for (int c = 0; c < 4; c++) ctx_cfg[c].periodic = 1'b0;
     repeat (40) step();
@@ -918,18 +934,18 @@ module tb_mar_sched;
     end
     ctx_cfg[2].deadline = 32'd50;
     repeat (40) step();
-    ctx_pending[1:0] = '1;
+    ctx_queued[1:0] = '1;
     repeat (60) step();
     ctx_issue_eoj[1:0] = '1;
     repeat (offset) step();
-    ctx_pending[2] = 1'b1;
+    ctx_queued[2] = 1'b1;
     found = -1;
     for (int n = 0; n < 8 && found < 0; n++) begin
       step();
       if (decision_valid && !decision_none && decision_ctx == ctx_id_t'(0)) found = n;
     end
     if (found < 0 || found > 4 + offset) fail($sformatf("crowd: chain 0 decided after %0d", found));
-    ctx_pending = '0;
+    ctx_queued = '0;
     repeat (20) step();
     for (int c = 0; c < 2; c++) ctx_cfg[c].periodic = 1'b0;
     ctx_cfg[0].deadline = 32'd1000;
@@ -947,11 +963,11 @@ module tb_mar_sched;
     ctx_cfg[5].deadline = 32'd30;
     repeat (20) step();
     for (int late = 0; late < 2; late++) begin
-      ctx_pending[5] = 1'b1;
+      ctx_queued[5] = 1'b1;
       step();
       ctx_issue_eoj[5] = 1'b1;
       step();
-      ctx_pending[5] = 1'b0;
+      ctx_queued[5] = 1'b0;
       step();
       retire_valid = 1'b1;
       retire_ctx = ctx_id_t'(5);
@@ -959,7 +975,7 @@ module tb_mar_sched;
       step();
       // the next release is 50 ticks after the first doorbell
       repeat (late != 0 ? 110 : 66) step();
-      ctx_pending[5] = 1'b1;
+      ctx_queued[5] = 1'b1;
       repeat (4) step();
       if (!ctx_release_ok[5]) fail("restart: rung job not released");
       repeat (20) step();
@@ -971,7 +987,7 @@ module tb_mar_sched;
              ));
       ctx_issue_eoj[5] = 1'b1;
       step();
-      ctx_pending[5] = 1'b0;
+      ctx_queued[5] = 1'b0;
       step();
       retire_valid = 1'b1;
       retire_ctx = ctx_id_t'(5);
@@ -996,22 +1012,22 @@ module tb_mar_sched;
     ctx_cfg[7].deadline = 32'd30;
     ctx_cfg[8].deadline = 32'd5000;
     repeat (20) step();
-    ctx_pending[6] = 1'b1;
+    ctx_queued[6] = 1'b1;
     repeat (100) step();
     ctx_issue_eoj[6] = 1'b1;
     repeat (20) step();
-    ctx_pending[7] = 1'b1;
+    ctx_queued[7] = 1'b1;
     repeat (30) step();
     retire_valid = 1'b1;
     retire_ctx = ctx_id_t'(6);
     retire_end_of_job = 1'b1;
     repeat (6) step();
     if (!deadline_passed[6]) fail("head: queued job timed from its record");
-    ctx_pending[8] = 1'b1;
+    ctx_queued[8] = 1'b1;
     repeat (2) step();
     if (!decision_valid || decision_none || decision_ctx != ctx_id_t'(6))
       fail("head: queued job keyed from its record");
-    ctx_pending = '0;
+    ctx_queued = '0;
     repeat (20) step();
     ctx_cfg[6].deadline = 32'd994;
     ctx_cfg[7].deadline = 32'd993;
@@ -1028,16 +1044,16 @@ module tb_mar_sched;
     ctx_cfg[9].prio     = 8'd0;
     ctx_cfg[0].prio     = 8'd50;
     repeat (20) step();
-    ctx_pending[9] = 1'b1;
+    ctx_queued[9] = 1'b1;
     repeat (10) step();
     ctx_issue_eoj[9] = 1'b1;
-    ctx_pending[10]  = 1'b1;
+    ctx_queued[10]  = 1'b1;
     step();
     if (ctx_release_ok[9]) fail("window: release_ok held after the END_OF_JOB issue");
     step();
     if (!decision_valid || decision_none || decision_ctx != ctx_id_t'(10))
       fail("window: decision named a chain whose next job is not released");
-    ctx_pending = '0;
+    ctx_queued = '0;
     repeat (20) step();
     ctx_cfg[9].periodic = 1'b0;
     ctx_cfg[9].prio     = 8'd9;
@@ -1075,7 +1091,7 @@ module tb_mar_sched;
     start_manual_valid = 1'b1;
     start_manual_ctx   = ctx_id_t'(12);
     step();
-    ctx_pending[11] = 1'b0;
+    ctx_queued[11] = 1'b0;
     quiesce();
     start_manual = 1'b0;
     ctx_cfg[11].budget = 32'd0;
@@ -1102,14 +1118,14 @@ module tb_mar_sched;
     step();
     repeat (40) step();
     end_job();
-    ctx_pending[11] = 1'b0;
+    ctx_queued[11] = 1'b0;
     repeat (4) step();
 
     // the next job is dispatched and stopped before its first tile by a better context, and it
     // stays pending
     ctx_cfg[11].budget = 32'd10;
     start_job(11);
-    ctx_pending[12] = 1'b1;
+    ctx_queued[12] = 1'b1;
     repeat (4) step();
     end_job();
 
@@ -1120,7 +1136,7 @@ module tb_mar_sched;
     step();
     repeat (5) step();
     end_job();
-    ctx_pending[12] = 1'b0;
+    ctx_queued[12] = 1'b0;
     start_job(11);
     start_manual_valid = 1'b1;
     start_manual_ctx   = ctx_id_t'(11);
@@ -1168,7 +1184,7 @@ module tb_mar_sched;
     if (!deadline_passed[13]) fail("deadline: the running job did not pass its deadline");
     if (pulses != 1) fail($sformatf("deadline: running job past its deadline, %0d pulses", pulses));
     end_job();
-    ctx_pending[13] = 1'b0;
+    ctx_queued[13] = 1'b0;
     repeat (4) step();
 
     start_job(14);
@@ -1201,7 +1217,7 @@ module tb_mar_sched;
     sched_discipline = DISC_FP;
     ctx_cfg[9].deadline = 32'd30;
     repeat (20) step();
-    ctx_pending[9] = 1'b1;
+    ctx_queued[9] = 1'b1;
     repeat (60) step();
     for (int late = 0; late < 2; late++) begin
       ctx_issue_eoj[9] = 1'b1;
@@ -1222,7 +1238,7 @@ module tb_mar_sched;
         step();
       end
     end
-    ctx_pending[9] = 1'b0;
+    ctx_queued[9] = 1'b0;
     repeat (4) step();
     retire_valid = 1'b1;
     retire_ctx = ctx_id_t'(9);
@@ -1237,7 +1253,7 @@ module tb_mar_sched;
     engine_enable = 1'b1;
     dispatch_ready = 1'b1;
     seq_free = 1'b1;
-    ctx_pending[c] = 1'b1;
+    ctx_queued[c] = 1'b1;
     for (int n = 0; n < 20 && !ctx_running[c]; n++) step();
     if (!ctx_running[c]) fail($sformatf("ctx %0d was not dispatched", c));
     seq_free = 1'b0;
@@ -1255,7 +1271,7 @@ module tb_mar_sched;
 
   // nothing pending, nothing running, no dispatch
   task automatic quiesce();
-    ctx_pending = '0;
+    ctx_queued = '0;
     repeat (4) step();
     if (ctx_running != '0) end_job();
     engine_enable = 1'b0;
@@ -1264,7 +1280,7 @@ module tb_mar_sched;
 
   // ring c and check the request two and eight cycles later
   task automatic ring_expect(int c, logic expected, string what);
-    ctx_pending[c] = 1'b1;
+    ctx_queued[c] = 1'b1;
     repeat (2) step();
     if (preempt_req != expected) fail($sformatf("%s: preempt_req %0b", what, preempt_req));
     repeat (6) step();
@@ -1285,7 +1301,7 @@ module tb_mar_sched;
     ring_expect(2, 1'b1, "fp better priority");
     repeat (30) step();
     if (!preempt_req) fail("fp: preempt_req not held");
-    ctx_pending[4] = 1'b0;
+    ctx_queued[4] = 1'b0;
     end_job();
     if (preempt_req) fail("fp: preempt_req held after the job end");
     for (int n = 0; n < 20 && !ctx_running[2]; n++) step();
@@ -1313,7 +1329,7 @@ module tb_mar_sched;
     ring_expect(5, 1'b0, "edf tie with a lower number");
     ring_expect(10, 1'b0, "edf later deadline");
     ring_expect(8, 1'b1, "edf deadline before the wrap");
-    ctx_pending[6] = 1'b0;
+    ctx_queued[6] = 1'b0;
     end_job();
     for (int n = 0; n < 20 && !ctx_running[8]; n++) step();
     if (!ctx_running[8]) fail("edf: the preemptor was not dispatched next");
@@ -1355,9 +1371,9 @@ module tb_mar_sched;
       logic seen;
       seen = 1'b0;
       start_job(13);
-      ctx_pending[13] = 1'b0;
+      ctx_queued[13] = 1'b0;
       for (int k = 0; k < 8; k++) begin
-        if (k == 3 + offset) ctx_pending[14] = 1'b1;
+        if (k == 3 + offset) ctx_queued[14] = 1'b1;
         if (k == 3) job_stop = 1'b1;
         if (k == 5) begin
           job_done_valid = 1'b1;
@@ -1405,7 +1421,7 @@ module tb_mar_sched;
     if (!ctx_running[16]) fail("drain: the preemptor was not dispatched during the drain");
     seq_free = 1'b0;
     ctx_head_ready[16] = 1'b0;
-    ctx_pending[17] = 1'b1;
+    ctx_queued[17] = 1'b1;
     repeat (30) step();
     job_done_valid = 1'b1;
     job_done_ctx = ctx_id_t'(15);
@@ -1455,7 +1471,7 @@ module tb_mar_sched;
     ctx_cfg[19].prio = 8'd1;
     repeat (40) step();
     start_job(18);
-    ctx_pending[17] = 1'b1;
+    ctx_queued[17] = 1'b1;
     ring_expect(19, 1'b1, "finish: better priority");
     job_stop = 1'b1;
     ctx_head_ready[18] = 1'b0;
@@ -1472,7 +1488,7 @@ module tb_mar_sched;
     end
 
     // the preemptor ends its only job
-    ctx_pending[19] = 1'b0;
+    ctx_queued[19] = 1'b0;
     job_stop = 1'b1;
     job_done_valid = 1'b1;
     job_done_ctx = ctx_id_t'(19);
@@ -1523,7 +1539,7 @@ module tb_mar_sched;
     ctx_cfg[21].prio = 8'd5;
     repeat (20) step();
     start_job(20);
-    ctx_pending[21] = 1'b1;
+    ctx_queued[21] = 1'b1;
     repeat (4) step();
 
     job_stop = 1'b1;
@@ -1571,7 +1587,7 @@ module tb_mar_sched;
     ctx_cfg[26].deadline = 32'd60;
     repeat (40) step();
     ctx_blocked[25] = 1'b1;
-    ctx_pending[25] = 1'b1;
+    ctx_queued[25] = 1'b1;
     repeat (2) step();
     start_job(26);
     repeat (25) step();
@@ -1614,7 +1630,7 @@ module tb_mar_sched;
     ctx_cfg[24].prio = 8'd1;
     ctx_cfg[25].prio = 8'd9;
     repeat (40) step();
-    ctx_pending[24:21] = '1;
+    ctx_queued[24:21] = '1;
     repeat (4) step();
     for (int c = 21; c <= 24; c++) begin
       ctx_issue_eoj[c] = 1'b1;
@@ -1622,7 +1638,7 @@ module tb_mar_sched;
     end
     repeat (10) step();
     start_job(20);
-    ctx_pending[25] = 1'b1;
+    ctx_queued[25] = 1'b1;
     lead_time = 32'd250;
     first_named = -1;
     release_cycle = -1;
@@ -1650,7 +1666,7 @@ module tb_mar_sched;
     if (!preempt_req) fail("standby: the release did not preempt");
     if (!standby_valid || standby_ctx != ctx_id_t'(21) || !standby_preempt)
       fail("standby: the released preemptor is not named");
-    ctx_pending[25] = 1'b0;
+    ctx_queued[25] = 1'b0;
     quiesce();
     for (int c = 21; c <= 24; c++) ctx_cfg[c].periodic = 1'b0;
     ctx_cfg[25].prio = 8'd25;
@@ -1756,7 +1772,7 @@ module tb_mar_sched;
           // a GEMM that completes issues its end of job with its done
           if (!inst_preempted[k] && $urandom_range(
                   0, 1
-              ) == 0 && ctx_pending[c] && model_pending[c] && n - issued_at[c] > 2 &&
+              ) == 0 && ctx_queued[c] && model_queued[c] && n - issued_at[c] > 2 &&
                   n - retired_at[c] > 2) begin
             ctx_issue_eoj[c] = 1'b1;
             issued_at[c] = n;
@@ -1850,14 +1866,14 @@ module tb_mar_sched;
     for (int c = 0; c < NumCtx; c++) ctx_cfg[c].deadline = 32'(40 - c);
     repeat (60) step();
     for (int c = 0; c < NumCtx; c++) begin
-      ctx_pending[c] = 1'b1;
+      ctx_queued[c] = 1'b1;
       step();
     end
     repeat (60) step();
     if (time_now[MAX_TIME_W-1:32] != '0) fail("time base did not wrap");
     if (deadline_passed != '1)
       fail($sformatf("deadline_passed %h after the wrap", deadline_passed));
-    ctx_pending = '0;
+    ctx_queued = '0;
     repeat (60) step();
     stale_keys();
     $display("cycle %0d: releases on one tick", cycle);
@@ -1910,8 +1926,9 @@ module tb_mar_sched;
     repeat (60) step();
     random_waived = latency_waived;
     for (int n = 0; n < 80000; n++) begin
-      if ($urandom_range(0, 99) < 3) ctx_pending[$urandom_range(0, NumCtx-1)] ^= 1'b1;
-      if ($urandom_range(0, 199) == 0) ctx_pending = ctx_pending | 32'($urandom);
+      if ($urandom_range(0, 99) < 3) ctx_queued[$urandom_range(0, NumCtx-1)] ^= 1'b1;
+      if ($urandom_range(0, 199) == 0) ctx_queued = ctx_queued | 32'($urandom);
+      if ($urandom_range(0, 99) < 2) ctx_unrecorded[$urandom_range(0, NumCtx-1)] ^= 1'b1;
       if ($urandom_range(0, 99) < 2) ctx_blocked[$urandom_range(0, NumCtx-1)] ^= 1'b1;
       // one configuration write at a time, at most every other cycle as on AXI4-Lite
       if ($urandom_range(0, 99) < 2 && n - last_write >= 2) begin
@@ -1944,7 +1961,7 @@ module tb_mar_sched;
       if ($urandom_range(0, 99) < 3) begin
         int c;
         c = $urandom_range(0, NumCtx - 1);
-        if (ctx_pending[c] && model_pending[c] && n - issued_at[c] > 2
+        if (ctx_queued[c] && model_queued[c] && n - issued_at[c] > 2
             && n - retired_at[c] > 2) begin
           ctx_issue_eoj[c] = 1'b1;
           issued_at[c] = n;

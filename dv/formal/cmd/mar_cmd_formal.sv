@@ -218,6 +218,7 @@ module mar_cmd_formal
       .doorbell_ctx     (doorbell_ctx),
       .ctx_last_status  (ctx_last_status),
       .ctx_pending      (ctx_pending),
+      .ctx_queued       (),
       .ctx_head_ready   (ctx_head_ready),
       .ctx_blocked      (ctx_blocked),
       .ctx_follow       (),

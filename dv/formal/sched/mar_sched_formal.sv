@@ -12,6 +12,7 @@ module mar_sched_formal
     input logic                          time_wr_valid,
     input logic         [MAX_TIME_W-1:0] time_wr_value,
     input logic         [           3:0] ctx_pending,
+    input logic         [           3:0] ctx_queued,
     input logic         [           3:0] ctx_head_ready,
     input logic         [           3:0] ctx_blocked,
     input logic                          seq_free,
@@ -83,6 +84,7 @@ module mar_sched_formal
       .time_wr_value    (time_wr_value),
       .time_now         (time_now),
       .ctx_pending      (ctx_pending),
+      .ctx_queued       (ctx_queued),
       .ctx_head_ready   (ctx_head_ready),
       .ctx_blocked      (ctx_blocked),
       .ctx_follow       ('1),
@@ -128,7 +130,7 @@ module mar_sched_formal
       else assume (rst_n);
   end
 
-  // inputs as the scheduler registers them, ctx_pending excepted
+  // inputs as the scheduler registers them, ctx_pending and ctx_queued excepted
   mar_ctx_cfg_t [NumCtx-1:0] v_cfg;
   mar_disc_e                 v_disc;
   logic         [NumCtx-1:0] v_blocked;
@@ -149,6 +151,8 @@ module mar_sched_formal
 
   // job start times and release chains
   logic  [NumCtx-1:0] pending_q;
+  logic  [NumCtx-1:0] queued_q;
+  logic  [NumCtx-1:0] gap_q;
   logic  [NumCtx-1:0] arrived_q;
   logic  [NumCtx-1:0] arrive;
   logic  [NumCtx-1:0] periodic;
@@ -167,12 +171,12 @@ module mar_sched_formal
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      // The next job arrives two cycles after the previous one's END_OF_JOB issue. It starts at
-      // its release when periodic, unless rung a period or more late, or else when it became the
-      // head job.
-      arrive[c] = ctx_pending[c] && (!pending_q[c] || moved_q[c]);
+      // The next job arrives two cycles after the previous one's END_OF_JOB issue, or when it is
+      // rung if nothing was queued then. It starts at its release when periodic, unless rung a
+      // period or more late, or else when it became the head job.
+      arrive[c] = ctx_queued[c] && (!pending_q[c] || moved_q[c] || gap_q[c]);
       periodic[c] = v_cfg[c].enable && v_cfg[c].periodic;
-      restart[c] = chain_q[c] && !pending_q[c] &&
+      restart[c] = chain_q[c] && (!pending_q[c] || gap_q[c]) &&
           !edf_before(now, rel_q[c] + time_t'(v_cfg[c].period));
       if (chain_q[c] && !restart[c]) start_now[c] = rel_q[c];
       else if (pending_q[c] && moved_q[c]) start_now[c] = head_q[c];
@@ -183,12 +187,16 @@ module mar_sched_formal
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pending_q <= '0;
+      queued_q  <= '0;
+      gap_q     <= '0;
       arrived_q <= '0;
       chain_q   <= '0;
       moved_q   <= '0;
       reached_q <= '0;
     end else begin
       pending_q <= ctx_pending;
+      queued_q  <= ctx_queued;
+      gap_q     <= (moved_q | gap_q) & ~ctx_queued & ctx_pending;
       arrived_q <= arrived_q | arrive;
       moved_q   <= v_issue;
       for (int c = 0; c < NumCtx; c++) begin
@@ -269,8 +277,10 @@ module mar_sched_formal
         assume (time_t'(now - start_q[c]) < time_t'(Behind)
             || time_t'(start_q[c] - now) < time_t'(Ahead));
       end
-      // an end of job issues from a head pending for two cycles, once in two cycles
-      assume (!ctx_issue_eoj[c] || (ctx_pending[c] && pending_q[c] && !arrive[c] && !v_issue[c]));
+      // a queued descriptor is pending
+      assume (!ctx_queued[c] || ctx_pending[c]);
+      // an end of job issues from a head queued for two cycles, once in two cycles
+      assume (!ctx_issue_eoj[c] || (ctx_queued[c] && queued_q[c] && !arrive[c] && !v_issue[c]));
     end
     assume (!(job_stop && ctx_running == '0));
     // the first tile starts with the dispatch, as the top level connects it in this release
@@ -321,7 +331,8 @@ module mar_sched_formal
     ref_ctx = '0;
     for (int c = 0; c < NumCtx; c++) begin
       key_abs[c] = (arrive[c] ? start_now[c] : start_q[c]) + time_t'(v_cfg[c].deadline);
-      ready[c]   = v_cfg[c].enable && ctx_pending[c] && !(ctx_issue_eoj[c] && chain_q[c])
+      ready[c]   = v_cfg[c].enable && ctx_cfg[c].enable && ctx_queued[c]
+          && !(ctx_issue_eoj[c] && chain_q[c])
           && !v_blocked[c] && !ctx_running[c] && ctx_release_ok[c];
     end
     for (int c = 0; c < NumCtx; c++) begin
@@ -343,7 +354,8 @@ module mar_sched_formal
     next_any   = 1'b0;
     next_ctx   = '0;
     for (int c = 0; c < NumCtx; c++) begin
-      next_ready[c] = v_cfg[c].enable && ctx_pending[c] && !(ctx_issue_eoj[c] && chain_q[c])
+      next_ready[c] = v_cfg[c].enable && ctx_cfg[c].enable && ctx_queued[c]
+          && !(ctx_issue_eoj[c] && chain_q[c])
           && !v_blocked[c] && !excl_next[c] && ctx_release_ok[c];
       if (next_ready[c]) begin
         if (!next_any) begin
