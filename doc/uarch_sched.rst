@@ -481,6 +481,8 @@ Verification
      - ``test-sched``
    * - An aperiodic job queued behind another is keyed and timed from the END_OF_JOB issue of that job, not its record
      - ``test-sched``
+   * - A descriptor rung while the issued one before it in the same job waits for its record keeps the job's deadline, and a job rung while the END_OF_JOB before it waits for its record is timed from its doorbell
+     - ``test-sched`` (directed, fails when an issued descriptor no longer counts as pending)
    * - A chain whose END_OF_JOB issues is not named by the decision that a doorbell starts in the same cycle, and its ``ctx_release_ok`` is low in the cycle after
      - ``test-sched``
    * - A job whose first tile starts 20 cycles after its dispatch passes a BUDGET of 10 about 10 cycles after the start, and a job is charged until the next start or its own done

@@ -1146,6 +1146,16 @@ module tb_mar_cmd
 
   // observe the cycle after the drive has settled
   task automatic sample ();
+    // descriptors C to P-1 are pending whatever ENABLE is, and a queued one is still pending
+    for (int c = 0; c < NumCtx; c++) begin
+      if (ctx_pending[c] !== (prod_idx[c] != cons_idx[c]))
+        fail($sformatf("ctx %0d pending %b with producer %0d and consumer %0d", c, ctx_pending[c],
+                       prod_idx[c], cons_idx[c]));
+      if (ctx_queued[c] && !ctx_pending[c]) fail($sformatf("ctx %0d queued but not pending", c));
+      if (ctx_head_ready[c] && !ctx_queued[c])
+        fail($sformatf("ctx %0d head ready with nothing queued", c));
+    end
+
     // a semaphore changed while the poll of a blocked wait was in flight
     if (dut.issue_valid && !dut.issue_go && (dut.sem_changed || dut.sem_changed_q)) n_poll_races++;
     if (dut.issue_valid && !dut.issue_go && dut.sem_changed) n_poll_race_now++;

@@ -1248,6 +1248,74 @@ module tb_mar_sched;
     repeat (20) step();
   endtask
 
+  // A context stays pending until the record of its last descriptor. A descriptor rung while
+  // an issued one of the same job waits for its record keeps the job's deadline, and a job rung
+  // while the END_OF_JOB before it waits for its record is timed from its doorbell.
+  task automatic pending_until_record();
+    sched_discipline = DISC_FP;
+    ctx_cfg[27].deadline = 32'd40;
+    ctx_cfg[28].deadline = 32'd40;
+    repeat (20) step();
+
+    // a doorbell in the middle of a job
+    ctx_queued[27] = 1'b1;
+    repeat (11) step();
+    ctx_queued[27] = 1'b0;
+    ctx_unrecorded[27] = 1'b1;
+    repeat (10) step();
+    ctx_queued[27] = 1'b1;
+    step();
+    ctx_unrecorded[27] = 1'b0;
+    repeat (8) step();
+    if (deadline_passed[27]) fail("mid-job doorbell: deadline passed too early");
+    repeat (20) step();
+    if (!deadline_passed[27]) fail("mid-job doorbell: deadline restarted");
+    ctx_issue_eoj[27] = 1'b1;
+    step();
+    ctx_queued[27] = 1'b0;
+    ctx_unrecorded[27] = 1'b1;
+    repeat (4) step();
+    retire_valid = 1'b1;
+    retire_ctx = ctx_id_t'(27);
+    retire_end_of_job = 1'b1;
+    step();
+    ctx_unrecorded[27] = 1'b0;
+    repeat (20) step();
+
+    // the next job rung while the END_OF_JOB before it waits for its record
+    ctx_queued[28] = 1'b1;
+    repeat (10) step();
+    ctx_issue_eoj[28] = 1'b1;
+    step();
+    ctx_queued[28] = 1'b0;
+    ctx_unrecorded[28] = 1'b1;
+    repeat (20) step();
+    ctx_queued[28] = 1'b1;
+    repeat (5) step();
+    retire_valid = 1'b1;
+    retire_ctx = ctx_id_t'(28);
+    retire_end_of_job = 1'b1;
+    step();
+    ctx_unrecorded[28] = 1'b0;
+    repeat (24) step();
+    if (deadline_passed[28]) fail("job behind a record: timed from the END_OF_JOB before it");
+    repeat (20) step();
+    if (!deadline_passed[28]) fail("job behind a record: deadline not held");
+    ctx_issue_eoj[28] = 1'b1;
+    step();
+    ctx_queued[28] = 1'b0;
+    ctx_unrecorded[28] = 1'b1;
+    repeat (4) step();
+    retire_valid = 1'b1;
+    retire_ctx = ctx_id_t'(28);
+    retire_end_of_job = 1'b1;
+    step();
+    ctx_unrecorded[28] = 1'b0;
+    ctx_cfg[27].deadline = 32'd973;
+    ctx_cfg[28].deadline = 32'd972;
+    repeat (20) step();
+  endtask
+
   // dispatch one context and keep the sequencer busy with it
   task automatic start_job(int c);
     engine_enable = 1'b1;
@@ -1893,6 +1961,7 @@ module tb_mar_sched;
     budget_unstarted();
     deadline_drain();
     deadline_handover();
+    pending_until_record();
     $display("cycle %0d: preemption", cycle);
     preempt_fixed();
     preempt_edf_wrap();
