@@ -831,6 +831,9 @@ module mar_sched
   assert property (@(posedge clk) disable iff (!rst_n) !(dispatch_valid && drain_q[dispatch_ctx]));
   assert property (@(posedge clk) disable iff (!rst_n) !decision_valid || decision_none
       || int'(decision_ctx) < NumCtx);
+  // a queued descriptor is pending, and only a pending context waits for its next job
+  assert property (@(posedge clk) disable iff (!rst_n) (ctx_queued & ~ctx_pending) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (head_gap_q & ~pending_q) == '0);
 
   // running and standby state, which the unbounded proof needs as strengthening
   assert property (@(posedge clk) disable iff (!rst_n) !running_any || running_q[run_ctx_q]);
