@@ -498,7 +498,7 @@ Verification
    * - A dispatch names the best ready context of two cycles before
      - ``formal-sched-bmc``
 
-In random traffic the unit test also makes many contexts pending in one cycle, and keeps contexts pending for a while after their last queued descriptor.
+In random traffic the unit test also makes many contexts pending in one cycle, and keeps contexts pending for a while after their last queued descriptor, as an outstanding record does.
 Every change of the ready set is checked for its decision two cycles later, with no waiver for crowds of arrivals or for configuration writes.
 The directed cases change the keys of many contexts in one cycle during their setup, which the register port cannot do, and the latency check is waived for NUM_CTX + 8 cycles after such a change, because the updates then queue for the select.
 The test fails if any check is waived in random traffic.
@@ -521,7 +521,7 @@ The environment is constrained as follows:
 * The start of every job that is pending, or was pending in the previous cycle, lies less than 16 ticks from the time base. All live keys are then within half the wrap, as the specification requires, while keys of ended jobs are free.
 * ``job_stop`` is only asserted while a context runs. It is not tied to ``preempt_req``, so a job may stop at any cycle of the request.
 * ``job_done_valid`` names a context whose job has stopped and has had no done, at the earliest in the cycle of the stop.
-* A context with ``ctx_queued`` set is pending.
+* A context with ``ctx_queued`` set is pending, and ``ctx_pending`` rises only together with ``ctx_queued``, as a doorbell into an empty ring raises it.
 * ``ctx_issue_eoj`` comes from a context that has been queued for two cycles, did not arrive in the same cycle, and did not issue in the cycle before.
 * ``job_start_valid`` and ``job_start_ctx`` follow the dispatch handshake. The budget outputs do not steer the decision, so the properties do not depend on when a first tile starts, and the unit test drives the starts separately.
 

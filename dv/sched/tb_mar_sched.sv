@@ -1997,7 +1997,13 @@ module tb_mar_sched;
     for (int n = 0; n < 80000; n++) begin
       if ($urandom_range(0, 99) < 3) ctx_queued[$urandom_range(0, NumCtx-1)] ^= 1'b1;
       if ($urandom_range(0, 199) == 0) ctx_queued = ctx_queued | 32'($urandom);
-      if ($urandom_range(0, 99) < 2) ctx_unrecorded[$urandom_range(0, NumCtx-1)] ^= 1'b1;
+      // a context becomes pending only by a doorbell, so a record stays outstanding only in a
+      // context that is or was pending
+      if ($urandom_range(0, 99) < 2) begin
+        int c;
+        c = $urandom_range(0, NumCtx - 1);
+        if (ctx_unrecorded[c] || ctx_pending[c] || model_pending[c]) ctx_unrecorded[c] ^= 1'b1;
+      end
       if ($urandom_range(0, 99) < 2) ctx_blocked[$urandom_range(0, NumCtx-1)] ^= 1'b1;
       // one configuration write at a time, at most every other cycle as on AXI4-Lite
       if ($urandom_range(0, 99) < 2 && n - last_write >= 2) begin

@@ -277,8 +277,9 @@ module mar_sched_formal
         assume (time_t'(now - start_q[c]) < time_t'(Behind)
             || time_t'(start_q[c] - now) < time_t'(Ahead));
       end
-      // a queued descriptor is pending
+      // a queued descriptor is pending, and a context becomes pending only by a doorbell
       assume (!ctx_queued[c] || ctx_pending[c]);
+      assume (!ctx_pending[c] || pending_q[c] || ctx_queued[c]);
       // an end of job issues from a head queued for two cycles, once in two cycles
       assume (!ctx_issue_eoj[c] || (ctx_queued[c] && queued_q[c] && !arrive[c] && !v_issue[c]));
     end
