@@ -237,7 +237,7 @@ The pick and the slots always name different contexts, because the find-firsts l
 The discipline then selects the result.
 The compare of a with b is the sign of a + ~b, which folds the context-number tie-break into the sum, so no equality test follows it.
 
-The start of a context in the first stage is its ``start_q``, or the start it would take if it arrived in this cycle, when it was not pending in the cycle before or its previous job's END_OF_JOB has just moved it on.
+The start of a context in the first stage is its ``start_q``, or the start it would take if it arrived in this cycle, when it was not pending in the cycle before, its previous job's END_OF_JOB has just moved it on, or it waits in ``head_gap_q`` for its next job.
 Both are formed from registers, so every arrival of a cycle, however many there are, takes part at once, and ``ctx_pending`` and ``ctx_queued`` enter only the registered ready set.
 The sum with a chain's release time and the sum with any other start are formed side by side, and the release-time one is selected last, because its select waits for the overdue compare of the chain (see `Release chains`_).
 Only ready contexts take part, and a ready context always has a live key, so the key of an ended job is never compared.
