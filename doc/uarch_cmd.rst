@@ -48,9 +48,9 @@ Ports
    * - ``cons_idx``, ``ctx_last_status``
      - out
      - Consumer index and status of the last record, per context.
-   * - ``ctx_pending``, ``ctx_head_ready``, ``ctx_blocked``
+   * - ``ctx_pending``, ``ctx_queued``, ``ctx_head_ready``, ``ctx_blocked``
      - out
-     - Work state per context for ``mar_sched``.
+     - Work state per context for ``mar_sched``. ``ctx_pending`` also goes to ``mar_regs`` and ``mar_pwr``.
    * - ``ctx_follow``
      - out
      - A descriptor is pending behind the one at the issue index, per context, registered.
@@ -127,9 +127,11 @@ Every context keeps four 16-bit descriptor indices that move forward in this ord
 
 Descriptor i uses buffer slot i mod 2 and completion entry i mod 2.
 The fetch index runs at most two ahead of the issue index, and the issue index at most two ahead of the consumer index, so two slots and two entries per context are enough and no slot table is needed.
-``ctx_pending`` is the context's enable ANDed with a compare of ``prod_idx`` against the issue index, so a context stays pending while its GEMM runs or is suspended.
+``ctx_pending`` compares ``prod_idx`` with the consumer index, so it covers exactly the pending descriptors of the specification, whatever ENABLE is, and a context stays pending until the record response of its last descriptor.
+``ctx_queued`` compares ``prod_idx`` with the issue index and marks pending descriptors that have not been issued yet, which is what readiness and dispatch need.
+A context whose GEMM runs or is suspended is still queued, because a GEMM stays the head until its last ``done``.
 ``ctx_follow`` registers the compare of ``prod_idx`` against the issue index plus one, so the scheduler can tell whether a GEMM that finishes is the last pending descriptor of its context.
-It is combinational from registers, so it is valid in the cycle that the new producer index is visible, which is no later than the cycle after ``doorbell_valid``.
+Both compares are combinational from registers, so they are valid in the cycle that the new producer index is visible, which is no later than the cycle after ``doorbell_valid``.
 ``doorbell_valid`` itself is not needed by the logic.
 
 Prefetch
@@ -370,6 +372,7 @@ It also checks these rules:
 * ``dma_abort_valid`` pulses in the cycle after an abort of a running job, and only for a context whose aborted GEMM is dispatched.
 * A standby job is an unfinished GEMM at the head of its context, with the descriptor's fields, and is not offered twice while standby stays on its context.
 * A failed fetch retires its descriptor as DMA_ERROR with END_OF_JOB and IRQ, and after a failed record write ``ctx_last_status`` reads DMA_ERROR and the record is not written again.
+* In every cycle ``ctx_pending`` equals the compare of ``prod_idx`` with ``cons_idx``, also for the context that is enabled late, a queued context is pending, and a context whose head is ready is queued.
 
 A first run is cut by a reset in mid-traffic, and two further runs go to completion, the last with a software write to an unused semaphore every few cycles, so that semaphore changes land during the polls of blocked waits.
 A wait whose counter has reached its target must leave the blocked state within two polls.
