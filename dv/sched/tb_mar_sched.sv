@@ -1191,7 +1191,7 @@ module tb_mar_sched;
     step();
     first = cycle;
     repeat (10) step();
-    ctx_pending[12] = 1'b1;
+    ctx_queued[12] = 1'b1;
     for (int n = 0; n < 10 && !preempt_req; n++) step();
     if (!preempt_req) fail("budget: context 12 does not preempt");
     job_stop = 1'b1;
@@ -1224,7 +1224,7 @@ module tb_mar_sched;
         step();
       end
     end
-    ctx_pending[12] = 1'b0;
+    ctx_queued[12] = 1'b0;
     end_job();
     for (int n = 0; n < 20 && !ctx_running[11]; n++) begin
       if (overrun_err) early++;
@@ -1242,7 +1242,7 @@ module tb_mar_sched;
       if (overrun_err) overrun_at = cycle;
       step();
     end
-    ctx_pending[11] = 1'b0;
+    ctx_queued[11] = 1'b0;
     end_job();
     repeat (4) step();
     start_manual = 1'b0;
