@@ -13,36 +13,14 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``review_c1_int8_by_fp8_and_half``
-     - Both preemptions start within 64 cycles of the running tile's end, but the resumed first tile of context 4 starts 829 cycles after the running tile's end against 64. The plain standby of context 20 has its two 32 KiB first-tile loads accepted by the DMA while context 4 has no command waiting, and the DMA splits plain loads in order, so context 4's resume loads wait behind them. Making plain standby loads urgent as well was tried and stalled context 4 behind them until it missed its deadline, so it was taken back. A limit on how much of a plain standby the DMA accepts ahead of the running job is not built.
    * - ``review_e15_standby_dispatched``, ``review_e9_abort_standby``
      - ERR_STATUS reads 0x2 at the end and ``irq_err`` rises (cycles 5,432 and 38,809) where the cases expect no error, and two bytes of the record area read 1 where 0 is expected. ERR_STATUS[1] is set only while a job that can still start tiles passes its deadline, so a periodic job of context 5 starts late in the sequencer pool. Not diagnosed further on this release's RTL.
-   * - ``abort_sweep_dispatch_gemm``, ``abort_sweep_dispatch_job``
-     - An ABORT whose W handshake comes 3 cycles before the dispatch of the head GEMM retires two descriptors as SW_ABORT (context 10 in both cases). The second is the GEMM of the job rung right after the ABORT in ``abort_sweep_dispatch_gemm``, and the NOP behind the head GEMM in ``abort_sweep_dispatch_job``, where OK and SKIPPED are expected.
-   * - ``abort_sweep_record``
-     - An ABORT whose W handshake comes 2 cycles after the AW of a record without END_OF_JOB, and 3 cycles before the dispatch of the next GEMM, retires that GEMM and the GEMM after it as SW_ABORT, where the second is expected as SKIPPED (contexts 0, 1 and 3).
-   * - ``abort_standby_resume``, ``abort_plain_standby``, ``abort_pending``
-     - A GEMM aborted while it waits as the standby or pending still has its queued operand loads issued once the running job's loads leave the DMA, after its SW_ABORT record has been written. Context 0 of ``abort_standby_resume``, suspended and aborted at cycle 2,060, reads the A rows of its resume tile from cycle 11,196 on, context 0 of ``abort_plain_standby``, aborted at cycle 516, reads its first-tile A strip from cycle 10,046 on, and context 8 of ``abort_pending``, aborted at cycle 2,158, reads its A operand from cycle 4,504 on (32 bursts in each case).
-   * - ``rand_1021``
-     - A random seed outside the CI list. Context 30 runs one job of six SEM_WAITs and a NOP with END_OF_JOB, and an earlier ABORT has retired descriptor 1 as SW_ABORT. An ABORT write during the record write of descriptor 1 retires descriptor 3 as SW_ABORT, where the abort rule names descriptor 2, the next descriptor whose record write has not begun. Descriptor 2 has already issued as SKIPPED by then, and ``mar_cmd`` gives an abort to the oldest descriptor that has not issued, so the abort passes over a descriptor that has issued and still waits for its record. By the same rule, such a descriptor that issued as OK keeps OK. Changing the status of an issued entry is not built.
-   * - ``rand_1016``, ``rand_1031``
-     - Random seeds outside the CI list that fail the check of reads after an abort. Context 14 of ``rand_1016``, descriptor 0, aborted at cycle 9,070 after its dispatch, has 185 reads of its operands issued from cycle 9,143 to 11,377, after its record AW at 9,083. Context 6 of ``rand_1031``, descriptor 1, aborted while pending at cycle 24,723, has 9 reads of its operands issued from cycle 25,320 to 25,631, after its record AW at 24,734. Not diagnosed beyond the trace.
    * - ``rand_1117``
      - A random seed outside the CI list. Context 23 starts its first tile 151 cycles after the last of its data, decode, power and the running tile's end, against 64. On main's RTL of the previous release this seed failed on DEADLINE_MISS instead. Not diagnosed.
    * - ``rand_1458``
      - A random seed outside the CI list. The SEM_SIGNAL that starts a periodic job of context 5 gets DEADLINE_MISS at cycle 22,797 before its own deadline. Seventeen other seeds of this group pass with the handover of the next job's deadline on ``deadline_passed``. Not diagnosed.
    * - ``bench_256x256x1024_a_mk_b_kn``, ``bench_256x256x1024_a_km_b_kn``, ``bench_256x256x1024_a_km_b_nk``
      - Utilization below 0.90 (see Array utilization in other operand layouts under Missed targets).
-   * - ``pending_deadline_record``, ``small_pending_deadline_record``
-     - The second GEMM of a job is rung while the first GEMM's record is being written, so the first is still pending and the job keeps its deadline. The second record carries no DEADLINE_MISS (cycles 2,584 and 1,518), because the engine counts a descriptor as pending only until it is issued and starts the deadline again at that doorbell.
-   * - ``pending_qactive_record``, ``small_pending_qactive_record``
-     - ``qactive`` is low in 24 of the 30 cycles after the AW of a GEMM's record and in 27 of the 30 cycles after its write response (21 and 24 on the small configuration), while that GEMM and then a NOP are still pending, because the engine counts a descriptor as pending only until it is issued.
-   * - ``pending_disabled_waiting``, ``small_pending_disabled_waiting``
-     - A disabled context with a pending GEMM reads STATUS 0x0 (IDLE) where WAITING is expected, ``qactive`` is low, and a Q-channel request is accepted where it must be denied, because only descriptors of enabled contexts are counted as pending.
-   * - ``small_window_past_half``
-     - On the small configuration a window that ends one line past the 512 lines of a half is accepted, because the window check uses the 8,192 lines of the shipped configuration's half. The context is dispatched instead of retired as DECODE_ERROR, and the run stops on a scratchpad port assertion in ``mar_spad``.
-   * - ``small_budget_preempt_abort``
-     - A preempted job's budget count stops at its own suspended done instead of at the preemptor's first tile, so context 0 is charged too little and completes with OK after all nine tiles, where the count passes BUDGET 249 cycles into its resumed run and BUDGET_ABORT is expected.
 
 Missed targets
 --------------
@@ -104,9 +82,15 @@ Weaknesses
    * - Synthesized netlist
      - Only the small configuration's netlist has been simulated (see Missed targets).
    * - Synthesis of this release's changes
-     - The scheduler's ready-set and dispatch rules, the pool's held-standby rules, the feed's per-quadrant tile reports, the tile counts of ``mar_pwr`` and the ``ctx_follow`` output of ``mar_cmd`` have not been synthesized in the merged RTL (see Timing closure for the commits each figure is on).
+     - The scheduler's ready-set and dispatch rules, the pool's held-standby rules, the feed's per-quadrant tile reports, the tile counts of ``mar_pwr`` and the ``ctx_follow`` output of ``mar_cmd`` have not been synthesized in the merged RTL (see Timing closure for the commits each figure is on). Neither have the issue-once path of ``mar_cmd`` (a descriptor taken by a dispatch is never issued again locally), its separate counts of pending and queued descriptors, the budget count of ``mar_sched_budget`` across a suspension, or the DMA cancel of a dropped pool instance in ``mar_seq``, ``mar_seq_dual`` and ``mar_dma``.
    * - Abort test coverage in ``test-cmd``
-     - The testbench skips an ABORT when the dispatched job's descriptor is still unknown behind an unresolved earlier abort. ``mar_seq`` learns of an abort a cycle after ``mar_cmd`` decides it.
+     - The testbench skips an ABORT when the dispatched job's descriptor is still unknown behind an unresolved earlier abort. ``mar_seq`` learns of an abort a cycle after ``mar_cmd`` decides it. The sweeps of an ABORT against a dispatch never reached a local issue that is dropped while the dispatch waits for ``dispatch_ready``, so that case rests on the assertion of ``mar_cmd`` and ``make formal-cmd`` alone.
+   * - Budget overrun of a job that cannot start tiles
+     - An overrun reached while the charged job is suspended, or while its last tile drains, sets ERR_STATUS[0] but aborts nothing, because OVERRUN_ABORT only stops further tile starts of the running GEMM. A suspended job whose budget has passed is therefore resumed and runs to its end. No test covers the case.
+   * - Reads after an abort
+     - The top-level check of reads after an abort covers the GEMMs retired as SW_ABORT or BUDGET_ABORT. Reads of the SKIPPED GEMMs behind them are not checked, and none of them is dispatched or offered as the standby in the cases run.
+   * - Plain standby ahead of a resumption
+     - The DMA accepts the first-tile loads of a plain standby while the running job has no command waiting, and serves plain loads in order, so a job resumed behind such a standby can wait for all of them. ``review_c1_int8_by_fp8_and_half`` once showed a resumed first tile 829 cycles after the running tile's end this way. On the RTL of this release the case no longer reaches that order and passes, but no limit on how much of a plain standby the DMA accepts ahead of the running job is built, and no case now covers it.
    * - Post sub-modules
      - The type parameters of ``mar_post_load`` and ``mar_post_intake`` default to ``logic``, so they cannot be used without ``mar_post`` supplying its structs, and ``mar_post_intake`` takes a ``line_count`` input that only its assertion reads.
    * - EDF without a sorted array
