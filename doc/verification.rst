@@ -244,6 +244,7 @@ Output values in reset are checked from the second clock edge of a reset on.
 From random initial state an internal synchronized reset can start low, and the simulator then sees no falling edge, so flops with an asynchronous reset clear only at the first clock edge.
 
 The discipline model keys each context from the register writes in the trace, with the register offsets read from ``sw/mar_regs.h``.
+The testbench writes a register write or a doorbell to the trace when its B handshake returns, stamped with its W handshake, so the model moves each back to its W handshake before it reads the trace. A decision that a doorbell gives within 4 cycles can come before the doorbell's B handshake, and the rung context's job, and with it its EDF key, starts at the doorbell.
 An EDF key is known as an interval, because the time base can lag a write by a few cycles, and a context is only counted as surely worse when its whole interval is later.
 A dispatch ends the time on the array of the previous descriptor.
 A context that was dispatched and has no record yet may count as ready or not, because the specification does not say when a finished descriptor stops being pending, and a decision is accepted when it matches either reading.

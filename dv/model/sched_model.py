@@ -512,16 +512,22 @@ def parse(path):
     return in_write_order(events)
 
 
+# AXI4-Lite writes, which the testbench writes to the trace when their B handshake returns
+WRITE_EVENTS = ("write", "doorbell")
+
+
 def in_write_order(events):
-    """Register writes are written to the trace at their B handshake but stamped with their W
-    handshake, so each is moved back ahead of the first later event with a later cycle."""
+    """Register writes and doorbells are written to the trace at their B handshake but stamped with
+    their W handshake, where the engine takes them, so each is moved back ahead of the first later
+    event with a later cycle. The decision that a doorbell gives can come before the doorbell's B
+    handshake, and the rung context's job, and with it its EDF key, starts at the doorbell."""
     out = []
     for parts in events:
-        if parts[0] == "write" and len(parts) > 1 and parts[1].isdigit():
+        if parts[0] in WRITE_EVENTS and len(parts) > 1 and parts[1].isdigit():
             cycle = int(parts[1])
             moved = len(out)
-            while moved > 0 and out[moved - 1][0] not in ("write", "reset") and out[moved - 1][1].isdigit() and \
-                    int(out[moved - 1][1]) > cycle:
+            while moved > 0 and out[moved - 1][0] not in WRITE_EVENTS + ("reset",) and \
+                    out[moved - 1][1].isdigit() and int(out[moved - 1][1]) > cycle:
                 moved -= 1
             out.insert(moved, parts)
         else:

@@ -954,11 +954,48 @@ def test_standby_kept():
     check(any("was not kept" in p for p in run(twice)), f"a standby read twice is reported {run(twice)}")
 
 
+def test_doorbell_order():
+    """A doorbell's line is written at its B handshake, after the decision that it gives, and the
+    key of the rung context starts at its W handshake, so a decision for a context whose later
+    deadline does not beat the running one does not stop the running GEMM."""
+    offsets = sched_model.header_offsets()
+    base, stride = offsets["MAR_CTX_BASE"], offsets["MAR_CTX_STRIDE"]
+
+    def ctx_reg(ctx, name):
+        return base + stride * ctx + offsets[name]
+
+    stim = ("desc 2 0 type=0x1 flags=0x1 m=0x40 n=0x20 k=0x40 kc=0x0 shape=0x0\n"
+            "desc 5 0 type=0x1 flags=0x1 m=0x20 n=0x20 k=0x40 kc=0x0 shape=0x0\n")
+
+    def run(deadline_5):
+        lines = ["reset 0", f"write 5 {offsets['MAR_REG_DISCIPLINE']} 2"]
+        for ctx, deadline in ((2, 100000), (5, deadline_5)):
+            lines += [f"write {10 + ctx} {ctx_reg(ctx, 'MAR_CTX_CONTROL')} 1",
+                      f"write {11 + ctx} {ctx_reg(ctx, 'MAR_CTX_DEADLINE')} {deadline}"]
+        lines += ["doorbell 20 2 1 1", "decision 23 2", "dispatch 100 2", "tile_start 150", "decision 163 5",
+                  "doorbell 160 5 1 1", "tile_end 213", "tile_start 214", "tile_end 277", "record_issue 300 2",
+                  "decision 302 5", "record 320 2 0 0 0", "dispatch 330 5", "tile_start 350", "tile_end 413",
+                  "record_issue 500 5", "decision 502 none", "record 520 5 0 0 0"]
+        with tempfile.TemporaryDirectory() as directory:
+            with open(os.path.join(directory, "stim.txt"), "w") as f:
+                f.write(stim)
+            with open(os.path.join(directory, "trace.txt"), "w") as f:
+                f.write("\n".join(lines) + "\n")
+            return sched_model.check_trace(os.path.join(directory, "trace.txt"))
+
+    later = run(100000)
+    check(later == [], f"a decision before its doorbell's line for a later deadline stops nothing {later}")
+    earlier = run(50)
+    check(any("started after the decision for ctx 5" in p for p in earlier),
+          f"a tile after the decision for an earlier deadline is reported {earlier}")
+
+
 def main():
     for test in (test_integer_gemm, test_round_shift, test_bias_wrap, test_decode_checks, test_tile_count,
                  test_skipped_and_semaphores, test_dma_error, test_aborts, test_abort_case, test_int4_unpack, test_fp8_decode, test_fp8_encode,
                  test_fp8_order, test_fp8_corners, test_fp8_engine, test_clamp_order, test_sched_model,
-                 test_sched_samples, test_sched_corrections, test_start_check, test_standby_kept):
+                 test_sched_samples, test_sched_corrections, test_start_check, test_standby_kept,
+                 test_doorbell_order):
         try:
             test()
         except Exception as error:  # a crash is a failure
