@@ -852,6 +852,7 @@ The engine holds up to three jobs at a time: the running job, a job that finishe
 When no context would preempt, the standby is the best ready context, which runs next when the running job ends, and its first-tile operands are loaded ahead as for a release, but only once the running job has started its first tile and while it has no load waiting, so that a worse context never delays the running job.
 A change of job to a standby that has been loaded therefore also starts the next first tile within 64 cycles of the running tile's end.
 A doorbell or a release not covered by LEAD_TIME starts the first tile within 64 cycles of the last of its descriptor, its first-tile operands and its quadrants, as above.
+A GEMM that fails on a read before its first tile will start no tile from its first error response, so the next job's first tile starts within 64 cycles of the last of that response, its descriptor, its first-tile operands and its quadrants.
 
 A standby that would preempt is kept for its release and is never given up for a plain next job.
 Only a chain of preemptions faster than a job's drain and stores leaves two jobs finishing at once with no place for the next job.

@@ -211,10 +211,10 @@ Checks
      - Tiles are counted per descriptor from ``tile_start`` after its dispatch. A descriptor never starts more tiles than it has (output tiles times K chunks), and one that completes with OK has started every tile once, across its resumptions.
    * - Preemption
      - discipline model
-     - A dispatch while the running GEMM has tiles left suspends it, unless the GEMM's record is issued before its context is dispatched again, as after an overrun or a failed load. The key of the context that stopped it must be strictly lower, and the suspended descriptor must be dispatched again before its record. That context is the last one decided with a strictly lower key while the GEMM ran, which may have run only local descriptors, or else the context dispatched. Once a decision names a strictly more urgent context, the running GEMM starts no tile more than 2 cycles later. The preempting first tile starts within 64 cycles of the latest of the running tile's end, the decision, the last read beat of its descriptor and first-tile operands, and the acknowledge of its quadrants, and within 64 cycles of the tile end alone for a ``standby`` context.
+     - A dispatch while the running GEMM has tiles left suspends it, unless the GEMM's record is issued before its context is dispatched again, as after an overrun or a failed load. The key of the context that stopped it must be strictly lower, and the suspended descriptor must be dispatched again before its record. That context is the last one decided with a strictly lower key while the GEMM ran, which may have run only local descriptors, or else the context dispatched. Once a decision names a strictly more urgent context, the running GEMM starts no tile more than 2 cycles later. The preempting first tile starts within 64 cycles of the latest of the running tile's end, the first decision since the last dispatch that named the context with a key strictly lower than the running context's, the last read beat of its descriptor and first-tile operands, and the acknowledge of its quadrants, and within 64 cycles of the tile end alone for a ``standby`` context.
    * - Start of the next job
      - testbench (``run_cases.py``), every case
-     - Each first tile of a job that follows another job's tile is checked. Tiles belong to the last job dispatched before the cycle of their ``tile_start``, and the descriptor is the context's first GEMM whose record has not been issued at that first tile and that has tiles left. When the previous tile was of another context, the first tile starts within 64 cycles of the latest of the running tile's end, the first of the unbroken run of decisions naming the context before its dispatch, the last read beat of its descriptor slot and first-tile operands (all operand lines for a resumed job), and the acknowledge of its quadrants. For a ``standby`` context whose decision came before the running tile ended, it starts within 64 cycles of the tile end and decision alone. Within one context the next GEMM's loads follow the previous GEMM's store responses, so its first tile is held to 64 cycles from the last of its own conditions only, and the figure from the tile end is reported.
+     - Each first tile of a job that follows another job's tile is checked. Tiles belong to the last job dispatched before the cycle of their ``tile_start``, and the descriptor is the context's first GEMM whose record has not been issued at that first tile and that has tiles left. When the previous tile was of another context, the first tile starts within 64 cycles of the latest of the running tile's end, the first of the unbroken run of decisions naming the context before its dispatch, the last read beat of its descriptor slot and first-tile operands (all operand lines for a resumed job), and the acknowledge of its quadrants. A GEMM dispatched after the running tile that started no tile held the engine until it ended, which is one more condition. It ends at the first read beat that carries an error response to a burst of its operands or vectors when its record is DMA_ERROR, and at the discipline model's preempting decision when it was preempted. The model's preempting decision is also a condition of every other preemption. For a ``standby`` context whose decision came before the running tile ended, it starts within 64 cycles of the tile end and decision alone. Within one context the next GEMM's loads follow the previous GEMM's store responses, so its first tile is held to 64 cycles from the last of its own conditions only, and the figure from the tile end is reported.
    * - Reads after an abort
      - testbench (``run_cases.py``), every case
      - After the AW handshake of the record of a GEMM retired as SW_ABORT or BUDGET_ABORT, no read burst is issued that touches a memory line of that GEMM's A or B operand or of its enabled bias or scale vector. The testbench writes each AR handshake to the trace with its cycle, address and length, a trace with read beats and no AR handshake fails the check, and a reset starts the check again for the next run.

@@ -555,6 +555,9 @@ class Checker:
         self.pwr_rise = {}
         self.pwr_ack = 0
         self.last_decision = {}
+        # per context, the first decision since the last dispatch that named it while its key was
+        # strictly lower than the running context's, so that it would preempt
+        self.preempt_decision = {}
         self.idle = []
         self.resumed = 0
         self.last_index = {}
@@ -683,10 +686,16 @@ class Checker:
             self.summary.append(f"resume ctx {ctx} descriptor {index} at cycle {cycle} after "
                                 f"{self.started.get((ctx, index), 0)} tiles")
         preempting = any(entry["by"] == ctx and entry["cycle"] == cycle for entry in self.preempted.values())
+        # A context named while it was worse than the running one was only its successor, and it
+        # can preempt from the decision that found it better, for example after a DISCIPLINE write.
+        decision = self.last_decision.get(ctx)
+        if preempting and self.preempt_decision.get(ctx) is not None:
+            decision = max(self.preempt_decision[ctx], decision if decision is not None else -1)
         if (ctx, index) not in self.started or preempting:
             self.waiting_first[(ctx, index)] = {"dispatch": cycle, "preempting": preempting,
                                                 "tile_end": self.last_tile_end if preempting else None,
-                                                "decision": self.last_decision.get(ctx)}
+                                                "decision": decision}
+        self.preempt_decision = {}
         self.stop_after = None
         self.better_by = None
         s.running = {ctx}
@@ -802,7 +811,7 @@ class Checker:
         from_ready = cycle - data
         standby = ctx in self.settings["standby"]
         self.summary.append(f"preempt ctx {ctx} descriptor {index} first_tile {cycle} tile_end {tile_end} "
-                            f"gap_from_tile_end {from_tile} gap_from_last_condition {from_ready}")
+                            f"gap_from_tile_end {from_tile} gap_from_last_condition {from_ready} decision {decision}")
         if ctx in self.settings["standby_kept"] and desc is not None:
             # a kept standby reads each line of its first tile once, and the case's operands share
             # no line between rows or with another descriptor
@@ -881,6 +890,7 @@ class Checker:
         if self.current is not None and choice != self.current[0] and self.current[0] in s.running and \
                 Discipline.surely_lower(s.key(choice), s.key(self.current[0]), s.discipline == DISC_EDF):
             self.better_by = choice
+            self.preempt_decision.setdefault(choice, cycle)
         if self.current is not None and choice != self.current[0] and self.stop_after is None:
             running = self.current
             desc = self.descriptors.get(running)
@@ -1196,6 +1206,7 @@ class Checker:
                 # a reset in traffic leaves tiles of the first run that the second run starts again
                 self.last_tile_end = None
                 self.last_decision = {}
+                self.preempt_decision = {}
                 for table in (self.dispatched, self.issues, self.responses, self.producers, self.started,
                               self.tile_starts, self.last_index, self.dispatches, self.abort_writes):
                     table.clear()

@@ -954,11 +954,84 @@ def test_standby_kept():
     check(any("was not kept" in p for p in run(twice)), f"a standby read twice is reported {run(twice)}")
 
 
+def test_held_job_end():
+    """A successor that starts after a GEMM which started no tile, measured from that GEMM's end."""
+    sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "top"))
+    import run_cases
+
+    offsets = sched_model.header_offsets()
+    base, stride = offsets["MAR_CTX_BASE"], offsets["MAR_CTX_STRIDE"]
+
+    def ctx_reg(ctx, name):
+        return base + stride * ctx + offsets[name]
+
+    stim = ("ctx 2 base=0x40000000 log2=4\nctx 5 base=0x40010000 log2=4\n"
+            "desc 2 0 type=1 flags=0 m=32 n=32 k=64 a=0x80000000 a_stride=64 b=0x80010000 b_stride=32 shape=0\n"
+            "desc 2 1 type=1 flags=1 m=32 n=32 k=64 a=0x80020000 a_stride=64 b=0x80030000 b_stride=32 shape=0\n"
+            "desc 5 0 type=1 flags=1 m=32 n=32 k=64 a=0x80040000 a_stride=64 b=0x80050000 b_stride=32 shape=0\n")
+    lines = sorted(sched_model.Descriptor({"type": 1, "m": 32, "n": 32, "k": 64, "a": 0x8004_0000, "a_stride": 64,
+                                           "b": 0x8005_0000, "b_stride": 32}).first_tile_lines())
+    setup = ["reset 0"]
+    for ctx, priority in ((2, 2), (5, 6)):
+        setup += [f"write {10 + ctx} {ctx_reg(ctx, 'MAR_CTX_CONTROL')} 1",
+                  f"write {11 + ctx} {ctx_reg(ctx, 'MAR_CTX_PRIORITY')} {priority}",
+                  f"write {12 + ctx} {ctx_reg(ctx, 'MAR_CTX_DEADLINE')} 100000"]
+    # context 5 is loaded as the successor of context 2, whose second GEMM is dispatched after the
+    # store responses of its first and has started no tile when a PRIORITY write makes context 5
+    # the better one
+    head = setup + ["doorbell 20 2 2 1", "decision 23 2", "dispatch 100 2", "tile_start 150", "doorbell 160 5 1 1",
+                    "decision 163 5"] + [f"rbeat {170 + i // 4} {line}" for i, line in enumerate(lines)] + \
+        ["tile_end 213", "record_issue 400 2", "dispatch 405 2", "decision 408 5", "record 420 2 0 0 0"]
+    tail = ["tile_end 593", "record_issue 700 5", "record 720 5 0 0 0", "decision 722 2", "dispatch 730 2",
+            "tile_start 750", "tile_end 813", "record_issue 900 2", "decision 902 none", "record 920 2 1 0 0"]
+    preempted = head + [f"write 500 {ctx_reg(5, 'MAR_CTX_PRIORITY')} 0", "decision 504 5", "dispatch 510 5",
+                        "tile_start 530"] + tail
+
+    def run(events, cfg=""):
+        with tempfile.TemporaryDirectory() as directory:
+            with open(os.path.join(directory, "stim.txt"), "w") as f:
+                f.write(stim)
+            with open(os.path.join(directory, "tb.cfg"), "w") as f:
+                f.write(cfg)
+            trace = os.path.join(directory, "trace.txt")
+            with open(trace, "w") as f:
+                f.write("\n".join(sorted(events, key=lambda e: int(e.split()[1]))) + "\n")
+            problems = sched_model.check_trace(trace)
+            preempts = run_cases.preempt_decisions(os.path.join(directory, "sched.txt"))
+            parsed = run_cases.read_trace(trace)
+            starts = run_cases.job_starts(parsed, os.path.join(directory, "stim.txt"), False,
+                                          os.path.join(directory, "tb.cfg"), preempts)
+            return problems, run_cases.check_starts(starts, "t")
+
+    problems, (found, start_problems) = run(preempted)
+    check(problems == [] and start_problems == [] and "ctx=5 descriptor=0 first_tile=530" in found[0] and
+          "from_last_condition=26" in found[0],
+          f"a successor that becomes the preemptor counts from that decision {problems} {found} {start_problems}")
+    late = [e.replace("tile_start 530", "tile_start 580") for e in preempted]
+    problems, (found, start_problems) = run(late)
+    check(len(problems) == 1 and "76 cycles" in problems[0] and len(start_problems) == 1,
+          f"a preemptor 76 cycles after that decision fails {problems} {start_problems}")
+
+    # the second GEMM fails on its A strip, and context 5 follows it as the next job
+    error_line = 0x8002_0000 // sched_model.LINE
+    failed = head + [f"ar 440 {0x8002_0000} 1", f"rbeat 470 {error_line}", f"rbeat 490 {error_line + 1}",
+                     "dispatch 500 5", "tile_start 530", "tile_end 593", "record_issue 600 2",
+                     "record 620 2 1 2 0", "record_issue 700 5", "decision 702 none", "record 720 5 0 0 0"]
+    cfg = f"error {0x8002_0000} {0x8002_0040} 1 0 2\n"
+    _, (found, start_problems) = run(failed, cfg)
+    check(start_problems == [] and "from_last_condition=60" in found[0],
+          f"a successor of a failed GEMM counts from its error response {found} {start_problems}")
+    _, (found, start_problems) = run([e.replace("tile_start 530", "tile_start 540") for e in failed], cfg)
+    check(len(start_problems) == 1 and "70 cycles" in start_problems[0],
+          f"a successor 70 cycles after the error response fails {start_problems}")
+
+
 def main():
     for test in (test_integer_gemm, test_round_shift, test_bias_wrap, test_decode_checks, test_tile_count,
                  test_skipped_and_semaphores, test_dma_error, test_aborts, test_abort_case, test_int4_unpack, test_fp8_decode, test_fp8_encode,
                  test_fp8_order, test_fp8_corners, test_fp8_engine, test_clamp_order, test_sched_model,
-                 test_sched_samples, test_sched_corrections, test_start_check, test_standby_kept):
+                 test_sched_samples, test_sched_corrections, test_start_check, test_standby_kept,
+                 test_held_job_end):
         try:
             test()
         except Exception as error:  # a crash is a failure

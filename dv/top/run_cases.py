@@ -78,7 +78,42 @@ def operand_lines(desc):
     return lines
 
 
-def job_starts(events, stim_path, first_read=False):
+def read_error_lines(cfg_path):
+    """Line ranges, end excluded, whose reads get an error response in the testbench's memory."""
+    ranges = []
+    if cfg_path is None or not os.path.exists(cfg_path):
+        return ranges
+    with open(cfg_path) as f:
+        for line in f:
+            parts = line.split()
+            if len(parts) >= 4 and parts[0] == "error" and int(parts[3]):
+                ranges.append((int(parts[1]) // sched_model.LINE, -(-int(parts[2]) // sched_model.LINE)))
+    return ranges
+
+
+def preempt_decisions(summary_path):
+    """Decision of each preempting first tile, by context and cycle, from the discipline model."""
+    found = {}
+    if not os.path.exists(summary_path):
+        return found
+    with open(summary_path) as f:
+        for line in f:
+            parts = line.split()
+            if parts[:1] == ["preempt"] and "decision" in parts:
+                found[(int(parts[2]), int(parts[6]))] = int(parts[parts.index("decision") + 1])
+    return found
+
+
+def next_gemm(ctx, st, gemms, descriptors, unseen):
+    """The context's first GEMM whose record has not been issued and that has tiles left."""
+    for index in sorted(gemms.get(ctx, [])):
+        if index >= st["issued"].get(ctx, 0) and (ctx, index) not in unseen and \
+                st["started"].get((ctx, index), 0) < descriptors[(ctx, index)].tiles:
+            return (ctx, index)
+    return None
+
+
+def job_starts(events, stim_path, first_read=False, cfg_path=None, preempts=None):
     """Every first tile of a job that follows another job's tile, with the cycles from the end of
     the running tile and from the last of its conditions: descriptor, first-tile operands, powered
     quadrants and the decision that made the context the next job. The descriptor is named at the
@@ -86,12 +121,27 @@ def job_starts(events, stim_path, first_read=False):
     record and the next dispatch of its context then starts the descriptor behind it. With
     first_read the operands of a descriptor that has started no tile count from the first read of
     each line, because only its own context loads into its window, so a read repeated after the
-    dispatch does not move the condition."""
+    dispatch does not move the condition.
+
+    A GEMM dispatched after the running tile that starts no tile holds the engine until it ends,
+    so its end is a condition of the next job. A GEMM retired as DMA_ERROR ends at the first error
+    response to a read of its operands or vectors, and a preempted one at the decision that the
+    discipline model (preempts) found for the preemptor."""
     descriptors, rings, settings = sched_model.parse_stimulus(stim_path)
     # a descriptor skipped or failed at decode never reaches the array, although the next GEMM of
     # its context can be dispatched before its record
     unseen = {(int(fields[0]), int(fields[1])) for kind, _, fields in events
               if kind == "record" and int(fields[2]) in (sched_model.STATUS_DECODE_ERROR, sched_model.STATUS_SKIPPED)}
+    # record status of every descriptor, per run between resets
+    status = {}
+    run = 0
+    for kind, _, fields in events:
+        if kind == "reset":
+            run += 1
+        elif kind == "record":
+            status.setdefault((run, int(fields[0]), int(fields[1])), int(fields[2]))
+    error_ranges = read_error_lines(cfg_path)
+    preempts = preempts or {}
     gemms = {}
     for (ctx, index), desc in descriptors.items():
         if desc.type == sched_model.DESC_GEMM and desc.tiles > 0:
@@ -100,12 +150,22 @@ def job_starts(events, stim_path, first_read=False):
 
     def reset_state():
         return {"job": None, "owner": None, "tile_end": None, "decision": {}, "beats": {}, "first_beats": {},
-                "rise": {}, "ack": 0, "started": {}, "issued": {}, "first_read": first_read, "named": None}
+                "rise": {}, "ack": 0, "started": {}, "issued": {}, "first_read": first_read, "named": None,
+                "error_beats": {}}
 
     st = reset_state()
+    run = 0
     for kind, cycle, fields in events:
         if kind == "reset":
             st = reset_state()
+            run += 1
+        elif kind == "ar" and error_ranges:
+            # every beat of a burst that touches an error range carries the error response
+            first = int(fields[0]) // sched_model.LINE
+            last = first + int(fields[1])
+            if any(lo <= last and first < hi for lo, hi in error_ranges):
+                for line in range(first, last + 1):
+                    st["error_beats"].setdefault(line, [])
         elif kind == "decision" and fields:
             # a decision that names the context again does not make it the next job again
             named = None if fields[0] == "none" else int(fields[0])
@@ -115,6 +175,8 @@ def job_starts(events, stim_path, first_read=False):
         elif kind == "rbeat":
             st["beats"][int(fields[0])] = cycle
             st["first_beats"].setdefault(int(fields[0]), cycle)
+            if int(fields[0]) in st["error_beats"]:
+                st["error_beats"][int(fields[0])].append(cycle)
         elif kind == "pwr":
             ack = int(fields[1])
             for quad in range(4):
@@ -127,20 +189,24 @@ def job_starts(events, stim_path, first_read=False):
             st["issued"][ctx] = st["issued"].get(ctx, 0) + 1
         elif kind == "dispatch":
             ctx = int(fields[0])
+            held = st["job"] if st["job"] is not None and not st["job"]["started"] else None
+            if held is not None and held.get("gemm") is not None and held["ctx"] != ctx:
+                held = {"ctx": held["ctx"], "dispatch": held["dispatch"], "gemm": held["gemm"],
+                        "status": status.get((run, *held["gemm"]))}
+            else:
+                held = None
             st["job"] = {"ctx": ctx, "key": None, "dispatch": cycle, "started": False,
-                         "decision": st["decision"].get(ctx, cycle)}
+                         "decision": st["decision"].get(ctx, cycle), "held": held,
+                         "gemm": next_gemm(ctx, st, gemms, descriptors, unseen)}
         elif kind == "tile_start":
             job = st["job"]
             if job is not None and not job["started"] and job["dispatch"] < cycle:
                 ctx = job["ctx"]
-                for index in sorted(gemms.get(ctx, [])):
-                    if index >= st["issued"].get(ctx, 0) and (ctx, index) not in unseen and \
-                            st["started"].get((ctx, index), 0) < descriptors[(ctx, index)].tiles:
-                        job["key"] = (ctx, index)
-                        break
+                job["key"] = next_gemm(ctx, st, gemms, descriptors, unseen)
                 job["started"] = True
                 previous = st["owner"]
                 if previous is not None and st["tile_end"] is not None and previous["key"] != job["key"]:
+                    job["held_end"] = held_end(job, cycle, st, descriptors, preempts)
                     starts.append(measure_start(job, previous, cycle, st, descriptors, rings, settings))
                 st["owner"] = job
             owner = st["owner"]
@@ -151,10 +217,28 @@ def job_starts(events, stim_path, first_read=False):
     return starts
 
 
+def held_end(job, cycle, st, descriptors, preempts):
+    """End of a GEMM that was dispatched before the job and started no tile, or None when the job
+    followed no such GEMM or its end is not known, which leaves the job's own conditions alone."""
+    held = job["held"]
+    preempt = preempts.get((job["ctx"], cycle))
+    if held is None:
+        return preempt
+    if held["status"] == sched_model.STATUS_DMA_ERROR:
+        lines = descriptor_reads(descriptors[held["gemm"]])
+        beats = [beat for line in lines for beat in st["error_beats"].get(line, [])
+                 if held["dispatch"] < beat <= cycle]
+        if beats:
+            return min(beats)
+    return preempt
+
+
 def measure_start(job, previous, cycle, st, descriptors, rings, settings):
     ctx = job["ctx"]
     tile_end = st["tile_end"]
     base = max(tile_end, job["decision"])
+    if job.get("held_end") is not None:
+        base = max(base, job["held_end"])
     ready = base
     desc = descriptors.get(job["key"]) if job["key"] is not None else None
     lines = set()
@@ -330,14 +414,17 @@ def run_case(sim, case_path, out_root, timeout):
     if not passed:
         return name, False, sim_failures(log, name, result.returncode), measures
     events = read_trace(os.path.join(out_dir, "trace.txt"))
-    starts = job_starts(events, os.path.join(out_dir, "stim.txt"), case.get("start_operands") == "first_read")
+    # the start check takes the preempting decisions from the discipline model
+    problems = sched_model.check_trace(os.path.join(out_dir, "trace.txt"), meta) if meta.get("sched_check") else []
+    preempts = preempt_decisions(os.path.join(out_dir, "sched.txt")) if meta.get("sched_check") else {}
+    starts = job_starts(events, os.path.join(out_dir, "stim.txt"), case.get("start_operands") == "first_read",
+                        os.path.join(out_dir, "tb.cfg"), preempts)
     found, start_problems = check_starts(starts, name)
     measures = "\n".join(filter(None, [measures] + found))
     stale_reads = reads_after_abort(events, os.path.join(out_dir, "stim.txt"))
     if stale_reads:
         return name, False, ["read after abort: " + r for r in stale_reads], measures
     if meta.get("sched_check"):
-        problems = sched_model.check_trace(os.path.join(out_dir, "trace.txt"), meta)
         if problems:
             return name, False, ["schedule: " + p for p in problems], measures
         summary = os.path.join(out_dir, "sched.txt")
