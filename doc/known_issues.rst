@@ -15,8 +15,8 @@ Failing tests
      - Reason
    * - ``review_e15_standby_dispatched``, ``review_e9_abort_standby``
      - ERR_STATUS reads 0x2 at the end and ``irq_err`` rises (cycles 5,432 and 38,809) where the cases expect no error, and two bytes of the record area read 1 where 0 is expected. ERR_STATUS[1] is set only while a job that can still start tiles passes its deadline, so a periodic job of context 5 starts late in the sequencer pool. Not diagnosed further on this release's RTL.
-   * - ``rand_1117``
-     - A random seed outside the CI list. Context 23 starts its first tile 151 cycles after the last of its data, decode, power and the running tile's end, against 64. On main's RTL of the previous release this seed failed on DEADLINE_MISS instead. Not diagnosed.
+   * - ``rand_1001``, ``rand_1005``, ``rand_1026``
+     - Random seeds outside the CI list. A GEMM that fails on a read before its first tile keeps the tile channel until the DMA reports the failing transfer done, which comes only after every burst of the transfer has returned, so the next job's first tile starts 78, 121 and 91 cycles after the first error response (cycles 2,771, 20,667 and 25,310), against 64. From the last beat of the failing transfer, the handover and the loaded standby's first tile take 30 to 43 cycles. An early notice of the error response from ``mar_dma`` to the sequencer instance is not built.
    * - ``rand_1458``
      - A random seed outside the CI list. The SEM_SIGNAL that starts a periodic job of context 5 gets DEADLINE_MISS at cycle 22,797 before its own deadline. Seventeen other seeds of this group pass with the handover of the next job's deadline on ``deadline_passed``. Not diagnosed.
    * - ``bench_256x256x1024_a_mk_b_kn``, ``bench_256x256x1024_a_km_b_kn``, ``bench_256x256x1024_a_km_b_nk``
