@@ -17,8 +17,6 @@ Failing tests
      - Both records carry DEADLINE_MISS because the traffic of the job that follows a preemption waits on the DMA low port behind loads of context 11, whose first tile never started. In ``review_e9_abort_standby`` the pool grants an A strip load of the preempted context 11 and holds the grant while the read split works through a B strip of 1,024 one-beat bursts at the 400-cycle read latency, so the store of context 5's third job, whose tile ends at cycle 8,917, waits until cycle 37,049 and its record (0x40000179) is written at 37,214. In ``review_e15_standby_dispatched`` context 5's first job, dispatched at cycle 2,058, loads only from cycle 5,029, after context 11's first-tile strips, and its second job, dispatched at cycle 6,609, loads only from 8,658, after the plain standby loads of context 11 that the DMA took first, so both records (0x40010079 and 0x400100f9) are late and ERR_STATUS[1] is set at cycle 5,432. Granting a plain load or a store only while its DMA split is free was tried. It removed the held store, but ``review_c6_two_preemptors`` then saw one resumed preemption where it expects two, because its earlier stores let context 1's standby loads overtake context 2's B strip, and both cases still failed behind the loads of the stopped context 11, so it was taken back. Withdrawing the strip loads of a job that stops before its first tile, and giving the front job's loads precedence over those of a finishing job, are not built.
    * - ``rand_1001``, ``rand_1005``, ``rand_1026``
      - Random seeds outside the CI list. A GEMM that fails on a read before its first tile keeps the tile channel until the DMA reports the failing transfer done, which comes only after every burst of the transfer has returned, so the next job's first tile starts 78, 121 and 91 cycles after the first error response (cycles 2,771, 20,667 and 25,310), against 64. From the last beat of the failing transfer, the handover and the loaded standby's first tile take 30 to 43 cycles. An early notice of the error response from ``mar_dma`` to the sequencer instance is not built.
-   * - ``rand_1458``
-     - A random seed outside the CI list. The SEM_SIGNAL that starts a periodic job of context 5 gets DEADLINE_MISS at cycle 22,797 before its own deadline. Seventeen other seeds of this group pass with the handover of the next job's deadline on ``deadline_passed``. Not diagnosed.
    * - ``bench_256x256x1024_a_mk_b_kn``, ``bench_256x256x1024_a_km_b_kn``, ``bench_256x256x1024_a_km_b_nk``
      - Utilization below 0.90 (see Array utilization in other operand layouts under Missed targets).
 
