@@ -75,6 +75,9 @@ Ports
    * - ``done_valid``, ``done``
      - in
      - Job end from ``mar_seq``, with OK, DMA_ERROR, BUDGET_ABORT or SW_ABORT, or with ``suspended`` set for a preempted GEMM.
+   * - ``pool_ctx_busy``
+     - in
+     - Per context, an instance of ``mar_seq_dual`` holds its job, its standby job or the loads of a dropped standby job (``ctx_busy``, registered).
    * - ``ctx_resume``
      - in
      - Saved resume point per context from ``mar_regs``.
@@ -241,6 +244,10 @@ An armed SEM_WAIT issues without waiting for its counter, and an armed SEM_SIGNA
 An armed descriptor keeps the release and enable conditions of every local descriptor, so a periodic job that is not yet released is retired at its release.
 Retiring an armed descriptor that holds a resume point clears the point through ``resume_clr_valid``.
 
+An armed GEMM is selected for local issue only while ``pool_ctx_busy`` of its context is low.
+The ABORT drops a standby job of the context in the pool, but the loads of that job that have issued a burst still complete, and the record of the descriptor allows software to reuse its operands.
+The wait covers a suspended GEMM that is offered again as the standby job, which is the usual case of an abort at a preemption.
+
 When the aborted GEMM's ``done`` arrives, its status becomes SW_ABORT whatever ``mar_seq`` reported, except that BUDGET_ABORT is kept.
 A ``done`` with ``suspended`` for an aborted GEMM retires it in the same way, and the point that ``mar_seq`` saved with it is cleared.
 This covers an abort that reaches ``mar_top`` after the dispatch and before ``mar_seq`` has taken the job, which ``mar_seq`` does not see, and an abort in the cycle of a preemption, where the abort wins.
@@ -258,6 +265,8 @@ The read uses the reader like a dispatch read, after any dispatch read, and issu
 The result is on ``pre_job``, with ``resume`` filled as for a dispatch, and is held until ``pre_ready``.
 There is one standby job at a time.
 The same context is not read again until standby moves to another context or drops, or the context's head issues.
+An ABORT of the context voids a standby read that is in flight, from the cycle of the request to the last read cycle, and the job is then not offered.
+The pool discards an offer in the cycle of its context's ABORT, and a job offered later could be taken after the drop and load operands of a descriptor that is being retired.
 A standby job waiting for ``pre_ready`` does not count against ``idle``.
 
 Local execution
@@ -360,6 +369,7 @@ Each job ends after its own random delay, so the ``done`` pulses come in either 
 The model stops a job that it holds when that context is aborted or when ``dma_abort_valid`` names it, and reports SW_ABORT, and, like ``mar_seq``, it does not see an abort that comes before it has taken the job.
 Descriptors mix NOP, GEMM, SEM_SIGNAL, SEM_WAIT, FENCE, IRQ and END_OF_JOB with every kind of bad descriptor, including windows that are too small or cross a half.
 Software aborts a random context about every 300 cycles, biased toward the running context and contexts with a saved point, and the standby context moves at random.
+A pool model takes the standby jobs that the testbench accepts and drives ``pool_ctx_busy``. It drops the held standby job at an ABORT of its context, at half of the standby moves and at a job of its context that does not match, and the loads of a dropped standby job run on for 1 to 200 cycles. An offer is taken and discarded in the cycle of an ABORT of its context, when a job of its context is presented and once the sequencer model holds that job, and a job waits while the loads of a dropped standby job of its context run.
 
 The reference in the testbench walks each ring from the specification and checks every record (index, address, status, deadline flag, time), consumer indices cycle by cycle, retirement and interrupt events, error pulses, job fields, fences, semaphore values and wait targets.
 It also checks these rules:
@@ -371,6 +381,8 @@ It also checks these rules:
 * An abort of a context whose GEMM is dispatched in that cycle or earlier hits that GEMM, also when a descriptor with END_OF_JOB ahead of it still waits for its record response. Otherwise it hits one descriptor between the first without a record and the last pending one, and the rest of the job is SKIPPED. A descriptor fetched after the abort, or a GEMM that had not finished by then, must be the one hit. An abort of a context with nothing pending, or during the record write of its job's last descriptor, is ignored.
 * ``dma_abort_valid`` pulses in the cycle after an abort of a running job, and only for a context whose aborted GEMM is dispatched.
 * A standby job is an unfinished GEMM at the head of its context, with the descriptor's fields, and is not offered twice while standby stays on its context.
+* No standby job is offered after an ABORT of its context that came during its read.
+* No record is issued for a descriptor whose standby job is held, or while loads of its dropped standby job run.
 * A failed fetch retires its descriptor as DMA_ERROR with END_OF_JOB and IRQ, and after a failed record write ``ctx_last_status`` reads DMA_ERROR and the record is not written again.
 * In every cycle ``ctx_pending`` equals the compare of ``prod_idx`` with ``cons_idx``, also for the context that is enabled late, a queued context is pending, and a context whose head is ready is queued.
 
@@ -379,6 +391,7 @@ A wait whose counter has reached its target must leave the blocked state within 
 A fourth run also aborts, in one cycle in four, a context whose GEMM is suspended and neither held by the sequencer model nor offered for dispatch, because the random aborts alone reach that case on some seeds only.
 In a fifth run the scheduler model decides from ``ctx_head_ready`` of two cycles before, as ``mar_sched`` does. In one cycle in sixteen it also aborts a context whose head has just become ready, so that the dispatch decided from that readiness meets the armed head.
 The run fails unless a dispatch meets an armed head and the local pipeline drops its issue of one.
+A sixth run dispatches in one cycle in eight, and moves the standby context as often, at three moves in four to a context whose head is ready or whose GEMM is suspended. In one cycle in four it aborts the context of a held standby job, and in one cycle in sixteen the context of a standby read in flight. The run fails unless a held standby job is aborted, a standby read is aborted and a descriptor whose standby job was dropped is retired as SW_ABORT.
 The test fails if any of these cases is not reached: a suspend, a resume, a resume clear, a standby job, two jobs in the sequencer, a ``done`` ahead of an earlier dispatched job's, a resumed GEMM retired with an error or an abort, a failed record write, an abort of a running job, of a job not yet taken by the sequencer, of a suspended GEMM and of a SEM_WAIT, an ignored abort and a DMA abort.
 
 Four directed sweeps follow on one context, with fixed DMA latencies (4 cycles for a fetch, 40 for a record).

@@ -655,6 +655,9 @@ Beyond the ports of one instance, the wrapper has these towards ``mar_sched``, `
    * - ``dma_cancel``
      - out
      - ``dma_cancel`` of each instance, to ``lo_cancel`` of ``mar_dma``.
+   * - ``ctx_busy``
+     - out
+     - Per context, registered, an instance that is not idle holds a job, a standby job or the loads of a dropped standby job of the context.
    * - ``standby_valid``, ``standby_ctx``, ``standby_preempt``
      - in
      - The scheduler's standby context, and whether it would preempt the running job.
@@ -737,6 +740,8 @@ Aborts and preemption
 ``preempt_req`` goes to the front instance only.
 An abort request of a context goes to the instance that holds a dispatched job of that context, front or finishing, with ST_SW_ABORT, and a budget abort only while the job is front (it still has a tile to start), with ST_BUDGET_ABORT.
 A standby job ignores aborts and is dropped through ``pre_drop`` instead.
+Its loads that have issued a burst still complete, and its instance stays busy until they do.
+``ctx_busy`` shows the context until then, and ``mar_cmd`` writes the SW_ABORT record of the descriptor only once it is low.
 
 ``mar_top`` holds the request of a context on ``abort_pend`` from the abort or overrun until the registered done of its job.
 An abort in the cycle of the job's dispatch enters that hold and reaches the pool one cycle later.
@@ -746,5 +751,5 @@ The request therefore arrives before any instance holds the job, and ``dispatch_
 Assertions check that at most one instance is front, requests a flush or holds a standby that is not being dropped, that tile commands and flush requests come only from the front instance, that no two active instances share a context, that every feed start and DMA done names an active instance, that the post order FIFO is never full at a push, that the DMA and post channels hold their commands while not taken, that the DMA takes a granted command of a cancelled instance at once, and that an instance never owes two dones.
 
 The DMA model of ``test-seq-dual`` discards a command presented while its instance's ``dma_cancel`` is high, and an accepted command whose first burst is due after its instance raises ``dma_cancel`` completes with the error bit and moves no data.
-The test fails on a command taken or a burst issued while the pool drops a standby, or from the second cycle after a software abort of a dispatched job, and unless some command is discarded and some accepted command is cancelled.
+The test fails on a command taken or a burst issued while the pool drops a standby, or from the second cycle after a software abort of a dispatched job, on a context with loads in flight that ``ctx_busy`` does not show, and unless some command is discarded and some accepted command is cancelled.
 Its other checks are listed in "Marinette-MXU verification", section "Sequencer pool unit test".

@@ -1417,6 +1417,7 @@ A standby's loads must lie in the region of its first tile, and a standby that i
 Once its loads have landed and its quadrants are on, its first ``tile_valid`` must come within 2 cycles of the handshake.
 ``stop_valid`` must come in the cycle after the last tile's start at the latest, or after the flush of a stopped job.
 ``free`` must be low while a job holds the tile channel and high when an instance is idle, and ``idle`` must be low while a job, a standby job or a load is outstanding.
+``ctx_busy`` must show the context of every run with a load outstanding, a dropped standby included.
 With a standby's context disabled, the pool must be idle within 1,000 cycles of the last dispatched job's done.
 The DMA model takes a command presented while its instance's ``dma_cancel`` is high in that cycle and discards it, and it fails such a command of a job that is neither dropped nor aborted by software.
 It hands the first burst of every accepted command to the bus 0 to 60 cycles after acceptance, and a command whose instance raises ``dma_cancel`` before then completes with the error bit and moves no data.

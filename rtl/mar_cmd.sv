@@ -54,6 +54,8 @@ module mar_cmd
     output mar_gemm_t                pre_job,
 
     // sequencer
+    // per context, a pool instance holds its job, its standby or the loads of a dropped standby
+    input  logic          [NumCtx-1:0] pool_ctx_busy,
     output logic          job_valid,
     input  logic          job_ready,
     output mar_gemm_t     job,
@@ -238,9 +240,12 @@ module mar_cmd
       head_go[c] = head_valid_q[c] && !gemm_busy_q[c] && fence_ok[c] && room[c];
       local_head[c] = (head_q[c].kind != HEAD_GEMM) || skip_q[c] || abort_arm_q[c];
       disp_ok[c] = head_go[c] && (head_q[c].kind == HEAD_GEMM) && !skip_q[c];
-      // a dispatch already offered for this head keeps it from the local path
+      // A dispatch already offered for this head keeps it from the local path. An armed GEMM
+      // waits for the pool to let go of its context, because the loads of a standby dropped at
+      // the ABORT still run, and its record frees their operands.
       head_req[c]   = ctx_cfg[c].enable && ctx_release_ok[c] && !eoj_hold_q[c] && !eoj_hold2_q[c]
           && head_go[c] && local_head[c] && !head_lock_q[c]
+          && !(abort_arm_q[c] && (head_q[c].kind == HEAD_GEMM) && pool_ctx_busy[c])
           && !(dispatch_valid && (dispatch_ctx == CTX_ID_W'(c)))
           && ((head_q[c].kind != HEAD_WAIT) || skip_q[c] || abort_arm_q[c] || wait_armed_q[c]);
       fetch_req[c] = ctx_cfg[c].enable && fetch_work_q[c] && (fetch_cnt_q[c] != SlotsFull);
@@ -357,6 +362,8 @@ module mar_cmd
       .pre_req_slot  (issue_idx_q[stby_ctx][0]),
       .pre_req_idx   (issue_idx_q[stby_ctx]),
       .pre_req_resume(pre_resume),
+      .abort_valid   (abort_valid),
+      .abort_ctx     (abort_ctx),
       .job_valid     (job_valid),
       .job_ready     (job_ready),
       .job           (job),

@@ -41,6 +41,9 @@ module mar_cmd_decode
     input  logic                         pre_req_slot,
     input  logic        [RING_IDX_W-1:0] pre_req_idx,
     input  mar_resume_t                  pre_req_resume,
+    // an ABORT of a context voids its standby read in flight
+    input  logic                         abort_valid,
+    input  logic        [  CTX_ID_W-1:0] abort_ctx,
 
     // job to the sequencer
     output logic      job_valid,
@@ -86,6 +89,8 @@ module mar_cmd_decode
   logic                            start_pre;
   logic                            start_dec;
   logic                            pre_busy;
+  logic                            pre_abort;
+  logic                            pre_void_q;
 
   // pending dispatch read
   logic                            disp_pend_q;
@@ -279,6 +284,19 @@ module mar_cmd_decode
     end
   end
 
+  // The pool drops the standby job of a context only in the cycle of its ABORT, so a standby read
+  // in flight in that cycle is voided here. Its job would reach the pool after the drop and load
+  // operands that software may reuse once the descriptor is retired.
+  assign pre_abort = abort_valid && ((start_pre && (abort_ctx == pre_req_ctx))
+      || (rd_active_q && rd_pre_q && (abort_ctx == rd_ctx_q))
+      || (data_valid_q && data_pre_q && (abort_ctx == data_ctx_q)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pre_void_q <= 1'b0;
+    else if (start_pre) pre_void_q <= pre_abort;
+    else if (pre_abort) pre_void_q <= 1'b1;
+  end
+
   // read data
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -342,7 +360,7 @@ module mar_cmd_decode
     if (!rst_n) begin
       pre_valid_q <= 1'b0;
     end else if (desc_valid && data_pre_q) begin
-      pre_valid_q <= 1'b1;
+      pre_valid_q <= !pre_void_q && !pre_abort;
     end else if (pre_ready) begin
       pre_valid_q <= 1'b0;
     end
@@ -468,6 +486,9 @@ module mar_cmd_decode
   assert property (@(posedge clk) disable iff (!rst_n) pre_valid && !pre_ready |=> $stable(
       pre_job
   ));
+  // a standby job never reaches the pool after an ABORT of its context
+  assert property (@(posedge clk) disable iff (!rst_n) abort_valid && !pre_valid
+                   |=> !(pre_valid && (pre_job.ctx == $past(abort_ctx))));
 
   // a fetch never lands in the slot that a dispatch or standby read is reading
   assert property (@(posedge clk) disable iff (!rst_n) beat_valid && rd_active_q

@@ -17,6 +17,8 @@ module mar_seq_dual
     output logic                         idle,
     // no job holds the tile channel and an instance can take the next job
     output logic                         free,
+    // per context, an instance holds its job, its standby or the loads of a dropped standby
+    output logic          [NumCtx-1:0]   ctx_busy,
     // the job that held the tile channel left it and starts no further tile
     output logic                         stop_valid,
     // first tile start of a job
@@ -288,6 +290,19 @@ module mar_seq_dual
   end
 
   // pool state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_busy <= '0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        ctx_busy[c] <= 1'b0;
+        for (int i = 0; i < Insts; i++) begin
+          if (!seq_idle[i] && (seq_ctx[i] == CTX_ID_W'(c))) ctx_busy[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
   assign idle = (&seq_idle) && (owed_q == '0) && (seq_done_valid == '0);
   assign free = (seq_front == '0) && (front_q == '0) && (any_idle || (held != '0));
   assign stop_valid = |(front_q & ~seq_front);

@@ -160,6 +160,7 @@ module mar_top
   logic                                        pre_valid;
   logic                                        pre_ready;
   mar_gemm_t                                   pre_job;
+  logic           [     NumCtx-1:0]            pool_ctx_busy;
   logic                                        feed_flush_req;
   logic                                        feed_flush_done;
   logic           [FLUSH_CNT_W-1:0]            feed_flush_dropped;
@@ -403,6 +404,7 @@ module mar_top
       .pre_valid        (pre_valid),
       .pre_ready        (pre_ready),
       .pre_job          (pre_job),
+      .pool_ctx_busy    (pool_ctx_busy),
       .job_valid        (job_valid),
       .job_ready        (job_ready),
       .job              (job),
@@ -478,6 +480,7 @@ module mar_top
       .done              (pool_done),
       .idle              (pool_idle),
       .free              (seq_free),
+      .ctx_busy          (pool_ctx_busy),
       .stop_valid        (job_stop),
       .start_valid       (seq_job_start_valid),
       .start_ctx         (seq_job_start_ctx),

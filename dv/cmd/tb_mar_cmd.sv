@@ -86,6 +86,7 @@ module tb_mar_cmd
   logic                            pre_valid;
   logic                            pre_ready;
   mar_gemm_t                       pre_job;
+  logic           [    NumCtx-1:0] pool_ctx_busy;
 
   // release chains are the scheduler's, so every head is released here
   logic           [    NumCtx-1:0] ctx_issue_eoj;
@@ -127,6 +128,7 @@ module tb_mar_cmd
       .pre_valid        (pre_valid),
       .pre_ready        (pre_ready),
       .pre_job          (pre_job),
+      .pool_ctx_busy    (pool_ctx_busy),
       .job_valid        (job_valid),
       .job_ready        (job_ready),
       .job              (job),
@@ -208,6 +210,21 @@ module tb_mar_cmd
   int pre_rise_at;
   int pre_last_rise;
   bit pre_valid_last;
+
+  // Pool model of the standby: the job it holds, and the loads of dropped standby jobs, which
+  // keep running for a while after the drop. An ABORT drops the held job of its context and a
+  // standby job offered in its cycle.
+  int stby_ctx_m;
+  int stby_idx_m;
+  int tail_until[NumCtx];
+  int tail_idx[NumCtx];
+  int abort_at[NumCtx];
+  int pre_req_at[NumCtx];
+  int pre_req_ctx_m;
+  bit pre_inflight;
+  int n_stby_abort;
+  int n_tail_record;
+  int n_pre_void;
 
   // software and scoreboard state per context
   bit active[NumCtx];
@@ -302,6 +319,7 @@ module tb_mar_cmd
   int n_resumed_failed;
   int n_rec_err_retired;
   bit held_abort_bias;
+  bit stby_abort_bias;
   int n_poll_race_now;
   int n_poll_race_prev;
   int n_armed_dispatch;
@@ -604,6 +622,10 @@ module tb_mar_cmd
     pre_last_idx   = -1;
     stby_move_at   = 0;
     pre_valid_last = 0;
+    stby_ctx_m     = -1;
+    stby_idx_m     = -1;
+    pre_req_ctx_m  = -1;
+    pre_inflight   = 0;
     resp_rec_last  = 0;
     dma_err_last   = 0;
     head_ready_prev  = '0;
@@ -622,6 +644,10 @@ module tb_mar_cmd
       ctx_resume[c] = '0;
       clr_due[c] = 0;
       ab_pend[c] = 0;
+      tail_until[c] = 0;
+      tail_idx[c] = -1;
+      abort_at[c] = -1;
+      pre_req_at[c] = -1;
       eoj_scan[c] = 0;
       for (int i = 0; i < MaxDesc; i++) begin
         suspends[c][i] = 0;
@@ -725,6 +751,20 @@ module tb_mar_cmd
     for (int b = 0; b < DESC_BEATS; b++) mem[slot+ADDR_W'(LINE_BYTES*b)] = desc_raw[c][i][LINE_W*b+:LINE_W];
   endtask
 
+  // the held standby job is dropped, and its loads land within 200 cycles
+  function automatic void drop_standby();
+    if (stby_ctx_m < 0) return;
+    tail_until[stby_ctx_m] = cycle + urand(1, 200);
+    tail_idx[stby_ctx_m] = stby_idx_m;
+    stby_ctx_m = -1;
+    stby_idx_m = -1;
+  endfunction
+
+  // a standby read started within the last six cycles and its job is not yet offered
+  function automatic bit pre_reading();
+    return pre_inflight && !pre_valid && (cycle - pre_req_at[pre_req_ctx_m] <= 6);
+  endfunction
+
   // drive one cycle of stimulus
   task automatic drive();
     time_now = MAX_TIME_W'(cycle);
@@ -751,13 +791,22 @@ module tb_mar_cmd
     // standby moves now and then
     if (directed) begin
       standby_valid = 1'b0;
-    end else if (urand(0, 39) == 0) begin
+    end else if (urand(0, stby_abort_bias ? 7 : 39) == 0) begin
       int c;
+      int ready[$];
       c = urand(0, NumCtx - 1);
+      // the run that aborts standby jobs mostly names a context with a GEMM that can be offered
+      if (stby_abort_bias) begin
+        for (int h = 0; h < NumCtx; h++) begin
+          if (ctx_head_ready[h] || (resume_model[h].valid && slot_of(h) < 0)) ready.push_back(h);
+        end
+        if (ready.size() > 0 && urand(0, 3) != 0) c = ready[urand(0, ready.size()-1)];
+      end
       if (!standby_valid || int'(standby_ctx) != c) stby_move_at = cycle;
       standby_valid = (urand(0, 3) != 0);
       if (!standby_valid) stby_move_at = cycle;
       standby_ctx = CTX_ID_W'(c);
+      if (standby_valid && c != stby_ctx_m && urand(0, 1) == 0) drop_standby();
     end
 
     // deadline flags change now and then
@@ -835,7 +884,7 @@ module tb_mar_cmd
     end
 
     // scheduler: dispatch a ready head while the sequencer can take a job
-    if (!disp_active && free_slot() >= 0 && (directed || urand(0, 1) == 0)) begin
+    if (!disp_active && free_slot() >= 0 && (directed || urand(0, stby_abort_bias ? 7 : 1) == 0)) begin
       int pick[$];
       logic [NumCtx-1:0] view;
       view = sched_lag ? head_ready_prev2 : ctx_head_ready;
@@ -938,7 +987,28 @@ module tb_mar_cmd
           fresh.push_back(h);
       end
       if (fresh.size() > 0) void'(soft_abort(fresh[urand(0, fresh.size()-1)]));
+    end else if (stby_abort_bias && stby_ctx_m >= 0 && urand(0, 3) == 0) begin
+      // an ABORT of the context whose standby job is held
+      void'(soft_abort(stby_ctx_m));
+    end else if (stby_abort_bias && pre_reading() && urand(0, 15) == 0) begin
+      // an ABORT while the standby read of its context is in flight
+      void'(soft_abort(pre_req_ctx_m));
     end
+
+    // Pool: an ABORT drops the standby job of its context, also one offered in its cycle, and a
+    // job waits for the loads of a dropped standby job of its context.
+    if (abort_valid) begin
+      abort_at[int'(abort_ctx)] = cycle;
+      if (pre_valid && pre_job.ctx == abort_ctx) pre_ready = 1'b1;
+      if (pre_reading() && int'(abort_ctx) == pre_req_ctx_m) n_pre_void++;
+      if (int'(abort_ctx) == stby_ctx_m) begin
+        drop_standby();
+        n_stby_abort++;
+      end
+    end
+    if (job_valid && int'(job.ctx) == stby_ctx_m && int'(job.desc_idx) != stby_idx_m) drop_standby();
+    if (job_valid && tail_until[int'(job.ctx)] > cycle) job_ready = 1'b0;
+    for (int c = 0; c < NumCtx; c++) pool_ctx_busy[c] = (c == stby_ctx_m) || (tail_until[c] > cycle);
 
     // DMA: one descriptor beat and one done per cycle
     begin
@@ -1230,6 +1300,7 @@ module tb_mar_cmd
     // DMA command port
     if (dma_cmd_valid && dma_cmd_ready) begin
       dma_item_t it;
+      mar_record_t rec;
       int c;
       c = int'(dma_cmd.ctx);
       it.record = (dma_cmd.op == DMA_RECORD);
@@ -1261,6 +1332,14 @@ module tb_mar_cmd
         end
       end else if (dma_cmd.op == DMA_RECORD) begin
         it.idx = rec_next[c];
+        // the record frees the operands, so no load of the descriptor may still be running
+        if (c == stby_ctx_m && it.idx == stby_idx_m)
+          fail($sformatf("ctx %0d record %0d issued while its standby job is held", c, it.idx));
+        if (tail_until[c] > cycle && tail_idx[c] == it.idx)
+          fail($sformatf("ctx %0d record %0d issued %0d cycles before the loads of its dropped standby job end",
+                         c, it.idx, tail_until[c] - cycle));
+        rec = mar_record_t'(dma_cmd.imm);
+        if (tail_idx[c] == it.idx && rec.status == ST_SW_ABORT) n_tail_record++;
         check_record(dma_cmd);
         if (directed && c == dir_ctx && it.idx == 0) dir_rec_at = cycle;
         if (!directed && urand(0, 29) == 0) begin
@@ -1315,6 +1394,31 @@ module tb_mar_cmd
     if (pre_valid && !pre_valid_last) pre_rise_at = cycle;
     pre_valid_last = pre_valid;
     if (pre_valid && pre_ready) check_pre(pre_job);
+
+    // standby reads and the pool model
+    if (dut.pre_req_valid && dut.pre_req_ready) begin
+      pre_req_ctx_m = int'(dut.stby_ctx);
+      pre_req_at[pre_req_ctx_m] = cycle;
+      pre_inflight = 1;
+    end else if (pre_valid) begin
+      pre_inflight = 0;
+    end
+    if (pre_valid && pre_req_at[int'(pre_job.ctx)] >= 0 && abort_at[int'(pre_job.ctx)] < cycle
+        && abort_at[int'(pre_job.ctx)] >= pre_req_at[int'(pre_job.ctx)])
+      fail($sformatf("ctx %0d standby job %0d offered after an ABORT during its read", pre_job.ctx,
+                     pre_job.desc_idx));
+    // the pool discards an offer of an aborted context and of one whose job it has
+    if (pre_valid && pre_ready && !(abort_valid && abort_ctx == pre_job.ctx)
+        && !(job_valid && job.ctx == pre_job.ctx)
+        && !(slot_of(int'(pre_job.ctx)) >= 0 && seq_has_job[slot_of(int'(pre_job.ctx))])) begin
+      drop_standby();
+      stby_ctx_m = int'(pre_job.ctx);
+      stby_idx_m = int'(pre_job.desc_idx);
+    end
+    if (job_valid && job_ready && int'(job.ctx) == stby_ctx_m) begin
+      stby_ctx_m = -1;
+      stby_idx_m = -1;
+    end
 
     // resume clears, never of a point whose descriptor is still suspended
     if (resume_clr_valid) begin
@@ -1733,6 +1837,7 @@ module tb_mar_cmd
     abort_valid = 1'b0;
     standby_valid = 1'b0;
     pre_ready = 1'b0;
+    pool_ctx_busy = '0;
     for (int c = 0; c < NumCtx; c++) begin
       prod_idx[c]   = '0;
       ctx_resume[c] = '0;
@@ -1792,6 +1897,9 @@ module tb_mar_cmd
     n_abort_taking = 0;
     n_dma_abort = 0;
     n_pre = 0;
+    n_stby_abort = 0;
+    n_tail_record = 0;
+    n_pre_void = 0;
     n_abort_eoj_running = 0;
     n_abort_signal = 0;
     n_two_jobs = 0;
@@ -1806,6 +1914,7 @@ module tb_mar_cmd
     sched_lag = 0;
     dir_ctx = 0;
     held_abort_bias = 0;
+    stby_abort_bias = 0;
     n_poll_race_now = 0;
     n_poll_race_prev = 0;
 
@@ -1842,6 +1951,18 @@ module tb_mar_cmd
     held_abort_bias = 1;
     run_phase(60, 200000, -1);
     held_abort_bias = 0;
+
+    // The standby context mostly names a context whose GEMM can be offered, and ABORTs land on a
+    // held standby job and on standby reads in flight. The loads of a dropped standby job run on
+    // for up to 200 cycles, and the record of its descriptor must wait for them.
+    apply_reset(3);
+    stby_abort_bias = 1;
+    run_phase(60, 200000, -1);
+    stby_abort_bias = 0;
+    $display("standby jobs aborted while held %0d, SW_ABORT records of dropped standby jobs %0d, standby reads aborted %0d",
+             n_stby_abort, n_tail_record, n_pre_void);
+    if (n_stby_abort == 0 || n_tail_record == 0 || n_pre_void == 0)
+      fail("no ABORT of a held standby job, SW_ABORT record of a dropped one or ABORT during a standby read");
 
     // The scheduler model decides from ctx_head_ready of two cycles before, as mar_sched does, so
     // an ABORT can arm a head that is then offered for dispatch while the local pipeline holds it.

@@ -162,6 +162,7 @@ module tb_mar_seq_dual
   mar_job_done_t done;
   logic idle;
   logic free;
+  logic [NumCtx-1:0] ctx_busy;
   logic stop_valid;
   logic start_valid;
   logic [CTX_ID_W-1:0] start_ctx;
@@ -218,6 +219,7 @@ module tb_mar_seq_dual
       .done              (done),
       .idle              (idle),
       .free              (free),
+      .ctx_busy          (ctx_busy),
       .stop_valid        (stop_valid),
       .start_valid       (start_valid),
       .start_ctx         (start_ctx),
@@ -2361,6 +2363,14 @@ module tb_mar_seq_dual
         end
         if (quad_want != '0) fail("quadrants wanted while idle", "");
         foreach (runs_live[i]) runs_live[i].cmd_owed = 1'b0;
+      end
+      // a context with loads in flight shows on ctx_busy
+      foreach (runs_live[i]) begin
+        r = runs_live[i];
+        if (r.outstanding != 0 && !ctx_busy[r.job.ctx]) begin
+          fail("context not busy with loads in flight", run_text(r));
+          break;
+        end
       end
       if (front_run == null && !free && !job_valid && cycle > front_gone + 2 &&
           instances_busy() < SEQ_INSTS) begin

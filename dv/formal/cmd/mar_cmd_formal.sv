@@ -27,6 +27,7 @@ module mar_cmd_formal
     input logic [CtxW-1:0] seq_done_pick,
     input logic            seq_error,
     input logic            seq_suspend,
+    input logic [NumCtx-1:0] pool_busy,
 
     // aborts, resume points and standby
     input logic                     abort_req,
@@ -252,6 +253,7 @@ module mar_cmd_formal
       .pre_valid        (pre_valid),
       .pre_ready        (pre_take),
       .pre_job          (pre_job),
+      .pool_ctx_busy    (pool_busy),
       .job_valid        (job_valid),
       .job_ready        (job_ready),
       .job              (job),
