@@ -27,8 +27,6 @@ Failing tests
      - A random seed outside the CI list. Context 30 runs one job of six SEM_WAITs and a NOP with END_OF_JOB, and an earlier ABORT has retired descriptor 1 as SW_ABORT. An ABORT write during the record write of descriptor 1 retires descriptor 3 as SW_ABORT, where the abort rule names descriptor 2, the next descriptor whose record write has not begun. Descriptor 2 has already issued as SKIPPED by then, and ``mar_cmd`` gives an abort to the oldest descriptor that has not issued, so the abort passes over a descriptor that has issued and still waits for its record. By the same rule, such a descriptor that issued as OK keeps OK. Changing the status of an issued entry is not built.
    * - ``rand_1016``, ``rand_1031``
      - Random seeds outside the CI list that fail the check of reads after an abort. Context 14 of ``rand_1016``, descriptor 0, aborted at cycle 9,070 after its dispatch, has 185 reads of its operands issued from cycle 9,143 to 11,377, after its record AW at 9,083. Context 6 of ``rand_1031``, descriptor 1, aborted while pending at cycle 24,723, has 9 reads of its operands issued from cycle 25,320 to 25,631, after its record AW at 24,734. Not diagnosed beyond the trace.
-   * - ``rand_1001``, ``rand_1005``, ``rand_1026``
-     - Random seeds outside the CI list. A GEMM that fails on a read before its first tile keeps the tile channel until the DMA reports the failing transfer done, which comes only after every burst of the transfer has returned, so the next job's first tile starts 78, 121 and 91 cycles after the first error response (cycles 2,771, 20,667 and 25,310), against 64. From the last beat of the failing transfer, the handover and the loaded standby's first tile take 30 to 43 cycles. An early notice of the error response from ``mar_dma`` to the sequencer instance is not built.
    * - ``rand_1458``
      - A random seed outside the CI list. The SEM_SIGNAL that starts a periodic job of context 5 gets DEADLINE_MISS at cycle 22,797 before its own deadline. Seventeen other seeds of this group pass with the handover of the next job's deadline on ``deadline_passed``. Not diagnosed.
    * - ``bench_256x256x1024_a_mk_b_kn``, ``bench_256x256x1024_a_km_b_kn``, ``bench_256x256x1024_a_km_b_nk``

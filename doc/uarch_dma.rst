@@ -122,6 +122,7 @@ The read engine keeps the address of the next beat of each tracker, which advanc
 The second burst of a straddling line starts exactly 32 bytes after the first, so the same count covers it.
 The write engine keeps the AW address of each tracker, so a write error names the burst.
 A read and a write error in one cycle report the read.
+In the same cycle ``lo_error`` pulses the bit of the sequencer instance named in tag bits 9 and 8 of a failing ``lo`` command, for every error response, so the instance can stop its job before the command reports done.
 The command reports done with the error bit once every tracker it owns is free, and other commands continue.
 
 An abort (``abort_valid`` for one cycle with ``abort_ctx``) cancels the low-port commands of that context that have not yet issued a burst, urgent loads included.
@@ -174,6 +175,8 @@ A byte-level model of memory and scratchpad checks every phase.
 Lines of a failing load that follow the failing beat in the same burst must keep their old contents.
 After the error response of a failing store, at most two W beats carry strobes and they come before every beat with zero strobes, and the store phase fails unless owed beats with zero strobes were seen.
 Every error report must name the address of the error response the memory model sent, in order, with the failing command's context, and every response sent must be reported.
+The failing ``lo`` load, store and urgent load carry instance 2, 1 and 2 in their tags.
+A ``lo_error`` pulse must come with the error report of such a command, name exactly its instance and come before its done, and each of those phases fails unless it saw exactly one pulse, while every other phase fails on any pulse.
 Assertions cover AXI valid stability, the outstanding limits, 4 KiB pages and W beat counts, and that a cancelled command never issues a burst and a high-port command is never cancelled.
 In the abort phase the testbench notes the first cycle in which a burst of each command of the aborted context is presented on AR or AW, matched by address.
 A command that reports an error must have presented no burst and left its scratchpad lines or memory bytes unchanged, every other command must have completed in full, and a command presented on the bus by the abort cycle must not be cancelled.

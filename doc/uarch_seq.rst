@@ -117,6 +117,9 @@ Ports
    * - ``dma_done_valid``, ``dma_done``
      - in
      - Completion of a command, identified by its tag.
+   * - ``dma_error``
+     - in
+     - An error response to one of the job's commands, one pulse per response and before that command's done.
    * - ``tile_valid``, ``tile_ready``, ``tile``
      - out, in, out
      - Tile commands to ``mar_feed``. A command not accepted by the cycle of a preemption or abort request is withdrawn in the next cycle.
@@ -458,7 +461,7 @@ Tile channel
 ``front`` rises in the cycle after a job handshake and falls once per dispatched job, when all of these hold:
 
 * no further tile command will be presented, because the tile walk has passed its last tile or the job was preempted, aborted or hit a DMA error, and no tile command is waiting for ``tile_ready``;
-* the flush that a preemption or abort requested is done;
+* the flush that a preemption, abort or DMA error requested is done;
 * every tile handed to the feed has started.
 
 The last condition is needed because a flush drops every accepted tile that has not started, whichever instance sent it.
@@ -504,14 +507,16 @@ A ``pre_drop`` in the cycle that a matching job is accepted is ignored.
 Abort and DMA errors
 --------------------
 
-``abort_req`` and a DMA done with the error bit both stop the job from issuing anything new.
+``abort_req``, ``dma_error`` and a DMA done with the error bit all stop the job from issuing anything new.
 An abort flushes the feed as a preemption does and withdraws a tile command that was not accepted, but saves no point.
 
 ``dma_cancel`` is high while the unit runs a job that was aborted with ST_SW_ABORT or a standby that is being dropped.
 The DMA command register is then emptied in the same cycle, because the pool or the DMA takes and discards a command presented with ``dma_cancel`` high, and the command is not counted as outstanding.
 The DMA cancels every accepted command of the instance that has not issued a burst and reports it done with the error bit, so the unit waits only for the commands already on the bus.
 A budget abort leaves ``dma_cancel`` low, and its queued loads and stores run to their end.
-After a DMA error a DMA command or tile command already presented keeps its valid until it is taken, and no flush is requested.
+A DMA error is taken from ``dma_error``, which the DMA raises with the first error response, because the failing command's done comes only once all of its bursts have returned.
+The job then withdraws a tile command that was not accepted and, while it holds the tile channel, flushes the feed as an abort does, so it gives up the channel within a few cycles of the response.
+A DMA command already presented keeps its valid until it is taken, and the job waits for its outstanding commands before it reports ``done``.
 An error done of a command cancelled by ``dma_cancel`` sets the error state as well, but the abort status is reported.
 Post commands of tiles that have started are still sent.
 One whose output half or vectors are not ready waits until no DMA command is outstanding, because the store or load it waited for will not be issued.
@@ -534,7 +539,7 @@ Verification
 The testbench contains behavioral models of the DMA (byte memory, scratchpad array, random and out-of-order latency, error injection), the feed (reads the named operand lines at tile acceptance and again at done, and requires them to be equal, holds up to four accepted tiles that have not started, refuses commands in random bursts, and reports each start with its tag), the feed flush, the array drain with two accumulator credits, the post unit (partial-sum combine and spill, bias, scale, ReLU, clamp and saturation from its lane registers, and byte writes within shared output lines) and quadrant power.
 An independent tile walk in the testbench gives the expected order, edges, ``k_len``, chunk flags, window placement and ``lane_load`` of every tile and post command.
 The flush model lets the oldest waiting tile start at random, as if its first k-step were already issued, drops the others, returns their expected positions to the front of the walk, and pulses ``feed_flush_done`` 1 to 8 cycles later.
-It fails a flush request that falls before its done, a second flush in one run, a tile accepted after the first flush cycle, a missing flush request in the cycle of a preemption, a tile withdrawn without a stop, and a post command of a dropped tile.
+It fails a flush request that falls before its done, a second flush in one run, a tile accepted after the first flush cycle, a missing flush request in the cycle of a preemption, a tile withdrawn without a stop or DMA error, and a post command of a dropped tile.
 A post command that reads the lanes without a lane load since reset is also reported.
 Every operand element that the feed reads is compared with the source matrix in memory, and every load must read only bytes of the stored operand and vector rows.
 An independent checker computes C from the source matrices and compares every element and that every C byte is written exactly once.
@@ -555,6 +560,7 @@ Standby tests hand 18 jobs over as standby jobs, one per mode, shape and Kc case
 Every load accepted while a standby job is held must read only rows and elements that the first tile reads (for a resume, the tiles of the saved visit up to the saved tile) or the first N block's vectors, and when ``pre_loaded`` rises the strip and vector loads must number exactly those of the first tile.
 The result of every job must be exact.
 Three standby jobs fail one of their loads and must retire as ST_DMA_ERROR at dispatch with no tile and no further DMA command.
+The DMA model pulses ``dma_error`` for a failing command at a random cycle before its done, and holds that done while the job holds the tile channel, so a job that does not leave the channel on the pulse fails once ``front`` stays high 32 cycles after it.
 Six standby jobs are dropped, two in each phase, and the DMA model returns their loads 300 to 600 cycles late.
 Three of them are followed in the cycle of the drop by a different job of the same context and window, and three are first presented with a job that differs only in its descriptor index, which must not be accepted for 10 to 40 cycles before ``pre_drop``.
 The next job must be accepted only once no load of the dropped job is in flight, and its result must be exact.
@@ -655,6 +661,9 @@ Beyond the ports of one instance, the wrapper has these towards ``mar_sched``, `
    * - ``dma_cancel``
      - out
      - ``dma_cancel`` of each instance, to ``lo_cancel`` of ``mar_dma``.
+   * - ``dma_error``
+     - in
+     - ``lo_error`` of ``mar_dma``, to ``dma_error`` of each instance.
    * - ``standby_valid``, ``standby_ctx``, ``standby_preempt``
      - in
      - The scheduler's standby context, and whether it would preempt the running job.
@@ -746,5 +755,6 @@ The request therefore arrives before any instance holds the job, and ``dispatch_
 Assertions check that at most one instance is front, requests a flush or holds a standby that is not being dropped, that tile commands and flush requests come only from the front instance, that no two active instances share a context, that every feed start and DMA done names an active instance, that the post order FIFO is never full at a push, that the DMA and post channels hold their commands while not taken, that the DMA takes a granted command of a cancelled instance at once, and that an instance never owes two dones.
 
 The DMA model of ``test-seq-dual`` discards a command presented while its instance's ``dma_cancel`` is high, and an accepted command whose first burst is due after its instance raises ``dma_cancel`` completes with the error bit and moves no data.
+A failing command pulses the ``dma_error`` bit of its instance after its first burst and before its done, and its done is held while that instance is front, so the test fails unless the instance gives up ``front`` within 32 cycles of the pulse, and unless this happens for at least one dispatched job.
 The test fails on a command taken or a burst issued while the pool drops a standby, or from the second cycle after a software abort of a dispatched job, and unless some command is discarded and some accepted command is cancelled.
 Its other checks are listed in "Marinette-MXU verification", section "Sequencer pool unit test".

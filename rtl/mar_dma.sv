@@ -48,6 +48,9 @@ module mar_dma
     // per sequencer instance, named in tag[SEQ_INST_LSB], a cancel of its low-port commands
     input logic [SEQ_INSTS-1:0] lo_cancel,
 
+    // per sequencer instance, the cycle after an error response to one of its low-port commands
+    output logic [SEQ_INSTS-1:0] lo_error,
+
     // error responses
     output logic                err_valid,
     output logic [CTX_ID_W-1:0] err_ctx,
@@ -348,10 +351,37 @@ module mar_dma
   assign err_ctx   = err_ctx_q;
   assign err_addr  = err_addr_q;
 
+  // Error notice per instance. The sequencer stops its job on it rather than on the done, which
+  // waits until every burst of the failing command has returned.
+  logic [SEQ_INSTS-1:0] lo_error_q;
+  logic [    Slots-1:0] lo_error_set;
+
+  assign lo_error_set = (rd_error_set | wr_error_set) & slot_valid_q & slot_port_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lo_error_q <= '0;
+    end else begin
+      lo_error_q <= '0;
+      for (int s = 0; s < Slots; s++) begin
+        for (int i = 0; i < SEQ_INSTS; i++) begin
+          if (lo_error_set[s] && (slot_tag_q[s][SEQ_INST_LSB+:SEQ_INST_W] == mar_seq_inst_t'(i))) begin
+            lo_error_q[i] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign lo_error = lo_error_q;
+
 `ifndef SYNTHESIS
   // one error per engine and cycle
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_error_set));
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wr_error_set));
+  // an error notice comes before the done of the failing command
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(|((rd_error_set | wr_error_set) & ~(rd_busy | wr_busy))));
   logic [7:0] aw_len_fifo[$];
   logic [7:0] w_count_q;
   int unsigned rd_out_q;

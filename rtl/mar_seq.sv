@@ -57,6 +57,8 @@ module mar_seq
     output logic          dma_cancel,
     input  logic          dma_done_valid,
     input  mar_dma_done_t dma_done,
+    // an error response to one of the job's commands, ahead of that command's done
+    input  logic          dma_error,
 
     // operand feed
     output logic                      tile_valid,
@@ -192,7 +194,7 @@ module mar_seq
   // job control
   assign halt = error_q || abort_q || drop_q || (state_q != SEQ_RUN);
   assign halt_load = halt || stop_q;
-  assign withdraw = stop_q || abort_q;
+  assign withdraw = stop_q || abort_q || error_q;
   assign dma_quiet = (outstanding_q == '0) && !dma_cmd_valid_q;
   // A budget overrun lets the job's transfers finish, so only a drop and a software abort cancel.
   assign dma_cancel = (state_q == SEQ_RUN)
@@ -211,7 +213,7 @@ module mar_seq
 
   // feed flush, once per job and only while it holds the tile channel
   assign feed_flush_req = front_q && (state_q == SEQ_RUN) && !flushed_q
-      && (preempt_req || abort_req || stop_q || abort_q);
+      && (preempt_req || abort_req || stop_q || abort_q || error_q);
   assign flush_pending = feed_flush_req;
 
   // the tile channel is free once no tile will follow and every tile handed over has started,
@@ -291,7 +293,7 @@ module mar_seq
           end
         end
         SEQ_RUN: begin
-          if (dma_done_valid && dma_done.error) error_q <= 1'b1;
+          if (dma_error || (dma_done_valid && dma_done.error)) error_q <= 1'b1;
           if (drop_q && dma_quiet) begin
             state_q <= SEQ_IDLE;
             quad_want_q <= '0;

@@ -65,6 +65,8 @@ module mar_seq_dual
     output logic          [SEQ_INSTS-1:0] dma_cancel,
     input  logic                          dma_done_valid,
     input  mar_dma_done_t                 dma_done,
+    // per instance, an error response to one of its commands ahead of the command's done
+    input  logic          [SEQ_INSTS-1:0] dma_error,
 
     // operand feed
     output logic                      tile_valid,
@@ -503,6 +505,7 @@ module mar_seq_dual
         .dma_cancel        (seq_dma_cancel[i]),
         .dma_done_valid    (seq_dma_done[i]),
         .dma_done          (dma_done),
+        .dma_error         (dma_error[i]),
         .tile_valid        (seq_tile_valid[i]),
         .tile_ready        (seq_tile_ready[i]),
         .tile              (seq_tile[i]),

@@ -178,6 +178,7 @@ module mar_top
   logic                                        lo_cmd_ready;
   mar_dma_cmd_t                                lo_cmd;
   logic           [  SEQ_INSTS-1:0]            lo_cancel;
+  logic           [  SEQ_INSTS-1:0]            lo_error;
   logic                                        lo_done_valid;
   mar_dma_done_t                               lo_done;
   logic                                        dma_idle;
@@ -508,6 +509,7 @@ module mar_top
       .dma_cancel        (lo_cancel),
       .dma_done_valid    (lo_done_valid),
       .dma_done          (lo_done),
+      .dma_error         (lo_error),
       .tile_valid        (tile_valid),
       .tile_ready        (tile_ready),
       .tile              (tile),
@@ -571,6 +573,7 @@ module mar_top
       .abort_valid      (dma_abort_valid),
       .abort_ctx        (dma_abort_ctx),
       .lo_cancel        (lo_cancel),
+      .lo_error         (lo_error),
       .err_valid        (dma_err_valid),
       .err_ctx          (dma_err_ctx),
       .err_addr         (dma_err_addr),

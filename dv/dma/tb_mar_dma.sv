@@ -36,12 +36,17 @@ module tb_mar_dma;
   logic                           abort_valid = 1'b0;
   logic            [CTX_ID_W-1:0] abort_ctx = '0;
   logic            [SEQ_INSTS-1:0] lo_cancel = '0;
+  logic            [SEQ_INSTS-1:0] lo_error;
   logic                           idle;
   logic                           err_valid;
   logic            [CTX_ID_W-1:0] err_ctx;
   logic            [  ADDR_W-1:0] err_addr;
   logic            [CTX_ID_W-1:0] err_ctx_expect = '0;
   int unsigned                    err_reports = 0;
+  // failing low-port command of the phase, and the error notices to its instance
+  bit                             err_lo_expect = 0;
+  logic            [   TAG_W-1:0] err_tag_expect = '0;
+  int unsigned                    lo_error_notices = 0;
 
   int unsigned                    hi_pct = 70;
   int unsigned                    lo_pct = 70;
@@ -243,6 +248,7 @@ module tb_mar_dma;
       .abort_valid      (abort_valid),
       .abort_ctx        (abort_ctx),
       .lo_cancel        (lo_cancel),
+      .lo_error         (lo_error),
       .err_valid        (err_valid),
       .err_ctx          (err_ctx),
       .err_addr         (err_addr),
@@ -282,6 +288,22 @@ module tb_mar_dma;
       if (err_ctx != err_ctx_expect)
         $fatal(1, "error report for context %0d, expected %0d", err_ctx, err_ctx_expect);
       void'(u_axi.err_sent_addr.pop_front());
+    end
+  end
+
+  // An error notice comes with the report of the first error response to a low-port command,
+  // names only that command's instance, and comes before the command's done.
+  always @(posedge clk) begin
+    if (rst_n && err_valid && err_lo_expect
+        && lo_error != (SEQ_INSTS'(1) << err_tag_expect[SEQ_INST_LSB+:SEQ_INST_W]))
+      $fatal(1, "error notice %b with the report for tag %0h", lo_error, err_tag_expect);
+    if (rst_n && lo_error != '0) begin
+      lo_error_notices++;
+      if (!(err_valid && err_lo_expect))
+        $fatal(1, "error notice %b without a low-port error report", lo_error);
+      if (!sb.expect_q[PortLo][err_tag_expect[7:0]].live
+          || (lo_done_valid && lo_done.tag == err_tag_expect))
+        $fatal(1, "error notice for tag %0h at or after its done", err_tag_expect);
     end
   end
 
@@ -483,6 +505,7 @@ module tb_mar_dma;
     mar_dma_cmd_t c;
     string name;
     int unsigned errors_before;
+    int unsigned notices_before;
     int unsigned failing;
     real stream_rate;
     real total_rate;
@@ -508,6 +531,8 @@ module tb_mar_dma;
       u_axi.poison_beats = 0;
       u_axi.poison_zero_beats = 0;
       errors_before = sb.errors_seen;
+      notices_before = lo_error_notices;
+      err_lo_expect = 0;
       case (phase)
         // unaligned 2D loads and stores, 4 KiB crossings and the straddling line
         0, 1: begin
@@ -570,7 +595,15 @@ module tb_mar_dma;
               end
               u_axi.err_resp.push_back((phase == 10) ? AXI_RESP_DECERR : AXI_RESP_SLVERR);
               err_ctx_expect = c.ctx;
-              sb.issue((op == DMA_DESC) ? PortHi : PortLo, c, ERR_YES);
+              if (op == DMA_DESC) begin
+                sb.issue(PortHi, c, ERR_YES);
+              end else begin
+                sb.issue_inst = (phase == 9) ? 2 : 1;
+                sb.issue(PortLo, c, ERR_YES);
+                sb.issue_inst = 0;
+                err_lo_expect = 1;
+                err_tag_expect = sb.drive_q[PortLo][$].tag;
+              end
             end else begin
               sb.issue(PortLo, sb.make_random_2d(($urandom_range(1) == 0) ? DMA_LOAD : DMA_STORE));
               if (n % 3 == 0) sb.issue(PortHi, sb.make_desc());
@@ -787,7 +820,11 @@ module tb_mar_dma;
               u_axi.err_beat.push_back(sb.err_addr);
               u_axi.err_resp.push_back(AXI_RESP_SLVERR);
               err_ctx_expect = c.ctx;
+              sb.issue_inst = 2;
               sb.issue(PortLo, c, ERR_YES);
+              sb.issue_inst = 0;
+              err_lo_expect = 1;
+              err_tag_expect = sb.urgent_q[$].tag;
             end else begin
               sb.issue(PortLo, c);
             end
@@ -795,6 +832,9 @@ module tb_mar_dma;
           end
           wait_done(name);
           if (u_axi.err_sent_addr.size() != 0) $fatal(1, "%s: error response not reported", name);
+          if (lo_error_notices != notices_before + 1)
+            $fatal(1, "%s: %0d error notices", name, lo_error_notices - notices_before);
+          err_lo_expect = 0;
           sb.check(name);
 
           u_axi.err_beat.delete();
@@ -933,6 +973,10 @@ module tb_mar_dma;
       wait_done(name);
       if (((phase >= 9 && phase <= 11) || phase == 21) && sb.errors_seen != errors_before + 1)
         $fatal(1, "%s: %0d errors reported", name, sb.errors_seen - errors_before);
+      if ((phase == 9 || phase == 10) && lo_error_notices != notices_before + 1)
+        $fatal(1, "%s: %0d error notices", name, lo_error_notices - notices_before);
+      if (phase != 9 && phase != 10 && phase != 21 && lo_error_notices != notices_before)
+        $fatal(1, "%s: %0d error notices", name, lo_error_notices - notices_before);
       if (phase == 10) begin
         $display("failing store: %0d owed beats with strobes, %0d with none after the error",
                  u_axi.poison_beats, u_axi.poison_zero_beats);
@@ -957,8 +1001,8 @@ module tb_mar_dma;
     end
 
     if (err_reports == 0) $fatal(1, "no error report seen");
-    $display("PASS tb_mar_dma: %0d commands, %0d errors reported, %0d addresses, %0d cycles",
-             sb.done_total, sb.errors_seen, err_reports, cycle);
+    $display("PASS tb_mar_dma: %0d commands, %0d errors reported, %0d addresses, %0d notices, %0d cycles",
+             sb.done_total, sb.errors_seen, err_reports, lo_error_notices, cycle);
     $finish;
   end
 

@@ -18,6 +18,8 @@ module tb_mar_seq
     mar_dma_cmd_t cmd;
     longint due;
     bit err;
+    // the error notice of a failing command, before its done
+    longint notice;
     logic [LINE_W-1:0] snap[$];
   endclass
 
@@ -72,6 +74,7 @@ module tb_mar_seq
   mar_dma_cmd_t dma_cmd;
   logic dma_done_valid;
   mar_dma_done_t dma_done;
+  logic dma_error;
   logic tile_valid;
   logic tile_ready;
   mar_tile_cmd_t tile;
@@ -137,6 +140,7 @@ module tb_mar_seq
       .dma_cancel     (dma_cancel),
       .dma_done_valid (dma_done_valid),
       .dma_done       (dma_done),
+      .dma_error      (dma_error),
       .tile_valid     (tile_valid),
       .tile_ready     (tile_ready),
       .tile           (tile),
@@ -384,6 +388,12 @@ module tb_mar_seq
   longint err_cycle;
   int cmds_after_err;
   int tiles_after_err;
+  // A failing command's done waits while the job holds the tile channel, so the job must leave
+  // it on the error notice alone, within NoticeBound cycles.
+  localparam int NoticeBound = 32;
+  longint notice_cycle;
+  int notice_exits;
+  int notice_worst;
 
   function automatic void check_load_source(mar_dma_cmd_t c);
     bit in_a;
@@ -515,6 +525,10 @@ module tb_mar_seq
       fail("unexpected DMA op");
       op.due = cycle + 1;
     end
+    if (op.err) begin
+      if (op.due < cycle + 2) op.due = cycle + 2;
+      op.notice = cycle + longint'($urandom_range(int'(op.due - cycle) - 1, 1));
+    end
     dma_pending.push_back(op);
   endfunction
 
@@ -556,10 +570,29 @@ module tb_mar_seq
   task automatic step_dma();
     int pick = -1;
     dma_done_valid <= 1'b0;
+    dma_error <= 1'b0;
     if (dma_cmd_valid && dma_cmd_ready && dma_cancel) dma_discards++;
     else if (dma_cmd_valid && dma_cmd_ready) dma_accept(dma_cmd);
     foreach (dma_pending[i]) begin
-      if (dma_pending[i].due <= cycle && (pick < 0 || dma_pending[i].due < dma_pending[pick].due)) begin
+      if (dma_pending[i].err && dma_pending[i].notice == cycle) begin
+        dma_error <= 1'b1;
+        if (front && notice_cycle < 0) notice_cycle = cycle;
+        if (err_cycle < 0) err_cycle = cycle;
+      end
+    end
+    if (notice_cycle >= 0 && front) begin
+      if (cycle - notice_cycle > NoticeBound) begin
+        fail($sformatf("tile channel held %0d cycles after the error notice", cycle - notice_cycle));
+        notice_cycle = -1;
+      end
+    end else if (notice_cycle >= 0) begin
+      notice_exits++;
+      if (int'(cycle - notice_cycle) > notice_worst) notice_worst = int'(cycle - notice_cycle);
+      notice_cycle = -1;
+    end
+    foreach (dma_pending[i]) begin
+      if (dma_pending[i].due <= cycle && !(dma_pending[i].err && notice_cycle >= 0)
+          && (pick < 0 || dma_pending[i].due < dma_pending[pick].due)) begin
         pick = i;
       end
     end
@@ -568,7 +601,7 @@ module tb_mar_seq
       dma_done_valid <= 1'b1;
       dma_done.tag   <= dma_pending[pick].cmd.tag;
       dma_done.error <= dma_pending[pick].err;
-      if (dma_pending[pick].err) err_cycle = cycle;
+      if (dma_pending[pick].err && err_cycle < 0) err_cycle = cycle;
       dma_pending.delete(pick);
     end
     dma_ready_q <= bench ? 1'b1 : ($urandom_range(3, 0) != 0);
@@ -1108,7 +1141,7 @@ module tb_mar_seq
       end
       // a stop takes back a tile the feed did not accept, and its tag is used again
       if (tile_was_valid && !tile_was_taken && !tile_valid) begin
-        if (stop_cycle < 0) fail("tile withdrawn without a stop");
+        if (stop_cycle < 0 && err_cycle < 0) fail("tile withdrawn without a stop or an error");
         withdrawn_total++;
       end
       tile_was_valid = tile_valid;
@@ -2142,6 +2175,9 @@ module tb_mar_seq
     bench = 1'b0;
     err_at = 0;
     err_cycle = -1;
+    notice_cycle = -1;
+    notice_exits = 0;
+    notice_worst = 0;
     credits = 2;
     expect_tag = 0;
     feed_cur = null;
@@ -2206,6 +2242,9 @@ module tb_mar_seq
     if (dropped_total == 0) fail("no flush dropped a tile");
     $display("%0d resume points at the first dropped tile", resumes_at_drop);
     if (resumes_at_drop == 0) fail("no resume point at a dropped tile");
+    $display("%0d jobs left the tile channel on an error notice, at worst %0d cycles after it",
+             notice_exits, notice_worst);
+    if (notice_exits == 0) fail("no job held the tile channel at an error notice");
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS tb_mar_seq (instance %0d): %0d jobs, %0d cancelled commands dropped", INST, accepts,
              dma_discards);

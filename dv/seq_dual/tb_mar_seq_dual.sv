@@ -122,6 +122,8 @@ module tb_mar_seq_dual
     run_c run;
     longint due;
     bit err;
+    // the error notice of a failing command, after its first burst and before its done
+    longint notice;
     // the cycle its first burst is handed to the bus, unless a cancel comes first
     longint issue_at;
     bit issued;
@@ -193,6 +195,7 @@ module tb_mar_seq_dual
   mar_dma_cmd_t dma_cmd;
   logic dma_done_valid;
   mar_dma_done_t dma_done;
+  logic [SEQ_INSTS-1:0] dma_error;
   logic tile_valid;
   logic tile_ready;
   mar_tile_cmd_t tile;
@@ -248,6 +251,7 @@ module tb_mar_seq_dual
       .dma_cancel        (dma_cancel),
       .dma_done_valid    (dma_done_valid),
       .dma_done          (dma_done),
+      .dma_error         (dma_error),
       .tile_valid        (tile_valid),
       .tile_ready        (tile_ready),
       .tile              (tile),
@@ -805,6 +809,10 @@ module tb_mar_seq_dual
     end
     op.issue_at = cycle + (($urandom_range(3, 0) == 0) ? $urandom_range(60, 5) : $urandom_range(4, 0));
     if (op.issue_at >= op.due) op.issue_at = op.due - 1;
+    if (op.err) begin
+      if (op.due < op.issue_at + 2) op.due = op.issue_at + 2;
+      op.notice = op.issue_at + longint'($urandom_range(int'(op.due - op.issue_at) - 1, 1));
+    end
     r.outstanding++;
     dma_pending.push_back(op);
   endfunction
@@ -853,7 +861,7 @@ module tb_mar_seq_dual
     end
     if (op.err) begin
       r.err_hit = 1'b1;
-      r.err_cycle = cycle;
+      if (r.err_cycle < 0) r.err_cycle = cycle;
     end
     if (c.op == DMA_LOAD) begin
       r.last_load_done = cycle;
@@ -896,14 +904,50 @@ module tb_mar_seq_dual
     end
   endfunction
 
+  // A failing command's done waits while its job holds the tile channel, so the job must leave
+  // it on the error notice alone, within NoticeBound cycles.
+  localparam int NoticeBound = 32;
+  int notice_exits;
+  int notice_worst;
+
+  function automatic bit holds_channel(dma_op op);
+    return dut.seq_front[int'(op.cmd.tag[TAG_W-1:SEQ_INST_LSB])];
+  endfunction
+
   task automatic step_dma();
     int pick = -1;
+    logic [SEQ_INSTS-1:0] notices = '0;
     dma_done_valid <= 1'b0;
     if (dma_cmd_valid && dma_cmd_ready && inst_cancelled(dma_cmd.tag)) dma_discard(dma_cmd);
     else if (dma_cmd_valid && dma_cmd_ready) dma_accept(dma_cmd);
     dma_issue();
     foreach (dma_pending[i]) begin
-      if (dma_pending[i].due <= cycle && (pick < 0 || dma_pending[i].due < dma_pending[pick].due)) begin
+      dma_op op = dma_pending[i];
+      if (op.err && !op.cancelled && op.notice == cycle) begin
+        notices[int'(op.cmd.tag[TAG_W-1:SEQ_INST_LSB])] = 1'b1;
+        op.run.err_hit = 1'b1;
+        if (op.run.err_cycle < 0) op.run.err_cycle = cycle;
+        note($sformatf("error notice: %s", run_text(op.run)));
+      end
+      if (op.err && !op.cancelled && op.notice <= cycle && op.notice >= 0) begin
+        if (holds_channel(op) && cycle - op.notice > NoticeBound) begin
+          fail("tile channel held after the error notice", $sformatf(
+               "%s: %0d cycles", run_text(op.run), cycle - op.notice));
+          op.notice = -1;
+        end else if (!holds_channel(op)) begin
+          if (op.run.dispatched && op.run.dispatch_cycle <= op.notice) begin
+            notice_exits++;
+            if (int'(cycle - op.notice) > notice_worst) notice_worst = int'(cycle - op.notice);
+          end
+          op.notice = -1;
+        end
+      end
+    end
+    dma_error <= notices;
+    foreach (dma_pending[i]) begin
+      if (dma_pending[i].due <= cycle
+          && !(dma_pending[i].err && !dma_pending[i].cancelled && dma_pending[i].notice >= 0)
+          && (pick < 0 || dma_pending[i].due < dma_pending[pick].due)) begin
         pick = i;
       end
     end
@@ -1161,7 +1205,7 @@ module tb_mar_seq_dual
       end else begin
         front_run.flushes++;
         if (front_run.flushes > 1) fail("second flush of a run", run_text(front_run));
-        if (!front_run.stop_req) fail("flush without a stop", run_text(front_run));
+        if (!front_run.stop_req && !front_run.err_hit) fail("flush without a stop", run_text(front_run));
       end
     end else if (flushing && !feed_flush_req) begin
       fail("flush request dropped before its done", "");
@@ -2239,6 +2283,7 @@ module tb_mar_seq_dual
     if (!rst_n) begin
       dma_ready_q <= 1'b0;
       dma_done_valid <= 1'b0;
+      dma_error <= '0;
       tile_ready <= 1'b0;
       feed_done_valid <= 1'b0;
       post_ready <= 1'b0;
@@ -2464,7 +2509,7 @@ module tb_mar_seq_dual
         if (!tile_valid || tile.tag != tile_was.tag) begin
           r = inst_run[int'(tile_was.tag[TAG_W-1:SEQ_INST_LSB])];
           if (tile_valid) fail("tile changed while waiting", $sformatf("%0h to %0h", tile_was.tag, tile.tag));
-          else if (r == null || !r.stop_req) fail("tile withdrawn without a stop", $sformatf("tag %0h", tile_was.tag));
+          else if (r == null || !(r.stop_req || r.err_hit)) fail("tile withdrawn without a stop", $sformatf("tag %0h", tile_was.tag));
           withdrawn_total++;
         end else if (tile != tile_was) begin
           fail("tile changed while waiting", $sformatf("tag %0h", tile.tag));
@@ -2509,6 +2554,8 @@ module tb_mar_seq_dual
     front_run = null;
     front_gone = 0;
     timed_run = null;
+    notice_exits = 0;
+    notice_worst = 0;
     preempt_req = 1'b0;
     abort_pend = '0;
     abort_budget = '0;
@@ -2585,6 +2632,9 @@ module tb_mar_seq_dual
     if (dropped_total == 0) fail("no tile dropped", "no flush dropped a tile");
     if (suspensions_total == 0) fail("no suspension", "no job was preempted");
     if (standby_disabled == 0) fail("no standby disabled", "no held standby's context was disabled");
+    $display("jobs that left the tile channel on an error notice %0d, at worst %0d cycles after it",
+             notice_exits, notice_worst);
+    if (notice_exits == 0) fail("no error notice timed", "no job held the tile channel at an error notice");
     foreach (fail_count[check]) $display("FAILED %s: %0d times", check, fail_count[check]);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS tb_mar_seq_dual: %0d jobs", jobs_made);
