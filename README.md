@@ -129,7 +129,7 @@ Layout results of single units, each run once outside CI:
 | Unit | Cells | Routing | Worst setup slack | Worst hold slack | Make target |
 |---|---|---|---|---|---|
 | `mar_cell`, full size | 5,925 after layout (301 flops), 41% core utilization | every net routed, 0 router DRC violations, 0 antenna violations | +217 ps over both corners, minimum clock period 1,659 ps | +9.2 ps over both corners | settings of `make pnr-cell`, on commit 95febb0 |
-| `mar_pwr`, full size | 250 after synthesis | every net routed, 0 router DRC violations | +640.2 ps (WC), +701.4 ps (BC) | +5.7 ps (WC), +24.3 ps (BC) | `make pnr-pwr JOBS=2` |
+| `mar_pwr`, full size | 1,388 after synthesis | every net routed, 0 router DRC violations | +503.7 ps (WC), +677.2 ps (BC) | +27.1 ps (WC), +31.0 ps (BC) | `make pnr-pwr JOBS=1`, on commit 84610ad |
 
 The false paths of `syn/constraint.sdc` on `qreq_n` and `pwr_ack` also match the `mar_pwr` inputs of those names, which come from synchronizers inside `mar_top`, so those two input paths of the `mar_pwr` layout are not timed.
 `make pnr-seq` stopped in clock-tree synthesis in the previous release when hold repair reached the flow's buffer limit on the paths from the `job` inputs into the job registers. Those inputs were timed from the bare clock port, which made them early by the whole insertion delay of the unit's clock tree. In the engine they are launched by flops on the same tree, so `syn/constraint.sdc` now takes every port delay from the clock pin of one register of the unit, and `make pnr-seq`, run again with it on the sequencer before its split into stages, passed clock-tree synthesis with no hold violation and reached -62.06 ps of setup slack after global routing. On the sequencer split into stages a second run reached +1.45 ps with no hold violation after global routing, and its detailed routing was stopped after the first pass with 8,667 violations, so no unit but the cell and the power controller has a routed layout. `make pnr-cmd` stopped after synthesis at 72,830 cells, over the 40,000-cell limit above which a unit is laid out at reduced size. `mar_sched` has not been laid out.
