@@ -85,7 +85,7 @@ Tile commands
 The tile's operand element A(i, k), for row i below ``m_valid`` and k below ``k_len``, is read from:
 
 * line ``a_base.line + i * a_row_lines + k / 32``, byte ``k mod 32``, when ``a_kmajor`` is set (rows K-contiguous, through the transposer);
-* line ``a_base.line + k``, byte i, otherwise.
+* line ``a_base.line + k * a_row_lines``, byte i, otherwise.
 
 B(k, j) is read the same way from ``b_base`` with j and ``n_valid``.
 Rows at or above ``m_valid`` and columns at or above ``n_valid`` are fed as zero operands.

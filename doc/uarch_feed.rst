@@ -132,10 +132,10 @@ The lines of a block depend on the layout bit of the operand and on its format.
      - as above at ``base.line + j * row_lines + floor(b / 2)``, so each line serves two blocks and is read once for each
    * - ``kmajor`` clear
      - INT8, FP8, and INT4 B in INT8 x INT4
-     - one per k of the block, at ``base.line + 32 b + k``
+     - one per k of the block, at ``base.line + (32 b + k) * row_lines``
    * - ``kmajor`` clear
      - INT4 in INT4 x INT4
-     - one per k of the block, at ``base.line + 64 b + k``, so two lines per k-step
+     - one per k of the block, at ``base.line + (64 b + k) * row_lines``, so two lines per k-step
 
 Lines are issued by row for ``kmajor`` set and by k otherwise.
 Rows and columns at or above the valid count are not read.
@@ -178,8 +178,8 @@ FP8 strips are therefore placed exactly as INT8 strips, and INT4 strips use the 
      - ``kmajor`` set, ``row_lines`` = Kl
    * - A stored K x M, B stored K x N
      - row k over the M (or N) range of the tile
-     - row k at line ``base + k``
-     - ``kmajor`` clear, ``row_lines`` = 1
+     - row k at line ``base + k * row_lines``, with ``row_lines`` = 1 for A and Nb for B, whose strips are interleaved
+     - ``kmajor`` clear, ``row_lines`` = 1 (A) or Nb (B)
 
 For INT4, the load of a tile's strip in the K x M or K x N layout starts at byte m0 / 2 (or n0 / 2) of each stored row, where m0 and n0 are multiples of 16, and copies ceil(m_valid / 2) (or ceil(n_valid / 2)) bytes.
 In the M x K and N x K layouts a strip row copies ceil(Kc_eff / 2) bytes, and only its first ceil(Kc_eff / 64) lines are filled.

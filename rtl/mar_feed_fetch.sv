@@ -178,7 +178,7 @@ module mar_feed_fetch
   logic           [      TAG_W-1:0]            done_tag_q;
 
   // next tile staging
-  assign cmd_step   = cmd_kmajor ? cmd_row_lines : SPAD_LINE_W'(1);
+  assign cmd_step   = cmd_row_lines;
   assign cmd_pair   = cmd_mode == MODE_I4I4;
   assign cmd_nibble = cmd_fmt == FMT_INT4;
   assign cmd_ready  = !halt && (!next_valid_q || next_take);
@@ -215,7 +215,8 @@ module mar_feed_fetch
   // block shape, a pair block holds 64 k in 32 steps, and an INT4 row split over two blocks
   // keeps its line for the second one
   function automatic block_t block_shape(logic pair, logic kmajor, logic split, logic odd,
-                                         logic [DIM_W-1:0] k_left, logic [TILE_CNT_W-1:0] count);
+                                         logic [DIM_W-1:0] k_left, logic [TILE_CNT_W-1:0] count,
+                                         logic [SPAD_LINE_W-1:0] step);
     block_t b;
     b.last = pair ? (k_left >> (SlotW + 1)) == '0 : (k_left >> SlotW) == '0;
     b.pad = pair && b.last && !k_left[0];
@@ -225,14 +226,14 @@ module mar_feed_fetch
     else if (pair) b.lines = b.last ? LinesW'(k_left[SlotW:0]) + LinesW'(1) : LinesW'(2 * KBlock);
     else b.lines = LinesW'(b.last_col) + LinesW'(1);
     if (kmajor) b.step = SPAD_LINE_W'(!split || odd);
-    else b.step = pair ? SPAD_LINE_W'(2 * KBlock) : SPAD_LINE_W'(KBlock);
+    else b.step = pair ? step << (SlotW + 1) : step << SlotW;
     b.k = pair ? DIM_W'(2 * KBlock) : DIM_W'(KBlock);
     return b;
   endfunction
 
-  assign block = block_shape(pair_q, kmajor_q, split_q, block_odd_q, k_left_q, count_q);
+  assign block = block_shape(pair_q, kmajor_q, split_q, block_odd_q, k_left_q, count_q, step_q);
   assign first_block = block_shape(
-      next_pair_q, next_kmajor_q, next_split_q, 1'b0, next_k_left_q, next_count_q
+      next_pair_q, next_kmajor_q, next_split_q, 1'b0, next_k_left_q, next_count_q, next_step_q
   );
   assign step2 = step_q << 1;
   assign line_plus_one = line1_q + step_q;

@@ -52,6 +52,8 @@ module tb_feed;
     COV_HALF,
     COV_QUARTER,
     COV_MIXED_FP8,
+    COV_INTERLEAVED,
+    COV_INTERLEAVED_PAIR,
     COV_BINS
   } cov_e;
 
@@ -487,9 +489,11 @@ module tb_feed;
         row_lines[o] = span + $urandom_range(2, 0);
         region = count[o] * row_lines[o];
       end else begin
+        // k rows one line apart, or interleaved with other strips of a panel
         row_bytes = nibble[o] ? (count[o] + 1) / 2 : count[o];
-        row_lines[o] = 1;
-        region = k_len;
+        row_lines[o] = ($urandom_range(2, 0) == 0) ? $urandom_range(9, 2) : 1;
+        region = k_len * row_lines[o];
+        if (row_lines[o] > 1) cov[pair ? COV_INTERLEAVED_PAIR : COV_INTERLEAVED]++;
       end
       base[o] = (line_ptr[o] + $urandom_range(3, 0)) % Lines;
       line_ptr[o] = (base[o] + region) % Lines;
@@ -514,7 +518,9 @@ module tb_feed;
         end
         t.reads[o] = count[o] * ((k_len + (pair ? 2 : 1) * KBlock - 1) / ((pair ? 2 : 1) * KBlock));
       end else begin
-        for (int k = 0; k < k_len; k++) t.lines.push_back(o * Lines + (base[o] + k) % Lines);
+        for (int k = 0; k < k_len; k++) begin
+          t.lines.push_back(o * Lines + (base[o] + k * row_lines[o]) % Lines);
+        end
         t.reads[o] = k_len;
       end
       reads_exp[o] += t.reads[o];
