@@ -207,7 +207,9 @@ SB is TN when B is stored N x K and 32 when it is stored K x N.
      - Nb x SB x Kl
 
 ``out_row_lines`` is ceil(Nb x TN x ob / 32) and ``psum_row_lines`` is ceil(Nb x TN x 4 / 32).
-A strip is one M tile of A or one N tile of B over one chunk, and strip s of a region starts at line s x SA x Kl (or s x SB x Kl).
+A strip is one M tile of A or one N tile of B over one chunk, and strip s of an A region starts at line s x SA x Kl.
+Strip s of a B panel stored N x K starts at line s x TN x Kl.
+The strips of a B panel stored K x N are interleaved instead, with row k of strip s at line s + k x Nb of the panel, so that the rows of every N tile of the block for one k lie on consecutive lines.
 A strip stored one row per k fills one line per k from the start of the line, so a 16-wide strip uses half of each line.
 The output tile (mt, nt) of a block starts at byte mt x TM x ``out_row_lines`` x 32 + nt x TN x ob of its OUT half, so the second quarter tile of a one-byte output line starts at byte 16 of the line (``out_line_offset`` = 16).
 Its partial sums start at line mt x TM x ``psum_row_lines`` + nt x TN / 8 of PSUM, with row r at ``psum_row_lines`` x r lines further on.
@@ -252,18 +254,29 @@ For the tile at rows m0, columns n0 and chunk elements k0 to k0 + ``k_len`` - 1,
    * - B, ``trans_b`` = 0
      - ``b_addr`` + k0 ``b_stride`` + n0 (n0 / 2 for INT4)
      - ``k_len``
-     - bytes(``n_valid``)
-     - 1
+     - bytes(``n_valid``), or the group's columns (see below)
+     - Nb
 
 ``ext_stride`` is the operand's row stride.
+
+A B strip stored K x N is a column of ``k_len`` rows of 32 bytes, and loaded alone it would cost a read burst per k.
+Where a row of the strip fills a line (INT8 or FP8 with TN = 32), the load walk therefore loads the strips of the N tile and of the following N tiles of the block in one command, up to 16 strips, whose rows span their columns together.
+Such a group load is issued at the first N tile that needs a B strip, the N tiles it covers issue no load of their own, and its DMA row of up to 512 bytes lands on consecutive lines of the interleaved panel.
+A standby job loads its strips one at a time, because it loads only the strips of its first tile.
+When the group covers the whole block with no ragged tile and ``b_stride`` equals the group's bytes, the stored rows are packed, and 2^p of them are loaded as one DMA row with ``ext_stride`` and ``spad_stride`` scaled by 2^p.
+p is the largest value with 2^p x Nb x 32 at most 4 KiB, and at most the number of trailing zero bits of ``k_len``.
+The DMA then reads the block in bursts of up to 128 beats.
+
 A strip load waits only for its own buffer:
 
-* B strip s of a panel waits until strip s of the previous panel has been released, that is until fewer B strips are resident than the previous panel held.
+* B strip s of a panel waits until strip s of the previous panel has been released, that is until fewer B strips are resident than the previous panel held. A group load waits until its last strip is free.
 * The A strips of each visit go to the other A half than the previous visit's. A strip waits until the strip that last used its slot has been released.
 
 A strip is released when the feed reports done for the tile that carries its release bit.
 No load is issued before the buffers it overwrites are free, and loads never wait for one another, so up to 32 loads per operand can be queued in the DMA.
 Each tracker keeps one done bit per tag and advances its loaded count over consecutive done bits, one per cycle.
+A group load takes a tag per strip and reports done under the tag of its first strip.
+The done bits of its other strips are set in the cycle after the issue, so the count passes all of them once the load completes.
 
 Tile and post commands
 ----------------------
@@ -281,7 +294,7 @@ Tile tags count up by one per tile in ``tag[7:0]``, and ``tag[8]`` is ``INST``.
    * - ``a_kmajor``, ``b_kmajor``
      - Not ``trans_a``, and ``trans_b``.
    * - ``a_row_lines``, ``b_row_lines``
-     - Kl for a K-contiguous operand, otherwise 1.
+     - Kl for a K-contiguous operand, otherwise the line step per k, 1 for A and Nb for B.
    * - ``k_len``
      - Elements of the tile's chunk.
    * - ``m_valid``, ``n_valid``
@@ -542,8 +555,10 @@ It also reports a load that overwrites a strip of a tile still in the feed, a po
 The array and post models compute FP8 jobs with integer arithmetic on the raw codes, because the sequencer only moves bytes, so FP8 jobs check data movement and not FP8 values.
 
 Jobs cover M, N and K in {1, 31, 32, 33, 100, 256}, Mb and Nb from 1 to 8, every mode and output format, every shape, Kc of 0, K, 1, 32, 33, K - 1 and random values, both transposes, odd strides and unaligned addresses, bias and scale.
+A third of the jobs with B stored K x N have packed B rows (``b_stride`` of N bytes), with Nb set to hold the whole of N where N is a multiple of TN.
+Load hazards and the junk that the DMA model writes into lines in flight are taken line by line, because the strips of an interleaved panel share a range of lines.
 Preemption tests hold ``preempt_req`` until the job ends and stop jobs at random points up to 20 times each, resume them from the saved record after filling every scratchpad line except the OUT halves and PSUM of the window with random data, and require the saved position to be that of the next tile of the testbench's walk and the result to be exact.
-The flush model returns the dropped tiles to the front of the walk, so when a flush drops tiles the saved position must be that of the oldest dropped tile, and a run fails unless at least one resume point lands on a dropped tile (35 with ``INST`` = 0).
+The flush model returns the dropped tiles to the front of the walk, so when a flush drops tiles the saved position must be that of the oldest dropped tile, and a run fails unless at least one resume point lands on a dropped tile (25 with ``INST`` = 0).
 Twelve jobs, one per shape and Kc of 1, 32, 33 and K - 1, are stopped up to six times each when a chosen tile of the run is accepted or starts, followed by 0 to 3 cycles, with the first and the last tile each chosen in a quarter of the stops.
 Every tile must be sent exactly once over all runs of a job, the tile count of the resume record must equal the tiles that started, and the result must be exact.
 Other tests stop a job again within 40 cycles of its resumption, request a preemption during a job's only tile, abort jobs with both statuses, and abort and preempt in the same cycle.
@@ -571,15 +586,17 @@ Its budget is the 72,817-cycle target less 500 cycles for the descriptor fetch a
    * - Run
      - Result
    * - Jobs accepted, each resumption counted, ``test-seq-inst0`` (seed 11) and ``test-seq-inst1`` (seed 12)
-     - 196 and 186, all passed, each with four DMA error jobs (three of them failed standby loads), six abort jobs, six dropped standby jobs and one reset
+     - 192 and 192, all passed, each with four DMA error jobs (three of them failed standby loads), six abort jobs, six dropped standby jobs and one reset
    * - Tiles dropped by flushes, and tile commands withdrawn
-     - 73 and 4 (``INST`` = 0), 54 and 7 (``INST`` = 1)
+     - 52 and 6 (``INST`` = 0), 60 and 6 (``INST`` = 1)
    * - ``test-seq-small`` (seed 13)
-     - 73 jobs, all passed, with 5 tiles dropped and 1 command withdrawn
+     - 106 jobs, all passed, with 23 tiles dropped and 2 commands withdrawn
    * - The same test with seed 7 (``INST`` = 0), seed 23 (``INST`` = 1) and seed 29 (small), run by hand
      - 195, 199 and 75 jobs, all passed, with 86, 50 and 6 tiles dropped and 6, 5 and 2 commands withdrawn
+   * - Group loads of B strips stored K x N, and those over packed rows, ``INST`` = 0, 1 and 2 (seed 14)
+     - 346 and 17, 92 and 7, 51 and 8. The run fails on a full-size build without either kind.
    * - Loaded standby job, handshake to first ``tile_valid``
-     - 2 cycles in each of the 8, 8 and 3 timed jobs
+     - 2 cycles in each of the 7, 9 and 2 timed jobs
    * - Standby copy of the benchmark job, ``pre_valid`` handshake to ``pre_loaded``, at the benchmark's DMA timing
      - 2,338 cycles (21 setup cycles, two 32 KiB strips of 1,056 beats each, and the 200-cycle latency)
    * - Benchmark cycles, job accepted to done

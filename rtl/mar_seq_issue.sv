@@ -207,7 +207,7 @@ module mar_seq_issue
     tile.b_base.half = 1'b1;
     tile.b_base.line = b_line_q;
     tile.b_kmajor = job.trans_b;
-    tile.b_row_lines = job.trans_b ? constants.kc_lines : SPAD_LINE_W'(1);
+    tile.b_row_lines = job.trans_b ? constants.kc_lines : SPAD_LINE_W'(job.nb);
     tile.k_len = k_len_q;
     tile.m_valid = post_q.m_valid;
     tile.n_valid = post_q.n_valid;

@@ -78,6 +78,9 @@ module mar_seq_load
 );
 
   localparam int unsigned TagIndexW = SEQ_INST_LSB - 2;
+  localparam int unsigned GroupLog2 = 4;
+  localparam int unsigned GroupMax = 1 << GroupLog2;
+  localparam int unsigned LineLog2 = $clog2(LINE_BYTES);
 
   // position of the next load
   logic                           pos_valid;
@@ -89,6 +92,7 @@ module mar_seq_load
   logic         [    BLOCK_W-1:0] nt;
   logic         [ TILE_CNT_W-1:0] m_valid;
   logic         [ TILE_CNT_W-1:0] n_valid;
+  logic         [      DIM_W-1:0] n_rem;
   logic                           first_mblk;
   logic                           first_nblk;
   logic                           last_mt;
@@ -111,6 +115,27 @@ module mar_seq_load
   logic         [      DIM_W-1:0] b_prev_q;
   logic                           a_free;
   logic                           b_free;
+
+  // B strips stored one row per k, loaded a group of N tiles at a time
+  logic                           b_wide;
+  logic         [    BLOCK_W-1:0] b_block_left;
+  logic         [      DIM_W-1:0] b_cols_left;
+  logic         [      DIM_W-1:0] b_n_left;
+  logic         [    GroupLog2:0] b_group;
+  logic         [      DIM_W-1:0] b_group_cols;
+  logic         [    GroupLog2:0] b_group_q;
+  logic                           b_group_end_q;
+  logic         [      DIM_W-1:0] b_group_bytes_q;
+  logic                           b_group_ok_q;
+  logic         [    GroupLog2:0] b_cover_q;
+  logic         [     ADDR_W-1:0] b_group_step;
+
+  // a group over packed rows is loaded as rows of 2^b_pack k rows each
+  logic                           b_packed;
+  logic         [            2:0] b_pack_max;
+  logic         [            2:0] b_k_zeros;
+  logic         [            2:0] b_pack_q;
+  logic                           b_covered;
 
   // addresses
   logic         [     ADDR_W-1:0] a_ext_q;
@@ -188,6 +213,7 @@ module mar_seq_load
       .n_valid       (n_valid),
       .m_rem_blk     (),
       .n_rem_blk     (),
+      .n_rem         (n_rem),
       .first_mblk    (first_mblk),
       .first_nblk    (first_nblk),
       .last_mt       (last_mt),
@@ -204,7 +230,9 @@ module mar_seq_load
   // panels are reloaded for every K chunk, and in full for the first visit of a resumed job
   assign need_a = pos_valid && (nt == '0)
       && (first_visit_q || !(single_mblk && single_kc) || first_nblk);
-  assign need_b = pos_valid && (mt == '0) && (first_visit_q || first_mblk || !single_kc);
+  assign b_covered = (b_cover_q != '0);
+  assign need_b = pos_valid && (mt == '0) && (first_visit_q || first_mblk || !single_kc)
+      && !b_covered;
   assign a_pending = need_a && !a_sent_q;
 
   // an A slot frees when the visit before last releases its strip there
@@ -213,12 +241,69 @@ module mar_seq_load
 
   // a B slot frees when the previous panel releases its strip there
   assign b_resident = b_issued - b_released;
-  assign b_free = (b_resident < b_prev_q);
+  assign b_free = (b_resident + DIM_W'(b_group_q) <= b_prev_q);
+
+  // A row of a group holds whole lines of every strip but the ragged last one, so groups are
+  // formed only where a tile row is one line, and never for a standby job, whose loads stop at
+  // its first tile.
+  assign b_wide = !trans_b && !b_int4 && (tile_cols == TILE_CNT_W'(LINE_BYTES)) && !limit;
+  assign b_block_left = nb - nt;
+  assign b_cols_left = DIM_W'(b_block_left) << LineLog2;
+  assign b_n_left = (n_rem >> LineLog2) + DIM_W'(n_rem[LineLog2-1:0] != '0);
+
+  always_comb begin
+    b_group = (GroupLog2 + 1)'(1);
+    if (b_wide) begin
+      if (b_block_left >= BLOCK_W'(GroupMax) && b_n_left >= DIM_W'(GroupMax)) begin
+        b_group = (GroupLog2 + 1)'(GroupMax);
+      end else if (b_n_left < DIM_W'(b_block_left)) begin
+        b_group = (GroupLog2 + 1)'(b_n_left);
+      end else begin
+        b_group = (GroupLog2 + 1)'(b_block_left);
+      end
+    end
+    b_group_cols = DIM_W'(b_group) << LineLog2;
+  end
+
+  // A group of the whole block over rows that are packed in memory is one run of bytes, which
+  // the DMA then splits into long bursts instead of a burst per k row. Up to 4 KiB of it is taken
+  // as one row, as many k rows as divide k_len.
+  assign b_packed = b_wide && (DIM_W'(b_group) == DIM_W'(nb)) && (n_rem >= b_cols_left)
+      && (b_stride == 32'(b_cols_left));
+
+  always_comb begin
+    if (nb <= BLOCK_W'(1)) b_pack_max = 3'd7;
+    else if (nb <= BLOCK_W'(2)) b_pack_max = 3'd6;
+    else if (nb <= BLOCK_W'(4)) b_pack_max = 3'd5;
+    else if (nb <= BLOCK_W'(8)) b_pack_max = 3'd4;
+    else b_pack_max = 3'd3;
+    b_k_zeros = 3'd7;
+    for (int i = 6; i >= 0; i--) begin
+      if (k_len[i]) b_k_zeros = 3'(i);
+    end
+  end
+
+  // the group is registered and valid from the second cycle at a tile
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_group_q       <= (GroupLog2 + 1)'(1);
+      b_group_end_q   <= 1'b0;
+      b_group_bytes_q <= '0;
+      b_group_ok_q    <= 1'b0;
+      b_pack_q        <= '0;
+    end else begin
+      b_pack_q <= !b_packed ? 3'd0 : (b_k_zeros < b_pack_max) ? b_k_zeros : b_pack_max;
+      b_group_q <= b_group;
+      b_group_end_q <= b_wide ? (b_cols_left <= b_group_cols) || (n_rem <= b_group_cols) : last_nt;
+      b_group_bytes_q <= !b_wide ? n_bytes : (n_rem <= b_group_cols) ? n_rem : b_group_cols;
+      b_group_ok_q <= !start && !step;
+    end
+  end
 
   assign hold = limit && reached_q;
   assign can_load = !halt && !hold && !cmd_valid_q;
   assign issue_a = can_load && a_pending && a_free && a_room;
-  assign issue_b = can_load && !a_pending && need_b && b_free && b_room;
+  assign issue_b = can_load && !a_pending && need_b && b_free && b_room && b_group_ok_q;
   assign skip = !halt && !hold && pos_valid && !a_pending && !need_b;
   assign step = skip || issue_b || (issue_a && !need_b);
 
@@ -253,12 +338,12 @@ module mar_seq_load
     b_cmd.tag = {INST, STREAM_B, TagIndexW'(b_issued)};
     b_cmd.ctx = ctx;
     b_cmd.ext_addr = b_ext_q + (trans_b ? ADDR_W'(b_k_offset) : b_kaddr_q);
-    b_cmd.ext_stride = b_stride;
-    b_cmd.rows = trans_b ? DIM_W'(n_valid) : k_len;
-    b_cmd.row_bytes = trans_b ? b_k_bytes : n_bytes;
+    b_cmd.ext_stride = b_stride << b_pack_q;
+    b_cmd.rows = trans_b ? DIM_W'(n_valid) : k_len >> b_pack_q;
+    b_cmd.row_bytes = trans_b ? b_k_bytes : b_group_bytes_q << b_pack_q;
     b_cmd.spad_addr.half = 1'b1;
     b_cmd.spad_addr.line = b_line + b_off_q;
-    b_cmd.spad_stride = trans_b ? kc_lines : SPAD_LINE_W'(1);
+    b_cmd.spad_stride = trans_b ? kc_lines : SPAD_LINE_W'(nb) << b_pack_q;
   end
 
   // A panel walk and visit thresholds
@@ -314,7 +399,8 @@ module mar_seq_load
   end
 
   // B panel walk, the next chunk or M block reloads the same N tiles
-  assign b_next = b_ext_q + b_step;
+  assign b_group_step = (b_group_q == (GroupLog2 + 1)'(1)) ? b_step : ADDR_W'(b_group_q) << LineLog2;
+  assign b_next = b_ext_q + b_group_step;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -329,24 +415,36 @@ module mar_seq_load
       b_kaddr_q <= start_b_kaddr;
       b_off_q   <= '0;
       b_prev_q  <= DIM_W'(nb);
+    end else if (issue_b && !b_group_end_q) begin
+      b_off_q <= b_off_q + (trans_b ? b_strip_lines : SPAD_LINE_W'(b_group_q));
+      b_ext_q <= b_next;
     end else if (issue_b) begin
-      b_off_q <= last_nt ? '0 : b_off_q + b_strip_lines;
-      if (!last_nt) begin
-        b_ext_q <= b_next;
+      b_off_q  <= '0;
+      b_prev_q <= DIM_W'(nt) + DIM_W'(b_group_q);
+      if (!last_kc) begin
+        b_ext_q   <= b_nblk_q;
+        b_kaddr_q <= b_kaddr_q + b_kstride;
+      end else if (!single_kc && !last_mblk) begin
+        b_ext_q   <= b_nblk_q;
+        b_kaddr_q <= '0;
       end else begin
-        b_prev_q <= DIM_W'(nt) + 1'b1;
-        if (!last_kc) begin
-          b_ext_q   <= b_nblk_q;
-          b_kaddr_q <= b_kaddr_q + b_kstride;
-        end else if (!single_kc && !last_mblk) begin
-          b_ext_q   <= b_nblk_q;
-          b_kaddr_q <= '0;
-        end else begin
-          b_ext_q   <= b_next;
-          b_nblk_q  <= b_next;
-          b_kaddr_q <= '0;
-        end
+        b_ext_q   <= b_next;
+        b_nblk_q  <= b_next;
+        b_kaddr_q <= '0;
       end
+    end
+  end
+
+  // N tiles of the current M tile whose strips a group load has already issued
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_cover_q <= '0;
+    end else if (start) begin
+      b_cover_q <= '0;
+    end else if (issue_b) begin
+      b_cover_q <= b_group_q - 1'b1;
+    end else if (step && b_covered) begin
+      b_cover_q <= b_cover_q - 1'b1;
     end
   end
 
@@ -398,32 +496,36 @@ module mar_seq_load
   // completions in issue order
   mar_seq_track #(
       .DEPTH  (TRACK_DEPTH),
-      .COUNT_W(DIM_W)
+      .COUNT_W(DIM_W),
+      .GROUP_W(1)
   ) u_track_a (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clear     (start),
-      .issue     (issue_a),
-      .done_valid(a_done),
-      .done_index(done_index),
-      .issued    (a_issued),
-      .count     (a_loaded),
-      .room      (a_room)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (start),
+      .issue      (issue_a),
+      .issue_count(2'd1),
+      .done_valid (a_done),
+      .done_index (done_index),
+      .issued     (a_issued),
+      .count      (a_loaded),
+      .room       (a_room)
   );
 
   mar_seq_track #(
       .DEPTH  (TRACK_DEPTH),
-      .COUNT_W(DIM_W)
+      .COUNT_W(DIM_W),
+      .GROUP_W(GroupLog2)
   ) u_track_b (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clear     (start),
-      .issue     (issue_b),
-      .done_valid(b_done),
-      .done_index(done_index),
-      .issued    (b_issued),
-      .count     (b_loaded),
-      .room      (b_room)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (start),
+      .issue      (issue_b),
+      .issue_count(b_group_q),
+      .done_valid (b_done),
+      .done_index (done_index),
+      .issued     (b_issued),
+      .count      (b_loaded),
+      .room       (b_room)
   );
 
 `ifndef SYNTHESIS
@@ -435,6 +537,12 @@ module mar_seq_load
   ));
   assert property (@(posedge clk) disable iff (!rst_n) !halt |-> b_resident <= DIM_W'(nb));
   assert property (@(posedge clk) disable iff (!rst_n) issue_b |-> b_prev_q <= DIM_W'(nb));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_b && (b_group_q != (GroupLog2 + 1)'(1)) |-> !trans_b && !b_int4);
+  assert property (@(posedge clk) disable iff (!rst_n) b_covered |-> !trans_b && mt == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_b && (b_pack_q != '0) |-> b_cmd.row_bytes <= DIM_W'(4096)
+      && (DIM_W'(b_cmd.rows) << b_pack_q) == k_len);
   assert property (@(posedge clk) disable iff (!rst_n) issue_a |-> !a_slack[DIM_W-1]);
   assert property (@(posedge clk) disable iff (!rst_n) $signed(
       a_loaded - a_released

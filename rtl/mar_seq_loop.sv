@@ -44,6 +44,7 @@ module mar_seq_loop
     output logic [TILE_CNT_W-1:0] n_valid,
     output logic [     DIM_W-1:0] m_rem_blk,
     output logic [     DIM_W-1:0] n_rem_blk,
+    output logic [     DIM_W-1:0] n_rem,
     output logic                  first_mblk,
     output logic                  first_nblk,
     output logic                  last_mt,
@@ -106,6 +107,7 @@ module mar_seq_loop
   assign nt = nt_q;
   assign m_rem_blk = m_rem_blk_q;
   assign n_rem_blk = n_rem_blk_q;
+  assign n_rem = n_rem_q;
   assign first_mblk = first_mblk_q;
   assign first_nblk = first_nblk_q;
   assign single_mblk = single_mblk_q;

@@ -135,9 +135,10 @@ module mar_seq_setup
       tile_cols_q <= TILE_CNT_W'(1) << col_shift_q;
       mb_rows_q <= DIM_W'(job.mb) << row_shift_q;
       nb_cols_q <= DIM_W'(job.nb) << col_shift_q;
-      // a strip stored one row per k takes a line per k, whatever the tile width
+      // An A strip stored one row per k takes a line per k, whatever the tile width. The B
+      // strips of such a panel are interleaved, strip s at line s of every group of Nb lines.
       a_strip_q <= job.trans_a ? kc_lines << LineLog2 : kc_lines << row_shift_q;
-      b_strip_q <= job.trans_b ? kc_lines << col_shift_q : kc_lines << LineLog2;
+      b_strip_q <= job.trans_b ? kc_lines << col_shift_q : SPAD_LINE_W'(1);
       out_m_step_q <= out_row_lines << row_shift_q;
       out_n_bytes_q <= 8'(DIM_W'(tile_cols_q) << out_shift_q);
       vec_n_bytes_q <= 8'(DIM_W'(tile_cols_q) << 2);

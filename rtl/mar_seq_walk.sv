@@ -156,6 +156,7 @@ module mar_seq_walk
       .n_valid       (n_valid),
       .m_rem_blk     (m_rem_blk),
       .n_rem_blk     (n_rem_blk),
+      .n_rem         (),
       .first_mblk    (first_mblk),
       .first_nblk    (first_nblk),
       .last_mt       (last_mt),

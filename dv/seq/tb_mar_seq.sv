@@ -187,6 +187,7 @@ module tb_mar_seq
     int kl;
     int a_strip;
     int b_strip;
+    int b_slot;
     int a0;
     int a1;
     int out0;
@@ -211,6 +212,7 @@ module tb_mar_seq
     r.a0 = j.win_base;
     r.a_strip = (j.trans_a ? LINE_BYTES : tm) * r.kl;
     r.b_strip = (j.trans_b ? tn : LINE_BYTES) * r.kl;
+    r.b_slot = j.trans_b ? r.b_strip : 1;
     r.a1 = r.a0 + j.mb * r.a_strip;
     r.out0 = r.a1 + j.mb * r.a_strip;
     r.out1 = r.out0 + j.mb * tm * r.out_row;
@@ -247,7 +249,7 @@ module tb_mar_seq
                      k);
     end
     at = int4 ? i / 2 : i;
-    return element(cur.fmt_a, spad_byte(0, int'(t.a_base.line) + k, at), i);
+    return element(cur.fmt_a, spad_byte(0, int'(t.a_base.line) + k * int'(t.a_row_lines), at), i);
   endfunction
 
   function automatic logic [7:0] opd_b(mar_tile_cmd_t t, int k, int j);
@@ -260,7 +262,7 @@ module tb_mar_seq
                      k);
     end
     at = int4 ? j / 2 : j;
-    return element(cur.fmt_b, spad_byte(1, int'(t.b_base.line) + k, at), j);
+    return element(cur.fmt_b, spad_byte(1, int'(t.b_base.line) + k * int'(t.b_row_lines), at), j);
   endfunction
 
   // reference post-processing, integer rules for every mode
@@ -450,12 +452,16 @@ module tb_mar_seq
     if (feed_cur != null) busy.push_back(feed_cur);
     foreach (busy[i]) begin
       tile_ranges(busy[i].cmd, c.spad_addr.half, tlo, thi);
-      if (overlap(lo, hi, tlo, thi)) begin
+      if (overlap(lo, hi, tlo, thi)
+          && shares_line(c, busy[i].cmd, c.spad_addr.half ? cur.fmt_b : cur.fmt_a)) begin
         fail($sformatf(
              "load to lines %0d..%0d overwrites tile %0d in flight", lo, hi - 1, busy[i].cmd.tag));
       end
     end
   endfunction
+
+  int group_loads;
+  int packed_loads;
 
   function automatic void dma_accept(mar_dma_cmd_t c);
     dma_op op = new();
@@ -477,18 +483,26 @@ module tb_mar_seq
     if (c.op == DMA_LOAD) begin
       check_load_hazard(c);
       check_load_source(c);
+      // B strips stored K x N loaded several at a time, and packed rows loaded several k at a time
+      if (c.spad_addr.half && !cur.trans_b && int'(c.row_bytes) > LINE_BYTES) group_loads++;
+      if (c.spad_addr.half && !cur.trans_b && int'(c.ext_stride) != cur.b_stride) packed_loads++;
       // lines in flight hold junk until the load lands
-      for (int l = lo; l < hi && l < SpadLines; l++) begin
-        spad[c.spad_addr.half][l] = {
-          $urandom(),
-          $urandom(),
-          $urandom(),
-          $urandom(),
-          $urandom(),
-          $urandom(),
-          $urandom(),
-          $urandom()
-        };
+      for (int r = 0; r < int'(c.rows); r++) begin
+        for (int l = 0; l < ceil_lines(int'(c.row_bytes)); l++) begin
+          int line = int'(c.spad_addr.line) + r * int'(c.spad_stride) + l;
+          if (line < SpadLines) begin
+            spad[c.spad_addr.half][line] = {
+              $urandom(),
+              $urandom(),
+              $urandom(),
+              $urandom(),
+              $urandom(),
+              $urandom(),
+              $urandom(),
+              $urandom()
+            };
+          end
+        end
       end
       if (bench) begin
         start   = (rd_free > cycle) ? rd_free : cycle;
@@ -596,10 +610,10 @@ module tb_mar_seq
     int tm = rows_of(cur.shape);
     int tn = cols_of(cur.shape);
     int a_off = e.mt * r.a_strip;
-    int b_line = r.a0 + e.nt * r.b_strip;
+    int b_line = r.a0 + e.nt * r.b_slot;
     if (t.a_kmajor == cur.trans_a || t.b_kmajor != cur.trans_b) fail("operand layout flags");
     if (int'(t.a_row_lines) != (cur.trans_a ? 1 : r.kl)) fail("a_row_lines");
-    if (int'(t.b_row_lines) != (cur.trans_b ? r.kl : 1)) fail("b_row_lines");
+    if (int'(t.b_row_lines) != (cur.trans_b ? r.kl : cur.nb)) fail("b_row_lines");
     if (int'(t.k_len) != e.k_len) fail($sformatf("k_len %0d, expected %0d", t.k_len, e.k_len));
     if (int'(t.m_valid) != e.m_valid || int'(t.n_valid) != e.n_valid) begin
       fail($sformatf("tile edges %0dx%0d, expected %0dx%0d", t.m_valid, t.n_valid, e.m_valid,
@@ -1143,6 +1157,11 @@ module tb_mar_seq
     longint at = 64 + $urandom_range(31, 0);
     j.a_stride = odd_stride(stored_bytes(j.fmt_a, j.trans_a ? j.m : j.k));
     j.b_stride = odd_stride(stored_bytes(j.fmt_b, j.trans_b ? j.k : j.n));
+    // k rows packed without a gap, with the whole of N in one block where it divides
+    if (!j.trans_b && $urandom_range(2, 0) == 0) begin
+      j.b_stride = stored_bytes(j.fmt_b, j.n);
+      if (j.n % cols_of(j.shape) == 0 && j.n / cols_of(j.shape) <= 255) j.nb = j.n / cols_of(j.shape);
+    end
     j.c_stride = odd_stride(j.n * ob);
     j.a_addr   = at;
     at += longint'(j.trans_a ? j.k : j.m) * j.a_stride + 64 + $urandom_range(31, 0);
@@ -1896,6 +1915,29 @@ module tb_mar_seq
     place(j);
     run_job(j, 0, "one tile blocks");
 
+    // B stored K x N with packed rows, one block over the whole of N
+    j = random_job(0, 0, 0);
+    j.m = 40;
+    j.n = 128;
+    j.k = 96;
+    j.mb = 2;
+    j.nb = 4;
+    j.trans_b = 1'b0;
+    place(j);
+    j.b_stride = j.n;
+    run_job(j, 0, "packed B rows");
+    j = random_job(3, 1, 0);
+    j.m = 33;
+    j.n = 64;
+    j.k = 100;
+    j.kc = 64;
+    j.mb = 1;
+    j.nb = 2;
+    j.trans_b = 1'b0;
+    place(j);
+    j.b_stride = j.n;
+    run_job(j, 0, "packed B rows, K chunks");
+
     // every mode in every shape
     for (int mode = 0; mode < 4; mode++) begin
       for (int shape = 0; shape < 3; shape++) begin
@@ -2206,6 +2248,8 @@ module tb_mar_seq
     if (dropped_total == 0) fail("no flush dropped a tile");
     $display("%0d resume points at the first dropped tile", resumes_at_drop);
     if (resumes_at_drop == 0) fail("no resume point at a dropped tile");
+    $display("%0d group loads of B strips, %0d of them over packed rows", group_loads, packed_loads);
+    if (!SMALL && (group_loads == 0 || packed_loads == 0)) fail("no group load or no packed load");
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS tb_mar_seq (instance %0d): %0d jobs, %0d cancelled commands dropped", INST, accepts,
              dma_discards);

@@ -103,7 +103,31 @@ package tb_mar_seq_pkg;
                                     int k_bytes, int k_len, output int lo, output int hi);
     lo = int'(base.line);
     if (kmajor) hi = lo + (rows - 1) * row_lines + ceil_lines(k_bytes);
-    else hi = lo + k_len;
+    else hi = lo + (k_len - 1) * row_lines + 1;
+  endfunction
+
+  // interleaved strips share a line range but no line, so ranges that overlap are compared
+  // line by line
+  function automatic bit shares_line(mar_dma_cmd_t c, mar_tile_cmd_t t, mar_fmt_e fmt);
+    bit written[int];
+    bit kmajor = c.spad_addr.half ? t.b_kmajor : t.a_kmajor;
+    int base = int'(c.spad_addr.half ? t.b_base.line : t.a_base.line);
+    int row_lines = int'(c.spad_addr.half ? t.b_row_lines : t.a_row_lines);
+    int rows = c.spad_addr.half ? int'(t.n_valid) : int'(t.m_valid);
+    int span = ceil_lines(stored_bytes(fmt, int'(t.k_len)));
+    for (int r = 0; r < int'(c.rows); r++) begin
+      for (int l = 0; l < ceil_lines(int'(c.row_bytes)); l++) begin
+        written[int'(c.spad_addr.line) + r * int'(c.spad_stride) + l] = 1'b1;
+      end
+    end
+    if (kmajor) begin
+      for (int i = 0; i < rows; i++) begin
+        for (int l = 0; l < span; l++) if (written.exists(base + i * row_lines + l)) return 1'b1;
+      end
+    end else begin
+      for (int k = 0; k < int'(t.k_len); k++) if (written.exists(base + k * row_lines)) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function automatic int dma_beats(mar_dma_cmd_t c);
@@ -120,12 +144,15 @@ package tb_mar_seq_pkg;
   endfunction
 
   // every source row of a load lies inside one stored row of an operand or vector
+  // rows packed without a gap may be read several at a time
   function automatic bit inside_rows(mar_dma_cmd_t c, longint base, int stride, int rows,
                                      int row_len);
     for (int r = 0; r < int'(c.rows); r++) begin
       longint a = longint'(c.ext_addr) + longint'(r) * longint'(c.ext_stride);
       longint off = a - base;
-      if (off < 0 || off / stride >= rows || off % stride + longint'(c.row_bytes) > row_len) begin
+      if (stride == row_len) begin
+        if (off < 0 || off + longint'(c.row_bytes) > longint'(rows) * stride) return 1'b0;
+      end else if (off < 0 || off / stride >= rows || off % stride + longint'(c.row_bytes) > row_len) begin
         return 1'b0;
       end
     end

@@ -310,6 +310,7 @@ module tb_mar_seq_dual
     int kl;
     int a_strip;
     int b_strip;
+    int b_slot;
     int a0;
     int a1;
     int out0;
@@ -334,6 +335,7 @@ module tb_mar_seq_dual
     r.a0 = j.win_base;
     r.a_strip = (j.trans_a ? LINE_BYTES : tm) * r.kl;
     r.b_strip = (j.trans_b ? tn : LINE_BYTES) * r.kl;
+    r.b_slot = j.trans_b ? r.b_strip : 1;
     r.a1 = r.a0 + j.mb * r.a_strip;
     r.out0 = r.a1 + j.mb * r.a_strip;
     r.out1 = r.out0 + j.mb * tm * r.out_row;
@@ -385,7 +387,7 @@ module tb_mar_seq_dual
                      k);
     end
     at = int4 ? i / 2 : i;
-    return element(j.fmt_a, spad_byte(0, int'(t.a_base.line) + k, at), i);
+    return element(j.fmt_a, spad_byte(0, int'(t.a_base.line) + k * int'(t.a_row_lines), at), i);
   endfunction
 
   function automatic logic [7:0] opd_b(job_cfg_t j, mar_tile_cmd_t t, int k, int col);
@@ -398,7 +400,7 @@ module tb_mar_seq_dual
                      k);
     end
     at = int4 ? col / 2 : col;
-    return element(j.fmt_b, spad_byte(1, int'(t.b_base.line) + k, at), col);
+    return element(j.fmt_b, spad_byte(1, int'(t.b_base.line) + k * int'(t.b_row_lines), at), col);
   endfunction
 
   // reference post-processing, integer rules for every mode
@@ -697,7 +699,8 @@ module tb_mar_seq_dual
     if (feed_cur != null) busy.push_back(feed_cur);
     foreach (busy[i]) begin
       tile_ranges(busy[i].run.job.cfg, busy[i].cmd, c.spad_addr.half, tlo, thi);
-      if (overlap(lo, hi, tlo, thi)) begin
+      if (overlap(lo, hi, tlo, thi) && shares_line(c, busy[i].cmd, c.spad_addr.half
+          ? busy[i].run.job.cfg.fmt_b : busy[i].run.job.cfg.fmt_a)) begin
         fail("load over a tile in flight", $sformatf(
              "%s: load to lines %0d..%0d of half %0d overwrites tile %0h of %s", run_text(r), lo,
              hi - 1, c.spad_addr.half, busy[i].cmd.tag, run_text(busy[i].run)));
@@ -777,9 +780,14 @@ module tb_mar_seq_dual
       check_load_source(r, c);
       check_context_order(r, c);
       // lines in flight hold junk until the load lands
-      for (int l = lo; l < hi && l < SpadLines; l++) begin
-        spad[c.spad_addr.half][l] = junk_line();
-        spad_owner[c.spad_addr.half][l] = -1;
+      for (int row = 0; row < int'(c.rows); row++) begin
+        for (int l = 0; l < ceil_lines(int'(c.row_bytes)); l++) begin
+          int line = int'(c.spad_addr.line) + row * int'(c.spad_stride) + l;
+          if (line < SpadLines) begin
+            spad[c.spad_addr.half][line] = junk_line();
+            spad_owner[c.spad_addr.half][line] = -1;
+          end
+        end
       end
       op.due = cycle + $urandom_range(300, 1);
       if (r.dropped) op.due = cycle + $urandom_range(600, 300);
@@ -939,11 +947,11 @@ module tb_mar_seq_dual
     job_cfg_t j = r.job.cfg;
     regions_t g = regions(j);
     int a_off = e.mt * g.a_strip;
-    int b_line = g.a0 + e.nt * g.b_strip;
+    int b_line = g.a0 + e.nt * g.b_slot;
     string who = run_text(r);
     if (t.a_kmajor == j.trans_a || t.b_kmajor != j.trans_b) fail("tile fields", {who, ": layout flags"});
     if (int'(t.a_row_lines) != (j.trans_a ? 1 : g.kl)) fail("tile fields", {who, ": a_row_lines"});
-    if (int'(t.b_row_lines) != (j.trans_b ? g.kl : 1)) fail("tile fields", {who, ": b_row_lines"});
+    if (int'(t.b_row_lines) != (j.trans_b ? g.kl : j.nb)) fail("tile fields", {who, ": b_row_lines"});
     if (int'(t.k_len) != e.k_len) begin
       fail("tile fields", $sformatf("%s: k_len %0d, expected %0d", who, t.k_len, e.k_len));
     end
@@ -979,7 +987,7 @@ module tb_mar_seq_dual
       end
     end else begin
       for (int k = 0; k < int'(t.k_len); k++) begin
-        lines.push_back(int'(t.a_base.line) + k);
+        lines.push_back(int'(t.a_base.line) + k * int'(t.a_row_lines));
         half.push_back(1'b0);
       end
     end
@@ -993,7 +1001,7 @@ module tb_mar_seq_dual
       end
     end else begin
       for (int k = 0; k < int'(t.k_len); k++) begin
-        lines.push_back(int'(t.b_base.line) + k);
+        lines.push_back(int'(t.b_base.line) + k * int'(t.b_row_lines));
         half.push_back(1'b1);
       end
     end
@@ -2480,11 +2488,13 @@ module tb_mar_seq_dual
       step_post();
       step_quad();
 
-      // forget runs that can no longer send anything
+      // forget runs that can no longer send anything, a dropped standby only once its instance
+      // has had the cycles to go idle after its last load
       for (int i = runs_live.size() - 1; i >= 0; i--) begin
         r = runs_live[i];
         if ((r.done && cycle > r.done_cycle + 4) ||
-            (r.dropped && r.outstanding == 0 && !r.cmd_owed && cycle > r.drop_cycle + 600)) begin
+            (r.dropped && r.outstanding == 0 && !r.cmd_owed && cycle > r.drop_cycle + 600 &&
+             cycle > r.last_load_done + 2)) begin
           runs_live.delete(i);
         end
       end
