@@ -73,10 +73,10 @@ module tb_mar_feed_array;
       cmd.tag = TAG_W'(tag);
       cmd.a_kmajor = 1'($urandom);
       cmd.b_kmajor = 1'($urandom);
-      cmd.a_row_lines = SPAD_LINE_W'(ceil_lines(row_bytes(cmd.fmt_a, k_len)) + $urandom_range(1));
-      cmd.b_row_lines = SPAD_LINE_W'(ceil_lines(row_bytes(cmd.fmt_b, k_len)) + $urandom_range(1));
-      a_lines = cmd.a_kmajor ? Dim * cmd.a_row_lines : k_len;
-      b_lines = cmd.b_kmajor ? Dim * cmd.b_row_lines : k_len;
+      cmd.a_row_lines = SPAD_LINE_W'(row_step(cmd.a_kmajor, cmd.fmt_a, k_len));
+      cmd.b_row_lines = SPAD_LINE_W'(row_step(cmd.b_kmajor, cmd.fmt_b, k_len));
+      a_lines = cmd.a_kmajor ? Dim * cmd.a_row_lines : (k_len - 1) * cmd.a_row_lines + 1;
+      b_lines = cmd.b_kmajor ? Dim * cmd.b_row_lines : (k_len - 1) * cmd.b_row_lines + 1;
 
       // FP8 operands come from the upper part of the image, where specials are rare
       low_line = (mode == MODE_FP8) ? FpLines : 0;
@@ -113,6 +113,12 @@ module tb_mar_feed_array;
       return (bytes + LINE_BYTES - 1) / LINE_BYTES;
     endfunction
 
+    // a third of the strips stored one row per k are interleaved with others, 2 to 4 lines per k
+    static function int unsigned row_step(bit kmajor, mar_fmt_e fmt, int unsigned k_len);
+      if (kmajor) return ceil_lines(row_bytes(fmt, k_len)) + $urandom_range(1);
+      return ($urandom_range(2) == 0) ? $urandom_range(4, 2) : 1;
+    endfunction
+
     // raw element of a stored row, a byte or a sign-extended nibble
     static function int element(int unsigned half, int unsigned base, bit kmajor,
                                 int unsigned row_lines, mar_fmt_e fmt, int unsigned index,
@@ -122,11 +128,11 @@ module tb_mar_feed_array;
       logic [7:0] value;
       position = kmajor ? k : index;
       if (fmt == FMT_INT4) begin
-        line  = kmajor ? base + index * row_lines + (position / 2) / LINE_BYTES : base + k;
+        line  = kmajor ? base + index * row_lines + (position / 2) / LINE_BYTES : base + k * row_lines;
         value = image[half][line][(position/2)%LINE_BYTES];
         return (position % 2 == 1) ? int'($signed(value[7:4])) : int'($signed(value[3:0]));
       end
-      line  = kmajor ? base + index * row_lines + position / LINE_BYTES : base + k;
+      line  = kmajor ? base + index * row_lines + position / LINE_BYTES : base + k * row_lines;
       value = image[half][line][position%LINE_BYTES];
       return (fmt == FMT_INT8) ? int'($signed(value)) : int'(value);
     endfunction
