@@ -649,6 +649,9 @@ module tb_mar_seq_dual
   int loads_urgent;
   int dma_discarded;
   int dma_stall;
+  bit dma_waiting;
+  logic [TAG_W-1:0] dma_wait_tag;
+  longint dma_wait_since;
   int dma_cancelled;
 
   function automatic bit inst_cancelled(logic [TAG_W-1:0] tag);
@@ -665,6 +668,14 @@ module tb_mar_seq_dual
       end
     end
     return 1'b0;
+  endfunction
+
+  // Half of the drops and aborts that find a command waiting also stall the port for a few
+  // cycles, so that the cancel meets that command at the port.
+  function automatic void hold_port(bit standby);
+    if (cmd_waiting(standby) && dma_stall == 0 && $urandom_range(1, 0) == 0) begin
+      dma_stall = $urandom_range(8, 2);
+    end
   endfunction
 
   // the DMA discards a command of a cancelled instance at once, and never stalls it
@@ -754,10 +765,12 @@ module tb_mar_seq_dual
       fail("DMA outside window", $sformatf("%s: lines %0d..%0d", run_text(r), lo, hi - 1));
     end
 
-    // urgent marks the loads of a held would-be preemptor, and changes at its dispatch
+    // Urgent marks the loads of a held would-be preemptor and changes at its dispatch. A command
+    // that waits at the port keeps the flag it was granted with.
     want_urgent = c.op == DMA_LOAD && r.standby && r.preempt && !r.dispatched && !r.dropped;
     if (c.urgent) loads_urgent++;
-    if (!(r.dispatched && cycle <= r.dispatch_cycle + 2) && !(r.dropped && cycle <= r.drop_cycle + 2)
+    if (!(r.dispatched && dma_wait_since <= r.dispatch_cycle + 2)
+        && !(r.dropped && cycle <= r.drop_cycle + 2)
         && c.urgent != want_urgent) begin
       fail("urgent flag", $sformatf("%s: urgent %0d on op %0d, expected %0d", run_text(r),
                                     c.urgent, c.op, want_urgent));
@@ -907,6 +920,12 @@ module tb_mar_seq_dual
   task automatic step_dma();
     int pick = -1;
     dma_done_valid <= 1'b0;
+
+    // first cycle of the command at the port
+    if (dma_cmd_valid && (!dma_waiting || dma_cmd.tag != dma_wait_tag)) dma_wait_since = cycle;
+    dma_wait_tag = dma_cmd.tag;
+    dma_waiting  = dma_cmd_valid && !dma_cmd_ready;
+
     if (dma_cmd_valid && dma_cmd_ready && inst_cancelled(dma_cmd.tag)) dma_discard(dma_cmd);
     else if (dma_cmd_valid && dma_cmd_ready) dma_accept(dma_cmd);
     dma_issue();
@@ -1946,6 +1965,7 @@ module tb_mar_seq_dual
           return;
         end
         sb_cmd_wait = -1;
+        hold_port(1'b1);
         // a pause of standby_valid keeps the standby; another standby or an ABORT drops it
         case ($urandom_range(2, 0))
           0: begin
@@ -2065,6 +2085,7 @@ module tb_mar_seq_dual
     end
     if (c.size() == 0) return;
     ab_run = c[$urandom_range(c.size() - 1, 0)];
+    hold_port(1'b0);
     abort_pend[ab_run.job.ctx] = 1'b1;
     abort_budget[ab_run.job.ctx] = 1'($urandom());
     ab_run.job.abort = 1'b1;
