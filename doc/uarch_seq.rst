@@ -262,10 +262,12 @@ For the tile at rows m0, columns n0 and chunk elements k0 to k0 + ``k_len`` - 1,
 A B strip stored K x N is a column of ``k_len`` rows of 32 bytes, and loaded alone it would cost a read burst per k.
 Where a row of the strip fills a line (INT8 or FP8 with TN = 32), the load walk therefore loads the strips of the N tile and of the following N tiles of the block in one command, up to 16 strips, whose rows span their columns together.
 Such a group load is issued at the first N tile that needs a B strip, the N tiles it covers issue no load of their own, and its DMA row of up to 512 bytes lands on consecutive lines of the interleaved panel.
-A standby job loads its strips one at a time, because it loads only the strips of its first tile.
 When the group covers the whole block with no ragged tile and ``b_stride`` equals the group's bytes, the stored rows are packed, and 2^p of them are loaded as one DMA row with ``ext_stride`` and ``spad_stride`` scaled by 2^p.
-p is the largest value with 2^p x Nb x 32 at most 4 KiB, and at most the number of trailing zero bits of ``k_len``.
-The DMA then reads the block in bursts of up to 128 beats.
+p is the largest value with 2^p x Nb x 32 at most 1 KiB, and at most the number of trailing zero bits of ``k_len``.
+The DMA then reads the block in bursts of up to 32 beats, as it reads a strip stored N x K with K of 1,024.
+Longer bursts would read no faster, and they would put more of the running job's read data ahead of an urgent load of a would-be preemptor.
+A standby job loads its strips one at a time, because it loads only the strips of its first tile.
+With Nb = 1 that strip is the whole block, so packed rows are still loaded 2^p at a time, and the first tile of a would-be preemptor does not wait for a read per k.
 
 A strip load waits only for its own buffer:
 

@@ -244,16 +244,16 @@ module mar_seq_load
   assign b_free = (b_resident + DIM_W'(b_group_q) <= b_prev_q);
 
   // A row of a group holds whole lines of every strip but the ragged last one, so groups are
-  // formed only where a tile row is one line, and never for a standby job, whose loads stop at
-  // its first tile.
-  assign b_wide = !trans_b && !b_int4 && (tile_cols == TILE_CNT_W'(LINE_BYTES)) && !limit;
+  // formed only where a tile row is one line. A standby job, whose loads stop at its first tile,
+  // loads one strip at a time, and still packs the rows of a block of one N tile.
+  assign b_wide = !trans_b && !b_int4 && (tile_cols == TILE_CNT_W'(LINE_BYTES));
   assign b_block_left = nb - nt;
   assign b_cols_left = DIM_W'(b_block_left) << LineLog2;
   assign b_n_left = (n_rem >> LineLog2) + DIM_W'(n_rem[LineLog2-1:0] != '0);
 
   always_comb begin
     b_group = (GroupLog2 + 1)'(1);
-    if (b_wide) begin
+    if (b_wide && !limit) begin
       if (b_block_left >= BLOCK_W'(GroupMax) && b_n_left >= DIM_W'(GroupMax)) begin
         b_group = (GroupLog2 + 1)'(GroupMax);
       end else if (b_n_left < DIM_W'(b_block_left)) begin
@@ -266,17 +266,19 @@ module mar_seq_load
   end
 
   // A group of the whole block over rows that are packed in memory is one run of bytes, which
-  // the DMA then splits into long bursts instead of a burst per k row. Up to 4 KiB of it is taken
-  // as one row, as many k rows as divide k_len.
+  // the DMA then splits into long bursts instead of a burst per k row. Up to 1 KiB of it is taken
+  // as one row, as many k rows as divide k_len. Longer bursts would not read faster, and an
+  // urgent load would wait behind more read data of this job than behind an operand stored
+  // N x K.
   assign b_packed = b_wide && (DIM_W'(b_group) == DIM_W'(nb)) && (n_rem >= b_cols_left)
       && (b_stride == 32'(b_cols_left));
 
   always_comb begin
-    if (nb <= BLOCK_W'(1)) b_pack_max = 3'd7;
-    else if (nb <= BLOCK_W'(2)) b_pack_max = 3'd6;
-    else if (nb <= BLOCK_W'(4)) b_pack_max = 3'd5;
-    else if (nb <= BLOCK_W'(8)) b_pack_max = 3'd4;
-    else b_pack_max = 3'd3;
+    if (nb <= BLOCK_W'(1)) b_pack_max = 3'd5;
+    else if (nb <= BLOCK_W'(2)) b_pack_max = 3'd4;
+    else if (nb <= BLOCK_W'(4)) b_pack_max = 3'd3;
+    else if (nb <= BLOCK_W'(8)) b_pack_max = 3'd2;
+    else b_pack_max = 3'd1;
     b_k_zeros = 3'd7;
     for (int i = 6; i >= 0; i--) begin
       if (k_len[i]) b_k_zeros = 3'(i);
@@ -541,7 +543,7 @@ module mar_seq_load
       issue_b && (b_group_q != (GroupLog2 + 1)'(1)) |-> !trans_b && !b_int4);
   assert property (@(posedge clk) disable iff (!rst_n) b_covered |-> !trans_b && mt == '0);
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue_b && (b_pack_q != '0) |-> b_cmd.row_bytes <= DIM_W'(4096)
+      issue_b && (b_pack_q != '0) |-> b_cmd.row_bytes <= DIM_W'(1024)
       && (DIM_W'(b_cmd.rows) << b_pack_q) == k_len);
   assert property (@(posedge clk) disable iff (!rst_n) issue_a |-> !a_slack[DIM_W-1]);
   assert property (@(posedge clk) disable iff (!rst_n) $signed(

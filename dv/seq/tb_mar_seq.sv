@@ -2063,6 +2063,23 @@ module tb_mar_seq
       run_standby(j, $sformatf("standby load error %0d", i), 0, 1'b1);
     end
 
+    // a standby job whose B block is one N tile of packed rows, dispatched once its loads, which
+    // hold the whole B panel, are complete
+    for (int i = 0; i < 2; i++) begin
+      int packed_before = packed_loads;
+      j = random_job(i == 0 ? 0 : 3, i, 0);
+      j.m = 40;
+      j.n = 32;
+      j.k = 256;
+      j.mb = 2;
+      j.nb = 1;
+      j.trans_b = 1'b0;
+      place(j);
+      j.b_stride = j.n;
+      run_standby(j, $sformatf("standby packed B rows %0d", i), 0);
+      if (packed_loads == packed_before) fail("standby B rows of one N tile not packed");
+    end
+
     // drops in every phase, each followed at once by a job of the same context and window
     for (int i = 0; i < 6; i++) begin
       j = random_job(-1, -1, (i % 2 != 0) ? 4 : 0);
