@@ -612,10 +612,10 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
      - Context 12 (PRIORITY 3) is rung with 16 tiles of K = 64 20 cycles after the last tile of a 64 x 64 x 1,024 job of context 11 (PRIORITY 4) starts, and context 5 (PRIORITY 0) 150 cycles after that tile ends, with 300-cycle write latency, when context 12 has started its first tiles.
      - The second job is preempted while the first still stores, and resumes. Every result exact.
    * - ``pool_standby_load_behind_running_strip``
-     - Context 11 runs a 32 x 32 x 512 GEMM whose B strip is 512 one-beat rows, with 200-cycle read latency, when the second job of periodic context 5 (PERIOD 6,000, LEAD_TIME 6,000) comes due. Its loads can start once the first job's stores are done, about 3,800 cycles before the release.
+     - Context 11 runs a 32 x 32 x 512 GEMM whose B strip is 512 one-beat rows (stored rows padded to 64 bytes, so they are not packed), with 200-cycle read latency, when the second job of periodic context 5 (PERIOD 6,000, LEAD_TIME 6,000) comes due. Its loads can start once the first job's stores are done, about 3,800 cycles before the release.
      - The preemptor starts within 64 cycles of its release decision, and context 11 resumes.
    * - ``pool_standby_kept_over_next_job``
-     - The second job of periodic context 5 (PERIOD 8,000, LEAD_TIME 5,500) is the standby and is loaded while context 4 runs four tiles. Context 11, with a B strip of 512 one-beat rows, is then dispatched as the plain next job, with 200-cycle read latency.
+     - The second job of periodic context 5 (PERIOD 8,000, LEAD_TIME 5,500) is the standby and is loaded while context 4 runs four tiles. Context 11, with a B strip of 512 one-beat rows padded as above, is then dispatched as the plain next job, with 200-cycle read latency.
      - The standby's first-tile lines are read only once, and it starts within 64 cycles of its release decision.
    * - ``pool_dispatched_standby_starts``
      - Periodic context 1 (PRIORITY 0, PERIOD 5,000) and context 2 (PRIORITY 1, PERIOD 8,000, DEADLINE 8,000) with LEAD_TIME 7,000 and 200-cycle latencies. Context 2 is dispatched when the first job of context 1 has finished, with its strips read as the standby, and the second job of context 1 then comes due within the lead time.

@@ -1046,10 +1046,12 @@ def pool_reduced_cases():
     # The running job reads a B strip of 512 one-beat rows, about 7,000 cycles at 200-cycle latency,
     # when the next job of context 5 comes due. Its loads may start once the first job's stores are
     # done, near cycle 2,300, and the lead time covers the 3,800 cycles to its release, so its first
-    # tile must start within 64 cycles of the release.
+    # tile must start within 64 cycles of the release. The stored rows of context 11 are padded to
+    # keep B from being read as packed rows.
+    long_strip = gemm(32, 32, 512, EOJ_IRQ, stride_pad=32)
     contexts = [context(5, [dict(short_k), dict(short_k)], priority=0, period=6000, deadline=40000,
                         control=ENABLE | PERIODIC),
-                context(11, [gemm(32, 32, 512, EOJ_IRQ)], priority=6)]
+                context(11, [dict(long_strip)], priority=6)]
     out.append(case("pool_standby_load_behind_running_strip", 340, contexts, memory=dict(slow),
                     prologue=["reg LEAD_TIME 6000", "sched standby 5", "sched preemptions 1",
                               "sched expect_status 11 0 0"],
@@ -1062,7 +1064,7 @@ def pool_reduced_cases():
     contexts = [context(5, [dict(short_k), dict(short_k)], priority=0, period=8000, deadline=40000,
                         control=ENABLE | PERIODIC),
                 context(4, [gemm(128, 32, 64, EOJ)], priority=1),
-                context(11, [gemm(32, 32, 512, EOJ_IRQ)], priority=6)]
+                context(11, [dict(long_strip)], priority=6)]
     out.append(case("pool_standby_kept_over_next_job", 341, contexts, memory=dict(slow),
                     prologue=["reg LEAD_TIME 5500", "sched standby 5", "sched standby_kept 5",
                               "sched expect_status 11 0 0", "sched expect_status 4 0 0"],
