@@ -56,7 +56,7 @@ Missed targets
    * - Preemption start bound
      - Measured by ``make test-top`` with the sequencer pool on the RTL of this release. Over every change of job between contexts in the suite (1,777 first tiles), 1 to 14,659 cycles from the running tile's end and 1 to 44 cycles from the last of the running tile's end, the decision, the last read of the job's descriptor and first-tile operands and its quadrants' power-up. Of the 105 preemptions that the discipline model measures, 52 start within 64 cycles of the running tile's end (37 to 3,547 cycles in all), and every one within 44 cycles of the last of its conditions. The testbench holds a start to 64 cycles from the tile end where the lead time covers its release, and every such start meets it except the resumption listed for ``review_c1_int8_by_fp8_and_half`` under Failing tests.
    * - Array utilization in other operand layouts
-     - The 256x256x1024 INT8 GEMM at 200-cycle read and write latency meets 0.90 only with A stored M x K and B stored N x K (``bench_256x256x1024``, 0.929). Measured by ``make test-top`` on the RTL of this release with Mb 1 and Nb 8, A stored M x K with B stored K x N (TRANS_A and TRANS_B clear) reaches 0.361 (181,661 cycles against 65,536 ideal), A stored K x M with B stored K x N 0.261 (250,986 cycles) and A stored K x M with B stored N x K 0.472 (138,801 cycles). In each of these an operand is stored one row per k, so a 32-wide strip is 1,024 rows of 32 bytes. Not diagnosed further.
+     - The 256x256x1024 INT8 GEMM at 200-cycle read and write latency meets 0.90 only with A stored M x K and B stored N x K (``bench_256x256x1024``, 0.929, 70,558 cycles). Measured by the bench cases on the RTL of this release with Mb 1 and Nb 8, A stored M x K with B stored K x N (TRANS_A and TRANS_B clear) reaches 0.854 (76,718 cycles against 65,536 ideal), A stored K x M with B stored K x N 0.473 (138,575 cycles) and A stored K x M with B stored N x K 0.472 (138,801 cycles). The B panel stored K x N is read in packed rows of 1 KiB, but a tile is sent only once its whole strips are loaded, and every strip of that panel spans all 256 KiB of B, so the first tile waits at least 8,192 beats plus the read latency. The target allows 72,817 cycles, only 7,281 beyond the compute, so that wait alone keeps this layout below 0.90. Starting a tile on the k rows already loaded is not built. An A strip stored K x M is 1,024 reads of 32 bytes, at least 12,800 cycles at 16 reads in flight against 8,192 cycles of compute per M tile, and its strips are neither interleaved nor loaded in groups, which with Mb of 1 would not help.
    * - DMA load streaming rate
      - The 32 KiB load of ``make test-dma`` writes 30.8 and 30.9 bytes per cycle from its first to its last line (seeds 1 and 2) against 32, because a plain low-port load holds at most 14 of the 16 reads and keeps two for urgent loads. It gave 32.0 before the urgent loads.
    * - ``formal-sched-prove``

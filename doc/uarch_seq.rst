@@ -539,6 +539,8 @@ Limits of this release
 
 * A K-contiguous INT4 operand (A stored M x K, or B stored N x K) with an odd Kc below K would start every other chunk at the high nibble of a byte, and the tile command carries no nibble offset. Decode therefore retires such a descriptor with DECODE_ERROR.
 * A vector load that becomes due while a stopped job drains is still issued.
+* A tile is sent only once its whole strips are loaded. Every strip of an interleaved B panel with packed rows spans the whole panel in memory, so the first tile of the panel waits until all of it has been read (256 KiB for the 256 x 256 x 1,024 INT8 benchmark with Nb = 8, about 8,400 cycles at 200-cycle latency).
+* An A strip stored K x M is still loaded on its own as ``k_len`` rows of bytes(``m_valid``), one read burst per k, and the strips of an A panel are not interleaved.
 * In the small configuration (``ARRAY_DIM`` = 4) an N tile's bias, scale and partial-sum words fill less than a line, and the post command carries no byte offset for them. A block with bias, scale or K chunks is correct only when it holds one N tile (Nb = 1), and decode does not reject other cases.
 
 Verification
