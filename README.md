@@ -28,14 +28,14 @@ The engine fetches, schedules and runs them, and writes a completion record for 
 - Zero operands travel as flags. A cell holds its multiplier inputs, product and accumulators while the product is zero, and row-group and quadrant clock gates stop idle parts of the array.
 - GEMM with M, N and K from 1 to 65,535, either layout per operand, INT4 packed two per byte with odd K, arbitrary byte addresses and row strides, ragged edges, full, half and quarter array shapes, and K chunks with partial sums kept in the scratchpad.
 - Post-processing with bias, per-channel scale (16-bit multiplier and rounding shift, or binary32), ReLU, clamp and output to INT8, INT32, FP32, E4M3 or E5M2 with saturation.
-- Tile sequencer with B-panel reuse across M blocks, a double-buffered A panel, double-buffered output blocks and strip loads issued as soon as their buffers free.
+- Tile sequencer with B-panel reuse across M blocks, a double-buffered A panel, double-buffered output blocks and strip loads issued as soon as their buffers free. A B panel stored K x N is interleaved in the scratchpad and read up to 16 strips at a time, in packed rows of up to 1 KiB.
 - A pool of three sequencer instances with front, finishing and standby roles. The next job is dispatched when the running job's last tile starts or its flush is done, while that job still drains, post-processes and stores. The scheduler's standby job (a would-be preemptor due within LEAD_TIME, or else the best ready job) is decoded, its first tile's strips are loaded and its quadrants are powered ahead of its dispatch.
 - 512 KiB scratchpad of 16 banks with an XOR bank hash, A and B in separate bank halves, feed priority and a bounded wait for every other requestor.
-- 256-bit AXI4 master with 16 reads and 8 writes outstanding, 2D unaligned loads and stores, 4 KiB-safe bursts and error recovery per command. Loads of a would-be preemptor are served ahead of the running job's queued loads and wait only for the read burst in progress.
+- 256-bit AXI4 master with 16 reads and 8 writes outstanding, 2D unaligned loads and stores, 4 KiB-safe bursts and error recovery per command. The sequencer instance of a failing command is told at the first error response, so a job that fails before its first tile gives up the array at once. Loads of a would-be preemptor are served ahead of the running job's queued loads and wait only for the read burst in progress.
 - 32 contexts with descriptor rings, two prefetched descriptors per context, descriptor checks, NOP, FENCE, semaphores, in-order completion records, SKIPPED propagation after a failure, a defined end for failed descriptor fetches and record writes, and interrupts.
 - Scheduler with fixed-priority and rate-monotonic sorted shift arrays and an EDF choice that registers every context's deadline and compares each pair of them in the next cycle, all kept together, so the discipline can be switched while running. A context whose PRIORITY or PERIOD is being written is decided from its new key while its entry moves. Periodic release from a sorted release queue, with the release restarted for a job that becomes pending a period or more late, a 48-bit wrap-safe time base with prescaler, deadline-miss flags, and budget overrun detection counted from a job's first tile.
 - Preemption at output-tile boundaries: a strictly better ready context stops the running GEMM, tiles that the feed holds but has not started are dropped, the resume point is saved in the context table, and the job later continues from it with exact results, also within K chunks.
-- Budget overrun with OVERRUN_ABORT, and a software abort of any context (running, suspended, waiting on a semaphore or pending), which cancels its queued DMA work and retires the rest of its job as SKIPPED. An ABORT that meets a dispatch or a record write of its context follows one stated rule.
+- Budget overrun with OVERRUN_ABORT, and a software abort of any context (running, suspended, waiting on a semaphore or pending), which cancels its queued DMA work, writes the SW_ABORT record once its started loads have landed and retires the rest of its job as SKIPPED. An ABORT that meets a dispatch or a record write of its context follows one stated rule, and a descriptor taken by a dispatch is never issued a second time.
 - Quadrant power-switch sequencing per job shape. A quadrant that no running GEMM uses is clock-gated at once and switched off when no work is pending, or after 4,096 idle cycles. An AMBA Q-channel accepts only when the engine is quiescent. A switch that does not acknowledge within PWR_TIMEOUT marks its quadrant failed, reports it in ERR_STATUS and PWR_FAILED, retires every job that needs the quadrant as SW_ABORT and denies a pending Q-channel request.
 - AXI4-Lite register block with identification, per-context status, error capture, interrupt views and performance counters, and a C header, `sw/mar_regs.h`.
 
@@ -48,7 +48,7 @@ Figures come from the make target named in each row, run on the shipped configur
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Array utilization, 256x256x1024 INT8, A stored M x K and B stored N x K (TRANS_B set), 200-cycle read and write latency, doorbell to record response | at least 0.90 | 0.929 (70,558 cycles against 65,536 ideal) | `make test-top` (case `bench_256x256x1024`) |
-| Array utilization, same GEMM and memory, the other three operand layouts | at least 0.90 | missed: A M x K with B K x N (TRANS_A and TRANS_B clear) 0.361 (181,661 cycles), A K x M with B K x N 0.261 (250,986 cycles), A K x M with B N x K 0.472 (138,801 cycles), listed in `doc/known_issues.rst` | `make test-top` (cases `bench_256x256x1024_a_mk_b_kn`, `bench_256x256x1024_a_km_b_kn`, `bench_256x256x1024_a_km_b_nk`) |
+| Array utilization, same GEMM and memory, the other three operand layouts | at least 0.90 | missed: A M x K with B K x N (TRANS_A and TRANS_B clear) 0.854 (76,718 cycles), A K x M with B K x N 0.473 (138,575 cycles), A K x M with B N x K 0.472 (138,801 cycles), the best figures after two attempts, listed in `doc/known_issues.rst` | `make test-top` (cases `bench_256x256x1024_a_mk_b_kn`, `bench_256x256x1024_a_km_b_kn`, `bench_256x256x1024_a_km_b_nk`) |
 | Array utilization, 256x256x1024 INT4 x INT4 and FP8, same memory | none set | INT4 x INT4 0.919 (35,637 cycles against 32,768), FP8 0.934 (70,140 cycles against 65,536) | `make test-top` (cases `bench_int4_256x256x1024`, `bench_fp8_256x256x1024`) |
 | Doorbell or release to scheduling decision | at most 4 cycles | at most 4 cycles in every case with a doorbell, including a PRIORITY, PERIOD or DISCIPLINE write whose W handshake is 2 to 5 cycles before the doorbell's at 32 active contexts, 32 contexts rung together or released on one tick under each discipline, END_OF_JOB issues of two periodic contexts with a doorbell of a third in one cycle, and random EDF bursts at 32 contexts | `make test-top` |
 | Start of a preempting job's first tile after the running tile's end | at most 64 cycles from the tile end, or from the last of the job's conditions when they come later | over 1,777 changes of job between contexts, 1 to 44 cycles from the last of the tile end, the decision, its descriptor and first-tile operands and its quadrants (1 to 14,659 from the tile end). Of 105 preemptions, 52 start within 64 cycles of the tile end (37 to 3,547 in all). Every start whose release the lead time covers meets 64 cycles from the tile end except one resumption in `review_c1_int8_by_fp8_and_half` (829 cycles), listed in `doc/known_issues.rst` | `make test-top` (its `start_bound` line) |
