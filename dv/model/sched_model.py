@@ -40,6 +40,7 @@ STATE_SUSPENDED = 4
 RESUME_VALID = 1 << 31
 CONTROL_ENABLE = 1
 CONTROL_PERIODIC = 2
+CONTROL_OVERRUN_ABORT = 4
 FLAG_END_OF_JOB = 1
 DESC_GEMM = 1
 DESC_SEM_WAIT = 3
@@ -237,7 +238,7 @@ def parse_stimulus(path):
     dim = 32
     settings = {"standby": set(), "expect_status": {}, "preemptions": None, "samples": None, "idle_powered": None,
                 "expect_tiles": {}, "loads_in_flight": set(), "abort_in_record": set(), "named_at_doorbell": set(),
-                "power_abort": set(), "start_bound_report": False, "standby_kept": set()}
+                "power_abort": set(), "start_bound_report": False, "standby_kept": set(), "overrun_budget": {}}
     if not os.path.exists(path):
         return descriptors, rings, settings
     with open(path) as f:
@@ -254,6 +255,9 @@ def parse_stimulus(path):
             elif parts[0] == "ctx":
                 fields = dict(item.split("=") for item in parts[2:] if "=" in item)
                 rings[int(parts[1])] = (int(fields["base"], 0), int(fields["log2"], 0))
+                budget = int(fields.get("budget", "0"), 0)
+                if budget and int(fields.get("control", "0"), 0) & CONTROL_OVERRUN_ABORT:
+                    settings["overrun_budget"][int(parts[1])] = budget
             elif "sample_ctx" in parts:
                 settings["samples"] = (settings["samples"] or 0) + 1
             elif parts[0] == "sched" and len(parts) >= 3:

@@ -1062,12 +1062,91 @@ def test_doorbell_order():
           f"a tile after the decision for an earlier deadline is reported {earlier}")
 
 
+STOP_GEMM = "type=1 flags=1 k=64 a_stride=64 b_stride=32 shape=0"
+
+
+def context_setup(contexts):
+    """Reset and the CONTROL, PRIORITY and DEADLINE writes of each (context, control, priority)."""
+    lines = ["reset 0"]
+    for ctx, control, priority in contexts:
+        lines += [f"write {10 + ctx} {context_register(ctx, 'MAR_CTX_CONTROL')} {control}",
+                  f"write {11 + ctx} {context_register(ctx, 'MAR_CTX_PRIORITY')} {priority}",
+                  f"write {12 + ctx} {context_register(ctx, 'MAR_CTX_DEADLINE')} 100000"]
+    return lines
+
+
+def context_register(ctx, name):
+    offsets = sched_model.header_offsets()
+    return offsets["MAR_CTX_BASE"] + offsets["MAR_CTX_STRIDE"] * ctx + offsets[name]
+
+
+def run_both_checks(stim, events):
+    """Problems of the discipline model and the start measures and problems of a short trace."""
+    sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "top"))
+    import run_cases
+
+    with tempfile.TemporaryDirectory() as directory:
+        with open(os.path.join(directory, "stim.txt"), "w") as f:
+            f.write(stim)
+        trace = os.path.join(directory, "trace.txt")
+        with open(trace, "w") as f:
+            f.write("\n".join(sorted(events, key=lambda e: int(e.split()[1]))) + "\n")
+        problems = sched_model.check_trace(trace)
+        preempts = run_cases.preempt_decisions(os.path.join(directory, "sched.txt"))
+        starts = run_cases.job_starts(run_cases.read_trace(trace), os.path.join(directory, "stim.txt"), False,
+                                      None, preempts)
+        return problems, run_cases.check_starts(starts, "t")
+
+
+def test_stop_conditions():
+    """A successor of a GEMM stopped by an overrun or by an ABORT write before its first tile."""
+    # context 1 overruns its budget of 200 at cycle 250 with tiles left, and context 2, named
+    # before that, is dispatched at 260
+    stim = ("ctx 1 base=0x40000000 log2=4 budget=200 control=5\nctx 2 base=0x40010000 log2=4 budget=0 control=1\n"
+            f"desc 1 0 {STOP_GEMM} m=32 n=128 a=0x80000000 b=0x80010000\n"
+            f"desc 2 0 {STOP_GEMM} m=32 n=32 a=0x80020000 b=0x80030000\n")
+    overrun = context_setup(((1, 5, 2), (2, 1, 6))) + [
+        "doorbell 20 1 1 1", "decision 23 1", "dispatch 30 1", "tile_start 50", "tile_end 80", "doorbell 100 2 1 1",
+        "decision 103 2", "tile_start 110", "tile_end 140", "record_issue 200 1", "record 220 1 0 3 0",
+        "dispatch 260 2", "tile_start 290", "tile_end 353", "record_issue 400 2", "decision 402 none",
+        "record 420 2 0 0 0"]
+    problems, (found, start_problems) = run_both_checks(stim, overrun)
+    check(problems == [] and start_problems == [] and "ctx=2 descriptor=0 first_tile=290" in found[0] and
+          "from_tile_end=40" in found[0],
+          f"a successor of an overrun counts from the overrun {problems} {found} {start_problems}")
+    late = [e for e in overrun if e != "tile_start 290"] + ["tile_start 330"]
+    problems, (found, start_problems) = run_both_checks(stim, late)
+    check(len(start_problems) == 1 and "80 cycles" in start_problems[0],
+          f"a successor 80 cycles after the overrun fails {found} {start_problems}")
+
+    # context 1's second GEMM is dispatched after context 2 was named, starts no tile, and is
+    # aborted at 300, and context 2 is dispatched once its record is issued
+    stim = ("ctx 1 base=0x40000000 log2=4\nctx 2 base=0x40010000 log2=4\n"
+            f"desc 1 0 {STOP_GEMM} m=32 n=32 a=0x80000000 b=0x80010000\n"
+            f"desc 1 1 {STOP_GEMM} m=32 n=64 a=0x80040000 b=0x80050000\n"
+            f"desc 2 0 {STOP_GEMM} m=32 n=32 a=0x80020000 b=0x80030000\n")
+    early = context_setup(((1, 1, 2), (2, 1, 6))) + [
+        "doorbell 20 1 2 1", "decision 23 1", "dispatch 30 1", "tile_start 50", "tile_end 113",
+        "doorbell 150 2 1 1", "decision 153 2", "record_issue 200 1", "record 220 1 0 0 0", "dispatch 225 1",
+        f"write 300 {context_register(1, 'MAR_CTX_ABORT')} 1", "decision 310 1", "record_issue 330 1",
+        "dispatch 335 2", "record 340 1 1 4 0", "tile_start 350", "tile_end 413", "record_issue 500 2",
+        "decision 502 none", "record 520 2 0 0 0"]
+    _, (found, start_problems) = run_both_checks(stim, early)
+    check(start_problems == [] and "from_tile_end=50" in found[0],
+          f"a successor of a GEMM aborted before its first tile counts from the write {found} {start_problems}")
+    late = [e for e in early if e != "tile_start 350"] + ["tile_start 380"]
+    _, (found, start_problems) = run_both_checks(stim, late)
+    check(len(start_problems) == 1 and "80 cycles" in start_problems[0],
+          f"a successor 80 cycles after the ABORT write fails {start_problems}")
+
+
+
 def main():
     for test in (test_integer_gemm, test_round_shift, test_bias_wrap, test_decode_checks, test_tile_count,
                  test_skipped_and_semaphores, test_dma_error, test_aborts, test_abort_case, test_int4_unpack, test_fp8_decode, test_fp8_encode,
                  test_fp8_order, test_fp8_corners, test_fp8_engine, test_clamp_order, test_sched_model,
                  test_sched_samples, test_sched_corrections, test_start_check, test_standby_kept,
-                 test_doorbell_order, test_held_job_end):
+                 test_doorbell_order, test_held_job_end, test_stop_conditions):
         try:
             test()
         except Exception as error:  # a crash is a failure

@@ -126,8 +126,14 @@ def job_starts(events, stim_path, first_read=False, cfg_path=None, preempts=None
     A GEMM dispatched after the running tile that starts no tile holds the engine until it ends,
     so its end is a condition of the next job. A GEMM retired as DMA_ERROR ends at the first error
     response to a read of its operands or vectors, and a preempted one at the decision that the
-    discipline model (preempts) found for the preemptor."""
+    discipline model (preempts) found for the preemptor. A tile-less GEMM retired as SW_ABORT ends
+    at the ABORT write of its context that came after its dispatch. A running GEMM retired as
+    BUDGET_ABORT starts no further tile from its overrun, BUDGET cycles after its first tile in the
+    dispatch, so an overrun before the next job's dispatch is a condition of that job as well."""
     descriptors, rings, settings = sched_model.parse_stimulus(stim_path)
+    budgets = settings["overrun_budget"]
+    offsets = sched_model.header_offsets()
+    ctx_base, ctx_stride = offsets["MAR_CTX_BASE"], offsets["MAR_CTX_STRIDE"]
     # a descriptor skipped or failed at decode never reaches the array, although the next GEMM of
     # its context can be dispatched before its record
     unseen = {(int(fields[0]), int(fields[1])) for kind, _, fields in events
@@ -151,7 +157,7 @@ def job_starts(events, stim_path, first_read=False, cfg_path=None, preempts=None
     def reset_state():
         return {"job": None, "owner": None, "tile_end": None, "decision": {}, "beats": {}, "first_beats": {},
                 "rise": {}, "ack": 0, "started": {}, "issued": {}, "first_read": first_read, "named": None,
-                "error_beats": {}}
+                "error_beats": {}, "aborts": {}}
 
     st = reset_state()
     run = 0
@@ -172,6 +178,10 @@ def job_starts(events, stim_path, first_read=False, cfg_path=None, preempts=None
             if named is not None and named != st["named"]:
                 st["decision"][named] = cycle
             st["named"] = named
+        elif kind == "write" and int(fields[0]) >= ctx_base and int(fields[1]) & 1:
+            ctx, offset = divmod(int(fields[0]) - ctx_base, ctx_stride)
+            if offset == offsets["MAR_CTX_ABORT"]:
+                st["aborts"].setdefault(ctx, []).append(cycle)
         elif kind == "rbeat":
             st["beats"][int(fields[0])] = cycle
             st["first_beats"].setdefault(int(fields[0]), cycle)
@@ -204,9 +214,13 @@ def job_starts(events, stim_path, first_read=False, cfg_path=None, preempts=None
                 ctx = job["ctx"]
                 job["key"] = next_gemm(ctx, st, gemms, descriptors, unseen)
                 job["started"] = True
+                job["first_tile"] = cycle
+                job["tiles_before"] = st["started"].get(job["key"], 0)
                 previous = st["owner"]
                 if previous is not None and st["tile_end"] is not None and previous["key"] != job["key"]:
                     job["held_end"] = held_end(job, cycle, st, descriptors, preempts)
+                    job["overrun"] = overrun_end(job, previous, status.get((run, *previous["key"]))
+                                                 if previous["key"] else None, budgets, descriptors)
                     starts.append(measure_start(job, previous, cycle, st, descriptors, rings, settings))
                 st["owner"] = job
             owner = st["owner"]
@@ -230,15 +244,38 @@ def held_end(job, cycle, st, descriptors, preempts):
                  if held["dispatch"] < beat <= cycle]
         if beats:
             return min(beats)
+    if held["status"] == sched_model.STATUS_SW_ABORT:
+        # the trace shows the dispatch a few cycles late, and the write lands before the next dispatch
+        writes = [write for write in st["aborts"].get(held["gemm"][0], [])
+                  if held["dispatch"] - sched_model.ABORT_SLACK <= write <= job["dispatch"]]
+        if writes:
+            return min(writes)
     return preempt
+
+
+def overrun_end(job, previous, status, budgets, descriptors):
+    """Overrun of the running GEMM when it was retired as BUDGET_ABORT before the job's dispatch.
+    A job that ran before this dispatch, resumed or with an earlier GEMM, has spent part of its
+    budget already, and its overrun is not known, so it is left out."""
+    budget = budgets.get(previous["ctx"])
+    if status != sched_model.STATUS_BUDGET_ABORT or budget is None or previous.get("first_tile") is None or \
+            previous.get("tiles_before"):
+        return None
+    ctx, index = previous["key"]
+    earlier = descriptors.get((ctx, (index - 1) & 0xFFFF))
+    if index and earlier is not None and not earlier.end_of_job:
+        return None
+    overrun = previous["first_tile"] + budget
+    return overrun if overrun <= job["dispatch"] else None
 
 
 def measure_start(job, previous, cycle, st, descriptors, rings, settings):
     ctx = job["ctx"]
     tile_end = st["tile_end"]
     base = max(tile_end, job["decision"])
-    if job.get("held_end") is not None:
-        base = max(base, job["held_end"])
+    for end in (job.get("held_end"), job.get("overrun")):
+        if end is not None:
+            base = max(base, end)
     ready = base
     desc = descriptors.get(job["key"]) if job["key"] is not None else None
     lines = set()
