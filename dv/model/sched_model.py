@@ -649,11 +649,15 @@ class Checker:
         # that an ABORT hit after its dispatch is never dispatched again, so its context's next
         # dispatch takes the descriptor behind it, even before the aborted record is written. So
         # does a GEMM retired in this dispatch for another reason, such as an overrun, whose record
-        # is issued before its context's next dispatch.
+        # is issued before its context's next dispatch. An ABORT write or an overrun stops the GEMM
+        # for good, so a dispatch of another context after it is no preemption either, even while
+        # the GEMM's started loads finish.
+        stopped = self.current is not None and (
+            self.final_status.get(self.current) == STATUS_SW_ABORT and
+            self.aborted_since_dispatch(self.current[0], self.current[1], cycle) or
+            self.overrun_before(self.current, cycle))
         aborted = self.current is not None and self.current[0] == ctx and \
-            (self.final_status.get(self.current) == STATUS_SW_ABORT and
-             self.aborted_since_dispatch(ctx, self.current[1], cycle) or
-             self.record_issued.get((self.run_index, ctx, self.current[1]), cycle + 1) <= cycle)
+            (stopped or self.record_issued.get((self.run_index, ctx, self.current[1]), cycle + 1) <= cycle)
         redispatch = not aborted and self.current is not None and self.current[0] == ctx and \
             self.current in self.descriptors and self.started.get(self.current, 0) < self.descriptors[self.current].tiles \
             and s.completed.get(ctx, 0) == self.current[1]
@@ -664,7 +668,7 @@ class Checker:
             s.running = {ctx}
             s.open.add(ctx)
             return
-        if self.current is not None and not aborted:
+        if self.current is not None and not aborted and not stopped:
             running = self.current
             desc = self.descriptors.get(running)
             if desc is not None and desc.type == DESC_GEMM and 0 < desc.tiles and \
@@ -710,6 +714,19 @@ class Checker:
         self.better_by = None
         s.running = {ctx}
         s.open.add(ctx)
+
+    def overrun_before(self, key, cycle):
+        """The GEMM was retired as BUDGET_ABORT and its overrun, BUDGET cycles after its first tile
+        in the dispatch that ran it, came by this cycle. A GEMM that ran before that dispatch has
+        spent part of its budget, so its overrun is not known and it is left out."""
+        budget = self.settings["overrun_budget"].get(key[0])
+        if budget is None or self.final_status.get(key) != STATUS_BUDGET_ABORT:
+            return False
+        dispatches = [c for c, index in self.dispatched.get(key[0], []) if index == key[1] and c <= cycle]
+        if len(dispatches) != 1:
+            return False
+        tiles = [t for t in self.tile_starts.get(key, []) if dispatches[0] <= t <= cycle]
+        return bool(tiles) and len(tiles) == len(self.tile_starts.get(key, [])) and tiles[0] + budget <= cycle
 
     def retired_before_dispatch(self, key, cycle):
         """An overrun or a failed transfer retired the descriptor in the dispatch that ran it, and

@@ -1140,13 +1140,53 @@ def test_stop_conditions():
           f"a successor 80 cycles after the ABORT write fails {start_problems}")
 
 
+def test_stopped_dispatch():
+    """A dispatch after an ABORT write or an overrun stopped the running GEMM for good."""
+    # context 1's second GEMM is dispatched after context 2 was named and loaded, starts no tile,
+    # and is aborted at 300 while its loads still run, and context 1 stays the best ready context
+    # until the record, so context 2 is no preemptor and is named again at 702
+    stim = ("ctx 1 base=0x40000000 log2=4\nctx 2 base=0x40010000 log2=4\n"
+            f"desc 1 0 {STOP_GEMM} m=32 n=32 a=0x80000000 b=0x80010000\n"
+            f"desc 1 1 {STOP_GEMM} m=32 n=64 a=0x80040000 b=0x80050000\n"
+            f"desc 2 0 {STOP_GEMM} m=32 n=32 a=0x80020000 b=0x80030000\n")
+    lines = sorted(sched_model.Descriptor({"type": 1, "m": 32, "n": 32, "k": 64, "a": 0x8002_0000, "a_stride": 64,
+                                           "b": 0x8003_0000, "b_stride": 32}).first_tile_lines())
+    aborted = context_setup(((1, 1, 2), (2, 1, 6))) + [
+        "doorbell 20 1 2 1", "decision 23 1", "dispatch 30 1", "tile_start 50", "tile_end 113",
+        "doorbell 150 2 1 1", "decision 153 2", "record_issue 200 1", "record 220 1 0 0 0", "dispatch 225 1",
+        f"write 300 {context_register(1, 'MAR_CTX_ABORT')} 1", "decision 310 1", "record_issue 707 1",
+        "record 720 1 1 4 0", "decision 702 2", "dispatch 705 2", "tile_start 730", "tile_end 793",
+        "record_issue 900 2", "decision 902 none", "record 920 2 0 0 0"]
+    aborted += [f"rbeat {160 + i // 4} {line}" for i, line in enumerate(lines)]
+    problems, (found, start_problems) = run_both_checks(stim, aborted)
+    check(problems == [] and start_problems == [] and "from_tile_end=28" in found[0],
+          f"a dispatch after an aborted GEMM is no preemption {problems} {found} {start_problems}")
+    late = [e for e in aborted if e != "tile_start 730"] + ["tile_start 780"]
+    problems, (found, start_problems) = run_both_checks(stim, late)
+    check(problems == [] and len(start_problems) == 1 and "78 cycles" in start_problems[0],
+          f"a start 78 cycles after that decision fails {problems} {start_problems}")
+    # context 1's first GEMM overruns at 150 after one tile, and its record AW follows the dispatch
+    # of its second GEMM at 160
+    stim = ("ctx 1 base=0x40000000 log2=4 budget=100 control=5\nsched expect_tiles 1 1 1\n"
+            f"desc 1 0 {STOP_GEMM} m=32 n=96 a=0x80000000 b=0x80010000\n"
+            f"desc 1 1 {STOP_GEMM} m=32 n=32 a=0x80040000 b=0x80050000\n")
+    behind = context_setup(((1, 5, 2),)) + [
+        "doorbell 20 1 2 1", "decision 23 1", "dispatch 30 1", "tile_start 50", "tile_end 113", "dispatch 160 1",
+        "tile_start 180", "record_issue 200 1", "record 220 1 0 3 0", "tile_end 243", "record_issue 300 1",
+        "decision 302 none", "record 320 1 1 0 0"]
+    problems, _ = run_both_checks(stim, behind)
+    check(problems == [], f"a dispatch after an overrun takes the next GEMM {problems}")
+    problems, _ = run_both_checks(stim, behind + ["tile_start 250", "tile_end 280"])
+    check(any("started tile 2 of 1" in p for p in problems), f"a second tile of that GEMM is reported {problems}")
+
+
 
 def main():
     for test in (test_integer_gemm, test_round_shift, test_bias_wrap, test_decode_checks, test_tile_count,
                  test_skipped_and_semaphores, test_dma_error, test_aborts, test_abort_case, test_int4_unpack, test_fp8_decode, test_fp8_encode,
                  test_fp8_order, test_fp8_corners, test_fp8_engine, test_clamp_order, test_sched_model,
                  test_sched_samples, test_sched_corrections, test_start_check, test_standby_kept,
-                 test_doorbell_order, test_held_job_end, test_stop_conditions):
+                 test_doorbell_order, test_held_job_end, test_stop_conditions, test_stopped_dispatch):
         try:
             test()
         except Exception as error:  # a crash is a failure
