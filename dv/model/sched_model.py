@@ -43,8 +43,11 @@ CONTROL_PERIODIC = 2
 CONTROL_OVERRUN_ABORT = 4
 FLAG_END_OF_JOB = 1
 DESC_GEMM = 1
+DESC_SEM_SIGNAL = 2
 DESC_SEM_WAIT = 3
 LINE = 32
+# MAR_REG_SEM(0), a macro that header_offsets does not read
+SEM_REGS = 0x100
 SHAPE_TILE = {0: (32, 32), 1: (16, 32), 2: (16, 16)}
 SHAPE_QUADS = {0: 0b1111, 1: 0b0011, 2: 0b0001}
 
@@ -597,9 +600,31 @@ class Checker:
         self.run_index = 0
         self.record_issued = {}
         self.dispatch_cycles = {}
+        # per run and semaphore, the earliest and latest cycle of each SEM_SIGNAL's add, and the
+        # semaphores that software writes, whose counts are not known
+        self.signals = {}
+        self.sem_written = set()
 
     def problem(self, text):
         self.problems.append(text)
+
+    def wait_satisfied(self, key):
+        """Earliest and latest cycle at which a SEM_WAIT's counter reaches its target, from the
+        SEM_SIGNAL adds of this run and a counter of 0 at reset, None when it is not known, and
+        an empty interval when no add of the run satisfies it. A wait that completes without
+        enough adds in the trace is not known."""
+        desc = self.descriptors[key]
+        sem, target = desc.fields.get("sem", 0), desc.fields.get("target", 0)
+        if (self.run_index, sem) in self.sem_written or target >= 1 << 31:
+            return None
+        if target == 0:
+            return (0, 0)
+        adds = self.signals.get((self.run_index, sem), [])
+        if len(adds) < target:
+            return None if (self.run_index, *key) in self.record_issued else ()
+        earliest = sorted(add[0] for add in adds)[target - 1]
+        latest = sorted(add[1] for add in adds)[target - 1]
+        return (earliest, latest)
 
     # releases due in the future get a window in which a decision must come
     def arm_releases(self, cycle):
@@ -612,11 +637,25 @@ class Checker:
                 continue
             lo = s.time.first_cycle(r[0], False)
             hi = s.time.first_cycle(r[1], True)
+            # A head SEM_WAIT blocks its context, whose release then leaves the ready set alone, so
+            # the decision is owed only once the wait's counter reaches its target.
+            head = s.head(ctx)
+            satisfied = self.wait_satisfied((ctx, s.completed.get(ctx, 0))) \
+                if head is not None and head.type == DESC_SEM_WAIT else None
+            if satisfied == ():
+                self.summary.append(f"release ctx {ctx} due {lo}..{hi} behind a SEM_WAIT that is never satisfied")
+                self.releases.append((ctx, r, lo, None, True))
+                continue
+            if satisfied is not None:
+                lo, hi = max(lo, satisfied[0]), max(hi, satisfied[1])
             self.releases.append((ctx, r, lo, hi + RELEASE_DECISION, False))
 
     def settle_releases(self, cycle, decision):
         keep = []
         for ctx, r, lo, hi, seen in self.releases:
+            if hi is None:
+                keep.append((ctx, r, lo, hi, seen))
+                continue
             if decision and lo <= cycle <= hi:
                 seen = True
             if cycle > hi:
@@ -1200,10 +1239,15 @@ class Checker:
         events = parse(path)
         run_index = 0
         issued = {}
+        answered = {}
+        sem_regs = range(SEM_REGS, self.state.offsets["MAR_CTX_BASE"])
         for parts in events:
             if parts[0] == "reset":
                 run_index += 1
                 issued = {}
+                answered = {}
+            elif parts[0] == "write" and int(parts[2]) in sem_regs:
+                self.sem_written.add((run_index, (int(parts[2]) - sem_regs.start) // 4))
             elif parts[0] == "record_issue":
                 issued.setdefault(int(parts[2]), []).append(int(parts[1]))
             elif parts[0] == "dispatch":
@@ -1214,6 +1258,12 @@ class Checker:
                 # records of a context are issued one at a time, in ring order
                 if issued.get(ctx):
                     self.record_issued[(run_index, ctx, int(parts[3]))] = issued[ctx].pop(0)
+                    # a SEM_SIGNAL, also a SKIPPED one, adds once the records before it are written
+                    desc = self.descriptors.get((ctx, int(parts[3])))
+                    if desc is not None and desc.type == DESC_SEM_SIGNAL:
+                        self.signals.setdefault((run_index, desc.fields.get("sem", 0)), []).append(
+                            (answered.get(ctx, 0), self.record_issued[(run_index, ctx, int(parts[3]))]))
+                answered[ctx] = int(parts[1])
         for parts in events:
             kind, cycle = parts[0], int(parts[1])
             if kind not in ("rbeat", "ar"):

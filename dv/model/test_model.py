@@ -1180,13 +1180,35 @@ def test_stopped_dispatch():
     check(any("started tile 2 of 1" in p for p in problems), f"a second tile of that GEMM is reported {problems}")
 
 
+def test_blocked_release():
+    """A release of a context whose head SEM_WAIT is blocked owes a decision only once signalled."""
+    # context 3's second job waits on semaphore 0, which context 4 signals between the record of
+    # its NOP at 405 and its own record issue at 410
+    stim = ("ctx 3 base=0x40000000 log2=4\nctx 4 base=0x40010000 log2=4\n"
+            f"desc 3 0 {STOP_GEMM} m=32 n=32 a=0x80000000 b=0x80010000\n"
+            "desc 3 1 type=3 flags=0 sem=0 target=1\n"
+            f"desc 3 2 {STOP_GEMM} m=32 n=32 a=0x80020000 b=0x80030000\n"
+            "desc 4 0 type=0 flags=0\ndesc 4 1 type=2 flags=1 sem=0 target=0\n")
+    blocked = context_setup(((3, 3, 1), (4, 1, 5))) + [
+        f"write 16 {context_register(3, 'MAR_CTX_PERIOD')} 200", "doorbell 20 3 3 1", "decision 23 3", "dispatch 30 3",
+        "tile_start 50", "tile_end 113", "record_issue 150 3", "record 170 3 0 0 0", "decision 172 none",
+        "doorbell 300 4 2 1", "decision 303 4", "record_issue 395 4", "record 405 4 0 0 0", "record_issue 410 4",
+        "decision 412 3", "record_issue 415 3", "dispatch 420 3", "record 430 4 1 0 0", "record 435 3 1 0 0",
+        "tile_start 440", "tile_end 503", "record_issue 600 3", "decision 602 none", "record 620 3 2 0 0"]
+    problems, _ = run_both_checks(stim, blocked)
+    check(problems == [], f"a release behind a blocked SEM_WAIT owes no decision {problems}")
+    problems, _ = run_both_checks(stim, [e for e in blocked if e != "decision 412 3"] + ["decision 425 3"])
+    check(len(problems) == 1 and "release of ctx 3" in problems[0],
+          f"no decision within 4 cycles of the signal is reported {problems}")
+
 
 def main():
     for test in (test_integer_gemm, test_round_shift, test_bias_wrap, test_decode_checks, test_tile_count,
                  test_skipped_and_semaphores, test_dma_error, test_aborts, test_abort_case, test_int4_unpack, test_fp8_decode, test_fp8_encode,
                  test_fp8_order, test_fp8_corners, test_fp8_engine, test_clamp_order, test_sched_model,
                  test_sched_samples, test_sched_corrections, test_start_check, test_standby_kept,
-                 test_doorbell_order, test_held_job_end, test_stop_conditions, test_stopped_dispatch):
+                 test_doorbell_order, test_held_job_end, test_stop_conditions, test_stopped_dispatch,
+                 test_blocked_release):
         try:
             test()
         except Exception as error:  # a crash is a failure
