@@ -872,6 +872,12 @@ On the RTL of this release, every seed that failed in that run or in earlier one
 The other 302 seeds of the planned 500 were not run on any RTL.
 The failing seeds are listed in ``dv/xfail.txt`` and ``doc/known_issues.rst``.
 
+A later run of the plain seeds 1041 to 1200 and the wide seeds 1 to 90 found three more faults of the checks, which were corrected.
+The start bound measured the next job after an overrun from the last tile end, although an overrun with CONTROL.OVERRUN_ABORT set means that the running descriptor starts no further tile, so the overrun, BUDGET cycles after the descriptor's first tile in its dispatch, is now one more condition of the next job, as the ABORT write is for a GEMM aborted before its first tile (``rand_1056``, ``wide_15``).
+The discipline model expected a decision at the release of a context whose head is a SEM_WAIT that is not yet satisfied, although such a context is blocked and not ready, so the decision is now expected only once the SEM_SIGNAL that reaches the target has added to the counter (``rand_1066``).
+The discipline model also took a dispatch of another context after an ABORT write or an overrun as a preemption of the stopped GEMM, and a dispatch of the same context as a dispatch of the stopped GEMM again whenever its record AW came after the dispatch, which the specification allows because a record's AWVALID can follow its issue by some cycles (``rand_1124``, ``wide_29``).
+The traces of that run and of the directed cases were checked again offline with the corrected checks, and no other verdict changed.
+
 These are not generated: errors on descriptor fetches and record writes, writes of TIME_LO, PRIORITY, PERIOD, DEADLINE or CTRL while work is pending, disabled contexts with pending descriptors, software aborts of contexts with a budget, a DMA error or a SEM_SIGNAL, stalls of the AXI4-Lite master's own valid signals, and the small configuration.
 The plain profile's reset reloads the initial memory, and the wide profile's reset seeds keep it.
 
