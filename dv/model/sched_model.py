@@ -40,10 +40,14 @@ STATE_SUSPENDED = 4
 RESUME_VALID = 1 << 31
 CONTROL_ENABLE = 1
 CONTROL_PERIODIC = 2
+CONTROL_OVERRUN_ABORT = 4
 FLAG_END_OF_JOB = 1
 DESC_GEMM = 1
+DESC_SEM_SIGNAL = 2
 DESC_SEM_WAIT = 3
 LINE = 32
+# MAR_REG_SEM(0), a macro that header_offsets does not read
+SEM_REGS = 0x100
 SHAPE_TILE = {0: (32, 32), 1: (16, 32), 2: (16, 16)}
 SHAPE_QUADS = {0: 0b1111, 1: 0b0011, 2: 0b0001}
 
@@ -237,7 +241,7 @@ def parse_stimulus(path):
     dim = 32
     settings = {"standby": set(), "expect_status": {}, "preemptions": None, "samples": None, "idle_powered": None,
                 "expect_tiles": {}, "loads_in_flight": set(), "abort_in_record": set(), "named_at_doorbell": set(),
-                "power_abort": set(), "start_bound_report": False, "standby_kept": set()}
+                "power_abort": set(), "start_bound_report": False, "standby_kept": set(), "overrun_budget": {}}
     if not os.path.exists(path):
         return descriptors, rings, settings
     with open(path) as f:
@@ -254,6 +258,9 @@ def parse_stimulus(path):
             elif parts[0] == "ctx":
                 fields = dict(item.split("=") for item in parts[2:] if "=" in item)
                 rings[int(parts[1])] = (int(fields["base"], 0), int(fields["log2"], 0))
+                budget = int(fields.get("budget", "0"), 0)
+                if budget and int(fields.get("control", "0"), 0) & CONTROL_OVERRUN_ABORT:
+                    settings["overrun_budget"][int(parts[1])] = budget
             elif "sample_ctx" in parts:
                 settings["samples"] = (settings["samples"] or 0) + 1
             elif parts[0] == "sched" and len(parts) >= 3:
@@ -593,9 +600,31 @@ class Checker:
         self.run_index = 0
         self.record_issued = {}
         self.dispatch_cycles = {}
+        # per run and semaphore, the earliest and latest cycle of each SEM_SIGNAL's add, and the
+        # semaphores that software writes, whose counts are not known
+        self.signals = {}
+        self.sem_written = set()
 
     def problem(self, text):
         self.problems.append(text)
+
+    def wait_satisfied(self, key):
+        """Earliest and latest cycle at which a SEM_WAIT's counter reaches its target, from the
+        SEM_SIGNAL adds of this run and a counter of 0 at reset, None when it is not known, and
+        an empty interval when no add of the run satisfies it. A wait that completes without
+        enough adds in the trace is not known."""
+        desc = self.descriptors[key]
+        sem, target = desc.fields.get("sem", 0), desc.fields.get("target", 0)
+        if (self.run_index, sem) in self.sem_written or target >= 1 << 31:
+            return None
+        if target == 0:
+            return (0, 0)
+        adds = self.signals.get((self.run_index, sem), [])
+        if len(adds) < target:
+            return None if (self.run_index, *key) in self.record_issued else ()
+        earliest = sorted(add[0] for add in adds)[target - 1]
+        latest = sorted(add[1] for add in adds)[target - 1]
+        return (earliest, latest)
 
     # releases due in the future get a window in which a decision must come
     def arm_releases(self, cycle):
@@ -608,11 +637,25 @@ class Checker:
                 continue
             lo = s.time.first_cycle(r[0], False)
             hi = s.time.first_cycle(r[1], True)
+            # A head SEM_WAIT blocks its context, whose release then leaves the ready set alone, so
+            # the decision is owed only once the wait's counter reaches its target.
+            head = s.head(ctx)
+            satisfied = self.wait_satisfied((ctx, s.completed.get(ctx, 0))) \
+                if head is not None and head.type == DESC_SEM_WAIT else None
+            if satisfied == ():
+                self.summary.append(f"release ctx {ctx} due {lo}..{hi} behind a SEM_WAIT that is never satisfied")
+                self.releases.append((ctx, r, lo, None, True))
+                continue
+            if satisfied is not None:
+                lo, hi = max(lo, satisfied[0]), max(hi, satisfied[1])
             self.releases.append((ctx, r, lo, hi + RELEASE_DECISION, False))
 
     def settle_releases(self, cycle, decision):
         keep = []
         for ctx, r, lo, hi, seen in self.releases:
+            if hi is None:
+                keep.append((ctx, r, lo, hi, seen))
+                continue
             if decision and lo <= cycle <= hi:
                 seen = True
             if cycle > hi:
@@ -645,11 +688,15 @@ class Checker:
         # that an ABORT hit after its dispatch is never dispatched again, so its context's next
         # dispatch takes the descriptor behind it, even before the aborted record is written. So
         # does a GEMM retired in this dispatch for another reason, such as an overrun, whose record
-        # is issued before its context's next dispatch.
+        # is issued before its context's next dispatch. An ABORT write or an overrun stops the GEMM
+        # for good, so a dispatch of another context after it is no preemption either, even while
+        # the GEMM's started loads finish.
+        stopped = self.current is not None and (
+            self.final_status.get(self.current) == STATUS_SW_ABORT and
+            self.aborted_since_dispatch(self.current[0], self.current[1], cycle) or
+            self.overrun_before(self.current, cycle))
         aborted = self.current is not None and self.current[0] == ctx and \
-            (self.final_status.get(self.current) == STATUS_SW_ABORT and
-             self.aborted_since_dispatch(ctx, self.current[1], cycle) or
-             self.record_issued.get((self.run_index, ctx, self.current[1]), cycle + 1) <= cycle)
+            (stopped or self.record_issued.get((self.run_index, ctx, self.current[1]), cycle + 1) <= cycle)
         redispatch = not aborted and self.current is not None and self.current[0] == ctx and \
             self.current in self.descriptors and self.started.get(self.current, 0) < self.descriptors[self.current].tiles \
             and s.completed.get(ctx, 0) == self.current[1]
@@ -660,7 +707,7 @@ class Checker:
             s.running = {ctx}
             s.open.add(ctx)
             return
-        if self.current is not None and not aborted:
+        if self.current is not None and not aborted and not stopped:
             running = self.current
             desc = self.descriptors.get(running)
             if desc is not None and desc.type == DESC_GEMM and 0 < desc.tiles and \
@@ -706,6 +753,19 @@ class Checker:
         self.better_by = None
         s.running = {ctx}
         s.open.add(ctx)
+
+    def overrun_before(self, key, cycle):
+        """The GEMM was retired as BUDGET_ABORT and its overrun, BUDGET cycles after its first tile
+        in the dispatch that ran it, came by this cycle. A GEMM that ran before that dispatch has
+        spent part of its budget, so its overrun is not known and it is left out."""
+        budget = self.settings["overrun_budget"].get(key[0])
+        if budget is None or self.final_status.get(key) != STATUS_BUDGET_ABORT:
+            return False
+        dispatches = [c for c, index in self.dispatched.get(key[0], []) if index == key[1] and c <= cycle]
+        if len(dispatches) != 1:
+            return False
+        tiles = [t for t in self.tile_starts.get(key, []) if dispatches[0] <= t <= cycle]
+        return bool(tiles) and len(tiles) == len(self.tile_starts.get(key, [])) and tiles[0] + budget <= cycle
 
     def retired_before_dispatch(self, key, cycle):
         """An overrun or a failed transfer retired the descriptor in the dispatch that ran it, and
@@ -1179,10 +1239,15 @@ class Checker:
         events = parse(path)
         run_index = 0
         issued = {}
+        answered = {}
+        sem_regs = range(SEM_REGS, self.state.offsets["MAR_CTX_BASE"])
         for parts in events:
             if parts[0] == "reset":
                 run_index += 1
                 issued = {}
+                answered = {}
+            elif parts[0] == "write" and int(parts[2]) in sem_regs:
+                self.sem_written.add((run_index, (int(parts[2]) - sem_regs.start) // 4))
             elif parts[0] == "record_issue":
                 issued.setdefault(int(parts[2]), []).append(int(parts[1]))
             elif parts[0] == "dispatch":
@@ -1193,6 +1258,12 @@ class Checker:
                 # records of a context are issued one at a time, in ring order
                 if issued.get(ctx):
                     self.record_issued[(run_index, ctx, int(parts[3]))] = issued[ctx].pop(0)
+                    # a SEM_SIGNAL, also a SKIPPED one, adds once the records before it are written
+                    desc = self.descriptors.get((ctx, int(parts[3])))
+                    if desc is not None and desc.type == DESC_SEM_SIGNAL:
+                        self.signals.setdefault((run_index, desc.fields.get("sem", 0)), []).append(
+                            (answered.get(ctx, 0), self.record_issued[(run_index, ctx, int(parts[3]))]))
+                answered[ctx] = int(parts[1])
         for parts in events:
             kind, cycle = parts[0], int(parts[1])
             if kind not in ("rbeat", "ar"):
