@@ -25,8 +25,6 @@ Failing tests
      - A GEMM aborted while it waits as the standby or pending still has its queued operand loads issued once the running job's loads leave the DMA, after its SW_ABORT record has been written. Context 0 of ``abort_standby_resume``, suspended and aborted at cycle 2,060, reads the A rows of its resume tile from cycle 11,196 on, context 0 of ``abort_plain_standby``, aborted at cycle 516, reads its first-tile A strip from cycle 10,046 on, and context 8 of ``abort_pending``, aborted at cycle 2,158, reads its A operand from cycle 4,504 on (32 bursts in each case).
    * - ``rand_1021``
      - A random seed outside the CI list. Context 30 runs one job of six SEM_WAITs and a NOP with END_OF_JOB, and an earlier ABORT has retired descriptor 1 as SW_ABORT. An ABORT write during the record write of descriptor 1 retires descriptor 3 as SW_ABORT, where the abort rule names descriptor 2, the next descriptor whose record write has not begun. Descriptor 2 has already issued as SKIPPED by then, and ``mar_cmd`` gives an abort to the oldest descriptor that has not issued, so the abort passes over a descriptor that has issued and still waits for its record. By the same rule, such a descriptor that issued as OK keeps OK. Changing the status of an issued entry is not built.
-   * - ``test-cmd`` seed 3
-     - An ABORT in the two cycles after a head is selected for local issue is not seen by the issue pipeline, which reads the abort flag in its second stage. The head issues with its own status and the flag stays set for the next head, even one submitted after the ABORT. Context 1 has an ABORT at cycle 14,220 while descriptor 85, a GEMM skipped after a failure in its job, is in the pipeline. Descriptor 85 issues as SKIPPED at 14,222, and descriptor 86, a NOP of the same job rung after the ABORT, is retired as SW_ABORT where SKIPPED is expected. Seeds 1 and 2 pass, and the seed is listed in ``CMD_XFAIL_SEEDS``.
    * - ``rand_1117``
      - A random seed outside the CI list. Context 23 starts its first tile 151 cycles after the last of its data, decode, power and the running tile's end, against 64. On main's RTL of the previous release this seed failed on DEADLINE_MISS instead. Not diagnosed.
    * - ``rand_1458``

@@ -780,6 +780,10 @@ module mar_cmd
                      issue_take[c] |-> !gemm_busy_q[c] && (issue_idx_q[c] == lock_idx_q));
     assert property (@(posedge clk) disable iff (!rst_n) head_taken_q[c] |-> head_lock_q[c]);
 
+    // an armed abort always has a pending descriptor to land on
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     abort_arm_q[c] |-> issue_idx_q[c] != prod_idx[c]);
+
     // a dispatched GEMM is the head, with its fence met
     assert property (@(posedge clk) disable iff (!rst_n)
                      disp_acc && (job_ctx == CtxW'(c))

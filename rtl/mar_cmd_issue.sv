@@ -52,6 +52,7 @@ module mar_cmd_issue
   logic                          h3_abort_q;
   logic           [    CtxW-1:0] h3_ctx_q;
   mar_cmd_entry_t                h3_entry_q;
+  logic                          late_abort;
   logic           [    CtxW-1:0] sel_idx;
 
   // select
@@ -130,11 +131,19 @@ module mar_cmd_issue
     else h2_status = ST_OK;
   end
 
+  // An ABORT in the read or compare stage arms the head after its flag was read, so the flag is
+  // read again at issue, and the head issues as SW_ABORT instead of leaving the flag to the next.
+  assign late_abort = h3_valid_q && abort_arm[h3_ctx_q];
+
+  always_comb begin
+    issue_entry = h3_entry_q;
+    if (late_abort) issue_entry.status = ST_SW_ABORT;
+  end
+
   assign issue_valid = h3_valid_q;
-  assign issue_go = h3_go_q;
-  assign issue_abort = h3_abort_q;
+  assign issue_go = h3_go_q || late_abort;
+  assign issue_abort = h3_abort_q || late_abort;
   assign issue_ctx = h3_ctx_q;
-  assign issue_entry = h3_entry_q;
   assign busy = h1_valid_q || h2_valid_q || h3_valid_q;
 
 `ifndef SYNTHESIS

@@ -5,7 +5,7 @@ CMD_RTL   := rtl/mar_pkg.sv rtl/mar_cmd_pkg.sv rtl/mar_fifo.sv rtl/mar_ram_1r1w.
              rtl/mar_cmd.sv
 CMD_SEEDS := 1 2 3
 # seeds that fail on a listed known issue print XFAIL and do not fail the target
-CMD_XFAIL_SEEDS := 3
+CMD_XFAIL_SEEDS :=
 
 .PHONY: test-cmd formal-cmd
 test-cmd:
