@@ -15,8 +15,6 @@ Failing tests
      - Reason
    * - ``review_e15_standby_dispatched``, ``review_e9_abort_standby``
      - Both records carry DEADLINE_MISS because the traffic of the job that follows a preemption waits on the DMA low port behind loads of context 11, whose first tile never started. In ``review_e9_abort_standby`` the pool grants an A strip load of the preempted context 11 and holds the grant while the read split works through a B strip of 1,024 one-beat bursts at the 400-cycle read latency, so the store of context 5's third job, whose tile ends at cycle 8,917, waits until cycle 37,049 and its record (0x40000179) is written at 37,214. In ``review_e15_standby_dispatched`` context 5's first job, dispatched at cycle 2,058, loads only from cycle 5,029, after context 11's first-tile strips, and its second job, dispatched at cycle 6,609, loads only from 8,658, after the plain standby loads of context 11 that the DMA took first, so both records (0x40010079 and 0x400100f9) are late and ERR_STATUS[1] is set at cycle 5,432. Granting a plain load or a store only while its DMA split is free was tried. It removed the held store, but ``review_c6_two_preemptors`` then saw one resumed preemption where it expects two, because its earlier stores let context 1's standby loads overtake context 2's B strip, and both cases still failed behind the loads of the stopped context 11, so it was taken back. Withdrawing the strip loads of a job that stops before its first tile, and giving the front job's loads precedence over those of a finishing job, are not built.
-   * - ``test-cmd`` seed 3
-     - An ABORT in the two cycles after a head is selected for local issue is not seen by the issue pipeline, which reads the abort flag in its second stage. The head issues with its own status and the flag stays set for the next head, even one submitted after the ABORT. Context 1 has an ABORT at cycle 14,220 while descriptor 85, a GEMM skipped after a failure in its job, is in the pipeline. Descriptor 85 issues as SKIPPED at 14,222, and descriptor 86, a NOP of the same job rung after the ABORT, is retired as SW_ABORT where SKIPPED is expected. Seeds 1 and 2 pass, and the seed is listed in ``CMD_XFAIL_SEEDS``.
    * - ``bench_256x256x1024_a_mk_b_kn``, ``bench_256x256x1024_a_km_b_kn``, ``bench_256x256x1024_a_km_b_nk``
      - Utilization below 0.90 (see Array utilization in other operand layouts under Missed targets).
 
