@@ -865,12 +865,12 @@ The run reached 2,658 GEMMs (449 full, 386 half and 1,823 quarter shape, 243 wit
 The seeds listed as failing on the release before this one were run again on main's simulator with the same checks.
 ``rand_22``, ``rand_29``, ``rand_33``, ``rand_105``, ``rand_106``, ``rand_110``, ``rand_113`` and ``rand_114`` pass, and for 29, 33, 106, 110 and 113 the earlier discipline model still fails traces of main's simulator that the corrected one passes.
 ``rand_101`` and ``rand_115`` fail in the DEADLINE_MISS group, ``rand_25`` in the periodic release group, and ``rand_109`` because a dispatched GEMM that has started no tile is taken off the array for a context with an equal PRIORITY.
-The four plain CI seeds pass with the start bound asserted, ``wide_3`` and ``wide_33`` pass on the testbench of this release (their resets keep the memory), ``wide_1`` and ``wide_27`` pass on main's simulator, and ``wide_37`` fails in the DEADLINE_MISS group. No other seed of the wide profile was run.
+The four plain CI seeds pass with the start bound asserted, ``wide_3`` and ``wide_33`` pass on the testbench of this release (their resets keep the memory), ``wide_1`` and ``wide_27`` pass on main's simulator, and ``wide_37`` fails in the DEADLINE_MISS group. No other seed of the wide profile was run then.
 On the RTL of this release, every seed that failed in that run or in earlier ones (23 plain seeds), the CI seeds, the plain seeds 22, 29, 33, 105, 106, 110 and 114 and the wide seeds 1, 3, 27, 33 and 37 were run again with ``run_cases.py`` on the release's simulator, 39 seeds in all.
-36 pass, among them every seed of the periodic release and equal key groups 15 of the 17 seeds of the DEADLINE_MISS group, and ``rand_101``, ``rand_115`` and ``wide_37``, after the scheduler changes of this release.
-``rand_1021`` (abort rule) and ``rand_1458`` (DEADLINE_MISS) still fail, and ``rand_1117`` now fails the start bound with 151 cycles from the last of its conditions.
-The other 302 seeds of the planned 500 were not run on any RTL.
-The failing seeds are listed in ``dv/xfail.txt`` and ``doc/known_issues.rst``.
+36 passed, among them every seed of the periodic release and equal key groups, 15 of the 17 seeds of the DEADLINE_MISS group, and ``rand_101``, ``rand_115`` and ``wide_37``, after the scheduler changes of this release.
+``rand_1021`` (abort rule) and ``rand_1458`` (DEADLINE_MISS) still failed in that run, and ``rand_1117`` failed the start bound with 151 cycles from the last of its conditions.
+On the current RTL these three pass, and so do ``rand_1001``, ``rand_1005``, ``rand_1016``, ``rand_1026``, ``rand_1031``, ``rand_1033``, ``rand_1035``, ``rand_1037``, ``rand_1048``, ``rand_1189``, ``wide_64`` and ``wide_71``.
+Of the other 302 seeds of the planned 500, only 1185 and 1187 to 1200 were run, in the later run below.
 
 A later run of the plain seeds 1041 to 1200 and the wide seeds 1 to 90 found three more faults of the checks, which were corrected.
 The start bound measured the next job after an overrun from the last tile end, although an overrun with CONTROL.OVERRUN_ABORT set means that the running descriptor starts no further tile, so the overrun, BUDGET cycles after the descriptor's first tile in its dispatch, is now one more condition of the next job, as the ABORT write is for a GEMM aborted before its first tile (``rand_1056``, ``wide_15``).
