@@ -1501,14 +1501,12 @@ The stuck switch cases leave quadrant 3 failed to the end. A second failure afte
 Planned cases
 -------------
 
-These cases come from the design review. They belong to features that are not built yet, and each becomes a top-level case when its feature is built.
+This case comes from the design review and has not been written yet.
 
 .. list-table::
    :header-rows: 1
 
    * - Review row
      - Case
-   * - R2
-     - Quarter shape, M = 16, N = 32 and N = 40, K = 64, with INT8, E4M3 and E5M2 outputs. Both N-adjacent tiles must keep their half of each output line.
    * - C4
      - A periodic context whose input is rewritten just before release time. The test writes the input before release minus the lead time and checks the result, and a second run writes it after that point and documents that the result is not defined.
