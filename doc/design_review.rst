@@ -21,7 +21,7 @@ Where a named test or run does not exist yet, the row says so.
      - Short-K tiles overwrite an accumulator that is still draining (INT8, M = 96, N = 32, K = 32, three tiles back to back).
      - high
      - Each cell captures a finished tile's sum in one of two drain registers. The drain returns a credit per drain register, and a tile's last k-step waits for a free one, so a finished sum never overwrites one that is still draining.
-     - ``test-feed`` (credit wait), ``test-array`` (back-to-back tiles at K = 1, 2, 31, 32, 33). Top-level K sweep with INT32 outputs: Passes. Top-level case ``review_r1_short_k`` (M = 96, N = 32, K = 1, 2, 31, 32, 33, 64 and 96, INT8 and INT32) passes. Kc < K is not built.
+     - ``test-feed`` (credit wait), ``test-array`` (back-to-back tiles at K = 1, 2, 31, 32, 33). The top-level cases ``review_r1_short_k`` (M = 96, N = 32, K = 1, 2, 31, 32, 33, 64 and 96, INT8 and INT32 outputs) and ``review_r1_kchunk_int32`` (the same K with Kc below K wherever K exceeds 1, INT32 outputs, then FP8 jobs with chunks) pass.
    * - R2
      - Quarter-shape tiles with one-byte outputs clobber each other's half of a scratchpad line.
      - high
@@ -41,7 +41,7 @@ Where a named test or run does not exist yet, the row says so.
      - Stale 32-bit wrap-safe keys make the EDF order non-transitive.
      - high
      - The time base is 48 bits, and the specification states the 2^47 window. Under EDF only ready contexts are compared, and the key of a ready context is always that of its pending job, so a key of an ended job is never compared and a time write within the rules cannot break the order.
-     - ``test-sched`` (time preset near the 48-bit wrap, deadlines straddling it, ties, and a 2^47 time jump after jobs end), ``formal-sched-bmc``. All pass. The unbounded proof is undecided (see the known issues).
+     - ``test-sched`` (time preset near the 48-bit wrap, deadlines straddling it, ties, and a 2^47 time jump after jobs end), ``formal-sched-bmc``, and the top-level cases ``sched_edf_wrap`` (time preset 6,000 ticks before the wrap, deadlines on both sides of it and ties) and ``sched_edf_periodic_wrap`` (releases and deadlines across the wrap). All pass. The unbounded proof is undecided (see the known issues).
    * - R6
      - The 64-cycle preemption start cannot be met when the preempting job's data is off chip.
      - high
@@ -51,17 +51,17 @@ Where a named test or run does not exist yet, the row says so.
      - The benchmark overhead was undercounted, and A and B feed reads could meet in one bank.
      - medium
      - Loads issue as soon as a buffer half is free, A and B sit in separate bank halves, and feed ports catch up with two reads per cycle.
-     - ``test-spad`` (worst-case strides), top-level 256x256x1024 utilization. ``test-spad`` passes with a worst feed rate of 0.9994 lines per cycle. The benchmark reaches 0.934.
+     - ``test-spad`` (worst-case strides), top-level 256x256x1024 utilization. ``test-spad`` passes with a worst feed rate of 0.9994 lines per cycle. ``bench_256x256x1024`` (A stored M x K, B stored N x K) reaches 0.929. The other three operand layouts (``bench_256x256x1024_a_mk_b_kn``, ``bench_256x256x1024_a_km_b_kn`` and ``bench_256x256x1024_a_km_b_nk``) stay below 0.90 and are listed in the known issues.
    * - R8
      - The FP32 accumulate loop does not fit two stages with add, normalize and round in series.
      - high
      - Leading-zero anticipation and alignment in stage 1, near/far-path add with a compound adder in stage 2.
-     - ``make synth-cell`` meets 1.876 ns at the slow corner with the FP8 path in, with +528 ps before placement. ``test-array-cell`` checks the adder against C float arithmetic over 400,000 sums per seed.
+     - ``make synth-cell`` meets 1.876 ns at the slow corner with the FP8 path in, with +626.64 ps before placement on commit bea01dd, and the linked ``make synth`` run times the array from the cell's model (see Timing closure in the known issues). ``test-array-cell`` checks the adder against C float arithmetic over 400,000 sums per seed.
    * - R9
      - Zero-operand gating froze forwarded registers and corrupted neighbours, left the multiplier toggling, and kept a stale accumulator on a zero first k.
      - high
      - Forwarded registers hold only on their own zero flag, multiplier inputs, product and accumulator hold on a zero product, first-k always writes.
-     - ``test-array`` (50% zeros, zero first k). Passes. ``make power`` measures 38.1% lower dynamic power with 50% zero activations on an 8x8 array of the current cell.
+     - ``test-array`` (50% zeros, zero first k) and the top-level cases ``gemm_sparse_k1024`` (half of the operands zero), ``fp8_nan_e4m3_inf_e5m2`` and ``fp8_inf_times_zero``. All pass. ``make power`` measures 38.1% lower dynamic power with 50% zero activations on an 8x8 array of the current cell.
    * - C1
      - A preempting job that changes format or shape, or follows an FP8 tile, waits for the whole drain (97 to 193 cycles), past the 64-cycle bound.
      - high
