@@ -66,7 +66,7 @@ Where a named test or run does not exist yet, the row says so.
      - A preempting job that changes format or shape, or follows an FP8 tile, waits for the whole drain (97 to 193 cycles), past the 64-cycle bound.
      - high
      - Carry format and shape with each tile's wavefront through array and post, and capture finished sums in a drain register per cell so both accumulators are free.
-     - Format travels per row with the wavefront, and each cell has two drain registers, so a tile of another format follows after 1 cycle, or 3 after an FP8 tile (``test-array``, ``test-array-feed``). The cases ``review_c1_int8_by_fp8_and_half`` and ``review_c1_fp8_by_fp8`` preempt with exact results but miss the bound from the tile end, because standby loads are not built, and are listed.
+     - Format travels per row with the wavefront, and each cell has two drain registers, so a tile of another format follows after 1 cycle, or 3 after an FP8 tile (``test-array``, ``test-array-feed``). The cases ``review_c1_int8_by_fp8_and_half`` and ``review_c1_fp8_by_fp8`` preempt with exact results within the start bound and pass.
    * - C2
      - A failed job skips its SEM_SIGNAL, so a context waiting on the semaphore never completes.
      - high
@@ -81,12 +81,12 @@ Where a named test or run does not exist yet, the row says so.
      - Standby prefetch reads a periodic job's input before its release, so a frame written just before the release is computed stale.
      - medium
      - The specification requires operands to be valid by release minus the lead time.
-     - Standby prefetch is not built. The rule is in the specification.
+     - The rule is in the specification. The case planned in the verification plan has not been written.
    * - C5
      - Two contexts of equal priority with overlapping windows overwrite a suspended job's partial sums.
      - high
      - Windows of all enabled contexts must be disjoint, and equal keys never preempt.
-     - Rule in the specification. In ``review_c5_equal_keys_resume`` the equal key does not preempt and the resumed results are exact, but the preemptor misses the bound from the tile end, so the case is listed as failing.
+     - Rule in the specification. In ``review_c5_equal_keys_resume`` the equal key does not preempt, the resumed results are exact, and the case passes.
    * - C6
      - One standby context on spare DMA bandwidth cannot meet the 64-cycle start for a second preemptor or while the DMA is saturated.
      - high
@@ -96,7 +96,7 @@ Where a named test or run does not exist yet, the row says so.
      - A release preempts a job whose short-K or partial-sum tiles are limited by the drain (INT8 with INT32 outputs and K = 32). Finished tiles wait ahead of the drain, so the preemptor's accumulators are free only about 158 cycles after the running tile ends.
      - high
      - None yet. The sequencer would have to hold back a tile while a preemption is pending unless its drain can clear in time.
-     - Not covered. Listed in the known issues.
+     - Not covered by a case of its own. ``kchunk_preempt_int8_kc32`` preempts such a job from a doorbell, whose start is measured from its data, and passes.
    * - D2
      - FP8 tiles back to back leave no adder slot for the fold e + o of the finished tile.
      - high
@@ -176,7 +176,7 @@ Where a named test or run does not exist yet, the row says so.
      - A discipline or priority write inside the lead time makes a periodic context a preemptor too late for its prefetch.
      - medium
      - None yet.
-     - Not covered. Listed in the known issues.
+     - Not covered by a case of its own.
    * - D18
      - A switch that still acknowledges an old request after an engine reset could be reused before it has powered down.
      - medium
@@ -211,7 +211,7 @@ Where a named test or run does not exist yet, the row says so.
      - The preempting GEMM misses the 64-cycle start even with its operands loaded and its quadrants on, because the scheduler dispatches only on ``seq_idle``. With the running GEMM at K = 1,024 and INT8 output, its last tile's post-processing ends about 105 cycles after the tile end. The dispatch (4 cycles), the ``mar_cmd`` dispatch read (6 to 8), setup (21) and the tile hand-off with a k-major block fill (about 25) then put the first tile near 165 cycles, and near 270 with INT32 or FP32 output. Strip loads already issued (32 KiB each at K = 1,024) and the store of a finished block are waited for as well, which adds several hundred to over a thousand cycles. A release during the last tile waits for the last block's store in the same way.
      - high
      - ``mar_seq_dual`` holds three ``mar_seq`` instances. The next job is dispatched once the running one starts its last tile or has been flushed, and a standby job is loaded ahead of its dispatch.
-     - Measured by ``make test-top``. Every start comes within 35 cycles of the last of its conditions, and the cases that still miss the bound from the tile end are listed in ``doc/known_issues.rst``.
+     - Measured by ``make test-top`` on an earlier RTL of this release. Every start came within 44 cycles of the last of its conditions, and every start whose release the lead time covers within 64 cycles of the tile end, except one resumption in ``review_c1_int8_by_fp8_and_half``, which passes on the current RTL (see Preemption start bound in ``doc/known_issues.rst``).
    * - E5
      - A periodic job of one GEMM with END_OF_JOB (PRIORITY 4, PERIOD 20,000 ticks, DEADLINE 10,000) is preempted after 500 cycles by a job of PRIORITY 1. ``mar_cmd`` pulses ``ctx_issue_eoj`` at the dispatch, which clears the released bit, so the suspended job is not ready until its next release and misses its deadline. The release queue also holds the next release by then, so standby can pick a context that holds a suspended descriptor.
      - high
@@ -281,7 +281,7 @@ Where a named test or run does not exist yet, the row says so.
      - The array section still said format and shape change only with the array empty, which gives a 97 to 193-cycle start for an FP8 or half-shape preemptor.
      - high
      - Format and shape travel with the wavefront, and every cell captures a finished tile's sums in one of two drain registers (review C1).
-     - ``test-array``, whose feed and array test now mixes shapes, and ``review_c1_fp8_by_fp8``, which passes. ``review_c1_int8_by_fp8_and_half`` meets the bound for both preemptions but not for the resumption after the first, and is listed in the known issues.
+     - ``test-array``, whose feed and array test now mixes shapes, and the cases ``review_c1_fp8_by_fp8`` and ``review_c1_int8_by_fp8_and_half``, which pass with the start bound checked.
    * - S4
      - The budget is charged to the wrong job. C, with a 2,000-cycle budget and abort on overrun, is dispatched just after a B tile of K = 4,096 starts, and is retired as BUDGET_ABORT before its first tile while B is not charged.
      - high
