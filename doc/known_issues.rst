@@ -1,7 +1,7 @@
 Known issues
 ============
 
-This list holds every failing test, missed target and feature not yet built, one line each with its reason.
+This list holds every failing test, missed target and weakness, one line each with its reason.
 Failing top-level cases are also listed in ``dv/xfail.txt`` with the symptoms they fail with, and print XFAIL and do not fail ``make test`` only while every failure they report matches a listed symptom.
 
 Failing tests
@@ -91,16 +91,3 @@ Weaknesses
      - The type parameters of ``mar_post_load`` and ``mar_post_intake`` default to ``logic``, so they cannot be used without ``mar_post`` supplying its structs, and ``mar_post_intake`` takes a ``line_count`` input that only its assertion reads.
    * - EDF without a sorted array
      - Under EDF the ready queue is no longer a sorted shift array. Every context's deadline is registered in the first cycle, and in the second every pair of registered deadlines is compared and the ready context that beats every other ready one is chosen, so no arrival pattern holds a decision back. Fixed priority and rate monotonic keep their sorted arrays. This departs from the sorted ready queue of the reference scheduler ("Configurable Hardware Scheduler for Real-Time Systems") for one discipline, and the registered-key form meets the slow corner in ``make synth-sched``.
-
-Features not built
-------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Feature
-     - State
-   * - Non-GEMM descriptors behind a GEMM
-     - The specification states that a NOP, SEM_SIGNAL or SEM_WAIT waits only on its own context, its FENCE and its release, and ``mar_cmd`` executes them on its own issue path (reviews D7 and D8). The top-level cases ``review_d7_d8_nongemm_order`` and ``review_d8_signal_after_last_tile`` pass.
-
