@@ -112,7 +112,7 @@ Without `-j` the targets run one after another.
 | Target | What it runs |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the full and small builds, as four jobs |
-| `test` | every unit test, the top-level simulator with one job per directed case (`top-case-<name>`), and six constrained-random seeds, four of the plain profile and two of the wide one (`test-rand`, cases generated into the build folder by `dv/model/gen_random.py`) |
+| `test` | every unit test, the top-level simulator with one job per directed case (`top-case-<name>`), six constrained-random seeds, four of the plain profile and two of the wide one (`test-rand`, cases generated into the build folder by `dv/model/gen_random.py`), and the six cases of the small configuration (`test-top-small`) |
 | `elab` | Yosys `read_slang` of the whole design in two parts. `elab-top` checks `mar_top` with the array cell as a black box, and `elab-cell` checks the cell alone. Either fails on latches other than the clock gate, combinational loops, undriven and multiply driven nets |
 | `formal` | the SymbiYosys proofs of `mar_pwr`, `mar_cmd` and `mar_sched` |
 | `regress` | outside CI: `SEEDS` constrained-random seeds from `SEED_FIRST` of the profile `PROFILE` (`rand` or `wide`), three at a time, with a line per failing seed |
