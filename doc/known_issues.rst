@@ -14,7 +14,7 @@ Failing tests
    * - Test
      - Reason
    * - ``review_e15_standby_dispatched``, ``review_e9_abort_standby``
-     - Both records carry DEADLINE_MISS because the traffic of the job that follows a preemption waits on the DMA low port behind loads of context 11, whose first tile never started. In ``review_e9_abort_standby`` the pool grants an A strip load of the preempted context 11 and holds the grant while the read split works through a B strip of 1,024 one-beat bursts at the 400-cycle read latency, so the store of context 5's third job, whose tile ends at cycle 8,917, waits until cycle 37,049 and its record (0x40000179) is written at 37,214. In ``review_e15_standby_dispatched`` context 5's first job, dispatched at cycle 2,058, loads only from cycle 5,029, after context 11's first-tile strips, and its second job, dispatched at cycle 6,609, loads only from 8,658, after the plain standby loads of context 11 that the DMA took first, so both records (0x40010079 and 0x400100f9) are late and ERR_STATUS[1] is set at cycle 5,432. Granting a plain load or a store only while its DMA split is free was tried. It removed the held store, but ``review_c6_two_preemptors`` then saw one resumed preemption where it expects two, because its earlier stores let context 1's standby loads overtake context 2's B strip, and both cases still failed behind the loads of the stopped context 11, so it was taken back. Withdrawing the strip loads of a job that stops before its first tile, and giving the front job's loads precedence over those of a finishing job, are not built.
+     - Both records carry DEADLINE_MISS because the loads of a job of context 5 wait in the DMA's low-port read split behind a B strip of context 11 of 1,024 one-beat bursts, which has issued its first burst and so runs to its end, and behind the next strip load of context 11. In ``review_e9_abort_standby`` context 11 is preempted at cycle 4,098 before its first tile, while its B strip runs from cycle 3,388 to 33,846 at the 400-cycle read latency. Context 5's third job, which was not loaded ahead as a standby, is dispatched at cycle 8,089, and its loads follow the B strip and an A strip load that context 11 still issues after its stop (33,861 to 35,138), so its first tile starts at cycle 36,587 and ERR_STATUS[1] is set at 36,590. In ``review_e15_standby_dispatched`` context 5's first job, dispatched at cycle 2,073, loads from cycle 4,886, after context 11's B strip (1,490 to 3,810) and its A strip load after the stop (3,814 to 4,873), and ERR_STATUS[1] is set at cycle 5,313. Its second job, dispatched at cycle 6,525, loads from 8,575, after the B strip of context 11's plain standby (6,393 to 8,574), which the pool granted while no job held the tile channel. Cancelling the loads of a job preempted before its first tile that have issued no burst would remove only the A strip loads after the stop, since each B strip has issued its first burst and runs to its end, so the records would stay late. The read bursts of the running job's loads have to go ahead of the remaining bursts of a finishing job or a plain standby in the DMA, which is not built. Granting a plain load or a store only while its DMA split is free was tried and taken back, because ``review_c6_two_preemptors`` then saw one resumed preemption where it expects two.
    * - ``bench_256x256x1024_a_mk_b_kn``, ``bench_256x256x1024_a_km_b_kn``, ``bench_256x256x1024_a_km_b_nk``
      - Utilization below 0.90 (see Array utilization in other operand layouts under Missed targets).
 
