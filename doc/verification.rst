@@ -127,8 +127,10 @@ Two further keys of a case feed the model.
 ``sem_writes`` gives semaphore values that the prologue writes, which the model applies after the rings have run as far as they can, so that blocked waiters then complete.
 ``pwr_stuck`` lists broken switches, each as ``rise`` or ``fall``, a quadrant and the number of that quadrant's requests in that direction at which its switch stops answering (1 is the first).
 ``err_clear`` is the value written to ERR_STATUS after the final checks (``0xf`` by default).
-``late_doorbell`` of a context gives a descriptor index and an event. The descriptors before that index are rung as usual, and the rest by a second doorbell that is held until the event, as with ``defer_doorbell``.
+``late_doorbell`` of a context gives a descriptor index and an event. The descriptors before that index are rung as usual, and the rest by a second doorbell that is held until the event, as with ``defer_doorbell``. A list of such entries, in ring order, rings the context with one held doorbell per entry.
 ``doorbell_at`` of a context holds its first doorbell for the given number of cycles.
+``poll_after`` holds the CONSUMER polls back for the given number of cycles after the program, so that the AXI4-Lite master is free for the writes that the prologue places.
+``sem_either`` lists semaphores that are checked for the model's value or one more, because a SEM_SIGNAL retired as SW_ABORT may add one or not. The model adds none.
 ``enable_after`` of a context programs it with CONTROL.ENABLE clear and places the given stimulus lines after its first doorbell, followed by the write of its CONTROL value. The model runs the context as enabled.
 ``config`` set to ``small`` expands the case for the small configuration (see `Small configuration`_).
 ``reset_in_traffic`` makes the reset of ``reset_after`` come while the first run of the rings is still in traffic, instead of after it has completed, and ``reset_keep_memory`` keeps the memory that the first run left instead of reloading the initial image (``reset_mid <cycles> keep`` in the stimulus).
@@ -153,6 +155,7 @@ Integer results do not depend on the K chunk, and the window rule adds the parti
 
 An abort cannot be timed by the model, so the case names the aborted descriptor, and the records in the trace and in memory show whether the engine aborted the same one.
 The named descriptor is retired as SW_ABORT or BUDGET_ABORT, and the rest of its job as SKIPPED, with the same semaphore and interrupt effects as after a decode error.
+A descriptor named as ``sw`` in a job that has already failed is retired as SW_ABORT in place of SKIPPED.
 A budget overrun is certain when the job's k-steps alone pass BUDGET, counting one cycle per k-step of every tile and chunk (two k per k-step for INT4 x INT4).
 The model then sets ERR_STATUS[0], and with OVERRUN_ABORT it retires the GEMM as BUDGET_ABORT.
 It does so only for the first GEMM of a job, because an earlier one could have used up the budget at an unknown time, and only when the k-steps of every tile but the last pass BUDGET, because a last tile that has started completes normally.
@@ -555,6 +558,9 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
    * - ``abort_sweep_record``
      - Fourteen contexts rung 3,000 cycles apart with 24-cycle write latency, each with a job of three one-tile GEMMs, the first without END_OF_JOB, and a one-GEMM job, all rung together. The ABORT follows the first GEMM's dispatch, so that its W handshake lands 2 to 15 cycles after the AW of that GEMM's record, before and after the second GEMM's dispatch. The earliest offset is given to four contexts, because the bus places only some of its writes in the second cycle of the record write.
      - The record stands, the second GEMM is retired as SW_ABORT and the third as SKIPPED, and the next job completes with OK.
+   * - ``abort_sweep_local_issue``
+     - Thirty-two contexts rung 1,000 cycles apart with 6-cycle read and 24-cycle write latency, each headed by a descriptor that the engine issues itself: a NOP, a SEM_SIGNAL, a SEM_WAIT whose target is already reached, or a one-tile GEMM rung 200 cycles after a descriptor of type 7 of the same job, which fails the decode check. The head ends its job, or has a one-tile GEMM of its job behind it, and a one-GEMM job follows. The polls are held back, and the ABORT is placed right before the next job's doorbell, held 28 to 31 cycles after the head's doorbell, so that its W handshake lands 30 to 33 cycles after the head's doorbell. On the RTL of this release the head's record AW comes at 40 cycles, and an ABORT at 32 cycles or earlier reaches the head before it issues, so each of the eight kinds has three points before the issue and one after it.
+     - Before the issue, the head is retired as SW_ABORT and the rest of its job as SKIPPED. After it, the head keeps its status (OK, or SKIPPED after the failure), and the ABORT retires the GEMM behind it as SW_ABORT or is ignored after END_OF_JOB. The next job, rung after the ABORT, completes with OK every time.
    * - ``abort_standby_resume``
      - Context 0 (PRIORITY 200) runs a 96 x 96 x 24 GEMM of nine tiles without END_OF_JOB, a GEMM with END_OF_JOB and a second job. Context 1 (PRIORITY 5) is rung with a 96 x 64 x 1,024 GEMM when the second tile starts and suspends context 0, and its first-tile loads hold the DMA for about 9,000 cycles at 100-cycle read latency. Context 0 then waits as the plain standby with its resume loads queued, and is aborted 900 cycles after context 1's dispatch.
      - SW_ABORT and SKIPPED, context 0's next job and context 1 exact, and no read of the aborted GEMM's operands after its record.

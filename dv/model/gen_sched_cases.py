@@ -14,6 +14,7 @@ PERIODIC = 2
 OVERRUN_ABORT = 4
 
 ST_OK = 0
+ST_DECODE_ERROR = 1
 ST_BUDGET_ABORT = 3
 ST_SW_ABORT = 4
 ST_SKIPPED = 5
@@ -371,7 +372,71 @@ def abort_sweep_cases():
     out.append(case("abort_sweep_record", 351, contexts,
                     aborts=[{"ctx": ctx, "index": 1} for ctx in range(len(RECORD_SWEEP))],
                     memory=SWEEP_MEMORY, prologue=prologue, max_cycles=100000))
+
+    contexts, prologue, aborts, sems, either = local_issue_sweep()
+    out.append(case("abort_sweep_local_issue", 354, contexts, aborts=aborts, sems=sems, sem_either=either,
+                    memory=SWEEP_MEMORY, prologue=prologue, poll_after=LOCAL_SPACING * (len(contexts) + 1),
+                    max_cycles=100000))
     return out
+
+
+# Offset of the ABORT after the doorbell that makes a locally issued descriptor the head of its
+# context, from which the ABORT finds the head issued. On the simulator of this release, with the bus
+# left free by the polls, the ABORT's W handshake came 2 cycles after the offset, the head's record
+# AW 40 cycles after the doorbell's W handshake, and a W handshake up to 32 cycles after it hit the
+# head, for every kind of head and with or without a GEMM behind it. The sweep takes the last three
+# offsets before this one and this one, so a change of the issue timing by a cycle fails the case.
+LOCAL_ISSUE = 31
+LOCAL_POINTS = range(LOCAL_ISSUE - 3, LOCAL_ISSUE + 1)
+# cycles between the first doorbells of the contexts of the sweep
+LOCAL_SPACING = 1000
+# the failing descriptor of a skipped head is rung this long before it
+LOCAL_FAIL_LEAD = 200
+
+
+def local_issue_sweep():
+    """Contexts of an ABORT swept across the issue of a locally issued head, one offset per context:
+    a NOP, a SEM_SIGNAL, a reached SEM_WAIT, or a GEMM that an earlier failure of its job retires as
+    SKIPPED. The head ends its job, or has a GEMM of its job behind it, and the next job is rung
+    right after the ABORT."""
+    contexts, prologue, aborts, sems, either = [], [], [], {"0": 1}, []
+    ctx = 0
+    for kind in ("nop", "signal", "wait", "skip"):
+        for variant in ("eoj", "job"):
+            for delay in LOCAL_POINTS:
+                head = {"nop": {"type": "nop"}, "signal": {"type": "signal", "sem": ctx + 1},
+                        "wait": {"type": "wait", "sem": 0, "target": 1},
+                        "skip": gemm(32, 32, 32, [])}[kind]
+                job = [dict(head, flags=EOJ)] if variant == "eoj" else [dict(head, flags=[]), gemm(32, 32, 32, EOJ)]
+                failed = [{"type": "raw", "code": 7}] if kind == "skip" else []
+                first = len(failed)
+                late = [{"from": first + len(job), "trigger": f"doorbell {ctx} {first + 1} {delay}"}]
+                if failed:
+                    late.insert(0, {"from": first, "trigger": f"doorbell {ctx} 1 {LOCAL_FAIL_LEAD}"})
+                contexts.append(context(ctx, failed + job + [gemm(32, 32, 32, EOJ_IRQ)], priority=1,
+                                        doorbell_at=LOCAL_SPACING * (ctx + 1), late_doorbell=late))
+                abort = CTX_BASE + CTX_STRIDE * ctx + CTX_ABORT
+                prologue.append(f"after doorbell {ctx} {first + 1} 0 write_before_doorbell {ctx} 0x{abort:x} 1 0")
+
+                # before the head issues the ABORT retires it and skips the rest of its job, and after
+                # it the ABORT moves on to the GEMM behind it or is ignored at END_OF_JOB
+                hit = delay < LOCAL_ISSUE
+                done = ST_SKIPPED if failed else ST_OK
+                statuses = [ST_DECODE_ERROR] * len(failed)
+                if variant == "eoj":
+                    statuses += [ST_SW_ABORT if hit else done]
+                else:
+                    statuses += [ST_SW_ABORT, ST_SKIPPED] if hit else [done, ST_SW_ABORT]
+                statuses.append(ST_OK)
+                prologue += [f"sched expect_status {ctx} {index} {status}" for index, status in enumerate(statuses)]
+                aborts += [{"ctx": ctx, "index": index} for index, status in enumerate(statuses)
+                           if status == ST_SW_ABORT]
+                if kind == "signal":
+                    sems[str(ctx + 1)] = 0
+                    if hit:
+                        either.append(ctx + 1)
+                ctx += 1
+    return contexts, prologue, aborts, sems, either
 
 
 def abort_queued_load_cases():

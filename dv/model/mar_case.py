@@ -301,8 +301,12 @@ def expand(case, out_dir):
     for context, descs in contexts:
         slots = 1 << context.ring_log2
         batches[context.ctx] = [descs[i:i + slots] for i in range(0, len(descs), slots)]
-    late_doorbells = {spec["ctx"]: (spec["late_doorbell"]["from"], spec["late_doorbell"]["trigger"])
-                      for spec in case["contexts"] if "late_doorbell" in spec}
+    # one held doorbell, or a list of them in ring order
+    late_doorbells = {}
+    for spec in case["contexts"]:
+        held = spec.get("late_doorbell", [])
+        held = [held] if isinstance(held, dict) else held
+        late_doorbells[spec["ctx"]] = [(h["from"], h["trigger"]) for h in held]
     doorbell_at = {spec["ctx"]: spec["doorbell_at"] for spec in case["contexts"] if "doorbell_at" in spec}
     depth = max((len(b) for b in batches.values()), default=0)
     for batch in range(depth):
@@ -327,12 +331,12 @@ def expand(case, out_dir):
             if batch == 0 and context.ctx in doorbell_at:
                 program.append(f"defer_doorbell {context.ctx} cycle any 0 {doorbell_at[context.ctx]}")
             # descriptors from a given index on can be rung by a doorbell of their own, held until a trigger
-            late = late_doorbells.get(context.ctx)
-            if late is not None and start < late[0] < producer:
-                program.append(f"doorbell {context.ctx} {late[0]}")
-                # the first doorbell, if it is held as well, starts waiting before the second is held
-                program.append("wait 1")
-                program.append(f"defer_doorbell {context.ctx} {late[1]}")
+            for late in late_doorbells.get(context.ctx, []):
+                if start < late[0] < producer:
+                    program.append(f"doorbell {context.ctx} {late[0]}")
+                    # the doorbell before, if it is held as well, starts waiting before this one is held
+                    program.append("wait 1")
+                    program.append(f"defer_doorbell {context.ctx} {late[1]}")
             program.append(f"doorbell {context.ctx} {producer}")
             engine.doorbell(context.ctx, producer)
             if batch == 0 and context.ctx in enable_after:
@@ -347,6 +351,9 @@ def expand(case, out_dir):
     engine.run()
 
     polls = [f"poll_consumer {context.ctx} {context.consumer}" for context, _ in contexts]
+    # polling can be held back so that the bus is free for writes that a case places to the cycle
+    if "poll_after" in case:
+        polls.insert(0, f"wait {case['poll_after']}")
     if observe:
         checks = observed_checks(case, contexts, engine, irq_enable, config)
     else:
@@ -423,8 +430,14 @@ def fixed_checks(case, contexts, engine, irq_enable, err_enable, config=mm.FULL)
         raise ValueError("a budget may or may not pass, so ERR_STATUS[0] must be left out of err_care")
     checks.append(f"expect IRQ_STATUS 0xffffffff 0x{engine.irq_status:x}")
     checks.append(f"expect ERR_STATUS 0x{err_care:x} 0x{engine.err_status & err_care:x}")
+    # a SEM_SIGNAL retired as SW_ABORT may or may not add one to its semaphore, so a semaphore that
+    # only such a signal uses is checked for either value
+    either = set(case.get("sem_either", []))
     for s in sorted({int(s) for s in case.get("sems", {})} | case_sems(case, config)):
-        checks.append(f"expect_sem {s} 0xffffffff 0x{engine.sems[s]:x}")
+        if s in either and engine.sems[s] & 1:
+            raise ValueError(f"semaphore {s} ends odd, so it cannot be checked for one increment either way")
+        mask = 0xFFFFFFFE if s in either else 0xFFFFFFFF
+        checks.append(f"expect_sem {s} 0x{mask:x} 0x{engine.sems[s]:x}")
     groups = (config.num_ctx + 7) // 8
     irq_lines = sum(1 << g for g in range(groups) if ((engine.irq_status & irq_enable) >> (8 * g)) & 0xFF)
     err_line = 1 if engine.err_status & err_enable & err_care else 0

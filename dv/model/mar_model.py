@@ -698,7 +698,11 @@ class Engine:
         words = [self.mem.read32(slot + 4 * w) for w in range(30)]
         d = decode_descriptor(words)
         flags = d["flags"]
-        if context.skipping:
+        if context.skipping and self.aborts.get((context.ctx, index)) == ST_SW_ABORT:
+            # an ABORT of a job that has already failed retires its next descriptor as SW_ABORT,
+            # which is never executed
+            status = ST_SW_ABORT
+        elif context.skipping:
             status = ST_SKIPPED
             if d["type"] == DESC_SEM_SIGNAL and d["sem"] < self.config.num_sem:
                 self.sems[d["sem"]] = (self.sems[d["sem"]] + 1) & MASK32
