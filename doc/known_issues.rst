@@ -81,8 +81,6 @@ Weaknesses
      - The scheduler's ready-set and dispatch rules, the pool's held-standby rules, the feed's per-quadrant tile reports, the tile counts of ``mar_pwr`` and the ``ctx_follow`` output of ``mar_cmd`` have not been synthesized in the merged RTL (see Timing closure for the commits each figure is on). Neither have the issue-once path of ``mar_cmd`` (a descriptor taken by a dispatch is never issued again locally), its separate counts of pending and queued descriptors, the budget count of ``mar_sched_budget`` across a suspension, or the DMA cancel of a dropped pool instance in ``mar_seq``, ``mar_seq_dual`` and ``mar_dma``.
    * - Abort test coverage in ``test-cmd``
      - The testbench skips an ABORT when the dispatched job's descriptor is still unknown behind an unresolved earlier abort. ``mar_seq`` learns of an abort a cycle after ``mar_cmd`` decides it. The sweeps of an ABORT against a dispatch never reached a local issue that is dropped while the dispatch waits for ``dispatch_ready``, so that case rests on the assertion of ``mar_cmd`` and ``make formal-cmd`` alone.
-   * - SEM_SIGNAL retired as SW_ABORT
-     - The specification states that a skipped SEM_SIGNAL adds one to its counter but not whether an aborted one does. The engine adds one, the reference model adds none, and ``abort_sweep_local_issue`` accepts either value for the semaphores of its aborted SEM_SIGNAL heads.
    * - Offsets of ``abort_sweep_local_issue``
      - The case names for each point whether the ABORT reaches the head before it issues, from the issue timing measured on the RTL of this release. A change of that timing by one cycle fails the case at its first or last point of each kind, and the offsets must then be measured again.
    * - Budget overrun of a job that cannot start tiles

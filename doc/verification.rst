@@ -130,7 +130,6 @@ Two further keys of a case feed the model.
 ``late_doorbell`` of a context gives a descriptor index and an event. The descriptors before that index are rung as usual, and the rest by a second doorbell that is held until the event, as with ``defer_doorbell``. A list of such entries, in ring order, rings the context with one held doorbell per entry.
 ``doorbell_at`` of a context holds its first doorbell for the given number of cycles.
 ``poll_after`` holds the CONSUMER polls back for the given number of cycles after the program, so that the AXI4-Lite master is free for the writes that the prologue places.
-``sem_either`` lists semaphores that are checked for the model's value or one more, because a SEM_SIGNAL retired as SW_ABORT may add one or not. The model adds none.
 ``enable_after`` of a context programs it with CONTROL.ENABLE clear and places the given stimulus lines after its first doorbell, followed by the write of its CONTROL value. The model runs the context as enabled.
 ``config`` set to ``small`` expands the case for the small configuration (see `Small configuration`_).
 ``reset_in_traffic`` makes the reset of ``reset_after`` come while the first run of the rings is still in traffic, instead of after it has completed, and ``reset_keep_memory`` keeps the memory that the first run left instead of reloading the initial image (``reset_mid <cycles> keep`` in the stimulus).

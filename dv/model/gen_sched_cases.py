@@ -373,8 +373,8 @@ def abort_sweep_cases():
                     aborts=[{"ctx": ctx, "index": 1} for ctx in range(len(RECORD_SWEEP))],
                     memory=SWEEP_MEMORY, prologue=prologue, max_cycles=100000))
 
-    contexts, prologue, aborts, sems, either = local_issue_sweep()
-    out.append(case("abort_sweep_local_issue", 354, contexts, aborts=aborts, sems=sems, sem_either=either,
+    contexts, prologue, aborts, sems = local_issue_sweep()
+    out.append(case("abort_sweep_local_issue", 354, contexts, aborts=aborts, sems=sems,
                     memory=SWEEP_MEMORY, prologue=prologue, poll_after=LOCAL_SPACING * (len(contexts) + 1),
                     max_cycles=100000))
     return out
@@ -399,7 +399,7 @@ def local_issue_sweep():
     a NOP, a SEM_SIGNAL, a reached SEM_WAIT, or a GEMM that an earlier failure of its job retires as
     SKIPPED. The head ends its job, or has a GEMM of its job behind it, and the next job is rung
     right after the ABORT."""
-    contexts, prologue, aborts, sems, either = [], [], [], {"0": 1}, []
+    contexts, prologue, aborts, sems = [], [], [], {"0": 1}
     ctx = 0
     for kind in ("nop", "signal", "wait", "skip"):
         for variant in ("eoj", "job"):
@@ -433,10 +433,8 @@ def local_issue_sweep():
                            if status == ST_SW_ABORT]
                 if kind == "signal":
                     sems[str(ctx + 1)] = 0
-                    if hit:
-                        either.append(ctx + 1)
                 ctx += 1
-    return contexts, prologue, aborts, sems, either
+    return contexts, prologue, aborts, sems
 
 
 def abort_queued_load_cases():

@@ -430,14 +430,8 @@ def fixed_checks(case, contexts, engine, irq_enable, err_enable, config=mm.FULL)
         raise ValueError("a budget may or may not pass, so ERR_STATUS[0] must be left out of err_care")
     checks.append(f"expect IRQ_STATUS 0xffffffff 0x{engine.irq_status:x}")
     checks.append(f"expect ERR_STATUS 0x{err_care:x} 0x{engine.err_status & err_care:x}")
-    # a SEM_SIGNAL retired as SW_ABORT may or may not add one to its semaphore, so a semaphore that
-    # only such a signal uses is checked for either value
-    either = set(case.get("sem_either", []))
     for s in sorted({int(s) for s in case.get("sems", {})} | case_sems(case, config)):
-        if s in either and engine.sems[s] & 1:
-            raise ValueError(f"semaphore {s} ends odd, so it cannot be checked for one increment either way")
-        mask = 0xFFFFFFFE if s in either else 0xFFFFFFFF
-        checks.append(f"expect_sem {s} 0x{mask:x} 0x{engine.sems[s]:x}")
+        checks.append(f"expect_sem {s} 0xffffffff 0x{engine.sems[s]:x}")
     groups = (config.num_ctx + 7) // 8
     irq_lines = sum(1 << g for g in range(groups) if ((engine.irq_status & irq_enable) >> (8 * g)) & 0xFF)
     err_line = 1 if engine.err_status & err_enable & err_care else 0

@@ -704,8 +704,6 @@ class Engine:
             status = ST_SW_ABORT
         elif context.skipping:
             status = ST_SKIPPED
-            if d["type"] == DESC_SEM_SIGNAL and d["sem"] < self.config.num_sem:
-                self.sems[d["sem"]] = (self.sems[d["sem"]] + 1) & MASK32
         else:
             status = decode_check(d, context.window, self.config)
             wanted = self.aborts.get((context.ctx, index))
@@ -740,6 +738,9 @@ class Engine:
                 self.captured.append((context.ctx, index, status))
             if status != ST_OK:
                 context.skipping = True
+        # a skipped or aborted signal still adds one, so no waiter is left blocked
+        if status in (ST_SKIPPED, ST_SW_ABORT) and d["type"] == DESC_SEM_SIGNAL and d["sem"] < self.config.num_sem:
+            self.sems[d["sem"]] = (self.sems[d["sem"]] + 1) & MASK32
         if flags & FLAG_END_OF_JOB:
             context.skipping = False
             context.job_cycles = 0
