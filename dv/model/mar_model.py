@@ -698,10 +698,12 @@ class Engine:
         words = [self.mem.read32(slot + 4 * w) for w in range(30)]
         d = decode_descriptor(words)
         flags = d["flags"]
-        if context.skipping:
+        if context.skipping and self.aborts.get((context.ctx, index)) == ST_SW_ABORT:
+            # an ABORT of a job that has already failed retires its next descriptor as SW_ABORT,
+            # which is never executed
+            status = ST_SW_ABORT
+        elif context.skipping:
             status = ST_SKIPPED
-            if d["type"] == DESC_SEM_SIGNAL and d["sem"] < self.config.num_sem:
-                self.sems[d["sem"]] = (self.sems[d["sem"]] + 1) & MASK32
         else:
             status = decode_check(d, context.window, self.config)
             wanted = self.aborts.get((context.ctx, index))
@@ -736,6 +738,9 @@ class Engine:
                 self.captured.append((context.ctx, index, status))
             if status != ST_OK:
                 context.skipping = True
+        # a skipped or aborted signal still adds one, so no waiter is left blocked
+        if status in (ST_SKIPPED, ST_SW_ABORT) and d["type"] == DESC_SEM_SIGNAL and d["sem"] < self.config.num_sem:
+            self.sems[d["sem"]] = (self.sems[d["sem"]] + 1) & MASK32
         if flags & FLAG_END_OF_JOB:
             context.skipping = False
             context.job_cycles = 0
