@@ -676,6 +676,17 @@ module tb_mar_seq_dual
     return 1'b0;
   endfunction
 
+  // a run holds an accepted command whose first burst is still a few cycles away
+  function automatic bit run_unissued(run_c r);
+    foreach (dma_pending[i]) begin
+      if (dma_pending[i].run == r && !dma_pending[i].issued && !dma_pending[i].cancelled
+          && dma_pending[i].issue_at > cycle + 3) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // Half of the drops and aborts that find a command waiting also stall the port for a few
   // cycles, so that the cancel meets that command at the port.
   function automatic void hold_port(bit standby);
@@ -1777,6 +1788,7 @@ module tb_mar_seq_dual
   bit sb_preempt;
   int sb_timer;
   int sb_cmd_wait = -1;
+  bit sb_early;
   int sb_gap;
   int sb_pause;
   bit sb_released;
@@ -1794,6 +1806,7 @@ module tb_mar_seq_dual
   int ab_timer;
   bit ab_early;
   int ab_cmd_wait;
+  bit ab_unissued;
   int ab_delay;
   run_c ab_run;
   int ab_ci;
@@ -1999,6 +2012,13 @@ module tb_mar_seq_dual
           return;
         end
         if (disp_job == sb_job || pre_state == 2 || sb_released) return;
+        // Some standby jobs are dropped as soon as one of their loads is accepted and not yet
+        // issued, because the cancel must also meet commands inside the DMA.
+        if (sb_early && sb_timer != 0 && sb_run != null && run_unissued(sb_run)) begin
+          sb_early = 1'b0;
+          sb_timer = 0;
+          sb_cmd_wait = 0;
+        end
         if (sb_timer > 0) begin
           sb_timer--;
           return;
@@ -2105,6 +2125,8 @@ module tb_mar_seq_dual
         ab_timer = $urandom_range(20000, 6000);
         ab_early = $urandom_range(2, 0) == 0;
         ab_cmd_wait = ($urandom_range(1, 0) == 0) ? 300 : 0;
+        ab_unissued = !ab_early && ab_cmd_wait == 0 && $urandom_range(1, 0) == 0;
+        if (ab_unissued) ab_cmd_wait = 300;
         ab_delay = $urandom_range(60, 1);
       end
       return;
@@ -2116,7 +2138,7 @@ module tb_mar_seq_dual
     // some aborts land in the setup or the pass-over of the next dispatched job
     if (ab_early && (front_run == null || cycle != front_run.dispatch_cycle + ab_delay)) return;
     // half of the other aborts wait up to 300 cycles for a dispatched job to hold a DMA command
-    if (!ab_early && ab_cmd_wait > 0 && !cmd_waiting(1'b0)) begin
+    if (!ab_early && !ab_unissued && ab_cmd_wait > 0 && !cmd_waiting(1'b0)) begin
       ab_cmd_wait--;
       return;
     end
@@ -2130,10 +2152,21 @@ module tb_mar_seq_dual
       if (same == 1 && (!ab_early || r == front_run)) c.push_back(r);
     end
     if (c.size() == 0) return;
+    // Some aborts wait up to 300 cycles for a job with an accepted command that has not issued,
+    // and abort it by software so that the DMA cancels that command.
+    if (ab_unissued) begin
+      run_c u[$];
+      foreach (c[i]) if (run_unissued(c[i])) u.push_back(c[i]);
+      if (u.size() == 0 && ab_cmd_wait > 0) begin
+        ab_cmd_wait--;
+        return;
+      end
+      if (u.size() != 0) c = u;
+    end
     ab_run = c[$urandom_range(c.size() - 1, 0)];
     hold_port(1'b0);
     abort_pend[ab_run.job.ctx] = 1'b1;
-    abort_budget[ab_run.job.ctx] = 1'($urandom());
+    abort_budget[ab_run.job.ctx] = ab_unissued ? 1'b0 : 1'($urandom());
     ab_run.job.abort = 1'b1;
     ab_run.job.abort_budget = abort_budget[ab_run.job.ctx];
     ab_run.job.abort_cycle = cycle + 1;
@@ -2169,6 +2202,7 @@ module tb_mar_seq_dual
         pre_job = '0;
         sb_state = SB_HELD;
         sb_timer = ($urandom_range(1, 0) == 0) ? $urandom_range(600, 0) : -1;
+        sb_early = $urandom_range(3, 0) == 0;
       end
       step_disabled();
       step_preempt();
@@ -2619,6 +2653,8 @@ module tb_mar_seq_dual
     pre_state = 0;
     ab_timer = 3000;
     ab_cmd_wait = 300;
+    ab_unissued = 1'b0;
+    sb_early = 1'b0;
     ab_run = null;
     quad_delay = 0;
     quad_on_was = '0;
