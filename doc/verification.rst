@@ -1410,6 +1410,7 @@ At a quarter of the dispatches made while no job runs it disables the context of
 Aborts hold ``abort_pend`` and ``abort_budget`` of the context until its done, and a third of them land in the setup or pass-over of the next dispatched job.
 One GEMM in twelve has a failed DMA command, and DMA latency with out-of-order completion and backpressure on the DMA, tile and post channels are random.
 The DMA port also stalls for 20 to 120 cycles now and then, and half of the standby drops and of the aborts outside setup wait up to 100 and 300 cycles for a held standby or a dispatched job to hold a DMA command.
+A quarter of the held standby jobs are dropped as soon as one of their loads is accepted with its first burst more than three cycles away, and a quarter of the aborts outside setup wait up to 300 cycles for a dispatched job with such a command and abort it by software, so that cancels also meet accepted commands.
 
 Every done must belong to a dispatched job and carry the expected status and ``suspended`` flag.
 The resume record must be written in the cycle of the preempted job's ``stop_valid``, name the first tile not started and count the tiles started over all runs of the job.
@@ -1442,37 +1443,37 @@ A tile may not be presented later than the cycle after a stop request.
      - Seed 1
      - Seed 2
    * - GEMMs (exact, aborted, DMA_ERROR, retired by an ABORT while held as a standby job)
-     - 51, 15, 4, 10
-     - 49, 12, 6, 13
-     - 53, 11, 4, 12
+     - 54, 11, 6, 9
+     - 48, 9, 7, 16
+     - 49, 8, 6, 17
    * - Suspensions, each with its resume record checked
-     - 45
-     - 32
-     - 49
+     - 42
+     - 42
+     - 35
    * - Tiles, and tiles dropped by flushes
-     - 1,321 and 74
-     - 922 and 43
-     - 1,153 and 35
+     - 1,054 and 48
+     - 893 and 29
+     - 875 and 40
    * - Standby jobs taken, kept at dispatch and dropped
-     - 99, 61 and 38
-     - 81, 48 and 33
-     - 97, 57 and 40
+     - 87, 53 and 34
+     - 96, 48 and 48
+     - 86, 47 and 39
    * - Standby jobs dropped for a disabled context
-     - 21
-     - 14
-     - 21
+     - 20
+     - 22
+     - 17
    * - Urgent loads, and plain jobs dispatched while a would-be preemptor was held
-     - 183 and 2
-     - 142 and 3
-     - 200 and 9
+     - 181 and 6
+     - 182 and 6
+     - 160 and 2
    * - Commands of dropped or aborted jobs discarded at the port, and cancelled after acceptance
-     - 1 and 5
-     - 1 and 2
-     - 2 and 3
+     - 3 and 7
+     - 2 and 16
+     - 1 and 13
    * - Loaded standby, handshake to first ``tile_valid``, worst over the timed dispatches
-     - 2 cycles over 31
-     - 2 cycles over 27
-     - 2 cycles over 29
+     - 2 cycles over 30
+     - 2 cycles over 24
+     - 2 cycles over 19
    * - Failing checks
      - none
      - none
