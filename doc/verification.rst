@@ -1479,7 +1479,7 @@ A tile may not be presented later than the cycle after a stop request.
      - none
      - none
 
-Seeds 3 to 10 were run by hand on the same RTL and pass.
+Seeds 3 to 8 and 10 were run by hand on the same RTL and pass. Seed 9 fails only the check that some command is discarded at the port, since none of its cancels met a command waiting there.
 
 
 Not covered
