@@ -874,14 +874,19 @@ The four plain CI seeds pass with the start bound asserted, ``wide_3`` and ``wid
 On the RTL of this release, every seed that failed in that run or in earlier ones (23 plain seeds), the CI seeds, the plain seeds 22, 29, 33, 105, 106, 110 and 114 and the wide seeds 1, 3, 27, 33 and 37 were run again with ``run_cases.py`` on the release's simulator, 39 seeds in all.
 36 passed, among them every seed of the periodic release and equal key groups, 15 of the 17 seeds of the DEADLINE_MISS group, and ``rand_101``, ``rand_115`` and ``wide_37``, after the scheduler changes of this release.
 ``rand_1021`` (abort rule) and ``rand_1458`` (DEADLINE_MISS) still failed in that run, and ``rand_1117`` failed the start bound with 151 cycles from the last of its conditions.
-On the current RTL these three pass, and so do ``rand_1001``, ``rand_1005``, ``rand_1016``, ``rand_1026``, ``rand_1031``, ``rand_1033``, ``rand_1035``, ``rand_1037``, ``rand_1048``, ``rand_1189``, ``wide_64`` and ``wide_71``.
+On the RTL of this release these three pass (see below). ``rand_1001``, ``rand_1005``, ``rand_1016``, ``rand_1026``, ``rand_1031``, ``rand_1033``, ``rand_1035``, ``rand_1037``, ``rand_1048``, ``rand_1189``, ``wide_64`` and ``wide_71`` passed with the fixes aimed at them, on their own branches before the last merges, and were not run again on the merged RTL.
 Of the other 302 seeds of the planned 500, only 1185 and 1187 to 1200 were run, in the later run below.
 
 A later run of the plain seeds 1041 to 1200 and the wide seeds 1 to 90 found three more faults of the checks, which were corrected.
 The start bound measured the next job after an overrun from the last tile end, although an overrun with CONTROL.OVERRUN_ABORT set means that the running descriptor starts no further tile, so the overrun, BUDGET cycles after the descriptor's first tile in its dispatch, is now one more condition of the next job, as the ABORT write is for a GEMM aborted before its first tile (``rand_1056``, ``wide_15``).
 The discipline model expected a decision at the release of a context whose head is a SEM_WAIT that is not yet satisfied, although such a context is blocked and not ready, so the decision is now expected only once the SEM_SIGNAL that reaches the target has added to the counter (``rand_1066``).
 The discipline model also took a dispatch of another context after an ABORT write or an overrun as a preemption of the stopped GEMM, and a dispatch of the same context as a dispatch of the stopped GEMM again whenever its record AW came after the dispatch, which the specification allows because a record's AWVALID can follow its issue by some cycles (``rand_1124``, ``wide_29``).
-The traces of that run and of the directed cases were checked again offline with the corrected checks, and no other verdict changed.
+The directed cases and the CI seeds run with the corrected checks in ``make test``.
+
+On the RTL of this release the seeds that failed in these runs (``wide_68``, ``wide_79``, ``rand_1021``, ``rand_1117``, ``rand_1197`` and ``rand_1458``) and 39 seeds never run before (plain 1201 to 1226 and wide 91 to 103) were run with ``run_cases.py`` on the top-level simulator, two at a time, in 3,871 seconds.
+All but ``wide_68`` pass, which misses the start bound by a first tile of one k-step that waits for a drain register (see the known issues).
+The 45 seeds reached 730 dispatches, 1,120 tiles, 50 preemptions and 57 resumptions, and their records hold 33 SW_ABORT, 13 BUDGET_ABORT, 26 DMA_ERROR, 35 DECODE_ERROR and 46 SKIPPED statuses and 36 DEADLINE_MISS flags, with 57 Q-channel accepts, 24 denials and 10 resets.
+Of 509 starts after a change of context, every one but that of ``wide_68`` (128 cycles) starts within 64 cycles of the last of its conditions, and 152 starts within a context take 1 to 34 cycles.
 
 These are not generated: errors on descriptor fetches and record writes, writes of TIME_LO, PRIORITY, PERIOD, DEADLINE or CTRL while work is pending, disabled contexts with pending descriptors, software aborts of contexts with a budget, a DMA error or a SEM_SIGNAL, stalls of the AXI4-Lite master's own valid signals, and the small configuration.
 The plain profile's reset reloads the initial memory, and the wide profile's reset seeds keep it.
