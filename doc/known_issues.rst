@@ -71,6 +71,10 @@ Weaknesses
 
    * - Item
      - State
+   * - Decisions at the END_OF_JOB issue of a periodic job
+     - A periodic context whose next job is pending and already released leaves the ready set for three cycles from the issue of its END_OF_JOB GEMM, because ``mar_sched`` clears the context's released bit at the issue and sets it again only a cycle after its release check. The decisions two to four cycles after the issue name a worse context (``rand_1042`` at cycles 11,233 to 11,236, context 10 then 9, under rate monotonic, and ``rand_1045`` at 6,280 to 6,283, context 11 then 30, under fixed priority). Dispatch is held in that window, so no wrong context is dispatched, but the specification keeps such a context ready and in every decision. The random checks do not flag it.
+   * - Reached SEM_WAIT at the head
+     - ``mar_cmd`` reports a context as blocked for any SEM_WAIT at its head, whether or not the counter has reached the target, so a reached SEM_WAIT may take its context out of the ready set until it issues, where the specification keeps it ready. This was found by reading the RTL and is not shown by a test.
    * - Background operations of the top-level testbench
      - A fork inside a task that several threads run at once must use only variables declared in its own branch. Verilator 5.052 keeps the task arguments that a fork uses in one object per call site, and each call replaces it. The deferred doorbell in ``perform`` used ``addr`` and ``data`` that way, so a background read still waiting for its data took the address and expected value of the next background operation, which made ``review_d7_d8_nongemm_order`` check a STATUS read against the CONSUMER value. The doorbell now uses copies, and ``review_d7_d8_reads_same_cycle`` starts two reads in one cycle. A Verilator example with the same task, fork and call structure mixed the operands without the copies and kept them apart with them, and ``review_d7_d8_reads_same_cycle`` passes on the top-level testbench with the fix. The 34 cases with more than one background operation were run on main's simulator, and their traces place only two operations of ``review_d7_d8_nongemm_order`` in flight together, both STATUS reads with the same mask and value, so no earlier result rests on mixed operands.
    * - Quadrant state across jobs
