@@ -236,7 +236,7 @@ Where a named test or run does not exist yet, the row says so.
      - An ABORT of the standby context arrives while its strip loads are in flight. ``mar_cmd`` retires the waiting descriptor at once as SW_ABORT and drives the DMA abort only for a running context, so the record is written while loads of the descriptor still write its window. The context's next job can then be dispatched and load its first strips into the same lines, and because reads on different IDs may return in any order, a late fill of the aborted descriptor can overwrite them, which gives a wrong result with status OK.
      - high
      - In ``mar_seq``, a dropped standby stops its loads and goes idle only once the loads in flight have landed, so the instance takes no job of that context before. A wrapper with two instances must also send every job of the standby's context to that instance.
-     - ``test-seq`` (drops in every phase followed by a job of the same context and window, with the dropped loads returned late) passes. ``mar_seq_dual`` holds a job of a context whose standby is being dropped until the drop has completed, and ``test-seq-dual`` checks that no tile reads a strip its own run did not load.
+     - ``test-seq`` (drops in every phase followed by a job of the same context and window, with the dropped loads returned late) passes. ``mar_seq_dual`` holds a job of a context whose standby is being dropped until the drop has completed, and ``test-seq-dual`` checks that no tile reads a strip its own run did not load. The top-level case ``review_e9_abort_standby`` has exact data and records but fails on a late record with DEADLINE_MISS, listed in the known issues.
    * - E10
      - The running job is half shape, and Q2 and Q3 are off. A full-shape periodic preemptor's loads finish just before its release, with LEAD_TIME covering the fetch and the loads as the specification says is enough. The plan raises ``quad_want`` only once the context is preloaded, so the power-up handshake starts then and the first tile waits for it.
      - medium

@@ -182,8 +182,8 @@ For the last cell (31, 31) these are cycles t + 66 and t + 69.
 The pipeline depths are named in ``mar_array`` (``EdgeStages``, ``IntStages``, ``FpStages`` and ``TreeStages``).
 
 ``make synth-cell`` synthesizes the cell alone at the slow corner (ASAP7, 1.876 ns).
-The worst slack is +528 ps, on the path from the FP32 adder register through the second adder stage into an accumulator.
-The cell has 5,542 standard cells (643 um^2), 301 of them flops.
+On commit bea01dd the worst slack is +626.64 ps and the cell has 5,545 standard cells.
+In the run before, the worst path went from the FP32 adder register through the second adder stage into an accumulator.
 This is synthesis timing with ideal clocks, before placement.
 
 ``make synth-array`` synthesizes the array with ``mar_cell`` as a black box and times it from a Liberty model of the synthesized cell, which the same target writes first.

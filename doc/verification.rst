@@ -1106,7 +1106,7 @@ The following changes were measured one at a time, each as processor time agains
 
 The builds with a filled object cache were compared with the profile, whose cache was filled as well.
 The mutant copies gain in the same way. A mutation of the command unit changes both grouped C++ files of ``tb_mar_cmd``, so the object cache finds nothing to reuse.
-In ``make -j2 JOBS=2 mutants`` on this branch the first five command mutants took 99 s on average to build at ``-O0`` and 123 s to run until their failing seed, against the 374 s build and 13 s run of ``test-cmd`` at ``-Os`` in the profile.
+In an earlier run of ``make -j2 JOBS=2 mutants`` the first five command mutants took 99 s on average to build at ``-O0`` and 123 s to run until their failing seed, against the 374 s build and 13 s run of ``test-cmd`` at ``-Os`` in the profile.
 The whole run took 3,898 s of processor time and 61 minutes on a load average of 15 to 18, with the object cache already holding the Verilator runtime and the command and register testbenches. Of the 34 mutants 27 were killed, six were proved equivalent and M21 survived as waived.
 Two changes were measured and not adopted.
 ``tb_mar_dma`` at ``-O0`` compiled no faster and its two seeds took 15.2 s against 1.8 s.
