@@ -39,7 +39,7 @@ The engine fetches, schedules and runs them, and writes a completion record for 
 - Quadrant power-switch sequencing per job shape. A quadrant that no running GEMM uses is clock-gated at once and switched off when no work is pending, or after 4,096 idle cycles. An AMBA Q-channel accepts only when the engine is quiescent. A switch that does not acknowledge within PWR_TIMEOUT marks its quadrant failed, reports it in ERR_STATUS and PWR_FAILED, retires every job that needs the quadrant as SW_ABORT and denies a pending Q-channel request.
 - AXI4-Lite register block with identification, per-context status, error capture, interrupt views and performance counters, and a C header, `sw/mar_regs.h`.
 
-The preemption start bound is met from the last of a job's conditions in every measured start, and a start whose release is covered by LEAD_TIME is held to the bound from the running tile's end. `doc/known_issues.rst` lists every open item.
+The preemption start bound is met from the last of a job's conditions in every start of `make test`, and a start whose release is covered by LEAD_TIME is held to the bound from the running tile's end. A first tile of a single k-step can still wait for a drain register past the bound, as in one random seed outside the CI list. `doc/known_issues.rst` lists every open item.
 
 ## Measured results
 
@@ -51,7 +51,7 @@ Figures come from the make target named in each row, run on the shipped configur
 | Array utilization, same GEMM and memory, the other three operand layouts | at least 0.90 | missed: A M x K with B K x N (TRANS_A and TRANS_B clear) 0.854 (76,718 cycles), A K x M with B K x N 0.473 (138,575 cycles), A K x M with B N x K 0.472 (138,801 cycles), the best figures after two attempts, listed in `doc/known_issues.rst` | `make test-top` (cases `bench_256x256x1024_a_mk_b_kn`, `bench_256x256x1024_a_km_b_kn`, `bench_256x256x1024_a_km_b_nk`) |
 | Array utilization, 256x256x1024 INT4 x INT4 and FP8, same memory | none set | INT4 x INT4 0.919 (35,637 cycles against 32,768), FP8 0.934 (70,140 cycles against 65,536) | `make test-top` (cases `bench_int4_256x256x1024`, `bench_fp8_256x256x1024`) |
 | Doorbell or release to scheduling decision | at most 4 cycles | at most 4 cycles in every case with a doorbell, including a PRIORITY, PERIOD or DISCIPLINE write whose W handshake is 2 to 5 cycles before the doorbell's at 32 active contexts, 32 contexts rung together or released on one tick under each discipline, END_OF_JOB issues of two periodic contexts with a doorbell of a third in one cycle, and random EDF bursts at 32 contexts | `make test-top` |
-| Start of a preempting job's first tile after the running tile's end | at most 64 cycles from the tile end, or from the last of the job's conditions when they come later | on an earlier RTL of this release, over 1,777 changes of job between contexts, 1 to 44 cycles from the last of the tile end, the decision, its descriptor and first-tile operands and its quadrants (1 to 14,659 from the tile end). Of 105 preemptions, 52 start within 64 cycles of the tile end (37 to 3,547 in all). In that run every start whose release the lead time covers met 64 cycles from the tile end except one resumption in `review_c1_int8_by_fp8_and_half` (829 cycles). That case passes on the current RTL, where these figures have not been measured again | `make test-top` (its `start_bound` line) |
+| Start of a preempting job's first tile after the running tile's end | at most 64 cycles from the tile end, or from the last of the job's conditions when they come later | over 1,828 changes of job between contexts, 1 to 44 cycles from the last of the tile end, the decision, its descriptor and first-tile operands and its quadrants (1 to 13,797 from the tile end). Of 103 preemptions, 32 start within 64 cycles of the tile end (37 to 9,185 in all). The 6 starts whose release the lead time covers take 42 cycles from the tile end. The random seed `wide_68`, outside the CI list, misses with 128 cycles, listed in `doc/known_issues.rst` | `make test-top` (its `start_bound` line) |
 | Dynamic power with 50% zero INT8 activations against dense random data | at least 25% lower | 38.1% lower on an 8x8 array of the current cell (gate-level simulation, TT corner, before placement), a reduced-size result. The 32x32 array was not measured, because linking its netlist in OpenSTA alone took 8.4 GB and 14 minutes and its Verilator build for `make power-full` had not finished after 45 minutes on this machine. A second attempt, which measured the cells one at a time, did not finish either and was not kept (see `doc/known_issues.rst`) | `make power` |
 | Toggles in the array and post-processing while idle | none | no change in any of 175,881 traced signals over 10,000 idle cycles after jobs with every quadrant off, over 2,500 cycles with every quadrant powered and gated while a periodic job waits, and over 10,000 cycles while a context is blocked (the check sees 4.5 million changes in a window over a running tile) | `make test-top` (cases `idle_after_jobs`, `idle_between_periodic_jobs`, `idle_blocked_wait`) |
 | Mutants | 30 drawn, each killed or proved equivalent, at most two waived | 38 rows: 30 killed, 7 proved equivalent with eqy, 1 waived (M21, proof unfinished). Rows M37 to M40 were added for races that no test reached, and M41 to M44 were drawn in the sequencer pool (three killed by `test-seq-dual`, M42 proved equivalent) | `make mutants` |
