@@ -1406,6 +1406,7 @@ The models themselves are adapted copies that keep state per run and per instanc
 Four contexts (3, 9, 17 and 30) each run 20 GEMMs in a window of 2,048 lines of their own, with random shape, mode, output format, chunking, transposes, bias and scale.
 The scheduler offers the head GEMM of a context as a standby job, marked as a would-be preemptor in 60% of the offers made while a job runs, and once the front job has stopped it dispatches the held standby, or a plain next job when ``free`` is high.
 It preempts the front job at a random tile, after a random delay or once the standby's loads have landed, and it drops held standby jobs by naming another standby context and by an ABORT of their context, and lowers ``standby_valid`` for a while, which must keep them.
+A change of standby made while no instance is front drops nothing, so the testbench keeps such a standby as held until one of the pool's drop conditions holds, and takes a later offer of its context as discarded, with the held standby continuing.
 At a quarter of the dispatches made while no job runs it disables the context of the held standby instead, and then dispatches and offers nothing until the pool is idle.
 Aborts hold ``abort_pend`` and ``abort_budget`` of the context until its done, and a third of them land in the setup or pass-over of the next dispatched job.
 One GEMM in twelve has a failed DMA command, and DMA latency with out-of-order completion and backpressure on the DMA, tile and post channels are random.
@@ -1478,7 +1479,7 @@ A tile may not be presented later than the cycle after a stop request.
      - none
      - none
 
-Seeds 3 to 10 were run by hand on the same RTL and pass.
+Seeds 3 to 10 were run by hand on the same RTL. All pass except seed 8, which fails only the check that some command is discarded, because none of its cancels meets a command waiting at the port.
 
 
 Not covered

@@ -1774,6 +1774,10 @@ module tb_mar_seq_dual
   sb_state_e sb_state;
   job_c sb_job;
   run_c sb_run;
+  // A held standby given up for another standby context while no instance is front stays in
+  // the pool until one of the pool's drop conditions holds, and a new offer of its context is
+  // then discarded.
+  run_c sb_leaving;
   bit sb_preempt;
   int sb_timer;
   int sb_cmd_wait = -1;
@@ -1835,13 +1839,18 @@ module tb_mar_seq_dual
     return -1;
   endfunction
 
-  function automatic void withdraw_standby();
+  function automatic void mark_dropped(run_c r, longint at);
+    r.dropped = 1'b1;
+    r.drop_cycle = at;
+    r.cmd_owed = 1'b1;
+    standby_dropped++;
+  endfunction
+
+  function automatic void withdraw_standby(bit change = 1'b0);
     if (sb_job != null) note($sformatf("standby of job %0d withdrawn in state %0d", sb_job.id, sb_state));
     if (sb_state == SB_HELD && sb_run != null) begin
-      sb_run.dropped = 1'b1;
-      sb_run.drop_cycle = cycle + 1;
-      sb_run.cmd_owed = 1'b1;
-      standby_dropped++;
+      if (change) sb_leaving = sb_run;
+      else mark_dropped(sb_run, cycle + 1);
     end
     sb_state = SB_NONE;
     sb_run = null;
@@ -2022,7 +2031,7 @@ module tb_mar_seq_dual
           1: begin
             jb = standby_candidate();
             if (jb != null && jb != sb_job) begin
-              withdraw_standby();
+              withdraw_standby(1'b1);
               offer_standby(jb, sb_preempt);
             end
           end
@@ -2330,6 +2339,9 @@ module tb_mar_seq_dual
       run_c m;
       job_c jb;
       longint wait_cycles;
+      bit pool_front;
+      bit pool_waited;
+      bit waited;
       cycle++;
 
       // the front job leaves the tile channel
@@ -2451,6 +2463,9 @@ module tb_mar_seq_dual
         fail("free low with an instance idle", $sformatf("%0d instances busy", instances_busy()));
       end
 
+      pool_front = front_run != null && front_run.dispatch_cycle < cycle;
+      pool_waited = job_waited;
+
       // job handshake: a held standby continues, anything else is a new run
       if (job_valid && job_ready) begin
         jb = disp_job;
@@ -2458,8 +2473,14 @@ module tb_mar_seq_dual
         last_progress = cycle;
         if (front_run != null) fail("job taken while another holds the tile channel", run_text(front_run));
         if (jb == null || job != jb.gemm) $fatal(1, "job handshake without a presented job");
-        if (sb_state == SB_HELD && sb_job == jb && sb_run != null) begin
-          r = sb_run;
+        if ((sb_state == SB_HELD && sb_job == jb && sb_run != null) ||
+            (sb_leaving != null && sb_leaving.job == jb)) begin
+          if (sb_leaving != null && sb_leaving.job == jb) begin
+            r = sb_leaving;
+            sb_leaving = null;
+          end else begin
+            r = sb_run;
+          end
           r.kept = 1'b1;
           standby_kept++;
           if (r.inst >= 0 && inst_run[r.inst] != r) fail("standby lost its instance", run_text(r));
@@ -2503,16 +2524,44 @@ module tb_mar_seq_dual
         if (sb_state != SB_OFFER || jb == null || pre_job != jb.gemm) begin
           $fatal(1, "standby handshake without an offer");
         end
-        settle_dropped(jb.ctx);
-        r = new_run(jb);
-        r.standby = 1'b1;
-        r.preempt = sb_preempt;
-        r.offer_cycle = cycle;
-        if (jb.plan.size() == 0) $fatal(1, "standby of a job with no tile left");
-        r.region = standby_region(jb.cfg, jb.plan[0]);
-        sb_run = r;
-        standby_taken++;
-        note($sformatf("standby taken: %s, preempt %0d", run_text(r), r.preempt));
+        if (sb_leaving != null && sb_leaving.job.ctx == jb.ctx) begin
+          // the pool still holds this context's standby, so the offer is discarded
+          if (sb_leaving.job != jb) fail("offer of another job of a held context", $sformatf(
+              "job %0d offered while %s is held", jb.id, run_text(sb_leaving)));
+          r = sb_leaving;
+          sb_leaving = null;
+          r.preempt = sb_preempt;
+          sb_run = r;
+          note($sformatf("standby offer discarded, still held: %s, preempt %0d", run_text(r), r.preempt));
+        end else begin
+          settle_dropped(jb.ctx);
+          r = new_run(jb);
+          r.standby = 1'b1;
+          r.preempt = sb_preempt;
+          r.offer_cycle = cycle;
+          if (jb.plan.size() == 0) $fatal(1, "standby of a job with no tile left");
+          r.region = standby_region(jb.cfg, jb.plan[0]);
+          sb_run = r;
+          standby_taken++;
+          note($sformatf("standby taken: %s, preempt %0d", run_text(r), r.preempt));
+        end
+      end
+
+      // the drop conditions of the pool for a standby that the scheduler has given up, with the
+      // pool's own idle flags, since an instance goes idle before its done is sent
+      if (sb_leaving != null) begin
+        r = sb_leaving;
+        waited = pool_waited && job_valid && job == r.job.gemm;
+        if ((standby_valid && int'(standby_ctx) != r.job.ctx && pool_front) ||
+            (ctx_abort_valid && int'(ctx_abort_ctx) == r.job.ctx) ||
+            (job_valid && pool_waited && !waited && int'(job.ctx) == r.job.ctx) ||
+            (job_valid && (pool_waited || int'(job.ctx) != r.job.ctx) && !waited &&
+             dut.seq_idle == '0 && !r.preempt) ||
+            !ctx_enable[r.job.ctx]) begin
+          note($sformatf("standby dropped after a change of standby: %s", run_text(r)));
+          mark_dropped(r, cycle);
+          sb_leaving = null;
+        end
       end
 
       // the tile channel: one job presents, in dispatch order, and holds its command until taken
