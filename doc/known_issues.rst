@@ -17,6 +17,8 @@ Failing tests
      - Both records carry DEADLINE_MISS because the loads of a job of context 5 wait in the DMA's low-port read split behind a B strip of context 11 of 1,024 one-beat bursts, which has issued its first burst and so runs to its end, and behind the next strip load of context 11. In ``review_e9_abort_standby`` context 11 is preempted at cycle 4,098 before its first tile, while its B strip runs from cycle 3,388 to 33,846 at the 400-cycle read latency. Context 5's third job, which was not loaded ahead as a standby, is dispatched at cycle 8,089, and its loads follow the B strip and an A strip load that context 11 still issues after its stop (33,861 to 35,138), so its first tile starts at cycle 36,587 and ERR_STATUS[1] is set at 36,590. In ``review_e15_standby_dispatched`` context 5's first job, dispatched at cycle 2,073, loads from cycle 4,886, after context 11's B strip (1,490 to 3,810) and its A strip load after the stop (3,814 to 4,873), and ERR_STATUS[1] is set at cycle 5,313. Its second job, dispatched at cycle 6,525, loads from 8,575, after the B strip of context 11's plain standby (6,393 to 8,574), which the pool granted while no job held the tile channel. Cancelling the loads of a job preempted before its first tile that have issued no burst would remove only the A strip loads after the stop, since each B strip has issued its first burst and runs to its end, so the records would stay late. The read bursts of the running job's loads have to go ahead of the remaining bursts of a finishing job or a plain standby in the DMA, which is not built. Granting a plain load or a store only while its DMA split is free was tried and taken back, because ``review_c6_two_preemptors`` then saw one resumed preemption where it expects two.
    * - ``bench_256x256x1024_a_mk_b_kn``, ``bench_256x256x1024_a_km_b_kn``, ``bench_256x256x1024_a_km_b_nk``
      - Utilization below 0.90 (see Array utilization in other operand layouts under Missed targets).
+   * - ``test-seq-dual`` seed 9
+     - A seed outside the CI list (17, 1 and 2), run by hand. It fails only the reach check that some command of a dropped or aborted job is discarded at the port (0 discarded, 7 cancelled in the DMA), because none of its cancels meets a command waiting there. Its stimulus stalls the port for only half of the drops and aborts that find a command waiting.
    * - ``wide_68``
      - A random seed outside the CI list. Context 14, a loaded standby taken at the hand-over at cycle 4,661, starts its first tile at 4,925, 128 cycles after the running tile's end at 4,797 against 64. Its first tile has K = 1, so its only k-step is also its last and enters the array only with a free drain register. Both drain registers hold tiles of context 19 whose drain waits, because post-processing takes no drained rows (``drain_ready`` low from before cycle 4,283 to 4,794) while the output stores of contexts 3 and 19 complete at a write latency of 93 to 187 cycles. The register freed at 4,794 goes to context 19's last tile, and the next one, at 4,922, lets context 14's k-step enter. Every first tile of one k-step (K = 1, a K chunk of 1, or K of at most 2 in INT4 x INT4) can wait in this way. A third drain register, or a bound counted from the drain that frees one, is not built.
 
