@@ -501,16 +501,7 @@ module tb_mar_seq
         for (int l = 0; l < ceil_lines(int'(c.row_bytes)); l++) begin
           int line = int'(c.spad_addr.line) + r * int'(c.spad_stride) + l;
           if (line < SpadLines) begin
-            spad[c.spad_addr.half][line] = {
-              $urandom(),
-              $urandom(),
-              $urandom(),
-              $urandom(),
-              $urandom(),
-              $urandom(),
-              $urandom(),
-              $urandom()
-            };
+            spad[c.spad_addr.half][line] = random_line();
           end
         end
       end
@@ -1399,20 +1390,15 @@ module tb_mar_seq
   endfunction
 
   // everything else a suspended job had in the scratchpad may be lost
+  function automatic logic [LINE_W-1:0] random_line();
+    return {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
+  endfunction
+
   function automatic void scramble_spad();
     for (int h = 0; h < 2; h++) begin
       for (int l = 0; l < SpadLines; l++) begin
         if (h == 1 || !kept_line(l)) begin
-          spad[h][l] = {
-            $urandom(),
-            $urandom(),
-            $urandom(),
-            $urandom(),
-            $urandom(),
-            $urandom(),
-            $urandom(),
-            $urandom()
-          };
+          spad[h][l] = random_line();
         end
       end
     end
@@ -2273,16 +2259,7 @@ module tb_mar_seq
     if (!$value$plusargs("jobs=%d", jobs)) jobs = 24;
     for (int h = 0; h < 2; h++) begin
       for (int l = 0; l < SpadLines; l++) begin
-        spad[h][l] = {
-          $urandom(),
-          $urandom(),
-          $urandom(),
-          $urandom(),
-          $urandom(),
-          $urandom(),
-          $urandom(),
-          $urandom()
-        };
+        spad[h][l] = random_line();
       end
     end
     rst_n = 1'b0;
