@@ -1389,11 +1389,11 @@ module tb_mar_seq
     return (line >= r.out0 && line < r.bias) || (line >= r.psum && line < r.lower_end);
   endfunction
 
-  // everything else a suspended job had in the scratchpad may be lost
   function automatic logic [LINE_W-1:0] random_line();
     return {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
   endfunction
 
+  // everything else a suspended job had in the scratchpad may be lost
   function automatic void scramble_spad();
     for (int h = 0; h < 2; h++) begin
       for (int l = 0; l < SpadLines; l++) begin
