@@ -4,8 +4,6 @@ CMD_RTL   := rtl/mar_pkg.sv rtl/mar_cmd_pkg.sv rtl/mar_fifo.sv rtl/mar_ram_1r1w.
              rtl/mar_cmd_port.sv rtl/mar_cmd_sem.sv \
              rtl/mar_cmd.sv
 CMD_SEEDS := 1 2 3
-# seeds that fail on a listed known issue print XFAIL and do not fail the target
-CMD_XFAIL_SEEDS :=
 
 .PHONY: test-cmd formal-cmd
 test-cmd:
@@ -16,12 +14,7 @@ test-cmd:
 	  log=$(CMD_BUILD)/seed$$seed.log; \
 	  $(CMD_BUILD)/obj/tb_mar_cmd +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
 	    > $$log 2>&1; rc=$$?; cat $$log; \
-	  passed=1; if [ $$rc -ne 0 ] || ! grep -q '^PASS' $$log; then passed=0; fi; \
-	  case " $(CMD_XFAIL_SEEDS) " in \
-	    *" $$seed "*) if [ $$passed -eq 1 ]; then echo "XPASS test-cmd seed $$seed (listed as a known issue)"; \
-	                  else echo "XFAIL test-cmd seed $$seed (listed as a known issue)"; fi ;; \
-	    *) if [ $$passed -eq 0 ]; then echo "FAIL test-cmd seed $$seed"; exit 1; fi ;; \
-	  esac; \
+	  if [ $$rc -ne 0 ] || ! grep -q '^PASS' $$log; then echo "FAIL test-cmd seed $$seed"; exit 1; fi; \
 	done
 
 formal-cmd:
