@@ -27,6 +27,9 @@ PREEMPT_SLACK = 2
 SAMPLE_MARGIN = 40
 # an ABORT write on its way from the register slave to the tile walk
 ABORT_SLACK = 4
+# trace events that can bound a span of decisions, and those whose lines name no context
+SPAN_EVENTS = ("doorbell", "dispatch", "decision", "record_issue", "record", "tile_start", "tile_end")
+SPAN_ANY_ONLY = ("tile_start", "tile_end")
 
 STATUS_OK = 0
 STATUS_DECODE_ERROR = 1
@@ -241,7 +244,8 @@ def parse_stimulus(path):
     dim = 32
     settings = {"standby": set(), "expect_status": {}, "preemptions": None, "samples": None, "idle_powered": None,
                 "expect_tiles": {}, "loads_in_flight": set(), "abort_in_record": set(), "named_at_doorbell": set(),
-                "power_abort": set(), "start_bound_report": False, "standby_kept": set(), "overrun_budget": {}}
+                "power_abort": set(), "start_bound_report": False, "standby_kept": set(), "overrun_budget": {},
+                "decisions_name": []}
     if not os.path.exists(path):
         return descriptors, rings, settings
     with open(path) as f:
@@ -288,7 +292,33 @@ def parse_stimulus(path):
                     settings["abort_in_record"].add((int(parts[2]), int(parts[3])))
                 elif parts[1] == "start_bound" and parts[2] == "report":
                     settings["start_bound_report"] = True
+                elif parts[1] == "decisions_name":
+                    settings["decisions_name"].append(decision_span(parts))
     return descriptors, rings, settings
+
+
+def span_mark(words):
+    """Event, context (None for any) and count of one end of a decision span, None when malformed."""
+    if len(words) != 3 or words[0] not in SPAN_EVENTS or not words[2].isdigit() or int(words[2]) < 1:
+        return None
+    if words[1] == "any":
+        return words[0], None, int(words[2])
+    if not words[1].isdigit() or words[0] in SPAN_ANY_ONLY:
+        return None
+    return words[0], int(words[1]), int(words[2])
+
+
+def decision_span(parts):
+    """sched decisions_name <ctx> <event> <ctx|any> <count> <event> <ctx|any> <count>"""
+    text = " ".join(parts)
+    if len(parts) != 9 or not parts[2].isdigit():
+        return None, None, None, text
+    return int(parts[2]), span_mark(parts[3:6]), span_mark(parts[6:9]), text
+
+
+def mark_text(mark):
+    event, ctx, count = mark
+    return f"{event} {'any' if ctx is None else ctx} {count}"
 
 
 class State:
@@ -1104,6 +1134,41 @@ class Checker:
                 options = sorted(set().union(*(a for a, _ in allowed))) if allowed else []
                 self.problem(f"cycle {cycle}: decision {text}, best ready was one of {options or 'none'}")
 
+    def check_decision_spans(self, events):
+        """Every decision from the cycle of a span's start event up to the cycle of its end event names
+        the span's context, and the span holds a decision, so that a context that drops out of the
+        ready set for a few cycles is seen. Events are counted from the start of the trace."""
+        for ctx, start, end, text in self.settings["decisions_name"]:
+            if ctx is None or start is None or end is None:
+                self.problem(f"cannot read '{text}'")
+                continue
+            first = self.span_cycle(events, start)
+            last = self.span_cycle(events, end)
+            if first is None or last is None:
+                missing = [mark_text(m) for m, c in ((start, first), (end, last)) if c is None]
+                self.problem(f"decisions naming ctx {ctx}: no {' and no '.join(missing)} in the trace")
+                continue
+            where = f"{mark_text(start)} at cycle {first} and {mark_text(end)} at cycle {last}"
+            inside = [(cycle, choice, word) for cycle, choice, word in self.pending_decisions if first <= cycle < last]
+            self.summary.append(f"decisions naming ctx {ctx} between {where}: {len(inside)}")
+            if not inside:
+                self.problem(f"cycle {first}: no decision between {where}, where each must name ctx {ctx}")
+            for cycle, choice, word in inside:
+                if choice != ctx:
+                    self.problem(f"cycle {cycle}: decision {word} between {where}, where each must name ctx {ctx}")
+
+    @staticmethod
+    def span_cycle(events, mark):
+        event, ctx, count = mark
+        seen = 0
+        for parts in events:
+            if parts[0] != event or (ctx is not None and (len(parts) < 3 or parts[2] != str(ctx))):
+                continue
+            seen += 1
+            if seen == count:
+                return int(parts[1])
+        return None
+
     def check_placed_doorbells(self):
         """A context whose doorbell follows a write of its key or of the discipline, and which the case
         makes the best ready context by that write, is named by a decision within the decision bound
@@ -1345,6 +1410,7 @@ class Checker:
             self.arm_releases(cycle)
             self.snapshots.append((cycle, s.acceptable(cycle), kind))
         self.check_decisions()
+        self.check_decision_spans(events)
         self.check_placed_doorbells()
         self.check_timed_aborts()
         self.check_abort_rule()

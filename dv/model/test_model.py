@@ -1202,13 +1202,59 @@ def test_blocked_release():
           f"no decision within 4 cycles of the signal is reported {problems}")
 
 
+def test_decision_span():
+    """A span of decisions that must all name one context: a context behind a running job whose head
+    is a reached SEM_WAIT stays ready and the best until it is dispatched."""
+    stim = ("sched decisions_name 1 decision 1 1 dispatch 1 1\n"
+            f"desc 0 0 {STOP_GEMM} m=32 n=32 a=0x80000000 b=0x80010000\n"
+            "desc 1 0 type=3 flags=0 sem=0 target=3\n"
+            f"desc 1 1 {STOP_GEMM} m=32 n=32 a=0x80020000 b=0x80030000\n"
+            f"desc 2 0 {STOP_GEMM} m=32 n=32 a=0x80040000 b=0x80050000\n")
+    sem = sched_model.SEM_REGS
+    good = context_setup(((0, 1, 5), (1, 1, 7), (2, 1, 9))) + [
+        f"write 15 {sem} 5", "doorbell 20 0 1 1", "decision 23 0", "dispatch 40 0", "tile_start 60",
+        "doorbell 100 2 1 1", "decision 103 2", "doorbell 105 1 2 1", "decision 108 1", "tile_end 123",
+        "record_issue 140 1", "record 160 1 0 0 0", "dispatch 170 1", "decision 172 2", "record_issue 200 0",
+        "record 220 0 0 0 0", "tile_start 230", "tile_end 293", "record_issue 400 1", "dispatch 402 2",
+        "decision 404 none", "record 420 1 1 0 0", "tile_start 430", "tile_end 493", "record_issue 600 2",
+        "record 620 2 0 0 0"]
+
+    def run(events, text=stim):
+        with tempfile.TemporaryDirectory() as directory:
+            with open(os.path.join(directory, "stim.txt"), "w") as f:
+                f.write(text)
+            trace = os.path.join(directory, "trace.txt")
+            with open(trace, "w") as f:
+                f.write("\n".join(sorted(events, key=lambda e: int(e.split()[1]))) + "\n")
+            return sched_model.check_trace(trace)
+
+    check(run(good) == [], f"every decision of the span names the context {run(good)}")
+    # the wrong decision is one that the window of the decision check accepts, because the
+    # context's head is a SEM_WAIT
+    dropped = good + ["decision 130 2", "decision 135 1"]
+    problems = run(dropped)
+    check(len(problems) == 1 and problems[0].startswith("cycle 130: decision 2 between decision 1 1 at cycle 108"),
+          f"a decision naming another context in the span is reported {problems}")
+    empty = stim.replace("decision 1 1 dispatch 1 1", "record 1 1 dispatch 1 1")
+    problems = run(good, empty)
+    check(len(problems) == 1 and problems[0].startswith("cycle 160: no decision between"),
+          f"a span without a decision is reported {problems}")
+    missing = stim.replace("dispatch 1 1", "dispatch 1 2")
+    problems = run(good, missing)
+    check(len(problems) == 1 and "no dispatch 1 2 in the trace" in problems[0],
+          f"a span whose end is not in the trace is reported {problems}")
+    malformed = stim.replace("dispatch 1 1", "tile_start 1 1")
+    problems = run(good, malformed)
+    check(len(problems) == 1 and problems[0].startswith("cannot read"), f"a malformed span is reported {problems}")
+
+
 def main():
     for test in (test_integer_gemm, test_round_shift, test_bias_wrap, test_decode_checks, test_tile_count,
                  test_skipped_and_semaphores, test_dma_error, test_aborts, test_abort_case, test_int4_unpack, test_fp8_decode, test_fp8_encode,
                  test_fp8_order, test_fp8_corners, test_fp8_engine, test_clamp_order, test_sched_model,
                  test_sched_samples, test_sched_corrections, test_start_check, test_standby_kept,
                  test_doorbell_order, test_held_job_end, test_stop_conditions, test_stopped_dispatch,
-                 test_blocked_release):
+                 test_blocked_release, test_decision_span):
         try:
             test()
         except Exception as error:  # a crash is a failure
