@@ -119,6 +119,8 @@ For ``time`` the count is the time base value, as estimated by the testbench fro
      - Preemption starts are written to ``sched.txt`` and do not fail the case.
    * - ``sched standby_kept <ctx>``
      - A preempting first tile of the context must find each line of its first-tile operands read only once, so that a standby given up and loaded again fails even when the reload meets the bound. The case's operands must share no line between rows.
+   * - ``sched decisions_name <ctx> <event> <ctx> <count> <event> <ctx> <count>``
+     - Every decision from the cycle of the first event up to the cycle of the second, that cycle excluded, must name the context, and at least one decision must fall there. This finds a context that leaves the ready set for fewer cycles than the decision check allows. An event is ``doorbell``, ``dispatch``, ``decision``, ``record_issue`` or ``record`` of a context or of ``any``, or ``tile_start`` or ``tile_end`` of ``any``, and it is the count-th such line of the trace. A decision is counted under the context it names.
    * - ``expect_qactive <cycles>``
      - For the given cycles, ``qactive`` must be high in every cycle in which a descriptor has been pending for 3 cycles or more, counted from the testbench's doorbells and record write responses. A window without such a cycle fails.
 
@@ -462,7 +464,7 @@ FP8 operands are drawn from one of the kinds below, and special values are place
 
 The tile gap is taken from the running tile's end alone, whether or not the next job's descriptor, first operands and quadrants were ready by then, so for jobs rung together it is the strict form of the start check.
 
-``make test-model`` checks the model against independent references: integer results against Python integers in every integer mode, FP8 sums against a scalar loop with one binary32 rounding per operation, FP8 sums of small integers against exact float64 sums, FP8 decoding against the field definitions and ml-dtypes, and FP8 output rounding against a search over every code. It also runs the discipline model on short written traces, where the release restart, the head-job deadline, the abort rule and the release window must each accept a correct trace and report a wrong one.
+``make test-model`` checks the model against independent references: integer results against Python integers in every integer mode, FP8 sums against a scalar loop with one binary32 rounding per operation, FP8 sums of small integers against exact float64 sums, FP8 decoding against the field definitions and ml-dtypes, and FP8 output rounding against a search over every code. It also runs the discipline model on short written traces, where the release restart, the head-job deadline, the abort rule, the release window and a span of decisions that must name one context must each accept a correct trace and report a wrong one.
 
 Scheduling, preemption and power cases
 --------------------------------------
@@ -650,6 +652,12 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
    * - ``decision_32ctx_doorbells_*``, ``decision_32ctx_releases_*``, ``decision_32ctx_both_*``
      - For each discipline, 32 doorbells back to back with distinct keys, 32 periodic releases due on one tick of 16,384 cycles, and 16 releases with 16 doorbells on the same tick.
      - Decision within 4 cycles of every doorbell and release.
+   * - ``decision_reached_wait``, ``decision_wait_behind_nop``, ``decision_signal_head``
+     - Context 0 (PRIORITY 5) runs a 96 x 96 x 48 GEMM of nine tiles. Context 2 (PRIORITY 9) is rung with one GEMM 20 cycles into the first tile, and context 1 (PRIORITY 7) 3 cycles after that doorbell completes, with a SEM_WAIT on semaphore 0 for target 3 followed by a GEMM. SEM[0] holds 5, so the wait is reached. The second case puts a NOP ahead of the SEM_WAIT, and the third a SEM_SIGNAL in its place. Read latency 4 to 30 cycles.
+     - Every decision from the first one that names context 1 until its dispatch names context 1 (``sched decisions_name``). The span starts there because the decision of context 2's doorbell may follow context 1's doorbell.
+   * - ``decision_periodic_eoj_released``
+     - Periodic context 0 (PRIORITY 3, PERIOD 40) is rung with two jobs, a quarter-shape 32 x 48 x 24 GEMM of six tiles and a quarter-shape 16 x 16 x 8 GEMM, and context 1 (PRIORITY 8) is rung with one GEMM right after it. Read latency 4 to 20 cycles, write latency 4, PRESCALER 0.
+     - The second job is released long before the last tile of the first starts, so every decision from that tile start until the dispatch of the second job names context 0.
    * - ``cfg_doorbell_<write>_<discipline>_idle<n>`` for write ``prio`` and ``period``, discipline ``fp`` and ``rm``, and n from 0 to 3
      - Context 0 runs a 64 x 32 x 1,024 GEMM of two tiles while contexts 1 to 30 wait behind it with worse keys. 300 cycles into the first tile, context 31 gets a PRIORITY or PERIOD write and then its doorbell, n idle bus cycles after the write's B handshake, so that the two W handshakes are n + 2 cycles apart. The write either makes context 31 the best context under the discipline in force or changes its other key while it is already the best.
      - Decision within 4 cycles of the doorbell, naming context 31, with every context active, and one preemption of context 0 that is resumed.

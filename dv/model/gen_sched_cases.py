@@ -602,6 +602,42 @@ def decision_cases():
     return out
 
 
+def ready_head_cases():
+    """Decisions while a context must stay ready and the best, each checked over a span of the trace."""
+    out = []
+
+    # Context 0 runs nine tiles of K = 48. Context 2 is rung 20 cycles into the first tile and
+    # context 1 right after it, with a head that runs without the array and a GEMM behind it.
+    # SEM[0] holds 5 from the start, so the wait for 3 is reached. The span starts at the first
+    # decision naming context 1, because the decision of context 2's doorbell may follow context
+    # 1's doorbell, and it ends at the dispatch of context 1.
+    wait = {"type": "wait", "sem": 0, "target": 3}
+    heads = (("decision_reached_wait", [wait]),
+             ("decision_wait_behind_nop", [{"type": "nop"}, dict(wait)]),
+             ("decision_signal_head", [{"type": "signal", "sem": 1}]))
+    for name, head in heads:
+        contexts = [context(0, [gemm(96, 96, 48, EOJ_IRQ)], priority=5),
+                    context(2, [gemm(32, 32, 32, EOJ_IRQ)], priority=9),
+                    context(1, head + [gemm(32, 32, 32, EOJ_IRQ)], priority=7)]
+        out.append(case(name, 380, contexts, sems={"0": 5, "1": 0},
+                        memory={"read_latency": 4, "read_latency_max": 30},
+                        prologue=["defer_doorbell 2 tile_start any 1 20", "defer_doorbell 1 doorbell 2 1 3",
+                                  "sched decisions_name 1 decision 1 1 dispatch 1 1"],
+                        max_cycles=50000))
+
+    # Periodic context 0 (PERIOD 40) is rung with two jobs, six quarter-shape tiles of K = 24 and
+    # then one tile of K = 8, and context 1 right after it. The second job is released about 40
+    # cycles after the first, long before the first job's last tile starts, so from that start the
+    # finishing context is ready and better than context 1 until its second job is dispatched.
+    contexts = [context(0, [gemm(32, 48, 24, EOJ, shape="quarter"), gemm(16, 16, 8, EOJ_IRQ, shape="quarter")],
+                        priority=3, period=40, control=ENABLE | PERIODIC),
+                context(1, [gemm(32, 32, 32, EOJ_IRQ)], priority=8)]
+    out.append(case("decision_periodic_eoj_released", 381, contexts,
+                    memory={"read_latency": 4, "read_latency_max": 20, "write_latency": 4},
+                    prologue=["sched decisions_name 0 tile_start any 6 dispatch 0 2"], max_cycles=50000))
+    return out
+
+
 def config_write_cases():
     """A key or discipline write a few idle bus cycles before the doorbell of the context it concerns,
     with every context active. Context 0 runs a job of two tiles of 1,024 k-steps, and contexts 1 to
@@ -1230,8 +1266,8 @@ def small_cases():
 
 
 def cases():
-    return (periodic_cases() + preemption_cases() + scheduling_cases() + decision_cases() + power_cases()
-            + abort_cases() + kchunk_preempt_cases() + semaphore_race_cases() + idle_powered_cases()
+    return (periodic_cases() + preemption_cases() + scheduling_cases() + decision_cases() + ready_head_cases()
+            + power_cases() + abort_cases() + kchunk_preempt_cases() + semaphore_race_cases() + idle_powered_cases()
             + review_abort_cases() + abort_sweep_cases() + abort_queued_load_cases() + standby_cases()
             + edf_arrival_cases() + correction_cases() + pool_cases() + pool_reduced_cases() + config_write_cases()
             + switch_failure_cases() + pending_cases())
