@@ -94,7 +94,7 @@ Weaknesses
    * - Offsets of ``abort_sweep_local_issue``
      - The case names for each point whether the ABORT reaches the head before it issues, from the issue timing measured on the RTL of this release. A change of that timing by one cycle fails the case at its first or last point of each kind, and the offsets must then be measured again.
    * - Budget overrun of a job that cannot start tiles
-     - An overrun reached while the charged job is suspended, or while its last tile drains, sets ERR_STATUS[0] but aborts nothing, because OVERRUN_ABORT only stops further tile starts of the running GEMM. A suspended job whose budget has passed is therefore resumed and runs to its end. No test covers the case.
+     - An overrun reached while the charged job is suspended, or while its last tile drains, sets ERR_STATUS[0] but aborts nothing, because OVERRUN_ABORT only stops further tile starts of the running GEMM. A suspended job whose budget has passed is therefore resumed and runs to its end. ``budget_draining_abort``, ``budget_suspended_abort``, ``budget_suspended_job_skipped`` and ``small_budget_suspended_abort`` fail on it.
    * - Reads after an abort
      - The top-level check of reads after an abort covers the GEMMs retired as SW_ABORT or BUDGET_ABORT. Reads of the SKIPPED GEMMs behind them are not checked, and none of them is dispatched or offered as the standby in the cases run.
    * - Plain standby ahead of a resumption

@@ -103,6 +103,8 @@ For ``time`` the count is the time base value, as estimated by the testbench fro
      - The first ABORT write to the context must fall between two read beats of the descriptor's first-tile operand lines, so that a case cannot pass when its abort misses the loads it is written for.
    * - ``sched abort_in_record <ctx> <index>``
      - The first ABORT write to the context must fall between the AW handshake of the descriptor's record and its write response.
+   * - ``sched overrun_window <ctx> <index> <draining|suspended>``
+     - The budget of the descriptor's job, with OVERRUN_ABORT, must pass at least 20 cycles inside a window taken from the trace, or the case fails. The overrun is taken as BUDGET cycles after the job's first tile start. The window opens at the later of the decision for a strictly better context while the descriptor ran and the end of its last tile before the next job's first tile, and it closes at that first tile, where the count ends. For ``draining`` it closes no later than the write latency after that tile's end, before the store of the tile's block can have its response, and the GEMM must store a block at every tile (Mb = Nb = 1 and no K chunks). For ``suspended`` it opens no earlier than 720 cycles after that tile's end, the longest time the specification gives from a last tile's end to the next GEMM of a context at 4-cycle latencies, with any write latency above 4 cycles added, and after the last read beat of the job's operands. The latencies are read from ``tb.cfg``, and ``suspended`` needs a memory without stalls.
    * - ``write_before_doorbell <ctx> <addr> <data> <idle>``
      - Places a register write ahead of the next doorbell of the context. Both take the AXI4-Lite master together. The write is given with AW and W in one cycle, B is taken at once, and the doorbell's AW and W are given ``idle`` cycles after the write's B handshake. Both transfers must be taken at the first edge they are offered, or the case fails, so the distance between the two W handshakes is fixed by ``idle``. It is printed as ``write_before_doorbell ... w_to_w=<n>``.
    * - ``sched named_at_doorbell <ctx>``
@@ -462,7 +464,7 @@ FP8 operands are drawn from one of the kinds below, and special values are place
 
 The tile gap is taken from the running tile's end alone, whether or not the next job's descriptor, first operands and quadrants were ready by then, so for jobs rung together it is the strict form of the start check.
 
-``make test-model`` checks the model against independent references: integer results against Python integers in every integer mode, FP8 sums against a scalar loop with one binary32 rounding per operation, FP8 sums of small integers against exact float64 sums, FP8 decoding against the field definitions and ml-dtypes, and FP8 output rounding against a search over every code. It also runs the discipline model on short written traces, where the release restart, the head-job deadline, the abort rule and the release window must each accept a correct trace and report a wrong one.
+``make test-model`` checks the model against independent references: integer results against Python integers in every integer mode, FP8 sums against a scalar loop with one binary32 rounding per operation, FP8 sums of small integers against exact float64 sums, FP8 decoding against the field definitions and ml-dtypes, and FP8 output rounding against a search over every code. It also runs the discipline model on short written traces, where the release restart, the head-job deadline, the abort rule, the release window and the overrun window must each accept a correct trace and report a wrong one.
 
 Scheduling, preemption and power cases
 --------------------------------------
@@ -530,6 +532,12 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
    * - ``budget_preempt_same_tile_before``, ``budget_preempt_same_tile_after``
      - A budget of 800 cycles with OVERRUN_ABORT on a 64 x 64 x 1,024 job, and a preempting doorbell 700 or 820 cycles after its first tile starts, so that the decision comes shortly before or after the overrun in that tile.
      - The overrun wins with BUDGET_ABORT after one tile, nothing is resumed, no resume point is left, ERR_STATUS[0] and ERR_CAPTURE.
+   * - ``budget_draining_abort``
+     - Context 0 (PRIORITY 200, BUDGET 1,800, OVERRUN_ABORT) runs a 96 x 96 x 40 GEMM of nine tiles with 300-cycle read and 1,000-cycle write latency. Context 1 (PRIORITY 5) is rung with the same GEMM at context 0's third tile start. The budget passes after the end of the third tile, while its block is still being stored, and before context 1's first tile (``overrun_window`` ``draining``).
+     - Context 0 starts no further tile and is retired as BUDGET_ABORT after three tiles, with ERR_STATUS[0], ERR_CAPTURE and no resume point left. Context 1 completes with OK.
+   * - ``budget_suspended_abort``, ``budget_suspended_job_skipped``
+     - The same with 4-cycle write latency and BUDGET 2,850, which passes once context 0 is done and before context 1's first tile, held back by its reads (``overrun_window`` ``suspended``). In the second case context 0's GEMM has no END_OF_JOB and a 32 x 32 x 40 GEMM with END_OF_JOB follows it.
+     - As for ``budget_draining_abort``. In the second case the second GEMM is retired as SKIPPED.
    * - ``kchunk_preempt_int8_kc*``, ``kchunk_preempt_fp8_kc*``
      - A 64 x 64 x 96 GEMM with bias and scale and Kc of 1, 32, 33 and 95, in INT8 with INT32 output and in E4M3 x E5M2 with FP32 output, suspended by a GEMM of the other mode between two chunks of its second output block. RESUME, RESUME_TILE and STATUS are read while it is suspended.
      - Resumed results bit-exact with partial sums, bias and scale applied once.
@@ -711,6 +719,9 @@ Each case reads CONFIG and SPAD_CONFIG at its start and fails unless they give t
    * - ``small_budget_preempt_ok``
      - The same with BUDGET above every cycle charged to context 0 and below the cycles from its first tile to its last tile start.
      - Both GEMMs complete with OK, because the preemptor's cycles are not charged.
+   * - ``small_budget_suspended_abort``
+     - ``budget_suspended_abort`` with the GEMMs of ``small_budget_preempt_abort`` and BUDGET 5,300.
+     - As for the shipped configuration.
    * - ``small_pending_qactive_record``, ``small_pending_disabled_waiting``, ``small_pending_deadline_record``
      - The cases ``pending_*`` of the shipped configuration, with GEMMs of 8 x 8 x 8, 4 x 4 x 4 and 8 x 8 x 16.
      - As for the shipped configuration.
@@ -1498,7 +1509,7 @@ Not covered
 
 The power comparison is measured outside this testbench.
 The point at which an abort takes effect is named by each case, not derived, and a budget abort is derived only for the first GEMM of a job.
-Every case of the suite ran in this release's clean-clone ``.ci/run``. Every case passes except those of ``dv/xfail.txt``, which fail as listed there, and ``pool_s4_budget_from_first_tile`` and ``review_d7_d8_reads_same_cycle``, listed until then, passed and were taken off the list.
+Every case of the suite but the four named below ran in this release's clean-clone ``.ci/run``. Every case passes except those of ``dv/xfail.txt``, which fail as listed there, and ``pool_s4_budget_from_first_tile`` and ``review_d7_d8_reads_same_cycle``, listed until then, passed and were taken off the list. ``budget_draining_abort``, ``budget_suspended_abort``, ``budget_suspended_job_skipped`` and ``small_budget_suspended_abort`` were added after that run and fail on this RTL (see the known issues).
 Over that run the start check saw 991 changes of job between contexts, 86 to 9,933 cycles from the running tile's end and 1 to 34 cycles from the last of the job's conditions, and 276 starts within one context, 1 to 35 cycles from the last of the job's own conditions.
 The previous release gave 116 and 438 cycles from a fault of the start check, which named the descriptor at the dispatch. After a GEMM was retired as DMA_ERROR (``dma_read_error``) or aborted after its dispatch (``abort_during_record``), the next GEMM's first tile was measured against the conditions of the retired one. The check now names the descriptor at the first tile, the discipline model no longer takes such a dispatch for a resumption of the aborted GEMM, and with both changes those two cases pass on main's simulator, 22 and 33 cycles from the last of the conditions.
 The start check does not apply the specification's relaxed bound for a preemption that follows another before the first preempted job has finished, because the trace shows no write response of a suspended job's stores. A ``standby`` start in such a chain is held to 64 cycles from the running tile's end, which is stricter than the specification, and a failure there must be read against that rule.

@@ -63,6 +63,18 @@ PENDING_DEADLINE_SMALL = 1045
 PREEMPT_BUDGET = 805
 PREEMPT_BUDGET_OK = 1450
 
+# Budgets of the stopped_budget_cases, whose count must pass after context 0 has been stopped
+# at the end of its third tile and before context 1's first tile, where the count ends. Each case
+# checks its window from the trace (sched overrun_window). On main's simulator, counted from
+# context 0's first tile, the third tile ended at 1,299 cycles and context 1's first tile came at
+# 3,693 with 4-cycle write latency and at 5,214 with 1,000. The draining window is therefore 1,299
+# to 2,299, before the store of the third block can have its response, and the suspended one 2,019
+# to 3,693, from 720 cycles after that tile's end. On the small configuration the tile ended at
+# 1,271 and context 1 started at 8,608, so the suspended window is 1,991 to 8,608.
+DRAINING_BUDGET = 1800
+SUSPENDED_BUDGET = 2850
+SUSPENDED_BUDGET_SMALL = 5300
+
 
 def gemm(m, n, k, flags=EOJ, **options):
     return dict({"type": "gemm", "m": m, "n": n, "k": k, "flags": flags}, **options)
@@ -222,6 +234,7 @@ def scheduling_cases():
 
 # read once every record is written: an aborted descriptor leaves no resume point
 RESUME_CLEAR = ["sample_ctx 11 RESUME", "sample_ctx 11 STATUS"]
+RESUME_CLEAR_0 = ["sample_ctx 0 RESUME", "sample_ctx 0 STATUS"]
 
 
 def aborted_job(ctx, priority, first=None, **fields):
@@ -1214,6 +1227,14 @@ def small_cases():
     out.append(case("small_budget_preempt_ok", 372, preempted(PREEMPT_BUDGET_OK), config="small", memory=fast,
                     err_care=0xE, prologue=["defer_doorbell 1 tile_start any 3 0", "sched preemptions 1",
                               "sched expect_status 0 0 0", "sched expect_tiles 0 0 9"], max_cycles=50000))
+    # the budget passes while context 0 is suspended, before the first tile of context 1, whose
+    # reads at 300-cycle latency hold it back
+    out.append(case("small_budget_suspended_abort", 376, preempted(SUSPENDED_BUDGET_SMALL), config="small",
+                    memory={"read_latency": 300, "write_latency": 4, "backpressure": 0},
+                    aborts=[{"ctx": 0, "index": 0, "status": "budget"}], epilogue=RESUME_CLEAR_0,
+                    prologue=["defer_doorbell 1 tile_start any 3 0", "sched overrun_window 0 0 suspended",
+                              "sched expect_status 0 0 3", "sched expect_status 1 0 0", "sched expect_tiles 0 0 3"],
+                    max_cycles=100000))
 
     # the pending cases on the small configuration
     contexts = [context(0, [gemm(8, 8, 8, EOJ), {"type": "nop", "flags": EOJ}], ring_log2=3)]
@@ -1229,12 +1250,48 @@ def small_cases():
     return out
 
 
+def stopped_budget_cases():
+    """Overruns of a GEMM that a preemption has stopped after three of its nine tiles."""
+    out = []
+    slow_reads = {"read_latency": 300, "write_latency": 4, "backpressure": 0}
+
+    def stopped(first, budget, rest=()):
+        return [context(0, [first] + list(rest), priority=200, budget=budget, control=ENABLE | OVERRUN_ABORT),
+                context(1, [gemm(96, 96, 40, EOJ_IRQ)], priority=5)]
+
+    def checks(phase, statuses, tiles):
+        lines = ["defer_doorbell 1 tile_start any 3 0", f"sched overrun_window 0 0 {phase}",
+                 "sched expect_status 1 0 0"]
+        lines += [f"sched expect_status 0 {index} {status}" for index, status in enumerate(statuses)]
+        return lines + [f"sched expect_tiles 0 {index} {count}" for index, count in enumerate(tiles)]
+
+    # The stopped GEMM stores the block of its third tile at 1,000-cycle write latency, and the
+    # budget passes after that tile's end and before the store can have its response.
+    out.append(case("budget_draining_abort", 380, stopped(gemm(96, 96, 40, EOJ_IRQ), DRAINING_BUDGET),
+                    memory=dict(slow_reads, write_latency=1000), aborts=[{"ctx": 0, "index": 0, "status": "budget"}],
+                    prologue=checks("draining", [ST_BUDGET_ABORT], [3]), epilogue=RESUME_CLEAR_0,
+                    max_cycles=100000))
+
+    # The preemptor's descriptor and strips are read at 300-cycle latency, so its first tile comes
+    # long after the stopped GEMM is done, and the budget passes in between.
+    out.append(case("budget_suspended_abort", 381, stopped(gemm(96, 96, 40, EOJ_IRQ), SUSPENDED_BUDGET),
+                    memory=slow_reads, aborts=[{"ctx": 0, "index": 0, "status": "budget"}],
+                    prologue=checks("suspended", [ST_BUDGET_ABORT], [3]), epilogue=RESUME_CLEAR_0,
+                    max_cycles=100000))
+    out.append(case("budget_suspended_job_skipped", 382,
+                    stopped(gemm(96, 96, 40, []), SUSPENDED_BUDGET, [gemm(32, 32, 40, EOJ_IRQ)]),
+                    memory=slow_reads, aborts=[{"ctx": 0, "index": 0, "status": "budget"}],
+                    prologue=checks("suspended", [ST_BUDGET_ABORT, ST_SKIPPED], [3, 0]),
+                    epilogue=RESUME_CLEAR_0, max_cycles=100000))
+    return out
+
+
 def cases():
     return (periodic_cases() + preemption_cases() + scheduling_cases() + decision_cases() + power_cases()
-            + abort_cases() + kchunk_preempt_cases() + semaphore_race_cases() + idle_powered_cases()
-            + review_abort_cases() + abort_sweep_cases() + abort_queued_load_cases() + standby_cases()
-            + edf_arrival_cases() + correction_cases() + pool_cases() + pool_reduced_cases() + config_write_cases()
-            + switch_failure_cases() + pending_cases())
+            + abort_cases() + stopped_budget_cases() + kchunk_preempt_cases() + semaphore_race_cases()
+            + idle_powered_cases() + review_abort_cases() + abort_sweep_cases() + abort_queued_load_cases()
+            + standby_cases() + edf_arrival_cases() + correction_cases() + pool_cases() + pool_reduced_cases()
+            + config_write_cases() + switch_failure_cases() + pending_cases())
 
 
 def main():

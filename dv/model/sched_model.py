@@ -27,6 +27,13 @@ PREEMPT_SLACK = 2
 SAMPLE_MARGIN = 40
 # an ABORT write on its way from the register slave to the tile walk
 ABORT_SLACK = 4
+# cycles that an overrun placed by a case keeps from each edge of the window it is written for
+OVERRUN_MARGIN = 20
+# The specification gives 318 to 720 cycles at 4-cycle latencies from the end of a GEMM's last
+# tile to the first tile of the next GEMM of its context, which covers the drain and
+# post-processing of that tile and the store of a block of up to 16 KiB. A suspended GEMM of
+# such blocks is taken to be done that long after the end of its last tile.
+SUSPEND_DONE_BOUND = 720
 
 STATUS_OK = 0
 STATUS_DECODE_ERROR = 1
@@ -234,6 +241,22 @@ class Descriptor:
         return lines
 
 
+def operand_lines(desc):
+    """Memory lines of both operands of a GEMM, for a job resumed at a tile that is not its first."""
+    f = desc.fields
+    lines = set()
+    for operand, rows_key, cols_key in (("a", "m", "k"), ("b", "k", "n")):
+        rows, cols = f.get(rows_key, 0), f.get(cols_key, 0)
+        if f.get(f"trans_{operand}", 0):
+            rows, cols = cols, rows
+        width = (cols + 1) // 2 if f.get(f"fmt_{operand}", 0) == 1 else cols
+        base, stride = f.get(operand, 0), f.get(f"{operand}_stride", 0)
+        for row in range(rows):
+            start = base + row * stride
+            lines.update(range(start // LINE, (start + max(width, 1) - 1) // LINE + 1))
+    return lines
+
+
 def parse_stimulus(path):
     """Descriptors, rings and model settings from the driver's stimulus file."""
     descriptors = {}
@@ -241,7 +264,8 @@ def parse_stimulus(path):
     dim = 32
     settings = {"standby": set(), "expect_status": {}, "preemptions": None, "samples": None, "idle_powered": None,
                 "expect_tiles": {}, "loads_in_flight": set(), "abort_in_record": set(), "named_at_doorbell": set(),
-                "power_abort": set(), "start_bound_report": False, "standby_kept": set(), "overrun_budget": {}}
+                "power_abort": set(), "start_bound_report": False, "standby_kept": set(), "overrun_budget": {},
+                "overrun_window": {}}
     if not os.path.exists(path):
         return descriptors, rings, settings
     with open(path) as f:
@@ -284,6 +308,8 @@ def parse_stimulus(path):
                     settings["expect_tiles"][(int(parts[2]), int(parts[3]))] = int(parts[4], 0)
                 elif parts[1] == "loads_in_flight" and len(parts) == 4:
                     settings["loads_in_flight"].add((int(parts[2]), int(parts[3])))
+                elif parts[1] == "overrun_window" and len(parts) == 5:
+                    settings["overrun_window"][(int(parts[2]), int(parts[3]))] = parts[4]
                 elif parts[1] == "abort_in_record" and len(parts) == 4:
                     settings["abort_in_record"].add((int(parts[2]), int(parts[3])))
                 elif parts[1] == "start_bound" and parts[2] == "report":
@@ -581,6 +607,11 @@ class Checker:
         self.resume_held = {}
         self.abort_writes = {}
         self.tile_starts = {}
+        # every tile start with its descriptor, every tile end, and per descriptor the first
+        # decision for a strictly better context while it ran, all in trace order
+        self.tile_log = []
+        self.tile_ends = []
+        self.stops = {}
         self.dispatches = {}
         self.timed_aborts = []
         # per context, in trace order: (cycle, descriptor) of dispatches, record issues and responses,
@@ -843,6 +874,7 @@ class Checker:
         desc = self.descriptors.get(key)
         self.started[key] = self.started.get(key, 0) + 1
         self.tile_starts.setdefault(key, []).append(cycle)
+        self.tile_log.append((cycle, key))
         if desc is not None and self.started[key] > desc.tiles:
             self.problem(f"cycle {cycle}: ctx {key[0]} descriptor {key[1]} started tile {self.started[key]} "
                          f"of {desc.tiles}")
@@ -957,6 +989,7 @@ class Checker:
                 Discipline.surely_lower(s.key(choice), s.key(self.current[0]), s.discipline == DISC_EDF):
             self.better_by = choice
             self.preempt_decision.setdefault(choice, cycle)
+            self.stops.setdefault(self.current, cycle)
         if self.current is not None and choice != self.current[0] and self.stop_after is None:
             running = self.current
             desc = self.descriptors.get(running)
@@ -1184,6 +1217,83 @@ class Checker:
             self.problem(f"cycle {abort}: ABORT of ctx {key[0]} did not land while the first-tile loads of descriptor "
                          f"{key[1]} were under way ({early} beats before it, {late} after)")
 
+    def memory_settings(self):
+        """Settings of the testbench's memory from tb.cfg beside the trace, None when it is missing."""
+        path = os.path.join(self.directory, "tb.cfg")
+        if not os.path.exists(path):
+            return None
+        settings = {}
+        with open(path) as f:
+            for line in f:
+                parts = line.split()
+                if len(parts) == 2 and parts[1].lstrip("-").isdigit():
+                    settings[parts[0]] = int(parts[1])
+        return settings
+
+    def check_overrun_window(self, key, phase):
+        """The budget of the GEMM's job passes after a decision for a strictly better context has
+        stopped it and after the end of its last started tile, and before the first tile of the
+        next job, where the count ends. Up to that tile the overrun is BUDGET cycles after the job's
+        first tile. In the draining phase it passes before the GEMM can be done, which is no
+        earlier than the write latency after that tile's end, because the GEMM still stores the
+        tile's block, so every tile must end a block. In the suspended phase it passes once the
+        GEMM is surely done, that is SUSPEND_DONE_BOUND after that tile's end, with any write
+        latency above 4 cycles, and after the last read beat of the job's operands."""
+        ctx, index = key
+        budget = self.settings["overrun_budget"].get(ctx)
+        memory = self.memory_settings()
+        job = [key]
+        earlier = (index - 1) & 0xFFFF
+        while (ctx, earlier) in self.descriptors and not self.descriptors[(ctx, earlier)].end_of_job:
+            job.append((ctx, earlier))
+            earlier = (earlier - 1) & 0xFFFF
+        starts = [(cycle, position) for position, (cycle, owner) in enumerate(self.tile_log) if owner in job]
+        if budget is None or phase not in ("draining", "suspended") or not starts or memory is None or \
+                "write_latency" not in memory:
+            self.problem(f"ctx {ctx} descriptor {index}: no tile, no budget with OVERRUN_ABORT, no write latency "
+                         f"in tb.cfg or no phase '{phase}' to place the overrun in")
+            return
+        fields = self.descriptors[key].fields
+        chunked = fields.get("kc", 0) in range(1, fields.get("k", 0))
+        if phase == "draining" and (chunked or fields.get("mb", 1) != 1 or fields.get("nb", 1) != 1):
+            self.problem(f"ctx {ctx} descriptor {index}: a draining overrun is placed against the store of the "
+                         f"last tile's block, and the GEMM does not store a block at every tile")
+            return
+        if phase == "suspended" and memory.get("backpressure", 0):
+            self.problem(f"ctx {ctx} descriptor {index}: a suspended overrun is placed against stores at a fixed "
+                         f"write latency, and the memory stalls {memory['backpressure']} % of cycles")
+            return
+        first = starts[0][0]
+        overrun = first + budget
+        after = [cycle for cycle, owner in self.tile_log if cycle > first and owner not in job]
+        stop = self.stops.get(key)
+        if not after or stop is None:
+            self.problem(f"ctx {ctx} descriptor {index}: no decision for a better context "
+                         f"({stop}) or no first tile of another job after its first tile")
+            return
+        next_start = after[0]
+        last_start, position = [start for start in starts if start[0] < next_start][-1]
+        last_end = self.tile_ends[position] if position < len(self.tile_ends) else None
+        if last_end is None or last_end > next_start:
+            self.problem(f"ctx {ctx} descriptor {index}: its tile started at cycle {last_start} has no end "
+                         f"before the next job's first tile at cycle {next_start}")
+            return
+        if phase == "draining":
+            low, high = max(last_end, stop), min(last_end + memory["write_latency"], next_start)
+        else:
+            slowest = max(memory["write_latency"], memory.get("write_latency_max", 0))
+            lines = set()
+            for member in job:
+                lines |= operand_lines(self.descriptors[member])
+            beats = [beat for line in lines for beat in self.read_beats.get(line, []) if beat <= next_start]
+            low, high = max([last_end + SUSPEND_DONE_BOUND + max(0, slowest - 4), stop] + beats), next_start
+        self.summary.append(f"overrun ctx {ctx} descriptor {index} at cycle {overrun}, {phase} from {low} to {high} "
+                            f"(first tile {first}, stop {stop}, last tile {last_start} to {last_end}, "
+                            f"next job {next_start})")
+        if not low + OVERRUN_MARGIN <= overrun <= high - OVERRUN_MARGIN:
+            self.problem(f"cycle {overrun}: overrun of ctx {ctx} descriptor {index} outside its {phase} window "
+                         f"from cycle {low} to {high} with a margin of {OVERRUN_MARGIN}")
+
     def check_timed_aborts(self):
         """A timed ABORT must have landed at its dispatch plus the offset, or the case missed its point."""
         for w_cycle, ctx, offset in self.timed_aborts:
@@ -1285,7 +1395,8 @@ class Checker:
                 self.last_decision = {}
                 self.preempt_decision = {}
                 for table in (self.dispatched, self.issues, self.responses, self.producers, self.started,
-                              self.tile_starts, self.last_index, self.dispatches, self.abort_writes):
+                              self.tile_starts, self.last_index, self.dispatches, self.abort_writes,
+                              self.tile_log, self.tile_ends, self.stops):
                     table.clear()
             elif kind == "write":
                 if int(parts[2]) == self.state.offsets["MAR_REG_DISCIPLINE"]:
@@ -1322,6 +1433,7 @@ class Checker:
                 self.on_tile_start(cycle)
             elif kind == "tile_end":
                 self.last_tile_end = cycle
+                self.tile_ends.append(cycle)
                 self.tile_open = False
             elif kind == "rbeat":
                 self.read_beats.setdefault(int(parts[2]), []).append(cycle)
@@ -1355,6 +1467,8 @@ class Checker:
                              f"the case expects {wanted}")
         for key in sorted(self.settings["loads_in_flight"]):
             self.check_loads_in_flight(key)
+        for key, phase in sorted(self.settings["overrun_window"].items()):
+            self.check_overrun_window(key, phase)
         wanted_samples = self.settings["samples"]
         if wanted_samples is not None and self.samples != wanted_samples:
             self.problem(f"{self.samples} register reads checked, the case makes {wanted_samples}")

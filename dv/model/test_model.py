@@ -1202,13 +1202,75 @@ def test_blocked_release():
           f"no decision within 4 cycles of the signal is reported {problems}")
 
 
+def test_overrun_window():
+    """An overrun placed by a case between a GEMM's stop and the next job's first tile."""
+    # context 1 (nine tiles with a budget) is stopped at 183 by context 2 in its third tile, which
+    # ends at 241, and context 2's first tile starts at 1,400
+    stim = ("ctx 1 base=0x40000000 log2=4 budget={budget} control=5\nctx 2 base=0x40010000 log2=4 control=1\n"
+            f"desc 1 0 {STOP_GEMM} m=96 n=96 a=0x80000000 b=0x80010000\n"
+            f"desc 2 0 {STOP_GEMM} m=32 n=32 a=0x80020000 b=0x80030000\n"
+            "sched overrun_window 1 0 {phase}\n")
+    events = context_setup(((1, 5, 6), (2, 1, 2))) + [
+        "doorbell 20 1 1 1", "decision 23 1", "dispatch 30 1", "tile_start 50", "tile_end 113", "tile_start 114",
+        "tile_end 177", "tile_start 178", "doorbell 180 2 1 1", "decision 183 2", "tile_end 241", "dispatch 250 2",
+        "record_issue 1300 1", "record 1310 1 0 3 0", "tile_start 1400", "tile_end 1463", "record_issue 1500 2",
+        "decision 1502 none", "record 1520 2 0 0 0"]
+    line = min(sched_model.operand_lines(sched_model.Descriptor(
+        {"type": 1, "m": 96, "n": 96, "k": 64, "a": 0x8000_0000, "a_stride": 64, "b": 0x8001_0000,
+         "b_stride": 32})))
+
+    def run(phase, budget, memory="write_latency 1000\nbackpressure 0\n", extra=()):
+        with tempfile.TemporaryDirectory() as directory:
+            with open(os.path.join(directory, "stim.txt"), "w") as f:
+                f.write(stim.format(budget=budget, phase=phase))
+            if memory is not None:
+                with open(os.path.join(directory, "tb.cfg"), "w") as f:
+                    f.write(memory)
+            trace = os.path.join(directory, "trace.txt")
+            with open(trace, "w") as f:
+                f.write("\n".join(sorted(events + list(extra), key=lambda e: int(e.split()[1]))) + "\n")
+            return sched_model.check_trace(trace)
+
+    def outside(problems, phase):
+        return len(problems) == 1 and f"outside its {phase} window" in problems[0]
+
+    check(run("draining", 700) == [], f"an overrun while the third block is stored passes {run('draining', 700)}")
+    check(outside(run("draining", 200), "draining"), "an overrun 9 cycles after the tile end is reported")
+    check(outside(run("draining", 100), "draining"), "an overrun inside the third tile is reported")
+    check(outside(run("draining", 700, "write_latency 100\nbackpressure 0\n"), "draining"),
+          "an overrun after the store can have its response is reported")
+    check(outside(run("draining", 1340), "draining"), "an overrun 10 cycles before the next job is reported")
+    fast = "write_latency 4\nbackpressure 0\n"
+    check(run("suspended", 1100, fast) == [], f"an overrun once the GEMM is done passes {run('suspended', 1100, fast)}")
+    check(outside(run("suspended", 700, fast), "suspended"), "an overrun within the done bound is reported")
+    check(outside(run("suspended", 1100, fast, [f"rbeat 1200 {line}"]), "suspended"),
+          "an overrun before a read beat of the GEMM's operands is reported")
+    check(outside(run("suspended", 1400, fast), "suspended"), "an overrun after the next job's first tile is reported")
+    late = run("suspended", 1100, "write_latency 4\nwrite_latency_max 300\nbackpressure 0\n")
+    check(outside(late, "suspended"), f"a done bound with the slowest write latency is reported {late}")
+    stalled = run("suspended", 1100, "write_latency 4\nbackpressure 20\n")
+    check(len(stalled) == 1 and "stalls 20 %" in stalled[0], f"a suspended window under stalls fails {stalled}")
+    missing = run("suspended", 1100, None)
+    check(len(missing) == 1 and "no write latency" in missing[0], f"a window without tb.cfg fails {missing}")
+    unknown = run("running", 1100)
+    check(len(unknown) == 1 and "no phase 'running'" in unknown[0], f"an unknown phase fails {unknown}")
+    blocks = stim
+    stim = stim.replace("m=96 n=96 a=0x80000000", "m=96 n=96 nb=3 a=0x80000000")
+    wide = run("draining", 700)
+    check(len(wide) == 1 and "does not store a block" in wide[0], f"a draining window of wide blocks fails {wide}")
+    stim = blocks.replace("m=96 n=96 a=0x80000000", "m=96 n=96 kc=32 a=0x80000000")
+    chunked = run("draining", 700)
+    check(len(chunked) == 1 and "does not store a block" in chunked[0],
+          f"a draining window of K chunks fails {chunked}")
+
+
 def main():
     for test in (test_integer_gemm, test_round_shift, test_bias_wrap, test_decode_checks, test_tile_count,
                  test_skipped_and_semaphores, test_dma_error, test_aborts, test_abort_case, test_int4_unpack, test_fp8_decode, test_fp8_encode,
                  test_fp8_order, test_fp8_corners, test_fp8_engine, test_clamp_order, test_sched_model,
                  test_sched_samples, test_sched_corrections, test_start_check, test_standby_kept,
                  test_doorbell_order, test_held_job_end, test_stop_conditions, test_stopped_dispatch,
-                 test_blocked_release):
+                 test_blocked_release, test_overrun_window):
         try:
             test()
         except Exception as error:  # a crash is a failure

@@ -62,22 +62,6 @@ def tile_gaps(events, meta):
     return gaps, ""
 
 
-def operand_lines(desc):
-    """Memory lines of both operands of a GEMM, for a job resumed at a tile that is not its first."""
-    f = desc.fields
-    lines = set()
-    for operand, rows_key, cols_key in (("a", "m", "k"), ("b", "k", "n")):
-        rows, cols = f.get(rows_key, 0), f.get(cols_key, 0)
-        if f.get(f"trans_{operand}", 0):
-            rows, cols = cols, rows
-        width = (cols + 1) // 2 if f.get(f"fmt_{operand}", 0) == 1 else cols
-        base, stride = f.get(operand, 0), f.get(f"{operand}_stride", 0)
-        for row in range(rows):
-            start = base + row * stride
-            lines.update(range(start // sched_model.LINE, (start + max(width, 1) - 1) // sched_model.LINE + 1))
-    return lines
-
-
 def read_error_lines(cfg_path):
     """Line ranges, end excluded, whose reads get an error response in the testbench's memory."""
     ranges = []
@@ -285,7 +269,8 @@ def measure_start(job, previous, cycle, st, descriptors, rings, settings):
             ring_base, log2 = rings[ctx]
             slot = ring_base + 128 * (index & ((1 << log2) - 1))
             lines |= set(range(slot // sched_model.LINE, (slot + 128) // sched_model.LINE))
-        lines |= desc.first_tile_lines() if st["started"].get(job["key"], 0) == 0 else operand_lines(desc)
+        first = st["started"].get(job["key"], 0) == 0
+        lines |= desc.first_tile_lines() if first else sched_model.operand_lines(desc)
         for quad in range(4):
             if desc.quads() >> quad & 1:
                 ready = max(ready, st["rise"].get(quad, 0))
@@ -303,7 +288,7 @@ def measure_start(job, previous, cycle, st, descriptors, rings, settings):
 def descriptor_reads(desc):
     """Memory lines that a GEMM reads: both operands, and its bias and scale vectors when enabled."""
     f = desc.fields
-    lines = operand_lines(desc)
+    lines = sched_model.operand_lines(desc)
     for vector in ("bias", "scale"):
         if f.get(f"{vector}_en", 0):
             start = f.get(vector, 0)

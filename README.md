@@ -140,7 +140,7 @@ The OpenROAD flow scripts (`FLOW_HOME`) and the ASAP7 platform are needed for th
 ## CI
 
 `.ci/run` installs the packages, prints the job count and runs the test command above with it, and prints the run time of the command at the end.
-This release's clean-clone `.ci/run` (commit d70feeb, empty HOME, `taskset -c 0-5`, so `make jobs` printed 6) passed in 62 minutes 8 seconds (3,718 s for the test command) and used 21,775 seconds of processor time (21,173 s user, 602 s system), while a two-core run of the test command held the other two cores of the machine. The 239 directed top-level cases, the 6 small-configuration cases and the 6 random seeds passed or failed as listed in `dv/xfail.txt` (5 listed cases failed with their listed symptoms), and of the 38 mutants 30 were killed, 7 proved equivalent and M21 waived. The commits after d70feeb change only this paragraph, the start bound figures, the known issues, the place of a comment in the sequencer testbench and the unused known-issue seed list of `test-cmd`, which was dropped, and `make test-cmd test-seq` passes on them.
+This release's clean-clone `.ci/run` (commit d70feeb, empty HOME, `taskset -c 0-5`, so `make jobs` printed 6) passed in 62 minutes 8 seconds (3,718 s for the test command) and used 21,775 seconds of processor time (21,173 s user, 602 s system), while a two-core run of the test command held the other two cores of the machine. The 239 directed top-level cases, the 6 small-configuration cases and the 6 random seeds passed or failed as listed in `dv/xfail.txt` (5 listed cases failed with their listed symptoms), and of the 38 mutants 30 were killed, 7 proved equivalent and M21 waived. The commits after d70feeb change this paragraph, the start bound figures, the known issues, the place of a comment in the sequencer testbench and the unused known-issue seed list of `test-cmd`, which was dropped, and `make test-cmd test-seq` passes on them. They also add the cases `budget_draining_abort`, `budget_suspended_abort`, `budget_suspended_job_skipped` and `small_budget_suspended_abort` with the overrun window check of the discipline model, and these cases fail on this RTL as the known issues describe.
 A two-core run of the test command (`taskset -c 6,7 make -j2 JOBS=2 -k`, commit dffa157, whose RTL is that of d70feeb) in a clean clone with an empty HOME, on two cores that no other build used, was stopped unfinished after 2 hours 44 minutes and 19,497 s of processor time, with lint, elab, every unit test, all 38 mutants and 188 of the 251 top-level case jobs ended. The processor time of the six-core run alone means at least 181 minutes on two cores, so the test command misses the 90-minute aim and the 120-minute limit of a two-core CI run, and the miss is listed in `doc/known_issues.rst`. The previous release used 7,862 seconds of processor time. The increase comes with the three sequencer instances of the pool in the top-level simulator and the pool's unit test and mutants, and its parts were not measured one by one.
 The 32x32 simulators now share one copy of the cell's code among the 1,024 cells. Verilator had replaced each cell's input ports by the array's signals, named its temporaries per instance and inlined the adder's unpack function with numbered locals per call site, so each cell had its own copy. With `-fno-gate -fno-dfg` on the two 32x32 builds and the function written as assignments, the top-level C++ shrank from 3.15 to 1.76 million lines (the cell's part from 1.34 million to 78,000). That build took 2,794 s of processor time with three jobs, and three long cases ran in 135 s against 141 s. The per-cycle C++ of the command, register, scheduler and array testbenches is compiled with `-O0`, which took 172 s off `make test-cmd`, 40 s off `test-sched`, 90 s off `test-array-feed`, 25 s off `test-regs` and 18 s off `test-array-small`, and the value-change code of the top-level trace is compiled as run-once code (7.4 s per file against 19.8 s for its 43 files). The verification plan's CI section gives the measurements.
 
