@@ -21,6 +21,8 @@ Failing tests
      - A seed outside the CI list (17, 1 and 2), run by hand. It fails only the reach check that some command of a dropped or aborted job is discarded at the port (0 discarded, 7 cancelled in the DMA), because none of its cancels meets a command waiting there. Its stimulus stalls the port for only half of the drops and aborts that find a command waiting.
    * - ``wide_68``
      - A random seed outside the CI list. Context 14, a loaded standby taken at the hand-over at cycle 4,661, starts its first tile at 4,925, 128 cycles after the running tile's end at 4,797 against 64. Its first tile has K = 1, so its only k-step is also its last and enters the array only with a free drain register. Both drain registers hold tiles of context 19 whose drain waits, because post-processing takes no drained rows (``drain_ready`` low from before cycle 4,283 to 4,794) while the output stores of contexts 3 and 19 complete at a write latency of 93 to 187 cycles. The register freed at 4,794 goes to context 19's last tile, and the next one, at 4,922, lets context 14's k-step enter. Every first tile of one k-step (K = 1, a K chunk of 1, or K of at most 2 in INT4 x INT4) can wait in this way. A third drain register, or a bound counted from the drain that frees one, is not built.
+   * - ``rand_1243``
+     - A random seed outside the CI list, run by hand. The simulation and the memory and record checks pass, but the discipline model reports tiles of context 14's descriptors 8 and 9 where descriptor 5 ran. Descriptor 5, a GEMM dispatched at cycle 2,262, is preempted before its first tile by context 4, whose SEM_WAIT is reached by context 14's SEM_SIGNAL (descriptor 4) at cycle 2,265, and context 14 is dispatched again at cycle 2,422, five cycles before the write response of descriptor 4's record. The model takes a dispatch for the same GEMM again only once every earlier record of the context has its response, so it assigns that dispatch to the next descriptor and every later tile to the wrong one. The specification does not hold a dispatch for those responses, so the fault is taken to be in the model, which is not changed in this release.
 
 Missed targets
 --------------
