@@ -100,9 +100,10 @@ Input registers
 Every input except ``ctx_pending``, ``ctx_queued`` and ``ctx_issue_eoj`` is registered before it reaches the decision logic, because the unit constraints give the ports 30% of the period.
 ``ctx_pending`` and ``ctx_queued`` are taken as they arrive, so that a doorbell is decided two cycles after ``mar_cmd`` sees the new producer index.
 The ready set, the release queue and ``release_armed`` use ``ctx_queued`` ANDed with the ENABLE bit at the port, and job arrivals and held deadlines use ``ctx_pending``.
-``ctx_issue_eoj`` masks the pending bit of its context in the same cycle when the context runs a release chain (see `Release chains`_).
+``ctx_issue_eoj`` masks the pending bit of its context in the same cycle when the context runs a release chain whose next release has not come (see `Release chains`_).
 Both enter the decision only in the masks after the key compares (see `Decision`_).
 The ENABLE bits are also read at the port, but only to select their maintenance update a cycle early (see `Maintenance`_).
+PERIOD and the time base write are read at the port by the release compare that is made a cycle ahead, whose result is registered.
 
 A change of any other input therefore reaches the decision one cycle later.
 ``job_stop`` is registered too, so the running context is cleared one cycle after its job stops.
@@ -204,19 +205,25 @@ Release chains
 
 A periodic context (enabled, with PERIODIC) starts its chain when its first job arrives.
 That job is released at once, and its release time is the time base at the arrival.
-Each ``ctx_issue_eoj`` of the context moves the release on by PERIOD and clears the released bit, so the next job waits for ``r(n+1) = r(n) + PERIOD``.
-The sum is formed a cycle ahead in a register per context, so the update waits for no adder.
-A context issues at most one descriptor in two cycles, and a restart needs a context without pending work, so no issue comes in the cycle after the release time changed and the sum is never stale, which an assertion checks.
+Each ``ctx_issue_eoj`` of the context moves the release on by the PERIOD in force in the issue cycle, so the next job is released at ``r(n+1) = r(n) + PERIOD``.
 Clearing ENABLE or PERIODIC stops the chain, and the next job starts a new one.
 
 A job rung into an idle periodic context at or after ``r + PERIOD``, where r is its own release time, restarts the chain as a first job does (``overdue`` in ``mar_sched_release``).
 So a context that pauses for many periods does not release a burst of jobs whose deadlines have passed.
 A job that is rung earlier keeps its release time and is ready as soon as it is pending.
 
+From the cycle of its END_OF_JOB issue a chain stands for its next job.
+Whether that job's release has come in the issue cycle is given by ``next_due_q``, a compare made one cycle ahead with the values that the next cycle will have.
+These are the time base after a write or a prescaler advance, PERIOD at the port, and the release time, which after a chain start is the time base of the starting cycle.
+The issue port then masks the context's pending bit only when ``next_due_q`` is low, and the released bit takes ``next_due_q`` at the issue.
+A chain whose next release has come by the issue cycle, also in that very cycle or many periods before, therefore stays released and in the ready set without a gap.
+A chain whose next release is still to come leaves the ready set in the issue cycle and is released by its release check like any other.
+``next_due_q`` is stale in the cycle after an issue, which never has an issue of its own because a context issues at most one descriptor in two cycles.
+Assertions check that no issue follows another or comes with a chain start, and that at every issue ``next_due_q`` equals the compare of the time base with the new release in the issue cycle.
+
 Each chain compares its own release time with the time base, and a chain whose release has come sets its released bit in the next cycle.
-So every release due on one tick sets its ready bit in the same cycle, also when the release has already passed at the ``ctx_issue_eoj`` that set it.
-The released bit falls two cycles after the ``ctx_issue_eoj`` port, so the port masks the context's pending bit in the decision in the issue cycle, and the registered issue masks ``ctx_release_ok`` in the cycle after.
-No decision is therefore taken with a chain whose next job is not released.
+So every release due on one tick sets its ready bit in the same cycle.
+No decision is taken with a chain whose head job is not released.
 Only chains whose release is still to come are compared.
 They lie within one PERIOD of the time base while the time base moves forward, so their release times are always in one half of the wrap.
 
@@ -278,7 +285,6 @@ In this release ``mar_seq_dual`` holds one sequencer instance, so ``job_stop`` a
 ``dispatch_valid`` is raised with the last decided context when CTRL.ENABLE is set, ``dispatch_hold`` is low, the registered ``seq_free`` is high, no context runs, no decision is in flight, and the decided context is still ready, is not draining and has ``ctx_head_ready``.
 It is held with a stable ``dispatch_ctx`` until ``dispatch_ready``.
 No dispatch is made in a cycle in which a context has just stopped running, because the decision in hand was taken without that context.
-Nor is one made in the three cycles after a chain's END_OF_JOB issue, because the chain is out of the ready set in that window even when its next job is already released (see `Release chains`_), so a decision of the window may name a worse context. The decision that follows its return is in flight at the end of the window and holds the dispatch further.
 Its context usually still has a descriptor pending, so it is ready again, and the decision that follows from the change of the ready set includes it.
 The done of a draining context does not change the ready set, so the decision in hand stays valid across it.
 
@@ -468,8 +474,12 @@ Verification
      - ``test-sched``
    * - A preempted context still draining when its preemptor ends its only job, with a worse context ready: the worse one is not dispatched, the drained one is dispatched within 4 cycles of its done, and it is not named as the standby while the preemptor runs
      - ``test-sched`` (directed, fails when a draining context is left out of the ready set)
-   * - A draining chain whose next job is pending and already released, with a worse context ready, is dispatched next when its done and END_OF_JOB issue come, and the worse one is not dispatched in the three cycles the chain is out of the ready set
-     - ``test-sched`` (directed, fails when the dispatch is not held)
+   * - A draining chain whose next job is pending and already released, with a worse context ready, is dispatched next when its done and END_OF_JOB issue come, and the worse one is not dispatched
+     - ``test-sched`` (directed)
+   * - A chain whose next release has come 5 ticks before its END_OF_JOB issue, or in the issue cycle itself (also with PRESCALER 2 and across the 48-bit wrap), or after a PERIOD write 1 or 3 cycles before the issue, stays in the ready set and in every decision, while a second chain issuing in the same cycle with its next release far off leaves the ready set. With the next release 1, 3 or 25 ticks after the issue, also in the last cycle of a tick with PRESCALER 1 and 2, the chain leaves the ready set and is named within 4 cycles of its release. Decisions are taken in every cycle around the issue
+     - ``test-sched`` (directed, fails when the chain leaves the ready set at an issue after its next release)
+   * - A chain whose END_OF_JOB issues in the cycle after its first doorbell stays in the ready set with PERIOD 0 and 1, and leaves it with PERIOD 2 until a cycle after the issue
+     - ``test-sched`` (directed)
    * - Under EDF, a chain whose END_OF_JOB has issued is keyed by its next release and does not preempt a job whose deadline lies between its old and new deadlines, while ``deadline_passed`` of the old job holds until its record
      - ``test-sched``
    * - ``standby_valid``, ``standby_ctx`` and ``standby_preempt`` equal a reference built from the decisions and a model of the release queue
@@ -484,7 +494,7 @@ Verification
      - ``test-sched``
    * - A descriptor rung while the issued one before it in the same job waits for its record keeps the job's deadline, and a job rung while the END_OF_JOB before it waits for its record is timed from its doorbell
      - ``test-sched`` (directed, fails when an issued descriptor no longer counts as pending)
-   * - A chain whose END_OF_JOB issues is not named by the decision that a doorbell starts in the same cycle, and its ``ctx_release_ok`` is low in the cycle after
+   * - A chain whose END_OF_JOB issues while its next release is still to come is not named by the decision that a doorbell starts in the same cycle, and its ``ctx_release_ok`` is low in the cycle after
      - ``test-sched``
    * - A job whose first tile starts 20 cycles after its dispatch passes a BUDGET of 10 about 10 cycles after the start, and a job is charged until the next start or its own final done
      - ``test-sched`` (directed, and every overrun of the random traffic against a model of the charge)
@@ -515,8 +525,8 @@ Proof
 The harness instantiates ``mar_sched`` with 4 contexts and a proof-only TIME_W of 6 bits, so the wrap is reached within a few steps.
 It recomputes the best ready context from the ports and checks every decision against it, and the assertions of ``mar_sched``, ``mar_sched_release`` and ``mar_sched_queue`` are proved with it.
 It also checks that a dispatch names the best ready context of two cycles before, draining contexts included, also with the running context of the cycle after, that neither a dispatch nor the standby names a draining context, and that ``preempt_req`` is raised exactly by a decision whose view had a strictly better ready context while a job ran, is held until the registered stop, and is low while nothing runs.
-The reference keys the next job of every context from two cycles after its ``ctx_issue_eoj``, or from its doorbell when nothing was queued then, a chain's job by its release and any other by the time base of the issue, restarts a chain rung a period or more late, and leaves a chain whose END_OF_JOB issues out of the ready set in that cycle.
-It takes releases from ``ctx_release_ok``, and a separate assertion ties that output to a model of the chains: a chained context is never released before the time base has reached its release time.
+The reference keys the next job of every context from two cycles after its ``ctx_issue_eoj``, or from its doorbell when nothing was queued then, a chain's job by its release and any other by the time base of the issue, restarts a chain rung a period or more late, and leaves a chain whose END_OF_JOB issues out of the ready set in that cycle unless the release of its next job has come.
+It takes releases from ``ctx_release_ok``, and a separate assertion ties that output to a model of the chains, in which a chain is released a cycle after the time base has reached its release time, or kept released across an END_OF_JOB issue whose next release has come.
 The environment is constrained as follows:
 
 * ``rst_n`` is low in the first step only.

@@ -79,7 +79,6 @@ module mar_sched
 
   localparam int unsigned TimeW = CFG.TIME_W;
   localparam int unsigned Slots = 3;
-  localparam int unsigned ChainGap = 3;
 
   typedef logic [TimeW-1:0] time_t;
   typedef logic [CTX_ID_W-1:0] ctx_id_t;
@@ -195,22 +194,25 @@ module mar_sched
 
   // time base
   time_t        time_q;
+  time_t        time_next;
   logic  [15:0] prescale_q;
 
   // The prescaler counts down so that the advance does not wait for a compare with the port. A
   // new PRESCALER value takes effect at the next advance.
+  always_comb begin
+    if (time_wr_valid) time_next = time_wr_value[TimeW-1:0];
+    else if (prescale_q == '0) time_next = time_q + 1'b1;
+    else time_next = time_q;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       time_q     <= '0;
       prescale_q <= '0;
-    end else if (time_wr_valid) begin
-      time_q     <= time_wr_value[TimeW-1:0];
-      prescale_q <= prescaler;
-    end else if (prescale_q == '0) begin
-      time_q     <= time_q + 1'b1;
-      prescale_q <= prescaler;
     end else begin
-      prescale_q <= prescale_q - 1'b1;
+      time_q <= time_next;
+      if (time_wr_valid || prescale_q == '0) prescale_q <= prescaler;
+      else prescale_q <= prescale_q - 1'b1;
     end
   end
 
@@ -231,13 +233,16 @@ module mar_sched
   logic                 freed;
   logic    [NumCtx-1:0] base_ok;
   logic    [NumCtx-1:0] chained;
+  logic    [NumCtx-1:0] next_due;
 
-  // A chain whose END_OF_JOB issues in this cycle is no longer released, and its released bit
-  // falls two cycles later, so the issue port masks its pending bit until then. A GEMM that
-  // stopped without a preemption request completes, and when it is the last pending descriptor
-  // of its context nothing is left to wait for, so the context is not ready while it drains.
-  assign base_ok   = enable & ~blocked & ~running_q & release_ok;
-  assign pend_view = work_in & ~(ctx_issue_eoj & chained) & ~(drain_done_q & ~ctx_follow);
+  // The released bit of a chain follows its next job from the cycle after the END_OF_JOB issue,
+  // so in the issue cycle the port masks the pending bit of a chain whose next release has not
+  // come yet. A GEMM that stopped without a preemption request completes, and when it is the
+  // last pending descriptor of its context nothing is left to wait for, so the context is not
+  // ready while it drains.
+  assign base_ok = enable & ~blocked & ~running_q & release_ok;
+  assign pend_view = work_in & ~(ctx_issue_eoj & chained & ~next_due)
+      & ~(drain_done_q & ~ctx_follow);
   assign ready_now = base_ok & pend_view;
 
   // job arrivals
@@ -310,20 +315,29 @@ module mar_sched
     for (int c = 0; c < NumCtx; c++) if (ctx_issue_eoj[c]) head_time_q[c] <= time_q;
   end
 
+  logic [REL_TIME_W-1:0] period_next[NumCtx];
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) period_next[c] = ctx_cfg[c].period;
+  end
+
   mar_sched_release #(
       .CFG(CFG)
   ) u_release (
       .clk          (clk),
       .rst_n        (rst_n),
       .time_now     (time_q),
+      .time_next    (time_next),
       .periodic     (periodic),
       .period       (period),
+      .period_next  (period_next),
       .pending      (work_in),
       .chain_start  (arrive & periodic & (~chained | restart)),
-      .job_issued   (issue_eoj),
+      .job_issued   (ctx_issue_eoj),
       .chained      (chained),
       .release_time (rel_time),
       .released     (released),
+      .next_due     (next_due),
       .overdue      (overdue),
       .horizon      (horizon_q),
       .standby_want (standby_want),
@@ -331,7 +345,7 @@ module mar_sched
       .standby_ctx  (chain_ctx)
   );
 
-  assign release_ok = ~chained | (released & ~issue_eoj);
+  assign release_ok = ~chained | released;
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NumCtx; c++) begin
@@ -559,19 +573,9 @@ module mar_sched
   // often still the best ready one, so no dispatch is made until its new decision is out.
   assign freed = |(running_prev_q & ~running_q);
 
-  // A chain leaves the ready set for three cycles from the issue of its END_OF_JOB, also when its
-  // next job is already released, and a decision of that window may name a worse context. No
-  // dispatch is made in the window, and the decision that sees the chain again holds the next.
-  logic [ChainGap-1:0] chain_issue_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) chain_issue_q <= '0;
-    else chain_issue_q <= {chain_issue_q[ChainGap-2:0], |(ctx_issue_eoj & chained)};
-  end
-
   assign dispatch_go = !dispatch_valid && !running_any && !freed && engine_on && !hold
       && seq_free_q && decided_valid_q && !fire_q && !owed_q && ready_q[decided_ctx_q]
-      && !drain_q[decided_ctx_q] && head_ready[decided_ctx_q] && chain_issue_q == '0;
+      && !drain_q[decided_ctx_q] && head_ready[decided_ctx_q];
 
   // The request is raised with the decision that finds a better context and is held until the
   // job ends, because mar_seq flushes the feed on its first cycle.

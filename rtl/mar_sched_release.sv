@@ -9,17 +9,20 @@ module mar_sched_release
     input logic rst_n,
 
     input logic [     TimeW-1:0] time_now,
+    input logic [     TimeW-1:0] time_next,
     input logic [    NumCtx-1:0] periodic,
-    input logic [REL_TIME_W-1:0] period  [NumCtx],
+    input logic [REL_TIME_W-1:0] period     [NumCtx],
+    input logic [REL_TIME_W-1:0] period_next[NumCtx],
     input logic [    NumCtx-1:0] pending,
 
-    // first job of a chain and issue of each job's last descriptor
+    // first job of a chain and issue of each job's last descriptor, from the port
     input logic [NumCtx-1:0] chain_start,
     input logic [NumCtx-1:0] job_issued,
 
     output logic [NumCtx-1:0] chained,
     output logic [ TimeW-1:0] release_time[NumCtx],
     output logic [NumCtx-1:0] released,
+    output logic [NumCtx-1:0] next_due,
     output logic [NumCtx-1:0] overdue,
 
     // standby ahead of a release
@@ -41,13 +44,20 @@ module mar_sched_release
   // release chain per context
   logic  [NumCtx-1:0] chain_q;
   logic  [NumCtx-1:0] released_q;
+  logic  [NumCtx-1:0] next_due_q;
   time_t              rel_q      [NumCtx];
-  time_t              rel_next_q [NumCtx];
+  time_t              rel_sum    [NumCtx];
   logic  [NumCtx-1:0] rekey;
   logic  [NumCtx-1:0] due;
 
   assign rekey = chain_start | (job_issued & chain_q);
 
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) rel_sum[c] = rel_q[c] + time_t'(period[c]);
+  end
+
+  // An issue moves the release on by PERIOD and keeps the chain released when the new release
+  // has already come, so a chain that runs behind its releases never leaves the ready set.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chain_q    <= '0;
@@ -63,8 +73,8 @@ module mar_sched_release
           released_q[c] <= 1'b1;
           rel_q[c]      <= time_now;
         end else if (job_issued[c] && chain_q[c]) begin
-          released_q[c] <= 1'b0;
-          rel_q[c]      <= rel_next_q[c];
+          released_q[c] <= next_due_q[c];
+          rel_q[c]      <= rel_sum[c];
         end else if (due[c]) begin
           released_q[c] <= 1'b1;
         end
@@ -72,16 +82,30 @@ module mar_sched_release
     end
   end
 
-  // The next release is added a cycle ahead so that the update does not wait for a 48-bit add.
-  // A context issues at most one descriptor in any two cycles.
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < NumCtx; c++) rel_next_q[c] <= rel_q[c] + time_t'(period[c]);
+  // next release due
+  // The compare is made a cycle ahead, from the time base, release time and PERIOD of the next
+  // cycle, so the issue port masks the ready set without a 48-bit compare in its path. After a
+  // chain start the release of the next cycle is the time base of this one. The bit is stale in
+  // the cycle after an issue, which never has an issue of its own.
+  time_t step_next;
+
+  assign step_next = time_next - time_now;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_due_q <= '0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        if (chain_start[c]) next_due_q[c] <= !time_before(step_next, time_t'(period_next[c]));
+        else next_due_q[c] <= !time_before(time_next, rel_q[c] + time_t'(period_next[c]));
+      end
+    end
   end
 
   // a job rung a period or more after its release restarts the chain
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      overdue[c] = chain_q[c] && !time_before(time_now, rel_q[c] + time_t'(period[c]));
+      overdue[c] = chain_q[c] && !time_before(time_now, rel_sum[c]);
     end
   end
 
@@ -230,23 +254,40 @@ module mar_sched_release
   assign chained      = chain_q;
   assign release_time = rel_q;
   assign released     = released_q;
+  assign next_due     = next_due_q;
 
 `ifndef SYNTHESIS
-  // an issue never follows a re-key directly, so the next release is never stale
-  logic [NumCtx-1:0] rekey_q;
+  // an issue never follows another one directly or comes with a chain start, so next_due_q is
+  // never stale when it is used
+  logic [NumCtx-1:0] issued_q;
   logic [NumCtx-1:0] near_prev_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rekey_q     <= '0;
+      issued_q    <= '0;
       near_prev_q <= '0;
     end else begin
-      rekey_q     <= rekey;
+      issued_q    <= job_issued;
       near_prev_q <= near_q;
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) (job_issued & rekey_q & chain_q) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (job_issued & (issued_q | chain_start) & periodic) == '0);
+
+  // at an issue the early compare equals the compare with the new release in the issue cycle
+  logic [NumCtx-1:0] moved_on;
+  logic [NumCtx-1:0] due_direct;
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) due_direct[c] = !time_before(time_now, rel_sum[c]);
+  end
+
+  assign moved_on = job_issued & chain_q & periodic & ~chain_start;
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((next_due_q ^ due_direct) & moved_on) == '0);
+
   // a running chain starts again only when its job is rung a period or more late
   assert property (@(posedge clk) disable iff (!rst_n) (chain_start & chain_q & ~overdue) == '0);
   assert property (@(posedge clk) disable iff (!rst_n) (released_q & ~chain_q) == '0);

@@ -167,10 +167,9 @@ module tb_mar_sched;
   ctx_id_t                       v_done_ctx;
   logic                          v_suspended;
   logic         [    NumCtx-1:0] model_drain;
-  logic         [          31:0] v_period_prev    [NumCtx];
 
   // release chains: a chain starts with the first job, and each issued end of job moves the
-  // release on by PERIOD
+  // release on by the PERIOD in force
   logic         [    NumCtx-1:0] model_chain;
   logic         [    NumCtx-1:0] model_released;
   time_t                         model_rel        [NumCtx];
@@ -225,13 +224,21 @@ module tb_mar_sched;
     if (errors > 10) $fatal(1, "too many errors");
   endtask
 
-  // a chain is not released from the cycle its END_OF_JOB issues until its next release
+  // a chain is released once the time base has reached the release of its head job
   function automatic logic gate(int c);
-    return !model_chain[c] || (model_released[c] && !v_issue_eoj[c]);
+    return !model_chain[c] || model_released[c];
   endfunction
 
+  // the release of the job after the head job has come
+  function automatic logic next_reached(int c);
+    return !earlier(model_time, model_rel[c] + time_t'(v_cfg[c].period));
+  endfunction
+
+  // In the cycle of its END_OF_JOB issue a chain already stands for its next job, so it stays
+  // ready only if that job's release has come.
   function automatic logic pend_view(int c);
-    return ctx_cfg[c].enable && ctx_queued[c] && !(ctx_issue_eoj[c] && model_chain[c]);
+    return ctx_cfg[c].enable && ctx_queued[c]
+        && !(ctx_issue_eoj[c] && model_chain[c] && !next_reached(c));
   endfunction
 
   // a periodic job rung a period or more after its release restarts the chain
@@ -574,11 +581,10 @@ module tb_mar_sched;
           model_chain[c]    <= 1'b1;
           model_released[c] <= 1'b1;
           model_rel[c]      <= model_time;
-        end else if (v_issue_eoj[c] && model_chain[c]) begin
-          time_t next;
-          next = model_rel[c] + time_t'(v_period_prev[c]);
-          model_rel[c]      <= next;
-          model_released[c] <= 1'b0;
+        end else if (ctx_issue_eoj[c] && model_chain[c]) begin
+          model_rel[c]      <= model_rel[c] + time_t'(v_cfg[c].period);
+          model_released[c] <= next_reached(c);
+          if (next_reached(c)) releases++;
         end else if (model_chain[c] && !model_released[c] && !earlier(
                 model_time, model_rel[c]
             )) begin
@@ -663,7 +669,6 @@ module tb_mar_sched;
     v_issue_eoj  <= rst_n ? ctx_issue_eoj : '0;
     v_moved      <= rst_n ? v_issue_eoj : '0;
     v_lead       <= rst_n ? lead_time : '0;
-    for (int c = 0; c < NumCtx; c++) v_period_prev[c] <= v_cfg[c].period;
   end
 
   // stimulus
@@ -1042,8 +1047,8 @@ module tb_mar_sched;
     repeat (20) step();
   endtask
 
-  // A chain whose END_OF_JOB issues is out of the ready set from that cycle, so a decision
-  // started by a doorbell in the same cycle names another context.
+  // A chain whose next release is still to come is out of the ready set from the cycle its
+  // END_OF_JOB issues, so a decision started by a doorbell in the same cycle names another context.
   task automatic release_window();
     sched_discipline    = DISC_FP;
     ctx_cfg[9].periodic = 1'b1;
@@ -1739,8 +1744,8 @@ module tb_mar_sched;
   endtask
 
   // A chain whose job finishes while its next job is pending and already released stays the best
-  // ready context. The END_OF_JOB issue takes it out of the ready set for a few cycles, and no
-  // worse context is dispatched in that window.
+  // ready context across its END_OF_JOB issue, so it is dispatched next and the worse context is
+  // not.
   task automatic chain_issue_gap();
     mar_ctx_cfg_t saved[2];
     int waited;
@@ -1789,6 +1794,163 @@ module tb_mar_sched;
     ctx_cfg[20] = saved[0];
     ctx_cfg[21] = saved[1];
     repeat (20) step();
+  endtask
+
+  // A chain whose next release has come by the cycle of its END_OF_JOB issue stays in the ready
+  // set and in every decision, also when that release comes in the issue cycle itself. A chain
+  // whose next release is later leaves the ready set in the issue cycle and is named again within
+  // four cycles of its release. Chain 12 issues together with chain 22, whose next release is far
+  // off, while a worse context is blocked and unblocked every cycle, so that a decision is taken
+  // in every cycle. lag is the time base of the issue cycle minus the next release of chain 12,
+  // and with tick_end the issue comes in the last cycle of its tick instead of the first. With
+  // write_ago above 0, PERIOD of chain 12 changes from old_period to 60 that many cycles before
+  // the issue.
+  task automatic chain_issue_ready(time_t base, int prescale, int lag, logic tick_end,
+                                   int write_ago, int old_period);
+    mar_ctx_cfg_t saved         [NumCtx];
+    time_t        rel;
+    time_t        next_rel;
+    time_t        target;
+    int           issue_cycle;
+    int           release_cycle;
+    int           named;
+    logic         kept;
+    string        what;
+    what = $sformatf("chain issue base %0h prescaler %0d lag %0d", base, prescale, lag);
+    if (tick_end) what = {what, " at the tick end"};
+    if (write_ago > 0) what = {what, $sformatf(" PERIOD write %0d before", write_ago)};
+    saved = ctx_cfg;
+    sched_discipline = DISC_FP;
+    prescaler = 16'(prescale);
+    time_wr_value = MAX_TIME_W'(base);
+    time_wr_valid = 1'b1;
+    ctx_cfg[12].periodic = 1'b1;
+    ctx_cfg[12].prio = 8'd1;
+    ctx_cfg[12].period = 32'(write_ago > 0 ? old_period : 60);
+    ctx_cfg[22].periodic = 1'b1;
+    ctx_cfg[22].prio = 8'd2;
+    ctx_cfg[22].period = 32'd200;
+    ctx_cfg[13].periodic = 1'b0;
+    ctx_cfg[13].prio = 8'd6;
+    ctx_cfg[14].periodic = 1'b0;
+    ctx_cfg[14].prio = 8'd7;
+    step();
+    repeat (30) step();
+
+    // both chains start at the doorbell, released at the time base of that cycle
+    ctx_queued[12] = 1'b1;
+    ctx_queued[22] = 1'b1;
+    ctx_queued[13] = 1'b1;
+    ctx_queued[14] = 1'b1;
+    rel = time_t'(time_now);
+    next_rel = rel + time_t'(60);
+    target = next_rel + time_t'(lag);
+    kept = lag >= 0;
+    repeat (4) step();
+
+    // every decision names chain 12 up to the issue
+    for (int n = 0; n < 2000 && time_t'(time_now) != target; n++) begin
+      if (write_ago > 0 && time_t'(time_now) == target - time_t'(write_ago))
+        ctx_cfg[12].period = 32'd60;
+      ctx_blocked[14] = !ctx_blocked[14];
+      step();
+      if (decision_valid && (decision_none || decision_ctx != ctx_id_t'(12)))
+        fail($sformatf("%s: decision %0d before the issue", what, decision_ctx));
+    end
+    for (int n = 0; n < (tick_end ? prescale : 0); n++) begin
+      ctx_blocked[14] = !ctx_blocked[14];
+      step();
+    end
+    if (time_t'(time_now) != target) fail($sformatf("%s: issue time not reached", what));
+
+    // both END_OF_JOB issues in one cycle, with the next jobs pending
+    ctx_issue_eoj[12] = 1'b1;
+    ctx_issue_eoj[22] = 1'b1;
+    ctx_blocked[14] = !ctx_blocked[14];
+    issue_cycle = cycle;
+    release_cycle = kept ? issue_cycle : -1;
+    named = -1;
+    for (int n = 1; n <= 400; n++) begin
+      if (n > 16 && (kept || (release_cycle >= 0 && cycle >= release_cycle + 6))) break;
+      step();
+      ctx_blocked[14] = !ctx_blocked[14];
+      if (release_cycle < 0 && !earlier(time_t'(time_now), next_rel)) release_cycle = cycle;
+      if (n == 1 && ctx_ready[22]) fail($sformatf("%s: chain 22 ready after its issue", what));
+      if (ctx_release_ok[22])
+        fail($sformatf("%s: chain 22 released before its release time", what));
+      if (kept) begin
+        if (!ctx_ready[12] || !ctx_release_ok[12])
+          fail($sformatf("%s: chain 12 left the ready set %0d cycles after its issue", what, n));
+        if (decision_valid && (decision_none || decision_ctx != ctx_id_t'(12)))
+          fail($sformatf("%s: decision %0d %0d cycles after the issue", what, decision_ctx, n));
+      end else begin
+        // ctx_ready and the decisions show the ready set one and two cycles before
+        if ((release_cycle < 0 || cycle <= release_cycle) && ctx_ready[12])
+          fail($sformatf("%s: chain 12 ready %0d cycles after its issue", what, n));
+        if (n >= 2 && (release_cycle < 0 || cycle <= release_cycle + 1) && decision_valid
+            && !decision_none && decision_ctx == ctx_id_t'(12))
+          fail($sformatf("%s: chain 12 named %0d cycles after its issue", what, n));
+        if (release_cycle >= 0 && named < 0 && decision_valid && !decision_none
+            && decision_ctx == ctx_id_t'(12))
+          named = cycle - release_cycle;
+      end
+    end
+    if (!kept && (release_cycle < 0 || named < 0 || named > 4))
+      fail($sformatf("%s: chain 12 named %0d cycles after its release", what, named));
+
+    ctx_queued = '0;
+    ctx_blocked[14] = 1'b0;
+    repeat (20) step();
+    ctx_cfg = saved;
+    prescaler = '0;
+    time_wr_value = '0;
+    time_wr_valid = 1'b1;
+    step();
+    repeat (40) step();
+  endtask
+
+  // A chain whose END_OF_JOB issues in the cycle after its first doorbell, with the time base
+  // moving on every cycle. With PERIOD 0 or 1 the next release has come in the issue cycle and the
+  // chain stays ready, and with PERIOD 2 it comes a cycle later.
+  task automatic chain_issue_at_start(int period);
+    mar_ctx_cfg_t saved[NumCtx];
+    logic         kept;
+    int           named;
+    saved = ctx_cfg;
+    sched_discipline = DISC_FP;
+    ctx_cfg[12].periodic = 1'b1;
+    ctx_cfg[12].prio = 8'd1;
+    ctx_cfg[12].period = 32'(period);
+    ctx_cfg[13].periodic = 1'b0;
+    ctx_cfg[13].prio = 8'd6;
+    repeat (30) step();
+    ctx_queued[13] = 1'b1;
+    repeat (6) step();
+    kept = period <= 1;
+    ctx_queued[12] = 1'b1;
+    step();
+    ctx_issue_eoj[12] = 1'b1;
+    named = -1;
+    for (int n = 1; n <= 12; n++) begin
+      step();
+      if (kept && !ctx_ready[12])
+        fail($sformatf("chain PERIOD %0d: not ready %0d cycles after its issue", period, n));
+      if (kept && decision_valid && decision_ctx != ctx_id_t'(12))
+        fail($sformatf("chain PERIOD %0d: decision %0d after its issue", period, decision_ctx));
+      // the release comes in the first cycle after the issue, and ctx_ready shows the cycle before
+      if (!kept && n <= 2 && ctx_ready[12])
+        fail($sformatf("chain PERIOD %0d: ready %0d cycles after its issue", period, n));
+      if (!kept && n == 2 && decision_valid && decision_ctx == ctx_id_t'(12))
+        fail($sformatf("chain PERIOD %0d: named by the decision of its issue cycle", period));
+      if (!kept && named < 0 && n >= 2 && decision_valid && decision_ctx == ctx_id_t'(12))
+        named = n - 1;
+    end
+    if (!kept && (named < 0 || named > 4))
+      fail($sformatf("chain PERIOD %0d: named %0d cycles after its release", period, named));
+    ctx_queued = '0;
+    repeat (20) step();
+    ctx_cfg = saved;
+    repeat (40) step();
   endtask
 
   // Under EDF, the next job of a chain is keyed by its own release once the END_OF_JOB of the
@@ -2126,6 +2288,21 @@ module tb_mar_sched;
     drain_overlap();
     finish_wait();
     chain_issue_gap();
+    $display("cycle %0d: chains across their END_OF_JOB issue", cycle);
+    chain_issue_ready(48'h1000, 0, 5, 1'b0, 0, 0);
+    chain_issue_ready(48'h1000, 0, 0, 1'b0, 0, 0);
+    chain_issue_ready(48'h1000, 0, -1, 1'b0, 0, 0);
+    chain_issue_ready(48'h1000, 0, -25, 1'b0, 0, 0);
+    chain_issue_ready(48'h1000, 2, 0, 1'b0, 0, 0);
+    chain_issue_ready(48'h1000, 2, 0, 1'b1, 0, 0);
+    chain_issue_ready(48'h1000, 2, -1, 1'b1, 0, 0);
+    chain_issue_ready(48'hffff_ffff_ffc0, 0, 0, 1'b0, 0, 0);
+    chain_issue_ready(48'hffff_ffff_ffc0, 1, -1, 1'b1, 0, 0);
+    chain_issue_ready(48'h1000, 0, 3, 1'b0, 1, 90);
+    chain_issue_ready(48'h1000, 0, 3, 1'b0, 3, 40);
+    chain_issue_ready(48'h1000, 0, -3, 1'b0, 1, 40);
+    chain_issue_ready(48'h1000, 0, -3, 1'b0, 3, 90);
+    for (int period = 0; period < 3; period++) chain_issue_at_start(period);
     edf_next_key();
     $display("cycle %0d: standby", cycle);
     standby_order();

@@ -162,7 +162,7 @@ module mar_sched_formal
   logic  [NumCtx-1:0] moved_q;
   logic  [NumCtx-1:0] reached_q;
   time_t [NumCtx-1:0] rel_q;
-  time_t [NumCtx-1:0] period_q;
+  logic  [NumCtx-1:0] next_reached;
   time_t [NumCtx-1:0] start_q;
   time_t [NumCtx-1:0] start_now;
   time_t [NumCtx-1:0] head_q;
@@ -178,8 +178,10 @@ module mar_sched_formal
       // period or more late, or else when it became the head job.
       arrive[c] = ctx_queued[c] && (!pending_q[c] || moved_q[c] || gap_q[c]);
       periodic[c] = v_cfg[c].enable && v_cfg[c].periodic;
-      restart[c] = chain_q[c] && (!pending_q[c] || gap_q[c]) &&
-          !edf_before(now, rel_q[c] + time_t'(v_cfg[c].period));
+      // the release after the head job's has come, which keeps a chain released across its
+      // END_OF_JOB issue
+      next_reached[c] = !edf_before(now, rel_q[c] + time_t'(v_cfg[c].period));
+      restart[c] = chain_q[c] && (!pending_q[c] || gap_q[c]) && next_reached[c];
       if (chain_q[c] && !restart[c]) start_now[c] = rel_q[c];
       else if (pending_q[c] && moved_q[c]) start_now[c] = head_q[c];
       else start_now[c] = now;
@@ -209,9 +211,9 @@ module mar_sched_formal
           chain_q[c]   <= 1'b1;
           reached_q[c] <= 1'b1;
           rel_q[c]     <= now;
-        end else if (v_issue[c] && chain_q[c]) begin
-          reached_q[c] <= 1'b0;
-          rel_q[c]     <= rel_q[c] + period_q[c];
+        end else if (ctx_issue_eoj[c] && chain_q[c]) begin
+          reached_q[c] <= next_reached[c];
+          rel_q[c]     <= rel_q[c] + time_t'(v_cfg[c].period);
         end else if (chain_q[c] && !edf_before(now, rel_q[c])) begin
           reached_q[c] <= 1'b1;
         end
@@ -220,14 +222,13 @@ module mar_sched_formal
     for (int c = 0; c < NumCtx; c++) begin
       if (arrive[c]) start_q[c] <= start_now[c];
       if (ctx_issue_eoj[c]) head_q[c] <= now;
-      period_q[c] <= time_t'(v_cfg[c].period);
     end
   end
 
-  // a chained context is never released before its release time has been reached
+  // a chained context is released exactly when its release time has been reached
   always_comb begin
     if (rst_n) begin
-      for (int c = 0; c < NumCtx; c++) assert (!ctx_release_ok[c] || !chain_q[c] || reached_q[c]);
+      for (int c = 0; c < NumCtx; c++) assert (ctx_release_ok[c] == (!chain_q[c] || reached_q[c]));
     end
   end
 
@@ -335,7 +336,7 @@ module mar_sched_formal
     for (int c = 0; c < NumCtx; c++) begin
       key_abs[c] = (arrive[c] ? start_now[c] : start_q[c]) + time_t'(v_cfg[c].deadline);
       ready[c]   = v_cfg[c].enable && ctx_cfg[c].enable && ctx_queued[c]
-          && !(ctx_issue_eoj[c] && chain_q[c])
+          && !(ctx_issue_eoj[c] && chain_q[c] && !next_reached[c])
           && !v_blocked[c] && !ctx_running[c] && ctx_release_ok[c];
     end
     for (int c = 0; c < NumCtx; c++) begin
@@ -358,7 +359,7 @@ module mar_sched_formal
     next_ctx   = '0;
     for (int c = 0; c < NumCtx; c++) begin
       next_ready[c] = v_cfg[c].enable && ctx_cfg[c].enable && ctx_queued[c]
-          && !(ctx_issue_eoj[c] && chain_q[c])
+          && !(ctx_issue_eoj[c] && chain_q[c] && !next_reached[c])
           && !v_blocked[c] && !excl_next[c] && ctx_release_ok[c];
       if (next_ready[c]) begin
         if (!next_any) begin
