@@ -550,15 +550,15 @@ Time base writes and LEAD_TIME are unconstrained, so the start of an ended job c
    * - ``bmc_fp`` (fixed priority only)
      - abc bmc3
      - 10 steps
-     - pass, in 1 minute
+     - pass, in 16 minutes
    * - ``bmc_rm`` (rate monotonic only)
      - abc bmc3
      - 10 steps
-     - pass, in 1 minute
+     - pass, in 51 minutes
    * - ``bmc_edf`` (EDF only)
      - abc bmc3
      - 7 steps
-     - pass, in 2 minutes
+     - pass, in 1.5 minutes
    * - ``cover`` (fixed priority, first ``preempt_req`` and first ``standby_valid``)
      - smtbmc yices
      - 16 steps
@@ -566,15 +566,18 @@ Time base writes and LEAD_TIME are unconstrained, so the start of an ended job c
    * - ``prove`` (all disciplines, switching)
      - abc pdr
      - unbounded
-     - undecided at the 480 s limit, 38 property outputs proved, frame 8 reached
+     - fail after 106 s: the assertion that a done ends the drain of a stopped job (``mar_sched``) is violated in frame 13
    * - ``induct`` (all disciplines, switching)
      - smtbmc yices
      - k-induction, 6 steps
      - stopped before it finished, no result
 
 The bounded depths count the reset step.
-The bounded results above are those of the version with the moving-context slots and the draining contexts in the decision, with the three tasks run side by side on a loaded machine, and the unbounded ones those of the version with the EDF decision in slices, the head job start, the periodic restart and the standby choice.
-The EDF task takes longer than the other two.
+The bounded and ``prove`` results above are those of the version that keeps a chain released across an END_OF_JOB issue whose next release has come, with the three bounded tasks sharing two cores, and ``bmc_rm`` sharing them with a top-level simulator build for 17 of its minutes.
+The tenth step takes most of the time of ``bmc_fp`` and ``bmc_rm``.
+The ``prove`` counterexample could not be turned into a trace, because ``yosys-witness`` stops with an internal error on the PDR witness.
+The version before, which took a chain out of the ready set for three cycles at every END_OF_JOB issue, fails the same assertion in frame 10, so the violation lies beyond the bounded depths and predates the current release-chain rule.
+The ``induct`` result is that of the version with the EDF decision in slices, the head job start, the periodic restart and the standby choice.
 On the first slot version, ``bmc_fp`` and ``bmc_rm`` failed the lemma that a view without a decision keeps the best context of the view before: a key written back to its old value while the entry was in the apply stage left the context settled with a different key and no decision, which is why the cycle after a move also starts one.
 The check of a single EDF winner is made only while EDF is in force, because with it active under the static disciplines the eighth step of ``bmc_fp`` did not finish in over an hour.
 In the cover traces of the previous version a context is dispatched in step 7 and runs from step 8, ``preempt_req`` is first raised in step 10 and ``standby_valid`` is first set in step 11.
@@ -583,4 +586,3 @@ The 10-step tasks therefore check the dispatch choice, and that no request is ra
 
 The unbounded tasks use lemmas asserted in ``mar_sched`` and its modules: registers that take the same value (``fire_q`` and its reference copy, the running view and its copy, the two registered disciplines), the selected first-stage result against the reference of its view, the preemption compare against the reference, a view in which no change was seen keeping the best context of the view before, and the strengthening invariants.
 These are one entry per context in every array, entries forming a prefix in sorted order, context numbers in range in every array and pipe, release queue keys equal to the release times, exactly one EDF winner whenever a context is ready under EDF, the running context one-hot and never draining, and ``preempt_req`` and the standby only while a job runs.
-The PDR run was made on a machine with all cores busy, so it had about a quarter of its 480 s of processor time.
