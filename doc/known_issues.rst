@@ -75,8 +75,6 @@ Weaknesses
 
    * - Item
      - State
-   * - Decisions at the END_OF_JOB issue of a periodic job
-     - A periodic context whose next job is pending and already released leaves the ready set for three cycles from the issue of its END_OF_JOB GEMM, because ``mar_sched`` clears the context's released bit at the issue and sets it again only a cycle after its release check. The decisions two to four cycles after the issue name a worse context (``rand_1042`` at cycles 11,233 to 11,236, context 10 then 9, under rate monotonic, and ``rand_1045`` at 6,280 to 6,283, context 11 then 30, under fixed priority). Dispatch is held in that window, so no wrong context is dispatched, but the specification keeps such a context ready and in every decision. The random checks do not flag it.
    * - Largest shapes at the top level
      - No top-level case has M or N above 256 or K above 4,096, although a descriptor takes 1 to 65,535 in each, and no case loads a group of more than 8 B strips stored K x N, although a group takes up to 16. Whether the unit tests of the sequencer reach them was not checked.
    * - Reached SEM_WAIT at the head

@@ -274,7 +274,7 @@ Local execution
 
 Heads that are not an executable GEMM go through the four-stage issue pipeline of ``mar_cmd_issue``: select, read the head record, compare the semaphore, issue.
 A head is selected only while ``ctx_release_ok`` is set for its context and no END_OF_JOB descriptor of the context has issued in the two cycles before.
-The scheduler clears the release of a periodic context two cycles after ``ctx_issue_eoj``, and the hold keeps the next job's local descriptors from issuing on the old release.
+The scheduler moves the release of a periodic context on in the cycle after ``ctx_issue_eoj``, and the hold keeps the next job's local descriptors from issuing on the old release.
 A context is locked while it is in the pipeline.
 A SEM_WAIT issues when ``(counter - target) mod 2^32`` is below ``2^31`` and otherwise leaves its context blocked (``ctx_blocked``).
 A blocked wait is polled again only after a semaphore has changed.
