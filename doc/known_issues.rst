@@ -77,18 +77,16 @@ Weaknesses
      - A periodic context whose next job is pending and already released leaves the ready set for three cycles from the issue of its END_OF_JOB GEMM, because ``mar_sched`` clears the context's released bit at the issue and sets it again only a cycle after its release check. The decisions two to four cycles after the issue name a worse context (``rand_1042`` at cycles 11,233 to 11,236, context 10 then 9, under rate monotonic, and ``rand_1045`` at 6,280 to 6,283, context 11 then 30, under fixed priority). Dispatch is held in that window, so no wrong context is dispatched, but the specification keeps such a context ready and in every decision. The random checks do not flag it.
    * - Largest shapes at the top level
      - No top-level case has M or N above 256 or K above 4,096, although a descriptor takes 1 to 65,535 in each, and no case loads a group of more than 8 B strips stored K x N, although a group takes up to 16. Whether the unit tests of the sequencer reach them was not checked.
-   * - Reached SEM_WAIT at the head
-     - ``mar_cmd`` reports a context as blocked for any SEM_WAIT at its head, whether or not the counter has reached the target, so a reached SEM_WAIT may take its context out of the ready set until it issues, where the specification keeps it ready. This was found by reading the RTL and is not shown by a test.
    * - Background operations of the top-level testbench
      - A fork inside a task that several threads run at once must use only variables declared in its own branch. Verilator 5.052 keeps the task arguments that a fork uses in one object per call site, and each call replaces it. The deferred doorbell in ``perform`` used ``addr`` and ``data`` that way, so a background read still waiting for its data took the address and expected value of the next background operation, which made ``review_d7_d8_nongemm_order`` check a STATUS read against the CONSUMER value. The doorbell now uses copies, and ``review_d7_d8_reads_same_cycle`` starts two reads in one cycle. A Verilator example with the same task, fork and call structure mixed the operands without the copies and kept them apart with them, and ``review_d7_d8_reads_same_cycle`` passes on the top-level testbench with the fix. The 34 cases with more than one background operation were run on main's simulator, and their traces place only two operations of ``review_d7_d8_nongemm_order`` in flight together, both STATUS reads with the same mask and value, so no earlier result rests on mixed operands.
    * - Quadrant state across jobs
      - A quadrant found idle by the next GEMM is not reset again. The array holds no state across tiles, and the top-level cases pass, but no test targets it.
    * - Module size
-     - ``mar_sched.sv`` is split into ``mar_sched.sv`` (751 lines with its ports and declarations), ``mar_sched_order.sv``, ``mar_sched_decide.sv`` and ``mar_sched_budget.sv``, and ``mar_cmd.sv`` into ``mar_cmd.sv`` (729 lines), ``mar_cmd_port.sv`` and ``mar_cmd_sem.sv``.
+     - ``mar_sched.sv`` is split into ``mar_sched.sv`` (751 lines with its ports and declarations), ``mar_sched_order.sv``, ``mar_sched_decide.sv`` and ``mar_sched_budget.sv``, and ``mar_cmd.sv`` into ``mar_cmd.sv`` (830 lines), ``mar_cmd_port.sv``, ``mar_cmd_sem.sv`` and ``mar_cmd_wait.sv``.
    * - Synthesized netlist
      - Only the small configuration's netlist has been simulated (see Missed targets).
    * - Synthesis of this release's changes
-     - The scheduler's ready-set and dispatch rules, the pool's held-standby rules, the feed's per-quadrant tile reports, the tile counts of ``mar_pwr`` and the ``ctx_follow`` output of ``mar_cmd`` have not been synthesized in the merged RTL (see Timing closure for the commits each figure is on). Neither have the issue-once path of ``mar_cmd`` (a descriptor taken by a dispatch is never issued again locally), its separate counts of pending and queued descriptors, the budget count of ``mar_sched_budget`` across a suspension, the DMA cancel of a dropped pool instance in ``mar_seq``, ``mar_seq_dual`` and ``mar_dma``, the group and packed loads of B strips stored K x N in ``mar_seq_load``, the stop of a job at the DMA's first error response in ``mar_dma``, ``mar_seq`` and ``mar_seq_dual``, the SW_ABORT record of a standby job held until its loads have landed, or the SW_ABORT issue of a head that is in the issue pipeline of ``mar_cmd`` when its context is aborted.
+     - The scheduler's ready-set and dispatch rules, the pool's held-standby rules, the feed's per-quadrant tile reports, the tile counts of ``mar_pwr`` and the ``ctx_follow`` output of ``mar_cmd`` have not been synthesized in the merged RTL (see Timing closure for the commits each figure is on). Neither have the issue-once path of ``mar_cmd`` (a descriptor taken by a dispatch is never issued again locally), its separate counts of pending and queued descriptors, the budget count of ``mar_sched_budget`` across a suspension, the DMA cancel of a dropped pool instance in ``mar_seq``, ``mar_seq_dual`` and ``mar_dma``, the group and packed loads of B strips stored K x N in ``mar_seq_load``, the stop of a job at the DMA's first error response in ``mar_dma``, ``mar_seq`` and ``mar_seq_dual``, the SW_ABORT record of a standby job held until its loads have landed, the SW_ABORT issue of a head that is in the issue pipeline of ``mar_cmd`` when its context is aborted, or the registered reached bit of ``mar_cmd_wait``.
    * - Abort test coverage in ``test-cmd``
      - The testbench skips an ABORT when the dispatched job's descriptor is still unknown behind an unresolved earlier abort. ``mar_seq`` learns of an abort a cycle after ``mar_cmd`` decides it. The sweeps of an ABORT against a dispatch never reached a local issue that is dropped while the dispatch waits for ``dispatch_ready``, so that case rests on the assertion of ``mar_cmd`` and ``make formal-cmd`` alone.
    * - Offsets of ``abort_sweep_local_issue``

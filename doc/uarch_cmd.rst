@@ -6,7 +6,7 @@ It fetches descriptors into an on-chip buffer, decodes and checks the head descr
 It also keeps a preempted GEMM at the head of its context until it is dispatched again, carries out software aborts, and reads the standby job that ``mar_seq`` prefetches for a would-be preemptor.
 All of its memory traffic goes through the high-priority command port of ``mar_dma``.
 
-The unit is split into seven modules.
+The unit is split into eight modules.
 
 .. list-table::
    :header-rows: 1
@@ -19,6 +19,8 @@ The unit is split into seven modules.
      - Fetch and record request arbiters, the stage that picks one of them per cycle, the record contents, the count of outstanding commands and ``mar_cmd_dma``.
    * - ``mar_cmd_sem``
      - The ``NUM_SEM`` counters, with software writes and SEM_SIGNAL increments.
+   * - ``mar_cmd_wait``
+     - A copy of the head's counter per context and the registered bit that says whether a head SEM_WAIT has reached its target.
    * - ``mar_cmd_issue``
      - Issue pipeline for locally executed descriptors (select, read the head, compare the semaphore, issue).
    * - ``mar_cmd_decode``
@@ -276,9 +278,17 @@ Heads that are not an executable GEMM go through the four-stage issue pipeline o
 A head is selected only while ``ctx_release_ok`` is set for its context and no END_OF_JOB descriptor of the context has issued in the two cycles before.
 The scheduler clears the release of a periodic context two cycles after ``ctx_issue_eoj``, and the hold keeps the next job's local descriptors from issuing on the old release.
 A context is locked while it is in the pipeline.
-A SEM_WAIT issues when ``(counter - target) mod 2^32`` is below ``2^31`` and otherwise leaves its context blocked (``ctx_blocked``).
-A blocked wait is polled again only after a semaphore has changed.
+A SEM_WAIT issues when ``(counter - target) mod 2^32`` is below ``2^31``.
+A wait that misses is polled again only after a semaphore has changed.
 A change that lands while a poll is in flight re-arms the poll, to avoid losing the wake-up.
+
+``ctx_blocked`` is set while the head is a SEM_WAIT whose counter has not reached its target and whose job has not failed.
+No other head blocks its context, a reached SEM_WAIT included.
+The reached bit of each context is a register in ``mar_cmd_wait``, computed from the head and the counter of the next cycle, so it has no lag.
+It is correct in the cycle a head is loaded from the decoder and in the cycle a software write or a SEM_SIGNAL increment changes the counter.
+Each context keeps a copy of its head's counter, taken at the load and updated from the write and the increment of each cycle, so no context reads the whole counter file and the registered stage holds one 32-bit subtract per context.
+An armed ABORT does not clear ``ctx_blocked``, because the BLOCKED state of the specification depends only on the counter, so a wait short of its target stays blocked until it issues as SW_ABORT.
+A budget overrun stops only a GEMM and has no effect on it, and a wait in a job ended by BUDGET_ABORT is SKIPPED and does not block.
 
 A SEM_SIGNAL is given its completion entry at issue, and its counter is incremented when its record is sent.
 At that point every earlier record of the context has its response, which is the ordering the specification requires.
@@ -320,7 +330,7 @@ Records of different contexts are in flight together.
 Verification
 ------------
 
-The concurrent assertions at the end of ``mar_cmd`` check the index order (consumer, issue, fetch, producer), the counters against the indices, that the consumer index moves by exactly one per record response, that every record names the consumer index of its context with no other record of the context in flight, that a dispatched GEMM is the decoded head with its fence met, that an armed context has no GEMM in the sequencer, that every descriptor issues once (a local issue only for the head the pipeline selected and with no GEMM of the context in the sequencer, a ``done`` only for the descriptor that was dispatched, and never both in one cycle), that at most one DMA abort is raised per cycle, and the protocols of every input and of ``pre_job``.
+The concurrent assertions at the end of ``mar_cmd`` check the index order (consumer, issue, fetch, producer), the counters against the indices, that the consumer index moves by exactly one per record response, that every record names the consumer index of its context with no other record of the context in flight, that a dispatched GEMM is the decoded head with its fence met, that an armed context has no GEMM in the sequencer, that every descriptor issues once (a local issue only for the head the pipeline selected and with no GEMM of the context in the sequencer, a ``done`` only for the descriptor that was dispatched, and never both in one cycle), that at most one DMA abort is raised per cycle, that the reached bit of every valid head matches its counter and target, and the protocols of every input and of ``pre_job``.
 The sub-modules check their handshakes, the credits, the held layout inputs, that no descriptor beat is written into a slot that a dispatch or standby read is reading, and that a context is in the issue pipeline at most once.
 
 The proof in ``dv/formal/cmd`` (``make formal-cmd``) runs at ``MAR_CFG_SMALL`` (4 contexts) with the DMA, sequencer, scheduler, doorbells, semaphores and context configuration driven by the solver under their protocols.
@@ -387,7 +397,8 @@ It also checks these rules:
 * In every cycle ``ctx_pending`` equals the compare of ``prod_idx`` with ``cons_idx``, also for the context that is enabled late, a queued context is pending, and a context whose head is ready is queued.
 
 A first run is cut by a reset in mid-traffic, and two further runs go to completion, the last with a software write to an unused semaphore every few cycles, so that semaphore changes land during the polls of blocked waits.
-A wait whose counter has reached its target must leave the blocked state within two polls.
+A head wait whose counter has reached its target must issue within two polls.
+In every cycle of every run, a blocked context must have a SEM_WAIT short of its target, fetched and not in a failed job, among the three descriptors after its last record.
 A fourth run also aborts, in one cycle in four, a context whose GEMM is suspended and neither held by the sequencer model nor offered for dispatch, because the random aborts alone reach that case on some seeds only.
 In a fifth run the scheduler model decides from ``ctx_head_ready`` of two cycles before, as ``mar_sched`` does. In one cycle in sixteen it also aborts a context whose head has just become ready, so that the dispatch decided from that readiness meets the armed head.
 The run fails unless a dispatch meets an armed head and the local pipeline drops its issue of one.
@@ -413,8 +424,16 @@ Each sweep fails unless the raced GEMM is dispatched in the cycle of the ABORT, 
 A seventh sweep covers the re-poll of a wait.
 Descriptor 0 is a SEM_WAIT with END_OF_JOB whose target is one above its semaphore, and descriptor 1 a GEMM with END_OF_JOB.
 Each of 80 runs makes one software write that brings the semaphore to the target, one cycle later than the run before, and no other semaphore changes.
-A wake-up lost in a poll is therefore never repaired by a later change, and the wait stays blocked until the wake-up limit fails the run.
+A wake-up lost in a poll is therefore never repaired by a later change, and the wait stays unissued until the wake-up limit fails the run.
 The sweep fails unless at least one write lands in the compare stage of a poll that misses and one in its issue stage.
+
+Four last sweeps check ``ctx_blocked`` against a SEM_WAIT whose counter a software write moves.
+Descriptor 0 is a SEM_WAIT, or a NOP with the SEM_WAIT as descriptor 1, and a GEMM with END_OF_JOB follows.
+Either the counter starts ``2^31 - 1`` above the target and the write brings it to the target, so the wait is reached throughout, or it starts ``2^31`` above the target (not reached) and the write brings it to ``2^31 - 1`` above.
+Each of 70 runs makes the write one cycle later than the run before.
+The context must never be blocked while the counter has reached the target, and must be blocked in every other cycle from 12 cycles after the later of the wait's fetch response and the NOP's record command until the wait's record.
+Once blocked, it must stay blocked until the counter reaches the target.
+Each sweep fails unless the new counter value is first visible in the cycle before the wait is loaded as the head, in that cycle and in the cycle after, and the unreached sweeps fail unless the wait blocks in some run.
 
 .. list-table:: Unit test results (shipped configuration, last run, random runs only)
    :header-rows: 1

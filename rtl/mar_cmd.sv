@@ -89,6 +89,7 @@ module mar_cmd
 );
 
   localparam int unsigned CtxW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
+  localparam int unsigned SemW = (NumSem > 1) ? $clog2(NumSem) : 1;
   localparam int unsigned CntW = $clog2(DESC_SLOTS + 1);
   localparam logic [CntW-1:0] SlotsFull = CntW'(DESC_SLOTS);
 
@@ -214,6 +215,9 @@ module mar_cmd
   logic                            sem_changed;
   logic                            sem_changed_q;
   logic                            poll_rearm;
+  logic                            sem_inc_apply;
+  logic           [  SEM_ID_W-1:0] sem_inc_idx;
+  logic           [    NumCtx-1:0] wait_reached;
 
   // responses
   logic                            done_record;
@@ -274,12 +278,32 @@ module mar_cmd
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      ctx_pending[c]    = prod_idx[c] != cons_idx_q[c];
-      ctx_queued[c]     = prod_idx[c] != issue_idx_q[c];
+      ctx_pending[c] = prod_idx[c] != cons_idx_q[c];
+      ctx_queued[c] = prod_idx[c] != issue_idx_q[c];
       ctx_head_ready[c] = ctx_cfg[c].enable && disp_ok[c] && !abort_arm_q[c];
-      ctx_blocked[c]    = head_valid_q[c] && (head_q[c].kind == HEAD_WAIT) && !skip_q[c];
+      ctx_blocked[c]    = head_valid_q[c] && (head_q[c].kind == HEAD_WAIT) && !skip_q[c]
+          && !wait_reached[c];
     end
   end
+
+  // reached bit of every head, registered from the next head and the next counters
+  mar_cmd_wait #(
+      .CFG(CFG)
+  ) u_wait (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load_valid   (res_valid),
+      .load_ctx     (res_ctx),
+      .load_head    (res_head),
+      .head         (head_q),
+      .sem_value    (sem_q),
+      .sem_wr_valid (sem_wr_valid),
+      .sem_wr_idx   (sem_wr_idx),
+      .sem_wr_value (sem_wr_value),
+      .sem_inc_valid(sem_inc_apply),
+      .sem_inc_idx  (sem_inc_idx),
+      .reached      (wait_reached)
+  );
 
   // fetch and record commands
   mar_cmd_port #(
@@ -639,16 +663,18 @@ module mar_cmd
   mar_cmd_sem #(
       .CFG(CFG)
   ) u_sem (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .inc_valid   (rec_take && rec_entry[rec_gidx].signal),
-      .inc_idx     (rec_entry[rec_gidx].sem),
-      .sem_wr_valid(sem_wr_valid),
-      .sem_wr_idx  (sem_wr_idx),
-      .sem_wr_value(sem_wr_value),
-      .value       (sem_q),
-      .changed     (sem_changed),
-      .changed_prev(sem_changed_q)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .inc_valid    (rec_take && rec_entry[rec_gidx].signal),
+      .inc_idx      (rec_entry[rec_gidx].sem),
+      .sem_wr_valid (sem_wr_valid),
+      .sem_wr_idx   (sem_wr_idx),
+      .sem_wr_value (sem_wr_value),
+      .value        (sem_q),
+      .inc_apply    (sem_inc_apply),
+      .inc_apply_idx(sem_inc_idx),
+      .changed      (sem_changed),
+      .changed_prev (sem_changed_q)
   );
 
   assign sem_value  = sem_q;
@@ -789,6 +815,11 @@ module mar_cmd
                      disp_acc && (job_ctx == CtxW'(c))
                      |-> head_valid_q[c] && (head_q[c].kind == HEAD_GEMM) && !skip_q[c]
                      && (!head_q[c].fence || (compl_cnt_q[c] == '0)));
+
+    // the reached bit follows the counter of the head in every cycle
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     head_valid_q[c] |-> wait_reached[c]
+                     == (((sem_q[head_q[c].sem[SemW-1:0]] - head_q[c].target) >> 31) == 32'd0));
 
     // completion entries match the count
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -17,9 +17,12 @@ module mar_cmd_sem
     input logic [SEM_ID_W-1:0] sem_wr_idx,
     input logic [        31:0] sem_wr_value,
 
-    output logic [31:0] value       [NumSem],
-    output logic        changed,
-    output logic        changed_prev
+    output logic [        31:0] value        [NumSem],
+    // increment written at the next edge
+    output logic                inc_apply,
+    output logic [SEM_ID_W-1:0] inc_apply_idx,
+    output logic                changed,
+    output logic                changed_prev
 );
 
   logic [    31:0] sem_q     [NumSem];
@@ -48,6 +51,8 @@ module mar_cmd_sem
   end
 
   assign value = sem_q;
+  assign inc_apply = inc_q;
+  assign inc_apply_idx = SEM_ID_W'(inc_idx_q);
   assign changed_prev = changed_q;
 
 `ifndef SYNTHESIS

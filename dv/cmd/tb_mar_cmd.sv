@@ -9,6 +9,8 @@ module tb_mar_cmd
   localparam int NumSem = CFG.NUM_SEM;
   // two polls, each behind a round-robin turn of every context
   localparam int WakeLimit = 4 * CFG.NUM_CTX + 16;
+  // a fetched SEM_WAIT becomes the head this many cycles after the record of the one before
+  localparam int HeadLimit = 12;
   localparam int Dim = CFG.ARRAY_DIM;
   localparam int MaxDesc = 512;
   localparam int HalfLines = 8192;
@@ -24,6 +26,11 @@ module tb_mar_cmd
   localparam int RaceNone = 0;
   localparam int RaceNextJob = 1;
   localparam int RaceRecord = 2;
+
+  // directed SEM_WAIT whose counter a software write moves
+  localparam int WaitNone = 0;
+  localparam int WaitStaysReached = 1;
+  localparam int WaitGetsReached = 2;
 
   // fetch and job outcome
   localparam int Unknown = 0;
@@ -344,6 +351,12 @@ module tb_mar_cmd
   int dir_race;
   int dir_count;
   int dir_disp_cyc[4];
+  int dir_wait_mode;
+  bit dir_nop;
+  int dir_wait;
+  logic [31:0] dir_sem_value;
+  bit dir_blocked_seen;
+  int dir_load_at;
 
   // mar_sched dispatches from ctx_head_ready registered twice, once into its view and once
   // into dispatch_valid, so a head that loses its readiness can still be offered
@@ -840,6 +853,27 @@ module tb_mar_cmd
         doorbell_valid = 1'b1;
         doorbell_ctx = CTX_ID_W'(dir_ctx);
       end
+    end else if (directed && dir_wait_mode != WaitNone && cycle == phase_start + 2) begin
+      // an optional NOP, the SEM_WAIT and a GEMM with END_OF_JOB, the counter and the target
+      // 2^31 - 1 apart on the reached side or 2^31 apart on the other
+      logic [31:0] base;
+      dir_bell_at = cycle;
+      dir_wait = dir_nop ? 1 : 0;
+      if (dir_nop) make_fixed(dir_ctx, 0, KindNop, 1'b0);
+      make_fixed(dir_ctx, dir_wait, KindWait, 1'b0);
+      base = sem_base[desc_sem[dir_ctx][dir_wait]];
+      if (dir_wait_mode == WaitStaysReached) begin
+        set_target(dir_ctx, dir_wait, base - 32'h7fff_ffff);
+        dir_sem_value = base - 32'h7fff_ffff;
+      end else begin
+        set_target(dir_ctx, dir_wait, base + 32'h8000_0000);
+        dir_sem_value = base - 32'h1;
+      end
+      make_fixed(dir_ctx, dir_wait + 1, KindGemm, 1'b1);
+      produced[dir_ctx] = dir_wait + 2;
+      prod_idx[dir_ctx] = RING_IDX_W'(produced[dir_ctx]);
+      doorbell_valid = 1'b1;
+      doorbell_ctx = CTX_ID_W'(dir_ctx);
     end else if (directed && cycle == phase_start + 2) begin
       dir_bell_at = cycle;
       make_fixed(dir_ctx, 0, dir_kind0, dir_eoj0);
@@ -875,6 +909,14 @@ module tb_mar_cmd
         sem_wr_idx = SEM_ID_W'(desc_sem[dir_ctx][0]);
         sem_wr_value = desc_target[dir_ctx][0];
         sem_model[desc_sem[dir_ctx][0]] = sem_wr_value;
+      end
+    end else if (directed && dir_wait_mode != WaitNone) begin
+      if (cycle == phase_start + 2 + dir_offset) begin
+        dir_abort_at = cycle;
+        sem_wr_valid = 1'b1;
+        sem_wr_idx = SEM_ID_W'(desc_sem[dir_ctx][dir_wait]);
+        sem_wr_value = dir_sem_value;
+        sem_model[desc_sem[dir_ctx][dir_wait]] = sem_wr_value;
       end
     end else if (!directed && urand(0, sem_write_odds - 1) == 0) begin
       sem_wr_valid = 1'b1;
@@ -954,7 +996,7 @@ module tb_mar_cmd
 
     // software abort of a context
     if (directed) begin
-      if (!dir_poll && cycle == phase_start + 2 + dir_offset) begin
+      if (!dir_poll && dir_wait_mode == WaitNone && cycle == phase_start + 2 + dir_offset) begin
         dir_abort_at = cycle;
         if (!soft_abort(dir_ctx)) fail("directed abort not sent");
       end
@@ -1286,15 +1328,55 @@ module tb_mar_cmd
     if (dut.issue_valid && !dut.issue_go && dut.sem_changed) n_poll_race_now++;
     if (dut.issue_valid && !dut.issue_go && !dut.sem_changed && dut.sem_changed_q) n_poll_race_prev++;
 
-    // A wait whose counter has reached its target leaves the blocked state within two polls. A
-    // wake-up lost to a change during a poll would wait for the next change of any semaphore.
+    // A head wait whose counter has reached its target issues within two polls. A wake-up lost
+    // to a change during a poll would wait for the next change of any semaphore.
     for (int c = 0; c < NumCtx; c++) begin
       logic [31:0] counter;
       counter = sem_value[int'(dut.head_q[c].sem)%NumSem];
-      if (ctx_blocked[c] && dut.head_go[c] && ((counter - dut.head_q[c].target) >> 31) == 0)
+      if (dut.head_valid_q[c] && dut.head_q[c].kind == mar_cmd_pkg::HEAD_WAIT && !dut.skip_q[c]
+          && dut.head_go[c] && ((counter - dut.head_q[c].target) >> 31) == 0)
         wake_wait[c]++;
       else wake_wait[c] = 0;
-      if (wake_wait[c] == WakeLimit) fail($sformatf("ctx %0d blocked on a reached semaphore", c));
+      if (wake_wait[c] == WakeLimit)
+        fail($sformatf("ctx %0d wait not issued on a reached semaphore", c));
+    end
+
+    // A context is blocked only by an unreached SEM_WAIT at its head in a job that has not
+    // failed. The head is one of the next three descriptors without a record.
+    for (int c = 0; c < NumCtx; c++) begin
+      bit cause;
+      cause = 0;
+      for (int i = rec_next[c]; i < rec_next[c] + 3 && i < produced[c]; i++) begin
+        if (fetch_state[c][i] == Good && desc_kind[c][i] == KindWait && !desc_bad[c][i]
+            && !(ref_pos[c] > i && skip_at[c][i])
+            && ((sem_value[desc_sem[c][i]] - desc_target[c][i]) >> 31) != 0)
+          cause = 1;
+      end
+      if (ctx_blocked[c] && !cause)
+        fail($sformatf("ctx %0d blocked with no unreached SEM_WAIT among descriptors %0d to %0d", c,
+                       rec_next[c], rec_next[c] + 2));
+    end
+
+    // The directed SEM_WAIT blocks exactly while its counter is short of the target, once it
+    // can be the head, and until it has its record.
+    if (directed && dir_wait_mode != WaitNone && dir_bell_at >= 0) begin
+      int c, w;
+      bit reached_now, due;
+      c = dir_ctx;
+      w = dir_wait;
+      reached_now = ((sem_value[desc_sem[c][w]] - desc_target[c][w]) >> 31) == 0;
+      due = fetch_state[c][w] == Good && cycle >= fetch_done_at[c][w] + HeadLimit
+          && rec_next[c] <= w && (w == 0 || (dir_rec_at >= 0 && cycle >= dir_rec_at + HeadLimit));
+      if (ctx_blocked[c] && reached_now)
+        fail($sformatf("ctx %0d blocked on a reached SEM_WAIT, counter %h, target %h", c,
+                       sem_value[desc_sem[c][w]], desc_target[c][w]));
+      if (!ctx_blocked[c] && !reached_now && (due || dir_blocked_seen))
+        fail($sformatf("ctx %0d not blocked by its unreached SEM_WAIT, counter %h, target %h", c,
+                       sem_value[desc_sem[c][w]], desc_target[c][w]));
+      if (ctx_blocked[c]) dir_blocked_seen = 1;
+      // the cycle the wait is loaded as the head, seen inside the unit
+      if (dir_load_at < 0 && dut.head_valid_q[c] && dut.head_q[c].kind == mar_cmd_pkg::HEAD_WAIT)
+        dir_load_at = cycle;
     end
 
     // DMA command port
@@ -1531,8 +1613,8 @@ module tb_mar_cmd
         enable_late[c] = 0;
         target_count[c] = active[c] ? dir_count : 0;
         ctx_cfg[c].enable = active[c];
-        // the ring holds the three descriptors of the record race
-        if (dir_race == RaceRecord && ctx_cfg[c].ring_log2 < 2) ctx_cfg[c].ring_log2 = 4'd2;
+        // the ring holds the three descriptors of the record race or of a NOP and a wait
+        if (dir_count > 2 && ctx_cfg[c].ring_log2 < 2) ctx_cfg[c].ring_log2 = 4'd2;
       end
     end
     for (int s = 0; s < NumSem; s++) begin
@@ -1791,7 +1873,7 @@ module tb_mar_cmd
   // Directed: a SEM_WAIT one below its target, then a GEMM. One software write per run brings
   // the semaphore to the target, a cycle later in every run, so that runs land the change in
   // each stage of the first poll. No other semaphore changes, so a wake-up lost in a poll is
-  // never repaired by a later change and the wait stays blocked.
+  // never repaired by a later change and the wait stays unissued.
   task automatic run_poll_sweep();
     directed         = 1;
     dir_poll         = 1;
@@ -1821,6 +1903,57 @@ module tb_mar_cmd
       fail("poll sweep: no semaphore change in the last two stages of a missed poll");
     directed = 0;
     dir_poll = 0;
+  endtask
+
+  // Directed: a SEM_WAIT, alone or behind a NOP, then a GEMM with END_OF_JOB. One software
+  // write per run moves the wait's counter, a cycle later in every run, so that the new value
+  // lands before, in and after the cycle the wait is loaded as the head. The counter stays on
+  // the reached side of the target, or crosses to it from the other side.
+  task automatic run_wait_sweep(int mode, bit nop);
+    int around_load[3];
+    int blocked_runs;
+    directed      = 1;
+    dir_ctx       = 8;
+    dir_wait_mode = mode;
+    dir_nop       = nop;
+    dir_count     = nop ? 3 : 2;
+    blocked_runs  = 0;
+    around_load   = '{0, 0, 0};
+    for (dir_offset = 0; dir_offset < 70; dir_offset++) begin
+      int lands;
+      dir_bell_at      = -1;
+      dir_abort_at     = -1;
+      dir_rec_at       = -1;
+      dir_resp_at      = -1;
+      dir_load_at      = -1;
+      dir_blocked_seen = 0;
+      apply_reset(3);
+      run_phase(2, 3000, -1);
+      if (dir_abort_at < 0 || dir_load_at < 0) begin
+        fail($sformatf("wait sweep run %0d: write at %0d, head loaded at %0d", dir_offset,
+                       dir_abort_at, dir_load_at));
+        break;
+      end
+      for (int i = 0; i < dir_count; i++) begin
+        if (rec_seen[dir_ctx][i] != ST_OK)
+          fail($sformatf("wait sweep run %0d: record %0d status %0d", dir_offset, i,
+                         rec_seen[dir_ctx][i]));
+      end
+      // a write is visible in the cycle after it is made
+      lands = dir_abort_at + 1 - dir_load_at;
+      if (lands >= -1 && lands <= 1) around_load[lands+1]++;
+      if (dir_blocked_seen) blocked_runs++;
+    end
+    $display(
+        "wait sweep mode=%0d nop=%0d: %0d runs, blocked in %0d, counter changed a cycle before, in and after the head load %0d %0d %0d",
+        mode, nop, dir_offset, blocked_runs, around_load[0], around_load[1], around_load[2]);
+    if (around_load[0] == 0 || around_load[1] == 0 || around_load[2] == 0)
+      fail("wait sweep: no counter change in the cycle before, of or after the head load");
+    if (mode == WaitGetsReached && blocked_runs == 0) fail("wait sweep: the wait never blocked");
+    directed      = 0;
+    dir_wait_mode = WaitNone;
+    dir_nop       = 0;
+    dir_count     = 2;
   endtask
 
   task automatic apply_reset(int cycles);
@@ -1908,6 +2041,11 @@ module tb_mar_cmd
     n_rec_err_retired = 0;
     directed = 0;
     dir_poll = 0;
+    dir_wait_mode = WaitNone;
+    dir_nop = 0;
+    dir_wait = 0;
+    dir_load_at = -1;
+    dir_blocked_seen = 0;
     dir_offset = 0;
     dir_race = RaceNone;
     dir_count = 2;
@@ -1929,7 +2067,7 @@ module tb_mar_cmd
     run_phase(120, 200000, -1);
 
     // Software writes an unused semaphore every few cycles, which re-polls every blocked wait,
-    // so signals land during polls. A wake-up lost there leaves its wait blocked to the limit.
+    // so signals land during polls. A wake-up lost there leaves its wait unissued to the limit.
     apply_reset(3);
     sem_write_odds = 6;
     run_phase(120, 200000, -1);
@@ -2019,6 +2157,12 @@ module tb_mar_cmd
 
     // a semaphore change in each stage of a wait's poll
     run_poll_sweep();
+
+    // a counter write around the cycle a SEM_WAIT becomes the head
+    run_wait_sweep(WaitStaysReached, 1'b0);
+    run_wait_sweep(WaitStaysReached, 1'b1);
+    run_wait_sweep(WaitGetsReached, 1'b0);
+    run_wait_sweep(WaitGetsReached, 1'b1);
     if (errors != 0) $fatal(1, "FAIL test-cmd seed %0d: %0d errors", seed, errors);
     $display("PASS test-cmd seed %0d", seed);
     $finish;
