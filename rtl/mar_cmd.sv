@@ -46,6 +46,11 @@ module mar_cmd
     output logic                       dma_abort_valid,
     output logic        [CTX_ID_W-1:0] dma_abort_ctx,
 
+    // budget overruns of contexts with OVERRUN_ABORT, and the contexts that owe one
+    input  logic                overrun_valid,
+    input  logic [CTX_ID_W-1:0] overrun_ctx,
+    output logic [  NumCtx-1:0] ctx_overrun_owed,
+
     // standby job for the sequencer's prefetch
     input  logic                     standby_valid,
     input  logic      [CTX_ID_W-1:0] standby_ctx,
@@ -156,6 +161,14 @@ module mar_cmd
   logic                            dma_abort_valid_q;
   logic           [  CTX_ID_W-1:0] dma_abort_ctx_q;
 
+  // budget overruns
+  logic           [    NumCtx-1:0] overrun_here;
+  logic           [    NumCtx-1:0] owed_q;
+  logic           [    NumCtx-1:0] owed_set;
+  logic           [    NumCtx-1:0] owed_clr;
+  logic           [    NumCtx-1:0] susp_q;
+  logic           [    NumCtx-1:0] budget_arm;
+
   // resume points
   logic           [    NumCtx-1:0] head_resume;
   mar_resume_t                     disp_resume;
@@ -205,6 +218,7 @@ module mar_cmd
   logic                            issue_valid;
   logic                            issue_go;
   logic                            issue_abort;
+  logic                            issue_budget;
   logic           [      CtxW-1:0] issue_ctx;
   mar_cmd_entry_t                  issue_entry;
   logic                            issue_busy;
@@ -238,14 +252,14 @@ module mar_cmd
       fence_ok[c] = !head_q[c].fence || (compl_cnt_q[c] == '0);
       room[c] = (compl_cnt_q[c] != SlotsFull);
       head_go[c] = head_valid_q[c] && !gemm_busy_q[c] && fence_ok[c] && room[c];
-      local_head[c] = (head_q[c].kind != HEAD_GEMM) || skip_q[c] || abort_arm_q[c];
+      local_head[c] = (head_q[c].kind != HEAD_GEMM) || skip_q[c] || abort_arm_q[c] || owed_q[c];
       disp_ok[c] = head_go[c] && (head_q[c].kind == HEAD_GEMM) && !skip_q[c];
       // A dispatch already offered for this head keeps it from the local path. An armed GEMM
       // waits for the pool to let go of its context, because the loads of a standby dropped at
-      // the ABORT still run, and its record frees their operands.
+      // the ABORT or overrun still run, and its record frees their operands.
       head_req[c]   = ctx_cfg[c].enable && ctx_release_ok[c] && !eoj_hold_q[c] && !eoj_hold2_q[c]
           && head_go[c] && local_head[c] && !head_lock_q[c]
-          && !(abort_arm_q[c] && (head_q[c].kind == HEAD_GEMM) && pool_ctx_busy[c])
+          && !((abort_arm_q[c] || owed_q[c]) && (head_q[c].kind == HEAD_GEMM) && pool_ctx_busy[c])
           && !(dispatch_valid && (dispatch_ctx == CTX_ID_W'(c)))
           && ((head_q[c].kind != HEAD_WAIT) || skip_q[c] || abort_arm_q[c] || wait_armed_q[c]);
       fetch_req[c] = ctx_cfg[c].enable && fetch_work_q[c] && (fetch_cnt_q[c] != SlotsFull);
@@ -257,7 +271,7 @@ module mar_cmd
       entry_eoj[c]  = (entry_q[c][0].valid && entry_q[c][0].end_of_job)
           || (entry_q[c][1].valid && entry_q[c][1].end_of_job);
       pre_ok[c] = ctx_cfg[c].enable && head_valid_q[c] && (head_q[c].kind == HEAD_GEMM)
-          && !skip_q[c] && !abort_arm_q[c] && !gemm_busy_q[c] && room[c]
+          && !skip_q[c] && !abort_arm_q[c] && !owed_q[c] && !gemm_busy_q[c] && room[c]
           && !(dispatch_valid && (dispatch_ctx == CTX_ID_W'(c)));
       head_resume[c] = ctx_resume[c].valid && (ctx_resume[c].desc_idx == issue_idx_q[c]);
     end
@@ -276,7 +290,7 @@ module mar_cmd
     for (int c = 0; c < NumCtx; c++) begin
       ctx_pending[c]    = prod_idx[c] != cons_idx_q[c];
       ctx_queued[c]     = prod_idx[c] != issue_idx_q[c];
-      ctx_head_ready[c] = ctx_cfg[c].enable && disp_ok[c] && !abort_arm_q[c];
+      ctx_head_ready[c] = ctx_cfg[c].enable && disp_ok[c] && !abort_arm_q[c] && !owed_q[c];
       ctx_blocked[c]    = head_valid_q[c] && (head_q[c].kind == HEAD_WAIT) && !skip_q[c];
     end
   end
@@ -377,21 +391,23 @@ module mar_cmd
   mar_cmd_issue #(
       .CFG(CFG)
   ) u_issue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (head_req),
-      .head       (head_q),
-      .skip       (skip_q),
-      .abort_arm  (abort_arm_q),
-      .sel_valid  (head_gv),
-      .sel_grant  (head_grant),
-      .sem_value  (sem_q),
-      .issue_valid(issue_valid),
-      .issue_go   (issue_go),
-      .issue_abort(issue_abort),
-      .issue_ctx  (issue_ctx),
-      .issue_entry(issue_entry),
-      .busy       (issue_busy)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .req         (head_req),
+      .head        (head_q),
+      .skip        (skip_q),
+      .abort_arm   (abort_arm_q),
+      .budget_arm  (budget_arm),
+      .sel_valid   (head_gv),
+      .sel_grant   (head_grant),
+      .sem_value   (sem_q),
+      .issue_valid (issue_valid),
+      .issue_go    (issue_go),
+      .issue_abort (issue_abort),
+      .issue_budget(issue_budget),
+      .issue_ctx   (issue_ctx),
+      .issue_entry (issue_entry),
+      .busy        (issue_busy)
   );
 
   // responses on the high port
@@ -407,12 +423,9 @@ module mar_cmd
   assign gemm_ctx = done.ctx[CtxW-1:0];
   assign done_fin = done_valid && (!done.suspended || abort_run_q[gemm_ctx]);
 
-  // an aborted job keeps an abort status even if it ended before the sequencer saw the abort
-  always_comb begin
-    if (!abort_run_q[gemm_ctx]) fin_status = done.status;
-    else if (done.status == ST_BUDGET_ABORT) fin_status = ST_BUDGET_ABORT;
-    else fin_status = ST_SW_ABORT;
-  end
+  // An ABORT wins over the status of the done, also over a BUDGET_ABORT and over a done that
+  // came before the sequencer saw the ABORT.
+  assign fin_status = abort_run_q[gemm_ctx] ? ST_SW_ABORT : done.status;
 
   // per-context events
   always_comb begin
@@ -460,7 +473,20 @@ module mar_cmd
 
       // a resume point is dropped when its descriptor is retired
       clr_set[c] = (fin_here[c] && (ctx_resume[c].valid || done.suspended))
-          || (issue_take[c] && issue_abort && ctx_resume[c].valid);
+          || (issue_take[c] && (issue_abort || issue_budget) && ctx_resume[c].valid);
+    end
+  end
+
+  // An overrun is owed by a GEMM that is in the sequencer, dispatched in the overrun's cycle or
+  // suspended, until its final done or its retirement. A suspended GEMM that owes one is armed
+  // and issues locally as BUDGET_ABORT. mar_top stops a GEMM in the sequencer, and one that a
+  // lagging decision dispatches onto the armed head.
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      overrun_here[c] = overrun_valid && (overrun_ctx == CTX_ID_W'(c));
+      owed_set[c] = overrun_here[c] && (gemm_busy_q[c] || disp_here[c] || susp_q[c]);
+      owed_clr[c] = fin_here[c] || issue_take[c];
+      budget_arm[c] = owed_q[c] && !gemm_busy_q[c];
     end
   end
 
@@ -502,6 +528,8 @@ module mar_cmd
       gemm_busy_q    <= '0;
       abort_arm_q    <= '0;
       abort_run_q    <= '0;
+      owed_q         <= '0;
+      susp_q         <= '0;
       clr_owed_q     <= '0;
       pre_sent_q     <= 1'b0;
       pre_sent_ctx_q <= '0;
@@ -557,6 +585,11 @@ module mar_cmd
         if (arm_set[c]) abort_arm_q[c] <= 1'b1;
         if (job_done_here[c]) abort_run_q[c] <= 1'b0;
         if (run_set[c]) abort_run_q[c] <= 1'b1;
+
+        // overruns, where a final done or a retirement in the overrun's cycle wins
+        owed_q[c] <= (owed_q[c] || owed_set[c]) && !owed_clr[c];
+        if (job_done_here[c] && !fin_here[c]) susp_q[c] <= 1'b1;
+        else if (disp_here[c] || issue_now[c]) susp_q[c] <= 1'b0;
 
         // a new resume point replaces a clear still owed for the old one
         if (clr_set[c]) clr_owed_q[c] <= 1'b1;
@@ -692,6 +725,7 @@ module mar_cmd
   assign resume_clr_ctx = resume_clr_ctx_q;
   assign dma_abort_valid = dma_abort_valid_q;
   assign dma_abort_ctx = dma_abort_ctx_q;
+  assign ctx_overrun_owed = owed_q;
 
 `ifndef SYNTHESIS
   // the checks read one field of the record
@@ -783,6 +817,14 @@ module mar_cmd
     // an armed abort always has a pending descriptor to land on
     assert property (@(posedge clk) disable iff (!rst_n)
                      abort_arm_q[c] |-> issue_idx_q[c] != prod_idx[c]);
+
+    // an owed overrun belongs to the head GEMM, in the sequencer or suspended
+    assert property (@(posedge clk) disable iff (!rst_n) owed_q[c] |-> gemm_busy_q[c] || susp_q[c]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     susp_q[c] |-> head_valid_q[c] && (head_q[c].kind == HEAD_GEMM)
+                     && !gemm_busy_q[c]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     issue_take[c] && issue_budget |-> susp_q[c] && owed_q[c]);
 
     // a dispatched GEMM is the head, with its fence met
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -12,9 +12,10 @@ module mar_cmd_issue
 
     // heads offered for local execution
     input  logic          [NumCtx-1:0] req,
-    input  mar_cmd_head_t              head     [NumCtx],
+    input  mar_cmd_head_t              head      [NumCtx],
     input  logic          [NumCtx-1:0] skip,
     input  logic          [NumCtx-1:0] abort_arm,
+    input  logic          [NumCtx-1:0] budget_arm,
     output logic                       sel_valid,
     output logic          [NumCtx-1:0] sel_grant,
 
@@ -25,6 +26,7 @@ module mar_cmd_issue
     output logic                      issue_valid,
     output logic                      issue_go,
     output logic                      issue_abort,
+    output logic                      issue_budget,
     output logic           [CtxW-1:0] issue_ctx,
     output mar_cmd_entry_t            issue_entry,
     output logic                      busy
@@ -43,6 +45,7 @@ module mar_cmd_issue
   logic           [        31:0] h2_target_q;
   logic                          h2_skip_q;
   logic                          h2_abort_q;
+  logic                          h2_budget_q;
   logic           [        31:0] h2_sem_value;
   logic                          h2_reached;
   logic                          h2_go;
@@ -50,6 +53,7 @@ module mar_cmd_issue
   logic                          h3_valid_q;
   logic                          h3_go_q;
   logic                          h3_abort_q;
+  logic                          h3_budget_q;
   logic           [    CtxW-1:0] h3_ctx_q;
   mar_cmd_entry_t                h3_entry_q;
   logic                          late_abort;
@@ -82,9 +86,11 @@ module mar_cmd_issue
       h2_target_q <= '0;
       h2_skip_q   <= 1'b0;
       h2_abort_q  <= 1'b0;
+      h2_budget_q <= 1'b0;
       h3_valid_q  <= 1'b0;
       h3_go_q     <= 1'b0;
       h3_abort_q  <= 1'b0;
+      h3_budget_q <= 1'b0;
       h3_ctx_q    <= '0;
       h3_entry_q  <= '0;
     end else begin
@@ -101,12 +107,14 @@ module mar_cmd_issue
         h2_target_q <= head[h1_ctx_q].target;
         h2_skip_q   <= skip[h1_ctx_q];
         h2_abort_q  <= abort_arm[h1_ctx_q];
+        h2_budget_q <= budget_arm[h1_ctx_q];
       end
 
       h3_valid_q <= h2_valid_q;
       if (h2_valid_q) begin
         h3_go_q               <= h2_go;
         h3_abort_q            <= h2_abort_q;
+        h3_budget_q           <= h2_budget_q && !h2_abort_q;
         h3_ctx_q              <= h2_ctx_q;
         h3_entry_q.valid      <= 1'b1;
         h3_entry_q.status     <= h2_status;
@@ -123,8 +131,10 @@ module mar_cmd_issue
   assign h2_reached = ((h2_sem_value - h2_target_q) >> 31) == 32'd0;
   assign h2_go = h2_abort_q || h2_skip_q || (h2_kind_q != HEAD_WAIT) || h2_reached;
 
+  // a software abort wins over an overrun owed by the same head
   always_comb begin
     if (h2_abort_q) h2_status = ST_SW_ABORT;
+    else if (h2_budget_q) h2_status = ST_BUDGET_ABORT;
     else if (h2_skip_q) h2_status = ST_SKIPPED;
     else if (h2_kind_q == HEAD_BAD) h2_status = ST_DECODE_ERROR;
     else if (h2_kind_q == HEAD_FETCH_ERR) h2_status = ST_DMA_ERROR;
@@ -143,6 +153,7 @@ module mar_cmd_issue
   assign issue_valid = h3_valid_q;
   assign issue_go = h3_go_q || late_abort;
   assign issue_abort = h3_abort_q || late_abort;
+  assign issue_budget = h3_budget_q && !late_abort;
   assign issue_ctx = h3_ctx_q;
   assign busy = h1_valid_q || h2_valid_q || h3_valid_q;
 
@@ -153,6 +164,7 @@ module mar_cmd_issue
   assert property (@(posedge clk) disable iff (!rst_n) h2_valid_q && h3_valid_q |-> h2_ctx_q != h3_ctx_q);
   assert property (@(posedge clk) disable iff (!rst_n) sel_valid |-> $onehot(sel_grant));
   assert property (@(posedge clk) disable iff (!rst_n) sel_valid |-> (sel_grant & ~req) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) !(issue_abort && issue_budget));
 `endif
 
 endmodule

@@ -87,7 +87,13 @@ module mar_top
   logic           [ REL_TIME_W-1:0]            lead_time;
   logic           [     NumCtx-1:0]            ctx_overrun_abort;
   logic           [     NumCtx-1:0]            ctx_enable;
+  logic           [     NumCtx-1:0]            pool_ctx_enable;
+  logic                                        overrun_valid;
+  logic           [     NumCtx-1:0]            overrun_onehot;
+  logic           [   CTX_ID_W-1:0]            overrun_ctx_q;
+  logic           [     NumCtx-1:0]            ctx_overrun_owed;
   logic           [     NumCtx-1:0]            abort_budget_now;
+  logic           [     NumCtx-1:0]            abort_budget_disp;
   logic           [     NumCtx-1:0]            abort_sw_now;
   logic           [     NumCtx-1:0]            abort_now;
   logic           [     NumCtx-1:0]            dispatch_onehot;
@@ -316,7 +322,6 @@ module mar_top
   logic                seq_job_start_valid;
   logic [CTX_ID_W-1:0] seq_job_start_ctx;
   logic                sched_standby_preempt;
-  logic [  NumCtx-1:0] charged_q;
 
   mar_sched #(
       .CFG(CFG)
@@ -400,6 +405,9 @@ module mar_top
       .resume_clr_ctx   (resume_clr_ctx),
       .dma_abort_valid  (dma_abort_valid),
       .dma_abort_ctx    (dma_abort_ctx),
+      .overrun_valid    (overrun_valid),
+      .overrun_ctx      (overrun_ctx_q),
+      .ctx_overrun_owed (ctx_overrun_owed),
       .standby_valid    (standby_valid),
       .standby_ctx      (standby_ctx),
       .pre_valid        (pre_valid),
@@ -437,19 +445,34 @@ module mar_top
     assign ctx_enable[c] = ctx_cfg[c].enable;
   end
 
-  // An overrun belongs to the job whose tiles are charged, which from the dispatch of the next job
-  // until that job's first tile start is the previous one, and that job has no tile left to stop.
+  // The budget charges the job whose first tile started last. overrun_err compares the count of
+  // the cycle before, so its context is the one charged in that cycle, and a job whose first tile
+  // starts in the overrun's cycle does not take the previous job's overrun.
+  logic [CTX_ID_W-1:0] charged_ctx_q;
+
   always_ff @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) charged_q <= '0;
-    else if (seq_job_start_valid) charged_q <= NumCtx'(1) << seq_job_start_ctx;
+    if (!rst_sync_n) begin
+      charged_ctx_q <= '0;
+      overrun_ctx_q <= '0;
+    end else begin
+      if (seq_job_start_valid) charged_ctx_q <= seq_job_start_ctx;
+      overrun_ctx_q <= charged_ctx_q;
+    end
   end
 
-  assign abort_budget_now = {NumCtx{overrun_err}} & ctx_running & charged_q & ctx_overrun_abort;
+  // OVERRUN_ABORT is sampled at the overrun. mar_cmd keeps the overrun with the job until the
+  // job's final done or its retirement, which covers a job that is stopping, draining or
+  // suspended when its budget passes.
+  assign overrun_onehot = NumCtx'(1) << overrun_ctx_q;
+  assign overrun_valid = overrun_err && ((ctx_overrun_abort & overrun_onehot) != '0);
+  assign abort_budget_now = {NumCtx{overrun_valid}} & overrun_onehot;
   // mar_cmd decides whether an abort hits the dispatched job, and not while its last record is open
   assign abort_sw_now = {NumCtx{dma_abort_valid}} & (NumCtx'(1) << dma_abort_ctx);
   assign dispatch_onehot = {NumCtx{dispatch_valid && dispatch_ready}} & (NumCtx'(1) << dispatch_ctx);
   assign done_onehot = {NumCtx{job_done_valid}} & (NumCtx'(1) << job_done.ctx);
   assign abort_now = abort_budget_now | abort_sw_now;
+  // a decision taken before the overrun can still dispatch the suspended job that owes it
+  assign abort_budget_disp = dispatch_onehot & ctx_overrun_owed;
 
   always_ff @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
@@ -458,16 +481,21 @@ module mar_top
       abort_budget_q <= '0;
     end else begin
       job_open_q <= (job_open_q | dispatch_onehot) & ~done_onehot;
-      abort_pend_q <= (abort_pend_q | (abort_now & (job_open_q | dispatch_onehot))) & ~done_onehot;
-      abort_budget_q <= seq_abort_budget;
+      abort_pend_q <= (abort_pend_q | (abort_now & (job_open_q | dispatch_onehot))
+          | abort_budget_disp) & ~done_onehot;
+      abort_budget_q <= seq_abort_budget | abort_budget_disp;
     end
   end
 
   // An abort in the dispatch cycle reaches the pool from abort_pend_q one cycle later, which keeps
   // dispatch_ready off the pool's abort inputs. The job is still in mar_cmd in that cycle, and no
-  // other job of its context is open.
+  // other job of its context is open. The pool takes an overrun only for a job that still has a
+  // tile to start, and mar_cmd retires a job that it lets finish suspended.
   assign seq_abort_pend   = abort_pend_q | (abort_now & job_open_q);
   assign seq_abort_budget = (abort_pend_q & abort_budget_q) | (~abort_pend_q & abort_budget_now);
+
+  // A context that owes an overrun is shown to the pool as disabled, which drops its standby job.
+  assign pool_ctx_enable  = ctx_enable & ~ctx_overrun_owed;
 
   mar_seq_dual #(
       .CFG(CFG)
@@ -497,7 +525,7 @@ module mar_top
       .standby_valid     (standby_valid),
       .standby_ctx       (standby_ctx),
       .standby_preempt   (sched_standby_preempt),
-      .ctx_enable        (ctx_enable),
+      .ctx_enable        (pool_ctx_enable),
       .pre_valid         (pre_valid),
       .pre_ready         (pre_ready),
       .pre_job           (pre_job),
