@@ -88,6 +88,11 @@ module tb_mar_cmd
   mar_gemm_t                       pre_job;
   logic           [    NumCtx-1:0] pool_ctx_busy;
 
+  // budget overruns from mar_top
+  logic                            overrun_valid;
+  logic           [  CTX_ID_W-1:0] overrun_ctx;
+  logic           [    NumCtx-1:0] ctx_overrun_owed;
+
   // release chains are the scheduler's, so every head is released here
   logic           [    NumCtx-1:0] ctx_issue_eoj;
 
@@ -123,6 +128,9 @@ module tb_mar_cmd
       .resume_clr_ctx   (resume_clr_ctx),
       .dma_abort_valid  (dma_abort_valid),
       .dma_abort_ctx    (dma_abort_ctx),
+      .overrun_valid    (overrun_valid),
+      .overrun_ctx      (overrun_ctx),
+      .ctx_overrun_owed (ctx_overrun_owed),
       .standby_valid    (standby_valid),
       .standby_ctx      (standby_ctx),
       .pre_valid        (pre_valid),
@@ -275,6 +283,26 @@ module tb_mar_cmd
   int seq_order[SeqSlots];
   int seq_disp_at[SeqSlots];
   int seq_dispatches;
+  int disp_view_at;
+  // the pool stops the job for an overrun, or lets it finish as a finishing instance does
+  bit seq_budget[SeqSlots];
+  bit seq_drain[SeqSlots];
+
+  // Overruns. A GEMM in the sequencer or suspended at the head owes an overrun until it is
+  // retired. A suspended one is retired as BUDGET_ABORT without being dispatched again, unless a
+  // decision taken before the overrun dispatches it, and then mar_top stops the job.
+  bit bud_pend[NumCtx];
+  bit bud_susp[NumCtx];
+  int bud_idx[NumCtx];
+  int bud_at[NumCtx];
+  int overrun_odds;
+  int n_overrun;
+  int n_overrun_ignored;
+  int n_bud_running;
+  int n_bud_drained;
+  int n_bud_suspended;
+  int n_bud_raced;
+  int n_bud_front;
 
   // deadline history, indexed by cycle
   logic [NumCtx-1:0] deadline_hist[int];
@@ -344,6 +372,15 @@ module tb_mar_cmd
   int dir_race;
   int dir_count;
   int dir_disp_cyc[4];
+  bit dir_budget;
+  int dir_overrun_at;
+  int dir_abort_after;
+  int dir_hold_until;
+  int dir_susp_at;
+  int dir_final_at;
+  int dir_first_disp;
+  int dir_last_disp;
+  int dir_disp_count;
 
   // mar_sched dispatches from ctx_head_ready registered twice, once into its view and once
   // into dispatch_valid, so a head that loses its readiness can still be offered
@@ -614,6 +651,8 @@ module tb_mar_cmd
       seq_has_job[s] = 0;
       seq_abort_seen[s] = 0;
       seq_aborted[s] = 0;
+      seq_budget[s] = 0;
+      seq_drain[s] = 0;
     end
     resume_wr_due  = 0;
     resume_clr_due = 0;
@@ -644,6 +683,10 @@ module tb_mar_cmd
       ctx_resume[c] = '0;
       clr_due[c] = 0;
       ab_pend[c] = 0;
+      bud_pend[c] = 0;
+      bud_susp[c] = 0;
+      bud_idx[c] = -1;
+      bud_at[c] = -1;
       tail_until[c] = 0;
       tail_idx[c] = -1;
       abort_at[c] = -1;
@@ -728,6 +771,58 @@ module tb_mar_cmd
     return 1'b1;
   endfunction
 
+  // the suspended GEMM at the head of context c, else -1
+  task automatic suspended_head(int c, output int i);
+    i = -1;
+    if (slot_of(c) >= 0) return;
+    ref_advance(c);
+    if (ref_pos[c] >= produced[c] || !runs_gemm(c, ref_pos[c])) return;
+    if (gemm_state[c][ref_pos[c]] != Unknown || suspends[c][ref_pos[c]] == 0) return;
+    i = ref_pos[c];
+  endtask
+
+  // a suspended GEMM that owes an overrun has been retired as BUDGET_ABORT
+  task automatic resolve_budget(int c);
+    if (bud_susp[c] && gemm_state[c][bud_idx[c]] == Unknown && slot_of(c) < 0) begin
+      gemm_state[c][bud_idx[c]] = Good;
+      gemm_status[c][bud_idx[c]] = ST_BUDGET_ABORT;
+      gemm_done_at[c][bud_idx[c]] = bud_at[c] + 1;
+    end
+    bud_susp[c] = 0;
+  endtask
+
+  // A budget overrun of context c, with OVERRUN_ABORT. It is owed by a GEMM that is dispatched
+  // or suspended, and ignored otherwise. A GEMM in a pool instance that still starts tiles is
+  // stopped by mar_top, and one in a finishing instance runs on.
+  task automatic overrun(int c);
+    int s, i;
+    overrun_valid = 1'b1;
+    overrun_ctx = CTX_ID_W'(c);
+    n_overrun++;
+    s = slot_of(c);
+    suspended_head(c, i);
+    if (s >= 0 && (seq_has_job[s] || seq_exp_idx[s] >= 0)) begin
+      bud_pend[c] = 1;
+      bud_susp[c] = 0;
+      bud_idx[c] = seq_has_job[s] ? seq_idx[s] : seq_exp_idx[s];
+      bud_at[c] = cycle;
+      n_bud_running++;
+      if (!seq_drain[s]) begin
+        seq_budget[s] = 1;
+        n_bud_front++;
+        if (seq_has_job[s] && seq_done_at[s] > cycle + 8) seq_done_at[s] = cycle + urand(1, 8);
+      end
+    end else if (i >= 0) begin
+      bud_pend[c] = 1;
+      bud_susp[c] = 1;
+      bud_idx[c] = i;
+      bud_at[c] = cycle;
+      n_bud_suspended++;
+    end else begin
+      n_overrun_ignored++;
+    end
+  endtask
+
   // descriptor i of context c with a given kind and END_OF_JOB, no IRQ and no FENCE
   task automatic make_fixed(int c, int i, int kind, bit eoj);
     logic [ADDR_W-1:0] slot;
@@ -778,6 +873,7 @@ module tb_mar_cmd
     resp_rec_last = 0;
     dma_err_last = 0;
     abort_valid = 1'b0;
+    overrun_valid = 1'b0;
     pre_ready = (urand(0, 99) < 50);
     for (int c = 0; c < NumCtx; c++) resp_prev[c] = resp_count[c];
 
@@ -840,6 +936,19 @@ module tb_mar_cmd
         doorbell_valid = 1'b1;
         doorbell_ctx = CTX_ID_W'(dir_ctx);
       end
+    end else if (directed && dir_budget) begin
+      if (cycle == phase_start + 2) begin
+        // a job of a GEMM and a NOP with END_OF_JOB, and the next job's GEMM
+        dir_bell_at = cycle;
+        if (dir_abort_after == 1000) dir_overrun_at = cycle + dir_offset;
+        make_fixed(dir_ctx, 0, KindGemm, 1'b0);
+        make_fixed(dir_ctx, 1, KindNop, 1'b1);
+        make_fixed(dir_ctx, 2, KindGemm, 1'b1);
+        produced[dir_ctx] = 3;
+        prod_idx[dir_ctx] = RING_IDX_W'(3);
+        doorbell_valid = 1'b1;
+        doorbell_ctx = CTX_ID_W'(dir_ctx);
+      end
     end else if (directed && cycle == phase_start + 2) begin
       dir_bell_at = cycle;
       make_fixed(dir_ctx, 0, dir_kind0, dir_eoj0);
@@ -884,7 +993,8 @@ module tb_mar_cmd
     end
 
     // scheduler: dispatch a ready head while the sequencer can take a job
-    if (!disp_active && free_slot() >= 0 && (directed || urand(0, stby_abort_bias ? 7 : 1) == 0)) begin
+    if (!disp_active && free_slot() >= 0 && !(dir_budget && cycle < dir_hold_until)
+        && (directed || urand(0, stby_abort_bias ? 7 : 1) == 0)) begin
       int pick[$];
       logic [NumCtx-1:0] view;
       view = sched_lag ? head_ready_prev2 : ctx_head_ready;
@@ -892,6 +1002,7 @@ module tb_mar_cmd
       if (pick.size() > 0) begin
         disp_active  = 1;
         dispatch_ctx = CTX_ID_W'(pick[urand(0, pick.size()-1)]);
+        disp_view_at = sched_lag ? cycle - 2 : cycle;
       end
     end
     dispatch_valid = disp_active;
@@ -914,8 +1025,11 @@ module tb_mar_cmd
         for (int o = 0; o < SeqSlots; o++) begin
           if (o != s && seq_busy[o] && seq_order[o] < seq_order[s]) n_done_reordered++;
         end
-        suspend = !directed && !seq_abort_seen[s] && suspends[seq_ctx[s]][seq_idx[s]] < 4 &&
-            urand(0, 99) < 35;
+        // a job that the pool stops for an overrun ends, and in the directed overrun runs the first
+        // run of descriptor 0 is preempted and finishes suspended, whatever overrun it meets
+        if (dir_budget) suspend = seq_ctx[s] == dir_ctx && seq_idx[s] == 0 && suspends[dir_ctx][0] == 0;
+        else suspend = !directed && !seq_abort_seen[s] && !seq_budget[s]
+            && suspends[seq_ctx[s]][seq_idx[s]] < 4 && urand(0, 99) < 35;
         done_valid = 1'b1;
         done.ctx = CTX_ID_W'(seq_ctx[s]);
         done.suspended = suspend;
@@ -935,25 +1049,50 @@ module tb_mar_cmd
           resume_wr_point.m_tile = BLOCK_W'($urandom);
           resume_wr_point.n_tile = BLOCK_W'($urandom);
         end else begin
-          done.status = seq_abort_seen[s] ? ST_SW_ABORT : seq_error[s] ? ST_DMA_ERROR : ST_OK;
+          done.status = seq_abort_seen[s] ? ST_SW_ABORT : seq_budget[s] ? ST_BUDGET_ABORT
+              : seq_error[s] ? ST_DMA_ERROR : ST_OK;
           if (done.status == ST_DMA_ERROR && !seq_aborted[s]) dma_err_last = 1;
         end
-        // an aborted job ends here even when the sequencer suspended it
+        // An aborted job ends here even when the sequencer suspended it, and an ABORT wins over
+        // an overrun. A job that owes an overrun and is suspended is retired as BUDGET_ABORT.
         if (!suspend || seq_aborted[s]) begin
           gemm_state[seq_ctx[s]][seq_idx[s]]   = Good;
           gemm_status[seq_ctx[s]][seq_idx[s]]  = seq_aborted[s] ? ST_SW_ABORT : done.status;
           gemm_done_at[seq_ctx[s]][seq_idx[s]] = cycle;
+        end else if (bud_pend[seq_ctx[s]] && bud_idx[seq_ctx[s]] == seq_idx[s]) begin
+          bud_susp[seq_ctx[s]] = 1;
+          bud_at[seq_ctx[s]] = cycle;
+          n_bud_drained++;
+        end
+        if (dir_budget && seq_ctx[s] == dir_ctx && seq_idx[s] == 0) begin
+          if (suspend) begin
+            dir_susp_at = cycle;
+            dir_hold_until = cycle + 30;
+            // the ABORT sweep places its overrun in the suspended wait
+            if (dir_abort_after != 1000) begin
+              dir_overrun_at = cycle + 10;
+              dir_abort_at = dir_overrun_at + dir_abort_after;
+            end
+          end else begin
+            dir_final_at = cycle;
+          end
         end
         if (directed && seq_ctx[s] == dir_ctx && seq_idx[s] == 0) dir_done_at = cycle;
         seq_has_job[s] = 0;
         seq_busy[s] = 0;
         seq_abort_seen[s] = 0;
         seq_aborted[s] = 0;
+        seq_budget[s] = 0;
+        seq_drain[s] = 0;
       end
     end
 
     // software abort of a context
-    if (directed) begin
+    if (dir_budget) begin
+      if (cycle == dir_abort_at) begin
+        if (!soft_abort(dir_ctx)) fail("directed abort not sent");
+      end
+    end else if (directed) begin
       if (!dir_poll && cycle == phase_start + 2 + dir_offset) begin
         dir_abort_at = cycle;
         if (!soft_abort(dir_ctx)) fail("directed abort not sent");
@@ -995,6 +1134,31 @@ module tb_mar_cmd
       void'(soft_abort(pre_req_ctx_m));
     end
 
+    // Budget overruns: in the directed runs at the swept cycle, else now and then for a context
+    // with a GEMM in the sequencer or suspended, and for any context now and then. A context
+    // whose abort is not yet resolved is left alone, since its head is not known from outside.
+    if (dir_budget) begin
+      if (cycle == dir_overrun_at) overrun(dir_ctx);
+    end else if (overrun_odds > 0) begin
+      int c;
+      int running[$];
+      int held[$];
+      for (int h = 0; h < NumCtx; h++) begin
+        int i;
+        suspended_head(h, i);
+        if (!ab_pend[h] && !bud_pend[h] && slot_of(h) >= 0) running.push_back(h);
+        if (!ab_pend[h] && !bud_pend[h] && i >= 0) held.push_back(h);
+      end
+      // a suspended GEMM waits only a few cycles for its next dispatch, so it is taken at once
+      if (held.size() > 0 && urand(0, 3) == 0) begin
+        overrun(held[urand(0, held.size()-1)]);
+      end else if (urand(0, overrun_odds - 1) == 0) begin
+        c = urand(0, NumCtx - 1);
+        if (running.size() > 0 && urand(0, 7) != 0) c = running[urand(0, running.size()-1)];
+        if (!ab_pend[c] && !bud_pend[c]) overrun(c);
+      end
+    end
+
     // Pool: an ABORT drops the standby job of its context, also one offered in its cycle, and a
     // job waits for the loads of a dropped standby job of its context.
     if (abort_valid) begin
@@ -1007,6 +1171,9 @@ module tb_mar_cmd
       end
     end
     if (job_valid && int'(job.ctx) == stby_ctx_m && int'(job.desc_idx) != stby_idx_m) drop_standby();
+    // mar_top shows a context that owes an overrun to the pool as disabled
+    if (stby_ctx_m >= 0 && ctx_overrun_owed[stby_ctx_m]) drop_standby();
+    if (pre_valid && ctx_overrun_owed[int'(pre_job.ctx)]) pre_ready = 1'b1;
     if (job_valid && tail_until[int'(job.ctx)] > cycle) job_ready = 1'b0;
     for (int c = 0; c < NumCtx; c++) pool_ctx_busy[c] = (c == stby_ctx_m) || (tail_until[c] > cycle);
 
@@ -1073,6 +1240,12 @@ module tb_mar_cmd
       fail($sformatf("ctx %0d record address %h, expected %h", c, cmd.ext_addr, addr));
     if (rec_next[c] != resp_count[c])
       fail($sformatf("ctx %0d record %0d issued before the previous response", c, i));
+    // a suspended GEMM that owes an overrun has been retired without a dispatch
+    if (bud_pend[c] && bud_idx[c] <= i) begin
+      resolve_budget(c);
+      bud_pend[c] = 0;
+      bud_susp[c] = 0;
+    end
     ref_advance(c);
 
     // An abort hits one descriptor of its window. A descriptor fetched after the abort, or a GEMM
@@ -1194,9 +1367,15 @@ module tb_mar_cmd
     seq_has_job[s] = 1;
     seq_idx[s] = i;
     if (directed && c == dir_ctx && i == 1) dir_disp_at = seq_disp_at[s];
+    if (dir_budget && c == dir_ctx && i == 0) begin
+      if (dir_first_disp < 0) dir_first_disp = seq_disp_at[s];
+      dir_last_disp = seq_disp_at[s];
+      dir_disp_count++;
+    end
     if (directed && c == dir_ctx && i < 4) dir_disp_cyc[i] = seq_disp_at[s];
-    if (directed) seq_done_at[s] = cycle + ((i == 0 || dir_race != RaceNone) ? 20 : 150);
+    if (directed) seq_done_at[s] = cycle + ((i == 0 || dir_race != RaceNone || dir_budget) ? 20 : 150);
     else seq_done_at[s] = cycle + urand(1, 60);
+    if (seq_budget[s]) seq_done_at[s] = cycle + (directed ? 3 : urand(1, 8));
     seq_error[s] = !directed && (urand(0, 9) == 0);
   endtask
 
@@ -1297,6 +1476,17 @@ module tb_mar_cmd
       if (wake_wait[c] == WakeLimit) fail($sformatf("ctx %0d blocked on a reached semaphore", c));
     end
 
+    // A suspended GEMM that owes an overrun is offered neither for dispatch nor as a standby job
+    // from the cycle after the overrun, and only a context with such a GEMM owes one.
+    for (int c = 0; c < NumCtx; c++) begin
+      if (bud_susp[c] && !ab_pend[c] && cycle > bud_at[c] && ctx_head_ready[c])
+        fail($sformatf("ctx %0d head ready while its suspended GEMM %0d owes an overrun", c, bud_idx[c]));
+      if (ctx_overrun_owed[c] && !bud_pend[c] && !ab_pend[c])
+        fail($sformatf("ctx %0d owes an overrun without a GEMM that took one", c));
+    end
+    if (dut.pre_req_valid && dut.pre_req_ready && ctx_overrun_owed[int'(dut.stby_ctx)])
+      fail($sformatf("ctx %0d standby read while it owes an overrun", dut.stby_ctx));
+
     // DMA command port
     if (dma_cmd_valid && dma_cmd_ready) begin
       dma_item_t it;
@@ -1370,10 +1560,41 @@ module tb_mar_cmd
         seq_busy[s] = 1;
         seq_ctx[s] = c;
         seq_has_job[s] = 0;
+        seq_budget[s] = 0;
         seq_order[s] = seq_dispatches++;
+        // A suspended GEMM that owes an overrun is dispatched only by a decision taken from a view
+        // of ctx_head_ready no later than the overrun's cycle, and mar_top then stops the job,
+        // which it sees from ctx_overrun_owed after the overrun's cycle. A later decision finds
+        // the GEMM retired and dispatches a later descriptor, and the job check tells them apart.
+        if (bud_susp[c]) begin
+          if (disp_view_at <= bud_at[c]) begin
+            if (cycle > bud_at[c] && !ctx_overrun_owed[c])
+              fail($sformatf("ctx %0d GEMM %0d dispatched after its overrun without owing it", c,
+                             bud_idx[c]));
+            bud_susp[c] = 0;
+            seq_budget[s] = 1;
+            n_bud_raced++;
+          end else begin
+            resolve_budget(c);
+          end
+        end
         ref_advance(c);
         seq_exp_idx[s] = ab_pend[c] ? -1 : ref_pos[c];
         seq_disp_at[s] = cycle;
+        if (!seq_budget[s]) begin
+          seq_drain[s] = dir_budget ? (c == dir_ctx && seq_exp_idx[s] == 0 && suspends[c][0] == 0)
+              : (urand(0, 1) == 0);
+        end
+        // an overrun in the dispatch cycle is owed by the dispatched GEMM, and mar_top stops it
+        if (overrun_valid && int'(overrun_ctx) == c && !bud_pend[c] && seq_exp_idx[s] >= 0) begin
+          bud_pend[c] = 1;
+          bud_idx[c] = seq_exp_idx[s];
+          bud_at[c] = cycle;
+          seq_budget[s] = 1;
+          seq_drain[s] = 0;
+          n_overrun_ignored--;
+          n_bud_running++;
+        end
         if (jobs_in_flight() == SeqSlots) n_two_jobs++;
         // an ABORT in the dispatch cycle hits the GEMM, also behind an END_OF_JOB record
         if (abort_valid && int'(abort_ctx) == c && ab_cycle[c] == cycle && !ab_pend[c]) begin
@@ -1409,6 +1630,7 @@ module tb_mar_cmd
                      pre_job.desc_idx));
     // the pool discards an offer of an aborted context and of one whose job it has
     if (pre_valid && pre_ready && !(abort_valid && abort_ctx == pre_job.ctx)
+        && !ctx_overrun_owed[int'(pre_job.ctx)]
         && !(job_valid && job.ctx == pre_job.ctx)
         && !(slot_of(int'(pre_job.ctx)) >= 0 && seq_has_job[slot_of(int'(pre_job.ctx))])) begin
       drop_standby();
@@ -1428,7 +1650,8 @@ module tb_mar_cmd
       n_clr++;
       resume_clr_due   = 1;
       resume_clr_ctx_m = c;
-      if (resume_model[c].valid && gemm_state[c][i] == Unknown && !ab_pend[c])
+      if (resume_model[c].valid && gemm_state[c][i] == Unknown && !ab_pend[c]
+          && !(bud_pend[c] && bud_idx[c] == i))
         fail($sformatf("ctx %0d resume point of %0d cleared while suspended", c, i));
     end
     for (int c = 0; c < NumCtx; c++) begin
@@ -1466,6 +1689,8 @@ module tb_mar_cmd
     for (int c = 0; c < NumCtx; c++) begin
       if (ctx_issue_eoj[c]) begin
         int j;
+        // the job's end retires a suspended GEMM that owes an overrun
+        resolve_budget(c);
         j = eoj_scan[c];
         while (j < produced[c] && fetch_state[c][j] != Unknown && !eoj_eff(c, j)) j++;
         if (j >= produced[c] || fetch_state[c][j] == Unknown) begin
@@ -1531,8 +1756,8 @@ module tb_mar_cmd
         enable_late[c] = 0;
         target_count[c] = active[c] ? dir_count : 0;
         ctx_cfg[c].enable = active[c];
-        // the ring holds the three descriptors of the record race
-        if (dir_race == RaceRecord && ctx_cfg[c].ring_log2 < 2) ctx_cfg[c].ring_log2 = 4'd2;
+        // the ring holds the three descriptors of the record race and of the overrun runs
+        if ((dir_race == RaceRecord || dir_budget) && ctx_cfg[c].ring_log2 < 2) ctx_cfg[c].ring_log2 = 4'd2;
       end
     end
     for (int s = 0; s < NumSem; s++) begin
@@ -1823,6 +2048,135 @@ module tb_mar_cmd
     dir_poll = 0;
   endtask
 
+  // Directed: a GEMM without END_OF_JOB, a NOP with END_OF_JOB and the next job's GEMM. The
+  // GEMM's first run is preempted and finishes suspended whatever overrun it meets, as in a
+  // finishing pool instance. The scheduler dispatches it again no earlier than 30 cycles after
+  // that done, from ctx_head_ready of two cycles before, and the pool stops the second run at an
+  // overrun. One overrun per run, a cycle later in every run, until it lands after the last done.
+  task automatic run_budget_sweep();
+    int t, n_before, n_in_run, n_at_susp, n_local, n_second, n_at_final;
+    int n_raced[3];
+    mar_status_e exp0;
+    directed = 1;
+    dir_budget = 1;
+    dir_ctx = 2;
+    dir_count = 3;
+    dir_abort_after = 1000;
+    sched_lag = 1;
+    n_before = 0;
+    n_in_run = 0;
+    n_at_susp = 0;
+    n_local = 0;
+    n_second = 0;
+    n_at_final = 0;
+    for (int d = 0; d < 3; d++) n_raced[d] = 0;
+    for (dir_offset = 0; dir_offset < 400; dir_offset++) begin
+      dir_overrun_at = -1;
+      dir_abort_at = -1;
+      dir_hold_until = 0;
+      dir_susp_at = -1;
+      dir_final_at = -1;
+      dir_first_disp = -1;
+      dir_last_disp = -1;
+      dir_disp_count = 0;
+      apply_reset(3);
+      run_phase(2, 5000, -1);
+      t = dir_overrun_at;
+      if (t < 0 || dir_first_disp < 0 || dir_susp_at < 0) begin
+        fail($sformatf("overrun sweep run %0d: overrun %0d, dispatch %0d, suspend %0d", dir_offset,
+                       t, dir_first_disp, dir_susp_at));
+        break;
+      end
+
+      // From its dispatch until its last done the GEMM owes an overrun, and a GEMM that owes one
+      // starts no further run, except one decided before a suspended GEMM's overrun.
+      exp0 = (t >= dir_first_disp && (dir_final_at < 0 || t < dir_final_at)) ? ST_BUDGET_ABORT : ST_OK;
+      if (rec_seen[dir_ctx][0] != exp0
+          || rec_seen[dir_ctx][1] != ((exp0 == ST_OK) ? ST_OK : ST_SKIPPED)
+          || rec_seen[dir_ctx][2] != ST_OK)
+        fail($sformatf(
+             "overrun %0d cycles after the doorbell (dispatch %0d, suspend %0d, final done %0d): statuses %0d %0d %0d, expected %0d",
+             t - dir_bell_at, dir_first_disp - dir_bell_at, dir_susp_at - dir_bell_at,
+             dir_final_at - dir_bell_at, rec_seen[dir_ctx][0], rec_seen[dir_ctx][1],
+             rec_seen[dir_ctx][2], exp0));
+      if (t >= dir_first_disp && t <= dir_susp_at && dir_disp_count != 1)
+        fail($sformatf("overrun %0d cycles after the doorbell: the GEMM ran again",
+                       t - dir_bell_at));
+
+      if (t < dir_first_disp) n_before++;
+      else if (t < dir_susp_at) n_in_run++;
+      else if (t == dir_susp_at) n_at_susp++;
+      else if (dir_disp_count == 1) n_local++;
+      else if (dir_last_disp >= t && dir_last_disp - t <= 2) n_raced[dir_last_disp-t]++;
+      else if (t < dir_final_at) n_second++;
+      else if (t == dir_final_at) n_at_final++;
+      if (dir_final_at >= 0 && t > dir_final_at + 1) break;
+    end
+    $display(
+        "overrun sweep: %0d runs, before the dispatch %0d, running %0d, at the suspend %0d, suspended %0d, dispatched 0, 1 and 2 cycles after %0d %0d %0d, second run %0d, at the last done %0d",
+        dir_offset + 1, n_before, n_in_run, n_at_susp, n_local, n_raced[0], n_raced[1],
+        n_raced[2], n_second, n_at_final);
+    if (n_before == 0 || n_in_run == 0 || n_at_susp == 0 || n_local == 0 || n_raced[0] == 0
+        || n_raced[1] == 0 || n_raced[2] == 0 || n_second == 0 || n_at_final == 0)
+      fail("overrun sweep: a case was not reached");
+    directed = 0;
+    dir_budget = 0;
+    dir_count = 2;
+    sched_lag = 0;
+  endtask
+
+  // Directed: the same descriptors, with an overrun 10 cycles into the suspended wait of the
+  // GEMM and an ABORT from 6 cycles before it to 8 cycles after it. An ABORT in or before the
+  // overrun's cycle retires the GEMM as SW_ABORT. A later one finds it as SW_ABORT or, once it
+  // has been retired as BUDGET_ABORT, applies to the NOP or is ignored.
+  task automatic run_budget_abort_sweep();
+    int n_sw_late, n_budget_late;
+    directed = 1;
+    dir_budget = 1;
+    dir_ctx = 2;
+    dir_count = 3;
+    sched_lag = 1;
+    n_sw_late = 0;
+    n_budget_late = 0;
+    for (dir_abort_after = -6; dir_abort_after <= 8; dir_abort_after++) begin
+      dir_overrun_at = -1;
+      dir_abort_at = -1;
+      dir_hold_until = 0;
+      dir_susp_at = -1;
+      dir_final_at = -1;
+      dir_first_disp = -1;
+      dir_last_disp = -1;
+      dir_disp_count = 0;
+      apply_reset(3);
+      run_phase(2, 5000, -1);
+      if (dir_overrun_at < 0 || dir_abort_at < 0) begin
+        fail($sformatf("overrun and abort run %0d: no suspend", dir_abort_after));
+        break;
+      end
+      if (dir_disp_count != 1) fail($sformatf("overrun and abort run %0d: the GEMM ran again", dir_abort_after));
+      if (rec_seen[dir_ctx][2] != ST_OK)
+        fail($sformatf("overrun and abort run %0d: next job %0d", dir_abort_after, rec_seen[dir_ctx][2]));
+      if (rec_seen[dir_ctx][0] == ST_SW_ABORT && rec_seen[dir_ctx][1] == ST_SKIPPED) begin
+        if (dir_abort_after > 0) n_sw_late++;
+      end else if (dir_abort_after > 0 && rec_seen[dir_ctx][0] == ST_BUDGET_ABORT
+                   && (rec_seen[dir_ctx][1] == ST_SW_ABORT || rec_seen[dir_ctx][1] == ST_SKIPPED)) begin
+        n_budget_late++;
+      end else begin
+        fail($sformatf("ABORT %0d cycles after the overrun: statuses %0d %0d", dir_abort_after,
+                       rec_seen[dir_ctx][0], rec_seen[dir_ctx][1]));
+      end
+    end
+    $display("overrun and abort sweep: later ABORTs retiring the GEMM as SW_ABORT %0d, after its BUDGET_ABORT %0d",
+             n_sw_late, n_budget_late);
+    if (n_sw_late == 0 || n_budget_late == 0)
+      fail("overrun and abort sweep: no later ABORT before or after the retirement");
+    directed = 0;
+    dir_budget = 0;
+    dir_abort_after = 1000;
+    dir_count = 2;
+    sched_lag = 0;
+  endtask
+
   task automatic apply_reset(int cycles);
     @(negedge clk);
     rst_n = 1'b0;
@@ -1835,6 +2189,7 @@ module tb_mar_cmd
     job_ready = 1'b0;
     dma_cmd_ready = 1'b0;
     abort_valid = 1'b0;
+    overrun_valid = 1'b0;
     standby_valid = 1'b0;
     pre_ready = 1'b0;
     pool_ctx_busy = '0;
@@ -1845,7 +2200,7 @@ module tb_mar_cmd
     repeat (cycles) @(negedge clk);
     #1;
     if (dma_cmd_valid || job_valid || retire_valid || irq_set_valid || err_set != '0 || !idle
-        || pre_valid || resume_clr_valid || dma_abort_valid)
+        || pre_valid || resume_clr_valid || dma_abort_valid || ctx_overrun_owed != '0)
       fail("outputs active in reset");
     for (int c = 0; c < NumCtx; c++) if (cons_idx[c] != '0) fail("consumer index not reset");
     rst_n = 1'b1;
@@ -1881,6 +2236,20 @@ module tb_mar_cmd
     dma_err_prev_q = 0;
     abort_valid = 1'b0;
     abort_ctx = '0;
+    overrun_valid = 1'b0;
+    overrun_ctx = '0;
+    overrun_odds = 0;
+    n_overrun = 0;
+    n_overrun_ignored = 0;
+    n_bud_running = 0;
+    n_bud_drained = 0;
+    n_bud_suspended = 0;
+    n_bud_raced = 0;
+    n_bud_front = 0;
+    dir_budget = 0;
+    dir_abort_after = 1000;
+    dir_overrun_at = -1;
+    dir_hold_until = 0;
     standby_valid = 1'b0;
     standby_ctx = '0;
     pre_ready = 1'b0;
@@ -2002,6 +2371,23 @@ module tb_mar_cmd
     if (n_two_jobs == 0 || n_done_reordered == 0 || n_resumed_failed == 0 || n_rec_err_retired == 0)
       fail("a case of two jobs, a late done, a failed resumed job or a failed record not reached");
 
+    // Overruns land on GEMMs in the sequencer, on suspended GEMMs and on other contexts, with the
+    // scheduler deciding from ctx_head_ready of two cycles before. Half of the sequencer's jobs
+    // run on through an overrun, as in a finishing pool instance.
+    apply_reset(3);
+    overrun_odds = 40;
+    sched_lag = 1;
+    run_phase(60, 200000, -1);
+    sched_lag = 0;
+    overrun_odds = 0;
+    $display(
+        "overrun run: overruns %0d, ignored %0d, in the sequencer %0d (stopped %0d, suspended after %0d), suspended %0d, dispatched after %0d, BUDGET_ABORT records %0d",
+        n_overrun, n_overrun_ignored, n_bud_running, n_bud_front, n_bud_drained, n_bud_suspended,
+        n_bud_raced, n_status[ST_BUDGET_ABORT]);
+    if (n_overrun_ignored == 0 || n_bud_front == 0 || n_bud_drained == 0 || n_bud_suspended == 0
+        || n_status[ST_BUDGET_ABORT] == 0)
+      fail("overrun run: an overrun case was not reached");
+
     // an ABORT in every cycle of a record's life
     n_abort_eoj_running = 0;
     n_abort_signal = 0;
@@ -2016,6 +2402,10 @@ module tb_mar_cmd
     // an ABORT just before a dispatch the scheduler has already decided
     run_abort_race_sweep(RaceNextJob);
     run_abort_race_sweep(RaceRecord);
+
+    // an overrun in every cycle of a GEMM's runs and suspended wait, and an ABORT that meets one
+    run_budget_sweep();
+    run_budget_abort_sweep();
 
     // a semaphore change in each stage of a wait's poll
     run_poll_sweep();
