@@ -26,6 +26,7 @@ module mar_cmd_formal
     input logic            seq_done,
     input logic [CtxW-1:0] seq_done_pick,
     input logic            seq_error,
+    input logic            seq_budget,
     input logic            seq_suspend,
     input logic [NumCtx-1:0] pool_busy,
 
@@ -36,6 +37,8 @@ module mar_cmd_formal
     input logic                     standby_req,
     input logic        [  CtxW-1:0] standby_pick,
     input logic                     pre_take,
+    input logic                     overrun_req,
+    input logic        [  CtxW-1:0] overrun_pick,
 
     // DMA
     input logic            dma_cmd_ready,
@@ -90,6 +93,8 @@ module mar_cmd_formal
   logic           [  CTX_ID_W-1:0] resume_clr_ctx;
   logic                            dma_abort_valid;
   logic           [  CTX_ID_W-1:0] dma_abort_ctx;
+  logic                            overrun_valid;
+  logic           [  CTX_ID_W-1:0] overrun_ctx;
   logic                            standby_valid;
   logic           [  CTX_ID_W-1:0] standby_ctx;
   logic                            pre_valid;
@@ -139,12 +144,14 @@ module mar_cmd_formal
   // sequencer reports either job, finished or suspended, one per cycle
   assign done_valid = seq_done && seq_job_q[seq_done_pick];
   assign done.ctx = CTX_ID_W'(seq_done_pick);
-  assign done.status = seq_error ? ST_DMA_ERROR : ST_OK;
+  assign done.status = seq_error ? ST_DMA_ERROR : seq_budget ? ST_BUDGET_ABORT : ST_OK;
   assign done.suspended = seq_suspend && !seq_error;
 
-  // aborts and standby name existing contexts
+  // aborts, overruns and standby name existing contexts
   assign abort_valid = abort_req;
   assign abort_ctx = CTX_ID_W'(abort_pick);
+  assign overrun_valid = overrun_req;
+  assign overrun_ctx = CTX_ID_W'(overrun_pick);
   assign standby_valid = standby_req;
   assign standby_ctx = CTX_ID_W'(standby_pick);
 
@@ -248,6 +255,9 @@ module mar_cmd_formal
       .resume_clr_ctx   (resume_clr_ctx),
       .dma_abort_valid  (dma_abort_valid),
       .dma_abort_ctx    (dma_abort_ctx),
+      .overrun_valid    (overrun_valid),
+      .overrun_ctx      (overrun_ctx),
+      .ctx_overrun_owed (),
       .standby_valid    (standby_valid),
       .standby_ctx      (standby_ctx),
       .pre_valid        (pre_valid),
