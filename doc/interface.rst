@@ -874,7 +874,9 @@ A job's budget counts the cycles from the start of its first tile until the firs
 The count is kept across preemptions and starts again at the first tile after each dispatch of the job.
 The deadline-passed check of ERR_STATUS[1] likewise applies from the job's first tile start.
 When it passes BUDGET (0 means no budget), ERR_STATUS[0] is set.
-If CONTROL.OVERRUN_ABORT is set, the running descriptor also starts no further tile, and once its started tiles and outstanding transfers have finished it is retired as BUDGET_ABORT, with the rest of its job retired as SKIPPED.
+If CONTROL.OVERRUN_ABORT is set, the descriptor at the consumer index, running or suspended, also starts no further tile, and once its started tiles and outstanding transfers have finished it is retired as BUDGET_ABORT, with the rest of its job retired as SKIPPED.
+A suspended descriptor is retired in this way without being dispatched again.
+OVERRUN_ABORT is taken as it is when the budget passes.
 
 A write of 1 to bit 0 of a context's ABORT register aborts the context's current job.
 The descriptor at the consumer index, running, suspended or waiting, starts no further tile or transfer, and once its outstanding AXI transactions have completed it is retired as SW_ABORT, with the rest of its job retired as SKIPPED.
@@ -1010,6 +1012,8 @@ A NOP, or a SEM_WAIT whose target is reached, can issue while the record of the 
      - The abort wins. The descriptor is retired as SW_ABORT and no resume point is saved.
    * - A budget overrun with OVERRUN_ABORT and a preemption at the same tile boundary
      - The overrun wins. The descriptor is retired as BUDGET_ABORT and no resume point is saved.
+   * - An ABORT write to a context whose job has passed its budget with OVERRUN_ABORT, before the descriptor is retired
+     - The abort wins. The descriptor is retired as SW_ABORT, and its queued transfers are cancelled.
    * - An ABORT write to a context with a GEMM dispatched in that cycle or earlier and not yet retired
      - The abort hits the GEMM's job, also while the record of an earlier descriptor with END_OF_JOB is being written. The GEMM is retired as SW_ABORT and the rest of its job as SKIPPED. Records already issued stand.
    * - An ABORT write to a context with no such GEMM, during the record write of a descriptor with END_OF_JOB

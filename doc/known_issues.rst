@@ -84,17 +84,17 @@ Weaknesses
    * - Quadrant state across jobs
      - A quadrant found idle by the next GEMM is not reset again. The array holds no state across tiles, and the top-level cases pass, but no test targets it.
    * - Module size
-     - ``mar_sched.sv`` is split into ``mar_sched.sv`` (751 lines with its ports and declarations), ``mar_sched_order.sv``, ``mar_sched_decide.sv`` and ``mar_sched_budget.sv``, and ``mar_cmd.sv`` into ``mar_cmd.sv`` (729 lines), ``mar_cmd_port.sv`` and ``mar_cmd_sem.sv``.
+     - ``mar_sched.sv`` is split into ``mar_sched.sv`` (751 lines with its ports and declarations), ``mar_sched_order.sv``, ``mar_sched_decide.sv`` and ``mar_sched_budget.sv``, and ``mar_cmd.sv`` into ``mar_cmd.sv`` (841 lines with its ports, declarations and assertions), ``mar_cmd_issue.sv``, ``mar_cmd_port.sv`` and ``mar_cmd_sem.sv``.
    * - Synthesized netlist
      - Only the small configuration's netlist has been simulated (see Missed targets).
    * - Synthesis of this release's changes
-     - The scheduler's ready-set and dispatch rules, the pool's held-standby rules, the feed's per-quadrant tile reports, the tile counts of ``mar_pwr`` and the ``ctx_follow`` output of ``mar_cmd`` have not been synthesized in the merged RTL (see Timing closure for the commits each figure is on). Neither have the issue-once path of ``mar_cmd`` (a descriptor taken by a dispatch is never issued again locally), its separate counts of pending and queued descriptors, the budget count of ``mar_sched_budget`` across a suspension, the DMA cancel of a dropped pool instance in ``mar_seq``, ``mar_seq_dual`` and ``mar_dma``, the group and packed loads of B strips stored K x N in ``mar_seq_load``, the stop of a job at the DMA's first error response in ``mar_dma``, ``mar_seq`` and ``mar_seq_dual``, the SW_ABORT record of a standby job held until its loads have landed, or the SW_ABORT issue of a head that is in the issue pipeline of ``mar_cmd`` when its context is aborted.
+     - The scheduler's ready-set and dispatch rules, the pool's held-standby rules, the feed's per-quadrant tile reports, the tile counts of ``mar_pwr`` and the ``ctx_follow`` output of ``mar_cmd`` have not been synthesized in the merged RTL (see Timing closure for the commits each figure is on). Neither have the issue-once path of ``mar_cmd`` (a descriptor taken by a dispatch is never issued again locally), its separate counts of pending and queued descriptors, the budget count of ``mar_sched_budget`` across a suspension, the DMA cancel of a dropped pool instance in ``mar_seq``, ``mar_seq_dual`` and ``mar_dma``, the group and packed loads of B strips stored K x N in ``mar_seq_load``, the stop of a job at the DMA's first error response in ``mar_dma``, ``mar_seq`` and ``mar_seq_dual``, the SW_ABORT record of a standby job held until its loads have landed, the SW_ABORT issue of a head that is in the issue pipeline of ``mar_cmd`` when its context is aborted, or the owed overrun of ``mar_cmd`` and the overrun path of ``mar_top``.
    * - Abort test coverage in ``test-cmd``
      - The testbench skips an ABORT when the dispatched job's descriptor is still unknown behind an unresolved earlier abort. ``mar_seq`` learns of an abort a cycle after ``mar_cmd`` decides it. The sweeps of an ABORT against a dispatch never reached a local issue that is dropped while the dispatch waits for ``dispatch_ready``, so that case rests on the assertion of ``mar_cmd`` and ``make formal-cmd`` alone.
    * - Offsets of ``abort_sweep_local_issue``
      - The case names for each point whether the ABORT reaches the head before it issues, from the issue timing measured on the RTL of this release. A change of that timing by one cycle fails the case at its first or last point of each kind, and the offsets must then be measured again.
-   * - Budget overrun of a job that cannot start tiles
-     - An overrun reached while the charged job is suspended, or while its last tile drains, sets ERR_STATUS[0] but aborts nothing, because OVERRUN_ABORT only stops further tile starts of the running GEMM. A suspended job whose budget has passed is therefore resumed and runs to its end. No test covers the case.
+   * - Budget charge after a local retirement
+     - A suspended GEMM retired through the local pipeline of ``mar_cmd`` (SW_ABORT or BUDGET_ABORT) has no done from the pool, so ``mar_sched_budget`` goes on charging its context until another job's first tile starts. Until then ERR_STATUS[0] can still be set for the retired job, and a next job of the same context that arrives meanwhile is charged from its arrival instead of its first tile. This was found by reading the RTL and is not shown by a test.
    * - Reads after an abort
      - The top-level check of reads after an abort covers the GEMMs retired as SW_ABORT or BUDGET_ABORT. Reads of the SKIPPED GEMMs behind them are not checked, and none of them is dispatched or offered as the standby in the cases run.
    * - Plain standby ahead of a resumption

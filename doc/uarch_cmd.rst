@@ -3,7 +3,7 @@ Command processor (mar_cmd)
 
 ``mar_cmd`` turns the per-context rings into work.
 It fetches descriptors into an on-chip buffer, decodes and checks the head descriptor of each context, hands GEMM descriptors to ``mar_seq`` when the scheduler dispatches their context, executes NOP, SEM_SIGNAL and SEM_WAIT itself, and writes one completion record per descriptor in ring order.
-It also keeps a preempted GEMM at the head of its context until it is dispatched again, carries out software aborts, and reads the standby job that ``mar_seq`` prefetches for a would-be preemptor.
+It also keeps a preempted GEMM at the head of its context until it is dispatched again, carries out software aborts and budget overruns, and reads the standby job that ``mar_seq`` prefetches for a would-be preemptor.
 All of its memory traffic goes through the high-priority command port of ``mar_dma``.
 
 The unit is split into seven modules.
@@ -90,6 +90,12 @@ Ports
    * - ``dma_abort_valid``, ``dma_abort_ctx``
      - out
      - One pulse per abort that hits a running or dispatched GEMM. ``mar_top`` stops that context's job in ``mar_seq`` with it, and ``mar_dma`` cancels the context's low-port commands not yet issued on AXI.
+   * - ``overrun_valid``, ``overrun_ctx``
+     - in
+     - One pulse per budget overrun of a context with OVERRUN_ABORT set, from ``mar_top``.
+   * - ``ctx_overrun_owed``
+     - out
+     - Per context, registered, the head GEMM owes an overrun.
    * - ``standby_valid``, ``standby_ctx``
      - in
      - Standby context chosen by ``mar_sched``.
@@ -191,7 +197,7 @@ The descriptor is then treated as END_OF_JOB with IRQ, so the failure is reporte
 Dispatch
 --------
 
-``ctx_head_ready`` is set for an enabled context whose head is a decoded GEMM, whose job has not failed and has no abort waiting, that has no GEMM in the sequencer, that has a free completion entry, and whose FENCE (if set) is met because every earlier descriptor has its record response.
+``ctx_head_ready`` is set for an enabled context whose head is a decoded GEMM, whose job has not failed and has no abort or overrun waiting, that has no GEMM in the sequencer, that has a free completion entry, and whose FENCE (if set) is met because every earlier descriptor has its record response.
 ``dispatch_ready`` is the same condition without the enable and the abort, taken for ``dispatch_ctx``, while no earlier dispatch is still being read or handed off.
 A dispatch handshake marks the context's GEMM as in the sequencer and queues a buffer read.
 The mark is kept per context, and ``mar_seq`` can hold two GEMMs of different contexts at once, one draining while the next runs.
@@ -248,7 +254,7 @@ An armed GEMM is selected for local issue only while ``pool_ctx_busy`` of its co
 The ABORT drops a standby job of the context in the pool, but the loads of that job that have issued a burst still complete, and the record of the descriptor allows software to reuse its operands.
 The wait covers a suspended GEMM that is offered again as the standby job, which is the usual case of an abort at a preemption.
 
-When the aborted GEMM's ``done`` arrives, its status becomes SW_ABORT whatever ``mar_seq`` reported, except that BUDGET_ABORT is kept.
+When the aborted GEMM's ``done`` arrives, its status becomes SW_ABORT whatever ``mar_seq`` reported, BUDGET_ABORT included.
 A ``done`` with ``suspended`` for an aborted GEMM retires it in the same way, and the point that ``mar_seq`` saved with it is cleared.
 This covers an abort that reaches ``mar_top`` after the dispatch and before ``mar_seq`` has taken the job, which ``mar_seq`` does not see, and an abort in the cycle of a preemption, where the abort wins.
 SW_ABORT raises no ``err_set`` bit, and the DMA_ERROR of an aborted job (from its cancelled low-port commands) is not reported as ``ERR_DMA``.
@@ -257,10 +263,31 @@ An abort changes nothing in another context.
 Resume point clears are queued per context and sent one per cycle by a round-robin arbiter.
 A point saved again for the same context drops a clear still queued for the old one.
 
+Budget overrun
+--------------
+
+An overrun on ``overrun_valid`` is owed by the context's GEMM when that GEMM is in the sequencer, is dispatched in the overrun's cycle or is suspended at the head.
+Otherwise it is ignored, also when the GEMM's final ``done`` comes in the overrun's cycle, because its last tile has started.
+The owed bit of the context is kept until the GEMM's final ``done`` or its retirement, and is output as ``ctx_overrun_owed``.
+
+While the GEMM is in the sequencer, ``mar_top`` stops it if its instance still has a tile to start, and the ``done`` then carries BUDGET_ABORT.
+An instance that is finishing lets the job run on.
+Its ``done`` is final if every tile has started, and the GEMM then completes normally, or else suspended.
+A suspended GEMM that owes an overrun is armed.
+It is kept out of ``ctx_head_ready`` and the standby read, and it issues through the local pipeline as BUDGET_ABORT, with the rest of its job SKIPPED and its resume point cleared.
+This follows the armed abort, including the wait for ``pool_ctx_busy``, but raises no DMA abort, so the transfers of the job finish.
+``mar_top`` shows the context to the pool as disabled while it owes the overrun, which drops a held standby job.
+
+``mar_sched`` can still dispatch the armed GEMM up to two cycles after the overrun from its registered view of ``ctx_head_ready``.
+The dispatch is taken and the arm falls, while the owed bit stays.
+``mar_top`` sees ``ctx_overrun_owed`` at the dispatch and stops the job in the sequencer, which ends it as BUDGET_ABORT without a tile.
+An ABORT that reaches the GEMM before its retirement wins, so an armed head issues as SW_ABORT and a GEMM in the sequencer is retired as SW_ABORT at its ``done``.
+The owed bit and the suspended bit per context are registers, and the final status of a ``done`` is a two-way select, so the overrun adds no logic to the paths from the decoder and from the registered ``done``.
+
 Standby job
 -----------
 
-While ``standby_valid`` is set, the head of ``standby_ctx`` is read for ``mar_seq`` when it is a decoded GEMM that could be dispatched but for its FENCE: enabled, not failed, not armed for an abort, not in the sequencer, with a free entry and no dispatch of it waiting.
+While ``standby_valid`` is set, the head of ``standby_ctx`` is read for ``mar_seq`` when it is a decoded GEMM that could be dispatched but for its FENCE: enabled, not failed, not armed for an abort, not in the sequencer, with a free entry, no overrun owed and no dispatch of it waiting.
 The read uses the reader like a dispatch read, after any dispatch read, and issues nothing and moves no index.
 The result is on ``pre_job``, with ``resume`` filled as for a dispatch, and is held until ``pre_ready``.
 There is one standby job at a time.
@@ -289,7 +316,7 @@ Errors and skipping
 -------------------
 
 A failed job is tracked by one flag per context.
-A DECODE_ERROR, DMA_ERROR or SW_ABORT issued locally, or a finished GEMM with a status other than OK, sets the flag unless that descriptor has END_OF_JOB.
+A DECODE_ERROR, DMA_ERROR, SW_ABORT or BUDGET_ABORT issued locally, or a finished GEMM with a status other than OK, sets the flag unless that descriptor has END_OF_JOB.
 While the flag is set, every head issues as SKIPPED without execution, and the flag clears after the descriptor with END_OF_JOB.
 No descriptor of a context issues while its GEMM is in the sequencer, so the flag is always current when the next descriptor issues.
 
@@ -320,16 +347,16 @@ Records of different contexts are in flight together.
 Verification
 ------------
 
-The concurrent assertions at the end of ``mar_cmd`` check the index order (consumer, issue, fetch, producer), the counters against the indices, that the consumer index moves by exactly one per record response, that every record names the consumer index of its context with no other record of the context in flight, that a dispatched GEMM is the decoded head with its fence met, that an armed context has no GEMM in the sequencer, that every descriptor issues once (a local issue only for the head the pipeline selected and with no GEMM of the context in the sequencer, a ``done`` only for the descriptor that was dispatched, and never both in one cycle), that at most one DMA abort is raised per cycle, and the protocols of every input and of ``pre_job``.
-The sub-modules check their handshakes, the credits, the held layout inputs, that no descriptor beat is written into a slot that a dispatch or standby read is reading, and that a context is in the issue pipeline at most once.
+The concurrent assertions at the end of ``mar_cmd`` check the index order (consumer, issue, fetch, producer), the counters against the indices, that the consumer index moves by exactly one per record response, that every record names the consumer index of its context with no other record of the context in flight, that a dispatched GEMM is the decoded head with its fence met, that an armed context has no GEMM in the sequencer, that an owed overrun belongs to a GEMM in the sequencer or suspended at the head and that only such a head issues as BUDGET_ABORT, that every descriptor issues once (a local issue only for the head the pipeline selected and with no GEMM of the context in the sequencer, a ``done`` only for the descriptor that was dispatched, and never both in one cycle), that at most one DMA abort is raised per cycle, and the protocols of every input and of ``pre_job``.
+The sub-modules check their handshakes, that no issue carries both abort statuses, the credits, the held layout inputs, that no descriptor beat is written into a slot that a dispatch or standby read is reading, and that a context is in the issue pipeline at most once.
 
 The proof in ``dv/formal/cmd`` (``make formal-cmd``) runs at ``MAR_CFG_SMALL`` (4 contexts) with the DMA, sequencer, scheduler, doorbells, semaphores and context configuration driven by the solver under their protocols.
 Its properties are immediate assertions on registered history, and each matches a concurrent assertion in the RTL.
 As a proof-only reduction, the descriptor buffer returns free data on every read, which covers every descriptor content without storing the buffer.
 Software is assumed to keep at most 2^15 descriptors pending.
-Aborts, standby requests, ``pre_ready`` and the resume points are free inputs.
+Aborts, overruns, standby requests, ``pre_ready`` and the resume points are free inputs.
 The scheduler model starts a dispatch from ``ctx_head_ready`` of the same cycle or, as ``mar_sched`` does, of two cycles before, so a dispatch can meet a head that an abort has armed in between.
-The sequencer model holds up to two jobs of different contexts, ends either of them in any cycle, one per cycle, and may end any job with ``suspended`` set.
+The sequencer model holds up to two jobs of different contexts, ends either of them in any cycle, one per cycle, with OK, DMA_ERROR or BUDGET_ABORT, and may end any job with ``suspended`` set.
 No cover property shows that two jobs are in flight within the bounded depth.
 On this release the ``prove`` task took 21 seconds and the ``bounded`` task 4 minutes, on a loaded machine.
 
@@ -394,6 +421,14 @@ The run fails unless a dispatch meets an armed head and the local pipeline drops
 A sixth run dispatches in one cycle in eight, and moves the standby context as often, at three moves in four to a context whose head is ready or whose GEMM is suspended. In one cycle in four it aborts the context of a held standby job, and in one cycle in sixteen the context of a standby read in flight. The run fails unless a held standby job is aborted, a standby read is aborted and a descriptor whose standby job was dropped is retired as SW_ABORT.
 The test fails if any of these cases is not reached: a suspend, a resume, a resume clear, a standby job, two jobs in the sequencer, a ``done`` ahead of an earlier dispatched job's, a resumed GEMM retired with an error or an abort, a failed record write, an abort of a running job, of a job not yet taken by the sequencer, of a suspended GEMM and of a SEM_WAIT, an ignored abort and a DMA abort.
 
+A further run drives budget overruns, with the scheduler model deciding from ``ctx_head_ready`` of two cycles before.
+In one cycle in four it overruns a context whose GEMM is suspended, when there is one, and otherwise in one cycle in 40 a context with a GEMM in the sequencer model (seven times in eight) or any context.
+The sequencer model stops half of its jobs at an overrun and reports BUDGET_ABORT, and lets the other half run on as a finishing instance does, so they may still end suspended or OK.
+The reference takes a GEMM that owes an overrun and ends suspended, or that is suspended at the overrun, as BUDGET_ABORT with the rest of its job SKIPPED, unless an ABORT reaches it first.
+It checks that such a GEMM is not ready for dispatch from the cycle after the overrun, that it is dispatched again only on a decision from a view no later than the overrun's cycle, with ``ctx_overrun_owed`` high when the dispatch comes after that cycle, that no standby read starts for a context that owes an overrun, and that ``ctx_overrun_owed`` is never high without an owed GEMM.
+The pool model drops a held standby job of such a context and discards its offers.
+The run fails unless an overrun is ignored, stops a job in the sequencer, is followed by a suspended ``done`` and lands on a suspended GEMM, and unless a BUDGET_ABORT record is written.
+
 Four directed sweeps follow on one context, with fixed DMA latencies (4 cycles for a fetch, 40 for a record).
 Descriptor 0 is a GEMM with END_OF_JOB, a GEMM without it, a NOP with END_OF_JOB or a SEM_SIGNAL without it, and descriptor 1 is a GEMM with END_OF_JOB that is dispatched and runs while the record of descriptor 0 is written.
 Each run makes one ABORT, one cycle later than the run before, from the doorbell until the cycle after the record response of descriptor 0, so every cycle from the retirement of descriptor 0 (its ``done``, or for a NOP or SEM_SIGNAL its record command) through its write response gets an ABORT.
@@ -410,7 +445,18 @@ Each run makes one ABORT, one cycle later than the run before, until the ABORT l
 The ABORT must retire the first GEMM of its job whose ``done`` has not come by its cycle as SW_ABORT and the rest of the job as SKIPPED, and the next job must retire as OK.
 Each sweep fails unless the raced GEMM is dispatched in the cycle of the ABORT, one cycle after it and two cycles after it in some run, and the second also needs three such runs within the record write of descriptor 0.
 
-A seventh sweep covers the re-poll of a wait.
+Two sweeps cover overruns on one context with descriptor 0 a GEMM without END_OF_JOB, descriptor 1 a NOP with END_OF_JOB and descriptor 2 the next job's GEMM.
+The first run of descriptor 0 ends suspended after 20 cycles whatever overrun it meets, as in a finishing instance, and the scheduler model dispatches it again no earlier than 30 cycles later, from ``ctx_head_ready`` of two cycles before.
+The sequencer model stops the second run at an overrun.
+In the first sweep each run makes one overrun, one cycle later than the run before, from the doorbell until after the last ``done`` of descriptor 0.
+An overrun from the first dispatch until before the last ``done`` must retire descriptor 0 as BUDGET_ABORT and descriptor 1 as SKIPPED, and otherwise both are OK, while descriptor 2 is always OK.
+An overrun in the first run or at its suspended ``done`` must leave descriptor 0 without a second run.
+The sweep fails unless overruns land before the dispatch, in the first run, at the suspended ``done``, in the suspended wait, 0, 1 and 2 cycles before a second dispatch decided earlier, in the second run and at its last ``done``.
+In the second sweep the overrun lands 10 cycles into the suspended wait and an ABORT from 6 cycles before it to 8 cycles after it.
+An ABORT in or before the overrun's cycle must retire descriptor 0 as SW_ABORT, and a later one leaves it SW_ABORT or BUDGET_ABORT, with descriptor 1 SKIPPED or, after a BUDGET_ABORT, SW_ABORT.
+The sweep fails unless a later ABORT gives each of the two outcomes.
+
+The last sweep covers the re-poll of a wait.
 Descriptor 0 is a SEM_WAIT with END_OF_JOB whose target is one above its semaphore, and descriptor 1 a GEMM with END_OF_JOB.
 Each of 80 runs makes one software write that brings the semaphore to the target, one cycle later than the run before, and no other semaphore changes.
 A wake-up lost in a poll is therefore never repaired by a later change, and the wait stays blocked until the wake-up limit fails the run.
@@ -474,3 +520,4 @@ Faults were planted one at a time in a copy of the RTL.
 END_OF_JOB issued at dispatch, a dispatch without its resume point, aborts that arm only a suspended head, a standby job offered again without standby moving and an aborted GEMM retired with the status of its ``done`` were each detected on the release before the abort rule changed.
 Removing the re-arm of a wait whose poll met a semaphore change was not detected by the random runs of seeds 1 and 2, because the next change of any semaphore polls the wait again well within the wake-up limit of the test.
 The poll sweep was added for it, and mutant M37 keeps the re-arm only for two changes in a row.
+An overrun ignored for a suspended GEMM, and an owed overrun dropped at a suspended ``done``, were each detected by the overrun run of seed 1.

@@ -693,7 +693,7 @@ Beyond the ports of one instance, the wrapper has these towards ``mar_sched``, `
      - The scheduler's standby context, and whether it would preempt the running job.
    * - ``ctx_enable``
      - in
-     - ENABLE of every context, from the context registers.
+     - ENABLE of every context, from the context registers, cleared by ``mar_top`` for a context that owes a budget overrun.
 
 Channels
 ~~~~~~~~
@@ -774,6 +774,10 @@ Its loads that have issued a burst still complete, and its instance stays busy u
 ``ctx_busy`` shows the context until then, and ``mar_cmd`` writes the SW_ABORT record of the descriptor only once it is low.
 
 ``mar_top`` holds the request of a context on ``abort_pend`` from the abort or overrun until the registered done of its job.
+An overrun enters the hold for a job that is open, from its dispatch to its registered done, also while the job is finishing.
+A finishing instance ignores it, and ``mar_cmd`` retires the job as BUDGET_ABORT if it ends suspended.
+A dispatch of a context that owes an overrun (``ctx_overrun_owed`` of ``mar_cmd``) enters the hold as a budget abort, which covers a decision taken before a suspended job's overrun.
+``mar_top`` also clears ``ctx_enable`` of such a context, so a standby job of it is dropped and no new one is held.
 An abort in the cycle of the job's dispatch enters that hold and reaches the pool one cycle later.
 In the dispatch cycle the job is still in ``mar_cmd``, six to eight cycles before it reaches the pool, and no other job of its context is open, which an assertion in ``mar_top`` checks.
 The request therefore arrives before any instance holds the job, and ``dispatch_ready`` stays off the pool's abort logic.
