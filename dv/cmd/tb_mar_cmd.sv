@@ -2180,6 +2180,7 @@ module tb_mar_cmd
     dir_wait_mode = WaitNone;
     dir_nop       = 0;
     dir_count     = 2;
+  endtask
 
   // Directed: a GEMM without END_OF_JOB, a NOP with END_OF_JOB and the next job's GEMM. The
   // GEMM's first run is preempted and finishes suspended whatever overrun it meets, as in a
