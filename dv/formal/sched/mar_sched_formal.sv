@@ -287,6 +287,10 @@ module mar_sched_formal
       assume (!ctx_issue_eoj[c] || (ctx_queued[c] && queued_q[c] && !arrive[c] && !v_issue[c]));
     end
     assume (!(job_stop && ctx_running == '0));
+    // The stop of mar_seq_dual is the fall of its front, and an instance becomes the front only by
+    // taking the job of a new dispatch, so a job stops once. ctx_running still holds in the cycle
+    // after the stop, when no second stop can come.
+    assume (!(job_stop && done_q));
     // the first tile starts with the dispatch, as the top level connects it in this release
     assume (job_start_valid == (dispatch_valid && dispatch_ready));
     assume (!job_start_valid || job_start_ctx == dispatch_ctx);
