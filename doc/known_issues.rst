@@ -40,7 +40,7 @@ Missed targets
    * - DMA load streaming rate
      - The 32 KiB load of ``make test-dma`` writes 30.8 and 30.9 bytes per cycle from its first to its last line (seeds 1 and 2) against 32, because a plain low-port load holds at most 14 of the 16 reads and keeps two for urgent loads. It gave 32.0 before the urgent loads.
    * - ``formal-sched-prove``
-     - After the EDF decision was rebuilt without its sorted array and arrival groups, and with the running and standby invariants added, ``make formal-sched-prove`` (PDR) timed out at its 480 s limit with 38 property outputs proved, having reached frame 8 on a heavily loaded machine. A second attempt, ``make formal-sched-induct``, was stopped before it finished and gave no result. The bounded tasks pass on the version with registered EDF keys at depth 10 for fixed priority and rate monotonic and at depth 7 for EDF, counting the reset step. The unbounded tasks were not run on that version.
+     - ``make formal-sched-prove`` (PDR) times out at its 480 s limit with 61 of its 82 property outputs proved, on the release-chain rule of this release and a harness that allows one stop per dispatched job. A second attempt, ``make formal-sched-induct``, was stopped before it finished and gave no result. The bounded tasks pass at depth 10 for fixed priority and rate monotonic and at depth 7 for EDF, counting the reset step.
    * - Coverage
      - ``make coverage`` was run on this release without the top-level cases and only on the units it does not change (``make coverage COVERAGE_TOP=0``), so the total and the plan points are not known, and sched, cmd, seq, post and top were not measured. Every measured unit is above 90% for lines and branches except the common wrappers, at 73.0% of lines and 85.7% of branches, because ``mar_sync`` and ``mar_reset_sync`` are instantiated only in ``mar_top`` and no unit test reaches them. Never reached: those two modules, the read-back of DISCIPLINE, STATUS, IRQ_ENABLE and ERR_ENABLE and two default arms in ``mar_regs``, the default arms of a state ``case`` in ``mar_feed``, ``mar_feed_fetch`` and ``mar_pwr``, and the age-limit ``else`` arm in ``mar_spad``.
    * - Timing closure

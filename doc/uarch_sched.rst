@@ -566,17 +566,18 @@ Time base writes and LEAD_TIME are unconstrained, so the start of an ended job c
    * - ``prove`` (all disciplines, switching)
      - abc pdr
      - unbounded
-     - fail after 106 s: the assertion that a done ends the drain of a stopped job (``mar_sched``) is violated in frame 13
+     - undecided at the 480 s limit, 61 of 82 property outputs proved, among them the assertion that a done ends the drain of a stopped job
    * - ``induct`` (all disciplines, switching)
      - smtbmc yices
      - k-induction, 6 steps
      - stopped before it finished, no result
 
 The bounded depths count the reset step.
-The bounded and ``prove`` results above are those of the version that keeps a chain released across an END_OF_JOB issue whose next release has come, with the three bounded tasks sharing two cores, and ``bmc_rm`` sharing them with a top-level simulator build for 17 of its minutes.
+The bounded results above are those of the version that keeps a chain released across an END_OF_JOB issue whose next release has come, with the three bounded tasks sharing two cores, and ``bmc_rm`` sharing them with a top-level simulator build for 17 of its minutes.
 The tenth step takes most of the time of ``bmc_fp`` and ``bmc_rm``.
-The ``prove`` counterexample could not be turned into a trace, because ``yosys-witness`` stops with an internal error on the PDR witness.
-The version before, which took a chain out of the ready set for three cycles at every END_OF_JOB issue, fails the same assertion in frame 10, so the violation lies beyond the bounded depths and predates the current release-chain rule.
+The harness then gained the assumption that no ``job_stop`` follows a stop in the next cycle, which holds because a stop is the fall of the front pool instance, an instance becomes the front only with a new dispatch, and no dispatch is made while a job runs.
+Without it, PDR found a second stop of one job in the cycle after the first and a done of nothing running two cycles later, which failed the drain assertion in frame 10 to 13.
+With it, ``bmc_fp`` and ``bmc_edf`` pass again and ``prove`` gives the result in the table. ``bmc_rm`` was stopped at step 9 with no failure, and its pass above, from before the assumption, stands, because an added assumption only removes input sequences.
 The ``induct`` result is that of the version with the EDF decision in slices, the head job start, the periodic restart and the standby choice.
 On the first slot version, ``bmc_fp`` and ``bmc_rm`` failed the lemma that a view without a decision keeps the best context of the view before: a key written back to its old value while the entry was in the apply stage left the context settled with a different key and no decision, which is why the cycle after a move also starts one.
 The check of a single EDF winner is made only while EDF is in force, because with it active under the static disciplines the eighth step of ``bmc_fp`` did not finish in over an hour.

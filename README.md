@@ -63,7 +63,7 @@ The proofs below were run on the scheduler, command and power units, on the vers
 | Proof | Properties | Result |
 |---|---|---|
 | `formal-sched-bmc` | the dispatched context is the best ready one, no false preemption request, no entry duplicated or lost, no periodic context released before its release time | bounded, depth 10 (fixed priority, rate monotonic) and 7 (EDF), pass |
-| `formal-sched-prove` | the same, unbounded, with lemmas and invariants on context numbers, sorted order, release keys, the running context, the standby and the EDF winner | undecided at its 480 s limit with 38 property outputs proved, on a heavily loaded machine |
+| `formal-sched-prove` | the same, unbounded, with lemmas and invariants on context numbers, sorted order, release keys, the running context, the standby and the EDF winner | undecided at its 480 s limit with 61 of 82 property outputs proved |
 | `formal-sched-induct` | the same, k-induction at depth 6 | stopped before it finished on the rebuilt scheduler, no result |
 | `formal-cmd` | every descriptor retired exactly once and in ring order | unbounded (abc pdr), pass |
 | `formal-cmd` | the consumer index never passes the producer index, records name submitted descriptors, with two jobs in the sequencer model | bounded, depth 24, pass. Both parts of `make formal-cmd` passed in 11 minutes on this release's `mar_cmd` |
