@@ -23,6 +23,8 @@ Failing tests
      - A random seed outside the CI list. Context 14, a loaded standby taken at the hand-over at cycle 4,661, starts its first tile at 4,925, 128 cycles after the running tile's end at 4,797 against 64. Its first tile has K = 1, so its only k-step is also its last and enters the array only with a free drain register. Both drain registers hold tiles of context 19 whose drain waits, because post-processing takes no drained rows (``drain_ready`` low from before cycle 4,283 to 4,794) while the output stores of contexts 3 and 19 complete at a write latency of 93 to 187 cycles. The register freed at 4,794 goes to context 19's last tile, and the next one, at 4,922, lets context 14's k-step enter. Every first tile of one k-step (K = 1, a K chunk of 1, or K of at most 2 in INT4 x INT4) can wait in this way. A third drain register, or a bound counted from the drain that frees one, is not built.
    * - ``rand_1243``
      - A random seed outside the CI list, run by hand. The simulation and the memory and record checks pass, but the discipline model reports tiles of context 14's descriptors 8 and 9 where descriptor 5 ran. Descriptor 5, a GEMM dispatched at cycle 2,262, is preempted before its first tile by context 4, whose SEM_WAIT is reached by context 14's SEM_SIGNAL (descriptor 4) at cycle 2,265, and context 14 is dispatched again at cycle 2,422, five cycles before the write response of descriptor 4's record. The model takes a dispatch for the same GEMM again only once every earlier record of the context has its response, so it assigns that dispatch to the next descriptor and every later tile to the wrong one. The specification does not hold a dispatch for those responses, so the fault is taken to be in the model, which is not changed in this release.
+   * - ``wide_107``
+     - A random seed outside the CI list, run by hand on the RTL of this release (it passed on the release before). The discipline model reports that context 13 was suspended for context 20, whose key is not strictly lower. Under EDF the decision at cycle 5,564 names context 20, whose deadline is earlier, while context 13 runs before its first tile, so the preemption request is raised. DISCIPLINE is written with 3 (fixed priority) at cycle 5,583, the next decision names context 2, which ties with context 13 on PRIORITY 0 and has the lower number, and context 2 is dispatched at 5,588. The model judges the preemption with the keys of the discipline in force at that dispatch, not of the decision that requested it, so the fault is taken to be in the model, which is not changed in this release.
 
 Missed targets
 --------------
@@ -34,7 +36,7 @@ Missed targets
    * - Target
      - Reason
    * - Preemption start bound
-     - Measured by ``make test-top`` on the RTL of this release. Over every change of job between contexts in the suite (1,859 first tiles), 1 to 13,797 cycles from the running tile's end and 1 to 44 cycles from the last of the running tile's end, the decision, the last read of the job's descriptor and first-tile operands and its quadrants' power-up. Of the 103 preemptions that the discipline model measures, 32 start within 64 cycles of the running tile's end (37 to 9,185 cycles in all), and every one within 44 cycles of the last of its conditions. The testbench holds a start to 64 cycles from the tile end where the lead time covers its release, and all 6 such starts take 42 cycles. ``wide_68``, a random seed outside the CI list, misses the bound by a first tile of one k-step that waits for a drain register (see Failing tests).
+     - Measured by ``make test-top`` on the RTL of this release. Over every change of job between contexts in the suite (1,870 first tiles), 1 to 13,817 cycles from the running tile's end and 1 to 44 cycles from the last of the running tile's end, the decision, the last read of the job's descriptor and first-tile operands and its quadrants' power-up. Of the 103 preemptions that the discipline model measures, 32 start within 64 cycles of the running tile's end (37 to 9,185 cycles in all), and every one within 44 cycles of the last of its conditions. The testbench holds a start to 64 cycles from the tile end where the lead time covers its release, and all 6 such starts take 42 cycles. ``wide_68``, a random seed outside the CI list, misses the bound by a first tile of one k-step that waits for a drain register (see Failing tests).
    * - Array utilization in other operand layouts
      - The 256x256x1024 INT8 GEMM at 200-cycle read and write latency meets 0.90 only with A stored M x K and B stored N x K (``bench_256x256x1024``, 0.929, 70,558 cycles). Measured by the bench cases on the RTL of this release with Mb 1 and Nb 8, A stored M x K with B stored K x N (TRANS_A and TRANS_B clear) reaches 0.854 (76,718 cycles against 65,536 ideal), A stored K x M with B stored K x N 0.473 (138,575 cycles) and A stored K x M with B stored N x K 0.472 (138,801 cycles). The B panel stored K x N is read in packed rows of 1 KiB, but a tile is sent only once its whole strips are loaded, and every strip of that panel spans all 256 KiB of B, so the first tile waits at least 8,192 beats plus the read latency. The target allows 72,817 cycles, only 7,281 beyond the compute, so that wait alone keeps this layout below 0.90. Starting a tile on the k rows already loaded is not built. An A strip stored K x M is 1,024 reads of 32 bytes, at least 12,800 cycles at 16 reads in flight against 8,192 cycles of compute per M tile, and its strips are neither interleaved nor loaded in groups, which with Mb of 1 would not help. These are the best figures after two attempts at this target (the first, without the cap of 1 KiB on packed rows and with standby B strips still read a row at a time, delayed a preemptor's first tile in ``review_c6_two_preemptors`` to 220 cycles and was taken back), so the miss is listed.
    * - DMA load streaming rate
@@ -64,7 +66,7 @@ Missed targets
    * - Idle quadrants with a release armed
      - ``mar_pwr`` sees only that a release is armed, not when it is due, so an armed release keeps an idle quadrant powered (and clock-gated) for the full 4,096 cycles before it is switched off (review E13).
    * - Test command on two cores
-     - The clean-clone ``.ci/run`` of commit d70feeb with six jobs took 62 minutes and 21,775 seconds of processor time, which alone means at least 181 minutes on two cores, against the 90-minute aim and the 120-minute limit of a two-core CI run. A two-core run of the test command on the same RTL (commit dffa157), on two cores that no other build used, was stopped after 2 hours 44 minutes with 188 of its 251 top-level case jobs ended and everything else finished. The previous release used 7,862 seconds. The top-level simulator now holds three sequencer instances, and the cost of each part of the run was not measured again.
+     - The clean-clone ``.ci/run`` of commit b1715ef with six jobs took 33 minutes and 11,126 seconds of processor time, which alone means at least 93 minutes on two cores, against the 90-minute aim of a two-core CI run. No two-core run was made on this release, so whether the 120-minute limit holds on two cores is not known. The previous release's two-core run was stopped unfinished after 2 hours 44 minutes. The top-level simulator holds three sequencer instances, and the cost of each part of the run was not measured again.
 
 Weaknesses
 ----------

@@ -907,6 +907,10 @@ All but ``wide_68`` pass, which misses the start bound by a first tile of one k-
 The 45 seeds reached 730 dispatches, 1,120 tiles, 50 preemptions and 57 resumptions, and their records hold 33 SW_ABORT, 13 BUDGET_ABORT, 26 DMA_ERROR, 35 DECODE_ERROR and 46 SKIPPED statuses and 36 DEADLINE_MISS flags, with 57 Q-channel accepts, 24 denials and 10 resets.
 Of 509 starts after a change of context, every one but that of ``wide_68`` (128 cycles) starts within 64 cycles of the last of its conditions, and 152 starts within a context take 1 to 34 cycles.
 
+On the RTL of this release 54 seeds were run with ``run_cases.py``, two at a time: the plain seeds 1227 to 1256, 1042 and 1045, the wide seeds 104 to 118, 68 and the six CI seeds.
+51 pass. ``wide_68`` misses the start bound as before, and ``rand_1243`` and ``wide_107`` fail checks of the discipline model that are taken to be faults of the model (see the known issues).
+On the RTL of the release before, the same seeds gave the same results except that ``wide_107`` passed.
+
 These are not generated: errors on descriptor fetches and record writes, writes of TIME_LO, PRIORITY, PERIOD, DEADLINE or CTRL while work is pending, disabled contexts with pending descriptors, software aborts of contexts with a budget, a DMA error or a SEM_SIGNAL, stalls of the AXI4-Lite master's own valid signals, and the small configuration.
 The plain profile's reset reloads the initial memory, and the wide profile's reset seeds keep it.
 
