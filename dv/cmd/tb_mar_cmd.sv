@@ -9,7 +9,8 @@ module tb_mar_cmd
   localparam int NumSem = CFG.NUM_SEM;
   // two polls, each behind a round-robin turn of every context
   localparam int WakeLimit = 4 * CFG.NUM_CTX + 16;
-  // a fetched SEM_WAIT becomes the head this many cycles after the record of the one before
+  // a SEM_WAIT becomes the head within this many cycles of its fetch response and of the record
+  // command of the descriptor before it
   localparam int HeadLimit = 12;
   localparam int Dim = CFG.ARRAY_DIM;
   localparam int MaxDesc = 512;
