@@ -42,7 +42,7 @@ Missed targets
    * - Coverage
      - ``make coverage`` was run on this release without the top-level cases and only on the units it does not change (``make coverage COVERAGE_TOP=0``), so the total and the plan points are not known, and sched, cmd, seq, post and top were not measured. Every measured unit is above 90% for lines and branches except the common wrappers, at 73.0% of lines and 85.7% of branches, because ``mar_sync`` and ``mar_reset_sync`` are instantiated only in ``mar_top`` and no unit test reaches them. Never reached: those two modules, the read-back of DISCIPLINE, STATUS, IRQ_ENABLE and ERR_ENABLE and two default arms in ``mar_regs``, the default arms of a state ``case`` in ``mar_feed``, ``mar_feed_fetch`` and ``mar_pwr``, and the age-limit ``else`` arm in ``mar_spad``.
    * - Timing closure
-     - Two units miss the slow corner alone and the whole engine has no figure on the RTL of this release. ``make synth-seq_dual`` misses by 6.50 ps at 105,418 cells on commit cfce20b, on a path without a register from the ``abort_budget[3]`` input through the pool's abort routing and an instance's flush request to the ``feed_flush_req`` output, which had +42.89 ps on commit bea01dd. On bea01dd the pool missed by 248.69 ps at 105,660 cells from the ``job`` input through the 400-bit standby compare to ``pre_ready``, and that compare is now registered, which costs one cycle at a hand-over to a held standby. ``make synth-cmd`` misses by 106.03 ps at 73,702 cells and 8 macros on commit b27fae8, from a context's enable bit in ``ctx_cfg`` through the fetch arbiter and the increment into ``fetch_work_q``. It missed by 124.01 ps on bea01dd from ``prod_idx`` through the same arbiter into ``fetch_idx_q``. Both attempts at this path (a registered compare, then a registered work bit per context) were merged by synthesis into a compare with the granted increment, so the miss is listed after two attempts. Alone, the other units meet on bea01dd: ``make synth-sched`` +64.74 ps at 264,328 cells, ``make synth-feed`` +528.60 ps at 431,699 cells, ``make synth-spad`` +58.90 ps at 123,998 cells and 64 macros (from a request input through the bank arbiter to ``req_ready``), ``make synth-regs`` +564.47 ps at 77,992 cells, ``make synth-pwr`` +658.67 ps at 1,268 cells, ``make synth-array`` +486.03 ps at 31,613 cells (from ``a_valid[16]`` to ``busy``) and the cell model +626.64 ps inside ``mar_cell`` at 5,545 cells. ``make synth-dma`` meets with +434.01 ps at 91,227 cells on commit 1c76813, and ``make synth-post`` with +53.80 ps at 641,942 cells and 6 macros on commit 0d9b3c3, whose 32 integer and 32 FP32 lanes are now synthesized once each (``syn/post_lane``, ``syn/post_fp_lane``) and appended to the unit's netlist, so the run takes about 8 minutes. The scheduler, feed, command, power, sequencer, pool and DMA units changed after these runs and were not synthesized again. The linked timing of ``make synth`` (``syn/top/sta.tcl``, run by hand with the recipe's inputs) on the unit netlists of bea01dd, ``mar_post`` of 0d9b3c3 and ``mar_dma`` of 1c76813, at 7,520,628 cells and 78 macros, missed by 155.93 ps (total -27,400.33 ps) on two paths between units: from the pool's owed-done register through its ``done`` output and ``mar_cmd`` into the EDF key registers of ``mar_sched_decide``, and from the scheduler's ``dispatch_ctx`` register through ``dispatch_ready`` of ``mar_cmd`` and the abort-pending glue of ``mar_top`` into the pool. ``mar_top`` now registers the pool's done and keeps the dispatch handshake off the pool's abort inputs. With that top level and the same unit netlists the linked run gives +23.92 ps and no negative slack, the worst path now starting at the new done register and ending in ``u_decide.rm_key_q[19]``, so this chain has little margin left for placement. That run is not on the unit RTL of this release. Every hold check of the linked run meets (closest +44.18 ps), the worst path into the array cells has +1,190.27 ps and out of them +1,445.11 ps. Every unit run but those of the scheduler, the pool and the DMA reports a removal check of -5.32 ps from the ``rst_n`` input straight into an edge register, and recovery and removal are left to layout, where the reset tree is buffered. In the cell model every cell's ``rst_n`` pin loads 27.7 fF and has no recovery arc, so the reset net of an array row (443 fF) is not timed before placement and must be buffered there. A single Yosys run over the whole engine was stopped after an hour before cell mapping at over 5 GB, so every unit is synthesized on its own and ``syn/feed/canonicalize.tcl`` merges the copies of the buffer select that the frontend builds for every byte a transposer reads.
+     - Two units miss the slow corner alone and the whole engine has no figure on the RTL of this release. ``make synth-seq_dual`` misses by 6.50 ps at 105,418 cells on commit cfce20b, on a path without a register from the ``abort_budget[3]`` input through the pool's abort routing and an instance's flush request to the ``feed_flush_req`` output, which had +42.89 ps on commit bea01dd. On bea01dd the pool missed by 248.69 ps at 105,660 cells from the ``job`` input through the 400-bit standby compare to ``pre_ready``, and that compare is now registered, which costs one cycle at a hand-over to a held standby. ``make synth-cmd`` misses by 106.03 ps at 73,702 cells and 8 macros on commit b27fae8, from a context's enable bit in ``ctx_cfg`` through the fetch arbiter and the increment into ``fetch_work_q``. It missed by 124.01 ps on bea01dd from ``prod_idx`` through the same arbiter into ``fetch_idx_q``. With the reached bits of ``mar_cmd_wait`` it misses by 89.03 ps at 89,746 cells, again into ``fetch_work_q`` from a ``ctx_cfg`` enable bit, where the RTL before that change missed by 68.78 ps at 74,880 cells, and the reached registers meet with +136.20 ps. Both attempts at this path (a registered compare, then a registered work bit per context) were merged by synthesis into a compare with the granted increment, so the miss is listed after two attempts. Alone, the other units meet on bea01dd: ``make synth-sched`` +64.74 ps at 264,328 cells, ``make synth-feed`` +528.60 ps at 431,699 cells, ``make synth-spad`` +58.90 ps at 123,998 cells and 64 macros (from a request input through the bank arbiter to ``req_ready``), ``make synth-regs`` +564.47 ps at 77,992 cells, ``make synth-pwr`` +658.67 ps at 1,268 cells, ``make synth-array`` +486.03 ps at 31,613 cells (from ``a_valid[16]`` to ``busy``) and the cell model +626.64 ps inside ``mar_cell`` at 5,545 cells. ``make synth-dma`` meets with +434.01 ps at 91,227 cells on commit 1c76813, and ``make synth-post`` with +53.80 ps at 641,942 cells and 6 macros on commit 0d9b3c3, whose 32 integer and 32 FP32 lanes are now synthesized once each (``syn/post_lane``, ``syn/post_fp_lane``) and appended to the unit's netlist, so the run takes about 8 minutes. The scheduler, feed, command, power, sequencer, pool and DMA units changed after these runs and were not synthesized again. The linked timing of ``make synth`` (``syn/top/sta.tcl``, run by hand with the recipe's inputs) on the unit netlists of bea01dd, ``mar_post`` of 0d9b3c3 and ``mar_dma`` of 1c76813, at 7,520,628 cells and 78 macros, missed by 155.93 ps (total -27,400.33 ps) on two paths between units: from the pool's owed-done register through its ``done`` output and ``mar_cmd`` into the EDF key registers of ``mar_sched_decide``, and from the scheduler's ``dispatch_ctx`` register through ``dispatch_ready`` of ``mar_cmd`` and the abort-pending glue of ``mar_top`` into the pool. ``mar_top`` now registers the pool's done and keeps the dispatch handshake off the pool's abort inputs. With that top level and the same unit netlists the linked run gives +23.92 ps and no negative slack, the worst path now starting at the new done register and ending in ``u_decide.rm_key_q[19]``, so this chain has little margin left for placement. That run is not on the unit RTL of this release. Every hold check of the linked run meets (closest +44.18 ps), the worst path into the array cells has +1,190.27 ps and out of them +1,445.11 ps. Every unit run but those of the scheduler, the pool and the DMA reports a removal check of -5.32 ps from the ``rst_n`` input straight into an edge register, and recovery and removal are left to layout, where the reset tree is buffered. In the cell model every cell's ``rst_n`` pin loads 27.7 fF and has no recovery arc, so the reset net of an array row (443 fF) is not timed before placement and must be buffered there. A single Yosys run over the whole engine was stopped after an hour before cell mapping at over 5 GB, so every unit is synthesized on its own and ``syn/feed/canonicalize.tcl`` merges the copies of the buffer select that the frontend builds for every byte a transposer reads.
    * - Layout
      - Only ``mar_cell`` and ``mar_pwr`` have been laid out. ``make pnr-seq``, run on the previous release's ``mar_seq``, stopped in clock-tree synthesis when hold repair reached the flow's buffer limit after 6,908 buffers, with a worst hold slack of -81 ps on paths from the ``job`` inputs straight into the job registers. Those inputs were timed from the bare clock port with a 37.5 ps minimum input delay, so they looked early by the whole insertion delay of the tree. ``syn/constraint.sdc`` now takes the port delays from the clock pin of one register of the unit, which models the engine's driving flop on the same tree, and ``make pnr-seq`` was run again with it on the sequencer before its split into stages. Clock-tree synthesis then finished with no hold violation. After global routing the worst setup slack was -62.06 ps (total -62.06 ps) with no hold violation, and detailed routing was stopped at 30% with 6,716 violations. A second attempt ran ``make pnr-seq JOBS=2`` on the sequencer split into stages (34,951 cells, 4,930 µm² at 42% utilization). Clock-tree synthesis and global routing both ended with a worst setup slack of +1.45 ps, no negative slack and no hold violation. The first pass of detailed routing took 48 minutes and ended with 8,667 violations at 10.5 GB, and the run was stopped at the start of the first repair pass because the machine had no memory left for other work. The layout of ``mar_seq`` stays a miss after two attempts, with +1.45 ps after global routing as its best figure and no routed result. ``make pnr-cmd`` stopped after synthesis in two attempts: 440,705 cells with the descriptor buffer in flops, then 72,830 cells with it on eight ``fakeregfile_128x64`` macros, over the 40,000-cell limit above which a unit is laid out at reduced size. No reduced-size layout of ``mar_cmd`` was made.
    * - Netlist simulation
@@ -86,7 +86,7 @@ Weaknesses
    * - Synthesized netlist
      - Only the small configuration's netlist has been simulated (see Missed targets).
    * - Synthesis of this release's changes
-     - The scheduler's ready-set and dispatch rules, the pool's held-standby rules, the feed's per-quadrant tile reports, the tile counts of ``mar_pwr`` and the ``ctx_follow`` output of ``mar_cmd`` have not been synthesized in the merged RTL (see Timing closure for the commits each figure is on). Neither have the issue-once path of ``mar_cmd`` (a descriptor taken by a dispatch is never issued again locally), its separate counts of pending and queued descriptors, the budget count of ``mar_sched_budget`` across a suspension, the DMA cancel of a dropped pool instance in ``mar_seq``, ``mar_seq_dual`` and ``mar_dma``, the group and packed loads of B strips stored K x N in ``mar_seq_load``, the stop of a job at the DMA's first error response in ``mar_dma``, ``mar_seq`` and ``mar_seq_dual``, the SW_ABORT record of a standby job held until its loads have landed, the SW_ABORT issue of a head that is in the issue pipeline of ``mar_cmd`` when its context is aborted, or the registered reached bit of ``mar_cmd_wait``.
+     - The scheduler's ready-set and dispatch rules, the pool's held-standby rules, the feed's per-quadrant tile reports, the tile counts of ``mar_pwr`` and the ``ctx_follow`` output of ``mar_cmd`` have not been synthesized in the merged RTL (see Timing closure for the commits each figure is on). Neither have the issue-once path of ``mar_cmd`` (a descriptor taken by a dispatch is never issued again locally), its separate counts of pending and queued descriptors, the budget count of ``mar_sched_budget`` across a suspension, the DMA cancel of a dropped pool instance in ``mar_seq``, ``mar_seq_dual`` and ``mar_dma``, the group and packed loads of B strips stored K x N in ``mar_seq_load``, the stop of a job at the DMA's first error response in ``mar_dma``, ``mar_seq`` and ``mar_seq_dual``, the SW_ABORT record of a standby job held until its loads have landed, or the SW_ABORT issue of a head that is in the issue pipeline of ``mar_cmd`` when its context is aborted.
    * - Abort test coverage in ``test-cmd``
      - The testbench skips an ABORT when the dispatched job's descriptor is still unknown behind an unresolved earlier abort. ``mar_seq`` learns of an abort a cycle after ``mar_cmd`` decides it. The sweeps of an ABORT against a dispatch never reached a local issue that is dropped while the dispatch waits for ``dispatch_ready``, so that case rests on the assertion of ``mar_cmd`` and ``make formal-cmd`` alone.
    * - Offsets of ``abort_sweep_local_issue``

@@ -284,9 +284,12 @@ A change that lands while a poll is in flight re-arms the poll, to avoid losing 
 
 ``ctx_blocked`` is set while the head is a SEM_WAIT whose counter has not reached its target and whose job has not failed.
 No other head blocks its context, a reached SEM_WAIT included.
-The reached bit of each context is a register in ``mar_cmd_wait``, computed from the head and the counter of the next cycle, so it has no lag.
-It is correct in the cycle a head is loaded from the decoder and in the cycle a software write or a SEM_SIGNAL increment changes the counter.
-Each context keeps a copy of its head's counter, taken at the load and updated from the write and the increment of each cycle, so no context reads the whole counter file and the registered stage holds one 32-bit subtract per context.
+The reached bit of each context is a register in ``mar_cmd_wait``, computed from the head and the counter of the next cycle.
+Each context keeps a copy of its head's counter, taken at the load and updated from the SEM_SIGNAL increments and the software writes, so no context reads the whole counter file and the registered stage holds one 32-bit subtract per context.
+The bit is correct in the cycle a head is loaded from the decoder and in the cycle an increment changes the counter.
+A software write reaches the copies one cycle after the counter, because with the write taken at once the compare behind the ``sem_wr_*`` inputs missed the slow corner by 145.67 ps in ``make synth-cmd``.
+``ctx_blocked`` therefore follows a write one cycle late, both when the write reaches the target and when it moves the counter back below it.
+A wait whose counter stays on the reached side never blocks, also when a write lands in its load cycle, because the bit then holds the counter before the write.
 An armed ABORT does not clear ``ctx_blocked``, because the BLOCKED state of the specification depends only on the counter, so a wait short of its target stays blocked until it issues as SW_ABORT.
 A budget overrun stops only a GEMM and has no effect on it, and a wait in a job ended by BUDGET_ABORT is SKIPPED and does not block.
 
@@ -330,8 +333,8 @@ Records of different contexts are in flight together.
 Verification
 ------------
 
-The concurrent assertions at the end of ``mar_cmd`` check the index order (consumer, issue, fetch, producer), the counters against the indices, that the consumer index moves by exactly one per record response, that every record names the consumer index of its context with no other record of the context in flight, that a dispatched GEMM is the decoded head with its fence met, that an armed context has no GEMM in the sequencer, that every descriptor issues once (a local issue only for the head the pipeline selected and with no GEMM of the context in the sequencer, a ``done`` only for the descriptor that was dispatched, and never both in one cycle), that at most one DMA abort is raised per cycle, that the reached bit of every valid head matches its counter and target, and the protocols of every input and of ``pre_job``.
-The sub-modules check their handshakes, the credits, the held layout inputs, that no descriptor beat is written into a slot that a dispatch or standby read is reading, and that a context is in the issue pipeline at most once.
+The concurrent assertions at the end of ``mar_cmd`` check the index order (consumer, issue, fetch, producer), the counters against the indices, that the consumer index moves by exactly one per record response, that every record names the consumer index of its context with no other record of the context in flight, that a dispatched GEMM is the decoded head with its fence met, that an armed context has no GEMM in the sequencer, that every descriptor issues once (a local issue only for the head the pipeline selected and with no GEMM of the context in the sequencer, a ``done`` only for the descriptor that was dispatched, and never both in one cycle), that at most one DMA abort is raised per cycle, and the protocols of every input and of ``pre_job``.
+The sub-modules check their handshakes, the credits, the held layout inputs, that the reached bit of every context matches its counter copy and that the copy equals the head's counter except in the cycle after a write to it, that no descriptor beat is written into a slot that a dispatch or standby read is reading, and that a context is in the issue pipeline at most once.
 
 The proof in ``dv/formal/cmd`` (``make formal-cmd``) runs at ``MAR_CFG_SMALL`` (4 contexts) with the DMA, sequencer, scheduler, doorbells, semaphores and context configuration driven by the solver under their protocols.
 Its properties are immediate assertions on registered history, and each matches a concurrent assertion in the RTL.
@@ -398,7 +401,7 @@ It also checks these rules:
 
 A first run is cut by a reset in mid-traffic, and two further runs go to completion, the last with a software write to an unused semaphore every few cycles, so that semaphore changes land during the polls of blocked waits.
 A head wait whose counter has reached its target must issue within two polls.
-In every cycle of every run, a blocked context must have a SEM_WAIT short of its target, fetched and not in a failed job, among the three descriptors after its last record.
+In every cycle of every run, a blocked context must have a SEM_WAIT short of its target in that cycle or the one before, fetched and not in a failed job, among the three descriptors after its last record.
 A fourth run also aborts, in one cycle in four, a context whose GEMM is suspended and neither held by the sequencer model nor offered for dispatch, because the random aborts alone reach that case on some seeds only.
 In a fifth run the scheduler model decides from ``ctx_head_ready`` of two cycles before, as ``mar_sched`` does. In one cycle in sixteen it also aborts a context whose head has just become ready, so that the dispatch decided from that readiness meets the armed head.
 The run fails unless a dispatch meets an armed head and the local pipeline drops its issue of one.
@@ -431,7 +434,7 @@ Four last sweeps check ``ctx_blocked`` against a SEM_WAIT whose counter a softwa
 Descriptor 0 is a SEM_WAIT, or a NOP with the SEM_WAIT as descriptor 1, and a GEMM with END_OF_JOB follows.
 Either the counter starts ``2^31 - 1`` above the target and the write brings it to the target, so the wait is reached throughout, or it starts ``2^31`` above the target (not reached) and the write brings it to ``2^31 - 1`` above.
 Each of 70 runs makes the write one cycle later than the run before.
-The context must never be blocked while the counter has reached the target, and must be blocked in every other cycle from 12 cycles after the later of the wait's fetch response and the NOP's record command until the wait's record.
+The context must not be blocked in a cycle in which the counter has reached the target and had reached it in the cycle before, and must be blocked in every cycle in which the counter has been short of the target for two cycles, from 12 cycles after the later of the wait's fetch response and the NOP's record command until the wait's record.
 Once blocked, it must stay blocked until the counter reaches the target.
 Each sweep fails unless the new counter value is first visible in the cycle before the wait is loaded as the head, in that cycle and in the cycle after, and the unreached sweeps fail unless the wait blocks in some run.
 

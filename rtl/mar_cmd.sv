@@ -89,7 +89,6 @@ module mar_cmd
 );
 
   localparam int unsigned CtxW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
-  localparam int unsigned SemW = (NumSem > 1) ? $clog2(NumSem) : 1;
   localparam int unsigned CntW = $clog2(DESC_SLOTS + 1);
   localparam logic [CntW-1:0] SlotsFull = CntW'(DESC_SLOTS);
 
@@ -815,11 +814,6 @@ module mar_cmd
                      disp_acc && (job_ctx == CtxW'(c))
                      |-> head_valid_q[c] && (head_q[c].kind == HEAD_GEMM) && !skip_q[c]
                      && (!head_q[c].fence || (compl_cnt_q[c] == '0)));
-
-    // the reached bit follows the counter of the head in every cycle
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     head_valid_q[c] |-> wait_reached[c]
-                     == (((sem_q[head_q[c].sem[SemW-1:0]] - head_q[c].target) >> 31) == 32'd0));
 
     // completion entries match the count
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -246,8 +246,9 @@ module tb_mar_cmd
   bit role_producer[NumCtx];
   bit enable_late[NumCtx];
 
-  // semaphore model
+  // semaphore model, and the counters of the cycle before
   logic [31:0] sem_model[NumSem];
+  logic [31:0] sem_last[NumSem];
   int signals_made[NumSem];
   int owed[NumSem];
   logic [31:0] sem_base[NumSem];
@@ -1343,14 +1344,16 @@ module tb_mar_cmd
     end
 
     // A context is blocked only by an unreached SEM_WAIT at its head in a job that has not
-    // failed. The head is one of the next three descriptors without a record.
+    // failed. The head is one of the next three descriptors without a record, and the blocked
+    // view may follow a software write a cycle late.
     for (int c = 0; c < NumCtx; c++) begin
       bit cause;
       cause = 0;
       for (int i = rec_next[c]; i < rec_next[c] + 3 && i < produced[c]; i++) begin
         if (fetch_state[c][i] == Good && desc_kind[c][i] == KindWait && !desc_bad[c][i]
             && !(ref_pos[c] > i && skip_at[c][i])
-            && ((sem_value[desc_sem[c][i]] - desc_target[c][i]) >> 31) != 0)
+            && (((sem_value[desc_sem[c][i]] - desc_target[c][i]) >> 31) != 0
+            || ((sem_last[desc_sem[c][i]] - desc_target[c][i]) >> 31) != 0))
           cause = 1;
       end
       if (ctx_blocked[c] && !cause)
@@ -1358,20 +1361,21 @@ module tb_mar_cmd
                        rec_next[c], rec_next[c] + 2));
     end
 
-    // The directed SEM_WAIT blocks exactly while its counter is short of the target, once it
-    // can be the head, and until it has its record.
+    // The directed SEM_WAIT blocks while its counter is short of the target, once it can be the
+    // head, and until it has its record. A write moves the blocked view at most a cycle late.
     if (directed && dir_wait_mode != WaitNone && dir_bell_at >= 0) begin
       int c, w;
-      bit reached_now, due;
+      bit reached_now, reached_last, due;
       c = dir_ctx;
       w = dir_wait;
       reached_now = ((sem_value[desc_sem[c][w]] - desc_target[c][w]) >> 31) == 0;
+      reached_last = ((sem_last[desc_sem[c][w]] - desc_target[c][w]) >> 31) == 0;
       due = fetch_state[c][w] == Good && cycle >= fetch_done_at[c][w] + HeadLimit
           && rec_next[c] <= w && (w == 0 || (dir_rec_at >= 0 && cycle >= dir_rec_at + HeadLimit));
-      if (ctx_blocked[c] && reached_now)
+      if (ctx_blocked[c] && reached_now && reached_last)
         fail($sformatf("ctx %0d blocked on a reached SEM_WAIT, counter %h, target %h", c,
                        sem_value[desc_sem[c][w]], desc_target[c][w]));
-      if (!ctx_blocked[c] && !reached_now && (due || dir_blocked_seen))
+      if (!ctx_blocked[c] && !reached_now && !reached_last && (due || dir_blocked_seen))
         fail($sformatf("ctx %0d not blocked by its unreached SEM_WAIT, counter %h, target %h", c,
                        sem_value[desc_sem[c][w]], desc_target[c][w]));
       if (ctx_blocked[c]) dir_blocked_seen = 1;
@@ -1379,6 +1383,7 @@ module tb_mar_cmd
       if (dir_load_at < 0 && dut.head_valid_q[c] && dut.head_q[c].kind == mar_cmd_pkg::HEAD_WAIT)
         dir_load_at = cycle;
     end
+    sem_last = sem_value;
 
     // DMA command port
     if (dma_cmd_valid && dma_cmd_ready) begin
