@@ -56,7 +56,7 @@ Figures come from the make target named in each row, run on the shipped configur
 | Toggles in the array and post-processing while idle | none | no change in any of 175,881 traced signals over 10,000 idle cycles after jobs with every quadrant off, over 2,500 cycles with every quadrant powered and gated while a periodic job waits, and over 10,000 cycles while a context is blocked (the check sees 4.5 million changes in a window over a running tile) | `make test-top` (cases `idle_after_jobs`, `idle_between_periodic_jobs`, `idle_blocked_wait`) |
 | Mutants | 30 drawn, each killed or proved equivalent, at most two waived | 38 rows: 30 killed, 7 proved equivalent with eqy, 1 waived (M21, proof unfinished). Rows M37 to M40 were added for races that no test reached, and M41 to M44 were drawn in the sequencer pool (three killed by `test-seq-dual`, M42 proved equivalent) | `make mutants` |
 | DMA load streaming rate, 32 KiB at 200-cycle latency | 32 B per cycle peak | missed: 30.8 B per cycle from first to last line, because a plain load holds at most 14 of the 16 reads and leaves two for urgent loads (32.0 B per cycle before) | `make test-dma` |
-| Worst setup slack at 1.876 ns, slow corner, after synthesis and before placement | 0 ps or more | units alone: `mar_sched` +64.74 ps (264,328 cells), `mar_feed` +528.60 ps (431,699), `mar_spad` +58.90 ps (123,998 and 64 macros), `mar_regs` +564.47 ps (77,992), `mar_pwr` +658.67 ps (1,268), `mar_array` without its cells +486.03 ps (31,613), `mar_cell` +626.64 ps inside the cell (5,545), all on commit bea01dd, `mar_dma` +434.01 ps (91,227) on 1c76813 and `mar_post` +53.80 ps (641,942 and 6 macros) on 0d9b3c3. Missed: `mar_seq_dual` -6.50 ps (105,418) on cfce20b and `mar_cmd` -106.03 ps (73,702 and 8 macros) on b27fae8, the latter after two attempts. Whole engine, linked: +23.92 ps at 7,520,628 cells and 78 macros with the registered pool done of this release's `mar_top` and the unit netlists above, which predate this release's scheduler, pool, sequencer, feed, power, command and DMA changes (see `doc/known_issues.rst`) | `make synth-<unit> JOBS=2`, `make synth` (its timing run by hand on the listed netlists) |
+| Worst setup slack at 1.876 ns, slow corner, after synthesis and before placement | 0 ps or more | units alone: `mar_sched` +64.74 ps (264,328 cells), `mar_feed` +528.60 ps (431,699), `mar_spad` +58.90 ps (123,998 and 64 macros), `mar_regs` +564.47 ps (77,992), `mar_pwr` +658.67 ps (1,268), `mar_array` without its cells +486.03 ps (31,613), `mar_cell` +626.64 ps inside the cell (5,545), all on commit bea01dd, `mar_dma` +434.01 ps (91,227) on 1c76813 and `mar_post` +53.80 ps (641,942 and 6 macros) on 0d9b3c3. Missed: `mar_seq_dual` -6.50 ps (105,418) on cfce20b and `mar_cmd` -106.03 ps (73,702 and 8 macros) on b27fae8, the latter after two attempts, and -89.03 ps (89,746) on fa0d02e, which has the SEM_WAIT reached bits of this release but not its owed overrun, on the same `fetch_work_q` path. Whole engine, linked: +23.92 ps at 7,520,628 cells and 78 macros with the registered pool done of this release's `mar_top` and the unit netlists above, which predate this release's scheduler, pool, sequencer, feed, power, command and DMA changes (see `doc/known_issues.rst`) | `make synth-<unit> JOBS=2`, `make synth` (its timing run by hand on the listed netlists) |
 
 The proofs below were run on the scheduler, command and power units, on the versions the table names. Line and branch coverage (`make coverage COVERAGE_TOP=0`) was run only on the units this release does not change, without the top-level cases, and is listed in `doc/coverage.rst`.
 
