@@ -726,6 +726,7 @@ There are NUM_SEM semaphores, each a 32-bit counter that software can read and w
 A SEM_SIGNAL waits until every earlier descriptor of its context has its record written, then adds one to its counter and completes with OK.
 A SEM_WAIT completes with OK once its counter has reached the target, that is when (counter - target) mod 2^32 is below 2^31.
 Until then its context is blocked and not ready, and later descriptors of the context wait behind it.
+A software write of SEM[s] reaches the blocked state, and with it the ready set and STATUS, one cycle after the counter, so a decision or a STATUS read in the cycle after the write can still follow the old value. A SEM_SIGNAL reaches them in the same cycle as its counter.
 A SEM_SIGNAL that is retired as SKIPPED or SW_ABORT still adds one to its counter, in order, so a waiter on another context is never left blocked by a failed or aborted job.
 The failure is visible in the producer's records.
 
