@@ -66,7 +66,7 @@ Missed targets
    * - Idle quadrants with a release armed
      - ``mar_pwr`` sees only that a release is armed, not when it is due, so an armed release keeps an idle quadrant powered (and clock-gated) for the full 4,096 cycles before it is switched off (review E13).
    * - Test command on two cores
-     - The clean-clone ``.ci/run`` of commit b1715ef with six jobs took 33 minutes and 11,126 seconds of processor time, which alone means at least 93 minutes on two cores, against the 90-minute aim of a two-core CI run. No two-core run was made on this release, so whether the 120-minute limit holds on two cores is not known. The previous release's two-core run was stopped unfinished after 2 hours 44 minutes. The top-level simulator holds three sequencer instances, and the cost of each part of the run was not measured again.
+     - The clean-clone ``.ci/run`` of commit 96f8551 with six jobs took 33 minutes and 11,555 seconds of processor time, which alone means at least 96 minutes on two cores, against the 90-minute aim of a two-core CI run. No two-core run was made on this release, so whether the 120-minute limit holds on two cores is not known. The previous release's two-core run was stopped unfinished after 2 hours 44 minutes. The top-level simulator holds three sequencer instances, and the cost of each part of the run was not measured again.
 
 Weaknesses
 ----------

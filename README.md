@@ -140,8 +140,8 @@ The OpenROAD flow scripts (`FLOW_HOME`) and the ASAP7 platform are needed for th
 ## CI
 
 `.ci/run` installs the packages, prints the job count and runs the test command above with it, and prints the run time of the command at the end.
-This release's clean-clone `.ci/run` (commit b1715ef, empty HOME, `taskset -c 0,1,4,5,6,7`, so `make jobs` printed 6) passed in 32 minutes 54 seconds (1,970 s for the test command) and used 11,126 seconds of processor time (10,687 s user, 439 s system), while the other two cores of the machine ran a random regression, a proof and unit builds. The 246 directed top-level cases, the 7 small-configuration cases and the 6 random seeds passed or failed as listed in `dv/xfail.txt` (5 listed cases failed with their listed symptoms), and of the 38 mutants 30 were killed, 7 proved equivalent and M21 waived. The commits after b1715ef change only documents.
-No two-core run was made on this release. The processor time of the six-core run alone means at least 93 minutes on two cores, so the test command misses the 90-minute aim of a two-core CI run, and whether it meets the 120-minute limit there is not known. The miss is listed in `doc/known_issues.rst`. The previous release's six-core run used 21,775 seconds while a two-core run held the other two cores, and that two-core run was stopped unfinished after 2 hours 44 minutes. The release before it used 7,862 seconds. The three sequencer instances of the pool in the top-level simulator and the pool's unit test and mutants account for most of the increase, and the parts were not measured one by one.
+This release's clean-clone `.ci/run` (commit 96f8551, empty HOME, `taskset -c 0,1,4,5,6,7`, so `make jobs` printed 6) passed in 32 minutes 34 seconds (1,950 s for the test command) and used 11,555 seconds of processor time (11,077 s user, 478 s system), while the other two cores of the machine ran a random regression. The 246 directed top-level cases, the 7 small-configuration cases and the 6 random seeds passed or failed as listed in `dv/xfail.txt` (5 listed cases failed with their listed symptoms), and of the 38 mutants 30 were killed, 7 proved equivalent and M21 waived. The commits after 96f8551 change only documents.
+No two-core run was made on this release. The processor time of the six-core run alone means at least 96 minutes on two cores, so the test command misses the 90-minute aim of a two-core CI run, and whether it meets the 120-minute limit there is not known. The miss is listed in `doc/known_issues.rst`. The previous release's six-core run used 21,775 seconds while a two-core run held the other two cores, and that two-core run was stopped unfinished after 2 hours 44 minutes. The release before it used 7,862 seconds. The three sequencer instances of the pool in the top-level simulator and the pool's unit test and mutants account for most of the increase, and the parts were not measured one by one.
 The 32x32 simulators now share one copy of the cell's code among the 1,024 cells. Verilator had replaced each cell's input ports by the array's signals, named its temporaries per instance and inlined the adder's unpack function with numbered locals per call site, so each cell had its own copy. With `-fno-gate -fno-dfg` on the two 32x32 builds and the function written as assignments, the top-level C++ shrank from 3.15 to 1.76 million lines (the cell's part from 1.34 million to 78,000). That build took 2,794 s of processor time with three jobs, and three long cases ran in 135 s against 141 s. The per-cycle C++ of the command, register, scheduler and array testbenches is compiled with `-O0`, which took 172 s off `make test-cmd`, 40 s off `test-sched`, 90 s off `test-array-feed`, 25 s off `test-regs` and 18 s off `test-array-small`, and the value-change code of the top-level trace is compiled as run-once code (7.4 s per file against 19.8 s for its 43 files). The verification plan's CI section gives the measurements.
 
 Every Verilator build except the top-level simulator and the full-size array testbench compiles through `dv/objcache.py`, which reuses an object when the preprocessed source, the compiler and its code generation options are the same. The objects are kept in `build/objcache`, and the mutant copies use the one of the tree they were taken from, so the Verilator runtime and every testbench a mutation leaves unchanged are compiled once. `make test-regs` took 72.8 s of processor time with an empty cache and 19.8 s when rebuilt from a filled one.
