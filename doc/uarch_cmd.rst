@@ -371,7 +371,7 @@ Aborts, overruns, standby requests, ``pre_ready`` and the resume points are free
 The scheduler model starts a dispatch from ``ctx_head_ready`` of the same cycle or, as ``mar_sched`` does, of two cycles before, so a dispatch can meet a head that an abort has armed in between.
 The sequencer model holds up to two jobs of different contexts, ends either of them in any cycle, one per cycle, with OK, DMA_ERROR or BUDGET_ABORT, and may end any job with ``suspended`` set.
 No cover property shows that two jobs are in flight within the bounded depth.
-On this release the ``prove`` task took 2 minutes 11 seconds and the ``bounded`` task 2 minutes 25 seconds, with the overrun inputs free and the reached bit of every head in the design.
+On this release the ``prove`` task took 24 seconds and the ``bounded`` task 2 minutes 8 seconds, with the overrun inputs free and the reached bit of every head in the design.
 
 .. list-table::
    :header-rows: 1

@@ -66,7 +66,7 @@ The proofs below were run on the scheduler, command and power units, on the vers
 | `formal-sched-prove` | the same, unbounded, with lemmas and invariants on context numbers, sorted order, release keys, the running context, the standby and the EDF winner | undecided at its 480 s limit with 61 of 82 property outputs proved |
 | `formal-sched-induct` | the same, k-induction at depth 6 | stopped before it finished on the rebuilt scheduler, no result |
 | `formal-cmd` | every descriptor retired exactly once and in ring order | unbounded (abc pdr), pass |
-| `formal-cmd` | the consumer index never passes the producer index, records name submitted descriptors, with two jobs in the sequencer model | bounded, depth 24, pass. Both parts of `make formal-cmd` passed in 5 minutes on this release's `mar_cmd`, with the overrun inputs free |
+| `formal-cmd` | the consumer index never passes the producer index, records name submitted descriptors, with two jobs in the sequencer model | bounded, depth 24, pass. Both parts of `make formal-cmd` passed in 3 minutes on this release's `mar_cmd`, with the overrun inputs free |
 | `formal-pwr` | no quadrant gated while busy, no Q-channel accept with work pending | unbounded, pass |
 
 `make synth` synthesizes the whole engine unit by unit. Every unit is synthesized on its own with the settings of its `synth-<unit>` target, the top level is synthesized with the units as black boxes, and one OpenSTA run links all the netlists. `mar_cell` is synthesized once and timed in the array from a Liberty model of its netlist that `syn/cell_model.tcl` writes with OpenSTA, and the 32 integer and 32 FP32 lanes of `mar_post` are synthesized once each and appended to its netlist. The run reports the cells of each unit, with the array counted as 1,024 times the cell, the worst slack in each unit, the worst path into and out of each unit and the worst path into and out of the array cells. The unit netlists of the last run took 52 minutes at two jobs on a shared machine (the scheduler and the feed about 25 minutes each) and `mar_post` about 8 minutes. The linked run needs about 6 GB and 15 minutes. The rows of `u_sched`, `u_seq` and `u_feed` come from the linked run with the top level of this release and the unit netlists of commit bea01dd (`mar_post` of 0d9b3c3). The other rows come from the run before that top-level change, with `mar_dma` of 1c76813, and were not reported again.
