@@ -2188,6 +2188,20 @@ module tb_mar_cmd
     dir_count     = 2;
   endtask
 
+  // one run of the overrun sweeps, from reset
+  task automatic run_budget_once();
+    dir_overrun_at = -1;
+    dir_abort_at = -1;
+    dir_hold_until = 0;
+    dir_susp_at = -1;
+    dir_final_at = -1;
+    dir_first_disp = -1;
+    dir_last_disp = -1;
+    dir_disp_count = 0;
+    apply_reset(3);
+    run_phase(2, 5000, -1);
+  endtask
+
   // Directed: a GEMM without END_OF_JOB, a NOP with END_OF_JOB and the next job's GEMM. The
   // GEMM's first run is preempted and finishes suspended whatever overrun it meets, as in a
   // finishing pool instance. The scheduler dispatches it again no earlier than 30 cycles after
@@ -2211,16 +2225,7 @@ module tb_mar_cmd
     n_at_final = 0;
     for (int d = 0; d < 3; d++) n_raced[d] = 0;
     for (dir_offset = 0; dir_offset < 400; dir_offset++) begin
-      dir_overrun_at = -1;
-      dir_abort_at = -1;
-      dir_hold_until = 0;
-      dir_susp_at = -1;
-      dir_final_at = -1;
-      dir_first_disp = -1;
-      dir_last_disp = -1;
-      dir_disp_count = 0;
-      apply_reset(3);
-      run_phase(2, 5000, -1);
+      run_budget_once();
       t = dir_overrun_at;
       if (t < 0 || dir_first_disp < 0 || dir_susp_at < 0) begin
         fail($sformatf("overrun sweep run %0d: overrun %0d, dispatch %0d, suspend %0d", dir_offset,
@@ -2279,16 +2284,7 @@ module tb_mar_cmd
     n_sw_late = 0;
     n_budget_late = 0;
     for (dir_abort_after = -6; dir_abort_after <= 8; dir_abort_after++) begin
-      dir_overrun_at = -1;
-      dir_abort_at = -1;
-      dir_hold_until = 0;
-      dir_susp_at = -1;
-      dir_final_at = -1;
-      dir_first_disp = -1;
-      dir_last_disp = -1;
-      dir_disp_count = 0;
-      apply_reset(3);
-      run_phase(2, 5000, -1);
+      run_budget_once();
       if (dir_overrun_at < 0 || dir_abort_at < 0) begin
         fail($sformatf("overrun and abort run %0d: no suspend", dir_abort_after));
         break;
