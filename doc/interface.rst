@@ -873,6 +873,7 @@ Budget and abort
 
 A job's budget counts the cycles from the start of its first tile until the first tile of the next job starts, or until the job finishes if no other job starts first, so a job is charged for its own last tile.
 The count is kept across preemptions and starts again at the first tile after each dispatch of the job.
+A suspended job that an ABORT or an overrun retires finishes when it is retired, so its count stops there and the next job of its context is charged from that job's own first tile.
 The deadline-passed check of ERR_STATUS[1] likewise applies from the job's first tile start.
 When it passes BUDGET (0 means no budget), ERR_STATUS[0] is set.
 If CONTROL.OVERRUN_ABORT is set, the descriptor at the consumer index, running or suspended, also starts no further tile, and once its started tiles and outstanding transfers have finished it is retired as BUDGET_ABORT, with the rest of its job retired as SKIPPED.

@@ -59,6 +59,9 @@ Ports
    * - ``dispatch_valid``, ``dispatch_ready``, ``dispatch_ctx``
      - in, out, in
      - Dispatch handshake from ``mar_sched``.
+   * - ``ctx_susp_retire``
+     - out
+     - Per context, a suspended GEMM is retired without a final ``done``: at its local issue, or at a ``done`` with ``suspended`` that an abort makes final. ``mar_sched`` ends the GEMM's budget charge with it.
    * - ``retire_valid``, ``retire_ctx``, ``retire_end_of_job``
      - out
      - One pulse per record response.

@@ -57,6 +57,9 @@ Ports
    * - ``retire_valid``, ``retire_ctx``, ``retire_end_of_job``
      - in
      - Record responses from ``mar_cmd``. An END_OF_JOB record ends the held deadline.
+   * - ``ctx_susp_retire``
+     - in
+     - Per context, ``mar_cmd`` retires a suspended GEMM without a final done of the pool, which ends its job.
    * - ``job_stop``
      - in
      - The running GEMM has left the tile channel and starts no further tile. It may still drain.
@@ -356,9 +359,9 @@ Budget and deadline errors
 --------------------------
 
 The budget charges the job whose tiles are in the array.
-A job is charged from the registered ``job_start_valid`` of its first tile after a dispatch until the next ``job_start_valid`` of another job, or until its own registered final done when no other job starts first.
+A job is charged from the registered ``job_start_valid`` of its first tile after a dispatch until the next ``job_start_valid`` of another job, or until its own registered final done or registered ``ctx_susp_retire`` when no other job starts first.
 So the previous job is charged up to the cycle in which the next one starts, including its own last tile and drain.
-A suspended done ends no charge, because the job has not finished. A preempted job is therefore charged through its drain until its preemptor's first tile starts, and when no other first tile starts before its own next one, its count runs on without a break.
+A suspended done ends no charge, because the job has not finished. A suspended job that ``mar_cmd`` retires as SW_ABORT or BUDGET_ABORT, through its local pipeline or at a suspended done that an ABORT makes final, has finished at that retirement, so its charge ends there and the next job of its context arrives new. A preempted job is therefore charged through its drain until its preemptor's first tile starts, and when no other first tile starts before its own next one, its count runs on without a break.
 The count is saved per context in a 1R1W RAM when the charge ends and read at the next dispatch of the same context, so the count covers the whole job across preemptions.
 It restarts at zero for a new job, that is when the context's next job arrives, also when the arrival falls in the cycle of the dispatch or of the start.
 A job stays new until its first tile starts, because a dispatch can end without a tile (a preemption, an abort or a failed load before the first tile), and the RAM word of its context then still holds an earlier job's count.

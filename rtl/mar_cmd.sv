@@ -33,6 +33,8 @@ module mar_cmd
     input  logic [  NumCtx-1:0] deadline_passed,
     input  logic [  NumCtx-1:0] ctx_release_ok,
     output logic [  NumCtx-1:0] ctx_issue_eoj,
+    // suspended GEMMs retired without a final done of the pool
+    output logic [  NumCtx-1:0] ctx_susp_retire,
     output logic                retire_valid,
     output logic [CTX_ID_W-1:0] retire_ctx,
     output logic                retire_end_of_job,
@@ -466,6 +468,7 @@ module mar_cmd
       issue_now[c] = issue_take[c] || fin_here[c];
       ctx_issue_eoj[c] = (issue_take[c] && issue_entry.end_of_job)
           || (fin_here[c] && head_q[c].end_of_job);
+      ctx_susp_retire[c] = (issue_take[c] && susp_q[c]) || (fin_here[c] && done.suspended);
       rec_done_here[c] = done_record && (done_ctx == CtxW'(c));
       fetch_here[c] = fetch_take && fetch_grant[c];
     end

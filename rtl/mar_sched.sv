@@ -35,6 +35,8 @@ module mar_sched
     input logic                retire_valid,
     input logic [CTX_ID_W-1:0] retire_ctx,
     input logic                retire_end_of_job,
+    // a suspended job is retired without a final done, which ends it
+    input logic [NumCtx-1:0] ctx_susp_retire,
 
     // the running job left the tile channel: it starts no further tile
     input logic job_stop,
@@ -129,6 +131,7 @@ module mar_sched
   logic                     seq_done;
   ctx_id_t                  seq_done_ctx;
   logic                     seq_suspended;
+  logic    [    NumCtx-1:0] susp_retire;
   logic                     start_seen;
   ctx_id_t                  start_seen_ctx;
   logic    [    NumCtx-1:0] periodic;
@@ -150,6 +153,7 @@ module mar_sched
       seq_done       <= 1'b0;
       seq_done_ctx   <= '0;
       seq_suspended  <= 1'b0;
+      susp_retire    <= '0;
       start_seen     <= 1'b0;
       start_seen_ctx <= '0;
       periodic       <= '0;
@@ -185,6 +189,7 @@ module mar_sched
       seq_done       <= job_done_valid;
       seq_done_ctx   <= job_done_ctx;
       seq_suspended  <= job_suspended;
+      susp_retire    <= ctx_susp_retire;
       start_seen     <= job_start_valid;
       start_seen_ctx <= job_start_ctx;
       issue_eoj      <= ctx_issue_eoj;
@@ -634,6 +639,7 @@ module mar_sched
       .done_valid    (seq_done),
       .done_ctx      (seq_done_ctx),
       .done_suspended(seq_suspended),
+      .retire_susp   (susp_retire),
       .stop_valid    (job_done),
       .arrive        (arrive),
       .passed_q      (passed_q),

@@ -141,6 +141,7 @@ module mar_top
   logic           [     NumCtx-1:0]            deadline_passed;
   logic                                        release_armed;
   logic           [     NumCtx-1:0]            ctx_issue_eoj;
+  logic           [     NumCtx-1:0]            ctx_susp_retire;
   logic           [     NumCtx-1:0]            ctx_release_ok;
   logic                                        overrun_err;
   logic                                        deadline_err;
@@ -348,6 +349,7 @@ module mar_top
       .retire_valid     (retire_valid),
       .retire_ctx       (retire_ctx),
       .retire_end_of_job(retire_end_of_job),
+      .ctx_susp_retire  (ctx_susp_retire),
       .job_stop         (job_stop),
       .job_start_valid  (seq_job_start_valid),
       .job_start_ctx    (seq_job_start_ctx),
@@ -398,6 +400,7 @@ module mar_top
       .retire_valid     (retire_valid),
       .retire_ctx       (retire_ctx),
       .retire_end_of_job(retire_end_of_job),
+      .ctx_susp_retire  (ctx_susp_retire),
       .ctx_resume       (ctx_resume),
       .abort_valid      (ctx_abort_valid),
       .abort_ctx        (ctx_abort_ctx),
