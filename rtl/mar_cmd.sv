@@ -468,7 +468,9 @@ module mar_cmd
       issue_now[c] = issue_take[c] || fin_here[c];
       ctx_issue_eoj[c] = (issue_take[c] && issue_entry.end_of_job)
           || (fin_here[c] && head_q[c].end_of_job);
-      ctx_susp_retire[c] = (issue_take[c] && susp_q[c]) || (fin_here[c] && done.suspended);
+      // per-context abort bit, to keep the done's context select off this output
+      ctx_susp_retire[c] = (issue_take[c] && susp_q[c])
+          || (job_done_here[c] && done.suspended && abort_run_q[c]);
       rec_done_here[c] = done_record && (done_ctx == CtxW'(c));
       fetch_here[c] = fetch_take && fetch_grant[c];
     end
