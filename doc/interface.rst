@@ -992,6 +992,7 @@ Concurrent requests on one resource
 
 A record write begins when its descriptor issues (see `Releases and deadlines`_), and the descriptor keeps the status it issued with.
 Its AWVALID can follow some cycles later while other writes hold the channel.
+The record write ends when CONSUMER moves past its descriptor, a few cycles after its B handshake, so an ABORT written in those cycles can still find it open.
 A NOP, or a SEM_WAIT whose target is reached, can issue while the record of the descriptor ahead of it is still being written, so an ABORT then applies to the descriptor after it.
 
 .. list-table::
