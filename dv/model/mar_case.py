@@ -19,6 +19,7 @@ POISON = 0xDEADBEEF
 REG_SPAD_CONFIG = 0x03C
 CTX_BASE = 0x800
 CTX_STRIDE = 0x40
+CTX_BUDGET = 0x20
 CTX_CONTROL = 0x28
 DEFAULT_MEMORY = {"read_latency": 20, "write_latency": 20, "backpressure": 20, "reorder": 1, "interleave": 1}
 GUARD = 64
@@ -255,11 +256,14 @@ def expand(case, out_dir):
                              spec.get("ring_log2", 4), window, spec.get("control", mm.CTX_CONTROL_ENABLE),
                              spec.get("priority", 0), spec.get("period", 0), spec.get("deadline", 0x40000000),
                              spec.get("budget", 0), spec.get("deadline_miss", False))
+        if "budget_write" in spec:
+            context.budget_writes[spec["budget_write"]["from"]] = spec["budget_write"]["value"]
         contexts.append((context, descs))
 
     initial = memory.copy()
     aborts = {(a["ctx"], a["index"]): ABORTS[a.get("status", "sw")] for a in case.get("aborts", [])}
-    engine = mm.Engine(memory, [(lo, hi) for lo, hi, *_ in errors], aborts, config)
+    within = within_budget(case)
+    engine = mm.Engine(memory, [(lo, hi) for lo, hi, *_ in errors], aborts, config, within)
     for context, _ in contexts:
         engine.add_context(context)
     for s, value in case.get("sems", {}).items():
@@ -307,6 +311,8 @@ def expand(case, out_dir):
         held = spec.get("late_doorbell", [])
         held = [held] if isinstance(held, dict) else held
         late_doorbells[spec["ctx"]] = [(h["from"], h["trigger"]) for h in held]
+        if "budget_write" in spec and [h["from"] for h in held[:1]] != [spec["budget_write"]["from"]]:
+            raise ValueError(f"ctx {spec['ctx']}: a BUDGET write goes with the first held doorbell, at its index")
     doorbell_at = {spec["ctx"]: spec["doorbell_at"] for spec in case["contexts"] if "doorbell_at" in spec}
     depth = max((len(b) for b in batches.values()), default=0)
     for batch in range(depth):
@@ -337,6 +343,12 @@ def expand(case, out_dir):
                     # the doorbell before, if it is held as well, starts waiting before this one is held
                     program.append("wait 1")
                     program.append(f"defer_doorbell {context.ctx} {late[1]}")
+                    # a BUDGET write goes right before the held doorbell, only on the first one, because
+                    # an earlier held doorbell would take it
+                    if late[0] in context.budget_writes:
+                        addr = CTX_BASE + CTX_STRIDE * context.ctx + CTX_BUDGET
+                        value = context.budget_writes[late[0]]
+                        program.append(f"write_before_doorbell {context.ctx} 0x{addr:x} 0x{value:x} 0")
             program.append(f"doorbell {context.ctx} {producer}")
             engine.doorbell(context.ctx, producer)
             if batch == 0 and context.ctx in enable_after:
@@ -367,6 +379,8 @@ def expand(case, out_dir):
     else:
         stim = program + polls + checks
     stim = list(case.get("prologue", [])) + stim + list(case.get("epilogue", [])) + ["end"]
+    # the discipline model checks from the trace that each job named within its budget is charged below it
+    stim = [f"sched within_budget {w['ctx']} {w['index']} {w['point']}" for w in case.get("within_budget", [])] + stim
     if config != mm.FULL:
         # tile counts of the checks after the run follow the array of the configuration
         stim = [f"sched array_dim {config.array_dim}"] + stim
@@ -415,6 +429,24 @@ def expand(case, out_dir):
         for direction, quad, edge in case.get("pwr_stuck", []):
             f.write(f"pwr_stuck_{direction} {int(quad)} {int(edge)}\n")
     return meta
+
+
+def within_budget(case):
+    """Every descriptor of each job that the case names as charged below its budget."""
+    found = set()
+    specs = {spec["ctx"]: spec["descriptors"] for spec in case["contexts"]}
+    for named in case.get("within_budget", []):
+        ctx, index = named["ctx"], named["index"]
+        if named.get("point") not in ("retired", "arrival"):
+            raise ValueError(f"ctx {ctx} descriptor {index}: within_budget needs a point, retired or arrival")
+        first = index
+        while first > 0 and "eoj" not in specs[ctx][first - 1].get("flags", []):
+            first -= 1
+        last = index
+        while last + 1 < len(specs[ctx]) and "eoj" not in specs[ctx][last].get("flags", []):
+            last += 1
+        found |= {(ctx, i) for i in range(first, last + 1)}
+    return found
 
 
 def fixed_checks(case, contexts, engine, irq_enable, err_enable, config=mm.FULL):

@@ -587,6 +587,8 @@ class Context:
         self.last_status = 0
         self.job_cycles = 0
         self.jobs = 0
+        # BUDGET values written by software, each in force from the descriptor index it is keyed by
+        self.budget_writes = {}
 
     def slot_addr(self, index):
         return self.ring_base + DESC_BYTES * (index & ((1 << self.ring_log2) - 1))
@@ -595,7 +597,7 @@ class Context:
 class Engine:
     """Executes pending descriptors of every context until none can progress."""
 
-    def __init__(self, memory, dma_errors=(), aborts=None, config=FULL):
+    def __init__(self, memory, dma_errors=(), aborts=None, config=FULL, within=()):
         self.mem = memory
         self.config = config
         self.contexts = {}
@@ -604,6 +606,8 @@ class Engine:
         self.err_status = 0
         self.dma_errors = list(dma_errors)
         self.aborts = dict(aborts or {})
+        # descriptors of jobs whose count the case shows to end below BUDGET
+        self.within = set(within)
         self.writable = ByteSet()
         self.dont_care = ByteSet()
         self.either = ByteSet()
@@ -666,17 +670,24 @@ class Engine:
 
         The model knows only the fewest cycles of a job, one per k-step. A GEMM is surely aborted
         when the k-steps of every tile but its last pass BUDGET, since an overrun lets a started
-        last tile finish. A job whose k-steps stay within BUDGET is taken to finish within it.
-        The count begins when the job's first tile starts, so the budget of a job that is one GEMM
-        of one tile passes only after its last tile has started."""
+        last tile finish. A job whose k-steps stay within BUDGET is taken to finish within it, and
+        its effect on ERR_STATUS[0] is left unknown unless the case names the job as charged below
+        BUDGET, which the discipline model then checks from the trace. The count begins when the
+        job's first tile starts, so the budget of a job that is one GEMM of one tile passes only
+        after its last tile has started."""
         if not context.budget or (context.ctx, index) in self.aborts:
             return None
         steps = min_run_cycles(d, self.config.array_dim)
         before_last = steps - ceil_div(kc_effective(d), 2 if d["fmt_a"] == d["fmt_b"] == FMT_INT4 else 1)
         earlier = context.job_cycles
         context.job_cycles += steps
+        within = (context.ctx, index) in self.within
+        if within and context.job_cycles > context.budget:
+            raise ValueError(f"ctx {context.ctx} descriptor {index}: named within its budget, but the k-steps "
+                             f"of its job alone pass it")
         if context.job_cycles <= context.budget:
-            self.unsure_overrun.add(context.ctx)
+            if not within:
+                self.unsure_overrun.add(context.ctx)
             return None
         self.err_status |= ERR_BUDGET_OVERRUN
         if not context.control & CTX_CONTROL_OVERRUN_ABORT:
@@ -698,6 +709,8 @@ class Engine:
         words = [self.mem.read32(slot + 4 * w) for w in range(30)]
         d = decode_descriptor(words)
         flags = d["flags"]
+        if index in context.budget_writes:
+            context.budget = context.budget_writes[index]
         if context.skipping and self.aborts.get((context.ctx, index)) == ST_SW_ABORT:
             # an ABORT of a job that has already failed retires its next descriptor as SW_ABORT,
             # which is never executed
@@ -712,6 +725,10 @@ class Engine:
             elif wanted is not None and status is None:
                 if d["type"] == DESC_GEMM:
                     self._aborted_gemm(d)
+                    # An aborted GEMM is charged from its first tile to its retirement, which the model
+                    # cannot time, so its overrun is known only when the case shows the count.
+                    if wanted == ST_SW_ABORT and context.budget and (context.ctx, index) not in self.within:
+                        self.unsure_overrun.add(context.ctx)
                 status = wanted
                 if wanted == ST_BUDGET_ABORT:
                     self.err_status |= ERR_BUDGET_OVERRUN

@@ -268,7 +268,7 @@ def parse_stimulus(path):
     settings = {"standby": set(), "expect_status": {}, "preemptions": None, "samples": None, "idle_powered": None,
                 "expect_tiles": {}, "loads_in_flight": set(), "abort_in_record": set(), "named_at_doorbell": set(),
                 "power_abort": set(), "start_bound_report": False, "standby_kept": set(), "overrun_budget": {},
-                "decisions_name": [], "overrun_window": {}}
+                "decisions_name": [], "overrun_window": {}, "abort_window": {}, "within_budget": {}, "budget": {}}
     if not os.path.exists(path):
         return descriptors, rings, settings
     with open(path) as f:
@@ -286,6 +286,7 @@ def parse_stimulus(path):
                 fields = dict(item.split("=") for item in parts[2:] if "=" in item)
                 rings[int(parts[1])] = (int(fields["base"], 0), int(fields["log2"], 0))
                 budget = int(fields.get("budget", "0"), 0)
+                settings["budget"][int(parts[1])] = budget
                 if budget and int(fields.get("control", "0"), 0) & CONTROL_OVERRUN_ABORT:
                     settings["overrun_budget"][int(parts[1])] = budget
             elif "sample_ctx" in parts:
@@ -313,6 +314,10 @@ def parse_stimulus(path):
                     settings["loads_in_flight"].add((int(parts[2]), int(parts[3])))
                 elif parts[1] == "overrun_window" and len(parts) == 5:
                     settings["overrun_window"][(int(parts[2]), int(parts[3]))] = parts[4]
+                elif parts[1] == "abort_window" and len(parts) == 5:
+                    settings["abort_window"][(int(parts[2]), int(parts[3]))] = parts[4]
+                elif parts[1] == "within_budget" and len(parts) == 5:
+                    settings["within_budget"][(int(parts[2]), int(parts[3]))] = parts[4]
                 elif parts[1] == "abort_in_record" and len(parts) == 4:
                     settings["abort_in_record"].add((int(parts[2]), int(parts[3])))
                 elif parts[1] == "start_bound" and parts[2] == "report":
@@ -635,6 +640,8 @@ class Checker:
         self.samples = 0
         self.resume_held = {}
         self.abort_writes = {}
+        # per context, (cycle, value) of every BUDGET write
+        self.budget_writes = {}
         self.tile_starts = {}
         # every tile start with its descriptor, every tile end, and per descriptor the first
         # decision for a strictly better context while it ran, all in trace order
@@ -966,6 +973,14 @@ class Checker:
         if offset == o.get("MAR_CTX_ABORT", 0x34):
             self.abort_writes.setdefault(ctx, []).append(cycle)
 
+    def note_budget(self, cycle, addr, data):
+        o = self.state.offsets
+        if addr < o["MAR_CTX_BASE"]:
+            return
+        ctx, offset = divmod(addr - o["MAR_CTX_BASE"], o["MAR_CTX_STRIDE"])
+        if offset == o.get("MAR_CTX_BUDGET", 0x20):
+            self.budget_writes.setdefault(ctx, []).append((cycle, data))
+
     def on_sample(self, parts):
         """A context register read while the model knows whether the context is suspended."""
         o = self.state.offsets
@@ -1294,54 +1309,63 @@ class Checker:
                     settings[parts[0]] = int(parts[1])
         return settings
 
-    def check_overrun_window(self, key, phase):
-        """The budget of the GEMM's job passes after a decision for a strictly better context has
-        stopped it and after the end of its last started tile, and before the first tile of the
-        next job, where the count ends. Up to that tile the overrun is BUDGET cycles after the job's
-        first tile. In the draining phase it passes before the GEMM can be done, which is no
-        earlier than the write latency after that tile's end, because the GEMM still stores the
-        tile's block, so every tile must end a block. In the suspended phase it passes once the
-        GEMM is surely done, that is SUSPEND_DONE_BOUND after that tile's end, with any write
-        latency above 4 cycles, and after the last read beat of the job's operands."""
+    def job_members(self, key):
+        """Descriptors of the job of a descriptor, in ring order, as far as the stimulus holds them."""
         ctx, index = key
-        budget = self.settings["overrun_budget"].get(ctx)
-        memory = self.memory_settings()
-        job = [key]
+        members = [key]
         earlier = (index - 1) & 0xFFFF
         while (ctx, earlier) in self.descriptors and not self.descriptors[(ctx, earlier)].end_of_job:
-            job.append((ctx, earlier))
+            members.insert(0, (ctx, earlier))
             earlier = (earlier - 1) & 0xFFFF
+        later = index
+        while (ctx, later) in self.descriptors and not self.descriptors[(ctx, later)].end_of_job and \
+                (ctx, (later + 1) & 0xFFFF) in self.descriptors:
+            later = (later + 1) & 0xFFFF
+            members.append((ctx, later))
+        return members
+
+    def stop_window(self, key, phase, what):
+        """Cycles in which a GEMM that a decision for a strictly better context has stopped is still
+        draining its last started tile, or is surely suspended, as a dict with the cycles it is taken
+        from, or None after a problem. Both windows open at the later of that decision and the end of
+        the GEMM's last tile before the next job's first tile, and close at that first tile. The
+        draining window closes no later than the write latency after that tile's end, before the
+        store of the tile's block can have its response, so every tile must end a block (Mb = Nb = 1
+        and no K chunks). The suspended window opens no earlier than SUSPEND_DONE_BOUND after that
+        tile's end, with any write latency above 4 cycles added, and after the last read beat of the
+        job's operands, and it needs a memory without stalls."""
+        ctx, index = key
+        memory = self.memory_settings()
+        job = self.job_members(key)
         starts = [(cycle, position) for position, (cycle, owner) in enumerate(self.tile_log) if owner in job]
-        if budget is None or phase not in ("draining", "suspended") or not starts or memory is None or \
-                "write_latency" not in memory:
-            self.problem(f"ctx {ctx} descriptor {index}: no tile, no budget with OVERRUN_ABORT, no write latency "
-                         f"in tb.cfg or no phase '{phase}' to place the overrun in")
-            return
+        if phase not in ("draining", "suspended") or not starts or memory is None or "write_latency" not in memory:
+            self.problem(f"ctx {ctx} descriptor {index}: no tile, no write latency in tb.cfg or no phase '{phase}' "
+                         f"to place the {what} in")
+            return None
         fields = self.descriptors[key].fields
         chunked = fields.get("kc", 0) in range(1, fields.get("k", 0))
         if phase == "draining" and (chunked or fields.get("mb", 1) != 1 or fields.get("nb", 1) != 1):
-            self.problem(f"ctx {ctx} descriptor {index}: a draining overrun is placed against the store of the "
+            self.problem(f"ctx {ctx} descriptor {index}: a draining {what} is placed against the store of the "
                          f"last tile's block, and the GEMM does not store a block at every tile")
-            return
+            return None
         if phase == "suspended" and memory.get("backpressure", 0):
-            self.problem(f"ctx {ctx} descriptor {index}: a suspended overrun is placed against stores at a fixed "
+            self.problem(f"ctx {ctx} descriptor {index}: a suspended {what} is placed against stores at a fixed "
                          f"write latency, and the memory stalls {memory['backpressure']} % of cycles")
-            return
+            return None
         first = starts[0][0]
-        overrun = first + budget
         after = [cycle for cycle, owner in self.tile_log if cycle > first and owner not in job]
         stop = self.stops.get(key)
         if not after or stop is None:
             self.problem(f"ctx {ctx} descriptor {index}: no decision for a better context "
                          f"({stop}) or no first tile of another job after its first tile")
-            return
+            return None
         next_start = after[0]
         last_start, position = [start for start in starts if start[0] < next_start][-1]
         last_end = self.tile_ends[position] if position < len(self.tile_ends) else None
         if last_end is None or last_end > next_start:
             self.problem(f"ctx {ctx} descriptor {index}: its tile started at cycle {last_start} has no end "
                          f"before the next job's first tile at cycle {next_start}")
-            return
+            return None
         if phase == "draining":
             low, high = max(last_end, stop), min(last_end + memory["write_latency"], next_start)
         else:
@@ -1351,12 +1375,137 @@ class Checker:
                 lines |= operand_lines(self.descriptors[member])
             beats = [beat for line in lines for beat in self.read_beats.get(line, []) if beat <= next_start]
             low, high = max([last_end + SUSPEND_DONE_BOUND + max(0, slowest - 4), stop] + beats), next_start
+        return {"low": low, "high": high, "first": first, "stop": stop, "last_start": last_start,
+                "last_end": last_end, "next_start": next_start}
+
+    def check_overrun_window(self, key, phase):
+        """The budget of the GEMM's job, with OVERRUN_ABORT, passes inside a window of stop_window,
+        where up to the next job's first tile the overrun is BUDGET cycles after the job's first
+        tile."""
+        ctx, index = key
+        budget = self.settings["overrun_budget"].get(ctx)
+        if budget is None:
+            self.problem(f"ctx {ctx} descriptor {index}: no budget with OVERRUN_ABORT to place the overrun in")
+            return
+        window = self.stop_window(key, phase, "overrun")
+        if window is None:
+            return
+        low, high = window["low"], window["high"]
+        overrun = window["first"] + budget
         self.summary.append(f"overrun ctx {ctx} descriptor {index} at cycle {overrun}, {phase} from {low} to {high} "
-                            f"(first tile {first}, stop {stop}, last tile {last_start} to {last_end}, "
-                            f"next job {next_start})")
+                            f"(first tile {window['first']}, stop {window['stop']}, last tile {window['last_start']} "
+                            f"to {window['last_end']}, next job {window['next_start']})")
         if not low + OVERRUN_MARGIN <= overrun <= high - OVERRUN_MARGIN:
             self.problem(f"cycle {overrun}: overrun of ctx {ctx} descriptor {index} outside its {phase} window "
                          f"from cycle {low} to {high} with a margin of {OVERRUN_MARGIN}")
+
+    def check_abort_window(self, key, phase):
+        """The first ABORT write to the context after the GEMM's first tile lands inside a window of
+        stop_window, with the same margin as an overrun. A suspended GEMM is suspended by the
+        dispatch of another context, so that window also opens no earlier than that dispatch."""
+        ctx, index = key
+        window = self.stop_window(key, phase, "ABORT")
+        if window is None:
+            return
+        low, high = window["low"], window["high"]
+        if phase == "suspended":
+            suspending = [cycle for other, cycles in self.dispatches.items() if other != ctx for cycle in cycles
+                          if window["stop"] <= cycle <= window["next_start"]]
+            low = max([low, min(suspending, default=high)])
+        writes = [write for write in self.abort_writes.get(ctx, []) if write > window["first"]]
+        if not writes:
+            self.problem(f"ctx {ctx} descriptor {index}: no ABORT write after its first tile at cycle "
+                         f"{window['first']}")
+            return
+        abort = writes[0]
+        self.summary.append(f"abort ctx {ctx} descriptor {index} at cycle {abort}, {phase} from {low} to {high} "
+                            f"(first tile {window['first']}, stop {window['stop']}, last tile {window['last_start']} "
+                            f"to {window['last_end']}, next job {window['next_start']})")
+        if not low + OVERRUN_MARGIN <= abort <= high - OVERRUN_MARGIN:
+            self.problem(f"cycle {abort}: ABORT of ctx {ctx} descriptor {index} outside its {phase} window "
+                         f"from cycle {low} to {high} with a margin of {OVERRUN_MARGIN}")
+
+    def job_charge(self, job, finish):
+        """Cycles charged to a job by the budget rule when it finishes at the given cycle: each run
+        of the job counts from its first tile to the first tile of the next job, or to the finish.
+        Returns the charge, the number of runs, and the next job's first tile after the job's last
+        tile, None when there is none."""
+        charge, runs, run_start = 0, 0, None
+        last = max(cycle for cycle, owner in self.tile_log if owner in job)
+        for cycle, owner in self.tile_log:
+            if owner in job:
+                if run_start is None:
+                    run_start, runs = cycle, runs + 1
+            elif run_start is not None:
+                charge += max(0, min(cycle, finish) - run_start)
+                run_start = None
+                if cycle > last:
+                    return charge, runs, cycle
+        if run_start is not None:
+            charge += max(0, finish - run_start)
+        return charge, runs, None
+
+    def check_within_budget(self, key, point):
+        """The job of the descriptor is charged below its BUDGET by at least OVERRUN_MARGIN. The job
+        is taken to finish at the record AW of its last descriptor, the latest cycle at which it can
+        have finished. BUDGET is the value written last before the doorbell that made the job
+        pending, and a write while the job is pending cannot be placed, so it fails.
+
+        The point names the wrong charge that the case is written to expose, which must pass BUDGET
+        by the margin, so that the case cannot pass without reaching it. For 'retired' the job's
+        record AW comes before the next job's first tile, and a count that ran on to that tile would
+        pass. For 'arrival' the job is rung after the record AW of its context's previous job and
+        before the next job's first tile after that job's last tile. A count that also charged the
+        job from that doorbell to that first tile stays below BUDGET there, while the job waits, and
+        passes it before the job's last tile starts, while the job runs."""
+        ctx, index = key
+        job = self.job_members(key)
+        first_index, last_index = job[0][1], job[-1][1]
+        starts = [cycle for cycle, owner in self.tile_log if owner in job]
+        finish = [cycle for cycle, number in self.issues.get(ctx, []) if number == last_index]
+        rung = [cycle for cycle, value in self.producers.get(ctx, []) if 0 < (value - first_index) & 0xFFFF < 0x8000]
+        if point not in ("retired", "arrival") or not starts or not finish or not rung:
+            self.problem(f"ctx {ctx} descriptor {index}: no point '{point}', no tile, no record issue of descriptor "
+                         f"{last_index} or no doorbell to check its budget against")
+            return
+        finish, rung = finish[0], rung[0]
+        writes = self.budget_writes.get(ctx, [])
+        budget = ([value for cycle, value in writes if cycle <= rung] or [self.settings["budget"].get(ctx, 0)])[-1]
+        moved = [cycle for cycle, _ in writes if rung < cycle <= finish]
+        if moved or not budget:
+            self.problem(f"ctx {ctx} descriptor {index}: BUDGET written at cycle {moved[:1]} while the job was "
+                         f"pending, or no budget ({budget})")
+            return
+        charge, runs, next_start = self.job_charge(job, finish)
+        self.summary.append(f"budget ctx {ctx} descriptor {index} charged {charge} of BUDGET {budget} over {runs} "
+                            f"runs (first tile {starts[0]}, record issue {finish}, next job {next_start}, "
+                            f"doorbell {rung})")
+        if charge + OVERRUN_MARGIN > budget:
+            self.problem(f"ctx {ctx} descriptor {index}: job charged {charge} cycles, not below BUDGET {budget} by "
+                         f"{OVERRUN_MARGIN}")
+
+        if point == "retired":
+            later = [cycle for cycle, owner in self.tile_log if cycle > starts[-1] and owner not in job]
+            wrong = self.job_charge(job, later[0])[0] if later and finish < later[0] else None
+            reached = wrong is not None and wrong >= budget + OVERRUN_MARGIN
+            text = (f"record AW at cycle {finish}, next job's first tile at cycle {later[:1]}, and a count "
+                    f"up to that tile of {wrong}")
+        else:
+            previous = self.job_members((ctx, (first_index - 1) & 0xFFFF))
+            issued = [cycle for cycle, number in self.issues.get(ctx, []) if number == previous[-1][1]]
+            ends = [cycle for cycle, owner in self.tile_log if owner in previous]
+            later = [cycle for cycle, owner in self.tile_log if ends and cycle > ends[-1] and owner not in previous]
+            placed = bool(issued and later) and issued[0] < rung < later[0]
+            waited = later[0] - rung if placed else None
+            wrong = waited + self.job_charge(job, starts[-1])[0] if placed else None
+            reached = placed and waited + OVERRUN_MARGIN <= budget <= wrong - OVERRUN_MARGIN
+            text = (f"doorbell at cycle {rung}, previous record AW at cycle {issued[:1]}, next job's first tile "
+                    f"at cycle {later[:1]}, and a count from the doorbell of {waited} there and {wrong} at the "
+                    f"last tile start {starts[-1]}")
+        self.summary.append(f"budget ctx {ctx} descriptor {index} {point}: {text}")
+        if not reached:
+            self.problem(f"ctx {ctx} descriptor {index}: {text}, against BUDGET {budget} with a margin of "
+                         f"{OVERRUN_MARGIN}, so the case does not reach its point '{point}'")
 
     def check_timed_aborts(self):
         """A timed ABORT must have landed at its dispatch plus the offset, or the case missed its point."""
@@ -1460,12 +1609,13 @@ class Checker:
                 self.preempt_decision = {}
                 for table in (self.dispatched, self.issues, self.responses, self.producers, self.started,
                               self.tile_starts, self.last_index, self.dispatches, self.abort_writes,
-                              self.tile_log, self.tile_ends, self.stops):
+                              self.tile_log, self.tile_ends, self.stops, self.budget_writes):
                     table.clear()
             elif kind == "write":
                 if int(parts[2]) == self.state.offsets["MAR_REG_DISCIPLINE"]:
                     self.discipline_write = cycle
                 self.note_abort(cycle, int(parts[2]), int(parts[3]))
+                self.note_budget(cycle, int(parts[2]), int(parts[3]))
                 s.write(cycle, int(parts[2]), int(parts[3]))
                 if int(parts[2]) in (self.state.offsets["MAR_REG_TIME_LO"], self.state.offsets["MAR_REG_PRESCALER"]):
                     self.releases = []
@@ -1534,6 +1684,10 @@ class Checker:
             self.check_loads_in_flight(key)
         for key, phase in sorted(self.settings["overrun_window"].items()):
             self.check_overrun_window(key, phase)
+        for key, phase in sorted(self.settings["abort_window"].items()):
+            self.check_abort_window(key, phase)
+        for key, point in sorted(self.settings["within_budget"].items()):
+            self.check_within_budget(key, point)
         wanted_samples = self.settings["samples"]
         if wanted_samples is not None and self.samples != wanted_samples:
             self.problem(f"{self.samples} register reads checked, the case makes {wanted_samples}")

@@ -1310,13 +1310,222 @@ def test_overrun_window():
           f"a draining window of K chunks fails {chunked}")
 
 
+def stopped_trace(stim, events, memory="write_latency 4\nbackpressure 0\n"):
+    """Problems and summary of the discipline model on a short trace with its stimulus and tb.cfg."""
+    with tempfile.TemporaryDirectory() as directory:
+        with open(os.path.join(directory, "stim.txt"), "w") as f:
+            f.write(stim)
+        with open(os.path.join(directory, "tb.cfg"), "w") as f:
+            f.write(memory)
+        trace = os.path.join(directory, "trace.txt")
+        with open(trace, "w") as f:
+            f.write("\n".join(sorted(events, key=lambda e: int(e.split()[1]))) + "\n")
+        problems = sched_model.check_trace(trace)
+        with open(os.path.join(directory, "sched.txt")) as f:
+            return problems, f.read()
+
+
+# context 1 (nine tiles) is stopped at 183 by context 2 in its third tile, which ends at 241, context
+# 2 is dispatched at 250 and starts its first tile at 1,400
+STOPPED = ["doorbell 20 1 1 1", "decision 23 1", "dispatch 30 1", "tile_start 50", "tile_end 113", "tile_start 114",
+           "tile_end 177", "tile_start 178", "doorbell 180 2 1 1", "decision 183 2", "tile_end 241", "dispatch 250 2",
+           "tile_start 1400", "tile_end 1463", "record_issue 1500 2", "decision 1502 none", "record 1520 2 0 0 0"]
+# the last read of context 2's first-tile operands holds its first tile back
+STOPPED += [f"rbeat 1370 {line}" for line in sorted(sched_model.Descriptor(
+    {"type": 1, "m": 32, "n": 32, "k": 64, "a": 0x8002_0000, "a_stride": 64, "b": 0x8003_0000,
+     "b_stride": 32}).first_tile_lines())]
+
+
+def test_abort_window():
+    """An ABORT placed by a case while a stopped GEMM drains its last tile, or once it is suspended."""
+    stim = ("ctx 1 base=0x40000000 log2=4 control=1\nctx 2 base=0x40010000 log2=4 control=1\n"
+            f"desc 1 0 {STOP_GEMM} m=96 n=96 a=0x80000000 b=0x80010000\n"
+            f"desc 2 0 {STOP_GEMM} m=32 n=32 a=0x80020000 b=0x80030000\n"
+            "sched abort_window 1 0 {phase}\n")
+    abort = context_register(1, "MAR_CTX_ABORT")
+
+    def run(phase, cycle, memory="write_latency 1000\nbackpressure 0\n", events=STOPPED):
+        aborted = [f"write {cycle} {abort} 1", f"record_issue {cycle + 20} 1", f"record {cycle + 30} 1 0 4 0"]
+        return stopped_trace(stim.format(phase=phase), context_setup(((1, 1, 6), (2, 1, 2))) + events + aborted,
+                             memory)[0]
+
+    def outside(problems, phase):
+        return len(problems) == 1 and f"outside its {phase} window" in problems[0]
+
+    check(run("draining", 500) == [], f"an ABORT while the third block is stored passes {run('draining', 500)}")
+    check(outside(run("draining", 250), "draining"), "an ABORT 9 cycles after the tile end is reported")
+    check(outside(run("draining", 1260, "write_latency 1000\nbackpressure 0\n"), "draining"),
+          "an ABORT after the store can have its response is reported")
+    fast = "write_latency 4\nbackpressure 0\n"
+    check(run("suspended", 1100, fast) == [], f"an ABORT once the GEMM is done passes {run('suspended', 1100, fast)}")
+    check(outside(run("suspended", 800, fast), "suspended"), "an ABORT within the done bound is reported")
+    check(outside(run("suspended", 1390, fast), "suspended"), "an ABORT 10 cycles before the next job is reported")
+    late = [e if e != "dispatch 250 2" else "dispatch 1150 2" for e in STOPPED]
+    check(outside(run("suspended", 1100, fast, late), "suspended"),
+          "an ABORT before the dispatch that suspends the GEMM is reported")
+    problems = stopped_trace(stim.format(phase="suspended"), context_setup(((1, 1, 6), (2, 1, 2))) + STOPPED +
+                             ["record_issue 1600 1", "record 1610 1 0 0 0"], fast)[0]
+    check(any("no ABORT write" in p for p in problems), f"a case without its ABORT fails {problems}")
+
+
+def test_within_budget():
+    """A job charged below BUDGET, in a case that also reaches the charge it is written against."""
+    # retired: context 1 is aborted at 1,100 while suspended and its record AW comes at 1,120, so it
+    # is charged 1,070 cycles from its first tile at 50, and 1,350 up to context 2's first tile
+    stim = ("ctx 1 base=0x40000000 log2=4 budget={budget} control=1\nctx 2 base=0x40010000 log2=4 control=1\n"
+            f"desc 1 0 {STOP_GEMM} m=96 n=96 a=0x80000000 b=0x80010000\n"
+            f"desc 2 0 {STOP_GEMM} m=32 n=32 a=0x80020000 b=0x80030000\n"
+            "sched within_budget 1 0 retired\n")
+    abort = context_register(1, "MAR_CTX_ABORT")
+    budget_reg = context_register(1, "MAR_CTX_BUDGET")
+    setup = context_setup(((1, 1, 6), (2, 1, 2)))
+
+    def retired(budget, issue=1120, extra=()):
+        events = setup + STOPPED + [f"write 1100 {abort} 1", f"record_issue {issue} 1", f"record {issue + 10} 1 0 4 0"]
+        return stopped_trace(stim.format(budget=budget), events + list(extra))[0]
+
+    check(retired(1200) == [], f"a retired job charged below BUDGET passes {retired(1200)}")
+    problems = retired(1080)
+    check(len(problems) == 1 and "job charged 1070 cycles" in problems[0],
+          f"a charge within the margin of BUDGET is reported {problems}")
+    problems = retired(1340)
+    check(len(problems) == 1 and "point 'retired'" in problems[0],
+          f"a case whose count up to the next job does not pass BUDGET is reported {problems}")
+    problems = retired(1200, 1450)
+    check(any("point 'retired'" in p for p in problems),
+          f"a record after the next job's first tile is reported {problems}")
+    problems = retired(1200, extra=[f"write 600 {budget_reg} 5000"])
+    check(len(problems) == 1 and "while the job was pending" in problems[0],
+          f"a BUDGET write while the job is pending fails {problems}")
+
+    # arrival: context 1's first job is retired as BUDGET_ABORT at 1,100 while suspended, its second
+    # job (two tiles) is rung at 1,150 with BUDGET 300, context 2 starts at 1,400, and the second job
+    # runs from 1,620 to its record AW at 1,780
+    stim = ("ctx 1 base=0x40000000 log2=4 budget=1000 control=5\nctx 2 base=0x40010000 log2=4 control=1\n"
+            f"desc 1 0 {STOP_GEMM} m=96 n=96 a=0x80000000 b=0x80010000\n"
+            f"desc 1 1 {STOP_GEMM} m=32 n=64 a=0x80040000 b=0x80050000\n"
+            f"desc 2 0 {STOP_GEMM} m=32 n=32 a=0x80020000 b=0x80030000\n"
+            "sched within_budget 1 1 arrival\n")
+
+    def arrival(budget=300, rung=1150, second=1700, issue=1780, written=None):
+        events = [e for e in STOPPED if e != "decision 1502 none"] + [
+            "record_issue 1100 1", "record 1110 1 0 3 0", f"write {written or rung - 2} {budget_reg} {budget}",
+            f"doorbell {rung} 1 2 1", "decision 1502 1", "dispatch 1600 1", "tile_start 1620", "tile_end 1683",
+            f"tile_start {second}", f"tile_end {second + 63}", f"record_issue {issue} 1", f"decision {issue + 2} none",
+            f"record {issue + 10} 1 1 0 0"]
+        return stopped_trace(stim, setup + events)[0]
+
+    check(arrival() == [], f"a job rung before the next job's first tile and charged below BUDGET passes {arrival()}")
+    problems = arrival(rung=1090, written=1088)
+    check(len(problems) == 1 and "point 'arrival'" in problems[0],
+          f"a doorbell before the previous record AW is reported {problems}")
+    problems = arrival(second=1680)
+    check(len(problems) == 1 and "point 'arrival'" in problems[0],
+          f"a count from the doorbell that does not pass before the last tile is reported {problems}")
+    problems = arrival(budget=265)
+    check(len(problems) == 1 and "point 'arrival'" in problems[0],
+          f"a count from the doorbell that passes while the job waits is reported {problems}")
+    problems = arrival(issue=1910)
+    check(len(problems) == 1 and "job charged 290 cycles" in problems[0],
+          f"a charge within the margin of BUDGET is reported {problems}")
+    problems = arrival(written=1650)
+    check(len(problems) == 1 and "while the job was pending" in problems[0],
+          f"a BUDGET write while the job is pending fails {problems}")
+
+
+def test_budget_naming():
+    """ERR_STATUS[0] of a job that the model cannot time, and BUDGET writes between jobs."""
+    rng = np.random.default_rng(29)
+    memory = mm.Memory()
+    big, *_ = make_gemm(rng, memory, 64, 64, 64, 0, 0, mm.OUT_INT8, {"shape": mm.SHAPE_FULL, "kc": 0})
+    engine, _ = run_one(memory, [big], aborts={(0, 0): mm.ST_SW_ABORT}, budget=3000)
+    check(engine.unsure_overrun == {0} and engine.err_status == 0,
+          f"an aborted GEMM with a budget leaves ERR_STATUS[0] unknown {engine.unsure_overrun}")
+    memory = mm.Memory()
+    big, *_ = make_gemm(rng, memory, 64, 64, 64, 0, 0, mm.OUT_INT8, {"shape": mm.SHAPE_FULL, "kc": 0})
+    engine = mm.Engine(memory, (), {(0, 0): mm.ST_SW_ABORT}, mm.FULL, {(0, 0)})
+    context = mm.Context(0, 0x4000_0000, 4, budget=3000)
+    engine.add_context(context)
+    for w, value in enumerate(mm.encode_descriptor(big)):
+        memory.write32(context.slot_addr(0) + 4 * w, value)
+    engine.doorbell(0, 1)
+    engine.run()
+    check(not engine.unsure_overrun and engine.err_status == 0, "one named within its budget leaves it clear")
+
+    # a first job of one small GEMM, then a job whose k-steps before its last tile pass 3,000
+    # cycles, after BUDGET is written with 10,000 or not
+    def second_job(written, within=()):
+        memory = mm.Memory()
+        small, *_ = make_gemm(rng, memory, 8, 8, 8, 0, 0, mm.OUT_INT8, {"shape": mm.SHAPE_FULL, "kc": 0})
+        big, *_ = make_gemm(rng, memory, 64, 64, 1024, 0, 0, mm.OUT_INT8, {"shape": mm.SHAPE_FULL, "kc": 0})
+        big["c"] += 0x800000
+        engine = mm.Engine(memory, (), None, mm.FULL, within)
+        context = mm.Context(0, 0x4000_0000, 4, control=mm.CTX_CONTROL_ENABLE | mm.CTX_CONTROL_OVERRUN_ABORT,
+                             budget=3000)
+        context.budget_writes = written
+        engine.add_context(context)
+        for i, d in enumerate([small, big]):
+            for w, value in enumerate(mm.encode_descriptor(d)):
+                memory.write32(context.slot_addr(i) + 4 * w, value)
+        engine.doorbell(0, 2)
+        engine.run()
+        return engine
+
+    engine = second_job({})
+    check(records(engine) == [(0, mm.ST_OK), (1, mm.ST_BUDGET_ABORT)], f"the first BUDGET aborts {records(engine)}")
+    engine = second_job({1: 10000})
+    check(records(engine) == [(0, mm.ST_OK), (1, mm.ST_OK)] and engine.err_status == 0,
+          f"a BUDGET written for the second job applies to it {records(engine)}")
+    try:
+        second_job({}, {(0, 1)})
+        check(False, "a job named within its budget whose k-steps pass it is refused")
+    except ValueError:
+        check(True, "")
+
+    # expansion: the write goes right before the held doorbell, and the named job is checked
+    case = {"name": "t", "seed": 5, "within_budget": [{"ctx": 0, "index": 0, "point": "retired"},
+                                                      {"ctx": 0, "index": 1, "point": "arrival"}],
+            "contexts": [{"ctx": 0, "budget": 500, "control": 5,
+                          "late_doorbell": {"from": 1, "trigger": "record 0 1 0"},
+                          "budget_write": {"from": 1, "value": 700},
+                          "descriptors": [{"type": "gemm", "m": 8, "n": 8, "k": 8, "flags": ["eoj"]},
+                                          {"type": "gemm", "m": 8, "n": 8, "k": 8, "flags": ["eoj"]}]}]}
+    with tempfile.TemporaryDirectory() as out:
+        mar_case.expand(case, out)
+        with open(os.path.join(out, "stim.txt")) as f:
+            stim = f.read().split("\n")
+    held = stim.index("defer_doorbell 0 record 0 1 0")
+    check(stim[1] == "sched within_budget 0 1 arrival", f"the named job is checked from the trace {stim[:2]}")
+    check(stim[held + 1] == "write_before_doorbell 0 0x820 0x2bc 0" and stim[held + 2] == "doorbell 0 2",
+          f"the BUDGET write rides on the held doorbell {stim[held:held + 3]}")
+    check("expect ERR_STATUS 0xf 0x0" in stim, "both jobs within their budget leave ERR_STATUS[0] clear")
+    case["contexts"][0]["late_doorbell"] = {"from": 1, "trigger": "cycle any 0 5"}
+    case["contexts"][0]["budget_write"]["from"] = 0
+    try:
+        with tempfile.TemporaryDirectory() as out:
+            mar_case.expand(case, out)
+        check(False, "a BUDGET write that no held doorbell carries is refused")
+    except ValueError:
+        check(True, "")
+    case = {"name": "t", "seed": 5, "aborts": [{"ctx": 0, "index": 0}],
+            "contexts": [{"ctx": 0, "budget": 500, "descriptors": [{"type": "gemm", "m": 8, "n": 8, "k": 8,
+                                                                      "flags": ["eoj"]}]}]}
+    try:
+        with tempfile.TemporaryDirectory() as out:
+            mar_case.expand(case, out)
+        check(False, "an aborted job with a budget must leave ERR_STATUS[0] out or be named within")
+    except ValueError:
+        check(True, "")
+
+
 def main():
     for test in (test_integer_gemm, test_round_shift, test_bias_wrap, test_decode_checks, test_tile_count,
                  test_skipped_and_semaphores, test_dma_error, test_aborts, test_abort_case, test_int4_unpack, test_fp8_decode, test_fp8_encode,
                  test_fp8_order, test_fp8_corners, test_fp8_engine, test_clamp_order, test_sched_model,
                  test_sched_samples, test_sched_corrections, test_start_check, test_standby_kept,
                  test_doorbell_order, test_held_job_end, test_stop_conditions, test_stopped_dispatch,
-                 test_blocked_release, test_decision_span, test_overrun_window):
+                 test_blocked_release, test_decision_span, test_overrun_window, test_abort_window,
+                 test_within_budget, test_budget_naming):
         try:
             test()
         except Exception as error:  # a crash is a failure
