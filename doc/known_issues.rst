@@ -93,8 +93,6 @@ Weaknesses
      - The testbench skips an ABORT when the dispatched job's descriptor is still unknown behind an unresolved earlier abort. ``mar_seq`` learns of an abort a cycle after ``mar_cmd`` decides it. The sweeps of an ABORT against a dispatch never reached a local issue that is dropped while the dispatch waits for ``dispatch_ready``, so that case rests on the assertion of ``mar_cmd`` and ``make formal-cmd`` alone.
    * - Offsets of ``abort_sweep_local_issue``
      - The case names for each point whether the ABORT reaches the head before it issues, from the issue timing measured on the RTL of this release. A change of that timing by one cycle fails the case at its first or last point of each kind, and the offsets must then be measured again.
-   * - Budget charge after a local retirement
-     - A suspended GEMM retired through the local pipeline of ``mar_cmd`` (SW_ABORT or BUDGET_ABORT) has no done from the pool, so ``mar_sched_budget`` goes on charging its context until another job's first tile starts. Until then ERR_STATUS[0] can still be set for the retired job, and a next job of the same context that arrives meanwhile is charged from its arrival instead of its first tile. This was found by reading the RTL and is not shown by a test.
    * - Reads after an abort
      - The top-level check of reads after an abort covers the GEMMs retired as SW_ABORT or BUDGET_ABORT. Reads of the SKIPPED GEMMs behind them are not checked, and none of them is dispatched or offered as the standby in the cases run.
    * - Plain standby ahead of a resumption

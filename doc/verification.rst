@@ -105,6 +105,10 @@ For ``time`` the count is the time base value, as estimated by the testbench fro
      - The first ABORT write to the context must fall between the AW handshake of the descriptor's record and its write response.
    * - ``sched overrun_window <ctx> <index> <draining|suspended>``
      - The budget of the descriptor's job, with OVERRUN_ABORT, must pass at least 20 cycles inside a window taken from the trace, or the case fails. The overrun is taken as BUDGET cycles after the job's first tile start. The window opens at the later of the decision for a strictly better context while the descriptor ran and the end of its last tile before the next job's first tile, and it closes at that first tile, where the count ends. For ``draining`` it closes no later than the write latency after that tile's end, before the store of the tile's block can have its response, and the GEMM must store a block at every tile (Mb = Nb = 1 and no K chunks). For ``suspended`` it opens no earlier than 720 cycles after that tile's end, the longest time the specification gives from a last tile's end to the next GEMM of a context at 4-cycle latencies, with any write latency above 4 cycles added, and after the last read beat of the job's operands. The latencies are read from ``tb.cfg``, and ``suspended`` needs a memory without stalls.
+   * - ``sched abort_window <ctx> <index> <draining|suspended>``
+     - The first ABORT write to the context after the descriptor's first tile must fall at least 20 cycles inside the window that ``overrun_window`` gives for the phase, or the case fails. For ``suspended`` the window also opens no earlier than the first dispatch of another context after the decision that stopped the descriptor, which suspends it.
+   * - ``sched within_budget <ctx> <index> <retired|arrival>``
+     - Written by ``mar_case.py`` for each job that the case names in ``within_budget``. The job must be charged at least 20 cycles less than its BUDGET, counting each run from its first tile to the next job's first tile or to the record AW of the job's last descriptor, whichever comes first. BUDGET is the value of the last write before the doorbell that made the job pending, and a BUDGET write while the job is pending fails the case. The point names the wrong charge that the case is written against, which must pass BUDGET by 20 cycles. For ``retired`` the job's record AW comes before the next job's first tile, and a count up to that tile passes. For ``arrival`` the job is rung after the record AW of its context's previous job and before the next job's first tile after that job, and a count that also charged it from the doorbell to that tile stays below BUDGET there and passes it before the job's last tile starts.
    * - ``write_before_doorbell <ctx> <addr> <data> <idle>``
      - Places a register write ahead of the next doorbell of the context. Both take the AXI4-Lite master together. The write is given with AW and W in one cycle, B is taken at once, and the doorbell's AW and W are given ``idle`` cycles after the write's B handshake. Both transfers must be taken at the first edge they are offered, or the case fails, so the distance between the two W handshakes is fixed by ``idle``. It is printed as ``write_before_doorbell ... w_to_w=<n>``.
    * - ``sched named_at_doorbell <ctx>``
@@ -126,8 +130,10 @@ For ``time`` the count is the time base value, as estimated by the testbench fro
    * - ``expect_qactive <cycles>``
      - For the given cycles, ``qactive`` must be high in every cycle in which a descriptor has been pending for 3 cycles or more, counted from the testbench's doorbells and record write responses. A window without such a cycle fails.
 
-Two further keys of a case feed the model.
+Further keys of a case feed the model.
 ``aborts`` lists the descriptors that the stimulus aborts, each as a context, an index and ``sw``, ``budget`` or ``quadrant_failed``. A descriptor given as ``quadrant_failed`` is retired as SW_ABORT with its output left unwritten, because it starts no tile.
+``within_budget`` lists jobs, each as a context, the index of one of its descriptors and a point (see ``sched within_budget``), that are charged below their BUDGET, so that the model knows them not to set ERR_STATUS[0].
+``budget_write`` of a context gives a descriptor index and a value. The value is written to the context's BUDGET right before the held doorbell of its first ``late_doorbell`` entry, which must start at that index (``write_before_doorbell`` with no idle cycle), and the model applies it from that descriptor on.
 ``sem_writes`` gives semaphore values that the prologue writes, which the model applies after the rings have run as far as they can, so that blocked waiters then complete.
 ``pwr_stuck`` lists broken switches, each as ``rise`` or ``fall``, a quadrant and the number of that quadrant's requests in that direction at which its switch stops answering (1 is the first).
 ``err_clear`` is the value written to ERR_STATUS after the final checks (``0xf`` by default).
@@ -163,7 +169,8 @@ A budget overrun is certain when the job's k-steps alone pass BUDGET, counting o
 The model then sets ERR_STATUS[0], and with OVERRUN_ABORT it retires the GEMM as BUDGET_ABORT.
 It does so only for the first GEMM of a job, because an earlier one could have used up the budget at an unknown time, and only when the k-steps of every tile but the last pass BUDGET, because a last tile that has started completes normally.
 Other overruns with OVERRUN_ABORT stop the expansion of the case.
-A job whose k-steps stay within BUDGET is taken to finish within it, and a case with such a job leaves ERR_STATUS[0] out of its compared bits unless another job sets it.
+A job whose k-steps stay within BUDGET is taken to finish within it, and a case with such a job leaves ERR_STATUS[0] out of its compared bits unless another job sets it or the case names the job in ``within_budget``.
+A GEMM aborted by software in a context with a budget is charged until it is retired, which the model cannot time either, so it is treated in the same way.
 An aborted GEMM may have written part of its output, and every byte it wrote holds its final value.
 Each of its output bytes must therefore either keep its value from before the job or hold the uninterrupted result.
 These bytes are listed in ``either.hex``, and the scoreboard accepts either value for them.
@@ -540,6 +547,15 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
    * - ``budget_suspended_abort``, ``budget_suspended_job_skipped``
      - The same with 4-cycle write latency and BUDGET 2,850, which passes once context 0 is done and before context 1's first tile, held back by its reads (``overrun_window`` ``suspended``). In the second case context 0's GEMM has no END_OF_JOB and a 32 x 32 x 40 GEMM with END_OF_JOB follows it.
      - As for ``budget_draining_abort``. In the second case the second GEMM is retired as SKIPPED.
+   * - ``budget_abort_suspended_kept``
+     - Context 0 (PRIORITY 200, BUDGET 3,000, no OVERRUN_ABORT) runs a 96 x 96 x 40 GEMM of nine tiles with 300-cycle read and 4-cycle write latency. Context 1 (PRIORITY 5) is rung with a 64 x 64 x 40 GEMM at context 0's third tile start. ABORT of context 0 is written 700 cycles after context 1's dispatch, once context 0 is suspended and done (``abort_window`` ``suspended``), and long before context 1's first tile, which its reads hold back.
+     - Context 0 is retired as SW_ABORT after three tiles and ERR_STATUS[0] stays clear, because its count ends at its retirement, below BUDGET, although a count up to context 1's first tile passes it (``within_budget`` ``retired``). Context 1 completes with OK.
+   * - ``budget_abort_draining_kept``
+     - The same with 200-cycle write latency and BUDGET 2,850, and the ABORT 100 cycles after the end of context 0's third tile, while its block is being stored (``abort_window`` ``draining``).
+     - As for ``budget_abort_suspended_kept``, with context 0 retired at the end of its drain.
+   * - ``budget_suspended_next_job``
+     - As ``budget_suspended_abort``, with a 64 x 64 x 40 GEMM for context 1. Right after the record of context 0's GEMM, BUDGET is written with 1,500 and context 0 is rung with a second job, a 32 x 64 x 40 GEMM of two tiles, before context 1's first tile.
+     - The first GEMM is retired as BUDGET_ABORT after three tiles with ERR_STATUS[0], and the second job completes with OK after both its tiles, because it is charged from its own first tile and not from its doorbell (``within_budget`` ``arrival``).
    * - ``kchunk_preempt_int8_kc*``, ``kchunk_preempt_fp8_kc*``
      - A 64 x 64 x 96 GEMM with bias and scale and Kc of 1, 32, 33 and 95, in INT8 with INT32 output and in E4M3 x E5M2 with FP32 output, suspended by a GEMM of the other mode between two chunks of its second output block. RESUME, RESUME_TILE and STATUS are read while it is suspended.
      - Resumed results bit-exact with partial sums, bias and scale applied once.
@@ -729,6 +745,9 @@ Each case reads CONFIG and SPAD_CONFIG at its start and fails unless they give t
      - Both GEMMs complete with OK, because the preemptor's cycles are not charged.
    * - ``small_budget_suspended_abort``
      - ``budget_suspended_abort`` with the GEMMs of ``small_budget_preempt_abort`` and BUDGET 5,300.
+     - As for the shipped configuration.
+   * - ``small_budget_abort_suspended_kept``, ``small_budget_suspended_next_job``
+     - ``budget_abort_suspended_kept`` and ``budget_suspended_next_job`` with GEMMs of 12 x 12 x 40 for context 0, 8 x 8 x 40 for context 1 and 4 x 8 x 40 for the second job, BUDGET 5,600 and the ABORT 1,000 cycles after context 1's dispatch in the first case, and BUDGET 5,300 and then 7,900 in the second.
      - As for the shipped configuration.
    * - ``small_pending_qactive_record``, ``small_pending_disabled_waiting``, ``small_pending_deadline_record``
      - The cases ``pending_*`` of the shipped configuration, with GEMMs of 8 x 8 x 8, 4 x 4 x 4 and 8 x 8 x 16.
@@ -1526,6 +1545,7 @@ Over that run the start check saw 991 changes of job between contexts, 86 to 9,9
 The previous release gave 116 and 438 cycles from a fault of the start check, which named the descriptor at the dispatch. After a GEMM was retired as DMA_ERROR (``dma_read_error``) or aborted after its dispatch (``abort_during_record``), the next GEMM's first tile was measured against the conditions of the retired one. The check now names the descriptor at the first tile, the discipline model no longer takes such a dispatch for a resumption of the aborted GEMM, and with both changes those two cases pass on main's simulator, 22 and 33 cycles from the last of the conditions.
 The start check does not apply the specification's relaxed bound for a preemption that follows another before the first preempted job has finished, because the trace shows no write response of a suspended job's stores. A ``standby`` start in such a chain is held to 64 cycles from the running tile's end, which is stricter than the specification, and a failure there must be read against that rule.
 The W handshake of ``abort_at_dispatch`` can be placed at ``trace.dispatch_valid`` or later, but not before it, so an ABORT in a dispatch handshake that precedes ``trace.dispatch_valid`` is not reached.
+The trace does not show when a stopped GEMM's last transfers complete, so no case places an ABORT at the end of a suspended GEMM's drain. ``budget_abort_draining_kept`` places it within the write latency of the last tile's end, and ``budget_abort_suspended_kept`` after the 720-cycle bound.
 The count that a job saves at a suspension ends at the preemptor's first tile start, which the specification does not bound, so ``review_e6_overrun_at_resume`` places its budget 1,440 cycles or more inside the resumed tile and the overrun at the exact cycle of a resumption is not reached.
 A quadrant that is idle while work is pending is reset and powered down after 4,096 cycles, so no 10,000-cycle window can lie wholly in the powered idle state, and the idle cases check that state for 2,500 cycles and the state after the power-down for 10,000.
 The release decision bound is checked against the latest cycle at which the release can have come due, which the time base estimate places within about 10 cycles.

@@ -75,6 +75,24 @@ DRAINING_BUDGET = 1800
 SUSPENDED_BUDGET = 2850
 SUSPENDED_BUDGET_SMALL = 5300
 
+# Budgets of the retired_budget_cases. Context 0 is stopped after three tiles and retired while it
+# drains or is suspended, long before context 1's first tile, which its reads at 300-cycle latency
+# hold back, so that a count ended at the retirement stays below BUDGET and one that runs on to that
+# tile passes it (sched within_budget). On the simulator of this release, counted from context 0's
+# first tile, the ABORT placed 700 cycles after context 1's dispatch came at 2,291, the record AW at
+# 2,305 and context 1's first tile at 3,693 (2,563, 2,579 and 8,608 on the small configuration).
+# The ABORT placed 100 cycles after the third tile's end came at 1,406, inside the 200-cycle store of
+# its block, and the record AW at 1,997. In the *_next_job cases the overrun retires context 0, its
+# second job is rung 817 cycles before context 1's first tile (3,390 on the small configuration),
+# and that job took 974 cycles from its first tile to its second and 1,198 to its record AW (6,140
+# and 6,250). Its new BUDGET lies above its own count and below that doorbell's distance to context
+# 1's first tile plus its first tile's run, so a job charged from its doorbell is stopped before its
+# second tile. Each value lies near the middle of its range.
+RETIRED_BUDGETS = {"full": {"suspended": 3000, "abort_delay": 700, "overrun": SUSPENDED_BUDGET,
+                            "next_job": 1500, "draining": 2850, "drain_delay": 100},
+                   "small": {"suspended": 5600, "abort_delay": 1000, "overrun": SUSPENDED_BUDGET_SMALL,
+                             "next_job": 7900}}
+
 
 def gemm(m, n, k, flags=EOJ, **options):
     return dict({"type": "gemm", "m": m, "n": n, "k": k, "flags": flags}, **options)
@@ -1322,16 +1340,74 @@ def stopped_budget_cases():
     return out
 
 
+def retired_budget_cases(config):
+    """A job of context 0 that context 1 stops and that is retired before context 1's first tile, so
+    that its count ends at its retirement."""
+    out = []
+    small = config == "small"
+    prefix = "small_" if small else ""
+    dim = 4 if small else 32
+    extra = {"config": "small"} if small else {}
+    slow_reads = {"read_latency": 300, "write_latency": 4, "backpressure": 0}
+    budgets = RETIRED_BUDGETS[config]
+
+    def job(rows, cols, flags=EOJ_IRQ):
+        return gemm(rows * dim, cols * dim, 40, flags)
+
+    def stopped(budget, control, rest=(), **fields):
+        return [context(0, [job(3, 3)] + list(rest), priority=200, budget=budget, control=control, **fields),
+                context(1, [job(2, 2)], priority=5)]
+
+    def checks(statuses, tiles):
+        lines = ["defer_doorbell 1 tile_start any 3 0", "sched expect_status 1 0 0"]
+        lines += [f"sched expect_status 0 {index} {status}" for index, status in enumerate(statuses)]
+        return lines + [f"sched expect_tiles 0 {index} {count}" for index, count in enumerate(tiles)]
+
+    # Context 0 is suspended after three tiles and aborted once it is done, after context 1's
+    # dispatch and long before context 1's first tile, which its reads at 300-cycle latency hold
+    # back. Its count ends at its retirement, below BUDGET, which a count up to that tile passes.
+    out.append(case(f"{prefix}budget_abort_suspended_kept", 383 + 10 * small,
+                    stopped(budgets["suspended"], ENABLE), memory=slow_reads, aborts=[{"ctx": 0, "index": 0}],
+                    within_budget=[{"ctx": 0, "index": 0, "point": "retired"}], epilogue=RESUME_CLEAR_0,
+                    prologue=checks([ST_SW_ABORT], [3]) + [f"after dispatch 1 1 {budgets['abort_delay']} abort 0",
+                                                          "sched abort_window 0 0 suspended"],
+                    max_cycles=100000, **extra))
+
+    # The overrun retires context 0 while it is suspended, and its second job is rung right after
+    # that record, with a new BUDGET, while context 1 has not yet started a tile. That job is
+    # charged from its own first tile, after context 1 has finished, and completes.
+    out.append(case(f"{prefix}budget_suspended_next_job", 384 + 10 * small,
+                    stopped(budgets["overrun"], ENABLE | OVERRUN_ABORT, [job(1, 2)],
+                            late_doorbell={"from": 1, "trigger": "record 0 1 0"},
+                            budget_write={"from": 1, "value": budgets["next_job"]}),
+                    memory=slow_reads, aborts=[{"ctx": 0, "index": 0, "status": "budget"}],
+                    within_budget=[{"ctx": 0, "index": 1, "point": "arrival"}], epilogue=RESUME_CLEAR_0,
+                    prologue=checks([ST_BUDGET_ABORT, ST_OK], [3, 2]) + ["sched overrun_window 0 0 suspended"],
+                    max_cycles=100000, **extra))
+    if small:
+        return out
+
+    # The ABORT meets context 0 while the block of its third tile is stored at 200-cycle write
+    # latency, so it is retired at the end of that drain.
+    out.append(case("budget_abort_draining_kept", 385, stopped(budgets["draining"], ENABLE),
+                    memory=dict(slow_reads, write_latency=200), aborts=[{"ctx": 0, "index": 0}],
+                    within_budget=[{"ctx": 0, "index": 0, "point": "retired"}], epilogue=RESUME_CLEAR_0,
+                    prologue=checks([ST_SW_ABORT], [3]) + [f"after tile_end any 3 {budgets['drain_delay']} abort 0",
+                                                          "sched abort_window 0 0 draining"],
+                    max_cycles=100000))
+    return out
+
+
 def cases():
     return (periodic_cases() + preemption_cases() + scheduling_cases() + decision_cases() + ready_head_cases()
             + power_cases() + abort_cases() + stopped_budget_cases() + kchunk_preempt_cases() + semaphore_race_cases()
             + idle_powered_cases() + review_abort_cases() + abort_sweep_cases() + abort_queued_load_cases()
             + standby_cases() + edf_arrival_cases() + correction_cases() + pool_cases() + pool_reduced_cases()
-            + config_write_cases() + switch_failure_cases() + pending_cases())
+            + config_write_cases() + switch_failure_cases() + pending_cases() + retired_budget_cases("full"))
 
 
 def main():
-    for directory, written in ((CASES, cases()), (CASES_SMALL, small_cases())):
+    for directory, written in ((CASES, cases()), (CASES_SMALL, small_cases() + retired_budget_cases("small"))):
         os.makedirs(directory, exist_ok=True)
         for c in written:
             with open(os.path.join(directory, c["name"] + ".json"), "w") as f:
