@@ -103,6 +103,7 @@ module tb_mar_cmd
 
   // release chains are the scheduler's, so every head is released here
   logic           [    NumCtx-1:0] ctx_issue_eoj;
+  logic           [    NumCtx-1:0] ctx_susp_retire;
 
   mar_cmd #(
       .CFG(CFG)
@@ -126,6 +127,7 @@ module tb_mar_cmd
       .deadline_passed  (deadline_passed),
       .ctx_release_ok   ('1),
       .ctx_issue_eoj    (ctx_issue_eoj),
+      .ctx_susp_retire  (ctx_susp_retire),
       .retire_valid     (retire_valid),
       .retire_ctx       (retire_ctx),
       .retire_end_of_job(retire_end_of_job),
@@ -313,6 +315,26 @@ module tb_mar_cmd
   int n_bud_raced;
   int n_bud_front;
 
+  // Retirement of suspended GEMMs. A GEMM whose last done from the pool is suspended is retired
+  // exactly once without a final done: at that done when an ABORT makes it final, or else at its
+  // local issue after an ABORT or an owed overrun. The local issue is seen from outside only
+  // through the END_OF_JOB issue of a GEMM that has the flag, so otherwise its pulse is bounded
+  // by the cause and by the record and the next END_OF_JOB issue of the context.
+  bit sr_susp[NumCtx];
+  int sr_idx[NumCtx];
+  int sr_cause_at[NumCtx];
+  bit sr_done_due[NumCtx];
+  int sr_done_idx[NumCtx];
+  int sr_pulses[NumCtx][MaxDesc];
+  int sr_pulse_at[NumCtx][MaxDesc];
+  bit sr_final[NumCtx][MaxDesc];
+  bit sr_at_done[NumCtx][MaxDesc];
+  int n_sr_done;
+  int n_sr_abort;
+  int n_sr_budget;
+  int n_sr_eoj;
+  int n_sr_redispatched;
+
   // deadline history, indexed by cycle
   logic [NumCtx-1:0] deadline_hist[int];
 
@@ -396,6 +418,7 @@ module tb_mar_cmd
   int dir_first_disp;
   int dir_last_disp;
   int dir_disp_count;
+  bit dir_abort_sweep;
 
   // mar_sched dispatches from ctx_head_ready registered twice, once into its view and once
   // into dispatch_valid, so a head that loses its readiness can still be offered
@@ -707,7 +730,15 @@ module tb_mar_cmd
       abort_at[c] = -1;
       pre_req_at[c] = -1;
       eoj_scan[c] = 0;
+      sr_susp[c] = 0;
+      sr_idx[c] = -1;
+      sr_cause_at[c] = -1;
+      sr_done_due[c] = 0;
       for (int i = 0; i < MaxDesc; i++) begin
+        sr_pulses[c][i] = 0;
+        sr_pulse_at[c][i] = -1;
+        sr_final[c][i] = 0;
+        sr_at_done[c][i] = 0;
         suspends[c][i] = 0;
         rec_failed[c][i] = 0;
         fetch_done_at[c][i] = 0;
@@ -890,7 +921,10 @@ module tb_mar_cmd
     abort_valid = 1'b0;
     overrun_valid = 1'b0;
     pre_ready = (urand(0, 99) < 50);
-    for (int c = 0; c < NumCtx; c++) resp_prev[c] = resp_count[c];
+    for (int c = 0; c < NumCtx; c++) begin
+      resp_prev[c]   = resp_count[c];
+      sr_done_due[c] = 0;
+    end
 
     // resume registers, where a clear wins over a write of the same cycle
     if (resume_wr_due) resume_model[resume_wr_ctx] = resume_wr_point;
@@ -974,10 +1008,12 @@ module tb_mar_cmd
       doorbell_ctx = CTX_ID_W'(dir_ctx);
     end else if (directed && dir_budget) begin
       if (cycle == phase_start + 2) begin
-        // a job of a GEMM and a NOP with END_OF_JOB, and the next job's GEMM
+        // a GEMM and a NOP with END_OF_JOB, and the next job's GEMM, where the suspend and abort
+        // sweep also runs the first GEMM with END_OF_JOB
         dir_bell_at = cycle;
-        if (dir_abort_after == 1000) dir_overrun_at = cycle + dir_offset;
-        make_fixed(dir_ctx, 0, KindGemm, 1'b0);
+        if (dir_abort_sweep) dir_abort_at = cycle + dir_offset;
+        else if (dir_abort_after == 1000) dir_overrun_at = cycle + dir_offset;
+        make_fixed(dir_ctx, 0, KindGemm, dir_abort_sweep && dir_eoj0);
         make_fixed(dir_ctx, 1, KindNop, 1'b1);
         make_fixed(dir_ctx, 2, KindGemm, 1'b1);
         produced[dir_ctx] = 3;
@@ -1108,6 +1144,18 @@ module tb_mar_cmd
           bud_at[seq_ctx[s]] = cycle;
           n_bud_drained++;
         end
+        // a suspended done leaves the GEMM at the head unless an ABORT makes it final
+        if (!suspend) begin
+          sr_final[seq_ctx[s]][seq_idx[s]] = 1;
+        end else if (seq_aborted[s]) begin
+          sr_done_due[seq_ctx[s]] = 1;
+          sr_done_idx[seq_ctx[s]] = seq_idx[s];
+        end else begin
+          sr_susp[seq_ctx[s]] = 1;
+          sr_idx[seq_ctx[s]] = seq_idx[s];
+          // an overrun owed from the run arms the head at once
+          sr_cause_at[seq_ctx[s]] = bud_pend[seq_ctx[s]] && bud_idx[seq_ctx[s]] == seq_idx[s] ? cycle : -1;
+        end
         if (dir_budget && seq_ctx[s] == dir_ctx && seq_idx[s] == 0) begin
           if (suspend) begin
             dir_susp_at = cycle;
@@ -1201,6 +1249,13 @@ module tb_mar_cmd
         if (running.size() > 0 && urand(0, 7) != 0) c = running[urand(0, running.size()-1)];
         if (!ab_pend[c] && !bud_pend[c]) overrun(c);
       end
+    end
+
+    // the first ABORT or overrun that meets a suspended GEMM, which its retirement must follow
+    for (int c = 0; c < NumCtx; c++) begin
+      if (sr_susp[c] && sr_cause_at[c] < 0
+          && ((abort_valid && int'(abort_ctx) == c) || (overrun_valid && int'(overrun_ctx) == c)))
+        sr_cause_at[c] = cycle;
     end
 
     // Pool: an ABORT drops the standby job of its context, also one offered in its cycle, and a
@@ -1330,6 +1385,29 @@ module tb_mar_cmd
     // its END_OF_JOB issue came first
     if (eoj_eff(c, i) && eoj_scan[c] <= i)
       fail($sformatf("ctx %0d record %0d of a job end without its END_OF_JOB issue", c, i));
+
+    // A GEMM whose last done was suspended has been retired once without a final done, before
+    // its record, and no other descriptor has.
+    begin
+      int want;
+      want = (suspends[c][i] > 0 && !sr_final[c][i]) ? 1 : 0;
+      if (sr_pulses[c][i] != want)
+        fail($sformatf(
+             "ctx %0d record %0d after %0d suspended retirements, expected %0d",
+             c,
+             i,
+             sr_pulses[c][i],
+             want
+             ));
+      else if (want == 1 && sr_pulse_at[c][i] >= cycle)
+        fail($sformatf("ctx %0d suspended GEMM %0d retired in the cycle of its record", c, i));
+      if (want == 1 && !sr_at_done[c][i]) begin
+        if (rec.status == ST_BUDGET_ABORT) n_sr_budget++;
+        else n_sr_abort++;
+      end
+      if (want == 0 && suspends[c][i] > 0) n_sr_redispatched++;
+      if (sr_susp[c] && sr_idx[c] == i) sr_susp[c] = 0;
+    end
     if (ref_pos[c] <= i) begin
       fail($sformatf("ctx %0d record %0d written before its outcome is known", c, i));
     end else if (rec.status != exp_status[c][i]) begin
@@ -1575,6 +1653,53 @@ module tb_mar_cmd
     if (dut.pre_req_valid && dut.pre_req_ready && ctx_overrun_owed[int'(dut.stby_ctx)])
       fail($sformatf("ctx %0d standby read while it owes an overrun", dut.stby_ctx));
 
+    // Suspended retirements. A done that an ABORT makes final retires its suspended GEMM in the
+    // done's cycle. Any other pulse is the local issue of the suspended GEMM at the head, after
+    // the ABORT or overrun that armed it, never beside a dispatch offer or a done of its context,
+    // and in the cycle of its END_OF_JOB issue when it has the flag.
+    for (int c = 0; c < NumCtx; c++) begin
+      int i;
+      if (sr_done_due[c]) begin
+        i = sr_done_idx[c];
+        if (!ctx_susp_retire[c]) begin
+          fail($sformatf("ctx %0d GEMM %0d not retired at its suspended done after an ABORT", c, i
+               ));
+        end else begin
+          sr_pulses[c][i]++;
+          sr_pulse_at[c][i] = cycle;
+          sr_at_done[c][i]  = 1;
+          n_sr_done++;
+        end
+      end else if (ctx_susp_retire[c]) begin
+        i = sr_idx[c];
+        if (done_valid && int'(done.ctx) == c && done.suspended) begin
+          fail($sformatf("ctx %0d suspended retirement at a suspended done that keeps the head", c
+               ));
+        end else if (done_valid && int'(done.ctx) == c) begin
+          fail($sformatf("ctx %0d suspended retirement at a final done", c));
+        end else if (!sr_susp[c]) begin
+          fail($sformatf("ctx %0d suspended retirement without a suspended GEMM at the head", c));
+        end else begin
+          if (sr_cause_at[c] < 0 || cycle <= sr_cause_at[c])
+            fail($sformatf("ctx %0d suspended GEMM %0d retired before an ABORT or overrun", c, i));
+          if (dispatch_valid && int'(dispatch_ctx) == c)
+            fail($sformatf("ctx %0d suspended GEMM %0d retired beside its dispatch offer", c, i));
+          if (eoj_eff(c, i) && !ctx_issue_eoj[c])
+            fail($sformatf(
+                 "ctx %0d suspended GEMM %0d retired apart from its END_OF_JOB issue", c, i));
+          if (eoj_eff(c, i) && ctx_issue_eoj[c]) n_sr_eoj++;
+          sr_pulses[c][i]++;
+          sr_pulse_at[c][i] = cycle;
+          sr_susp[c] = 0;
+        end
+      end else if (sr_susp[c] && ctx_issue_eoj[c]) begin
+        fail($sformatf(
+             "ctx %0d END_OF_JOB issued while GEMM %0d is suspended and not retired", c, sr_idx[c]
+             ));
+        sr_susp[c] = 0;
+      end
+    end
+
     // DMA command port
     if (dma_cmd_valid && dma_cmd_ready) begin
       dma_item_t it;
@@ -1642,6 +1767,8 @@ module tb_mar_cmd
       c = int'(dispatch_ctx);
       s = free_slot();
       disp_active = 0;
+      // a suspended GEMM dispatched again ends at a done of its new run
+      sr_susp[c] = 0;
       if (s < 0 || slot_of(c) >= 0) begin
         fail($sformatf("ctx %0d dispatched with the sequencer full or holding the context", c));
       end else begin
@@ -2208,7 +2335,7 @@ module tb_mar_cmd
   // that done, from ctx_head_ready of two cycles before, and the pool stops the second run at an
   // overrun. One overrun per run, a cycle later in every run, until it lands after the last done.
   task automatic run_budget_sweep();
-    int t, n_before, n_in_run, n_at_susp, n_local, n_second, n_at_final;
+    int t, n_before, n_in_run, n_at_susp, n_local, n_second, n_at_final, n_retired;
     int n_raced[3];
     mar_status_e exp0;
     directed = 1;
@@ -2223,6 +2350,7 @@ module tb_mar_cmd
     n_local = 0;
     n_second = 0;
     n_at_final = 0;
+    n_retired = 0;
     for (int d = 0; d < 3; d++) n_raced[d] = 0;
     for (dir_offset = 0; dir_offset < 400; dir_offset++) begin
       run_budget_once();
@@ -2248,6 +2376,27 @@ module tb_mar_cmd
         fail($sformatf("overrun %0d cycles after the doorbell: the GEMM ran again",
                        t - dir_bell_at));
 
+      // A BUDGET_ABORT without a second run retires the suspended GEMM once, after both the
+      // overrun and the suspended done. A second run ends it with a final done.
+      if (exp0 == ST_BUDGET_ABORT && dir_disp_count == 1) begin
+        n_retired++;
+        if (sr_pulses[dir_ctx][0] != 1
+            || sr_pulse_at[dir_ctx][0] <= ((t > dir_susp_at) ? t : dir_susp_at))
+          fail($sformatf(
+               "overrun %0d cycles after the doorbell (suspend %0d): %0d suspended retirements, the last %0d",
+               t - dir_bell_at,
+               dir_susp_at - dir_bell_at,
+               sr_pulses[dir_ctx][0],
+               sr_pulse_at[dir_ctx][0] - dir_bell_at
+               ));
+      end else if (sr_pulses[dir_ctx][0] != 0) begin
+        fail($sformatf(
+             "overrun %0d cycles after the doorbell: descriptor 0 retired while suspended, %0d dispatches",
+             t - dir_bell_at,
+             dir_disp_count
+             ));
+      end
+
       if (t < dir_first_disp) n_before++;
       else if (t < dir_susp_at) n_in_run++;
       else if (t == dir_susp_at) n_at_susp++;
@@ -2258,11 +2407,11 @@ module tb_mar_cmd
       if (dir_final_at >= 0 && t > dir_final_at + 1) break;
     end
     $display(
-        "overrun sweep: %0d runs, before the dispatch %0d, running %0d, at the suspend %0d, suspended %0d, dispatched 0, 1 and 2 cycles after %0d %0d %0d, second run %0d, at the last done %0d",
-        dir_offset + 1, n_before, n_in_run, n_at_susp, n_local, n_raced[0], n_raced[1],
-        n_raced[2], n_second, n_at_final);
+        "overrun sweep: %0d runs, before the dispatch %0d, running %0d, at the suspend %0d, suspended %0d, dispatched 0, 1 and 2 cycles after %0d %0d %0d, second run %0d, at the last done %0d, retired while suspended %0d",
+        dir_offset + 1, n_before, n_in_run, n_at_susp, n_local, n_raced[0], n_raced[1], n_raced[2],
+        n_second, n_at_final, n_retired);
     if (n_before == 0 || n_in_run == 0 || n_at_susp == 0 || n_local == 0 || n_raced[0] == 0
-        || n_raced[1] == 0 || n_raced[2] == 0 || n_second == 0 || n_at_final == 0)
+        || n_raced[1] == 0 || n_raced[2] == 0 || n_second == 0 || n_at_final == 0 || n_retired == 0)
       fail("overrun sweep: a case was not reached");
     directed = 0;
     dir_budget = 0;
@@ -2292,6 +2441,15 @@ module tb_mar_cmd
       if (dir_disp_count != 1) fail($sformatf("overrun and abort run %0d: the GEMM ran again", dir_abort_after));
       if (rec_seen[dir_ctx][2] != ST_OK)
         fail($sformatf("overrun and abort run %0d: next job %0d", dir_abort_after, rec_seen[dir_ctx][2]));
+      // the suspended GEMM is retired once by its local issue, after the earlier of the two
+      if (sr_pulses[dir_ctx][0] != 1 || sr_pulse_at[dir_ctx][0]
+          <= ((dir_abort_at < dir_overrun_at) ? dir_abort_at : dir_overrun_at))
+        fail($sformatf(
+             "overrun and abort run %0d: %0d suspended retirements, the last %0d cycles after the overrun",
+             dir_abort_after,
+             sr_pulses[dir_ctx][0],
+             sr_pulse_at[dir_ctx][0] - dir_overrun_at
+             ));
       if (rec_seen[dir_ctx][0] == ST_SW_ABORT && rec_seen[dir_ctx][1] == ST_SKIPPED) begin
         if (dir_abort_after > 0) n_sw_late++;
       end else if (dir_abort_after > 0 && rec_seen[dir_ctx][0] == ST_BUDGET_ABORT
@@ -2309,6 +2467,94 @@ module tb_mar_cmd
     directed = 0;
     dir_budget = 0;
     dir_abort_after = 1000;
+    dir_count = 2;
+    sched_lag = 0;
+  endtask
+
+  // Directed: the descriptors of the overrun sweeps, descriptor 0 with or without END_OF_JOB,
+  // and no overrun. One ABORT per run, a cycle later in every run, from the doorbell until after
+  // the last done of descriptor 0. An ABORT before the first run, or one that meets a second run,
+  // retires the GEMM without a suspended retirement. One that reaches the first run, also through
+  // a dispatch onto the armed head, retires it at its suspended done, and one from the suspended
+  // done on retires it by its local issue, unless a dispatch decided earlier runs it again.
+  task automatic run_susp_abort_sweep(bit eoj0);
+    int a, want, n_never, n_armed, n_in_run, n_at_susp, n_local, n_raced, n_second, n_after;
+    mar_status_e exp0, exp1;
+    directed = 1;
+    dir_budget = 1;
+    dir_abort_sweep = 1;
+    dir_eoj0 = eoj0;
+    dir_ctx = 2;
+    dir_count = 3;
+    dir_abort_after = 1000;
+    sched_lag = 1;
+    n_never = 0;
+    n_armed = 0;
+    n_in_run = 0;
+    n_at_susp = 0;
+    n_local = 0;
+    n_raced = 0;
+    n_second = 0;
+    n_after = 0;
+    for (dir_offset = 0; dir_offset < 400; dir_offset++) begin
+      run_budget_once();
+      a = dir_abort_at;
+      if (a < 0 || (dir_first_disp >= 0 && dir_susp_at < 0)) begin
+        fail($sformatf("suspend and abort run %0d: abort %0d, dispatch %0d, suspend %0d", dir_offset,
+                       a, dir_first_disp, dir_susp_at));
+        break;
+      end
+
+      // statuses, where an ABORT after the last done lands on the NOP or is ignored behind an
+      // END_OF_JOB record
+      if (dir_final_at >= 0 && a >= dir_final_at) begin
+        exp0 = ST_OK;
+        exp1 = eoj0 ? ST_OK : ST_SW_ABORT;
+      end else begin
+        exp0 = ST_SW_ABORT;
+        exp1 = eoj0 ? ST_OK : ST_SKIPPED;
+      end
+      if (rec_seen[dir_ctx][0] != exp0 || rec_seen[dir_ctx][1] != exp1
+          || rec_seen[dir_ctx][2] != ST_OK)
+        fail($sformatf(
+             "ABORT %0d cycles after the doorbell (dispatch %0d, suspend %0d, final done %0d): statuses %0d %0d %0d, expected %0d %0d 0",
+             a - dir_bell_at, dir_first_disp - dir_bell_at, dir_susp_at - dir_bell_at,
+             dir_final_at - dir_bell_at, rec_seen[dir_ctx][0], rec_seen[dir_ctx][1],
+             rec_seen[dir_ctx][2], exp0, exp1));
+
+      // A GEMM that ran once was suspended and never ran again, so it is retired once without a
+      // final done, at its suspended done if the ABORT came before it, else by its local issue.
+      want = (dir_disp_count == 1) ? 1 : 0;
+      if (sr_pulses[dir_ctx][0] != want)
+        fail($sformatf("ABORT %0d cycles after the doorbell, %0d dispatches: %0d suspended retirements",
+                       a - dir_bell_at, dir_disp_count, sr_pulses[dir_ctx][0]));
+      else if (want == 1 && a < dir_susp_at && sr_pulse_at[dir_ctx][0] != dir_susp_at)
+        fail($sformatf("ABORT %0d cycles after the doorbell: retired %0d cycles after it, suspended done %0d",
+                       a - dir_bell_at, sr_pulse_at[dir_ctx][0] - a, dir_susp_at - a));
+      else if (want == 1 && a >= dir_susp_at && sr_pulse_at[dir_ctx][0] <= a)
+        fail($sformatf("ABORT %0d cycles after the doorbell: suspended GEMM retired %0d cycles before it",
+                       a - dir_bell_at, a - sr_pulse_at[dir_ctx][0]));
+
+      if (dir_first_disp < 0) n_never++;
+      else if (a < dir_first_disp) n_armed++;
+      else if (a < dir_susp_at) n_in_run++;
+      else if (a == dir_susp_at) n_at_susp++;
+      else if (dir_disp_count == 1) n_local++;
+      else if (a < dir_last_disp) n_raced++;
+      else if (a < dir_final_at) n_second++;
+      else n_after++;
+      if (dir_final_at >= 0 && a > dir_final_at + 1) break;
+    end
+    $display(
+        "suspend and abort sweep eoj=%0d: %0d runs, before the dispatch %0d, dispatched onto the armed head %0d, running %0d, at the suspend %0d, suspended %0d, dispatched after %0d, second run %0d, after the last done %0d",
+        eoj0, dir_offset + 1, n_never, n_armed, n_in_run, n_at_susp, n_local, n_raced, n_second,
+        n_after);
+    if (n_never == 0 || n_armed == 0 || n_in_run == 0 || n_at_susp == 0 || n_local == 0
+        || n_raced == 0 || n_second == 0 || n_after == 0)
+      fail("suspend and abort sweep: a case was not reached");
+    directed = 0;
+    dir_budget = 0;
+    dir_abort_sweep = 0;
     dir_count = 2;
     sched_lag = 0;
   endtask
@@ -2336,7 +2582,8 @@ module tb_mar_cmd
     repeat (cycles) @(negedge clk);
     #1;
     if (dma_cmd_valid || job_valid || retire_valid || irq_set_valid || err_set != '0 || !idle
-        || pre_valid || resume_clr_valid || dma_abort_valid || ctx_overrun_owed != '0)
+        || pre_valid || resume_clr_valid || dma_abort_valid || ctx_overrun_owed != '0
+        || ctx_susp_retire != '0)
       fail("outputs active in reset");
     for (int c = 0; c < NumCtx; c++) if (cons_idx[c] != '0) fail("consumer index not reset");
     rst_n = 1'b1;
@@ -2382,7 +2629,13 @@ module tb_mar_cmd
     n_bud_suspended = 0;
     n_bud_raced = 0;
     n_bud_front = 0;
+    n_sr_done = 0;
+    n_sr_abort = 0;
+    n_sr_budget = 0;
+    n_sr_eoj = 0;
+    n_sr_redispatched = 0;
     dir_budget = 0;
+    dir_abort_sweep = 0;
     dir_abort_after = 1000;
     dir_overrun_at = -1;
     dir_hold_until = 0;
@@ -2528,6 +2781,12 @@ module tb_mar_cmd
     if (n_overrun_ignored == 0 || n_bud_front == 0 || n_bud_drained == 0 || n_bud_suspended == 0
         || n_status[ST_BUDGET_ABORT] == 0)
       fail("overrun run: an overrun case was not reached");
+    $display(
+        "suspended GEMMs retired at a done made final %0d, by local issue as SW_ABORT %0d and BUDGET_ABORT %0d (%0d at their END_OF_JOB issue), at a final done after a new dispatch %0d",
+        n_sr_done, n_sr_abort, n_sr_budget, n_sr_eoj, n_sr_redispatched);
+    if (n_sr_done == 0 || n_sr_abort == 0 || n_sr_budget == 0 || n_sr_eoj == 0
+        || n_sr_redispatched == 0)
+      fail("random runs: a retirement of a suspended GEMM was not reached");
 
     // an ABORT in every cycle of a record's life
     n_abort_eoj_running = 0;
@@ -2547,6 +2806,10 @@ module tb_mar_cmd
     // an overrun in every cycle of a GEMM's runs and suspended wait, and an ABORT that meets one
     run_budget_sweep();
     run_budget_abort_sweep();
+
+    // an ABORT in every cycle of a GEMM's runs and suspended wait
+    run_susp_abort_sweep(1'b0);
+    run_susp_abort_sweep(1'b1);
 
     // a semaphore change in each stage of a wait's poll
     run_poll_sweep();
