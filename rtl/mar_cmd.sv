@@ -863,6 +863,24 @@ module mar_cmd
     // completion entries match the count
     assert property (@(posedge clk) disable iff (!rst_n)
                      32'(entry_q[c][0].valid) + 32'(entry_q[c][1].valid) == 32'(compl_cnt_q[c]));
+
+    // A suspended retirement is the local issue of a suspended head GEMM or a done with
+    // suspended set, never a final done. Its descriptor issues in that cycle as an abort.
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     ctx_susp_retire[c]
+                     |-> (susp_q[c] && head_valid_q[c] && (head_q[c].kind == HEAD_GEMM))
+                     || (job_done_here[c] && done.suspended));
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     ctx_susp_retire[c] |-> !(job_done_here[c] && !done.suspended));
+    assert property (@(posedge clk) disable iff (!rst_n) ctx_susp_retire[c] |-> issue_now[c]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     ctx_susp_retire[c] && issue_take[c]
+                     |-> (issue_entry.status == ST_SW_ABORT) || (issue_entry.status == ST_BUDGET_ABORT));
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     ctx_susp_retire[c] && fin_here[c] |-> fin_status == ST_SW_ABORT);
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     ctx_susp_retire[c] && !job_done_here[c]
+                     |-> !(dispatch_valid && (dispatch_ctx == CTX_ID_W'(c))));
   end
 `endif
 

@@ -63,6 +63,7 @@ module mar_cmd_formal
   logic           [    NumCtx-1:0] ctx_pending;
   logic           [    NumCtx-1:0] ctx_head_ready;
   logic           [    NumCtx-1:0] ctx_blocked;
+  logic           [    NumCtx-1:0] ctx_susp_retire;
   logic                            doorbell_valid;
   logic           [  CTX_ID_W-1:0] doorbell_ctx;
   logic                            dispatch_valid;
@@ -115,6 +116,9 @@ module mar_cmd_formal
   logic                            disp_start;
   logic           [    NumCtx-1:0] head_ready_q;
   logic           [    NumCtx-1:0] head_ready_q2;
+  logic           [    NumCtx-1:0] susp_held_q;
+  logic           [    NumCtx-1:0] done_here;
+  logic           [    NumCtx-1:0] disp_offer;
   logic                            cmd_take;
   logic                            cmd_record;
   logic           [      CtxW-1:0] cmd_ctx;
@@ -147,6 +151,13 @@ module mar_cmd_formal
   assign done.status = seq_error ? ST_DMA_ERROR : seq_budget ? ST_BUDGET_ABORT : ST_OK;
   assign done.suspended = seq_suspend && !seq_error;
 
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      done_here[c]  = done_valid && (seq_done_pick == CtxW'(c));
+      disp_offer[c] = dispatch_valid && (dispatch_ctx == CTX_ID_W'(c));
+    end
+  end
+
   // aborts, overruns and standby name existing contexts
   assign abort_valid = abort_req;
   assign abort_ctx = CTX_ID_W'(abort_pick);
@@ -175,6 +186,7 @@ module mar_cmd_formal
       live_q          <= 1'b0;
       head_ready_q    <= '0;
       head_ready_q2   <= '0;
+      susp_held_q     <= '0;
       disp_pend_q     <= 1'b0;
       disp_ctx_q      <= '0;
       seq_open_q      <= '0;
@@ -193,6 +205,13 @@ module mar_cmd_formal
       for (int c = 0; c < NumCtx; c++) begin
         if (ring_step[c] && (prod_q[c] - cons_idx[c] < PendingLimit)) prod_q[c] <= prod_q[c] + 1'b1;
         cons_prev_q[c] <= cons_idx[c];
+      end
+
+      // a GEMM stays held at the head from a suspended done that does not retire it until it is
+      // dispatched again or retired
+      for (int c = 0; c < NumCtx; c++) begin
+        if (done_here[c] && done.suspended && !ctx_susp_retire[c]) susp_held_q[c] <= 1'b1;
+        else if (ctx_susp_retire[c] || (disp_offer[c] && dispatch_ready)) susp_held_q[c] <= 1'b0;
       end
 
       if (disp_start) begin
@@ -245,6 +264,7 @@ module mar_cmd_formal
       .deadline_passed  (deadline_passed),
       .ctx_release_ok   ('1),
       .ctx_issue_eoj    (ctx_issue_eoj),
+      .ctx_susp_retire  (ctx_susp_retire),
       .retire_valid     (retire_valid),
       .retire_ctx       (retire_ctx),
       .retire_end_of_job(retire_end_of_job),
@@ -300,6 +320,17 @@ module mar_cmd_formal
           assert (cmd_rec.desc_idx == cons_idx[c]);
           assert (!out_rec_q[c]);
         end
+
+`ifndef MAR_CMD_BOUNDED
+        // A suspended retirement comes with a suspended done, never a final one, or else retires
+        // a held GEMM, which rules out a second one for the same suspension. A local retirement
+        // never meets a dispatch offer of its context. Both are proved, so the bounded task
+        // leaves them out, which halves its time.
+        if (ctx_susp_retire[c]) begin
+          assert (done_here[c] ? done.suspended : susp_held_q[c]);
+          assert (done_here[c] || !disp_offer[c]);
+        end
+`endif
 
 `ifdef MAR_CMD_BOUNDED
         // the consumer index never passes the producer index
