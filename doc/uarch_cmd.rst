@@ -363,7 +363,7 @@ Records of different contexts are in flight together.
 Verification
 ------------
 
-The concurrent assertions at the end of ``mar_cmd`` check the index order (consumer, issue, fetch, producer), the counters against the indices, that the consumer index moves by exactly one per record response, that every record names the consumer index of its context with no other record of the context in flight, that a dispatched GEMM is the decoded head with its fence met, that an armed context has no GEMM in the sequencer, that an owed overrun belongs to a GEMM in the sequencer or suspended at the head and that only such a head issues as BUDGET_ABORT, that every descriptor issues once (a local issue only for the head the pipeline selected and with no GEMM of the context in the sequencer, a ``done`` only for the descriptor that was dispatched, and never both in one cycle), that at most one DMA abort is raised per cycle, and the protocols of every input and of ``pre_job``.
+The concurrent assertions at the end of ``mar_cmd`` check the index order (consumer, issue, fetch, producer), the counters against the indices, that the consumer index moves by exactly one per record response, that every record names the consumer index of its context with no other record of the context in flight, that a dispatched GEMM is the decoded head with its fence met, that an armed context has no GEMM in the sequencer, that an owed overrun belongs to a GEMM in the sequencer or suspended at the head and that only such a head issues as BUDGET_ABORT, that every descriptor issues once (a local issue only for the head the pipeline selected and with no GEMM of the context in the sequencer, a ``done`` only for the descriptor that was dispatched, and never both in one cycle), that at most one DMA abort is raised per cycle, that ``ctx_susp_retire`` is set only for a suspended GEMM at the head or with a ``done`` that has ``suspended`` set, never with a final ``done`` and never beside a dispatch offer of its context without a ``done``, and that its descriptor issues in that cycle as SW_ABORT or BUDGET_ABORT, and the protocols of every input and of ``pre_job``.
 The sub-modules check their handshakes, that no issue carries both abort statuses, the credits, the held layout inputs, that the reached bit of every context matches its counter copy and that the copy equals the head's counter except in the cycle after a write to it, that no descriptor beat is written into a slot that a dispatch or standby read is reading, and that a context is in the issue pipeline at most once.
 
 The proof in ``dv/formal/cmd`` (``make formal-cmd``) runs at ``MAR_CFG_SMALL`` (4 contexts) with the DMA, sequencer, scheduler, doorbells, semaphores and context configuration driven by the solver under their protocols.
@@ -374,7 +374,8 @@ Aborts, overruns, standby requests, ``pre_ready`` and the resume points are free
 The scheduler model starts a dispatch from ``ctx_head_ready`` of the same cycle or, as ``mar_sched`` does, of two cycles before, so a dispatch can meet a head that an abort has armed in between.
 The sequencer model holds up to two jobs of different contexts, ends either of them in any cycle, one per cycle, with OK, DMA_ERROR or BUDGET_ABORT, and may end any job with ``suspended`` set.
 No cover property shows that two jobs are in flight within the bounded depth.
-On this release the ``prove`` task took 24 seconds and the ``bounded`` task 2 minutes 8 seconds, with the overrun inputs free and the reached bit of every head in the design.
+The two properties of ``ctx_susp_retire`` are checked by the ``prove`` task only, because they are proved unbounded there and doubled the time of the ``bounded`` task.
+On this release the ``prove`` task took 1 minute 1 second and the ``bounded`` task 2 minutes 7 seconds, with the overrun inputs free and the reached bit of every head in the design.
 
 .. list-table::
    :header-rows: 1
@@ -392,6 +393,12 @@ On this release the ``prove`` task took 24 seconds and the ``bounded`` task 2 mi
      - ``prove``
      - Proved.
    * - No record of a context is issued while another is in flight.
+     - ``prove``
+     - Proved.
+   * - ``ctx_susp_retire`` comes with a ``done`` only if the ``done`` has ``suspended`` set, and without one only for a GEMM held at the head since a suspended ``done`` that did not retire it and not yet dispatched again, so at most once per suspension.
+     - ``prove``
+     - Proved.
+   * - ``ctx_susp_retire`` without a ``done`` never meets a dispatch offer of its context.
      - ``prove``
      - Proved.
    * - The consumer index never passes the producer index, and a record names a submitted descriptor.
@@ -428,6 +435,7 @@ It also checks these rules:
 * No record is issued for a descriptor whose standby job is held, or while loads of its dropped standby job run.
 * A failed fetch retires its descriptor as DMA_ERROR with END_OF_JOB and IRQ, and after a failed record write ``ctx_last_status`` reads DMA_ERROR and the record is not written again.
 * In every cycle ``ctx_pending`` equals the compare of ``prod_idx`` with ``cons_idx``, also for the context that is enabled late, a queued context is pending, and a context whose head is ready is queued.
+* ``ctx_susp_retire`` pulses exactly once for every GEMM whose last ``done`` had ``suspended`` set, before the GEMM's record, and never for another descriptor. If an abort reached the GEMM before that ``done``, the pulse comes in the cycle of the ``done``. Otherwise it marks the local issue of the suspended GEMM at the head, so it comes after the ABORT or overrun that reached the GEMM, never in a cycle with a ``done`` or a dispatch offer of its context, and before the next END_OF_JOB issue of the context. The local issue is visible outside only for a GEMM with END_OF_JOB, whose pulse must come in the cycle of its ``ctx_issue_eoj``. A pulse at a final ``done``, or at a suspended ``done`` that leaves the GEMM at the head, is an error, and so is a pulse in reset.
 
 A first run is cut by a reset in mid-traffic, and two further runs go to completion, the last with a software write to an unused semaphore every few cycles, so that semaphore changes land during the polls of blocked waits.
 A head wait whose counter has reached its target must issue within two polls.
@@ -445,6 +453,7 @@ The reference takes a GEMM that owes an overrun and ends suspended, or that is s
 It checks that such a GEMM is not ready for dispatch from the cycle after the overrun, that it is dispatched again only on a decision from a view no later than the overrun's cycle, with ``ctx_overrun_owed`` high when the dispatch comes after that cycle, that no standby read starts for a context that owes an overrun, and that ``ctx_overrun_owed`` is never high without an owed GEMM.
 The pool model drops a held standby job of such a context and discards its offers.
 The run fails unless an overrun is ignored, stops a job in the sequencer, is followed by a suspended ``done`` and lands on a suspended GEMM, and unless a BUDGET_ABORT record is written.
+Over all random runs, the test fails unless a suspended GEMM is retired at a ``done`` that an abort makes final, by its local issue as SW_ABORT and as BUDGET_ABORT, by the local issue of a GEMM with END_OF_JOB, and at a final ``done`` after a new dispatch.
 
 Four directed sweeps follow on one context, with fixed DMA latencies (4 cycles for a fetch, 40 for a record).
 Descriptor 0 is a GEMM with END_OF_JOB, a GEMM without it, a NOP with END_OF_JOB or a SEM_SIGNAL without it, and descriptor 1 is a GEMM with END_OF_JOB that is dispatched and runs while the record of descriptor 0 is written.
@@ -468,10 +477,20 @@ The sequencer model stops the second run at an overrun.
 In the first sweep each run makes one overrun, one cycle later than the run before, from the doorbell until after the last ``done`` of descriptor 0.
 An overrun from the first dispatch until before the last ``done`` must retire descriptor 0 as BUDGET_ABORT and descriptor 1 as SKIPPED, and otherwise both are OK, while descriptor 2 is always OK.
 An overrun in the first run or at its suspended ``done`` must leave descriptor 0 without a second run.
-The sweep fails unless overruns land before the dispatch, in the first run, at the suspended ``done``, in the suspended wait, 0, 1 and 2 cycles before a second dispatch decided earlier, in the second run and at its last ``done``.
+A BUDGET_ABORT without a second run must pulse ``ctx_susp_retire`` once, after both the overrun and the suspended ``done``, and every other run must not pulse it.
+The sweep fails unless overruns land before the dispatch, in the first run, at the suspended ``done``, in the suspended wait, 0, 1 and 2 cycles before a second dispatch decided earlier, in the second run and at its last ``done``, and unless some run retires descriptor 0 while it is suspended.
 In the second sweep the overrun lands 10 cycles into the suspended wait and an ABORT from 6 cycles before it to 8 cycles after it.
 An ABORT in or before the overrun's cycle must retire descriptor 0 as SW_ABORT, and a later one leaves it SW_ABORT or BUDGET_ABORT, with descriptor 1 SKIPPED or, after a BUDGET_ABORT, SW_ABORT.
+Every run must pulse ``ctx_susp_retire`` once, after the earlier of the overrun and the ABORT.
 The sweep fails unless a later ABORT gives each of the two outcomes.
+
+Two more sweeps use the same descriptors without an overrun, with descriptor 0 first without and then with END_OF_JOB.
+Each run makes one ABORT, one cycle later than the run before, from the doorbell until the cycle after the last ``done`` of descriptor 0.
+An ABORT before that ``done`` must retire descriptor 0 as SW_ABORT, and a later one leaves it OK.
+Descriptor 1 is SKIPPED behind an aborted descriptor 0 without END_OF_JOB and otherwise OK, except that an ABORT after the last ``done`` of a descriptor 0 without END_OF_JOB retires it as SW_ABORT. Descriptor 2 is always OK.
+A descriptor 0 that ran once was suspended and not run again, so it must pulse ``ctx_susp_retire`` once, in the cycle of its suspended ``done`` if the ABORT came before that ``done``, and after the ABORT otherwise.
+A descriptor 0 that was aborted before its dispatch, or that ran a second time, must not pulse it.
+Each sweep fails unless ABORTs land before the dispatch, one or two cycles before a dispatch decided earlier (which then meets the armed head), in the first run, at its suspended ``done``, in the suspended wait, before a second dispatch decided earlier, in the second run and after the last ``done``.
 
 The last sweep covers the re-poll of a wait.
 Descriptor 0 is a SEM_WAIT with END_OF_JOB whose target is one above its semaphore, and descriptor 1 a GEMM with END_OF_JOB.
@@ -537,6 +556,37 @@ Each sweep fails unless the new counter value is first visible in the cycle befo
 
 The four sweeps run 93, 93, 70 and 70 times on every seed, with 45, 45, 41 and 41 ABORTs in the record's life, and 21 runs retire the SEM_SIGNAL as SW_ABORT.
 
+.. list-table:: Suspended GEMMs retired in the random runs (shipped configuration, last run)
+   :header-rows: 1
+
+   * - Seed
+     - At a ``done`` made final by an abort
+     - Local issue as SW_ABORT
+     - Local issue as BUDGET_ABORT
+     - Local issues seen at their END_OF_JOB issue
+     - Final ``done`` after a new dispatch (no pulse)
+   * - 1
+     - 14
+     - 30
+     - 17
+     - 17
+     - 283
+   * - 2
+     - 15
+     - 31
+     - 24
+     - 28
+     - 320
+   * - 3
+     - 21
+     - 30
+     - 22
+     - 21
+     - 316
+
+On every seed the overrun sweep runs 108 times and retires descriptor 0 while it is suspended in 54 of them.
+Each suspend and abort sweep also runs 108 times, with 21 ABORTs before the dispatch, 2 that meet a dispatch onto the armed head, 26 in the first run, 1 at the suspended ``done``, 27 in the suspended wait, 2 before a second dispatch decided earlier, 26 in the second run and 3 after the last ``done``.
+
 Fetch errors are not injected on SEM_SIGNAL descriptors, because a lost signal could leave a waiter blocked for good and hang the test.
 The producers of the test pay off every semaphore target that a wait has set ahead of the signals made so far, with a margin that grows with the debt, so that every wait can be released.
 The abort check accepts any descriptor of the window that was already fetched when the abort came, because the issue of a local descriptor is not visible outside the unit.
@@ -546,3 +596,5 @@ END_OF_JOB issued at dispatch, a dispatch without its resume point, aborts that 
 Removing the re-arm of a wait whose poll met a semaphore change was not detected by the random runs of seeds 1 and 2, because the next change of any semaphore polls the wait again well within the wake-up limit of the test.
 The poll sweep was added for it, and mutant M37 keeps the re-arm only for two changes in a row.
 An overrun ignored for a suspended GEMM, and an owed overrun dropped at a suspended ``done``, were each detected by the overrun run of seed 1.
+Five faults of ``ctx_susp_retire`` were each detected by the testbench checks of seed 1 alone: its local-issue term dropped, its ``done`` term dropped, a pulse at every local issue, a pulse at every final ``done`` and the output delayed by a cycle.
+The pulse at every final ``done`` also fails an assertion in ``mar_cmd`` and the ``prove`` task.
