@@ -499,10 +499,18 @@ Verification
      - ``test-sched`` (directed, fails when an issued descriptor no longer counts as pending)
    * - A chain whose END_OF_JOB issues while its next release is still to come is not named by the decision that a doorbell starts in the same cycle, and its ``ctx_release_ok`` is low in the cycle after
      - ``test-sched``
-   * - A job whose first tile starts 20 cycles after its dispatch passes a BUDGET of 10 about 10 cycles after the start, and a job is charged until the next start or its own final done
+   * - A job whose first tile starts 20 cycles after its dispatch passes a BUDGET of 10 about 10 cycles after the start, and a job is charged until the next start or its own end, at its final done or at the retirement of its suspended GEMM
      - ``test-sched`` (directed, and every overrun of the random traffic against a model of the charge)
    * - A job preempted 10 cycles after its first tile, with a suspended done 30 cycles before its preemptor's first tile, passes a BUDGET of 100 when the cycles up to that tile and from its own resumed tile add up to 100. With a BUDGET between those charged cycles and the wall time it does not pass. When the preemptor ends without a tile, the job passes 100 cycles after its first tile, the wait included
      - ``test-sched`` (directed, fails when a suspended done ends the charge or when the resumed count is not the running one)
+   * - A job preempted 10 cycles after its first tile, whose suspended GEMM ``mar_cmd`` retires 60 or 61 cycles after that tile, either with its suspended done or later through the local issue, while its preemptor starts a tile only 100 cycles after it. With a BUDGET of 60 it passes exactly at the retirement when 61 cycles were charged, and never when 60 were, although the wall time passes 60. The pulse is expected BUDGET + 1 cycles after the edge that takes the first tile start
+     - ``test-sched`` (directed, 4 cases, the two with 60 cycles fail when the retirement does not end the charge)
+   * - After such a retirement 36 cycles after the first tile, a new job of the same context rung 6 cycles later, or a next job that arrives with the END_OF_JOB issue of the retired GEMM, both before the preemptor's first tile 70 cycles after the first. The new job passes a BUDGET of 50 exactly 51 cycles after its own first tile and not before
+     - ``test-sched`` (directed, 2 cases, fail when the retired job stays charged, so that the new job starts from the cycles between its arrival and the preemptor's tile)
+   * - A suspended context other than the charged one is retired while the charged job waits for its preemptor's tile. The charge goes on, and the charged job passes a BUDGET of 100 when its cycles before that tile and after its resumed tile add up to 101
+     - ``test-sched`` (directed, fails when any retirement ends the charge, passes on a budget counter that ignores retirements)
+   * - Random traffic in which a quarter of the suspended jobs is retired at the suspended done and another quarter 1 to 30 cycles after it unless dispatched again first, at most one of the later retirements in a cycle and none of a context offered for dispatch in that cycle, half of them with an END_OF_JOB issue. Every overrun is checked against the model of the charge
+     - ``test-sched`` (prints the retirements and how many ended a charge, at least 10 such per run)
    * - A job stopped by a preemption before its first tile, with an earlier job's count of 40 in its RAM word, passes a BUDGET of 10 about 10 cycles after its first tile starts at the next dispatch
      - ``test-sched`` (directed, fails when the job is taken as started at its first dispatch)
    * - In the cycles after the last record of a job, ``deadline_passed`` gives the deadline of the next job, met and passed
@@ -537,6 +545,7 @@ The environment is constrained as follows:
 * The start of every job that is pending, or was pending in the previous cycle, lies less than 16 ticks from the time base. All live keys are then within half the wrap, as the specification requires, while keys of ended jobs are free.
 * ``job_stop`` is only asserted while a context runs. It is not tied to ``preempt_req``, so a job may stop at any cycle of the request.
 * ``job_done_valid`` names a context whose job has stopped and has had no done, at the earliest in the cycle of the stop. ``job_suspended`` is free.
+* ``ctx_susp_retire`` of a context is set only with a suspended done of that context, or later while the job is suspended, does not run and is not offered for dispatch. A dispatch or a retirement ends the suspension.
 * A context with ``ctx_queued`` set is pending, and ``ctx_pending`` rises only together with ``ctx_queued``, as a doorbell into an empty ring raises it.
 * ``ctx_issue_eoj`` comes from a context that has been queued for two cycles, did not arrive in the same cycle, and did not issue in the cycle before.
 * ``job_start_valid`` and ``job_start_ctx`` follow the dispatch handshake. The budget outputs do not steer the decision, so the properties do not depend on when a first tile starts, and the unit test drives the starts separately.

@@ -36,6 +36,7 @@ module tb_mar_sched;
   ctx_id_t                       job_done_ctx;
   logic                          job_suspended;
   logic         [    NumCtx-1:0] ctx_issue_eoj;
+  logic         [    NumCtx-1:0] ctx_susp_retire;
   logic         [    NumCtx-1:0] ctx_release_ok;
   logic                          preempt_req;
   logic                          tile_boundary;
@@ -77,6 +78,7 @@ module tb_mar_sched;
       .retire_valid     (retire_valid),
       .retire_ctx       (retire_ctx),
       .retire_end_of_job(retire_end_of_job),
+      .ctx_susp_retire  (ctx_susp_retire),
       .job_stop         (job_stop),
       .job_done_valid   (job_done_valid),
       .job_done_ctx     (job_done_ctx),
@@ -166,7 +168,9 @@ module tb_mar_sched;
   logic                          v_done;
   ctx_id_t                       v_done_ctx;
   logic                          v_suspended;
+  logic         [    NumCtx-1:0] v_susp_retire;
   logic         [    NumCtx-1:0] model_drain;
+  int                            charge_retires;
 
   // release chains: a chain starts with the first job, and each issued end of job moves the
   // release on by the PERIOD in force
@@ -627,14 +631,15 @@ module tb_mar_sched;
       end
 
       // Cycles used by each job, restarted when the next job arrives. A job is charged from its
-      // first tile start until the next start or its own final done.
+      // first tile start until the next start or its own end, which is its final done or the
+      // retirement of its suspended GEMM.
       for (int c = 0; c < NumCtx; c++) begin
         logic [31:0] used;
         logic        charged;
         used = arrival(c) ? '0 : model_used[c];
         charged = v_start ? v_start_ctx == ctx_id_t'(c) : model_charge
             && model_charge_ctx == ctx_id_t'(c) && !(v_done && !v_suspended
-            && v_done_ctx == ctx_id_t'(c));
+            && v_done_ctx == ctx_id_t'(c)) && !v_susp_retire[c];
         if (charged) begin
           used = used + 1;
           if (v_cfg[c].budget != 0 && used == v_cfg[c].budget + 1) expect_overrun <= 1'b1;
@@ -646,6 +651,9 @@ module tb_mar_sched;
         model_charge_ctx <= v_start_ctx;
       end else if (v_done && !v_suspended && v_done_ctx == model_charge_ctx) begin
         model_charge <= 1'b0;
+      end else if (model_charge && v_susp_retire[model_charge_ctx]) begin
+        model_charge <= 1'b0;
+        charge_retires++;
       end
       if (v_job_done) model_running <= '0;
       for (int c = 0; c < NumCtx; c++) begin
@@ -653,22 +661,23 @@ module tb_mar_sched;
         else if (v_job_done && model_running[c]) model_drain[c] <= 1'b1;
       end
     end
-    v_cfg        <= ctx_cfg;
-    v_disc       <= sched_discipline;
-    ctx_queued   <= rst_n ? ctx_queued : '0;
+    v_cfg          <= ctx_cfg;
+    v_disc         <= sched_discipline;
+    ctx_queued     <= rst_n ? ctx_queued : '0;
     ctx_unrecorded <= rst_n ? ctx_unrecorded : '0;
-    v_blocked    <= rst_n ? ctx_blocked : '0;
-    v_retire_eoj <= rst_n && retire_valid && retire_end_of_job;
-    v_retire_ctx <= retire_ctx;
-    v_job_done   <= rst_n && job_stop;
-    v_done       <= rst_n && job_done_valid;
-    v_done_ctx   <= job_done_ctx;
-    v_suspended  <= job_suspended;
-    v_start      <= rst_n && job_start_valid;
-    v_start_ctx  <= job_start_ctx;
-    v_issue_eoj  <= rst_n ? ctx_issue_eoj : '0;
-    v_moved      <= rst_n ? v_issue_eoj : '0;
-    v_lead       <= rst_n ? lead_time : '0;
+    v_blocked      <= rst_n ? ctx_blocked : '0;
+    v_retire_eoj   <= rst_n && retire_valid && retire_end_of_job;
+    v_retire_ctx   <= retire_ctx;
+    v_job_done     <= rst_n && job_stop;
+    v_done         <= rst_n && job_done_valid;
+    v_done_ctx     <= job_done_ctx;
+    v_suspended    <= job_suspended;
+    v_susp_retire  <= rst_n ? ctx_susp_retire : '0;
+    v_start        <= rst_n && job_start_valid;
+    v_start_ctx    <= job_start_ctx;
+    v_issue_eoj    <= rst_n ? ctx_issue_eoj : '0;
+    v_moved        <= rst_n ? v_issue_eoj : '0;
+    v_lead         <= rst_n ? lead_time : '0;
   end
 
   // stimulus
@@ -681,6 +690,7 @@ module tb_mar_sched;
     job_done_valid = 1'b0;
     job_suspended = 1'b0;
     ctx_issue_eoj = '0;
+    ctx_susp_retire = '0;
     start_manual_valid = 1'b0;
   endtask
 
@@ -713,6 +723,7 @@ module tb_mar_sched;
     job_done_ctx = '0;
     job_suspended = 1'b0;
     ctx_issue_eoj = '0;
+    ctx_susp_retire = '0;
     tile_boundary = 1'b0;
     lead_time = '0;
     check_latency = 1'b1;
@@ -1311,6 +1322,220 @@ module tb_mar_sched;
            overrun_at - first,
            budget
            ));
+  endtask
+
+  // overrun pulses by the cycle of the edge that raised them, for the directed budget cases
+  int overrun_log[$];
+
+  always @(negedge clk) if (rst_n && overrun_err) overrun_log.push_back(cycle);
+
+  // Context 11 starts a job with the given BUDGET, context 12 preempts it 10 cycles later, and
+  // context 11 has a suspended done. mar_cmd then retires the suspended GEMM of retired_ctx,
+  // retire_at cycles after the first tile of context 11, together with that done when at_done is
+  // set (an ABORT made it final), or later through its local issue. A retired job of context 11
+  // leaves its ring empty, unless with_eoj is set, when the retired GEMM issues END_OF_JOB with a
+  // next job already rung. With ring_at of 0 or more a new job of context 11 is rung that many
+  // cycles after the first tile. Context 12 starts its first tile other_at cycles after that of
+  // context 11 and ends 20 cycles later. A pending job of context 11 is then dispatched, starts
+  // and runs for BUDGET + 10 cycles. With retired_ctx 10, context 10 runs first and is suspended
+  // by context 11 before the start of context 11.
+  task automatic budget_retire_run(input int budget, input int retired_ctx, input logic at_done,
+                                   input int retire_at, input logic with_eoj, input int ring_at,
+                                   input int other_at, output int first, output int retired,
+                                   output int other, output int resumed);
+    sched_discipline   = DISC_FP;
+    ctx_cfg[10].prio   = 8'd6;
+    ctx_cfg[11].prio   = 8'd5;
+    ctx_cfg[12].prio   = 8'd1;
+    ctx_cfg[10].budget = 32'd0;
+    ctx_cfg[11].budget = 32'(budget);
+    ctx_cfg[12].budget = 32'd0;
+    repeat (20) step();
+    start_manual = 1'b1;
+    retired = -1;
+    resumed = -1;
+
+    // context 10 is suspended by context 11
+    if (retired_ctx == 10) begin
+      start_job(10);
+      start_manual_valid = 1'b1;
+      start_manual_ctx   = ctx_id_t'(10);
+      step();
+      repeat (10) step();
+      ctx_queued[11] = 1'b1;
+      for (int n = 0; n < 10 && !preempt_req; n++) step();
+      if (!preempt_req) fail("budget retire: context 11 does not preempt");
+      job_stop = 1'b1;
+      step();
+      seq_free = 1'b1;
+      for (int n = 0; n < 20 && !ctx_running[11]; n++) step();
+      seq_free = 1'b0;
+      repeat (6) step();
+      job_done_valid = 1'b1;
+      job_done_ctx   = ctx_id_t'(10);
+      job_suspended  = 1'b1;
+      step();
+    end
+
+    overrun_log.delete();
+    start_job(11);
+    start_manual_valid = 1'b1;
+    start_manual_ctx   = ctx_id_t'(11);
+    step();
+    first = cycle;
+    repeat (10) step();
+    ctx_queued[12] = 1'b1;
+    for (int n = 0; n < 10 && !preempt_req; n++) step();
+    if (!preempt_req) fail("budget retire: context 12 does not preempt");
+    job_stop = 1'b1;
+    step();
+    seq_free = 1'b1;
+    for (int n = 0; n < 20 && !ctx_running[12]; n++) step();
+    if (!ctx_running[12]) fail("budget retire: the preemptor was not dispatched");
+    seq_free = 1'b0;
+    repeat (6) step();
+    if (cycle - first > retire_at - (at_done ? 1 : 2))
+      fail("budget retire: suspended done after the retirement");
+
+    // suspended done, then the retirement
+    if (at_done) while (cycle - first < retire_at - 1) step();
+    job_done_valid = 1'b1;
+    job_done_ctx   = ctx_id_t'(11);
+    job_suspended  = 1'b1;
+    if (!at_done) begin
+      step();
+      while (cycle - first < retire_at - 1) step();
+    end
+    ctx_susp_retire[retired_ctx] = 1'b1;
+    ctx_issue_eoj[retired_ctx] = with_eoj;
+    ctx_queued[retired_ctx] = with_eoj;
+    step();
+    retired = cycle;
+
+    // a new job of context 11 rung before the preemptor's first tile
+    if (ring_at >= 0) begin
+      if (cycle - first >= ring_at) fail("budget retire: doorbell not after the retirement");
+      while (cycle - first < ring_at - 1) step();
+      ctx_queued[11] = 1'b1;
+      step();
+    end
+
+    // the preemptor's only job
+    if (cycle - first >= other_at) fail("budget retire: preemptor tile not after the retirement");
+    while (cycle - first < other_at - 1) step();
+    start_manual_valid = 1'b1;
+    start_manual_ctx   = ctx_id_t'(12);
+    step();
+    other = cycle;
+    repeat (20) step();
+    ctx_queued[12] = 1'b0;
+    end_job();
+
+    // the next job of context 11, if one is pending
+    if (ctx_queued[11]) begin
+      for (int n = 0; n < 20 && !ctx_running[11]; n++) step();
+      if (!ctx_running[11]) fail("budget retire: context 11 was not dispatched again");
+      seq_free = 1'b0;
+      repeat (4) step();
+      start_manual_valid = 1'b1;
+      start_manual_ctx   = ctx_id_t'(11);
+      step();
+      resumed = cycle;
+      repeat (budget + 10) step();
+      ctx_queued[11] = 1'b0;
+      end_job();
+    end
+    repeat (20) step();
+    quiesce();
+    start_manual = 1'b0;
+  endtask
+
+  // Overruns seen since the start of context 11 against the expected ones, both as cycles after
+  // that start. The count passes BUDGET in charged cycle BUDGET + 1, and with the registered start
+  // and the registered pulse a job charged without a break pulses BUDGET + 1 cycles after the
+  // edge that takes its first tile start.
+  task automatic budget_overruns(string what, int first, int expected[$]);
+    string seen;
+    string wanted;
+    logic  same;
+    seen   = "";
+    wanted = "";
+    same   = overrun_log.size() == expected.size();
+    foreach (overrun_log[k]) begin
+      seen = {seen, $sformatf(" %0d", overrun_log[k] - first)};
+      if (same && overrun_log[k] - first != expected[k]) same = 1'b0;
+    end
+    foreach (expected[k]) wanted = {wanted, $sformatf(" %0d", expected[k])};
+    if (!same) fail($sformatf("%s: overruns at {%s }, expected at {%s }", what, seen, wanted));
+  endtask
+
+  // A suspended job that mar_cmd retires finishes at the retirement. Its count stops there, so
+  // it passes its BUDGET only when the cycles up to the retirement do, however long its
+  // preemptor waits for a tile, and the next job of its context is charged from its own first
+  // tile. A retirement of a context other than the charged one ends no charge.
+  task automatic budget_retired();
+    mar_ctx_cfg_t saved[NumCtx];
+    int first;
+    int retired;
+    int other;
+    int resumed;
+    int expected[$];
+    saved = ctx_cfg;
+
+    // retired with or after the suspended done, with the count up to the retirement exactly at
+    // BUDGET and one past it
+    for (int past = 0; past < 2; past++) begin
+      for (int at_done = 0; at_done < 2; at_done++) begin
+        string what;
+        what = $sformatf(
+            "budget retire %0s, %0d cycles charged, BUDGET 60",
+            at_done != 0 ? "at the suspended done" : "after the suspended done",
+            60 + past
+        );
+        budget_retire_run(60, 11, at_done != 0, 60 + past, 1'b0, -1, 100, first, retired, other,
+                          resumed);
+        expected.delete();
+        if (past != 0) expected.push_back(61);
+        budget_overruns(what, first, expected);
+        if (retired - first != 60 + past || other - first != 100 || resumed >= 0)
+          fail($sformatf(
+               "%s: retired at %0d, preemptor tile at %0d, resumed at %0d",
+               what,
+               retired - first,
+               other - first,
+               resumed
+               ));
+      end
+    end
+
+    // A new job rung 6 cycles after the retirement, and a next job that arrives with the
+    // END_OF_JOB issue of the retired GEMM, both before the preemptor's first tile. Their
+    // context is not charged when they arrive, so each is new until its own first tile.
+    for (int eoj = 0; eoj < 2; eoj++) begin
+      string what;
+      what = eoj != 0 ? "budget retire with END_OF_JOB, next job" : "budget retire, next job rung";
+      budget_retire_run(50, 11, 1'b0, 36, eoj != 0, eoj != 0 ? -1 : 42, 70, first, retired, other,
+                        resumed);
+      expected.delete();
+      if (resumed >= 0) expected.push_back(resumed - first + 51);
+      budget_overruns(what, first, expected);
+      if (resumed < 0) fail($sformatf("%s: the next job did not start", what));
+    end
+
+    // context 10 retired while context 11 is charged, which resumes after the preemptor
+    budget_retire_run(100, 10, 1'b0, 40, 1'b0, -1, 70, first, retired, other, resumed);
+    expected.delete();
+    if (resumed >= 0) expected.push_back(resumed - first + 101 - (other - first));
+    budget_overruns("budget retire of another context", first, expected);
+    if (resumed < 0 || other - first != 70)
+      fail($sformatf(
+           "budget retire of another context: preemptor tile at %0d, resumed at %0d",
+           other - first,
+           resumed
+           ));
+
+    ctx_cfg = saved;
+    repeat (20) step();
   endtask
 
   // A running job that passes its deadline raises deadline_err once. A job that has stopped
@@ -2056,6 +2281,7 @@ module tb_mar_sched;
   int          random_waived;
   int          issued_at     [NumCtx];
   int          retired_at    [NumCtx];
+  int          retire_wait   [NumCtx];
 
   // Two sequencer instances. A dispatched job reaches its instance a few cycles after the
   // handshake, starts its first tile, holds the tile channel (front) until it stops, and then
@@ -2079,6 +2305,9 @@ module tb_mar_sched;
   int                       drain_dispatches;
   int                       drain_cycles;
   int                       unstarted_stops;
+  logic        [NumCtx-1:0] susp_held;
+  int                       susp_retires;
+  int                       retire_seed;
 
   function automatic logic [NumCtx-1:0] held_mask();
     logic [NumCtx-1:0] m;
@@ -2086,6 +2315,25 @@ module tb_mar_sched;
     for (int k = 0; k < 2; k++) if (inst_state[k] != INST_IDLE) m[inst_ctx[k]] = 1'b1;
     return m;
   endfunction
+
+  // The retirements draw from a stream of their own, so the rest of the traffic keeps its draws.
+  function automatic int retire_draw(int low, int high);
+    return low + int'($unsigned($random(retire_seed)) % (high - low + 1));
+  endfunction
+
+  // Retirement of a suspended GEMM by mar_cmd. Half of the time the retired GEMM issues
+  // END_OF_JOB, as the last descriptor of its job.
+  task automatic susp_retire(int c, int n);
+    ctx_susp_retire[c] = 1'b1;
+    susp_held[c] = 1'b0;
+    retire_wait[c] = 0;
+    susp_retires++;
+    if (ctx_queued[c] && model_queued[c] && n - issued_at[c] > 2 && n - retired_at[c] > 2
+        && retire_draw(0, 1) == 0) begin
+      ctx_issue_eoj[c] = 1'b1;
+      issued_at[c] = n;
+    end
+  endtask
 
   // drive the channel of the two instances for the coming edge
   task automatic seq_model(int n);
@@ -2153,6 +2401,20 @@ module tb_mar_sched;
           job_done_ctx = inst_ctx[k];
           job_suspended = inst_suspended[k];
           inst_state[k] = INST_IDLE;
+          // A quarter of the suspended jobs is retired at the done by an ABORT, and another
+          // quarter 1 to 30 cycles later unless dispatched again first.
+          if (inst_suspended[k]) begin
+            case (retire_draw(
+                0, 3
+            ))
+              0: susp_retire(c, n);
+              1: begin
+                susp_held[c]   = 1'b1;
+                retire_wait[c] = retire_draw(1, 30);
+              end
+              default: susp_held[c] = 1'b1;
+            endcase
+          end
           // a GEMM that completes issues its end of job with its done
           if (!inst_preempted[k] && $urandom_range(
                   0, 1
@@ -2177,12 +2439,30 @@ module tb_mar_sched;
     seq_held = held_mask();
     ctx_head_ready = head_base & ~seq_held;
 
+    // The local issue of mar_cmd retires one suspended GEMM a cycle, and none of a context that
+    // the scheduler offers in that cycle.
+    begin
+      logic issued;
+      issued = 1'b0;
+      for (int c = 0; c < NumCtx; c++) begin
+        if (retire_wait[c] > 1) begin
+          retire_wait[c]--;
+        end else if (retire_wait[c] == 1 && !issued && susp_held[c] && !ctx_susp_retire[c]
+            && !(dispatch_valid && dispatch_ctx == ctx_id_t'(c))) begin
+          issued = 1'b1;
+          susp_retire(c, n);
+        end
+      end
+    end
+
     // a handshake at this edge hands the job to the idle instance
     if (dispatch_valid && dispatch_ready) begin
       int k;
       k = inst_state[0] == INST_IDLE ? 0 : 1;
       if (seq_held[dispatch_ctx])
         fail($sformatf("dispatch of ctx %0d before its done", dispatch_ctx));
+      susp_held[dispatch_ctx]   = 1'b0;
+      retire_wait[dispatch_ctx] = 0;
       if (inst_state[k] != INST_IDLE) fail("dispatch with no sequencer instance free");
       if (draining) drain_dispatches++;
       inst_state[k] = INST_WAIT;
@@ -2209,6 +2489,7 @@ module tb_mar_sched;
     decisions = 0;
     dispatches = 0;
     overruns = 0;
+    charge_retires = 0;
     releases = 0;
     preempts = 0;
     preempt_checks = 0;
@@ -2277,6 +2558,7 @@ module tb_mar_sched;
     budget_start();
     budget_unstarted();
     budget_preempted();
+    budget_retired();
     deadline_drain();
     deadline_handover();
     pending_until_record();
@@ -2315,6 +2597,10 @@ module tb_mar_sched;
     drain_dispatches = 0;
     drain_cycles = 0;
     unstarted_stops = 0;
+    susp_held = '0;
+    susp_retires = 0;
+    retire_seed = int'(seed);
+    charge_retires = 0;
     start_manual = 1'b1;
     for (int c = 0; c < NumCtx; c++) begin
       ctx_cfg[c].budget = 32'($urandom_range(0, 3) * 20);
@@ -2322,12 +2608,13 @@ module tb_mar_sched;
       ctx_cfg[c].periodic = c % 2 == 0;
       issued_at[c] = -10;
       retired_at[c] = -10;
+      retire_wait[c] = 0;
     end
     lead_time  = 32'd300;
     last_write = -10;
     repeat (60) step();
     random_waived = latency_waived;
-    for (int n = 0; n < 80000; n++) begin
+    for (int n = 0; n < 120000; n++) begin
       if ($urandom_range(0, 99) < 3) ctx_queued[$urandom_range(0, NumCtx-1)] ^= 1'b1;
       if ($urandom_range(0, 199) == 0) ctx_queued = ctx_queued | 32'($urandom);
       // a context becomes pending only by a doorbell, so a record stays outstanding only in a
@@ -2393,11 +2680,14 @@ module tb_mar_sched;
     $display("preemptions %0d, preempt checks %0d", preempts, preempt_checks);
     $display("dispatches during a drain %0d, drain cycles %0d", drain_dispatches, drain_cycles);
     $display("jobs stopped before their first tile %0d", unstarted_stops);
+    $display("suspended jobs retired %0d, charges ended by a retirement %0d", susp_retires,
+             charge_retires);
     $display("standby checked %0d (%0d named, %0d preemptors), waived %0d", standby_checked,
              standby_named, standby_preempts, standby_waived);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     if (dispatches < 100 || overruns == 0 || releases < 100 || preempts < 50 || standby_named < 50
-        || standby_preempts < 20 || drain_dispatches < 50 || unstarted_stops < 20)
+        || standby_preempts < 20 || drain_dispatches < 50 || unstarted_stops < 20
+        || charge_retires < 10)
       $fatal(1, "FAIL: random traffic did too little");
     $display("PASS test-sched");
     $finish;

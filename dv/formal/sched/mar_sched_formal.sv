@@ -27,6 +27,7 @@ module mar_sched_formal
     input logic         [  CTX_ID_W-1:0] job_done_ctx,
     input logic                          job_suspended,
     input logic         [           3:0] ctx_issue_eoj,
+    input logic         [           3:0] ctx_susp_retire,
     input logic                          tile_boundary,
     input logic         [REL_TIME_W-1:0] lead_time
 );
@@ -96,6 +97,7 @@ module mar_sched_formal
       .retire_valid     (retire_valid),
       .retire_ctx       (retire_ctx),
       .retire_end_of_job(retire_end_of_job),
+      .ctx_susp_retire  (ctx_susp_retire),
       .job_stop         (job_stop),
       .job_start_valid  (job_start_valid),
       .job_start_ctx    (job_start_ctx),
@@ -234,6 +236,7 @@ module mar_sched_formal
 
   // jobs that have stopped and wait for their done, at the ports and as the scheduler sees them
   logic    [NumCtx-1:0] stop_wait_q;
+  logic    [NumCtx-1:0] suspended_q;
   logic                 done_q;
   logic    [NumCtx-1:0] drain_q;
   logic                 v_done;
@@ -244,6 +247,7 @@ module mar_sched_formal
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stop_wait_q <= '0;
+      suspended_q <= '0;
       drain_q     <= '0;
       v_done      <= 1'b0;
       v_done_ctx  <= '0;
@@ -251,6 +255,11 @@ module mar_sched_formal
       for (int c = 0; c < NumCtx; c++) begin
         if (job_done_valid && job_done_ctx == ctx_id_t'(c)) stop_wait_q[c] <= 1'b0;
         else if (job_stop && ctx_running[c]) stop_wait_q[c] <= 1'b1;
+        if (ctx_susp_retire[c]
+            || (dispatch_valid && dispatch_ready && dispatch_ctx == ctx_id_t'(c)))
+          suspended_q[c] <= 1'b0;
+        else if (job_done_valid && job_suspended && job_done_ctx == ctx_id_t'(c))
+          suspended_q[c] <= 1'b1;
       end
       drain_q    <= drain_next;
       v_done     <= job_done_valid;
@@ -298,6 +307,14 @@ module mar_sched_formal
     // earliest in the cycle of its stop
     assume (!job_done_valid || (32'(job_done_ctx) < NumCtx && (stop_wait_q[job_done_ctx]
         || (job_stop && ctx_running[job_done_ctx]))));
+    // mar_cmd retires a suspended GEMM at its suspended done, when an ABORT makes that done
+    // final, or later through its local issue while the context is neither running nor offered
+    for (int c = 0; c < NumCtx; c++) begin
+      assume (!ctx_susp_retire[c]
+          || (job_done_valid && job_suspended && job_done_ctx == ctx_id_t'(c))
+          || (suspended_q[c] && !ctx_running[c]
+          && !(dispatch_valid && dispatch_ctx == ctx_id_t'(c))));
+    end
 `ifdef PROOF_DISC
     assume (sched_discipline == `PROOF_DISC);
 `endif
