@@ -562,15 +562,15 @@ Time base writes and LEAD_TIME are unconstrained, so the start of an ended job c
    * - ``bmc_fp`` (fixed priority only)
      - abc bmc3
      - 10 steps
-     - pass, in 16 minutes
+     - pass, in 39 minutes
    * - ``bmc_rm`` (rate monotonic only)
      - abc bmc3
      - 10 steps
-     - pass, in 51 minutes
+     - pass, in 32 minutes
    * - ``bmc_edf`` (EDF only)
      - abc bmc3
      - 7 steps
-     - pass, in 1.5 minutes
+     - pass, in 2 minutes
    * - ``cover`` (fixed priority, first ``preempt_req`` and first ``standby_valid``)
      - smtbmc yices
      - 16 steps
@@ -585,11 +585,12 @@ Time base writes and LEAD_TIME are unconstrained, so the start of an ended job c
      - stopped before it finished, no result
 
 The bounded depths count the reset step.
-The bounded results above are those of the version that keeps a chain released across an END_OF_JOB issue whose next release has come, with the three bounded tasks sharing two cores, and ``bmc_rm`` sharing them with a top-level simulator build for 17 of its minutes.
+The bounded results above are those of the version with ``ctx_susp_retire``, each task run by itself on one core of a loaded machine.
+Run together on two cores by ``make formal-sched-bmc``, the three tasks had not finished after 43 minutes, when ``bmc_fp`` and ``bmc_rm`` had checked 9 of their 10 steps and ``bmc_edf`` had not started, and that run was stopped.
 The tenth step takes most of the time of ``bmc_fp`` and ``bmc_rm``.
 The harness then gained the assumption that no ``job_stop`` follows a stop in the next cycle, which holds because a stop is the fall of the front pool instance, an instance becomes the front only with a new dispatch, and no dispatch is made while a job runs.
 Without it, PDR found a second stop of one job in the cycle after the first and a done of nothing running two cycles later, which failed the drain assertion in frame 10 to 13.
-With it, ``bmc_fp`` and ``bmc_edf`` pass again and ``prove`` gives the result in the table. ``bmc_rm`` was stopped at step 9 with no failure, and its pass above, from before the assumption, stands, because an added assumption only removes input sequences.
+With it, the bounded tasks pass and ``prove`` gives the result in the table.
 The ``induct`` result is that of the version with the EDF decision in slices, the head job start, the periodic restart and the standby choice.
 On the first slot version, ``bmc_fp`` and ``bmc_rm`` failed the lemma that a view without a decision keeps the best context of the view before: a key written back to its old value while the entry was in the apply stage left the context settled with a different key and no decision, which is why the cycle after a move also starts one.
 The check of a single EDF winner is made only while EDF is in force, because with it active under the static disciplines the eighth step of ``bmc_fp`` did not finish in over an hour.
