@@ -36,7 +36,7 @@ module mar_sched
     input logic [CTX_ID_W-1:0] retire_ctx,
     input logic                retire_end_of_job,
     // a suspended job is retired without a final done, which ends it
-    input logic [NumCtx-1:0] ctx_susp_retire,
+    input logic [  NumCtx-1:0] ctx_susp_retire,
 
     // the running job left the tile channel: it starts no further tile
     input logic job_stop,

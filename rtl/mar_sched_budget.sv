@@ -29,7 +29,7 @@ module mar_sched_budget
     input logic [CTX_ID_W-1:0] done_ctx,
     input logic                done_suspended,
     // suspended jobs retired without a final done
-    input logic [NumCtx-1:0] retire_susp,
+    input logic [  NumCtx-1:0] retire_susp,
     // registered stop of the job that holds the tile channel
     input logic                stop_valid,
 
@@ -42,16 +42,18 @@ module mar_sched_budget
 );
 
   localparam int unsigned BudgetW = REL_TIME_W;
+  localparam int unsigned CtxIndexW = $clog2(NumCtx);
 
   typedef logic [CTX_ID_W-1:0] ctx_id_t;
 
   // The job whose tiles are in the array is charged from its first tile start until the next
   // job's first tile starts or the job ends, at its own final done or at its retirement while
   // suspended, whichever comes first. A suspended done does not end the charge, so a preempted
-  // job pays for its drain and for the wait until its preemptor starts a tile. Its count is saved when the charge ends and reloaded when a later
-  // dispatch of the same job starts. A job still charged when its own next first tile starts
-  // goes on from its running count. A job stays new until its first tile starts, because a
-  // dispatch can end without a tile and the saved count then belongs to an earlier job.
+  // job pays for its drain and for the wait until its preemptor starts a tile. Its count is
+  // saved when the charge ends and reloaded when a later dispatch of the same job starts. A job
+  // still charged when its own next first tile starts goes on from its running count. A job
+  // stays new until its first tile starts, because a dispatch can end without a tile and the
+  // saved count then belongs to an earlier job.
   logic                  charge_q;
   ctx_id_t               charge_ctx_q;
   logic                  charging;
@@ -79,9 +81,9 @@ module mar_sched_budget
   end
 
   // the cycle of the registered final done or retirement is not charged
-  assign done_here  = (done_valid && !done_suspended && done_ctx == charge_ctx_q)
-      || retire_susp[charge_ctx_q[$clog2(NumCtx)-1:0]];
-  assign charging   = start_valid || (charge_q && !done_here);
+  assign done_here = (done_valid && !done_suspended && done_ctx == charge_ctx_q)
+      || retire_susp[charge_ctx_q[CtxIndexW-1:0]];
+  assign charging = start_valid || (charge_q && !done_here);
   assign charge_ctx = start_valid ? start_ctx : charge_ctx_q;
   assign charge_end = charge_q && (start_valid || done_here);
 
