@@ -25,6 +25,8 @@ Failing tests
      - A random seed outside the CI list, run by hand. The simulation and the memory and record checks pass, but the discipline model reports tiles of context 14's descriptors 8 and 9 where descriptor 5 ran. Descriptor 5, a GEMM dispatched at cycle 2,262, is preempted before its first tile by context 4, whose SEM_WAIT is reached by context 14's SEM_SIGNAL (descriptor 4) at cycle 2,265, and context 14 is dispatched again at cycle 2,422, five cycles before the write response of descriptor 4's record. The model takes a dispatch for the same GEMM again only once every earlier record of the context has its response, so it assigns that dispatch to the next descriptor and every later tile to the wrong one. The specification does not hold a dispatch for those responses, so the fault is taken to be in the model, which is not changed in this release.
    * - ``wide_107``
      - A random seed outside the CI list, run by hand on the RTL of this release (it passed on the release before). The discipline model reports that context 13 was suspended for context 20, whose key is not strictly lower. Under EDF the decision at cycle 5,564 names context 20, whose deadline is earlier, while context 13 runs before its first tile, so the preemption request is raised. DISCIPLINE is written with 3 (fixed priority) at cycle 5,583, the next decision names context 2, which ties with context 13 on PRIORITY 0 and has the lower number, and context 2 is dispatched at 5,588. The model judges the preemption with the keys of the discipline in force at that dispatch, not of the decision that requested it, so the fault is taken to be in the model, which is not changed in this release.
+   * - ``wide_130``
+     - A random seed outside the CI list, run by hand with the same trace on this release's RTL and the one before it. The record of context 14's descriptor 4, a SEM_SIGNAL that forms the context's third periodic job (PERIOD 953, DEADLINE 3,337, PRESCALER 2), is written 84 or more ticks after the deadline that "Releases and deadlines" gives that job, but carries no DEADLINE_MISS. Its second and third jobs become pending with one doorbell at cycle 21,527 while the first is still the head job. The second is a period or more late, so its release restarts at that doorbell, and the third is released one PERIOD later. The DEADLINE_MISS flags of all 99 seeds run agree with a restarted release placed where the job becomes the head job (cycle 22,936), about 470 ticks later. The cause in the RTL is not confirmed, and the release chain is not changed in this release.
 
 Missed targets
 --------------
@@ -46,7 +48,7 @@ Missed targets
    * - Coverage
      - ``make coverage`` was run on this release without the top-level cases and only on the units it does not change (``make coverage COVERAGE_TOP=0``), so the total and the plan points are not known, and sched, cmd, seq, post and top were not measured. Every measured unit is above 90% for lines and branches except the common wrappers, at 73.0% of lines and 85.7% of branches, because ``mar_sync`` and ``mar_reset_sync`` are instantiated only in ``mar_top`` and no unit test reaches them. Never reached: those two modules, the read-back of DISCIPLINE, STATUS, IRQ_ENABLE and ERR_ENABLE and two default arms in ``mar_regs``, the default arms of a state ``case`` in ``mar_feed``, ``mar_feed_fetch`` and ``mar_pwr``, and the age-limit ``else`` arm in ``mar_spad``.
    * - Timing closure
-     - Two units miss the slow corner alone and the whole engine has no figure on the RTL of this release. ``make synth-seq_dual`` misses by 6.50 ps at 105,418 cells on commit cfce20b, on a path without a register from the ``abort_budget[3]`` input through the pool's abort routing and an instance's flush request to the ``feed_flush_req`` output, which had +42.89 ps on commit bea01dd. On bea01dd the pool missed by 248.69 ps at 105,660 cells from the ``job`` input through the 400-bit standby compare to ``pre_ready``, and that compare is now registered, which costs one cycle at a hand-over to a held standby. ``make synth-cmd`` misses by 106.03 ps at 73,702 cells and 8 macros on commit b27fae8, from a context's enable bit in ``ctx_cfg`` through the fetch arbiter and the increment into ``fetch_work_q``. It missed by 124.01 ps on bea01dd from ``prod_idx`` through the same arbiter into ``fetch_idx_q``. On commit fa0d02e, with the reached bits of ``mar_cmd_wait`` but without the owed overrun of this release, it misses by 89.03 ps at 89,746 cells, again into ``fetch_work_q`` from a ``ctx_cfg`` enable bit, where commit 05b3289, before the reached bits, missed by 68.78 ps at 74,880 cells, and the reached registers meet with +136.20 ps. Both attempts at this path (a registered compare, then a registered work bit per context) were merged by synthesis into a compare with the granted increment, so the miss is listed after two attempts. Alone, the other units meet on bea01dd: ``make synth-sched`` +64.74 ps at 264,328 cells, ``make synth-feed`` +528.60 ps at 431,699 cells, ``make synth-spad`` +58.90 ps at 123,998 cells and 64 macros (from a request input through the bank arbiter to ``req_ready``), ``make synth-regs`` +564.47 ps at 77,992 cells, ``make synth-pwr`` +658.67 ps at 1,268 cells, ``make synth-array`` +486.03 ps at 31,613 cells (from ``a_valid[16]`` to ``busy``) and the cell model +626.64 ps inside ``mar_cell`` at 5,545 cells. ``make synth-dma`` meets with +434.01 ps at 91,227 cells on commit 1c76813, and ``make synth-post`` with +53.80 ps at 641,942 cells and 6 macros on commit 0d9b3c3, whose 32 integer and 32 FP32 lanes are now synthesized once each (``syn/post_lane``, ``syn/post_fp_lane``) and appended to the unit's netlist, so the run takes about 8 minutes. The scheduler, feed, command, power, sequencer, pool and DMA units changed after these runs and were not synthesized again. The linked timing of ``make synth`` (``syn/top/sta.tcl``, run by hand with the recipe's inputs) on the unit netlists of bea01dd, ``mar_post`` of 0d9b3c3 and ``mar_dma`` of 1c76813, at 7,520,628 cells and 78 macros, missed by 155.93 ps (total -27,400.33 ps) on two paths between units: from the pool's owed-done register through its ``done`` output and ``mar_cmd`` into the EDF key registers of ``mar_sched_decide``, and from the scheduler's ``dispatch_ctx`` register through ``dispatch_ready`` of ``mar_cmd`` and the abort-pending glue of ``mar_top`` into the pool. ``mar_top`` now registers the pool's done and keeps the dispatch handshake off the pool's abort inputs. With that top level and the same unit netlists the linked run gives +23.92 ps and no negative slack, the worst path now starting at the new done register and ending in ``u_decide.rm_key_q[19]``, so this chain has little margin left for placement. That run is not on the unit RTL of this release. Every hold check of the linked run meets (closest +44.18 ps), the worst path into the array cells has +1,190.27 ps and out of them +1,445.11 ps. Every unit run but those of the scheduler, the pool and the DMA reports a removal check of -5.32 ps from the ``rst_n`` input straight into an edge register, and recovery and removal are left to layout, where the reset tree is buffered. In the cell model every cell's ``rst_n`` pin loads 27.7 fF and has no recovery arc, so the reset net of an array row (443 fF) is not timed before placement and must be buffered there. A single Yosys run over the whole engine was stopped after an hour before cell mapping at over 5 GB, so every unit is synthesized on its own and ``syn/feed/canonicalize.tcl`` merges the copies of the buffer select that the frontend builds for every byte a transposer reads.
+     - Three units miss the slow corner alone and the whole engine has no figure on the RTL of this release. ``make synth-sched`` misses by 237.98 ps at 266,156 cells on commit 53b2f1f, whose scheduler logic is that of this release (later commits only reformat it), with 263 failing endpoints, all in ``mar_sched_release``. The worst runs from the ``time_wr_valid`` input through the next time base value, an adder and the wrap-safe compare into ``next_due``, which tells a cycle ahead whether a chain's next release has come. On commit b86a873, before this release, the same path missed by 120.16 ps at 281,296 cells with 32 failing endpoints, all ``next_due``. This release's charge end in ``mar_sched_budget`` has +1,217.61 ps or more. ``make synth-cmd`` misses by 110.13 ps at 89,297 cells and 8 macros on commit 28654da, whose command unit logic is that of this release, on the path from a ``ctx_cfg`` enable bit through the fetch arbiter into ``fetch_work_q``, and the new ``ctx_susp_retire`` output has +365.12 ps or more. The fetch logic is the same on b86a873 (+20.11 ps at 89,413 cells) and 53b2f1f (-74.44 ps at 89,820 cells), so the slack of that path moves by over 100 ps with the mapping of unrelated logic. ``make synth-seq_dual`` misses by 6.50 ps at 105,418 cells on commit cfce20b, on a path without a register from the ``abort_budget[3]`` input through the pool's abort routing and an instance's flush request to the ``feed_flush_req`` output, which had +42.89 ps on commit bea01dd. On bea01dd the pool missed by 248.69 ps at 105,660 cells from the ``job`` input through the 400-bit standby compare to ``pre_ready``, and that compare is now registered, which costs one cycle at a hand-over to a held standby. ``make synth-cmd`` misses by 106.03 ps at 73,702 cells and 8 macros on commit b27fae8, from a context's enable bit in ``ctx_cfg`` through the fetch arbiter and the increment into ``fetch_work_q``. It missed by 124.01 ps on bea01dd from ``prod_idx`` through the same arbiter into ``fetch_idx_q``. On commit fa0d02e, with the reached bits of ``mar_cmd_wait`` but without the owed overrun of this release, it misses by 89.03 ps at 89,746 cells, again into ``fetch_work_q`` from a ``ctx_cfg`` enable bit, where commit 05b3289, before the reached bits, missed by 68.78 ps at 74,880 cells, and the reached registers meet with +136.20 ps. Both attempts at this path (a registered compare, then a registered work bit per context) were merged by synthesis into a compare with the granted increment, so the miss is listed after two attempts. Alone, the other units meet on bea01dd: ``make synth-feed`` +528.60 ps at 431,699 cells, ``make synth-spad`` +58.90 ps at 123,998 cells and 64 macros (from a request input through the bank arbiter to ``req_ready``), ``make synth-regs`` +564.47 ps at 77,992 cells, ``make synth-pwr`` +658.67 ps at 1,268 cells, ``make synth-array`` +486.03 ps at 31,613 cells (from ``a_valid[16]`` to ``busy``) and the cell model +626.64 ps inside ``mar_cell`` at 5,545 cells. ``make synth-dma`` meets with +434.01 ps at 91,227 cells on commit 1c76813, and ``make synth-post`` with +53.80 ps at 641,942 cells and 6 macros on commit 0d9b3c3, whose 32 integer and 32 FP32 lanes are now synthesized once each (``syn/post_lane``, ``syn/post_fp_lane``) and appended to the unit's netlist, so the run takes about 8 minutes. The scheduler, feed, command, power, sequencer, pool and DMA units changed after these runs and were not synthesized again. The linked timing of ``make synth`` (``syn/top/sta.tcl``, run by hand with the recipe's inputs) on the unit netlists of bea01dd, ``mar_post`` of 0d9b3c3 and ``mar_dma`` of 1c76813, at 7,520,628 cells and 78 macros, missed by 155.93 ps (total -27,400.33 ps) on two paths between units: from the pool's owed-done register through its ``done`` output and ``mar_cmd`` into the EDF key registers of ``mar_sched_decide``, and from the scheduler's ``dispatch_ctx`` register through ``dispatch_ready`` of ``mar_cmd`` and the abort-pending glue of ``mar_top`` into the pool. ``mar_top`` now registers the pool's done and keeps the dispatch handshake off the pool's abort inputs. With that top level and the same unit netlists the linked run gives +23.92 ps and no negative slack, the worst path now starting at the new done register and ending in ``u_decide.rm_key_q[19]``, so this chain has little margin left for placement. That run is not on the unit RTL of this release. Every hold check of the linked run meets (closest +44.18 ps), the worst path into the array cells has +1,190.27 ps and out of them +1,445.11 ps. Every unit run but those of the scheduler, the pool and the DMA reports a removal check of -5.32 ps from the ``rst_n`` input straight into an edge register, and recovery and removal are left to layout, where the reset tree is buffered. In the cell model every cell's ``rst_n`` pin loads 27.7 fF and has no recovery arc, so the reset net of an array row (443 fF) is not timed before placement and must be buffered there. A single Yosys run over the whole engine was stopped after an hour before cell mapping at over 5 GB, so every unit is synthesized on its own and ``syn/feed/canonicalize.tcl`` merges the copies of the buffer select that the frontend builds for every byte a transposer reads.
    * - Layout
      - Only ``mar_cell`` and ``mar_pwr`` have been laid out. ``make pnr-seq``, run on the previous release's ``mar_seq``, stopped in clock-tree synthesis when hold repair reached the flow's buffer limit after 6,908 buffers, with a worst hold slack of -81 ps on paths from the ``job`` inputs straight into the job registers. Those inputs were timed from the bare clock port with a 37.5 ps minimum input delay, so they looked early by the whole insertion delay of the tree. ``syn/constraint.sdc`` now takes the port delays from the clock pin of one register of the unit, which models the engine's driving flop on the same tree, and ``make pnr-seq`` was run again with it on the sequencer before its split into stages. Clock-tree synthesis then finished with no hold violation. After global routing the worst setup slack was -62.06 ps (total -62.06 ps) with no hold violation, and detailed routing was stopped at 30% with 6,716 violations. A second attempt ran ``make pnr-seq JOBS=2`` on the sequencer split into stages (34,951 cells, 4,930 µm² at 42% utilization). Clock-tree synthesis and global routing both ended with a worst setup slack of +1.45 ps, no negative slack and no hold violation. The first pass of detailed routing took 48 minutes and ended with 8,667 violations at 10.5 GB, and the run was stopped at the start of the first repair pass because the machine had no memory left for other work. The layout of ``mar_seq`` stays a miss after two attempts, with +1.45 ps after global routing as its best figure and no routed result. ``make pnr-cmd`` stopped after synthesis in two attempts: 440,705 cells with the descriptor buffer in flops, then 72,830 cells with it on eight ``fakeregfile_128x64`` macros, over the 40,000-cell limit above which a unit is laid out at reduced size. No reduced-size layout of ``mar_cmd`` was made.
    * - Netlist simulation
@@ -66,7 +68,7 @@ Missed targets
    * - Idle quadrants with a release armed
      - ``mar_pwr`` sees only that a release is armed, not when it is due, so an armed release keeps an idle quadrant powered (and clock-gated) for the full 4,096 cycles before it is switched off (review E13).
    * - Test command on two cores
-     - The clean-clone ``.ci/run`` of commit 96f8551 with six jobs took 33 minutes and 11,555 seconds of processor time, which alone means at least 96 minutes on two cores, against the 90-minute aim of a two-core CI run. No two-core run was made on this release, so whether the 120-minute limit holds on two cores is not known. The previous release's two-core run was stopped unfinished after 2 hours 44 minutes. The top-level simulator holds three sequencer instances, and the cost of each part of the run was not measured again.
+     - The clean-clone ``.ci/run`` of commit b86a873, the release before this one, took 94 minutes 50 seconds on two cores (``taskset -c 6,7``, so ``make jobs`` printed 2), of which 5,685 s for the test command, against the 90-minute aim of a two-core CI run. It passed, within the 120-minute limit. The other six cores of the machine ran simulator builds, synthesis, layout and unit tests meanwhile. This release adds five top-level cases and longer scheduler and command unit tests, and was not run on two cores.
 
 Weaknesses
 ----------
@@ -87,12 +89,18 @@ Weaknesses
      - ``mar_sched.sv`` is split into ``mar_sched.sv`` (751 lines with its ports and declarations), ``mar_sched_order.sv``, ``mar_sched_decide.sv`` and ``mar_sched_budget.sv``, and ``mar_cmd.sv`` into ``mar_cmd.sv`` (872 lines with its ports, declarations and assertions), ``mar_cmd_issue.sv``, ``mar_cmd_port.sv``, ``mar_cmd_sem.sv`` and ``mar_cmd_wait.sv``.
    * - Synthesized netlist
      - Only the small configuration's netlist has been simulated (see Missed targets).
-   * - Synthesis of this release's changes
-     - The scheduler's ready-set and dispatch rules, the pool's held-standby rules, the feed's per-quadrant tile reports, the tile counts of ``mar_pwr`` and the ``ctx_follow`` output of ``mar_cmd`` have not been synthesized in the merged RTL (see Timing closure for the commits each figure is on). Neither have the issue-once path of ``mar_cmd`` (a descriptor taken by a dispatch is never issued again locally), its separate counts of pending and queued descriptors, the budget count of ``mar_sched_budget`` across a suspension, the DMA cancel of a dropped pool instance in ``mar_seq``, ``mar_seq_dual`` and ``mar_dma``, the group and packed loads of B strips stored K x N in ``mar_seq_load``, the stop of a job at the DMA's first error response in ``mar_dma``, ``mar_seq`` and ``mar_seq_dual``, the SW_ABORT record of a standby job held until its loads have landed, the SW_ABORT issue of a head that is in the issue pipeline of ``mar_cmd`` when its context is aborted, or the owed overrun of ``mar_cmd`` and the overrun path of ``mar_top``.
+   * - Synthesis of recent changes
+     - ``mar_sched`` and ``mar_cmd`` were synthesized on this release's logic (see Timing closure). The pool's held-standby rules, the feed's per-quadrant tile reports, the tile counts of ``mar_pwr``, the DMA cancel of a dropped pool instance in ``mar_seq``, ``mar_seq_dual`` and ``mar_dma``, the group and packed loads of B strips stored K x N in ``mar_seq_load``, the stop of a job at the DMA's first error response in ``mar_dma``, ``mar_seq`` and ``mar_seq_dual``, the SW_ABORT record of a standby job held until its loads have landed, and the overrun path of ``mar_top`` have not been synthesized since they were merged (see Timing closure for the commits each figure is on).
    * - Abort test coverage in ``test-cmd``
      - The testbench skips an ABORT when the dispatched job's descriptor is still unknown behind an unresolved earlier abort. ``mar_seq`` learns of an abort a cycle after ``mar_cmd`` decides it. The sweeps of an ABORT against a dispatch never reached a local issue that is dropped while the dispatch waits for ``dispatch_ready``, so that case rests on the assertion of ``mar_cmd`` and ``make formal-cmd`` alone.
    * - Offsets of ``abort_sweep_local_issue``
      - The case names for each point whether the ABORT reaches the head before it issues, from the issue timing measured on the RTL of this release. A change of that timing by one cycle fails the case at its first or last point of each kind, and the offsets must then be measured again.
+   * - Random aborts of budgeted contexts
+     - ``gen_random.py`` gives ABORT writes only to contexts of the abort role and a BUDGET only to contexts of the budget role, so no random seed aborts a job that is charged for a budget. The end of a charge at the retirement of a suspended job is covered by directed cases and ``test-sched`` alone. In the 99 seeds run on this release, one suspended GEMM was retired without another dispatch (``rand_112``), in a context without a budget.
+   * - Record end in the discipline model
+     - The ABORT check of ``sched_model.py`` takes a record write as ended at its B handshake, while "Concurrent requests on one resource" ends it when CONSUMER moves, two or more cycles later. An ABORT written in the cycle after an END_OF_JOB record's B handshake is ignored by the engine, as specified, and reported as a fault by the model. No case of the test list places an ABORT there. A case run by hand with the ABORT swept around that handshake showed it.
+   * - Two open records and an ABORT
+     - A NOP or a reached SEM_WAIT of the next job can issue while the END_OF_JOB record of the job before it is still open. An ABORT in that window is ignored by the engine and by the model, but the table of "Concurrent requests on one resource" gives one row for an open END_OF_JOB record (ignored) and another for an open record without END_OF_JOB (applied to the next pending descriptor), and does not say which wins when both are open.
    * - Reads after an abort
      - The top-level check of reads after an abort covers the GEMMs retired as SW_ABORT or BUDGET_ABORT. Reads of the SKIPPED GEMMs behind them are not checked, and none of them is dispatched or offered as the standby in the cases run.
    * - Plain standby ahead of a resumption

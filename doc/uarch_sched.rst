@@ -421,6 +421,11 @@ The version with registered EDF keys, whose all-pairs compare is described under
 The moving-context slots were added after that run and have no synthesis figure.
 They add a tree over the contexts from registers to the slot registers in the first stage, the moving mask ahead of the lookups of the find-firsts on their register side, and six compares of key and context number in the second stage beside the EDF compares.
 
+On the logic of this release (commit 53b2f1f) ``make synth-sched`` misses the slow corner by 237.98 ps with 266,156 cells and 263 failing endpoints, all in ``mar_sched_release``.
+The worst runs from ``time_wr_valid`` through the next time base value, an adder and the wrap-safe compare into ``next_due``, which computes a cycle ahead whether a chain's next release has come.
+The same path missed by 120.16 ps at 281,296 cells on commit b86a873, where ``next_due`` was added, and is not changed in this release.
+The charge end of ``mar_sched_budget`` has +1,217.61 ps or more from the registered ``ctx_susp_retire``.
+
 Placement and routing were not run.
 
 Verification

@@ -930,6 +930,11 @@ On the RTL of this release 54 seeds were run with ``run_cases.py``, two at a tim
 51 pass. ``wide_68`` misses the start bound as before, and ``rand_1243`` and ``wide_107`` fail checks of the discipline model that are taken to be faults of the model (see the known issues).
 On the RTL of the release before, the same seeds gave the same results except that ``wide_107`` passed.
 
+The charge end of this release was run against 99 seeds with ``run_cases.py``, three at a time, on commit 53b2f1f, whose RTL logic is that of this release, and on commit b86a873 before it: the plain seeds 1227 to 1286, 1042, 1045 and the four plain CI seeds, and the wide seeds 104 to 133, 68 and the two wide CI seeds.
+Each seed gave the same trace on both.
+95 pass. ``wide_68``, ``rand_1243`` and ``wide_107`` fail as listed in the known issues, and ``wide_130``, new in this run, fails the DEADLINE_MISS check of the discipline model on a periodic job made pending together with the job before it (see the known issues).
+No seed aborts a job of a context with a budget, so the charge end is not reached by them.
+
 These are not generated: errors on descriptor fetches and record writes, writes of TIME_LO, PRIORITY, PERIOD, DEADLINE or CTRL while work is pending, disabled contexts with pending descriptors, software aborts of contexts with a budget, a DMA error or a SEM_SIGNAL, stalls of the AXI4-Lite master's own valid signals, and the small configuration.
 The plain profile's reset reloads the initial memory, and the wide profile's reset seeds keep it.
 

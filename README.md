@@ -56,7 +56,7 @@ Figures come from the make target named in each row, run on the shipped configur
 | Toggles in the array and post-processing while idle | none | no change in any of 175,881 traced signals over 10,000 idle cycles after jobs with every quadrant off, over 2,500 cycles with every quadrant powered and gated while a periodic job waits, and over 10,000 cycles while a context is blocked (the check sees 4.5 million changes in a window over a running tile) | `make test-top` (cases `idle_after_jobs`, `idle_between_periodic_jobs`, `idle_blocked_wait`) |
 | Mutants | 30 drawn, each killed or proved equivalent, at most two waived | 38 rows: 30 killed, 7 proved equivalent with eqy, 1 waived (M21, proof unfinished). Rows M37 to M40 were added for races that no test reached, and M41 to M44 were drawn in the sequencer pool (three killed by `test-seq-dual`, M42 proved equivalent) | `make mutants` |
 | DMA load streaming rate, 32 KiB at 200-cycle latency | 32 B per cycle peak | missed: 30.8 B per cycle from first to last line, because a plain load holds at most 14 of the 16 reads and leaves two for urgent loads (32.0 B per cycle before) | `make test-dma` |
-| Worst setup slack at 1.876 ns, slow corner, after synthesis and before placement | 0 ps or more | units alone: `mar_sched` +64.74 ps (264,328 cells), `mar_feed` +528.60 ps (431,699), `mar_spad` +58.90 ps (123,998 and 64 macros), `mar_regs` +564.47 ps (77,992), `mar_pwr` +658.67 ps (1,268), `mar_array` without its cells +486.03 ps (31,613), `mar_cell` +626.64 ps inside the cell (5,545), all on commit bea01dd, `mar_dma` +434.01 ps (91,227) on 1c76813 and `mar_post` +53.80 ps (641,942 and 6 macros) on 0d9b3c3. Missed: `mar_seq_dual` -6.50 ps (105,418) on cfce20b and `mar_cmd` -106.03 ps (73,702 and 8 macros) on b27fae8, the latter after two attempts, and -89.03 ps (89,746) on fa0d02e, which has the SEM_WAIT reached bits of this release but not its owed overrun, on the same `fetch_work_q` path. Whole engine, linked: +23.92 ps at 7,520,628 cells and 78 macros with the registered pool done of this release's `mar_top` and the unit netlists above, which predate this release's scheduler, pool, sequencer, feed, power, command and DMA changes (see `doc/known_issues.rst`) | `make synth-<unit> JOBS=2`, `make synth` (its timing run by hand on the listed netlists) |
+| Worst setup slack at 1.876 ns, slow corner, after synthesis and before placement | 0 ps or more | units alone: `mar_feed` +528.60 ps (431,699), `mar_spad` +58.90 ps (123,998 and 64 macros), `mar_regs` +564.47 ps (77,992), `mar_pwr` +658.67 ps (1,268), `mar_array` without its cells +486.03 ps (31,613), `mar_cell` +626.64 ps inside the cell (5,545), all on commit bea01dd, `mar_dma` +434.01 ps (91,227) on 1c76813 and `mar_post` +53.80 ps (641,942 and 6 macros) on 0d9b3c3. Missed: `mar_seq_dual` -6.50 ps (105,418) on cfce20b, `mar_sched` -237.98 ps (266,156) on 53b2f1f, with this release's scheduler logic, on the look-ahead of a chain's next release (-120.16 ps at 281,296 cells on b86a873 before this release), and `mar_cmd` -110.13 ps (89,297 and 8 macros) on 28654da, with this release's command unit logic, on the `fetch_work_q` path, a miss listed after two attempts, whose slack was +20.11 ps on b86a873 with the same fetch logic. Whole engine, linked: +23.92 ps at 7,520,628 cells and 78 macros with the registered pool done of this release's `mar_top` and the unit netlists above, which predate this release's scheduler, pool, sequencer, feed, power, command and DMA changes (see `doc/known_issues.rst`) | `make synth-<unit> JOBS=2`, `make synth` (its timing run by hand on the listed netlists) |
 
 The proofs below were run on the scheduler, command and power units, on the versions the table names. Line and branch coverage (`make coverage COVERAGE_TOP=0`) was run only on the units this release does not change, without the top-level cases, and is listed in `doc/coverage.rst`.
 
@@ -66,7 +66,7 @@ The proofs below were run on the scheduler, command and power units, on the vers
 | `formal-sched-prove` | the same, unbounded, with lemmas and invariants on context numbers, sorted order, release keys, the running context, the standby and the EDF winner | undecided at its 480 s limit with 61 of 82 property outputs proved |
 | `formal-sched-induct` | the same, k-induction at depth 6 | stopped before it finished on the rebuilt scheduler, no result |
 | `formal-cmd` | every descriptor retired exactly once and in ring order | unbounded (abc pdr), pass |
-| `formal-cmd` | the consumer index never passes the producer index, records name submitted descriptors, with two jobs in the sequencer model | bounded, depth 24, pass. Both parts of `make formal-cmd` passed in 3 minutes on this release's `mar_cmd`, with the overrun inputs free |
+| `formal-cmd` | the consumer index never passes the producer index, records name submitted descriptors, with two jobs in the sequencer model | bounded, depth 24, pass. Both parts of `make formal-cmd` pass on this release's `mar_cmd`, with the overrun inputs free |
 | `formal-pwr` | no quadrant gated while busy, no Q-channel accept with work pending | unbounded, pass |
 
 `make synth` synthesizes the whole engine unit by unit. Every unit is synthesized on its own with the settings of its `synth-<unit>` target, the top level is synthesized with the units as black boxes, and one OpenSTA run links all the netlists. `mar_cell` is synthesized once and timed in the array from a Liberty model of its netlist that `syn/cell_model.tcl` writes with OpenSTA, and the 32 integer and 32 FP32 lanes of `mar_post` are synthesized once each and appended to its netlist. The run reports the cells of each unit, with the array counted as 1,024 times the cell, the worst slack in each unit, the worst path into and out of each unit and the worst path into and out of the array cells. The unit netlists of the last run took 52 minutes at two jobs on a shared machine (the scheduler and the feed about 25 minutes each) and `mar_post` about 8 minutes. The linked run needs about 6 GB and 15 minutes. The rows of `u_sched`, `u_seq` and `u_feed` come from the linked run with the top level of this release and the unit netlists of commit bea01dd (`mar_post` of 0d9b3c3). The other rows come from the run before that top-level change, with `mar_dma` of 1c76813, and were not reported again.
@@ -130,6 +130,8 @@ Layout results of single units, each run once outside CI:
 |---|---|---|---|---|---|
 | `mar_cell`, full size | 5,925 after layout (301 flops), 41% core utilization | every net routed, 0 router DRC violations, 0 antenna violations | +217 ps over both corners, minimum clock period 1,659 ps | +9.2 ps over both corners | settings of `make pnr-cell`, on commit 95febb0 |
 | `mar_pwr`, full size | 1,388 after synthesis | every net routed, 0 router DRC violations | +503.7 ps (WC), +677.2 ps (BC) | +27.1 ps (WC), +31.0 ps (BC) | `make pnr-pwr JOBS=1`, on commit 84610ad |
+
+Both layouts were run again on commit b86a873 with `make pnr-pwr JOBS=1` and `make pnr-cell JOBS=1`, and both passed their check with every net routed and 0 router DRC violations. `mar_pwr` gave the figures above. `mar_cell` gave +259.2 ps (WC) and +602.7 ps (BC) of setup slack and +26.0 ps (WC) and +23.9 ps (BC) of hold slack.
 
 The false paths of `syn/constraint.sdc` on `qreq_n` and `pwr_ack` also match the `mar_pwr` inputs of those names, which come from synchronizers inside `mar_top`, so those two input paths of the `mar_pwr` layout are not timed.
 `make pnr-seq` stopped in clock-tree synthesis in the previous release when hold repair reached the flow's buffer limit on the paths from the `job` inputs into the job registers. Those inputs were timed from the bare clock port, which made them early by the whole insertion delay of the unit's clock tree. In the engine they are launched by flops on the same tree, so `syn/constraint.sdc` now takes every port delay from the clock pin of one register of the unit, and `make pnr-seq`, run again with it on the sequencer before its split into stages, passed clock-tree synthesis with no hold violation and reached -62.06 ps of setup slack after global routing. On the sequencer split into stages a second run reached +1.45 ps with no hold violation after global routing, and its detailed routing was stopped after the first pass with 8,667 violations, so no unit but the cell and the power controller has a routed layout. `make pnr-cmd` stopped after synthesis at 72,830 cells, over the 40,000-cell limit above which a unit is laid out at reduced size. `mar_sched` has not been laid out.
