@@ -1184,6 +1184,23 @@ module tb_mar_sched;
     repeat (20) step();
   endtask
 
+  // A job of one context starts its first tile, and another context preempts it 10 cycles later.
+  // Returns with the running job stopped and seq_free set for the preemptor's dispatch.
+  task automatic start_preempted(int running, int preemptor, string what, output int first);
+    start_job(running);
+    start_manual_valid = 1'b1;
+    start_manual_ctx   = ctx_id_t'(running);
+    step();
+    first = cycle;
+    repeat (10) step();
+    ctx_queued[preemptor] = 1'b1;
+    for (int n = 0; n < 10 && !preempt_req; n++) step();
+    if (!preempt_req) fail($sformatf("%s: context %0d does not preempt", what, preemptor));
+    job_stop = 1'b1;
+    step();
+    seq_free = 1'b1;
+  endtask
+
   // Context 11 starts a job with the given BUDGET, and context 12 preempts it 10 cycles later.
   // Context 11 stops, is suspended 6 cycles after the dispatch of context 12, whose first tile
   // starts 30 cycles after that done when other_tile is set. Otherwise context 12 ends without a
@@ -1201,18 +1218,7 @@ module tb_mar_sched;
     early = 0;
     other = -1;
 
-    start_job(11);
-    start_manual_valid = 1'b1;
-    start_manual_ctx   = ctx_id_t'(11);
-    step();
-    first = cycle;
-    repeat (10) step();
-    ctx_queued[12] = 1'b1;
-    for (int n = 0; n < 10 && !preempt_req; n++) step();
-    if (!preempt_req) fail("budget: context 12 does not preempt");
-    job_stop = 1'b1;
-    step();
-    seq_free = 1'b1;
+    start_preempted(11, 12, "budget", first);
     for (int n = 0; n < 20 && !ctx_running[12]; n++) begin
       if (overrun_err) early++;
       step();
@@ -1343,6 +1349,7 @@ module tb_mar_sched;
                                    input int retire_at, input logic with_eoj, input int ring_at,
                                    input int other_at, output int first, output int retired,
                                    output int other, output int resumed);
+    int suspended_first;
     sched_discipline   = DISC_FP;
     ctx_cfg[10].prio   = 8'd6;
     ctx_cfg[11].prio   = 8'd5;
@@ -1357,17 +1364,7 @@ module tb_mar_sched;
 
     // context 10 is suspended by context 11
     if (retired_ctx == 10) begin
-      start_job(10);
-      start_manual_valid = 1'b1;
-      start_manual_ctx   = ctx_id_t'(10);
-      step();
-      repeat (10) step();
-      ctx_queued[11] = 1'b1;
-      for (int n = 0; n < 10 && !preempt_req; n++) step();
-      if (!preempt_req) fail("budget retire: context 11 does not preempt");
-      job_stop = 1'b1;
-      step();
-      seq_free = 1'b1;
+      start_preempted(10, 11, "budget retire", suspended_first);
       for (int n = 0; n < 20 && !ctx_running[11]; n++) step();
       seq_free = 1'b0;
       repeat (6) step();
@@ -1378,18 +1375,7 @@ module tb_mar_sched;
     end
 
     overrun_log.delete();
-    start_job(11);
-    start_manual_valid = 1'b1;
-    start_manual_ctx   = ctx_id_t'(11);
-    step();
-    first = cycle;
-    repeat (10) step();
-    ctx_queued[12] = 1'b1;
-    for (int n = 0; n < 10 && !preempt_req; n++) step();
-    if (!preempt_req) fail("budget retire: context 12 does not preempt");
-    job_stop = 1'b1;
-    step();
-    seq_free = 1'b1;
+    start_preempted(11, 12, "budget retire", first);
     for (int n = 0; n < 20 && !ctx_running[12]; n++) step();
     if (!ctx_running[12]) fail("budget retire: the preemptor was not dispatched");
     seq_free = 1'b0;
