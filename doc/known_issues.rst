@@ -38,7 +38,7 @@ Missed targets
    * - Target
      - Reason
    * - Preemption start bound
-     - Measured by ``make test-top`` on the RTL of this release. Over every change of job between contexts in the suite (1,870 first tiles), 1 to 13,817 cycles from the running tile's end and 1 to 44 cycles from the last of the running tile's end, the decision, the last read of the job's descriptor and first-tile operands and its quadrants' power-up. Of the 103 preemptions that the discipline model measures, 32 start within 64 cycles of the running tile's end (37 to 9,185 cycles in all), and every one within 44 cycles of the last of its conditions. The testbench holds a start to 64 cycles from the tile end where the lead time covers its release, and all 6 such starts take 42 cycles. ``wide_68``, a random seed outside the CI list, misses the bound by a first tile of one k-step that waits for a drain register (see Failing tests).
+     - Measured by ``make test-top`` on the RTL of this release. Over every change of job between contexts in the suite (1,874 first tiles), 1 to 13,817 cycles from the running tile's end and 1 to 44 cycles from the last of the running tile's end, the decision, the last read of the job's descriptor and first-tile operands and its quadrants' power-up. Of the 105 preemptions that the discipline model measures, 32 start within 64 cycles of the running tile's end (37 to 9,185 cycles in all), and every one within 44 cycles of the last of its conditions. The testbench holds a start to 64 cycles from the tile end where the lead time covers its release, and all 6 such starts take 42 cycles. ``wide_68``, a random seed outside the CI list, misses the bound by a first tile of one k-step that waits for a drain register (see Failing tests).
    * - Array utilization in other operand layouts
      - The 256x256x1024 INT8 GEMM at 200-cycle read and write latency meets 0.90 only with A stored M x K and B stored N x K (``bench_256x256x1024``, 0.929, 70,558 cycles). Measured by the bench cases on the RTL of this release with Mb 1 and Nb 8, A stored M x K with B stored K x N (TRANS_A and TRANS_B clear) reaches 0.854 (76,718 cycles against 65,536 ideal), A stored K x M with B stored K x N 0.473 (138,575 cycles) and A stored K x M with B stored N x K 0.472 (138,801 cycles). The B panel stored K x N is read in packed rows of 1 KiB, but a tile is sent only once its whole strips are loaded, and every strip of that panel spans all 256 KiB of B, so the first tile waits at least 8,192 beats plus the read latency. The target allows 72,817 cycles, only 7,281 beyond the compute, so that wait alone keeps this layout below 0.90. Starting a tile on the k rows already loaded is not built. An A strip stored K x M is 1,024 reads of 32 bytes, at least 12,800 cycles at 16 reads in flight against 8,192 cycles of compute per M tile, and its strips are neither interleaved nor loaded in groups, which with Mb of 1 would not help. These are the best figures after two attempts at this target (the first, without the cap of 1 KiB on packed rows and with standby B strips still read a row at a time, delayed a preemptor's first tile in ``review_c6_two_preemptors`` to 220 cycles and was taken back), so the miss is listed.
    * - DMA load streaming rate
@@ -68,7 +68,7 @@ Missed targets
    * - Idle quadrants with a release armed
      - ``mar_pwr`` sees only that a release is armed, not when it is due, so an armed release keeps an idle quadrant powered (and clock-gated) for the full 4,096 cycles before it is switched off (review E13).
    * - Test command on two cores
-     - The clean-clone ``.ci/run`` of commit b86a873, the release before this one, took 94 minutes 50 seconds on two cores (``taskset -c 6,7``, so ``make jobs`` printed 2), of which 5,685 s for the test command, against the 90-minute aim of a two-core CI run. It passed, within the 120-minute limit. The other six cores of the machine ran simulator builds, synthesis, layout and unit tests meanwhile. This release adds five top-level cases and longer scheduler and command unit tests, and was not run on two cores.
+     - The clean-clone ``.ci/run`` of commit 68645e8 on two cores (``taskset -c 6,7``, so ``make jobs`` printed 2) passed in 93 minutes 33 seconds, of which 5,607 s for the test command, against the 90-minute aim of a two-core CI run, and within the 120-minute limit. A six-core run of the same commit used the other cores for the first 34 minutes. The run of commit b86a873, before this release, took 94 minutes 50 seconds on two cores while the machine ran other builds.
 
 Weaknesses
 ----------

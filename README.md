@@ -51,7 +51,7 @@ Figures come from the make target named in each row, run on the shipped configur
 | Array utilization, same GEMM and memory, the other three operand layouts | at least 0.90 | missed: A M x K with B K x N (TRANS_A and TRANS_B clear) 0.854 (76,718 cycles), A K x M with B K x N 0.473 (138,575 cycles), A K x M with B N x K 0.472 (138,801 cycles), the best figures after two attempts, listed in `doc/known_issues.rst` | `make test-top` (cases `bench_256x256x1024_a_mk_b_kn`, `bench_256x256x1024_a_km_b_kn`, `bench_256x256x1024_a_km_b_nk`) |
 | Array utilization, 256x256x1024 INT4 x INT4 and FP8, same memory | none set | INT4 x INT4 0.919 (35,637 cycles against 32,768), FP8 0.934 (70,140 cycles against 65,536) | `make test-top` (cases `bench_int4_256x256x1024`, `bench_fp8_256x256x1024`) |
 | Doorbell or release to scheduling decision | at most 4 cycles | at most 4 cycles in every case with a doorbell, including a PRIORITY, PERIOD or DISCIPLINE write whose W handshake is 2 to 5 cycles before the doorbell's at 32 active contexts, 32 contexts rung together or released on one tick under each discipline, END_OF_JOB issues of two periodic contexts with a doorbell of a third in one cycle, and random EDF bursts at 32 contexts | `make test-top` |
-| Start of a preempting job's first tile after the running tile's end | at most 64 cycles from the tile end, or from the last of the job's conditions when they come later | over 1,870 changes of job between contexts, 1 to 44 cycles from the last of the tile end, the decision, its descriptor and first-tile operands and its quadrants (1 to 13,817 from the tile end). Of 103 preemptions, 32 start within 64 cycles of the tile end (37 to 9,185 in all). The 6 starts whose release the lead time covers take 42 cycles from the tile end. The random seed `wide_68`, outside the CI list, misses with 128 cycles, listed in `doc/known_issues.rst` | `make test-top` (its `start_bound` line) |
+| Start of a preempting job's first tile after the running tile's end | at most 64 cycles from the tile end, or from the last of the job's conditions when they come later | over 1,874 changes of job between contexts, 1 to 44 cycles from the last of the tile end, the decision, its descriptor and first-tile operands and its quadrants (1 to 13,817 from the tile end). Of 105 preemptions, 32 start within 64 cycles of the tile end (37 to 9,185 in all). The 6 starts whose release the lead time covers take 42 cycles from the tile end. The random seed `wide_68`, outside the CI list, misses with 128 cycles, listed in `doc/known_issues.rst` | `make test-top` (its `start_bound` line) |
 | Dynamic power with 50% zero INT8 activations against dense random data | at least 25% lower | 38.1% lower on an 8x8 array of the current cell (gate-level simulation, TT corner, before placement), a reduced-size result. The 32x32 array was not measured, because linking its netlist in OpenSTA alone took 8.4 GB and 14 minutes and its Verilator build for `make power-full` had not finished after 45 minutes on this machine. A second attempt, which measured the cells one at a time, did not finish either and was not kept (see `doc/known_issues.rst`) | `make power` |
 | Toggles in the array and post-processing while idle | none | no change in any of 175,881 traced signals over 10,000 idle cycles after jobs with every quadrant off, over 2,500 cycles with every quadrant powered and gated while a periodic job waits, and over 10,000 cycles while a context is blocked (the check sees 4.5 million changes in a window over a running tile) | `make test-top` (cases `idle_after_jobs`, `idle_between_periodic_jobs`, `idle_blocked_wait`) |
 | Mutants | 30 drawn, each killed or proved equivalent, at most two waived | 38 rows: 30 killed, 7 proved equivalent with eqy, 1 waived (M21, proof unfinished). Rows M37 to M40 were added for races that no test reached, and M41 to M44 were drawn in the sequencer pool (three killed by `test-seq-dual`, M42 proved equivalent) | `make mutants` |
@@ -112,7 +112,7 @@ Without `-j` the targets run one after another.
 | Target | What it runs |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the full and small builds, as four jobs |
-| `test` | every unit test, the top-level simulator with one job per directed case (`top-case-<name>`), six constrained-random seeds, four of the plain profile and two of the wide one (`test-rand`, cases generated into the build folder by `dv/model/gen_random.py`), and the six cases of the small configuration (`test-top-small`) |
+| `test` | every unit test, the top-level simulator with one job per directed case (`top-case-<name>`), six constrained-random seeds, four of the plain profile and two of the wide one (`test-rand`, cases generated into the build folder by `dv/model/gen_random.py`), and the cases of the small configuration (`test-top-small`) |
 | `elab` | Yosys `read_slang` of the whole design in two parts. `elab-top` checks `mar_top` with the array cell as a black box, and `elab-cell` checks the cell alone. Either fails on latches other than the clock gate, combinational loops, undriven and multiply driven nets |
 | `formal` | the SymbiYosys proofs of `mar_pwr`, `mar_cmd` and `mar_sched` |
 | `regress` | outside CI: `SEEDS` constrained-random seeds from `SEED_FIRST` of the profile `PROFILE` (`rand` or `wide`), three at a time, with a line per failing seed |
@@ -142,8 +142,8 @@ The OpenROAD flow scripts (`FLOW_HOME`) and the ASAP7 platform are needed for th
 ## CI
 
 `.ci/run` installs the packages, prints the job count and runs the test command above with it, and prints the run time of the command at the end.
-This release's clean-clone `.ci/run` (commit 96f8551, empty HOME, `taskset -c 0,1,4,5,6,7`, so `make jobs` printed 6) passed in 32 minutes 34 seconds (1,950 s for the test command) and used 11,555 seconds of processor time (11,077 s user, 478 s system), while the other two cores of the machine ran a random regression. The 246 directed top-level cases, the 7 small-configuration cases and the 6 random seeds passed or failed as listed in `dv/xfail.txt` (5 listed cases failed with their listed symptoms), and of the 38 mutants 30 were killed, 7 proved equivalent and M21 waived. The commits after 96f8551 change only documents.
-No two-core run was made on this release. The processor time of the six-core run alone means at least 96 minutes on two cores, so the test command misses the 90-minute aim of a two-core CI run, and whether it meets the 120-minute limit there is not known. The miss is listed in `doc/known_issues.rst`. The previous release's six-core run used 21,775 seconds while a two-core run held the other two cores, and that two-core run was stopped unfinished after 2 hours 44 minutes. The release before it used 7,862 seconds. The three sequencer instances of the pool in the top-level simulator and the pool's unit test and mutants account for most of the increase, and the parts were not measured one by one.
+This release's clean-clone `.ci/run` (commit 68645e8, empty HOME, `taskset -c 0-5`, so `make jobs` printed 6) passed in 33 minutes 47 seconds (2,023 s for the test command) and used 11,958 seconds of processor time (11,483 s user, 475 s system), while the other two cores of the machine ran the same command on a second clean clone. The 249 directed top-level cases, the 9 small-configuration cases and the 6 random seeds passed or failed as listed in `dv/xfail.txt` (5 listed cases failed with their listed symptoms), and of the 38 mutants 30 were killed, 7 proved equivalent and M21 waived.
+The same command on a clean clone of the same commit on two cores (`taskset -c 6,7`, so `make jobs` printed 2) passed in 93 minutes 33 seconds (5,607 s for the test command, 11,175 s of processor time), with the same results. The six-core run shared the machine for its first 34 minutes. The test command therefore misses the 90-minute aim of a two-core CI run by about 4 minutes and stays within the 120-minute limit. The miss is listed in `doc/known_issues.rst`. The three sequencer instances of the pool in the top-level simulator and the pool's unit test and mutants account for most of the time, and the parts were not measured one by one.
 The 32x32 simulators now share one copy of the cell's code among the 1,024 cells. Verilator had replaced each cell's input ports by the array's signals, named its temporaries per instance and inlined the adder's unpack function with numbered locals per call site, so each cell had its own copy. With `-fno-gate -fno-dfg` on the two 32x32 builds and the function written as assignments, the top-level C++ shrank from 3.15 to 1.76 million lines (the cell's part from 1.34 million to 78,000). That build took 2,794 s of processor time with three jobs, and three long cases ran in 135 s against 141 s. The per-cycle C++ of the command, register, scheduler and array testbenches is compiled with `-O0`, which took 172 s off `make test-cmd`, 40 s off `test-sched`, 90 s off `test-array-feed`, 25 s off `test-regs` and 18 s off `test-array-small`, and the value-change code of the top-level trace is compiled as run-once code (7.4 s per file against 19.8 s for its 43 files). The verification plan's CI section gives the measurements.
 
 Every Verilator build except the top-level simulator and the full-size array testbench compiles through `dv/objcache.py`, which reuses an object when the preprocessed source, the compiler and its code generation options are the same. The objects are kept in `build/objcache`, and the mutant copies use the one of the tree they were taken from, so the Verilator runtime and every testbench a mutation leaves unchanged are compiled once. `make test-regs` took 72.8 s of processor time with an empty cache and 19.8 s when rebuilt from a filled one.
