@@ -1202,6 +1202,34 @@ def test_blocked_release():
           f"no decision within 4 cycles of the signal is reported {problems}")
 
 
+def short_trace(stim, events, memory="write_latency 4\nbackpressure 0\n"):
+    """Problems and summary of the discipline model on a short trace with its stimulus and tb.cfg,
+    or without a tb.cfg when memory is None."""
+    with tempfile.TemporaryDirectory() as directory:
+        with open(os.path.join(directory, "stim.txt"), "w") as f:
+            f.write(stim)
+        if memory is not None:
+            with open(os.path.join(directory, "tb.cfg"), "w") as f:
+                f.write(memory)
+        trace = os.path.join(directory, "trace.txt")
+        with open(trace, "w") as f:
+            f.write("\n".join(sorted(events, key=lambda e: int(e.split()[1]))) + "\n")
+        problems = sched_model.check_trace(trace)
+        with open(os.path.join(directory, "sched.txt")) as f:
+            return problems, f.read()
+
+
+# context 1 (nine tiles) is stopped at 183 by context 2 in its third tile, which ends at 241, context
+# 2 is dispatched at 250 and starts its first tile at 1,400
+STOPPED = ["doorbell 20 1 1 1", "decision 23 1", "dispatch 30 1", "tile_start 50", "tile_end 113", "tile_start 114",
+           "tile_end 177", "tile_start 178", "doorbell 180 2 1 1", "decision 183 2", "tile_end 241", "dispatch 250 2",
+           "tile_start 1400", "tile_end 1463", "record_issue 1500 2", "decision 1502 none", "record 1520 2 0 0 0"]
+# the last read of context 2's first-tile operands holds its first tile back
+STOPPED += [f"rbeat 1370 {line}" for line in sorted(sched_model.Descriptor(
+    {"type": 1, "m": 32, "n": 32, "k": 64, "a": 0x8002_0000, "a_stride": 64, "b": 0x8003_0000,
+     "b_stride": 32}).first_tile_lines())]
+
+
 def test_decision_span():
     """A span of decisions that must all name one context: a context behind a running job whose head
     is a reached SEM_WAIT stays ready and the best until it is dispatched."""
@@ -1220,13 +1248,7 @@ def test_decision_span():
         "record 620 2 0 0 0"]
 
     def run(events, text=stim):
-        with tempfile.TemporaryDirectory() as directory:
-            with open(os.path.join(directory, "stim.txt"), "w") as f:
-                f.write(text)
-            trace = os.path.join(directory, "trace.txt")
-            with open(trace, "w") as f:
-                f.write("\n".join(sorted(events, key=lambda e: int(e.split()[1]))) + "\n")
-            return sched_model.check_trace(trace)
+        return short_trace(text, events, None)[0]
 
     check(run(good) == [], f"every decision of the span names the context {run(good)}")
     # the wrong decision is one that the window of the decision check accepts, because the
@@ -1266,16 +1288,7 @@ def test_overrun_window():
          "b_stride": 32})))
 
     def run(phase, budget, memory="write_latency 1000\nbackpressure 0\n", extra=()):
-        with tempfile.TemporaryDirectory() as directory:
-            with open(os.path.join(directory, "stim.txt"), "w") as f:
-                f.write(stim.format(budget=budget, phase=phase))
-            if memory is not None:
-                with open(os.path.join(directory, "tb.cfg"), "w") as f:
-                    f.write(memory)
-            trace = os.path.join(directory, "trace.txt")
-            with open(trace, "w") as f:
-                f.write("\n".join(sorted(events + list(extra), key=lambda e: int(e.split()[1]))) + "\n")
-            return sched_model.check_trace(trace)
+        return short_trace(stim.format(budget=budget, phase=phase), events + list(extra), memory)[0]
 
     def outside(problems, phase):
         return len(problems) == 1 and f"outside its {phase} window" in problems[0]
@@ -1310,32 +1323,6 @@ def test_overrun_window():
           f"a draining window of K chunks fails {chunked}")
 
 
-def stopped_trace(stim, events, memory="write_latency 4\nbackpressure 0\n"):
-    """Problems and summary of the discipline model on a short trace with its stimulus and tb.cfg."""
-    with tempfile.TemporaryDirectory() as directory:
-        with open(os.path.join(directory, "stim.txt"), "w") as f:
-            f.write(stim)
-        with open(os.path.join(directory, "tb.cfg"), "w") as f:
-            f.write(memory)
-        trace = os.path.join(directory, "trace.txt")
-        with open(trace, "w") as f:
-            f.write("\n".join(sorted(events, key=lambda e: int(e.split()[1]))) + "\n")
-        problems = sched_model.check_trace(trace)
-        with open(os.path.join(directory, "sched.txt")) as f:
-            return problems, f.read()
-
-
-# context 1 (nine tiles) is stopped at 183 by context 2 in its third tile, which ends at 241, context
-# 2 is dispatched at 250 and starts its first tile at 1,400
-STOPPED = ["doorbell 20 1 1 1", "decision 23 1", "dispatch 30 1", "tile_start 50", "tile_end 113", "tile_start 114",
-           "tile_end 177", "tile_start 178", "doorbell 180 2 1 1", "decision 183 2", "tile_end 241", "dispatch 250 2",
-           "tile_start 1400", "tile_end 1463", "record_issue 1500 2", "decision 1502 none", "record 1520 2 0 0 0"]
-# the last read of context 2's first-tile operands holds its first tile back
-STOPPED += [f"rbeat 1370 {line}" for line in sorted(sched_model.Descriptor(
-    {"type": 1, "m": 32, "n": 32, "k": 64, "a": 0x8002_0000, "a_stride": 64, "b": 0x8003_0000,
-     "b_stride": 32}).first_tile_lines())]
-
-
 def test_abort_window():
     """An ABORT placed by a case while a stopped GEMM drains its last tile, or once it is suspended."""
     stim = ("ctx 1 base=0x40000000 log2=4 control=1\nctx 2 base=0x40010000 log2=4 control=1\n"
@@ -1346,7 +1333,7 @@ def test_abort_window():
 
     def run(phase, cycle, memory="write_latency 1000\nbackpressure 0\n", events=STOPPED):
         aborted = [f"write {cycle} {abort} 1", f"record_issue {cycle + 20} 1", f"record {cycle + 30} 1 0 4 0"]
-        return stopped_trace(stim.format(phase=phase), context_setup(((1, 1, 6), (2, 1, 2))) + events + aborted,
+        return short_trace(stim.format(phase=phase), context_setup(((1, 1, 6), (2, 1, 2))) + events + aborted,
                              memory)[0]
 
     def outside(problems, phase):
@@ -1363,7 +1350,7 @@ def test_abort_window():
     late = [e if e != "dispatch 250 2" else "dispatch 1150 2" for e in STOPPED]
     check(outside(run("suspended", 1100, fast, late), "suspended"),
           "an ABORT before the dispatch that suspends the GEMM is reported")
-    problems = stopped_trace(stim.format(phase="suspended"), context_setup(((1, 1, 6), (2, 1, 2))) + STOPPED +
+    problems = short_trace(stim.format(phase="suspended"), context_setup(((1, 1, 6), (2, 1, 2))) + STOPPED +
                              ["record_issue 1600 1", "record 1610 1 0 0 0"], fast)[0]
     check(any("no ABORT write" in p for p in problems), f"a case without its ABORT fails {problems}")
 
@@ -1382,7 +1369,7 @@ def test_within_budget():
 
     def retired(budget, issue=1120, extra=()):
         events = setup + STOPPED + [f"write 1100 {abort} 1", f"record_issue {issue} 1", f"record {issue + 10} 1 0 4 0"]
-        return stopped_trace(stim.format(budget=budget), events + list(extra))[0]
+        return short_trace(stim.format(budget=budget), events + list(extra))[0]
 
     check(retired(1200) == [], f"a retired job charged below BUDGET passes {retired(1200)}")
     problems = retired(1080)
@@ -1413,7 +1400,7 @@ def test_within_budget():
             f"doorbell {rung} 1 2 1", "decision 1502 1", "dispatch 1600 1", "tile_start 1620", "tile_end 1683",
             f"tile_start {second}", f"tile_end {second + 63}", f"record_issue {issue} 1", f"decision {issue + 2} none",
             f"record {issue + 10} 1 1 0 0"]
-        return stopped_trace(stim, setup + events)[0]
+        return short_trace(stim, setup + events)[0]
 
     check(arrival() == [], f"a job rung before the next job's first tile and charged below BUDGET passes {arrival()}")
     problems = arrival(rung=1090, written=1088)
