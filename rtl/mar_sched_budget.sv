@@ -102,10 +102,10 @@ module mar_sched_budget
   ) u_budget_ram (
       .clk    (clk),
       .wr_en  (charge_end),
-      .wr_addr(charge_ctx_q[$clog2(NumCtx)-1:0]),
+      .wr_addr(charge_ctx_q[CtxIndexW-1:0]),
       .wr_data(arrive[charge_ctx_q] ? '0 : used_q),
       .rd_en  (dispatch_valid),
-      .rd_addr(dispatch_ctx[$clog2(NumCtx)-1:0]),
+      .rd_addr(dispatch_ctx[CtxIndexW-1:0]),
       .rd_data(saved_used)
   );
 
