@@ -191,13 +191,12 @@ module mar_seq_dual
   assign post_done_inst = post_done_tag[SEQ_INST_LSB+:SEQ_INST_W];
   assign dma_done_inst  = dma_done.tag[SEQ_INST_LSB+:SEQ_INST_W];
 
+  // The vector is widened to every context number and indexed, so synthesis builds a balanced
+  // mux tree. The abort and standby port paths run through it.
   function automatic logic ctx_bit(logic [NumCtx-1:0] vector, logic [CTX_ID_W-1:0] ctx);
-    logic bit_value;
-    bit_value = 1'b0;
-    for (int c = 0; c < NumCtx; c++) begin
-      if (ctx == CTX_ID_W'(c)) bit_value = vector[c];
-    end
-    return bit_value;
+    logic [(1 << CTX_ID_W)-1:0] wide;
+    wide = (1 << CTX_ID_W)'(vector);
+    return wide[ctx];
   endfunction
 
   function automatic inst_mask_t lowest(inst_mask_t mask);
