@@ -782,9 +782,37 @@ An abort in the cycle of the job's dispatch enters that hold and reaches the poo
 In the dispatch cycle the job is still in ``mar_cmd``, six to eight cycles before it reaches the pool, and no other job of its context is open, which an assertion in ``mar_top`` checks.
 The request therefore arrives before any instance holds the job, and ``dispatch_ready`` stays off the pool's abort logic.
 
-Assertions check that at most one instance is front, requests a flush or holds a standby that is not being dropped, that tile commands and flush requests come only from the front instance, that no two active instances share a context, that every feed start and DMA done names an active instance, that the post order FIFO is never full at a push, that the DMA and post channels hold their commands while not taken, that the DMA takes a granted command of a cancelled instance at once, and that an instance never owes two dones.
+Assertions check that at most one instance is front, requests a flush or holds a standby that is not being dropped, that tile commands and flush requests come only from the front instance, that no two active instances share a context, that every feed start and DMA done names an active instance, that the post order FIFO is never full at a push, that the DMA and post channels hold their commands while not taken, that the DMA takes a granted command of a cancelled instance at once, that ``pre_ready`` of an offer that is not stale equals the take of the picked instance, and that an instance never owes two dones.
 
 The DMA model of ``test-seq-dual`` discards a command presented while its instance's ``dma_cancel`` is high, and an accepted command whose first burst is due after its instance raises ``dma_cancel`` completes with the error bit and moves no data.
 A failing command pulses the ``dma_error`` bit of its instance after its first burst and before its done, and its done is held while that instance is front, so the test fails unless the instance gives up ``front`` within 32 cycles of the pulse, and unless this happens for at least one dispatched job.
 The test fails on a command taken or a burst issued while the pool drops a standby, or from the second cycle after a software abort of a dispatched job, on a context with loads in flight that ``ctx_busy`` does not show, and unless some command is discarded and some accepted command is cancelled.
 Its other checks are listed in "Marinette-MXU verification", section "Sequencer pool unit test".
+
+Paths between ports
+~~~~~~~~~~~~~~~~~~~
+
+Some outputs of the pool follow its inputs in the same cycle.
+Such a path has 40% of the period, because ``syn/constraint.sdc`` gives 30% of it to the input delay and 30% to the output delay, and the pool is also laid out as a unit with these delays.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Logic
+   * - ``abort_pend``, ``abort_budget``
+     - ``feed_flush_req``
+     - Bit of the instance's context, abort request and flush request of the front instance
+   * - ``job``
+     - ``job_ready``
+     - Context compares of the placement
+   * - ``job``, ``pre_job``, ``standby_ctx``, ``ctx_enable``
+     - ``pre_ready``
+     - Stale checks of the offer and the idle instance left for it
+
+The bit of a per-context input (``abort_pend``, ``abort_budget``, ``ctx_enable``) is selected by a context number through a balanced tree of multiplexers, with the input widened to every value of the number.
+``pre_ready`` is not formed from ``job_ready``.
+While no standby is held, the placement keeps the lowest idle instance for ``job`` unless the context of ``job`` is busy, so an offer is taken when a second instance is idle.
+When that context is busy, an offer is taken when any instance is idle and ``job_valid`` is low.
+The context compares of ``job`` select between the two cases in the last levels of logic.

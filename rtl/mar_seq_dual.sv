@@ -153,6 +153,8 @@ module mar_seq_dual
   logic                            any_idle;
   logic                            any_match;
   logic                            pre_stale;
+  logic                            pre_open;
+  logic                            pre_room;
   logic                            job_wait_q;
 
   // instance numbers of tags
@@ -258,10 +260,18 @@ module mar_seq_dual
       pre_pick = lowest(seq_idle & ~job_pick);
     end
     seq_pre_valid = {Insts{pre_valid}} & pre_pick;
+
+    // The take of an offer is formed again without job_ready, because the path from job through
+    // the placement and job_ready does not fit between the port delays. With no standby held,
+    // the lowest idle instance is kept for job unless its context is busy, and then an offer
+    // needs a second idle instance. Otherwise it needs one and no job presented.
+    pre_open = !pre_stale && !(|(pre_ctx_busy & dropping_q)) && !(|held);
+    if (|job_ctx_busy) pre_room = !job_valid && any_idle;
+    else pre_room = (seq_idle & ~lowest(seq_idle)) != '0;
   end
 
   assign job_ready = |(seq_job_valid & seq_job_ready);
-  assign pre_ready = (pre_valid && pre_stale) || (|(seq_pre_valid & seq_pre_ready));
+  assign pre_ready = pre_valid && (pre_stale || (pre_open && pre_room));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -542,6 +552,12 @@ module mar_seq_dual
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(held));
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(seq_job_valid & seq_job_ready));
   assert property (@(posedge clk) disable iff (!rst_n) !(|(seq_job_valid & seq_pre_valid)));
+  // the offer is taken exactly when the picked instance takes it
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pre_valid && !pre_stale |-> pre_ready == (|(seq_pre_valid & seq_pre_ready)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_pre_ready == (seq_idle & ~seq_job_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) (seq_idle & ~seq_job_ready) == '0);
   assert property (@(posedge clk) disable iff (!rst_n) (seq_tile_valid & ~seq_front) == '0);
   assert property (@(posedge clk) disable iff (!rst_n) (seq_flush_req & ~seq_front) == '0);
   // a job never shares its context with another instance
