@@ -110,12 +110,12 @@ SYN_TOP_NETLISTS := $(foreach u,$(SYN_TOP_UNITS) top,$(SYN_WORK)/$(u)/netlist.v)
 # The flow's database step and OpenSTA refuse the parameters that synthesis leaves on black-box
 # instances, so every unit stops at the netlist and the parameters are removed. The cell has no
 # parameter, but the frontend still writes its local parameters on every cell instance.
+BLACK_BOX_PARAMS := perl -0pe 's/\b(mar_\w+) \#\((\s*\.\w+\([^()]*\),?)*\s*\)/$$1/g'
 define syn_netlist
 cd $(SYN_WORK)/$(1) && design=$(call SYN_DESIGN,$(2)) && \
   $(SYN_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/$(2)/config.mk WORK_HOME=$(SYN_WORK)/$(1) \
   $(SYN_WORK)/$(1)/results/asap7/$$design/base/1_2_yosys.v > flow.log 2>&1 && \
-  perl -0pe 's/\b(mar_\w+) #\((\s*\.\w+\([^()]*\),?)*\s*\)/$$1/g' \
-  results/asap7/$$design/base/1_2_yosys.v > netlist.v
+  $(BLACK_BOX_PARAMS) results/asap7/$$design/base/1_2_yosys.v > netlist.v
 endef
 
 # timing model of the synthesized array cell, for the array and the top level
@@ -174,19 +174,36 @@ synth: $(SYN_TOP_NETLISTS) $(SYN_CELL_LIB)
 
 # layout of single units with the stock flow from syn/pnr/config.mk, outside the per-landing CI
 PNR_WORK      := $(abspath $(BUILD))/pnr
-PNR_UNITS     ?= cell seq sched cmd pwr
+PNR_UNITS     ?= cell seq sched cmd pwr regs spad array
 PNR_MAX_CELLS := 40000
+
+# Blocks of a unit are laid out first, each on its own, and the unit places them as macros.
+PNR_BLOCKS_array := cell
+PNR_BLOCK_UNITS   = $(sort $(foreach u,$(PNR_UNITS),$(PNR_BLOCKS_$(u))))
+PNR_TARGETS       = $(sort $(PNR_UNITS) $(PNR_BLOCK_UNITS))
+
 PNR_FLOW = cd $(PNR_WORK)/$* && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk MAR_UNIT=$* WORK_HOME=$(PNR_WORK)/$* NUM_CORES=$(JOBS)
+  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk MAR_UNIT=$* WORK_HOME=$(PNR_WORK)/$* NUM_CORES=$(JOBS) \
+  MAR_PNR_WORK=$(PNR_WORK) MAR_BLOCKS="$(PNR_BLOCKS_$*)" \
+  MAR_AS_BLOCK=$(if $(filter $*,$(PNR_BLOCK_UNITS)),1,0)
+PNR_RESULTS = $(PNR_WORK)/$*/results/asap7/$(call SYN_DESIGN,$*)/base
 
-.PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: pnr $(addprefix pnr-,$(PNR_TARGETS))
 .NOTPARALLEL: pnr
-pnr: $(addprefix pnr-,$(PNR_UNITS))
+pnr: $(addprefix pnr-,$(PNR_BLOCK_UNITS) $(PNR_UNITS))
 
-$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+$(foreach u,$(PNR_UNITS),$(eval pnr-$(u): $(addprefix pnr-,$(PNR_BLOCKS_$(u)))))
+
+# The abstract of a block is written once per corner, because a model written with both corners
+# loaded gives the outputs of the fast corner the clock-to-output delays of the slow one.
+# A unit with blocks stops after Yosys, so that the parameters on the block instances can be
+# removed before the database step reads the netlist.
+$(addprefix pnr-,$(PNR_TARGETS)): pnr-%:
 	rm -rf $(PNR_WORK)/$*
 	mkdir -p $(PNR_WORK)/$*
-	$(PNR_FLOW) synth > $(PNR_WORK)/$*/flow.log 2>&1 || { tail -20 $(PNR_WORK)/$*/flow.log; exit 1; }
+	$(if $(PNR_BLOCKS_$*),$(PNR_FLOW) $(PNR_RESULTS)/1_2_yosys.v > $(PNR_WORK)/$*/flow.log 2>&1 && \
+	  $(BLACK_BOX_PARAMS) -i $(PNR_RESULTS)/1_2_yosys.v || { tail -20 $(PNR_WORK)/$*/flow.log; exit 1; })
+	$(PNR_FLOW) synth >> $(PNR_WORK)/$*/flow.log 2>&1 || { tail -20 $(PNR_WORK)/$*/flow.log; exit 1; }
 	@awk -v limit=$(PNR_MAX_CELLS) '$$NF == "cells" {cells = $$1} \
 	  END {if (cells == "") {print "pnr-$*: no cell count in the synthesis report"; exit 1} \
 	  print "pnr-$* cells=" cells; if (cells > limit) {print "pnr-$*: over " limit " cells"; exit 1}}' \
@@ -195,3 +212,6 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr/check.tcl > $(PNR_WORK)/$*/check.log 2>&1; \
 	  status=$$?; grep '^pnr-check' $(PNR_WORK)/$*/check.log; \
 	  [ $$status -eq 0 ] && grep -q '^pnr-check: pass' $(PNR_WORK)/$*/check.log
+	$(if $(filter $*,$(PNR_BLOCK_UNITS)),for corner in WC BC; do \
+	  $(PNR_FLOW) CORNERS=$$corner generate_abstract >> $(PNR_WORK)/$*/flow.log 2>&1 || \
+	  { tail -20 $(PNR_WORK)/$*/flow.log; exit 1; }; done)

@@ -20,3 +20,34 @@ export SYNTH_BLACKBOXES =
 # the small buffers map onto the smaller register-file macros
 MAR_MACROS := $(sort $(MAR_MACROS) fakeregfile_32x46 fakeregfile_64x64)
 endif
+
+# Blocks are laid out on their own with the macro power grid, which stops at M5 and has its pins
+# there, so their routing keeps below M6, where the parent's grid crosses them.
+ifeq ($(MAR_AS_BLOCK),1)
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export MAX_ROUTING_LAYER = M5
+endif
+
+# A parent places its blocks as macros from the abstracts that their layouts write, a LEF and
+# one timing model per corner. Yosys keeps the blocks as black boxes without reading the models,
+# because it refuses the parameters that the frontend leaves on the block instances, and the
+# layout rule of the Makefile strips those parameters before the database step.
+ifneq ($(MAR_BLOCKS),)
+MAR_BLOCK_STEMS := $(foreach b,$(MAR_BLOCKS),$(shell \
+  design=$$(sed -n 's/^export DESIGN_NAME = //p' $(PNR_DIR)../$(b)/config.mk) && \
+  echo $(MAR_PNR_WORK)/$(b)/results/asap7/$$design/base/$$design))
+export SYNTH_BLACKBOXES = $(notdir $(MAR_BLOCK_STEMS))
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+# the ring of that grid sits outside the core
+export CORE_MARGIN = 2
+export ADDITIONAL_LEFS += $(addsuffix .lef,$(MAR_BLOCK_STEMS))
+export ADDITIONAL_GDS = $(foreach s,$(MAR_BLOCK_STEMS),$(dir $(s))6_final.gds)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(addsuffix _WC.lib,$(MAR_BLOCK_STEMS))
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(addsuffix _BC.lib,$(MAR_BLOCK_STEMS))
+endif
+
+# cells in array order on a denser core
+ifeq ($(MAR_UNIT),array)
+export MACRO_PLACEMENT_TCL = $(PNR_DIR)array_macros.tcl
+export CORE_UTILIZATION = 55
+endif
