@@ -174,11 +174,12 @@ synth: $(SYN_TOP_NETLISTS) $(SYN_CELL_LIB)
 
 # layout of single units with the stock flow from syn/pnr/config.mk, outside the per-landing CI
 PNR_WORK      := $(abspath $(BUILD))/pnr
-PNR_UNITS     ?= cell seq sched cmd pwr regs spad array
+PNR_UNITS     ?= cell seq sched cmd pwr regs spad array dma
 PNR_MAX_CELLS := 40000
 
 # Blocks of a unit are laid out first, each on its own, and the unit places them as macros.
 PNR_BLOCKS_array := cell
+PNR_BLOCKS_dma   := dma_rd dma_wr
 PNR_BLOCK_UNITS   = $(sort $(foreach u,$(PNR_UNITS),$(PNR_BLOCKS_$(u))))
 PNR_TARGETS       = $(sort $(PNR_UNITS) $(PNR_BLOCK_UNITS))
 

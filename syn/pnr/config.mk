@@ -13,7 +13,7 @@ export MACRO_PLACE_HALO = 2 2
 
 # Units past 40,000 cells at full size are laid out in the small configuration, the one that
 # mar_top_small simulates, with every instance of the unit kept in the layout.
-PNR_SMALL_UNITS := sched cmd dma feed post regs spad array seq_dual
+PNR_SMALL_UNITS := sched cmd dma feed post regs spad array seq_dual dma_rd dma_wr
 ifneq ($(filter $(MAR_UNIT),$(PNR_SMALL_UNITS)),)
 export VERILOG_TOP_PARAMS = CFG mar_pkg::MAR_CFG_SMALL
 export SYNTH_BLACKBOXES =
@@ -36,7 +36,15 @@ ifneq ($(MAR_BLOCKS),)
 MAR_BLOCK_STEMS := $(foreach b,$(MAR_BLOCKS),$(shell \
   design=$$(sed -n 's/^export DESIGN_NAME = //p' $(PNR_DIR)../$(b)/config.mk) && \
   echo $(MAR_PNR_WORK)/$(b)/results/asap7/$$design/base/$$design))
-export SYNTH_BLACKBOXES = $(notdir $(MAR_BLOCK_STEMS))
+MAR_BLOCK_DESIGNS := $(notdir $(MAR_BLOCK_STEMS))
+MAR_TYPED_DESIGNS := $(foreach d,$(MAR_BLOCK_DESIGNS),\
+  $(if $(shell grep -l 'parameter type' $(PNR_DIR)../../rtl/$(d).sv),$(d)))
+export SYNTH_BLACKBOXES = $(filter-out $(MAR_TYPED_DESIGNS),$(MAR_BLOCK_DESIGNS))
+export MAR_ELABORATED_BLOCKS = $(MAR_TYPED_DESIGNS)
+ifneq ($(MAR_TYPED_DESIGNS),)
+export MAR_UNIT_CANONICALIZE_TCL := $(SYNTH_CANONICALIZE_TCL)
+export SYNTH_CANONICALIZE_TCL = $(PNR_DIR)blocks.tcl
+endif
 export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
 # the ring of that grid sits outside the core
 export CORE_MARGIN = 2
