@@ -174,7 +174,7 @@ synth: $(SYN_TOP_NETLISTS) $(SYN_CELL_LIB)
 
 # layout of single units with the stock flow from syn/pnr/config.mk, outside the per-landing CI
 PNR_WORK      := $(abspath $(BUILD))/pnr
-PNR_UNITS     ?= cell seq sched cmd pwr regs spad array dma
+PNR_UNITS     ?= cell seq sched cmd pwr regs spad array dma seq_dual post feed
 PNR_MAX_CELLS := 40000
 
 # Blocks of a unit are laid out first, each on its own, and the unit places them as macros.
