@@ -54,8 +54,10 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(addsuffix _WC.li
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(addsuffix _BC.lib,$(MAR_BLOCK_STEMS))
 endif
 
-# cells in array order on a denser core
+# The cells are placed in array order. Every row between them carries M1 and M2 rails joined by
+# vias along their whole length, so the core is kept dense. At 40% and 55% the detailed router
+# passed 10 GB before its first pass ended, at 55% with 1.9 million V1 shapes.
 ifeq ($(MAR_UNIT),array)
 export MACRO_PLACEMENT_TCL = $(PNR_DIR)array_macros.tcl
-export CORE_UTILIZATION = 55
+export CORE_UTILIZATION = 70
 endif
