@@ -152,9 +152,12 @@ Prefetch
 --------
 
 An enabled context requests a fetch while its fetch index differs from ``prod_idx`` and fewer than two of its slots are in use.
-The compare is registered, so that ``prod_idx`` does not reach the fetch arbiter, and a new producer index is seen one cycle later.
-Both the current fetch index and the index after a grant are compared, and the grant selects between them, so a granted fetch never leaves a stale request behind.
-This is exact because software only moves the producer index forward.
+The request is formed from registers only, so that neither ``ctx_cfg`` nor ``prod_idx`` reaches the fetch arbiter and no compare follows a grant.
+One register per context holds ENABLE and whether a slot is free in the next cycle's count.
+Two more hold the compares of ``prod_idx`` with the fetch index and with the index after it, and a grant in the cycle before selects the second, so a granted fetch never leaves a stale request behind.
+A new producer index and a change of ENABLE therefore reach the arbiter one cycle later.
+The lag on the producer index is exact because software only moves it forward.
+A context can still be granted one fetch in the cycle in which its ENABLE is cleared, and that fetch completes like any other.
 One fetch arbiter and one record arbiter run in parallel, and the two alternate when both have a winner.
 A grant advances the fetch index in the same cycle, so several fetches of different contexts, and both slots of one context, can be outstanding.
 The slot address is ``RING_BASE + 128 (i mod 2^RING_SIZE)``, formed in two registered stages (mask, then a 33-bit add on the 128-byte aligned base).
@@ -448,6 +451,7 @@ The test fails if any of these cases is not reached: a suspend, a resume, a resu
 
 A further run drives budget overruns, with the scheduler model deciding from ``ctx_head_ready`` of two cycles before.
 In one cycle in four it overruns a context whose GEMM is suspended, when there is one, and otherwise in one cycle in 40 a context with a GEMM in the sequencer model (seven times in eight) or any context.
+A context is left out while an abort of it is unresolved, and while a GEMM dispatched in that time has not reached the sequencer model, because the descriptor of its head is then not known from outside.
 The sequencer model stops half of its jobs at an overrun and reports BUDGET_ABORT, and lets the other half run on as a finishing instance does, so they may still end suspended or OK.
 The reference takes a GEMM that owes an overrun and ends suspended, or that is suspended at the overrun, as BUDGET_ABORT with the rest of its job SKIPPED, unless an ABORT reaches it first.
 It checks that such a GEMM is not ready for dispatch from the cycle after the overrun, that it is dispatched again only on a decision from a view no later than the overrun's cycle, with ``ctx_overrun_owed`` high when the dispatch comes after that cycle, that no standby read starts for a context that owes an overrun, and that ``ctx_overrun_owed`` is never high without an owed GEMM.
@@ -521,38 +525,38 @@ Each sweep fails unless the new counter value is first visible in the cycle befo
      - Dispatches with two jobs in flight
      - Jobs ended ahead of an earlier one
    * - 1
-     - 636
-     - 329
-     - 61
-     - 510
-     - 330
-     - 322
-     - 12
-     - 131 (51, 80)
-     - 528
-     - 143
+     - 353
+     - 152
+     - 26
+     - 227
+     - 484
+     - 445
+     - 72
+     - 304 (173, 131)
+     - 633
+     - 158
    * - 2
-     - 687
-     - 287
-     - 51
-     - 494
-     - 323
-     - 316
-     - 19
-     - 166 (90, 76)
-     - 428
-     - 115
+     - 333
+     - 139
+     - 36
+     - 240
+     - 495
+     - 453
+     - 91
+     - 354 (227, 127)
+     - 621
+     - 176
    * - 3
-     - 660
      - 316
-     - 60
-     - 504
-     - 342
-     - 338
-     - 16
-     - 106 (54, 52)
-     - 543
-     - 132
+     - 148
+     - 27
+     - 265
+     - 529
+     - 483
+     - 95
+     - 336 (192, 144)
+     - 664
+     - 163
 
 The four sweeps run 93, 93, 70 and 70 times on every seed, with 45, 45, 41 and 41 ABORTs in the record's life, and 21 runs retire the SEM_SIGNAL as SW_ABORT.
 
@@ -566,23 +570,23 @@ The four sweeps run 93, 93, 70 and 70 times on every seed, with 45, 45, 41 and 4
      - Local issues seen at their END_OF_JOB issue
      - Final ``done`` after a new dispatch (no pulse)
    * - 1
-     - 14
-     - 30
-     - 17
-     - 17
-     - 283
-   * - 2
-     - 15
-     - 31
-     - 24
-     - 28
-     - 320
-   * - 3
-     - 21
-     - 30
+     - 22
+     - 19
      - 22
      - 21
-     - 316
+     - 302
+   * - 2
+     - 11
+     - 31
+     - 22
+     - 15
+     - 296
+   * - 3
+     - 19
+     - 28
+     - 23
+     - 25
+     - 321
 
 On every seed the overrun sweep runs 108 times and retires descriptor 0 while it is suspended in 54 of them.
 Each suspend and abort sweep also runs 108 times, with 21 ABORTs before the dispatch, 2 that meet a dispatch onto the armed head, 26 in the first run, 1 at the suspended ``done``, 27 in the suspended wait, 2 before a second dispatch decided earlier, 26 in the second run and 3 after the last ``done``.

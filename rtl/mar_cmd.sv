@@ -107,7 +107,10 @@ module mar_cmd
   logic           [      CntW-1:0] compl_cnt_q        [NumCtx];
   logic           [DESC_SLOTS-1:0] slot_full_q        [NumCtx];
   logic           [DESC_SLOTS-1:0] slot_err_q         [NumCtx];
-  logic           [    NumCtx-1:0] fetch_work_q;
+  logic           [    NumCtx-1:0] fetch_ok_q;
+  logic           [    NumCtx-1:0] fetch_left_q;
+  logic           [    NumCtx-1:0] fetch_more_q;
+  logic           [    NumCtx-1:0] fetch_took_q;
 
   // head descriptor
   mar_cmd_head_t                   head_q             [NumCtx];
@@ -151,6 +154,7 @@ module mar_cmd
   logic           [    NumCtx-1:0] job_done_here;
   logic           [    NumCtx-1:0] fin_here;
   logic           [    NumCtx-1:0] fetch_here;
+  logic           [      CntW-1:0] fetch_cnt_next     [NumCtx];
 
   // aborts
   logic           [    NumCtx-1:0] abort_arm_q;
@@ -267,7 +271,7 @@ module mar_cmd
           && !((abort_arm_q[c] || owed_q[c]) && (head_q[c].kind == HEAD_GEMM) && pool_ctx_busy[c])
           && !(dispatch_valid && (dispatch_ctx == CTX_ID_W'(c)))
           && ((head_q[c].kind != HEAD_WAIT) || skip_q[c] || abort_arm_q[c] || wait_armed_q[c]);
-      fetch_req[c] = ctx_cfg[c].enable && fetch_work_q[c] && (fetch_cnt_q[c] != SlotsFull);
+      fetch_req[c] = fetch_ok_q[c] && (fetch_took_q[c] ? fetch_more_q[c] : fetch_left_q[c]);
       dec_req[c]    = !head_valid_q[c] && !dec_busy_q[c]
           && (slot_full_q[c][issue_idx_q[c][0]] || slot_err_q[c][issue_idx_q[c][0]]);
       rec_entry[c] = entry_q[c][cons_idx_q[c][0]];
@@ -456,7 +460,8 @@ module mar_cmd
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       issue_here[c] = issue_valid && (issue_ctx == CtxW'(c));
-      disp_here[c] = disp_acc && (job_ctx == CtxW'(c));
+      // the context's own disp_ok, so that dispatch_ready drives the port and the decoder only
+      disp_here[c] = dispatch_valid && (job_ctx == CtxW'(c)) && !disp_busy && disp_ok[c];
       // An armed GEMM can be offered by the scheduler after the local pipeline took it, because
       // the scheduler decides from a registered ctx_head_ready. The dispatch keeps the head, and
       // the local issue is dropped, so the descriptor issues once, at its done.
@@ -464,7 +469,8 @@ module mar_cmd
           && (head_taken_q[c] || (dispatch_valid && (dispatch_ctx == CTX_ID_W'(c))));
       issue_take[c] = issue_here[c] && issue_go && !issue_drop[c];
       job_done_here[c] = done_valid && (gemm_ctx == CtxW'(c));
-      fin_here[c] = done_fin && (gemm_ctx == CtxW'(c));
+      // per-context abort bit, as for ctx_susp_retire, to keep the select off ctx_issue_eoj
+      fin_here[c] = job_done_here[c] && (!done.suspended || abort_run_q[c]);
       issue_now[c] = issue_take[c] || fin_here[c];
       ctx_issue_eoj[c] = (issue_take[c] && issue_entry.end_of_job)
           || (fin_here[c] && head_q[c].end_of_job);
@@ -518,17 +524,31 @@ module mar_cmd
     end
   end
 
-  // The producer compare is registered to keep prod_idx off the fetch arbiter. Both outcomes of
-  // the pending increment are compared ahead of the grant, which only selects between them. The
-  // bit lags a doorbell by a cycle, which is safe because the producer index only moves forward.
+  // next fetch count
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      fetch_cnt_next[c] = fetch_cnt_q[c] + CntW'(fetch_here[c]) - CntW'(issue_now[c]);
+    end
+  end
+
+  // The fetch request is built from registers only, so that neither ctx_cfg nor prod_idx reaches
+  // the fetch arbiter and no compare follows a grant. The producer index is compared against the
+  // fetch index and the one after it, and a grant in the cycle before picks the second. ENABLE
+  // and a new producer index are seen a cycle late, which is safe because the producer index
+  // only moves forward.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fetch_work_q <= '0;
+      fetch_ok_q   <= '0;
+      fetch_left_q <= '0;
+      fetch_more_q <= '0;
+      fetch_took_q <= '0;
     end else begin
       for (int c = 0; c < NumCtx; c++) begin
-        fetch_work_q[c] <= fetch_here[c] ? (prod_idx[c] != fetch_idx_q[c] + 1'b1)
-            : (prod_idx[c] != fetch_idx_q[c]);
+        fetch_ok_q[c]   <= ctx_cfg[c].enable && (fetch_cnt_next[c] != SlotsFull);
+        fetch_left_q[c] <= prod_idx[c] != fetch_idx_q[c];
+        fetch_more_q[c] <= prod_idx[c] != fetch_idx_q[c] + 1'b1;
       end
+      fetch_took_q <= fetch_here;
     end
   end
 
@@ -569,7 +589,7 @@ module mar_cmd
         if (fetch_here[c]) fetch_idx_q[c] <= fetch_idx_q[c] + 1'b1;
         if (issue_now[c]) issue_idx_q[c] <= issue_idx_q[c] + 1'b1;
         if (rec_done_here[c]) cons_idx_q[c] <= cons_idx_q[c] + 1'b1;
-        fetch_cnt_q[c] <= fetch_cnt_q[c] + CntW'(fetch_here[c]) - CntW'(issue_now[c]);
+        fetch_cnt_q[c] <= fetch_cnt_next[c];
         compl_cnt_q[c] <= compl_cnt_q[c] + CntW'(issue_now[c]) - CntW'(rec_done_here[c]);
 
         // descriptor slots

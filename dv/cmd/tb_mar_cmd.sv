@@ -486,6 +486,13 @@ module tb_mar_cmd
     return -1;
   endfunction
 
+  // a dispatched GEMM whose descriptor is known only once the sequencer takes it
+  function automatic bit job_unknown(int c);
+    int s;
+    s = slot_of(c);
+    return s >= 0 && !seq_has_job[s] && seq_exp_idx[s] < 0;
+  endfunction
+
   function automatic int free_slot();
     for (int s = 0; s < SeqSlots; s++) if (!seq_busy[s]) return s;
     return -1;
@@ -1228,7 +1235,9 @@ module tb_mar_cmd
 
     // Budget overruns: in the directed runs at the swept cycle, else now and then for a context
     // with a GEMM in the sequencer or suspended, and for any context now and then. A context
-    // whose abort is not yet resolved is left alone, since its head is not known from outside.
+    // whose abort is not yet resolved is left alone, since its head is not known from outside,
+    // and so is one whose GEMM was dispatched while an abort was unresolved and has not reached
+    // the sequencer yet, since that GEMM's descriptor is not known either.
     if (dir_budget) begin
       if (cycle == dir_overrun_at) overrun(dir_ctx);
     end else if (overrun_odds > 0) begin
@@ -1238,7 +1247,7 @@ module tb_mar_cmd
       for (int h = 0; h < NumCtx; h++) begin
         int i;
         suspended_head(h, i);
-        if (!ab_pend[h] && !bud_pend[h] && slot_of(h) >= 0) running.push_back(h);
+        if (!ab_pend[h] && !bud_pend[h] && !job_unknown(h) && slot_of(h) >= 0) running.push_back(h);
         if (!ab_pend[h] && !bud_pend[h] && i >= 0) held.push_back(h);
       end
       // a suspended GEMM waits only a few cycles for its next dispatch, so it is taken at once
@@ -1247,7 +1256,7 @@ module tb_mar_cmd
       end else if (urand(0, overrun_odds - 1) == 0) begin
         c = urand(0, NumCtx - 1);
         if (running.size() > 0 && urand(0, 7) != 0) c = running[urand(0, running.size()-1)];
-        if (!ab_pend[c] && !bud_pend[c]) overrun(c);
+        if (!ab_pend[c] && !bud_pend[c] && !job_unknown(c)) overrun(c);
       end
     end
 
