@@ -13,7 +13,8 @@ export MACRO_PLACE_HALO = 2 2
 
 # Units past 40,000 cells at full size are laid out in the small configuration, the one that
 # mar_top_small simulates, with every instance of the unit kept in the layout.
-PNR_SMALL_UNITS := sched cmd dma feed post regs spad array seq_dual dma_rd dma_wr
+PNR_SMALL_UNITS := sched cmd dma feed post regs spad array seq_dual dma_rd dma_wr feed_tbuf \
+                   post_lane post_write
 ifneq ($(filter $(MAR_UNIT),$(PNR_SMALL_UNITS)),)
 export VERILOG_TOP_PARAMS = CFG mar_pkg::MAR_CFG_SMALL
 export SYNTH_BLACKBOXES =
