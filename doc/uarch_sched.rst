@@ -212,17 +212,38 @@ Each ``ctx_issue_eoj`` of the context moves the release on by the PERIOD in forc
 Clearing ENABLE or PERIODIC stops the chain, and the next job starts a new one.
 
 A job rung into an idle periodic context at or after ``r + PERIOD``, where r is its own release time, restarts the chain as a first job does (``overdue`` in ``mar_sched_release``).
+That compare of the time base with ``r + PERIOD`` is made in carry-save form, because its result steers the chain start and the key of an arrival in the same cycle.
 So a context that pauses for many periods does not release a burst of jobs whose deadlines have passed.
 A job that is rung earlier keeps its release time and is ready as soon as it is pending.
 
 From the cycle of its END_OF_JOB issue a chain stands for its next job.
-Whether that job's release has come in the issue cycle is given by ``next_due_q``, a compare made one cycle ahead with the values that the next cycle will have.
+Whether that job's release has come in the issue cycle is given by ``next_due``, a compare made one cycle ahead with the values that the next cycle will have.
 These are the time base after a write or a prescaler advance, PERIOD at the port, and the release time, which after a chain start is the time base of the starting cycle.
-The issue port then masks the context's pending bit only when ``next_due_q`` is low, and the released bit takes ``next_due_q`` at the issue.
+A time base write and PERIOD arrive from the ports late in the cycle, so the compare is made for each of four cases side by side, with a single adder after the ports in each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Compare
+   * - no chain start, time base advanced or held
+     - ``(time_q + tick - rel_q) - PERIOD``, where the first difference is formed from registers
+   * - no chain start, time base written
+     - ``value - rel_q - PERIOD`` in carry-save form
+   * - chain start, time base advanced or held
+     - ``tick - PERIOD``
+   * - chain start, time base written
+     - ``value - time_q - PERIOD`` in carry-save form
+
+Here tick is 1 when the prescaler advances the time base, and value is the written time.
+In carry-save form, a - b - p is formed as s + 2k + 2 from the sum s and carry k of a, ~b and ~p, which costs one row of full adders ahead of the adder.
+Each adder is split into halves of TIME_W / 2 bits, and three bits per context are registered: the carry out of the low half and the sign of the high half without and with that carry.
+``time_wr_valid`` and the chain start select these bits, and ``next_due`` is resolved from them after the register by one multiplexer, which settles well before ``ctx_issue_eoj`` arrives.
+The issue port then masks the context's pending bit only when ``next_due`` is low, and the released bit takes ``next_due`` at the issue.
 A chain whose next release has come by the issue cycle, also in that very cycle or many periods before, therefore stays released and in the ready set without a gap.
 A chain whose next release is still to come leaves the ready set in the issue cycle and is released by its release check like any other.
-``next_due_q`` is stale in the cycle after an issue, which never has an issue of its own because a context issues at most one descriptor in two cycles.
-Assertions check that no issue follows another or comes with a chain start, and that at every issue ``next_due_q`` equals the compare of the time base with the new release in the issue cycle.
+``next_due`` is stale in the cycle after an issue, which never has an issue of its own because a context issues at most one descriptor in two cycles.
+Assertions check that no issue follows another or comes with a chain start, and that at every issue ``next_due`` equals the compare of the time base with the new release in the issue cycle.
 
 Each chain compares its own release time with the time base, and a chain whose release has come sets its released bit in the next cycle.
 So every release due on one tick sets its ready bit in the same cycle.
@@ -232,6 +253,7 @@ They lie within one PERIOD of the time base while the time base moves forward, s
 
 The release queue holds the same chains sorted by release time, for the standby choice.
 It is kept by its own select, fetch and apply pipe, one context per cycle, and an entry takes part in the order once its context is pending and its key has been inserted.
+The pending bits come from the ``ctx_queued`` port, and they enter the insert position through the compare of every entry, so the position is found with a parallel prefix over the entries.
 
 ``ctx_release_ok`` is the released bit, or set for a context without a chain.
 ``mar_cmd`` holds local descriptors of a context whose job is not released, so a chain of NOP or semaphore descriptors keeps to its releases as well.
@@ -351,6 +373,7 @@ A loaded standby stays named for as long as it qualifies.
 The chain half takes two cycles in ``mar_sched_release``.
 In the first cycle every chain forms its eligibility bit, using the time base and LEAD_TIME of the cycle before and the running keys of the cycle before, which are registered for the preemption compare.
 The running context must have run in both cycles.
+Under EDF the bit compares r + DEADLINE with the running deadline in carry-save form, with one adder.
 In the second cycle the release queue is scanned for its first eligible entry, and the result is registered.
 ``mar_sched`` then registers the final choice, so the chain half reflects the state of three cycles before, and the two decided cases the decision of one cycle before.
 A context that is re-keyed or rung takes part in the chain half once its queue entry is in place, a few cycles later.

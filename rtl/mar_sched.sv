@@ -92,6 +92,18 @@ module mar_sched
     return diff[TimeW-1];
   endfunction
 
+  // a + b is before c, with a + b - c in carry-save form: for the sum s and carry k of a, b and
+  // ~c it is s + 2k + 1, so one adder follows the operands
+  function automatic logic sum_before(time_t a, time_t b, time_t c);
+    time_t             sum;
+    logic  [TimeW-2:0] carry;
+    time_t             diff;
+    sum   = a ^ b ^ ~c;
+    carry = (TimeW - 1)'((a & b) | (a & ~c) | (b & ~c));
+    diff  = sum + {carry, 1'b1};
+    return diff[TimeW-1];
+  endfunction
+
   function automatic time_t to_time(logic [REL_TIME_W-1:0] value);
     return TimeW'(value);
   endfunction
@@ -320,22 +332,14 @@ module mar_sched
     for (int c = 0; c < NumCtx; c++) if (ctx_issue_eoj[c]) head_time_q[c] <= time_q;
   end
 
-  logic [REL_TIME_W-1:0] period_next[NumCtx];
-
-  always_comb begin
-    for (int c = 0; c < NumCtx; c++) period_next[c] = ctx_cfg[c].period;
-  end
-
   mar_sched_release #(
       .CFG(CFG)
   ) u_release (
       .clk          (clk),
       .rst_n        (rst_n),
       .time_now     (time_q),
-      .time_next    (time_next),
       .periodic     (periodic),
       .period       (period),
-      .period_next  (period_next),
       .pending      (work_in),
       .chain_start  (arrive & periodic & (~chained | restart)),
       .job_issued   (ctx_issue_eoj),
@@ -657,12 +661,10 @@ module mar_sched
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      time_t diff;
-      logic  lower;
-      diff = rel_time[c] + to_time(dline[c]) - run_abs_q;
+      logic lower;
       case (disc)
         DISC_RM:  lower = period[c] < run_period_q;
-        DISC_EDF: lower = diff[TimeW-1];
+        DISC_EDF: lower = sum_before(rel_time[c], to_time(dline[c]), run_abs_q);
         default:  lower = prio[c] < run_prio_q;
       endcase
       standby_want[c] = counting && run_view_q && lower && !drain_q[c];

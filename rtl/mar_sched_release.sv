@@ -9,10 +9,8 @@ module mar_sched_release
     input logic rst_n,
 
     input logic [     TimeW-1:0] time_now,
-    input logic [     TimeW-1:0] time_next,
     input logic [    NumCtx-1:0] periodic,
-    input logic [REL_TIME_W-1:0] period     [NumCtx],
-    input logic [REL_TIME_W-1:0] period_next[NumCtx],
+    input logic [REL_TIME_W-1:0] period  [NumCtx],
     input logic [    NumCtx-1:0] pending,
 
     // first job of a chain and issue of each job's last descriptor, from the port
@@ -41,10 +39,21 @@ module mar_sched_release
     return diff[TimeW-1];
   endfunction
 
+  // Time a is not before b + p, with a - b - p in carry-save form: for the sum s and carry k of
+  // a, ~b and ~p it is s + 2k + 2, which is s - ~{k, 1}, so one adder follows the operands.
+  function automatic logic time_reached(time_t a, time_t b, time_t p);
+    time_t             sum;
+    logic  [TimeW-2:0] carry;
+    time_t             diff;
+    sum   = a ^ ~b ^ ~p;
+    carry = (TimeW - 1)'((a & ~b) | (a & ~p) | (~b & ~p));
+    diff  = sum - ~{carry, 1'b1};
+    return !diff[TimeW-1];
+  endfunction
+
   // release chain per context
   logic  [NumCtx-1:0] chain_q;
   logic  [NumCtx-1:0] released_q;
-  logic  [NumCtx-1:0] next_due_q;
   time_t              rel_q      [NumCtx];
   time_t              rel_sum    [NumCtx];
   logic  [NumCtx-1:0] rekey;
@@ -73,7 +82,7 @@ module mar_sched_release
           released_q[c] <= 1'b1;
           rel_q[c]      <= time_now;
         end else if (job_issued[c] && chain_q[c]) begin
-          released_q[c] <= next_due_q[c];
+          released_q[c] <= next_due[c];
           rel_q[c]      <= rel_sum[c];
         end else if (due[c]) begin
           released_q[c] <= 1'b1;
@@ -82,30 +91,13 @@ module mar_sched_release
     end
   end
 
-  // next release due
-  // The compare is made a cycle ahead, from the time base, release time and PERIOD of the next
-  // cycle, so the issue port masks the ready set without a 48-bit compare in its path. After a
-  // chain start the release of the next cycle is the time base of this one. The bit is stale in
-  // the cycle after an issue, which never has an issue of its own.
-  time_t step_next;
-
-  assign step_next = time_next - time_now;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      next_due_q <= '0;
-    end else begin
-      for (int c = 0; c < NumCtx; c++) begin
-        if (chain_start[c]) next_due_q[c] <= !time_before(step_next, time_t'(period_next[c]));
-        else next_due_q[c] <= !time_before(time_next, rel_q[c] + time_t'(period_next[c]));
-      end
-    end
-  end
-
-  // a job rung a period or more after its release restarts the chain
+  // next release due, also a job rung a period or more after its release
+  // The compare is formed from registers only, so it settles before the issue port that it masks
+  // arrives, and no PERIOD or time base write reaches it from the ports.
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      overdue[c] = chain_q[c] && !time_before(time_now, rel_sum[c]);
+      next_due[c] = time_reached(time_now, rel_q[c], time_t'(period[c]));
+      overdue[c]  = chain_q[c] && next_due[c];
     end
   end
 
@@ -185,11 +177,16 @@ module mar_sched_release
   logic    [NumCtx-1:0] entry_valid;
   ctx_id_t              entry_id    [NumCtx];
   time_t                entry_key   [NumCtx];
+  logic    [NumCtx-1:0] placed_live;
   logic    [NumCtx-1:0] live;
 
   // Only releases of pending jobs still to come are compared, because the specification keeps
   // them in one half of the wrap. A context placed while idle is placed again when work arrives.
-  assign live = fresh_q & want & placed_q & pending;
+  // The queue compares entries by the registered part of the mask alone, which keeps the pending
+  // port out of the insert position. placed_q falls a cycle after the pending bit, so the only
+  // extra entry is one whose job ended in this cycle, with the key it held while it was live.
+  assign placed_live = fresh_q & want & placed_q;
+  assign live = placed_live & pending;
 
   mar_sched_queue #(
       .CFG  (CFG),
@@ -203,7 +200,7 @@ module mar_sched_release
       .insert_valid(op_valid_q && op_want_q),
       .insert_id   (op_id_q),
       .insert_key  (op_key_q),
-      .live        (live),
+      .live        (placed_live),
       .entry_valid (entry_valid),
       .entry_id    (entry_id),
       .entry_key   (entry_key)
@@ -254,39 +251,23 @@ module mar_sched_release
   assign chained      = chain_q;
   assign release_time = rel_q;
   assign released     = released_q;
-  assign next_due     = next_due_q;
 
 `ifndef SYNTHESIS
-  // an issue never follows another one directly or comes with a chain start, so next_due_q is
-  // never stale when it is used
-  logic [NumCtx-1:0] issued_q;
   logic [NumCtx-1:0] near_prev_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      issued_q    <= '0;
-      near_prev_q <= '0;
-    end else begin
-      issued_q    <= job_issued;
-      near_prev_q <= near_q;
-    end
+    if (!rst_n) near_prev_q <= '0;
+    else near_prev_q <= near_q;
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (job_issued & (issued_q | chain_start) & periodic) == '0);
-
-  // at an issue the early compare equals the compare with the new release in the issue cycle
-  logic [NumCtx-1:0] moved_on;
+  // the carry-save compare against the plain one with the next release
   logic [NumCtx-1:0] due_direct;
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) due_direct[c] = !time_before(time_now, rel_sum[c]);
   end
 
-  assign moved_on = job_issued & chain_q & periodic & ~chain_start;
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ((next_due_q ^ due_direct) & moved_on) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) next_due == due_direct);
 
   // a running chain starts again only when its job is rung a period or more late
   assert property (@(posedge clk) disable iff (!rst_n) (chain_start & chain_q & ~overdue) == '0);
