@@ -15,7 +15,7 @@ The mode and the shape of a tile travel with its k-steps, so tiles of any mode a
          -> queue B --> fetch B ==B0,B1==> spad --> transpose B --+        |               skew B --> b_opd, b_valid
                                                                    credits
 
-The unit is built from ``mar_feed`` and four sub-modules: ``mar_feed_fetch`` (address generation and read ports), ``mar_feed_transpose`` (block buffers, with one ``mar_feed_tbuf`` per buffer), ``mar_feed_decode`` (operand format) and ``mar_feed_skew`` (skew buffer).
+The unit is built from ``mar_feed`` and four sub-modules: ``mar_feed_fetch`` (address generation and read ports), ``mar_feed_transpose`` (block buffer), ``mar_feed_decode`` (operand format) and ``mar_feed_skew`` (skew buffer).
 The tile queues are ``mar_fifo`` instances.
 All sizes below are for the shipped configuration (``ARRAY_DIM`` = 32).
 
@@ -223,8 +223,6 @@ Each slot has a written bit for each nibble.
 In the last block of an INT4 x INT4 tile with odd ``k_len``, the high nibble of the last slot is never written, and the block's pad bit stands in for it.
 A buffer is released when its last k-step is taken, and can be claimed again in the following cycle.
 The storage is built from flops without reset (24 Kbit per transposer), and every slot is written before it is read.
-The slots and the head read of each buffer are held in a separate module, ``mar_feed_tbuf``, so that each buffer can be laid out as a macro.
-The transposer passes each buffer the write ports that address it, and selects the head bytes of the buffer being read.
 
 K-step issue
 ------------

@@ -42,7 +42,6 @@ rtl/mar_dma.sv
 rtl/mar_spad.sv
 rtl/mar_feed_decode.sv
 rtl/mar_feed_fetch.sv
-rtl/mar_feed_tbuf.sv
 rtl/mar_feed_transpose.sv
 rtl/mar_feed_skew.sv
 rtl/mar_feed.sv

@@ -56,30 +56,30 @@ module mar_feed_transpose
   localparam int unsigned HalfLine = LINE_BYTES / 2;
 
   // operand storage, one line per slot
-  logic       [  Ports-1:0][LINE_BYTES-1:0][7:0] wr_line;
-  logic       [    Dim-1:0][           7:0]      buffer_head    [Buffers];
+  logic       [LINE_BYTES-1:0][           7:0]      stored         [Buffers] [KBlock];
+  logic       [     Ports-1:0][LINE_BYTES-1:0][7:0] wr_line;
 
   // per-buffer block state, with the high nibbles of a pair block written on their own
-  logic       [Buffers-1:0]                      held_q;
-  logic       [Buffers-1:0][    KBlock-1:0]      written_q;
-  logic       [Buffers-1:0][    KBlock-1:0]      written_high_q;
-  logic       [Buffers-1:0]                      pad_q;
-  logic       [Buffers-1:0][    KBlock-1:0]      need_q;
-  logic       [Buffers-1:0]                      kmajor_q;
-  logic       [Buffers-1:0][     SlotW-1:0]      last_col_q;
-  logic       [Buffers-1:0][TILE_CNT_W-1:0]      count_q;
-  logic       [Buffers-1:0]                      first_q;
-  logic       [Buffers-1:0]                      last_q;
-  mar_mode_e                                     mode_q         [Buffers];
-  mar_fmt_e                                      fmt_q          [Buffers];
-  mar_shape_e                                    shape_q        [Buffers];
+  logic       [   Buffers-1:0]                      held_q;
+  logic       [   Buffers-1:0][    KBlock-1:0]      written_q;
+  logic       [   Buffers-1:0][    KBlock-1:0]      written_high_q;
+  logic       [   Buffers-1:0]                      pad_q;
+  logic       [   Buffers-1:0][    KBlock-1:0]      need_q;
+  logic       [   Buffers-1:0]                      kmajor_q;
+  logic       [   Buffers-1:0][     SlotW-1:0]      last_col_q;
+  logic       [   Buffers-1:0][TILE_CNT_W-1:0]      count_q;
+  logic       [   Buffers-1:0]                      first_q;
+  logic       [   Buffers-1:0]                      last_q;
+  mar_mode_e                                        mode_q         [Buffers];
+  mar_fmt_e                                         fmt_q          [Buffers];
+  mar_shape_e                                       shape_q        [Buffers];
 
-  logic       [BufferW-1:0]                      wr_ptr_q;
-  logic       [BufferW-1:0]                      rd_ptr_q;
-  logic       [  SlotW-1:0]                      col_q;
-  logic                                          rows_complete;
-  logic                                          block_end;
-  logic                                          slot_written;
+  logic       [   BufferW-1:0]                      wr_ptr_q;
+  logic       [   BufferW-1:0]                      rd_ptr_q;
+  logic       [     SlotW-1:0]                      col_q;
+  logic                                             rows_complete;
+  logic                                             block_end;
+  logic                                             slot_written;
 
   // allocation
   assign alloc_ready = !held_q[wr_ptr_q];
@@ -98,7 +98,11 @@ module mar_feed_transpose
   assign head_fmt = fmt_q[rd_ptr_q];
   assign head_shape = shape_q[rd_ptr_q];
 
-  assign head_data = buffer_head[rd_ptr_q];
+  // k-major blocks read column k of every row, the others read row k
+  for (genvar i = 0; i < Dim; i++) begin : g_head
+    assign head_data[i] = kmajor_q[rd_ptr_q] ? stored[rd_ptr_q][i][col_q]
+                                             : stored[rd_ptr_q][col_q][i];
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -176,26 +180,29 @@ module mar_feed_transpose
     end
   end
 
-  // storage of each buffer
+  // slot writes, where the two ports can fill the two nibbles of one pair slot together
   for (genvar b = 0; b < Buffers; b++) begin : g_buffer
-    logic [Ports-1:0] buffer_wr_valid;
+    for (genvar s = 0; s < KBlock; s++) begin : g_slot
+      logic [     Ports-1:0]      hit;
+      logic [     Ports-1:0]      low_hit;
+      logic [     Ports-1:0]      high_hit;
+      logic [LINE_BYTES-1:0][7:0] slot_q;
 
-    for (genvar p = 0; p < Ports; p++) begin : g_port
-      assign buffer_wr_valid[p] = wr_valid[p] && (wr_buffer[p] == BufferW'(b));
+      for (genvar p = 0; p < Ports; p++) begin : g_hit
+        assign hit[p] = wr_valid[p] && (wr_buffer[p] == BufferW'(b)) && (wr_slot[p] == SlotW'(s));
+        assign low_hit[p] = hit[p] && wr_nibbles[p][0];
+        assign high_hit[p] = hit[p] && wr_nibbles[p][1];
+      end
+
+      always_ff @(posedge clk) begin
+        for (int c = 0; c < LINE_BYTES; c++) begin
+          if (|low_hit) slot_q[c][3:0] <= low_hit[1] ? wr_line[1][c][3:0] : wr_line[0][c][3:0];
+          if (|high_hit) slot_q[c][7:4] <= high_hit[1] ? wr_line[1][c][7:4] : wr_line[0][c][7:4];
+        end
+      end
+
+      assign stored[b][s] = slot_q;
     end
-
-    mar_feed_tbuf #(
-        .CFG(CFG)
-    ) u_tbuf (
-        .clk       (clk),
-        .wr_valid  (buffer_wr_valid),
-        .wr_slot   (wr_slot),
-        .wr_nibbles(wr_nibbles),
-        .wr_line   (wr_line),
-        .kmajor    (kmajor_q[b]),
-        .col       (col_q),
-        .head_data (buffer_head[b])
-    );
   end
 
   assign busy = |held_q;

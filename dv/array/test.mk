@@ -4,8 +4,8 @@ ARRAY_RTL   := rtl/mar_pkg.sv rtl/mar_clock_gate.sv rtl/mar_fifo.sv rtl/mar_rese
                rtl/mar_cell_fp_add.sv rtl/mar_cell.sv rtl/mar_array.sv
 FP_MODEL    := dv/array/mar_fp_model.c
 ARRAY_RUN   := +verilator+rand+reset+2
-FEED_ARRAY_RTL := rtl/mar_feed_fetch.sv rtl/mar_feed_tbuf.sv rtl/mar_feed_transpose.sv \
-                  rtl/mar_feed_decode.sv rtl/mar_feed_skew.sv rtl/mar_feed.sv
+FEED_ARRAY_RTL := rtl/mar_feed_fetch.sv rtl/mar_feed_transpose.sv rtl/mar_feed_decode.sv \
+                  rtl/mar_feed_skew.sv rtl/mar_feed.sv
 
 # run BINARY LOG SEED: print the cycle rate and fail unless the PASS line appears
 define array_run

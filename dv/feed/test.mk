@@ -1,7 +1,6 @@
 FEED_BUILD := $(BUILD)/feed
-FEED_SRCS  := rtl/mar_pkg.sv rtl/mar_fifo.sv rtl/mar_feed_fetch.sv rtl/mar_feed_tbuf.sv \
-              rtl/mar_feed_transpose.sv rtl/mar_feed_decode.sv rtl/mar_feed_skew.sv rtl/mar_feed.sv \
-              dv/feed/tb_feed.sv
+FEED_SRCS  := rtl/mar_pkg.sv rtl/mar_fifo.sv rtl/mar_feed_fetch.sv rtl/mar_feed_transpose.sv \
+              rtl/mar_feed_decode.sv rtl/mar_feed_skew.sv rtl/mar_feed.sv dv/feed/tb_feed.sv
 FEED_SEEDS := 1 2 3
 
 .PHONY: test-feed

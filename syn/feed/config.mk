@@ -4,7 +4,7 @@ export DESIGN_NAME = mar_feed
 export DESIGN_NICKNAME = mar_feed
 export PLATFORM = asap7
 
-export VERILOG_FILES = $(addprefix $(MAR_ROOT)/rtl/,mar_pkg.sv mar_fifo.sv mar_feed_decode.sv mar_feed_fetch.sv mar_feed_tbuf.sv mar_feed_transpose.sv mar_feed_skew.sv mar_feed.sv)
+export VERILOG_FILES = $(addprefix $(MAR_ROOT)/rtl/,mar_pkg.sv mar_fifo.sv mar_feed_decode.sv mar_feed_fetch.sv mar_feed_transpose.sv mar_feed_skew.sv mar_feed.sv)
 export VERILOG_DEFINES = -DSYNTHESIS
 export SDC_FILE = $(MAR_ROOT)/syn/constraint.sdc
 
