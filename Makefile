@@ -180,7 +180,6 @@ PNR_MAX_CELLS := 40000
 # Blocks of a unit are laid out first, each on its own, and the unit places them as macros.
 PNR_BLOCKS_array := cell
 PNR_BLOCKS_dma   := dma_rd dma_wr
-PNR_BLOCKS_feed  := feed_tbuf
 PNR_BLOCKS_post  := post_lane post_fp_lane post_write
 PNR_BLOCK_UNITS   = $(sort $(foreach u,$(PNR_UNITS),$(PNR_BLOCKS_$(u))))
 PNR_TARGETS       = $(sort $(PNR_UNITS) $(PNR_BLOCK_UNITS))

@@ -13,7 +13,7 @@ export MACRO_PLACE_HALO = 2 2
 
 # Units past 40,000 cells at full size are laid out in the small configuration, the one that
 # mar_top_small simulates, with every instance of the unit kept in the layout.
-PNR_SMALL_UNITS := sched cmd dma feed post regs spad array seq_dual dma_rd dma_wr feed_tbuf \
+PNR_SMALL_UNITS := sched cmd dma feed post regs spad array seq_dual dma_rd dma_wr \
                    post_lane post_write
 ifneq ($(filter $(MAR_UNIT),$(PNR_SMALL_UNITS)),)
 export VERILOG_TOP_PARAMS = CFG mar_pkg::MAR_CFG_SMALL
@@ -46,6 +46,8 @@ ifneq ($(MAR_TYPED_DESIGNS),)
 export MAR_UNIT_CANONICALIZE_TCL := $(SYNTH_CANONICALIZE_TCL)
 export SYNTH_CANONICALIZE_TCL = $(PNR_DIR)blocks.tcl
 endif
+# the hierarchy pass needs a cost for every black box, which blocks do not have
+export SYNTH_HIERARCHICAL = 0
 export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
 # the ring of that grid sits outside the core
 export CORE_MARGIN = 2
