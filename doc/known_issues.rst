@@ -48,9 +48,9 @@ Missed targets
    * - Coverage
      - ``make coverage`` was run on this release without the top-level cases and only on the units it does not change (``make coverage COVERAGE_TOP=0``), so the total and the plan points are not known, and sched, cmd, seq, post and top were not measured. Every measured unit is above 90% for lines and branches except the common wrappers, at 73.0% of lines and 85.7% of branches, because ``mar_sync`` and ``mar_reset_sync`` are instantiated only in ``mar_top`` and no unit test reaches them. Never reached: those two modules, the read-back of DISCIPLINE, STATUS, IRQ_ENABLE and ERR_ENABLE and two default arms in ``mar_regs``, the default arms of a state ``case`` in ``mar_feed``, ``mar_feed_fetch`` and ``mar_pwr``, and the age-limit ``else`` arm in ``mar_spad``.
    * - Timing closure
-     - Three units miss the slow corner alone and the whole engine has no figure on the RTL of this release. ``make synth-sched`` misses by 237.98 ps at 266,156 cells on commit 53b2f1f, whose scheduler logic is that of this release (later commits only reformat it), with 263 failing endpoints, all in ``mar_sched_release``. The worst runs from the ``time_wr_valid`` input through the next time base value, an adder and the wrap-safe compare into ``next_due``, which tells a cycle ahead whether a chain's next release has come. On commit b86a873, before this release, the same path missed by 120.16 ps at 281,296 cells with 32 failing endpoints, all ``next_due``. This release's charge end in ``mar_sched_budget`` has +1,217.61 ps or more. ``make synth-cmd`` misses by 110.13 ps at 89,297 cells and 8 macros on commit 28654da, whose command unit logic is that of this release, on the path from a ``ctx_cfg`` enable bit through the fetch arbiter into ``fetch_work_q``, and the new ``ctx_susp_retire`` output has +365.12 ps or more. The fetch logic is the same on b86a873 (+20.11 ps at 89,413 cells) and 53b2f1f (-74.44 ps at 89,820 cells), so the slack of that path moves by over 100 ps with the mapping of unrelated logic. ``make synth-seq_dual`` misses by 6.50 ps at 105,418 cells on commit cfce20b, on a path without a register from the ``abort_budget[3]`` input through the pool's abort routing and an instance's flush request to the ``feed_flush_req`` output, which had +42.89 ps on commit bea01dd. On bea01dd the pool missed by 248.69 ps at 105,660 cells from the ``job`` input through the 400-bit standby compare to ``pre_ready``, and that compare is now registered, which costs one cycle at a hand-over to a held standby. ``make synth-cmd`` misses by 106.03 ps at 73,702 cells and 8 macros on commit b27fae8, from a context's enable bit in ``ctx_cfg`` through the fetch arbiter and the increment into ``fetch_work_q``. It missed by 124.01 ps on bea01dd from ``prod_idx`` through the same arbiter into ``fetch_idx_q``. On commit fa0d02e, with the reached bits of ``mar_cmd_wait`` but without the owed overrun of this release, it misses by 89.03 ps at 89,746 cells, again into ``fetch_work_q`` from a ``ctx_cfg`` enable bit, where commit 05b3289, before the reached bits, missed by 68.78 ps at 74,880 cells, and the reached registers meet with +136.20 ps. Both attempts at this path (a registered compare, then a registered work bit per context) were merged by synthesis into a compare with the granted increment, so the miss is listed after two attempts. Alone, the other units meet on bea01dd: ``make synth-feed`` +528.60 ps at 431,699 cells, ``make synth-spad`` +58.90 ps at 123,998 cells and 64 macros (from a request input through the bank arbiter to ``req_ready``), ``make synth-regs`` +564.47 ps at 77,992 cells, ``make synth-pwr`` +658.67 ps at 1,268 cells, ``make synth-array`` +486.03 ps at 31,613 cells (from ``a_valid[16]`` to ``busy``) and the cell model +626.64 ps inside ``mar_cell`` at 5,545 cells. ``make synth-dma`` meets with +434.01 ps at 91,227 cells on commit 1c76813, and ``make synth-post`` with +53.80 ps at 641,942 cells and 6 macros on commit 0d9b3c3, whose 32 integer and 32 FP32 lanes are now synthesized once each (``syn/post_lane``, ``syn/post_fp_lane``) and appended to the unit's netlist, so the run takes about 8 minutes. The scheduler, feed, command, power, sequencer, pool and DMA units changed after these runs and were not synthesized again. The linked timing of ``make synth`` (``syn/top/sta.tcl``, run by hand with the recipe's inputs) on the unit netlists of bea01dd, ``mar_post`` of 0d9b3c3 and ``mar_dma`` of 1c76813, at 7,520,628 cells and 78 macros, missed by 155.93 ps (total -27,400.33 ps) on two paths between units: from the pool's owed-done register through its ``done`` output and ``mar_cmd`` into the EDF key registers of ``mar_sched_decide``, and from the scheduler's ``dispatch_ctx`` register through ``dispatch_ready`` of ``mar_cmd`` and the abort-pending glue of ``mar_top`` into the pool. ``mar_top`` now registers the pool's done and keeps the dispatch handshake off the pool's abort inputs. With that top level and the same unit netlists the linked run gives +23.92 ps and no negative slack, the worst path now starting at the new done register and ending in ``u_decide.rm_key_q[19]``, so this chain has little margin left for placement. That run is not on the unit RTL of this release. Every hold check of the linked run meets (closest +44.18 ps), the worst path into the array cells has +1,190.27 ps and out of them +1,445.11 ps. Every unit run but those of the scheduler, the pool and the DMA reports a removal check of -5.32 ps from the ``rst_n`` input straight into an edge register, and recovery and removal are left to layout, where the reset tree is buffered. In the cell model every cell's ``rst_n`` pin loads 27.7 fF and has no recovery arc, so the reset net of an array row (443 fF) is not timed before placement and must be buffered there. A single Yosys run over the whole engine was stopped after an hour before cell mapping at over 5 GB, so every unit is synthesized on its own and ``syn/feed/canonicalize.tcl`` merges the copies of the buffer select that the frontend builds for every byte a transposer reads.
+     - ``make synth`` passes on the RTL of this release with +16.35 ps at 7,538,484 cells and 78 macros, the worst path inside ``mar_sched`` from the time base into the EDF head key, so the scheduler has little margin left for placement; it is laid out only at the small configuration. Every hold check meets (closest +44.18 ps). Every unit run alone reports a removal check of -5.32 ps from the ``rst_n`` input straight into an edge register, and recovery and removal are left to layout, where the reset tree is buffered. In the cell model every cell's ``rst_n`` pin loads 27.7 fF and has no recovery arc, so the reset net of an array row (443 fF) is not timed before placement and must be buffered there. ``make synth-feed``, ``-spad``, ``-regs``, ``-pwr``, ``-array``, ``-dma`` and ``-post`` were last run alone on earlier commits (see the README); their netlists of this release are timed only in the linked run. A single Yosys run over the whole engine was stopped after an hour before cell mapping at over 5 GB, so every unit is synthesized on its own and ``syn/feed/canonicalize.tcl`` merges the copies of the buffer select that the frontend builds for every byte a transposer reads.
    * - Layout
-     - Only ``mar_cell`` and ``mar_pwr`` have been laid out. ``make pnr-seq``, run on the previous release's ``mar_seq``, stopped in clock-tree synthesis when hold repair reached the flow's buffer limit after 6,908 buffers, with a worst hold slack of -81 ps on paths from the ``job`` inputs straight into the job registers. Those inputs were timed from the bare clock port with a 37.5 ps minimum input delay, so they looked early by the whole insertion delay of the tree. ``syn/constraint.sdc`` now takes the port delays from the clock pin of one register of the unit, which models the engine's driving flop on the same tree, and ``make pnr-seq`` was run again with it on the sequencer before its split into stages. Clock-tree synthesis then finished with no hold violation. After global routing the worst setup slack was -62.06 ps (total -62.06 ps) with no hold violation, and detailed routing was stopped at 30% with 6,716 violations. A second attempt ran ``make pnr-seq JOBS=2`` on the sequencer split into stages (34,951 cells, 4,930 µm² at 42% utilization). Clock-tree synthesis and global routing both ended with a worst setup slack of +1.45 ps, no negative slack and no hold violation. The first pass of detailed routing took 48 minutes and ended with 8,667 violations at 10.5 GB, and the run was stopped at the start of the first repair pass because the machine had no memory left for other work. The layout of ``mar_seq`` stays a miss after two attempts, with +1.45 ps after global routing as its best figure and no routed result. ``make pnr-cmd`` stopped after synthesis in two attempts: 440,705 cells with the descriptor buffer in flops, then 72,830 cells with it on eight ``fakeregfile_128x64`` macros, over the 40,000-cell limit above which a unit is laid out at reduced size. No reduced-size layout of ``mar_cmd`` was made.
+     - ``make pnr`` has no passing run. It lays out every unit of ``mar_top`` (see the README for how each is laid out), and these layouts pass ``syn/pnr/check.tcl`` on the RTL of this release: ``mar_cell`` as a block (setup +236.0 ps WC, +607.0 ps BC; hold +26.2 ps WC, +28.5 ps BC), ``mar_array`` at the small configuration around 16 cell macros (+380.4 ps, +583.7 ps; +28.9 ps, +17.9 ps), ``mar_seq`` at full size (+250.5 ps, +631.7 ps; +51.8 ps, +37.1 ps, from ``make pnr`` on commit 25d0f2c) and ``mar_pwr`` (unchanged since its pass on b86a873). ``make pnr-seq_dual`` and ``make pnr-feed`` stop at the 40,000-cell limit. The pool is 112,689 cells at the small configuration, and laying it out around three ``mar_seq`` blocks is not built, because its three instances differ in their ``INST`` parameter and would need one abstract each. The feed is 98,841 cells at the small configuration, of which each transposer is about 44,600, so even a transposer is past the limit: its storage of three buffers of 32 lines of 256 bits does not shrink with the array. A storage module per buffer, to lay out the feed around six blocks of 13,953 cells, was tried and taken back, because at full size it grew each transposer from 181,517 to 218,177 cells. The other layouts have no result: ``mar_regs`` at the small configuration (13,188 cells) was stopped in its first pass of detailed routing after 70 minutes on two shared cores, with 1,938 violations at 80% of that pass, to free memory; the DMA blocks ``mar_dma_rd`` (30,252 cells) and ``mar_dma_wr`` (30,398) were stopped before routing ended; ``mar_sched`` (30,943 cells before this release's timing change), ``mar_cmd`` (21,709), ``mar_spad`` (24,778 and its macros), the DMA unit around its blocks, and the post-processor blocks and the unit around them (28,119 cells and its block macros after synthesis) were not run.
    * - Netlist simulation
      - ``make gate`` passes ``gemm_31x31x31`` on the synthesized netlist of ``mar_top_small`` from unknown state. Every control output is known from the eighth clock of reset on, every AXI4 and AXI4-Lite payload is known while its valid is high, and the case ends in 4,116 cycles with all 100 expected lines matching, as on the RTL. ``small_vectors_int8`` (several N tiles per block, bias and scale) passes on the netlist in the same way, in 8,356 cycles with 247 lines matching. The other cases of ``GATE_RTL_CASES`` pass on the RTL of ``mar_top_small`` only, because Icarus runs the netlist at 0.45 to 0.56 s per cycle and they take 9,116 to 153,116 cycles. No case with K chunks has been run on the netlist, and a run of ``post_int32_bias_scale`` was stopped past its reset check. The full-size netlist has not been simulated.
    * - Mutant M21
@@ -89,8 +89,6 @@ Weaknesses
      - ``mar_sched.sv`` is split into ``mar_sched.sv`` (751 lines with its ports and declarations), ``mar_sched_order.sv``, ``mar_sched_decide.sv`` and ``mar_sched_budget.sv``, and ``mar_cmd.sv`` into ``mar_cmd.sv`` (872 lines with its ports, declarations and assertions), ``mar_cmd_issue.sv``, ``mar_cmd_port.sv``, ``mar_cmd_sem.sv`` and ``mar_cmd_wait.sv``.
    * - Synthesized netlist
      - Only the small configuration's netlist has been simulated (see Missed targets).
-   * - Synthesis of recent changes
-     - ``mar_sched`` and ``mar_cmd`` were synthesized on this release's logic (see Timing closure). The pool's held-standby rules, the feed's per-quadrant tile reports, the tile counts of ``mar_pwr``, the DMA cancel of a dropped pool instance in ``mar_seq``, ``mar_seq_dual`` and ``mar_dma``, the group and packed loads of B strips stored K x N in ``mar_seq_load``, the stop of a job at the DMA's first error response in ``mar_dma``, ``mar_seq`` and ``mar_seq_dual``, the SW_ABORT record of a standby job held until its loads have landed, and the overrun path of ``mar_top`` have not been synthesized since they were merged (see Timing closure for the commits each figure is on).
    * - Abort test coverage in ``test-cmd``
      - The testbench skips an ABORT when the dispatched job's descriptor is still unknown behind an unresolved earlier abort. ``mar_seq`` learns of an abort a cycle after ``mar_cmd`` decides it. The sweeps of an ABORT against a dispatch never reached a local issue that is dropped while the dispatch waits for ``dispatch_ready``, so that case rests on the assertion of ``mar_cmd`` and ``make formal-cmd`` alone.
    * - Offsets of ``abort_sweep_local_issue``

@@ -217,33 +217,13 @@ So a context that pauses for many periods does not release a burst of jobs whose
 A job that is rung earlier keeps its release time and is ready as soon as it is pending.
 
 From the cycle of its END_OF_JOB issue a chain stands for its next job.
-Whether that job's release has come in the issue cycle is given by ``next_due``, a compare made one cycle ahead with the values that the next cycle will have.
-These are the time base after a write or a prescaler advance, PERIOD at the port, and the release time, which after a chain start is the time base of the starting cycle.
-A time base write and PERIOD arrive from the ports late in the cycle, so the compare is made for each of four cases side by side, with a single adder after the ports in each.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Compare
-   * - no chain start, time base advanced or held
-     - ``(time_q + tick - rel_q) - PERIOD``, where the first difference is formed from registers
-   * - no chain start, time base written
-     - ``value - rel_q - PERIOD`` in carry-save form
-   * - chain start, time base advanced or held
-     - ``tick - PERIOD``
-   * - chain start, time base written
-     - ``value - time_q - PERIOD`` in carry-save form
-
-Here tick is 1 when the prescaler advances the time base, and value is the written time.
-In carry-save form, a - b - p is formed as s + 2k + 2 from the sum s and carry k of a, ~b and ~p, which costs one row of full adders ahead of the adder.
-Each adder is split into halves of TIME_W / 2 bits, and three bits per context are registered: the carry out of the low half and the sign of the high half without and with that carry.
-``time_wr_valid`` and the chain start select these bits, and ``next_due`` is resolved from them after the register by one multiplexer, which settles well before ``ctx_issue_eoj`` arrives.
+Whether that job's release has come in the issue cycle is given by ``next_due``, the compare of the time base with ``r + PERIOD`` from the registered time base, release time and PERIOD.
+In carry-save form, a - b - p is formed as s + 2k + 2 from the sum s and carry k of a, ~b and ~p, which costs one row of full adders ahead of a single adder, so the bit settles before ``ctx_issue_eoj`` arrives.
+A time base or PERIOD write reaches the compare from its register in the next cycle, and no port reaches it directly.
 The issue port then masks the context's pending bit only when ``next_due`` is low, and the released bit takes ``next_due`` at the issue.
 A chain whose next release has come by the issue cycle, also in that very cycle or many periods before, therefore stays released and in the ready set without a gap.
 A chain whose next release is still to come leaves the ready set in the issue cycle and is released by its release check like any other.
-``next_due`` is stale in the cycle after an issue, which never has an issue of its own because a context issues at most one descriptor in two cycles.
-Assertions check that no issue follows another or comes with a chain start, and that at every issue ``next_due`` equals the compare of the time base with the new release in the issue cycle.
+An assertion checks that ``next_due`` always equals the plain compare of the time base with ``r + PERIOD``.
 
 Each chain compares its own release time with the time base, and a chain whose release has come sets its released bit in the next cycle.
 So every release due on one tick sets its ready bit in the same cycle.
@@ -253,7 +233,7 @@ They lie within one PERIOD of the time base while the time base moves forward, s
 
 The release queue holds the same chains sorted by release time, for the standby choice.
 It is kept by its own select, fetch and apply pipe, one context per cycle, and an entry takes part in the order once its context is pending and its key has been inserted.
-The pending bits come from the ``ctx_queued`` port, and they enter the insert position through the compare of every entry, so the position is found with a parallel prefix over the entries.
+The insert position is found from the registered part of the live mask alone, which keeps the ``ctx_queued`` port off the compare of every entry. The registered part falls a cycle after the pending bit, so the only entry it keeps beyond the live mask is one whose job ended in that cycle, with the key it held while it was live.
 
 ``ctx_release_ok`` is the released bit, or set for a context without a chain.
 ``mar_cmd`` holds local descriptors of a context whose job is not released, so a chain of NOP or semaphore descriptors keeps to its releases as well.
@@ -444,9 +424,8 @@ The version with registered EDF keys, whose all-pairs compare is described under
 The moving-context slots were added after that run and have no synthesis figure.
 They add a tree over the contexts from registers to the slot registers in the first stage, the moving mask ahead of the lookups of the find-firsts on their register side, and six compares of key and context number in the second stage beside the EDF compares.
 
-On the logic of this release (commit 53b2f1f) ``make synth-sched`` misses the slow corner by 237.98 ps with 266,156 cells and 263 failing endpoints, all in ``mar_sched_release``.
-The worst runs from ``time_wr_valid`` through the next time base value, an adder and the wrap-safe compare into ``next_due``, which computes a cycle ahead whether a chain's next release has come.
-The same path missed by 120.16 ps at 281,296 cells on commit b86a873, where ``next_due`` was added, and is not changed in this release.
+On commit 53b2f1f ``make synth-sched`` missed the slow corner by 237.98 ps with 266,156 cells, on the one-cycle look-ahead of ``next_due`` from ``time_wr_valid`` through the next time base value, an adder and the wrap-safe compare, and ``make synth`` missed by 13.20 ps inside the scheduler from a PERIOD register into the release time.
+With ``next_due`` formed from registers in carry-save form, the release queue ordered by the registered live mask and the EDF standby compare in carry-save form, ``make synth-sched`` meets with +16.35 ps at 256,847 cells, and the linked ``make synth`` with the same figure, on the time base into the EDF head key of ``mar_sched_decide``.
 The charge end of ``mar_sched_budget`` has +1,217.61 ps or more from the registered ``ctx_susp_retire``.
 
 Placement and routing were not run.

@@ -56,7 +56,7 @@ Figures come from the make target named in each row, run on the shipped configur
 | Toggles in the array and post-processing while idle | none | no change in any of 175,881 traced signals over 10,000 idle cycles after jobs with every quadrant off, over 2,500 cycles with every quadrant powered and gated while a periodic job waits, and over 10,000 cycles while a context is blocked (the check sees 4.5 million changes in a window over a running tile) | `make test-top` (cases `idle_after_jobs`, `idle_between_periodic_jobs`, `idle_blocked_wait`) |
 | Mutants | 30 drawn, each killed or proved equivalent, at most two waived | 38 rows: 30 killed, 7 proved equivalent with eqy, 1 waived (M21, proof unfinished). Rows M37 to M40 were added for races that no test reached, and M41 to M44 were drawn in the sequencer pool (three killed by `test-seq-dual`, M42 proved equivalent) | `make mutants` |
 | DMA load streaming rate, 32 KiB at 200-cycle latency | 32 B per cycle peak | missed: 30.8 B per cycle from first to last line, because a plain load holds at most 14 of the 16 reads and leaves two for urgent loads (32.0 B per cycle before) | `make test-dma` |
-| Worst setup slack at 1.876 ns, slow corner, after synthesis and before placement | 0 ps or more | units alone: `mar_feed` +528.60 ps (431,699), `mar_spad` +58.90 ps (123,998 and 64 macros), `mar_regs` +564.47 ps (77,992), `mar_pwr` +658.67 ps (1,268), `mar_array` without its cells +486.03 ps (31,613), `mar_cell` +626.64 ps inside the cell (5,545), all on commit bea01dd, `mar_dma` +434.01 ps (91,227) on 1c76813 and `mar_post` +53.80 ps (641,942 and 6 macros) on 0d9b3c3. Missed: `mar_seq_dual` -6.50 ps (105,418) on cfce20b, `mar_sched` -237.98 ps (266,156) on 53b2f1f, with this release's scheduler logic, on the look-ahead of a chain's next release (-120.16 ps at 281,296 cells on b86a873 before this release), and `mar_cmd` -110.13 ps (89,297 and 8 macros) on 28654da, with this release's command unit logic, on the `fetch_work_q` path, a miss listed after two attempts, whose slack was +20.11 ps on b86a873 with the same fetch logic. Whole engine, linked: +23.92 ps at 7,520,628 cells and 78 macros with the registered pool done of this release's `mar_top` and the unit netlists above, which predate this release's scheduler, pool, sequencer, feed, power, command and DMA changes (see `doc/known_issues.rst`) | `make synth-<unit> JOBS=2`, `make synth` (its timing run by hand on the listed netlists) |
+| Worst setup slack at 1.876 ns, slow corner, after synthesis and before placement | 0 ps or more | whole engine, linked: +16.35 ps at 7,538,484 cells and 78 macros, on the RTL of this release, inside `mar_sched`. Units alone on this release's RTL: `mar_sched` +16.35 ps (256,847), `mar_cmd` +119.48 ps (91,227 and 8 macros), `mar_seq_dual` +196.41 ps (112,572). Units alone on earlier commits, not run again alone on this release (the feed, DMA and other changes since are timed in the linked run): `mar_feed` +528.60 ps (431,699), `mar_spad` +58.90 ps (123,998 and 64 macros), `mar_regs` +564.47 ps (77,992), `mar_array` without its cells +486.03 ps (31,613), `mar_cell` +626.64 ps inside the cell (5,545), all on commit bea01dd, `mar_dma` +434.01 ps (91,227) on 1c76813 and `mar_post` +53.80 ps (641,942 and 6 macros) on 0d9b3c3 | `make synth`, `make synth-<unit> JOBS=2` |
 
 The proofs below were run on the scheduler, command and power units, on the versions the table names. Line and branch coverage (`make coverage COVERAGE_TOP=0`) was run only on the units this release does not change, without the top-level cases, and is listed in `doc/coverage.rst`.
 
@@ -69,22 +69,22 @@ The proofs below were run on the scheduler, command and power units, on the vers
 | `formal-cmd` | the consumer index never passes the producer index, records name submitted descriptors, with two jobs in the sequencer model | bounded, depth 24, pass. Both parts of `make formal-cmd` pass on this release's `mar_cmd`, with the overrun inputs free |
 | `formal-pwr` | no quadrant gated while busy, no Q-channel accept with work pending | unbounded, pass |
 
-`make synth` synthesizes the whole engine unit by unit. Every unit is synthesized on its own with the settings of its `synth-<unit>` target, the top level is synthesized with the units as black boxes, and one OpenSTA run links all the netlists. `mar_cell` is synthesized once and timed in the array from a Liberty model of its netlist that `syn/cell_model.tcl` writes with OpenSTA, and the 32 integer and 32 FP32 lanes of `mar_post` are synthesized once each and appended to its netlist. The run reports the cells of each unit, with the array counted as 1,024 times the cell, the worst slack in each unit, the worst path into and out of each unit and the worst path into and out of the array cells. The unit netlists of the last run took 52 minutes at two jobs on a shared machine (the scheduler and the feed about 25 minutes each) and `mar_post` about 8 minutes. The linked run needs about 6 GB and 15 minutes. The rows of `u_sched`, `u_seq` and `u_feed` come from the linked run with the top level of this release and the unit netlists of commit bea01dd (`mar_post` of 0d9b3c3). The other rows come from the run before that top-level change, with `mar_dma` of 1c76813, and were not reported again.
+`make synth` synthesizes the whole engine unit by unit. Every unit is synthesized on its own with the settings of its `synth-<unit>` target, the top level is synthesized with the units as black boxes, and one OpenSTA run links all the netlists. `mar_cell` is synthesized once and timed in the array from a Liberty model of its netlist that `syn/cell_model.tcl` writes with OpenSTA, and the 32 integer and 32 FP32 lanes of `mar_post` are synthesized once each and appended to its netlist. The run reports the cells of each unit, with the array counted as 1,024 times the cell, the worst slack in each unit, the worst path into and out of each unit and the worst path into and out of the array cells. The linked run needs about 6 GB and 15 minutes. The table comes from one run of `make synth` on the RTL of this release, with every unit netlist synthesized from it, and it passes with no negative setup slack.
 
 | Path group (endpoints in) | Cells | Worst setup slack | Worst path |
 |---|---|---|---|
-| `u_sched` | 264,328 | +23.92 ps | registered pool done in `mar_top` through `mar_cmd` into `u_decide.rm_key_q[19]` |
-| `u_feed` | 431,699 | +29.47 ps | DMA read engine fill buffer through the scratchpad arbiter to `spad_req_ready` of port B0, then the B fetch into `need_q` of a transposer |
+| `u_sched` | 256,847 | +16.35 ps | inside the scheduler, the time base into the EDF head key of `u_decide` |
 | `u_post` | 641,942 and 6 macros | +53.80 ps | intake `ctrl_q` through the scale set select into a lane's FP32 multiplier |
-| `u_cmd` | 73,095 and 8 macros | +101.75 ps | inside the decoder, from `chk_gemm_q` into `res_head` |
-| `u_seq` | 105,660 | +255.86 ps | inside the pool, `b_cur_q` into `store_c_col[39]` |
-| `u_dma` | 91,227 | +492.75 ps | a pool instance's held standby into the read split register |
+| `u_cmd` | 91,227 and 8 macros | +119.48 ps | inside the decoder, from `chk_gemm_q` into `res_head` |
+| `u_feed` | 433,582 | +286.46 ps | DMA write engine read-queue pointer into `need_q` of a transposer |
+| `u_dma` | 89,349 | +347.19 ps | a pool instance's state into the read split register |
+| `u_seq` | 112,572 | +359.03 ps | inside a pool instance, the B group register into the B issue tracker |
 | `u_regs` | 77,992 | +681.77 ps | `s_axil_req` into `irq_enable_q` |
-| `u_pwr` | 1,268 | +805.00 ps | `prod_idx` register of `mar_regs` into `ack_count_q` |
+| `u_pwr` | 1,388 | +762.63 ps | `prod_idx` register of `mar_regs` into `quad_clk_en` |
 | `u_spad` | 123,998 and 64 macros | +855.82 ps | DMA write engine read-queue pointer into `bank_wdata_q` |
-| `u_array` | 5,708,669 (30,589 and 1,024 cells of 5,545) | +1,030.60 ps | post intake run-queue pointer into `credit_q` |
+| `u_array` | 5,708,669 (1,024 cells of 5,545 and the array logic) | +1,030.60 ps | post intake run-queue pointer into `credit_q` |
 
-Before the pool's done was registered in `mar_top` the same run missed by 155.93 ps (total -27,400.33 ps) on that done path and on the path from the scheduler's `dispatch_ctx` through `mar_cmd` and the abort glue of `mar_top` into the pool. Every hold check meets, the closest with +44.18 ps. `doc/known_issues.rst` lists the unit misses and what was not synthesized again. Layout (`make pnr`) has been run on `mar_cell` and `mar_pwr` only, as listed under Running.
+The whole engine is 7,538,484 cells and 78 macros, with the top-level glue at 918 cells. Every hold check meets, the closest with +44.18 ps. Layout results are listed under Running.
 
 ## Layout
 
@@ -118,23 +118,37 @@ Without `-j` the targets run one after another.
 | `regress` | outside CI: `SEEDS` constrained-random seeds from `SEED_FIRST` of the profile `PROFILE` (`rand` or `wide`), three at a time, with a line per failing seed |
 | `coverage` | every unit test and the top-level cases with Verilator coverage, line and branch figures per unit |
 | `mutants` | the 38 one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy of the design and run against its unit test. These are deliberate test bugs, never a switch in the product. Rows whose line was removed by later edits are kept in `dv/mutants/retired.tsv`, and `dv/mutants/redraw.py` draws their replacements. |
-| `pnr`, `pnr-<unit>` | outside CI: layout of single units with the OpenROAD flow to routed design and sign-off timing at both corners |
+| `pnr`, `pnr-<unit>` | outside CI: layout of every unit with the OpenROAD flow, large units at the small configuration or around blocks laid out on their own, to routed design and sign-off timing at both corners |
 | `power`, `synth-<unit>`, `synth` | outside CI: the gate-level power measurement, single-unit slow-corner synthesis and full-size synthesis with the OpenROAD flow |
 | `gate`, `gate-synth`, `gate-rtl`, `gate-sim` | outside CI: one top-level case (`GATE_CASE`, `gemm_31x31x31` by default) on the synthesized netlist of `mar_top_small` in Icarus from unknown state, and ten cases (`GATE_RTL_CASES`) on its RTL in Verilator |
 
 `synth-<unit>` exists for `cell`, `regs`, `sched`, `cmd`, `seq`, `seq_dual` (the pool of three instances), `dma`, `spad`, `feed`, `array` (without its cells, which are timed from the cell model), `post` and `pwr`. Each synthesizes its unit at full size with `syn/constraint.sdc`, times it at the slow corner with ideal clocks, prints the cell count and the worst slack, and fails on negative slack. It reuses the unit netlist of an earlier run while the unit's own sources and settings are unchanged.
 
-Layout results of single units, each run once outside CI:
+`make pnr` lays out every unit of `mar_top` with the stock flow, from the one configuration `syn/pnr/config.mk` and the one constraint file `syn/constraint.sdc`, and fails unless every layout passes `syn/pnr/check.tcl`: every net routed, no router DRC violation, and no negative setup or hold slack at the WC and BC corners. A single layout run may hold at most 40,000 cells after synthesis, and a run past that stops with a failure. The units are laid out as follows:
 
-| Unit | Cells | Routing | Worst setup slack | Worst hold slack | Make target |
+| Unit | How it is laid out |
+|---|---|
+| `mar_cell`, `mar_seq`, `mar_pwr` | whole, at full size |
+| `mar_sched`, `mar_cmd`, `mar_regs`, `mar_spad` | whole, at the small configuration (`MAR_CFG_SMALL`, the one `mar_top_small` simulates: 4x4 array, 4 contexts, 4 banks of 256 lines) |
+| `mar_array` | at the small configuration, with its 16 `mar_cell` instances placed as macros from the abstract of the cell's own layout |
+| `mar_dma` | at the small configuration, with `mar_dma_rd` and `mar_dma_wr` as blocks, each laid out on its own at the same configuration |
+| `mar_post` | at the small configuration, with the integer lanes, the FP32 lanes and `mar_post_write` as blocks |
+| `mar_feed`, `mar_seq_dual` | at the small configuration, whole: 98,841 and 112,689 cells, so `make pnr-feed` and `make pnr-seq_dual` stop at the cell limit (listed in `doc/known_issues.rst`) |
+
+A block is laid out first, with the macro power grid and its routing kept below M6, and writes its abstract (a LEF and one timing model per corner). The unit around it is then laid out with the blocks as macros, timed at both corners through their models. Each block sees the same port delays as a unit.
+
+Layout results, each from one run outside CI:
+
+| Layout | Cells | Routing | Worst setup slack | Worst hold slack | Run |
 |---|---|---|---|---|---|
-| `mar_cell`, full size | 5,925 after layout (301 flops), 41% core utilization | every net routed, 0 router DRC violations, 0 antenna violations | +217 ps over both corners, minimum clock period 1,659 ps | +9.2 ps over both corners | settings of `make pnr-cell`, on commit 95febb0 |
-| `mar_pwr`, full size | 1,388 after synthesis | every net routed, 0 router DRC violations | +503.7 ps (WC), +677.2 ps (BC) | +27.1 ps (WC), +31.0 ps (BC) | `make pnr-pwr JOBS=1`, on commit 84610ad |
+| `mar_cell`, full size, as a block | 5,545 after synthesis, 5,704 after layout, 1,608 µm² core at 40% | every net routed, 0 router DRC violations | +236.0 ps (WC), +607.0 ps (BC) | +26.2 ps (WC), +28.5 ps (BC) | `make pnr-cell JOBS=2`, the settings of this release, 20 minutes, 2.2 GB |
+| `mar_array`, small configuration | 4,092 after synthesis and 16 cell macros, 41,599 µm² core at 71% | every net routed, 0 router DRC violations | +380.4 ps (WC), +583.7 ps (BC) | +28.9 ps (WC), +17.9 ps (BC) | `make pnr-array JOBS=2`, the settings of this release, 66 minutes, 6.9 GB |
+| `mar_seq`, full size | not in that run's output | every net routed, 0 router DRC violations | +250.5 ps (WC), +631.7 ps (BC) | +51.8 ps (WC), +37.1 ps (BC) | `make pnr` on commit 25d0f2c, whose `mar_seq` is that of this release |
+| `mar_pwr`, full size | 1,388 after synthesis | every net routed, 0 router DRC violations | +503.7 ps (WC), +677.2 ps (BC) | +27.1 ps (WC), +31.0 ps (BC) | `make pnr-pwr JOBS=1` on commit 84610ad, and again on b86a873 with a pass; `mar_pwr` has not changed since |
 
-Both layouts were run again on commit b86a873 with `make pnr-pwr JOBS=1` and `make pnr-cell JOBS=1`, and both passed their check with every net routed and 0 router DRC violations. `mar_pwr` gave the figures above. `mar_cell` gave +259.2 ps (WC) and +602.7 ps (BC) of setup slack and +26.0 ps (WC) and +23.9 ps (BC) of hold slack.
+Not laid out to the end in this release: `mar_regs` (13,188 cells at the small configuration; its run was stopped in detailed routing to free memory), `mar_sched` (30,943 before this release's timing change), `mar_cmd` (21,709), `mar_spad` (24,778 and its macros), the DMA blocks (`mar_dma_rd` 30,252 and `mar_dma_wr` 30,398; both runs stopped before routing ended) and the DMA around them, and the post-processor blocks and the unit around them (28,119 cells and its block macros after synthesis). `make pnr` therefore has no passing run, and the units without a figure are listed in `doc/known_issues.rst`.
 
 The false paths of `syn/constraint.sdc` on `qreq_n` and `pwr_ack` also match the `mar_pwr` inputs of those names, which come from synchronizers inside `mar_top`, so those two input paths of the `mar_pwr` layout are not timed.
-`make pnr-seq` stopped in clock-tree synthesis in the previous release when hold repair reached the flow's buffer limit on the paths from the `job` inputs into the job registers. Those inputs were timed from the bare clock port, which made them early by the whole insertion delay of the unit's clock tree. In the engine they are launched by flops on the same tree, so `syn/constraint.sdc` now takes every port delay from the clock pin of one register of the unit, and `make pnr-seq`, run again with it on the sequencer before its split into stages, passed clock-tree synthesis with no hold violation and reached -62.06 ps of setup slack after global routing. On the sequencer split into stages a second run reached +1.45 ps with no hold violation after global routing, and its detailed routing was stopped after the first pass with 8,667 violations, so no unit but the cell and the power controller has a routed layout. `make pnr-cmd` stopped after synthesis at 72,830 cells, over the 40,000-cell limit above which a unit is laid out at reduced size. `mar_sched` has not been laid out.
 
 Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with abc and yices, Icarus Verilog for `make power`, and Python 3 with NumPy 2.4.6 and ml-dtypes 0.7.0 (installed by `.ci/run`) are needed.
 The OpenROAD flow scripts (`FLOW_HOME`) and the ASAP7 platform are needed for the synthesis targets.
