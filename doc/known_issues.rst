@@ -50,7 +50,7 @@ Missed targets
    * - Timing closure
      - ``make synth`` passes on the RTL of this release with +16.35 ps at 7,538,484 cells and 78 macros, the worst path inside ``mar_sched`` from the time base into the EDF head key, so the scheduler has little margin left for placement; it is laid out only at the small configuration. Every hold check meets (closest +44.18 ps). Every unit run alone reports a removal check of -5.32 ps from the ``rst_n`` input straight into an edge register, and recovery and removal are left to layout, where the reset tree is buffered. In the cell model every cell's ``rst_n`` pin loads 27.7 fF and has no recovery arc, so the reset net of an array row (443 fF) is not timed before placement and must be buffered there. ``make synth-feed``, ``-spad``, ``-regs``, ``-pwr``, ``-array``, ``-dma`` and ``-post`` were last run alone on earlier commits (see the README); their netlists of this release are timed only in the linked run. A single Yosys run over the whole engine was stopped after an hour before cell mapping at over 5 GB, so every unit is synthesized on its own and ``syn/feed/canonicalize.tcl`` merges the copies of the buffer select that the frontend builds for every byte a transposer reads.
    * - Layout
-     - ``make pnr`` has no passing run. It lays out every unit of ``mar_top`` (see the README for how each is laid out), and these layouts pass ``syn/pnr/check.tcl`` on the RTL of this release: ``mar_cell`` as a block (setup +236.0 ps WC, +607.0 ps BC; hold +26.2 ps WC, +28.5 ps BC), ``mar_array`` at the small configuration around 16 cell macros (+380.4 ps, +583.7 ps; +28.9 ps, +17.9 ps), ``mar_seq`` at full size (+250.5 ps, +631.7 ps; +51.8 ps, +37.1 ps, from ``make pnr`` on commit 25d0f2c) and ``mar_pwr`` (unchanged since its pass on b86a873). ``make pnr-seq_dual`` and ``make pnr-feed`` stop at the 40,000-cell limit. The pool is 112,689 cells at the small configuration, and laying it out around three ``mar_seq`` blocks is not built, because its three instances differ in their ``INST`` parameter and would need one abstract each. The feed is 98,841 cells at the small configuration, of which each transposer is about 44,600, so even a transposer is past the limit: its storage of three buffers of 32 lines of 256 bits does not shrink with the array. A storage module per buffer, to lay out the feed around six blocks of 13,953 cells, was tried and taken back, because at full size it grew each transposer from 181,517 to 218,177 cells. The other layouts have no result: ``mar_regs`` at the small configuration (13,188 cells) was stopped in its first pass of detailed routing after 70 minutes on two shared cores, with 1,938 violations at 80% of that pass, to free memory; the DMA blocks ``mar_dma_rd`` (30,252 cells) and ``mar_dma_wr`` (30,398) were stopped before routing ended; ``mar_sched`` (30,943 cells before this release's timing change), ``mar_cmd`` (21,709), ``mar_spad`` (24,778 and its macros), the DMA unit around its blocks, and the post-processor blocks and the unit around them (28,119 cells and its block macros after synthesis) were not run.
+     - ``make pnr`` has no passing run. It lays out every unit of ``mar_top`` (see the README for how each is laid out), and these layouts pass ``syn/pnr/check.tcl`` on the RTL of this release: ``mar_cell`` as a block (setup +236.0 ps WC, +607.0 ps BC; hold +26.2 ps WC, +28.5 ps BC), ``mar_array`` at the small configuration around 16 cell macros (+380.4 ps, +583.7 ps; +28.9 ps, +17.9 ps), ``mar_seq`` at full size (+250.5 ps, +631.7 ps; +51.8 ps, +37.1 ps, from ``make pnr`` on commit 25d0f2c) and ``mar_pwr`` (+503.7 ps, +677.2 ps; +27.1 ps, +31.0 ps). ``make pnr-seq_dual`` and ``make pnr-feed`` stop at the 40,000-cell limit. The pool is 112,689 cells at the small configuration, and laying it out around three ``mar_seq`` blocks is not built, because its three instances differ in their ``INST`` parameter and would need one abstract each. The feed is 98,841 cells at the small configuration, of which each transposer is about 44,600, so even a transposer is past the limit: its storage of three buffers of 32 lines of 256 bits does not shrink with the array. A storage module per buffer, to lay out the feed around six blocks of 13,953 cells, was tried and taken back, because at full size it grew each transposer from 181,517 to 218,177 cells. The other layouts have no result: ``mar_regs`` at the small configuration (13,188 cells) was stopped in its first pass of detailed routing after 70 minutes on two shared cores, with 1,938 violations at 80% of that pass, to free memory; the DMA blocks ``mar_dma_rd`` (30,252 cells) and ``mar_dma_wr`` (30,398) were stopped before routing ended; ``mar_sched`` (30,943 cells before this release's timing change), ``mar_cmd`` (21,709), ``mar_spad`` (24,778 and its macros), the DMA unit around its blocks, and the post-processor blocks and the unit around them (28,119 cells and its block macros after synthesis) were not run.
    * - Netlist simulation
      - ``make gate`` passes ``gemm_31x31x31`` on the synthesized netlist of ``mar_top_small`` from unknown state. Every control output is known from the eighth clock of reset on, every AXI4 and AXI4-Lite payload is known while its valid is high, and the case ends in 4,116 cycles with all 100 expected lines matching, as on the RTL. ``small_vectors_int8`` (several N tiles per block, bias and scale) passes on the netlist in the same way, in 8,356 cycles with 247 lines matching. The other cases of ``GATE_RTL_CASES`` pass on the RTL of ``mar_top_small`` only, because Icarus runs the netlist at 0.45 to 0.56 s per cycle and they take 9,116 to 153,116 cycles. No case with K chunks has been run on the netlist, and a run of ``post_int32_bias_scale`` was stopped past its reset check. The full-size netlist has not been simulated.
    * - Mutant M21

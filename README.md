@@ -144,7 +144,7 @@ Layout results, each from one run outside CI:
 | `mar_cell`, full size, as a block | 5,545 after synthesis, 5,704 after layout, 1,608 µm² core at 40% | every net routed, 0 router DRC violations | +236.0 ps (WC), +607.0 ps (BC) | +26.2 ps (WC), +28.5 ps (BC) | `make pnr-cell JOBS=2`, the settings of this release, 20 minutes, 2.2 GB |
 | `mar_array`, small configuration | 4,092 after synthesis and 16 cell macros, 41,599 µm² core at 71% | every net routed, 0 router DRC violations | +380.4 ps (WC), +583.7 ps (BC) | +28.9 ps (WC), +17.9 ps (BC) | `make pnr-array JOBS=2`, the settings of this release, 66 minutes, 6.9 GB |
 | `mar_seq`, full size | not in that run's output | every net routed, 0 router DRC violations | +250.5 ps (WC), +631.7 ps (BC) | +51.8 ps (WC), +37.1 ps (BC) | `make pnr` on commit 25d0f2c, whose `mar_seq` is that of this release |
-| `mar_pwr`, full size | 1,388 after synthesis | every net routed, 0 router DRC violations | +503.7 ps (WC), +677.2 ps (BC) | +27.1 ps (WC), +31.0 ps (BC) | `make pnr-pwr JOBS=1` on commit 84610ad, and again on b86a873 with a pass; `mar_pwr` has not changed since |
+| `mar_pwr`, full size | 1,388 after synthesis | every net routed, 0 router DRC violations | +503.7 ps (WC), +677.2 ps (BC) | +27.1 ps (WC), +31.0 ps (BC) | `make pnr-pwr JOBS=2` with the settings of this release, the same figures as its runs on 84610ad and b86a873 |
 
 Not laid out to the end in this release: `mar_regs` (13,188 cells at the small configuration; its run was stopped in detailed routing to free memory), `mar_sched` (30,943 before this release's timing change), `mar_cmd` (21,709), `mar_spad` (24,778 and its macros), the DMA blocks (`mar_dma_rd` 30,252 and `mar_dma_wr` 30,398; both runs stopped before routing ended) and the DMA around them, and the post-processor blocks and the unit around them (28,119 cells and its block macros after synthesis). `make pnr` therefore has no passing run, and the units without a figure are listed in `doc/known_issues.rst`.
 
