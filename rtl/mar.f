@@ -24,6 +24,7 @@ rtl/mar_cmd_issue.sv
 rtl/mar_cmd_port.sv
 rtl/mar_cmd_sem.sv
 rtl/mar_cmd_wait.sv
+rtl/mar_cmd_mark.sv
 rtl/mar_cmd.sv
 rtl/mar_seq_loop.sv
 rtl/mar_seq_queue.sv

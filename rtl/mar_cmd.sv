@@ -33,6 +33,9 @@ module mar_cmd
     input  logic [  NumCtx-1:0] deadline_passed,
     input  logic [  NumCtx-1:0] ctx_release_ok,
     output logic [  NumCtx-1:0] ctx_issue_eoj,
+    // time at which the descriptor at the issue index became pending
+    output logic [    NumCtx-1:0] ctx_pend_valid,
+    output logic [MAX_TIME_W-1:0] ctx_pend_time  [NumCtx],
     // suspended GEMMs retired without a final done of the pool
     output logic [  NumCtx-1:0] ctx_susp_retire,
     output logic                retire_valid,
@@ -85,10 +88,7 @@ module mar_cmd
     output logic [        31:0] sem_value   [NumSem],
 
     // status
-    // records carry the low word of the time base
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [MAX_TIME_W-1:0] time_now,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                  irq_set_valid,
     output logic [  CTX_ID_W-1:0] irq_set_ctx,
     output logic [ERR_CAUSES-1:0] err_set,
@@ -714,6 +714,26 @@ module mar_cmd
       eoj_hold_q  <= ctx_issue_eoj;
       eoj_hold2_q <= eoj_hold_q;
     end
+  end
+
+  // pending times of the next descriptors
+  logic [CFG.TIME_W-1:0] mark_time[NumCtx];
+
+  mar_cmd_mark #(
+      .CFG(CFG)
+  ) u_mark (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .time_now  (time_now[CFG.TIME_W-1:0]),
+      .prod_idx  (prod_idx),
+      .issue_idx (issue_idx_q),
+      .issue_now (issue_now),
+      .pend_valid(ctx_pend_valid),
+      .pend_time (mark_time)
+  );
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) ctx_pend_time[c] = MAX_TIME_W'(mark_time[c]);
   end
 
   // semaphores

@@ -261,6 +261,8 @@ package mar_pkg;
   localparam int unsigned DESC_W = 8 * DESC_BYTES;
   localparam int unsigned DESC_BEATS = DESC_BYTES / LINE_BYTES;
   localparam int unsigned DESC_SLOTS = 2;
+  // producer index moves kept per context for the pending time of the next job, a power of two
+  localparam int unsigned PEND_MARKS = 4;
   localparam int unsigned RECORD_BYTES = 8;
   localparam int unsigned RECORD_OFFSET = DESC_BYTES - RECORD_BYTES;
 

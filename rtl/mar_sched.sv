@@ -24,6 +24,9 @@ module mar_sched
     input logic [NumCtx-1:0] ctx_blocked,
     // a descriptor is pending behind the dispatched one
     input logic [NumCtx-1:0] ctx_follow,
+    // time at which the descriptor at the issue index became pending
+    input logic [    NumCtx-1:0] ctx_pend_valid,
+    input logic [MAX_TIME_W-1:0] ctx_pend_time [NumCtx],
 
     // dispatch to mar_cmd; seq_free: no job holds the tile channel and a sequencer can take one
     input  logic                seq_free,
@@ -273,6 +276,10 @@ module mar_sched
   logic    [NumCtx-1:0] job_end;
   logic    [NumCtx-1:0] moved_q;
   logic    [NumCtx-1:0] head_gap_q;
+  logic    [NumCtx-1:0] head_pend_q;
+  logic    [NumCtx-1:0] pend_late;
+  time_t                pend_time    [NumCtx];
+  time_t                chain_time   [NumCtx];
   logic    [NumCtx-1:0] next_job;
   logic    [NumCtx-1:0] held_arrive;
   time_t                held_start_q [NumCtx];
@@ -292,44 +299,56 @@ module mar_sched
 
   // A job becomes its context's head job when the END_OF_JOB of the job before it issues, and
   // its key takes effect two cycles later. A periodic job starts at its release and any other at
-  // the time it became the head, or when it was rung into an idle context. A periodic job rung a
-  // period or more after its release restarts the chain. The held deadline of the previous job
-  // lasts until its record, which can follow many cycles later.
+  // the time it became the head, or when it was rung into an idle context. The held deadline of
+  // the previous job lasts until its record, which can follow many cycles later.
   // A context stays pending until the record of its last descriptor. When nothing is queued
   // behind an issued END_OF_JOB, head_gap_q waits for the next job, whose key starts when its
   // first descriptor is rung. A doorbell in the middle of a job that is still pending does not
   // restart the job.
+  // A periodic job rung a period or more after its release restarts the chain at the time its
+  // first descriptor became pending. For a job queued behind the head job, mar_cmd gives that
+  // time in the cycle after the END_OF_JOB issue, and head_time_q takes it. A descriptor rung
+  // in that cycle or the next is judged from the current time instead.
+  assign next_job = pending_q & moved_q;
+
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       job_end[c]     = retire_eoj && retire_id == ctx_id_t'(c);
-      next_job[c]    = pending_q[c] && moved_q[c];
       key_new[c]     = !pending_q[c] || moved_q[c] || head_gap_q[c];
       arrive[c]      = queued_in[c] && key_new[c];
       held_arrive[c] = pending_in[c] && (!pending_q[c] || job_end[c]);
       if (chained[c] && !restart[c]) start_now[c] = rel_time[c];
-      else if (next_job[c]) start_now[c] = head_time_q[c];
+      else if (next_job[c] && (head_pend_q[c] || !chained[c])) start_now[c] = head_time_q[c];
       else start_now[c] = time_q;
       key_on_rel[c] = key_new[c] && chained[c] && !restart[c];
       if (!key_new[c]) key_base[c] = start_q[c];
-      else if (next_job[c]) key_base[c] = head_time_q[c];
+      else if (next_job[c] && (head_pend_q[c] || !chained[c])) key_base[c] = head_time_q[c];
       else key_base[c] = time_q;
+      chain_time[c] = (next_job[c] && head_pend_q[c]) ? head_time_q[c] : time_q;
+      pend_time[c]  = ctx_pend_time[c][TimeW-1:0];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      moved_q    <= '0;
-      head_gap_q <= '0;
+      moved_q     <= '0;
+      head_gap_q  <= '0;
+      head_pend_q <= '0;
     end else begin
-      moved_q    <= issue_eoj;
-      head_gap_q <= (moved_q | head_gap_q) & ~queued_in & pending_in;
+      moved_q     <= issue_eoj;
+      head_gap_q  <= (moved_q | head_gap_q) & ~queued_in & pending_in;
+      head_pend_q <= issue_eoj & chained & ctx_pend_valid;
     end
   end
 
-  assign restart = overdue & (~pending_q | head_gap_q);
+  assign restart = (overdue & (~pending_q | head_gap_q | (moved_q & ~head_pend_q)))
+      | (next_job & head_pend_q & pend_late);
 
   always_ff @(posedge clk) begin
-    for (int c = 0; c < NumCtx; c++) if (ctx_issue_eoj[c]) head_time_q[c] <= time_q;
+    for (int c = 0; c < NumCtx; c++) begin
+      if (ctx_issue_eoj[c]) head_time_q[c] <= time_q;
+      else if (issue_eoj[c] && chained[c] && ctx_pend_valid[c]) head_time_q[c] <= pend_time[c];
+    end
   end
 
   mar_sched_release #(
@@ -342,12 +361,15 @@ module mar_sched
       .period       (period),
       .pending      (work_in),
       .chain_start  (arrive & periodic & (~chained | restart)),
+      .chain_time   (chain_time),
+      .pend_time    (pend_time),
       .job_issued   (ctx_issue_eoj),
       .chained      (chained),
       .release_time (rel_time),
       .released     (released),
       .next_due     (next_due),
       .overdue      (overdue),
+      .pend_late    (pend_late),
       .horizon      (horizon_q),
       .standby_want (standby_want),
       .standby_valid(chain_valid),
@@ -851,6 +873,8 @@ module mar_sched
   // a queued descriptor is pending, and only a pending context waits for its next job
   assert property (@(posedge clk) disable iff (!rst_n) (ctx_queued & ~ctx_pending) == '0);
   assert property (@(posedge clk) disable iff (!rst_n) (head_gap_q & ~pending_q) == '0);
+  // the pending time of the next job is taken in the cycle between its END_OF_JOB issues
+  assert property (@(posedge clk) disable iff (!rst_n) (issue_eoj & moved_q) == '0);
 
   // running and standby state, which the unbounded proof needs as strengthening
   assert property (@(posedge clk) disable iff (!rst_n) !running_any || running_q[run_ctx_q]);

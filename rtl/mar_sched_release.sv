@@ -15,13 +15,18 @@ module mar_sched_release
 
     // first job of a chain and issue of each job's last descriptor, from the port
     input logic [NumCtx-1:0] chain_start,
+    input logic [ TimeW-1:0] chain_time [NumCtx],
     input logic [NumCtx-1:0] job_issued,
+    // pending time of each context's next descriptor, late a period or more after the release
+    // that follows the chain's current one, a cycle later
+    input logic [ TimeW-1:0] pend_time  [NumCtx],
 
     output logic [NumCtx-1:0] chained,
     output logic [ TimeW-1:0] release_time[NumCtx],
     output logic [NumCtx-1:0] released,
     output logic [NumCtx-1:0] next_due,
     output logic [NumCtx-1:0] overdue,
+    output logic [NumCtx-1:0] pend_late,
 
     // standby ahead of a release
     input  logic [   TimeW-1:0] horizon,
@@ -80,7 +85,7 @@ module mar_sched_release
         end else if (chain_start[c]) begin
           chain_q[c]    <= 1'b1;
           released_q[c] <= 1'b1;
-          rel_q[c]      <= time_now;
+          rel_q[c]      <= chain_time[c];
         end else if (job_issued[c] && chain_q[c]) begin
           released_q[c] <= next_due[c];
           rel_q[c]      <= rel_sum[c];
@@ -98,6 +103,16 @@ module mar_sched_release
     for (int c = 0; c < NumCtx; c++) begin
       next_due[c] = time_reached(time_now, rel_q[c], time_t'(period[c]));
       overdue[c]  = chain_q[c] && next_due[c];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_late <= '0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        pend_late[c] <= time_reached(pend_time[c], rel_q[c], time_t'(period[c]));
+      end
     end
   end
 

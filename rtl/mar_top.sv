@@ -129,6 +129,8 @@ module mar_top
   logic           [     NumCtx-1:0]            ctx_head_ready;
   logic           [     NumCtx-1:0]            ctx_blocked;
   logic           [     NumCtx-1:0]            ctx_follow;
+  logic           [     NumCtx-1:0]            ctx_pend_valid;
+  logic           [   MAX_TIME_W-1:0]          ctx_pend_time       [NumCtx];
   logic                                        dispatch_hold;
   logic                                        dispatch_valid;
   logic                                        dispatch_ready;
@@ -342,6 +344,8 @@ module mar_top
       .ctx_head_ready   (ctx_head_ready),
       .ctx_blocked      (ctx_blocked),
       .ctx_follow       (ctx_follow),
+      .ctx_pend_valid   (ctx_pend_valid),
+      .ctx_pend_time    (ctx_pend_time),
       .seq_free         (seq_free),
       .dispatch_valid   (dispatch_valid),
       .dispatch_ready   (dispatch_ready),
@@ -391,6 +395,8 @@ module mar_top
       .ctx_head_ready   (ctx_head_ready),
       .ctx_blocked      (ctx_blocked),
       .ctx_follow       (ctx_follow),
+      .ctx_pend_valid   (ctx_pend_valid),
+      .ctx_pend_time    (ctx_pend_time),
       .dispatch_valid   (dispatch_valid),
       .dispatch_ready   (dispatch_ready),
       .dispatch_ctx     (dispatch_ctx),

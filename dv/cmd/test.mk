@@ -1,7 +1,7 @@
 CMD_BUILD := $(BUILD)/cmd
 CMD_RTL   := rtl/mar_pkg.sv rtl/mar_cmd_pkg.sv rtl/mar_fifo.sv rtl/mar_ram_1r1w.sv \
              rtl/mar_cmd_arbiter.sv rtl/mar_cmd_dma.sv rtl/mar_cmd_decode.sv rtl/mar_cmd_issue.sv \
-             rtl/mar_cmd_port.sv rtl/mar_cmd_sem.sv rtl/mar_cmd_wait.sv \
+             rtl/mar_cmd_port.sv rtl/mar_cmd_sem.sv rtl/mar_cmd_wait.sv rtl/mar_cmd_mark.sv \
              rtl/mar_cmd.sv
 CMD_SEEDS := 1 2 3
 

@@ -6,7 +6,7 @@ export PLATFORM = asap7
 
 export VERILOG_FILES = $(addprefix $(MAR_ROOT)/rtl/,mar_pkg.sv mar_cmd_pkg.sv mar_ram_1r1w.sv \
                        mar_fifo.sv mar_cmd_arbiter.sv mar_cmd_decode.sv mar_cmd_dma.sv mar_cmd_issue.sv \
-                       mar_cmd_port.sv mar_cmd_sem.sv mar_cmd_wait.sv mar_cmd.sv)
+                       mar_cmd_port.sv mar_cmd_sem.sv mar_cmd_wait.sv mar_cmd_mark.sv mar_cmd.sv)
 export VERILOG_DEFINES = -DSYNTHESIS -DMAR_FAKERAM
 
 # descriptor buffer

@@ -1,0 +1,110 @@
+module mar_cmd_mark
+  import mar_pkg::*;
+#(
+    parameter mar_cfg_t CFG = MAR_CFG_FULL,
+    localparam int unsigned NumCtx = CFG.NUM_CTX,
+    localparam int unsigned TimeW = CFG.TIME_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [     TimeW-1:0] time_now,
+    input logic [RING_IDX_W-1:0] prod_idx [NumCtx],
+    input logic [RING_IDX_W-1:0] issue_idx[NumCtx],
+    input logic [    NumCtx-1:0] issue_now,
+
+    // time at which the descriptor at the issue index became pending
+    output logic [NumCtx-1:0] pend_valid,
+    output logic [ TimeW-1:0] pend_time [NumCtx]
+);
+
+  localparam int unsigned Marks = PEND_MARKS;
+  localparam int unsigned MarkW = $clog2(Marks);
+  localparam int unsigned CountW = $clog2(Marks + 1);
+  localparam logic [CountW-1:0] MarksFull = CountW'(Marks);
+
+  typedef logic [RING_IDX_W-1:0] ring_idx_t;
+  typedef logic [MarkW-1:0] mark_t;
+
+  // One mark per producer index move: the new producer index and the time base value. The
+  // descriptors from the mark before it up to that index became pending at that time.
+  ring_idx_t                  end_q    [NumCtx][Marks];
+  logic      [   TimeW-1:0]   time_q   [NumCtx][Marks];
+  mark_t                      first_q  [NumCtx];
+  logic      [  CountW-1:0]   count_q  [NumCtx];
+  ring_idx_t                  prod_q   [NumCtx];
+  logic      [  NumCtx-1:0]   rung;
+  logic      [  NumCtx-1:0]   passed;
+  logic      [  NumCtx-1:0]   full;
+  mark_t                      tail     [NumCtx];
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      rung[c]   = prod_idx[c] != prod_q[c];
+      passed[c] = issue_now[c] && count_q[c] != '0
+          && end_q[c][first_q[c]] == issue_idx[c] + 1'b1;
+      full[c]   = count_q[c] == MarksFull && !passed[c];
+      tail[c]   = first_q[c] + mark_t'(count_q[c]);
+    end
+  end
+
+  // marks
+  // A move that finds every mark taken joins the newest one, which keeps that mark's earlier
+  // time. The descriptors it adds then count as pending from that time, so a deadline taken
+  // from it is never later than their own.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NumCtx; c++) begin
+        first_q[c] <= '0;
+        count_q[c] <= '0;
+        prod_q[c]  <= '0;
+      end
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        prod_q[c] <= prod_idx[c];
+        if (passed[c]) first_q[c] <= first_q[c] + 1'b1;
+        count_q[c] <= count_q[c] - CountW'(passed[c]) + CountW'(rung[c] && !full[c]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NumCtx; c++) begin
+      if (rung[c] && full[c]) begin
+        end_q[c][tail[c]-1'b1] <= prod_idx[c];
+      end else if (rung[c]) begin
+        end_q[c][tail[c]]  <= prod_idx[c];
+        time_q[c][tail[c]] <= time_now;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      pend_valid[c] = count_q[c] != '0;
+      pend_time[c]  = time_q[c][first_q[c]];
+    end
+  end
+
+`ifndef SYNTHESIS
+  // marks cover exactly the descriptors not yet issued, and the first ends past the issue index
+  logic [NumCtx-1:0] cover_bad;
+  logic [NumCtx-1:0] first_bad;
+  logic [NumCtx-1:0] count_bad;
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      cover_bad[c] = (count_q[c] == '0) != (issue_idx[c] == prod_q[c]);
+      first_bad[c] = count_q[c] != '0 && (end_q[c][first_q[c]] - issue_idx[c] == '0
+          || end_q[c][first_q[c]] - issue_idx[c] > prod_q[c] - issue_idx[c]);
+      count_bad[c] = 32'(count_q[c]) > Marks;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) cover_bad == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) first_bad == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (issue_now & ~pend_valid) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) count_bad == '0);
+`endif
+
+endmodule
