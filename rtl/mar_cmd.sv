@@ -21,26 +21,26 @@ module mar_cmd
     output mar_status_e                   ctx_last_status[NumCtx],
 
     // scheduler
-    output logic [  NumCtx-1:0] ctx_pending,
-    output logic [  NumCtx-1:0] ctx_queued,
-    output logic [  NumCtx-1:0] ctx_head_ready,
-    output logic [  NumCtx-1:0] ctx_blocked,
+    output logic [    NumCtx-1:0] ctx_pending,
+    output logic [    NumCtx-1:0] ctx_queued,
+    output logic [    NumCtx-1:0] ctx_head_ready,
+    output logic [    NumCtx-1:0] ctx_blocked,
     // a descriptor is pending behind the one at the issue index
-    output logic [  NumCtx-1:0] ctx_follow,
-    input  logic                dispatch_valid,
-    output logic                dispatch_ready,
-    input  logic [CTX_ID_W-1:0] dispatch_ctx,
-    input  logic [  NumCtx-1:0] deadline_passed,
-    input  logic [  NumCtx-1:0] ctx_release_ok,
-    output logic [  NumCtx-1:0] ctx_issue_eoj,
+    output logic [    NumCtx-1:0] ctx_follow,
+    input  logic                  dispatch_valid,
+    output logic                  dispatch_ready,
+    input  logic [  CTX_ID_W-1:0] dispatch_ctx,
+    input  logic [    NumCtx-1:0] deadline_passed,
+    input  logic [    NumCtx-1:0] ctx_release_ok,
+    output logic [    NumCtx-1:0] ctx_issue_eoj,
     // time at which the descriptor at the issue index became pending
     output logic [    NumCtx-1:0] ctx_pend_valid,
-    output logic [MAX_TIME_W-1:0] ctx_pend_time  [NumCtx],
+    output logic [MAX_TIME_W-1:0] ctx_pend_time    [NumCtx],
     // suspended GEMMs retired without a final done of the pool
-    output logic [  NumCtx-1:0] ctx_susp_retire,
-    output logic                retire_valid,
-    output logic [CTX_ID_W-1:0] retire_ctx,
-    output logic                retire_end_of_job,
+    output logic [    NumCtx-1:0] ctx_susp_retire,
+    output logic                  retire_valid,
+    output logic [  CTX_ID_W-1:0] retire_ctx,
+    output logic                  retire_end_of_job,
 
     // resume points and aborts with mar_regs
     input  mar_resume_t                ctx_resume      [NumCtx],
@@ -66,11 +66,11 @@ module mar_cmd
     // sequencer
     // per context, a pool instance holds its job, its standby or the loads of a dropped standby
     input  logic          [NumCtx-1:0] pool_ctx_busy,
-    output logic          job_valid,
-    input  logic          job_ready,
-    output mar_gemm_t     job,
-    input  logic          done_valid,
-    input  mar_job_done_t done,
+    output logic                       job_valid,
+    input  logic                       job_ready,
+    output mar_gemm_t                  job,
+    input  logic                       done_valid,
+    input  mar_job_done_t              done,
 
     // DMA, high-priority port
     output logic           dma_cmd_valid,
@@ -96,6 +96,7 @@ module mar_cmd
 );
 
   localparam int unsigned CtxW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
+  localparam int unsigned TimeW = CFG.TIME_W;
   localparam int unsigned CntW = $clog2(DESC_SLOTS + 1);
   localparam logic [CntW-1:0] SlotsFull = CntW'(DESC_SLOTS);
 
@@ -297,8 +298,8 @@ module mar_cmd
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      ctx_pending[c]    = prod_idx[c] != cons_idx_q[c];
-      ctx_queued[c]     = prod_idx[c] != issue_idx_q[c];
+      ctx_pending[c] = prod_idx[c] != cons_idx_q[c];
+      ctx_queued[c] = prod_idx[c] != issue_idx_q[c];
       ctx_head_ready[c] = ctx_cfg[c].enable && disp_ok[c] && !abort_arm_q[c] && !owed_q[c];
       ctx_blocked[c]    = head_valid_q[c] && (head_q[c].kind == HEAD_WAIT) && !skip_q[c]
           && !wait_reached[c];
@@ -717,14 +718,14 @@ module mar_cmd
   end
 
   // pending times of the next descriptors
-  logic [CFG.TIME_W-1:0] mark_time[NumCtx];
+  logic [TimeW-1:0] mark_time[NumCtx];
 
   mar_cmd_mark #(
       .CFG(CFG)
   ) u_mark (
       .clk       (clk),
       .rst_n     (rst_n),
-      .time_now  (time_now[CFG.TIME_W-1:0]),
+      .time_now  (time_now[TimeW-1:0]),
       .prod_idx  (prod_idx),
       .issue_idx (issue_idx_q),
       .issue_now (issue_now),

@@ -23,35 +23,38 @@ module mar_cmd_mark
   localparam int unsigned CountW = $clog2(Marks + 1);
   localparam logic [CountW-1:0] MarksFull = CountW'(Marks);
 
+  // the mark positions wrap as a power of two
+  if (Marks < 2 || Marks != 2 ** MarkW) begin : g_marks_check
+    $error("PEND_MARKS must be a power of two of at least 2");
+  end
+
   typedef logic [RING_IDX_W-1:0] ring_idx_t;
   typedef logic [MarkW-1:0] mark_t;
 
   // One mark per producer index move: the new producer index and the time base value. The
   // descriptors from the mark before it up to that index became pending at that time.
-  ring_idx_t                  end_q    [NumCtx][Marks];
-  logic      [   TimeW-1:0]   time_q   [NumCtx][Marks];
-  mark_t                      first_q  [NumCtx];
-  logic      [  CountW-1:0]   count_q  [NumCtx];
-  ring_idx_t                  prod_q   [NumCtx];
-  logic      [  NumCtx-1:0]   rung;
-  logic      [  NumCtx-1:0]   passed;
-  logic      [  NumCtx-1:0]   full;
-  mark_t                      tail     [NumCtx];
+  ring_idx_t              end_q  [NumCtx] [Marks];
+  logic      [ TimeW-1:0] time_q [NumCtx] [Marks];
+  mark_t                  first_q[NumCtx];
+  logic      [CountW-1:0] count_q[NumCtx];
+  ring_idx_t              prod_q [NumCtx];
+  logic      [NumCtx-1:0] rung;
+  logic      [NumCtx-1:0] passed;
+  logic      [NumCtx-1:0] full;
+  mark_t                  tail   [NumCtx];
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       rung[c]   = prod_idx[c] != prod_q[c];
-      passed[c] = issue_now[c] && count_q[c] != '0
-          && end_q[c][first_q[c]] == issue_idx[c] + 1'b1;
+      passed[c] = issue_now[c] && count_q[c] != '0 && end_q[c][first_q[c]] == issue_idx[c] + 1'b1;
       full[c]   = count_q[c] == MarksFull && !passed[c];
       tail[c]   = first_q[c] + mark_t'(count_q[c]);
     end
   end
 
   // marks
-  // A move that finds every mark taken joins the newest one, which keeps that mark's earlier
-  // time. The descriptors it adds then count as pending from that time, so a deadline taken
-  // from it is never later than their own.
+  // A move that finds every mark taken joins the newest one, and its descriptors then count as
+  // pending from that mark's earlier time.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int c = 0; c < NumCtx; c++) begin
@@ -79,10 +82,11 @@ module mar_cmd_mark
     end
   end
 
+  // a move into an empty set of marks gives its time in its own cycle
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      pend_valid[c] = count_q[c] != '0;
-      pend_time[c]  = time_q[c][first_q[c]];
+      pend_valid[c] = count_q[c] != '0 || rung[c];
+      pend_time[c]  = (count_q[c] != '0) ? time_q[c][first_q[c]] : time_now;
     end
   end
 
@@ -91,6 +95,7 @@ module mar_cmd_mark
   logic [NumCtx-1:0] cover_bad;
   logic [NumCtx-1:0] first_bad;
   logic [NumCtx-1:0] count_bad;
+  logic [NumCtx-1:0] issue_bad;
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
@@ -98,12 +103,13 @@ module mar_cmd_mark
       first_bad[c] = count_q[c] != '0 && (end_q[c][first_q[c]] - issue_idx[c] == '0
           || end_q[c][first_q[c]] - issue_idx[c] > prod_q[c] - issue_idx[c]);
       count_bad[c] = 32'(count_q[c]) > Marks;
+      issue_bad[c] = issue_now[c] && count_q[c] == '0;
     end
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) cover_bad == '0);
   assert property (@(posedge clk) disable iff (!rst_n) first_bad == '0);
-  assert property (@(posedge clk) disable iff (!rst_n) (issue_now & ~pend_valid) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) issue_bad == '0);
   assert property (@(posedge clk) disable iff (!rst_n) count_bad == '0);
 `endif
 

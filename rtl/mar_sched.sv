@@ -18,12 +18,12 @@ module mar_sched
     output logic         [MAX_TIME_W-1:0] time_now,
 
     // work state from mar_cmd; queued: a pending descriptor is not yet issued
-    input logic [NumCtx-1:0] ctx_pending,
-    input logic [NumCtx-1:0] ctx_queued,
-    input logic [NumCtx-1:0] ctx_head_ready,
-    input logic [NumCtx-1:0] ctx_blocked,
+    input logic [    NumCtx-1:0] ctx_pending,
+    input logic [    NumCtx-1:0] ctx_queued,
+    input logic [    NumCtx-1:0] ctx_head_ready,
+    input logic [    NumCtx-1:0] ctx_blocked,
     // a descriptor is pending behind the dispatched one
-    input logic [NumCtx-1:0] ctx_follow,
+    input logic [    NumCtx-1:0] ctx_follow,
     // time at which the descriptor at the issue index became pending
     input logic [    NumCtx-1:0] ctx_pend_valid,
     input logic [MAX_TIME_W-1:0] ctx_pend_time [NumCtx],
@@ -278,6 +278,9 @@ module mar_sched
   logic    [NumCtx-1:0] head_gap_q;
   logic    [NumCtx-1:0] head_pend_q;
   logic    [NumCtx-1:0] pend_late;
+  logic    [NumCtx-1:0] restart_gate;
+  logic    [NumCtx-1:0] restart_late;
+  logic    [NumCtx-1:0] chain_start;
   time_t                pend_time    [NumCtx];
   time_t                chain_time   [NumCtx];
   logic    [NumCtx-1:0] next_job;
@@ -307,8 +310,8 @@ module mar_sched
   // restart the job.
   // A periodic job rung a period or more after its release restarts the chain at the time its
   // first descriptor became pending. For a job queued behind the head job, mar_cmd gives that
-  // time in the cycle after the END_OF_JOB issue, and head_time_q takes it. A descriptor rung
-  // in that cycle or the next is judged from the current time instead.
+  // time in the cycle after the END_OF_JOB issue, and head_time_q takes it. A job rung a cycle
+  // later arrives in its doorbell cycle and is judged from the time base, as in an idle context.
   assign next_job = pending_q & moved_q;
 
   always_comb begin
@@ -320,7 +323,8 @@ module mar_sched
       if (chained[c] && !restart[c]) start_now[c] = rel_time[c];
       else if (next_job[c] && (head_pend_q[c] || !chained[c])) start_now[c] = head_time_q[c];
       else start_now[c] = time_q;
-      key_on_rel[c] = key_new[c] && chained[c] && !restart[c];
+      key_on_rel[c] = key_new[c] && chained[c] && !restart_late[c]
+          && !(overdue[c] && restart_gate[c]);
       if (!key_new[c]) key_base[c] = start_q[c];
       else if (next_job[c] && (head_pend_q[c] || !chained[c])) key_base[c] = head_time_q[c];
       else key_base[c] = time_q;
@@ -341,8 +345,12 @@ module mar_sched
     end
   end
 
-  assign restart = (overdue & (~pending_q | head_gap_q | (moved_q & ~head_pend_q)))
-      | (next_job & head_pend_q & pend_late);
+  // Only the overdue compare is late, so it meets the registered terms in one gate.
+  assign restart_gate = ~pending_q | head_gap_q | (moved_q & ~head_pend_q);
+  assign restart_late = next_job & head_pend_q & pend_late;
+  assign restart = (overdue & restart_gate) | restart_late;
+  assign chain_start  = (arrive & periodic & (~chained | restart_late))
+      | (arrive & periodic & restart_gate & overdue);
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NumCtx; c++) begin
@@ -360,7 +368,7 @@ module mar_sched
       .periodic     (periodic),
       .period       (period),
       .pending      (work_in),
-      .chain_start  (arrive & periodic & (~chained | restart)),
+      .chain_start  (chain_start),
       .chain_time   (chain_time),
       .pend_time    (pend_time),
       .job_issued   (ctx_issue_eoj),
@@ -369,6 +377,7 @@ module mar_sched
       .released     (released),
       .next_due     (next_due),
       .overdue      (overdue),
+      .late_start   (restart_late),
       .pend_late    (pend_late),
       .horizon      (horizon_q),
       .standby_want (standby_want),
@@ -873,7 +882,8 @@ module mar_sched
   // a queued descriptor is pending, and only a pending context waits for its next job
   assert property (@(posedge clk) disable iff (!rst_n) (ctx_queued & ~ctx_pending) == '0);
   assert property (@(posedge clk) disable iff (!rst_n) (head_gap_q & ~pending_q) == '0);
-  // the pending time of the next job is taken in the cycle between its END_OF_JOB issues
+  // no END_OF_JOB issue of a context follows its previous one by a single cycle, so the pending
+  // time and the lateness taken in the cycle after an issue belong to the next job
   assert property (@(posedge clk) disable iff (!rst_n) (issue_eoj & moved_q) == '0);
 
   // running and standby state, which the unbounded proof needs as strengthening

@@ -16,9 +16,9 @@ module mar_sched_release
     // first job of a chain and issue of each job's last descriptor, from the port
     input logic [NumCtx-1:0] chain_start,
     input logic [ TimeW-1:0] chain_time [NumCtx],
+    input logic [NumCtx-1:0] late_start,
     input logic [NumCtx-1:0] job_issued,
-    // pending time of each context's next descriptor, late a period or more after the release
-    // that follows the chain's current one, a cycle later
+    // pending time of each context's next descriptor
     input logic [ TimeW-1:0] pend_time  [NumCtx],
 
     output logic [NumCtx-1:0] chained,
@@ -26,6 +26,7 @@ module mar_sched_release
     output logic [NumCtx-1:0] released,
     output logic [NumCtx-1:0] next_due,
     output logic [NumCtx-1:0] overdue,
+    // the pending time a period or more past the release time, a cycle later
     output logic [NumCtx-1:0] pend_late,
 
     // standby ahead of a release
@@ -84,7 +85,8 @@ module mar_sched_release
           released_q[c] <= 1'b0;
         end else if (chain_start[c]) begin
           chain_q[c]    <= 1'b1;
-          released_q[c] <= 1'b1;
+          // a time base written back since the job became pending leaves it to its release check
+          released_q[c] <= !late_start[c] || !time_before(time_now, chain_time[c]);
           rel_q[c]      <= chain_time[c];
         end else if (job_issued[c] && chain_q[c]) begin
           released_q[c] <= next_due[c];
@@ -285,7 +287,8 @@ module mar_sched_release
   assert property (@(posedge clk) disable iff (!rst_n) next_due == due_direct);
 
   // a running chain starts again only when its job is rung a period or more late
-  assert property (@(posedge clk) disable iff (!rst_n) (chain_start & chain_q & ~overdue) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (chain_start & chain_q & ~overdue & ~late_start) == '0);
   assert property (@(posedge clk) disable iff (!rst_n) (released_q & ~chain_q) == '0);
   assert property (@(posedge clk) disable iff (!rst_n) (live & ~member_q) == '0);
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -130,7 +130,7 @@ module mar_top
   logic           [     NumCtx-1:0]            ctx_blocked;
   logic           [     NumCtx-1:0]            ctx_follow;
   logic           [     NumCtx-1:0]            ctx_pend_valid;
-  logic           [   MAX_TIME_W-1:0]          ctx_pend_time       [NumCtx];
+  logic           [ MAX_TIME_W-1:0]            ctx_pend_time      [    NumCtx];
   logic                                        dispatch_hold;
   logic                                        dispatch_valid;
   logic                                        dispatch_ready;
