@@ -415,11 +415,12 @@ module mar_sched
 
   // The held deadline of the next job takes three cycles to reach passed_q after the last
   // record of the job before it, and the next record of the context can read it in the first.
-  // Meanwhile the output follows the next job's key, which is its deadline already.
-  time_t              head_key      [NumCtx];
-  logic  [NumCtx-1:0] next_passed_q;
-  logic  [NumCtx-1:0] handover_q    [     2];
-  logic  [NumCtx-1:0] handover;
+  // Meanwhile the output follows the start of the next job, which arrived before that record
+  // was written. The head job's key would not do, because a job of local descriptors can issue
+  // its END_OF_JOB before that record and move the chain on.
+  logic [NumCtx-1:0] next_passed_q;
+  logic [NumCtx-1:0] handover_q    [2];
+  logic [NumCtx-1:0] handover;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -427,7 +428,9 @@ module mar_sched
       handover_q[0] <= '0;
       handover_q[1] <= '0;
     end else begin
-      for (int c = 0; c < NumCtx; c++) next_passed_q[c] <= time_before(head_key[c], time_q);
+      for (int c = 0; c < NumCtx; c++) begin
+        next_passed_q[c] <= sum_before(start_q[c], to_time(dline[c]), time_q);
+      end
       handover_q[0] <= job_end;
       handover_q[1] <= handover_q[0];
     end
@@ -563,7 +566,6 @@ module mar_sched
       .rel_time       (rel_time),
       .key_on_rel     (key_on_rel),
       .dline          (dline),
-      .head_key       (head_key),
       .run_prio_q     (run_prio_q),
       .run_period_q   (run_period_q),
       .run_abs_q      (run_abs_q),

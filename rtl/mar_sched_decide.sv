@@ -36,12 +36,10 @@ module mar_sched_decide
 
     // EDF key of every context's head job as start plus DEADLINE, with the start taken from
     // rel_time where key_on_rel is set and from key_base otherwise
-    input  logic [     TimeW-1:0] key_base  [NumCtx],
-    input  logic [     TimeW-1:0] rel_time  [NumCtx],
-    input  logic [    NumCtx-1:0] key_on_rel,
-    input  logic [REL_TIME_W-1:0] dline     [NumCtx],
-    // registered EDF key of every context's head job
-    output logic [     TimeW-1:0] head_key  [NumCtx],
+    input logic [     TimeW-1:0] key_base  [NumCtx],
+    input logic [     TimeW-1:0] rel_time  [NumCtx],
+    input logic [    NumCtx-1:0] key_on_rel,
+    input logic [REL_TIME_W-1:0] dline     [NumCtx],
 
     // keys of the running job, registered
     input logic [    PRIO_W-1:0] run_prio_q,
@@ -146,8 +144,6 @@ module mar_sched_decide
       key_q[c] <= key_on_rel[c] ? rel_time[c] + time_t'(dline[c]) : key_base[c] + time_t'(dline[c]);
     end
   end
-
-  assign head_key = key_q;
 
   // first stage registers
   mar_disc_e                  disc_a_q;
