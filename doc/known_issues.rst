@@ -15,6 +15,8 @@ Failing tests
      - Reason
    * - ``review_e15_standby_dispatched``, ``review_e9_abort_standby``
      - Both records carry DEADLINE_MISS because the loads of a job of context 5 wait in the DMA's low-port read split behind a B strip of context 11 of 1,024 one-beat bursts, which has issued its first burst and so runs to its end, and behind the next strip load of context 11. In ``review_e9_abort_standby`` context 11 is preempted at cycle 4,098 before its first tile, while its B strip runs from cycle 3,388 to 33,846 at the 400-cycle read latency. Context 5's third job, which was not loaded ahead as a standby, is dispatched at cycle 8,089, and its loads follow the B strip and an A strip load that context 11 still issues after its stop (33,861 to 35,138), so its first tile starts at cycle 36,587 and ERR_STATUS[1] is set at 36,590. In ``review_e15_standby_dispatched`` context 5's first job, dispatched at cycle 2,073, loads from cycle 4,886, after context 11's B strip (1,490 to 3,810) and its A strip load after the stop (3,814 to 4,873), and ERR_STATUS[1] is set at cycle 5,313. Its second job, dispatched at cycle 6,525, loads from 8,575, after the B strip of context 11's plain standby (6,393 to 8,574), which the pool granted while no job held the tile channel. Cancelling the loads of a job preempted before its first tile that have issued no burst would remove only the A strip loads after the stop, since each B strip has issued its first burst and runs to its end, so the records would stay late. The read bursts of the running job's loads have to go ahead of the remaining bursts of a finishing job or a plain standby in the DMA, which is not built. Granting a plain load or a store only while its DMA split is free was tried and taken back, because ``review_c6_two_preemptors`` then saw one resumed preemption where it expects two.
+   * - ``restart_behind_head_fifth_doorbell``
+     - The command unit keeps four pending marks per context, one per doorbell whose descriptors have not issued, and a further doorbell joins the newest mark. In this case jobs 3 and 4 are rung by the fifth such doorbell at time 6,500, behind the blocked SEM_WAIT of job 1, so they count as pending from the fourth doorbell at 1,100 and job 3 is not restarted. Job 4 is taken as released at 6,044 instead of 8,500 and is dispatched right after job 3, and its records have DEADLINE_MISS about 470 ticks before the deadline of 9,400 that "Releases and deadlines" gives.
    * - ``bench_256x256x1024_a_mk_b_kn``, ``bench_256x256x1024_a_km_b_kn``, ``bench_256x256x1024_a_km_b_nk``
      - Utilization below 0.90 (see Array utilization in other operand layouts under Missed targets).
    * - ``test-seq-dual`` seed 9
@@ -25,8 +27,6 @@ Failing tests
      - A random seed outside the CI list, run by hand. The simulation and the memory and record checks pass, but the discipline model reports tiles of context 14's descriptors 8 and 9 where descriptor 5 ran. Descriptor 5, a GEMM dispatched at cycle 2,262, is preempted before its first tile by context 4, whose SEM_WAIT is reached by context 14's SEM_SIGNAL (descriptor 4) at cycle 2,265, and context 14 is dispatched again at cycle 2,422, five cycles before the write response of descriptor 4's record. The model takes a dispatch for the same GEMM again only once every earlier record of the context has its response, so it assigns that dispatch to the next descriptor and every later tile to the wrong one. The specification does not hold a dispatch for those responses, so the fault is taken to be in the model, which is not changed in this release.
    * - ``wide_107``
      - A random seed outside the CI list, run by hand on the RTL of this release (it passed on the release before). The discipline model reports that context 13 was suspended for context 20, whose key is not strictly lower. Under EDF the decision at cycle 5,564 names context 20, whose deadline is earlier, while context 13 runs before its first tile, so the preemption request is raised. DISCIPLINE is written with 3 (fixed priority) at cycle 5,583, the next decision names context 2, which ties with context 13 on PRIORITY 0 and has the lower number, and context 2 is dispatched at 5,588. The model judges the preemption with the keys of the discipline in force at that dispatch, not of the decision that requested it, so the fault is taken to be in the model, which is not changed in this release.
-   * - ``wide_130``
-     - A random seed outside the CI list, run by hand with the same trace on this release's RTL and the one before it. The record of context 14's descriptor 4, a SEM_SIGNAL that forms the context's third periodic job (PERIOD 953, DEADLINE 3,337, PRESCALER 2), is written 84 or more ticks after the deadline that "Releases and deadlines" gives that job, but carries no DEADLINE_MISS. Its second and third jobs become pending with one doorbell at cycle 21,527 while the first is still the head job. The second is a period or more late, so its release restarts at that doorbell, and the third is released one PERIOD later. The DEADLINE_MISS flags of all 99 seeds run agree with a restarted release placed where the job becomes the head job (cycle 22,936), about 470 ticks later. The cause in the RTL is not confirmed, and the release chain is not changed in this release.
 
 Missed targets
 --------------
@@ -79,6 +79,12 @@ Weaknesses
 
    * - Item
      - State
+   * - Pending marks
+     - ``mar_cmd_mark`` keeps four marks per context, one for each doorbell whose descriptors have not all issued. A further doorbell joins the newest mark, so its descriptors count as pending from that mark's earlier time. When the first descriptor of a periodic job is among them, the restart of its release is judged from that earlier time and can be missed or placed early, and the later releases of the chain follow from it (``restart_behind_head_fifth_doorbell``). No random seed rings a context more than twice.
+   * - Held deadline behind a job of local descriptors
+     - Found by reading the RTL, with no test. The held deadline of a job is taken from its context's ``start_q`` when the END_OF_JOB record of the job before it is written. A job made only of NOP, SEM_SIGNAL or reached SEM_WAIT descriptors can issue its END_OF_JOB while that record is still open, and when a third job is already pending it then arrives and replaces ``start_q`` before the record ends. The middle job's records would then carry DEADLINE_MISS by the third job's deadline.
+   * - CONTROL write at a job hand-over
+     - Found by reading the RTL, with no test. A write that clears PERIODIC or ENABLE in the cycle after an END_OF_JOB issue leaves in ``head_time_q`` the pending time of the next job's first descriptor rather than the time of the issue, so that job, now aperiodic, takes a deadline counted from the earlier time.
    * - Largest shapes at the top level
      - No top-level case has M or N above 256 or K above 4,096, although a descriptor takes 1 to 65,535 in each, and no case loads a group of more than 8 B strips stored K x N, although a group takes up to 16. Whether the unit tests of the sequencer reach them was not checked.
    * - Background operations of the top-level testbench

@@ -6,7 +6,7 @@ It fetches descriptors into an on-chip buffer, decodes and checks the head descr
 It also keeps a preempted GEMM at the head of its context until it is dispatched again, carries out software aborts and budget overruns, and reads the standby job that ``mar_seq`` prefetches for a would-be preemptor.
 All of its memory traffic goes through the high-priority command port of ``mar_dma``.
 
-The unit is split into eight modules.
+The unit is split into nine modules.
 
 .. list-table::
    :header-rows: 1
@@ -21,6 +21,8 @@ The unit is split into eight modules.
      - The ``NUM_SEM`` counters, with software writes and SEM_SIGNAL increments.
    * - ``mar_cmd_wait``
      - A copy of the head's counter per context and the registered bit that says whether a head SEM_WAIT has reached its target.
+   * - ``mar_cmd_mark``
+     - The pending times of the descriptors not yet issued, one mark per producer index move (see `Pending times`_).
    * - ``mar_cmd_issue``
      - Issue pipeline for locally executed descriptors (select, read the head, compare the semaphore, issue).
    * - ``mar_cmd_decode``
@@ -68,12 +70,15 @@ Ports
    * - ``ctx_issue_eoj``
      - out
      - Per context, a descriptor with END_OF_JOB issued this cycle. A GEMM issues when it completes, not when it is dispatched.
+   * - ``ctx_pend_valid``, ``ctx_pend_time``
+     - out
+     - Per context, the time base value at which the descriptor at the issue index became pending, valid while a descriptor is queued.
    * - ``ctx_release_ok``
      - in
      - Per context, the head job has been released. Low for a periodic job before its release time.
    * - ``deadline_passed``, ``time_now``
      - in
-     - Sampled into each record.
+     - Sampled into each record. ``time_now`` also stamps the pending times.
    * - ``job_valid``, ``job_ready``, ``job``
      - out, in, out
      - Decoded GEMM (``mar_gemm_t``) to ``mar_seq``.
@@ -147,6 +152,20 @@ A context whose GEMM runs or is suspended is still queued, because a GEMM stays 
 ``ctx_follow`` registers the compare of ``prod_idx`` against the issue index plus one, so the scheduler can tell whether a GEMM that finishes is the last pending descriptor of its context.
 Both compares are combinational from registers, so they are valid in the cycle that the new producer index is visible, which is no later than the cycle after ``doorbell_valid``.
 ``doorbell_valid`` itself is not needed by the logic.
+
+Pending times
+-------------
+
+The scheduler restarts a periodic release from the time at which the next job's first descriptor became pending, which can lie long before that job becomes the head job.
+``mar_cmd_mark`` therefore keeps, per context, a mark for every move of ``prod_idx``: the new producer index and the time base value of the cycle in which the move is seen.
+The descriptors from the end of the mark before it up to that index became pending at that time.
+The marks form a circular buffer of ``PEND_MARKS`` (4) entries per context, and ``ctx_pend_time`` is the time of the first mark, the one that covers the issue index.
+When a descriptor issues whose index is the last of the first mark, that mark is dropped, so in the cycle after an END_OF_JOB issue the output gives the pending time of the next job's first descriptor.
+A move into an empty buffer gives its own time in its own cycle, and a move and a drop in one cycle take effect together.
+
+A move that finds all four marks taken joins the newest mark, whose end moves on while its time is kept.
+Its descriptors then count as pending from that earlier time, which differs from the specification when the first descriptor of a periodic job lies among them (listed in ``known_issues.rst``).
+The marks cost 64 flops each, 8,192 at 32 contexts.
 
 Prefetch
 --------

@@ -134,6 +134,7 @@ Further keys of a case feed the model.
 ``aborts`` lists the descriptors that the stimulus aborts, each as a context, an index and ``sw``, ``budget`` or ``quadrant_failed``. A descriptor given as ``quadrant_failed`` is retired as SW_ABORT with its output left unwritten, because it starts no tile.
 ``within_budget`` lists jobs, each as a context, the index of one of its descriptors and a point (see ``sched within_budget``), that are charged below their BUDGET, so that the model knows them not to set ERR_STATUS[0].
 ``budget_write`` of a context gives a descriptor index and a value. The value is written to the context's BUDGET right before the held doorbell of its first ``late_doorbell`` entry, which must start at that index (``write_before_doorbell`` with no idle cycle), and the model applies it from that descriptor on.
+``deadline_miss`` of a descriptor gives the DEADLINE_MISS bit of its record, in place of the value of its context, as ``true``, ``false`` or ``either``.
 ``sem_writes`` gives semaphore values that the prologue writes, which the model applies after the rings have run as far as they can, so that blocked waiters then complete.
 ``pwr_stuck`` lists broken switches, each as ``rise`` or ``fall``, a quadrant and the number of that quadrant's requests in that direction at which its switch stops answering (1 is the first).
 ``err_clear`` is the value written to ERR_STATUS after the final checks (``0xf`` by default).
@@ -269,7 +270,7 @@ A GEMM retired as SW_ABORT whose ABORT write reached the context after its last 
 The abort rule gives the descriptor that an ABORT write hits from the dispatches, record issues, record responses and doorbells of the context. A GEMM that has been dispatched in the cycle of the write or earlier and has no record issued takes the abort. Otherwise, while a record write is open, the abort passes to the next pending descriptor of the job, or is ignored when the record is of an END_OF_JOB descriptor. Otherwise the descriptor at the consumer index takes it, and a context with nothing pending ignores it. The trace shows a dispatch or a record issue up to a few cycles after the engine has made it, so the rule is applied at every cycle from one before the write to 4 after it, and any of the resulting descriptors is accepted.
 The deadline of an aperiodic job queued behind another starts when it becomes the context's head job, which the model places anywhere between the AW handshake of the previous END_OF_JOB record and its write response.
 A periodic release that the time base estimate cannot place before or after a decision may count either way, but releases are counted in release order, so a context released two cycles after another is never counted ready without it.
-Where a case leaves DEADLINE_MISS to the discipline model (``deadline_miss`` of ``either`` on a context), the record byte that holds it is not compared in memory, and ERR_STATUS[1] is left out of the compared bits.
+Where a case leaves DEADLINE_MISS to the discipline model (``deadline_miss`` of ``either`` on a context or a descriptor), the record byte that holds it is not compared in memory, and ERR_STATUS[1] is left out of the compared bits.
 This is done where the strips that must be loaded ahead of a deadline exceed what the memory delivers in that time, so that whether the deadline passes depends on the engine's speed, which the specification does not bound (``periodic_4ctx_fp``, ``sched_edf_periodic_wrap``).
 The time base is estimated from reset and from the PRESCALER and TIME_LO writes, with advances placed within 4 cycles either way and with both readings of whether a TIME_LO write restarts the prescaler count.
 
@@ -613,6 +614,30 @@ The long job is a full-shape INT8 GEMM of 128 x 64 x 1,024, which has eight tile
    * - ``periodic_restart_fp``, ``periodic_restart_edf``
      - Context 5 (PERIOD 3,000, DEADLINE 3,000) has its first job rung at time 2,000 and its next two jobs at 9,500, so the second job becomes pending more than a period after its release time of 5,000. Context 6 has its first job at 2,100 and the next two at 6,600, less than a period after its release time of 5,100.
      - Context 5 restarts its release at 9,500 and its third job is released at 12,500, and no record has DEADLINE_MISS. Context 6 keeps its release, and its third job is released at 8,100.
+   * - ``periodic_restart_behind_head``
+     - Context 0 (PERIOD 2,000, DEADLINE 600) has a first job of one SEM_WAIT rung once the context is programmed, at about time 60, which stays the head job until SEM[1] is written at 5,344. Its second and third jobs, each a 32 x 32 x 32 GEMM and a NOP, are rung at 4,144, more than a period after the second job's release time. The memory has 4-cycle latencies and no stalls.
+     - The second job restarts the release at 4,144 although it becomes the head job only after 5,344, so the third job is released at 6,144. STATUS read at time 6,100 shows WAITING at descriptor 3. The records of the first two jobs have DEADLINE_MISS and those of the third job do not.
+   * - ``periodic_restart_behind_head_local``
+     - As ``periodic_restart_behind_head``, with SEM[1] written at 8,344 and a third job of one NOP, which issues right behind the second job's END_OF_JOB.
+     - The third job became pending before its release time of 6,144, so it keeps its deadline of 6,744, and every record has DEADLINE_MISS.
+   * - ``restart_behind_head_rm``, ``restart_behind_head_edf_preempt``, ``restart_behind_head_edf_kept``
+     - Periodic context 0 (PERIOD 2,000, DEADLINE 900) has job 1, a SEM_WAIT with END_OF_JOB, rung near time 60 and blocked until SEM[0] is written at 5,344. Jobs 2 and 3, each a 32 x 32 x 32 GEMM and a NOP with END_OF_JOB, are rung by one doorbell at 4,144. Aperiodic context 1 (PERIOD 60,000) is rung at 5,500 with 16 tiles, of K = 64 under rate monotonic and in the first EDF case (DEADLINE 5,000) and of K = 128 in the second (DEADLINE 1,500, due at 7,000).
+     - Job 2 restarts at 4,144 and runs once job 1 has issued, and job 3 is released at 6,144. At 6,100 context 0 reads WAITING at CONSUMER 3 while context 1 runs. Job 3 preempts context 1 at its release in the first two cases and completes by its deadline of 7,044. In the third, context 1 keeps the array because its deadline is earlier, and job 3 completes after it with DEADLINE_MISS. Jobs 1 and 2 have DEADLINE_MISS in every case.
+   * - ``restart_behind_head_prescaler``
+     - The same single context with PRESCALER 3, PERIOD 500 and DEADLINE 200, jobs 2 and 3 rung at tick 1,100 and SEM[0] written at tick 1,336.
+     - Job 2 restarts at tick 1,100 and job 3 is released at tick 1,600. Context 0 reads WAITING at CONSUMER 3 at tick 1,560, and job 3 completes without DEADLINE_MISS.
+   * - ``restart_behind_head_split_doorbell``
+     - As above, with job 2's GEMM rung at 4,144 and its NOP, together with job 3, at 5,044.
+     - The restart is at the first doorbell, so job 3 is released at 6,144, context 0 reads WAITING at CONSUMER 3 at 6,100 and CONSUMER 5 at 6,900, and job 3 has no DEADLINE_MISS.
+   * - ``restart_behind_head_not_late``
+     - As above, with jobs 2 and 3 rung at 4,000, less than a period after job 2's release near 2,044, and SEM[0] written at 4,544.
+     - The releases stay at 2,044 and 4,044, so job 3 runs right after job 2, CONSUMER reads 5 at 5,900, and every record has DEADLINE_MISS.
+   * - ``restart_behind_head_blocked_chain``
+     - Job 2 is a second SEM_WAIT with END_OF_JOB, on SEM[1], rung at 4,144 behind job 1. Jobs 3 and 4 (GEMM and NOP) are rung at 8,544, while job 2 is the head and blocked, and SEM[1] is written at 9,344.
+     - Job 2 restarts at 4,144, job 3 at 8,544, and job 4 is released at 10,544, so context 0 reads WAITING at CONSUMER 4 at 10,500 and job 4 has no DEADLINE_MISS.
+   * - ``restart_behind_head_fifth_doorbell``
+     - Job 2 (a GEMM and two NOPs) is rung by three doorbells at 500, 800 and 1,100 while job 1 holds the head, and jobs 3 and 4 by a fifth doorbell at 6,500. SEM[0] is written at 7,344.
+     - Job 3 restarts at 6,500 and job 4 is released at 8,500, so context 0 reads WAITING at CONSUMER 6 at 8,450 and job 4 has no DEADLINE_MISS. The fifth doorbell lies beyond the four pending marks of the context (see ``doc/known_issues.rst``).
    * - ``aperiodic_head_deadline``
      - EDF. Context 3 (DEADLINE 3,000) is rung at time 1,000 with the long job followed by a short job. Context 8 (DEADLINE 5,000) is rung at time 5,000.
      - The long job has DEADLINE_MISS. The short job's deadline starts when it becomes the head job, so it completes without DEADLINE_MISS.

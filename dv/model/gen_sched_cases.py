@@ -967,6 +967,41 @@ def correction_cases():
                         prologue=["defer_doorbell 5 time any 2000 0", "defer_doorbell 6 time any 2100 0"],
                         max_cycles=100000))
 
+    # Job 1 of context 0 (PERIOD 2,000, DEADLINE 600) is rung as soon as the context is programmed,
+    # at about time 60, and stays the head job, blocked on SEM[1] until software writes it at
+    # 5,344. Jobs 2 and 3 are rung at 4,144, more than a period after job 2's release time, so job
+    # 2 restarts the release at 4,144 and job 3 is released at 6,144, although job 2 becomes the
+    # head job only after 5,344. Jobs 1 and 2 miss their deadlines, and job 3 ends before its
+    # deadline of 6,744. At time 6,100 the context must still wait at descriptor 3, with job 2
+    # retired and job 3 not dispatched. Job 3 must end inside its deadline, which the specification
+    # does not bound, so the memory has 4-cycle latencies and no stalls. On this release's simulator
+    # a job then took about 360 cycles from its dispatch to its last record and job 3 ended 233
+    # ticks before its deadline. With K = 64 at the default latencies and stalls it was one tick.
+    def restart_job(miss):
+        return [gemm(32, 32, 32, [], deadline_miss=miss), {"type": "nop", "flags": EOJ, "deadline_miss": miss}]
+
+    sem = 1
+    blocked = {"type": "wait", "sem": sem, "target": 1, "flags": EOJ, "deadline_miss": True}
+    contexts = [context(0, [blocked] + restart_job(True) + restart_job(False), period=2000, deadline=600,
+                        control=ENABLE | PERIODIC, late_doorbell={"from": 1, "trigger": "time any 4144 0"})]
+    out.append(case("periodic_restart_behind_head", 349, contexts, sems={str(sem): 0}, sem_writes={str(sem): 1},
+                    err_care=0xD, memory={"read_latency": 4, "write_latency": 4, "backpressure": 0},
+                    prologue=[f"after time any 5344 0 sem {sem} 1",
+                              "after time any 6100 0 expect_ctx 0 STATUS 0xffff0073 0x30010"],
+                    max_cycles=50000))
+
+    # The same restart with SEM[1] written at 8,344 and a job 3 of one NOP, which issues right
+    # behind job 2's END_OF_JOB. Job 3 became pending at 4,144, before its release time of 6,144,
+    # so it keeps that release and its deadline of 6,744, and its record at about 8,740 has
+    # DEADLINE_MISS.
+    late_nop = {"type": "nop", "flags": EOJ, "deadline_miss": True}
+    contexts = [context(0, [blocked] + restart_job(True) + [late_nop], period=2000, deadline=600,
+                        control=ENABLE | PERIODIC, late_doorbell={"from": 1, "trigger": "time any 4144 0"})]
+    out.append(case("periodic_restart_behind_head_local", 349, contexts, sems={str(sem): 0},
+                    sem_writes={str(sem): 1}, err_care=0xD,
+                    memory={"read_latency": 4, "write_latency": 4, "backpressure": 0},
+                    prologue=[f"after time any 8344 0 sem {sem} 1"], max_cycles=50000))
+
     # an aperiodic job queued behind a long one starts its deadline when it becomes the head job, so
     # it completes in time while the long job passes its own deadline; a third context's deadline
     # lies between the two readings
@@ -1398,12 +1433,124 @@ def retired_budget_cases(config):
     return out
 
 
+# Relative deadline of the restart_behind_head cases. On the simulator of this release a one-tile
+# job took up to 571 cycles from its release to its last record, so a job released at 6,144 met
+# a deadline of 600 by 22 cycles only. With 900 every job that must meet its deadline has about
+# 300 cycles to spare, and every other one still passes it by more than 700.
+DEADLINE = 900
+
+
+def restart_behind_head_cases():
+    """A periodic job rung a period or more after its release while an earlier job of its context
+    holds the head, blocked on a semaphore."""
+    out = []
+    wait = {"type": "wait", "sem": 0, "target": 1, "flags": EOJ}
+
+    def job():
+        return [gemm(32, 32, 32, []), {"type": "nop", "flags": EOJ}]
+
+    def marked(descriptors, misses):
+        # the descriptors whose records carry DEADLINE_MISS
+        return [dict(d, deadline_miss=index in misses) for index, d in enumerate(descriptors)]
+
+    def periodic(late, misses, period=2000, deadline=DEADLINE):
+        return context(0, marked([dict(wait)] + job() + job(), misses), priority=1, period=period,
+                       deadline=deadline, control=ENABLE | PERIODIC, late_doorbell=late)
+
+    def waiting_at(time, consumer):
+        # the next job is not dispatched before its release
+        return [f"after time any {time} 0 expect_ctx 0 CONSUMER 0xffff 0x{consumer:x}",
+                f"after time any {time} 0 expect_ctx 0 STATUS 0x73 0x10"]
+
+    # Job 1 is rung near time 60 and issues at the SEM write near 5,344. Jobs 2 and 3 are rung
+    # at 4,144, so job 2 restarts there (deadline 5,044) and job 3 is released at 6,144 (deadline
+    # 7,044), against an aperiodic context 1 that is rung at 5,500 and still runs at 6,144. Under
+    # rate monotonic and under EDF with a later deadline job 3 preempts context 1 at its release.
+    # With context 1 due at 7,000 it keeps the array, and job 3 passes its deadline behind it.
+    late = {"from": 1, "trigger": "time any 4144 0"}
+    competing = (("rm", "rm", 0x40000000, 64, [0, 1, 2], False, 1),
+                 ("edf_preempt", "edf", 5000, 64, [0, 1, 2], False, 1),
+                 ("edf_kept", "edf", 1500, 128, [0, 1, 2, 3, 4], True, 0))
+    for label, discipline, deadline, k, misses, aperiodic_miss, preemptions in competing:
+        contexts = [periodic(late, misses),
+                    context(1, [gemm(128, 128, k, EOJ_IRQ)], priority=2, period=60000, deadline=deadline,
+                            deadline_miss=aperiodic_miss)]
+        out.append(case(f"restart_behind_head_{label}", 400, contexts, discipline=discipline, sems={"0": 0},
+                        sem_writes={"0": 1}, err_care=0xD,
+                        prologue=["defer_doorbell 1 time any 5500 0", "after time any 5344 0 sem 0 1"]
+                        + waiting_at(6100, 3)
+                        + ["after time any 6100 0 expect_ctx 1 STATUS 0x1 0x1",
+                           f"sched preemptions {preemptions}", "sched expect_status 1 0 0"],
+                        max_cycles=50000))
+
+    # One tick every 4 cycles, with PERIOD 500 and DEADLINE 200. Job 1 is released near tick 15,
+    # and jobs 2 and 3 are rung at tick 1,100, about 85 ticks after job 2's late point, because the
+    # time base estimate spans several ticks there. Job 2 restarts at 1,100 and job 3 is released
+    # at 1,600 (deadline 1,800).
+    late = {"from": 1, "trigger": "time any 1100 0"}
+    out.append(case("restart_behind_head_prescaler", 401, [periodic(late, [0, 1, 2], period=500, deadline=200)],
+                    prescaler=3, sems={"0": 0}, sem_writes={"0": 1}, err_care=0xD,
+                    prologue=["after time any 1336 0 sem 0 1"] + waiting_at(1560, 3), max_cycles=50000))
+
+    # Job 2's GEMM is rung at 4,144 and its NOP, with job 3, at 5,044. The restart is at the first
+    # doorbell, so job 3 is released at 6,144 and has completed by 6,900, where a restart at the
+    # second doorbell would hold it until 7,044.
+    late = [{"from": 1, "trigger": "time any 4144 0"}, {"from": 2, "trigger": "time any 5044 0"}]
+    out.append(case("restart_behind_head_split_doorbell", 402, [periodic(late, [0, 1, 2])], sems={"0": 0},
+                    sem_writes={"0": 1}, err_care=0xD,
+                    prologue=["after time any 5344 0 sem 0 1"] + waiting_at(6100, 3)
+                    + ["after time any 6900 0 expect_ctx 0 CONSUMER 0xffff 0x5"],
+                    max_cycles=50000))
+
+    # Jobs 2 and 3 are rung at 4,000, less than a period after job 2's release near 2,044, so the
+    # releases stay at 2,044 and 4,044. SEM[0] is written at 4,544, and job 3 runs right after job
+    # 2, has completed by 5,900 and passes its deadline near 4,944. A restart at 4,000 would release
+    # job 3 only at 6,000 with its deadline at 6,900.
+    late = {"from": 1, "trigger": "time any 4000 0"}
+    out.append(case("restart_behind_head_not_late", 403, [periodic(late, [0, 1, 2, 3, 4])], sems={"0": 0},
+                    sem_writes={"0": 1}, err_care=0xD,
+                    prologue=["after time any 4544 0 sem 0 1", "after time any 5900 0 expect_ctx 0 CONSUMER 0xffff 0x5"],
+                    max_cycles=50000))
+
+    # Job 2, a second SEM_WAIT, is rung at 4,144 behind job 1 and restarts there. Once job 1 has
+    # issued near 5,351, job 2 is the head and blocked on SEM[1] when jobs 3 and 4 are rung at
+    # 8,544, a period and 400 ticks after job 3's release at 6,144, so job 3 restarts at 8,544
+    # (deadline 9,444) and job 4 is released at 10,544 (deadline 11,444). SEM[1] is written at 9,344.
+    contexts = [context(0, marked([dict(wait), {"type": "wait", "sem": 1, "target": 1, "flags": EOJ}] + job() + job(),
+                               [0, 1, 2, 3]),
+                        priority=1, period=2000, deadline=DEADLINE, control=ENABLE | PERIODIC,
+                        late_doorbell=[{"from": 1, "trigger": "time any 4144 0"},
+                                       {"from": 2, "trigger": "time any 8544 0"}])]
+    out.append(case("restart_behind_head_blocked_chain", 404, contexts, sems={"0": 0, "1": 0},
+                    sem_writes={"0": 1, "1": 1}, err_care=0xD,
+                    prologue=["after time any 5344 0 sem 0 1", "after time any 9344 0 sem 1 1"]
+                    + waiting_at(10500, 4),
+                    max_cycles=50000))
+
+    # Beyond the pending marks of a context. Job 2 is rung by three doorbells before its release
+    # near 2,044, while job 1 holds the head, and jobs 3 and 4 by a fifth doorbell at 6,500, more
+    # than a period after job 3's release near 4,044. The rule restarts job 3 at 6,500 (deadline
+    # 7,400) and releases job 4 at 8,500 (deadline 9,400), after SEM[0] is written near 7,344.
+    contexts = [context(0, marked([dict(wait), gemm(32, 32, 32, []), {"type": "nop"}, {"type": "nop", "flags": EOJ}]
+                               + job() + job(), [0, 1, 2, 3, 4, 5]),
+                        priority=1, period=2000, deadline=DEADLINE, control=ENABLE | PERIODIC,
+                        late_doorbell=[{"from": 1, "trigger": "time any 500 0"},
+                                       {"from": 2, "trigger": "time any 800 0"},
+                                       {"from": 3, "trigger": "time any 1100 0"},
+                                       {"from": 4, "trigger": "time any 6500 0"}])]
+    out.append(case("restart_behind_head_fifth_doorbell", 405, contexts, sems={"0": 0}, sem_writes={"0": 1},
+                    err_care=0xD, prologue=["after time any 7344 0 sem 0 1"] + waiting_at(8450, 6),
+                    max_cycles=50000))
+    return out
+
+
 def cases():
     return (periodic_cases() + preemption_cases() + scheduling_cases() + decision_cases() + ready_head_cases()
             + power_cases() + abort_cases() + stopped_budget_cases() + kchunk_preempt_cases() + semaphore_race_cases()
             + idle_powered_cases() + review_abort_cases() + abort_sweep_cases() + abort_queued_load_cases()
             + standby_cases() + edf_arrival_cases() + correction_cases() + pool_cases() + pool_reduced_cases()
-            + config_write_cases() + switch_failure_cases() + pending_cases() + retired_budget_cases("full"))
+            + config_write_cases() + switch_failure_cases() + pending_cases() + retired_budget_cases("full")
+            + restart_behind_head_cases())
 
 
 def main():

@@ -258,6 +258,8 @@ def expand(case, out_dir):
                              spec.get("budget", 0), spec.get("deadline_miss", False))
         if "budget_write" in spec:
             context.budget_writes[spec["budget_write"]["from"]] = spec["budget_write"]["value"]
+        context.deadline_misses = {i: d["deadline_miss"] for i, d in enumerate(spec["descriptors"])
+                                   if "deadline_miss" in d}
         contexts.append((context, descs))
 
     initial = memory.copy()
@@ -599,7 +601,7 @@ def write_expect(initial, final, engine, path):
     for ctx, index, _ in engine.records:
         slot = engine.contexts[ctx].slot_addr(index)
         record_slots[slot + mm.RECORD_OFFSET + 4] = 4
-        if engine.contexts[ctx].deadline_miss == "either":
+        if engine.contexts[ctx].expected_miss(index) == "either":
             record_slots[slot + mm.RECORD_OFFSET + 1] = 1
     with open(path, "w") as f:
         for number in numbers:

@@ -581,6 +581,8 @@ class Context:
         self.deadline = deadline
         self.budget = budget
         self.deadline_miss = deadline_miss
+        # DEADLINE_MISS of single records, by descriptor index, in place of the context's
+        self.deadline_misses = {}
         self.producer = 0
         self.consumer = 0
         self.skipping = False
@@ -592,6 +594,9 @@ class Context:
 
     def slot_addr(self, index):
         return self.ring_base + DESC_BYTES * (index & ((1 << self.ring_log2) - 1))
+
+    def expected_miss(self, index):
+        return self.deadline_misses.get(index, self.deadline_miss)
 
 
 class Engine:
@@ -763,7 +768,7 @@ class Engine:
             context.job_cycles = 0
             context.jobs = (context.jobs + 1) & MASK32
         # a context whose deadlines depend on the engine's speed leaves DEADLINE_MISS to the discipline model
-        miss = 1 if context.deadline_miss is True else 0
+        miss = 1 if context.expected_miss(index) is True else 0
         record = status | (miss << 8) | ((index & 0xFFFF) << 16)
         self.mem.write32(slot + RECORD_OFFSET, record)
         self.writable.add(slot + RECORD_OFFSET, 8)

@@ -374,6 +374,26 @@ def test_abort_case():
     check("expect_ctx 2 STATUS 0xff00 0x500" in stim, "last record of the aborted job is SKIPPED")
 
 
+def test_record_miss():
+    """DEADLINE_MISS given for single descriptors in place of the context's setting."""
+    wait = {"type": "wait", "sem": 0, "target": 0, "flags": ["eoj"]}
+    case = {"name": "t", "seed": 3,
+            "contexts": [{"ctx": 1, "deadline_miss": "either",
+                          "descriptors": [dict(wait, deadline_miss=True), dict(wait, deadline_miss=False),
+                                          dict(wait)]}]}
+    with tempfile.TemporaryDirectory() as out:
+        mar_case.expand(case, out)
+        with open(os.path.join(out, "expect.hex")) as f:
+            lines = {int(words[0], 16): words[1:] for words in (line.split() for line in f)}
+    seen = []
+    for index in range(3):
+        addr = 0x4000_0000 + mm.DESC_BYTES * index + mm.RECORD_OFFSET + 1
+        data, compare, _ = lines[addr >> 5]
+        offset = addr & 31
+        seen.append((int(data, 16) >> (8 * offset) & 0xFF, int(compare, 16) >> offset & 1))
+    check(seen == [(1, 1), (0, 1), (0, 0)], f"record DEADLINE_MISS byte and compare bit {seen}")
+
+
 def test_int4_unpack():
     raw = np.array([[0x21, 0xF3, 0x08]], dtype=np.uint8)
     got = mm.unpack_int4(raw, 5).tolist()
@@ -1507,7 +1527,7 @@ def test_budget_naming():
 
 def main():
     for test in (test_integer_gemm, test_round_shift, test_bias_wrap, test_decode_checks, test_tile_count,
-                 test_skipped_and_semaphores, test_dma_error, test_aborts, test_abort_case, test_int4_unpack, test_fp8_decode, test_fp8_encode,
+                 test_skipped_and_semaphores, test_dma_error, test_aborts, test_abort_case, test_record_miss, test_int4_unpack, test_fp8_decode, test_fp8_encode,
                  test_fp8_order, test_fp8_corners, test_fp8_engine, test_clamp_order, test_sched_model,
                  test_sched_samples, test_sched_corrections, test_start_check, test_standby_kept,
                  test_doorbell_order, test_held_job_end, test_stop_conditions, test_stopped_dispatch,
