@@ -92,7 +92,7 @@ Weaknesses
    * - Quadrant state across jobs
      - A quadrant found idle by the next GEMM is not reset again. The array holds no state across tiles, and the top-level cases pass, but no test targets it.
    * - Module size
-     - ``mar_sched.sv`` is split into ``mar_sched.sv`` (751 lines with its ports and declarations), ``mar_sched_order.sv``, ``mar_sched_decide.sv`` and ``mar_sched_budget.sv``, and ``mar_cmd.sv`` into ``mar_cmd.sv`` (872 lines with its ports, declarations and assertions), ``mar_cmd_issue.sv``, ``mar_cmd_port.sv``, ``mar_cmd_sem.sv`` and ``mar_cmd_wait.sv``.
+     - ``mar_sched.sv`` is split into ``mar_sched.sv`` (903 lines with its ports, declarations and assertions), ``mar_sched_release.sv``, ``mar_sched_order.sv``, ``mar_sched_decide.sv`` and ``mar_sched_budget.sv``, and ``mar_cmd.sv`` into ``mar_cmd.sv`` (930 lines with its ports, declarations and assertions), ``mar_cmd_issue.sv``, ``mar_cmd_port.sv``, ``mar_cmd_sem.sv``, ``mar_cmd_wait.sv`` and ``mar_cmd_mark.sv``.
    * - Synthesized netlist
      - Only the small configuration's netlist has been simulated (see Missed targets).
    * - Abort test coverage in ``test-cmd``
