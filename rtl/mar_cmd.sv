@@ -33,7 +33,7 @@ module mar_cmd
     input  logic [    NumCtx-1:0] deadline_passed,
     input  logic [    NumCtx-1:0] ctx_release_ok,
     output logic [    NumCtx-1:0] ctx_issue_eoj,
-    // time at which the descriptor at the issue index became pending
+    // time at which the descriptor after the issue index became pending
     output logic [    NumCtx-1:0] ctx_pend_valid,
     output logic [MAX_TIME_W-1:0] ctx_pend_time    [NumCtx],
     // suspended GEMMs retired without a final done of the pool

@@ -13,7 +13,7 @@ module mar_cmd_mark
     input logic [RING_IDX_W-1:0] issue_idx[NumCtx],
     input logic [    NumCtx-1:0] issue_now,
 
-    // time at which the descriptor at the issue index became pending
+    // time at which the descriptor after the issue index became pending
     output logic [NumCtx-1:0] pend_valid,
     output logic [ TimeW-1:0] pend_time [NumCtx]
 );
@@ -82,11 +82,19 @@ module mar_cmd_mark
     end
   end
 
-  // a move into an empty set of marks gives its time in its own cycle
+  // The descriptor after the issue index lies in the first mark, in the second when the first
+  // ends at it, or else is rung in this cycle.
+  ring_idx_t              after      [NumCtx];
+  logic      [NumCtx-1:0] first_ends;
+
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      pend_valid[c] = count_q[c] != '0 || rung[c];
-      pend_time[c]  = (count_q[c] != '0) ? time_q[c][first_q[c]] : time_now;
+      after[c]      = prod_idx[c] - issue_idx[c];
+      first_ends[c] = end_q[c][first_q[c]] == issue_idx[c] + 1'b1;
+      pend_valid[c] = after[c] > ring_idx_t'(1);
+      if (count_q[c] != '0 && !first_ends[c]) pend_time[c] = time_q[c][first_q[c]];
+      else if (count_q[c] > CountW'(1)) pend_time[c] = time_q[c][first_q[c]+1'b1];
+      else pend_time[c] = time_now;
     end
   end
 

@@ -24,7 +24,7 @@ module mar_sched
     input logic [    NumCtx-1:0] ctx_blocked,
     // a descriptor is pending behind the dispatched one
     input logic [    NumCtx-1:0] ctx_follow,
-    // time at which the descriptor at the issue index became pending
+    // time at which the descriptor after mar_cmd's issue index became pending
     input logic [    NumCtx-1:0] ctx_pend_valid,
     input logic [MAX_TIME_W-1:0] ctx_pend_time [NumCtx],
 
@@ -281,7 +281,8 @@ module mar_sched
   logic    [NumCtx-1:0] restart_gate;
   logic    [NumCtx-1:0] restart_late;
   logic    [NumCtx-1:0] chain_start;
-  time_t                pend_time    [NumCtx];
+  logic    [NumCtx-1:0] pend_valid_q;
+  time_t                pend_time_q  [NumCtx];
   time_t                chain_time   [NumCtx];
   logic    [NumCtx-1:0] next_job;
   logic    [NumCtx-1:0] held_arrive;
@@ -310,8 +311,9 @@ module mar_sched
   // restart the job.
   // A periodic job rung a period or more after its release restarts the chain at the time its
   // first descriptor became pending. For a job queued behind the head job, mar_cmd gives that
-  // time in the cycle after the END_OF_JOB issue, and head_time_q takes it. A job rung a cycle
-  // later arrives in its doorbell cycle and is judged from the time base, as in an idle context.
+  // time in the END_OF_JOB issue cycle, and head_time_q takes it from its register a cycle later,
+  // or the time base of that cycle for a job rung in it. A job rung a cycle later still arrives
+  // at its doorbell and is judged from the time base, as in an idle context.
   assign next_job = pending_q & moved_q;
 
   always_comb begin
@@ -329,19 +331,20 @@ module mar_sched
       else if (next_job[c] && (head_pend_q[c] || !chained[c])) key_base[c] = head_time_q[c];
       else key_base[c] = time_q;
       chain_time[c] = (next_job[c] && head_pend_q[c]) ? head_time_q[c] : time_q;
-      pend_time[c]  = ctx_pend_time[c][TimeW-1:0];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      moved_q     <= '0;
-      head_gap_q  <= '0;
-      head_pend_q <= '0;
+      moved_q      <= '0;
+      head_gap_q   <= '0;
+      head_pend_q  <= '0;
+      pend_valid_q <= '0;
     end else begin
-      moved_q     <= issue_eoj;
-      head_gap_q  <= (moved_q | head_gap_q) & ~queued_in & pending_in;
-      head_pend_q <= issue_eoj & chained & ctx_pend_valid;
+      moved_q      <= issue_eoj;
+      head_gap_q   <= (moved_q | head_gap_q) & ~queued_in & pending_in;
+      head_pend_q  <= issue_eoj & chained & (pend_valid_q | queued_in);
+      pend_valid_q <= ctx_pend_valid;
     end
   end
 
@@ -354,8 +357,10 @@ module mar_sched
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NumCtx; c++) begin
+      pend_time_q[c] <= ctx_pend_time[c][TimeW-1:0];
       if (ctx_issue_eoj[c]) head_time_q[c] <= time_q;
-      else if (issue_eoj[c] && chained[c] && ctx_pend_valid[c]) head_time_q[c] <= pend_time[c];
+      else if (issue_eoj[c] && chained[c] && (pend_valid_q[c] || queued_in[c]))
+        head_time_q[c] <= pend_valid_q[c] ? pend_time_q[c] : time_q;
     end
   end
 
@@ -370,7 +375,8 @@ module mar_sched
       .pending      (work_in),
       .chain_start  (chain_start),
       .chain_time   (chain_time),
-      .pend_time    (pend_time),
+      .pend_valid   (pend_valid_q),
+      .pend_time    (pend_time_q),
       .job_issued   (ctx_issue_eoj),
       .chained      (chained),
       .release_time (rel_time),

@@ -18,7 +18,8 @@ module mar_sched_release
     input logic [ TimeW-1:0] chain_time [NumCtx],
     input logic [NumCtx-1:0] late_start,
     input logic [NumCtx-1:0] job_issued,
-    // pending time of each context's next descriptor
+    // pending time of the next job's first descriptor, registered
+    input logic [NumCtx-1:0] pend_valid,
     input logic [ TimeW-1:0] pend_time  [NumCtx],
 
     output logic [NumCtx-1:0] chained,
@@ -26,7 +27,8 @@ module mar_sched_release
     output logic [NumCtx-1:0] released,
     output logic [NumCtx-1:0] next_due,
     output logic [NumCtx-1:0] overdue,
-    // the pending time a period or more past the release time, a cycle later
+    // the pending time, or else the time base, a period or more past the release time, a cycle
+    // later
     output logic [NumCtx-1:0] pend_late,
 
     // standby ahead of a release
@@ -113,7 +115,8 @@ module mar_sched_release
       pend_late <= '0;
     end else begin
       for (int c = 0; c < NumCtx; c++) begin
-        pend_late[c] <= time_reached(pend_time[c], rel_q[c], time_t'(period[c]));
+        pend_late[c] <= pend_valid[c] ? time_reached(pend_time[c], rel_q[c], time_t'(period[c])) :
+            next_due[c];
       end
     end
   end

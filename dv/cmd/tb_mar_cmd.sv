@@ -104,6 +104,8 @@ module tb_mar_cmd
   // release chains are the scheduler's, so every head is released here
   logic           [    NumCtx-1:0] ctx_issue_eoj;
   logic           [    NumCtx-1:0] ctx_susp_retire;
+  logic           [    NumCtx-1:0] ctx_pend_valid;
+  logic           [MAX_TIME_W-1:0] ctx_pend_time    [NumCtx];
 
   mar_cmd #(
       .CFG(CFG)
@@ -127,6 +129,8 @@ module tb_mar_cmd
       .deadline_passed  (deadline_passed),
       .ctx_release_ok   ('1),
       .ctx_issue_eoj    (ctx_issue_eoj),
+      .ctx_pend_valid   (ctx_pend_valid),
+      .ctx_pend_time    (ctx_pend_time),
       .ctx_susp_retire  (ctx_susp_retire),
       .retire_valid     (retire_valid),
       .retire_ctx       (retire_ctx),
@@ -2568,6 +2572,88 @@ module tb_mar_cmd
     sched_lag = 0;
   endtask
 
+  // Pending times. Every producer index move takes a mark with its time base value, and the
+  // descriptors it adds are pending from that time. A move that finds PEND_MARKS marks with
+  // unissued descriptors joins the newest one and keeps its time. The first mark ends when
+  // its last descriptor issues, and the outputs give its time while one is left.
+  typedef logic [CFG.TIME_W-1:0] time_t;
+
+  typedef struct {
+    int    last;
+    time_t at;
+  } pend_mark_t;
+
+  pend_mark_t              pend_marks          [NumCtx] [$];
+  int                      pend_issued         [NumCtx];
+  int                      pend_produced       [NumCtx];
+  int                      n_pend_moves;
+  int                      n_pend_joined;
+  int                      n_pend_checks;
+  int                      n_pend_issue_checks;
+  int                      n_pend_full_checks;
+  logic       [NumCtx-1:0] pend_issue_prev;
+
+  // The outputs are checked at the clock edge, ahead of the model's update, so they are seen
+  // with the producer index and time base of the cycle that ends there.
+  always @(posedge clk) begin
+    for (int c = 0; c < NumCtx; c++) begin
+      if (!rst_n) begin
+        pend_marks[c].delete();
+        pend_issued[c]   = 0;
+        pend_produced[c] = 0;
+      end else begin
+        int    moved;
+        logic  valid;
+        time_t expected;
+        moved = int'(RING_IDX_W'(prod_idx[c] - RING_IDX_W'(pend_produced[c])));
+        // the descriptor after the issue index, rung in this cycle when no mark covers it
+        valid = pend_produced[c] + moved - pend_issued[c] >= 2;
+        expected = time_t'(time_now);
+        for (int m = pend_marks[c].size() - 1; m >= 0; m--) begin
+          if (pend_marks[c][m].last >= pend_issued[c] + 1) expected = pend_marks[c][m].at;
+        end
+        if (ctx_pend_valid[c] !== valid) begin
+          fail($sformatf(
+               "ctx %0d pend_valid %b with %0d issued of %0d",
+               c,
+               ctx_pend_valid[c],
+               pend_issued[c],
+               pend_produced[c]
+               ));
+        end else if (valid) begin
+          n_pend_checks++;
+          if (pend_issue_prev[c]) n_pend_issue_checks++;
+          if (pend_marks[c].size() == PEND_MARKS) n_pend_full_checks++;
+          if (ctx_pend_time[c] !== MAX_TIME_W'(expected))
+            fail($sformatf(
+                 "ctx %0d pend_time %0d for descriptor %0d, expected %0d",
+                 c,
+                 ctx_pend_time[c],
+                 pend_issued[c],
+                 expected
+                 ));
+        end
+
+        if (dut.issue_now[c]) begin
+          if (pend_marks[c].size() == 0) fail($sformatf("ctx %0d issue with no mark", c));
+          else if (pend_marks[c][0].last == pend_issued[c]) void'(pend_marks[c].pop_front());
+          pend_issued[c]++;
+        end
+        if (moved != 0) begin
+          pend_produced[c] += moved;
+          n_pend_moves++;
+          if (pend_marks[c].size() == PEND_MARKS) begin
+            pend_marks[c][$].last = pend_produced[c] - 1;
+            n_pend_joined++;
+          end else begin
+            pend_marks[c].push_back('{last: pend_produced[c] - 1, at: time_t'(time_now)});
+          end
+        end
+      end
+    end
+    pend_issue_prev <= rst_n ? dut.issue_now : '0;
+  end
+
   task automatic apply_reset(int cycles);
     @(negedge clk);
     rst_n = 1'b0;
@@ -2603,6 +2689,11 @@ module tb_mar_cmd
     void'($urandom(seed));
     errors = 0;
     cycle  = 0;
+    n_pend_moves = 0;
+    n_pend_joined = 0;
+    n_pend_checks = 0;
+    n_pend_issue_checks = 0;
+    n_pend_full_checks = 0;
     for (int c = 0; c < NumCtx; c++) begin
       prod_idx[c] = '0;
       ctx_cfg[c]  = '0;
@@ -2828,6 +2919,10 @@ module tb_mar_cmd
     run_wait_sweep(WaitStaysReached, 1'b1);
     run_wait_sweep(WaitGetsReached, 1'b0);
     run_wait_sweep(WaitGetsReached, 1'b1);
+    $display("pending marks: moves %0d, joined %0d, checks %0d (%0d after an issue, %0d full)",
+             n_pend_moves, n_pend_joined, n_pend_checks, n_pend_issue_checks, n_pend_full_checks);
+    if (n_pend_joined == 0 || n_pend_issue_checks == 0 || n_pend_full_checks == 0)
+      fail("no producer index move joined a mark, or no pending time checked after an issue");
     if (errors != 0) $fatal(1, "FAIL test-cmd seed %0d: %0d errors", seed, errors);
     $display("PASS test-cmd seed %0d", seed);
     $finish;

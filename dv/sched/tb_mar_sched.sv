@@ -24,6 +24,8 @@ module tb_mar_sched;
   logic         [    NumCtx-1:0] ctx_unrecorded;
   logic         [    NumCtx-1:0] ctx_head_ready;
   logic         [    NumCtx-1:0] ctx_blocked;
+  logic         [    NumCtx-1:0] ctx_pend_valid;
+  logic         [MAX_TIME_W-1:0] ctx_pend_time     [NumCtx];
   logic                          seq_free;
   logic                          dispatch_valid;
   logic                          dispatch_ready;
@@ -71,6 +73,8 @@ module tb_mar_sched;
       .ctx_head_ready   (ctx_head_ready),
       .ctx_blocked      (ctx_blocked),
       .ctx_follow       ('1),
+      .ctx_pend_valid   (ctx_pend_valid),
+      .ctx_pend_time    (ctx_pend_time),
       .seq_free         (seq_free),
       .dispatch_valid   (dispatch_valid),
       .dispatch_ready   (dispatch_ready),
@@ -120,6 +124,22 @@ module tb_mar_sched;
   assign job_start_valid = start_manual ? start_manual_valid : dispatch_valid && dispatch_ready;
   assign job_start_ctx   = start_manual ? start_manual_ctx : dispatch_ctx;
 
+  // Pending times as mar_cmd gives them. Every doorbell takes a mark with the time base value
+  // of its cycle, and the first mark ends after the END_OF_JOB issues that it covers. A rise of
+  // ctx_queued is a doorbell for every job that stays queued (jobs 0), and ring_now adds one to
+  // a queued context with ring_jobs jobs, closing an open newest mark after ring_rest jobs. A
+  // doorbell that finds every mark taken joins the newest one.
+  localparam int unsigned Marks = PEND_MARKS;
+
+  time_t                         mark_time        [NumCtx] [Marks];
+  int                            mark_jobs        [NumCtx] [Marks];
+  int                            mark_count       [NumCtx];
+  logic         [    NumCtx-1:0] ring_now;
+  int                            ring_jobs        [NumCtx];
+  int                            ring_rest        [NumCtx];
+  int                            rings_joined;
+  int                            rings_marked;
+
   // reference state, advanced at every rising edge from the driven inputs
   time_t                         model_time;
   logic         [          15:0] model_prescale;
@@ -129,6 +149,11 @@ module tb_mar_sched;
   logic         [    NumCtx-1:0] model_running;
   time_t                         model_start      [NumCtx];
   time_t                         model_head_time  [NumCtx];
+  logic         [    NumCtx-1:0] model_head_pend;
+  logic         [    NumCtx-1:0] model_late;
+  logic         [    NumCtx-1:0] model_pend_valid;
+  time_t                         model_pend_time  [NumCtx];
+  int                            pend_restarts;
   logic                          model_charge;
   ctx_id_t                       model_charge_ctx;
   logic                          v_start;
@@ -212,6 +237,75 @@ module tb_mar_sched;
   logic                          exp_sb_preempt;
   logic                          exp_sb_unsure;
 
+  // pending-time marks
+  typedef struct {
+    time_t times[Marks];
+    int    jobs[Marks];
+    int    count;
+    logic  joined;
+  } marks_t;
+
+  // the marks of a context after an END_OF_JOB issue and the doorbell of this cycle, if any
+  function automatic marks_t marks_next(int c, logic issue);
+    marks_t m;
+    m.times = mark_time[c];
+    m.jobs  = mark_jobs[c];
+    m.count = mark_count[c];
+    m.joined = 1'b0;
+    if (!rst_n || !ctx_queued[c]) begin
+      m.count = 0;
+      return m;
+    end
+    if (issue && m.count != 0 && m.jobs[0] != 0) begin
+      m.jobs[0]--;
+      if (m.jobs[0] == 0) begin
+        for (int k = 1; k < Marks; k++) begin
+          m.times[k-1] = m.times[k];
+          m.jobs[k-1]  = m.jobs[k];
+        end
+        m.count--;
+      end
+    end
+    if (!model_queued[c] || ring_now[c]) begin
+      if (m.count == Marks) begin
+        m.joined = 1'b1;
+        if (ring_jobs[c] == 0) m.jobs[m.count-1] = 0;
+        else if (m.jobs[m.count-1] != 0) m.jobs[m.count-1] += ring_jobs[c];
+      end else begin
+        if (m.count != 0 && m.jobs[m.count-1] == 0) m.jobs[m.count-1] = ring_rest[c];
+        m.times[m.count] = model_time;
+        m.jobs[m.count]  = ring_now[c] ? ring_jobs[c] : 0;
+        m.count++;
+      end
+    end
+    return m;
+  endfunction
+
+  always @(posedge clk) begin
+    for (int c = 0; c < NumCtx; c++) begin
+      marks_t m;
+      m = marks_next(c, ctx_issue_eoj[c]);
+      if (rst_n && ctx_queued[c] && (!model_queued[c] || ring_now[c])) begin
+        if (m.joined) rings_joined++;
+        else rings_marked++;
+      end
+      mark_time[c]  <= m.times;
+      mark_jobs[c]  <= m.jobs;
+      mark_count[c] <= m.count;
+    end
+  end
+
+  // The outputs give the pending time of the first descriptor of the job after the head job,
+  // which the scheduler reads in the cycle of the head job's END_OF_JOB issue.
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      marks_t m;
+      m = marks_next(c, 1'b1);
+      ctx_pend_valid[c] = m.count != 0;
+      ctx_pend_time[c]  = MAX_TIME_W'(m.times[0]);
+    end
+  end
+
   function automatic logic earlier(time_t a, time_t b);
     time_t diff;
     diff = a - b;
@@ -245,17 +339,31 @@ module tb_mar_sched;
         && !(ctx_issue_eoj[c] && model_chain[c] && !next_reached(c));
   endfunction
 
-  // a periodic job rung a period or more after its release restarts the chain
+  // A periodic job rung a period or more after its release restarts the chain. A job queued
+  // behind the head job is judged from its pending time, taken in the cycle after the END_OF_JOB
+  // issue, or from the time base when none was given then.
+  function automatic logic pend_restart(int c);
+    return model_chain[c] && model_pending[c] && v_moved[c] && model_head_pend[c] && model_late[c];
+  endfunction
+
   function automatic logic restart(int c);
-    return model_chain[c] && (!model_pending[c] || model_gap[c]) &&
-        !earlier(model_time, model_rel[c] + time_t'(v_cfg[c].period));
+    return pend_restart(c) || (model_chain[c]
+        && (!model_pending[c] || model_gap[c] || (v_moved[c] && !model_head_pend[c]))
+        && !earlier(model_time, model_rel[c] + time_t'(v_cfg[c].period)));
   endfunction
 
   // A job starts at its release when it is periodic, at the time it became the head job when it
-  // was queued behind another one, and otherwise when it is rung.
+  // was queued behind another one, or its pending time in a chain, and otherwise when it is rung.
   function automatic time_t start_now(int c);
     if (model_chain[c] && !restart(c)) return model_rel[c];
-    if (model_pending[c] && v_moved[c]) return model_head_time[c];
+    if (model_pending[c] && v_moved[c] && (model_head_pend[c] || !model_chain[c]))
+      return model_head_time[c];
+    return model_time;
+  endfunction
+
+  // a restarted chain is released at the pending time of its job, or else at the time base
+  function automatic time_t chain_time(int c);
+    if (model_pending[c] && v_moved[c] && model_head_pend[c]) return model_head_time[c];
     return model_time;
   endfunction
 
@@ -383,6 +491,9 @@ module tb_mar_sched;
       model_drain    <= '0;
       model_chain    <= '0;
       model_released <= '0;
+      model_head_pend <= '0;
+      model_late     <= '0;
+      model_pend_valid <= '0;
       expect_overrun <= 1'b0;
       dispatch_held  <= 1'b0;
       ready_prev     <= '0;
@@ -582,9 +693,12 @@ module tb_mar_sched;
           model_chain[c]    <= 1'b0;
           model_released[c] <= 1'b0;
         end else if (arrive && (!model_chain[c] || restart(c))) begin
+          // a restart at a pending time after which the time base was written back waits for
+          // its release
           model_chain[c]    <= 1'b1;
-          model_released[c] <= 1'b1;
-          model_rel[c]      <= model_time;
+          model_released[c] <= !pend_restart(c) || !earlier(model_time, chain_time(c));
+          model_rel[c]      <= chain_time(c);
+          if (pend_restart(c)) pend_restarts++;
         end else if (ctx_issue_eoj[c] && model_chain[c]) begin
           model_rel[c]      <= model_rel[c] + time_t'(v_cfg[c].period);
           model_released[c] <= next_reached(c);
@@ -600,7 +714,17 @@ module tb_mar_sched;
       // job start times
       for (int c = 0; c < NumCtx; c++) begin
         if (arrival(c)) model_start[c] <= start_now(c);
+        // the pending time given in the END_OF_JOB issue cycle, or the time base for a job rung
+        // in the cycle after it
         if (ctx_issue_eoj[c]) model_head_time[c] <= model_time;
+        else if (v_issue_eoj[c] && model_chain[c] && (model_pend_valid[c] || ctx_queued[c]))
+          model_head_time[c] <= model_pend_valid[c] ? model_pend_time[c] : model_time;
+        model_head_pend[c] <= v_issue_eoj[c] && model_chain[c]
+            && (model_pend_valid[c] || ctx_queued[c]);
+        model_late[c] <= !earlier(model_pend_valid[c] ? model_pend_time[c] : model_time,
+                                  model_rel[c] + time_t'(v_cfg[c].period));
+        model_pend_valid[c] <= ctx_pend_valid[c];
+        model_pend_time[c]  <= time_t'(ctx_pend_time[c]);
       end
       model_pending <= ctx_pending;
       model_queued  <= ctx_queued;
@@ -692,6 +816,15 @@ module tb_mar_sched;
     ctx_issue_eoj = '0;
     ctx_susp_retire = '0;
     start_manual_valid = 1'b0;
+    ring_now = '0;
+  endtask
+
+  // a doorbell that adds jobs to context c, queued or not
+  task automatic ring(int c, int jobs);
+    ring_now[c]   = 1'b1;
+    ring_jobs[c]  = jobs;
+    ring_rest[c]  = 1;
+    ctx_queued[c] = 1'b1;
   endtask
 
   task automatic reset_all();
@@ -724,6 +857,11 @@ module tb_mar_sched;
     job_suspended = 1'b0;
     ctx_issue_eoj = '0;
     ctx_susp_retire = '0;
+    ring_now = '0;
+    for (int c = 0; c < NumCtx; c++) begin
+      ring_jobs[c] = 0;
+      ring_rest[c] = 1;
+    end
     tile_boundary = 1'b0;
     lead_time = '0;
     check_latency = 1'b1;
@@ -2199,6 +2337,110 @@ module tb_mar_sched;
     repeat (40) step();
   endtask
 
+  // step until the time base reaches t, at most limit cycles
+  task automatic step_to(time_t t, int limit, string what);
+    for (int n = 0; n < limit && time_t'(time_now) != t; n++) step();
+    if (time_t'(time_now) != t) fail($sformatf("%s: time %0h not reached", what, t));
+  endtask
+
+  // deadline_passed of context c is low five ticks before the deadline and high five after
+  task automatic deadline_at(int c, time_t deadline, string what);
+    if (earlier(time_t'(time_now), deadline - time_t'(5))) begin
+      step_to(deadline - time_t'(5), 400, what);
+      if (deadline_passed[c]) fail($sformatf("%s: deadline passed before %0h", what, deadline));
+    end
+    if (earlier(time_t'(time_now), deadline + time_t'(5)))
+      step_to(deadline + time_t'(5), 400, what);
+    if (!deadline_passed[c]) fail($sformatf("%s: deadline %0h not passed", what, deadline));
+  endtask
+
+  // Job 1 of a chain holds the head while jobs 2 and 3 are rung late ticks after the release of
+  // job 2. Rung a period or more late, job 2 restarts the chain at its doorbell, so job 3 is
+  // released a period after it, and the deadlines follow. Rung less than a period late, both keep
+  // their releases.
+  task automatic restart_behind_head(int late);
+    localparam int Ctx = 29;
+    localparam int Period = 200;
+    localparam int Deadline = 60;
+    mar_ctx_cfg_t saved;
+    time_t        first;
+    time_t        rung;
+    time_t        release2;
+    time_t        release3;
+    time_t        issue2;
+    time_t        rise;
+    logic         dropped;
+    logic         restarted;
+    string        what;
+    what = $sformatf("restart behind the head, rung %0d late", late);
+    saved = ctx_cfg[Ctx];
+    sched_discipline = DISC_EDF;
+    ctx_cfg[Ctx].periodic = 1'b1;
+    ctx_cfg[Ctx].period = 32'(Period);
+    ctx_cfg[Ctx].deadline = 32'(Deadline);
+    repeat (20) step();
+
+    // job 1 holds the head, and one doorbell rings jobs 2 and 3
+    ring(Ctx, 1);
+    first = time_t'(time_now);
+    step();
+    step_to(first + time_t'(Period + late), Period + late + 10, what);
+    ring(Ctx, 2);
+    rung = time_t'(time_now);
+    step();
+    restarted = late >= Period;
+    release2  = restarted ? rung : first + time_t'(Period);
+    release3  = release2 + time_t'(Period);
+
+    // job 1 ends, and job 2 is released and keyed from its own release
+    step_to(rung + time_t'(30), 40, what);
+    ctx_issue_eoj[Ctx] = 1'b1;
+    repeat (4) step();
+    retire_valid = 1'b1;
+    retire_ctx = ctx_id_t'(Ctx);
+    retire_end_of_job = 1'b1;
+    repeat (6) step();
+    if (!ctx_release_ok[Ctx] || !ctx_ready[Ctx]) fail($sformatf("%s: job 2 not ready", what));
+    deadline_at(Ctx, release2 + time_t'(Deadline), {what, ", job 2"});
+
+    // job 3 is ready at its release
+    step_to(rung + time_t'(70), 40, what);
+    ctx_issue_eoj[Ctx] = 1'b1;
+    issue2 = time_t'(time_now);
+    step();
+    dropped = 1'b0;
+    rise = issue2;
+    for (int n = 0; n < 2 * Period && !(dropped && ctx_ready[Ctx]); n++) begin
+      if (n == 4) begin
+        retire_valid = 1'b1;
+        retire_ctx = ctx_id_t'(Ctx);
+        retire_end_of_job = 1'b1;
+      end
+      if (!ctx_release_ok[Ctx]) dropped = 1'b1;
+      else if (dropped) rise = time_t'(time_now);
+      step();
+    end
+    if (earlier(issue2, release3)) begin
+      if (!dropped || !ctx_ready[Ctx] || earlier(rise, release3)
+          || earlier(release3 + time_t'(2), rise))
+        fail($sformatf("%s: job 3 released at %0h, expected %0h", what, rise, release3));
+    end else if (dropped) begin
+      fail($sformatf("%s: job 3 not released at the issue, release %0h", what, release3));
+    end
+    deadline_at(Ctx, release3 + time_t'(Deadline), {what, ", job 3"});
+
+    ctx_issue_eoj[Ctx] = 1'b1;
+    step();
+    ctx_queued[Ctx] = 1'b0;
+    step();
+    retire_valid = 1'b1;
+    retire_ctx = ctx_id_t'(Ctx);
+    retire_end_of_job = 1'b1;
+    repeat (20) step();
+    ctx_cfg[Ctx] = saved;
+    repeat (40) step();
+  endtask
+
   // Periodic contexts queued behind a running job are named in release order, skipping those
   // that would not preempt it, and each one is taken as loaded after three cycles.
   task automatic standby_order();
@@ -2484,6 +2726,9 @@ module tb_mar_sched;
     standby_waived = 0;
     latency_checked = 0;
     latency_waived = 0;
+    rings_marked = 0;
+    rings_joined = 0;
+    pend_restarts = 0;
     reset_all();
 
     // equal priorities and periods, lower id wins
@@ -2572,6 +2817,11 @@ module tb_mar_sched;
     chain_issue_ready(48'h1000, 0, -3, 1'b0, 3, 90);
     for (int period = 0; period < 3; period++) chain_issue_at_start(period);
     edf_next_key();
+    $display("cycle %0d: restarts behind the head job", cycle);
+    restart_behind_head(250);
+    restart_behind_head(200);
+    restart_behind_head(199);
+    restart_behind_head(100);
     $display("cycle %0d: standby", cycle);
     standby_order();
     $display("cycle %0d: random traffic", cycle);
@@ -2603,6 +2853,16 @@ module tb_mar_sched;
     for (int n = 0; n < 120000; n++) begin
       if ($urandom_range(0, 99) < 3) ctx_queued[$urandom_range(0, NumCtx-1)] ^= 1'b1;
       if ($urandom_range(0, 199) == 0) ctx_queued = ctx_queued | 32'($urandom);
+      // a further doorbell to a queued context, which closes the open mark after 1 or 2 jobs
+      if ($urandom_range(0, 99) < 2) begin
+        int c;
+        c = $urandom_range(0, NumCtx - 1);
+        if (ctx_queued[c] && model_queued[c]) begin
+          ring_now[c]  = 1'b1;
+          ring_jobs[c] = 0;
+          ring_rest[c] = $urandom_range(1, 2);
+        end
+      end
       // a context becomes pending only by a doorbell, so a record stays outstanding only in a
       // context that is or was pending
       if ($urandom_range(0, 99) < 2) begin
@@ -2670,10 +2930,12 @@ module tb_mar_sched;
              charge_retires);
     $display("standby checked %0d (%0d named, %0d preemptors), waived %0d", standby_checked,
              standby_named, standby_preempts, standby_waived);
+    $display("doorbell marks %0d, joined %0d, restarts from a pending time %0d", rings_marked,
+             rings_joined, pend_restarts);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     if (dispatches < 100 || overruns == 0 || releases < 100 || preempts < 50 || standby_named < 50
         || standby_preempts < 20 || drain_dispatches < 50 || unstarted_stops < 20
-        || charge_retires < 10)
+        || charge_retires < 10 || rings_joined < 10 || pend_restarts < 20)
       $fatal(1, "FAIL: random traffic did too little");
     $display("PASS test-sched");
     $finish;

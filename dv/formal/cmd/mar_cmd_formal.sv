@@ -240,7 +240,9 @@ module mar_cmd_formal
   end
 
   // release chains are the scheduler's, so every head is released here
-  logic [NumCtx-1:0] ctx_issue_eoj;
+  logic [    NumCtx-1:0] ctx_issue_eoj;
+  logic [    NumCtx-1:0] ctx_pend_valid;
+  logic [MAX_TIME_W-1:0] ctx_pend_time  [NumCtx];
 
   mar_cmd #(
       .CFG(CFG)
@@ -264,6 +266,8 @@ module mar_cmd_formal
       .deadline_passed  (deadline_passed),
       .ctx_release_ok   ('1),
       .ctx_issue_eoj    (ctx_issue_eoj),
+      .ctx_pend_valid   (ctx_pend_valid),
+      .ctx_pend_time    (ctx_pend_time),
       .ctx_susp_retire  (ctx_susp_retire),
       .retire_valid     (retire_valid),
       .retire_ctx       (retire_ctx),

@@ -15,6 +15,8 @@ module mar_sched_formal
     input logic         [           3:0] ctx_queued,
     input logic         [           3:0] ctx_head_ready,
     input logic         [           3:0] ctx_blocked,
+    input logic         [           3:0] ctx_pend_valid,
+    input logic         [MAX_TIME_W-1:0] ctx_pend_time    [4],
     input logic                          seq_free,
     input logic                          dispatch_ready,
     input logic                          retire_valid,
@@ -90,6 +92,8 @@ module mar_sched_formal
       .ctx_head_ready   (ctx_head_ready),
       .ctx_blocked      (ctx_blocked),
       .ctx_follow       ('1),
+      .ctx_pend_valid   (ctx_pend_valid),
+      .ctx_pend_time    (ctx_pend_time),
       .seq_free         (seq_free),
       .dispatch_valid   (dispatch_valid),
       .dispatch_ready   (dispatch_ready),
@@ -168,6 +172,8 @@ module mar_sched_formal
   time_t [NumCtx-1:0] start_q;
   time_t [NumCtx-1:0] start_now;
   time_t [NumCtx-1:0] head_q;
+  logic  [NumCtx-1:0] head_pend_q;
+  logic  [NumCtx-1:0] late_q;
   logic  [NumCtx-1:0] restart;
   time_t              now;
 
@@ -177,42 +183,50 @@ module mar_sched_formal
     for (int c = 0; c < NumCtx; c++) begin
       // The next job arrives two cycles after the previous one's END_OF_JOB issue, or when it is
       // rung if nothing was queued then. It starts at its release when periodic, unless rung a
-      // period or more late, or else when it became the head job.
+      // period or more late, or else when it became the head job. A chained job queued behind
+      // the head job is judged and restarted from its pending time, taken in the cycle after the
+      // issue, and from the time base when none was given then.
       arrive[c] = ctx_queued[c] && (!pending_q[c] || moved_q[c] || gap_q[c]);
       periodic[c] = v_cfg[c].enable && v_cfg[c].periodic;
       // the release after the head job's has come, which keeps a chain released across its
       // END_OF_JOB issue
       next_reached[c] = !edf_before(now, rel_q[c] + time_t'(v_cfg[c].period));
-      restart[c] = chain_q[c] && (!pending_q[c] || gap_q[c]) && next_reached[c];
+      restart[c] = chain_q[c] && (((!pending_q[c] || gap_q[c] || (moved_q[c] && !head_pend_q[c]))
+          && next_reached[c]) || (pending_q[c] && moved_q[c] && head_pend_q[c] && late_q[c]));
       if (chain_q[c] && !restart[c]) start_now[c] = rel_q[c];
-      else if (pending_q[c] && moved_q[c]) start_now[c] = head_q[c];
+      else if (pending_q[c] && moved_q[c] && (head_pend_q[c] || !chain_q[c]))
+        start_now[c] = head_q[c];
       else start_now[c] = now;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pending_q <= '0;
-      queued_q  <= '0;
-      gap_q     <= '0;
-      arrived_q <= '0;
-      chain_q   <= '0;
-      moved_q   <= '0;
-      reached_q <= '0;
+      pending_q   <= '0;
+      queued_q    <= '0;
+      gap_q       <= '0;
+      arrived_q   <= '0;
+      chain_q     <= '0;
+      moved_q     <= '0;
+      reached_q   <= '0;
+      head_pend_q <= '0;
+      late_q      <= '0;
     end else begin
-      pending_q <= ctx_pending;
-      queued_q  <= ctx_queued;
-      gap_q     <= (moved_q | gap_q) & ~ctx_queued & ctx_pending;
-      arrived_q <= arrived_q | arrive;
-      moved_q   <= v_issue;
+      pending_q   <= ctx_pending;
+      queued_q    <= ctx_queued;
+      gap_q       <= (moved_q | gap_q) & ~ctx_queued & ctx_pending;
+      arrived_q   <= arrived_q | arrive;
+      moved_q     <= v_issue;
+      head_pend_q <= v_issue & chain_q & ctx_pend_valid;
       for (int c = 0; c < NumCtx; c++) begin
+        late_q[c] <= !edf_before(ctx_pend_time[c][TimeW-1:0], rel_q[c] + time_t'(v_cfg[c].period));
         if (!periodic[c]) begin
           chain_q[c]   <= 1'b0;
           reached_q[c] <= 1'b0;
         end else if (arrive[c] && (!chain_q[c] || restart[c])) begin
           chain_q[c]   <= 1'b1;
           reached_q[c] <= 1'b1;
-          rel_q[c]     <= now;
+          rel_q[c]     <= (pending_q[c] && moved_q[c] && head_pend_q[c]) ? head_q[c] : now;
         end else if (ctx_issue_eoj[c] && chain_q[c]) begin
           reached_q[c] <= next_reached[c];
           rel_q[c]     <= rel_q[c] + time_t'(v_cfg[c].period);
@@ -224,6 +238,8 @@ module mar_sched_formal
     for (int c = 0; c < NumCtx; c++) begin
       if (arrive[c]) start_q[c] <= start_now[c];
       if (ctx_issue_eoj[c]) head_q[c] <= now;
+      else if (v_issue[c] && chain_q[c] && ctx_pend_valid[c])
+        head_q[c] <= ctx_pend_time[c][TimeW-1:0];
     end
   end
 
