@@ -83,15 +83,17 @@ module mar_cmd_mark
   end
 
   // The descriptor after the issue index lies in the first mark, in the second when the first
-  // ends at it, or else is rung in this cycle.
-  ring_idx_t              after      [NumCtx];
-  logic      [NumCtx-1:0] first_ends;
+  // ends at it, or else is rung in this cycle. The producer index meets only equality compares,
+  // because its path ends at a port of the scheduler.
+  logic [NumCtx-1:0] first_ends;
+  logic [NumCtx-1:0] rung_two;
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      after[c]      = prod_idx[c] - issue_idx[c];
       first_ends[c] = end_q[c][first_q[c]] == issue_idx[c] + 1'b1;
-      pend_valid[c] = after[c] > ring_idx_t'(1);
+      rung_two[c] = prod_idx[c] != issue_idx[c] + 1'b1;
+      pend_valid[c] = (count_q[c] != '0 && !first_ends[c]) || count_q[c] > CountW'(1)
+          || (rung[c] && (count_q[c] != '0 || rung_two[c]));
       if (count_q[c] != '0 && !first_ends[c]) pend_time[c] = time_q[c][first_q[c]];
       else if (count_q[c] > CountW'(1)) pend_time[c] = time_q[c][first_q[c]+1'b1];
       else pend_time[c] = time_now;
