@@ -72,7 +72,7 @@ Ports
      - Per context, a descriptor with END_OF_JOB issued this cycle. A GEMM issues when it completes, not when it is dispatched.
    * - ``ctx_pend_valid``, ``ctx_pend_time``
      - out
-     - Per context, the time base value at which the descriptor at the issue index became pending, valid while a descriptor is queued.
+     - Per context, the time base value at which the descriptor after the issue index became pending, valid while that descriptor is pending.
    * - ``ctx_release_ok``
      - in
      - Per context, the head job has been released. Low for a periodic job before its release time.
@@ -159,9 +159,11 @@ Pending times
 The scheduler restarts a periodic release from the time at which the next job's first descriptor became pending, which can lie long before that job becomes the head job.
 ``mar_cmd_mark`` therefore keeps, per context, a mark for every move of ``prod_idx``: the new producer index and the time base value of the cycle in which the move is seen.
 The descriptors from the end of the mark before it up to that index became pending at that time.
-The marks form a circular buffer of ``PEND_MARKS`` (4) entries per context, and ``ctx_pend_time`` is the time of the first mark, the one that covers the issue index.
-When a descriptor issues whose index is the last of the first mark, that mark is dropped, so in the cycle after an END_OF_JOB issue the output gives the pending time of the next job's first descriptor.
-A move into an empty buffer gives its own time in its own cycle, and a move and a drop in one cycle take effect together.
+The marks form a circular buffer of ``PEND_MARKS`` (4) entries per context. The first mark covers the issue index, and it is dropped when the last descriptor it covers issues.
+``ctx_pend_time`` gives the pending time of the descriptor after the issue index, which is the time of the first mark, or of the second when the first ends at the issue index, or the time base of the cycle when that descriptor is rung in it.
+So in the cycle of an END_OF_JOB issue the output gives the pending time of the next job's first descriptor, and the scheduler registers it there.
+The producer index reaches ``ctx_pend_valid`` only through equality compares, because the path ends at an input of ``mar_sched``.
+A move and a drop in one cycle take effect together.
 
 A move that finds all four marks taken joins the newest mark, whose end moves on while its time is kept.
 Its descriptors then count as pending from that earlier time, which differs from the specification when the first descriptor of a periodic job lies among them (listed in ``known_issues.rst``).

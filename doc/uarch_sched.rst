@@ -50,7 +50,7 @@ Ports
      - A descriptor is pending behind the one at the context's issue index, registered in ``mar_cmd``.
    * - ``ctx_pend_valid``, ``ctx_pend_time``
      - in
-     - The time base value at which the descriptor at the context's issue index became pending, from ``mar_cmd``.
+     - The time base value at which the descriptor after the context's issue index became pending, from ``mar_cmd``.
    * - ``dispatch_valid``, ``dispatch_ready``, ``dispatch_ctx``, ``dispatch_hold``
      - out, in, out, in
      - Dispatch handshake to ``mar_cmd``.
@@ -109,7 +109,7 @@ The ready set, the release queue and ``release_armed`` use ``ctx_queued`` ANDed 
 ``ctx_issue_eoj`` masks the pending bit of its context in the same cycle when the context runs a release chain whose next release has not come (see `Release chains`_).
 Both enter the decision only in the masks after the key compares (see `Decision`_).
 The ENABLE bits are also read at the port, but only to select their maintenance update a cycle early (see `Maintenance`_).
-``ctx_pend_time`` passes one compare with the release time (``pend_late``) before its register, and reaches nothing else before one.
+``ctx_pend_time`` and ``ctx_pend_valid`` are registered like the other inputs.
 PERIOD and the time base write are read at the port by the release compare that is made a cycle ahead, whose result is registered.
 
 A change of any other input therefore reaches the decision one cycle later.
@@ -178,7 +178,7 @@ Jobs and deadlines
 ------------------
 
 A job becomes its context's head job when ``ctx_pending`` rises, or, while the context stays pending, when ``ctx_issue_eoj`` of the job before it is seen.
-The time base of that cycle is kept per context in ``head_time_q``, which for a release chain takes ``ctx_pend_time`` in the next cycle, the time at which the next job's first descriptor became pending.
+The time base of that cycle is kept per context in ``head_time_q``, which for a release chain takes in the next cycle the time at which the next job's first descriptor became pending, registered from ``ctx_pend_time`` in the issue cycle.
 The job arrives for its key when ``ctx_pending`` rises, or two cycles after the ``ctx_issue_eoj``, when the release chain has moved on.
 If nothing is queued behind the END_OF_JOB at that point, ``head_gap_q`` is set, and the job arrives when ``ctx_queued`` rises, which is its doorbell.
 A descriptor rung while the context is still pending in the middle of a job is not an arrival, so the job keeps its key and deadline until the context runs out of pending descriptors.
@@ -220,10 +220,11 @@ Clearing ENABLE or PERIODIC stops the chain, and the next job starts a new one.
 
 A job rung into an idle periodic context at or after ``r + PERIOD``, where r is its own release time, restarts the chain as a first job does (``overdue`` in ``mar_sched_release``).
 A job queued behind the head job is judged from the time its first descriptor became pending.
-``mar_cmd`` gives that time as ``ctx_pend_time`` in the cycle after the END_OF_JOB issue (see the pending times of ``uarch_cmd.rst``), when the chain already holds the job's own release time, and ``pend_late`` registers its compare with ``r + PERIOD`` in that cycle.
-When the job arrives in the next cycle, a late one restarts the chain at its pending time, and its key and held deadline start there.
+``mar_cmd`` gives that time as ``ctx_pend_time`` in the END_OF_JOB issue cycle (see the pending times of ``uarch_cmd.rst``), and the scheduler registers it.
+In the next cycle the chain holds the job's own release time r, and ``pend_late`` registers the compare of the pending time with ``r + PERIOD``, or of the time base for a job rung in that cycle.
+When the job arrives, two cycles after the issue, a late one restarts the chain at its pending time, and its key and held deadline start there.
 Its released bit is set at once unless a time base write has since moved the time base back before that time.
-A job rung in the cycle after the issue or later arrives at its doorbell and is judged as in an idle context.
+A job rung two cycles after the issue or later arrives at its doorbell and is judged as in an idle context.
 The registered terms of the restart are formed ahead of ``overdue``, so the compare still meets them in one gate.
 That compare of the time base with ``r + PERIOD`` is made in carry-save form, because its result steers the chain start and the key of an arrival in the same cycle.
 So a context that pauses for many periods does not release a burst of jobs whose deadlines have passed.
